@@ -1,0 +1,75 @@
+# Abacus-HCE build: lint, test, elab, synth.
+#   make test    self-checking unit and top-level tests (cocotb + pyuvm on Verilator)
+#   make lint    Verilator -Wall and slang on each shipped configuration, Verible format check
+#   make elab    Yosys read_slang of the whole design per configuration: no latch, loop,
+#                undriven or multiply driven net
+#   make synth   OpenROAD flow synthesis of the unified core at eclk 400 MHz, ASAP7 slow corner
+
+SHELL    := /bin/bash
+ROOT     := $(abspath .)
+VENV     := $(ROOT)/.venv
+PY       := $(VENV)/bin/python
+BUILD    := $(ROOT)/build
+CONFIGS  := CONFIG_DATACENTER_ROT CONFIG_SECURE_BOOT
+TOP      := hce_top
+TOP_F    := rtl/top/top.f
+export TMPDIR := /tmp
+
+.PHONY: all venv lint lint-verilator lint-slang lint-format test elab synth regs clean
+
+all: lint test elab
+
+$(VENV)/.stamp: dv/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --no-cache-dir -q -r dv/requirements.txt
+	touch $@
+
+venv: $(VENV)/.stamp
+
+# File list flattened to the sources of the whole design.
+define sources
+$$($(PY) -c 'import sys; sys.path.insert(0, "dv"); import hce_sim; \
+print(" ".join(hce_sim.read_filelist("$(1)")))')
+endef
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator: venv
+	@for cfg in $(CONFIGS); do \
+	  echo "verilator -Wall $$cfg"; \
+	  verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt $(call sources,$(TOP_F)) \
+	    --top-module $(TOP) -GConfig=hce_pkg::$$cfg || exit 1; \
+	done
+
+lint-slang: venv
+	@for cfg in $(CONFIGS); do \
+	  echo "slang $$cfg"; \
+	  slang $$(cat lint/slang.flags | grep -v '^#') -Irtl/pkg --top $(TOP) \
+	    -G Config=hce_pkg::$$cfg $(call sources,$(TOP_F)) || exit 1; \
+	done
+
+lint-format:
+	verible-verilog-format --verify --column_limit=100 --indentation_spaces=2 \
+	  $$(git ls-files 'rtl/*.sv' 'dv/*.sv')
+
+test: venv
+	$(PY) -m pytest -q -p no:cacheprovider dv
+
+elab: venv
+	@mkdir -p $(BUILD)/elab
+	@for cfg in $(CONFIGS); do \
+	  echo "yosys read_slang $$cfg"; \
+	  yosys -q -l $(BUILD)/elab/$$cfg.log -p "read_slang -Irtl/pkg --top $(TOP) \
+	    -G Config=hce_pkg::$$cfg $(call sources,$(TOP_F)); \
+	    script lint/elab_check.ys" || exit 1; \
+	done
+
+synth:
+	bash syn/core/run.sh
+
+regs: venv
+	$(VENV)/bin/peakrdl c-header rtl/csr/hce_regs.rdl -o sw/hce_regs.h
+	$(PY) doc/registers/gen_regs_rst.py rtl/csr/hce_regs.rdl doc/registers/registers.rst
+
+clean:
+	rm -rf $(BUILD)

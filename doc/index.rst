@@ -1,0 +1,20 @@
+Abacus-HCE
+==========
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   programming
+   registers/registers
+   integration
+   common
+   core
+   squeeze
+   pad
+   rdma
+   wdma
+   qmgr
+   csr
+   disp
+   testplan

@@ -1,0 +1,1 @@
+rtl/pkg/hce_pkg.sv
