@@ -1,0 +1,284 @@
+// Asynchronous FIFO between two clock domains, each with its own reset.
+//
+// Function: Depth-word FIFO (Depth a power of two >= 4) with Gray-coded pointers crossing
+// through hce_sync_2ff and a flop array written in the write domain and read in the read
+// domain. Either reset alone empties the FIFO through a clear sequence run over level
+// signals (no reset crosses a domain, every output changes on its own clock):
+//   1. The write side, after its reset or when the read side requests a clear (rd_req),
+//      holds wr_ready_o low and raises wr_req (wr_req is 1 during the write reset).
+//   2. The read side, on wr_req, holds rd_valid_o low, clears its pointer and raises rd_ack.
+//   3. The write side, on rd_ack, clears its pointer and drops wr_req.
+//   4. The read side, once wr_req is low and the write pointer it sees is zero, drops rd_ack
+//      and runs; the write side runs two cycles after it sees rd_ack low.
+// rd_req is 1 during the read reset and until step 2. The write pointer is used in the read
+// domain one cycle after wr_req, so the read side always sees wr_req before any pointer value
+// that a write reset disturbed. Words still in the FIFO when a reset starts are dropped; for a
+// few read cycles after a write reset starts, words written before it may still be read.
+// Latency: a word written on a wr_clk edge is readable 4 to 5 rd_clk edges later.
+// Handshakes: valid/ready on both sides.
+
+`default_nettype none
+
+module hce_fifo_async #(
+    parameter int unsigned Width = 32,  // bits per word
+    parameter int unsigned Depth = 8,  // words, a power of two >= 4
+    // Derived: storage index and pointer widths (the pointer has one wrap bit).
+    localparam int unsigned AddrW = (Depth > 1) ? unsigned'($clog2(Depth)) : 1,
+    localparam int unsigned PtrW = AddrW + 1
+) (
+    // Write side (wr_clk_i domain)
+    input  wire logic             wr_clk_i,    // write clock
+    input  wire logic             wr_rst_ni,   // write reset, active low, asynchronous
+    input  wire logic             wr_valid_i,  // word offered
+    output logic                  wr_ready_o,  // space for a word
+    input  wire logic [Width-1:0] wr_data_i,   // word written
+    // Read side (rd_clk_i domain)
+    input  wire logic             rd_clk_i,    // read clock
+    input  wire logic             rd_rst_ni,   // read reset, active low, asynchronous
+    output logic                  rd_valid_o,  // word available
+    input  wire logic             rd_ready_i,  // word taken
+    output logic      [Width-1:0] rd_data_o    // oldest word
+);
+
+  if ((Depth < 4) || ((Depth & (Depth - 1)) != 0)) begin : gen_depth_check
+    $error("hce_fifo_async: Depth must be a power of two and at least 4");
+  end
+  if (Width < 1) begin : gen_width_check
+    $error("hce_fifo_async: Width must be at least 1");
+  end
+
+  localparam logic [PtrW-1:0] FullLevel = PtrW'(Depth);
+
+  // Binary to Gray and Gray to binary pointer conversion.
+  function automatic logic [PtrW-1:0] bin2gray(logic [PtrW-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [PtrW-1:0] gray2bin(logic [PtrW-1:0] gray);
+    logic [PtrW-1:0] bin;
+    bin[PtrW-1] = gray[PtrW-1];
+    for (int i = int'(PtrW) - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  // Clear sequence states of the write side.
+  typedef enum logic [1:0] {
+    W_REQ    = 2'd0,  // request a clear, wait for rd_ack
+    W_REL    = 2'd1,  // pointer cleared, wr_req low, wait for rd_ack low
+    W_SETTLE = 2'd2,  // one cycle for a read reset that dropped rd_ack to show on rd_req
+    W_RUN    = 2'd3   // normal operation
+  } wr_state_e;
+
+  // Clear sequence states of the read side.
+  typedef enum logic [1:0] {
+    R_WAIT = 2'd0,  // after the read reset: rd_req high, wait for wr_req
+    R_ACK  = 2'd1,  // pointer cleared, rd_ack high, wait for wr_req low and a zero pointer
+    R_RUN  = 2'd2   // normal operation
+  } rd_state_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // Crossing signals (each a flop output in its source domain)
+  // ---------------------------------------------------------------------------------------------
+  logic      [PtrW-1:0] wr_gray_q;  // write pointer, Gray code
+  logic                 wr_req_q;  // write side requests a clear
+  logic      [PtrW-1:0] rd_gray_q;  // read pointer, Gray code
+  logic                 rd_req_q;  // read side requests a clear
+  logic                 rd_ack_q;  // read side has cleared its pointer
+
+  // ---------------------------------------------------------------------------------------------
+  // Write domain
+  // ---------------------------------------------------------------------------------------------
+  wr_state_e            wr_state_q;
+  wr_state_e            wr_state_d;
+  logic      [PtrW-1:0] wr_bin_q;
+  logic      [PtrW-1:0] wr_rd_gray_sync;  // read pointer in the write domain
+  logic                 wr_rd_req_sync;  // rd_req in the write domain
+  logic                 wr_rd_ack_sync;  // rd_ack in the write domain
+  logic      [PtrW-1:0] wr_level;  // words held, as the write side sees it
+  logic                 wr_push;
+  logic                 wr_clear;
+
+  hce_sync_2ff #(
+      .Width     (PtrW),
+      .ResetValue('0)
+  ) u_wr_rd_ptr_sync (
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_rst_ni),
+      .d_i   (rd_gray_q),
+      .q_o   (wr_rd_gray_sync)
+  );
+
+  hce_sync_2ff #(
+      .Width     (2),
+      .ResetValue('0)
+  ) u_wr_ctrl_sync (
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_rst_ni),
+      .d_i   ({rd_req_q, rd_ack_q}),
+      .q_o   ({wr_rd_req_sync, wr_rd_ack_sync})
+  );
+
+  // Clear sequence, write side.
+  always_comb begin : wr_state_next
+    wr_state_d = wr_state_q;
+    case (wr_state_q)
+      W_REQ: begin
+        if (wr_rd_ack_sync) begin
+          wr_state_d = W_REL;
+        end
+      end
+      W_REL: begin
+        if (!wr_rd_ack_sync) begin
+          wr_state_d = W_SETTLE;
+        end
+      end
+      W_SETTLE: begin
+        wr_state_d = wr_rd_req_sync ? W_REQ : W_RUN;
+      end
+      W_RUN: begin
+        if (wr_rd_req_sync) begin
+          wr_state_d = W_REQ;
+        end
+      end
+      default: wr_state_d = W_REQ;
+    endcase
+  end
+
+  assign wr_clear   = (wr_state_q == W_REQ) && wr_rd_ack_sync;
+  assign wr_level   = wr_bin_q - gray2bin(wr_rd_gray_sync);
+  assign wr_ready_o = (wr_state_q == W_RUN) && !wr_rd_req_sync && (wr_level != FullLevel);
+  assign wr_push    = wr_valid_i && wr_ready_o;
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin : wr_ctrl_regs
+    if (!wr_rst_ni) begin
+      wr_state_q <= W_REQ;
+      wr_req_q   <= 1'b1;
+    end else begin
+      wr_state_q <= wr_state_d;
+      wr_req_q   <= (wr_state_d == W_REQ);
+    end
+  end
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin : wr_ptr_regs
+    if (!wr_rst_ni) begin
+      wr_bin_q  <= '0;
+      wr_gray_q <= '0;
+    end else if (wr_clear) begin
+      wr_bin_q  <= '0;
+      wr_gray_q <= '0;
+    end else if (wr_push) begin
+      wr_bin_q  <= wr_bin_q + 1'b1;
+      wr_gray_q <= bin2gray(wr_bin_q + 1'b1);
+    end
+  end
+
+  // Storage: one enabled register per word, written in the write domain, no reset. A word
+  // is read only after its pointer update has crossed, so it is stable when read.
+  logic [Depth-1:0][Width-1:0] fifo_mem_q;
+
+  for (genvar i = 0; i < Depth; i++) begin : gen_word
+    localparam logic [AddrW-1:0] WordIdx = AddrW'(i);
+    always_ff @(posedge wr_clk_i) begin : word_reg
+      if (wr_push && (wr_bin_q[AddrW-1:0] == WordIdx)) begin
+        fifo_mem_q[i] <= wr_data_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Read domain
+  // ---------------------------------------------------------------------------------------------
+  rd_state_e            rd_state_q;
+  rd_state_e            rd_state_d;
+  logic      [PtrW-1:0] rd_bin_q;
+  logic      [PtrW-1:0] rd_wr_gray_sync;  // write pointer after the two-flop synchronizer
+  logic      [PtrW-1:0] rd_wr_gray_q;  // write pointer one cycle later, used by the read side
+  logic                 rd_wr_req_sync;  // wr_req in the read domain
+  logic      [PtrW-1:0] rd_level;  // words held, as the read side sees it
+  logic                 rd_pop;
+  logic                 rd_clear;
+
+  hce_sync_2ff #(
+      .Width     (PtrW),
+      .ResetValue('0)
+  ) u_rd_wr_ptr_sync (
+      .clk_i (rd_clk_i),
+      .rst_ni(rd_rst_ni),
+      .d_i   (wr_gray_q),
+      .q_o   (rd_wr_gray_sync)
+  );
+
+  hce_sync_2ff #(
+      .Width     (1),
+      .ResetValue('0)
+  ) u_rd_ctrl_sync (
+      .clk_i (rd_clk_i),
+      .rst_ni(rd_rst_ni),
+      .d_i   (wr_req_q),
+      .q_o   (rd_wr_req_sync)
+  );
+
+  // The extra stage orders the pointer behind wr_req (see the header).
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin : rd_wr_ptr_reg
+    if (!rd_rst_ni) begin
+      rd_wr_gray_q <= '0;
+    end else begin
+      rd_wr_gray_q <= rd_wr_gray_sync;
+    end
+  end
+
+  // Clear sequence, read side.
+  always_comb begin : rd_state_next
+    rd_state_d = rd_state_q;
+    case (rd_state_q)
+      R_WAIT, R_RUN: begin
+        if (rd_wr_req_sync) begin
+          rd_state_d = R_ACK;
+        end
+      end
+      R_ACK: begin
+        if (!rd_wr_req_sync && (rd_wr_gray_q == '0)) begin
+          rd_state_d = R_RUN;
+        end
+      end
+      default: rd_state_d = R_WAIT;
+    endcase
+  end
+
+  assign rd_clear   = (rd_state_q != R_ACK) && rd_wr_req_sync;
+  assign rd_level   = gray2bin(rd_wr_gray_q) - rd_bin_q;
+  assign rd_valid_o = (rd_state_q == R_RUN) && !rd_wr_req_sync && (rd_level != '0);
+  assign rd_pop     = rd_valid_o && rd_ready_i;
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin : rd_ctrl_regs
+    if (!rd_rst_ni) begin
+      rd_state_q <= R_WAIT;
+      rd_req_q   <= 1'b1;
+      rd_ack_q   <= 1'b0;
+    end else begin
+      rd_state_q <= rd_state_d;
+      rd_req_q   <= (rd_state_d == R_WAIT);
+      rd_ack_q   <= (rd_state_d == R_ACK);
+    end
+  end
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin : rd_ptr_regs
+    if (!rd_rst_ni) begin
+      rd_bin_q  <= '0;
+      rd_gray_q <= '0;
+    end else if (rd_clear) begin
+      rd_bin_q  <= '0;
+      rd_gray_q <= '0;
+    end else if (rd_pop) begin
+      rd_bin_q  <= rd_bin_q + 1'b1;
+      rd_gray_q <= bin2gray(rd_bin_q + 1'b1);
+    end
+  end
+
+  assign rd_data_o = fifo_mem_q[rd_bin_q[AddrW-1:0]];
+
+endmodule
+
+`default_nettype wire
