@@ -1,0 +1,125 @@
+// Message block buffer of the unified hash core.
+//
+// Function: collects the next block (SHA-2) or rate block (Keccak) from the framing unit while
+// the bank computes the current one, and hands it over in one cycle (take_i). Word formats
+// (hce_pkg::blk_word_t): in 64-bit modes word i goes to entry i; in SHA-224/256 modes
+// (w32_i) word i of job lane l carries {W[2i], W[2i+1]} and goes to entries 2i and 2i+1, half
+// l (bits 31:0 for lane 0, 63:32 for lane 1), so the two lanes of a dual pair fill their own
+// halves in any interleaving. A lane's block is complete (full_o) at its blk_last word; its
+// msg_last marks the pass's final block (final_o). A word is accepted while its lane is
+// active and its block is not complete. take_i empties the taken lanes; clear_i zeroizes the
+// buffer and its state.
+// Latency: a word is in buf_o the cycle after its handshake. Handshakes: word valid/ready.
+
+`default_nettype none
+
+module hce_core_buf (
+  input  wire logic                                  clk_i,       // eclk
+  input  wire logic                                  rst_ni,      // reset, active low
+  // Block words from the framing unit
+  input  wire logic                                  word_valid_i,
+  output logic                                       word_ready_o,
+  input  wire hce_pkg::blk_word_t                    word_i,
+  // Configuration of the running pass
+  input  wire logic                                  w32_i,       // SHA-224/256 word format
+  input  wire logic [hce_core_pkg::JOB_LANES-1:0]    lane_act_i,  // job lanes taking words
+  // Hand-over to the bank
+  input  wire logic [hce_core_pkg::JOB_LANES-1:0]    take_i,      // lanes whose block is taken
+  input  wire logic                                  clear_i,     // zeroize and empty
+  output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] buf_o,  // block words
+  output logic [hce_core_pkg::JOB_LANES-1:0]         full_o,      // block complete, per lane
+  output logic [hce_core_pkg::JOB_LANES-1:0]         final_o,     // it is the final block
+  output logic                                       empty_o      // no word held
+);
+
+  localparam int unsigned NL    = hce_core_pkg::JOB_LANES;
+  localparam int unsigned DEPTH = hce_pkg::MAX_RATE_LANES;
+  localparam int unsigned HW    = hce_core_pkg::HALF_W;
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+
+  logic [NL-1:0][IDX_W-1:0] wr_idx_q;     // next word of each lane's block
+  logic [NL-1:0]            full_q;
+  logic [NL-1:0]            final_q;
+  logic [NL-1:0]            started_q;    // at least one word of the block is held
+  logic                     word_lane;    // lane the offered word belongs to
+  logic                     word_fire;    // word handshake
+  logic [DEPTH-1:0][NL-1:0] half_we;      // entry half write enables
+  logic [DEPTH-1:0][hce_pkg::LANE_W-1:0] entry_d;  // entry write data
+
+  assign word_lane    = w32_i ? word_i.lane : 1'b0;
+  assign word_ready_o = lane_act_i[word_lane] && !full_q[word_lane] && !clear_i;
+  assign word_fire    = word_valid_i && word_ready_o;
+
+  // Entry write enables and data: one 64-bit entry, or two halves in SHA-224/256 format.
+  always_comb begin
+    half_we = '0;
+    entry_d = buf_o;
+    if (clear_i) begin
+      half_we = '1;
+      entry_d = '0;
+    end else if (word_fire && !w32_i) begin
+      half_we[wr_idx_q[0]] = '1;
+      entry_d[wr_idx_q[0]] = word_i.data;
+    end else if (word_fire) begin
+      half_we[{wr_idx_q[word_lane][IDX_W-2:0], 1'b0}][word_lane] = 1'b1;
+      half_we[{wr_idx_q[word_lane][IDX_W-2:0], 1'b1}][word_lane] = 1'b1;
+      if (word_lane) begin
+        entry_d[{wr_idx_q[1][IDX_W-2:0], 1'b0}][2*HW-1:HW] = word_i.data[2*HW-1:HW];
+        entry_d[{wr_idx_q[1][IDX_W-2:0], 1'b1}][2*HW-1:HW] = word_i.data[HW-1:0];
+      end else begin
+        entry_d[{wr_idx_q[0][IDX_W-2:0], 1'b0}][HW-1:0] = word_i.data[2*HW-1:HW];
+        entry_d[{wr_idx_q[0][IDX_W-2:0], 1'b1}][HW-1:0] = word_i.data[HW-1:0];
+      end
+    end
+  end
+
+  // Entry registers: datapath, written only through the enables above.
+  for (genvar i = 0; i < DEPTH; i++) begin : gen_entry
+    always_ff @(posedge clk_i) begin
+      if (half_we[i][0]) begin
+        buf_o[i][HW-1:0] <= entry_d[i][HW-1:0];
+      end
+    end
+    always_ff @(posedge clk_i) begin
+      if (half_we[i][1]) begin
+        buf_o[i][2*HW-1:HW] <= entry_d[i][2*HW-1:HW];
+      end
+    end
+  end
+
+  // Fill state per lane.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_idx_q  <= '0;
+      full_q    <= '0;
+      final_q   <= '0;
+      started_q <= '0;
+    end else if (clear_i) begin
+      wr_idx_q  <= '0;
+      full_q    <= '0;
+      final_q   <= '0;
+      started_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NL; l++) begin
+        if (take_i[l]) begin
+          wr_idx_q[l]  <= '0;
+          full_q[l]    <= 1'b0;
+          final_q[l]   <= 1'b0;
+          started_q[l] <= 1'b0;
+        end else if (word_fire && (word_lane == l[0])) begin
+          wr_idx_q[l]  <= wr_idx_q[l] + 1'b1;
+          full_q[l]    <= word_i.blk_last;
+          final_q[l]   <= word_i.blk_last && word_i.msg_last;
+          started_q[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign full_o  = full_q;
+  assign final_o = final_q;
+  assign empty_o = (started_q == '0);
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,258 @@
+// Datapath of the unified hash core: state bank, SHA-2 round and schedule, Keccak round,
+// chaining registers and the per-lane next-state selection.
+//
+// Function: each cycle performs the operations in ctl_i (hce_core_pkg::dp_ctl_t). The bank
+// holds the SHA-2 schedule window (lanes 0..15) and working variables (lanes 16..23) or the 25
+// Keccak lanes. SHA-2: sha_start loads the window from the block buffer and the working
+// variables from the chaining registers (home order, or in the last update step with the two
+// adder outputs) and precomputes round 0; sha_round shifts the window, writes W(t+16) into
+// lane 15, writes the new a and e and precomputes the next round's h + K + W and
+// d + h + K + W into pre_q/dpre_q. Keccak: kec_round writes Rnd(bank xor block) (absorb) or
+// Rnd(bank) into every lane. The next-state selection of each lane is one multiplexer shared
+// by both families (SHARMONY, section 4.1).
+// Latency: one cycle per operation. Handshakes: none.
+
+`default_nettype none
+
+module hce_core_dp (
+  input  wire logic                                   clk_i,      // eclk
+  input  wire logic                                   rst_ni,     // reset, active low
+  // Control and configuration
+  input  wire hce_core_pkg::dp_ctl_t                  ctl_i,      // operations of this cycle
+  input  wire hce_core_pkg::dp_cfg_t                  cfg_i,      // configuration of the pass
+  input  wire logic [hce_pkg::LANE_W-1:0]             const_i,    // K of the next SHA-2 round
+                                                                  // or RC of this Keccak round
+  // Block buffer
+  input  wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] buf_i,
+  // Initial value, midstate and restore words
+  input  wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] iv_i,
+  input  wire logic [hce_pkg::LANE_IDX_W-1:0]         wr_idx_i,   // word or lane index
+  input  wire logic [hce_pkg::LANE_W-1:0]             wr_data_i,  // word or lane value
+  // Parity
+  input  wire logic [hce_pkg::LANES-1:0]              flip_i,     // injection, one-hot or zero
+  input  wire logic [hce_pkg::LANES-1:0]              chk_en_i,   // lanes in use this cycle
+  output logic                                        par_err_o,  // a used lane is bad
+  // State
+  output logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] bank_o,  // bank lanes
+  output logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] chain_o  // H0..H7
+);
+
+  import hce_pkg::LANES;
+  import hce_pkg::LANE_W;
+  import hce_core_pkg::*;
+
+  localparam int unsigned W  = LANE_W;
+  localparam int unsigned NH = CHAIN_HALF;
+
+  logic [LANES-1:0][W-1:0] bank_q;
+  logic [LANES-1:0]        par_q;
+  logic [LANES-1:0]        lane_we;
+  logic [LANES-1:0][W-1:0] lane_d;
+  logic [LANES-1:0]        par_gen;
+  logic [LANES-1:0]        par_mv;
+  logic [LANES-1:0][W-1:0] kec_in;      // Keccak round input (bank, or bank xor block)
+  logic [LANES-1:0][W-1:0] kec_out;
+  logic [W-1:0]            half_mask;   // halves of active job lanes
+  logic [W-1:0]            a_new;
+  logic [W-1:0]            e_new;
+  logic [W-1:0]            w_new;
+  logic [W-1:0]            pre_q;       // h + K + W of the current round
+  logic [W-1:0]            dpre_q;      // d + h + K + W of the current round
+  logic [W-1:0]            pre_d;
+  logic [W-1:0]            dpre_d;
+  logic [W-1:0]            pre_w;       // precompute operands
+  logic [W-1:0]            pre_h;
+  logic [W-1:0]            pre_dv;
+  logic                    pre_en;
+  logic [NH-1:0][W-1:0]    chain_a;
+  logic [NH-1:0][W-1:0]    chain_e;
+  logic [W-1:0]            sum_a;
+  logic [W-1:0]            sum_e;
+  logic [CHAIN_WORDS-1:0][W-1:0] start_vars;  // a..h loaded by sha_start
+
+  assign half_mask = {{HALF_W{cfg_i.half_act[1]}}, {HALF_W{cfg_i.half_act[0]}}};
+
+  // ---------------------------------------------------------------------------------------
+  // Round logic
+  // ---------------------------------------------------------------------------------------
+  // Keccak round input: the rate lanes absorb the block in the round's own cycle.
+  always_comb begin
+    for (int unsigned i = 0; i < LANES; i++) begin
+      kec_in[i] = bank_q[i];
+      if (ctl_i.absorb && (i < hce_pkg::MAX_RATE_LANES) && (i < 32'(cfg_i.rate))) begin
+        kec_in[i] = bank_q[i] ^ buf_i[i];
+      end
+    end
+  end
+
+  hce_keccak_round u_keccak (
+    .state_i (kec_in),
+    .rc_i    (const_i),
+    .state_o (kec_out)
+  );
+
+  hce_sha2_round u_sha2 (
+    .a_i    (bank_q[LANE_A]),
+    .b_i    (bank_q[LANE_B]),
+    .c_i    (bank_q[LANE_C]),
+    .e_i    (bank_q[LANE_E]),
+    .f_i    (bank_q[LANE_F]),
+    .g_i    (bank_q[LANE_G]),
+    .pre_i  (pre_q),
+    .dpre_i (dpre_q),
+    .w32_i  (cfg_i.w32),
+    .a_o    (a_new),
+    .e_o    (e_new)
+  );
+
+  // Precompute operands: from the buffer and chaining registers at a block start, else from
+  // the bank (W(t+1) in lane 1, the next round's h is g, its d is c).
+  always_comb begin
+    if (ctl_i.sha_start) begin
+      pre_w  = buf_i[0] & half_mask;
+      pre_h  = ctl_i.start_next ? chain_e[NH-2] : chain_e[NH-1];
+      pre_dv = ctl_i.start_next ? chain_a[NH-2] : chain_a[NH-1];
+    end else begin
+      pre_w  = bank_q[1];
+      pre_h  = bank_q[LANE_G];
+      pre_dv = bank_q[LANE_C];
+    end
+  end
+
+  hce_sha2_sched u_sched (
+    .w0_i    (bank_q[0]),
+    .w1_i    (bank_q[1]),
+    .w9_i    (bank_q[9]),
+    .w14_i   (bank_q[14]),
+    .pre_w_i (pre_w),
+    .pre_h_i (pre_h),
+    .pre_d_i (pre_dv),
+    .k_i     (const_i),
+    .w32_i   (cfg_i.w32),
+    .w_new_o (w_new),
+    .pre_o   (pre_d),
+    .dpre_o  (dpre_d)
+  );
+
+  assign pre_en = ctl_i.sha_start | ctl_i.sha_round;
+
+  always_ff @(posedge clk_i) begin
+    if (pre_en) begin
+      pre_q  <= pre_d;
+      dpre_q <= dpre_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Chaining registers
+  // ---------------------------------------------------------------------------------------
+  hce_core_chain u_chain (
+    .clk_i      (clk_i),
+    .zero_i     (ctl_i.zero_chain),
+    .iv_load_i  (ctl_i.iv_load),
+    .iv_i       (iv_i),
+    .wr_i       (ctl_i.state_wr && !cfg_i.keccak),
+    .wr_idx_i   (wr_idx_i),
+    .wr_data_i  (wr_data_i),
+    .upd_i      (ctl_i.chain_upd),
+    .var_a_i    (bank_q[LANE_A]),
+    .var_e_i    (bank_q[LANE_E]),
+    .w32_i      (cfg_i.w32),
+    .half_act_i (cfg_i.half_act),
+    .chain_a_o  (chain_a),
+    .chain_e_o  (chain_e),
+    .sum_a_o    (sum_a),
+    .sum_e_o    (sum_e)
+  );
+
+  // Working variables at a block start: chaining registers at home, or in the last update
+  // step (word 3 of each register is then the old H0/H4 and the adders give the new ones).
+  always_comb begin
+    if (ctl_i.start_next) begin
+      start_vars = {chain_e[2], chain_e[1], chain_e[0], sum_e,
+                    chain_a[2], chain_a[1], chain_a[0], sum_a};
+    end else begin
+      start_vars = {chain_e, chain_a};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // State bank next-state selection
+  // ---------------------------------------------------------------------------------------
+  // Zeroization and Keccak rounds write every lane with fresh parity.
+  // SHA-2 block start writes lanes 0..23 with fresh parity.
+  // SHA-2 rounds move lanes (window shift, b..d and f..h) with their parity and write lane
+  // 15, a and e with fresh parity. A Keccak restore writes one lane.
+  always_comb begin
+    lane_we = '0;
+    lane_d  = bank_q;
+    par_gen = '0;
+    par_mv  = par_q;
+    if (ctl_i.zero_bank) begin
+      lane_we = '1;
+      lane_d  = '0;
+      par_gen = '1;
+    end else if (ctl_i.kec_round) begin
+      lane_we = '1;
+      lane_d  = kec_out;
+      par_gen = '1;
+    end else if (ctl_i.sha_start) begin
+      for (int unsigned j = 0; j < SCHED_LANES; j++) begin
+        lane_we[j] = 1'b1;
+        lane_d[j]  = buf_i[j] & half_mask;
+        par_gen[j] = 1'b1;
+      end
+      for (int unsigned j = 0; j < CHAIN_WORDS; j++) begin
+        lane_we[LANE_A+j] = 1'b1;
+        lane_d[LANE_A+j]  = start_vars[j];
+        par_gen[LANE_A+j] = 1'b1;
+      end
+    end else if (ctl_i.sha_round) begin
+      for (int unsigned j = 0; j < SCHED_LANES - 1; j++) begin
+        lane_we[j] = 1'b1;
+        lane_d[j]  = bank_q[j+1];
+        par_mv[j]  = par_q[j+1];
+      end
+      lane_we[SCHED_LANES-1] = 1'b1;
+      lane_d[SCHED_LANES-1]  = w_new;
+      par_gen[SCHED_LANES-1] = 1'b1;
+      for (int unsigned j = 0; j < CHAIN_WORDS; j++) begin
+        lane_we[LANE_A+j] = 1'b1;
+      end
+      lane_d[LANE_A]  = a_new;
+      par_gen[LANE_A] = 1'b1;
+      lane_d[LANE_E]  = e_new;
+      par_gen[LANE_E] = 1'b1;
+      for (int unsigned j = 1; j < NH; j++) begin
+        lane_d[LANE_A+j] = bank_q[LANE_A+j-1];
+        par_mv[LANE_A+j] = par_q[LANE_A+j-1];
+        lane_d[LANE_E+j] = bank_q[LANE_E+j-1];
+        par_mv[LANE_E+j] = par_q[LANE_E+j-1];
+      end
+    end else if (ctl_i.state_wr && cfg_i.keccak && (wr_idx_i < hce_pkg::LANE_IDX_W'(LANES))) begin
+      lane_we[wr_idx_i] = 1'b1;
+      lane_d[wr_idx_i]  = wr_data_i;
+      par_gen[wr_idx_i] = 1'b1;
+    end
+  end
+
+  hce_core_bank u_bank (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .lane_we_i (lane_we),
+    .lane_d_i  (lane_d),
+    .par_gen_i (par_gen),
+    .par_d_i   (par_mv),
+    .flip_i    (flip_i),
+    .lane_q_o  (bank_q),
+    .par_q_o   (par_q),
+    .chk_en_i  (chk_en_i),
+    .err_o     (par_err_o)
+  );
+
+  assign bank_o  = bank_q;
+  assign chain_o = {chain_e, chain_a};
+
+endmodule
+
+`default_nettype wire

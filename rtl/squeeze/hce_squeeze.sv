@@ -1,0 +1,510 @@
+// Squeeze and output unit of one engine.
+//
+// Function: pairs each output request (hce_pkg::sqz_cmd_t, in pass order) with the final
+// state of its pass. The core presents that state once (core_sqz handshake): the squeeze unit
+// captures it in the same cycle into its capture register (the SHA-2 chaining words into
+// entries 0..7, per 32-bit half for each SHA-224/256 lane; or the Keccak rate lanes), so the
+// core may start its next pass, or, when an XOF needs more than this rate block
+// (core_sqz_more_o), the next permutation at once. The captured bytes leave as ebeat_t beats
+// of 8 bytes (the last one with keep = bytes left), on the output stream or, for
+// feedback = 1, on the digest feedback stream to the framing unit: SHA-2 words big-endian
+// (FIPS 180-4, section 6), Keccak lanes little-endian (FIPS 202, section B.1), truncated to
+// out_len (0: the digest size). After a lane's last beat one eng_sts_t follows (not for
+// feedback requests). A request with suppress = 1 takes its pass's state and sends nothing
+// but its status. A parity error in the pass sends no bytes and ST_STATE_PARITY.
+// abort_i ends every held request with ST_ABORTED and clears the capture register. A beat or
+// status already offered stays offered, unchanged, until taken (valid/ready rules); an output
+// stream left open is then closed with a one-byte last beat. A request that arrives with
+// status ST_ABORTED is not paired with a pass.
+// Latency: first beat two cycles after the capture. Handshakes: valid/ready on every port.
+
+`default_nettype none
+
+module hce_squeeze #(
+  parameter int unsigned CoreIndex = 0,  // reported in eng_sts_t.core
+  parameter int unsigned CmdDepth  = 4   // output requests held
+) (
+  input  wire logic                          clk_i,                // eclk
+  input  wire logic                          rst_ni,               // eclk reset, active low
+  // Output requests from the framing unit
+  input  wire logic                          pad_sqz_cmd_valid_i,
+  output logic                               pad_sqz_cmd_ready_o,
+  input  wire hce_pkg::sqz_cmd_t             pad_sqz_cmd_i,
+  // Final state of a pass from the core
+  input  wire logic                          core_sqz_valid_i,     // state presented
+  output logic                               core_sqz_ready_o,     // captured this cycle
+  output logic                               core_sqz_more_o,      // with ready: permute again
+  input  wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_lanes_i, // halves that hold output
+  input  wire logic                          core_sqz_keccak_i,    // state is Keccak lanes
+  input  wire logic [hce_pkg::LANE_IDX_W-1:0] core_sqz_rate_i,     // Keccak rate in lanes
+  input  wire logic                          core_sqz_err_i,       // parity error in the pass
+  input  wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] core_sqz_state_i,
+  // Output stream (digest, tag or XOF bytes)
+  output logic                               out_valid_o,
+  input  wire logic                          out_ready_i,
+  output hce_pkg::ebeat_t                    out_o,
+  // Digest feedback to the framing unit
+  output logic                               sqz_pad_fb_valid_o,
+  input  wire logic                          sqz_pad_fb_ready_i,
+  output hce_pkg::ebeat_t                    sqz_pad_fb_o,
+  // Completion status
+  output logic                               sts_valid_o,
+  input  wire logic                          sts_ready_i,
+  output hce_pkg::eng_sts_t                  sts_o,
+  // Control
+  input  wire logic                          abort_i,              // end every request
+  output logic                               idle_o                // nothing held
+);
+
+  import hce_pkg::*;
+  import hce_core_pkg::*;
+
+  localparam int unsigned NL      = JOB_LANES;
+  localparam int unsigned HW      = HALF_W;
+  localparam int unsigned CAP_N   = MAX_RATE_LANES;
+  localparam int unsigned IDX_W   = $clog2(CAP_N);
+  localparam int unsigned LEVEL_W = $clog2(CmdDepth + 1);
+
+  if (CmdDepth < 2) begin : gen_depth_check
+    $error("hce_squeeze: CmdDepth must be at least 2");
+  end
+  if (CoreIndex >= MAX_CORES) begin : gen_core_check
+    $error("hce_squeeze: CoreIndex must be below hce_pkg::MAX_CORES");
+  end
+
+  typedef enum logic [2:0] {
+    S_IDLE,   // no current request
+    S_WAIT,   // waiting for the captured state of the current request
+    S_OUT,    // sending beats
+    S_CLOSE,  // abort: closing the open output stream
+    S_STS     // sending the status
+  } sqz_state_e;
+
+  sqz_state_e state_q;
+  sqz_state_e state_d;
+
+  // Request queue
+  logic     fifo_wr_ready;
+  logic     fifo_rd_valid;
+  logic     fifo_pop;
+  sqz_cmd_t fifo_head;
+  logic [LEVEL_W-1:0] fifo_level;
+
+  // Current request (its core field is not used: the status reports CoreIndex)
+  /* verilator lint_off UNUSEDSIGNAL */
+  sqz_cmd_t           cur_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NL-1:0]      cur_own;       // capture halves the current request reads
+  logic               cur_w32;
+  logic [LEN_W-1:0]   rem_q;         // bytes still to send
+  logic [LEN_W-1:0]   cap_rem_q;     // Keccak: bytes not yet covered by a capture
+  logic [LEN_W-1:0]   sent_q;        // bytes sent
+  logic [IDX_W-1:0]   beat_idx_q;    // capture entry (Keccak, SHA-512) or pair of entries
+  logic               first_q;       // no capture used yet for this request
+  logic               err_q;         // parity error seen for this request
+  logic               aborted_q;     // the current request was aborted
+  logic               abort_act;     // an abort of the current request is in progress
+  logic               stream_open_q; // beats sent without the last one
+  logic [LEVEL_W-1:0] abort_cnt_q;   // queued requests that still end as aborted
+
+  // Capture register
+  logic [CAP_N-1:0][LANE_W-1:0] cap_q;
+  logic [NL-1:0]                cap_full_q;
+  logic [NL-1:0]                cap_err_q;
+  logic [LANE_IDX_W-1:0]        cap_rate_q;
+  logic                         cap_fire;
+  logic [NL-1:0]                cap_set;      // halves written by this capture
+  logic [NL-1:0]                cap_clr;      // halves released by the output side
+  logic [LEN_W-1:0]             rate_bytes;
+  logic [LEN_W-1:0]             eff_rem;      // Keccak bytes still wanted at this capture
+  logic                         kec_take_ok;  // a Keccak capture may happen now
+  logic                         cap_zero;     // abort: zeroize the capture register
+  logic                         zero_pend_q;  // abort: zeroize after the offered beat
+
+  // Beat in progress
+  logic             beat_valid;
+  logic             beat_fire;
+  logic             beat_ready;
+  ebeat_t           beat;
+  logic [LANE_W-1:0] beat_data;
+  logic [EKEEP_CNT_W-1:0] beat_keep;
+  logic             beat_last;
+  logic             block_end;    // Keccak: last lane of the captured rate
+  logic             data_ready;   // the owned halves are captured
+  logic             discard;      // send nothing for this request
+  logic             close_fire;
+  logic             sts_fire;
+  logic             start_cur;    // a request becomes current
+
+  // ---------------------------------------------------------------------------------------
+  // Request queue
+  // ---------------------------------------------------------------------------------------
+  hce_fifo_sync #(
+    .Width ($bits(sqz_cmd_t)),
+    .Depth (CmdDepth)
+  ) u_cmd_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clr_i      (1'b0),
+    .wr_valid_i (pad_sqz_cmd_valid_i && !abort_i),
+    .wr_ready_o (fifo_wr_ready),
+    .wr_data_i  (pad_sqz_cmd_i),
+    .rd_valid_o (fifo_rd_valid),
+    .rd_ready_i (fifo_pop),
+    .rd_data_o  (fifo_head),
+    .level_o    (fifo_level)
+  );
+
+  assign pad_sqz_cmd_ready_o = fifo_wr_ready && !abort_i;
+
+  assign start_cur = (state_q == S_IDLE) && fifo_rd_valid && !abort_i;
+  assign fifo_pop  = start_cur;
+
+  // ---------------------------------------------------------------------------------------
+  // Digest sizes
+  // ---------------------------------------------------------------------------------------
+  function automatic logic [LEN_W-1:0] sha2_digest_bytes(core_alg_e alg);
+    unique case (alg)
+      CALG_SHA224, CALG_SHA512_224: return LEN_W'(28);
+      CALG_SHA256, CALG_SHA512_256: return LEN_W'(32);
+      CALG_SHA384:                  return LEN_W'(48);
+      default:                      return LEN_W'(64);
+    endcase
+  endfunction
+
+  // Bytes of a SHA-2 request: out_len, 0 meaning the digest, never more than the digest.
+  function automatic logic [LEN_W-1:0] sha2_out_bytes(core_alg_e alg, logic [LEN_W-1:0] len);
+    logic [LEN_W-1:0] digest;
+    digest = sha2_digest_bytes(alg);
+    return ((len == '0) || (len > digest)) ? digest : len;
+  endfunction
+
+  assign cur_w32 = (cur_q.alg == CALG_SHA224) || (cur_q.alg == CALG_SHA256);
+  assign cur_own = cur_w32 ? NL'(1 << cur_q.lane) : '1;
+
+  // ---------------------------------------------------------------------------------------
+  // Capture
+  // ---------------------------------------------------------------------------------------
+  // A Keccak state is taken only for the current Keccak request waiting for it, into an empty
+  // register; a SHA-2 digest whenever its halves are free (a lane of a dual pair may end
+  // before the lane whose request comes first).
+  assign rate_bytes  = LEN_W'({core_sqz_rate_i, 3'b000});
+  assign kec_take_ok = (state_q == S_WAIT) && (cur_q.alg == CALG_KECCAK) &&
+                       (cap_full_q == '0) && !aborted_q;
+  assign core_sqz_ready_o = !abort_i && !zero_pend_q && (core_sqz_keccak_i ? kec_take_ok :
+                                         ((core_sqz_lanes_i & cap_full_q) == '0));
+  assign cap_fire  = core_sqz_valid_i && core_sqz_ready_o;
+  assign cap_set   = cap_fire ? (core_sqz_keccak_i ? '1 : core_sqz_lanes_i) : '0;
+
+  // Bytes still wanted: out_len 0 of a Keccak request is the SHA-3 digest, c/2 bits
+  // (100 - 4 * rate lanes bytes); XOF requests carry their length.
+  always_comb begin
+    eff_rem = cap_rem_q;
+    if (first_q) begin
+      eff_rem = (cur_q.out_len == '0) ?
+                LEN_W'(100) - LEN_W'({core_sqz_rate_i, 2'b00}) : cur_q.out_len;
+    end
+  end
+
+  assign core_sqz_more_o = core_sqz_keccak_i && !cur_q.suppress && !core_sqz_err_i &&
+                           (eff_rem > rate_bytes);
+
+  for (genvar i = 0; i < CAP_N; i++) begin : gen_cap
+    logic [NL-1:0] half_we;
+    logic [LANE_W-1:0] entry_d;
+    always_comb begin
+      half_we = '0;
+      entry_d = core_sqz_state_i[i];
+      if (cap_zero) begin
+        half_we = '1;
+        entry_d = '0;
+      end else if (cap_fire && (core_sqz_keccak_i || (i < CHAIN_WORDS))) begin
+        half_we = cap_set;
+      end
+    end
+    always_ff @(posedge clk_i) begin
+      if (half_we[0]) begin
+        cap_q[i][HW-1:0] <= entry_d[HW-1:0];
+      end
+    end
+    always_ff @(posedge clk_i) begin
+      if (half_we[1]) begin
+        cap_q[i][LANE_W-1:HW] <= entry_d[LANE_W-1:HW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_full_q <= '0;
+      cap_err_q  <= '0;
+      cap_rate_q <= '0;
+    end else if (cap_zero) begin
+      cap_full_q <= '0;
+      cap_err_q  <= '0;
+    end else begin
+      cap_full_q <= (cap_full_q & ~cap_clr) | cap_set;
+      for (int unsigned l = 0; l < NL; l++) begin
+        if (cap_set[l]) begin
+          cap_err_q[l] <= core_sqz_err_i;
+        end
+      end
+      if (cap_fire && core_sqz_keccak_i) begin
+        cap_rate_q <= core_sqz_rate_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Output sequencing
+  // ---------------------------------------------------------------------------------------
+  assign data_ready = (cap_full_q & cur_own) == cur_own;
+  assign discard    = cur_q.suppress || ((cap_err_q & cur_own) != '0);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      S_IDLE: begin
+        if (start_cur) begin
+          state_d = ((fifo_head.status == ST_ABORTED) || (abort_cnt_q != '0)) ? S_STS : S_WAIT;
+        end
+      end
+      S_WAIT: begin
+        if (abort_act) begin
+          state_d = (stream_open_q && !cur_q.feedback) ? S_CLOSE : S_STS;
+        end else if (data_ready) begin
+          state_d = (discard && first_q) ? S_STS : S_OUT;
+        end
+      end
+      S_OUT: begin
+        if (beat_fire && beat_last) begin
+          state_d = S_STS;
+        end else if (beat_fire && abort_act) begin
+          state_d = cur_q.feedback ? S_STS : S_CLOSE;
+        end else if (beat_fire && block_end) begin
+          state_d = S_WAIT;
+        end
+      end
+      S_CLOSE: begin
+        if (close_fire) begin
+          state_d = S_STS;
+        end
+      end
+      S_STS: begin
+        if (cur_q.feedback || sts_fire) begin
+          state_d = S_IDLE;
+        end
+      end
+      default: state_d = S_IDLE;
+    endcase
+  end
+
+  // Halves released: after the last beat, at the end of a Keccak block, or when discarded.
+  always_comb begin
+    cap_clr = '0;
+    if ((state_q == S_OUT) && beat_fire && (beat_last || block_end)) begin
+      cap_clr = cur_own;
+    end else if ((state_q == S_WAIT) && data_ready && discard && first_q) begin
+      cap_clr = cur_own;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // Beat formatting
+  // ---------------------------------------------------------------------------------------
+  function automatic logic [HW-1:0] bswap32(logic [HW-1:0] value);
+    return {value[7:0], value[15:8], value[23:16], value[31:24]};
+  endfunction
+
+  function automatic logic [LANE_W-1:0] bswap64(logic [LANE_W-1:0] value);
+    return {bswap32(value[HW-1:0]), bswap32(value[LANE_W-1:HW])};
+  endfunction
+
+  // SHA-224/256: beat i holds H[2i] and H[2i+1] of the lane's half, each big-endian.
+  always_comb begin
+    logic [IDX_W-1:0] lo_idx;
+    logic [IDX_W-1:0] hi_idx;
+    logic [HW-1:0]    lo_word;
+    logic [HW-1:0]    hi_word;
+    lo_idx  = {beat_idx_q[IDX_W-2:0], 1'b0};
+    hi_idx  = {beat_idx_q[IDX_W-2:0], 1'b1};
+    lo_word = cur_q.lane ? cap_q[lo_idx][LANE_W-1:HW] : cap_q[lo_idx][HW-1:0];
+    hi_word = cur_q.lane ? cap_q[hi_idx][LANE_W-1:HW] : cap_q[hi_idx][HW-1:0];
+    if (cur_q.alg == CALG_KECCAK) begin
+      beat_data = cap_q[beat_idx_q];
+    end else if (cur_w32) begin
+      beat_data = {bswap32(hi_word), bswap32(lo_word)};
+    end else begin
+      beat_data = bswap64(cap_q[beat_idx_q]);
+    end
+  end
+
+  assign beat_last = (rem_q <= LEN_W'(EBEAT_BYTES));
+  assign beat_keep = beat_last ? EKEEP_CNT_W'(rem_q) : EKEEP_CNT_W'(EBEAT_BYTES);
+  assign block_end = (cur_q.alg == CALG_KECCAK) &&
+                     (LANE_IDX_W'(beat_idx_q) == cap_rate_q - LANE_IDX_W'(1));
+
+  always_comb begin
+    beat        = '0;
+    beat.lane   = cur_q.lane;
+    beat.poison = 1'b0;
+    if (state_q == S_CLOSE) begin
+      beat.keep = EKEEP_CNT_W'(1);
+      beat.last = 1'b1;
+    end else begin
+      beat.data = beat_data;
+      beat.keep = beat_keep;
+      beat.last = beat_last;
+    end
+  end
+
+  assign beat_valid = (state_q == S_OUT) || (state_q == S_CLOSE);
+  assign beat_ready = cur_q.feedback ? sqz_pad_fb_ready_i : out_ready_i;
+  assign beat_fire  = (state_q == S_OUT) && beat_valid && beat_ready;
+  assign close_fire = (state_q == S_CLOSE) && out_ready_i;
+
+  assign out_valid_o        = beat_valid && !cur_q.feedback;
+  assign out_o              = beat;
+  assign sqz_pad_fb_valid_o = (state_q == S_OUT) && cur_q.feedback;
+  assign sqz_pad_fb_o       = beat;
+
+  // ---------------------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------------------
+  always_comb begin
+    sts_o           = '0;
+    sts_o.core      = CORE_W'(CoreIndex);
+    sts_o.id        = cur_q.id;
+    sts_o.lane      = cur_q.lane;
+    sts_o.out_bytes = sent_q;
+    if (aborted_q) begin
+      sts_o.status = ST_ABORTED;
+    end else if (err_q) begin
+      sts_o.status = ST_STATE_PARITY;
+    end else begin
+      sts_o.status = cur_q.status;
+    end
+  end
+
+  assign sts_valid_o = (state_q == S_STS) && !cur_q.feedback;
+  assign sts_fire    = sts_valid_o && sts_ready_i;
+
+  // ---------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q <= '0;
+    end else if (start_cur) begin
+      cur_q <= fifo_head;
+    end
+  end
+
+  // Byte counters of the current request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rem_q      <= '0;
+      cap_rem_q  <= '0;
+      sent_q     <= '0;
+      beat_idx_q <= '0;
+      first_q    <= 1'b0;
+    end else if (start_cur) begin
+      rem_q      <= sha2_out_bytes(fifo_head.alg, fifo_head.out_len);
+      cap_rem_q  <= '0;
+      sent_q     <= '0;
+      beat_idx_q <= '0;
+      first_q    <= 1'b1;
+    end else begin
+      if (cap_fire && core_sqz_keccak_i) begin
+        cap_rem_q <= (eff_rem > rate_bytes) ? eff_rem - rate_bytes : '0;
+        if (first_q) begin
+          rem_q <= eff_rem;
+        end
+      end
+      if (beat_fire) begin
+        rem_q      <= rem_q - LEN_W'(beat_keep);
+        sent_q     <= sent_q + LEN_W'(beat_keep);
+        beat_idx_q <= block_end ? '0 : beat_idx_q + 1'b1;
+      end
+      if ((state_q == S_WAIT) && data_ready) begin
+        first_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= 1'b0;
+    end else if (start_cur) begin
+      err_q <= 1'b0;
+    end else if ((state_q == S_WAIT) && data_ready && ((cap_err_q & cur_own) != '0)) begin
+      err_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_open_q <= 1'b0;
+    end else if (start_cur) begin
+      stream_open_q <= 1'b0;
+    end else if (beat_fire) begin
+      stream_open_q <= !beat_last;
+    end else if (close_fire) begin
+      stream_open_q <= 1'b0;
+    end
+  end
+
+  // Abort: the current request and every queued one end as aborted. A status already offered
+  // (S_STS) is sent as it is; the current request's abort lasts until its status is taken.
+  assign abort_act = aborted_q || (abort_i && (state_q != S_IDLE) && (state_q != S_STS));
+
+  // The capture register is zeroized at once, or, while a beat read from it is offered, as
+  // soon as the output leaves S_OUT.
+  assign cap_zero = (abort_i || zero_pend_q) && (state_q != S_OUT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_pend_q <= 1'b0;
+    end else if (abort_i && (state_q == S_OUT)) begin
+      zero_pend_q <= 1'b1;
+    end else if (state_q != S_OUT) begin
+      zero_pend_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_q <= 1'b0;
+    end else if (start_cur) begin
+      aborted_q <= (fifo_head.status == ST_ABORTED) || (abort_cnt_q != '0);
+    end else if (abort_i && (state_q != S_IDLE) && (state_q != S_STS)) begin
+      aborted_q <= 1'b1;
+    end else if ((state_q == S_STS) && (cur_q.feedback || sts_fire)) begin
+      aborted_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_cnt_q <= '0;
+    end else if (abort_i) begin
+      abort_cnt_q <= fifo_level;
+    end else if (start_cur && (abort_cnt_q != '0)) begin
+      abort_cnt_q <= abort_cnt_q - 1'b1;
+    end
+  end
+
+  assign idle_o = (state_q == S_IDLE) && !fifo_rd_valid && (cap_full_q == '0) &&
+                  (abort_cnt_q == '0) && !aborted_q && !zero_pend_q;
+
+endmodule
+
+`default_nettype wire
