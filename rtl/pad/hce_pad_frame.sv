@@ -1,0 +1,249 @@
+// Block framer of one framing lane: packer words in, padded block words in core order out.
+//
+// Function: counts the words of the block, forwards packer words, zero-fills to the block end
+// after a fill marker (bytepad), and after the pad marker places the first padding byte right
+// after the last byte, zeros, and either the SHA-2 length field in the last one or two words
+// (FIFO 180-4 section 5.1; a new block when the field does not fit) or the final 1 of pad10*1
+// in bit 7 of the block's last byte (FIPS 202 section 5.1). The length is a 128-bit bit count
+// made of a registered count of full words and the byte count of the final word. SHA-2 words
+// are byte-reversed into big-endian order; Keccak lanes pass in stream (little-endian) order.
+// Latency: none (the word is built from the packer's registered word); one word per cycle.
+// Handshakes: pk_valid_i/pk_ready_o from the packer; out_valid_o/out_ready_i to the lane
+// multiplexer. pass_start_i arms the framer for a pass; done_o is high after the word with
+// msg_last has left.
+
+`default_nettype none
+
+module hce_pad_frame
+  import hce_pad_pkg::*;
+(
+  input  wire logic                clk_i,        // eclk
+  input  wire logic                rst_ni,       // eclk reset, active low
+  input  wire logic                pass_start_i, // pulse: a pass starts in this lane
+  input  wire lane_cfg_t           cfg_i,        // pass configuration
+  // Packer words
+  input  wire logic                pk_valid_i,   // word present
+  output logic                     pk_ready_o,   // word taken
+  input  wire logic [63:0]         pk_data_i,    // bytes, byte 0 in bits 7:0, zero above cnt
+  input  wire logic [CNT_W-1:0]    pk_cnt_i,     // valid bytes 0..8
+  input  wire mark_e               pk_mark_i,    // marker ending the run
+  // Block words
+  output logic                     out_valid_o,  // word present
+  input  wire logic                out_ready_i,  // word taken
+  output logic [63:0]              out_data_o,   // word in core order
+  output logic                     out_blk_last_o,
+  output logic                     out_msg_last_o,
+  output logic                     done_o        // the pass's final word has left
+);
+
+  // Framer states.
+  typedef enum logic [2:0] {
+    FR_IDLE  = 3'd0,  // no pass
+    FR_DATA  = 3'd1,  // forwarding packer words
+    FR_ZFILL = 3'd2,  // zero words to the block end (bytepad)
+    FR_PADB  = 3'd3,  // the padding byte goes at byte 0 of this word
+    FR_TAIL  = 3'd4,  // zero words, then the length field or the final bit
+    FR_DONE  = 3'd5   // final word sent
+  } fr_state_e;
+
+  fr_state_e           fr_state_q;
+  fr_state_e           fr_state_d;
+  logic [BLKW_W-1:0]   fr_widx_q;      // word index in the block
+  logic [BLKW_W-1:0]   fr_widx_d;
+  logic                fr_final_q;     // the block in FR_TAIL is the pass's final block
+  logic                fr_final_d;
+  logic [WCNT_W-1:0]   fr_wcnt_q;      // full words of the pass (SHA-2 length)
+  logic [WCNT_W-1:0]   fr_wcnt_d;
+  logic [2:0]          fr_tailb_q;     // bytes of the final partial word (SHA-2 length)
+  logic [2:0]          fr_tailb_d;
+  logic                fr_cnt_en;
+
+  logic                fr_fire;        // output word taken
+  logic                fr_blk_end;     // this word is the block's last
+  logic [BLKW_W-1:0]   fr_len_words;   // words of the length field (0 for Keccak)
+  logic                fr_fits;        // a padding byte at this index leaves room for the length
+  logic [63:0]         fr_word;        // word in stream order
+  logic                fr_padb_here;   // this word carries the padding byte
+  logic [2:0]          fr_padb_pos;    // its byte position
+  logic                fr_final_word;  // this word carries msg_last
+  logic                fr_len_word;    // this word is a length word (already big-endian)
+  logic [127:0]        fr_bit_len;
+
+  assign fr_blk_end   = (fr_widx_q == (cfg_i.blk_words - BLKW_W'(1)));
+  assign fr_len_words = cfg_i.sha2 ? (cfg_i.len128 ? BLKW_W'(2) : BLKW_W'(1)) : '0;
+  assign fr_fits      = (fr_widx_q < (cfg_i.blk_words - fr_len_words));
+  assign fr_bit_len   = {fr_wcnt_q, fr_tailb_q, 3'b000};
+  assign fr_fire      = out_valid_o && out_ready_i;
+
+  // Output word and its flags, by state.
+  always_comb begin
+    out_valid_o    = 1'b0;
+    pk_ready_o     = 1'b0;
+    fr_word        = '0;
+    fr_padb_here   = 1'b0;
+    fr_padb_pos    = '0;
+    fr_len_word    = 1'b0;
+    fr_final_word  = 1'b0;
+    unique case (fr_state_q)
+      FR_DATA: begin
+        // A fill marker with no bytes at a block start adds nothing: the run was aligned.
+        out_valid_o = pk_valid_i &&
+                      !((pk_mark_i == MARK_FILL) && (pk_cnt_i == '0) && (fr_widx_q == '0));
+        pk_ready_o  = out_ready_i || !out_valid_o;
+        fr_word     = pk_data_i;
+        if ((pk_mark_i == MARK_PAD) && (pk_cnt_i != CNT_W'(8))) begin
+          fr_padb_here = 1'b1;
+          fr_padb_pos  = pk_cnt_i[2:0];
+          fr_final_word = !cfg_i.sha2 && fr_blk_end;
+        end
+      end
+      FR_ZFILL: begin
+        out_valid_o = 1'b1;
+      end
+      FR_PADB: begin
+        out_valid_o   = 1'b1;
+        fr_padb_here  = 1'b1;
+        fr_final_word = !cfg_i.sha2 && fr_blk_end;
+      end
+      FR_TAIL: begin
+        out_valid_o   = 1'b1;
+        fr_final_word = fr_final_q && fr_blk_end;
+        if (fr_final_q && cfg_i.sha2) begin
+          if (fr_blk_end) begin
+            fr_len_word = 1'b1;
+            fr_word     = fr_bit_len[63:0];
+          end else if (cfg_i.len128 && (fr_widx_q == (cfg_i.blk_words - BLKW_W'(2)))) begin
+            fr_len_word = 1'b1;
+            fr_word     = fr_bit_len[127:64];
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+    if (fr_padb_here) begin
+      fr_word = fr_word | ({56'h0, cfg_i.pad_byte} << {fr_padb_pos, 3'b000});
+    end
+    // The final 1 of pad10*1 is bit 7 of the last byte of the rate.
+    if (fr_final_word && !cfg_i.sha2) begin
+      fr_word[63] = 1'b1;
+    end
+  end
+
+  assign out_data_o     = (cfg_i.sha2 && !fr_len_word) ? bswap64(fr_word) : fr_word;
+  assign out_blk_last_o = fr_blk_end;
+  assign out_msg_last_o = fr_final_word;
+  assign done_o         = (fr_state_q == FR_DONE);
+
+  // Next state.
+  always_comb begin
+    fr_state_d = fr_state_q;
+    fr_final_d = fr_final_q;
+    unique case (fr_state_q)
+      FR_IDLE, FR_DONE: begin
+        if (pass_start_i) begin
+          fr_state_d = FR_DATA;
+        end
+      end
+      FR_DATA: begin
+        if (fr_fire) begin
+          unique case (pk_mark_i)
+            MARK_FILL: fr_state_d = fr_blk_end ? FR_DATA : FR_ZFILL;
+            MARK_PAD: begin
+              if (pk_cnt_i == CNT_W'(8)) begin
+                fr_state_d = FR_PADB;
+              end else if (fr_final_word) begin
+                fr_state_d = FR_DONE;
+              end else begin
+                // Keccak: the final bit is in this block. SHA-2: the length field is in this
+                // block if the padding byte left room for it, else in a new block.
+                fr_state_d = FR_TAIL;
+                fr_final_d = !cfg_i.sha2 || fr_fits || fr_blk_end;
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+      FR_ZFILL: begin
+        if (fr_fire && fr_blk_end) begin
+          fr_state_d = FR_DATA;
+        end
+      end
+      FR_PADB: begin
+        if (fr_fire) begin
+          fr_state_d = fr_final_word ? FR_DONE : FR_TAIL;
+          fr_final_d = !cfg_i.sha2 || fr_fits || fr_blk_end;
+        end
+      end
+      FR_TAIL: begin
+        if (fr_fire) begin
+          if (fr_final_word) begin
+            fr_state_d = FR_DONE;
+          end else if (fr_blk_end) begin
+            fr_final_d = 1'b1;
+          end
+        end
+      end
+      default: begin
+        fr_state_d = FR_IDLE;
+      end
+    endcase
+  end
+
+  // Word index in the block.
+  always_comb begin
+    fr_widx_d = fr_widx_q;
+    if (pass_start_i) begin
+      fr_widx_d = '0;
+    end else if (fr_fire) begin
+      fr_widx_d = fr_blk_end ? '0 : (fr_widx_q + BLKW_W'(1));
+    end
+  end
+
+  // SHA-2 length: full words counted one at a time, the final partial word's bytes kept apart.
+  always_comb begin
+    fr_wcnt_d  = fr_wcnt_q;
+    fr_tailb_d = fr_tailb_q;
+    fr_cnt_en  = 1'b0;
+    if (pass_start_i) begin
+      fr_wcnt_d  = '0;
+      fr_tailb_d = '0;
+      fr_cnt_en  = 1'b1;
+    end else if (fr_fire && (fr_state_q == FR_DATA)) begin
+      fr_cnt_en = 1'b1;
+      if (pk_cnt_i == CNT_W'(8)) begin
+        fr_wcnt_d = fr_wcnt_q + WCNT_W'(1);
+      end else begin
+        fr_tailb_d = pk_cnt_i[2:0];
+      end
+    end
+  end
+
+  // Registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fr_state_q <= FR_IDLE;
+      fr_widx_q  <= '0;
+      fr_final_q <= 1'b0;
+    end else begin
+      fr_state_q <= fr_state_d;
+      fr_widx_q  <= fr_widx_d;
+      fr_final_q <= fr_final_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fr_wcnt_q  <= '0;
+      fr_tailb_q <= '0;
+    end else if (fr_cnt_en) begin
+      fr_wcnt_q  <= fr_wcnt_d;
+      fr_tailb_q <= fr_tailb_d;
+    end
+  end
+
+endmodule
+
+`default_nettype wire

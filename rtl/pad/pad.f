@@ -1,0 +1,7 @@
+# Framing unit (hce_pad). Needs rtl/pkg/hce_pkg.sv and rtl/common/common.f before it.
+rtl/pad/hce_pad_pkg.sv
+rtl/pad/hce_pad_pack.sv
+rtl/pad/hce_pad_frame.sv
+rtl/pad/hce_pad_lane.sv
+rtl/pad/hce_pad_seq.sv
+rtl/pad/hce_pad.sv
