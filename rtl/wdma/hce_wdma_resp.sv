@@ -1,0 +1,276 @@
+// Write DMA response tracking: burst slots, write responses and per-source done.
+//
+// Function: each burst in flight holds one of NumOutstanding slots (AXI write ID = 0x20 +
+// slot). A slot records its B response and any uncorrectable buffer error seen on its W
+// beats. Each source keeps its granted bursts, and its commands of zero bytes, in an order
+// FIFO; the head retires once its B response is in (zero-byte commands retire at once), its
+// slot is freed, and the command's first error is kept. The command's last burst pushes one
+// done record. Done therefore follows every B response of the command and keeps command
+// order per source even when responses of different IDs return out of order.
+// Latency: done_valid_o 3 cycles after the B handshake of the command's last outstanding
+// burst (input register, retire, done FIFO). Handshakes: done is valid/ready; B is always
+// taken (bready = 1); alloc, zero and ecc are single-cycle strobes.
+
+`default_nettype none
+
+module hce_wdma_resp #(
+  parameter int unsigned NumOutstanding = 8,  // burst slots, 1..8
+  parameter int unsigned NumSources     = 5   // write sources
+) (
+  input  wire logic                                 clk_i,          // aclk
+  input  wire logic                                 rst_ni,         // aclk reset, active low
+  // Slot allocation for a granted burst
+  output logic                                      slot_avail_o,   // a slot is free
+  output logic [$clog2(NumOutstanding+1)-1:0]       slot_idx_o,     // the free slot granted
+  input  wire logic                                 alloc_i,        // burst granted
+  input  wire logic [$clog2(NumSources+1)-1:0]      alloc_src_i,    // its source
+  input  wire logic                                 alloc_last_i,   // its command's last burst
+  // Order FIFO space and zero-byte commands
+  output logic [NumSources-1:0]                     ord_ready_o,    // an entry can be pushed
+  input  wire logic [NumSources-1:0]                zero_i,         // zero-byte command retired
+  // Uncorrectable buffer error on a W beat
+  input  wire logic                                 ecc_i,          // strobe
+  input  wire logic [$clog2(NumOutstanding+1)-1:0]  ecc_slot_i,     // slot of the W burst
+  // AXI4 write response
+  input  wire logic                                 b_valid_i,      // B handshake
+  input  wire logic [hce_pkg::AXI_ID_W-1:0]         b_id_i,         // BID
+  input  wire logic [1:0]                           b_resp_i,       // BRESP
+  // Done per source, in command order
+  output logic [NumSources-1:0]                     done_valid_o,   // command complete
+  input  wire logic [NumSources-1:0]                done_ready_i,   // done taken
+  output hce_pkg::wr_done_t [NumSources-1:0]        done_o,         // source and status
+  // Status
+  output logic                                      idle_o          // no slot busy
+);
+
+  import hce_pkg::*;
+  import hce_wdma_pkg::*;
+
+  localparam int unsigned SlotW = $clog2(NumOutstanding + 1);  // slot index bits
+  localparam int unsigned SrcW = $clog2(NumSources + 1);       // source index bits
+  localparam int unsigned OrdDepth = NumOutstanding + 2;       // bursts in flight and zeros
+  localparam int unsigned OrdW = SlotW + 2;                    // {zero, last, slot}
+  localparam int unsigned DoneDepth = 2;
+
+  if (NumOutstanding < 1 || NumOutstanding > MAX_OUTSTANDING) begin : gen_bad_outstanding
+    $error("hce_wdma_resp: NumOutstanding must be 1 to 8");
+  end
+  if (NumSources < 1 || NumSources > 8) begin : gen_bad_sources
+    $error("hce_wdma_resp: NumSources must be 1 to 8");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // B input register: the response is recorded in its slot the cycle after the handshake.
+  // ---------------------------------------------------------------------------------------------
+  logic                b_valid_q;
+  logic [AXI_ID_W-1:0] b_id_q;
+  logic [1:0]          b_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= b_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_i) begin
+      b_id_q <= b_id_i;
+      b_resp_q <= b_resp_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------------------------
+  logic [NumOutstanding-1:0] slot_busy_q;   // burst in flight
+  logic [NumOutstanding-1:0] slot_bdone_q;  // its B response is in
+  logic [NumOutstanding-1:0] slot_ecc_q;    // a W beat had an uncorrectable buffer error
+  logic [1:0]                slot_resp_q [NumOutstanding];
+  logic [NumOutstanding-1:0] slot_free;     // retired this cycle (from the retire logic)
+  logic [NumOutstanding-1:0] slot_alloc;
+  logic [NumOutstanding-1:0] slot_b;
+
+  // Lowest free slot.
+  always_comb begin
+    slot_avail_o = 1'b0;
+    slot_idx_o = '0;
+    for (int unsigned k = NumOutstanding; k > 0; k--) begin
+      if (!slot_busy_q[k-1]) begin
+        slot_avail_o = 1'b1;
+        slot_idx_o = SlotW'(k - 1);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      slot_alloc[k] = alloc_i && (slot_idx_o == SlotW'(k));
+      slot_b[k] = b_valid_q && (b_id_q == (WR_ID_BASE + AXI_ID_W'(k)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+      slot_bdone_q <= '0;
+      slot_ecc_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumOutstanding; k++) begin
+        if (slot_alloc[k]) begin
+          slot_busy_q[k] <= 1'b1;
+          slot_bdone_q[k] <= 1'b0;
+          slot_ecc_q[k] <= 1'b0;
+        end else begin
+          if (slot_free[k]) begin
+            slot_busy_q[k] <= 1'b0;
+          end
+          if (slot_b[k]) begin
+            slot_bdone_q[k] <= 1'b1;
+          end
+          if (ecc_i && (ecc_slot_i == SlotW'(k))) begin
+            slot_ecc_q[k] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Response code: datapath, written with the B response.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      if (slot_b[k]) begin
+        slot_resp_q[k] <= b_resp_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-source order FIFO, retire and done
+  // ---------------------------------------------------------------------------------------------
+  logic [NumOutstanding-1:0] src_free [NumSources];
+
+  for (genvar s = 0; s < NumSources; s++) begin : gen_src
+    logic            ord_push;
+    logic [OrdW-1:0] ord_wdata;
+    logic            ord_valid;
+    logic            ord_pop;
+    logic [OrdW-1:0] ord_rdata;
+    logic            hd_zero;
+    logic            hd_last;
+    logic [SlotW-1:0] hd_slot;
+    logic            hd_bdone;
+    status_e         hd_status;
+    status_e         cmd_status_q;   // first error of the command so far
+    status_e         cmd_status_d;
+    logic            done_wr_ready;
+    logic            done_push;
+    wr_done_t        done_wdata;
+
+    assign ord_push = zero_i[s] || (alloc_i && (alloc_src_i == SrcW'(s)));
+    assign ord_wdata = zero_i[s] ? {1'b1, 1'b1, {SlotW{1'b0}}} : {1'b0, alloc_last_i, slot_idx_o};
+
+    hce_fifo_sync #(
+      .Width(OrdW),
+      .Depth(OrdDepth)
+    ) u_ord_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(ord_push),
+      .wr_ready_o(ord_ready_o[s]),
+      .wr_data_i (ord_wdata),
+      .rd_valid_o(ord_valid),
+      .rd_ready_i(ord_pop),
+      .rd_data_o (ord_rdata),
+      // verilator lint_off PINCONNECTEMPTY
+      .level_o   ()  // fill level not needed: the ready and valid flags suffice
+      // verilator lint_on PINCONNECTEMPTY
+    );
+
+    assign hd_zero = ord_rdata[OrdW-1];
+    assign hd_last = ord_rdata[OrdW-2];
+    assign hd_slot = ord_rdata[SlotW-1:0];
+
+    // Head burst's outcome: a buffer error first, then the B response.
+    always_comb begin
+      hd_bdone = 1'b0;
+      hd_status = ST_OK;
+      for (int unsigned k = 0; k < NumOutstanding; k++) begin
+        if (hd_slot == SlotW'(k)) begin
+          hd_bdone = slot_bdone_q[k];
+          if (slot_ecc_q[k]) begin
+            hd_status = ST_ECC_WRBUF;
+          end else if (slot_resp_q[k] == RESP_SLVERR) begin
+            hd_status = ST_WR_SLVERR;
+          end else if (slot_resp_q[k] == RESP_DECERR) begin
+            hd_status = ST_WR_DECERR;
+          end
+        end
+      end
+      if (hd_zero) begin
+        hd_status = ST_OK;
+      end
+    end
+
+    assign ord_pop = ord_valid && (hd_zero || hd_bdone) && (!hd_last || done_wr_ready);
+    assign done_push = ord_pop && hd_last;
+
+    always_comb begin
+      for (int unsigned k = 0; k < NumOutstanding; k++) begin
+        src_free[s][k] = ord_pop && !hd_zero && (hd_slot == SlotW'(k));
+      end
+    end
+
+    // First error of the command: kept until the command's last burst retires.
+    always_comb begin
+      cmd_status_d = cmd_status_q;
+      if (cmd_status_q == ST_OK) begin
+        cmd_status_d = hd_status;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cmd_status_q <= ST_OK;
+      end else if (ord_pop) begin
+        cmd_status_q <= hd_last ? ST_OK : cmd_status_d;
+      end
+    end
+
+    assign done_wdata.source = 3'(s);
+    assign done_wdata.status = cmd_status_d;
+
+    hce_fifo_sync #(
+      .Width($bits(wr_done_t)),
+      .Depth(DoneDepth)
+    ) u_done_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(done_push),
+      .wr_ready_o(done_wr_ready),
+      .wr_data_i (done_wdata),
+      .rd_valid_o(done_valid_o[s]),
+      .rd_ready_i(done_ready_i[s]),
+      .rd_data_o (done_o[s]),
+      // verilator lint_off PINCONNECTEMPTY
+      .level_o   ()  // fill level not needed: the ready and valid flags suffice
+      // verilator lint_on PINCONNECTEMPTY
+    );
+  end
+
+  // A slot is freed by the one source whose order FIFO head holds it.
+  always_comb begin
+    slot_free = '0;
+    for (int unsigned s = 0; s < NumSources; s++) begin
+      slot_free = slot_free | src_free[s];
+    end
+  end
+
+  assign idle_o = (slot_busy_q == '0) && !b_valid_q;
+
+endmodule
+
+`default_nettype wire
