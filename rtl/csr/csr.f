@@ -1,0 +1,3 @@
+# CSR block (hce_csr). Needs rtl/pkg/hce_pkg.sv first.
+rtl/csr/hce_csr_pkg.sv
+rtl/csr/hce_csr.sv

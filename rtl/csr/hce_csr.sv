@@ -1,0 +1,553 @@
+// Abacus-HCE CSR block: AXI4-Lite subordinate and register file.
+//
+// Function: decodes the register map (global block at 0x000, queue q block at 0x400 + 0x40 q)
+// on a 32-bit AXI4-Lite port, holds the software-written configuration, generates the
+// one-cycle command pulses (CTRL.ABORT, queue RESTART, SQ_HEAD write, IRQ_STATUS write-1-to-
+// clear, IRQ_TEST) and returns the queue manager's state on reads. Capability registers are
+// constants from the parameters. Unmapped and reserved addresses read 0, ignore writes and
+// answer OKAY; every response is OKAY. AxPROT is accepted and not checked.
+// Latency: a write takes effect 1 cycle after both AW and W are held (B valid in the same
+// cycle as the register update); command pulses follow one cycle later. A read returns R 2
+// cycles after the AR handshake. Handshakes: AW and W are accepted independently, one of each
+// held at a time; one write and one read transaction outstanding; B and R held until ready.
+
+`default_nettype none
+
+module hce_csr #(
+    parameter int unsigned NumQueues      = 8,    // queues, 1 to 8
+    parameter int unsigned NumCores       = 4,    // CAP_CONFIG.CORES, 1 to 4
+    parameter int unsigned NumCtx         = 64,   // CAP_CONFIG.CONTEXTS, 1 to 64
+    parameter int unsigned NumKeys        = 16,   // CAP_CONFIG.KEYS, 1 to 16
+    parameter int unsigned DataWidth      = 128,  // CAP_CONFIG.DATA_BYTES * 8, 64 or 128
+    parameter int unsigned RdOutstanding  = 16,   // CAP_SIZES.RD_OUTSTANDING, 1 to 16
+    parameter int unsigned WrOutstanding  = 8,    // CAP_SIZES.WR_OUTSTANDING, 1 to 8
+    parameter int unsigned TreeStackDepth = 256,  // CAP_SIZES.TREE_STACK, 1 to 65535
+    parameter int unsigned AddrWidth      = 12    // AXI4-Lite address bits, 12 or more
+) (
+    input  wire logic                                         clk_i,             // aclk
+    input  wire logic                                         rst_ni,            // aclk reset
+    // AXI4-Lite subordinate: write address
+    input  wire logic                                         s_axil_awvalid_i,  // AW valid
+    output logic                                              s_axil_awready_o,  // AW ready
+    input  wire logic                         [AddrWidth-1:0] s_axil_awaddr_i,   // byte address
+    // AxPROT is accepted and not checked: every register is open to every initiator.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire logic                         [          2:0] s_axil_awprot_i,   // not checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    // AXI4-Lite subordinate: write data
+    input  wire logic                                         s_axil_wvalid_i,   // W valid
+    output logic                                              s_axil_wready_o,   // W ready
+    input  wire logic                         [         31:0] s_axil_wdata_i,    // data
+    input  wire logic                         [          3:0] s_axil_wstrb_i,    // byte enables
+    // AXI4-Lite subordinate: write response
+    output logic                                              s_axil_bvalid_o,   // B valid
+    input  wire logic                                         s_axil_bready_i,   // B ready
+    output logic                              [          1:0] s_axil_bresp_o,    // OKAY
+    // AXI4-Lite subordinate: read address
+    input  wire logic                                         s_axil_arvalid_i,  // AR valid
+    output logic                                              s_axil_arready_o,  // AR ready
+    input  wire logic                         [AddrWidth-1:0] s_axil_araddr_i,   // byte address
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire logic                         [          2:0] s_axil_arprot_i,   // not checked
+    /* verilator lint_on UNUSEDSIGNAL */
+    // AXI4-Lite subordinate: read data
+    output logic                                              s_axil_rvalid_o,   // R valid
+    input  wire logic                                         s_axil_rready_i,   // R ready
+    output logic                              [         31:0] s_axil_rdata_o,    // data
+    output logic                              [          1:0] s_axil_rresp_o,    // OKAY
+    // Queue manager
+    output hce_csr_pkg::csr_ctrl_t                            csr_qmgr_ctrl_o,   // global
+    output hce_csr_pkg::csr_queue_cfg_t       [NumQueues-1:0] csr_qmgr_cfg_o,    // queue regs
+    output hce_csr_pkg::csr_queue_cmd_t       [NumQueues-1:0] csr_qmgr_cmd_o,    // queue pulses
+    input  wire hce_csr_pkg::qmgr_queue_sts_t [NumQueues-1:0] qmgr_csr_sts_i,    // read-back
+    input  wire hce_csr_pkg::qmgr_glb_sts_t                   qmgr_csr_glb_i,    // IRQ_STATUS
+    // Engine control and status
+    output logic                                              csr_abort_o,       // CTRL.ABORT
+    input  wire logic                                         idle_i             // STATUS.IDLE
+);
+
+  import hce_pkg::*;
+  import hce_csr_pkg::*;
+
+  // ---------------------------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------------------------
+  // VERSION register value.
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [15:0] VERSION_PATCH = 16'd0;
+
+  // Register byte addresses (12-bit map).
+  localparam int unsigned CSR_ADDR_W = 12;
+  localparam logic [11:0] ADDR_VERSION = 12'h000;
+  localparam logic [11:0] ADDR_CAP_CONFIG = 12'h004;
+  localparam logic [11:0] ADDR_CAP_ALGS = 12'h008;
+  localparam logic [11:0] ADDR_CAP_SIZES = 12'h00C;
+  localparam logic [11:0] ADDR_CTRL = 12'h010;
+  localparam logic [11:0] ADDR_STATUS = 12'h014;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h020;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h024;
+  localparam logic [11:0] ADDR_IRQ_TEST = 12'h028;
+  localparam logic [11:0] ADDR_QUEUE_BASE = 12'h400;  // queue q block at base + q * stride
+  localparam int unsigned QUEUE_STRIDE_LOG2 = 6;  // 0x40 bytes per queue block
+
+  // Register offsets inside a queue block.
+  localparam logic [5:0] QOFF_SQ_BASE_LO = 6'h00;
+  localparam logic [5:0] QOFF_SQ_BASE_HI = 6'h04;
+  localparam logic [5:0] QOFF_CQ_BASE_LO = 6'h08;
+  localparam logic [5:0] QOFF_CQ_BASE_HI = 6'h0C;
+  localparam logic [5:0] QOFF_SIZE = 6'h10;
+  localparam logic [5:0] QOFF_CTRL = 6'h14;
+  localparam logic [5:0] QOFF_SQ_TAIL = 6'h18;
+  localparam logic [5:0] QOFF_SQ_HEAD = 6'h1C;
+  localparam logic [5:0] QOFF_CQ_TAIL = 6'h20;
+  localparam logic [5:0] QOFF_CQ_HEAD = 6'h24;
+  localparam logic [5:0] QOFF_QSTATUS = 6'h28;
+
+  // Ring base alignment: submission entries are 64 bytes, completion records 16 bytes.
+  localparam int unsigned SQ_BASE_ALIGN_LOG2 = 6;
+  localparam int unsigned CQ_BASE_ALIGN_LOG2 = 4;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int unsigned QSEL_W = 10 - QUEUE_STRIDE_LOG2;  // queue field, bits [9:6]
+
+  localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
+  localparam logic [31:0] CAP_CONFIG_VALUE = {
+    4'd0, 8'(DataWidth / 8), 5'(NumKeys), 7'(NumCtx), 4'(NumQueues), 4'(NumCores)
+  };
+  // Modes 0-5 (SHA-2), 8-19 (SHA-3, SHAKE, cSHAKE, KMAC, KMACXOF); HMAC, dual-lane, chain,
+  // tree, multi-part contexts and key store are built in every configuration.
+  localparam logic [31:0] CAP_ALGS_VALUE = 32'h3F0F_FF3F;
+  localparam logic [31:0] CAP_SIZES_VALUE = {
+    16'(TreeStackDepth), 8'(WrOutstanding), 8'(RdOutstanding)
+  };
+
+  // ---------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ---------------------------------------------------------------------------------------------
+  if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_nq_check
+    $error("hce_csr: NumQueues must be 1 to 8");
+  end
+  if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_nc_check
+    $error("hce_csr: NumCores must be 1 to 4");
+  end
+  if (NumCtx < 1 || NumCtx > MAX_CTX) begin : gen_ctx_check
+    $error("hce_csr: NumCtx must be 1 to 64");
+  end
+  if (NumKeys < 1 || NumKeys > MAX_KEYS) begin : gen_key_check
+    $error("hce_csr: NumKeys must be 1 to 16");
+  end
+  if (DataWidth != 64 && DataWidth != 128) begin : gen_dw_check
+    $error("hce_csr: DataWidth must be 64 or 128");
+  end
+  if (RdOutstanding < 1 || RdOutstanding > 16) begin : gen_rd_check
+    $error("hce_csr: RdOutstanding must be 1 to 16");
+  end
+  if (WrOutstanding < 1 || WrOutstanding > 8) begin : gen_wr_check
+    $error("hce_csr: WrOutstanding must be 1 to 8");
+  end
+  if (TreeStackDepth < 1 || TreeStackDepth > 65535) begin : gen_ts_check
+    $error("hce_csr: TreeStackDepth must be 1 to 65535");
+  end
+  if (IRQ_ERR_BIT != 8 || IRQ_W != 9) begin : gen_irq_check
+    $error("hce_csr: IRQ_STATUS layout is 8 queue bits, then the error bit");
+  end
+  if (AddrWidth < CSR_ADDR_W || AddrWidth > 32) begin : gen_aw_check
+    $error("hce_csr: AddrWidth must be 12 to 32");
+  end
+
+  // Byte-enable merge of a write into a register's present value.
+  function automatic logic [31:0] strb_merge(logic [31:0] old_value, logic [31:0] wdata,
+                                             logic [3:0] wstrb);
+    logic [31:0] merged;
+    for (int unsigned b = 0; b < 4; b++) begin
+      merged[8*b+:8] = wstrb[b] ? wdata[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  // Write-1 bits of a write: data bits whose byte lane is enabled.
+  function automatic logic [31:0] strb_ones(logic [31:0] wdata, logic [3:0] wstrb);
+    logic [31:0] ones;
+    for (int unsigned b = 0; b < 4; b++) begin
+      ones[8*b+:8] = wstrb[b] ? wdata[8*b+:8] : 8'h00;
+    end
+    return ones;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Write channel: AW and W held independently, the write performed when both are held
+  // ---------------------------------------------------------------------------------------------
+  logic        aw_held_q;
+  logic [11:2] aw_addr_q;  // word address
+  logic        aw_high_q;  // address bits above the 12-bit map are not zero
+  logic        w_held_q;
+  logic [31:0] w_data_q;
+  logic [ 3:0] w_strb_q;
+  logic        b_valid_q;
+  logic        wr_fire;  // register write this cycle
+
+  assign wr_fire          = aw_held_q && w_held_q && !b_valid_q;
+  assign s_axil_awready_o = !aw_held_q;
+  assign s_axil_wready_o  = !w_held_q;
+  assign s_axil_bvalid_o  = b_valid_q;
+  assign s_axil_bresp_o   = RESP_OKAY;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wr_ctrl_regs
+    if (!rst_ni) begin
+      aw_held_q <= 1'b0;
+      w_held_q  <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      if (s_axil_awvalid_i && s_axil_awready_o) begin
+        aw_held_q <= 1'b1;
+      end else if (wr_fire) begin
+        aw_held_q <= 1'b0;
+      end
+      if (s_axil_wvalid_i && s_axil_wready_o) begin
+        w_held_q <= 1'b1;
+      end else if (wr_fire) begin
+        w_held_q <= 1'b0;
+      end
+      if (wr_fire) begin
+        b_valid_q <= 1'b1;
+      end else if (s_axil_bready_i) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : wr_data_regs
+    if (s_axil_awvalid_i && s_axil_awready_o) begin
+      aw_addr_q <= s_axil_awaddr_i[11:2];
+      aw_high_q <= (AddrWidth > CSR_ADDR_W) && ((s_axil_awaddr_i >> CSR_ADDR_W) != '0);
+    end
+    if (s_axil_wvalid_i && s_axil_wready_o) begin
+      w_data_q <= s_axil_wdata_i;
+      w_strb_q <= s_axil_wstrb_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Write decode
+  // ---------------------------------------------------------------------------------------------
+  logic              wr_glb;  // write to the global block
+  logic              wr_queue;  // write to an existing queue block
+  logic [QSEL_W-1:0] wr_qsel;  // its queue
+  logic [       5:0] wr_qoff;  // register offset inside the queue block
+  // Only the bits of the updated fields are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [      31:0] wr_ones;  // bits written with 1
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin : wr_decode
+    wr_glb = wr_fire && !aw_high_q && (aw_addr_q[11:10] == 2'b00);
+    wr_qsel = aw_addr_q[9:QUEUE_STRIDE_LOG2];
+    wr_qoff = {aw_addr_q[5:2], 2'b00};
+    wr_queue = wr_fire && !aw_high_q && (aw_addr_q[11:10] == ADDR_QUEUE_BASE[11:10]) &&
+               (32'(wr_qsel) < NumQueues);
+    wr_ones = strb_ones(w_data_q, w_strb_q);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Global registers
+  // ---------------------------------------------------------------------------------------------
+  logic             glb_enable_q;  // CTRL.ENABLE
+  logic [IRQ_W-1:0] irq_enable_q;  // IRQ_ENABLE
+  logic             abort_q;  // CTRL.ABORT pulse
+  logic [IRQ_W-1:0] irq_clear_q;  // IRQ_STATUS write-1-to-clear pulse
+  logic [IRQ_W-1:0] irq_test_q;  // IRQ_TEST pulse
+  logic             wr_ctrl;
+  logic             wr_irq_status;
+  logic             wr_irq_enable;
+  logic             wr_irq_test;
+  // Only the bits of the updated fields are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [     31:0] ctrl_merged;
+  logic [     31:0] irq_enable_merged;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin : glb_decode
+    wr_ctrl           = wr_glb && (aw_addr_q[9:2] == ADDR_CTRL[9:2]);
+    wr_irq_status     = wr_glb && (aw_addr_q[9:2] == ADDR_IRQ_STATUS[9:2]);
+    wr_irq_enable     = wr_glb && (aw_addr_q[9:2] == ADDR_IRQ_ENABLE[9:2]);
+    wr_irq_test       = wr_glb && (aw_addr_q[9:2] == ADDR_IRQ_TEST[9:2]);
+    ctrl_merged       = strb_merge({31'd0, glb_enable_q}, w_data_q, w_strb_q);
+    irq_enable_merged = strb_merge(32'(irq_enable_q), w_data_q, w_strb_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : glb_regs
+    if (!rst_ni) begin
+      glb_enable_q <= 1'b0;
+      irq_enable_q <= '0;
+      abort_q      <= 1'b0;
+      irq_clear_q  <= '0;
+      irq_test_q   <= '0;
+    end else begin
+      if (wr_ctrl) begin
+        glb_enable_q <= ctrl_merged[0];
+      end
+      if (wr_irq_enable) begin
+        irq_enable_q <= irq_enable_merged[IRQ_W-1:0];
+      end
+      abort_q     <= wr_ctrl && wr_ones[1];
+      irq_clear_q <= wr_irq_status ? wr_ones[IRQ_W-1:0] : '0;
+      irq_test_q  <= wr_irq_test ? wr_ones[IRQ_W-1:0] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Queue registers
+  // ---------------------------------------------------------------------------------------------
+  logic [RING_IDX_W-1:0] sq_head_wdata_q;  // value of the last SQ_HEAD write
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
+    logic [ADDR_W-1:SQ_BASE_ALIGN_LOG2] sq_base_q;
+    logic [ADDR_W-1:CQ_BASE_ALIGN_LOG2] cq_base_q;
+    logic [            RING_LOG2_W-1:0] sq_log2_q;
+    logic [            RING_LOG2_W-1:0] cq_log2_q;
+    logic                               enable_q;
+    logic                               halt_on_err_q;
+    logic [                        7:0] weight_q;
+    logic [             RING_IDX_W-1:0] sq_tail_q;
+    logic [             RING_IDX_W-1:0] cq_head_q;
+    logic                               restart_q;
+    logic                               sq_head_we_q;
+    logic                               wr_this;
+    logic [                       31:0] merged;  // write merged into the register's value
+    logic [                       31:0] old_value;
+
+    localparam logic [QSEL_W-1:0] QSel = QSEL_W'(q);
+
+    assign wr_this = wr_queue && (wr_qsel == QSel);
+
+    // Present value of the addressed register, for the byte-enable merge.
+    always_comb begin : old_sel
+      case (wr_qoff)
+        QOFF_SQ_BASE_LO: old_value = {sq_base_q[31:SQ_BASE_ALIGN_LOG2], 6'd0};
+        QOFF_SQ_BASE_HI: old_value = sq_base_q[63:32];
+        QOFF_CQ_BASE_LO: old_value = {cq_base_q[31:CQ_BASE_ALIGN_LOG2], 4'd0};
+        QOFF_CQ_BASE_HI: old_value = cq_base_q[63:32];
+        QOFF_SIZE:       old_value = {20'd0, cq_log2_q, 4'd0, sq_log2_q};
+        QOFF_CTRL:       old_value = {16'd0, weight_q, 6'd0, halt_on_err_q, enable_q};
+        QOFF_SQ_TAIL:    old_value = {16'd0, sq_tail_q};
+        QOFF_SQ_HEAD:    old_value = {16'd0, qmgr_csr_sts_i[q].sq_head};
+        QOFF_CQ_HEAD:    old_value = {16'd0, cq_head_q};
+        default:         old_value = '0;
+      endcase
+      merged = strb_merge(old_value, w_data_q, w_strb_q);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : cfg_regs
+      if (!rst_ni) begin
+        sq_base_q     <= '0;
+        cq_base_q     <= '0;
+        sq_log2_q     <= '0;
+        cq_log2_q     <= '0;
+        enable_q      <= 1'b0;
+        halt_on_err_q <= 1'b0;
+        weight_q      <= '0;
+        sq_tail_q     <= '0;
+        cq_head_q     <= '0;
+      end else if (wr_this) begin
+        case (wr_qoff)
+          QOFF_SQ_BASE_LO: sq_base_q[31:SQ_BASE_ALIGN_LOG2] <= merged[31:SQ_BASE_ALIGN_LOG2];
+          QOFF_SQ_BASE_HI: sq_base_q[63:32] <= merged;
+          QOFF_CQ_BASE_LO: cq_base_q[31:CQ_BASE_ALIGN_LOG2] <= merged[31:CQ_BASE_ALIGN_LOG2];
+          QOFF_CQ_BASE_HI: cq_base_q[63:32] <= merged;
+          QOFF_SIZE: begin
+            sq_log2_q <= merged[3:0];
+            cq_log2_q <= merged[11:8];
+          end
+          QOFF_CTRL: begin
+            enable_q      <= merged[0];
+            halt_on_err_q <= merged[1];
+            weight_q      <= merged[15:8];
+          end
+          QOFF_SQ_TAIL:    sq_tail_q <= merged[15:0];
+          QOFF_CQ_HEAD:    cq_head_q <= merged[15:0];
+          default:         ;
+        endcase
+      end
+    end
+
+    // Command pulses, one cycle after the write.
+    always_ff @(posedge clk_i or negedge rst_ni) begin : cmd_regs
+      if (!rst_ni) begin
+        restart_q    <= 1'b0;
+        sq_head_we_q <= 1'b0;
+      end else begin
+        restart_q    <= wr_this && (wr_qoff == QOFF_CTRL) && wr_ones[2];
+        sq_head_we_q <= wr_this && (wr_qoff == QOFF_SQ_HEAD) && !enable_q;
+      end
+    end
+
+    assign csr_qmgr_cfg_o[q].sq_base     = {sq_base_q, SQ_BASE_ALIGN_LOG2'(0)};
+    assign csr_qmgr_cfg_o[q].cq_base     = {cq_base_q, CQ_BASE_ALIGN_LOG2'(0)};
+    assign csr_qmgr_cfg_o[q].sq_log2     = sq_log2_q;
+    assign csr_qmgr_cfg_o[q].cq_log2     = cq_log2_q;
+    assign csr_qmgr_cfg_o[q].enable      = enable_q;
+    assign csr_qmgr_cfg_o[q].halt_on_err = halt_on_err_q;
+    assign csr_qmgr_cfg_o[q].weight      = weight_q;
+    assign csr_qmgr_cfg_o[q].sq_tail     = sq_tail_q;
+    assign csr_qmgr_cfg_o[q].cq_head     = cq_head_q;
+    assign csr_qmgr_cmd_o[q].restart     = restart_q;
+    assign csr_qmgr_cmd_o[q].sq_head_we  = sq_head_we_q;
+  end
+
+  // The SQ_HEAD value travels with the pulse; one register serves every queue.
+  // Only the bits of the updated fields are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] sq_head_merged;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [31:0] sq_head_old;
+
+  always_comb begin : sq_head_merge
+    sq_head_old = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (wr_qsel == QSEL_W'(q)) begin
+        sq_head_old = {16'd0, qmgr_csr_sts_i[q].sq_head};
+      end
+    end
+    sq_head_merged = strb_merge(sq_head_old, w_data_q, w_strb_q);
+  end
+
+  always_ff @(posedge clk_i) begin : sq_head_data_regs
+    if (wr_queue && (wr_qoff == QOFF_SQ_HEAD)) begin
+      sq_head_wdata_q <= sq_head_merged[RING_IDX_W-1:0];
+    end
+  end
+
+  assign csr_qmgr_ctrl_o.enable        = glb_enable_q;
+  assign csr_qmgr_ctrl_o.sq_head_wdata = sq_head_wdata_q;
+  assign csr_qmgr_ctrl_o.irq_enable    = irq_enable_q;
+  assign csr_qmgr_ctrl_o.irq_clear     = irq_clear_q;
+  assign csr_qmgr_ctrl_o.irq_test      = irq_test_q;
+  assign csr_abort_o                   = abort_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read channel: address registered, data multiplexed and registered one cycle later
+  // ---------------------------------------------------------------------------------------------
+  logic        ar_held_q;
+  logic [11:2] ar_addr_q;  // word address
+  logic        ar_high_q;
+  logic        r_valid_q;
+  logic [31:0] r_data_q;
+  logic [31:0] rd_value;  // register value at ar_addr_q
+
+  assign s_axil_arready_o = !ar_held_q && !r_valid_q;
+  assign s_axil_rvalid_o  = r_valid_q;
+  assign s_axil_rdata_o   = r_data_q;
+  assign s_axil_rresp_o   = RESP_OKAY;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rd_ctrl_regs
+    if (!rst_ni) begin
+      ar_held_q <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      if (s_axil_arvalid_i && s_axil_arready_o) begin
+        ar_held_q <= 1'b1;
+      end else if (ar_held_q) begin
+        ar_held_q <= 1'b0;
+      end
+      if (ar_held_q) begin
+        r_valid_q <= 1'b1;
+      end else if (s_axil_rready_i) begin
+        r_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : rd_data_regs
+    if (s_axil_arvalid_i && s_axil_arready_o) begin
+      ar_addr_q <= s_axil_araddr_i[11:2];
+      ar_high_q <= (AddrWidth > CSR_ADDR_W) && ((s_axil_araddr_i >> CSR_ADDR_W) != '0);
+    end
+    if (ar_held_q) begin
+      r_data_q <= rd_value;
+    end
+  end
+
+  // Read views of the global block.
+  logic [31:0] glb_value;
+  logic [ 7:0] halted_vec;
+
+  always_comb begin : glb_read
+    halted_vec = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      halted_vec[q] = qmgr_csr_sts_i[q].halted;
+    end
+    case ({
+      ar_addr_q[9:2], 2'b00
+    })
+      ADDR_VERSION[9:0]:    glb_value = VERSION_VALUE;
+      ADDR_CAP_CONFIG[9:0]: glb_value = CAP_CONFIG_VALUE;
+      ADDR_CAP_ALGS[9:0]:   glb_value = CAP_ALGS_VALUE;
+      ADDR_CAP_SIZES[9:0]:  glb_value = CAP_SIZES_VALUE;
+      ADDR_CTRL[9:0]:       glb_value = {31'd0, glb_enable_q};
+      ADDR_STATUS[9:0]:     glb_value = {16'd0, halted_vec, 7'd0, idle_i};
+      ADDR_IRQ_STATUS[9:0]: glb_value = 32'(qmgr_csr_glb_i.irq_status);
+      ADDR_IRQ_ENABLE[9:0]: glb_value = 32'(irq_enable_q);
+      default:              glb_value = '0;
+    endcase
+  end
+
+  // Read views of the queue blocks.
+  logic [NumQueues-1:0][31:0] queue_value;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_read
+    always_comb begin : queue_read
+      case ({
+        ar_addr_q[5:2], 2'b00
+      })
+        QOFF_SQ_BASE_LO: queue_value[q] = csr_qmgr_cfg_o[q].sq_base[31:0];
+        QOFF_SQ_BASE_HI: queue_value[q] = csr_qmgr_cfg_o[q].sq_base[63:32];
+        QOFF_CQ_BASE_LO: queue_value[q] = csr_qmgr_cfg_o[q].cq_base[31:0];
+        QOFF_CQ_BASE_HI: queue_value[q] = csr_qmgr_cfg_o[q].cq_base[63:32];
+        QOFF_SIZE: begin
+          queue_value[q] = {20'd0, csr_qmgr_cfg_o[q].cq_log2, 4'd0, csr_qmgr_cfg_o[q].sq_log2};
+        end
+        QOFF_CTRL: begin
+          queue_value[q] = {
+            16'd0,
+            csr_qmgr_cfg_o[q].weight,
+            6'd0,
+            csr_qmgr_cfg_o[q].halt_on_err,
+            csr_qmgr_cfg_o[q].enable
+          };
+        end
+        QOFF_SQ_TAIL: queue_value[q] = {16'd0, csr_qmgr_cfg_o[q].sq_tail};
+        QOFF_SQ_HEAD: queue_value[q] = {16'd0, qmgr_csr_sts_i[q].sq_head};
+        QOFF_CQ_TAIL: queue_value[q] = {16'd0, qmgr_csr_sts_i[q].cq_tail};
+        QOFF_CQ_HEAD: queue_value[q] = {16'd0, csr_qmgr_cfg_o[q].cq_head};
+        QOFF_QSTATUS: begin
+          queue_value[q] = {
+            16'd0,
+            qmgr_csr_sts_i[q].last_err,
+            6'd0,
+            qmgr_csr_sts_i[q].busy,
+            qmgr_csr_sts_i[q].halted
+          };
+        end
+        default: queue_value[q] = '0;
+      endcase
+    end
+  end
+
+  always_comb begin : rd_select
+    rd_value = '0;
+    if (!ar_high_q && (ar_addr_q[11:10] == 2'b00)) begin
+      rd_value = glb_value;
+    end else if (!ar_high_q && (ar_addr_q[11:10] == ADDR_QUEUE_BASE[11:10])) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (ar_addr_q[9:QUEUE_STRIDE_LOG2] == QSEL_W'(q)) begin
+          rd_value = queue_value[q];
+        end
+      end
+    end
+  end
+
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,179 @@
+// Abacus-HCE register map (SystemRDL 2.0), Datacenter-RoT configuration: 8 queues. The
+// Secure-boot configuration implements queue blocks 0 and 1; the other queue blocks and the
+// interrupt bits of absent queues read 0 and ignore writes there.
+//
+// Generated files (run from the repository root):
+//   .venv/bin/peakrdl c-header rtl/csr/hce_regs.rdl -o sw/hce_regs.h && sed -i '1i // Generated from rtl/csr/hce_regs.rdl by peakrdl c-header; do not edit.' sw/hce_regs.h
+//   .venv/bin/python doc/registers/gen_regs_rst.py rtl/csr/hce_regs.rdl doc/registers/registers.rst
+
+addrmap hce_regs {
+    name = "Abacus-HCE registers";
+    desc = "AXI4-Lite 32-bit register map of the Abacus-HCE hash and MAC offload engine.
+Unmapped addresses read 0 and ignore writes; every access answers OKAY. 0x100-0x1FF is
+reserved for the RAS unit and 0x200-0x2FF for the key store load interface.";
+    default regwidth = 32;
+    default accesswidth = 32;
+
+    reg {
+        name = "Version";
+        desc = "Register map version.";
+        field { sw = r; hw = na; desc = "Patch level."; } PATCH[15:0] = 0x0;
+        field { sw = r; hw = na; desc = "Minor version."; } MINOR[23:16] = 0x0;
+        field { sw = r; hw = na; desc = "Major version."; } MAJOR[31:24] = 0x1;
+    } VERSION @ 0x000;
+
+    reg {
+        name = "Configuration capabilities";
+        desc = "Sizes of the configuration as built.";
+        field { sw = r; hw = na; desc = "Unified cores."; } CORES[3:0] = 0x4;
+        field { sw = r; hw = na; desc = "Submission and completion ring pairs."; } QUEUES[7:4] = 0x8;
+        field { sw = r; hw = na; desc = "Saved context slots."; } CONTEXTS[14:8] = 0x40;
+        field { sw = r; hw = na; desc = "Key slots."; } KEYS[19:15] = 0x10;
+        field { sw = r; hw = na; desc = "AXI4 manager data width in bytes."; } DATA_BYTES[27:20] = 0x10;
+    } CAP_CONFIG @ 0x004;
+
+    reg {
+        name = "Algorithm capabilities";
+        desc = "Modes and features as built.";
+        field { sw = r; hw = na; desc = "Bit m set for every mode_e value m implemented."; } MODES[19:0] = 0xfff3f;
+        field { sw = r; hw = na; desc = "HMAC-SHA2."; } HMAC[24:24] = 0x1;
+        field { sw = r; hw = na; desc = "Dual-lane SHA-224/256."; } DUAL_LANE[25:25] = 0x1;
+        field { sw = r; hw = na; desc = "Chain jobs."; } CHAIN[26:26] = 0x1;
+        field { sw = r; hw = na; desc = "Tree jobs."; } TREE[27:27] = 0x1;
+        field { sw = r; hw = na; desc = "Multi-part sessions (saved contexts)."; } MULTI_PART[28:28] = 0x1;
+        field { sw = r; hw = na; desc = "Key store."; } KEY_STORE[29:29] = 0x1;
+    } CAP_ALGS @ 0x008;
+
+    reg {
+        name = "Size capabilities";
+        desc = "Outstanding bursts and tree stack size.";
+        field { sw = r; hw = na; desc = "Read bursts outstanding."; } RD_OUTSTANDING[7:0] = 0x10;
+        field { sw = r; hw = na; desc = "Write bursts outstanding."; } WR_OUTSTANDING[15:8] = 0x8;
+        field { sw = r; hw = na; desc = "Tree node stack entries."; } TREE_STACK[31:16] = 0x100;
+    } CAP_SIZES @ 0x00C;
+
+    reg {
+        name = "Control";
+        desc = "Global enable and abort.";
+        field { sw = rw; hw = r; desc = "0: no new descriptor is fetched on any queue."; } ENABLE[0:0] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Write 1: abort every engine. Reads 0."; } ABORT[1:1] = 0x0;
+    } CTRL @ 0x010;
+
+    reg {
+        name = "Status";
+        desc = "Engine status.";
+        field { sw = r; hw = w; desc = "No job anywhere in the engine."; } IDLE[0:0] = 0x1;
+        field { sw = r; hw = w; desc = "Bit q: queue q is halted."; } HALTED[15:8] = 0x0;
+    } STATUS @ 0x014;
+
+    reg {
+        name = "Interrupt status";
+        desc = "Write 1 to clear a bit.";
+        field { sw = rw; hw = na; onwrite = woclr; hwset;
+                desc = "Bit q: a record was written on completion queue q for a descriptor with
+FLAG_IRQ set or a status other than ST_OK."; } CQ[7:0] = 0x0;
+        field { sw = rw; hw = na; onwrite = woclr; hwset;
+                desc = "A record with a status other than ST_OK was written."; } ERR[8:8] = 0x0;
+    } IRQ_STATUS @ 0x020;
+
+    reg {
+        name = "Interrupt enable";
+        desc = "irq_cq[q] = IRQ_STATUS.CQ[q] and IRQ_ENABLE.CQ[q]; irq_err likewise.";
+        field { sw = rw; hw = r; desc = "Completion queue interrupt enables."; } CQ[7:0] = 0x0;
+        field { sw = rw; hw = r; desc = "Error interrupt enable."; } ERR[8:8] = 0x0;
+    } IRQ_ENABLE @ 0x024;
+
+    reg {
+        name = "Interrupt test";
+        desc = "Write 1 to a bit to set that IRQ_STATUS bit. Reads 0.";
+        field { sw = w; hw = r; desc = "Set IRQ_STATUS.CQ bits."; } CQ[7:0] = 0x0;
+        field { sw = w; hw = r; desc = "Set IRQ_STATUS.ERR."; } ERR[8:8] = 0x0;
+    } IRQ_TEST @ 0x028;
+
+    regfile queue_t {
+        name = "Queue";
+        desc = "Submission and completion ring pair.";
+
+        reg {
+            name = "Submission ring base, low";
+            desc = "Bits [31:6] of the submission ring base (64-byte aligned).";
+            field { sw = rw; hw = r; desc = "Base address bits [31:6]."; } ADDR[31:6] = 0x0;
+        } SQ_BASE_LO @ 0x00;
+
+        reg {
+            name = "Submission ring base, high";
+            desc = "Bits [63:32] of the submission ring base.";
+            field { sw = rw; hw = r; desc = "Base address bits [63:32]."; } ADDR[31:0] = 0x0;
+        } SQ_BASE_HI @ 0x04;
+
+        reg {
+            name = "Completion ring base, low";
+            desc = "Bits [31:4] of the completion ring base (16-byte aligned).";
+            field { sw = rw; hw = r; desc = "Base address bits [31:4]."; } ADDR[31:4] = 0x0;
+        } CQ_BASE_LO @ 0x08;
+
+        reg {
+            name = "Completion ring base, high";
+            desc = "Bits [63:32] of the completion ring base.";
+            field { sw = rw; hw = r; desc = "Base address bits [63:32]."; } ADDR[31:0] = 0x0;
+        } CQ_BASE_HI @ 0x0C;
+
+        reg {
+            name = "Ring sizes";
+            desc = "Ring sizes as log2 of entries, 1 to 15. Change only while the queue is
+disabled and not busy.";
+            field { sw = rw; hw = r; desc = "log2 of submission entries."; } SQ_LOG2[3:0] = 0x0;
+            field { sw = rw; hw = r; desc = "log2 of completion entries."; } CQ_LOG2[11:8] = 0x0;
+        } SIZE @ 0x10;
+
+        reg {
+            name = "Queue control";
+            desc = "Enable, error policy, restart and arbitration weight.";
+            field { sw = rw; hw = r; desc = "Fetch and dispatch descriptors. 0 drops prefetched
+descriptors; fetching resumes at SQ_HEAD."; } ENABLE[0:0] = 0x0;
+            field { sw = rw; hw = r; desc = "A completion with a status other than ST_OK halts
+the queue."; } HALT_ON_ERR[1:1] = 0x0;
+            field { sw = w; hw = r; singlepulse; desc = "Write 1: clear the halt; fetching
+resumes at SQ_HEAD. Reads 0."; } RESTART[2:2] = 0x0;
+            field { sw = rw; hw = r; desc = "Weighted round-robin weight (0 counts as 1)."; } WEIGHT[15:8] = 0x0;
+        } CTRL @ 0x14;
+
+        reg {
+            name = "Submission ring tail";
+            desc = "Doorbell: the index after the last new descriptor.";
+            field { sw = rw; hw = r; desc = "Ring index."; } INDEX[15:0] = 0x0;
+        } SQ_TAIL @ 0x18;
+
+        reg {
+            name = "Submission ring head";
+            desc = "Next descriptor the engine will take. Writable while CTRL.ENABLE = 0 and no
+job of the queue is outstanding (QSTATUS.BUSY = 0 is sufficient); other writes are ignored.
+The ring uses the value modulo the ring size.";
+            field { sw = rw; hw = rw; desc = "Ring index."; } INDEX[15:0] = 0x0;
+        } SQ_HEAD @ 0x1C;
+
+        reg {
+            name = "Completion ring tail";
+            desc = "Next completion slot the engine will write.";
+            field { sw = r; hw = w; desc = "Ring index."; } INDEX[15:0] = 0x0;
+        } CQ_TAIL @ 0x20;
+
+        reg {
+            name = "Completion ring head";
+            desc = "Software's consumer index. The engine stalls while (CQ_TAIL + 1) mod size
+equals CQ_HEAD.";
+            field { sw = rw; hw = r; desc = "Ring index."; } INDEX[15:0] = 0x0;
+        } CQ_HEAD @ 0x24;
+
+        reg {
+            name = "Queue status";
+            desc = "Halt state, activity and the last error status.";
+            field { sw = r; hw = w; desc = "Halted by an error completion."; } HALTED[0:0] = 0x0;
+            field { sw = r; hw = w; desc = "A descriptor fetched or in flight, a job pending or
+a record not yet written."; } BUSY[1:1] = 0x0;
+            field { sw = r; hw = w; desc = "Status of the last error completion."; } LAST_ERR[15:8] = 0x0;
+        } QSTATUS @ 0x28;
+    };
+
+    queue_t QUEUE[8] @ 0x400 += 0x40;
+};

@@ -1,0 +1,284 @@
+// Abacus-HCE queue manager: completion path.
+//
+// Function: takes completions from the dispatcher (in any order, across and within queues),
+// assigns each the next free slot of its queue's completion ring, builds the 16-byte record
+// (tag, opcode, status, phase, queue, sq_index, out_bytes, detail) and hands it with the slot
+// address to the completion writer. Records leave in the order completions arrive. A FIFO of
+// records awaiting their write keeps the queue and the interrupt decision; when the writer
+// reports a record written, the queue's CQ_TAIL advances and its interrupt bits are set.
+// While a queue's completion ring is full its completion waits (cpl_ready_o low) until
+// software advances CQ_HEAD; completions behind it wait as well.
+// Latency: cpl_valid_i to cplw_valid_o 3 cycles (input slice, slot stage, address stage
+// into the output register). Handshakes: cpl and cplw valid/ready (valid held until ready);
+// the writer's done is always accepted.
+
+`default_nettype none
+
+module hce_qmgr_cpl #(
+    parameter int unsigned NumQueues = 8,  // queues, 1 to 8
+    parameter int unsigned JobWindow = 16,  // size of each queue's FLAG_IRQ table
+    // Derived
+    localparam int unsigned JOB_W = $clog2(JobWindow)
+) (
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset
+    // Completions from the dispatcher
+    input wire logic cpl_valid_i,  // valid
+    output logic cpl_ready_o,  // accepted
+    input wire hce_pkg::job_id_t cpl_id_i,  // queue, idx
+    input wire hce_pkg::status_e cpl_status_i,  // job status
+    input wire logic [31:0] cpl_out_bytes_i,  // bytes out
+    input wire logic [15:0] cpl_tag_i,  // tag
+    input wire logic [7:0] cpl_opcode_i,  // opcode
+    input wire logic [31:0] cpl_detail_i,  // detail
+    // Per-queue completion ring state
+    input wire logic [NumQueues-1:0] cq_full_i,  // ring full
+    input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] cq_alloc_i,  // next slot
+    input wire logic [NumQueues-1:0] cq_phase_i,  // its phase
+    input wire logic [NumQueues-1:0][hce_pkg::ADDR_W-1:0] cq_base_i,  // ring base
+    input wire logic [NumQueues-1:0][JobWindow-1:0] job_irq_i,  // FLAG_IRQ
+    output logic [NumQueues-1:0] cpl_accept_o,  // slot taken
+    output logic [JOB_W-1:0] cpl_idx_o,  // sq_index
+    output hce_pkg::status_e cpl_status_o,  // status
+    // Completion writer: records
+    output logic cplw_valid_o,  // valid
+    input wire logic cplw_ready_i,  // accepted
+    output logic [hce_pkg::ADDR_W-1:0] cplw_addr_o,  // slot addr
+    output hce_pkg::cpl_t cplw_cpl_o,  // record
+    output logic [hce_pkg::QUEUE_W-1:0] cplw_queue_o,  // queue
+    // Completion writer: record written (in record order)
+    input wire logic cplw_done_valid_i,  // valid
+    output logic cplw_done_ready_o,  // always 1
+    input wire logic [hce_pkg::QUEUE_W-1:0] cplw_done_queue_i,  // queue
+    input wire hce_pkg::status_e cplw_done_status_i,  // write sts
+    output logic [NumQueues-1:0] cplw_done_o,  // written
+    output hce_pkg::status_e cplw_done_status_o,  // write sts
+    // Interrupt events
+    output logic [NumQueues-1:0] irq_cq_set_o,  // queue bit
+    output logic irq_err_set_o,  // error bit
+    // Status
+    output logic idle_o  // empty
+);
+
+  import hce_pkg::*;
+
+  localparam int unsigned QIDX_W = hce_pkg::clog2_min1(NumQueues);
+  localparam int unsigned PendDepth = 4;  // records handed to the writer, done not yet seen
+  localparam int unsigned CPL_SHIFT = $clog2(CPL_BYTES);
+  localparam logic [ADDR_W-1:0] CPL_ALIGN = {{(ADDR_W - CPL_SHIFT) {1'b1}}, {CPL_SHIFT{1'b0}}};
+
+  if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_nq_check
+    $error("hce_qmgr_cpl: NumQueues must be 1 to 8");
+  end
+
+  // Completion as received from the dispatcher.
+  typedef struct packed {
+    job_id_t     id;
+    status_e     status;
+    logic [31:0] out_bytes;
+    logic [15:0] tag;
+    logic [7:0]  opcode;
+    logic [31:0] detail;
+  } cpl_in_t;
+
+  // Record awaiting its write: queue and interrupt decision.
+  typedef struct packed {
+    logic irq;  // FLAG_IRQ or status != ST_OK
+    logic err;  // status != ST_OK
+  } pend_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Input slice: registers valid, ready and payload towards the dispatcher
+  // ---------------------------------------------------------------------------------------------
+  cpl_in_t cpl_in;
+  cpl_in_t s1_cpl;
+  logic    s1_valid;
+  logic    s1_ready;
+
+  always_comb begin : cpl_pack
+    cpl_in.id        = cpl_id_i;
+    cpl_in.status    = cpl_status_i;
+    cpl_in.out_bytes = cpl_out_bytes_i;
+    cpl_in.tag       = cpl_tag_i;
+    cpl_in.opcode    = cpl_opcode_i;
+    cpl_in.detail    = cpl_detail_i;
+  end
+
+  hce_reg_slice #(
+      .Width($bits(cpl_in_t))
+  ) u_in_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cpl_valid_i),
+      .in_ready_o (cpl_ready_o),
+      .in_data_i  (cpl_in),
+      .out_valid_o(s1_valid),
+      .out_ready_i(s1_ready),
+      .out_data_o (s1_cpl)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot stage: the completion takes its queue's next ring slot unless the ring is full
+  // ---------------------------------------------------------------------------------------------
+  logic                  s1_q_ok;  // queue index in range
+  logic [    QIDX_W-1:0] s1_q;
+  logic                  s1_full;
+  logic [RING_IDX_W-1:0] s1_alloc;
+  logic                  s1_phase;
+  logic [    ADDR_W-1:0] s1_base;
+  logic                  s1_flag_irq;
+  logic                  s1_err;
+  logic                  s1_fire;  // record enters the address stage
+  logic                  s2_free;
+  logic                  pend_wr_ready;
+
+  assign s1_q_ok = 32'(s1_cpl.id.queue) < NumQueues;
+  assign s1_q    = s1_cpl.id.queue[QIDX_W-1:0];
+  assign s1_err  = s1_cpl.status != ST_OK;
+
+  always_comb begin : slot_sel
+    s1_full     = 1'b0;
+    s1_alloc    = '0;
+    s1_phase    = 1'b0;
+    s1_base     = '0;
+    s1_flag_irq = 1'b0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (s1_q == QIDX_W'(q)) begin
+        s1_full     = cq_full_i[q];
+        s1_alloc    = cq_alloc_i[q];
+        s1_phase    = cq_phase_i[q];
+        s1_base     = cq_base_i[q];
+        s1_flag_irq = job_irq_i[q][s1_cpl.id.sq_index[JOB_W-1:0]];
+      end
+    end
+  end
+
+  // A completion naming a queue that does not exist is dropped (the checker flags it).
+  assign s1_fire  = s1_valid && s1_q_ok && !s1_full && s2_free && pend_wr_ready;
+  assign s1_ready = s1_fire || (s1_valid && !s1_q_ok);
+
+  always_comb begin : accept_out
+    cpl_accept_o = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (s1_q == QIDX_W'(q)) begin
+        cpl_accept_o[q] = s1_fire;
+      end
+    end
+  end
+
+  assign cpl_idx_o    = s1_cpl.id.sq_index[JOB_W-1:0];
+  assign cpl_status_o = s1_cpl.status;
+
+  // ---------------------------------------------------------------------------------------------
+  // Address stage and output register
+  // ---------------------------------------------------------------------------------------------
+  logic                  s2_valid_q;
+  logic [RING_IDX_W-1:0] s2_slot_q;
+  logic [    ADDR_W-1:0] s2_base_q;
+  cpl_t                  s2_rec_q;
+  logic [   QUEUE_W-1:0] s2_queue_q;
+  logic                  s2_move;
+  logic                  out_valid_q;
+  logic [    ADDR_W-1:0] out_addr_q;
+  cpl_t                  out_rec_q;
+  logic [   QUEUE_W-1:0] out_queue_q;
+  cpl_t                  s1_rec;
+
+  always_comb begin : rec_build
+    s1_rec.detail    = s1_cpl.detail;
+    s1_rec.out_bytes = s1_cpl.out_bytes;
+    s1_rec.sq_index  = s1_cpl.id.sq_index;
+    s1_rec.queue     = 8'(s1_cpl.id.queue);
+    s1_rec.phase     = {7'd0, s1_phase};
+    s1_rec.status    = s1_cpl.status;
+    s1_rec.opcode    = s1_cpl.opcode;
+    s1_rec.tag       = s1_cpl.tag;
+  end
+
+  assign s2_move = s2_valid_q && (!out_valid_q || cplw_ready_i);
+  assign s2_free = !s2_valid_q || s2_move;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : out_ctrl_regs
+    if (!rst_ni) begin
+      s2_valid_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (s2_free) begin
+        s2_valid_q <= s1_fire;
+      end
+      if (s2_move) begin
+        out_valid_q <= 1'b1;
+      end else if (cplw_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : out_data_regs
+    if (s1_fire) begin
+      s2_slot_q  <= s1_alloc;
+      s2_base_q  <= s1_base & CPL_ALIGN;
+      s2_rec_q   <= s1_rec;
+      s2_queue_q <= s1_cpl.id.queue;
+    end
+    if (s2_move) begin
+      out_addr_q  <= s2_base_q + (ADDR_W'(s2_slot_q) << CPL_SHIFT);
+      out_rec_q   <= s2_rec_q;
+      out_queue_q <= s2_queue_q;
+    end
+  end
+
+  assign cplw_valid_o = out_valid_q;
+  assign cplw_addr_o  = out_addr_q;
+  assign cplw_cpl_o   = out_rec_q;
+  assign cplw_queue_o = out_queue_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Records awaiting their write, and the write reports
+  // ---------------------------------------------------------------------------------------------
+  pend_t pend_in;
+  pend_t pend_out;
+  logic  pend_rd_valid;
+
+  assign pend_in.irq = s1_flag_irq || s1_err;
+  assign pend_in.err = s1_err;
+
+  hce_fifo_sync #(
+      .Width($bits(pend_t)),
+      .Depth(PendDepth)
+  ) u_pend_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(s1_fire),
+      .wr_ready_o(pend_wr_ready),
+      .wr_data_i (pend_in),
+      .rd_valid_o(pend_rd_valid),
+      .rd_ready_i(cplw_done_valid_i),
+      .rd_data_o (pend_out),
+      // the FIFO is sized by its ready output only
+      /* verilator lint_off PINCONNECTEMPTY */
+      .level_o   ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign cplw_done_ready_o  = 1'b1;
+  assign cplw_done_status_o = cplw_done_status_i;
+
+  always_comb begin : done_out
+    cplw_done_o  = '0;
+    irq_cq_set_o = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (cplw_done_queue_i == QUEUE_W'(q)) begin
+        cplw_done_o[q]  = cplw_done_valid_i;
+        irq_cq_set_o[q] = cplw_done_valid_i && (pend_out.irq || (cplw_done_status_i != ST_OK));
+      end
+    end
+    irq_err_set_o = cplw_done_valid_i && (pend_out.err || (cplw_done_status_i != ST_OK));
+  end
+
+  assign idle_o = !s1_valid && !s2_valid_q && !out_valid_q && !pend_rd_valid;
+
+endmodule
+
+`default_nettype wire

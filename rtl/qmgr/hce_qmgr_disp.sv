@@ -1,0 +1,264 @@
+// Abacus-HCE queue manager: dispatch of buffered descriptors as jobs.
+//
+// Function: weighted round robin between the queues whose descriptor at SQ_HEAD is buffered;
+// the winner's slot is read from the SECDED prefetch buffer (one bank per beat of a
+// descriptor, all banks read together) and the job (descriptor, queue, sq_index, status) is
+// written into a two-entry output FIFO towards the dispatcher. The status is the descriptor
+// read error of the slot if any, else ST_ECC_DESC on an uncorrectable buffer error, else
+// ST_OK. The job's FLAG_IRQ is returned to its queue for the completion.
+// Latency: grant to job_valid_o 3 cycles (2 for the buffer read, 1 in the FIFO). A read is
+// issued only while the FIFO and the read pipeline together hold fewer than JobFifoDepth jobs,
+// so the FIFO never overflows; jobs of one queue leave in SQ_HEAD order.
+// Handshakes: job valid/ready (valid held until ready, payload stable).
+
+`default_nettype none
+
+module hce_qmgr_disp #(
+    parameter int unsigned NumQueues = 8,  // queues, 1 to 8
+    parameter int unsigned DataWidth = 128,  // prefetch buffer bank width, 64 or 128
+    parameter int unsigned PrefetchDepth = 4,  // buffer slots per queue
+    parameter int unsigned JobWindow = 16,  // size of each queue's FLAG_IRQ table
+    // Derived
+    localparam int unsigned SLOT_W = $clog2(PrefetchDepth),
+    localparam int unsigned JOB_W = $clog2(JobWindow),
+    localparam int unsigned BANKS = hce_pkg::DESC_W / DataWidth,
+    localparam int unsigned BUF_AW = $clog2(NumQueues * PrefetchDepth)
+) (
+    input  wire logic                                              clk_i,             // aclk
+    input  wire logic                                              rst_ni,            // aclk reset
+    // Per-queue dispatch state
+    input  wire logic     [NumQueues-1:0]                          disp_req_i,        // head ready
+    input  wire logic     [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] disp_idx_i,        // SQ_HEAD
+    input  wire logic     [NumQueues-1:0][             SLOT_W-1:0] disp_slot_i,       // its slot
+    input  wire logic     [NumQueues-1:0][                    1:0] disp_sts_i,        // error code
+    input  wire logic     [NumQueues-1:0][                    7:0] weight_i,          // WRR weight
+    output logic          [NumQueues-1:0]                          disp_issue_o,      // head taken
+    output logic          [NumQueues-1:0]                          disp_flag_we_o,    // flags known
+    output logic          [    JOB_W-1:0]                          disp_flag_idx_o,   // sq_index
+    output logic                                                   disp_flag_irq_o,   // FLAG_IRQ
+    // Prefetch buffer write port (from the fetch engine)
+    input  wire logic     [    BANKS-1:0]                          buf_wr_en_i,       // bank write
+    input  wire logic     [   BUF_AW-1:0]                          buf_wr_addr_i,     // queue, slot
+    input  wire logic     [DataWidth-1:0]                          buf_wr_data_i,     // beat
+    // RAS: prefetch buffer SECDED
+    input  wire logic                                              ras_inj_single_i,  // flip 1 bit
+    input  wire logic                                              ras_inj_double_i,  // flip 2 bits
+    output logic                                                   ras_corr_o,        // pulse
+    output logic                                                   ras_uncorr_o,      // pulse
+    // Jobs to the dispatcher
+    output logic                                                   job_valid_o,       // job valid
+    input  wire logic                                              job_ready_i,       // accepted
+    output hce_pkg::job_t                                          job_o,             // the job
+    // Status
+    output logic                                                   idle_o             // empty
+);
+
+  import hce_pkg::*;
+
+  localparam int unsigned QIDX_W = hce_pkg::clog2_min1(NumQueues);
+  localparam int unsigned JobFifoDepth = 2;
+  localparam int unsigned LVL_W = $clog2(JobFifoDepth + 1);
+  localparam int unsigned JOB_BITS = $bits(job_t);
+
+  // Read error codes of a landed descriptor (as written by the fetch engine).
+  localparam logic [1:0] LAND_OK = 2'd0;
+  localparam logic [1:0] LAND_SLVERR = 2'd1;
+  localparam logic [1:0] LAND_DECERR = 2'd2;
+  localparam logic [1:0] LAND_ECC = 2'd3;
+
+  if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_nq_check
+    $error("hce_qmgr_disp: NumQueues must be 1 to 8");
+  end
+  if (DataWidth != 64 && DataWidth != 128) begin : gen_dw_check
+    $error("hce_qmgr_disp: DataWidth must be 64 or 128");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Weighted round robin and read issue
+  // ---------------------------------------------------------------------------------------------
+  logic [NumQueues-1:0] arb_gnt;  // one-hot grant
+  logic [   QIDX_W-1:0] arb_gnt_idx;  // its index
+  logic                 arb_gnt_valid;
+  logic                 rd_fire;  // buffer read issued
+  logic                 credit_ok;  // room for one more job downstream
+  logic [    LVL_W-1:0] fifo_level;
+  logic                 d1_valid_q;  // read pipeline stage 1
+  logic                 d2_valid;  // read pipeline stage 2 (buffer data valid)
+  logic [      LVL_W:0] occupancy;  // jobs in the read pipeline and the FIFO
+
+  assign occupancy = (LVL_W + 1)'(fifo_level) + (LVL_W + 1)'(d1_valid_q) + (LVL_W + 1)'(d2_valid);
+  assign credit_ok = occupancy < (LVL_W + 1)'(JobFifoDepth);
+
+  hce_arb_wrr #(
+      .N      (NumQueues),
+      .WeightW(8)
+  ) u_wrr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (disp_req_i),
+      .ack_i      (rd_fire),
+      .weight_i   (weight_i),
+      .gnt_o      (arb_gnt),
+      .gnt_idx_o  (arb_gnt_idx),
+      .gnt_valid_o(arb_gnt_valid)
+  );
+
+  assign rd_fire      = arb_gnt_valid && credit_ok;
+  assign disp_issue_o = rd_fire ? arb_gnt : '0;
+
+  // Granted queue's fields, as AND-OR multiplexers on the one-hot grant.
+  logic [RING_IDX_W-1:0] d0_idx;
+  logic [    SLOT_W-1:0] d0_slot;
+  logic [           1:0] d0_sts;
+
+  always_comb begin : disp_sel
+    d0_idx  = '0;
+    d0_slot = '0;
+    d0_sts  = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (arb_gnt[q]) begin
+        d0_idx  = d0_idx | disp_idx_i[q];
+        d0_slot = d0_slot | disp_slot_i[q];
+        d0_sts  = d0_sts | disp_sts_i[q];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Prefetch buffer: one SECDED RAM per descriptor beat
+  // ---------------------------------------------------------------------------------------------
+  logic [BUF_AW-1:0]                rd_addr;
+  // Every bank is read together: bank 0's valid stands for all (the checker compares them).
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ BANKS-1:0]                bank_rd_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ BANKS-1:0][DataWidth-1:0] bank_rd_data;
+  logic [ BANKS-1:0]                bank_corr;
+  logic [ BANKS-1:0]                bank_uncorr;
+
+  assign rd_addr = (BUF_AW'(arb_gnt_idx) << SLOT_W) | BUF_AW'(d0_slot);
+
+  for (genvar b = 0; b < BANKS; b++) begin : gen_bank
+    hce_secded_ram #(
+        .Depth    (NumQueues * PrefetchDepth),
+        .DataWidth(DataWidth),
+        .TwoPort  (1)
+    ) u_buf (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .wr_en_i     (buf_wr_en_i[b]),
+        .wr_addr_i   (buf_wr_addr_i),
+        .wr_data_i   (buf_wr_data_i),
+        .rd_en_i     (rd_fire),
+        .rd_addr_i   (rd_addr),
+        .rd_valid_o  (bank_rd_valid[b]),
+        .rd_data_o   (bank_rd_data[b]),
+        .rd_corr_o   (bank_corr[b]),
+        .rd_uncorr_o (bank_uncorr[b]),
+        // one buffer read per cycle: the read pipeline knows the address
+        /* verilator lint_off PINCONNECTEMPTY */
+        .err_addr_o  (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .inj_single_i(ras_inj_single_i),
+        .inj_double_i(ras_inj_double_i)
+    );
+  end
+
+  // RAS pulses: one per buffer read that corrected (or could not correct) any bank.
+  assign d2_valid     = bank_rd_valid[0];
+  assign ras_corr_o   = |bank_corr;
+  assign ras_uncorr_o = |bank_uncorr;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read pipeline side-band: queue, index and read error code travel beside the buffer read
+  // ---------------------------------------------------------------------------------------------
+  logic [    QIDX_W-1:0] d1_q_q;
+  logic [RING_IDX_W-1:0] d1_idx_q;
+  logic [           1:0] d1_sts_q;
+  logic [    QIDX_W-1:0] d2_q_q;
+  logic [RING_IDX_W-1:0] d2_idx_q;
+  logic [           1:0] d2_sts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : pipe_ctrl_regs
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= rd_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : pipe_data_regs
+    if (rd_fire) begin
+      d1_q_q   <= arb_gnt_idx;
+      d1_idx_q <= d0_idx;
+      d1_sts_q <= d0_sts;
+    end
+    if (d1_valid_q) begin
+      d2_q_q   <= d1_q_q;
+      d2_idx_q <= d1_idx_q;
+      d2_sts_q <= d1_sts_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Job assembly
+  // ---------------------------------------------------------------------------------------------
+  job_t d2_job;
+
+  always_comb begin : job_build
+    d2_job.desc                 = desc_t'(bank_rd_data);
+    d2_job.id.queue             = '0;
+    d2_job.id.queue[QIDX_W-1:0] = d2_q_q;
+    d2_job.id.sq_index          = d2_idx_q;
+    unique case (d2_sts_q)
+      LAND_SLVERR: d2_job.status = ST_DESC_SLVERR;
+      LAND_DECERR: d2_job.status = ST_DESC_DECERR;
+      LAND_ECC:    d2_job.status = ST_ECC_RDBUF;
+      LAND_OK:     d2_job.status = (bank_uncorr != '0) ? ST_ECC_DESC : ST_OK;
+    endcase
+  end
+
+  // FLAG_IRQ back to the job's queue, for the completion of this job.
+  always_comb begin : flag_out
+    disp_flag_we_o = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (d2_q_q == QIDX_W'(q)) begin
+        disp_flag_we_o[q] = d2_valid;
+      end
+    end
+  end
+
+  assign disp_flag_idx_o = d2_idx_q[JOB_W-1:0];
+  assign disp_flag_irq_o = d2_job.desc.flags[FLAG_IRQ];
+
+  // ---------------------------------------------------------------------------------------------
+  // Output FIFO
+  // ---------------------------------------------------------------------------------------------
+  // The credit check guarantees room; the checker asserts wr_ready with every write.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                fifo_wr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [JOB_BITS-1:0] fifo_rd_data;
+
+  hce_fifo_sync #(
+      .Width(JOB_BITS),
+      .Depth(JobFifoDepth)
+  ) u_job_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(d2_valid),
+      .wr_ready_o(fifo_wr_ready),
+      .wr_data_i (d2_job),
+      .rd_valid_o(job_valid_o),
+      .rd_ready_i(job_ready_i),
+      .rd_data_o (fifo_rd_data),
+      .level_o   (fifo_level)
+  );
+
+  assign job_o  = job_t'(fifo_rd_data);
+  assign idle_o = !d1_valid_q && !d2_valid && !job_valid_o;
+
+endmodule
+
+`default_nettype wire
