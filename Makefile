@@ -15,7 +15,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format test elab synth regs clean
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw test elab synth regs clean
 
 all: lint test elab
 
@@ -32,13 +32,15 @@ $$($(PY) -c 'import sys; sys.path.insert(0, "dv"); import hce_sim; \
 print(" ".join(hce_sim.read_filelist("$(1)")))')
 endef
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-sw
 
+# Verilator takes an enum parameter by its value: 0 Datacenter-RoT, 1 Secure-boot.
 lint-verilator: venv
-	@for cfg in $(CONFIGS); do \
+	@id=0; for cfg in $(CONFIGS); do \
 	  echo "verilator -Wall $$cfg"; \
 	  verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt $(call sources,$(TOP_F)) \
-	    --top-module $(TOP) -GConfig=hce_pkg::$$cfg || exit 1; \
+	    --top-module $(TOP) -GConfig=$$id || exit 1; \
+	  id=$$((id + 1)); \
 	done
 
 lint-slang: venv
@@ -51,6 +53,10 @@ lint-slang: venv
 lint-format:
 	verible-verilog-format --verify --column_limit=100 --indentation_spaces=2 \
 	  $$(git ls-files 'rtl/*.sv' 'dv/*.sv')
+
+lint-sw:
+	@mkdir -p $(BUILD)/sw
+	gcc -std=c11 -Wall -Wextra -Werror -Isw -c sw/hce_drv.c -o $(BUILD)/sw/hce_drv.o
 
 test: venv
 	$(PY) -m pytest -q -p no:cacheprovider dv

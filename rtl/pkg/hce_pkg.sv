@@ -413,7 +413,7 @@ package hce_pkg;
 
   // Ceiling log2 for sizing index fields (at least 1 bit).
   function automatic int unsigned clog2_min1(int unsigned value);
-    return (value <= 2) ? 1 : $clog2(value);
+    return (value <= 2) ? 1 : unsigned'($clog2(value));
   endfunction
 
   // ---------------------------------------------------------------------------------------------

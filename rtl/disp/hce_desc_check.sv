@@ -1,0 +1,90 @@
+// Descriptor field check: decides a job's status before it is given to a core.
+//
+// Function: checks opcode, mode, key slot, reserved fields and output length against the
+// programming model (architecture specification, "Descriptor checks", in the order listed
+// there) and computes the job's effective output length and customization-string length.
+// Latency: combinational. Handshakes: none.
+
+`default_nettype none
+
+module hce_desc_check #(
+  parameter int unsigned NumKeys = 16  // key slots present
+) (
+  input  wire hce_pkg::job_t        job_i,          // job from the queue manager
+  output hce_pkg::status_e          status_o,       // ST_OK or the first failed check
+  output logic                      needs_core_o,   // the job runs on a core
+  output logic [hce_pkg::LEN_W-1:0] out_len_o,      // bytes the engine writes
+  output logic [16:0]               cust_len_o      // N and S bytes read before the message
+);
+
+  import hce_pkg::*;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // address and length fields are not checked here
+  desc_t      desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the address is not checked here
+  desc_cust_t cust;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mode_e      mode;
+  opcode_e    opcode;
+  logic       mode_ok;
+  logic       fixed_out;
+
+  assign desc   = job_i.desc;
+  assign cust   = desc_cust_t'(desc.spec);
+  assign mode   = mode_e'(desc.mode);
+  assign opcode = opcode_e'(desc.opcode);
+
+  // Mode allowed with the opcode: OP_MAC takes SHA-2 (HMAC) and KMAC modes, OP_HASH the rest.
+  always_comb begin
+    mode_ok = 1'b0;
+    if (mode_is_valid(mode)) begin
+      if (opcode == OP_MAC) begin
+        mode_ok = mode_is_sha2(mode) || mode_is_kmac(mode);
+      end else begin
+        mode_ok = !mode_is_kmac(mode);
+      end
+    end
+  end
+
+  // Fixed-output modes take at most the digest size (a shorter length truncates).
+  assign fixed_out = !mode_is_xof(mode) && !mode_is_kmac(mode);
+
+  // Checks in specification order; the first failure decides the status.
+  always_comb begin
+    status_o     = ST_OK;
+    needs_core_o = 1'b0;
+    if (job_i.status != ST_OK) begin
+      status_o = job_i.status;
+    end else if (opcode == OP_NOP) begin
+      status_o = ST_OK;
+    end else if (opcode != OP_HASH && opcode != OP_MAC) begin
+      status_o = ST_BAD_OPCODE;
+    end else if (!mode_ok) begin
+      status_o = ST_BAD_MODE;
+    end else if (desc.rsvd4 != '0 || desc.flags[7:4] != '0) begin
+      status_o = ST_BAD_FIELD;
+    end else if (opcode == OP_MAC && 32'(desc.key_slot) >= NumKeys) begin
+      status_o = ST_BAD_FIELD;
+    end else if (mode_has_cust(mode) && cust.rsvd != '0) begin
+      status_o = ST_BAD_FIELD;
+    end else if (mode_is_kmac(mode) && cust.n_len != '0) begin
+      status_o = ST_BAD_FIELD;  // KMAC's function name is fixed ("KMAC")
+    end else if (fixed_out && desc.out_len > LEN_W'(mode_digest_bytes(mode))) begin
+      status_o = ST_BAD_LENGTH;
+    end else begin
+      needs_core_o = 1'b1;
+    end
+  end
+
+  // The job's identity is not checked here.
+  logic unused_id;
+
+  assign unused_id = ^job_i.id;
+
+  assign out_len_o  = (desc.out_len == '0) ? LEN_W'(mode_digest_bytes(mode)) : desc.out_len;
+  assign cust_len_o = mode_has_cust(mode) ? (17'(cust.n_len) + 17'(cust.s_len)) : '0;
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,12 @@
+# The whole block, hce_top, in dependency order: packages, common cells, units, top level.
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+rtl/common/hce_pulse_sync.sv
+rtl/csr/hce_csr_pkg.sv
+-f rtl/csr/csr.f
+-f rtl/qmgr/qmgr.f
+-f rtl/rdma/rdma.f
+-f rtl/wdma/wdma.f
+-f rtl/disp/disp.f
+-f rtl/core/engine.f
+rtl/top/hce_top.sv
