@@ -11,7 +11,9 @@ import os
 from cocotb_tools.runner import get_runner, get_results
 
 ROOT = Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build"
+# HCE_BUILD_DIR moves every build (one folder per simulation) elsewhere, so that two runs of
+# the suite on one checkout do not share build folders.
+BUILD = Path(os.environ.get("HCE_BUILD_DIR", str(ROOT / "build"))).resolve()
 
 
 def read_filelist(*lists):

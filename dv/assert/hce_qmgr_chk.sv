@@ -1,0 +1,304 @@
+// Queue manager checker, bound to hce_qmgr.
+//
+// Function: valid/ready rules on every handshake of hce_qmgr (through hce_hs_chk), queue index
+// range and one-hot rules on the per-queue event vectors, ring pointer invariants (the fetch
+// pointer never passes SQ_TAIL, at most PrefetchDepth descriptors fetched and not handed on, a
+// completion slot is never taken while the ring is full, CQ_TAIL never passes the allocated
+// slots), the read DMA stream shape, and the order of the completion writer's reports.
+// Input-only. Latency and handshakes: none.
+
+`default_nettype none
+
+module hce_qmgr_chk #(
+    parameter int unsigned NumQueues     = 8,
+    parameter int unsigned DataWidth     = 128,
+    parameter int unsigned PrefetchDepth = 4,
+    parameter int unsigned KeepW         = 5
+) (
+    input wire logic clk_i,
+    input wire logic rst_ni,
+    // Queue configuration
+    input wire hce_csr_pkg::csr_queue_cfg_t [NumQueues-1:0] cfg_i,
+    // Read DMA client 0
+    input wire logic rdma_cmd_valid_i,
+    input wire logic rdma_cmd_ready_i,
+    input wire hce_pkg::rd_cmd_t rdma_cmd_i,
+    input wire logic rdma_valid_i,
+    input wire logic rdma_ready_i,
+    input wire logic [KeepW-1:0] rdma_keep_i,
+    input wire logic rdma_last_i,
+    input wire logic trk_valid_i,  // a command owed
+    // Jobs
+    input wire logic job_valid_i,
+    input wire logic job_ready_i,
+    input wire hce_pkg::job_t job_i,
+    // Completions in
+    input wire logic cpl_valid_i,
+    input wire logic cpl_ready_i,
+    input wire hce_pkg::job_id_t cpl_id_i,
+    input wire hce_pkg::status_e cpl_status_i,
+    // Completion writer
+    input wire logic cplw_valid_i,
+    input wire logic cplw_ready_i,
+    input wire logic [hce_pkg::ADDR_W-1:0] cplw_addr_i,
+    input wire hce_pkg::cpl_t cplw_cpl_i,
+    input wire logic [hce_pkg::QUEUE_W-1:0] cplw_queue_i,
+    input wire logic cplw_done_valid_i,
+    input wire logic cplw_done_ready_i,
+    input wire logic [hce_pkg::QUEUE_W-1:0] cplw_done_queue_i,
+    // Per-queue state and events
+    input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] fetch_idx_i,  // fetch pointer
+    input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] head_idx_i,  // SQ_HEAD
+    input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] cq_alloc_i,
+    input wire hce_csr_pkg::qmgr_queue_sts_t [NumQueues-1:0] sts_i,
+    input wire logic [NumQueues-1:0] fetch_ok_i,
+    input wire logic [NumQueues-1:0][$clog2(PrefetchDepth+1)-1:0] fetch_cnt_i,  // per queue
+    input wire logic [NumQueues-1:0] fetch_issue_i,
+    input wire logic [NumQueues-1:0] fetch_done_i,
+    input wire logic [NumQueues-1:0] land_valid_i,
+    input wire logic [NumQueues-1:0] disp_req_i,
+    input wire logic [NumQueues-1:0] disp_issue_i,
+    input wire logic [NumQueues-1:0] flag_we_i,
+    input wire logic [NumQueues-1:0] cq_full_i,
+    input wire logic [NumQueues-1:0] cpl_accept_i,
+    input wire logic [NumQueues-1:0] cplw_done_i,
+    // Internal handshakes
+    input wire logic job_fifo_wr_i,
+    input wire logic job_fifo_ready_i,
+    input wire logic pend_valid_i  // record owed
+);
+
+  import hce_pkg::*;
+
+  // ---------------------------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------------------------
+  hce_hs_chk #(
+      .Width($bits(rd_cmd_t))
+  ) u_rdma_cmd_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rdma_cmd_valid_i),
+      .ready_i(rdma_cmd_ready_i),
+      .data_i (rdma_cmd_i)
+  );
+
+  hce_hs_chk #(
+      .Width($bits(job_t))
+  ) u_job_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(job_valid_i),
+      .ready_i(job_ready_i),
+      .data_i (job_i)
+  );
+
+  hce_hs_chk #(
+      .Width($bits(job_id_t) + $bits(status_e))
+  ) u_cpl_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cpl_valid_i),
+      .ready_i(cpl_ready_i),
+      .data_i ({cpl_id_i, cpl_status_i})
+  );
+
+  hce_hs_chk #(
+      .Width(ADDR_W + CPL_W + QUEUE_W)
+  ) u_cplw_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cplw_valid_i),
+      .ready_i(cplw_ready_i),
+      .data_i ({cplw_addr_i, cplw_cpl_i, cplw_queue_i})
+  );
+
+  a_rdma_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rdma_ready_i)
+  else $error("descriptor stream not always accepted");
+  a_done_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cplw_done_ready_i)
+  else $error("completion writer done not always accepted");
+  a_rdma_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {rdma_valid_i, cplw_done_valid_i}
+  ))
+  else $error("descriptor stream or writer done valid unknown");
+
+  // ---------------------------------------------------------------------------------------------
+  // Queue index range and one-hot event vectors
+  // ---------------------------------------------------------------------------------------------
+  a_job_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_i |-> 32'(job_i.id.queue) < NumQueues)
+  else $error("job names a queue that does not exist");
+  a_cpl_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_valid_i |-> 32'(cpl_id_i.queue) < NumQueues)
+  else $error("completion names a queue that does not exist");
+  a_cplw_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cplw_valid_i |-> 32'(cplw_queue_i) < NumQueues)
+  else $error("record names a queue that does not exist");
+  a_rec_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cplw_valid_i |-> (cplw_cpl_i.queue == 8'(cplw_queue_i)) && (cplw_addr_i[3:0] == 4'd0))
+  else $error("record queue field or slot alignment wrong");
+
+  a_fetch_issue_1h :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fetch_issue_i))
+  else $error("fetch issue not one-hot");
+  a_fetch_done_1h :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fetch_done_i))
+  else $error("fetch done not one-hot");
+  a_land_1h :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(land_valid_i))
+  else $error("landing not one-hot");
+  a_disp_issue_1h :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(disp_issue_i))
+  else $error("dispatch issue not one-hot");
+  a_flag_we_1h :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(flag_we_i))
+  else $error("flag write not one-hot");
+  a_accept_1h :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cpl_accept_i))
+  else $error("completion accept not one-hot");
+  a_done_1h :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cplw_done_i))
+  else $error("record done not one-hot");
+
+  // ---------------------------------------------------------------------------------------------
+  // Descriptor stream shape: full beats, and only while a command is owed
+  // ---------------------------------------------------------------------------------------------
+  a_stream_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rdma_valid_i |-> trk_valid_i)
+  else $error("descriptor beat without a command");
+  a_stream_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rdma_valid_i |-> 32'(rdma_keep_i) == DataWidth / 8)
+  else $error("descriptor beat not full");
+  a_cmd_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rdma_cmd_valid_i |-> (rdma_cmd_i.addr[5:0] == 6'd0) && (rdma_cmd_i.len != '0) &&
+                         (rdma_cmd_i.len <= LEN_W'(64 * PrefetchDepth)) &&
+                         (rdma_cmd_i.len[5:0] == 6'd0) && rdma_cmd_i.last &&
+                         (rdma_cmd_i.client == 4'd0))
+  else $error("descriptor fetch command malformed");
+
+  // Descriptors per command: the stream's last flag ends exactly the issued count.
+  logic [$clog2(64 * PrefetchDepth + 1)-1:0] cmd_len_fifo_q[16];
+  logic [3:0] cmd_wp_q;
+  logic [3:0] cmd_rp_q;
+  logic [$clog2(64 * PrefetchDepth + 1)-1:0] beat_bytes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cmd_len_model
+    if (!rst_ni) begin
+      cmd_wp_q     <= '0;
+      cmd_rp_q     <= '0;
+      beat_bytes_q <= '0;
+    end else begin
+      if (rdma_cmd_valid_i && rdma_cmd_ready_i) begin
+        cmd_len_fifo_q[cmd_wp_q] <= $bits(beat_bytes_q)'(rdma_cmd_i.len);
+        cmd_wp_q                 <= cmd_wp_q + 4'd1;
+      end
+      if (rdma_valid_i) begin
+        if (rdma_last_i) begin
+          beat_bytes_q <= '0;
+          cmd_rp_q     <= cmd_rp_q + 4'd1;
+        end else begin
+          beat_bytes_q <= beat_bytes_q + $bits(beat_bytes_q)'(DataWidth / 8);
+        end
+      end
+    end
+  end
+
+  a_last_at_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rdma_valid_i |-> rdma_last_i == (32'(beat_bytes_q) + DataWidth / 8 ==
+                                     32'(cmd_len_fifo_q[cmd_rp_q])))
+  else $error("descriptor stream last does not match the command length");
+
+  // ---------------------------------------------------------------------------------------------
+  // Ring invariants per queue
+  // ---------------------------------------------------------------------------------------------
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
+    logic [RING_IDX_W-1:0] sq_mask;
+    logic [RING_IDX_W-1:0] cq_mask;
+    logic [RING_IDX_W-1:0] inbuf;  // fetched or in flight, not handed on
+    logic [RING_IDX_W-1:0] pending;  // submitted, not handed on
+    logic [RING_IDX_W-1:0] rec_out;  // slots taken, record not yet written
+
+    assign sq_mask = RING_IDX_W'((32'd1 << cfg_i[q].sq_log2) - 32'd1);
+    assign cq_mask = RING_IDX_W'((32'd1 << cfg_i[q].cq_log2) - 32'd1);
+    assign inbuf   = (fetch_idx_i[q] - head_idx_i[q]) & sq_mask;
+    assign pending = ((cfg_i[q].sq_tail & sq_mask) - head_idx_i[q]) & sq_mask;
+    assign rec_out = (cq_alloc_i[q] - sts_i[q].cq_tail) & cq_mask;
+
+    // Checked while the queue may fetch: while stopped the fetch pointer follows SQ_HEAD.
+    a_prefetch_depth :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_ok_i[q] |-> 32'(inbuf) <= PrefetchDepth)
+    else $error("more than PrefetchDepth descriptors fetched");
+    // Software moves SQ_TAIL forward only, so this holds for a compliant driver.
+    a_head_not_past_tail :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_ok_i[q] |-> inbuf <= pending)
+    else $error("fetch pointer passed SQ_TAIL");
+    a_fetch_rule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_issue_i[q] |-> (fetch_cnt_i[q] != '0) && fetch_ok_i[q])
+    else $error("fetch issued without a fetch count");
+    a_disp_rule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) disp_issue_i[q] |-> disp_req_i[q])
+    else $error("dispatch without a buffered head");
+    a_cq_not_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_accept_i[q] |-> !cq_full_i[q])
+    else $error("completion slot taken while full");
+    a_cq_tail_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rec_out) <= 8)
+    else $error("CQ_TAIL passed the allocated slots");
+    a_head_in_ring :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (head_idx_i[q] & ~sq_mask) == '0)
+    else $error("SQ_HEAD outside the ring");
+    a_halted_no_fetch :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sts_i[q].halted |-> !fetch_issue_i[q] && !disp_issue_i[q])
+    else $error("halted queue fetched or dispatched");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Internal handshakes and the order of the completion writer's reports
+  // ---------------------------------------------------------------------------------------------
+  a_job_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_fifo_wr_i |-> job_fifo_ready_i)
+  else $error("job FIFO overflow");
+  a_done_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cplw_done_valid_i |-> pend_valid_i)
+  else $error("writer done without a record");
+
+  logic [QUEUE_W-1:0] rec_q_fifo_q[16];
+  logic [        3:0] rec_wp_q;
+  logic [        3:0] rec_rp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rec_order_model
+    if (!rst_ni) begin
+      rec_wp_q <= '0;
+      rec_rp_q <= '0;
+    end else begin
+      if (cplw_valid_i && cplw_ready_i) begin
+        rec_q_fifo_q[rec_wp_q] <= cplw_queue_i;
+        rec_wp_q               <= rec_wp_q + 4'd1;
+      end
+      if (cplw_done_valid_i) begin
+        rec_rp_q <= rec_rp_q + 4'd1;
+      end
+    end
+  end
+
+  a_done_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cplw_done_valid_i |-> (rec_wp_q != rec_rp_q) && (cplw_done_queue_i == rec_q_fifo_q[rec_rp_q]))
+  else $error("writer done out of record order");
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,49 @@
+// Binds the read DMA checker to every hce_rdma instance.
+//
+// Function: one hce_rdma_chk per hce_rdma, connected by name to its ports and to the slot table
+// status (slot_busy, slot_credit_count, axi_credit_count). Latency and handshakes: none.
+
+`default_nettype none
+
+bind hce_rdma hce_rdma_chk #(
+  .DataWidth      (DataWidth),
+  .NumOutstanding (NumOutstanding),
+  .NumSlots       (NumSlots),
+  .NumClients     (NumClients)
+) u_rdma_chk (
+  .clk_i             (clk_i),
+  .rst_ni            (rst_ni),
+  .cmd_valid_i       (cmd_valid_i),
+  .cmd_ready_o       (cmd_ready_o),
+  .cmd_i             (cmd_i),
+  .out_valid_o       (out_valid_o),
+  .out_ready_i       (out_ready_i),
+  .out_data_o        (out_data_o),
+  .out_keep_o        (out_keep_o),
+  .out_last_o        (out_last_o),
+  .out_poison_o      (out_poison_o),
+  .out_status_o      (out_status_o),
+  .m_axi_arid_o      (m_axi_arid_o),
+  .m_axi_araddr_o    (m_axi_araddr_o),
+  .m_axi_arlen_o     (m_axi_arlen_o),
+  .m_axi_arsize_o    (m_axi_arsize_o),
+  .m_axi_arburst_o   (m_axi_arburst_o),
+  .m_axi_arlock_o    (m_axi_arlock_o),
+  .m_axi_arcache_o   (m_axi_arcache_o),
+  .m_axi_arprot_o    (m_axi_arprot_o),
+  .m_axi_arqos_o     (m_axi_arqos_o),
+  .m_axi_arregion_o  (m_axi_arregion_o),
+  .m_axi_arvalid_o   (m_axi_arvalid_o),
+  .m_axi_arready_i   (m_axi_arready_i),
+  .m_axi_rid_i       (m_axi_rid_i),
+  .m_axi_rdata_i     (m_axi_rdata_i),
+  .m_axi_rresp_i     (m_axi_rresp_i),
+  .m_axi_rlast_i     (m_axi_rlast_i),
+  .m_axi_rvalid_i    (m_axi_rvalid_i),
+  .m_axi_rready_o    (m_axi_rready_o),
+  .slot_busy         (slot_busy),
+  .slot_credit_count (slot_credit_count),
+  .axi_credit_count  (axi_credit_count)
+);
+
+`default_nettype wire

@@ -1,0 +1,297 @@
+// Protocol checker of the hce_wdma ports, bound to every instance of hce_wdma.
+//
+// Function: valid/ready handshake checks (hce_hs_chk) on every command, source, done and AXI4
+// write channel; source beats packed (keep 8 but on a last beat, 1 to 8 there); AW bursts INCR,
+// full width, beat-aligned, at most 16 beats, inside one 4 KiB page, with an ID 0x20 + slot
+// that is not in flight; at most NumOutstanding bursts in flight; B only for an ID in flight;
+// the W beat count of each burst (ended by WLAST) equal to its AWLEN + 1, bursts in AW order;
+// done only for an accepted command; idle_o only with nothing in flight; control outputs
+// known out of reset. Input-only. Latency and handshakes: none.
+
+`default_nettype none
+
+module hce_wdma_chk #(
+  parameter int unsigned DataWidth      = 128,  // AXI data bits
+  parameter int unsigned NumOutstanding = 8,    // bursts in flight, at most
+  parameter int unsigned NumSources     = 5     // write sources
+) (
+  input wire logic                                        clk_i,             // aclk
+  input wire logic                                        rst_ni,            // active low
+  // Commands
+  input wire logic [NumSources-1:0]                       cmd_valid_i,       // command valid
+  input wire logic [NumSources-1:0]                       cmd_ready_o,       // command ready
+  input wire hce_pkg::wr_cmd_t [NumSources-1:0]           cmd_i,             // command
+  // Source data
+  input wire logic [NumSources-1:0]                       src_valid_i,       // beat valid
+  input wire logic [NumSources-1:0]                       src_ready_o,       // beat ready
+  input wire logic [NumSources-1:0][hce_pkg::EBEAT_W-1:0] src_data_i,        // beat data
+  input wire logic [NumSources-1:0][hce_pkg::EKEEP_CNT_W-1:0] src_keep_i,    // byte count
+  input wire logic [NumSources-1:0]                       src_last_i,        // last beat
+  // Done
+  input wire logic [NumSources-1:0]                       done_valid_o,      // done valid
+  input wire logic [NumSources-1:0]                       done_ready_i,      // done ready
+  input wire hce_pkg::wr_done_t [NumSources-1:0]          done_o,            // done record
+  // AXI4 write address channel
+  input wire logic [hce_pkg::AXI_ID_W-1:0]                m_axi_awid_o,      // AWID
+  input wire logic [hce_pkg::ADDR_W-1:0]                  m_axi_awaddr_o,    // AWADDR
+  input wire logic [7:0]                                  m_axi_awlen_o,     // AWLEN
+  input wire logic [2:0]                                  m_axi_awsize_o,    // AWSIZE
+  input wire logic [1:0]                                  m_axi_awburst_o,   // AWBURST
+  input wire logic                                        m_axi_awlock_o,    // AWLOCK
+  input wire logic [3:0]                                  m_axi_awcache_o,   // AWCACHE
+  input wire logic [2:0]                                  m_axi_awprot_o,    // AWPROT
+  input wire logic [3:0]                                  m_axi_awqos_o,     // AWQOS
+  input wire logic [3:0]                                  m_axi_awregion_o,  // AWREGION
+  input wire logic                                        m_axi_awvalid_o,   // AWVALID
+  input wire logic                                        m_axi_awready_i,   // AWREADY
+  // AXI4 write data channel
+  input wire logic [DataWidth-1:0]                        m_axi_wdata_o,     // WDATA
+  input wire logic [DataWidth/8-1:0]                      m_axi_wstrb_o,     // WSTRB
+  input wire logic                                        m_axi_wlast_o,     // WLAST
+  input wire logic                                        m_axi_wvalid_o,    // WVALID
+  input wire logic                                        m_axi_wready_i,    // WREADY
+  // AXI4 write response channel
+  input wire logic [hce_pkg::AXI_ID_W-1:0]                m_axi_bid_i,       // BID
+  input wire logic [1:0]                                  m_axi_bresp_i,     // BRESP
+  input wire logic                                        m_axi_bvalid_i,    // BVALID
+  input wire logic                                        m_axi_bready_o,    // BREADY
+  // Status
+  input wire logic                                        idle_o             // idle
+);
+
+  import hce_pkg::*;
+
+  localparam int unsigned BeatBytes = DataWidth / 8;
+  localparam int unsigned LaneW = $clog2(BeatBytes);
+  localparam int unsigned MaxBeats = 16;
+  localparam int unsigned PageBytes = 4096;
+  localparam logic [AXI_ID_W-1:0] IdBase = 6'h20;
+  localparam int unsigned NumIds = 1 << AXI_ID_W;
+  localparam int unsigned QDepth = 32;            // AW or W bursts ahead of the other side
+  localparam int unsigned QW = $clog2(QDepth);
+  localparam int unsigned CntW = 16;
+  localparam logic [EKEEP_CNT_W-1:0] KeepFull = EKEEP_CNT_W'(EBEAT_BYTES);
+
+  // -------------------------------------------------------------------------------------------
+  // Handshakes
+  // -------------------------------------------------------------------------------------------
+  for (genvar s = 0; s < NumSources; s++) begin : gen_src_hs
+    hce_hs_chk #(
+      .Width($bits(wr_cmd_t))
+    ) u_cmd_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cmd_valid_i[s]),
+      .ready_i(cmd_ready_o[s]),
+      .data_i (cmd_i[s])
+    );
+
+    hce_hs_chk #(
+      .Width(EBEAT_W + EKEEP_CNT_W + 1)
+    ) u_src_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(src_valid_i[s]),
+      .ready_i(src_ready_o[s]),
+      .data_i ({src_data_i[s], src_keep_i[s], src_last_i[s]})
+    );
+
+    hce_hs_chk #(
+      .Width($bits(wr_done_t))
+    ) u_done_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(done_valid_o[s]),
+      .ready_i(done_ready_i[s]),
+      .data_i (done_o[s])
+    );
+
+    // Packed stream: full beats but the last, which holds 1 to 8 bytes.
+    a_src_keep_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        src_valid_i[s] |-> (src_keep_i[s] != '0) && (src_keep_i[s] <= KeepFull))
+      else $error("source %0d: keep out of 1..8", s);
+    a_src_packed: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        src_valid_i[s] && !src_last_i[s] |-> (src_keep_i[s] == KeepFull))
+      else $error("source %0d: short beat before the last", s);
+
+    a_done_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_valid_o[s] |-> (done_o[s].source == 3'(s)))
+      else $error("done on port %0d names another source", s);
+    a_done_status: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_valid_o[s] |-> done_o[s].status inside {ST_OK, ST_WR_SLVERR, ST_WR_DECERR,
+                                                     ST_ECC_WRBUF})
+      else $error("source %0d: done status not a write status", s);
+
+    // Done only for a command taken and not done yet.
+    logic [CntW-1:0] open_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        open_q <= '0;
+      end else begin
+        open_q <= open_q + CntW'(cmd_valid_i[s] && cmd_ready_o[s]) -
+                  CntW'(done_valid_o[s] && done_ready_i[s]);
+      end
+    end
+    a_done_for_cmd: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_valid_o[s] |-> (open_q != '0))
+      else $error("source %0d: done without an open command", s);
+  end
+
+  hce_hs_chk #(
+    .Width(AXI_ID_W + ADDR_W + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 4)
+  ) u_aw_hs (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(m_axi_awvalid_o),
+    .ready_i(m_axi_awready_i),
+    .data_i ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
+              m_axi_awlock_o, m_axi_awcache_o, m_axi_awprot_o, m_axi_awqos_o, m_axi_awregion_o})
+  );
+
+  hce_hs_chk #(
+    .Width(DataWidth + BeatBytes + 1)
+  ) u_w_hs (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(m_axi_wvalid_o),
+    .ready_i(m_axi_wready_i),
+    .data_i ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o})
+  );
+
+  hce_hs_chk #(
+    .Width(AXI_ID_W + 2)
+  ) u_b_hs (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(m_axi_bvalid_i),
+    .ready_i(m_axi_bready_o),
+    .data_i ({m_axi_bid_i, m_axi_bresp_i})
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // AW burst shape
+  // -------------------------------------------------------------------------------------------
+  logic [12:0] aw_page_end;  // page offset one past the burst's last byte
+
+  assign aw_page_end = {1'b0, m_axi_awaddr_o[11:0]} +
+                       13'((32'(m_axi_awlen_o) + 32'd1) * BeatBytes);
+
+  a_aw_len: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> (m_axi_awlen_o < 8'(MaxBeats)))
+    else $error("AW burst longer than 16 beats");
+  a_aw_page: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> (aw_page_end <= 13'(PageBytes)))
+    else $error("AW burst crosses a 4 KiB boundary");
+  a_aw_shape: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> (m_axi_awburst_o == 2'b01) && (m_axi_awsize_o == 3'(LaneW)) &&
+                          (m_axi_awaddr_o[LaneW-1:0] == '0) && !m_axi_awlock_o)
+    else $error("AW burst not INCR, full width and beat-aligned");
+  a_aw_id_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> (m_axi_awid_o >= IdBase) &&
+                          (m_axi_awid_o < IdBase + AXI_ID_W'(NumOutstanding)))
+    else $error("AWID outside 0x20 + slot");
+
+  // -------------------------------------------------------------------------------------------
+  // IDs in flight and the outstanding limit
+  // -------------------------------------------------------------------------------------------
+  logic [NumIds-1:0] id_busy_q;
+  logic [CntW-1:0]   inflight_q;
+  logic              aw_hs;
+  logic              b_hs;
+
+  assign aw_hs = m_axi_awvalid_o && m_axi_awready_i;
+  assign b_hs = m_axi_bvalid_i && m_axi_bready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_busy_q <= '0;
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + CntW'(aw_hs) - CntW'(b_hs);
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        if (aw_hs && (m_axi_awid_o == AXI_ID_W'(i))) begin
+          id_busy_q[i] <= 1'b1;
+        end else if (b_hs && (m_axi_bid_i == AXI_ID_W'(i))) begin
+          id_busy_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_aw_id_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_awvalid_o |-> !id_busy_q[m_axi_awid_o])
+    else $error("AWID %0h reused while in flight", m_axi_awid_o);
+  a_b_id_busy: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_bvalid_i |-> id_busy_q[m_axi_bid_i])
+    else $error("B for ID %0h, which is not in flight", m_axi_bid_i);
+  a_outstanding: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inflight_q <= CntW'(NumOutstanding))
+    else $error("more than %0d write bursts in flight", NumOutstanding);
+  a_idle_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      idle_o |-> (inflight_q == '0) && !m_axi_awvalid_o && !m_axi_wvalid_o)
+    else $error("idle_o with a write burst in flight");
+
+  // -------------------------------------------------------------------------------------------
+  // WLAST: each W burst's beat count against its AW, in AW order
+  // -------------------------------------------------------------------------------------------
+  logic [7:0]    aw_len_q [QDepth];
+  logic [7:0]    w_len_q  [QDepth];
+  logic [QW:0]   aw_wr_q;
+  logic [QW:0]   aw_rd_q;
+  logic [QW:0]   w_wr_q;
+  logic [QW:0]   w_rd_q;
+  logic [7:0]    w_beat_q;   // beats of the current W burst before this one
+  logic          w_hs;
+  logic          cmp;
+
+  assign w_hs = m_axi_wvalid_o && m_axi_wready_i;
+  assign cmp = (aw_wr_q != aw_rd_q) && (w_wr_q != w_rd_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_wr_q <= '0;
+      aw_rd_q <= '0;
+      w_wr_q <= '0;
+      w_rd_q <= '0;
+      w_beat_q <= '0;
+    end else begin
+      if (aw_hs) begin
+        aw_len_q[aw_wr_q[QW-1:0]] <= m_axi_awlen_o;
+        aw_wr_q <= aw_wr_q + 1'b1;
+      end
+      if (w_hs) begin
+        w_beat_q <= m_axi_wlast_o ? '0 : w_beat_q + 1'b1;
+        if (m_axi_wlast_o) begin
+          w_len_q[w_wr_q[QW-1:0]] <= w_beat_q;
+          w_wr_q <= w_wr_q + 1'b1;
+        end
+      end
+      if (cmp) begin
+        aw_rd_q <= aw_rd_q + 1'b1;
+        w_rd_q <= w_rd_q + 1'b1;
+      end
+    end
+  end
+
+  a_wlast_len: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmp |-> (w_len_q[w_rd_q[QW-1:0]] == aw_len_q[aw_rd_q[QW-1:0]]))
+    else $error("W burst of %0d beats for AWLEN %0d", w_len_q[w_rd_q[QW-1:0]] + 1,
+                aw_len_q[aw_rd_q[QW-1:0]]);
+  a_w_len: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_hs |-> (w_beat_q < 8'(MaxBeats)))
+    else $error("W burst past 16 beats without WLAST");
+  a_aw_q_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((aw_wr_q - aw_rd_q) < (QW + 1)'(QDepth)) && ((w_wr_q - w_rd_q) < (QW + 1)'(QDepth)))
+    else $error("checker queue overflow: AW and W more than %0d bursts apart", QDepth);
+
+  // -------------------------------------------------------------------------------------------
+  // Known control outputs
+  // -------------------------------------------------------------------------------------------
+  a_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown({cmd_ready_o, src_ready_o, done_valid_o, m_axi_awvalid_o, m_axi_wvalid_o,
+                   m_axi_bready_o, idle_o}))
+    else $error("control output X or Z");
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,19 @@
+"""Scoreboard record of one accepted job lane: what is expected and what came back."""
+
+
+class EngEntry:
+    """One accepted job lane and what the engine has returned for it so far."""
+
+    def __init__(self, item, index):
+        self.item = item
+        self.index = index
+        self.lane = item.lane
+        self.exp_data = item.expected.data
+        self.exp_status = item.expected.status
+        self.out = None
+        self.out_first_cycle = None
+        self.out_last_cycle = None
+        self.sts = None
+
+    def describe(self):
+        return f"job #{self.index} ({self.item.convert2string()})"

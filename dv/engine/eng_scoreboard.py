@@ -1,0 +1,114 @@
+"""Scoreboard of the engine: every output byte and every status against the reference model.
+
+Each accepted job lane becomes an entry holding the model's expected bytes and status. An
+output packet of lane l belongs to the oldest entry of lane l that has neither output nor
+status yet; a status of lane l to the oldest entry of lane l with no status. Lanes are matched
+separately because the two lanes of a dual-lane pair may finish in either order; within a lane
+the engine keeps job order. A status must follow its lane's output, carry the job's id, core
+and lane, the expected status and the number of bytes sent. Faults injected by a test (abort,
+key zeroization) change the expectation of the entries they hit through `expect_status`.
+"""
+
+from pyuvm import uvm_component, uvm_subscriber
+
+from model import hce_hash_model as hm
+from eng_sb_entry import EngEntry
+
+
+def _hex_window(data, at, width=32):
+    lo = max(0, at - 8)
+    return data[lo:lo + width].hex()
+
+
+class EngScoreboard(uvm_component):
+
+    def build_phase(self):
+        self.job_export = uvm_subscriber.uvm_AnalysisImp("job_export", self, self.write_job)
+        self.out_export = uvm_subscriber.uvm_AnalysisImp("out_export", self, self.write_out)
+        self.sts_export = uvm_subscriber.uvm_AnalysisImp("sts_export", self, self.write_sts)
+        self.core = 0
+        self.entries = []
+        self.done = []
+        self.errors = []
+        self.jobs = 0
+
+    def error(self, msg):
+        self.errors.append(msg)
+        self.logger.error(msg)
+
+    def pending(self):
+        return [e for e in self.entries if e.sts is None]
+
+    def write_job(self, item):
+        self.entries.append(EngEntry(item, self.jobs))
+        self.jobs += 1
+
+    def expect_status(self, entries, status):
+        """Injected fault: these entries end with `status` and send no output."""
+        for e in entries:
+            e.exp_status = status
+            e.exp_data = b""
+
+    def flush(self):
+        """Reset of the engine: every entry in flight is forgotten."""
+        self.done.extend(e for e in self.entries if e.sts is not None)
+        self.entries = []
+
+    def write_out(self, pkt):
+        entry = next((e for e in self.entries
+                      if e.lane == pkt.lane and e.out is None and e.sts is None), None)
+        data = bytes(pkt.data)
+        if entry is None:
+            self.error(f"cycle {pkt.last_cycle}: {len(data)} output bytes on lane {pkt.lane} "
+                       f"with no job lane waiting for output")
+            return
+        entry.out = data
+        entry.out_first_cycle = pkt.first_cycle
+        entry.out_last_cycle = pkt.last_cycle
+        if not entry.exp_data:
+            self.error(f"cycle {pkt.last_cycle}: {entry.describe()}: {len(data)} output bytes "
+                       f"where none are due (expected status {entry.exp_status:#04x})")
+            return
+        if data != entry.exp_data:
+            at = next((i for i, (a, b) in enumerate(zip(data, entry.exp_data)) if a != b),
+                      min(len(data), len(entry.exp_data)))
+            self.error(f"cycle {pkt.last_cycle}: {entry.describe()}: output differs from byte "
+                       f"{at}: got {len(data)} bytes ..{_hex_window(data, at)}.., expected "
+                       f"{len(entry.exp_data)} bytes ..{_hex_window(entry.exp_data, at)}..")
+
+    def write_sts(self, sts):
+        entry = next((e for e in self.entries if e.lane == sts["lane"] and e.sts is None), None)
+        if entry is None:
+            self.error(f"cycle {sts['cycle']}: status {sts} with no job lane in flight")
+            return
+        entry.sts = sts
+        exp_bytes = len(entry.exp_data)
+        item = entry.item
+        problems = []
+        if entry.exp_data and entry.out is None:
+            problems.append("status before any output")
+        if sts["status"] != entry.exp_status:
+            problems.append(f"status {sts['status']:#04x}, expected {entry.exp_status:#04x}")
+        if sts["out_bytes"] != exp_bytes:
+            problems.append(f"out_bytes {sts['out_bytes']}, expected {exp_bytes}")
+        if (sts["queue"], sts["sq_index"]) != (item.queue, item.sq_index):
+            problems.append(f"id {sts['queue']}/{sts['sq_index']}")
+        if sts["core"] != self.core:
+            problems.append(f"core {sts['core']}, expected {self.core}")
+        if problems:
+            self.error(f"cycle {sts['cycle']}: {entry.describe()}: " + "; ".join(problems))
+        # Completed entries leave the front of the list so that matching stays cheap.
+        while self.entries and self.entries[0].sts is not None and \
+                (self.entries[0].out is not None or not self.entries[0].exp_data):
+            self.done.append(self.entries.pop(0))
+
+    def check_phase(self):
+        for e in self.pending():
+            self.error(f"{e.describe()}: no status at the end of the test")
+        if self.errors:
+            shown = "\n".join(self.errors[:20])
+            raise AssertionError(f"{len(self.errors)} scoreboard errors:\n{shown}")
+
+    def summary(self):
+        ok = sum(1 for e in self.done if e.exp_status == hm.ST_OK)
+        return f"{len(self.done)} job lanes checked, {ok} with output"

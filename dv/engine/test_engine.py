@@ -1,0 +1,77 @@
+"""pytest entry of the engine testbench: one Verilator simulation per group of cocotb tests.
+
+Every function runs one cocotb module of dv/engine on hce_engine (rtl/core/engine.f) with the
+port checker bound (dv/assert/hce_engine_bind.sv), so that a failing assertion or test in one
+group does not mask the others. All groups share one build in build/engine/. The performance
+groups print their PERF line; it is also left in build/engine/perf_<metric>.txt.
+Run: .venv/bin/python -m pytest -q dv/engine
+"""
+
+from pathlib import Path
+
+import pytest
+
+import hce_sim
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD_NAME = "engine"
+CORE_INDEX = 2  # as eng_env.CORE_INDEX
+
+
+def _sources():
+    engine_f = "rtl/core/engine.f"
+    srcs = [str(ROOT / "rtl" / "pkg" / "hce_pkg.sv")]
+    for path in hce_sim.read_filelist(engine_f) + [
+            str(ROOT / "dv" / "assert" / "hce_hs_chk.sv"),
+            str(ROOT / "dv" / "assert" / "hce_engine_port_chk.sv"),
+            str(ROOT / "dv" / "assert" / "hce_engine_bind.sv")]:
+        if path not in srcs:
+            srcs.append(path)
+    return srcs
+
+
+def _run(module, seed):
+    hce_sim.run(BUILD_NAME, "hce_engine", _sources(), module,
+                parameters={"CoreIndex": CORE_INDEX}, seed=seed,
+                extra_env={"COCOTB_LOG_LEVEL": "WARNING"})
+
+
+GROUPS = [
+    ("test_eng_fixed_modes", 11),
+    ("test_eng_sha2_boundaries", 12),
+    ("test_eng_keccak_boundaries", 13),
+    ("test_eng_xof", 14),
+    ("test_eng_kmac", 15),
+    ("test_eng_hmac", 16),
+    ("test_eng_random", 17),
+    ("test_eng_dual", 18),
+    ("test_eng_poison", 19),
+    ("test_eng_key_errors", 20),
+    ("test_eng_abort", 21),
+    ("test_eng_reset", 22),
+    ("test_eng_bad_job", 23),
+]
+
+PERF_GROUPS = [
+    ("test_eng_perf_sha512", 31, "sha512_cycles_per_block"),
+    ("test_eng_perf_sha256x2", 32, "sha256x2_cycles_per_block_pair"),
+    ("test_eng_perf_shake256", 33, "shake256_cycles_per_block"),
+]
+
+
+@pytest.mark.parametrize("module,seed", GROUPS, ids=[g[0] for g in GROUPS])
+def test_engine(module, seed):
+    _run(module, seed)
+
+
+@pytest.mark.parametrize("module,seed,metric", PERF_GROUPS, ids=[g[0] for g in PERF_GROUPS])
+def test_engine_perf(module, seed, metric):
+    perf_file = hce_sim.BUILD / BUILD_NAME / f"perf_{metric}.txt"
+    if perf_file.exists():
+        perf_file.unlink()
+    try:
+        _run(module, seed)
+    finally:
+        if perf_file.exists():
+            print(perf_file.read_text().strip())
+    assert perf_file.exists(), f"{module} printed no PERF line"

@@ -1,0 +1,603 @@
+"""Transaction-level reference model of the Abacus-HCE queues, descriptors and completions.
+
+The model follows the programming model of the architecture specification: the descriptor and
+completion record layouts of the shared package (desc_t, desc_cust_t, cpl_t, little-endian in
+memory), the submission and completion rings of the register map (entry i of a submission ring
+at SQ_BASE + 64 * i, of a completion ring at CQ_BASE + 16 * i, the phase bit 1 on the first pass
+and flipped at each wrap), the descriptor checks with their status codes, and the job rules of
+the engine (output length 0 = the mode's digest size, fixed-output modes truncate to 1..digest
+bytes, XOF modes produce exactly out_len bytes).
+
+Given a descriptor, the memory it reads and the bus faults that the memory model will inject, the
+model predicts the completion record (status, out_bytes, tag, opcode, sq_index, queue, phase) and
+the memory writes the job must make. Completions of one queue may arrive in any order (jobs run
+on different cores), so a record is matched by its submission ring index, while its phase is
+predicted from the completion slot it occupies.
+
+Digests come from the project's engine job model (hce_hash_model: hash_bytes, hmac_bytes,
+kmac_bytes) when it is on the path, otherwise from hashlib (SHA-2, SHA-3, SHAKE) and
+pycryptodome (cSHAKE); see ref_digest().
+"""
+
+from dataclasses import dataclass, field
+import hashlib
+import struct
+
+# -------------------------------------------------------------------------------------------------
+# Encodings of the shared package
+# -------------------------------------------------------------------------------------------------
+OP_NOP = 0x00
+OP_HASH = 0x01
+OP_MAC = 0x02
+OP_CHAIN = 0x03
+OP_TREE = 0x04
+OP_INIT = 0x05
+OP_UPDATE = 0x06
+OP_FINAL = 0x07
+OP_SQUEEZE = 0x08
+OPCODES_DEFINED = {OP_NOP, OP_HASH, OP_MAC, OP_CHAIN, OP_TREE, OP_INIT, OP_UPDATE, OP_FINAL,
+                   OP_SQUEEZE}
+
+MODE_SHA224 = 0x00
+MODE_SHA256 = 0x01
+MODE_SHA384 = 0x02
+MODE_SHA512 = 0x03
+MODE_SHA512_224 = 0x04
+MODE_SHA512_256 = 0x05
+MODE_SHA3_224 = 0x08
+MODE_SHA3_256 = 0x09
+MODE_SHA3_384 = 0x0A
+MODE_SHA3_512 = 0x0B
+MODE_SHAKE128 = 0x0C
+MODE_SHAKE256 = 0x0D
+MODE_CSHAKE128 = 0x0E
+MODE_CSHAKE256 = 0x0F
+MODE_KMAC128 = 0x10
+MODE_KMAC256 = 0x11
+MODE_KMACXOF128 = 0x12
+MODE_KMACXOF256 = 0x13
+
+FLAG_IRQ = 0
+FLAG_FENCE = 1
+FLAG_KEEP_CTX = 2
+FLAG_NO_PAIR = 3
+
+ST_OK = 0x00
+ST_DESC_SLVERR = 0x01
+ST_DESC_DECERR = 0x02
+ST_RD_SLVERR = 0x03
+ST_RD_DECERR = 0x04
+ST_WR_SLVERR = 0x05
+ST_WR_DECERR = 0x06
+ST_ECC_DESC = 0x10
+ST_ECC_RDBUF = 0x11
+ST_KEY_POLICY = 0x20
+ST_KEY_ZEROIZED = 0x21
+ST_KEY_EMPTY = 0x22
+ST_BAD_OPCODE = 0x30
+ST_BAD_MODE = 0x31
+ST_BAD_LENGTH = 0x32
+ST_BAD_FIELD = 0x33
+ST_ABORTED = 0x3F
+
+STATUS_NAMES = {
+    0x00: "ST_OK", 0x01: "ST_DESC_SLVERR", 0x02: "ST_DESC_DECERR", 0x03: "ST_RD_SLVERR",
+    0x04: "ST_RD_DECERR", 0x05: "ST_WR_SLVERR", 0x06: "ST_WR_DECERR", 0x10: "ST_ECC_DESC",
+    0x11: "ST_ECC_RDBUF", 0x12: "ST_ECC_CTX", 0x13: "ST_ECC_KEY", 0x14: "ST_ECC_STACK",
+    0x15: "ST_ECC_WRBUF", 0x18: "ST_STATE_PARITY", 0x20: "ST_KEY_POLICY",
+    0x21: "ST_KEY_ZEROIZED", 0x22: "ST_KEY_EMPTY", 0x30: "ST_BAD_OPCODE", 0x31: "ST_BAD_MODE",
+    0x32: "ST_BAD_LENGTH", 0x33: "ST_BAD_FIELD", 0x38: "ST_CTX_INVALID", 0x39: "ST_CTX_BUSY",
+    0x3F: "ST_ABORTED",
+}
+
+SHA2_MODES = (MODE_SHA224, MODE_SHA256, MODE_SHA384, MODE_SHA512, MODE_SHA512_224,
+              MODE_SHA512_256)
+SHA3_MODES = (MODE_SHA3_224, MODE_SHA3_256, MODE_SHA3_384, MODE_SHA3_512)
+SHAKE_MODES = (MODE_SHAKE128, MODE_SHAKE256)
+CSHAKE_MODES = (MODE_CSHAKE128, MODE_CSHAKE256)
+KMAC_MODES = (MODE_KMAC128, MODE_KMAC256, MODE_KMACXOF128, MODE_KMACXOF256)
+XOF_MODES = SHAKE_MODES + CSHAKE_MODES + (MODE_KMACXOF128, MODE_KMACXOF256)
+CUST_MODES = CSHAKE_MODES + KMAC_MODES
+VALID_MODES = SHA2_MODES + SHA3_MODES + SHAKE_MODES + CSHAKE_MODES + KMAC_MODES
+# Modes that OP_HASH runs: every unkeyed mode (KMAC needs a key and so OP_MAC).
+HASH_MODES = SHA2_MODES + SHA3_MODES + SHAKE_MODES + CSHAKE_MODES
+# Modes that OP_MAC runs: HMAC with a SHA-2 mode, KMAC and KMACXOF.
+MAC_MODES = SHA2_MODES + KMAC_MODES
+
+MODE_NAMES = {
+    MODE_SHA224: "SHA-224", MODE_SHA256: "SHA-256", MODE_SHA384: "SHA-384",
+    MODE_SHA512: "SHA-512", MODE_SHA512_224: "SHA-512/224", MODE_SHA512_256: "SHA-512/256",
+    MODE_SHA3_224: "SHA3-224", MODE_SHA3_256: "SHA3-256", MODE_SHA3_384: "SHA3-384",
+    MODE_SHA3_512: "SHA3-512", MODE_SHAKE128: "SHAKE128", MODE_SHAKE256: "SHAKE256",
+    MODE_CSHAKE128: "cSHAKE128", MODE_CSHAKE256: "cSHAKE256", MODE_KMAC128: "KMAC128",
+    MODE_KMAC256: "KMAC256", MODE_KMACXOF128: "KMACXOF128", MODE_KMACXOF256: "KMACXOF256",
+}
+
+# Block size (SHA-2) or rate (Keccak) in bytes, as hce_pkg::mode_block_bytes.
+BLOCK_BYTES = {
+    MODE_SHA224: 64, MODE_SHA256: 64, MODE_SHA384: 128, MODE_SHA512: 128,
+    MODE_SHA512_224: 128, MODE_SHA512_256: 128, MODE_SHA3_224: 144, MODE_SHA3_256: 136,
+    MODE_SHA3_384: 104, MODE_SHA3_512: 72, MODE_SHAKE128: 168, MODE_CSHAKE128: 168,
+    MODE_KMAC128: 168, MODE_KMACXOF128: 168, MODE_SHAKE256: 136, MODE_CSHAKE256: 136,
+    MODE_KMAC256: 136, MODE_KMACXOF256: 136,
+}
+
+# Digest bytes of a fixed-output mode, default output of an XOF, as hce_pkg::mode_digest_bytes.
+DIGEST_BYTES = {
+    MODE_SHA224: 28, MODE_SHA512_224: 28, MODE_SHA3_224: 28, MODE_SHA256: 32,
+    MODE_SHA512_256: 32, MODE_SHA3_256: 32, MODE_SHA384: 48, MODE_SHA3_384: 48,
+    MODE_SHA512: 64, MODE_SHA3_512: 64, MODE_SHAKE128: 32, MODE_CSHAKE128: 32,
+    MODE_KMAC128: 32, MODE_KMACXOF128: 32, MODE_SHAKE256: 64, MODE_CSHAKE256: 64,
+    MODE_KMAC256: 64, MODE_KMACXOF256: 64,
+}
+
+HASHLIB_NAMES = {
+    MODE_SHA224: "sha224", MODE_SHA256: "sha256", MODE_SHA384: "sha384",
+    MODE_SHA512: "sha512", MODE_SHA512_224: "sha512_224", MODE_SHA512_256: "sha512_256",
+    MODE_SHA3_224: "sha3_224", MODE_SHA3_256: "sha3_256", MODE_SHA3_384: "sha3_384",
+    MODE_SHA3_512: "sha3_512",
+}
+
+DESC_BYTES = 64
+CPL_BYTES = 16
+AXI_OKAY = 0
+AXI_SLVERR = 2
+AXI_DECERR = 3
+
+
+# -------------------------------------------------------------------------------------------------
+# Configurations (hce_pkg::CFG_DATACENTER_ROT, hce_pkg::CFG_SECURE_BOOT)
+# -------------------------------------------------------------------------------------------------
+@dataclass(frozen=True)
+class HceConfig:
+    name: str
+    sel: int              # hce_pkg::config_e value, the hce_top Config parameter
+    num_cores: int
+    num_queues: int
+    num_ctx: int
+    num_keys: int
+    axi_data_w: int
+    rd_outstanding: int
+    rd_buf_bytes: int
+    wr_outstanding: int
+    tree_stack_depth: int
+
+    @property
+    def axi_bytes(self):
+        return self.axi_data_w // 8
+
+
+CFG_DATACENTER_ROT = HceConfig("datacenter_rot", 0, 4, 8, 64, 16, 128, 16, 4096, 8, 256)
+CFG_SECURE_BOOT = HceConfig("secure_boot", 1, 1, 2, 4, 2, 64, 2, 512, 2, 64)
+CONFIGS = {0: CFG_DATACENTER_ROT, 1: CFG_SECURE_BOOT}
+
+
+# -------------------------------------------------------------------------------------------------
+# Reference digests
+# -------------------------------------------------------------------------------------------------
+def _hash_model():
+    """The project's engine job model (dv/model/hce_hash_model.py), or None if absent."""
+    try:
+        import hce_hash_model  # noqa: PLC0415 (optional, written beside this model)
+    except ImportError:
+        return None
+    return hce_hash_model
+
+
+def cshake(mode, msg, out_len, n_str, s_str):
+    """cSHAKE128/256 of NIST SP 800-185 section 3 (pycryptodome; SHAKE when N and S are empty)."""
+    if not n_str and not s_str:
+        return shake(MODE_SHAKE128 if mode == MODE_CSHAKE128 else MODE_SHAKE256, msg, out_len)
+    from Crypto.Hash import cSHAKE128, cSHAKE256  # noqa: PLC0415
+    mod = cSHAKE128 if mode == MODE_CSHAKE128 else cSHAKE256
+    # pycryptodome's public constructor fixes N = ""; its _new takes the function name N.
+    return mod._new(bytes(msg), bytes(s_str), bytes(n_str)).read(out_len)
+
+
+def shake(mode, msg, out_len):
+    """SHAKE128/256 of FIPS 202 section 6.2 (hashlib)."""
+    if out_len == 0:
+        return b""
+    h = hashlib.shake_128(msg) if mode == MODE_SHAKE128 else hashlib.shake_256(msg)
+    return h.digest(out_len)
+
+
+def hashlib_digest(mode, msg, out_len, n_str=b"", s_str=b""):
+    """Digest or XOF output of an unkeyed mode from hashlib / pycryptodome alone."""
+    if mode in HASHLIB_NAMES:
+        return hashlib.new(HASHLIB_NAMES[mode], bytes(msg)).digest()[:out_len]
+    if mode in SHAKE_MODES:
+        return shake(mode, bytes(msg), out_len)
+    if mode in CSHAKE_MODES:
+        return cshake(mode, bytes(msg), out_len, n_str, s_str)
+    raise ValueError(f"no unkeyed reference for mode 0x{mode:02x}")
+
+
+def ref_digest(mode, msg, out_len, n_str=b"", s_str=b""):
+    """Expected output bytes of OP_HASH: the project hash model if present, else hashlib."""
+    hm = _hash_model()
+    if hm is not None:
+        return bytes(hm.hash_bytes(mode, bytes(msg), out_len, bytes(n_str), bytes(s_str)))
+    return hashlib_digest(mode, msg, out_len, n_str, s_str)
+
+
+# -------------------------------------------------------------------------------------------------
+# Descriptor and completion record
+# -------------------------------------------------------------------------------------------------
+@dataclass
+class HceDescriptor:
+    """desc_t (with the desc_cust_t view of bytes 32..63), 64 bytes little-endian."""
+    opcode: int = OP_HASH
+    mode: int = MODE_SHA256
+    flags: int = 0
+    key_slot: int = 0
+    rsvd4: int = 0
+    ctx_slot: int = 0
+    tag: int = 0
+    src_addr: int = 0
+    src_len: int = 0
+    out_len: int = 0
+    dst_addr: int = 0
+    cust_addr: int = 0
+    n_len: int = 0
+    s_len: int = 0
+    spec_tail: bytes = bytes(20)  # bytes 44..63
+
+    def pack(self):
+        head = struct.pack("<BBBBBBHQIIQQHH", self.opcode & 0xFF, self.mode & 0xFF,
+                           self.flags & 0xFF, self.key_slot & 0xFF, self.rsvd4 & 0xFF,
+                           self.ctx_slot & 0xFF, self.tag & 0xFFFF, self.src_addr,
+                           self.src_len & 0xFFFFFFFF, self.out_len & 0xFFFFFFFF, self.dst_addr,
+                           self.cust_addr, self.n_len & 0xFFFF, self.s_len & 0xFFFF)
+        data = head + bytes(self.spec_tail)
+        assert len(data) == DESC_BYTES
+        return data
+
+    @classmethod
+    def unpack(cls, data):
+        f = struct.unpack("<BBBBBBHQIIQQHH", bytes(data[:44]))
+        return cls(*f, spec_tail=bytes(data[44:64]))
+
+    def describe(self):
+        return (f"op=0x{self.opcode:02x} mode={MODE_NAMES.get(self.mode, hex(self.mode))} "
+                f"flags=0x{self.flags:02x} tag=0x{self.tag:04x} src=0x{self.src_addr:x}+"
+                f"{self.src_len} dst=0x{self.dst_addr:x} out_len={self.out_len}"
+                + (f" cust=0x{self.cust_addr:x} n={self.n_len} s={self.s_len}"
+                   if self.mode in CUST_MODES else ""))
+
+
+@dataclass
+class HceCompletion:
+    """cpl_t, 16 bytes little-endian."""
+    tag: int = 0
+    opcode: int = 0
+    status: int = 0
+    phase: int = 0
+    queue: int = 0
+    sq_index: int = 0
+    out_bytes: int = 0
+    detail: int = 0
+
+    def pack(self):
+        return struct.pack("<HBBBBHII", self.tag, self.opcode, self.status, self.phase,
+                           self.queue, self.sq_index, self.out_bytes, self.detail)
+
+    @classmethod
+    def unpack(cls, data):
+        return cls(*struct.unpack("<HBBBBHII", bytes(data[:CPL_BYTES])))
+
+    def describe(self):
+        return (f"q={self.queue} sq_index={self.sq_index} tag=0x{self.tag:04x} "
+                f"op=0x{self.opcode:02x} status={STATUS_NAMES.get(self.status, hex(self.status))}"
+                f" phase={self.phase} out_bytes={self.out_bytes} detail=0x{self.detail:08x}")
+
+
+@dataclass
+class HceExpected:
+    """What one descriptor must produce."""
+    queue: int
+    sq_index: int
+    desc: HceDescriptor
+    status: int
+    tag: int | None            # None: not checked (descriptor bytes lost to a read error)
+    opcode: int | None
+    out_bytes: int | None      # None: not checked (write error: partial writes possible)
+    output: bytes              # bytes expected at dst_addr (empty unless status == ST_OK)
+    write_range: tuple | None  # (addr, length) the job may write, None if it may write nothing
+    irq: bool                  # the record sets the queue's IRQ_STATUS bit
+
+    def describe(self):
+        return (f"q={self.queue} sq_index={self.sq_index} {self.desc.describe()} -> "
+                f"{STATUS_NAMES.get(self.status, hex(self.status))} out_bytes={self.out_bytes}")
+
+
+# -------------------------------------------------------------------------------------------------
+# The model
+# -------------------------------------------------------------------------------------------------
+@dataclass
+class _QueueState:
+    sq_base: int = 0
+    sq_log2: int = 1
+    cq_base: int = 0
+    cq_log2: int = 1
+    halt_on_err: bool = False
+    sq_tail: int = 0          # software's tail (doorbell value)
+    cq_written: int = 0       # records written since the ring was set up (slot and phase)
+    halted: bool = False
+    last_err_status: int = 0
+    outstanding: dict = field(default_factory=dict)   # sq_index -> HceExpected
+    irq_pending: bool = False
+
+    @property
+    def sq_size(self):
+        return 1 << self.sq_log2
+
+    @property
+    def cq_size(self):
+        return 1 << self.cq_log2
+
+
+class HceQueueModel:
+    """Queue, descriptor and completion model of one hce_top instance.
+
+    mem:   object with read(addr, length) -> bytes (the source buffers, as software wrote them).
+    fault: callable (addr, length, is_write) -> AXI response (AXI_OKAY, AXI_SLVERR, AXI_DECERR)
+           that the memory model returns for any beat touching that range; the worst response
+           over the range counts (DECERR over SLVERR).
+    supported_opcodes: opcodes the built engine runs; every other defined opcode ends with
+           ST_BAD_OPCODE (the engine rule for units not built yet).
+    keys: slot -> (key bytes, policy) loaded into the key store; None when there is no key store.
+    """
+
+    def __init__(self, cfg, mem, fault=None, supported_opcodes=(OP_NOP, OP_HASH), keys=None):
+        self.cfg = cfg
+        self.mem = mem
+        self.fault = fault or (lambda addr, length, is_write: AXI_OKAY)
+        self.supported_opcodes = set(supported_opcodes)
+        self.keys = keys
+        self.queues = [_QueueState() for _ in range(cfg.num_queues)]
+
+    # ---- ring set-up and doorbells ----------------------------------------------------------
+    def configure_queue(self, q, sq_base, sq_log2, cq_base, cq_log2, halt_on_err=False):
+        assert sq_base % 64 == 0, "submission ring base must be 64-byte aligned"
+        assert cq_base % 16 == 0, "completion ring base must be 16-byte aligned"
+        assert 1 <= sq_log2 <= 15 and 1 <= cq_log2 <= 15
+        self.queues[q] = _QueueState(sq_base, sq_log2, cq_base, cq_log2, halt_on_err)
+
+    def sq_slot_addr(self, q, index):
+        st = self.queues[q]
+        return st.sq_base + DESC_BYTES * (index % st.sq_size)
+
+    def cq_slot_addr(self, q, index):
+        st = self.queues[q]
+        return st.cq_base + CPL_BYTES * (index % st.cq_size)
+
+    def submit(self, q, desc):
+        """Software wrote desc at the queue's tail slot; returns the expectation for it."""
+        st = self.queues[q]
+        index = st.sq_tail
+        if len(st.outstanding) >= st.sq_size - 1:
+            raise RuntimeError(f"queue {q}: submission ring full")
+        exp = self.predict(q, index, desc)
+        st.outstanding[index] = exp
+        st.sq_tail = (index + 1) % st.sq_size
+        return exp
+
+    # ---- descriptor decode and checks --------------------------------------------------------
+    def _worst_fault(self, addr, length, is_write):
+        if length == 0:
+            return AXI_OKAY
+        return self.fault(addr, length, is_write)
+
+    def check_fields(self, desc):
+        """Status of the descriptor field checks (ST_OK when the job may run)."""
+        if desc.opcode not in OPCODES_DEFINED or desc.opcode not in self.supported_opcodes:
+            return ST_BAD_OPCODE
+        if desc.opcode == OP_NOP:
+            return ST_OK
+        if desc.opcode == OP_HASH and desc.mode not in HASH_MODES:
+            return ST_BAD_MODE
+        if desc.opcode == OP_MAC and desc.mode not in MAC_MODES:
+            return ST_BAD_MODE
+        # SHA-2 and SHA-3 truncate to 1..digest bytes; the XOFs and KMAC take any length
+        # (NIST SP 800-185 section 4.3: KMAC's output length L is a parameter).
+        if desc.mode in SHA2_MODES + SHA3_MODES and desc.out_len > DIGEST_BYTES[desc.mode]:
+            return ST_BAD_LENGTH
+        if desc.opcode == OP_MAC and desc.key_slot >= self.cfg.num_keys:
+            return ST_BAD_FIELD
+        return ST_OK
+
+    def out_len_of(self, desc):
+        """Bytes the job writes at dst_addr when it succeeds."""
+        if desc.opcode == OP_NOP:
+            return 0
+        return desc.out_len if desc.out_len != 0 else DIGEST_BYTES[desc.mode]
+
+    def predict(self, q, index, desc):
+        """Expected completion of desc at submission index `index` of queue q."""
+        st = self.queues[q]
+        irq_flag = bool(desc.flags & (1 << FLAG_IRQ))
+
+        def result(status, out_bytes=0, output=b"", write_range=None, tag_known=True):
+            return HceExpected(q, index, desc, status,
+                               desc.tag if tag_known else None,
+                               desc.opcode if tag_known else None,
+                               out_bytes, output, write_range, irq_flag or status != ST_OK)
+
+        # The descriptor read itself.
+        resp = self._worst_fault(self.sq_slot_addr(q, index), DESC_BYTES, False)
+        if resp != AXI_OKAY:
+            return result(ST_DESC_DECERR if resp == AXI_DECERR else ST_DESC_SLVERR,
+                          tag_known=False)
+        status = self.check_fields(desc)
+        if status != ST_OK:
+            return result(status)
+        if desc.opcode == OP_NOP:
+            return result(ST_OK)
+        # Source reads: N and S from cust_addr (modes with customization strings), then the
+        # message from src_addr.
+        reads = []
+        if desc.mode in CUST_MODES:
+            reads.append((desc.cust_addr, desc.n_len + desc.s_len))
+        reads.append((desc.src_addr, desc.src_len))
+        worst = AXI_OKAY
+        for addr, length in reads:
+            worst = max(worst, self._worst_fault(addr, length, False))
+        if worst != AXI_OKAY:
+            return result(ST_RD_DECERR if worst == AXI_DECERR else ST_RD_SLVERR)
+        if desc.opcode == OP_MAC:
+            return self._predict_mac(desc, result)
+        out_len = self.out_len_of(desc)
+        msg = self.mem.read(desc.src_addr, desc.src_len) if desc.src_len else b""
+        n_str = s_str = b""
+        if desc.mode in CUST_MODES:
+            cust = self.mem.read(desc.cust_addr, desc.n_len + desc.s_len)
+            n_str, s_str = cust[:desc.n_len], cust[desc.n_len:]
+        output = ref_digest(desc.mode, msg, out_len, n_str, s_str)
+        wresp = self._worst_fault(desc.dst_addr, out_len, True)
+        if wresp != AXI_OKAY:
+            return result(ST_WR_DECERR if wresp == AXI_DECERR else ST_WR_SLVERR,
+                          out_bytes=None, write_range=(desc.dst_addr, out_len))
+        return result(ST_OK, out_len, output, (desc.dst_addr, out_len))
+
+    def _predict_mac(self, desc, result):
+        if self.keys is None or desc.key_slot not in self.keys:
+            return result(ST_KEY_EMPTY)
+        key, policy = self.keys[desc.key_slot]
+        if not policy & (1 << desc.mode):
+            return result(ST_KEY_POLICY)
+        out_len = self.out_len_of(desc)
+        msg = self.mem.read(desc.src_addr, desc.src_len) if desc.src_len else b""
+        n_str = b"KMAC"
+        s_str = b""
+        if desc.mode in CUST_MODES:
+            # The engine takes N from the stream like cSHAKE; software supplies "KMAC".
+            cust = self.mem.read(desc.cust_addr, desc.n_len + desc.s_len)
+            n_str, s_str = cust[:desc.n_len], cust[desc.n_len:]
+        output = ref_mac(desc.mode, key, msg, out_len, s_str, n_str)
+        wresp = self._worst_fault(desc.dst_addr, out_len, True)
+        if wresp != AXI_OKAY:
+            return result(ST_WR_DECERR if wresp == AXI_DECERR else ST_WR_SLVERR,
+                          out_bytes=None, write_range=(desc.dst_addr, out_len))
+        return result(ST_OK, out_len, output, (desc.dst_addr, out_len))
+
+    # ---- completions ------------------------------------------------------------------------
+    def expected_phase(self, q, cq_count):
+        """Phase of the record written as the cq_count-th (from 0) since the ring was set up."""
+        st = self.queues[q]
+        return 1 - ((cq_count >> st.cq_log2) & 1)
+
+    def observe(self, q, rec):
+        """Check one completion record read from queue q's ring at its next slot.
+
+        Returns (expectation or None, list of mismatch strings).
+        """
+        st = self.queues[q]
+        errors = []
+        slot = st.cq_written % st.cq_size
+        phase = self.expected_phase(q, st.cq_written)
+        st.cq_written += 1
+        if rec.phase & 1 != phase:
+            errors.append(f"phase bit {rec.phase & 1}, expected {phase} (completion slot "
+                          f"{slot})")
+        if rec.queue != q:
+            errors.append(f"queue field {rec.queue}, expected {q}")
+        exp = st.outstanding.pop(rec.sq_index, None)
+        if exp is None:
+            errors.append(f"sq_index {rec.sq_index} has no outstanding descriptor (duplicate "
+                          f"or spurious completion)")
+            return None, errors
+        if rec.status != exp.status:
+            errors.append(f"status {STATUS_NAMES.get(rec.status, hex(rec.status))}, expected "
+                          f"{STATUS_NAMES.get(exp.status, hex(exp.status))}")
+        if exp.tag is not None and rec.tag != exp.tag:
+            errors.append(f"tag 0x{rec.tag:04x}, expected 0x{exp.tag:04x}")
+        if exp.opcode is not None and rec.opcode != exp.opcode:
+            errors.append(f"opcode 0x{rec.opcode:02x}, expected 0x{exp.opcode:02x}")
+        if exp.out_bytes is not None and rec.out_bytes != exp.out_bytes:
+            errors.append(f"out_bytes {rec.out_bytes}, expected {exp.out_bytes}")
+        if exp.irq:
+            st.irq_pending = True
+        if rec.status != ST_OK:
+            st.last_err_status = rec.status
+            if st.halt_on_err:
+                st.halted = True
+        return exp, errors
+
+    def outstanding(self, q):
+        return dict(self.queues[q].outstanding)
+
+    def all_done(self):
+        return all(not st.outstanding for st in self.queues)
+
+    # ---- halt-on-error and restart ----------------------------------------------------------
+    def halt_at(self, q, sq_head):
+        """The queue halted with SQ_HEAD = sq_head: descriptors from sq_head up to the tail were
+        not handed to the dispatcher and must not complete until the queue restarts.
+
+        Returns the expectations that were set aside (in submission order).
+        """
+        st = self.queues[q]
+        held = []
+        index = sq_head
+        while index != st.sq_tail:
+            exp = st.outstanding.pop(index, None)
+            if exp is not None:
+                held.append(exp)
+            index = (index + 1) % st.sq_size
+        return held
+
+    def restart(self, q, held):
+        """RESTART: the descriptors set aside by halt_at complete again (predicted anew)."""
+        st = self.queues[q]
+        st.halted = False
+        for exp in held:
+            st.outstanding[exp.sq_index] = self.predict(q, exp.sq_index, exp.desc)
+
+
+# -------------------------------------------------------------------------------------------------
+# Keyed modes
+# -------------------------------------------------------------------------------------------------
+def ref_mac(mode, key, msg, out_len, s_str=b"", n_str=b"KMAC"):
+    """HMAC-SHA2 (FIPS 198-1) or KMAC/KMACXOF (NIST SP 800-185 section 4) output bytes."""
+    hm = _hash_model()
+    if hm is not None:
+        if mode in SHA2_MODES:
+            return bytes(hm.hmac_bytes(mode, bytes(key), bytes(msg), out_len))
+        return bytes(hm.kmac_bytes(mode, bytes(key), bytes(msg), out_len, bytes(n_str),
+                                   bytes(s_str)))
+    import hmac  # noqa: PLC0415
+    if mode in SHA2_MODES:
+        return hmac.new(bytes(key), bytes(msg), HASHLIB_NAMES[mode]).digest()[:out_len]
+    if bytes(n_str) != b"KMAC":
+        raise ValueError("KMAC with a function name other than KMAC needs the hash model")
+    return kmac(mode, key, msg, out_len, s_str)
+
+
+def _left_encode(x):
+    n = max(1, (x.bit_length() + 7) // 8)
+    return bytes([n]) + x.to_bytes(n, "big")
+
+
+def _right_encode(x):
+    n = max(1, (x.bit_length() + 7) // 8)
+    return x.to_bytes(n, "big") + bytes([n])
+
+
+def _bytepad(data, w):
+    z = _left_encode(w) + data
+    return z + bytes((-len(z)) % w)
+
+
+def _encode_string(s):
+    return _left_encode(8 * len(s)) + s
+
+
+def kmac(mode, key, msg, out_len, s_str=b""):
+    """KMAC128/256 and KMACXOF128/256 (NIST SP 800-185 section 4.3) through cSHAKE."""
+    rate = 168 if mode in (MODE_KMAC128, MODE_KMACXOF128) else 136
+    xof = mode in (MODE_KMACXOF128, MODE_KMACXOF256)
+    x = (_bytepad(_encode_string(bytes(key)), rate) + bytes(msg)
+         + _right_encode(0 if xof else 8 * out_len))
+    cmode = MODE_CSHAKE128 if rate == 168 else MODE_CSHAKE256
+    return cshake(cmode, x, out_len, b"KMAC", bytes(s_str))

@@ -1,0 +1,11 @@
+"""cocotb module: end-to-end smoke tests and the register map."""
+
+import pyuvm
+
+from tc_csr_map import HceCsrMapTest
+from tc_smoke_sha256 import HceSmokeSha256Test
+from tc_smoke_sha3_256 import HceSmokeSha3Test
+
+pyuvm.test()(HceSmokeSha256Test)
+pyuvm.test()(HceSmokeSha3Test)
+pyuvm.test()(HceCsrMapTest)

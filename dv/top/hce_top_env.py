@@ -1,0 +1,143 @@
+"""Top-level environment of hce_top: clocks, resets, AXI memory, CSR and key agents, the queue
+model, the software driver and the scoreboards.
+
+The configuration comes from the environment variable HCE_CONFIG (0 = Datacenter-RoT,
+1 = Secure-boot, the hce_top Config parameter the simulation was built with) and is checked
+against the port widths. Memory latency and backpressure are set per test.
+"""
+
+import logging
+import os
+import random
+import warnings
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge, FallingEdge, Timer
+from pyuvm import uvm_env
+
+import hce_queue_model as qm
+from hce_cpl_scoreboard import HceCplScoreboard
+from hce_csr_agent import HceCsrAgent
+from hce_digest_scoreboard import HceDigestScoreboard
+from hce_job_gen import HceJobGen
+from hce_key_agent import HceKeyAgent
+from hce_sw_driver import HceSwDriver
+from hce_tb_axi_read import HceTbAxiRead
+from hce_tb_axi_write import HceTbAxiWrite
+from hce_tb_bus import HceTbBus
+from hce_tb_clock import HceTbClock
+from hce_tb_memory import HceTbMemory
+from hce_watchdog import HceWatchdog
+
+
+def _pause_gen(rng, prob):
+    while True:
+        yield rng.random() < prob
+
+
+class HceTopEnv(uvm_env):
+    """Everything a top-level test needs around hce_top."""
+
+    def build_phase(self):
+        logging.getLogger("cocotb").setLevel(logging.WARNING)
+        # cocotbext-axi still calls cocotb 1.x names that cocotb 2 marks deprecated.
+        warnings.filterwarnings("ignore", category=DeprecationWarning)
+        warnings.filterwarnings("ignore", category=FutureWarning)
+        self.dut = cocotb.top
+        self.cfg = qm.CONFIGS[int(os.environ.get("HCE_CONFIG", "0"))]
+        seed = int(os.environ.get("HCE_SEED", "1")) * 7919 + sum(
+            ord(c) for c in self.get_parent().get_type_name())
+        self.rng = random.Random(seed)
+        self.clk = self.dut.aclk_i
+        self.mem = HceTbMemory(self.rng)
+        self.cpl_sb = HceCplScoreboard("cpl_sb", self)
+        self.digest_sb = HceDigestScoreboard("digest_sb", self)
+
+    def connect_phase(self):
+        dut = self.dut
+        self._drive_idle_inputs()
+        bus = HceTbBus.axi_manager(dut)
+        self.rd = HceTbAxiRead(bus.read, self.clk, dut.arst_ni, self.mem, self.rng,
+                               self.cfg.rd_outstanding)
+        self.wr = HceTbAxiWrite(bus.write, self.clk, dut.arst_ni, self.mem, self.rng,
+                                self.cfg.wr_outstanding)
+        self.csr = HceCsrAgent(dut, self.clk, dut.arst_ni)
+        self.key = HceKeyAgent(dut, self.clk)
+        self.model = qm.HceQueueModel(self.cfg, self.mem, self.mem.fault)
+        self.cpl_sb.model = self.model
+        self.digest_sb.mem = self.mem
+        self.driver = HceSwDriver(self)
+        self.gen = HceJobGen(self.mem, self.rng)
+        self.watchdog = HceWatchdog(self.clk, self.driver.outstanding_text)
+
+    def _drive_idle_inputs(self):
+        dut = self.dut
+        dut.arst_ni.value = 0
+        dut.erst_ni.value = 0
+        dut.aclk_i.value = 0
+        dut.eclk_i.value = 0
+        for name in ("m_axi_awready_i", "m_axi_wready_i", "m_axi_bvalid_i", "m_axi_arready_i",
+                     "m_axi_rvalid_i", "m_axi_bid_i", "m_axi_bresp_i", "m_axi_rid_i",
+                     "m_axi_rdata_i", "m_axi_rresp_i", "m_axi_rlast_i", "s_axil_awvalid_i",
+                     "s_axil_wvalid_i", "s_axil_bready_i", "s_axil_arvalid_i", "s_axil_rready_i",
+                     "s_axil_awaddr_i", "s_axil_awprot_i", "s_axil_wdata_i", "s_axil_wstrb_i",
+                     "s_axil_araddr_i", "s_axil_arprot_i"):
+            getattr(dut, name).value = 0
+
+    def check_ports(self):
+        """The configuration named by HCE_CONFIG is the one the design was built with."""
+        width = len(self.dut.m_axi_wdata_o)
+        queues = len(self.dut.irq_cq_o)
+        assert width == self.cfg.axi_data_w and queues == self.cfg.num_queues, (
+            f"HCE_CONFIG names {self.cfg.name} ({self.cfg.axi_data_w}-bit AXI, "
+            f"{self.cfg.num_queues} queues) but the design has {width}-bit AXI, {queues} queues")
+
+    # ---- clocks and resets ------------------------------------------------------------------
+    async def power_on(self, cycles=16):
+        """Start the clocks with both resets low (every flop takes its reset value at the
+        first clock edges even without a reset edge), then release the resets."""
+        await Timer(1, unit="ns")
+        HceTbClock.start(self.dut)
+        self.check_ports()
+        await self.reset(cycles)
+
+    async def reset(self, cycles=16, eclk_first=True):
+        """Assert both resets asynchronously, hold them, release them one after the other."""
+        dut = self.dut
+        await Timer(300, unit="ps")
+        dut.arst_ni.value = 0
+        dut.erst_ni.value = 0
+        await ClockCycles(self.clk, cycles)
+        if eclk_first:
+            await FallingEdge(dut.eclk_i)
+            dut.erst_ni.value = 1
+            await ClockCycles(self.clk, 3)
+            await FallingEdge(self.clk)
+            dut.arst_ni.value = 1
+        else:
+            await FallingEdge(self.clk)
+            dut.arst_ni.value = 1
+            await ClockCycles(dut.eclk_i, 3)
+            await FallingEdge(dut.eclk_i)
+            dut.erst_ni.value = 1
+        await ClockCycles(self.clk, 8)
+
+    # ---- memory behaviour -------------------------------------------------------------------
+    def set_latency(self, read=(0, 0), write=(0, 0)):
+        self.rd.latency = read
+        self.wr.latency = write
+
+    def set_backpressure(self, prob):
+        """Random stalls on every AXI4 channel with probability prob per cycle (0 = none)."""
+        chans = (self.rd.ar_channel, self.rd.r_channel, self.wr.aw_channel, self.wr.w_channel,
+                 self.wr.b_channel)
+        for ch in chans:
+            if prob > 0:
+                ch.set_pause_generator(_pause_gen(self.rng, prob))
+            else:
+                ch.clear_pause_generator()
+
+    # ---- errors -----------------------------------------------------------------------------
+    def all_errors(self):
+        return (self.rd.errors + self.wr.errors + self.csr.errors + self.mem.errors
+                + self.driver.errors + self.cpl_sb.errors + self.digest_sb.errors)
