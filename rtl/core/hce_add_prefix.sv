@@ -11,13 +11,13 @@
 `default_nettype none
 
 module hce_add_prefix #(
-  parameter int unsigned Width    = 64,  // operand bits
-  parameter int unsigned SplitBit = 32   // first bit of the upper part when split
+    parameter int unsigned Width    = 64,  // operand bits
+    parameter int unsigned SplitBit = 32   // first bit of the upper part when split
 ) (
-  input  wire logic [Width-1:0] a_i,      // first operand
-  input  wire logic [Width-1:0] b_i,      // second operand
-  input  wire logic             split_i,  // 1: no carry from bit SplitBit-1 into SplitBit
-  output logic      [Width-1:0] sum_o     // sum, per part when split
+    input  wire logic [Width-1:0] a_i,      // first operand
+    input  wire logic [Width-1:0] b_i,      // second operand
+    input  wire logic             split_i,  // 1: no carry from bit SplitBit-1 into SplitBit
+    output logic      [Width-1:0] sum_o     // sum, per part when split
 );
 
   localparam int unsigned Levels = $clog2(Width);
@@ -29,13 +29,13 @@ module hce_add_prefix #(
     $error("hce_add_prefix: SplitBit must lie inside the operand");
   end
 
-  logic [Width-1:0] bit_prop;             // a xor b, also the sum before the carry
-  logic [Levels:0][Width-1:0] grp_gen  /* verilator split_var */;  // group generate per level
+  logic [Width-1:0]            bit_prop;  // a xor b, also the sum before the carry
+  logic [ Levels:0][Width-1:0] grp_gen  /* verilator split_var */;  // group generate per level
   // The group propagate of the last level is not needed (no carry-out); kept for regularity.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Levels:0][Width-1:0] grp_prop /* verilator split_var */;  // group propagate per level
+  logic [ Levels:0][Width-1:0] grp_prop  /* verilator split_var */;  // group propagate per level
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Width-1:0] carry_in;             // carry into each bit
+  logic [Width-1:0]            carry_in;  // carry into each bit
 
   // Bit generate and propagate; the split kills both at the bit below the split point.
   always_comb begin

@@ -1,61 +1,61 @@
 // Unified SHA-2/Keccak hash core: sequencer, constant ROM and the block datapath.
 //
-// Function: runs one hash pass at a time (hce_pkg::core_cmd_t). SHA-2: one round per cycle;
-// a block costs its rounds plus one cycle, the chaining update overlapping the last three
-// rounds and the next block's start. SHA-224/256 run as two lanes in lockstep in the two
-// halves (dual = 1); a lane that ends first keeps its digest while the other goes on. Keccak:
-// one round per cycle, the next rate block absorbed in the first round's cycle, 24 cycles a
-// block. The constant ROM is read one cycle ahead at mode base plus round index.
-// Latency: SHA-512 81 cycles a block, dual SHA-256 65 a pair of blocks, Keccak 24 a block,
-// while the block buffer keeps up; a few cycles more at a pass's start and end.
-// Handshakes: pad_core_cmd and pad_core_word (valid/ready, from the framing unit);
-// core_sqz (valid/ready): the final state of a pass, captured by the squeeze unit in the
-// cycle of the handshake, with core_sqz_more_i asking for one more permutation (XOF);
-// mid_core and ctx_core (valid/ready): state words for CINIT_MIDSTATE and CINIT_RESTORE.
-// abort_i or zeroize_i ends the pass and clears the bank, chaining registers and buffer.
+// Function: runs one hash pass at a time (hce_pkg::core_cmd_t). SHA-2: one round per cycle,
+// a block costs its rounds plus one cycle (chaining update overlapped with the last three
+// rounds and the next block's start); SHA-224/256 run as two lanes in lockstep in the two
+// halves (dual = 1), a lane that ends first keeps its digest. Keccak: one round per cycle, the
+// next rate block absorbed in round 0's cycle. The constant ROM is read one cycle ahead.
+// Latency: SHA-512 81 cycles a block, dual SHA-256 65 a pair of blocks, Keccak 24 a block
+// while the block buffer keeps up; 2 cycles more at a pass's start.
+// Handshakes: pad_core_cmd, pad_core_word, mid_core, ctx_core valid/ready; core_sqz
+// valid/ready: the final state, captured by the squeeze unit in the handshake cycle, with
+// core_sqz_more_i (a register output of the squeeze unit) asking for one more permutation,
+// which then runs round 0 in that same cycle. abort_i or zeroize_i ends the pass and empties
+// the buffer at once and zeroizes the bank and chaining registers in the next cycle; block
+// words offered from then until the next pass command are taken and dropped.
 
 `default_nettype none
 
 module hce_core (
-  input  wire logic                          clk_i,               // eclk
-  input  wire logic                          rst_ni,              // eclk reset, active low
-  // Pass commands from the framing unit
-  input  wire logic                          pad_core_cmd_valid_i,
-  output logic                               pad_core_cmd_ready_o,
-  input  wire hce_pkg::core_cmd_t            pad_core_cmd_i,
-  // Padded block words from the framing unit
-  input  wire logic                          pad_core_word_valid_i,
-  output logic                               pad_core_word_ready_o,
-  input  wire hce_pkg::blk_word_t            pad_core_word_i,
-  // Final state of a pass to the squeeze unit
-  output logic                               core_sqz_valid_o,    // state presented
-  input  wire logic                          core_sqz_ready_i,    // captured this cycle
-  input  wire logic                          core_sqz_more_i,     // with ready: permute again
-  output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_lanes_o,    // halves that hold output
-  output logic                               core_sqz_keccak_o,   // state is Keccak lanes
-  output logic [hce_pkg::LANE_IDX_W-1:0]     core_sqz_rate_o,     // Keccak rate in lanes
-  output logic                               core_sqz_err_o,      // parity error in the pass
-  output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] core_sqz_state_o,
-  // Midstate load (chain prefix, HMAC key block): SHA-2 chaining words
-  input  wire logic                          mid_core_valid_i,
-  output logic                               mid_core_ready_o,
-  input  wire hce_core_pkg::core_state_word_t mid_core_word_i,
-  // Context restore: SHA-2 chaining words or Keccak lanes
-  input  wire logic                          ctx_core_valid_i,
-  output logic                               ctx_core_ready_o,
-  input  wire hce_core_pkg::core_state_word_t ctx_core_word_i,
-  // Context save: read one word of the state left by the last pass while idle
-  input  wire logic [hce_pkg::LANE_IDX_W-1:0] ctx_core_rd_idx_i,
-  output logic [hce_pkg::LANE_W-1:0]         core_ctx_rd_data_o,
-  output logic                               core_ctx_rd_ok_o,    // idle, state stable
-  // Control
-  input  wire logic                          abort_i,             // end the pass, zeroize
-  input  wire logic                          zeroize_i,           // zeroize (ends any pass)
-  output logic                               idle_o,              // no pass, buffer empty
-  // RAS: state bank lane parity
-  input  wire logic                          ras_inj_valid_i,     // flip one lane's parity
-  input  wire logic [hce_pkg::LANE_IDX_W-1:0] ras_inj_lane_i,
-  output logic                               ras_parity_err_o     // pulse: a check failed
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // eclk reset, active low
+    // Pass commands from the framing unit
+    input wire logic pad_core_cmd_valid_i,
+    output logic pad_core_cmd_ready_o,
+    input wire hce_pkg::core_cmd_t pad_core_cmd_i,
+    // Padded block words from the framing unit
+    input wire logic pad_core_word_valid_i,
+    output logic pad_core_word_ready_o,
+    input wire hce_pkg::blk_word_t pad_core_word_i,
+    // Final state of a pass to the squeeze unit
+    output logic core_sqz_valid_o,  // state presented
+    input wire logic core_sqz_ready_i,  // captured this cycle
+    input wire logic core_sqz_more_i,  // with ready: permute again
+    output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_lanes_o,  // halves that hold output
+    output logic core_sqz_keccak_o,  // state is Keccak lanes
+    output logic [hce_pkg::LANE_IDX_W-1:0] core_sqz_rate_o,  // Keccak rate in lanes
+    output logic core_sqz_err_o,  // parity error in the pass
+    output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] core_sqz_state_o,
+    // Midstate load (chain prefix, HMAC key block): SHA-2 chaining words
+    input wire logic mid_core_valid_i,
+    output logic mid_core_ready_o,
+    input wire hce_core_pkg::core_state_word_t mid_core_word_i,
+    // Context restore: SHA-2 chaining words or Keccak lanes
+    input wire logic ctx_core_valid_i,
+    output logic ctx_core_ready_o,
+    input wire hce_core_pkg::core_state_word_t ctx_core_word_i,
+    // Context save: read one word of the state left by the last pass while idle
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] ctx_core_rd_idx_i,
+    output logic [hce_pkg::LANE_W-1:0] core_ctx_rd_data_o,
+    output logic core_ctx_rd_ok_o,  // idle, state stable
+    // Control
+    input wire logic abort_i,  // end the pass, zeroize
+    input wire logic zeroize_i,  // zeroize (ends any pass)
+    output logic idle_o,  // no pass, buffer empty
+    // RAS: state bank lane parity
+    input wire logic ras_inj_valid_i,  // flip one lane's parity
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] ras_inj_lane_i,
+    output logic ras_parity_err_o  // pulse: a check failed
 );
 
   import hce_pkg::*;
@@ -63,18 +63,33 @@ module hce_core (
   import hce_core_const_pkg::*;
 
   typedef enum logic [2:0] {
-    ST_IDLE,      // waiting for a pass command
-    ST_INIT,      // initial value or zero state
-    ST_LOAD,      // midstate or restore words
-    ST_WAIT,      // waiting for a complete block (Keccak: round 0 runs here)
-    ST_SHA_RUN,   // SHA-2 rounds
-    ST_SHA_UPD,   // last chaining update step (next block may start in this cycle)
-    ST_KEC_RUN,   // Keccak rounds 1..23
-    ST_PRESENT    // final state offered to the squeeze unit (Keccak: round 0 of a squeeze
-                  // permutation runs here)
+    ST_IDLE,     // waiting for a pass command
+    ST_INIT,     // initial value or zero state
+    ST_LOAD,     // midstate or restore words
+    ST_WAIT,     // waiting for a complete block (Keccak: round 0 runs here)
+    ST_SHA_RUN,  // SHA-2 rounds
+    ST_SHA_UPD,  // last chaining update step (next block may start in this cycle)
+    ST_KEC_RUN,  // Keccak rounds 1..23
+    ST_PRESENT   // final state offered to the squeeze unit (Keccak: round 0 of a squeeze
+                 // permutation runs here)
   } state_e;
 
-  localparam int unsigned KEC_LAST = KECCAK_ROUNDS - 1;
+  // Round indices. The chaining update's first three steps run in the last three rounds; the
+  // constant ROM is read two rounds ahead (one cycle for its register, one for the precompute),
+  // so from the second-to-last round on it fetches K(0) of the next block.
+  localparam logic [RND_W-1:0] RND_KEC_LAST = RND_W'(KECCAK_ROUNDS - 1);
+  localparam logic [RND_W-1:0] RND_SHA256_LAST = RND_W'(SHA256_ROUNDS - 1);
+  localparam logic [RND_W-1:0] RND_SHA512_LAST = RND_W'(SHA512_ROUNDS - 1);
+  localparam logic [RND_W-1:0] RND_SHA256_UPD = RND_W'(SHA256_ROUNDS - CHAIN_HALF + 1);
+  localparam logic [RND_W-1:0] RND_SHA512_UPD = RND_W'(SHA512_ROUNDS - CHAIN_HALF + 1);
+  localparam logic [RND_W-1:0] RND_SHA256_WRAP = RND_W'(SHA256_ROUNDS - 2);
+  localparam logic [RND_W-1:0] RND_SHA512_WRAP = RND_W'(SHA512_ROUNDS - 2);
+  localparam logic [RND_W-1:0] RND_ROUND1 = RND_W'(1);
+  localparam logic [RND_W-1:0] RND_ROM_LEAD = RND_W'(2);
+  localparam logic [LANES-1:0] SHA2_LANE_MASK = LANES'((1 << SHA2_LANES) - 1);
+  localparam logic [ROM_ADDR_W-1:0] ROM_SHA256 = ROM_ADDR_W'(ROM_BASE_SHA256);
+  localparam logic [ROM_ADDR_W-1:0] ROM_SHA512 = ROM_ADDR_W'(ROM_BASE_SHA512);
+  localparam logic [ROM_ADDR_W-1:0] ROM_KECCAK = ROM_ADDR_W'(ROM_BASE_KECCAK);
 
   if (ROM_BASE_KECCAK + KECCAK_ROUNDS != ROM_DEPTH) begin : gen_rom_check
     $error("hce_core: the constant ROM does not end with the 24 Keccak round constants");
@@ -82,42 +97,50 @@ module hce_core (
   if (ROM_BASE_SHA512 != ROM_BASE_SHA256 + SHA256_ROUNDS) begin : gen_rom_sha_check
     $error("hce_core: the constant ROM layout does not match the SHA-2 round counts");
   end
+  if (SHA512_ROUNDS >= (1 << RND_W)) begin : gen_rnd_check
+    $error("hce_core: RND_W is too narrow for the SHA-512 round count");
+  end
 
   state_e state_q;
   state_e state_d;
 
   // Pass configuration
-  core_alg_e            alg_q;
-  core_alg_e            alg_hi_q;
-  logic                 dual_q;
+  core_alg_e alg_q;
+  core_alg_e alg_hi_q;
+  logic dual_q;
   logic [LANE_IDX_W-1:0] rate_q;
-  core_init_e           init_q;
-  logic                 keccak_q;
-  logic                 w32_q;
-  logic [JOB_LANES-1:0] lane_act_q;   // job lanes still running
+  core_init_e init_q;
+  logic keccak_q;
+  logic w32_q;
+  logic [JOB_LANES-1:0] lane_act_q;  // job lanes still running
   logic [JOB_LANES-1:0] lane_act_d;
-  logic [JOB_LANES-1:0] blk_fin_q;    // lanes whose current block is their final block
-  logic                 pass_err_q;   // a parity check failed during this pass
-  logic [RND_W-1:0]     rnd_q;        // round index
-  logic [RND_W-1:0]     rnd_d;
-  logic [RND_W-1:0]     rnd_last;     // last SHA-2 round
-  logic [LANE_W-1:0]    const_q;      // constant of the next use (K one round ahead, RC)
+  logic [JOB_LANES-1:0] blk_fin_q;  // lanes whose current block is their final block
+  logic pass_err_q;  // a parity check failed during this pass
+  logic flush_q;  // after an abort: drop block words until a command
+  logic zero_q;  // zeroize the bank and chaining registers in this cycle
+  logic [RND_W-1:0] rnd_q;  // round index
+  logic [RND_W-1:0] rnd_d;
+  logic [RND_W-1:0] rnd_inc;  // round index plus one
+  logic [RND_W-1:0] rnd_last;  // last SHA-2 round
+  logic [RND_W-1:0] rnd_upd;  // first SHA-2 round with a chaining update step
+  logic [RND_W-1:0] rnd_wrap;  // SHA-2 round from which the ROM fetches K(0)
+  logic [LANE_W-1:0] const_q;  // constant of the next use (K one round ahead, RC)
   logic [ROM_ADDR_W-1:0] rom_base;
-  logic [RND_W-1:0]     rom_idx;
+  logic [RND_W-1:0] rom_idx;
   logic [ROM_ADDR_W-1:0] rom_addr;
-  logic                 inj_pend_q;   // parity injection waiting for a round cycle
+  logic inj_pend_q;  // parity injection waiting for a round cycle
   logic [LANE_IDX_W-1:0] inj_lane_q;
-  logic                 par_err_q;
+  logic par_err_q;
 
   // Events
   logic cmd_fire;
-  logic kill;             // abort or zeroize
-  logic blk_rdy;          // every running lane has a complete block
+  logic kill;  // abort or zeroize
+  logic blk_rdy;  // every running lane has a complete block
   logic sqz_fire;
-  logic st_fire;          // midstate or restore word accepted
+  logic sqz_repeat;  // the captured Keccak state is permuted again for more output
+  logic st_fire;  // midstate or restore word accepted
   core_state_word_t st_word;
-  logic fin_any;          // a lane's final block is the current block
-  logic kec_exec;         // a Keccak round runs this cycle
+  logic fin_any;  // a lane's final block is the current block
   logic inj_apply;
 
   dp_ctl_t ctl;
@@ -125,94 +148,98 @@ module hce_core (
   logic [JOB_LANES-1:0] buf_take;
   logic [JOB_LANES-1:0] buf_full;
   logic [JOB_LANES-1:0] buf_final;
-  logic                 buf_empty;
+  logic buf_empty;
+  logic buf_word_ready;
   logic [MAX_RATE_LANES-1:0][LANE_W-1:0] buf_words;
   logic [CHAIN_WORDS-1:0][LANE_W-1:0] iv_lo;
   logic [CHAIN_WORDS-1:0][LANE_W-1:0] iv_hi;
   logic [CHAIN_WORDS-1:0][LANE_W-1:0] iv_words;
-  logic [LANES-1:0]     flip;
-  logic [LANES-1:0]     chk_en;
-  logic                 par_err;
+  logic [LANES-1:0] flip;
+  logic [LANES-1:0] chk_en;
+  logic par_err;
   logic [LANES-1:0][LANE_W-1:0] bank;
   logic [CHAIN_WORDS-1:0][LANE_W-1:0] chain;
 
   // ---------------------------------------------------------------------------------------
   // Handshakes and events
   // ---------------------------------------------------------------------------------------
-  assign kill                 = abort_i | zeroize_i;
-  assign pad_core_cmd_ready_o = (state_q == ST_IDLE) && !kill;
-  assign cmd_fire             = pad_core_cmd_valid_i && pad_core_cmd_ready_o;
-  assign blk_rdy              = (lane_act_q != '0) && ((buf_full | ~lane_act_q) == '1);
-  assign fin_any              = (blk_fin_q & lane_act_q) != '0;
-  assign core_sqz_valid_o     = (state_q == ST_PRESENT) && !kill;
-  assign sqz_fire             = core_sqz_valid_o && core_sqz_ready_i;
+  assign kill = abort_i | zeroize_i;
+  assign pad_core_cmd_ready_o = (state_q == ST_IDLE) && !kill && !zero_q;
+  assign cmd_fire = pad_core_cmd_valid_i && pad_core_cmd_ready_o;
+  assign pad_core_word_ready_o = buf_word_ready || flush_q || kill;
+  assign blk_rdy = (lane_act_q != '0) && ((buf_full | ~lane_act_q) == '1);
+  assign fin_any = (blk_fin_q & lane_act_q) != '0;
+  assign core_sqz_valid_o = (state_q == ST_PRESENT) && !kill;
+  assign sqz_fire = core_sqz_valid_o && core_sqz_ready_i;
+  // A state with a parity error ends the pass even where more output was asked for: the
+  // squeeze unit sends no further bytes of it.
+  assign sqz_repeat = keccak_q && core_sqz_more_i && !core_sqz_err_o;
 
   assign mid_core_ready_o = (state_q == ST_LOAD) && (init_q == CINIT_MIDSTATE) && !kill;
   assign ctx_core_ready_o = (state_q == ST_LOAD) && (init_q == CINIT_RESTORE) && !kill;
-  assign st_word          = (init_q == CINIT_MIDSTATE) ? mid_core_word_i : ctx_core_word_i;
-  assign st_fire          = (mid_core_valid_i && mid_core_ready_o) ||
-                            (ctx_core_valid_i && ctx_core_ready_o);
-
-  assign kec_exec = !kill && keccak_q &&
-                    (((state_q == ST_WAIT) && blk_rdy) || (state_q == ST_KEC_RUN) ||
-                     (sqz_fire && core_sqz_more_i));
+  assign st_word = (init_q == CINIT_MIDSTATE) ? mid_core_word_i : ctx_core_word_i;
+  assign st_fire = (mid_core_valid_i && mid_core_ready_o) || (ctx_core_valid_i && ctx_core_ready_o);
 
   // ---------------------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------------------
   always_comb begin
     state_d = state_q;
-    unique case (state_q)
-      ST_IDLE: begin
-        if (cmd_fire) begin
-          state_d = ST_INIT;
+    if (kill) begin
+      state_d = ST_IDLE;
+    end else begin
+      unique case (state_q)
+        // A pass command starts the pass.
+        ST_IDLE: begin
+          if (cmd_fire) begin
+            state_d = ST_INIT;
+          end
         end
-      end
-      ST_INIT: begin
-        state_d = ((init_q == CINIT_MIDSTATE) || (init_q == CINIT_RESTORE)) ? ST_LOAD : ST_WAIT;
-      end
-      ST_LOAD: begin
-        if (st_fire && st_word.last) begin
-          state_d = ST_WAIT;
+        // Initial value or zero state; midstate and restore words follow.
+        ST_INIT: begin
+          state_d = ((init_q == CINIT_MIDSTATE) || (init_q == CINIT_RESTORE)) ? ST_LOAD : ST_WAIT;
         end
-      end
-      ST_WAIT: begin
-        if (blk_rdy) begin
-          state_d = keccak_q ? ST_KEC_RUN : ST_SHA_RUN;
+        ST_LOAD: begin
+          if (st_fire && st_word.last) begin
+            state_d = ST_WAIT;
+          end
         end
-      end
-      ST_SHA_RUN: begin
-        if (rnd_q == rnd_last) begin
-          state_d = ST_SHA_UPD;
+        // A complete block starts the rounds (Keccak: round 0 runs in this cycle).
+        ST_WAIT: begin
+          if (blk_rdy) begin
+            state_d = keccak_q ? ST_KEC_RUN : ST_SHA_RUN;
+          end
         end
-      end
-      ST_SHA_UPD: begin
-        if (fin_any) begin
-          state_d = ST_PRESENT;
-        end else if (blk_rdy) begin
-          state_d = ST_SHA_RUN;
-        end else begin
-          state_d = ST_WAIT;
+        ST_SHA_RUN: begin
+          if (rnd_q == rnd_last) begin
+            state_d = ST_SHA_UPD;
+          end
         end
-      end
-      ST_KEC_RUN: begin
-        if (rnd_q == RND_W'(KEC_LAST)) begin
-          state_d = blk_fin_q[0] ? ST_PRESENT : ST_WAIT;
-        end
-      end
-      ST_PRESENT: begin
-        if (sqz_fire) begin
-          if (keccak_q) begin
-            state_d = core_sqz_more_i ? ST_KEC_RUN : ST_IDLE;
+        // Last chaining step; the next block starts in the same cycle when it is complete.
+        ST_SHA_UPD: begin
+          if (fin_any) begin
+            state_d = ST_PRESENT;
+          end else if (blk_rdy) begin
+            state_d = ST_SHA_RUN;
           end else begin
+            state_d = ST_WAIT;
+          end
+        end
+        ST_KEC_RUN: begin
+          if (rnd_q == RND_KEC_LAST) begin
+            state_d = blk_fin_q[0] ? ST_PRESENT : ST_WAIT;
+          end
+        end
+        // Final state offered; a squeeze permutation or the other dual lane may follow.
+        ST_PRESENT: begin
+          if (sqz_fire && keccak_q) begin
+            state_d = sqz_repeat ? ST_KEC_RUN : ST_IDLE;
+          end else if (sqz_fire) begin
             state_d = (lane_act_d == '0) ? ST_IDLE : ST_WAIT;
           end
         end
-      end
-      default: state_d = ST_IDLE;
-    endcase
-    if (kill) begin
-      state_d = ST_IDLE;
+        default: state_d = ST_IDLE;
+      endcase
     end
   end
 
@@ -224,66 +251,76 @@ module hce_core (
     end else if (cmd_fire) begin
       lane_act_d = {pad_core_cmd_i.dual, 1'b1};
     end else if (sqz_fire && keccak_q) begin
-      lane_act_d = core_sqz_more_i ? lane_act_q : '0;
+      lane_act_d = sqz_repeat ? lane_act_q : '0;
     end else if (sqz_fire) begin
       lane_act_d = w32_q ? (lane_act_q & ~blk_fin_q) : '0;
     end
   end
 
   // Round counter: SHA-2 rounds 0..N-1 from a block start; Keccak rounds 0..23.
+  assign rnd_inc = rnd_q + 1'b1;
+
   always_comb begin
     rnd_d = rnd_q;
     if (kill || cmd_fire || ctl.sha_start) begin
       rnd_d = '0;
     end else if (ctl.sha_round) begin
-      rnd_d = rnd_q + 1'b1;
-    end else if (kec_exec) begin
-      rnd_d = (rnd_q == RND_W'(KEC_LAST)) ? '0 : rnd_q + 1'b1;
+      rnd_d = rnd_inc;
+    end else if (ctl.kec_round) begin
+      rnd_d = (rnd_q == RND_KEC_LAST) ? '0 : rnd_inc;
     end
   end
 
-  assign rnd_last = w32_q ? RND_W'(SHA256_ROUNDS - 1) : RND_W'(SHA512_ROUNDS - 1);
+  assign rnd_last = w32_q ? RND_SHA256_LAST : RND_SHA512_LAST;
+  assign rnd_upd  = w32_q ? RND_SHA256_UPD : RND_SHA512_UPD;
+  assign rnd_wrap = w32_q ? RND_SHA256_WRAP : RND_SHA512_WRAP;
 
   // ---------------------------------------------------------------------------------------
-  // Datapath operations of this cycle
+  // Datapath operations of this cycle (one-hot per register group, see hce_core_chk). They
+  // are decoded from the state register only: abort_i and zeroize_i reach the sequencer and
+  // the handshakes at once, but the datapath through zero_q a cycle later, so that no port
+  // input starts a path through the round logic. An operation started in the abort cycle
+  // writes state that zero_q clears in the next cycle.
   // ---------------------------------------------------------------------------------------
   always_comb begin
     ctl = '0;
-    if (kill) begin
-      ctl.zero_bank  = 1'b1;
-      ctl.zero_chain = 1'b1;
-    end else begin
-      unique case (state_q)
-        ST_INIT: begin
-          ctl.zero_bank = keccak_q && (init_q == CINIT_IV);
-          ctl.iv_load   = !keccak_q && (init_q == CINIT_IV);
-        end
-        ST_LOAD: begin
-          ctl.state_wr = st_fire;
-        end
-        ST_WAIT: begin
-          ctl.sha_start = !keccak_q && blk_rdy;
-          ctl.kec_round = keccak_q && blk_rdy;
-          ctl.absorb    = keccak_q && blk_rdy;
-        end
-        ST_SHA_RUN: begin
-          ctl.sha_round = 1'b1;
-          ctl.chain_upd = (rnd_q >= (rnd_last - RND_W'(2)));
-        end
-        ST_SHA_UPD: begin
-          ctl.chain_upd  = 1'b1;
-          ctl.sha_start  = !fin_any && blk_rdy;
-          ctl.start_next = !fin_any && blk_rdy;
-        end
-        ST_KEC_RUN: begin
-          ctl.kec_round = 1'b1;
-        end
-        ST_PRESENT: begin
-          ctl.kec_round = keccak_q && sqz_fire && core_sqz_more_i;
-        end
-        default: ;
-      endcase
-    end
+    unique case (state_q)
+      // Zeroization after an abort, in the idle state that the abort entered.
+      ST_IDLE: begin
+        ctl.zero_bank  = zero_q;
+        ctl.zero_chain = zero_q;
+      end
+      ST_INIT: begin
+        ctl.zero_bank = keccak_q && (init_q == CINIT_IV);
+        ctl.iv_load   = !keccak_q && (init_q == CINIT_IV);
+      end
+      ST_LOAD: begin
+        ctl.state_wr = st_fire;
+      end
+      ST_WAIT: begin
+        ctl.sha_start = !keccak_q && blk_rdy;
+        ctl.kec_round = keccak_q && blk_rdy;
+        ctl.absorb    = keccak_q && blk_rdy;
+      end
+      ST_SHA_RUN: begin
+        ctl.sha_round = 1'b1;
+        ctl.chain_upd = (rnd_q >= rnd_upd);
+      end
+      ST_SHA_UPD: begin
+        ctl.chain_upd  = 1'b1;
+        ctl.sha_start  = !fin_any && blk_rdy;
+        ctl.start_next = !fin_any && blk_rdy;
+      end
+      ST_KEC_RUN: begin
+        ctl.kec_round = 1'b1;
+      end
+      // The squeeze permutation's round 0 runs on every request for more output; a parity
+      // error ends the pass in the sequencer, and that round's result is never read.
+      ST_PRESENT: begin
+        ctl.kec_round = keccak_q && sqz_fire && core_sqz_more_i;
+      end
+      default: ;
+    endcase
   end
 
   assign buf_take = (ctl.sha_start || ctl.absorb) ? lane_act_q : '0;
@@ -294,22 +331,22 @@ module hce_core (
   // ---------------------------------------------------------------------------------------
   always_comb begin
     if (keccak_q) begin
-      rom_base = ROM_ADDR_W'(ROM_BASE_KECCAK);
+      rom_base = ROM_KECCAK;
     end else if (w32_q) begin
-      rom_base = ROM_ADDR_W'(ROM_BASE_SHA256);
+      rom_base = ROM_SHA256;
     end else begin
-      rom_base = ROM_ADDR_W'(ROM_BASE_SHA512);
+      rom_base = ROM_SHA512;
     end
   end
 
   always_comb begin
     rom_idx = '0;
-    if (kec_exec) begin
-      rom_idx = (rnd_q == RND_W'(KEC_LAST)) ? '0 : rnd_q + 1'b1;
+    if (ctl.kec_round) begin
+      rom_idx = (rnd_q == RND_KEC_LAST) ? '0 : rnd_inc;
     end else if (ctl.sha_start) begin
-      rom_idx = RND_W'(1);
+      rom_idx = RND_ROUND1;
     end else if (ctl.sha_round) begin
-      rom_idx = (rnd_q + RND_W'(2) <= rnd_last) ? rnd_q + RND_W'(2) : '0;
+      rom_idx = (rnd_q >= rnd_wrap) ? '0 : rnd_q + RND_ROM_LEAD;
     end
   end
 
@@ -324,8 +361,13 @@ module hce_core (
   // ---------------------------------------------------------------------------------------
   // Initial values: SHA-224/256 values in the half of each job lane.
   // ---------------------------------------------------------------------------------------
-  assign iv_lo = sha2_iv(alg_q);
-  assign iv_hi = dual_q ? sha2_iv(alg_hi_q) : '0;
+  always_comb begin
+    iv_lo = sha2_iv(alg_q);
+    iv_hi = '0;
+    if (dual_q) begin
+      iv_hi = sha2_iv(alg_hi_q);
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < CHAIN_WORDS; k++) begin
@@ -334,9 +376,11 @@ module hce_core (
   end
 
   // ---------------------------------------------------------------------------------------
-  // Parity: lanes in use are checked; an injection waits for a round cycle.
+  // Parity: the lanes a pass uses are checked in every cycle that reads them. An injection
+  // waits for a round cycle, decided from the state register alone so that neither the
+  // squeeze unit's request nor the check feeds the flip.
   // ---------------------------------------------------------------------------------------
-  assign inj_apply = inj_pend_q && (ctl.sha_round || ctl.kec_round);
+  assign inj_apply = inj_pend_q && !kill && ((state_q == ST_SHA_RUN) || (state_q == ST_KEC_RUN));
 
   always_comb begin
     flip = '0;
@@ -345,14 +389,14 @@ module hce_core (
     end
   end
 
+  // Written from the state register and blk_rdy only: the squeeze unit's capture depends on
+  // the check result offered with the state (core_sqz_err_o).
   always_comb begin
     chk_en = '0;
     if (!kill && ((state_q == ST_SHA_RUN) || (state_q == ST_SHA_UPD))) begin
-      chk_en = LANES'((1 << SHA2_LANES) - 1);
+      chk_en = SHA2_LANE_MASK;
     end else if (!kill && keccak_q && ((state_q == ST_PRESENT) || (state_q == ST_KEC_RUN) ||
                                        ((state_q == ST_WAIT) && blk_rdy))) begin
-      // Written without kec_exec: the squeeze unit's permutation request depends on the
-      // parity result offered with the state.
       chk_en = '1;
     end
   end
@@ -414,6 +458,24 @@ module hce_core (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      zero_q <= 1'b0;
+    end else begin
+      zero_q <= kill;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+    end else if (kill) begin
+      flush_q <= 1'b1;
+    end else if (cmd_fire) begin
+      flush_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       par_err_q <= 1'b0;
     end else begin
       par_err_q <= par_err;
@@ -436,19 +498,19 @@ module hce_core (
   // Block buffer and datapath
   // ---------------------------------------------------------------------------------------
   hce_core_buf u_buf (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .word_valid_i (pad_core_word_valid_i),
-    .word_ready_o (pad_core_word_ready_o),
-    .word_i       (pad_core_word_i),
-    .w32_i        (w32_q),
-    .lane_act_i   (lane_act_q),
-    .take_i       (buf_take),
-    .clear_i      (kill),
-    .buf_o        (buf_words),
-    .full_o       (buf_full),
-    .final_o      (buf_final),
-    .empty_o      (buf_empty)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .word_valid_i(pad_core_word_valid_i),
+      .word_ready_o(buf_word_ready),
+      .word_i      (pad_core_word_i),
+      .w32_i       (w32_q),
+      .lane_act_i  (lane_act_q),
+      .take_i      (buf_take),
+      .clear_i     (kill),
+      .buf_o       (buf_words),
+      .full_o      (buf_full),
+      .final_o     (buf_final),
+      .empty_o     (buf_empty)
   );
 
   assign cfg.keccak   = keccak_q;
@@ -457,20 +519,20 @@ module hce_core (
   assign cfg.rate     = rate_q;
 
   hce_core_dp u_dp (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .ctl_i     (ctl),
-    .cfg_i     (cfg),
-    .const_i   (const_q),
-    .buf_i     (buf_words),
-    .iv_i      (iv_words),
-    .wr_idx_i  (st_word.idx),
-    .wr_data_i (st_word.data),
-    .flip_i    (flip),
-    .chk_en_i  (chk_en),
-    .par_err_o (par_err),
-    .bank_o    (bank),
-    .chain_o   (chain)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .ctl_i    (ctl),
+      .cfg_i    (cfg),
+      .const_i  (const_q),
+      .buf_i    (buf_words),
+      .iv_i     (iv_words),
+      .wr_idx_i (st_word.idx),
+      .wr_data_i(st_word.data),
+      .flip_i   (flip),
+      .chk_en_i (chk_en),
+      .par_err_o(par_err),
+      .bank_o   (bank),
+      .chain_o  (chain)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -504,7 +566,7 @@ module hce_core (
   end
 
   assign core_ctx_rd_ok_o = (state_q == ST_IDLE);
-  assign idle_o           = (state_q == ST_IDLE) && buf_empty;
+  assign idle_o           = (state_q == ST_IDLE) && buf_empty && !zero_q;
   assign ras_parity_err_o = par_err_q;
 
 endmodule

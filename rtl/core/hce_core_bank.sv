@@ -11,27 +11,27 @@
 `default_nettype none
 
 module hce_core_bank (
-  input  wire logic                                         clk_i,      // eclk
-  input  wire logic                                         rst_ni,     // reset, active low
-  // Write side
-  input  wire logic [hce_pkg::LANES-1:0]                    lane_we_i,  // lane write enables
-  input  wire logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] lane_d_i, // lane write data
-  input  wire logic [hce_pkg::LANES-1:0]                    par_gen_i,  // generate parity
-  input  wire logic [hce_pkg::LANES-1:0]                    par_d_i,    // moved parity
-  input  wire logic [hce_pkg::LANES-1:0]                    flip_i,     // invert stored parity
-  // Read side
-  output logic      [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] lane_q_o, // lanes
-  output logic      [hce_pkg::LANES-1:0]                    par_q_o,    // stored parity bits
-  // Parity check
-  input  wire logic [hce_pkg::LANES-1:0]                    chk_en_i,   // lanes in use
-  output logic                                              err_o       // a used lane is bad
+    input  wire logic                                           clk_i,      // eclk
+    input  wire logic                                           rst_ni,     // reset, active low
+    // Write side
+    input  wire logic [hce_pkg::LANES-1:0]                      lane_we_i,  // lane write enables
+    input  wire logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] lane_d_i,   // lane write data
+    input  wire logic [hce_pkg::LANES-1:0]                      par_gen_i,  // generate parity
+    input  wire logic [hce_pkg::LANES-1:0]                      par_d_i,    // moved parity
+    input  wire logic [hce_pkg::LANES-1:0]                      flip_i,     // invert stored parity
+    // Read side
+    output logic      [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] lane_q_o,   // lanes
+    output logic      [hce_pkg::LANES-1:0]                      par_q_o,    // stored parity bits
+    // Parity check
+    input  wire logic [hce_pkg::LANES-1:0]                      chk_en_i,   // lanes in use
+    output logic                                                err_o       // a used lane is bad
 );
 
   localparam int unsigned N = hce_pkg::LANES;
 
-  logic [N-1:0] par_next;   // parity written into each lane
-  logic [N-1:0] par_en;     // parity register enables
-  logic [N-1:0] lane_bad;   // lane data and parity disagree
+  logic [N-1:0] par_next;  // parity written into each lane
+  logic [N-1:0] par_en;  // parity register enables
+  logic [N-1:0] lane_bad;  // lane data and parity disagree
 
   // Lane data registers: enabled by lane_we_i only.
   for (genvar i = 0; i < N; i++) begin : gen_lane
@@ -47,7 +47,7 @@ module hce_core_bank (
     for (int unsigned i = 0; i < N; i++) begin
       par_next[i] = (lane_we_i[i] ? (par_gen_i[i] ? ^lane_d_i[i] : par_d_i[i]) : par_q_o[i]) ^
                     flip_i[i];
-      par_en[i]   = lane_we_i[i] | flip_i[i];
+      par_en[i] = lane_we_i[i] | flip_i[i];
     end
   end
 

@@ -14,36 +14,36 @@
 `default_nettype none
 
 module hce_core_buf (
-  input  wire logic                                  clk_i,       // eclk
-  input  wire logic                                  rst_ni,      // reset, active low
-  // Block words from the framing unit
-  input  wire logic                                  word_valid_i,
-  output logic                                       word_ready_o,
-  input  wire hce_pkg::blk_word_t                    word_i,
-  // Configuration of the running pass
-  input  wire logic                                  w32_i,       // SHA-224/256 word format
-  input  wire logic [hce_core_pkg::JOB_LANES-1:0]    lane_act_i,  // job lanes taking words
-  // Hand-over to the bank
-  input  wire logic [hce_core_pkg::JOB_LANES-1:0]    take_i,      // lanes whose block is taken
-  input  wire logic                                  clear_i,     // zeroize and empty
-  output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] buf_o,  // block words
-  output logic [hce_core_pkg::JOB_LANES-1:0]         full_o,      // block complete, per lane
-  output logic [hce_core_pkg::JOB_LANES-1:0]         final_o,     // it is the final block
-  output logic                                       empty_o      // no word held
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // reset, active low
+    // Block words from the framing unit
+    input wire logic word_valid_i,
+    output logic word_ready_o,
+    input wire hce_pkg::blk_word_t word_i,
+    // Configuration of the running pass
+    input wire logic w32_i,  // SHA-224/256 word format
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] lane_act_i,  // job lanes taking words
+    // Hand-over to the bank
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] take_i,  // lanes whose block is taken
+    input wire logic clear_i,  // zeroize and empty
+    output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] buf_o,  // block words
+    output logic [hce_core_pkg::JOB_LANES-1:0] full_o,  // block complete, per lane
+    output logic [hce_core_pkg::JOB_LANES-1:0] final_o,  // it is the final block
+    output logic empty_o  // no word held
 );
 
-  localparam int unsigned NL    = hce_core_pkg::JOB_LANES;
+  localparam int unsigned NL = hce_core_pkg::JOB_LANES;
   localparam int unsigned DEPTH = hce_pkg::MAX_RATE_LANES;
-  localparam int unsigned HW    = hce_core_pkg::HALF_W;
+  localparam int unsigned HW = hce_core_pkg::HALF_W;
   localparam int unsigned IDX_W = $clog2(DEPTH);
 
-  logic [NL-1:0][IDX_W-1:0] wr_idx_q;     // next word of each lane's block
-  logic [NL-1:0]            full_q;
-  logic [NL-1:0]            final_q;
-  logic [NL-1:0]            started_q;    // at least one word of the block is held
-  logic                     word_lane;    // lane the offered word belongs to
-  logic                     word_fire;    // word handshake
-  logic [DEPTH-1:0][NL-1:0] half_we;      // entry half write enables
+  logic [   NL-1:0][          IDX_W-1:0] wr_idx_q;  // next word of each lane's block
+  logic [   NL-1:0]                      full_q;
+  logic [   NL-1:0]                      final_q;
+  logic [   NL-1:0]                      started_q;  // at least one word of the block is held
+  logic                                  word_lane;  // lane the offered word belongs to
+  logic                                  word_fire;  // word handshake
+  logic [DEPTH-1:0][             NL-1:0] half_we;  // entry half write enables
   logic [DEPTH-1:0][hce_pkg::LANE_W-1:0] entry_d;  // entry write data
 
   assign word_lane    = w32_i ? word_i.lane : 1'b0;

@@ -14,53 +14,53 @@
 `default_nettype none
 
 module hce_core_chain (
-  input  wire logic                                    clk_i,       // eclk
-  // Operations (at most one of iv_load, wr, zero; upd is alone as well)
-  input  wire logic                                    zero_i,      // clear every word
-  input  wire logic                                    iv_load_i,   // load iv_i in home order
-  input  wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] iv_i,  // H(0)
-  input  wire logic                                    wr_i,        // write one word
-  input  wire logic [hce_pkg::LANE_IDX_W-1:0]          wr_idx_i,    // word index 0..7
-  input  wire logic [hce_pkg::LANE_W-1:0]              wr_data_i,   // word value
-  input  wire logic                                    upd_i,       // one update step
-  input  wire logic [hce_pkg::LANE_W-1:0]              var_a_i,     // working variable a
-  input  wire logic [hce_pkg::LANE_W-1:0]              var_e_i,     // working variable e
-  input  wire logic                                    w32_i,       // split carries at bit 32
-  input  wire logic [hce_core_pkg::JOB_LANES-1:0]      half_act_i,  // halves that update
-  // State
-  output logic [hce_core_pkg::CHAIN_HALF-1:0][hce_pkg::LANE_W-1:0] chain_a_o,  // H0..H3 side
-  output logic [hce_core_pkg::CHAIN_HALF-1:0][hce_pkg::LANE_W-1:0] chain_e_o,  // H4..H7 side
-  output logic [hce_pkg::LANE_W-1:0]                   sum_a_o,     // head of chain_a + a
-  output logic [hce_pkg::LANE_W-1:0]                   sum_e_o      // head of chain_e + e
+    input wire logic clk_i,  // eclk
+    // Operations (at most one of iv_load, wr, zero; upd is alone as well)
+    input wire logic zero_i,  // clear every word
+    input wire logic iv_load_i,  // load iv_i in home order
+    input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] iv_i,  // H(0)
+    input wire logic wr_i,  // write one word
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] wr_idx_i,  // word index 0..7
+    input wire logic [hce_pkg::LANE_W-1:0] wr_data_i,  // word value
+    input wire logic upd_i,  // one update step
+    input wire logic [hce_pkg::LANE_W-1:0] var_a_i,  // working variable a
+    input wire logic [hce_pkg::LANE_W-1:0] var_e_i,  // working variable e
+    input wire logic w32_i,  // split carries at bit 32
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] half_act_i,  // halves that update
+    // State
+    output logic [hce_core_pkg::CHAIN_HALF-1:0][hce_pkg::LANE_W-1:0] chain_a_o,  // H0..H3 side
+    output logic [hce_core_pkg::CHAIN_HALF-1:0][hce_pkg::LANE_W-1:0] chain_e_o,  // H4..H7 side
+    output logic [hce_pkg::LANE_W-1:0] sum_a_o,  // head of chain_a + a
+    output logic [hce_pkg::LANE_W-1:0] sum_e_o  // head of chain_e + e
 );
 
-  localparam int unsigned W  = hce_pkg::LANE_W;
+  localparam int unsigned W = hce_pkg::LANE_W;
   localparam int unsigned HW = hce_core_pkg::HALF_W;
   localparam int unsigned NH = hce_core_pkg::CHAIN_HALF;
 
-  logic [W-1:0] half_mask;  // ones in the halves that update
-  logic [W-1:0] add_a;      // second operands of the two adders
-  logic [W-1:0] add_e;
+  logic [ W-1:0]        half_mask;  // ones in the halves that update
+  logic [ W-1:0]        add_a;  // second operands of the two adders
+  logic [ W-1:0]        add_e;
   logic [NH-1:0][W-1:0] next_a;
   logic [NH-1:0][W-1:0] next_e;
-  logic chain_en;
+  logic                 chain_en;
 
   assign half_mask = {{HW{half_act_i[1]}}, {HW{half_act_i[0]}}};
   assign add_a     = var_a_i & half_mask;
   assign add_e     = var_e_i & half_mask;
 
   hce_add_prefix u_add_a (
-    .a_i     (chain_a_o[NH-1]),
-    .b_i     (add_a),
-    .split_i (w32_i),
-    .sum_o   (sum_a_o)
+      .a_i    (chain_a_o[NH-1]),
+      .b_i    (add_a),
+      .split_i(w32_i),
+      .sum_o  (sum_a_o)
   );
 
   hce_add_prefix u_add_e (
-    .a_i     (chain_e_o[NH-1]),
-    .b_i     (add_e),
-    .split_i (w32_i),
-    .sum_o   (sum_e_o)
+      .a_i    (chain_e_o[NH-1]),
+      .b_i    (add_e),
+      .split_i(w32_i),
+      .sum_o  (sum_e_o)
   );
 
   // Next value of both shift registers.
@@ -82,8 +82,12 @@ module hce_core_chain (
         next_e[wr_idx_i[1:0]] = wr_data_i;
       end
     end else if (upd_i) begin
-      next_a = {chain_a_o[NH-2:0], sum_a_o};
-      next_e = {chain_e_o[NH-2:0], sum_e_o};
+      next_a[0] = sum_a_o;
+      next_e[0] = sum_e_o;
+      for (int unsigned k = 1; k < NH; k++) begin
+        next_a[k] = chain_a_o[k-1];
+        next_e[k] = chain_e_o[k-1];
+      end
     end
   end
 

@@ -12,12 +12,12 @@
 
 package hce_core_const_pkg;
 
-  localparam int unsigned ROM_DEPTH       = 168;
-  localparam int unsigned ROM_ADDR_W      = 8;
+  localparam int unsigned ROM_DEPTH = 168;
+  localparam int unsigned ROM_ADDR_W = 8;
   localparam int unsigned ROM_BASE_SHA256 = 0;
   localparam int unsigned ROM_BASE_SHA512 = 64;
   localparam int unsigned ROM_BASE_KECCAK = 144;
-  localparam int unsigned IV_WORDS        = 8;
+  localparam int unsigned IV_WORDS = 8;
 
   // Constant ROM word at addr; zero past the last entry. Written as a case so that
   // synthesis maps it to logic, not to a memory.

@@ -1,73 +1,86 @@
 // Datapath of the unified hash core: state bank, SHA-2 round and schedule, Keccak round,
 // chaining registers and the per-lane next-state selection.
 //
-// Function: each cycle performs the operations in ctl_i (hce_core_pkg::dp_ctl_t). The bank
-// holds the SHA-2 schedule window (lanes 0..15) and working variables (lanes 16..23) or the 25
-// Keccak lanes. SHA-2: sha_start loads the window from the block buffer and the working
-// variables from the chaining registers (home order, or in the last update step with the two
+// Function: each cycle performs the operations in ctl_i (hce_core_pkg::dp_ctl_t, at most one
+// per register group). The bank holds the SHA-2 schedule window (lanes 0..15) and working
+// variables a..h (lanes 16..23) or the 25 Keccak lanes. sha_start loads the window from the
+// block buffer and a..h from the chaining registers (in the last update step with the two
 // adder outputs) and precomputes round 0; sha_round shifts the window, writes W(t+16) into
-// lane 15, writes the new a and e and precomputes the next round's h + K + W and
-// d + h + K + W into pre_q/dpre_q. Keccak: kec_round writes Rnd(bank xor block) (absorb) or
-// Rnd(bank) into every lane. The next-state selection of each lane is one multiplexer shared
-// by both families (SHARMONY, section 4.1).
+// lane 15 and the new a and e, and precomputes the next round's h + K + W and d + h + K + W
+// into pre_q/dpre_q. kec_round writes Rnd(bank xor block) (absorb) or Rnd(bank) into every
+// lane. Each lane's next state is one AND-OR multiplexer over these operations, shared by
+// both families (SHARMONY, section 4.1); zero_bank writes with no source selected.
 // Latency: one cycle per operation. Handshakes: none.
 
 `default_nettype none
 
 module hce_core_dp (
-  input  wire logic                                   clk_i,      // eclk
-  input  wire logic                                   rst_ni,     // reset, active low
-  // Control and configuration
-  input  wire hce_core_pkg::dp_ctl_t                  ctl_i,      // operations of this cycle
-  input  wire hce_core_pkg::dp_cfg_t                  cfg_i,      // configuration of the pass
-  input  wire logic [hce_pkg::LANE_W-1:0]             const_i,    // K of the next SHA-2 round
-                                                                  // or RC of this Keccak round
-  // Block buffer
-  input  wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] buf_i,
-  // Initial value, midstate and restore words
-  input  wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] iv_i,
-  input  wire logic [hce_pkg::LANE_IDX_W-1:0]         wr_idx_i,   // word or lane index
-  input  wire logic [hce_pkg::LANE_W-1:0]             wr_data_i,  // word or lane value
-  // Parity
-  input  wire logic [hce_pkg::LANES-1:0]              flip_i,     // injection, one-hot or zero
-  input  wire logic [hce_pkg::LANES-1:0]              chk_en_i,   // lanes in use this cycle
-  output logic                                        par_err_o,  // a used lane is bad
-  // State
-  output logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] bank_o,  // bank lanes
-  output logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] chain_o  // H0..H7
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // reset, active low
+    // Control and configuration
+    input wire hce_core_pkg::dp_ctl_t ctl_i,  // operations of this cycle
+    input wire hce_core_pkg::dp_cfg_t cfg_i,  // configuration of the pass
+    input wire logic [hce_pkg::LANE_W-1:0] const_i,  // K of the next SHA-2 round
+                                                     // or RC of this Keccak round
+    // Block buffer
+    input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] buf_i,
+    // Initial value, midstate and restore words
+    input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] iv_i,
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] wr_idx_i,  // word or lane index
+    input wire logic [hce_pkg::LANE_W-1:0] wr_data_i,  // word or lane value
+    // Parity
+    input wire logic [hce_pkg::LANES-1:0] flip_i,  // injection, one-hot or zero
+    input wire logic [hce_pkg::LANES-1:0] chk_en_i,  // lanes in use this cycle
+    output logic par_err_o,  // a used lane is bad
+    // State
+    output logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] bank_o,  // bank lanes
+    output logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] chain_o  // H0..H7
 );
 
   import hce_pkg::LANES;
   import hce_pkg::LANE_W;
   import hce_core_pkg::*;
 
-  localparam int unsigned W  = LANE_W;
+  typedef int unsigned index_t;  // type of the index arithmetic; genvars are cast to it
+
+  localparam int unsigned W = LANE_W;
   localparam int unsigned NH = CHAIN_HALF;
 
-  logic [LANES-1:0][W-1:0] bank_q;
-  logic [LANES-1:0]        par_q;
-  logic [LANES-1:0]        lane_we;
-  logic [LANES-1:0][W-1:0] lane_d;
-  logic [LANES-1:0]        par_gen;
-  logic [LANES-1:0]        par_mv;
-  logic [LANES-1:0][W-1:0] kec_in;      // Keccak round input (bank, or bank xor block)
-  logic [LANES-1:0][W-1:0] kec_out;
-  logic [W-1:0]            half_mask;   // halves of active job lanes
-  logic [W-1:0]            a_new;
-  logic [W-1:0]            e_new;
-  logic [W-1:0]            w_new;
-  logic [W-1:0]            pre_q;       // h + K + W of the current round
-  logic [W-1:0]            dpre_q;      // d + h + K + W of the current round
-  logic [W-1:0]            pre_d;
-  logic [W-1:0]            dpre_d;
-  logic [W-1:0]            pre_w;       // precompute operands
-  logic [W-1:0]            pre_h;
-  logic [W-1:0]            pre_dv;
-  logic                    pre_en;
-  logic [NH-1:0][W-1:0]    chain_a;
-  logic [NH-1:0][W-1:0]    chain_e;
-  logic [W-1:0]            sum_a;
-  logic [W-1:0]            sum_e;
+  // Lanes written by SHA-2 operations (the schedule window and a..h), and the lanes a SHA-2
+  // round only moves (window lanes 0..14, b..d, f..h).
+  localparam logic [LANES-1:0] SHA2_LANE_MASK = LANES'((1 << SHA2_LANES) - 1);
+  localparam logic [LANES-1:0] SHA2_MOVE_MASK =
+      LANES'((1 << (SCHED_LANES - 1)) - 1) |
+      (LANES'((1 << (NH - 1)) - 1) << (LANE_A + 1)) |
+      (LANES'((1 << (NH - 1)) - 1) << (LANE_E + 1));
+
+  logic [      LANES-1:0][W-1:0] bank_q;
+  logic [      LANES-1:0]        par_q;
+  logic [      LANES-1:0]        lane_we;
+  logic [      LANES-1:0][W-1:0] lane_d;
+  logic [      LANES-1:0]        par_gen;  // lane parity generated from the written data
+  logic [      LANES-1:0][W-1:0] sha_load;  // SHA-2 block start values
+  logic [      LANES-1:0][W-1:0] sha_rnd;  // SHA-2 round values
+  logic [      LANES-1:0]        sha_rnd_par;  // parity of the moved SHA-2 lanes
+  logic [      LANES-1:0]        wr_sel;  // Keccak restore lane
+  logic [      LANES-1:0][W-1:0] kec_in;  // Keccak round input (bank, or bank xor block)
+  logic [      LANES-1:0][W-1:0] kec_out;
+  logic [          W-1:0]        half_mask;  // halves of active job lanes
+  logic [          W-1:0]        a_new;
+  logic [          W-1:0]        e_new;
+  logic [          W-1:0]        w_new;
+  logic [          W-1:0]        pre_q;  // h + K + W of the current round
+  logic [          W-1:0]        dpre_q;  // d + h + K + W of the current round
+  logic [          W-1:0]        pre_d;
+  logic [          W-1:0]        dpre_d;
+  logic [          W-1:0]        pre_w;  // precompute operands
+  logic [          W-1:0]        pre_h;
+  logic [          W-1:0]        pre_dv;
+  logic                          pre_en;
+  logic [         NH-1:0][W-1:0] chain_a;
+  logic [         NH-1:0][W-1:0] chain_e;
+  logic [          W-1:0]        sum_a;
+  logic [          W-1:0]        sum_e;
   logic [CHAIN_WORDS-1:0][W-1:0] start_vars;  // a..h loaded by sha_start
 
   assign half_mask = {{HALF_W{cfg_i.half_act[1]}}, {HALF_W{cfg_i.half_act[0]}}};
@@ -86,23 +99,23 @@ module hce_core_dp (
   end
 
   hce_keccak_round u_keccak (
-    .state_i (kec_in),
-    .rc_i    (const_i),
-    .state_o (kec_out)
+      .state_i(kec_in),
+      .rc_i   (const_i),
+      .state_o(kec_out)
   );
 
   hce_sha2_round u_sha2 (
-    .a_i    (bank_q[LANE_A]),
-    .b_i    (bank_q[LANE_B]),
-    .c_i    (bank_q[LANE_C]),
-    .e_i    (bank_q[LANE_E]),
-    .f_i    (bank_q[LANE_F]),
-    .g_i    (bank_q[LANE_G]),
-    .pre_i  (pre_q),
-    .dpre_i (dpre_q),
-    .w32_i  (cfg_i.w32),
-    .a_o    (a_new),
-    .e_o    (e_new)
+      .a_i   (bank_q[LANE_A]),
+      .b_i   (bank_q[LANE_B]),
+      .c_i   (bank_q[LANE_C]),
+      .e_i   (bank_q[LANE_E]),
+      .f_i   (bank_q[LANE_F]),
+      .g_i   (bank_q[LANE_G]),
+      .pre_i (pre_q),
+      .dpre_i(dpre_q),
+      .w32_i (cfg_i.w32),
+      .a_o   (a_new),
+      .e_o   (e_new)
   );
 
   // Precompute operands: from the buffer and chaining registers at a block start, else from
@@ -120,18 +133,18 @@ module hce_core_dp (
   end
 
   hce_sha2_sched u_sched (
-    .w0_i    (bank_q[0]),
-    .w1_i    (bank_q[1]),
-    .w9_i    (bank_q[9]),
-    .w14_i   (bank_q[14]),
-    .pre_w_i (pre_w),
-    .pre_h_i (pre_h),
-    .pre_d_i (pre_dv),
-    .k_i     (const_i),
-    .w32_i   (cfg_i.w32),
-    .w_new_o (w_new),
-    .pre_o   (pre_d),
-    .dpre_o  (dpre_d)
+      .w0_i   (bank_q[0]),
+      .w1_i   (bank_q[1]),
+      .w9_i   (bank_q[9]),
+      .w14_i  (bank_q[14]),
+      .pre_w_i(pre_w),
+      .pre_h_i(pre_h),
+      .pre_d_i(pre_dv),
+      .k_i    (const_i),
+      .w32_i  (cfg_i.w32),
+      .w_new_o(w_new),
+      .pre_o  (pre_d),
+      .dpre_o (dpre_d)
   );
 
   assign pre_en = ctl_i.sha_start | ctl_i.sha_round;
@@ -147,111 +160,119 @@ module hce_core_dp (
   // Chaining registers
   // ---------------------------------------------------------------------------------------
   hce_core_chain u_chain (
-    .clk_i      (clk_i),
-    .zero_i     (ctl_i.zero_chain),
-    .iv_load_i  (ctl_i.iv_load),
-    .iv_i       (iv_i),
-    .wr_i       (ctl_i.state_wr && !cfg_i.keccak),
-    .wr_idx_i   (wr_idx_i),
-    .wr_data_i  (wr_data_i),
-    .upd_i      (ctl_i.chain_upd),
-    .var_a_i    (bank_q[LANE_A]),
-    .var_e_i    (bank_q[LANE_E]),
-    .w32_i      (cfg_i.w32),
-    .half_act_i (cfg_i.half_act),
-    .chain_a_o  (chain_a),
-    .chain_e_o  (chain_e),
-    .sum_a_o    (sum_a),
-    .sum_e_o    (sum_e)
+      .clk_i     (clk_i),
+      .zero_i    (ctl_i.zero_chain),
+      .iv_load_i (ctl_i.iv_load),
+      .iv_i      (iv_i),
+      .wr_i      (ctl_i.state_wr && !cfg_i.keccak),
+      .wr_idx_i  (wr_idx_i),
+      .wr_data_i (wr_data_i),
+      .upd_i     (ctl_i.chain_upd),
+      .var_a_i   (bank_q[LANE_A]),
+      .var_e_i   (bank_q[LANE_E]),
+      .w32_i     (cfg_i.w32),
+      .half_act_i(cfg_i.half_act),
+      .chain_a_o (chain_a),
+      .chain_e_o (chain_e),
+      .sum_a_o   (sum_a),
+      .sum_e_o   (sum_e)
   );
 
   // Working variables at a block start: chaining registers at home, or in the last update
   // step (word 3 of each register is then the old H0/H4 and the adders give the new ones).
   always_comb begin
+    for (int unsigned k = 0; k < NH; k++) begin
+      start_vars[k]    = chain_a[k];
+      start_vars[NH+k] = chain_e[k];
+    end
     if (ctl_i.start_next) begin
-      start_vars = {chain_e[2], chain_e[1], chain_e[0], sum_e,
-                    chain_a[2], chain_a[1], chain_a[0], sum_a};
-    end else begin
-      start_vars = {chain_e, chain_a};
+      start_vars[0]  = sum_a;
+      start_vars[NH] = sum_e;
+      for (int unsigned k = 1; k < NH; k++) begin
+        start_vars[k]    = chain_a[k-1];
+        start_vars[NH+k] = chain_e[k-1];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------------------
   // State bank next-state selection
   // ---------------------------------------------------------------------------------------
-  // Zeroization and Keccak rounds write every lane with fresh parity.
-  // SHA-2 block start writes lanes 0..23 with fresh parity.
-  // SHA-2 rounds move lanes (window shift, b..d and f..h) with their parity and write lane
-  // 15, a and e with fresh parity. A Keccak restore writes one lane.
+  // SHA-2 block start: the window from the block buffer (inactive halves zero), the working
+  // variables from the chaining registers.
   always_comb begin
-    lane_we = '0;
-    lane_d  = bank_q;
-    par_gen = '0;
-    par_mv  = par_q;
-    if (ctl_i.zero_bank) begin
-      lane_we = '1;
-      lane_d  = '0;
-      par_gen = '1;
-    end else if (ctl_i.kec_round) begin
-      lane_we = '1;
-      lane_d  = kec_out;
-      par_gen = '1;
-    end else if (ctl_i.sha_start) begin
-      for (int unsigned j = 0; j < SCHED_LANES; j++) begin
-        lane_we[j] = 1'b1;
-        lane_d[j]  = buf_i[j] & half_mask;
-        par_gen[j] = 1'b1;
-      end
-      for (int unsigned j = 0; j < CHAIN_WORDS; j++) begin
-        lane_we[LANE_A+j] = 1'b1;
-        lane_d[LANE_A+j]  = start_vars[j];
-        par_gen[LANE_A+j] = 1'b1;
-      end
-    end else if (ctl_i.sha_round) begin
-      for (int unsigned j = 0; j < SCHED_LANES - 1; j++) begin
-        lane_we[j] = 1'b1;
-        lane_d[j]  = bank_q[j+1];
-        par_mv[j]  = par_q[j+1];
-      end
-      lane_we[SCHED_LANES-1] = 1'b1;
-      lane_d[SCHED_LANES-1]  = w_new;
-      par_gen[SCHED_LANES-1] = 1'b1;
-      for (int unsigned j = 0; j < CHAIN_WORDS; j++) begin
-        lane_we[LANE_A+j] = 1'b1;
-      end
-      lane_d[LANE_A]  = a_new;
-      par_gen[LANE_A] = 1'b1;
-      lane_d[LANE_E]  = e_new;
-      par_gen[LANE_E] = 1'b1;
-      for (int unsigned j = 1; j < NH; j++) begin
-        lane_d[LANE_A+j] = bank_q[LANE_A+j-1];
-        par_mv[LANE_A+j] = par_q[LANE_A+j-1];
-        lane_d[LANE_E+j] = bank_q[LANE_E+j-1];
-        par_mv[LANE_E+j] = par_q[LANE_E+j-1];
-      end
-    end else if (ctl_i.state_wr && cfg_i.keccak && (wr_idx_i < hce_pkg::LANE_IDX_W'(LANES))) begin
-      lane_we[wr_idx_i] = 1'b1;
-      lane_d[wr_idx_i]  = wr_data_i;
-      par_gen[wr_idx_i] = 1'b1;
+    sha_load = '0;
+    for (int unsigned j = 0; j < SCHED_LANES; j++) begin
+      sha_load[j] = buf_i[j] & half_mask;
+    end
+    for (int unsigned j = 0; j < CHAIN_WORDS; j++) begin
+      sha_load[LANE_A+j] = start_vars[j];
     end
   end
 
+  // SHA-2 round: the window shifts down with W(t+16) into its top lane; a and e take the new
+  // values while b..d and f..h shift. A moved lane takes its parity with it.
+  always_comb begin
+    sha_rnd     = bank_q;
+    sha_rnd_par = par_q;
+    for (int unsigned j = 0; j < SCHED_LANES - 1; j++) begin
+      sha_rnd[j]     = bank_q[j+1];
+      sha_rnd_par[j] = par_q[j+1];
+    end
+    sha_rnd[SCHED_LANES-1] = w_new;
+    sha_rnd[LANE_A]        = a_new;
+    sha_rnd[LANE_E]        = e_new;
+    for (int unsigned j = 1; j < NH; j++) begin
+      sha_rnd[LANE_A+j]     = bank_q[LANE_A+j-1];
+      sha_rnd_par[LANE_A+j] = par_q[LANE_A+j-1];
+      sha_rnd[LANE_E+j]     = bank_q[LANE_E+j-1];
+      sha_rnd_par[LANE_E+j] = par_q[LANE_E+j-1];
+    end
+  end
+
+  // Keccak restore: one lane.
+  always_comb begin
+    wr_sel = '0;
+    if (ctl_i.state_wr && cfg_i.keccak && (wr_idx_i < hce_pkg::LANE_IDX_W'(LANES))) begin
+      wr_sel[wr_idx_i] = 1'b1;
+    end
+  end
+
+  // One AND-OR multiplexer per lane over the mutually exclusive operations of dp_ctl_t (one
+  // level of select gates for every family, SHARMONY, section 4.1). Zeroization writes with
+  // no source selected. Parity is generated from the written data except where a lane moves.
+  for (genvar gi = 0; gi < LANES; gi++) begin : gen_lane_sel
+    localparam int unsigned I = index_t'(gi);
+    assign lane_we[I] = ctl_i.zero_bank | ctl_i.kec_round | wr_sel[I] |
+                        (SHA2_LANE_MASK[I] & (ctl_i.sha_start | ctl_i.sha_round));
+    assign lane_d[I]  = ({W{ctl_i.kec_round}} & kec_out[I]) |
+                        ({W{ctl_i.sha_start}} & sha_load[I]) |
+                        ({W{ctl_i.sha_round}} & sha_rnd[I]) |
+                        ({W{wr_sel[I]}} & wr_data_i);
+    assign par_gen[I] = !(ctl_i.sha_round && SHA2_MOVE_MASK[I]);
+  end
+
   hce_core_bank u_bank (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lane_we_i (lane_we),
-    .lane_d_i  (lane_d),
-    .par_gen_i (par_gen),
-    .par_d_i   (par_mv),
-    .flip_i    (flip_i),
-    .lane_q_o  (bank_q),
-    .par_q_o   (par_q),
-    .chk_en_i  (chk_en_i),
-    .err_o     (par_err_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .lane_we_i(lane_we),
+      .lane_d_i (lane_d),
+      .par_gen_i(par_gen),
+      .par_d_i  (sha_rnd_par),
+      .flip_i   (flip_i),
+      .lane_q_o (bank_q),
+      .par_q_o  (par_q),
+      .chk_en_i (chk_en_i),
+      .err_o    (par_err_o)
   );
 
-  assign bank_o  = bank_q;
-  assign chain_o = {chain_e, chain_a};
+  assign bank_o = bank_q;
+  always_comb begin
+    for (int unsigned k = 0; k < NH; k++) begin
+      chain_o[k]    = chain_a[k];
+      chain_o[NH+k] = chain_e[k];
+    end
+  end
 
 endmodule
 

@@ -13,12 +13,12 @@ package hce_core_pkg;
 
   import hce_pkg::*;
 
-  localparam int unsigned HALF_W       = LANE_W / 2;  // one SHA-224/256 job lane
-  localparam int unsigned JOB_LANES    = 2;           // lower and upper dual-lane halves
-  localparam int unsigned SCHED_LANES  = 16;          // message schedule window
-  localparam int unsigned CHAIN_WORDS  = 8;           // SHA-2 chaining words H0..H7
-  localparam int unsigned CHAIN_HALF   = 4;           // words per chaining shift register
-  localparam int unsigned RND_W        = 7;           // round counter bits (up to 80 rounds)
+  localparam int unsigned HALF_W = LANE_W / 2;  // one SHA-224/256 job lane
+  localparam int unsigned JOB_LANES = 2;  // lower and upper dual-lane halves
+  localparam int unsigned SCHED_LANES = 16;  // message schedule window
+  localparam int unsigned CHAIN_WORDS = 8;  // SHA-2 chaining words H0..H7
+  localparam int unsigned CHAIN_HALF = 4;  // words per chaining shift register
+  localparam int unsigned RND_W = 7;  // round counter bits (up to 80 rounds)
 
   // SHA-2 working variables in the state bank (d is lane 19, h is lane 23).
   localparam int unsigned LANE_A = 16;
@@ -27,7 +27,7 @@ package hce_core_pkg;
   localparam int unsigned LANE_E = 20;
   localparam int unsigned LANE_F = 21;
   localparam int unsigned LANE_G = 22;
-  localparam int unsigned SHA2_LANES = 24;            // lanes with data in SHA-2 mode
+  localparam int unsigned SHA2_LANES = 24;  // lanes with data in SHA-2 mode
 
   localparam int unsigned SHA256_ROUNDS = 64;
   localparam int unsigned SHA512_ROUNDS = 80;

@@ -9,15 +9,15 @@
 `default_nettype none
 
 module hce_csa #(
-  parameter int unsigned Width    = 64,  // operand bits
-  parameter int unsigned SplitBit = 32   // first bit of the upper part when split
+    parameter int unsigned Width    = 64,  // operand bits
+    parameter int unsigned SplitBit = 32   // first bit of the upper part when split
 ) (
-  input  wire logic [Width-1:0] x_i,      // operand
-  input  wire logic [Width-1:0] y_i,      // operand
-  input  wire logic [Width-1:0] z_i,      // operand
-  input  wire logic             split_i,  // 1: drop the carry at the split point
-  output logic      [Width-1:0] sum_o,    // bitwise sum
-  output logic      [Width-1:0] carry_o   // carries, already shifted to their weight
+    input  wire logic [Width-1:0] x_i,      // operand
+    input  wire logic [Width-1:0] y_i,      // operand
+    input  wire logic [Width-1:0] z_i,      // operand
+    input  wire logic             split_i,  // 1: drop the carry at the split point
+    output logic      [Width-1:0] sum_o,    // bitwise sum
+    output logic      [Width-1:0] carry_o   // carries, already shifted to their weight
 );
 
   if (SplitBit < 1 || SplitBit >= Width) begin : gen_split_check

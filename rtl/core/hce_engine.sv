@@ -6,50 +6,50 @@
 // completion status per job lane. The midstate, context save and restore, and zeroization
 // ports of the core are tied off here until the chain sequencer and context store exist;
 // abort_i also zeroizes the core and the squeeze unit.
-// Latency: a 64-byte SHA-256 job takes about 85 cycles from its first message beat to its
-// status (framing, two blocks of 65 cycles overlapped with the stream, four output beats).
+// Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
+// SHA-256 149 cycles (two blocks of 65), SHA-512 112 (one block of 81), SHA3-256 51.
 // Handshakes: valid/ready on every stream (see the port comments); abort_i is a pulse.
 
 `default_nettype none
 
 module hce_engine #(
-  parameter int unsigned CoreIndex = 0          // reported in eng_sts_t.core
+    parameter int unsigned CoreIndex = 0  // reported in eng_sts_t.core
 ) (
-  input  wire logic                         clk_i,            // eclk
-  input  wire logic                         rst_ni,           // eclk reset, active low
-  // Job headers: one eng_job_t per job lane (lane 0 first for a pair)
-  input  wire logic                         job_valid_i,
-  output logic                              job_ready_o,
-  input  wire hce_pkg::eng_job_t            job_i,
-  // Message stream of lane 0 and of lane 1 (lane 1 used only by dual-lane pairs)
-  input  wire logic [1:0]                   dat_valid_i,
-  output logic [1:0]                        dat_ready_o,
-  input  wire hce_pkg::ebeat_t [1:0]        dat_i,
-  // Key store: one request per MAC job lane, one response per request, in order
-  output logic                              key_req_valid_o,
-  input  wire logic                         key_req_ready_i,
-  output hce_pkg::key_req_t                 key_req_o,
-  input  wire logic                         key_rsp_valid_i,
-  input  wire hce_pkg::key_rsp_t            key_rsp_i,
-  input  wire logic                         key_zeroize_i,    // a slot held by a running job was
-                                                              // zeroized: end it, ST_KEY_ZEROIZED
-  // Output stream: digest, tag or XOF bytes of one job lane after another, never interleaved;
-  // out_o.lane names the lane, out_o.last ends that lane's output
-  output logic                              out_valid_o,
-  input  wire logic                         out_ready_i,
-  output hce_pkg::ebeat_t                   out_o,
-  // Completion status, one per job lane, after that lane's last output beat
-  output logic                              sts_valid_o,
-  input  wire logic                         sts_ready_i,
-  output hce_pkg::eng_sts_t                 sts_o,
-  // Control
-  input  wire logic                         abort_i,          // pulse: end every job in the engine
-                                                              // with ST_ABORTED, drop its input
-  output logic                              idle_o,           // no job, no buffered byte
-  // RAS: state bank lane parity
-  input  wire logic                         ras_inj_valid_i,  // pulse: flip the parity of one lane
-  input  wire logic [hce_pkg::LANE_IDX_W-1:0] ras_inj_lane_i,
-  output logic                              ras_parity_err_o  // pulse: a parity check failed
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // eclk reset, active low
+    // Job headers: one eng_job_t per job lane (lane 0 first for a pair)
+    input wire logic job_valid_i,
+    output logic job_ready_o,
+    input wire hce_pkg::eng_job_t job_i,
+    // Message stream of lane 0 and of lane 1 (lane 1 used only by dual-lane pairs)
+    input wire logic [1:0] dat_valid_i,
+    output logic [1:0] dat_ready_o,
+    input wire hce_pkg::ebeat_t [1:0] dat_i,
+    // Key store: one request per MAC job lane, one response per request, in order
+    output logic key_req_valid_o,
+    input wire logic key_req_ready_i,
+    output hce_pkg::key_req_t key_req_o,
+    input wire logic key_rsp_valid_i,
+    input wire hce_pkg::key_rsp_t key_rsp_i,
+    input wire logic key_zeroize_i,  // a slot held by a running job was
+                                     // zeroized: end it, ST_KEY_ZEROIZED
+    // Output stream: digest, tag or XOF bytes of one job lane after another, never interleaved;
+    // out_o.lane names the lane, out_o.last ends that lane's output
+    output logic out_valid_o,
+    input wire logic out_ready_i,
+    output hce_pkg::ebeat_t out_o,
+    // Completion status, one per job lane, after that lane's last output beat
+    output logic sts_valid_o,
+    input wire logic sts_ready_i,
+    output hce_pkg::eng_sts_t sts_o,
+    // Control
+    input wire logic abort_i,  // pulse: end every job in the engine
+                               // with ST_ABORTED, drop its input
+    output logic idle_o,  // no job, no buffered byte
+    // RAS: state bank lane parity
+    input wire logic ras_inj_valid_i,  // pulse: flip the parity of one lane
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] ras_inj_lane_i,
+    output logic ras_parity_err_o  // pulse: a parity check failed
 );
 
   import hce_pkg::*;
@@ -60,130 +60,130 @@ module hce_engine #(
   end
 
   // Framing unit -> core
-  logic      pad_core_cmd_valid;
-  logic      pad_core_cmd_ready;
-  core_cmd_t pad_core_cmd;
-  logic      pad_core_word_valid;
-  logic      pad_core_word_ready;
-  blk_word_t pad_core_word;
+  logic                                       pad_core_cmd_valid;
+  logic                                       pad_core_cmd_ready;
+  core_cmd_t                                  pad_core_cmd;
+  logic                                       pad_core_word_valid;
+  logic                                       pad_core_word_ready;
+  blk_word_t                                  pad_core_word;
   // Framing unit -> squeeze unit, and the digest feedback
-  logic      pad_sqz_cmd_valid;
-  logic      pad_sqz_cmd_ready;
-  sqz_cmd_t  pad_sqz_cmd;
-  logic      sqz_pad_fb_valid;
-  logic      sqz_pad_fb_ready;
-  ebeat_t    sqz_pad_fb;
+  logic                                       pad_sqz_cmd_valid;
+  logic                                       pad_sqz_cmd_ready;
+  sqz_cmd_t                                   pad_sqz_cmd;
+  logic                                       sqz_pad_fb_valid;
+  logic                                       sqz_pad_fb_ready;
+  ebeat_t                                     sqz_pad_fb;
   // Core -> squeeze unit
-  logic                 core_sqz_valid;
-  logic                 core_sqz_ready;
-  logic                 core_sqz_more;
-  logic [JOB_LANES-1:0] core_sqz_lanes;
-  logic                 core_sqz_keccak;
-  logic [LANE_IDX_W-1:0] core_sqz_rate;
-  logic                 core_sqz_err;
-  logic [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
+  logic                                       core_sqz_valid;
+  logic                                       core_sqz_ready;
+  logic                                       core_sqz_more;
+  logic      [     JOB_LANES-1:0]             core_sqz_lanes;
+  logic                                       core_sqz_keccak;
+  logic      [    LANE_IDX_W-1:0]             core_sqz_rate;
+  logic                                       core_sqz_err;
+  logic      [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
   // Ports of the units built next (midstate, context store), tied off
-  logic                 core_mid_ready;
-  logic                 core_ctx_ready;
-  logic [LANE_W-1:0]    core_ctx_rd_data;
-  logic                 core_ctx_rd_ok;
+  logic                                       core_mid_ready;
+  logic                                       core_ctx_ready;
+  logic      [        LANE_W-1:0]             core_ctx_rd_data;
+  logic                                       core_ctx_rd_ok;
   // Idle of each unit
-  logic pad_idle;
-  logic core_idle;
-  logic sqz_idle;
+  logic                                       pad_idle;
+  logic                                       core_idle;
+  logic                                       sqz_idle;
 
   hce_pad u_pad (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .job_valid_i           (job_valid_i),
-    .job_ready_o           (job_ready_o),
-    .job_i                 (job_i),
-    .dat_valid_i           (dat_valid_i),
-    .dat_ready_o           (dat_ready_o),
-    .dat_i                 (dat_i),
-    .key_req_valid_o       (key_req_valid_o),
-    .key_req_ready_i       (key_req_ready_i),
-    .key_req_o             (key_req_o),
-    .key_rsp_valid_i       (key_rsp_valid_i),
-    .key_rsp_i             (key_rsp_i),
-    .key_zeroize_i         (key_zeroize_i),
-    .pad_core_cmd_valid_o  (pad_core_cmd_valid),
-    .pad_core_cmd_ready_i  (pad_core_cmd_ready),
-    .pad_core_cmd_o        (pad_core_cmd),
-    .pad_core_word_valid_o (pad_core_word_valid),
-    .pad_core_word_ready_i (pad_core_word_ready),
-    .pad_core_word_o       (pad_core_word),
-    .pad_sqz_cmd_valid_o   (pad_sqz_cmd_valid),
-    .pad_sqz_cmd_ready_i   (pad_sqz_cmd_ready),
-    .pad_sqz_cmd_o         (pad_sqz_cmd),
-    .sqz_pad_fb_valid_i    (sqz_pad_fb_valid),
-    .sqz_pad_fb_ready_o    (sqz_pad_fb_ready),
-    .sqz_pad_fb_i          (sqz_pad_fb),
-    .abort_i               (abort_i),
-    .idle_o                (pad_idle)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .job_valid_i          (job_valid_i),
+      .job_ready_o          (job_ready_o),
+      .job_i                (job_i),
+      .dat_valid_i          (dat_valid_i),
+      .dat_ready_o          (dat_ready_o),
+      .dat_i                (dat_i),
+      .key_req_valid_o      (key_req_valid_o),
+      .key_req_ready_i      (key_req_ready_i),
+      .key_req_o            (key_req_o),
+      .key_rsp_valid_i      (key_rsp_valid_i),
+      .key_rsp_i            (key_rsp_i),
+      .key_zeroize_i        (key_zeroize_i),
+      .pad_core_cmd_valid_o (pad_core_cmd_valid),
+      .pad_core_cmd_ready_i (pad_core_cmd_ready),
+      .pad_core_cmd_o       (pad_core_cmd),
+      .pad_core_word_valid_o(pad_core_word_valid),
+      .pad_core_word_ready_i(pad_core_word_ready),
+      .pad_core_word_o      (pad_core_word),
+      .pad_sqz_cmd_valid_o  (pad_sqz_cmd_valid),
+      .pad_sqz_cmd_ready_i  (pad_sqz_cmd_ready),
+      .pad_sqz_cmd_o        (pad_sqz_cmd),
+      .sqz_pad_fb_valid_i   (sqz_pad_fb_valid),
+      .sqz_pad_fb_ready_o   (sqz_pad_fb_ready),
+      .sqz_pad_fb_i         (sqz_pad_fb),
+      .abort_i              (abort_i),
+      .idle_o               (pad_idle)
   );
 
   hce_core u_core (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .pad_core_cmd_valid_i  (pad_core_cmd_valid),
-    .pad_core_cmd_ready_o  (pad_core_cmd_ready),
-    .pad_core_cmd_i        (pad_core_cmd),
-    .pad_core_word_valid_i (pad_core_word_valid),
-    .pad_core_word_ready_o (pad_core_word_ready),
-    .pad_core_word_i       (pad_core_word),
-    .core_sqz_valid_o      (core_sqz_valid),
-    .core_sqz_ready_i      (core_sqz_ready),
-    .core_sqz_more_i       (core_sqz_more),
-    .core_sqz_lanes_o      (core_sqz_lanes),
-    .core_sqz_keccak_o     (core_sqz_keccak),
-    .core_sqz_rate_o       (core_sqz_rate),
-    .core_sqz_err_o        (core_sqz_err),
-    .core_sqz_state_o      (core_sqz_state),
-    .mid_core_valid_i      (1'b0),
-    .mid_core_ready_o      (core_mid_ready),
-    .mid_core_word_i       ('0),
-    .ctx_core_valid_i      (1'b0),
-    .ctx_core_ready_o      (core_ctx_ready),
-    .ctx_core_word_i       ('0),
-    .ctx_core_rd_idx_i     ('0),
-    .core_ctx_rd_data_o    (core_ctx_rd_data),
-    .core_ctx_rd_ok_o      (core_ctx_rd_ok),
-    .abort_i               (abort_i),
-    .zeroize_i             (1'b0),
-    .idle_o                (core_idle),
-    .ras_inj_valid_i       (ras_inj_valid_i),
-    .ras_inj_lane_i        (ras_inj_lane_i),
-    .ras_parity_err_o      (ras_parity_err_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .pad_core_cmd_valid_i (pad_core_cmd_valid),
+      .pad_core_cmd_ready_o (pad_core_cmd_ready),
+      .pad_core_cmd_i       (pad_core_cmd),
+      .pad_core_word_valid_i(pad_core_word_valid),
+      .pad_core_word_ready_o(pad_core_word_ready),
+      .pad_core_word_i      (pad_core_word),
+      .core_sqz_valid_o     (core_sqz_valid),
+      .core_sqz_ready_i     (core_sqz_ready),
+      .core_sqz_more_i      (core_sqz_more),
+      .core_sqz_lanes_o     (core_sqz_lanes),
+      .core_sqz_keccak_o    (core_sqz_keccak),
+      .core_sqz_rate_o      (core_sqz_rate),
+      .core_sqz_err_o       (core_sqz_err),
+      .core_sqz_state_o     (core_sqz_state),
+      .mid_core_valid_i     (1'b0),
+      .mid_core_ready_o     (core_mid_ready),
+      .mid_core_word_i      ('0),
+      .ctx_core_valid_i     (1'b0),
+      .ctx_core_ready_o     (core_ctx_ready),
+      .ctx_core_word_i      ('0),
+      .ctx_core_rd_idx_i    ('0),
+      .core_ctx_rd_data_o   (core_ctx_rd_data),
+      .core_ctx_rd_ok_o     (core_ctx_rd_ok),
+      .abort_i              (abort_i),
+      .zeroize_i            (1'b0),
+      .idle_o               (core_idle),
+      .ras_inj_valid_i      (ras_inj_valid_i),
+      .ras_inj_lane_i       (ras_inj_lane_i),
+      .ras_parity_err_o     (ras_parity_err_o)
   );
 
   hce_squeeze #(
-    .CoreIndex (CoreIndex)
+      .CoreIndex(CoreIndex)
   ) u_squeeze (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .pad_sqz_cmd_valid_i (pad_sqz_cmd_valid),
-    .pad_sqz_cmd_ready_o (pad_sqz_cmd_ready),
-    .pad_sqz_cmd_i       (pad_sqz_cmd),
-    .core_sqz_valid_i    (core_sqz_valid),
-    .core_sqz_ready_o    (core_sqz_ready),
-    .core_sqz_more_o     (core_sqz_more),
-    .core_sqz_lanes_i    (core_sqz_lanes),
-    .core_sqz_keccak_i   (core_sqz_keccak),
-    .core_sqz_rate_i     (core_sqz_rate),
-    .core_sqz_err_i      (core_sqz_err),
-    .core_sqz_state_i    (core_sqz_state),
-    .out_valid_o         (out_valid_o),
-    .out_ready_i         (out_ready_i),
-    .out_o               (out_o),
-    .sqz_pad_fb_valid_o  (sqz_pad_fb_valid),
-    .sqz_pad_fb_ready_i  (sqz_pad_fb_ready),
-    .sqz_pad_fb_o        (sqz_pad_fb),
-    .sts_valid_o         (sts_valid_o),
-    .sts_ready_i         (sts_ready_i),
-    .sts_o               (sts_o),
-    .abort_i             (abort_i),
-    .idle_o              (sqz_idle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .pad_sqz_cmd_valid_i(pad_sqz_cmd_valid),
+      .pad_sqz_cmd_ready_o(pad_sqz_cmd_ready),
+      .pad_sqz_cmd_i      (pad_sqz_cmd),
+      .core_sqz_valid_i   (core_sqz_valid),
+      .core_sqz_ready_o   (core_sqz_ready),
+      .core_sqz_more_o    (core_sqz_more),
+      .core_sqz_lanes_i   (core_sqz_lanes),
+      .core_sqz_keccak_i  (core_sqz_keccak),
+      .core_sqz_rate_i    (core_sqz_rate),
+      .core_sqz_err_i     (core_sqz_err),
+      .core_sqz_state_i   (core_sqz_state),
+      .out_valid_o        (out_valid_o),
+      .out_ready_i        (out_ready_i),
+      .out_o              (out_o),
+      .sqz_pad_fb_valid_o (sqz_pad_fb_valid),
+      .sqz_pad_fb_ready_i (sqz_pad_fb_ready),
+      .sqz_pad_fb_o       (sqz_pad_fb),
+      .sts_valid_o        (sts_valid_o),
+      .sts_ready_i        (sts_ready_i),
+      .sts_o              (sts_o),
+      .abort_i            (abort_i),
+      .idle_o             (sqz_idle)
   );
 
   assign idle_o = pad_idle && core_idle && sqz_idle;

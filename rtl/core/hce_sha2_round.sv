@@ -12,17 +12,17 @@
 `default_nettype none
 
 module hce_sha2_round (
-  input  wire logic [hce_pkg::LANE_W-1:0] a_i,     // working variable a
-  input  wire logic [hce_pkg::LANE_W-1:0] b_i,     // working variable b
-  input  wire logic [hce_pkg::LANE_W-1:0] c_i,     // working variable c
-  input  wire logic [hce_pkg::LANE_W-1:0] e_i,     // working variable e
-  input  wire logic [hce_pkg::LANE_W-1:0] f_i,     // working variable f
-  input  wire logic [hce_pkg::LANE_W-1:0] g_i,     // working variable g
-  input  wire logic [hce_pkg::LANE_W-1:0] pre_i,   // h + K(t) + W(t)
-  input  wire logic [hce_pkg::LANE_W-1:0] dpre_i,  // d + h + K(t) + W(t)
-  input  wire logic                       w32_i,   // 1: two 32-bit lanes (SHA-224/256)
-  output logic      [hce_pkg::LANE_W-1:0] a_o,     // new a = T1 + T2
-  output logic      [hce_pkg::LANE_W-1:0] e_o      // new e = d + T1
+    input  wire logic [hce_pkg::LANE_W-1:0] a_i,     // working variable a
+    input  wire logic [hce_pkg::LANE_W-1:0] b_i,     // working variable b
+    input  wire logic [hce_pkg::LANE_W-1:0] c_i,     // working variable c
+    input  wire logic [hce_pkg::LANE_W-1:0] e_i,     // working variable e
+    input  wire logic [hce_pkg::LANE_W-1:0] f_i,     // working variable f
+    input  wire logic [hce_pkg::LANE_W-1:0] g_i,     // working variable g
+    input  wire logic [hce_pkg::LANE_W-1:0] pre_i,   // h + K(t) + W(t)
+    input  wire logic [hce_pkg::LANE_W-1:0] dpre_i,  // d + h + K(t) + W(t)
+    input  wire logic                       w32_i,   // 1: two 32-bit lanes (SHA-224/256)
+    output logic      [hce_pkg::LANE_W-1:0] a_o,     // new a = T1 + T2
+    output logic      [hce_pkg::LANE_W-1:0] e_o      // new e = d + T1
 );
 
   localparam int unsigned W = hce_pkg::LANE_W;
@@ -53,17 +53,17 @@ module hce_sha2_round (
     return w32 ? {hi, lo} : (rotr64(x, 14) ^ rotr64(x, 18) ^ rotr64(x, 41));
   endfunction
 
-  logic [W-1:0] sig1_e;    // Sigma1(e)
-  logic [W-1:0] sig0_a;    // Sigma0(a)
-  logic [W-1:0] choose;    // Ch(e, f, g)
+  logic [W-1:0] sig1_e;  // Sigma1(e)
+  logic [W-1:0] sig0_a;  // Sigma0(a)
+  logic [W-1:0] choose;  // Ch(e, f, g)
   logic [W-1:0] majority;  // Maj(a, b, c)
-  logic [W-1:0] e_sum;     // e path after one 3:2 level
+  logic [W-1:0] e_sum;  // e path after one 3:2 level
   logic [W-1:0] e_cy;
-  logic [W-1:0] t1_sum;    // a path, level 1: pre + Sigma1 + Ch
+  logic [W-1:0] t1_sum;  // a path, level 1: pre + Sigma1 + Ch
   logic [W-1:0] t1_cy;
-  logic [W-1:0] l2_sum;    // a path, level 2: + Sigma0 + Maj
+  logic [W-1:0] l2_sum;  // a path, level 2: + Sigma0 + Maj
   logic [W-1:0] l2_cy;
-  logic [W-1:0] l3_sum;    // a path, level 3: merge of the carries
+  logic [W-1:0] l3_sum;  // a path, level 3: merge of the carries
   logic [W-1:0] l3_cy;
 
   assign sig1_e   = big_sigma1(e_i, w32_i);
@@ -73,54 +73,54 @@ module hce_sha2_round (
 
   // e path: dpre + Sigma1(e) + Ch(e, f, g).
   hce_csa u_csa_e (
-    .x_i     (dpre_i),
-    .y_i     (sig1_e),
-    .z_i     (choose),
-    .split_i (w32_i),
-    .sum_o   (e_sum),
-    .carry_o (e_cy)
+      .x_i    (dpre_i),
+      .y_i    (sig1_e),
+      .z_i    (choose),
+      .split_i(w32_i),
+      .sum_o  (e_sum),
+      .carry_o(e_cy)
   );
 
   hce_add_prefix u_add_e (
-    .a_i     (e_sum),
-    .b_i     (e_cy),
-    .split_i (w32_i),
-    .sum_o   (e_o)
+      .a_i    (e_sum),
+      .b_i    (e_cy),
+      .split_i(w32_i),
+      .sum_o  (e_o)
   );
 
   // a path: five operands reduced to two in three 3:2 levels.
   hce_csa u_csa_t1 (
-    .x_i     (pre_i),
-    .y_i     (sig1_e),
-    .z_i     (choose),
-    .split_i (w32_i),
-    .sum_o   (t1_sum),
-    .carry_o (t1_cy)
+      .x_i    (pre_i),
+      .y_i    (sig1_e),
+      .z_i    (choose),
+      .split_i(w32_i),
+      .sum_o  (t1_sum),
+      .carry_o(t1_cy)
   );
 
   hce_csa u_csa_t2 (
-    .x_i     (sig0_a),
-    .y_i     (majority),
-    .z_i     (t1_sum),
-    .split_i (w32_i),
-    .sum_o   (l2_sum),
-    .carry_o (l2_cy)
+      .x_i    (sig0_a),
+      .y_i    (majority),
+      .z_i    (t1_sum),
+      .split_i(w32_i),
+      .sum_o  (l2_sum),
+      .carry_o(l2_cy)
   );
 
   hce_csa u_csa_merge (
-    .x_i     (l2_sum),
-    .y_i     (l2_cy),
-    .z_i     (t1_cy),
-    .split_i (w32_i),
-    .sum_o   (l3_sum),
-    .carry_o (l3_cy)
+      .x_i    (l2_sum),
+      .y_i    (l2_cy),
+      .z_i    (t1_cy),
+      .split_i(w32_i),
+      .sum_o  (l3_sum),
+      .carry_o(l3_cy)
   );
 
   hce_add_prefix u_add_a (
-    .a_i     (l3_sum),
-    .b_i     (l3_cy),
-    .split_i (w32_i),
-    .sum_o   (a_o)
+      .a_i    (l3_sum),
+      .b_i    (l3_cy),
+      .split_i(w32_i),
+      .sum_o  (a_o)
   );
 
 endmodule

@@ -1,68 +1,66 @@
 // Squeeze and output unit of one engine.
 //
 // Function: pairs each output request (hce_pkg::sqz_cmd_t, in pass order) with the final
-// state of its pass. The core presents that state once (core_sqz handshake): the squeeze unit
-// captures it in the same cycle into its capture register (the SHA-2 chaining words into
-// entries 0..7, per 32-bit half for each SHA-224/256 lane; or the Keccak rate lanes), so the
-// core may start its next pass, or, when an XOF needs more than this rate block
-// (core_sqz_more_o), the next permutation at once. The captured bytes leave as ebeat_t beats
-// of 8 bytes (the last one with keep = bytes left), on the output stream or, for
-// feedback = 1, on the digest feedback stream to the framing unit: SHA-2 words big-endian
-// (FIPS 180-4, section 6), Keccak lanes little-endian (FIPS 202, section B.1), truncated to
-// out_len (0: the digest size). After a lane's last beat one eng_sts_t follows (not for
-// feedback requests). A request with suppress = 1 takes its pass's state and sends nothing
-// but its status. A parity error in the pass sends no bytes and ST_STATE_PARITY.
-// abort_i ends every held request with ST_ABORTED and clears the capture register. A beat or
-// status already offered stays offered, unchanged, until taken (valid/ready rules); an output
-// stream left open is then closed with a one-byte last beat. A request that arrives with
-// status ST_ABORTED is not paired with a pass.
-// Latency: first beat two cycles after the capture. Handshakes: valid/ready on every port.
+// state of its pass, captured in the core_sqz handshake cycle (SHA-2 chaining words, per
+// 32-bit half for each SHA-224/256 lane, or the Keccak rate lanes), so the core may start its
+// next pass or, where an XOF needs more (core_sqz_more_o, from a register), permute again at
+// once. The bytes leave as 8-byte ebeat_t beats on the output stream, or on the digest
+// feedback stream (feedback = 1): SHA-2 words big-endian (FIPS 180-4, section 3.1), Keccak
+// lanes little-endian (FIPS 202, section B.1), truncated to out_len (0: the digest size).
+// One eng_sts_t follows a lane's last beat (none for feedback). suppress = 1 takes the state
+// and sends only the status. A parity error sends no bytes (an open stream is closed with a
+// one-byte last beat; feedback beats are sent poisoned) and the lane's next status is
+// ST_STATE_PARITY. abort_i ends every held request with ST_ABORTED and zeroizes the capture
+// register; an offered beat or status stays until taken. A request that arrives with
+// ST_ABORTED is not paired with a pass.
+// Latency: first beat two cycles after the capture; a request becomes current one cycle
+// before it may capture. Handshakes: valid/ready on every port.
 
 `default_nettype none
 
 module hce_squeeze #(
-  parameter int unsigned CoreIndex = 0,  // reported in eng_sts_t.core
-  parameter int unsigned CmdDepth  = 4   // output requests held
+    parameter int unsigned CoreIndex = 0,  // reported in eng_sts_t.core
+    parameter int unsigned CmdDepth  = 4   // output requests held
 ) (
-  input  wire logic                          clk_i,                // eclk
-  input  wire logic                          rst_ni,               // eclk reset, active low
-  // Output requests from the framing unit
-  input  wire logic                          pad_sqz_cmd_valid_i,
-  output logic                               pad_sqz_cmd_ready_o,
-  input  wire hce_pkg::sqz_cmd_t             pad_sqz_cmd_i,
-  // Final state of a pass from the core
-  input  wire logic                          core_sqz_valid_i,     // state presented
-  output logic                               core_sqz_ready_o,     // captured this cycle
-  output logic                               core_sqz_more_o,      // with ready: permute again
-  input  wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_lanes_i, // halves that hold output
-  input  wire logic                          core_sqz_keccak_i,    // state is Keccak lanes
-  input  wire logic [hce_pkg::LANE_IDX_W-1:0] core_sqz_rate_i,     // Keccak rate in lanes
-  input  wire logic                          core_sqz_err_i,       // parity error in the pass
-  input  wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] core_sqz_state_i,
-  // Output stream (digest, tag or XOF bytes)
-  output logic                               out_valid_o,
-  input  wire logic                          out_ready_i,
-  output hce_pkg::ebeat_t                    out_o,
-  // Digest feedback to the framing unit
-  output logic                               sqz_pad_fb_valid_o,
-  input  wire logic                          sqz_pad_fb_ready_i,
-  output hce_pkg::ebeat_t                    sqz_pad_fb_o,
-  // Completion status
-  output logic                               sts_valid_o,
-  input  wire logic                          sts_ready_i,
-  output hce_pkg::eng_sts_t                  sts_o,
-  // Control
-  input  wire logic                          abort_i,              // end every request
-  output logic                               idle_o                // nothing held
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // eclk reset, active low
+    // Output requests from the framing unit
+    input wire logic pad_sqz_cmd_valid_i,
+    output logic pad_sqz_cmd_ready_o,
+    input wire hce_pkg::sqz_cmd_t pad_sqz_cmd_i,
+    // Final state of a pass from the core
+    input wire logic core_sqz_valid_i,  // state presented
+    output logic core_sqz_ready_o,  // captured this cycle
+    output logic core_sqz_more_o,  // with ready: permute again
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_lanes_i,  // halves that hold output
+    input wire logic core_sqz_keccak_i,  // state is Keccak lanes
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] core_sqz_rate_i,  // Keccak rate in lanes
+    input wire logic core_sqz_err_i,  // parity error in the pass
+    input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] core_sqz_state_i,
+    // Output stream (digest, tag or XOF bytes)
+    output logic out_valid_o,
+    input wire logic out_ready_i,
+    output hce_pkg::ebeat_t out_o,
+    // Digest feedback to the framing unit
+    output logic sqz_pad_fb_valid_o,
+    input wire logic sqz_pad_fb_ready_i,
+    output hce_pkg::ebeat_t sqz_pad_fb_o,
+    // Completion status
+    output logic sts_valid_o,
+    input wire logic sts_ready_i,
+    output hce_pkg::eng_sts_t sts_o,
+    // Control
+    input wire logic abort_i,  // end every request
+    output logic idle_o  // nothing held
 );
 
   import hce_pkg::*;
   import hce_core_pkg::*;
 
-  localparam int unsigned NL      = JOB_LANES;
-  localparam int unsigned HW      = HALF_W;
-  localparam int unsigned CAP_N   = MAX_RATE_LANES;
-  localparam int unsigned IDX_W   = $clog2(CAP_N);
+  localparam int unsigned NL = JOB_LANES;
+  localparam int unsigned HW = HALF_W;
+  localparam int unsigned CAP_N = MAX_RATE_LANES;
+  localparam int unsigned IDX_W = $clog2(CAP_N);
   localparam int unsigned LEVEL_W = $clog2(CmdDepth + 1);
 
   if (CmdDepth < 2) begin : gen_depth_check
@@ -84,91 +82,104 @@ module hce_squeeze #(
   sqz_state_e state_d;
 
   // Request queue
-  logic     fifo_wr_ready;
-  logic     fifo_rd_valid;
-  logic     fifo_pop;
+  logic fifo_wr_ready;
+  logic fifo_rd_valid;
+  logic fifo_pop;
   sqz_cmd_t fifo_head;
   logic [LEVEL_W-1:0] fifo_level;
 
   // Current request (its core field is not used: the status reports CoreIndex)
   /* verilator lint_off UNUSEDSIGNAL */
-  sqz_cmd_t           cur_q;
+  sqz_cmd_t cur_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NL-1:0]      cur_own;       // capture halves the current request reads
-  logic               cur_w32;
-  logic [LEN_W-1:0]   rem_q;         // bytes still to send
-  logic [LEN_W-1:0]   cap_rem_q;     // Keccak: bytes not yet covered by a capture
-  logic [LEN_W-1:0]   sent_q;        // bytes sent
-  logic [IDX_W-1:0]   beat_idx_q;    // capture entry (Keccak, SHA-512) or pair of entries
-  logic               first_q;       // no capture used yet for this request
-  logic               err_q;         // parity error seen for this request
-  logic               aborted_q;     // the current request was aborted
-  logic               abort_act;     // an abort of the current request is in progress
-  logic               stream_open_q; // beats sent without the last one
-  logic [LEVEL_W-1:0] abort_cnt_q;   // queued requests that still end as aborted
+  logic [NL-1:0] cur_own;  // capture halves the current request reads
+  logic cur_w32;
+  logic [LEN_W-1:0] rem_q;  // bytes still to send
+  logic [LEN_W-1:0] cap_rem_q;  // Keccak: bytes not yet covered by a capture
+  logic [LEN_W-1:0] sent_q;  // bytes sent
+  logic [IDX_W-1:0] beat_idx_q;  // capture entry (Keccak, SHA-512) or pair of entries
+  logic first_q;  // no capture used yet for this request
+  logic err_q;  // parity error seen for this request
+  logic [NL-1:0] par_pend_q;  // per job lane: a feedback pass had a parity error
+  logic more_q;  // the next capture must be permuted again
+  logic more_d;
+  logic more_ok_q;  // more_q reflects the current request
+  logic aborted_q;  // the current request was aborted
+  logic abort_act;  // an abort of the current request is in progress
+  logic stream_open_q;  // beats sent without the last one
+  logic [LEVEL_W-1:0] abort_cnt_q;  // queued requests that still end as aborted
 
   // Capture register
   logic [CAP_N-1:0][LANE_W-1:0] cap_q;
-  logic [NL-1:0]                cap_full_q;
-  logic [NL-1:0]                cap_err_q;
-  logic [LANE_IDX_W-1:0]        cap_rate_q;
-  logic                         cap_fire;
-  logic [NL-1:0]                cap_set;      // halves written by this capture
-  logic [NL-1:0]                cap_clr;      // halves released by the output side
-  logic [LEN_W-1:0]             rate_bytes;
-  logic [LEN_W-1:0]             eff_rem;      // Keccak bytes still wanted at this capture
-  logic                         kec_take_ok;  // a Keccak capture may happen now
-  logic                         cap_zero;     // abort: zeroize the capture register
-  logic                         zero_pend_q;  // abort: zeroize after the offered beat
+  logic [NL-1:0] cap_full_q;
+  logic [NL-1:0] cap_err_q;
+  logic [LANE_IDX_W-1:0] cap_rate_q;
+  logic cap_fire;
+  logic [NL-1:0] cap_set;  // halves written by this capture
+  logic [NL-1:0] cap_clr;  // halves released by the output side
+  logic [LEN_W-1:0] rate_bytes;
+  logic [LEN_W-1:0] eff_rem;  // Keccak bytes still wanted at this capture
+  logic kec_take_ok;  // a Keccak capture may happen now
+  logic cap_zero;  // abort: zeroize the capture register
+  logic zero_pend_q;  // abort: zeroize after the offered beat
 
   // Beat in progress
-  logic             beat_valid;
-  logic             beat_fire;
-  logic             beat_ready;
-  ebeat_t           beat;
+  logic beat_valid;
+  logic beat_fire;
+  logic beat_ready;
+  ebeat_t beat;
   logic [LANE_W-1:0] beat_data;
   logic [EKEEP_CNT_W-1:0] beat_keep;
-  logic             beat_last;
-  logic             block_end;    // Keccak: last lane of the captured rate
-  logic             data_ready;   // the owned halves are captured
-  logic             discard;      // send nothing for this request
-  logic             close_fire;
-  logic             sts_fire;
-  logic             start_cur;    // a request becomes current
+  logic beat_last;
+  logic block_end;  // Keccak: last lane of the captured rate
+  logic data_ready;  // the owned halves are captured
+  logic discard;  // send nothing for this request
+  logic close_fire;
+  logic sts_fire;
+  logic start_cur;  // a request becomes current
 
   // ---------------------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------------------
   hce_fifo_sync #(
-    .Width ($bits(sqz_cmd_t)),
-    .Depth (CmdDepth)
+      .Width($bits(sqz_cmd_t)),
+      .Depth(CmdDepth)
   ) u_cmd_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clr_i      (1'b0),
-    .wr_valid_i (pad_sqz_cmd_valid_i && !abort_i),
-    .wr_ready_o (fifo_wr_ready),
-    .wr_data_i  (pad_sqz_cmd_i),
-    .rd_valid_o (fifo_rd_valid),
-    .rd_ready_i (fifo_pop),
-    .rd_data_o  (fifo_head),
-    .level_o    (fifo_level)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(pad_sqz_cmd_valid_i && !abort_i),
+      .wr_ready_o(fifo_wr_ready),
+      .wr_data_i (pad_sqz_cmd_i),
+      .rd_valid_o(fifo_rd_valid),
+      .rd_ready_i(fifo_pop),
+      .rd_data_o (fifo_head),
+      .level_o   (fifo_level)
   );
 
   assign pad_sqz_cmd_ready_o = fifo_wr_ready && !abort_i;
 
   assign start_cur = (state_q == S_IDLE) && fifo_rd_valid && !abort_i;
-  assign fifo_pop  = start_cur;
+  assign fifo_pop = start_cur;
 
   // ---------------------------------------------------------------------------------------
-  // Digest sizes
+  // Digest sizes (FIPS 180-4, section 1; FIPS 202, section 6.1: d = c / 2 = 100 - 4 x rate
+  // lanes bytes)
   // ---------------------------------------------------------------------------------------
+  localparam logic [LEN_W-1:0] BYTES_224 = 28;
+  localparam logic [LEN_W-1:0] BYTES_256 = 32;
+  localparam logic [LEN_W-1:0] BYTES_384 = 48;
+  localparam logic [LEN_W-1:0] BYTES_512 = 64;
+  localparam logic [LEN_W-1:0] KECCAK_WIDTH = 200;  // Keccak-f[1600] state bytes
+  localparam logic [LEN_W-1:0] BEAT_BYTES = EBEAT_BYTES;
+  localparam logic [LANE_IDX_W-1:0] LANE_ONE = 1;
+
   function automatic logic [LEN_W-1:0] sha2_digest_bytes(core_alg_e alg);
     unique case (alg)
-      CALG_SHA224, CALG_SHA512_224: return LEN_W'(28);
-      CALG_SHA256, CALG_SHA512_256: return LEN_W'(32);
-      CALG_SHA384:                  return LEN_W'(48);
-      default:                      return LEN_W'(64);
+      CALG_SHA224, CALG_SHA512_224: return BYTES_224;
+      CALG_SHA256, CALG_SHA512_256: return BYTES_256;
+      CALG_SHA384:                  return BYTES_384;
+      default:                      return BYTES_512;
     endcase
   endfunction
 
@@ -180,7 +191,7 @@ module hce_squeeze #(
   endfunction
 
   assign cur_w32 = (cur_q.alg == CALG_SHA224) || (cur_q.alg == CALG_SHA256);
-  assign cur_own = cur_w32 ? NL'(1 << cur_q.lane) : '1;
+  assign cur_own = cur_w32 ? {cur_q.lane, !cur_q.lane} : '1;
 
   // ---------------------------------------------------------------------------------------
   // Capture
@@ -188,26 +199,40 @@ module hce_squeeze #(
   // A Keccak state is taken only for the current Keccak request waiting for it, into an empty
   // register; a SHA-2 digest whenever its halves are free (a lane of a dual pair may end
   // before the lane whose request comes first).
-  assign rate_bytes  = LEN_W'({core_sqz_rate_i, 3'b000});
+  assign rate_bytes = LEN_W'({core_sqz_rate_i, 3'b000});
   assign kec_take_ok = (state_q == S_WAIT) && (cur_q.alg == CALG_KECCAK) &&
-                       (cap_full_q == '0) && !aborted_q;
+                       (cap_full_q == '0) && !aborted_q && more_ok_q;
   assign core_sqz_ready_o = !abort_i && !zero_pend_q && (core_sqz_keccak_i ? kec_take_ok :
                                          ((core_sqz_lanes_i & cap_full_q) == '0));
-  assign cap_fire  = core_sqz_valid_i && core_sqz_ready_o;
-  assign cap_set   = cap_fire ? (core_sqz_keccak_i ? '1 : core_sqz_lanes_i) : '0;
+  assign cap_fire = core_sqz_valid_i && core_sqz_ready_o;
+  assign cap_set = cap_fire ? (core_sqz_keccak_i ? '1 : core_sqz_lanes_i) : '0;
 
-  // Bytes still wanted: out_len 0 of a Keccak request is the SHA-3 digest, c/2 bits
-  // (100 - 4 * rate lanes bytes); XOF requests carry their length.
+  // Bytes still wanted: out_len 0 of a Keccak request is the SHA-3 digest, c/2 bits; XOF
+  // requests carry their length.
   always_comb begin
     eff_rem = cap_rem_q;
     if (first_q) begin
-      eff_rem = (cur_q.out_len == '0) ?
-                LEN_W'(100) - LEN_W'({core_sqz_rate_i, 2'b00}) : cur_q.out_len;
+      eff_rem = (cur_q.out_len == '0) ? (KECCAK_WIDTH - rate_bytes) >> 1 : cur_q.out_len;
     end
   end
 
-  assign core_sqz_more_o = core_sqz_keccak_i && !cur_q.suppress && !core_sqz_err_i &&
-                           (eff_rem > rate_bytes);
+  // The permutation request is a register, computed from this unit's request state and the
+  // pass's rate, so that no path runs from the core's parity check or capture handshake
+  // through this unit back into the core's sequencer. Its inputs change at a new request
+  // (more_ok_q blocks that request's capture for one cycle), at a capture (the next capture
+  // is a block of beats later) and with the core's rate at a pass command (a block earlier).
+  assign more_d = (cur_q.alg == CALG_KECCAK) && !cur_q.suppress && (eff_rem > rate_bytes);
+  assign core_sqz_more_o = more_q && core_sqz_keccak_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      more_q    <= 1'b0;
+      more_ok_q <= 1'b0;
+    end else begin
+      more_q    <= more_d;
+      more_ok_q <= !start_cur;
+    end
+  end
 
   for (genvar i = 0; i < CAP_N; i++) begin : gen_cap
     logic [NL-1:0] half_we;
@@ -259,7 +284,10 @@ module hce_squeeze #(
   // Output sequencing
   // ---------------------------------------------------------------------------------------
   assign data_ready = (cap_full_q & cur_own) == cur_own;
-  assign discard    = cur_q.suppress || ((cap_err_q & cur_own) != '0);
+  // A feedback request with a parity error still sends its beats (poisoned) so that the
+  // framing unit's pass completes; the job's status request then reports the error.
+  assign discard    = cur_q.suppress || (par_pend_q[cur_q.lane] && !cur_q.feedback) ||
+                      (((cap_err_q & cur_own) != '0) && !cur_q.feedback);
 
   always_comb begin
     state_d = state_q;
@@ -272,8 +300,10 @@ module hce_squeeze #(
       S_WAIT: begin
         if (abort_act) begin
           state_d = (stream_open_q && !cur_q.feedback) ? S_CLOSE : S_STS;
+        end else if (data_ready && discard) begin
+          state_d = (stream_open_q && !cur_q.feedback) ? S_CLOSE : S_STS;
         end else if (data_ready) begin
-          state_d = (discard && first_q) ? S_STS : S_OUT;
+          state_d = S_OUT;
         end
       end
       S_OUT: begin
@@ -304,7 +334,7 @@ module hce_squeeze #(
     cap_clr = '0;
     if ((state_q == S_OUT) && beat_fire && (beat_last || block_end)) begin
       cap_clr = cur_own;
-    end else if ((state_q == S_WAIT) && data_ready && discard && first_q) begin
+    end else if ((state_q == S_WAIT) && data_ready && discard) begin
       cap_clr = cur_own;
     end
   end
@@ -339,15 +369,14 @@ module hce_squeeze #(
     end
   end
 
-  assign beat_last = (rem_q <= LEN_W'(EBEAT_BYTES));
+  assign beat_last = (rem_q <= BEAT_BYTES);
   assign beat_keep = beat_last ? EKEEP_CNT_W'(rem_q) : EKEEP_CNT_W'(EBEAT_BYTES);
-  assign block_end = (cur_q.alg == CALG_KECCAK) &&
-                     (LANE_IDX_W'(beat_idx_q) == cap_rate_q - LANE_IDX_W'(1));
+  assign block_end = (cur_q.alg == CALG_KECCAK) && (beat_idx_q == cap_rate_q - LANE_ONE);
 
   always_comb begin
     beat        = '0;
     beat.lane   = cur_q.lane;
-    beat.poison = 1'b0;
+    beat.poison = err_q;
     if (state_q == S_CLOSE) begin
       beat.keep = EKEEP_CNT_W'(1);
       beat.last = 1'b1;
@@ -358,10 +387,10 @@ module hce_squeeze #(
     end
   end
 
-  assign beat_valid = (state_q == S_OUT) || (state_q == S_CLOSE);
-  assign beat_ready = cur_q.feedback ? sqz_pad_fb_ready_i : out_ready_i;
-  assign beat_fire  = (state_q == S_OUT) && beat_valid && beat_ready;
-  assign close_fire = (state_q == S_CLOSE) && out_ready_i;
+  assign beat_valid         = (state_q == S_OUT) || (state_q == S_CLOSE);
+  assign beat_ready         = cur_q.feedback ? sqz_pad_fb_ready_i : out_ready_i;
+  assign beat_fire          = (state_q == S_OUT) && beat_valid && beat_ready;
+  assign close_fire         = (state_q == S_CLOSE) && out_ready_i;
 
   assign out_valid_o        = beat_valid && !cur_q.feedback;
   assign out_o              = beat;
@@ -379,7 +408,7 @@ module hce_squeeze #(
     sts_o.out_bytes = sent_q;
     if (aborted_q) begin
       sts_o.status = ST_ABORTED;
-    end else if (err_q) begin
+    end else if (err_q || par_pend_q[cur_q.lane]) begin
       sts_o.status = ST_STATE_PARITY;
     end else begin
       sts_o.status = cur_q.status;
@@ -450,6 +479,18 @@ module hce_squeeze #(
     end
   end
 
+  // A parity error of a feedback pass is held per job lane until that lane's status leaves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_pend_q <= '0;
+    end else if (sts_fire) begin
+      par_pend_q[cur_q.lane] <= 1'b0;
+    end else if ((state_q == S_WAIT) && data_ready && cur_q.feedback &&
+                 ((cap_err_q & cur_own) != '0)) begin
+      par_pend_q[cur_q.lane] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_open_q <= 1'b0;
@@ -468,7 +509,7 @@ module hce_squeeze #(
 
   // The capture register is zeroized at once, or, while a beat read from it is offered, as
   // soon as the output leaves S_OUT.
-  assign cap_zero = (abort_i || zero_pend_q) && (state_q != S_OUT);
+  assign cap_zero  = (abort_i || zero_pend_q) && (state_q != S_OUT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,0 +1,124 @@
+Squeeze and output unit (rtl/squeeze)
+=====================================
+
+The squeeze unit ``hce_squeeze`` turns the final state of each hash pass into bytes: it
+truncates SHA-2 digests, squeezes Keccak output of any length (asking the core for another
+permutation after each rate block), converts byte order, and sends the bytes as 8-byte beats
+with a byte count and backpressure, either as the job's output or as the digest fed back to the
+framing unit (HMAC inner hash, hashed long key). After a job lane's last output byte it sends
+that lane's completion status. It runs on ``eclk``, one per engine (``hce_engine``), beside the
+unified core (:doc:`core`) and the framing unit (:doc:`pad`). File ``rtl/squeeze/hce_squeeze.sv``
+(list ``rtl/squeeze/squeeze.f``, after ``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and
+``rtl/core/core.f``). Handshake checkers on its four stream ports: ``dv/assert/hce_core_bind.sv``.
+
+Parameters: ``CoreIndex`` (reported in ``eng_sts_t.core``, below ``MAX_CORES``) and
+``CmdDepth`` (output requests held, at least 2; 4 in the engine), both checked at elaboration.
+
+Interfaces
+----------
+
+``pad_sqz_cmd_*`` (``sqz_cmd_t``, from the framing unit)
+  One request per pass that produces bytes, in pass order: algorithm, job lane, output length
+  (0: the digest size), ``feedback``, ``suppress`` (the job lane failed: produce nothing),
+  identity and status. Held in a ``hce_fifo_sync`` of ``CmdDepth`` entries.
+``core_sqz_*`` (from the core)
+  The final state of a pass, captured in the handshake cycle; see "Capture".
+  ``core_sqz_more_o`` asks, with ready, for another permutation of a Keccak state.
+``out_*`` (``ebeat_t``)
+  Output bytes of one job lane after another, never interleaved; ``keep`` is the byte count
+  of the beat, ``last`` ends the lane's output, ``lane`` names it.
+``sqz_pad_fb_*`` (``ebeat_t``)
+  Digest feedback to the framing unit, same format.
+``sts_*`` (``eng_sts_t``)
+  One status per job lane after its last output beat: identity, lane, status and the number of
+  bytes sent.
+``abort_i``, ``idle_o``
+  See "Abort". ``idle_o``: no request held, capture register empty.
+
+Every valid/ready port follows the rule of :doc:`common`: an offered beat or status stays
+offered, unchanged, until taken, also across an abort.
+
+Capture
+-------
+
+The capture register holds 21 words of 64 bits (the largest rate) with a write enable per
+32-bit half and a full flag per half. A SHA-2 state (H0..H7 in words 0..7) is captured
+whenever the halves it offers (``core_sqz_lanes_i``) are empty, so that the lane of a dual pair
+that finishes first is captured while the squeeze unit still sends the other lane's previous
+output. A Keccak state (the rate lanes) is captured only for the current Keccak request waiting
+for it, into an empty register, and not in the first cycle of a request (see below). The core
+may start its next pass, or the next permutation, in the capture cycle.
+
+Re-permutation: ``core_sqz_more_o`` is a register (``more_q``) holding "the bytes still wanted
+exceed one rate block" for the current request; the core runs round 0 of the next permutation
+in the capture cycle, so a squeeze block costs 24 cycles. The request is computed from this
+unit's registers and the core's rate register only. No path runs from the core's parity check
+(``core_sqz_err_i``) or from the capture handshake through this unit back into the core's
+sequencer; ``core_sqz_err_i`` only enters the capture register's error flags. Its inputs change
+at a new request (``more_ok_q`` holds off that request's capture for one cycle), at a capture
+(the next capture is a block of beats later) and with the core's rate at a pass command (a
+whole block before the pass's first capture).
+
+Output
+------
+
+=============  ====================================================================
+State          Work
+=============  ====================================================================
+``S_IDLE``     takes the next request; one that arrives as ``ST_ABORTED`` (or is
+               queued behind an abort) goes to ``S_STS`` without a pass
+``S_WAIT``     waits for the halves of its lane (SHA-2) or the next Keccak capture;
+               a discarded request goes to ``S_STS`` (or ``S_CLOSE`` if its stream
+               is open)
+``S_OUT``      one beat per cycle while the consumer takes it; back to ``S_WAIT``
+               after the last lane of a Keccak rate block while bytes remain
+``S_CLOSE``    abort or parity error with the output stream open: one one-byte
+               beat with ``last``
+``S_STS``      the status (not for feedback requests)
+=============  ====================================================================
+
+Byte order: SHA-2 words are sent big-endian (FIPS 180-4, section 3.1): a SHA-384/512 beat is
+one chaining word byte-swapped, a SHA-224/256 beat is H[2i] then H[2i+1] of the lane's half,
+each byte-swapped. Keccak lanes are sent as they are, little-endian (FIPS 202, section B.1).
+Truncation: a SHA-2 request sends ``out_len`` bytes (0 or more than the digest: the digest
+size of FIPS 180-4); SHA-512/224, SHA-512/256, SHA-224 and SHA-384 are truncations of the
+chaining words. A Keccak request sends ``out_len`` bytes, or, for 0, the SHA-3 digest of
+c/2 bits (100 - 4 x rate lanes bytes, FIPS 202, section 6.1). The last beat carries the bytes
+left (1 to 8). Latency: first beat two cycles after the capture, then one beat per cycle.
+
+Status: ``ST_ABORTED`` after an abort, else ``ST_STATE_PARITY`` after a parity error of the
+lane's passes, else the request's status.
+
+Parity errors
+-------------
+
+A capture with ``core_sqz_err_i`` marks the halves it filled. A request that finds a mark sends
+no bytes (an output stream already open is closed with the one-byte last beat, sent poisoned)
+and ``ST_STATE_PARITY``; the core ends a Keccak pass with an error at the capture. A feedback
+request with a mark still sends its beats, poisoned, so that the framing unit's HMAC pass
+completes; the mark is held for the job lane, the lane's later requests send nothing, and its
+status reports ``ST_STATE_PARITY``.
+
+Abort
+-----
+
+``abort_i`` blocks new requests and captures in its cycle, ends the current request and every
+queued one with ``ST_ABORTED`` (the number queued is counted, not searched), closes an open
+output stream with the one-byte last beat and zeroizes the capture register at once, or, while
+a beat read from it is offered, as soon as that beat is taken.
+
+Verification
+------------
+
+Run: the engine testbench (``dv/engine``, all 19 groups passed: fixed modes, SHA-2 and Keccak
+boundaries, XOF lengths, KMAC, HMAC, random, dual lanes, poison, key errors, abort, abort during
+output, backpressure, long messages, reset, bad jobs and the three performance groups),
+Verilator ``-Wall`` and slang (``lint/slang.flags``) on ``hce_engine``, and the Yosys
+elaboration check. Not run: parity errors (no test injects one), so the paths of "Parity errors"
+are reviewed, not verified.
+
+Not built yet
+-------------
+
+* The squeeze position of a saved XOF context (``OP_FINAL`` with ``FLAG_KEEP_CTX`` and
+  ``OP_SQUEEZE``): the context store is not built.
