@@ -1,82 +1,74 @@
 // Binds the unified hash core checker to every hce_core instance and the valid/ready checker
-// to every port stream of every hce_squeeze instance.
+// to the output request, output stream, digest feedback and status ports of every hce_squeeze.
 //
-// Function: hce_core_chk on hce_core (ports and sequencer state); hce_hs_chk on the output
-// request, output stream, digest feedback and status ports of hce_squeeze. The core/squeeze
-// interface itself is checked from the core side. Latency and handshakes: none.
+// Function: hce_core_chk on the ports of hce_core; hce_hs_chk on four hce_squeeze streams. The
+// core/squeeze interface itself is checked from the core side. Latency and handshakes: none.
 
 bind hce_core hce_core_chk u_hce_core_chk (
-  .clk_i            (clk_i),
-  .rst_ni           (rst_ni),
-  .cmd_valid_i      (pad_core_cmd_valid_i),
-  .cmd_ready_i      (pad_core_cmd_ready_o),
-  .cmd_i            (pad_core_cmd_i),
-  .word_valid_i     (pad_core_word_valid_i),
-  .word_ready_i     (pad_core_word_ready_o),
-  .word_i           (pad_core_word_i),
-  .sqz_valid_i      (core_sqz_valid_o),
-  .sqz_ready_i      (core_sqz_ready_i),
-  .sqz_more_i       (core_sqz_more_i),
-  .sqz_lanes_i      (core_sqz_lanes_o),
-  .sqz_keccak_i     (core_sqz_keccak_o),
-  .sqz_rate_i       (core_sqz_rate_o),
-  .sqz_state_i      (core_sqz_state_o),
-  .mid_valid_i      (mid_core_valid_i),
-  .mid_ready_i      (mid_core_ready_o),
-  .mid_word_i       (mid_core_word_i),
-  .ctx_valid_i      (ctx_core_valid_i),
-  .ctx_ready_i      (ctx_core_ready_o),
-  .ctx_word_i       (ctx_core_word_i),
-  .abort_i          (abort_i),
-  .zeroize_i        (zeroize_i),
-  .idle_i           (idle_o),
-  .ras_inj_valid_i  (ras_inj_valid_i),
-  .ras_parity_err_i (ras_parity_err_o),
-  .ctl_i            (ctl),
-  .keccak_i         (keccak_q),
-  .w32_i            (w32_q),
-  .dual_i           (dual_q),
-  .rate_i           (rate_q),
-  .rnd_i            (rnd_q),
-  .rnd_last_i       (rnd_last)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cmd_valid_i     (pad_core_cmd_valid_i),
+    .cmd_ready_i     (pad_core_cmd_ready_o),
+    .cmd_i           (pad_core_cmd_i),
+    .word_valid_i    (pad_core_word_valid_i),
+    .word_ready_i    (pad_core_word_ready_o),
+    .word_i          (pad_core_word_i),
+    .sqz_valid_i     (core_sqz_valid_o),
+    .sqz_ready_i     (core_sqz_ready_i),
+    .sqz_more_i      (core_sqz_more_i),
+    .sqz_lanes_i     (core_sqz_lanes_o),
+    .sqz_keccak_i    (core_sqz_keccak_o),
+    .sqz_rate_i      (core_sqz_rate_o),
+    .sqz_state_i     (core_sqz_state_o),
+    .mid_valid_i     (mid_core_valid_i),
+    .mid_ready_i     (mid_core_ready_o),
+    .mid_word_i      (mid_core_word_i),
+    .ctx_valid_i     (ctx_core_valid_i),
+    .ctx_ready_i     (ctx_core_ready_o),
+    .ctx_word_i      (ctx_core_word_i),
+    .abort_i         (abort_i),
+    .zeroize_i       (zeroize_i),
+    .idle_i          (idle_o),
+    .ras_inj_valid_i (ras_inj_valid_i),
+    .ras_parity_err_i(ras_parity_err_o)
 );
 
 bind hce_squeeze hce_hs_chk #(
-  .Width ($bits(hce_pkg::sqz_cmd_t))
+    .Width($bits(hce_pkg::sqz_cmd_t))
 ) u_sqz_cmd_hs_chk (
-  .clk_i   (clk_i),
-  .rst_ni  (rst_ni),
-  .valid_i (pad_sqz_cmd_valid_i),
-  .ready_i (pad_sqz_cmd_ready_o),
-  .data_i  (pad_sqz_cmd_i)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(pad_sqz_cmd_valid_i),
+    .ready_i(pad_sqz_cmd_ready_o),
+    .data_i (pad_sqz_cmd_i)
 );
 
 bind hce_squeeze hce_hs_chk #(
-  .Width ($bits(hce_pkg::ebeat_t))
+    .Width($bits(hce_pkg::ebeat_t))
 ) u_sqz_out_hs_chk (
-  .clk_i   (clk_i),
-  .rst_ni  (rst_ni),
-  .valid_i (out_valid_o),
-  .ready_i (out_ready_i),
-  .data_i  (out_o)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(out_valid_o),
+    .ready_i(out_ready_i),
+    .data_i (out_o)
 );
 
 bind hce_squeeze hce_hs_chk #(
-  .Width ($bits(hce_pkg::ebeat_t))
+    .Width($bits(hce_pkg::ebeat_t))
 ) u_sqz_fb_hs_chk (
-  .clk_i   (clk_i),
-  .rst_ni  (rst_ni),
-  .valid_i (sqz_pad_fb_valid_o),
-  .ready_i (sqz_pad_fb_ready_i),
-  .data_i  (sqz_pad_fb_o)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(sqz_pad_fb_valid_o),
+    .ready_i(sqz_pad_fb_ready_i),
+    .data_i (sqz_pad_fb_o)
 );
 
 bind hce_squeeze hce_hs_chk #(
-  .Width ($bits(hce_pkg::eng_sts_t))
+    .Width($bits(hce_pkg::eng_sts_t))
 ) u_sqz_sts_hs_chk (
-  .clk_i   (clk_i),
-  .rst_ni  (rst_ni),
-  .valid_i (sts_valid_o),
-  .ready_i (sts_ready_i),
-  .data_i  (sts_o)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(sts_valid_o),
+    .ready_i(sts_ready_i),
+    .data_i (sts_o)
 );

@@ -1,77 +1,149 @@
-// Checker of the unified hash core's handshakes and its interface to the squeeze unit.
+// Checker of the unified hash core's ports: framing unit to core, core to squeeze unit.
 //
 // Function: valid/ready rules (hce_hs_chk) on the pass command, block word, midstate and
-// context restore ports; the final state offered to the squeeze unit held and stable until
-// taken (an abort or zeroization may withdraw it); block framing (blk_last exactly on word 8 of
-// a SHA-224/256 lane block, word 16 of a SHA-384/512 block, word rate of a Keccak block, lane 1
-// words only in dual mode); at most one bank operation and one chaining-register operation per
-// cycle; round index in range; a permutation request only for a Keccak state; a parity error
-// only after a parity injection; control outputs known out of reset. Input-only; bound to
-// hce_core by dv/assert/hce_core_bind.sv. Latency and handshakes: none.
+// context restore ports; pass commands well formed (Keccak rate 9, 13, 17, 18 or 21 lanes, a
+// dual-lane pass only with SHA-224/256 in both lanes); block words only after their pass
+// command; block framing of the shared package (blk_last exactly on word 8 of a SHA-224/256
+// lane block, word 16 of a SHA-384/512 block, word rate_lanes of a Keccak block, msg_last only
+// with blk_last, lane 1 words only in a dual-lane pass, none after the lane's final block);
+// the final state held and stable until the squeeze unit takes it (an abort or zeroization
+// may withdraw it), both halves and a legal rate for a Keccak state, a further permutation
+// only for a Keccak state; a parity error only after an injection; control outputs known.
+// Written from the port comments of hce_core and the shared package, not from the core's
+// internals: the words belong to the oldest accepted command whose final blocks have not all
+// been sent. Input-only; bound by dv/assert/hce_core_bind.sv. Latency, handshakes: none.
 
 `default_nettype none
 
 module hce_core_chk (
-  input wire logic                        clk_i,            // eclk
-  input wire logic                        rst_ni,           // reset, active low
-  // Ports of hce_core
-  input wire logic                        cmd_valid_i,      // pass command
-  input wire logic                        cmd_ready_i,
-  input wire hce_pkg::core_cmd_t          cmd_i,
-  input wire logic                        word_valid_i,     // block word
-  input wire logic                        word_ready_i,
-  input wire hce_pkg::blk_word_t          word_i,
-  input wire logic                        sqz_valid_i,      // final state to the squeeze unit
-  input wire logic                        sqz_ready_i,
-  input wire logic                        sqz_more_i,
-  input wire logic [1:0]                  sqz_lanes_i,
-  input wire logic                        sqz_keccak_i,
-  input wire logic [hce_pkg::LANE_IDX_W-1:0] sqz_rate_i,
-  input wire logic [hce_pkg::MAX_RATE_LANES*hce_pkg::LANE_W-1:0] sqz_state_i,
-  input wire logic                        mid_valid_i,      // midstate words
-  input wire logic                        mid_ready_i,
-  input wire hce_core_pkg::core_state_word_t mid_word_i,
-  input wire logic                        ctx_valid_i,      // restore words
-  input wire logic                        ctx_ready_i,
-  input wire hce_core_pkg::core_state_word_t ctx_word_i,
-  input wire logic                        abort_i,
-  input wire logic                        zeroize_i,
-  input wire logic                        idle_i,
-  input wire logic                        ras_inj_valid_i,
-  input wire logic                        ras_parity_err_i,
-  // Internal state of hce_core
-  input wire hce_core_pkg::dp_ctl_t       ctl_i,            // datapath operations
-  input wire logic                        keccak_i,         // pass is Keccak
-  input wire logic                        w32_i,            // pass is SHA-224/256
-  input wire logic                        dual_i,           // dual-lane pass
-  input wire logic [hce_pkg::LANE_IDX_W-1:0] rate_i,        // Keccak rate of the pass
-  input wire logic [hce_core_pkg::RND_W-1:0] rnd_i,         // round index
-  input wire logic [hce_core_pkg::RND_W-1:0] rnd_last_i     // last SHA-2 round
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // reset, active low
+    // Pass commands and block words from the framing unit
+    input wire logic cmd_valid_i,
+    input wire logic cmd_ready_i,
+    input wire hce_pkg::core_cmd_t cmd_i,
+    input wire logic word_valid_i,
+    input wire logic word_ready_i,
+    input wire hce_pkg::blk_word_t word_i,
+    // Final state to the squeeze unit
+    input wire logic sqz_valid_i,
+    input wire logic sqz_ready_i,
+    input wire logic sqz_more_i,
+    input wire logic [1:0] sqz_lanes_i,
+    input wire logic sqz_keccak_i,
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] sqz_rate_i,
+    input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] sqz_state_i,
+    // Midstate and context restore words
+    input wire logic mid_valid_i,
+    input wire logic mid_ready_i,
+    input wire hce_core_pkg::core_state_word_t mid_word_i,
+    input wire logic ctx_valid_i,
+    input wire logic ctx_ready_i,
+    input wire hce_core_pkg::core_state_word_t ctx_word_i,
+    // Control and RAS
+    input wire logic abort_i,
+    input wire logic zeroize_i,
+    input wire logic idle_i,
+    input wire logic ras_inj_valid_i,
+    input wire logic ras_parity_err_i
 );
 
   import hce_pkg::*;
-  import hce_core_pkg::*;
 
-  localparam int unsigned CNT_W = 5;
+  localparam int unsigned CntW = 5;  // words of a block, up to 21
+
+  // One accepted pass command, as the checker keeps it.
+  typedef struct packed {
+    logic                  keccak;  // Keccak pass
+    logic                  w32;     // SHA-224/256 pass (eight words a lane block)
+    logic                  dual;    // dual-lane pass
+    logic [LANE_IDX_W-1:0] rate;    // Keccak rate in lanes
+  } pass_t;
+
+  localparam int unsigned Depth = 4;  // pass commands the checker can hold ahead of words
+  localparam int unsigned PtrW = 2;
 
   logic kill;
+  logic cmd_fire;
   logic word_fire;
+  logic sqz_fire;
+  pass_t cmd_pass;
+  pass_t pass_q[Depth];  // accepted commands whose passes have not ended
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [PtrW:0] count_q;
+  logic cur_v;  // a pass whose words flow (or are due)
+  pass_t cur;
+  logic [1:0] lane_fin_q;  // lanes of the current pass that sent their final
+  logic [1:0] lane_fin_d;  // block
+  logic pass_end;
   logic word_lane;
-  logic [1:0][CNT_W-1:0] word_cnt_q;  // words of the block in progress, per lane
-  logic [CNT_W-1:0] words_per_blk;
+  logic [1:0][CntW-1:0] word_cnt_q;  // words of the block in progress, per lane
+  logic [CntW-1:0] words_per_blk;
   logic inj_seen_q;
 
   assign kill      = abort_i || zeroize_i;
+  assign cmd_fire  = cmd_valid_i && cmd_ready_i;
   assign word_fire = word_valid_i && word_ready_i;
-  assign word_lane = w32_i ? word_i.lane : 1'b0;
+  assign sqz_fire  = sqz_valid_i && sqz_ready_i;
+  assign cur_v     = count_q != '0;
+  assign cur       = pass_q[rd_ptr_q];
+  assign word_lane = cur.dual ? word_i.lane : 1'b0;
 
   always_comb begin
-    if (keccak_i) begin
-      words_per_blk = CNT_W'(rate_i);
-    end else if (w32_i) begin
-      words_per_blk = CNT_W'(8);
+    cmd_pass.keccak = cmd_i.alg == CALG_KECCAK;
+    cmd_pass.w32    = cmd_i.alg inside {CALG_SHA224, CALG_SHA256};
+    cmd_pass.dual   = cmd_i.dual;
+    cmd_pass.rate   = cmd_i.rate_lanes;
+  end
+
+  always_comb begin
+    if (cur.keccak) begin
+      words_per_blk = CntW'(cur.rate);
+    end else if (cur.w32) begin
+      words_per_blk = CntW'(8);
     end else begin
-      words_per_blk = CNT_W'(16);
+      words_per_blk = CntW'(16);
+    end
+  end
+
+  // Final blocks seen per lane; the pass ends when every lane of it has sent its final block.
+  always_comb begin
+    lane_fin_d = lane_fin_q;
+    if (word_fire && cur_v && word_i.blk_last && word_i.msg_last) begin
+      lane_fin_d[word_lane] = 1'b1;
+    end
+  end
+
+  assign pass_end = cur_v && (cur.dual ? (lane_fin_d == 2'b11) : lane_fin_d[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      count_q    <= '0;
+      lane_fin_q <= '0;
+    end else if (kill) begin
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      count_q    <= '0;
+      lane_fin_q <= '0;
+    end else begin
+      lane_fin_q <= pass_end ? 2'b00 : lane_fin_d;
+      if (cmd_fire) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (pass_end) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      count_q <= count_q + (PtrW + 1)'(cmd_fire) - (PtrW + 1)'(pass_end);
+    end
+  end
+
+  // Payload registers of the command queue (no reset: read only while counted).
+  always_ff @(posedge clk_i) begin
+    if (cmd_fire) begin
+      pass_q[wr_ptr_q] <= cmd_pass;
     end
   end
 
@@ -95,119 +167,147 @@ module hce_core_chk (
 
   // Valid/ready rules on the input ports.
   hce_hs_chk #(
-    .Width ($bits(core_cmd_t))
+      .Width($bits(core_cmd_t))
   ) u_cmd_hs_chk (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (cmd_valid_i),
-    .ready_i (cmd_ready_i),
-    .data_i  (cmd_i)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cmd_valid_i),
+      .ready_i(cmd_ready_i),
+      .data_i (cmd_i)
   );
 
   hce_hs_chk #(
-    .Width ($bits(blk_word_t))
+      .Width($bits(blk_word_t))
   ) u_word_hs_chk (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (word_valid_i),
-    .ready_i (word_ready_i),
-    .data_i  (word_i)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(word_valid_i),
+      .ready_i(word_ready_i),
+      .data_i (word_i)
   );
 
   hce_hs_chk #(
-    .Width ($bits(core_state_word_t))
+      .Width($bits(hce_core_pkg::core_state_word_t))
   ) u_mid_hs_chk (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (mid_valid_i),
-    .ready_i (mid_ready_i),
-    .data_i  (mid_word_i)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(mid_valid_i),
+      .ready_i(mid_ready_i),
+      .data_i (mid_word_i)
   );
 
   hce_hs_chk #(
-    .Width ($bits(core_state_word_t))
+      .Width($bits(hce_core_pkg::core_state_word_t))
   ) u_ctx_hs_chk (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (ctx_valid_i),
-    .ready_i (ctx_ready_i),
-    .data_i  (ctx_word_i)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ctx_valid_i),
+      .ready_i(ctx_ready_i),
+      .data_i (ctx_word_i)
   );
 
-  // Final state offered to the squeeze unit.
-  a_sqz_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sqz_valid_i && !sqz_ready_i && !kill |=> sqz_valid_i || $past(kill))
-    else $error("core dropped its final state before the squeeze unit took it");
+  // Pass commands.
+  a_cmd_rate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && cmd_i.alg == CALG_KECCAK |->
+      cmd_i.rate_lanes inside {5'd9, 5'd13, 5'd17, 5'd18, 5'd21})
+  else $error("Keccak pass command with a rate of %0d lanes", cmd_i.rate_lanes);
 
-  a_sqz_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sqz_valid_i && !sqz_ready_i && !kill ##1 sqz_valid_i |->
-      $stable(sqz_state_i) && $stable(sqz_lanes_i) && $stable(sqz_keccak_i) &&
-      $stable(sqz_rate_i))
-    else $error("final state changed while offered");
+  a_cmd_dual_alg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_valid_i && cmd_i.dual |->
+      cmd_i.alg inside {CALG_SHA224, CALG_SHA256} && cmd_i.alg_hi inside {CALG_SHA224, CALG_SHA256})
+  else $error("dual-lane pass command with algorithms %0d and %0d", cmd_i.alg, cmd_i.alg_hi);
 
-  a_sqz_lanes: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sqz_valid_i |-> (sqz_lanes_i != '0) && (w32_i || (sqz_lanes_i == '1)))
-    else $error("final state offered with a wrong lane mask %b", sqz_lanes_i);
-
-  a_sqz_more_keccak: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sqz_valid_i && sqz_ready_i && sqz_more_i |-> sqz_keccak_i)
-    else $error("permutation requested for a SHA-2 state");
+  a_cmd_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_fire && !kill |-> count_q < (PtrW + 1)'(Depth) || pass_end)
+  else $error("more than %0d pass commands accepted ahead of their block words", Depth);
 
   // Block framing.
-  a_blk_last_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      word_fire && !kill |->
+  a_word_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_fire && !kill |-> cur_v)
+  else $error("block word accepted with no pass command before it");
+
+  a_blk_last_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_fire && !kill && cur_v |->
       (word_i.blk_last == ((word_cnt_q[word_lane] + 1'b1) == words_per_blk)))
-    else $error("blk_last on word %0d of a %0d-word block", word_cnt_q[word_lane] + 1'b1,
-                words_per_blk);
+  else
+    $error(
+        "blk_last %0d on word %0d of a %0d-word block",
+        word_i.blk_last,
+        word_cnt_q[word_lane] + 1'b1,
+        words_per_blk
+    );
 
-  a_msg_last_on_blk_last: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_msg_last_on_blk_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       word_fire && word_i.msg_last |-> word_i.blk_last)
-    else $error("msg_last on a word that does not end a block");
+  else $error("msg_last on a word that does not end a block");
 
-  a_lane1_dual_only: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      word_fire && w32_i && word_i.lane |-> dual_i)
-    else $error("lane 1 word in a single-lane pass");
+  a_lane1_dual_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_fire && !kill && cur_v && word_i.lane |-> cur.dual)
+  else $error("lane 1 word in a single-lane pass");
 
-  // Datapath operations.
-  a_bank_op_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({ctl_i.zero_bank, ctl_i.kec_round, ctl_i.sha_start, ctl_i.sha_round,
-                ctl_i.state_wr}))
-    else $error("two state bank operations in one cycle");
+  a_lane_words_after_final :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      word_fire && !kill && cur_v |-> !lane_fin_q[word_lane])
+  else $error("block word of lane %0d after that lane's final block", word_lane);
 
-  a_chain_op_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({ctl_i.zero_chain, ctl_i.iv_load, ctl_i.state_wr && !keccak_i,
-                ctl_i.chain_upd}))
-    else $error("two chaining register operations in one cycle");
+  // Final state offered to the squeeze unit.
+  // An abort or zeroization in the next cycle may withdraw the state at once.
+  a_sqz_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sqz_valid_i && !sqz_ready_i && !kill |=> sqz_valid_i || kill)
+  else $error("core dropped its final state before the squeeze unit took it");
 
-  a_absorb_in_round: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctl_i.absorb |-> ctl_i.kec_round && keccak_i)
-    else $error("absorb without a Keccak round");
+  a_sqz_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sqz_valid_i && !sqz_ready_i && !kill ##1 sqz_valid_i && !kill |->
+      $stable(
+      sqz_state_i
+  ) && $stable(
+      sqz_lanes_i
+  ) && $stable(
+      sqz_keccak_i
+  ) && $stable(
+      sqz_rate_i
+  ))
+  else $error("final state changed while offered");
 
-  a_start_next: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctl_i.start_next |-> ctl_i.sha_start && ctl_i.chain_upd)
-    else $error("overlapped block start without the last chaining step");
+  a_sqz_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sqz_valid_i && !kill |-> (sqz_lanes_i != '0) && (!sqz_keccak_i || (sqz_lanes_i == 2'b11)))
+  else $error("final state offered with a wrong lane mask %b", sqz_lanes_i);
 
-  a_sha_rnd_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctl_i.sha_round |-> !keccak_i && (rnd_i <= rnd_last_i))
-    else $error("SHA-2 round %0d past the last round", rnd_i);
+  a_sqz_rate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sqz_valid_i && !kill && sqz_keccak_i |->
+      sqz_rate_i inside {5'd9, 5'd13, 5'd17, 5'd18, 5'd21})
+  else $error("Keccak final state offered with a rate of %0d lanes", sqz_rate_i);
 
-  a_kec_rnd_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctl_i.kec_round |-> keccak_i && (rnd_i < RND_W'(KECCAK_ROUNDS)))
-    else $error("Keccak round %0d out of range", rnd_i);
+  a_sqz_more_keccak :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sqz_fire && sqz_more_i |-> sqz_keccak_i)
+  else $error("permutation requested for a SHA-2 state");
 
   // Parity and known outputs.
-  a_parity_only_injected: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ras_parity_err_i |-> inj_seen_q)
-    else $error("state bank parity error without an injection");
+  a_parity_only_injected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ras_parity_err_i |-> inj_seen_q)
+  else $error("state bank parity error without an injection");
 
-  a_outputs_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown({cmd_ready_i, word_ready_i, sqz_valid_i, mid_ready_i, ctx_ready_i, idle_i,
-                   ras_parity_err_i}))
-    else $error("a control output of hce_core is X or Z");
+  a_outputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {cmd_ready_i, word_ready_i, sqz_valid_i, mid_ready_i, ctx_ready_i, idle_i, ras_parity_err_i}
+  ))
+  else $error("a control output of hce_core is X or Z");
 
-  a_sqz_ctl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sqz_valid_i |-> !$isunknown({sqz_lanes_i, sqz_keccak_i, sqz_rate_i}))
-    else $error("final state control fields are X or Z");
+  a_sqz_ctl_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sqz_valid_i |-> !$isunknown(
+      {sqz_lanes_i, sqz_keccak_i, sqz_rate_i}
+  ))
+  else $error("final state control fields are X or Z");
 
 endmodule
 

@@ -1,13 +1,15 @@
 // Protocol checker of the hce_engine ports, bound to every instance of hce_engine.
 //
 // Function: a valid/ready handshake check (hce_hs_chk) on the job, both message lanes, the key
-// request, the output and the status ports; keep ranges (message beats 0..8 with 0 only on a
-// last beat, output beats 1..8, never poison on output); output of one job lane never
+// request, the output and the status ports; lane fields of message beats and job headers (lane
+// 1 only for a pair, pairs only of SHA-224/256); keep ranges (message beats 0..8 with 0 only on
+// a last beat, output beats 1..8, never poison on output); output of one job lane never
 // interleaved with another before its last beat; output and status only for a job lane the
 // engine accepted and that has no status yet (one status per accepted job lane); a status for
 // a lane never inside that lane's output; status core field equal to CoreIndex; key requests
 // only for accepted OP_MAC job lanes and key responses only for accepted requests; idle_o low
-// while a job lane has been open for three cycles; control outputs known out of reset.
+// while a job lane has been open for three cycles, and never with an output beat, a status or
+// a key request offered; control outputs known out of reset.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -102,6 +104,11 @@ module hce_engine_port_chk #(
         dat_valid_i[l] |-> dat_i[l].keep <= KeepFull)
     else $error("lane %0d message beat keep %0d above 8", l, dat_i[l].keep);
 
+    a_dat_lane_field :
+    assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+        dat_valid_i[l] |-> dat_i[l].lane == l[0])
+    else $error("lane %0d message beat carries lane %0d", l, dat_i[l].lane);
+
     a_dat_keep_zero_last :
     assert property (@(posedge clk_i) disable iff (!chk_rst_n)
         dat_valid_i[l] && dat_i[l].keep == '0 |-> dat_i[l].last)
@@ -137,6 +144,16 @@ module hce_engine_port_chk #(
       .ready_i(sts_ready_i),
       .data_i (sts_o)
   );
+
+  a_job_unpaired_lane0 :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      job_valid_i && !job_i.paired |-> !job_i.lane)
+  else $error("job header for lane 1 that is not paired");
+
+  a_job_paired_mode :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      job_valid_i && job_i.paired |-> job_i.mode inside {MODE_SHA224, MODE_SHA256})
+  else $error("paired job header with mode %0d (pairs are SHA-224/256 only)", job_i.mode);
 
   // -----------------------------------------------------------------------------------------
   // Bookkeeping: job lanes open (accepted, no status yet), key requests and responses owed,
@@ -275,6 +292,11 @@ module hce_engine_port_chk #(
   a_idle_low_while_open :
   assert property (@(posedge clk_i) disable iff (!chk_rst_n) (&open_hist_q) && any_open |-> !idle_o)
   else $error("idle_o high while a job lane is open");
+
+  a_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      idle_o |-> !out_valid_o && !sts_valid_o && !key_req_valid_o)
+  else $error("idle_o high while an output beat, a status or a key request is offered");
 
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!chk_rst_n) !$isunknown(

@@ -2,8 +2,8 @@
 
 Every engine test derives from it and writes `body`. Helpers build job items with unique ids
 and the model's expectation, send them through the sequencer and wait for their statuses.
-Failures of the agents' own checks, a ras_parity_err_o pulse (no test injects parity errors)
-and jobs left without status fail the test in check_phase.
+Failures of the agents' own checks, a ras_parity_err_o pulse with no parity injection, fewer
+pulses than injections, and jobs left without status fail the test in check_phase.
 """
 
 import logging
@@ -49,9 +49,13 @@ class EngBaseTest(uvm_test):
         print(f"{type(self).__name__}: {self.env.sb.summary()}, {self.env.cycle} cycles",
               flush=True)
         errors = self.env.key_rsp.errors + self.env.out_mon.errors
-        if self.env.ras_errors:
+        inj = self.env.parity_injections
+        if self.env.ras_errors and not inj:
             errors.append(f"ras_parity_err_o pulsed {self.env.ras_errors} times with no "
                           f"injection")
+        if self.env.ras_errors < inj:
+            errors.append(f"ras_parity_err_o pulsed {self.env.ras_errors} times for {inj} "
+                          f"parity injections")
         if errors:
             raise AssertionError(f"{len(errors)} agent errors:\n" + "\n".join(errors[:20]))
 
@@ -100,7 +104,33 @@ class EngBaseTest(uvm_test):
             self.env.sb.error(f"{line}: above the limit")
 
     def entry_of(self, item):
-        return next(e for e in self.env.sb.done + self.env.sb.entries if e.item is item)
+        """The scoreboard entry of an accepted item; None if a reset dropped it."""
+        return next((e for e in self.env.sb.done + self.env.sb.entries if e.item is item),
+                    None)
+
+    async def steady_state_perf(self, groups, blocks_per_group, metric, limit):
+        """Run `groups` (lists of items, one job or one dual-lane pair each) back to back
+        with no stalls and report the cycles per block in steady state: from the rising
+        edge that accepts the last output beat of the first group to the edge that accepts
+        the last output beat of the last group, divided by the blocks of the groups after
+        the first (`blocks_per_group` each). The first group fills the pipeline; each later
+        group's period is one whole job (or pair) including its padding block, squeeze and
+        status, so the figure is per block on back-to-back jobs of that size."""
+        items = [it for grp in groups for it in grp]
+        await self.run_jobs(items)
+        ends = []
+        for grp in groups:
+            entries = [self.entry_of(it) for it in grp]
+            if any(e is None or e.out_last_cycle is None for e in entries):
+                self.env.sb.error(f"{metric}: a job produced no output; no figure")
+                return None
+            ends.append(max(e.out_last_cycle for e in entries))
+        if any(b <= a for a, b in zip(ends, ends[1:])):
+            self.env.sb.error(f"{metric}: groups finished out of order: {ends}")
+            return None
+        value = (ends[-1] - ends[0]) / (blocks_per_group * (len(groups) - 1))
+        self.report_perf(metric, value, limit)
+        return value
 
     @staticmethod
     def boundary_lengths(block, extra=()):

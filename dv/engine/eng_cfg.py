@@ -12,10 +12,13 @@ class EngCfg:
     out_stall_prob: float = 0.2    # chance that out_ready_i is low in a cycle
     sts_stall_prob: float = 0.2    # chance that sts_ready_i is low in a cycle
     key_req_stall_prob: float = 0.2  # chance that key_req_ready_i is low in a cycle
+    out_burst_prob: float = 0.0    # chance a cycle starts a long out_ready_i low burst
+    dat_burst_prob: float = 0.0    # chance a data lane starts a long idle burst before a beat
+    burst_max: int = 300           # longest burst, cycles (lengths uniform from 1)
     key_latency_min: int = 1       # cycles from key request to response
     key_latency_max: int = 12
     full_beats: bool = False       # every data beat carries 8 bytes except the last
-    drain_timeout: int = 100000    # cycles a test waits for every status
+    drain_timeout: int = 20000     # cycles without any handshake that count as a hang
 
     def no_stalls(self):
         self.dat_gap_prob = 0.0

@@ -1,8 +1,9 @@
 """Driver of one lane of the engine message streams (dat_valid_i[l], dat_ready_o[l], dat_i[l]).
 
-Beats of accepted jobs are sent in order, with random idle cycles before a beat (never
-dropping valid once raised). The two lanes share the packed vectors dat_valid_i and dat_i, so
-this class only computes its lane's valid and beat; the environment writes both lanes.
+Beats of accepted jobs are sent in order, with random idle cycles before a beat and, where the
+configuration asks for them, long idle bursts (never dropping valid once raised). The two lanes
+share the packed vectors dat_valid_i and dat_i, so this class only computes its lane's valid
+and beat; the environment writes both lanes.
 """
 
 from collections import deque
@@ -21,6 +22,7 @@ class EngDatDriver(uvm_component):
         self.cfg = None
         self.rng = random.Random(2)
         self.beats_sent = 0
+        self.burst = 0            # idle cycles left of a long input gap
 
     def start(self, dut, cfg, lane):
         self.dut = dut
@@ -35,6 +37,7 @@ class EngDatDriver(uvm_component):
     def reset_state(self):
         self.beats.clear()
         self.valid = 0
+        self.burst = 0
 
     def busy(self):
         return bool(self.beats) or self.valid
@@ -49,6 +52,10 @@ class EngDatDriver(uvm_component):
             self.beats_sent += 1
             self.valid = 0
         if not self.valid and self.beats:
-            if self.cfg.dat_gap_prob == 0.0 or self.rng.random() >= self.cfg.dat_gap_prob:
+            if self.burst:
+                self.burst -= 1
+            elif self.cfg.dat_burst_prob and self.rng.random() < self.cfg.dat_burst_prob:
+                self.burst = self.rng.randint(1, self.cfg.burst_max)
+            elif self.cfg.dat_gap_prob == 0.0 or self.rng.random() >= self.cfg.dat_gap_prob:
                 self.valid = 1
                 self.beat = self.beats[0][0]

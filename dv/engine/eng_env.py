@@ -3,7 +3,8 @@
 One coroutine runs the whole testbench cycle by cycle: after each rising edge of clk_i it
 lets every agent see the handshakes of that edge (the values just before the edge) and drive
 the next cycle's inputs. One trigger a cycle keeps the Python cost per cycle small. The
-environment also owns the control inputs: reset, abort_i and key_zeroize_i.
+environment also owns the control inputs: reset, abort_i, key_zeroize_i and the parity
+injection.
 """
 
 import cocotb
@@ -45,6 +46,8 @@ class EngEnv(uvm_env):
         self.dat_valid = None
         self.dat_word = None
         self.ras_errors = 0
+        self.hangs = 0
+        self.parity_injections = 0
         self.dut = cocotb.top
 
     def connect_phase(self):
@@ -110,12 +113,29 @@ class EngEnv(uvm_env):
         self.in_reset = False
 
     async def abort(self):
-        """Pulse abort_i for one cycle: every job lane in flight must end with ST_ABORTED."""
-        self.sb.expect_status(self.sb.pending(), hm.ST_ABORTED)
+        """Pulse abort_i for one cycle: every job lane in flight must end with ST_ABORTED,
+        with no output, or, for the lane whose output is open, with that output closed and
+        zero after the abort (EngScoreboard.expect_cut)."""
+        pkt = self.out_mon.packet
+        cut = self.sb.output_entry(pkt.lane) if pkt is not None else None
+        self.sb.expect_status([e for e in self.sb.pending() if e is not cut], hm.ST_ABORTED)
+        if cut is not None:
+            self.sb.expect_cut(cut, len(pkt.data))
         self.key_rsp.abort()
         self.dut.abort_i.value = 1
         await RisingEdge(self.dut.clk_i)
         self.dut.abort_i.value = 0
+
+    async def inject_parity(self, lane, entries):
+        """Pulse ras_inj_valid_i for one cycle with lane `lane`: the job lanes in `entries`
+        (the job in the core) must end with ST_STATE_PARITY and no output, and
+        ras_parity_err_o must pulse."""
+        self.sb.expect_status(entries, hm.ST_STATE_PARITY)
+        self.parity_injections += 1
+        self.dut.ras_inj_lane_i.value = lane
+        self.dut.ras_inj_valid_i.value = 1
+        await RisingEdge(self.dut.clk_i)
+        self.dut.ras_inj_valid_i.value = 0
 
     async def zeroize(self, entries, status):
         """Pulse key_zeroize_i for one cycle; `entries` must end with `status`, no output."""
@@ -179,20 +199,35 @@ class EngEnv(uvm_env):
 
     async def drain(self, max_cycles=None, idle_within=64):
         """Wait until every job lane has its status and every input beat was taken, then
-        check that idle_o rises within `idle_within` cycles."""
+        check that idle_o rises within `idle_within` cycles.
+
+        A hang is an error; the engine is then reset (the lost job lanes are forgotten) so
+        that the rest of the test still runs and shows whether other cases pass. Returns
+        False after a hang."""
         max_cycles = max_cycles or self.cfg.drain_timeout
         start = self.cycle
         edge = RisingEdge(self.dut.clk_i)
+        progress = None
         while self.busy():
+            # The time-out counts from the last handshake on any port, not from the start:
+            # a long batch of jobs is not a hang.
+            now = (self.job_drv.accepted, self.dat_drv[0].beats_sent,
+                   self.dat_drv[1].beats_sent, self.out_mon.beats, self.sts_mon.count,
+                   self.key_rsp.requests)
+            if now != progress:
+                progress = now
+                start = self.cycle
             if self.cycle - start > max_cycles:
                 pend = self.sb.pending()
                 first = pend[0].describe() if pend else "none"
-                self.sb.error(f"cycle {self.cycle}: hang: {len(pend)} job lanes without status "
-                              f"after {max_cycles} cycles (oldest: {first}); data beats left "
+                self.sb.error(f"cycle {self.cycle}: hang: no handshake for {max_cycles} cycles, "
+                              f"{len(pend)} job lanes without status (oldest: {first}); data "
+                              f"beats left "
                               f"{[len(d.beats) for d in self.dat_drv]}, headers left "
-                              f"{len(self.job_drv.queue)}")
-                # A hung engine stays hung: end the test here rather than wait again.
-                raise AssertionError(self.sb.errors[-1])
+                              f"{len(self.job_drv.queue)}, idle_o {self.dut.idle_o.value}")
+                self.hangs += 1
+                await self.reset_dut(8)
+                return False
             await ClockCycles(self.dut.clk_i, 16)
         idle = reader(self.dut.idle_o)
         seen = False

@@ -1,6 +1,7 @@
 """Monitor of the engine output stream (out_valid_o, out_ready_i, out_o), with backpressure.
 
-Drives out_ready_i low at random and collects the bytes of each accepted beat (keep is a byte
+Drives out_ready_i low at random (single cycles, and long bursts where the configuration asks
+for them) and collects the bytes of each accepted beat (keep is a byte
 count) into one packet per job lane, ended by `last`. Output of two job lanes must never
 interleave: a beat of another lane before `last` is an error, as are keep outside 1..8 and
 poison on an output beat. Each finished packet goes to the analysis port as an EngOutPacket.
@@ -23,6 +24,7 @@ class EngOutMonitor(uvm_component):
         self.ready = 0
         self.packet = None
         self.beats = 0
+        self.burst = 0            # cycles left of a long backpressure burst
         self.cfg = None
         self.rng = random.Random(4)
 
@@ -35,6 +37,7 @@ class EngOutMonitor(uvm_component):
 
     def reset_state(self):
         self.packet = None
+        self.burst = 0
         self.ready = 0
         self.dut.out_ready_i.value = 0
 
@@ -60,10 +63,16 @@ class EngOutMonitor(uvm_component):
             if beat["last"]:
                 self.ap.write(self.packet)
                 self.packet = None
-        if self.cfg.out_stall_prob == 0.0:
+        if self.burst:
+            self.burst -= 1
+            ready = 0
+        elif self.cfg.out_stall_prob == 0.0 and self.cfg.out_burst_prob == 0.0:
             ready = 1
         else:
             ready = 0 if self.rng.random() < self.cfg.out_stall_prob else 1
+            if self.cfg.out_burst_prob and self.rng.random() < self.cfg.out_burst_prob:
+                self.burst = self.rng.randint(1, self.cfg.burst_max)
+                ready = 0
         if ready != self.ready:
             self.dut.out_ready_i.value = ready
             self.ready = ready

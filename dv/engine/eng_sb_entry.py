@@ -14,6 +14,7 @@ class EngEntry:
         self.out_first_cycle = None
         self.out_last_cycle = None
         self.sts = None
+        self.cut = None  # bytes of output sent before an abort that cut it (expect_cut)
 
     def describe(self):
         return f"job #{self.index} ({self.item.convert2string()})"

@@ -6,7 +6,8 @@ status yet; a status of lane l to the oldest entry of lane l with no status. Lan
 separately because the two lanes of a dual-lane pair may finish in either order; within a lane
 the engine keeps job order. A status must follow its lane's output, carry the job's id, core
 and lane, the expected status and the number of bytes sent. Faults injected by a test (abort,
-key zeroization) change the expectation of the entries they hit through `expect_status`.
+key zeroization) change the expectation of the entries they hit through `expect_status`,
+an abort while an output is open through `expect_cut`.
 """
 
 from pyuvm import uvm_component, uvm_subscriber
@@ -49,6 +50,21 @@ class EngScoreboard(uvm_component):
             e.exp_status = status
             e.exp_data = b""
 
+    def expect_cut(self, entry, bytes_before):
+        """Abort while `entry`'s output is open after `bytes_before` bytes: the stream must
+        still end with a last beat; the bytes before the abort are the expected ones, and
+        after the one beat that may already have been offered at the abort (the handshake
+        holds it), every byte is zero (no engine data after an abort; the architecture
+        specification's abort rule). The status is ST_ABORTED; its byte count is not
+        checked, as the engine interface leaves it open."""
+        entry.exp_status = hm.ST_ABORTED
+        entry.cut = bytes_before
+
+    def output_entry(self, lane):
+        """The entry that the next output packet of `lane` belongs to."""
+        return next((e for e in self.entries
+                     if e.lane == lane and e.out is None and e.sts is None), None)
+
     def flush(self):
         """Reset of the engine: every entry in flight is forgotten."""
         self.done.extend(e for e in self.entries if e.sts is not None)
@@ -65,6 +81,9 @@ class EngScoreboard(uvm_component):
         entry.out = data
         entry.out_first_cycle = pkt.first_cycle
         entry.out_last_cycle = pkt.last_cycle
+        if entry.cut is not None:
+            self._check_cut(entry, data, pkt.last_cycle)
+            return
         if not entry.exp_data:
             self.error(f"cycle {pkt.last_cycle}: {entry.describe()}: {len(data)} output bytes "
                        f"where none are due (expected status {entry.exp_status:#04x})")
@@ -75,6 +94,21 @@ class EngScoreboard(uvm_component):
             self.error(f"cycle {pkt.last_cycle}: {entry.describe()}: output differs from byte "
                        f"{at}: got {len(data)} bytes ..{_hex_window(data, at)}.., expected "
                        f"{len(entry.exp_data)} bytes ..{_hex_window(entry.exp_data, at)}..")
+
+    def _check_cut(self, entry, data, cycle):
+        n = entry.cut
+        held = n + 8  # the beat offered at the abort may still carry engine data
+        if data[:n] != entry.exp_data[:n]:
+            self.error(f"cycle {cycle}: {entry.describe()}: the {n} output bytes sent before "
+                       f"the abort differ from the expected ones")
+        if len(data) > len(entry.exp_data):
+            self.error(f"cycle {cycle}: {entry.describe()}: {len(data)} output bytes after an "
+                       f"abort, more than the {len(entry.exp_data)} of the whole output")
+        tail = data[held:]
+        if any(tail):
+            at = held + next(i for i, b in enumerate(tail) if b)
+            self.error(f"cycle {cycle}: {entry.describe()}: output byte {at} is not zero, "
+                       f"{at - n} bytes after an abort at byte {n}")
 
     def write_sts(self, sts):
         entry = next((e for e in self.entries if e.lane == sts["lane"] and e.sts is None), None)
@@ -89,7 +123,7 @@ class EngScoreboard(uvm_component):
             problems.append("status before any output")
         if sts["status"] != entry.exp_status:
             problems.append(f"status {sts['status']:#04x}, expected {entry.exp_status:#04x}")
-        if sts["out_bytes"] != exp_bytes:
+        if entry.cut is None and sts["out_bytes"] != exp_bytes:
             problems.append(f"out_bytes {sts['out_bytes']}, expected {exp_bytes}")
         if (sts["queue"], sts["sq_index"]) != (item.queue, item.sq_index):
             problems.append(f"id {sts['queue']}/{sts['sq_index']}")

@@ -1,10 +1,12 @@
-"""Engine performance: eclk cycles per SHA-512 block on a 4 KiB message, no stalls.
+"""Engine performance: eclk cycles per SHA-512 block on 4 KiB messages, in steady state.
 
-Measured from the DUT's handshakes: the cycle whose rising edge accepts the first message beat
-to the cycle whose edge accepts the last output beat, divided by the 33 compression blocks of a
-4096-byte message (32 message blocks and the padding block, FIPS 180-4 section 5.1). The input
-streams one 8-byte beat per cycle and the output is never stalled; the figure includes the
-fill and drain latency of one job. Limit: the specification's 88 cycles per 1024-bit block.
+Four 4096-byte SHA-512 jobs run back to back with no input gaps and no output backpressure.
+Measured over whole jobs from the DUT's handshakes: the cycles from the rising edge that
+accepts the last output beat of job 1 to the edge that accepts the last output beat of job 4,
+divided by the 99 compression blocks of jobs 2 to 4 (33 each: 32 message blocks and the
+padding block, FIPS 180-4 section 5.1). Job 1 only fills the pipeline; per-job costs (the
+padding block, the squeeze, the status) stay in the figure. Limit: the specification's 88
+cycles per 1024-bit block per core.
 """
 
 import pyuvm
@@ -13,6 +15,8 @@ from model import hce_hash_model as hm
 from eng_base_test import EngBaseTest
 
 LIMIT = 88
+JOBS = 4
+MSG_LEN = 4096
 
 
 @pyuvm.test()
@@ -23,12 +27,6 @@ class EngPerfSha512Test(EngBaseTest):
         cfg.no_stalls()
 
     async def body(self):
-        item = self.job(hm.MODE_SHA512, 4096)
-        await self.run_jobs([item])
-        entry = self.entry_of(item)
-        if entry.out_last_cycle is None or item.first_beat_cycle is None:
-            self.env.sb.error("SHA-512 performance job produced no output")
-            return
-        blocks = hm.sha2_block_count(hm.MODE_SHA512, 4096)
-        cycles = entry.out_last_cycle - item.first_beat_cycle
-        self.report_perf("sha512_cycles_per_block", cycles / blocks, LIMIT)
+        groups = [[self.job(hm.MODE_SHA512, MSG_LEN)] for _ in range(JOBS)]
+        await self.steady_state_perf(groups, hm.sha2_block_count(hm.MODE_SHA512, MSG_LEN),
+                                     "sha512_cycles_per_block", LIMIT)

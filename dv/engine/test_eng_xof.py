@@ -3,7 +3,8 @@
 Output lengths from 1 byte to several rate blocks (re-permutation in the squeeze unit), and
 around one and two rate blocks; cSHAKE with N and S random, empty, or one of them empty (with
 both empty it is SHAKE, SP 800-185 section 3.3); N + S long enough that bytepad spans two
-blocks; message lengths around the rate boundary after the bytepad prefix.
+blocks; every cSHAKE message length within 9 bytes of one and two rates after the bytepad
+prefix.
 """
 
 import pyuvm
@@ -42,7 +43,7 @@ class EngXofTest(EngBaseTest):
                                       out_len=self.out_len(rate)))
         for mode in hm.CSHAKE_MODES:
             rate = hm.block_bytes(mode)
-            for n_len in self.boundary_lengths(rate)[::2]:
+            for n_len in self.boundary_lengths(rate):
                 n, s = self.strings()
                 items.append(self.job(mode, n_len, n=n, s=s, out_len=self.out_len(rate)))
             for _ in range(8):

@@ -1,9 +1,12 @@
 """pytest entry of the engine testbench: one Verilator simulation per group of cocotb tests.
 
 Every function runs one cocotb module of dv/engine on hce_engine (rtl/core/engine.f) with the
-port checker bound (dv/assert/hce_engine_bind.sv), so that a failing assertion or test in one
-group does not mask the others. All groups share one build in build/engine/. The performance
-groups print their PERF line; it is also left in build/engine/perf_<metric>.txt.
+engine port checker (dv/assert/hce_engine_bind.sv) and the core port checker
+(dv/assert/hce_core_bind.sv) bound, so that a failing assertion or test in one group does not
+mask the others. All groups share one build in build/engine/. Each group has a fixed seed for
+Verilator's random initial state and its test class a fixed seed for the stimulus. The
+performance groups print their PERF line (also under pytest -q); it is also left in
+build/engine/perf_<metric>.txt.
 Run: .venv/bin/python -m pytest -q dv/engine
 """
 
@@ -24,7 +27,9 @@ def _sources():
     for path in hce_sim.read_filelist(engine_f) + [
             str(ROOT / "dv" / "assert" / "hce_hs_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_engine_port_chk.sv"),
-            str(ROOT / "dv" / "assert" / "hce_engine_bind.sv")]:
+            str(ROOT / "dv" / "assert" / "hce_engine_bind.sv"),
+            str(ROOT / "dv" / "assert" / "hce_core_chk.sv"),
+            str(ROOT / "dv" / "assert" / "hce_core_bind.sv")]:
         if path not in srcs:
             srcs.append(path)
     return srcs
@@ -50,6 +55,10 @@ GROUPS = [
     ("test_eng_abort", 21),
     ("test_eng_reset", 22),
     ("test_eng_bad_job", 23),
+    ("test_eng_long", 24),
+    ("test_eng_abort_output", 25),
+    ("test_eng_backpressure", 26),
+    ("test_eng_parity", 27),
 ]
 
 PERF_GROUPS = [
@@ -65,7 +74,7 @@ def test_engine(module, seed):
 
 
 @pytest.mark.parametrize("module,seed,metric", PERF_GROUPS, ids=[g[0] for g in PERF_GROUPS])
-def test_engine_perf(module, seed, metric):
+def test_engine_perf(module, seed, metric, capsys):
     perf_file = hce_sim.BUILD / BUILD_NAME / f"perf_{metric}.txt"
     if perf_file.exists():
         perf_file.unlink()
@@ -73,5 +82,7 @@ def test_engine_perf(module, seed, metric):
         _run(module, seed)
     finally:
         if perf_file.exists():
-            print(perf_file.read_text().strip())
+            # Shown even under pytest -q, where the output of passing tests is captured.
+            with capsys.disabled():
+                print("\n" + perf_file.read_text().strip(), flush=True)
     assert perf_file.exists(), f"{module} printed no PERF line"

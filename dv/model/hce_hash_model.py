@@ -5,8 +5,9 @@ opcode, a mode, an optional key from the key store, the customization strings N 
 message and an output length. The model returns the bytes the engine must send on its output
 stream and the status it must report. Expected values come from independent libraries where
 they apply (hashlib for SHA-2, SHA-3 and SHAKE; cryptography for HMAC, FIPS 198-1;
-pycryptodome for cSHAKE and for KMAC where it takes the key and tag length)
-and from the plain-Python sponge in hce_keccak otherwise (NIST SP 800-185 sections 3 and 4).
+pycryptodome for cSHAKE and for KMAC where it takes the key and tag length; the openssl
+command line for KMAC and KMACXOF with keys of 4 bytes or more) and from the plain-Python
+sponge in hce_keccak otherwise (KMAC keys under 4 bytes; NIST SP 800-185 sections 3 and 4).
 
 The encodings below mirror the shared package of the RTL; dv/model/test_model.py checks them
 against its text.
@@ -14,6 +15,8 @@ against its text.
 
 from dataclasses import dataclass
 import hashlib
+import shutil
+import subprocess
 
 from cryptography.hazmat.primitives import hashes as _hashes
 from cryptography.hazmat.primitives import hmac as _hmac
@@ -175,10 +178,10 @@ def hash_bytes(mode, msg, nbytes, name=b"", custom=b""):
         h = hashlib.shake_128(msg) if strength == 128 else hashlib.shake_256(msg)
         return h.digest(nbytes)
     if mode in CSHAKE_MODES:
-        if not name:
-            lib = _cSHAKE128 if strength == 128 else _cSHAKE256
-            return lib.new(data=msg, custom=bytes(custom)).read(nbytes)
-        return keccak.cshake(msg, strength, nbytes, bytes(name), bytes(custom))
+        # pycryptodome's cSHAKE takes the function name N only through its module-level
+        # constructor _new(data, custom, function); its public new() fixes N to empty.
+        lib = _cSHAKE128 if strength == 128 else _cSHAKE256
+        return lib._new(msg, bytes(custom), bytes(name)).read(nbytes)
     raise ValueError(f"mode {mode:#x} is not an unkeyed mode")
 
 
@@ -189,21 +192,49 @@ def hmac_bytes(mode, key, msg, nbytes):
     return h.finalize()[:nbytes]
 
 
+# Limits of the openssl command line's KMAC (OpenSSL 3): key and customization string bytes.
+OPENSSL_KMAC_MIN_KEY = 4
+OPENSSL_KMAC_MAX_KEY = 512
+OPENSSL_KMAC_MAX_CUSTOM = 512
+
+
+def openssl_kmac(strength, key, msg, nbytes, custom=b"", xof=False):
+    """KMAC128/256 or KMACXOF128/256 from `openssl mac` (keys of 4 bytes or more)."""
+    if shutil.which("openssl") is None:
+        raise RuntimeError("the openssl command line is needed for KMAC expected values")
+    cmd = ["openssl", "mac", "-macopt", "hexkey:" + bytes(key).hex(), "-macopt",
+           f"size:{nbytes}"]
+    if custom:
+        cmd += ["-macopt", "hexcustom:" + bytes(custom).hex()]
+    if xof:
+        cmd += ["-macopt", "xof:1"]
+    cmd.append(f"KMAC{strength}")
+    res = subprocess.run(cmd, input=bytes(msg), capture_output=True, check=True)
+    return bytes.fromhex(res.stdout.decode("ascii").strip())
+
+
 def kmac_bytes(mode, key, msg, nbytes, name=b"KMAC", custom=b""):
     """KMAC128/256 or KMACXOF128/256 (SP 800-185 section 4.3) with nbytes of output.
 
     `name` is the function name carried on the stream as N; the standard's value is "KMAC".
+    pycryptodome where it takes the key and tag length (KMAC, keys of 16 or 32 bytes and
+    more, tags of 8 bytes and more); otherwise the openssl command line (keys of 4 bytes and
+    more, any tag, KMACXOF); otherwise (shorter keys, another N) the plain-Python sponge.
     """
     strength = mode_strength(mode)
     xof = mode in (MODE_KMACXOF128, MODE_KMACXOF256)
+    key, msg, custom = bytes(key), bytes(msg), bytes(custom)
     min_key = 16 if strength == 128 else 32  # pycryptodome's key length floor
-    if not xof and bytes(name) == b"KMAC" and len(key) >= min_key and nbytes >= 8:
+    standard = bytes(name) == b"KMAC"
+    if standard and not xof and len(key) >= min_key and nbytes >= 8:
         lib = _KMAC128 if strength == 128 else _KMAC256
-        h = lib.new(key=bytes(key), mac_len=nbytes, custom=bytes(custom))
-        h.update(bytes(msg))
+        h = lib.new(key=key, mac_len=nbytes, custom=custom)
+        h.update(msg)
         return h.digest()
-    return keccak.kmac(bytes(key), bytes(msg), strength, nbytes, bytes(custom), xof,
-                       bytes(name))
+    if standard and OPENSSL_KMAC_MIN_KEY <= len(key) <= OPENSSL_KMAC_MAX_KEY and \
+            len(custom) <= OPENSSL_KMAC_MAX_CUSTOM and nbytes >= 1:
+        return openssl_kmac(strength, key, msg, nbytes, custom, xof)
+    return keccak.kmac(key, msg, strength, nbytes, custom, xof, bytes(name))
 
 
 @dataclass
