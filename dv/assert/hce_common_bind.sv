@@ -2,13 +2,13 @@
 // The binds sit at compilation-unit level, so they apply whatever the top module is.
 //
 // Function: valid/ready checks on every handshake port (hce_hs_chk), occupancy checks on the
-// FIFOs, credit checks on the credit counter and one-hot checks on arbiter grants and on the
-// one-port SECDED RAM's port use. A handshake checker is held in reset while the cell flushes
-// (clr_i, or an asynchronous FIFO side while its clear sequence runs), because a flush drops
-// a valid word on purpose. On the asynchronous FIFO's write side the checker reset is wr_req,
-// which a write reset sets at once and which stays set until the clear sequence ends, so a
-// write reset pulse shorter than a clock period still disables the check of the producer
-// that it reset. Latency and handshakes: none.
+// FIFOs, credit checks on the credit counter, one-hot and grant checks on the arbiters and a
+// one-hot check on the one-port SECDED RAM's port use. A handshake checker is held in reset
+// while the cell flushes (clr_i, or an asynchronous FIFO side while its clear sequence runs),
+// because a flush drops a valid word on purpose. On the asynchronous FIFO's write side the
+// checker reset is wr_req, which a write reset sets at once and which stays set until the
+// clear sequence ends, so a write reset pulse shorter than a clock period still disables the
+// check of the producer that it reset. Latency and handshakes: none.
 
 `default_nettype none
 
@@ -145,7 +145,7 @@ bind hce_credit_cnt hce_credit_chk #(
 );
 
 // -----------------------------------------------------------------------------------------------
-// Arbiters: one-hot grant
+// Arbiters: one-hot grant, only to a requester, index and valid consistent
 // -----------------------------------------------------------------------------------------------
 bind hce_arb_rr hce_onehot_chk #(
     .N(N)
@@ -155,12 +155,36 @@ bind hce_arb_rr hce_onehot_chk #(
     .sel_i (gnt_o)
 );
 
+bind hce_arb_rr hce_arb_chk #(
+    .N   (N),
+    .IdxW(IdxW)
+) u_arb_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (req_i),
+    .gnt_i      (gnt_o),
+    .gnt_idx_i  (gnt_idx_o),
+    .gnt_valid_i(gnt_valid_o)
+);
+
 bind hce_arb_wrr hce_onehot_chk #(
     .N(N)
 ) u_gnt_onehot_chk (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .sel_i (gnt_o)
+);
+
+bind hce_arb_wrr hce_arb_chk #(
+    .N   (N),
+    .IdxW(IdxW)
+) u_arb_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (req_i),
+    .gnt_i      (gnt_o),
+    .gnt_idx_i  (gnt_idx_o),
+    .gnt_valid_i(gnt_valid_o)
 );
 
 // -----------------------------------------------------------------------------------------------

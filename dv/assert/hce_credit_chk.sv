@@ -4,6 +4,8 @@
 // MaxCredits (a take and a give in one cycle cancel), that the count stays within
 // 0 .. MaxCredits, moves by give - take each cycle and is known, and that avail_i is
 // count_i != 0. Input-only. Latency and handshakes: none.
+// No property is checked at time 0, where a simulator may see a clock edge on the random
+// initial values before the reset and the inputs are driven.
 
 `default_nettype none
 
@@ -22,45 +24,46 @@ module hce_credit_chk #(
   localparam logic [CountW-1:0] FullCount = CountW'(MaxCredits);
 
   property p_known;
-    @(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
         {take_i, give_i, avail_i, count_i}
     );
   endproperty
 
   property p_take_needs_credit;
-    @(posedge clk_i) disable iff (!rst_ni) take_i && !give_i |-> count_i != '0;
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) take_i && !give_i |-> count_i != '0;
   endproperty
 
   property p_give_within_max;
-    @(posedge clk_i) disable iff (!rst_ni) give_i && !take_i |-> count_i != FullCount;
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      give_i && !take_i |-> count_i != FullCount;
   endproperty
 
   property p_count_in_range;
-    @(posedge clk_i) disable iff (!rst_ni) count_i <= FullCount;
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) count_i <= FullCount;
   endproperty
 
   property p_take_step;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       take_i && !give_i && (count_i != '0) |=> count_i == $past(
         count_i
     ) - 1'b1;
   endproperty
 
   property p_give_step;
-    @(posedge clk_i) disable iff (!rst_ni)
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       give_i && !take_i && (count_i != FullCount) |=> count_i == $past(
         count_i
     ) + 1'b1;
   endproperty
 
   property p_hold;
-    @(posedge clk_i) disable iff (!rst_ni) take_i == give_i |=> $stable(
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) take_i == give_i |=> $stable(
         count_i
     );
   endproperty
 
   property p_avail;
-    @(posedge clk_i) disable iff (!rst_ni) avail_i == (count_i != '0);
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) avail_i == (count_i != '0);
   endproperty
 
   a_known :

@@ -6,6 +6,8 @@
 // follow the level. Push, pop and level are checked one cycle late and only while en_i has
 // been high for two cycles, so a side of an asynchronous FIFO can mask the cycles in which
 // its view of the other pointer is being cleared. Input-only. Latency and handshakes: none.
+// No property is checked at time 0, where a simulator may see a clock edge on the random
+// initial values before the reset and the inputs are driven.
 
 `default_nettype none
 
@@ -31,13 +33,13 @@ module hce_fifo_chk #(
   localparam logic [LevelW-1:0] FullLevel = LevelW'(Depth);
 
   property p_level_known;
-    @(posedge clk_i) disable iff (!rst_ni) en_i |-> !$isunknown(
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) en_i |-> !$isunknown(
         {level_i, push_i, pop_i}
     );
   endproperty
 
   property p_no_push_when_full;
-    @(posedge clk_i) disable iff (!rst_ni) en_i && $past(
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) en_i && $past(
         en_i
     ) && $past(
         push_i
@@ -47,7 +49,7 @@ module hce_fifo_chk #(
   endproperty
 
   property p_no_pop_when_empty;
-    @(posedge clk_i) disable iff (!rst_ni) en_i && $past(
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) en_i && $past(
         en_i
     ) && $past(
         pop_i
@@ -57,7 +59,7 @@ module hce_fifo_chk #(
   endproperty
 
   property p_level_in_range;
-    @(posedge clk_i) disable iff (!rst_ni) en_i && $past(
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) en_i && $past(
         en_i
     ) |-> $past(
         level_i
@@ -80,7 +82,7 @@ module hce_fifo_chk #(
   if (ExactLevel) begin : gen_exact
 
     property p_level_step;
-      @(posedge clk_i) disable iff (!rst_ni) !clr_i |=> level_i == $past(
+      @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !clr_i |=> level_i == $past(
           level_i
       ) + LevelW'($past(
           push_i
@@ -90,15 +92,15 @@ module hce_fifo_chk #(
     endproperty
 
     property p_clr_empties;
-      @(posedge clk_i) disable iff (!rst_ni) clr_i |=> level_i == '0;
+      @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) clr_i |=> level_i == '0;
     endproperty
 
     property p_ready_is_not_full;
-      @(posedge clk_i) disable iff (!rst_ni) wr_ready_i == (level_i != FullLevel);
+      @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) wr_ready_i == (level_i != FullLevel);
     endproperty
 
     property p_valid_is_not_empty;
-      @(posedge clk_i) disable iff (!rst_ni) rd_valid_i == (level_i != '0);
+      @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) rd_valid_i == (level_i != '0);
     endproperty
 
     a_level_step :

@@ -2,6 +2,8 @@
 //
 // Function: bound to arbiter grants and to any select that must be one-hot or zero.
 // Input-only. Latency and handshakes: none.
+// No property is checked at time 0, where a simulator may see a clock edge on the random
+// initial values before the reset and the inputs are driven.
 
 `default_nettype none
 
@@ -14,13 +16,13 @@ module hce_onehot_chk #(
 );
 
   property p_sel_known;
-    @(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
         sel_i
     );
   endproperty
 
   property p_sel_onehot0;
-    @(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(
         sel_i
     );
   endproperty

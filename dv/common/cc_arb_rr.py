@@ -24,7 +24,7 @@ def rr_pick(req, ptr, n):
     return None
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def arb_rr_random(dut):
     n = param(dut, "N")
     rng = rng_for(dut)

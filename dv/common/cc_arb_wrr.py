@@ -34,7 +34,7 @@ def step(state, g, weights, n):
     return (g, g, count)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def arb_wrr_random(dut):
     n = param(dut, "N")
     ww = param(dut, "WeightW", 8)

@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cc_util import param, rng_for, reset, start_clock
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def credit_cnt_random(dut):
     maxc = param(dut, "MaxCredits")
     rng = rng_for(dut)

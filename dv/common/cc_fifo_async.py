@@ -4,13 +4,20 @@ Rules checked (common-cell interface): words are read in write order, at most on
 of either side empties the FIFO, and from the moment the other side can have seen it
 (SyncMarginCycles of its own clock) until both resets are released, wr_ready_o and rd_valid_o
 stay low, and low on the side in reset from its reset on; after a reset no word written
-before it is read once the FIFO is ready again (the first wr_ready_o after both releases have had SyncMarginCycles
-of the slower clock to cross; nothing stale); every word written after the
-FIFO is ready again is read exactly once and in order (words are lost only across a reset,
-and only words written before the FIFO was ready again); with Depth >= 8 and both sides
-always ready, the slower clock moves one word per cycle in steady state (at least 85%).
-Clock ratios: write faster, write slower, near-equal, both jittered, large ratios both ways.
+before it is read once the FIFO is ready again (the first wr_ready_o after both releases
+have had SyncMarginCycles of the slower clock to cross; nothing stale); every word written
+after the FIFO is ready again is read exactly once and in order (words are lost only across
+a reset, and only words written before the FIFO was ready again); with Depth >= 8 and both
+sides always ready, the slower clock moves one word per cycle in steady state (at least 85%).
+Full and empty flags: with the read side stalled the write side takes exactly Depth words and
+then holds wr_ready_o low, and the read side then gives exactly Depth words and drops
+rd_valid_o. Latency: a word written into an empty FIFO, with the read side always ready, is
+taken on the fourth or fifth rd_clk edge after the wr_clk edge that wrote it.
+Clock ratios: write faster, write slower, near-equal, both jittered, large ratios both ways,
+and three drawn at random from the seed.
 """
+
+import bisect
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
@@ -27,6 +34,7 @@ class Tracker:
     def __init__(self, log):
         self.log = log
         self.pushed = []           # [seq] = push time (ps)
+        self.popped = {}           # seq -> pop time (ps)
         self.last_pop = -1
         self.pop_count = 0
         self.resets = []           # dicts: start, release, ready (ps)
@@ -65,6 +73,7 @@ class Tracker:
                 self.fail(f"words {lo}..{hi} lost without a reset that allows it "
                           f"(read {seq} at {now} ps)")
         self.last_pop = seq
+        self.popped[seq] = now
         self.pop_count += 1
 
 
@@ -88,8 +97,14 @@ async def writer(dut, tr, ctl, rng):
         elif tr.wr_in_reset:
             dut.wr_rst_ni.value = 1
             tr.wr_in_reset = False
-        if offered is None and not tr.wr_in_reset and rng.random() < ctl["p_wr"]:
+        if ctl["p_wr"] is None:
+            want = ctl["tokens"] > 0
+        else:
+            want = rng.random() < ctl["p_wr"]
+        if offered is None and not tr.wr_in_reset and want:
             offered = len(tr.pushed)   # the sequence number it gets if taken now
+            if ctl["p_wr"] is None:
+                ctl["tokens"] -= 1
         dut.wr_valid_i.value = int(offered is not None)
         dut.wr_data_i.value = (offered or 0) & ctl["mask"]
         await ReadOnly()
@@ -155,6 +170,28 @@ async def reader(dut, tr, ctl, rng):
             fire = True
 
 
+async def edge_times(clk, times):
+    """Record the time of every rising edge of clk."""
+    while True:
+        await RisingEdge(clk)
+        times.append(get_sim_time("ps"))
+
+
+def edges_between(times, lo, hi):
+    """Rising edges strictly after lo and at or before hi."""
+    return bisect.bisect_right(times, hi) - bisect.bisect_right(times, lo)
+
+
+def first_after(times, t0):
+    return times[bisect.bisect_right(times, t0)]
+
+
+def near(times, t0, tol=2):
+    """True when an edge lies within tol ps of t0."""
+    i = bisect.bisect_left(times, t0 - tol)
+    return i < len(times) and times[i] <= t0 + tol
+
+
 async def mark_release(tr):
     """Record the release time of each reset event once both sides are out of reset."""
     while True:
@@ -165,13 +202,13 @@ async def mark_release(tr):
                     ev["release"] = get_sim_time("ps")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=400, timeout_unit="ms")
 async def fifo_async_ratios_and_resets(dut):
     width = param(dut, "Width")
     depth = param(dut, "Depth")
     rng = rng_for(dut)
     tr = Tracker(dut._log)
-    ctl = {"stop": False, "p_wr": 0.0, "p_rd": 0.0, "wr_reset": 0, "rd_reset": 0,
+    ctl = {"stop": False, "p_wr": 0.0, "p_rd": 0.0, "wr_reset": 0, "rd_reset": 0, "tokens": 0,
            "mask": (1 << min(width, 24)) - 1, "push_count": 0, "pop_count": 0,
            "margin": SYNC_MARGIN_CYCLES * 17000}
     assert width >= 12, "the test tags words with a 12-bit or wider sequence number"
@@ -192,6 +229,9 @@ async def fifo_async_ratios_and_resets(dut):
     cocotb.start_soon(writer(dut, tr, ctl, rng))
     cocotb.start_soon(reader(dut, tr, ctl, rng))
     cocotb.start_soon(mark_release(tr))
+    wr_edges, rd_edges = [], []
+    cocotb.start_soon(edge_times(dut.wr_clk_i, wr_edges))
+    cocotb.start_soon(edge_times(dut.rd_clk_i, rd_edges))
 
     # (write period ps, read period ps, jitter ps, name)
     ratios = [
@@ -202,6 +242,9 @@ async def fifo_async_ratios_and_resets(dut):
         (7000, 31000, 500, "write much faster"),
         (31000, 7000, 500, "write much slower"),
     ]
+    for k in range(3):
+        ratios.append((rng.randint(3000, 40000), rng.randint(3000, 40000), rng.randint(0, 1000),
+                       f"random {k}"))
     for wp, rp, jit, name in ratios:
         wclk.period_ps, rclk.period_ps = wp, rp
         wclk.jitter_ps = rclk.jitter_ps = jit
@@ -231,6 +274,44 @@ async def fifo_async_ratios_and_resets(dut):
             dut._log.info(f"{name}: {rate:.2f} words per slower-clock cycle")
             if rate < 0.85:
                 tr.fail(f"{name}: {rate:.2f} words per slower-clock cycle in steady state")
+        # Full and empty flags: drain, stall the read side, fill, then drain again.
+        ctl["p_wr"], ctl["p_rd"] = 0.0, 1.0
+        await Timer(slow * (depth + 20), unit="ps")
+        ctl["p_rd"] = 0.0
+        await Timer(slow * 10, unit="ps")
+        ctl["p_wr"] = 1.0
+        start = ctl["push_count"]
+        await Timer(slow * (2 * depth + 20), unit="ps")
+        ctl["p_wr"] = 0.0
+        await Timer(slow * 2, unit="ps")
+        if ctl["push_count"] - start != depth:
+            tr.fail(f"{name}: {ctl['push_count'] - start} words taken with the read side "
+                    f"stalled, Depth {depth}")
+        start = ctl["pop_count"]
+        ctl["p_rd"] = 1.0
+        await Timer(slow * (2 * depth + 20), unit="ps")
+        if ctl["pop_count"] - start != depth + 1:
+            # The word offered while full is taken once a word has left: Depth + 1 in all.
+            tr.fail(f"{name}: {ctl['pop_count'] - start} words read after the fill, "
+                    f"expected Depth + 1 = {depth + 1}")
+        # Latency: single words into an empty FIFO, read side always ready.
+        ctl["p_wr"] = None
+        for _ in range(8):
+            seq = len(tr.pushed)
+            ctl["tokens"] = 1
+            await Timer(slow * 12 + rng.randint(0, slow), unit="ps")
+            if seq not in tr.popped:
+                tr.fail(f"{name}: single word {seq} not read")
+                continue
+            t_wr = first_after(wr_edges, tr.pushed[seq])
+            t_rd = first_after(rd_edges, tr.popped[seq])
+            if near(rd_edges, t_wr):
+                continue    # coincident edges: the order of the two is not defined
+            k = edges_between(rd_edges, t_wr, t_rd)
+            if not 4 <= k <= 5:
+                tr.fail(f"{name}: word {seq} written at {t_wr} ps taken on rd_clk edge {k} "
+                        f"after it (expected 4 or 5)")
+        ctl["p_wr"] = 0.0
         dut._log.info(f"{name}: {ctl['push_count']} written, {ctl['pop_count']} read so far")
 
     # Drain: every word written after the last ready-again is read.

@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cc_util import param, rng_for, reset, start_clock
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def fifo_sync_random(dut):
     width = param(dut, "Width")
     depth = param(dut, "Depth")

@@ -14,7 +14,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cc_util import param, rng_for, reset, start_clock
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def reg_slice_random(dut):
     width = param(dut, "Width")
     rng = rng_for(dut)

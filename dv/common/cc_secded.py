@@ -4,9 +4,10 @@ Rules checked (common-cell interface): the codeword has DataWidth + R bits with 
 bits of the shared package (7 for 32 data bits, 8 for 64, 9 for 128); with no error the data
 comes back and no flag is raised; every single-bit error, at every codeword position, is
 corrected (data back, err_corr_o = 1, err_uncorr_o = 0); every double-bit error, at every pair
-of positions, is flagged uncorrectable (err_uncorr_o = 1, err_corr_o = 0); the all-zero and
-all-one words are not valid codewords (the decoder raises a flag) and no data word encodes to
-either of them among those tried.
+of positions, is flagged uncorrectable (err_uncorr_o = 1, err_corr_o = 0, never taken for a
+single error and "corrected"); the all-zero and all-one words are not valid codewords: the
+decoder flags them uncorrectable (err_uncorr_o = 1, err_corr_o = 0), and no data word encodes
+to either of them among those tried (the all-zero and all-one data words included).
 """
 
 import cocotb
@@ -31,7 +32,7 @@ async def apply(dut, data, mask):
             int(dut.err_uncorr_o.value))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def secded_all_single_and_double(dut):
     dw = param(dut, "DataWidth")
     rng = rng_for(dut)
@@ -46,7 +47,8 @@ async def secded_all_single_and_double(dut):
         if (out, corr, unc) != (data, 0, 0):
             errors.append(f"clean {data:#x}: data {out:#x} corr {corr} uncorr {unc}")
         if code in (0, full_c):
-            errors.append(f"data {data:#x} encodes to the all-{'zero' if code == 0 else 'one'} word")
+            kind = "zero" if code == 0 else "one"
+            errors.append(f"data {data:#x} encodes to the all-{kind} word")
         for i in range(cw):
             _, out, corr, unc = await apply(dut, data, 1 << i)
             if (out, corr, unc) != (data, 1, 0):
@@ -66,8 +68,8 @@ async def secded_all_single_and_double(dut):
     for name, word in (("all-zero", 0), ("all-one", full_c)):
         code, _, _, _ = await apply(dut, 0, 0)
         _, _, corr, unc = await apply(dut, 0, code ^ word)
-        if not (corr or unc):
-            errors.append(f"{name} word accepted as a valid codeword")
+        if (corr, unc) != (0, 1):
+            errors.append(f"{name} word not flagged uncorrectable: corr {corr} uncorr {unc}")
         dut._log.info(f"{name} word: corr {corr} uncorr {unc}")
     dut._log.info(f"{cw}-bit code: {len(words) * cw} single and {pairs} double errors tried")
     for e in errors[:20]:

@@ -18,7 +18,7 @@ from cc_util import param, rng_for, reset, start_clock
 READ_LATENCY = 2
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def secded_ram_inject(dut):
     depth = param(dut, "Depth")
     dw = param(dut, "DataWidth")

@@ -17,7 +17,7 @@ from cc_util import param, rng_for
 PERIOD_PS = 10000
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def sync_timing(dut):
     rng = rng_for(dut)
     width = param(dut, "Width")

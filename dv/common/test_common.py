@@ -3,6 +3,10 @@
 Each simulation builds the cell (or a small test wrapper from dv/common/) with the common-cell
 file list and the bound checkers of dv/assert/assert.f, and runs one cocotb module from this
 folder. Run: .venv/bin/python -m pytest -q dv/common
+
+HCE_COMMON_RTL names another folder to take the common-cell sources from (default: rtl/common
+of this checkout); it is meant for runs against a copy of the cells with a planted fault, with
+HCE_BUILD_DIR pointing at a build folder of their own.
 """
 
 import os
@@ -12,12 +16,30 @@ import pytest
 import hce_sim
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+COMMON_RTL = os.path.join(str(hce_sim.ROOT), "rtl", "common")
+
+# SECDED data widths of the design: the prefetch buffer banks (64 and 128 bits), the read
+# buffer (data plus a 2-bit response: 66 and 130) and the write buffer (data plus byte strobes:
+# 72 and 144), for the two AXI data widths; 32 is the smallest width the cells are used at.
+SECDED_WIDTHS = [32, 64, 66, 72, 128, 130, 144]
 
 
 def sources(*extra):
     """The package, the common cells, the bound checkers, then any test wrapper."""
-    return (hce_sim.read_filelist("rtl/pkg/pkg.f", "rtl/common/common.f", "dv/assert/assert.f")
-            + [os.path.join(HERE, name) for name in extra])
+    paths = hce_sim.read_filelist("rtl/pkg/pkg.f", "rtl/common/common.f", "dv/assert/assert.f")
+    # A cell missing from common.f (hce_pulse_sync.sv is listed only in the top-level list) is
+    # added after the listed cells, so that every cell is tested.
+    listed = set(paths)
+    missing = [os.path.join(COMMON_RTL, n) for n in sorted(os.listdir(COMMON_RTL))
+               if n.endswith(".sv") and os.path.join(COMMON_RTL, n) not in listed]
+    at = max(i for i, p in enumerate(paths) if os.path.dirname(p) == COMMON_RTL) + 1
+    paths = paths[:at] + missing + paths[at:]
+    other = os.environ.get("HCE_COMMON_RTL")
+    if other:
+        other = os.path.abspath(other)
+        paths = [os.path.join(other, os.path.relpath(p, COMMON_RTL))
+                 if os.path.dirname(p) == COMMON_RTL else p for p in paths]
+    return paths + [os.path.join(HERE, name) for name in extra]
 
 
 def run(name, toplevel, module, parameters, extra=(), seed=1):
@@ -32,16 +54,27 @@ def test_fifo_async(width, depth):
         {"Width": width, "Depth": depth})
 
 
-@pytest.mark.parametrize("data_width", [32, 64, 128])
+@pytest.mark.parametrize("data_width", SECDED_WIDTHS)
 def test_secded(data_width):
     run(f"secded_{data_width}", "hce_secded_tb", "cc_secded", {"DataWidth": data_width},
         extra=("hce_secded_tb.sv",))
 
 
-@pytest.mark.parametrize("depth,data_width,two_port", [(16, 32, 1), (32, 64, 0), (8, 128, 1)])
+@pytest.mark.parametrize("depth,data_width,two_port", [(16, 32, 1), (32, 64, 0), (8, 128, 1),
+                                                       (16, 144, 0), (64, 130, 1)])
 def test_secded_ram(depth, data_width, two_port):
     run(f"secded_ram_d{depth}_w{data_width}_p{two_port}", "hce_secded_ram", "cc_secded_ram",
         {"Depth": depth, "DataWidth": data_width, "TwoPort": two_port})
+
+
+@pytest.mark.parametrize("depth,width", [(16, 8), (100, 33), (512, 72)])
+def test_ram_1p(depth, width):
+    run(f"ram_1p_d{depth}_w{width}", "hce_ram_1p", "cc_ram_1p", {"Depth": depth, "Width": width})
+
+
+@pytest.mark.parametrize("depth,width", [(16, 8), (100, 33), (512, 72)])
+def test_ram_2p(depth, width):
+    run(f"ram_2p_d{depth}_w{width}", "hce_ram_2p", "cc_ram_2p", {"Depth": depth, "Width": width})
 
 
 @pytest.mark.parametrize("width,depth", [(8, 2), (12, 3), (16, 5), (32, 8)])
@@ -50,7 +83,7 @@ def test_fifo_sync(width, depth):
         {"Width": width, "Depth": depth})
 
 
-@pytest.mark.parametrize("n", [2, 3, 5, 8])
+@pytest.mark.parametrize("n", [1, 2, 3, 5, 8, 16])
 def test_arb_rr(n):
     run(f"arb_rr_n{n}", "hce_arb_rr", "cc_arb_rr", {"N": n})
 
@@ -75,3 +108,13 @@ def test_reg_slice(width):
 def test_sync(width, reset_value):
     run(f"sync_w{width}_r{reset_value}", "hce_sync_tb", "cc_sync",
         {"Width": width, "ResetValue": reset_value}, extra=("hce_sync_tb.sv",))
+
+
+@pytest.mark.parametrize("module", ["cc_pulse_sync", "cc_pulse_sync_burst",
+                                    "cc_pulse_sync_reset"])
+def test_pulse_sync(module):
+    run("pulse_sync", "hce_pulse_sync", module, {})
+
+
+def test_clk_gate():
+    run("clk_gate", "hce_clk_gate", "cc_clk_gate", {})

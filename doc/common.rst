@@ -1,0 +1,376 @@
+Common cells (rtl/common)
+=========================
+
+The common cells are the only place where the design builds a RAM, a clock gate, a
+synchronizer or a clock or reset crossing, and they hold the small reusable blocks (FIFOs,
+arbiters, credit counter, register slice, SECDED code) that every unit uses. File list
+``rtl/common/common.f``, in dependency order; it needs ``rtl/pkg/hce_pkg.sv`` first (for
+``secded_check_bits`` and ``clog2_min1``). Checkers: ``dv/assert/hce_hs_chk.sv``,
+``hce_fifo_chk.sv``, ``hce_credit_chk.sv``, ``hce_onehot_chk.sv`` and ``hce_arb_chk.sv``, bound
+to the cells by ``dv/assert/hce_common_bind.sv`` (list ``dv/assert/assert.f``).
+
+Conventions for every cell: active-low asynchronous reset ``rst_ni`` (one per clock domain),
+control state reset, datapath and storage registers without reset and with explicit enables,
+parameters checked at elaboration with a message that names the fault. A valid/ready handshake
+moves a word on a rising edge where valid and ready are both high; valid, once high, stays high
+and the payload stays stable until the word moves (checked by ``hce_hs_chk`` on every
+handshake port of the cells).
+
+Technology wrappers
+-------------------
+
+RAMs, clock gates and synchronizers are used only through these cells, so that a port to
+another technology changes only ``rtl/common``:
+
+* ``hce_ram_1p`` and ``hce_ram_2p`` hold a behavioural array in simulation and for arrays of at
+  most 4,096 bits (the flow's ``SYNTH_MEMORY_MAX_BITS``). When the synthesis flow defines
+  ``HCE_ASAP7_MACROS``, an array of more than 4,096 bits is built from ASAP7 macros by
+  ``hce_ram_1p_tiles`` (single-port ``fakeram7_*`` macros, through ``hce_ram_1p_macro``) or
+  ``hce_ram_2p_tiles`` (1R1W ``fakeregfile_*`` macros, through ``hce_ram_2p_macro``). The tiling
+  picks at elaboration the one macro size with the least area, counting an allowance per tile
+  for halo and pin access, tiles in depth (upper address bits select the row) and in width
+  (the last column padded), and keeps the wrapper's read timing (see each RAM below).
+* ``hce_clk_gate`` is a latch-based gate in simulation and the ASAP7 ``ICGx1_ASAP7_75t_R`` cell
+  under ``HCE_ASAP7_MACROS``.
+* ``hce_sync_2ff``, ``hce_pulse_sync``, ``hce_rst_sync`` and ``hce_fifo_async`` carry every
+  clock and reset crossing; no other module samples a signal of another domain.
+
+The macro and tile variants are not simulated: the platform's Verilog models of the macros are
+not usable as simulation models, and the suite has no behavioural model of them, so the suite
+covers the behavioural arrays only. They are elaborated by the synthesis flow.
+
+hce_ram_1p: single-port synchronous RAM
+---------------------------------------
+
+Function
+  One read or one write per cycle at ``addr_i`` while ``req_i`` is high; ``we_i`` selects a
+  write of ``wdata_i``.
+Parameters
+  ``Depth`` (words, at least 2), ``Width`` (bits per word, at least 1); derived ``AddrW``.
+Ports
+  ``clk_i``; ``req_i``, ``we_i``, ``addr_i``, ``wdata_i``; ``rdata_o``. No reset.
+Latency
+  ``rdata_o`` holds the addressed word from the cycle after a read (``req_i`` and not
+  ``we_i``) and keeps it until the next read; a write or an idle cycle does not change it.
+  A read returns the data of the last write to that address, including a write in the cycle
+  just before.
+Handshakes
+  None. An address at or above ``Depth`` is not allowed; contents are undefined until written.
+
+hce_ram_2p: two-port (1R1W) synchronous RAM
+-------------------------------------------
+
+Function
+  A write (``wr_en_i``, ``wr_addr_i``, ``wr_data_i``) and a read (``rd_en_i``, ``rd_addr_i``)
+  in the same cycle, one clock.
+Parameters
+  ``Depth`` (at least 2), ``Width`` (at least 1); derived ``AddrW``.
+Ports
+  ``clk_i``; write port; read port with ``rd_data_o``. No reset.
+Latency
+  ``rd_data_o`` the cycle after ``rd_en_i``, held until the next read. A read of the address
+  written in the same cycle returns the old word; a read in the next cycle returns the new one.
+  The tiled variant delays each write one cycle in a write buffer and forwards the buffered
+  word to a read of its address, because the macro's result for a read and a write of one
+  address on one edge is not specified; the timing seen at the ports is the same.
+Handshakes
+  None; addresses below ``Depth`` only; contents undefined until written.
+
+hce_secded_pkg, hce_secded_enc, hce_secded_dec: SECDED code
+-----------------------------------------------------------
+
+Function
+  A Hsiao single-error-correcting, double-error-detecting code for any data width. The check
+  width R is ``hce_pkg::secded_check_bits(DataWidth)``, the smallest R with
+  2^(R-1) >= DataWidth + R (7 for 27 to 57 data bits, 8 for 58 to 120, 9 for 121 to 247). Data column
+  i of the parity-check matrix is the i-th odd-weight vector of weight three or more over the
+  check bits, in order of weight and then value; check bit j has the unit column. The
+  codeword is ``{check, data}`` with the check bits of a fixed mask inverted
+  (``hce_secded_pkg::inv_mask``, the lowest-weight mask found at elaboration), so that neither
+  the all-zero nor the all-one word is a codeword: a RAM that reads back all zeros or all ones
+  reports an uncorrectable error. Elaboration fails where no such mask exists.
+Decoder
+  Syndrome zero: clean. Syndrome equal to a data column: that data bit is flipped back and
+  ``err_corr_o`` is set. Syndrome of weight one: an error in a check bit, data unchanged,
+  ``err_corr_o`` set. Any other non-zero syndrome (every double-bit error, the all-zero and the
+  all-one word): ``err_uncorr_o`` set and the data is not usable.
+Parameters
+  ``DataWidth`` (1 to ``hce_secded_pkg::MaxDataW`` = 1024); derived ``CheckW``, ``CodeW``.
+Ports
+  Encoder ``data_i`` to ``code_o``; decoder ``code_i`` to ``data_o``, ``err_corr_o``,
+  ``err_uncorr_o``.
+Latency
+  Combinational. Handshakes: none.
+
+The design uses the code at 64 and 128 bits (descriptor prefetch buffer banks), 66 and 130
+(read buffer: data and a 2-bit response) and 72 and 144 (write buffer: data and byte strobes),
+for the two AXI data widths.
+
+hce_secded_ram: SECDED RAM with error injection
+-----------------------------------------------
+
+Function
+  ``DataWidth``-bit words stored with their check bits in ``hce_ram_2p`` (``TwoPort`` = 1) or
+  ``hce_ram_1p`` (``TwoPort`` = 0: one port, a write has it; a read in the same cycle is not
+  allowed and is flagged by the bound checker). Reads are decoded and registered with their
+  status and address.
+Error injection
+  While ``inj_single_i`` is high every write stores its codeword with code bit 0 flipped (read
+  back corrected, ``rd_corr_o``); while ``inj_double_i`` is high, bits 0 and 1 (read back
+  ``rd_uncorr_o``). ``inj_double_i`` wins when both are high. A later write without injection
+  clears the error.
+Parameters
+  ``Depth`` (at least 2), ``DataWidth``, ``TwoPort``; derived ``AddrW``.
+Ports
+  ``clk_i``, ``rst_ni``; write port ``wr_en_i``, ``wr_addr_i``, ``wr_data_i``; read request
+  ``rd_en_i``, ``rd_addr_i``; response ``rd_valid_o``, ``rd_data_o``, ``rd_corr_o``,
+  ``rd_uncorr_o``, ``err_addr_o`` (the address of this response, so the failing address with
+  either flag); ``inj_single_i``, ``inj_double_i``.
+Latency
+  The response is two cycles after ``rd_en_i`` (RAM read, then decode and output register),
+  one response per cycle, in order. Collisions follow the RAM used.
+Handshakes
+  None; a read and a write are taken every cycle with ``TwoPort`` = 1.
+
+hce_sync_2ff: two-flop synchronizer
+-----------------------------------
+
+Function
+  ``d_i`` sampled by two flops of ``clk_i``; the first may go metastable and is read only by
+  the second. A bus is safe only where at most one bit changes between samples (Gray code or a
+  level held until acknowledged).
+Parameters
+  ``Width`` (at least 1), ``ResetValue`` (both stages while ``rst_ni`` is low).
+Ports
+  ``clk_i``, ``rst_ni`` (destination domain), ``d_i``, ``q_o``.
+Latency
+  ``q_o`` follows ``d_i`` after two to three rising edges (two in simulation, which has no
+  metastability). Handshakes: none.
+
+hce_pulse_sync: pulse synchronizer
+----------------------------------
+
+Function
+  A one-cycle ``src_pulse_i`` toggles a source flop; the toggle crosses through
+  ``hce_sync_2ff`` and each change gives one ``dst_pulse_o`` cycle.
+Parameters
+  None.
+Ports
+  ``src_clk_i``, ``src_rst_ni``, ``src_pulse_i``; ``dst_clk_i``, ``dst_rst_ni``,
+  ``dst_pulse_o``.
+Latency
+  3 to 4 destination cycles. Pulses closer together than about four destination cycles plus
+  one source cycle may merge; users send only events that tolerate that or space them out.
+Handshakes
+  None.
+
+hce_rst_sync: reset synchronizer
+--------------------------------
+
+Function
+  ``rst_no`` falls as soon as ``rst_ni`` falls, without a clock edge, and rises on the second
+  rising ``clk_i`` edge after ``rst_ni`` rises, so that every flop of the domain leaves reset
+  on one edge with full recovery time.
+Ports
+  ``clk_i``, ``rst_ni`` (asynchronous request), ``rst_no``. Parameters: none.
+Latency
+  Assertion through the flop reset (no clock); release after two edges. Handshakes: none.
+
+hce_clk_gate: clock gate
+------------------------
+
+Function
+  ``clk_o`` is ``clk_i`` while the enable (``en_i`` or ``test_en_i``), captured by a latch that
+  is transparent while ``clk_i`` is low, is high: the gated clock can neither glitch nor
+  shorten a high phase. ``test_en_i`` forces the clock on for scan.
+Ports
+  ``clk_i``, ``en_i`` (launched from rising edges of ``clk_i``), ``test_en_i``, ``clk_o``.
+Latency
+  An ``en_i`` change launched at a rising edge takes effect at the next rising edge.
+  Handshakes: none.
+
+hce_fifo_sync: synchronous FIFO
+-------------------------------
+
+Function
+  ``Depth`` words in a flop array; ``rd_data_o`` comes from the array at the read pointer,
+  never from ``wr_data_i``. ``wr_ready_o`` is not full and does not depend on ``rd_ready_i``;
+  a push and a pop in one cycle are both taken whenever the FIFO is neither full nor empty.
+  ``clr_i`` empties the FIFO on the next edge (a push in the same cycle is dropped).
+Parameters
+  ``Width`` (at least 1), ``Depth`` (at least 2, any value); derived ``LevelW``, ``PtrW``.
+Ports
+  ``clk_i``, ``rst_ni``, ``clr_i``; write ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i``; read
+  ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o``; ``level_o`` (words held).
+Latency
+  A word pushed on one edge is at ``rd_data_o`` with ``rd_valid_o`` from the next cycle.
+  Reset: empty.
+Handshakes
+  Valid/ready on both sides.
+
+hce_fifo_async: asynchronous FIFO
+---------------------------------
+
+Function
+  ``Depth`` words (a power of two, at least 4) between two clock domains, each with its own
+  reset. Gray-coded pointers cross through ``hce_sync_2ff``; the flop array is written in the
+  write domain and read in the read domain only after the pointer that covers a word has
+  crossed.
+Reset rules
+  Either reset alone empties the FIFO through a clear sequence over level signals (no reset
+  crosses a domain; every output changes on its own clock): the write side, after its reset or
+  on a clear request of the read side, holds ``wr_ready_o`` low and raises a request; the read
+  side holds ``rd_valid_o`` low, clears its pointer and acknowledges; the write side clears its
+  pointer and drops the request; the read side runs again once it sees the request low and a
+  zero write pointer, and the write side two cycles after it sees the acknowledge low. Words
+  still in the FIFO when a reset starts are dropped; for a few read cycles after a write reset
+  starts, words written before it may still be read. Every word written after the FIFO is
+  ready again is delivered.
+Parameters
+  ``Width`` (at least 1), ``Depth``; derived ``AddrW``, ``PtrW``.
+Ports
+  Write side ``wr_clk_i``, ``wr_rst_ni``, ``wr_valid_i``, ``wr_ready_o``, ``wr_data_i``; read
+  side ``rd_clk_i``, ``rd_rst_ni``, ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o``.
+Latency
+  A word written on a ``wr_clk_i`` edge can be taken on the fourth or fifth ``rd_clk_i`` edge
+  after it. With both sides always ready and ``Depth`` of 8 or more, one word moves per cycle
+  of the slower clock.
+Handshakes
+  Valid/ready on both sides. Flags: ``wr_ready_o`` low when full, ``rd_valid_o`` low when
+  empty, as each side sees the other's pointer.
+
+hce_arb_prio, hce_arb_rr, hce_arb_wrr: arbiters
+-----------------------------------------------
+
+``hce_arb_prio`` (combinational)
+  Grants the lowest requester inside ``mask_i`` or, when none is inside, the lowest requester
+  overall. Each lowest-set-bit isolation is ``x & -x`` (one carry chain). Ports ``req_i``,
+  ``mask_i``, ``gnt_o`` (one-hot or zero), ``gnt_idx_o``, ``gnt_valid_o`` (any request).
+  Used by the two round-robin arbiters.
+``hce_arb_rr`` (round robin)
+  The mask holds the requesters at and after the next one in turn; ``ack_i`` (taken only while
+  ``gnt_valid_o``) moves it just past the granted requester. A requester that keeps requesting
+  is granted within N acks.
+``hce_arb_wrr`` (weighted round robin)
+  As ``hce_arb_rr``, but the granted requester keeps the grant for up to ``weight_i`` of its
+  acks (a weight of 0 counts as 1) while it keeps requesting; then, or as soon as it stops
+  requesting, priority moves on in round-robin order.
+Parameters
+  ``N`` (requesters, 1 to 16), ``WeightW`` (``hce_arb_wrr``, at least 1); derived ``IdxW``
+  (``hce_pkg::clog2_min1(N)``).
+Ports
+  ``clk_i``, ``rst_ni``, ``req_i``, ``weight_i`` (``hce_arb_wrr``), ``ack_i``, ``gnt_o``,
+  ``gnt_idx_o``, ``gnt_valid_o``.
+Latency
+  The grant is combinational from ``req_i`` and the mask; mask and count move on the edge of an
+  ack. Handshakes: ``ack_i`` says that the granted requester was served this cycle.
+
+hce_credit_cnt: credit counter
+------------------------------
+
+Function
+  Counts free credits, ``MaxCredits`` out of reset; ``take_i`` uses one, ``give_i`` returns
+  one, both in one cycle leave the count unchanged. A take without a credit or a give past
+  ``MaxCredits`` is a protocol error of the user (flagged by the bound checker); the count
+  then saturates instead of wrapping.
+Parameters
+  ``MaxCredits`` (at least 1); derived ``CountW``.
+Ports
+  ``clk_i``, ``rst_ni``, ``take_i``, ``give_i``, ``avail_o`` (count not zero), ``count_o``.
+Latency
+  ``count_o`` and ``avail_o`` change on the edge after ``take_i`` or ``give_i``.
+  Handshakes: none.
+
+hce_reg_slice: register slice
+-----------------------------
+
+Function
+  Two-entry skid buffer on a valid/ready interface: ``out_valid_o``, ``out_data_o`` and
+  ``in_ready_o`` all come from flops, so no combinational path crosses the slice; a word
+  taken while the output stalls waits in the skid register, so the slice takes a word every
+  cycle while the output drains.
+Parameters
+  ``Width`` (at least 1).
+Ports
+  ``clk_i``, ``rst_ni``; input ``in_valid_i``, ``in_ready_o``, ``in_data_i``; output
+  ``out_valid_o``, ``out_ready_i``, ``out_data_o``.
+Latency
+  One cycle from a taken input word to ``out_valid_o``; one word per cycle without
+  backpressure. Reset: empty.
+Handshakes
+  Valid/ready on both sides.
+
+Bound checkers
+--------------
+
+``hce_common_bind.sv`` binds, to every instance of the cell:
+
+* ``hce_hs_chk`` on each valid/ready port of ``hce_fifo_sync``, ``hce_fifo_async`` and
+  ``hce_reg_slice``: valid known, valid held until ready, payload known and stable while
+  stalled. It is held in reset while the cell flushes (``clr_i``, or a side of the
+  asynchronous FIFO during its clear sequence), because a flush drops a valid word on purpose.
+* ``hce_fifo_chk`` on both FIFOs: no push while full, no pop while empty, level within
+  0 .. ``Depth``; for the synchronous FIFO also the level step (push - pop), ``clr_i``
+  emptying it and the flags matching the level. On the asynchronous FIFO each side is checked
+  on its own clock with its own view of the level, outside its clear sequence.
+* ``hce_credit_chk`` on ``hce_credit_cnt``: no take without a credit, no give past
+  ``MaxCredits``, count within 0 .. ``MaxCredits`` and moving by give - take, ``avail_o``.
+* ``hce_onehot_chk`` and ``hce_arb_chk`` on ``hce_arb_rr`` and ``hce_arb_wrr``: the grant is
+  known, one-hot or zero, only to a requester, given whenever a requester asks, with
+  ``gnt_idx_o`` naming it.
+* ``hce_onehot_chk`` on ``hce_secded_ram`` with one port: a read and a write never in one
+  cycle.
+
+Properties use only ``|->``, ``|=>``, ``$past`` and ``$stable`` (no ``or``, ``within`` or
+``[->N]`` sequences, which Verilator accepts without checking).
+
+Verification
+------------
+
+``dv/common/test_common.py`` runs one Verilator simulation per cell and parameter set, with the
+checkers above bound, on fixed seeds; each cocotb module holds one test, and expected values
+come from the cell's interface rules written into a Python model in the test, never from the
+design. Every test has a simulated-time watchdog (cocotb ``timeout_time``).
+
+==================  ===============================================  =========================
+Cell                What the test checks                             Parameter sets
+==================  ===============================================  =========================
+hce_fifo_async      order, no loss, no duplication; full and empty   Width 16/24, Depth 4, 8,
+(cc_fifo_async)     flags (exactly Depth words with the read side    16
+                    stalled); latency 4 to 5 read edges; resets of
+                    either or both sides under traffic; steady
+                    throughput; six fixed clock ratios (either side
+                    faster, up to 4.4:1, jitter) and three random
+hce_secded_enc/dec  every single-bit error position corrected and    DataWidth 32, 64, 66, 72,
+(cc_secded)         flagged with the right data; every pair of       128, 130, 144
+                    positions flagged uncorrectable, never
+                    corrected; all-zero and all-one words
+                    uncorrectable
+hce_secded_ram      two-cycle latency; single and double injection;  one and two ports
+(cc_secded_ram)     err_addr_o; rewrite clears; back-to-back reads
+hce_ram_1p/2p       read-after-write, read data held through writes  Depth 16, 100, 512
+(cc_ram_1p/2p)      and idle cycles, same-cycle collision (2p: old
+                    data)
+hce_fifo_sync       queue model, level, flags, clr_i, throughput     Depth 2, 3, 5, 8
+hce_arb_rr          round-robin model, one-hot, no grant without     N 1, 2, 3, 5, 8, 16
+                    request, fairness within N acks
+hce_arb_wrr         weighted model, runs of exactly the weight       N 2, 3, 5
+hce_credit_cnt      count and avail against a model, reset mid-run   MaxCredits 1, 5, 16
+hce_reg_slice       order, no loss, registered outputs, one word     Width 1, 37
+                    per cycle, random valid/ready
+hce_sync_2ff,       reset value, two-edge latency, asynchronous      Width 1 and 4
+hce_rst_sync        assertion, release on the second edge
+hce_pulse_sync      one pulse per spaced source pulse within 2 to 4  ten clock ratios
+                    destination edges (cc_pulse_sync); bursts of 2
+                    to 5 pulses in consecutive source cycles give
+                    at least one pulse (cc_pulse_sync_burst, which
+                    fails on the present cell: with the source
+                    clock faster, an even number of merged pulses
+                    gives no destination pulse); a reset of either
+                    domain alone gives no pulse
+                    (cc_pulse_sync_reset, which fails on the
+                    present cell: one spurious pulse when the
+                    source toggle is high)
+hce_clk_gate        gated edge exactly when the enable of the        one
+                    cycle before was high, no glitch or short phase
+==================  ===============================================  =========================
