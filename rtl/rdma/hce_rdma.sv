@@ -2,94 +2,99 @@
 //
 // Function: each client's commands are split into INCR bursts of at most 16 beats that never
 // cross a 4 KiB boundary (hce_rdma_split). The clients share burst issue by round-robin; a burst
-// takes one 16-beat read-buffer slot (a credit; AXI ID = slot) and, unless it is a 0-byte
-// close, one of NumOutstanding AXI credits, returned with its RLAST (hce_rdma_slots). R beats
-// are written into their slot by ID, one per cycle, so responses of different IDs may return
-// in any order. Each client drains its slots in issue order (hce_rdma_drain) into a packer that
-// realigns and packs its bytes (hce_rdma_pack). SLVERR, DECERR and uncorrectable read-buffer
-// ECC poison the affected beats. The buffer has BufBytes / (16 * DataWidth / 8) slots.
+// takes one 16-beat read-buffer slot (a credit; AXI ID = slot; a client holding slots leaves one
+// free for each client holding none) and, unless it is a 0-byte close, one of NumOutstanding AXI
+// credits, returned with its RLAST (hce_rdma_slots). R beats are written into their slot by ID,
+// so responses of different IDs may return in any order. Each client drains its slots in issue
+// order (hce_rdma_drain, which also rotates each beat) into a packer that merges and packs its
+// bytes (hce_rdma_pack). SLVERR, DECERR and uncorrectable read-buffer ECC poison the beats.
+// The buffer has BufBytes / (16 * DataWidth / 8) slots.
 // Latency (aligned data): a command accepted in cycle t gives ARVALID in t + 2; an R beat
-// accepted in cycle u is at out_valid_o in u + 5 (unaligned data with more bytes to come: u + 6).
+// accepted in cycle u is at out_valid_o in u + 6 (unaligned data with more bytes to come: u + 7).
 // Handshakes: valid/ready on commands, output streams and both AXI channels; ARVALID and the
 // AR payload come from a register slice; RREADY is high out of reset (slots reserve room).
 
 `default_nettype none
 
 module hce_rdma #(
-  parameter int unsigned DataWidth      = 128,     // AXI data bits, 64 or 128
-  parameter int unsigned NumOutstanding = 16,      // bursts in flight, 1..16
-  parameter int unsigned BufBytes       = 4096,    // read buffer; 16 beats per outstanding burst
-  parameter int unsigned NumClients     = 9,       // 1 + 2 * cores
-  parameter logic [2:0]  ArProt         = 3'b010,  // ARPROT of every burst
-  // Derived widths, not to be overridden
-  localparam int unsigned KeepW         = $clog2(DataWidth / 8 + 1)
+    parameter int unsigned DataWidth = 128,  // AXI data bits, 64 or 128
+    parameter int unsigned NumOutstanding = 16,  // bursts in flight, 1..16
+    parameter int unsigned BufBytes = 4096,  // read buffer; 16 beats per outstanding burst
+    parameter int unsigned NumClients = 9,  // 1 + 2 * cores
+    parameter logic [2:0] ArProt = 3'b010,  // ARPROT of every burst
+    // Derived widths, not to be overridden
+    localparam int unsigned KeepW = $clog2(DataWidth / 8 + 1)
 ) (
-  input  wire logic                                  clk_i,             // aclk
-  input  wire logic                                  rst_ni,            // aclk reset, active low
-  // Commands, one port per client (cmd_i.client is ignored: the port decides)
-  input  wire logic [NumClients-1:0]                 cmd_valid_i,
-  output logic [NumClients-1:0]                      cmd_ready_o,
-  input  wire hce_pkg::rd_cmd_t [NumClients-1:0]     cmd_i,
-  // Output streams, one per client, packed, in command order
-  output logic [NumClients-1:0]                      out_valid_o,
-  input  wire logic [NumClients-1:0]                 out_ready_i,
-  output logic [NumClients-1:0][DataWidth-1:0]       out_data_o,    // bytes 0..keep-1 valid
-  output logic [NumClients-1:0][KeepW-1:0]           out_keep_o,    // byte count
-  output logic [NumClients-1:0]                      out_last_o,    // last beat of a job
-  output logic [NumClients-1:0]                      out_poison_o,  // bytes of a failed read
-  output hce_pkg::status_e [NumClients-1:0]          out_status_o,  // ST_RD_SLVERR,
-                                                                    // ST_RD_DECERR or
-                                                                    // ST_ECC_RDBUF, with poison
-  // AXI4 read address channel
-  output logic [hce_pkg::AXI_ID_W-1:0]               m_axi_arid_o,
-  output logic [hce_pkg::ADDR_W-1:0]                 m_axi_araddr_o,
-  output logic [7:0]                                 m_axi_arlen_o,
-  output logic [2:0]                                 m_axi_arsize_o,
-  output logic [1:0]                                 m_axi_arburst_o,
-  output logic                                       m_axi_arlock_o,
-  output logic [3:0]                                 m_axi_arcache_o,
-  output logic [2:0]                                 m_axi_arprot_o,
-  output logic [3:0]                                 m_axi_arqos_o,
-  output logic [3:0]                                 m_axi_arregion_o,
-  output logic                                       m_axi_arvalid_o,
-  input  wire logic                                  m_axi_arready_i,
-  // AXI4 read data channel
-  input  wire logic [hce_pkg::AXI_ID_W-1:0]          m_axi_rid_i,
-  input  wire logic [DataWidth-1:0]                  m_axi_rdata_i,
-  input  wire logic [1:0]                            m_axi_rresp_i,
-  input  wire logic                                  m_axi_rlast_i,
-  input  wire logic                                  m_axi_rvalid_i,
-  output logic                                       m_axi_rready_o,
-  // RAS: read buffer SECDED
-  input  wire logic                                  ras_inj_single_i,  // flip one bit per write
-  input  wire logic                                  ras_inj_double_i,  // flip two bits per write
-  output logic                                       ras_corr_o,        // pulse: corrected
-  output logic                                       ras_uncorr_o,      // pulse: uncorrectable
-  // Status
-  output logic                                       idle_o             // nothing held or in
-                                                                        // flight
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset, active low
+    // Commands, one port per client (cmd_i.client is ignored: the port decides)
+    input wire logic [NumClients-1:0] cmd_valid_i,
+    output logic [NumClients-1:0] cmd_ready_o,
+    input wire hce_pkg::rd_cmd_t [NumClients-1:0] cmd_i,
+    // Output streams, one per client, packed, in command order
+    output logic [NumClients-1:0] out_valid_o,
+    input wire logic [NumClients-1:0] out_ready_i,
+    output logic [NumClients-1:0][DataWidth-1:0] out_data_o,  // bytes 0..keep-1 valid
+    output logic [NumClients-1:0][KeepW-1:0] out_keep_o,  // byte count
+    output logic [NumClients-1:0] out_last_o,  // last beat of a job
+    output logic [NumClients-1:0] out_poison_o,  // bytes of a failed read
+    output hce_pkg::status_e [NumClients-1:0] out_status_o,  // why poisoned, else ST_OK
+    // AXI4 read address channel
+    output logic [hce_pkg::AXI_ID_W-1:0] m_axi_arid_o,
+    output logic [hce_pkg::ADDR_W-1:0] m_axi_araddr_o,
+    output logic [7:0] m_axi_arlen_o,
+    output logic [2:0] m_axi_arsize_o,
+    output logic [1:0] m_axi_arburst_o,
+    output logic m_axi_arlock_o,
+    output logic [3:0] m_axi_arcache_o,
+    output logic [2:0] m_axi_arprot_o,
+    output logic [3:0] m_axi_arqos_o,
+    output logic [3:0] m_axi_arregion_o,
+    output logic m_axi_arvalid_o,
+    input wire logic m_axi_arready_i,
+    // AXI4 read data channel
+    input wire logic [hce_pkg::AXI_ID_W-1:0] m_axi_rid_i,
+    input wire logic [DataWidth-1:0] m_axi_rdata_i,
+    input wire logic [1:0] m_axi_rresp_i,
+    input wire logic m_axi_rlast_i,
+    input wire logic m_axi_rvalid_i,
+    output logic m_axi_rready_o,
+    // RAS: read buffer SECDED
+    input wire logic ras_inj_single_i,  // flip one bit per write
+    input wire logic ras_inj_double_i,  // flip two bits per write
+    output logic ras_corr_o,  // pulse: corrected
+    output logic ras_uncorr_o,  // pulse: uncorrectable
+    // Status
+    output logic idle_o  // nothing held or in flight
 );
 
   import hce_pkg::*;
 
-  localparam int unsigned BeatBytes  = DataWidth / 8;
-  localparam int unsigned BeatIdxW   = $clog2(BeatBytes);
+  localparam int unsigned BeatBytes = DataWidth / 8;
+  localparam int unsigned BeatIdxW = $clog2(BeatBytes);
   localparam int unsigned BurstBeats = 16;
-  localparam int unsigned LenW       = $clog2(BurstBeats);
-  localparam int unsigned SlotBytes  = BurstBeats * BeatBytes;
-  localparam int unsigned NumSlots   = BufBytes / SlotBytes;
-  localparam int unsigned SlotW      = clog2_min1(NumSlots);
-  localparam int unsigned ClientW    = clog2_min1(NumClients);
-  localparam int unsigned RamDepth   = NumSlots * BurstBeats;
-  localparam int unsigned RamAddrW   = $clog2(RamDepth);
-  localparam int unsigned RespW      = 2;
-  localparam int unsigned WordW      = DataWidth + RespW;
-  localparam int unsigned OutDepth   = 4;  // covers the 3-cycle drain-to-output loop
-  localparam int unsigned LevelW     = $clog2(OutDepth + 1);
+  localparam int unsigned LenW = $clog2(BurstBeats);
+  localparam int unsigned SlotBytes = BurstBeats * BeatBytes;
+  localparam int unsigned NumSlots = BufBytes / SlotBytes;
+  localparam int unsigned SlotW = clog2_min1(NumSlots);
+  localparam int unsigned ClientW = clog2_min1(NumClients);
+  localparam int unsigned RamDepth = NumSlots * BurstBeats;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned RespW = 2;
+  localparam int unsigned WordW = DataWidth + RespW;
+  // Output FIFO entries per client: an item counts against the room check from its grant until
+  // its beat leaves the FIFO, at least 4 cycles (3 in the drain, 1 in the FIFO); one more entry
+  // keeps one beat per cycle flowing while the output is ready.
+  localparam int unsigned OutDepth = 5;
+  localparam int unsigned LevelW = $clog2(OutDepth + 1);
+  localparam int unsigned InflightW = 2;
+  localparam int unsigned SlotCntW = $clog2(NumSlots + 1);
 
   // AXI4 encodings (AMBA AXI and ACE Protocol Specification, sections A3.4.1 and A4.4).
-  localparam logic [1:0] BURST_INCR       = 2'b01;
+  localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0010;
+  localparam logic [3:0] QOS_NONE = 4'b0000;  // no QoS identifier
+  localparam logic [3:0] REGION_NONE = 4'b0000;  // no region identifier
 
   // -----------------------------------------------------------------------------------------------
   // Elaboration checks
@@ -102,55 +107,75 @@ module hce_rdma #(
   end
   if (BufBytes % SlotBytes != 0 || NumSlots < NumOutstanding || NumSlots > 16)
   begin : gen_chk_buf_bytes
-    $error({"hce_rdma: BufBytes must be a multiple of 16 * DataWidth / 8 = %0d bytes, from ",
-            "NumOutstanding * %0d = %0d to 16 * %0d = %0d; got %0d"},
-           SlotBytes, SlotBytes, NumOutstanding * SlotBytes, SlotBytes, 16 * SlotBytes,
-           BufBytes);
+    $error(
+        {
+          "hce_rdma: BufBytes must be a multiple of 16 * DataWidth / 8 = %0d bytes, from ",
+          "NumOutstanding * %0d = %0d to 16 * %0d = %0d; got %0d"
+        },
+        SlotBytes,
+        SlotBytes,
+        NumOutstanding * SlotBytes,
+        SlotBytes,
+        16 * SlotBytes,
+        BufBytes
+    );
   end
   if (NumClients < 1 || NumClients > 9) begin : gen_chk_clients
     $error("hce_rdma: NumClients must be 1..9 (1 + 2 * cores), got %0d", NumClients);
+  end
+  if (NumSlots < NumClients) begin : gen_chk_slots_clients
+    $error(
+        {
+          "hce_rdma: BufBytes = %0d gives %0d slots; the slot reservation needs one per ",
+          "client, NumClients = %0d"
+        },
+        BufBytes,
+        NumSlots,
+        NumClients
+    );
   end
 
   // -----------------------------------------------------------------------------------------------
   // Command splitters, one per client
   // -----------------------------------------------------------------------------------------------
-  logic [NumClients-1:0]                split_iss_valid;
-  logic [NumClients-1:0]                iss_split_ready;
-  logic [NumClients-1:0][ADDR_W-1:0]    split_iss_addr;
-  logic [NumClients-1:0][LenW-1:0]      split_iss_len;
-  logic [NumClients-1:0][BeatIdxW-1:0]  split_iss_first;
-  logic [NumClients-1:0][KeepW-1:0]     split_iss_end;
-  logic [NumClients-1:0]                split_iss_data;
-  logic [NumClients-1:0]                split_iss_cmd_end;
-  logic [NumClients-1:0]                split_iss_close;
-  logic [NumClients-1:0]                split_busy;
+  logic [NumClients-1:0]               split_iss_valid;
+  logic [NumClients-1:0]               iss_split_ready;
+  logic [NumClients-1:0][  ADDR_W-1:0] split_iss_addr;
+  logic [NumClients-1:0][    LenW-1:0] split_iss_len;
+  logic [NumClients-1:0][BeatIdxW-1:0] split_iss_first;
+  logic [NumClients-1:0][   KeepW-1:0] split_iss_end;
+  logic [NumClients-1:0]               split_iss_data;
+  logic [NumClients-1:0]               split_iss_cmd_end;
+  logic [NumClients-1:0]               split_iss_close;
+  logic [NumClients-1:0]               split_busy;
 
   for (genvar c = 0; c < NumClients; c++) begin : gen_split
     hce_rdma_split #(
-      .DataWidth  (DataWidth),
-      .BurstBeats (BurstBeats)
+        .DataWidth (DataWidth),
+        .BurstBeats(BurstBeats)
     ) u_split (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cmd_valid_i   (cmd_valid_i[c]),
-      .cmd_ready_o   (cmd_ready_o[c]),
-      .cmd_i         (cmd_i[c]),
-      .burst_valid_o (split_iss_valid[c]),
-      .burst_ready_i (iss_split_ready[c]),
-      .burst_addr_o  (split_iss_addr[c]),
-      .burst_len_o   (split_iss_len[c]),
-      .burst_first_o (split_iss_first[c]),
-      .burst_end_o   (split_iss_end[c]),
-      .burst_data_o  (split_iss_data[c]),
-      .burst_cmd_end_o (split_iss_cmd_end[c]),
-      .burst_close_o (split_iss_close[c]),
-      .busy_o        (split_busy[c])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .cmd_valid_i    (cmd_valid_i[c]),
+        .cmd_ready_o    (cmd_ready_o[c]),
+        .cmd_i          (cmd_i[c]),
+        .burst_valid_o  (split_iss_valid[c]),
+        .burst_ready_i  (iss_split_ready[c]),
+        .burst_addr_o   (split_iss_addr[c]),
+        .burst_len_o    (split_iss_len[c]),
+        .burst_first_o  (split_iss_first[c]),
+        .burst_end_o    (split_iss_end[c]),
+        .burst_data_o   (split_iss_data[c]),
+        .burst_cmd_end_o(split_iss_cmd_end[c]),
+        .burst_close_o  (split_iss_close[c]),
+        .busy_o         (split_busy[c])
     );
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Burst issue: round-robin between clients with a burst request, while a slot credit is free
-  // and, for an AXI burst, the AR slice has room. One burst per cycle.
+  // Burst issue: round-robin between clients with a burst request, while the client may take a
+  // slot and, for an AXI burst, an AXI credit is free and the AR slice has room. One burst per
+  // cycle; the request terms come from registers through shallow logic.
   // -----------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -158,38 +183,35 @@ module hce_rdma #(
     logic [LenW-1:0]     len;
   } ar_t;
 
-  logic                  slots_iss_avail;   // a slot credit is free
-  logic                  axi_iss_avail;     // an AXI outstanding credit is free
-  logic [SlotW-1:0]      slots_iss_slot;    // the slot a burst issued now takes
-  logic                  ar_iss_ready;      // AR slice has room
+  logic                  slots_iss_avail;  // a slot credit is free
+  logic                  axi_iss_avail;  // an AXI outstanding credit is free
+  logic [     SlotW-1:0] slots_iss_slot;  // the slot a burst issued now takes
+  logic                  ar_iss_ready;  // AR slice has room
+  logic [NumClients-1:0] resv_iss_ok;  // the client may take a slot (reservation)
   logic [NumClients-1:0] iss_req;
   logic [NumClients-1:0] iss_gnt;
   logic                  iss_gnt_valid;
-  logic [ClientW-1:0]    iss_gnt_idx;
+  logic [   ClientW-1:0] iss_gnt_idx;
 
   always_comb begin : iss_request
     for (int unsigned c = 0; c < NumClients; c++) begin
-      iss_req[c] = split_iss_valid[c] && slots_iss_avail &&
+      iss_req[c] = split_iss_valid[c] && resv_iss_ok[c] &&
                    ((ar_iss_ready && axi_iss_avail) || !split_iss_data[c]);
     end
   end
 
   if (NumClients > 1) begin : gen_iss_arb
-    logic [$clog2(NumClients)-1:0] arb_idx;
-
     hce_arb_rr #(
-      .N (NumClients)
+        .N(NumClients)
     ) u_iss_arb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (iss_req),
-      .ack_i       (iss_gnt_valid),
-      .gnt_o       (iss_gnt),
-      .gnt_idx_o   (arb_idx),
-      .gnt_valid_o (iss_gnt_valid)
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (iss_req),
+        .ack_i      (iss_gnt_valid),
+        .gnt_o      (iss_gnt),
+        .gnt_idx_o  (iss_gnt_idx),
+        .gnt_valid_o(iss_gnt_valid)
     );
-
-    assign iss_gnt_idx = arb_idx;
   end else begin : gen_iss_no_arb
     assign iss_gnt       = iss_req;
     assign iss_gnt_valid = iss_req[0];
@@ -197,10 +219,10 @@ module hce_rdma #(
   end
 
   // Granted burst (AND-OR multiplexer on the one-hot grant).
-  logic [ADDR_W-1:0]   iss_addr;
-  logic [LenW-1:0]     iss_len;
+  logic [  ADDR_W-1:0] iss_addr;
+  logic [    LenW-1:0] iss_len;
   logic [BeatIdxW-1:0] iss_first;
-  logic [KeepW-1:0]    iss_end;
+  logic [   KeepW-1:0] iss_end;
   logic                iss_data;
   logic                iss_cmd_end;
   logic                iss_close;
@@ -212,23 +234,86 @@ module hce_rdma #(
     iss_len   = '0;
     iss_first = '0;
     iss_end   = '0;
-    iss_data  = 1'b0;
-    iss_cmd_end = 1'b0;
-    iss_close = 1'b0;
     for (int unsigned c = 0; c < NumClients; c++) begin
-      iss_addr  |= iss_gnt[c] ? split_iss_addr[c] : '0;
-      iss_len   |= iss_gnt[c] ? split_iss_len[c] : '0;
+      iss_addr |= iss_gnt[c] ? split_iss_addr[c] : '0;
+      iss_len |= iss_gnt[c] ? split_iss_len[c] : '0;
       iss_first |= iss_gnt[c] ? split_iss_first[c] : '0;
-      iss_end   |= iss_gnt[c] ? split_iss_end[c] : '0;
-      iss_data  |= iss_gnt[c] && split_iss_data[c];
-      iss_cmd_end |= iss_gnt[c] && split_iss_cmd_end[c];
-      iss_close |= iss_gnt[c] && split_iss_close[c];
+      iss_end |= iss_gnt[c] ? split_iss_end[c] : '0;
     end
+    iss_data    = |(iss_gnt & split_iss_data);
+    iss_cmd_end = |(iss_gnt & split_iss_cmd_end);
+    iss_close   = |(iss_gnt & split_iss_close);
+  end
+
+  always_comb begin : iss_ar_build
     iss_split_ready = iss_gnt;
-    iss_ar_valid    = iss_gnt_valid && iss_data;
+    iss_ar_valid    = iss_data;
     iss_ar.id       = AXI_ID_W'(slots_iss_slot);
     iss_ar.addr     = iss_addr;
     iss_ar.len      = iss_len;
+  end
+
+  // -----------------------------------------------------------------------------------------------
+  // Slot reservation. A client that holds no slot may take one whenever a slot is free; a client
+  // that holds slots takes another only while more slots are free than clients hold none
+  // (resv_spare_q: free slots minus clients holding none, never below 0). So every client can
+  // always get a slot, even when another client's output is stalled and its slots stay full:
+  // this breaks the deadlock where one lane of a paired core holds every slot while the core
+  // waits for the other lane's data.
+  // -----------------------------------------------------------------------------------------------
+  logic [NumClients-1:0]               drain_free_client;  // a slot of this client was freed
+  logic [NumClients-1:0][SlotCntW-1:0] resv_held_q;  // slots held per client
+  logic [NumClients-1:0]               resv_none;  // client holds no slot
+  logic [NumClients-1:0]               resv_one;  // client holds exactly one slot
+  logic [  SlotCntW-1:0]               resv_spare_q;
+  logic [  SlotCntW-1:0]               resv_spare_d;
+  logic                                resv_spare_en;
+
+  localparam logic [SlotCntW-1:0] SpareInit = SlotCntW'(NumSlots - NumClients);
+
+  always_comb begin : resv_flags
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      resv_none[c]   = (resv_held_q[c] == '0);
+      resv_one[c]    = (resv_held_q[c] == SlotCntW'(1'b1));
+      resv_iss_ok[c] = resv_none[c] ? slots_iss_avail : (resv_spare_q != '0);
+    end
+  end
+
+  // Spare count: a free raises it unless its client now holds none; a take lowers it unless
+  // its client held none (a take and a free of one client in one cycle cancel).
+  logic resv_spare_up;  // a free that leaves its client with slots
+  logic resv_spare_down;  // a take by a client that holds slots
+
+  always_comb begin : resv_spare_next
+    resv_spare_up = (drain_free_client != '0) && ((drain_free_client & ~iss_gnt & resv_one) == '0);
+    resv_spare_down = iss_gnt_valid && ((iss_gnt & ~drain_free_client & resv_none) == '0);
+    resv_spare_en = resv_spare_up != resv_spare_down;
+    resv_spare_d = resv_spare_up ? resv_spare_q + SlotCntW'(1'b1) : resv_spare_q - SlotCntW'(1'b1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : resv_spare_reg
+    if (!rst_ni) begin
+      resv_spare_q <= SpareInit;
+    end else if (resv_spare_en) begin
+      resv_spare_q <= resv_spare_d;
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_resv_held
+    logic take;
+    logic give;
+
+    assign take = iss_gnt[c];
+    assign give = drain_free_client[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : held_reg
+      if (!rst_ni) begin
+        resv_held_q[c] <= '0;
+      end else if (take != give) begin
+        resv_held_q[c] <= take ? resv_held_q[c] + SlotCntW'(1'b1)
+                               : resv_held_q[c] - SlotCntW'(1'b1);
+      end
+    end
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -237,16 +322,16 @@ module hce_rdma #(
   ar_t ar_q;
 
   hce_reg_slice #(
-    .Width ($bits(ar_t))
+      .Width($bits(ar_t))
   ) u_ar_slice (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (iss_ar_valid),
-    .in_ready_o  (ar_iss_ready),
-    .in_data_i   (iss_ar),
-    .out_valid_o (m_axi_arvalid_o),
-    .out_ready_i (m_axi_arready_i),
-    .out_data_o  (ar_q)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (iss_ar_valid),
+      .in_ready_o (ar_iss_ready),
+      .in_data_i  (iss_ar),
+      .out_valid_o(m_axi_arvalid_o),
+      .out_ready_i(m_axi_arready_i),
+      .out_data_o (ar_q)
   );
 
   always_comb begin : ar_out
@@ -258,21 +343,21 @@ module hce_rdma #(
     m_axi_arlock_o   = 1'b0;
     m_axi_arcache_o  = CACHE_MODIFIABLE;
     m_axi_arprot_o   = ArProt;
-    m_axi_arqos_o    = 4'b0000;
-    m_axi_arregion_o = 4'b0000;
+    m_axi_arqos_o    = QOS_NONE;
+    m_axi_arregion_o = REGION_NONE;
   end
 
   // -----------------------------------------------------------------------------------------------
   // R channel input register. RREADY is high out of reset: every burst in flight owns a slot
   // of 16 beats, so the buffer always has room for an R beat.
   // -----------------------------------------------------------------------------------------------
-  logic                  rready_q;
-  logic                  r_valid_s1;
-  logic [AXI_ID_W-1:0]   r_id_s1;
-  logic [DataWidth-1:0]  r_data_s1;
-  logic [RespW-1:0]      r_resp_s1;
-  logic                  r_last_s1;
-  logic                  r_accept;
+  logic                 rready_q;
+  logic                 r_valid_s1;
+  logic [ AXI_ID_W-1:0] r_id_s1;
+  logic [DataWidth-1:0] r_data_s1;
+  logic [    RespW-1:0] r_resp_s1;
+  logic                 r_last_s1;
+  logic                 r_accept;
 
   assign r_accept = m_axi_rvalid_i && rready_q;
 
@@ -306,67 +391,69 @@ module hce_rdma #(
   assign axi_rlast_give = r_valid_s1 && r_last_s1;
 
   hce_credit_cnt #(
-    .MaxCredits (NumOutstanding)
+      .MaxCredits(NumOutstanding)
   ) u_axi_credit (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .take_i  (iss_ar_valid),
-    .give_i  (axi_rlast_give),
-    .avail_o (axi_iss_avail),
-    .count_o (axi_credit_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .take_i (iss_ar_valid),
+      .give_i (axi_rlast_give),
+      .avail_o(axi_iss_avail),
+      .count_o(axi_credit_count)
   );
 
   // -----------------------------------------------------------------------------------------------
   // Slot table
   // -----------------------------------------------------------------------------------------------
-  logic                                     slots_wr_en;
-  logic [RamAddrW-1:0]                      slots_wr_addr;
-  logic [NumSlots-1:0]                slot_item_avail;
-  logic [NumSlots-1:0]                slot_item_last;
-  logic [NumSlots-1:0]                slot_item_data;
-  logic [NumSlots-1:0][LenW-1:0]      slot_item_beat;
-  logic [NumSlots-1:0][BeatIdxW-1:0]  slot_item_lo;
-  logic [NumSlots-1:0][KeepW-1:0]     slot_item_bytes;
-  logic [NumSlots-1:0]                slot_item_cmd_end;
-  logic [NumSlots-1:0]                slot_item_fin;
-  logic                                     drain_slots_adv;
-  logic [SlotW-1:0]                         drain_slots_adv_slot;
+  logic slots_wr_en;
+  logic [RamAddrW-1:0] slots_wr_addr;
+  logic [NumSlots-1:0] slot_item_avail;
+  logic [NumSlots-1:0] slot_item_last;
+  logic [NumSlots-1:0] slot_item_data;
+  logic [NumSlots-1:0][LenW-1:0] slot_item_beat;
+  logic [NumSlots-1:0][BeatIdxW-1:0] slot_item_lo;
+  logic [NumSlots-1:0][KeepW-1:0] slot_item_bytes;
+  logic [NumSlots-1:0] slot_item_cmd_end;
+  logic [NumSlots-1:0] slot_item_fin;
+  logic drain_slots_adv;
+  logic [SlotW-1:0] drain_slots_adv_slot;
+  logic drain_slots_adv_last;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumSlots-1:0]                slot_busy;  // checked against the credits (bound checker)
+  logic [NumSlots-1:0] slot_busy;  // checked against the credits (bound checker)
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [$clog2(NumSlots+1)-1:0]      slot_credit_count;
+  logic [$clog2(NumSlots+1)-1:0] slot_credit_count;
 
   hce_rdma_slots #(
-    .DataWidth (DataWidth),
-    .NumSlots  (NumSlots)
+      .DataWidth(DataWidth),
+      .NumSlots (NumSlots)
   ) u_slots (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .credit_avail_o (slots_iss_avail),
-    .credit_count_o (slot_credit_count),
-    .alloc_slot_o   (slots_iss_slot),
-    .alloc_i        (iss_gnt_valid),
-    .alloc_len_i    (iss_len),
-    .alloc_first_i  (iss_first),
-    .alloc_end_i    (iss_end),
-    .alloc_data_i   (iss_data),
-    .alloc_cmd_end_i (iss_cmd_end),
-    .alloc_close_i  (iss_close),
-    .rbeat_i        (r_valid_s1),
-    .rbeat_id_i     (r_id_s1),
-    .rbuf_wr_en_o   (slots_wr_en),
-    .rbuf_wr_addr_o (slots_wr_addr),
-    .item_avail_o   (slot_item_avail),
-    .item_last_o    (slot_item_last),
-    .item_data_o    (slot_item_data),
-    .item_beat_o    (slot_item_beat),
-    .item_lo_o      (slot_item_lo),
-    .item_bytes_o   (slot_item_bytes),
-    .item_cmd_end_o (slot_item_cmd_end),
-    .item_fin_o     (slot_item_fin),
-    .adv_i          (drain_slots_adv),
-    .adv_slot_i     (drain_slots_adv_slot),
-    .slot_busy_o    (slot_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .credit_avail_o (slots_iss_avail),
+      .credit_count_o (slot_credit_count),
+      .alloc_slot_o   (slots_iss_slot),
+      .alloc_i        (iss_gnt_valid),
+      .alloc_len_i    (iss_len),
+      .alloc_first_i  (iss_first),
+      .alloc_end_i    (iss_end),
+      .alloc_data_i   (iss_data),
+      .alloc_cmd_end_i(iss_cmd_end),
+      .alloc_close_i  (iss_close),
+      .rbeat_i        (r_valid_s1),
+      .rbeat_id_i     (r_id_s1),
+      .rbuf_wr_en_o   (slots_wr_en),
+      .rbuf_wr_addr_o (slots_wr_addr),
+      .item_avail_o   (slot_item_avail),
+      .item_last_o    (slot_item_last),
+      .item_data_o    (slot_item_data),
+      .item_beat_o    (slot_item_beat),
+      .item_lo_o      (slot_item_lo),
+      .item_bytes_o   (slot_item_bytes),
+      .item_cmd_end_o (slot_item_cmd_end),
+      .item_fin_o     (slot_item_fin),
+      .adv_i          (drain_slots_adv),
+      .adv_slot_i     (drain_slots_adv_slot),
+      .adv_last_i     (drain_slots_adv_last),
+      .slot_busy_o    (slot_busy)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -375,7 +462,7 @@ module hce_rdma #(
   logic                drain_rbuf_rd_en;
   logic [RamAddrW-1:0] drain_rbuf_rd_addr;
   logic                rbuf_rd_valid;
-  logic [WordW-1:0]    rbuf_rd_data;
+  logic [   WordW-1:0] rbuf_rd_data;
   logic                rbuf_rd_corr;
   logic                rbuf_rd_uncorr;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -383,106 +470,116 @@ module hce_rdma #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   hce_secded_ram #(
-    .Depth     (RamDepth),
-    .DataWidth (WordW),
-    .TwoPort   (1)
+      .Depth    (RamDepth),
+      .DataWidth(WordW),
+      .TwoPort  (1)
   ) u_rbuf (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .wr_en_i      (slots_wr_en),
-    .wr_addr_i    (slots_wr_addr),
-    .wr_data_i    ({r_resp_s1, r_data_s1}),
-    .rd_en_i      (drain_rbuf_rd_en),
-    .rd_addr_i    (drain_rbuf_rd_addr),
-    .rd_valid_o   (rbuf_rd_valid),
-    .rd_data_o    (rbuf_rd_data),
-    .rd_corr_o    (rbuf_rd_corr),
-    .rd_uncorr_o  (rbuf_rd_uncorr),
-    .err_addr_o   (rbuf_err_addr),
-    .inj_single_i (ras_inj_single_i),
-    .inj_double_i (ras_inj_double_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (slots_wr_en),
+      .wr_addr_i   (slots_wr_addr),
+      .wr_data_i   ({r_resp_s1, r_data_s1}),
+      .rd_en_i     (drain_rbuf_rd_en),
+      .rd_addr_i   (drain_rbuf_rd_addr),
+      .rd_valid_o  (rbuf_rd_valid),
+      .rd_data_o   (rbuf_rd_data),
+      .rd_corr_o   (rbuf_rd_corr),
+      .rd_uncorr_o (rbuf_rd_uncorr),
+      .err_addr_o  (rbuf_err_addr),
+      .inj_single_i(ras_inj_single_i),
+      .inj_double_i(ras_inj_double_i)
   );
 
   // -----------------------------------------------------------------------------------------------
   // Drain and packers
   // -----------------------------------------------------------------------------------------------
-  logic [NumClients-1:0][KeepW-1:0]    pack_drain_fill;
-  logic [NumClients-1:0][LevelW-1:0]   pack_drain_level;
-  logic [NumClients-1:0]               drain_pack_item;
-  logic                                drain_pack_data;
-  logic [KeepW-1:0]                    drain_pack_bytes;
-  logic                                drain_pack_cmd_end;
-  logic                                drain_pack_fin;
-  logic [DataWidth-1:0]                drain_pack_rot;
-  logic                                drain_pack_poison;
-  status_e                             drain_pack_status;
-  logic                                drain_busy;
-  logic [NumClients-1:0]               pack_busy;
+  logic    [NumClients-1:0][   LevelW-1:0] pack_drain_level;
+  logic    [NumClients-1:0]                drain_pack_item;
+  logic                                    drain_pack_data;
+  logic    [     KeepW-1:0]                drain_pack_bytes;
+  logic                                    drain_pack_cmd_end;
+  logic                                    drain_pack_fin;
+  logic    [ DataWidth-1:0]                drain_pack_rot;
+  logic                                    drain_pack_poison;
+  status_e                                 drain_pack_status;
+  logic                                    drain_busy;
+  logic    [NumClients-1:0]                pack_busy;
+  // Status for the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [NumClients-1:0]                drain_gnt;  // drain grant, one-hot or zero
+  logic    [NumClients-1:0][InflightW-1:0] drain_inflight;  // items granted, not at the packer
+  logic                                    drain_order_overflow;
+  logic    [NumClients-1:0]                pack_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   hce_rdma_drain #(
-    .DataWidth      (DataWidth),
-    .NumSlots       (NumSlots),
-    .NumClients     (NumClients),
-    .OutDepth       (OutDepth)
+      .DataWidth (DataWidth),
+      .NumSlots  (NumSlots),
+      .NumClients(NumClients),
+      .OutDepth  (OutDepth)
   ) u_drain (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .push_i           (iss_gnt_valid),
-    .push_client_i    (iss_gnt_idx),
-    .push_slot_i      (slots_iss_slot),
-    .item_avail_i     (slot_item_avail),
-    .item_last_i      (slot_item_last),
-    .item_data_i      (slot_item_data),
-    .item_beat_i      (slot_item_beat),
-    .item_lo_i        (slot_item_lo),
-    .item_bytes_i     (slot_item_bytes),
-    .item_cmd_end_i   (slot_item_cmd_end),
-    .item_fin_i       (slot_item_fin),
-    .adv_o            (drain_slots_adv),
-    .adv_slot_o       (drain_slots_adv_slot),
-    .rbuf_rd_en_o     (drain_rbuf_rd_en),
-    .rbuf_rd_addr_o   (drain_rbuf_rd_addr),
-    .rbuf_rd_valid_i  (rbuf_rd_valid),
-    .rbuf_rd_data_i   (rbuf_rd_data),
-    .rbuf_rd_uncorr_i (rbuf_rd_uncorr),
-    .pack_fill_i      (pack_drain_fill),
-    .pack_level_i     (pack_drain_level),
-    .pack_item_o      (drain_pack_item),
-    .pack_data_o      (drain_pack_data),
-    .pack_bytes_o     (drain_pack_bytes),
-    .pack_cmd_end_o   (drain_pack_cmd_end),
-    .pack_fin_o       (drain_pack_fin),
-    .pack_rot_o       (drain_pack_rot),
-    .pack_poison_o    (drain_pack_poison),
-    .pack_status_o    (drain_pack_status),
-    .busy_o           (drain_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (iss_gnt_valid),
+      .push_client_i   (iss_gnt_idx),
+      .push_slot_i     (slots_iss_slot),
+      .item_avail_i    (slot_item_avail),
+      .item_last_i     (slot_item_last),
+      .item_data_i     (slot_item_data),
+      .item_beat_i     (slot_item_beat),
+      .item_lo_i       (slot_item_lo),
+      .item_bytes_i    (slot_item_bytes),
+      .item_cmd_end_i  (slot_item_cmd_end),
+      .item_fin_i      (slot_item_fin),
+      .adv_o           (drain_slots_adv),
+      .adv_slot_o      (drain_slots_adv_slot),
+      .adv_last_o      (drain_slots_adv_last),
+      .free_client_o   (drain_free_client),
+      .rbuf_rd_en_o    (drain_rbuf_rd_en),
+      .rbuf_rd_addr_o  (drain_rbuf_rd_addr),
+      .rbuf_rd_valid_i (rbuf_rd_valid),
+      .rbuf_rd_data_i  (rbuf_rd_data),
+      .rbuf_rd_uncorr_i(rbuf_rd_uncorr),
+      .pack_level_i    (pack_drain_level),
+      .pack_item_o     (drain_pack_item),
+      .pack_data_o     (drain_pack_data),
+      .pack_bytes_o    (drain_pack_bytes),
+      .pack_cmd_end_o  (drain_pack_cmd_end),
+      .pack_fin_o      (drain_pack_fin),
+      .pack_rot_o      (drain_pack_rot),
+      .pack_poison_o   (drain_pack_poison),
+      .pack_status_o   (drain_pack_status),
+      .drain_gnt_o     (drain_gnt),
+      .inflight_o      (drain_inflight),
+      .order_overflow_o(drain_order_overflow),
+      .busy_o          (drain_busy)
   );
 
   for (genvar c = 0; c < NumClients; c++) begin : gen_pack
     hce_rdma_pack #(
-      .DataWidth (DataWidth),
-      .OutDepth  (OutDepth)
+        .DataWidth(DataWidth),
+        .OutDepth (OutDepth)
     ) u_pack (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .item_i       (drain_pack_item[c]),
-      .data_i       (drain_pack_data),
-      .bytes_i      (drain_pack_bytes),
-      .cmd_end_i    (drain_pack_cmd_end),
-      .fin_i        (drain_pack_fin),
-      .rot_i        (drain_pack_rot),
-      .poison_i     (drain_pack_poison),
-      .status_i     (drain_pack_status),
-      .fill_o       (pack_drain_fill[c]),
-      .level_o      (pack_drain_level[c]),
-      .out_valid_o  (out_valid_o[c]),
-      .out_ready_i  (out_ready_i[c]),
-      .out_data_o   (out_data_o[c]),
-      .out_keep_o   (out_keep_o[c]),
-      .out_last_o   (out_last_o[c]),
-      .out_poison_o (out_poison_o[c]),
-      .out_status_o (out_status_o[c]),
-      .busy_o       (pack_busy[c])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .item_i      (drain_pack_item[c]),
+        .data_i      (drain_pack_data),
+        .bytes_i     (drain_pack_bytes),
+        .cmd_end_i   (drain_pack_cmd_end),
+        .fin_i       (drain_pack_fin),
+        .rot_i       (drain_pack_rot),
+        .poison_i    (drain_pack_poison),
+        .status_i    (drain_pack_status),
+        .level_o     (pack_drain_level[c]),
+        .out_valid_o (out_valid_o[c]),
+        .out_ready_i (out_ready_i[c]),
+        .out_data_o  (out_data_o[c]),
+        .out_keep_o  (out_keep_o[c]),
+        .out_last_o  (out_last_o[c]),
+        .out_poison_o(out_poison_o[c]),
+        .out_status_o(out_status_o[c]),
+        .overflow_o  (pack_overflow[c]),
+        .busy_o      (pack_busy[c])
     );
   end
 
@@ -501,9 +598,11 @@ module hce_rdma #(
 
   // Idle: no command held, every slot and AXI credit returned, nothing in the read pipeline,
   // no byte held or queued in a packer.
-  assign idle_o = !(|split_busy) && (slot_credit_count == ($clog2(NumSlots + 1))'(NumSlots)) &&
-                  (axi_credit_count == ($clog2(NumOutstanding + 1))'(NumOutstanding)) &&
-                  !drain_busy && !(|pack_busy) && !r_valid_s1;
+  assign idle_o = !(|split_busy) && (slot_credit_count == ($clog2(
+      NumSlots + 1
+  ))'(NumSlots)) && (axi_credit_count == ($clog2(
+      NumOutstanding + 1
+  ))'(NumOutstanding)) && !drain_busy && !(|pack_busy) && !r_valid_s1;
 
 endmodule
 

@@ -1,52 +1,51 @@
 // Read DMA packer and output FIFO, one per client.
 //
-// Function: packs the valid bytes of the client's beats, already rotated to the fill position by
-// the drain, into full output beats, across command boundaries, until the data beat that ends a
-// job (cmd.last). That beat closes the job when its bytes fit in one output beat (last = 1);
-// otherwise the full beat goes out and the flush item that follows every job's end sends the
-// rest with last = 1. A flush item after a closed job sends nothing; one that finds the job
-// open (a 0-byte last command) sends the held bytes, possibly none (keep = 0), with last = 1.
-// A full beat at the end of a command that does not end the job is held (fill = BeatBytes)
-// until the next item, so that a following 0-byte last command marks it last instead of
-// adding an empty beat. Poison travels with the bytes: a beat is poisoned when any byte is.
-// Each item gives at most one output beat, so the drain's room check (FIFO level plus items in
-// flight) keeps the FIFO from overflowing.
+// Function: packs the valid bytes of the client's beats (already rotated by the drain to the
+// fill position this packer will have) into full output beats, across command boundaries, up to
+// the data beat that ends a job (cmd.last). That beat closes the job (last = 1) when its bytes
+// fit in one beat; otherwise the full beat goes out and the flush item that follows every job's
+// end sends the rest with last = 1. A flush item after a closed job sends nothing; one that finds
+// the job open (0-byte last command) sends the held bytes, possibly none, with last = 1. A full
+// beat that ends a command but not the job is held, so that a following 0-byte last command marks
+// it last instead of adding an empty beat. A beat is poisoned when any of its bytes is. Each item
+// gives at most one beat; the drain's room check keeps the FIFO from overflowing (overflow_o
+// tells the bound checker). The merge is a per-byte 2:1 multiplexer selected by fill_q.
 // Latency: an item in cycle t is at the output in cycle t + 1 (registered FIFO output).
 // Handshakes: item_i is a strobe; out_valid_o/out_ready_i is valid/ready.
 
 `default_nettype none
 
 module hce_rdma_pack #(
-  parameter int unsigned DataWidth = 128,  // AXI data bits, 64 or 128
-  parameter int unsigned OutDepth  = 4,    // output FIFO entries
-  // Derived widths, not to be overridden
-  localparam int unsigned BeatBytes = DataWidth / 8,
-  localparam int unsigned KeepW     = $clog2(BeatBytes + 1),
-  localparam int unsigned LevelW    = $clog2(OutDepth + 1)
+    parameter  int unsigned DataWidth = 128,                    // AXI data bits, 64 or 128
+    parameter  int unsigned OutDepth  = 5,                      // output FIFO entries
+    // Derived widths, not to be overridden
+    localparam int unsigned BeatBytes = DataWidth / 8,
+    localparam int unsigned KeepW     = $clog2(BeatBytes + 1),
+    localparam int unsigned LevelW    = $clog2(OutDepth + 1)
 ) (
-  input  wire logic                  clk_i,         // aclk
-  input  wire logic                  rst_ni,        // aclk reset, active low
-  // Items from the drain
-  input  wire logic                  item_i,        // an item for this client
-  input  wire logic                  data_i,        // 1: data beat; 0: flush item
-  input  wire logic [KeepW-1:0]      bytes_i,       // valid bytes of the data beat, 1..BeatBytes
-  input  wire logic                  cmd_end_i,     // the data beat ends a command
-  input  wire logic                  fin_i,         // the data beat ends a job
-  input  wire logic [DataWidth-1:0]  rot_i,         // beat rotated to the fill position
-  input  wire logic                  poison_i,      // the data beat is poisoned
-  input  wire hce_pkg::status_e      status_i,      // its status
-  output logic [KeepW-1:0]           fill_o,        // bytes held, 0..BeatBytes
-  output logic [LevelW-1:0]          level_o,       // output FIFO level
-  // Output stream
-  output logic                       out_valid_o,
-  input  wire logic                  out_ready_i,
-  output logic [DataWidth-1:0]       out_data_o,    // bytes 0..keep-1 valid
-  output logic [KeepW-1:0]           out_keep_o,    // byte count
-  output logic                       out_last_o,    // last beat of a job
-  output logic                       out_poison_o,  // bytes of a failed read
-  output hce_pkg::status_e           out_status_o,  // reason, with poison
-  // Status
-  output logic                       busy_o         // bytes held or beats queued
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset, active low
+    // Items from the drain
+    input wire logic item_i,  // an item for this client
+    input wire logic data_i,  // 1: data beat; 0: flush item
+    input wire logic [KeepW-1:0] bytes_i,  // valid bytes of the data beat, 1..BeatBytes
+    input wire logic cmd_end_i,  // the data beat ends a command
+    input wire logic fin_i,  // the data beat ends a job
+    input wire logic [DataWidth-1:0] rot_i,  // beat rotated to the fill position
+    input wire logic poison_i,  // the data beat is poisoned
+    input wire hce_pkg::status_e status_i,  // its status
+    output logic [LevelW-1:0] level_o,  // output FIFO level
+    // Output stream
+    output logic out_valid_o,
+    input wire logic out_ready_i,
+    output logic [DataWidth-1:0] out_data_o,  // bytes 0..keep-1 valid
+    output logic [KeepW-1:0] out_keep_o,  // byte count
+    output logic out_last_o,  // last beat of a job
+    output logic out_poison_o,  // bytes of a failed read
+    output hce_pkg::status_e out_status_o,  // reason, with poison
+    // Status
+    output logic overflow_o,  // a beat was written to a full FIFO
+    output logic busy_o  // bytes held or beats queued
 );
 
   import hce_pkg::*;
@@ -64,27 +63,27 @@ module hce_rdma_pack #(
   // -----------------------------------------------------------------------------------------------
   // Held bytes
   // -----------------------------------------------------------------------------------------------
-  logic [DataWidth-1:0] hold_q;         // bytes 0..fill_q-1 valid
-  logic [DataWidth-1:0] hold_d;
-  logic [KeepW-1:0]     fill_q;
-  logic [KeepW-1:0]     fill_d;
-  logic                 hold_poison_q;  // a held byte is poisoned
-  logic                 hold_poison_d;
-  status_e              hold_status_q;
-  status_e              hold_status_d;
-  logic                 closed_q;       // the job's last beat is out; its flush item is void
-  logic                 closed_d;
+  logic    [DataWidth-1:0] hold_q;  // bytes 0..fill_q-1 valid
+  logic    [DataWidth-1:0] hold_d;
+  logic    [    KeepW-1:0] fill_q;
+  logic    [    KeepW-1:0] fill_d;
+  logic                    hold_poison_q;  // a held byte is poisoned
+  logic                    hold_poison_d;
+  status_e                 hold_status_q;
+  status_e                 hold_status_d;
+  logic                    closed_q;  // the job's last beat is out; its flush item is void
+  logic                    closed_d;
 
   // -----------------------------------------------------------------------------------------------
   // Merge: bytes below the fill position from the hold register, the rest from the new beat.
   // -----------------------------------------------------------------------------------------------
-  logic [DataWidth-1:0] merged;
-  logic [SumW-1:0]      total;          // held plus new bytes
-  logic                 full;           // at least one full beat
-  logic                 over;           // more than one beat: the rest stays held
-  logic                 hold_full;      // a full beat ends a command inside a job: hold it
-  logic                 held_poison;    // poison of the held bytes, if any are held
-  logic                 new_in_beat;    // the new beat has bytes in this output beat
+  logic    [DataWidth-1:0] merged;
+  logic    [     SumW-1:0] total;  // held plus new bytes
+  logic                    full;  // at least one full beat
+  logic                    over;  // more than one beat: the rest stays held
+  logic                    hold_full;  // a full beat ends a command inside a job: hold it
+  logic                    held_poison;  // poison of the held bytes, if any are held
+  logic                    new_in_beat;  // the new beat has bytes in this output beat
 
   always_comb begin : merge
     for (int unsigned j = 0; j < BeatBytes; j++) begin
@@ -179,25 +178,23 @@ module hce_rdma_pack #(
   // -----------------------------------------------------------------------------------------------
   // Output FIFO
   // -----------------------------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  fifo_wr_ready;  // always high on a write (drain room check); the bound checker sees it
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic  fifo_wr_ready;  // always high on a write (drain room check)
   beat_t out_beat_q;
 
   hce_fifo_sync #(
-    .Width ($bits(beat_t)),
-    .Depth (OutDepth)
+      .Width($bits(beat_t)),
+      .Depth(OutDepth)
   ) u_out_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clr_i      (1'b0),
-    .wr_valid_i (emit),
-    .wr_ready_o (fifo_wr_ready),
-    .wr_data_i  (beat),
-    .rd_valid_o (out_valid_o),
-    .rd_ready_i (out_ready_i),
-    .rd_data_o  (out_beat_q),
-    .level_o    (level_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(emit),
+      .wr_ready_o(fifo_wr_ready),
+      .wr_data_i (beat),
+      .rd_valid_o(out_valid_o),
+      .rd_ready_i(out_ready_i),
+      .rd_data_o (out_beat_q),
+      .level_o   (level_o)
   );
 
   always_comb begin : out_fields
@@ -208,7 +205,7 @@ module hce_rdma_pack #(
     out_status_o = out_beat_q.status;
   end
 
-  assign fill_o = fill_q;
+  assign overflow_o = emit && !fifo_wr_ready;
   assign busy_o = (fill_q != '0) || out_valid_o || (level_o != '0);
 
 endmodule

@@ -14,49 +14,50 @@
 `default_nettype none
 
 module hce_rdma_slots #(
-  parameter int unsigned DataWidth      = 128,  // AXI data bits, 64 or 128
-  parameter int unsigned NumSlots       = 16,   // slots, 1..16
-  // Derived widths, not to be overridden
-  localparam int unsigned BeatBytes = DataWidth / 8,
-  localparam int unsigned BeatIdxW  = $clog2(BeatBytes),
-  localparam int unsigned KeepW     = $clog2(BeatBytes + 1),
-  localparam int unsigned SlotW     = hce_pkg::clog2_min1(NumSlots),
-  localparam int unsigned BurstBeats = 16,
-  localparam int unsigned LenW      = $clog2(BurstBeats),
-  localparam int unsigned CntW      = $clog2(BurstBeats + 1),
-  localparam int unsigned RamAddrW  = $clog2(NumSlots * BurstBeats)
+    parameter  int unsigned DataWidth  = 128,                            // AXI data bits, 64 or 128
+    parameter  int unsigned NumSlots   = 16,                             // slots, 1..16
+    // Derived widths, not to be overridden
+    localparam int unsigned BeatBytes  = DataWidth / 8,
+    localparam int unsigned BeatIdxW   = $clog2(BeatBytes),
+    localparam int unsigned KeepW      = $clog2(BeatBytes + 1),
+    localparam int unsigned SlotW      = hce_pkg::clog2_min1(NumSlots),
+    localparam int unsigned BurstBeats = 16,
+    localparam int unsigned LenW       = $clog2(BurstBeats),
+    localparam int unsigned CntW       = $clog2(BurstBeats + 1),
+    localparam int unsigned RamAddrW   = $clog2(NumSlots * BurstBeats)
 ) (
-  input  wire logic                                   clk_i,          // aclk
-  input  wire logic                                   rst_ni,         // aclk reset, active low
-  // Allocation by the issue arbiter
-  output logic                                        credit_avail_o, // a slot is free
-  output logic [$clog2(NumSlots+1)-1:0]               credit_count_o, // free slots
-  output logic [SlotW-1:0]                            alloc_slot_o,   // lowest free slot
-  input  wire logic                                   alloc_i,        // take alloc_slot_o now
-  input  wire logic [LenW-1:0]                        alloc_len_i,    // ARLEN of the burst
-  input  wire logic [BeatIdxW-1:0]                    alloc_first_i,  // first byte of beat 0
-  input  wire logic [KeepW-1:0]                       alloc_end_i,    // bytes of the last beat
-  input  wire logic                                   alloc_data_i,   // 1: AXI burst follows
-  input  wire logic                                   alloc_cmd_end_i, // burst ends a command
-  input  wire logic                                   alloc_close_i,  // burst closes a job
-  // R beats (registered AXI R channel)
-  input  wire logic                                   rbeat_i,        // an R beat is written
-  input  wire logic [hce_pkg::AXI_ID_W-1:0]           rbeat_id_i,     // its RID
-  output logic                                        rbuf_wr_en_o,   // buffer write enable
-  output logic [RamAddrW-1:0]                         rbuf_wr_addr_o, // buffer beat address
-  // Drain items, one per slot
-  output logic [NumSlots-1:0]                   item_avail_o,   // next item can drain
-  output logic [NumSlots-1:0]                   item_last_o,    // it is the slot's last
-  output logic [NumSlots-1:0]                   item_data_o,    // 1: data beat; 0: flush
-  output logic [NumSlots-1:0][LenW-1:0]         item_beat_o,    // beat index in the slot
-  output logic [NumSlots-1:0][BeatIdxW-1:0]     item_lo_o,      // first valid byte
-  output logic [NumSlots-1:0][KeepW-1:0]        item_bytes_o,   // valid bytes from lo
-  output logic [NumSlots-1:0]                   item_cmd_end_o, // last data of a command
-  output logic [NumSlots-1:0]                   item_fin_o,     // last data of a job
-  input  wire logic                                   adv_i,          // drain one item
-  input  wire logic [SlotW-1:0]                       adv_slot_i,     // of this slot
-  // Status
-  output logic [NumSlots-1:0]                   slot_busy_o     // slot allocated
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset, active low
+    // Allocation by the issue arbiter
+    output logic credit_avail_o,  // a slot is free
+    output logic [$clog2(NumSlots+1)-1:0] credit_count_o,  // free slots
+    output logic [SlotW-1:0] alloc_slot_o,  // lowest free slot
+    input wire logic alloc_i,  // take alloc_slot_o now
+    input wire logic [LenW-1:0] alloc_len_i,  // ARLEN of the burst
+    input wire logic [BeatIdxW-1:0] alloc_first_i,  // first byte of beat 0
+    input wire logic [KeepW-1:0] alloc_end_i,  // bytes of the last beat
+    input wire logic alloc_data_i,  // 1: AXI burst follows
+    input wire logic alloc_cmd_end_i,  // burst ends a command
+    input wire logic alloc_close_i,  // burst closes a job
+    // R beats (registered AXI R channel)
+    input wire logic rbeat_i,  // an R beat is written
+    input wire logic [hce_pkg::AXI_ID_W-1:0] rbeat_id_i,  // its RID
+    output logic rbuf_wr_en_o,  // buffer write enable
+    output logic [RamAddrW-1:0] rbuf_wr_addr_o,  // buffer beat address
+    // Drain items, one per slot
+    output logic [NumSlots-1:0] item_avail_o,  // next item can drain
+    output logic [NumSlots-1:0] item_last_o,  // it is the slot's last
+    output logic [NumSlots-1:0] item_data_o,  // 1: data beat; 0: flush
+    output logic [NumSlots-1:0][LenW-1:0] item_beat_o,  // beat index in the slot
+    output logic [NumSlots-1:0][BeatIdxW-1:0] item_lo_o,  // first valid byte
+    output logic [NumSlots-1:0][KeepW-1:0] item_bytes_o,  // valid bytes from lo
+    output logic [NumSlots-1:0] item_cmd_end_o,  // last data of a command
+    output logic [NumSlots-1:0] item_fin_o,  // last data of a job
+    input wire logic adv_i,  // drain one item
+    input wire logic [SlotW-1:0] adv_slot_i,  // of this slot
+    input wire logic adv_last_i,  // its last: free the slot
+    // Status
+    output logic [NumSlots-1:0] slot_busy_o  // slot allocated
 );
 
   import hce_pkg::*;
@@ -64,22 +65,23 @@ module hce_rdma_slots #(
   // -----------------------------------------------------------------------------------------------
   // Slot registers
   // -----------------------------------------------------------------------------------------------
-  logic [NumSlots-1:0]                busy_q;   // slot allocated
-  logic [NumSlots-1:0][CntW-1:0]      rcv_q;    // beats written
-  logic [NumSlots-1:0][CntW-1:0]      rdp_q;    // items drained
-  logic [NumSlots-1:0][LenW-1:0]      len_q;    // ARLEN
-  logic [NumSlots-1:0][BeatIdxW-1:0]  first_q;  // first valid byte of beat 0
-  logic [NumSlots-1:0][KeepW-1:0]     end_q;    // valid bytes of the last beat
-  logic [NumSlots-1:0]                data_q;   // AXI burst (not a 0-byte close)
-  logic [NumSlots-1:0]                cmd_end_q; // last burst of its command
-  logic [NumSlots-1:0]                close_q;  // a flush item follows the last beat
+  logic [NumSlots-1:0]               busy_q;  // slot allocated
+  logic [NumSlots-1:0][    CntW-1:0] rcv_q;  // beats written
+  logic [NumSlots-1:0][    CntW-1:0] rdp_q;  // items drained
+  logic [NumSlots-1:0][    LenW-1:0] len_q;  // ARLEN
+  logic [NumSlots-1:0][    CntW-1:0] beats_q;  // data beats: ARLEN + 1, 0 for a 0-byte close
+  logic [NumSlots-1:0][BeatIdxW-1:0] first_q;  // first valid byte of beat 0
+  logic [NumSlots-1:0][   KeepW-1:0] end_q;  // valid bytes of the last beat
+  logic [NumSlots-1:0]               data_q;  // AXI burst (not a 0-byte close)
+  logic [NumSlots-1:0]               cmd_end_q;  // last burst of its command
+  logic [NumSlots-1:0]               close_q;  // a flush item follows the last beat
 
   // -----------------------------------------------------------------------------------------------
   // Allocation: lowest free slot, one credit per slot
   // -----------------------------------------------------------------------------------------------
-  logic [NumSlots-1:0] alloc_dec;   // one-hot of alloc_slot_o, gated by alloc_i
-  logic [NumSlots-1:0] free_dec;    // one-hot of the slot freed this cycle
-  logic                      free_any;
+  logic [NumSlots-1:0]               alloc_dec;  // one-hot of alloc_slot_o, gated by alloc_i
+  logic [NumSlots-1:0]               free_dec;  // one-hot of the slot freed this cycle
+  logic                              free_any;
 
   always_comb begin : alloc_pick
     alloc_slot_o = '0;
@@ -97,64 +99,63 @@ module hce_rdma_slots #(
 
 
   hce_credit_cnt #(
-    .MaxCredits (NumSlots)
+      .MaxCredits(NumSlots)
   ) u_credit (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .take_i  (alloc_i),
-    .give_i  (free_any),
-    .avail_o (credit_avail_o),
-    .count_o (credit_count_o)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .take_i (alloc_i),
+      .give_i (free_any),
+      .avail_o(credit_avail_o),
+      .count_o(credit_count_o)
   );
 
   // -----------------------------------------------------------------------------------------------
   // R beat write address: beat rcv_q[id] of slot id. Beats of an ID that is not allocated, or
   // beyond the burst length, are not written (the bound checker flags them).
   // -----------------------------------------------------------------------------------------------
-  logic [NumSlots-1:0] rbeat_dec;  // one-hot of the slot written this cycle
-  logic [SlotW-1:0]          rbeat_slot;
-  logic                      rbeat_in_range;
-  logic                      rbeat_ok;
+  logic [  NumSlots-1:0] rbeat_dec;  // one-hot of the slot written this cycle
+  logic [     SlotW-1:0] rbeat_slot;
+  logic                  rbeat_in_range;
+  logic                  rbeat_ok;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SlotW+LenW-1:0]     rbeat_addr;  // {slot, beat}; with one slot its slot bit is unused
+  logic [SlotW+LenW-1:0] rbeat_addr;  // {slot, beat}; with one slot its slot bit is unused
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin : rbeat_write
     rbeat_in_range = (rbeat_id_i < AXI_ID_W'(NumSlots));
-    rbeat_slot     = rbeat_in_range ? SlotW'(rbeat_id_i) : '0;
-    rbeat_ok       = rbeat_i && rbeat_in_range && busy_q[rbeat_slot] && data_q[rbeat_slot] &&
-                     (rcv_q[rbeat_slot] <= CntW'(len_q[rbeat_slot]));
-    rbuf_wr_en_o   = rbeat_ok;
-    rbeat_addr     = {rbeat_slot, rcv_q[rbeat_slot][LenW-1:0]};
+    rbeat_slot = rbeat_in_range ? SlotW'(rbeat_id_i) : '0;
+    rbeat_ok       = rbeat_i && rbeat_in_range && busy_q[rbeat_slot] &&
+                     (rcv_q[rbeat_slot] < beats_q[rbeat_slot]);
+    rbuf_wr_en_o = rbeat_ok;
+    rbeat_addr = {rbeat_slot, rcv_q[rbeat_slot][LenW-1:0]};
     rbuf_wr_addr_o = rbeat_addr[RamAddrW-1:0];
-    rbeat_dec      = '0;
+    rbeat_dec = '0;
     rbeat_dec[rbeat_slot] = rbeat_ok;
   end
 
   // -----------------------------------------------------------------------------------------------
   // Drain items: one per data beat, and one flush item after the last beat of a closing burst.
   // -----------------------------------------------------------------------------------------------
-  logic [NumSlots-1:0][CntW-1:0] nbeats;   // beats of the burst (0 for a 0-byte close)
-  logic [NumSlots-1:0]           at_last;  // rdp_q is the last beat
+  // Compares of registers only (no adder), so that the drain request starts shallow.
+  logic [NumSlots-1:0] at_last;  // rdp_q is the burst's last beat
 
   always_comb begin : items
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      nbeats[s]       = data_q[s] ? (CntW'(len_q[s]) + CntW'(1'b1)) : '0;
-      at_last[s]      = (rdp_q[s] + CntW'(1'b1) == nbeats[s]);
-      item_data_o[s]  = (rdp_q[s] < nbeats[s]);
-      item_avail_o[s] = busy_q[s] && (!item_data_o[s] || (rcv_q[s] > rdp_q[s]));
-      item_last_o[s]  = close_q[s] ? (rdp_q[s] == nbeats[s]) : at_last[s];
-      item_beat_o[s]  = rdp_q[s][LenW-1:0];
-      item_lo_o[s]    = (rdp_q[s] == '0) ? first_q[s] : '0;
-      item_bytes_o[s] = (at_last[s] ? end_q[s] : KeepW'(BeatBytes)) - KeepW'(item_lo_o[s]);
+      at_last[s]        = data_q[s] && (rdp_q[s] == CntW'(len_q[s]));
+      item_data_o[s]    = (rdp_q[s] < beats_q[s]);
+      item_avail_o[s]   = busy_q[s] && (!item_data_o[s] || (rcv_q[s] > rdp_q[s]));
+      item_last_o[s]    = close_q[s] ? (rdp_q[s] == beats_q[s]) : at_last[s];
+      item_beat_o[s]    = rdp_q[s][LenW-1:0];
+      item_lo_o[s]      = (rdp_q[s] == '0) ? first_q[s] : '0;
+      item_bytes_o[s]   = (at_last[s] ? end_q[s] : KeepW'(BeatBytes)) - KeepW'(item_lo_o[s]);
       item_cmd_end_o[s] = item_data_o[s] && at_last[s] && cmd_end_q[s];
-      item_fin_o[s]   = item_data_o[s] && at_last[s] && close_q[s];
+      item_fin_o[s]     = item_data_o[s] && at_last[s] && close_q[s];
     end
   end
 
   always_comb begin : free_decode
     free_dec = '0;
-    free_dec[adv_slot_i] = adv_i && item_last_o[adv_slot_i];
+    free_dec[adv_slot_i] = adv_i && adv_last_i;
     free_any = |free_dec;
   end
 
@@ -193,10 +194,11 @@ module hce_rdma_slots #(
     // Burst description: written at allocation, read only while the slot is busy.
     always_ff @(posedge clk_i) begin : desc_reg
       if (alloc_dec[s]) begin
-        len_q[s]   <= alloc_len_i;
+        len_q[s] <= alloc_len_i;
+        beats_q[s] <= alloc_data_i ? CntW'(alloc_len_i) + CntW'(1'b1) : '0;
         first_q[s] <= alloc_first_i;
-        end_q[s]   <= alloc_end_i;
-        data_q[s]  <= alloc_data_i;
+        end_q[s] <= alloc_end_i;
+        data_q[s] <= alloc_data_i;
         cmd_end_q[s] <= alloc_cmd_end_i;
         close_q[s] <= alloc_close_i;
       end

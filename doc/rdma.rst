@@ -1,0 +1,376 @@
+Read DMA microarchitecture (hce_rdma)
+=====================================
+
+The read DMA turns byte-range read commands of its clients into AXI4 INCR read bursts and
+returns each client's bytes as a packed stream. It keeps many bursts in flight against
+read-buffer credits, accepts read data of different IDs in any order, realigns byte-unaligned
+sources and carries SLVERR, DECERR and uncorrectable read-buffer errors as poison with the data.
+It runs on ``aclk`` (500 MHz in the reference flow).
+
+Files: ``rtl/rdma/hce_rdma.sv`` (top: issue, reservation, AR and R registers, AXI credits, read
+buffer), ``hce_rdma_split.sv`` (one command splitter per client), ``hce_rdma_slots.sv`` (slot
+table), ``hce_rdma_drain.sv`` (per-client slot order, buffer read, rotation, poison) and
+``hce_rdma_pack.sv`` (one packer and output FIFO per client). File list ``rtl/rdma/rdma.f``; it
+needs ``rtl/pkg/hce_pkg.sv`` and the common cells first. Checker:
+``dv/assert/hce_rdma_chk.sv``, bound by ``dv/assert/hce_rdma_bind.sv``.
+
+Parameters
+----------
+
+==================  ==============  ===========  ==================================================
+Parameter           Datacenter-RoT  Secure-boot  Meaning
+==================  ==============  ===========  ==================================================
+``DataWidth``       128             64           AXI data bits; a beat is ``DataWidth / 8`` bytes
+``NumOutstanding``  16              2            AXI read bursts in flight (AXI credits)
+``BufBytes``        4096            512          read buffer; 16 beats (one slot) per burst
+``NumClients``      9               3            1 + 2 x cores (descriptor fetch, core lanes)
+``ArProt``          010             010          ``ARPROT`` of every burst
+==================  ==============  ===========  ==================================================
+
+Derived: ``NumSlots = BufBytes / (16 x DataWidth / 8)``, 16 in Datacenter-RoT (16 x 256 bytes)
+and 4 in Secure-boot (4 x 128 bytes). Elaboration stops with a message when ``DataWidth`` is not
+64 or 128, ``NumOutstanding`` is not 1 to 16, ``BufBytes`` is not a multiple of one slot or
+gives fewer slots than ``NumOutstanding`` or more than 16, ``NumClients`` is not 1 to 9, or there
+are fewer slots than clients (the reservation below needs one slot per client).
+
+Ports and handshakes
+--------------------
+
+``clk_i``, ``rst_ni``
+  ``aclk`` and its synchronized active-low reset.
+
+Commands, one port per client (``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``)
+  Valid/ready; ``cmd_i`` is ``hce_pkg::rd_cmd_t``: a byte address of any alignment, a byte
+  length (0 allowed), and ``last``, which ends the client's job. The port index is the client
+  (0 descriptor fetch, 1 + 2c + l core c lane l); the ``client`` field is not used. A client
+  may give several commands per job; their bytes are packed into one stream without gaps.
+  A 0-byte command with ``last = 0`` is dropped; with ``last = 1`` it ends the job.
+
+Output streams, one per client (``out_*``)
+  ``out_valid_o``, ``out_ready_i``, ``out_data_o``, ``out_keep_o``, ``out_last_o``,
+  ``out_poison_o``, ``out_status_o``. Valid/ready, payload stable while stalled. Bytes
+  ``0 .. keep-1`` of ``out_data_o`` are valid, byte 0 in bits 7:0. Every beat but a job's last
+  is full (``keep = DataWidth / 8``); the last beat has 1 to ``DataWidth / 8`` bytes, or 0 for a
+  job of no bytes at all. ``out_poison_o`` marks a beat
+  with at least one byte from a failed read; ``out_status_o`` then says why
+  (``ST_RD_SLVERR``, ``ST_RD_DECERR``, ``ST_ECC_RDBUF``), else it is ``ST_OK``. Streams are
+  independent: one client's stalled output never stops another's.
+
+AXI4 AR and R (``m_axi_ar*``, ``m_axi_r*``)
+  As the integration guide describes: INCR bursts of 1 to 16 beats of full width, beat-aligned
+  addresses, no burst across a 4 KiB boundary, ``ARID`` = slot number (0 to ``NumSlots - 1``),
+  ``ARCACHE`` = 0010, ``ARPROT`` = ``ArProt``, ``ARLOCK``, ``ARQOS`` and ``ARREGION`` zero.
+  ``ARVALID`` and the payload come from a register slice and are held until ``ARREADY``.
+  ``RREADY`` is high from the first cycle after reset and never falls: every burst in flight owns
+  a whole slot, so the buffer always has room for its beats. R beats of different IDs may
+  arrive in any order and interleaved.
+
+RAS (``ras_inj_single_i``, ``ras_inj_double_i``, ``ras_corr_o``, ``ras_uncorr_o``)
+  While an injection input is high, every read-buffer write stores its codeword with one (two)
+  bits flipped. ``ras_corr_o`` and ``ras_uncorr_o`` are registered one-cycle pulses per read
+  word that was corrected or found uncorrectable.
+
+``idle_o``
+  No command held, every slot and AXI credit free, nothing in the read pipeline or a packer.
+
+Structure
+---------
+
+::
+
+   cmd[c] ─► split[c] ──┐ burst requests            R ─► R register (s1) ─► slot table:
+            (2-entry    │                                 write address {RID, beat count}
+             FIFO)      ▼                                            │
+                  issue arbiter (round-robin, ◄── slot credits,      ▼
+                  slot reservation)               AXI credits   read buffer (SECDED RAM,
+                        │                                       NumSlots x 16 beats,
+            ┌───────────┼────────────┐                          {RRESP, data})
+            ▼           ▼            ▼                                    │
+        AR slice    slot table    order FIFO[c] ─► head slot[c]           │
+        (ARID =     (allocate)    (issue order)        │                  │
+         slot)                                         ▼                  │
+                                         drain arbiter (round-robin) ─► buffer read
+                                                       │                  │
+                                         fill prediction, rotation amount (s1)
+                                                       │                  ▼
+                                         byte rotation, poison (s2) ◄─ decoded word
+                                                       ▼
+                                         beat register (s3) ─► pack[c] ─► out FIFO[c] ─► out[c]
+
+Pipeline and latency
+--------------------
+
+Command side, from a command handshake in cycle t:
+
+=====  ===========================================================================================
+Cycle  Work
+=====  ===========================================================================================
+t      command into the splitter's two-entry FIFO
+t+1    burst request from the FIFO head (first burst) or from the progress registers (later
+       bursts); issue arbitration; slot allocation; AR into the register slice
+t+2    ``ARVALID`` (register slice output)
+=====  ===========================================================================================
+
+A splitter offers its next burst in the cycle after a grant, so one client can issue a burst
+per cycle; the issue arbiter grants one burst per cycle over all clients.
+
+Data side, from an R handshake in cycle u:
+
+=====  ===========================================================================================
+Cycle  Work
+=====  ===========================================================================================
+u      R beat registered (``RREADY`` is a flop and always high)
+u+1    written into the read buffer at {slot = RID, beat = beats received so far}
+u+2    the beat's drain item is available; drain arbitration; buffer read issued (stage 0)
+u+3    stage 1: RAM output decoded inside the RAM wrapper; rotation amount from the client's
+       fill prediction
+u+4    stage 2: decoded word from the wrapper's output register; byte rotation; poison, status
+u+5    stage 3: rotated beat registered; packer merge; output FIFO write
+u+6    ``out_valid_o``
+=====  ===========================================================================================
+
+Where the packer holds bytes to merge with the next beat (unaligned data with more bytes to
+come), that beat leaves one item later. Each stage moves one beat per cycle, so one client alone
+can drain one beat per cycle.
+
+Command split
+-------------
+
+``hce_rdma_split`` holds two commands per client and cuts the head command into bursts. A burst
+never crosses a window of ``16 x DataWidth / 8`` bytes (256 or 128 bytes); these windows divide
+4 KiB, so no burst crosses a 4 KiB boundary (AMBA AXI and ACE Protocol Specification, section
+A3.4.1). The first burst of a command starts at the beat that holds its first byte and runs to
+the window's end or the command's end; every later burst starts on a window boundary and is 16
+beats unless it is the command's last. For each burst the splitter gives the beat-aligned
+address, ``ARLEN``, the first valid byte of beat 0, the valid bytes of the last beat, whether it
+ends the command and whether it ends the job. The per-burst arithmetic uses only the window
+offset (8 or 7 bits); the one 32-bit subtraction (bytes left) feeds only the progress registers.
+A 0-byte ``last`` command gives one burst request without AXI traffic (a close) that takes a slot
+so that the job's end passes through the client's slot order like any other burst.
+
+Issue, credits and slots
+------------------------
+
+A burst request of client c is granted when the round-robin issue arbiter picks it and:
+
+* the client may take a slot (reservation, below), and
+* for an AXI burst (not a close), an AXI credit is free and the AR register slice has room.
+
+The request terms come from registers (the splitter's FIFO head and progress registers through
+its zero-length check, the reservation and credit counts, the slice's ready), so the request path
+is little more than the arbitration.
+
+Slots
+  Slot s owns read-buffer beats ``16s .. 16s + 15`` and AXI ID s. A granted burst takes the
+  lowest free slot; one slot credit (``hce_credit_cnt``, ``NumSlots`` credits) is taken with
+  it. The slot records ``ARLEN``, the first byte of beat 0, the bytes of the last beat, whether
+  it ends a command or a job, and counts beats received and items drained. A slot and its credit
+  are freed when its last item is drained; by then every beat of its burst has arrived (an item
+  is drained only after its beat is written), so the burst's ``RLAST`` has been seen.
+
+AXI credits
+  ``NumOutstanding`` credits (``hce_credit_cnt``): one taken with each AR issued, one returned
+  with each burst's ``RLAST`` beat. In Secure-boot the 4 slots let two bursts wait for the drain
+  while two more are in flight.
+
+ID reuse
+  The ID of a burst is its slot, and a slot is reallocated only after its previous burst's last
+  beat has been received and drained, so an ID is never reused while a burst with that ID is
+  outstanding. A freed slot can be allocated in the next cycle; its new AR leaves one cycle later,
+  after the buffer read of the old burst's last beat.
+
+Reservation
+  A client that holds no slot may take one whenever a slot is free; a client that holds slots
+  takes another only while more slots are free than there are clients holding none. A register
+  ``resv_spare_q`` keeps "free slots minus clients holding none"; it starts at
+  ``NumSlots - NumClients``, never goes below zero, and moves by at most one per cycle (a take by
+  a client that held slots lowers it; a free that leaves its client with slots raises it; the
+  other cases leave it). So every client can always get a slot. Without this rule a client whose
+  output is stalled could hold every slot while its consumer waits for another client's data (two
+  lanes of one paired core, say), and neither would ever move: a deadlock between credits and
+  slots. With it, a stalled client holds at most ``NumSlots - (NumClients - 1)`` slots and every
+  other client progresses at least one burst at a time.
+
+Reorder by ID
+-------------
+
+R beats are written into their slot at the next beat position of that slot: the write address
+is {RID, beats received}. Beats of different IDs may come in any order and interleaved; beats of
+one ID come in order (AXI4). Each client keeps its slots in issue order: a FIFO of slot numbers,
+then a register slice whose output register holds the client's head slot. The drain takes items
+only from each client's head slot, in beat order, and pops the head at the slot's last item, so
+each client sees its bytes in command order whatever order the memory answered in. The order
+FIFO holds ``NumSlots`` entries, enough for every slot.
+
+Drain
+-----
+
+A slot offers one item at a time: a data beat once it has arrived, and after the last beat of a
+burst that ends a job (or for a close), one flush item. A client requests the drain when its head
+slot's item is available and its packer has room: output FIFO level plus the client's items in
+stages 1 to 3 below ``OutDepth`` (5). An item counts against the room from its grant until its
+beat leaves the output FIFO, at least four cycles at one beat per cycle; the fifth entry keeps a
+stream at one beat per cycle. The head slot's item flags are selected per client before the
+arbiter, so the pop and free strobes after the grant are one-hot AND-OR terms. The clients share
+the buffer's single read port by round-robin.
+
+Realignment
+-----------
+
+Each item carries ``lo``, the first valid byte in its beat (the command's first byte offset for
+beat 0 of a command's first burst, else 0), and its byte count. The packer keeps ``fill`` bytes
+of a partial output beat. Byte ``lo`` of the item must land at byte ``fill`` of the output, so
+output byte j takes input byte ``(j + lo - fill) mod DataWidth / 8``.
+
+The rotation and the packer's merge are in different cycles. The drain keeps, per client, a
+prediction of the packer's ``fill`` modulo the beat size: it advances by each data item's byte
+count in stage 1 and returns to 0 after a job's last data beat and after a flush item, exactly as
+the packer's ``fill`` does. Items of one client pass stage 1 in the order they reach the packer,
+so stage 1 computes the rotation amount ``lo - fill`` (4 or 3 bits) and registers it. Stage 2
+rotates the registered RAM word by that registered amount (a byte multiplexer of ``log2`` beat
+bytes levels); stage 3 registers the result. The packer then only merges: bytes below ``fill``
+from its hold register, the rest from the rotated beat (a per-byte 2:1 multiplexer selected by a
+compare of a register with a constant), and writes its output FIFO.
+
+Packing rules (``hce_rdma_pack``):
+
+* held plus new bytes of at least one beat: a full beat goes out; bytes past it stay held;
+* a full beat that ends a command but not the job is held, so that a following 0-byte last
+  command marks it last instead of adding an empty beat;
+* the data beat that ends a job goes out with ``last`` if its bytes fit in one beat; otherwise
+  the full beat goes out and the flush item sends the rest with ``last``;
+* a flush item after a closed job sends nothing; one that finds the job open (a 0-byte last
+  command) sends the held bytes, possibly none, with ``last``.
+
+Poison
+------
+
+The read buffer stores ``RRESP`` with each beat, under the same SECDED code as the data. In stage
+2 a data item is poisoned when the buffer word is uncorrectable (``ST_ECC_RDBUF``), else when the
+stored ``RRESP`` is DECERR (``ST_RD_DECERR``) or SLVERR (``ST_RD_SLVERR``). The poison flag and
+status travel with the bytes: an output beat is poisoned when any of its bytes is, and bytes held
+across beats keep their poison and status. The job's stream always runs to its last beat, so the
+consumer sees the whole length and ends the job with the status. A burst with an error response
+still returns all its beats, so slots and credits are freed as usual; the read DMA never hangs on
+an error. Corrected words give ``ras_corr_o`` and the data is used.
+
+Bandwidth for the 75% target
+----------------------------
+
+The specification's limit: four concurrent 4 KiB jobs with a 100-cycle memory latency keep read
+data valid on at least 75% of ``aclk`` cycles (Datacenter-RoT, 16 bytes per beat).
+
+* Bytes in flight to cover the latency: 100 cycles x 16 bytes = 1,600 bytes, 6.25 bursts of 256
+  bytes, plus about 3 cycles of issue and AR register, 7 bursts.
+* A slot is held from allocation through the latency, its 16 beats and the drain of its last
+  beat: about 2 + 100 + 16 + 3 = 121 cycles, so one beat per cycle needs 121 / 16 = 7.6 slots
+  busy. With four active clients the reservation keeps 5 slots for the five idle clients and
+  leaves 11 to the four active ones (8 to a single active client): above 7.6. AXI credits
+  (16) are not the limit.
+* Issue: one burst per cycle at most, one every 16 cycles needed.
+* R channel and read buffer: one beat written and one beat read per cycle (two-port RAM);
+  the drain is one beat per cycle over all clients, which equals the bus rate.
+* Total: 4 x 4,096 bytes = 1,024 beats; ideally 1,024 cycles after a start-up of about 103
+  cycles, 91% of the cycles from the first command to the last beat; at least 75% is met as long
+  as the consumers take 12 bytes per cycle in total (the architecture's cycle budgets give
+  15.5 bytes per cycle for four SHAKE256 cores).
+
+Timing
+------
+
+The paths that set ``aclk`` (2.0 ns) and how they are cut:
+
+* Issue: request terms come from registers through shallow logic (split FIFO head and progress
+  registers, reservation and credit flags); the 9-way round-robin arbiter, an AND-OR
+  multiplexer of the granted burst into the AR register slice, and the slot allocation enables.
+  The splitter's burst arithmetic is on 8-bit window offsets.
+* Drain: per-slot item flags are compares of registers (no adder); a 16:1 selection by the
+  registered head slot, the 9-way arbiter, and one-hot AND-OR terms to the buffer read address,
+  the slot counters and the order FIFO pop.
+* Realignment: split over three registers as above (rotation amount, rotated beat, merged beat).
+* SECDED: the RAM wrapper registers the RAM output and registers the decoded word (read latency
+  2); the decode has a cycle of its own.
+* R input: registered before the buffer write; ``RREADY`` is a flop.
+
+This is the design's allocation; the block has not been synthesized or timed.
+
+Ordering and hazards
+--------------------
+
+* A client's bytes leave in command order; clients are independent.
+* An R beat is written at u+1 and its item is available at u+2, after the write: a read never
+  meets its own write in the RAM.
+* A freed slot's buffer beats are not overwritten before they are read: the last item's read is
+  issued in the cycle of the free, and the new burst's first beat arrives at least three cycles
+  later.
+* Beats with an ID that has no slot, or past the burst's length, are not written (and are
+  assertion failures).
+* Reset under traffic: every control register is reset; ``RREADY`` is low during reset. AXI has
+  no way to cancel a burst, so R beats of bursts issued before the reset can still arrive after
+  it. They are dropped while their ID has no slot, but if a new burst has taken that ID by then,
+  they would be taken as its data. The interconnect must therefore be drained or reset together
+  with the block.
+
+Assertions
+----------
+
+``hce_rdma_chk`` (bound to every ``hce_rdma``) checks, as concurrent assertions:
+
+* handshakes (``hce_hs_chk``): AR, R, every client's command and output stream (valid held until
+  ready, payload stable and known);
+* burst rules: INCR, full-width size, beat-aligned address, ``ARLEN`` at most 15, no 4 KiB
+  crossing, ``ARID`` a slot number, at most ``NumOutstanding`` bursts in flight, no ID reused
+  while in flight, every R beat for an ID in flight, ``RLAST`` exactly on the burst's last beat,
+  ``RREADY`` high out of reset (the in-flight model uses the ports only);
+* credits: slot and AXI credits within 0 to their maximum, slot credits plus busy slots equal
+  ``NumSlots``, AXI credits plus bursts in flight at most ``NumOutstanding``, a burst issued only
+  with a slot credit into a free slot and an AR only with an AXI credit, a slot freed only when
+  busy;
+* reservation: held slots per client plus free slots equal ``NumSlots``; free slots at least the
+  clients holding none; the spare register equals their difference;
+* one-hot selects: issue grant, drain grant, free strobe (and the free strobe is the granted
+  client's);
+* the drain's room count (items in flight plus FIFO level at most ``OutDepth``), no write to a
+  full order or output FIFO;
+* streams: full beats before a job's last, keep within the beat, poison and status agree, a last
+  beat only for a job whose last command was taken;
+* RAS pulses exclusive; ``idle_o`` only with nothing in flight, no slot busy and no output beat.
+
+The common cells carry their own checkers (FIFOs, register slices, credit counters, arbiters,
+SECDED RAM).
+
+What was run
+------------
+
+* Lint: Verilator ``-Wall`` and slang (``lint/slang.flags``) on ``hce_rdma`` alone at
+  ``DataWidth`` 128 and 64, ``NumOutstanding`` 16 and 2, with 9, 3 and 1 clients, and on
+  ``hce_top`` in both configurations (``make lint-verilator lint-slang``): clean.
+* Yosys ``read_slang`` with ``lint/elab_check.ys`` on ``hce_rdma`` alone in both
+  configurations: no latch, combinational loop, undriven or multiply driven net.
+* The top-level tests run the read DMA in both configurations; their memory model answers
+  bursts of different IDs out of order. The top-level read bandwidth test (four 4 KiB SHAKE256
+  jobs, 100-cycle memory, Datacenter-RoT) measured read data valid on 89.3% of the cycles of its
+  window (limit 75%). The top-level groups basic, errors, traffic and reset were also run with
+  this unit's checker bound, in both configurations, without an assertion failure.
+* A development harness of the read DMA alone (not part of the project's test suite; its
+  memory returns the bursts of different IDs out of order and interleaved, with random latency)
+  was run with the checker bound, at Datacenter-RoT and Secure-boot parameters: random
+  multi-command jobs of 0 to 700 bytes at random alignment on every client with random output
+  backpressure; SLVERR and DECERR ranges (poison and status checked per job); one client's output
+  stalled for 4,000 cycles while it holds slots (every other client finished within about 1,200
+  cycles; on a copy with the reservation removed they finished only after the stall ended);
+  four 4 KiB jobs on four clients with a 100-cycle memory latency and outputs always ready: R
+  beats on 1,028 of the 1,212 cycles from the first command to the last beat (84.8%; 82.9% with
+  each output ready on 30% of cycles).
+  In Secure-boot (two bursts in flight, 64-bit) the same one-job test gives 25%; the 75% limit is
+  the specification's for Datacenter-RoT only.
+
+Not built
+---------
+
+* No testbench of the read DMA alone is in the project; the development harness above is not
+  part of it. The top-level tests do not bind this unit's checker.
+* ``err_addr_o`` of the read buffer is not used: the RAS unit logs the job's status, not the
+  buffer address.
+* No QoS or priority between clients beyond round-robin; no early ``RREADY`` throttling.
+* The read DMA does not defend against R beats of bursts issued before a reset (see above).
