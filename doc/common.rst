@@ -151,18 +151,34 @@ hce_pulse_sync: pulse synchronizer
 ----------------------------------
 
 Function
-  A one-cycle ``src_pulse_i`` toggles a source flop; the toggle crosses through
-  ``hce_sync_2ff`` and each change gives one ``dst_pulse_o`` cycle.
+  Carries single-cycle events from one clock domain to another with a four-phase
+  request/acknowledge over two ``hce_sync_2ff`` cells. An event raises the source request; the
+  destination gives one ``dst_pulse_o`` cycle on the request's rising edge and returns the
+  synchronized request as the acknowledge; the source lowers the request on the acknowledge
+  and is idle again once the acknowledge has fallen. Events that arrive while a transfer is
+  under way are merged into one pending event, sent next: close events may merge, none is
+  lost, so a burst of N events gives 1 to N destination pulses, the last of them after the
+  burst's last event. After its reset the destination ignores a request already high: an
+  event in flight across a reset of the destination alone is dropped, never duplicated, and a
+  reset of either domain alone gives no destination pulse. A request raised before the
+  destination's first rising edge after the release of its reset is one the destination finds
+  already high (it cannot tell the two apart), and may be dropped too. After its reset the
+  source waits two of its cycles for a sampled acknowledge; an event in the first
+  2 + 3 x (destination period / source period) source cycles after the release of a source
+  reset may still merge into a transfer that started before the reset and be shown before it
+  (software-visible events such as abort are not sent during reset recovery).
 Parameters
   None.
 Ports
   ``src_clk_i``, ``src_rst_ni``, ``src_pulse_i``; ``dst_clk_i``, ``dst_rst_ni``,
   ``dst_pulse_o``.
 Latency
-  3 to 4 destination cycles. Pulses closer together than about four destination cycles plus
-  one source cycle may merge; users send only events that tolerate that or space them out.
+  2 to 3 destination cycles from the source edge that starts a transfer. A transfer keeps the
+  source busy for about 6 destination plus 6 source cycles; events closer together than that
+  are merged, so users send only events that tolerate merging (counts must travel through
+  ``hce_fifo_async`` or a Gray-coded counter).
 Handshakes
-  None.
+  None at the ports (events are single-cycle strobes).
 
 hce_rst_sync: reset synchronizer
 --------------------------------
@@ -360,17 +376,27 @@ hce_reg_slice       order, no loss, registered outputs, one word     Width 1, 37
                     per cycle, random valid/ready
 hce_sync_2ff,       reset value, two-edge latency, asynchronous      Width 1 and 4
 hce_rst_sync        assertion, release on the second edge
-hce_pulse_sync      one pulse per spaced source pulse within 2 to 4  ten clock ratios
-                    destination edges (cc_pulse_sync); bursts of 2
-                    to 5 pulses in consecutive source cycles give
-                    at least one pulse (cc_pulse_sync_burst, which
-                    fails on the present cell: with the source
-                    clock faster, an even number of merged pulses
-                    gives no destination pulse); a reset of either
-                    domain alone gives no pulse
-                    (cc_pulse_sync_reset, which fails on the
-                    present cell: one spurious pulse when the
-                    source toggle is high)
+hce_pulse_sync      one pulse of one cycle per event spaced a        ten clock ratios
+                    whole transfer (8 destination plus 8 source      (either side faster up
+                    cycles) apart, within 2 to 4 destination edges   to 9.7:1, near-equal,
+                    (cc_pulse_sync); bursts of 1 to 8 events at      jitter, three random)
+                    random gaps give 1 to N pulses, one after the
+                    last event, and never fewer pulses than bursts
+                    once quiet (cc_pulse_sync_burst); a reset of
+                    either domain alone, idle, in flight and just
+                    after the destination pulse, gives no pulse
+                    without an event and never more pulses than
+                    events; an event after the reset is shown
+                    after it, except one taken before the first
+                    destination edge after a destination reset
+                    (may be dropped) or, after a source reset that
+                    follows an event, within the first 2 + 3 x
+                    (destination period / source period) source
+                    cycles (may merge into the transfer under way,
+                    which must then be shown); events are sent
+                    both within and after that window, and the
+                    excepted ones are counted and reported
+                    (cc_pulse_sync_reset)
 hce_clk_gate        gated edge exactly when the enable of the        one
                     cycle before was high, no glitch or short phase
 ==================  ===============================================  =========================

@@ -1,7 +1,6 @@
 # The whole block, hce_top, in dependency order: packages, common cells, units, top level.
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
-rtl/common/hce_pulse_sync.sv
 rtl/csr/hce_csr_pkg.sv
 -f rtl/csr/csr.f
 -f rtl/qmgr/qmgr.f
