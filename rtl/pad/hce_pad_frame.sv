@@ -3,37 +3,39 @@
 // Function: counts the words of the block, forwards packer words, zero-fills to the block end
 // after a fill marker (bytepad), and after the pad marker places the first padding byte right
 // after the last byte, zeros, and either the SHA-2 length field in the last one or two words
-// (FIFO 180-4 section 5.1; a new block when the field does not fit) or the final 1 of pad10*1
-// in bit 7 of the block's last byte (FIPS 202 section 5.1). The length is a 128-bit bit count
-// made of a registered count of full words and the byte count of the final word. SHA-2 words
-// are byte-reversed into big-endian order; Keccak lanes pass in stream (little-endian) order.
+// (FIPS 180-4 section 5.1; a new block when the field does not fit) or the final 1 of pad10*1
+// in bit 7 of the block's last byte (FIPS 202 section 5.1). The length field is the bit count
+// of the pass, built from a registered count of full words and the byte count of the final
+// word, zero-extended to 64 or 128 bits. SHA-2 words are byte-reversed into big-endian order;
+// Keccak lanes pass in stream (little-endian) order.
 // Latency: none (the word is built from the packer's registered word); one word per cycle.
 // Handshakes: pk_valid_i/pk_ready_o from the packer; out_valid_o/out_ready_i to the lane
 // multiplexer. pass_start_i arms the framer for a pass; done_o is high after the word with
-// msg_last has left.
+// msg_last has left. clr_i (abort) returns the framer to idle at once.
 
 `default_nettype none
 
 module hce_pad_frame
   import hce_pad_pkg::*;
 (
-  input  wire logic                clk_i,        // eclk
-  input  wire logic                rst_ni,       // eclk reset, active low
-  input  wire logic                pass_start_i, // pulse: a pass starts in this lane
-  input  wire lane_cfg_t           cfg_i,        // pass configuration
-  // Packer words
-  input  wire logic                pk_valid_i,   // word present
-  output logic                     pk_ready_o,   // word taken
-  input  wire logic [63:0]         pk_data_i,    // bytes, byte 0 in bits 7:0, zero above cnt
-  input  wire logic [CNT_W-1:0]    pk_cnt_i,     // valid bytes 0..8
-  input  wire mark_e               pk_mark_i,    // marker ending the run
-  // Block words
-  output logic                     out_valid_o,  // word present
-  input  wire logic                out_ready_i,  // word taken
-  output logic [63:0]              out_data_o,   // word in core order
-  output logic                     out_blk_last_o,
-  output logic                     out_msg_last_o,
-  output logic                     done_o        // the pass's final word has left
+    input  wire logic                    clk_i,           // eclk
+    input  wire logic                    rst_ni,          // eclk reset, active low
+    input  wire logic                    clr_i,           // abort: back to idle, nothing sent
+    input  wire logic                    pass_start_i,    // pulse: a pass starts in this lane
+    input  wire frame_cfg_t              cfg_i,           // block framing of the pass
+    // Packer words
+    input  wire logic                    pk_valid_i,      // word present
+    output logic                         pk_ready_o,      // word taken
+    input  wire logic       [WORD_W-1:0] pk_data_i,       // byte 0 in 7:0, zero above cnt
+    input  wire logic       [ CNT_W-1:0] pk_cnt_i,        // valid bytes 0..8
+    input  wire mark_e                   pk_mark_i,       // marker ending the run
+    // Block words
+    output logic                         out_valid_o,     // word present
+    input  wire logic                    out_ready_i,     // word taken
+    output logic            [WORD_W-1:0] out_data_o,      // word in core order
+    output logic                         out_blk_last_o,
+    output logic                         out_msg_last_o,
+    output logic                         done_o           // the pass's final word has left
 );
 
   // Framer states.
@@ -46,54 +48,56 @@ module hce_pad_frame
     FR_DONE  = 3'd5   // final word sent
   } fr_state_e;
 
-  fr_state_e           fr_state_q;
-  fr_state_e           fr_state_d;
-  logic [BLKW_W-1:0]   fr_widx_q;      // word index in the block
-  logic [BLKW_W-1:0]   fr_widx_d;
-  logic                fr_final_q;     // the block in FR_TAIL is the pass's final block
-  logic                fr_final_d;
-  logic [WCNT_W-1:0]   fr_wcnt_q;      // full words of the pass (SHA-2 length)
-  logic [WCNT_W-1:0]   fr_wcnt_d;
-  logic [2:0]          fr_tailb_q;     // bytes of the final partial word (SHA-2 length)
-  logic [2:0]          fr_tailb_d;
-  logic                fr_cnt_en;
+  fr_state_e                fr_state_q;
+  fr_state_e                fr_state_d;
+  logic      [  BLKW_W-1:0] fr_widx_q;  // word index in the block
+  logic      [  BLKW_W-1:0] fr_widx_d;
+  logic                     fr_final_q;  // the block in FR_TAIL is the pass's final block
+  logic                     fr_final_d;
+  logic      [  WCNT_W-1:0] fr_wcnt_q;  // full words of the pass (SHA-2 length)
+  logic      [  WCNT_W-1:0] fr_wcnt_d;
+  logic      [   OFF_W-1:0] fr_tailb_q;  // bytes of the final partial word (SHA-2 length)
+  logic      [   OFF_W-1:0] fr_tailb_d;
+  logic                     fr_cnt_en;
 
-  logic                fr_fire;        // output word taken
-  logic                fr_blk_end;     // this word is the block's last
-  logic [BLKW_W-1:0]   fr_len_words;   // words of the length field (0 for Keccak)
-  logic                fr_fits;        // a padding byte at this index leaves room for the length
-  logic [63:0]         fr_word;        // word in stream order
-  logic                fr_padb_here;   // this word carries the padding byte
-  logic [2:0]          fr_padb_pos;    // its byte position
-  logic                fr_final_word;  // this word carries msg_last
-  logic                fr_len_word;    // this word is a length word (already big-endian)
-  logic [127:0]        fr_bit_len;
+  logic                     fr_fire;  // output word taken
+  logic                     fr_blk_end;  // this word is the block's last
+  logic      [  BLKW_W-1:0] fr_len_words;  // words of the length field (0 for Keccak)
+  logic                     fr_fits;  // a padding byte at this index leaves room for the length
+  logic      [  WORD_W-1:0] fr_word;  // word in stream order
+  logic                     fr_padb_here;  // this word carries the padding byte
+  logic      [   OFF_W-1:0] fr_padb_pos;  // its byte position
+  logic                     fr_final_word;  // this word carries msg_last
+  logic                     fr_len_word;  // this word is a length word (already big-endian)
+  logic      [LEN128_W-1:0] fr_bit_len;  // length field of the pass, in bits
+  logic      [  BLKW_W-1:0] fr_last_idx;  // index of the block's last word
 
-  assign fr_blk_end   = (fr_widx_q == (cfg_i.blk_words - BLKW_W'(1)));
-  assign fr_len_words = cfg_i.sha2 ? (cfg_i.len128 ? BLKW_W'(2) : BLKW_W'(1)) : '0;
+  assign fr_last_idx  = cfg_i.blk_words - BLKW_ONE;
+  assign fr_blk_end   = (fr_widx_q == fr_last_idx);
+  assign fr_len_words = cfg_i.sha2 ? (cfg_i.len128 ? BLKW_TWO : BLKW_ONE) : '0;
   assign fr_fits      = (fr_widx_q < (cfg_i.blk_words - fr_len_words));
-  assign fr_bit_len   = {fr_wcnt_q, fr_tailb_q, 3'b000};
+  assign fr_bit_len   = LEN128_W'({fr_wcnt_q, fr_tailb_q, 3'b000});
   assign fr_fire      = out_valid_o && out_ready_i;
 
   // Output word and its flags, by state.
   always_comb begin
-    out_valid_o    = 1'b0;
-    pk_ready_o     = 1'b0;
-    fr_word        = '0;
-    fr_padb_here   = 1'b0;
-    fr_padb_pos    = '0;
-    fr_len_word    = 1'b0;
-    fr_final_word  = 1'b0;
+    out_valid_o   = 1'b0;
+    pk_ready_o    = 1'b0;
+    fr_word       = '0;
+    fr_padb_here  = 1'b0;
+    fr_padb_pos   = '0;
+    fr_len_word   = 1'b0;
+    fr_final_word = 1'b0;
     unique case (fr_state_q)
       FR_DATA: begin
         // A fill marker with no bytes at a block start adds nothing: the run was aligned.
         out_valid_o = pk_valid_i &&
                       !((pk_mark_i == MARK_FILL) && (pk_cnt_i == '0) && (fr_widx_q == '0));
-        pk_ready_o  = out_ready_i || !out_valid_o;
-        fr_word     = pk_data_i;
-        if ((pk_mark_i == MARK_PAD) && (pk_cnt_i != CNT_W'(8))) begin
-          fr_padb_here = 1'b1;
-          fr_padb_pos  = pk_cnt_i[2:0];
+        pk_ready_o = out_ready_i || !out_valid_o;
+        fr_word = pk_data_i;
+        if ((pk_mark_i == MARK_PAD) && (pk_cnt_i != CNT_WORD)) begin
+          fr_padb_here  = 1'b1;
+          fr_padb_pos   = pk_cnt_i[OFF_W-1:0];
           fr_final_word = !cfg_i.sha2 && fr_blk_end;
         end
       end
@@ -111,10 +115,10 @@ module hce_pad_frame
         if (fr_final_q && cfg_i.sha2) begin
           if (fr_blk_end) begin
             fr_len_word = 1'b1;
-            fr_word     = fr_bit_len[63:0];
-          end else if (cfg_i.len128 && (fr_widx_q == (cfg_i.blk_words - BLKW_W'(2)))) begin
+            fr_word     = fr_bit_len[WORD_W-1:0];
+          end else if (cfg_i.len128 && (fr_widx_q == (cfg_i.blk_words - BLKW_TWO))) begin
             fr_len_word = 1'b1;
-            fr_word     = fr_bit_len[127:64];
+            fr_word     = fr_bit_len[LEN128_W-1:WORD_W];
           end
         end
       end
@@ -122,11 +126,11 @@ module hce_pad_frame
       end
     endcase
     if (fr_padb_here) begin
-      fr_word = fr_word | ({56'h0, cfg_i.pad_byte} << {fr_padb_pos, 3'b000});
+      fr_word = fr_word | (WORD_W'(cfg_i.pad_byte) << {fr_padb_pos, 3'b000});
     end
     // The final 1 of pad10*1 is bit 7 of the last byte of the rate.
     if (fr_final_word && !cfg_i.sha2) begin
-      fr_word[63] = 1'b1;
+      fr_word[WORD_W-1] = 1'b1;
     end
   end
 
@@ -150,7 +154,7 @@ module hce_pad_frame
           unique case (pk_mark_i)
             MARK_FILL: fr_state_d = fr_blk_end ? FR_DATA : FR_ZFILL;
             MARK_PAD: begin
-              if (pk_cnt_i == CNT_W'(8)) begin
+              if (pk_cnt_i == CNT_WORD) begin
                 fr_state_d = FR_PADB;
               end else if (fr_final_word) begin
                 fr_state_d = FR_DONE;
@@ -198,7 +202,7 @@ module hce_pad_frame
     if (pass_start_i) begin
       fr_widx_d = '0;
     end else if (fr_fire) begin
-      fr_widx_d = fr_blk_end ? '0 : (fr_widx_q + BLKW_W'(1));
+      fr_widx_d = fr_blk_end ? '0 : (fr_widx_q + BLKW_ONE);
     end
   end
 
@@ -213,17 +217,21 @@ module hce_pad_frame
       fr_cnt_en  = 1'b1;
     end else if (fr_fire && (fr_state_q == FR_DATA)) begin
       fr_cnt_en = 1'b1;
-      if (pk_cnt_i == CNT_W'(8)) begin
-        fr_wcnt_d = fr_wcnt_q + WCNT_W'(1);
+      if (pk_cnt_i == CNT_WORD) begin
+        fr_wcnt_d = fr_wcnt_q + 1'b1;
       end else begin
-        fr_tailb_d = pk_cnt_i[2:0];
+        fr_tailb_d = pk_cnt_i[OFF_W-1:0];
       end
     end
   end
 
-  // Registers
+  // Registers. The abort clear wins over every transition.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fr_state_q <= FR_IDLE;
+      fr_widx_q  <= '0;
+      fr_final_q <= 1'b0;
+    end else if (clr_i) begin
       fr_state_q <= FR_IDLE;
       fr_widx_q  <= '0;
       fr_final_q <= 1'b0;

@@ -1,18 +1,49 @@
-// Framing unit definitions: segment encoding, per-lane pass configuration and the encoders of
-// NIST SP 800-185 section 2.3 (left_encode, right_encode) used to build header bytes.
+// Framing unit definitions: segment encoding, per-lane pass configuration, named widths and
+// byte counts, and the encoders of NIST SP 800-185 section 2.3.1 (left_encode, right_encode).
 //
-// Function: shared by hce_pad, hce_pad_seq, hce_pad_lane, hce_pad_pack and hce_pad_frame.
-// Byte vectors are little-endian (byte 0 in bits 7:0), the order of the byte stream.
+// Function: shared by hce_pad, hce_pad_seq, hce_pad_dec, hce_pad_lane, hce_pad_pack and
+// hce_pad_frame. Byte vectors are little-endian (byte 0 in bits 7:0), the order of the stream.
 // Latency and handshakes: none (definitions only).
 
 `default_nettype none
 
 package hce_pad_pkg;
 
+  // ---------------------------------------------------------------------------------------------
+  // Widths and byte counts
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned LEN_W = hce_pkg::LEN_W;  // byte length fields
+  localparam int unsigned KEY_W = hce_pkg::KEY_W;  // key slot payload
+  localparam int unsigned KEY_LEN_W = hce_pkg::KEY_LEN_W;  // key length in bytes
   localparam int unsigned SEG_W = 4;  // segment index width
+  localparam int unsigned SEG_NUM = 16;  // segment encodings
+  localparam int unsigned CNT_W = 4;  // byte count 0..8 of one chunk or word
+  localparam int unsigned OFF_W = 3;  // byte offset 0..7 inside a word
+  localparam int unsigned BLKW_W = 5;  // 64-bit words per block, up to 21
+  localparam int unsigned WORD_W = 64;  // block word and chunk width
+  localparam int unsigned LE24_W = 32;  // left_encode of a value below 2^24: 4 bytes
+  localparam int unsigned RE40_W = 48;  // right_encode of a value below 2^40: 6 bytes
+  localparam int unsigned KHDR_W = 40;  // left_encode(rate) || left_encode(8 key bytes)
+  localparam int unsigned HDR2_W = 32;  // left_encode(8 s_len)
+  // Full 64-bit words of one pass, for the SHA-2 length field. A pass is at most one HMAC key
+  // block (128 bytes) plus a message of 2^LEN_W - 1 bytes, under 2^(LEN_W + 1) bytes; the
+  // 64- or 128-bit length field is this count, zero-extended (FIPS 180-4 section 5.1).
+  localparam int unsigned WCNT_W = LEN_W - 2;
+  localparam int unsigned LEN128_W = 128;  // SHA-384/512 length field
 
-  // Segments of one pass, in stream order. A pass runs the enabled segments in this order; the
-  // order of the values is the order of the stream and is relied on by the sequencing logic.
+  localparam logic [CNT_W-1:0] CNT_ZERO = 0;
+  localparam logic [CNT_W-1:0] CNT_WORD = 8;  // bytes in a full word
+  localparam logic [CNT_W-1:0] CNT_KMAC = 8;  // bytes of the KMAC header chunk
+  localparam logic [CNT_W-1:0] CNT_LE_RATE = 2;  // bytes of left_encode(rate), rate < 256
+  localparam logic [BLKW_W-1:0] BLKW_ONE = 1;
+  localparam logic [BLKW_W-1:0] BLKW_TWO = 2;
+  localparam logic [BLKW_W-1:0] BLKW_SHA256 = 8;  // words of a SHA-224/256 block
+
+  // ---------------------------------------------------------------------------------------------
+  // Segments
+  // ---------------------------------------------------------------------------------------------
+  // Segments of one pass, in stream order. A pass runs its enabled segments in this order; the
+  // order of the values is the order of the stream and is relied on by the segment sequencer.
   typedef enum logic [SEG_W-1:0] {
     SEG_IDLE  = 4'd0,   // no pass running
     SEG_HKEY  = 4'd1,   // HMAC key block K0 ^ ipad or K0 ^ opad (FIPS 198-1 section 4)
@@ -32,8 +63,6 @@ package hce_pad_pkg;
     SEG_DONE  = 4'd15   // pass finished in this lane
   } seg_e;
 
-  localparam int unsigned SEG_NUM = 16;
-
   // Marker that ends a run of bytes in the packer: nothing, zero fill to the block end, or the
   // end-of-pass padding.
   typedef enum logic [1:0] {
@@ -42,91 +71,119 @@ package hce_pad_pkg;
     MARK_PAD  = 2'd2
   } mark_e;
 
-  // Padding bytes (FIPS 180-4 section 5.1.1; FIPS 202 sections 5.1 and 6; NIST SP 800-185
-  // section 3.3): the first padding byte holds the domain suffix and the first 1 of pad10*1.
-  localparam logic [7:0] PADB_SHA2   = 8'h80;
-  localparam logic [7:0] PADB_SHA3   = 8'h06;
-  localparam logic [7:0] PADB_SHAKE  = 8'h1f;
-  localparam logic [7:0] PADB_CSHAKE = 8'h04;
-  localparam logic [7:0] HMAC_IPAD   = 8'h36;
-  localparam logic [7:0] HMAC_OPAD   = 8'h5c;
-  // "KMAC" as bytes, little-endian: 'K' first.
-  localparam logic [31:0] KMAC_NAME  = 32'h43414d4b;
-
-  localparam int unsigned HDR_BYTES  = 8;  // largest header chunk
-  localparam int unsigned CNT_W      = 4;  // byte count 0..8 of one chunk
-  localparam int unsigned BLKW_W     = 5;  // words per block, up to 21
-  localparam int unsigned WCNT_W     = 122;  // full 64-bit words of a SHA-2 pass (128-bit length)
-
-  // Pass configuration of one lane, stable from pass start to pass end.
+  // One chunk of bytes from a lane's sources to its packer: bytes 0 .. cnt-1 of data (the
+  // bytes above cnt are don't-care), or a marker with cnt = 0.
   typedef struct packed {
-    logic                   sha2;       // Merkle-Damgard padding with the length field
-    logic                   len128;     // 128-bit length field (two words)
-    logic [BLKW_W-1:0]      blk_words;  // 64-bit words per block (8, 16, or the rate lanes)
-    logic [7:0]             pad_byte;   // first padding byte
-    logic                   hkey;       // the pass starts with an HMAC key block
-    logic [7:0]             hkey_pad;   // ipad or opad
-    logic                   cust;       // bytepad(encode_string(N) || encode_string(S))
-    logic                   n_strm;     // N comes from the stream (else "KMAC" is in hdr)
-    logic                   kmac;       // bytepad(encode_string(K)) and right_encode(L)
-    logic                   msg;        // the message stream is part of this pass
-    logic                   fb;         // the inner digest is part of this pass
-    logic [63:0]            hdr;        // SEG_HDR bytes
-    logic [CNT_W-1:0]       hdr_cnt;
-    logic [31:0]            hdr2;       // SEG_HDR2 bytes
-    logic [CNT_W-1:0]       hdr2_cnt;
-    logic [47:0]            renc;       // SEG_RENC bytes
-    logic [CNT_W-1:0]       renc_cnt;
-    logic [15:0]            n_len;
-    logic [15:0]            s_len;
-    logic [31:0]            msg_len;
+    logic [WORD_W-1:0] data;
+    logic [CNT_W-1:0]  cnt;
+    mark_e             mark;
+  } chunk_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Padding and HMAC constants
+  // ---------------------------------------------------------------------------------------------
+  // First padding byte (FIPS 180-4 section 5.1.1; FIPS 202 sections 5.1 and 6; NIST SP 800-185
+  // section 3.3): the domain suffix followed by the first 1 of pad10*1.
+  localparam logic [7:0] PADB_SHA2 = 8'h80;
+  localparam logic [7:0] PADB_SHA3 = 8'h06;
+  localparam logic [7:0] PADB_SHAKE = 8'h1f;
+  localparam logic [7:0] PADB_CSHAKE = 8'h04;
+  localparam logic [7:0] HMAC_IPAD = 8'h36;
+  localparam logic [7:0] HMAC_OPAD = 8'h5c;
+  // "KMAC" as bytes, little-endian: 'K' first (NIST SP 800-185 section 4.3.1).
+  localparam logic [31:0] KMAC_NAME = 32'h43414d4b;
+  // left_encode(32), the bit length of "KMAC": bytes 01 20.
+  localparam logic [15:0] LE_KMAC_NAME_LEN = 16'h2001;
+  // First byte of left_encode(rate): the rate is below 256, one byte.
+  localparam logic [7:0] LE_ONE_BYTE = 8'h01;
+
+  // ---------------------------------------------------------------------------------------------
+  // Pass configuration of one lane, stable from pass start to pass end
+  // ---------------------------------------------------------------------------------------------
+  // Block framing: the part of the pass configuration that the framer uses.
+  typedef struct packed {
+    logic              sha2;       // Merkle-Damgard padding with the length field
+    logic              len128;     // 128-bit length field (two words)
+    logic [BLKW_W-1:0] blk_words;  // 64-bit words per block (8, 16, or the rate lanes)
+    logic [7:0]        pad_byte;   // first padding byte
+  } frame_cfg_t;
+
+  typedef struct packed {
+    frame_cfg_t        frm;       // block framing
+    logic              hkey;      // the pass starts with an HMAC key block
+    logic [7:0]        hkey_pad;  // ipad or opad
+    logic              cust;      // bytepad(encode_string(N) || encode_string(S))
+    logic              n_strm;    // N comes from the stream (else "KMAC" is in hdr)
+    logic              kmac;      // bytepad(encode_string(K)) and right_encode(L)
+    logic              msg;       // the message stream is part of this pass
+    logic              fb;        // the inner digest is part of this pass
+    logic [WORD_W-1:0] hdr;       // SEG_HDR bytes
+    logic [CNT_W-1:0]  hdr_cnt;
+    logic [HDR2_W-1:0] hdr2;      // SEG_HDR2 bytes
+    logic [CNT_W-1:0]  hdr2_cnt;
+    logic [RE40_W-1:0] renc;      // SEG_RENC bytes
+    logic [CNT_W-1:0]  renc_cnt;
+    logic [15:0]       n_len;     // N bytes on the stream
+    logic [15:0]       s_len;     // S bytes on the stream
+    logic [LEN_W-1:0]  msg_len;   // message bytes on the stream
   } lane_cfg_t;
 
+  // ---------------------------------------------------------------------------------------------
+  // Encoders
+  // ---------------------------------------------------------------------------------------------
   // left_encode(x) of NIST SP 800-185 section 2.3.1 for x < 2^24: the byte count n, then x in
-  // n big-endian bytes (n >= 1). Returns the bytes little-endian in [31:0] and their count.
-  function automatic logic [35:0] left_encode24(logic [23:0] x);
-    logic [31:0] bytes;
-    logic [3:0]  cnt;
+  // n big-endian bytes (n >= 1). Returns the bytes little-endian and their count.
+  typedef struct packed {
+    logic [CNT_W-1:0]  cnt;
+    logic [LE24_W-1:0] bytes;
+  } enc24_t;
+
+  function automatic enc24_t left_encode24(logic [23:0] x);
+    enc24_t e;
     if (x[23:16] != 8'h00) begin
-      bytes = {x[7:0], x[15:8], x[23:16], 8'h03};
-      cnt   = 4'd4;
+      e.bytes = {x[7:0], x[15:8], x[23:16], 8'h03};
+      e.cnt   = 4'd4;
     end else if (x[15:8] != 8'h00) begin
-      bytes = {8'h00, x[7:0], x[15:8], 8'h02};
-      cnt   = 4'd3;
+      e.bytes = {8'h00, x[7:0], x[15:8], 8'h02};
+      e.cnt   = 4'd3;
     end else begin
-      bytes = {16'h0000, x[7:0], 8'h01};
-      cnt   = 4'd2;
+      e.bytes = {16'h0000, x[7:0], 8'h01};
+      e.cnt   = 4'd2;
     end
-    return {cnt, bytes};
+    return e;
   endfunction
 
   // right_encode(x) of NIST SP 800-185 section 2.3.1 for x < 2^40: x in n big-endian bytes,
-  // then n. Returns the bytes little-endian in [47:0] and their count.
-  function automatic logic [51:0] right_encode40(logic [39:0] x);
-    logic [47:0] bytes;
-    logic [3:0]  cnt;
+  // then n. Returns the bytes little-endian and their count.
+  typedef struct packed {
+    logic [CNT_W-1:0]  cnt;
+    logic [RE40_W-1:0] bytes;
+  } enc40_t;
+
+  function automatic enc40_t right_encode40(logic [39:0] x);
+    enc40_t e;
     if (x[39:32] != 8'h00) begin
-      bytes = {8'h05, x[7:0], x[15:8], x[23:16], x[31:24], x[39:32]};
-      cnt   = 4'd6;
+      e.bytes = {8'h05, x[7:0], x[15:8], x[23:16], x[31:24], x[39:32]};
+      e.cnt   = 4'd6;
     end else if (x[31:24] != 8'h00) begin
-      bytes = {8'h00, 8'h04, x[7:0], x[15:8], x[23:16], x[31:24]};
-      cnt   = 4'd5;
+      e.bytes = {8'h00, 8'h04, x[7:0], x[15:8], x[23:16], x[31:24]};
+      e.cnt   = 4'd5;
     end else if (x[23:16] != 8'h00) begin
-      bytes = {16'h0000, 8'h03, x[7:0], x[15:8], x[23:16]};
-      cnt   = 4'd4;
+      e.bytes = {16'h0000, 8'h03, x[7:0], x[15:8], x[23:16]};
+      e.cnt   = 4'd4;
     end else if (x[15:8] != 8'h00) begin
-      bytes = {24'h000000, 8'h02, x[7:0], x[15:8]};
-      cnt   = 4'd3;
+      e.bytes = {24'h000000, 8'h02, x[7:0], x[15:8]};
+      e.cnt   = 4'd3;
     end else begin
-      bytes = {32'h00000000, 8'h01, x[7:0]};
-      cnt   = 4'd2;
+      e.bytes = {32'h00000000, 8'h01, x[7:0]};
+      e.cnt   = 4'd2;
     end
-    return {cnt, bytes};
+    return e;
   endfunction
 
   // Byte reversal of a 64-bit word: stream order (byte 0 first) to big-endian SHA-2 words.
-  function automatic logic [63:0] bswap64(logic [63:0] x);
-    logic [63:0] y;
+  function automatic logic [WORD_W-1:0] bswap64(logic [WORD_W-1:0] x);
+    logic [WORD_W-1:0] y;
     for (int unsigned b = 0; b < 8; b++) begin
       y[8*b+:8] = x[8*(7-b)+:8];
     end

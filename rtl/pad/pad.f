@@ -3,5 +3,6 @@ rtl/pad/hce_pad_pkg.sv
 rtl/pad/hce_pad_pack.sv
 rtl/pad/hce_pad_frame.sv
 rtl/pad/hce_pad_lane.sv
+rtl/pad/hce_pad_dec.sv
 rtl/pad/hce_pad_seq.sv
 rtl/pad/hce_pad.sv

@@ -1,0 +1,353 @@
+Padding and framing unit (hce_pad)
+==================================
+
+The framing unit is the first stage of each engine (``hce_engine``: framing unit, unified hash
+core, squeeze unit). It takes the engine's job headers and message streams, checks each job,
+fetches the key of a MAC job from the key store, and turns every pass of the job into a core
+command followed by padded block words in the core's word order. It issues one squeeze command
+per job lane and pass, and takes the HMAC inner digest back from the squeeze unit. It runs on
+``eclk`` (400 MHz) and is byte-oriented: any message length from 0 and any byte count per
+input beat.
+
+Standards: FIPS 180-4 section 5.1 (SHA-2 padding with the 64- or 128-bit length), FIPS 202
+sections 5.1 and 6 (pad10*1 and the domain suffixes of SHA-3 and SHAKE), NIST SP 800-185
+sections 2.3 and 3 to 4 (left_encode, right_encode, encode_string, bytepad, cSHAKE, KMAC,
+KMACXOF), FIPS 198-1 section 4 (HMAC key blocks).
+
+Files (``rtl/pad``, list ``rtl/pad/pad.f``; it needs ``rtl/pkg/hce_pkg.sv`` and the common cells
+first):
+
+=====================  =========================================================================
+File                   Contents
+=====================  =========================================================================
+hce_pad_pkg.sv         Segment and marker encodings, the chunk and pass configuration structs,
+                       padding constants, left_encode and right_encode.
+hce_pad.sv             Top: the job sequencer, two lanes, the inner digest's register slice,
+                       the dual-lane word multiplexer and the two-word output buffer.
+hce_pad_seq.sv         Job sequencer: headers, key request, passes, core and squeeze commands,
+                       abort and zeroization.
+hce_pad_dec.sv         Header checks and the pass configuration of one lane (combinational,
+                       two instances in the sequencer).
+hce_pad_lane.sv        One lane: segment sequencer, byte sources (stream, key, headers, inner
+                       digest), stream tracking, lane status.
+hce_pad_pack.sv        Byte packer: chunks of 0 to 8 bytes in, 64-bit words out (two stages).
+hce_pad_frame.sv       Block framer: word index, fill, padding byte, length field or final bit,
+                       SHA-2 byte order.
+=====================  =========================================================================
+
+Block diagram
+-------------
+
+::
+
+                  key store                          squeeze unit (inner digest)
+                   ▲      │                                   │
+           key_req │      │ key_rsp, key_zeroize          fb slice
+                   │      ▼                                   ▼
+  job headers ──► hce_pad_seq ── cfg, key, pass_start ──► lanes (digest to lane 0 only)
+                  (hce_pad_dec x2)
+  lane l stream ──► lane l: sources ─► packer ─► framer ─┐  (l = 0, 1)
+                                                         ▼
+  core command ◄── hce_pad_seq          word multiplexer (block by block)
+  squeeze command ◄── hce_pad_seq                        │
+                          output buffer (2 words, fall-through) ──► core words
+
+Interfaces and handshakes
+-------------------------
+
+Every port is valid/ready unless noted; the types are in ``hce_pkg``.
+
+=======================  =====================================================================
+Port group               Contract
+=======================  =====================================================================
+``job_*``                One ``eng_job_t`` per job lane; for a dual-lane pair lane 0's header
+                         first, both with ``paired`` = 1. ``job_ready_o`` is high only while
+                         the sequencer waits for a header (one job, or one pair, at a time).
+``dat_*[l]``             Lane l's stream: N, S and the message for the customization modes,
+                         the message otherwise; ``keep`` 1 to 8 on any beat, 0 only on an
+                         empty last beat. Taken straight from the port: ``dat_ready_o`` is
+                         the lane's pop, from the beat, registers and the output buffer's
+                         not-full flag. The whole stream up to ``last`` is always consumed,
+                         also when the job fails.
+``key_req_*``            One request per OP_MAC job (slot, mode, lane 0); held until taken.
+``key_rsp_*``            One pulse per request (no ready): key (byte 0 in bits 7:0), length,
+                         status. Taken in the cycle it is high.
+``key_zeroize_i``        Level or pulse: the slot of the running MAC job was zeroized.
+``pad_core_cmd_*``       One ``core_cmd_t`` per pass (function, dual, Keccak rate, CINIT_IV),
+                         before the pass's first word.
+``pad_core_word_*``      ``blk_word_t`` words of the pass in the core's order (see below),
+                         ``blk_last`` on each block's last word, ``msg_last`` on the last word
+                         of the pass's final block, ``lane`` in dual-lane mode. Through a
+                         two-word fall-through buffer: while it is empty the word comes from
+                         the lanes' registers through the framer and enters the buffer only
+                         if the core does not take it; the lanes see only the buffer's
+                         not-full flag, never the core's ready.
+``pad_sqz_cmd_*``        One ``sqz_cmd_t`` per lane and pass, after the pass's final word has
+                         left the lane: output length (the digest for a feedback request),
+                         ``feedback`` for the HMAC inner pass, ``suppress`` and the lane's
+                         status for a failed lane. From the sequencer's state register.
+``sqz_pad_fb_*``         The inner digest, ``ebeat_t`` beats with ``last``; through a register
+                         slice.
+``abort_i``              Pulse: end the running job lanes (see "Abort").
+``idle_o``               No job, nothing held in a lane, the feedback slice or the output buffer.
+=======================  =====================================================================
+
+Word order to the core (``blk_word_t``): SHA-224/256 words carry {W[2i], W[2i+1]}, eight per
+block; SHA-384/512 words carry W[i], sixteen per block; both big-endian (the framer reverses
+the bytes of each 64-bit word of the stream). Keccak words are rate lanes in stream order
+(little-endian), ``rate_lanes`` per block.
+
+Job sequencer
+-------------
+
+``hce_pad_seq`` is one state machine per engine:
+
+=========  ==========================================================================
+State      Work
+=========  ==========================================================================
+SQ_IDLE    Wait for a header; a paired header goes to SQ_JOB1 for lane 1's header.
+SQ_DEC     The headers are registered; ``hce_pad_dec`` checks them and builds each
+           lane's pass configuration, which is registered here (``job_start`` to the
+           lanes). A healthy OP_MAC job goes to SQ_KREQ.
+SQ_KREQ    Key request out until taken.
+SQ_KRSP    Wait for the response: a good key is loaded into the key register with the
+           bytes above its length cleared; an error status ends lane 0.
+SQ_PASS    ``pass_start`` to the lanes.
+SQ_CMD     Core command out until taken.
+SQ_RUN     Lanes send the pass's words; ends when every lane of the pass has sent its
+           final word.
+SQ_SQZ0    Lane 0's squeeze command. An HMAC inner pass sends a feedback command,
+           reloads the configuration for the outer pass and goes back to SQ_PASS.
+SQ_SQZ1    Lane 1's squeeze command (dual-lane pair).
+SQ_END     Wait until every lane's stream has been consumed up to ``last`` and no inner
+           digest is owed, then back to SQ_IDLE (key register cleared).
+=========  ==========================================================================
+
+Checks in ``hce_pad_dec`` (the dispatcher checks descriptors first; these checks make the
+engine safe on its own and are what the engine testbench exercises): an opcode other than
+OP_NOP, OP_HASH and OP_MAC is ``ST_BAD_OPCODE``; a mode not defined, a KMAC mode with OP_HASH,
+a mode other than SHA-2 and KMAC with OP_MAC, a dual-lane pair with a mode other than
+SHA-224/256 or with OP_MAC is ``ST_BAD_MODE``; an output length above the digest size of a
+SHA-2 or SHA-3 mode (hash or HMAC) is ``ST_BAD_LENGTH``. KMAC and the XOFs take any output
+length (NIST SP 800-185 section 4.3); KMAC's L is 8 times the output length, KMACXOF's L is 0.
+cSHAKE with N and S both empty is SHAKE (NIST SP 800-185 section 3.3).
+
+A job lane that fails before its pass (a check, OP_NOP, a key error, an abort before the
+pass) still runs one pass of the empty message with SHA-256 framing (one block) and gets a
+squeeze command with ``suppress`` = 1 and its status, so that every job lane ends with exactly
+one non-feedback squeeze command and one engine status.
+
+Segment sequence of a pass
+--------------------------
+
+Each lane runs the enabled segments of its pass in the fixed order of ``seg_e``. Each segment
+gives the packer one chunk of up to 8 bytes per cycle:
+
+=========  ================================================================================
+Segment    Bytes
+=========  ================================================================================
+HKEY       K0 XOR ipad (inner pass) or K0 XOR opad (outer pass), one whole block, 8 bytes a
+           cycle from the key register (K0 is the key zero-padded to the block).
+HDR        left_encode(rate) || left_encode(8 |N|); for KMAC with N not on the stream,
+           left_encode(rate) || left_encode(32) || "KMAC" (8 bytes, one chunk).
+N          |N| bytes from the stream.
+HDR2       left_encode(8 |S|).
+S          |S| bytes from the stream.
+FILL1      Fill marker: zeros to the end of the block (bytepad of encode_string(N) ||
+           encode_string(S)).
+KHDR       left_encode(rate) || left_encode(8 |K|).
+KEY        |K| key bytes, 8 a cycle.
+FILL2      Fill marker: zeros to the end of the block (bytepad of encode_string(K)).
+MSG        The message from the stream.
+FB         The inner digest from the squeeze unit (HMAC outer pass).
+RENC       right_encode(L).
+PAD        Pad marker: the framer adds the padding (below).
+TAIL       Wait until the framer has sent the final block.
+=========  ================================================================================
+
+Segments per job:
+
+=================================  ==========================================================
+Job                                Segments (padding byte)
+=================================  ==========================================================
+SHA-224/256/384/512, /224, /256    MSG, PAD (0x80, zeros, 64- or 128-bit length)
+SHA3-224/256/384/512               MSG, PAD (0x06 ... 0x80)
+SHAKE128/256; cSHAKE, N = S = ""   MSG, PAD (0x1F ... 0x80)
+cSHAKE128/256                      HDR, N, HDR2, S, FILL1, MSG, PAD (0x04 ... 0x80)
+KMAC, KMACXOF (128, 256)           HDR, HDR2, S, FILL1, KHDR, KEY, FILL2, MSG, RENC, PAD
+                                   (0x04 ... 0x80); "KMAC" is part of HDR when ``n_len`` = 0
+                                   (the programming model's form), else N from the stream
+HMAC inner pass                    HKEY (ipad), MSG, PAD (0x80, zeros, length)
+HMAC outer pass                    HKEY (opad), FB, PAD (0x80, zeros, length)
+Failed or OP_NOP lane              PAD with SHA-256 framing, output suppressed
+=================================  ==========================================================
+
+A segment of length 0 is skipped (empty N, S, message or key). The stream segments N, S and
+MSG are cut out of the stream at any byte position: a beat that holds the end of one segment
+and the start of the next gives two chunks in two cycles. The lane tracks the bytes left in
+the segment and the offset in the present beat; the 32-bit subtraction is split into a 5-bit
+difference and a borrow into a decrement of the upper bits computed from the register, so the
+byte-count path does not hold a 32-bit carry chain.
+
+Byte packer and framer
+----------------------
+
+``hce_pad_pack`` has two stages. The chunk register holds one chunk (data, byte count, marker).
+The holding stage keeps up to 16 bytes: it appends the registered chunk's bytes at the first
+free byte in the cycle where the oldest 8 bytes leave, if they do, and offers the oldest 8
+bytes as a word once 8 are held. The byte shift is by the registered held count; the two
+placements (after the held bytes, or after the bytes left by this cycle's word) are both built
+from registers and the output handshake selects one at the end of the cycle. A marker flushes
+the held bytes: the word that carries it has 0 to 8 bytes. Bytes above the held count are
+always zero. The packer takes 8 bytes a cycle at any alignment.
+
+``hce_pad_frame`` counts the words of the block and forwards the packer's words. After a fill
+marker it adds zero words to the block end (a fill at a block start adds nothing). After the
+pad marker it places the padding byte right after the last byte, then zeros, and either:
+
+* SHA-2: the length field in the last one (SHA-224/256) or two (SHA-384/512) words of the
+  block, or of one more block when the padding byte leaves no room (the length spill);
+* Keccak: bit 7 of the last byte of the rate (the final 1 of pad10*1; it shares the byte with
+  the padding byte when the message ends one byte before the rate).
+
+The length field is the pass's bit count: a count of full words (``WCNT_W`` = 30 bits: a pass
+is one key block plus at most 2^32 - 1 message bytes) and the byte count of the final word,
+zero-extended to 64 or 128 bits.
+
+Dual-lane mode
+--------------
+
+A dual-lane pair runs two SHA-224/256 jobs in the two 32-bit halves of one core. Each lane has
+its own stream, segment sequencer, packer, framer, stream counters, length field and status.
+One core command (``dual`` = 1, ``alg`` and ``alg_hi``) starts both. The word multiplexer sends
+whole blocks: lane 0's first block, then lane 1's, alternating while both lanes have blocks
+left; once a lane has sent its final block (``msg_last``), only the other lane's blocks follow.
+So two lanes of different lengths, and a lane whose length field spills into an extra block
+(for example 55 and 56 bytes: one block and two blocks), need no special case: the shorter lane
+simply stops sending. Each lane gets its own squeeze command (lane 0 first) with its own
+status. A lane that fails (poison, short stream) is cut short and padded while the other lane
+completes normally.
+
+Error handling
+--------------
+
+Lane status: the first error wins; an abort overrides every other status.
+
+=================================  ==========================================================
+Event                              Effect
+=================================  ==========================================================
+Header check fails                 Status from the check; empty pass, output suppressed;
+                                   stream consumed.
+Key response with an error         ``ST_KEY_POLICY``, ``ST_KEY_EMPTY`` or ``ST_ECC_KEY`` in
+                                   lane 0; empty pass, output suppressed.
+Zeroization during a MAC job       Key register cleared at once. From the key request to the
+                                   last word of the last pass, lane 0 ends with
+                                   ``ST_KEY_ZEROIZED``: the pass is cut short (packer
+                                   cleared, padding block), output suppressed. Later, the
+                                   key is no longer used and the job is not changed (a
+                                   squeeze command already offered is never changed).
+Poisoned beat in N, S or MSG       ``ST_RD_SLVERR`` (the dispatcher replaces it with the
+                                   job's first read error); pass cut short, output
+                                   suppressed, rest of the stream dropped.
+Stream ends before its length      ``ST_BAD_LENGTH``; pass cut short, output suppressed.
+Stream longer than its length      The extra bytes are dropped up to ``last``.
+``abort_i``                        See "Abort".
+=================================  ==========================================================
+
+A cut pass still sends whole blocks and a final block, so that the core ends the pass
+normally and the squeeze unit pairs the suppressed command with its state.
+
+Abort
+  ``abort_i`` is a synchronous flush of the whole engine: the core and the squeeze unit see it
+  in the same cycle (the core drops its command and word ready in that cycle, clears its
+  buffer and goes idle). The framing unit, in the same cycle, clears the output buffer, the
+  lanes' packers and framers, and sets ``ST_ABORTED`` in the running job lanes. From the next
+  cycle it sends no core command and no word for the aborted job: a core command or word that
+  was offered in the abort cycle is withdrawn. Each lane that has not yet had its final squeeze
+  command gets one with ``ST_ABORTED`` (the squeeze unit does not pair such a command with a
+  pass); a command offered in the abort cycle is changed to ``ST_ABORTED``. An inner digest
+  still owed is no longer waited for and its beats are dropped. A key request already out is
+  held until taken and its response awaited (the key port is not flushed). The streams are
+  consumed up to ``last``, then the unit is idle.
+
+Secrets
+  The key register is cleared at the job's end, on zeroization and on abort; the packer's
+  registers are cleared on every cut and abort and shift zeros in behind the bytes that
+  leave.
+
+Latency and throughput
+----------------------
+
+* Job header to core command: 3 cycles (OP_MAC: 5 plus the key store's latency).
+* A stream byte reaches the core word port 2 cycles after its beat is presented (chunk
+  register and holding register; the framer and the empty output buffer pass it through).
+* One block word per cycle while the stream supplies 8 bytes per cycle, at any alignment of the
+  beats and of the segment boundaries; header, fill, key and length words are generated at one
+  word per cycle.
+* The squeeze command of a pass is offered two cycles after the pass's final word has left
+  the lane (one cycle more for lane 1 of a pair).
+
+Words per block against the core's cycles per block (the framing unit is never the limit when
+the stream keeps up):
+
+=====================  =====  ====================  =================
+Mode                   Words  Core cycles (budget)  Specification
+=====================  =====  ====================  =================
+SHA-512 family         16     81 (88)               88 per block
+SHA-224/256 dual pair  16     65 (72)               72 per pair
+SHA-224/256            8      65
+SHAKE128, cSHAKE128    21     24 (28)
+SHA3-224               18     24
+SHAKE256, SHA3-256     17     24 (28)               28 per block
+SHA3-384               13     24
+SHA3-512               9      24
+=====================  =====  ====================  =================
+
+Measured by the engine testbench (``dv/engine``, performance groups, no input gaps, 4 KiB
+messages): SHA-512 81.6 cycles per block, dual SHA-256 65.3 cycles per pair of blocks,
+SHAKE256 24.7 cycles per rate block; the core sets each figure, the framing unit keeps up.
+The testbench does not measure KMAC or HMAC throughput.
+
+Timing
+------
+
+The commands, the key request and the feedback ready come from flops. The stream path has two
+register stages inside a lane: the byte shift by the beat offset and the segment byte count
+take the beat from the port (the bridge's FIFO output) into the chunk register; the byte mask
+and the shift by the held count fill the holding register; the padding byte, the length
+field, the byte reversal and the lane multiplexer then drive the core's word port (or the
+output buffer). No path runs from the core's ready into the lanes.
+
+A trial synthesis of ``hce_pad`` alone (stock OpenROAD flow synthesis, ASAP7 RVT, slow corner,
+no wire load, timed with OpenSTA at 2.5 ns with 20 % port delays) gave about 14,100 cells, a
+worst register-to-register path of 0.85 ns and a worst path from a port of 1.2 ns (both end at
+the stream byte counter; ``dat_ready_o`` leaves 0.5 ns after its inputs). It is not part of
+``make synth``; it was run once, on this revision.
+
+Verification
+------------
+
+The unit has no testbench of its own; it is verified in the engine testbench (``dv/engine``,
+DUT ``hce_engine``, see :doc:`testplan`), whose groups cover every mode, every length within 9
+bytes of a block or rate boundary, random beat sizes, HMAC and KMAC keys of 0 to 64 bytes,
+XOF lengths, dual-lane pairs with a spilling lane, poison, key errors and zeroization, abort,
+reset and unbuilt opcodes, with expected values from the reference model and independent
+libraries. All groups passed on this revision. Not covered there: an abort while a core or
+squeeze command is offered and not yet taken, and the throughput of KMAC and HMAC.
+
+What is not built
+-----------------
+
+* Multi-part sessions (OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE), chain and tree jobs: the
+  context save and restore of the byte count and the partial block, ``CINIT_RESTORE`` and
+  ``CINIT_MIDSTATE`` passes and template patching are not built; these opcodes end with
+  ``ST_BAD_OPCODE`` and their stream is consumed.
+* HMAC keys longer than the block: a key slot holds at most 64 bytes, which is never longer
+  than a SHA-2 block (64 or 128 bytes), so the hash-the-key step of FIPS 198-1 section 4 never
+  applies and is not built (``sqz_cmd_t.feedback`` is used only for the inner digest).
+* One job (or one pair) at a time: the next header is taken after the previous job's streams
+  have been consumed; the next job's framing overlaps only the core's work on the previous
+  job's last blocks.
+* No checker module of the unit's own internal handshakes is bound yet; its ports are checked
+  by the core checker (command, words), the squeeze unit's port checkers and the engine port
+  checker.
