@@ -165,12 +165,16 @@ module hce_core_chk (
     end
   end
 
-  // Valid/ready rules on the input ports.
+  // Valid/ready rules on the input ports. An abort or zeroization flushes the framing unit in
+  // its own cycle, so a command or word offered then may be withdrawn: the rules skip it.
+  logic hs_rst_n;
+  assign hs_rst_n = rst_ni && !kill;
+
   hce_hs_chk #(
       .Width($bits(core_cmd_t))
   ) u_cmd_hs_chk (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (hs_rst_n),
       .valid_i(cmd_valid_i),
       .ready_i(cmd_ready_i),
       .data_i (cmd_i)
@@ -180,7 +184,7 @@ module hce_core_chk (
       .Width($bits(blk_word_t))
   ) u_word_hs_chk (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (hs_rst_n),
       .valid_i(word_valid_i),
       .ready_i(word_ready_i),
       .data_i (word_i)
@@ -208,29 +212,29 @@ module hce_core_chk (
 
   // Pass commands.
   a_cmd_rate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       cmd_valid_i && cmd_i.alg == CALG_KECCAK |->
       cmd_i.rate_lanes inside {5'd9, 5'd13, 5'd17, 5'd18, 5'd21})
   else $error("Keccak pass command with a rate of %0d lanes", cmd_i.rate_lanes);
 
   a_cmd_dual_alg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       cmd_valid_i && cmd_i.dual |->
       cmd_i.alg inside {CALG_SHA224, CALG_SHA256} && cmd_i.alg_hi inside {CALG_SHA224, CALG_SHA256})
   else $error("dual-lane pass command with algorithms %0d and %0d", cmd_i.alg, cmd_i.alg_hi);
 
   a_cmd_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       cmd_fire && !kill |-> count_q < (PtrW + 1)'(Depth) || pass_end)
   else $error("more than %0d pass commands accepted ahead of their block words", Depth);
 
   // Block framing.
   a_word_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_fire && !kill |-> cur_v)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) word_fire && !kill |-> cur_v)
   else $error("block word accepted with no pass command before it");
 
   a_blk_last_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       word_fire && !kill && cur_v |->
       (word_i.blk_last == ((word_cnt_q[word_lane] + 1'b1) == words_per_blk)))
   else
@@ -242,29 +246,29 @@ module hce_core_chk (
     );
 
   a_msg_last_on_blk_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       word_fire && word_i.msg_last |-> word_i.blk_last)
   else $error("msg_last on a word that does not end a block");
 
   a_lane1_dual_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       word_fire && !kill && cur_v && word_i.lane |-> cur.dual)
   else $error("lane 1 word in a single-lane pass");
 
   a_lane_words_after_final :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       word_fire && !kill && cur_v |-> !lane_fin_q[word_lane])
   else $error("block word of lane %0d after that lane's final block", word_lane);
 
   // Final state offered to the squeeze unit.
   // An abort or zeroization in the next cycle may withdraw the state at once.
   a_sqz_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       sqz_valid_i && !sqz_ready_i && !kill |=> sqz_valid_i || kill)
   else $error("core dropped its final state before the squeeze unit took it");
 
   a_sqz_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       sqz_valid_i && !sqz_ready_i && !kill ##1 sqz_valid_i && !kill |->
       $stable(
       sqz_state_i
@@ -278,33 +282,33 @@ module hce_core_chk (
   else $error("final state changed while offered");
 
   a_sqz_lanes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       sqz_valid_i && !kill |-> (sqz_lanes_i != '0) && (!sqz_keccak_i || (sqz_lanes_i == 2'b11)))
   else $error("final state offered with a wrong lane mask %b", sqz_lanes_i);
 
   a_sqz_rate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       sqz_valid_i && !kill && sqz_keccak_i |->
       sqz_rate_i inside {5'd9, 5'd13, 5'd17, 5'd18, 5'd21})
   else $error("Keccak final state offered with a rate of %0d lanes", sqz_rate_i);
 
   a_sqz_more_keccak :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sqz_fire && sqz_more_i |-> sqz_keccak_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) sqz_fire && sqz_more_i |-> sqz_keccak_i)
   else $error("permutation requested for a SHA-2 state");
 
   // Parity and known outputs.
   a_parity_only_injected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ras_parity_err_i |-> inj_seen_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) ras_parity_err_i |-> inj_seen_q)
   else $error("state bank parity error without an injection");
 
   a_outputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
       {cmd_ready_i, word_ready_i, sqz_valid_i, mid_ready_i, ctx_ready_i, idle_i, ras_parity_err_i}
   ))
   else $error("a control output of hce_core is X or Z");
 
   a_sqz_ctl_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sqz_valid_i |-> !$isunknown(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) sqz_valid_i |-> !$isunknown(
       {sqz_lanes_i, sqz_keccak_i, sqz_rate_i}
   ))
   else $error("final state control fields are X or Z");
