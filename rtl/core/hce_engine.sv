@@ -4,8 +4,8 @@
 // them in hce_pad (which also requests keys and splits MACs into passes), hashes the padded
 // blocks in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one
 // completion status per job lane. The midstate, context save and restore, and zeroization
-// ports of the core are tied off here until the chain sequencer and context store exist;
-// abort_i also zeroizes the core and the squeeze unit.
+// ports of the core are tied off: no chain sequencer or context store is attached to this
+// engine. abort_i also zeroizes the core and the squeeze unit.
 // Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
 // SHA-256 149 cycles (two blocks of 65), SHA-512 112 (one block of 81), SHA3-256 51.
 // Handshakes: valid/ready on every stream (see the port comments); abort_i is a pulse.
@@ -82,7 +82,7 @@ module hce_engine #(
   logic      [    LANE_IDX_W-1:0]             core_sqz_rate;
   logic                                       core_sqz_err;
   logic      [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
-  // Ports of the units built next (midstate, context store), tied off
+  // Midstate and context ports of the core, tied off (no sequencer or context store here)
   logic                                       core_mid_ready;
   logic                                       core_ctx_ready;
   logic      [        LANE_W-1:0]             core_ctx_rd_data;
@@ -186,9 +186,10 @@ module hce_engine #(
       .idle_o             (sqz_idle)
   );
 
+  // Combinational: the engine bridge registers it in eclk before its synchronizer.
   assign idle_o = pad_idle && core_idle && sqz_idle;
 
-  // The tied-off ports' outputs have no user yet.
+  // The tied-off ports' outputs have no user in this engine.
   logic unused_tie_off;
   assign unused_tie_off = ^{core_mid_ready, core_ctx_ready, core_ctx_rd_data, core_ctx_rd_ok};
 
