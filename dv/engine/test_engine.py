@@ -1,12 +1,12 @@
 """pytest entry of the engine testbench: one Verilator simulation per group of cocotb tests.
 
 Every function runs one cocotb module of dv/engine on hce_engine (rtl/core/engine.f) with the
-engine port checker (dv/assert/hce_engine_bind.sv) and the core port checker
-(dv/assert/hce_core_bind.sv) bound, so that a failing assertion or test in one group does not
-mask the others. All groups share one build in build/engine/. Each group has a fixed seed for
-Verilator's random initial state and its test class a fixed seed for the stimulus. The
-performance groups print their PERF line (also under pytest -q); it is also left in
-build/engine/perf_<metric>.txt.
+engine port checker (dv/assert/hce_engine_bind.sv), the core port checker
+(dv/assert/hce_core_bind.sv) and the framing unit's port checker (dv/assert/hce_pad_bind.sv)
+bound, so that a failing assertion or test in one group does not mask the others. All groups
+share one build in build/engine/. Each group has a fixed seed for Verilator's random initial
+state and its test class a fixed seed for the stimulus. The performance groups print their
+PERF line (also under pytest -q); it is also left in build/engine/perf_<metric>.txt.
 Run: .venv/bin/python -m pytest -q dv/engine
 """
 
@@ -29,7 +29,9 @@ def _sources():
             str(ROOT / "dv" / "assert" / "hce_engine_port_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_engine_bind.sv"),
             str(ROOT / "dv" / "assert" / "hce_core_chk.sv"),
-            str(ROOT / "dv" / "assert" / "hce_core_bind.sv")]:
+            str(ROOT / "dv" / "assert" / "hce_core_bind.sv"),
+            str(ROOT / "dv" / "assert" / "hce_pad_chk.sv"),
+            str(ROOT / "dv" / "assert" / "hce_pad_bind.sv")]:
         if path not in srcs:
             srcs.append(path)
     return srcs
@@ -59,6 +61,8 @@ GROUPS = [
     ("test_eng_abort_output", 25),
     ("test_eng_backpressure", 26),
     ("test_eng_parity", 27),
+    ("test_eng_kmac_implied", 28),
+    ("test_eng_abort_stalled", 29),
 ]
 
 PERF_GROUPS = [

@@ -1,0 +1,290 @@
+// Protocol checker of the framing unit's ports (hce_pad), bound to every instance of hce_pad.
+//
+// Function: valid/ready rules (hce_hs_chk) on the job, both message lanes, the key request,
+// the core command, the block word, the squeeze command and the inner digest ports; on the
+// core command, block word, squeeze command and inner digest ports the abort cycle is exempt
+// (an abort withdraws a command or word offered in its cycle, changes an offered squeeze
+// command to ST_ABORTED and drops the inner digest). Key requests for lane 0 only, one at a
+// time: no request offered while a response is owed, no response without a request. One job
+// (or one dual-lane pair) at a time; exactly one non-feedback squeeze command per accepted
+// job lane, for that lane, and none owed while idle_o is high (two cycles after a header
+// excepted); a feedback command only for lane 0 of an open job. No block word offered
+// without an accepted pass command whose final words (one per lane of the pass, msg_last)
+// have not all been taken; an abort ends every pass. Written from the port comments of
+// hce_pad and the shared package. Input-only; bound by dv/assert/hce_pad_bind.sv.
+// Latency and handshakes: none.
+
+`default_nettype none
+
+module hce_pad_chk (
+    input wire logic                     clk_i,                  // eclk
+    input wire logic                     rst_ni,                 // eclk reset, active low
+    // Job headers
+    input wire logic                     job_valid_i,            // job header valid
+    input wire logic                     job_ready_o,            // job header ready
+    input wire hce_pkg::eng_job_t        job_i,                  // job header
+    // Message streams
+    input wire logic               [1:0] dat_valid_i,            // message beat valid per lane
+    input wire logic               [1:0] dat_ready_o,            // message beat ready per lane
+    input wire hce_pkg::ebeat_t    [1:0] dat_i,                  // message beat per lane
+    // Key store
+    input wire logic                     key_req_valid_o,        // key request valid
+    input wire logic                     key_req_ready_i,        // key request ready
+    input wire hce_pkg::key_req_t        key_req_o,              // key request
+    input wire logic                     key_rsp_valid_i,        // key response pulse
+    /* verilator lint_off UNUSEDSIGNAL */  // only its handshake is checked here
+    input wire hce_pkg::key_rsp_t        key_rsp_i,              // key response
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Core
+    input wire logic                     pad_core_cmd_valid_o,   // pass command valid
+    input wire logic                     pad_core_cmd_ready_i,   // pass command ready
+    input wire hce_pkg::core_cmd_t       pad_core_cmd_o,         // pass command
+    input wire logic                     pad_core_word_valid_o,  // block word valid
+    input wire logic                     pad_core_word_ready_i,  // block word ready
+    input wire hce_pkg::blk_word_t       pad_core_word_o,        // block word
+    // Squeeze unit
+    input wire logic                     pad_sqz_cmd_valid_o,    // squeeze command valid
+    input wire logic                     pad_sqz_cmd_ready_i,    // squeeze command ready
+    input wire hce_pkg::sqz_cmd_t        pad_sqz_cmd_o,          // squeeze command
+    input wire logic                     sqz_pad_fb_valid_i,     // inner digest beat valid
+    input wire logic                     sqz_pad_fb_ready_o,     // inner digest beat ready
+    input wire hce_pkg::ebeat_t          sqz_pad_fb_i,           // inner digest beat
+    // Control
+    input wire logic                     abort_i,                // abort pulse
+    input wire logic                     idle_o                  // framing unit idle
+);
+
+  import hce_pkg::*;
+
+  // The simulation starts from random state, and a first clock edge can come before the
+  // testbench drives reset: no property is checked until rst_ni has been low once. This flag is
+  // testbench state, the only one here with an initial value.
+  /* verilator lint_off PROCASSINIT */
+  bit   reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_rst_n;  // checker reset: the unit's, and low until the first reset
+  logic hs_rst_n;  // handshake checker reset of the ports an abort may withdraw
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign chk_rst_n = rst_ni && reset_seen;
+  assign hs_rst_n  = chk_rst_n && !abort_i;
+
+  localparam int unsigned NumLanes = 2;  // job lanes of one engine
+  localparam int unsigned OwedW = 3;  // final words owed: two passes of two lanes at most
+  localparam int unsigned IdleLagCycles = 2;  // cycles after a header that idle_o may lag
+
+  // -----------------------------------------------------------------------------------------
+  // Handshakes
+  // -----------------------------------------------------------------------------------------
+  hce_hs_chk #(
+      .Width($bits(eng_job_t))
+  ) u_job_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (chk_rst_n),
+      .valid_i(job_valid_i),
+      .ready_i(job_ready_o),
+      .data_i (job_i)
+  );
+
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_dat_chk
+    hce_hs_chk #(
+        .Width($bits(ebeat_t))
+    ) u_dat_hs_chk (
+        .clk_i  (clk_i),
+        .rst_ni (chk_rst_n),
+        .valid_i(dat_valid_i[l]),
+        .ready_i(dat_ready_o[l]),
+        .data_i (dat_i[l])
+    );
+  end : gen_dat_chk
+
+  // A key request already out is held through an abort until taken.
+  hce_hs_chk #(
+      .Width($bits(key_req_t))
+  ) u_key_req_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (chk_rst_n),
+      .valid_i(key_req_valid_o),
+      .ready_i(key_req_ready_i),
+      .data_i (key_req_o)
+  );
+
+  hce_hs_chk #(
+      .Width($bits(core_cmd_t))
+  ) u_core_cmd_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (hs_rst_n),
+      .valid_i(pad_core_cmd_valid_o),
+      .ready_i(pad_core_cmd_ready_i),
+      .data_i (pad_core_cmd_o)
+  );
+
+  hce_hs_chk #(
+      .Width($bits(blk_word_t))
+  ) u_core_word_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (hs_rst_n),
+      .valid_i(pad_core_word_valid_o),
+      .ready_i(pad_core_word_ready_i),
+      .data_i (pad_core_word_o)
+  );
+
+  hce_hs_chk #(
+      .Width($bits(sqz_cmd_t))
+  ) u_sqz_cmd_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (hs_rst_n),
+      .valid_i(pad_sqz_cmd_valid_o),
+      .ready_i(pad_sqz_cmd_ready_i),
+      .data_i (pad_sqz_cmd_o)
+  );
+
+  hce_hs_chk #(
+      .Width($bits(ebeat_t))
+  ) u_fb_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (hs_rst_n),
+      .valid_i(sqz_pad_fb_valid_i),
+      .ready_i(sqz_pad_fb_ready_o),
+      .data_i (sqz_pad_fb_i)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Bookkeeping: job lanes that still owe their squeeze command, the key response owed, and
+  // the final words owed by the accepted pass commands.
+  // -----------------------------------------------------------------------------------------
+  logic                     job_acc;
+  logic                     key_req_acc;
+  logic                     cmd_acc;
+  logic                     word_acc;
+  logic                     sqz_acc;
+  logic                     job_lane;
+  logic [     NumLanes-1:0] job_lane_bit;
+  logic [     NumLanes-1:0] sqz_lane_bit;
+  logic [     NumLanes-1:0] lane_open_q;  // job lane accepted, squeeze command owed
+  logic [     NumLanes-1:0] lane_open_d;
+  logic                     key_owed_q;  // key request taken, response owed
+  logic                     key_owed_d;
+  logic [        OwedW-1:0] fin_owed_q;  // final words (msg_last) owed by the passes
+  logic [        OwedW-1:0] fin_owed_d;
+  logic [        OwedW-1:0] fin_add;
+  logic [IdleLagCycles-1:0] job_hist_q;  // a header was taken in the last cycles
+
+  assign job_acc      = job_valid_i && job_ready_o;
+  assign key_req_acc  = key_req_valid_o && key_req_ready_i;
+  assign cmd_acc      = pad_core_cmd_valid_o && pad_core_cmd_ready_i;
+  assign word_acc     = pad_core_word_valid_o && pad_core_word_ready_i;
+  assign sqz_acc      = pad_sqz_cmd_valid_o && pad_sqz_cmd_ready_i;
+  assign job_lane     = job_i.paired ? job_i.lane : 1'b0;
+  assign job_lane_bit = job_lane ? 2'b10 : 2'b01;
+  assign sqz_lane_bit = pad_sqz_cmd_o.lane ? 2'b10 : 2'b01;
+  assign fin_add      = pad_core_cmd_o.dual ? OwedW'(2'd2) : OwedW'(1'b1);
+
+  // A job lane is open from its header to its non-feedback squeeze command.
+  always_comb begin
+    lane_open_d = lane_open_q;
+    if (sqz_acc && !pad_sqz_cmd_o.feedback) begin
+      lane_open_d = lane_open_d & ~sqz_lane_bit;
+    end
+    if (job_acc) begin
+      lane_open_d = lane_open_d | job_lane_bit;
+    end
+  end
+
+  // The key port is not flushed by an abort: a response owed is still awaited.
+  always_comb begin
+    key_owed_d = key_owed_q;
+    if (key_rsp_valid_i) begin
+      key_owed_d = 1'b0;
+    end
+    if (key_req_acc) begin
+      key_owed_d = 1'b1;
+    end
+  end
+
+  // An abort ends every pass: the core drops its command and word ready in that cycle.
+  always_comb begin
+    fin_owed_d = fin_owed_q;
+    if (word_acc && pad_core_word_o.msg_last) begin
+      fin_owed_d = fin_owed_d - OwedW'(1'b1);
+    end
+    if (cmd_acc) begin
+      fin_owed_d = fin_owed_d + fin_add;
+    end
+    if (abort_i) begin
+      fin_owed_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_open_q <= '0;
+      key_owed_q  <= 1'b0;
+      fin_owed_q  <= '0;
+      job_hist_q  <= '0;
+    end else begin
+      lane_open_q <= lane_open_d;
+      key_owed_q  <= key_owed_d;
+      fin_owed_q  <= fin_owed_d;
+      job_hist_q  <= {job_hist_q[IdleLagCycles-2:0], job_acc};
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Key requests and responses
+  // -----------------------------------------------------------------------------------------
+  a_key_req_lane0 :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n) key_req_valid_o |-> !key_req_o.lane)
+  else $error("key request for lane 1");
+
+  a_key_req_one :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n) key_req_valid_o |-> !key_owed_q)
+  else $error("key request offered while the previous request's response is owed");
+
+  a_key_rsp_requested :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n) key_rsp_valid_i |-> key_owed_q)
+  else $error("key response with no request owing one");
+
+  // -----------------------------------------------------------------------------------------
+  // Job lanes and squeeze commands
+  // -----------------------------------------------------------------------------------------
+  a_job_one_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      job_acc |-> lane_open_q == '0 || (lane_open_q == 2'b01 && job_i.paired && job_i.lane))
+  else $error("job header taken while job lanes %b still owe their squeeze command", lane_open_q);
+
+  a_sqz_for_open_lane :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      sqz_acc && !pad_sqz_cmd_o.feedback |-> (lane_open_q & sqz_lane_bit) != '0)
+  else $error("squeeze command for lane %0d, which has no job lane owing one", pad_sqz_cmd_o.lane);
+
+  a_sqz_feedback_lane0 :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      sqz_acc && pad_sqz_cmd_o.feedback |-> !pad_sqz_cmd_o.lane && lane_open_q[0])
+  else $error("feedback squeeze command not for an open lane-0 job");
+
+  a_idle_no_open_lane :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      idle_o && job_hist_q == '0 |-> lane_open_q == '0)
+  else $error("idle_o high while job lanes %b still owe their squeeze command", lane_open_q);
+
+  // -----------------------------------------------------------------------------------------
+  // Core commands and block words
+  // -----------------------------------------------------------------------------------------
+  a_word_after_cmd :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      pad_core_word_valid_o && !abort_i |-> fin_owed_q != '0)
+  else $error("block word offered with no accepted pass command owing words");
+
+  a_fin_owed_bound :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n) fin_owed_q <= OwedW'(3'd4))
+  else $error("more than two passes of two lanes accepted and not finished");
+
+endmodule
+
+`default_nettype wire
