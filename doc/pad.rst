@@ -332,8 +332,10 @@ DUT ``hce_engine``, see :doc:`testplan`), whose groups cover every mode, every l
 bytes of a block or rate boundary, random beat sizes, HMAC and KMAC keys of 0 to 64 bytes,
 XOF lengths, dual-lane pairs with a spilling lane, poison, key errors and zeroization, abort,
 reset and unbuilt opcodes, with expected values from the reference model and independent
-libraries. All groups passed on this revision. Not covered there: an abort while a core or
-squeeze command is offered and not yet taken, and the throughput of KMAC and HMAC.
+libraries, KMAC with the function name implied (``n_len`` = 0), and an abort while a core
+command or block word is stalled (``test_eng_abort_stalled``). The unit's ports carry the bound
+checker ``hce_pad_chk`` (``dv/assert/hce_pad_bind.sv``) in that testbench. Not covered there:
+an abort while a squeeze command is stalled, and the throughput of KMAC and HMAC.
 
 What is not built
 -----------------
@@ -348,6 +350,5 @@ What is not built
 * One job (or one pair) at a time: the next header is taken after the previous job's streams
   have been consumed; the next job's framing overlaps only the core's work on the previous
   job's last blocks.
-* No checker module of the unit's own internal handshakes is bound yet; its ports are checked
-  by the core checker (command, words), the squeeze unit's port checkers and the engine port
-  checker.
+* The unit's internal handshakes (between sequencer, lanes and packer) have no checker; its
+  ports are checked by ``hce_pad_chk``, the core checker and the engine port checker.
