@@ -9,7 +9,8 @@ C header (``sw/hce_regs.h``) and the reference table.
 
 Files: ``rtl/csr/hce_csr_pkg.sv`` (the interface structs to the queue manager) and
 ``rtl/csr/hce_csr.sv``; file list ``rtl/csr/csr.f``. Checker: ``dv/assert/hce_csr_chk.sv``,
-bound by ``dv/assert/hce_qmgr_bind.sv``.
+bound by ``dv/assert/hce_csr_bind.sv``. ``make regs`` regenerates the C header and the
+register reference from the SystemRDL source; both say so in their first lines.
 
 Parameters
 ----------
@@ -38,10 +39,17 @@ Registers and side effects
   bits below the ring alignment read 0.
 * Pulses, one cycle, the cycle after the write: CTRL.ABORT (``csr_abort_o``), queue
   CTRL.RESTART, an SQ_HEAD write while that queue's CTRL.ENABLE is 0 (with the merged value),
-  IRQ_STATUS write-1-to-clear and IRQ_TEST write-1-to-set masks. They read 0.
+  a SIZE write while that queue's CTRL.ENABLE is 0 (``cq_reset``: the queue manager restarts
+  the completion ring at slot 0 with phase 1 if the queue is not busy), IRQ_STATUS
+  write-1-to-clear and IRQ_TEST write-1-to-set masks. They read 0.
+* IRQ_ENABLE, IRQ_TEST and IRQ_STATUS bits of queues that are not built are not stored and
+  read 0.
 * Read from the queue manager: SQ_HEAD, CQ_TAIL, QSTATUS, IRQ_STATUS, STATUS.HALTED; from the
   top level: STATUS.IDLE (``idle_i``).
-* Constants: VERSION (1.0.0), CAP_CONFIG, CAP_ALGS (modes 0-5 and 8-19, bits 24-29), CAP_SIZES.
+* Constants: VERSION (1.0.0), CAP_CONFIG, CAP_ALGS, CAP_SIZES. CAP_ALGS gives this release as
+  built: modes 0-5 and 8-19 and HMAC (bit 24) are 1; DUAL_LANE, CHAIN, TREE, MULTI_PART and
+  KEY_STORE (bits 25-29) read 0 until those units are built, and must then be set in both
+  ``hce_csr.sv`` and the SystemRDL source.
 
 Every side effect happens once per transaction: a write is performed in one cycle, and reads
 have no side effects.
@@ -49,11 +57,13 @@ have no side effects.
 AXI4-Lite timing
 ----------------
 
-AW and W are accepted independently into one holding register each (``awready``/``wready``
-are high while the register is empty); the write is performed in the cycle in which both are
-held and no B response is pending, and B is valid from the next cycle. So AW before W, W before
-AW and both together all complete: with a ready manager a write takes 2 cycles from the later
-of AW and W to B valid. A new AW or W is accepted once the previous write has been performed.
+AW and W are accepted independently (``awready``/``wready`` are high while that channel's
+holding register is empty and no B response is pending). The write is performed in the cycle
+of the later of the two handshakes, from the channel itself or from the holding register of
+the one that came first, and B is valid from the next cycle. So AW before W, W before AW and
+both together all complete: B is valid 1 cycle after the later handshake, and the written
+register holds its new value from that cycle. One write is outstanding: the next AW and W are
+accepted from the cycle after the B handshake.
 AR is accepted when no read is held or answered; the address is registered, the read
 multiplexer is registered the next cycle, and R is valid 2 cycles after the AR handshake. One
 transaction per direction is outstanding; reads and writes proceed independently.
@@ -70,10 +80,37 @@ Interface to the queue manager
 ------------------------------
 
 ``csr_ctrl_t`` (global enable, SQ_HEAD write value, IRQ_ENABLE, clear and test masks),
-``csr_queue_cfg_t`` per queue (levels) and ``csr_queue_cmd_t`` per queue (pulses) go to
+``csr_queue_cfg_t`` per queue (levels) and ``csr_queue_cmd_t`` per queue (RESTART, SQ_HEAD
+write and completion ring reset pulses) go to
 ``hce_qmgr``; ``qmgr_queue_sts_t`` per queue and ``qmgr_glb_sts_t`` come back. Configuration
-changes reach the queue manager one cycle after the write; command pulses two cycles after the
-write's W and AW are held.
+changes reach the queue manager in the cycle after the later of the AW and W handshakes;
+command pulses one cycle after that.
+
+Checker
+-------
+
+``hce_csr_chk``: valid/ready rules on all five AXI4-Lite channels (``hce_hs_chk``), BRESP and
+RRESP OKAY, ready and response valid known, B only after an accepted AW and W and R only after
+an accepted AR, one transaction outstanding per direction, every complete request answered
+within 8 cycles whatever the order of AW and W, the command pulses one cycle long, one-hot
+across queues and at most one command per write, and every full SQ_TAIL doorbell write in
+that queue's configuration by the first cycle of its B response. The checker is armed at a
+clock edge inside the first reset.
+
+Verification status
+-------------------
+
+Run on this version: Verilator ``-Wall`` and slang on ``hce_csr`` alone and on the whole design
+(clean); Yosys ``read_slang`` with ``lint/elab_check.ys`` on ``hce_csr`` alone (clean); the
+top-level register map test (``dv/top``, group ``basic``: every register of the SystemRDL
+source out of reset, read/write patterns, strobes, unmapped addresses, interrupts) and the
+``traffic``, ``errors`` and ``reset`` groups in both configurations with ``hce_csr_chk`` bound
+(the suite's own file list for ``dv/top`` does not bind it yet; these runs added it): all
+passed, no assertion fired. Synthesis of ``hce_csr`` alone with the stock OpenROAD flow
+(ASAP7, slow corner, 2.0 ns, outside the project's make targets): 10,199 cells, no negative
+slack, worst setup path arriving at 0.82 ns (0.4 ns of it the input delay: an AXI4-Lite
+channel input through the address decode to a queue register). There is no unit
+testbench of the CSR block.
 
 Known limitations
 -----------------
@@ -81,3 +118,5 @@ Known limitations
 * No access control by AxPROT.
 * The capability values in the SystemRDL source are those of Datacenter-RoT; a Secure-boot
   build reads its own parameters.
+* Writes to read-only registers and to unmapped addresses answer OKAY, as the integration
+  guide specifies; no SLVERR is ever returned.

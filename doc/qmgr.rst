@@ -13,15 +13,17 @@ Files: ``rtl/qmgr/hce_qmgr.sv`` (top, interrupt status), ``hce_qmgr_queue.sv`` (
 ``hce_qmgr_fetch.sv`` (prefetch engine), ``hce_qmgr_disp.sv`` (weighted round robin, prefetch
 buffer, job FIFO), ``hce_qmgr_cpl.sv`` (completion path). File list ``rtl/qmgr/qmgr.f``; it
 needs ``rtl/pkg/hce_pkg.sv``, the common cells and ``rtl/csr/hce_csr_pkg.sv`` first.
-Checkers: ``dv/assert/hce_qmgr_chk.sv``, bound by ``dv/assert/hce_qmgr_bind.sv``.
+Checkers: ``dv/assert/hce_qmgr_chk.sv`` (bound to ``hce_qmgr``) and
+``dv/assert/hce_qmgr_queue_chk.sv`` (bound to every ``hce_qmgr_queue``), both by
+``dv/assert/hce_qmgr_bind.sv``; see "Checkers" below.
 
 Parameters
 ----------
 
 ``NumQueues`` (1 to 8), ``DataWidth`` (64 or 128, the read DMA stream width) and
 ``PrefetchDepth`` (4; checked at elaboration). Internal constants: job window per queue
-``JobWindow`` = 16, job FIFO depth 2, records awaiting their write 4, fetch commands tracked
-``4 * NumQueues``.
+``JobWindow`` = 16, job FIFO depth 2, records awaiting their write 8 (the completion writer's
+depth), fetch commands tracked ``4 * NumQueues``.
 
 Interfaces
 ----------
@@ -29,7 +31,8 @@ Interfaces
 * CSR block: ``csr_qmgr_ctrl_i`` (global enable, SQ_HEAD write value, IRQ_ENABLE, IRQ_STATUS
   write-1-to-clear and IRQ_TEST pulses), ``csr_qmgr_cfg_i[q]`` (ring bases, sizes, enable,
   HALT_ON_ERR, weight, SQ_TAIL, CQ_HEAD), ``csr_qmgr_cmd_i[q]`` (RESTART and SQ_HEAD write
-  pulses); back ``qmgr_csr_sts_o[q]`` (SQ_HEAD, CQ_TAIL, HALTED, BUSY, LAST_ERR) and
+  pulses and the completion ring reset of a SIZE write); back ``qmgr_csr_sts_o[q]``
+  (SQ_HEAD, CQ_TAIL, HALTED, BUSY, LAST_ERR) and
   ``qmgr_csr_glb_o`` (IRQ_STATUS). Types in ``rtl/csr/hce_csr_pkg.sv``.
 * Read DMA client 0: ``rdma_cmd_*`` (``rd_cmd_t``, client 0, last = 1) and the packed stream
   ``rdma_valid_i`` ... ``rdma_status_i``. The stream is always accepted (``rdma_ready_o`` = 1).
@@ -40,7 +43,8 @@ Interfaces
 * RAS: ``ras_inj_single_i``/``ras_inj_double_i`` (prefetch buffer injection),
   ``ras_corr_o``/``ras_uncorr_o`` (one pulse per buffer read that corrected, or could not
   correct, a bank).
-* ``irq_cq_o[q]`` = IRQ_STATUS.CQ[q] and IRQ_ENABLE.CQ[q]; ``irq_err_o`` likewise; ``idle_o``.
+* ``irq_cq_o[q]`` = IRQ_STATUS.CQ[q] and IRQ_ENABLE.CQ[q], registered; ``irq_err_o``
+  likewise; ``idle_o``.
 
 Per-queue state
 ---------------
@@ -62,7 +66,11 @@ Each ``hce_qmgr_queue`` holds:
   dispatcher's completion does not carry the flags).
 * ``cq_alloc`` (the next completion slot given to a record), CQ_TAIL (the next slot to be
   written, advanced by the writer's report), the phase bit of ``cq_alloc`` (1 after reset,
-  flipped when ``cq_alloc`` wraps), HALTED and LAST_ERR.
+  flipped when ``cq_alloc`` wraps), HALTED and LAST_ERR. Both completion pointers are used
+  modulo the completion ring size, so a record is never addressed outside the ring whatever
+  SIZE holds. A SIZE write while the queue is disabled and not busy restarts the completion
+  ring (``cq_alloc`` and CQ_TAIL to 0, phase to 1): software sets a queue up again without a
+  block reset. A SIZE write while the queue is busy does not restart it.
 
 QSTATUS.BUSY is set while descriptors are fetched or buffered, fetch commands are in flight,
 jobs are outstanding, or records are allocated and not yet written.
@@ -77,10 +85,13 @@ size), forced to 0 while the queue is disabled, halted or draining, while CTRL.E
 and in the cycle after the queue issued a command (the registered count would be stale).
 
 ``hce_qmgr_fetch`` picks a queue with a non-zero count by round robin (``hce_arb_rr``), pushes
-the queue number into the tracking FIFO and advances the queue's fetch pointer. The next stage
-adds ``sq_base + 64 * index`` (a registered stage so that the 64-bit add has a cycle of its own)
-and loads the command register: one ``rd_cmd_t`` of 64 to 256 bytes for up to 4 descriptors
-contiguous in the ring. Doorbell to command valid is 3 cycles.
+the queue number into the tracking FIFO, advances the queue's fetch pointer and loads the
+command register: one ``rd_cmd_t`` of 64 to 256 bytes for up to 4 descriptors contiguous in
+the ring. The address ``sq_base + 64 * index`` of every queue is computed from registers (the
+CSR base and the queue's fetch pointer) in parallel with the arbitration, so the grant only
+selects a finished address. SQ_TAIL register to command valid is 2 cycles (count register,
+command register); the AXI4-Lite W handshake of the doorbell to the SQ_TAIL register is 1
+more.
 
 Responses return in command order. Every beat is written straight into the prefetch buffer:
 bank ``beat`` (one bank per beat of a 64-byte descriptor: 4 banks of 128 bits or 8 of 64 bits)
@@ -97,12 +108,14 @@ halted, and its job window has room. ``hce_arb_wrr`` grants one queue (weights f
 CTRL.WEIGHT, 0 counting as 1); the read is issued only while the two pipeline stages and the
 two-entry job FIFO together hold fewer than 2 jobs, so the FIFO never overflows. The read
 issue is the hand-over point: SQ_HEAD advances, the slot is freed and the job's window bit is
-set in that cycle. Two cycles later the banks deliver the corrected descriptor; the job is
+set in that cycle. Two cycles later the banks deliver the corrected descriptor and the job is
+offered at once (the job FIFO falls through while empty; a job the dispatcher does not take
+in that cycle waits in the FIFO, with valid and payload held); the job is
 ``{desc, queue, sq_index, status}`` with status ST_DESC_SLVERR, ST_DESC_DECERR or ST_ECC_RDBUF
 from the slot's read error, else ST_ECC_DESC if any bank reported an uncorrectable error, else
 ST_OK. Such jobs are dispatched like any other, so each gets a completion. Jobs of one queue
 leave in SQ_HEAD order; jobs of different queues interleave as the arbiter grants. Last
-descriptor beat to job valid is 4 cycles; sustained dispatch is 2 jobs per 4 cycles.
+descriptor beat to job valid is 3 cycles; sustained dispatch is 2 jobs per 3 cycles.
 
 SECDED prefetch buffer
 ----------------------
@@ -121,10 +134,11 @@ The slot stage takes the queue's ``cq_alloc`` unless the ring is full
 (``(cq_alloc + 1) mod size == CQ_HEAD``) or the records-awaiting-write FIFO is full; a waiting
 completion holds every completion behind it (completions of other queues included) until
 software advances CQ_HEAD. The stage clears the job's window bit, reads its FLAG_IRQ, sets
-HALTED and LAST_ERR on an error status, and pushes ``{irq, err}`` into the awaiting FIFO. The
-address stage computes ``cq_base + 16 * slot`` and loads the output register. Records leave in
-the order completions arrive, whatever their queue or order within a queue; software matches
-them by tag and sq_index. Completion valid to record valid is 3 cycles.
+HALTED and LAST_ERR on an error status, pushes ``{irq, err}`` into the awaiting FIFO and loads
+the output register with the record and its slot address; ``cq_base + 16 * cq_alloc`` of
+every queue is computed from registers in parallel with the slot check. Records leave in the
+order completions arrive, whatever their queue or order within a queue; software matches them
+by tag and sq_index. Completion valid to record valid is 2 cycles.
 
 The completion writer reports records in record order. On each report CQ_TAIL of the queue it
 names advances, IRQ_STATUS.CQ[q] is set if the descriptor had FLAG_IRQ or a status other than
@@ -136,8 +150,11 @@ Halt, disable and restart
 -------------------------
 
 A completion with a status other than ST_OK on a queue with HALT_ON_ERR = 1 sets HALTED in
-the cycle it takes its completion slot. While a queue is halted or disabled (CTRL.ENABLE = 0)
-it fetches and dispatches nothing, its slots are cleared, its fetch pointer follows SQ_HEAD
+the cycle it takes its completion slot. The hand-over point is the buffer read towards the
+dispatcher, not the start on a core: a descriptor already read out of the prefetch buffer (in
+the read pipeline, the job FIFO or the dispatcher) counts as handed on and completes
+normally. While a queue is halted or disabled (CTRL.ENABLE = 0) it fetches and dispatches
+nothing, its slots are cleared, its fetch pointer follows SQ_HEAD
 and its landing slot follows the head slot; fetch commands already in flight are counted and
 their data dropped (the drain flag holds new fetches back until they have all returned). Jobs
 already handed on complete normally. SQ_HEAD therefore always names the first descriptor not
@@ -150,23 +167,109 @@ Interrupts
 
 IRQ_STATUS (8 queue bits and the error bit) is set by the writer's reports and by IRQ_TEST
 writes and cleared by IRQ_STATUS writes of 1; a set and a clear in the same cycle leave the bit
-set. Bits of absent queues read 0. The outputs are the AND of the status and enable flops.
+set. Bits of absent queues read 0. Each output is a flop loaded with IRQ_STATUS AND
+IRQ_ENABLE, so the interrupt lines never glitch; they follow a change of either one cycle
+later.
 
 Timing
 ------
 
-Every stage is bounded by registers: fetch count (registered), arbitration plus one-hot
-multiplexing into the address stage, the 64-bit address add into the command register;
-arbitration plus slot multiplexing into the RAM read address; the completion slot check
-(16-bit increment and compare) into the address stage and the 64-bit add into the output
-register. No loop searches a RAM, and no divide or modulo operator is used.
+Every stage is bounded by registers: fetch count (registered), then arbitration and one-hot
+multiplexing of the per-queue fetch addresses (each a 64-bit add of two registers, in
+parallel with the arbitration) into the command register; arbitration plus slot multiplexing
+into the RAM read address; the completion slot check (16-bit increment and compare, in
+parallel with the per-queue slot address adds) into the output register; the AXI4-Lite
+channel inputs through the address decode into the register enables of the CSR block. No
+loop searches a RAM, and no divide or modulo operator is used. The price of the per-queue
+adds is one 64-bit adder per queue in each of the fetch and completion paths.
+
+Checkers
+--------
+
+``hce_qmgr_chk`` (bound to ``hce_qmgr``): valid/ready rules (``hce_hs_chk``: valid held until
+ready, payload stable and known) on the read DMA command, the job port, the completion input
+and the completion writer's record port; the descriptor stream and the writer's done always
+accepted and known; queue indices in range on the job, completion and record ports; one-hot
+per-queue events (fetch issue, fetch done, landing, dispatch, flag write, completion accept,
+record done); both arbiters' grants one-hot, only to a requester, present whenever a queue
+requests, and every issue under the grant; the fetch command shape (64-byte aligned, 64 to
+256 bytes, client 0, last) and the stream's last flag at the command's length; per queue the
+prefetch depth, the fetch pointer not past SQ_TAIL, the dispatch and completion-slot rules,
+records in flight bounded, SQ_HEAD inside the ring, no fetch or dispatch while halted; the
+job FIFO never written while full and the jobs in the read pipeline and FIFO never more than
+its depth; the prefetch banks read together and every buffer read delivered two cycles
+later; the writer's reports owed and in record order; the interrupt outputs equal to
+IRQ_STATUS AND IRQ_ENABLE of the cycle before, and no IRQ_STATUS bit for an absent queue.
+
+``hce_qmgr_queue_chk`` (bound to every ``hce_qmgr_queue``): the doorbell rule (an enabled,
+not halted, not draining queue with submitted descriptors and prefetch room has a non-zero
+fetch count on the next cycle), the fetch count within the prefetch room and the submitted
+descriptors, prefetch slot occupancy (ready slots never more than the descriptors fetched and
+not handed on; all dropped one cycle after the queue stops), fetch commands in flight at most
+4 and every return and landing owed, no landing for a stopped or draining queue, no fetch or
+dispatch while stopped, the job window within its limit, completions only for outstanding
+jobs and never into a full ring, ring pointers inside their rings, SQ_HEAD loads only while
+disabled with no job outstanding, and the completion ring reset only while disabled and idle,
+back at slot 0.
+
+Both checkers, like the CSR block's, are armed at a clock edge inside the first reset and off
+while reset is asserted: before the first reset the simulator's random initial values are not
+a state the design can be in.
+
+Verification status
+-------------------
+
+Run on this version:
+
+* Verilator ``-Wall`` and slang (``lint/slang.flags``) on ``hce_qmgr`` alone at the
+  Datacenter-RoT defaults, at Secure-boot parameters (2 queues, 64-bit) and at one queue, and on
+  the whole design in both configurations (``make lint-verilator lint-slang``): clean.
+* Yosys ``read_slang`` with ``lint/elab_check.ys`` on ``hce_qmgr`` alone (both parameter
+  sets): no latch, loop, undriven or multiply driven net.
+* The top-level groups ``basic``, ``traffic``, ``errors`` and ``reset`` of ``dv/top`` in both
+  configurations, seed 1 (``traffic``, ``errors`` and ``reset`` also seed 7), with ``hce_qmgr_chk``, ``hce_qmgr_queue_chk`` and the CSR checker
+  bound in addition to the top testbench's own checkers: every test passed and no assertion
+  fired (random traffic on every queue at once, ring wrap with a one-slot completion ring and
+  unequal WRR weights, descriptor and data read errors, halt-on-error and restart, reset under
+  traffic). The suite's own file list for ``dv/top`` does not bind these checkers yet; these
+  runs added them. A planted fault (the fetch pointer advanced one entry too far, in a copy of
+  ``hce_qmgr_queue.sv``) stopped the Secure-boot ``basic`` group at the checker's "fetch
+  pointer passed SQ_TAIL" assertion.
+* Synthesis of ``hce_qmgr`` alone at the Datacenter-RoT defaults with the stock OpenROAD flow
+  (ASAP7, slow corner, no wire load, 2.0 ns clock, 20 % input and output delays), outside the
+  project's make targets: no negative slack; worst register-to-register path 1.05 ns (the
+  completion slot check into ``cq_alloc``), worst input-to-register path 1.39 ns of which 0.4 ns
+  is the input delay. 125,024 cells, most of them the prefetch buffer built from flops, because
+  the RAM wrapper's macro option was not enabled for this run.
+* The 64-byte SHA-256 latency test (``dv/top`` group ``perf``, Datacenter-RoT) measured 316 to
+  318 aclk cycles from doorbell to completion record on the builds of this version (limit 320). An earlier build, before the
+  fall-through job FIFO, the per-queue address adds and the single-cycle CSR write (and with
+  an earlier state of the other units), measured 325.
+
+Not run: a unit testbench of the queue manager (there is none; it is verified at the top
+level only), formal proofs, coverage, a layout.
 
 Known limitations
 -----------------
 
-* A full completion ring of one queue stalls completions of all queues behind it.
-* The completion ring position (CQ_TAIL and the phase) survives a queue's disable and set-up;
-  software reads CQ_TAIL and keeps its own phase.
+* A full completion ring of one queue stalls completions of all queues behind it (the
+  dispatcher delivers completions in one stream); software must keep consuming every ring.
+* The first descriptor is not forwarded to the dispatcher as it lands (no bypass of the
+  prefetch buffer itself): last descriptor beat to job valid is 3 cycles, within the 6 cycles
+  the architecture's latency budget gives this step.
+* Sustained dispatch is 2 jobs per 3 cycles (job FIFO of 2 with the read pipeline counted).
+* At most 16 jobs of one queue are outstanding (``JobWindow``); a queue with more jobs in
+  flight waits for its oldest to complete.
+* The prefetch buffer's injection inputs and corrected/uncorrectable outputs are tied off at
+  the top level until the RAS unit is built; the failing word address of an uncorrectable
+  buffer word does not reach the completion record's detail field (``job_t`` has no detail).
+  No test injects a prefetch buffer error, so ST_ECC_DESC and the correction path have not
+  been simulated.
 * ``rdma_keep_i`` is not used by the logic (whole descriptors are implied); the checker
   asserts full beats.
-* Not synthesized or timed yet.
+* Timed only by the synthesis run above (no placement, no wire load, prefetch buffer in
+  flops).
+* No test of the suite sets a queue up a second time without a block reset, so the completion
+  ring restart is checked only by the bound checker and by one directed run outside the suite
+  (Secure-boot: CQ_TAIL 3, then 0 after the new set-up, then 2 after six more records, every
+  record in slot order with the expected phase).

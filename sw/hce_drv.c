@@ -78,7 +78,6 @@ int hce_queue_setup(hce_queue_t *q, hce_dev_t *dev, unsigned index,
                     uint8_t weight, bool halt_on_err, unsigned poll_limit)
 {
     unsigned polls = 0;
-    uint32_t cq_tail;
 
     if (index >= dev->num_queues || sq_log2 < 1u || sq_log2 > 15u || cq_log2 < 1u ||
         cq_log2 > 15u || (sq_bus & 63u) != 0u || (cq_bus & 15u) != 0u) {
@@ -100,12 +99,11 @@ int hce_queue_setup(hce_queue_t *q, hce_dev_t *dev, unsigned index,
     wr32(dev, Q_OFF(index, SIZE),
          ((sq_log2 << HCE_REGS__QUEUE_T__SIZE__SQ_LOG2_bp) & HCE_REGS__QUEUE_T__SIZE__SQ_LOG2_bm) |
          ((cq_log2 << HCE_REGS__QUEUE_T__SIZE__CQ_LOG2_bp) & HCE_REGS__QUEUE_T__SIZE__CQ_LOG2_bm));
+    /* The SIZE write above, made while the queue is disabled and idle, restarted the
+     * completion ring: CQ_TAIL is 0 and the next record has phase 1. */
     wr32(dev, Q_OFF(index, SQ_HEAD), 0u);
     wr32(dev, Q_OFF(index, SQ_TAIL), 0u);
-
-    /* The engine keeps its completion ring position: consume from CQ_TAIL on. */
-    cq_tail = rd32(dev, Q_OFF(index, CQ_TAIL)) & HCE_REGS__QUEUE_T__CQ_TAIL__INDEX_bm;
-    wr32(dev, Q_OFF(index, CQ_HEAD), cq_tail);
+    wr32(dev, Q_OFF(index, CQ_HEAD), 0u);
 
     q->dev      = dev;
     q->index    = index;
@@ -114,11 +112,11 @@ int hce_queue_setup(hce_queue_t *q, hce_dev_t *dev, unsigned index,
     q->sq_mask  = (1u << sq_log2) - 1u;
     q->cq_mask  = (1u << cq_log2) - 1u;
     q->sq_tail  = 0u;
-    q->cq_head  = cq_tail & q->cq_mask;
-    /* First pass after reset; a ring reused at the same position keeps its pass count only
-     * if the caller restores cq_phase after this call. */
+    q->cq_head  = 0u;
     q->cq_phase = 1u;
+    /* Phase 0 everywhere: no stale record of an earlier pass looks new. */
     memset(cq, 0, sizeof(hce_cpl_t) << cq_log2);
+    atomic_thread_fence(memory_order_seq_cst);
 
     wr32(dev, Q_OFF(index, CTRL), queue_ctrl(weight, halt_on_err, true));
     return HCE_OK;

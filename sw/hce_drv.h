@@ -87,9 +87,9 @@ void hce_enable(hce_dev_t *dev, bool enable);
 void hce_irq_enable(hce_dev_t *dev, uint32_t mask);
 
 /* Sets up queue `index` (disabled first; fails with HCE_ERR_BUSY if it does not go idle
- * within `poll_limit` status reads), programs the rings and enables it. The completion ring
- * is expected at its state after reset (CQ_TAIL = 0, first pass) or as left by a previous
- * set-up of this queue with the same ring. */
+ * within `poll_limit` status reads), programs the rings and enables it. The SIZE write made
+ * while the queue is disabled and idle restarts the completion ring (CQ_TAIL = 0, phase 1),
+ * so a queue may be set up again at any time without a block reset. */
 int hce_queue_setup(hce_queue_t *q, hce_dev_t *dev, unsigned index,
                     hce_desc_t *sq, uint64_t sq_bus, unsigned sq_log2,
                     hce_cpl_t *cq, uint64_t cq_bus, unsigned cq_log2,

@@ -1,8 +1,8 @@
 """Write the register reference (reStructuredText) from the SystemRDL register map.
 
-Usage: gen_regs_rst.py <map.rdl> <out.rst>. Reads the map with systemrdl-compiler and writes
-one table row per field of every register, in address order; a register array (the queue
-blocks) is listed once with its stride.
+Usage: gen_regs_rst.py <map.rdl> <out.rst>. Reads the map with systemrdl-compiler and writes,
+in address order, one table row per register (its name and description) followed by one row
+per field; a register array (the queue blocks) is listed once with its stride.
 """
 
 import sys
@@ -41,6 +41,9 @@ def rows(node, prefix, offset_text):
         elif isinstance(child, RegNode):
             off = child.raw_address_offset
             addr = f"{offset_text} + 0x{off:02X}" if offset_text else f"0x{off:03X}"
+            yield [addr, prefix + child.inst_name, "", f"[{child.size * 8 - 1}:0]", "", "",
+                   one_line(child.get_property("name")) + ". " +
+                   one_line(child.get_property("desc"))]
             for field in child.fields():
                 reset = field.get_property("reset")
                 yield [
@@ -83,7 +86,7 @@ def main():
     ]
     for row in rows(top, "", None):
         lines.append(f"   * - {row[0]}")
-        lines.extend(f"     - {cell}" for cell in row[1:])
+        lines.extend(f"     - {cell}".rstrip() for cell in row[1:])
     with open(out, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")
 

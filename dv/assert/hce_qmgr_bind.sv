@@ -1,8 +1,8 @@
-// Binds the queue manager and CSR block checkers to every instance of hce_qmgr and hce_csr.
+// Binds the queue manager checkers to every instance of hce_qmgr and hce_qmgr_queue.
 //
-// Function: connects hce_qmgr_chk to the ports and the per-queue event vectors of hce_qmgr,
-// and hce_csr_chk to the AXI4-Lite port and the command outputs of hce_csr.
-// Latency and handshakes: none.
+// Function: connects hce_qmgr_chk to the ports, the per-queue event vectors, the two arbiters'
+// requests and grants and the prefetch buffer banks of hce_qmgr, and hce_qmgr_queue_chk to the
+// state of every queue. Latency and handshakes: none.
 
 `default_nettype none
 
@@ -55,36 +55,53 @@ bind hce_qmgr hce_qmgr_chk #(
     .cplw_done_i      (q_cplw_done),
     .job_fifo_wr_i    (u_disp.d2_valid),
     .job_fifo_ready_i (u_disp.fifo_wr_ready),
-    .pend_valid_i     (u_cpl.pend_rd_valid)
+    .job_occupancy_i  (u_disp.occupancy),
+    .bank_rd_valid_i  (u_disp.bank_rd_valid),
+    .pend_valid_i     (u_cpl.pend_rd_valid),
+    .fetch_req_i      (u_fetch.arb_req),
+    .fetch_gnt_i      (u_fetch.arb_gnt),
+    .disp_gnt_i       (u_disp.arb_gnt),
+    .irq_status_i     (irq_status_q),
+    .irq_enable_i     (csr_qmgr_ctrl_i.irq_enable),
+    .irq_cq_i         (irq_cq_o),
+    .irq_err_i        (irq_err_o)
 );
 
-bind hce_csr hce_csr_chk #(
-    .NumQueues(NumQueues),
-    .AddrWidth(AddrWidth)
-) u_hce_csr_chk (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .awvalid_i(s_axil_awvalid_i),
-    .awready_i(s_axil_awready_o),
-    .awaddr_i (s_axil_awaddr_i),
-    .awprot_i (s_axil_awprot_i),
-    .wvalid_i (s_axil_wvalid_i),
-    .wready_i (s_axil_wready_o),
-    .wdata_i  (s_axil_wdata_i),
-    .wstrb_i  (s_axil_wstrb_i),
-    .bvalid_i (s_axil_bvalid_o),
-    .bready_i (s_axil_bready_i),
-    .bresp_i  (s_axil_bresp_o),
-    .arvalid_i(s_axil_arvalid_i),
-    .arready_i(s_axil_arready_o),
-    .araddr_i (s_axil_araddr_i),
-    .arprot_i (s_axil_arprot_i),
-    .rvalid_i (s_axil_rvalid_o),
-    .rready_i (s_axil_rready_i),
-    .rdata_i  (s_axil_rdata_o),
-    .rresp_i  (s_axil_rresp_o),
-    .cmd_i    (csr_qmgr_cmd_o),
-    .abort_i  (csr_abort_o)
+bind hce_qmgr_queue hce_qmgr_queue_chk #(
+    .PrefetchDepth(PrefetchDepth),
+    .JobWindow    (JobWindow),
+    .CntW         (CNT_W),
+    .JcntW        (JCNT_W)
+) u_hce_qmgr_queue_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg_i),
+    .glb_enable_i (glb_enable_i),
+    .q_stop_i     (q_stop),
+    .drain_i      (drain_q),
+    .head_we_i    (head_we),
+    .cq_reset_i   (cq_reset),
+    .busy_i       (q_busy),
+    .sq_head_m_i  (sq_head_m),
+    .sq_fetch_i   (sq_fetch_q),
+    .sq_mask_i    (sq_mask),
+    .cq_mask_i    (cq_mask),
+    .cq_alloc_i   (cq_alloc_m),
+    .fetch_ok_i   (fetch_ok_o),
+    .fetch_cnt_i  (fetch_cnt_o),
+    .fetch_issue_i(fetch_issue_i),
+    .fetch_done_i (fetch_done_i),
+    .cmd_out_i    (cmd_out_q),
+    .land_valid_i (land_valid_i),
+    .slot_ready_i (slot_ready_q),
+    .disp_req_i   (disp_req_o),
+    .disp_issue_i (disp_issue_i),
+    .job_pend_i   (job_pend_q),
+    .job_cnt_i    (job_cnt_q),
+    .job_lim_i    (job_lim),
+    .cpl_accept_i (cpl_accept_i),
+    .cq_full_i    (cq_full_o)
 );
 
 `default_nettype wire
+

@@ -1,10 +1,12 @@
 // Queue manager checker, bound to hce_qmgr.
 //
 // Function: valid/ready rules on every handshake of hce_qmgr (through hce_hs_chk), queue index
-// range and one-hot rules on the per-queue event vectors, ring pointer invariants (the fetch
-// pointer never passes SQ_TAIL, at most PrefetchDepth descriptors fetched and not handed on, a
-// completion slot is never taken while the ring is full, CQ_TAIL never passes the allocated
-// slots), the read DMA stream shape, and the order of the completion writer's reports.
+// range and one-hot rules on the per-queue event vectors and both arbiters' grants, ring
+// pointer invariants (the fetch pointer never passes SQ_TAIL, at most PrefetchDepth descriptors
+// fetched and not handed on, a completion slot is never taken while the ring is full, CQ_TAIL
+// never passes the allocated slots), the read DMA stream shape, the job FIFO occupancy and the
+// prefetch banks read together, the order of the completion writer's reports, and the
+// interrupt outputs.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -65,10 +67,35 @@ module hce_qmgr_chk #(
     // Internal handshakes
     input wire logic job_fifo_wr_i,
     input wire logic job_fifo_ready_i,
-    input wire logic pend_valid_i  // record owed
+    input wire logic [2:0] job_occupancy_i,  // jobs in the buffer read pipeline and job FIFO
+    input wire logic [hce_pkg::DESC_W/DataWidth-1:0] bank_rd_valid_i,  // prefetch banks
+    input wire logic pend_valid_i,  // record owed
+    // Arbiters
+    input wire logic [NumQueues-1:0] fetch_req_i,  // fetch round robin requests
+    input wire logic [NumQueues-1:0] fetch_gnt_i,  // and grant
+    input wire logic [NumQueues-1:0] disp_gnt_i,  // dispatch WRR grant (requests: disp_req_i)
+    // Interrupts
+    input wire logic [hce_csr_pkg::IRQ_W-1:0] irq_status_i,
+    input wire logic [hce_csr_pkg::IRQ_W-1:0] irq_enable_i,
+    input wire logic [NumQueues-1:0] irq_cq_i,
+    input wire logic irq_err_i
 );
 
   import hce_pkg::*;
+
+  // Armed at a clock edge inside the first reset: the simulator's random initial values can
+  // give clock edges before it with rst_ni high and the state at random values.
+  // The initial value is the point: no reset can be trusted before the first one.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
 
   // ---------------------------------------------------------------------------------------------
   // Handshakes
@@ -77,7 +104,7 @@ module hce_qmgr_chk #(
       .Width($bits(rd_cmd_t))
   ) u_rdma_cmd_hs (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (!chk_off),
       .valid_i(rdma_cmd_valid_i),
       .ready_i(rdma_cmd_ready_i),
       .data_i (rdma_cmd_i)
@@ -87,7 +114,7 @@ module hce_qmgr_chk #(
       .Width($bits(job_t))
   ) u_job_hs (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (!chk_off),
       .valid_i(job_valid_i),
       .ready_i(job_ready_i),
       .data_i (job_i)
@@ -97,7 +124,7 @@ module hce_qmgr_chk #(
       .Width($bits(job_id_t) + $bits(status_e))
   ) u_cpl_hs (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (!chk_off),
       .valid_i(cpl_valid_i),
       .ready_i(cpl_ready_i),
       .data_i ({cpl_id_i, cpl_status_i})
@@ -107,20 +134,20 @@ module hce_qmgr_chk #(
       .Width(ADDR_W + CPL_W + QUEUE_W)
   ) u_cplw_hs (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (!chk_off),
       .valid_i(cplw_valid_i),
       .ready_i(cplw_ready_i),
       .data_i ({cplw_addr_i, cplw_cpl_i, cplw_queue_i})
   );
 
   a_rdma_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rdma_ready_i)
+  assert property (@(posedge clk_i) disable iff (chk_off) rdma_ready_i)
   else $error("descriptor stream not always accepted");
   a_done_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cplw_done_ready_i)
+  assert property (@(posedge clk_i) disable iff (chk_off) cplw_done_ready_i)
   else $error("completion writer done not always accepted");
   a_rdma_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_i) disable iff (chk_off) !$isunknown(
       {rdma_valid_i, cplw_done_valid_i}
   ))
   else $error("descriptor stream or writer done valid unknown");
@@ -129,56 +156,74 @@ module hce_qmgr_chk #(
   // Queue index range and one-hot event vectors
   // ---------------------------------------------------------------------------------------------
   a_job_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     job_valid_i |-> 32'(job_i.id.queue) < NumQueues)
   else $error("job names a queue that does not exist");
   a_cpl_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     cpl_valid_i |-> 32'(cpl_id_i.queue) < NumQueues)
   else $error("completion names a queue that does not exist");
   a_cplw_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     cplw_valid_i |-> 32'(cplw_queue_i) < NumQueues)
   else $error("record names a queue that does not exist");
   a_rec_queue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     cplw_valid_i |-> (cplw_cpl_i.queue == 8'(cplw_queue_i)) && (cplw_addr_i[3:0] == 4'd0))
   else $error("record queue field or slot alignment wrong");
 
   a_fetch_issue_1h :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fetch_issue_i))
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(fetch_issue_i))
   else $error("fetch issue not one-hot");
   a_fetch_done_1h :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fetch_done_i))
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(fetch_done_i))
   else $error("fetch done not one-hot");
   a_land_1h :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(land_valid_i))
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(land_valid_i))
   else $error("landing not one-hot");
   a_disp_issue_1h :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(disp_issue_i))
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(disp_issue_i))
   else $error("dispatch issue not one-hot");
   a_flag_we_1h :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(flag_we_i))
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(flag_we_i))
   else $error("flag write not one-hot");
   a_accept_1h :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cpl_accept_i))
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(cpl_accept_i))
   else $error("completion accept not one-hot");
   a_done_1h :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cplw_done_i))
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(cplw_done_i))
   else $error("record done not one-hot");
+
+  // Arbiter grants: one-hot or zero, only to a requester, and a grant whenever one requests.
+  a_fetch_gnt_1h :
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
+      fetch_gnt_i
+  ) && ((fetch_gnt_i & ~fetch_req_i) == '0) && ((fetch_req_i != '0) == (fetch_gnt_i != '0)))
+  else $error("fetch grant not one-hot, not requested, or missing");
+  a_disp_gnt_1h :
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
+      disp_gnt_i
+  ) && ((disp_gnt_i & ~disp_req_i) == '0) && ((disp_req_i != '0) == (disp_gnt_i != '0)))
+  else $error("dispatch grant not one-hot, not requested, or missing");
+  a_fetch_issue_gnt :
+  assert property (@(posedge clk_i) disable iff (chk_off) (fetch_issue_i & ~fetch_gnt_i) == '0)
+  else $error("fetch issued for a queue without the grant");
+  a_disp_issue_gnt :
+  assert property (@(posedge clk_i) disable iff (chk_off) (disp_issue_i & ~disp_gnt_i) == '0)
+  else $error("dispatch issued for a queue without the grant");
 
   // ---------------------------------------------------------------------------------------------
   // Descriptor stream shape: full beats, and only while a command is owed
   // ---------------------------------------------------------------------------------------------
   a_stream_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rdma_valid_i |-> trk_valid_i)
+  assert property (@(posedge clk_i) disable iff (chk_off) rdma_valid_i |-> trk_valid_i)
   else $error("descriptor beat without a command");
   a_stream_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     rdma_valid_i |-> 32'(rdma_keep_i) == DataWidth / 8)
   else $error("descriptor beat not full");
   a_cmd_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     rdma_cmd_valid_i |-> (rdma_cmd_i.addr[5:0] == 6'd0) && (rdma_cmd_i.len != '0) &&
                          (rdma_cmd_i.len <= LEN_W'(64 * PrefetchDepth)) &&
                          (rdma_cmd_i.len[5:0] == 6'd0) && rdma_cmd_i.last &&
@@ -213,7 +258,7 @@ module hce_qmgr_chk #(
   end
 
   a_last_at_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     rdma_valid_i |-> rdma_last_i == (32'(beat_bytes_q) + DataWidth / 8 ==
                                      32'(cmd_len_fifo_q[cmd_rp_q])))
   else $error("descriptor stream last does not match the command length");
@@ -236,31 +281,31 @@ module hce_qmgr_chk #(
 
     // Checked while the queue may fetch: while stopped the fetch pointer follows SQ_HEAD.
     a_prefetch_depth :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (chk_off)
       fetch_ok_i[q] |-> 32'(inbuf) <= PrefetchDepth)
     else $error("more than PrefetchDepth descriptors fetched");
     // Software moves SQ_TAIL forward only, so this holds for a compliant driver.
     a_head_not_past_tail :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_ok_i[q] |-> inbuf <= pending)
+    assert property (@(posedge clk_i) disable iff (chk_off) fetch_ok_i[q] |-> inbuf <= pending)
     else $error("fetch pointer passed SQ_TAIL");
     a_fetch_rule :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (chk_off)
       fetch_issue_i[q] |-> (fetch_cnt_i[q] != '0) && fetch_ok_i[q])
     else $error("fetch issued without a fetch count");
     a_disp_rule :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) disp_issue_i[q] |-> disp_req_i[q])
+    assert property (@(posedge clk_i) disable iff (chk_off) disp_issue_i[q] |-> disp_req_i[q])
     else $error("dispatch without a buffered head");
     a_cq_not_full :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_accept_i[q] |-> !cq_full_i[q])
+    assert property (@(posedge clk_i) disable iff (chk_off) cpl_accept_i[q] |-> !cq_full_i[q])
     else $error("completion slot taken while full");
     a_cq_tail_order :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rec_out) <= 8)
+    assert property (@(posedge clk_i) disable iff (chk_off) 32'(rec_out) <= 8)
     else $error("CQ_TAIL passed the allocated slots");
     a_head_in_ring :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (head_idx_i[q] & ~sq_mask) == '0)
+    assert property (@(posedge clk_i) disable iff (chk_off) (head_idx_i[q] & ~sq_mask) == '0)
     else $error("SQ_HEAD outside the ring");
     a_halted_no_fetch :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (chk_off)
       sts_i[q].halted |-> !fetch_issue_i[q] && !disp_issue_i[q])
     else $error("halted queue fetched or dispatched");
   end
@@ -269,10 +314,38 @@ module hce_qmgr_chk #(
   // Internal handshakes and the order of the completion writer's reports
   // ---------------------------------------------------------------------------------------------
   a_job_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_fifo_wr_i |-> job_fifo_ready_i)
+  assert property (@(posedge clk_i) disable iff (chk_off) job_fifo_wr_i |-> job_fifo_ready_i)
   else $error("job FIFO overflow");
+  a_job_occupancy :
+  assert property (@(posedge clk_i) disable iff (chk_off) job_occupancy_i <= 3'd2)
+  else $error("more jobs in the buffer read pipeline and job FIFO than the FIFO holds");
+  a_banks_together :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    (bank_rd_valid_i == '0) || (bank_rd_valid_i == '1))
+  else $error("prefetch buffer banks not read together");
+  a_disp_issue_to_fifo :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    (disp_issue_i != '0) |-> ##2 job_fifo_wr_i)
+  else $error("buffer read not delivered two cycles later");
+
+  localparam logic [hce_csr_pkg::IRQ_W-1:0] IrqPresent = {
+    1'b1, 8'(MAX_QUEUES'((1 << NumQueues) - 1))
+  };
+
+  // Interrupt outputs: registered from IRQ_STATUS and IRQ_ENABLE one cycle earlier.
+  a_irq_out :
+  assert property (@(posedge clk_i) disable iff (chk_off) ##1 ({irq_err_i, irq_cq_i} == $past(
+      {
+        irq_status_i[hce_csr_pkg::IRQ_ERR_BIT] & irq_enable_i[hce_csr_pkg::IRQ_ERR_BIT],
+        irq_status_i[NumQueues-1:0] & irq_enable_i[NumQueues-1:0]
+      }
+  )))
+  else $error("interrupt outputs do not follow IRQ_STATUS and IRQ_ENABLE");
+  a_irq_absent :
+  assert property (@(posedge clk_i) disable iff (chk_off) (irq_status_i & ~IrqPresent) == '0)
+  else $error("IRQ_STATUS bit set for a queue that does not exist");
   a_done_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cplw_done_valid_i |-> pend_valid_i)
+  assert property (@(posedge clk_i) disable iff (chk_off) cplw_done_valid_i |-> pend_valid_i)
   else $error("writer done without a record");
 
   logic [QUEUE_W-1:0] rec_q_fifo_q[16];
@@ -295,7 +368,7 @@ module hce_qmgr_chk #(
   end
 
   a_done_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (chk_off)
     cplw_done_valid_i |-> (rec_wp_q != rec_rp_q) && (cplw_done_queue_i == rec_q_fifo_q[rec_rp_q]))
   else $error("writer done out of record order");
 

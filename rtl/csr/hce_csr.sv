@@ -2,14 +2,16 @@
 //
 // Function: decodes the register map (global block at 0x000, queue q block at 0x400 + 0x40 q)
 // on a 32-bit AXI4-Lite port, holds the software-written configuration, generates the
-// one-cycle command pulses (CTRL.ABORT, queue RESTART, SQ_HEAD write, IRQ_STATUS write-1-to-
-// clear, IRQ_TEST) and returns the queue manager's state on reads. Capability registers are
-// constants from the parameters. Unmapped and reserved addresses read 0, ignore writes and
-// answer OKAY; every response is OKAY. AxPROT is accepted and not checked.
-// Latency: a write takes effect 1 cycle after both AW and W are held (B valid in the same
-// cycle as the register update); command pulses follow one cycle later. A read returns R 2
-// cycles after the AR handshake. Handshakes: AW and W are accepted independently, one of each
-// held at a time; one write and one read transaction outstanding; B and R held until ready.
+// one-cycle command pulses (CTRL.ABORT, queue RESTART, SQ_HEAD write, completion ring reset on
+// a SIZE write, IRQ_STATUS write-1-to-clear, IRQ_TEST) and returns the queue manager's state on
+// reads. Capability registers are constants from the parameters. Unmapped and reserved
+// addresses read 0 and ignore writes; every response is OKAY. AxPROT is not checked.
+// Latency: a write is performed in the cycle of the later of its AW and W handshakes; the
+// register and B valid follow at the next edge, the command pulses one cycle later. R is valid
+// 2 cycles after the AR handshake. Handshakes: AW and W are accepted independently, in either
+// order or together; one write and one read transaction outstanding (AW and W are not
+// accepted while B is pending, AR not while a read is held or R is pending); B and R are held
+// until ready.
 
 `default_nettype none
 
@@ -31,9 +33,7 @@ module hce_csr #(
     output logic                                              s_axil_awready_o,  // AW ready
     input  wire logic                         [AddrWidth-1:0] s_axil_awaddr_i,   // byte address
     // AxPROT is accepted and not checked: every register is open to every initiator.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire logic                         [          2:0] s_axil_awprot_i,   // not checked
-    /* verilator lint_on UNUSEDSIGNAL */
     // AXI4-Lite subordinate: write data
     input  wire logic                                         s_axil_wvalid_i,   // W valid
     output logic                                              s_axil_wready_o,   // W ready
@@ -47,9 +47,7 @@ module hce_csr #(
     input  wire logic                                         s_axil_arvalid_i,  // AR valid
     output logic                                              s_axil_arready_o,  // AR ready
     input  wire logic                         [AddrWidth-1:0] s_axil_araddr_i,   // byte address
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire logic                         [          2:0] s_axil_arprot_i,   // not checked
-    /* verilator lint_on UNUSEDSIGNAL */
     // AXI4-Lite subordinate: read data
     output logic                                              s_axil_rvalid_o,   // R valid
     input  wire logic                                         s_axil_rready_i,   // R ready
@@ -108,6 +106,20 @@ module hce_csr #(
   localparam int unsigned SQ_BASE_ALIGN_LOG2 = 6;
   localparam int unsigned CQ_BASE_ALIGN_LOG2 = 4;
 
+  // Field positions.
+  localparam int unsigned CTRL_ENABLE_BIT = 0;  // CTRL.ENABLE
+  localparam int unsigned CTRL_ABORT_BIT = 1;  // CTRL.ABORT
+  localparam int unsigned QCTRL_ENABLE_BIT = 0;  // queue CTRL.ENABLE
+  localparam int unsigned QCTRL_HALT_BIT = 1;  // queue CTRL.HALT_ON_ERR
+  localparam int unsigned QCTRL_RESTART_BIT = 2;  // queue CTRL.RESTART
+  localparam int unsigned QCTRL_WEIGHT_LSB = 8;  // queue CTRL.WEIGHT[15:8]
+  localparam int unsigned SIZE_SQ_LSB = 0;  // SIZE.SQ_LOG2[3:0]
+  localparam int unsigned SIZE_CQ_LSB = 8;  // SIZE.CQ_LOG2[11:8]
+
+  // Interrupt bits that exist: one per queue built, and the error bit. The others read 0.
+  localparam logic [IRQ_W-1:0] IRQ_PRESENT = IRQ_W'((1 << NumQueues) - 1) |
+                                             IRQ_W'(1 << IRQ_ERR_BIT);
+
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam int unsigned QSEL_W = 10 - QUEUE_STRIDE_LOG2;  // queue field, bits [9:6]
 
@@ -115,9 +127,28 @@ module hce_csr #(
   localparam logic [31:0] CAP_CONFIG_VALUE = {
     4'd0, 8'(DataWidth / 8), 5'(NumKeys), 7'(NumCtx), 4'(NumQueues), 4'(NumCores)
   };
-  // Modes 0-5 (SHA-2), 8-19 (SHA-3, SHAKE, cSHAKE, KMAC, KMACXOF); HMAC, dual-lane, chain,
-  // tree, multi-part contexts and key store are built in every configuration.
-  localparam logic [31:0] CAP_ALGS_VALUE = 32'h3F0F_FF3F;
+  // CAP_ALGS: the modes and features of this release as built, the same in every
+  // configuration. Modes 0-5 (SHA-2) and 8-19 (SHA-3, SHAKE, cSHAKE, KMAC, KMACXOF) are in the
+  // engine, and so is HMAC; dual-lane pairing, chain and tree jobs, multi-part sessions and
+  // the key store are not built yet and read 0, so that software does not submit them.
+  localparam logic [19:0] CAP_MODES = 20'hF_FF3F;
+  localparam logic CAP_HMAC = 1'b1;
+  localparam logic CAP_DUAL_LANE = 1'b0;
+  localparam logic CAP_CHAIN = 1'b0;
+  localparam logic CAP_TREE = 1'b0;
+  localparam logic CAP_MULTI_PART = 1'b0;
+  localparam logic CAP_KEY_STORE = 1'b0;
+  localparam logic [31:0] CAP_ALGS_VALUE = {
+    2'd0,
+    CAP_KEY_STORE,
+    CAP_MULTI_PART,
+    CAP_TREE,
+    CAP_CHAIN,
+    CAP_DUAL_LANE,
+    CAP_HMAC,
+    4'd0,
+    CAP_MODES
+  };
   localparam logic [31:0] CAP_SIZES_VALUE = {
     16'(TreeStackDepth), 8'(WrOutstanding), 8'(RdOutstanding)
   };
@@ -176,7 +207,8 @@ module hce_csr #(
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Write channel: AW and W held independently, the write performed when both are held
+  // Write channel: AW and W taken independently; the write is performed in the cycle in which
+  // both are present, each either held from an earlier handshake or taken in this cycle
   // ---------------------------------------------------------------------------------------------
   logic        aw_held_q;
   logic [11:2] aw_addr_q;  // word address
@@ -185,13 +217,28 @@ module hce_csr #(
   logic [31:0] w_data_q;
   logic [ 3:0] w_strb_q;
   logic        b_valid_q;
+  logic        aw_take;  // AW handshake this cycle
+  logic        w_take;  // W handshake this cycle
   logic        wr_fire;  // register write this cycle
+  logic [11:2] wr_addr;  // address of the write performed
+  logic        wr_high;
+  logic [31:0] wr_data;  // data and strobes of the write performed
+  logic [ 3:0] wr_strb;
 
-  assign wr_fire          = aw_held_q && w_held_q && !b_valid_q;
-  assign s_axil_awready_o = !aw_held_q;
-  assign s_axil_wready_o  = !w_held_q;
-  assign s_axil_bvalid_o  = b_valid_q;
-  assign s_axil_bresp_o   = RESP_OKAY;
+  // One write outstanding: AW and W are taken only while no B is pending, so a held AW or W
+  // always belongs to the write in progress.
+  assign s_axil_awready_o = !aw_held_q && !b_valid_q;
+  assign s_axil_wready_o = !w_held_q && !b_valid_q;
+  assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
+  assign w_take = s_axil_wvalid_i && s_axil_wready_o;
+  assign wr_fire = (aw_held_q || aw_take) && (w_held_q || w_take);
+  assign wr_addr = aw_held_q ? aw_addr_q : s_axil_awaddr_i[11:2];
+  assign wr_high          = aw_held_q ? aw_high_q :
+                            ((AddrWidth > CSR_ADDR_W) && ((s_axil_awaddr_i >> CSR_ADDR_W) != '0));
+  assign wr_data = w_held_q ? w_data_q : s_axil_wdata_i;
+  assign wr_strb = w_held_q ? w_strb_q : s_axil_wstrb_i;
+  assign s_axil_bvalid_o = b_valid_q;
+  assign s_axil_bresp_o = RESP_OKAY;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : wr_ctrl_regs
     if (!rst_ni) begin
@@ -199,15 +246,15 @@ module hce_csr #(
       w_held_q  <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
-      if (s_axil_awvalid_i && s_axil_awready_o) begin
-        aw_held_q <= 1'b1;
-      end else if (wr_fire) begin
+      if (wr_fire) begin
         aw_held_q <= 1'b0;
+      end else if (aw_take) begin
+        aw_held_q <= 1'b1;
       end
-      if (s_axil_wvalid_i && s_axil_wready_o) begin
-        w_held_q <= 1'b1;
-      end else if (wr_fire) begin
+      if (wr_fire) begin
         w_held_q <= 1'b0;
+      end else if (w_take) begin
+        w_held_q <= 1'b1;
       end
       if (wr_fire) begin
         b_valid_q <= 1'b1;
@@ -217,12 +264,13 @@ module hce_csr #(
     end
   end
 
+  // A channel taken without its partner waits in its holding register.
   always_ff @(posedge clk_i) begin : wr_data_regs
-    if (s_axil_awvalid_i && s_axil_awready_o) begin
+    if (aw_take) begin
       aw_addr_q <= s_axil_awaddr_i[11:2];
       aw_high_q <= (AddrWidth > CSR_ADDR_W) && ((s_axil_awaddr_i >> CSR_ADDR_W) != '0);
     end
-    if (s_axil_wvalid_i && s_axil_wready_o) begin
+    if (w_take) begin
       w_data_q <= s_axil_wdata_i;
       w_strb_q <= s_axil_wstrb_i;
     end
@@ -235,18 +283,15 @@ module hce_csr #(
   logic              wr_queue;  // write to an existing queue block
   logic [QSEL_W-1:0] wr_qsel;  // its queue
   logic [       5:0] wr_qoff;  // register offset inside the queue block
-  // Only the bits of the updated fields are used.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [      31:0] wr_ones;  // bits written with 1
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin : wr_decode
-    wr_glb = wr_fire && !aw_high_q && (aw_addr_q[11:10] == 2'b00);
-    wr_qsel = aw_addr_q[9:QUEUE_STRIDE_LOG2];
-    wr_qoff = {aw_addr_q[5:2], 2'b00};
-    wr_queue = wr_fire && !aw_high_q && (aw_addr_q[11:10] == ADDR_QUEUE_BASE[11:10]) &&
+    wr_glb = wr_fire && !wr_high && (wr_addr[11:10] == 2'b00);
+    wr_qsel = wr_addr[9:QUEUE_STRIDE_LOG2];
+    wr_qoff = {wr_addr[5:2], 2'b00};
+    wr_queue = wr_fire && !wr_high && (wr_addr[11:10] == ADDR_QUEUE_BASE[11:10]) &&
                (32'(wr_qsel) < NumQueues);
-    wr_ones = strb_ones(w_data_q, w_strb_q);
+    wr_ones = strb_ones(wr_data, wr_strb);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -261,19 +306,16 @@ module hce_csr #(
   logic             wr_irq_status;
   logic             wr_irq_enable;
   logic             wr_irq_test;
-  // Only the bits of the updated fields are used.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [     31:0] ctrl_merged;
   logic [     31:0] irq_enable_merged;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin : glb_decode
-    wr_ctrl           = wr_glb && (aw_addr_q[9:2] == ADDR_CTRL[9:2]);
-    wr_irq_status     = wr_glb && (aw_addr_q[9:2] == ADDR_IRQ_STATUS[9:2]);
-    wr_irq_enable     = wr_glb && (aw_addr_q[9:2] == ADDR_IRQ_ENABLE[9:2]);
-    wr_irq_test       = wr_glb && (aw_addr_q[9:2] == ADDR_IRQ_TEST[9:2]);
-    ctrl_merged       = strb_merge({31'd0, glb_enable_q}, w_data_q, w_strb_q);
-    irq_enable_merged = strb_merge(32'(irq_enable_q), w_data_q, w_strb_q);
+    wr_ctrl           = wr_glb && (wr_addr[9:2] == ADDR_CTRL[9:2]);
+    wr_irq_status     = wr_glb && (wr_addr[9:2] == ADDR_IRQ_STATUS[9:2]);
+    wr_irq_enable     = wr_glb && (wr_addr[9:2] == ADDR_IRQ_ENABLE[9:2]);
+    wr_irq_test       = wr_glb && (wr_addr[9:2] == ADDR_IRQ_TEST[9:2]);
+    ctrl_merged       = strb_merge({31'd0, glb_enable_q}, wr_data, wr_strb);
+    irq_enable_merged = strb_merge(32'(irq_enable_q), wr_data, wr_strb);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : glb_regs
@@ -285,14 +327,14 @@ module hce_csr #(
       irq_test_q   <= '0;
     end else begin
       if (wr_ctrl) begin
-        glb_enable_q <= ctrl_merged[0];
+        glb_enable_q <= ctrl_merged[CTRL_ENABLE_BIT];
       end
       if (wr_irq_enable) begin
-        irq_enable_q <= irq_enable_merged[IRQ_W-1:0];
+        irq_enable_q <= irq_enable_merged[IRQ_W-1:0] & IRQ_PRESENT;
       end
-      abort_q     <= wr_ctrl && wr_ones[1];
-      irq_clear_q <= wr_irq_status ? wr_ones[IRQ_W-1:0] : '0;
-      irq_test_q  <= wr_irq_test ? wr_ones[IRQ_W-1:0] : '0;
+      abort_q     <= wr_ctrl && wr_ones[CTRL_ABORT_BIT];
+      irq_clear_q <= wr_irq_status ? (wr_ones[IRQ_W-1:0] & IRQ_PRESENT) : '0;
+      irq_test_q  <= wr_irq_test ? (wr_ones[IRQ_W-1:0] & IRQ_PRESENT) : '0;
     end
   end
 
@@ -313,6 +355,7 @@ module hce_csr #(
     logic [             RING_IDX_W-1:0] cq_head_q;
     logic                               restart_q;
     logic                               sq_head_we_q;
+    logic                               cq_reset_q;
     logic                               wr_this;
     logic [                       31:0] merged;  // write merged into the register's value
     logic [                       31:0] old_value;
@@ -335,7 +378,7 @@ module hce_csr #(
         QOFF_CQ_HEAD:    old_value = {16'd0, cq_head_q};
         default:         old_value = '0;
       endcase
-      merged = strb_merge(old_value, w_data_q, w_strb_q);
+      merged = strb_merge(old_value, wr_data, wr_strb);
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : cfg_regs
@@ -356,16 +399,16 @@ module hce_csr #(
           QOFF_CQ_BASE_LO: cq_base_q[31:CQ_BASE_ALIGN_LOG2] <= merged[31:CQ_BASE_ALIGN_LOG2];
           QOFF_CQ_BASE_HI: cq_base_q[63:32] <= merged;
           QOFF_SIZE: begin
-            sq_log2_q <= merged[3:0];
-            cq_log2_q <= merged[11:8];
+            sq_log2_q <= merged[SIZE_SQ_LSB+:RING_LOG2_W];
+            cq_log2_q <= merged[SIZE_CQ_LSB+:RING_LOG2_W];
           end
           QOFF_CTRL: begin
-            enable_q      <= merged[0];
-            halt_on_err_q <= merged[1];
-            weight_q      <= merged[15:8];
+            enable_q      <= merged[QCTRL_ENABLE_BIT];
+            halt_on_err_q <= merged[QCTRL_HALT_BIT];
+            weight_q      <= merged[QCTRL_WEIGHT_LSB+:8];
           end
-          QOFF_SQ_TAIL:    sq_tail_q <= merged[15:0];
-          QOFF_CQ_HEAD:    cq_head_q <= merged[15:0];
+          QOFF_SQ_TAIL:    sq_tail_q <= merged[RING_IDX_W-1:0];
+          QOFF_CQ_HEAD:    cq_head_q <= merged[RING_IDX_W-1:0];
           default:         ;
         endcase
       end
@@ -376,9 +419,11 @@ module hce_csr #(
       if (!rst_ni) begin
         restart_q    <= 1'b0;
         sq_head_we_q <= 1'b0;
+        cq_reset_q   <= 1'b0;
       end else begin
-        restart_q    <= wr_this && (wr_qoff == QOFF_CTRL) && wr_ones[2];
+        restart_q    <= wr_this && (wr_qoff == QOFF_CTRL) && wr_ones[QCTRL_RESTART_BIT];
         sq_head_we_q <= wr_this && (wr_qoff == QOFF_SQ_HEAD) && !enable_q;
+        cq_reset_q   <= wr_this && (wr_qoff == QOFF_SIZE) && !enable_q;
       end
     end
 
@@ -393,13 +438,11 @@ module hce_csr #(
     assign csr_qmgr_cfg_o[q].cq_head     = cq_head_q;
     assign csr_qmgr_cmd_o[q].restart     = restart_q;
     assign csr_qmgr_cmd_o[q].sq_head_we  = sq_head_we_q;
+    assign csr_qmgr_cmd_o[q].cq_reset    = cq_reset_q;
   end
 
   // The SQ_HEAD value travels with the pulse; one register serves every queue.
-  // Only the bits of the updated fields are used.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] sq_head_merged;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] sq_head_old;
 
   always_comb begin : sq_head_merge
@@ -409,7 +452,7 @@ module hce_csr #(
         sq_head_old = {16'd0, qmgr_csr_sts_i[q].sq_head};
       end
     end
-    sq_head_merged = strb_merge(sq_head_old, w_data_q, w_strb_q);
+    sq_head_merged = strb_merge(sq_head_old, wr_data, wr_strb);
   end
 
   always_ff @(posedge clk_i) begin : sq_head_data_regs
@@ -547,6 +590,11 @@ module hce_csr #(
     end
   end
 
+  // AxPROT is not checked; the upper bits of the merged words hold no field.
+  logic unused_csr;
+
+  assign unused_csr = ^{s_axil_awprot_i, s_axil_arprot_i, irq_enable_merged[31:IRQ_W],
+                        sq_head_merged[31:RING_IDX_W]};
 
 endmodule
 

@@ -4,8 +4,8 @@
 // from the CSR block (hce_csr) to the queue manager (hce_qmgr), and the queue state back for
 // register reads.
 // Latency and handshakes: none (definitions only). Configuration fields are levels; the
-// command fields (restart, SQ_HEAD write, interrupt set and clear) are one-cycle pulses, one
-// per AXI4-Lite write transaction.
+// command fields (restart, SQ_HEAD write, completion ring reset, interrupt set and clear) are
+// one-cycle pulses, one per AXI4-Lite write transaction.
 
 `default_nettype none
 
@@ -28,10 +28,12 @@ package hce_csr_pkg;
     logic [hce_pkg::RING_IDX_W-1:0]  cq_head;      // CQ_HEAD consumer index
   } csr_queue_cfg_t;
 
-  // Per-queue software commands (one-cycle pulses).
+  // Per-queue software commands (one-cycle pulses). The queue manager ignores sq_head_we and
+  // cq_reset while the queue has work outstanding (QSTATUS.BUSY).
   typedef struct packed {
     logic restart;     // CTRL.RESTART written with 1
     logic sq_head_we;  // SQ_HEAD written while CTRL.ENABLE = 0 (value in csr_ctrl_t)
+    logic cq_reset;    // SIZE written while CTRL.ENABLE = 0: CQ_TAIL to 0, phase to 1
   } csr_queue_cmd_t;
 
   // Global control from the CSR block to the queue manager.

@@ -2,15 +2,19 @@
 // Secure-boot configuration implements queue blocks 0 and 1; the other queue blocks and the
 // interrupt bits of absent queues read 0 and ignore writes there.
 //
-// Generated files (run from the repository root):
-//   .venv/bin/peakrdl c-header rtl/csr/hce_regs.rdl -o sw/hce_regs.h && sed -i '1i // Generated from rtl/csr/hce_regs.rdl by peakrdl c-header; do not edit.' sw/hce_regs.h
-//   .venv/bin/python doc/registers/gen_regs_rst.py rtl/csr/hce_regs.rdl doc/registers/registers.rst
+// The CSR block (rtl/csr/hce_csr.sv) is written by hand to this map. `make regs` generates
+// sw/hce_regs.h (PeakRDL c-header) and doc/registers/registers.rst (doc/registers/
+// gen_regs_rst.py) from this file.
 
 addrmap hce_regs {
     name = "Abacus-HCE registers";
     desc = "AXI4-Lite 32-bit register map of the Abacus-HCE hash and MAC offload engine.
 Unmapped addresses read 0 and ignore writes; every access answers OKAY. 0x100-0x1FF is
-reserved for the RAS unit and 0x200-0x2FF for the key store load interface.";
+reserved for the RAS unit and 0x200-0x2FF for the key store load interface. The map is shown
+for Datacenter-RoT (8 queues); a configuration with fewer queues has queue blocks 0 to
+NumQueues - 1 only, and the other queue blocks and the interrupt bits of absent queues read 0
+and ignore writes. The capability registers read the configuration as built; the reset values
+listed for them are those of Datacenter-RoT.";
     default regwidth = 32;
     default accesswidth = 32;
 
@@ -26,22 +30,27 @@ reserved for the RAS unit and 0x200-0x2FF for the key store load interface.";
         name = "Configuration capabilities";
         desc = "Sizes of the configuration as built.";
         field { sw = r; hw = na; desc = "Unified cores."; } CORES[3:0] = 0x4;
-        field { sw = r; hw = na; desc = "Submission and completion ring pairs."; } QUEUES[7:4] = 0x8;
+        field { sw = r; hw = na; desc = "Submission and completion ring pairs."; }
+            QUEUES[7:4] = 0x8;
         field { sw = r; hw = na; desc = "Saved context slots."; } CONTEXTS[14:8] = 0x40;
         field { sw = r; hw = na; desc = "Key slots."; } KEYS[19:15] = 0x10;
-        field { sw = r; hw = na; desc = "AXI4 manager data width in bytes."; } DATA_BYTES[27:20] = 0x10;
+        field { sw = r; hw = na; desc = "AXI4 manager data width in bytes."; }
+            DATA_BYTES[27:20] = 0x10;
     } CAP_CONFIG @ 0x004;
 
     reg {
         name = "Algorithm capabilities";
-        desc = "Modes and features as built.";
-        field { sw = r; hw = na; desc = "Bit m set for every mode_e value m implemented."; } MODES[19:0] = 0xfff3f;
+        desc = "Modes and features of this release as built (the same in every
+configuration). A feature bit reads 0 while that feature is not built.";
+        field { sw = r; hw = na; desc = "Bit m set for every mode_e value m implemented."; }
+            MODES[19:0] = 0xfff3f;
         field { sw = r; hw = na; desc = "HMAC-SHA2."; } HMAC[24:24] = 0x1;
-        field { sw = r; hw = na; desc = "Dual-lane SHA-224/256."; } DUAL_LANE[25:25] = 0x1;
-        field { sw = r; hw = na; desc = "Chain jobs."; } CHAIN[26:26] = 0x1;
-        field { sw = r; hw = na; desc = "Tree jobs."; } TREE[27:27] = 0x1;
-        field { sw = r; hw = na; desc = "Multi-part sessions (saved contexts)."; } MULTI_PART[28:28] = 0x1;
-        field { sw = r; hw = na; desc = "Key store."; } KEY_STORE[29:29] = 0x1;
+        field { sw = r; hw = na; desc = "Dual-lane SHA-224/256."; } DUAL_LANE[25:25] = 0x0;
+        field { sw = r; hw = na; desc = "Chain jobs."; } CHAIN[26:26] = 0x0;
+        field { sw = r; hw = na; desc = "Tree jobs."; } TREE[27:27] = 0x0;
+        field { sw = r; hw = na; desc = "Multi-part sessions (saved contexts)."; }
+            MULTI_PART[28:28] = 0x0;
+        field { sw = r; hw = na; desc = "Key store."; } KEY_STORE[29:29] = 0x0;
     } CAP_ALGS @ 0x008;
 
     reg {
@@ -55,8 +64,10 @@ reserved for the RAS unit and 0x200-0x2FF for the key store load interface.";
     reg {
         name = "Control";
         desc = "Global enable and abort.";
-        field { sw = rw; hw = r; desc = "0: no new descriptor is fetched on any queue."; } ENABLE[0:0] = 0x0;
-        field { sw = w; hw = r; singlepulse; desc = "Write 1: abort every engine. Reads 0."; } ABORT[1:1] = 0x0;
+        field { sw = rw; hw = r; desc = "0: no new descriptor is fetched on any queue."; }
+            ENABLE[0:0] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Write 1: abort every engine. Reads 0."; }
+            ABORT[1:1] = 0x0;
     } CTRL @ 0x010;
 
     reg {
@@ -120,8 +131,10 @@ FLAG_IRQ set or a status other than ST_OK."; } CQ[7:0] = 0x0;
 
         reg {
             name = "Ring sizes";
-            desc = "Ring sizes as log2 of entries, 1 to 15. Change only while the queue is
-disabled and not busy.";
+            desc = "Ring sizes as log2 of entries, 1 to 15. Write only while the queue is
+disabled and not busy (QSTATUS.BUSY = 0); such a write also restarts the completion ring: CQ_TAIL
+reads 0 and the next record has phase 1. A write while the queue is busy changes the sizes but
+does not restart the ring.";
             field { sw = rw; hw = r; desc = "log2 of submission entries."; } SQ_LOG2[3:0] = 0x0;
             field { sw = rw; hw = r; desc = "log2 of completion entries."; } CQ_LOG2[11:8] = 0x0;
         } SIZE @ 0x10;
@@ -135,7 +148,8 @@ descriptors; fetching resumes at SQ_HEAD."; } ENABLE[0:0] = 0x0;
 the queue."; } HALT_ON_ERR[1:1] = 0x0;
             field { sw = w; hw = r; singlepulse; desc = "Write 1: clear the halt; fetching
 resumes at SQ_HEAD. Reads 0."; } RESTART[2:2] = 0x0;
-            field { sw = rw; hw = r; desc = "Weighted round-robin weight (0 counts as 1)."; } WEIGHT[15:8] = 0x0;
+            field { sw = rw; hw = r; desc = "Weighted round-robin weight (0 counts as 1)."; }
+                WEIGHT[15:8] = 0x0;
         } CTRL @ 0x14;
 
         reg {
@@ -171,7 +185,8 @@ equals CQ_HEAD.";
             field { sw = r; hw = w; desc = "Halted by an error completion."; } HALTED[0:0] = 0x0;
             field { sw = r; hw = w; desc = "A descriptor fetched or in flight, a job pending or
 a record not yet written."; } BUSY[1:1] = 0x0;
-            field { sw = r; hw = w; desc = "Status of the last error completion."; } LAST_ERR[15:8] = 0x0;
+            field { sw = r; hw = w; desc = "Status of the last error completion."; }
+                LAST_ERR[15:8] = 0x0;
         } QSTATUS @ 0x28;
     };
 

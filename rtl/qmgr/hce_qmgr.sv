@@ -7,10 +7,10 @@
 // records written through the completion writer, in arrival order; CQ_TAIL advances when the
 // writer reports the record written. Halt-or-continue per queue, RESTART, and the interrupt
 // status (IRQ_STATUS) with its outputs. Register storage for configuration sits in hce_csr.
-// Latency: doorbell to descriptor read command 3 cycles; last descriptor beat to job valid 4
-// cycles; completion to record valid 3 cycles. Handshakes: valid/ready on every interface
-// (valid held until ready, payload stable); the read DMA stream and the writer's done are
-// always accepted.
+// Latency: SQ_TAIL to descriptor read command 2 cycles; last descriptor beat to job valid 3
+// cycles; completion to record valid 2 cycles; IRQ_STATUS to the interrupt outputs 1 cycle.
+// Handshakes: valid/ready on every interface (valid held until ready, payload stable); the
+// read DMA stream and the writer's done are always accepted.
 
 `default_nettype none
 
@@ -319,17 +319,23 @@ module hce_qmgr #(
                     csr_qmgr_ctrl_i.irq_test) & irq_valid_mask;
   end
 
+  // The interrupt outputs are flops (status and enable), so that they never glitch; they follow
+  // IRQ_STATUS and IRQ_ENABLE one cycle after either changes.
+  logic [IRQ_W-1:0] irq_out_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : irq_regs
     if (!rst_ni) begin
       irq_status_q <= '0;
+      irq_out_q    <= '0;
     end else begin
       irq_status_q <= irq_status_d;
+      irq_out_q    <= irq_status_q & csr_qmgr_ctrl_i.irq_enable;
     end
   end
 
   assign qmgr_csr_glb_o.irq_status = irq_status_q;
-  assign irq_cq_o = irq_status_q[NumQueues-1:0] & csr_qmgr_ctrl_i.irq_enable[NumQueues-1:0];
-  assign irq_err_o = irq_status_q[IRQ_ERR_BIT] & csr_qmgr_ctrl_i.irq_enable[IRQ_ERR_BIT];
+  assign irq_cq_o = irq_out_q[NumQueues-1:0];
+  assign irq_err_o = irq_out_q[IRQ_ERR_BIT];
   assign idle_o = (q_idle == '1) && fetch_idle && disp_idle && cpl_idle;
 
 endmodule

@@ -8,9 +8,10 @@
 // reports a record written, the queue's CQ_TAIL advances and its interrupt bits are set.
 // While a queue's completion ring is full its completion waits (cpl_ready_o low) until
 // software advances CQ_HEAD; completions behind it wait as well.
-// Latency: cpl_valid_i to cplw_valid_o 3 cycles (input slice, slot stage, address stage
-// into the output register). Handshakes: cpl and cplw valid/ready (valid held until ready);
-// the writer's done is always accepted.
+// Latency: cpl_valid_i to cplw_valid_o 2 cycles (input slice, then the slot stage with the
+// slot address computed per queue from registers, into the output register).
+// Handshakes: cpl and cplw valid/ready (valid held until ready); the writer's done is always
+// accepted.
 
 `default_nettype none
 
@@ -63,7 +64,7 @@ module hce_qmgr_cpl #(
   import hce_pkg::*;
 
   localparam int unsigned QIDX_W = hce_pkg::clog2_min1(NumQueues);
-  localparam int unsigned PendDepth = 4;  // records handed to the writer, done not yet seen
+  localparam int unsigned PendDepth = 8;  // records handed to the writer, done not yet seen
   localparam int unsigned CPL_SHIFT = $clog2(CPL_BYTES);
   localparam logic [ADDR_W-1:0] CPL_ALIGN = {{(ADDR_W - CPL_SHIFT) {1'b1}}, {CPL_SHIFT{1'b0}}};
 
@@ -120,41 +121,46 @@ module hce_qmgr_cpl #(
   // ---------------------------------------------------------------------------------------------
   // Slot stage: the completion takes its queue's next ring slot unless the ring is full
   // ---------------------------------------------------------------------------------------------
-  logic                  s1_q_ok;  // queue index in range
-  logic [    QIDX_W-1:0] s1_q;
-  logic                  s1_full;
-  logic [RING_IDX_W-1:0] s1_alloc;
-  logic                  s1_phase;
-  logic [    ADDR_W-1:0] s1_base;
-  logic                  s1_flag_irq;
-  logic                  s1_err;
-  logic                  s1_fire;  // record enters the address stage
-  logic                  s2_free;
-  logic                  pend_wr_ready;
+  logic              s1_q_ok;  // queue index in range
+  logic [QIDX_W-1:0] s1_q;
+  logic              s1_full;
+  logic              s1_phase;
+  logic [ADDR_W-1:0] s1_addr;
+  logic              s1_flag_irq;
+  logic              s1_err;
+  logic              s1_fire;  // record enters the output register
+  logic              out_free;  // output register empty or being emptied
+  logic              pend_wr_ready;
 
   assign s1_q_ok = 32'(s1_cpl.id.queue) < NumQueues;
   assign s1_q    = s1_cpl.id.queue[QIDX_W-1:0];
   assign s1_err  = s1_cpl.status != ST_OK;
 
+  // Slot address of every queue, cq_base + 16 * cq_alloc, from registers only: the adds run in
+  // parallel with the slot check, so that the queue select only picks a finished address.
+  logic [NumQueues-1:0][ADDR_W-1:0] q_slot_addr;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_slot_addr
+    assign q_slot_addr[q] = (cq_base_i[q] & CPL_ALIGN) + (ADDR_W'(cq_alloc_i[q]) << CPL_SHIFT);
+  end
+
   always_comb begin : slot_sel
     s1_full     = 1'b0;
-    s1_alloc    = '0;
     s1_phase    = 1'b0;
-    s1_base     = '0;
+    s1_addr     = '0;
     s1_flag_irq = 1'b0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       if (s1_q == QIDX_W'(q)) begin
         s1_full     = cq_full_i[q];
-        s1_alloc    = cq_alloc_i[q];
         s1_phase    = cq_phase_i[q];
-        s1_base     = cq_base_i[q];
+        s1_addr     = q_slot_addr[q];
         s1_flag_irq = job_irq_i[q][s1_cpl.id.sq_index[JOB_W-1:0]];
       end
     end
   end
 
   // A completion naming a queue that does not exist is dropped (the checker flags it).
-  assign s1_fire  = s1_valid && s1_q_ok && !s1_full && s2_free && pend_wr_ready;
+  assign s1_fire  = s1_valid && s1_q_ok && !s1_full && out_free && pend_wr_ready;
   assign s1_ready = s1_fire || (s1_valid && !s1_q_ok);
 
   always_comb begin : accept_out
@@ -170,19 +176,13 @@ module hce_qmgr_cpl #(
   assign cpl_status_o = s1_cpl.status;
 
   // ---------------------------------------------------------------------------------------------
-  // Address stage and output register
+  // Output register
   // ---------------------------------------------------------------------------------------------
-  logic                  s2_valid_q;
-  logic [RING_IDX_W-1:0] s2_slot_q;
-  logic [    ADDR_W-1:0] s2_base_q;
-  cpl_t                  s2_rec_q;
-  logic [   QUEUE_W-1:0] s2_queue_q;
-  logic                  s2_move;
-  logic                  out_valid_q;
-  logic [    ADDR_W-1:0] out_addr_q;
-  cpl_t                  out_rec_q;
-  logic [   QUEUE_W-1:0] out_queue_q;
-  cpl_t                  s1_rec;
+  logic               out_valid_q;
+  logic [ ADDR_W-1:0] out_addr_q;
+  cpl_t               out_rec_q;
+  logic [QUEUE_W-1:0] out_queue_q;
+  cpl_t               s1_rec;
 
   always_comb begin : rec_build
     s1_rec.detail    = s1_cpl.detail;
@@ -195,18 +195,13 @@ module hce_qmgr_cpl #(
     s1_rec.tag       = s1_cpl.tag;
   end
 
-  assign s2_move = s2_valid_q && (!out_valid_q || cplw_ready_i);
-  assign s2_free = !s2_valid_q || s2_move;
+  assign out_free = !out_valid_q || cplw_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : out_ctrl_regs
     if (!rst_ni) begin
-      s2_valid_q  <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
-      if (s2_free) begin
-        s2_valid_q <= s1_fire;
-      end
-      if (s2_move) begin
+      if (s1_fire) begin
         out_valid_q <= 1'b1;
       end else if (cplw_ready_i) begin
         out_valid_q <= 1'b0;
@@ -216,15 +211,9 @@ module hce_qmgr_cpl #(
 
   always_ff @(posedge clk_i) begin : out_data_regs
     if (s1_fire) begin
-      s2_slot_q  <= s1_alloc;
-      s2_base_q  <= s1_base & CPL_ALIGN;
-      s2_rec_q   <= s1_rec;
-      s2_queue_q <= s1_cpl.id.queue;
-    end
-    if (s2_move) begin
-      out_addr_q  <= s2_base_q + (ADDR_W'(s2_slot_q) << CPL_SHIFT);
-      out_rec_q   <= s2_rec_q;
-      out_queue_q <= s2_queue_q;
+      out_addr_q  <= s1_addr;
+      out_rec_q   <= s1_rec;
+      out_queue_q <= s1_cpl.id.queue;
     end
   end
 
@@ -256,10 +245,8 @@ module hce_qmgr_cpl #(
       .rd_valid_o(pend_rd_valid),
       .rd_ready_i(cplw_done_valid_i),
       .rd_data_o (pend_out),
-      // the FIFO is sized by its ready output only
-      /* verilator lint_off PINCONNECTEMPTY */
+      // the FIFO is used through its ready output only
       .level_o   ()
-      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign cplw_done_ready_o  = 1'b1;
@@ -277,7 +264,7 @@ module hce_qmgr_cpl #(
     irq_err_set_o = cplw_done_valid_i && (pend_out.err || (cplw_done_status_i != ST_OK));
   end
 
-  assign idle_o = !s1_valid && !s2_valid_q && !out_valid_q && !pend_rd_valid;
+  assign idle_o = !s1_valid && !out_valid_q && !pend_rd_valid;
 
 endmodule
 

@@ -3,12 +3,12 @@
 // Function: weighted round robin between the queues whose descriptor at SQ_HEAD is buffered;
 // the winner's slot is read from the SECDED prefetch buffer (one bank per beat of a
 // descriptor, all banks read together) and the job (descriptor, queue, sq_index, status) is
-// written into a two-entry output FIFO towards the dispatcher. The status is the descriptor
+// offered to the dispatcher through a two-entry output FIFO. The status is the descriptor
 // read error of the slot if any, else ST_ECC_DESC on an uncorrectable buffer error, else
 // ST_OK. The job's FLAG_IRQ is returned to its queue for the completion.
-// Latency: grant to job_valid_o 3 cycles (2 for the buffer read, 1 in the FIFO). A read is
-// issued only while the FIFO and the read pipeline together hold fewer than JobFifoDepth jobs,
-// so the FIFO never overflows; jobs of one queue leave in SQ_HEAD order.
+// Latency: grant to job_valid_o 2 cycles (the buffer read; the FIFO falls through when empty).
+// A read is issued only while the FIFO and the read pipeline together hold fewer than
+// JobFifoDepth jobs, so the FIFO never overflows; jobs of one queue leave in SQ_HEAD order.
 // Handshakes: job valid/ready (valid held until ready, payload stable).
 
 `default_nettype none
@@ -129,9 +129,7 @@ module hce_qmgr_disp #(
   // ---------------------------------------------------------------------------------------------
   logic [BUF_AW-1:0]                rd_addr;
   // Every bank is read together: bank 0's valid stands for all (the checker compares them).
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ BANKS-1:0]                bank_rd_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [ BANKS-1:0][DataWidth-1:0] bank_rd_data;
   logic [ BANKS-1:0]                bank_corr;
   logic [ BANKS-1:0]                bank_uncorr;
@@ -156,9 +154,7 @@ module hce_qmgr_disp #(
         .rd_corr_o   (bank_corr[b]),
         .rd_uncorr_o (bank_uncorr[b]),
         // one buffer read per cycle: the read pipeline knows the address
-        /* verilator lint_off PINCONNECTEMPTY */
         .err_addr_o  (),
-        /* verilator lint_on PINCONNECTEMPTY */
         .inj_single_i(ras_inj_single_i),
         .inj_double_i(ras_inj_double_i)
     );
@@ -235,10 +231,19 @@ module hce_qmgr_disp #(
   // Output FIFO
   // ---------------------------------------------------------------------------------------------
   // The credit check guarantees room; the checker asserts wr_ready with every write.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                fifo_wr_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic fifo_wr_ready;
   logic [JOB_BITS-1:0] fifo_rd_data;
+
+  // The FIFO falls through when empty: a job read from the buffer is offered in the cycle its
+  // data leaves the RAM and is written into the FIFO only if the dispatcher does not take it
+  // then. The buffer read cannot stall, so the credit check above keeps room for it; a job
+  // offered and not taken is at the FIFO output the next cycle, so valid and payload hold.
+  logic fifo_rd_valid;  // the FIFO holds a job, older than any job in the read pipeline
+  logic fifo_push;
+  logic job_bypass;  // the read pipeline's job goes straight to the port
+
+  assign job_bypass = d2_valid && !fifo_rd_valid;
+  assign fifo_push  = d2_valid && !(job_bypass && job_ready_i);
 
   hce_fifo_sync #(
       .Width(JOB_BITS),
@@ -247,17 +252,23 @@ module hce_qmgr_disp #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clr_i     (1'b0),
-      .wr_valid_i(d2_valid),
+      .wr_valid_i(fifo_push),
       .wr_ready_o(fifo_wr_ready),
       .wr_data_i (d2_job),
-      .rd_valid_o(job_valid_o),
+      .rd_valid_o(fifo_rd_valid),
       .rd_ready_i(job_ready_i),
       .rd_data_o (fifo_rd_data),
       .level_o   (fifo_level)
   );
 
-  assign job_o  = job_t'(fifo_rd_data);
-  assign idle_o = !d1_valid_q && !d2_valid && !job_valid_o;
+  assign job_valid_o = fifo_rd_valid || d2_valid;
+  assign job_o       = fifo_rd_valid ? job_t'(fifo_rd_data) : d2_job;
+  assign idle_o      = !d1_valid_q && !d2_valid && !fifo_rd_valid;
+
+  // Bank 0's read valid stands for every bank; the FIFO's ready is implied by the credit check.
+  logic unused_disp;
+
+  assign unused_disp = ^{bank_rd_valid, fifo_wr_ready};
 
 endmodule
 

@@ -7,8 +7,9 @@
 // beat) is written beat by beat into the prefetch buffer banks at the queue's next landing
 // slot. Poisoned beats mark their descriptor with a read error code. Returns for a queue that
 // was flushed (halted or disabled) are dropped.
-// Latency: fetch count to command valid 2 cycles (arbitration stage, address stage); last
-// beat of a descriptor to land_valid_o 0 cycles (the buffer write takes place at that edge).
+// Latency: fetch count to command valid 1 cycle (arbitration and the selection of the queue's
+// fetch address, computed per queue from registers, into the command register); last beat of
+// a descriptor to land_valid_o 0 cycles (the buffer write takes place at that edge).
 // Handshakes: rdma_cmd valid/ready (held until ready); the stream is always accepted.
 
 `default_nettype none
@@ -52,9 +53,7 @@ module hce_qmgr_fetch #(
     input wire logic [DataWidth-1:0] rdma_data_i,  // beat data
     // The byte count is implied by the command (whole 64-byte descriptors from a 64-byte
     // aligned address); the bound checker compares it and last with the expected values.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire logic [KEEP_W-1:0] rdma_keep_i,  // byte count
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire logic rdma_last_i,  // command end
     input wire logic rdma_poison_i,  // failed read
     input wire hce_pkg::status_e rdma_status_i,  // its cause
@@ -92,7 +91,7 @@ module hce_qmgr_fetch #(
   logic                 arb_gnt_valid;
   logic                 f1_fire;  // command formed this cycle
   logic                 trk_wr_ready;
-  logic                 f2_free;  // address stage empty or moving on
+  logic                 cmd_free;  // command register empty or being emptied
 
   always_comb begin : fetch_req
     for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -112,59 +111,54 @@ module hce_qmgr_fetch #(
       .gnt_valid_o(arb_gnt_valid)
   );
 
-  assign f1_fire       = arb_gnt_valid && f2_free && trk_wr_ready;
+  assign f1_fire       = arb_gnt_valid && cmd_free && trk_wr_ready;
   assign fetch_issue_o = f1_fire ? arb_gnt : '0;
 
+  // Fetch address of every queue, sq_base + 64 * fetch index, from registers only: the adds run
+  // in parallel with the arbitration, so that the grant only selects a finished address.
+  logic [NumQueues-1:0][ADDR_W-1:0] q_fetch_addr;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_fetch_addr
+    assign q_fetch_addr[q] = (sq_base_i[q] & DESC_ALIGN) + (ADDR_W'(fetch_idx_i[q]) << DESC_SHIFT);
+  end
+
   // Selected queue's fields, as AND-OR multiplexers on the one-hot grant.
-  logic [RING_IDX_W-1:0] f1_idx;
-  logic [     CNT_W-1:0] f1_cnt;
-  logic [    ADDR_W-1:0] f1_base;
+  logic [ CNT_W-1:0] f1_cnt;
+  logic [ADDR_W-1:0] f1_addr;
 
   always_comb begin : fetch_sel
-    f1_idx  = '0;
     f1_cnt  = '0;
-    f1_base = '0;
+    f1_addr = '0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       if (arb_gnt[q]) begin
-        f1_idx  = f1_idx | fetch_idx_i[q];
         f1_cnt  = f1_cnt | fetch_cnt_i[q];
-        f1_base = f1_base | sq_base_i[q];
+        f1_addr = f1_addr | q_fetch_addr[q];
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 2: address computation, then the command register
+  // Stage 2: the command register
   // ---------------------------------------------------------------------------------------------
-  logic                     f2_valid_q;
-  logic    [RING_IDX_W-1:0] f2_idx_q;
-  logic    [     CNT_W-1:0] f2_cnt_q;
-  logic    [    ADDR_W-1:0] f2_base_q;
-  logic                     f2_move;  // stage 2 enters the command register
-  logic                     cmd_valid_q;
-  rd_cmd_t                  cmd_q;
-  rd_cmd_t                  cmd_d;
+  logic    cmd_valid_q;
+  rd_cmd_t cmd_q;
+  rd_cmd_t cmd_d;
 
-  assign f2_move = f2_valid_q && (!cmd_valid_q || rdma_cmd_ready_i);
-  assign f2_free = !f2_valid_q || f2_move;
+  assign cmd_free = !cmd_valid_q || rdma_cmd_ready_i;
 
   always_comb begin : cmd_build
     cmd_d        = '0;
-    cmd_d.addr   = f2_base_q + (ADDR_W'(f2_idx_q) << DESC_SHIFT);
-    cmd_d.len    = LEN_W'(f2_cnt_q) << DESC_SHIFT;
+    cmd_d.addr   = f1_addr;
+    cmd_d.len    = LEN_W'(f1_cnt) << DESC_SHIFT;
     cmd_d.client = 4'd0;
     cmd_d.last   = 1'b1;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin : f2_ctrl_regs
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cmd_ctrl_regs
     if (!rst_ni) begin
-      f2_valid_q  <= 1'b0;
       cmd_valid_q <= 1'b0;
     end else begin
-      if (f2_free) begin
-        f2_valid_q <= f1_fire;
-      end
-      if (f2_move) begin
+      if (f1_fire) begin
         cmd_valid_q <= 1'b1;
       end else if (rdma_cmd_ready_i) begin
         cmd_valid_q <= 1'b0;
@@ -172,13 +166,8 @@ module hce_qmgr_fetch #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : f2_data_regs
+  always_ff @(posedge clk_i) begin : cmd_data_regs
     if (f1_fire) begin
-      f2_idx_q  <= f1_idx;
-      f2_cnt_q  <= f1_cnt;
-      f2_base_q <= f1_base & DESC_ALIGN;
-    end
-    if (f2_move) begin
       cmd_q <= cmd_d;
     end
   end
@@ -207,9 +196,7 @@ module hce_qmgr_fetch #(
       .rd_ready_i(trk_rd_ready),
       .rd_data_o (trk_q),
       // the FIFO is used through its ready output only
-      /* verilator lint_off PINCONNECTEMPTY */
       .level_o   ()
-      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -289,7 +276,12 @@ module hce_qmgr_fetch #(
   assign buf_wr_addr_o = (BUF_AW'(trk_q) << SLOT_W) | BUF_AW'(land_slot);
   assign buf_wr_data_o = rdma_data_i;
   assign land_sts_o    = desc_err;
-  assign idle_o        = !f2_valid_q && !cmd_valid_q && !trk_rd_valid;
+  assign idle_o        = !cmd_valid_q && !trk_rd_valid;
+
+  // The byte count of each beat is implied by the command (see the port).
+  logic unused_keep;
+
+  assign unused_keep = ^rdma_keep_i;
 
 endmodule
 

@@ -5,6 +5,7 @@
 // dispatcher and not yet completed, the halt state and the last error status. It offers a
 // registered fetch count (descriptors that may be read as one contiguous command), a dispatch
 // request when the descriptor at SQ_HEAD is buffered, and the completion ring slot to use.
+// Software loads SQ_HEAD, and restarts the completion ring, only while the queue is disabled.
 // Latency: every input event updates the state at the next clock edge; fetch_cnt_o is
 // registered from the state one cycle old and reads 0 in the cycle after a fetch issue.
 // Handshakes: none; the caller pulses fetch_issue_i only while fetch_cnt_o != 0 and
@@ -19,10 +20,7 @@ module hce_qmgr_queue #(
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // aclk reset
     // Configuration and software commands from the CSR block
-    // Ring bases and the WRR weight are used by the fetch, dispatch and completion stages.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire hce_csr_pkg::csr_queue_cfg_t cfg_i,  // queue registers
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire hce_csr_pkg::csr_queue_cmd_t cmd_i,  // pulses
     input wire logic glb_enable_i,  // CTRL.ENABLE
     input wire logic [hce_pkg::RING_IDX_W-1:0] sq_head_wdata_i,  // SQ_HEAD value
@@ -124,6 +122,8 @@ module hce_qmgr_queue #(
   logic                          q_stop;  // disabled or halted: no fetch, no dispatch, flush
   logic [       JCNT_W-1:0]      job_lim;  // window size for this ring: min(JobWindow, entries)
   logic                          head_we;  // accepted SQ_HEAD write
+  logic                          cq_reset;  // accepted completion ring reset
+  logic                          q_busy;  // descriptors fetched, jobs pending or records owed
 
   always_comb begin : ring_masks
     sq_mask   = IDX_W'((32'd1 << cfg_i.sq_log2) - 32'd1);
@@ -131,13 +131,17 @@ module hce_qmgr_queue #(
     sq_tail_m = cfg_i.sq_tail & sq_mask;
     sq_head_m = sq_head_q & sq_mask;
     q_stop    = halted_q || !cfg_i.enable;
-    head_we   = cmd_i.sq_head_we && !cfg_i.enable && (job_cnt_q == '0);
     if (32'(cfg_i.sq_log2) >= JOB_W) begin
       job_lim = JCNT_W'(JobWindow);
     end else begin
       job_lim = JCNT_W'(32'd1 << cfg_i.sq_log2);
     end
   end
+
+  // Software commands that move ring pointers are taken only while the queue is disabled, and
+  // only when no job (SQ_HEAD) or nothing at all (completion ring) is outstanding.
+  assign head_we  = cmd_i.sq_head_we && !cfg_i.enable && (job_cnt_q == '0);
+  assign cq_reset = cmd_i.cq_reset && !cfg_i.enable && !q_busy;
 
   // ---------------------------------------------------------------------------------------------
   // SQ_HEAD and its slot: advanced by the dispatch read, loaded by software while disabled
@@ -327,20 +331,44 @@ module hce_qmgr_queue #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Completion ring pointers. Both are kept inside the ring (the mask applies on every update),
+  // so a SIZE change can never point a record outside the ring. A completion ring reset (SIZE
+  // written while the queue is disabled and not busy) starts a new first pass: slot 0, phase 1.
+  // cpl_accept_i and cplw_done_i cannot coincide with it: the queue is not busy.
+  // ---------------------------------------------------------------------------------------------
+  logic [IDX_W-1:0] cq_alloc_m;  // allocation pointer inside the ring
+  logic [IDX_W-1:0] cq_alloc_inc;  // next slot after it
+  logic [IDX_W-1:0] cq_alloc_d;
+  logic             cq_alloc_en;
+  logic [IDX_W-1:0] cq_tail_d;
+  logic             cq_tail_en;
+  logic             cq_phase_d;
+
+  assign cq_alloc_m   = cq_alloc_q & cq_mask;
+  assign cq_alloc_inc = (cq_alloc_m + IDX_W'(1'b1)) & cq_mask;
+
+  always_comb begin : cq_next
+    cq_alloc_en = cpl_accept_i || cq_reset;
+    cq_tail_en  = cplw_done_i || cq_reset;
+    cq_alloc_d  = cq_reset ? '0 : cq_alloc_inc;
+    cq_tail_d   = cq_reset ? '0 : ((cq_tail_q + IDX_W'(1'b1)) & cq_mask);
+    // The phase flips when the allocation pointer wraps to slot 0.
+    cq_phase_d  = cq_reset ? 1'b1 : (cq_phase_q ^ (cq_alloc_inc == '0));
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : cq_regs
     if (!rst_ni) begin
       cq_alloc_q <= '0;
       cq_tail_q  <= '0;
       cq_phase_q <= 1'b1;
     end else begin
-      if (cpl_accept_i) begin
-        cq_alloc_q <= (cq_alloc_q + IDX_W'(1'b1)) & cq_mask;
-        if (((cq_alloc_q + IDX_W'(1'b1)) & cq_mask) == '0) begin
-          cq_phase_q <= !cq_phase_q;
-        end
+      if (cq_alloc_en) begin
+        cq_alloc_q <= cq_alloc_d;
+        cq_phase_q <= cq_phase_d;
       end
-      if (cplw_done_i) begin
-        cq_tail_q <= (cq_tail_q + IDX_W'(1'b1)) & cq_mask;
+      if (cq_tail_en) begin
+        cq_tail_q <= cq_tail_d;
       end
     end
   end
@@ -360,8 +388,6 @@ module hce_qmgr_queue #(
   // ---------------------------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------------------------
-  logic q_busy;  // descriptors fetched, jobs pending or records not yet written
-
   assign fetch_cnt_o = fetch_cnt_q;
   assign fetch_idx_o = sq_fetch_q;
   assign fetch_ok_o = !q_stop && !drain_q && glb_enable_i;
@@ -371,13 +397,13 @@ module hce_qmgr_queue #(
   assign disp_idx_o = sq_head_m;
   assign disp_slot_o = head_slot_q;
   assign disp_sts_o = slot_sts_q[head_slot_q];
-  assign cq_full_o = ((cq_alloc_q + IDX_W'(1'b1)) & cq_mask) == (cfg_i.cq_head & cq_mask);
-  assign cq_alloc_o = cq_alloc_q;
+  assign cq_full_o = cq_alloc_inc == (cfg_i.cq_head & cq_mask);
+  assign cq_alloc_o = cq_alloc_m;
   assign cq_phase_o = cq_phase_q;
   assign job_irq_o = job_irq_q;
 
   assign q_busy = (sq_fetch_q != sq_head_m) || (cmd_out_q != '0) || (job_cnt_q != '0) ||
-                  (cq_alloc_q != cq_tail_q) || (slot_ready_q != '0);
+                  (cq_alloc_m != (cq_tail_q & cq_mask)) || (slot_ready_q != '0);
 
   assign sts_o.sq_head = sq_head_q;
   assign sts_o.cq_tail = cq_tail_q;
@@ -385,6 +411,11 @@ module hce_qmgr_queue #(
   assign sts_o.busy = q_busy;
   assign sts_o.last_err = last_err_q;
   assign idle_o = !q_busy;
+
+  // Ring bases and the WRR weight are used by the fetch, dispatch and completion stages.
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.sq_base, cfg_i.cq_base, cfg_i.weight};
 
 endmodule
 
