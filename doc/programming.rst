@@ -171,12 +171,18 @@ Error policy and restart
 
 Each queue has a halt-or-continue policy (QCTRL.HALT_ON_ERR). With continue, an error ends only
 its job and the queue goes on. With halt, a record with a status other than ``ST_OK`` halts the
-queue: no new descriptor is fetched, descriptors prefetched but not handed to a core are dropped,
-SQ_HEAD points at the first descriptor not handed on, and jobs already running complete
-normally (their records are still written). QSTATUS.HALTED and the last error status tell
+queue: no new descriptor is fetched, descriptors still in the prefetch buffer are dropped,
+SQ_HEAD points at the first descriptor not read out of it, and jobs already read out of it
+(waiting in the queue manager's job FIFO or the dispatcher, or running) complete normally, their
+records still written; up to about four descriptors after the failing one can be among them. QSTATUS.HALTED and the last error status tell
 software what happened; writing QCTRL.RESTART clears the halt, and fetching resumes at SQ_HEAD
 (software may rewrite SQ_HEAD while the queue is disabled to skip descriptors). Other queues are
-not affected.
+not affected, as long as their completion rings have room: completions leave in one stream, so
+a completion ring that software does not drain holds up the records of every queue behind it.
+
+A queue is set up again without a block reset by disabling it, waiting for QSTATUS to show it
+idle, writing its ring bases and SQ_HEAD/SQ_TAIL, and writing SIZE: a SIZE write to a disabled,
+idle queue restarts its completion ring (CQ_TAIL returns to 0 and the next record has phase 1).
 
 Abort
 -----
