@@ -4,59 +4,67 @@
 // write channel; source beats packed (keep 8 but on a last beat, 1 to 8 there); AW bursts INCR,
 // full width, beat-aligned, at most 16 beats, inside one 4 KiB page, with an ID 0x20 + slot
 // that is not in flight; at most NumOutstanding bursts in flight; B only for an ID in flight;
-// the W beat count of each burst (ended by WLAST) equal to its AWLEN + 1, bursts in AW order;
-// done only for an accepted command; idle_o only with nothing in flight; control outputs
-// known out of reset. Input-only. Latency and handshakes: none.
+// every W beat after its burst's AW handshake, WLAST on the burst's beat AWLEN and on no
+// other; done only for an accepted command, and only once the command's last burst has been
+// granted and every burst of it has its B response (the property the completion record's
+// ordering rests on: the record is written only after the done of its job's data); idle_o
+// only with nothing in flight; control outputs known out of reset. The grant ports are the
+// write DMA's internal grant strobes, connected by the bind file. Input-only.
+// Latency and handshakes: none.
 
 `default_nettype none
 
 module hce_wdma_chk #(
-  parameter int unsigned DataWidth      = 128,  // AXI data bits
-  parameter int unsigned NumOutstanding = 8,    // bursts in flight, at most
-  parameter int unsigned NumSources     = 5     // write sources
+    parameter int unsigned DataWidth      = 128,  // AXI data bits
+    parameter int unsigned NumOutstanding = 8,    // bursts in flight, at most
+    parameter int unsigned NumSources     = 5     // write sources
 ) (
-  input wire logic                                        clk_i,             // aclk
-  input wire logic                                        rst_ni,            // active low
-  // Commands
-  input wire logic [NumSources-1:0]                       cmd_valid_i,       // command valid
-  input wire logic [NumSources-1:0]                       cmd_ready_o,       // command ready
-  input wire hce_pkg::wr_cmd_t [NumSources-1:0]           cmd_i,             // command
-  // Source data
-  input wire logic [NumSources-1:0]                       src_valid_i,       // beat valid
-  input wire logic [NumSources-1:0]                       src_ready_o,       // beat ready
-  input wire logic [NumSources-1:0][hce_pkg::EBEAT_W-1:0] src_data_i,        // beat data
-  input wire logic [NumSources-1:0][hce_pkg::EKEEP_CNT_W-1:0] src_keep_i,    // byte count
-  input wire logic [NumSources-1:0]                       src_last_i,        // last beat
-  // Done
-  input wire logic [NumSources-1:0]                       done_valid_o,      // done valid
-  input wire logic [NumSources-1:0]                       done_ready_i,      // done ready
-  input wire hce_pkg::wr_done_t [NumSources-1:0]          done_o,            // done record
-  // AXI4 write address channel
-  input wire logic [hce_pkg::AXI_ID_W-1:0]                m_axi_awid_o,      // AWID
-  input wire logic [hce_pkg::ADDR_W-1:0]                  m_axi_awaddr_o,    // AWADDR
-  input wire logic [7:0]                                  m_axi_awlen_o,     // AWLEN
-  input wire logic [2:0]                                  m_axi_awsize_o,    // AWSIZE
-  input wire logic [1:0]                                  m_axi_awburst_o,   // AWBURST
-  input wire logic                                        m_axi_awlock_o,    // AWLOCK
-  input wire logic [3:0]                                  m_axi_awcache_o,   // AWCACHE
-  input wire logic [2:0]                                  m_axi_awprot_o,    // AWPROT
-  input wire logic [3:0]                                  m_axi_awqos_o,     // AWQOS
-  input wire logic [3:0]                                  m_axi_awregion_o,  // AWREGION
-  input wire logic                                        m_axi_awvalid_o,   // AWVALID
-  input wire logic                                        m_axi_awready_i,   // AWREADY
-  // AXI4 write data channel
-  input wire logic [DataWidth-1:0]                        m_axi_wdata_o,     // WDATA
-  input wire logic [DataWidth/8-1:0]                      m_axi_wstrb_o,     // WSTRB
-  input wire logic                                        m_axi_wlast_o,     // WLAST
-  input wire logic                                        m_axi_wvalid_o,    // WVALID
-  input wire logic                                        m_axi_wready_i,    // WREADY
-  // AXI4 write response channel
-  input wire logic [hce_pkg::AXI_ID_W-1:0]                m_axi_bid_i,       // BID
-  input wire logic [1:0]                                  m_axi_bresp_i,     // BRESP
-  input wire logic                                        m_axi_bvalid_i,    // BVALID
-  input wire logic                                        m_axi_bready_o,    // BREADY
-  // Status
-  input wire logic                                        idle_o             // idle
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // active low
+    // Commands
+    input wire logic [NumSources-1:0] cmd_valid_i,  // command valid
+    input wire logic [NumSources-1:0] cmd_ready_o,  // command ready
+    input wire hce_pkg::wr_cmd_t [NumSources-1:0] cmd_i,  // command
+    // Source data
+    input wire logic [NumSources-1:0] src_valid_i,  // beat valid
+    input wire logic [NumSources-1:0] src_ready_o,  // beat ready
+    input wire logic [NumSources-1:0][hce_pkg::EBEAT_W-1:0] src_data_i,  // beat data
+    input wire logic [NumSources-1:0][hce_pkg::EKEEP_CNT_W-1:0] src_keep_i,  // byte count
+    input wire logic [NumSources-1:0] src_last_i,  // last beat
+    // Done
+    input wire logic [NumSources-1:0] done_valid_o,  // done valid
+    input wire logic [NumSources-1:0] done_ready_i,  // done ready
+    input wire hce_pkg::wr_done_t [NumSources-1:0] done_o,  // done record
+    // AXI4 write address channel
+    input wire logic [hce_pkg::AXI_ID_W-1:0] m_axi_awid_o,  // AWID
+    input wire logic [hce_pkg::ADDR_W-1:0] m_axi_awaddr_o,  // AWADDR
+    input wire logic [7:0] m_axi_awlen_o,  // AWLEN
+    input wire logic [2:0] m_axi_awsize_o,  // AWSIZE
+    input wire logic [1:0] m_axi_awburst_o,  // AWBURST
+    input wire logic m_axi_awlock_o,  // AWLOCK
+    input wire logic [3:0] m_axi_awcache_o,  // AWCACHE
+    input wire logic [2:0] m_axi_awprot_o,  // AWPROT
+    input wire logic [3:0] m_axi_awqos_o,  // AWQOS
+    input wire logic [3:0] m_axi_awregion_o,  // AWREGION
+    input wire logic m_axi_awvalid_o,  // AWVALID
+    input wire logic m_axi_awready_i,  // AWREADY
+    // AXI4 write data channel
+    input wire logic [DataWidth-1:0] m_axi_wdata_o,  // WDATA
+    input wire logic [DataWidth/8-1:0] m_axi_wstrb_o,  // WSTRB
+    input wire logic m_axi_wlast_o,  // WLAST
+    input wire logic m_axi_wvalid_o,  // WVALID
+    input wire logic m_axi_wready_i,  // WREADY
+    // AXI4 write response channel
+    input wire logic [hce_pkg::AXI_ID_W-1:0] m_axi_bid_i,  // BID
+    input wire logic [1:0] m_axi_bresp_i,  // BRESP
+    input wire logic m_axi_bvalid_i,  // BVALID
+    input wire logic m_axi_bready_o,  // BREADY
+    // Status
+    input wire logic idle_o,  // idle
+    // Internal grant strobes of the write DMA
+    input wire logic [NumSources-1:0] gnt_src_i,  // burst granted
+    input wire logic gnt_last_i,  // command's last
+    input wire logic [NumSources-1:0] zero_retire_i  // zero-byte end
 );
 
   import hce_pkg::*;
@@ -67,9 +75,12 @@ module hce_wdma_chk #(
   localparam int unsigned PageBytes = 4096;
   localparam logic [AXI_ID_W-1:0] IdBase = 6'h20;
   localparam int unsigned NumIds = 1 << AXI_ID_W;
-  localparam int unsigned QDepth = 32;            // AW or W bursts ahead of the other side
+  localparam int unsigned QDepth = 16;  // AW handshakes ahead of their W bursts
   localparam int unsigned QW = $clog2(QDepth);
   localparam int unsigned CntW = 16;
+  localparam int unsigned GntDepth = 8;  // grants ahead of their AW handshakes
+  localparam int unsigned GntW = $clog2(GntDepth);
+  localparam int unsigned SrcW = (NumSources > 1) ? $clog2(NumSources) : 1;
   localparam logic [EKEEP_CNT_W-1:0] KeepFull = EKEEP_CNT_W'(EBEAT_BYTES);
 
   // -------------------------------------------------------------------------------------------
@@ -77,50 +88,54 @@ module hce_wdma_chk #(
   // -------------------------------------------------------------------------------------------
   for (genvar s = 0; s < NumSources; s++) begin : gen_src_hs
     hce_hs_chk #(
-      .Width($bits(wr_cmd_t))
+        .Width($bits(wr_cmd_t))
     ) u_cmd_hs (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(cmd_valid_i[s]),
-      .ready_i(cmd_ready_o[s]),
-      .data_i (cmd_i[s])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(cmd_valid_i[s]),
+        .ready_i(cmd_ready_o[s]),
+        .data_i (cmd_i[s])
     );
 
     hce_hs_chk #(
-      .Width(EBEAT_W + EKEEP_CNT_W + 1)
+        .Width(EBEAT_W + EKEEP_CNT_W + 1)
     ) u_src_hs (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(src_valid_i[s]),
-      .ready_i(src_ready_o[s]),
-      .data_i ({src_data_i[s], src_keep_i[s], src_last_i[s]})
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(src_valid_i[s]),
+        .ready_i(src_ready_o[s]),
+        .data_i ({src_data_i[s], src_keep_i[s], src_last_i[s]})
     );
 
     hce_hs_chk #(
-      .Width($bits(wr_done_t))
+        .Width($bits(wr_done_t))
     ) u_done_hs (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(done_valid_o[s]),
-      .ready_i(done_ready_i[s]),
-      .data_i (done_o[s])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(done_valid_o[s]),
+        .ready_i(done_ready_i[s]),
+        .data_i (done_o[s])
     );
 
     // Packed stream: full beats but the last, which holds 1 to 8 bytes.
-    a_src_keep_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_src_keep_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         src_valid_i[s] |-> (src_keep_i[s] != '0) && (src_keep_i[s] <= KeepFull))
-      else $error("source %0d: keep out of 1..8", s);
-    a_src_packed: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    else $error("source %0d: keep out of 1..8", s);
+    a_src_packed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         src_valid_i[s] && !src_last_i[s] |-> (src_keep_i[s] == KeepFull))
-      else $error("source %0d: short beat before the last", s);
+    else $error("source %0d: short beat before the last", s);
 
-    a_done_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
-        done_valid_o[s] |-> (done_o[s].source == 3'(s)))
-      else $error("done on port %0d names another source", s);
-    a_done_status: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_done_source :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_valid_o[s] |-> (done_o[s].source == 3'(unsigned'(s))))
+    else $error("done on port %0d names another source", s);
+    a_done_status :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
         done_valid_o[s] |-> done_o[s].status inside {ST_OK, ST_WR_SLVERR, ST_WR_DECERR,
                                                      ST_ECC_WRBUF})
-      else $error("source %0d: done status not a write status", s);
+    else $error("source %0d: done status not a write status", s);
 
     // Done only for a command taken and not done yet.
     logic [CntW-1:0] open_q;
@@ -132,40 +147,50 @@ module hce_wdma_chk #(
                   CntW'(done_valid_o[s] && done_ready_i[s]);
       end
     end
-    a_done_for_cmd: assert property (@(posedge clk_i) disable iff (!rst_ni)
-        done_valid_o[s] |-> (open_q != '0))
-      else $error("source %0d: done without an open command", s);
+    a_done_for_cmd :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o[s] |-> (open_q != '0))
+    else $error("source %0d: done without an open command", s);
   end
 
   hce_hs_chk #(
-    .Width(AXI_ID_W + ADDR_W + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 4)
+      .Width(AXI_ID_W + ADDR_W + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 4)
   ) u_aw_hs (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(m_axi_awvalid_o),
-    .ready_i(m_axi_awready_i),
-    .data_i ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
-              m_axi_awlock_o, m_axi_awcache_o, m_axi_awprot_o, m_axi_awqos_o, m_axi_awregion_o})
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(m_axi_awvalid_o),
+      .ready_i(m_axi_awready_i),
+      .data_i({
+        m_axi_awid_o,
+        m_axi_awaddr_o,
+        m_axi_awlen_o,
+        m_axi_awsize_o,
+        m_axi_awburst_o,
+        m_axi_awlock_o,
+        m_axi_awcache_o,
+        m_axi_awprot_o,
+        m_axi_awqos_o,
+        m_axi_awregion_o
+      })
   );
 
   hce_hs_chk #(
-    .Width(DataWidth + BeatBytes + 1)
+      .Width(DataWidth + BeatBytes + 1)
   ) u_w_hs (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(m_axi_wvalid_o),
-    .ready_i(m_axi_wready_i),
-    .data_i ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o})
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(m_axi_wvalid_o),
+      .ready_i(m_axi_wready_i),
+      .data_i ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o})
   );
 
   hce_hs_chk #(
-    .Width(AXI_ID_W + 2)
+      .Width(AXI_ID_W + 2)
   ) u_b_hs (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(m_axi_bvalid_i),
-    .ready_i(m_axi_bready_o),
-    .data_i ({m_axi_bid_i, m_axi_bresp_i})
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(m_axi_bvalid_i),
+      .ready_i(m_axi_bready_o),
+      .data_i ({m_axi_bid_i, m_axi_bresp_i})
   );
 
   // -------------------------------------------------------------------------------------------
@@ -173,38 +198,41 @@ module hce_wdma_chk #(
   // -------------------------------------------------------------------------------------------
   logic [12:0] aw_page_end;  // page offset one past the burst's last byte
 
-  assign aw_page_end = {1'b0, m_axi_awaddr_o[11:0]} +
-                       13'((32'(m_axi_awlen_o) + 32'd1) * BeatBytes);
+  assign aw_page_end = {1'b0, m_axi_awaddr_o[11:0]} + 13'((32'(m_axi_awlen_o) + 32'd1) * BeatBytes);
 
-  a_aw_len: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_aw_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid_o |-> (m_axi_awlen_o < 8'(MaxBeats)))
-    else $error("AW burst longer than 16 beats");
-  a_aw_page: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("AW burst longer than 16 beats");
+  a_aw_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid_o |-> (aw_page_end <= 13'(PageBytes)))
-    else $error("AW burst crosses a 4 KiB boundary");
-  a_aw_shape: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("AW burst crosses a 4 KiB boundary");
+  a_aw_shape :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid_o |-> (m_axi_awburst_o == 2'b01) && (m_axi_awsize_o == 3'(LaneW)) &&
                           (m_axi_awaddr_o[LaneW-1:0] == '0) && !m_axi_awlock_o)
-    else $error("AW burst not INCR, full width and beat-aligned");
-  a_aw_id_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("AW burst not INCR, full width and beat-aligned");
+  a_aw_id_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid_o |-> (m_axi_awid_o >= IdBase) &&
                           (m_axi_awid_o < IdBase + AXI_ID_W'(NumOutstanding)))
-    else $error("AWID outside 0x20 + slot");
+  else $error("AWID outside 0x20 + slot");
 
   // -------------------------------------------------------------------------------------------
   // IDs in flight and the outstanding limit
   // -------------------------------------------------------------------------------------------
   logic [NumIds-1:0] id_busy_q;
-  logic [CntW-1:0]   inflight_q;
+  logic [  CntW-1:0] inflight_q;
   logic              aw_hs;
   logic              b_hs;
 
   assign aw_hs = m_axi_awvalid_o && m_axi_awready_i;
-  assign b_hs = m_axi_bvalid_i && m_axi_bready_o;
+  assign b_hs  = m_axi_bvalid_i && m_axi_bready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      id_busy_q <= '0;
+      id_busy_q  <= '0;
       inflight_q <= '0;
     end else begin
       inflight_q <= inflight_q + CntW'(aw_hs) - CntW'(b_hs);
@@ -218,41 +246,40 @@ module hce_wdma_chk #(
     end
   end
 
-  a_aw_id_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_aw_id_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axi_awvalid_o |-> !id_busy_q[m_axi_awid_o])
-    else $error("AWID %0h reused while in flight", m_axi_awid_o);
-  a_b_id_busy: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_bvalid_i |-> id_busy_q[m_axi_bid_i])
-    else $error("B for ID %0h, which is not in flight", m_axi_bid_i);
-  a_outstanding: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      inflight_q <= CntW'(NumOutstanding))
-    else $error("more than %0d write bursts in flight", NumOutstanding);
-  a_idle_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("AWID %0h reused while in flight", m_axi_awid_o);
+  a_b_id_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid_i |-> id_busy_q[m_axi_bid_i])
+  else $error("B for ID %0h, which is not in flight", m_axi_bid_i);
+  a_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_q <= CntW'(NumOutstanding))
+  else $error("more than %0d write bursts in flight", NumOutstanding);
+  a_idle_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       idle_o |-> (inflight_q == '0) && !m_axi_awvalid_o && !m_axi_wvalid_o)
-    else $error("idle_o with a write burst in flight");
+  else $error("idle_o with a write burst in flight");
 
   // -------------------------------------------------------------------------------------------
-  // WLAST: each W burst's beat count against its AW, in AW order
+  // W after AW, and WLAST on the burst's beat AWLEN only
   // -------------------------------------------------------------------------------------------
-  logic [7:0]    aw_len_q [QDepth];
-  logic [7:0]    w_len_q  [QDepth];
-  logic [QW:0]   aw_wr_q;
-  logic [QW:0]   aw_rd_q;
-  logic [QW:0]   w_wr_q;
-  logic [QW:0]   w_rd_q;
-  logic [7:0]    w_beat_q;   // beats of the current W burst before this one
-  logic          w_hs;
-  logic          cmp;
+  logic [7:0] aw_len_q[QDepth];  // AWLEN of accepted bursts whose W is not complete
+  logic [QW:0] aw_wr_q;
+  logic [QW:0] aw_rd_q;
+  logic [7:0] w_beat_q;  // beats of the current W burst before this one
+  logic w_hs;
+  logic w_has_aw;
+  logic [7:0] w_aw_len;
 
   assign w_hs = m_axi_wvalid_o && m_axi_wready_i;
-  assign cmp = (aw_wr_q != aw_rd_q) && (w_wr_q != w_rd_q);
+  assign w_has_aw = (aw_wr_q != aw_rd_q);
+  assign w_aw_len = aw_len_q[aw_rd_q[QW-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_wr_q <= '0;
-      aw_rd_q <= '0;
-      w_wr_q <= '0;
-      w_rd_q <= '0;
+      aw_wr_q  <= '0;
+      aw_rd_q  <= '0;
       w_beat_q <= '0;
     end else begin
       if (aw_hs) begin
@@ -262,35 +289,149 @@ module hce_wdma_chk #(
       if (w_hs) begin
         w_beat_q <= m_axi_wlast_o ? '0 : w_beat_q + 1'b1;
         if (m_axi_wlast_o) begin
-          w_len_q[w_wr_q[QW-1:0]] <= w_beat_q;
-          w_wr_q <= w_wr_q + 1'b1;
+          aw_rd_q <= aw_rd_q + 1'b1;
         end
-      end
-      if (cmp) begin
-        aw_rd_q <= aw_rd_q + 1'b1;
-        w_rd_q <= w_rd_q + 1'b1;
       end
     end
   end
 
-  a_wlast_len: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmp |-> (w_len_q[w_rd_q[QW-1:0]] == aw_len_q[aw_rd_q[QW-1:0]]))
-    else $error("W burst of %0d beats for AWLEN %0d", w_len_q[w_rd_q[QW-1:0]] + 1,
-                aw_len_q[aw_rd_q[QW-1:0]]);
-  a_w_len: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_hs |-> (w_beat_q < 8'(MaxBeats)))
-    else $error("W burst past 16 beats without WLAST");
-  a_aw_q_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((aw_wr_q - aw_rd_q) < (QW + 1)'(QDepth)) && ((w_wr_q - w_rd_q) < (QW + 1)'(QDepth)))
-    else $error("checker queue overflow: AW and W more than %0d bursts apart", QDepth);
+  a_w_after_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_wvalid_o |-> w_has_aw)
+  else $error("W beat before its burst's AW handshake");
+  a_wlast_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axi_wvalid_o && w_has_aw |-> (m_axi_wlast_o == (w_beat_q == w_aw_len)))
+  else $error("WLAST %0d on beat %0d of a burst with AWLEN %0d", m_axi_wlast_o, w_beat_q, w_aw_len);
+  a_aw_q_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (aw_wr_q - aw_rd_q) < (QW + 1)'(QDepth))
+  else $error("checker queue overflow: more than %0d AW bursts ahead of W", QDepth);
+
+  // -------------------------------------------------------------------------------------------
+  // Done after every B response of the command
+  // -------------------------------------------------------------------------------------------
+  // Each granted burst carries its source and command number (commands ended before it) from
+  // the grant, through the AW register, to its ID; the B handshake clears the ID.
+  logic [SrcW-1:0] gnt_src_idx;
+  logic gnt_valid;
+  logic [CntW-1:0] gnt_cmd;
+  logic [NumSources-1:0][CntW-1:0] ended_q;  // commands whose last burst is granted, per source
+  logic [NumSources-1:0][CntW-1:0] done_q;  // done handshakes, per source
+  logic gq_valid_q[GntDepth];  // granted bursts before their AW handshake
+  logic [SrcW-1:0] gq_src_q[GntDepth];
+  logic [CntW-1:0] gq_cmd_q[GntDepth];
+  logic [GntW:0] gq_wr_q;
+  logic [GntW:0] gq_rd_q;
+  logic id_valid_q[NumIds];  // ID in flight, with its source and command
+  logic [SrcW-1:0] id_src_q[NumIds];
+  logic [CntW-1:0] id_cmd_q[NumIds];
+
+  assign gnt_valid = (gnt_src_i != '0);
+
+  always_comb begin
+    gnt_src_idx = '0;
+    gnt_cmd = '0;
+    for (int unsigned s = 0; s < NumSources; s++) begin
+      if (gnt_src_i[s]) begin
+        gnt_src_idx = SrcW'(s);
+        gnt_cmd = ended_q[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q <= '0;
+      done_q  <= '0;
+      gq_wr_q <= '0;
+      gq_rd_q <= '0;
+      for (int unsigned g = 0; g < GntDepth; g++) begin
+        gq_valid_q[g] <= 1'b0;
+      end
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        id_valid_q[i] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NumSources; s++) begin
+        if ((gnt_src_i[s] && gnt_last_i) || zero_retire_i[s]) begin
+          ended_q[s] <= ended_q[s] + 1'b1;
+        end
+        if (done_valid_o[s] && done_ready_i[s]) begin
+          done_q[s] <= done_q[s] + 1'b1;
+        end
+      end
+      if (gnt_valid) begin
+        gq_valid_q[gq_wr_q[GntW-1:0]] <= 1'b1;
+        gq_src_q[gq_wr_q[GntW-1:0]] <= gnt_src_idx;
+        gq_cmd_q[gq_wr_q[GntW-1:0]] <= gnt_cmd;
+        gq_wr_q <= gq_wr_q + 1'b1;
+      end
+      if (aw_hs) begin
+        gq_valid_q[gq_rd_q[GntW-1:0]] <= 1'b0;
+        gq_rd_q <= gq_rd_q + 1'b1;
+      end
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        if (aw_hs && (m_axi_awid_o == AXI_ID_W'(i))) begin
+          id_valid_q[i] <= 1'b1;
+          id_src_q[i]   <= gq_src_q[gq_rd_q[GntW-1:0]];
+          id_cmd_q[i]   <= gq_cmd_q[gq_rd_q[GntW-1:0]];
+        end else if (b_hs && (m_axi_bid_i == AXI_ID_W'(i))) begin
+          id_valid_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_gnt_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      gnt_src_i
+  ) && ((gnt_src_i & zero_retire_i) == '0))
+  else $error("grant strobes not one-hot or a grant and a zero retire on one source");
+  a_gq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((gq_wr_q - gq_rd_q) < (GntW + 1)'(GntDepth)) && (!aw_hs || (gq_wr_q != gq_rd_q)))
+  else $error("AW handshake without a grant, or grants too far ahead of AW");
+
+  for (genvar s = 0; s < NumSources; s++) begin : gen_done_order
+    logic older_open;  // a burst of this or an earlier command of the source lacks its B
+
+    always_comb begin
+      older_open = 1'b0;
+      for (int unsigned i = 0; i < NumIds; i++) begin
+        if (id_valid_q[i] && (id_src_q[i] == SrcW'(unsigned'(s))) &&
+            !(signed'(id_cmd_q[i] - done_q[s]) > 0)) begin
+          older_open = 1'b1;
+        end
+      end
+      for (int unsigned g = 0; g < GntDepth; g++) begin
+        if (gq_valid_q[g] && (gq_src_q[g] == SrcW'(unsigned'(s))) &&
+            !(signed'(gq_cmd_q[g] - done_q[s]) > 0)) begin
+          older_open = 1'b1;
+        end
+      end
+    end
+
+    a_done_after_b :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_valid_o[s] |-> !older_open && (ended_q[s] != done_q[s]))
+    else $error("source %0d: done %0d before its command ended or before all its B", s, done_q[s]);
+  end
 
   // -------------------------------------------------------------------------------------------
   // Known control outputs
   // -------------------------------------------------------------------------------------------
-  a_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown({cmd_ready_o, src_ready_o, done_valid_o, m_axi_awvalid_o, m_axi_wvalid_o,
-                   m_axi_bready_o, idle_o}))
-    else $error("control output X or Z");
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        cmd_ready_o,
+        src_ready_o,
+        done_valid_o,
+        m_axi_awvalid_o,
+        m_axi_wvalid_o,
+        m_axi_bready_o,
+        idle_o
+      }
+  ))
+  else $error("control output X or Z");
 
 endmodule
 

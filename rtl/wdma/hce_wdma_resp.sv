@@ -3,10 +3,13 @@
 // Function: each burst in flight holds one of NumOutstanding slots (AXI write ID = 0x20 +
 // slot). A slot records its B response and any uncorrectable buffer error seen on its W
 // beats. Each source keeps its granted bursts, and its commands of zero bytes, in an order
-// FIFO; the head retires once its B response is in (zero-byte commands retire at once), its
-// slot is freed, and the command's first error is kept. The command's last burst pushes one
-// done record. Done therefore follows every B response of the command and keeps command
-// order per source even when responses of different IDs return out of order.
+// FIFO; the head retires as soon as its B response is in (zero-byte commands at once), which
+// frees its slot and folds its outcome into the command's first error. The command's last
+// burst pushes one done record. Done therefore follows every B response of the command and
+// keeps command order per source even when responses of different IDs return out of order.
+// Slots never wait for a done consumer: a source may start the last burst of a command (or
+// retire a zero-byte command) only while it holds a done credit (done_room_o), so its done
+// FIFO always has room when a command ends.
 // Latency: done_valid_o 3 cycles after the B handshake of the command's last outstanding
 // burst (input register, retire, done FIFO). Handshakes: done is valid/ready; B is always
 // taken (bready = 1); alloc, zero and ecc are single-cycle strobes.
@@ -14,49 +17,49 @@
 `default_nettype none
 
 module hce_wdma_resp #(
-  parameter int unsigned NumOutstanding = 8,  // burst slots, 1..8
-  parameter int unsigned NumSources     = 5   // write sources
+    parameter int unsigned NumOutstanding = 8,  // burst slots, 1..8
+    parameter int unsigned NumSources     = 5   // write sources
 ) (
-  input  wire logic                                 clk_i,          // aclk
-  input  wire logic                                 rst_ni,         // aclk reset, active low
-  // Slot allocation for a granted burst
-  output logic                                      slot_avail_o,   // a slot is free
-  output logic [$clog2(NumOutstanding+1)-1:0]       slot_idx_o,     // the free slot granted
-  input  wire logic                                 alloc_i,        // burst granted
-  input  wire logic [$clog2(NumSources+1)-1:0]      alloc_src_i,    // its source
-  input  wire logic                                 alloc_last_i,   // its command's last burst
-  // Order FIFO space and zero-byte commands
-  output logic [NumSources-1:0]                     ord_ready_o,    // an entry can be pushed
-  input  wire logic [NumSources-1:0]                zero_i,         // zero-byte command retired
-  // Uncorrectable buffer error on a W beat
-  input  wire logic                                 ecc_i,          // strobe
-  input  wire logic [$clog2(NumOutstanding+1)-1:0]  ecc_slot_i,     // slot of the W burst
-  // AXI4 write response
-  input  wire logic                                 b_valid_i,      // B handshake
-  input  wire logic [hce_pkg::AXI_ID_W-1:0]         b_id_i,         // BID
-  input  wire logic [1:0]                           b_resp_i,       // BRESP
-  // Done per source, in command order
-  output logic [NumSources-1:0]                     done_valid_o,   // command complete
-  input  wire logic [NumSources-1:0]                done_ready_i,   // done taken
-  output hce_pkg::wr_done_t [NumSources-1:0]        done_o,         // source and status
-  // Status
-  output logic                                      idle_o          // no slot busy
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset, active low
+    // Slot allocation for a granted burst
+    output logic slot_avail_o,  // a slot is free
+    output logic [$clog2(NumOutstanding+1)-1:0] slot_idx_o,  // the free slot granted
+    input wire logic [NumSources-1:0] alloc_i,  // burst granted, one-hot
+    input wire logic alloc_last_i,  // its command's last burst
+    // Order FIFO space, done credits and zero-byte commands
+    output logic [NumSources-1:0] ord_ready_o,  // an entry can be pushed
+    output logic [NumSources-1:0] done_room_o,  // a command may end
+    input wire logic [NumSources-1:0] zero_i,  // zero-byte command retired
+    // Uncorrectable buffer error on a W beat
+    input wire logic ecc_i,  // strobe
+    input wire logic [$clog2(NumOutstanding+1)-1:0] ecc_slot_i,  // slot of the W burst
+    // AXI4 write response
+    input wire logic b_valid_i,  // B handshake
+    input wire logic [hce_pkg::AXI_ID_W-1:0] b_id_i,  // BID
+    input wire logic [1:0] b_resp_i,  // BRESP
+    // Done per source, in command order
+    output logic [NumSources-1:0] done_valid_o,  // command complete
+    input wire logic [NumSources-1:0] done_ready_i,  // done taken
+    output hce_pkg::wr_done_t [NumSources-1:0] done_o,  // source and status
+    // Status
+    output logic idle_o  // no slot busy
 );
 
   import hce_pkg::*;
   import hce_wdma_pkg::*;
 
   localparam int unsigned SlotW = $clog2(NumOutstanding + 1);  // slot index bits
-  localparam int unsigned SrcW = $clog2(NumSources + 1);       // source index bits
-  localparam int unsigned OrdDepth = NumOutstanding + 2;       // bursts in flight and zeros
-  localparam int unsigned OrdW = SlotW + 2;                    // {zero, last, slot}
-  localparam int unsigned DoneDepth = 2;
+  localparam int unsigned OrdDepth = NumOutstanding + 2;  // bursts in flight and zeros
+  localparam int unsigned OrdW = SlotW + 2;  // {zero, last, slot}
+  localparam int unsigned DoneDepth = 4;  // commands ended, done not taken
+  localparam int unsigned DoneCntW = $clog2(DoneDepth + 1);
 
   if (NumOutstanding < 1 || NumOutstanding > MAX_OUTSTANDING) begin : gen_bad_outstanding
     $error("hce_wdma_resp: NumOutstanding must be 1 to 8");
   end
-  if (NumSources < 1 || NumSources > 8) begin : gen_bad_sources
-    $error("hce_wdma_resp: NumSources must be 1 to 8");
+  if (NumSources < 2 || NumSources > 8) begin : gen_bad_sources
+    $error("hce_wdma_resp: NumSources must be 2 to 8");
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -64,7 +67,7 @@ module hce_wdma_resp #(
   // ---------------------------------------------------------------------------------------------
   logic                b_valid_q;
   logic [AXI_ID_W-1:0] b_id_q;
-  logic [1:0]          b_resp_q;
+  logic [         1:0] b_resp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,7 +79,7 @@ module hce_wdma_resp #(
 
   always_ff @(posedge clk_i) begin
     if (b_valid_i) begin
-      b_id_q <= b_id_i;
+      b_id_q   <= b_id_i;
       b_resp_q <= b_resp_i;
     end
   end
@@ -84,44 +87,51 @@ module hce_wdma_resp #(
   // ---------------------------------------------------------------------------------------------
   // Slot table
   // ---------------------------------------------------------------------------------------------
-  logic [NumOutstanding-1:0] slot_busy_q;   // burst in flight
+  logic [NumOutstanding-1:0] slot_busy_q;  // burst in flight
   logic [NumOutstanding-1:0] slot_bdone_q;  // its B response is in
-  logic [NumOutstanding-1:0] slot_ecc_q;    // a W beat had an uncorrectable buffer error
-  logic [1:0]                slot_resp_q [NumOutstanding];
-  logic [NumOutstanding-1:0] slot_free;     // retired this cycle (from the retire logic)
+  logic [NumOutstanding-1:0] slot_ecc_q;  // a W beat had an uncorrectable buffer error
+  logic [1:0] slot_resp_q[NumOutstanding];
+  logic [NumOutstanding-1:0] slot_free;  // retired this cycle (from the retire logic)
   logic [NumOutstanding-1:0] slot_alloc;
   logic [NumOutstanding-1:0] slot_b;
+  logic [NumOutstanding-1:0] slot_ecc;
+  logic alloc_any;
 
-  // Lowest free slot.
-  always_comb begin
+  assign alloc_any = (alloc_i != '0);
+
+  // Lowest free slot (an 8-input priority encoder).
+  always_comb begin : slot_pick
     slot_avail_o = 1'b0;
-    slot_idx_o = '0;
+    slot_idx_o   = '0;
     for (int unsigned k = NumOutstanding; k > 0; k--) begin
       if (!slot_busy_q[k-1]) begin
         slot_avail_o = 1'b1;
-        slot_idx_o = SlotW'(k - 1);
+        slot_idx_o   = SlotW'(k - 1);
       end
     end
   end
 
-  always_comb begin
+  // Slot events. A B response for a slot that is not in flight (one left over from before a
+  // reset) is ignored; the bound checker flags it.
+  always_comb begin : slot_events
     for (int unsigned k = 0; k < NumOutstanding; k++) begin
-      slot_alloc[k] = alloc_i && (slot_idx_o == SlotW'(k));
-      slot_b[k] = b_valid_q && (b_id_q == (WR_ID_BASE + AXI_ID_W'(k)));
+      slot_alloc[k] = alloc_any && (slot_idx_o == SlotW'(k));
+      slot_b[k] = b_valid_q && slot_busy_q[k] && (b_id_q == (WR_ID_BASE + AXI_ID_W'(k)));
+      slot_ecc[k] = ecc_i && (ecc_slot_i == SlotW'(k));
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin : slot_reg
     if (!rst_ni) begin
-      slot_busy_q <= '0;
+      slot_busy_q  <= '0;
       slot_bdone_q <= '0;
-      slot_ecc_q <= '0;
+      slot_ecc_q   <= '0;
     end else begin
       for (int unsigned k = 0; k < NumOutstanding; k++) begin
         if (slot_alloc[k]) begin
-          slot_busy_q[k] <= 1'b1;
+          slot_busy_q[k]  <= 1'b1;
           slot_bdone_q[k] <= 1'b0;
-          slot_ecc_q[k] <= 1'b0;
+          slot_ecc_q[k]   <= 1'b0;
         end else begin
           if (slot_free[k]) begin
             slot_busy_q[k] <= 1'b0;
@@ -129,7 +139,7 @@ module hce_wdma_resp #(
           if (slot_b[k]) begin
             slot_bdone_q[k] <= 1'b1;
           end
-          if (ecc_i && (ecc_slot_i == SlotW'(k))) begin
+          if (slot_ecc[k]) begin
             slot_ecc_q[k] <= 1'b1;
           end
         end
@@ -138,7 +148,7 @@ module hce_wdma_resp #(
   end
 
   // Response code: datapath, written with the B response.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin : slot_resp_reg
     for (int unsigned k = 0; k < NumOutstanding; k++) begin
       if (slot_b[k]) begin
         slot_resp_q[k] <= b_resp_q;
@@ -149,89 +159,104 @@ module hce_wdma_resp #(
   // ---------------------------------------------------------------------------------------------
   // Per-source order FIFO, retire and done
   // ---------------------------------------------------------------------------------------------
-  logic [NumOutstanding-1:0] src_free [NumSources];
+  logic [NumOutstanding-1:0] src_free[NumSources];
 
   for (genvar s = 0; s < NumSources; s++) begin : gen_src
-    logic            ord_push;
-    logic [OrdW-1:0] ord_wdata;
-    logic            ord_valid;
-    logic            ord_pop;
-    logic [OrdW-1:0] ord_rdata;
-    logic            hd_zero;
-    logic            hd_last;
-    logic [SlotW-1:0] hd_slot;
-    logic            hd_bdone;
-    status_e         hd_status;
-    status_e         cmd_status_q;   // first error of the command so far
-    status_e         cmd_status_d;
-    logic            done_wr_ready;
-    logic            done_push;
-    wr_done_t        done_wdata;
+    logic                    ord_push;
+    logic     [    OrdW-1:0] ord_wdata;
+    logic                    ord_valid;
+    logic                    ord_pop;
+    logic     [    OrdW-1:0] ord_rdata;
+    logic                    hd_zero;
+    logic                    hd_last;
+    logic     [   SlotW-1:0] hd_slot;
+    logic                    hd_bdone;
+    logic                    hd_ecc;
+    logic     [         1:0] hd_resp;
+    status_e                 hd_status;
+    status_e                 cmd_status_q;  // first error of the command so far
+    status_e                 cmd_status_d;
+    logic                    cmd_end;  // a command's last burst or a zero-byte command starts
+    logic                    done_push;
+    logic                    done_pop;
+    wr_done_t                done_wdata;
+    // The count is not needed: avail_o is the only limit.
+    // verilator lint_off UNUSEDSIGNAL
+    logic     [DoneCntW-1:0] done_credit_count;
+    // verilator lint_on UNUSEDSIGNAL
 
-    assign ord_push = zero_i[s] || (alloc_i && (alloc_src_i == SrcW'(s)));
+    assign ord_push  = zero_i[s] || alloc_i[s];
     assign ord_wdata = zero_i[s] ? {1'b1, 1'b1, {SlotW{1'b0}}} : {1'b0, alloc_last_i, slot_idx_o};
 
     hce_fifo_sync #(
-      .Width(OrdW),
-      .Depth(OrdDepth)
+        .Width(OrdW),
+        .Depth(OrdDepth)
     ) u_ord_fifo (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clr_i     (1'b0),
-      .wr_valid_i(ord_push),
-      .wr_ready_o(ord_ready_o[s]),
-      .wr_data_i (ord_wdata),
-      .rd_valid_o(ord_valid),
-      .rd_ready_i(ord_pop),
-      .rd_data_o (ord_rdata),
-      // verilator lint_off PINCONNECTEMPTY
-      .level_o   ()  // fill level not needed: the ready and valid flags suffice
-      // verilator lint_on PINCONNECTEMPTY
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clr_i     (1'b0),
+        .wr_valid_i(ord_push),
+        .wr_ready_o(ord_ready_o[s]),
+        .wr_data_i (ord_wdata),
+        .rd_valid_o(ord_valid),
+        .rd_ready_i(ord_pop),
+        .rd_data_o (ord_rdata),
+        // verilator lint_off PINCONNECTEMPTY
+        .level_o   ()                 // fill level not needed: the ready and valid flags suffice
+        // verilator lint_on PINCONNECTEMPTY
     );
 
     assign hd_zero = ord_rdata[OrdW-1];
     assign hd_last = ord_rdata[OrdW-2];
     assign hd_slot = ord_rdata[SlotW-1:0];
 
-    // Head burst's outcome: a buffer error first, then the B response.
-    always_comb begin
+    // Head burst's slot: B received, buffer error, response code.
+    always_comb begin : head_lookup
       hd_bdone = 1'b0;
-      hd_status = ST_OK;
+      hd_ecc   = 1'b0;
+      hd_resp  = RESP_OKAY;
       for (int unsigned k = 0; k < NumOutstanding; k++) begin
         if (hd_slot == SlotW'(k)) begin
           hd_bdone = slot_bdone_q[k];
-          if (slot_ecc_q[k]) begin
-            hd_status = ST_ECC_WRBUF;
-          end else if (slot_resp_q[k] == RESP_SLVERR) begin
-            hd_status = ST_WR_SLVERR;
-          end else if (slot_resp_q[k] == RESP_DECERR) begin
-            hd_status = ST_WR_DECERR;
-          end
+          hd_ecc   = slot_ecc_q[k];
+          hd_resp  = slot_resp_q[k];
         end
-      end
-      if (hd_zero) begin
-        hd_status = ST_OK;
       end
     end
 
-    assign ord_pop = ord_valid && (hd_zero || hd_bdone) && (!hd_last || done_wr_ready);
-    assign done_push = ord_pop && hd_last;
+    // Head burst's outcome: a buffer error first, then the B response.
+    always_comb begin : head_status
+      hd_status = ST_OK;
+      if (hd_zero) begin
+        hd_status = ST_OK;
+      end else if (hd_ecc) begin
+        hd_status = ST_ECC_WRBUF;
+      end else if (hd_resp == RESP_SLVERR) begin
+        hd_status = ST_WR_SLVERR;
+      end else if (hd_resp == RESP_DECERR) begin
+        hd_status = ST_WR_DECERR;
+      end
+    end
 
-    always_comb begin
+    assign ord_pop   = ord_valid && (hd_zero || hd_bdone);
+    assign done_push = ord_pop && hd_last;
+    assign done_pop  = done_valid_o[s] && done_ready_i[s];
+
+    always_comb begin : head_free
       for (int unsigned k = 0; k < NumOutstanding; k++) begin
         src_free[s][k] = ord_pop && !hd_zero && (hd_slot == SlotW'(k));
       end
     end
 
     // First error of the command: kept until the command's last burst retires.
-    always_comb begin
+    always_comb begin : cmd_status_next
       cmd_status_d = cmd_status_q;
       if (cmd_status_q == ST_OK) begin
         cmd_status_d = hd_status;
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin : cmd_status_reg
       if (!rst_ni) begin
         cmd_status_q <= ST_OK;
       end else if (ord_pop) begin
@@ -239,30 +264,47 @@ module hce_wdma_resp #(
       end
     end
 
-    assign done_wdata.source = 3'(s);
+    // Done credits: one per command that has ended (or may end) and whose done is not taken.
+    assign cmd_end = (alloc_i[s] && alloc_last_i) || zero_i[s];
+
+    hce_credit_cnt #(
+        .MaxCredits(DoneDepth)
+    ) u_done_credit (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .take_i (cmd_end),
+        .give_i (done_pop),
+        .avail_o(done_room_o[s]),
+        .count_o(done_credit_count)
+    );
+
+    assign done_wdata.source = SRC_ID_W'(s);
     assign done_wdata.status = cmd_status_d;
 
+    // Never full on a push: the done credits bound its entries.
     hce_fifo_sync #(
-      .Width($bits(wr_done_t)),
-      .Depth(DoneDepth)
+        .Width($bits(wr_done_t)),
+        .Depth(DoneDepth)
     ) u_done_fifo (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clr_i     (1'b0),
-      .wr_valid_i(done_push),
-      .wr_ready_o(done_wr_ready),
-      .wr_data_i (done_wdata),
-      .rd_valid_o(done_valid_o[s]),
-      .rd_ready_i(done_ready_i[s]),
-      .rd_data_o (done_o[s]),
-      // verilator lint_off PINCONNECTEMPTY
-      .level_o   ()  // fill level not needed: the ready and valid flags suffice
-      // verilator lint_on PINCONNECTEMPTY
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clr_i     (1'b0),
+        .wr_valid_i(done_push),
+        // verilator lint_off PINCONNECTEMPTY
+        .wr_ready_o(),                 // always high on a push: the done credits reserve the entry
+        // verilator lint_on PINCONNECTEMPTY
+        .wr_data_i (done_wdata),
+        .rd_valid_o(done_valid_o[s]),
+        .rd_ready_i(done_ready_i[s]),
+        .rd_data_o (done_o[s]),
+        // verilator lint_off PINCONNECTEMPTY
+        .level_o   ()                  // fill level not needed: the ready and valid flags suffice
+        // verilator lint_on PINCONNECTEMPTY
     );
   end
 
   // A slot is freed by the one source whose order FIFO head holds it.
-  always_comb begin
+  always_comb begin : slot_free_merge
     slot_free = '0;
     for (int unsigned s = 0; s < NumSources; s++) begin
       slot_free = slot_free | src_free[s];

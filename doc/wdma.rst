@@ -1,0 +1,346 @@
+Write DMA and completion writer (hce_wdma, hce_cpl_writer)
+==========================================================
+
+The write DMA is the block's AXI4 write manager. It takes write commands (a byte range at any
+alignment) and packed byte streams from ``NumSources`` sources, cuts them into INCR bursts,
+realigns the bytes onto the bus with ``WSTRB``, keeps up to ``NumOutstanding`` bursts in
+flight and reports one done per command, with its first error, after every write response of
+the command. Source 0 is the completion writer (``hce_cpl_writer``), which writes the 16-byte
+completion records; source 1 + c is the output of core c, driven by the dispatcher's retire
+path. Both run on ``aclk`` (500 MHz).
+
+Files: ``rtl/wdma/hce_wdma_pkg.sv`` (burst plan entry, AXI encodings, limits),
+``hce_wdma.sv`` (top: arbitration, AW, W, idle), ``hce_wdma_src.sv`` (one per source: command
+FIFOs, burst buffer), ``hce_wdma_split.sv`` (burst splitter), ``hce_wdma_align.sv``
+(realigner), ``hce_wdma_resp.sv`` (slots, write responses, done), ``hce_cpl_writer.sv``. File
+list ``rtl/wdma/wdma.f``; it needs ``rtl/pkg/hce_pkg.sv`` and the common cells first.
+Checkers: ``dv/assert/hce_wdma_chk.sv`` (bound to ``hce_wdma``) and
+``dv/assert/hce_cpl_writer_chk.sv`` plus one ``hce_hs_chk`` per interface (bound to
+``hce_cpl_writer``), all by ``dv/assert/hce_wdma_bind.sv``; see "Checkers" below.
+
+Parameters
+----------
+
+``hce_wdma``: ``DataWidth`` (64 or 128: 128 in Datacenter-RoT, 64 in Secure-boot),
+``NumOutstanding`` (1 to 8: 8 in Datacenter-RoT, 2 in Secure-boot), ``NumSources`` (2 to 5:
+the completion writer and 1 to 4 cores), ``AxProt`` (``AWPROT``, default 010). Each is checked
+at elaboration, as is the width of the ``source`` field of ``wr_done_t``.
+
+``hce_cpl_writer``: ``PendDepth`` (2 or more; 8 at the top level), the number of records
+between intake and the write DMA's done.
+
+Internal constants (``hce_wdma_pkg`` and the modules): 16 beats per burst at most, write IDs
+``0x20 + slot``, a 32-beat burst buffer per source (one burst filling while one drains), a
+4-entry ready FIFO of buffered bursts per source, a 4-beat prefetch FIFO per source, an order
+FIFO of ``NumOutstanding + 2`` entries and a done FIFO of 4 entries per source.
+
+Ports and handshakes
+--------------------
+
+Every interface is valid/ready: a transfer happens on a clock edge where both are high, and
+the producer holds valid and the payload until it does. Ports are grouped as follows.
+
+``hce_wdma``
+
+* ``cmd_valid_i[s]``/``cmd_ready_o[s]``/``cmd_i[s]`` (``wr_cmd_t``: ``addr``, ``len`` in bytes,
+  ``source``, which is ignored: the port decides). ``len`` = 0 is allowed and finishes with no
+  AXI traffic.
+* ``src_valid_i[s]``/``src_ready_o[s]`` with ``src_data_i[s]`` (64 bits, byte 0 in bits 7:0),
+  ``src_keep_i[s]`` (a byte count, 8 on every beat but the last, 1 to 8 on the last) and
+  ``src_last_i[s]`` (the beat with the command's final byte). The stream carries exactly the
+  bytes of the commands, in command order. A source beat may be offered before its command;
+  it is taken only once the command has been taken.
+* ``done_valid_o[s]``/``done_ready_i[s]``/``done_o[s]`` (``wr_done_t``: ``source`` and
+  ``status``): one per command, in command order per source, with ``ST_OK``,
+  ``ST_WR_SLVERR``, ``ST_WR_DECERR`` or ``ST_ECC_WRBUF``.
+* AXI4 AW, W and B (all signals of the three channels). AW and W come from register slices;
+  ``m_axi_bready_o`` is tied high (every B is taken at once).
+* RAS: ``ras_inj_single_i``/``ras_inj_double_i`` (burst buffer write injection, while high),
+  ``ras_corr_o``/``ras_uncorr_o`` (one pulse per buffer read that corrected, or could not
+  correct, a word). The top level ties the injection inputs low and leaves the reports open
+  (no RAS unit yet).
+* ``idle_o``: registered, high when no command, beat, burst or done is anywhere in the unit.
+
+``hce_cpl_writer``
+
+* ``cpl_valid_i``/``cpl_ready_o`` with ``cpl_addr_i`` (the ring slot address), ``cpl_i``
+  (``cpl_t``, 128 bits, record byte 0 in bits 7:0) and ``cpl_queue_i``, from the queue manager.
+* ``wr_cmd_*`` and ``wr_src_*`` to write DMA source 0: one command of 16 bytes per record and
+  two 8-byte beats (bytes 0..7, then 8..15 with last).
+* ``wr_done_*`` from write DMA source 0, one per record.
+* ``done_valid_o``/``done_ready_i`` with ``done_queue_o`` and ``done_status_o``: the record is
+  in memory (``ST_OK``) or its write failed, in record order.
+
+Structure
+---------
+
+::
+
+   one per source s                                          shared
+   ---------------------------------------------------       ------------------------------
+   cmd --+--> command FIFO --> split --> plan FIFO --+
+         +--> lane FIFO --+                          |
+                          v                          v
+   src ----> align s1 --> align s2 --> buffer write (SECDED RAM, 32 beats)
+                                         |        |
+                                         |        +--> ready FIFO ---> round-robin grant
+                                         |                             + slot + done credit
+                                         |                               |            |
+                                         v                               v            v
+                             buffer read --> prefetch FIFO -----> W mux <-- W queue   AW reg --> AW
+                                                                    |
+                                                                    +--> W reg --> W
+
+   B --> B reg --> slot table --> order FIFO per source --> first error --> done FIFO --> done[s]
+
+Per source (``hce_wdma_src``)
+  A command is written into two 2-entry FIFOs: the splitter's (address and length) and the
+  realigner's (start lane and a zero-length flag). The splitter writes one plan entry per
+  burst into a 2-entry plan FIFO. The realigner turns the byte stream into bus beats with
+  strobes. Beats are written into the SECDED burst buffer (``hce_secded_ram``, two-port, 32
+  words of data and strobes) against a beat credit counter (``hce_credit_cnt``); when the last
+  beat of the plan's head burst is written, the burst enters the ready FIFO, and only then is
+  it offered to the arbiter. Beats are read back in write order, ahead of any grant, into the
+  4-beat prefetch FIFO: a source's bursts are granted in that source's order, so the head of
+  its prefetch FIFO is always the next beat the W channel will ask of it. A credit is
+  returned when a read word leaves the RAM.
+
+Arbitration and AW (``hce_wdma``)
+  A source requests when its ready FIFO holds a burst, its order FIFO has room and, for the
+  last burst of a command, it holds a done credit (below). ``hce_arb_rr`` grants one burst per
+  cycle in round-robin order when a slot is free, the AW register slice can take the address
+  and the W queue has room. The grant takes the lowest free slot, writes
+  ``{0x20 + slot, address, AWLEN}`` into the AW slice, ``{source, slot, AWLEN}`` into the W
+  queue (``NumOutstanding`` entries) and the burst into the source's order FIFO. Zero-length
+  commands at the head of the ready FIFO retire in order without a grant.
+
+W channel
+  The W queue sends whole bursts in AW order. A burst's first beat waits until its AW has been
+  accepted (a counter of AW handshakes whose burst has sent no beat), so write data never
+  leads its address; the remaining beats follow back to back, because the burst was in the
+  buffer before it was granted. Each beat is taken from the prefetch FIFO of the burst's
+  source and passes through the W register slice; ``WLAST`` marks beat ``AWLEN``.
+
+Responses (``hce_wdma_resp``)
+  See "Response tracking".
+
+Burst split
+-----------
+
+With ``BeatBytes`` = DW/8 (16 or 8), a 16-beat block is 256 or 128 bytes. The splitter cuts the
+range ``[addr, addr + len)`` at every multiple of the block size. Each burst therefore has 1
+to 16 beats and, because the block size divides 4 KiB, never crosses a 4 KiB boundary; only
+a command's first burst may start inside a beat and only its last may end inside one.
+``AWADDR`` is the burst's first byte rounded down to the beat, ``AWSIZE`` the full bus width,
+``AWBURST`` INCR, ``AWCACHE`` 0010, ``AWLOCK``, ``AWQOS`` and ``AWREGION`` 0.
+
+The splitter holds the next burst's block number, its byte offset in the block, the bytes
+left and the bytes from the offset to the block's end; each cycle it gives one burst (the
+remainder when it ends inside this block, else up to the block's end) and steps to the next
+block. Its critical path is the 32-bit subtraction of the bytes left, registered directly.
+Example, DW = 128, ``addr`` = 0x0FF5, ``len`` = 300: bursts at 0x0FF0 (1 beat, bytes
+0x0FF5..0x0FFF), 0x1000 (16 beats) and 0x1100 (2 beats, the last ending at 0x1120).
+
+Alignment
+---------
+
+Byte i of a command goes to lane ``(addr + i) mod BeatBytes`` (a bit slice, as ``BeatBytes``
+is a power of two). The realigner (``hce_wdma_align``) is two pipeline stages:
+
+Stage 1 (keep mask and rotate)
+  The source beat's bytes past ``keep`` are cleared and their strobes built from the count
+  (a 4-bit compare per byte), and the beat is rotated by the running lane, which comes from a
+  register: lane j takes source byte ``(j - lane) mod BeatBytes``, a 16-to-1 (DW = 128) or
+  8-to-1 (DW = 64) byte multiplexer with its select from flops. The running lane advances by
+  ``keep`` each beat (a 5- or 6-bit add) and is loaded with the command's start lane.
+
+Stage 2 (merge and emit)
+  Lanes at and above the stage-1 lane are merged with the lanes held from earlier beats (one
+  2-to-1 multiplexer per lane; held lanes always lie below the stage-1 lane). When the beat
+  fills the bus beat, the merged beat goes to the output register and the rotated lanes below
+  the stage-1 lane (the bytes that wrapped round) become the held lanes of the next bus beat;
+  otherwise the merged lanes are held. At the command's last beat the partial beat goes out;
+  if the last source beat also wrapped, stage 2 spends one more cycle on the spill while
+  stage 1 holds.
+
+A variable rotate of a 128-bit beat, the strobe generation and the merge in one cycle would
+be a long path at 2.0 ns; split this way, stage 1 is a keep decode and four multiplexer
+levels and stage 2 one multiplexer level, each into registers. The realigner accepts one
+source beat per cycle. Lanes without a strobe carry known (cleared or stale source) bytes.
+
+Response tracking
+-----------------
+
+* ``BRESP``, ``BID`` and ``BVALID`` are registered at the port (``BREADY`` is always high). A
+  response marks its slot done and stores the code; a response for a slot that is not in
+  flight (one left from before a reset) is ignored, and the checker flags it.
+* Each slot also records whether any of its W beats left the buffer with an uncorrectable
+  SECDED error. Such a beat is sent with ``WSTRB`` = 0, so memory keeps its old bytes.
+* Each source has an order FIFO of its granted bursts (slot and a last-of-command flag) and
+  its zero-length commands. The head retires as soon as its slot has its response; retiring
+  frees the slot and folds the burst's outcome into the command's first error, in burst
+  (address) order: ``ST_ECC_WRBUF`` for a buffer error, else ``ST_WR_SLVERR`` for SLVERR,
+  ``ST_WR_DECERR`` for DECERR, else ``ST_OK`` (OKAY and EXOKAY). When the command's last burst
+  retires, one done enters the source's done FIFO. Responses of different IDs may return in
+  any order; done keeps command order per source because retirement follows the order FIFO.
+* Done credits: each source holds 4 done credits (``hce_credit_cnt``). The last burst of a
+  command is granted, or a zero-length command retired, only with a credit; the done
+  handshake returns it. The done FIFO therefore always has room when a command ends, and a
+  slot is never held waiting for a done consumer. This removes a deadlock: the dispatcher
+  takes a core's done only together with the job's completion, which needs the completion
+  writer's write (source 0); without the credits a core whose done is not taken could keep
+  every slot busy and block that write.
+
+Completion ordering
+-------------------
+
+A completion record is written only after the write responses of all of its job's data:
+
+1. The write DMA gives a core's done only after every burst of the command has its B
+   response and the command's last burst has been granted (checked by ``a_done_after_b``).
+2. The dispatcher's retire path offers the job's completion only with that done (a job that
+   wrote output waits for it) and takes the done together with the completion.
+3. The queue manager turns the completion into a record and hands it to ``hce_cpl_writer``,
+   which issues its write command to source 0; its AW follows that command.
+
+``hce_cpl_writer`` takes a record when its command register, its 2-entry record FIFO and its
+pending-queue FIFO (``PendDepth``) all have room; the command (16 bytes at the slot address,
+source 0) comes from a register slice and the two source beats from the record FIFO. The
+record's queue waits in the pending FIFO until source 0's done, which then goes out through a
+register slice with the write status. Records are written and reported in the order taken.
+A record's own write error is reported to the queue manager in ``done_status_o``.
+
+Latency and throughput
+----------------------
+
+==========================================================  ===========================
+Step                                                        aclk cycles
+==========================================================  ===========================
+Command taken to the splitter's first plan entry            2 (command FIFO, splitter)
+Source beat taken to the buffer write                       2 (realigner stages)
+Last beat of a burst written to AWVALID                     2 (ready FIFO, grant into AW
+                                                            register)
+Grant to the first ``WVALID``, AWREADY high                 3 (AW register, AW handshake
+                                                            count, W register); 4 when
+                                                            the buffer read is still on
+                                                            its way
+B handshake to ``done_valid_o``                             3 (B register, retire, done FIFO)
+``wr_done`` to the completion writer's done                 1
+==========================================================  ===========================
+
+Measured on ``hce_wdma`` alone (DW = 128, idle unit, ``AWREADY`` and ``WREADY`` high, the B
+response 20 cycles after ``WLAST``; cycle 0 is the command handshake, the source offers a beat
+every cycle):
+
+=================================  ===========  =======  =======  =====  ===  ====
+Command                            last source  AWVALID  first W  WLAST  B    done
+=================================  ===========  =======  =======  =====  ===  ====
+16 bytes at 0x1000 (source 0)      3            7        10       10     31   34
+32 bytes at 0x2000 (source 1)      5            9        11       12     33   36
+64 bytes at 0x3003 (source 1)      9            14       16       20     41   44
+=================================  ===========  =======  =======  =====  ===  ====
+
+The first W beat of a burst whose last beat has only just been written waits for the buffer
+read (RAM, decode, prefetch FIFO): 3 cycles after ``AWVALID`` in the first row, 2 in the
+others. Through the completion writer a record adds one cycle before the command (command
+register) and one after the done (done register). These figures exceed the architecture
+specification's latency allocation for the write steps ("Cycle budgets": 5 cycles for a 32-byte
+command to AW and W, 21 for the write response, 26 for the completion record); see "Not
+built".
+
+Throughput: one source beat per cycle per source (sources run in parallel); one W beat per
+cycle across bursts and sources, as bursts are buffered and their first beats prefetched
+before the grant; one grant per cycle; up to ``NumOutstanding`` bursts in flight.
+
+Timing at 2.0 ns
+----------------
+
+Every output of the unit to AXI comes from a register (AW and W slices; ``BREADY`` constant),
+every AXI input is registered (B) or goes to one register slice's enable (``AWREADY``,
+``WREADY``). The deepest paths by construction: the grant (ready FIFO head, request, the
+round-robin arbiter's two lowest-set-bit isolations, slot availability, then the one-hot
+multiplexer into the AW slice, W queue and order FIFO); the realigner's stage 1 (above); the
+buffer's SECDED encode on the write and decode on the read (a separate cycle after the RAM);
+the W source multiplexer (5-to-1, 145 bits) into the W slice. One path leaves the unit
+unregistered: ``src_ready_o`` depends on the burst buffer's write condition (plan FIFO head,
+beat count compare, credit and ready FIFO room) through the realigner's two stage enables,
+about a dozen gate levels before it reaches the dispatcher. A register slice at the source
+input would cut it at the cost of one cycle. The unit has not been synthesized on its own; no
+timing figure exists for it yet.
+
+Reset
+-----
+
+Control state (FIFO pointers, counters, slot table, FSM flags) is reset asynchronously by
+``rst_ni``; data registers have enables and no reset. A reset under traffic empties every
+FIFO and frees every slot at once: commands, beats and dones in flight are lost, and the
+users of the unit (dispatcher, completion writer, queue manager) are reset by the same aclk
+reset. The AXI4 rules require the subordinate side to be reset with the manager; if the
+interconnect is not, a B response of a burst issued before the reset may arrive afterwards.
+One that arrives while its slot is free is ignored; one that arrives after its slot has been
+reused would be taken as the new burst's response. The integration guide's reset rule (both
+sides reset together) avoids this.
+
+Checkers
+--------
+
+``hce_wdma_chk`` (bound to every ``hce_wdma``; the grant strobes are connected from inside the
+unit by the bind file):
+
+* Valid held until ready, payload known and stable while stalled (``hce_hs_chk``) on every
+  command, source and done port and on AW, W and B.
+* Source beats packed: keep 1 to 8, 8 on every beat but the last; done names its own source
+  and a write status; done only for a command taken and not yet done.
+* AW: INCR, full width, beat-aligned, not locked, at most 16 beats, inside one 4 KiB page, ID
+  in ``0x20 .. 0x20 + NumOutstanding - 1`` and not already in flight; B only for an ID in
+  flight; at most ``NumOutstanding`` bursts in flight (AW handshake to B handshake).
+* W: every beat after its burst's AW handshake (``a_w_after_aw``), ``WLAST`` on beat
+  ``AWLEN`` and on no other (``a_wlast_beat``), which also makes the beats per burst
+  ``AWLEN + 1``.
+* Done after every B: each granted burst carries its source and command number from the grant
+  through the AW slice to its ID; at a source's done, no burst of that or an earlier command
+  is between grant and B, and the command's last burst has been granted
+  (``a_done_after_b``).
+* Grant strobes one-hot; ``idle_o`` only with nothing in flight; control outputs known.
+
+``hce_cpl_writer_chk``: one command per record, 16 bytes at the record's address, source 0,
+in order; two full source beats per record, last on the second only; a write done only for a
+record whose command was issued; a done to the queue manager only after the record's write
+done, with its status; at most ``PendDepth`` records pending.
+
+The common cells inside (FIFOs, credit counters, arbiter, register slices) carry their own
+bound checkers (``dv/assert/hce_common_bind.sv``).
+
+Verification status
+-------------------
+
+The unit has no testbench of its own in the suite; it is exercised by the top-level tests
+(``dv/top``). The suite's top-level build binds only the port checker of ``hce_top``; the
+unit's checkers above are bound when ``dv/assert/assert.f``, ``hce_wdma_chk.sv``,
+``hce_cpl_writer_chk.sv`` and ``hce_wdma_bind.sv`` are added to the simulation's sources.
+Run on this RTL with those checkers bound, seed 1: the traffic, errors, reset and basic
+groups in Secure-boot and the traffic group in Datacenter-RoT passed with no assertion
+failure (random hash and XOF traffic on every queue under AXI backpressure and random write
+latency; SLVERR and DECERR on output writes reported as ``ST_WR_SLVERR`` and
+``ST_WR_DECERR``). The latency figures above were measured on ``hce_wdma`` alone with a
+throw-away testbench outside the project. Not run: coverage, formal proofs, synthesis and
+timing of the unit, the performance group.
+
+Not built
+---------
+
+* No RAS connection at the top level: the injection inputs are tied low and the corrected and
+  uncorrectable pulses are not counted or logged yet.
+* Bursts are cut at 16-beat address blocks, not at 16 beats from the start: a command that
+  starts inside a block gives a short first burst. Merging a short first burst with the next
+  is not done.
+* No write interleaving and no ``AWQOS`` priority: W bursts follow AW order, and arbitration
+  is plain round robin per burst with no weight per source.
+* The done credits limit each source to 4 commands whose last burst was granted and whose done
+  was not taken.
+* A stale B response after a reset of the block alone is not filtered by ID epoch (see
+  "Reset").
+* Latency is above the architecture specification's write allocation (measured above). The
+  cycles that could go: the command FIFO ahead of the realigner's start (2), a bypass of the
+  ready FIFO and of the prefetch for a burst written the cycle before (about 3), and one cycle
+  in the response path (B register, retire, done FIFO).
