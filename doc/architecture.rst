@@ -253,37 +253,38 @@ The framing unit supplies one 64-bit block word per cycle: a SHAKE256 block of 1
 collected in 17 cycles while the previous block's 24 rounds run, so the absorb path, not the
 input, sets the rate.
 
-64-byte SHA-256 latency (aclk cycles; 20-cycle memory; engine time at 1.25 aclk per eclk)
+64-byte SHA-256 latency (aclk cycles; 20-cycle memory; engine time at 1.25 aclk per eclk). The
+split below was traced once, cycle by cycle, with a probe simulation outside the suite; the
+total is measured by ``make test`` (``HceLatencyTest``, see the README).
 
 =============================================================  =======
-Step (unit, stage)                                              Budget
+Step (unit, stage)                                              Cycles
 =============================================================  =======
-Doorbell W handshake to SQ_TAIL register (CSR block)                 2
-Tail compare, fetch command (queue manager)                          3
-Command to AR (read DMA split and issue)                             3
-Memory latency to the first R beat                                  20
-Four R beats into the read buffer (read DMA)                         4
-Buffer read, SECDED decode, realign, packed stream (read DMA)        6
-Prefetch buffer write and read, job out (queue manager)              6
-Check, pick, issue (dispatcher)                                      4
-Data read: command to AR, memory, 4 beats, drain (read DMA)         33
-Downsize and crossing to eclk (bridge)                               6
-Framing of 64 bytes plus the padding block (framing unit)           10
-Two SHA-256 compressions of 64 rounds plus overhead (core)         170
-Digest squeeze, 4 beats (squeeze unit)                               6
-Crossing to aclk (bridge)                                            5
-Write command, AW and W of 32 bytes (dispatcher, write DMA)          5
-Write response, 20-cycle memory (write DMA)                         21
-Completion record: command, AW, W, B (completion writer)            26
-Total                                                              330
+Doorbell W handshake to SQ_TAIL register (CSR block)                 1
+SQ_TAIL to descriptor read command (queue manager)                   2
+Command to AR (read DMA split and AR slice)                          2
+Memory latency to the first R beat, then 3 more beats               23
+Last R beat to last stream beat (read DMA buffer, realign)           6
+Last beat to job at the dispatcher (prefetch buffer, SECDED)         3
+Job to engine header and read command (dispatcher)                   2
+Data read: command to AR, memory, first R, drain (read DMA)         28
+Crossing to eclk (bridge)                                          4.75
+Framing to the first block word, 8 block words (framing unit)     11.25
+Two SHA-256 compressions of 65 cycles plus 2 (core)                165
+Capture to first output beat (squeeze unit)                        2.5
+Crossing to aclk (bridge)                                          3.5
+Write command, 4 beats, AW (retire path, write DMA)                  9
+Write response, 20-cycle memory, done (write DMA)                   23
+Completion: record command (queue manager, completion writer)        3
+Record beats, AW, write response (write DMA)                        27
+Total                                                              316
 =============================================================  =======
 
-The sum above is 10 cycles over the limit; the block meets 320 only by overlapping: the framing
-unit's first block starts compressing after its 8th word, before the stream's last beat, and
-the core starts the padding block while the squeeze of nothing is pending, so framing costs 2
-cycles rather than 10; the queue manager forwards the first fetched descriptor to the
-dispatcher as it is written into the prefetch buffer (bypass) rather than after a buffer read.
-This is the design's allocation, not a measurement.
+The core's two compressions are half of the total. The remaining margin is small; cuts that
+were identified and not made: starting SHA-256 round 0 on the block's first word instead of its
+eighth (about 9 cycles, core), preparing the completion record while the digest write is in
+flight (about 10 cycles, retire path, queue manager, completion writer, write DMA), and
+pass-through of the read and write DMAs' command FIFOs when empty (about 1 cycle each).
 
 Read bandwidth, four 4 KiB SHAKE256 jobs, 100-cycle memory
   Bytes in flight needed: 100 cycles x 16 bytes = 1,600; the read DMA holds 16 bursts x 256

@@ -14,13 +14,15 @@ Stage        Work
 ===========  ==================================================================================
 input        ``hce_reg_slice`` on the queue manager's job port (cuts the path from the
              prefetch buffer's SECDED decode).
-check        ``hce_desc_check`` (combinational) on the registered job; the result is
-             registered with the job in the issue stage.
-pick         For a job that needs a core: a round-robin choice among idle cores, or, if none is
-             idle, among cores with fewer than ``MaxJobs`` (2) jobs in flight. The choice is
-             locked for the rest of the issue, so a change of core state cannot move the job.
-             Context affinity and dual-lane pairing replace this choice; the issue stage does
-             not change.
+check, pick  ``hce_desc_check`` (combinational) on the registered job and, in the same cycle,
+             the core choice for a job that needs a core: a round-robin choice among idle
+             cores, or, if none is idle, among cores with fewer than ``MaxJobs`` (2) jobs in
+             flight; a core taking a job header in that cycle is left out, because its retire
+             path counts the job only at the next edge. Both results are registered with the
+             job in the issue stage. A fenced job, or one for which no core is free, is picked
+             later from the issue stage. The choice is locked for the rest of the issue, so a
+             change of core state cannot move the job. Context affinity and dual-lane pairing
+             replace this choice; the issue stage does not change.
 issue        The engine job header (to the core's bridge) and the job record (to the core's
              retire path) go together; the read command of N and S (customization modes with
              ``n_len + s_len > 0``) and then the message's read command go to the read DMA
@@ -31,9 +33,10 @@ direct       A job that failed a check, a descriptor read error and ``OP_NOP`` g
              FIFO of completions without a core.
 ===========  ==================================================================================
 
-A job on an idle core leaves the dispatcher three cycles after it arrives; the issue stage
-sustains one job per three cycles, against a core time of at least 68 eclk cycles (85 aclk) per
-job.
+A job on an idle core leaves the dispatcher two cycles after it arrives (the input register
+cuts the path from the prefetch buffer's SECDED decode, so it stays while the queue manager's
+job FIFO passes jobs through when empty); the issue stage sustains one job per two to three
+cycles, against a core time of at least 68 eclk cycles (85 aclk) per job.
 
 Retire path, per core
 ---------------------
@@ -55,8 +58,10 @@ A status that arrives before all of the job's output bytes (an abort during the 
 the retire path send zero bytes for the rest of the command, so that the write DMA command
 always receives its full length and no engine data is written after the abort.
 
-Completions of all cores and of the direct FIFO are arbitrated round-robin into a register slice
-towards the queue manager.
+Completions of all cores and of the direct FIFO are arbitrated round-robin straight into the
+queue manager's completion input slice (no register here; the queue manager keeps that slice).
+A grant that is not accepted is held: the arbiter then sees only that source, so valid and
+payload stay stable until ready.
 
 Ordering and hazards
 --------------------
