@@ -257,6 +257,12 @@ Stream longer than its length      The extra bytes are dropped up to ``last``.
 A cut pass still sends whole blocks and a final block, so that the core ends the pass
 normally and the squeeze unit pairs the suppressed command with its state.
 
+From the error to the cut the lane's packer takes no chunk. The cut (packer cleared, pad
+marker next) waits while the lane's word is offered to the output buffer and the buffer is
+full: clearing the packer then would withdraw a word from the buffer's valid/ready write port.
+The buffer drains at the core's pace, so the wait ends; the word is taken in the cycle of the
+cut, and the padding follows it. Only the error path waits; a healthy pass is not changed.
+
 Abort
   ``abort_i`` is a synchronous flush of the whole engine: the core and the squeeze unit see it
   in the same cycle (the core drops its command and word ready in that cycle, clears its

@@ -24,8 +24,9 @@ CORE_INDEX = 2  # as eng_env.CORE_INDEX
 def _sources():
     engine_f = "rtl/core/engine.f"
     srcs = [str(ROOT / "rtl" / "pkg" / "hce_pkg.sv")]
-    for path in hce_sim.read_filelist(engine_f) + [
-            str(ROOT / "dv" / "assert" / "hce_hs_chk.sv"),
+    # The common-cell checkers (dv/assert/assert.f) are bound too, on every FIFO, arbiter and
+    # register slice inside the engine.
+    for path in hce_sim.read_filelist(engine_f, "dv/assert/assert.f") + [
             str(ROOT / "dv" / "assert" / "hce_engine_port_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_engine_bind.sv"),
             str(ROOT / "dv" / "assert" / "hce_core_chk.sv"),

@@ -97,6 +97,7 @@ module hce_pad
   logic [NLANES-1:0] ln_fb_ready;
   logic [NLANES-1:0] ln_out_valid;
   logic [NLANES-1:0] ln_out_ready;
+  logic [NLANES-1:0] ln_out_hold;  // the lane's word waits at the full output buffer
   logic [NLANES-1:0][WORD_W-1:0] ln_out_data;
   logic [NLANES-1:0] ln_out_blk_last;
   logic [NLANES-1:0] ln_out_msg_last;
@@ -216,6 +217,7 @@ module hce_pad
         .fb_i          (fb_ln_beat),
         .out_valid_o   (ln_out_valid[l]),
         .out_ready_i   (ln_out_ready[l]),
+        .out_hold_i    (ln_out_hold[l]),
         .out_data_o    (ln_out_data[l]),
         .out_blk_last_o(ln_out_blk_last[l]),
         .out_msg_last_o(ln_out_msg_last[l])
@@ -236,6 +238,14 @@ module hce_pad
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
       ln_out_ready[l] = sq_cmd_sent && mx_ready && (mx_lane_q == 1'(l));
+    end
+  end
+
+  // A word offered to the output buffer while it is full must stay until taken (the buffer's
+  // write port is valid/ready): the lane holds off its error cut while this is high.
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      ln_out_hold[l] = mx_valid && !mx_ready && (mx_lane_q == 1'(l));
     end
   end
 

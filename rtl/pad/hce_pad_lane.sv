@@ -8,8 +8,9 @@
 // and drops the rest of it up to last once its segments are done or the lane has failed.
 // Keeps the lane status: the first error wins, an abort overrides. On an error the pass is cut
 // short (packer cleared, pad marker next), so the core still sees whole blocks and a final
-// block. On an abort (kill_i) the packer and framer are cleared and the pass ends at once with
-// no further word.
+// block; the cut waits while out_hold_i says the offered word is stalled at a full output
+// buffer, so that word is never withdrawn. On an abort (kill_i) the packer and framer are
+// cleared and the pass ends at once with no further word.
 // Latency: a stream byte reaches the block word output two cycles after its beat is presented
 // (chunk register, holding register; the framer is combinational).
 // Handshakes: dat_*, fb_*, out_* valid/ready; job_start_i, pass_start_i and kill_i pulses
@@ -50,6 +51,7 @@ module hce_pad_lane
     // Block words
     output logic                                  out_valid_o,
     input  wire logic                             out_ready_i,
+    input  wire logic                             out_hold_i,      // offered word must stay
     output logic                  [   WORD_W-1:0] out_data_o,      // core order
     output logic                                  out_blk_last_o,
     output logic                                  out_msg_last_o
@@ -66,7 +68,8 @@ module hce_pad_lane
   seg_e                               ln_seg_next;  // first enabled segment after ln_seg_base
   seg_e                               ln_seg_base;
   logic                               ln_seg_adv;  // the present segment is complete
-  logic                               ln_cut;  // error: cut the pass short
+  logic                               ln_fail;  // error: the pass is to be cut short
+  logic                               ln_cut;  // error: cut the pass short in this cycle
   hce_pkg::status_e                   ln_status_q;
   hce_pkg::status_e                   ln_status_d;
   logic                               ln_ok;  // no error
@@ -109,6 +112,7 @@ module hce_pad_lane
   logic                               pk_in_valid;
   logic                               pk_in_ready;
   chunk_t                             pk_in;
+  logic                               pk_in_go;  // chunk offered to the packer
   logic                               pk_in_fire;
   logic                               pk_clr;
   logic                               pk_empty;
@@ -167,8 +171,12 @@ module hce_pad_lane
   end
 
   // A failed lane drops what its packer holds and goes to the pad marker; an aborted lane
-  // sends nothing more.
-  assign ln_cut = !ln_ok && !ln_aborted && (ln_seg_q >= SEG_HKEY) && (ln_seg_q <= SEG_RENC);
+  // sends nothing more. The packer takes no chunk from the error to the cut. The cut waits
+  // while the framer's word (the packer's word in FR_DATA) is offered to a full output buffer:
+  // clearing the packer then would withdraw a word the buffer has been offered. The buffer
+  // drains at the core's pace, so the wait ends; the word is taken in the cycle of the cut.
+  assign ln_fail = !ln_ok && !ln_aborted && (ln_seg_q >= SEG_HKEY) && (ln_seg_q <= SEG_RENC);
+  assign ln_cut  = ln_fail && !out_hold_i;
 
   always_comb begin
     ln_seg_d = ln_seg_q;
@@ -367,7 +375,8 @@ module hce_pad_lane
   end
 
   assign pk_clr     = ln_cut || kill_i;
-  assign pk_in_fire = pk_in_valid && pk_in_ready && !pk_clr;
+  assign pk_in_go   = pk_in_valid && !pk_clr && !ln_fail;
+  assign pk_in_fire = pk_in_go && pk_in_ready;
 
   // Inner digest: taken in SEG_FB; dropped while none is owed (the rest of an aborted one) and
   // by a failed lane that still owes it.
@@ -400,7 +409,7 @@ module hce_pad_lane
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clr_i      (pk_clr),
-      .in_valid_i (pk_in_valid && !pk_clr),
+      .in_valid_i (pk_in_go),
       .in_ready_o (pk_in_ready),
       .in_i       (pk_in),
       .out_valid_o(pk_out_valid),
