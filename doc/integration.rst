@@ -26,14 +26,17 @@ AXI4 manager (``m_axi_*``)
 
 AXI4-Lite subordinate (``s_axil_*``)
   32-bit data, 12-bit address, ``awprot``/``arprot`` accepted and ignored, ``wstrb`` honoured
-  per byte. Responses are always OKAY; unmapped addresses read as zero.
+  per byte, one write and one read outstanding. Responses are always OKAY; unmapped addresses
+  read as zero.
 
 Key port (``key_*``)
   ``key_valid_i``, ``key_ready_o``, ``key_slot_i`` (4 bits), ``key_data_i`` (512 bits, key byte
   0 in bits 7:0), ``key_len_i`` (7 bits, bytes, 0 to 64), ``key_policy_i`` (32 bits, one bit per
   ``mode_e`` value allowed, bit 24 HMAC). A key is loaded when valid and ready are both high;
   the slot's previous key is zeroized first. The key store is in the aclk domain at the port and
-  crosses to eclk inside the block. Keys can never be read back.
+  crosses to eclk inside the block. Keys can never be read back. The key store is not built
+  in this release: ``key_ready_o`` is held low and every MAC job ends with ``ST_KEY_EMPTY``
+  (see the README's known issues).
 
 Interrupts
   ``irq_cq_o[NumQueues-1:0]`` one per completion queue, ``irq_err_o`` the error interrupt; level,
@@ -55,10 +58,16 @@ AXI behaviour seen by the interconnect
 * INCR bursts only; ``AxSIZE`` is always the full data width; bursts of 1 to 16 beats; no burst
   crosses a 4 KiB boundary. Unaligned starts and ends use ``WSTRB`` on writes and discard bytes
   on reads (a read may fetch up to DW/8 - 1 bytes before and after the buffer).
-* Read IDs 0 to 15 (one per outstanding burst slot), at most 16 read bursts outstanding in
-  Datacenter-RoT and 2 in Secure-boot; read data of different IDs may return in any order.
-* Write IDs 0x20 to 0x27, at most 8 write bursts outstanding (2 in Secure-boot); write data
-  follows its AW in order and is never issued before its AW's data is buffered.
+* ARID is the read-buffer slot of the burst, 0 to 15 in Datacenter-RoT and 0 to 3 in
+  Secure-boot, never reused while a burst of that ID is in flight; at most 16 read bursts are
+  outstanding in Datacenter-RoT and 2 in Secure-boot; read data of different IDs may return in
+  any order and interleaved.
+* AWID is 0x20 plus the write slot, 0x20 to 0x27; at most 8 write bursts outstanding (2 in
+  Secure-boot); write data follows its AW in order, a burst's first W beat never leads its AW
+  handshake, and a burst is issued only when all of its data is buffered.
+* A response from before a reset of the block that arrives after it can be taken for a burst
+  issued after the reset under the same ID: reset the interconnect together with the block,
+  or drain it first.
 * ``AxCACHE`` = 0010 (normal non-cacheable, non-bufferable), ``AxPROT`` = 010, ``AxQOS`` = 0,
   ``AxLOCK`` = 0, ``AxREGION`` = 0.
 * SLVERR and DECERR are reported per job in the completion status; the block never hangs on an

@@ -16,17 +16,26 @@ Common cells (``dv/common``, one simulation per cell)
 =====================================  ===================================  ========
 Feature                                Test (module)                        State
 =====================================  ===================================  ========
-Async FIFO, random clock ratios,       cc_fifo_async                        in suite
-random push/pop, reset of either side
+Async FIFO, nine clock ratios, random  cc_fifo_async                        in suite
+push/pop, reset of either side, full
+and empty flags, read latency
 Sync FIFO, level, full throughput      cc_fifo_sync                         in suite
 SECDED every single and double error   cc_secded (hce_secded_tb wrapper)    in suite
-position, widths 32, 64, 128; all-zero
-and all-one words uncorrectable
+position at widths 32, 64, 66, 72,
+128, 130, 144; all-zero and all-one
+words flagged uncorrectable
 SECDED RAM injection, failing address  cc_secded_ram                        in suite
-Round-robin and weighted arbiters      cc_arb_rr, cc_arb_wrr                in suite
+RAM wrappers: read after write, read   cc_ram_1p, cc_ram_2p                 in suite
+data held, same-cycle collision
+Round-robin and weighted arbiters,     cc_arb_rr, cc_arb_wrr                in suite
+grant checker
 Credit counter                         cc_credit_cnt                        in suite
 Register slice under backpressure      cc_reg_slice                         in suite
 Synchronizers, reset synchronizer      cc_sync (hce_sync_tb wrapper)        in suite
+Pulse synchronizer: spaced events and  cc_pulse_sync, cc_pulse_sync_burst,  in suite
+latency, merged bursts with no event   cc_pulse_sync_reset
+lost, reset of either domain alone
+Clock gate                             cc_clk_gate                          in suite
 =====================================  ===================================  ========
 
 Engine (``dv/engine``, DUT ``hce_engine``: framing unit, unified core, squeeze unit)
@@ -51,11 +60,24 @@ spilling into an extra block
 Poisoned input, one lane of a pair poisoned     test_eng_poison                 in suite
 while the other completes
 Key status error, zeroize during a MAC job      test_eng_key_errors             in suite
-Abort in the middle of a block                  test_eng_abort                  in suite
+Abort in the middle of a block, and while a key  test_eng_abort                  in suite
+response is owed
+Abort while output is being sent: stream        test_eng_abort_output           in suite
+closed, zeros after the offered beat
+Abort with a core command or block word         test_eng_abort_stalled          in suite
+stalled
+KMAC and KMACXOF with the function name         test_eng_kmac_implied           in suite
+implied (n_len = 0), every S alignment
+All modes at 4 to 8 KiB with stalls             test_eng_long                   in suite
+Output held off and input paused for up to      test_eng_backpressure           in suite
+300 cycles, jobs and pairs mixed
+State-lane parity flip mid-job:                 test_eng_parity                 in suite
+ST_STATE_PARITY, no output
 Reset in the middle of a block                  test_eng_reset                  in suite
 Unbuilt opcodes and bad modes end with a        test_eng_bad_job                in suite
 status, input consumed
-SHA-512 cycles per block (limit 88)             test_eng_perf_sha512            in suite
+SHA-512 cycles per block (limit 88), steady     test_eng_perf_sha512            in suite
+state over four 4 KiB jobs
 Dual SHA-256 cycles per block pair (limit 72)   test_eng_perf_sha256x2          in suite
 SHAKE256 cycles per block (limit 28)            test_eng_perf_shake256          in suite
 ==============================================  ==============================  ========
@@ -80,8 +102,10 @@ AXI errors on a descriptor read, a data read    HceAxiErrorsTest                
 and a write; other queues finish
 Malformed descriptor fields                     HceMalformedTest                in suite
 Halt-on-error policy and restart                HceHaltRestartTest              in suite
+MAC jobs without a key store: every HMAC and    HceMacTest                      in suite
+KMAC mode ends with ST_KEY_EMPTY, no output
 64-byte SHA-256 latency (limit 320 aclk)        HceLatencyTest                  in suite
-Read data valid on 75% of cycles, four 4 KiB    —                               planned
+Read data valid on 75% of cycles, four 4 KiB    HceReadBandwidthTest            in suite
 SHAKE256 jobs, 100-cycle memory
 Dual-lane pairing rate; one lane of a paired    —                               planned
 core poisoned or aborted at the top level
