@@ -2,12 +2,12 @@
 //
 // Function: AXI4 manager: valid/ready handshakes on all five channels (valid held until ready,
 // payload stable and known), INCR bursts of full-width beats and at most 16 beats that never
-// cross 4 KiB, AxCACHE 4'b0010, AxLOCK and AxQOS 0, read IDs below the outstanding-burst
-// limit and write IDs 0x20 + slot, one burst per ID in flight, no more bursts in flight than
-// the configuration allows, WLAST on the last beat of every burst whose AW came first, and
-// responses only for bursts in flight. AXI4-Lite subordinate: handshakes, B only for an
-// accepted address and data, R only for an accepted address, OKAY responses. Key port
-// handshake. Interrupts and every ready output known out of reset. Input-only.
+// cross 4 KiB, AxCACHE 4'b0010, AxPROT 3'b010, AxLOCK, AxQOS and AxREGION 0, read IDs 0 to
+// 15 and write IDs 0x20 + slot, one burst per ID in flight, no more bursts in flight than the
+// configuration allows, W beats only after their AW, WLAST on the last beat, and responses
+// only for bursts in flight. AXI4-Lite subordinate: handshakes, B only for an accepted address
+// and data, R only for an accepted address, OKAY responses. Key port handshake. Interrupts
+// and every ready output known out of reset. Input-only.
 // Latency and handshakes: none.
 
 `default_nettype none
@@ -105,8 +105,10 @@ module hce_top_port_chk #(
   localparam int unsigned RdOutstanding = Cfg.rd_outstanding;
   localparam int unsigned WrOutstanding = Cfg.wr_outstanding;
   localparam logic [5:0] WrIdBase = 6'h20;  // write IDs are 0x20 + slot
+  localparam logic [5:0] MaxRdId = 6'd15;  // read IDs are 0 to 15
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheModifiable = 4'b0010;
+  localparam logic [2:0] ProtData = 3'b010;  // unprivileged, non-secure, data
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [7:0] MaxLen = 8'd15;  // 16 beats
   localparam int unsigned PageBytes = 4096;
@@ -324,8 +326,9 @@ module hce_top_port_chk #(
   a_aw_attr :
   assert property (@(posedge aclk_i) disable iff (chk_off)
       m_axi_awvalid_o |-> m_axi_awcache_o == CacheModifiable && !m_axi_awlock_o &&
-                          m_axi_awqos_o == '0)
-  else $error("AWCACHE, AWLOCK or AWQOS not as specified");
+                          m_axi_awqos_o == '0 && m_axi_awprot_o == ProtData &&
+                          m_axi_awregion_o == '0)
+  else $error("AWCACHE, AWLOCK, AWQOS, AWPROT or AWREGION not as specified");
   a_aw_id :
   assert property (@(posedge aclk_i) disable iff (chk_off)
       m_axi_awvalid_o |-> m_axi_awid_o >= WrIdBase &&
@@ -351,12 +354,15 @@ module hce_top_port_chk #(
   a_ar_attr :
   assert property (@(posedge aclk_i) disable iff (chk_off)
       m_axi_arvalid_o |-> m_axi_arcache_o == CacheModifiable && !m_axi_arlock_o &&
-                          m_axi_arqos_o == '0)
-  else $error("ARCACHE, ARLOCK or ARQOS not as specified");
+                          m_axi_arqos_o == '0 && m_axi_arprot_o == ProtData &&
+                          m_axi_arregion_o == '0)
+  else $error("ARCACHE, ARLOCK, ARQOS, ARPROT or ARREGION not as specified");
+  // Read IDs are 0 to 15 (integration guide): one per read-buffer slot, which may be more IDs
+  // than bursts in flight (the in-flight count is checked below).
   a_ar_id :
   assert property (@(posedge aclk_i) disable iff (chk_off)
-      m_axi_arvalid_o |-> 32'(m_axi_arid_o) < RdOutstanding)
-  else $error("ARID above the read outstanding-burst limit");
+      m_axi_arvalid_o |-> m_axi_arid_o <= MaxRdId)
+  else $error("ARID above 15");
 
   // -----------------------------------------------------------------------------------------
   // IDs in flight: set at the address handshake, cleared at the last response
@@ -483,6 +489,11 @@ module hce_top_port_chk #(
   assert property (@(posedge aclk_i) disable iff (chk_off)
       w_fire && w_len_known |-> m_axi_wlast_o == (w_beat_q == w_len))
   else $error("WLAST not on the last beat of the burst");
+  // The block issues write data only after its burst's address (integration guide).
+  a_w_after_aw :
+  assert property (@(posedge aclk_i) disable iff (chk_off)
+      m_axi_wvalid_o |-> aw_count_q != '0 || m_axi_awvalid_o)
+  else $error("W beat before its burst's AW");
   a_aw_fifo :
   assert property (@(posedge aclk_i) disable iff (chk_off)
       aw_push |-> 32'(aw_count_q) < AwFifoDepth || w_burst_end)

@@ -61,6 +61,7 @@ FLAG_IRQ = 0
 FLAG_FENCE = 1
 FLAG_KEEP_CTX = 2
 FLAG_NO_PAIR = 3
+FLAGS_RESERVED = 0xF0     # flags bits 7:4, zero
 
 ST_OK = 0x00
 ST_DESC_SLVERR = 0x01
@@ -378,6 +379,9 @@ class HceQueueModel:
         index = st.sq_tail
         if len(st.outstanding) >= st.sq_size - 1:
             raise RuntimeError(f"queue {q}: submission ring full")
+        if index in st.outstanding:
+            raise RuntimeError(f"queue {q}: slot {index} still holds a descriptor without a "
+                               f"completion record")
         exp = self.predict(q, index, desc)
         st.outstanding[index] = exp
         st.sq_tail = (index + 1) % st.sq_size
@@ -390,21 +394,28 @@ class HceQueueModel:
         return self.fault(addr, length, is_write)
 
     def check_fields(self, desc):
-        """Status of the descriptor field checks (ST_OK when the job may run)."""
-        if desc.opcode not in OPCODES_DEFINED or desc.opcode not in self.supported_opcodes:
-            return ST_BAD_OPCODE
+        """Status of the descriptor field checks (ST_OK when the job may run), in the order of
+        the programming model's "Descriptor checks": the first failing check is the status."""
         if desc.opcode == OP_NOP:
             return ST_OK
+        if desc.opcode not in OPCODES_DEFINED or desc.opcode not in self.supported_opcodes:
+            return ST_BAD_OPCODE
         if desc.opcode == OP_HASH and desc.mode not in HASH_MODES:
             return ST_BAD_MODE
         if desc.opcode == OP_MAC and desc.mode not in MAC_MODES:
             return ST_BAD_MODE
-        # SHA-2 and SHA-3 truncate to 1..digest bytes; the XOFs and KMAC take any length
-        # (NIST SP 800-185 section 4.3: KMAC's output length L is a parameter).
-        if desc.mode in SHA2_MODES + SHA3_MODES and desc.out_len > DIGEST_BYTES[desc.mode]:
-            return ST_BAD_LENGTH
+        if desc.rsvd4 != 0 or desc.flags & FLAGS_RESERVED:
+            return ST_BAD_FIELD
         if desc.opcode == OP_MAC and desc.key_slot >= self.cfg.num_keys:
             return ST_BAD_FIELD
+        if desc.mode in CUST_MODES and any(desc.spec_tail):
+            return ST_BAD_FIELD
+        if desc.mode in KMAC_MODES and desc.n_len != 0:
+            return ST_BAD_FIELD
+        # SHA-2 (HMAC included) and SHA-3 truncate to 1..digest bytes; the XOFs and KMAC take
+        # any length (NIST SP 800-185 section 4.3: KMAC's output length L is a parameter).
+        if desc.mode in SHA2_MODES + SHA3_MODES and desc.out_len > DIGEST_BYTES[desc.mode]:
+            return ST_BAD_LENGTH
         return ST_OK
 
     def out_len_of(self, desc):
@@ -470,10 +481,9 @@ class HceQueueModel:
         msg = self.mem.read(desc.src_addr, desc.src_len) if desc.src_len else b""
         n_str = b"KMAC"
         s_str = b""
-        if desc.mode in CUST_MODES:
-            # The engine takes N from the stream like cSHAKE; software supplies "KMAC".
-            cust = self.mem.read(desc.cust_addr, desc.n_len + desc.s_len)
-            n_str, s_str = cust[:desc.n_len], cust[desc.n_len:]
+        if desc.mode in KMAC_MODES and desc.s_len:
+            # KMAC's function name N is "KMAC" (n_len is 0); S is read from cust_addr.
+            s_str = self.mem.read(desc.cust_addr, desc.s_len)
         output = ref_mac(desc.mode, key, msg, out_len, s_str, n_str)
         wresp = self._worst_fault(desc.dst_addr, out_len, True)
         if wresp != AXI_OKAY:

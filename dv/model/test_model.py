@@ -175,6 +175,18 @@ def test_kmac_matches_openssl(tmp_path, strength, xof):
         assert res.status == m.ST_OK and res.data == ref
 
 
+@pytest.mark.parametrize("strength", [128, 256])
+def test_kmac_model_paths_agree(strength):
+    """The plain-Python KMAC (used for short keys, short tags and KMACXOF) and pycryptodome's
+    (used elsewhere) agree wherever both apply, at the edges of pycryptodome's range too."""
+    mode = m.MODE_KMAC128 if strength == 128 else m.MODE_KMAC256
+    floor = 16 if strength == 128 else 32
+    for klen, out in ((floor, 8), (64, 8), (floor, 200), (RNG.randrange(floor, 65), 33)):
+        key, msg, cust = _rand(klen), _rand(RNG.randrange(0, 400)), _rand(RNG.choice([0, 7]))
+        assert k.kmac(key, msg, strength, out, cust) == m.kmac_bytes(mode, key, msg, out,
+                                                                     custom=cust)
+
+
 def test_kmac_short_key_is_cshake_of_bytepad():
     """Keys under 4 bytes have no library reference: check the SP 800-185 construction."""
     for klen in range(0, 4):
@@ -202,6 +214,19 @@ def test_hmac_matches_stdlib(mode):
         assert res.data == ref and res.status == m.ST_OK
 
 
+@pytest.mark.parametrize("mode", m.SHA2_MODES)
+def test_hmac_truncated_tags(mode):
+    """An output length under the digest size gives the first bytes of the HMAC tag."""
+    name = m._HASHLIB_NAMES[mode]
+    for out in (1, 7, m.digest_bytes(mode) - 1):
+        key, msg = _rand(RNG.randrange(0, 65)), _rand(RNG.randrange(0, 200))
+        ref = hmac.new(key, msg, lambda d=b"": hashlib.new(name, d)).digest()[:out]
+        res = m.engine_job(m.OP_MAC, mode, msg, out, key)
+        assert res.status == m.ST_OK and res.data == ref
+    over = m.engine_job(m.OP_MAC, mode, b"x", m.digest_bytes(mode) + 1, b"k")
+    assert over.status == m.ST_BAD_LENGTH and over.data == b""
+
+
 def test_job_rules():
     msg = b"abc"
     assert m.engine_job(m.OP_HASH, m.MODE_SHA256, msg).data == hashlib.sha256(msg).digest()
@@ -218,3 +243,232 @@ def test_job_rules():
     assert m.sha2_block_count(m.MODE_SHA256, 56) == 2
     assert m.sha2_block_count(m.MODE_SHA512, 111) == 1
     assert m.sha2_block_count(m.MODE_SHA512, 112) == 2
+
+
+# ------------------------------------------------------------------------------------------
+# Queue, descriptor and completion model (hce_queue_model) against the programming model
+# ------------------------------------------------------------------------------------------
+from model import hce_queue_model as qm  # noqa: E402
+
+
+class _QmMem:
+    """Byte memory for the queue model: sparse, zero where never written."""
+
+    def __init__(self):
+        self.data = {}
+
+    def write(self, addr, data):
+        for i, b in enumerate(data):
+            self.data[addr + i] = b
+
+    def read(self, addr, length):
+        return bytes(self.data.get(addr + i, 0) for i in range(length))
+
+
+def _qm(faults=(), cfg=qm.CFG_DATACENTER_ROT, opcodes=(qm.OP_NOP, qm.OP_HASH, qm.OP_MAC)):
+    mem = _QmMem()
+
+    def fault(addr, length, is_write):
+        worst = qm.AXI_OKAY
+        for start, stop, resp, wr in faults:
+            if wr == is_write and start < addr + length and addr < stop:
+                worst = max(worst, resp)
+        return worst
+
+    model = qm.HceQueueModel(cfg, mem, fault, supported_opcodes=opcodes)
+    model.configure_queue(0, 0x10000, 2, 0x20000, 2)
+    return model, mem
+
+
+def _qm_desc(mem, mode=qm.MODE_SHA256, msg=b"abc", **kw):
+    mem.write(0x30000, msg)
+    d = qm.HceDescriptor(mode=mode, src_addr=0x30000, src_len=len(msg), dst_addr=0x40000,
+                         tag=0x1234, **kw)
+    return d
+
+
+def _pkg_struct_bytes(name):
+    """{field: (first byte, bytes)} of a packed struct of hce_pkg, declared from its last
+    byte down to byte 0."""
+    text = (ROOT / "rtl" / "pkg" / "hce_pkg.sv").read_text()
+    body = re.search(r"typedef struct packed \{(.*?)\}\s*" + name + ";", text, re.S).group(1)
+    widths = {"ADDR_W": 64, "LEN_W": 32, "TAG_W": 16, "RING_IDX_W": 16}
+    fields = []
+    for width, fname in re.findall(r"logic\s*\[(\w+)(?:-1)?:0\]\s*(\w+);", body):
+        bits = widths[width] if width in widths else int(width) + 1
+        fields.append((fname, bits // 8))
+    pos = sum(n for _, n in fields)
+    out = {}
+    for fname, n in fields:
+        pos -= n
+        out[fname] = (pos, n)
+    return out
+
+
+def test_qm_descriptor_layout():
+    """Byte offsets of the programming model's descriptor table and of hce_pkg's desc_t and
+    desc_cust_t."""
+    d = qm.HceDescriptor(opcode=0x01, mode=0x02, flags=0x03, key_slot=0x04, rsvd4=0x05,
+                         ctx_slot=0x06, tag=0x0807, src_addr=0x100F0E0D0C0B0A09,
+                         src_len=0x14131211, out_len=0x18171615, dst_addr=0x201F1E1D1C1B1A19,
+                         cust_addr=0x2827262524232221, n_len=0x2A29, s_len=0x2C2B,
+                         spec_tail=bytes(range(0x2D, 0x41)))
+    raw = d.pack()
+    assert raw == bytes(range(1, 65))
+    assert qm.HceDescriptor.unpack(raw) == d
+    pkg = _pkg_struct_bytes("desc_t")
+    cust = _pkg_struct_bytes("desc_cust_t")
+    for fname, value in (("opcode", d.opcode), ("mode", d.mode), ("flags", d.flags),
+                         ("key_slot", d.key_slot), ("rsvd4", d.rsvd4), ("ctx_slot", d.ctx_slot),
+                         ("tag", d.tag), ("src_addr", d.src_addr), ("src_len", d.src_len),
+                         ("out_len", d.out_len), ("dst_addr", d.dst_addr)):
+        pos, n = pkg[fname]
+        assert int.from_bytes(raw[pos:pos + n], "little") == value, fname
+    for fname, value in (("cust_addr", d.cust_addr), ("n_len", d.n_len), ("s_len", d.s_len)):
+        pos, n = cust[fname]
+        assert int.from_bytes(raw[32 + pos:32 + pos + n], "little") == value, fname
+
+
+def test_qm_completion_layout():
+    rec = qm.HceCompletion(tag=0x0201, opcode=0x03, status=0x04, phase=0x05, queue=0x06,
+                           sq_index=0x0807, out_bytes=0x0C0B0A09, detail=0x100F0E0D)
+    raw = rec.pack()
+    assert raw == bytes(range(1, 17))
+    assert qm.HceCompletion.unpack(raw) == rec
+    pkg = _pkg_struct_bytes("cpl_t")
+    for fname in ("tag", "opcode", "status", "phase", "queue", "sq_index", "out_bytes",
+                  "detail"):
+        pos, n = pkg[fname]
+        assert int.from_bytes(raw[pos:pos + n], "little") == getattr(rec, fname), fname
+
+
+def test_qm_descriptor_checks_in_order():
+    """Programming model, "Descriptor checks": the first failing check is the status."""
+    model, mem = _qm()
+    cases = [
+        (dict(opcode=qm.OP_NOP, mode=0xFF, flags=0xF0, rsvd4=1), qm.ST_OK),
+        (dict(opcode=0x09), qm.ST_BAD_OPCODE),
+        (dict(opcode=qm.OP_CHAIN, mode=0xFF), qm.ST_BAD_OPCODE),   # not built
+        (dict(mode=0x06, flags=0x10), qm.ST_BAD_MODE),
+        (dict(mode=qm.MODE_KMAC128), qm.ST_BAD_MODE),
+        (dict(opcode=qm.OP_MAC, mode=qm.MODE_SHA3_256), qm.ST_BAD_MODE),
+        (dict(opcode=qm.OP_MAC, mode=qm.MODE_CSHAKE128), qm.ST_BAD_MODE),
+        (dict(rsvd4=1, out_len=99), qm.ST_BAD_FIELD),
+        (dict(flags=0x80), qm.ST_BAD_FIELD),
+        (dict(opcode=qm.OP_MAC, key_slot=16, out_len=99), qm.ST_BAD_FIELD),
+        (dict(mode=qm.MODE_CSHAKE256, spec_tail=bytes(19) + b"\x01"), qm.ST_BAD_FIELD),
+        (dict(opcode=qm.OP_MAC, mode=qm.MODE_KMAC256, n_len=4), qm.ST_BAD_FIELD),
+        (dict(out_len=33), qm.ST_BAD_LENGTH),
+        (dict(mode=qm.MODE_SHA3_512, out_len=65), qm.ST_BAD_LENGTH),
+        (dict(opcode=qm.OP_MAC, mode=qm.MODE_SHA384, out_len=49), qm.ST_BAD_LENGTH),
+        (dict(mode=qm.MODE_SHAKE128, out_len=5000), qm.ST_OK),
+        (dict(opcode=qm.OP_MAC, mode=qm.MODE_KMAC128, out_len=5000), qm.ST_KEY_EMPTY),
+        (dict(opcode=qm.OP_MAC, mode=qm.MODE_SHA256, key_slot=15), qm.ST_KEY_EMPTY),
+    ]
+    for fields, status in cases:
+        exp = model.predict(0, 0, _qm_desc(mem, **fields))
+        assert exp.status == status, fields
+        if status != qm.ST_OK:
+            assert exp.output == b"" and exp.write_range is None, fields
+    # Secure-boot has two key slots.
+    sb, mem = _qm(cfg=qm.CFG_SECURE_BOOT)
+    assert sb.predict(0, 0, _qm_desc(mem, opcode=qm.OP_MAC, key_slot=2)).status == \
+        qm.ST_BAD_FIELD
+
+
+def test_qm_outputs_match_hashlib():
+    model, mem = _qm()
+    msg = _rand(300)
+    for mode, name in qm.HASHLIB_NAMES.items():
+        full = hashlib.new(name, msg).digest()
+        for out_len in (0, 1, len(full)):
+            exp = model.predict(0, 0, _qm_desc(mem, mode, msg, out_len=out_len))
+            want = full[:out_len or len(full)]
+            assert exp.status == qm.ST_OK and exp.output == want and exp.out_bytes == len(want)
+            assert exp.write_range == (0x40000, len(want))
+    for mode, ref, default in ((qm.MODE_SHAKE128, hashlib.shake_128, 32),
+                               (qm.MODE_SHAKE256, hashlib.shake_256, 64)):
+        for out_len in (0, 1, 168, 169, 1000):
+            exp = model.predict(0, 0, _qm_desc(mem, mode, msg, out_len=out_len))
+            assert exp.output == ref(msg).digest(out_len or default)
+    # cSHAKE: N then S at cust_addr.
+    mem.write(0x50000, b"NAMEcustom")
+    exp = model.predict(0, 0, _qm_desc(mem, qm.MODE_CSHAKE256, msg, out_len=77,
+                                       cust_addr=0x50000, n_len=4, s_len=6))
+    assert exp.output == cSHAKE256._new(msg, b"custom", b"NAME").read(77)
+
+
+def test_qm_bus_errors():
+    sq_slot = 0x10000 + 64 * 1
+    faults = [(sq_slot, sq_slot + 64, qm.AXI_SLVERR, False),
+              (0x30000 + 5, 0x30000 + 6, qm.AXI_SLVERR, False),
+              (0x30000 + 7, 0x30000 + 8, qm.AXI_DECERR, False),
+              (0x40000, 0x40001, qm.AXI_DECERR, True)]
+    model, mem = _qm(faults)
+    d = _qm_desc(mem, msg=_rand(4))      # reads bytes 0..3: no fault
+    exp = model.predict(0, 1, d)
+    assert exp.status == qm.ST_DESC_SLVERR and exp.tag is None and exp.opcode is None
+    assert model.predict(0, 0, _qm_desc(mem, msg=_rand(6))).status == qm.ST_RD_SLVERR
+    # DECERR over SLVERR when a read touches both.
+    assert model.predict(0, 0, _qm_desc(mem, msg=_rand(8))).status == qm.ST_RD_DECERR
+    # Read error before the key status.
+    assert model.predict(0, 0, _qm_desc(mem, msg=_rand(8), opcode=qm.OP_MAC)).status == \
+        qm.ST_RD_DECERR
+    exp = model.predict(0, 0, _qm_desc(mem, msg=_rand(4)))
+    assert exp.status == qm.ST_WR_DECERR and exp.out_bytes is None
+    assert exp.write_range == (0x40000, 32)
+    # An N/S read error of cSHAKE is a read error too.
+    faults.append((0x50000, 0x50001, qm.AXI_SLVERR, False))
+    model, mem = _qm(faults)
+    assert model.predict(0, 0, _qm_desc(mem, qm.MODE_CSHAKE128, _rand(4), cust_addr=0x50000,
+                                        n_len=1)).status == qm.ST_RD_SLVERR
+
+
+def test_qm_ring_phase_and_matching():
+    """Records match by sq_index in any order; the phase is 1 on the first pass over the
+    completion ring and flips at each wrap; a duplicate record is an error."""
+    model, mem = _qm()
+    st = model.queues[0]
+    assert st.sq_size == 4 and st.cq_size == 4
+    exps = [model.submit(0, _qm_desc(mem, flags=(1 << qm.FLAG_IRQ) if i == 1 else 0))
+            for i in range(3)]
+    assert [e.sq_index for e in exps] == [0, 1, 2]
+    with pytest.raises(RuntimeError):
+        model.submit(0, _qm_desc(mem))       # size - 1 descriptors outstanding at most
+    for index in (2, 0):
+        rec = qm.HceCompletion(tag=0x1234, opcode=1, status=0, phase=1, queue=0,
+                               sq_index=index, out_bytes=32)
+        assert model.observe(0, rec)[1] == []
+    assert not st.irq_pending
+    rec = qm.HceCompletion(tag=0x1234, opcode=1, status=0, phase=1, queue=0, sq_index=1,
+                           out_bytes=32)
+    assert model.observe(0, rec)[1] == [] and st.irq_pending
+    assert model.all_done()
+    _, errs = model.observe(0, rec)
+    assert any("no outstanding descriptor" in e for e in errs)
+    phases = [model.expected_phase(0, n) for n in range(10)]
+    assert phases == [1, 1, 1, 1, 0, 0, 0, 0, 1, 1]
+    # Wrong fields are reported.
+    model, mem = _qm()
+    model.submit(0, _qm_desc(mem))
+    _, errs = model.observe(0, qm.HceCompletion(tag=0x1235, opcode=2, status=0x31, phase=0,
+                                                queue=1, sq_index=0, out_bytes=31))
+    assert len(errs) == 6
+
+
+def test_qm_error_irq_halt_and_restart():
+    model, mem = _qm()
+    model.configure_queue(0, 0x10000, 3, 0x20000, 3, halt_on_err=True)
+    st = model.queues[0]
+    model.submit(0, _qm_desc(mem))
+    model.submit(0, _qm_desc(mem, mode=0x07))
+    for _ in range(3):
+        model.submit(0, _qm_desc(mem))
+    rec = qm.HceCompletion(tag=0x1234, opcode=1, status=qm.ST_BAD_MODE, phase=1, queue=0,
+                           sq_index=1, out_bytes=0)
+    assert model.observe(0, rec)[1] == []
+    assert st.halted and st.irq_pending and st.last_err_status == qm.ST_BAD_MODE
+    held = model.halt_at(0, 3)
+    assert [e.sq_index for e in held] == [3, 4] and set(st.outstanding) == {0, 2}
+    model.restart(0, held)
+    assert not st.halted and set(st.outstanding) == {0, 2, 3, 4}

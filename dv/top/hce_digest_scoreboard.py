@@ -80,6 +80,8 @@ class HceDigestScoreboard(uvm_component):
         if desc.mode in _CSHAKE or desc.mode in _KMAC:
             cust = self.mem.read(desc.cust_addr, desc.n_len + desc.s_len)
         n_str, s_str = cust[:desc.n_len], cust[desc.n_len:]
+        if desc.mode in _KMAC:
+            n_str = b"KMAC"   # KMAC's function name (NIST SP 800-185 section 4.3)
         key = self.keys.get(desc.key_slot) if desc.opcode == _OP_MAC else None
         expected = independent_output(desc.opcode, desc.mode, msg, desc.out_len, n_str, s_str,
                                       key)

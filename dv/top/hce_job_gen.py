@@ -30,7 +30,9 @@ class HceJobGen:
         desc.src_addr = self.mem.alloc(msg_len, offset=src_offset)
         if mode in qm.CUST_MODES:
             if n_len is None:
-                n_len = self.rng.choice([0, 0, 1, 4, self.rng.randint(0, 40)])
+                # KMAC's function name is "KMAC" and its n_len must be 0.
+                n_len = 0 if mode in qm.KMAC_MODES else \
+                    self.rng.choice([0, 0, 1, 4, self.rng.randint(0, 40)])
             if s_len is None:
                 s_len = self.rng.choice([0, 1, 8, self.rng.randint(0, 200)])
             desc.n_len = n_len

@@ -4,7 +4,7 @@ A key is presented with key_valid_i and its slot, 512-bit data (byte 0 in bits 7
 bytes and policy word, and held until key_ready_o is seen high at a rising aclk edge.
 """
 
-from cocotb.triggers import RisingEdge, ReadOnly
+from cocotb.triggers import RisingEdge
 
 
 class HceKeyAgent:

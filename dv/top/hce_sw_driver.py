@@ -6,7 +6,8 @@ rings the doorbell (SQ_TAIL), and consumes completion records, then gives the sl
 (CQ_HEAD). Consumption is driven by the write monitor. A record is taken once all 16 bytes of
 its slot have been written, and it must land in the next slot in ring order. Every record goes
 to the completion scoreboard and the digest scoreboard. At most size - 1 descriptors are
-outstanding per submission ring, as the ring's empty rule (head == tail) requires.
+outstanding per submission ring, as the ring's empty rule (head == tail) requires, and a slot
+is written again only after the record of the descriptor it held.
 """
 
 import cocotb
@@ -125,7 +126,10 @@ class HceSwDriver:
         exps = []
         st = self.model.queues[q]
         for desc in descs:
-            while len(st.outstanding) >= st.sq_size - 1:
+            # The ring is full with size - 1 descriptors outstanding; and a slot is reused only
+            # after its previous descriptor's record (records come in any order, so a free
+            # count alone does not free the slot at the tail).
+            while len(st.outstanding) >= st.sq_size - 1 or st.sq_tail in st.outstanding:
                 if self.rings[q].rung != st.sq_tail:
                     await self.doorbell(q)
                 await self._wait_progress(max_idle, f"ring of queue {q} full")

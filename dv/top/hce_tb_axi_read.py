@@ -1,41 +1,49 @@
-"""AXI4 read subordinate that returns bursts of different IDs out of order.
+"""AXI4 read subordinate: cocotbext-axi's AxiRamRead, extended to return bursts out of order.
 
-cocotbext-axi's AxiRam serves one read burst at a time in arrival order, which never exercises
-the read DMA's reordering by ID. HceTbAxiRead accepts AR requests as they come (AR backpressure
-from a pause generator), gives each burst a latency in aclk cycles (fixed or random per burst),
-and once bursts are ready picks the next one at random among the ready bursts whose ID has no
-older burst pending (AXI4 keeps order only within one ID). With interleave set, it picks a burst
-per beat, so that beats of different IDs interleave as AXI4 allows. Beats touching a fault range
-of the memory answer SLVERR or DECERR (data then zero). Protocol rules the design must keep
-(INCR bursts, full-width beats, at most 16 beats, no 4 KiB crossing, IDs below the outstanding
-limit, one burst per ID in flight) are checked on every request and recorded as errors.
+AxiRamRead serves one read burst at a time in arrival order, which never exercises the read
+DMA's reordering by ID. HceTbAxiRead keeps AxiRamRead's channels, memory and _read, and replaces
+its burst loop: it accepts AR requests as they come (AR backpressure from a pause generator),
+gives each burst a latency in aclk cycles from its address handshake to its first R handshake
+(fixed or random per burst; with RREADY high the first beat's handshake is exactly that many
+cycles after the AR handshake), and once bursts are ready picks the next one at random among the ready bursts whose ID
+has no older burst pending (AXI4 keeps order only within one ID). With interleave set, it picks
+a burst per beat, so that beats of different IDs interleave as AXI4 allows. A beat whose bytes
+touch a fault range of the memory makes _read raise; the beat answers SLVERR or DECERR with
+zero data. Protocol rules the design must keep (INCR bursts, full-width beats, at most 16
+beats, no 4 KiB crossing, IDs 0 to 15, one burst per ID in flight, no more bursts in flight
+than the configuration allows) are checked on every request and recorded as errors.
 """
 
 from collections import deque
 
 import cocotb
 from cocotb.triggers import Event, First, ClockCycles
-from cocotbext.axi.axi_channels import AxiARSink, AxiRSource
-from cocotbext.axi.reset import Reset
+from cocotbext.axi import AxiRamRead
 
 from hce_tb_clock import HceTbClock
 
+MAX_READ_ID = 15   # read IDs 0 to 15, one per read-buffer slot (integration guide)
+# aclk cycles from a beat handed to the R source to its handshake with a ready design: the
+# latency is counted from the AR handshake to the first R handshake, so this is taken off.
+R_PIPE_CYCLES = 2
 
-class HceTbAxiRead(Reset):
+
+class HceTbBusError(Exception):
+    """A beat that the memory answers with an error response (resp: AXI SLVERR or DECERR)."""
+
+    def __init__(self, resp, addr):
+        super().__init__(f"bus error {resp} at 0x{addr:x}")
+        self.resp = resp
+
+
+class HceTbAxiRead(AxiRamRead):
     """Out-of-order AXI4 read responder on the DUT's AR/R channels."""
 
-    def __init__(self, bus, clock, reset, mem, rng, max_outstanding, reset_active_level=False):
-        self.clock = clock
-        self.mem = mem
+    def __init__(self, bus, clock, reset, mem, rng, max_outstanding):
+        self.tb_mem = mem
         self.rng = rng
         self.max_outstanding = max_outstanding
-        self.ar_channel = AxiARSink(bus.ar, clock, reset, reset_active_level)
-        self.ar_channel.queue_occupancy_limit = 4
-        self.r_channel = AxiRSource(bus.r, clock, reset, reset_active_level)
-        self.r_channel.queue_occupancy_limit = 2
-        self.byte_lanes = len(self.r_channel.bus.rdata) // 8
-        self.size_log2 = (self.byte_lanes - 1).bit_length()
-        self.latency = (0, 0)         # aclk cycles from AR acceptance to the first beat
+        self.latency = (0, 0)         # aclk cycles from AR handshake to the first beat
         self.reorder = True
         self.interleave = False
         self.errors = []
@@ -43,17 +51,42 @@ class HceTbAxiRead(Reset):
         self.reordered = 0            # bursts served before an older burst of another ID
         self.pending = []             # bursts in arrival order
         self.ids_in_flight = set()
+        self.log_beats = False        # record the address of every beat sent (bandwidth probe)
+        self.beat_addrs = deque()
+        self._accept_cycles = deque()
         self._new_burst = Event()
         self._tasks = []
-        self._init_reset(reset, reset_active_level)
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem.store)
+        self.ar_channel.queue_occupancy_limit = 4
+        self._stamp_ar_handshakes()
+
+    def _stamp_ar_handshakes(self):
+        """Note the aclk cycle of every AR handshake: the sink builds one transaction object
+        per handshake, in order."""
+        make = self.ar_channel._transaction_obj
+
+        def stamped():
+            self._accept_cycles.append(HceTbClock.cycle())
+            return make()
+
+        self.ar_channel._transaction_obj = stamped
+
+    async def _read(self, address, length):
+        resp = self.tb_mem.fault(address, length, False)
+        if resp:
+            raise HceTbBusError(resp, address)
+        return await super()._read(address, length)
 
     def _handle_reset(self, state):
+        # AxiRamRead's single burst loop is replaced by the accept and serve loops below.
         if state:
             for task in self._tasks:
                 task.cancel()
             self._tasks = []
             self.pending = []
             self.ids_in_flight = set()
+            self._accept_cycles.clear()
+            self.beat_addrs.clear()
             self.ar_channel.clear()
             self.r_channel.clear()
         elif not self._tasks:
@@ -63,32 +96,35 @@ class HceTbAxiRead(Reset):
         where = f"AR id={arid} addr=0x{addr:x} len={length} size={size} burst={burst}"
         if burst != 1:
             self.errors.append(f"{where}: burst type is not INCR")
-        if size != self.size_log2:
+        if size != self.max_burst_size:
             self.errors.append(f"{where}: ARSIZE is not the full data width")
         if length > 15:
             self.errors.append(f"{where}: more than 16 beats")
         aligned = addr & ~(self.byte_lanes - 1)
         if (aligned & 0xFFF) + (length + 1) * self.byte_lanes > 0x1000:
             self.errors.append(f"{where}: burst crosses a 4 KiB boundary")
-        if arid >= self.max_outstanding:
-            self.errors.append(f"{where}: read ID above the outstanding-burst limit")
+        if arid > MAX_READ_ID:
+            self.errors.append(f"{where}: read ID above 15")
+        if len(self.ids_in_flight) >= self.max_outstanding:
+            self.errors.append(f"{where}: more read bursts in flight than the configuration "
+                               f"allows ({self.max_outstanding})")
         if arid in self.ids_in_flight:
             self.errors.append(f"{where}: ID reused while a burst of that ID is in flight")
 
     async def _accept(self):
         while True:
             ar = await self.ar_channel.recv()
+            accepted = self._accept_cycles.popleft() if self._accept_cycles else \
+                HceTbClock.cycle()
             arid = int(ar.arid)
             addr = int(ar.araddr)
             length = int(ar.arlen)
-            size = int(ar.arsize)
-            burst = int(ar.arburst)
-            self._check(arid, addr, length, size, burst)
+            self._check(arid, addr, length, int(ar.arsize), int(ar.arburst))
             self.ids_in_flight.add(arid)
             lat = self.rng.randint(*self.latency)
             beat_addr = addr & ~(self.byte_lanes - 1)
             self.pending.append({"id": arid, "addr": beat_addr, "beats": length + 1, "sent": 0,
-                                 "ready": HceTbClock.cycle() + lat})
+                                 "ready": accepted + lat - R_PIPE_CYCLES})
             self._new_burst.set()
 
     def _eligible(self, now):
@@ -117,10 +153,7 @@ class HceTbAxiRead(Reset):
                     self._new_burst.clear()
                     await First(ClockCycles(self.clock, max(1, wait)), self._new_burst.wait())
                     continue
-                if current is not None and current in ready and not self.interleave:
-                    pick = current
-                else:
-                    pick = self.rng.choice(ready) if self.reorder else ready[0]
+                pick = self.rng.choice(ready) if self.reorder else ready[0]
                 if pick["sent"] == 0 and pick is not self.pending[0]:
                     self.reordered += 1
                 current = pick
@@ -137,11 +170,13 @@ class HceTbAxiRead(Reset):
         r.rid = b["id"]
         b["sent"] += 1
         r.rlast = int(b["sent"] == b["beats"])
-        resp = self.mem.fault(addr, self.byte_lanes, False)
-        if resp:
-            r.rresp = resp
-            r.rdata = 0
-        else:
+        try:
+            data = await self._read(addr, self.byte_lanes)
             r.rresp = 0
-            r.rdata = int.from_bytes(self.mem.read(addr, self.byte_lanes), "little")
+            r.rdata = int.from_bytes(data, "little")
+        except HceTbBusError as err:
+            r.rresp = err.resp
+            r.rdata = 0
+        if self.log_beats:
+            self.beat_addrs.append(addr)
         await self.r_channel.send(r)

@@ -1,69 +1,130 @@
-"""AXI4 write subordinate with per-burst latency, fault ranges and a write monitor.
+"""AXI4 write subordinate: cocotbext-axi's AxiRamWrite with latency, faults and a write monitor.
 
-HceTbAxiWrite takes AW requests as they come, holds each burst for its latency (aclk cycles from
-AW acceptance, fixed or random) before it takes the burst's W beats, writes the strobed bytes
-into the memory (unless a fault range covers them: then the bytes are dropped and BRESP is
-SLVERR or DECERR), and answers B in order. Every contiguous write is checked against the
-memory's permitted ranges and reported to the write listeners (the completion consumer and the
-latency probe use them). Protocol rules the design must keep are checked per burst: INCR,
-full-width beats, at most 16 beats, no 4 KiB crossing, WLAST on the last beat only, write IDs
-0x20 + slot below the outstanding limit, and no strobe outside the burst's first/last bytes.
+AxiRamWrite serves one write burst at a time: AW, its W beats, then B, in order. HceTbAxiWrite
+wraps its channels. The AW receive holds each burst for its latency (aclk cycles from the AW
+handshake to the B handshake, fixed or random per burst; the B comes later only when the W
+beats do) before the burst's W beats are taken from the sink, and checks the burst (INCR,
+full-width beats, at most 16 beats, no 4 KiB crossing, write IDs 0x20 + slot below the
+outstanding limit). The W receive checks WLAST on the last beat only and no strobe below
+the burst's start address. _write raises for bytes in a fault range of the memory (AxiRamWrite
+then answers SLVERR and drops them); the B send turns the response into DECERR where a DECERR
+range was hit. Every write is checked against the memory's permitted ranges, and the write
+listeners (the completion consumer and the latency probe) get each burst's written byte range
+after its data, before its B.
 """
 
 from collections import deque
+import logging
 
-import cocotb
-from cocotb.triggers import Event, ClockCycles
-from cocotbext.axi.axi_channels import AxiAWSink, AxiWSink, AxiBSource
-from cocotbext.axi.reset import Reset
+from cocotb.triggers import ClockCycles
+from cocotbext.axi import AxiRamWrite
 
+from hce_tb_axi_read import HceTbBusError
 from hce_tb_clock import HceTbClock
+from hce_tb_memory import AXI_DECERR
 
 WRITE_ID_BASE = 0x20
+# aclk cycles from a response handed to the B source to its handshake with a ready design: the
+# latency is counted from the AW handshake to the B handshake, so this is taken off.
+B_PIPE_CYCLES = 2
 
 
-class HceTbAxiWrite(Reset):
+class HceTbAxiWrite(AxiRamWrite):
     """In-order AXI4 write responder on the DUT's AW/W/B channels."""
 
-    def __init__(self, bus, clock, reset, mem, rng, max_outstanding, reset_active_level=False):
-        self.clock = clock
-        self.mem = mem
+    def __init__(self, bus, clock, reset, mem, rng, max_outstanding):
+        self.tb_mem = mem
         self.rng = rng
         self.max_outstanding = max_outstanding
-        self.aw_channel = AxiAWSink(bus.aw, clock, reset, reset_active_level)
-        self.aw_channel.queue_occupancy_limit = 4
-        self.w_channel = AxiWSink(bus.w, clock, reset, reset_active_level)
-        self.w_channel.queue_occupancy_limit = 2
-        self.b_channel = AxiBSource(bus.b, clock, reset, reset_active_level)
-        self.b_channel.queue_occupancy_limit = 2
-        self.byte_lanes = len(self.w_channel.bus.wdata) // 8
-        self.size_log2 = (self.byte_lanes - 1).bit_length()
         self.latency = (0, 0)
         self.errors = []
         self.listeners = []           # callables (addr, length, cycle) per burst, after its data
         self.bursts_done = 0
-        self.pending = deque()
-        self._new_burst = Event()
-        self._tasks = []
-        self._init_reset(reset, reset_active_level)
+        self._accept_cycles = deque()
+        self._burst = None
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem.store)
+        # AxiRamWrite warns on every write that _write refuses: those are the injected faults.
+        self.log.setLevel(logging.ERROR)
+        self.aw_channel.queue_occupancy_limit = 4
+        self._wrap_channels()
+
+    def _wrap_channels(self):
+        make_aw = self.aw_channel._transaction_obj
+        recv_aw = self.aw_channel.recv
+        recv_w = self.w_channel.recv
+        send_b = self.b_channel.send
+
+        def stamped_aw():
+            self._accept_cycles.append(HceTbClock.cycle())
+            return make_aw()
+
+        async def aw_with_latency():
+            aw = await recv_aw()
+            accepted = self._accept_cycles.popleft() if self._accept_cycles else \
+                HceTbClock.cycle()
+            awid = int(aw.awid)
+            addr = int(aw.awaddr)
+            length = int(aw.awlen)
+            self._check(awid, addr, length, int(aw.awsize), int(aw.awburst))
+            self._burst = {"id": awid, "addr": addr, "beats": length + 1, "seen": 0,
+                           "lo": None, "hi": None, "decerr": False}
+            wait = (accepted + self.rng.randint(*self.latency) - B_PIPE_CYCLES
+                    - HceTbClock.cycle())
+            if wait > 0:
+                await ClockCycles(self.clock, wait)
+            return aw
+
+        async def w_checked():
+            w = await recv_w()
+            b = self._burst
+            n = b["seen"]
+            b["seen"] += 1
+            last = int(w.wlast)
+            if last != int(n == b["beats"] - 1):
+                self.errors.append(f"AW id=0x{b['id']:x} addr=0x{b['addr']:x}: WLAST={last} "
+                                   f"on beat {n} of {b['beats']}")
+                w.wlast = int(n == b["beats"] - 1)
+            strb = int(w.wstrb)
+            word = b["addr"] & ~(self.byte_lanes - 1)
+            if n == 0 and strb & ((1 << (b["addr"] - word)) - 1):
+                self.errors.append(f"AW id=0x{b['id']:x} addr=0x{b['addr']:x}: WSTRB "
+                                   f"0x{strb:x} below the burst start address")
+            if strb:
+                base = word + n * self.byte_lanes
+                if b["lo"] is None:
+                    b["lo"] = base + (strb & -strb).bit_length() - 1
+                b["hi"] = base + strb.bit_length()
+            return w
+
+        async def b_after_data(resp):
+            b = self._burst
+            if b is not None:
+                if b["decerr"]:
+                    resp.bresp = AXI_DECERR
+                self.bursts_done += 1
+                if b["lo"] is not None:
+                    cycle = HceTbClock.cycle()
+                    for listener in list(self.listeners):
+                        listener(b["lo"], b["hi"] - b["lo"], cycle)
+                self._burst = None
+            await send_b(resp)
+
+        self.aw_channel._transaction_obj = stamped_aw
+        self.aw_channel.recv = aw_with_latency
+        self.w_channel.recv = w_checked
+        self.b_channel.send = b_after_data
 
     def _handle_reset(self, state):
+        super()._handle_reset(state)
         if state:
-            for task in self._tasks:
-                task.cancel()
-            self._tasks = []
-            self.pending.clear()
-            self.aw_channel.clear()
-            self.w_channel.clear()
-            self.b_channel.clear()
-        elif not self._tasks:
-            self._tasks = [cocotb.start_soon(self._accept()), cocotb.start_soon(self._serve())]
+            self._accept_cycles.clear()
+            self._burst = None
 
     def _check(self, awid, addr, length, size, burst):
         where = f"AW id=0x{awid:x} addr=0x{addr:x} len={length} size={size} burst={burst}"
         if burst != 1:
             self.errors.append(f"{where}: burst type is not INCR")
-        if size != self.size_log2:
+        if size != self.max_burst_size:
             self.errors.append(f"{where}: AWSIZE is not the full data width")
         if length > 15:
             self.errors.append(f"{where}: more than 16 beats")
@@ -73,78 +134,11 @@ class HceTbAxiWrite(Reset):
         if not WRITE_ID_BASE <= awid < WRITE_ID_BASE + self.max_outstanding:
             self.errors.append(f"{where}: write ID is not 0x20 + slot")
 
-    async def _accept(self):
-        while True:
-            aw = await self.aw_channel.recv()
-            awid = int(aw.awid)
-            addr = int(aw.awaddr)
-            length = int(aw.awlen)
-            self._check(awid, addr, length, int(aw.awsize), int(aw.awburst))
-            lat = self.rng.randint(*self.latency)
-            self.pending.append((awid, addr, length + 1, HceTbClock.cycle() + lat))
-            self._new_burst.set()
-
-    async def _serve(self):
-        while True:
-            if not self.pending:
-                self._new_burst.clear()
-                await self._new_burst.wait()
-                continue
-            awid, addr, beats, ready = self.pending[0]
-            now = HceTbClock.cycle()
-            if ready > now:
-                await ClockCycles(self.clock, ready - now)
-            resp = 0
-            word = addr & ~(self.byte_lanes - 1)
-            lo = hi = None
-            for n in range(beats):
-                w = await self.w_channel.recv()
-                last = int(w.wlast)
-                if last != int(n == beats - 1):
-                    self.errors.append(f"AW id=0x{awid:x} addr=0x{addr:x}: WLAST={last} on beat"
-                                       f" {n} of {beats}")
-                strb = int(w.wstrb)
-                data = int(w.wdata).to_bytes(self.byte_lanes, "little")
-                if n == 0 and strb & ((1 << (addr - word)) - 1):
-                    self.errors.append(f"AW id=0x{awid:x} addr=0x{addr:x}: WSTRB 0x{strb:x} "
-                                       f"below the burst start address")
-                beat_resp = self._write_beat(word + n * self.byte_lanes, strb, data)
-                resp = max(resp, beat_resp)
-                if strb:
-                    first = (strb & -strb).bit_length() - 1
-                    top = strb.bit_length()
-                    base = word + n * self.byte_lanes
-                    lo = base + first if lo is None else lo
-                    hi = base + top
-            self.pending.popleft()
-            self.bursts_done += 1
-            cycle = HceTbClock.cycle()
-            if lo is not None:
-                for listener in list(self.listeners):
-                    listener(lo, hi - lo, cycle)
-            b = self.b_channel._transaction_obj()
-            b.bid = awid
-            b.bresp = resp
-            await self.b_channel.send(b)
-
-    def _write_beat(self, base, strb, data):
-        """Write the strobed bytes of one beat; returns the beat's response."""
-        if strb == 0:
-            return 0
-        start = None
-        resp = 0
-        for i in range(self.byte_lanes + 1):
-            on = i < self.byte_lanes and (strb >> i) & 1
-            if on and start is None:
-                start = i
-            elif not on and start is not None:
-                addr = base + start
-                length = i - start
-                fault = self.mem.fault(addr, length, True)
-                if fault:
-                    resp = max(resp, fault)
-                else:
-                    self.mem.check_write(addr, length, f"cycle {HceTbClock.cycle()}")
-                    self.mem.write(addr, data[start:i])
-                start = None
-        return resp
+    async def _write(self, address, data):
+        fault = self.tb_mem.fault(address, len(data), True)
+        if fault:
+            if fault == AXI_DECERR and self._burst is not None:
+                self._burst["decerr"] = True
+            raise HceTbBusError(fault, address)
+        self.tb_mem.check_write(address, len(data), f"cycle {HceTbClock.cycle()}")
+        await super()._write(address, data)

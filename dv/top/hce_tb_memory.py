@@ -24,7 +24,9 @@ class HceTbMemory:
     """Sparse memory, allocator, fault map and write permission map."""
 
     def __init__(self, rng, base=BUFFER_BASE):
-        self.store = SparseMemory(2 ** 64)
+        # cocotbext-axi's Memory takes len() of the store, which must fit in a Python index:
+        # 2^62 bytes cover every buffer the tests place (addresses wrap modulo the size).
+        self.store = SparseMemory(2 ** 62)
         self.rng = rng
         self.next_free = base
         self.faults = []          # (start, end, resp, is_write)

@@ -7,15 +7,24 @@ empty. check_phase raises with the collected errors, which fails the cocotb test
 """
 
 import logging
+import os
+import time
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
 from pyuvm import uvm_test
 
+from hce_tb_clock import HceTbClock
 from hce_top_env import HceTopEnv
 
 MAX_REPORTED = 25
+# The group module this simulation runs (test_top.py waits for the marker before it lets the
+# next simulation of the configuration build; the test prints the report file).
+GROUP = os.environ.get("COCOTB_TEST_MODULES", "grp_unknown").split(",")[0]
+REPORT_FILE = Path.cwd() / f"report_{GROUP}.txt"
+(Path.cwd() / f"started_{GROUP}").touch()
 
 
 class HceBaseTest(uvm_test):
@@ -38,7 +47,13 @@ class HceBaseTest(uvm_test):
         try:
             await env.power_on()
             env.driver.test_name = name
-            await env.watchdog.guard(self.body(), self.max_cycles, name)
+            start_cycle = HceTbClock.cycle()
+            start_wall = time.monotonic()
+            try:
+                await env.watchdog.guard(self.body(), self.max_cycles, name)
+            finally:
+                self.report(f"{name} ({env.cfg.name}): {HceTbClock.cycle() - start_cycle} aclk "
+                            f"cycles in {time.monotonic() - start_wall:.0f} s")
             env.cpl_sb.check_all_completed(name)
         except Exception as exc:  # reported in check_phase with everything else
             self.failures.append(f"{name}: {type(exc).__name__}: {exc}")
@@ -50,6 +65,8 @@ class HceBaseTest(uvm_test):
     def check_phase(self):
         errors = self.failures + self.env.all_errors()
         if errors:
+            with REPORT_FILE.open("a") as out:
+                out.write("".join(f"{self.get_type_name()} ERROR {e}\n" for e in errors))
             shown = "\n  ".join(errors[:MAX_REPORTED])
             more = f"\n  ... {len(errors) - MAX_REPORTED} more" if len(errors) > MAX_REPORTED \
                 else ""
@@ -82,5 +99,8 @@ class HceBaseTest(uvm_test):
         await env.driver.wait_all(max_idle=max_idle)
 
     def report(self, text):
-        """A line every run prints (results and measurements), whatever the log level."""
+        """A line every run prints (results and measurements), whatever the log level; it
+        also goes to the group's report file."""
         print(text, flush=True)
+        with REPORT_FILE.open("a") as out:
+            out.write(text + "\n")

@@ -12,7 +12,7 @@ import random
 import warnings
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from pyuvm import uvm_env
 
 import hce_queue_model as qm
@@ -63,7 +63,9 @@ class HceTopEnv(uvm_env):
                                 self.cfg.wr_outstanding)
         self.csr = HceCsrAgent(dut, self.clk, dut.arst_ni)
         self.key = HceKeyAgent(dut, self.clk)
-        self.model = qm.HceQueueModel(self.cfg, self.mem, self.mem.fault)
+        # OP_HASH and OP_MAC are built; the key store is not, so no slot ever holds a key.
+        self.model = qm.HceQueueModel(self.cfg, self.mem, self.mem.fault,
+                                      supported_opcodes=(qm.OP_NOP, qm.OP_HASH, qm.OP_MAC))
         self.cpl_sb.model = self.model
         self.digest_sb.mem = self.mem
         self.driver = HceSwDriver(self)

@@ -2,9 +2,8 @@
 
 For each mode the lengths k * B + d (B the block size or rate, d from -9 to +9) and the lengths
 around the point where the SHA-2 length field spills into an extra block are hashed, spread
-over all queues, with light backpressure. The block multiples k run over 0, 1 and 2 in
-Datacenter-RoT and over 1 in Secure-boot (one core: the smaller set keeps the run short; the
-random traffic test covers the other lengths there).
+over all queues, with light backpressure. The block multiples k run over 0, 1 and 2 in both
+configurations.
 """
 
 import hce_queue_model as qm
@@ -14,14 +13,14 @@ from hce_test_base import HceBaseTest
 class HceBoundaryLengthsTest(HceBaseTest):
     """Padding corner cases of every mode."""
 
-    max_cycles = 1_500_000
+    max_cycles = 2_000_000
 
     async def body(self):
         env = self.env
         cfg = env.cfg
         env.set_latency(read=(0, 8), write=(0, 8))
         env.set_backpressure(0.1)
-        blocks = (0, 1, 2) if cfg.num_cores > 1 else (1,)
+        blocks = (0, 1, 2)
         await self.setup_queues(sq_log2=5, cq_log2=5)
         all_jobs = []
         for mode in qm.HASH_MODES:

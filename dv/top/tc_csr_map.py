@@ -1,94 +1,213 @@
-"""Register map: identification, capabilities, reset values, read/write fields, interrupts.
+"""Register map of the design against the SystemRDL source (read with systemrdl-compiler).
 
-VERSION reads 1.0.0; CAP_CONFIG and CAP_SIZES give the configuration the design was built
-with; CAP_ALGS has a bit for every mode_e value; every queue register reads 0 out of reset; the
-read/write fields read back what was written; RESTART and ABORT read 0; unmapped and reserved
-addresses answer OKAY, read 0 and ignore writes; IRQ_TEST sets IRQ_STATUS bits, the interrupt
-outputs follow IRQ_STATUS & IRQ_ENABLE, and writing 1 clears a bit.
+Every register of rtl/csr/hce_regs.rdl is read out of reset and compared with the source's
+reset values; the capability fields take the configuration's values in Secure-boot (the
+source gives Datacenter-RoT's, and in Datacenter-RoT they must agree with the configuration
+table of the architecture specification). Queue blocks and interrupt bits of absent queues read
+0 and ignore writes. Every software-writable field reads back two patterns (all ones and a
+random word), bits outside the fields read 0, read-only registers ignore writes, single-pulse
+fields (ABORT, RESTART) and the write-only IRQ_TEST read 0, SQ_HEAD ignores writes while its
+queue is enabled, byte strobes are honoured per byte, and every address of the 4 KiB window
+the source does not map answers OKAY (checked by the CSR agent), reads 0 and ignores writes.
+IRQ_TEST sets IRQ_STATUS bits, the interrupt outputs follow IRQ_STATUS & IRQ_ENABLE, and
+writing 1 clears a bit. The global CTRL.ENABLE stays 0 while the queue registers hold test
+patterns, so no descriptor is fetched (a fetch would show as a stray access in the memory
+model).
 """
 
 from cocotb.triggers import ClockCycles
 
-import hce_queue_model as qm
+from hce_rdl_map import HceRdlMap
 from hce_test_base import HceBaseTest
 from hce_tb_regs import HceRegs as R
 
-MODE_BITS = sum(1 << m for m in qm.VALID_MODES)
+WINDOW_BYTES = 0x1000
 
 
 class HceCsrMapTest(HceBaseTest):
-    """CSR block behaviour over AXI4-Lite."""
+    """CSR block behaviour over AXI4-Lite, against the SystemRDL source."""
 
-    max_cycles = 60_000
+    max_cycles = 200_000
 
     def _expect(self, what, got, exp):
         if got != exp:
             self.env.driver.errors.append(f"{self.get_type_name()}: {what} 0x{got:08x}, "
                                           f"expected 0x{exp:08x}")
 
-    async def body(self):
-        env = self.env
-        cfg = env.cfg
-        csr = env.csr
-        self._expect("VERSION", await csr.read(R.VERSION), R.VERSION_VALUE)
-        cap = (cfg.num_cores | cfg.num_queues << 4 | cfg.num_ctx << 8 | cfg.num_keys << 15
-               | (cfg.axi_data_w // 8) << 20)
-        self._expect("CAP_CONFIG", await csr.read(R.CAP_CONFIG), cap)
-        sizes = cfg.rd_outstanding | cfg.wr_outstanding << 8 | cfg.tree_stack_depth << 16
-        self._expect("CAP_SIZES", await csr.read(R.CAP_SIZES), sizes)
-        self._expect("CAP_ALGS modes [19:0]", (await csr.read(R.CAP_ALGS)) & 0xFFFFF,
-                     MODE_BITS)
-        self._expect("CTRL out of reset", await csr.read(R.CTRL), 0)
-        self._expect("STATUS out of reset", await csr.read(R.STATUS), R.STATUS_IDLE)
-        self._expect("IRQ_STATUS out of reset", await csr.read(R.IRQ_STATUS), 0)
-        self._expect("IRQ_ENABLE out of reset", await csr.read(R.IRQ_ENABLE), 0)
-        for q in range(cfg.num_queues):
-            for reg in range(0, 0x2C, 4):
-                self._expect(f"q{q}+0x{reg:02x} out of reset", await csr.qread(q, reg), 0)
-        # Read/write fields.
-        for q in range(cfg.num_queues):
-            values = {R.SQ_BASE_LO: 0x1234_5640 + 0x40 * q, R.SQ_BASE_HI: 0x89AB_CDEF - q,
-                      R.CQ_BASE_LO: 0x0FED_CBA0 + 0x10 * q, R.CQ_BASE_HI: 0x7654_3210 + q,
-                      R.SIZE: R.size_value(1 + q, 15 - q), R.CQ_HEAD: 1}
-            for reg, value in values.items():
-                await csr.qwrite(q, reg, value)
-            await csr.qwrite(q, R.SQ_HEAD, 1)
-            for reg, value in values.items():
-                self._expect(f"q{q}+0x{reg:02x} read back", await csr.qread(q, reg), value)
-            self._expect(f"q{q} SQ_HEAD (written while disabled)",
-                         await csr.qread(q, R.SQ_HEAD), 1)
-            await csr.qwrite(q, R.SQ_HEAD, 0)
-            await csr.qwrite(q, R.CQ_HEAD, 0)
-            await csr.qwrite(q, R.QCTRL, R.QCTRL_HALT_ON_ERR | R.QCTRL_RESTART | 0x5A00)
-            self._expect(f"q{q} QCTRL (RESTART reads 0)", await csr.qread(q, R.QCTRL),
-                         R.QCTRL_HALT_ON_ERR | 0x5A00)
-            await csr.qwrite(q, R.QCTRL, 0)
+    def _config_fields(self):
+        """Capability fields that depend on the configuration the design was built with."""
+        cfg = self.env.cfg
+        return {("CAP_CONFIG", "CORES"): cfg.num_cores,
+                ("CAP_CONFIG", "QUEUES"): cfg.num_queues,
+                ("CAP_CONFIG", "CONTEXTS"): cfg.num_ctx,
+                ("CAP_CONFIG", "KEYS"): cfg.num_keys,
+                ("CAP_CONFIG", "DATA_BYTES"): cfg.axi_bytes,
+                ("CAP_SIZES", "RD_OUTSTANDING"): cfg.rd_outstanding,
+                ("CAP_SIZES", "WR_OUTSTANDING"): cfg.wr_outstanding,
+                ("CAP_SIZES", "TREE_STACK"): cfg.tree_stack_depth}
+
+    def _present_mask(self, reg):
+        """Bits of reg that exist in this configuration (interrupt bits of absent queues and
+        the blocks of absent queues do not)."""
+        nq = self.env.cfg.num_queues
+        if reg.queue is not None and reg.queue >= nq:
+            return 0
+        mask = 0xFFFF_FFFF
+        if reg.name in ("IRQ_STATUS", "IRQ_ENABLE", "IRQ_TEST"):
+            mask &= ~(0xFF & ~((1 << nq) - 1))
+        if reg.name == "STATUS":
+            mask &= ~((0xFF & ~((1 << nq) - 1)) << R.STATUS_HALTED_LSB)
+        return mask
+
+    def _reset_value(self, reg):
+        value = reg.reset_value()
+        for (rname, fname), cfg_value in self._config_fields().items():
+            if reg.name == rname and reg.queue is None:
+                f = reg.field(fname)
+                value = (value & ~f.mask) | (cfg_value << f.lsb)
+        return value & self._present_mask(reg)
+
+    def _check_source_config(self):
+        """In Datacenter-RoT the source's capability resets are the configuration's."""
+        if self.env.cfg.sel != 0:
+            return
+        for (rname, fname), cfg_value in self._config_fields().items():
+            src = self.rdl.reg(rname).field(fname).reset
+            if src != cfg_value:
+                self.env.driver.errors.append(
+                    f"{self.get_type_name()}: SystemRDL {rname}.{fname} reset {src}, the "
+                    f"Datacenter-RoT configuration has {cfg_value}")
+
+    async def _check_resets(self):
+        csr = self.env.csr
+        for reg in self.rdl.regs:
+            self._expect(f"{reg.path} (0x{reg.addr:03x}) out of reset", await csr.read(reg.addr),
+                         self._reset_value(reg))
+
+    async def _check_rw(self, reg, extra_ok=()):
+        """Two patterns into reg; the plain read/write fields read them back."""
+        csr = self.env.csr
+        present = self._present_mask(reg)
+        rw_mask = sum(f.mask for f in reg.fields if f.plain_rw) & present
+        keep = self._reset_value(reg) & ~rw_mask
+        for pattern in (0xFFFF_FFFF, self.env.rng.getrandbits(32)):
+            await csr.write(reg.addr, pattern)
+            self._expect(f"{reg.path} after writing 0x{pattern:08x}", await csr.read(reg.addr),
+                         (pattern & rw_mask) | keep)
+        await csr.write(reg.addr, 0)
+        self._expect(f"{reg.path} after writing 0", await csr.read(reg.addr), keep)
+
+    async def _check_queue(self, q):
+        csr = self.env.csr
+        regs = [r for r in self.rdl.regs if r.queue == q]
+        ctrl = next(r for r in regs if r.name == "CTRL")
+        head = next(r for r in regs if r.name == "SQ_HEAD")
+        present = q < self.env.cfg.num_queues
+        await csr.write(ctrl.addr, 0)
+        for reg in regs:
+            if reg is ctrl:
+                continue
+            if any(f.plain_rw for f in reg.fields) or not present:
+                await self._check_rw(reg)
+            else:
+                # Read-only register (CQ_TAIL, QSTATUS): writes are ignored.
+                before = await csr.read(reg.addr)
+                await csr.write(reg.addr, 0xFFFF_FFFF)
+                self._expect(f"{reg.path} (read-only) after a write", await csr.read(reg.addr),
+                             before)
+        if not present:
+            await self._check_rw(ctrl)
+            return
+        # QCTRL: RESTART is single-pulse and reads 0. With the queue enabled (and the global
+        # enable off) SQ_HEAD ignores writes.
+        tail = next(r for r in regs if r.name == "SQ_TAIL")
+        # Head equal to tail: the ring holds no descriptor, the queue stays idle.
+        await csr.write(head.addr, 0x0003)
+        await csr.write(tail.addr, 0x0003)
+        all_ctrl = sum(f.mask for f in ctrl.fields if f.writable)
+        await csr.write(ctrl.addr, 0xFFFF_FFFF)
+        self._expect(f"{ctrl.path} after writing all ones (RESTART reads 0)",
+                     await csr.read(ctrl.addr),
+                     all_ctrl & ~ctrl.field("RESTART").mask)
+        await csr.write(head.addr, 0x0005)
+        self._expect(f"{head.path} written while the queue is enabled", await csr.read(head.addr),
+                     0x0003)
+        await self._check_rw(ctrl)
+        await csr.write(head.addr, 0)
+        await csr.write(tail.addr, 0)
+        self._expect(f"{head.path} written while the queue is disabled",
+                     await csr.read(head.addr), 0)
+
+    async def _check_global(self):
+        csr = self.env.csr
+        for reg in self.rdl.regs:
+            if reg.queue is not None or reg.name in ("IRQ_STATUS", "IRQ_TEST"):
+                continue
+            if any(f.plain_rw for f in reg.fields):
+                await self._check_rw(reg)
+            else:
+                before = await csr.read(reg.addr)
+                await csr.write(reg.addr, 0xFFFF_FFFF if reg.name != "CTRL" else 0)
+                self._expect(f"{reg.path} (read-only) after a write", await csr.read(reg.addr),
+                             before)
         await csr.write(R.CTRL, R.CTRL_ABORT)
-        self._expect("CTRL (ABORT self-clearing)", await csr.read(R.CTRL), 0)
-        # Unmapped and reserved space: OKAY (checked by the agent), reads 0, writes ignored.
-        unmapped = [0x018, 0x02C, 0x0FC, 0x3FC, R.q(cfg.num_queues - 1, 0x2C),
-                    R.q(cfg.num_queues - 1, 0x3C), 0xFFC]
-        if cfg.num_queues < 8:
-            unmapped.append(R.q(cfg.num_queues, R.SQ_BASE_LO))
-        for addr in unmapped:
+        self._expect("CTRL (ABORT is single-pulse)", await csr.read(R.CTRL), 0)
+        self._expect("IRQ_TEST (write-only)", await csr.read(R.IRQ_TEST), 0)
+
+    async def _check_strobes(self):
+        csr = self.env.csr
+        reg = self.rdl.reg("QUEUE[0].SQ_BASE_HI")
+        await csr.write(reg.addr, 0x1122_3344)
+        for lane, byte in ((2, 0xAB), (0, 0xCD), (3, 0xEF)):
+            resp = await csr.master.write(reg.addr + lane, bytes([byte]))
+            if int(resp.resp) != 0:
+                csr.errors.append(f"CSR byte write 0x{reg.addr + lane:03x}: response {resp.resp}")
+        self._expect(f"{reg.path} after byte writes", await csr.read(reg.addr), 0xEFAB_33CD)
+        await csr.write(reg.addr, 0)
+
+    async def _check_unmapped(self):
+        csr = self.env.csr
+        for addr in range(0, WINDOW_BYTES, 4):
+            if addr in self.rdl.by_addr:
+                continue
             await csr.write(addr, 0xFFFF_FFFF)
             self._expect(f"unmapped 0x{addr:03x}", await csr.read(addr), 0)
-        # Interrupts: IRQ_TEST, enable masking, W1C.
-        all_bits = ((1 << cfg.num_queues) - 1) | R.IRQ_ERR
-        qmask = (1 << cfg.num_queues) - 1
-        for enable in (0, all_bits, 0x1 | R.IRQ_ERR):
+
+    async def _check_irqs(self):
+        env = self.env
+        csr = env.csr
+        nq = env.cfg.num_queues
+        all_bits = ((1 << nq) - 1) | R.IRQ_ERR
+        qmask = (1 << nq) - 1
+        for enable in (0, 0x1FF, 0x1 | R.IRQ_ERR):
             await csr.write(R.IRQ_ENABLE, enable)
-            await csr.write(R.IRQ_TEST, all_bits)
+            await csr.write(R.IRQ_TEST, 0x1FF)
             await ClockCycles(env.clk, 4)
             self._expect("IRQ_STATUS after IRQ_TEST", await csr.read(R.IRQ_STATUS), all_bits)
             self._expect("irq_cq_o", int(env.dut.irq_cq_o.value), enable & qmask)
-            self._expect("irq_err_o", int(env.dut.irq_err_o.value), int(bool(enable & R.IRQ_ERR)))
+            self._expect("irq_err_o", int(env.dut.irq_err_o.value),
+                         int(bool(enable & R.IRQ_ERR)))
             await csr.write(R.IRQ_STATUS, 0x1)
             self._expect("IRQ_STATUS after W1C of bit 0", await csr.read(R.IRQ_STATUS),
                          all_bits & ~0x1)
-            await csr.write(R.IRQ_STATUS, all_bits)
+            await csr.write(R.IRQ_STATUS, 0x1FF)
             await ClockCycles(env.clk, 4)
             self._expect("IRQ_STATUS after W1C", await csr.read(R.IRQ_STATUS), 0)
             self._expect("irq_cq_o after W1C", int(env.dut.irq_cq_o.value), 0)
+            self._expect("irq_err_o after W1C", int(env.dut.irq_err_o.value), 0)
         self._expect("IRQ_ENABLE read back", await csr.read(R.IRQ_ENABLE), 0x1 | R.IRQ_ERR)
-        self.report(f"{self.get_type_name()} ({cfg.name}): register map checked")
+        await csr.write(R.IRQ_ENABLE, 0)
+
+    async def body(self):
+        self.rdl = HceRdlMap()
+        self._check_source_config()
+        await self._check_resets()
+        for q in range(self.rdl.num_queue_blocks):
+            await self._check_queue(q)
+        await self._check_strobes()
+        await self._check_global()
+        await self._check_irqs()
+        await self._check_unmapped()
+        await self._check_resets()
+        self.report(f"{self.get_type_name()} ({self.env.cfg.name}): {len(self.rdl.regs)} "
+                    f"registers of the SystemRDL source checked")

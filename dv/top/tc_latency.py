@@ -37,6 +37,22 @@ class HceLatencyTest(HceBaseTest):
             if int(dut.m_axi_bvalid_i.value) and int(dut.m_axi_bready_o.value):
                 return HceTbClock.cycle()
 
+    async def _timeline(self, events):
+        """Cycle of every AXI4 manager handshake (AR, first and last R, AW, W, B)."""
+        dut = self.env.dut
+        sigs = (("AR", dut.m_axi_arvalid_o, dut.m_axi_arready_i),
+                ("R", dut.m_axi_rvalid_i, dut.m_axi_rready_o),
+                ("AW", dut.m_axi_awvalid_o, dut.m_axi_awready_i),
+                ("W", dut.m_axi_wvalid_o, dut.m_axi_wready_i),
+                ("B", dut.m_axi_bvalid_i, dut.m_axi_bready_o))
+        while True:
+            await RisingEdge(dut.aclk_i)
+            for name, valid, ready in sigs:
+                if int(valid.value) and int(ready.value):
+                    if name == "R" and not int(dut.m_axi_rlast_i.value):
+                        continue
+                    events.append(f"{name}@{HceTbClock.cycle()}")
+
     async def body(self):
         env = self.env
         drv = env.driver
@@ -58,6 +74,8 @@ class HceLatencyTest(HceBaseTest):
 
             env.wr.listeners.insert(0, on_write)
             w_task = cocotb.start_soon(self._w_handshake())
+            events = []
+            tl_task = cocotb.start_soon(self._timeline(events))
             await drv.doorbell(0)
             start = await w_task
             await drv.wait_all(max_idle=5_000)
@@ -65,11 +83,13 @@ class HceLatencyTest(HceBaseTest):
             if not record_burst:
                 raise AssertionError("no completion record write seen")
             end = await record_burst[1]
+            tl_task.cancel()
             latency = end - start
             worst = max(worst, latency)
             self.report(f"{self.get_type_name()}: run {run}: doorbell W handshake at cycle "
                         f"{start}, completion record last beat at {record_burst[0]}, BRESP at "
-                        f"{end}: {latency} aclk cycles")
+                        f"{end}: {latency} aclk cycles; handshakes (R: last beat) "
+                        f"{' '.join(events)}")
         self.report(f"PERF sha256_64b_latency {worst} aclk_cycles limit {LIMIT}")
         if worst > LIMIT:
             raise AssertionError(f"64-byte SHA-256 latency {worst} aclk cycles exceeds the "

@@ -1,9 +1,12 @@
 """Malformed descriptors end with their status code and never hang the queue.
 
-Undefined opcodes (ST_BAD_OPCODE), undefined modes and modes not allowed with OP_HASH
-(ST_BAD_MODE), output lengths above the digest size of a fixed-output mode (ST_BAD_LENGTH),
-mixed with good descriptors on the same queue; none of the bad ones may write any output (the
-memory model records a write outside a permitted buffer as an error).
+Undefined opcodes and opcodes not built in this release (ST_BAD_OPCODE), undefined modes and
+modes not allowed with OP_HASH (ST_BAD_MODE), reserved byte 4, reserved flag bits and reserved
+bytes 44..63 of a customization mode (ST_BAD_FIELD), output lengths above the digest size of a
+fixed-output mode (ST_BAD_LENGTH), and descriptors that fail several checks (the first check in
+the programming model's order gives the status), mixed with good descriptors on the same queue;
+none of the bad ones may write any output (the memory model records a write outside a permitted
+buffer as an error).
 """
 
 import hce_queue_model as qm
@@ -11,6 +14,8 @@ from hce_test_base import HceBaseTest
 
 BAD_OPCODES = (0x09, 0x0A, 0x3C, 0x7F, 0x80, 0xFF)
 BAD_MODES = (0x06, 0x07, 0x14, 0x1F, 0x80, 0xFF)
+NOT_BUILT_OPCODES = (qm.OP_CHAIN, qm.OP_TREE, qm.OP_INIT, qm.OP_UPDATE, qm.OP_FINAL,
+                     qm.OP_SQUEEZE)
 
 
 class HceMalformedTest(HceBaseTest):
@@ -36,6 +41,31 @@ class HceMalformedTest(HceBaseTest):
         for mode in qm.SHA2_MODES + qm.SHA3_MODES:
             bad.append(gen.hash_job(mode, env.rng.randint(0, 300),
                                     out_len=qm.DIGEST_BYTES[mode] + env.rng.choice([1, 100])))
+        # Opcodes defined but not built in this release (chain, tree, multi-part).
+        for op in NOT_BUILT_OPCODES:
+            bad.append(gen.hash_job(qm.MODE_SHA256, env.rng.randint(0, 100), opcode=op))
+        # Reserved fields: byte 4, flag bits 7:4, bytes 44..63 of a customization mode.
+        for value in (0x01, 0x80):
+            d = gen.hash_job(env.rng.choice(qm.HASH_MODES), env.rng.randint(0, 100))
+            d.rsvd4 = value
+            bad.append(d)
+        for bit in range(4, 8):
+            bad.append(gen.hash_job(env.rng.choice(qm.HASH_MODES), env.rng.randint(0, 100),
+                                    flags=1 << bit))
+        for pos in (0, 19):
+            d = gen.hash_job(env.rng.choice(qm.CSHAKE_MODES), env.rng.randint(0, 100))
+            tail = bytearray(20)
+            tail[pos] = 0x01
+            d.spec_tail = bytes(tail)
+            bad.append(d)
+        # Check order: the first failing check gives the status.
+        d = gen.hash_job(qm.MODE_SHA256, 10, flags=0x10)
+        d.mode = 0x06                      # ST_BAD_MODE before the reserved flag
+        bad.append(d)
+        d = gen.hash_job(qm.MODE_SHA3_256, 10, out_len=40)
+        d.rsvd4 = 0x5A                     # ST_BAD_FIELD before ST_BAD_LENGTH
+        bad.append(d)
+        bad.append(gen.hash_job(qm.MODE_SHA256, 10, opcode=qm.OP_TREE, flags=0xF0))
         good = [gen.random_hash_job(qm.HASH_MODES, max_len=600) for _ in range(len(bad))]
         mixed = bad + good
         env.rng.shuffle(mixed)

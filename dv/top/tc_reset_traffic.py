@@ -52,7 +52,7 @@ class HceResetTrafficTest(HceBaseTest):
         # From here on the design has forgotten every ring and job: any further write is stray.
         drv.forget()
         await env.reset(cycles=12, eclk_first=not staggered)
-        env.model.__init__(env.cfg, env.mem, env.mem.fault)
+        env.model.__init__(env.cfg, env.mem, env.mem.fault, env.model.supported_opcodes)
         await self._check_reset_state()
 
     async def _check_reset_state(self):
