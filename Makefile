@@ -50,9 +50,12 @@ lint-slang: venv
 	    -G Config=hce_pkg::$$cfg $(call sources,$(TOP_F)) || exit 1; \
 	done
 
+# Verible verifies one file per call; every file is checked before the target fails.
 lint-format:
-	verible-verilog-format --verify --column_limit=100 --indentation_spaces=2 \
-	  $$(git ls-files 'rtl/*.sv' 'dv/*.sv')
+	@fail=0; for f in $$(git ls-files 'rtl/*.sv' 'dv/*.sv'); do \
+	  verible-verilog-format --verify --column_limit=100 --indentation_spaces=2 $$f \
+	    || { echo "format: $$f needs verible-verilog-format"; fail=1; }; \
+	done; exit $$fail
 
 lint-sw:
 	@mkdir -p $(BUILD)/sw
@@ -75,6 +78,8 @@ synth:
 
 regs: venv
 	$(VENV)/bin/peakrdl c-header rtl/csr/hce_regs.rdl -o sw/hce_regs.h
+	sed -i '1i // Generated from rtl/csr/hce_regs.rdl by `make regs` (PeakRDL c-header); do not edit.' \
+	  sw/hce_regs.h
 	$(PY) doc/registers/gen_regs_rst.py rtl/csr/hce_regs.rdl doc/registers/registers.rst
 
 clean:

@@ -54,9 +54,17 @@ retire path keeps the core's jobs in a FIFO of job records, oldest first:
 * A job that wrote output waits in the wait FIFO for the write DMA's done (all BRESPs of the
   command); a write error replaces an OK status. Then the completion is offered.
 
-A status that arrives before all of the job's output bytes (an abort during the output) makes
-the retire path send zero bytes for the rest of the command, so that the write DMA command
-always receives its full length and no engine data is written after the abort.
+The write DMA command always carries the job's output length, and exactly that many bytes
+follow it. The retire path counts the bytes left in a register, with two registered flags (8 or
+fewer, 16 or fewer left), so that keep and last of each beat come from flops: every beat but
+the last holds 8 bytes and the last holds the rest, whatever the engine's beat said. A status
+that arrives before all of the job's output bytes, or an engine stream closed short (both after
+an abort during the output), makes the retire path send zero bytes for the rest of the command;
+the bytes of a short engine beat past its keep are sent as zeros; engine bytes past the output
+length are dropped. No engine data is written after an abort. A completion with a status other
+than ``ST_OK`` reports 0 output bytes, as the programming model says. The checker
+``hce_disp_retire_chk`` (``dv/assert/hce_disp_bind.sv``) checks the byte count of every write
+command, the full-beat rule and the 0 output bytes on error.
 
 Completions of all cores and of the direct FIFO are arbitrated round-robin straight into the
 queue manager's completion input slice (no register here; the queue manager keeps that slice).
@@ -79,7 +87,7 @@ Engine bridge
 
 Per core: a job header FIFO (depth 4), two lane data FIFOs (depth 16, 64-bit engine beats), one
 return FIFO (depth 16, output beat or status), all ``hce_fifo_async``; the abort pulse through
-``hce_pulse_sync``; the engine's idle level through ``hce_sync_2ff``. The downsizer splits each
-128-bit bus beat into one or two 64-bit engine beats, dropping an empty upper half; the lane
-crossing carries 8 bytes per eclk cycle, above a core's need (see :doc:`architecture`, "Clock
-domains and resets").
+``hce_pulse_sync``; the engine's idle level, registered in eclk, through ``hce_sync_2ff``. The
+downsizer splits each 128-bit bus beat into one or two 64-bit engine beats, dropping an empty
+upper half; the lane crossing carries 8 bytes per eclk cycle, above a core's need (see
+:doc:`architecture`, "Clock domains and resets").

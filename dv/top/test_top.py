@@ -32,8 +32,8 @@ for _sub in ("model", "top"):
         sys.path.insert(0, _path)
 
 CONFIGS = {"datacenter_rot": 0, "secure_boot": 1}
-CHECKERS = ["dv/assert/hce_hs_chk.sv", "dv/assert/hce_top_port_chk.sv",
-            "dv/assert/hce_top_bind.sv"]
+# Every bound checker: the common cells', each unit's and the top-level ports' (one list).
+CHECKERS = "dv/assert/all.f"
 # (group, configurations), the longest first so that they start first. The specification's
 # performance limits are for Datacenter-RoT.
 GROUPS = [("traffic", ("datacenter_rot", "secure_boot")),
@@ -52,12 +52,7 @@ _POOL = None
 
 
 def _sources():
-    sources = hce_sim.read_filelist("rtl/top/top.f")
-    for path in CHECKERS:
-        path = str(hce_sim.ROOT / path)
-        if path not in sources:
-            sources.append(path)
-    return sources
+    return hce_sim.read_filelist("rtl/top/top.f", CHECKERS)
 
 
 def _build_dir(config):

@@ -10,49 +10,49 @@
 `default_nettype none
 
 module hce_beat_dsize #(
-  parameter int unsigned DataWidth = 128  // bus stream bits, 64 or 128
+    parameter int unsigned DataWidth = 128  // bus stream bits, 64 or 128
 ) (
-  input  wire logic                            clk_i,        // aclk
-  input  wire logic                            rst_ni,       // aclk reset, active low
-  // Bus-width stream from the read DMA
-  input  wire logic                            in_valid_i,
-  output logic                                 in_ready_o,
-  input  wire logic [DataWidth-1:0]            in_data_i,
-  input  wire logic [$clog2(DataWidth/8+1)-1:0] in_keep_i,    // byte count
-  input  wire logic                            in_last_i,
-  input  wire logic                            in_poison_i,
-  input  wire hce_pkg::status_e                in_status_i,  // read status with poison
-  input  wire logic                            lane_i,       // lane tag for the engine beat
-  // 64-bit engine stream
-  output logic                                 out_valid_o,
-  input  wire logic                            out_ready_i,
-  output hce_pkg::ebeat_t                      out_beat_o,
-  // First read error of each finished job stream (ST_OK if none)
-  output logic                                 err_valid_o,
-  input  wire logic                            err_ready_i,
-  output hce_pkg::status_e                     err_status_o
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset, active low
+    // Bus-width stream from the read DMA
+    input wire logic in_valid_i,
+    output logic in_ready_o,
+    input wire logic [DataWidth-1:0] in_data_i,
+    input wire logic [$clog2(DataWidth/8+1)-1:0] in_keep_i,  // byte count
+    input wire logic in_last_i,
+    input wire logic in_poison_i,
+    input wire hce_pkg::status_e in_status_i,  // read status with poison
+    input wire logic lane_i,  // lane tag for the engine beat
+    // 64-bit engine stream
+    output logic out_valid_o,
+    input wire logic out_ready_i,
+    output hce_pkg::ebeat_t out_beat_o,
+    // First read error of each finished job stream (ST_OK if none)
+    output logic err_valid_o,
+    input wire logic err_ready_i,
+    output hce_pkg::status_e err_status_o
 );
 
   import hce_pkg::*;
 
-  localparam int unsigned Parts   = DataWidth / EBEAT_W;
-  localparam int unsigned KeepW   = $clog2(DataWidth / 8 + 1);
-  localparam int unsigned PartW   = (Parts > 1) ? $clog2(Parts) : 1;
+  localparam int unsigned Parts = DataWidth / EBEAT_W;
+  localparam int unsigned KeepW = $clog2(DataWidth / 8 + 1);
+  localparam int unsigned PartW = (Parts > 1) ? $clog2(Parts) : 1;
 
   if (DataWidth != 64 && DataWidth != 128) begin : gen_width_check
     $error("hce_beat_dsize: DataWidth must be 64 or 128, got %0d", DataWidth);
   end
 
-  logic [PartW-1:0] part_q;      // part of the input beat sent next
-  logic [PartW-1:0] part_last;   // last part that holds bytes (or part 0 for an empty beat)
-  logic             part_final;  // the part sent now is the input beat's last
+  logic    [PartW-1:0] part_q;  // part of the input beat sent next
+  logic    [PartW-1:0] part_last;  // last part that holds bytes (or part 0 for an empty beat)
+  logic                part_final;  // the part sent now is the input beat's last
   /* verilator lint_off UNUSEDSIGNAL */  // the count of a part never exceeds 8
-  logic [KeepW-1:0] part_keep;   // bytes in the part sent now
+  logic    [KeepW-1:0] part_keep;  // bytes in the part sent now
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             err_seen_q;  // an error was seen in the present job stream
-  status_e          err_first_q; // the first one
-  logic             in_fire;
-  logic             out_fire;
+  logic                err_seen_q;  // an error was seen in the present job stream
+  status_e             err_first_q;  // the first one
+  logic                in_fire;
+  logic                out_fire;
 
   // Part selection: part p carries bytes 8p .. 8p+7 of the input beat.
   always_comb begin
@@ -116,25 +116,25 @@ module hce_beat_dsize #(
     end
   end
 
-  status_e                 err_push_status;
-  logic [$bits(status_e)-1:0] err_pop_bits;
+  status_e                       err_push_status;
+  logic    [$bits(status_e)-1:0] err_pop_bits;
 
   assign err_push_status = err_seen_q ? err_first_q : (in_poison_i ? in_status_i : ST_OK);
 
   hce_fifo_sync #(
-    .Width($bits(status_e)),
-    .Depth(2)
+      .Width($bits(status_e)),
+      .Depth(2)
   ) u_err_fifo (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .clr_i     (1'b0),
-    .wr_valid_i(in_fire && in_last_i),
-    .wr_ready_o(err_push_ready),
-    .wr_data_i (err_push_status),
-    .rd_valid_o(err_valid_o),
-    .rd_ready_i(err_ready_i),
-    .rd_data_o (err_pop_bits),
-    .level_o   ()
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(in_fire && in_last_i),
+      .wr_ready_o(err_push_ready),
+      .wr_data_i (err_push_status),
+      .rd_valid_o(err_valid_o),
+      .rd_ready_i(err_ready_i),
+      .rd_data_o (err_pop_bits),
+      .level_o   ()
   );
 
   assign err_status_o = status_e'(err_pop_bits);

@@ -8,13 +8,13 @@
 `default_nettype none
 
 module hce_desc_check #(
-  parameter int unsigned NumKeys = 16  // key slots present
+    parameter int unsigned NumKeys = 16  // key slots present
 ) (
-  input  wire hce_pkg::job_t        job_i,          // job from the queue manager
-  output hce_pkg::status_e          status_o,       // ST_OK or the first failed check
-  output logic                      needs_core_o,   // the job runs on a core
-  output logic [hce_pkg::LEN_W-1:0] out_len_o,      // bytes the engine writes
-  output logic [16:0]               cust_len_o      // N and S bytes read before the message
+    input wire hce_pkg::job_t job_i,  // job from the queue manager
+    output hce_pkg::status_e status_o,  // ST_OK or the first failed check
+    output logic needs_core_o,  // the job runs on a core
+    output logic [hce_pkg::LEN_W-1:0] out_len_o,  // bytes the engine writes
+    output logic [16:0] cust_len_o  // N and S bytes read before the message
 );
 
   import hce_pkg::*;
@@ -80,7 +80,7 @@ module hce_desc_check #(
   // The job's identity is not checked here.
   logic unused_id;
 
-  assign unused_id = ^job_i.id;
+  assign unused_id  = ^job_i.id;
 
   assign out_len_o  = (desc.out_len == '0) ? LEN_W'(mode_digest_bytes(mode)) : desc.out_len;
   assign cust_len_o = mode_has_cust(mode) ? (17'(cust.n_len) + 17'(cust.s_len)) : '0;

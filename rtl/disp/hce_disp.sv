@@ -52,7 +52,7 @@ module hce_disp #(
     output logic [NumCores-1:0] wr_src_valid_o,
     input wire logic [NumCores-1:0] wr_src_ready_i,
     output logic [NumCores-1:0][hce_pkg::EBEAT_W-1:0] wr_src_data_o,
-    output logic [NumCores-1:0][3:0] wr_src_keep_o,
+    output logic [NumCores-1:0][hce_pkg::EKEEP_CNT_W-1:0] wr_src_keep_o,
     output logic [NumCores-1:0] wr_src_last_o,
     input wire logic [NumCores-1:0] wr_done_valid_i,
     output logic [NumCores-1:0] wr_done_ready_o,

@@ -12,58 +12,58 @@
 `default_nettype none
 
 module hce_eng_bridge #(
-  parameter int unsigned DataWidth = 128,  // bus stream bits, 64 or 128
-  parameter int unsigned DatDepth  = 16,   // entries of each lane data FIFO (power of two)
-  parameter int unsigned RetDepth  = 16    // entries of the return FIFO (power of two)
+    parameter int unsigned DataWidth = 128,  // bus stream bits, 64 or 128
+    parameter int unsigned DatDepth  = 16,   // entries of each lane data FIFO (power of two)
+    parameter int unsigned RetDepth  = 16    // entries of the return FIFO (power of two)
 ) (
-  // aclk side
-  input  wire logic                             aclk_i,
-  input  wire logic                             arst_ni,
-  input  wire logic                             a_job_valid_i,    // job header for the engine
-  output logic                                  a_job_ready_o,
-  input  wire hce_pkg::eng_job_t                a_job_i,
-  input  wire logic [1:0]                       a_dat_valid_i,    // lane streams from the DMA
-  output logic [1:0]                            a_dat_ready_o,
-  input  wire logic [1:0][DataWidth-1:0]        a_dat_data_i,
-  input  wire logic [1:0][$clog2(DataWidth/8+1)-1:0] a_dat_keep_i,
-  input  wire logic [1:0]                       a_dat_last_i,
-  input  wire logic [1:0]                       a_dat_poison_i,
-  input  wire hce_pkg::status_e [1:0]           a_dat_status_i,
-  output logic [1:0]                            a_rderr_valid_o,  // first read error per job
-  input  wire logic [1:0]                       a_rderr_ready_i,
-  output hce_pkg::status_e [1:0]                a_rderr_status_o,
-  output logic                                  a_out_valid_o,    // engine output beats
-  input  wire logic                             a_out_ready_i,
-  output hce_pkg::ebeat_t                       a_out_beat_o,
-  output logic                                  a_sts_valid_o,    // engine statuses
-  input  wire logic                             a_sts_ready_i,
-  output hce_pkg::eng_sts_t                     a_sts_o,
-  input  wire logic                             a_abort_i,        // pulse
-  output logic                                  a_idle_o,         // engine idle, synchronized
-  // eclk side, to the engine
-  input  wire logic                             eclk_i,
-  input  wire logic                             erst_ni,
-  output logic                                  e_job_valid_o,
-  input  wire logic                             e_job_ready_i,
-  output hce_pkg::eng_job_t                     e_job_o,
-  output logic [1:0]                            e_dat_valid_o,
-  input  wire logic [1:0]                       e_dat_ready_i,
-  output hce_pkg::ebeat_t [1:0]                 e_dat_o,
-  input  wire logic                             e_out_valid_i,
-  output logic                                  e_out_ready_o,
-  input  wire hce_pkg::ebeat_t                  e_out_i,
-  input  wire logic                             e_sts_valid_i,
-  output logic                                  e_sts_ready_o,
-  input  wire hce_pkg::eng_sts_t                e_sts_i,
-  output logic                                  e_abort_o,        // pulse
-  input  wire logic                             e_idle_i
+    // aclk side
+    input wire logic aclk_i,
+    input wire logic arst_ni,
+    input wire logic a_job_valid_i,  // job header for the engine
+    output logic a_job_ready_o,
+    input wire hce_pkg::eng_job_t a_job_i,
+    input wire logic [1:0] a_dat_valid_i,  // lane streams from the DMA
+    output logic [1:0] a_dat_ready_o,
+    input wire logic [1:0][DataWidth-1:0] a_dat_data_i,
+    input wire logic [1:0][$clog2(DataWidth/8+1)-1:0] a_dat_keep_i,
+    input wire logic [1:0] a_dat_last_i,
+    input wire logic [1:0] a_dat_poison_i,
+    input wire hce_pkg::status_e [1:0] a_dat_status_i,
+    output logic [1:0] a_rderr_valid_o,  // first read error per job
+    input wire logic [1:0] a_rderr_ready_i,
+    output hce_pkg::status_e [1:0] a_rderr_status_o,
+    output logic a_out_valid_o,  // engine output beats
+    input wire logic a_out_ready_i,
+    output hce_pkg::ebeat_t a_out_beat_o,
+    output logic a_sts_valid_o,  // engine statuses
+    input wire logic a_sts_ready_i,
+    output hce_pkg::eng_sts_t a_sts_o,
+    input wire logic a_abort_i,  // pulse
+    output logic a_idle_o,  // engine idle, synchronized
+    // eclk side, to the engine
+    input wire logic eclk_i,
+    input wire logic erst_ni,
+    output logic e_job_valid_o,
+    input wire logic e_job_ready_i,
+    output hce_pkg::eng_job_t e_job_o,
+    output logic [1:0] e_dat_valid_o,
+    input wire logic [1:0] e_dat_ready_i,
+    output hce_pkg::ebeat_t [1:0] e_dat_o,
+    input wire logic e_out_valid_i,
+    output logic e_out_ready_o,
+    input wire hce_pkg::ebeat_t e_out_i,
+    input wire logic e_sts_valid_i,
+    output logic e_sts_ready_o,
+    input wire hce_pkg::eng_sts_t e_sts_i,
+    output logic e_abort_o,  // pulse
+    input wire logic e_idle_i
 );
 
   import hce_pkg::*;
 
   localparam int unsigned BeatW = $bits(ebeat_t);
-  localparam int unsigned StsW  = $bits(eng_sts_t);
-  localparam int unsigned RetW  = (BeatW > StsW) ? BeatW : StsW;
+  localparam int unsigned StsW = $bits(eng_sts_t);
+  localparam int unsigned RetW = (BeatW > StsW) ? BeatW : StsW;
 
   // Return FIFO entry: an output beat or a status.
   typedef struct packed {
@@ -75,19 +75,19 @@ module hce_eng_bridge #(
   // Job headers, aclk to eclk
   // ---------------------------------------------------------------------------------------------
   hce_fifo_async #(
-    .Width($bits(eng_job_t)),
-    .Depth(4)
+      .Width($bits(eng_job_t)),
+      .Depth(4)
   ) u_job_fifo (
-    .wr_clk_i  (aclk_i),
-    .wr_rst_ni (arst_ni),
-    .wr_valid_i(a_job_valid_i),
-    .wr_ready_o(a_job_ready_o),
-    .wr_data_i (a_job_i),
-    .rd_clk_i  (eclk_i),
-    .rd_rst_ni (erst_ni),
-    .rd_valid_o(e_job_valid_o),
-    .rd_ready_i(e_job_ready_i),
-    .rd_data_o (e_job_o)
+      .wr_clk_i  (aclk_i),
+      .wr_rst_ni (arst_ni),
+      .wr_valid_i(a_job_valid_i),
+      .wr_ready_o(a_job_ready_o),
+      .wr_data_i (a_job_i),
+      .rd_clk_i  (eclk_i),
+      .rd_rst_ni (erst_ni),
+      .rd_valid_o(e_job_valid_o),
+      .rd_ready_i(e_job_ready_i),
+      .rd_data_o (e_job_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -99,40 +99,40 @@ module hce_eng_bridge #(
     ebeat_t dsz_beat;
 
     hce_beat_dsize #(
-      .DataWidth(DataWidth)
+        .DataWidth(DataWidth)
     ) u_dsize (
-      .clk_i       (aclk_i),
-      .rst_ni      (arst_ni),
-      .in_valid_i  (a_dat_valid_i[lane]),
-      .in_ready_o  (a_dat_ready_o[lane]),
-      .in_data_i   (a_dat_data_i[lane]),
-      .in_keep_i   (a_dat_keep_i[lane]),
-      .in_last_i   (a_dat_last_i[lane]),
-      .in_poison_i (a_dat_poison_i[lane]),
-      .in_status_i (a_dat_status_i[lane]),
-      .lane_i      (lane[0]),
-      .out_valid_o (dsz_valid),
-      .out_ready_i (dsz_ready),
-      .out_beat_o  (dsz_beat),
-      .err_valid_o (a_rderr_valid_o[lane]),
-      .err_ready_i (a_rderr_ready_i[lane]),
-      .err_status_o(a_rderr_status_o[lane])
+        .clk_i       (aclk_i),
+        .rst_ni      (arst_ni),
+        .in_valid_i  (a_dat_valid_i[lane]),
+        .in_ready_o  (a_dat_ready_o[lane]),
+        .in_data_i   (a_dat_data_i[lane]),
+        .in_keep_i   (a_dat_keep_i[lane]),
+        .in_last_i   (a_dat_last_i[lane]),
+        .in_poison_i (a_dat_poison_i[lane]),
+        .in_status_i (a_dat_status_i[lane]),
+        .lane_i      (lane[0]),
+        .out_valid_o (dsz_valid),
+        .out_ready_i (dsz_ready),
+        .out_beat_o  (dsz_beat),
+        .err_valid_o (a_rderr_valid_o[lane]),
+        .err_ready_i (a_rderr_ready_i[lane]),
+        .err_status_o(a_rderr_status_o[lane])
     );
 
     hce_fifo_async #(
-      .Width(BeatW),
-      .Depth(DatDepth)
+        .Width(BeatW),
+        .Depth(DatDepth)
     ) u_dat_fifo (
-      .wr_clk_i  (aclk_i),
-      .wr_rst_ni (arst_ni),
-      .wr_valid_i(dsz_valid),
-      .wr_ready_o(dsz_ready),
-      .wr_data_i (dsz_beat),
-      .rd_clk_i  (eclk_i),
-      .rd_rst_ni (erst_ni),
-      .rd_valid_o(e_dat_valid_o[lane]),
-      .rd_ready_i(e_dat_ready_i[lane]),
-      .rd_data_o (e_dat_o[lane])
+        .wr_clk_i  (aclk_i),
+        .wr_rst_ni (arst_ni),
+        .wr_valid_i(dsz_valid),
+        .wr_ready_o(dsz_ready),
+        .wr_data_i (dsz_beat),
+        .rd_clk_i  (eclk_i),
+        .rd_rst_ni (erst_ni),
+        .rd_valid_o(e_dat_valid_o[lane]),
+        .rd_ready_i(e_dat_ready_i[lane]),
+        .rd_data_o (e_dat_o[lane])
     );
   end
 
@@ -164,19 +164,19 @@ module hce_eng_bridge #(
   assign e_out_ready_o = e_ret_ready && !e_sts_valid_i;
 
   hce_fifo_async #(
-    .Width($bits(ret_item_t)),
-    .Depth(RetDepth)
+      .Width($bits(ret_item_t)),
+      .Depth(RetDepth)
   ) u_ret_fifo (
-    .wr_clk_i  (eclk_i),
-    .wr_rst_ni (erst_ni),
-    .wr_valid_i(e_ret_valid),
-    .wr_ready_o(e_ret_ready),
-    .wr_data_i (e_ret_item),
-    .rd_clk_i  (aclk_i),
-    .rd_rst_ni (arst_ni),
-    .rd_valid_o(a_ret_valid),
-    .rd_ready_i(a_ret_ready),
-    .rd_data_o (a_ret_item)
+      .wr_clk_i  (eclk_i),
+      .wr_rst_ni (erst_ni),
+      .wr_valid_i(e_ret_valid),
+      .wr_ready_o(e_ret_ready),
+      .wr_data_i (e_ret_item),
+      .rd_clk_i  (aclk_i),
+      .rd_rst_ni (arst_ni),
+      .rd_valid_o(a_ret_valid),
+      .rd_ready_i(a_ret_ready),
+      .rd_data_o (a_ret_item)
   );
 
   assign a_out_valid_o = a_ret_valid && !a_ret_item.is_sts;
@@ -189,22 +189,34 @@ module hce_eng_bridge #(
   // Control crossings
   // ---------------------------------------------------------------------------------------------
   hce_pulse_sync u_abort_sync (
-    .src_clk_i  (aclk_i),
-    .src_rst_ni (arst_ni),
-    .src_pulse_i(a_abort_i),
-    .dst_clk_i  (eclk_i),
-    .dst_rst_ni (erst_ni),
-    .dst_pulse_o(e_abort_o)
+      .src_clk_i  (aclk_i),
+      .src_rst_ni (arst_ni),
+      .src_pulse_i(a_abort_i),
+      .dst_clk_i  (eclk_i),
+      .dst_rst_ni (erst_ni),
+      .dst_pulse_o(e_abort_o)
   );
 
+  // The engine's idle is an AND of its units' idles: registered in eclk, so that only a flop
+  // drives the synchronizer and no glitch can be sampled.
+  logic e_idle_q;
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin
+    if (!erst_ni) begin
+      e_idle_q <= 1'b1;
+    end else begin
+      e_idle_q <= e_idle_i;
+    end
+  end
+
   hce_sync_2ff #(
-    .Width     (1),
-    .ResetValue(1'b0)
+      .Width     (1),
+      .ResetValue(1'b0)
   ) u_idle_sync (
-    .clk_i (aclk_i),
-    .rst_ni(arst_ni),
-    .d_i   (e_idle_i),
-    .q_o   (a_idle_o)
+      .clk_i (aclk_i),
+      .rst_ni(arst_ni),
+      .d_i   (e_idle_q),
+      .q_o   (a_idle_o)
   );
 
 endmodule

@@ -11,99 +11,99 @@
 `default_nettype none
 
 module hce_top #(
-  parameter hce_pkg::config_e Config = hce_pkg::CONFIG_DATACENTER_ROT,  // shipped configuration
-  // Derived from the configuration
-  localparam hce_pkg::cfg_t   Cfg       = hce_pkg::cfg_of(Config),
-  localparam int unsigned     DataWidth = Cfg.axi_data_w,
-  localparam int unsigned     NumQueues = Cfg.num_queues
+    parameter hce_pkg::config_e Config = hce_pkg::CONFIG_DATACENTER_ROT,  // shipped configuration
+    // Derived from the configuration
+    localparam hce_pkg::cfg_t Cfg = hce_pkg::cfg_of(Config),
+    localparam int unsigned DataWidth = Cfg.axi_data_w,
+    localparam int unsigned NumQueues = Cfg.num_queues
 ) (
-  // Clocks and resets
-  input  wire logic                             aclk_i,            // bus clock
-  input  wire logic                             arst_ni,           // bus reset, active low
-  input  wire logic                             eclk_i,            // engine clock
-  input  wire logic                             erst_ni,           // engine reset, active low
-  // AXI4 manager: write address
-  output logic [hce_pkg::AXI_ID_W-1:0]          m_axi_awid_o,
-  output logic [hce_pkg::ADDR_W-1:0]            m_axi_awaddr_o,
-  output logic [7:0]                            m_axi_awlen_o,
-  output logic [2:0]                            m_axi_awsize_o,
-  output logic [1:0]                            m_axi_awburst_o,
-  output logic                                  m_axi_awlock_o,
-  output logic [3:0]                            m_axi_awcache_o,
-  output logic [2:0]                            m_axi_awprot_o,
-  output logic [3:0]                            m_axi_awqos_o,
-  output logic [3:0]                            m_axi_awregion_o,
-  output logic                                  m_axi_awvalid_o,
-  input  wire logic                             m_axi_awready_i,
-  // AXI4 manager: write data
-  output logic [DataWidth-1:0]                  m_axi_wdata_o,
-  output logic [DataWidth/8-1:0]                m_axi_wstrb_o,
-  output logic                                  m_axi_wlast_o,
-  output logic                                  m_axi_wvalid_o,
-  input  wire logic                             m_axi_wready_i,
-  // AXI4 manager: write response
-  input  wire logic [hce_pkg::AXI_ID_W-1:0]     m_axi_bid_i,
-  input  wire logic [1:0]                       m_axi_bresp_i,
-  input  wire logic                             m_axi_bvalid_i,
-  output logic                                  m_axi_bready_o,
-  // AXI4 manager: read address
-  output logic [hce_pkg::AXI_ID_W-1:0]          m_axi_arid_o,
-  output logic [hce_pkg::ADDR_W-1:0]            m_axi_araddr_o,
-  output logic [7:0]                            m_axi_arlen_o,
-  output logic [2:0]                            m_axi_arsize_o,
-  output logic [1:0]                            m_axi_arburst_o,
-  output logic                                  m_axi_arlock_o,
-  output logic [3:0]                            m_axi_arcache_o,
-  output logic [2:0]                            m_axi_arprot_o,
-  output logic [3:0]                            m_axi_arqos_o,
-  output logic [3:0]                            m_axi_arregion_o,
-  output logic                                  m_axi_arvalid_o,
-  input  wire logic                             m_axi_arready_i,
-  // AXI4 manager: read data
-  input  wire logic [hce_pkg::AXI_ID_W-1:0]     m_axi_rid_i,
-  input  wire logic [DataWidth-1:0]             m_axi_rdata_i,
-  input  wire logic [1:0]                       m_axi_rresp_i,
-  input  wire logic                             m_axi_rlast_i,
-  input  wire logic                             m_axi_rvalid_i,
-  output logic                                  m_axi_rready_o,
-  // AXI4-Lite subordinate: CSRs
-  input  wire logic                             s_axil_awvalid_i,
-  output logic                                  s_axil_awready_o,
-  input  wire logic [11:0]                      s_axil_awaddr_i,
-  input  wire logic [2:0]                       s_axil_awprot_i,
-  input  wire logic                             s_axil_wvalid_i,
-  output logic                                  s_axil_wready_o,
-  input  wire logic [31:0]                      s_axil_wdata_i,
-  input  wire logic [3:0]                       s_axil_wstrb_i,
-  output logic                                  s_axil_bvalid_o,
-  input  wire logic                             s_axil_bready_i,
-  output logic [1:0]                            s_axil_bresp_o,
-  input  wire logic                             s_axil_arvalid_i,
-  output logic                                  s_axil_arready_o,
-  input  wire logic [11:0]                      s_axil_araddr_i,
-  input  wire logic [2:0]                       s_axil_arprot_i,
-  output logic                                  s_axil_rvalid_o,
-  input  wire logic                             s_axil_rready_i,
-  output logic [31:0]                           s_axil_rdata_o,
-  output logic [1:0]                            s_axil_rresp_o,
-  // Key port from the SoC key manager (aclk)
-  input  wire logic                             key_valid_i,
-  output logic                                  key_ready_o,
-  input  wire logic [hce_pkg::KEY_SLOT_W-1:0]   key_slot_i,
-  input  wire logic [hce_pkg::KEY_W-1:0]        key_data_i,
-  input  wire logic [hce_pkg::KEY_LEN_W-1:0]    key_len_i,
-  input  wire logic [31:0]                      key_policy_i,
-  // Interrupts (aclk levels)
-  output logic [NumQueues-1:0]                  irq_cq_o,          // one per completion queue
-  output logic                                  irq_err_o          // error
+    // Clocks and resets
+    input  wire logic                           aclk_i,            // bus clock
+    input  wire logic                           arst_ni,           // bus reset, active low
+    input  wire logic                           eclk_i,            // engine clock
+    input  wire logic                           erst_ni,           // engine reset, active low
+    // AXI4 manager: write address
+    output logic      [  hce_pkg::AXI_ID_W-1:0] m_axi_awid_o,
+    output logic      [    hce_pkg::ADDR_W-1:0] m_axi_awaddr_o,
+    output logic      [                    7:0] m_axi_awlen_o,
+    output logic      [                    2:0] m_axi_awsize_o,
+    output logic      [                    1:0] m_axi_awburst_o,
+    output logic                                m_axi_awlock_o,
+    output logic      [                    3:0] m_axi_awcache_o,
+    output logic      [                    2:0] m_axi_awprot_o,
+    output logic      [                    3:0] m_axi_awqos_o,
+    output logic      [                    3:0] m_axi_awregion_o,
+    output logic                                m_axi_awvalid_o,
+    input  wire logic                           m_axi_awready_i,
+    // AXI4 manager: write data
+    output logic      [          DataWidth-1:0] m_axi_wdata_o,
+    output logic      [        DataWidth/8-1:0] m_axi_wstrb_o,
+    output logic                                m_axi_wlast_o,
+    output logic                                m_axi_wvalid_o,
+    input  wire logic                           m_axi_wready_i,
+    // AXI4 manager: write response
+    input  wire logic [  hce_pkg::AXI_ID_W-1:0] m_axi_bid_i,
+    input  wire logic [                    1:0] m_axi_bresp_i,
+    input  wire logic                           m_axi_bvalid_i,
+    output logic                                m_axi_bready_o,
+    // AXI4 manager: read address
+    output logic      [  hce_pkg::AXI_ID_W-1:0] m_axi_arid_o,
+    output logic      [    hce_pkg::ADDR_W-1:0] m_axi_araddr_o,
+    output logic      [                    7:0] m_axi_arlen_o,
+    output logic      [                    2:0] m_axi_arsize_o,
+    output logic      [                    1:0] m_axi_arburst_o,
+    output logic                                m_axi_arlock_o,
+    output logic      [                    3:0] m_axi_arcache_o,
+    output logic      [                    2:0] m_axi_arprot_o,
+    output logic      [                    3:0] m_axi_arqos_o,
+    output logic      [                    3:0] m_axi_arregion_o,
+    output logic                                m_axi_arvalid_o,
+    input  wire logic                           m_axi_arready_i,
+    // AXI4 manager: read data
+    input  wire logic [  hce_pkg::AXI_ID_W-1:0] m_axi_rid_i,
+    input  wire logic [          DataWidth-1:0] m_axi_rdata_i,
+    input  wire logic [                    1:0] m_axi_rresp_i,
+    input  wire logic                           m_axi_rlast_i,
+    input  wire logic                           m_axi_rvalid_i,
+    output logic                                m_axi_rready_o,
+    // AXI4-Lite subordinate: CSRs
+    input  wire logic                           s_axil_awvalid_i,
+    output logic                                s_axil_awready_o,
+    input  wire logic [                   11:0] s_axil_awaddr_i,
+    input  wire logic [                    2:0] s_axil_awprot_i,
+    input  wire logic                           s_axil_wvalid_i,
+    output logic                                s_axil_wready_o,
+    input  wire logic [                   31:0] s_axil_wdata_i,
+    input  wire logic [                    3:0] s_axil_wstrb_i,
+    output logic                                s_axil_bvalid_o,
+    input  wire logic                           s_axil_bready_i,
+    output logic      [                    1:0] s_axil_bresp_o,
+    input  wire logic                           s_axil_arvalid_i,
+    output logic                                s_axil_arready_o,
+    input  wire logic [                   11:0] s_axil_araddr_i,
+    input  wire logic [                    2:0] s_axil_arprot_i,
+    output logic                                s_axil_rvalid_o,
+    input  wire logic                           s_axil_rready_i,
+    output logic      [                   31:0] s_axil_rdata_o,
+    output logic      [                    1:0] s_axil_rresp_o,
+    // Key port from the SoC key manager (aclk)
+    input  wire logic                           key_valid_i,
+    output logic                                key_ready_o,
+    input  wire logic [hce_pkg::KEY_SLOT_W-1:0] key_slot_i,
+    input  wire logic [     hce_pkg::KEY_W-1:0] key_data_i,
+    input  wire logic [ hce_pkg::KEY_LEN_W-1:0] key_len_i,
+    input  wire logic [                   31:0] key_policy_i,
+    // Interrupts (aclk levels)
+    output logic      [          NumQueues-1:0] irq_cq_o,          // one per completion queue
+    output logic                                irq_err_o          // error
 );
 
   import hce_pkg::*;
 
-  localparam int unsigned NumCores   = Cfg.num_cores;
+  localparam int unsigned NumCores = Cfg.num_cores;
   localparam int unsigned NumClients = 1 + 2 * NumCores;  // descriptor fetch, core lanes
-  localparam int unsigned NumSources = 1 + NumCores;      // completion writer, cores
-  localparam int unsigned KeepW      = $clog2(DataWidth / 8 + 1);
+  localparam int unsigned NumSources = 1 + NumCores;  // completion writer, cores
+  localparam int unsigned KeepW = $clog2(DataWidth / 8 + 1);
 
   if (Config != CONFIG_DATACENTER_ROT && Config != CONFIG_SECURE_BOOT) begin : gen_cfg_check
     $error("hce_top: Config must be CONFIG_DATACENTER_ROT or CONFIG_SECURE_BOOT");
@@ -116,15 +116,15 @@ module hce_top #(
   logic e_rst_n;
 
   hce_rst_sync u_arst_sync (
-    .clk_i (aclk_i),
-    .rst_ni(arst_ni),
-    .rst_no(a_rst_n)
+      .clk_i (aclk_i),
+      .rst_ni(arst_ni),
+      .rst_no(a_rst_n)
   );
 
   hce_rst_sync u_erst_sync (
-    .clk_i (eclk_i),
-    .rst_ni(erst_ni),
-    .rst_no(e_rst_n)
+      .clk_i (eclk_i),
+      .rst_ni(erst_ni),
+      .rst_no(e_rst_n)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -139,102 +139,102 @@ module hce_top #(
   logic                                         block_idle;
 
   hce_csr #(
-    .NumQueues     (NumQueues),
-    .NumCores      (NumCores),
-    .NumCtx        (Cfg.num_ctx),
-    .NumKeys       (Cfg.num_keys),
-    .DataWidth     (DataWidth),
-    .RdOutstanding (Cfg.rd_outstanding),
-    .WrOutstanding (Cfg.wr_outstanding),
-    .TreeStackDepth(Cfg.tree_stack_depth),
-    .AddrWidth     (12)
+      .NumQueues     (NumQueues),
+      .NumCores      (NumCores),
+      .NumCtx        (Cfg.num_ctx),
+      .NumKeys       (Cfg.num_keys),
+      .DataWidth     (DataWidth),
+      .RdOutstanding (Cfg.rd_outstanding),
+      .WrOutstanding (Cfg.wr_outstanding),
+      .TreeStackDepth(Cfg.tree_stack_depth),
+      .AddrWidth     (12)
   ) u_csr (
-    .clk_i           (aclk_i),
-    .rst_ni          (a_rst_n),
-    .s_axil_awvalid_i(s_axil_awvalid_i),
-    .s_axil_awready_o(s_axil_awready_o),
-    .s_axil_awaddr_i (s_axil_awaddr_i),
-    .s_axil_awprot_i (s_axil_awprot_i),
-    .s_axil_wvalid_i (s_axil_wvalid_i),
-    .s_axil_wready_o (s_axil_wready_o),
-    .s_axil_wdata_i  (s_axil_wdata_i),
-    .s_axil_wstrb_i  (s_axil_wstrb_i),
-    .s_axil_bvalid_o (s_axil_bvalid_o),
-    .s_axil_bready_i (s_axil_bready_i),
-    .s_axil_bresp_o  (s_axil_bresp_o),
-    .s_axil_arvalid_i(s_axil_arvalid_i),
-    .s_axil_arready_o(s_axil_arready_o),
-    .s_axil_araddr_i (s_axil_araddr_i),
-    .s_axil_arprot_i (s_axil_arprot_i),
-    .s_axil_rvalid_o (s_axil_rvalid_o),
-    .s_axil_rready_i (s_axil_rready_i),
-    .s_axil_rdata_o  (s_axil_rdata_o),
-    .s_axil_rresp_o  (s_axil_rresp_o),
-    .csr_qmgr_ctrl_o (csr_qmgr_ctrl),
-    .csr_qmgr_cfg_o  (csr_qmgr_cfg),
-    .csr_qmgr_cmd_o  (csr_qmgr_cmd),
-    .qmgr_csr_sts_i  (qmgr_csr_sts),
-    .qmgr_csr_glb_i  (qmgr_csr_glb),
-    .csr_abort_o     (csr_abort),
-    .idle_i          (block_idle)
+      .clk_i           (aclk_i),
+      .rst_ni          (a_rst_n),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awprot_i (s_axil_awprot_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arprot_i (s_axil_arprot_i),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .csr_qmgr_ctrl_o (csr_qmgr_ctrl),
+      .csr_qmgr_cfg_o  (csr_qmgr_cfg),
+      .csr_qmgr_cmd_o  (csr_qmgr_cmd),
+      .qmgr_csr_sts_i  (qmgr_csr_sts),
+      .qmgr_csr_glb_i  (qmgr_csr_glb),
+      .csr_abort_o     (csr_abort),
+      .idle_i          (block_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Read DMA: client 0 descriptor fetch, client 1 + 2c + l core c lane l
   // ---------------------------------------------------------------------------------------------
-  logic             [NumClients-1:0]                rd_cmd_valid;
-  logic             [NumClients-1:0]                rd_cmd_ready;
-  rd_cmd_t          [NumClients-1:0]                rd_cmd;
-  logic             [NumClients-1:0]                rd_out_valid;
-  logic             [NumClients-1:0]                rd_out_ready;
-  logic             [NumClients-1:0][DataWidth-1:0] rd_out_data;
-  logic             [NumClients-1:0][KeepW-1:0]     rd_out_keep;
-  logic             [NumClients-1:0]                rd_out_last;
-  logic             [NumClients-1:0]                rd_out_poison;
-  status_e          [NumClients-1:0]                rd_out_status;
-  logic                                             rdma_idle;
+  logic    [NumClients-1:0]                rd_cmd_valid;
+  logic    [NumClients-1:0]                rd_cmd_ready;
+  rd_cmd_t [NumClients-1:0]                rd_cmd;
+  logic    [NumClients-1:0]                rd_out_valid;
+  logic    [NumClients-1:0]                rd_out_ready;
+  logic    [NumClients-1:0][DataWidth-1:0] rd_out_data;
+  logic    [NumClients-1:0][    KeepW-1:0] rd_out_keep;
+  logic    [NumClients-1:0]                rd_out_last;
+  logic    [NumClients-1:0]                rd_out_poison;
+  status_e [NumClients-1:0]                rd_out_status;
+  logic                                    rdma_idle;
 
   hce_rdma #(
-    .DataWidth     (DataWidth),
-    .NumOutstanding(Cfg.rd_outstanding),
-    .BufBytes      (Cfg.rd_buf_bytes),
-    .NumClients    (NumClients)
+      .DataWidth     (DataWidth),
+      .NumOutstanding(Cfg.rd_outstanding),
+      .BufBytes      (Cfg.rd_buf_bytes),
+      .NumClients    (NumClients)
   ) u_rdma (
-    .clk_i           (aclk_i),
-    .rst_ni          (a_rst_n),
-    .cmd_valid_i     (rd_cmd_valid),
-    .cmd_ready_o     (rd_cmd_ready),
-    .cmd_i           (rd_cmd),
-    .out_valid_o     (rd_out_valid),
-    .out_ready_i     (rd_out_ready),
-    .out_data_o      (rd_out_data),
-    .out_keep_o      (rd_out_keep),
-    .out_last_o      (rd_out_last),
-    .out_poison_o    (rd_out_poison),
-    .out_status_o    (rd_out_status),
-    .m_axi_arid_o    (m_axi_arid_o),
-    .m_axi_araddr_o  (m_axi_araddr_o),
-    .m_axi_arlen_o   (m_axi_arlen_o),
-    .m_axi_arsize_o  (m_axi_arsize_o),
-    .m_axi_arburst_o (m_axi_arburst_o),
-    .m_axi_arlock_o  (m_axi_arlock_o),
-    .m_axi_arcache_o (m_axi_arcache_o),
-    .m_axi_arprot_o  (m_axi_arprot_o),
-    .m_axi_arqos_o   (m_axi_arqos_o),
-    .m_axi_arregion_o(m_axi_arregion_o),
-    .m_axi_arvalid_o (m_axi_arvalid_o),
-    .m_axi_arready_i (m_axi_arready_i),
-    .m_axi_rid_i     (m_axi_rid_i),
-    .m_axi_rdata_i   (m_axi_rdata_i),
-    .m_axi_rresp_i   (m_axi_rresp_i),
-    .m_axi_rlast_i   (m_axi_rlast_i),
-    .m_axi_rvalid_i  (m_axi_rvalid_i),
-    .m_axi_rready_o  (m_axi_rready_o),
-    .ras_inj_single_i(1'b0),
-    .ras_inj_double_i(1'b0),
-    .ras_corr_o      (),
-    .ras_uncorr_o    (),
-    .idle_o          (rdma_idle)
+      .clk_i           (aclk_i),
+      .rst_ni          (a_rst_n),
+      .cmd_valid_i     (rd_cmd_valid),
+      .cmd_ready_o     (rd_cmd_ready),
+      .cmd_i           (rd_cmd),
+      .out_valid_o     (rd_out_valid),
+      .out_ready_i     (rd_out_ready),
+      .out_data_o      (rd_out_data),
+      .out_keep_o      (rd_out_keep),
+      .out_last_o      (rd_out_last),
+      .out_poison_o    (rd_out_poison),
+      .out_status_o    (rd_out_status),
+      .m_axi_arid_o    (m_axi_arid_o),
+      .m_axi_araddr_o  (m_axi_araddr_o),
+      .m_axi_arlen_o   (m_axi_arlen_o),
+      .m_axi_arsize_o  (m_axi_arsize_o),
+      .m_axi_arburst_o (m_axi_arburst_o),
+      .m_axi_arlock_o  (m_axi_arlock_o),
+      .m_axi_arcache_o (m_axi_arcache_o),
+      .m_axi_arprot_o  (m_axi_arprot_o),
+      .m_axi_arqos_o   (m_axi_arqos_o),
+      .m_axi_arregion_o(m_axi_arregion_o),
+      .m_axi_arvalid_o (m_axi_arvalid_o),
+      .m_axi_arready_i (m_axi_arready_i),
+      .m_axi_rid_i     (m_axi_rid_i),
+      .m_axi_rdata_i   (m_axi_rdata_i),
+      .m_axi_rresp_i   (m_axi_rresp_i),
+      .m_axi_rlast_i   (m_axi_rlast_i),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o),
+      .ras_inj_single_i(1'b0),
+      .ras_inj_double_i(1'b0),
+      .ras_corr_o      (),
+      .ras_uncorr_o    (),
+      .idle_o          (rdma_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -245,7 +245,7 @@ module hce_top #(
   wr_cmd_t  [NumSources-1:0]                  wr_cmd;
   logic     [NumSources-1:0]                  wr_src_valid;
   logic     [NumSources-1:0]                  wr_src_ready;
-  logic     [NumSources-1:0][EBEAT_W-1:0]     wr_src_data;
+  logic     [NumSources-1:0][    EBEAT_W-1:0] wr_src_data;
   logic     [NumSources-1:0][EKEEP_CNT_W-1:0] wr_src_keep;
   logic     [NumSources-1:0]                  wr_src_last;
   logic     [NumSources-1:0]                  wr_done_valid;
@@ -254,223 +254,223 @@ module hce_top #(
   logic                                       wdma_idle;
 
   hce_wdma #(
-    .DataWidth     (DataWidth),
-    .NumOutstanding(Cfg.wr_outstanding),
-    .NumSources    (NumSources)
+      .DataWidth     (DataWidth),
+      .NumOutstanding(Cfg.wr_outstanding),
+      .NumSources    (NumSources)
   ) u_wdma (
-    .clk_i           (aclk_i),
-    .rst_ni          (a_rst_n),
-    .cmd_valid_i     (wr_cmd_valid),
-    .cmd_ready_o     (wr_cmd_ready),
-    .cmd_i           (wr_cmd),
-    .src_valid_i     (wr_src_valid),
-    .src_ready_o     (wr_src_ready),
-    .src_data_i      (wr_src_data),
-    .src_keep_i      (wr_src_keep),
-    .src_last_i      (wr_src_last),
-    .done_valid_o    (wr_done_valid),
-    .done_ready_i    (wr_done_ready),
-    .done_o          (wr_done),
-    .m_axi_awid_o    (m_axi_awid_o),
-    .m_axi_awaddr_o  (m_axi_awaddr_o),
-    .m_axi_awlen_o   (m_axi_awlen_o),
-    .m_axi_awsize_o  (m_axi_awsize_o),
-    .m_axi_awburst_o (m_axi_awburst_o),
-    .m_axi_awlock_o  (m_axi_awlock_o),
-    .m_axi_awcache_o (m_axi_awcache_o),
-    .m_axi_awprot_o  (m_axi_awprot_o),
-    .m_axi_awqos_o   (m_axi_awqos_o),
-    .m_axi_awregion_o(m_axi_awregion_o),
-    .m_axi_awvalid_o (m_axi_awvalid_o),
-    .m_axi_awready_i (m_axi_awready_i),
-    .m_axi_wdata_o   (m_axi_wdata_o),
-    .m_axi_wstrb_o   (m_axi_wstrb_o),
-    .m_axi_wlast_o   (m_axi_wlast_o),
-    .m_axi_wvalid_o  (m_axi_wvalid_o),
-    .m_axi_wready_i  (m_axi_wready_i),
-    .m_axi_bid_i     (m_axi_bid_i),
-    .m_axi_bresp_i   (m_axi_bresp_i),
-    .m_axi_bvalid_i  (m_axi_bvalid_i),
-    .m_axi_bready_o  (m_axi_bready_o),
-    .ras_inj_single_i(1'b0),
-    .ras_inj_double_i(1'b0),
-    .ras_corr_o      (),
-    .ras_uncorr_o    (),
-    .idle_o          (wdma_idle)
+      .clk_i           (aclk_i),
+      .rst_ni          (a_rst_n),
+      .cmd_valid_i     (wr_cmd_valid),
+      .cmd_ready_o     (wr_cmd_ready),
+      .cmd_i           (wr_cmd),
+      .src_valid_i     (wr_src_valid),
+      .src_ready_o     (wr_src_ready),
+      .src_data_i      (wr_src_data),
+      .src_keep_i      (wr_src_keep),
+      .src_last_i      (wr_src_last),
+      .done_valid_o    (wr_done_valid),
+      .done_ready_i    (wr_done_ready),
+      .done_o          (wr_done),
+      .m_axi_awid_o    (m_axi_awid_o),
+      .m_axi_awaddr_o  (m_axi_awaddr_o),
+      .m_axi_awlen_o   (m_axi_awlen_o),
+      .m_axi_awsize_o  (m_axi_awsize_o),
+      .m_axi_awburst_o (m_axi_awburst_o),
+      .m_axi_awlock_o  (m_axi_awlock_o),
+      .m_axi_awcache_o (m_axi_awcache_o),
+      .m_axi_awprot_o  (m_axi_awprot_o),
+      .m_axi_awqos_o   (m_axi_awqos_o),
+      .m_axi_awregion_o(m_axi_awregion_o),
+      .m_axi_awvalid_o (m_axi_awvalid_o),
+      .m_axi_awready_i (m_axi_awready_i),
+      .m_axi_wdata_o   (m_axi_wdata_o),
+      .m_axi_wstrb_o   (m_axi_wstrb_o),
+      .m_axi_wlast_o   (m_axi_wlast_o),
+      .m_axi_wvalid_o  (m_axi_wvalid_o),
+      .m_axi_wready_i  (m_axi_wready_i),
+      .m_axi_bid_i     (m_axi_bid_i),
+      .m_axi_bresp_i   (m_axi_bresp_i),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
+      .ras_inj_single_i(1'b0),
+      .ras_inj_double_i(1'b0),
+      .ras_corr_o      (),
+      .ras_uncorr_o    (),
+      .idle_o          (wdma_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Queue manager and completion writer
   // ---------------------------------------------------------------------------------------------
-  logic             qm_job_valid;
-  logic             qm_job_ready;
-  job_t             qm_job;
-  logic             cpl_valid;
-  logic             cpl_ready;
-  job_id_t          cpl_id;
-  status_e          cpl_status;
-  logic [LEN_W-1:0] cpl_out_bytes;
-  logic [TAG_W-1:0] cpl_tag;
-  logic [7:0]       cpl_opcode;
-  logic [31:0]      cpl_detail;
-  logic              cplw_valid;
-  logic              cplw_ready;
-  logic [ADDR_W-1:0] cplw_addr;
-  cpl_t              cplw_cpl;
-  logic [QUEUE_W-1:0] cplw_queue;
-  logic              cplw_done_valid;
-  logic              cplw_done_ready;
-  logic [QUEUE_W-1:0] cplw_done_queue;
-  status_e           cplw_done_status;
-  logic              qmgr_idle;
+  logic                  qm_job_valid;
+  logic                  qm_job_ready;
+  job_t                  qm_job;
+  logic                  cpl_valid;
+  logic                  cpl_ready;
+  job_id_t               cpl_id;
+  status_e               cpl_status;
+  logic    [  LEN_W-1:0] cpl_out_bytes;
+  logic    [  TAG_W-1:0] cpl_tag;
+  logic    [        7:0] cpl_opcode;
+  logic    [       31:0] cpl_detail;
+  logic                  cplw_valid;
+  logic                  cplw_ready;
+  logic    [ ADDR_W-1:0] cplw_addr;
+  cpl_t                  cplw_cpl;
+  logic    [QUEUE_W-1:0] cplw_queue;
+  logic                  cplw_done_valid;
+  logic                  cplw_done_ready;
+  logic    [QUEUE_W-1:0] cplw_done_queue;
+  status_e               cplw_done_status;
+  logic                  qmgr_idle;
 
   hce_qmgr #(
-    .NumQueues    (NumQueues),
-    .DataWidth    (DataWidth),
-    .PrefetchDepth(4)
+      .NumQueues    (NumQueues),
+      .DataWidth    (DataWidth),
+      .PrefetchDepth(4)
   ) u_qmgr (
-    .clk_i             (aclk_i),
-    .rst_ni            (a_rst_n),
-    .csr_qmgr_ctrl_i   (csr_qmgr_ctrl),
-    .csr_qmgr_cfg_i    (csr_qmgr_cfg),
-    .csr_qmgr_cmd_i    (csr_qmgr_cmd),
-    .qmgr_csr_sts_o    (qmgr_csr_sts),
-    .qmgr_csr_glb_o    (qmgr_csr_glb),
-    .rdma_cmd_valid_o  (rd_cmd_valid[0]),
-    .rdma_cmd_ready_i  (rd_cmd_ready[0]),
-    .rdma_cmd_o        (rd_cmd[0]),
-    .rdma_valid_i      (rd_out_valid[0]),
-    .rdma_ready_o      (rd_out_ready[0]),
-    .rdma_data_i       (rd_out_data[0]),
-    .rdma_keep_i       (rd_out_keep[0]),
-    .rdma_last_i       (rd_out_last[0]),
-    .rdma_poison_i     (rd_out_poison[0]),
-    .rdma_status_i     (rd_out_status[0]),
-    .job_valid_o       (qm_job_valid),
-    .job_ready_i       (qm_job_ready),
-    .job_o             (qm_job),
-    .cpl_valid_i       (cpl_valid),
-    .cpl_ready_o       (cpl_ready),
-    .cpl_id_i          (cpl_id),
-    .cpl_status_i      (cpl_status),
-    .cpl_out_bytes_i   (cpl_out_bytes),
-    .cpl_tag_i         (cpl_tag),
-    .cpl_opcode_i      (cpl_opcode),
-    .cpl_detail_i      (cpl_detail),
-    .cplw_valid_o      (cplw_valid),
-    .cplw_ready_i      (cplw_ready),
-    .cplw_addr_o       (cplw_addr),
-    .cplw_cpl_o        (cplw_cpl),
-    .cplw_queue_o      (cplw_queue),
-    .cplw_done_valid_i (cplw_done_valid),
-    .cplw_done_ready_o (cplw_done_ready),
-    .cplw_done_queue_i (cplw_done_queue),
-    .cplw_done_status_i(cplw_done_status),
-    .ras_inj_single_i  (1'b0),
-    .ras_inj_double_i  (1'b0),
-    .ras_corr_o        (),
-    .ras_uncorr_o      (),
-    .irq_cq_o          (irq_cq_o),
-    .irq_err_o         (irq_err_o),
-    .idle_o            (qmgr_idle)
+      .clk_i             (aclk_i),
+      .rst_ni            (a_rst_n),
+      .csr_qmgr_ctrl_i   (csr_qmgr_ctrl),
+      .csr_qmgr_cfg_i    (csr_qmgr_cfg),
+      .csr_qmgr_cmd_i    (csr_qmgr_cmd),
+      .qmgr_csr_sts_o    (qmgr_csr_sts),
+      .qmgr_csr_glb_o    (qmgr_csr_glb),
+      .rdma_cmd_valid_o  (rd_cmd_valid[0]),
+      .rdma_cmd_ready_i  (rd_cmd_ready[0]),
+      .rdma_cmd_o        (rd_cmd[0]),
+      .rdma_valid_i      (rd_out_valid[0]),
+      .rdma_ready_o      (rd_out_ready[0]),
+      .rdma_data_i       (rd_out_data[0]),
+      .rdma_keep_i       (rd_out_keep[0]),
+      .rdma_last_i       (rd_out_last[0]),
+      .rdma_poison_i     (rd_out_poison[0]),
+      .rdma_status_i     (rd_out_status[0]),
+      .job_valid_o       (qm_job_valid),
+      .job_ready_i       (qm_job_ready),
+      .job_o             (qm_job),
+      .cpl_valid_i       (cpl_valid),
+      .cpl_ready_o       (cpl_ready),
+      .cpl_id_i          (cpl_id),
+      .cpl_status_i      (cpl_status),
+      .cpl_out_bytes_i   (cpl_out_bytes),
+      .cpl_tag_i         (cpl_tag),
+      .cpl_opcode_i      (cpl_opcode),
+      .cpl_detail_i      (cpl_detail),
+      .cplw_valid_o      (cplw_valid),
+      .cplw_ready_i      (cplw_ready),
+      .cplw_addr_o       (cplw_addr),
+      .cplw_cpl_o        (cplw_cpl),
+      .cplw_queue_o      (cplw_queue),
+      .cplw_done_valid_i (cplw_done_valid),
+      .cplw_done_ready_o (cplw_done_ready),
+      .cplw_done_queue_i (cplw_done_queue),
+      .cplw_done_status_i(cplw_done_status),
+      .ras_inj_single_i  (1'b0),
+      .ras_inj_double_i  (1'b0),
+      .ras_corr_o        (),
+      .ras_uncorr_o      (),
+      .irq_cq_o          (irq_cq_o),
+      .irq_err_o         (irq_err_o),
+      .idle_o            (qmgr_idle)
   );
 
   hce_cpl_writer #(
-    .PendDepth(8)
+      .PendDepth(8)
   ) u_cpl_writer (
-    .clk_i          (aclk_i),
-    .rst_ni         (a_rst_n),
-    .cpl_valid_i    (cplw_valid),
-    .cpl_ready_o    (cplw_ready),
-    .cpl_addr_i     (cplw_addr),
-    .cpl_i          (cplw_cpl),
-    .cpl_queue_i    (cplw_queue),
-    .wr_cmd_valid_o (wr_cmd_valid[0]),
-    .wr_cmd_ready_i (wr_cmd_ready[0]),
-    .wr_cmd_o       (wr_cmd[0]),
-    .wr_src_valid_o (wr_src_valid[0]),
-    .wr_src_ready_i (wr_src_ready[0]),
-    .wr_src_data_o  (wr_src_data[0]),
-    .wr_src_keep_o  (wr_src_keep[0]),
-    .wr_src_last_o  (wr_src_last[0]),
-    .wr_done_valid_i(wr_done_valid[0]),
-    .wr_done_ready_o(wr_done_ready[0]),
-    .wr_done_i      (wr_done[0]),
-    .done_valid_o   (cplw_done_valid),
-    .done_ready_i   (cplw_done_ready),
-    .done_queue_o   (cplw_done_queue),
-    .done_status_o  (cplw_done_status)
+      .clk_i          (aclk_i),
+      .rst_ni         (a_rst_n),
+      .cpl_valid_i    (cplw_valid),
+      .cpl_ready_o    (cplw_ready),
+      .cpl_addr_i     (cplw_addr),
+      .cpl_i          (cplw_cpl),
+      .cpl_queue_i    (cplw_queue),
+      .wr_cmd_valid_o (wr_cmd_valid[0]),
+      .wr_cmd_ready_i (wr_cmd_ready[0]),
+      .wr_cmd_o       (wr_cmd[0]),
+      .wr_src_valid_o (wr_src_valid[0]),
+      .wr_src_ready_i (wr_src_ready[0]),
+      .wr_src_data_o  (wr_src_data[0]),
+      .wr_src_keep_o  (wr_src_keep[0]),
+      .wr_src_last_o  (wr_src_last[0]),
+      .wr_done_valid_i(wr_done_valid[0]),
+      .wr_done_ready_o(wr_done_ready[0]),
+      .wr_done_i      (wr_done[0]),
+      .done_valid_o   (cplw_done_valid),
+      .done_ready_i   (cplw_done_ready),
+      .done_queue_o   (cplw_done_queue),
+      .done_status_o  (cplw_done_status)
   );
 
   // ---------------------------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------------------------
-  logic      [NumCores-1:0] br_job_valid;
-  logic      [NumCores-1:0] br_job_ready;
-  eng_job_t                 br_job;
-  logic      [NumCores-1:0] br_out_valid;
-  logic      [NumCores-1:0] br_out_ready;
-  ebeat_t    [NumCores-1:0] br_out;
-  logic      [NumCores-1:0] br_sts_valid;
-  logic      [NumCores-1:0] br_sts_ready;
-  eng_sts_t  [NumCores-1:0] br_sts;
-  logic      [NumCores-1:0][1:0] br_rderr_valid;
-  logic      [NumCores-1:0][1:0] br_rderr_ready;
-  status_e   [NumCores-1:0][1:0] br_rderr_status;
-  logic      [NumCores-1:0] br_idle;
-  logic      [NumCores-1:0] disp_rd_valid;
-  logic      [NumCores-1:0] disp_rd_ready;
-  rd_cmd_t                  disp_rd_cmd;
-  logic      [NumCores-1:0] disp_rderr_valid;
-  logic      [NumCores-1:0] disp_rderr_ready;
-  status_e   [NumCores-1:0] disp_rderr_status;
-  logic                     disp_idle;
+  logic     [NumCores-1:0]      br_job_valid;
+  logic     [NumCores-1:0]      br_job_ready;
+  eng_job_t                     br_job;
+  logic     [NumCores-1:0]      br_out_valid;
+  logic     [NumCores-1:0]      br_out_ready;
+  ebeat_t   [NumCores-1:0]      br_out;
+  logic     [NumCores-1:0]      br_sts_valid;
+  logic     [NumCores-1:0]      br_sts_ready;
+  eng_sts_t [NumCores-1:0]      br_sts;
+  logic     [NumCores-1:0][1:0] br_rderr_valid;
+  logic     [NumCores-1:0][1:0] br_rderr_ready;
+  status_e  [NumCores-1:0][1:0] br_rderr_status;
+  logic     [NumCores-1:0]      br_idle;
+  logic     [NumCores-1:0]      disp_rd_valid;
+  logic     [NumCores-1:0]      disp_rd_ready;
+  rd_cmd_t                      disp_rd_cmd;
+  logic     [NumCores-1:0]      disp_rderr_valid;
+  logic     [NumCores-1:0]      disp_rderr_ready;
+  status_e  [NumCores-1:0]      disp_rderr_status;
+  logic                         disp_idle;
 
   hce_disp #(
-    .NumCores(NumCores),
-    .NumKeys (Cfg.num_keys),
-    .MaxJobs (2)
+      .NumCores(NumCores),
+      .NumKeys (Cfg.num_keys),
+      .MaxJobs (2)
   ) u_disp (
-    .clk_i          (aclk_i),
-    .rst_ni         (a_rst_n),
-    .job_valid_i    (qm_job_valid),
-    .job_ready_o    (qm_job_ready),
-    .job_i          (qm_job),
-    .eng_job_valid_o(br_job_valid),
-    .eng_job_ready_i(br_job_ready),
-    .eng_job_o      (br_job),
-    .eng_out_valid_i(br_out_valid),
-    .eng_out_ready_o(br_out_ready),
-    .eng_out_i      (br_out),
-    .eng_sts_valid_i(br_sts_valid),
-    .eng_sts_ready_o(br_sts_ready),
-    .eng_sts_i      (br_sts),
-    .rderr_valid_i  (disp_rderr_valid),
-    .rderr_ready_o  (disp_rderr_ready),
-    .rderr_status_i (disp_rderr_status),
-    .rd_cmd_valid_o (disp_rd_valid),
-    .rd_cmd_ready_i (disp_rd_ready),
-    .rd_cmd_o       (disp_rd_cmd),
-    .wr_cmd_valid_o (wr_cmd_valid[NumSources-1:1]),
-    .wr_cmd_ready_i (wr_cmd_ready[NumSources-1:1]),
-    .wr_cmd_o       (wr_cmd[NumSources-1:1]),
-    .wr_src_valid_o (wr_src_valid[NumSources-1:1]),
-    .wr_src_ready_i (wr_src_ready[NumSources-1:1]),
-    .wr_src_data_o  (wr_src_data[NumSources-1:1]),
-    .wr_src_keep_o  (wr_src_keep[NumSources-1:1]),
-    .wr_src_last_o  (wr_src_last[NumSources-1:1]),
-    .wr_done_valid_i(wr_done_valid[NumSources-1:1]),
-    .wr_done_ready_o(wr_done_ready[NumSources-1:1]),
-    .wr_done_i      (wr_done[NumSources-1:1]),
-    .cpl_valid_o    (cpl_valid),
-    .cpl_ready_i    (cpl_ready),
-    .cpl_id_o       (cpl_id),
-    .cpl_status_o   (cpl_status),
-    .cpl_out_bytes_o(cpl_out_bytes),
-    .cpl_tag_o      (cpl_tag),
-    .cpl_opcode_o   (cpl_opcode),
-    .cpl_detail_o   (cpl_detail),
-    .idle_o         (disp_idle)
+      .clk_i          (aclk_i),
+      .rst_ni         (a_rst_n),
+      .job_valid_i    (qm_job_valid),
+      .job_ready_o    (qm_job_ready),
+      .job_i          (qm_job),
+      .eng_job_valid_o(br_job_valid),
+      .eng_job_ready_i(br_job_ready),
+      .eng_job_o      (br_job),
+      .eng_out_valid_i(br_out_valid),
+      .eng_out_ready_o(br_out_ready),
+      .eng_out_i      (br_out),
+      .eng_sts_valid_i(br_sts_valid),
+      .eng_sts_ready_o(br_sts_ready),
+      .eng_sts_i      (br_sts),
+      .rderr_valid_i  (disp_rderr_valid),
+      .rderr_ready_o  (disp_rderr_ready),
+      .rderr_status_i (disp_rderr_status),
+      .rd_cmd_valid_o (disp_rd_valid),
+      .rd_cmd_ready_i (disp_rd_ready),
+      .rd_cmd_o       (disp_rd_cmd),
+      .wr_cmd_valid_o (wr_cmd_valid[NumSources-1:1]),
+      .wr_cmd_ready_i (wr_cmd_ready[NumSources-1:1]),
+      .wr_cmd_o       (wr_cmd[NumSources-1:1]),
+      .wr_src_valid_o (wr_src_valid[NumSources-1:1]),
+      .wr_src_ready_i (wr_src_ready[NumSources-1:1]),
+      .wr_src_data_o  (wr_src_data[NumSources-1:1]),
+      .wr_src_keep_o  (wr_src_keep[NumSources-1:1]),
+      .wr_src_last_o  (wr_src_last[NumSources-1:1]),
+      .wr_done_valid_i(wr_done_valid[NumSources-1:1]),
+      .wr_done_ready_o(wr_done_ready[NumSources-1:1]),
+      .wr_done_i      (wr_done[NumSources-1:1]),
+      .cpl_valid_o    (cpl_valid),
+      .cpl_ready_i    (cpl_ready),
+      .cpl_id_o       (cpl_id),
+      .cpl_status_o   (cpl_status),
+      .cpl_out_bytes_o(cpl_out_bytes),
+      .cpl_tag_o      (cpl_tag),
+      .cpl_opcode_o   (cpl_opcode),
+      .cpl_detail_o   (cpl_detail),
+      .idle_o         (disp_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -480,24 +480,24 @@ module hce_top #(
     localparam int unsigned Lane0Client = 1 + 2 * c;
     localparam int unsigned Lane1Client = 2 + 2 * c;
 
-    eng_job_t          e_job;
-    logic              e_job_valid;
-    logic              e_job_ready;
-    logic   [1:0]      e_dat_valid;
-    logic   [1:0]      e_dat_ready;
-    ebeat_t [1:0]      e_dat;
-    logic              e_out_valid;
-    logic              e_out_ready;
-    ebeat_t            e_out;
-    logic              e_sts_valid;
-    logic              e_sts_ready;
-    eng_sts_t          e_sts;
-    logic              e_abort;
-    logic              e_idle;
-    logic              e_key_req_valid;
-    key_req_t          e_key_req;
-    logic              e_key_rsp_valid_q;
-    key_rsp_t          e_key_rsp_q;
+    eng_job_t       e_job;
+    logic           e_job_valid;
+    logic           e_job_ready;
+    logic     [1:0] e_dat_valid;
+    logic     [1:0] e_dat_ready;
+    ebeat_t   [1:0] e_dat;
+    logic           e_out_valid;
+    logic           e_out_ready;
+    ebeat_t         e_out;
+    logic           e_sts_valid;
+    logic           e_sts_ready;
+    eng_sts_t       e_sts;
+    logic           e_abort;
+    logic           e_idle;
+    logic           e_key_req_valid;
+    key_req_t       e_key_req;
+    logic           e_key_rsp_valid_q;
+    key_rsp_t       e_key_rsp_q;
 
     // Lane 0 read commands come from the dispatcher; lane 1 carries dual-lane pairs, which the
     // dispatcher does not form yet, so its client never gets a command.
@@ -507,85 +507,85 @@ module hce_top #(
     assign rd_cmd_valid[Lane1Client] = 1'b0;
     assign rd_cmd[Lane1Client]       = '0;
 
-    assign disp_rderr_valid[c]     = br_rderr_valid[c][0];
-    assign disp_rderr_status[c]    = br_rderr_status[c][0];
-    assign br_rderr_ready[c][0]    = disp_rderr_ready[c];
-    assign br_rderr_ready[c][1]    = 1'b1;
+    assign disp_rderr_valid[c]       = br_rderr_valid[c][0];
+    assign disp_rderr_status[c]      = br_rderr_status[c][0];
+    assign br_rderr_ready[c][0]      = disp_rderr_ready[c];
+    assign br_rderr_ready[c][1]      = 1'b1;
 
     hce_eng_bridge #(
-      .DataWidth(DataWidth),
-      .DatDepth (16),
-      .RetDepth (16)
+        .DataWidth(DataWidth),
+        .DatDepth (16),
+        .RetDepth (16)
     ) u_bridge (
-      .aclk_i          (aclk_i),
-      .arst_ni         (a_rst_n),
-      .a_job_valid_i   (br_job_valid[c]),
-      .a_job_ready_o   (br_job_ready[c]),
-      .a_job_i         (br_job),
-      .a_dat_valid_i   ({rd_out_valid[Lane1Client], rd_out_valid[Lane0Client]}),
-      .a_dat_ready_o   ({rd_out_ready[Lane1Client], rd_out_ready[Lane0Client]}),
-      .a_dat_data_i    ({rd_out_data[Lane1Client], rd_out_data[Lane0Client]}),
-      .a_dat_keep_i    ({rd_out_keep[Lane1Client], rd_out_keep[Lane0Client]}),
-      .a_dat_last_i    ({rd_out_last[Lane1Client], rd_out_last[Lane0Client]}),
-      .a_dat_poison_i  ({rd_out_poison[Lane1Client], rd_out_poison[Lane0Client]}),
-      .a_dat_status_i  ({rd_out_status[Lane1Client], rd_out_status[Lane0Client]}),
-      .a_rderr_valid_o (br_rderr_valid[c]),
-      .a_rderr_ready_i (br_rderr_ready[c]),
-      .a_rderr_status_o(br_rderr_status[c]),
-      .a_out_valid_o   (br_out_valid[c]),
-      .a_out_ready_i   (br_out_ready[c]),
-      .a_out_beat_o    (br_out[c]),
-      .a_sts_valid_o   (br_sts_valid[c]),
-      .a_sts_ready_i   (br_sts_ready[c]),
-      .a_sts_o         (br_sts[c]),
-      .a_abort_i       (csr_abort),
-      .a_idle_o        (br_idle[c]),
-      .eclk_i          (eclk_i),
-      .erst_ni         (e_rst_n),
-      .e_job_valid_o   (e_job_valid),
-      .e_job_ready_i   (e_job_ready),
-      .e_job_o         (e_job),
-      .e_dat_valid_o   (e_dat_valid),
-      .e_dat_ready_i   (e_dat_ready),
-      .e_dat_o         (e_dat),
-      .e_out_valid_i   (e_out_valid),
-      .e_out_ready_o   (e_out_ready),
-      .e_out_i         (e_out),
-      .e_sts_valid_i   (e_sts_valid),
-      .e_sts_ready_o   (e_sts_ready),
-      .e_sts_i         (e_sts),
-      .e_abort_o       (e_abort),
-      .e_idle_i        (e_idle)
+        .aclk_i          (aclk_i),
+        .arst_ni         (a_rst_n),
+        .a_job_valid_i   (br_job_valid[c]),
+        .a_job_ready_o   (br_job_ready[c]),
+        .a_job_i         (br_job),
+        .a_dat_valid_i   ({rd_out_valid[Lane1Client], rd_out_valid[Lane0Client]}),
+        .a_dat_ready_o   ({rd_out_ready[Lane1Client], rd_out_ready[Lane0Client]}),
+        .a_dat_data_i    ({rd_out_data[Lane1Client], rd_out_data[Lane0Client]}),
+        .a_dat_keep_i    ({rd_out_keep[Lane1Client], rd_out_keep[Lane0Client]}),
+        .a_dat_last_i    ({rd_out_last[Lane1Client], rd_out_last[Lane0Client]}),
+        .a_dat_poison_i  ({rd_out_poison[Lane1Client], rd_out_poison[Lane0Client]}),
+        .a_dat_status_i  ({rd_out_status[Lane1Client], rd_out_status[Lane0Client]}),
+        .a_rderr_valid_o (br_rderr_valid[c]),
+        .a_rderr_ready_i (br_rderr_ready[c]),
+        .a_rderr_status_o(br_rderr_status[c]),
+        .a_out_valid_o   (br_out_valid[c]),
+        .a_out_ready_i   (br_out_ready[c]),
+        .a_out_beat_o    (br_out[c]),
+        .a_sts_valid_o   (br_sts_valid[c]),
+        .a_sts_ready_i   (br_sts_ready[c]),
+        .a_sts_o         (br_sts[c]),
+        .a_abort_i       (csr_abort),
+        .a_idle_o        (br_idle[c]),
+        .eclk_i          (eclk_i),
+        .erst_ni         (e_rst_n),
+        .e_job_valid_o   (e_job_valid),
+        .e_job_ready_i   (e_job_ready),
+        .e_job_o         (e_job),
+        .e_dat_valid_o   (e_dat_valid),
+        .e_dat_ready_i   (e_dat_ready),
+        .e_dat_o         (e_dat),
+        .e_out_valid_i   (e_out_valid),
+        .e_out_ready_o   (e_out_ready),
+        .e_out_i         (e_out),
+        .e_sts_valid_i   (e_sts_valid),
+        .e_sts_ready_o   (e_sts_ready),
+        .e_sts_i         (e_sts),
+        .e_abort_o       (e_abort),
+        .e_idle_i        (e_idle)
     );
 
     hce_engine #(
-      .CoreIndex(c)
+        .CoreIndex(c)
     ) u_engine (
-      .clk_i           (eclk_i),
-      .rst_ni          (e_rst_n),
-      .job_valid_i     (e_job_valid),
-      .job_ready_o     (e_job_ready),
-      .job_i           (e_job),
-      .dat_valid_i     (e_dat_valid),
-      .dat_ready_o     (e_dat_ready),
-      .dat_i           (e_dat),
-      .key_req_valid_o (e_key_req_valid),
-      .key_req_ready_i (1'b1),
-      .key_req_o       (e_key_req),
-      .key_rsp_valid_i (e_key_rsp_valid_q),
-      .key_rsp_i       (e_key_rsp_q),
-      .key_zeroize_i   (1'b0),
-      .out_valid_o     (e_out_valid),
-      .out_ready_i     (e_out_ready),
-      .out_o           (e_out),
-      .sts_valid_o     (e_sts_valid),
-      .sts_ready_i     (e_sts_ready),
-      .sts_o           (e_sts),
-      .abort_i         (e_abort),
-      .idle_o          (e_idle),
-      .ras_inj_valid_i (1'b0),
-      .ras_inj_lane_i  ('0),
-      .ras_parity_err_o()
+        .clk_i           (eclk_i),
+        .rst_ni          (e_rst_n),
+        .job_valid_i     (e_job_valid),
+        .job_ready_o     (e_job_ready),
+        .job_i           (e_job),
+        .dat_valid_i     (e_dat_valid),
+        .dat_ready_o     (e_dat_ready),
+        .dat_i           (e_dat),
+        .key_req_valid_o (e_key_req_valid),
+        .key_req_ready_i (1'b1),
+        .key_req_o       (e_key_req),
+        .key_rsp_valid_i (e_key_rsp_valid_q),
+        .key_rsp_i       (e_key_rsp_q),
+        .key_zeroize_i   (1'b0),
+        .out_valid_o     (e_out_valid),
+        .out_ready_i     (e_out_ready),
+        .out_o           (e_out),
+        .sts_valid_o     (e_sts_valid),
+        .sts_ready_i     (e_sts_ready),
+        .sts_o           (e_sts),
+        .abort_i         (e_abort),
+        .idle_o          (e_idle),
+        .ras_inj_valid_i (1'b0),
+        .ras_inj_lane_i  ('0),
+        .ras_parity_err_o()
     );
 
     // The key store is a later unit: until it is built, every key request is answered with

@@ -1,0 +1,23 @@
+# Every bound checker of the block, for simulations of hce_top: the common cells' checkers,
+# then each unit's checker and bind file, then the top-level port checker.
+-f dv/assert/assert.f
+dv/assert/hce_engine_port_chk.sv
+dv/assert/hce_engine_bind.sv
+dv/assert/hce_core_chk.sv
+dv/assert/hce_core_bind.sv
+dv/assert/hce_pad_chk.sv
+dv/assert/hce_pad_bind.sv
+dv/assert/hce_rdma_chk.sv
+dv/assert/hce_rdma_bind.sv
+dv/assert/hce_wdma_chk.sv
+dv/assert/hce_cpl_writer_chk.sv
+dv/assert/hce_wdma_bind.sv
+dv/assert/hce_qmgr_chk.sv
+dv/assert/hce_qmgr_queue_chk.sv
+dv/assert/hce_qmgr_bind.sv
+dv/assert/hce_csr_chk.sv
+dv/assert/hce_csr_bind.sv
+dv/assert/hce_disp_retire_chk.sv
+dv/assert/hce_disp_bind.sv
+dv/assert/hce_top_port_chk.sv
+dv/assert/hce_top_bind.sv
