@@ -130,7 +130,7 @@ module hce_csr #(
   // CAP_ALGS: the modes and features of this release as built, the same in every
   // configuration. Modes 0-5 (SHA-2) and 8-19 (SHA-3, SHAKE, cSHAKE, KMAC, KMACXOF) are in the
   // engine, and so is HMAC; dual-lane pairing, chain and tree jobs, multi-part sessions and
-  // the key store are not built yet and read 0, so that software does not submit them.
+  // the key store are not in this release and read 0, so that software does not submit them.
   localparam logic [19:0] CAP_MODES = 20'hF_FF3F;
   localparam logic CAP_HMAC = 1'b1;
   localparam logic CAP_DUAL_LANE = 1'b0;

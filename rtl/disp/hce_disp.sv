@@ -314,7 +314,7 @@ module hce_disp #(
 
   always_comb begin
     rd_cmd_o        = '0;
-    rd_cmd_o.client = 4'(1 + 2 * 32'(core_q));
+    rd_cmd_o.client = $bits(rd_cmd_o.client)'(RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * 32'(core_q));
     if (send_cust) begin
       rd_cmd_o.addr = iss_cust.cust_addr;
       rd_cmd_o.len  = LEN_W'(iss_cust_len_q);

@@ -329,6 +329,11 @@ package hce_pkg;
   // ---------------------------------------------------------------------------------------------
   // Read DMA and write DMA commands (aclk)
   // ---------------------------------------------------------------------------------------------
+  // Read DMA client numbers: 0 the descriptor fetch, then two per core (lane 0, lane 1).
+  localparam int unsigned RD_CLIENT_DESC = 0;
+  localparam int unsigned RD_CLIENT_CORE0 = 1;
+  localparam int unsigned RD_CLIENTS_PER_CORE = 2;
+
   // Read command: one contiguous byte range, any alignment, delivered to client `client` as a
   // packed byte stream. last marks the final range of a client's job (the stream's last beat).
   typedef struct packed {

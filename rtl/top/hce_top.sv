@@ -104,6 +104,13 @@ module hce_top #(
   localparam int unsigned NumClients = 1 + 2 * NumCores;  // descriptor fetch, core lanes
   localparam int unsigned NumSources = 1 + NumCores;  // completion writer, cores
   localparam int unsigned KeepW = $clog2(DataWidth / 8 + 1);
+  // Sizes of the top level's own choosing, named here rather than at the instances.
+  localparam int unsigned CsrAddrW = 12;  // AXI4-Lite address bits: one 4 KiB register window
+  localparam int unsigned PrefetchDepth = 4;  // descriptors prefetched per queue
+  localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
+  localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core (dispatcher, retire)
+  localparam int unsigned BridgeDatDepth = 16;  // engine beats per lane crossing FIFO
+  localparam int unsigned BridgeRetDepth = 16;  // entries of the engine return crossing FIFO
 
   if (Config != CONFIG_DATACENTER_ROT && Config != CONFIG_SECURE_BOOT) begin : gen_cfg_check
     $error("hce_top: Config must be CONFIG_DATACENTER_ROT or CONFIG_SECURE_BOOT");
@@ -147,7 +154,7 @@ module hce_top #(
       .RdOutstanding (Cfg.rd_outstanding),
       .WrOutstanding (Cfg.wr_outstanding),
       .TreeStackDepth(Cfg.tree_stack_depth),
-      .AddrWidth     (12)
+      .AddrWidth     (CsrAddrW)
   ) u_csr (
       .clk_i           (aclk_i),
       .rst_ni          (a_rst_n),
@@ -327,7 +334,7 @@ module hce_top #(
   hce_qmgr #(
       .NumQueues    (NumQueues),
       .DataWidth    (DataWidth),
-      .PrefetchDepth(4)
+      .PrefetchDepth(PrefetchDepth)
   ) u_qmgr (
       .clk_i             (aclk_i),
       .rst_ni            (a_rst_n),
@@ -376,7 +383,7 @@ module hce_top #(
   );
 
   hce_cpl_writer #(
-      .PendDepth(8)
+      .PendDepth(CplPendDepth)
   ) u_cpl_writer (
       .clk_i          (aclk_i),
       .rst_ni         (a_rst_n),
@@ -429,7 +436,7 @@ module hce_top #(
   hce_disp #(
       .NumCores(NumCores),
       .NumKeys (Cfg.num_keys),
-      .MaxJobs (2)
+      .MaxJobs (CoreMaxJobs)
   ) u_disp (
       .clk_i          (aclk_i),
       .rst_ni         (a_rst_n),
@@ -477,8 +484,8 @@ module hce_top #(
   // Engines, each behind its bridge
   // ---------------------------------------------------------------------------------------------
   for (genvar c = 0; c < NumCores; c++) begin : gen_core
-    localparam int unsigned Lane0Client = 1 + 2 * c;
-    localparam int unsigned Lane1Client = 2 + 2 * c;
+    localparam int unsigned Lane0Client = RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * c;
+    localparam int unsigned Lane1Client = Lane0Client + 1;
 
     eng_job_t       e_job;
     logic           e_job_valid;
@@ -514,8 +521,8 @@ module hce_top #(
 
     hce_eng_bridge #(
         .DataWidth(DataWidth),
-        .DatDepth (16),
-        .RetDepth (16)
+        .DatDepth (BridgeDatDepth),
+        .RetDepth (BridgeRetDepth)
     ) u_bridge (
         .aclk_i          (aclk_i),
         .arst_ni         (a_rst_n),
@@ -588,8 +595,8 @@ module hce_top #(
         .ras_parity_err_o()
     );
 
-    // The key store is a later unit: until it is built, every key request is answered with
-    // ST_KEY_EMPTY one cycle later, so MAC jobs end with that status and never hang.
+    // No key store in this release: every key request is answered with ST_KEY_EMPTY one
+    // cycle later, so MAC jobs end with that status and never hang.
     always_ff @(posedge eclk_i or negedge e_rst_n) begin
       if (!e_rst_n) begin
         e_key_rsp_valid_q <= 1'b0;
@@ -613,7 +620,7 @@ module hce_top #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Key port: the key store is a later unit; no key is accepted until it is built
+  // Key port: no key store in this release, so no key is accepted
   // ---------------------------------------------------------------------------------------------
   assign key_ready_o = 1'b0;
 
