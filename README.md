@@ -89,8 +89,12 @@ Each figure names the make target that measured it; the limits are the specifica
 | Unified core alone at eclk 400 MHz, ASAP7 slow corner: worst setup slack | +235.9 ps | 0 or more | `make synth` (51,588 cells, 6,707 um2; doc/core.rst) |
 
 The dual-lane figure is measured on the engine with pairs given to it directly; at the top
-level the dispatcher does not pair jobs yet (see below). `make test` prints every figure as a
-`PERF <metric> <value> <unit> limit <limit>` line.
+level the dispatcher does not pair jobs yet (see below). Each test writes its figure as a
+`PERF <metric> <value> <unit> limit <limit>` line and fails if the limit is missed: `make test`
+prints the engine's lines; the top-level lines are in `build/top_datacenter_rot/report_grp_perf.txt`
+after the run (`pytest -rA dv/top` prints them too). The latency is counted from the doorbell's
+AXI4-Lite W handshake to the write response of the completion record; the figure is the
+largest of three runs. The last `make test` run on a clean clone took 22 minutes (122 tests).
 
 ## Known issues
 
