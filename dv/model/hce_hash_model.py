@@ -107,7 +107,7 @@ _DIGEST_BYTES = {
     MODE_SHA384: 48, MODE_SHA3_384: 48,
     MODE_SHA512: 64, MODE_SHA3_512: 64,
 }
-_HASHLIB_NAMES = {
+HASHLIB_NAMES = {
     MODE_SHA224: "sha224", MODE_SHA256: "sha256", MODE_SHA384: "sha384",
     MODE_SHA512: "sha512", MODE_SHA512_224: "sha512_224", MODE_SHA512_256: "sha512_256",
     MODE_SHA3_224: "sha3_224", MODE_SHA3_256: "sha3_256", MODE_SHA3_384: "sha3_384",
@@ -170,8 +170,8 @@ def sha2_length_field_bytes(mode):
 def hash_bytes(mode, msg, nbytes, name=b"", custom=b""):
     """Unkeyed output of `mode` over `msg`: nbytes from the start of the digest or XOF."""
     msg = bytes(msg)
-    if mode in _HASHLIB_NAMES:
-        return hashlib.new(_HASHLIB_NAMES[mode], msg).digest()[:nbytes]
+    if mode in HASHLIB_NAMES:
+        return hashlib.new(HASHLIB_NAMES[mode], msg).digest()[:nbytes]
     strength = mode_strength(mode)
     if mode in SHAKE_MODES or (mode in CSHAKE_MODES and not name and not custom):
         # SP 800-185 section 3.3: cSHAKE with empty N and S is SHAKE.

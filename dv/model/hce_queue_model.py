@@ -15,47 +15,51 @@ on different cores), so a record is matched by its submission ring index, while 
 predicted from the completion slot it occupies.
 
 Digests come from the project's engine job model (hce_hash_model: hash_bytes, hmac_bytes,
-kmac_bytes) when it is on the path, otherwise from hashlib (SHA-2, SHA-3, SHAKE) and
-pycryptodome (cSHAKE); see ref_digest().
+kmac_bytes), which also holds the one copy of the package's opcode and mode encodings and mode
+tables that this model uses; see ref_digest() and ref_mac().
 """
 
 from dataclasses import dataclass, field
-import hashlib
 import struct
+
+try:  # imported as part of the dv.model package or with dv/model on the path
+    from . import hce_hash_model as hm
+except ImportError:  # pragma: no cover
+    import hce_hash_model as hm
 
 # -------------------------------------------------------------------------------------------------
 # Encodings of the shared package
 # -------------------------------------------------------------------------------------------------
-OP_NOP = 0x00
-OP_HASH = 0x01
-OP_MAC = 0x02
-OP_CHAIN = 0x03
-OP_TREE = 0x04
-OP_INIT = 0x05
-OP_UPDATE = 0x06
-OP_FINAL = 0x07
-OP_SQUEEZE = 0x08
+OP_NOP = hm.OP_NOP
+OP_HASH = hm.OP_HASH
+OP_MAC = hm.OP_MAC
+OP_CHAIN = hm.OP_CHAIN
+OP_TREE = hm.OP_TREE
+OP_INIT = hm.OP_INIT
+OP_UPDATE = hm.OP_UPDATE
+OP_FINAL = hm.OP_FINAL
+OP_SQUEEZE = hm.OP_SQUEEZE
 OPCODES_DEFINED = {OP_NOP, OP_HASH, OP_MAC, OP_CHAIN, OP_TREE, OP_INIT, OP_UPDATE, OP_FINAL,
                    OP_SQUEEZE}
 
-MODE_SHA224 = 0x00
-MODE_SHA256 = 0x01
-MODE_SHA384 = 0x02
-MODE_SHA512 = 0x03
-MODE_SHA512_224 = 0x04
-MODE_SHA512_256 = 0x05
-MODE_SHA3_224 = 0x08
-MODE_SHA3_256 = 0x09
-MODE_SHA3_384 = 0x0A
-MODE_SHA3_512 = 0x0B
-MODE_SHAKE128 = 0x0C
-MODE_SHAKE256 = 0x0D
-MODE_CSHAKE128 = 0x0E
-MODE_CSHAKE256 = 0x0F
-MODE_KMAC128 = 0x10
-MODE_KMAC256 = 0x11
-MODE_KMACXOF128 = 0x12
-MODE_KMACXOF256 = 0x13
+MODE_SHA224 = hm.MODE_SHA224
+MODE_SHA256 = hm.MODE_SHA256
+MODE_SHA384 = hm.MODE_SHA384
+MODE_SHA512 = hm.MODE_SHA512
+MODE_SHA512_224 = hm.MODE_SHA512_224
+MODE_SHA512_256 = hm.MODE_SHA512_256
+MODE_SHA3_224 = hm.MODE_SHA3_224
+MODE_SHA3_256 = hm.MODE_SHA3_256
+MODE_SHA3_384 = hm.MODE_SHA3_384
+MODE_SHA3_512 = hm.MODE_SHA3_512
+MODE_SHAKE128 = hm.MODE_SHAKE128
+MODE_SHAKE256 = hm.MODE_SHAKE256
+MODE_CSHAKE128 = hm.MODE_CSHAKE128
+MODE_CSHAKE256 = hm.MODE_CSHAKE256
+MODE_KMAC128 = hm.MODE_KMAC128
+MODE_KMAC256 = hm.MODE_KMAC256
+MODE_KMACXOF128 = hm.MODE_KMACXOF128
+MODE_KMACXOF256 = hm.MODE_KMACXOF256
 
 FLAG_IRQ = 0
 FLAG_FENCE = 1
@@ -91,53 +95,25 @@ STATUS_NAMES = {
     0x3F: "ST_ABORTED",
 }
 
-SHA2_MODES = (MODE_SHA224, MODE_SHA256, MODE_SHA384, MODE_SHA512, MODE_SHA512_224,
-              MODE_SHA512_256)
-SHA3_MODES = (MODE_SHA3_224, MODE_SHA3_256, MODE_SHA3_384, MODE_SHA3_512)
-SHAKE_MODES = (MODE_SHAKE128, MODE_SHAKE256)
-CSHAKE_MODES = (MODE_CSHAKE128, MODE_CSHAKE256)
-KMAC_MODES = (MODE_KMAC128, MODE_KMAC256, MODE_KMACXOF128, MODE_KMACXOF256)
-XOF_MODES = SHAKE_MODES + CSHAKE_MODES + (MODE_KMACXOF128, MODE_KMACXOF256)
-CUST_MODES = CSHAKE_MODES + KMAC_MODES
-VALID_MODES = SHA2_MODES + SHA3_MODES + SHAKE_MODES + CSHAKE_MODES + KMAC_MODES
+SHA2_MODES = hm.SHA2_MODES
+SHA3_MODES = hm.SHA3_MODES
+SHAKE_MODES = hm.SHAKE_MODES
+CSHAKE_MODES = hm.CSHAKE_MODES
+KMAC_MODES = hm.KMAC_MODES
+XOF_MODES = hm.XOF_MODES
+CUST_MODES = hm.CUST_MODES
+VALID_MODES = hm.VALID_MODES
 # Modes that OP_HASH runs: every unkeyed mode (KMAC needs a key and so OP_MAC).
 HASH_MODES = SHA2_MODES + SHA3_MODES + SHAKE_MODES + CSHAKE_MODES
 # Modes that OP_MAC runs: HMAC with a SHA-2 mode, KMAC and KMACXOF.
 MAC_MODES = SHA2_MODES + KMAC_MODES
-
-MODE_NAMES = {
-    MODE_SHA224: "SHA-224", MODE_SHA256: "SHA-256", MODE_SHA384: "SHA-384",
-    MODE_SHA512: "SHA-512", MODE_SHA512_224: "SHA-512/224", MODE_SHA512_256: "SHA-512/256",
-    MODE_SHA3_224: "SHA3-224", MODE_SHA3_256: "SHA3-256", MODE_SHA3_384: "SHA3-384",
-    MODE_SHA3_512: "SHA3-512", MODE_SHAKE128: "SHAKE128", MODE_SHAKE256: "SHAKE256",
-    MODE_CSHAKE128: "cSHAKE128", MODE_CSHAKE256: "cSHAKE256", MODE_KMAC128: "KMAC128",
-    MODE_KMAC256: "KMAC256", MODE_KMACXOF128: "KMACXOF128", MODE_KMACXOF256: "KMACXOF256",
-}
+MODE_NAMES = hm.MODE_NAMES
 
 # Block size (SHA-2) or rate (Keccak) in bytes, as hce_pkg::mode_block_bytes.
-BLOCK_BYTES = {
-    MODE_SHA224: 64, MODE_SHA256: 64, MODE_SHA384: 128, MODE_SHA512: 128,
-    MODE_SHA512_224: 128, MODE_SHA512_256: 128, MODE_SHA3_224: 144, MODE_SHA3_256: 136,
-    MODE_SHA3_384: 104, MODE_SHA3_512: 72, MODE_SHAKE128: 168, MODE_CSHAKE128: 168,
-    MODE_KMAC128: 168, MODE_KMACXOF128: 168, MODE_SHAKE256: 136, MODE_CSHAKE256: 136,
-    MODE_KMAC256: 136, MODE_KMACXOF256: 136,
-}
-
+BLOCK_BYTES = {mode: hm.block_bytes(mode) for mode in VALID_MODES}
 # Digest bytes of a fixed-output mode, default output of an XOF, as hce_pkg::mode_digest_bytes.
-DIGEST_BYTES = {
-    MODE_SHA224: 28, MODE_SHA512_224: 28, MODE_SHA3_224: 28, MODE_SHA256: 32,
-    MODE_SHA512_256: 32, MODE_SHA3_256: 32, MODE_SHA384: 48, MODE_SHA3_384: 48,
-    MODE_SHA512: 64, MODE_SHA3_512: 64, MODE_SHAKE128: 32, MODE_CSHAKE128: 32,
-    MODE_KMAC128: 32, MODE_KMACXOF128: 32, MODE_SHAKE256: 64, MODE_CSHAKE256: 64,
-    MODE_KMAC256: 64, MODE_KMACXOF256: 64,
-}
-
-HASHLIB_NAMES = {
-    MODE_SHA224: "sha224", MODE_SHA256: "sha256", MODE_SHA384: "sha384",
-    MODE_SHA512: "sha512", MODE_SHA512_224: "sha512_224", MODE_SHA512_256: "sha512_256",
-    MODE_SHA3_224: "sha3_224", MODE_SHA3_256: "sha3_256", MODE_SHA3_384: "sha3_384",
-    MODE_SHA3_512: "sha3_512",
-}
+DIGEST_BYTES = {mode: hm.digest_bytes(mode) for mode in VALID_MODES}
+HASHLIB_NAMES = hm.HASHLIB_NAMES
 
 DESC_BYTES = 64
 CPL_BYTES = 16
@@ -176,50 +152,9 @@ CONFIGS = {0: CFG_DATACENTER_ROT, 1: CFG_SECURE_BOOT}
 # -------------------------------------------------------------------------------------------------
 # Reference digests
 # -------------------------------------------------------------------------------------------------
-def _hash_model():
-    """The project's engine job model (dv/model/hce_hash_model.py), or None if absent."""
-    try:
-        import hce_hash_model  # noqa: PLC0415 (optional, written beside this model)
-    except ImportError:
-        return None
-    return hce_hash_model
-
-
-def cshake(mode, msg, out_len, n_str, s_str):
-    """cSHAKE128/256 of NIST SP 800-185 section 3 (pycryptodome; SHAKE when N and S are empty)."""
-    if not n_str and not s_str:
-        return shake(MODE_SHAKE128 if mode == MODE_CSHAKE128 else MODE_SHAKE256, msg, out_len)
-    from Crypto.Hash import cSHAKE128, cSHAKE256  # noqa: PLC0415
-    mod = cSHAKE128 if mode == MODE_CSHAKE128 else cSHAKE256
-    # pycryptodome's public constructor fixes N = ""; its _new takes the function name N.
-    return mod._new(bytes(msg), bytes(s_str), bytes(n_str)).read(out_len)
-
-
-def shake(mode, msg, out_len):
-    """SHAKE128/256 of FIPS 202 section 6.2 (hashlib)."""
-    if out_len == 0:
-        return b""
-    h = hashlib.shake_128(msg) if mode == MODE_SHAKE128 else hashlib.shake_256(msg)
-    return h.digest(out_len)
-
-
-def hashlib_digest(mode, msg, out_len, n_str=b"", s_str=b""):
-    """Digest or XOF output of an unkeyed mode from hashlib / pycryptodome alone."""
-    if mode in HASHLIB_NAMES:
-        return hashlib.new(HASHLIB_NAMES[mode], bytes(msg)).digest()[:out_len]
-    if mode in SHAKE_MODES:
-        return shake(mode, bytes(msg), out_len)
-    if mode in CSHAKE_MODES:
-        return cshake(mode, bytes(msg), out_len, n_str, s_str)
-    raise ValueError(f"no unkeyed reference for mode 0x{mode:02x}")
-
-
 def ref_digest(mode, msg, out_len, n_str=b"", s_str=b""):
-    """Expected output bytes of OP_HASH: the project hash model if present, else hashlib."""
-    hm = _hash_model()
-    if hm is not None:
-        return bytes(hm.hash_bytes(mode, bytes(msg), out_len, bytes(n_str), bytes(s_str)))
-    return hashlib_digest(mode, msg, out_len, n_str, s_str)
+    """Expected output bytes of OP_HASH, from the engine job model."""
+    return bytes(hm.hash_bytes(mode, bytes(msg), out_len, bytes(n_str), bytes(s_str)))
 
 
 # -------------------------------------------------------------------------------------------------
@@ -570,44 +505,7 @@ class HceQueueModel:
 # -------------------------------------------------------------------------------------------------
 def ref_mac(mode, key, msg, out_len, s_str=b"", n_str=b"KMAC"):
     """HMAC-SHA2 (FIPS 198-1) or KMAC/KMACXOF (NIST SP 800-185 section 4) output bytes."""
-    hm = _hash_model()
-    if hm is not None:
-        if mode in SHA2_MODES:
-            return bytes(hm.hmac_bytes(mode, bytes(key), bytes(msg), out_len))
-        return bytes(hm.kmac_bytes(mode, bytes(key), bytes(msg), out_len, bytes(n_str),
-                                   bytes(s_str)))
-    import hmac  # noqa: PLC0415
     if mode in SHA2_MODES:
-        return hmac.new(bytes(key), bytes(msg), HASHLIB_NAMES[mode]).digest()[:out_len]
-    if bytes(n_str) != b"KMAC":
-        raise ValueError("KMAC with a function name other than KMAC needs the hash model")
-    return kmac(mode, key, msg, out_len, s_str)
-
-
-def _left_encode(x):
-    n = max(1, (x.bit_length() + 7) // 8)
-    return bytes([n]) + x.to_bytes(n, "big")
-
-
-def _right_encode(x):
-    n = max(1, (x.bit_length() + 7) // 8)
-    return x.to_bytes(n, "big") + bytes([n])
-
-
-def _bytepad(data, w):
-    z = _left_encode(w) + data
-    return z + bytes((-len(z)) % w)
-
-
-def _encode_string(s):
-    return _left_encode(8 * len(s)) + s
-
-
-def kmac(mode, key, msg, out_len, s_str=b""):
-    """KMAC128/256 and KMACXOF128/256 (NIST SP 800-185 section 4.3) through cSHAKE."""
-    rate = 168 if mode in (MODE_KMAC128, MODE_KMACXOF128) else 136
-    xof = mode in (MODE_KMACXOF128, MODE_KMACXOF256)
-    x = (_bytepad(_encode_string(bytes(key)), rate) + bytes(msg)
-         + _right_encode(0 if xof else 8 * out_len))
-    cmode = MODE_CSHAKE128 if rate == 168 else MODE_CSHAKE256
-    return cshake(cmode, x, out_len, b"KMAC", bytes(s_str))
+        return bytes(hm.hmac_bytes(mode, bytes(key), bytes(msg), out_len))
+    return bytes(hm.kmac_bytes(mode, bytes(key), bytes(msg), out_len, bytes(n_str),
+                               bytes(s_str)))

@@ -217,7 +217,7 @@ def test_hmac_matches_stdlib(mode):
 @pytest.mark.parametrize("mode", m.SHA2_MODES)
 def test_hmac_truncated_tags(mode):
     """An output length under the digest size gives the first bytes of the HMAC tag."""
-    name = m._HASHLIB_NAMES[mode]
+    name = m.HASHLIB_NAMES[mode]
     for out in (1, 7, m.digest_bytes(mode) - 1):
         key, msg = _rand(RNG.randrange(0, 65)), _rand(RNG.randrange(0, 200))
         ref = hmac.new(key, msg, lambda d=b"": hashlib.new(name, d)).digest()[:out]
