@@ -52,7 +52,8 @@ ENG_STS = PackedStruct("eng_sts_t", [
     ("out_bytes", 32)])
 
 # key_req_t
-KEY_REQ = PackedStruct("key_req_t", [("slot", 4), ("mode", 8), ("lane", 1)])
+KEY_REQ = PackedStruct("key_req_t", [("slot", 4), ("mode", 8), ("lane", 1), ("queue", 3),
+                                     ("sq_index", 16), ("kind", 1), ("gen", 16)])
 
 # key_rsp_t
 KEY_RSP = PackedStruct("key_rsp_t", [("key", 512), ("len", 7), ("status", 8), ("lane", 1)])

@@ -35,6 +35,9 @@ module hce_engine #(
     input wire hce_pkg::key_rsp_t key_rsp_i,
     input wire logic key_zeroize_i,  // a slot held by a running job was
                                      // zeroized: end it, ST_KEY_ZEROIZED
+    // Key store: release point of a job, the take of its final squeeze command (pulse)
+    output logic key_release_o,
+    output hce_pkg::job_id_t key_release_id_o,
     // Output stream: digest, tag or XOF bytes of one job lane after another, never interleaved;
     // out_o.lane names the lane, out_o.last ends that lane's output
     output logic out_valid_o,
@@ -190,6 +193,12 @@ module hce_engine #(
       .abort_i            (abort_i),
       .idle_o             (sqz_idle)
   );
+
+  // Release point for the key store: a job's final squeeze command (not the HMAC inner pass's
+  // feedback command) is taken; from here the job sends only its result, or nothing if its
+  // status is an error. The key store matches it to its user by the job identity.
+  assign key_release_o    = pad_sqz_cmd_valid && pad_sqz_cmd_ready && !pad_sqz_cmd.feedback;
+  assign key_release_id_o = pad_sqz_cmd.id;
 
   // Combinational: the engine bridge registers it in eclk before its synchronizer.
   assign idle_o = pad_idle && core_idle && sqz_idle;

@@ -1,3 +1,5 @@
 # CSR block (hce_csr). Needs rtl/pkg/hce_pkg.sv first.
 rtl/csr/hce_csr_pkg.sv
+rtl/csr/hce_csr_rule.sv
+rtl/csr/hce_csr_key.sv
 rtl/csr/hce_csr.sv

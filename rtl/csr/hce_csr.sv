@@ -4,8 +4,9 @@
 // on a 32-bit AXI4-Lite port, holds the software-written configuration, generates the
 // one-cycle command pulses (CTRL.ABORT, queue RESTART, SQ_HEAD write, completion ring reset on
 // a SIZE write, IRQ_STATUS write-1-to-clear, IRQ_TEST) and returns the queue manager's state on
-// reads. Capability registers are constants from the parameters. Unmapped and reserved
-// addresses read 0 and ignore writes; every response is OKAY. AxPROT is not checked.
+// reads. Capability registers are constants from the parameters. An access that is unmapped,
+// writes a read-only register, fails its AxPROT rule (hce_csr_rule) or is refused by CFG_LOCK
+// answers SLVERR, writes nothing and reads 0. The key range is hce_csr_key's.
 // Latency: a write is performed in the cycle of the later of its AW and W handshakes; the
 // register and B valid follow at the next edge, the command pulses one cycle later. R is valid
 // 2 cycles after the AR handshake. Handshakes: AW and W are accepted independently, in either
@@ -32,8 +33,7 @@ module hce_csr #(
     input  wire logic                                         s_axil_awvalid_i,  // AW valid
     output logic                                              s_axil_awready_o,  // AW ready
     input  wire logic                         [AddrWidth-1:0] s_axil_awaddr_i,   // byte address
-    // AxPROT is accepted and not checked: every register is open to every initiator.
-    input  wire logic                         [          2:0] s_axil_awprot_i,   // not checked
+    input  wire logic                         [          2:0] s_axil_awprot_i,   // access rule
     // AXI4-Lite subordinate: write data
     input  wire logic                                         s_axil_wvalid_i,   // W valid
     output logic                                              s_axil_wready_o,   // W ready
@@ -42,17 +42,17 @@ module hce_csr #(
     // AXI4-Lite subordinate: write response
     output logic                                              s_axil_bvalid_o,   // B valid
     input  wire logic                                         s_axil_bready_i,   // B ready
-    output logic                              [          1:0] s_axil_bresp_o,    // OKAY
+    output logic                              [          1:0] s_axil_bresp_o,    // OKAY, SLVERR
     // AXI4-Lite subordinate: read address
     input  wire logic                                         s_axil_arvalid_i,  // AR valid
     output logic                                              s_axil_arready_o,  // AR ready
     input  wire logic                         [AddrWidth-1:0] s_axil_araddr_i,   // byte address
-    input  wire logic                         [          2:0] s_axil_arprot_i,   // not checked
+    input  wire logic                         [          2:0] s_axil_arprot_i,   // access rule
     // AXI4-Lite subordinate: read data
     output logic                                              s_axil_rvalid_o,   // R valid
     input  wire logic                                         s_axil_rready_i,   // R ready
     output logic                              [         31:0] s_axil_rdata_o,    // data
-    output logic                              [          1:0] s_axil_rresp_o,    // OKAY
+    output logic                              [          1:0] s_axil_rresp_o,    // OKAY, SLVERR
     // Queue manager
     output hce_csr_pkg::csr_ctrl_t                            csr_qmgr_ctrl_o,   // global
     output hce_csr_pkg::csr_queue_cfg_t       [NumQueues-1:0] csr_qmgr_cfg_o,    // queue regs
@@ -61,7 +61,15 @@ module hce_csr #(
     input  wire hce_csr_pkg::qmgr_glb_sts_t                   qmgr_csr_glb_i,    // IRQ_STATUS
     // Engine control and status
     output logic                                              csr_abort_o,       // CTRL.ABORT
-    input  wire logic                                         idle_i             // STATUS.IDLE
+    input  wire logic                                         idle_i,            // STATUS.IDLE
+    // Key store: the CSR path's operation, its done report and the slot maps
+    output logic                                              csr_key_valid_o,   // operation
+    input  wire logic                                         csr_key_ready_i,   // taken
+    output hce_pkg::key_load_t                                csr_key_o,         // op, slot, key
+    input  wire logic                                         key_csr_done_i,    // done pulse
+    input  wire hce_pkg::key_done_t                           key_csr_rpt_i,     // report
+    input  wire logic                         [         15:0] key_valid_map_i,   // MAX_KEYS bits
+    input  wire logic                         [         15:0] key_lock_map_i     // MAX_KEYS bits
 );
 
   import hce_pkg::*;
@@ -86,6 +94,10 @@ module hce_csr #(
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h020;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h024;
   localparam logic [11:0] ADDR_IRQ_TEST = 12'h028;
+  localparam logic [11:0] ADDR_IP_ID = 12'h018;
+  localparam logic [11:0] ADDR_CAP_FEAT = 12'h01C;
+  localparam logic [11:0] ADDR_CFG_LOCK = 12'h03C;
+  localparam logic [11:0] ADDR_KEY_BASE = 12'h200;  // key range 0x200 to 0x2FF
   localparam logic [11:0] ADDR_QUEUE_BASE = 12'h400;  // queue q block at base + q * stride
   localparam int unsigned QUEUE_STRIDE_LOG2 = 6;  // 0x40 bytes per queue block
 
@@ -121,6 +133,7 @@ module hce_csr #(
                                              IRQ_W'(1 << IRQ_ERR_BIT);
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned QSEL_W = 10 - QUEUE_STRIDE_LOG2;  // queue field, bits [9:6]
 
   localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
@@ -129,15 +142,15 @@ module hce_csr #(
   };
   // CAP_ALGS: the modes and features of this release as built, the same in every
   // configuration. Modes 0-5 (SHA-2) and 8-19 (SHA-3, SHAKE, cSHAKE, KMAC, KMACXOF) are in the
-  // engine, and so is HMAC; dual-lane pairing, chain and tree jobs, multi-part sessions and
-  // the key store are not in this release and read 0, so that software does not submit them.
+  // engine, and so are HMAC and the key store; dual-lane pairing, chain and tree jobs and
+  // multi-part sessions read 0 here until their bits are set with their tests.
   localparam logic [19:0] CAP_MODES = 20'hF_FF3F;
-  localparam logic CAP_HMAC = 1'b1;
+  localparam logic CAP_HMAC = 1'b1;  // runs at the top level with the key store
   localparam logic CAP_DUAL_LANE = 1'b0;
   localparam logic CAP_CHAIN = 1'b0;
   localparam logic CAP_TREE = 1'b0;
   localparam logic CAP_MULTI_PART = 1'b0;
-  localparam logic CAP_KEY_STORE = 1'b0;
+  localparam logic CAP_KEY_STORE = 1'b1;
   localparam logic [31:0] CAP_ALGS_VALUE = {
     2'd0,
     CAP_KEY_STORE,
@@ -152,6 +165,13 @@ module hce_csr #(
   localparam logic [31:0] CAP_SIZES_VALUE = {
     16'(TreeStackDepth), 8'(WrOutstanding), 8'(RdOutstanding)
   };
+  // IP_ID: DESIGNER 0x4142 and PRODUCT 0x4845 (CSR periphery specification).
+  localparam logic [31:0] IP_ID_VALUE = 32'h4142_4845;
+  // CAP_FEAT: SLVERR responses (bit 0), AxPROT rules (1), CFG_LOCK (2), the key store's CSR
+  // path (7) and its load port (8) are built. ERR_CAUSE (3), coalescing (4), performance
+  // counters (5) and the RAS unit (6) read 0 until they are built.
+  localparam logic [31:0] CAP_FEAT_VALUE = 32'h0000_0187;
+  localparam int unsigned CFG_LOCK_W = 3;  // CFG_LOCK bits (cfg_lock_e)
 
   // ---------------------------------------------------------------------------------------------
   // Elaboration checks
@@ -164,6 +184,9 @@ module hce_csr #(
   end
   if (NumCtx < 1 || NumCtx > MAX_CTX) begin : gen_ctx_check
     $error("hce_csr: NumCtx must be 1 to 64");
+  end
+  if (MAX_KEYS != 16) begin : gen_key_map_check
+    $error("hce_csr: the key slot maps are 16 bits, hce_pkg::MAX_KEYS");
   end
   if (NumKeys < 1 || NumKeys > MAX_KEYS) begin : gen_key_check
     $error("hce_csr: NumKeys must be 1 to 16");
@@ -210,20 +233,35 @@ module hce_csr #(
   // Write channel: AW and W taken independently; the write is performed in the cycle in which
   // both are present, each either held from an earlier handshake or taken in this cycle
   // ---------------------------------------------------------------------------------------------
-  logic        aw_held_q;
-  logic [11:2] aw_addr_q;  // word address
-  logic        aw_high_q;  // address bits above the 12-bit map are not zero
-  logic        w_held_q;
-  logic [31:0] w_data_q;
-  logic [ 3:0] w_strb_q;
-  logic        b_valid_q;
-  logic        aw_take;  // AW handshake this cycle
-  logic        w_take;  // W handshake this cycle
-  logic        wr_fire;  // register write this cycle
-  logic [11:2] wr_addr;  // address of the write performed
-  logic        wr_high;
-  logic [31:0] wr_data;  // data and strobes of the write performed
-  logic [ 3:0] wr_strb;
+  logic                  aw_held_q;
+  logic [          11:2] aw_addr_q;  // word address
+  logic                  aw_high_q;  // address bits above the 12-bit map are not zero
+  logic [           2:0] aw_prot_q;
+  logic [           2:0] wr_prot;
+  logic                  w_held_q;
+  logic [          31:0] w_data_q;
+  logic [           3:0] w_strb_q;
+  logic                  b_valid_q;
+  logic                  aw_take;  // AW handshake this cycle
+  logic                  w_take;  // W handshake this cycle
+  logic                  wr_fire;  // register write this cycle
+  logic [          11:2] wr_addr;  // address of the write performed
+  logic                  wr_high;
+  logic [          31:0] wr_data;  // data and strobes of the write performed
+  logic [           3:0] wr_strb;
+
+  // Access rules and refusals of the write performed
+  logic                  wr_rule_decode;
+  logic                  wr_rule_prot;
+  logic                  wr_rule_key;
+  logic                  wr_rule_queue;
+  logic                  wr_ok;  // the write is performed
+  logic                  wr_locked;  // refused by CFG_LOCK or by the key path
+  logic                  wr_key_refused;
+  logic                  wr_key;  // write to the key range that its rule allows
+  logic [ NumQueues-1:0] wr_qctrl_locked;  // QCTRL write that tried to change a locked field
+  logic [CFG_LOCK_W-1:0] cfg_lock_q;  // CFG_LOCK: QCFG, KEY_CSR, RAS_INJ
+  logic [           1:0] b_resp_q;
 
   // One write outstanding: AW and W are taken only while no B is pending, so a held AW or W
   // always belongs to the write in progress.
@@ -235,10 +273,11 @@ module hce_csr #(
   assign wr_addr = aw_held_q ? aw_addr_q : s_axil_awaddr_i[11:2];
   assign wr_high          = aw_held_q ? aw_high_q :
                             ((AddrWidth > CSR_ADDR_W) && ((s_axil_awaddr_i >> CSR_ADDR_W) != '0));
+  assign wr_prot = aw_held_q ? aw_prot_q : s_axil_awprot_i;
   assign wr_data = w_held_q ? w_data_q : s_axil_wdata_i;
   assign wr_strb = w_held_q ? w_strb_q : s_axil_wstrb_i;
   assign s_axil_bvalid_o = b_valid_q;
-  assign s_axil_bresp_o = RESP_OKAY;
+  assign s_axil_bresp_o = b_resp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : wr_ctrl_regs
     if (!rst_ni) begin
@@ -269,6 +308,7 @@ module hce_csr #(
     if (aw_take) begin
       aw_addr_q <= s_axil_awaddr_i[11:2];
       aw_high_q <= (AddrWidth > CSR_ADDR_W) && ((s_axil_awaddr_i >> CSR_ADDR_W) != '0);
+      aw_prot_q <= s_axil_awprot_i;
     end
     if (w_take) begin
       w_data_q <= s_axil_wdata_i;
@@ -286,12 +326,63 @@ module hce_csr #(
   logic [      31:0] wr_ones;  // bits written with 1
 
   always_comb begin : wr_decode
-    wr_glb = wr_fire && !wr_high && (wr_addr[11:10] == 2'b00);
+    wr_glb = wr_ok && !wr_high && (wr_addr[11:8] == 4'h0);
     wr_qsel = wr_addr[9:QUEUE_STRIDE_LOG2];
     wr_qoff = {wr_addr[5:2], 2'b00};
-    wr_queue = wr_fire && !wr_high && (wr_addr[11:10] == ADDR_QUEUE_BASE[11:10]) &&
+    wr_queue = wr_ok && !wr_high && (wr_addr[11:10] == ADDR_QUEUE_BASE[11:10]) &&
                (32'(wr_qsel) < NumQueues);
     wr_ones = strb_ones(wr_data, wr_strb);
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Access rules and refusals (CSR periphery specification, "Responses"): a refused write
+  // answers SLVERR and writes nothing
+  // ---------------------------------------------------------------------------------------------
+
+  hce_csr_rule #(
+      .NumQueues(NumQueues)
+  ) u_wr_rule (
+      .addr_i  (wr_addr),
+      .high_i  (wr_high),
+      .write_i (1'b1),
+      .prot_i  (wr_prot),
+      .decode_o(wr_rule_decode),
+      .prot_o  (wr_rule_prot),
+      .key_o   (wr_rule_key),
+      .queue_o (wr_rule_queue)
+  );
+
+  // Queue configuration locked: ring bases, SIZE and SQ_HEAD refuse writes; QCTRL keeps
+  // HALT_ON_ERR and WEIGHT and is refused only if it tried to change them.
+  always_comb begin : wr_lock_check
+    wr_locked = wr_rule_key && wr_key_refused;
+    if (wr_rule_queue && cfg_lock_q[CFG_LOCK_QCFG]) begin
+      unique case (wr_qoff)
+        QOFF_SQ_BASE_LO, QOFF_SQ_BASE_HI, QOFF_CQ_BASE_LO, QOFF_CQ_BASE_HI, QOFF_SIZE, QOFF_SQ_HEAD:
+        wr_locked = 1'b1;
+        QOFF_CTRL: wr_locked = |wr_qctrl_locked;
+        default: ;
+      endcase
+    end
+  end
+
+  assign wr_ok  = wr_fire && !wr_rule_decode && !wr_rule_prot && !wr_locked;
+  // The key block refuses some of the writes that its rule allows, from this raw strobe.
+  assign wr_key = wr_fire && wr_rule_key && !wr_rule_decode && !wr_rule_prot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : wr_resp_regs
+    if (!rst_ni) begin
+      b_resp_q   <= RESP_OKAY;
+      cfg_lock_q <= '0;
+    end else begin
+      if (wr_fire) begin
+        b_resp_q <= (wr_rule_decode || wr_rule_prot || wr_locked) ? RESP_SLVERR : RESP_OKAY;
+      end
+      // CFG_LOCK: write 1 to set; cleared only by the bus-domain reset.
+      if (wr_glb && (wr_addr[9:2] == ADDR_CFG_LOCK[9:2])) begin
+        cfg_lock_q <= cfg_lock_q | wr_ones[CFG_LOCK_W-1:0];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -363,6 +454,12 @@ module hce_csr #(
     localparam logic [QSEL_W-1:0] QSel = QSEL_W'(q);
 
     assign wr_this = wr_queue && (wr_qsel == QSel);
+    // Under CFG_LOCK.QCFG a QCTRL write may not change HALT_ON_ERR or WEIGHT (from the raw
+    // write, ahead of the refusal it decides).
+    assign wr_qctrl_locked[q] = wr_fire && (wr_qsel == QSel) && (wr_qoff == QOFF_CTRL) &&
+                                cfg_lock_q[CFG_LOCK_QCFG] &&
+                                ((merged[QCTRL_HALT_BIT] != halt_on_err_q) ||
+                                 (merged[QCTRL_WEIGHT_LSB+:8] != weight_q));
 
     // Present value of the addressed register, for the byte-enable merge.
     always_comb begin : old_sel
@@ -403,9 +500,11 @@ module hce_csr #(
             cq_log2_q <= merged[SIZE_CQ_LSB+:RING_LOG2_W];
           end
           QOFF_CTRL: begin
-            enable_q      <= merged[QCTRL_ENABLE_BIT];
-            halt_on_err_q <= merged[QCTRL_HALT_BIT];
-            weight_q      <= merged[QCTRL_WEIGHT_LSB+:8];
+            enable_q <= merged[QCTRL_ENABLE_BIT];
+            if (!cfg_lock_q[CFG_LOCK_QCFG]) begin
+              halt_on_err_q <= merged[QCTRL_HALT_BIT];
+              weight_q      <= merged[QCTRL_WEIGHT_LSB+:8];
+            end
           end
           QOFF_SQ_TAIL:    sq_tail_q <= merged[RING_IDX_W-1:0];
           QOFF_CQ_HEAD:    cq_head_q <= merged[RING_IDX_W-1:0];
@@ -474,6 +573,13 @@ module hce_csr #(
   logic        ar_held_q;
   logic [11:2] ar_addr_q;  // word address
   logic        ar_high_q;
+  logic [ 2:0] ar_prot_q;
+  logic [ 1:0] r_resp_q;
+  logic        rd_rule_decode;
+  logic        rd_rule_prot;
+  logic        rd_rule_key;
+  logic        rd_rule_queue;
+  logic [31:0] key_value;  // KEY_STATUS and the slot maps
   logic        r_valid_q;
   logic [31:0] r_data_q;
   logic [31:0] rd_value;  // register value at ar_addr_q
@@ -481,7 +587,7 @@ module hce_csr #(
   assign s_axil_arready_o = !ar_held_q && !r_valid_q;
   assign s_axil_rvalid_o  = r_valid_q;
   assign s_axil_rdata_o   = r_data_q;
-  assign s_axil_rresp_o   = RESP_OKAY;
+  assign s_axil_rresp_o   = r_resp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : rd_ctrl_regs
     if (!rst_ni) begin
@@ -505,11 +611,61 @@ module hce_csr #(
     if (s_axil_arvalid_i && s_axil_arready_o) begin
       ar_addr_q <= s_axil_araddr_i[11:2];
       ar_high_q <= (AddrWidth > CSR_ADDR_W) && ((s_axil_araddr_i >> CSR_ADDR_W) != '0);
+      ar_prot_q <= s_axil_arprot_i;
     end
     if (ar_held_q) begin
-      r_data_q <= rd_value;
+      r_data_q <= (rd_rule_decode || rd_rule_prot) ? '0 : rd_value;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rd_resp_regs
+    if (!rst_ni) begin
+      r_resp_q <= RESP_OKAY;
+    end else if (ar_held_q) begin
+      r_resp_q <= (rd_rule_decode || rd_rule_prot) ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
+  hce_csr_rule #(
+      .NumQueues(NumQueues)
+  ) u_rd_rule (
+      .addr_i  (ar_addr_q),
+      .high_i  (ar_high_q),
+      .write_i (1'b0),
+      .prot_i  (ar_prot_q),
+      .decode_o(rd_rule_decode),
+      .prot_o  (rd_rule_prot),
+      .key_o   (rd_rule_key),
+      .queue_o (rd_rule_queue)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Key range: staging registers, KEY_CMD, KEY_STATUS and the slot maps
+  // ---------------------------------------------------------------------------------------------
+  logic key_refused;  // a key command refused here or by the key store (ERR_CAUSE.KEY)
+
+  hce_csr_key #(
+      .NumKeys(NumKeys)
+  ) u_key (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_i           (wr_key),
+      .wr_off_i       (wr_addr[7:2]),
+      .wr_data_i      (wr_data),
+      .wr_strb_i      (wr_strb),
+      .wr_refused_o   (wr_key_refused),
+      .rd_off_i       (ar_addr_q[7:2]),
+      .rd_value_o     (key_value),
+      .key_csr_off_i  (cfg_lock_q[CFG_LOCK_KEY_CSR]),
+      .csr_key_valid_o(csr_key_valid_o),
+      .csr_key_ready_i(csr_key_ready_i),
+      .csr_key_o      (csr_key_o),
+      .key_done_i     (key_csr_done_i),
+      .key_done_rpt_i (key_csr_rpt_i),
+      .slot_valid_i   (key_valid_map_i),
+      .slot_locked_i  (key_lock_map_i),
+      .refused_o      (key_refused)
+  );
 
   // Read views of the global block.
   logic [31:0] glb_value;
@@ -531,6 +687,9 @@ module hce_csr #(
       ADDR_STATUS[9:0]:     glb_value = {16'd0, halted_vec, 7'd0, idle_i};
       ADDR_IRQ_STATUS[9:0]: glb_value = 32'(qmgr_csr_glb_i.irq_status);
       ADDR_IRQ_ENABLE[9:0]: glb_value = 32'(irq_enable_q);
+      ADDR_IP_ID[9:0]:      glb_value = IP_ID_VALUE;
+      ADDR_CAP_FEAT[9:0]:   glb_value = CAP_FEAT_VALUE;
+      ADDR_CFG_LOCK[9:0]:   glb_value = 32'(cfg_lock_q);
       default:              glb_value = '0;
     endcase
   end
@@ -579,8 +738,10 @@ module hce_csr #(
 
   always_comb begin : rd_select
     rd_value = '0;
-    if (!ar_high_q && (ar_addr_q[11:10] == 2'b00)) begin
+    if (!ar_high_q && (ar_addr_q[11:8] == 4'h0)) begin
       rd_value = glb_value;
+    end else if (rd_rule_key) begin
+      rd_value = key_value;
     end else if (!ar_high_q && (ar_addr_q[11:10] == ADDR_QUEUE_BASE[11:10])) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
         if (ar_addr_q[9:QUEUE_STRIDE_LOG2] == QSEL_W'(q)) begin
@@ -590,11 +751,12 @@ module hce_csr #(
     end
   end
 
-  // AxPROT is not checked; the upper bits of the merged words hold no field.
+  // The upper bits of the merged words hold no field; the ERR_CAUSE register that takes the
+  // key refusals is not built (CSR periphery specification, "Error causes").
   logic unused_csr;
 
-  assign unused_csr = ^{s_axil_awprot_i, s_axil_arprot_i, irq_enable_merged[31:IRQ_W],
-                        sq_head_merged[31:RING_IDX_W]};
+  assign unused_csr = ^{irq_enable_merged[31:IRQ_W], sq_head_merged[31:RING_IDX_W], key_refused,
+                        rd_rule_queue, ADDR_KEY_BASE};
 
 endmodule
 

@@ -421,6 +421,10 @@ module hce_pad_seq
     key_req_o.slot = sq_job_q[0].key_slot;
     key_req_o.mode = sq_job_q[0].mode;
     key_req_o.lane = 1'b0;
+    // The job's identity: its queue for the policy, and the key store's match of the job's
+    // release (its final squeeze command) and end (its status). Every OP_MAC job fetches.
+    key_req_o.id   = sq_job_q[0].id;
+    key_req_o.kind = hce_pkg::KEY_USE_FETCH;
   end
 
   // The command names the job lanes still alive; a lane aborted while it is offered is dropped

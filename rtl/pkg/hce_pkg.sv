@@ -295,11 +295,17 @@ package hce_pkg;
     logic [LEN_W-1:0]  out_bytes;
   } eng_sts_t;
 
-  // Key request from an engine to the key store (eclk) and its response.
+  // Key request from an engine to the key store (eclk) and its response. id names the job (its
+  // queue for the policy check; the key store matches its release and end by it); kind and gen
+  // are key_use_e and key_gen_t of the key store section, as plain bits here because that
+  // section comes later in this package.
   typedef struct packed {
     logic [KEY_SLOT_W-1:0] slot;
     mode_e                 mode;  // checked against the slot's policy
     logic                  lane;
+    job_id_t               id;    // the job: its queue is checked against the policy
+    logic                  kind;  // key_use_e: 0 FETCH (return the key), 1 HOLD (user only)
+    logic [15:0]           gen;   // HOLD: the slot's load count the session was bound to
   } key_req_t;
 
   typedef struct packed {

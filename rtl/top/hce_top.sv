@@ -93,6 +93,10 @@ module hce_top #(
     input  wire logic [     hce_pkg::KEY_W-1:0] key_data_i,
     input  wire logic [ hce_pkg::KEY_LEN_W-1:0] key_len_i,
     input  wire logic [                   31:0] key_policy_i,
+    input  wire logic [                    1:0] key_op_i,          // hce_pkg::key_op_e
+    output logic                                key_done_o,        // pulse: operation done
+    output logic      [                    2:0] key_done_code_o,   // hce_pkg::key_refuse_e
+    output logic      [hce_pkg::KEY_SLOT_W-1:0] key_done_slot_o,
     // Interrupts (aclk levels)
     output logic      [          NumQueues-1:0] irq_cq_o,          // one per completion queue
     output logic                                irq_err_o          // error
@@ -152,6 +156,14 @@ module hce_top #(
   hce_csr_pkg::qmgr_glb_sts_t                   qmgr_csr_glb;
   logic                                         csr_abort;
   logic                                         block_idle;
+  // CSR path of the key store (KEY_* registers)
+  logic                                         csr_key_valid;
+  logic                                         csr_key_ready;
+  key_load_t                                    csr_key;
+  logic                                         key_csr_done;
+  key_done_t                                    key_csr_done_rpt;
+  logic                         [ MAX_KEYS-1:0] key_slot_valid;
+  logic                         [ MAX_KEYS-1:0] key_slot_locked;
 
   hce_csr #(
       .NumQueues     (NumQueues),
@@ -191,7 +203,14 @@ module hce_top #(
       .qmgr_csr_sts_i  (qmgr_csr_sts),
       .qmgr_csr_glb_i  (qmgr_csr_glb),
       .csr_abort_o     (csr_abort),
-      .idle_i          (block_idle)
+      .idle_i          (block_idle),
+      .csr_key_valid_o (csr_key_valid),
+      .csr_key_ready_i (csr_key_ready),
+      .csr_key_o       (csr_key),
+      .key_csr_done_i  (key_csr_done),
+      .key_csr_rpt_i   (key_csr_done_rpt),
+      .key_valid_map_i (key_slot_valid),
+      .key_lock_map_i  (key_slot_locked)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -518,6 +537,18 @@ module hce_top #(
   // ---------------------------------------------------------------------------------------------
   // Engines, each behind its bridge
   // ---------------------------------------------------------------------------------------------
+  // Key requests of the engines and the key store's answers (eclk)
+  logic     [NumCores-1:0] e_key_req_valid;
+  logic     [NumCores-1:0] e_key_req_ready;
+  key_req_t [NumCores-1:0] e_key_req;
+  logic     [NumCores-1:0] e_key_rsp_valid;
+  key_rsp_t                e_key_rsp;
+  logic     [NumCores-1:0] e_key_zeroize;
+  logic     [NumCores-1:0] e_key_release;
+  job_id_t  [NumCores-1:0] e_key_release_id;
+  logic     [NumCores-1:0] e_key_end;
+  job_id_t  [NumCores-1:0] e_key_end_id;
+
   for (genvar c = 0; c < NumCores; c++) begin : gen_core
     localparam int unsigned Lane0Client = RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * c;
     localparam int unsigned Lane1Client = Lane0Client + 1;
@@ -536,10 +567,6 @@ module hce_top #(
     eng_sts_t       e_sts;
     logic     [1:0] e_abort;
     logic           e_idle;
-    logic           e_key_req_valid;
-    key_req_t       e_key_req;
-    logic           e_key_rsp_valid_q;
-    key_rsp_t       e_key_rsp_q;
 
     // Read commands of both lanes come from the dispatcher: lane 0 for whole-core jobs and the
     // lower lane of a pair, lane 1 for the upper lane.
@@ -608,12 +635,14 @@ module hce_top #(
         .dat_valid_i     (e_dat_valid),
         .dat_ready_o     (e_dat_ready),
         .dat_i           (e_dat),
-        .key_req_valid_o (e_key_req_valid),
-        .key_req_ready_i (1'b1),
-        .key_req_o       (e_key_req),
-        .key_rsp_valid_i (e_key_rsp_valid_q),
-        .key_rsp_i       (e_key_rsp_q),
-        .key_zeroize_i   (1'b0),
+        .key_req_valid_o (e_key_req_valid[c]),
+        .key_req_ready_i (e_key_req_ready[c]),
+        .key_req_o       (e_key_req[c]),
+        .key_rsp_valid_i (e_key_rsp_valid[c]),
+        .key_rsp_i       (e_key_rsp),
+        .key_zeroize_i   (e_key_zeroize[c]),
+        .key_release_o   (e_key_release[c]),
+        .key_release_id_o(e_key_release_id[c]),
         .out_valid_o     (e_out_valid),
         .out_ready_i     (e_out_ready),
         .out_o           (e_out),
@@ -627,38 +656,79 @@ module hce_top #(
         .ras_parity_err_o()
     );
 
-    // No key store in this release: every key request is answered with ST_KEY_EMPTY one
-    // cycle later, so MAC jobs end with that status and never hang.
-    always_ff @(posedge eclk_i or negedge e_rst_n) begin
-      if (!e_rst_n) begin
-        e_key_rsp_valid_q <= 1'b0;
-      end else begin
-        e_key_rsp_valid_q <= e_key_req_valid;
-      end
-    end
-
-    always_ff @(posedge eclk_i) begin
-      if (e_key_req_valid) begin
-        e_key_rsp_q        <= '0;
-        e_key_rsp_q.status <= ST_KEY_EMPTY;
-        e_key_rsp_q.lane   <= e_key_req.lane;
-      end
-    end
-
-    // The request's slot and mode are checked by the key store, not here.
-    logic unused_key_req;
-
-    assign unused_key_req = ^{e_key_req.slot, e_key_req.mode};
+    // A job ends for the key store when its status leaves the engine.
+    assign e_key_end[c]    = e_sts_valid && e_sts_ready;
+    assign e_key_end_id[c] = e_sts.id;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Key port: no key store in this release, so no key is accepted
+  // Key store: load port and CSR path in aclk, slots and key requests in eclk
   // ---------------------------------------------------------------------------------------------
-  assign key_ready_o = 1'b0;
+  logic                      key_scrub_ready;
+  logic                      key_ras_err_valid;
+  key_err_t                  key_ras_err;
+  logic        [QUEUE_W-1:0] key_ras_err_queue;
+  key_gen_t                  key_ctx_gen;
+  key_refuse_e               key_done_reason;
 
-  logic unused_key_port;
+  hce_keys #(
+      .NumKeys  (Cfg.num_keys),
+      .NumCores (NumCores),
+      .NumQueues(NumQueues)
+  ) u_keys (
+      .aclk_i               (aclk_i),
+      .arst_ni              (a_rst_n),
+      .eclk_i               (eclk_i),
+      .erst_ni              (e_rst_n),
+      .key_valid_i          (key_valid_i),
+      .key_ready_o          (key_ready_o),
+      .key_op_i             (key_op_e'(key_op_i)),
+      .key_slot_i           (key_slot_i),
+      .key_data_i           (key_data_i),
+      .key_len_i            (key_len_i),
+      .key_policy_i         (key_policy_t'(key_policy_i)),
+      .key_done_o           (key_done_o),
+      .key_done_code_o      (key_done_reason),
+      .key_done_slot_o      (key_done_slot_o),
+      .csr_key_valid_i      (csr_key_valid),
+      .csr_key_ready_o      (csr_key_ready),
+      .csr_key_i            (csr_key),
+      .key_csr_done_o       (key_csr_done),
+      .key_csr_done_rpt_o   (key_csr_done_rpt),
+      .key_slot_valid_o     (key_slot_valid),
+      .key_slot_locked_o    (key_slot_locked),
+      .eng_key_req_valid_i  (e_key_req_valid),
+      .key_eng_req_ready_o  (e_key_req_ready),
+      .eng_key_req_i        (e_key_req),
+      .key_eng_rsp_valid_o  (e_key_rsp_valid),
+      .key_eng_rsp_o        (e_key_rsp),
+      .key_eng_zeroize_o    (e_key_zeroize),
+      .eng_key_release_i    (e_key_release),
+      .eng_key_release_id_i (e_key_release_id),
+      .eng_key_end_i        (e_key_end),
+      .eng_key_end_id_i     (e_key_end_id),
+      // The context store attaches here (doc/ctx.rst); until then slot 0 is read and unused.
+      .ctx_key_gen_slot_i   ('0),
+      .key_ctx_gen_o        (key_ctx_gen),
+      // The RAS unit attaches here (doc/ras.rst): scrub reads, error reports and injection
+      // are idle until then.
+      .ras_key_scrub_valid_i(1'b0),
+      .ras_key_scrub_ready_o(key_scrub_ready),
+      .ras_key_scrub_addr_i ('0),
+      .key_ras_err_valid_o  (key_ras_err_valid),
+      .key_ras_err_o        (key_ras_err),
+      .key_ras_err_queue_o  (key_ras_err_queue),
+      .ras_key_inj_single_i (1'b0),
+      .ras_key_inj_double_i (1'b0)
+  );
 
-  assign unused_key_port = ^{key_valid_i, key_slot_i, key_data_i, key_len_i, key_policy_i};
+  assign key_done_code_o = key_done_reason;
+
+  // Outputs of the ports whose units are not attached yet (context store, RAS unit).
+  logic unused_key_store;
+
+  assign unused_key_store = ^{key_scrub_ready, key_ras_err_valid, key_ras_err, key_ras_err_queue,
+                              key_ctx_gen};
 
   // ---------------------------------------------------------------------------------------------
   // Block status

@@ -1,0 +1,370 @@
+// Key store: write-only key slots in SECDED RAM, their policy, loads, locks and zeroization, and
+// the key requests of the engines.
+//
+// Function: the aclk intake (hce_keys_intake) takes one operation at a time from the load port
+// or the CSR path and hands it to the engine domain by a toggle handshake; hce_keys_op runs it
+// against the slot state flops and the key RAM (hce_secded_ram, one port, words {slot, word}),
+// draining the slot's users; hce_keys_use answers the engines' key requests. After the engine
+// reset the RAM is zero-filled (one word a cycle) before the first operation; requests in that
+// time find every slot empty. The slot bit maps (valid, locked) reach aclk through hce_sync_2ff.
+// The scrub port reads one word at the lowest priority of the RAM port and reports its SECDED
+// result; it writes nothing back.
+// Latency: see hce_keys_op (operations) and hce_keys_use (requests); the port's done report
+// about 4 aclk cycles after the operation's end in eclk.
+// Handshakes: key_valid_i/key_ready_o, csr_key_valid_i/csr_key_ready_o, eng_key_req and
+// ras_key_scrub valid/ready; responses, done reports and error reports are pulses.
+
+`default_nettype none
+
+module hce_keys #(
+    parameter int unsigned NumKeys   = 16,  // key slots, 1 to 16
+    parameter int unsigned NumCores  = 4,   // engines
+    parameter int unsigned NumQueues = 8    // queues
+) (
+    input wire logic aclk_i,  // bus clock
+    input wire logic arst_ni,  // synchronized
+    input wire logic eclk_i,  // engine clock
+    input wire logic erst_ni,  // synchronized
+    // Load port (aclk)
+    input wire logic key_valid_i,
+    output logic key_ready_o,
+    input wire hce_pkg::key_op_e key_op_i,
+    input wire logic [hce_pkg::KEY_SLOT_W-1:0] key_slot_i,
+    input wire logic [hce_pkg::KEY_W-1:0] key_data_i,
+    input wire logic [hce_pkg::KEY_LEN_W-1:0] key_len_i,
+    input wire hce_pkg::key_policy_t key_policy_i,
+    output logic key_done_o,  // pulse
+    output hce_pkg::key_refuse_e key_done_reason_o,
+    output logic [hce_pkg::KEY_SLOT_W-1:0] key_done_slot_o,
+    // CSR path (aclk)
+    input wire logic csr_key_valid_i,
+    output logic csr_key_ready_o,
+    input wire hce_pkg::key_load_t csr_key_i,
+    output logic key_csr_done_o,  // pulse
+    output hce_pkg::key_done_t key_csr_done_rpt_o,
+    output logic [hce_pkg::MAX_KEYS-1:0] key_slot_valid_o,
+    output logic [hce_pkg::MAX_KEYS-1:0] key_slot_locked_o,
+    // Engines (eclk)
+    input wire logic [NumCores-1:0] eng_key_req_valid_i,
+    output logic [NumCores-1:0] key_eng_req_ready_o,
+    input wire hce_pkg::key_req_t [NumCores-1:0] eng_key_req_i,
+    output logic [NumCores-1:0] key_eng_rsp_valid_o,
+    output hce_pkg::key_rsp_t key_eng_rsp_o,
+    output logic [NumCores-1:0] key_eng_zeroize_o,
+    input wire logic [NumCores-1:0] eng_key_release_i,
+    input wire hce_pkg::job_id_t [NumCores-1:0] eng_key_release_id_i,
+    input wire logic [NumCores-1:0] eng_key_end_i,
+    input wire hce_pkg::job_id_t [NumCores-1:0] eng_key_end_id_i,
+    // Context store (eclk): load count of one slot
+    input wire logic [hce_pkg::KEY_SLOT_W-1:0] ctx_key_gen_slot_i,
+    output hce_pkg::key_gen_t key_ctx_gen_o,
+    // RAS unit (eclk): scrub reads, error reports, injection
+    input wire logic ras_key_scrub_valid_i,
+    output logic ras_key_scrub_ready_o,
+    input wire logic [hce_pkg::KEY_ADDR_W-1:0] ras_key_scrub_addr_i,
+    output logic key_ras_err_valid_o,
+    output hce_pkg::key_err_t key_ras_err_o,
+    output logic [hce_pkg::QUEUE_W-1:0] key_ras_err_queue_o,
+    input wire logic ras_key_inj_single_i,
+    input wire logic ras_key_inj_double_i
+);
+
+  import hce_pkg::*;
+
+  localparam int unsigned Depth = NumKeys * KEY_SLOT_WORDS;
+  localparam int unsigned RamAddrW = $clog2(Depth);
+
+  if (NumKeys < 1 || NumKeys > MAX_KEYS) begin : gen_keys_check
+    $error("hce_keys: NumKeys must be 1 to 16");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // aclk: intake and the crossing's bus side
+  // ---------------------------------------------------------------------------------------------
+  key_load_t a_port_load;
+  logic      a_req_tgl;
+  key_load_t a_intake;
+  logic      a_intake_valid;
+  key_done_t a_done_rpt;
+  logic      e_ack_tgl_q;
+  logic      e_done_tgl;
+  key_done_t e_done;
+  logic      e_ready_q;  // zero fill done
+
+  always_comb begin
+    a_port_load          = '0;
+    a_port_load.op       = key_op_i;
+    a_port_load.slot     = key_slot_i;
+    a_port_load.len      = key_len_i;
+    a_port_load.policy   = key_policy_i;
+    a_port_load.key      = key_data_i;
+    a_port_load.from_csr = 1'b0;
+  end
+
+  hce_keys_intake u_intake (
+      .clk_i         (aclk_i),
+      .rst_ni        (arst_ni),
+      .key_valid_i   (key_valid_i),
+      .key_ready_o   (key_ready_o),
+      .key_i         (a_port_load),
+      .key_done_o    (key_done_o),
+      .key_done_rpt_o(a_done_rpt),
+      .csr_valid_i   (csr_key_valid_i),
+      .csr_ready_o   (csr_key_ready_o),
+      .csr_i         (csr_key_i),
+      .csr_done_o    (key_csr_done_o),
+      .csr_done_rpt_o(key_csr_done_rpt_o),
+      .req_tgl_o     (a_req_tgl),
+      .intake_o      (a_intake),
+      .intake_valid_o(a_intake_valid),
+      .ack_tgl_i     (e_ack_tgl_q),
+      .done_tgl_i    (e_done_tgl),
+      .done_i        (e_done),
+      .e_ready_i     (e_ready_q)
+  );
+
+  assign key_done_reason_o = a_done_rpt.reason;
+  assign key_done_slot_o   = a_done_rpt.slot;
+
+  // The port's report names the reason and the slot; its path and operation are the sender's.
+  logic unused_done_rpt;
+  assign unused_done_rpt = ^{a_done_rpt.from_csr, a_done_rpt.op};
+
+  // Slot bit maps: each bit a level, synchronized on its own.
+  logic [MAX_KEYS-1:0] e_valid_map;
+  logic [MAX_KEYS-1:0] e_locked_map;
+
+  hce_sync_2ff #(
+      .Width(2 * MAX_KEYS)
+  ) u_map_sync (
+      .clk_i (aclk_i),
+      .rst_ni(arst_ni),
+      .d_i   ({e_valid_map, e_locked_map}),
+      .q_o   ({key_slot_valid_o, key_slot_locked_o})
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // eclk: the crossing's engine side. The intake register has been stable since its toggle
+  // flipped; it is captured in the cycle the synchronized toggle is seen (a quasi-static path).
+  // ---------------------------------------------------------------------------------------------
+  logic e_req_tgl;
+  logic e_req_seen_q;
+  logic e_op_idle;
+  logic e_start;
+
+  hce_sync_2ff #(
+      .Width(1)
+  ) u_req_sync (
+      .clk_i (eclk_i),
+      .rst_ni(erst_ni),
+      .d_i   (a_req_tgl),
+      .q_o   (e_req_tgl)
+  );
+
+  // An edge seen during the zero fill (a toggle left over from before this domain's reset) is
+  // consumed without an operation: the bus side has dropped that operation.
+  assign e_start = (e_req_tgl != e_req_seen_q) && e_ready_q && a_intake_valid && e_op_idle;
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin
+    if (!erst_ni) begin
+      e_req_seen_q <= 1'b0;
+      e_ack_tgl_q  <= 1'b0;
+    end else begin
+      if (!e_ready_q || e_start) begin
+        e_req_seen_q <= e_req_tgl;
+      end
+      if (e_start) begin
+        e_ack_tgl_q <= !e_ack_tgl_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Zero fill after reset: every word written with the codeword of zero
+  // ---------------------------------------------------------------------------------------------
+  logic [RamAddrW-1:0] e_fill_q;
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin
+    if (!erst_ni) begin
+      e_fill_q  <= '0;
+      e_ready_q <= 1'b0;
+    end else if (!e_ready_q) begin
+      e_fill_q <= e_fill_q + 1'b1;
+      if (e_fill_q == RamAddrW'(Depth - 1)) begin
+        e_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Operations and requests
+  // ---------------------------------------------------------------------------------------------
+  key_meta_t [   NumKeys-1:0]                 e_meta;
+  logic                                       op_wr_en;
+  logic      [KEY_ADDR_W-1:0]                 op_wr_addr;
+  logic      [KEY_WORD_W-1:0]                 op_wr_data;
+  logic                                       use_busy;
+  logic      [KEY_SLOT_W-1:0]                 use_slot;
+  logic      [  NumCores-1:0]                 use_user_valid;
+  logic      [  NumCores-1:0][KEY_SLOT_W-1:0] use_user_slot;
+  logic                                       use_rd_req;
+  logic      [KEY_ADDR_W-1:0]                 use_rd_addr;
+  logic                                       use_rd_gnt;
+  logic                                       ram_rd_valid;
+  logic      [KEY_WORD_W-1:0]                 ram_rd_data;
+  logic                                       ram_rd_corr;
+  logic                                       ram_rd_uncorr;
+  logic      [  RamAddrW-1:0]                 ram_rd_addr_ret;
+  logic                                       use_err_valid;
+  key_err_t                                   use_err;
+  logic      [   QUEUE_W-1:0]                 use_err_queue;
+
+  hce_keys_op #(
+      .NumKeys  (NumKeys),
+      .NumCores (NumCores),
+      .NumQueues(NumQueues)
+  ) u_op (
+      .clk_i       (eclk_i),
+      .rst_ni      (erst_ni),
+      .start_i     (e_start),
+      .op_i        (a_intake),
+      .idle_o      (e_op_idle),
+      .meta_o      (e_meta),
+      .wr_en_o     (op_wr_en),
+      .wr_addr_o   (op_wr_addr),
+      .wr_data_o   (op_wr_data),
+      .fetch_busy_i(use_busy),
+      .fetch_slot_i(use_slot),
+      .user_valid_i(use_user_valid),
+      .user_slot_i (use_user_slot),
+      .done_tgl_o  (e_done_tgl),
+      .done_o      (e_done)
+  );
+
+  // Read results: a two-stage tag tells a fetch word from a scrub word.
+  logic [           1:0] tag_scrub_q;  // stage 1 and stage 2 of the RAM read: a scrub read
+  logic                  scrub_fire;
+  logic                  ram_wr_en;
+  logic                  ram_rd_en;
+  logic [  RamAddrW-1:0] ram_wr_addr;
+  logic [  RamAddrW-1:0] ram_rd_addr;
+  logic [KEY_WORD_W-1:0] ram_wr_data;
+
+  hce_keys_use #(
+      .NumKeys (NumKeys),
+      .NumCores(NumCores)
+  ) u_use (
+      .clk_i        (eclk_i),
+      .rst_ni       (erst_ni),
+      .req_valid_i  (eng_key_req_valid_i),
+      .req_ready_o  (key_eng_req_ready_o),
+      .req_i        (eng_key_req_i),
+      .rsp_valid_o  (key_eng_rsp_valid_o),
+      .rsp_o        (key_eng_rsp_o),
+      .zeroize_o    (key_eng_zeroize_o),
+      .release_i    (eng_key_release_i),
+      .release_id_i (eng_key_release_id_i),
+      .end_i        (eng_key_end_i),
+      .end_id_i     (eng_key_end_id_i),
+      .meta_i       (e_meta),
+      .rd_req_o     (use_rd_req),
+      .rd_addr_o    (use_rd_addr),
+      .rd_gnt_i     (use_rd_gnt),
+      .rd_valid_i   (ram_rd_valid && !tag_scrub_q[1]),
+      .rd_data_i    (ram_rd_data),
+      .rd_corr_i    (ram_rd_corr),
+      .rd_uncorr_i  (ram_rd_uncorr),
+      .rd_addr_ret_i(KEY_ADDR_W'(ram_rd_addr_ret)),
+      .busy_o       (use_busy),
+      .slot_o       (use_slot),
+      .user_valid_o (use_user_valid),
+      .user_slot_o  (use_user_slot),
+      .err_valid_o  (use_err_valid),
+      .err_o        (use_err),
+      .err_queue_o  (use_err_queue)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // RAM port: the zero fill, then an operation's writes, then fetches, then the scrubber
+  // ---------------------------------------------------------------------------------------------
+  assign ram_wr_en = !e_ready_q || op_wr_en;
+  assign ram_wr_addr = !e_ready_q ? e_fill_q : RamAddrW'(op_wr_addr);
+  assign ram_wr_data = !e_ready_q ? '0 : op_wr_data;
+  assign use_rd_gnt = !ram_wr_en;
+  assign ras_key_scrub_ready_o = !ram_wr_en && !use_rd_req;
+  assign scrub_fire = ras_key_scrub_valid_i && ras_key_scrub_ready_o;
+  assign ram_rd_en = (use_rd_req && use_rd_gnt) || scrub_fire;
+  assign ram_rd_addr = RamAddrW'(use_rd_req ? use_rd_addr : ras_key_scrub_addr_i);
+
+  // Word addresses {slot, word} are below Depth, so their bits above the RAM address are zero.
+  logic unused_addr_high;
+  assign unused_addr_high = ^{op_wr_addr, use_rd_addr, ras_key_scrub_addr_i};
+
+  hce_secded_ram #(
+      .Depth    (Depth),
+      .DataWidth(KEY_WORD_W),
+      .TwoPort  (1'b0)
+  ) u_ram (
+      .clk_i       (eclk_i),
+      .rst_ni      (erst_ni),
+      .wr_en_i     (ram_wr_en),
+      .wr_addr_i   (ram_wr_addr),
+      .wr_data_i   (ram_wr_data),
+      .rd_en_i     (ram_rd_en),
+      .rd_addr_i   (ram_rd_addr),
+      .rd_valid_o  (ram_rd_valid),
+      .rd_data_o   (ram_rd_data),
+      .rd_corr_o   (ram_rd_corr),
+      .rd_uncorr_o (ram_rd_uncorr),
+      .err_addr_o  (ram_rd_addr_ret),
+      .inj_single_i(ras_key_inj_single_i),
+      .inj_double_i(ras_key_inj_double_i)
+  );
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin
+    if (!erst_ni) begin
+      tag_scrub_q <= '0;
+    end else begin
+      tag_scrub_q <= {tag_scrub_q[0], scrub_fire};
+    end
+  end
+
+  // Error reports: a fetch word's (with its job's queue) or a scrub word's.
+  logic     scrub_err;
+  key_err_t scrub_err_word;
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin
+    if (!erst_ni) begin
+      scrub_err      <= 1'b0;
+      scrub_err_word <= '0;
+    end else begin
+      scrub_err             <= ram_rd_valid && tag_scrub_q[1] && (ram_rd_corr || ram_rd_uncorr);
+      scrub_err_word.corr   <= ram_rd_corr;
+      scrub_err_word.uncorr <= ram_rd_uncorr;
+      scrub_err_word.scrub  <= 1'b1;
+      scrub_err_word.addr   <= KEY_ADDR_W'(ram_rd_addr_ret);
+    end
+  end
+
+  // A fetch and a scrub read are never in the same RAM cycle, so their reports never collide.
+  assign key_ras_err_valid_o = use_err_valid || scrub_err;
+  assign key_ras_err_o       = use_err_valid ? use_err : scrub_err_word;
+  assign key_ras_err_queue_o = use_err_valid ? use_err_queue : '0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot bit maps and the context store's load count read
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    e_valid_map  = '0;
+    e_locked_map = '0;
+    for (int unsigned s = 0; s < NumKeys; s++) begin
+      e_valid_map[s]  = e_meta[s].valid;
+      e_locked_map[s] = e_meta[s].locked;
+    end
+  end
+
+  assign key_ctx_gen_o = (32'(ctx_key_gen_slot_i) < NumKeys) ? e_meta[ctx_key_gen_slot_i].gen : '0;
+
+endmodule
+
+`default_nettype wire

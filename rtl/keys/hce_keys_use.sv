@@ -1,0 +1,320 @@
+// Key store requests (eclk): engine arbiter, policy check, key word reads, the response
+// register and the user register of each engine.
+//
+// Function: grants one engine's key request at a time (hce_arb_rr; an engine whose user
+// register is valid is not granted until that job has ended), checks it against the slot state
+// flops in one registered stage (empty or closing: ST_KEY_EMPTY; mode bit or queue bit of the
+// policy 0: ST_KEY_POLICY; a HOLD with another load count: ST_KEY_CHANGED), reads the
+// ceil(len / 8) words of a FETCH that passed into the response register (an uncorrectable word:
+// ST_ECC_KEY and a zero key), and answers with one rsp_valid_o pulse; a refused request reads
+// no word. A ST_OK answer makes the engine a user of the slot: its user register holds the slot
+// and the job until the job's end (end_i with the job's identity); the job's release (release_i,
+// its final squeeze command) ends its zeroize notice. The notice (zeroize_o) is high while the
+// user's slot is closing and the user is not released.
+// Latency: request handshake to response: check 1, then per word one read (when the RAM port is
+// free) and 2 cycles of RAM and decode, response 1: at most 12 cycles on a free port.
+// Handshakes: req_valid_i/req_ready_o valid/ready per engine; rsp_valid_o a pulse, key_rsp_o
+// zero outside it; rd_req_o is held until rd_gnt_i.
+
+`default_nettype none
+
+module hce_keys_use #(
+    parameter int unsigned NumKeys  = 16,  // key slots, 1 to 16
+    parameter int unsigned NumCores = 4    // engines
+) (
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // eclk reset
+    // Key requests and responses, per engine
+    input wire logic [NumCores-1:0] req_valid_i,
+    output logic [NumCores-1:0] req_ready_o,
+    input wire hce_pkg::key_req_t [NumCores-1:0] req_i,
+    output logic [NumCores-1:0] rsp_valid_o,
+    output hce_pkg::key_rsp_t rsp_o,  // shared
+    output logic [NumCores-1:0] zeroize_o,  // notice
+    input wire logic [NumCores-1:0] release_i,  // pulses
+    input wire hce_pkg::job_id_t [NumCores-1:0] release_id_i,
+    input wire logic [NumCores-1:0] end_i,  // pulses
+    input wire hce_pkg::job_id_t [NumCores-1:0] end_id_i,
+    // Slot state
+    input wire hce_pkg::key_meta_t [NumKeys-1:0] meta_i,
+    // RAM reads
+    output logic rd_req_o,
+    output logic [hce_pkg::KEY_ADDR_W-1:0] rd_addr_o,
+    input wire logic rd_gnt_i,
+    input wire logic rd_valid_i,  // a fetch word
+    input wire logic [hce_pkg::KEY_WORD_W-1:0] rd_data_i,
+    input wire logic rd_corr_i,
+    input wire logic rd_uncorr_i,
+    input wire logic [hce_pkg::KEY_ADDR_W-1:0] rd_addr_ret_i,
+    // Fetch in progress, for the operations
+    output logic busy_o,
+    output logic [hce_pkg::KEY_SLOT_W-1:0] slot_o,
+    // User registers
+    output logic [NumCores-1:0] user_valid_o,
+    output logic [NumCores-1:0][hce_pkg::KEY_SLOT_W-1:0] user_slot_o,
+    // Error report of a fetch read
+    output logic err_valid_o,  // pulse
+    output hce_pkg::key_err_t err_o,
+    output logic [hce_pkg::QUEUE_W-1:0] err_queue_o
+);
+
+  import hce_pkg::*;
+
+  localparam int unsigned ENG_W = clog2_min1(NumCores);
+  localparam int unsigned WCNT_W = KEY_WORD_IDX_W + 1;
+
+  if (NumKeys < 1 || NumKeys > MAX_KEYS) begin : gen_keys_check
+    $error("hce_keys_use: NumKeys must be 1 to 16");
+  end
+  if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_cores_check
+    $error("hce_keys_use: NumCores must be 1 to 4");
+  end
+
+  // Request states.
+  typedef enum logic [1:0] {
+    US_IDLE  = 2'd0,  // waiting for a request
+    US_CHECK = 2'd1,  // request registered, checks
+    US_READ  = 2'd2,  // key words read
+    US_RSP   = 2'd3   // response out
+  } us_state_e;
+
+  us_state_e us_state_q;
+  us_state_e us_state_d;
+  key_req_t us_req_q;
+  logic [ENG_W-1:0] us_eng_q;
+  status_e us_status_q;
+  status_e us_status_d;
+  logic [KEY_LEN_W-1:0] us_len_q;
+  logic [WCNT_W-1:0] us_words_q;  // words to read
+  logic [WCNT_W-1:0] us_issue_q;  // reads issued
+  logic [WCNT_W-1:0] us_ret_q;  // words returned
+  logic [KEY_W-1:0] us_key_q;  // response register: reset, cleared after the pulse
+  logic us_uncorr_q;
+  key_meta_t us_meta;
+  logic [NumCores-1:0] us_req_elig;
+  logic [NumCores-1:0] us_gnt;
+  logic [ENG_W-1:0] us_gnt_idx;
+  logic us_gnt_valid;
+  logic us_take;
+  logic us_rd_fire;
+  logic [KEY_MODE_BITS-1:0] us_mode_bits;
+  logic [7:0] us_mode_raw;  // the request's mode_e value: its policy bit
+
+  // User registers.
+  logic [NumCores-1:0] user_valid_q;
+  logic [NumCores-1:0] user_rel_q;  // released: past its release point
+  logic [NumCores-1:0][KEY_SLOT_W-1:0] user_slot_q;
+  job_id_t [NumCores-1:0] user_id_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Arbiter: engines with a user register still valid wait for that job's end
+  // ---------------------------------------------------------------------------------------------
+  assign us_req_elig = req_valid_i & ~user_valid_q;
+
+  hce_arb_rr #(
+      .N(NumCores)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (us_req_elig),
+      .ack_i      (us_take),
+      .gnt_o      (us_gnt),
+      .gnt_idx_o  (us_gnt_idx),
+      .gnt_valid_o(us_gnt_valid)
+  );
+
+  assign us_take      = (us_state_q == US_IDLE) && us_gnt_valid;
+  assign req_ready_o  = (us_state_q == US_IDLE) ? us_gnt : '0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks, from the slot state flops
+  // ---------------------------------------------------------------------------------------------
+  assign us_meta      = (32'(us_req_q.slot) < NumKeys) ? meta_i[us_req_q.slot] : '0;
+  assign us_mode_raw  = us_req_q.mode;
+  assign us_mode_bits = {us_meta.policy.kmac, us_meta.policy.rsvd6, us_meta.policy.hmac};
+
+  // The lock bit is the operations' concern only.
+  logic unused_us_meta;
+  assign unused_us_meta = us_meta.locked;
+
+  always_comb begin
+    us_status_d = ST_OK;
+    if (!us_meta.valid || us_meta.closing) begin
+      us_status_d = ST_KEY_EMPTY;
+    end else if (us_req_q.kind == KEY_USE_HOLD) begin
+      if (us_req_q.gen != us_meta.gen) begin
+        us_status_d = ST_KEY_CHANGED;
+      end
+    end else if ((us_mode_raw >= 8'(KEY_MODE_BITS)) || !us_mode_bits[us_mode_raw[4:0]]) begin
+      us_status_d = ST_KEY_POLICY;
+    end else if (!us_meta.policy.queues[us_req_q.id.queue]) begin
+      us_status_d = ST_KEY_POLICY;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // State machine
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    us_state_d = us_state_q;
+    unique case (us_state_q)
+      US_IDLE: begin
+        if (us_take) begin
+          us_state_d = US_CHECK;
+        end
+      end
+      US_CHECK: begin
+        if ((us_status_d == ST_OK) && (us_req_q.kind == KEY_USE_FETCH) && (us_meta.len != '0)) begin
+          us_state_d = US_READ;
+        end else begin
+          us_state_d = US_RSP;
+        end
+      end
+      US_READ: begin
+        if (rd_valid_i && (us_ret_q + 1'b1 == us_words_q)) begin
+          us_state_d = US_RSP;
+        end
+      end
+      US_RSP: begin
+        us_state_d = US_IDLE;
+      end
+      default: begin
+        us_state_d = US_IDLE;
+      end
+    endcase
+  end
+
+  assign rd_req_o   = (us_state_q == US_READ) && (us_issue_q != us_words_q);
+  assign rd_addr_o  = {us_req_q.slot, us_issue_q[KEY_WORD_IDX_W-1:0]};
+  assign us_rd_fire = rd_req_o && rd_gnt_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      us_state_q  <= US_IDLE;
+      us_req_q    <= '0;
+      us_eng_q    <= '0;
+      us_status_q <= ST_OK;
+      us_len_q    <= '0;
+      us_words_q  <= '0;
+      us_issue_q  <= '0;
+      us_ret_q    <= '0;
+      us_uncorr_q <= 1'b0;
+    end else begin
+      us_state_q <= us_state_d;
+      if (us_take) begin
+        us_req_q <= req_i[us_gnt_idx];
+        us_eng_q <= us_gnt_idx;
+      end
+      if (us_state_q == US_CHECK) begin
+        us_status_q <= us_status_d;
+        us_len_q    <= (us_status_d == ST_OK) ? us_meta.len : '0;
+        us_words_q  <= WCNT_W'((us_meta.len + KEY_LEN_W'(7)) >> 3);
+        us_issue_q  <= '0;
+        us_ret_q    <= '0;
+        us_uncorr_q <= 1'b0;
+      end else begin
+        if (us_rd_fire) begin
+          us_issue_q <= us_issue_q + 1'b1;
+        end
+        if (rd_valid_i && (us_state_q == US_READ)) begin
+          us_ret_q    <= us_ret_q + 1'b1;
+          us_uncorr_q <= us_uncorr_q || rd_uncorr_i;
+        end
+      end
+    end
+  end
+
+  // Response register: key material, reset and cleared in the cycle after the response.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      us_key_q <= '0;
+    end else if (us_state_q == US_RSP) begin
+      us_key_q <= '0;
+    end else if (rd_valid_i && (us_state_q == US_READ)) begin
+      us_key_q[KEY_WORD_W*rd_addr_ret_i[KEY_WORD_IDX_W-1:0]+:KEY_WORD_W] <= rd_data_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Response
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    rsp_valid_o = '0;
+    rsp_o       = '0;
+    if (us_state_q == US_RSP) begin
+      rsp_valid_o[us_eng_q] = 1'b1;
+      rsp_o.lane            = us_req_q.lane;
+      if (us_uncorr_q) begin
+        rsp_o.status = ST_ECC_KEY;
+      end else begin
+        rsp_o.status = us_status_q;
+        rsp_o.len    = us_len_q;
+        rsp_o.key    = us_key_q;
+      end
+    end
+  end
+
+  // Fetch error words to the RAS unit (the job's queue with an uncorrectable one).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+      err_o       <= '0;
+      err_queue_o <= '0;
+    end else begin
+      err_valid_o  <= rd_valid_i && (us_state_q == US_READ) && (rd_corr_i || rd_uncorr_i);
+      err_o.corr   <= rd_corr_i;
+      err_o.uncorr <= rd_uncorr_i;
+      err_o.scrub  <= 1'b0;
+      err_o.addr   <= rd_addr_ret_i;
+      err_queue_o  <= us_req_q.id.queue;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // User registers: set by a ST_OK response, released by the job's final squeeze command, ended
+  // by the job's status leaving the engine
+  // ---------------------------------------------------------------------------------------------
+  for (genvar e = 0; e < NumCores; e++) begin : gen_user
+    localparam logic [ENG_W-1:0] EngIdx = ENG_W'(e);
+    logic set_user;
+    logic rel_user;
+    logic end_user;
+
+    assign set_user = (us_state_q == US_RSP) && (us_eng_q == EngIdx) && !us_uncorr_q &&
+                      (us_status_q == ST_OK);
+    assign rel_user = user_valid_q[e] && release_i[e] && (release_id_i[e] == user_id_q[e]);
+    assign end_user = user_valid_q[e] && end_i[e] && (end_id_i[e] == user_id_q[e]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        user_valid_q[e] <= 1'b0;
+        user_rel_q[e]   <= 1'b0;
+        user_slot_q[e]  <= '0;
+        user_id_q[e]    <= '0;
+      end else if (set_user) begin
+        user_valid_q[e] <= 1'b1;
+        user_rel_q[e]   <= 1'b0;
+        user_slot_q[e]  <= us_req_q.slot;
+        user_id_q[e]    <= us_req_q.id;
+      end else begin
+        if (end_user) begin
+          user_valid_q[e] <= 1'b0;
+        end
+        if (rel_user) begin
+          user_rel_q[e] <= 1'b1;
+        end
+      end
+    end
+
+    assign zeroize_o[e] = user_valid_q[e] && !user_rel_q[e] &&
+                          (32'(user_slot_q[e]) < NumKeys) && meta_i[user_slot_q[e]].closing;
+  end
+
+  assign busy_o       = (us_state_q != US_IDLE);
+  assign slot_o       = us_req_q.slot;
+  assign user_valid_o = user_valid_q;
+  assign user_slot_o  = user_slot_q;
+
+endmodule
+
+`default_nettype wire
