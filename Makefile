@@ -18,7 +18,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw test elab synth synth-core \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test elab synth synth-core \
   regs clean
 
 all: lint test elab
@@ -36,7 +36,7 @@ $$($(PY) -c 'import sys; sys.path.insert(0, "dv"); import hce_sim; \
 print(" ".join(hce_sim.read_filelist("$(1)")))')
 endef
 
-lint: lint-verilator lint-slang lint-format lint-sw
+lint: lint-verilator lint-slang lint-format lint-sw lint-regs
 
 # Verilator takes an enum parameter by its value: 0 Datacenter-RoT, 1 Secure-boot.
 lint-verilator: venv
@@ -88,11 +88,23 @@ synth:
 synth-core:
 	bash syn/core/run.sh
 
+REGS_OUT ?= .
 regs: venv
-	$(VENV)/bin/peakrdl c-header rtl/csr/hce_regs.rdl -o sw/hce_regs.h
+	@mkdir -p $(REGS_OUT)/sw $(REGS_OUT)/doc/registers
+	$(VENV)/bin/peakrdl c-header rtl/csr/hce_regs.rdl -o $(REGS_OUT)/sw/hce_regs.h
 	sed -i '1i // Generated from rtl/csr/hce_regs.rdl by `make regs` (PeakRDL c-header); do not edit.' \
-	  sw/hce_regs.h
-	$(PY) doc/registers/gen_regs_rst.py rtl/csr/hce_regs.rdl doc/registers/registers.rst
+	  $(REGS_OUT)/sw/hce_regs.h
+	$(PY) doc/registers/gen_regs_rst.py rtl/csr/hce_regs.rdl $(REGS_OUT)/doc/registers/registers.rst
+
+# The generated register header and register reference are what `make regs` makes now.
+lint-regs: venv
+	@rm -rf $(BUILD)/regs
+	@$(MAKE) -s regs REGS_OUT=$(BUILD)/regs > /dev/null
+	@cmp sw/hce_regs.h $(BUILD)/regs/sw/hce_regs.h || \
+	  { echo "sw/hce_regs.h is not what make regs generates"; exit 1; }
+	@cmp doc/registers/registers.rst $(BUILD)/regs/doc/registers/registers.rst || \
+	  { echo "doc/registers/registers.rst is not what make regs generates"; exit 1; }
+	@echo "generated register files current"
 
 clean:
 	rm -rf $(BUILD)

@@ -75,7 +75,7 @@ extern "C" {
 #define HCE_REGS__CAP_ALGS__KEY_STORE_bm 0x20000000
 #define HCE_REGS__CAP_ALGS__KEY_STORE_bp 29
 #define HCE_REGS__CAP_ALGS__KEY_STORE_bw 1
-#define HCE_REGS__CAP_ALGS__KEY_STORE_reset 0x0
+#define HCE_REGS__CAP_ALGS__KEY_STORE_reset 0x1
 
 // reg - hce_regs::CAP_SIZES
 #define HCE_REGS__CAP_SIZES__RD_OUTSTANDING_bm 0xff
@@ -111,6 +111,54 @@ extern "C" {
 #define HCE_REGS__STATUS__HALTED_bw 8
 #define HCE_REGS__STATUS__HALTED_reset 0x0
 
+// reg - hce_regs::IP_ID
+#define HCE_REGS__IP_ID__PRODUCT_bm 0xffff
+#define HCE_REGS__IP_ID__PRODUCT_bp 0
+#define HCE_REGS__IP_ID__PRODUCT_bw 16
+#define HCE_REGS__IP_ID__PRODUCT_reset 0x4845
+#define HCE_REGS__IP_ID__DESIGNER_bm 0xffff0000
+#define HCE_REGS__IP_ID__DESIGNER_bp 16
+#define HCE_REGS__IP_ID__DESIGNER_bw 16
+#define HCE_REGS__IP_ID__DESIGNER_reset 0x4142
+
+// reg - hce_regs::CAP_FEAT
+#define HCE_REGS__CAP_FEAT__SLVERR_bm 0x1
+#define HCE_REGS__CAP_FEAT__SLVERR_bp 0
+#define HCE_REGS__CAP_FEAT__SLVERR_bw 1
+#define HCE_REGS__CAP_FEAT__SLVERR_reset 0x1
+#define HCE_REGS__CAP_FEAT__AXPROT_bm 0x2
+#define HCE_REGS__CAP_FEAT__AXPROT_bp 1
+#define HCE_REGS__CAP_FEAT__AXPROT_bw 1
+#define HCE_REGS__CAP_FEAT__AXPROT_reset 0x1
+#define HCE_REGS__CAP_FEAT__CFG_LOCK_bm 0x4
+#define HCE_REGS__CAP_FEAT__CFG_LOCK_bp 2
+#define HCE_REGS__CAP_FEAT__CFG_LOCK_bw 1
+#define HCE_REGS__CAP_FEAT__CFG_LOCK_reset 0x1
+#define HCE_REGS__CAP_FEAT__ERR_CAUSE_bm 0x8
+#define HCE_REGS__CAP_FEAT__ERR_CAUSE_bp 3
+#define HCE_REGS__CAP_FEAT__ERR_CAUSE_bw 1
+#define HCE_REGS__CAP_FEAT__ERR_CAUSE_reset 0x0
+#define HCE_REGS__CAP_FEAT__COALESCE_bm 0x10
+#define HCE_REGS__CAP_FEAT__COALESCE_bp 4
+#define HCE_REGS__CAP_FEAT__COALESCE_bw 1
+#define HCE_REGS__CAP_FEAT__COALESCE_reset 0x0
+#define HCE_REGS__CAP_FEAT__PERF_bm 0x20
+#define HCE_REGS__CAP_FEAT__PERF_bp 5
+#define HCE_REGS__CAP_FEAT__PERF_bw 1
+#define HCE_REGS__CAP_FEAT__PERF_reset 0x0
+#define HCE_REGS__CAP_FEAT__RAS_bm 0x40
+#define HCE_REGS__CAP_FEAT__RAS_bp 6
+#define HCE_REGS__CAP_FEAT__RAS_bw 1
+#define HCE_REGS__CAP_FEAT__RAS_reset 0x0
+#define HCE_REGS__CAP_FEAT__KEY_CSR_bm 0x80
+#define HCE_REGS__CAP_FEAT__KEY_CSR_bp 7
+#define HCE_REGS__CAP_FEAT__KEY_CSR_bw 1
+#define HCE_REGS__CAP_FEAT__KEY_CSR_reset 0x1
+#define HCE_REGS__CAP_FEAT__KEY_PORT_bm 0x100
+#define HCE_REGS__CAP_FEAT__KEY_PORT_bp 8
+#define HCE_REGS__CAP_FEAT__KEY_PORT_bw 1
+#define HCE_REGS__CAP_FEAT__KEY_PORT_reset 0x1
+
 // reg - hce_regs::IRQ_STATUS
 #define HCE_REGS__IRQ_STATUS__CQ_bm 0xff
 #define HCE_REGS__IRQ_STATUS__CQ_bp 0
@@ -132,14 +180,118 @@ extern "C" {
 #define HCE_REGS__IRQ_ENABLE__ERR_reset 0x0
 
 // reg - hce_regs::IRQ_TEST
-#define HCE_REGS__IRQ_TEST__CQ_bm 0xff
-#define HCE_REGS__IRQ_TEST__CQ_bp 0
-#define HCE_REGS__IRQ_TEST__CQ_bw 8
-#define HCE_REGS__IRQ_TEST__CQ_reset 0x0
+#define HCE_REGS__IRQ_TEST__CQ0_bm 0x1
+#define HCE_REGS__IRQ_TEST__CQ0_bp 0
+#define HCE_REGS__IRQ_TEST__CQ0_bw 1
+#define HCE_REGS__IRQ_TEST__CQ0_reset 0x0
+#define HCE_REGS__IRQ_TEST__CQ1_bm 0x2
+#define HCE_REGS__IRQ_TEST__CQ1_bp 1
+#define HCE_REGS__IRQ_TEST__CQ1_bw 1
+#define HCE_REGS__IRQ_TEST__CQ1_reset 0x0
+#define HCE_REGS__IRQ_TEST__CQ2_bm 0x4
+#define HCE_REGS__IRQ_TEST__CQ2_bp 2
+#define HCE_REGS__IRQ_TEST__CQ2_bw 1
+#define HCE_REGS__IRQ_TEST__CQ2_reset 0x0
+#define HCE_REGS__IRQ_TEST__CQ3_bm 0x8
+#define HCE_REGS__IRQ_TEST__CQ3_bp 3
+#define HCE_REGS__IRQ_TEST__CQ3_bw 1
+#define HCE_REGS__IRQ_TEST__CQ3_reset 0x0
+#define HCE_REGS__IRQ_TEST__CQ4_bm 0x10
+#define HCE_REGS__IRQ_TEST__CQ4_bp 4
+#define HCE_REGS__IRQ_TEST__CQ4_bw 1
+#define HCE_REGS__IRQ_TEST__CQ4_reset 0x0
+#define HCE_REGS__IRQ_TEST__CQ5_bm 0x20
+#define HCE_REGS__IRQ_TEST__CQ5_bp 5
+#define HCE_REGS__IRQ_TEST__CQ5_bw 1
+#define HCE_REGS__IRQ_TEST__CQ5_reset 0x0
+#define HCE_REGS__IRQ_TEST__CQ6_bm 0x40
+#define HCE_REGS__IRQ_TEST__CQ6_bp 6
+#define HCE_REGS__IRQ_TEST__CQ6_bw 1
+#define HCE_REGS__IRQ_TEST__CQ6_reset 0x0
+#define HCE_REGS__IRQ_TEST__CQ7_bm 0x80
+#define HCE_REGS__IRQ_TEST__CQ7_bp 7
+#define HCE_REGS__IRQ_TEST__CQ7_bw 1
+#define HCE_REGS__IRQ_TEST__CQ7_reset 0x0
 #define HCE_REGS__IRQ_TEST__ERR_bm 0x100
 #define HCE_REGS__IRQ_TEST__ERR_bp 8
 #define HCE_REGS__IRQ_TEST__ERR_bw 1
 #define HCE_REGS__IRQ_TEST__ERR_reset 0x0
+
+// reg - hce_regs::CFG_LOCK
+#define HCE_REGS__CFG_LOCK__QCFG_bm 0x1
+#define HCE_REGS__CFG_LOCK__QCFG_bp 0
+#define HCE_REGS__CFG_LOCK__QCFG_bw 1
+#define HCE_REGS__CFG_LOCK__QCFG_reset 0x0
+#define HCE_REGS__CFG_LOCK__KEY_CSR_bm 0x2
+#define HCE_REGS__CFG_LOCK__KEY_CSR_bp 1
+#define HCE_REGS__CFG_LOCK__KEY_CSR_bw 1
+#define HCE_REGS__CFG_LOCK__KEY_CSR_reset 0x0
+#define HCE_REGS__CFG_LOCK__RAS_INJ_bm 0x4
+#define HCE_REGS__CFG_LOCK__RAS_INJ_bp 2
+#define HCE_REGS__CFG_LOCK__RAS_INJ_bw 1
+#define HCE_REGS__CFG_LOCK__RAS_INJ_reset 0x0
+
+// reg - hce_regs::KEY_DATA
+#define HCE_REGS__KEY_DATA__DATA_bm 0xffffffff
+#define HCE_REGS__KEY_DATA__DATA_bp 0
+#define HCE_REGS__KEY_DATA__DATA_bw 32
+#define HCE_REGS__KEY_DATA__DATA_reset 0x0
+
+// reg - hce_regs::KEY_LEN
+#define HCE_REGS__KEY_LEN__LEN_bm 0x7f
+#define HCE_REGS__KEY_LEN__LEN_bp 0
+#define HCE_REGS__KEY_LEN__LEN_bw 7
+#define HCE_REGS__KEY_LEN__LEN_reset 0x0
+
+// reg - hce_regs::KEY_POLICY
+#define HCE_REGS__KEY_POLICY__POLICY_bm 0xffffffff
+#define HCE_REGS__KEY_POLICY__POLICY_bp 0
+#define HCE_REGS__KEY_POLICY__POLICY_bw 32
+#define HCE_REGS__KEY_POLICY__POLICY_reset 0x0
+
+// reg - hce_regs::KEY_CMD
+#define HCE_REGS__KEY_CMD__SLOT_bm 0xf
+#define HCE_REGS__KEY_CMD__SLOT_bp 0
+#define HCE_REGS__KEY_CMD__SLOT_bw 4
+#define HCE_REGS__KEY_CMD__SLOT_reset 0x0
+#define HCE_REGS__KEY_CMD__OP_bm 0x300
+#define HCE_REGS__KEY_CMD__OP_bp 8
+#define HCE_REGS__KEY_CMD__OP_bw 2
+#define HCE_REGS__KEY_CMD__OP_reset 0x0
+
+// reg - hce_regs::KEY_STATUS
+#define HCE_REGS__KEY_STATUS__BUSY_bm 0x1
+#define HCE_REGS__KEY_STATUS__BUSY_bp 0
+#define HCE_REGS__KEY_STATUS__BUSY_bw 1
+#define HCE_REGS__KEY_STATUS__BUSY_reset 0x0
+#define HCE_REGS__KEY_STATUS__DONE_bm 0x2
+#define HCE_REGS__KEY_STATUS__DONE_bp 1
+#define HCE_REGS__KEY_STATUS__DONE_bw 1
+#define HCE_REGS__KEY_STATUS__DONE_reset 0x0
+#define HCE_REGS__KEY_STATUS__REFUSED_bm 0x4
+#define HCE_REGS__KEY_STATUS__REFUSED_bp 2
+#define HCE_REGS__KEY_STATUS__REFUSED_bw 1
+#define HCE_REGS__KEY_STATUS__REFUSED_reset 0x0
+#define HCE_REGS__KEY_STATUS__REASON_bm 0x70
+#define HCE_REGS__KEY_STATUS__REASON_bp 4
+#define HCE_REGS__KEY_STATUS__REASON_bw 3
+#define HCE_REGS__KEY_STATUS__REASON_reset 0x0
+#define HCE_REGS__KEY_STATUS__SLOT_bm 0xf00
+#define HCE_REGS__KEY_STATUS__SLOT_bp 8
+#define HCE_REGS__KEY_STATUS__SLOT_bw 4
+#define HCE_REGS__KEY_STATUS__SLOT_reset 0x0
+
+// reg - hce_regs::KEY_SLOT_VALID
+#define HCE_REGS__KEY_SLOT_VALID__VALID_bm 0xffff
+#define HCE_REGS__KEY_SLOT_VALID__VALID_bp 0
+#define HCE_REGS__KEY_SLOT_VALID__VALID_bw 16
+#define HCE_REGS__KEY_SLOT_VALID__VALID_reset 0x0
+
+// reg - hce_regs::KEY_SLOT_LOCKED
+#define HCE_REGS__KEY_SLOT_LOCKED__LOCKED_bm 0xffff
+#define HCE_REGS__KEY_SLOT_LOCKED__LOCKED_bp 0
+#define HCE_REGS__KEY_SLOT_LOCKED__LOCKED_bw 16
+#define HCE_REGS__KEY_SLOT_LOCKED__LOCKED_reset 0x0
 
 // reg - hce_regs::queue_t::SQ_BASE_LO
 #define HCE_REGS__QUEUE_T__SQ_BASE_LO__ADDR_bm 0xffffffc0
@@ -255,11 +407,22 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t CAP_SIZES;
     uint32_t CTRL;
     uint32_t STATUS;
-    uint8_t RESERVED_18_1f[0x8];
+    uint32_t IP_ID;
+    uint32_t CAP_FEAT;
     uint32_t IRQ_STATUS;
     uint32_t IRQ_ENABLE;
     uint32_t IRQ_TEST;
-    uint8_t RESERVED_2c_3ff[0x3d4];
+    uint8_t RESERVED_2c_3b[0x10];
+    uint32_t CFG_LOCK;
+    uint8_t RESERVED_40_1ff[0x1c0];
+    uint32_t KEY_DATA[16];
+    uint32_t KEY_LEN;
+    uint32_t KEY_POLICY;
+    uint32_t KEY_CMD;
+    uint32_t KEY_STATUS;
+    uint32_t KEY_SLOT_VALID;
+    uint32_t KEY_SLOT_LOCKED;
+    uint8_t RESERVED_258_3ff[0x1a8];
     hce_regs__queue_t__stride40_t QUEUE[8];
 } hce_regs_t;
 

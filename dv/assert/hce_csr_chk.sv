@@ -2,10 +2,11 @@
 //
 // Function: AXI4-Lite subordinate rules on hce_csr's port: valid/ready rules on all five
 // channels (through hce_hs_chk), a response only for an accepted request (B after both AW and
-// W, R after AR), at most one transaction outstanding per direction, OKAY responses, ready
-// outputs known, a bounded time from request to response (no deadlock whatever the order of AW
-// and W), one-cycle command pulses, one-hot across queues and one command per write, and every
-// SQ_TAIL doorbell in the queue configuration by the time its B response is valid.
+// W, R after AR), at most one transaction outstanding per direction, OKAY or SLVERR responses
+// (a refused read returns 0), ready outputs known, a bounded time from request to response (no
+// deadlock whatever the order of AW and W), one-cycle command pulses, one-hot across queues
+// and one command per write, and every SQ_TAIL doorbell in the queue configuration by the time
+// its B response is valid.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -42,6 +43,7 @@ module hce_csr_chk #(
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Armed at a clock edge inside the first reset: the simulator's random initial values can
   // give clock edges before it with rst_ni high and the state at random values.
@@ -115,12 +117,19 @@ module hce_csr_chk #(
       {awready_i, wready_i, arready_i, bvalid_i, rvalid_i}
   ))
   else $error("AXI4-Lite ready or response valid unknown");
+  // Responses are OKAY or SLVERR; a refused read returns 0.
   a_bresp_okay :
-  assert property (@(posedge clk_i) disable iff (chk_off) bvalid_i |-> bresp_i == RESP_OKAY)
-  else $error("BRESP not OKAY");
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      bvalid_i |-> bresp_i inside {RESP_OKAY, RESP_SLVERR})
+  else $error("BRESP neither OKAY nor SLVERR");
   a_rresp_okay :
-  assert property (@(posedge clk_i) disable iff (chk_off) rvalid_i |-> rresp_i == RESP_OKAY)
-  else $error("RRESP not OKAY");
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      rvalid_i |-> rresp_i inside {RESP_OKAY, RESP_SLVERR})
+  else $error("RRESP neither OKAY nor SLVERR");
+  a_refused_read_zero :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      rvalid_i && (rresp_i == RESP_SLVERR) |-> rdata_i == '0)
+  else $error("a refused read returned data other than 0");
 
   // ---------------------------------------------------------------------------------------------
   // Requests outstanding: AW, W and AR accepted and not yet answered

@@ -110,6 +110,7 @@ module hce_top_port_chk #(
   localparam logic [3:0] CacheModifiable = 4'b0010;
   localparam logic [2:0] ProtData = 3'b010;  // unprivileged, non-secure, data
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [7:0] MaxLen = 8'd15;  // 16 beats
   localparam int unsigned PageBytes = 4096;
   localparam int unsigned CntW = 8;  // in-flight counters
@@ -532,14 +533,16 @@ module hce_top_port_chk #(
   assert property (@(posedge aclk_i) disable iff (chk_off)
       s_axil_rvalid_o |-> lite_ar_cnt_q != lite_r_cnt_q)
   else $error("AXI4-Lite R before its read address was accepted");
+  // A refused access answers SLVERR (CSR periphery specification, "Responses"); DECERR and
+  // EXOKAY are never returned.
   a_lite_bresp :
   assert property (@(posedge aclk_i) disable iff (chk_off)
-      s_axil_bvalid_o |-> s_axil_bresp_o == RespOkay)
-  else $error("AXI4-Lite write response is not OKAY");
+      s_axil_bvalid_o |-> s_axil_bresp_o inside {RespOkay, RespSlvErr})
+  else $error("AXI4-Lite write response is neither OKAY nor SLVERR");
   a_lite_rresp :
   assert property (@(posedge aclk_i) disable iff (chk_off)
-      s_axil_rvalid_o |-> s_axil_rresp_o == RespOkay)
-  else $error("AXI4-Lite read response is not OKAY");
+      s_axil_rvalid_o |-> s_axil_rresp_o inside {RespOkay, RespSlvErr})
+  else $error("AXI4-Lite read response is neither OKAY nor SLVERR");
 
   // -----------------------------------------------------------------------------------------
   // Outputs known out of reset

@@ -54,7 +54,8 @@ def independent_output(opcode, mode, msg, out_len, n_str=b"", s_str=b"", key=Non
         if mode in _KMAC:
             bits, xof = _KMAC[mode]
             n = out_len or _XOF_DEFAULT[bits]
-            if xof or len(key) < 16 or n < 8 or n_str != b"KMAC":
+            # pycryptodome's floors: keys of 16 (KMAC128) or 32 (KMAC256) bytes, tags of 8.
+            if xof or len(key) < (16 if bits == 128 else 32) or n < 8 or n_str != b"KMAC":
                 return None
             from Crypto.Hash import KMAC128, KMAC256
             mod = KMAC128 if bits == 128 else KMAC256

@@ -55,7 +55,7 @@ class HceKeyAgent:
         for _ in range(max_cycles):
             await RisingEdge(self.clk)
             if int(self.dut.key_done_o.value):
-                rpt = (int(self.dut.key_done_reason_o.value), int(self.dut.key_done_slot_o.value))
+                rpt = (int(self.dut.key_done_code_o.value), int(self.dut.key_done_slot_o.value))
                 self.reports.append(rpt)
                 return rpt
         raise RuntimeError(f"key port: no done report in {max_cycles} cycles")

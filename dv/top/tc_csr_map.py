@@ -4,11 +4,14 @@ Every register of rtl/csr/hce_regs.rdl is read out of reset and compared with th
 reset values; the capability fields take the configuration's values in Secure-boot (the
 source gives Datacenter-RoT's, and in Datacenter-RoT they must agree with the configuration
 table of the architecture specification). Queue blocks and interrupt bits of absent queues read
-0 and ignore writes. Every software-writable field reads back two patterns (all ones and a
-random word), bits outside the fields read 0, read-only registers ignore writes, single-pulse
-fields (ABORT, RESTART) and the write-only IRQ_TEST read 0, SQ_HEAD ignores writes while its
-queue is enabled, byte strobes are honoured per byte, and every address of the 4 KiB window
-the source does not map answers OKAY (checked by the CSR agent), reads 0 and ignores writes.
+0 and answer SLVERR. Every software-writable field reads back two patterns (all ones and a
+random word), bits outside the fields read 0, writes to read-only registers answer SLVERR and
+change nothing, single-pulse fields (ABORT, RESTART) and the write-only IRQ_TEST read 0, SQ_HEAD
+ignores writes while its queue is enabled, byte strobes are honoured per byte, and every address
+of the 4 KiB window the source does not map answers SLVERR to reads (data 0) and writes (CSR
+periphery specification, "Responses"). The key range and CFG_LOCK have side effects that last
+until reset (a key command, a lock) and are left to the key store tests (tc_key_admin.py) and
+the access test (tc_csr_access.py); here they are read out of reset only.
 IRQ_TEST sets IRQ_STATUS bits, the interrupt outputs follow IRQ_STATUS & IRQ_ENABLE, and
 writing 1 clears a bit. The global CTRL.ENABLE stays 0 while the queue registers hold test
 patterns, so no descriptor is fetched (a fetch would show as a stray access in the memory
@@ -17,6 +20,7 @@ model).
 
 from cocotb.triggers import ClockCycles
 
+from hce_csr_agent import PROT_DRIVER
 from hce_rdl_map import HceRdlMap
 from hce_test_base import HceBaseTest
 from hce_tb_regs import HceRegs as R
@@ -78,9 +82,31 @@ class HceCsrMapTest(HceBaseTest):
                     f"{self.get_type_name()}: SystemRDL {rname}.{fname} reset {src}, the "
                     f"Datacenter-RoT configuration has {cfg_value}")
 
+    def _absent(self, reg):
+        return reg.queue is not None and reg.queue >= self.env.cfg.num_queues
+
+    @staticmethod
+    def _lasting(reg):
+        """Registers whose writes last until reset: the key range and CFG_LOCK."""
+        return 0x200 <= reg.addr < 0x300 or reg.name == "CFG_LOCK"
+
+    async def _check_refused(self, what, addr, value=0xFFFF_FFFF):
+        """A write that must answer SLVERR and change nothing."""
+        csr = self.env.csr
+        data, resp = await csr.raw_read(addr)
+        before = data if resp == 0 else 0
+        self._expect(f"{what} write response", await csr.raw_write(addr, value), 2)
+        data, resp = await csr.raw_read(addr)
+        self._expect(f"{what} after a refused write", data if resp == 0 else 0, before)
+
     async def _check_resets(self):
         csr = self.env.csr
         for reg in self.rdl.regs:
+            if self._absent(reg):
+                data, resp = await csr.raw_read(reg.addr)
+                self._expect(f"{reg.path} (absent queue) read response", resp, 2)
+                self._expect(f"{reg.path} (absent queue) read data", data, 0)
+                continue
             self._expect(f"{reg.path} (0x{reg.addr:03x}) out of reset", await csr.read(reg.addr),
                          self._reset_value(reg))
 
@@ -103,21 +129,19 @@ class HceCsrMapTest(HceBaseTest):
         ctrl = next(r for r in regs if r.name == "CTRL")
         head = next(r for r in regs if r.name == "SQ_HEAD")
         present = q < self.env.cfg.num_queues
+        if not present:
+            for reg in regs:
+                await self._check_refused(f"{reg.path} (absent queue)", reg.addr)
+            return
         await csr.write(ctrl.addr, 0)
         for reg in regs:
             if reg is ctrl:
                 continue
-            if any(f.plain_rw for f in reg.fields) or not present:
+            if any(f.plain_rw for f in reg.fields):
                 await self._check_rw(reg)
             else:
-                # Read-only register (CQ_TAIL, QSTATUS): writes are ignored.
-                before = await csr.read(reg.addr)
-                await csr.write(reg.addr, 0xFFFF_FFFF)
-                self._expect(f"{reg.path} (read-only) after a write", await csr.read(reg.addr),
-                             before)
-        if not present:
-            await self._check_rw(ctrl)
-            return
+                # Read-only register (CQ_TAIL, QSTATUS): writes answer SLVERR.
+                await self._check_refused(f"{reg.path} (read-only)", reg.addr)
         # QCTRL: RESTART is single-pulse and reads 0. With the queue enabled (and the global
         # enable off) SQ_HEAD ignores writes.
         tail = next(r for r in regs if r.name == "SQ_TAIL")
@@ -141,15 +165,15 @@ class HceCsrMapTest(HceBaseTest):
     async def _check_global(self):
         csr = self.env.csr
         for reg in self.rdl.regs:
-            if reg.queue is not None or reg.name in ("IRQ_STATUS", "IRQ_TEST"):
+            if reg.queue is not None or reg.name in ("IRQ_STATUS", "IRQ_TEST") or \
+                    self._lasting(reg):
                 continue
             if any(f.plain_rw for f in reg.fields):
                 await self._check_rw(reg)
+            elif reg.name == "CTRL":
+                await csr.write(reg.addr, 0)
             else:
-                before = await csr.read(reg.addr)
-                await csr.write(reg.addr, 0xFFFF_FFFF if reg.name != "CTRL" else 0)
-                self._expect(f"{reg.path} (read-only) after a write", await csr.read(reg.addr),
-                             before)
+                await self._check_refused(f"{reg.path} (read-only)", reg.addr)
         await csr.write(R.CTRL, R.CTRL_ABORT)
         self._expect("CTRL (ABORT is single-pulse)", await csr.read(R.CTRL), 0)
         self._expect("IRQ_TEST (write-only)", await csr.read(R.IRQ_TEST), 0)
@@ -159,7 +183,7 @@ class HceCsrMapTest(HceBaseTest):
         reg = self.rdl.reg("QUEUE[0].SQ_BASE_HI")
         await csr.write(reg.addr, 0x1122_3344)
         for lane, byte in ((2, 0xAB), (0, 0xCD), (3, 0xEF)):
-            resp = await csr.master.write(reg.addr + lane, bytes([byte]))
+            resp = await csr.master.write(reg.addr + lane, bytes([byte]), prot=PROT_DRIVER)
             if int(resp.resp) != 0:
                 csr.errors.append(f"CSR byte write 0x{reg.addr + lane:03x}: response {resp.resp}")
         self._expect(f"{reg.path} after byte writes", await csr.read(reg.addr), 0xEFAB_33CD)
@@ -170,8 +194,9 @@ class HceCsrMapTest(HceBaseTest):
         for addr in range(0, WINDOW_BYTES, 4):
             if addr in self.rdl.by_addr:
                 continue
-            await csr.write(addr, 0xFFFF_FFFF)
-            self._expect(f"unmapped 0x{addr:03x}", await csr.read(addr), 0)
+            self._expect(f"unmapped 0x{addr:03x} write response",
+                         await csr.raw_write(addr, 0xFFFF_FFFF), 2)
+            self._expect(f"unmapped 0x{addr:03x} read", await csr.raw_read(addr), (0, 2))
 
     async def _check_irqs(self):
         env = self.env

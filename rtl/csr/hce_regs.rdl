@@ -9,8 +9,14 @@
 addrmap hce_regs {
     name = "Abacus-HCE registers";
     desc = "AXI4-Lite 32-bit register map of the Abacus-HCE hash and MAC offload engine.
-Unmapped addresses read 0 and ignore writes; every access answers OKAY. 0x100-0x1FF is
-reserved for the RAS unit and 0x200-0x2FF for the key store load interface. The map is shown
+An access to an unmapped or reserved address, a write to a register with no writable field,
+an access that its AxPROT rule refuses and a write that CFG_LOCK refuses answer SLVERR, write
+nothing and read 0 (CSR periphery specification). Key registers need privileged, secure
+accesses (AxPROT[0] = 1, AxPROT[1] = 0) for reads and writes; CTRL, CFG_LOCK and the queue
+configuration need them for writes; IRQ_STATUS, IRQ_ENABLE and IRQ_TEST need privileged
+writes; the doorbells SQ_TAIL and CQ_HEAD and every read outside the key range take any
+AxPROT. 0x100-0x1FF is reserved for the RAS unit and 0x300-0x3FF for the performance
+counters (SLVERR until they are built). The map is shown
 for Datacenter-RoT (8 queues); a configuration with fewer queues has queue blocks 0 to
 NumQueues - 1 only, and the other queue blocks and the interrupt bits of absent queues read 0
 and ignore writes. The capability registers read the configuration as built; the reset values
@@ -50,7 +56,7 @@ configuration). A feature bit reads 0 while that feature is not built.";
         field { sw = r; hw = na; desc = "Tree jobs."; } TREE[27:27] = 0x0;
         field { sw = r; hw = na; desc = "Multi-part sessions (saved contexts)."; }
             MULTI_PART[28:28] = 0x0;
-        field { sw = r; hw = na; desc = "Key store."; } KEY_STORE[29:29] = 0x0;
+        field { sw = r; hw = na; desc = "Key store."; } KEY_STORE[29:29] = 0x1;
     } CAP_ALGS @ 0x008;
 
     reg {
@@ -78,13 +84,36 @@ configuration). A feature bit reads 0 while that feature is not built.";
     } STATUS @ 0x014;
 
     reg {
+        name = "IP identification";
+        desc = "Designer and product codes.";
+        field { sw = r; hw = na; desc = "Product code."; } PRODUCT[15:0] = 0x4845;
+        field { sw = r; hw = na; desc = "Designer code."; } DESIGNER[31:16] = 0x4142;
+    } IP_ID @ 0x018;
+
+    reg {
+        name = "Periphery feature capabilities";
+        desc = "One bit per CSR periphery feature built.";
+        field { sw = r; hw = na; desc = "SLVERR responses."; } SLVERR[0:0] = 0x1;
+        field { sw = r; hw = na; desc = "AxPROT access rules."; } AXPROT[1:1] = 0x1;
+        field { sw = r; hw = na; desc = "CFG_LOCK."; } CFG_LOCK[2:2] = 0x1;
+        field { sw = r; hw = na; desc = "ERR_CAUSE (not built)."; } ERR_CAUSE[3:3] = 0x0;
+        field { sw = r; hw = na; desc = "Interrupt coalescing (not built)."; } COALESCE[4:4] = 0x0;
+        field { sw = r; hw = na; desc = "Performance counters (not built)."; } PERF[5:5] = 0x0;
+        field { sw = r; hw = na; desc = "RAS unit (not built)."; } RAS[6:6] = 0x0;
+        field { sw = r; hw = na; desc = "Key store CSR path."; } KEY_CSR[7:7] = 0x1;
+        field { sw = r; hw = na; desc = "Key store load port."; } KEY_PORT[8:8] = 0x1;
+    } CAP_FEAT @ 0x01C;
+
+    reg {
         name = "Interrupt status";
         desc = "Write 1 to clear a bit.";
-        field { sw = rw; hw = na; onwrite = woclr; hwset;
+        field { sw = rw; hw = r; onwrite = woclr; hwset;
                 desc = "Bit q: a record was written on completion queue q for a descriptor with
-FLAG_IRQ set or a status other than ST_OK."; } CQ[7:0] = 0x0;
-        field { sw = rw; hw = na; onwrite = woclr; hwset;
-                desc = "A record with a status other than ST_OK was written."; } ERR[8:8] = 0x0;
+FLAG_IRQ set or a status other than ST_OK. Set by the queue manager, cleared by writing 1; it
+drives irq_cq[q]."; } CQ[7:0] = 0x0;
+        field { sw = rw; hw = r; onwrite = woclr; hwset;
+                desc = "A record with a status other than ST_OK was written. Set by the queue
+manager, cleared by writing 1; it drives irq_err."; } ERR[8:8] = 0x0;
     } IRQ_STATUS @ 0x020;
 
     reg {
@@ -97,9 +126,85 @@ FLAG_IRQ set or a status other than ST_OK."; } CQ[7:0] = 0x0;
     reg {
         name = "Interrupt test";
         desc = "Write 1 to a bit to set that IRQ_STATUS bit. Reads 0.";
-        field { sw = w; hw = r; desc = "Set IRQ_STATUS.CQ bits."; } CQ[7:0] = 0x0;
-        field { sw = w; hw = r; desc = "Set IRQ_STATUS.ERR."; } ERR[8:8] = 0x0;
+        // One field per bit: SystemRDL allows singlepulse on one-bit fields only.
+        field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[0]."; } CQ0[0:0] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[1]."; } CQ1[1:1] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[2]."; } CQ2[2:2] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[3]."; } CQ3[3:3] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[4]."; } CQ4[4:4] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[5]."; } CQ5[5:5] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[6]."; } CQ6[6:6] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[7]."; } CQ7[7:7] = 0x0;
+        field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.ERR."; } ERR[8:8] = 0x0;
     } IRQ_TEST @ 0x028;
+
+    reg {
+        name = "Configuration locks";
+        desc = "Write 1 to set a lock; only a reset of the bus domain clears it.";
+        field { sw = rw; hw = r; onwrite = wset; desc = "Queue configuration: SQ_BASE, CQ_BASE,
+SIZE and SQ_HEAD writes answer SLVERR; a QCTRL write keeps HALT_ON_ERR and WEIGHT (SLVERR if it
+tried to change them)."; } QCFG[0:0] = 0x0;
+        field { sw = rw; hw = r; onwrite = wset; desc = "Key CSR path: KEY_DATA, KEY_LEN and
+KEY_POLICY writes answer SLVERR; LOAD, LOAD_LOCK and LOCK commands are refused
+(KEY_REF_CSR_OFF); ZEROIZE stays open."; } KEY_CSR[1:1] = 0x0;
+        field { sw = rw; hw = r; onwrite = wset; desc = "RAS injection registers (none built
+yet)."; } RAS_INJ[2:2] = 0x0;
+    } CFG_LOCK @ 0x03C;
+
+    reg {
+        name = "Key data";
+        desc = "Staged key bytes 4i to 4i + 3, byte 4i in bits 7:0. Write only (reads 0);
+cleared when a KEY_CMD is taken. Writes answer SLVERR while KEY_STATUS.BUSY or
+CFG_LOCK.KEY_CSR is set.";
+        field { sw = w; hw = r; desc = "Key bytes."; } DATA[31:0] = 0x0;
+    } KEY_DATA[16] @ 0x200 += 0x4;
+
+    reg {
+        name = "Key length";
+        desc = "Staged key length in bytes, 0 to 64. Write only (reads 0).";
+        field { sw = w; hw = r; desc = "Bytes."; } LEN[6:0] = 0x0;
+    } KEY_LEN @ 0x240;
+
+    reg {
+        name = "Key policy";
+        desc = "Staged policy word (key_policy_t): bit m of bits 19:0 allows mode_e m (bits
+5:0 HMAC with the six SHA-2 modes, bits 19:16 the four KMAC modes), bit 24 + q allows queue q.
+Write only (reads 0).";
+        field { sw = w; hw = r; desc = "Policy word."; } POLICY[31:0] = 0x0;
+    } KEY_POLICY @ 0x244;
+
+    reg {
+        name = "Key command";
+        desc = "Writing starts an operation on the key store with the staged key. Write only
+(reads 0). A write while KEY_STATUS.BUSY answers SLVERR (KEY_REF_BUSY).";
+        field { sw = w; hw = r; desc = "Slot index."; } SLOT[3:0] = 0x0;
+        field { sw = w; hw = r; desc = "key_op_e: 0 LOAD, 1 LOAD_LOCK, 2 ZEROIZE,
+3 LOCK."; } OP[9:8] = 0x0;
+    } KEY_CMD @ 0x248;
+
+    reg {
+        name = "Key status";
+        desc = "State of the CSR path's last operation.";
+        field { sw = r; hw = w; desc = "The operation is not done."; } BUSY[0:0] = 0x0;
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "It took effect."; }
+            DONE[1:1] = 0x0;
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "It was refused."; }
+            REFUSED[2:2] = 0x0;
+        field { sw = r; hw = w; desc = "key_refuse_e of the last one."; } REASON[6:4] = 0x0;
+        field { sw = r; hw = w; desc = "Slot of the last one."; } SLOT[11:8] = 0x0;
+    } KEY_STATUS @ 0x24C;
+
+    reg {
+        name = "Key slots loaded";
+        desc = "Bit s: slot s holds a key.";
+        field { sw = r; hw = w; desc = "Valid map."; } VALID[15:0] = 0x0;
+    } KEY_SLOT_VALID @ 0x250;
+
+    reg {
+        name = "Key slots locked";
+        desc = "Bit s: slot s is locked until reset.";
+        field { sw = r; hw = w; desc = "Lock map."; } LOCKED[15:0] = 0x0;
+    } KEY_SLOT_LOCKED @ 0x254;
 
     regfile queue_t {
         name = "Queue";
@@ -134,7 +239,7 @@ FLAG_IRQ set or a status other than ST_OK."; } CQ[7:0] = 0x0;
             desc = "Ring sizes as log2 of entries, 1 to 15. Write only while the queue is
 disabled and not busy (QSTATUS.BUSY = 0); such a write also restarts the completion ring: CQ_TAIL
 reads 0 and the next record has phase 1. A write while the queue is busy changes the sizes but
-does not restart the ring.";
+does not restart the ring. Writes answer SLVERR while CFG_LOCK.QCFG is set.";
             field { sw = rw; hw = r; desc = "log2 of submission entries."; } SQ_LOG2[3:0] = 0x0;
             field { sw = rw; hw = r; desc = "log2 of completion entries."; } CQ_LOG2[11:8] = 0x0;
         } SIZE @ 0x10;

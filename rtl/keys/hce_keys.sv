@@ -34,7 +34,7 @@ module hce_keys #(
     input wire logic [hce_pkg::KEY_LEN_W-1:0] key_len_i,
     input wire hce_pkg::key_policy_t key_policy_i,
     output logic key_done_o,  // pulse
-    output hce_pkg::key_refuse_e key_done_reason_o,
+    output hce_pkg::key_refuse_e key_done_code_o,
     output logic [hce_pkg::KEY_SLOT_W-1:0] key_done_slot_o,
     // CSR path (aclk)
     input wire logic csr_key_valid_i,
@@ -123,8 +123,8 @@ module hce_keys #(
       .e_ready_i     (e_ready_q)
   );
 
-  assign key_done_reason_o = a_done_rpt.reason;
-  assign key_done_slot_o   = a_done_rpt.slot;
+  assign key_done_code_o = a_done_rpt.reason;
+  assign key_done_slot_o = a_done_rpt.slot;
 
   // The port's report names the reason and the slot; its path and operation are the sender's.
   logic unused_done_rpt;

@@ -1,0 +1,36 @@
+// Binds the key store checker to every hce_keys instance.
+//
+// Function: attaches hce_keys_chk to the ports and RAM port of hce_keys. Latency and
+// handshakes: none.
+
+`default_nettype none
+
+bind hce_keys hce_keys_chk #(
+    .NumCores(NumCores)
+) u_hce_keys_chk (
+    .aclk_i             (aclk_i),
+    .arst_ni            (arst_ni),
+    .eclk_i             (eclk_i),
+    .erst_ni            (erst_ni),
+    .key_valid_i        (key_valid_i),
+    .key_ready_o        (key_ready_o),
+    .a_port_load        (a_port_load),
+    .csr_key_valid_i    (csr_key_valid_i),
+    .csr_key_ready_o    (csr_key_ready_o),
+    .csr_key_i          (csr_key_i),
+    .eng_key_req_valid_i(eng_key_req_valid_i),
+    .key_eng_req_ready_o(key_eng_req_ready_o),
+    .eng_key_req_i      (eng_key_req_i),
+    .key_eng_rsp_valid_o(key_eng_rsp_valid_o),
+    .key_eng_rsp_o      (key_eng_rsp_o),
+    .key_eng_zeroize_o  (key_eng_zeroize_o),
+    .use_user_valid     (use_user_valid),
+    .ram_wr_en          (ram_wr_en),
+    .ram_rd_en          (ram_rd_en),
+    .use_rd_req         (use_rd_req),
+    .e_start            (e_start),
+    .e_op_idle          (e_op_idle),
+    .op_drain           (u_op.op_state_q == u_op.KO_DRAIN)
+);
+
+`default_nettype wire
