@@ -7,8 +7,12 @@ software-written configuration and turns command writes into one-cycle pulses fo
 manager (:doc:`qmgr`). It is hand-written; the SystemRDL source describes the same map for the
 C header (``sw/hce_regs.h``) and the reference table.
 
-Files: ``rtl/csr/hce_csr_pkg.sv`` (the interface structs to the queue manager) and
-``rtl/csr/hce_csr.sv``; file list ``rtl/csr/csr.f``. Checker: ``dv/assert/hce_csr_chk.sv``,
+Files: ``rtl/csr/hce_csr_pkg.sv`` (the interface structs to the queue manager),
+``rtl/csr/hce_csr_rule.sv`` (the access rule of an address: mapped, writable, AxPROT),
+``rtl/csr/hce_csr_key.sv`` (the key range: staging registers, KEY_CMD, KEY_STATUS, slot maps),
+``rtl/csr/hce_csr_err.sv`` (ERR_CAUSE, ERR_CAUSE_EN, ERR_ADDR) and ``rtl/csr/hce_csr.sv``; file
+list ``rtl/csr/csr.f``. The periphery (responses, access rules, locks, error causes, IP_ID,
+CAP_FEAT) is specified in :doc:`periphery` and the key range in :doc:`keys`. Checker: ``dv/assert/hce_csr_chk.sv``,
 bound by ``dv/assert/hce_csr_bind.sv``. ``make regs`` regenerates the C header and the
 register reference from the SystemRDL source; both say so in their first lines.
 
@@ -24,10 +28,13 @@ Datacenter-RoT values as the reset values of CAP_CONFIG and CAP_SIZES.
 Decoding
 --------
 
-Bits [11:10] of the byte address select the global block (0) or the queue blocks (1); bits
-[9:6] select the queue and [5:2] the register. Address bits above bit 11, the reserved RAS and
-key-store ranges (0x100 to 0x2FF), queue blocks of absent queues and unlisted offsets read 0
-and ignore writes. Every response is OKAY. AxPROT is accepted and not checked. WSTRB applies
+Bits [11:8] of the byte address select the global block (0), the RAS range (1, not built),
+the key range (2) or the performance counters (3, not built); bits [11:10] = 1 the queue
+blocks, bits [9:6] the queue and [5:2] the register. Address bits above bit 11, the ranges not
+built, queue blocks of absent queues, unlisted offsets, writes to read-only registers and
+accesses that fail their AxPROT rule answer SLVERR, write nothing and read 0
+(:doc:`periphery`, "Responses" and "Access rules"). Reads of write-only registers answer OKAY
+with 0. WSTRB applies
 byte by byte: a read-write register keeps the bytes whose strobe is 0; a write-1 field
 (IRQ_STATUS clear, IRQ_TEST set, ABORT, RESTART) sees 0 in a byte whose strobe is 0.
 
@@ -46,10 +53,12 @@ Registers and side effects
   read 0.
 * Read from the queue manager: SQ_HEAD, CQ_TAIL, QSTATUS, IRQ_STATUS, STATUS.HALTED; from the
   top level: STATUS.IDLE (``idle_i``).
-* Constants: VERSION (1.0.0), CAP_CONFIG, CAP_ALGS, CAP_SIZES. CAP_ALGS gives this release as
-  built: modes 0-5 and 8-19 and HMAC (bit 24) are 1; DUAL_LANE, CHAIN, TREE, MULTI_PART and
-  KEY_STORE (bits 25-29) read 0 until those units are built, and must then be set in both
-  ``hce_csr.sv`` and the SystemRDL source.
+* Constants: VERSION (1.0.0), CAP_CONFIG, CAP_ALGS, CAP_SIZES, IP_ID, CAP_FEAT. CAP_ALGS gives
+  this release as built: modes 0-5 and 8-19, HMAC (bit 24) and KEY_STORE (bit 29) are 1;
+  DUAL_LANE, CHAIN, TREE and MULTI_PART (bits 25-28) read 0 until their bits are set in both
+  ``hce_csr.sv`` and the SystemRDL source with their tests.
+* CFG_LOCK (write 1 to set, cleared by the bus reset), ERR_CAUSE (write 1 to clear),
+  ERR_CAUSE_EN, ERR_ADDR; the key range (:doc:`keys`, "CSR path").
 
 Every side effect happens once per transaction: a write is performed in one cycle, and reads
 have no side effects.
@@ -100,9 +109,13 @@ clock edge inside the first reset.
 Verification status
 -------------------
 
-Run on this version: Verilator ``-Wall`` and slang on ``hce_csr`` alone and on the whole design
-(clean); Yosys ``read_slang`` with ``lint/elab_check.ys`` on ``hce_csr`` alone (clean); the
-top-level register map test (``dv/top``, group ``basic``: every register of the SystemRDL
+Run on the version with the periphery: ``make lint`` and ``make elab`` on the whole design,
+both configurations; the top-level groups ``basic``, ``csr_access``, ``keys`` and
+``key_driver`` in both configurations, seed 1, with ``hce_csr_chk`` bound (:doc:`periphery`,
+"Verification plan and status"). The ``traffic``, ``errors`` and ``reset`` groups were not run
+again on this version. On the version before the periphery: Verilator ``-Wall`` and slang on
+``hce_csr`` alone and on the whole design (clean); Yosys ``read_slang`` with
+``lint/elab_check.ys`` on ``hce_csr`` alone (clean); the top-level register map test (``dv/top``, group ``basic``: every register of the SystemRDL
 source out of reset, read/write patterns, strobes, unmapped addresses, interrupts) and the
 ``traffic``, ``errors`` and ``reset`` groups in both configurations with ``hce_csr_chk`` bound
 (the suite's own file list for ``dv/top`` does not bind it yet; these runs added it): all
@@ -115,8 +128,8 @@ testbench of the CSR block.
 Known limitations
 -----------------
 
-* No access control by AxPROT.
 * The capability values in the SystemRDL source are those of Datacenter-RoT; a Secure-boot
   build reads its own parameters.
-* Writes to read-only registers and to unmapped addresses answer OKAY, as the integration
-  guide specifies; no SLVERR is ever returned.
+* No interrupt coalescing and no performance counters (:doc:`periphery`, "Not built yet").
+* The synthesis figure above is of the block before the periphery; the CSR block has not been
+  synthesized again.

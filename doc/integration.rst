@@ -25,18 +25,28 @@ AXI4 manager (``m_axi_*``)
   Datacenter-RoT and 64 in Secure-boot. Output ports end in ``_o``, inputs in ``_i``.
 
 AXI4-Lite subordinate (``s_axil_*``)
-  32-bit data, 12-bit address, ``awprot``/``arprot`` accepted and ignored, ``wstrb`` honoured
-  per byte, one write and one read outstanding. Responses are always OKAY; unmapped addresses
-  read as zero.
+  32-bit data, 12-bit address, ``wstrb`` honoured per byte, one write and one read
+  outstanding. ``awprot``/``arprot`` are checked against each register's access rule: the key
+  registers need privileged, secure accesses (AxPROT[0] = 1, AxPROT[1] = 0), configuration
+  writes likewise, interrupt register writes privileged ones; doorbells and other reads take
+  any AxPROT (:doc:`periphery`, "Access rules"). An unmapped or reserved address, a write to a
+  read-only register, a refused AxPROT and a write refused by CFG_LOCK answer SLVERR, write
+  nothing and read 0; DECERR is never returned. The software that configures the block must
+  therefore issue privileged, secure accesses.
 
 Key port (``key_*``)
-  ``key_valid_i``, ``key_ready_o``, ``key_slot_i`` (4 bits), ``key_data_i`` (512 bits, key byte
-  0 in bits 7:0), ``key_len_i`` (7 bits, bytes, 0 to 64), ``key_policy_i`` (32 bits, one bit per
-  ``mode_e`` value allowed, bit 24 HMAC). A key is loaded when valid and ready are both high;
-  the slot's previous key is zeroized first. The key store is in the aclk domain at the port and
-  crosses to eclk inside the block. Keys can never be read back. The key store is not built
-  in this release: ``key_ready_o`` is held low and every MAC job ends with ``ST_KEY_EMPTY``
-  (see the README's known issues).
+  ``key_valid_i``, ``key_ready_o``, ``key_op_i`` (2 bits, ``key_op_e``: 0 LOAD, 1 LOAD_LOCK,
+  2 ZEROIZE, 3 LOCK), ``key_slot_i`` (4 bits), ``key_data_i`` (512 bits, key byte 0 in bits
+  7:0), ``key_len_i`` (7 bits, bytes, 0 to 64), ``key_policy_i`` (32 bits, ``key_policy_t``:
+  bit m of bits 19:0 allows ``mode_e`` m, HMAC with the SHA-2 modes in bits 5:0 and the KMAC
+  modes in bits 19:16; bit 24 + q allows queue q), and the done report ``key_done_o`` (one
+  aclk cycle) with ``key_done_code_o`` (``key_refuse_e``, 0 = taken) and ``key_done_slot_o``.
+  An operation is taken when valid and ready are both high; ``key_ready_o`` stays low from
+  then until its done report, and during the key store's zero fill after reset. A LOAD
+  zeroizes the slot first and waits for the slot's users (:doc:`keys`, "Zeroization"); a
+  locked slot can only be zeroized over this port. The port is in aclk; the operation
+  crosses to eclk inside the block by a toggle handshake on a quasi-static register (the key
+  sits in aclk flops for about 8 cycles per load). Keys can never be read back.
 
 Interrupts
   ``irq_cq_o[NumQueues-1:0]`` one per completion queue, ``irq_err_o`` the error interrupt; level,
@@ -68,8 +78,12 @@ Resets                   port to    ``hce_rst_sync`` (``u_arst_sync``,      fals
                          domain     ``u_erst_sync``)                        reset ports
 =======================  =========  ======================================  ======================
 
-The key store, the RAS unit and the context store are not built yet; their crossings (key port
-to eclk, RAS events to aclk) will use the same cells and therefore the same constraints.
+The key store's crossing is built: its request, acknowledgement and done toggles and the slot
+bit maps go through ``hce_sync_2ff``; the intake register (``key_load_t``) and the done report
+(``key_done_t``) are quasi-static, stable from before their toggle flips until after it is
+seen, and need a ``set_max_delay -datapath_only`` of one destination period (not yet in
+``syn/top/hce_top.sdc``). The RAS unit and the context store are not built yet; their
+crossings (RAS events to aclk) will use the same cells and therefore the same constraints.
 
 Constraints (``syn/top/hce_top.sdc``, written for synthesis and for the layout flow):
 

@@ -3,18 +3,22 @@ Key store microarchitecture (rtl/keys)
 
 This document specifies the key store (``hce_keys``, eclk, one per block), its load port and
 CSR path in aclk, the key path into the engines and zeroization, and what the other units owe
-it. It is written before the RTL: the unit is not built, ``key_ready_o`` is held low and every
-MAC job at the top level ends with ``ST_KEY_EMPTY`` (README, "Known issues"). The software
-view of the statuses is in :doc:`programming`; the registers of the key range are listed in
-"CSR path" below and in :doc:`periphery`. The reference model is ``dv/model/hce_key_model.py``
-("Reference model" below).
+it. It was written before the RTL; the unit is now built and runs HMAC and KMAC jobs at the
+top level. Where the RTL differs from the text below, "As built" says so and says why; the
+parts not built are listed under "Not built yet". The software view of the statuses is in
+:doc:`programming`; the registers of the key range are listed in "CSR path" below and in
+:doc:`periphery`. The reference model is ``dv/model/hce_key_model.py`` ("Reference model"
+below).
 
 Standards: FIPS 198-1 (The Keyed-Hash Message Authentication Code, section 4: K0, ipad, opad),
 NIST SP 800-185 (SHA-3 Derived Functions, sections 2.3 and 4: encode_string, bytepad, KMAC
 and KMACXOF), AMBA AXI and ACE Protocol Specification (AxPROT, section "Access permissions").
 
-Files (to be built; list ``rtl/keys/keys.f`` after ``rtl/pkg/pkg.f`` and
-``rtl/common/common.f``):
+Files (``rtl/keys/keys.f``, listed after ``rtl/pkg/pkg.f`` and ``rtl/common/common.f``;
+the checker is ``dv/assert/hce_keys_chk.sv``, bound by ``dv/assert/hce_keys_bind.sv``). As
+built, the slot state flops live in ``hce_keys_op`` (their only writer) and the user registers
+in ``hce_keys_use``; ``hce_keys`` holds the crossing's engine side, the zero fill, the RAM and
+its port arbiter:
 
 ======================  ====================================================================
 File                    Content
@@ -398,25 +402,84 @@ pycryptodome (keys of 16 bytes and more for KMAC128, 32 for KMAC256) and ``opens
 of 4 bytes and more), and the package encodings and this document's register table against
 the model.
 
+As built
+--------
+
+What the RTL does where this document's text above says otherwise, with the reason:
+
+* Release point. A job is released when the framing unit's final squeeze command of the job is
+  taken by the squeeze unit (``hce_engine`` ``key_release_o``, with the job's identity), not
+  when the squeeze unit offers the first output beat. The framing unit honours the notice up to
+  that command (``sq_key_use``), so a zeroization that reaches the store before it ends the job
+  with ``ST_KEY_ZEROIZED``, ``out_bytes`` 0 and no byte written; one that reaches it later (the
+  last pass in the core, the output in the squeeze unit, the output on the bus) waits for the
+  job, which writes its whole, correct output with ``ST_OK``. All or nothing holds; the window
+  in which a zeroization ends a job is shorter than specified by the last pass and the capture
+  (the squeeze unit's zeroize input per job lane is not built).
+* One user per engine. The user register of an engine is set by a ``ST_OK`` response and
+  cleared by the end of that job (its status leaving the engine, matched by job identity). An
+  engine whose user register is valid is not granted another key request until then, so a
+  second MAC job on the same engine waits in its key request for the first to finish its
+  output. This keeps one register per engine exact when the framing unit starts the next job
+  while the previous one is still in the core or the squeeze unit; it costs the overlap of two
+  back-to-back MAC jobs on one engine. No deadlock follows: the waiting request holds nothing
+  the first job needs (its passes are all issued, and its output path never waits for the key
+  store).
+* LOAD writes the eight words of the new key (bytes at and above the length zero) in place of
+  the eight zero writes followed by the eight key writes: every word of the slot is written
+  either way, before the drain.
+* Intake register ``valid`` travels with the data; the engine side takes an operation only
+  when it sees the request toggle with ``valid`` set and its zero fill done, so a toggle left
+  over from before a reset of one domain starts nothing. While the engine side is not ready
+  (its reset or zero fill), the bus side drops an operation in flight without a report.
+* The load port's reason output is named ``key_done_code_o`` (``key_refuse_e``), the CSR
+  block's inputs ``key_csr_rpt_i``, ``key_valid_map_i`` and ``key_lock_map_i``.
+* The CSR path refuses KEY_DATA, KEY_LEN and KEY_POLICY writes with SLVERR while its own
+  operation is in flight (KEY_STATUS.BUSY), so that a command waiting for the intake keeps the
+  key it was given; the staging registers are cleared when the intake takes the command.
+* The scrub port reads a word at the lowest priority and reports its SECDED result; it writes
+  no corrected word back (the RAS unit that drives it is not attached: the top level ties the
+  port idle).
+* The context store's load count read (``ctx_key_gen_slot_i``) is combinational from the slot
+  state flops.
+
 Verification plan and status
 ----------------------------
 
-Run on this version: ``dv/model/test_key_model.py``; ``make lint`` and ``make elab`` on the
-package with the new definitions. Not run: anything on RTL (the unit is not built). KMAC keys
-of 0 to 3 bytes have no independent implementation; the model's own sponge is their reference.
-
-The top-level tests to add with the RTL (the test plan rows are proposed to the test plan's
-owner): HMAC-SHA-224/256/384/512 and KMAC128/256 and KMACXOF on random keys (0 to 64 bytes),
-messages and output lengths with keys loaded over the port and over the CSRs; every key
-register read, privileged and not, returns 0; zeroization at random points of ``ZEROIZE_POINTS``
-(all or nothing: ``ST_KEY_ZEROIZED`` and no byte written, or ``ST_OK`` and the whole output,
-never part), racing a queued job (``ST_KEY_EMPTY``), racing a reload; policy refusals by mode
-and by queue with no RAM read (a bound assertion); lock refusals from both paths; abort while
-a key request is out; reset under MAC traffic; the protocol checker on the key port with real
-traffic.
+Run on this version (commands in the README): ``make lint`` and ``make elab`` on both
+configurations; the top-level groups ``keys`` (``tc_key_mac.py``, ``tc_key_zeroize.py``,
+``tc_key_admin.py``), ``key_driver`` (``tc_key_driver.py``), ``csr_access``, ``basic`` and
+``mac`` in both configurations, seed 1, with every bound checker (``hce_keys_chk`` included);
+the engine-level MAC tests (``dv/engine``: ``test_eng_hmac``, ``test_eng_kmac``,
+``test_eng_key_errors``) after the change of ``key_req_t``; ``dv/model/test_key_model.py``.
+What they cover: HMAC with the six SHA-2 modes, KMAC128/256 and KMACXOF128/256 with random
+keys of 0 to 64 bytes, messages, S and output lengths, keys loaded over the port and over the
+CSRs and reloaded, policy refusals by mode and by queue; zeroization at random points of a
+long MAC job and of the jobs queued behind it, over both paths (every raced job ends with
+``ST_OK`` and its whole output, or ``ST_KEY_ZEROIZED`` or ``ST_KEY_EMPTY`` with no byte
+written; a job after the done report ends ``ST_KEY_EMPTY``); refusals by slot, length and
+lock from both paths, revocation of a locked slot over the port, KEY_CMD while BUSY,
+CFG_LOCK.KEY_CSR; every key register read under all eight AxPROT values. Not run: a reset of
+either domain under MAC traffic, abort of a job while its key request is out, an
+uncorrectable key word (no injection is attached), the scrub port, HOLD requests (no unit
+sends them yet), the latencies (not measured). KMAC keys of 0 to 3 bytes have no independent
+implementation; the model's own sponge is their reference.
 
 Not built yet
 -------------
 
-* The whole unit, its checker, the CSR path and the load port's new signals, and the changes
-  listed under "Interfaces".
+* The squeeze unit's zeroize input per job lane (the release point is the final squeeze
+  command, "As built") and the core's zeroization of its state bank, chaining registers and
+  block buffer at the end of a cut pass: after a job ended by a zeroization, its state stays
+  in the core until the next pass overwrites it, and the squeeze unit's capture of a
+  suppressed request likewise.
+* The zeroization of every slot on a reset of the bus domain alone (the engine-domain reset
+  clears every slot).
+* The framing unit's own refusal of a KMAC job with ``n_len`` not zero (the dispatcher's
+  check 7 refuses it with ``ST_BAD_FIELD`` before any engine sees it).
+* The reset to zero of the framing unit's packer, the core's registers and the squeeze unit's
+  capture register (the key register and the key store's own registers are reset).
+* The scrubber's write-back, the RAS unit's attachment (scrub, error words, injection) and the
+  context store's HOLD requests.
+* The Yosys check that the fan-in cone of ``s_axil_rdata_o`` holds no key register: the read
+  multiplexer has no such input by construction (``hce_csr_key``), not checked by a tool.

@@ -72,10 +72,16 @@ Port group               Contract
                          the lane's pop, from the beat, registers and the output buffer's
                          not-full flag. The whole stream up to ``last`` is always consumed,
                          also when the job fails.
-``key_req_*``            One request per OP_MAC job (slot, mode, lane 0); held until taken.
+``key_req_*``            One request per OP_MAC job (slot, mode, lane 0, the job's identity
+                         ``id`` with its queue for the policy, ``kind`` FETCH, ``gen`` 0);
+                         held until taken. The key store matches the job's release (its final
+                         squeeze command, ``hce_engine`` ``key_release_o``) and end (its
+                         status) by ``id`` (:doc:`keys`, "As built").
 ``key_rsp_*``            One pulse per request (no ready): key (byte 0 in bits 7:0), length,
                          status. Taken in the cycle it is high.
-``key_zeroize_i``        Level or pulse: the slot of the running MAC job was zeroized.
+``key_zeroize_i``        Level or pulse: the slot of the running MAC job was zeroized. The key
+                         store holds it as a level from the zeroization's start until the
+                         job's release (its final squeeze command is taken).
 ``pad_core_cmd_*``       One ``core_cmd_t`` per pass (function, job lanes not aborted, Keccak
                          rate, CINIT_IV), before the pass's first word. The core takes it into
                          its waiting configuration while the previous pass still runs.

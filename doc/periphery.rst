@@ -5,12 +5,13 @@ This document specifies what the CSR block (``hce_csr``, :doc:`csr`) gains aroun
 map of :doc:`registers/registers`: SLVERR responses, access rules by AxPROT, configuration
 locks, the error-cause register behind the error interrupt, interrupt coalescing per completion
 queue, performance counters, an IP identification register, the capability rule, and the
-properties of the SystemRDL source that disagree with the RTL today. It is written before the
-RTL: none of it is built, the CSR block answers every access with OKAY and checks no AxPROT
-(:doc:`csr`, "Known limitations"). The registers below are to be added to
-``rtl/csr/hce_regs.rdl`` when the RTL is built; the generated register reference then lists
-them. The RAS range (0x100 to 0x1FF) is specified in :doc:`ras` and the key range (0x200 to
-0x2FF) in :doc:`keys`.
+properties of the SystemRDL source that disagreed with the RTL. It was written before the RTL.
+Built now (``rtl/csr/hce_csr.sv`` with ``hce_csr_rule.sv``, ``hce_csr_key.sv`` and
+``hce_csr_err.sv``; in ``rtl/csr/hce_regs.rdl`` and the generated register reference): the
+responses, the access rules, CFG_LOCK, the error causes, IP_ID, CAP_FEAT and the key range.
+Not built: interrupt coalescing (IRQ_COAL, COAL_CTRL) and the performance counters ("Not built
+yet"); their offsets answer SLVERR. The RAS range (0x100 to 0x1FF) is specified in :doc:`ras`
+(not built: SLVERR) and the key range (0x200 to 0x2FF) in :doc:`keys`.
 
 Standards: AMBA AXI and ACE Protocol Specification (AXI4-Lite; AxPROT in section "Access
 permissions"; RRESP and BRESP in section "Read and write response structure").
@@ -239,20 +240,46 @@ With the RTL, ``make lint`` gains a check that ``sw/hce_regs.h`` and
 ``doc/registers/registers.rst`` are what ``make regs`` generates from the SystemRDL source (a
 regeneration into ``build/`` and a compare; a difference fails).
 
+As built
+--------
+
+* The access rule is decoded combinationally from the registered address of the write being
+  performed (or of the read being answered), so it adds no cycle to the responses
+  (``hce_csr_rule``). A write that is refused writes nothing; a refused read returns 0.
+* ERR_CAUSE.CPL and KEY_USE are set when a record with such a status is handed to the
+  completion writer, CPL_FAIL when a record's write answers with an error; ERR_CAUSE.RAS is 0
+  (no RAS unit). An enabled event sets IRQ_STATUS.ERR through the IRQ_TEST set path of the
+  queue manager, one cycle after the event.
+* CFG_LOCK.RAS_INJ is stored and read back; there are no injection registers for it to lock.
+* IRQ_TEST is described in the SystemRDL source with one single-pulse field per bit (CQ0 to
+  CQ7, ERR): the compiler accepts ``singlepulse`` only on one-bit fields. KEY_CMD's fields are
+  plain write-only fields.
+* CAP_FEAT reads 0x18F: SLVERR, AxPROT, CFG_LOCK, ERR_CAUSE, the key CSR path and the load
+  port. CAP_ALGS.HMAC and KEY_STORE read 1 (HMAC and KMAC run at the top level).
+* The SystemRDL entries of the table above are fixed (IRQ_STATUS ``hw = r``, IRQ_TEST
+  single-pulse, the IRQ_STATUS.ERR, address map and SIZE descriptions), except CQ_HEAD's
+  description, which the queue manager's owner keeps. ``make lint`` (``lint-regs``)
+  regenerates ``sw/hce_regs.h`` and ``doc/registers/registers.rst`` into ``build/regs`` and
+  fails on a difference.
+
 Verification plan and status
 ----------------------------
 
-Run on this version: nothing on RTL (none of it is built). The access rules and read values of
-the key range are modelled in ``dv/model/hce_key_model.py`` and tested in
-``dv/model/test_key_model.py``; the rest of this document has no model yet. Tests to add with
-the RTL: every register of the planned map and of the SystemRDL source out of reset; each
-access class with each AxPROT value (SLVERR, nothing written, 0 read, ERR_CAUSE and ERR_ADDR);
-unmapped offsets in every range; each CFG_LOCK bit; coalescing by count and by time-out with
-the bounds above checked cycle by cycle; the counters against the queue model's job and byte
-counts and against cycle counts taken by the testbench; IP_ID; the capability rule.
+Run on this version: ``make lint`` (with ``lint-regs``) and ``make elab``; the top-level groups
+``csr_access`` (``tc_csr_access.py``: every register class under all eight AxPROT values,
+unmapped offsets in every range and of an absent queue, writes to read-only registers,
+ERR_CAUSE, ERR_CAUSE_EN and ERR_ADDR, IP_ID, CAP_FEAT, CFG_LOCK.QCFG and its reset),
+``basic`` (``tc_csr_map.py``: every register of the SystemRDL source out of reset, read-only
+and unmapped addresses answering SLVERR) and ``keys`` (the key range, CFG_LOCK.KEY_CSR) in both
+configurations, seed 1. The checkers ``hce_csr_chk`` and ``hce_top_port_chk`` now allow SLVERR
+and check that a refused read returns 0. Not run: coalescing and counters (not built).
 
 Not built yet
 -------------
 
-* All of this document: the responses, access rules, locks, error causes, coalescing, counters,
-  IP_ID, CAP_FEAT, the SystemRDL entries and the ``make lint`` check of generated files.
+* Interrupt coalescing per completion queue (IRQ_COAL, COAL_CTRL): IRQ_STATUS.CQ[q] is set by
+  the queue manager for every record with ``FLAG_IRQ`` or an error, as before.
+* The performance counters and PERF_CTRL.
+* The RAS range's registers (the RAS unit adds them to ``hce_csr_rule`` and its window).
+* A refused SIZE or ring-base write of a busy queue (the queue manager's owner adds it; a
+  write under CFG_LOCK.QCFG is refused here).

@@ -104,6 +104,42 @@ another queue's job (``ST_CTX_BUSY``) in the dispatcher, and the session held by
 (``ST_CTX_INVALID``, ``ST_KEY_CHANGED``, ``ST_ECC_CTX``) in the context store ("Multi-part
 sessions" below); the chain and tree fields in the sequencer ("Chain and tree checks" below).
 
+Keys and MAC jobs
+-----------------
+
+An ``OP_MAC`` descriptor runs HMAC (a SHA-2 mode; FIPS 198-1) or KMAC and KMACXOF (a KMAC
+mode; NIST SP 800-185 section 4) with the key in key slot ``key`` (byte 3). Its output is
+``olen`` bytes of the tag (0: the digest size; KMAC's L is 8 x ``olen``); KMAC's S is read from
+``cust_addr`` (``s_len`` bytes) and its N is always "KMAC" (``n_len`` must be 0, check 7).
+
+Keys are loaded into slots over the sideband key port (the SoC key manager) or over the key
+registers (KEY_DATA0 to KEY_DATA15, KEY_LEN, KEY_POLICY, then KEY_CMD with the slot and the
+operation; poll KEY_STATUS.BUSY, then read DONE or REFUSED and REASON): :doc:`keys`, "CSR
+path". Every key register reads 0. A slot holds 0 to 64 bytes (HMAC-SHA-384/512 keys of 65 to
+128 bytes are not served: :doc:`keys`, "Key path into the engine") and a policy word: the
+modes and queues that may use it. A LOAD_LOCK or LOCK holds the slot's contents until reset;
+only the key port can zeroize a locked slot. The statuses:
+
+* ``ST_KEY_EMPTY``: the slot holds no key, or a load or zeroization of it is under way when
+  the job asks for its key (a job queued behind a zeroization ends so).
+* ``ST_KEY_POLICY``: the slot's policy does not allow the job's mode or queue; no key word is
+  read.
+* ``ST_KEY_ZEROIZED``: the slot was zeroized (or loaded again) while the job used the key,
+  before its release point (:doc:`keys`, "As built"); ``out_bytes`` is 0 and nothing is
+  written at ``dst``. A zeroization after the release point waits for the job, which writes
+  its whole output with ``ST_OK``. No MAC job writes part of its output because of a key
+  operation.
+* ``ST_ECC_KEY``: an uncorrectable key word.
+
+A zeroization's done report (KEY_STATUS.DONE, or ``key_done_o``) comes once no job that held
+the key is left in the block. The records with ``ST_KEY_POLICY``, ``ST_KEY_ZEROIZED`` or
+``ST_ECC_KEY`` set ERR_CAUSE.KEY_USE, and a refused key operation ERR_CAUSE.KEY
+(:doc:`periphery`). Two MAC jobs on one engine do not overlap: the second one's key request
+waits until the first one's status has left the engine.
+
+The C driver's ``hce_key_load``, ``hce_key_zeroize`` and ``hce_key_lock`` do this over the
+CSRs, and ``hce_desc_mac`` builds the descriptor (``sw/hce_drv.h``).
+
 Chain and tree jobs
 -------------------
 

@@ -133,3 +133,12 @@ Not built yet
 * A loadable squeeze position for a saved XOF context (``OP_FINAL`` with ``FLAG_KEEP_CTX``
   and ``OP_SQUEEZE``): every request starts at byte 0 of its first capture; no port loads a
   position, and the context store is not built.
+
+Key store
+---------
+
+The key store takes a MAC job's release point from the take of its final squeeze command (the
+``hce_engine`` port ``key_release_o``), not from this unit's first output beat (:doc:`keys`,
+"As built"). The zeroize input per job lane that :doc:`keys` plans for this unit (a request
+not yet released suppressed, its capture halves cleared) is not built; a zeroization reaches
+a job through the framing unit only, before its final squeeze command.

@@ -137,7 +137,7 @@ extern "C" {
 #define HCE_REGS__CAP_FEAT__ERR_CAUSE_bm 0x8
 #define HCE_REGS__CAP_FEAT__ERR_CAUSE_bp 3
 #define HCE_REGS__CAP_FEAT__ERR_CAUSE_bw 1
-#define HCE_REGS__CAP_FEAT__ERR_CAUSE_reset 0x0
+#define HCE_REGS__CAP_FEAT__ERR_CAUSE_reset 0x1
 #define HCE_REGS__CAP_FEAT__COALESCE_bm 0x10
 #define HCE_REGS__CAP_FEAT__COALESCE_bp 4
 #define HCE_REGS__CAP_FEAT__COALESCE_bw 1
@@ -216,6 +216,64 @@ extern "C" {
 #define HCE_REGS__IRQ_TEST__ERR_bp 8
 #define HCE_REGS__IRQ_TEST__ERR_bw 1
 #define HCE_REGS__IRQ_TEST__ERR_reset 0x0
+
+// reg - hce_regs::ERR_CAUSE
+#define HCE_REGS__ERR_CAUSE__CPL_bm 0x1
+#define HCE_REGS__ERR_CAUSE__CPL_bp 0
+#define HCE_REGS__ERR_CAUSE__CPL_bw 1
+#define HCE_REGS__ERR_CAUSE__CPL_reset 0x0
+#define HCE_REGS__ERR_CAUSE__CPL_FAIL_bm 0x2
+#define HCE_REGS__ERR_CAUSE__CPL_FAIL_bp 1
+#define HCE_REGS__ERR_CAUSE__CPL_FAIL_bw 1
+#define HCE_REGS__ERR_CAUSE__CPL_FAIL_reset 0x0
+#define HCE_REGS__ERR_CAUSE__RAS_bm 0x4
+#define HCE_REGS__ERR_CAUSE__RAS_bp 2
+#define HCE_REGS__ERR_CAUSE__RAS_bw 1
+#define HCE_REGS__ERR_CAUSE__RAS_reset 0x0
+#define HCE_REGS__ERR_CAUSE__DECODE_bm 0x8
+#define HCE_REGS__ERR_CAUSE__DECODE_bp 3
+#define HCE_REGS__ERR_CAUSE__DECODE_bw 1
+#define HCE_REGS__ERR_CAUSE__DECODE_reset 0x0
+#define HCE_REGS__ERR_CAUSE__PROT_bm 0x10
+#define HCE_REGS__ERR_CAUSE__PROT_bp 4
+#define HCE_REGS__ERR_CAUSE__PROT_bw 1
+#define HCE_REGS__ERR_CAUSE__PROT_reset 0x0
+#define HCE_REGS__ERR_CAUSE__LOCKED_bm 0x20
+#define HCE_REGS__ERR_CAUSE__LOCKED_bp 5
+#define HCE_REGS__ERR_CAUSE__LOCKED_bw 1
+#define HCE_REGS__ERR_CAUSE__LOCKED_reset 0x0
+#define HCE_REGS__ERR_CAUSE__KEY_bm 0x40
+#define HCE_REGS__ERR_CAUSE__KEY_bp 6
+#define HCE_REGS__ERR_CAUSE__KEY_bw 1
+#define HCE_REGS__ERR_CAUSE__KEY_reset 0x0
+#define HCE_REGS__ERR_CAUSE__KEY_USE_bm 0x80
+#define HCE_REGS__ERR_CAUSE__KEY_USE_bp 7
+#define HCE_REGS__ERR_CAUSE__KEY_USE_bw 1
+#define HCE_REGS__ERR_CAUSE__KEY_USE_reset 0x0
+
+// reg - hce_regs::ERR_CAUSE_EN
+#define HCE_REGS__ERR_CAUSE_EN__EN_bm 0xff
+#define HCE_REGS__ERR_CAUSE_EN__EN_bp 0
+#define HCE_REGS__ERR_CAUSE_EN__EN_bw 8
+#define HCE_REGS__ERR_CAUSE_EN__EN_reset 0xff
+
+// reg - hce_regs::ERR_ADDR
+#define HCE_REGS__ERR_ADDR__ADDR_bm 0xfff
+#define HCE_REGS__ERR_ADDR__ADDR_bp 0
+#define HCE_REGS__ERR_ADDR__ADDR_bw 12
+#define HCE_REGS__ERR_ADDR__ADDR_reset 0x0
+#define HCE_REGS__ERR_ADDR__WRITE_bm 0x1000
+#define HCE_REGS__ERR_ADDR__WRITE_bp 12
+#define HCE_REGS__ERR_ADDR__WRITE_bw 1
+#define HCE_REGS__ERR_ADDR__WRITE_reset 0x0
+#define HCE_REGS__ERR_ADDR__AXPROT_bm 0xe000
+#define HCE_REGS__ERR_ADDR__AXPROT_bp 13
+#define HCE_REGS__ERR_ADDR__AXPROT_bw 3
+#define HCE_REGS__ERR_ADDR__AXPROT_reset 0x0
+#define HCE_REGS__ERR_ADDR__VALID_bm 0x80000000
+#define HCE_REGS__ERR_ADDR__VALID_bp 31
+#define HCE_REGS__ERR_ADDR__VALID_bw 1
+#define HCE_REGS__ERR_ADDR__VALID_reset 0x0
 
 // reg - hce_regs::CFG_LOCK
 #define HCE_REGS__CFG_LOCK__QCFG_bm 0x1
@@ -412,7 +470,10 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t IRQ_STATUS;
     uint32_t IRQ_ENABLE;
     uint32_t IRQ_TEST;
-    uint8_t RESERVED_2c_3b[0x10];
+    uint8_t RESERVED_2c_2f[0x4];
+    uint32_t ERR_CAUSE;
+    uint32_t ERR_CAUSE_EN;
+    uint32_t ERR_ADDR;
     uint32_t CFG_LOCK;
     uint8_t RESERVED_40_1ff[0x1c0];
     uint32_t KEY_DATA[16];

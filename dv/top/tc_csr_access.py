@@ -13,8 +13,13 @@ reference):
   absent queue, above 0x800) answer SLVERR to reads (data 0) and writes; writes to read-only
   registers (VERSION, IP_ID, CAP_FEAT, STATUS, CQ_TAIL, QSTATUS) answer SLVERR.
 * IP_ID reads 0x41424845; CAP_FEAT reads exactly the features this build runs (SLVERR,
-  AxPROT, CFG_LOCK, the key CSR path and the load port: 0x187) and CAP_ALGS.KEY_STORE and
-  .HMAC are 1 (an OP_MAC job runs in tc_key_mac.py).
+  AxPROT, CFG_LOCK, ERR_CAUSE, the key CSR path and the load port: 0x18F) and
+  CAP_ALGS.KEY_STORE and .HMAC are 1 (an OP_MAC job runs in tc_key_mac.py).
+* ERR_CAUSE: a refused read of an unmapped offset sets DECODE, ERR_ADDR holds that access
+  (VALID, WRITE 0, its AxPROT and address) and later refusals do not replace it; a refused
+  write under AxPROT sets PROT; IRQ_STATUS.ERR is set; with ERR_CAUSE_EN 0 a refusal sets its
+  cause but not IRQ_STATUS.ERR; writing 1 clears the causes and, with the last access cause,
+  ERR_ADDR.
 * CFG_LOCK.QCFG: ring base, SIZE and SQ_HEAD writes answer SLVERR and change nothing; a QCTRL
   write may still set ENABLE, and answers SLVERR (keeping HALT_ON_ERR and WEIGHT) if it tried
   to change them. The test ends with a reset of the bus domain, which clears CFG_LOCK.
@@ -30,7 +35,13 @@ CAP_FEAT = 0x01C
 CFG_LOCK = 0x03C
 CFG_LOCK_QCFG = 1
 IP_ID_VALUE = 0x4142_4845
-CAP_FEAT_VALUE = 0x187
+CAP_FEAT_VALUE = 0x18F
+ERR_CAUSE = 0x030
+ERR_CAUSE_EN = 0x034
+ERR_ADDR = 0x038
+CAUSE_DECODE = 1 << 3
+CAUSE_PROT = 1 << 4
+CAUSE_LOCKED = 1 << 5
 CAP_ALGS_HMAC = 1 << 24
 CAP_ALGS_KEY_STORE = 1 << 29
 
@@ -77,6 +88,31 @@ class HceCsrAccessTest(HceBaseTest):
         algs = await csr.read(R.CAP_ALGS)
         self._expect("CAP_ALGS.HMAC and KEY_STORE", algs & (CAP_ALGS_HMAC | CAP_ALGS_KEY_STORE),
                      CAP_ALGS_HMAC | CAP_ALGS_KEY_STORE)
+        # Error causes and the first refused access.
+        self._expect("ERR_CAUSE out of reset", await csr.read(ERR_CAUSE), 0)
+        self._expect("ERR_CAUSE_EN out of reset", await csr.read(ERR_CAUSE_EN), 0xFF)
+        self._expect("refused read", await csr.raw_read(0x044, 3), (0, SLVERR))
+        self._expect("ERR_CAUSE after it", await csr.read(ERR_CAUSE), CAUSE_DECODE)
+        self._expect("ERR_ADDR after it", await csr.read(ERR_ADDR), (1 << 31) | (3 << 13) | 0x044)
+        self._expect("refused write", await csr.raw_write(R.CTRL, 1, 0), SLVERR)
+        self._expect("ERR_CAUSE after both", await csr.read(ERR_CAUSE), CAUSE_DECODE | CAUSE_PROT)
+        self._expect("ERR_ADDR keeps the first", await csr.read(ERR_ADDR),
+                     (1 << 31) | (3 << 13) | 0x044)
+        self._expect("IRQ_STATUS.ERR", (await csr.read(R.IRQ_STATUS)) & R.IRQ_ERR, R.IRQ_ERR)
+        await csr.write(ERR_CAUSE, CAUSE_DECODE)
+        self._expect("ERR_ADDR with PROT still set", (await csr.read(ERR_ADDR)) >> 31, 1)
+        await csr.write(ERR_CAUSE, CAUSE_PROT)
+        self._expect("ERR_CAUSE cleared", await csr.read(ERR_CAUSE), 0)
+        self._expect("ERR_ADDR cleared", await csr.read(ERR_ADDR), 0)
+        await csr.write(R.IRQ_STATUS, R.IRQ_ERR)
+        await csr.write(ERR_CAUSE_EN, 0)
+        self._expect("refused write, causes disabled", await csr.raw_write(R.VERSION, 1), SLVERR)
+        self._expect("ERR_CAUSE with causes disabled", await csr.read(ERR_CAUSE), CAUSE_DECODE)
+        self._expect("ERR_ADDR of the write", await csr.read(ERR_ADDR),
+                     (1 << 31) | (1 << 12) | (1 << 13) | R.VERSION)
+        self._expect("IRQ_STATUS.ERR with causes disabled",
+                     (await csr.read(R.IRQ_STATUS)) & R.IRQ_ERR, 0)
+        await csr.write(ERR_CAUSE, 0xFF)
         # Access rules by class (the queues stay disabled, so no descriptor is fetched).
         q0 = R.q(0, 0)
         await self._write_rule("CTRL", R.CTRL, R.CTRL_ENABLE, priv_sec, 0)

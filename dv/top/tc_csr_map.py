@@ -87,8 +87,10 @@ class HceCsrMapTest(HceBaseTest):
 
     @staticmethod
     def _lasting(reg):
-        """Registers whose writes last until reset: the key range and CFG_LOCK."""
-        return 0x200 <= reg.addr < 0x300 or reg.name == "CFG_LOCK"
+        """Registers whose writes last until reset (the key range, CFG_LOCK) or that every
+        refused access of this test changes (ERR_CAUSE, ERR_CAUSE_EN, ERR_ADDR)."""
+        return 0x200 <= reg.addr < 0x300 or reg.name in ("CFG_LOCK", "ERR_CAUSE",
+                                                          "ERR_CAUSE_EN", "ERR_ADDR")
 
     async def _check_refused(self, what, addr, value=0xFFFF_FFFF):
         """A write that must answer SLVERR and change nothing."""
@@ -233,6 +235,10 @@ class HceCsrMapTest(HceBaseTest):
         await self._check_global()
         await self._check_irqs()
         await self._check_unmapped()
+        # The refused accesses above set ERR_CAUSE (and through it IRQ_STATUS.ERR): clear them
+        # before the registers are compared with their reset values again.
+        await self.env.csr.write(0x030, 0xFF)
+        await self.env.csr.write(R.IRQ_STATUS, 0x1FF)
         await self._check_resets()
         self.report(f"{self.get_type_name()} ({self.env.cfg.name}): {len(self.rdl.regs)} "
                     f"registers of the SystemRDL source checked")

@@ -151,6 +151,11 @@ class HceKeyAdminTest(HceKeyTestBase):
         reason, _ = await self.key_csr.operate(km.KEY_OP_ZEROIZE, s3)
         self.expect("CSR ZEROIZE under CFG_LOCK.KEY_CSR", reason,
                     ref.zeroize(s3, from_csr=True, csr_key_off=True).reason)
+        # Refused operations and accesses set ERR_CAUSE.KEY, PROT and LOCKED, each enabled
+        # at reset, and so IRQ_STATUS.ERR (CSR periphery specification, "Error causes").
+        cause = await csr.read(0x030)
+        self.expect("ERR_CAUSE KEY, PROT and LOCKED", cause & 0x70, 0x70)
+        env.driver.err_seen = True
         await env.driver.check_and_clear_irqs()
         self.report(f"{self.get_type_name()} ({cfg.name}): {env.cpl_sb.summary()}; key port "
                     f"reports {key.reports}")

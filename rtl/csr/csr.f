@@ -2,4 +2,5 @@
 rtl/csr/hce_csr_pkg.sv
 rtl/csr/hce_csr_rule.sv
 rtl/csr/hce_csr_key.sv
+rtl/csr/hce_csr_err.sv
 rtl/csr/hce_csr.sv

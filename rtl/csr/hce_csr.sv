@@ -69,7 +69,12 @@ module hce_csr #(
     input  wire logic                                         key_csr_done_i,    // done pulse
     input  wire hce_pkg::key_done_t                           key_csr_rpt_i,     // report
     input  wire logic                         [         15:0] key_valid_map_i,   // MAX_KEYS bits
-    input  wire logic                         [         15:0] key_lock_map_i     // MAX_KEYS bits
+    input  wire logic                         [         15:0] key_lock_map_i,    // MAX_KEYS bits
+    // Error events for ERR_CAUSE (pulses)
+    input  wire logic                                         cpl_err_i,         // record not OK
+    input  wire logic                                         cpl_fail_i,        // record lost
+    input  wire logic                                         cpl_key_err_i,     // key status
+    input  wire logic                                         key_port_ref_i     // port refused
 );
 
   import hce_pkg::*;
@@ -97,6 +102,9 @@ module hce_csr #(
   localparam logic [11:0] ADDR_IP_ID = 12'h018;
   localparam logic [11:0] ADDR_CAP_FEAT = 12'h01C;
   localparam logic [11:0] ADDR_CFG_LOCK = 12'h03C;
+  localparam logic [11:0] ADDR_ERR_CAUSE = 12'h030;
+  localparam logic [11:0] ADDR_ERR_CAUSE_EN = 12'h034;
+  localparam logic [11:0] ADDR_ERR_ADDR = 12'h038;
   localparam logic [11:0] ADDR_KEY_BASE = 12'h200;  // key range 0x200 to 0x2FF
   localparam logic [11:0] ADDR_QUEUE_BASE = 12'h400;  // queue q block at base + q * stride
   localparam int unsigned QUEUE_STRIDE_LOG2 = 6;  // 0x40 bytes per queue block
@@ -167,10 +175,10 @@ module hce_csr #(
   };
   // IP_ID: DESIGNER 0x4142 and PRODUCT 0x4845 (CSR periphery specification).
   localparam logic [31:0] IP_ID_VALUE = 32'h4142_4845;
-  // CAP_FEAT: SLVERR responses (bit 0), AxPROT rules (1), CFG_LOCK (2), the key store's CSR
-  // path (7) and its load port (8) are built. ERR_CAUSE (3), coalescing (4), performance
+  // CAP_FEAT: SLVERR responses (bit 0), AxPROT rules (1), CFG_LOCK (2), ERR_CAUSE (3), the
+  // key store's CSR path (7) and its load port (8) are built. Coalescing (4), performance
   // counters (5) and the RAS unit (6) read 0 until they are built.
-  localparam logic [31:0] CAP_FEAT_VALUE = 32'h0000_0187;
+  localparam logic [31:0] CAP_FEAT_VALUE = 32'h0000_018F;
   localparam int unsigned CFG_LOCK_W = 3;  // CFG_LOCK bits (cfg_lock_e)
 
   // ---------------------------------------------------------------------------------------------
@@ -393,6 +401,7 @@ module hce_csr #(
   logic             abort_q;  // CTRL.ABORT pulse
   logic [IRQ_W-1:0] irq_clear_q;  // IRQ_STATUS write-1-to-clear pulse
   logic [IRQ_W-1:0] irq_test_q;  // IRQ_TEST pulse
+  logic             err_irq_set;  // an enabled ERR_CAUSE event: set IRQ_STATUS.ERR
   logic             wr_ctrl;
   logic             wr_irq_status;
   logic             wr_irq_enable;
@@ -423,9 +432,10 @@ module hce_csr #(
       if (wr_irq_enable) begin
         irq_enable_q <= irq_enable_merged[IRQ_W-1:0] & IRQ_PRESENT;
       end
-      abort_q     <= wr_ctrl && wr_ones[CTRL_ABORT_BIT];
+      abort_q <= wr_ctrl && wr_ones[CTRL_ABORT_BIT];
       irq_clear_q <= wr_irq_status ? (wr_ones[IRQ_W-1:0] & IRQ_PRESENT) : '0;
-      irq_test_q  <= wr_irq_test ? (wr_ones[IRQ_W-1:0] & IRQ_PRESENT) : '0;
+      irq_test_q  <= (wr_irq_test ? (wr_ones[IRQ_W-1:0] & IRQ_PRESENT) : '0) |
+                     (err_irq_set ? IRQ_W'(1 << IRQ_ERR_BIT) : '0);
     end
   end
 
@@ -640,9 +650,59 @@ module hce_csr #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Error causes behind the error interrupt (CSR periphery specification, "Error causes")
+  // ---------------------------------------------------------------------------------------------
+  logic        key_refused;  // a key command refused here or by the key store
+  logic [ 7:0] err_event;
+  logic        err_wr_refused;  // this cycle's write was refused
+  logic        err_rd_refused;  // this cycle's read was refused
+  logic [ 7:0] err_cause;
+  logic [ 7:0] err_enable;
+  logic [31:0] err_addr;
+  logic [31:0] err_enable_merged;
+
+  assign err_wr_refused = wr_fire && (wr_rule_decode || wr_rule_prot || wr_locked);
+  assign err_rd_refused = ar_held_q && (rd_rule_decode || rd_rule_prot);
+  assign err_enable_merged = strb_merge(32'(err_enable), wr_data, wr_strb);
+
+  // Bits in err_cause_e order (checked at elaboration below); the RAS unit's cause is 0.
+  if (int'(ERR_CAUSE_CPL) != 0 || int'(ERR_CAUSE_CPL_FAIL) != 1 || int'(ERR_CAUSE_RAS) != 2 ||
+      int'(ERR_CAUSE_DECODE) != 3 || int'(ERR_CAUSE_PROT) != 4 || int'(ERR_CAUSE_LOCKED) != 5 ||
+      int'(ERR_CAUSE_KEY) != 6 || int'(ERR_CAUSE_KEY_USE) != 7) begin : gen_err_cause_check
+    $error("hce_csr: ERR_CAUSE bits are not in err_cause_e order");
+  end
+
+  assign err_event = {
+    cpl_key_err_i,
+    key_refused || key_port_ref_i,
+    wr_fire && !wr_rule_decode && !wr_rule_prot && wr_locked,
+    (wr_fire && !wr_rule_decode && wr_rule_prot) || (ar_held_q && !rd_rule_decode && rd_rule_prot),
+    (wr_fire && wr_rule_decode) || (ar_held_q && rd_rule_decode),
+    1'b0,
+    cpl_fail_i,
+    cpl_err_i
+  };
+
+  hce_csr_err u_err (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .event_i        (err_event),
+      .refused_i      (err_wr_refused || err_rd_refused),
+      .refused_write_i(err_wr_refused),
+      .refused_prot_i (err_wr_refused ? wr_prot : ar_prot_q),
+      .refused_addr_i (err_wr_refused ? {wr_addr, 2'b00} : {ar_addr_q, 2'b00}),
+      .wr_cause_i     (wr_glb && (wr_addr[9:2] == ADDR_ERR_CAUSE[9:2])),
+      .wr_enable_i    (wr_glb && (wr_addr[9:2] == ADDR_ERR_CAUSE_EN[9:2])),
+      .wr_data_i      ((wr_addr[9:2] == ADDR_ERR_CAUSE[9:2]) ? wr_ones : err_enable_merged),
+      .cause_o        (err_cause),
+      .enable_o       (err_enable),
+      .addr_o         (err_addr),
+      .irq_err_set_o  (err_irq_set)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Key range: staging registers, KEY_CMD, KEY_STATUS and the slot maps
   // ---------------------------------------------------------------------------------------------
-  logic key_refused;  // a key command refused here or by the key store (ERR_CAUSE.KEY)
 
   hce_csr_key #(
       .NumKeys(NumKeys)
@@ -679,18 +739,21 @@ module hce_csr #(
     case ({
       ar_addr_q[9:2], 2'b00
     })
-      ADDR_VERSION[9:0]:    glb_value = VERSION_VALUE;
-      ADDR_CAP_CONFIG[9:0]: glb_value = CAP_CONFIG_VALUE;
-      ADDR_CAP_ALGS[9:0]:   glb_value = CAP_ALGS_VALUE;
-      ADDR_CAP_SIZES[9:0]:  glb_value = CAP_SIZES_VALUE;
-      ADDR_CTRL[9:0]:       glb_value = {31'd0, glb_enable_q};
-      ADDR_STATUS[9:0]:     glb_value = {16'd0, halted_vec, 7'd0, idle_i};
-      ADDR_IRQ_STATUS[9:0]: glb_value = 32'(qmgr_csr_glb_i.irq_status);
-      ADDR_IRQ_ENABLE[9:0]: glb_value = 32'(irq_enable_q);
-      ADDR_IP_ID[9:0]:      glb_value = IP_ID_VALUE;
-      ADDR_CAP_FEAT[9:0]:   glb_value = CAP_FEAT_VALUE;
-      ADDR_CFG_LOCK[9:0]:   glb_value = 32'(cfg_lock_q);
-      default:              glb_value = '0;
+      ADDR_VERSION[9:0]:      glb_value = VERSION_VALUE;
+      ADDR_CAP_CONFIG[9:0]:   glb_value = CAP_CONFIG_VALUE;
+      ADDR_CAP_ALGS[9:0]:     glb_value = CAP_ALGS_VALUE;
+      ADDR_CAP_SIZES[9:0]:    glb_value = CAP_SIZES_VALUE;
+      ADDR_CTRL[9:0]:         glb_value = {31'd0, glb_enable_q};
+      ADDR_STATUS[9:0]:       glb_value = {16'd0, halted_vec, 7'd0, idle_i};
+      ADDR_IRQ_STATUS[9:0]:   glb_value = 32'(qmgr_csr_glb_i.irq_status);
+      ADDR_IRQ_ENABLE[9:0]:   glb_value = 32'(irq_enable_q);
+      ADDR_IP_ID[9:0]:        glb_value = IP_ID_VALUE;
+      ADDR_CAP_FEAT[9:0]:     glb_value = CAP_FEAT_VALUE;
+      ADDR_CFG_LOCK[9:0]:     glb_value = 32'(cfg_lock_q);
+      ADDR_ERR_CAUSE[9:0]:    glb_value = 32'(err_cause);
+      ADDR_ERR_CAUSE_EN[9:0]: glb_value = 32'(err_enable);
+      ADDR_ERR_ADDR[9:0]:     glb_value = err_addr;
+      default:                glb_value = '0;
     endcase
   end
 
@@ -751,11 +814,10 @@ module hce_csr #(
     end
   end
 
-  // The upper bits of the merged words hold no field; the ERR_CAUSE register that takes the
-  // key refusals is not built (CSR periphery specification, "Error causes").
+  // The upper bits of the merged words hold no field.
   logic unused_csr;
 
-  assign unused_csr = ^{irq_enable_merged[31:IRQ_W], sq_head_merged[31:RING_IDX_W], key_refused,
+  assign unused_csr = ^{irq_enable_merged[31:IRQ_W], sq_head_merged[31:RING_IDX_W],
                         rd_rule_queue, ADDR_KEY_BASE};
 
 endmodule

@@ -97,9 +97,12 @@ module hce_csr_rule #(
             rd_rule = RULE_ANY;
             wr_rule = RULE_PSEC;
           end
-          8'h20, 8'h24, 8'h28: begin  // IRQ_STATUS, IRQ_ENABLE, IRQ_TEST
+          8'h20, 8'h24, 8'h28, 8'h30, 8'h34: begin  // IRQ_*, ERR_CAUSE, ERR_CAUSE_EN
             rd_rule = RULE_ANY;
             wr_rule = RULE_PRIV;
+          end
+          8'h38: begin  // ERR_ADDR
+            rd_rule = RULE_ANY;
           end
           default: ;
         endcase

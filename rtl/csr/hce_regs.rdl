@@ -96,7 +96,7 @@ configuration). A feature bit reads 0 while that feature is not built.";
         field { sw = r; hw = na; desc = "SLVERR responses."; } SLVERR[0:0] = 0x1;
         field { sw = r; hw = na; desc = "AxPROT access rules."; } AXPROT[1:1] = 0x1;
         field { sw = r; hw = na; desc = "CFG_LOCK."; } CFG_LOCK[2:2] = 0x1;
-        field { sw = r; hw = na; desc = "ERR_CAUSE (not built)."; } ERR_CAUSE[3:3] = 0x0;
+        field { sw = r; hw = na; desc = "ERR_CAUSE."; } ERR_CAUSE[3:3] = 0x1;
         field { sw = r; hw = na; desc = "Interrupt coalescing (not built)."; } COALESCE[4:4] = 0x0;
         field { sw = r; hw = na; desc = "Performance counters (not built)."; } PERF[5:5] = 0x0;
         field { sw = r; hw = na; desc = "RAS unit (not built)."; } RAS[6:6] = 0x0;
@@ -112,8 +112,9 @@ configuration). A feature bit reads 0 while that feature is not built.";
 FLAG_IRQ set or a status other than ST_OK. Set by the queue manager, cleared by writing 1; it
 drives irq_cq[q]."; } CQ[7:0] = 0x0;
         field { sw = rw; hw = r; onwrite = woclr; hwset;
-                desc = "A record with a status other than ST_OK was written. Set by the queue
-manager, cleared by writing 1; it drives irq_err."; } ERR[8:8] = 0x0;
+                desc = "A record with a status other than ST_OK was written, or an error event
+set an ERR_CAUSE bit that ERR_CAUSE_EN enables. Set by the queue manager, cleared by writing 1;
+it drives irq_err."; } ERR[8:8] = 0x0;
     } IRQ_STATUS @ 0x020;
 
     reg {
@@ -137,6 +138,44 @@ manager, cleared by writing 1; it drives irq_err."; } ERR[8:8] = 0x0;
         field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[7]."; } CQ7[7:7] = 0x0;
         field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.ERR."; } ERR[8:8] = 0x0;
     } IRQ_TEST @ 0x028;
+
+    reg {
+        name = "Error causes";
+        desc = "Write 1 to clear a bit; an event in the same cycle as its clear leaves it set.
+Every event that sets a bit enabled in ERR_CAUSE_EN sets IRQ_STATUS.ERR.";
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "A completion record with a
+status other than ST_OK."; } CPL[0:0] = 0x0;
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "A completion record write
+failed."; } CPL_FAIL[1:1] = 0x0;
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "An enabled RAS cause (no RAS
+unit is built: reads 0)."; } RAS[2:2] = 0x0;
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "An unmapped access or a write
+to a read-only register."; } DECODE[3:3] = 0x0;
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "An access refused by its
+AxPROT rule."; } PROT[4:4] = 0x0;
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "A write refused by
+CFG_LOCK."; } LOCKED[5:5] = 0x0;
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "A key load, zeroization or
+lock refused (either path)."; } KEY[6:6] = 0x0;
+        field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "A record with ST_KEY_POLICY,
+ST_KEY_ZEROIZED or ST_ECC_KEY."; } KEY_USE[7:7] = 0x0;
+    } ERR_CAUSE @ 0x030;
+
+    reg {
+        name = "Error cause enables";
+        desc = "ERR_CAUSE bits that set IRQ_STATUS.ERR.";
+        field { sw = rw; hw = r; desc = "Enables, one per ERR_CAUSE bit."; } EN[7:0] = 0xff;
+    } ERR_CAUSE_EN @ 0x034;
+
+    reg {
+        name = "First refused access";
+        desc = "The first refused access after ERR_CAUSE.DECODE, PROT and LOCKED were all 0;
+cleared when software clears the last of them.";
+        field { sw = r; hw = w; desc = "Byte address."; } ADDR[11:0] = 0x0;
+        field { sw = r; hw = w; desc = "1: a write."; } WRITE[12:12] = 0x0;
+        field { sw = r; hw = w; desc = "AxPROT of the access."; } AXPROT[15:13] = 0x0;
+        field { sw = r; hw = w; desc = "An access is held."; } VALID[31:31] = 0x0;
+    } ERR_ADDR @ 0x038;
 
     reg {
         name = "Configuration locks";

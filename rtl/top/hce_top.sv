@@ -164,6 +164,11 @@ module hce_top #(
   key_done_t                                    key_csr_done_rpt;
   logic                         [ MAX_KEYS-1:0] key_slot_valid;
   logic                         [ MAX_KEYS-1:0] key_slot_locked;
+  // Error events for ERR_CAUSE: records with an error status, lost records, key refusals
+  logic                                         cpl_err_event;
+  logic                                         cpl_fail_event;
+  logic                                         cpl_key_event;
+  logic                                         key_port_refused;
 
   hce_csr #(
       .NumQueues     (NumQueues),
@@ -210,7 +215,11 @@ module hce_top #(
       .key_csr_done_i  (key_csr_done),
       .key_csr_rpt_i   (key_csr_done_rpt),
       .key_valid_map_i (key_slot_valid),
-      .key_lock_map_i  (key_slot_locked)
+      .key_lock_map_i  (key_slot_locked),
+      .cpl_err_i       (cpl_err_event),
+      .cpl_fail_i      (cpl_fail_event),
+      .cpl_key_err_i   (cpl_key_event),
+      .key_port_ref_i  (key_port_refused)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -723,6 +732,21 @@ module hce_top #(
   );
 
   assign key_done_code_o = key_done_reason;
+
+  // ---------------------------------------------------------------------------------------------
+  // Error events for the CSR block's ERR_CAUSE: a record with a status other than ST_OK as it
+  // enters the completion writer, a record whose write failed, a record with a key-use
+  // status, a key port operation refused
+  // ---------------------------------------------------------------------------------------------
+  logic cplw_take;
+
+  assign cplw_take = cplw_valid && cplw_ready;
+  assign cpl_err_event = cplw_take && (status_e'(cplw_cpl.status) != ST_OK);
+  assign cpl_key_event    = cplw_take && ((status_e'(cplw_cpl.status) == ST_KEY_POLICY) ||
+                                          (status_e'(cplw_cpl.status) == ST_KEY_ZEROIZED) ||
+                                          (status_e'(cplw_cpl.status) == ST_ECC_KEY));
+  assign cpl_fail_event = cplw_done_valid && cplw_done_ready && (cplw_done_status != ST_OK);
+  assign key_port_refused = key_done_o && (key_done_reason != KEY_REF_NONE);
 
   // Outputs of the ports whose units are not attached yet (context store, RAS unit).
   logic unused_key_store;
