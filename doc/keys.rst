@@ -407,15 +407,18 @@ As built
 
 What the RTL does where this document's text above says otherwise, with the reason:
 
-* Release point. A job is released when the framing unit's final squeeze command of the job is
-  taken by the squeeze unit (``hce_engine`` ``key_release_o``, with the job's identity), not
-  when the squeeze unit offers the first output beat. The framing unit honours the notice up to
-  that command (``sq_key_use``), so a zeroization that reaches the store before it ends the job
-  with ``ST_KEY_ZEROIZED``, ``out_bytes`` 0 and no byte written; one that reaches it later (the
-  last pass in the core, the output in the squeeze unit, the output on the bus) waits for the
-  job, which writes its whole, correct output with ``ST_OK``. All or nothing holds; the window
-  in which a zeroization ends a job is shorter than specified by the last pass and the capture
-  (the squeeze unit's zeroize input per job lane is not built).
+* Two notices, two releases. The notice reaches the framing unit until its release of the job
+  (the take of the job's final squeeze command, ``hce_engine`` ``key_release_o``) and the
+  squeeze unit until the job's release point, the transition to its first output beat
+  (``key_out_o``); each pulse carries the job's identity and the user register keeps both
+  marks. The squeeze unit's notice names the job (``key_zero_id_i``), because by then the
+  framing unit may run the next job; a named request that becomes current, or waits for its
+  first capture, sends nothing and ends with ``ST_KEY_ZEROIZED``, its capture halves cleared.
+  A notice that arrives in the cycle the request's state is captured loses the race: the job is
+  released and writes its whole output. So a zeroization before the release point ends the
+  job with ``ST_KEY_ZEROIZED``, ``out_bytes`` 0 and no byte written (during the key request,
+  the inner pass, the last key-dependent block, or the output held in the squeeze unit); one
+  after it waits for the job, which writes its whole, correct output with ``ST_OK``.
 * One user per engine. The user register of an engine is set by a ``ST_OK`` response and
   cleared by the end of that job (its status leaving the engine, matched by job identity). An
   engine whose user register is valid is not granted another key request until then, so a
@@ -437,6 +440,11 @@ What the RTL does where this document's text above says otherwise, with the reas
 * The CSR path refuses KEY_DATA, KEY_LEN and KEY_POLICY writes with SLVERR while its own
   operation is in flight (KEY_STATUS.BUSY), so that a command waiting for the intake keeps the
   key it was given; the staging registers are cleared when the intake takes the command.
+* A reset of the bus domain alone is seen in eclk as the fall of a bus-domain flop through
+  ``hce_sync_2ff``: every slot is cleared at once (valid, length, policy and lock; each load
+  count advances), an operation in flight is dropped without a report, a fetch being checked
+  or read answers ``ST_KEY_EMPTY``, and the zero fill runs again. Jobs that already hold a key
+  are not stopped by the key store (the engines are not held aborted by it).
 * The scrub port reads a word at the lowest priority and reports its SECDED result; it writes
   no corrected word back (the RAS unit that drives it is not attached: the top level ties the
   port idle).
@@ -468,13 +476,11 @@ implementation; the model's own sponge is their reference.
 Not built yet
 -------------
 
-* The squeeze unit's zeroize input per job lane (the release point is the final squeeze
-  command, "As built") and the core's zeroization of its state bank, chaining registers and
-  block buffer at the end of a cut pass: after a job ended by a zeroization, its state stays
-  in the core until the next pass overwrites it, and the squeeze unit's capture of a
-  suppressed request likewise.
-* The zeroization of every slot on a reset of the bus domain alone (the engine-domain reset
-  clears every slot).
+* The core's zeroization of its state bank, chaining registers and block buffer at the end of
+  a cut pass: after a job ended by a zeroization, its state stays in the core until the next
+  pass overwrites it (the squeeze unit clears its capture of a job it ends, and the framing
+  unit its key register).
+* A reset of the bus domain alone under MAC traffic is not tested.
 * The framing unit's own refusal of a KMAC job with ``n_len`` not zero (the dispatcher's
   check 7 refuses it with ``ST_BAD_FIELD`` before any engine sees it).
 * The reset to zero of the framing unit's packer, the core's registers and the squeeze unit's

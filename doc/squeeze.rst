@@ -137,8 +137,16 @@ Not built yet
 Key store
 ---------
 
-The key store takes a MAC job's release point from the take of its final squeeze command (the
-``hce_engine`` port ``key_release_o``), not from this unit's first output beat (:doc:`keys`,
-"As built"). The zeroize input per job lane that :doc:`keys` plans for this unit (a request
-not yet released suppressed, its capture halves cleared) is not built; a zeroization reaches
-a job through the framing unit only, before its final squeeze command.
+``key_zero_i`` (a level) and ``key_zero_id_i`` come from the key store's user register of this
+engine: the slot that the job ``key_zero_id_i`` holds is being zeroized and the job has not
+reached its release point. Both are registered here, so no path runs from the key store into
+the core's capture handshake. A request of that job (not a feedback request, not already
+suppressed or failed) ends with ``ST_KEY_ZEROIZED``, sends no byte and has its capture halves
+cleared when the notice names it as it becomes current or while it waits for its first
+capture; a Keccak capture is held back in the cycle the notice is taken, so that no
+re-permutation is asked for a request that ends. A notice in the cycle the request's state is
+captured comes too late: the request sends its whole output. ``key_release_o`` pulses, with the
+job's identity, in the cycle the first output beat of a job's request is about to be offered
+(the job's release point for the key store, :doc:`keys`, "As built"). Run: the top-level
+``keys`` group (``tc_key_zeroize.py``) in both configurations; the engine-level testbench ties
+the notice off.

@@ -30,7 +30,7 @@ bind hce_keys hce_keys_chk #(
     .use_rd_req         (use_rd_req),
     .e_start            (e_start),
     .e_op_idle          (e_op_idle),
-    .op_drain           (u_op.op_state_q == u_op.KO_DRAIN)
+    .op_drain           (e_op_drain)
 );
 
 `default_nettype wire

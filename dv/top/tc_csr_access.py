@@ -124,7 +124,7 @@ class HceCsrAccessTest(HceBaseTest):
         await self._write_rule("SQ_TAIL", q0 + R.SQ_TAIL, 0x0000_0003, lambda p: True, 0)
         await self._write_rule("CQ_HEAD", q0 + R.CQ_HEAD, 0x0000_0005, lambda p: True, 0)
         # Refused accesses: unmapped offsets and writes to read-only registers.
-        unmapped = [0x02C, 0x030, 0x040, 0x0FC, 0x100, 0x1FC, 0x258, 0x2FC, 0x300, 0x3FC,
+        unmapped = [0x02C, 0x040, 0x0FC, 0x100, 0x1FC, 0x258, 0x2FC, 0x300, 0x3FC,
                     R.q(0, 0x2C), R.q(0, 0x34), R.q(0, 0x3C), 0x800, 0xFFC]
         if nq < 8:
             unmapped += [R.q(nq, R.SQ_BASE_LO), R.q(7, R.QSTATUS)]

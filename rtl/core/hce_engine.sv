@@ -35,9 +35,15 @@ module hce_engine #(
     input wire hce_pkg::key_rsp_t key_rsp_i,
     input wire logic key_zeroize_i,  // a slot held by a running job was
                                      // zeroized: end it, ST_KEY_ZEROIZED
-    // Key store: release point of a job, the take of its final squeeze command (pulse)
+    // Key store: the framing unit's release of a job, the take of its final squeeze command,
+    // and the job's release point, its first output beat (pulses with the job); the zeroize
+    // notice of the squeeze unit names its job
     output logic key_release_o,
     output hce_pkg::job_id_t key_release_id_o,
+    output logic key_out_o,
+    output hce_pkg::job_id_t key_out_id_o,
+    input wire logic key_zero_sqz_i,
+    input wire hce_pkg::job_id_t key_zero_id_i,
     // Output stream: digest, tag or XOF bytes of one job lane after another, never interleaved;
     // out_o.lane names the lane, out_o.last ends that lane's output
     output logic out_valid_o,
@@ -191,12 +197,17 @@ module hce_engine #(
       .sts_ready_i        (sts_ready_i),
       .sts_o              (sts_o),
       .abort_i            (abort_i),
-      .idle_o             (sqz_idle)
+      .idle_o             (sqz_idle),
+      .key_zero_i         (key_zero_sqz_i),
+      .key_zero_id_i      (key_zero_id_i),
+      .key_release_o      (key_out_o),
+      .key_release_id_o   (key_out_id_o)
   );
 
-  // Release point for the key store: a job's final squeeze command (not the HMAC inner pass's
-  // feedback command) is taken; from here the job sends only its result, or nothing if its
-  // status is an error. The key store matches it to its user by the job identity.
+  // The framing unit's release of a job for the key store: its final squeeze command (not the
+  // HMAC inner pass's feedback command) is taken; from here the framing unit no longer honours
+  // key_zeroize_i for it, and the squeeze unit's notice takes over until the first output beat.
+  // The key store matches both pulses to its user by the job identity.
   assign key_release_o    = pad_sqz_cmd_valid && pad_sqz_cmd_ready && !pad_sqz_cmd.feedback;
   assign key_release_id_o = pad_sqz_cmd.id;
 

@@ -6,7 +6,8 @@
 // against the slot state flops and the key RAM (hce_secded_ram, one port, words {slot, word}),
 // draining the slot's users; hce_keys_use answers the engines' key requests. After the engine
 // reset the RAM is zero-filled (one word a cycle) before the first operation; requests in that
-// time find every slot empty. The slot bit maps (valid, locked) reach aclk through hce_sync_2ff.
+// time find every slot empty. A reset of the bus domain alone wipes every slot and refills.
+// The slot bit maps (valid, locked) reach aclk through hce_sync_2ff.
 // The scrub port reads one word at the lowest priority of the RAM port and reports its SECDED
 // result; it writes nothing back.
 // Latency: see hce_keys_op (operations) and hce_keys_use (requests); the port's done report
@@ -51,6 +52,10 @@ module hce_keys #(
     output logic [NumCores-1:0] key_eng_rsp_valid_o,
     output hce_pkg::key_rsp_t key_eng_rsp_o,
     output logic [NumCores-1:0] key_eng_zeroize_o,
+    output logic [NumCores-1:0] key_eng_zero_sqz_o,
+    output hce_pkg::job_id_t [NumCores-1:0] key_eng_zero_id_o,
+    input wire logic [NumCores-1:0] eng_key_out_i,
+    input wire hce_pkg::job_id_t [NumCores-1:0] eng_key_out_id_i,
     input wire logic [NumCores-1:0] eng_key_release_i,
     input wire hce_pkg::job_id_t [NumCores-1:0] eng_key_release_id_i,
     input wire logic [NumCores-1:0] eng_key_end_i,
@@ -150,7 +155,9 @@ module hce_keys #(
   logic e_req_tgl;
   logic e_req_seen_q;
   logic e_op_idle;
+  logic e_op_drain;
   logic e_start;
+  logic e_stale;
 
   hce_sync_2ff #(
       .Width(1)
@@ -164,13 +171,16 @@ module hce_keys #(
   // An edge seen during the zero fill (a toggle left over from before this domain's reset) is
   // consumed without an operation: the bus side has dropped that operation.
   assign e_start = (e_req_tgl != e_req_seen_q) && e_ready_q && a_intake_valid && e_op_idle;
+  // A toggle edge with the intake register empty is left over from a reset of the bus domain
+  // (its toggle restarts at 0): consumed without an operation.
+  assign e_stale = (e_req_tgl != e_req_seen_q) && !a_intake_valid;
 
   always_ff @(posedge eclk_i or negedge erst_ni) begin
     if (!erst_ni) begin
       e_req_seen_q <= 1'b0;
       e_ack_tgl_q  <= 1'b0;
     end else begin
-      if (!e_ready_q || e_start) begin
+      if (!e_ready_q || e_start || e_stale) begin
         e_req_seen_q <= e_req_tgl;
       end
       if (e_start) begin
@@ -180,12 +190,52 @@ module hce_keys #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Reset of the bus domain alone: seen in eclk as the fall of a bus-domain flop that its reset
+  // clears (a level through hce_sync_2ff); it wipes every slot (each load count advances,
+  // every lock clears) and restarts the zero fill
+  // ---------------------------------------------------------------------------------------------
+  logic a_alive_q;  // aclk: 0 in the bus reset, 1 after it
+  logic e_bus_alive;
+  logic e_bus_alive_q;
+  logic e_wipe;
+
+  always_ff @(posedge aclk_i or negedge arst_ni) begin
+    if (!arst_ni) begin
+      a_alive_q <= 1'b0;
+    end else begin
+      a_alive_q <= 1'b1;
+    end
+  end
+
+  hce_sync_2ff #(
+      .Width(1)
+  ) u_bus_sync (
+      .clk_i (eclk_i),
+      .rst_ni(erst_ni),
+      .d_i   (a_alive_q),
+      .q_o   (e_bus_alive)
+  );
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin
+    if (!erst_ni) begin
+      e_bus_alive_q <= 1'b0;
+    end else begin
+      e_bus_alive_q <= e_bus_alive;
+    end
+  end
+
+  assign e_wipe = e_bus_alive_q && !e_bus_alive;
+
+  // ---------------------------------------------------------------------------------------------
   // Zero fill after reset: every word written with the codeword of zero
   // ---------------------------------------------------------------------------------------------
   logic [RamAddrW-1:0] e_fill_q;
 
   always_ff @(posedge eclk_i or negedge erst_ni) begin
     if (!erst_ni) begin
+      e_fill_q  <= '0;
+      e_ready_q <= 1'b0;
+    end else if (e_wipe) begin
       e_fill_q  <= '0;
       e_ready_q <= 1'b0;
     end else if (!e_ready_q) begin
@@ -227,8 +277,10 @@ module hce_keys #(
       .clk_i       (eclk_i),
       .rst_ni      (erst_ni),
       .start_i     (e_start),
+      .wipe_i      (e_wipe),
       .op_i        (a_intake),
       .idle_o      (e_op_idle),
+      .drain_o     (e_op_drain),
       .meta_o      (e_meta),
       .wr_en_o     (op_wr_en),
       .wr_addr_o   (op_wr_addr),
@@ -256,12 +308,17 @@ module hce_keys #(
   ) u_use (
       .clk_i        (eclk_i),
       .rst_ni       (erst_ni),
+      .wipe_i       (e_wipe),
       .req_valid_i  (eng_key_req_valid_i),
       .req_ready_o  (key_eng_req_ready_o),
       .req_i        (eng_key_req_i),
       .rsp_valid_o  (key_eng_rsp_valid_o),
       .rsp_o        (key_eng_rsp_o),
       .zeroize_o    (key_eng_zeroize_o),
+      .zeroize_sqz_o(key_eng_zero_sqz_o),
+      .zeroize_id_o (key_eng_zero_id_o),
+      .out_i        (eng_key_out_i),
+      .out_id_i     (eng_key_out_id_i),
       .release_i    (eng_key_release_i),
       .release_id_i (eng_key_release_id_i),
       .end_i        (eng_key_end_i),

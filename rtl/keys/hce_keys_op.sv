@@ -9,6 +9,7 @@
 // codeword of zero; LOAD: the key, bytes at and above the length zero), wait until no user
 // register holds the slot and no fetch of it is in flight, then update the slot state (load
 // count + 1, closing 0) and send the done report (done_tgl_o flips with done_o stable).
+// wipe_i (a reset of the bus domain) clears every slot and ends the operation unreported.
 // Latency: LOCK or a refusal 3 cycles to the report; ZEROIZE and LOAD of a slot with no user
 // 12 cycles plus the wait for a fetch in progress (at most 12).
 // Handshakes: start_i is taken only while idle_o; the RAM writes are never refused (the port
@@ -25,8 +26,10 @@ module hce_keys_op #(
     input wire logic rst_ni,  // eclk reset
     // Operation from the intake crossing
     input wire logic start_i,  // capture op_i
+    input wire logic wipe_i,  // bus-domain reset: clear every slot, end the operation
     input wire hce_pkg::key_load_t op_i,
     output logic idle_o,
+    output logic drain_o,  // waiting for the slot's users to end
     // Slot state, read by the key requests and the CSR bit maps
     output hce_pkg::key_meta_t [NumKeys-1:0] meta_o,
     // RAM writes
@@ -207,8 +210,8 @@ module hce_keys_op #(
       op_tgl_q    <= 1'b0;
       op_done_q   <= '0;
     end else begin
-      op_state_q <= op_state_d;
-      op_word_q  <= op_word_d;
+      op_state_q <= wipe_i ? KO_IDLE : op_state_d;
+      op_word_q  <= wipe_i ? '0 : op_word_d;
       if (op_state_q == KO_CHECK) begin
         op_reason_q <= op_reason_d;
       end
@@ -226,6 +229,8 @@ module hce_keys_op #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_q <= '0;
+    end else if (wipe_i) begin
+      op_q <= '0;
     end else if (op_en) begin
       op_q <= (op_state_q == KO_IDLE) ? op_i : '0;
     end
@@ -241,6 +246,9 @@ module hce_keys_op #(
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         meta_q[s] <= '0;
+      end else if (wipe_i) begin
+        meta_q[s]     <= '0;
+        meta_q[s].gen <= meta_q[s].gen + 1'b1;
       end else if (this_slot && (op_state_q == KO_CHECK) && (op_reason_d == KEY_REF_NONE) &&
                    (op_q.op != KEY_OP_LOCK)) begin
         meta_q[s].closing <= 1'b1;
@@ -266,6 +274,7 @@ module hce_keys_op #(
 
   assign meta_o     = meta_q;
   assign idle_o     = (op_state_q == KO_IDLE);
+  assign drain_o    = (op_state_q == KO_DRAIN);
   assign done_tgl_o = op_tgl_q;
   assign done_o     = op_done_q;
 

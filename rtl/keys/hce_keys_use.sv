@@ -9,8 +9,9 @@
 // ST_ECC_KEY and a zero key), and answers with one rsp_valid_o pulse; a refused request reads
 // no word. A ST_OK answer makes the engine a user of the slot: its user register holds the slot
 // and the job until the job's end (end_i with the job's identity); the job's release (release_i,
-// its final squeeze command) ends its zeroize notice. The notice (zeroize_o) is high while the
-// user's slot is closing and the user is not released.
+// its final squeeze command) ends the framing unit's zeroize notice, its release point (its
+// first output beat) the squeeze unit's. A notice is high while the user's slot is closing and
+// the user is not yet released for that unit.
 // Latency: request handshake to response: check 1, then per word one read (when the RAM port is
 // free) and 2 cycles of RAM and decode, response 1: at most 12 cycles on a free port.
 // Handshakes: req_valid_i/req_ready_o valid/ready per engine; rsp_valid_o a pulse, key_rsp_o
@@ -24,15 +25,20 @@ module hce_keys_use #(
 ) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset
+    input wire logic wipe_i,  // bus-domain reset: a fetch being checked or read answers empty
     // Key requests and responses, per engine
     input wire logic [NumCores-1:0] req_valid_i,
     output logic [NumCores-1:0] req_ready_o,
     input wire hce_pkg::key_req_t [NumCores-1:0] req_i,
     output logic [NumCores-1:0] rsp_valid_o,
     output hce_pkg::key_rsp_t rsp_o,  // shared
-    output logic [NumCores-1:0] zeroize_o,  // notice
+    output logic [NumCores-1:0] zeroize_o,  // notice to the framing unit
+    output logic [NumCores-1:0] zeroize_sqz_o,  // notice to the squeeze unit
+    output hce_pkg::job_id_t [NumCores-1:0] zeroize_id_o,  // the job of the notice
     input wire logic [NumCores-1:0] release_i,  // pulses
     input wire hce_pkg::job_id_t [NumCores-1:0] release_id_i,
+    input wire logic [NumCores-1:0] out_i,  // pulses: first output beat
+    input wire hce_pkg::job_id_t [NumCores-1:0] out_id_i,
     input wire logic [NumCores-1:0] end_i,  // pulses
     input wire hce_pkg::job_id_t [NumCores-1:0] end_id_i,
     // Slot state
@@ -102,7 +108,8 @@ module hce_keys_use #(
 
   // User registers.
   logic [NumCores-1:0] user_valid_q;
-  logic [NumCores-1:0] user_rel_q;  // released: past its release point
+  logic [NumCores-1:0] user_rel_q;  // the framing unit released the job
+  logic [NumCores-1:0] user_out_q;  // past its release point: its first output beat
   logic [NumCores-1:0][KEY_SLOT_W-1:0] user_slot_q;
   job_id_t [NumCores-1:0] user_id_q;
 
@@ -206,13 +213,16 @@ module hce_keys_use #(
         us_eng_q <= us_gnt_idx;
       end
       if (us_state_q == US_CHECK) begin
-        us_status_q <= us_status_d;
-        us_len_q    <= (us_status_d == ST_OK) ? us_meta.len : '0;
+        us_status_q <= wipe_i ? ST_KEY_EMPTY : us_status_d;
+        us_len_q    <= ((us_status_d == ST_OK) && !wipe_i) ? us_meta.len : '0;
         us_words_q  <= WCNT_W'((us_meta.len + KEY_LEN_W'(7)) >> 3);
         us_issue_q  <= '0;
         us_ret_q    <= '0;
         us_uncorr_q <= 1'b0;
       end else begin
+        if (wipe_i && (us_state_q == US_READ)) begin
+          us_status_q <= ST_KEY_EMPTY;
+        end
         if (us_rd_fire) begin
           us_issue_q <= us_issue_q + 1'b1;
         end
@@ -246,10 +256,12 @@ module hce_keys_use #(
       rsp_o.lane            = us_req_q.lane;
       if (us_uncorr_q) begin
         rsp_o.status = ST_ECC_KEY;
-      end else begin
+      end else if (us_status_q == ST_OK) begin
         rsp_o.status = us_status_q;
         rsp_o.len    = us_len_q;
         rsp_o.key    = us_key_q;
+      end else begin
+        rsp_o.status = us_status_q;
       end
     end
   end
@@ -278,22 +290,27 @@ module hce_keys_use #(
     localparam logic [ENG_W-1:0] EngIdx = ENG_W'(e);
     logic set_user;
     logic rel_user;
+    logic out_user;
     logic end_user;
+    logic closing;
 
     assign set_user = (us_state_q == US_RSP) && (us_eng_q == EngIdx) && !us_uncorr_q &&
                       (us_status_q == ST_OK);
     assign rel_user = user_valid_q[e] && release_i[e] && (release_id_i[e] == user_id_q[e]);
+    assign out_user = user_valid_q[e] && out_i[e] && (out_id_i[e] == user_id_q[e]);
     assign end_user = user_valid_q[e] && end_i[e] && (end_id_i[e] == user_id_q[e]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         user_valid_q[e] <= 1'b0;
         user_rel_q[e]   <= 1'b0;
+        user_out_q[e]   <= 1'b0;
         user_slot_q[e]  <= '0;
         user_id_q[e]    <= '0;
       end else if (set_user) begin
         user_valid_q[e] <= 1'b1;
         user_rel_q[e]   <= 1'b0;
+        user_out_q[e]   <= 1'b0;
         user_slot_q[e]  <= us_req_q.slot;
         user_id_q[e]    <= us_req_q.id;
       end else begin
@@ -303,11 +320,19 @@ module hce_keys_use #(
         if (rel_user) begin
           user_rel_q[e] <= 1'b1;
         end
+        if (out_user) begin
+          user_out_q[e] <= 1'b1;
+        end
       end
     end
 
-    assign zeroize_o[e] = user_valid_q[e] && !user_rel_q[e] &&
-                          (32'(user_slot_q[e]) < NumKeys) && meta_i[user_slot_q[e]].closing;
+    // The framing unit's notice lasts until its release of the job (the final squeeze
+    // command), the squeeze unit's until the job's release point (its first output beat).
+    assign closing = user_valid_q[e] && (32'(user_slot_q[e]) < NumKeys) &&
+                     meta_i[user_slot_q[e]].closing;
+    assign zeroize_o[e] = closing && !user_rel_q[e];
+    assign zeroize_sqz_o[e] = closing && !user_out_q[e];
+    assign zeroize_id_o[e] = user_id_q[e];
   end
 
   assign busy_o       = (us_state_q != US_IDLE);

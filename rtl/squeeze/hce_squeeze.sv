@@ -13,7 +13,9 @@
 // ST_STATE_PARITY. abort_i[l] ends every held request of job lane l with ST_ABORTED and
 // zeroizes the capture halves of that lane (both halves hold lane 0's state outside
 // SHA-224/256); an offered beat or status stays until taken. A request that arrives with
-// ST_ABORTED is not paired with a pass.
+// ST_ABORTED is not paired with a pass. A job that the key store's zeroize notice names before
+// its first output beat sends nothing and ends with ST_KEY_ZEROIZED, its capture cleared;
+// key_release_o marks that first beat (the job's release point).
 // Latency: first beat two cycles after the capture; a request becomes current one cycle
 // before it may capture. Handshakes: valid/ready on every port.
 
@@ -53,7 +55,13 @@ module hce_squeeze #(
     output hce_pkg::eng_sts_t sts_o,
     // Control
     input wire logic [hce_core_pkg::JOB_LANES-1:0] abort_i,  // end job lane l's requests
-    output logic idle_o  // nothing held
+    output logic idle_o,  // nothing held
+    // Key store: the zeroize notice of the job key_zero_id_i (a level until that job is
+    // released), and the release point, the first output beat of a job's request (pulse)
+    input wire logic key_zero_i,
+    input wire hce_pkg::job_id_t key_zero_id_i,
+    output logic key_release_o,
+    output hce_pkg::job_id_t key_release_id_o
 );
 
   import hce_pkg::*;
@@ -148,6 +156,14 @@ module hce_squeeze #(
   logic sts_fire;
   logic start_cur;  // a request becomes current
 
+  // Key store zeroization (see its section below)
+  logic kz_lvl_q;  // notice, registered
+  job_id_t kz_id_q;
+  logic kz_head;  // the notice names the request that becomes current
+  logic kz_set;  // the notice names the current request, before its first capture
+  logic kz_q;  // the current request ends as zeroized
+  logic [NL-1:0] kz_clear;  // its capture halves are discarded this cycle
+
   // ---------------------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------------------
@@ -236,7 +252,7 @@ module hce_squeeze #(
   // before the lane whose request comes first).
   assign rate_bytes = LEN_W'({core_sqz_rate_i, 3'b000});
   assign kec_take_ok = (state_q == S_WAIT) && (cur_q.alg == CALG_KECCAK) &&
-                       (cap_full_q == '0) && !aborted_q && more_ok_q;
+                       (cap_full_q == '0) && !aborted_q && more_ok_q && !kz_set;
   assign core_sqz_ready_o = !abort_any && (zero_pend_q == '0) && (core_sqz_keccak_i ? kec_take_ok :
                                          ((core_sqz_lanes_i & cap_full_q) == '0));
   assign cap_fire = core_sqz_valid_i && core_sqz_ready_o;
@@ -256,7 +272,8 @@ module hce_squeeze #(
   // through this unit back into the core's sequencer. Its inputs change at a new request
   // (more_ok_q blocks that request's capture for one cycle), at a capture (the next capture
   // is a block of beats later) and with the core's rate at a pass command (a block earlier).
-  assign more_d = (cur_q.alg == CALG_KECCAK) && !cur_q.suppress && (eff_rem > rate_bytes);
+  assign more_d = (cur_q.alg == CALG_KECCAK) && !cur_q.suppress && (eff_rem > rate_bytes) &&
+                  !kz_set && !kz_q;
   assign core_sqz_more_o = more_q && core_sqz_keccak_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,7 +345,7 @@ module hce_squeeze #(
   // A feedback request with a parity error still sends its beats (poisoned) so that the
   // framing unit's pass completes; the job's status request then reports the error.
   assign discard    = cur_q.suppress || (par_pend_q[cur_q.lane] && !cur_q.feedback) ||
-                      (((cap_err_q & cur_own) != '0) && !cur_q.feedback);
+                      (((cap_err_q & cur_own) != '0) && !cur_q.feedback) || kz_q;
 
   always_comb begin
     state_d = state_q;
@@ -451,6 +468,8 @@ module hce_squeeze #(
       sts_o.status = ST_ABORTED;
     end else if (err_q || par_pend_q[cur_q.lane]) begin
       sts_o.status = ST_STATE_PARITY;
+    end else if (kz_q) begin
+      sts_o.status = ST_KEY_ZEROIZED;
     end else begin
       sts_o.status = cur_q.status;
     end
@@ -554,7 +573,7 @@ module hce_squeeze #(
   // offered, as soon as the output leaves S_OUT.
   assign cap_kill  = cap_w32_q ? abort_i : {NL{abort_i[0]}};
   assign zero_wait = (state_q == S_OUT) ? cur_own : '0;
-  assign cap_zero  = (cap_kill | zero_pend_q) & ~zero_wait;
+  assign cap_zero  = (cap_kill | zero_pend_q | kz_clear) & ~zero_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -592,6 +611,43 @@ module hce_squeeze #(
 
   assign idle_o = (state_q == S_IDLE) && !fifo_rd_valid && (cap_full_q == '0) &&
                   (abort_cnt_q == '0) && !aborted_q && (zero_pend_q == '0);
+
+  // ---------------------------------------------------------------------------------------
+  // Key store zeroization. A job's request that the key store's notice names (registered,
+  // so that no path runs from the key store into the core's capture handshake) ends with
+  // ST_KEY_ZEROIZED and sends nothing if the notice comes before its first output beat: when
+  // it becomes current, or while it waits for its first capture (a Keccak capture is held
+  // back in the cycle the notice is taken, so that no re-permutation is asked for it). Its
+  // capture halves are cleared with the discard. A request whose state is captured as the
+  // notice arrives is released instead: the notice loses that race and the job sends its
+  // whole output. The release point is the transition to the first beat.
+  // ---------------------------------------------------------------------------------------
+
+  assign kz_head  = kz_lvl_q && (kz_id_q == fifo_head.id) && !fifo_head.feedback &&
+                    !fifo_head.suppress && (fifo_head.status == ST_OK) && !head_aborted;
+  assign kz_set   = kz_lvl_q && (kz_id_q == cur_q.id) && (state_q == S_WAIT) && first_q &&
+                    !cur_q.feedback && !cur_q.suppress && (cur_q.status == ST_OK) &&
+                    !abort_act && !data_ready && !kz_q;
+  assign kz_clear = (kz_q && (state_q == S_WAIT) && data_ready) ? cur_own : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kz_lvl_q <= 1'b0;
+      kz_id_q  <= '0;
+      kz_q     <= 1'b0;
+    end else begin
+      kz_lvl_q <= key_zero_i;
+      kz_id_q  <= key_zero_id_i;
+      if (start_cur) begin
+        kz_q <= kz_head;
+      end else if (kz_set) begin
+        kz_q <= 1'b1;
+      end
+    end
+  end
+
+  assign key_release_o = (state_q == S_WAIT) && (state_d == S_OUT) && first_q && !cur_q.feedback;
+  assign key_release_id_o = cur_q.id;
 
 endmodule
 

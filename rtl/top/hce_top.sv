@@ -555,6 +555,10 @@ module hce_top #(
   logic     [NumCores-1:0] e_key_zeroize;
   logic     [NumCores-1:0] e_key_release;
   job_id_t  [NumCores-1:0] e_key_release_id;
+  logic     [NumCores-1:0] e_key_out;
+  job_id_t  [NumCores-1:0] e_key_out_id;
+  logic     [NumCores-1:0] e_key_zero_sqz;
+  job_id_t  [NumCores-1:0] e_key_zero_id;
   logic     [NumCores-1:0] e_key_end;
   job_id_t  [NumCores-1:0] e_key_end_id;
 
@@ -652,6 +656,10 @@ module hce_top #(
         .key_zeroize_i   (e_key_zeroize[c]),
         .key_release_o   (e_key_release[c]),
         .key_release_id_o(e_key_release_id[c]),
+        .key_out_o       (e_key_out[c]),
+        .key_out_id_o    (e_key_out_id[c]),
+        .key_zero_sqz_i  (e_key_zero_sqz[c]),
+        .key_zero_id_i   (e_key_zero_id[c]),
         .out_valid_o     (e_out_valid),
         .out_ready_i     (e_out_ready),
         .out_o           (e_out),
@@ -712,6 +720,10 @@ module hce_top #(
       .key_eng_rsp_valid_o  (e_key_rsp_valid),
       .key_eng_rsp_o        (e_key_rsp),
       .key_eng_zeroize_o    (e_key_zeroize),
+      .key_eng_zero_sqz_o   (e_key_zero_sqz),
+      .key_eng_zero_id_o    (e_key_zero_id),
+      .eng_key_out_i        (e_key_out),
+      .eng_key_out_id_i     (e_key_out_id),
       .eng_key_release_i    (e_key_release),
       .eng_key_release_id_i (e_key_release_id),
       .eng_key_end_i        (e_key_end),
