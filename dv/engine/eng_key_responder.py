@@ -2,8 +2,9 @@
 
 Accepts key requests with random key_req_ready_i and answers each with one key_rsp_t pulse
 after a random latency, in request order (the key-store contract). Requests are matched, in
-order, with the OP_MAC job lanes the engine accepted: the request's slot, mode and lane must
-be that job's, and the response carries the job's key (byte 0 in bits 7:0) and key status.
+order, with the OP_MAC job lanes the engine accepted: the request's slot, mode, lane and job
+identity (queue, sq_index; kind FETCH, gen 0) must be that job's, and the response carries the
+job's key (byte 0 in bits 7:0) and key status.
 A request with no MAC job waiting, or with other fields, is an error. After an abort the
 engine may or may not still fetch the keys of the aborted jobs: their entries become optional
 and are skipped when a request does not match them.
@@ -48,7 +49,9 @@ class EngKeyResponder(uvm_component):
 
     @staticmethod
     def _fields(item):
-        return {"slot": item.key_slot, "mode": item.mode, "lane": item.lane}
+        # The job's identity names it to the key store; every OP_MAC job fetches (kind 0).
+        return {"slot": item.key_slot, "mode": item.mode, "lane": item.lane, "queue": item.queue,
+                "sq_index": item.sq_index, "kind": 0, "gen": 0}
 
     def reset_state(self):
         self.expected.clear()
