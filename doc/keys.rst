@@ -456,7 +456,7 @@ Verification plan and status
 
 Run on this version (commands in the README): ``make lint`` and ``make elab`` on both
 configurations; the top-level groups ``keys`` (``tc_key_mac.py``, ``tc_key_zeroize.py``,
-``tc_key_admin.py``), ``key_driver`` (``tc_key_driver.py``), ``csr_access``, ``basic`` and
+``tc_key_admin.py``, ``tc_key_reset.py``, ``tc_key_abort.py``), ``key_driver`` (``tc_key_driver.py``), ``csr_access``, ``basic`` and
 ``mac`` in both configurations, seed 1, with every bound checker (``hce_keys_chk`` included);
 the engine-level MAC tests (``dv/engine``: ``test_eng_hmac``, ``test_eng_kmac``,
 ``test_eng_key_errors``) after the change of ``key_req_t``; ``dv/model/test_key_model.py``.
@@ -467,8 +467,12 @@ long MAC job and of the jobs queued behind it, over both paths (every raced job 
 ``ST_OK`` and its whole output, or ``ST_KEY_ZEROIZED`` or ``ST_KEY_EMPTY`` with no byte
 written; a job after the done report ends ``ST_KEY_EMPTY``); refusals by slot, length and
 lock from both paths, revocation of a locked slot over the port, KEY_CMD while BUSY,
-CFG_LOCK.KEY_CSR; every key register read under all eight AxPROT values. Not run: a reset of
-either domain under MAC traffic, abort of a job while its key request is out, an
+CFG_LOCK.KEY_CSR; every key register read under all eight AxPROT values; a reset of the bus
+domain alone and of the engine domain alone with no job in flight (every slot and lock
+cleared, the formerly locked slot loaded again and used); CTRL.ABORT of MAC jobs on every
+queue, after which a zeroization of their slot reports within 20,000 cycles (no user register
+left set) and keys work again. Not run: a reset of either domain under MAC traffic, an abort
+timed to land exactly while a key request is out (the aborts land at random points), an
 uncorrectable key word (no injection is attached), the scrub port, HOLD requests (no unit
 sends them yet), the latencies (not measured). KMAC keys of 0 to 3 bytes have no independent
 implementation; the model's own sponge is their reference.

@@ -2,6 +2,7 @@
 
 import pyuvm
 
+from tc_key_abort import HceKeyAbortTest
 from tc_key_admin import HceKeyAdminTest
 from tc_key_mac import HceKeyMacTest
 from tc_key_reset import HceKeyResetTest
@@ -11,3 +12,4 @@ pyuvm.test()(HceKeyMacTest)
 pyuvm.test()(HceKeyZeroizeTest)
 pyuvm.test()(HceKeyAdminTest)
 pyuvm.test()(HceKeyResetTest)
+pyuvm.test()(HceKeyAbortTest)

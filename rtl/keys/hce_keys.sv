@@ -420,6 +420,10 @@ module hce_keys #(
     end
   end
 
+  // The drain state is read by the bound checker only (a cover point of an operation waiting).
+  logic unused_op_drain;
+  assign unused_op_drain = e_op_drain;
+
   assign key_ctx_gen_o = (32'(ctx_key_gen_slot_i) < NumKeys) ? e_meta[ctx_key_gen_slot_i].gen : '0;
 
 endmodule
