@@ -23,6 +23,7 @@ class HceKeyAgent:
         self.clk = clk
         self.transfers = 0
         self.reports = []
+        self.latencies = []           # aclk cycles from a transfer to its done report
         self.idle()
 
     def idle(self):
@@ -52,9 +53,10 @@ class HceKeyAgent:
 
     async def wait_done(self, max_cycles=200_000):
         """Wait for the next done report; returns (reason, slot)."""
-        for _ in range(max_cycles):
+        for cycle in range(max_cycles):
             await RisingEdge(self.clk)
             if int(self.dut.key_done_o.value):
+                self.latencies.append(cycle + 1)
                 rpt = (int(self.dut.key_done_code_o.value), int(self.dut.key_done_slot_o.value))
                 self.reports.append(rpt)
                 return rpt

@@ -69,4 +69,5 @@ class HceKeyMacTest(HceKeyTestBase):
         self.report(f"{self.get_type_name()} ({cfg.name}): {env.cpl_sb.summary()}; "
                     f"{env.digest_sb.checked} outputs checked by the libraries, "
                     f"{env.digest_sb.unchecked} by the model only; key port transfers "
-                    f"{env.key.transfers}")
+                    f"{env.key.transfers}, aclk cycles from a load's transfer to its done "
+                    f"report {min(env.key.latencies)} to {max(env.key.latencies)} (no user)")
