@@ -168,7 +168,9 @@ Load latency (estimate, to be measured)
   Handshake to eclk capture about 4 eclk cycles; the eight zero writes and the eight key
   writes of a LOAD 16 cycles; the slot is valid after the drain (at once with no user); the
   done report reaches aclk about 4 aclk cycles later: about 30 eclk cycles for a load of a
-  slot with no user.
+  slot with no user. Measured: 23 to 24 aclk cycles from the port's handshake to
+  ``key_done_o`` for a load of a slot with no user (``tc_key_mac.py``, Datacenter-RoT, seed 1,
+  the testbench's clocks).
 
 Key use
 -------
@@ -457,7 +459,8 @@ Verification plan and status
 Run on this version (commands in the README): ``make lint`` and ``make elab`` on both
 configurations; the top-level groups ``keys`` (``tc_key_mac.py``, ``tc_key_zeroize.py``,
 ``tc_key_admin.py``, ``tc_key_reset.py``, ``tc_key_abort.py``), ``key_driver`` (``tc_key_driver.py``), ``csr_access``, ``basic`` and
-``mac`` in both configurations, seed 1, with every bound checker (``hce_keys_chk`` included);
+``mac`` in both configurations, seed 1, with every bound checker (``hce_keys_chk`` included; its four
+cover points were hit);
 the engine-level MAC tests (``dv/engine``: ``test_eng_hmac``, ``test_eng_kmac``,
 ``test_eng_key_errors``) after the change of ``key_req_t``; ``dv/model/test_key_model.py``.
 What they cover: HMAC with the six SHA-2 modes, KMAC128/256 and KMACXOF128/256 with random
@@ -474,8 +477,12 @@ queue, after which a zeroization of their slot reports within 20,000 cycles (no 
 left set) and keys work again. Not run: a reset of either domain under MAC traffic, an abort
 timed to land exactly while a key request is out (the aborts land at random points), an
 uncorrectable key word (no injection is attached), the scrub port, HOLD requests (no unit
-sends them yet), the latencies (not measured). KMAC keys of 0 to 3 bytes have no independent
-implementation; the model's own sponge is their reference.
+sends them yet), the key request latency (not measured). KMAC keys of 0 to 3 bytes have no
+independent implementation; the model's own sponge is their reference. Also run after the
+change, both configurations unless noted: the top-level groups ``traffic``, ``errors``,
+``reset``, ``aclk_reset`` (expected failure, as before), ``eclk_reset``, ``control``,
+``memory``, ``boundary`` and ``pairing``, ``sweep`` (Secure-boot), ``perf`` and ``pair_perf``
+(Datacenter-RoT; the 64-byte latency stays at 317 aclk cycles); all passed.
 
 Not built yet
 -------------
