@@ -4,7 +4,8 @@ Each round loads a random slot (alternately over the load port and the CSRs) and
 OP_MAC job that uses it (HMAC-SHA-512 or HMAC-SHA-256 over 1 to 3 KiB, KMAC256 over 1 to 3 KiB,
 or KMACXOF128 with 0.5 to 3 KiB of output), followed on the same queue by one or two more jobs
 on the same slot, then zeroizes the slot (alternately over the port and the CSRs) after a random
-delay of 0 to 1,500 aclk cycles, so that the zeroization lands before the key request, during
+delay of 0 to 40 aclk cycles in every third round (the jobs still queued) and of 0 to 1,500
+cycles in the others, so that the zeroization lands before the key request, during
 the inner pass, the last key-dependent block, the output, or after the job (key store
 microarchitecture, "Zeroization"). Every job submitted before the zeroization's done report ends
 either with ST_OK and its whole, correct output (checked against the model and the libraries) or
@@ -77,7 +78,11 @@ class HceKeyZeroizeTest(HceKeyTestBase):
             for exp in exps:
                 exp.may_fail = True     # all or nothing: checked in on_record
                 pre[(q, exp.sq_index)] = exp.desc
-            await ClockCycles(env.clk, rng.randint(0, 1500))
+            # Every third round zeroizes right after the doorbell, while the jobs are still in
+            # the queue manager or the dispatcher (the race with a queued job); the others at
+            # a random point of the long job.
+            await ClockCycles(env.clk, rng.randint(0, 40) if rnd % 3 == 0 else
+                              rng.randint(0, 1500))
             self.expect(f"round {rnd} zeroize", await self.zeroize(slot, via_csr=bool(rnd & 2)),
                         0)
             # After the done report the slot is empty for every later job.
