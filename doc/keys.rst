@@ -458,11 +458,11 @@ Verification plan and status
 
 Run on this version (commands in the README): ``make lint`` and ``make elab`` on both
 configurations; the top-level groups ``keys`` (``tc_key_mac.py``, ``tc_key_zeroize.py``,
-``tc_key_admin.py``, ``tc_key_reset.py``, ``tc_key_abort.py``), ``key_driver`` (``tc_key_driver.py``), ``csr_access``, ``basic`` and
-``mac`` in both configurations, seed 1, with every bound checker (``hce_keys_chk`` included; its four
-cover points were hit);
-the engine-level MAC tests (``dv/engine``: ``test_eng_hmac``, ``test_eng_kmac``,
-``test_eng_key_errors``) after the change of ``key_req_t``; ``dv/model/test_key_model.py``.
+``tc_key_admin.py``, ``tc_key_reset.py``, ``tc_key_abort.py``), ``key_driver``
+(``tc_key_driver.py``), ``csr_access``, ``basic`` and ``mac`` in both configurations, seeds 1,
+2 and 3 (the suite's seeds), with every bound checker (``hce_keys_chk`` included; its four
+cover points were hit); the whole engine-level testbench (``dv/engine``, seed 1) after the
+change of ``key_req_t``; ``dv/model/test_key_model.py``.
 What they cover: HMAC with the six SHA-2 modes, KMAC128/256 and KMACXOF128/256 with random
 keys of 0 to 64 bytes, messages, S and output lengths, keys loaded over the port and over the
 CSRs and reloaded, policy refusals by mode and by queue; zeroization at random points of a
