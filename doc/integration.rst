@@ -81,8 +81,8 @@ Resets                   port to    ``hce_rst_sync`` (``u_arst_sync``,      fals
 The key store's crossing is built: its request, acknowledgement and done toggles and the slot
 bit maps go through ``hce_sync_2ff``; the intake register (``key_load_t``) and the done report
 (``key_done_t``) are quasi-static, stable from before their toggle flips until after it is
-seen, and need a ``set_max_delay -datapath_only`` of one destination period (not yet in
-``syn/top/hce_top.sdc``). The RAS unit and the context store are not built yet; their
+seen; ``syn/top/hce_top.sdc`` bounds their data paths by one aclk period without clock
+latency, as it does the synchronizer inputs (written, not yet run through ``make synth``). The RAS unit and the context store are not built yet; their
 crossings (RAS events to aclk) will use the same cells and therefore the same constraints.
 
 Constraints (``syn/top/hce_top.sdc``, written for synthesis and for the layout flow):

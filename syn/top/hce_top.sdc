@@ -51,6 +51,16 @@ if {[llength $fifo_mem] == 0} {
 }
 set_max_delay -ignore_clock_latency $cdc_max_delay -from $fifo_mem
 
+# Key store crossing (hce_keys): the intake register and its valid flag (aclk) are read in eclk,
+# and the done report (eclk) in aclk, only after their request or done toggle has been seen
+# through a synchronizer, so at least two destination cycles after they last changed; their
+# data paths are bounded like the synchronizer inputs. They have no reader in their own domain.
+set key_qs [get_cells -quiet {*u_intake*in_reg_q* *u_intake*in_valid_q* *u_op*op_done_q*}]
+if {[llength $key_qs] == 0} {
+  error "hce_top.sdc: no key store crossing register (in_reg_q, in_valid_q, op_done_q) found"
+}
+set_max_delay -ignore_clock_latency $cdc_max_delay -from $key_qs
+
 # ------------------------------------------------------------------------------------------------
 # Ports. Every port except the clocks belongs to one domain: the resets to their own clock, all
 # the others (AXI4, AXI4-Lite, key port, interrupts) to aclk.
