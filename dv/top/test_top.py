@@ -56,6 +56,35 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
 XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "
          "handshake checker (a_valid_held) fires in the eclk domain, valid dropped before ready"
          for group in ("aclk_reset",) for config in CONFIGS}
+# Chain, tree and multi-part sessions at the top level.
+GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
+           ("tree", ("datacenter_rot", "secure_boot")),
+           ("tree_ecc", ("datacenter_rot", "secure_boot")),
+           ("ctx", ("datacenter_rot", "secure_boot")),
+           ("ctx_ecc", ("datacenter_rot", "secure_boot")),
+           ("ctx_keyed", ("datacenter_rot", "secure_boot")),
+           ("chain_perf", ("datacenter_rot",)),
+           ("tree_perf", ("datacenter_rot",)),
+           ("ctx_perf", ("datacenter_rot",))]
+# Features not built yet: each test of these groups fails on its records (the opcode ends with
+# ST_BAD_OPCODE) or its watchdog until the unit lands.
+XFAIL.update({(group, config): "chain and tree sequencer not built: OP_CHAIN and OP_TREE end "
+              "with ST_BAD_OPCODE" for group in ("chain", "tree") for config in CONFIGS})
+XFAIL.update({(group, "datacenter_rot"): "chain and tree sequencer not built: the target is not "
+              "measured" for group in ("chain_perf", "tree_perf")})
+XFAIL.update({(group, config): "chain and tree sequencer and RAS injection registers not "
+              "built: no node stack error can be injected" for group in ("tree_ecc",)
+              for config in CONFIGS})
+XFAIL.update({(group, config): "context store not built: OP_INIT, OP_UPDATE, OP_FINAL, "
+              "OP_SQUEEZE and OP_CLEAR end with ST_BAD_OPCODE (and OP_CHAIN, OP_TREE with "
+              "SEQ_PRE_CTX need the sequencer)" for group in ("ctx",) for config in CONFIGS})
+XFAIL.update({(group, config): "context store and RAS injection registers not built: no "
+              "context error can be injected" for group in ("ctx_ecc",) for config in CONFIGS})
+XFAIL.update({(group, config): "context store and key store not built: keyed sessions need "
+              "both (the key port never answers)" for group in ("ctx_keyed",)
+              for config in CONFIGS})
+XFAIL.update({("ctx_perf", "datacenter_rot"): "context store not built: top_ctx_update_cycles "
+              "is not measured"})
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

@@ -1,0 +1,15 @@
+"""cocotb module: chain jobs: random jobs, bad inputs, AXI errors, abort, RFC 8554 chains."""
+
+import pyuvm
+
+from tc_chain_abort import HceChainAbortTest
+from tc_chain_bad import HceChainBadTest
+from tc_chain_errors import HceChainErrorsTest
+from tc_chain_lms import HceChainLmsTest
+from tc_chain_random import HceChainRandomTest
+
+pyuvm.test()(HceChainRandomTest)
+pyuvm.test()(HceChainBadTest)
+pyuvm.test()(HceChainErrorsTest)
+pyuvm.test()(HceChainAbortTest)
+pyuvm.test()(HceChainLmsTest)

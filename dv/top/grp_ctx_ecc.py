@@ -1,0 +1,7 @@
+"""cocotb module: single- and double-bit errors in a context slot before its restore."""
+
+import pyuvm
+
+from tc_ctx_ecc import HceCtxEccTest
+
+pyuvm.test()(HceCtxEccTest)
