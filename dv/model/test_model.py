@@ -351,6 +351,16 @@ def test_qm_completion_layout():
         assert int.from_bytes(raw[pos:pos + n], "little") == getattr(rec, fname), fname
 
 
+def test_qm_defines_every_package_opcode():
+    """Every opcode of opcode_e is a defined opcode of the queue model (programming model,
+    "Descriptor": NOP to CLEAR), so that none ends with ST_BAD_OPCODE as undefined once its
+    unit is built."""
+    pkg = _pkg_enum("opcode_e")
+    assert set(pkg.values()) == qm.OPCODES_DEFINED
+    for name, value in pkg.items():
+        assert getattr(qm, name) == value, name
+
+
 def test_qm_descriptor_checks_in_order():
     """Programming model, "Descriptor checks": the first failing check is the status."""
     model, mem = _qm()
