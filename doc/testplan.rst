@@ -169,16 +169,82 @@ FLAG_NO_PAIR honoured (header paired bit, lane  HcePairNoPairTest               
 mask)
 FENCE holds only its queue while other queues   HceFenceTest                    in suite
 complete
-Chain and tree jobs against the model; 16       —                               planned
-chains of 15 steps in 2,500 eclk cycles
-64 interleaved multi-part sessions; context     —                               planned
-saved after a partial squeeze; a double-bit
-error in a context about to be restored
+Chain and tree jobs against the model, bad      grp_chain, grp_tree,            in suite,
+inputs, AXI errors, abort, spill and refill,    grp_tree_ecc, grp_chain_perf,   expected
+stack ECC, RFC 8554 known answer; 16 chains of  grp_tree_perf (see "Chain, tree  failure
+15 steps in 2,500 eclk cycles                   and session tests" below)
+64 interleaved multi-part sessions; context     grp_ctx, grp_ctx_ecc,           in suite,
+saved after a partial squeeze; a double-bit     grp_ctx_keyed, grp_ctx_perf     expected
+error in a context about to be restored                                         failure
 Keys from the port and the CSRs, key reads      —                               planned
 return zero, zeroization racing a queued job
 Single- and double-bit injection in every RAM   —                               planned
 and lane parity; error log; counters
 ==============================================  ==============================  ========
+
+Chain, tree and session tests
+-----------------------------
+
+Written from the programming model ("Chain and tree jobs", "Chain and tree checks",
+"Multi-part sessions"), :doc:`seq` and :doc:`ctx`, before their RTL. Records and outputs come
+from ``dv/top/tc_ctx_model.py``: the queue model with the sequencer model and the context
+model behind it; session outputs are also checked against one long one-shot output of
+hashlib, pycryptodome, the standard library's hmac and the openssl command line
+(``tc_ctx_base``), and chain ends of the RFC 8554 case against hashlib. The pairing monitor
+records the engines' headers and SHA-256 block starts, which the pairing figures and the
+two-queue test read. Each group runs in both configurations unless marked.
+
+=======================  ======================================================================
+Group: test              What it runs and checks
+=======================  ======================================================================
+chain: random            random chain jobs, SHA-256, SHA-512, SHAKE256, plain and XMSS form,
+                         random templates, widths, offsets, counter starts, chain indices, n,
+                         1 to 255 steps, prefix none or from memory, on every queue with hash
+                         jobs, latency and backpressure
+chain: bad               every chain and tree bad-input status of checks 4, 5, 8 and S1 to S4
+                         (62 cases, each status typed from the specification and compared with
+                         the model), no output and no spill write
+chain: errors            SLVERR and DECERR on prefix, template, first value, leaf, spill write,
+                         refill read and output write
+chain: abort             CTRL.ABORT during a 255-step SHA-512 chain and a 1,024-leaf tree: both
+                         ST_ABORTED, output buffers untouched, the next jobs correct
+chain: LMS               RFC 8554 Appendix F Test Case 2 (second-level key): 34 LM-OTS chains of
+                         leaf 0 on the engine, against hashlib; the 32-leaf tree on the engine
+                         gives T[1]
+tree: random             random trees of 2 to 300 leaves, every mode and form, split and
+                         FLAG_NO_PAIR, exact spill areas; spill traffic against the model
+tree: spill              4,096 x 32 bytes SHA-256 (split), 1,024 x 64 SHA-512, 1,024 x 64
+                         SHAKE256: spill writes byte for byte, refill reads covering the model's
+tree_ecc                 INJ_STACK single-bit (corrected, counted) and double-bit (ST_ECC_STACK,
+                         detail word, counted) on the next stack read
+chain_perf (DC only)     ``top_chain_16x15_eclk`` (limit 2,500), ``top_chain_pairing_rate``
+tree_perf (DC only)      ``top_tree_sha256_eclk_per_node`` (limit 40),
+                         ``top_tree_pairing_rate``
+ctx: random              64 interleaved unkeyed sessions, every SHA-2, SHA-3, SHAKE and cSHAKE
+                         mode, parts of 0 bytes to 5 KiB with edges at random block positions,
+                         FINAL and SQUEEZE outputs; slots reused 16 times at Secure-boot
+ctx: squeeze             FINAL with FLAG_KEEP_CTX, then SQUEEZE parts ending inside, at the end
+                         of, one past and across rate blocks, equal to one long squeeze
+ctx: two queues          two queues submitting parts of one session: ST_OK or ST_CTX_BUSY, no
+                         refused part at an engine, no overlap of two queues' parts, digest of
+                         the parts that took effect
+ctx: bad                 every M1, M2 and C2 status and the mode and length checks (35 cases);
+                         the sessions go on unchanged; OP_CLEAR
+ctx: prefix              chain and tree jobs with SEQ_PRE_CTX: valid prefixes and every
+                         ST_CTX_INVALID case; the session unchanged by the job
+ctx: reset               reset with every slot open: every part after it ST_CTX_INVALID
+ctx_ecc                  INJ_CTX on the restore of a fenced part: single-bit (corrected) and
+                         double-bit (ST_ECC_CTX, detail word, slot empty, others unaffected)
+ctx_keyed                HMAC, KMAC and KMACXOF sessions with keys from the key port;
+                         ST_KEY_CHANGED after a key reload
+ctx_perf (DC only)       ``top_ctx_update_cycles`` with and without affinity (printed)
+=======================  ======================================================================
+
+Not covered here: an HMAC session as a chain prefix (ST_CTX_INVALID), a key zeroized while a
+keyed part runs (``ST_KEY_ZEROIZED``), a reset of the engine domain alone with sessions open
+(the test resets both domains, as :doc:`ctx` requires), SLH-DSA and XMSS known answers
+(FIPS 205 and RFC 8391 print no test vectors), and the pass counters of the sequencer (the
+pairing figures are taken from the core's block starts instead).
 
 Memory model of the top-level tests
 -----------------------------------
