@@ -1,19 +1,21 @@
 """Every bad-input status of multi-part parts: the status, and the slot unchanged.
 
 Slots in known states on queue 0: an unkeyed SHA-256 session in the ABSORB state (slot A), a
-SHAKE128 session in the SQUEEZE state after OP_FINAL with FLAG_KEEP_CTX (slot B), an empty slot
-(C) and a SHAKE256 session in the ABSORB state (D). Then one part per case (programming model,
-"Descriptor checks" 3 to 8 as they apply to sessions, "Multi-part checks" M1, M2 and C2; the status the
-specification gives is typed in each case and must also be the context model's): M1 fields,
-M2 lengths, modes not allowed, output lengths above the digest, and every C2 state and mode
-mismatch. Each failing part writes nothing (its output buffer is not writable). Afterwards
-the sessions go on as if the failed parts had not been submitted: A's digest and B's further
-output must equal the one-shot results over their good parts; OP_CLEAR of C (empty) and of D
-succeed, and D's next OP_UPDATE ends ST_CTX_INVALID. Hash jobs run on the other queues.
+SHAKE128 session in the SQUEEZE state after OP_FINAL with FLAG_KEEP_CTX (slot B), an empty
+slot (C) and a SHAKE256 session in the ABSORB state (D). Then one part per case (programming
+model, "Descriptor checks" 3 to 8 as they apply to sessions, "Multi-part checks" M1, M2 and
+C2; the status the specification gives is typed in each case and must also be the context
+model's): M1 fields, M2 lengths, modes not allowed, output lengths above the digest, every C2
+state and mode mismatch, and read errors on a part's source and on N and S. Each failing part
+writes nothing (its output buffer is not writable). Afterwards the sessions go on as if the
+failed parts had not been submitted: A's digest and B's further output must equal the
+one-shot results over their good parts; OP_CLEAR of C (empty) and of D succeed, and D's next
+OP_UPDATE ends ST_CTX_INVALID. Hash jobs run on the other queues.
 """
 
 import hce_ctx_model as cm
 import hce_queue_model as qm
+from hce_tb_memory import AXI_DECERR, AXI_SLVERR
 from tc_ctx_base import HceCtxTestBase
 
 BAD_FIELD = qm.ST_BAD_FIELD
@@ -73,6 +75,15 @@ CASES = [
      INVALID),
 ]
 
+# (name, opcode, mode, slot, AXI response, status): one faulted byte in the part's source, or
+# in N and S for the OP_INIT.
+READ_ERRORS = [
+    ("OP_UPDATE source SLVERR", qm.OP_UPDATE, qm.MODE_SHA256, A, AXI_SLVERR, qm.ST_RD_SLVERR),
+    ("OP_UPDATE source DECERR", qm.OP_UPDATE, qm.MODE_SHAKE256, D, AXI_DECERR, qm.ST_RD_DECERR),
+    ("OP_INIT of cSHAKE256 with N and S DECERR", qm.OP_INIT, qm.MODE_CSHAKE256, C, AXI_DECERR,
+     qm.ST_RD_DECERR),
+]
+
 
 class HceCtxBadTest(HceCtxTestBase):
     """Bad session parts change nothing."""
@@ -109,12 +120,21 @@ class HceCtxBadTest(HceCtxTestBase):
         sd.part(gen, qm.OP_INIT, rng.randbytes(10))
         await self.submit_all({0: sa.parts + sb.parts + sd.parts})
         bad = [self._case(*case) for case in CASES]
+        # Read errors of a part's own source (and N and S): the read status, nothing changes
+        # (programming model, "What a failed part does to the slot").
+        for name, opcode, mode, slot, resp, status in READ_ERRORS:
+            desc = gen.session_part(opcode, mode, slot, rng.randbytes(rng.randint(1, 300)),
+                                    n_str=b"N" if opcode == qm.OP_INIT else b"",
+                                    s_str=b"S" if opcode == qm.OP_INIT else b"")
+            addr = desc.cust_addr if opcode == qm.OP_INIT else desc.src_addr
+            env.mem.add_fault(addr, 1, resp, False)
+            bad.append((desc, status))
         jobs = {q: [gen.random_hash_job(qm.HASH_MODES, max_len=1000) for _ in range(2)]
                 for q in range(1, cfg.num_queues)}
         jobs[0] = [d for d, _ in bad]
         _, exps = await self.submit_all(jobs)
         by_tag = {e.desc.tag: e for e in exps}
-        for (name, *_), (desc, status) in zip(CASES, bad):
+        for (name, *_), (desc, status) in zip(CASES + READ_ERRORS, bad):
             got = by_tag[desc.tag].status
             self.require(got == status, f"{name}: the context model gives "
                          f"{qm.STATUS_NAMES.get(got, hex(got))}, the specification "
@@ -135,5 +155,6 @@ class HceCtxBadTest(HceCtxTestBase):
                      "the model does not give ST_OK for OP_CLEAR and ST_CTX_INVALID after it")
         checked, _ = self.check_sessions([sa, sb])
         await env.driver.check_and_clear_irqs()
-        self.report(f"{self.get_type_name()} ({cfg.name}): {len(CASES)} bad-input cases, "
+        self.report(f"{self.get_type_name()} ({cfg.name}): {len(CASES)} bad-input cases and "
+                    f"{len(READ_ERRORS)} read errors, "
                     f"{checked} session outputs checked after them; {env.cpl_sb.summary()}")
