@@ -169,7 +169,7 @@ FLAG_NO_PAIR honoured (header paired bit, lane  HcePairNoPairTest               
 mask)
 FENCE holds only its queue while other queues   HceFenceTest                    in suite
 complete
-Chain and tree jobs against the model, bad      grp_chain, grp_tree,            in suite,
+Chain and tree jobs against the model, bad      grp_chain, grp_tree, grp_xmss,  in suite,
 inputs, AXI errors, abort, spill and refill,    grp_tree_ecc, grp_chain_perf,   expected
 stack ECC, RFC 8554 known answer; 16 chains of  grp_tree_perf (see "Chain, tree  failure
 15 steps in 2,500 eclk cycles                   and session tests" below)
@@ -197,24 +197,30 @@ two-queue test read. Each group runs in both configurations unless marked.
 =======================  ======================================================================
 Group: test              What it runs and checks
 =======================  ======================================================================
-chain: random            random chain jobs, SHA-256, SHA-512, SHAKE256, plain and XMSS form,
-                         random templates, widths, offsets, counter starts, chain indices, n,
-                         1 to 255 steps, prefix none or from memory, on every queue with hash
-                         jobs, latency and backpressure
-chain: bad               every chain and tree bad-input status of checks 4, 5, 8 and S1 to S4
-                         (62 cases, each status typed from the specification and compared with
-                         the model), no output and no spill write
-chain: errors            SLVERR and DECERR on prefix, template, first value, leaf, spill write,
-                         refill read and output write
-chain: abort             CTRL.ABORT during a 255-step SHA-512 chain and a 1,024-leaf tree: both
-                         ST_ABORTED, output buffers untouched, the next jobs correct
-chain: LMS               RFC 8554 Appendix F Test Case 2 (second-level key): 34 LM-OTS chains of
-                         leaf 0 on the engine, against hashlib; the 32-leaf tree on the engine
-                         gives T[1]
-tree: random             random trees of 2 to 300 leaves, every mode and form, split and
+chain: random            random plain-form chain jobs, SHA-256, SHA-512, SHAKE256, random
+                         templates, widths, offsets, counter starts, chain indices, n, 1 to 255
+                         steps, prefix none or from memory, on every queue with hash jobs,
+                         latency and backpressure
+chain: bad               every chain bad-input status of checks 4, 5, 8 and S1 to S3 (40 cases,
+                         each status typed from the specification and compared with the
+                         model), no output
+chain: errors            SLVERR and DECERR on prefix, template, first value and output write
+chain: abort             CTRL.ABORT during 255-step SHA-512 and SHA-256 chains: ST_ABORTED,
+                         output buffers untouched, the next jobs correct
+tree: random             random plain-form trees of 2 to 300 leaves, every mode, split and
                          FLAG_NO_PAIR, exact spill areas; spill traffic against the model
+tree: bad                every tree bad-input status of checks 4, 5 and S1 to S4 (22 cases),
+                         no output and no spill write
+tree: errors             DECERR on the template, SLVERR on a leaf, SLVERR and DECERR on a spill
+                         write and on a refill read, DECERR on the output write
 tree: spill              4,096 x 32 bytes SHA-256 (split), 1,024 x 64 SHA-512, 1,024 x 64
                          SHAKE256: spill writes byte for byte, refill reads covering the model's
+tree: abort              CTRL.ABORT during a 1,024-leaf SHA-256 tree and a spilling 1,024-leaf
+                         SHA-512 tree
+tree: LMS                RFC 8554 Appendix F Test Case 2 (second-level key): LM-OTS chains of
+                         leaf 0 on the engine (two per core), against hashlib; the 32-leaf tree
+                         on the engine gives T[1]
+xmss                     random XMSS-form chain and tree jobs, every mode
 tree_ecc                 INJ_STACK single-bit (corrected, counted) and double-bit (ST_ECC_STACK,
                          detail word, counted) on the next stack read
 chain_perf (DC only)     ``top_chain_16x15_eclk`` (limit 2,500), ``top_chain_pairing_rate``

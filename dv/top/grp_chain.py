@@ -1,15 +1,13 @@
-"""cocotb module: chain jobs: random jobs, bad inputs, AXI errors, abort, RFC 8554 chains."""
+"""cocotb module: plain-form chain jobs: random jobs, bad inputs, AXI errors, abort."""
 
 import pyuvm
 
 from tc_chain_abort import HceChainAbortTest
 from tc_chain_bad import HceChainBadTest
 from tc_chain_errors import HceChainErrorsTest
-from tc_chain_lms import HceChainLmsTest
 from tc_chain_random import HceChainRandomTest
 
 pyuvm.test()(HceChainRandomTest)
 pyuvm.test()(HceChainBadTest)
 pyuvm.test()(HceChainErrorsTest)
 pyuvm.test()(HceChainAbortTest)
-pyuvm.test()(HceChainLmsTest)

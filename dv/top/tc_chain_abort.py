@@ -1,9 +1,9 @@
-"""CTRL.ABORT in the middle of a chain job and of a tree job.
+"""CTRL.ABORT in the middle of a chain job (a tree job: tc_tree_abort).
 
-A SHA-512 chain of 255 steps (about 21,700 eclk cycles of compression) and a SHA-256 tree of
-1,024 leaves (1,023 nodes) run on two queues; once the pairing monitor has seen both job
-headers at their engines and a random 1,000 to 3,000 further aclk cycles have passed, the test
-writes CTRL.ABORT. Programming model, "Chain and tree checks" and "Abort": a running chain or
+A SHA-512 chain of 255 steps (about 21,700 eclk cycles of compression) and a SHA-256 chain of
+255 steps run on two queues; once the pairing monitor has seen both job headers at their
+engines and a random 1,000 to 3,000 further aclk cycles have passed, the test writes
+CTRL.ABORT. Programming model, "Chain and tree checks" and "Abort": a running chain or
 tree job ends with ST_ABORTED and no output (its output buffer is made unwritable at the
 abort, so any later write there is a stray write; it must still hold its fill bytes), and
 spill writes already issued complete into the scratch area. Then the same kinds of job run
@@ -21,27 +21,26 @@ FILL = 0x5A   # the job generator's fill of output buffers
 
 
 class HceChainAbortTest(HceSeqTestBase):
-    """Abort mid-chain and mid-tree; the engine goes on."""
+    """Abort mid-chain; the engine goes on."""
 
     max_cycles = 600_000
 
     def _jobs(self):
+        """The two long jobs, for queue 0 and queue 1."""
         gen = self.env.gen
-        chain = gen.random_chain_job(qm.MODE_SHA512, steps=255, pre_choices=[sm.SEQ_PRE_MEM])
-        tree = gen.random_tree_job(qm.MODE_SHA256, 1024, cfg=self.env.cfg, n=16,
-                                   pre_choices=[sm.SEQ_PRE_MEM])
-        return chain, tree
+        return (gen.random_chain_job(qm.MODE_SHA512, steps=255, pre_choices=[sm.SEQ_PRE_MEM]),
+                gen.random_chain_job(qm.MODE_SHA256, steps=255, pre_choices=[sm.SEQ_PRE_MEM]))
 
     async def seq_body(self):
         env = self.env
         cfg = env.cfg
         drv = env.driver
         await self.prepare(latency=(0, 20), backpressure=0.05, ring_log2=3)
-        chain, tree = self._jobs()
-        q_tree = 1 % cfg.num_queues
+        first, second = self._jobs()
+        q_second = 1 % cfg.num_queues
         since = self.mon.mark()
-        exps = [self.write_job(0, chain), self.write_job(q_tree, tree)]
-        for q in sorted({0, q_tree}):
+        exps = [self.write_job(0, first), self.write_job(q_second, second)]
+        for q in sorted({0, q_second}):
             await drv.doorbell(q)
         await self.wait_for(lambda: all(self.mon.header_of(e.queue, e.sq_index, since)
                                         for e in exps), 20_000, "both job headers at engines")
@@ -62,7 +61,7 @@ class HceChainAbortTest(HceSeqTestBase):
         ctrl = await env.csr.read(HceRegs.CTRL)
         self.require(ctrl == HceRegs.CTRL_ENABLE, f"CTRL reads 0x{ctrl:x} after the abort, "
                      f"expected ENABLE only (ABORT self-clears)")
-        chain, tree = self._jobs()
-        await self.submit_all({0: [chain], q_tree: [tree]}, max_idle=100_000)
+        first, second = self._jobs()
+        await self.submit_all({0: [first], q_second: [second]}, max_idle=100_000)
         await drv.check_and_clear_irqs()
         self.report(f"{self.get_type_name()} ({cfg.name}): {env.cpl_sb.summary()}")

@@ -1,9 +1,9 @@
-"""Every bad-input status of chain and tree jobs: the status, no output, no spill.
+"""Every bad-input status of chain jobs: the status and no output (tree jobs: tc_tree_bad).
 
 Each case edits one field of a chain or tree job that passes (programming model,
 "Descriptor checks" 4, 5 and 8, and "Chain and tree checks" S1 to S4); the status the
 specification gives is typed in each case and must also be the sequencer model's. The jobs
-run mixed with good chain and tree jobs on every queue. A failing job must write nothing:
+run mixed with good jobs of the same kind on every queue. A failing job must write nothing:
 neither its output buffer nor its spill area is writable, so any write there is a stray
 write, and its record must have out_bytes 0.
 """
@@ -98,9 +98,11 @@ TREE_BAD = [
 
 
 class HceChainBadTest(HceSeqTestBase):
-    """Bad chain and tree descriptors among good ones."""
+    """Bad chain descriptors among good ones."""
 
     max_cycles = 900_000
+    chain_cases = CHAIN_BAD
+    tree_cases = []
 
     def _good_chain(self):
         gen = self.env.gen
@@ -120,6 +122,10 @@ class HceChainBadTest(HceSeqTestBase):
         spec.spill_len = per_part * parts
         return gen.seq_job(qm.OP_TREE, qm.MODE_SHA256, spec, gen.rng.randbytes(n * count),
                            gen.rng.randbytes(22 + 2 * n), gen.rng.randbytes(64))
+
+    def good_job(self):
+        rng = self.env.rng
+        return self.env.gen.random_chain_job(rng.choice(sm.SEQ_MODES), steps=rng.randint(1, 10))
 
     def _edited(self, good, name, changes, status):
         view = self.env.gen.seq_view(good)
@@ -146,17 +152,16 @@ class HceChainBadTest(HceSeqTestBase):
         self.require(sm.check_descriptor(env.gen.seq_view(good_chain), cfg) == qm.ST_OK and
                      sm.check_descriptor(env.gen.seq_view(good_tree), cfg) == qm.ST_OK,
                      "the base chain or tree job is not valid by the model")
-        cases = [(good_chain, c) for c in CHAIN_BAD] + [(good_tree, c) for c in TREE_BAD]
+        cases = [(good_chain, c) for c in self.chain_cases] + \
+            [(good_tree, c) for c in self.tree_cases]
         jobs = {q: [] for q in range(cfg.num_queues)}
         for i, (good, (name, changes, status)) in enumerate(cases):
             desc = self._edited(copy.deepcopy(good), name, changes, status)
             desc.tag = env.gen.tag()
             jobs[i % cfg.num_queues].append(desc)
-        # Good jobs among them: a chain per queue, and a short SHA-256 tree.
+        # Good jobs of the same kind among them, one per queue.
         for q in range(cfg.num_queues):
-            jobs[q].insert(rng.randint(0, len(jobs[q])), env.gen.random_chain_job(
-                rng.choice(sm.SEQ_MODES), steps=rng.randint(1, 10)))
-        jobs[0].append(env.gen.random_tree_job(qm.MODE_SHA256, 40, cfg=cfg))
+            jobs[q].insert(rng.randint(0, len(jobs[q])), self.good_job())
         drv = env.driver
         exps = []
         for q, descs in jobs.items():

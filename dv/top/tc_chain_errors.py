@@ -1,19 +1,12 @@
-"""AXI errors on each kind of chain and tree traffic.
+"""AXI errors on each kind of chain traffic (tree traffic: tc_tree_errors).
 
-One job per case, each on its own memory range, mixed with good jobs on every queue
-(programming model, "Chain and tree checks", errors while the job runs, and "Error
-statuses"):
-
-* chain: SLVERR on the prefix block, DECERR on the template, SLVERR on the first chain value,
-  SLVERR and DECERR on the output write;
-* tree: DECERR on the template, SLVERR on one leaf, SLVERR and DECERR on spill writes, SLVERR
-  and DECERR on refill reads (SHAKE256 trees of 1,024 leaves of 64 bytes, which spill: the
-  model's first spill or refill transfer is made to fail), DECERR on the output write.
-
-A read error ends the job with the read status and no output; a spill write error with the
-write status, a refill read error with the read status, both with no output; an output write
-error with the write status. The model gives each status; each case is also checked against
-the status the specification names for it, and every job around them must finish correctly.
+One job per case, each on its own memory range, mixed with good jobs of the same kind and
+hash jobs on every queue (programming model, "Chain and tree checks", errors while the job
+runs, and "Error statuses"): SLVERR on the prefix block, DECERR on the template, SLVERR on the
+first chain value, SLVERR and DECERR on the output write. A read error ends the job with the
+read status and no output; an output write error with the write status. The model gives each
+status; each case is also checked against the status the specification names for it, and
+every job around them must finish correctly.
 """
 
 import hce_queue_model as qm
@@ -31,29 +24,22 @@ class HceChainErrorsTest(HceSeqTestBase):
         return self.env.gen.random_chain_job(qm.MODE_SHA256, steps=self.env.rng.randint(2, 20),
                                              pre_choices=[sm.SEQ_PRE_MEM])
 
-    def _spilling_tree(self):
-        return self.env.gen.random_tree_job(qm.MODE_SHAKE256, 1024, cfg=self.env.cfg, n=64)
-
     def _fault(self, addr, length, resp, is_write):
         self.env.mem.add_fault(addr, length, resp, is_write)
 
-    async def seq_body(self):
-        env = self.env
-        cfg = env.cfg
-        gen = env.gen
-        rng = env.rng
-        await self.prepare(latency=(0, 30), backpressure=0.05, ring_log2=4)
+    def _view(self, desc):
+        return self.env.gen.seq_view(desc)
+
+    def error_cases(self):
+        """(name, descriptor, status) of the chain cases, their faults in place."""
+        rng = self.env.rng
         cases = []
-
-        def view(desc):
-            return gen.seq_view(desc)
-
         d = self._chain()
-        self._fault(view(d).spec.tmpl_addr + rng.randrange(64), 1, AXI_SLVERR, False)
+        self._fault(self._view(d).spec.tmpl_addr + rng.randrange(64), 1, AXI_SLVERR, False)
         cases.append(("chain prefix SLVERR", d, qm.ST_RD_SLVERR))
         d = self._chain()
-        self._fault(view(d).spec.tmpl_addr + 64 + rng.randrange(view(d).spec.tmpl_len), 1,
-                    AXI_DECERR, False)
+        self._fault(self._view(d).spec.tmpl_addr + 64 + rng.randrange(
+            self._view(d).spec.tmpl_len), 1, AXI_DECERR, False)
         cases.append(("chain template DECERR", d, qm.ST_RD_DECERR))
         d = self._chain()
         self._fault(d.src_addr + rng.randrange(d.src_len), 1, AXI_SLVERR, False)
@@ -62,32 +48,24 @@ class HceChainErrorsTest(HceSeqTestBase):
             d = self._chain()
             self._fault(d.dst_addr, 1, resp, True)
             cases.append((f"chain output {qm.STATUS_NAMES[status]}", d, status))
-        d = gen.random_tree_job(qm.MODE_SHA512, 50, cfg=cfg, pre_choices=[sm.SEQ_PRE_NONE])
-        self._fault(view(d).spec.tmpl_addr, view(d).spec.tmpl_len, AXI_DECERR, False)
-        cases.append(("tree template DECERR", d, qm.ST_RD_DECERR))
-        d = gen.random_tree_job(qm.MODE_SHA256, 200, cfg=cfg)
-        self._fault(d.src_addr + rng.randrange(d.src_len), 1, AXI_SLVERR, False)
-        cases.append(("tree leaf SLVERR", d, qm.ST_RD_SLVERR))
-        for resp, kind in ((AXI_SLVERR, "spill"), (AXI_DECERR, "spill"), (AXI_SLVERR, "refill"),
-                           (AXI_DECERR, "refill")):
-            d = self._spilling_tree()
-            probe = self.model.seq.predict(view(d))
-            events = [ev for ev in probe.spill_events if ev[0] == kind]
-            self.require(events, f"the {kind} case has no {kind} transfer in the model")
-            _, addr, length = events[rng.randrange(len(events))] if events else ("", 0, 0)
-            self._fault(addr, length, resp, kind == "spill")
-            base = qm.ST_WR_SLVERR if kind == "spill" else qm.ST_RD_SLVERR
-            cases.append((f"tree {kind} {'DECERR' if resp == AXI_DECERR else 'SLVERR'}", d,
-                          base + (1 if resp == AXI_DECERR else 0)))
-        d = gen.random_tree_job(qm.MODE_SHA256, 33, cfg=cfg)
-        self._fault(d.dst_addr + d.out_len // 2, 1, AXI_DECERR, True)
-        cases.append(("tree output DECERR", d, qm.ST_WR_DECERR))
+        return cases
+
+    def good_job(self):
+        rng = self.env.rng
+        return self.env.gen.random_chain_job(rng.choice(sm.SEQ_MODES), steps=rng.randint(1, 12))
+
+    async def seq_body(self):
+        env = self.env
+        cfg = env.cfg
+        gen = env.gen
+        rng = env.rng
+        await self.prepare(latency=(0, 30), backpressure=0.05, ring_log2=4)
+        cases = self.error_cases()
         jobs = {q: [] for q in range(cfg.num_queues)}
         for i, (_, desc, _) in enumerate(cases):
             jobs[i % cfg.num_queues].append(desc)
         for q in range(cfg.num_queues):
-            jobs[q].append(gen.random_chain_job(rng.choice(sm.SEQ_MODES),
-                                                steps=rng.randint(1, 12)))
+            jobs[q].append(self.good_job())
             jobs[q].append(gen.random_hash_job(qm.HASH_MODES, max_len=800))
             rng.shuffle(jobs[q])
         _, exps = await self.submit_all(jobs, max_idle=100_000)

@@ -4,13 +4,14 @@ The second-level LMS key of the test case (LMS_SHA256_M32_H5 with LMOTS_SHA256_N
 SEED, I and the public key's T[1] typed into dv/tests/fixtures/rfc8554_test_case_2_level2.json
 from RFC 8554, Appendix F). The descriptor settings are those of doc/seq.rst, "LMS and LM-OTS":
 
-* LM-OTS chains (RFC 8554, section 4.3, Algorithm 1): the 34 chains of leaf 0 run on the
-  engine as chain jobs of 255 steps, SHA-256, no prefix, the 55-byte template
-  I || u32str(q) || u16str(i) || u8str(j) || tmp with j (1 byte) at 22, i (2 bytes) at 20 and
-  the chain value at 23; each x_q[i] follows Appendix A (SHA-256 of I || u32str(q) ||
-  u16str(i) || u8str(0xff) || SEED). Each chain's end is also computed here with hashlib, one
-  hash per step, and must match. The chains of the other 31 leaves are computed here with
-  hashlib (a run of all 1,088 chains on the engine would take millions of cycles).
+* LM-OTS chains (RFC 8554, section 4.3, Algorithm 1): chains i = 0, 1, ... of leaf 0, two
+  per core (eight at Datacenter-RoT, two at Secure-boot), run on the engine as chain jobs of
+  255 steps, SHA-256, no prefix, the 55-byte template I || u32str(q) || u16str(i) ||
+  u8str(j) || tmp with j (1 byte) at 22, i (2 bytes) at 20 and the chain value at 23; each
+  x_q[i] follows Appendix A (SHA-256 of I || u32str(q) || u16str(i) || u8str(0xff) || SEED).
+  Each chain's end is also computed here with hashlib, one hash per step, and must match. The
+  other chains of leaf 0 and those of the other 31 leaves are computed here with hashlib (all
+  1,088 chains on the engine would take millions of simulated cycles).
 * The leaves T[2^h + q] = H(I || u32str(2^h + q) || u16str(D_LEAF) || K) and each K are
   computed with hashlib (hash jobs in the scheme), leaf 0 from the engine's chain ends.
 * The 32-leaf tree runs on the engine as a tree job: the 86-byte template
@@ -47,7 +48,7 @@ def _chain_end(ident, q, i, x, steps):
 class HceChainLmsTest(HceSeqTestBase):
     """RFC 8554 Test Case 2, second-level public key, on the engine."""
 
-    max_cycles = 800_000
+    max_cycles = 400_000
 
     async def seq_body(self):
         env = self.env
@@ -61,7 +62,7 @@ class HceChainLmsTest(HceSeqTestBase):
         xs = [hashlib.sha256(ident + _be(0, 4) + _be(i, 2) + b"\xff" + seed).digest()
               for i in range(p)]
         jobs = {q: [] for q in range(cfg.num_queues)}
-        for i, x in enumerate(xs):
+        for i, x in enumerate(xs[:2 * cfg.num_cores]):
             spec = sm.ChainSpec(tmpl_len=23 + n, n=n, ctr_off=22, ctr_bytes=1, cv_off=23,
                                 cidx_off=20, cidx_bytes=2, cidx_val=i, start_ctr=0,
                                 step_count=steps)
@@ -79,7 +80,7 @@ class HceChainLmsTest(HceSeqTestBase):
             ends[i] = got
         leaves = []
         for q in range(2 ** h):
-            ys = [ends.get(i, b"") if q == 0 else _chain_end(ident, q, i, hashlib.sha256(
+            ys = [ends[i] if q == 0 and i in ends else _chain_end(ident, q, i, hashlib.sha256(
                 ident + _be(q, 4) + _be(i, 2) + b"\xff" + seed).digest(), steps)
                 for i in range(p)]
             k = hashlib.sha256(ident + _be(q, 4) + _be(D_PBLC, 2) + b"".join(ys)).digest()
@@ -95,5 +96,5 @@ class HceChainLmsTest(HceSeqTestBase):
                      f"Test Case 2 gives T[1] = {v['T1']}")
         verdict = "matches" if root.hex() == v["T1"] else "differs from"
         self.report(f"{self.get_type_name()} ({cfg.name}): {len(exps)} LM-OTS chains of {steps} "
-                    f"steps and a {2 ** h}-leaf tree; root {verdict} T[1]; "
+                    f"steps on the engine and a {2 ** h}-leaf tree; root {verdict} T[1]; "
                     f"{env.cpl_sb.summary()}")

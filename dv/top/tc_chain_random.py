@@ -1,7 +1,7 @@
 """Random chain jobs on every queue against the sequencer model.
 
-Chain jobs of SHA-256, SHA-512 and SHAKE256 in the plain and the XMSS form (programming
-model, "Chain and tree jobs"), each with a random template length and contents, random
+Chain jobs of SHA-256, SHA-512 and SHAKE256 in the plain form (programming model, "Chain and
+tree jobs"; the XMSS form: tc_chain_xmss), each with a random template length and contents, random
 counter and chain index widths and offsets that neither overlap nor run into the padding, a
 random counter start (up to the last value its width holds), chain index value, n, step
 count (1 to 255) and prefix (none or one block from memory), output length 0 or n, at any
@@ -18,9 +18,10 @@ from tc_chain_base import HceSeqTestBase
 
 
 class HceChainRandomTest(HceSeqTestBase):
-    """Random chain jobs, every mode and form, every queue."""
+    """Random plain-form chain jobs, every mode, every queue."""
 
     max_cycles = 1_200_000
+    forms = [(mode, False) for mode in sm.SEQ_MODES]
 
     async def seq_body(self):
         env = self.env
@@ -30,7 +31,7 @@ class HceChainRandomTest(HceSeqTestBase):
         await self.prepare(latency=(0, 30), backpressure=0.1, ring_log2=4)
         per_queue = 5 if cfg.num_queues > 2 else 12
         jobs = {q: [] for q in range(cfg.num_queues)}
-        forms = [(mode, xmss) for mode in sm.SEQ_MODES for xmss in (False, True)]
+        forms = self.forms
         count = 0
         for q in range(cfg.num_queues):
             for _ in range(per_queue):

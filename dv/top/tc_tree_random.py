@@ -1,8 +1,9 @@
 """Random tree jobs on every queue against the sequencer model.
 
-Tree jobs of SHA-256, SHA-512 and SHAKE256 in the plain and the XMSS form (programming model,
-"Chain and tree jobs"), with 2 to 300 leaves (powers of two, one more and one less than a
-power of two, odd counts whose levels carry their last node up, and random counts), random
+Tree jobs of SHA-256, SHA-512 and SHAKE256 in the plain form (programming model, "Chain and
+tree jobs"; the XMSS form: tc_tree_xmss), with 2 to 300 leaves (powers of two, one more and one
+less than a power of two, odd counts whose levels carry their last node up, and random
+counts), random
 templates, height and node index fields of 0 to 4 bytes at random non-overlapping offsets,
 random children offsets, index base, hgt_child, n and prefix, output length 0 or n, exactly
 the spill area the job needs, and SHA-256 trees both split across the two lanes and kept in
@@ -17,9 +18,10 @@ from tc_chain_base import HceSeqTestBase
 
 
 class HceTreeRandomTest(HceSeqTestBase):
-    """Random tree jobs, every mode and form, every queue."""
+    """Random plain-form tree jobs, every mode, every queue."""
 
     max_cycles = 1_500_000
+    forms = [(mode, False) for mode in sm.SEQ_MODES]
 
     async def seq_body(self):
         env = self.env
@@ -29,7 +31,7 @@ class HceTreeRandomTest(HceSeqTestBase):
         await self.prepare(latency=(0, 30), backpressure=0.1, ring_log2=4)
         per_queue = 3 if cfg.num_queues > 2 else 8
         sizes = [2, 3, 4, 5, 7, 8, 9, 15, 16, 17, 31, 33, 64, 100, 127, 128, 129, 255, 256, 300]
-        forms = [(mode, xmss) for mode in sm.SEQ_MODES for xmss in (False, True)]
+        forms = self.forms
         jobs = {q: [] for q in range(cfg.num_queues)}
         count = 0
         for q in range(cfg.num_queues):

@@ -59,6 +59,7 @@ XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's la
 # Chain, tree and multi-part sessions at the top level.
 GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
            ("tree", ("datacenter_rot", "secure_boot")),
+           ("xmss", ("datacenter_rot", "secure_boot")),
            ("tree_ecc", ("datacenter_rot", "secure_boot")),
            ("ctx", ("datacenter_rot", "secure_boot")),
            ("ctx_ecc", ("datacenter_rot", "secure_boot")),
@@ -69,7 +70,7 @@ GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
 # Features not built yet: each test of these groups fails on its records (the opcode ends with
 # ST_BAD_OPCODE) or its watchdog until the unit lands.
 XFAIL.update({(group, config): "chain and tree sequencer not built: OP_CHAIN and OP_TREE end "
-              "with ST_BAD_OPCODE" for group in ("chain", "tree") for config in CONFIGS})
+              "with ST_BAD_OPCODE" for group in ("chain", "tree", "xmss") for config in CONFIGS})
 XFAIL.update({(group, "datacenter_rot"): "chain and tree sequencer not built: the target is not "
               "measured" for group in ("chain_perf", "tree_perf")})
 XFAIL.update({(group, config): "chain and tree sequencer and RAS injection registers not "
