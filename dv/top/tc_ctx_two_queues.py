@@ -9,9 +9,10 @@ distinct random contents) in bursts without waiting for each other. Each part mu
 ST_CTX_BUSY, a ST_CTX_BUSY part must never reach an engine (the pairing monitor sees no job
 header for it), at least one part must have been refused (or the rule was not exercised),
 and two parts of different queues that took effect must not overlap in the engines (header to
-status). Then the session is finished on queue 0 once every part has its record: its digest
-must equal the one-shot digest over the OP_INIT message and the parts that ended ST_OK, in
-the order of their records.
+status). Once every part has its record, one more OP_UPDATE on queue 1 must take effect (the
+session moved as the specification tells software to move it), and the session is finished
+on queue 0: its digest must equal the one-shot digest over the OP_INIT message, the parts
+that ended ST_OK in the order of their records, and the moved part.
 """
 
 import hashlib
@@ -47,9 +48,13 @@ class HceCtxTwoQueuesTest(HceCtxTestBase):
 
         async def submitter(q):
             for _ in range(BURSTS):
-                descs = [gen.session_part(qm.OP_UPDATE, mode, slot, rng.randbytes(
-                    rng.choice([0, 1, rng.randint(1, 200), rng.randint(1000, 4096)])))
-                    for _ in range(rng.randint(1, 3))]
+                # Each burst opens with a long part, so that the two queues' first bursts
+                # overlap in time whatever the dispatch order.
+                sizes = [rng.randint(1000, 4096)] + [
+                    rng.choice([0, 1, rng.randint(1, 200), rng.randint(1000, 4096)])
+                    for _ in range(rng.randint(0, 2))]
+                descs = [gen.session_part(qm.OP_UPDATE, mode, slot, rng.randbytes(size))
+                         for size in sizes]
                 for desc in descs:
                     exp = drv.write_descriptor(q, desc)
                     # Either outcome is allowed; the test checks which one each part had.
@@ -81,11 +86,17 @@ class HceCtxTwoQueuesTest(HceCtxTestBase):
                           f"or ST_CTX_BUSY")
         self.require(busy > 0, f"slot {slot}: no part was refused with ST_CTX_BUSY; the rule "
                      f"was not exercised")
-        self.require(len({q for q, _, _ in ok}) == len({0, q_other}) or q_other == 0,
-                     f"slot {slot}: parts of only one queue took effect")
         self._check_no_overlap(ok, since)
         message = init_msg + b"".join(self.env.mem.read(d.src_addr, d.src_len)
                                       for _, _, d in ok)
+        # Software that moves the session waits for the last record of the old queue: a part
+        # on the other queue then takes effect.
+        moved = gen.session_part(qm.OP_UPDATE, mode, slot, rng.randbytes(rng.randint(1, 500)))
+        exp = drv.write_descriptor(q_other, moved)
+        exp.status = qm.ST_OK
+        await drv.doorbell(q_other)
+        await drv.wait_all(max_idle=100_000)
+        message += env.mem.read(moved.src_addr, moved.src_len)
         final = gen.session_part(qm.OP_FINAL, mode, slot, b"")
         exp = drv.write_descriptor(0, final)
         want = independent_output(qm.OP_HASH, mode, message, 0)
