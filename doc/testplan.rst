@@ -248,14 +248,9 @@ ctx_perf (DC only)       ``top_ctx_update_cycles`` with and without affinity (pr
 
 What was run (seed 1): every group above in both configurations on the present design,
 where each test fails as it must (``ST_BAD_OPCODE`` records, the key port that never answers,
-injection registers that read 0), quickly and without reaching its cycle watchdog; the
-groups are expected failures in ``dv/top/test_top.py`` until the units land. Each session
-test, the RFC 8554 test and the bad-input and error tables were also run outside the
-simulator with the models standing in for a correct design (their outputs written to the
-output buffers), where every check of the tests passes. The chain tests were run against a
-first sequencer (plain-form chain jobs only): the abort test passed, the RFC 8554 chains
-matched hashlib, the 16 x 15 chains were right but took 5,216 eclk cycles with no pairing
-(limit 2,500), and three tests stopped on bound checkers of the framing unit and the core.
+injection registers that read 0), without reaching its cycle watchdog; the groups are
+expected failures in ``dv/top/test_top.py`` until the units land. No test of these groups has
+passed on this design.
 
 Not covered here: an HMAC session as a chain prefix (ST_CTX_INVALID), a key zeroized while a
 keyed part runs (``ST_KEY_ZEROIZED``), a reset of the engine domain alone with sessions open
