@@ -216,12 +216,15 @@ Returns (output beats and ``eng_sts_t`` on one FIFO per core)
   the two lanes interleave job by job in any order (a short job in lane 1 may complete before a
   long job in lane 0 that was dispatched first). A whole-core job returns on lane 0.
 
-Abort (per lane)
+Abort (per lane) and queue abort
   The engine's abort input has one bit per lane. Bit ``l`` ends the job of lane ``l`` (and any
   job queued behind it in the engine for that lane) with ``ST_ABORTED``, drops its input and
   zeroizes that lane's state; the other lane's job goes on and completes correctly. A
-  whole-core job is ended by bit 0. ``CTRL.ABORT`` sets both bits of every core; disabling a
-  queue sets the bits of the lanes whose jobs came from that queue.
+  whole-core job is ended by bit 0. ``CTRL.ABORT`` sets both bits of every core. Disabling a
+  queue sends a queue abort (one pulse per queue) to the cores that hold a job of that queue:
+  the engine ends, with ``ST_ABORTED``, only that queue's jobs that have reached it and have
+  not yet finished their passes; a job of another queue in the same lane, in front or behind,
+  completes correctly.
 
 Errors in one lane
   Poison in a lane's stream, a parity error confined to a lane's half of the state bank, or any

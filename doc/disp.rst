@@ -192,23 +192,27 @@ queue manager's completion input slice (no register here; the queue manager keep
 A grant that is not accepted is held: the arbiter then sees only that source, so valid and
 payload stay stable until ready.
 
-Abort, per lane
----------------
+Abort and queue abort
+---------------------
 
-The bridge carries two abort pulses per core, one ``hce_pulse_sync`` each. ``CTRL.ABORT`` sets
-both lanes of every core. A queue disable (its ``CTRL.ENABLE`` falling, detected in
-``hce_top``) sets the lanes that hold a job of that queue: a job whose header has gone to the
-bridge and whose status the retire path has not taken (each lane's record buffer gives the set
-of queues it holds). Both are registered before the synchronizers. The queue manager's rules
-stay as they were: every job handed to the dispatcher still gets its completion record; an
-aborted job completes with ``ST_ABORTED`` (or its earlier error) and 0 output bytes, its
-output zero-filled if it had started; jobs of the disabled queue still in the dispatcher's
-window, or picked later, are issued and complete normally (the queue manager's hand-over
-point is the buffer read, before the dispatcher). As the engine contract says, a lane's abort
-also ends a job queued behind the aborted one in that lane, whatever its queue.
+The bridge carries two lane abort pulses and one queue abort pulse per queue (``MAX_QUEUES``)
+per core, one ``hce_pulse_sync`` each. ``CTRL.ABORT`` sets both lane aborts of every core: the
+engine ends every job it holds. A queue disable (its ``CTRL.ENABLE`` falling, detected in
+``hce_top``) sets the queue abort of that queue for every core that holds a job of it: a job
+whose header has gone to the bridge and whose status the retire path has not taken (each
+lane's record buffer gives the set of queues it holds). Both are registered before the
+synchronizers. The engine ends only that queue's jobs that its framing unit holds (running,
+or with their header waiting in the engine) and whose squeeze command has not been offered:
+their passes are cut short through the framing unit's error path, so the core and the squeeze
+unit are not aborted, and a job of another queue in front of or behind one in the same lane is
+never ended by it (:doc:`pad`, "Abort"). A job whose header is still in the bridge's header
+FIFO when the pulse arrives, or whose squeeze command has been offered, completes normally.
 
-Each pulse drives the engine's abort bit of its lane (bit 0 also ends a whole-core job): the
-other lane of a pair completes normally.
+The queue manager's rules stay as they were: every job handed to the dispatcher still gets its
+completion record; an aborted job completes with ``ST_ABORTED`` (or its earlier error) and 0
+output bytes, its output zero-filled if it had started; jobs of the disabled queue still in the
+dispatcher's window, or picked later, are issued and complete normally (the queue manager's
+hand-over point is the buffer read, before the dispatcher).
 
 Ordering and hazards
 --------------------

@@ -93,6 +93,7 @@ Port group               Contract
 ``sqz_pad_fb_*``         The inner digest, ``ebeat_t`` beats with ``last``; through a register
                          slice.
 ``abort_i[1:0]``         Pulse per job lane: end lane l's job (see "Abort").
+``qabort_i``             Pulse per queue: end that queue's jobs only (see "Abort").
 ``idle_o``               No job, nothing held in a lane, the feedback slice or the output buffer.
 =======================  =====================================================================
 
@@ -307,6 +308,21 @@ Abort
   digest still owed is no longer waited for and its beats are dropped. A key request already
   out is held until taken and its response awaited (the key port is not flushed). The streams
   are consumed up to ``last``, then the unit is idle.
+
+Queue abort
+  ``qabort_i[q]`` ends the jobs of queue ``q`` only (the job header's ``id.queue``): the running
+  job of a lane, and a header of that queue held in a header register (marked, it ends when it
+  starts), provided the lane's squeeze command has not been offered; a later queue abort leaves
+  the job alone, and it completes normally. The lane's pass is cut short through the lane's
+  error path (the same cut as poison: the packer takes no more bytes, the padding follows, the
+  pass ends with whole blocks), so the core computes the cut pass to its end and the squeeze
+  unit pairs the command with its state: neither sees an abort, and no other job's pass, state
+  or squeeze request is touched. The lane's error path treats ``ST_ABORTED`` as its own abort
+  (no cut), so the cut sets a placeholder status the framing unit never produces otherwise
+  (``ST_BAD_FIELD``); the squeeze command of that lane carries ``ST_ABORTED``, ``suppress`` = 1
+  and ``no_state`` = 0. A lane whose status already holds an error keeps it (first error
+  wins). Squeeze commands of lanes ended by ``abort_i`` carry ``no_state`` = 1: the squeeze unit
+  takes no state for them.
 
 Secrets
   The key register is cleared at the job's end, on zeroization and on abort; the packer's

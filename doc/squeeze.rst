@@ -20,7 +20,10 @@ Interfaces
 ``pad_sqz_cmd_*`` (``sqz_cmd_t``, from the framing unit)
   One request per pass that produces bytes, in pass order: algorithm, job lane, output length
   (0: the digest size), ``feedback``, ``suppress`` (the job lane failed: produce nothing),
-  identity and status. Held in a ``hce_fifo_sync`` of ``CmdDepth`` entries.
+  ``no_state`` (the job lane was aborted by ``abort_i`` before its pass ended: no state to
+  take), identity and status. A suppressed request without ``no_state`` takes its pass's state
+  and sends only its status (a failed or queue-aborted lane, whose pass the core ran to its
+  end). Held in a ``hce_fifo_sync`` of ``CmdDepth`` entries.
 ``core_sqz_*`` (from the core)
   The final state of a pass, captured in the handshake cycle; see "Capture".
   ``core_sqz_more_o`` asks, with ready, for another permutation of a Keccak state;
@@ -69,8 +72,9 @@ Output
 =============  ====================================================================
 State          Work
 =============  ====================================================================
-``S_IDLE``     takes the next request; one that arrives as ``ST_ABORTED`` (or is
-               queued behind an abort) goes to ``S_STS`` without a pass
+``S_IDLE``     takes the next request; one that arrives with ``no_state`` (its lane
+               was aborted before its pass ended) or is queued behind an abort goes
+               to ``S_STS`` without a pass
 ``S_WAIT``     waits for the halves of its lane (SHA-2) or the next Keccak capture;
                a discarded request goes to ``S_STS`` (or ``S_CLOSE`` if its stream
                is open)

@@ -42,6 +42,7 @@ bind hce_disp hce_disp_chk #(
     .eng_sts_ready_i(eng_sts_ready_o),
     .eng_sts_i      (eng_sts_i),
     .eng_abort_i    (eng_abort_o),
+    .eng_qabort_i   (eng_qabort_o),
     .rd_cmd_valid_i (rd_cmd_valid_o),
     .rd_cmd_ready_i (rd_cmd_ready_i),
     .rd_cmd_i       (rd_cmd_o),
@@ -68,6 +69,7 @@ bind hce_eng_bridge hce_disp_bridge_chk u_hce_disp_bridge_chk (
     .a_sts_ready_i   (a_sts_ready_i),
     .a_sts_i         (a_sts_o),
     .a_abort_i       (a_abort_i),
+    .a_qabort_i      (a_qabort_i),
     .eclk_i          (eclk_i),
     .erst_ni         (erst_ni),
     .e_job_valid_i   (e_job_valid_o),
@@ -82,5 +84,6 @@ bind hce_eng_bridge hce_disp_bridge_chk u_hce_disp_bridge_chk (
     .e_sts_valid_i   (e_sts_valid_i),
     .e_sts_ready_i   (e_sts_ready_o),
     .e_sts_i         (e_sts_i),
-    .e_abort_i       (e_abort_o)
+    .e_abort_i       (e_abort_o),
+    .e_qabort_i      (e_qabort_o)
 );

@@ -12,37 +12,39 @@
 
 module hce_disp_bridge_chk (
     // aclk side
-    input wire logic                    aclk_i,
-    input wire logic                    arst_ni,
-    input wire logic                    a_job_valid_i,
-    input wire logic                    a_job_ready_i,
-    input wire hce_pkg::eng_job_t       a_job_i,
-    input wire logic              [1:0] a_rderr_valid_i,
-    input wire logic              [1:0] a_rderr_ready_i,
-    input wire hce_pkg::status_e  [1:0] a_rderr_status_i,
-    input wire logic                    a_out_valid_i,
-    input wire logic                    a_out_ready_i,
-    input wire hce_pkg::ebeat_t         a_out_beat_i,
-    input wire logic                    a_sts_valid_i,
-    input wire logic                    a_sts_ready_i,
-    input wire hce_pkg::eng_sts_t       a_sts_i,
-    input wire logic              [1:0] a_abort_i,
+    input wire logic                                        aclk_i,
+    input wire logic                                        arst_ni,
+    input wire logic                                        a_job_valid_i,
+    input wire logic                                        a_job_ready_i,
+    input wire hce_pkg::eng_job_t                           a_job_i,
+    input wire logic              [                    1:0] a_rderr_valid_i,
+    input wire logic              [                    1:0] a_rderr_ready_i,
+    input wire hce_pkg::status_e  [                    1:0] a_rderr_status_i,
+    input wire logic                                        a_out_valid_i,
+    input wire logic                                        a_out_ready_i,
+    input wire hce_pkg::ebeat_t                             a_out_beat_i,
+    input wire logic                                        a_sts_valid_i,
+    input wire logic                                        a_sts_ready_i,
+    input wire hce_pkg::eng_sts_t                           a_sts_i,
+    input wire logic              [                    1:0] a_abort_i,
+    input wire logic              [hce_pkg::MAX_QUEUES-1:0] a_qabort_i,
     // eclk side
-    input wire logic                    eclk_i,
-    input wire logic                    erst_ni,
-    input wire logic                    e_job_valid_i,
-    input wire logic                    e_job_ready_i,
-    input wire hce_pkg::eng_job_t       e_job_i,
-    input wire logic              [1:0] e_dat_valid_i,
-    input wire logic              [1:0] e_dat_ready_i,
-    input wire hce_pkg::ebeat_t   [1:0] e_dat_i,
-    input wire logic                    e_out_valid_i,
-    input wire logic                    e_out_ready_i,
-    input wire hce_pkg::ebeat_t         e_out_i,
-    input wire logic                    e_sts_valid_i,
-    input wire logic                    e_sts_ready_i,
-    input wire hce_pkg::eng_sts_t       e_sts_i,
-    input wire logic              [1:0] e_abort_i
+    input wire logic                                        eclk_i,
+    input wire logic                                        erst_ni,
+    input wire logic                                        e_job_valid_i,
+    input wire logic                                        e_job_ready_i,
+    input wire hce_pkg::eng_job_t                           e_job_i,
+    input wire logic              [                    1:0] e_dat_valid_i,
+    input wire logic              [                    1:0] e_dat_ready_i,
+    input wire hce_pkg::ebeat_t   [                    1:0] e_dat_i,
+    input wire logic                                        e_out_valid_i,
+    input wire logic                                        e_out_ready_i,
+    input wire hce_pkg::ebeat_t                             e_out_i,
+    input wire logic                                        e_sts_valid_i,
+    input wire logic                                        e_sts_ready_i,
+    input wire hce_pkg::eng_sts_t                           e_sts_i,
+    input wire logic              [                    1:0] e_abort_i,
+    input wire logic              [hce_pkg::MAX_QUEUES-1:0] e_qabort_i
 );
 
   import hce_pkg::*;
@@ -143,6 +145,18 @@ module hce_disp_bridge_chk (
     assert property (@(posedge eclk_i) disable iff (!erst_ni || ($time == 0))
         e_abort_i[l] |=> !e_abort_i[l])
     else $error("lane %0d engine abort longer than one cycle", l);
+  end
+
+  // Queue aborts: known on the bus side, one-cycle pulses on the engine side.
+  a_qabort_known :
+  assert property (@(posedge aclk_i) disable iff (!arst_ni || ($time == 0)) !$isunknown(a_qabort_i))
+  else $error("queue abort unknown");
+
+  for (genvar q = 0; q < hce_pkg::MAX_QUEUES; q++) begin : gen_qabort
+    a_qabort_pulse_e :
+    assert property (@(posedge eclk_i) disable iff (!erst_ni || ($time == 0))
+        e_qabort_i[q] |=> !e_qabort_i[q])
+    else $error("queue %0d engine abort longer than one cycle", q);
   end
 
 endmodule

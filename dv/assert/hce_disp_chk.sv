@@ -9,7 +9,8 @@
 // status carrying the identity of its lane's oldest job (so a lane's result never mixes with
 // its former partner's); every job taken from the queue manager completes exactly once.
 // Covers: a pair issued, a lone job sent after its wait, a lane ended in error while its
-// partner runs, a lane reused beside a running job, one lane aborted alone. Written from the
+// partner runs, a lane reused beside a running job, a queue abort of a core running two
+// lanes. CTRL.ABORT ends both lanes of a core, never one. Written from the
 // architecture specification, "Engine job interface and dual-lane pairing". Input-only;
 // bound by dv/assert/hce_disp_bind.sv. Latency, handshakes: none.
 
@@ -20,36 +21,37 @@ module hce_disp_chk #(
     parameter int unsigned MaxJobs  = 2,
     parameter bit          LaneJobs = 1'b0
 ) (
-    input wire logic                                  clk_i,            // aclk
-    input wire logic                                  rst_ni,           // reset, active low
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // reset, active low
     // Jobs from the queue manager
-    input wire logic                                  job_valid_i,
-    input wire logic                                  job_ready_i,
-    input wire hce_pkg::job_t                         job_i,
+    input wire logic job_valid_i,
+    input wire logic job_ready_i,
+    input wire hce_pkg::job_t job_i,
     // Engine headers
-    input wire logic              [NumCores-1:0]      eng_job_valid_i,
-    input wire logic              [NumCores-1:0]      eng_job_ready_i,
-    input wire hce_pkg::eng_job_t                     eng_job_i,
+    input wire logic [NumCores-1:0] eng_job_valid_i,
+    input wire logic [NumCores-1:0] eng_job_ready_i,
+    input wire hce_pkg::eng_job_t eng_job_i,
     // Engine returns
-    input wire logic              [NumCores-1:0]      eng_out_valid_i,
-    input wire logic              [NumCores-1:0]      eng_out_ready_i,
-    input wire hce_pkg::ebeat_t   [NumCores-1:0]      eng_out_i,
-    input wire logic              [NumCores-1:0]      eng_sts_valid_i,
-    input wire logic              [NumCores-1:0]      eng_sts_ready_i,
-    input wire hce_pkg::eng_sts_t [NumCores-1:0]      eng_sts_i,
+    input wire logic [NumCores-1:0] eng_out_valid_i,
+    input wire logic [NumCores-1:0] eng_out_ready_i,
+    input wire hce_pkg::ebeat_t [NumCores-1:0] eng_out_i,
+    input wire logic [NumCores-1:0] eng_sts_valid_i,
+    input wire logic [NumCores-1:0] eng_sts_ready_i,
+    input wire hce_pkg::eng_sts_t [NumCores-1:0] eng_sts_i,
     // Lane aborts
-    input wire logic              [NumCores-1:0][1:0] eng_abort_i,
+    input wire logic [NumCores-1:0][1:0] eng_abort_i,
+    input wire logic [NumCores-1:0][hce_pkg::MAX_QUEUES-1:0] eng_qabort_i,  // queue aborts
     // Read commands
-    input wire logic              [NumCores-1:0][1:0] rd_cmd_valid_i,
-    input wire logic              [NumCores-1:0][1:0] rd_cmd_ready_i,
-    input wire hce_pkg::rd_cmd_t  [         1:0]      rd_cmd_i,
+    input wire logic [NumCores-1:0][1:0] rd_cmd_valid_i,
+    input wire logic [NumCores-1:0][1:0] rd_cmd_ready_i,
+    input wire hce_pkg::rd_cmd_t [1:0] rd_cmd_i,
     // Completions
-    input wire logic                                  cpl_valid_i,
-    input wire logic                                  cpl_ready_i,
-    input wire hce_pkg::job_id_t                      cpl_id_i,
-    input wire hce_pkg::status_e                      cpl_status_i,
+    input wire logic cpl_valid_i,
+    input wire logic cpl_ready_i,
+    input wire hce_pkg::job_id_t cpl_id_i,
+    input wire hce_pkg::status_e cpl_status_i,
     // Internal: a lone dual-lane job leaves after its full wait
-    input wire logic                                  lone_timeout_i
+    input wire logic lone_timeout_i
 );
 
   import hce_pkg::*;
@@ -242,9 +244,21 @@ module hce_disp_chk #(
         hdr_fire[c] && eng_job_i.paired && !pair_open_q[c] &&
         (lane_cnt_q[c][!eng_job_i.lane] != '0));
 
-    c_one_lane_abort :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) eng_abort_i[c] inside {2'b01, 2'b10});
+    // A queue abort (queue disable) reaches a core whose two lanes both hold jobs.
+    c_queue_abort_paired :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        (eng_qabort_i[c] != '0) && (lane_cnt_q[c][0] != '0) && (lane_cnt_q[c][1] != '0));
+
+    // CTRL.ABORT is the only lane abort: it ends both lanes.
+    a_lane_abort_both :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+        eng_abort_i[c] inside {2'b00, 2'b11})
+    else $error("core %0d: one lane aborted alone (%b)", c, eng_abort_i[c]);
   end
+
+  a_qabort_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(eng_qabort_i))
+  else $error("queue abort unknown");
 
   c_lone_timeout :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lone_timeout_i);

@@ -29,5 +29,6 @@ bind hce_pad hce_pad_chk u_hce_pad_chk (
     .sqz_pad_fb_ready_o   (sqz_pad_fb_ready_o),
     .sqz_pad_fb_i         (sqz_pad_fb_i),
     .abort_i              (abort_i),
+    .qabort_i             (qabort_i),
     .idle_o               (idle_o)
 );

@@ -13,46 +13,47 @@
 // without an accepted pass command whose final words (one per lane of the pass, msg_last)
 // have not all been taken; an abort ends every pass. Written from the port comments of
 // hce_pad and the shared package. Input-only; bound by dv/assert/hce_pad_bind.sv.
-// Latency and handshakes: none.
+// Queue aborts known; a squeeze command with ST_ABORTED suppressed. Latency, handshakes: none.
 
 `default_nettype none
 
 module hce_pad_chk (
-    input wire logic                     clk_i,                  // eclk
-    input wire logic                     rst_ni,                 // eclk reset, active low
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // eclk reset, active low
     // Job headers
-    input wire logic                     job_valid_i,            // job header valid
-    input wire logic                     job_ready_o,            // job header ready
-    input wire hce_pkg::eng_job_t        job_i,                  // job header
+    input wire logic job_valid_i,  // job header valid
+    input wire logic job_ready_o,  // job header ready
+    input wire hce_pkg::eng_job_t job_i,  // job header
     // Message streams
-    input wire logic               [1:0] dat_valid_i,            // message beat valid per lane
-    input wire logic               [1:0] dat_ready_o,            // message beat ready per lane
-    input wire hce_pkg::ebeat_t    [1:0] dat_i,                  // message beat per lane
+    input wire logic [1:0] dat_valid_i,  // message beat valid per lane
+    input wire logic [1:0] dat_ready_o,  // message beat ready per lane
+    input wire hce_pkg::ebeat_t [1:0] dat_i,  // message beat per lane
     // Key store
-    input wire logic                     key_req_valid_o,        // key request valid
-    input wire logic                     key_req_ready_i,        // key request ready
-    input wire hce_pkg::key_req_t        key_req_o,              // key request
-    input wire logic                     key_rsp_valid_i,        // key response pulse
+    input wire logic key_req_valid_o,  // key request valid
+    input wire logic key_req_ready_i,  // key request ready
+    input wire hce_pkg::key_req_t key_req_o,  // key request
+    input wire logic key_rsp_valid_i,  // key response pulse
     /* verilator lint_off UNUSEDSIGNAL */  // only its handshake is checked here
-    input wire hce_pkg::key_rsp_t        key_rsp_i,              // key response
+    input wire hce_pkg::key_rsp_t key_rsp_i,  // key response
     /* verilator lint_on UNUSEDSIGNAL */
     // Core
-    input wire logic                     pad_core_cmd_valid_o,   // pass command valid
-    input wire logic                     pad_core_cmd_ready_i,   // pass command ready
-    input wire hce_pkg::core_cmd_t       pad_core_cmd_o,         // pass command
-    input wire logic                     pad_core_word_valid_o,  // block word valid
-    input wire logic                     pad_core_word_ready_i,  // block word ready
-    input wire hce_pkg::blk_word_t       pad_core_word_o,        // block word
+    input wire logic pad_core_cmd_valid_o,  // pass command valid
+    input wire logic pad_core_cmd_ready_i,  // pass command ready
+    input wire hce_pkg::core_cmd_t pad_core_cmd_o,  // pass command
+    input wire logic pad_core_word_valid_o,  // block word valid
+    input wire logic pad_core_word_ready_i,  // block word ready
+    input wire hce_pkg::blk_word_t pad_core_word_o,  // block word
     // Squeeze unit
-    input wire logic                     pad_sqz_cmd_valid_o,    // squeeze command valid
-    input wire logic                     pad_sqz_cmd_ready_i,    // squeeze command ready
-    input wire hce_pkg::sqz_cmd_t        pad_sqz_cmd_o,          // squeeze command
-    input wire logic                     sqz_pad_fb_valid_i,     // inner digest beat valid
-    input wire logic                     sqz_pad_fb_ready_o,     // inner digest beat ready
-    input wire hce_pkg::ebeat_t          sqz_pad_fb_i,           // inner digest beat
+    input wire logic pad_sqz_cmd_valid_o,  // squeeze command valid
+    input wire logic pad_sqz_cmd_ready_i,  // squeeze command ready
+    input wire hce_pkg::sqz_cmd_t pad_sqz_cmd_o,  // squeeze command
+    input wire logic sqz_pad_fb_valid_i,  // inner digest beat valid
+    input wire logic sqz_pad_fb_ready_o,  // inner digest beat ready
+    input wire hce_pkg::ebeat_t sqz_pad_fb_i,  // inner digest beat
     // Control
-    input wire logic               [1:0] abort_i,                // abort pulse per lane
-    input wire logic                     idle_o                  // framing unit idle
+    input wire logic [1:0] abort_i,  // abort pulse per lane
+    input wire logic [hce_pkg::MAX_QUEUES-1:0] qabort_i,  // queue abort pulse per queue
+    input wire logic idle_o  // framing unit idle
 );
 
   import hce_pkg::*;
@@ -302,6 +303,21 @@ module hce_pad_chk (
   c_two_passes_owed :
   cover property (@(posedge clk_i) disable iff (!chk_rst_n)
       (fin_owed_q[0] == OwedW'(2)) || (fin_owed_q[1] == OwedW'(2)));
+
+  // Queue aborts: known; a squeeze command that reports ST_ABORTED produces nothing.
+  a_qabort_known :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n) !$isunknown(qabort_i))
+  else $error("queue abort X or Z");
+
+  a_aborted_suppressed :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      pad_sqz_cmd_valid_o && (pad_sqz_cmd_o.status == ST_ABORTED) |->
+      pad_sqz_cmd_o.suppress && !pad_sqz_cmd_o.feedback && (pad_sqz_cmd_o.out_len == '0))
+  else $error("squeeze command with ST_ABORTED that is not suppressed");
+
+  c_queue_abort_two_open :
+  cover property (@(posedge clk_i) disable iff (!chk_rst_n)
+      (qabort_i != '0) && (lane_open_q[0] != '0) && (lane_open_q[1] != '0));
 
   a_fin_owed_bound :
   assert property (@(posedge clk_i) disable iff (!chk_rst_n)

@@ -5,6 +5,7 @@ import pyuvm
 from tc_fence import HceFenceTest
 from tc_pair_abort import HcePairAbortTest
 from tc_pair_disable import HcePairDisableTest
+from tc_pair_disable_behind import HcePairDisableBehindTest
 from tc_pair_no_pair import HcePairNoPairTest
 from tc_pair_poison import HcePairPoisonTest
 from tc_pair_random import HcePairRandomTest
@@ -13,6 +14,7 @@ from tc_pair_spill import HcePairSpillTest
 
 pyuvm.test()(HcePairPoisonTest)
 pyuvm.test()(HcePairDisableTest)
+pyuvm.test()(HcePairDisableBehindTest)
 pyuvm.test()(HcePairAbortTest)
 pyuvm.test()(HcePairSpillTest)
 pyuvm.test()(HcePairSha224Test)

@@ -7,6 +7,7 @@
 // ports of the core are tied off: no chain sequencer or context store is attached to this
 // engine. abort_i[l] ends job lane l (a whole-core job is lane 0's) in all three units and
 // zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
+// qabort_i[q] ends only queue q's jobs still in the framing unit (their passes cut short).
 // Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
 // SHA-256 149 cycles (two blocks of 65), SHA-512 112 (one block of 81), SHA3-256 51.
 // Handshakes: valid/ready on every stream (see the port comments); abort_i is a pulse.
@@ -47,6 +48,8 @@ module hce_engine #(
     // Control
     input wire logic [1:0] abort_i,  // pulse per lane: end lane l's job
                                      // with ST_ABORTED, drop its input
+    input wire logic [hce_pkg::MAX_QUEUES-1:0] qabort_i,  // pulse per queue: end its jobs
+                                                          // in the framing unit
     output logic idle_o,  // no job, no buffered byte
     // RAS: state bank lane parity
     input wire logic ras_inj_valid_i,  // pulse: flip the parity of one lane
@@ -123,6 +126,7 @@ module hce_engine #(
       .sqz_pad_fb_ready_o   (sqz_pad_fb_ready),
       .sqz_pad_fb_i         (sqz_pad_fb),
       .abort_i              (abort_i),
+      .qabort_i             (qabort_i),
       .idle_o               (pad_idle)
   );
 

@@ -9,7 +9,7 @@
 // the read commands of each job's N/S strings and message to the read DMA client of its lane,
 // and the job records to the core's retire path (hce_disp_retire). Completions of all cores
 // and of the direct path are arbitrated round-robin to the queue manager. CTRL.ABORT aborts
-// every lane; a queue disable aborts the lanes that hold a job of that queue.
+// every lane; a queue disable goes, as a queue abort, to the cores that hold a job of it.
 // Latency: job in to engine header and read command out 2 cycles on a free core (input
 // register, then check, window pick and issue register); completion request to cpl_valid_o
 // 0 cycles: cpl_ready_i must come from a register (the queue manager's completion input slice).
@@ -44,8 +44,9 @@ module hce_disp #(
     input wire logic [NumCores-1:0][1:0] rderr_valid_i,  // first read error per job and lane
     output logic [NumCores-1:0][1:0] rderr_ready_o,
     input wire hce_pkg::status_e [NumCores-1:0][1:0] rderr_status_i,
-    // Engine aborts, one pulse per core lane
+    // Engine aborts, one pulse per core lane (CTRL.ABORT) and per core and queue (disable)
     output logic [NumCores-1:0][1:0] eng_abort_o,
+    output logic [NumCores-1:0][hce_pkg::MAX_QUEUES-1:0] eng_qabort_o,
     // Read DMA commands, one port per core lane (client 1 + 2c + l)
     output logic [NumCores-1:0][1:0] rd_cmd_valid_o,
     input wire logic [NumCores-1:0][1:0] rd_cmd_ready_i,
@@ -369,12 +370,13 @@ module hce_disp #(
   // ---------------------------------------------------------------------------------------------
   // Retire paths, one per core, and the lane aborts
   // ---------------------------------------------------------------------------------------------
-  logic     [  NumSrc-1:0]                      src_cpl_valid;
-  logic     [  NumSrc-1:0]                      src_cpl_ready;
-  cpl_req_t [  NumSrc-1:0]                      src_cpl;
-  logic     [NumCores-1:0]                      core_busy;
-  logic     [NumCores-1:0][1:0][MAX_QUEUES-1:0] lane_queues;
-  logic     [NumCores-1:0][1:0]                 eng_abort_q;
+  logic     [  NumSrc-1:0]                                 src_cpl_valid;
+  logic     [  NumSrc-1:0]                                 src_cpl_ready;
+  cpl_req_t [  NumSrc-1:0]                                 src_cpl;
+  logic     [NumCores-1:0]                                 core_busy;
+  logic     [NumCores-1:0][           1:0][MAX_QUEUES-1:0] lane_queues;
+  logic     [NumCores-1:0][           1:0]                 eng_abort_q;
+  logic     [NumCores-1:0][MAX_QUEUES-1:0]                 eng_qabort_q;
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_core
     logic job_to_retire;
@@ -430,21 +432,24 @@ module hce_disp #(
         .busy_o         (core_busy[c])
     );
 
-    // A lane is aborted by CTRL.ABORT, or by the disable of a queue that has a job in it (a
-    // job whose header went to the bridge and whose status has not been taken). Registered,
-    // so that the pulse synchronizer is driven by a flop.
-    for (genvar l = 0; l < 2; l++) begin : gen_abort
-      always_ff @(posedge clk_i or negedge rst_ni) begin : abort_reg
-        if (!rst_ni) begin
-          eng_abort_q[c][l] <= 1'b0;
-        end else begin
-          eng_abort_q[c][l] <= abort_i || ((queue_disable_i & lane_queues[c][l]) != '0);
-        end
+    // CTRL.ABORT aborts every lane. A queue disable is a queue abort to the cores that hold a
+    // job of that queue (a job whose header went to the bridge and whose status has not been
+    // taken): the engine ends only that queue's jobs, so a job of another queue in the same
+    // lane is never ended by it. Registered, so that the pulse synchronizers are driven by
+    // flops.
+    always_ff @(posedge clk_i or negedge rst_ni) begin : abort_reg
+      if (!rst_ni) begin
+        eng_abort_q[c]  <= '0;
+        eng_qabort_q[c] <= '0;
+      end else begin
+        eng_abort_q[c]  <= {2{abort_i}};
+        eng_qabort_q[c] <= queue_disable_i & (lane_queues[c][0] | lane_queues[c][1]);
       end
     end
   end
 
-  assign eng_abort_o = eng_abort_q;
+  assign eng_abort_o  = eng_abort_q;
+  assign eng_qabort_o = eng_qabort_q;
 
   // ---------------------------------------------------------------------------------------------
   // Direct completions: descriptor errors, failed checks, NOP

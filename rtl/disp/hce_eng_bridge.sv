@@ -7,7 +7,8 @@
 // target consumes 1.94 GB/s). Output beats and statuses share one FIFO so that the dispatcher
 // sees them in engine order: a status always follows its own output beats.
 // Latency: about 2 cycles of the writing clock plus 3 of the reading clock per FIFO.
-// Handshakes: valid/ready on every stream; each lane's abort is a pulse (hce_pulse_sync).
+// Handshakes: valid/ready on every stream; each lane's abort and each queue's abort is a pulse
+// (one hce_pulse_sync each).
 
 `default_nettype none
 
@@ -40,6 +41,7 @@ module hce_eng_bridge #(
     input wire logic a_sts_ready_i,
     output hce_pkg::eng_sts_t a_sts_o,
     input wire logic [1:0] a_abort_i,  // pulse per lane
+    input wire logic [hce_pkg::MAX_QUEUES-1:0] a_qabort_i,  // pulse per queue (disable)
     output logic a_idle_o,  // engine idle, synchronized
     // eclk side, to the engine
     input wire logic eclk_i,
@@ -57,6 +59,7 @@ module hce_eng_bridge #(
     output logic e_sts_ready_o,
     input wire hce_pkg::eng_sts_t e_sts_i,
     output logic [1:0] e_abort_o,  // pulse per lane
+    output logic [hce_pkg::MAX_QUEUES-1:0] e_qabort_o,  // pulse per queue
     input wire logic e_idle_i
 );
 
@@ -198,6 +201,19 @@ module hce_eng_bridge #(
         .dst_clk_i  (eclk_i),
         .dst_rst_ni (erst_ni),
         .dst_pulse_o(e_abort_o[lane])
+    );
+  end
+
+  // One queue abort crossing per queue: the engine ends only that queue's jobs. A header that
+  // is still in the job FIFO when the pulse arrives is not ended (it runs normally).
+  for (genvar q = 0; q < hce_pkg::MAX_QUEUES; q++) begin : gen_qabort
+    hce_pulse_sync u_qabort_sync (
+        .src_clk_i  (aclk_i),
+        .src_rst_ni (arst_ni),
+        .src_pulse_i(a_qabort_i[q]),
+        .dst_clk_i  (eclk_i),
+        .dst_rst_ni (erst_ni),
+        .dst_pulse_o(e_qabort_o[q])
     );
   end
 

@@ -9,10 +9,11 @@
 // ends lane l's job with ST_ABORTED: when no other lane of the job is left it flushes the lanes
 // and the output buffer in its cycle (the core and the squeeze unit flush in the same cycle);
 // otherwise lane l alone is cleared, as soon as its offered word is not held at a full output
-// buffer, and the core drops the words of lane l still in the buffer.
-// Latency: a message byte presented on dat_i reaches pad_core_word_o 2 cycles later (chunk
-// register, holding register; the framer and the empty output buffer pass it through); one
-// block word per cycle while the stream supplies 8 bytes per cycle, at any byte alignment.
+// buffer, and the core drops the words of lane l still in the buffer. qabort_i[q] ends queue
+// q's jobs here only (hce_pad_seq): their passes are cut short, core and squeeze unit go on.
+// Latency: a message byte presented on dat_i reaches pad_core_word_o 2 cycles later (chunk and
+// holding registers; the framer and the empty output buffer pass it through); one block word
+// per cycle while the stream supplies 8 bytes per cycle, at any byte alignment.
 // Handshakes: every port is valid/ready. job_ready_o, sqz_pad_fb_ready_o and the core and
 // squeeze commands come from registers; dat_ready_o is the lanes' pop (from dat_i, registers
 // and the output buffer's not-full flag, never from pad_core_word_ready_i); pad_core_word
@@ -22,42 +23,44 @@
 
 module hce_pad
   import hce_pad_pkg::*;
+  import hce_pkg::MAX_QUEUES;
 (
-    input  wire logic                    clk_i,                  // eclk
-    input  wire logic                    rst_ni,                 // eclk reset, active low
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // eclk reset, active low
     // Job headers, one per job lane (lane 0 first for a pair)
-    input  wire logic                    job_valid_i,
-    output logic                         job_ready_o,
-    input  wire hce_pkg::eng_job_t       job_i,
+    input wire logic job_valid_i,
+    output logic job_ready_o,
+    input wire hce_pkg::eng_job_t job_i,
     // Message streams of lane 0 and lane 1
-    input  wire logic              [1:0] dat_valid_i,
-    output logic                   [1:0] dat_ready_o,
-    input  wire hce_pkg::ebeat_t   [1:0] dat_i,
+    input wire logic [1:0] dat_valid_i,
+    output logic [1:0] dat_ready_o,
+    input wire hce_pkg::ebeat_t [1:0] dat_i,
     // Key store: one request per OP_MAC job lane, one response per request
-    output logic                         key_req_valid_o,
-    input  wire logic                    key_req_ready_i,
-    output hce_pkg::key_req_t            key_req_o,
-    input  wire logic                    key_rsp_valid_i,
-    input  wire hce_pkg::key_rsp_t       key_rsp_i,
-    input  wire logic                    key_zeroize_i,          // end the running MAC job
+    output logic key_req_valid_o,
+    input wire logic key_req_ready_i,
+    output hce_pkg::key_req_t key_req_o,
+    input wire logic key_rsp_valid_i,
+    input wire hce_pkg::key_rsp_t key_rsp_i,
+    input wire logic key_zeroize_i,  // end the running MAC job
     // Core: one command per pass, then the pass's block words
-    output logic                         pad_core_cmd_valid_o,
-    input  wire logic                    pad_core_cmd_ready_i,
-    output hce_pkg::core_cmd_t           pad_core_cmd_o,
-    output logic                         pad_core_word_valid_o,
-    input  wire logic                    pad_core_word_ready_i,
-    output hce_pkg::blk_word_t           pad_core_word_o,
+    output logic pad_core_cmd_valid_o,
+    input wire logic pad_core_cmd_ready_i,
+    output hce_pkg::core_cmd_t pad_core_cmd_o,
+    output logic pad_core_word_valid_o,
+    input wire logic pad_core_word_ready_i,
+    output hce_pkg::blk_word_t pad_core_word_o,
     // Squeeze unit: one command per lane and pass, in pass order
-    output logic                         pad_sqz_cmd_valid_o,
-    input  wire logic                    pad_sqz_cmd_ready_i,
-    output hce_pkg::sqz_cmd_t            pad_sqz_cmd_o,
+    output logic pad_sqz_cmd_valid_o,
+    input wire logic pad_sqz_cmd_ready_i,
+    output hce_pkg::sqz_cmd_t pad_sqz_cmd_o,
     // Inner digest fed back by the squeeze unit (HMAC outer pass)
-    input  wire logic                    sqz_pad_fb_valid_i,
-    output logic                         sqz_pad_fb_ready_o,
-    input  wire hce_pkg::ebeat_t         sqz_pad_fb_i,
+    input wire logic sqz_pad_fb_valid_i,
+    output logic sqz_pad_fb_ready_o,
+    input wire hce_pkg::ebeat_t sqz_pad_fb_i,
     // Control
-    input  wire logic              [1:0] abort_i,                // end lane l's job
-    output logic                         idle_o                  // no job, no byte held
+    input wire logic [1:0] abort_i,  // end lane l's job
+    input wire logic [MAX_QUEUES-1:0] qabort_i,  // end queue q's jobs
+    output logic idle_o  // no job, no byte held
 );
 
   localparam int unsigned NLANES = 2;
@@ -165,6 +168,7 @@ module hce_pad
       .key_rsp_i       (key_rsp_i),
       .key_zeroize_i   (key_zeroize_i),
       .abort_i         (abort_i),
+      .qabort_i        (qabort_i),
       .core_cmd_valid_o(pad_core_cmd_valid_o),
       .core_cmd_ready_i(pad_core_cmd_ready_i),
       .core_cmd_o      (pad_core_cmd_o),

@@ -4,25 +4,25 @@
 // lane only) or a dual-lane pair (a paired lane-0 header and the paired lane-1 header right
 // after it, within PairWaitCycles). The next header waits in a one-entry register while a job
 // runs (job_ready_o is its empty flag). hce_pad_dec checks and configures each lane, an OP_MAC
-// job requests its key, then per pass one core_cmd_t (lanes = the job lanes not aborted), the
-// lanes' segment sequences (pass_start_o) and one sqz_cmd_t per job lane once the pass's final
-// words have left the lanes. HMAC runs an inner pass (digest fed back) and an outer pass; other
-// jobs one pass. A lane that fails before its pass runs one empty pass, output suppressed.
-// key_zeroize_i ends a MAC job through the lanes' error path. abort_i[l] ends lane l's job and
-// a held header of lane l: no further word, a squeeze command with ST_ABORTED (not paired with
-// a pass), the stream consumed up to last; the other lane of a pair goes on.
+// job requests its key, then per pass one core_cmd_t, the lanes' segment sequences and one
+// sqz_cmd_t per job lane once the pass's final words have left the lanes (HMAC: inner pass,
+// digest fed back, outer pass). A lane that fails before its pass runs one empty pass, output
+// suppressed. abort_i[l] ends lane l's job and a held header of lane l at once (no further
+// word, ST_ABORTED); the other lane of a pair goes on. qabort_i[q] ends only queue q's jobs
+// (running or held) whose squeeze command is not yet offered, through the lanes' error cut.
 // Latency: job header to core_cmd_t valid 3 cycles (5 plus the key store for OP_MAC); a lone
 // paired lane-0 header waits PairWaitCycles more for a partner.
 // Handshakes: job_*, key_req_*, core_cmd_* and sqz_* valid/ready, all from registers; an abort
 // withdraws core_cmd_valid_o or changes its lanes (the core blocks it in the abort cycle);
-// key_rsp_valid_i is taken in the cycle it is high.
+// key_rsp_valid_i is taken in the cycle it is high; abort_i, qabort_i, key_zeroize_i pulses.
 
 `default_nettype none
 
 module hce_pad_seq
   import hce_pad_pkg::*;
 #(
-    parameter int unsigned PairWaitCycles = 3  // cycles a paired lane-0 header waits for lane 1
+    parameter int unsigned PairWaitCycles = 3,                   // lane-1 header wait, cycles
+    parameter int unsigned NumQueues      = hce_pkg::MAX_QUEUES  // queue aborts taken
 ) (
     input  wire logic                              clk_i,             // eclk
     input  wire logic                              rst_ni,            // eclk reset, active low
@@ -38,6 +38,7 @@ module hce_pad_seq
     input  wire hce_pkg::key_rsp_t                 key_rsp_i,
     input  wire logic                              key_zeroize_i,     // end the MAC job
     input  wire logic              [          1:0] abort_i,           // end lane l's job
+    input  wire logic              [NumQueues-1:0] qabort_i,          // end queue q's jobs
     // Core command
     output logic                                   core_cmd_valid_o,
     input  wire logic                              core_cmd_ready_i,
@@ -88,10 +89,22 @@ module hce_pad_seq
   } sq_state_e;
 
   localparam int unsigned WAIT_W = $clog2(PairWaitCycles + 1);
+  // Lane status that cuts a pass ended by a queue abort. The lane treats ST_ABORTED as its own
+  // abort (no cut), so the cut uses a status the framing unit never sets otherwise; the squeeze
+  // command of such a lane reports ST_ABORTED instead (sq_qcut_q).
+  localparam hce_pkg::status_e QAB_CUT_STATUS = hce_pkg::ST_BAD_FIELD;
 
   if (PairWaitCycles < 1) begin : gen_wait_check
     $error("hce_pad_seq: PairWaitCycles must be at least 1");
   end
+  if (NumQueues < 1 || NumQueues > hce_pkg::MAX_QUEUES) begin : gen_queues_check
+    $error("hce_pad_seq: NumQueues must be 1 to %0d, got %0d", hce_pkg::MAX_QUEUES, NumQueues);
+  end
+
+  // Queue aborts, one bit per queue index of a job header (queues above NumQueues never abort).
+  logic [hce_pkg::MAX_QUEUES-1:0] qab_any;
+
+  assign qab_any = hce_pkg::MAX_QUEUES'(qabort_i);
 
   sq_state_e                          sq_state_q;
   sq_state_e                          sq_state_d;
@@ -127,6 +140,17 @@ module hce_pad_seq
   logic                               sq_zero_d;
   logic                               sq_fbp_q;  // inner digest owed
   logic                               sq_fbp_d;
+  // Queue aborts: per job lane, its queue was aborted; its status was set by that abort.
+  logic                               hd_qab_q;  // the held header's queue was aborted
+  logic                               hd_qab_d;
+  logic                               hdr_qab;  // a queue abort applies to the offered header
+  logic               [          1:0] sq_qab_q;
+  logic               [          1:0] sq_qab_d;
+  logic               [          1:0] sq_qab_now;  // queue abort of the lane's job, now or before
+  logic               [          1:0] sq_qab_win;  // the lane's squeeze command is not offered yet
+  logic               [          1:0] sq_qab_hit;  // cut the lane with QAB_CUT_STATUS now
+  logic               [          1:0] sq_qcut_q;  // the lane's status came from a queue abort
+  logic               [          1:0] sq_qcut_d;
 
   hce_pkg::status_e   [          1:0] sq_dec_st;  // checks of each lane's header
   logic               [          1:0] sq_dec_nop;  // OP_NOP: no output, status OK
@@ -202,6 +226,19 @@ module hce_pad_seq
       hd_abort_d = hd_abort_d | (abort_i & hdr_lane_bit);
     end
   end
+
+  // A held header whose queue is aborted starts as a job cut by a queue abort.
+  assign hdr_qab = qab_any[hdr.id.queue] || (hd_valid_q && hd_qab_q);
+
+  always_comb begin
+    hd_qab_d = hd_qab_q;
+    if (hd_load) begin
+      hd_qab_d = 1'b0;
+    end
+    if (hd_valid_d) begin
+      hd_qab_d = hd_qab_d || qab_any[hdr.id.queue];
+    end
+  end
   // The key is in use from its request to the last word of the last pass.
   assign sq_key_use = (sq_state_q >= SQ_KREQ) && (sq_state_q <= SQ_SQZ0);
   // The outer pass's configuration is loaded when the inner pass's squeeze command leaves.
@@ -248,7 +285,8 @@ module hce_pad_seq
       end
       // Checks registered: a healthy MAC job fetches its key.
       SQ_DEC: begin
-        if (sq_mac && (sq_dec_st[0] == hce_pkg::ST_OK) && !sq_abort_q[0] && !abort_i[0]) begin
+        if (sq_mac && (sq_dec_st[0] == hce_pkg::ST_OK) && !sq_abort_q[0] && !abort_i[0] &&
+            !sq_qab_now[0]) begin
           sq_state_d = SQ_KREQ;
         end else begin
           sq_state_d = SQ_PASS;
@@ -360,6 +398,55 @@ module hce_pad_seq
     end
   end
 
+  // Queue abort of a job lane, from its header (also while held) to the job's end. It cuts the
+  // lane only while the lane's squeeze command is not yet offered (lane 0's in SQ_SQZ0, lane 1's
+  // also there) and the lane has no other error or abort; a later one leaves the job alone.
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      sq_qab_now[l] = sq_lanes_q[l] && (sq_qab_q[l] || qab_any[sq_job_q[l].id.queue]);
+    end
+  end
+
+  always_comb begin
+    sq_qab_d = sq_qab_q | sq_qab_now;
+    if (sq_state_q == SQ_IDLE) begin
+      sq_qab_d = '0;
+    end
+    if (hdr_take) begin
+      sq_qab_d = sq_qab_d | ({NLANES{hdr_qab}} & hdr_lane_bit);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      unique case (sq_state_q)
+        SQ_DEC, SQ_KREQ, SQ_KRSP, SQ_PASS, SQ_CMD, SQ_RUN: sq_qab_win[l] = 1'b1;
+        SQ_SQZ0: sq_qab_win[l] = (l == 1);
+        default: sq_qab_win[l] = 1'b0;
+      endcase
+      // In SQ_DEC the lane's status is reset by job_start; the checks' errors come first.
+      if (sq_state_q == SQ_DEC) begin
+        sq_qab_hit[l] = sq_qab_now[l] && (sq_dec_st[l] == hce_pkg::ST_OK) && !sq_abort_q[l];
+      end else begin
+        sq_qab_hit[l] = sq_qab_now[l] && sq_qab_win[l] && !sq_qcut_q[l] && !sq_abort_q[l] &&
+                        (status_i[l] == hce_pkg::ST_OK);
+      end
+    end
+  end
+
+  // The lane took the cut status: its squeeze command reports ST_ABORTED.
+  always_comb begin
+    sq_qcut_d = sq_qcut_q;
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      if (err_set_o[l] && (err_code_o[l] == QAB_CUT_STATUS) && sq_qab_hit[l]) begin
+        sq_qcut_d[l] = 1'b1;
+      end
+    end
+    if (sq_state_q == SQ_IDLE) begin
+      sq_qcut_d = '0;
+    end
+  end
+
   // Zeroization of the key while the job still uses it.
   always_comb begin
     sq_zero_d = sq_zero_q;
@@ -460,8 +547,14 @@ module hce_pad_seq
       err_set_o[l]  = 1'b0;
       err_code_o[l] = hce_pkg::ST_OK;
       if (sq_state_q == SQ_DEC) begin
-        err_set_o[l]  = (sq_dec_st[l] != hce_pkg::ST_OK) || sq_abort_q[l];
-        err_code_o[l] = (sq_dec_st[l] != hce_pkg::ST_OK) ? sq_dec_st[l] : hce_pkg::ST_ABORTED;
+        err_set_o[l] = (sq_dec_st[l] != hce_pkg::ST_OK) || sq_abort_q[l] || sq_qab_hit[l];
+        if (sq_dec_st[l] != hce_pkg::ST_OK) begin
+          err_code_o[l] = sq_dec_st[l];
+        end else if (sq_abort_q[l]) begin
+          err_code_o[l] = hce_pkg::ST_ABORTED;
+        end else begin
+          err_code_o[l] = QAB_CUT_STATUS;
+        end
       end else if ((l == 0) && (sq_state_q == SQ_KRSP) && key_rsp_valid_i &&
                    (key_rsp_i.status != hce_pkg::ST_OK)) begin
         err_set_o[l]  = 1'b1;
@@ -470,6 +563,9 @@ module hce_pad_seq
                    (sq_state_q != SQ_SQZ1)) begin
         err_set_o[l]  = 1'b1;
         err_code_o[l] = hce_pkg::ST_KEY_ZEROIZED;
+      end else if (sq_qab_hit[l]) begin
+        err_set_o[l]  = 1'b1;
+        err_code_o[l] = QAB_CUT_STATUS;
       end
     end
   end
@@ -493,9 +589,10 @@ module hce_pad_seq
     sqz_o.lane     = sq_lane_sel;
     sqz_o.feedback = sq_sqz_fb && !sq_lane_sel;
     sqz_o.suppress = (ss != hce_pkg::ST_OK) || sq_nop_q[sq_lane_sel];
+    sqz_o.no_state = sq_abort_q[sq_lane_sel] || (ss == hce_pkg::ST_ABORTED);
     sqz_o.id       = sj.id;
     sqz_o.core     = sj.core;
-    sqz_o.status   = ss;
+    sqz_o.status   = sq_qcut_q[sq_lane_sel] ? hce_pkg::ST_ABORTED : ss;
     if (sqz_o.suppress) begin
       sqz_o.out_len = '0;
     end else if (sqz_o.feedback || (sj.out_len == '0)) begin
@@ -519,6 +616,9 @@ module hce_pad_seq
       sq_fbp_q   <= 1'b0;
       hd_valid_q <= 1'b0;
       hd_abort_q <= '0;
+      hd_qab_q   <= 1'b0;
+      sq_qab_q   <= '0;
+      sq_qcut_q  <= '0;
     end else begin
       sq_state_q <= sq_state_d;
       sq_lanes_q <= sq_lanes_d;
@@ -529,6 +629,9 @@ module hce_pad_seq
       sq_fbp_q   <= sq_fbp_d;
       hd_valid_q <= hd_valid_d;
       hd_abort_q <= hd_abort_d;
+      hd_qab_q   <= hd_qab_d;
+      sq_qab_q   <= sq_qab_d;
+      sq_qcut_q  <= sq_qcut_d;
     end
   end
 

@@ -367,6 +367,7 @@ package hce_pkg;
     logic [LEN_W-1:0]  out_len;   // bytes to produce; more than one rate block re-permutes
     logic              feedback;  // 1 = send to the framing unit, 0 = job output
     logic              suppress;  // 1 = produce nothing (job ended in error)
+    logic              no_state;  // 1 = no final state to take: the lane was aborted (abort_i)
     job_id_t           id;
     logic [CORE_W-1:0] core;
     status_e           status;    // status for the engine status path

@@ -12,8 +12,8 @@
 // one-byte last beat; feedback beats are sent poisoned) and the lane's next status is
 // ST_STATE_PARITY. abort_i[l] ends every held request of job lane l with ST_ABORTED and
 // zeroizes the capture halves of that lane (both halves hold lane 0's state outside
-// SHA-224/256); an offered beat or status stays until taken. A request that arrives with
-// ST_ABORTED is not paired with a pass.
+// SHA-224/256); an offered beat or status stays until taken. A request with no_state (its lane
+// was aborted) is not paired with a pass.
 // Latency: first beat two cycles after the capture; a request becomes current one cycle
 // before it may capture. Handshakes: valid/ready on every port.
 
@@ -177,7 +177,7 @@ module hce_squeeze #(
   logic unused_level;
   assign unused_level = ^fifo_level;
   assign fifo_pop = start_cur;
-  assign head_aborted = (fifo_head.status == ST_ABORTED) || (abort_cnt_q[fifo_head.lane] != '0);
+  assign head_aborted = fifo_head.no_state || (abort_cnt_q[fifo_head.lane] != '0);
 
   // Requests queued per job lane, so that a lane abort knows how many of them it ends (counted,
   // not searched). No request enters or leaves in an abort cycle.

@@ -441,9 +441,9 @@ module hce_top #(
   rd_cmd_t  [           1:0]      disp_rd_cmd;
   logic                           disp_idle;
 
-  // A queue is disabled when its CTRL.ENABLE falls: the dispatcher aborts the lanes that hold
-  // its jobs. Jobs of the queue not yet on a core complete normally, as the queue manager's
-  // hand-over rule says.
+  // A queue is disabled when its CTRL.ENABLE falls: the dispatcher sends a queue abort to the
+  // cores that hold its jobs, which end that queue's jobs only. Jobs of the queue not yet on a
+  // core complete normally, as the queue manager's hand-over rule says.
   logic     [ NumQueues-1:0]      q_enable_q;
   logic     [MAX_QUEUES-1:0]      q_disable;
 
@@ -461,6 +461,8 @@ module hce_top #(
       assign q_disable[q] = 1'b0;
     end
   end
+
+  logic [NumCores-1:0][MAX_QUEUES-1:0] br_qabort;  // queue aborts, per core
 
   hce_disp #(
       .NumCores      (NumCores),
@@ -487,6 +489,7 @@ module hce_top #(
       .rderr_ready_o  (br_rderr_ready),
       .rderr_status_i (br_rderr_status),
       .eng_abort_o    (br_abort),
+      .eng_qabort_o   (br_qabort),
       .rd_cmd_valid_o (disp_rd_valid),
       .rd_cmd_ready_i (disp_rd_ready),
       .rd_cmd_o       (disp_rd_cmd),
@@ -550,6 +553,8 @@ module hce_top #(
     assign disp_rd_ready[c][1]       = rd_cmd_ready[Lane1Client];
     assign rd_cmd[Lane1Client]       = disp_rd_cmd[1];
 
+    logic [MAX_QUEUES-1:0] e_qabort;  // queue aborts to the engine
+
     hce_eng_bridge #(
         .DataWidth(DataWidth),
         .JobDepth (BridgeJobDepth),
@@ -578,6 +583,7 @@ module hce_top #(
         .a_sts_ready_i   (br_sts_ready[c]),
         .a_sts_o         (br_sts[c]),
         .a_abort_i       (br_abort[c]),
+        .a_qabort_i      (br_qabort[c]),
         .a_idle_o        (br_idle[c]),
         .eclk_i          (eclk_i),
         .erst_ni         (e_rst_n),
@@ -594,6 +600,7 @@ module hce_top #(
         .e_sts_ready_o   (e_sts_ready),
         .e_sts_i         (e_sts),
         .e_abort_o       (e_abort),
+        .e_qabort_o      (e_qabort),
         .e_idle_i        (e_idle)
     );
 
@@ -621,6 +628,7 @@ module hce_top #(
         .sts_ready_i     (e_sts_ready),
         .sts_o           (e_sts),
         .abort_i         (e_abort),
+        .qabort_i        (e_qabort),
         .idle_o          (e_idle),
         .ras_inj_valid_i (1'b0),
         .ras_inj_lane_i  ('0),
