@@ -79,6 +79,8 @@ class EngEnv(uvm_env):
                     dut.ras_inj_valid_i, dut.ras_inj_lane_i, dut.job_i, dut.dat_i,
                     dut.key_rsp_i):
             sig.value = 0
+        # Queue aborts (one bit per queue) come from the dispatcher; this testbench sends none.
+        dut.qabort_i.value = 0
         dut.rst_ni.value = 0
         dut.clk_i.value = 0
         # The inputs start from random values: let the idle values and the reset settle
