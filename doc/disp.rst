@@ -21,7 +21,8 @@ Parameter           Value    Meaning
 ``MaxJobs``         2        jobs in flight per core lane (header issued, status not yet taken)
 ``PairWaitCycles``  64       ``PAIR_WAIT_CYCLES``: longest wait of a lone eligible job, aclk
 ``LaneJobs``        0        1 when the engine runs a lone paired header in one lane while the
-                             other lane runs or idles (see "Engine contract")
+                             other lane runs or idles (see "Unpairing"); 0 until the core
+                             joins a lane's pass to a running one
 window depth        4        checked jobs held for pairing, fences and busy cores
 ==================  =======  ===================================================================
 
@@ -126,29 +127,38 @@ Check and pick timing
 Unpairing
 ---------
 
-What the engine of this release does (and what is used): it runs one job at a time, a
-whole-core job, a lone paired header in its lane with the other lane idle, or a pair (a
-paired lane 0 header and the paired lane 1 header right after it, taken within three eclk
-cycles); the next header waits in a one-entry register while a job runs. In a pair each lane
-has its own stream, length, status and squeeze command. A lane that fails (poison, an error
-status, a short stream) or is aborted (its own abort bit) is cut short while the other lane
-completes normally; a shorter lane stops sending blocks and the other goes on alone (uneven
-lengths, a length field that spills into an extra block). The freed lane stays unused until
-the pair's longer job ends, because the engine starts its next job only then. The dispatcher
-uses the pair (two consecutive headers, sent in back-to-back cycles, so the engine always
-finds the second within its three cycles) and the whole-core job; it never sends a lone
-paired header (``LaneJobs = 0``): a lone paired lane 0 header would wait three eclk cycles in
-the engine for a partner and then run exactly like a whole-core SHA-256 job.
+The engine's framing unit runs one job state machine per lane with its own header register
+(:doc:`pad`, "Job sequencer"); in each lane of a pair the stream, length, status and squeeze
+command are the lane's own. A lane that fails (poison, an error status, a short stream) or is
+aborted is cut short while the other lane completes normally; a shorter lane stops sending
+blocks and the other goes on alone (uneven lengths, a length field that spills into an extra
+block); the squeeze unit keeps one request queue per lane, so a lane's result never waits for
+the other lane's (:doc:`squeeze`).
 
-What the engine must do for ``LaneJobs = 1`` (architecture specification, "Engine job
-interface and dual-lane pairing"): take a lone ``paired = 1`` header for lane ``l`` and start
-it in lane ``l`` while the other lane runs a job (each lane with its own first and last block
-flags); take the next header for a lane as soon as that lane's job has finished; return
-per-lane results in that lane's dispatch order, the two lanes interleaved job by job in any
-order. The dispatcher then reuses a freed lane at once: an eligible job goes to the empty lane
-beside a running one, and a job that goes alone goes as a lane job so that a later eligible
-job can join it. The retire path and the checker already take returns of the two lanes
-interleaved job by job.
+What the engine does with ``LaneJobs = 1`` (architecture specification, "Engine job interface
+and dual-lane pairing"): it takes a lone ``paired = 1`` header for lane ``l`` and starts it in
+lane ``l`` while the other lane runs a job; it takes the next header for a lane as soon as that
+lane's job has ended; it returns per-lane results in that lane's dispatch order, the two lanes
+interleaved job by job in any order. The dispatcher then reuses a freed lane at once: an
+eligible job goes to the empty lane beside a running one, and a job that goes alone goes as a
+lane job so that a later eligible job can join it. The retire path and the checker take
+returns of the two lanes interleaved job by job.
+
+``LaneJobs`` is 0 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the
+engines together, until the core joins a lane's pass to a running pass (unified core, "Per-lane
+jobs"): without the join a lane-1 command would wait in the core behind the running lane-0
+pass while the framing unit offers its words. With ``LaneJobs = 0`` the engine runs one job, or
+one pair, at a time; the dispatcher sends pairs (two consecutive headers; the engine waits
+``PairWaitCycles`` = 3 eclk cycles for the lane-1 header, and the dispatcher writes it in the
+next aclk cycle, so it is always within the wait) and whole-core jobs, never a lone paired
+header. The freed lane of a pair stays unused until the pair's longer job ends. The top-level
+test of lane reuse (``pair_reuse``) is an expected failure until then.
+
+Pairing bound with ``LaneJobs = 1``: a lone lane job never waits in the engine; a partner
+header taken within two eclk cycles of its lane-0 header shares the first compression (the
+first lane's command waits while the other lane checks its header), and a later partner joins
+the running pass at its next block boundary, however late it arrives. The dispatcher's bound
+(``PAIR_WAIT_CYCLES``, "Lone wait") is the only wait for a partner.
 
 Per-lane results never mix: the retire path keeps each lane's jobs in a separate record
 buffer and matches every status and output beat by its ``lane`` field; ``hce_disp_chk``

@@ -62,10 +62,12 @@ Port group               Contract
 =======================  =====================================================================
 ``job_*``                One ``eng_job_t`` per job lane; for a dual-lane pair lane 0's header
                          first, both with ``paired`` = 1; a paired header without a partner
-                         runs alone in its lane. ``job_ready_o`` is the empty flag of a
-                         one-entry header register: the next header is taken while a job
-                         runs and waits there (a header that the sequencer takes in the
-                         cycle it arrives passes the register by).
+                         runs alone in its lane. Each lane has a one-entry header register
+                         (a whole-core header is lane 0's); ``job_ready_o`` is the empty
+                         flag of the register of the offered header's lane: the next header
+                         of a lane is taken while that lane's job runs and waits there (a
+                         header that its lane takes in the cycle it arrives passes the
+                         register by).
 ``dat_*[l]``             Lane l's stream: N, S and the message for the customization modes,
                          the message otherwise; ``keep`` 1 to 8 on any beat, 0 only on an
                          empty last beat. Taken straight from the port: ``dat_ready_o`` is
@@ -105,33 +107,50 @@ the bytes of each 64-bit word of the stream). Keccak words are rate lanes in str
 Job sequencer
 -------------
 
-``hce_pad_seq`` is one state machine per engine:
+``hce_pad_seq`` has one state machine per lane. Lane 0 runs whole-core jobs (any mode, MAC
+jobs with their key request, HMAC's two passes) and the lane-0 jobs of dual-lane pairs; lane
+1 runs lane-1 jobs (SHA-224/256 ``OP_HASH`` only; anything else fails its checks).
 
 =========  ==========================================================================
 State      Work
 =========  ==========================================================================
-SQ_IDLE    Take a header (from the header register or the port): a whole-core header
-           or a paired lane-1 header goes to SQ_DEC; a paired lane-0 header to SQ_JOB1.
-SQ_JOB1    Lane 1's header of the pair: a paired lane-1 header within
-           ``PairWaitCycles`` (3) cycles joins the job; another header, the end of the
-           wait or an abort of lane 0 starts lane 0 alone (the other header stays in the
-           register for the next job).
-SQ_DEC     The headers are registered; ``hce_pad_dec`` checks them and builds each
-           lane's pass configuration, which is registered here (``job_start`` to the
-           lanes). A healthy OP_MAC job goes to SQ_KREQ.
-SQ_KREQ    Key request out until taken.
-SQ_KRSP    Wait for the response: a good key is loaded into the key register with the
-           bytes above its length cleared; an error status ends lane 0.
-SQ_PASS    ``pass_start`` to the lanes.
-SQ_CMD     Core command out until taken.
-SQ_RUN     Lanes send the pass's words; ends when every lane of the pass has sent its
-           final word.
-SQ_SQZ0    Lane 0's squeeze command. An HMAC inner pass sends a feedback command,
-           reloads the configuration for the outer pass and goes back to SQ_PASS.
-SQ_SQZ1    Lane 1's squeeze command (a pair, or a lone lane-1 job).
-SQ_END     Wait until every lane's stream has been consumed up to ``last`` and no inner
-           digest is owed, then back to SQ_IDLE (key register cleared).
+LS_IDLE    Take the lane's header (from its register or the port). Lane 0: a paired
+           header goes to LS_PAIR while lane 1 is free (without ``LaneJobs``), else to
+           LS_DEC; a whole-core
+           header goes to LS_DEC once lane 1 is free and no older lane-1 header waits.
+           Lane 1: the partner of a waiting lane 0 goes to LS_DEC with it; otherwise,
+           with ``LaneJobs``, a header goes to LS_DEC while lane 0 runs no whole-core
+           job and no older whole-core header waits; without ``LaneJobs`` only while
+           lane 0 is free.
+LS_PAIR    Lane 0 only: its partner's header within ``PairWaitCycles`` (3) cycles
+           starts with it; the end of the wait, another lane-0 header or an abort of
+           lane 0 starts lane 0 alone.
+LS_DEC     The header is registered; ``hce_pad_dec`` checks it and builds the lane's
+           pass configuration, registered here (``job_start`` to the lane). A healthy
+           OP_MAC job goes to LS_KREQ.
+LS_KREQ    Lane 0: key request out until taken.
+LS_KRSP    Lane 0: wait for the response: a good key is loaded into the key register
+           with the bytes above its length cleared; an error status ends lane 0.
+LS_PASS    ``pass_start`` to the lane.
+LS_CMD     Core command out until taken. Lanes in LS_CMD in the same cycle, before any
+           command is offered, share one command (``lanes`` = 11); an offered command
+           keeps its lanes until taken (an abort may drop one). With ``LaneJobs`` a lane
+           job whose partner lane is in LS_DEC or LS_PASS (it has just taken its header)
+           waits for it, at most two cycles, so that the two share their first block.
+LS_RUN     The lane sends the pass's words; ends when it has sent its final word.
+LS_SQZ     The lane's squeeze command (lane 0 first when both wait; an offered command
+           keeps its lane). An HMAC inner pass sends a feedback command, reloads the
+           configuration for the outer pass and goes back to LS_PASS.
+LS_END     Wait until the lane's stream has been consumed up to ``last`` (lane 0: and
+           no inner digest is owed), then back to LS_IDLE.
 =========  ==========================================================================
+
+Order of headers: the two lanes' jobs are independent, except that a whole-core job needs
+both lanes: it starts when lane 1 is free, and a lane-1 header that arrived after it waits
+for it (a flag records which of two held headers came first). Without ``LaneJobs`` a job, or
+a pair, starts only when both lanes are free, as the engine ran before the per-lane core
+(``LaneJobs`` = 0 is the engine's default until its core joins a lane's pass to a running
+one: see "Per-lane jobs and dual-lane mode").
 
 Checks in ``hce_pad_dec`` (the dispatcher checks descriptors first; these checks make the
 engine safe on its own and are what the engine testbench exercises): an opcode other than
@@ -227,32 +246,41 @@ zero-extended to 64 or 128 bits.
 Per-lane jobs and dual-lane mode
 --------------------------------
 
-Each lane has its own stream, segment sequencer, packer, framer, stream counters, length field
-and status. A job is a whole-core job (lane 0), a lone paired job (its lane only) or a
-dual-lane pair: two SHA-224/256 jobs in the two 32-bit halves of one core, started by one core
-command (``lanes`` = 11, ``alg`` and ``alg_hi``). The lane-1 header of a pair must follow its
-lane-0 header within ``PairWaitCycles`` cycles (the dispatcher writes them in consecutive
-cycles; the wait covers the crossing's skew); otherwise both run, one after the other, each
-alone in its lane, with the same results. The word multiplexer sends whole blocks: the first
-lane of the pass first, then the other, alternating while both lanes have blocks left; once a
-lane has sent its final block (``msg_last``), or has been aborted, only the other lane's blocks
-follow. So two lanes of different lengths, and a lane whose length field spills into an extra
-block (for example 55 and 56 bytes: one block and two blocks), need no special case: the
-shorter lane simply stops sending. Each lane gets its own squeeze command (lane 0 first) with
-its own status. A lane that fails (poison, short stream) is cut short and padded while the other
-lane completes normally.
+Each lane has its own job state machine, header register, stream, segment sequencer, packer,
+framer, stream counters, length field and status. A job is a whole-core job (lane 0) or a lane
+job (``paired`` = 1): one SHA-224/256 job in one 32-bit half of the core. Two lane jobs that
+start together (a pair's two headers, the lane-1 header within ``PairWaitCycles`` of lane
+0's; the dispatcher writes them in consecutive cycles and the wait covers the crossing's
+skew) share one core command (``lanes`` = 11, ``alg`` and ``alg_hi``). With ``LaneJobs`` a
+lane takes its next header as soon as its job has ended (squeeze command out, stream
+consumed), also while the other lane's job runs, and its command (``lanes`` = 01 or 10) joins
+the core's running SHA-224/256 pass at the next block boundary (unified core, "Per-lane
+jobs"); so a late partner, a lane freed by an abort, poison, an error or a shorter message,
+and a lane whose length field spills into an extra block while the other lane has finished
+all need no special case: the lane mask of the core's compressions changes from block to
+block. Without ``LaneJobs`` a late partner runs after the job in the other lane, alone, with
+the same results. With ``LaneJobs`` no lane waits for a partner: a partner header taken within two cycles
+of the lane-0 header shares the first core command (LS_CMD waits for it); a later one joins
+the running pass at its next block boundary, however late it arrives, so the pairing window
+has no bound in the engine (the dispatcher's ``PAIR_WAIT_CYCLES`` is the only wait).
+Without ``LaneJobs`` a lone paired lane-0 header waits ``PairWaitCycles`` (3) cycles: the
+dispatcher writes the lane-1 header of a pair in the next aclk cycle into the same header FIFO,
+so it reaches the engine within the wait.
 
-Overlap with the core: the next job's header waits in the header register; the sequencer takes
-it as soon as the previous job's squeeze commands are out and its streams consumed, and offers
-its core command (3 cycles after the header) while the core still computes the previous pass.
-The core takes the command into its waiting configuration and the block words as soon as the
-previous pass's final blocks are in its bank, so the framing unit's per-job steps overlap the
-core's rounds.
+The word multiplexer sends whole blocks: while both lanes have a pass whose command was taken
+and whose final block is not sent, they alternate block by block; a lane with no block left
+(its final block sent, aborted, or no pass) is skipped, and a lane whose pass starts later
+joins the alternation at the next block end. Each lane fills its own half of the core's block
+buffer, so the other lane's words are never held behind a lane's full half. Each lane gets its
+own squeeze command with its own status. A lane that fails (poison, short stream) is cut short
+and padded while the other lane completes normally.
 
-Not built: a lone paired header for one lane is not started while a job of the other lane
-runs; it waits in the header register until that job's streams are consumed (the core would
-run the two lanes' blocks in one compression, but the sequencer holds one job, or one pair, at
-a time).
+Overlap with the core: a lane's next header waits in its header register; the lane takes it
+as soon as its previous job's squeeze command is out and its stream consumed, and offers its
+core command (3 cycles after the header) while the core still computes the previous pass.
+The core takes the command into its waiting configuration (or, for a lane job beside a
+running SHA-224/256 pass, joins it) and the block words as soon as the lane's half of the
+buffer is free, so the framing unit's per-job steps overlap the core's rounds.
 
 Error handling
 --------------
@@ -407,9 +435,10 @@ What is not built
 * HMAC keys longer than the block: a key slot holds at most 64 bytes, which is never longer
   than a SHA-2 block (64 or 128 bytes), so the hash-the-key step of FIPS 198-1 section 4 never
   applies and is not built (``sqz_cmd_t.feedback`` is used only for the inner digest).
-* One job (or one pair) at a time in the sequencer: the next header waits in the header
-  register until the previous job's streams have been consumed; a lone paired job of one lane
-  is not started while a job of the other lane runs.
+* ``LaneJobs`` is 0 in the engine until the core joins a lane's pass to a running pass
+  (unified core, "Per-lane jobs"): until then a lane job does not start beside a job of the
+  other lane (without the join the core would queue its command behind the running pass while
+  the word multiplexer offers its words, and the two would wait for each other).
 * The loadable 128-bit length counter and squeeze position of multi-part sessions: the length
   field counts the pass's words from zero (``WCNT_W`` = 30 bits); no port restores it.
 * The unit's internal handshakes (between sequencer, lanes and packer) have no checker; its

@@ -23,7 +23,8 @@ Interfaces
   ``no_state`` (the job lane was aborted by ``abort_i`` before its pass ended: no state to
   take), identity and status. A suppressed request without ``no_state`` takes its pass's state
   and sends only its status (a failed or queue-aborted lane, whose pass the core ran to its
-  end). Held in a ``hce_fifo_sync`` of ``CmdDepth`` entries.
+  end). Held in one ``hce_fifo_sync`` of ``CmdDepth`` entries per job lane (see "Request
+  queues").
 ``core_sqz_*`` (from the core)
   The final state of a pass, captured in the handshake cycle; see "Capture".
   ``core_sqz_more_o`` asks, with ready, for another permutation of a Keccak state;
@@ -66,15 +67,37 @@ at a new request (``more_ok_q`` holds off that request's capture for one cycle),
 (the next capture is a block of beats later) and with the core's rate at a pass command (a
 whole block before the pass's first capture).
 
+Request queues
+--------------
+
+Each job lane has its own queue of requests, in that lane's pass order (a whole-core job is
+lane 0's). With per-lane jobs the two lanes' passes end in any order, and a lane's captured
+half must be freed whatever the other lane does: with one queue in arrival order, a lane-0
+request waiting for its state at the head would keep a finished lane-1 state in its half,
+the core would then offer the next lane-1 state to a full half and stop, and lane 0's state
+would never come. So the output side takes, in ``S_IDLE``, a request that may go now:
+
+* one with ``no_state``, or queued behind an abort of its lane (no state to take);
+* a SHA-224/256 request whose lane's half is captured, or is being captured in this cycle
+  (so the first beat still leaves two cycles after the capture);
+* any other request (Keccak or SHA-384/512: lane 0, both halves) once every lane-1 request
+  queued before it has gone: each lane-0 entry carries the count of lane-1 requests pushed
+  before it (``stamp``, one bit wider than the queue level) and goes when the count of lane-1
+  requests taken out equals it. Those lane-1 states come from the core before it, and a
+  Keccak state is captured only into an empty register for the current request.
+
+Lane 0 goes first when both may. A SHA-224/256 request thus becomes current only with its
+state at hand, so it never holds the output side while the other lane's state waits.
+
 Output
 ------
 
 =============  ====================================================================
 State          Work
 =============  ====================================================================
-``S_IDLE``     takes the next request; one that arrives with ``no_state`` (its lane
-               was aborted before its pass ended) or is queued behind an abort goes
-               to ``S_STS`` without a pass
+``S_IDLE``     takes a request that may go (see "Request queues"); one with
+               ``no_state`` (its lane was aborted before its pass ended) or queued
+               behind an abort goes to ``S_STS`` without a pass
 ``S_WAIT``     waits for the halves of its lane (SHA-2) or the next Keccak capture;
                a discarded request goes to ``S_STS`` (or ``S_CLOSE`` if its stream
                is open)

@@ -6,6 +6,7 @@ dv/assert/hce_engine_bind.sv
 dv/assert/hce_core_chk.sv
 dv/assert/hce_core_bind.sv
 dv/assert/hce_pad_chk.sv
+dv/assert/hce_pad_seq_chk.sv
 dv/assert/hce_pad_bind.sv
 dv/assert/hce_rdma_chk.sv
 dv/assert/hce_rdma_bind.sv

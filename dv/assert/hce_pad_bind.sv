@@ -1,6 +1,8 @@
-// Binds the framing unit's port checker to every hce_pad instance.
+// Binds the framing unit's checkers: the port checker to every hce_pad instance and the job
+// sequencer's checker to every hce_pad_seq instance.
 //
-// Function: attaches hce_pad_chk to all hce_pad ports. Latency and handshakes: none.
+// Function: attaches hce_pad_chk to all hce_pad ports and hce_pad_seq_chk to the sequencer's
+// header registers, lane states and command ports. Latency and handshakes: none.
 
 bind hce_pad hce_pad_chk u_hce_pad_chk (
     .clk_i                (clk_i),
@@ -31,4 +33,25 @@ bind hce_pad hce_pad_chk u_hce_pad_chk (
     .abort_i              (abort_i),
     .qabort_i             (qabort_i),
     .idle_o               (idle_o)
+);
+
+// The job sequencer's internal checker: header registers, lane jobs, shared command ports.
+bind hce_pad_seq hce_pad_seq_chk u_hce_pad_seq_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .abort_i         (abort_i),
+    .hd_valid_q      (hd_valid_q),
+    .hd_load         (hd_load),
+    .hdr_take        (hdr_take),
+    .lane_idle       ({sq_state_q[1] == LS_IDLE, sq_state_q[0] == LS_IDLE}),
+    .lane_cmd        ({sq_state_q[1] == LS_CMD, sq_state_q[0] == LS_CMD}),
+    .lane_sqz        ({sq_state_q[1] == LS_SQZ, sq_state_q[0] == LS_SQZ}),
+    .whole_q         (sq_whole_q),
+    .lane_busy       (sq_busy),
+    .core_cmd_valid_o(core_cmd_valid_o),
+    .core_cmd_ready_i(core_cmd_ready_i),
+    .core_cmd_lanes  (core_cmd_o.lanes),
+    .sqz_valid_o     (sqz_valid_o),
+    .sqz_ready_i     (sqz_ready_i),
+    .sqz_lane        (sqz_sel)
 );

@@ -240,6 +240,40 @@ module hce_pad_chk (
     end
   end : gen_open
 
+  // Identities of each lane's open jobs, oldest first (at most two: a running job and a held
+  // header). A lane's squeeze command names its oldest open job: a lane's result never mixes
+  // with the other lane's, nor with a later job of its own lane.
+  for (genvar l = 0; l < NumLanes; l++) begin : gen_ids
+    job_id_t [1:0] ids_q;
+    logic          push;
+    logic          pop;
+    logic          slot;  // entry the pushed identity goes to
+
+    assign push = job_acc && job_lane_bit[l];
+    assign pop  = sqz_acc && !pad_sqz_cmd_o.feedback && sqz_lane_bit[l];
+    assign slot = 1'(lane_open_q[l] - 2'(pop));
+
+    always_ff @(posedge clk_i) begin
+      if (pop) begin
+        ids_q[0] <= ids_q[1];
+      end
+      if (push) begin
+        ids_q[slot] <= job_i.id;
+      end
+    end
+
+    a_sqz_oldest_job :
+    assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+        pop && (lane_open_q[l] != '0) |-> pad_sqz_cmd_o.id == ids_q[0])
+    else
+      $error(
+          "lane %0d squeeze command for job %0h, the lane's oldest open job is %0h",
+          l,
+          pad_sqz_cmd_o.id,
+          ids_q[0]
+      );
+  end : gen_ids
+
   // -----------------------------------------------------------------------------------------
   // Key requests and responses
   // -----------------------------------------------------------------------------------------

@@ -51,11 +51,15 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("mac", ("datacenter_rot", "secure_boot")),
           ("perf", ("datacenter_rot",)),
           ("pair_perf", ("datacenter_rot",)),
+          ("pair_reuse", ("datacenter_rot", "secure_boot")),
           ("basic", ("datacenter_rot", "secure_boot"))]
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
 XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "
          "handshake checker (a_valid_held) fires in the eclk domain, valid dropped before ready"
          for group in ("aclk_reset",) for config in CONFIGS}
+XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the other lane "
+              "runs: the engine runs with LaneJobs = 0 until its core joins a lane's pass to a "
+              "running one" for config in CONFIGS})
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

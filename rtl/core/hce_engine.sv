@@ -15,7 +15,8 @@
 `default_nettype none
 
 module hce_engine #(
-    parameter int unsigned CoreIndex = 0  // reported in eng_sts_t.core
+    parameter int unsigned CoreIndex = 0,    // reported in eng_sts_t.core
+    parameter bit          LaneJobs  = 1'b0  // a lane's job starts beside the other lane's
 ) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset, active low
@@ -98,7 +99,9 @@ module hce_engine #(
   logic                                       core_idle;
   logic                                       sqz_idle;
 
-  hce_pad u_pad (
+  hce_pad #(
+      .LaneJobs(LaneJobs)
+  ) u_pad (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .job_valid_i          (job_valid_i),

@@ -1,12 +1,13 @@
 // Framing unit of one engine: padding, SP 800-185 framing, HMAC key blocks and job sequencing.
 //
-// Function: hce_pad_seq takes the job headers, checks them, requests keys and runs the passes;
-// one hce_pad_lane per engine lane turns its message stream (and the key, the headers and the
-// fed-back inner digest) into padded blocks; this module sends one core_cmd_t per pass, then
-// the pass's block words, and one sqz_cmd_t per lane and pass. When both lanes of a pair run,
-// the words go block by block, lane 0's block first, alternating while both lanes have blocks
-// left; once a lane has sent its final block only the other lane's blocks follow. abort_i[l]
-// ends lane l's job with ST_ABORTED: when no other lane of the job is left it flushes the lanes
+// Function: hce_pad_seq takes the job headers, checks them, requests keys and runs each lane's
+// jobs and passes; one hce_pad_lane per engine lane turns its message stream (and the key, the
+// headers and the fed-back inner digest) into padded blocks; this module sends the passes'
+// core commands, then their block words, and one sqz_cmd_t per lane and pass. While both lanes
+// have a pass running the words go block by block, alternating; once a lane has sent its final
+// block, or has no pass, only the other lane's blocks follow, and a lane whose pass starts
+// later joins the alternation at the next block end. abort_i[l] ends lane l's job with
+// ST_ABORTED: when no other lane has a job or a word in the output buffer it flushes the lanes
 // and the output buffer in its cycle (the core and the squeeze unit flush in the same cycle);
 // otherwise lane l alone is cleared, as soon as its offered word is not held at a full output
 // buffer, and the core drops the words of lane l still in the buffer. qabort_i[q] ends queue
@@ -14,17 +15,17 @@
 // Latency: a message byte presented on dat_i reaches pad_core_word_o 2 cycles later (chunk and
 // holding registers; the framer and the empty output buffer pass it through); one block word
 // per cycle while the stream supplies 8 bytes per cycle, at any byte alignment.
-// Handshakes: every port is valid/ready. job_ready_o, sqz_pad_fb_ready_o and the core and
-// squeeze commands come from registers; dat_ready_o is the lanes' pop (from dat_i, registers
-// and the output buffer's not-full flag, never from pad_core_word_ready_i); pad_core_word
-// valid and data come from the output buffer or from the lanes' registers via the framer.
+// Handshakes: every port is valid/ready; commands, job_ready_o and sqz_pad_fb_ready_o come from
+// registers; dat_ready_o never depends on pad_core_word_ready_i (output buffer's not-full flag).
 
 `default_nettype none
 
 module hce_pad
   import hce_pad_pkg::*;
   import hce_pkg::MAX_QUEUES;
-(
+#(
+    parameter bit LaneJobs = 1'b0  // a lane starts its next job beside the other lane's job
+) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset, active low
     // Job headers, one per job lane (lane 0 first for a pair)
@@ -77,9 +78,9 @@ module hce_pad
   hce_pkg::ebeat_t fb_ln_beat;
 
   // Sequencer to lanes
-  logic sq_job_start;
-  logic sq_pass_start;
-  logic sq_job_run;
+  logic [NLANES-1:0] sq_job_start;
+  logic [NLANES-1:0] sq_pass_start;
+  logic [NLANES-1:0] sq_job_run;
   lane_cfg_t [NLANES-1:0] sq_cfg;
   logic [NLANES-1:0] sq_err_set;
   hce_pkg::status_e [NLANES-1:0] sq_err_code;
@@ -88,13 +89,13 @@ module hce_pad
   logic [KHDR_W-1:0] sq_khdr;
   logic [CNT_W-1:0] sq_khdr_cnt;
   logic sq_fb_pending;
-  logic sq_cmd_sent;
-  logic [NLANES-1:0] sq_lanes;  // job lanes of the running job
-  logic [NLANES-1:0] sq_aborted;  // job lanes already aborted
+  logic [NLANES-1:0] sq_cmd_sent;  // the lane's pass command was taken: its words may leave
+  logic [NLANES-1:0] sq_lanes;  // lanes running a job
+  logic [NLANES-1:0] sq_aborted;  // lanes whose job is aborted
   logic sq_idle;
-  logic [NLANES-1:0] sq_lane_on;  // the lane belongs to the running job
-  logic [NLANES-1:0] ab_alive;  // job lanes not aborted before this cycle
-  logic ab_full;  // this cycle's abort leaves no lane of the job: flush everything
+  logic [NLANES-1:0] ab_alive;  // lanes running a job not aborted before this cycle
+  logic ab_full;  // this cycle's abort leaves no lane with work: flush everything
+  logic [NLANES-1:0][1:0] ob_lane_cnt_q;  // words of each lane in the output buffer
   logic [NLANES-1:0] ab_pend_q;  // lane abort waiting for its held word to be taken
   logic [NLANES-1:0] ab_pend_d;
   logic [NLANES-1:0] ln_kill;  // clear the lane now
@@ -155,7 +156,9 @@ module hce_pad
   // ---------------------------------------------------------------------------------------------
   // Job sequencer
   // ---------------------------------------------------------------------------------------------
-  hce_pad_seq u_seq (
+  hce_pad_seq #(
+      .LaneJobs(LaneJobs)
+  ) u_seq (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .job_valid_i     (job_valid_i),
@@ -197,23 +200,28 @@ module hce_pad
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Lanes. Lane 1 works only for a paired job; only lane 0 runs MAC jobs, so only lane 0 sees
-  // the inner digest.
+  // Lanes. Lane 1 runs only dual-lane jobs; only lane 0 runs MAC jobs, so only lane 0 sees the
+  // inner digest.
   // ---------------------------------------------------------------------------------------------
-  assign sq_lane_on = sq_lanes;
-
-  // Lane aborts. An abort that leaves no lane of the job alive flushes the whole unit at once.
-  // A lane abort that leaves the other lane running clears the lane in the first cycle its
-  // word is not held at a full output buffer (clearing it then would withdraw a word from the
-  // buffer's write port); the core drops that lane's words from then on.
+  // Lane aborts. An abort that leaves no lane alive and no word of another lane in the output
+  // buffer flushes the whole unit at once. A lane abort that leaves the other lane's work clears
+  // the lane in the first cycle its word is not held at a full output buffer (clearing it then
+  // would withdraw a word from the buffer's write port); the core drops that lane's words.
   assign ab_alive = sq_lanes & ~sq_aborted;
-  assign ab_full = ((abort_i & ab_alive) != '0) && ((ab_alive & ~abort_i) == '0);
+
+  always_comb begin
+    ab_full = ((abort_i & ab_alive) != '0) && ((ab_alive & ~abort_i) == '0);
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      if (!abort_i[l] && (ob_lane_cnt_q[l] != '0)) begin
+        ab_full = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
-      ln_kill[l]   = sq_job_run && sq_lane_on[l] && (abort_i[l] || ab_pend_q[l]) &&
-                     (ab_full || !ln_out_hold[l]);
-      ab_pend_d[l] = sq_job_run && sq_lane_on[l] && (abort_i[l] || ab_pend_q[l]) && !ln_kill[l];
+      ln_kill[l]   = sq_job_run[l] && (abort_i[l] || ab_pend_q[l]) && (ab_full || !ln_out_hold[l]);
+      ab_pend_d[l] = sq_job_run[l] && (abort_i[l] || ab_pend_q[l]) && !ln_kill[l];
     end
   end
 
@@ -229,11 +237,11 @@ module hce_pad
     hce_pad_lane u_lane (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .job_start_i   (sq_job_start && sq_lane_on[l]),
-        .pass_start_i  (sq_pass_start && sq_lane_on[l]),
+        .job_start_i   (sq_job_start[l]),
+        .pass_start_i  (sq_pass_start[l]),
         .kill_i        (ln_kill[l]),
         .cfg_i         (sq_cfg[l]),
-        .err_set_i     (sq_err_set[l] && sq_lane_on[l]),
+        .err_set_i     (sq_err_set[l] && sq_lanes[l]),
         .err_code_i    (sq_err_code[l]),
         .key_i         (sq_key),
         .key_len_i     (sq_key_len),
@@ -265,15 +273,19 @@ module hce_pad
   assign unused_ln1_fb = ^{ln_fb_last[1], ln_fb_ready[1]};
 
   // ---------------------------------------------------------------------------------------------
-  // Word multiplexer: words leave only after the pass's core command; with both lanes of a pair
-  // in the pass the lanes alternate block by block while both have blocks left.
+  // Word multiplexer: a lane's words leave only after its pass's core command was taken; while
+  // both lanes have blocks left they alternate block by block. The core fills one half of its
+  // block buffer per lane, so whole blocks never hold the other lane's words behind a lane whose
+  // half is full.
   // ---------------------------------------------------------------------------------------------
-  assign mx_valid      = sq_cmd_sent && ln_out_valid[mx_lane_q];
-  assign mx_fire       = mx_valid && mx_ready;
+  logic [NLANES-1:0] mx_left;  // the lane's pass runs and its final block is not sent
+
+  assign mx_valid = sq_cmd_sent[mx_lane_q] && ln_out_valid[mx_lane_q];
+  assign mx_fire  = mx_valid && mx_ready;
 
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
-      ln_out_ready[l] = sq_cmd_sent && mx_ready && (mx_lane_q == 1'(l));
+      ln_out_ready[l] = sq_cmd_sent[l] && mx_ready && (mx_lane_q == 1'(l));
     end
   end
 
@@ -293,29 +305,28 @@ module hce_pad
     mx_word.msg_last = ln_out_msg_last[mx_lane_q];
   end
 
-  // Lanes with no block left: those not in the pass, those that sent their final block and
-  // those cleared by an abort.
+  // Lanes that have sent their pass's final block, or were cleared by an abort; a pass start
+  // of the lane opens it again.
   always_comb begin
     mx_fin_d = mx_fin_q;
-    if (sq_pass_start || ab_full) begin
-      mx_fin_d = ~(sq_lanes & ~sq_aborted);
+    if (ab_full) begin
+      mx_fin_d = '1;
     end else begin
       if (mx_fire && mx_word.blk_last && mx_word.msg_last) begin
         mx_fin_d[mx_lane_q] = 1'b1;
       end
-      mx_fin_d = mx_fin_d | ln_kill;
+      mx_fin_d = (mx_fin_d | ln_kill) & ~sq_pass_start;
     end
   end
 
-  // Lane of the next block: the first lane of the pass not aborted at its start, then the other
-  // lane after each block while that lane has blocks left, or at once when the present lane is
-  // cleared.
+  assign mx_left = sq_cmd_sent & ~mx_fin_d;
+
+  // Lane of the next block: the other lane after each block, when the present lane is cleared
+  // or has no block left, provided the other lane has blocks left.
   always_comb begin
     mx_lane_d = mx_lane_q;
-    if (sq_pass_start || ab_full) begin
-      mx_lane_d = !(sq_lanes[0] && !sq_aborted[0]);
-    end else if (((mx_fire && mx_word.blk_last) || ln_kill[mx_lane_q]) &&
-                 !mx_fin_d[!mx_lane_q]) begin
+    if (((mx_fire && mx_word.blk_last) || ln_kill[mx_lane_q] || !mx_left[mx_lane_q]) &&
+        mx_left[!mx_lane_q]) begin
       mx_lane_d = !mx_lane_q;
     end
   end
@@ -323,7 +334,7 @@ module hce_pad
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mx_lane_q <= 1'b0;
-      mx_fin_q  <= '0;
+      mx_fin_q  <= '1;
     end else begin
       mx_lane_q <= mx_lane_d;
       mx_fin_q  <= mx_fin_d;
@@ -355,6 +366,26 @@ module hce_pad
       .rd_data_o (ob_word),
       .level_o   (ob_level)
   );
+
+  // Words of each lane in the output buffer, so that a lane abort flushes it only when no other
+  // lane's word is in it (a finished lane's last words may still wait there).
+  for (genvar l = 0; l < NLANES; l++) begin : gen_ob_cnt
+    logic ob_in;
+    logic ob_out;
+
+    assign ob_in  = ob_push && mx_ready && (mx_word.lane == l[0]);
+    assign ob_out = ob_valid && pad_core_word_ready_i && (ob_word.lane == l[0]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ob_lane_cnt_q[l] <= '0;
+      end else if (ab_full) begin
+        ob_lane_cnt_q[l] <= '0;
+      end else if (ob_in != ob_out) begin
+        ob_lane_cnt_q[l] <= ob_in ? ob_lane_cnt_q[l] + 2'd1 : ob_lane_cnt_q[l] - 2'd1;
+      end
+    end
+  end : gen_ob_cnt
 
   // Idle: no job, nothing held in a lane, the feedback slice or the output buffer.
   assign idle_o = sq_idle && (&ln_idle) && !fb_ln_valid && (ob_level == '0) && (ab_pend_q == '0);

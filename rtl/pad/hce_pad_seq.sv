@@ -1,28 +1,31 @@
 // Job sequencer of the framing unit: job headers, key requests, passes and squeeze commands.
 //
-// Function: starts one job at a time: a whole-core header (lane 0), a lone paired header (its
-// lane only) or a dual-lane pair (a paired lane-0 header and the paired lane-1 header right
-// after it, within PairWaitCycles). The next header waits in a one-entry register while a job
-// runs (job_ready_o is its empty flag). hce_pad_dec checks and configures each lane, an OP_MAC
-// job requests its key, then per pass one core_cmd_t, the lanes' segment sequences and one
-// sqz_cmd_t per job lane once the pass's final words have left the lanes (HMAC: inner pass,
-// digest fed back, outer pass). A lane that fails before its pass runs one empty pass, output
-// suppressed. abort_i[l] ends lane l's job and a held header of lane l at once (no further
-// word, ST_ABORTED); the other lane of a pair goes on. qabort_i[q] ends only queue q's jobs
-// (running or held) whose squeeze command is not yet offered, through the lanes' error cut.
+// Function: one job state machine per lane. Lane 0 runs whole-core jobs (any mode, HMAC in an
+// inner and an outer pass, the key request of OP_MAC) and lane-0 jobs of dual-lane pairs; lane
+// 1 runs lane-1 jobs. Each lane has a header register (job_ready_o is the empty flag of the
+// register of the offered header's lane), checks and configuration (hce_pad_dec), a core
+// command per pass (lanes = its lane; two lanes that reach the command state together share
+// one command with lanes = 11) and one sqz_cmd_t per job lane and pass once the pass's final
+// words have left the lane. A paired lane-0 header waits up to PairWaitCycles for its partner
+// when lane 1 is free. With LaneJobs a lane starts its next job while the other lane's job
+// runs (the core joins it to the running pass); without, a job or a pair starts only when both
+// lanes are free. A whole-core job waits for lane 1 to be free. A lane that fails before its
+// pass runs one empty pass, output suppressed. abort_i[l] ends lane l's job and its held header
+// (no further word, ST_ABORTED); qabort_i[q] ends only queue q's jobs (running or held) whose
+// squeeze command is not yet offered, through the lanes' error cut.
 // Latency: job header to core_cmd_t valid 3 cycles (5 plus the key store for OP_MAC); a lone
-// paired lane-0 header waits PairWaitCycles more for a partner.
-// Handshakes: job_*, key_req_*, core_cmd_* and sqz_* valid/ready, all from registers; an abort
-// withdraws core_cmd_valid_o or changes its lanes (the core blocks it in the abort cycle);
-// key_rsp_valid_i is taken in the cycle it is high; abort_i, qabort_i, key_zeroize_i pulses.
+// paired lane-0 header waits PairWaitCycles more for a partner while lane 1 is free.
+// Handshakes: job_*, key_req_*, core_cmd_* and sqz_* valid/ready, all from registers (an
+// abort withdraws core_cmd_valid_o or changes its lanes); key_rsp_valid_i taken when high.
 
 `default_nettype none
 
 module hce_pad_seq
   import hce_pad_pkg::*;
 #(
-    parameter int unsigned PairWaitCycles = 3,                   // lane-1 header wait, cycles
-    parameter int unsigned NumQueues      = hce_pkg::MAX_QUEUES  // queue aborts taken
+    parameter int unsigned PairWaitCycles = 3,                    // lane-1 header wait, cycles
+    parameter int unsigned NumQueues      = hce_pkg::MAX_QUEUES,  // queue aborts taken
+    parameter bit          LaneJobs       = 1'b0                  // a lane starts beside a job
 ) (
     input  wire logic                              clk_i,             // eclk
     input  wire logic                              rst_ni,            // eclk reset, active low
@@ -43,17 +46,17 @@ module hce_pad_seq
     output logic                                   core_cmd_valid_o,
     input  wire logic                              core_cmd_ready_i,
     output hce_pkg::core_cmd_t                     core_cmd_o,
-    output logic                                   cmd_sent_o,        // block words may leave
-    output logic                   [          1:0] lanes_o,           // job lanes of the job
-    output logic                   [          1:0] aborted_o,         // job lanes aborted
+    output logic                   [          1:0] cmd_sent_o,        // lane's words may leave
+    output logic                   [          1:0] lanes_o,           // lanes running a job
+    output logic                   [          1:0] aborted_o,         // lanes' jobs aborted
     // Squeeze commands
     output logic                                   sqz_valid_o,
     input  wire logic                              sqz_ready_i,
     output hce_pkg::sqz_cmd_t                      sqz_o,
     // Lanes
-    output logic                                   job_start_o,       // pulse to both lanes
-    output logic                                   pass_start_o,      // pulse to both lanes
-    output logic                                   job_run_o,         // the lanes own their streams
+    output logic                   [          1:0] job_start_o,       // pulse per lane
+    output logic                   [          1:0] pass_start_o,      // pulse per lane
+    output logic                   [          1:0] job_run_o,         // lane owns its stream
     output lane_cfg_t              [          1:0] cfg_o,
     output logic                   [          1:0] err_set_o,         // end the lane, err_code_o
     output hce_pkg::status_e       [          1:0] err_code_o,
@@ -73,20 +76,19 @@ module hce_pad_seq
   localparam int unsigned KEY_BYTES = KEY_W / 8;
   localparam logic [KEY_LEN_W-1:0] KEY_LEN_MAX = KEY_LEN_W'(KEY_BYTES);
 
-  // Sequencer states.
+  // Lane states.
   typedef enum logic [3:0] {
-    SQ_IDLE = 4'd0,  // waiting for a job header
-    SQ_JOB1 = 4'd1,  // paired lane-0 header: waiting for lane 1's header
-    SQ_DEC  = 4'd2,  // checks and pass configuration registered
-    SQ_KREQ = 4'd3,  // key request out
-    SQ_KRSP = 4'd4,  // waiting for the key response
-    SQ_PASS = 4'd5,  // pass start
-    SQ_CMD  = 4'd6,  // core command out
-    SQ_RUN  = 4'd7,  // lanes sending the pass's blocks
-    SQ_SQZ0 = 4'd8,  // squeeze command of lane 0
-    SQ_SQZ1 = 4'd9,  // squeeze command of lane 1 (dual)
-    SQ_END  = 4'd10  // waiting for the streams' last beats and the inner digest
-  } sq_state_e;
+    LS_IDLE = 4'd0,  // waiting for a job header
+    LS_PAIR = 4'd1,  // lane 0: paired header, waiting for lane 1's header
+    LS_DEC  = 4'd2,  // checks and pass configuration registered
+    LS_KREQ = 4'd3,  // lane 0: key request out
+    LS_KRSP = 4'd4,  // lane 0: waiting for the key response
+    LS_PASS = 4'd5,  // pass start
+    LS_CMD  = 4'd6,  // core command out
+    LS_RUN  = 4'd7,  // the lane sends the pass's blocks
+    LS_SQZ  = 4'd8,  // squeeze command out
+    LS_END  = 4'd9   // waiting for the stream's last beat (lane 0: and the inner digest)
+  } ln_state_e;
 
   localparam int unsigned WAIT_W = $clog2(PairWaitCycles + 1);
   // Lane status that cuts a pass ended by a queue abort. The lane treats ST_ABORTED as its own
@@ -106,66 +108,71 @@ module hce_pad_seq
 
   assign qab_any = hce_pkg::MAX_QUEUES'(qabort_i);
 
-  sq_state_e                          sq_state_q;
-  sq_state_e                          sq_state_d;
-  sq_state_e                          sq_sqz_first;  // first squeeze state of the job
-  hce_pkg::eng_job_t  [          1:0] sq_job_q;  // job headers, lane 0 and lane 1
-  logic               [          1:0] sq_job_en;
-  logic               [          1:0] sq_lanes_q;  // job lanes of the job
-  logic               [          1:0] sq_lanes_d;
-  logic               [          1:0] sq_alive;  // job lanes not aborted
-  logic                               sq_all_aborted;  // every job lane aborted
+  // Lane state machines and job registers
+  ln_state_e          [   NLANES-1:0] sq_state_q;
+  ln_state_e          [   NLANES-1:0] sq_state_d;
+  hce_pkg::eng_job_t  [   NLANES-1:0] sq_job_q;  // job header of each lane
+  logic               [   NLANES-1:0] sq_busy;  // the lane runs a job (past its header)
+  logic               [   NLANES-1:0] sq_on;  // the lane runs a job or waits for a partner
+  logic               [   NLANES-1:0] sq_abort_q;  // abort seen during the lane's job
+  logic               [   NLANES-1:0] sq_abort_d;
+  logic                               sq_whole_q;  // lane 0 runs a whole-core job
+  logic                               sq_whole_d;
   logic               [   WAIT_W-1:0] sq_wait_q;  // cycles left for lane 1's header
   logic               [   WAIT_W-1:0] sq_wait_d;
-  logic                               sq_outer_q;  // HMAC outer pass
+  logic                               sq_outer_q;  // lane 0: HMAC outer pass
   logic                               sq_outer_d;
-  logic               [          1:0] sq_abort_q;  // per job lane: abort seen during this job
-  logic               [          1:0] sq_abort_d;
-
-  // Header register: the next header, held while a job runs; a header passes straight through
-  // when the register is empty and the sequencer takes it in the cycle it arrives.
-  logic                               hd_valid_q;
-  logic                               hd_valid_d;
-  hce_pkg::eng_job_t                  hd_q;
-  logic               [          1:0] hd_abort_q;  // its lane was aborted while it was held
-  logic               [          1:0] hd_abort_d;
-  logic                               hdr_valid;  // a header is offered to the sequencer
-  hce_pkg::eng_job_t                  hdr;
-  logic               [          1:0] hdr_abort;  // aborts that apply to the offered header
-  logic               [          1:0] hdr_lane_bit;  // its job lane
-  logic                               hdr_partner;  // it is lane 1 of a pair
-  logic                               hdr_take;  // the sequencer takes it
-  logic                               hd_load;  // the port's header enters the register
-  logic                               sq_zero_q;  // key zeroized during this MAC job
+  logic                               sq_zero_q;  // lane 0: key zeroized during this MAC job
   logic                               sq_zero_d;
-  logic                               sq_fbp_q;  // inner digest owed
+  logic                               sq_fbp_q;  // lane 0: inner digest owed
   logic                               sq_fbp_d;
-  // Queue aborts: per job lane, its queue was aborted; its status was set by that abort.
-  logic                               hd_qab_q;  // the held header's queue was aborted
-  logic                               hd_qab_d;
-  logic                               hdr_qab;  // a queue abort applies to the offered header
-  logic               [          1:0] sq_qab_q;
-  logic               [          1:0] sq_qab_d;
-  logic               [          1:0] sq_qab_now;  // queue abort of the lane's job, now or before
-  logic               [          1:0] sq_qab_win;  // the lane's squeeze command is not offered yet
-  logic               [          1:0] sq_qab_hit;  // cut the lane with QAB_CUT_STATUS now
-  logic               [          1:0] sq_qcut_q;  // the lane's status came from a queue abort
-  logic               [          1:0] sq_qcut_d;
 
-  hce_pkg::status_e   [          1:0] sq_dec_st;  // checks of each lane's header
-  logic               [          1:0] sq_dec_nop;  // OP_NOP: no output, status OK
+  // Header registers, one per lane (lane 0's also holds whole-core headers). A header passes
+  // straight through when its register is empty and its lane takes it in the cycle it arrives.
+  logic                               port_lane;  // lane of the header on the port
+  logic               [   NLANES-1:0] hd_valid_q;
+  logic               [   NLANES-1:0] hd_valid_d;
+  hce_pkg::eng_job_t  [   NLANES-1:0] hd_q;
+  logic               [   NLANES-1:0] hd_abort_q;  // its lane was aborted while it was held
+  logic               [   NLANES-1:0] hd_abort_d;
+  logic               [   NLANES-1:0] hd_qab_q;  // its queue was aborted while it was held
+  logic               [   NLANES-1:0] hd_qab_d;
+  logic               [   NLANES-1:0] hd_load;  // the port's header enters the register
+  logic                               hd_older0_q;  // both held: lane 0's header came first
+  logic                               hd_older0_d;
+  logic               [   NLANES-1:0] hdr_valid;  // a header is offered to the lane
+  hce_pkg::eng_job_t  [   NLANES-1:0] hdr;
+  logic               [   NLANES-1:0] hdr_abort;  // an abort applies to the offered header
+  logic               [   NLANES-1:0] hdr_qab;  // a queue abort applies to the offered header
+  logic               [   NLANES-1:0] hdr_take;  // the lane takes its offered header
+  logic                               hdr0_whole;  // lane 0's offered header is a whole-core job
+  logic                               hdr0_first;  // lane 0's offered header came before lane 1's
+
+  // Queue aborts per lane
+  logic               [   NLANES-1:0] sq_qab_q;  // the lane's job's queue was aborted
+  logic               [   NLANES-1:0] sq_qab_d;
+  logic               [   NLANES-1:0] sq_qab_now;  // queue abort of the lane's job, now or before
+  logic               [   NLANES-1:0] sq_qab_win;  // the lane's squeeze command is not offered yet
+  logic               [   NLANES-1:0] sq_qab_hit;  // cut the lane with QAB_CUT_STATUS now
+  logic               [   NLANES-1:0] sq_qcut_q;  // the lane's status came from a queue abort
+  logic               [   NLANES-1:0] sq_qcut_d;
+
+  // Checks and configuration
+  hce_pkg::status_e   [   NLANES-1:0] sq_dec_st;  // checks of each lane's header
+  logic               [   NLANES-1:0] sq_dec_nop;  // OP_NOP: no output, status OK
   // HMAC runs in lane 0 only: lane 1's decode of it is not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               [          1:0] sq_dec_hmac;
+  logic               [   NLANES-1:0] sq_dec_hmac;
   /* verilator lint_on UNUSEDSIGNAL */
-  lane_cfg_t          [          1:0] sq_dec_cfg;
-  hce_pkg::core_alg_e [          1:0] sq_dec_alg;
-  logic                               sq_dec_outer;  // configuration being built is the outer pass
-  lane_cfg_t          [          1:0] sq_cfg_q;
-  hce_pkg::core_alg_e [          1:0] sq_alg_q;
-  logic               [          1:0] sq_nop_q;
-  logic                               sq_cfg_en;
+  lane_cfg_t          [   NLANES-1:0] sq_dec_cfg;
+  hce_pkg::core_alg_e [   NLANES-1:0] sq_dec_alg;
+  logic                               sq_dec_outer;  // lane 0's configuration is the outer pass
+  lane_cfg_t          [   NLANES-1:0] sq_cfg_q;
+  hce_pkg::core_alg_e [   NLANES-1:0] sq_alg_q;
+  logic               [   NLANES-1:0] sq_nop_q;
+  logic               [   NLANES-1:0] sq_cfg_en;
 
+  // Key (lane 0)
   logic               [    KEY_W-1:0] sq_key_q;
   logic               [    KEY_W-1:0] sq_key_d;
   logic               [KEY_LEN_W-1:0] sq_klen_q;
@@ -180,72 +187,107 @@ module hce_pad_seq
   logic               [KEY_LEN_W-1:0] sq_klen_rsp;  // response length, at most KEY_BYTES
   logic                               sq_key_en;
   enc24_t                             sq_le_klen;  // left_encode(8 key bytes)
-
   logic                               sq_mac;  // lane 0 runs an OP_MAC job
-  logic                               sq_active;  // between the checks and the last command
+  logic                               sq_active;  // lane 0: between the checks and its last command
   logic                               sq_key_use;  // the key is still to be absorbed
-  logic                               sq_sqz_fire;
-  logic                               sq_sqz_fb;  // the squeeze command feeds its digest back
-  logic                               sq_fb_issue;  // the inner pass's command is taken
-  logic                               sq_lane_sel;  // lane of the squeeze command
+
+  // Core and squeeze command ports
+  logic               [   NLANES-1:0] cmd_want;  // lanes offering their pass's command
+  logic               [   NLANES-1:0] cmd_lanes;  // lanes of the offered command
+  logic               [   NLANES-1:0] cmd_hold_q;  // lanes of a command offered and not taken
+  logic                               cmd_fire;
+  logic                               sqz_sel;  // lane of the offered squeeze command
+  logic                               sqz_hold_q;  // a squeeze command is offered and not taken
+  logic                               sqz_lane_q;  // its lane
+  logic               [   NLANES-1:0] sqz_fire;  // per lane: its squeeze command is taken
+  logic                               sq_sqz_fb;  // lane 0's squeeze command feeds its digest back
+  logic                               sq_fb_issue;  // the inner pass's squeeze command is taken
 
   // The key response's lane field is routing for the key store only.
   logic                               unused_key_rsp_lane;
   assign unused_key_rsp_lane = key_rsp_i.lane;
 
-  assign sq_sqz_fire = sqz_valid_o && sqz_ready_i;
-  assign sq_mac = (sq_job_q[0].opcode == hce_pkg::OP_MAC) && (sq_lanes_q == 2'b01);
-  assign sq_active = (sq_state_q != SQ_IDLE) && (sq_state_q != SQ_JOB1) && (sq_state_q != SQ_END);
-  assign sq_alive = sq_lanes_q & ~sq_abort_q;
-  assign sq_all_aborted = (sq_alive == '0);
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      sq_busy[l] = (sq_state_q[l] != LS_IDLE) && (sq_state_q[l] != LS_PAIR);
+      sq_on[l]   = (sq_state_q[l] != LS_IDLE);
+    end
+  end
+  assign sq_mac = sq_whole_q && (sq_job_q[0].opcode == hce_pkg::OP_MAC);
+  assign sq_active = sq_busy[0] && (sq_state_q[0] != LS_END);
 
   // ---------------------------------------------------------------------------------------------
-  // Header register
+  // Header registers. The order of two held headers matters only between a whole-core header
+  // (lane 0) and a lane-1 header: the older one starts first.
   // ---------------------------------------------------------------------------------------------
-  assign job_ready_o = !hd_valid_q;
-  assign hdr_valid = hd_valid_q || job_valid_i;
-  assign hdr = hd_valid_q ? hd_q : job_i;
-  assign hdr_lane_bit = (hdr.paired && hdr.lane) ? 2'b10 : 2'b01;
-  assign hdr_abort = abort_i | (hd_valid_q ? hd_abort_q : 2'b00);
-  assign hdr_partner = hdr_valid && hdr.paired && hdr.lane;
-  assign hdr_take     = hdr_valid && ((sq_state_q == SQ_IDLE) ||
-                                      ((sq_state_q == SQ_JOB1) && hdr_partner));
-  assign hd_load = job_valid_i && job_ready_o && !hdr_take;
+  assign port_lane = job_i.paired && job_i.lane;
+  assign job_ready_o = !hd_valid_q[port_lane];
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      hdr_valid[l] = hd_valid_q[l] || (job_valid_i && (port_lane == l[0]));
+      hdr[l]       = hd_valid_q[l] ? hd_q[l] : job_i;
+      hdr_abort[l] = abort_i[l] || (hd_valid_q[l] && hd_abort_q[l]);
+      hdr_qab[l]   = qab_any[hdr[l].id.queue] || (hd_valid_q[l] && hd_qab_q[l]);
+      hd_load[l]   = job_valid_i && (port_lane == l[0]) && !hd_valid_q[l] && !hdr_take[l];
+    end
+  end
+
+  assign hdr0_whole = hdr_valid[0] && !hdr[0].paired;
+  assign hdr0_first = hd_valid_q[0] && (!hd_valid_q[1] || hd_older0_q);
 
   always_comb begin
     hd_valid_d = hd_valid_q;
     hd_abort_d = hd_abort_q;
-    if (hd_load) begin
-      hd_valid_d = 1'b1;
-      hd_abort_d = '0;
-    end else if (hdr_take) begin
-      hd_valid_d = 1'b0;
-    end
-    // A held header whose lane is aborted becomes an aborted job when it starts.
-    if (hd_valid_d) begin
-      hd_abort_d = hd_abort_d | (abort_i & hdr_lane_bit);
+    hd_qab_d   = hd_qab_q;
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      if (hd_load[l]) begin
+        hd_valid_d[l] = 1'b1;
+        hd_abort_d[l] = 1'b0;
+        hd_qab_d[l]   = 1'b0;
+      end else if (hdr_take[l]) begin
+        hd_valid_d[l] = 1'b0;
+      end
+      // A held header whose lane or queue is aborted becomes an aborted job when it starts.
+      if (hd_valid_d[l]) begin
+        hd_abort_d[l] = hd_abort_d[l] || abort_i[l];
+        hd_qab_d[l]   = hd_qab_d[l] || qab_any[hdr[l].id.queue];
+      end
     end
   end
-
-  // A held header whose queue is aborted starts as a job cut by a queue abort.
-  assign hdr_qab = qab_any[hdr.id.queue] || (hd_valid_q && hd_qab_q);
 
   always_comb begin
-    hd_qab_d = hd_qab_q;
-    if (hd_load) begin
-      hd_qab_d = 1'b0;
-    end
-    if (hd_valid_d) begin
-      hd_qab_d = hd_qab_d || qab_any[hdr.id.queue];
+    hd_older0_d = hd_older0_q;
+    if (hd_load[1]) begin
+      hd_older0_d = hd_valid_q[0] && !hdr_take[0];
+    end else if (hd_load[0]) begin
+      hd_older0_d = 1'b0;
     end
   end
-  // The key is in use from its request to the last word of the last pass.
-  assign sq_key_use = (sq_state_q >= SQ_KREQ) && (sq_state_q <= SQ_SQZ0);
-  // The outer pass's configuration is loaded when the inner pass's squeeze command leaves.
-  assign sq_dec_outer = sq_outer_q || (sq_state_q == SQ_SQZ0);
-  assign sq_sqz_fb    = sq_dec_hmac[0] && sq_mac && !sq_outer_q && !sq_abort_q[0] &&
-                        (status_i[0] == hce_pkg::ST_OK);
-  assign sq_fb_issue = (sq_state_q == SQ_SQZ0) && sq_sqz_fire && sq_sqz_fb;
+
+  // Header takes. Lane 0: a whole-core header once lane 1 is free (and no older lane-1 header
+  // waits); a paired header at once with LaneJobs or while lane 1 is free, else after lane 1.
+  // Lane 1: its partner while lane 0 waits for it; otherwise with LaneJobs while lane 0 runs no
+  // whole-core job and no older whole-core header waits, or once lane 0 is free.
+  always_comb begin
+    hdr_take = '0;
+    if ((sq_state_q[0] == LS_IDLE) && hdr_valid[0]) begin
+      if (!hdr[0].paired) begin
+        hdr_take[0] = !sq_on[1] && !(hdr_valid[1] && !hdr0_first);
+      end else begin
+        hdr_take[0] = LaneJobs || !sq_on[1];
+      end
+    end
+    if ((sq_state_q[1] == LS_IDLE) && hdr_valid[1]) begin
+      if (sq_state_q[0] == LS_PAIR) begin
+        hdr_take[1] = 1'b1;
+      end else if (LaneJobs) begin
+        hdr_take[1] = !sq_whole_q && !(hdr0_whole && hdr0_first) && !(hdr_take[0] && hdr0_whole);
+      end else begin
+        hdr_take[1] = !sq_on[0] && !hdr_take[0];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Header checks and pass configuration, one lane each
@@ -254,7 +296,7 @@ module hce_pad_seq
     hce_pad_dec u_dec (
         .job_i   (sq_job_q[l]),
         .dual_i  (sq_job_q[l].paired),
-        .outer_i (sq_dec_outer),
+        .outer_i ((l == 0) && sq_dec_outer),
         .status_o(sq_dec_st[l]),
         .nop_o   (sq_dec_nop[l]),
         .hmac_o  (sq_dec_hmac[l]),
@@ -263,187 +305,132 @@ module hce_pad_seq
     );
   end : gen_dec
 
+  // The key is in use from its request to the last word of the last pass.
+  assign sq_key_use = (sq_state_q[0] >= LS_KREQ) && (sq_state_q[0] <= LS_SQZ);
+  // The outer pass's configuration is loaded when the inner pass's squeeze command leaves.
+  assign sq_dec_outer = sq_outer_q || (sq_state_q[0] == LS_SQZ);
+  assign sq_sqz_fb    = sq_dec_hmac[0] && sq_mac && !sq_outer_q && !sq_abort_q[0] &&
+                        (status_i[0] == hce_pkg::ST_OK);
+  assign sq_fb_issue = sqz_fire[0] && sq_sqz_fb;
+
   // ---------------------------------------------------------------------------------------------
-  // State machine. After an abort the job skips the key request (unless already out), the core
-  // command and the pass, and goes to its squeeze commands.
+  // Lane state machines. After an abort a lane skips the key request (unless already out), the
+  // core command and the pass, and goes to its squeeze command.
   // ---------------------------------------------------------------------------------------------
-  always_comb begin
-    sq_state_d = sq_state_q;
-    unique case (sq_state_q)
-      // Waiting for a job header: a paired lane-0 header waits for its partner.
-      SQ_IDLE: begin
-        if (hdr_take) begin
-          sq_state_d = (hdr.paired && !hdr.lane) ? SQ_JOB1 : SQ_DEC;
-        end
-      end
-      // Lane 1's header of the pair, or lane 0 alone when another header comes first, the
-      // wait ends or lane 0 is aborted.
-      SQ_JOB1: begin
-        if (hdr_take || (hdr_valid && !hdr_partner) || (sq_wait_q == '0) || sq_abort_q[0]) begin
-          sq_state_d = SQ_DEC;
-        end
-      end
-      // Checks registered: a healthy MAC job fetches its key.
-      SQ_DEC: begin
-        if (sq_mac && (sq_dec_st[0] == hce_pkg::ST_OK) && !sq_abort_q[0] && !abort_i[0] &&
-            !sq_qab_now[0]) begin
-          sq_state_d = SQ_KREQ;
-        end else begin
-          sq_state_d = SQ_PASS;
-        end
-      end
-      // A key request once out is held until taken and its response awaited, even after an
-      // abort: the key port is not flushed by the abort.
-      SQ_KREQ: begin
-        if (key_req_ready_i) begin
-          sq_state_d = SQ_KRSP;
-        end
-      end
-      SQ_KRSP: begin
-        if (key_rsp_valid_i) begin
-          sq_state_d = SQ_PASS;
-        end
-      end
-      // Pass start, core command, lanes running.
-      SQ_PASS: begin
-        sq_state_d = sq_all_aborted ? sq_sqz_first : SQ_CMD;
-      end
-      SQ_CMD: begin
-        if (sq_all_aborted) begin
-          sq_state_d = sq_sqz_first;
-        end else if (core_cmd_ready_i && core_cmd_valid_o) begin
-          sq_state_d = SQ_RUN;
-        end
-      end
-      // An aborted lane ends its pass at once (pass_done_i).
-      SQ_RUN: begin
-        if (sq_all_aborted || ((pass_done_i | ~sq_lanes_q) == 2'b11)) begin
-          sq_state_d = sq_sqz_first;
-        end
-      end
-      // Squeeze commands: lane 0, lane 1 of a pair; the HMAC inner pass goes on to the outer.
-      SQ_SQZ0: begin
-        if (sq_sqz_fire) begin
-          if (sq_lanes_q[1]) begin
-            sq_state_d = SQ_SQZ1;
-          end else if (sq_sqz_fb) begin
-            sq_state_d = SQ_PASS;
-          end else begin
-            sq_state_d = SQ_END;
+  for (genvar l = 0; l < NLANES; l++) begin : gen_fsm
+    always_comb begin
+      sq_state_d[l] = sq_state_q[l];
+      unique case (sq_state_q[l])
+        // Waiting for a header: a paired lane-0 header waits for its partner while lane 1 is
+        // free; a lane-1 header taken while lane 0 waits starts with it.
+        LS_IDLE: begin
+          if (hdr_take[l]) begin
+            sq_state_d[l] = ((l == 0) && hdr[0].paired && !hdr[0].lane && !sq_on[1]) ?
+                            LS_PAIR : LS_DEC;
           end
         end
-      end
-      SQ_SQZ1: begin
-        if (sq_sqz_fire) begin
-          sq_state_d = SQ_END;
+        // Lane 0's partner: lane 1 takes its header, or the wait ends, another lane-0 header
+        // comes first or lane 0 is aborted (lane 0 then starts alone).
+        LS_PAIR: begin
+          if (hdr_take[1] || (sq_wait_q == '0) || sq_abort_q[l] || hd_valid_q[0]) begin
+            sq_state_d[l] = LS_DEC;
+          end
         end
-      end
-      // Streams drained up to last, inner digest taken or dropped.
-      SQ_END: begin
-        if (((strm_last_i | ~sq_lanes_q) == 2'b11) && !sq_fbp_q) begin
-          sq_state_d = SQ_IDLE;
+        // Checks registered: a healthy MAC job fetches its key.
+        LS_DEC: begin
+          if ((l == 0) && sq_mac && (sq_dec_st[0] == hce_pkg::ST_OK) && !sq_abort_q[0] &&
+              !abort_i[0] && !sq_qab_now[0]) begin
+            sq_state_d[l] = LS_KREQ;
+          end else begin
+            sq_state_d[l] = LS_PASS;
+          end
         end
-      end
-      default: begin
-        sq_state_d = SQ_IDLE;
-      end
-    endcase
-  end
+        // A key request once out is held until taken and its response awaited, even after an
+        // abort: the key port is not flushed by the abort.
+        LS_KREQ: begin
+          if (key_req_ready_i) begin
+            sq_state_d[l] = LS_KRSP;
+          end
+        end
+        LS_KRSP: begin
+          if (key_rsp_valid_i) begin
+            sq_state_d[l] = LS_PASS;
+          end
+        end
+        // Pass start, core command, the lane running.
+        LS_PASS: begin
+          sq_state_d[l] = sq_abort_q[l] ? LS_SQZ : LS_CMD;
+        end
+        LS_CMD: begin
+          if (sq_abort_q[l]) begin
+            sq_state_d[l] = LS_SQZ;
+          end else if (cmd_fire && cmd_lanes[l]) begin
+            sq_state_d[l] = LS_RUN;
+          end
+        end
+        // An aborted lane ends its pass at once (pass_done_i).
+        LS_RUN: begin
+          if (sq_abort_q[l] || pass_done_i[l]) begin
+            sq_state_d[l] = LS_SQZ;
+          end
+        end
+        // Squeeze command; the HMAC inner pass goes on to the outer pass.
+        LS_SQZ: begin
+          if (sqz_fire[l]) begin
+            sq_state_d[l] = ((l == 0) && sq_sqz_fb) ? LS_PASS : LS_END;
+          end
+        end
+        // Stream drained up to last, inner digest taken or dropped.
+        LS_END: begin
+          if (strm_last_i[l] && !((l == 0) && sq_fbp_q)) begin
+            sq_state_d[l] = LS_IDLE;
+          end
+        end
+        default: begin
+          sq_state_d[l] = LS_IDLE;
+        end
+      endcase
+    end
+  end : gen_fsm
 
-  // First squeeze state of the job: lane 0's, or lane 1's for a lone lane-1 job.
-  assign sq_sqz_first = sq_lanes_q[0] ? SQ_SQZ0 : SQ_SQZ1;
-
-  // Job headers: a header into its lane's register, the partner into lane 1's.
+  // Job headers into the lanes' registers.
   always_comb begin
-    sq_job_en  = '0;
-    sq_lanes_d = sq_lanes_q;
-    if (hdr_take && (sq_state_q == SQ_IDLE)) begin
-      sq_job_en  = hdr_lane_bit;
-      sq_lanes_d = hdr_lane_bit;
-    end else if (hdr_take) begin
-      sq_job_en  = 2'b10;
-      sq_lanes_d = 2'b11;
+    sq_whole_d = sq_whole_q;
+    if (hdr_take[0]) begin
+      sq_whole_d = !hdr[0].paired;
+    end else if (sq_state_q[0] == LS_IDLE) begin
+      sq_whole_d = 1'b0;
     end
   end
 
   // Wait for the partner of a paired lane-0 header.
   always_comb begin
     sq_wait_d = sq_wait_q;
-    if (sq_state_q == SQ_IDLE) begin
+    if (sq_state_q[0] != LS_PAIR) begin
       sq_wait_d = WAIT_W'(PairWaitCycles);
-    end else if ((sq_state_q == SQ_JOB1) && (sq_wait_q != '0)) begin
+    end else if (sq_wait_q != '0) begin
       sq_wait_d = sq_wait_q - 1'b1;
     end
   end
 
-  // Pass number: the outer pass follows the inner pass's feedback command.
+  // Pass number of lane 0: the outer pass follows the inner pass's feedback command.
   always_comb begin
     sq_outer_d = sq_outer_q;
-    if (sq_state_q == SQ_IDLE) begin
+    if (sq_state_q[0] == LS_IDLE) begin
       sq_outer_d = 1'b0;
     end else if (sq_fb_issue) begin
       sq_outer_d = 1'b1;
     end
   end
 
-  // Abort of a job lane between its header and the job's end, including an abort of its lane
+  // Abort of a lane's job between its header and its end, including an abort of its lane
   // while the header was held.
   always_comb begin
-    sq_abort_d = sq_abort_q | (abort_i & sq_lanes_q);
-    if (sq_state_q == SQ_IDLE) begin
-      sq_abort_d = '0;
-    end
-    if (hdr_take) begin
-      sq_abort_d = sq_abort_d | (hdr_abort & hdr_lane_bit);
-    end
-  end
-
-  // Queue abort of a job lane, from its header (also while held) to the job's end. It cuts the
-  // lane only while the lane's squeeze command is not yet offered (lane 0's in SQ_SQZ0, lane 1's
-  // also there) and the lane has no other error or abort; a later one leaves the job alone.
-  always_comb begin
+    sq_abort_d = sq_abort_q | (abort_i & sq_on);
     for (int unsigned l = 0; l < NLANES; l++) begin
-      sq_qab_now[l] = sq_lanes_q[l] && (sq_qab_q[l] || qab_any[sq_job_q[l].id.queue]);
-    end
-  end
-
-  always_comb begin
-    sq_qab_d = sq_qab_q | sq_qab_now;
-    if (sq_state_q == SQ_IDLE) begin
-      sq_qab_d = '0;
-    end
-    if (hdr_take) begin
-      sq_qab_d = sq_qab_d | ({NLANES{hdr_qab}} & hdr_lane_bit);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned l = 0; l < NLANES; l++) begin
-      unique case (sq_state_q)
-        SQ_DEC, SQ_KREQ, SQ_KRSP, SQ_PASS, SQ_CMD, SQ_RUN: sq_qab_win[l] = 1'b1;
-        SQ_SQZ0: sq_qab_win[l] = (l == 1);
-        default: sq_qab_win[l] = 1'b0;
-      endcase
-      // In SQ_DEC the lane's status is reset by job_start; the checks' errors come first.
-      if (sq_state_q == SQ_DEC) begin
-        sq_qab_hit[l] = sq_qab_now[l] && (sq_dec_st[l] == hce_pkg::ST_OK) && !sq_abort_q[l];
-      end else begin
-        sq_qab_hit[l] = sq_qab_now[l] && sq_qab_win[l] && !sq_qcut_q[l] && !sq_abort_q[l] &&
-                        (status_i[l] == hce_pkg::ST_OK);
+      if (sq_state_q[l] == LS_IDLE) begin
+        sq_abort_d[l] = hdr_take[l] && hdr_abort[l];
       end
-    end
-  end
-
-  // The lane took the cut status: its squeeze command reports ST_ABORTED.
-  always_comb begin
-    sq_qcut_d = sq_qcut_q;
-    for (int unsigned l = 0; l < NLANES; l++) begin
-      if (err_set_o[l] && (err_code_o[l] == QAB_CUT_STATUS) && sq_qab_hit[l]) begin
-        sq_qcut_d[l] = 1'b1;
-      end
-    end
-    if (sq_state_q == SQ_IDLE) begin
-      sq_qcut_d = '0;
     end
   end
 
@@ -452,7 +439,7 @@ module hce_pad_seq
     sq_zero_d = sq_zero_q;
     if (key_zeroize_i && sq_mac && sq_key_use) begin
       sq_zero_d = 1'b1;
-    end else if (sq_state_q == SQ_IDLE) begin
+    end else if (sq_state_q[0] == LS_IDLE) begin
       sq_zero_d = 1'b0;
     end
   end
@@ -469,16 +456,71 @@ module hce_pad_seq
   end
 
   // Configuration registers: loaded for the first pass and again for the HMAC outer pass.
-  assign sq_cfg_en = (sq_state_q == SQ_DEC) || sq_fb_issue;
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      sq_cfg_en[l] = (sq_state_q[l] == LS_DEC) || ((l == 0) && sq_fb_issue);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Queue abort of a lane's job, from its header (also while held) to the job's end. It cuts
+  // the lane only while the lane's squeeze command is not yet offered and the lane has no
+  // other error or abort; a later one leaves the job alone.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      sq_qab_now[l] = sq_on[l] && (sq_qab_q[l] || qab_any[sq_job_q[l].id.queue]);
+    end
+  end
+
+  always_comb begin
+    sq_qab_d = sq_qab_q | sq_qab_now;
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      if (sq_state_q[l] == LS_IDLE) begin
+        sq_qab_d[l] = hdr_take[l] && hdr_qab[l];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      unique case (sq_state_q[l])
+        LS_DEC, LS_KREQ, LS_KRSP, LS_PASS, LS_CMD, LS_RUN: sq_qab_win[l] = 1'b1;
+        // An offered squeeze command is never changed.
+        LS_SQZ: sq_qab_win[l] = !(sqz_hold_q && (sqz_lane_q == l[0])) && (sqz_sel != l[0]);
+        default: sq_qab_win[l] = 1'b0;
+      endcase
+      // In LS_DEC the lane's status is reset by job_start; the checks' errors come first.
+      if (sq_state_q[l] == LS_DEC) begin
+        sq_qab_hit[l] = sq_qab_now[l] && (sq_dec_st[l] == hce_pkg::ST_OK) && !sq_abort_q[l];
+      end else begin
+        sq_qab_hit[l] = sq_qab_now[l] && sq_qab_win[l] && !sq_qcut_q[l] && !sq_abort_q[l] &&
+                        (status_i[l] == hce_pkg::ST_OK);
+      end
+    end
+  end
+
+  // The lane took the cut status: its squeeze command reports ST_ABORTED.
+  always_comb begin
+    sq_qcut_d = sq_qcut_q;
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      if (err_set_o[l] && (err_code_o[l] == QAB_CUT_STATUS) && sq_qab_hit[l]) begin
+        sq_qcut_d[l] = 1'b1;
+      end
+      if (sq_state_q[l] == LS_IDLE) begin
+        sq_qcut_d[l] = 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Key register: loaded from a good response with the bytes above its length cleared; cleared
   // on zeroize, on abort and at the job's end.
   // ---------------------------------------------------------------------------------------------
-  assign sq_key_load = (sq_state_q == SQ_KRSP) && key_rsp_valid_i &&
+  assign sq_key_load = (sq_state_q[0] == LS_KRSP) && key_rsp_valid_i &&
                        (key_rsp_i.status == hce_pkg::ST_OK);
   assign sq_key_clr  = key_zeroize_i || abort_i[0] || sq_zero_q || sq_abort_q[0] ||
-                       (sq_state_q == SQ_IDLE);
+                       (sq_state_q[0] == LS_IDLE);
   assign sq_key_en = sq_key_load || sq_key_clr;
   // The response's key, its length clamped to the slot size and the bytes above it cleared.
   assign sq_klen_rsp = (key_rsp_i.len > KEY_LEN_MAX) ? KEY_LEN_MAX : key_rsp_i.len;
@@ -499,10 +541,7 @@ module hce_pad_seq
   };
   assign sq_khdr_cnt_d = sq_le_klen.cnt + CNT_LE_RATE;
 
-  // ---------------------------------------------------------------------------------------------
-  // Key request and core command
-  // ---------------------------------------------------------------------------------------------
-  assign key_req_valid_o = (sq_state_q == SQ_KREQ);
+  assign key_req_valid_o = (sq_state_q[0] == LS_KREQ);
   always_comb begin
     key_req_o      = '0;
     key_req_o.slot = sq_job_q[0].key_slot;
@@ -510,34 +549,69 @@ module hce_pad_seq
     key_req_o.lane = 1'b0;
   end
 
-  // The command names the job lanes still alive; a lane aborted while it is offered is dropped
-  // from it in the next cycle (the core takes no command in an abort cycle).
-  assign core_cmd_valid_o = (sq_state_q == SQ_CMD) && !sq_all_aborted;
+  // ---------------------------------------------------------------------------------------------
+  // Core command. The lanes in LS_CMD share one command when both get there together and none
+  // is offered yet; a command offered and not taken keeps its lanes (less an aborted one: the
+  // core takes no command in an abort cycle). A lane whose job is aborted drops out.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      cmd_want[l] = (sq_state_q[l] == LS_CMD) && !sq_abort_q[l];
+    end
+    if (cmd_hold_q != '0) begin
+      cmd_lanes = cmd_hold_q & cmd_want;
+    end else if (cmd_want[0] && !sq_whole_q) begin
+      cmd_lanes = cmd_want;
+    end else begin
+      cmd_lanes = cmd_want[0] ? 2'b01 : cmd_want;
+    end
+  end
+
+  assign core_cmd_valid_o = (cmd_lanes != '0);
+  assign cmd_fire = core_cmd_valid_o && core_cmd_ready_i;
+
   always_comb begin
     core_cmd_o            = '0;
-    core_cmd_o.alg        = sq_alive[0] ? sq_alg_q[0] : sq_alg_q[1];
-    core_cmd_o.alg_hi     = sq_alive[1] ? sq_alg_q[1] : sq_alg_q[0];
-    core_cmd_o.lanes      = sq_alive;
+    core_cmd_o.alg        = cmd_lanes[0] ? sq_alg_q[0] : sq_alg_q[1];
+    core_cmd_o.alg_hi     = cmd_lanes[1] ? sq_alg_q[1] : sq_alg_q[0];
+    core_cmd_o.lanes      = cmd_lanes;
     core_cmd_o.rate_lanes = sq_cfg_q[0].frm.blk_words;
     core_cmd_o.init       = hce_pkg::CINIT_IV;
   end
-  assign cmd_sent_o   = (sq_state_q == SQ_RUN) && !sq_all_aborted;
-  assign lanes_o      = sq_lanes_q;
-  assign aborted_o    = sq_abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_hold_q <= '0;
+    end else begin
+      cmd_hold_q <= cmd_fire ? '0 : cmd_lanes;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      cmd_sent_o[l] = (sq_state_q[l] == LS_RUN) && !sq_abort_q[l];
+    end
+  end
+  assign lanes_o   = sq_busy;
+  assign aborted_o = sq_abort_q;
 
   // ---------------------------------------------------------------------------------------------
   // Lane controls
   // ---------------------------------------------------------------------------------------------
-  assign job_start_o  = (sq_state_q == SQ_DEC);
-  assign pass_start_o = (sq_state_q == SQ_PASS);
-  assign job_run_o    = (sq_state_q != SQ_IDLE) && (sq_state_q != SQ_JOB1);
-  assign cfg_o        = sq_cfg_q;
-  assign key_o        = sq_key_q;
-  assign key_len_o    = sq_klen_q;
-  assign khdr_o       = sq_khdr_q;
-  assign khdr_cnt_o   = sq_khdr_cnt_q;
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      job_start_o[l]  = (sq_state_q[l] == LS_DEC);
+      pass_start_o[l] = (sq_state_q[l] == LS_PASS);
+    end
+  end
+  assign job_run_o = sq_busy;
+  assign cfg_o = sq_cfg_q;
+  assign key_o = sq_key_q;
+  assign key_len_o = sq_klen_q;
+  assign khdr_o = sq_khdr_q;
+  assign khdr_cnt_o = sq_khdr_cnt_q;
   assign fb_pending_o = sq_fbp_q;
-  assign idle_o       = (sq_state_q == SQ_IDLE) && !hd_valid_q;
+  assign idle_o = (sq_state_q[0] == LS_IDLE) && (sq_state_q[1] == LS_IDLE) && (hd_valid_q == '0);
 
   // Errors into the lanes (each lane keeps the first; the abort reaches the lanes directly).
   // A zeroization is applied from the next pass start or block on, never to a squeeze command
@@ -546,7 +620,7 @@ module hce_pad_seq
     for (int unsigned l = 0; l < NLANES; l++) begin
       err_set_o[l]  = 1'b0;
       err_code_o[l] = hce_pkg::ST_OK;
-      if (sq_state_q == SQ_DEC) begin
+      if (sq_state_q[l] == LS_DEC) begin
         err_set_o[l] = (sq_dec_st[l] != hce_pkg::ST_OK) || sq_abort_q[l] || sq_qab_hit[l];
         if (sq_dec_st[l] != hce_pkg::ST_OK) begin
           err_code_o[l] = sq_dec_st[l];
@@ -555,12 +629,11 @@ module hce_pad_seq
         end else begin
           err_code_o[l] = QAB_CUT_STATUS;
         end
-      end else if ((l == 0) && (sq_state_q == SQ_KRSP) && key_rsp_valid_i &&
+      end else if ((l == 0) && (sq_state_q[0] == LS_KRSP) && key_rsp_valid_i &&
                    (key_rsp_i.status != hce_pkg::ST_OK)) begin
         err_set_o[l]  = 1'b1;
         err_code_o[l] = key_rsp_i.status;
-      end else if ((l == 0) && sq_zero_q && sq_active && (sq_state_q != SQ_SQZ0) &&
-                   (sq_state_q != SQ_SQZ1)) begin
+      end else if ((l == 0) && sq_zero_q && sq_active && (sq_state_q[0] != LS_SQZ)) begin
         err_set_o[l]  = 1'b1;
         err_code_o[l] = hce_pkg::ST_KEY_ZEROIZED;
       end else if (sq_qab_hit[l]) begin
@@ -571,10 +644,27 @@ module hce_pad_seq
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Squeeze command of the lane in SQ_SQZ0 / SQ_SQZ1, built from registers
+  // Squeeze command of a lane in LS_SQZ, built from registers: lane 0 first when both wait; an
+  // offered command keeps its lane until taken.
   // ---------------------------------------------------------------------------------------------
-  assign sq_lane_sel = (sq_state_q == SQ_SQZ1);
-  assign sqz_valid_o = (sq_state_q == SQ_SQZ0) || (sq_state_q == SQ_SQZ1);
+  assign sqz_sel = sqz_hold_q ? sqz_lane_q : (sq_state_q[0] != LS_SQZ);
+  assign sqz_valid_o = (sq_state_q[sqz_sel] == LS_SQZ);
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANES; l++) begin
+      sqz_fire[l] = sqz_valid_o && sqz_ready_i && (sqz_sel == l[0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sqz_hold_q <= 1'b0;
+      sqz_lane_q <= 1'b0;
+    end else begin
+      sqz_hold_q <= sqz_valid_o && !sqz_ready_i;
+      sqz_lane_q <= sqz_sel;
+    end
+  end
 
   always_comb begin
     // Routing and length fields of the header; the rest is used by the decoder.
@@ -582,17 +672,17 @@ module hce_pad_seq
     hce_pkg::eng_job_t sj;
     /* verilator lint_on UNUSEDSIGNAL */
     hce_pkg::status_e  ss;
-    sj             = sq_job_q[sq_lane_sel];
-    ss             = status_i[sq_lane_sel];
+    sj             = sq_job_q[sqz_sel];
+    ss             = status_i[sqz_sel];
     sqz_o          = '0;
-    sqz_o.alg      = sq_alg_q[sq_lane_sel];
-    sqz_o.lane     = sq_lane_sel;
-    sqz_o.feedback = sq_sqz_fb && !sq_lane_sel;
-    sqz_o.suppress = (ss != hce_pkg::ST_OK) || sq_nop_q[sq_lane_sel];
-    sqz_o.no_state = sq_abort_q[sq_lane_sel] || (ss == hce_pkg::ST_ABORTED);
+    sqz_o.alg      = sq_alg_q[sqz_sel];
+    sqz_o.lane     = sqz_sel;
+    sqz_o.feedback = sq_sqz_fb && !sqz_sel;
+    sqz_o.suppress = (ss != hce_pkg::ST_OK) || sq_nop_q[sqz_sel];
+    sqz_o.no_state = sq_abort_q[sqz_sel] || (ss == hce_pkg::ST_ABORTED);
     sqz_o.id       = sj.id;
     sqz_o.core     = sj.core;
-    sqz_o.status   = sq_qcut_q[sq_lane_sel] ? hce_pkg::ST_ABORTED : ss;
+    sqz_o.status   = sq_qcut_q[sqz_sel] ? hce_pkg::ST_ABORTED : ss;
     if (sqz_o.suppress) begin
       sqz_o.out_len = '0;
     end else if (sqz_o.feedback || (sj.out_len == '0)) begin
@@ -607,63 +697,65 @@ module hce_pad_seq
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sq_state_q <= SQ_IDLE;
-      sq_lanes_q <= 2'b01;
-      sq_wait_q  <= '0;
-      sq_outer_q <= 1'b0;
-      sq_abort_q <= '0;
-      sq_zero_q  <= 1'b0;
-      sq_fbp_q   <= 1'b0;
-      hd_valid_q <= 1'b0;
-      hd_abort_q <= '0;
-      hd_qab_q   <= 1'b0;
-      sq_qab_q   <= '0;
-      sq_qcut_q  <= '0;
+      sq_state_q  <= '{default: LS_IDLE};
+      sq_whole_q  <= 1'b0;
+      sq_wait_q   <= '0;
+      sq_outer_q  <= 1'b0;
+      sq_abort_q  <= '0;
+      sq_zero_q   <= 1'b0;
+      sq_fbp_q    <= 1'b0;
+      sq_qab_q    <= '0;
+      sq_qcut_q   <= '0;
+      hd_valid_q  <= '0;
+      hd_abort_q  <= '0;
+      hd_qab_q    <= '0;
+      hd_older0_q <= 1'b0;
     end else begin
-      sq_state_q <= sq_state_d;
-      sq_lanes_q <= sq_lanes_d;
-      sq_wait_q  <= sq_wait_d;
-      sq_outer_q <= sq_outer_d;
-      sq_abort_q <= sq_abort_d;
-      sq_zero_q  <= sq_zero_d;
-      sq_fbp_q   <= sq_fbp_d;
-      hd_valid_q <= hd_valid_d;
-      hd_abort_q <= hd_abort_d;
-      hd_qab_q   <= hd_qab_d;
-      sq_qab_q   <= sq_qab_d;
-      sq_qcut_q  <= sq_qcut_d;
+      sq_state_q  <= sq_state_d;
+      sq_whole_q  <= sq_whole_d;
+      sq_wait_q   <= sq_wait_d;
+      sq_outer_q  <= sq_outer_d;
+      sq_abort_q  <= sq_abort_d;
+      sq_zero_q   <= sq_zero_d;
+      sq_fbp_q    <= sq_fbp_d;
+      sq_qab_q    <= sq_qab_d;
+      sq_qcut_q   <= sq_qcut_d;
+      hd_valid_q  <= hd_valid_d;
+      hd_abort_q  <= hd_abort_d;
+      hd_qab_q    <= hd_qab_d;
+      hd_older0_q <= hd_older0_d;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hd_q <= '0;
-    end else if (hd_load) begin
-      hd_q <= job_i;
+  for (genvar l = 0; l < NLANES; l++) begin : gen_lane_reg
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hd_q[l] <= '0;
+      end else if (hd_load[l]) begin
+        hd_q[l] <= job_i;
+      end
     end
-  end
 
-  for (genvar l = 0; l < NLANES; l++) begin : gen_job_reg
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         sq_job_q[l] <= '0;
-      end else if (sq_job_en[l]) begin
-        sq_job_q[l] <= hdr;
+      end else if (hdr_take[l]) begin
+        sq_job_q[l] <= hdr[l];
       end
     end
-  end : gen_job_reg
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sq_cfg_q <= '0;
-      sq_alg_q <= {hce_pkg::CALG_SHA256, hce_pkg::CALG_SHA256};
-      sq_nop_q <= '0;
-    end else if (sq_cfg_en) begin
-      sq_cfg_q <= sq_dec_cfg;
-      sq_alg_q <= sq_dec_alg;
-      sq_nop_q <= sq_dec_nop;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sq_cfg_q[l] <= '0;
+        sq_alg_q[l] <= hce_pkg::CALG_SHA256;
+        sq_nop_q[l] <= 1'b0;
+      end else if (sq_cfg_en[l]) begin
+        sq_cfg_q[l] <= sq_dec_cfg[l];
+        sq_alg_q[l] <= sq_dec_alg[l];
+        sq_nop_q[l] <= sq_dec_nop[l];
+      end
     end
-  end
+  end : gen_lane_reg
 
   // The key is secret: it is reset, and cleared as soon as the job no longer needs it.
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,21 +1,21 @@
 // Squeeze and output unit of one engine.
 //
-// Function: pairs each output request (hce_pkg::sqz_cmd_t, in pass order) with the final
-// state of its pass, captured in the core_sqz handshake cycle (SHA-2 chaining words, per
-// 32-bit half for each SHA-224/256 lane, or the Keccak rate lanes), so the core may start its
-// next pass or, where an XOF needs more (core_sqz_more_o, from a register), permute again at
-// once. The bytes leave as 8-byte ebeat_t beats on the output stream, or on the digest
-// feedback stream (feedback = 1): SHA-2 words big-endian (FIPS 180-4, section 3.1), Keccak
-// lanes little-endian (FIPS 202, section B.1), truncated to out_len (0: the digest size).
-// One eng_sts_t follows a lane's last beat (none for feedback). suppress = 1 takes the state
-// and sends only the status. A parity error sends no bytes (an open stream is closed with a
-// one-byte last beat; feedback beats are sent poisoned) and the lane's next status is
-// ST_STATE_PARITY. abort_i[l] ends every held request of job lane l with ST_ABORTED and
-// zeroizes the capture halves of that lane (both halves hold lane 0's state outside
-// SHA-224/256); an offered beat or status stays until taken. A request with no_state (its lane
-// was aborted) is not paired with a pass.
-// Latency: first beat two cycles after the capture; a request becomes current one cycle
-// before it may capture. Handshakes: valid/ready on every port.
+// Function: pairs each output request (hce_pkg::sqz_cmd_t; one queue per job lane, in that
+// lane's pass order) with the final state of its pass, captured in the core_sqz handshake cycle
+// (SHA-2 chaining words, per 32-bit half for each SHA-224/256 lane, or the Keccak rate lanes),
+// so the core may start its next pass or permute again at once (core_sqz_more_o, a register).
+// A SHA-224/256 request goes once its lane's half is captured, whichever lane's comes first; any
+// other (lane 0) request once the lane-1 requests queued before it have gone. Bytes leave as
+// 8-byte ebeat_t beats on the output or the feedback stream (feedback = 1): SHA-2 words
+// big-endian (FIPS 180-4, section 3.1), Keccak lanes little-endian (FIPS 202, section B.1),
+// truncated to out_len (0: the digest size); one eng_sts_t after a lane's last beat (none for
+// feedback). suppress = 1 takes the state and sends only the status; no_state = 1 takes none.
+// A parity error sends no bytes (an open stream is closed with a one-byte last beat; feedback
+// beats are sent poisoned) and the lane's next status is ST_STATE_PARITY. abort_i[l] ends every
+// held request of job lane l with ST_ABORTED and zeroizes the capture halves of that lane (both
+// halves hold lane 0's state outside SHA-224/256); an offered beat or status stays until taken.
+// Latency: first beat two cycles after the capture (a SHA-224/256 request becomes current in
+// its capture cycle, another one cycle before it may capture). Handshakes: valid/ready.
 
 `default_nettype none
 
@@ -83,12 +83,29 @@ module hce_squeeze #(
   sqz_state_e state_q;
   sqz_state_e state_d;
 
-  // Request queue
-  logic fifo_wr_ready;
-  logic fifo_rd_valid;
-  logic fifo_pop;
-  sqz_cmd_t fifo_head;
-  logic [LEVEL_W-1:0] fifo_level;
+  // Request queues, one per job lane. A lane-0 request carries the count of lane-1 requests
+  // queued before it (stamp), so that a request that is not SHA-224/256 goes only after them.
+  localparam int unsigned STAMP_W = LEVEL_W + 1;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    sqz_cmd_t           cmd;
+  } sqz_entry_t;
+
+  logic [NL-1:0] fifo_wr_ready;
+  logic [NL-1:0] fifo_rd_valid;
+  logic [NL-1:0] fifo_pop;
+  logic [NL-1:0] fifo_push;
+  sqz_entry_t [NL-1:0] fifo_entry;
+  sqz_entry_t [NL-1:0] fifo_out;
+  sqz_cmd_t [NL-1:0] fifo_head;
+  logic [NL-1:0][LEVEL_W-1:0] fifo_level;
+  logic [STAMP_W-1:0] lane1_push_q;  // lane-1 requests queued, modulo 2^STAMP_W
+  logic [STAMP_W-1:0] lane1_pop_q;  // lane-1 requests taken out
+  logic [NL-1:0] head_w32;  // the head request is SHA-224/256
+  logic [NL-1:0] head_go;  // the head request may become current
+  logic sel_lane;  // lane whose head becomes current
+  sqz_cmd_t sel_head;
 
   // Current request (its core field is not used: the status reports CoreIndex)
   /* verilator lint_off UNUSEDSIGNAL */
@@ -111,10 +128,8 @@ module hce_squeeze #(
   logic abort_any;  // an abort of either lane in this cycle
   logic abort_cur;  // this cycle's abort ends the current request
   logic stream_open_q;  // beats sent without the last one
-  logic [NL-1:0][LEVEL_W-1:0] queued_q;  // queued requests per job lane
   logic [NL-1:0][LEVEL_W-1:0] abort_cnt_q;  // queued requests that still end as aborted
-  logic head_aborted;  // the queue's head ends as aborted
-  logic fifo_push;
+  logic [NL-1:0] head_aborted;  // the lane's head ends as aborted
 
   // Capture register
   logic [CAP_N-1:0][LANE_W-1:0] cap_q;
@@ -149,53 +164,75 @@ module hce_squeeze #(
   logic start_cur;  // a request becomes current
 
   // ---------------------------------------------------------------------------------------
-  // Request queue
+  // Request queues. No request enters or leaves in an abort cycle.
   // ---------------------------------------------------------------------------------------
-  hce_fifo_sync #(
-      .Width($bits(sqz_cmd_t)),
-      .Depth(CmdDepth)
-  ) u_cmd_fifo (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clr_i     (1'b0),
-      .wr_valid_i(fifo_push),
-      .wr_ready_o(fifo_wr_ready),
-      .wr_data_i (pad_sqz_cmd_i),
-      .rd_valid_o(fifo_rd_valid),
-      .rd_ready_i(fifo_pop),
-      .rd_data_o (fifo_head),
-      .level_o   (fifo_level)
-  );
-
   assign abort_any = abort_i != '0;
-  assign pad_sqz_cmd_ready_o = fifo_wr_ready && !abort_any;
-  assign fifo_push = pad_sqz_cmd_valid_i && !abort_any;
+  assign pad_sqz_cmd_ready_o = fifo_wr_ready[pad_sqz_cmd_i.lane] && !abort_any;
 
-  assign start_cur = (state_q == S_IDLE) && fifo_rd_valid && !abort_any;
+  for (genvar l = 0; l < NL; l++) begin : gen_queue
+    assign fifo_push[l]        = pad_sqz_cmd_valid_i && (pad_sqz_cmd_i.lane == l[0]) && !abort_any;
+    assign fifo_entry[l].cmd   = pad_sqz_cmd_i;
+    assign fifo_entry[l].stamp = lane1_push_q;
+    assign fifo_head[l]        = fifo_out[l].cmd;
 
-  // The queue's level is not needed: the per-lane counts above replace it.
-  logic unused_level;
-  assign unused_level = ^fifo_level;
-  assign fifo_pop = start_cur;
-  assign head_aborted = fifo_head.no_state || (abort_cnt_q[fifo_head.lane] != '0);
+    hce_fifo_sync #(
+        .Width($bits(sqz_entry_t)),
+        .Depth(CmdDepth)
+    ) u_cmd_fifo (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clr_i     (1'b0),
+        .wr_valid_i(fifo_push[l]),
+        .wr_ready_o(fifo_wr_ready[l]),
+        .wr_data_i (fifo_entry[l]),
+        .rd_valid_o(fifo_rd_valid[l]),
+        .rd_ready_i(fifo_pop[l]),
+        .rd_data_o (fifo_out[l]),
+        .level_o   (fifo_level[l])
+    );
 
-  // Requests queued per job lane, so that a lane abort knows how many of them it ends (counted,
-  // not searched). No request enters or leaves in an abort cycle.
+    assign head_w32[l] = (fifo_head[l].alg == CALG_SHA224) || (fifo_head[l].alg == CALG_SHA256);
+    assign head_aborted[l] = fifo_head[l].no_state || (abort_cnt_q[l] != '0);
+    assign fifo_pop[l] = start_cur && (sel_lane == l[0]);
+  end : gen_queue
+
+  // The stamp of a lane-1 entry is not used.
+  logic [STAMP_W-1:0] unused_stamp1;
+  assign unused_stamp1 = fifo_out[1].stamp;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_q <= '0;
+      lane1_push_q <= '0;
+      lane1_pop_q  <= '0;
     end else begin
-      for (int unsigned l = 0; l < NL; l++) begin
-        if (fifo_push && fifo_wr_ready && (pad_sqz_cmd_i.lane == l[0]) &&
-            !(fifo_pop && (fifo_head.lane == l[0]))) begin
-          queued_q[l] <= queued_q[l] + 1'b1;
-        end else if (fifo_pop && (fifo_head.lane == l[0]) &&
-                     !(fifo_push && fifo_wr_ready && (pad_sqz_cmd_i.lane == l[0]))) begin
-          queued_q[l] <= queued_q[l] - 1'b1;
-        end
+      if (fifo_push[1] && fifo_wr_ready[1]) begin
+        lane1_push_q <= lane1_push_q + 1'b1;
+      end
+      if (fifo_pop[1]) begin
+        lane1_pop_q <= lane1_pop_q + 1'b1;
       end
     end
   end
+
+  // A head goes when it ends as aborted (no state to take); a SHA-224/256 head once its lane's
+  // half is captured (or in its capture cycle), so that one lane's request never waits behind
+  // the other lane's; any other head (lane 0 only) once the lane-1 requests queued before it
+  // have gone, as their states come first from the core. Lane 0 first when both may go.
+  always_comb begin
+    for (int unsigned l = 0; l < NL; l++) begin
+      if (head_aborted[l]) begin
+        head_go[l] = fifo_rd_valid[l];
+      end else if (head_w32[l]) begin
+        head_go[l] = fifo_rd_valid[l] && (cap_full_q[l] || cap_set[l]);
+      end else begin
+        head_go[l] = fifo_rd_valid[l] && (l == 0) && (lane1_pop_q == fifo_out[0].stamp);
+      end
+    end
+  end
+
+  assign sel_lane  = !head_go[0];
+  assign sel_head  = fifo_head[sel_lane];
+  assign start_cur = (state_q == S_IDLE) && (head_go != '0) && !abort_any;
 
   // ---------------------------------------------------------------------------------------
   // Digest sizes (FIPS 180-4, section 1; FIPS 202, section 6.1: d = c / 2 = 100 - 4 x rate
@@ -335,7 +372,7 @@ module hce_squeeze #(
     unique case (state_q)
       S_IDLE: begin
         if (start_cur) begin
-          state_d = head_aborted ? S_STS : S_WAIT;
+          state_d = head_aborted[sel_lane] ? S_STS : S_WAIT;
         end
       end
       S_WAIT: begin
@@ -474,7 +511,7 @@ module hce_squeeze #(
     if (!rst_ni) begin
       cur_q <= '0;
     end else if (start_cur) begin
-      cur_q <= fifo_head;
+      cur_q <= sel_head;
     end
   end
 
@@ -487,7 +524,7 @@ module hce_squeeze #(
       beat_idx_q <= '0;
       first_q    <= 1'b0;
     end else if (start_cur) begin
-      rem_q      <= sha2_out_bytes(fifo_head.alg, fifo_head.out_len);
+      rem_q      <= sha2_out_bytes(sel_head.alg, sel_head.out_len);
       cap_rem_q  <= '0;
       sent_q     <= '0;
       beat_idx_q <= '0;
@@ -568,7 +605,7 @@ module hce_squeeze #(
     if (!rst_ni) begin
       aborted_q <= 1'b0;
     end else if (start_cur) begin
-      aborted_q <= head_aborted;
+      aborted_q <= head_aborted[sel_lane];
     end else if (abort_cur) begin
       aborted_q <= 1'b1;
     end else if ((state_q == S_STS) && (cur_q.feedback || sts_fire)) begin
@@ -582,15 +619,15 @@ module hce_squeeze #(
     end else begin
       for (int unsigned l = 0; l < NL; l++) begin
         if (abort_i[l]) begin
-          abort_cnt_q[l] <= queued_q[l];
-        end else if (start_cur && (fifo_head.lane == l[0]) && (abort_cnt_q[l] != '0)) begin
+          abort_cnt_q[l] <= fifo_level[l];
+        end else if (fifo_pop[l] && (abort_cnt_q[l] != '0)) begin
           abort_cnt_q[l] <= abort_cnt_q[l] - 1'b1;
         end
       end
     end
   end
 
-  assign idle_o = (state_q == S_IDLE) && !fifo_rd_valid && (cap_full_q == '0) &&
+  assign idle_o = (state_q == S_IDLE) && (fifo_rd_valid == '0) && (cap_full_q == '0) &&
                   (abort_cnt_q == '0) && !aborted_q && (zero_pend_q == '0);
 
 endmodule

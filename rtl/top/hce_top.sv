@@ -110,9 +110,9 @@ module hce_top #(
   localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
   localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core lane (dispatcher, retire)
   localparam int unsigned PairWaitCycles = 64;  // longest wait of a lone dual-lane job
-  // The engine runs one job at a time (a whole-core job, a lone paired header with the other
-  // lane idle, or a pair of two consecutive headers): it takes no lone paired header for one
-  // lane while the other lane runs, so the dispatcher sends pairs and whole-core jobs only.
+  // The engine starts a lane's job beside the other lane's job only once its core joins a lane
+  // pass to a running one; until then it runs a whole-core job, a lone paired header with the
+  // other lane idle, or a pair, and the dispatcher sends pairs and whole-core jobs only.
   localparam bit EngLaneJobs = 1'b0;
   // Bridge FIFO depths: 2 x CoreMaxJobs headers, and the crossing round trip at one engine
   // beat per eclk cycle for data and returns (doc/disp.rst, "Engine bridge").
@@ -605,7 +605,8 @@ module hce_top #(
     );
 
     hce_engine #(
-        .CoreIndex(c)
+        .CoreIndex(c),
+        .LaneJobs (EngLaneJobs)
     ) u_engine (
         .clk_i           (eclk_i),
         .rst_ni          (e_rst_n),
