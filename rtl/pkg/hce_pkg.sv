@@ -358,6 +358,46 @@ package hce_pkg;
     logic              msg_last;  // the block that this word ends is the pass's final block
   } blk_word_t;
 
+  // Per-lane jobs in a dual-lane core (unified core specification, "Per-lane jobs"): a
+  // SHA-224/256 command with lanes 2'b01 or 2'b10 is one job lane's pass. When its lane is not
+  // live in the running SHA-224/256 pass, it joins that pass at its next block boundary (its
+  // half starts from its own IV, midstate or restored value); otherwise it waits for the
+  // running pass to end. Each lane's words follow that lane's words of its previous pass, and
+  // each lane's final state is offered alone (core_sqz_lanes_o) when its final block ends.
+
+  // SHA-2 chaining value of one pass in one cycle, from the chain and tree sequencer's midstate
+  // register into the core's second chaining register set (CINIT_MIDSTATE). 64-bit modes: word
+  // k is H_k and lanes is 2'b01. SHA-224/256: word k holds lane 0's H_k in bits 31:0 and lane
+  // 1's in bits 63:32, and lanes names the job lanes whose half is loaded.
+  localparam int unsigned CORE_CHAIN_WORDS = 8;
+  typedef struct packed {
+    logic [CORE_CHAIN_WORDS-1:0][LANE_W-1:0] h;
+    logic [1:0]                              lanes;
+  } core_mid_t;
+
+  // One whole padded block in one cycle, from the chain and tree sequencer into the core's block
+  // buffer, in the buffer's entry layout: SHA-384/512 entry i is W[i], Keccak entry i is lane i
+  // of the rate (entries at and above the rate are ignored), SHA-224/256 entry i holds lane 0's
+  // W[i] in bits 31:0 and lane 1's W[i] in bits 63:32 (entries 16 to 20 ignored). lanes names
+  // the job lanes whose block this carries (2'b01 in 64-bit modes); msg_last[l] marks lane l's
+  // final block of the pass.
+  typedef struct packed {
+    logic [MAX_RATE_LANES-1:0][LANE_W-1:0] data;
+    logic [1:0]                            lanes;
+    logic [1:0]                            msg_last;
+  } core_blk_t;
+
+  // Parity error report of one core to the RAS unit (a pulse with a valid bit), one per job
+  // lane and pass: the first failing word. group is a par_grp_e value (RAS unit section);
+  // addr is the error word's address field of the RAS unit specification, "Error sources"
+  // (word or lane index, with the upper-half bit of the group); lanes names the job lanes the
+  // error ends (both for a bank lane in SHA-224/256 mode; 2'b01 in other modes).
+  typedef struct packed {
+    logic [2:0]  group;
+    logic [1:0]  lanes;
+    logic [15:0] addr;
+  } core_par_err_t;
+
   // Output request, from the framing unit to the squeeze unit, one per pass that produces
   // bytes: either the job's output (to the write DMA) or a digest fed back to the framing unit
   // (HMAC inner hash, hashed long key).
