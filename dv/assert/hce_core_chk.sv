@@ -1,25 +1,23 @@
-// Checker of the unified hash core's ports: framing unit to core, core to squeeze unit.
+// Checker of the unified hash core's ports: framing unit and sequencer to core, core to squeeze.
 //
-// Function: valid/ready rules (hce_hs_chk) on the pass command, block word, midstate and
-// context restore ports; pass commands well formed (Keccak rate 9, 13, 17, 18 or 21 lanes, a
-// lane mask that is not empty, lane 1 only with SHA-224/256 in both halves); block words only
-// after their pass
-// command; block framing of the shared package (blk_last exactly on word 8 of a SHA-224/256
-// lane block, word 16 of a SHA-384/512 block, word rate_lanes of a Keccak block, msg_last only
-// with blk_last, words only for a lane of the pass, none after the lane's final block); the
-// final state held and stable until the squeeze unit takes it (an abort or zeroization may
-// withdraw it), both halves and a legal rate for a Keccak state, a further permutation
-// only for a Keccak state; a parity error only after an injection; control outputs known.
-// Written from the port comments of hce_core and the shared package, not from the core's
-// internals: the words belong to the oldest accepted command whose final blocks have not all
-// been sent; an aborted lane ends its pass's words (any abort cycle is exempt from the word
-// and command rules). Pass overlap, from the core's pass registers: the waiting pass's
-// configuration is written only while it is empty and the running pass's only when no pass
-// runs or is offered; a pass is promoted only from the waiting configuration; an offered
-// previous state and the running pass share the word size and never overlap a Keccak pass;
-// the rounds stop only while such an offer's IV is owed; covers of the overlapped SHA-2 and
-// Keccak starts, a dual-lane overlap, a lone lane-1 pass, a lane abort of one half and of the
-// waiting pass. Input-only; bound by dv/assert/hce_core_bind.sv. Latency, handshakes: none.
+// Function: valid/ready rules (hce_hs_chk) on the pass command, block word, block load,
+// midstate and context restore ports; pass commands well formed (Keccak rate 9, 13, 17, 18 or
+// 21 lanes, a lane mask that is not empty, lane 1 only with SHA-224/256 in both halves); per
+// job lane, block words and block loads only after a pass command with that lane, block
+// framing (blk_last exactly on word 8 of a SHA-224/256 lane block, word 16 of a SHA-384/512
+// block, word rate_lanes of a Keccak block, msg_last only with blk_last, a block load only at a
+// block boundary), lane 1 only in a SHA-224/256 pass; the final state held and stable until
+// taken (an abort or zeroization may withdraw it), taken halves within the offer; a parity
+// error only after an injection; control outputs known. Written from the port comments and the
+// core specification, not from the core's internals: a lane's words belong to the oldest
+// accepted command with that lane whose final block of the lane has not been sent; abort_i[l]
+// ends every pass of lane l (a whole-core pass is lane 0's). From the core's pass registers:
+// the waiting configuration written only while empty, the running one only on an idle core,
+// promotion only from the waiting one; an offered previous state never in a running half
+// unless its initial value is owed; the rounds stop only while a value is owed; the second
+// chaining set read only where full and written only where empty; a join only of lanes that
+// do not run. Covers of overlaps, joins, loads and lane aborts. Input-only; bound by
+// dv/assert/hce_core_bind.sv. Latency, handshakes: none.
 
 `default_nettype none
 
@@ -37,14 +35,18 @@ module hce_core_chk (
     input wire logic sqz_valid_i,
     input wire logic sqz_ready_i,
     input wire logic sqz_more_i,
+    input wire logic [1:0] sqz_taken_i,
     input wire logic [1:0] sqz_lanes_i,
     input wire logic sqz_keccak_i,
     input wire logic [hce_pkg::LANE_IDX_W-1:0] sqz_rate_i,
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] sqz_state_i,
-    // Midstate and context restore words
+    // Midstate and block loads, context restore words
     input wire logic mid_valid_i,
     input wire logic mid_ready_i,
-    input wire hce_core_pkg::core_state_word_t mid_word_i,
+    input wire hce_pkg::core_mid_t mid_i,
+    input wire logic blk_valid_i,
+    input wire logic blk_ready_i,
+    input wire hce_pkg::core_blk_t blk_i,
     input wire logic ctx_valid_i,
     input wire logic ctx_ready_i,
     input wire hce_core_pkg::core_state_word_t ctx_word_i,
@@ -53,6 +55,7 @@ module hce_core_chk (
     input wire logic zeroize_i,
     input wire logic idle_i,
     input wire logic ras_inj_valid_i,
+    input wire hce_pkg::par_inj_t par_inj_i,  // register parity injection command
     input wire logic ras_parity_err_i,
     // Pass registers of the core (internal signals, bound by name)
     input wire logic cur_load_i,  // the command loads the running pass (idle core)
@@ -62,7 +65,13 @@ module hce_core_chk (
     input wire logic nxt_valid_i,  // the waiting configuration holds a pass
     input wire logic [1:0] nxt_lanes_i,  // its lanes
     input wire logic off_valid_i,  // a previous SHA-2 state is offered
-    input wire logic iv_pend_i,  // the running pass's IV is owed to the chaining registers
+    input wire logic [1:0] off_lanes_i,  // ... its halves
+    input wire logic [1:0] iv_pend_i,  // halves whose initial value is owed to the chaining regs
+    input wire logic [1:0] set_full_i,  // second chaining set halves that hold a value
+    input wire logic [1:0] set_fill_i,  // ... written in this cycle (a whole value)
+    input wire logic [1:0] set_take_i,  // ... read by this cycle's block start
+    input wire logic join_i,  // a job lane joins the running pass
+    input wire logic [1:0] fin_lanes_i,  // running lanes whose final block is in the bank
     input wire logic stall_i,  // the SHA-2 rounds stop
     input wire logic run_keccak_i,  // the running pass is Keccak
     input wire logic run_w32_i,  // the running pass is SHA-224/256
@@ -83,49 +92,57 @@ module hce_core_chk (
     logic [LANE_IDX_W-1:0] rate;    // Keccak rate in lanes
   } pass_t;
 
-  localparam int unsigned Depth = 4;  // pass commands the checker can hold ahead of words
+  localparam int unsigned Depth = 4;  // pass commands the checker can hold per lane
   localparam int unsigned PtrW = 2;
 
-  logic kill;  // any abort bit or a zeroization
-  logic [1:0] lane_abort_q;  // lanes of the current pass ended by an abort
-  logic [1:0] ab_seen_q;  // lanes aborted since the last pass command: their words are dropped
+  // The words of job lane l belong to the oldest accepted command with lane l whose final
+  // block of that lane has not been sent (per-lane jobs: the two lanes' passes are independent;
+  // a whole-core pass is lane 0's). abort_i[l] ends every pass of lane l, running or waiting;
+  // a zeroization ends every pass.
+  logic kill;  // any abort bit or a zeroization (handshake rules exempt)
+  logic [1:0] lane_kill;  // lanes whose passes end in this cycle
+  logic [1:0] ab_seen_q;  // lanes aborted since their last pass command: their words drop
   logic word_chk;  // the accepted word is subject to the pass rules
   logic cmd_fire;
   logic word_fire;
+  logic blk_fire;
   logic sqz_fire;
   pass_t cmd_pass;
-  pass_t pass_q[Depth];  // accepted commands whose passes have not ended
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [PtrW-1:0] rd_ptr_q;
-  logic [PtrW:0] count_q;
-  logic cur_v;  // a pass whose words flow (or are due)
-  pass_t cur;
-  logic [1:0] lane_fin_q;  // lanes of the current pass that sent their final
-  logic [1:0] lane_fin_d;  // block
-  logic pass_end;
+  pass_t pass_q[2][Depth];  // per lane: accepted commands whose lane has not ended
+  logic [1:0][PtrW-1:0] wr_ptr_q;
+  logic [1:0][PtrW-1:0] rd_ptr_q;
+  logic [1:0][PtrW:0] count_q;
+  logic [1:0] cur_v;  // lane l has a pass whose words flow (or are due)
+  pass_t [1:0] cur;
+  logic [1:0] lane_end;  // lane l's final block is sent in this cycle
   logic word_lane;
   logic [1:0][CntW-1:0] word_cnt_q;  // words of the block in progress, per lane
   logic [CntW-1:0] words_per_blk;
+  logic [1:0] blk_lanes;  // lanes of a whole block load
   logic inj_seen_q;
 
   assign kill      = (abort_i != '0) || zeroize_i;
+  assign lane_kill = zeroize_i ? 2'b11 : abort_i;
   assign cmd_fire  = cmd_valid_i && cmd_ready_i;
   assign word_fire = word_valid_i && word_ready_i;
+  assign blk_fire  = blk_valid_i && blk_ready_i;
   assign sqz_fire  = sqz_valid_i && sqz_ready_i;
-  assign cur_v     = count_q != '0;
-  assign cur       = pass_q[rd_ptr_q];
-  assign word_lane = cur.w32 ? word_i.lane : 1'b0;
-  // Words of a lane aborted since the last command may still be offered (left in the framing
-  // unit's buffer) and are dropped by the core: the pass rules skip them.
-  assign word_chk  = word_fire && !kill && !ab_seen_q[word_i.lane];
+  assign word_lane = word_i.lane;
+  assign blk_lanes = blk_i.lanes & ~ab_seen_q & ~lane_kill;
+  for (genvar l = 0; l < 2; l++) begin : gen_cur
+    assign cur_v[l] = count_q[l] != '0;
+    assign cur[l]   = pass_q[l][rd_ptr_q[l]];
+  end
+  // Words of a lane aborted since its last command may still be offered (left in the framing
+  // unit's buffer) and are dropped by the core: the pass rules skip them, and the words of a
+  // lane in its abort cycle.
+  assign word_chk = word_fire && !lane_kill[word_i.lane] && !ab_seen_q[word_i.lane];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ab_seen_q <= '0;
-    end else if (abort_i != '0) begin
-      ab_seen_q <= ab_seen_q | abort_i;
-    end else if (cmd_fire) begin
-      ab_seen_q <= '0;
+    end else begin
+      ab_seen_q <= (ab_seen_q & ~(cmd_fire ? cmd_i.lanes : 2'b00)) | lane_kill;
     end
   end
 
@@ -137,94 +154,70 @@ module hce_core_chk (
   end
 
   always_comb begin
-    if (cur.keccak) begin
-      words_per_blk = CntW'(cur.rate);
-    end else if (cur.w32) begin
+    if (cur[word_lane].keccak) begin
+      words_per_blk = CntW'(cur[word_lane].rate);
+    end else if (cur[word_lane].w32) begin
       words_per_blk = CntW'(8);
     end else begin
       words_per_blk = CntW'(16);
     end
   end
 
-  // Final blocks seen per lane; the pass ends when every lane of it has sent its final block.
+  // A lane's pass ends with its final block (a word with msg_last, or a block load).
   always_comb begin
-    lane_fin_d = lane_fin_q;
-    if (word_fire && !ab_seen_q[word_i.lane] && cur_v && word_i.blk_last && word_i.msg_last) begin
-      lane_fin_d[word_lane] = 1'b1;
+    lane_end = '0;
+    if (word_chk && cur_v[word_lane] && word_i.blk_last && word_i.msg_last) begin
+      lane_end[word_lane] = 1'b1;
+    end
+    if (blk_fire) begin
+      lane_end = lane_end | (blk_lanes & blk_i.msg_last & cur_v);
     end
   end
 
-  assign pass_end = cur_v && ((lane_fin_d | lane_abort_q | ~cur.lanes) == 2'b11);
-
-  // A lane abort that leaves the other lane of a SHA-224/256 pass running ends only that
-  // lane's words; any other abort ends the pass (the model's simplification: an abort of
-  // lane 1 during a whole-core pass is treated as ending it as well, so the rules below are
-  // not checked for the rest of such a pass).
-  logic part_abort;
-  assign part_abort = (abort_i != '0) && !zeroize_i && cur_v && cur.w32 && (cur.lanes == 2'b11) &&
-                      ((abort_i | lane_abort_q | lane_fin_q) != 2'b11);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_abort_q <= '0;
-    end else if (pass_end || !cur_v || (kill && !part_abort)) begin
-      lane_abort_q <= '0;
-    end else if (part_abort) begin
-      lane_abort_q <= lane_abort_q | abort_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q   <= '0;
-      rd_ptr_q   <= '0;
-      count_q    <= '0;
-      lane_fin_q <= '0;
-    end else if (kill && !part_abort) begin
-      wr_ptr_q   <= '0;
-      rd_ptr_q   <= '0;
-      count_q    <= '0;
-      lane_fin_q <= '0;
-    end else begin
-      lane_fin_q <= pass_end ? 2'b00 : lane_fin_d;
-      if (cmd_fire) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
-      end
-      if (pass_end) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
-      count_q <= count_q + (PtrW + 1)'(cmd_fire) - (PtrW + 1)'(pass_end);
-    end
-  end
-
-  // Payload registers of the command queue (no reset: read only while counted).
-  always_ff @(posedge clk_i) begin
-    if (cmd_fire) begin
-      pass_q[wr_ptr_q] <= cmd_pass;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_cnt_q <= '0;
-    end else if (kill && !part_abort) begin
-      word_cnt_q <= '0;
-    end else begin
-      // In a lane abort's cycle the other lane's word still counts.
-      for (int unsigned l = 0; l < 2; l++) begin
-        if (part_abort && abort_i[l]) begin
-          word_cnt_q[l] <= '0;
-        end else if (word_fire && !ab_seen_q[word_i.lane] && (word_lane == l[0])) begin
-          word_cnt_q[l] <= word_i.blk_last ? '0 : word_cnt_q[l] + 1'b1;
+  for (genvar l = 0; l < 2; l++) begin : gen_queue
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_ptr_q[l] <= '0;
+        rd_ptr_q[l] <= '0;
+        count_q[l]  <= '0;
+      end else if (lane_kill[l]) begin
+        wr_ptr_q[l] <= '0;
+        rd_ptr_q[l] <= '0;
+        count_q[l]  <= '0;
+      end else begin
+        if (cmd_fire && cmd_i.lanes[l]) begin
+          wr_ptr_q[l] <= wr_ptr_q[l] + 1'b1;
         end
+        if (lane_end[l]) begin
+          rd_ptr_q[l] <= rd_ptr_q[l] + 1'b1;
+        end
+        count_q[l] <= count_q[l] + (PtrW + 1)'(cmd_fire && cmd_i.lanes[l]) -
+                      (PtrW + 1)'(lane_end[l]);
       end
     end
-  end
+
+    // Payload registers of the command queue (no reset: read only while counted).
+    always_ff @(posedge clk_i) begin
+      if (cmd_fire && cmd_i.lanes[l]) begin
+        pass_q[l][wr_ptr_q[l]] <= cmd_pass;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        word_cnt_q[l] <= '0;
+      end else if (lane_kill[l]) begin
+        word_cnt_q[l] <= '0;
+      end else if (word_chk && (word_lane == l[0])) begin
+        word_cnt_q[l] <= word_i.blk_last ? '0 : word_cnt_q[l] + 1'b1;
+      end
+    end
+  end : gen_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inj_seen_q <= 1'b0;
-    end else if (ras_inj_valid_i) begin
+    end else if (ras_inj_valid_i || par_inj_i.armed) begin
       inj_seen_q <= 1'b1;
     end
   end
@@ -255,20 +248,30 @@ module hce_core_chk (
   );
 
   hce_hs_chk #(
-      .Width($bits(hce_core_pkg::core_state_word_t))
+      .Width($bits(core_mid_t))
   ) u_mid_hs_chk (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (hs_rst_n),
       .valid_i(mid_valid_i),
       .ready_i(mid_ready_i),
-      .data_i (mid_word_i)
+      .data_i (mid_i)
+  );
+
+  hce_hs_chk #(
+      .Width($bits(core_blk_t))
+  ) u_blk_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (hs_rst_n),
+      .valid_i(blk_valid_i),
+      .ready_i(blk_ready_i),
+      .data_i (blk_i)
   );
 
   hce_hs_chk #(
       .Width($bits(hce_core_pkg::core_state_word_t))
   ) u_ctx_hs_chk (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (hs_rst_n),
       .valid_i(ctx_valid_i),
       .ready_i(ctx_ready_i),
       .data_i (ctx_word_i)
@@ -294,17 +297,31 @@ module hce_core_chk (
 
   a_cmd_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      cmd_fire && !kill |-> count_q < (PtrW + 1)'(Depth) || pass_end)
-  else $error("more than %0d pass commands accepted ahead of their block words", Depth);
+      cmd_fire && !kill |->
+      (!cmd_i.lanes[0] || count_q[0] < (PtrW + 1)'(Depth) || lane_end[0]) &&
+      (!cmd_i.lanes[1] || count_q[1] < (PtrW + 1)'(Depth) || lane_end[1]))
+  else $error("more than %0d pass commands of a lane accepted ahead of their words", Depth);
 
   // Block framing.
   a_word_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) word_chk |-> cur_v)
-  else $error("block word accepted with no pass command before it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      word_chk |-> cur_v[word_lane])
+  else $error("block word of lane %0d accepted with no pass command before it", word_lane);
+
+  a_word_lane_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      word_chk && cur_v[word_lane] && word_lane |-> cur[1].w32)
+  else $error("block word of lane 1 for a whole-core pass");
+
+  a_blk_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      blk_fire |-> ((blk_lanes & ~cur_v) == '0) &&
+                   (!blk_lanes[0] || word_cnt_q[0] == '0) && (!blk_lanes[1] || word_cnt_q[1] == '0))
+  else $error("block load for lanes %b with no pass or inside a word-built block", blk_lanes);
 
   a_blk_last_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      word_chk && cur_v |->
+      word_chk && cur_v[word_lane] |->
       (word_i.blk_last == ((word_cnt_q[word_lane] + 1'b1) == words_per_blk)))
   else
     $error(
@@ -319,15 +336,6 @@ module hce_core_chk (
       word_fire && word_i.msg_last |-> word_i.blk_last)
   else $error("msg_last on a word that does not end a block");
 
-  a_word_lane_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      word_chk && cur_v |-> cur.lanes[word_lane])
-  else $error("block word of lane %0d, which is not in the pass", word_lane);
-
-  a_lane_words_after_final :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      word_chk && cur_v |-> !lane_fin_q[word_lane])
-  else $error("block word of lane %0d after that lane's final block", word_lane);
 
   // Final state offered to the squeeze unit.
   // An abort or zeroization in the next cycle may withdraw the state at once.
@@ -336,14 +344,32 @@ module hce_core_chk (
       sqz_valid_i && !sqz_ready_i && !kill |=> sqz_valid_i || kill)
   else $error("core dropped its final state before the squeeze unit took it");
 
+  // The offered halves are held: in a SHA-224/256 pass the other lane may go on in the other
+  // halves of the chaining words, and a lane that ends while another lane's state is offered
+  // is added to the offer (the offer may grow, never shrink, before a capture).
+  logic [1:0] sqz_lanes_q;
+  logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] sqz_state_q;
+  logic [hce_pkg::LANE_W-1:0] sqz_mask_q;  // halves offered in the previous cycle
+  always_ff @(posedge clk_i) begin
+    sqz_lanes_q <= sqz_lanes_i;
+    sqz_state_q <= sqz_state_i;
+  end
+  assign sqz_mask_q = {{32{sqz_lanes_q[1]}}, {32{sqz_lanes_q[0]}}};
+
+  logic sqz_state_held;
+  always_comb begin
+    sqz_state_held = 1'b1;
+    for (int unsigned i = 0; i < hce_pkg::MAX_RATE_LANES; i++) begin
+      if ((sqz_state_i[i] & sqz_mask_q) != (sqz_state_q[i] & sqz_mask_q)) begin
+        sqz_state_held = 1'b0;
+      end
+    end
+  end
+
   a_sqz_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       sqz_valid_i && !sqz_ready_i && !kill ##1 sqz_valid_i && !kill |->
-      $stable(
-      sqz_state_i
-  ) && $stable(
-      sqz_lanes_i
-  ) && $stable(
+      sqz_state_held && ((sqz_lanes_q & ~sqz_lanes_i) == '0) && $stable(
       sqz_keccak_i
   ) && $stable(
       sqz_rate_i
@@ -354,6 +380,11 @@ module hce_core_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
       sqz_valid_i && !kill |-> (sqz_lanes_i != '0) && (!sqz_keccak_i || (sqz_lanes_i == 2'b11)))
   else $error("final state offered with a wrong lane mask %b", sqz_lanes_i);
+
+  a_sqz_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      sqz_fire && !sqz_keccak_i |-> (sqz_taken_i != '0) && ((sqz_taken_i & ~sqz_lanes_i) == '0))
+  else $error("capture of halves %b of an offer of halves %b", sqz_taken_i, sqz_lanes_i);
 
   a_sqz_rate :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
@@ -417,14 +448,44 @@ module hce_core_chk (
   ))
   else $error("overlapped SHA-2 start with another word size");
 
-  a_stall_only_iv_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) stall_i |-> iv_pend_i)
-  else $error("SHA-2 rounds stopped with no IV owed");
-
-  a_iv_owed_offer :
+  a_stall_only_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      off_valid_i && !iv_pend_i |-> run_lanes_i == '0)
-  else $error("previous state offered while a pass with its IV loaded runs");
+      stall_i |-> (iv_pend_i != '0) || off_valid_i)
+  else $error("SHA-2 rounds stopped with no initial value owed and no state offered");
+
+  // A running lane's half of the chaining registers is not offered unless its initial value
+  // is still owed (it then enters after the capture).
+  a_offer_half_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      off_valid_i && run_w32_i |-> ((off_lanes_i & run_lanes_i & ~iv_pend_i) == '0))
+  else $error("offered half %b also belongs to running lanes %b", off_lanes_i, run_lanes_i);
+
+  a_offer_whole_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      off_valid_i && !run_w32_i && (run_lanes_i != '0) |-> iv_pend_i == 2'b11)
+  else $error("previous 64-bit state offered while a pass with its initial value loaded runs");
+
+  // The second chaining register set: a start reads only written halves, a fill writes only
+  // free halves.
+  a_set_start_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      set_take_i != '0 |-> (set_take_i & ~set_full_i) == '0)
+  else $error("block start from empty halves %b of the second chaining set", set_take_i);
+
+  a_set_fill_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      set_fill_i != '0 |-> (set_fill_i & set_full_i) == '0)
+  else $error("second chaining set halves %b written while full", set_fill_i);
+
+  a_mid_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      mid_valid_i && mid_ready_i |-> mid_i.lanes != '0)
+  else $error("midstate with no lane");
+
+  a_join_disjoint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      join_i |-> run_w32_i && ((nxt_lanes_i & run_lanes_i & ~fin_lanes_i) == '0))
+  else $error("job lane joins a pass in which it still runs");
 
   c_ovl_sha :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ovl_sha_i);
@@ -440,6 +501,17 @@ module hce_core_chk (
   cover property (@(posedge clk_i) disable iff (!rst_ni) off_valid_i && sqz_fire);
   c_lone_lane1 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cmd_fire && (cmd_i.lanes == 2'b10));
+  c_join :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) join_i);
+  c_join_lane1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) join_i && (nxt_lanes_i == 2'b10));
+  c_offer_going_on :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) off_valid_i && (run_lanes_i != '0) &&
+                                                     (iv_pend_i == '0));
+  c_mid_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mid_valid_i && mid_ready_i);
+  c_blk_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) blk_fire);
   c_kill_half :
   cover property (@(posedge clk_i) disable iff (!rst_ni) kill_half_i);
   c_abort_waiting :

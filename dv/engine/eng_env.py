@@ -79,6 +79,11 @@ class EngEnv(uvm_env):
                     dut.ras_inj_valid_i, dut.ras_inj_lane_i, dut.job_i, dut.dat_i,
                     dut.key_rsp_i):
             sig.value = 0
+        # The core's sequencer and context store ports: no such unit beside this engine.
+        for sig in (dut.seq_mid_valid_i, dut.seq_mid_i, dut.seq_blk_valid_i, dut.seq_blk_i,
+                    dut.ctx_valid_i, dut.ctx_word_i, dut.ctx_rd_idx_i, dut.ctx_zeroize_i,
+                    dut.par_inj_i):
+            sig.value = 0
         dut.rst_ni.value = 0
         dut.clk_i.value = 0
         # The inputs start from random values: let the idle values and the reset settle
@@ -137,6 +142,29 @@ class EngEnv(uvm_env):
         self.dut.ras_inj_valid_i.value = 1
         await RisingEdge(self.dut.clk_i)
         self.dut.ras_inj_valid_i.value = 0
+
+    async def inject_reg_parity(self, group, kind, word0, word1, bit_idx, entries,
+                                limit=20000):
+        """Arm par_inj_i (hce_pkg::par_inj_t) with the given fields until par_done_o pulses
+        (at most `limit` cycles), then disarm: the job lanes in `entries` must end with
+        ST_STATE_PARITY and no output. Returns whether the injection was applied."""
+        self.sb.expect_status(entries, hm.ST_STATE_PARITY)
+        self.parity_injections += 1
+        dut = self.dut
+        # par_inj_t: armed[21], group[20:18], kind[17:16], word0[15:11], word1[10:6], bit[5:0]
+        dut.par_inj_i.value = ((1 << 21) | (group << 18) | (kind << 16) | (word0 << 11) |
+                               (word1 << 6) | bit_idx)
+        done = False
+        for _ in range(limit):
+            await RisingEdge(dut.clk_i)
+            if int(dut.par_done_o.value):
+                done = True
+                break
+        dut.par_inj_i.value = 0
+        if not done:
+            self.sb.error(f"parity injection group {group} word {word0}: not applied in "
+                          f"{limit} cycles")
+        return done
 
     async def zeroize(self, entries, status):
         """Pulse key_zeroize_i for one cycle; `entries` must end with `status`, no output."""

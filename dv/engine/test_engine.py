@@ -55,9 +55,6 @@ def _run(module, group_seed, seed):
                        extra_env={"COCOTB_LOG_LEVEL": "WARNING"})
 
 
-# Bit 1 of abort_i alone during a whole-core pass trips the core checker's a_word_in_pass
-# (results are right with assertions off).
-ABORT_WHOLE = pytest.mark.xfail(strict=False, reason="a_word_in_pass fires on abort_i = 2b10")
 GROUPS = [
     ("test_eng_fixed_modes", 11),
     ("test_eng_sha2_boundaries", 12),
@@ -83,7 +80,9 @@ GROUPS = [
     ("test_eng_lane_abort", 53),
     ("test_eng_lane_poison", 54),
     ("test_eng_nop_failed", 55),
-    pytest.param("test_eng_lane_abort_whole", 56, marks=ABORT_WHOLE),
+    ("test_eng_lane_abort_whole", 56),
+    ("test_eng_lane_abort_output", 57),
+    ("test_eng_reg_parity", 58),
 ]
 
 PERF_GROUPS = [

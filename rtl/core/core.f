@@ -8,6 +8,8 @@ rtl/core/hce_sha2_sched.sv
 rtl/core/hce_keccak_round.sv
 rtl/core/hce_core_bank.sv
 rtl/core/hce_core_chain.sv
+rtl/core/hce_core_set.sv
+rtl/core/hce_core_par_inj.sv
 rtl/core/hce_core_buf.sv
 rtl/core/hce_core_dp.sv
 rtl/core/hce_core_const.sv

@@ -31,7 +31,8 @@ module hce_core_bank (
     output logic      [hce_pkg::LANES-1:0]                      par_q_o,     // parity of each lane
     // Parity check
     input  wire logic [hce_pkg::LANES-1:0]                      chk_en_i,    // lanes in use
-    output logic                                                err_o        // a used lane is bad
+    output logic                                                err_o,       // a used lane is bad
+    output logic      [hce_pkg::LANES-1:0]                      bad_o        // lanes that are bad
 );
 
   localparam int unsigned N = hce_pkg::LANES;
@@ -88,6 +89,7 @@ module hce_core_bank (
   end
 
   assign err_o = |(lane_bad & chk_en_i);
+  assign bad_o = lane_bad & chk_en_i;
 
 endmodule
 

@@ -7,9 +7,15 @@
 // l (bits 31:0 for lane 0, 63:32 for lane 1), so the two lanes of a dual pair fill their own
 // halves in any interleaving. A lane's block is complete (full_o) at its blk_last word; its
 // msg_last marks the pass's final block (final_o). A word is accepted while its lane is
-// active and its block is not complete. take_i empties the taken lanes; clear_i[l] zeroizes
-// half l of every entry and lane l's fill state (both bits: the whole buffer).
-// Latency: a word is in buf_o the cycle after its handshake. Handshakes: word valid/ready.
+// active and its block is not complete. blk_i (hce_pkg::core_blk_t) writes a whole block of
+// the lanes it names in one cycle, in the entry layout, while those lanes are active and hold
+// no word of their block. take_i empties the taken lanes; clear_i[l] zeroizes half l of every
+// entry and lane l's fill state (both bits: the whole buffer).
+// Parity: one even-parity bit per entry half, generated from the written data beside the entry;
+// bad_o names the entry halves whose data and parity disagree (registers only; the sequencer
+// checks the taken block). inj_i applies a pending injection at the next write of its entry.
+// Latency: a word or block is in buf_o the cycle after its handshake. Handshakes: word and
+// block valid/ready.
 
 `default_nettype none
 
@@ -20,6 +26,10 @@ module hce_core_buf (
     input wire logic word_valid_i,
     output logic word_ready_o,
     input wire hce_pkg::blk_word_t word_i,
+    // Whole blocks from the chain and tree sequencer
+    input wire logic blk_valid_i,
+    output logic blk_ready_o,
+    input wire hce_pkg::core_blk_t blk_i,
     // Configuration of the running pass
     input wire logic w32_i,  // SHA-224/256 word format
     input wire logic [hce_core_pkg::JOB_LANES-1:0] lane_act_i,  // job lanes taking words
@@ -29,13 +39,19 @@ module hce_core_buf (
     output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] buf_o,  // block words
     output logic [hce_core_pkg::JOB_LANES-1:0] full_o,  // block complete, per lane
     output logic [hce_core_pkg::JOB_LANES-1:0] final_o,  // it is the final block
-    output logic empty_o  // no word held
+    output logic empty_o,  // no word held
+    // Parity (group BLKBUF)
+    input wire hce_core_pkg::par_arm_t inj_i,  // pending injection
+    output logic inj_hit0_o,  // its word0 flip applied in this cycle
+    output logic inj_hit1_o,  // its word1 flip applied in this cycle
+    output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_core_pkg::JOB_LANES-1:0] bad_o
 );
 
   localparam int unsigned NL = hce_core_pkg::JOB_LANES;
   localparam int unsigned DEPTH = hce_pkg::MAX_RATE_LANES;
   localparam int unsigned HW = hce_core_pkg::HALF_W;
   localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned DEPTH_W32 = 8;  // words of a SHA-224/256 block (two entries each)
 
   logic [   NL-1:0][          IDX_W-1:0] wr_idx_q;  // next word of each lane's block
   logic [   NL-1:0]                      full_q;
@@ -45,16 +61,35 @@ module hce_core_buf (
   logic                                  word_fire;  // word handshake
   logic [DEPTH-1:0][             NL-1:0] half_we;  // entry half write enables
   logic [DEPTH-1:0][hce_pkg::LANE_W-1:0] entry_d;  // entry write data
+  logic [   NL-1:0]                      blk_lanes;  // lanes the offered block fills
+  logic                                  blk_fire;  // block handshake
+  logic [   NL-1:0]                      blk_room;  // lanes that can take a whole block
 
-  assign word_lane    = w32_i ? word_i.lane : 1'b0;
-  assign word_ready_o = lane_act_i[word_lane] && !full_q[word_lane] && !clear_i[word_lane];
-  assign word_fire    = word_valid_i && word_ready_o;
+  assign word_lane = w32_i ? word_i.lane : 1'b0;
+  assign blk_lanes = w32_i ? blk_i.lanes : 2'b01;
+  assign blk_room = lane_act_i & ~full_q & ~started_q & ~clear_i;
+  assign blk_ready_o = (blk_lanes != '0) && ((blk_lanes & ~blk_room) == '0);
+  assign blk_fire = blk_valid_i && blk_ready_o;
+  // A lane takes its block from one port: no word while a block of that lane is taken.
+  assign word_ready_o = lane_act_i[word_lane] && !full_q[word_lane] && !clear_i[word_lane] &&
+                        !(blk_fire && blk_lanes[word_lane]);
+  assign word_fire = word_valid_i && word_ready_o;
 
   // Entry write enables and data: one 64-bit entry, or two halves in SHA-224/256 format. A
   // cleared half is written with zeros (a word is never accepted into a cleared half).
   always_comb begin
     half_we = '0;
     entry_d = buf_o;
+    if (blk_fire) begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        for (int unsigned h = 0; h < NL; h++) begin
+          if (w32_i ? (blk_lanes[h] && (i < 2 * DEPTH_W32)) : 1'b1) begin
+            half_we[i][h]        = 1'b1;
+            entry_d[i][h*HW+:HW] = blk_i.data[i][h*HW+:HW];
+          end
+        end
+      end
+    end
     if (word_fire && !w32_i) begin
       half_we[wr_idx_q[0]] = '1;
       entry_d[wr_idx_q[0]] = word_i.data;
@@ -79,19 +114,36 @@ module hce_core_buf (
     end
   end
 
-  // Entry registers: datapath, written only through the enables above.
+  // Entry registers: datapath, written only through the enables above, each half with its
+  // parity bit (of the data before an injected flip).
+  logic [DEPTH-1:0][NL-1:0] par_q;
+  logic [DEPTH-1:0]         hit0;
+  logic [DEPTH-1:0]         hit1;
   for (genvar i = 0; i < DEPTH; i++) begin : gen_entry
+    hce_core_pkg::par_hit_t inj;
+    logic [hce_pkg::LANE_W-1:0] wr_d;
+    logic [NL-1:0] par_d;
+    assign inj = hce_core_pkg::par_hit(inj_i, hce_pkg::PAR_WORD_W'(i), half_we[i]);
+    assign wr_d = entry_d[i] ^ inj.mask;
+    assign par_d = hce_core_pkg::par_halves(entry_d[i]) ^ inj.pflip;
+    assign hit0[i] = inj.hit0;
+    assign hit1[i] = inj.hit1;
     always_ff @(posedge clk_i) begin
       if (half_we[i][0]) begin
-        buf_o[i][HW-1:0] <= entry_d[i][HW-1:0];
+        buf_o[i][HW-1:0] <= wr_d[HW-1:0];
+        par_q[i][0]      <= par_d[0];
       end
     end
     always_ff @(posedge clk_i) begin
       if (half_we[i][1]) begin
-        buf_o[i][2*HW-1:HW] <= entry_d[i][2*HW-1:HW];
+        buf_o[i][2*HW-1:HW] <= wr_d[2*HW-1:HW];
+        par_q[i][1]         <= par_d[1];
       end
     end
+    assign bad_o[i] = hce_core_pkg::par_halves(buf_o[i]) ^ par_q[i];
   end
+  assign inj_hit0_o = |hit0;
+  assign inj_hit1_o = |hit1;
 
   // Fill state per lane.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,6 +159,10 @@ module hce_core_buf (
           full_q[l]    <= 1'b0;
           final_q[l]   <= 1'b0;
           started_q[l] <= 1'b0;
+        end else if (blk_fire && blk_lanes[l]) begin
+          full_q[l]    <= 1'b1;
+          final_q[l]   <= blk_i.msg_last[l];
+          started_q[l] <= 1'b1;
         end else if (word_fire && (word_lane == l[0])) begin
           wr_idx_q[l]  <= wr_idx_q[l] + 1'b1;
           full_q[l]    <= word_i.blk_last;

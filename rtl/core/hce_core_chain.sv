@@ -7,10 +7,16 @@
 // has just become final (a for chain_a, e for chain_e: final d and h three rounds before the
 // end of the block, then c and g, b and f, and a and e in the cycle after the last round),
 // and the sum enters at word 0 while the others move up. After four steps both registers are
-// home again. A half whose job lane is no longer active adds zero, so the lane that finished
-// first keeps its digest (half_act_i). iv_load_i and wr_i load the registers in home order.
+// home again. A half whose job lane is no longer active neither adds nor moves, so the lane
+// that finished first keeps its digest in home order (half_act_i). iv_load_i loads the halves it names in home order (a job
+// lane that joins a running pass loads its half while the other half holds its value); wr_i
+// writes one word.
 // zero_half_i clears the halves it names in every word, with whatever the cycle writes to the
 // other half.
+// Parity (group CHAIN, words 0..3 chain_a, 4..7 chain_e): one even-parity bit per word half,
+// moved with a word that shifts, generated from the written value for the adder's sum and for
+// loads; bad_o names the word halves whose data and parity disagree (registers only). inj_i
+// applies a pending injection at the next write of its word.
 // Latency: one cycle per step; sum_a_o/sum_e_o are combinational. Handshakes: none.
 
 `default_nettype none
@@ -19,7 +25,7 @@ module hce_core_chain (
     input wire logic clk_i,  // eclk
     // Operations (at most one of iv_load, wr, zero; upd is alone as well)
     input wire logic zero_i,  // clear every word
-    input wire logic iv_load_i,  // load iv_i in home order
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] iv_load_i,  // load these halves of iv_i
     input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] iv_i,  // H(0)
     input wire logic wr_i,  // write one word
     input wire logic [hce_pkg::LANE_IDX_W-1:0] wr_idx_i,  // word index 0..7
@@ -34,7 +40,12 @@ module hce_core_chain (
     output logic [hce_core_pkg::CHAIN_HALF-1:0][hce_pkg::LANE_W-1:0] chain_a_o,  // H0..H3 side
     output logic [hce_core_pkg::CHAIN_HALF-1:0][hce_pkg::LANE_W-1:0] chain_e_o,  // H4..H7 side
     output logic [hce_pkg::LANE_W-1:0] sum_a_o,  // head of chain_a + a
-    output logic [hce_pkg::LANE_W-1:0] sum_e_o  // head of chain_e + e
+    output logic [hce_pkg::LANE_W-1:0] sum_e_o,  // head of chain_e + e
+    // Parity
+    input wire hce_core_pkg::par_arm_t inj_i,  // pending injection
+    output logic inj_hit0_o,
+    output logic inj_hit1_o,
+    output logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_core_pkg::JOB_LANES-1:0] bad_o
 );
 
   localparam int unsigned W = hce_pkg::LANE_W;
@@ -48,8 +59,10 @@ module hce_core_chain (
   logic [NH-1:0][W-1:0] next_e;
   logic                 chain_en;
   logic [ W-1:0]        keep_mask;  // zero in the halves being zeroized
+  logic [ W-1:0]        iv_mask;  // ones in the halves being loaded
 
   assign half_mask = {{HW{half_act_i[1]}}, {HW{half_act_i[0]}}};
+  assign iv_mask   = {{HW{iv_load_i[1]}}, {HW{iv_load_i[0]}}};
   assign add_a     = var_a_i & half_mask;
   assign add_e     = var_e_i & half_mask;
 
@@ -74,10 +87,10 @@ module hce_core_chain (
     if (zero_i) begin
       next_a = '0;
       next_e = '0;
-    end else if (iv_load_i) begin
+    end else if (iv_load_i != '0) begin
       for (int unsigned k = 0; k < NH; k++) begin
-        next_a[k] = iv_i[k];
-        next_e[k] = iv_i[NH+k];
+        next_a[k] = (iv_i[k] & iv_mask) | (chain_a_o[k] & ~iv_mask);
+        next_e[k] = (iv_i[NH+k] & iv_mask) | (chain_e_o[k] & ~iv_mask);
       end
     end else if (wr_i) begin
       if (wr_idx_i < hce_pkg::LANE_IDX_W'(NH)) begin
@@ -86,24 +99,104 @@ module hce_core_chain (
         next_e[wr_idx_i[1:0]] = wr_data_i;
       end
     end else if (upd_i) begin
-      next_a[0] = sum_a_o;
-      next_e[0] = sum_e_o;
+      // Only the halves that update move: a finished lane's half stays in home order (its
+      // state may be offered while the other lane goes on).
+      next_a[0] = (sum_a_o & half_mask) | (chain_a_o[0] & ~half_mask);
+      next_e[0] = (sum_e_o & half_mask) | (chain_e_o[0] & ~half_mask);
       for (int unsigned k = 1; k < NH; k++) begin
-        next_a[k] = chain_a_o[k-1];
-        next_e[k] = chain_e_o[k-1];
+        next_a[k] = (chain_a_o[k-1] & half_mask) | (chain_a_o[k] & ~half_mask);
+        next_e[k] = (chain_e_o[k-1] & half_mask) | (chain_e_o[k] & ~half_mask);
       end
     end
   end
 
   assign keep_mask = ~{{HW{zero_half_i[1]}}, {HW{zero_half_i[0]}}};
-  assign chain_en  = zero_i | iv_load_i | wr_i | upd_i | (zero_half_i != '0);
+  assign chain_en  = zero_i | (iv_load_i != '0) | wr_i | upd_i | (zero_half_i != '0);
+
+  // Parity of the next value: a word that moves takes its parity along; the sum, loads and
+  // zeroization generate it from the value written.
+  localparam int unsigned NL = hce_core_pkg::JOB_LANES;
+  logic [NH-1:0][NL-1:0] par_a_q;
+  logic [NH-1:0][NL-1:0] par_e_q;
+  logic [NH-1:0][NL-1:0] par_a_d;
+  logic [NH-1:0][NL-1:0] par_e_d;
+
+  // Per half: generated where the half's value is written anew (zeroization, a load, a
+  // written word, the update's sum at word 0), moved with a shifting word, held otherwise.
+  logic [NH-1:0][NL-1:0] par_a_gen;  // parity of the next values
+  logic [NH-1:0][NL-1:0] par_e_gen;
+  logic [NH-1:0][NL-1:0] par_a_mv;  // parity of the word below
+  logic [NH-1:0][NL-1:0] par_e_mv;
+  always_comb begin
+    for (int unsigned k = 0; k < NH; k++) begin
+      par_a_gen[k] = hce_core_pkg::par_halves(next_a[k] & keep_mask);
+      par_e_gen[k] = hce_core_pkg::par_halves(next_e[k] & keep_mask);
+      par_a_mv[k]  = (k == 0) ? par_a_q[0] : par_a_q[k-1];
+      par_e_mv[k]  = (k == 0) ? par_e_q[0] : par_e_q[k-1];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < NH; k++) begin
+      for (int unsigned h = 0; h < NL; h++) begin
+        logic [1:0] gen_a;  // 1: generate word k's parity of chain_a / chain_e
+        logic [1:0] mv;  // 1: take word k-1's parity
+        gen_a = '0;
+        mv    = '0;
+        if (zero_i || zero_half_i[h] || iv_load_i[h]) begin
+          gen_a = 2'b11;
+        end else if (iv_load_i != '0) begin
+          gen_a = 2'b00;
+        end else if (wr_i) begin
+          gen_a = {
+            (wr_idx_i == hce_pkg::LANE_IDX_W'(NH + k)), (wr_idx_i == hce_pkg::LANE_IDX_W'(k))
+          };
+        end else if (upd_i && half_act_i[h]) begin
+          gen_a = (k == 0) ? 2'b11 : 2'b00;
+          mv    = (k == 0) ? 2'b00 : 2'b11;
+        end
+        par_a_d[k][h] = par_a_q[k][h];
+        par_e_d[k][h] = par_e_q[k][h];
+        if (gen_a[0]) begin
+          par_a_d[k][h] = par_a_gen[k][h];
+        end else if (mv[0]) begin
+          par_a_d[k][h] = par_a_mv[k][h];
+        end
+        if (gen_a[1]) begin
+          par_e_d[k][h] = par_e_gen[k][h];
+        end else if (mv[1]) begin
+          par_e_d[k][h] = par_e_mv[k][h];
+        end
+      end
+    end
+  end
+
+  hce_core_pkg::par_hit_t [hce_core_pkg::CHAIN_WORDS-1:0] inj;
+  logic [hce_core_pkg::CHAIN_WORDS-1:0] hit0;
+  logic [hce_core_pkg::CHAIN_WORDS-1:0] hit1;
+  for (genvar k = 0; k < hce_core_pkg::CHAIN_WORDS; k++) begin : gen_inj
+    assign inj[k]  = hce_core_pkg::par_hit(inj_i, hce_pkg::PAR_WORD_W'(k), chain_en ? '1 : '0);
+    assign hit0[k] = inj[k].hit0;
+    assign hit1[k] = inj[k].hit1;
+  end
+  assign inj_hit0_o = |hit0;
+  assign inj_hit1_o = |hit1;
 
   always_ff @(posedge clk_i) begin
     if (chain_en) begin
       for (int unsigned k = 0; k < NH; k++) begin
-        chain_a_o[k] <= next_a[k] & keep_mask;
-        chain_e_o[k] <= next_e[k] & keep_mask;
+        chain_a_o[k] <= (next_a[k] & keep_mask) ^ inj[k].mask;
+        chain_e_o[k] <= (next_e[k] & keep_mask) ^ inj[NH+k].mask;
+        par_a_q[k]   <= par_a_d[k] ^ inj[k].pflip;
+        par_e_q[k]   <= par_e_d[k] ^ inj[NH+k].pflip;
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < NH; k++) begin
+      bad_o[k]    = hce_core_pkg::par_halves(chain_a_o[k]) ^ par_a_q[k];
+      bad_o[NH+k] = hce_core_pkg::par_halves(chain_e_o[k]) ^ par_e_q[k];
     end
   end
 

@@ -23,6 +23,10 @@ module hce_core_const (
     input wire logic keccak_i,  // function of the stream: Keccak
     input wire logic w32_i,  // ... SHA-224/256 (else SHA-384/512)
     output logic [hce_pkg::LANE_W-1:0] const_o,  // constant of this cycle's use
+    input wire hce_core_pkg::par_arm_t inj_i,  // pending injection (group CONST, word 0)
+    output logic inj_hit0_o,
+    output logic inj_hit1_o,
+    output logic [hce_core_pkg::JOB_LANES-1:0] bad_o,  // const_o's halves disagree with parity
     // Initial value
     input wire hce_pkg::core_alg_e iv_alg_i,  // lane 0's function (a whole-core function)
     input wire hce_pkg::core_alg_e iv_alg_hi_i,  // lane 1's function
@@ -99,19 +103,33 @@ module hce_core_const (
   assign rom_ptr_d = (rom_ptr_q == rom_last) ? rom_first : rom_ptr_q + 1'b1;
 
   // Datapath registers: written only through prime_i and adv_i; a pass primes them before use.
+  // Parity (group CONST): generated from the ROM word into const_nx_q and moved with it into
+  // const_q, so that a flip in either register is found when const_q is used.
+  logic [JOB_LANES-1:0] const_par_q;
+  logic [JOB_LANES-1:0] const_nx_par_q;
+  par_hit_t inj;
+  assign inj = par_hit(inj_i, PAR_WORD_W'(0), (prime_i || adv_i) ? '1 : '0);
+  assign inj_hit0_o = inj.hit0;
+  assign inj_hit1_o = inj.hit1;
+
   always_ff @(posedge clk_i) begin
     if (prime_i) begin
-      const_q    <= prime_c0;
-      const_nx_q <= prime_c1;
-      rom_ptr_q  <= prime_ptr;
+      const_q        <= prime_c0 ^ inj.mask;
+      const_par_q    <= par_halves(prime_c0) ^ inj.pflip;
+      const_nx_q     <= prime_c1;
+      const_nx_par_q <= par_halves(prime_c1);
+      rom_ptr_q      <= prime_ptr;
     end else if (adv_i) begin
-      const_q    <= const_nx_q;
-      const_nx_q <= const_rom(rom_ptr_q);
-      rom_ptr_q  <= rom_ptr_d;
+      const_q        <= const_nx_q ^ inj.mask;
+      const_par_q    <= const_nx_par_q ^ inj.pflip;
+      const_nx_q     <= const_rom(rom_ptr_q);
+      const_nx_par_q <= par_halves(const_rom(rom_ptr_q));
+      rom_ptr_q      <= rom_ptr_d;
     end
   end
 
   assign const_o = const_q;
+  assign bad_o   = par_halves(const_q) ^ const_par_q;
 
   // ---------------------------------------------------------------------------------------
   // Initial value

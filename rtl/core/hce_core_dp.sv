@@ -12,10 +12,13 @@
 // both families (SHARMONY, section 4.1); zero_bank writes with no source selected.
 // zero_half_i (a register of the sequencer, after a lane abort) clears the halves it names in
 // every bank lane, the chaining registers and the precompute registers, on top of whatever
-// the cycle writes to the other half. sha_start with start_iv starts a new pass: a..h and the
-// round-0 precompute come from iv_i and the window from the halves load_half_i names, while
-// the chaining registers finish the previous pass's update; kec_round with kec_clear starts a
-// new Keccak pass: the round input is the block alone.
+// the cycle writes to the other half. sha_start starts a new pass in the halves set_half_i
+// names: their a..h and round-0 precompute come from the second chaining register
+// set (set_i) and the window from the halves load_half_i names, while the chaining registers
+// finish the previous pass's update (or, for a job lane that joins a running pass, while the
+// other half starts its next block from them). iv_load loads the chaining register halves
+// iv_half_i names from the IV table (iv_i) or from the set (iv_set_i). kec_round with kec_clear
+// starts a new Keccak pass: the round input is the block alone.
 // Latency: one cycle per operation. Handshakes: none.
 
 `default_nettype none
@@ -29,18 +32,30 @@ module hce_core_dp (
     input wire logic [hce_core_pkg::W32_COPIES-1:0] w32_rep_i,  // SHA-224/256, one per group
     input wire logic [hce_core_pkg::JOB_LANES-1:0] load_half_i,  // halves a block start loads
     input wire logic [hce_core_pkg::JOB_LANES-1:0] zero_half_i,  // zeroize these halves
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] set_half_i,  // halves a start takes from set_i
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] iv_half_i,  // chaining halves iv_load loads
+    input wire logic iv_set_i,  // iv_load from set_i (else from iv_i)
     input wire logic [hce_pkg::LANE_W-1:0] const_i,  // K of the next SHA-2 round
                                                      // or RC of this Keccak round
     // Block buffer
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] buf_i,
     // Initial value, midstate and restore words
     input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] iv_i,
+    input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] set_i,  // second set
     input wire logic [hce_pkg::LANE_IDX_W-1:0] wr_idx_i,  // word or lane index
     input wire logic [hce_pkg::LANE_W-1:0] wr_data_i,  // word or lane value
     // Parity
     input wire logic [hce_pkg::LANES-1:0] flip_i,  // injection, one-hot or zero
     input wire logic [hce_pkg::LANES-1:0] chk_en_i,  // lanes in use this cycle
     output logic par_err_o,  // a used lane is bad
+    output logic [hce_pkg::LANES-1:0] lane_bad_o,  // lanes whose data and parity disagree
+    input wire hce_core_pkg::par_arm_t inj_chain_i,  // pending injections, groups CHAIN and
+    input wire hce_core_pkg::par_arm_t inj_pre_i,  // PRECOMP (word 0 pre_q, 1 dpre_q)
+    input wire logic pre_live_i,  // the precompute written now is used (not the last round's)
+    output logic [1:0] chain_hit_o,  // {word1, word0} flip applied
+    output logic [1:0] pre_hit_o,
+    output logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_core_pkg::JOB_LANES-1:0] chain_bad_o,
+    output logic [1:0][hce_core_pkg::JOB_LANES-1:0] pre_bad_o,  // pre_q, dpre_q
     // State
     output logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] bank_o,  // bank lanes
     output logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] chain_o  // H0..H7
@@ -99,10 +114,17 @@ module hce_core_dp (
   logic [          W-1:0]        sum_a;
   logic [          W-1:0]        sum_e;
   logic [CHAIN_WORDS-1:0][W-1:0] start_vars;  // a..h loaded by sha_start
+  logic [CHAIN_WORDS-1:0][W-1:0] start_old;  // ... from the chaining registers
+  logic [          W-1:0]        set_mask;  // ones in the halves that start from the set
+  logic [          W-1:0]        pre_h_old;  // precompute operands from the chaining registers
+  logic [          W-1:0]        pre_d_old;
+  logic [CHAIN_WORDS-1:0][W-1:0] chain_iv;  // what iv_load writes
 
   assign load_mask = {{HALF_W{load_half_i[1]}}, {HALF_W{load_half_i[0]}}};
   assign keep_mask = ~{{HALF_W{zero_half_i[1]}}, {HALF_W{zero_half_i[0]}}};
   assign zero_any  = zero_half_i != '0;
+  assign set_mask  = {{HALF_W{set_half_i[1]}}, {HALF_W{set_half_i[0]}}};
+  assign chain_iv  = iv_set_i ? set_i : iv_i;
 
   // ---------------------------------------------------------------------------------------
   // Round logic
@@ -142,15 +164,12 @@ module hce_core_dp (
   // Precompute operands: from the buffer and chaining registers at a block start, else from
   // the bank (W(t+1) in lane 1, the next round's h is g, its d is c).
   always_comb begin
+    pre_h_old = ctl_i.start_next ? chain_e[NH-2] : chain_e[NH-1];
+    pre_d_old = ctl_i.start_next ? chain_a[NH-2] : chain_a[NH-1];
     if (ctl_i.sha_start) begin
-      pre_w = buf_i[0] & load_mask;
-      if (ctl_i.start_iv) begin
-        pre_h  = iv_i[CHAIN_WORDS-1];
-        pre_dv = iv_i[NH-1];
-      end else begin
-        pre_h  = ctl_i.start_next ? chain_e[NH-2] : chain_e[NH-1];
-        pre_dv = ctl_i.start_next ? chain_a[NH-2] : chain_a[NH-1];
-      end
+      pre_w  = buf_i[0] & load_mask;
+      pre_h  = (set_i[CHAIN_WORDS-1] & set_mask) | (pre_h_old & ~set_mask);
+      pre_dv = (set_i[NH-1] & set_mask) | (pre_d_old & ~set_mask);
     end else begin
       pre_w  = bank_q[1];
       pre_h  = bank_q[LANE_G];
@@ -178,12 +197,26 @@ module hce_core_dp (
 
   // Outside a block start or round the precompute registers are not read before the next
   // block start writes them, so a half zeroization may load the masked precompute output.
+  // Each half has a parity bit generated from the adder's output (group PRECOMP).
+  par_hit_t inj_pre;
+  par_hit_t inj_dpre;
+  logic [1:0][JOB_LANES-1:0] pre_par_q;
+  // An injection goes into a precompute that a round uses (not the last round's).
+  assign inj_pre   = par_hit(inj_pre_i, hce_pkg::PAR_WORD_W'(0), (pre_en && pre_live_i) ? '1 : '0);
+  assign inj_dpre  = par_hit(inj_pre_i, hce_pkg::PAR_WORD_W'(1), (pre_en && pre_live_i) ? '1 : '0);
+  assign pre_hit_o = {inj_pre.hit1 | inj_dpre.hit1, inj_pre.hit0 | inj_dpre.hit0};
+
   always_ff @(posedge clk_i) begin
     if (pre_en) begin
-      pre_q  <= pre_d & keep_mask;
-      dpre_q <= dpre_d & keep_mask;
+      pre_q        <= (pre_d & keep_mask) ^ inj_pre.mask;
+      dpre_q       <= (dpre_d & keep_mask) ^ inj_dpre.mask;
+      pre_par_q[0] <= par_halves(pre_d & keep_mask) ^ inj_pre.pflip;
+      pre_par_q[1] <= par_halves(dpre_d & keep_mask) ^ inj_dpre.pflip;
     end
   end
+
+  assign pre_bad_o[0] = par_halves(pre_q) ^ pre_par_q[0];
+  assign pre_bad_o[1] = par_halves(dpre_q) ^ pre_par_q[1];
 
   // ---------------------------------------------------------------------------------------
   // Chaining registers
@@ -191,8 +224,8 @@ module hce_core_dp (
   hce_core_chain u_chain (
       .clk_i      (clk_i),
       .zero_i     (ctl_i.zero_chain),
-      .iv_load_i  (ctl_i.iv_load),
-      .iv_i       (iv_i),
+      .iv_load_i  ({JOB_LANES{ctl_i.iv_load}} & iv_half_i),
+      .iv_i       (chain_iv),
       .wr_i       (ctl_i.state_wr && !cfg_i.keccak),
       .wr_idx_i   (wr_idx_i),
       .wr_data_i  (wr_data_i),
@@ -205,26 +238,31 @@ module hce_core_dp (
       .chain_a_o  (chain_a),
       .chain_e_o  (chain_e),
       .sum_a_o    (sum_a),
-      .sum_e_o    (sum_e)
+      .sum_e_o    (sum_e),
+      .inj_i      (inj_chain_i),
+      .inj_hit0_o (chain_hit_o[0]),
+      .inj_hit1_o (chain_hit_o[1]),
+      .bad_o      (chain_bad_o)
   );
 
   // Working variables at a block start: chaining registers at home, or in the last update
   // step (word 3 of each register is then the old H0/H4 and the adders give the new ones),
-  // or the IV of a new pass.
+  // or, in the halves that start a new pass, the second chaining register set.
   always_comb begin
     for (int unsigned k = 0; k < NH; k++) begin
-      start_vars[k]    = chain_a[k];
-      start_vars[NH+k] = chain_e[k];
+      start_old[k]    = chain_a[k];
+      start_old[NH+k] = chain_e[k];
     end
-    if (ctl_i.start_iv) begin
-      start_vars = iv_i;
-    end else if (ctl_i.start_next) begin
-      start_vars[0]  = sum_a;
-      start_vars[NH] = sum_e;
+    if (ctl_i.start_next) begin
+      start_old[0]  = sum_a;
+      start_old[NH] = sum_e;
       for (int unsigned k = 1; k < NH; k++) begin
-        start_vars[k]    = chain_a[k-1];
-        start_vars[NH+k] = chain_e[k-1];
+        start_old[k]    = chain_a[k-1];
+        start_old[NH+k] = chain_e[k-1];
       end
+    end
+    for (int unsigned k = 0; k < CHAIN_WORDS; k++) begin
+      start_vars[k] = (set_i[k] & set_mask) | (start_old[k] & ~set_mask);
     end
   end
 
@@ -316,7 +354,8 @@ module hce_core_dp (
       .lane_q_o  (bank_q),
       .par_q_o   (par_q),
       .chk_en_i  (chk_en_i),
-      .err_o     (par_err_o)
+      .err_o     (par_err_o),
+      .bad_o     (lane_bad_o)
   );
 
   assign bank_o = bank_q;

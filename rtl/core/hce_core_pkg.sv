@@ -56,13 +56,60 @@ package hce_core_pkg;
     logic absorb;      // with kec_round: xor the rate block into the round input
     logic sha_start;   // load the schedule window and working variables, precompute round 0
     logic start_next;  // with sha_start: chaining update of the previous block ends this cycle
-    logic start_iv;    // with sha_start: a new pass from its IV (not from the chaining words)
     logic kec_clear;   // with kec_round and absorb: the round input is the block alone
     logic sha_round;   // one SHA-2 round, schedule step and precompute of the next round
     logic chain_upd;   // one step of the serial chaining update (two adders)
     logic iv_load;     // load the initial hash value into the chaining registers
     logic state_wr;    // write one midstate or restore word
   } dp_ctl_t;
+
+  // Register parity (RAS unit specification, "Parity of the core's registers"): one even
+  // parity bit per 32-bit half of each protected word. An injection (hce_pkg::par_inj_t) is
+  // applied at the next write of the chosen word; hce_core_par_inj hands each group its
+  // pending flips.
+  localparam int unsigned PAR_GROUPS = 6;  // hce_pkg::par_grp_e values 0..5
+
+  typedef struct packed {
+    logic                           arm0;     // word0's flip is pending
+    logic                           arm1;     // word1's flip is pending (PAR_INJ_TWO)
+    logic [hce_pkg::PAR_WORD_W-1:0] word0;
+    logic [hce_pkg::PAR_WORD_W-1:0] word1;
+    logic                           check;    // invert the parity bit, else data bit bit_idx
+    logic [hce_pkg::PAR_BIT_W-1:0]  bit_idx;  // bit 5 names the half
+  } par_arm_t;
+
+  // What a write of word w (halves we) does with the pending flips: which ones it applies,
+  // the data bit it inverts and the parity bits it inverts.
+  typedef struct packed {
+    logic                 hit0;
+    logic                 hit1;
+    logic [LANE_W-1:0]    mask;   // data bits to invert (parity is of the data before)
+    logic [JOB_LANES-1:0] pflip;  // parity bits to invert
+  } par_hit_t;
+
+  function automatic par_hit_t par_hit(par_arm_t a, logic [hce_pkg::PAR_WORD_W-1:0] w,
+                                       logic [JOB_LANES-1:0] we);
+    par_hit_t r;
+    logic h;
+    h       = a.bit_idx[hce_pkg::PAR_BIT_W-1];
+    r.hit0  = a.arm0 && (a.word0 == w) && we[h];
+    r.hit1  = a.arm1 && (a.word1 == w) && we[h];
+    r.mask  = '0;
+    r.pflip = '0;
+    if (r.hit0 || r.hit1) begin
+      if (a.check) begin
+        r.pflip[h] = 1'b1;
+      end else begin
+        r.mask[a.bit_idx] = 1'b1;
+      end
+    end
+    return r;
+  endfunction
+
+  // Even parity of each 32-bit half.
+  function automatic logic [JOB_LANES-1:0] par_halves(logic [LANE_W-1:0] x);
+    return {^x[LANE_W-1:HALF_W], ^x[HALF_W-1:0]};
+  endfunction
 
   // Static configuration of the running pass.
   typedef struct packed {

@@ -3,9 +3,10 @@
 // Function: takes job headers and message streams (one per dual-lane job lane), frames and pads
 // them in hce_pad (which also requests keys and splits MACs into passes), hashes the padded
 // blocks in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one
-// completion status per job lane. The midstate, context save and restore, and zeroization
-// ports of the core are tied off: no chain sequencer or context store is attached to this
-// engine. abort_i[l] ends job lane l (a whole-core job is lane 0's) in all three units and
+// completion status per job lane. The core's one-cycle midstate and block loads (chain and
+// tree sequencer), its context restore words, save reads and zeroization (context store) are
+// ports of the engine; where no such unit is attached the top level drives them idle.
+// abort_i[l] ends job lane l (a whole-core job is lane 0's) in all three units and
 // zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
 // Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
 // SHA-256 149 cycles (two blocks of 65), SHA-512 112 (one block of 81), SHA3-256 51.
@@ -48,10 +49,30 @@ module hce_engine #(
     input wire logic [1:0] abort_i,  // pulse per lane: end lane l's job
                                      // with ST_ABORTED, drop its input
     output logic idle_o,  // no job, no buffered byte
+    // Chain and tree sequencer: midstate and whole block in one cycle each
+    input wire logic seq_mid_valid_i,
+    output logic seq_mid_ready_o,
+    input wire hce_pkg::core_mid_t seq_mid_i,
+    input wire logic seq_blk_valid_i,
+    output logic seq_blk_ready_o,
+    input wire hce_pkg::core_blk_t seq_blk_i,
+    // Context store: restore words, save reads while the core is idle, zeroization
+    input wire logic ctx_valid_i,
+    output logic ctx_ready_o,
+    input wire hce_core_pkg::core_state_word_t ctx_word_i,
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] ctx_rd_idx_i,
+    output logic [hce_pkg::LANE_W-1:0] ctx_rd_data_o,
+    output logic ctx_rd_ok_o,  // core idle, its state stable
+    input wire logic ctx_zeroize_i,  // zeroize the core's state (ends any pass)
     // RAS: state bank lane parity
     input wire logic ras_inj_valid_i,  // pulse: flip the parity of one lane
     input wire logic [hce_pkg::LANE_IDX_W-1:0] ras_inj_lane_i,
-    output logic ras_parity_err_o  // pulse: a parity check failed
+    output logic ras_parity_err_o,  // pulse: a parity check failed
+    // RAS: register parity injection and the first failing word of each pass and job lane
+    input wire hce_pkg::par_inj_t par_inj_i,  // a level while armed
+    output logic par_done_o,  // pulse: applied
+    output logic par_err_valid_o,  // pulse
+    output hce_pkg::core_par_err_t par_err_o
 );
 
   import hce_pkg::*;
@@ -79,17 +100,13 @@ module hce_engine #(
   logic                                       core_sqz_valid;
   logic                                       core_sqz_ready;
   logic                                       core_sqz_more;
+  logic      [     JOB_LANES-1:0]             core_sqz_taken;
   logic      [     JOB_LANES-1:0]             core_sqz_lanes;
   logic                                       core_sqz_keccak;
   logic                                       core_sqz_w32;
   logic      [    LANE_IDX_W-1:0]             core_sqz_rate;
-  logic                                       core_sqz_err;
+  logic      [     JOB_LANES-1:0]             core_sqz_err;
   logic      [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
-  // Midstate and context ports of the core, tied off (no sequencer or context store here)
-  logic                                       core_mid_ready;
-  logic                                       core_ctx_ready;
-  logic      [        LANE_W-1:0]             core_ctx_rd_data;
-  logic                                       core_ctx_rd_ok;
   // Idle of each unit
   logic                                       pad_idle;
   logic                                       core_idle;
@@ -127,38 +144,46 @@ module hce_engine #(
   );
 
   hce_core u_core (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .pad_core_cmd_valid_i (pad_core_cmd_valid),
-      .pad_core_cmd_ready_o (pad_core_cmd_ready),
-      .pad_core_cmd_i       (pad_core_cmd),
-      .pad_core_word_valid_i(pad_core_word_valid),
-      .pad_core_word_ready_o(pad_core_word_ready),
-      .pad_core_word_i      (pad_core_word),
-      .core_sqz_valid_o     (core_sqz_valid),
-      .core_sqz_ready_i     (core_sqz_ready),
-      .core_sqz_more_i      (core_sqz_more),
-      .core_sqz_lanes_o     (core_sqz_lanes),
-      .core_sqz_keccak_o    (core_sqz_keccak),
-      .core_sqz_w32_o       (core_sqz_w32),
-      .core_sqz_rate_o      (core_sqz_rate),
-      .core_sqz_err_o       (core_sqz_err),
-      .core_sqz_state_o     (core_sqz_state),
-      .mid_core_valid_i     (1'b0),
-      .mid_core_ready_o     (core_mid_ready),
-      .mid_core_word_i      ('0),
-      .ctx_core_valid_i     (1'b0),
-      .ctx_core_ready_o     (core_ctx_ready),
-      .ctx_core_word_i      ('0),
-      .ctx_core_rd_idx_i    ('0),
-      .core_ctx_rd_data_o   (core_ctx_rd_data),
-      .core_ctx_rd_ok_o     (core_ctx_rd_ok),
-      .abort_i              (abort_i),
-      .zeroize_i            (1'b0),
-      .idle_o               (core_idle),
-      .ras_inj_valid_i      (ras_inj_valid_i),
-      .ras_inj_lane_i       (ras_inj_lane_i),
-      .ras_parity_err_o     (ras_parity_err_o)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .pad_core_cmd_valid_i    (pad_core_cmd_valid),
+      .pad_core_cmd_ready_o    (pad_core_cmd_ready),
+      .pad_core_cmd_i          (pad_core_cmd),
+      .pad_core_word_valid_i   (pad_core_word_valid),
+      .pad_core_word_ready_o   (pad_core_word_ready),
+      .pad_core_word_i         (pad_core_word),
+      .core_sqz_valid_o        (core_sqz_valid),
+      .core_sqz_ready_i        (core_sqz_ready),
+      .core_sqz_more_i         (core_sqz_more),
+      .core_sqz_taken_i        (core_sqz_taken),
+      .core_sqz_lanes_o        (core_sqz_lanes),
+      .core_sqz_keccak_o       (core_sqz_keccak),
+      .core_sqz_w32_o          (core_sqz_w32),
+      .core_sqz_rate_o         (core_sqz_rate),
+      .core_sqz_err_o          (core_sqz_err),
+      .core_sqz_state_o        (core_sqz_state),
+      .mid_core_valid_i        (seq_mid_valid_i),
+      .mid_core_ready_o        (seq_mid_ready_o),
+      .mid_core_i              (seq_mid_i),
+      .blk_core_valid_i        (seq_blk_valid_i),
+      .blk_core_ready_o        (seq_blk_ready_o),
+      .blk_core_i              (seq_blk_i),
+      .ctx_core_valid_i        (ctx_valid_i),
+      .ctx_core_ready_o        (ctx_ready_o),
+      .ctx_core_word_i         (ctx_word_i),
+      .ctx_core_rd_idx_i       (ctx_rd_idx_i),
+      .core_ctx_rd_data_o      (ctx_rd_data_o),
+      .core_ctx_rd_ok_o        (ctx_rd_ok_o),
+      .abort_i                 (abort_i),
+      .zeroize_i               (ctx_zeroize_i),
+      .idle_o                  (core_idle),
+      .ras_inj_valid_i         (ras_inj_valid_i),
+      .ras_inj_lane_i          (ras_inj_lane_i),
+      .ras_parity_err_o        (ras_parity_err_o),
+      .ras_core_par_inj_i      (par_inj_i),
+      .core_ras_par_done_o     (par_done_o),
+      .core_ras_par_err_valid_o(par_err_valid_o),
+      .core_ras_par_err_o      (par_err_o)
   );
 
   hce_squeeze #(
@@ -172,6 +197,7 @@ module hce_engine #(
       .core_sqz_valid_i   (core_sqz_valid),
       .core_sqz_ready_o   (core_sqz_ready),
       .core_sqz_more_o    (core_sqz_more),
+      .core_sqz_taken_o   (core_sqz_taken),
       .core_sqz_lanes_i   (core_sqz_lanes),
       .core_sqz_keccak_i  (core_sqz_keccak),
       .core_sqz_w32_i     (core_sqz_w32),
@@ -193,10 +219,6 @@ module hce_engine #(
 
   // Combinational: the engine bridge registers it in eclk before its synchronizer.
   assign idle_o = pad_idle && core_idle && sqz_idle;
-
-  // The tied-off ports' outputs have no user in this engine.
-  logic unused_tie_off;
-  assign unused_tie_off = ^{core_mid_ready, core_ctx_ready, core_ctx_rd_data, core_ctx_rd_ok};
 
 endmodule
 

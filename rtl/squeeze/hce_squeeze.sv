@@ -37,7 +37,8 @@ module hce_squeeze #(
     input wire logic core_sqz_w32_i,  // SHA-224/256: half l is job lane l's
     input wire logic core_sqz_keccak_i,  // state is Keccak lanes
     input wire logic [hce_pkg::LANE_IDX_W-1:0] core_sqz_rate_i,  // Keccak rate in lanes
-    input wire logic core_sqz_err_i,  // parity error in the pass
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_err_i,  // parity error, per lane
+    output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_taken_o,  // with ready: halves taken
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] core_sqz_state_i,
     // Output stream (digest, tag or XOF bytes)
     output logic out_valid_o,
@@ -233,14 +234,19 @@ module hce_squeeze #(
   // ---------------------------------------------------------------------------------------
   // A Keccak state is taken only for the current Keccak request waiting for it, into an empty
   // register; a SHA-2 digest whenever its halves are free (a lane of a dual pair may end
-  // before the lane whose request comes first).
+  // before the lane whose request comes first). Of a SHA-224/256 state offered in both halves
+  // the free halves are taken (core_sqz_taken_o), so that one lane's capture never waits for
+  // the other lane's output.
   assign rate_bytes = LEN_W'({core_sqz_rate_i, 3'b000});
   assign kec_take_ok = (state_q == S_WAIT) && (cur_q.alg == CALG_KECCAK) &&
                        (cap_full_q == '0) && !aborted_q && more_ok_q;
-  assign core_sqz_ready_o = !abort_any && (zero_pend_q == '0) && (core_sqz_keccak_i ? kec_take_ok :
-                                         ((core_sqz_lanes_i & cap_full_q) == '0));
+  assign core_sqz_ready_o = !abort_any && (zero_pend_q == '0) &&
+                            (core_sqz_keccak_i ? kec_take_ok :
+                             (core_sqz_w32_i ? ((core_sqz_lanes_i & ~cap_full_q) != '0) :
+                              ((core_sqz_lanes_i & cap_full_q) == '0)));
   assign cap_fire = core_sqz_valid_i && core_sqz_ready_o;
-  assign cap_set = cap_fire ? (core_sqz_keccak_i ? '1 : core_sqz_lanes_i) : '0;
+  assign cap_set = cap_fire ? (core_sqz_keccak_i ? '1 : (core_sqz_lanes_i & ~cap_full_q)) : '0;
+  assign core_sqz_taken_o = cap_set;
 
   // Bytes still wanted: out_len 0 of a Keccak request is the SHA-3 digest, c/2 bits; XOF
   // requests carry their length.
@@ -309,7 +315,7 @@ module hce_squeeze #(
         if (cap_zero[l]) begin
           cap_err_q[l] <= 1'b0;
         end else if (cap_set[l]) begin
-          cap_err_q[l] <= core_sqz_err_i;
+          cap_err_q[l] <= core_sqz_err_i[l];
         end
       end
       if (cap_fire && core_sqz_keccak_i) begin

@@ -622,9 +622,29 @@ module hce_top #(
         .sts_o           (e_sts),
         .abort_i         (e_abort),
         .idle_o          (e_idle),
+        // Idle until attached: the midstate and block loads (chain and tree sequencer), the
+        // restore words, save reads and zeroization (context store).
+        .seq_mid_valid_i (1'b0),
+        .seq_mid_ready_o (),
+        .seq_mid_i       ('0),
+        .seq_blk_valid_i (1'b0),
+        .seq_blk_ready_o (),
+        .seq_blk_i       ('0),
+        .ctx_valid_i     (1'b0),
+        .ctx_ready_o     (),
+        .ctx_word_i      ('0),
+        .ctx_rd_idx_i    ('0),
+        .ctx_rd_data_o   (),
+        .ctx_rd_ok_o     (),
+        .ctx_zeroize_i   (1'b0),
         .ras_inj_valid_i (1'b0),
         .ras_inj_lane_i  ('0),
-        .ras_parity_err_o()
+        .ras_parity_err_o(),
+        // Idle until the RAS unit attaches: register parity injection and error reports.
+        .par_inj_i       ('0),
+        .par_done_o      (),
+        .par_err_valid_o (),
+        .par_err_o       ()
     );
 
     // No key store in this release: every key request is answered with ST_KEY_EMPTY one
