@@ -132,13 +132,15 @@ class EngAbortStalledTest(EngBaseTest):
                       + self.pair(hm.MODE_SHA256, 3000, hm.MODE_SHA256, 3000)
                       + [j(hm.MODE_SHA3_384, 700)]):
             await self.stall_case(items, "cmd")
-        # A dual-lane pair of unequal lanes behind a stalled pair: the block word port stalls
-        # once the shorter lane has sent its final block.
+        # A dual-lane pair of unequal lanes behind a stalled pair, then a job: the shorter
+        # lane's state waits while the longer lane goes on (per-lane jobs); the block word port
+        # stalls once the core holds the pair's final states and the next job's first block.
         for items in (self.pair(hm.MODE_SHA256, 100, hm.MODE_SHA256, 300)
                       + self.pair(hm.MODE_SHA256, 2000, hm.MODE_SHA224, 1800)
                       + [j(hm.MODE_SHA512, 1500)],
                       self.pair(hm.MODE_SHA224, 0, hm.MODE_SHA256, 64)
-                      + self.pair(hm.MODE_SHA224, 1500, hm.MODE_SHA224, 2500),
+                      + self.pair(hm.MODE_SHA224, 1500, hm.MODE_SHA224, 2500)
+                      + [j(hm.MODE_SHA512, 1000)],
                       self.pair(hm.MODE_SHA224, 30, hm.MODE_SHA256, 200)
                       + self.pair(hm.MODE_SHA256, 2500, hm.MODE_SHA256, 1200)
                       + [j(hm.MODE_SHA3_384, 700)]):

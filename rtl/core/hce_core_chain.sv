@@ -6,13 +6,10 @@
 // each cycle one adder per register adds the head word (word 3) and the working variable that
 // has just become final (a for chain_a, e for chain_e: final d and h three rounds before the
 // end of the block, then c and g, b and f, and a and e in the cycle after the last round),
-// and the sum enters at word 0 while the others move up. After four steps both registers are
-// home again. A half whose job lane is no longer active neither adds nor moves, so the lane
-// that finished first keeps its digest in home order (half_act_i). iv_load_i loads the halves it names in home order (a job
-// lane that joins a running pass loads its half while the other half holds its value); wr_i
-// writes one word.
-// zero_half_i clears the halves it names in every word, with whatever the cycle writes to the
-// other half.
+// and the sum enters at word 0 while the others move up; after four steps both are home again.
+// A half whose job lane is not active neither adds nor moves, so a finished lane keeps its
+// digest in home order (half_act_i). iv_load_i loads the halves it names; wr_i writes one
+// word; zero_half_i clears the halves it names, beside whatever the other half takes.
 // Parity (group CHAIN, words 0..3 chain_a, 4..7 chain_e): one even-parity bit per word half,
 // moved with a word that shifts, generated from the written value for the adder's sum and for
 // loads; bad_o names the word halves whose data and parity disagree (registers only). inj_i

@@ -4,21 +4,17 @@
 // Function: each cycle performs the operations in ctl_i (hce_core_pkg::dp_ctl_t, at most one
 // per register group). The bank holds the SHA-2 schedule window (lanes 0..15) and working
 // variables a..h (lanes 16..23) or the 25 Keccak lanes. sha_start loads the window from the
-// block buffer and a..h from the chaining registers (in the last update step with the two
-// adder outputs) and precomputes round 0; sha_round shifts the window, writes W(t+16) into
-// lane 15 and the new a and e, and precomputes the next round's h + K + W and d + h + K + W
-// into pre_q/dpre_q. kec_round writes Rnd(bank xor block) (absorb) or Rnd(bank) into every
-// lane. Each lane's next state is one AND-OR multiplexer over these operations, shared by
-// both families (SHARMONY, section 4.1); zero_bank writes with no source selected.
-// zero_half_i (a register of the sequencer, after a lane abort) clears the halves it names in
-// every bank lane, the chaining registers and the precompute registers, on top of whatever
-// the cycle writes to the other half. sha_start starts a new pass in the halves set_half_i
-// names: their a..h and round-0 precompute come from the second chaining register
-// set (set_i) and the window from the halves load_half_i names, while the chaining registers
-// finish the previous pass's update (or, for a job lane that joins a running pass, while the
-// other half starts its next block from them). iv_load loads the chaining register halves
-// iv_half_i names from the IV table (iv_i) or from the set (iv_set_i). kec_round with kec_clear
-// starts a new Keccak pass: the round input is the block alone.
+// block buffer (halves load_half_i) and a..h from the chaining registers (in the last update
+// step with the two adder outputs), or in the halves set_half_i from the second chaining
+// register set (a new pass or a joining job lane), and precomputes round 0; sha_round shifts
+// the window, writes W(t+16) and the new a and e, and precomputes the next round's h + K + W
+// and d + h + K + W into pre_q/dpre_q (each half with a parity bit). kec_round writes
+// Rnd(bank xor block) or Rnd(bank) (kec_clear: the block alone) into every lane. Each lane's
+// next state is one AND-OR multiplexer over these operations (SHARMONY, section 4.1);
+// zero_bank writes with no source selected. zero_half_i (a register, after a lane abort)
+// clears its halves in the bank, chaining and precompute registers beside whatever the cycle
+// writes to the other half. iv_load loads the chaining halves iv_half_i names from the IV
+// table or the set (iv_set_i).
 // Latency: one cycle per operation. Handshakes: none.
 
 `default_nettype none
