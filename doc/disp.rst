@@ -21,8 +21,7 @@ Parameter           Value    Meaning
 ``MaxJobs``         2        jobs in flight per core lane (header issued, status not yet taken)
 ``PairWaitCycles``  64       ``PAIR_WAIT_CYCLES``: longest wait of a lone eligible job, aclk
 ``LaneJobs``        0        1 when the engine runs a lone paired header in one lane while the
-                             other lane runs or idles (see "Unpairing"); 0 until the core
-                             joins a lane's pass to a running one
+                             other lane runs or idles (see "Unpairing")
 window depth        4        checked jobs held for pairing, fences and busy cores
 ==================  =======  ===================================================================
 
@@ -145,14 +144,14 @@ lane job so that a later eligible job can join it. The retire path and the check
 returns of the two lanes interleaved job by job.
 
 ``LaneJobs`` is 0 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the
-engines together, until the core joins a lane's pass to a running pass (unified core, "Per-lane
-jobs"): without the join a lane-1 command would wait in the core behind the running lane-0
-pass while the framing unit offers its words. With ``LaneJobs = 0`` the engine runs one job, or
+engines together. With 1 the top-level pairing tests passed but the engine testbench hung (the
+framing unit's single word port can hold one lane's words that the core cannot take while it
+waits for the other lane's block; :doc:`pad`, "What is not built"). With ``LaneJobs = 0`` the engine runs one job, or
 one pair, at a time; the dispatcher sends pairs (two consecutive headers; the engine waits
 ``PairWaitCycles`` = 3 eclk cycles for the lane-1 header, and the dispatcher writes it in the
 next aclk cycle, so it is always within the wait) and whole-core jobs, never a lone paired
 header. The freed lane of a pair stays unused until the pair's longer job ends. The top-level
-test of lane reuse (``pair_reuse``) is an expected failure until then.
+test of lane reuse (``pair_reuse``) is an expected failure while ``LaneJobs`` is 0.
 
 Pairing bound with ``LaneJobs = 1``: a lone lane job never waits in the engine; a partner
 header taken within two eclk cycles of its lane-0 header shares the first compression (the
@@ -308,4 +307,19 @@ cycles (limit 320). ``make synth`` times the dispatcher and the bridges inside t
 whole-block netlist (aclk worst setup slack +81 ps in Datacenter-RoT). Verilator ``-Wall`` and
 slang on ``hce_disp`` alone with ``LaneJobs = 1``, one core, ``MaxJobs`` 1 and 3. Not run: a
 unit testbench of the dispatcher (there is none), synthesis of the dispatcher or the bridge
-alone, a test with ``LaneJobs = 1`` (the engine does not support it).
+alone.
+
+Queue aborts and ``LaneJobs`` (this revision, seed 1): the ``pairing`` group, with
+``tc_pair_disable_behind`` (a queue disable with a job of another queue behind, and in front
+of, the ended job in the same engine lane), ``control``, ``pair_perf`` and ``perf`` passed in
+the configurations above; ``pair_reuse`` (``tc_pair_lane_reuse``: a lane freed early, by an
+abort or by poison, takes new work beside a running job) is an expected failure with
+``LaneJobs = 0``. A copy with ``LaneJobs = 1`` in the dispatcher and the engines passed those
+top-level groups and ``pair_reuse`` (``top_pairing_rate`` 97.06 %,
+``top_sha256x2_cycles_per_block_pair`` 65.25, ``top_pairing_rate_mixed`` 46.28 %,
+``sha256_64b_latency`` 317), but hung in the engine testbench (:doc:`pad`, "What is not
+built"). Not built: a fix for the window of four jobs filling with a fenced queue's waiting
+followers (the input register then holds a job that cannot enter, and every queue waits); it
+needs the queue manager to hold a queue whose next descriptor has ``FLAG_FENCE`` while that
+queue has jobs handed on and not completed, since the dispatcher cannot refuse a job of one
+queue without stopping the single stream from the queue manager.

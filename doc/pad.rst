@@ -149,8 +149,7 @@ Order of headers: the two lanes' jobs are independent, except that a whole-core 
 both lanes: it starts when lane 1 is free, and a lane-1 header that arrived after it waits
 for it (a flag records which of two held headers came first). Without ``LaneJobs`` a job, or
 a pair, starts only when both lanes are free, as the engine ran before the per-lane core
-(``LaneJobs`` = 0 is the engine's default until its core joins a lane's pass to a running
-one: see "Per-lane jobs and dual-lane mode").
+(``LaneJobs`` = 0 is the engine's default: see "What is not built").
 
 Checks in ``hce_pad_dec`` (the dispatcher checks descriptors first; these checks make the
 engine safe on its own and are what the engine testbench exercises): an opcode other than
@@ -425,6 +424,21 @@ whole-core job, and lane aborts of pairs (digests from the reference model); the
 test of a lone paired header or of a one-lane abort. Not covered there: an abort while a
 squeeze command is stalled, and the throughput of KMAC and HMAC.
 
+The sequencer's internal checker ``hce_pad_seq_chk`` (bound by the same file) checks the
+header registers (never loaded while full), that a lane takes a header only while idle (a lane
+never holds two jobs), that a whole-core job never runs beside a lane-1 job, and the command
+ports' lane rules; ``hce_pad_chk`` checks that every squeeze command names its lane's oldest
+open job (a lane's result never mixes with the other lane's), that a queue abort input is
+known and that a squeeze command with ``ST_ABORTED`` is suppressed.
+
+Run on this revision (seed 1): the engine testbench, all groups (``LaneJobs`` = 0), passed; at
+the top level the ``pairing``, ``control`` and ``pair_perf`` groups and ``perf`` (Datacenter-RoT)
+passed, with ``pair_reuse`` an expected failure; queue aborts by ``tc_pair_disable_behind``
+(``pairing`` group, both configurations). With ``LaneJobs`` = 1 (a copy, not this revision's
+setting) the top-level groups above passed and ``pair_reuse`` passed, and five engine groups
+hung (see "What is not built"). Not run: seeds 2 and 3, the other top-level groups, a
+synthesis of the changed framing unit.
+
 What is not built
 -----------------
 
@@ -435,10 +449,18 @@ What is not built
 * HMAC keys longer than the block: a key slot holds at most 64 bytes, which is never longer
   than a SHA-2 block (64 or 128 bytes), so the hash-the-key step of FIPS 198-1 section 4 never
   applies and is not built (``sqz_cmd_t.feedback`` is used only for the inner digest).
-* ``LaneJobs`` is 0 in the engine until the core joins a lane's pass to a running pass
-  (unified core, "Per-lane jobs"): until then a lane job does not start beside a job of the
-  other lane (without the join the core would queue its command behind the running pass while
-  the word multiplexer offers its words, and the two would wait for each other).
+* ``LaneJobs`` is 0 in the engine and at the top level: a lane job does not start beside a job
+  of the other lane. The core joins a lane's pass to a running pass (unified core, "Per-lane
+  jobs"), and with ``LaneJobs`` = 1 the top-level pairing, pairing-rate and lane-reuse tests
+  passed (``top_pairing_rate`` 97.06 %, ``top_sha256x2_cycles_per_block_pair`` 65.25,
+  ``sha256_64b_latency`` 317 on seed 1), but the engine testbench hung in five groups (dual
+  lanes, back-to-back pairs, backpressure, lane abort, lane poison): the core waited in
+  ``ST_WAIT`` for a block of its running lane 1 while the output buffer held two words of the
+  second block of lane 0, whose joining first block filled lane 0's half. The word multiplexer
+  had stayed on lane 0 at the end of lane 0's first block because lane 1 had no pass whose
+  command was taken at that moment. One word port in order cannot serve two lanes whose halves
+  fill independently: the fix needs the core to tell which halves take words (a ready per
+  lane) so that the multiplexer offers only words the core can take, or a word port per lane.
 * The loadable 128-bit length counter and squeeze position of multi-part sessions: the length
   field counts the pass's words from zero (``WCNT_W`` = 30 bits); no port restores it.
 * The unit's internal handshakes (between sequencer, lanes and packer) have no checker; its

@@ -172,6 +172,35 @@ class HcePairMonitor:
                 last.pop(hdr.core, None)
         return found
 
+    def lane_partners(self, since=None):
+        """Jobs that ran in the two lanes of one core at the same time: (lane 0 header, lane 1
+        header) of lane jobs (paired = 1) whose run times overlap. A job runs from its header,
+        or from its lane's previous status if that came later, to its own status; a header pair
+        and a lane job started beside a running one both count."""
+        first_h = since[0] if since else 0
+        first_s = since[1] if since else 0
+        ends = {(s.core, s.queue, s.sq_index, s.lane): s.cycle for s in self.statuses[first_s:]}
+        runs = {}
+        for hdr in self.headers[first_h:]:
+            if not hdr.paired:
+                continue
+            key = (hdr.core, hdr.lane)
+            end = ends.get((hdr.core, hdr.queue, hdr.sq_index, hdr.lane))
+            if end is None:
+                continue
+            prev = runs.get(key, [])
+            start = max([hdr.cycle] + [e for _, _, e in prev])
+            runs.setdefault(key, []).append((hdr, start, end))
+        found = []
+        for (core, lane), jobs in runs.items():
+            if lane != 0:
+                continue
+            for a, a_start, a_end in jobs:
+                for b, b_start, b_end in runs.get((core, 1), []):
+                    if a_start < b_end and b_start < a_end:
+                        found.append((a, b))
+        return found
+
     def header_of(self, queue, sq_index, since=None):
         first = since[0] if since else 0
         for hdr in self.headers[first:]:

@@ -11,11 +11,11 @@ goes on, and the dispatcher send an eligible job to an empty lane beside a busy 
 
 Every core first gets two SHA-512 jobs (occupy_cores), so that the long job and its partner
 wait in the dispatcher and pair; once the pair runs, short SHA-256 jobs are queued on a queue
-other than the partner's. Checked: every digest (hashlib) and record (queue model), that
-the two jobs ran as one header pair, and that from one block time after the partner's status
-to the long job's status the long job's core started at least two compressions with both
-lanes (the freed lane ran a new job beside the long one). The queue model predicts the records; whether the lane is
-reused is the specification's rule, never read from the design's results.
+other than the partner's. Checked: every digest (hashlib) and record (queue model), that the
+two jobs ran as one header pair, and that from one block time after the partner's status to
+the long job's status the long job's core started at least two compressions with both lanes
+(the freed lane ran a new job beside the long one). The queue model predicts the records;
+whether the lane is reused is the specification's rule, never read from the design's results.
 """
 
 import hce_queue_model as qm

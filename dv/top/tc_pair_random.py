@@ -7,9 +7,10 @@ modes (whole-core jobs that a pair must not delay or corrupt), in random batches
 gaps of up to 600 aclk cycles between doorbells, under random memory latency, backpressure
 and out-of-order read responses, so that pairs form and break at every phase of a partner's
 job. Digests are checked against hashlib and records against the queue model. The test fails
-unless the pairing monitor saw a header pair whose jobs came from queues of different weights,
-a core go from a paired compression to one lane (a pair broke) and from one lane to both (a
-pair formed after a lone job, or a job joined a running lane).
+unless the pairing monitor saw two jobs from queues of different weights run in the two lanes
+of one core together (a header pair, or a lane job started beside a running one), a core go
+from a paired compression to one lane (a pair broke) and from one lane to both (a pair formed
+after a lone job, or a job joined a running lane).
 """
 
 import hce_queue_model as qm
@@ -45,15 +46,18 @@ class HcePairRandomTest(HcePairTestBase):
                 for q in range(nq)}
         await self.run_traffic(jobs, max_gap=600)
         pairs = self.mon.pairs(since)
-        cross = [p for p in pairs if weights[p[0].queue] != weights[p[1].queue]]
+        partners = self.mon.lane_partners(since)
+        cross = [p for p in partners if weights[p[0].queue] != weights[p[1].queue]]
         moves = self.mon.transitions(since)
         total, paired = self.mon.block_counts(since)
-        self.require(cross, f"no header pair of jobs from queues of different weights "
-                            f"(weights {weights}, {len(pairs)} pairs)")
+        self.require(cross, f"no two jobs from queues of different weights ran in the two "
+                            f"lanes of one core together (weights {weights}, {len(pairs)} "
+                            f"header pairs, {len(partners)} lane partners)")
         self.require(moves["break"] and moves["form"],
                      f"lane-mask changes between compressions: {moves}; pairs must break "
                      f"and form")
         self.report(f"{self.get_type_name()} ({env.cfg.name}): weights {weights}, "
-                    f"{len(pairs)} pairs ({len(cross)} across weights), mask changes {moves}, "
+                    f"{len(pairs)} header pairs, {len(partners)} lane partners ({len(cross)} "
+                    f"across weights), mask changes {moves}, "
                     f"{paired} of {total} SHA-224/256 blocks paired; {env.cpl_sb.summary()}, "
                     f"{env.digest_sb.checked} digests checked")

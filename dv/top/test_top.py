@@ -58,8 +58,9 @@ XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's la
          "handshake checker (a_valid_held) fires in the eclk domain, valid dropped before ready"
          for group in ("aclk_reset",) for config in CONFIGS}
 XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the other lane "
-              "runs: the engine runs with LaneJobs = 0 until its core joins a lane's pass to a "
-              "running one" for config in CONFIGS})
+              "runs: the engine runs with LaneJobs = 0, as with LaneJobs = 1 the framing unit's "
+              "one word port can hold one lane's words that the core cannot take while it waits "
+              "for the other lane's block (engine hang)" for config in CONFIGS})
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

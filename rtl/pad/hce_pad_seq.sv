@@ -193,6 +193,7 @@ module hce_pad_seq
 
   // Core and squeeze command ports
   logic               [   NLANES-1:0] cmd_want;  // lanes offering their pass's command
+  logic               [   NLANES-1:0] cmd_sync;  // the lane waits for the other lane's command
   logic               [   NLANES-1:0] cmd_lanes;  // lanes of the offered command
   logic               [   NLANES-1:0] cmd_hold_q;  // lanes of a command offered and not taken
   logic                               cmd_fire;
@@ -325,8 +326,8 @@ module hce_pad_seq
         // free; a lane-1 header taken while lane 0 waits starts with it.
         LS_IDLE: begin
           if (hdr_take[l]) begin
-            sq_state_d[l] = ((l == 0) && hdr[0].paired && !hdr[0].lane && !sq_on[1]) ?
-                            LS_PAIR : LS_DEC;
+            sq_state_d[l] = (!LaneJobs && (l == 0) && hdr[0].paired && !hdr[0].lane &&
+                             !sq_on[1]) ? LS_PAIR : LS_DEC;
           end
         end
         // Lane 0's partner: lane 1 takes its header, or the wait ends, another lane-0 header
@@ -556,7 +557,11 @@ module hce_pad_seq
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
-      cmd_want[l] = (sq_state_q[l] == LS_CMD) && !sq_abort_q[l];
+      // With LaneJobs a lane job whose partner has just taken its header (LS_DEC or LS_PASS,
+      // at most two cycles) waits for it, so that the two share their first compression.
+      cmd_sync[l] = LaneJobs && (cmd_hold_q == '0) && !sq_whole_q && !sq_abort_q[1-l] &&
+                    ((sq_state_q[1-l] == LS_DEC) || (sq_state_q[1-l] == LS_PASS));
+      cmd_want[l] = (sq_state_q[l] == LS_CMD) && !sq_abort_q[l] && !cmd_sync[l];
     end
     if (cmd_hold_q != '0) begin
       cmd_lanes = cmd_hold_q & cmd_want;

@@ -110,9 +110,10 @@ module hce_top #(
   localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
   localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core lane (dispatcher, retire)
   localparam int unsigned PairWaitCycles = 64;  // longest wait of a lone dual-lane job
-  // The engine starts a lane's job beside the other lane's job only once its core joins a lane
-  // pass to a running one; until then it runs a whole-core job, a lone paired header with the
-  // other lane idle, or a pair, and the dispatcher sends pairs and whole-core jobs only.
+  // The engine runs a whole-core job, a lone paired header with the other lane idle, or a pair;
+  // the dispatcher sends pairs and whole-core jobs only. A lane's job beside the other lane's
+  // (LaneJobs) can stall the engine: the framing unit's one word port may hold a lane's words
+  // that the core cannot take while it waits for the other lane's block.
   localparam bit EngLaneJobs = 1'b0;
   // Bridge FIFO depths: 2 x CoreMaxJobs headers, and the crossing round trip at one engine
   // beat per eclk cycle for data and returns (doc/disp.rst, "Engine bridge").
