@@ -454,13 +454,18 @@ What is not built
   jobs"), and with ``LaneJobs`` = 1 the top-level pairing, pairing-rate and lane-reuse tests
   passed (``top_pairing_rate`` 97.06 %, ``top_sha256x2_cycles_per_block_pair`` 65.25,
   ``sha256_64b_latency`` 317 on seed 1), but the engine testbench hung in five groups (dual
-  lanes, back-to-back pairs, backpressure, lane abort, lane poison): the core waited in
-  ``ST_WAIT`` for a block of its running lane 1 while the output buffer held two words of the
-  second block of lane 0, whose joining first block filled lane 0's half. The word multiplexer
-  had stayed on lane 0 at the end of lane 0's first block because lane 1 had no pass whose
-  command was taken at that moment. One word port in order cannot serve two lanes whose halves
-  fill independently: the fix needs the core to tell which halves take words (a ready per
-  lane) so that the multiplexer offers only words the core can take, or a word port per lane.
+  lanes, back-to-back pairs, backpressure, lane abort, lane poison). A trace of the dual-lane
+  group showed why: lane 0's next job joined beside lane 1 with its first block complete in
+  lane 0's half, but the core deferred the join by one block start (at the start where lane
+  0's previous job ended it first takes that job's state), while the word multiplexer, after
+  one block of lane 1, went on to lane 0's second block; those words then waited in the output
+  buffer, which the core could not take before the join, and at the next block start the core
+  waited for lane 1's block behind them. Holding the joining lane for two blocks of the other
+  lane after its first block (tried on a copy) did not remove the hangs and also failed the
+  dual-lane performance groups; it was not kept. One in-order word port cannot serve two lanes
+  whose halves fill and start independently: the fix needs the core to tell which halves take
+  words (a ready per lane) so that the multiplexer offers only words the core can take, or a
+  word port per lane.
 * The loadable 128-bit length counter and squeeze position of multi-part sessions: the length
   field counts the pass's words from zero (``WCNT_W`` = 30 bits); no port restores it.
 * The unit's internal handshakes (between sequencer, lanes and packer) have no checker; its
