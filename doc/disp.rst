@@ -314,8 +314,8 @@ Queue aborts and ``LaneJobs`` (this revision, seed 1): the ``pairing`` group, wi
 of, the ended job in the same engine lane), ``control``, ``pair_perf`` and ``perf`` passed in
 the configurations above; ``pair_reuse`` (``tc_pair_lane_reuse``: a lane freed early, by an
 abort or by poison, takes new work beside a running job) is an expected failure with
-``LaneJobs = 0``. A copy with ``LaneJobs = 1`` in the dispatcher and the engines passed those
-top-level groups and ``pair_reuse`` (``top_pairing_rate`` 97.06 %,
+``LaneJobs = 0``. A copy with ``LaneJobs = 1`` in the dispatcher and the engines passed the
+``pairing``, ``pair_perf``, ``perf`` and ``pair_reuse`` groups (``control`` not run) (``top_pairing_rate`` 97.06 %,
 ``top_sha256x2_cycles_per_block_pair`` 65.25, ``top_pairing_rate_mixed`` 46.28 %,
 ``sha256_64b_latency`` 317), but hung in the engine testbench (:doc:`pad`, "What is not
 built"). Not built: a fix for the window of four jobs filling with a fenced queue's waiting

@@ -435,8 +435,9 @@ Run on this revision (seed 1): the engine testbench, all groups (``LaneJobs`` = 
 the top level the ``pairing``, ``control`` and ``pair_perf`` groups and ``perf`` (Datacenter-RoT)
 passed, with ``pair_reuse`` an expected failure; queue aborts by ``tc_pair_disable_behind``
 (``pairing`` group, both configurations). With ``LaneJobs`` = 1 (a copy, not this revision's
-setting) the top-level groups above passed and ``pair_reuse`` passed, and five engine groups
-hung (see "What is not built"). Not run: seeds 2 and 3, the other top-level groups, a
+setting) the ``pairing``, ``pair_perf``, ``perf`` and ``pair_reuse`` groups passed (the
+Secure-boot random pairing test after its partner check was widened to lane jobs; ``control``
+not run), and five engine groups hung (see "What is not built"). Not run: seeds 2 and 3, the other top-level groups, a
 synthesis of the changed framing unit.
 
 What is not built

@@ -157,7 +157,8 @@ reviewed, not verified).
 Per-lane request queues (this revision, seed 1): the engine testbench, all groups, and the
 top-level ``pairing``, ``control``, ``pair_perf`` and ``perf`` groups passed with one queue per
 lane and the framing unit's per-lane sequencer (``LaneJobs`` = 0); with ``LaneJobs`` = 1 (a copy)
-the top-level groups passed, including lane reuse, where the two lanes' requests go out of
+the top-level ``pairing``, ``pair_perf``, ``perf`` and ``pair_reuse`` groups passed (not
+``control``), including lane reuse, where the two lanes' requests go out of
 arrival order. Not run: a test that makes a lane-1 state wait behind a lane-0 request on
 purpose (the order case of "Request queues" is reasoned, and covered only by the pairing
 traffic).
