@@ -21,7 +21,7 @@ Parameter           Value    Meaning
 ``MaxJobs``         2        jobs in flight per core lane (header issued, status not yet taken)
 ``PairWaitCycles``  64       ``PAIR_WAIT_CYCLES``: longest wait of a lone eligible job, aclk
 ``LaneJobs``        0        1 when the engine runs a lone paired header in one lane while the
-                             other lane runs or idles (see "Engine contract")
+                             other lane runs or idles (see "Unpairing")
 window depth        4        checked jobs held for pairing, fences and busy cores
 ==================  =======  ===================================================================
 
@@ -126,29 +126,38 @@ Check and pick timing
 Unpairing
 ---------
 
-What the engine of this release does (and what is used): it runs one job at a time, a
-whole-core job, a lone paired header in its lane with the other lane idle, or a pair (a
-paired lane 0 header and the paired lane 1 header right after it, taken within three eclk
-cycles); the next header waits in a one-entry register while a job runs. In a pair each lane
-has its own stream, length, status and squeeze command. A lane that fails (poison, an error
-status, a short stream) or is aborted (its own abort bit) is cut short while the other lane
-completes normally; a shorter lane stops sending blocks and the other goes on alone (uneven
-lengths, a length field that spills into an extra block). The freed lane stays unused until
-the pair's longer job ends, because the engine starts its next job only then. The dispatcher
-uses the pair (two consecutive headers, sent in back-to-back cycles, so the engine always
-finds the second within its three cycles) and the whole-core job; it never sends a lone
-paired header (``LaneJobs = 0``): a lone paired lane 0 header would wait three eclk cycles in
-the engine for a partner and then run exactly like a whole-core SHA-256 job.
+The engine's framing unit runs one job state machine per lane with its own header register
+(:doc:`pad`, "Job sequencer"); in each lane of a pair the stream, length, status and squeeze
+command are the lane's own. A lane that fails (poison, an error status, a short stream) or is
+aborted is cut short while the other lane completes normally; a shorter lane stops sending
+blocks and the other goes on alone (uneven lengths, a length field that spills into an extra
+block); the squeeze unit keeps one request queue per lane, so a lane's result never waits for
+the other lane's (:doc:`squeeze`).
 
-What the engine must do for ``LaneJobs = 1`` (architecture specification, "Engine job
-interface and dual-lane pairing"): take a lone ``paired = 1`` header for lane ``l`` and start
-it in lane ``l`` while the other lane runs a job (each lane with its own first and last block
-flags); take the next header for a lane as soon as that lane's job has finished; return
-per-lane results in that lane's dispatch order, the two lanes interleaved job by job in any
-order. The dispatcher then reuses a freed lane at once: an eligible job goes to the empty lane
-beside a running one, and a job that goes alone goes as a lane job so that a later eligible
-job can join it. The retire path and the checker already take returns of the two lanes
-interleaved job by job.
+What the engine does with ``LaneJobs = 1`` (architecture specification, "Engine job interface
+and dual-lane pairing"): it takes a lone ``paired = 1`` header for lane ``l`` and starts it in
+lane ``l`` while the other lane runs a job; it takes the next header for a lane as soon as that
+lane's job has ended; it returns per-lane results in that lane's dispatch order, the two lanes
+interleaved job by job in any order. The dispatcher then reuses a freed lane at once: an
+eligible job goes to the empty lane beside a running one, and a job that goes alone goes as a
+lane job so that a later eligible job can join it. The retire path and the checker take
+returns of the two lanes interleaved job by job.
+
+``LaneJobs`` is 0 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the
+engines together. With 1 the top-level pairing tests passed but the engine testbench hung (the
+framing unit's single word port can hold one lane's words that the core cannot take while it
+waits for the other lane's block; :doc:`pad`, "What is not built"). With ``LaneJobs = 0`` the engine runs one job, or
+one pair, at a time; the dispatcher sends pairs (two consecutive headers; the engine waits
+``PairWaitCycles`` = 3 eclk cycles for the lane-1 header, and the dispatcher writes it in the
+next aclk cycle, so it is always within the wait) and whole-core jobs, never a lone paired
+header. The freed lane of a pair stays unused until the pair's longer job ends. The top-level
+test of lane reuse (``pair_reuse``) is an expected failure while ``LaneJobs`` is 0.
+
+Pairing bound with ``LaneJobs = 1``: a lone lane job never waits in the engine; a partner
+header taken within two eclk cycles of its lane-0 header shares the first compression (the
+first lane's command waits while the other lane checks its header), and a later partner joins
+the running pass at its next block boundary, however late it arrives. The dispatcher's bound
+(``PAIR_WAIT_CYCLES``, "Lone wait") is the only wait for a partner.
 
 Per-lane results never mix: the retire path keeps each lane's jobs in a separate record
 buffer and matches every status and output beat by its ``lane`` field; ``hce_disp_chk``
@@ -192,23 +201,27 @@ queue manager's completion input slice (no register here; the queue manager keep
 A grant that is not accepted is held: the arbiter then sees only that source, so valid and
 payload stay stable until ready.
 
-Abort, per lane
----------------
+Abort and queue abort
+---------------------
 
-The bridge carries two abort pulses per core, one ``hce_pulse_sync`` each. ``CTRL.ABORT`` sets
-both lanes of every core. A queue disable (its ``CTRL.ENABLE`` falling, detected in
-``hce_top``) sets the lanes that hold a job of that queue: a job whose header has gone to the
-bridge and whose status the retire path has not taken (each lane's record buffer gives the set
-of queues it holds). Both are registered before the synchronizers. The queue manager's rules
-stay as they were: every job handed to the dispatcher still gets its completion record; an
-aborted job completes with ``ST_ABORTED`` (or its earlier error) and 0 output bytes, its
-output zero-filled if it had started; jobs of the disabled queue still in the dispatcher's
-window, or picked later, are issued and complete normally (the queue manager's hand-over
-point is the buffer read, before the dispatcher). As the engine contract says, a lane's abort
-also ends a job queued behind the aborted one in that lane, whatever its queue.
+The bridge carries two lane abort pulses and one queue abort pulse per queue (``MAX_QUEUES``)
+per core, one ``hce_pulse_sync`` each. ``CTRL.ABORT`` sets both lane aborts of every core: the
+engine ends every job it holds. A queue disable (its ``CTRL.ENABLE`` falling, detected in
+``hce_top``) sets the queue abort of that queue for every core that holds a job of it: a job
+whose header has gone to the bridge and whose status the retire path has not taken (each
+lane's record buffer gives the set of queues it holds). Both are registered before the
+synchronizers. The engine ends only that queue's jobs that its framing unit holds (running,
+or with their header waiting in the engine) and whose squeeze command has not been offered:
+their passes are cut short through the framing unit's error path, so the core and the squeeze
+unit are not aborted, and a job of another queue in front of or behind one in the same lane is
+never ended by it (:doc:`pad`, "Abort"). A job whose header is still in the bridge's header
+FIFO when the pulse arrives, or whose squeeze command has been offered, completes normally.
 
-Each pulse drives the engine's abort bit of its lane (bit 0 also ends a whole-core job): the
-other lane of a pair completes normally.
+The queue manager's rules stay as they were: every job handed to the dispatcher still gets its
+completion record; an aborted job completes with ``ST_ABORTED`` (or its earlier error) and 0
+output bytes, its output zero-filled if it had started; jobs of the disabled queue still in the
+dispatcher's window, or picked later, are issued and complete normally (the queue manager's
+hand-over point is the buffer read, before the dispatcher).
 
 Ordering and hazards
 --------------------
@@ -294,4 +307,19 @@ cycles (limit 320). ``make synth`` times the dispatcher and the bridges inside t
 whole-block netlist (aclk worst setup slack +81 ps in Datacenter-RoT). Verilator ``-Wall`` and
 slang on ``hce_disp`` alone with ``LaneJobs = 1``, one core, ``MaxJobs`` 1 and 3. Not run: a
 unit testbench of the dispatcher (there is none), synthesis of the dispatcher or the bridge
-alone, a test with ``LaneJobs = 1`` (the engine does not support it).
+alone.
+
+Queue aborts and ``LaneJobs`` (this revision, seed 1): the ``pairing`` group, with
+``tc_pair_disable_behind`` (a queue disable with a job of another queue behind, and in front
+of, the ended job in the same engine lane), ``control``, ``pair_perf`` and ``perf`` passed in
+the configurations above; ``pair_reuse`` (``tc_pair_lane_reuse``: a lane freed early, by an
+abort or by poison, takes new work beside a running job) is an expected failure with
+``LaneJobs = 0``. A copy with ``LaneJobs = 1`` in the dispatcher and the engines passed the
+``pairing``, ``pair_perf``, ``perf`` and ``pair_reuse`` groups (``control`` not run) (``top_pairing_rate`` 97.06 %,
+``top_sha256x2_cycles_per_block_pair`` 65.25, ``top_pairing_rate_mixed`` 46.28 %,
+``sha256_64b_latency`` 317), but hung in the engine testbench (:doc:`pad`, "What is not
+built"). Not built: a fix for the window of four jobs filling with a fenced queue's waiting
+followers (the input register then holds a job that cannot enter, and every queue waits); it
+needs the queue manager to hold a queue whose next descriptor has ``FLAG_FENCE`` while that
+queue has jobs handed on and not completed, since the dispatcher cannot refuse a job of one
+queue without stopping the single stream from the queue manager.

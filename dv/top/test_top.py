@@ -54,6 +54,7 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("key_driver", ("datacenter_rot", "secure_boot")),
           ("perf", ("datacenter_rot",)),
           ("pair_perf", ("datacenter_rot",)),
+          ("pair_reuse", ("datacenter_rot", "secure_boot")),
           ("basic", ("datacenter_rot", "secure_boot"))]
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
 XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "
@@ -89,6 +90,10 @@ XFAIL.update({(group, config): "context store and key store not built: keyed ses
               for config in CONFIGS})
 XFAIL.update({("ctx_perf", "datacenter_rot"): "context store not built: top_ctx_update_cycles "
               "is not measured"})
+XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the other lane "
+              "runs: the engine runs with LaneJobs = 0, as with LaneJobs = 1 the framing unit's "
+              "one word port can hold one lane's words that the core cannot take while it waits "
+              "for the other lane's block (engine hang)" for config in CONFIGS})
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

@@ -114,9 +114,10 @@ module hce_top #(
   localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
   localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core lane (dispatcher, retire)
   localparam int unsigned PairWaitCycles = 64;  // longest wait of a lone dual-lane job
-  // The engine runs one job at a time (a whole-core job, a lone paired header with the other
-  // lane idle, or a pair of two consecutive headers): it takes no lone paired header for one
-  // lane while the other lane runs, so the dispatcher sends pairs and whole-core jobs only.
+  // The engine runs a whole-core job, a lone paired header with the other lane idle, or a pair;
+  // the dispatcher sends pairs and whole-core jobs only. A lane's job beside the other lane's
+  // (LaneJobs) can stall the engine: the framing unit's one word port may hold a lane's words
+  // that the core cannot take while it waits for the other lane's block.
   localparam bit EngLaneJobs = 1'b0;
   // Bridge FIFO depths: 2 x CoreMaxJobs headers, and the crossing round trip at one engine
   // beat per eclk cycle for data and returns (doc/disp.rst, "Engine bridge").
@@ -469,9 +470,9 @@ module hce_top #(
   rd_cmd_t  [           1:0]      disp_rd_cmd;
   logic                           disp_idle;
 
-  // A queue is disabled when its CTRL.ENABLE falls: the dispatcher aborts the lanes that hold
-  // its jobs. Jobs of the queue not yet on a core complete normally, as the queue manager's
-  // hand-over rule says.
+  // A queue is disabled when its CTRL.ENABLE falls: the dispatcher sends a queue abort to the
+  // cores that hold its jobs, which end that queue's jobs only. Jobs of the queue not yet on a
+  // core complete normally, as the queue manager's hand-over rule says.
   logic     [ NumQueues-1:0]      q_enable_q;
   logic     [MAX_QUEUES-1:0]      q_disable;
 
@@ -489,6 +490,8 @@ module hce_top #(
       assign q_disable[q] = 1'b0;
     end
   end
+
+  logic [NumCores-1:0][MAX_QUEUES-1:0] br_qabort;  // queue aborts, per core
 
   hce_disp #(
       .NumCores      (NumCores),
@@ -515,6 +518,7 @@ module hce_top #(
       .rderr_ready_o  (br_rderr_ready),
       .rderr_status_i (br_rderr_status),
       .eng_abort_o    (br_abort),
+      .eng_qabort_o   (br_qabort),
       .rd_cmd_valid_o (disp_rd_valid),
       .rd_cmd_ready_i (disp_rd_ready),
       .rd_cmd_o       (disp_rd_cmd),
@@ -590,6 +594,8 @@ module hce_top #(
     assign disp_rd_ready[c][1]       = rd_cmd_ready[Lane1Client];
     assign rd_cmd[Lane1Client]       = disp_rd_cmd[1];
 
+    logic [MAX_QUEUES-1:0] e_qabort;  // queue aborts to the engine
+
     hce_eng_bridge #(
         .DataWidth(DataWidth),
         .JobDepth (BridgeJobDepth),
@@ -618,6 +624,7 @@ module hce_top #(
         .a_sts_ready_i   (br_sts_ready[c]),
         .a_sts_o         (br_sts[c]),
         .a_abort_i       (br_abort[c]),
+        .a_qabort_i      (br_qabort[c]),
         .a_idle_o        (br_idle[c]),
         .eclk_i          (eclk_i),
         .erst_ni         (e_rst_n),
@@ -634,11 +641,13 @@ module hce_top #(
         .e_sts_ready_o   (e_sts_ready),
         .e_sts_i         (e_sts),
         .e_abort_o       (e_abort),
+        .e_qabort_o      (e_qabort),
         .e_idle_i        (e_idle)
     );
 
     hce_engine #(
-        .CoreIndex(c)
+        .CoreIndex(c),
+        .LaneJobs (EngLaneJobs)
     ) u_engine (
         .clk_i           (eclk_i),
         .rst_ni          (e_rst_n),
@@ -667,10 +676,31 @@ module hce_top #(
         .sts_ready_i     (e_sts_ready),
         .sts_o           (e_sts),
         .abort_i         (e_abort),
+        .qabort_i        (e_qabort),
         .idle_o          (e_idle),
+        // Idle until attached: the midstate and block loads (chain and tree sequencer), the
+        // restore words, save reads and zeroization (context store).
+        .seq_mid_valid_i (1'b0),
+        .seq_mid_ready_o (),
+        .seq_mid_i       ('0),
+        .seq_blk_valid_i (1'b0),
+        .seq_blk_ready_o (),
+        .seq_blk_i       ('0),
+        .ctx_valid_i     (1'b0),
+        .ctx_ready_o     (),
+        .ctx_word_i      ('0),
+        .ctx_rd_idx_i    ('0),
+        .ctx_rd_data_o   (),
+        .ctx_rd_ok_o     (),
+        .ctx_zeroize_i   (1'b0),
         .ras_inj_valid_i (1'b0),
         .ras_inj_lane_i  ('0),
-        .ras_parity_err_o()
+        .ras_parity_err_o(),
+        // Idle until the RAS unit attaches: register parity injection and error reports.
+        .par_inj_i       ('0),
+        .par_done_o      (),
+        .par_err_valid_o (),
+        .par_err_o       ()
     );
 
     // A job ends for the key store when its status leaves the engine.
