@@ -141,6 +141,262 @@ extern "C" {
 #define HCE_REGS__IRQ_TEST__ERR_bw 1
 #define HCE_REGS__IRQ_TEST__ERR_reset 0x0
 
+// reg - hce_regs::ras_t::RAS_CTRL
+#define HCE_REGS__RAS_T__RAS_CTRL__LOG_CORR_bm 0x1
+#define HCE_REGS__RAS_T__RAS_CTRL__LOG_CORR_bp 0
+#define HCE_REGS__RAS_T__RAS_CTRL__LOG_CORR_bw 1
+#define HCE_REGS__RAS_T__RAS_CTRL__LOG_CORR_reset 0x0
+#define HCE_REGS__RAS_T__RAS_CTRL__CNT_CLEAR_bm 0x2
+#define HCE_REGS__RAS_T__RAS_CTRL__CNT_CLEAR_bp 1
+#define HCE_REGS__RAS_T__RAS_CTRL__CNT_CLEAR_bw 1
+#define HCE_REGS__RAS_T__RAS_CTRL__CNT_CLEAR_reset 0x0
+#define HCE_REGS__RAS_T__RAS_CTRL__LOG_CLEAR_bm 0x4
+#define HCE_REGS__RAS_T__RAS_CTRL__LOG_CLEAR_bp 2
+#define HCE_REGS__RAS_T__RAS_CTRL__LOG_CLEAR_bw 1
+#define HCE_REGS__RAS_T__RAS_CTRL__LOG_CLEAR_reset 0x0
+
+// reg - hce_regs::ras_t::RAS_CAUSE
+#define HCE_REGS__RAS_T__RAS_CAUSE__CAUSE_bm 0x7ff
+#define HCE_REGS__RAS_T__RAS_CAUSE__CAUSE_bp 0
+#define HCE_REGS__RAS_T__RAS_CAUSE__CAUSE_bw 11
+#define HCE_REGS__RAS_T__RAS_CAUSE__CAUSE_reset 0x0
+
+// reg - hce_regs::ras_t::RAS_CAUSE_EN
+#define HCE_REGS__RAS_T__RAS_CAUSE_EN__EN_bm 0x7ff
+#define HCE_REGS__RAS_T__RAS_CAUSE_EN__EN_bp 0
+#define HCE_REGS__RAS_T__RAS_CAUSE_EN__EN_bw 11
+#define HCE_REGS__RAS_T__RAS_CAUSE_EN__EN_reset 0x7ff
+
+// reg - hce_regs::ras_t::RAS_TIME
+#define HCE_REGS__RAS_T__RAS_TIME__TIME_bm 0xffffffff
+#define HCE_REGS__RAS_T__RAS_TIME__TIME_bp 0
+#define HCE_REGS__RAS_T__RAS_TIME__TIME_bw 32
+#define HCE_REGS__RAS_T__RAS_TIME__TIME_reset 0x0
+
+// reg - hce_regs::ras_t::ERRLOG_STATUS
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__LEVEL_bm 0x3f
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__LEVEL_bp 0
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__LEVEL_bw 6
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__LEVEL_reset 0x0
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__VALID_bm 0x100
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__VALID_bp 8
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__VALID_bw 1
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__VALID_reset 0x0
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__HEAD_UNCORR_bm 0x200
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__HEAD_UNCORR_bp 9
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__HEAD_UNCORR_bw 1
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__HEAD_UNCORR_reset 0x0
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__OVERFLOW_bm 0x400
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__OVERFLOW_bp 10
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__OVERFLOW_bw 1
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__OVERFLOW_reset 0x0
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__OVF_COUNT_bm 0xffff0000
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__OVF_COUNT_bp 16
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__OVF_COUNT_bw 16
+#define HCE_REGS__RAS_T__ERRLOG_STATUS__OVF_COUNT_reset 0x0
+
+// reg - hce_regs::ras_t::ERRLOG_POP
+#define HCE_REGS__RAS_T__ERRLOG_POP__POP_bm 0x1
+#define HCE_REGS__RAS_T__ERRLOG_POP__POP_bp 0
+#define HCE_REGS__RAS_T__ERRLOG_POP__POP_bw 1
+#define HCE_REGS__RAS_T__ERRLOG_POP__POP_reset 0x0
+
+// reg - hce_regs::ras_t::ERRLOG_HEAD0
+#define HCE_REGS__RAS_T__ERRLOG_HEAD0__ERR_bm 0xffffffff
+#define HCE_REGS__RAS_T__ERRLOG_HEAD0__ERR_bp 0
+#define HCE_REGS__RAS_T__ERRLOG_HEAD0__ERR_bw 32
+#define HCE_REGS__RAS_T__ERRLOG_HEAD0__ERR_reset 0x0
+
+// reg - hce_regs::ras_t::ERRLOG_HEAD1
+#define HCE_REGS__RAS_T__ERRLOG_HEAD1__SQ_INDEX_bm 0xffff
+#define HCE_REGS__RAS_T__ERRLOG_HEAD1__SQ_INDEX_bp 0
+#define HCE_REGS__RAS_T__ERRLOG_HEAD1__SQ_INDEX_bw 16
+#define HCE_REGS__RAS_T__ERRLOG_HEAD1__SQ_INDEX_reset 0x0
+#define HCE_REGS__RAS_T__ERRLOG_HEAD1__SEQ_bm 0xffff0000
+#define HCE_REGS__RAS_T__ERRLOG_HEAD1__SEQ_bp 16
+#define HCE_REGS__RAS_T__ERRLOG_HEAD1__SEQ_bw 16
+#define HCE_REGS__RAS_T__ERRLOG_HEAD1__SEQ_reset 0x0
+
+// reg - hce_regs::ras_t::ERRLOG_HEAD2
+#define HCE_REGS__RAS_T__ERRLOG_HEAD2__TIME_STAMP_bm 0xffffffff
+#define HCE_REGS__RAS_T__ERRLOG_HEAD2__TIME_STAMP_bp 0
+#define HCE_REGS__RAS_T__ERRLOG_HEAD2__TIME_STAMP_bw 32
+#define HCE_REGS__RAS_T__ERRLOG_HEAD2__TIME_STAMP_reset 0x0
+
+// reg - hce_regs::ras_t::CORR_THRESH
+#define HCE_REGS__RAS_T__CORR_THRESH__THRESH_bm 0xffff
+#define HCE_REGS__RAS_T__CORR_THRESH__THRESH_bp 0
+#define HCE_REGS__RAS_T__CORR_THRESH__THRESH_bw 16
+#define HCE_REGS__RAS_T__CORR_THRESH__THRESH_reset 0x0
+
+// reg - hce_regs::ras_t::SCRUB_CTRL
+#define HCE_REGS__RAS_T__SCRUB_CTRL__ENABLE_bm 0xf
+#define HCE_REGS__RAS_T__SCRUB_CTRL__ENABLE_bp 0
+#define HCE_REGS__RAS_T__SCRUB_CTRL__ENABLE_bw 4
+#define HCE_REGS__RAS_T__SCRUB_CTRL__ENABLE_reset 0xf
+#define HCE_REGS__RAS_T__SCRUB_CTRL__INTERVAL_bm 0xffff0000
+#define HCE_REGS__RAS_T__SCRUB_CTRL__INTERVAL_bp 16
+#define HCE_REGS__RAS_T__SCRUB_CTRL__INTERVAL_bw 16
+#define HCE_REGS__RAS_T__SCRUB_CTRL__INTERVAL_reset 0x1000
+
+// reg - hce_regs::ras_t::SCRUB_STATUS
+#define HCE_REGS__RAS_T__SCRUB_STATUS__PASS_bm 0xf
+#define HCE_REGS__RAS_T__SCRUB_STATUS__PASS_bp 0
+#define HCE_REGS__RAS_T__SCRUB_STATUS__PASS_bw 4
+#define HCE_REGS__RAS_T__SCRUB_STATUS__PASS_reset 0x0
+#define HCE_REGS__RAS_T__SCRUB_STATUS__FIXED_bm 0xf0000
+#define HCE_REGS__RAS_T__SCRUB_STATUS__FIXED_bp 16
+#define HCE_REGS__RAS_T__SCRUB_STATUS__FIXED_bw 4
+#define HCE_REGS__RAS_T__SCRUB_STATUS__FIXED_reset 0x0
+
+// reg - hce_regs::ras_t::TIMEOUT_CTRL
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__RD_LIMIT_bm 0xff
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__RD_LIMIT_bp 0
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__RD_LIMIT_bw 8
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__RD_LIMIT_reset 0xff
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__WR_LIMIT_bm 0xff00
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__WR_LIMIT_bp 8
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__WR_LIMIT_bw 8
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__WR_LIMIT_reset 0xff
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__PRESCALE_bm 0xf0000
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__PRESCALE_bp 16
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__PRESCALE_bw 4
+#define HCE_REGS__RAS_T__TIMEOUT_CTRL__PRESCALE_reset 0xc
+
+// reg - hce_regs::ras_t::TIMEOUT_STATUS
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__RD_QUAR_bm 0x1f
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__RD_QUAR_bp 0
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__RD_QUAR_bw 5
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__RD_QUAR_reset 0x0
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__WR_QUAR_bm 0x1f00
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__WR_QUAR_bp 8
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__WR_QUAR_bw 5
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__WR_QUAR_reset 0x0
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__STUCK_bm 0x10000
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__STUCK_bp 16
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__STUCK_bw 1
+#define HCE_REGS__RAS_T__TIMEOUT_STATUS__STUCK_reset 0x0
+
+// reg - hce_regs::ras_t::cnt_t
+#define HCE_REGS__RAS_T__CNT_T__CORR_bm 0xffff
+#define HCE_REGS__RAS_T__CNT_T__CORR_bp 0
+#define HCE_REGS__RAS_T__CNT_T__CORR_bw 16
+#define HCE_REGS__RAS_T__CNT_T__CORR_reset 0x0
+#define HCE_REGS__RAS_T__CNT_T__UNCORR_bm 0xffff0000
+#define HCE_REGS__RAS_T__CNT_T__UNCORR_bp 16
+#define HCE_REGS__RAS_T__CNT_T__UNCORR_bw 16
+#define HCE_REGS__RAS_T__CNT_T__UNCORR_reset 0x0
+
+// reg - hce_regs::ras_t::PAR_CNT
+#define HCE_REGS__RAS_T__PAR_CNT__COUNT_bm 0xffff
+#define HCE_REGS__RAS_T__PAR_CNT__COUNT_bp 0
+#define HCE_REGS__RAS_T__PAR_CNT__COUNT_bw 16
+#define HCE_REGS__RAS_T__PAR_CNT__COUNT_reset 0x0
+
+// reg - hce_regs::ras_t::AXI_CNT
+#define HCE_REGS__RAS_T__AXI_CNT__RESP_bm 0xffff
+#define HCE_REGS__RAS_T__AXI_CNT__RESP_bp 0
+#define HCE_REGS__RAS_T__AXI_CNT__RESP_bw 16
+#define HCE_REGS__RAS_T__AXI_CNT__RESP_reset 0x0
+#define HCE_REGS__RAS_T__AXI_CNT__TIMEOUT_bm 0xffff0000
+#define HCE_REGS__RAS_T__AXI_CNT__TIMEOUT_bp 16
+#define HCE_REGS__RAS_T__AXI_CNT__TIMEOUT_bw 16
+#define HCE_REGS__RAS_T__AXI_CNT__TIMEOUT_reset 0x0
+
+// reg - hce_regs::ras_t::inj_t
+#define HCE_REGS__RAS_T__INJ_T__ARM_bm 0x1
+#define HCE_REGS__RAS_T__INJ_T__ARM_bp 0
+#define HCE_REGS__RAS_T__INJ_T__ARM_bw 1
+#define HCE_REGS__RAS_T__INJ_T__ARM_reset 0x0
+#define HCE_REGS__RAS_T__INJ_T__ON_READ_bm 0x2
+#define HCE_REGS__RAS_T__INJ_T__ON_READ_bp 1
+#define HCE_REGS__RAS_T__INJ_T__ON_READ_bw 1
+#define HCE_REGS__RAS_T__INJ_T__ON_READ_reset 0x0
+#define HCE_REGS__RAS_T__INJ_T__DOUBLE_bm 0x4
+#define HCE_REGS__RAS_T__INJ_T__DOUBLE_bp 2
+#define HCE_REGS__RAS_T__INJ_T__DOUBLE_bw 1
+#define HCE_REGS__RAS_T__INJ_T__DOUBLE_reset 0x0
+#define HCE_REGS__RAS_T__INJ_T__DONE_bm 0x8
+#define HCE_REGS__RAS_T__INJ_T__DONE_bp 3
+#define HCE_REGS__RAS_T__INJ_T__DONE_bw 1
+#define HCE_REGS__RAS_T__INJ_T__DONE_reset 0x0
+#define HCE_REGS__RAS_T__INJ_T__BIT0_bm 0xff00
+#define HCE_REGS__RAS_T__INJ_T__BIT0_bp 8
+#define HCE_REGS__RAS_T__INJ_T__BIT0_bw 8
+#define HCE_REGS__RAS_T__INJ_T__BIT0_reset 0x0
+#define HCE_REGS__RAS_T__INJ_T__BIT1_bm 0xff0000
+#define HCE_REGS__RAS_T__INJ_T__BIT1_bp 16
+#define HCE_REGS__RAS_T__INJ_T__BIT1_bw 8
+#define HCE_REGS__RAS_T__INJ_T__BIT1_reset 0x0
+
+// reg - hce_regs::ras_t::inj_par_t
+#define HCE_REGS__RAS_T__INJ_PAR_T__ARM_bm 0x1
+#define HCE_REGS__RAS_T__INJ_PAR_T__ARM_bp 0
+#define HCE_REGS__RAS_T__INJ_PAR_T__ARM_bw 1
+#define HCE_REGS__RAS_T__INJ_PAR_T__ARM_reset 0x0
+#define HCE_REGS__RAS_T__INJ_PAR_T__DONE_bm 0x8
+#define HCE_REGS__RAS_T__INJ_PAR_T__DONE_bp 3
+#define HCE_REGS__RAS_T__INJ_PAR_T__DONE_bw 1
+#define HCE_REGS__RAS_T__INJ_PAR_T__DONE_reset 0x0
+#define HCE_REGS__RAS_T__INJ_PAR_T__GROUP_bm 0x70
+#define HCE_REGS__RAS_T__INJ_PAR_T__GROUP_bp 4
+#define HCE_REGS__RAS_T__INJ_PAR_T__GROUP_bw 3
+#define HCE_REGS__RAS_T__INJ_PAR_T__GROUP_reset 0x0
+#define HCE_REGS__RAS_T__INJ_PAR_T__KIND_bm 0x300
+#define HCE_REGS__RAS_T__INJ_PAR_T__KIND_bp 8
+#define HCE_REGS__RAS_T__INJ_PAR_T__KIND_bw 2
+#define HCE_REGS__RAS_T__INJ_PAR_T__KIND_reset 0x0
+#define HCE_REGS__RAS_T__INJ_PAR_T__BIT_bm 0xfc00
+#define HCE_REGS__RAS_T__INJ_PAR_T__BIT_bp 10
+#define HCE_REGS__RAS_T__INJ_PAR_T__BIT_bw 6
+#define HCE_REGS__RAS_T__INJ_PAR_T__BIT_reset 0x0
+#define HCE_REGS__RAS_T__INJ_PAR_T__WORD0_bm 0x1f0000
+#define HCE_REGS__RAS_T__INJ_PAR_T__WORD0_bp 16
+#define HCE_REGS__RAS_T__INJ_PAR_T__WORD0_bw 5
+#define HCE_REGS__RAS_T__INJ_PAR_T__WORD0_reset 0x0
+#define HCE_REGS__RAS_T__INJ_PAR_T__WORD1_bm 0x1f000000
+#define HCE_REGS__RAS_T__INJ_PAR_T__WORD1_bp 24
+#define HCE_REGS__RAS_T__INJ_PAR_T__WORD1_bw 5
+#define HCE_REGS__RAS_T__INJ_PAR_T__WORD1_reset 0x0
+
+// regfile - hce_regs::ras_t
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t RAS_CTRL;
+    uint32_t RAS_CAUSE;
+    uint32_t RAS_CAUSE_EN;
+    uint32_t RAS_TIME;
+    uint32_t ERRLOG_STATUS;
+    uint32_t ERRLOG_POP;
+    uint32_t ERRLOG_HEAD0;
+    uint32_t ERRLOG_HEAD1;
+    uint32_t ERRLOG_HEAD2;
+    uint32_t CORR_THRESH;
+    uint32_t SCRUB_CTRL;
+    uint32_t SCRUB_STATUS;
+    uint32_t TIMEOUT_CTRL;
+    uint32_t TIMEOUT_STATUS;
+    uint8_t RESERVED_38_3f[0x8];
+    uint32_t CNT_PREFETCH;
+    uint32_t CNT_RDBUF;
+    uint32_t CNT_WRBUF;
+    uint32_t CNT_CTX;
+    uint32_t CNT_KEY;
+    uint32_t CNT_STACK;
+    uint32_t CNT_ERRLOG;
+    uint32_t PAR_CNT;
+    uint32_t AXI_CNT;
+    uint8_t RESERVED_64_7f[0x1c];
+    uint32_t INJ_PREFETCH;
+    uint32_t INJ_RDBUF;
+    uint32_t INJ_WRBUF;
+    uint32_t INJ_CTX;
+    uint32_t INJ_KEY;
+    uint32_t INJ_STACK;
+    uint32_t INJ_ERRLOG;
+    uint8_t RESERVED_9c_9f[0x4];
+    uint32_t INJ_PAR[4];
+} hce_regs__ras_t_t;
+
 // reg - hce_regs::queue_t::SQ_BASE_LO
 #define HCE_REGS__QUEUE_T__SQ_BASE_LO__ADDR_bm 0xffffffc0
 #define HCE_REGS__QUEUE_T__SQ_BASE_LO__ADDR_bp 6
@@ -259,7 +515,9 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t IRQ_STATUS;
     uint32_t IRQ_ENABLE;
     uint32_t IRQ_TEST;
-    uint8_t RESERVED_2c_3ff[0x3d4];
+    uint8_t RESERVED_2c_ff[0xd4];
+    hce_regs__ras_t_t RAS;
+    uint8_t RESERVED_1b0_3ff[0x250];
     hce_regs__queue_t__stride40_t QUEUE[8];
 } hce_regs_t;
 

@@ -22,6 +22,10 @@ from hce_test_base import HceBaseTest
 from hce_tb_regs import HceRegs as R
 
 WINDOW_BYTES = 0x1000
+# The RAS range (injection registers that arm, a running time base, counters) has its own
+# register test (tc_ras_regs.py); here its registers are left out of the reset and
+# read-write checks, and its unmapped offsets are still checked to read 0.
+RAS_RANGE = range(0x100, 0x200)
 
 
 class HceCsrMapTest(HceBaseTest):
@@ -81,6 +85,8 @@ class HceCsrMapTest(HceBaseTest):
     async def _check_resets(self):
         csr = self.env.csr
         for reg in self.rdl.regs:
+            if reg.addr in RAS_RANGE:
+                continue
             self._expect(f"{reg.path} (0x{reg.addr:03x}) out of reset", await csr.read(reg.addr),
                          self._reset_value(reg))
 
@@ -141,7 +147,8 @@ class HceCsrMapTest(HceBaseTest):
     async def _check_global(self):
         csr = self.env.csr
         for reg in self.rdl.regs:
-            if reg.queue is not None or reg.name in ("IRQ_STATUS", "IRQ_TEST"):
+            if reg.queue is not None or reg.name in ("IRQ_STATUS", "IRQ_TEST") or \
+                    reg.addr in RAS_RANGE:
                 continue
             if any(f.plain_rw for f in reg.fields):
                 await self._check_rw(reg)

@@ -61,7 +61,14 @@ module hce_csr #(
     input  wire hce_csr_pkg::qmgr_glb_sts_t                   qmgr_csr_glb_i,    // IRQ_STATUS
     // Engine control and status
     output logic                                              csr_abort_o,       // CTRL.ABORT
-    input  wire logic                                         idle_i             // STATUS.IDLE
+    input  wire logic                                         idle_i,            // STATUS.IDLE
+    // RAS unit: the RAS range 0x100-0x1FF, forwarded (word index inside the range)
+    output logic                                              csr_ras_we_o,      // write pulse
+    output logic                              [          5:0] csr_ras_waddr_o,   // write word
+    output logic                              [         31:0] csr_ras_wdata_o,   // write data
+    output logic                              [          3:0] csr_ras_wstrb_o,   // byte enables
+    output logic                              [          5:0] csr_ras_raddr_o,   // read word
+    input  wire logic                         [         31:0] ras_csr_rdata_i    // read data
 );
 
   import hce_pkg::*;
@@ -577,9 +584,25 @@ module hce_csr #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // RAS range: writes and reads of 0x100-0x1FF go to the RAS unit, which decodes them; its
+  // read data is combinational from the registered read address, as the views here are.
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [3:0] RAS_RANGE = 4'h1;  // address bits 11:8 of the RAS range
+  logic rd_ras;
+
+  assign csr_ras_we_o    = wr_fire && !wr_high && (wr_addr[11:8] == RAS_RANGE);
+  assign csr_ras_waddr_o = wr_addr[7:2];
+  assign csr_ras_wdata_o = wr_data;
+  assign csr_ras_wstrb_o = wr_strb;
+  assign csr_ras_raddr_o = ar_addr_q[7:2];
+  assign rd_ras          = !ar_high_q && (ar_addr_q[11:8] == RAS_RANGE);
+
   always_comb begin : rd_select
     rd_value = '0;
-    if (!ar_high_q && (ar_addr_q[11:10] == 2'b00)) begin
+    if (rd_ras) begin
+      rd_value = ras_csr_rdata_i;
+    end else if (!ar_high_q && (ar_addr_q[11:10] == 2'b00)) begin
       rd_value = glb_value;
     end else if (!ar_high_q && (ar_addr_q[11:10] == ADDR_QUEUE_BASE[11:10])) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin

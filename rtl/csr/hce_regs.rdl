@@ -10,7 +10,7 @@ addrmap hce_regs {
     name = "Abacus-HCE registers";
     desc = "AXI4-Lite 32-bit register map of the Abacus-HCE hash and MAC offload engine.
 Unmapped addresses read 0 and ignore writes; every access answers OKAY. 0x100-0x1FF is
-reserved for the RAS unit and 0x200-0x2FF for the key store load interface. The map is shown
+the RAS unit's range and 0x200-0x2FF is reserved for the key store load interface. The map is shown
 for Datacenter-RoT (8 queues); a configuration with fewer queues has queue blocks 0 to
 NumQueues - 1 only, and the other queue blocks and the interrupt bits of absent queues read 0
 and ignore writes. The capability registers read the configuration as built; the reset values
@@ -100,6 +100,190 @@ FLAG_IRQ set or a status other than ST_OK."; } CQ[7:0] = 0x0;
         field { sw = w; hw = r; desc = "Set IRQ_STATUS.CQ bits."; } CQ[7:0] = 0x0;
         field { sw = w; hw = r; desc = "Set IRQ_STATUS.ERR."; } ERR[8:8] = 0x0;
     } IRQ_TEST @ 0x028;
+
+    // RAS unit (RAS unit microarchitecture, "Registers"): the RAS range 0x100-0x1FF, decoded
+    // by rtl/ras/hce_ras.sv. RWA fields (INJ_*): written only while ARM is 0; while ARM is 1 a
+    // write of ARM = 0 disarms and every other write is ignored.
+    regfile ras_t {
+        name = "RAS unit";
+        desc = "Error log, counters, cause register, scrubbing and time-out control, and the
+injection registers.";
+
+        reg {
+            name = "RAS control";
+            field { sw = rw; hw = r; desc = "Log corrected errors too."; } LOG_CORR[0:0] = 0x0;
+            field { sw = w; hw = r; singlepulse; desc = "Write 1: clear every counter."; }
+                CNT_CLEAR[1:1] = 0x0;
+            field { sw = w; hw = r; singlepulse; desc = "Write 1: empty the error log and clear
+OVERFLOW and OVF_COUNT; the sequence number runs on."; } LOG_CLEAR[2:2] = 0x0;
+        } RAS_CTRL @ 0x00;
+
+        reg {
+            name = "RAS cause";
+            desc = "Write 1 to clear; a set in the same cycle wins. Bit 0 UNCORR, 1 PARITY, 2 AXI,
+3 TIMEOUT, 4 CPL_FAIL, 5 LOG_OVF, 6 CORR_THRESH, 7 SCRUB_UNCORR, 8 AXI_STUCK, 9 ERESET,
+10 LOG_ECC.";
+            field { sw = rw; hw = na; onwrite = woclr; hwset; desc = "Cause bits."; }
+                CAUSE[10:0] = 0x0;
+        } RAS_CAUSE @ 0x04;
+
+        reg {
+            name = "RAS cause enable";
+            desc = "An event that sets an enabled cause bit sets IRQ_STATUS.ERR.";
+            field { sw = rw; hw = r; desc = "Enabled cause bits."; } EN[10:0] = 0x7ff;
+        } RAS_CAUSE_EN @ 0x08;
+
+        reg {
+            name = "RAS time";
+            field { sw = r; hw = w; desc = "aclk cycles since reset, wrapping."; }
+                TIME[31:0] = 0x0;
+        } RAS_TIME @ 0x0C;
+
+        reg {
+            name = "Error log status";
+            field { sw = r; hw = w; desc = "Records in the log, head included."; }
+                LEVEL[5:0] = 0x0;
+            field { sw = r; hw = w; desc = "The head registers hold a record."; }
+                VALID[8:8] = 0x0;
+            field { sw = r; hw = w; desc = "The head record is uncorrectable."; }
+                HEAD_UNCORR[9:9] = 0x0;
+            field { sw = rw; hw = na; onwrite = woclr; hwset; desc = "An event was dropped
+(writing 1 also clears OVF_COUNT)."; } OVERFLOW[10:10] = 0x0;
+            field { sw = r; hw = w; desc = "Events dropped, saturating."; }
+                OVF_COUNT[31:16] = 0x0;
+        } ERRLOG_STATUS @ 0x10;
+
+        reg {
+            name = "Error log pop";
+            field { sw = w; hw = r; singlepulse; desc = "Write 1: remove the head record (ignored
+while VALID is 0)."; } POP[0:0] = 0x0;
+        } ERRLOG_POP @ 0x14;
+
+        reg {
+            name = "Error log head, word 0";
+            field { sw = r; hw = w; desc = "Error word: src 31:27, cls 26:24, queue 21:19,
+job_valid 18, core 17:16, addr 15:0."; } ERR[31:0] = 0x0;
+        } ERRLOG_HEAD0 @ 0x18;
+
+        reg {
+            name = "Error log head, word 1";
+            field { sw = r; hw = w; desc = "sq_index of the job (job_valid), else 0."; }
+                SQ_INDEX[15:0] = 0x0;
+            field { sw = r; hw = w; desc = "Event count when the record was taken."; }
+                SEQ[31:16] = 0x0;
+        } ERRLOG_HEAD1 @ 0x1C;
+
+        reg {
+            name = "Error log head, word 2";
+            field { sw = r; hw = w; desc = "RAS_TIME when the record was written."; }
+                TIME_STAMP[31:0] = 0x0;
+        } ERRLOG_HEAD2 @ 0x20;
+
+        reg {
+            name = "Corrected-count threshold";
+            field { sw = rw; hw = r; desc = "CORR count that sets RAS_CAUSE.CORR_THRESH (0: off)."; }
+                THRESH[15:0] = 0x0;
+        } CORR_THRESH @ 0x24;
+
+        reg {
+            name = "Scrub control";
+            field { sw = rw; hw = r; desc = "Bit 0 PREFETCH, 1 CTX, 2 KEY, 3 STACK."; }
+                ENABLE[3:0] = 0xf;
+            field { sw = rw; hw = r; desc = "Cycles between scrub reads of one RAM (0 off, 1 to 15
+count as 16)."; } INTERVAL[31:16] = 0x1000;
+        } SCRUB_CTRL @ 0x28;
+
+        reg {
+            name = "Scrub status";
+            field { sw = rw; hw = na; onwrite = woclr; hwset; desc = "A pass over the RAM
+completed."; } PASS[3:0] = 0x0;
+            field { sw = rw; hw = na; onwrite = woclr; hwset; desc = "A corrected word was written
+back."; } FIXED[19:16] = 0x0;
+        } SCRUB_STATUS @ 0x2C;
+
+        reg {
+            name = "Time-out control";
+            field { sw = rw; hw = r; desc = "Ticks to a read time-out (0: off)."; }
+                RD_LIMIT[7:0] = 0xff;
+            field { sw = rw; hw = r; desc = "Ticks to a write time-out (0: off)."; }
+                WR_LIMIT[15:8] = 0xff;
+            field { sw = rw; hw = r; desc = "A tick every 2^PRESCALE aclk cycles."; }
+                PRESCALE[19:16] = 0xc;
+        } TIMEOUT_CTRL @ 0x30;
+
+        reg {
+            name = "Time-out status";
+            field { sw = r; hw = w; desc = "Read slots quarantined."; } RD_QUAR[4:0] = 0x0;
+            field { sw = r; hw = w; desc = "Write slots quarantined."; } WR_QUAR[12:8] = 0x0;
+            field { sw = r; hw = w; desc = "A time-out found no quarantine room."; }
+                STUCK[16:16] = 0x0;
+        } TIMEOUT_STATUS @ 0x34;
+
+        reg cnt_t {
+            name = "SECDED RAM counters";
+            field { sw = r; hw = w; desc = "Corrected words read, saturating."; } CORR[15:0] = 0x0;
+            field { sw = r; hw = w; desc = "Uncorrectable words read, saturating."; }
+                UNCORR[31:16] = 0x0;
+        };
+        cnt_t CNT_PREFETCH @ 0x40;
+        cnt_t CNT_RDBUF @ 0x44;
+        cnt_t CNT_WRBUF @ 0x48;
+        cnt_t CNT_CTX @ 0x4C;
+        cnt_t CNT_KEY @ 0x50;
+        cnt_t CNT_STACK @ 0x54;
+        cnt_t CNT_ERRLOG @ 0x58;
+
+        reg {
+            name = "Parity error counter";
+            field { sw = r; hw = w; desc = "Parity errors of every core and group, saturating."; }
+                COUNT[15:0] = 0x0;
+        } PAR_CNT @ 0x5C;
+
+        reg {
+            name = "AXI error counter";
+            field { sw = r; hw = w; desc = "SLVERR and DECERR responses, saturating."; }
+                RESP[15:0] = 0x0;
+            field { sw = r; hw = w; desc = "Response time-outs, saturating."; }
+                TIMEOUT[31:16] = 0x0;
+        } AXI_CNT @ 0x60;
+
+        reg inj_t {
+            name = "SECDED RAM injection";
+            field { sw = rw; hw = r; desc = "Arm: flip on the next access of the kind below."; }
+                ARM[0:0] = 0x0;
+            field { sw = rw; hw = r; desc = "0: next write, 1: next read (RWA)."; }
+                ON_READ[1:1] = 0x0;
+            field { sw = rw; hw = r; desc = "Flip BIT1 as well (RWA)."; } DOUBLE[2:2] = 0x0;
+            field { sw = rw; hw = na; onwrite = woclr; hwset; desc = "The injection was
+applied."; } DONE[3:3] = 0x0;
+            field { sw = rw; hw = r; desc = "Codeword bit position (RWA)."; } BIT0[15:8] = 0x0;
+            field { sw = rw; hw = r; desc = "Second position (RWA)."; } BIT1[23:16] = 0x0;
+        };
+        inj_t INJ_PREFETCH @ 0x80;
+        inj_t INJ_RDBUF @ 0x84;
+        inj_t INJ_WRBUF @ 0x88;
+        inj_t INJ_CTX @ 0x8C;
+        inj_t INJ_KEY @ 0x90;
+        inj_t INJ_STACK @ 0x94;
+        inj_t INJ_ERRLOG @ 0x98;
+
+        reg inj_par_t {
+            name = "Parity injection of one core";
+            desc = "INJ_PAR[c] for core c below the number of cores; the others read 0.";
+            field { sw = rw; hw = r; desc = "Arm."; } ARM[0:0] = 0x0;
+            field { sw = rw; hw = na; onwrite = woclr; hwset; desc = "The injection was
+applied."; } DONE[3:3] = 0x0;
+            field { sw = rw; hw = r; desc = "par_grp_e (RWA)."; } GROUP[6:4] = 0x0;
+            field { sw = rw; hw = r; desc = "par_inj_e (RWA)."; } KIND[9:8] = 0x0;
+            field { sw = rw; hw = r; desc = "Data bit of the word (RWA)."; } BIT[15:10] = 0x0;
+            field { sw = rw; hw = r; desc = "Word (RWA)."; } WORD0[20:16] = 0x0;
+            field { sw = rw; hw = r; desc = "Second word, PAR_INJ_TWO (RWA)."; }
+                WORD1[28:24] = 0x0;
+        };
+        inj_par_t INJ_PAR[4] @ 0xA0 += 0x4;
+    };
+
+    ras_t RAS @ 0x100;
 
     regfile queue_t {
         name = "Queue";

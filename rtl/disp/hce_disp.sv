@@ -100,6 +100,7 @@ module hce_disp #(
     logic [LEN_W-1:0] out_bytes;
     logic [TAG_W-1:0] tag;
     logic [7:0]       opcode;
+    logic [31:0]      detail;     // ras_err_word_t of a RAS status, else 0
   } cpl_req_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -424,6 +425,7 @@ module hce_disp #(
         .cpl_out_bytes_o(src_cpl[c].out_bytes),
         .cpl_tag_o      (src_cpl[c].tag),
         .cpl_opcode_o   (src_cpl[c].opcode),
+        .cpl_detail_o   (src_cpl[c].detail),
         .lane_free_o    (ret_lane_free[c]),
         .whole_free_o   (ret_whole_free[c]),
         .lane_queues_o  (lane_queues[c]),
@@ -457,6 +459,8 @@ module hce_disp #(
     direct_req.out_bytes = '0;
     direct_req.tag       = iss_job[0].tag;
     direct_req.opcode    = iss_job[0].opcode;
+    // A descriptor-phase error: the error word without the failing address (in the log).
+    direct_req.detail    = ras_status_word(iss_job[0].status, iss_job[0].id.queue, '0, '0);
   end
 
   hce_fifo_sync #(
@@ -532,7 +536,7 @@ module hce_disp #(
   assign cpl_out_bytes_o = cpl_out.out_bytes;
   assign cpl_tag_o       = cpl_out.tag;
   assign cpl_opcode_o    = cpl_out.opcode;
-  assign cpl_detail_o    = '0;
+  assign cpl_detail_o    = cpl_out.detail;
 
   assign idle_o          = !in_valid && win_idle && (core_busy == '0) && (src_cpl_valid == '0);
 

@@ -61,6 +61,7 @@ module hce_disp_retire #(
     output logic [hce_pkg::LEN_W-1:0] cpl_out_bytes_o,
     output logic [hce_pkg::TAG_W-1:0] cpl_tag_o,
     output logic [7:0] cpl_opcode_o,
+    output logic [31:0] cpl_detail_o,  // error word (ras_err_word_t) of a RAS status, else 0
     // Lane state for the dispatcher
     output logic [1:0] lane_free_o,  // the lane's status was taken: one job left the engine
     output logic whole_free_o,  // that lane 0 job was a whole-core job
@@ -86,10 +87,11 @@ module hce_disp_retire #(
 
   // Job waiting for its write to be acknowledged.
   typedef struct packed {
-    job_rec_t         rec;
-    status_e          status;     // read error, else engine status
-    logic [LEN_W-1:0] out_bytes;
-    logic             wrote;      // a write DMA command was issued for it
+    job_rec_t          rec;
+    status_e           status;     // read error, else engine status
+    logic [CORE_W-1:0] core;       // core that returned the status (detail of engine errors)
+    logic [LEN_W-1:0]  out_bytes;
+    logic              wrote;      // a write DMA command was issued for it
   } wait_rec_t;
 
   localparam int unsigned PtrW = clog2_min1(MaxJobs);
@@ -299,6 +301,7 @@ module hce_disp_retire #(
     wait_push.rec       = rec_head[sts_lane];
     wait_push.out_bytes = wr_issued_q ? rec_head[sts_lane].out_len : '0;
     wait_push.wrote     = wr_issued_q;
+    wait_push.core      = sts_i.core;
     if (rderr_status_i[sts_lane] != ST_OK) begin
       wait_push.status = rderr_status_i[sts_lane];
     end else begin
@@ -356,6 +359,18 @@ module hce_disp_retire #(
     end
   end
 
+  // Detail: the error word of the status that decided the completion. A write error names
+  // the failing burst (wr_done_t.err_addr); read and engine errors carry no address here (the
+  // error log record has it).
+  always_comb begin : cpl_detail
+    if (wait_head.status == ST_OK && wait_head.wrote && wr_done_i.status != ST_OK) begin
+      cpl_detail_o = ras_status_word(wr_done_i.status, wait_head.rec.id.queue, wait_head.core,
+                                     RAS_ADDR_W'(wr_done_i.err_addr));
+    end else begin
+      cpl_detail_o = ras_status_word(wait_head.status, wait_head.rec.id.queue, wait_head.core, '0);
+    end
+  end
+
   // The programming model reports 0 output bytes for a job that ended in error.
   assign cpl_out_bytes_o = (cpl_status_o == ST_OK) ? wait_head.out_bytes : '0;
 
@@ -366,7 +381,7 @@ module hce_disp_retire #(
   // reference), the whole bit of a waiting job, and the write source (the port decides it).
   logic unused_fields;
 
-  assign unused_fields = ^{out_beat_i.poison, sts_i.core, sts_i.id, sts_i.out_bytes,
+  assign unused_fields = ^{out_beat_i.poison, sts_i.id, sts_i.out_bytes,
                            wait_head.rec.whole, wait_head.rec.dst, wait_head.rec.out_len,
                            wr_done_i.source};
 

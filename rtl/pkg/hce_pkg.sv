@@ -397,9 +397,12 @@ package hce_pkg;
     logic [2:0]        source;  // 0 = completion writer, 1 + n = core n
   } wr_cmd_t;
 
+  localparam int unsigned WR_ERR_ADDR_W = 16;  // wr_done_t.err_addr: ras_err_word_t.addr
+
   typedef struct packed {
-    logic [2:0] source;
-    status_e    status;  // ST_OK, ST_WR_SLVERR, ST_WR_DECERR, ST_ECC_WRBUF
+    logic [2:0]               source;
+    status_e                  status;    // ST_OK, ST_WR_SLVERR, ST_WR_DECERR, ST_ECC_WRBUF
+    logic [WR_ERR_ADDR_W-1:0] err_addr;  // status != ST_OK: AXI ID, or the buffer beat
   } wr_done_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -730,6 +733,47 @@ package hce_pkg;
     logic [PAR_WORD_W-1:0] word1;
     logic [PAR_BIT_W-1:0]  bit_idx;
   } par_inj_t;
+
+  // Error word of a completion record from the job's status: the source and class that the
+  // status stands for, the job's queue, the core (engine-side sources only) and the failing
+  // address. A status that no RAS source gives (ST_OK, field checks, key and context states,
+  // abort) gives 0. RAS unit microarchitecture, section "Error word and record".
+  function automatic ras_err_word_t ras_status_word(status_e status, logic [QUEUE_W-1:0] queue,
+                                                    logic [CORE_W-1:0] core,
+                                                    logic [RAS_ADDR_W-1:0] addr);
+    ras_err_word_t w;
+    w     = '0;
+    w.src = RAS_SRC_NONE;
+    w.cls = RAS_CLASS_NONE;
+    unique case (status)
+      ST_DESC_SLVERR:  {w.src, w.cls} = {RAS_SRC_AXI_DESC, RAS_CLASS_SLVERR};
+      ST_DESC_DECERR:  {w.src, w.cls} = {RAS_SRC_AXI_DESC, RAS_CLASS_DECERR};
+      ST_DESC_TIMEOUT: {w.src, w.cls} = {RAS_SRC_AXI_DESC, RAS_CLASS_TIMEOUT};
+      ST_RD_SLVERR:    {w.src, w.cls} = {RAS_SRC_AXI_RD, RAS_CLASS_SLVERR};
+      ST_RD_DECERR:    {w.src, w.cls} = {RAS_SRC_AXI_RD, RAS_CLASS_DECERR};
+      ST_RD_TIMEOUT:   {w.src, w.cls} = {RAS_SRC_AXI_RD, RAS_CLASS_TIMEOUT};
+      ST_WR_SLVERR:    {w.src, w.cls} = {RAS_SRC_AXI_WR, RAS_CLASS_SLVERR};
+      ST_WR_DECERR:    {w.src, w.cls} = {RAS_SRC_AXI_WR, RAS_CLASS_DECERR};
+      ST_WR_TIMEOUT:   {w.src, w.cls} = {RAS_SRC_AXI_WR, RAS_CLASS_TIMEOUT};
+      ST_ECC_DESC:     {w.src, w.cls} = {RAS_SRC_PREFETCH, RAS_CLASS_UNCORR};
+      ST_ECC_RDBUF:    {w.src, w.cls} = {RAS_SRC_RDBUF, RAS_CLASS_UNCORR};
+      ST_ECC_WRBUF:    {w.src, w.cls} = {RAS_SRC_WRBUF, RAS_CLASS_UNCORR};
+      ST_ECC_CTX:      {w.src, w.cls} = {RAS_SRC_CTX, RAS_CLASS_UNCORR};
+      ST_ECC_KEY:      {w.src, w.cls} = {RAS_SRC_KEY, RAS_CLASS_UNCORR};
+      ST_ECC_STACK:    {w.src, w.cls} = {RAS_SRC_STACK, RAS_CLASS_UNCORR};
+      ST_STATE_PARITY: {w.src, w.cls} = {RAS_SRC_BANK, RAS_CLASS_PARITY};
+      default:         {w.src, w.cls} = {RAS_SRC_NONE, RAS_CLASS_NONE};
+    endcase
+    if (w.src != RAS_SRC_NONE) begin
+      w.queue     = queue;
+      w.job_valid = 1'b1;
+      w.addr      = addr;
+      if (w.src == RAS_SRC_STACK || w.src == RAS_SRC_BANK) begin
+        w.core = core;
+      end
+    end
+    return w;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Configurations

@@ -65,11 +65,15 @@ module hce_qmgr #(
     output logic cplw_done_ready_o,  // always 1
     input wire logic [hce_pkg::QUEUE_W-1:0] cplw_done_queue_i,  // queue
     input wire hce_pkg::status_e cplw_done_status_i,  // write status
-    // RAS: prefetch buffer SECDED
-    input wire logic ras_inj_single_i,  // flip 1 bit
-    input wire logic ras_inj_double_i,  // flip 2 bits
-    output logic ras_corr_o,  // pulse
-    output logic ras_uncorr_o,  // pulse
+    // RAS: prefetch buffer SECDED injection and error event, error interrupt
+    input wire logic ras_inj_wr_i,  // mask the next descriptor landing
+    input wire logic [DataWidth+hce_pkg::secded_check_bits(DataWidth)-1:0] ras_inj_wmask_i,
+    input wire logic ras_inj_rd_i,  // mask the next dispatch read
+    input wire logic [DataWidth+hce_pkg::secded_check_bits(DataWidth)-1:0] ras_inj_rmask_i,
+    output logic ras_inj_done_o,  // pulse: the injection was applied
+    output logic ras_ev_valid_o,  // pulse: prefetch buffer error event
+    output hce_pkg::ras_event_t ras_ev_o,  // its event
+    input wire logic ras_irq_err_i,  // pulse: a RAS cause sets IRQ_STATUS.ERR
     // Interrupts
     output logic [NumQueues-1:0] irq_cq_o,  // per queue
     output logic irq_err_o,  // error
@@ -250,28 +254,31 @@ module hce_qmgr #(
       .PrefetchDepth(PrefetchDepth),
       .JobWindow    (JobWindow)
   ) u_disp (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .disp_req_i      (q_disp_req),
-      .disp_idx_i      (q_disp_idx),
-      .disp_slot_i     (q_disp_slot),
-      .disp_sts_i      (q_disp_sts),
-      .weight_i        (q_weight),
-      .disp_issue_o    (q_disp_issue),
-      .disp_flag_we_o  (q_flag_we),
-      .disp_flag_idx_o (flag_idx),
-      .disp_flag_irq_o (flag_irq),
-      .buf_wr_en_i     (buf_wr_en),
-      .buf_wr_addr_i   (buf_wr_addr),
-      .buf_wr_data_i   (buf_wr_data),
-      .ras_inj_single_i(ras_inj_single_i),
-      .ras_inj_double_i(ras_inj_double_i),
-      .ras_corr_o      (ras_corr_o),
-      .ras_uncorr_o    (ras_uncorr_o),
-      .job_valid_o     (job_valid_o),
-      .job_ready_i     (job_ready_i),
-      .job_o           (job_o),
-      .idle_o          (disp_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .disp_req_i     (q_disp_req),
+      .disp_idx_i     (q_disp_idx),
+      .disp_slot_i    (q_disp_slot),
+      .disp_sts_i     (q_disp_sts),
+      .weight_i       (q_weight),
+      .disp_issue_o   (q_disp_issue),
+      .disp_flag_we_o (q_flag_we),
+      .disp_flag_idx_o(flag_idx),
+      .disp_flag_irq_o(flag_irq),
+      .buf_wr_en_i    (buf_wr_en),
+      .buf_wr_addr_i  (buf_wr_addr),
+      .buf_wr_data_i  (buf_wr_data),
+      .ras_inj_wr_i   (ras_inj_wr_i),
+      .ras_inj_wmask_i(ras_inj_wmask_i),
+      .ras_inj_rd_i   (ras_inj_rd_i),
+      .ras_inj_rmask_i(ras_inj_rmask_i),
+      .ras_inj_done_o (ras_inj_done_o),
+      .ras_ev_valid_o (ras_ev_valid_o),
+      .ras_ev_o       (ras_ev_o),
+      .job_valid_o    (job_valid_o),
+      .job_ready_i    (job_ready_i),
+      .job_o          (job_o),
+      .idle_o         (disp_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -330,7 +337,7 @@ module hce_qmgr #(
   always_comb begin : irq_next
     irq_event = '0;
     irq_event[NumQueues-1:0] = irq_cq_set;
-    irq_event[IRQ_ERR_BIT] = irq_err_set;
+    irq_event[IRQ_ERR_BIT] = irq_err_set || ras_irq_err_i;
     irq_valid_mask = '0;
     irq_valid_mask[NumQueues-1:0] = '1;
     irq_valid_mask[IRQ_ERR_BIT] = 1'b1;

@@ -22,35 +22,39 @@ module hce_qmgr_disp #(
     localparam int unsigned SLOT_W = $clog2(PrefetchDepth),
     localparam int unsigned JOB_W = $clog2(JobWindow),
     localparam int unsigned BANKS = hce_pkg::DESC_W / DataWidth,
-    localparam int unsigned BUF_AW = $clog2(NumQueues * PrefetchDepth)
+    localparam int unsigned BUF_AW = $clog2(NumQueues * PrefetchDepth),
+    localparam int unsigned CODE_W = DataWidth + hce_pkg::secded_check_bits(DataWidth)
 ) (
-    input  wire logic                                              clk_i,             // aclk
-    input  wire logic                                              rst_ni,            // aclk reset
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset
     // Per-queue dispatch state
-    input  wire logic     [NumQueues-1:0]                          disp_req_i,        // head ready
-    input  wire logic     [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] disp_idx_i,        // SQ_HEAD
-    input  wire logic     [NumQueues-1:0][             SLOT_W-1:0] disp_slot_i,       // its slot
-    input  wire logic     [NumQueues-1:0][                    1:0] disp_sts_i,        // error code
-    input  wire logic     [NumQueues-1:0][                    7:0] weight_i,          // WRR weight
-    output logic          [NumQueues-1:0]                          disp_issue_o,      // head taken
-    output logic          [NumQueues-1:0]                          disp_flag_we_o,    // flags known
-    output logic          [    JOB_W-1:0]                          disp_flag_idx_o,   // sq_index
-    output logic                                                   disp_flag_irq_o,   // FLAG_IRQ
+    input wire logic [NumQueues-1:0] disp_req_i,  // head ready
+    input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] disp_idx_i,  // SQ_HEAD
+    input wire logic [NumQueues-1:0][SLOT_W-1:0] disp_slot_i,  // its slot
+    input wire logic [NumQueues-1:0][1:0] disp_sts_i,  // error code
+    input wire logic [NumQueues-1:0][7:0] weight_i,  // WRR weight
+    output logic [NumQueues-1:0] disp_issue_o,  // head taken
+    output logic [NumQueues-1:0] disp_flag_we_o,  // flags known
+    output logic [JOB_W-1:0] disp_flag_idx_o,  // sq_index
+    output logic disp_flag_irq_o,  // FLAG_IRQ
     // Prefetch buffer write port (from the fetch engine)
-    input  wire logic     [    BANKS-1:0]                          buf_wr_en_i,       // bank write
-    input  wire logic     [   BUF_AW-1:0]                          buf_wr_addr_i,     // queue, slot
-    input  wire logic     [DataWidth-1:0]                          buf_wr_data_i,     // beat
-    // RAS: prefetch buffer SECDED
-    input  wire logic                                              ras_inj_single_i,  // flip 1 bit
-    input  wire logic                                              ras_inj_double_i,  // flip 2 bits
-    output logic                                                   ras_corr_o,        // pulse
-    output logic                                                   ras_uncorr_o,      // pulse
+    input wire logic [BANKS-1:0] buf_wr_en_i,  // bank write
+    input wire logic [BUF_AW-1:0] buf_wr_addr_i,  // queue, slot
+    input wire logic [DataWidth-1:0] buf_wr_data_i,  // beat
+    // RAS: prefetch buffer SECDED injection (every bank) and error event
+    input wire logic ras_inj_wr_i,
+    input wire logic [CODE_W-1:0] ras_inj_wmask_i,
+    input wire logic ras_inj_rd_i,
+    input wire logic [CODE_W-1:0] ras_inj_rmask_i,
+    output logic ras_inj_done_o,  // pulse
+    output logic ras_ev_valid_o,  // pulse
+    output hce_pkg::ras_event_t ras_ev_o,  // event
     // Jobs to the dispatcher
-    output logic                                                   job_valid_o,       // job valid
-    input  wire logic                                              job_ready_i,       // accepted
-    output hce_pkg::job_t                                          job_o,             // the job
+    output logic job_valid_o,  // job valid
+    input wire logic job_ready_i,  // accepted
+    output hce_pkg::job_t job_o,  // the job
     // Status
-    output logic                                                   idle_o             // empty
+    output logic idle_o  // empty
 );
 
   import hce_pkg::*;
@@ -133,6 +137,8 @@ module hce_qmgr_disp #(
   logic [ BANKS-1:0][DataWidth-1:0] bank_rd_data;
   logic [ BANKS-1:0]                bank_corr;
   logic [ BANKS-1:0]                bank_uncorr;
+  logic [ BANKS-1:0]                bank_inj_wr_done;
+  logic [ BANKS-1:0]                bank_inj_rd_done;
 
   assign rd_addr = (BUF_AW'(arb_gnt_idx) << SLOT_W) | BUF_AW'(d0_slot);
 
@@ -142,28 +148,33 @@ module hce_qmgr_disp #(
         .DataWidth(DataWidth),
         .TwoPort  (1)
     ) u_buf (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .wr_en_i     (buf_wr_en_i[b]),
-        .wr_addr_i   (buf_wr_addr_i),
-        .wr_data_i   (buf_wr_data_i),
-        .rd_en_i     (rd_fire),
-        .rd_addr_i   (rd_addr),
-        .rd_valid_o  (bank_rd_valid[b]),
-        .rd_data_o   (bank_rd_data[b]),
-        .rd_corr_o   (bank_corr[b]),
-        .rd_uncorr_o (bank_uncorr[b]),
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .wr_en_i    (buf_wr_en_i[b]),
+        .wr_addr_i  (buf_wr_addr_i),
+        .wr_data_i  (buf_wr_data_i),
+        .rd_en_i    (rd_fire),
+        .rd_addr_i  (rd_addr),
+        .rd_valid_o (bank_rd_valid[b]),
+        .rd_data_o  (bank_rd_data[b]),
+        .rd_corr_o  (bank_corr[b]),
+        .rd_uncorr_o(bank_uncorr[b]),
         // one buffer read per cycle: the read pipeline knows the address
-        .err_addr_o  (),
-        .inj_single_i(ras_inj_single_i),
-        .inj_double_i(ras_inj_double_i)
+        .err_addr_o (),
+        .inj_wr_i   (ras_inj_wr_i),
+        .inj_wmask_i(ras_inj_wmask_i),
+        .inj_rd_i   (ras_inj_rd_i),
+        .inj_rmask_i(ras_inj_rmask_i),
+        .inj_wdone_o(bank_inj_wr_done[b]),
+        .inj_rdone_o(bank_inj_rd_done[b])
     );
   end
 
-  // RAS pulses: one per buffer read that corrected (or could not correct) any bank.
-  assign d2_valid     = bank_rd_valid[0];
-  assign ras_corr_o   = |bank_corr;
-  assign ras_uncorr_o = |bank_uncorr;
+  // A write injection stays armed until the last bank of a descriptor is written, so one
+  // injection puts the same flip in every bank word of one landing; the banks are read
+  // together, so a read injection is done with bank 0's read.
+  assign d2_valid       = bank_rd_valid[0];
+  assign ras_inj_done_o = bank_inj_wr_done[BANKS-1] || bank_inj_rd_done[0];
 
   // ---------------------------------------------------------------------------------------------
   // Read pipeline side-band: queue, index and read error code travel beside the buffer read
@@ -171,6 +182,8 @@ module hce_qmgr_disp #(
   logic [    QIDX_W-1:0] d1_q_q;
   logic [RING_IDX_W-1:0] d1_idx_q;
   logic [           1:0] d1_sts_q;
+  logic [    SLOT_W-1:0] d1_slot_q;
+  logic [    SLOT_W-1:0] d2_slot_q;
   logic [    QIDX_W-1:0] d2_q_q;
   logic [RING_IDX_W-1:0] d2_idx_q;
   logic [           1:0] d2_sts_q;
@@ -185,14 +198,16 @@ module hce_qmgr_disp #(
 
   always_ff @(posedge clk_i) begin : pipe_data_regs
     if (rd_fire) begin
-      d1_q_q   <= arb_gnt_idx;
+      d1_q_q <= arb_gnt_idx;
       d1_idx_q <= d0_idx;
       d1_sts_q <= d0_sts;
+      d1_slot_q <= d0_slot;
     end
     if (d1_valid_q) begin
-      d2_q_q   <= d1_q_q;
+      d2_q_q <= d1_q_q;
       d2_idx_q <= d1_idx_q;
       d2_sts_q <= d1_sts_q;
+      d2_slot_q <= d1_slot_q;
     end
   end
 
@@ -202,7 +217,8 @@ module hce_qmgr_disp #(
   job_t d2_job;
 
   always_comb begin : job_build
-    d2_job.desc                 = desc_t'(bank_rd_data);
+    // An uncorrectable word leaves no field of the descriptor usable: tag and opcode read 0.
+    d2_job.desc                 = (bank_uncorr != '0) ? '0 : desc_t'(bank_rd_data);
     d2_job.id.queue             = '0;
     d2_job.id.queue[QIDX_W-1:0] = d2_q_q;
     d2_job.id.sq_index          = d2_idx_q;
@@ -213,6 +229,38 @@ module hce_qmgr_disp #(
       LAND_OK:     d2_job.status = (bank_uncorr != '0) ? ST_ECC_DESC : ST_OK;
     endcase
   end
+
+  // RAS event: one per descriptor read that corrected (or could not correct) any bank; the
+  // address is the bank word (queue x PrefetchDepth + slot) with the first failing bank in
+  // bits 15:12.
+  localparam int unsigned FirstBankW = clog2_min1(BANKS);
+  logic [FirstBankW-1:0] first_bank;
+
+  always_comb begin : first_bank_sel
+    first_bank = '0;
+    for (int unsigned k = BANKS; k > 0; k--) begin
+      if (bank_corr[k-1] || bank_uncorr[k-1]) begin
+        first_bank = FirstBankW'(k - 1);
+      end
+    end
+  end
+
+  localparam int unsigned RasBankLsb = 12;  // first failing bank in the address, bits 15:12
+  logic [BUF_AW-1:0] d2_word;  // bank word: queue x PrefetchDepth + slot
+
+  assign d2_word = {d2_q_q, d2_slot_q};
+
+  always_comb begin : ras_event
+    ras_ev_o               = '0;
+    ras_ev_o.err.src       = RAS_SRC_PREFETCH;
+    ras_ev_o.err.cls       = (bank_uncorr != '0) ? RAS_CLASS_UNCORR : RAS_CLASS_CORR;
+    ras_ev_o.err.queue     = d2_job.id.queue;
+    ras_ev_o.err.job_valid = 1'b1;
+    ras_ev_o.err.addr      = RAS_ADDR_W'(d2_word) | (RAS_ADDR_W'(first_bank) << RasBankLsb);
+    ras_ev_o.sq_index      = d2_idx_q;
+  end
+
+  assign ras_ev_valid_o = d2_valid && ((bank_corr != '0) || (bank_uncorr != '0));
 
   // FLAG_IRQ back to the job's queue, for the completion of this job.
   always_comb begin : flag_out
@@ -268,7 +316,7 @@ module hce_qmgr_disp #(
   // Bank 0's read valid stands for every bank; the FIFO's ready is implied by the credit check.
   logic unused_disp;
 
-  assign unused_disp = ^{bank_rd_valid, fifo_wr_ready};
+  assign unused_disp = ^{bank_rd_valid, fifo_wr_ready, bank_inj_rd_done};
 
 endmodule
 

@@ -23,7 +23,8 @@ module hce_rdma #(
     parameter int unsigned NumClients = 9,  // 1 + 2 * cores
     parameter logic [2:0] ArProt = 3'b010,  // ARPROT of every burst
     // Derived widths, not to be overridden
-    localparam int unsigned KeepW = $clog2(DataWidth / 8 + 1)
+    localparam int unsigned KeepW = $clog2(DataWidth / 8 + 1),
+    localparam int unsigned CodeW = DataWidth + 2 + hce_pkg::secded_check_bits(DataWidth + 2)
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // aclk reset, active low
@@ -59,11 +60,16 @@ module hce_rdma #(
     input wire logic m_axi_rlast_i,
     input wire logic m_axi_rvalid_i,
     output logic m_axi_rready_o,
-    // RAS: read buffer SECDED
-    input wire logic ras_inj_single_i,  // flip one bit per write
-    input wire logic ras_inj_double_i,  // flip two bits per write
-    output logic ras_corr_o,  // pulse: corrected
-    output logic ras_uncorr_o,  // pulse: uncorrectable
+    // RAS: read buffer SECDED injection, read buffer and AXI response error events
+    input wire logic ras_inj_wr_i,  // mask the next R beat written
+    input wire logic [CodeW-1:0] ras_inj_wmask_i,
+    input wire logic ras_inj_rd_i,  // mask the next beat drained
+    input wire logic [CodeW-1:0] ras_inj_rmask_i,
+    output logic ras_inj_done_o,  // pulse: the injection was applied
+    output logic ras_buf_valid_o,  // pulse: read buffer corrected or uncorrectable
+    output hce_pkg::ras_event_t ras_buf_ev_o,
+    output logic ras_axi_valid_o,  // pulse: a burst ended with SLVERR or DECERR
+    output hce_pkg::ras_event_t ras_axi_ev_o,
     // Status
     output logic idle_o  // nothing held or in flight
 );
@@ -95,6 +101,7 @@ module hce_rdma #(
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0010;
   localparam logic [3:0] QOS_NONE = 4'b0000;  // no QoS identifier
   localparam logic [3:0] REGION_NONE = 4'b0000;  // no region identifier
+  localparam logic [1:0] RESP_DECERR = 2'b11;  // RRESP (section A3.4.4)
 
   // -----------------------------------------------------------------------------------------------
   // Elaboration checks
@@ -465,30 +472,36 @@ module hce_rdma #(
   logic [   WordW-1:0] rbuf_rd_data;
   logic                rbuf_rd_corr;
   logic                rbuf_rd_uncorr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RamAddrW-1:0] rbuf_err_addr;  // the RAS unit logs by status, not by buffer address
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RamAddrW-1:0] rbuf_err_addr;  // {slot, beat} of the beat read
+  logic                rbuf_inj_wr_done;
+  logic                rbuf_inj_rd_done;
 
   hce_secded_ram #(
       .Depth    (RamDepth),
       .DataWidth(WordW),
       .TwoPort  (1)
   ) u_rbuf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .wr_en_i     (slots_wr_en),
-      .wr_addr_i   (slots_wr_addr),
-      .wr_data_i   ({r_resp_s1, r_data_s1}),
-      .rd_en_i     (drain_rbuf_rd_en),
-      .rd_addr_i   (drain_rbuf_rd_addr),
-      .rd_valid_o  (rbuf_rd_valid),
-      .rd_data_o   (rbuf_rd_data),
-      .rd_corr_o   (rbuf_rd_corr),
-      .rd_uncorr_o (rbuf_rd_uncorr),
-      .err_addr_o  (rbuf_err_addr),
-      .inj_single_i(ras_inj_single_i),
-      .inj_double_i(ras_inj_double_i)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_en_i    (slots_wr_en),
+      .wr_addr_i  (slots_wr_addr),
+      .wr_data_i  ({r_resp_s1, r_data_s1}),
+      .rd_en_i    (drain_rbuf_rd_en),
+      .rd_addr_i  (drain_rbuf_rd_addr),
+      .rd_valid_o (rbuf_rd_valid),
+      .rd_data_o  (rbuf_rd_data),
+      .rd_corr_o  (rbuf_rd_corr),
+      .rd_uncorr_o(rbuf_rd_uncorr),
+      .err_addr_o (rbuf_err_addr),
+      .inj_wr_i   (ras_inj_wr_i),
+      .inj_wmask_i(ras_inj_wmask_i),
+      .inj_rd_i   (ras_inj_rd_i),
+      .inj_rmask_i(ras_inj_rmask_i),
+      .inj_wdone_o(rbuf_inj_wr_done),
+      .inj_rdone_o(rbuf_inj_rd_done)
   );
+
+  assign ras_inj_done_o = rbuf_inj_wr_done || rbuf_inj_rd_done;
 
   // -----------------------------------------------------------------------------------------------
   // Drain and packers
@@ -584,15 +597,83 @@ module hce_rdma #(
   end
 
   // -----------------------------------------------------------------------------------------------
-  // RAS pulses (registered) and idle
+  // RAS events (registered). Read buffer: each drained beat that corrected or could not correct,
+  // at its {slot, beat}. AXI: one event per burst whose beats had an error response, at its
+  // RLAST, with the class of the first error beat; a burst of the descriptor fetch (client 0)
+  // is an AXI_DESC error, any other an AXI_RD error; the address is the AXI ID (the slot).
+  // Neither knows the job: job_valid is 0 and the completion record names the job.
   // -----------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin : ras_reg
+  logic [NumSlots-1:0][ClientW-1:0] slot_client_q;  // client of each slot's burst
+  logic [NumSlots-1:0]              slot_rerr_q;  // an error beat of the burst was received
+  logic [NumSlots-1:0][  RespW-1:0] slot_rresp_q;  // its response
+  logic                             r_err_s1;
+  logic [   SlotW-1:0]              r_slot_s1;
+  logic                             r_burst_err;  // this RLAST ends a burst with an error
+  logic [   RespW-1:0]              r_burst_resp;
+  logic [ ClientW-1:0]              r_burst_client;
+
+  assign r_err_s1  = r_valid_s1 && r_resp_s1[1];
+  assign r_slot_s1 = SlotW'(r_id_s1);
+
+  for (genvar k = 0; k < NumSlots; k++) begin : gen_slot_err
+    always_ff @(posedge clk_i) begin : slot_client_reg
+      if (iss_gnt_valid && slots_iss_slot == SlotW'(unsigned'(k))) begin
+        slot_client_q[k] <= iss_gnt_idx;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : slot_err_regs
+      if (!rst_ni) begin
+        slot_rerr_q[k]  <= 1'b0;
+        slot_rresp_q[k] <= '0;
+      end else if (r_valid_s1 && r_slot_s1 == SlotW'(unsigned'(k))) begin
+        if (r_last_s1) begin
+          slot_rerr_q[k] <= 1'b0;
+        end else if (r_err_s1 && !slot_rerr_q[k]) begin
+          slot_rerr_q[k]  <= 1'b1;
+          slot_rresp_q[k] <= r_resp_s1;
+        end
+      end
+    end
+  end
+
+  always_comb begin : r_burst_end
+    r_burst_resp   = slot_rresp_q[r_slot_s1];
+    r_burst_client = slot_client_q[r_slot_s1];
+    r_burst_err    = r_valid_s1 && r_last_s1 && (slot_rerr_q[r_slot_s1] || r_err_s1);
+    if (!slot_rerr_q[r_slot_s1]) begin
+      r_burst_resp = r_resp_s1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ras_valid_regs
     if (!rst_ni) begin
-      ras_corr_o   <= 1'b0;
-      ras_uncorr_o <= 1'b0;
+      ras_buf_valid_o <= 1'b0;
+      ras_axi_valid_o <= 1'b0;
     end else begin
-      ras_corr_o   <= rbuf_rd_valid && rbuf_rd_corr;
-      ras_uncorr_o <= rbuf_rd_valid && rbuf_rd_uncorr;
+      ras_buf_valid_o <= rbuf_rd_valid && (rbuf_rd_corr || rbuf_rd_uncorr);
+      ras_axi_valid_o <= r_burst_err;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ras_event_regs
+    if (!rst_ni) begin
+      ras_buf_ev_o <= '0;
+      ras_axi_ev_o <= '0;
+    end else begin
+      if (rbuf_rd_valid) begin
+        ras_buf_ev_o          <= '0;
+        ras_buf_ev_o.err.src  <= RAS_SRC_RDBUF;
+        ras_buf_ev_o.err.cls  <= rbuf_rd_uncorr ? RAS_CLASS_UNCORR : RAS_CLASS_CORR;
+        ras_buf_ev_o.err.addr <= RAS_ADDR_W'(rbuf_err_addr);
+      end
+      if (r_burst_err) begin
+        ras_axi_ev_o <= '0;
+        ras_axi_ev_o.err.src  <= (r_burst_client == ClientW'(RD_CLIENT_DESC)) ?
+                                 RAS_SRC_AXI_DESC : RAS_SRC_AXI_RD;
+        ras_axi_ev_o.err.cls <= (r_burst_resp == RESP_DECERR) ? RAS_CLASS_DECERR : RAS_CLASS_SLVERR;
+        ras_axi_ev_o.err.addr <= RAS_ADDR_W'(r_id_s1);
+      end
     end
   end
 

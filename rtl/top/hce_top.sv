@@ -153,6 +153,51 @@ module hce_top #(
   logic                                         csr_abort;
   logic                                         block_idle;
 
+  // ---------------------------------------------------------------------------------------------
+  // RAS unit signals: the CSR window, the injection commands and the error events
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned PrefetchCodeW = DataWidth + secded_check_bits(DataWidth);
+  localparam int unsigned RdbufCodeW = DataWidth + 2 + secded_check_bits(DataWidth + 2);
+  localparam int unsigned WrbufCodeW = DataWidth + DataWidth / 8 + secded_check_bits(
+      DataWidth + DataWidth / 8
+  );
+  // Event ports of the RAS unit: prefetch buffer, read buffer, read responses, write
+  // responses, each write source's burst buffer, each core's parity.
+  localparam int unsigned EvPrefetch = 0;
+  localparam int unsigned EvRdbuf = 1;
+  localparam int unsigned EvRdAxi = 2;
+  localparam int unsigned EvWrAxi = 3;
+  localparam int unsigned EvWrbuf0 = 4;
+  localparam int unsigned EvCore0 = EvWrbuf0 + NumSources;
+  localparam int unsigned NumEv = EvCore0 + NumCores;
+
+  logic                           csr_ras_we;
+  logic       [              5:0] csr_ras_waddr;
+  logic       [             31:0] csr_ras_wdata;
+  logic       [              3:0] csr_ras_wstrb;
+  logic       [              5:0] csr_ras_raddr;
+  logic       [             31:0] ras_csr_rdata;
+  logic       [        NumEv-1:0] ras_ev_valid;
+  ras_event_t [        NumEv-1:0] ras_ev;
+  logic                           ras_irq_err;
+  logic                           ras_prefetch_wr_en;
+  logic       [PrefetchCodeW-1:0] ras_prefetch_wr_mask;
+  logic                           ras_prefetch_rd_en;
+  logic       [PrefetchCodeW-1:0] ras_prefetch_rd_mask;
+  logic                           prefetch_ras_done;
+  logic                           ras_rdbuf_wr_en;
+  logic       [   RdbufCodeW-1:0] ras_rdbuf_wr_mask;
+  logic                           ras_rdbuf_rd_en;
+  logic       [   RdbufCodeW-1:0] ras_rdbuf_rd_mask;
+  logic                           rdbuf_ras_done;
+  logic                           ras_wrbuf_wr_en;
+  logic       [   WrbufCodeW-1:0] ras_wrbuf_wr_mask;
+  logic                           ras_wrbuf_rd_en;
+  logic       [   WrbufCodeW-1:0] ras_wrbuf_rd_mask;
+  logic                           wrbuf_ras_done;
+  par_inj_t   [     NumCores-1:0] ras_core_par_inj;
+  logic       [     NumCores-1:0] core_ras_par_done;
+
   hce_csr #(
       .NumQueues     (NumQueues),
       .NumCores      (NumCores),
@@ -191,7 +236,13 @@ module hce_top #(
       .qmgr_csr_sts_i  (qmgr_csr_sts),
       .qmgr_csr_glb_i  (qmgr_csr_glb),
       .csr_abort_o     (csr_abort),
-      .idle_i          (block_idle)
+      .idle_i          (block_idle),
+      .csr_ras_we_o    (csr_ras_we),
+      .csr_ras_waddr_o (csr_ras_waddr),
+      .csr_ras_wdata_o (csr_ras_wdata),
+      .csr_ras_wstrb_o (csr_ras_wstrb),
+      .csr_ras_raddr_o (csr_ras_raddr),
+      .ras_csr_rdata_i (ras_csr_rdata)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -245,10 +296,15 @@ module hce_top #(
       .m_axi_rlast_i   (m_axi_rlast_i),
       .m_axi_rvalid_i  (m_axi_rvalid_i),
       .m_axi_rready_o  (m_axi_rready_o),
-      .ras_inj_single_i(1'b0),
-      .ras_inj_double_i(1'b0),
-      .ras_corr_o      (),
-      .ras_uncorr_o    (),
+      .ras_inj_wr_i    (ras_rdbuf_wr_en),
+      .ras_inj_wmask_i (ras_rdbuf_wr_mask),
+      .ras_inj_rd_i    (ras_rdbuf_rd_en),
+      .ras_inj_rmask_i (ras_rdbuf_rd_mask),
+      .ras_inj_done_o  (rdbuf_ras_done),
+      .ras_buf_valid_o (ras_ev_valid[EvRdbuf]),
+      .ras_buf_ev_o    (ras_ev[EvRdbuf]),
+      .ras_axi_valid_o (ras_ev_valid[EvRdAxi]),
+      .ras_axi_ev_o    (ras_ev[EvRdAxi]),
       .idle_o          (rdma_idle)
   );
 
@@ -307,10 +363,15 @@ module hce_top #(
       .m_axi_bresp_i   (m_axi_bresp_i),
       .m_axi_bvalid_i  (m_axi_bvalid_i),
       .m_axi_bready_o  (m_axi_bready_o),
-      .ras_inj_single_i(1'b0),
-      .ras_inj_double_i(1'b0),
-      .ras_corr_o      (),
-      .ras_uncorr_o    (),
+      .ras_inj_wr_i    (ras_wrbuf_wr_en),
+      .ras_inj_wmask_i (ras_wrbuf_wr_mask),
+      .ras_inj_rd_i    (ras_wrbuf_rd_en),
+      .ras_inj_rmask_i (ras_wrbuf_rd_mask),
+      .ras_inj_done_o  (wrbuf_ras_done),
+      .ras_buf_valid_o (ras_ev_valid[EvCore0-1:EvWrbuf0]),
+      .ras_buf_ev_o    (ras_ev[EvCore0-1:EvWrbuf0]),
+      .ras_b_valid_o   (ras_ev_valid[EvWrAxi]),
+      .ras_b_ev_o      (ras_ev[EvWrAxi]),
       .idle_o          (wdma_idle)
   );
 
@@ -382,10 +443,14 @@ module hce_top #(
       .cplw_done_ready_o (cplw_done_ready),
       .cplw_done_queue_i (cplw_done_queue),
       .cplw_done_status_i(cplw_done_status),
-      .ras_inj_single_i  (1'b0),
-      .ras_inj_double_i  (1'b0),
-      .ras_corr_o        (),
-      .ras_uncorr_o      (),
+      .ras_inj_wr_i      (ras_prefetch_wr_en),
+      .ras_inj_wmask_i   (ras_prefetch_wr_mask),
+      .ras_inj_rd_i      (ras_prefetch_rd_en),
+      .ras_inj_rmask_i   (ras_prefetch_rd_mask),
+      .ras_inj_done_o    (prefetch_ras_done),
+      .ras_ev_valid_o    (ras_ev_valid[EvPrefetch]),
+      .ras_ev_o          (ras_ev[EvPrefetch]),
+      .ras_irq_err_i     (ras_irq_err),
       .irq_cq_o          (irq_cq_o),
       .irq_err_o         (irq_err_o),
       .qmgr_disp_more_o  (qmgr_disp_more),
@@ -522,24 +587,27 @@ module hce_top #(
     localparam int unsigned Lane0Client = RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * c;
     localparam int unsigned Lane1Client = Lane0Client + 1;
 
-    eng_job_t       e_job;
-    logic           e_job_valid;
-    logic           e_job_ready;
-    logic     [1:0] e_dat_valid;
-    logic     [1:0] e_dat_ready;
-    ebeat_t   [1:0] e_dat;
-    logic           e_out_valid;
-    logic           e_out_ready;
-    ebeat_t         e_out;
-    logic           e_sts_valid;
-    logic           e_sts_ready;
-    eng_sts_t       e_sts;
-    logic     [1:0] e_abort;
-    logic           e_idle;
-    logic           e_key_req_valid;
-    key_req_t       e_key_req;
-    logic           e_key_rsp_valid_q;
-    key_rsp_t       e_key_rsp_q;
+    eng_job_t                  e_job;
+    logic                      e_job_valid;
+    logic                      e_job_ready;
+    logic     [           1:0] e_dat_valid;
+    logic     [           1:0] e_dat_ready;
+    ebeat_t   [           1:0] e_dat;
+    logic                      e_out_valid;
+    logic                      e_out_ready;
+    ebeat_t                    e_out;
+    logic                      e_sts_valid;
+    logic                      e_sts_ready;
+    eng_sts_t                  e_sts;
+    logic     [           1:0] e_abort;
+    logic                      e_idle;
+    logic                      e_key_req_valid;
+    key_req_t                  e_key_req;
+    logic                      e_key_rsp_valid_q;
+    key_rsp_t                  e_key_rsp_q;
+    logic                      e_par_inj_valid;
+    logic     [LANE_IDX_W-1:0] e_par_inj_lane;
+    logic                      e_parity_err;
 
     // Read commands of both lanes come from the dispatcher: lane 0 for whole-core jobs and the
     // lower lane of a pair, lane 1 for the upper lane.
@@ -622,9 +690,26 @@ module hce_top #(
         .sts_o           (e_sts),
         .abort_i         (e_abort),
         .idle_o          (e_idle),
-        .ras_inj_valid_i (1'b0),
-        .ras_inj_lane_i  ('0),
-        .ras_parity_err_o()
+        .ras_inj_valid_i (e_par_inj_valid),
+        .ras_inj_lane_i  (e_par_inj_lane),
+        .ras_parity_err_o(e_parity_err)
+    );
+
+    // Parity injection command in and parity error event out, across the clock boundary.
+    hce_ras_cdc #(
+        .CoreIndex(c)
+    ) u_ras_cdc (
+        .aclk_i        (aclk_i),
+        .arst_ni       (a_rst_n),
+        .a_par_inj_i   (ras_core_par_inj[c]),
+        .a_par_done_o  (core_ras_par_done[c]),
+        .a_ev_valid_o  (ras_ev_valid[EvCore0+c]),
+        .a_ev_o        (ras_ev[EvCore0+c]),
+        .eclk_i        (eclk_i),
+        .erst_ni       (e_rst_n),
+        .e_inj_valid_o (e_par_inj_valid),
+        .e_inj_lane_o  (e_par_inj_lane),
+        .e_parity_err_i(e_parity_err)
     );
 
     // No key store in this release: every key request is answered with ST_KEY_EMPTY one
@@ -659,6 +744,67 @@ module hce_top #(
   logic unused_key_port;
 
   assign unused_key_port = ^{key_valid_i, key_slot_i, key_data_i, key_len_i, key_policy_i};
+
+  // ---------------------------------------------------------------------------------------------
+  // RAS unit
+  // ---------------------------------------------------------------------------------------------
+  // Not in this release, so tied here and listed in the README's known issues: the context
+  // store, key store and node stack (no RAM to inject, their done inputs 0), the scrubbers
+  // (no pass or fixed report), the DMAs' response time-outs (no quarantine count), the queue
+  // manager's record-write failure report and the stuck report of a time-out.
+  hce_ras #(
+      .NumCores     (NumCores),
+      .NumEv        (NumEv),
+      .PrefetchCodeW(PrefetchCodeW),
+      .RdbufCodeW   (RdbufCodeW),
+      .WrbufCodeW   (WrbufCodeW)
+  ) u_ras (
+      .clk_i                 (aclk_i),
+      .rst_ni                (a_rst_n),
+      .csr_ras_we_i          (csr_ras_we),
+      .csr_ras_waddr_i       (csr_ras_waddr),
+      .csr_ras_wdata_i       (csr_ras_wdata),
+      .csr_ras_wstrb_i       (csr_ras_wstrb),
+      .csr_ras_raddr_i       (csr_ras_raddr),
+      .ras_csr_rdata_o       (ras_csr_rdata),
+      .ev_valid_i            (ras_ev_valid),
+      .ev_i                  (ras_ev),
+      .cpl_fail_i            (1'b0),
+      .axi_stuck_i           (1'b0),
+      .ras_prefetch_wr_en_o  (ras_prefetch_wr_en),
+      .ras_prefetch_wr_mask_o(ras_prefetch_wr_mask),
+      .ras_prefetch_rd_en_o  (ras_prefetch_rd_en),
+      .ras_prefetch_rd_mask_o(ras_prefetch_rd_mask),
+      .prefetch_ras_done_i   (prefetch_ras_done),
+      .ras_rdbuf_wr_en_o     (ras_rdbuf_wr_en),
+      .ras_rdbuf_wr_mask_o   (ras_rdbuf_wr_mask),
+      .ras_rdbuf_rd_en_o     (ras_rdbuf_rd_en),
+      .ras_rdbuf_rd_mask_o   (ras_rdbuf_rd_mask),
+      .rdbuf_ras_done_i      (rdbuf_ras_done),
+      .ras_wrbuf_wr_en_o     (ras_wrbuf_wr_en),
+      .ras_wrbuf_wr_mask_o   (ras_wrbuf_wr_mask),
+      .ras_wrbuf_rd_en_o     (ras_wrbuf_rd_en),
+      .ras_wrbuf_rd_mask_o   (ras_wrbuf_rd_mask),
+      .wrbuf_ras_done_i      (wrbuf_ras_done),
+      .ras_ctx_inj_o         (),
+      .ctx_ras_done_i        (1'b0),
+      .ras_key_inj_o         (),
+      .key_ras_done_i        (1'b0),
+      .ras_stack_inj_o       (),
+      .stack_ras_done_i      (1'b0),
+      .ras_core_par_inj_o    (ras_core_par_inj),
+      .core_ras_par_done_i   (core_ras_par_done),
+      .ras_scrub_enable_o    (),
+      .ras_scrub_interval_o  (),
+      .scrub_ras_pass_i      ('0),
+      .scrub_ras_fixed_i     ('0),
+      .ras_to_tick_o         (),
+      .ras_rd_limit_o        (),
+      .ras_wr_limit_o        (),
+      .rdma_ras_quar_i       ('0),
+      .wdma_ras_quar_i       ('0),
+      .ras_irq_err_o         (ras_irq_err)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Block status

@@ -20,10 +20,14 @@
 `default_nettype none
 
 module hce_wdma #(
-    parameter int unsigned       DataWidth      = 128,    // AXI data bits, 64 or 128
-    parameter int unsigned       NumOutstanding = 8,      // bursts in flight, 1..8
-    parameter int unsigned       NumSources     = 5,      // 1 + cores
-    parameter logic        [2:0] AxProt         = 3'b010  // AWPROT: non-secure data access
+    parameter int unsigned DataWidth = 128,  // AXI data bits, 64 or 128
+    parameter int unsigned NumOutstanding = 8,  // bursts in flight, 1..8
+    parameter int unsigned NumSources = 5,  // 1 + cores
+    parameter logic [2:0] AxProt = 3'b010,  // AWPROT: non-secure data access
+    // Derived: burst buffer codeword bits (data and strobes, then the check bits)
+    localparam int unsigned BufCodeW = DataWidth + DataWidth / 8 + hce_pkg::secded_check_bits(
+        DataWidth + DataWidth / 8
+    )
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // active low
@@ -65,11 +69,17 @@ module hce_wdma #(
     input wire logic [1:0] m_axi_bresp_i,  // response
     input wire logic m_axi_bvalid_i,  // B present
     output logic m_axi_bready_o,  // always 1
-    // RAS: write data buffer SECDED
-    input wire logic ras_inj_single_i,  // while high
-    input wire logic ras_inj_double_i,  // while high
-    output logic ras_corr_o,  // pulse
-    output logic ras_uncorr_o,  // pulse
+    // RAS: write data buffer SECDED injection (the next access of any source's buffer),
+    // buffer error events per source, and B error events
+    input wire logic ras_inj_wr_i,
+    input wire logic [BufCodeW-1:0] ras_inj_wmask_i,
+    input wire logic ras_inj_rd_i,
+    input wire logic [BufCodeW-1:0] ras_inj_rmask_i,
+    output logic ras_inj_done_o,  // pulse: the injection was applied
+    output logic [NumSources-1:0] ras_buf_valid_o,  // pulse per source buffer
+    output hce_pkg::ras_event_t [NumSources-1:0] ras_buf_ev_o,
+    output logic ras_b_valid_o,  // pulse: a B response with SLVERR or DECERR
+    output hce_pkg::ras_event_t ras_b_ev_o,
     // Status
     output logic idle_o  // no work
 );
@@ -108,24 +118,26 @@ module hce_wdma #(
   // ---------------------------------------------------------------------------------------------
   // Source ports
   // ---------------------------------------------------------------------------------------------
-  logic   [NumSources-1:0]                rdy_valid;
-  burst_t [NumSources-1:0]                rdy;
-  logic   [NumSources-1:0]                rdy_pop;
-  logic   [NumSources-1:0]                gnt_src;  // one-hot: burst granted to source
-  logic   [NumSources-1:0]                out_valid;
-  logic   [NumSources-1:0]                out_ready;
-  logic   [NumSources-1:0][DataWidth-1:0] out_data;
-  logic   [NumSources-1:0][BeatBytes-1:0] out_strb;
-  logic   [NumSources-1:0]                out_uncorr;
-  logic   [NumSources-1:0]                src_corr;
-  logic   [NumSources-1:0]                src_uncorr;
-  logic   [NumSources-1:0]                src_idle;
-  logic   [NumSources-1:0]                zero_retire;
-  logic   [NumSources-1:0]                arb_req;
-  logic   [NumSources-1:0]                ord_ready;
-  logic   [NumSources-1:0]                done_room;
+  logic   [NumSources-1:0]                 rdy_valid;
+  burst_t [NumSources-1:0]                 rdy;
+  logic   [NumSources-1:0]                 rdy_pop;
+  logic   [NumSources-1:0]                 gnt_src;  // one-hot: burst granted to source
+  logic   [NumSources-1:0]                 out_valid;
+  logic   [NumSources-1:0]                 out_ready;
+  logic   [NumSources-1:0][ DataWidth-1:0] out_data;
+  logic   [NumSources-1:0][ BeatBytes-1:0] out_strb;
+  logic   [NumSources-1:0]                 out_uncorr;
+  logic   [NumSources-1:0]                 src_corr;
+  logic   [NumSources-1:0]                 src_uncorr;
+  logic   [NumSources-1:0][RAS_ADDR_W-1:0] src_err_addr;
+  logic   [NumSources-1:0]                 src_inj_done;
+  logic   [NumSources-1:0]                 src_idle;
+  logic   [NumSources-1:0]                 zero_retire;
+  logic   [NumSources-1:0]                 arb_req;
+  logic   [NumSources-1:0]                 ord_ready;
+  logic   [NumSources-1:0]                 done_room;
   // verilator lint_off UNUSEDSIGNAL
-  burst_t                                 gnt_burst;  // zero is never set on a granted burst
+  burst_t                                  gnt_burst;  // zero is never set on a granted burst
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar s = 0; s < NumSources; s++) begin : gen_src
@@ -134,30 +146,34 @@ module hce_wdma #(
         .BufBeats     ((s == 0) ? CplBufBeats : CoreBufBeats),
         .MaxBurstBeats((s == 0) ? CplBeats : BURST_BEATS)
     ) u_src (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .cmd_valid_i     (cmd_valid_i[s]),
-        .cmd_ready_o     (cmd_ready_o[s]),
-        .cmd_addr_i      (cmd_i[s].addr),
-        .cmd_len_i       (cmd_i[s].len),
-        .src_valid_i     (src_valid_i[s]),
-        .src_ready_o     (src_ready_o[s]),
-        .src_data_i      (src_data_i[s]),
-        .src_keep_i      (src_keep_i[s]),
-        .src_last_i      (src_last_i[s]),
-        .rdy_valid_o     (rdy_valid[s]),
-        .rdy_o           (rdy[s]),
-        .rdy_pop_i       (rdy_pop[s]),
-        .out_valid_o     (out_valid[s]),
-        .out_ready_i     (out_ready[s]),
-        .out_data_o      (out_data[s]),
-        .out_strb_o      (out_strb[s]),
-        .out_uncorr_o    (out_uncorr[s]),
-        .ras_inj_single_i(ras_inj_single_i),
-        .ras_inj_double_i(ras_inj_double_i),
-        .ras_corr_o      (src_corr[s]),
-        .ras_uncorr_o    (src_uncorr[s]),
-        .idle_o          (src_idle[s])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .cmd_valid_i    (cmd_valid_i[s]),
+        .cmd_ready_o    (cmd_ready_o[s]),
+        .cmd_addr_i     (cmd_i[s].addr),
+        .cmd_len_i      (cmd_i[s].len),
+        .src_valid_i    (src_valid_i[s]),
+        .src_ready_o    (src_ready_o[s]),
+        .src_data_i     (src_data_i[s]),
+        .src_keep_i     (src_keep_i[s]),
+        .src_last_i     (src_last_i[s]),
+        .rdy_valid_o    (rdy_valid[s]),
+        .rdy_o          (rdy[s]),
+        .rdy_pop_i      (rdy_pop[s]),
+        .out_valid_o    (out_valid[s]),
+        .out_ready_i    (out_ready[s]),
+        .out_data_o     (out_data[s]),
+        .out_strb_o     (out_strb[s]),
+        .out_uncorr_o   (out_uncorr[s]),
+        .ras_inj_wr_i   (ras_inj_wr_i),
+        .ras_inj_wmask_i(ras_inj_wmask_i),
+        .ras_inj_rd_i   (ras_inj_rd_i),
+        .ras_inj_rmask_i(ras_inj_rmask_i),
+        .ras_inj_done_o (src_inj_done[s]),
+        .ras_corr_o     (src_corr[s]),
+        .ras_uncorr_o   (src_uncorr[s]),
+        .ras_addr_o     (src_err_addr[s]),
+        .idle_o         (src_idle[s])
     );
 
     // A zero-byte command at the head retires in order without a grant. A command's last
@@ -167,8 +183,31 @@ module hce_wdma #(
                         (!rdy[s].last || done_room[s]);
   end
 
-  assign ras_corr_o   = |src_corr;
-  assign ras_uncorr_o = |src_uncorr;
+  // Buffer error events: the beat in bits 4:0 and the source in bits 10:8. An injection armed
+  // for "any source's buffer" is applied to every source that accesses its buffer in the
+  // first cycle after arming; sources rarely do so in one cycle.
+  localparam int unsigned BufBeatW = 5;
+  localparam int unsigned BufSrcLsb = 8;
+
+  for (genvar s = 0; s < NumSources; s++) begin : gen_buf_ev
+    always_ff @(posedge clk_i or negedge rst_ni) begin : buf_ev_regs
+      if (!rst_ni) begin
+        ras_buf_valid_o[s] <= 1'b0;
+        ras_buf_ev_o[s]    <= '0;
+      end else begin
+        ras_buf_valid_o[s] <= src_corr[s] || src_uncorr[s];
+        if (src_corr[s] || src_uncorr[s]) begin
+          ras_buf_ev_o[s] <= '0;
+          ras_buf_ev_o[s].err.src <= RAS_SRC_WRBUF;
+          ras_buf_ev_o[s].err.cls <= src_uncorr[s] ? RAS_CLASS_UNCORR : RAS_CLASS_CORR;
+          ras_buf_ev_o[s].err.addr <= RAS_ADDR_W'(src_err_addr[s][BufBeatW-1:0]) |
+                                      RAS_ADDR_W'(unsigned'(s) << BufSrcLsb);
+        end
+      end
+    end
+  end
+
+  assign ras_inj_done_o = |src_inj_done;
 
   // ---------------------------------------------------------------------------------------------
   // Burst arbitration and AW
@@ -378,6 +417,8 @@ module hce_wdma #(
       .done_valid_o(done_valid_o),
       .done_ready_i(done_ready_i),
       .done_o      (done_o),
+      .b_ev_valid_o(ras_b_valid_o),
+      .b_ev_o      (ras_b_ev_o),
       .idle_o      (resp_idle)
   );
 

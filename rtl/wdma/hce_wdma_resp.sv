@@ -41,7 +41,9 @@ module hce_wdma_resp #(
     // Done per source, in command order
     output logic [NumSources-1:0] done_valid_o,  // command complete
     input wire logic [NumSources-1:0] done_ready_i,  // done taken
-    output hce_pkg::wr_done_t [NumSources-1:0] done_o,  // source and status
+    output hce_pkg::wr_done_t [NumSources-1:0] done_o,  // source, status, error address
+    output logic b_ev_valid_o,  // pulse: a B response with SLVERR or DECERR (RAS event)
+    output hce_pkg::ras_event_t b_ev_o,  // AXI_CPL for the completion writer, else AXI_WR
     // Status
     output logic idle_o  // no slot busy
 );
@@ -54,6 +56,7 @@ module hce_wdma_resp #(
   localparam int unsigned OrdW = SlotW + 2;  // {zero, last, slot}
   localparam int unsigned DoneDepth = 4;  // commands ended, done not taken
   localparam int unsigned DoneCntW = $clog2(DoneDepth + 1);
+  localparam int unsigned WrbufSrcLsb = 8;  // source field of a WRBUF error address
 
   if (NumOutstanding < 1 || NumOutstanding > MAX_OUTSTANDING) begin : gen_bad_outstanding
     $error("hce_wdma_resp: NumOutstanding must be 1 to 8");
@@ -91,6 +94,7 @@ module hce_wdma_resp #(
   logic [NumOutstanding-1:0] slot_bdone_q;  // its B response is in
   logic [NumOutstanding-1:0] slot_ecc_q;  // a W beat had an uncorrectable buffer error
   logic [1:0] slot_resp_q[NumOutstanding];
+  logic [NumOutstanding-1:0] slot_cpl_q;  // the burst is the completion writer's (source 0)
   logic [NumOutstanding-1:0] slot_free;  // retired this cycle (from the retire logic)
   logic [NumOutstanding-1:0] slot_alloc;
   logic [NumOutstanding-1:0] slot_b;
@@ -153,6 +157,39 @@ module hce_wdma_resp #(
       if (slot_b[k]) begin
         slot_resp_q[k] <= b_resp_q;
       end
+      if (slot_alloc[k]) begin
+        slot_cpl_q[k] <= alloc_i[0];
+      end
+    end
+  end
+
+  // RAS event of an error response, one per B (registered).
+  logic b_err;
+  logic b_cpl;
+
+  always_comb begin : b_err_decode
+    b_err = 1'b0;
+    b_cpl = 1'b0;
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      if (slot_b[k]) begin
+        b_err = b_resp_q[1];
+        b_cpl = slot_cpl_q[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : b_ev_regs
+    if (!rst_ni) begin
+      b_ev_valid_o <= 1'b0;
+      b_ev_o       <= '0;
+    end else begin
+      b_ev_valid_o <= b_err;
+      if (b_err) begin
+        b_ev_o          <= '0;
+        b_ev_o.err.src  <= b_cpl ? RAS_SRC_AXI_CPL : RAS_SRC_AXI_WR;
+        b_ev_o.err.cls  <= (b_resp_q == RESP_DECERR) ? RAS_CLASS_DECERR : RAS_CLASS_SLVERR;
+        b_ev_o.err.addr <= RAS_ADDR_W'(b_id_q);
+      end
     end
   end
 
@@ -162,27 +199,30 @@ module hce_wdma_resp #(
   logic [NumOutstanding-1:0] src_free[NumSources];
 
   for (genvar s = 0; s < NumSources; s++) begin : gen_src
-    logic                    ord_push;
-    logic     [    OrdW-1:0] ord_wdata;
-    logic                    ord_valid;
-    logic                    ord_pop;
-    logic     [    OrdW-1:0] ord_rdata;
-    logic                    hd_zero;
-    logic                    hd_last;
-    logic     [   SlotW-1:0] hd_slot;
-    logic                    hd_bdone;
-    logic                    hd_ecc;
-    logic     [         1:0] hd_resp;
-    status_e                 hd_status;
-    status_e                 cmd_status_q;  // first error of the command so far
-    status_e                 cmd_status_d;
-    logic                    cmd_end;  // a command's last burst or a zero-byte command starts
-    logic                    done_push;
-    logic                    done_pop;
-    wr_done_t                done_wdata;
+    logic                         ord_push;
+    logic     [         OrdW-1:0] ord_wdata;
+    logic                         ord_valid;
+    logic                         ord_pop;
+    logic     [         OrdW-1:0] ord_rdata;
+    logic                         hd_zero;
+    logic                         hd_last;
+    logic     [        SlotW-1:0] hd_slot;
+    logic                         hd_bdone;
+    logic                         hd_ecc;
+    logic     [              1:0] hd_resp;
+    status_e                      hd_status;
+    status_e                      cmd_status_q;  // first error of the command so far
+    status_e                      cmd_status_d;
+    logic     [WR_ERR_ADDR_W-1:0] cmd_addr_q;  // its error address
+    logic     [WR_ERR_ADDR_W-1:0] cmd_addr_d;
+    logic     [WR_ERR_ADDR_W-1:0] hd_addr;  // head burst's: AXI ID, or {source, beat 0}
+    logic                         cmd_end;  // a command's last burst or a zero-byte command starts
+    logic                         done_push;
+    logic                         done_pop;
+    wr_done_t                     done_wdata;
     // The count is not needed: avail_o is the only limit.
     // verilator lint_off UNUSEDSIGNAL
-    logic     [DoneCntW-1:0] done_credit_count;
+    logic     [     DoneCntW-1:0] done_credit_count;
     // verilator lint_on UNUSEDSIGNAL
 
     assign ord_push  = zero_i[s] || alloc_i[s];
@@ -248,11 +288,26 @@ module hce_wdma_resp #(
       end
     end
 
+    // Error address of the head burst: a buffer error names the source (bits 10:8; the beat
+    // is in the log record), a response error the burst's AXI ID.
+    assign hd_addr = hd_ecc ? WR_ERR_ADDR_W'(unsigned'(s) << WrbufSrcLsb) :
+                              WR_ERR_ADDR_W'(WR_ID_BASE + AXI_ID_W'(hd_slot));
+
     // First error of the command: kept until the command's last burst retires.
     always_comb begin : cmd_status_next
       cmd_status_d = cmd_status_q;
+      cmd_addr_d   = cmd_addr_q;
       if (cmd_status_q == ST_OK) begin
         cmd_status_d = hd_status;
+        cmd_addr_d   = hd_addr;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : cmd_addr_reg
+      if (!rst_ni) begin
+        cmd_addr_q <= '0;
+      end else if (ord_pop) begin
+        cmd_addr_q <= hd_last ? '0 : cmd_addr_d;
       end
     end
 
@@ -278,8 +333,9 @@ module hce_wdma_resp #(
         .count_o(done_credit_count)
     );
 
-    assign done_wdata.source = SRC_ID_W'(s);
-    assign done_wdata.status = cmd_status_d;
+    assign done_wdata.source   = SRC_ID_W'(s);
+    assign done_wdata.status   = cmd_status_d;
+    assign done_wdata.err_addr = (cmd_status_d == ST_OK) ? '0 : cmd_addr_d;
 
     // Never full on a push: the done credits bound its entries.
     hce_fifo_sync #(

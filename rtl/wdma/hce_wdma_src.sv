@@ -18,7 +18,11 @@
 module hce_wdma_src #(
     parameter int unsigned DataWidth = 128,  // AXI data bits, 64 or 128
     parameter int unsigned BufBeats = 32,  // burst data buffer beats, a power of two
-    parameter int unsigned MaxBurstBeats = 16  // longest burst of this source's commands
+    parameter int unsigned MaxBurstBeats = 16,  // longest burst of this source's commands
+    // Derived: buffer codeword bits (data and strobes, then the check bits)
+    localparam int unsigned CodeW = DataWidth + DataWidth / 8 + hce_pkg::secded_check_bits(
+        DataWidth + DataWidth / 8
+    )
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // aclk reset, active low
@@ -45,10 +49,14 @@ module hce_wdma_src #(
     output logic [DataWidth/8-1:0] out_strb_o,  // byte lanes
     output logic out_uncorr_o,  // uncorrectable ECC
     // RAS: buffer SECDED
-    input wire logic ras_inj_single_i,  // flip one stored bit
-    input wire logic ras_inj_double_i,  // flip two stored bits
+    input wire logic ras_inj_wr_i,  // mask the next buffer write
+    input wire logic [CodeW-1:0] ras_inj_wmask_i,
+    input wire logic ras_inj_rd_i,  // mask the next buffer read
+    input wire logic [CodeW-1:0] ras_inj_rmask_i,
+    output logic ras_inj_done_o,  // pulse: the injection was applied
     output logic ras_corr_o,  // pulse: corrected read
     output logic ras_uncorr_o,  // pulse: uncorrectable
+    output logic [hce_pkg::RAS_ADDR_W-1:0] ras_addr_o,  // with either: the buffer beat
     // Status
     output logic idle_o  // nothing buffered
 );
@@ -315,6 +323,10 @@ module hce_wdma_src #(
     end
   end
 
+  logic [$clog2(BufBeats)-1:0] ram_err_addr;  // buffer beat of the read
+  logic                        ram_inj_wr_done;
+  logic                        ram_inj_rd_done;
+
   hce_secded_ram #(
       .Depth    (BufBeats),
       .DataWidth(WordW),
@@ -331,14 +343,18 @@ module hce_wdma_src #(
       .rd_data_o(ram_rd_data),
       .rd_corr_o(ras_corr_o),
       .rd_uncorr_o(ram_rd_uncorr),
-      // verilator lint_off PINCONNECTEMPTY
-      .err_addr_o(),  // the failing address is not logged for the write buffer
-      // verilator lint_on PINCONNECTEMPTY
-      .inj_single_i(ras_inj_single_i),
-      .inj_double_i(ras_inj_double_i)
+      .err_addr_o(ram_err_addr),
+      .inj_wr_i(ras_inj_wr_i),
+      .inj_wmask_i(ras_inj_wmask_i),
+      .inj_rd_i(ras_inj_rd_i),
+      .inj_rmask_i(ras_inj_rmask_i),
+      .inj_wdone_o(ram_inj_wr_done),
+      .inj_rdone_o(ram_inj_rd_done)
   );
 
-  assign ras_uncorr_o = ram_rd_uncorr;
+  assign ras_uncorr_o   = ram_rd_uncorr;
+  assign ras_addr_o     = hce_pkg::RAS_ADDR_W'(ram_err_addr);
+  assign ras_inj_done_o = ram_inj_wr_done || ram_inj_rd_done;
 
   // The prefetch FIFO never refuses a word: occ_q counts its free entries ahead of the reads.
   hce_fifo_sync #(
