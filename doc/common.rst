@@ -125,17 +125,22 @@ Function
   allowed and is flagged by the bound checker). Reads are decoded and registered with their
   status and address.
 Error injection
-  While ``inj_single_i`` is high every write stores its codeword with code bit 0 flipped (read
-  back corrected, ``rd_corr_o``); while ``inj_double_i`` is high, bits 0 and 1 (read back
-  ``rd_uncorr_o``). ``inj_double_i`` wins when both are high. A later write without injection
-  clears the error.
+  Codeword-wide masks (data bits first, then the check bits). While ``inj_wr_i`` is high a
+  write stores its codeword XOR ``inj_wmask_i`` (the error stays until the word is rewritten);
+  while ``inj_rd_i`` is high a read taken in that cycle decodes the stored codeword XOR
+  ``inj_rmask_i`` (the mask is registered with the read and applied at the RAM output, before
+  the decoder; the RAM keeps the right word). ``inj_wdone_o`` and ``inj_rdone_o`` pulse in the
+  cycle a masked write or read is taken, so an injector that holds its mask from arm to done
+  (the RAS unit's ``hce_ras_inj``) injects exactly one access. One flipped bit reads back
+  corrected (``rd_corr_o``), two uncorrectable (``rd_uncorr_o``), as the code guarantees.
 Parameters
   ``Depth`` (at least 2), ``DataWidth``, ``TwoPort``; derived ``AddrW``.
 Ports
   ``clk_i``, ``rst_ni``; write port ``wr_en_i``, ``wr_addr_i``, ``wr_data_i``; read request
   ``rd_en_i``, ``rd_addr_i``; response ``rd_valid_o``, ``rd_data_o``, ``rd_corr_o``,
   ``rd_uncorr_o``, ``err_addr_o`` (the address of this response, so the failing address with
-  either flag); ``inj_single_i``, ``inj_double_i``.
+  either flag); ``inj_wr_i``, ``inj_wmask_i``, ``inj_rd_i``, ``inj_rmask_i``, ``inj_wdone_o``,
+  ``inj_rdone_o``.
 Latency
   The response is two cycles after ``rd_en_i`` (RAM read, then decode and output register),
   one response per cycle, in order. Collisions follow the RAM used.
@@ -399,8 +404,9 @@ hce_secded_enc/dec  every single-bit error position corrected and    DataWidth 3
                     positions flagged uncorrectable, never
                     corrected; all-zero and all-one words
                     uncorrectable
-hce_secded_ram      two-cycle latency; single and double injection;  one and two ports
-(cc_secded_ram)     err_addr_o; rewrite clears; back-to-back reads
+hce_secded_ram      two-cycle latency; one- and two-bit write and    one and two ports
+(cc_secded_ram)     read masks and their done pulses; err_addr_o;
+                    rewrite clears; back-to-back reads
 hce_ram_1p/2p       read-after-write, read data held through writes  Depth 16, 100, 512
 (cc_ram_1p/2p)      and idle cycles, same-cycle collision (2p: old
                     data)

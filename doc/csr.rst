@@ -25,9 +25,13 @@ Decoding
 --------
 
 Bits [11:10] of the byte address select the global block (0) or the queue blocks (1); bits
-[9:6] select the queue and [5:2] the register. Address bits above bit 11, the reserved RAS and
-key-store ranges (0x100 to 0x2FF), queue blocks of absent queues and unlisted offsets read 0
-and ignore writes. Every response is OKAY. AxPROT is accepted and not checked. WSTRB applies
+[9:6] select the queue and [5:2] the register. The RAS range (0x100 to 0x1FF) is forwarded to
+the RAS unit: a write in the cycle it is performed (``csr_ras_we_o`` with the word index
+``csr_ras_waddr_o`` = address bits 7:2, the data and the strobes), a read by its registered word
+index ``csr_ras_raddr_o``, whose data ``ras_csr_rdata_i`` the RAS unit gives combinationally
+and this block registers as its own views (RAS unit microarchitecture, "Registers"). Address
+bits above bit 11, the reserved key-store range (0x200 to 0x2FF), queue blocks of absent
+queues and unlisted offsets read 0 and ignore writes. Every response is OKAY. AxPROT is accepted and not checked. WSTRB applies
 byte by byte: a read-write register keeps the bytes whose strobe is 0; a write-1 field
 (IRQ_STATUS clear, IRQ_TEST set, ABORT, RESTART) sees 0 in a byte whose strobe is 0.
 

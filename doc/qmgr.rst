@@ -42,9 +42,12 @@ Interfaces
   within the ring); the dispatcher's pairing wait reads it.
 * Completion writer: ``cplw_valid_o``/``cplw_ready_i`` with ``cplw_addr_o``, ``cplw_cpl_o``
   (``cpl_t``) and ``cplw_queue_o``; its reports ``cplw_done_*`` (always accepted).
-* RAS: ``ras_inj_single_i``/``ras_inj_double_i`` (prefetch buffer injection),
-  ``ras_corr_o``/``ras_uncorr_o`` (one pulse per buffer read that corrected, or could not
-  correct, a bank).
+* RAS: the INJ_PREFETCH command (``ras_inj_wr_i``/``ras_inj_wmask_i``,
+  ``ras_inj_rd_i``/``ras_inj_rmask_i``, ``ras_inj_done_o``), the prefetch buffer's event
+  (``ras_ev_valid_o``/``ras_ev_o``: one per dispatch read that corrected or could not correct
+  any bank, with the job's queue and ``sq_index``, the bank word in bits 11:0 and the first
+  failing bank in bits 15:12), and ``ras_irq_err_i`` (a pulse from the RAS unit that sets
+  IRQ_STATUS.ERR).
 * ``irq_cq_o[q]`` = IRQ_STATUS.CQ[q] and IRQ_ENABLE.CQ[q], registered; ``irq_err_o``
   likewise; ``idle_o``.
 
@@ -125,8 +128,11 @@ SECDED prefetch buffer
 ``BANKS`` instances of ``hce_secded_ram`` (two-port, depth ``4 * NumQueues``), written by the
 fetch engine and read by the dispatch stage in the same cycle when they address different
 slots (a slot is never written and read at once: it is read only when ready, written only
-when not). Injection inputs go to every bank, so an injected write corrupts every beat of the
-descriptor landing then; ``ras_corr_o``/``ras_uncorr_o`` are the OR of the banks.
+when not). The injection command goes to every bank: a write injection stays armed until the
+last bank of a landing is written, so it flips the same bits in every beat of one descriptor;
+a read injection is done with the dispatch read, which reads every bank. An uncorrectable word
+in any bank makes the job ``ST_ECC_DESC`` with the descriptor zeroed (tag and opcode 0, no field
+used).
 
 Completion path and ordering
 ----------------------------
@@ -287,11 +293,10 @@ Known limitations
 * Sustained dispatch is 2 jobs per 3 cycles (job FIFO of 2 with the read pipeline counted).
 * At most 16 jobs of one queue are outstanding (``JobWindow``); a queue with more jobs in
   flight waits for its oldest to complete.
-* The prefetch buffer's injection inputs and corrected/uncorrectable outputs are tied off at
-  the top level until the RAS unit is built; the failing word address of an uncorrectable
-  buffer word does not reach the completion record's detail field (``job_t`` has no detail).
-  No test injects a prefetch buffer error, so ST_ECC_DESC and the correction path have not
-  been simulated.
+* The failing word address of an uncorrectable buffer word does not reach the completion
+  record's detail field (``job_t`` has no detail; the dispatcher builds the error word from
+  the status, with address 0); the RAS log record has it. The prefetch buffer's scrubber is
+  not built.
 * ``rdma_keep_i`` is not used by the logic (whole descriptors are implied); the checker
   asserts full beats.
 * Timed by synthesis only (no placement, no wire load).

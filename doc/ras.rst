@@ -3,10 +3,15 @@ RAS unit microarchitecture (rtl/ras)
 
 This document specifies the RAS unit (``hce_ras``, aclk, one per block) and what the other
 units owe it: the error events they report, the injection inputs they take, the scrub ports of
-the RAMs that hold data between jobs and the parity added to the core's registers. It is
-written before the RTL: the unit is not built, the injection inputs of the SECDED RAMs and of
-the state bank are tied off at the top level, and no ``ST_ECC_*`` status is produced end to end
-yet (README, "Known issues"). The software view (what each error status means, the ``detail``
+the RAMs that hold data between jobs and the parity added to the core's registers. It was
+written before the RTL. Built on this version (rtl/ras): the event intake, counters, cause
+register and error interrupt, the error log, the injection registers of every SECDED RAM and
+of every core, the time base and the time-out tick, the register block of the RAS range, and
+the parity crossing of the bank; wired to it: the prefetch buffer, the read buffer, the write
+buffers, the AXI responses of every phase and each core's bank parity. Not built: the
+scrubbers, the DMAs' time-out counters and quarantine, the parity groups beyond the bank, the
+Gray-coded event crossing, and the context store, key store and node stack (other units);
+"Not built yet" below lists them with the deviations of the built part. The software view (what each error status means, the ``detail``
 field, queue isolation, halt, time-outs, the completion-record write failure, reset of one
 domain alone) is in :doc:`programming`, "Errors, isolation and recovery"; this document does
 not repeat it. The reference model is ``dv/model/hce_ras_model.py`` ("Reference model" below).
@@ -15,7 +20,9 @@ Standards: AMBA AXI and ACE Protocol Specification (AXI4 responses: section "Rea
 structure"; ID rules: chapter "Transaction Identifiers and Ordering"). The SECDED code is the common
 cells' (:doc:`common`, "hce_secded_pkg").
 
-Files (to be built; list ``rtl/ras/ras.f`` after ``rtl/pkg/pkg.f`` and ``rtl/common/common.f``):
+Files (``rtl/ras/ras.f``, listed after ``rtl/pkg/pkg.f`` and ``rtl/common/common.f``; the
+scrubber ``hce_ras_scrub.sv`` is not built and ``hce_ras_cdc.sv`` is built for the bank parity
+only, see "Not built yet"):
 
 ====================  ===================================================================
 File                  Content
@@ -344,22 +351,23 @@ Bit positions
   ========  =================  =======================  ====================
   PREFETCH  bus width          137 (128 + 9)            72 (64 + 8)
   RDBUF     bus width + RRESP  139 (130 + 9)            74 (66 + 8)
-  WRBUF     64 + 8 strobes     80 (72 + 8)              80 (72 + 8)
+  WRBUF     bus + strobes      153 (144 + 9)            80 (72 + 8)
   CTX       64                 72                       72
   KEY       64                 72                       72
   STACK     64                 72                       72
   ERRLOG    96                 104                      104
   ========  =================  =======================  ====================
 
-  The write DMA's burst buffer holds the realigned 64-bit source beats with their strobes,
-  72 data bits in both configurations (:doc:`common` lists 72 and 144 for the two bus
-  widths; the write DMA document governs which one a build uses, and this table follows it).
+  The write DMA's burst buffer holds one bus beat with its strobes (:doc:`wdma`), so its
+  codeword follows the bus width: the table above is corrected to the build (it gave 72 data
+  bits in both configurations; the reference model's ``ram_table`` still does, so the tests
+  choose positions below 80, valid in both).
 Interface change to ``hce_secded_ram``
   The cell's ``inj_single_i``/``inj_double_i`` levels (bits 0 and 1 of every write while high)
-  become ``inj_wr_mask_i`` and ``inj_rd_mask_i`` (codeword-wide masks, XORed into the stored
-  codeword of a write, or into the read codeword before the decoder, while ``inj_wr_en_i`` or
-  ``inj_rd_en_i`` is high) and ``inj_wr_done_o``/``inj_rd_done_o`` (a pulse in the cycle a masked
-  access happens). The injector holds the mask as a register from ARM until the done pulse, so
+  became ``inj_wmask_i`` and ``inj_rmask_i`` (codeword-wide masks, XORed into the stored
+  codeword of a write, or into the read codeword before the decoder, while ``inj_wr_i`` or
+  ``inj_rd_i`` is high) and ``inj_wdone_o``/``inj_rdone_o`` (a pulse in the cycle a masked
+  access happens); :doc:`common` describes the cell as built. The injector holds the mask as a register from ARM until the done pulse, so
   exactly one access is injected. The mask is decoded from BIT0 and BIT1 in the injector (a
   one-hot decode per position), not in the RAM's path. The common cells document changes with
   the cell when the RTL is built.
@@ -592,7 +600,11 @@ range keeps the CSR block's decode (bits 11:10 = 0, bits 9:8 = 1); reads have no
 Interfaces
 ----------
 
-Planned ports of ``hce_ras`` (aclk, ``rst_ni`` the synchronized ``arst_ni``):
+Ports of ``hce_ras`` as built (aclk, ``rst_ni`` the synchronized ``arst_ni``); the list below
+was the plan, and the differences are: the events arrive on one ``ev_valid_i``/``ev_i`` array
+(one port per source unit output, numbered in ``hce_top``), the aclk RAMs take their command as
+``ras_<ram>_wr_en_o``/``_wr_mask_o``/``_rd_en_o``/``_rd_mask_o`` with a ``<ram>_ras_done_i`` pulse,
+and no Gray counts arrive (see "Not built yet"):
 
 * ``csr_ras_*``: the RAS range's register write strobes and data, and ``ras_csr_rdata`` with
   a read select, from and to the CSR block (one cycle, as the CSR block's own registers).
@@ -692,23 +704,75 @@ Use by the queue model
 Verification plan and status
 ----------------------------
 
-Run on this version: ``dv/model/test_ras_model.py`` (the model against this document and
-the package); ``make lint`` and ``make elab`` on the package with the new definitions. Not run:
-anything on RTL (the unit is not built); no top-level test injects an error yet.
+Run on this version (seeds 1 to 3 of dv/conftest.py): ``make lint`` and ``make elab`` (both
+configurations); the common-cell tests of ``hce_secded_ram`` (``dv/common``, ``-k secded_ram``:
+write and read masks, done pulses); the top-level groups ``ras`` (Secure-boot and
+Datacenter-RoT), ``errors`` and ``basic`` (Secure-boot), and ``ras_floor`` (Secure-boot,
+an expected failure). Not run on this version: ``dv/model/test_ras_model.py`` (the model is
+unchanged), the other top-level groups, and the whole ``make test``.
 
-The top-level tests to add with the RTL print, as ``PERF`` lines:
+The group ``ras`` (``dv/top/grp_ras.py``, the checker ``hce_ras_chk`` bound) runs, each test
+against the reference model (``hce_ras_model.injection_plan`` and ``expect()``) and the queue
+model:
 
-* ``PERF ras_injections_run <n> cases limit <m>``: injection cases run; the limit is the
-  model's ``required_injection_cases(cfg)`` (two per SECDED RAM and two per parity group, 26),
-  and the suite runs the model's full plan (``injection_plan(cfg)``, 46 cases);
-* ``PERF ras_jobs_lost <n> descriptors limit 0``: descriptors submitted minus completion
-  records seen, over every RAS test; any other value fails.
+* ``tc_ras_regs``: reset values of the register table, RW fields, the RWA rule of the injection
+  registers, reserved offsets;
+* ``tc_ras_inject``: PREFETCH, RDBUF, WRBUF and ERRLOG with one and two bits, on the next write
+  and the next read (16 cases), traffic on every queue after the injection, the halt policy on
+  half of the two-bit cases with RESTART, the continue policy on the others;
+* ``tc_ras_parity``: BANK with PAR_INJ_CHECK and PAR_INJ_DATA (2 cases);
+* ``tc_ras_axi``: SLVERR and DECERR of the descriptor read, the data read, the output write
+  and the completion-record write (8 cases): status, detail, log record, AXI_CNT, cause;
+* ``tc_ras_log``: overflow with 40 events, sequence numbers, time stamps, pop, clear,
+  LOG_CORR and CORR_THRESH;
+* ``tc_ras_summary``: the PERF lines. Measured: ``PERF ras_injections_run 18 cases limit 26``
+  (the limit is missed: the 8 cases short of it need the units listed below) and
+  ``PERF ras_jobs_lost 0 descriptors limit 0``.
+
+The group ``ras_floor`` arms the injection cases of the plan that need a unit not built (the
+context store, key store and node stack, the parity groups other than the bank, PAR_INJ_TWO)
+and fails because none of them is applied; it is an expected failure in
+``dv/top/test_top.py`` until those units exist.
 
 Not built yet
 -------------
 
-* The whole unit, the injectors, the scrubbers, the parity groups beyond the bank, the event
-  crossings, the time-out counters and quarantine, the queue manager's isolation rules and the
-  register block; the SystemRDL source does not list the registers above yet.
+What this version does not do, and where the built part departs from the sections above:
+
+* Scrubbing: no ``hce_ras_scrub``. SCRUB_CTRL and SCRUB_STATUS are registers; their enable
+  and interval go to the top level and stop there, and PASS and FIXED are never set.
+* Response time-outs: RAS_TIME, the tick and TIMEOUT_CTRL are built and leave the unit
+  (``ras_to_tick_o``, ``ras_rd_limit_o``, ``ras_wr_limit_o``, unconnected at the top level);
+  the DMAs' per-slot counters, the poisoned fill of missing beats, the ``ST_*_TIMEOUT``
+  statuses, the quarantine and TIMEOUT_STATUS.STUCK are not (TIMEOUT_STATUS reads 0). A
+  response that never comes still hangs the block.
+* Engine-side crossing: ``hce_ras_cdc`` carries one core's parity command (ARM through
+  ``hce_sync_2ff``, the fields sampled on its rising edge) and the bank's parity error level
+  (its rising edge through ``hce_pulse_sync``), not the Gray-coded counts and the event FIFO:
+  parity errors closer than one crossing merge into one event and one count, and no drop is
+  counted. The context store and key store group does not exist.
+* Parity: only the BANK group, kinds PAR_INJ_CHECK and PAR_INJ_DATA, both applied as a flip of
+  the lane's parity bit (the bank checks one parity bit per lane, so either gives one detected
+  lane); DONE is set when the command reaches the core, not when the core applies it at its
+  next round. PAR_INJ_TWO and the groups CHAIN, BLKBUF, PRECOMP, CONST and CAPTURE never set
+  DONE (the core's registers have no parity yet), nor does the feedback poison end a job. The
+  bank's error report carries no lane: the event's address is 0, and its job identity is not
+  known in aclk (``job_valid`` = 0).
+* The eclk RAMs (CTX, KEY, STACK): INJ_CTX, INJ_KEY and INJ_STACK and their command levels
+  (``ras_inj_t``) are built; the units are not, so the levels are left open and the done
+  inputs tied to 0 at the top level, and the crossing belongs to the receiving unit.
+* Job identity: only the prefetch buffer's events name the job (queue, ``sq_index``); the read
+  and write DMAs do not know the job of a beat, so RDBUF, WRBUF and AXI events have
+  ``job_valid`` = 0. The completion record's detail names the job but carries an address only
+  for a write error (the failing burst's AWID); the descriptor, read and parity errors give
+  address 0 in the detail, and the log record has the address.
+* AXI_CNT counts one per burst with an error response, not one per beat. The AXI_CPL event
+  names the burst's AXI ID, not the completion slot. RAS_CAUSE.CPL_FAIL is set by AXI_CPL
+  events only: the queue manager's report of a failed record write (``cpl_fail_i``, and a
+  WRBUF error in a record) is tied to 0, as are ``axi_stuck_i`` and the ERESET events.
+* The write-buffer injection goes to every source's buffer: two sources that access their
+  buffers in the same cycle right after arming both take it (one DONE).
+* The queue block's QERR and CPL_FAIL_IDX and CFG_LOCK.RAS_INJ are not built (queue
+  isolation and the CSR periphery).
 * The key store, whose RAM this document assumes to have 64-bit words addressed {slot, word}:
   the key store document, when written, governs and this document follows it.

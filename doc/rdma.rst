@@ -65,10 +65,17 @@ AXI4 AR and R (``m_axi_ar*``, ``m_axi_r*``)
   a whole slot, so the buffer always has room for its beats. R beats of different IDs may
   arrive in any order and interleaved.
 
-RAS (``ras_inj_single_i``, ``ras_inj_double_i``, ``ras_corr_o``, ``ras_uncorr_o``)
-  While an injection input is high, every read-buffer write stores its codeword with one (two)
-  bits flipped. ``ras_corr_o`` and ``ras_uncorr_o`` are registered one-cycle pulses per read
-  word that was corrected or found uncorrectable.
+RAS (``ras_inj_wr_i``, ``ras_inj_wmask_i``, ``ras_inj_rd_i``, ``ras_inj_rmask_i``, ``ras_inj_done_o``, ``ras_buf_*``, ``ras_axi_*``)
+  The RAS unit's INJ_RDBUF command: a codeword mask (``{RRESP, data}`` and the check bits) for
+  the next R beat written into the buffer or the next beat drained from it; ``ras_inj_done_o``
+  pulses with the masked access. ``ras_buf_valid_o``/``ras_buf_ev_o``: a registered event
+  (``ras_event_t``, source RDBUF, class CORR or UNCORR, address ``{slot, beat}``) per drained
+  word that was corrected or found uncorrectable. ``ras_axi_valid_o``/``ras_axi_ev_o``: one
+  event per burst whose beats had an error response, at its RLAST, with the class of the first
+  error beat (SLVERR or DECERR), source AXI_DESC for a burst of the descriptor fetch (client 0,
+  from a per-slot client register written at issue) and AXI_RD otherwise, address the AXI ID.
+  The read DMA does not know the job of a beat: both events have ``job_valid`` = 0, and the
+  job's completion record carries its own detail.
 
 ``idle_o``
   No command held, every slot and AXI credit free, nothing in the read pipeline or a packer.
@@ -262,7 +269,7 @@ status travel with the bytes: an output beat is poisoned when any of its bytes i
 across beats keep their poison and status. The job's stream always runs to its last beat, so the
 consumer sees the whole length and ends the job with the status. A burst with an error response
 still returns all its beats, so slots and credits are freed as usual; the read DMA never hangs on
-an error. Corrected words give ``ras_corr_o`` and the data is used.
+an error. Corrected words give a CORR event and the data is used.
 
 Bandwidth for the 75% target
 ----------------------------
@@ -393,7 +400,11 @@ Not built
 
 * No testbench of the read DMA alone is in the project; the development harness above is not
   part of it. The top-level tests do not bind this unit's checker.
-* ``err_addr_o`` of the read buffer is not used: the RAS unit logs the job's status, not the
-  buffer address.
+* Response time-outs (RAS unit microarchitecture, "Response time-outs"): the per-slot tick
+  counters, the poisoned fill of the missing beats and the quarantine are not built; the RAS
+  unit drives the tick and the limits (``ras_to_tick_o``, ``ras_rd_limit_o``) and they are left
+  open at the top level.
+* The RAS events carry no job identity (``job_valid`` = 0) and the completion record's detail of
+  a read error has no address (the log record has it).
 * No QoS or priority between clients beyond round-robin; no early ``RREADY`` throttling.
 * The read DMA does not defend against R beats of bursts issued before a reset (see above).

@@ -67,14 +67,22 @@ the producer holds valid and the payload until it does. Ports are grouped as fol
   bytes of the commands, in command order. A source beat may be offered before its command;
   it is taken only once the command has been taken.
 * ``done_valid_o[s]``/``done_ready_i[s]``/``done_o[s]`` (``wr_done_t``: ``source`` and
-  ``status``): one per command, in command order per source, with ``ST_OK``,
-  ``ST_WR_SLVERR``, ``ST_WR_DECERR`` or ``ST_ECC_WRBUF``.
+  ``status``, ``err_addr``): one per command, in command order per source, with ``ST_OK``,
+  ``ST_WR_SLVERR``, ``ST_WR_DECERR`` or ``ST_ECC_WRBUF``; ``err_addr`` names the first failing
+  burst (its AWID, 0x20 + slot, for a response error; the source in bits 10:8 for a buffer
+  error, whose beat is in the RAS log record) and is 0 with ``ST_OK``.
 * AXI4 AW, W and B (all signals of the three channels). AW and W come from register slices;
   ``m_axi_bready_o`` is tied high (every B is taken at once).
-* RAS: ``ras_inj_single_i``/``ras_inj_double_i`` (burst buffer write injection, while high),
-  ``ras_corr_o``/``ras_uncorr_o`` (one pulse per buffer read that corrected, or could not
-  correct, a word). The top level ties the injection inputs low and leaves the reports open
-  (no RAS unit yet).
+* RAS: the INJ_WRBUF command (``ras_inj_wr_i``/``ras_inj_wmask_i`` for the next burst-buffer
+  write, ``ras_inj_rd_i``/``ras_inj_rmask_i`` for the next read, of any source's buffer: every
+  source that accesses its buffer in the first cycle after arming takes it, which two sources
+  rarely do in one cycle), ``ras_inj_done_o``; one registered event per source
+  (``ras_buf_valid_o[s]``/``ras_buf_ev_o[s]``: WRBUF, CORR or UNCORR, the beat in bits 4:0 and
+  the source in bits 10:8) per buffer read that corrected or could not correct a word; and
+  one event per B with SLVERR or DECERR (``ras_b_valid_o``/``ras_b_ev_o``: AXI_CPL for a burst
+  of the completion writer, from a per-slot register written at allocation, else AXI_WR; the
+  address is the BID). The buffer codeword holds a bus beat and its strobes: 153 bits
+  (144 + 9) in Datacenter-RoT, 80 (72 + 8) in Secure-boot.
 * ``idle_o``: registered, high when no command, beat, burst or done is anywhere in the unit.
 
 ``hce_cpl_writer``
@@ -356,8 +364,10 @@ proofs, synthesis and timing of the unit alone.
 Not built
 ---------
 
-* No RAS connection at the top level: the injection inputs are tied low and the corrected and
-  uncorrectable pulses are not counted or logged yet.
+* Response time-outs (RAS unit microarchitecture, "Response time-outs"): the per-slot tick
+  counters and the quarantine are not built; the RAS unit's tick and limit are left open.
+* The AXI_CPL event names the burst's AXI ID, not the completion slot that the RAS unit
+  document gives; the events carry no job identity (``job_valid`` = 0).
 * Bursts are cut at 16-beat address blocks, not at 16 beats from the start: a command that
   starts inside a block gives a short first burst. Merging a short first burst with the next
   is not done.

@@ -61,8 +61,8 @@ module hce_rdma_chk #(
     input wire logic                                                    m_axi_rlast_i,
     input wire logic                                                    m_axi_rvalid_i,
     input wire logic                                                    m_axi_rready_o,
-    input wire logic                                                    ras_corr_o,
-    input wire logic                                                    ras_uncorr_o,
+    input wire logic                                                    rbuf_rd_corr,
+    input wire logic                                                    rbuf_rd_uncorr,
     input wire logic                                                    idle_o,
     // Internal: issue, slot table and credits
     input wire logic             [       NumClients-1:0]                iss_gnt,
@@ -408,8 +408,8 @@ module hce_rdma_chk #(
   // RAS and idle
   // -----------------------------------------------------------------------------------------------
   a_ras_exclusive :
-  assert property (@(posedge clk_i) disable iff (chk_off) !(ras_corr_o && ras_uncorr_o))
-  else $error("one read word both corrected and uncorrectable");
+  assert property (@(posedge clk_i) disable iff (chk_off) !(rbuf_rd_corr && rbuf_rd_uncorr))
+  else $error("one read-buffer word both corrected and uncorrectable");
   a_idle :
   assert property (@(posedge clk_i) disable iff (chk_off)
       idle_o |-> inflight_q == '0 && out_valid_o == '0 && slot_busy == '0)

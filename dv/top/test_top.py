@@ -51,11 +51,16 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("mac", ("datacenter_rot", "secure_boot")),
           ("perf", ("datacenter_rot",)),
           ("pair_perf", ("datacenter_rot",)),
+          ("ras", ("datacenter_rot", "secure_boot")),
+          ("ras_floor", ("secure_boot",)),
           ("basic", ("datacenter_rot", "secure_boot"))]
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
 XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "
          "handshake checker (a_valid_held) fires in the eclk domain, valid dropped before ready"
          for group in ("aclk_reset",) for config in CONFIGS}
+XFAIL[("ras_floor", "secure_boot")] = (
+    "injection into the context store, key store and node stack and into the core's parity "
+    "groups other than the bank lanes: those RAMs and registers are not built, DONE never set")
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

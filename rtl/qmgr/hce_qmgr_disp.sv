@@ -215,10 +215,14 @@ module hce_qmgr_disp #(
   // Job assembly
   // ---------------------------------------------------------------------------------------------
   job_t d2_job;
+  logic d2_desc_bad;  // no field of the descriptor is usable
+
+  // A descriptor that landed with a read error, or with an uncorrectable buffer word, is
+  // zeroed: its fields are never used, and its record has tag and opcode 0.
+  assign d2_desc_bad = (bank_uncorr != '0) || (d2_sts_q != LAND_OK);
 
   always_comb begin : job_build
-    // An uncorrectable word leaves no field of the descriptor usable: tag and opcode read 0.
-    d2_job.desc                 = (bank_uncorr != '0) ? '0 : desc_t'(bank_rd_data);
+    d2_job.desc                 = d2_desc_bad ? '0 : desc_t'(bank_rd_data);
     d2_job.id.queue             = '0;
     d2_job.id.queue[QIDX_W-1:0] = d2_q_q;
     d2_job.id.sq_index          = d2_idx_q;

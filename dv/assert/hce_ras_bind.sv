@@ -1,0 +1,30 @@
+// Binds the RAS unit checker to every instance of hce_ras.
+//
+// Function: connects hce_ras_chk to the log arbiter, the log level, the counters, the cause
+// register, the error interrupt pulse and the injection registers' armed levels and done
+// inputs. Latency and handshakes: none.
+
+`default_nettype none
+
+bind hce_ras hce_ras_chk #(
+    .NumEv  (NumEv),
+    .NumCnt (NumCnt),
+    .NumRams(NumRams)
+) u_hce_ras_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .log_write_i (arb_gnt_valid),
+    .log_level_i (log_level),
+    .arb_gnt_i   (arb_gnt),
+    .fifo_valid_i(fifo_valid),
+    .cnt_i       (cnt_q),
+    .cnt_clear_i (cnt_clear_q),
+    .cause_i     (cause_q),
+    .cause_set_i (cause_set),
+    .cause_en_i  (cause_en_q),
+    .irq_i       (irq_q),
+    .inj_armed_i (inj_armed),
+    .inj_done_i  (inj_done)
+);
+
+`default_nettype wire

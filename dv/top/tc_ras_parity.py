@@ -1,0 +1,103 @@
+"""State-bank lane parity injection at the top level (INJ_PAR, group BANK), under traffic.
+
+Cases from the reference model's plan: kinds PAR_INJ_CHECK and PAR_INJ_DATA of the BANK group
+(the bank keeps one parity bit per lane, so both give one detected lane). INJ_PAR[c] of each core
+in turn is armed with a random lane; then SHA3-256 jobs (every lane of the bank in use) are
+submitted, one per core at a time, until one ends ST_STATE_PARITY (the dispatcher decides which
+core a job gets, so the job that meets the armed core is not known beforehand; every such job
+may fail).
+Acceptance (RAS unit microarchitecture, "Acceptance per injection"): exactly one job ends
+ST_STATE_PARITY with no output and the detail {BANK, PARITY, core, queue, job_valid}; PAR_CNT
+counts one; one log record names BANK and the core; RAS_CAUSE.PARITY is set; every other job,
+on every queue, ends ST_OK with its output. The kind PAR_INJ_TWO and the other groups are in
+the injection-floor group (their registers are not built into the core yet).
+"""
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+import hce_queue_model as qm
+import hce_ras_model as rm
+from hce_ras_test_base import HceRasTestBase, LOG_SETTLE_CYCLES
+
+BANK_LANES = 25
+MAX_TRIES = 12
+
+
+class HceRasParityTest(HceRasTestBase):
+    """BANK parity CHECK and DATA on each core, with traffic on every queue."""
+
+    max_cycles = 1_000_000
+
+    async def _case(self, case):
+        env = self.env
+        name = case.name()
+        await self.clear_all()
+        records = []
+        env.driver.record_listeners.append(lambda q, rec, cyc: records.append((q, rec)))
+        lane = env.rng.randrange(BANK_LANES)
+        reg = await self.arm_parity(case.core, rm.PAR_GRP_BANK, case.par_kind, lane,
+                                    bit=env.rng.randrange(64))
+        if not await self.wait_done(reg):
+            self.error(f"{name}: {reg} DONE never set")
+            await self.disarm(reg)
+            return
+        traffic = {q: [env.gen.random_hash_job(qm.HASH_MODES, max_len=800) for _ in range(2)]
+                   for q in range(env.cfg.num_queues)}
+        hit = None
+        for n in range(MAX_TRIES):
+            # One job per core at once, so that the armed core gets one whichever core the
+            # dispatcher picks first.
+            exps = []
+            for k in range(env.cfg.num_cores):
+                q = (n + k) % env.cfg.num_queues
+                exp = (await self.submit(q, [self.quiet_job(qm.MODE_SHA3_256)]))[0]
+                exp.may_fail = True
+                exps.append((q, exp))
+            for q, exp in exps:
+                while exp.sq_index in env.model.queues[q].outstanding:
+                    await ClockCycles(env.clk, 50)
+            bad = [(qq, r) for qq, r in records if r.status != qm.ST_OK]
+            if bad:
+                hit = bad[0]
+                break
+        for q, descs in traffic.items():
+            cocotb.start_soon(self.submit(q, descs))
+        await ClockCycles(env.clk, 10)
+        await env.driver.wait_all()
+        await ClockCycles(env.clk, LOG_SETTLE_CYCLES)
+        bad = [(qq, r) for qq, r in records if r.status != qm.ST_OK]
+        if hit is None or len(bad) != 1:
+            self.error(f"{name}: records with an error {[(q, r.describe()) for q, r in bad]}, "
+                       f"expected one ST_STATE_PARITY within {MAX_TRIES} jobs")
+        else:
+            q, rec = hit
+            if rec.status != qm.ST_STATE_PARITY:
+                self.error(f"{name}: {rec.describe()}: expected ST_STATE_PARITY")
+            want = rm.ErrWord(rm.RAS_SRC_BANK, rm.RAS_CLASS_PARITY, case.core, q, True, 0)
+            self.expect_eq(f"{name}: detail", rec.detail, want.pack())
+        par = await self.rd("PAR_CNT")
+        self.expect_eq(f"{name}: PAR_CNT", par, 1)
+        log = await self.read_log()
+        if len(log) != 1 or (log[0][0].err.src, log[0][0].err.cls, log[0][0].err.core) != \
+                (rm.RAS_SRC_BANK, rm.RAS_CLASS_PARITY, case.core):
+            self.error(f"{name}: log {[r.err.describe() for r, _ in log]}, expected one BANK "
+                       f"PARITY record of core {case.core}")
+        cause = await self.rd("RAS_CAUSE")
+        if not cause & rm.CAUSE["PARITY"]:
+            self.error(f"{name}: RAS_CAUSE 0x{cause:03x}: PARITY not set")
+        self.case_done(name)
+
+    async def body(self):
+        env = self.env
+        cfg = env.cfg
+        await self.start()
+        cases = []
+        for n, kind in enumerate((rm.PAR_INJ_CHECK, rm.PAR_INJ_DATA)):
+            cases.append(rm.InjectionCase(rm.RAS_SRC_BANK, par_kind=kind,
+                                          core=n % cfg.num_cores))
+        for case in cases:
+            await self._case(case)
+        await env.driver.check_and_clear_irqs()
+        self.report(f"{self.get_type_name()} ({cfg.name}): {len(cases)} cases "
+                    f"({', '.join(c.name() for c in cases)}); {env.cpl_sb.summary()}")
