@@ -725,6 +725,10 @@ model:
   and the completion-record write (8 cases): status, detail, log record, AXI_CNT, cause;
 * ``tc_ras_log``: overflow with 40 events, sequence numbers, time stamps, pop, clear,
   LOG_CORR and CORR_THRESH;
+* ``tc_ras_timeout``: an output write's B held 3,000 cycles (ST_WR_TIMEOUT, detail, log,
+  AXI_CNT, cause, quarantine and its release, the AXI ID not reused, traffic after it) and a
+  completion record's B never given (a failed record write, AXI_CPL TIMEOUT, the slot left
+  quarantined, traffic on the remaining slots);
 * ``tc_ras_summary``: the PERF lines. Measured: ``PERF ras_injections_run 18 cases limit 26``
   (the limit is missed: the 8 cases short of it need the units listed below) and
   ``PERF ras_jobs_lost 0 descriptors limit 0``.
@@ -741,11 +745,14 @@ What this version does not do, and where the built part departs from the section
 
 * Scrubbing: no ``hce_ras_scrub``. SCRUB_CTRL and SCRUB_STATUS are registers; their enable
   and interval go to the top level and stop there, and PASS and FIXED are never set.
-* Response time-outs: RAS_TIME, the tick and TIMEOUT_CTRL are built and leave the unit
-  (``ras_to_tick_o``, ``ras_rd_limit_o``, ``ras_wr_limit_o``, unconnected at the top level);
-  the DMAs' per-slot counters, the poisoned fill of missing beats, the ``ST_*_TIMEOUT``
-  statuses, the quarantine and TIMEOUT_STATUS.STUCK are not (TIMEOUT_STATUS reads 0). A
-  response that never comes still hangs the block.
+* Response time-outs: built for writes (the write DMA's ``hce_wdma_timeout``: per-slot
+  counters, ``ST_WR_TIMEOUT``, a timed-out record write as a failed record write, quarantine
+  until the late B, TIMEOUT_STATUS.WR_QUAR and STUCK, RAS_CAUSE.AXI_STUCK). Not built for
+  reads: the read DMA's per-slot counters, the poisoned fill of the missing beats,
+  ``ST_RD_TIMEOUT`` and ``ST_DESC_TIMEOUT`` and the read quarantine (RD_LIMIT goes nowhere,
+  RD_QUAR reads 0): a read response that never comes still hangs the block. A timed-out record
+  write gives the queue ``ST_WR_TIMEOUT`` in LAST_ERR, not ``ST_CPL_TIMEOUT`` (the queue manager
+  takes the write status as it comes).
 * Engine-side crossing: ``hce_ras_cdc`` carries one core's parity command (ARM through
   ``hce_sync_2ff``, the fields sampled on its rising edge) and the bank's parity error level
   (its rising edge through ``hce_pulse_sync``), not the Gray-coded counts and the event FIFO:
@@ -769,7 +776,7 @@ What this version does not do, and where the built part departs from the section
 * AXI_CNT counts one per burst with an error response, not one per beat. The AXI_CPL event
   names the burst's AXI ID, not the completion slot. RAS_CAUSE.CPL_FAIL is set by AXI_CPL
   events only: the queue manager's report of a failed record write (``cpl_fail_i``, and a
-  WRBUF error in a record) is tied to 0, as are ``axi_stuck_i`` and the ERESET events.
+  WRBUF error in a record) is tied to 0, and the ERESET events are not built.
 * The write-buffer injection goes to every source's buffer: two sources that access their
   buffers in the same cycle right after arming both take it (one DONE).
 * The queue block's QERR and CPL_FAIL_IDX and CFG_LOCK.RAS_INJ are not built (queue

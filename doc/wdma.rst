@@ -83,7 +83,25 @@ the producer holds valid and the payload until it does. Ports are grouped as fol
   of the completion writer, from a per-slot register written at allocation, else AXI_WR; the
   address is the BID). The buffer codeword holds a bus beat and its strobes: 153 bits
   (144 + 9) in Datacenter-RoT, 80 (72 + 8) in Secure-boot.
-* ``idle_o``: registered, high when no command, beat, burst or done is anywhere in the unit.
+* RAS time-outs: ``ras_to_tick_i`` (the RAS unit's tick, one every 2^TIMEOUT_CTRL.PRESCALE
+  aclk cycles) and ``ras_wr_limit_i`` (TIMEOUT_CTRL.WR_LIMIT, 0 off) in;
+  ``ras_wr_quar_o`` (slots quarantined), ``ras_stuck_o`` (a time-out that found
+  ``NumOutstanding - 1`` slots quarantined already) and the time-out event
+  (``ras_to_valid_o``/``ras_to_ev_o``: AXI_WR, or AXI_CPL for the completion writer's burst,
+  class TIMEOUT, the AWID) out.
+* ``idle_o``: registered, high when no command, beat, burst or done is anywhere in the unit
+  (a quarantined slot's burst still counts: it is on the bus).
+
+``hce_wdma_timeout`` (response time-outs, RAS unit microarchitecture "Response time-outs")
+  Per slot an 8-bit tick counter, cleared at allocation and at the slot's WLAST (taken at the
+  W register slice's input, one or two cycles ahead of the bus handshake), counting ticks until
+  the B. At WR_LIMIT ticks without a B the slot times out (the lowest due slot in a cycle; the
+  others stay due): the response tracking retires it as if its B had come, with
+  ``ST_WR_TIMEOUT`` (a completion record's write ends as a failed record write), and the
+  event goes to the RAS unit. A slot that retires with its B still missing is quarantined: it
+  stays busy, so its AXI ID is not used again, until the late B arrives, whose response is
+  dropped and which frees the slot. The delay from the WLAST to the time-out is between
+  WR_LIMIT and WR_LIMIT + 1 ticks.
 
 ``hce_cpl_writer``
 
@@ -332,7 +350,9 @@ unit by the bind file):
 * Done after every B: each granted burst carries its source and command number from the grant
   through the AW slice to its ID; at a source's done, no burst of that or an earlier command
   is between grant and B, and the command's last burst has been granted
-  (``a_done_after_b``).
+  (``a_done_after_b``); a burst whose B timed out counts as answered (its ID stays in flight,
+  quarantined, until the late B). The done status is a write status, ``ST_WR_TIMEOUT``
+  included (``a_done_status``).
 * Grant strobes one-hot; ``idle_o`` only with nothing in flight; control outputs known.
 
 ``hce_cpl_writer_chk``: one command per record, 16 bytes at the record's address, source 0,
@@ -364,8 +384,8 @@ proofs, synthesis and timing of the unit alone.
 Not built
 ---------
 
-* Response time-outs (RAS unit microarchitecture, "Response time-outs"): the per-slot tick
-  counters and the quarantine are not built; the RAS unit's tick and limit are left open.
+* Response time-outs: built for writes only (``hce_wdma_timeout``, below); the read DMA's are
+  not.
 * The AXI_CPL event names the burst's AXI ID, not the completion slot that the RAS unit
   document gives; the events carry no job identity (``job_valid`` = 0).
 * Bursts are cut at 16-beat address blocks, not at 16 beats from the start: a command that

@@ -46,6 +46,7 @@ bind hce_wdma hce_wdma_chk #(
     .m_axi_bvalid_i  (m_axi_bvalid_i),
     .m_axi_bready_o  (m_axi_bready_o),
     .idle_o          (idle_o),
+    .slot_tout_i     (resp_slot_tout),
     .gnt_src_i       (gnt_src),
     .gnt_last_i      (gnt_burst.last),
     .zero_retire_i   (zero_retire)

@@ -62,6 +62,8 @@ module hce_wdma_chk #(
     input wire logic m_axi_bready_o,  // BREADY
     // Status
     input wire logic idle_o,  // idle
+    // Internal: slots whose B timed out (their done does not wait for the B)
+    input wire logic [NumOutstanding-1:0] slot_tout_i,
     // Internal grant strobes of the write DMA
     input wire logic [NumSources-1:0] gnt_src_i,  // burst granted
     input wire logic gnt_last_i,  // command's last
@@ -146,7 +148,7 @@ module hce_wdma_chk #(
     a_done_status :
     assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
         done_valid_o[s] |-> done_o[s].status inside {ST_OK, ST_WR_SLVERR, ST_WR_DECERR,
-                                                     ST_ECC_WRBUF})
+                                                     ST_WR_TIMEOUT, ST_ECC_WRBUF})
     else $error("source %0d: done status not a write status", s);
 
     // Done only for a command taken and not done yet.
@@ -408,14 +410,27 @@ module hce_wdma_chk #(
       ((gq_wr_q - gq_rd_q) < (GntW + 1)'(GntDepth)) && (!aw_hs || (gq_wr_q != gq_rd_q)))
   else $error("AW handshake without a grant, or grants too far ahead of AW");
 
+  // The write ID of a slot whose B timed out.
+  function automatic logic id_tout(int unsigned id);
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      if (id == 32'(hce_wdma_pkg::WR_ID_BASE) + k) begin
+        return slot_tout_i[k];
+      end
+    end
+    return 1'b0;
+  endfunction
+
   for (genvar s = 0; s < NumSources; s++) begin : gen_done_order
     logic older_open;  // a burst of this or an earlier command of the source lacks its B
 
     always_comb begin
       older_open = 1'b0;
+      // A burst whose B timed out counts as answered: its command's done carries
+      // ST_WR_TIMEOUT and its ID stays in flight, quarantined, until the late B.
       for (int unsigned i = 0; i < NumIds; i++) begin
-        if (id_valid_q[i] && (id_src_q[i] == SrcW'(unsigned'(s))) &&
-            !(signed'(id_cmd_q[i] - done_q[s]) > 0)) begin
+        if (id_valid_q[i] && (id_src_q[i] == SrcW'(unsigned'(s))) && !id_tout(
+                i
+            ) && !(signed'(id_cmd_q[i] - done_q[s]) > 0)) begin
           older_open = 1'b1;
         end
       end

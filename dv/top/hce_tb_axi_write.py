@@ -17,7 +17,9 @@ AxiRamWrite's channels and replaces its burst loop with three loops:
 * B: a burst's response is due at the later of `latency` cycles after its AW handshake and
   `resp_latency` cycles after its last W handshake (each a (min, max) range drawn per burst;
   with BREADY high and no pause the B handshake is exactly that cycle). Among the due
-  responses one is picked at random (`reorder`) or the oldest first.
+  responses one is picked at random (`reorder`) or the oldest first. hold_responses() delays
+  the responses of the bursts that write into a range by a number of cycles, or for ever
+  (a response that never comes, for the response time-out tests).
 
 A burst's bytes reach the memory only when its response is sent, as behind a posted-write
 interconnect, where data is guaranteed visible only at its B: a completion record written
@@ -42,6 +44,8 @@ WRITE_ID_BASE = 0x20
 # aclk cycles from a response handed to the B source to its handshake with a ready design: the
 # latencies are counted to the B handshake, so this is taken off.
 B_PIPE_CYCLES = 2
+# A held response that never comes is due this many cycles later (past any test's end).
+HOLD_FOR_EVER = 1 << 40
 # W beats the sink takes ahead of the responder: enough that WREADY drops only under a pause.
 W_QUEUE_BEATS = 32
 
@@ -67,6 +71,7 @@ class HceTbAxiWrite(AxiRamWrite):
         self._bursts = deque()        # AW taken, W not complete, in AW order
         self._responses = []          # W complete, B not sent, in completion order
         self._ids_in_flight = set()
+        self.holds = []               # (start, end, extra cycles or None): B responses held
         self._aw_event = Event()
         self._resp_event = Event()
         self._tasks = []
@@ -169,8 +174,26 @@ class HceTbAxiWrite(AxiRamWrite):
                 self._bursts.popleft()
                 b["ready"] = max(b["aw_cycle"] + self.rng.randint(*self.latency),
                                  cycle + self.rng.randint(*self.resp_latency)) - B_PIPE_CYCLES
+                b["ready"] += self._held_cycles(b)
                 self._responses.append(b)
                 self._resp_event.set()
+
+    def hold_responses(self, start, length, cycles=None):
+        """Hold the B response of every burst that writes into [start, start + length) for
+        `cycles` more cycles, or for ever (None): a response that does not come."""
+        self.holds.append((start, start + length, cycles))
+
+    def clear_holds(self):
+        self.holds = []
+
+    def _held_cycles(self, b):
+        lo = b["addr"]
+        hi = (lo & ~(self.byte_lanes - 1)) + b["beats"] * self.byte_lanes
+        extra = 0
+        for start, end, cycles in self.holds:
+            if start < hi and lo < end:
+                extra = max(extra, HOLD_FOR_EVER if cycles is None else cycles)
+        return extra
 
     def _take_beat(self, b, base, data, strb, cycle):
         """Keep the strobed byte runs of one beat for the burst's commit at its B."""

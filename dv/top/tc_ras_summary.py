@@ -3,9 +3,9 @@
 `PERF ras_jobs_lost <n> descriptors limit 0`: descriptors the RAS tests submitted minus the
 completion records they saw (a record lost to a failed record write counts as seen once
 CQ_TAIL has passed it); any other value fails. `PERF ras_injections_run <n> cases limit <m>`:
-the injection cases that ran here with their acceptance checked (the bus-error cases are not
-injections and do not count); the limit is the reference model's floor, two per protected RAM
-and two per parity group. The cases of the RAMs and parity groups not built on this version
+the injection cases that ran here with their acceptance checked (the bus-error, log and
+time-out cases are not injections and do not count); the limit is the reference model's floor,
+two per protected RAM and two per parity group. The cases of the RAMs and parity groups not built on this version
 run in the injection-floor group (grp_ras_floor), which fails until they are built, so this
 line reports the count and does not fail on it.
 """
@@ -21,7 +21,7 @@ class HceRasSummaryTest(HceRasTestBase):
 
     async def body(self):
         base = HceRasTestBase
-        injections = [c for c in base.cases if not c.startswith(("axi_", "log_"))]
+        injections = [c for c in base.cases if not c.startswith(("axi_", "log_", "timeout_"))]
         lost = base.submitted - base.seen
         self.report(f"PERF ras_injections_run {len(injections)} cases limit "
                     f"{rm.required_injection_cases(self.env.cfg)}")

@@ -278,16 +278,19 @@ module hce_ras #(
   ras_event_t [NumEv-1:0] ev_q;
   logic                   cpl_fail_q;
   logic                   axi_stuck_q;
+  logic                   stuck_seen_q;  // TIMEOUT_STATUS.STUCK: cleared by reset only
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ev_valid_regs
     if (!rst_ni) begin
-      ev_valid_q  <= '0;
-      cpl_fail_q  <= 1'b0;
-      axi_stuck_q <= 1'b0;
+      ev_valid_q   <= '0;
+      cpl_fail_q   <= 1'b0;
+      axi_stuck_q  <= 1'b0;
+      stuck_seen_q <= 1'b0;
     end else begin
-      ev_valid_q  <= ev_valid_i;
-      cpl_fail_q  <= cpl_fail_i;
-      axi_stuck_q <= axi_stuck_i;
+      ev_valid_q   <= ev_valid_i;
+      cpl_fail_q   <= cpl_fail_i;
+      axi_stuck_q  <= axi_stuck_i;
+      stuck_seen_q <= stuck_seen_q || axi_stuck_q;
     end
   end
 
@@ -306,17 +309,17 @@ module hce_ras #(
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned EvW = $bits(ras_event_t);
 
-  logic       [          NumEv-1:0]          fifo_push;
-  logic       [          NumEv-1:0]          fifo_drop;
-  logic       [          NumEv-1:0]          fifo_room;
-  logic       [          NumEv-1:0]          fifo_valid;
-  logic       [          NumEv-1:0]          fifo_pop;
-  logic       [          NumEv-1:0][EvW-1:0] fifo_data;
-  logic       [          NumEv-1:0]          arb_gnt;
-  logic       [$clog2(NumEv+1)-1:0]          arb_gnt_idx;
-  logic                                      arb_gnt_valid;
-  logic       [          DropW-1:0]          drop_count;
-  ras_event_t                                log_ev;
+  logic       [            NumEv-1:0]          fifo_push;
+  logic       [            NumEv-1:0]          fifo_drop;
+  logic       [            NumEv-1:0]          fifo_room;
+  logic       [            NumEv-1:0]          fifo_valid;
+  logic       [            NumEv-1:0]          fifo_pop;
+  logic       [            NumEv-1:0][EvW-1:0] fifo_data;
+  logic       [            NumEv-1:0]          arb_gnt;
+  logic       [clog2_min1(NumEv)-1:0]          arb_gnt_idx;
+  logic                                        arb_gnt_valid;
+  logic       [            DropW-1:0]          drop_count;
+  ras_event_t                                  log_ev;
 
   for (genvar e = 0; e < NumEv; e++) begin : gen_src_fifo
     logic logged;
@@ -730,7 +733,7 @@ module hce_ras #(
     reg_view[R_SCRUB_CTRL] = {scrub_interval_q, 12'd0, scrub_enable_q};
     reg_view[R_SCRUB_STATUS] = {12'd0, scrub_fixed_q, 12'd0, scrub_pass_q};
     reg_view[R_TO_CTRL] = {12'd0, prescale_q, wr_limit_q, rd_limit_q};
-    reg_view[R_TO_STATUS] = {19'd0, wdma_ras_quar_i, 3'd0, rdma_ras_quar_i};
+    reg_view[R_TO_STATUS] = {15'd0, stuck_seen_q, 3'd0, wdma_ras_quar_i, 3'd0, rdma_ras_quar_i};
     for (int unsigned r = 0; r < NumRams; r++) begin
       reg_view[R_CNT0+6'(r)] = {cnt_q[2*r+1], cnt_q[2*r]};
       reg_view[R_INJ0+6'(r)] = inj_value[r];

@@ -162,12 +162,13 @@ module hce_top #(
       DataWidth + DataWidth / 8
   );
   // Event ports of the RAS unit: prefetch buffer, read buffer, read responses, write
-  // responses, each write source's burst buffer, each core's parity.
+  // responses, write response time-outs, each write source's burst buffer, each core's parity.
   localparam int unsigned EvPrefetch = 0;
   localparam int unsigned EvRdbuf = 1;
   localparam int unsigned EvRdAxi = 2;
   localparam int unsigned EvWrAxi = 3;
-  localparam int unsigned EvWrbuf0 = 4;
+  localparam int unsigned EvWrTo = 4;
+  localparam int unsigned EvWrbuf0 = 5;
   localparam int unsigned EvCore0 = EvWrbuf0 + NumSources;
   localparam int unsigned NumEv = EvCore0 + NumCores;
 
@@ -196,7 +197,14 @@ module hce_top #(
   logic       [   WrbufCodeW-1:0] ras_wrbuf_rd_mask;
   logic                           wrbuf_ras_done;
   par_inj_t   [     NumCores-1:0] ras_core_par_inj;
-  logic       [     NumCores-1:0] core_ras_par_done;
+  logic                           ras_to_tick;
+  logic       [              7:0] ras_wr_limit;
+  logic       [              4:0] wdma_ras_quar;
+  logic                           wdma_ras_stuck;
+  localparam int unsigned WrQuarW = $clog2(Cfg.wr_outstanding + 1);  // quarantined write slots
+
+  assign wdma_ras_quar[4:WrQuarW] = '0;
+  logic [NumCores-1:0] core_ras_par_done;
 
   hce_csr #(
       .NumQueues     (NumQueues),
@@ -372,6 +380,12 @@ module hce_top #(
       .ras_buf_ev_o    (ras_ev[EvCore0-1:EvWrbuf0]),
       .ras_b_valid_o   (ras_ev_valid[EvWrAxi]),
       .ras_b_ev_o      (ras_ev[EvWrAxi]),
+      .ras_to_tick_i   (ras_to_tick),
+      .ras_wr_limit_i  (ras_wr_limit),
+      .ras_wr_quar_o   (wdma_ras_quar[WrQuarW-1:0]),
+      .ras_stuck_o     (wdma_ras_stuck),
+      .ras_to_valid_o  (ras_ev_valid[EvWrTo]),
+      .ras_to_ev_o     (ras_ev[EvWrTo]),
       .idle_o          (wdma_idle)
   );
 
@@ -750,8 +764,8 @@ module hce_top #(
   // ---------------------------------------------------------------------------------------------
   // Not in this release, so tied here and listed in the README's known issues: the context
   // store, key store and node stack (no RAM to inject, their done inputs 0), the scrubbers
-  // (no pass or fixed report), the DMAs' response time-outs (no quarantine count), the queue
-  // manager's record-write failure report and the stuck report of a time-out.
+  // (no pass or fixed report), the queue manager's record-write failure report, and the read
+  // DMA's response time-out (its limit open, no quarantine count).
   hce_ras #(
       .NumCores     (NumCores),
       .NumEv        (NumEv),
@@ -770,7 +784,7 @@ module hce_top #(
       .ev_valid_i            (ras_ev_valid),
       .ev_i                  (ras_ev),
       .cpl_fail_i            (1'b0),
-      .axi_stuck_i           (1'b0),
+      .axi_stuck_i           (wdma_ras_stuck),
       .ras_prefetch_wr_en_o  (ras_prefetch_wr_en),
       .ras_prefetch_wr_mask_o(ras_prefetch_wr_mask),
       .ras_prefetch_rd_en_o  (ras_prefetch_rd_en),
@@ -798,11 +812,11 @@ module hce_top #(
       .ras_scrub_interval_o  (),
       .scrub_ras_pass_i      ('0),
       .scrub_ras_fixed_i     ('0),
-      .ras_to_tick_o         (),
+      .ras_to_tick_o         (ras_to_tick),
       .ras_rd_limit_o        (),
-      .ras_wr_limit_o        (),
+      .ras_wr_limit_o        (ras_wr_limit),
       .rdma_ras_quar_i       ('0),
-      .wdma_ras_quar_i       ('0),
+      .wdma_ras_quar_i       (wdma_ras_quar),
       .ras_irq_err_o         (ras_irq_err)
   );
 

@@ -5,7 +5,7 @@
 // of each record waits in a FIFO until the write DMA reports the record's done, which it
 // gives only after the record's BRESP; done_* then tells the queue manager, in record order,
 // that the record is in memory (status ST_OK) or failed (ST_WR_SLVERR, ST_WR_DECERR,
-// ST_ECC_WRBUF). Up to PendDepth records are in flight.
+// ST_WR_TIMEOUT, ST_ECC_WRBUF). Up to PendDepth records are in flight.
 // Latency: wr_cmd_valid_o and wr_src_valid_o in the cycle the record is taken (the command
 // and record FIFOs pass it through while empty; the record comes from the queue manager's
 // output register); done_valid_o one cycle after wr_done. Throughput: one record every two

@@ -80,6 +80,14 @@ module hce_wdma #(
     output hce_pkg::ras_event_t [NumSources-1:0] ras_buf_ev_o,
     output logic ras_b_valid_o,  // pulse: a B response with SLVERR or DECERR
     output hce_pkg::ras_event_t ras_b_ev_o,
+    // RAS: response time-outs (tick and WR_LIMIT in; quarantine, no-room and time-out events
+    // out)
+    input wire logic ras_to_tick_i,
+    input wire logic [hce_pkg::RAS_TO_LIMIT_W-1:0] ras_wr_limit_i,
+    output logic [$clog2(NumOutstanding+1)-1:0] ras_wr_quar_o,
+    output logic ras_stuck_o,
+    output logic ras_to_valid_o,
+    output hce_pkg::ras_event_t ras_to_ev_o,
     // Status
     output logic idle_o  // no work
 );
@@ -393,6 +401,9 @@ module hce_wdma #(
   // Responses and done
   // ---------------------------------------------------------------------------------------------
   logic resp_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumOutstanding-1:0] resp_slot_tout;  // slots whose B timed out (bound checker only)
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_axi_bready_o = 1'b1;
 
@@ -400,26 +411,35 @@ module hce_wdma #(
       .NumOutstanding(NumOutstanding),
       .NumSources    (NumSources)
   ) u_resp (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .slot_avail_o(slot_avail),
-      .slot_idx_o  (slot_idx),
-      .alloc_i     (gnt_src),
-      .alloc_last_i(gnt_burst.last),
-      .ord_ready_o (ord_ready),
-      .done_room_o (done_room),
-      .zero_i      (zero_retire),
-      .ecc_i       (w_take && w_uncorr),
-      .ecc_slot_i  (wq_slot),
-      .b_valid_i   (m_axi_bvalid_i),
-      .b_id_i      (m_axi_bid_i),
-      .b_resp_i    (m_axi_bresp_i),
-      .done_valid_o(done_valid_o),
-      .done_ready_i(done_ready_i),
-      .done_o      (done_o),
-      .b_ev_valid_o(ras_b_valid_o),
-      .b_ev_o      (ras_b_ev_o),
-      .idle_o      (resp_idle)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slot_avail_o (slot_avail),
+      .slot_idx_o   (slot_idx),
+      .alloc_i      (gnt_src),
+      .alloc_last_i (gnt_burst.last),
+      .ord_ready_o  (ord_ready),
+      .done_room_o  (done_room),
+      .zero_i       (zero_retire),
+      .ecc_i        (w_take && w_uncorr),
+      .ecc_slot_i   (wq_slot),
+      .b_valid_i    (m_axi_bvalid_i),
+      .b_id_i       (m_axi_bid_i),
+      .b_resp_i     (m_axi_bresp_i),
+      .done_valid_o (done_valid_o),
+      .done_ready_i (done_ready_i),
+      .done_o       (done_o),
+      .b_ev_valid_o (ras_b_valid_o),
+      .b_ev_o       (ras_b_ev_o),
+      .to_tick_i    (ras_to_tick_i),
+      .to_limit_i   (ras_wr_limit_i),
+      .wlast_i      (w_take && w_last),
+      .wlast_slot_i (wq_slot),
+      .to_quar_o    (ras_wr_quar_o),
+      .to_stuck_o   (ras_stuck_o),
+      .to_ev_valid_o(ras_to_valid_o),
+      .to_ev_o      (ras_to_ev_o),
+      .slot_tout_o  (resp_slot_tout),
+      .idle_o       (resp_idle)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -11,8 +11,9 @@
 // retire a zero-byte command) only while it holds a done credit (done_room_o), so its done
 // FIFO always has room when a command ends.
 // Latency: done_valid_o 3 cycles after the B handshake of the command's last outstanding
-// burst (input register, retire, done FIFO). Handshakes: done is valid/ready; B is always
-// taken (bready = 1); alloc, zero and ecc are single-cycle strobes.
+// burst (input register, retire, done FIFO). A burst whose B does not come within the time-out
+// (hce_wdma_timeout) retires with ST_WR_TIMEOUT and keeps its slot until the late B.
+// Handshakes: done is valid/ready; B is always taken; alloc, zero and ecc are strobes.
 
 `default_nettype none
 
@@ -44,6 +45,16 @@ module hce_wdma_resp #(
     output hce_pkg::wr_done_t [NumSources-1:0] done_o,  // source, status, error address
     output logic b_ev_valid_o,  // pulse: a B response with SLVERR or DECERR (RAS event)
     output hce_pkg::ras_event_t b_ev_o,  // AXI_CPL for the completion writer, else AXI_WR
+    // Response time-outs (hce_wdma_timeout): tick and limit, WLAST of a slot, quarantine
+    input wire logic to_tick_i,  // RAS unit time-out tick
+    input wire logic [hce_pkg::RAS_TO_LIMIT_W-1:0] to_limit_i,  // WR_LIMIT (0: off)
+    input wire logic wlast_i,  // a burst's WLAST was sent
+    input wire logic [$clog2(NumOutstanding+1)-1:0] wlast_slot_i,  // its slot
+    output logic [$clog2(NumOutstanding+1)-1:0] to_quar_o,  // slots quarantined
+    output logic to_stuck_o,  // pulse: a time-out found no quarantine room
+    output logic to_ev_valid_o,  // pulse: a time-out (RAS event)
+    output hce_pkg::ras_event_t to_ev_o,
+    output logic [NumOutstanding-1:0] slot_tout_o,  // slots whose B timed out
     // Status
     output logic idle_o  // no slot busy
 );
@@ -125,6 +136,44 @@ module hce_wdma_resp #(
     end
   end
 
+  // Response time-outs. A timed-out slot retires as if its B had come (ST_WR_TIMEOUT) but stays
+  // busy, quarantined, until its late B arrives: its AXI ID is not reused before that.
+  logic [NumOutstanding-1:0] slot_tout;
+  logic [NumOutstanding-1:0] slot_quar;
+  logic [NumOutstanding-1:0] slot_wlast;
+  logic [NumOutstanding-1:0] slot_release;  // busy ends: retired, or a quarantine's late B
+
+  always_comb begin : slot_time_events
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      slot_wlast[k] = wlast_i && (wlast_slot_i == SlotW'(k));
+      slot_release[k] = (slot_free[k] && (!slot_tout[k] || slot_bdone_q[k] || slot_b[k])) ||
+                        (slot_quar[k] && slot_b[k]);
+    end
+  end
+
+  assign slot_tout_o = slot_tout;
+
+  hce_wdma_timeout #(
+      .NumOutstanding(NumOutstanding)
+  ) u_timeout (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tick_i      (to_tick_i),
+      .limit_i     (to_limit_i),
+      .alloc_i     (slot_alloc),
+      .cpl_i       (slot_cpl_q),
+      .wlast_i     (slot_wlast),
+      .b_i         (slot_b),
+      .bdone_i     (slot_bdone_q),
+      .free_i      (slot_free),
+      .tout_o      (slot_tout),
+      .quar_o      (slot_quar),
+      .quar_count_o(to_quar_o),
+      .stuck_o     (to_stuck_o),
+      .ev_valid_o  (to_ev_valid_o),
+      .ev_o        (to_ev_o)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : slot_reg
     if (!rst_ni) begin
       slot_busy_q  <= '0;
@@ -137,7 +186,7 @@ module hce_wdma_resp #(
           slot_bdone_q[k] <= 1'b0;
           slot_ecc_q[k]   <= 1'b0;
         end else begin
-          if (slot_free[k]) begin
+          if (slot_release[k]) begin
             slot_busy_q[k] <= 1'b0;
           end
           if (slot_b[k]) begin
@@ -208,6 +257,7 @@ module hce_wdma_resp #(
     logic                         hd_last;
     logic     [        SlotW-1:0] hd_slot;
     logic                         hd_bdone;
+    logic                         hd_tout;
     logic                         hd_ecc;
     logic     [              1:0] hd_resp;
     status_e                      hd_status;
@@ -253,11 +303,13 @@ module hce_wdma_resp #(
     // Head burst's slot: B received, buffer error, response code.
     always_comb begin : head_lookup
       hd_bdone = 1'b0;
+      hd_tout  = 1'b0;
       hd_ecc   = 1'b0;
       hd_resp  = RESP_OKAY;
       for (int unsigned k = 0; k < NumOutstanding; k++) begin
         if (hd_slot == SlotW'(k)) begin
-          hd_bdone = slot_bdone_q[k];
+          hd_bdone = slot_bdone_q[k] || slot_tout[k];
+          hd_tout  = slot_tout[k];
           hd_ecc   = slot_ecc_q[k];
           hd_resp  = slot_resp_q[k];
         end
@@ -271,6 +323,8 @@ module hce_wdma_resp #(
         hd_status = ST_OK;
       end else if (hd_ecc) begin
         hd_status = ST_ECC_WRBUF;
+      end else if (hd_tout) begin
+        hd_status = ST_WR_TIMEOUT;
       end else if (hd_resp == RESP_SLVERR) begin
         hd_status = ST_WR_SLVERR;
       end else if (hd_resp == RESP_DECERR) begin
@@ -367,6 +421,7 @@ module hce_wdma_resp #(
     end
   end
 
+  // A quarantined slot still has a burst on the bus: the unit is not idle until its late B.
   assign idle_o = (slot_busy_q == '0) && !b_valid_q;
 
 endmodule

@@ -1,0 +1,171 @@
+// Write DMA response time-outs: per-slot tick counters and quarantine.
+//
+// Function: each burst slot counts time-out ticks from its WLAST (the RAS unit's tick, one
+// every 2^PRESCALE aclk cycles) until its B response. A slot whose count reaches limit_i
+// (1 to 255; 0 disables) before its B times out: tout_o[k] stands for its B (the response
+// tracking retires it with ST_WR_TIMEOUT) and one RAS event (AXI_WR, or AXI_CPL for a burst of
+// the completion writer, class TIMEOUT, the AXI ID) is given. When the slot retires with its B
+// still missing it is quarantined (quar_o[k]): it keeps its AXI ID, which is not used again,
+// until the late B arrives, which frees it. At most one slot times out per cycle (the lowest
+// due one; the others stay due). A time-out that finds NumOutstanding - 1 slots quarantined
+// already gives stuck_o; the slot is quarantined anyway.
+// Latency: tout_o one cycle after the count reaches the limit; the event one cycle later.
+// Handshakes: none; every input is a single-cycle strobe or a level.
+
+`default_nettype none
+
+module hce_wdma_timeout #(
+    parameter int unsigned NumOutstanding = 8,  // burst slots, 1..8
+    // Derived: quarantined-slot count width
+    localparam int unsigned QuarW = $clog2(NumOutstanding + 1)
+) (
+    input  wire logic                                         clk_i,         // aclk
+    input  wire logic                                         rst_ni,        // aclk reset
+    // Time base and limit from the RAS unit
+    input  wire logic                                         tick_i,        // time-out tick
+    input  wire logic           [hce_pkg::RAS_TO_LIMIT_W-1:0] limit_i,       // WR_LIMIT
+    // Slot events (one bit per slot)
+    input  wire logic           [         NumOutstanding-1:0] alloc_i,       // burst allocated
+    input  wire logic           [         NumOutstanding-1:0] cpl_i,         // the writer's burst
+    input  wire logic           [         NumOutstanding-1:0] wlast_i,       // its WLAST sent
+    input  wire logic           [         NumOutstanding-1:0] b_i,           // its B now
+    input  wire logic           [         NumOutstanding-1:0] bdone_i,       // its B received
+    input  wire logic           [         NumOutstanding-1:0] free_i,        // retired now
+    // Time-out state
+    output logic                [         NumOutstanding-1:0] tout_o,        // timed out
+    output logic                [         NumOutstanding-1:0] quar_o,        // quarantined
+    output logic                [                  QuarW-1:0] quar_count_o,  // slots quarantined
+    output logic                                              stuck_o,       // pulse: no room
+    // RAS event of a time-out
+    output logic                                              ev_valid_o,    // pulse
+    output hce_pkg::ras_event_t                               ev_o
+);
+
+  import hce_pkg::*;
+  import hce_wdma_pkg::*;
+
+  localparam int unsigned SlotW = $clog2(NumOutstanding + 1);
+
+  if (NumOutstanding < 1 || NumOutstanding > MAX_OUTSTANDING) begin : gen_bad_outstanding
+    $error("hce_wdma_timeout: NumOutstanding must be 1 to 8");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Per-slot counters: counting from WLAST until the B, or the time-out
+  // ---------------------------------------------------------------------------------------------
+  logic [NumOutstanding-1:0][RAS_TO_LIMIT_W-1:0] cnt_q;
+  logic [NumOutstanding-1:0]                     wait_q;  // WLAST sent, B not in yet
+  logic [NumOutstanding-1:0]                     tout_q;
+  logic [NumOutstanding-1:0]                     tpend_q;  // timed out, not retired yet
+  logic [NumOutstanding-1:0]                     quar_q;
+  logic [NumOutstanding-1:0]                     due;  // count at the limit
+  logic [NumOutstanding-1:0]                     take;  // the one slot that times out now
+  logic                                          limit_on;
+
+  assign limit_on = (limit_i != '0);
+
+  always_comb begin : due_pick
+    take = '0;
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      due[k] = limit_on && wait_q[k] && !bdone_i[k] && !b_i[k] && !tout_q[k] &&
+               (cnt_q[k] >= limit_i);
+    end
+    for (int unsigned k = NumOutstanding; k > 0; k--) begin
+      if (due[k-1]) begin
+        take = '0;
+        take[k-1] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumOutstanding; k++) begin : gen_slot
+    logic count_en;
+    logic quar_set;
+
+    assign count_en = tick_i && wait_q[k] && !bdone_i[k] && (cnt_q[k] < limit_i);
+    // Retired with the B still missing (and not arriving in this cycle).
+    assign quar_set = free_i[k] && tout_q[k] && !bdone_i[k] && !b_i[k];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : slot_regs
+      if (!rst_ni) begin
+        cnt_q[k]   <= '0;
+        wait_q[k]  <= 1'b0;
+        tout_q[k]  <= 1'b0;
+        tpend_q[k] <= 1'b0;
+        quar_q[k]  <= 1'b0;
+      end else begin
+        if (alloc_i[k] || wlast_i[k]) begin
+          cnt_q[k] <= '0;
+        end else if (count_en) begin
+          cnt_q[k] <= cnt_q[k] + RAS_TO_LIMIT_W'(1);
+        end
+        if (alloc_i[k] || b_i[k]) begin
+          wait_q[k] <= 1'b0;
+        end else if (wlast_i[k]) begin
+          wait_q[k] <= 1'b1;
+        end
+        if (alloc_i[k]) begin
+          tout_q[k] <= 1'b0;
+        end else if (take[k]) begin
+          tout_q[k] <= 1'b1;
+        end
+        if (take[k]) begin
+          tpend_q[k] <= 1'b1;
+        end else if (free_i[k]) begin
+          tpend_q[k] <= 1'b0;
+        end
+        if (quar_set) begin
+          quar_q[k] <= 1'b1;
+        end else if (b_i[k]) begin
+          quar_q[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign tout_o = tout_q;
+  assign quar_o = quar_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Quarantine count, no-room report and the event
+  // ---------------------------------------------------------------------------------------------
+  logic [QuarW-1:0] quar_count;
+  logic [SlotW-1:0] take_idx;
+  logic             take_cpl;
+
+  always_comb begin : quar_sum
+    quar_count = '0;
+    take_idx   = '0;
+    take_cpl   = 1'b0;
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      // A slot counts from its time-out: until it retires, and after that while quarantined.
+      quar_count = quar_count + QuarW'(quar_q[k] || tpend_q[k]);
+      if (take[k]) begin
+        take_idx = SlotW'(k);
+        take_cpl = cpl_i[k];
+      end
+    end
+  end
+
+  assign quar_count_o = quar_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ev_regs
+    if (!rst_ni) begin
+      ev_valid_o <= 1'b0;
+      stuck_o    <= 1'b0;
+      ev_o       <= '0;
+    end else begin
+      ev_valid_o <= take != '0;
+      stuck_o    <= (take != '0) && (32'(quar_count) >= NumOutstanding - 1);
+      if (take != '0) begin
+        ev_o          <= '0;
+        ev_o.err.src  <= take_cpl ? RAS_SRC_AXI_CPL : RAS_SRC_AXI_WR;
+        ev_o.err.cls  <= RAS_CLASS_TIMEOUT;
+        ev_o.err.addr <= RAS_ADDR_W'(WR_ID_BASE + AXI_ID_W'(take_idx));
+      end
+    end
+  end
+
+endmodule
+
+`default_nettype wire
