@@ -8,10 +8,11 @@ written before the RTL. Built on this version (rtl/ras): the event intake, count
 register and error interrupt, the error log, the injection registers of every SECDED RAM and
 of every core, the time base and the time-out tick, the register block of the RAS range, and
 the parity crossing of the bank; wired to it: the prefetch buffer, the read buffer, the write
-buffers, the AXI responses of every phase and each core's bank parity. Not built: the
-scrubbers, the DMAs' time-out counters and quarantine, the parity groups beyond the bank, the
-Gray-coded event crossing, and the context store, key store and node stack (other units);
-"Not built yet" below lists them with the deviations of the built part. The software view (what each error status means, the ``detail``
+buffers, the AXI responses of every phase, each core's bank parity, and the write DMA's
+response time-outs with quarantine. Not built: the scrubbers, the read DMA's time-outs, the
+parity groups beyond the bank, the Gray-coded event crossing, and the context store, key store
+and node stack (other units); "Not built yet" below lists them with the deviations of the
+built part. The software view (what each error status means, the ``detail``
 field, queue isolation, halt, time-outs, the completion-record write failure, reset of one
 domain alone) is in :doc:`programming`, "Errors, isolation and recovery"; this document does
 not repeat it. The reference model is ``dv/model/hce_ras_model.py`` ("Reference model" below).
