@@ -31,6 +31,8 @@ File                  Content
 ``hce_ras.sv``        top: event intake, counters, cause register, interrupt, register
                       block of the RAS range, time base
 ``hce_ras_log.sv``    error log FIFO: write arbiter, SECDED RAM, head register, overflow
+``hce_ras_cnt.sv``    the counters (per RAM CORR and UNCORR, parity, AXI, time-out) and the
+                      CORR_THRESH compare
 ``hce_ras_inj.sv``    one injector per SECDED RAM and per core's parity groups: the armed
                       command levels, their crossing and the DONE report
 ``hce_ras_scrub.sv``  one scrub sequencer (walk pointer, interval counter); aclk instance
@@ -706,11 +708,14 @@ Verification plan and status
 ----------------------------
 
 Run on this version (seeds 1 to 3 of dv/conftest.py): ``make lint`` and ``make elab`` (both
-configurations); the common-cell tests of ``hce_secded_ram`` (``dv/common``, ``-k secded_ram``:
-write and read masks, done pulses); the top-level groups ``ras`` (Secure-boot and
-Datacenter-RoT), ``errors`` and ``basic`` (Secure-boot), and ``ras_floor`` (Secure-boot,
-an expected failure). Not run on this version: ``dv/model/test_ras_model.py`` (the model is
-unchanged), the other top-level groups, and the whole ``make test``.
+configurations); ``dv/model`` (every model test, ``test_ras_model.py`` included); the
+common-cell tests of ``hce_secded_ram`` (``dv/common``, ``-k secded_ram``: write and read
+masks, done pulses); the top-level groups ``ras`` in both configurations (passed),
+``ras_floor`` in Secure-boot (an expected failure, below), and ``errors``, ``basic``,
+``memory``, ``reset``, ``aclk_reset``, ``eclk_reset``, ``control`` and ``traffic`` in
+Secure-boot (passed; ``aclk_reset`` is the known expected failure and passed on one seed).
+Not run on this version: the other top-level groups and configurations, and the whole
+``make test``.
 
 The group ``ras`` (``dv/top/grp_ras.py``, the checker ``hce_ras_chk`` bound) runs, each test
 against the reference model (``hce_ras_model.injection_plan`` and ``expect()``) and the queue

@@ -138,7 +138,6 @@ module hce_ras #(
   localparam int unsigned CntTo = CntAxi + 1;
   localparam int unsigned NumCnt = CntTo + 1;
   localparam int unsigned NumInc = NumEv + 2;  // the ports and the log's own head reads
-  localparam int unsigned IncW = $clog2(NumInc + 1);
   localparam int unsigned DropW = $clog2(NumEv + 1);
 
   if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_cores_check
@@ -424,7 +423,6 @@ module hce_ras #(
   // ---------------------------------------------------------------------------------------------
   logic          [ NumInc-1:0]                inc_valid;
   ras_err_word_t [ NumInc-1:0]                inc_err;
-  logic          [ NumCnt-1:0][     IncW-1:0] cnt_inc;
   logic          [ NumCnt-1:0][RAS_CNT_W-1:0] cnt_q;
   logic          [NumRams-1:0]                corr_thresh_hit;
 
@@ -443,57 +441,18 @@ module hce_ras #(
     inc_err[NumEv+1].cls = RAS_CLASS_UNCORR;
   end
 
-  always_comb begin : cnt_route
-    cnt_inc = '0;
-    for (int unsigned i = 0; i < NumInc; i++) begin
-      for (int unsigned r = 0; r < NumRams; r++) begin
-        if (inc_valid[i] && inc_err[i].src == ras_src_e'(r + 1)) begin
-          if (inc_err[i].cls == RAS_CLASS_CORR) begin
-            cnt_inc[2*r] = cnt_inc[2*r] + IncW'(1);
-          end
-          if (inc_err[i].cls == RAS_CLASS_UNCORR) begin
-            cnt_inc[2*r+1] = cnt_inc[2*r+1] + IncW'(1);
-          end
-        end
-      end
-      if (inc_valid[i] && inc_err[i].cls == RAS_CLASS_PARITY) begin
-        cnt_inc[CntPar] = cnt_inc[CntPar] + IncW'(1);
-      end
-      if (inc_valid[i] && (inc_err[i].cls == RAS_CLASS_SLVERR ||
-                           inc_err[i].cls == RAS_CLASS_DECERR)) begin
-        cnt_inc[CntAxi] = cnt_inc[CntAxi] + IncW'(1);
-      end
-      if (inc_valid[i] && inc_err[i].cls == RAS_CLASS_TIMEOUT) begin
-        cnt_inc[CntTo] = cnt_inc[CntTo] + IncW'(1);
-      end
-    end
-  end
-
-  for (genvar k = 0; k < NumCnt; k++) begin : gen_cnt
-    logic [RAS_CNT_W:0] sum;
-
-    assign sum = (RAS_CNT_W + 1)'(cnt_q[k]) + (RAS_CNT_W + 1)'(cnt_inc[k]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
-      if (!rst_ni) begin
-        cnt_q[k] <= '0;
-      end else if (cnt_clear_q) begin
-        cnt_q[k] <= '0;
-      end else if (cnt_inc[k] != '0) begin
-        cnt_q[k] <= sum[RAS_CNT_W] ? '1 : sum[RAS_CNT_W-1:0];
-      end
-    end
-  end
-
-  // A CORR count reaching the threshold (compared with the count it is being set to).
-  for (genvar r = 0; r < NumRams; r++) begin : gen_thresh
-    logic [RAS_CNT_W:0] next;
-
-    assign next = (RAS_CNT_W + 1)'(cnt_q[2*r]) + (RAS_CNT_W + 1)'(cnt_inc[2*r]);
-    assign corr_thresh_hit[r] = !cnt_clear_q && (cnt_inc[2*r] != '0) &&
-                                (corr_thresh_q != '0) &&
-                                (next >= (RAS_CNT_W + 1)'(corr_thresh_q));
-  end
+  hce_ras_cnt #(
+      .NumInc(NumInc)
+  ) u_cnt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .inc_valid_i (inc_valid),
+      .inc_err_i   (inc_err),
+      .clear_i     (cnt_clear_q),
+      .thresh_i    (corr_thresh_q),
+      .cnt_o       (cnt_q),
+      .thresh_hit_o(corr_thresh_hit)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Cause register and the error interrupt
