@@ -713,7 +713,8 @@ common-cell tests of ``hce_secded_ram`` (``dv/common``, ``-k secded_ram``: write
 masks, done pulses); the top-level groups ``ras`` in both configurations (passed),
 ``ras_floor`` in Secure-boot (an expected failure, below), and ``errors``, ``basic``,
 ``memory``, ``reset``, ``aclk_reset``, ``eclk_reset``, ``control`` and ``traffic`` in
-Secure-boot (passed; ``aclk_reset`` is the known expected failure and passed on one seed).
+Secure-boot and ``errors``, ``basic`` and ``memory`` in Datacenter-RoT (passed; ``aclk_reset``
+is the known expected failure and passed on one seed).
 Not run on this version: the other top-level groups and configurations, and the whole
 ``make test``.
 
