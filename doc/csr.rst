@@ -28,11 +28,16 @@ Datacenter-RoT values as the reset values of CAP_CONFIG and CAP_SIZES.
 Decoding
 --------
 
-Bits [11:8] of the byte address select the global block (0), the RAS range (1, not built),
-the key range (2) or the performance counters (3, not built); bits [11:10] = 1 the queue
-blocks, bits [9:6] the queue and [5:2] the register. Address bits above bit 11, the ranges not
-built, queue blocks of absent queues, unlisted offsets, writes to read-only registers and
-accesses that fail their AxPROT rule answer SLVERR, write nothing and read 0
+Bits [11:8] of the byte address select the global block (0), the RAS range (1), the key range
+(2) or the performance counters (3, not built); bits [11:10] = 1 the queue blocks, bits [9:6]
+the queue and [5:2] the register. The RAS range (0x100 to 0x1FF) is forwarded to the RAS unit:
+a write that its access rule allows in the cycle it is performed (``csr_ras_we_o`` with the
+word index ``csr_ras_waddr_o`` = address bits 7:2, the data and the strobes), a read by its
+registered word index ``csr_ras_raddr_o``, whose data ``ras_csr_rdata_i`` the RAS unit gives
+combinationally and this block registers as its own views (RAS unit microarchitecture,
+"Registers"); CFG_LOCK.RAS_INJ refuses writes of its INJ_* registers. Address bits above bit
+11, the ranges not built, queue blocks of absent queues, unlisted offsets, writes to read-only
+registers and accesses that fail their AxPROT rule answer SLVERR, write nothing and read 0
 (:doc:`periphery`, "Responses" and "Access rules"). Reads of write-only registers answer OKAY
 with 0. WSTRB applies
 byte by byte: a read-write register keeps the bytes whose strobe is 0; a write-1 field

@@ -67,15 +67,41 @@ the producer holds valid and the payload until it does. Ports are grouped as fol
   bytes of the commands, in command order. A source beat may be offered before its command;
   it is taken only once the command has been taken.
 * ``done_valid_o[s]``/``done_ready_i[s]``/``done_o[s]`` (``wr_done_t``: ``source`` and
-  ``status``): one per command, in command order per source, with ``ST_OK``,
-  ``ST_WR_SLVERR``, ``ST_WR_DECERR`` or ``ST_ECC_WRBUF``.
+  ``status``, ``err_addr``): one per command, in command order per source, with ``ST_OK``,
+  ``ST_WR_SLVERR``, ``ST_WR_DECERR`` or ``ST_ECC_WRBUF``; ``err_addr`` names the first failing
+  burst (its AWID, 0x20 + slot, for a response error; the source in bits 10:8 for a buffer
+  error, whose beat is in the RAS log record) and is 0 with ``ST_OK``.
 * AXI4 AW, W and B (all signals of the three channels). AW and W come from register slices;
   ``m_axi_bready_o`` is tied high (every B is taken at once).
-* RAS: ``ras_inj_single_i``/``ras_inj_double_i`` (burst buffer write injection, while high),
-  ``ras_corr_o``/``ras_uncorr_o`` (one pulse per buffer read that corrected, or could not
-  correct, a word). The top level ties the injection inputs low and leaves the reports open
-  (no RAS unit yet).
-* ``idle_o``: registered, high when no command, beat, burst or done is anywhere in the unit.
+* RAS: the INJ_WRBUF command (``ras_inj_wr_i``/``ras_inj_wmask_i`` for the next burst-buffer
+  write, ``ras_inj_rd_i``/``ras_inj_rmask_i`` for the next read, of any source's buffer: every
+  source that accesses its buffer in the first cycle after arming takes it, which two sources
+  rarely do in one cycle), ``ras_inj_done_o``; one registered event per source
+  (``ras_buf_valid_o[s]``/``ras_buf_ev_o[s]``: WRBUF, CORR or UNCORR, the beat in bits 4:0 and
+  the source in bits 10:8) per buffer read that corrected or could not correct a word; and
+  one event per B with SLVERR or DECERR (``ras_b_valid_o``/``ras_b_ev_o``: AXI_CPL for a burst
+  of the completion writer, from a per-slot register written at allocation, else AXI_WR; the
+  address is the BID). The buffer codeword holds a bus beat and its strobes: 153 bits
+  (144 + 9) in Datacenter-RoT, 80 (72 + 8) in Secure-boot.
+* RAS time-outs: ``ras_to_tick_i`` (the RAS unit's tick, one every 2^TIMEOUT_CTRL.PRESCALE
+  aclk cycles) and ``ras_wr_limit_i`` (TIMEOUT_CTRL.WR_LIMIT, 0 off) in;
+  ``ras_wr_quar_o`` (slots quarantined), ``ras_stuck_o`` (a time-out that found
+  ``NumOutstanding - 1`` slots quarantined already) and the time-out event
+  (``ras_to_valid_o``/``ras_to_ev_o``: AXI_WR, or AXI_CPL for the completion writer's burst,
+  class TIMEOUT, the AWID) out.
+* ``idle_o``: registered, high when no command, beat, burst or done is anywhere in the unit
+  (a quarantined slot's burst still counts: it is on the bus).
+
+``hce_wdma_timeout`` (response time-outs, RAS unit microarchitecture "Response time-outs")
+  Per slot an 8-bit tick counter, cleared at allocation and at the slot's WLAST (taken at the
+  W register slice's input, one or two cycles ahead of the bus handshake), counting ticks until
+  the B. At WR_LIMIT ticks without a B the slot times out (the lowest due slot in a cycle; the
+  others stay due): the response tracking retires it as if its B had come, with
+  ``ST_WR_TIMEOUT`` (a completion record's write ends as a failed record write), and the
+  event goes to the RAS unit. A slot that retires with its B still missing is quarantined: it
+  stays busy, so its AXI ID is not used again, until the late B arrives, whose response is
+  dropped and which frees the slot. The delay from the WLAST to the time-out is between
+  WR_LIMIT and WR_LIMIT + 1 ticks.
 
 ``hce_cpl_writer``
 
@@ -324,7 +350,9 @@ unit by the bind file):
 * Done after every B: each granted burst carries its source and command number from the grant
   through the AW slice to its ID; at a source's done, no burst of that or an earlier command
   is between grant and B, and the command's last burst has been granted
-  (``a_done_after_b``).
+  (``a_done_after_b``); a burst whose B timed out counts as answered (its ID stays in flight,
+  quarantined, until the late B). The done status is a write status, ``ST_WR_TIMEOUT``
+  included (``a_done_status``).
 * Grant strobes one-hot; ``idle_o`` only with nothing in flight; control outputs known.
 
 ``hce_cpl_writer_chk``: one command per record, 16 bytes at the record's address, source 0,
@@ -356,8 +384,10 @@ proofs, synthesis and timing of the unit alone.
 Not built
 ---------
 
-* No RAS connection at the top level: the injection inputs are tied low and the corrected and
-  uncorrectable pulses are not counted or logged yet.
+* Response time-outs: built for writes only (``hce_wdma_timeout``, below); the read DMA's are
+  not.
+* The AXI_CPL event names the burst's AXI ID, not the completion slot that the RAS unit
+  document gives; the events carry no job identity (``job_valid`` = 0).
 * Bursts are cut at 16-beat address blocks, not at 16 beats from the start: a command that
   starts inside a block gives a short first burst. Merging a short first burst with the next
   is not done.

@@ -55,6 +55,8 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("perf", ("datacenter_rot",)),
           ("pair_perf", ("datacenter_rot",)),
           ("pair_reuse", ("datacenter_rot", "secure_boot")),
+          ("ras", ("datacenter_rot", "secure_boot")),
+          ("ras_floor", ("secure_boot",)),
           ("basic", ("datacenter_rot", "secure_boot"))]
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
 XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "
@@ -94,6 +96,9 @@ XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the 
               "runs: the engine runs with LaneJobs = 0, as with LaneJobs = 1 the framing unit's "
               "one word port can hold one lane's words that the core cannot take while it waits "
               "for the other lane's block (engine hang)" for config in CONFIGS})
+XFAIL[("ras_floor", "secure_boot")] = (
+    "injection into the context store, key store and node stack and into the core's parity "
+    "groups other than the bank lanes: those RAMs and registers are not built, DONE never set")
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

@@ -74,7 +74,14 @@ module hce_csr #(
     input  wire logic                                         cpl_err_i,         // record not OK
     input  wire logic                                         cpl_fail_i,        // record lost
     input  wire logic                                         cpl_key_err_i,     // key status
-    input  wire logic                                         key_port_ref_i     // port refused
+    input  wire logic                                         key_port_ref_i,    // port refused
+    // RAS unit: the RAS range 0x100-0x1FF, forwarded (word index inside the range)
+    output logic                                              csr_ras_we_o,      // write pulse
+    output logic                              [          5:0] csr_ras_waddr_o,   // write word
+    output logic                              [         31:0] csr_ras_wdata_o,   // write data
+    output logic                              [          3:0] csr_ras_wstrb_o,   // byte enables
+    output logic                              [          5:0] csr_ras_raddr_o,   // read word
+    input  wire logic                         [         31:0] ras_csr_rdata_i    // read data
 );
 
   import hce_pkg::*;
@@ -263,6 +270,7 @@ module hce_csr #(
   logic                  wr_rule_prot;
   logic                  wr_rule_key;
   logic                  wr_rule_queue;
+  logic                  wr_rule_ras_inj;  // a RAS injection register (CFG_LOCK.RAS_INJ)
   logic                  wr_ok;  // the write is performed
   logic                  wr_locked;  // refused by CFG_LOCK or by the key path
   logic                  wr_key_refused;
@@ -350,20 +358,22 @@ module hce_csr #(
   hce_csr_rule #(
       .NumQueues(NumQueues)
   ) u_wr_rule (
-      .addr_i  (wr_addr),
-      .high_i  (wr_high),
-      .write_i (1'b1),
-      .prot_i  (wr_prot),
-      .decode_o(wr_rule_decode),
-      .prot_o  (wr_rule_prot),
-      .key_o   (wr_rule_key),
-      .queue_o (wr_rule_queue)
+      .addr_i   (wr_addr),
+      .high_i   (wr_high),
+      .write_i  (1'b1),
+      .prot_i   (wr_prot),
+      .decode_o (wr_rule_decode),
+      .prot_o   (wr_rule_prot),
+      .key_o    (wr_rule_key),
+      .ras_inj_o(wr_rule_ras_inj),
+      .queue_o  (wr_rule_queue)
   );
 
   // Queue configuration locked: ring bases, SIZE and SQ_HEAD refuse writes; QCTRL keeps
   // HALT_ON_ERR and WEIGHT and is refused only if it tried to change them.
   always_comb begin : wr_lock_check
-    wr_locked = wr_rule_key && wr_key_refused;
+    wr_locked = (wr_rule_key && wr_key_refused) ||
+                (wr_rule_ras_inj && cfg_lock_q[CFG_LOCK_RAS_INJ]);
     if (wr_rule_queue && cfg_lock_q[CFG_LOCK_QCFG]) begin
       unique case (wr_qoff)
         QOFF_SQ_BASE_LO, QOFF_SQ_BASE_HI, QOFF_CQ_BASE_LO, QOFF_CQ_BASE_HI, QOFF_SIZE, QOFF_SQ_HEAD:
@@ -589,6 +599,7 @@ module hce_csr #(
   logic        rd_rule_prot;
   logic        rd_rule_key;
   logic        rd_rule_queue;
+  logic        rd_rule_ras_inj;  // not used by reads
   logic [31:0] key_value;  // KEY_STATUS and the slot maps
   logic        r_valid_q;
   logic [31:0] r_data_q;
@@ -639,14 +650,15 @@ module hce_csr #(
   hce_csr_rule #(
       .NumQueues(NumQueues)
   ) u_rd_rule (
-      .addr_i  (ar_addr_q),
-      .high_i  (ar_high_q),
-      .write_i (1'b0),
-      .prot_i  (ar_prot_q),
-      .decode_o(rd_rule_decode),
-      .prot_o  (rd_rule_prot),
-      .key_o   (rd_rule_key),
-      .queue_o (rd_rule_queue)
+      .addr_i   (ar_addr_q),
+      .high_i   (ar_high_q),
+      .write_i  (1'b0),
+      .prot_i   (ar_prot_q),
+      .decode_o (rd_rule_decode),
+      .prot_o   (rd_rule_prot),
+      .key_o    (rd_rule_key),
+      .ras_inj_o(rd_rule_ras_inj),
+      .queue_o  (rd_rule_queue)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -799,9 +811,25 @@ module hce_csr #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // RAS range: writes and reads of 0x100-0x1FF go to the RAS unit, which decodes them; its
+  // read data is combinational from the registered read address, as the views here are.
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [3:0] RAS_RANGE = 4'h1;  // address bits 11:8 of the RAS range
+  logic rd_ras;
+
+  assign csr_ras_we_o    = wr_ok && (wr_addr[11:8] == RAS_RANGE);
+  assign csr_ras_waddr_o = wr_addr[7:2];
+  assign csr_ras_wdata_o = wr_data;
+  assign csr_ras_wstrb_o = wr_strb;
+  assign csr_ras_raddr_o = ar_addr_q[7:2];
+  assign rd_ras          = !ar_high_q && (ar_addr_q[11:8] == RAS_RANGE);
+
   always_comb begin : rd_select
     rd_value = '0;
-    if (!ar_high_q && (ar_addr_q[11:8] == 4'h0)) begin
+    if (rd_ras) begin
+      rd_value = ras_csr_rdata_i;
+    end else if (!ar_high_q && (ar_addr_q[11:8] == 4'h0)) begin
       rd_value = glb_value;
     end else if (rd_rule_key) begin
       rd_value = key_value;
@@ -818,7 +846,7 @@ module hce_csr #(
   logic unused_csr;
 
   assign unused_csr = ^{irq_enable_merged[31:IRQ_W], sq_head_merged[31:RING_IDX_W],
-                        rd_rule_queue, ADDR_KEY_BASE};
+                        rd_rule_queue, rd_rule_ras_inj, ADDR_KEY_BASE};
 
 endmodule
 

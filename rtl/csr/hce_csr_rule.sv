@@ -6,8 +6,8 @@
 // a register with no writable field is refused with cause DECODE; an access whose AxPROT does
 // not meet the register's rule (ANY, PRIV: AxPROT[0] = 1, PRIV_SEC: AxPROT[0] = 1 and
 // AxPROT[1] = 0) with cause PROT. A refused access answers SLVERR, writes nothing and reads 0.
-// The RAS range (0x100 to 0x1FF) and the performance counter range (0x300 to 0x3FF) are not
-// mapped in this decode: the units that build them add their registers here.
+// The RAS range (0x100 to 0x1FF) follows the RAS unit microarchitecture, "Registers"; the
+// performance counter range (0x300 to 0x3FF) is not mapped in this decode.
 // Latency: combinational.
 // Handshakes: none.
 
@@ -16,14 +16,15 @@
 module hce_csr_rule #(
     parameter int unsigned NumQueues = 8  // queue blocks present, 1 to 8
 ) (
-    input  wire logic [11:2] addr_i,    // word address inside the 4 KiB window
-    input  wire logic        high_i,    // address bits above bit 11 are not zero
-    input  wire logic        write_i,   // 1 = write, 0 = read
-    input  wire logic [ 2:0] prot_i,    // AxPROT
-    output logic             decode_o,  // refused: unmapped, or a write to a read-only register
-    output logic             prot_o,    // refused: AxPROT does not meet the rule
-    output logic             key_o,     // the key range 0x200 to 0x2FF, mapped
-    output logic             queue_o    // a present queue block, mapped
+    input  wire logic [11:2] addr_i,     // word address inside the 4 KiB window
+    input  wire logic        high_i,     // address bits above bit 11 are not zero
+    input  wire logic        write_i,    // 1 = write, 0 = read
+    input  wire logic [ 2:0] prot_i,     // AxPROT
+    output logic             decode_o,   // refused: unmapped, or a write to a read-only register
+    output logic             prot_o,     // refused: AxPROT does not meet the rule
+    output logic             key_o,      // the key range 0x200 to 0x2FF, mapped
+    output logic             ras_inj_o,  // a RAS injection register (INJ_*), mapped
+    output logic             queue_o     // a present queue block, mapped
 );
 
   import hce_pkg::*;
@@ -48,16 +49,18 @@ module hce_csr_rule #(
   logic         qpresent;
   logic         is_key;
   logic         is_queue;
+  logic         is_ras_inj;
 
   assign byte_addr = {addr_i, 2'b00};
   assign qoff      = byte_addr[5:0];
   assign qpresent  = (32'(byte_addr[9:6]) < NumQueues);
 
   always_comb begin
-    rd_rule  = RULE_NONE;
-    wr_rule  = RULE_NONE;
-    is_key   = 1'b0;
+    rd_rule = RULE_NONE;
+    wr_rule = RULE_NONE;
+    is_key = 1'b0;
     is_queue = 1'b0;
+    is_ras_inj = 1'b0;
     if (!high_i) begin
       if (byte_addr[11:10] == 2'b01) begin
         // Queue blocks.
@@ -87,6 +90,28 @@ module hce_csr_rule #(
           rd_rule = RULE_PSEC;
         end
         is_key = (rd_rule != RULE_NONE);
+      end else if (byte_addr[11:8] == 4'h1) begin
+        // RAS range (RAS unit microarchitecture, "Registers").
+        unique case (byte_addr[7:0])
+          8'h00, 8'h08, 8'h24, 8'h28, 8'h30: begin  // RAS_CTRL, RAS_CAUSE_EN, CORR_THRESH,
+            rd_rule = RULE_ANY;  // SCRUB_CTRL, TIMEOUT_CTRL
+            wr_rule = RULE_PSEC;
+          end
+          8'h04, 8'h10, 8'h14, 8'h2C: begin  // RAS_CAUSE, ERRLOG_STATUS, ERRLOG_POP,
+            rd_rule = RULE_ANY;  // SCRUB_STATUS
+            wr_rule = RULE_PRIV;
+          end
+          8'h0C, 8'h18, 8'h1C, 8'h20, 8'h34, 8'h40, 8'h44, 8'h48, 8'h4C, 8'h50, 8'h54, 8'h58,
+          8'h5C, 8'h60: begin  // RAS_TIME, ERRLOG_HEAD0-2, TIMEOUT_STATUS, the counters
+            rd_rule = RULE_ANY;
+          end
+          8'h80, 8'h84, 8'h88, 8'h8C, 8'h90, 8'h94, 8'h98, 8'hA0, 8'hA4, 8'hA8, 8'hAC: begin
+            rd_rule    = RULE_ANY;  // INJ_* of the RAMs, INJ_PAR of each core
+            wr_rule    = RULE_PSEC;
+            is_ras_inj = 1'b1;
+          end
+          default: ;
+        endcase
       end else if (byte_addr[11:8] == 4'h0) begin
         // Global block.
         unique case (byte_addr[7:0])
@@ -123,8 +148,9 @@ module hce_csr_rule #(
     endcase
   end
 
-  assign key_o   = is_key;
-  assign queue_o = is_queue;
+  assign key_o     = is_key;
+  assign queue_o   = is_queue;
+  assign ras_inj_o = is_ras_inj;
 
 endmodule
 

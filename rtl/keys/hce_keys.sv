@@ -70,13 +70,22 @@ module hce_keys #(
     output logic key_ras_err_valid_o,
     output hce_pkg::key_err_t key_ras_err_o,
     output logic [hce_pkg::QUEUE_W-1:0] key_ras_err_queue_o,
-    input wire logic ras_key_inj_single_i,
-    input wire logic ras_key_inj_double_i
+    input wire logic ras_key_inj_wr_i,  // XOR ras_key_inj_wmask_i into written codewords
+    input wire logic [hce_pkg::KEY_WORD_W+hce_pkg::secded_check_bits(
+hce_pkg::KEY_WORD_W
+)-1:0] ras_key_inj_wmask_i,
+    input wire logic ras_key_inj_rd_i,  // XOR ras_key_inj_rmask_i into read codewords
+    input wire logic [hce_pkg::KEY_WORD_W+hce_pkg::secded_check_bits(
+hce_pkg::KEY_WORD_W
+)-1:0] ras_key_inj_rmask_i,
+    output logic key_ras_inj_done_o  // pulse: a masked write or read
 );
 
   import hce_pkg::*;
 
   localparam int unsigned Depth = NumKeys * KEY_SLOT_WORDS;
+  logic key_inj_wdone;  // the RAM applied an injection mask to a write
+  logic key_inj_rdone;  // ... to a read
   localparam int unsigned RamAddrW = $clog2(Depth);
 
   if (NumKeys < 1 || NumKeys > MAX_KEYS) begin : gen_keys_check
@@ -362,21 +371,27 @@ module hce_keys #(
       .DataWidth(KEY_WORD_W),
       .TwoPort  (1'b0)
   ) u_ram (
-      .clk_i       (eclk_i),
-      .rst_ni      (erst_ni),
-      .wr_en_i     (ram_wr_en),
-      .wr_addr_i   (ram_wr_addr),
-      .wr_data_i   (ram_wr_data),
-      .rd_en_i     (ram_rd_en),
-      .rd_addr_i   (ram_rd_addr),
-      .rd_valid_o  (ram_rd_valid),
-      .rd_data_o   (ram_rd_data),
-      .rd_corr_o   (ram_rd_corr),
-      .rd_uncorr_o (ram_rd_uncorr),
-      .err_addr_o  (ram_rd_addr_ret),
-      .inj_single_i(ras_key_inj_single_i),
-      .inj_double_i(ras_key_inj_double_i)
+      .clk_i      (eclk_i),
+      .rst_ni     (erst_ni),
+      .wr_en_i    (ram_wr_en),
+      .wr_addr_i  (ram_wr_addr),
+      .wr_data_i  (ram_wr_data),
+      .rd_en_i    (ram_rd_en),
+      .rd_addr_i  (ram_rd_addr),
+      .rd_valid_o (ram_rd_valid),
+      .rd_data_o  (ram_rd_data),
+      .rd_corr_o  (ram_rd_corr),
+      .rd_uncorr_o(ram_rd_uncorr),
+      .err_addr_o (ram_rd_addr_ret),
+      .inj_wr_i   (ras_key_inj_wr_i),
+      .inj_wmask_i(ras_key_inj_wmask_i),
+      .inj_rd_i   (ras_key_inj_rd_i),
+      .inj_rmask_i(ras_key_inj_rmask_i),
+      .inj_wdone_o(key_inj_wdone),
+      .inj_rdone_o(key_inj_rdone)
   );
+
+  assign key_ras_inj_done_o = key_inj_wdone || key_inj_rdone;
 
   always_ff @(posedge eclk_i or negedge erst_ni) begin
     if (!erst_ni) begin

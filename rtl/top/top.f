@@ -9,4 +9,5 @@ rtl/csr/hce_csr_pkg.sv
 -f rtl/disp/disp.f
 -f rtl/core/engine.f
 -f rtl/keys/keys.f
+-f rtl/ras/ras.f
 rtl/top/hce_top.sv

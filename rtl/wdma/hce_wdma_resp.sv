@@ -11,8 +11,9 @@
 // retire a zero-byte command) only while it holds a done credit (done_room_o), so its done
 // FIFO always has room when a command ends.
 // Latency: done_valid_o 3 cycles after the B handshake of the command's last outstanding
-// burst (input register, retire, done FIFO). Handshakes: done is valid/ready; B is always
-// taken (bready = 1); alloc, zero and ecc are single-cycle strobes.
+// burst (input register, retire, done FIFO). A burst whose B does not come within the time-out
+// (hce_wdma_timeout) retires with ST_WR_TIMEOUT and keeps its slot until the late B.
+// Handshakes: done is valid/ready; B is always taken; alloc, zero and ecc are strobes.
 
 `default_nettype none
 
@@ -41,7 +42,19 @@ module hce_wdma_resp #(
     // Done per source, in command order
     output logic [NumSources-1:0] done_valid_o,  // command complete
     input wire logic [NumSources-1:0] done_ready_i,  // done taken
-    output hce_pkg::wr_done_t [NumSources-1:0] done_o,  // source and status
+    output hce_pkg::wr_done_t [NumSources-1:0] done_o,  // source, status, error address
+    output logic b_ev_valid_o,  // pulse: a B response with SLVERR or DECERR (RAS event)
+    output hce_pkg::ras_event_t b_ev_o,  // AXI_CPL for the completion writer, else AXI_WR
+    // Response time-outs (hce_wdma_timeout): tick and limit, WLAST of a slot, quarantine
+    input wire logic to_tick_i,  // RAS unit time-out tick
+    input wire logic [hce_pkg::RAS_TO_LIMIT_W-1:0] to_limit_i,  // WR_LIMIT (0: off)
+    input wire logic wlast_i,  // a burst's WLAST was sent
+    input wire logic [$clog2(NumOutstanding+1)-1:0] wlast_slot_i,  // its slot
+    output logic [$clog2(NumOutstanding+1)-1:0] to_quar_o,  // slots quarantined
+    output logic to_stuck_o,  // pulse: a time-out found no quarantine room
+    output logic to_ev_valid_o,  // pulse: a time-out (RAS event)
+    output hce_pkg::ras_event_t to_ev_o,
+    output logic [NumOutstanding-1:0] slot_tout_o,  // slots whose B timed out
     // Status
     output logic idle_o  // no slot busy
 );
@@ -54,6 +67,7 @@ module hce_wdma_resp #(
   localparam int unsigned OrdW = SlotW + 2;  // {zero, last, slot}
   localparam int unsigned DoneDepth = 4;  // commands ended, done not taken
   localparam int unsigned DoneCntW = $clog2(DoneDepth + 1);
+  localparam int unsigned WrbufSrcLsb = 8;  // source field of a WRBUF error address
 
   if (NumOutstanding < 1 || NumOutstanding > MAX_OUTSTANDING) begin : gen_bad_outstanding
     $error("hce_wdma_resp: NumOutstanding must be 1 to 8");
@@ -91,6 +105,7 @@ module hce_wdma_resp #(
   logic [NumOutstanding-1:0] slot_bdone_q;  // its B response is in
   logic [NumOutstanding-1:0] slot_ecc_q;  // a W beat had an uncorrectable buffer error
   logic [1:0] slot_resp_q[NumOutstanding];
+  logic [NumOutstanding-1:0] slot_cpl_q;  // the burst is the completion writer's (source 0)
   logic [NumOutstanding-1:0] slot_free;  // retired this cycle (from the retire logic)
   logic [NumOutstanding-1:0] slot_alloc;
   logic [NumOutstanding-1:0] slot_b;
@@ -121,6 +136,44 @@ module hce_wdma_resp #(
     end
   end
 
+  // Response time-outs. A timed-out slot retires as if its B had come (ST_WR_TIMEOUT) but stays
+  // busy, quarantined, until its late B arrives: its AXI ID is not reused before that.
+  logic [NumOutstanding-1:0] slot_tout;
+  logic [NumOutstanding-1:0] slot_quar;
+  logic [NumOutstanding-1:0] slot_wlast;
+  logic [NumOutstanding-1:0] slot_release;  // busy ends: retired, or a quarantine's late B
+
+  always_comb begin : slot_time_events
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      slot_wlast[k] = wlast_i && (wlast_slot_i == SlotW'(k));
+      slot_release[k] = (slot_free[k] && (!slot_tout[k] || slot_bdone_q[k] || slot_b[k])) ||
+                        (slot_quar[k] && slot_b[k]);
+    end
+  end
+
+  assign slot_tout_o = slot_tout;
+
+  hce_wdma_timeout #(
+      .NumOutstanding(NumOutstanding)
+  ) u_timeout (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tick_i      (to_tick_i),
+      .limit_i     (to_limit_i),
+      .alloc_i     (slot_alloc),
+      .cpl_i       (slot_cpl_q),
+      .wlast_i     (slot_wlast),
+      .b_i         (slot_b),
+      .bdone_i     (slot_bdone_q),
+      .free_i      (slot_free),
+      .tout_o      (slot_tout),
+      .quar_o      (slot_quar),
+      .quar_count_o(to_quar_o),
+      .stuck_o     (to_stuck_o),
+      .ev_valid_o  (to_ev_valid_o),
+      .ev_o        (to_ev_o)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : slot_reg
     if (!rst_ni) begin
       slot_busy_q  <= '0;
@@ -133,7 +186,7 @@ module hce_wdma_resp #(
           slot_bdone_q[k] <= 1'b0;
           slot_ecc_q[k]   <= 1'b0;
         end else begin
-          if (slot_free[k]) begin
+          if (slot_release[k]) begin
             slot_busy_q[k] <= 1'b0;
           end
           if (slot_b[k]) begin
@@ -153,6 +206,39 @@ module hce_wdma_resp #(
       if (slot_b[k]) begin
         slot_resp_q[k] <= b_resp_q;
       end
+      if (slot_alloc[k]) begin
+        slot_cpl_q[k] <= alloc_i[0];
+      end
+    end
+  end
+
+  // RAS event of an error response, one per B (registered).
+  logic b_err;
+  logic b_cpl;
+
+  always_comb begin : b_err_decode
+    b_err = 1'b0;
+    b_cpl = 1'b0;
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      if (slot_b[k]) begin
+        b_err = b_resp_q[1];
+        b_cpl = slot_cpl_q[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : b_ev_regs
+    if (!rst_ni) begin
+      b_ev_valid_o <= 1'b0;
+      b_ev_o       <= '0;
+    end else begin
+      b_ev_valid_o <= b_err;
+      if (b_err) begin
+        b_ev_o          <= '0;
+        b_ev_o.err.src  <= b_cpl ? RAS_SRC_AXI_CPL : RAS_SRC_AXI_WR;
+        b_ev_o.err.cls  <= (b_resp_q == RESP_DECERR) ? RAS_CLASS_DECERR : RAS_CLASS_SLVERR;
+        b_ev_o.err.addr <= RAS_ADDR_W'(b_id_q);
+      end
     end
   end
 
@@ -162,27 +248,31 @@ module hce_wdma_resp #(
   logic [NumOutstanding-1:0] src_free[NumSources];
 
   for (genvar s = 0; s < NumSources; s++) begin : gen_src
-    logic                    ord_push;
-    logic     [    OrdW-1:0] ord_wdata;
-    logic                    ord_valid;
-    logic                    ord_pop;
-    logic     [    OrdW-1:0] ord_rdata;
-    logic                    hd_zero;
-    logic                    hd_last;
-    logic     [   SlotW-1:0] hd_slot;
-    logic                    hd_bdone;
-    logic                    hd_ecc;
-    logic     [         1:0] hd_resp;
-    status_e                 hd_status;
-    status_e                 cmd_status_q;  // first error of the command so far
-    status_e                 cmd_status_d;
-    logic                    cmd_end;  // a command's last burst or a zero-byte command starts
-    logic                    done_push;
-    logic                    done_pop;
-    wr_done_t                done_wdata;
+    logic                         ord_push;
+    logic     [         OrdW-1:0] ord_wdata;
+    logic                         ord_valid;
+    logic                         ord_pop;
+    logic     [         OrdW-1:0] ord_rdata;
+    logic                         hd_zero;
+    logic                         hd_last;
+    logic     [        SlotW-1:0] hd_slot;
+    logic                         hd_bdone;
+    logic                         hd_tout;
+    logic                         hd_ecc;
+    logic     [              1:0] hd_resp;
+    status_e                      hd_status;
+    status_e                      cmd_status_q;  // first error of the command so far
+    status_e                      cmd_status_d;
+    logic     [WR_ERR_ADDR_W-1:0] cmd_addr_q;  // its error address
+    logic     [WR_ERR_ADDR_W-1:0] cmd_addr_d;
+    logic     [WR_ERR_ADDR_W-1:0] hd_addr;  // head burst's: AXI ID, or {source, beat 0}
+    logic                         cmd_end;  // a command's last burst or a zero-byte command starts
+    logic                         done_push;
+    logic                         done_pop;
+    wr_done_t                     done_wdata;
     // The count is not needed: avail_o is the only limit.
     // verilator lint_off UNUSEDSIGNAL
-    logic     [DoneCntW-1:0] done_credit_count;
+    logic     [     DoneCntW-1:0] done_credit_count;
     // verilator lint_on UNUSEDSIGNAL
 
     assign ord_push  = zero_i[s] || alloc_i[s];
@@ -213,11 +303,13 @@ module hce_wdma_resp #(
     // Head burst's slot: B received, buffer error, response code.
     always_comb begin : head_lookup
       hd_bdone = 1'b0;
+      hd_tout  = 1'b0;
       hd_ecc   = 1'b0;
       hd_resp  = RESP_OKAY;
       for (int unsigned k = 0; k < NumOutstanding; k++) begin
         if (hd_slot == SlotW'(k)) begin
-          hd_bdone = slot_bdone_q[k];
+          hd_bdone = slot_bdone_q[k] || slot_tout[k];
+          hd_tout  = slot_tout[k];
           hd_ecc   = slot_ecc_q[k];
           hd_resp  = slot_resp_q[k];
         end
@@ -231,6 +323,8 @@ module hce_wdma_resp #(
         hd_status = ST_OK;
       end else if (hd_ecc) begin
         hd_status = ST_ECC_WRBUF;
+      end else if (hd_tout) begin
+        hd_status = ST_WR_TIMEOUT;
       end else if (hd_resp == RESP_SLVERR) begin
         hd_status = ST_WR_SLVERR;
       end else if (hd_resp == RESP_DECERR) begin
@@ -248,11 +342,26 @@ module hce_wdma_resp #(
       end
     end
 
+    // Error address of the head burst: a buffer error names the source (bits 10:8; the beat
+    // is in the log record), a response error the burst's AXI ID.
+    assign hd_addr = hd_ecc ? WR_ERR_ADDR_W'(unsigned'(s) << WrbufSrcLsb) :
+                              WR_ERR_ADDR_W'(WR_ID_BASE + AXI_ID_W'(hd_slot));
+
     // First error of the command: kept until the command's last burst retires.
     always_comb begin : cmd_status_next
       cmd_status_d = cmd_status_q;
+      cmd_addr_d   = cmd_addr_q;
       if (cmd_status_q == ST_OK) begin
         cmd_status_d = hd_status;
+        cmd_addr_d   = hd_addr;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : cmd_addr_reg
+      if (!rst_ni) begin
+        cmd_addr_q <= '0;
+      end else if (ord_pop) begin
+        cmd_addr_q <= hd_last ? '0 : cmd_addr_d;
       end
     end
 
@@ -278,8 +387,9 @@ module hce_wdma_resp #(
         .count_o(done_credit_count)
     );
 
-    assign done_wdata.source = SRC_ID_W'(s);
-    assign done_wdata.status = cmd_status_d;
+    assign done_wdata.source   = SRC_ID_W'(s);
+    assign done_wdata.status   = cmd_status_d;
+    assign done_wdata.err_addr = (cmd_status_d == ST_OK) ? '0 : cmd_addr_d;
 
     // Never full on a push: the done credits bound its entries.
     hce_fifo_sync #(
@@ -311,6 +421,7 @@ module hce_wdma_resp #(
     end
   end
 
+  // A quarantined slot still has a burst on the bus: the unit is not idle until its late B.
   assign idle_o = (slot_busy_q == '0) && !b_valid_q;
 
 endmodule
