@@ -256,6 +256,41 @@ earlier depths (4, 16, 16); a synthesis of the earlier bridge found about 3,185 
 flops of FIFO storage and pointers. The new bridge has been synthesized only inside the
 whole block.
 
+Reset of one domain alone
+-------------------------
+
+The programming guide ("Reset of one domain alone") asks that every job in flight in an
+engine end with a status after a reset of the engine domain alone, and that no job started
+before a reset of the bus domain alone write memory after it.
+
+* Reset wiring (``hce_top``): the engines and the eclk side of their bridges take
+  ``eng_rst_n``, an ``hce_rst_sync`` in eclk whose asynchronous input is the AND of the two
+  synchronized domain resets. An aclk reset alone therefore resets the engines too (asserted
+  with it, released two eclk edges after both resets are released), and both sides of every
+  crossing FIFO run the clear sequence of ``hce_fifo_async``: nothing of a job from before the
+  reset can reach the bus side after it, and no engine waits for the rest of a stream the
+  bus side has forgotten.
+* Engine reset alone (``hce_eng_bridge_rst``, aclk side of each bridge): the eclk side's reset
+  sets a flop that crosses to aclk (``hce_sync_2ff``) and is acknowledged back, so a reset of
+  any length is seen. Per lane the unit counts the headers in the crossing without a status,
+  the headers whose stream has not started and the streams that started before their header
+  (the read command of a job can go out while its header waits for a retire record). At the
+  rising edge of the crossed level every such job is lost: the unit offers one ``ST_ABORTED``
+  status per lost job (core, the job's identity from a per-lane FIFO of header identities, 0
+  output bytes) to the retire path, the lane whose output is open first (the retire path
+  takes a status during an open output as that output's job and fills the rest of the
+  destination with zeros); it drops the rest of every lost job's stream up to its last beat
+  (the downsizer still pushes the stream's read error record, which the retire path pairs with
+  the made status); and it takes and drops the header of a lost job whose stream had started
+  first. While the level is high no header, beat or return crosses: the crossing FIFOs see the
+  same reset through their own synchronizers from flops reset together with this one, at
+  most one aclk cycle apart, so the lost set is exactly the set the FIFOs clear. Returns pass
+  a register slice (one aclk cycle), so a return already offered to the retire path is never
+  withdrawn by a FIFO clear. The bridge's idle output is low while a recovery is in progress.
+
+Not built: the ``detail`` word ERESET with the core (needs the RAS detail field) and
+RAS_CAUSE.ERESET.
+
 Checkers
 --------
 

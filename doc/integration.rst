@@ -13,8 +13,10 @@ Clocks and resets
   ``aclk_i`` bus clock (500 MHz in the reference flow), ``arst_ni`` its active-low
   asynchronous reset; ``eclk_i`` engine clock (400 MHz), ``erst_ni`` its active-low asynchronous
   reset. Each reset is synchronized inside the block (asynchronous assertion, synchronous
-  deassertion); they may be asserted and released in any order, but a job in flight is lost
-  when either is asserted, so reset both together except in a test of recovery.
+  deassertion); they may be asserted and released in any order. Either may be asserted alone
+  under traffic (programming guide, "Reset of one domain alone"): after an engine reset alone
+  every job that was in an engine ends with ``ST_ABORTED`` and the queues go on; an aclk reset
+  alone also resets the engines and forgets every ring, as a block reset does.
 
 AXI4 manager (``m_axi_*``)
   All five channels with their full signal sets: AW (``awid`` 6 bits, ``awaddr`` 64, ``awlen``

@@ -37,9 +37,12 @@ Interfaces
 * Read DMA client 0: ``rdma_cmd_*`` (``rd_cmd_t``, client 0, last = 1) and the packed stream
   ``rdma_valid_i`` ... ``rdma_status_i``. The stream is always accepted (``rdma_ready_o`` = 1).
 * Dispatcher: ``job_valid_o``/``job_ready_i``/``job_o`` (``job_t``), the completion inputs
-  ``cpl_*``, and ``qmgr_disp_more_o``: registered, 1 while any enabled, not halted queue (with
+  ``cpl_*``, the early error strobes ``err_strobe_i[q]`` (one-cycle pulses: an engine or read
+  error of a job of queue q decided by a core's retire path in that cycle, from ``hce_top``;
+  "Halt, disable and restart"), and ``qmgr_disp_more_o``: registered, 1 while any enabled, not halted queue (with
   CTRL.ENABLE set) holds a submitted descriptor not yet handed on (SQ_TAIL and SQ_HEAD differ
-  within the ring); the dispatcher's pairing wait reads it.
+  within the ring) and has a completion slot to reserve; the dispatcher's pairing wait reads
+  it.
 * Completion writer: ``cplw_valid_o``/``cplw_ready_i`` with ``cplw_addr_o``, ``cplw_cpl_o``
   (``cpl_t``) and ``cplw_queue_o``; its reports ``cplw_done_*`` (always accepted).
 * RAS: ``ras_inj_single_i``/``ras_inj_double_i`` (prefetch buffer injection),
@@ -66,16 +69,37 @@ Each ``hce_qmgr_queue`` holds:
   ``min(JobWindow, ring entries)`` jobs of a queue are outstanding, so the low four bits of
   ``sq_index`` identify a job uniquely; the completion looks up FLAG_IRQ there (the
   dispatcher's completion does not carry the flags).
-* ``cq_alloc`` (the next completion slot given to a record), CQ_TAIL (the next slot to be
+* ``cq_resv`` (the next completion slot to reserve, advanced when a descriptor is handed on),
+  ``cq_alloc`` (the next completion slot given to a record), CQ_TAIL (the next slot to be
   written, advanced by the writer's report), the phase bit of ``cq_alloc`` (1 after reset,
-  flipped when ``cq_alloc`` wraps), HALTED and LAST_ERR. Both completion pointers are used
+  flipped when ``cq_alloc`` wraps), the registered no-room flag, HALTED and LAST_ERR. In ring
+  order CQ_HEAD <= CQ_TAIL <= ``cq_alloc`` <= ``cq_resv``: slots written and not consumed,
+  slots given to records not yet written, slots reserved by jobs in flight. Both completion pointers are used
   modulo the completion ring size, so a record is never addressed outside the ring whatever
   SIZE holds. A SIZE write while the queue is disabled and not busy restarts the completion
-  ring (``cq_alloc`` and CQ_TAIL to 0, phase to 1): software sets a queue up again without a
-  block reset. A SIZE write while the queue is busy does not restart it.
+  ring (``cq_resv``, ``cq_alloc`` and CQ_TAIL to 0, phase to 1): software sets a queue up
+  again without a block reset. A SIZE write while the queue is enabled or busy is refused by
+  the CSR block (SLVERR, the register keeps its value) and does not restart it.
 
 QSTATUS.BUSY is set while descriptors are fetched or buffered, fetch commands are in flight,
-jobs are outstanding, or records are allocated and not yet written.
+jobs are outstanding, or completion slots are reserved or allocated and not yet written.
+
+Completion slot reservation
+---------------------------
+
+A descriptor is handed on only with a completion slot reserved for its record (programming
+guide, "Completion ring slots"). The slots written and not consumed plus those reserved are
+``(cq_resv - CQ_HEAD) mod size``; the queue's dispatch request is low while that count is
+``size - 1``. The no-room flag is a register, so the weighted round-robin arbiter sees a flop:
+both candidates for the next cycle, ``(cq_resv + 1) mod size == CQ_HEAD`` (no dispatch in this
+cycle) and ``(cq_resv + 2) mod size == CQ_HEAD`` (one dispatch), are computed from registers in
+parallel and the dispatch selects one (two 16-bit increments and compares per queue). The flag
+uses the CQ_HEAD of the cycle before: CQ_HEAD only moves forward (software consumes records),
+so a stale CQ_HEAD can only withhold a dispatch for one cycle, never allow one too many. A ring
+of one entry (CQ_LOG2 = 0, the reset value) compares 0 with 0 in both candidates and never
+has room: its queue hands on nothing and stops alone. Because every record has its slot when
+its completion arrives, the completion path no longer waits for software: a queue whose
+completion ring is not drained stops handing on and holds no other queue's completion.
 
 Doorbell handling and the prefetch engine
 -----------------------------------------
@@ -132,10 +156,9 @@ Completion path and ordering
 ----------------------------
 
 Completions pass an input register slice (``hce_reg_slice``: ``cpl_ready_o`` is registered).
-The slot stage takes the queue's ``cq_alloc`` unless the ring is full
-(``(cq_alloc + 1) mod size == CQ_HEAD``) or the records-awaiting-write FIFO is full; a waiting
-completion holds every completion behind it (completions of other queues included) until
-software advances CQ_HEAD. The stage clears the job's window bit, reads its FLAG_IRQ, sets
+The slot stage takes the queue's ``cq_alloc`` (a slot the job reserved when it was handed on)
+unless the records-awaiting-write FIFO is full, which waits only for the completion writer,
+never for software. The stage clears the job's window bit, reads its FLAG_IRQ, sets
 HALTED and LAST_ERR on an error status, pushes ``{irq, err}`` into the awaiting FIFO and loads
 the output register with the record and its slot address; ``cq_base + 16 * cq_alloc`` of
 every queue is computed from registers in parallel with the slot check
@@ -152,8 +175,16 @@ is set; CQ_TAIL still advances.
 Halt, disable and restart
 -------------------------
 
-A completion with a status other than ST_OK on a queue with HALT_ON_ERR = 1 sets HALTED in
-the cycle it takes its completion slot. The hand-over point is the buffer read towards the
+On a queue with HALT_ON_ERR = 1, HALTED is set one cycle after an error strobe: the
+dispatcher's strobe ``err_strobe_i[q]`` (a core's retire path takes an engine status that is
+not ST_OK, or whose stream had a read error), a job with a descriptor error (ST_DESC_*,
+ST_ECC_DESC) taken by the dispatcher, or a completion with a status other than ST_OK taken at
+the completion input (this covers the dispatcher's check failures, write errors and aborts).
+The strobes are ORed per queue into one register, so a strobe in cycle t sets HALTED at t + 2
+and the queue's dispatch request is low from t + 2 on: no descriptor is handed on in or after
+the second cycle after the strobe (programming guide, "Halt or continue"). The slot stage also
+sets HALTED for an error completion, as before, and a failed record write sets it at the
+writer's report. The hand-over point is the buffer read towards the
 dispatcher, not the start on a core: a descriptor already read out of the prefetch buffer (in
 the read pipeline, the job FIFO or the dispatcher) counts as handed on and completes
 normally. While a queue is halted or disabled (CTRL.ENABLE = 0) it fetches and dispatches
@@ -216,7 +247,16 @@ its depth; the prefetch banks read together and every buffer read delivered two 
 later; the writer's reports owed and in record order; the interrupt outputs equal to
 IRQ_STATUS AND IRQ_ENABLE of the cycle before, and no IRQ_STATUS bit for an absent queue.
 
-``hce_qmgr_queue_chk`` (bound to every ``hce_qmgr_queue``): the doorbell rule (an enabled,
+``hce_qmgr_once_chk`` (bound to ``hce_top`` by ``dv/assert/hce_top_bind.sv``, at the queue
+manager's job and record ports): one bit per (queue, ``sq_index``), set at the hand-over and
+cleared when the record goes to the completion writer; a second hand-over of a descriptor
+whose bit is set, or a record for one whose bit is clear (a second record, or a record for a
+descriptor never handed on), fails: one record per descriptor per pass over the submission
+ring. A bus-domain reset clears the bits; an engine-domain reset alone does not.
+
+``hce_qmgr_queue_chk`` (bound to every ``hce_qmgr_queue``): the completion slot reservation
+(no hand-over without room, every completion on a reserved slot, nothing handed on by a queue
+with a one-entry completion ring), the doorbell rule (an enabled,
 not halted, not draining queue with submitted descriptors and prefetch room has a non-zero
 fetch count on the next cycle), the fetch count within the prefetch room and the submitted
 descriptors, prefetch slot occupancy (ready slots never more than the descriptors fetched and

@@ -21,5 +21,6 @@ dv/assert/hce_disp_retire_chk.sv
 dv/assert/hce_disp_chk.sv
 dv/assert/hce_disp_bridge_chk.sv
 dv/assert/hce_disp_bind.sv
+dv/assert/hce_qmgr_once_chk.sv
 dv/assert/hce_top_port_chk.sv
 dv/assert/hce_top_bind.sv

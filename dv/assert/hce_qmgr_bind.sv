@@ -100,7 +100,9 @@ bind hce_qmgr_queue hce_qmgr_queue_chk #(
     .job_cnt_i    (job_cnt_q),
     .job_lim_i    (job_lim),
     .cpl_accept_i (cpl_accept_i),
-    .cq_full_i    (cq_full_o)
+    .cq_full_i    (cq_full_o),
+    .cq_resv_i    (cq_resv_m),
+    .cq_noroom_i  (cq_noroom_q)
 );
 
 `default_nettype wire

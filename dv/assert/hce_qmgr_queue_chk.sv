@@ -4,9 +4,10 @@
 // queue allowed to fetch give a fetch count on the next cycle), prefetch slot occupancy (ready
 // slots never exceed the descriptors fetched and not handed on, nor PrefetchDepth), fetch
 // commands in flight, the job window (count within its limit, pending jobs within the count),
-// the completion ring pointers inside the ring, a stopped queue neither fetching nor
-// dispatching, and the accepted SQ_HEAD write and completion ring reset only while the queue
-// is disabled. Input-only. Latency and handshakes: none.
+// the completion slot reservation (nothing handed on without a slot to reserve, every
+// completion on a reserved slot), the completion ring pointers inside the ring, a stopped
+// queue neither fetching nor dispatching, and the accepted SQ_HEAD write and completion ring
+// reset only while the queue is disabled. Input-only. Latency and handshakes: none.
 
 `default_nettype none
 
@@ -43,7 +44,9 @@ module hce_qmgr_queue_chk #(
     input wire logic [JcntW-1:0] job_cnt_i,
     input wire logic [JcntW-1:0] job_lim_i,
     input wire logic cpl_accept_i,
-    input wire logic cq_full_i
+    input wire logic cq_full_i,
+    input wire logic [hce_pkg::RING_IDX_W-1:0] cq_resv_i,  // reservation pointer, in ring
+    input wire logic cq_noroom_i  // no completion slot left to reserve
 );
 
   import hce_pkg::*;
@@ -133,6 +136,18 @@ module hce_qmgr_queue_chk #(
   a_accept_pending :
   assert property (@(posedge clk_i) disable iff (chk_off) cpl_accept_i |-> job_cnt_i != '0)
   else $error("completion for a queue with no job outstanding");
+  // Completion slot reservation (programming guide, "Completion ring slots"): a descriptor is
+  // handed on only while a slot can be reserved, and a completion always has a reserved slot
+  // (the allocation pointer is behind the reservation pointer).
+  a_disp_room :
+  assert property (@(posedge clk_i) disable iff (chk_off) disp_issue_i |-> !cq_noroom_i)
+  else $error("descriptor handed on with no completion slot to reserve");
+  a_accept_reserved :
+  assert property (@(posedge clk_i) disable iff (chk_off) cpl_accept_i |-> cq_alloc_i != cq_resv_i)
+  else $error("completion took a slot that no job reserved");
+  a_noroom_size1 :
+  assert property (@(posedge clk_i) disable iff (chk_off) cq_mask_i == '0 |-> !disp_issue_i)
+  else $error("descriptor handed on by a queue whose completion ring has one entry");
   a_accept_not_full :
   assert property (@(posedge clk_i) disable iff (chk_off) cpl_accept_i |-> !cq_full_i)
   else $error("completion slot taken while the ring is full");
@@ -170,6 +185,8 @@ module hce_qmgr_queue_chk #(
   cover property (@(posedge clk_i) disable iff (chk_off) slot_ready_i == '1);
   c_cq_full :
   cover property (@(posedge clk_i) disable iff (chk_off) cq_full_i);
+  c_cq_noroom_busy :
+  cover property (@(posedge clk_i) disable iff (chk_off) cq_noroom_i && cfg_i.enable && busy_i);
   c_stopped_busy :
   cover property (@(posedge clk_i) disable iff (chk_off) q_stop_i && busy_i);
   c_head_load :

@@ -76,3 +76,18 @@ bind hce_top hce_top_port_chk #(
     .irq_cq_o        (irq_cq_o),
     .irq_err_o       (irq_err_o)
 );
+
+// One completion record per (queue, sq_index) per pass over the submission ring, at the
+// queue manager's hand-over and record ports inside hce_top.
+bind hce_top hce_qmgr_once_chk #(
+    .NumQueues(NumQueues)
+) u_hce_qmgr_once_chk (
+    .clk_i      (aclk_i),
+    .rst_ni     (a_rst_n),
+    .job_valid_i(qm_job_valid),
+    .job_ready_i(qm_job_ready),
+    .job_id_i   (qm_job.id),
+    .rec_valid_i(cplw_valid),
+    .rec_ready_i(cplw_ready),
+    .rec_i      (cplw_cpl)
+);

@@ -6,7 +6,8 @@
 // 15 and write IDs 0x20 + slot, one burst per ID in flight, no more bursts in flight than the
 // configuration allows, W beats only after their AW, WLAST on the last beat, and responses
 // only for bursts in flight. AXI4-Lite subordinate: handshakes, B only for an accepted address
-// and data, R only for an accepted address, OKAY responses. Key port handshake. Interrupts
+// and data, R only for an accepted address, OKAY read responses and OKAY or SLVERR (a refused
+// ring configuration write) write responses. Key port handshake. Interrupts
 // and every ready output known out of reset. Input-only.
 // Latency and handshakes: none.
 
@@ -110,6 +111,7 @@ module hce_top_port_chk #(
   localparam logic [3:0] CacheModifiable = 4'b0010;
   localparam logic [2:0] ProtData = 3'b010;  // unprivileged, non-secure, data
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [7:0] MaxLen = 8'd15;  // 16 beats
   localparam int unsigned PageBytes = 4096;
   localparam int unsigned CntW = 8;  // in-flight counters
@@ -500,7 +502,7 @@ module hce_top_port_chk #(
   else $error("checker: more AW bursts ahead of their data than it tracks");
 
   // -----------------------------------------------------------------------------------------
-  // AXI4-Lite: responses only for accepted requests, always OKAY
+  // AXI4-Lite: responses only for accepted requests; OKAY, or SLVERR for a write
   // -----------------------------------------------------------------------------------------
   logic [CntW-1:0] lite_aw_cnt_q;
   logic [CntW-1:0] lite_w_cnt_q;
@@ -534,8 +536,8 @@ module hce_top_port_chk #(
   else $error("AXI4-Lite R before its read address was accepted");
   a_lite_bresp :
   assert property (@(posedge aclk_i) disable iff (chk_off)
-      s_axil_bvalid_o |-> s_axil_bresp_o == RespOkay)
-  else $error("AXI4-Lite write response is not OKAY");
+      s_axil_bvalid_o |-> s_axil_bresp_o == RespOkay || s_axil_bresp_o == RespSlverr)
+  else $error("AXI4-Lite write response is neither OKAY nor SLVERR");
   a_lite_rresp :
   assert property (@(posedge aclk_i) disable iff (chk_off)
       s_axil_rvalid_o |-> s_axil_rresp_o == RespOkay)

@@ -10,19 +10,19 @@ its own, so that a checker that stops one does not hide the other):
   values and no interrupt, write nothing more for the lost jobs (the memory model reports any
   write outside a permitted buffer), and then run a clean round of traffic on fresh rings,
   checked in full: nothing of the jobs the engines held may reach the new jobs' outputs.
-* eclk reset alone (the bus side keeps its rings and goes on consuming records): the jobs in
-  the engines are lost. A job outstanding at the reset may therefore end with any error status
-  (with 0 output bytes) or not at all; one that ends with ST_OK must have the right output, and
-  no write may land outside a permitted buffer. After the records stop, both domains are reset
-  together and a clean round must pass in full. How many jobs were lost and whether the block
-  went idle by itself is reported, not checked: the specification does not say.
+* eclk reset alone (the bus side keeps its rings and goes on consuming records): the
+  programming guide ("Reset of one domain alone") says every job in flight in an engine ends
+  with ST_ABORTED and no output, and descriptors not yet sent to an engine run after the
+  reset. Every descriptor submitted must get exactly one record, with ST_ABORTED or ST_OK (an
+  ST_OK one with the right output), no write may land outside a permitted buffer, STATUS must
+  show idle, and a clean round must then pass in full without another reset.
 
 Random initial state: the simulation starts from Verilator's random reset values, seeded from
 the test's seed (the runner passes it to both); power-on holds both resets with the clocks
 running, as the integration guide requires.
 """
 
-from cocotb.triggers import ClockCycles, FallingEdge, First, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 import hce_queue_model as qm
 from tc_reset_traffic import HceResetTrafficTest
@@ -66,38 +66,51 @@ class HceDomainResetTest(HceResetTrafficTest):
         env = self.env
         dut = env.dut
         drv = env.driver
+        name = self.get_type_name()
         tasks = await self._start_traffic()
         await ClockCycles(env.clk, env.rng.randint(1500, 4000))
         await self._stop_submitting(tasks)
+        # Descriptors written by a cancelled submitter get their doorbell: all are submitted.
+        for q in range(env.cfg.num_queues):
+            await drv.doorbell(q)
         at_reset = 0
         for st in env.model.queues:
             for exp in st.outstanding.values():
                 exp.may_fail = True
                 at_reset += 1
+        statuses = {}
+        drv.record_listeners.append(
+            lambda q, rec, cycle: statuses.__setitem__(rec.status,
+                                                       statuses.get(rec.status, 0) + 1))
         dut.erst_ni.value = 0
         await ClockCycles(dut.eclk_i, 12)
         await FallingEdge(dut.eclk_i)
         dut.erst_ni.value = 1
-        while not env.model.all_done():
-            seen = len(drv.records)
-            drv.progress.clear()
-            await First(drv.progress.wait(), ClockCycles(env.clk, QUIET_CYCLES))
-            if len(drv.records) == seen:
+        # Every submitted descriptor gets exactly one record (the completion scoreboard and
+        # the bound checker fail on a second one): a job the reset ended with ST_ABORTED,
+        # every other one with its own result.
+        await drv.wait_all(max_idle=QUIET_CYCLES)
+        for status, count in statuses.items():
+            if status not in (qm.ST_OK, qm.ST_ABORTED):
+                drv.errors.append(f"{name}: {count} records with status "
+                                  f"{qm.STATUS_NAMES.get(status, hex(status))} after the eclk "
+                                  f"reset alone; expected ST_OK or ST_ABORTED")
+        status = 0
+        for _ in range(100):
+            status = await env.csr.read(HceRegs.STATUS)
+            if status & HceRegs.STATUS_IDLE:
                 break
-        lost = sum(len(st.outstanding) for st in env.model.queues)
-        status = await env.csr.read(HceRegs.STATUS)
-        self.report(f"{self.get_type_name()} ({env.cfg.name}): eclk reset alone: {at_reset} "
-                    f"jobs outstanding, {lost} without a record {QUIET_CYCLES} cycles after "
-                    f"the last one, STATUS 0x{status:08x}")
-        drv.stop_head_updates()
-        await env.csr.master.wait()
-        dut.arst_ni.value = 0
-        dut.erst_ni.value = 0
-        drv.forget()
-        await env.reset(cycles=12)
-        env.model.__init__(env.cfg, env.mem, env.mem.fault, env.model.supported_opcodes)
-        await self._check_reset_state()
-        await self._clean_round("after the eclk reset alone and a full reset")
+            await ClockCycles(env.clk, 20)
+        if not status & HceRegs.STATUS_IDLE:
+            drv.errors.append(f"{name}: STATUS 0x{status:08x} does not show idle after every "
+                              f"record of the eclk reset alone")
+        aborted = statuses.get(qm.ST_ABORTED, 0)
+        self.report(f"{name} ({env.cfg.name}): eclk reset alone: {at_reset} jobs "
+                    f"outstanding, {aborted} ended with ST_ABORTED, every one with one record, "
+                    f"STATUS 0x{status:08x}")
+        await env.driver.check_and_clear_irqs()
+        # The block works afterwards without another reset.
+        await self._clean_round("after the eclk reset alone, without another reset")
 
     async def _clean_round(self, when):
         env = self.env

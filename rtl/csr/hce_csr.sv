@@ -5,7 +5,8 @@
 // one-cycle command pulses (CTRL.ABORT, queue RESTART, SQ_HEAD write, completion ring reset on
 // a SIZE write, IRQ_STATUS write-1-to-clear, IRQ_TEST) and returns the queue manager's state on
 // reads. Capability registers are constants from the parameters. Unmapped and reserved
-// addresses read 0 and ignore writes; every response is OKAY. AxPROT is not checked.
+// addresses read 0 and ignore writes. Every response is OKAY except a refused ring SIZE or
+// base write (SLVERR). AxPROT is not checked.
 // Latency: a write is performed in the cycle of the later of its AW and W handshakes; the
 // register and B valid follow at the next edge, the command pulses one cycle later. R is valid
 // 2 cycles after the AR handshake. Handshakes: AW and W are accepted independently, in either
@@ -42,7 +43,7 @@ module hce_csr #(
     // AXI4-Lite subordinate: write response
     output logic                                              s_axil_bvalid_o,   // B valid
     input  wire logic                                         s_axil_bready_i,   // B ready
-    output logic                              [          1:0] s_axil_bresp_o,    // OKAY
+    output logic                              [          1:0] s_axil_bresp_o,    // OKAY or SLVERR
     // AXI4-Lite subordinate: read address
     input  wire logic                                         s_axil_arvalid_i,  // AR valid
     output logic                                              s_axil_arready_o,  // AR ready
@@ -121,6 +122,7 @@ module hce_csr #(
                                              IRQ_W'(1 << IRQ_ERR_BIT);
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned QSEL_W = 10 - QUEUE_STRIDE_LOG2;  // queue field, bits [9:6]
 
   localparam logic [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR, VERSION_PATCH};
@@ -238,7 +240,19 @@ module hce_csr #(
   assign wr_data = w_held_q ? w_data_q : s_axil_wdata_i;
   assign wr_strb = w_held_q ? w_strb_q : s_axil_wstrb_i;
   assign s_axil_bvalid_o = b_valid_q;
-  assign s_axil_bresp_o = RESP_OKAY;
+  // A refused ring configuration write (see the queue registers) answers SLVERR.
+  logic                 b_slverr_q;
+  logic [NumQueues-1:0] cfg_refuse;  // per queue: this write is a refused SIZE or base write
+
+  assign s_axil_bresp_o = b_slverr_q ? RESP_SLVERR : RESP_OKAY;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : b_resp_reg
+    if (!rst_ni) begin
+      b_slverr_q <= 1'b0;
+    end else if (wr_fire) begin
+      b_slverr_q <= cfg_refuse != '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : wr_ctrl_regs
     if (!rst_ni) begin
@@ -364,6 +378,13 @@ module hce_csr #(
 
     assign wr_this = wr_queue && (wr_qsel == QSel);
 
+    // SIZE and the ring bases are written only while the queue is disabled and idle
+    // (QSTATUS.BUSY = 0); otherwise the register keeps its value and the write answers SLVERR.
+    assign cfg_refuse[q] = wr_this && (enable_q || qmgr_csr_sts_i[q].busy) &&
+                           ((wr_qoff == QOFF_SIZE) || (wr_qoff == QOFF_SQ_BASE_LO) ||
+                            (wr_qoff == QOFF_SQ_BASE_HI) || (wr_qoff == QOFF_CQ_BASE_LO) ||
+                            (wr_qoff == QOFF_CQ_BASE_HI));
+
     // Present value of the addressed register, for the byte-enable merge.
     always_comb begin : old_sel
       case (wr_qoff)
@@ -392,7 +413,7 @@ module hce_csr #(
         weight_q      <= '0;
         sq_tail_q     <= '0;
         cq_head_q     <= '0;
-      end else if (wr_this) begin
+      end else if (wr_this && !cfg_refuse[q]) begin
         case (wr_qoff)
           QOFF_SQ_BASE_LO: sq_base_q[31:SQ_BASE_ALIGN_LOG2] <= merged[31:SQ_BASE_ALIGN_LOG2];
           QOFF_SQ_BASE_HI: sq_base_q[63:32] <= merged;
@@ -423,7 +444,7 @@ module hce_csr #(
       end else begin
         restart_q    <= wr_this && (wr_qoff == QOFF_CTRL) && wr_ones[QCTRL_RESTART_BIT];
         sq_head_we_q <= wr_this && (wr_qoff == QOFF_SQ_HEAD) && !enable_q;
-        cq_reset_q   <= wr_this && (wr_qoff == QOFF_SIZE) && !enable_q;
+        cq_reset_q   <= wr_this && (wr_qoff == QOFF_SIZE) && !cfg_refuse[q];
       end
     end
 

@@ -5,4 +5,5 @@ rtl/disp/hce_disp_retire.sv
 rtl/disp/hce_disp_win.sv
 rtl/disp/hce_disp.sv
 rtl/disp/hce_beat_dsize.sv
+rtl/disp/hce_eng_bridge_rst.sv
 rtl/disp/hce_eng_bridge.sv

@@ -6,13 +6,18 @@
 // crossing carries 8 bytes per eclk cycle (3.2 GB/s at 400 MHz; a SHAKE256 core at its 28-cycle
 // target consumes 1.94 GB/s). Output beats and statuses share one FIFO so that the dispatcher
 // sees them in engine order: a status always follows its own output beats.
-// Latency: about 2 cycles of the writing clock plus 3 of the reading clock per FIFO.
-// Handshakes: valid/ready on every stream; each lane's abort is a pulse (hce_pulse_sync).
+// A reset of the eclk side alone ends every job in the crossing with ST_ABORTED
+// (hce_eng_bridge_rst); erst_ni is also asserted with the aclk reset (hce_top), so an aclk
+// reset empties the crossing and holds the engine in reset until the bus side is running.
+// Latency: about 2 cycles of the writing clock plus 3 of the reading clock per FIFO, and one
+// aclk cycle more on the returns. Handshakes: valid/ready on every stream; each lane's abort
+// is a pulse (hce_pulse_sync).
 
 `default_nettype none
 
 module hce_eng_bridge #(
     parameter int unsigned DataWidth = 128,  // bus stream bits, 64 or 128
+    parameter int unsigned CoreIndex = 0,  // core behind this bridge
     parameter int unsigned JobDepth  = 4,    // entries of the job header FIFO (power of two)
     parameter int unsigned DatDepth  = 8,    // entries of each lane data FIFO (power of two)
     parameter int unsigned RetDepth  = 8     // entries of the return FIFO (power of two)
@@ -43,7 +48,7 @@ module hce_eng_bridge #(
     output logic a_idle_o,  // engine idle, synchronized
     // eclk side, to the engine
     input wire logic eclk_i,
-    input wire logic erst_ni,
+    input wire logic erst_ni,  // eclk side and engine reset (with the aclk reset, see header)
     output logic e_job_valid_o,
     input wire logic e_job_ready_i,
     output hce_pkg::eng_job_t e_job_o,
@@ -75,14 +80,22 @@ module hce_eng_bridge #(
   // ---------------------------------------------------------------------------------------------
   // Job headers, aclk to eclk
   // ---------------------------------------------------------------------------------------------
+  logic       a_jfifo_valid;
+  logic       a_jfifo_ready;
+  logic [1:0] a_dsz_valid;
+  logic [1:0] a_dsz_ready;
+  logic [1:0] a_dsz_last;
+  logic [1:0] a_dfifo_valid;
+  logic [1:0] a_dfifo_ready;
+
   hce_fifo_async #(
       .Width($bits(eng_job_t)),
       .Depth(JobDepth)
   ) u_job_fifo (
       .wr_clk_i  (aclk_i),
       .wr_rst_ni (arst_ni),
-      .wr_valid_i(a_job_valid_i),
-      .wr_ready_o(a_job_ready_o),
+      .wr_valid_i(a_jfifo_valid),
+      .wr_ready_o(a_jfifo_ready),
       .wr_data_i (a_job_i),
       .rd_clk_i  (eclk_i),
       .rd_rst_ni (erst_ni),
@@ -95,8 +108,6 @@ module hce_eng_bridge #(
   // Lane message streams: downsize in aclk, then cross
   // ---------------------------------------------------------------------------------------------
   for (genvar lane = 0; lane < 2; lane++) begin : gen_lane
-    logic   dsz_valid;
-    logic   dsz_ready;
     ebeat_t dsz_beat;
 
     hce_beat_dsize #(
@@ -112,8 +123,8 @@ module hce_eng_bridge #(
         .in_poison_i (a_dat_poison_i[lane]),
         .in_status_i (a_dat_status_i[lane]),
         .lane_i      (lane[0]),
-        .out_valid_o (dsz_valid),
-        .out_ready_i (dsz_ready),
+        .out_valid_o (a_dsz_valid[lane]),
+        .out_ready_i (a_dsz_ready[lane]),
         .out_beat_o  (dsz_beat),
         .err_valid_o (a_rderr_valid_o[lane]),
         .err_ready_i (a_rderr_ready_i[lane]),
@@ -126,8 +137,8 @@ module hce_eng_bridge #(
     ) u_dat_fifo (
         .wr_clk_i  (aclk_i),
         .wr_rst_ni (arst_ni),
-        .wr_valid_i(dsz_valid),
-        .wr_ready_o(dsz_ready),
+        .wr_valid_i(a_dfifo_valid[lane]),
+        .wr_ready_o(a_dfifo_ready[lane]),
         .wr_data_i (dsz_beat),
         .rd_clk_i  (eclk_i),
         .rd_rst_ni (erst_ni),
@@ -135,6 +146,8 @@ module hce_eng_bridge #(
         .rd_ready_i(e_dat_ready_i[lane]),
         .rd_data_o (e_dat_o[lane])
     );
+
+    assign a_dsz_last[lane] = dsz_beat.last;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -180,11 +193,53 @@ module hce_eng_bridge #(
       .rd_data_o (a_ret_item)
   );
 
-  assign a_out_valid_o = a_ret_valid && !a_ret_item.is_sts;
-  assign a_sts_valid_o = a_ret_valid && a_ret_item.is_sts;
-  assign a_out_beat_o  = ebeat_t'(a_ret_item.payload[BeatW-1:0]);
-  assign a_sts_o       = eng_sts_t'(a_ret_item.payload[StsW-1:0]);
-  assign a_ret_ready   = a_ret_item.is_sts ? a_sts_ready_i : a_out_ready_i;
+  // ---------------------------------------------------------------------------------------------
+  // Recovery from a reset of the eclk side alone, and the return slice
+  // ---------------------------------------------------------------------------------------------
+  logic a_rst_busy;
+  logic a_ret_lane;  // lane of the return at the FIFO head
+
+  // The lane field's bit in each entry type: eng_sts_t ends {lane, status, out_bytes} and
+  // ebeat_t ends with lane.
+  localparam int unsigned StsLaneBit = $bits(status_e) + LEN_W;
+  localparam int unsigned BeatLaneBit = 0;
+
+  assign a_ret_lane = a_ret_item.is_sts ? a_ret_item.payload[StsLaneBit] :
+                                          a_ret_item.payload[BeatLaneBit];
+
+  hce_eng_bridge_rst #(
+      .CoreIndex(CoreIndex),
+      .IdDepth  (JobDepth),
+      .RetW     (RetW)
+  ) u_rst (
+      .aclk_i           (aclk_i),
+      .arst_ni          (arst_ni),
+      .eclk_i           (eclk_i),
+      .erst_ni          (erst_ni),
+      .a_job_valid_i    (a_job_valid_i),
+      .a_job_ready_o    (a_job_ready_o),
+      .a_job_lane_i     (a_job_i.lane),
+      .a_job_id_i       (a_job_i.id),
+      .a_jfifo_valid_o  (a_jfifo_valid),
+      .a_jfifo_ready_i  (a_jfifo_ready),
+      .a_dsz_valid_i    (a_dsz_valid),
+      .a_dsz_ready_o    (a_dsz_ready),
+      .a_dsz_last_i     (a_dsz_last),
+      .a_dfifo_valid_o  (a_dfifo_valid),
+      .a_dfifo_ready_i  (a_dfifo_ready),
+      .a_rfifo_valid_i  (a_ret_valid),
+      .a_rfifo_ready_o  (a_ret_ready),
+      .a_rfifo_is_sts_i (a_ret_item.is_sts),
+      .a_rfifo_lane_i   (a_ret_lane),
+      .a_rfifo_payload_i(a_ret_item.payload),
+      .a_out_valid_o    (a_out_valid_o),
+      .a_out_ready_i    (a_out_ready_i),
+      .a_out_beat_o     (a_out_beat_o),
+      .a_sts_valid_o    (a_sts_valid_o),
+      .a_sts_ready_i    (a_sts_ready_i),
+      .a_sts_o          (a_sts_o),
+      .a_busy_o         (a_rst_busy)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Control crossings
@@ -213,6 +268,8 @@ module hce_eng_bridge #(
     end
   end
 
+  logic a_eng_idle;
+
   hce_sync_2ff #(
       .Width     (1),
       .ResetValue(1'b0)
@@ -220,8 +277,10 @@ module hce_eng_bridge #(
       .clk_i (aclk_i),
       .rst_ni(arst_ni),
       .d_i   (e_idle_q),
-      .q_o   (a_idle_o)
+      .q_o   (a_eng_idle)
   );
+
+  assign a_idle_o = a_eng_idle && !a_rst_busy;
 
 endmodule
 

@@ -6,7 +6,10 @@
 // jobs, in submission order per queue; completions from the dispatcher become completion ring
 // records written through the completion writer, in arrival order; CQ_TAIL advances when the
 // writer reports the record written. Halt-or-continue per queue, RESTART, and the interrupt
-// status (IRQ_STATUS) with its outputs. Register storage for configuration sits in hce_csr.
+// status (IRQ_STATUS) with its outputs. A job is handed on only with a completion ring slot
+// reserved for it, so a completion never waits for software. An error strobe (a job's error
+// decided by the dispatcher, a descriptor error at dispatch, or an error completion) halts a
+// HALT_ON_ERR queue one cycle later. Register storage for configuration sits in hce_csr.
 // Latency: SQ_TAIL to descriptor read command 2 cycles; last descriptor beat to job valid 3
 // cycles; completion to record valid 2 cycles; IRQ_STATUS to the interrupt outputs 1 cycle.
 // Handshakes: valid/ready on every interface (valid held until ready, payload stable); the
@@ -54,6 +57,8 @@ module hce_qmgr #(
     input wire logic [15:0] cpl_tag_i,  // descriptor tag
     input wire logic [7:0] cpl_opcode_i,  // opcode
     input wire logic [31:0] cpl_detail_i,  // error detail
+    // Early error strobes: an engine or read error of a job of queue q decided in this cycle
+    input wire logic [NumQueues-1:0] err_strobe_i,  // per queue
     // Completion writer: records
     output logic cplw_valid_o,  // record valid
     input wire logic cplw_ready_i,  // accepted
@@ -130,6 +135,7 @@ module hce_qmgr #(
   status_e                                 cplw_done_status;
   logic    [NumQueues-1:0]                 q_idle;
   logic    [NumQueues-1:0]                 q_more;
+  logic    [NumQueues-1:0]                 err_strobe_q;  // registered error strobes
   logic    [NumQueues-1:0][    ADDR_W-1:0] q_fetch_addr;
   logic    [NumQueues-1:0][    ADDR_W-1:0] q_cq_addr;
   logic    [NumQueues-1:0][           7:0] q_weight;
@@ -193,6 +199,7 @@ module hce_qmgr #(
         .cpl_status_i      (cpl_status),
         .cplw_done_i       (q_cplw_done[q]),
         .cplw_done_status_i(cplw_done_status),
+        .err_strobe_i      (err_strobe_q[q]),
         .sts_o             (qmgr_csr_sts_o[q]),
         .more_o            (q_more[q]),
         .idle_o            (q_idle[q])
@@ -295,7 +302,6 @@ module hce_qmgr #(
       .cpl_tag_i         (cpl_tag_i),
       .cpl_opcode_i      (cpl_opcode_i),
       .cpl_detail_i      (cpl_detail_i),
-      .cq_full_i         (q_cq_full),
       .cq_phase_i        (q_cq_phase),
       .cq_addr_i         (q_cq_addr),
       .job_irq_i         (q_job_irq),
@@ -359,6 +365,41 @@ module hce_qmgr #(
 
   // Work behind the jobs handed on, for the dispatcher's pairing wait; registered, so that the
   // ring compares of every queue end here.
+  // ---------------------------------------------------------------------------------------------
+  // Error strobes, registered: the strobes of the dispatcher (engine and read errors), the
+  // descriptor error of a job taken by the dispatcher, and the error completion taken at the
+  // input. A strobe in cycle t sets HALTED at t + 2, so the queue's dispatch request is low
+  // from t + 2 on (the programming guide's bound: none handed on in or after that cycle).
+  // ---------------------------------------------------------------------------------------------
+  logic [NumQueues-1:0] err_strobe_d;
+
+  always_comb begin : err_strobe_next
+    err_strobe_d = err_strobe_i;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (job_o.id.queue == QUEUE_W'(q) && job_valid_o && job_ready_i && job_o.status != ST_OK)
+      begin
+        err_strobe_d[q] = 1'b1;
+      end
+      if (cpl_id_i.queue == QUEUE_W'(q) && cpl_valid_i && cpl_ready_o &&
+          cpl_status_i != ST_OK) begin
+        err_strobe_d[q] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : err_strobe_reg
+    if (!rst_ni) begin
+      err_strobe_q <= '0;
+    end else begin
+      err_strobe_q <= err_strobe_d;
+    end
+  end
+
+  // The full flags are read by the bound checker only: completions never wait for a slot.
+  logic unused_cq_full;
+
+  assign unused_cq_full = ^q_cq_full;
+
   logic more_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : more_reg

@@ -1,13 +1,13 @@
 // Abacus-HCE queue manager: completion path.
 //
 // Function: takes completions from the dispatcher (in any order, across and within queues),
-// assigns each the next free slot of its queue's completion ring, builds the 16-byte record
+// assigns each the next slot of its queue's completion ring, builds the 16-byte record
 // (tag, opcode, status, phase, queue, sq_index, out_bytes, detail) and hands it with the slot
 // address to the completion writer. Records leave in the order completions arrive. A FIFO of
 // records awaiting their write keeps the queue and the interrupt decision; when the writer
 // reports a record written, the queue's CQ_TAIL advances and its interrupt bits are set.
-// While a queue's completion ring is full its completion waits (cpl_ready_o low) until
-// software advances CQ_HEAD; completions behind it wait as well.
+// Every job reserved its slot when it was handed on (hce_qmgr_queue), so a completion never
+// waits for software to consume records: a full completion ring stops only its own queue.
 // Latency: cpl_valid_i to cplw_valid_o 2 cycles (input slice, then the slot stage with the
 // slot address computed per queue from registers, into the output register).
 // Handshakes: cpl and cplw valid/ready (valid held until ready); the writer's done is always
@@ -33,7 +33,6 @@ module hce_qmgr_cpl #(
     input wire logic [7:0] cpl_opcode_i,  // opcode
     input wire logic [31:0] cpl_detail_i,  // detail
     // Per-queue completion ring state
-    input wire logic [NumQueues-1:0] cq_full_i,  // ring full
     input wire logic [NumQueues-1:0] cq_phase_i,  // its phase
     input wire logic [NumQueues-1:0][hce_pkg::ADDR_W-1:0] cq_addr_i,  // next slot's address
     input wire logic [NumQueues-1:0][JobWindow-1:0] job_irq_i,  // FLAG_IRQ
@@ -116,11 +115,10 @@ module hce_qmgr_cpl #(
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Slot stage: the completion takes its queue's next ring slot unless the ring is full
+  // Slot stage: the completion takes its queue's next ring slot (reserved at dispatch)
   // ---------------------------------------------------------------------------------------------
   logic              s1_q_ok;  // queue index in range
   logic [QIDX_W-1:0] s1_q;
-  logic              s1_full;
   logic              s1_phase;
   logic [ADDR_W-1:0] s1_addr;
   logic              s1_flag_irq;
@@ -136,13 +134,11 @@ module hce_qmgr_cpl #(
   // The slot address of every queue, cq_base + 16 * cq_alloc, comes from registers
   // (hce_qmgr_ring_addr): the queue select only picks a finished address.
   always_comb begin : slot_sel
-    s1_full     = 1'b0;
     s1_phase    = 1'b0;
     s1_addr     = '0;
     s1_flag_irq = 1'b0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       if (s1_q == QIDX_W'(q)) begin
-        s1_full     = cq_full_i[q];
         s1_phase    = cq_phase_i[q];
         s1_addr     = cq_addr_i[q];
         s1_flag_irq = job_irq_i[q][s1_cpl.id.sq_index[JOB_W-1:0]];
@@ -151,7 +147,7 @@ module hce_qmgr_cpl #(
   end
 
   // A completion naming a queue that does not exist is dropped (the checker flags it).
-  assign s1_fire  = s1_valid && s1_q_ok && !s1_full && out_free && pend_wr_ready;
+  assign s1_fire  = s1_valid && s1_q_ok && out_free && pend_wr_ready;
   assign s1_ready = s1_fire || (s1_valid && !s1_q_ok);
 
   always_comb begin : accept_out

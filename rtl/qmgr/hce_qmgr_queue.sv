@@ -1,15 +1,16 @@
 // Abacus-HCE queue manager: state of one submission and completion ring pair.
 //
 // Function: holds the ring pointers of one queue (SQ_HEAD, fetch pointer, CQ allocation
-// pointer, CQ_TAIL, phase), the prefetch slot flags, the window of jobs handed to the
-// dispatcher and not yet completed, the halt state and the last error status. It offers a
-// registered fetch count (descriptors that may be read as one contiguous command), a dispatch
-// request when the descriptor at SQ_HEAD is buffered, and the completion ring slot to use.
+// pointer, completion reservation pointer, CQ_TAIL, phase), the prefetch slot flags, the window
+// of jobs handed to the dispatcher and not yet completed, the halt state and the last error
+// status. It offers a registered fetch count (descriptors that may be read as one contiguous
+// command), a dispatch request when the descriptor at SQ_HEAD is buffered and a completion
+// ring slot is free to reserve, and the completion ring slot to use.
 // Software loads SQ_HEAD, and restarts the completion ring, only while the queue is disabled.
 // Latency: every input event updates the state at the next clock edge; fetch_cnt_o is
 // registered from the state one cycle old and reads 0 in the cycle after a fetch issue.
 // Handshakes: none; the caller pulses fetch_issue_i only while fetch_cnt_o != 0 and
-// fetch_ok_o, disp_issue_i only while disp_req_o, cpl_accept_i only while !cq_full_o.
+// fetch_ok_o, disp_issue_i only while disp_req_o; cpl_accept_i always finds a reserved slot.
 
 `default_nettype none
 
@@ -53,6 +54,7 @@ module hce_qmgr_queue #(
     input wire hce_pkg::status_e cpl_status_i,  // job status
     input wire logic cplw_done_i,  // record written
     input wire hce_pkg::status_e cplw_done_status_i,  // write status
+    input wire logic err_strobe_i,  // early error strobe of a job of this queue
     // Register read-back
     output hce_csr_pkg::qmgr_queue_sts_t sts_o,  // QSTATUS etc.
     output logic more_o,  // submitted, not yet handed on (enabled, not halted)
@@ -109,6 +111,8 @@ module hce_qmgr_queue #(
   logic [        IDX_W-1:0]      cq_alloc_q;  // next completion slot to hand out
   logic [        IDX_W-1:0]      cq_tail_q;  // CQ_TAIL: next slot to be written
   logic                          cq_phase_q;  // phase bit of cq_alloc_q
+  logic [        IDX_W-1:0]      cq_resv_q;  // next completion slot to reserve at dispatch
+  logic                          cq_noroom_q;  // every slot up to CQ_HEAD written or reserved
   logic [     STATUS_W-1:0]      last_err_q;  // QSTATUS.LAST_ERR
   logic [     STATUS_W-1:0]      last_err_d;
   logic                          last_err_en;
@@ -263,7 +267,7 @@ module hce_qmgr_queue #(
     if (cmd_i.restart) begin
       halted_d = 1'b0;
     end
-    if ((cpl_err || done_err) && cfg_i.halt_on_err) begin
+    if ((cpl_err || done_err || err_strobe_i) && cfg_i.halt_on_err) begin
       halted_d = 1'b1;
     end
     last_err_en = cpl_err || done_err;
@@ -374,6 +378,46 @@ module hce_qmgr_queue #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Completion slot reservation. Each descriptor handed on reserves the slot after the last
+  // reserved one, so slots written and not consumed plus slots reserved are
+  // (cq_resv - CQ_HEAD) mod size, and nothing is handed on while that is size - 1. The flag is
+  // registered: both candidates (no dispatch, one dispatch in this cycle) are computed from
+  // registers in parallel and the dispatch selects one, so the arbiter sees a flop. CQ_HEAD
+  // moves only forward (software consumes), so the cycle-old CQ_HEAD in the flag is safe.
+  // A ring of one entry (CQ_LOG2 = 0) never has room: both candidates compare 0 with 0.
+  // ---------------------------------------------------------------------------------------------
+  logic [IDX_W-1:0] cq_resv_m;  // reservation pointer inside the ring
+  logic [IDX_W-1:0] cq_resv_inc;  // the slot after it
+  logic [IDX_W-1:0] cq_resv_inc2;  // the slot after that
+  logic [IDX_W-1:0] cq_head_m;  // CQ_HEAD inside the ring
+  logic [IDX_W-1:0] cq_resv_d;
+  logic             cq_resv_en;
+  logic             cq_noroom_d;
+
+  assign cq_resv_m    = cq_resv_q & cq_mask;
+  assign cq_resv_inc  = (cq_resv_m + IDX_W'(1)) & cq_mask;
+  assign cq_resv_inc2 = (cq_resv_m + IDX_W'(2)) & cq_mask;
+  assign cq_head_m    = cfg_i.cq_head & cq_mask;
+
+  always_comb begin : cq_resv_next
+    cq_resv_en  = disp_issue_i || cq_reset;
+    cq_resv_d   = cq_reset ? '0 : cq_resv_inc;
+    cq_noroom_d = disp_issue_i ? (cq_resv_inc2 == cq_head_m) : (cq_resv_inc == cq_head_m);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cq_resv_regs
+    if (!rst_ni) begin
+      cq_resv_q   <= '0;
+      cq_noroom_q <= 1'b1;
+    end else begin
+      if (cq_resv_en) begin
+        cq_resv_q <= cq_resv_d;
+      end
+      cq_noroom_q <= cq_noroom_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : err_regs
     if (!rst_ni) begin
       halted_q   <= 1'b0;
@@ -394,9 +438,9 @@ module hce_qmgr_queue #(
   assign fetch_ok_o = !q_stop && !drain_q && glb_enable_i;
   assign land_slot_o = land_slot_q;
   assign land_discard_o = q_stop || drain_q;
-  assign disp_req_o = slot_ready_q[head_slot_q] && !q_stop && (job_cnt_q < job_lim);
+  assign disp_req_o = slot_ready_q[head_slot_q] && !q_stop && (job_cnt_q < job_lim) && !cq_noroom_q;
   assign disp_idx_o = sq_head_m;
-  assign more_o = !q_stop && glb_enable_i && (sq_tail_m != sq_head_m);
+  assign more_o = !q_stop && glb_enable_i && !cq_noroom_q && (sq_tail_m != sq_head_m);
   assign disp_slot_o = head_slot_q;
   assign disp_sts_o = slot_sts_q[head_slot_q];
   assign cq_full_o = cq_alloc_inc == (cfg_i.cq_head & cq_mask);
@@ -405,7 +449,7 @@ module hce_qmgr_queue #(
   assign job_irq_o = job_irq_q;
 
   assign q_busy = (sq_fetch_q != sq_head_m) || (cmd_out_q != '0) || (job_cnt_q != '0) ||
-                  (cq_alloc_m != (cq_tail_q & cq_mask)) || (slot_ready_q != '0);
+                  (cq_resv_m != (cq_tail_q & cq_mask)) || (slot_ready_q != '0);
 
   assign sts_o.sq_head = sq_head_q;
   assign sts_o.cq_tail = cq_tail_q;

@@ -142,6 +142,18 @@ module hce_top #(
       .rst_no(e_rst_n)
   );
 
+  // Engines and the eclk side of their bridges are reset by either domain's reset: an aclk
+  // reset alone empties every crossing and holds the engines in reset until the bus side runs
+  // (asserted with the aclk reset, released two eclk edges after both are released).
+  logic                 eng_rst_n;
+  logic [NumQueues-1:0] q_err_strobe;  // early error strobes to the queue manager, per queue
+
+  hce_rst_sync u_eng_rst_sync (
+      .clk_i (eclk_i),
+      .rst_ni(a_rst_n && e_rst_n),
+      .rst_no(eng_rst_n)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // CSR block
   // ---------------------------------------------------------------------------------------------
@@ -373,6 +385,7 @@ module hce_top #(
       .cpl_tag_i         (cpl_tag),
       .cpl_opcode_i      (cpl_opcode),
       .cpl_detail_i      (cpl_detail),
+      .err_strobe_i      (q_err_strobe),
       .cplw_valid_o      (cplw_valid),
       .cplw_ready_i      (cplw_ready),
       .cplw_addr_o       (cplw_addr),
@@ -552,6 +565,7 @@ module hce_top #(
 
     hce_eng_bridge #(
         .DataWidth(DataWidth),
+        .CoreIndex(c),
         .JobDepth (BridgeJobDepth),
         .DatDepth (BridgeDatDepth),
         .RetDepth (BridgeRetDepth)
@@ -580,7 +594,7 @@ module hce_top #(
         .a_abort_i       (br_abort[c]),
         .a_idle_o        (br_idle[c]),
         .eclk_i          (eclk_i),
-        .erst_ni         (e_rst_n),
+        .erst_ni         (eng_rst_n),
         .e_job_valid_o   (e_job_valid),
         .e_job_ready_i   (e_job_ready),
         .e_job_o         (e_job),
@@ -601,7 +615,7 @@ module hce_top #(
         .CoreIndex(c)
     ) u_engine (
         .clk_i           (eclk_i),
-        .rst_ni          (e_rst_n),
+        .rst_ni          (eng_rst_n),
         .job_valid_i     (e_job_valid),
         .job_ready_o     (e_job_ready),
         .job_i           (e_job),
@@ -659,6 +673,24 @@ module hce_top #(
   logic unused_key_port;
 
   assign unused_key_port = ^{key_valid_i, key_slot_i, key_data_i, key_len_i, key_policy_i};
+
+  // ---------------------------------------------------------------------------------------------
+  // Early error strobes to the queue manager: an engine status taken by a core's retire path
+  // whose status, or whose stream's read error, is not ST_OK decides an error completion of
+  // that job's queue in this cycle (programming guide, "Halt or continue").
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : err_strobe_map
+    q_err_strobe = '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (br_sts_valid[c] && br_sts_ready[c] && (br_sts[c].id.queue == QUEUE_W'(q)) &&
+            ((br_sts[c].status != ST_OK) ||
+             (br_rderr_status[c][br_sts[c].lane] != ST_OK))) begin
+          q_err_strobe[q] = 1'b1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Block status
