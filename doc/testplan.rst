@@ -144,6 +144,16 @@ fill, queues continue
 SLVERR and DECERR on a completion-record write  HceRecordErrorsTest             in suite
 aclk reset alone under traffic                  HceAclkResetAloneTest           in suite
 eclk reset alone under traffic                  HceEclkResetAloneTest           in suite
+Undrained completion ring on one queue while    HceIsoCqStallTest               in suite
+the others complete (slot reservation)
+Completion ring at its reset size (one entry)   HceIsoCqSize1Test               in suite
+SIZE and ring base writes refused with SLVERR   HceIsoCfgRefusedTest            in suite
+while enabled or busy
+Halt bound of HALT_ON_ERR for a check failure,  HceHaltBoundTest                expected
+a source read error and a descriptor read                                       failure
+error
+One record per descriptor over many passes of   HceIsoRingLongTest              in suite
+small rings under random memory timing
 MAC jobs without a key store: every HMAC and    HceMacTest                      in suite
 KMAC mode ends with ST_KEY_EMPTY, no output
 64-byte SHA-256 latency (limit 320 aclk)        HceLatencyTest                  in suite

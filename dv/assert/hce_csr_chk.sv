@@ -2,7 +2,8 @@
 //
 // Function: AXI4-Lite subordinate rules on hce_csr's port: valid/ready rules on all five
 // channels (through hce_hs_chk), a response only for an accepted request (B after both AW and
-// W, R after AR), at most one transaction outstanding per direction, OKAY responses, ready
+// W, R after AR), at most one transaction outstanding per direction, OKAY read responses and
+// OKAY or SLVERR (a refused ring SIZE or base write) write responses, ready
 // outputs known, a bounded time from request to response (no deadlock whatever the order of AW
 // and W), one-cycle command pulses, one-hot across queues and one command per write, and every
 // SQ_TAIL doorbell in the queue configuration by the time its B response is valid.
@@ -41,6 +42,7 @@ module hce_csr_chk #(
     input wire logic                                        abort_i
 );
 
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   // Armed at a clock edge inside the first reset: the simulator's random initial values can
@@ -116,8 +118,9 @@ module hce_csr_chk #(
   ))
   else $error("AXI4-Lite ready or response valid unknown");
   a_bresp_okay :
-  assert property (@(posedge clk_i) disable iff (chk_off) bvalid_i |-> bresp_i == RESP_OKAY)
-  else $error("BRESP not OKAY");
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      bvalid_i |-> bresp_i == RESP_OKAY || bresp_i == RESP_SLVERR)
+  else $error("BRESP neither OKAY nor SLVERR");
   a_rresp_okay :
   assert property (@(posedge clk_i) disable iff (chk_off) rvalid_i |-> rresp_i == RESP_OKAY)
   else $error("RRESP not OKAY");

@@ -84,3 +84,28 @@ bind hce_eng_bridge hce_disp_bridge_chk u_hce_disp_bridge_chk (
     .e_sts_i         (e_sts_i),
     .e_abort_i       (e_abort_o)
 );
+
+// The engine bridge's recovery from an engine reset alone.
+bind hce_eng_bridge_rst hce_eng_bridge_rst_chk #(
+    .IdDepth(IdDepth),
+    .CntW   (CntW)
+) u_hce_eng_bridge_rst_chk (
+    .clk_i        (aclk_i),
+    .rst_ni       (arst_ni),
+    .hold_i       (a_hold),
+    .lost_i       (a_lost),
+    .jfifo_valid_i(a_jfifo_valid_o),
+    .jfifo_ready_i(a_jfifo_ready_i),
+    .dfifo_valid_i(a_dfifo_valid_o),
+    .dfifo_ready_i(a_dfifo_ready_i),
+    .rfifo_valid_i(a_rfifo_valid_i),
+    .rfifo_ready_i(a_rfifo_ready_o),
+    .nosts_i      (nosts_q),
+    .fab_i        (fab_q),
+    .swallow_i    (swallow_q),
+    .drop_i       (drop_q),
+    .fab_take_i   (fab_take),
+    .id_valid_i   (id_valid),
+    .beat_drop_i  (beat_drop),
+    .busy_i       (a_busy_o)
+);

@@ -92,6 +92,9 @@ class HceIsoCfgRefusedTest(HceBaseTest):
                               f"{len(long_jobs)} long jobs submitted: the busy case did not run")
         await env.csr.qwrite(0, HceRegs.QCTRL, HceRegs.qctrl_value(True))
         await drv.wait_all()
+        # The aborted records set IRQ_STATUS; it is checked and cleared before queue 0 is set
+        # up again (the model forgets the queue's interrupt state with its rings).
+        await drv.check_and_clear_irqs()
 
         # 3. Disabled and idle: the SIZE write takes effect.
         await env.csr.qwrite(0, HceRegs.QCTRL, 0)

@@ -56,9 +56,11 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("iso_ring", ("datacenter_rot", "secure_boot")),
           ("basic", ("datacenter_rot", "secure_boot"))]
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
-XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "
-         "handshake checker (a_valid_held) fires in the eclk domain, valid dropped before ready"
-         for group in ("aclk_reset",) for config in CONFIGS}
+XFAIL = {(group, config): "halt bound: after a source read error more descriptors of the "
+         "halting queue complete after the failing one than the programming guide's "
+         "2 x NumCores + 6 (10 on Secure-boot, seed 1): the dispatcher window, the queue "
+         "manager's pipeline and two jobs per engine lane hold more than the bound counts"
+         for group in ("halt",) for config in ("secure_boot",)}
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

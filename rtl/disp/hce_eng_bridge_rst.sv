@@ -149,9 +149,12 @@ module hce_eng_bridge_rst #(
   logic                 job_swallow;
 
   // Headers: a lost job's header is accepted and dropped; others wait while the level is high.
+  // Towards the crossing FIFOs, valid is offered only with the FIFO's ready (which never
+  // depends on valid): a word is never left offered and stalled when the level rises, so none
+  // has to be withdrawn, and a word is written only in a cycle this unit counts it.
   assign job_swallow     = swallow_q[a_job_lane_i] != '0;
   assign a_job_ready_o   = job_swallow || (a_jfifo_ready_i && !a_hold);
-  assign a_jfifo_valid_o = a_job_valid_i && !job_swallow && !a_hold;
+  assign a_jfifo_valid_o = a_job_valid_i && !job_swallow && !a_hold && a_jfifo_ready_i;
 
   for (genvar l = 0; l < 2; l++) begin : gen_lane
     logic dropping;
@@ -163,7 +166,7 @@ module hce_eng_bridge_rst #(
     // Beats of lost streams are taken and dropped; others wait while the level is high.
     assign dropping           = drop_q[l] != '0;
     assign a_dsz_ready_o[l]   = dropping || (a_dfifo_ready_i[l] && !a_hold);
-    assign a_dfifo_valid_o[l] = a_dsz_valid_i[l] && !dropping && !a_hold;
+    assign a_dfifo_valid_o[l] = a_dsz_valid_i[l] && !dropping && !a_hold && a_dfifo_ready_i[l];
     assign beat_push[l]       = a_dfifo_valid_o[l] && a_dfifo_ready_i[l];
     assign beat_drop[l]       = a_dsz_valid_i[l] && dropping;
     assign strm_start[l]      = beat_push[l] && !strm_open_q[l];

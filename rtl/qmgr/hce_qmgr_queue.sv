@@ -448,7 +448,10 @@ module hce_qmgr_queue #(
   assign cq_phase_o = cq_phase_q;
   assign job_irq_o = job_irq_q;
 
-  assign q_busy = (sq_fetch_q != sq_head_m) || (cmd_out_q != '0) || (job_cnt_q != '0) ||
+  // Both submission pointers are compared inside the present ring: right after a SIZE write
+  // the stored pointers may lie outside it for a cycle (the fetch pointer follows SQ_HEAD one
+  // cycle later), and that cycle is the one in which the completion ring reset is checked.
+  assign q_busy = ((sq_fetch_q & sq_mask) != sq_head_m) || (cmd_out_q != '0) || (job_cnt_q != '0) ||
                   (cq_resv_m != (cq_tail_q & cq_mask)) || (slot_ready_q != '0);
 
   assign sts_o.sq_head = sq_head_q;
