@@ -142,17 +142,22 @@ module hce_top #(
       .rst_no(e_rst_n)
   );
 
-  // Engines and the eclk side of their bridges are reset by either domain's reset: an aclk
-  // reset alone empties every crossing and holds the engines in reset until the bus side runs
-  // (asserted with the aclk reset, released two eclk edges after both are released).
+  // Engines and the eclk side of their bridges are reset by either domain's reset: the aclk
+  // reset port has its own synchronizer in eclk, ANDed with the eclk reset. An aclk reset alone
+  // therefore empties every crossing and holds the engines in reset until the bus side runs
+  // (asserted with either port, released in eclk after both are released). Both inputs of
+  // the AND are eclk flops released on eclk edges, so the release cannot glitch.
+  logic                 e_arst_n;  // aclk reset port, synchronized to eclk
   logic                 eng_rst_n;
   logic [NumQueues-1:0] q_err_strobe;  // early error strobes to the queue manager, per queue
 
-  hce_rst_sync u_eng_rst_sync (
+  hce_rst_sync u_eng_arst_sync (
       .clk_i (eclk_i),
-      .rst_ni(a_rst_n && e_rst_n),
-      .rst_no(eng_rst_n)
+      .rst_ni(arst_ni),
+      .rst_no(e_arst_n)
   );
+
+  assign eng_rst_n = e_rst_n && e_arst_n;
 
   // ---------------------------------------------------------------------------------------------
   // CSR block

@@ -75,9 +75,10 @@ set_input_delay [expr {$eclk_period * $io_pct}] -clock eclk [get_ports erst_ni]
 set_false_path -from $reset_ports
 
 # ------------------------------------------------------------------------------------------------
-# Reset tree. Each synchronized reset (the second flop of hce_rst_sync, u_arst_sync and
-# u_erst_sync) drives the asynchronous reset pin of every flop of its domain, thousands of pins
-# through one cell. The layout flow buffers that tree (placement and its timing repair); this
+# Reset tree. Each synchronized reset (the second flop of hce_rst_sync: u_arst_sync, u_erst_sync,
+# and u_eng_arst_sync, the aclk reset in eclk, whose AND with u_erst_sync's output resets the
+# engines and the eclk side of their bridges) drives the asynchronous reset pin of every flop it
+# resets, thousands of pins through one cell. The layout flow buffers that tree (placement and its timing repair); this
 # file is used there unchanged and recovery and removal are checked on every reset pin. Before
 # placement the unbuffered tree fails recovery by construction, so the synthesis timing
 # (syn/top/sta.tcl) reports recovery and removal apart and reads setup and hold on data pins.
