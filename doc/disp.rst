@@ -264,9 +264,10 @@ engine end with a status after a reset of the engine domain alone, and that no j
 before a reset of the bus domain alone write memory after it.
 
 * Reset wiring (``hce_top``): the engines and the eclk side of their bridges take
-  ``eng_rst_n``, an ``hce_rst_sync`` in eclk whose asynchronous input is the AND of the two
-  synchronized domain resets. An aclk reset alone therefore resets the engines too (asserted
-  with it, released two eclk edges after both resets are released), and both sides of every
+  ``eng_rst_n``, the AND of the synchronized eclk reset and ``u_eng_arst_sync`` (an
+  ``hce_rst_sync`` in eclk of the aclk reset port); both are eclk flops released on eclk
+  edges. An aclk reset alone therefore resets the engines too (asserted with it, released two
+  eclk edges after the port is released), and both sides of every
   crossing FIFO run the clear sequence of ``hce_fifo_async``: nothing of a job from before the
   reset can reach the bus side after it, and no engine waits for the rest of a stream the
   bus side has forgotten.
@@ -287,6 +288,18 @@ before a reset of the bus domain alone write memory after it.
   most one aclk cycle apart, so the lost set is exactly the set the FIFOs clear. Returns pass
   a register slice (one aclk cycle), so a return already offered to the retire path is never
   withdrawn by a FIFO clear. The bridge's idle output is low while a recovery is in progress.
+
+Checker: ``hce_eng_bridge_rst_chk`` (bound to every ``hce_eng_bridge_rst`` by
+``dv/assert/hce_disp_bind.sv``): nothing crosses while the level is held, the per-lane counts
+within a lane's jobs, no job counted after the reset edge, a made status only with a job
+identity, beats dropped only for lost streams, busy while a recovery is left.
+
+Run: ``grp_eclk_reset`` and ``grp_aclk_reset`` (``HceEclkResetAloneTest``: every descriptor
+submitted gets exactly one record, ST_ABORTED or ST_OK with the right output, STATUS shows
+idle, then a clean round without another reset; ``HceAclkResetAloneTest``) on seeds 1, 2 and 3
+in both configurations, with every checker bound. Not run: synthesis of this version, a
+reset during the zero fill of an open output (not aimed at; the tests reset at a random
+point of random traffic).
 
 Not built: the ``detail`` word ERESET with the core (needs the RAS detail field) and
 RAS_CAUSE.ERESET.

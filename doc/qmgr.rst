@@ -275,20 +275,22 @@ Verification status
 -------------------
 
 Completion slot reservation, error strobes and the one-record checker (this version): run at
-the top level in both configurations, seed 1 unless said otherwise, with every checker of
-``dv/assert/all.f`` bound (``hce_qmgr_once_chk`` and the reservation properties included):
-``HceIsoCqStallTest`` (an undrained completion ring of 3 usable slots on queue 0 stops at
-exactly 3 records and 3 descriptors handed on while every other queue completes, twice),
-``HceIsoCqSize1Test`` (a one-entry completion ring hands on nothing; set up again by a SIZE
-write it completes), ``HceIsoCfgRefusedTest`` (SIZE and base writes refused with SLVERR while
-enabled, and while disabled and busy), ``HceHaltBoundTest`` (descriptors completing after the
-failing one: check failure 4 / 0, source read error 10 / 12, descriptor read error 0 / 0 on
-Secure-boot / Datacenter-RoT, against the programming guide's 8 / 14: the read-error round
-fails the bound on Secure-boot and is an expected failure there), ``HceIsoRingLongTest``
-(500 descriptors on Secure-boot and 480 on Datacenter-RoT over rings of 4 entries, every one
-with exactly one record), the single-domain reset tests (``grp_aclk_reset``,
-``grp_eclk_reset``) and the groups ``basic`` and ``control``. The other groups of ``make
-test`` were not rerun on this version, and this version was not synthesized.
+the top level with every checker of ``dv/assert/all.f`` bound (``hce_qmgr_once_chk`` and the
+reservation properties included). Seed 1, both configurations: ``HceIsoCqStallTest`` (an
+undrained completion ring of 3 usable slots on queue 0 stops at exactly 3 records and 3
+descriptors handed on while every other queue completes, twice), ``HceIsoCqSize1Test`` (a
+one-entry completion ring hands on nothing; set up again by a SIZE write it completes),
+``HceIsoCfgRefusedTest`` (SIZE and base writes refused with SLVERR while enabled, and while
+disabled and busy), ``HceIsoRingLongTest`` (500 descriptors on Secure-boot and 480 on
+Datacenter-RoT over rings of 4 entries, every one with exactly one record), and the groups
+``basic`` and ``control`` (on an earlier step of this version). Seeds 1, 2 and 3, both
+configurations: the single-domain reset groups ``grp_aclk_reset`` and ``grp_eclk_reset``.
+``HceHaltBoundTest`` (descriptors of the halting queue completing after the failing one, with
+the programming guide's bound 2 x NumCores + 6): Datacenter-RoT seeds 1 to 3, check failure
+0, source read error 12, 10, 10, descriptor read error 0, bound 14, passed; Secure-boot seed 1,
+check failure 4, source read error 10, descriptor read error 0, bound 8: the read-error round
+fails and the group is an expected failure there. The other groups of ``make test`` were not
+rerun on this version, and this version was not synthesized.
 
 On the landed version, with every checker of ``dv/assert/all.f`` bound: every top-level group
 of ``make test`` in both configurations on seeds 1, 2 and 3 (the expected failures are the
