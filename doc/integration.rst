@@ -28,8 +28,9 @@ AXI4 manager (``m_axi_*``)
 
 AXI4-Lite subordinate (``s_axil_*``)
   32-bit data, 12-bit address, ``awprot``/``arprot`` accepted and ignored, ``wstrb`` honoured
-  per byte, one write and one read outstanding. Responses are always OKAY; unmapped addresses
-  read as zero.
+  per byte, one write and one read outstanding. Responses are OKAY, except a write of a
+  queue's SIZE or ring base while the queue is enabled or busy, which is refused with SLVERR
+  (programming guide, "Setting a queue up again"); unmapped addresses read as zero.
 
 Key port (``key_*``)
   ``key_valid_i``, ``key_ready_o``, ``key_slot_i`` (4 bits), ``key_data_i`` (512 bits, key byte
