@@ -8,7 +8,9 @@ come back in random order of time), and descriptors submitted one to three at a 
 bound checker hce_qmgr_once_chk asserts one record per (queue, sq_index) per pass at the queue
 manager, and the driver checks each record's slot, phase and sq_index against the queue
 model. HCE_RING_JOBS sets the descriptors per queue (default 250 on Secure-boot, 60 per queue
-on Datacenter-RoT); the report line gives the descriptors, passes and cycles run.
+on Datacenter-RoT); the report line gives the descriptors, passes and cycles run. A run of
+2,000 descriptors on Secure-boot took about 300 s; the simulation's wall-clock limit of 600 s
+(dv/hce_sim.py) ends a longer one, which then fails.
 """
 
 import os
