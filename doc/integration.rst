@@ -13,8 +13,10 @@ Clocks and resets
   ``aclk_i`` bus clock (500 MHz in the reference flow), ``arst_ni`` its active-low
   asynchronous reset; ``eclk_i`` engine clock (400 MHz), ``erst_ni`` its active-low asynchronous
   reset. Each reset is synchronized inside the block (asynchronous assertion, synchronous
-  deassertion); they may be asserted and released in any order, but a job in flight is lost
-  when either is asserted, so reset both together except in a test of recovery.
+  deassertion); they may be asserted and released in any order. Either may be asserted alone
+  under traffic (programming guide, "Reset of one domain alone"): after an engine reset alone
+  every job that was in an engine ends with ``ST_ABORTED`` and the queues go on; an aclk reset
+  alone also resets the engines and forgets every ring, as a block reset does.
 
 AXI4 manager (``m_axi_*``)
   All five channels with their full signal sets: AW (``awid`` 6 bits, ``awaddr`` 64, ``awlen``
@@ -30,9 +32,10 @@ AXI4-Lite subordinate (``s_axil_*``)
   registers need privileged, secure accesses (AxPROT[0] = 1, AxPROT[1] = 0), configuration
   writes likewise, interrupt register writes privileged ones; doorbells and other reads take
   any AxPROT (:doc:`periphery`, "Access rules"). An unmapped or reserved address, a write to a
-  read-only register, a refused AxPROT and a write refused by CFG_LOCK answer SLVERR, write
-  nothing and read 0; DECERR is never returned. The software that configures the block must
-  therefore issue privileged, secure accesses.
+  read-only register, a refused AxPROT, a write refused by CFG_LOCK and a write of a queue's
+  SIZE or ring base while the queue is enabled or busy (programming guide, "Setting a queue up
+  again") answer SLVERR, write nothing and read 0; DECERR is never returned. The software that
+  configures the block must therefore issue privileged, secure accesses.
 
 Key port (``key_*``)
   ``key_valid_i``, ``key_ready_o``, ``key_op_i`` (2 bits, ``key_op_e``: 0 LOAD, 1 LOAD_LOCK,

@@ -6,7 +6,8 @@
 // 15 and write IDs 0x20 + slot, one burst per ID in flight, no more bursts in flight than the
 // configuration allows, W beats only after their AW, WLAST on the last beat, and responses
 // only for bursts in flight. AXI4-Lite subordinate: handshakes, B only for an accepted address
-// and data, R only for an accepted address, OKAY responses. Key port handshake. Interrupts
+// and data, R only for an accepted address, OKAY read responses and OKAY or SLVERR (a refused
+// ring configuration write) write responses. Key port handshake. Interrupts
 // and every ready output known out of reset. Input-only.
 // Latency and handshakes: none.
 
@@ -501,7 +502,7 @@ module hce_top_port_chk #(
   else $error("checker: more AW bursts ahead of their data than it tracks");
 
   // -----------------------------------------------------------------------------------------
-  // AXI4-Lite: responses only for accepted requests, always OKAY
+  // AXI4-Lite: responses only for accepted requests; OKAY, or SLVERR for a write
   // -----------------------------------------------------------------------------------------
   logic [CntW-1:0] lite_aw_cnt_q;
   logic [CntW-1:0] lite_w_cnt_q;

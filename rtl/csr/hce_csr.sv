@@ -6,7 +6,8 @@
 // a SIZE write, IRQ_STATUS write-1-to-clear, IRQ_TEST) and returns the queue manager's state on
 // reads. Capability registers are constants from the parameters. An access that is unmapped,
 // writes a read-only register, fails its AxPROT rule (hce_csr_rule) or is refused by CFG_LOCK
-// answers SLVERR, writes nothing and reads 0. The key range is hce_csr_key's.
+// answers SLVERR, writes nothing and reads 0, and so does a write of a ring's SIZE or base
+// while the queue is enabled or busy. The key range is hce_csr_key's.
 // Latency: a write is performed in the cycle of the later of its AW and W handshakes; the
 // register and B valid follow at the next edge, the command pulses one cycle later. R is valid
 // 2 cycles after the AR handshake. Handshakes: AW and W are accepted independently, in either
@@ -295,6 +296,12 @@ module hce_csr #(
   assign s_axil_bvalid_o = b_valid_q;
   assign s_axil_bresp_o = b_resp_q;
 
+  // A refused ring configuration write (see the queue registers) answers SLVERR.
+  logic [NumQueues-1:0] cfg_refuse;  // per queue: this write is a refused SIZE or base write
+  logic                 wr_cfg_refused;
+
+  assign wr_cfg_refused = cfg_refuse != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : wr_ctrl_regs
     if (!rst_ni) begin
       aw_held_q <= 1'b0;
@@ -394,7 +401,8 @@ module hce_csr #(
       cfg_lock_q <= '0;
     end else begin
       if (wr_fire) begin
-        b_resp_q <= (wr_rule_decode || wr_rule_prot || wr_locked) ? RESP_SLVERR : RESP_OKAY;
+        b_resp_q <= (wr_rule_decode || wr_rule_prot || wr_locked || wr_cfg_refused) ? RESP_SLVERR :
+                    RESP_OKAY;
       end
       // CFG_LOCK: write 1 to set; cleared only by the bus-domain reset.
       if (wr_glb && (wr_addr[9:2] == ADDR_CFG_LOCK[9:2])) begin
@@ -481,6 +489,13 @@ module hce_csr #(
                                 ((merged[QCTRL_HALT_BIT] != halt_on_err_q) ||
                                  (merged[QCTRL_WEIGHT_LSB+:8] != weight_q));
 
+    // SIZE and the ring bases are written only while the queue is disabled and idle
+    // (QSTATUS.BUSY = 0); otherwise the register keeps its value and the write answers SLVERR.
+    assign cfg_refuse[q] = wr_this && (enable_q || qmgr_csr_sts_i[q].busy) &&
+                           ((wr_qoff == QOFF_SIZE) || (wr_qoff == QOFF_SQ_BASE_LO) ||
+                            (wr_qoff == QOFF_SQ_BASE_HI) || (wr_qoff == QOFF_CQ_BASE_LO) ||
+                            (wr_qoff == QOFF_CQ_BASE_HI));
+
     // Present value of the addressed register, for the byte-enable merge.
     always_comb begin : old_sel
       case (wr_qoff)
@@ -509,7 +524,7 @@ module hce_csr #(
         weight_q      <= '0;
         sq_tail_q     <= '0;
         cq_head_q     <= '0;
-      end else if (wr_this) begin
+      end else if (wr_this && !cfg_refuse[q]) begin
         case (wr_qoff)
           QOFF_SQ_BASE_LO: sq_base_q[31:SQ_BASE_ALIGN_LOG2] <= merged[31:SQ_BASE_ALIGN_LOG2];
           QOFF_SQ_BASE_HI: sq_base_q[63:32] <= merged;
@@ -542,7 +557,7 @@ module hce_csr #(
       end else begin
         restart_q    <= wr_this && (wr_qoff == QOFF_CTRL) && wr_ones[QCTRL_RESTART_BIT];
         sq_head_we_q <= wr_this && (wr_qoff == QOFF_SQ_HEAD) && !enable_q;
-        cq_reset_q   <= wr_this && (wr_qoff == QOFF_SIZE) && !enable_q;
+        cq_reset_q   <= wr_this && (wr_qoff == QOFF_SIZE) && !cfg_refuse[q];
       end
     end
 
@@ -673,7 +688,8 @@ module hce_csr #(
   logic [31:0] err_addr;
   logic [31:0] err_enable_merged;
 
-  assign err_wr_refused = wr_fire && (wr_rule_decode || wr_rule_prot || wr_locked);
+  assign err_wr_refused = wr_fire && (wr_rule_decode || wr_rule_prot || wr_locked ||
+                                     wr_cfg_refused);
   assign err_rd_refused = ar_held_q && (rd_rule_decode || rd_rule_prot);
   assign err_enable_merged = strb_merge(32'(err_enable), wr_data, wr_strb);
 
@@ -687,7 +703,7 @@ module hce_csr #(
   assign err_event = {
     cpl_key_err_i,
     key_refused || key_port_ref_i,
-    wr_fire && !wr_rule_decode && !wr_rule_prot && wr_locked,
+    wr_fire && !wr_rule_decode && !wr_rule_prot && (wr_locked || wr_cfg_refused),
     (wr_fire && !wr_rule_decode && wr_rule_prot) || (ar_held_q && !rd_rule_decode && rd_rule_prot),
     (wr_fire && wr_rule_decode) || (ar_held_q && rd_rule_decode),
     1'b0,

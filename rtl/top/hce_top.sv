@@ -147,6 +147,23 @@ module hce_top #(
       .rst_no(e_rst_n)
   );
 
+  // Engines and the eclk side of their bridges are reset by either domain's reset: the aclk
+  // reset port has its own synchronizer in eclk, ANDed with the eclk reset. An aclk reset alone
+  // therefore empties every crossing and holds the engines in reset until the bus side runs
+  // (asserted with either port, released in eclk after both are released). Both inputs of
+  // the AND are eclk flops released on eclk edges, so the release cannot glitch.
+  logic                 e_arst_n;  // aclk reset port, synchronized to eclk
+  logic                 eng_rst_n;
+  logic [NumQueues-1:0] q_err_strobe;  // early error strobes to the queue manager, per queue
+
+  hce_rst_sync u_eng_arst_sync (
+      .clk_i (eclk_i),
+      .rst_ni(arst_ni),
+      .rst_no(e_arst_n)
+  );
+
+  assign eng_rst_n = e_rst_n && e_arst_n;
+
   // ---------------------------------------------------------------------------------------------
   // CSR block
   // ---------------------------------------------------------------------------------------------
@@ -477,6 +494,7 @@ module hce_top #(
       .cpl_tag_i         (cpl_tag),
       .cpl_opcode_i      (cpl_opcode),
       .cpl_detail_i      (cpl_detail),
+      .err_strobe_i      (q_err_strobe),
       .cplw_valid_o      (cplw_valid),
       .cplw_ready_i      (cplw_ready),
       .cplw_addr_o       (cplw_addr),
@@ -680,6 +698,7 @@ module hce_top #(
 
     hce_eng_bridge #(
         .DataWidth(DataWidth),
+        .CoreIndex(c),
         .JobDepth (BridgeJobDepth),
         .DatDepth (BridgeDatDepth),
         .RetDepth (BridgeRetDepth)
@@ -709,7 +728,7 @@ module hce_top #(
         .a_qabort_i      (br_qabort[c]),
         .a_idle_o        (br_idle[c]),
         .eclk_i          (eclk_i),
-        .erst_ni         (e_rst_n),
+        .erst_ni         (eng_rst_n),
         .e_job_valid_o   (e_job_valid),
         .e_job_ready_i   (e_job_ready),
         .e_job_o         (e_job),
@@ -732,7 +751,7 @@ module hce_top #(
         .LaneJobs (EngLaneJobs)
     ) u_engine (
         .clk_i           (eclk_i),
-        .rst_ni          (e_rst_n),
+        .rst_ni          (eng_rst_n),
         .job_valid_i     (e_job_valid),
         .job_ready_o     (e_job_ready),
         .job_i           (e_job),
@@ -958,6 +977,24 @@ module hce_top #(
       .wdma_ras_quar_i       (wdma_ras_quar),
       .ras_irq_err_o         (ras_irq_err)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Early error strobes to the queue manager: an engine status taken by a core's retire path
+  // whose status, or whose stream's read error, is not ST_OK decides an error completion of
+  // that job's queue in this cycle (programming guide, "Halt or continue").
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : err_strobe_map
+    q_err_strobe = '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (br_sts_valid[c] && br_sts_ready[c] && (br_sts[c].id.queue == QUEUE_W'(q)) &&
+            ((br_sts[c].status != ST_OK) ||
+             (br_rderr_status[c][br_sts[c].lane] != ST_OK))) begin
+          q_err_strobe[q] = 1'b1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Block status
