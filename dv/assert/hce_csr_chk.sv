@@ -42,7 +42,6 @@ module hce_csr_chk #(
     input wire logic                                        abort_i
 );
 
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
