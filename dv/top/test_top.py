@@ -56,6 +56,25 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
 XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "
          "handshake checker (a_valid_held) fires in the eclk domain, valid dropped before ready"
          for group in ("aclk_reset",) for config in CONFIGS}
+# Independent tests of the key store, the CSR periphery, the RAS unit, queue isolation and
+# single-domain resets, written from the specification and the models.
+INDEP_GROUPS = ("indep_keys", "indep_zeroize", "indep_ras", "indep_ras_axi", "indep_iso",
+                "indep_reset")
+GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in INDEP_GROUPS]
+_INDEP_MISSING = {
+    "indep_keys": "the key store, its load-port operations and key registers, and the CSR "
+                  "periphery's SLVERR, AxPROT rules, CFG_LOCK, ERR_CAUSE and IP_ID are not built",
+    "indep_zeroize": "the key store and zeroization are not built (no key can be loaded)",
+    "indep_ras": "the RAS unit, its counters, error log and injection registers and the core's "
+                 "parity groups are not built",
+    "indep_ras_axi": "the completion detail word, the error log, the record-write failure "
+                     "registers (QERR, CPL_FAIL_IDX) and response time-outs are not built",
+    "indep_iso": "completion-slot reservation at dispatch (a full ring stops every queue) and "
+                 "QERR are not built",
+    "indep_reset": "an engine-domain reset alone does not end the jobs in flight with "
+                   "ST_ABORTED and ERESET detail, and RAS_CAUSE and the error log are not built"}
+XFAIL.update({(group, config): reason for group, reason in _INDEP_MISSING.items()
+              for config in CONFIGS})
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

@@ -1,0 +1,267 @@
+"""Every AXI error phase, response time-outs and the error log overflowing.
+
+Programming model ("Error statuses", "Error word", "Failed completion record", "Response
+time-outs") and the RAS unit microarchitecture ("Error log", "Counters", "Response
+time-outs").
+1. Bus errors under traffic on every queue, each queue halting or going on: SLVERR and DECERR
+   on a descriptor read, a data read and a data write of one random job; that job ends with
+   its ST_DESC_*, ST_RD_* or ST_WR_* status, out_bytes 0, detail naming AXI_DESC, AXI_RD or
+   AXI_WR with class SLVERR or DECERR and its queue, and one error log record; every other job
+   ends ST_OK; AXI_CNT counts.
+2. Completion-record write SLVERR and DECERR: the job's record is lost, CQ_TAIL advances past
+   its slot, the queue halts whatever HALT_ON_ERR says with LAST_ERR ST_CPL_SLVERR or
+   ST_CPL_DECERR, QERR.CPL_FAIL and CPL_FAIL_IDX name the slot and the sq_index, an error log
+   record names source AXI_CPL, the slot and the sq_index; RESTART clears QERR and the queue
+   goes on; the other queues never stop.
+3. Time-outs (TIMEOUT_CTRL: a tick per cycle, limits of 64 ticks): a descriptor fetch, a data
+   read and a data write whose response is held 400 cycles end ST_DESC_TIMEOUT,
+   ST_RD_TIMEOUT and ST_WR_TIMEOUT with class TIMEOUT; the late response is dropped, the
+   quarantine counts return to 0, AXI_CNT counts the time-outs, and traffic on every queue
+   then runs clean.
+4. The log overflowing: 40 jobs with a data read error and nobody popping the log; LEVEL reads
+   32, OVERFLOW 1 and 32 + OVF_COUNT the events; the seq fields count up; LOG_CLEAR empties
+   it.
+Reports ras_jobs_lost.
+"""
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+import hce_queue_model as qm
+from hce_tb_memory import AXI_DECERR, AXI_SLVERR
+from hce_tb_regs import HceRegs
+import tc_indep_ras_base as rb
+from tc_indep_ras_base import HceIndepRasBase
+
+_PHASE = {"desc": ("AXI_DESC", qm.ST_DESC_SLVERR, qm.ST_DESC_DECERR),
+          "rd": ("AXI_RD", qm.ST_RD_SLVERR, qm.ST_RD_DECERR),
+          "wr": ("AXI_WR", qm.ST_WR_SLVERR, qm.ST_WR_DECERR)}
+
+
+class HceIndepRasAxiTest(HceIndepRasBase):
+    """Bus errors of every phase, time-outs, log overflow."""
+
+    max_cycles = 2_000_000
+
+    async def body(self):
+        env = self.env
+        cfg = env.cfg
+        self.start()
+        await self.setup_queues(sq_log2=5, cq_log2=5)
+        i = 0
+        for phase in _PHASE:
+            for resp in (AXI_SLVERR, AXI_DECERR):
+                await self._bus_error(phase, resp, halt=i % 2 == 0)
+                i += 1
+        for resp in (AXI_SLVERR, AXI_DECERR):
+            await self._record_error(resp)
+        await self._timeouts()
+        await self._overflow()
+        lost = self.submitted - self.records_seen - self.records_lost
+        self.report(f"PERF ras_jobs_lost {lost}")
+        if lost:
+            self.error(f"{lost} descriptors with neither a record nor a failure report")
+        await env.driver.check_and_clear_irqs()
+        self.report(f"{self.get_type_name()} ({cfg.name}): {env.cpl_sb.summary()}")
+
+    def start(self):
+        super().start()
+        self.records_lost = 0
+
+    def _job(self, q=None):
+        rng = self.env.rng
+        return self.env.gen.hash_job(rng.choice((qm.MODE_SHA256, qm.MODE_SHA3_256,
+                                                 qm.MODE_SHA512)), rng.randint(100, 1500))
+
+    async def _bus_error(self, phase, resp, halt):
+        env = self.env
+        rng = env.rng
+        model = env.model
+        what = f"{phase} {'DECERR' if resp == AXI_DECERR else 'SLVERR'}"
+        await self.set_policy(halt)
+        _, cnt0 = await self.raw_read(rb.AXI_CNT)
+        vq = rng.randrange(env.cfg.num_queues)
+        victim = self._job()
+        if phase == "desc":
+            env.mem.add_fault(model.sq_slot_addr(vq, model.queues[vq].sq_tail), qm.DESC_BYTES,
+                              resp, False)
+        elif phase == "rd":
+            env.mem.add_fault(victim.src_addr + rng.randrange(victim.src_len), 1, resp, False)
+        else:
+            env.mem.add_fault(victim.dst_addr, 1, resp, True)
+        exps = await env.driver.submit(vq, [victim])
+        self.submitted += 1
+        self.case_jobs[(vq, exps[0].sq_index)] = victim
+        await self.submit_case(3, self._job, may_fail=False)
+        fails = await self.finish_case(halt)
+        env.mem.clear_faults()
+        log = await self.read_log()
+        src, st_slv, st_dec = _PHASE[phase]
+        status = st_dec if resp == AXI_DECERR else st_slv
+        cls = rb.CLS_DECERR if resp == AXI_DECERR else rb.CLS_SLVERR
+        self.check_failure(what, fails, (status,), rb.SRC[src], cls, log=log)
+        _, cnt1 = await self.raw_read(rb.AXI_CNT)
+        if (cnt1 & 0xFFFF) <= (cnt0 & 0xFFFF):
+            self.error(f"{what}: AXI_CNT did not count ({cnt0:08x} -> {cnt1:08x})")
+
+    async def _record_error(self, resp):
+        env = self.env
+        rng = env.rng
+        model = env.model
+        drv = env.driver
+        what = f"record write {'DECERR' if resp == AXI_DECERR else 'SLVERR'}"
+        await self.set_policy(False)
+        vq = rng.randrange(env.cfg.num_queues)
+        st = model.queues[vq]
+        slot = st.cq_written % st.cq_size
+        env.mem.add_fault(model.cq_slot_addr(vq, st.cq_written), qm.CPL_BYTES, resp, True)
+        exp = (await drv.submit(vq, [self._job()]))[0]
+        self.submitted += 1
+        for _ in range(500):
+            tail = await env.csr.qread(vq, HceRegs.CQ_TAIL)
+            if tail == (slot + 1) % st.cq_size:
+                break
+            await ClockCycles(env.clk, 40)
+        else:
+            self.error(f"{what}: CQ_TAIL {tail} did not pass slot {slot}")
+        status = qm.ST_CPL_DECERR if resp == AXI_DECERR else qm.ST_CPL_SLVERR
+        model.record_lost(vq, exp.sq_index, status)
+        drv.skip_record(vq)
+        self.records_lost += 1
+        env.mem.clear_faults()
+        await ClockCycles(env.clk, 50)
+        qs = await env.csr.qread(vq, HceRegs.QSTATUS)
+        qerr = await env.csr.qread(vq, rb.QERR)
+        idx = await env.csr.qread(vq, rb.CPL_FAIL_IDX)
+        if not qs & HceRegs.QSTATUS_HALTED or (qs >> HceRegs.QSTATUS_ERR_LSB) & 0xFF != status:
+            self.error(f"{what}: QSTATUS 0x{qs:08x}: expected HALTED and LAST_ERR 0x{status:02x}")
+        if not qerr & 1 or (qerr >> 8) & 0xFF != 1 or idx != (exp.sq_index << 16) | slot:
+            self.error(f"{what}: QERR 0x{qerr:x} CPL_FAIL_IDX 0x{idx:08x}; expected CPL_FAIL, "
+                       f"count 1, slot {slot}, sq_index {exp.sq_index}")
+        log = await self.read_log()
+        cls = rb.CLS_DECERR if resp == AXI_DECERR else rb.CLS_SLVERR
+        want = [w for w in log if rb.word_fields(w[0])["src"] == rb.SRC["AXI_CPL"]
+                and rb.word_fields(w[0])["cls"] == cls and w[0] & 0xFFFF == slot
+                and w[1] & 0xFFFF == exp.sq_index]
+        if len(want) != 1:
+            self.error(f"{what}: error log {[(hex(a), hex(b)) for a, b in log]} has no one "
+                       f"AXI_CPL record for slot {slot} sq_index {exp.sq_index}")
+        # The halted queue holds later work until RESTART; the others go on.
+        held_descs = [self._job() for _ in range(2)]
+        for desc in held_descs:
+            drv.write_descriptor(vq, desc)
+        self.submitted += 2
+        await drv.doorbell(vq)
+        await self.submit_case(2, self._job, may_fail=False)
+        for q in range(env.cfg.num_queues):
+            if q == vq:
+                continue
+            for _ in range(400):
+                if not model.queues[q].outstanding:
+                    break
+                await ClockCycles(env.clk, 100)
+        head = await env.csr.qread(vq, HceRegs.SQ_HEAD)
+        held = model.halt_at(vq, head)
+        await env.csr.qwrite(vq, HceRegs.QCTRL, HceRegs.qctrl_value(True, False)
+                             | HceRegs.QCTRL_RESTART)
+        model.restart(vq, held)
+        model.queues[vq].halted = False
+        await drv.wait_all()
+        self.case_jobs = {}
+        self.fails = []
+        qerr = await env.csr.qread(vq, rb.QERR)
+        if qerr & 1 or (qerr >> 8) & 0xFF:
+            self.error(f"{what}: QERR 0x{qerr:x} after RESTART")
+
+    async def _hold(self, chan, nth, cycles):
+        """Give the nth (from 1) handshake on channel chan ("ar" or "aw") `cycles` latency."""
+        env = self.env
+        dut = env.dut
+        seen = 0
+        valid = getattr(dut, f"m_axi_{chan}valid_o")
+        ready = getattr(dut, f"m_axi_{chan}ready_i")
+        normal = env.rd.latency if chan == "ar" else env.wr.latency
+        while True:
+            if seen == nth - 1:
+                if chan == "ar":
+                    env.rd.latency = (cycles, cycles)
+                else:
+                    env.wr.latency = (cycles, cycles)
+            await RisingEdge(env.clk)
+            if int(valid.value) and int(ready.value):
+                seen += 1
+                if seen == nth:
+                    break
+        # The write model draws the latency at the last W beat: keep it until then.
+        await ClockCycles(env.clk, 24)
+        if chan == "ar":
+            env.rd.latency = normal
+        else:
+            env.wr.latency = normal
+
+    async def _timeouts(self):
+        env = self.env
+        await self.set_policy(False)
+        await self.raw_write(rb.TIMEOUT_CTRL, 64 | (64 << 8) | (0 << 16))
+        _, cnt0 = await self.raw_read(rb.AXI_CNT)
+        for chan, nth, status in (("ar", 1, qm.ST_DESC_TIMEOUT), ("ar", 2, qm.ST_RD_TIMEOUT),
+                                  ("aw", 1, qm.ST_WR_TIMEOUT)):
+            q = env.rng.randrange(env.cfg.num_queues)
+            hold = cocotb.start_soon(self._hold(chan, nth, 400))
+            desc = env.gen.hash_job(qm.MODE_SHA256, 40)
+            exps = await env.driver.submit(q, [desc])
+            self.submitted += 1
+            exps[0].may_fail = True
+            self.case_jobs[(q, exps[0].sq_index)] = desc
+            fails = await self.finish_case(False)
+            await hold
+            await ClockCycles(env.clk, 600)
+            log = await self.read_log()
+            src = {qm.ST_DESC_TIMEOUT: "AXI_DESC", qm.ST_RD_TIMEOUT: "AXI_RD",
+                   qm.ST_WR_TIMEOUT: "AXI_WR"}[status]
+            self.check_failure(f"time-out {src}", fails, (status,), rb.SRC[src],
+                               rb.CLS_TIMEOUT, log=log)
+            _, tst = await self.raw_read(rb.TIMEOUT_CTRL + 4)
+            if tst & 0x1F1F:
+                self.error(f"time-out {src}: TIMEOUT_STATUS 0x{tst:x} after the late response")
+        _, cnt1 = await self.raw_read(rb.AXI_CNT)
+        if (cnt1 >> 16) - (cnt0 >> 16) != 3:
+            self.error(f"AXI_CNT time-outs {cnt0 >> 16} -> {cnt1 >> 16}, expected 3 more")
+        await self.raw_write(rb.TIMEOUT_CTRL, 0xFF | (0xFF << 8) | (0xC << 16))
+        await self.submit_case(3, self._job, may_fail=False)
+        fails = await self.finish_case(False)
+        if fails:
+            self.error(f"after the time-outs: {[(q, hex(r.status)) for q, r in fails]}")
+
+    async def _overflow(self):
+        env = self.env
+        rng = env.rng
+        await self.set_policy(False)
+        await self.raw_write(rb.RAS_CTRL, 1 << 2)
+        n = 40
+        for k in range(n):
+            q = k % env.cfg.num_queues
+            desc = self._job()
+            env.mem.add_fault(desc.src_addr + rng.randrange(desc.src_len), 1, AXI_SLVERR, False)
+            exps = await env.driver.submit(q, [desc])
+            self.submitted += 1
+            self.case_jobs[(q, exps[0].sq_index)] = desc
+        fails = await self.finish_case(False)
+        env.mem.clear_faults()
+        if len(fails) != n:
+            self.error(f"log overflow: {len(fails)} read errors, expected {n}")
+        await ClockCycles(env.clk, 100)
+        _, st = await self.raw_read(rb.ERRLOG_STATUS)
+        level, ovf = st & 0x3F, st >> 16
+        if level != 32 or not st & rb.LOG_OVERFLOW or level + ovf != n:
+            self.error(f"log overflow: ERRLOG_STATUS 0x{st:08x}: LEVEL {level}, OVF_COUNT "
+                       f"{ovf}, expected 32 and {n - 32} with OVERFLOW")
+        recs = await self.read_log()
+        seqs = [w1 >> 16 for _, w1 in recs]
+        if len(recs) != 32 or any((b - a) & 0xFFFF < 1 for a, b in zip(seqs, seqs[1:])):
+            self.error(f"log overflow: {len(recs)} records popped, seq {seqs}")
+        await self.raw_write(rb.RAS_CTRL, 1 << 2)
+        await ClockCycles(env.clk, 10)
+        _, st = await self.raw_read(rb.ERRLOG_STATUS)
+        if st & (0x3F | rb.LOG_VALID | rb.LOG_OVERFLOW) or st >> 16:
+            self.error(f"ERRLOG_STATUS 0x{st:08x} after LOG_CLEAR")

@@ -1,0 +1,134 @@
+"""One and two flipped bits in each protected aclk RAM and each core parity group, under traffic
+on every queue, with both halt policies and restart.
+
+RAS unit microarchitecture ("Injection", "Acceptance per injection", "Counters", "Error log")
+and the programming model ("Errors, isolation and recovery"). Each case arms one injection
+(INJ_PREFETCH, INJ_RDBUF, INJ_WRBUF: a random data bit, on the next write or the next read;
+INJ_PAR[c] of a random core: each parity group with PAR_INJ_CHECK, PAR_INJ_DATA and
+PAR_INJ_TWO), sets every queue to halt or to go on, and runs OP_HASH jobs on every queue:
+* one bit: every job ends ST_OK with its output right, the RAM's CORR count rises, DONE is
+  set, no log record (RAS_CTRL.LOG_CORR is 0);
+* two bits: exactly one job ends with the RAM's ST_ECC_* status (ST_ECC_DESC, ST_ECC_RDBUF,
+  ST_ECC_WRBUF), out_bytes 0, detail naming the source, class UNCORR, job_valid and its
+  queue, one error log record with that word and its sq_index, the UNCORR count rises; every
+  other job ends ST_OK;
+* a parity injection (SHA-384/512 traffic, with SHA-3 and SHA-256 for the bank and the
+  capture register): one job (two for a state-bank lane of a dual-lane pair) ends
+  ST_STATE_PARITY with the group's source and class PARITY, PAR_CNT rises.
+A halting queue must stop within the halt bound and finish after RESTART. The context store,
+key store, node stack and error log injections are not in this test (see the group's list).
+Reports PERF ras_injections_run and ras_jobs_lost.
+"""
+
+import hce_queue_model as qm
+import tc_indep_ras_base as rb
+from tc_indep_ras_base import HceIndepRasBase
+
+_RAMS = {"PREFETCH": qm.ST_ECC_DESC, "RDBUF": qm.ST_ECC_RDBUF, "WRBUF": qm.ST_ECC_WRBUF}
+# Parity groups (par_grp_e) and the highest word index the group has.
+_GROUPS = {"BANK": (0, 24), "CHAIN": (1, 7), "BLKBUF": (2, 15), "PRECOMP": (3, 1),
+           "CONST": (4, 31), "CAPTURE": (5, 7)}
+_SHA2 = (qm.MODE_SHA256, qm.MODE_SHA512, qm.MODE_SHA384, qm.MODE_SHA224)
+
+
+class HceIndepRasInjectTest(HceIndepRasBase):
+    """Every aclk RAM and parity group, one and two bits."""
+
+    max_cycles = 3_000_000
+
+    async def body(self):
+        env = self.env
+        cfg = env.cfg
+        rng = env.rng
+        self.start()
+        await self.setup_queues(sq_log2=5, cq_log2=5)
+        cases = [(ram, double) for ram in _RAMS for double in (False, True)]
+        cases += [(grp, kind) for grp in _GROUPS for kind in (0, 1, 2)]
+        rng.shuffle(cases)
+        run = 0
+        for i, case in enumerate(cases):
+            halt = i % 2 == 0
+            await self.set_policy(halt)
+            if case[0] in _RAMS:
+                await self._ram_case(case[0], case[1], halt)
+            else:
+                await self._par_case(case[0], case[1], halt, rng.randrange(cfg.num_cores))
+            run += 1
+        lost = self.submitted - self.records_seen
+        if lost:
+            self.error(f"{lost} descriptors without a completion record")
+        self.report(f"PERF ras_injections_run {run}")
+        self.report(f"PERF ras_jobs_lost {lost}")
+        await env.driver.check_and_clear_irqs()
+        self.report(f"{self.get_type_name()} ({cfg.name}): {env.cpl_sb.summary()}")
+
+    def _hash_job(self, q):
+        rng = self.env.rng
+        return self.env.gen.hash_job(rng.choice(_SHA2 + (qm.MODE_SHA3_256,)),
+                                     rng.randint(100, 1200))
+
+    async def _inj_done(self, addr, what):
+        _, v = await self.raw_read(addr)
+        if not v & rb.INJ_DONE or v & rb.INJ_ARM:
+            self.error(f"{what}: injection register 0x{v:08x}: not applied (ARM 1 or DONE 0)")
+            await self.raw_write(addr, 0)
+        await self.raw_write(addr, rb.INJ_DONE)
+
+    async def _ram_case(self, ram, double, halt):
+        rng = self.env.rng
+        what = f"{ram} {'two bits' if double else 'one bit'} {'halt' if halt else 'go on'}"
+        _, cnt0 = await self.raw_read(rb.CNT[ram])
+        b0 = rng.randrange(64)
+        b1 = (b0 + rng.randint(1, 63)) % 64
+        on_read = rng.random() < 0.5
+        await self.raw_write(rb.INJ[ram], rb.INJ_ARM | (rb.INJ_ON_READ if on_read else 0)
+                             | (rb.INJ_DOUBLE if double else 0) | (b0 << 8) | (b1 << 16))
+        await self.submit_case(3, self._hash_job, may_fail=double)
+        fails = await self.finish_case(halt)
+        await self._inj_done(rb.INJ[ram], what)
+        _, cnt1 = await self.raw_read(rb.CNT[ram])
+        log = await self.read_log()
+        corr = (cnt1 & 0xFFFF) - (cnt0 & 0xFFFF)
+        uncorr = (cnt1 >> 16) - (cnt0 >> 16)
+        if double:
+            self.check_failure(what, fails, (_RAMS[ram],), rb.SRC[ram], rb.CLS_UNCORR, log=log)
+            if uncorr < 1:
+                self.error(f"{what}: CNT_{ram}.UNCORR did not rise ({cnt0:08x} -> {cnt1:08x})")
+        else:
+            if fails:
+                self.error(f"{what}: records {[(q, hex(r.status)) for q, r in fails]}")
+            if corr < 1 or uncorr:
+                self.error(f"{what}: CNT_{ram} {cnt0:08x} -> {cnt1:08x}: CORR must rise, "
+                           f"UNCORR must not")
+            if log:
+                self.error(f"{what}: error log records {log} for a corrected error")
+
+    async def _par_case(self, grp, kind, halt, core):
+        rng = self.env.rng
+        code, last = _GROUPS[grp]
+        what = f"{grp} core {core} kind {kind} {'halt' if halt else 'go on'}"
+        _, cnt0 = await self.raw_read(rb.PAR_CNT)
+        w0 = rng.randint(0, min(last, 7))
+        w1 = (w0 + 1) % (min(last, 7) + 1)
+        addr = rb.INJ_PAR0 + 4 * core
+        await self.raw_write(addr, rb.INJ_ARM | (code << 4) | (kind << 8)
+                             | (rng.randrange(64) << 10) | (w0 << 16) | (w1 << 24))
+        # SHA-384/512 traffic (64-bit words, no dual-lane pairs) on every queue, so that every
+        # core runs every group in both 32-bit halves; the bank and the capture register are
+        # used by SHA-3 too, and SHA-256 pairs may put a bank error on both lanes.
+        modes = (qm.MODE_SHA512, qm.MODE_SHA384)
+        if grp in ("BANK", "CAPTURE"):
+            modes += (qm.MODE_SHA3_256, qm.MODE_SHA256)
+        await self.submit_case(4, lambda q: self.env.gen.hash_job(rng.choice(modes),
+                                                                  rng.randint(100, 1200)))
+        fails = await self.finish_case(halt)
+        await self._inj_done(addr, what)
+        _, cnt1 = await self.raw_read(rb.PAR_CNT)
+        log = await self.read_log()
+        self.check_failure(what, fails, (qm.ST_STATE_PARITY,), rb.SRC[grp], rb.CLS_PARITY,
+                           counts=(1, 2 if grp == "BANK" else 1), log=log)
+        for q, rec in fails:
+            if rb.word_fields(rec.detail)["core"] != core:
+                self.error(f"{what}: detail 0x{rec.detail:08x} names another core")
+        if (cnt1 & 0xFFFF) <= (cnt0 & 0xFFFF):
+            self.error(f"{what}: PAR_CNT did not rise ({cnt0:x} -> {cnt1:x})")
