@@ -105,6 +105,7 @@ class HceIndepBase(HceBaseTest):
         self.key_bytes = {}
         self.mac_checked = 0
         self.port_transfers = 0
+        self.key_csr_locked = False   # CFG_LOCK.KEY_CSR: KEY_DATA writes answer SLVERR
         env.driver.record_listeners.append(self._check_mac_output)
 
     # ---- raw CSR access with a chosen AxPROT -------------------------------------------------
@@ -168,8 +169,9 @@ class HceIndepBase(HceBaseTest):
             for i in range(16):
                 resp = await self.raw_write(KEY_DATA0 + 4 * i,
                                             int.from_bytes(raw[4 * i:4 * i + 4], "little"))
-                if resp != RESP_OKAY:
-                    self.error(f"KEY_DATA[{i}] write answered {resp}")
+                if resp != (RESP_SLVERR if self.key_csr_locked else RESP_OKAY):
+                    self.error(f"KEY_DATA[{i}] write answered {resp} (CFG_LOCK.KEY_CSR "
+                               f"{int(self.key_csr_locked)})")
             await self.raw_write(KEY_LEN, len(key) if length is None else length)
             await self.raw_write(KEY_POLICY, policy)
         resp = await self.raw_write(KEY_CMD, (slot & 0xF) | ((op & 3) << 8))

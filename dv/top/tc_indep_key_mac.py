@@ -61,6 +61,13 @@ class HceIndepKeyMacTest(HceIndepBase):
                                                 s_len))
             await self._run(jobs)
         await self._key_reads()
+        # The refused reads set ERR_CAUSE.PROT, which sets IRQ_STATUS.ERR (CSR periphery
+        # specification, "Error causes").
+        _, cause = await self.raw_read(ib.ERR_CAUSE)
+        if not cause & (1 << 4):
+            self.error(f"ERR_CAUSE 0x{cause:02x}: PROT not set by refused key reads")
+        await self.raw_write(ib.ERR_CAUSE, cause)
+        env.driver.err_seen = True
         if self.mac_checked == 0:
             self.error("no MAC output was checked against a library")
         await env.driver.check_and_clear_irqs()

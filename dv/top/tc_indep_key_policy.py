@@ -161,6 +161,7 @@ class HceIndepKeyPolicyTest(HceIndepBase):
     async def _cfg_lock(self):
         env = self.env
         resp = await self.raw_write(ib.CFG_LOCK, 1 << 1)
+        self.key_csr_locked = True
         if resp != ib.RESP_OKAY:
             self.error(f"CFG_LOCK write answered {resp}")
         resp = await self.raw_write(ib.KEY_DATA0, 0x12345678)
