@@ -64,10 +64,6 @@ class HceIndepRasAxiTest(HceIndepRasBase):
         await env.driver.check_and_clear_irqs()
         self.report(f"{self.get_type_name()} ({cfg.name}): {env.cpl_sb.summary()}")
 
-    def start(self):
-        super().start()
-        self.records_lost = 0
-
     def _job(self, q=None):
         rng = self.env.rng
         return self.env.gen.hash_job(rng.choice((qm.MODE_SHA256, qm.MODE_SHA3_256,

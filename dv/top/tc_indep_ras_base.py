@@ -50,6 +50,10 @@ CLS_DECERR = 5
 CLS_TIMEOUT = 6
 
 
+_DESC_LOST = (qm.ST_DESC_SLVERR, qm.ST_DESC_DECERR, qm.ST_DESC_TIMEOUT, qm.ST_ECC_DESC,
+              qm.ST_ECC_RDBUF)
+
+
 def word_fields(word):
     """The error word's fields (RAS unit microarchitecture, "Error word and record")."""
     return {"addr": word & 0xFFFF, "core": (word >> 16) & 3, "job_valid": (word >> 18) & 1,
@@ -67,7 +71,23 @@ class HceIndepRasBase(HceIndepBase):
         self.records_seen = 0
         self.halts = {True: 0, False: 0}
         self.log_overflow = False
+        self.records_lost = 0         # record writes that failed, as CPL_FAIL_IDX names them
+        self.case_lost = []           # (queue, sq_index, LAST_ERR) of the running case
+        self.abandoned = 0            # jobs of queues set up again after a hang
         self.env.driver.record_listeners.append(self._on_record)
+        model = self.env.model
+        observe = model.observe
+
+        def relaxed(q, rec):
+            # A job whose descriptor bytes were lost or never used has tag and opcode 0
+            # (programming model, "Error statuses"): not the model's prediction.
+            exp = model.queues[q].outstanding.get(rec.sq_index)
+            if exp is not None and exp.may_fail and rec.status in _DESC_LOST:
+                exp.tag = None
+                exp.opcode = None
+            return observe(q, rec)
+
+        model.observe = relaxed
 
     def _on_record(self, q, rec, cycle):
         self.records_seen += 1
@@ -141,9 +161,11 @@ class HceIndepRasBase(HceIndepBase):
                 model.restart(q, held)
                 self.halts[True] += 1
                 idle = 0
+            if idle >= 4000 and idle % 4000 == 0:
+                await self._record_losses()
             if idle > max_idle:
-                raise AssertionError(f"no record for {max_idle} aclk cycles; outstanding: "
-                                     f"{env.driver.outstanding_text()}")
+                await self._abandon(max_idle, halt)
+                break
         await ClockCycles(env.clk, 40)
         fails = [(q, rec) for q, rec in self.fails if (q, rec.sq_index) in self.case_jobs]
         if fails and not halt:
@@ -151,6 +173,55 @@ class HceIndepRasBase(HceIndepBase):
         self.fails = []
         self.case_jobs = {}
         return fails
+
+    async def _abandon(self, max_idle, halt):
+        """No record for max_idle cycles: report each stuck queue's state, then set it up again
+        on fresh rings so that the later cases still run (its jobs count as lost)."""
+        env = self.env
+        for q in range(env.cfg.num_queues):
+            st = env.model.queues[q]
+            if not st.outstanding:
+                continue
+            qs = await env.csr.qread(q, HceRegs.QSTATUS)
+            head = await env.csr.qread(q, HceRegs.SQ_HEAD)
+            tail = await env.csr.qread(q, HceRegs.CQ_TAIL)
+            qerr = await env.csr.qread(q, QERR)
+            self.error(f"q={q}: no record for {max_idle} aclk cycles: QSTATUS 0x{qs:08x} "
+                       f"SQ_HEAD {head} CQ_TAIL {tail} QERR 0x{qerr:x}; outstanding "
+                       f"{sorted(st.outstanding)}")
+            self.abandoned += len(st.outstanding)
+            for index in st.outstanding:
+                self.case_jobs.pop((q, index), None)
+            await env.driver.setup_queue(q, sq_log2=5, cq_log2=5, halt_on_err=halt)
+
+    async def _record_losses(self):
+        """A queue stopped with QERR.CPL_FAIL: its record write failed ("Failed completion
+        record"). The slot is stepped over, the descriptor named by CPL_FAIL_IDX counts as
+        reported, and RESTART lets the queue go on."""
+        env = self.env
+        model = env.model
+        for q in range(env.cfg.num_queues):
+            if not model.queues[q].outstanding:
+                continue
+            qerr = await env.csr.qread(q, QERR)
+            if not qerr & 1:
+                continue
+            idx = await env.csr.qread(q, CPL_FAIL_IDX)
+            qs = await env.csr.qread(q, HceRegs.QSTATUS)
+            index = idx >> 16
+            last = (qs >> HceRegs.QSTATUS_ERR_LSB) & 0xFF
+            if index not in model.queues[q].outstanding:
+                self.error(f"q={q}: CPL_FAIL_IDX 0x{idx:08x} names no outstanding descriptor")
+                continue
+            model.record_lost(q, index, last)
+            env.driver.skip_record(q)
+            self.records_lost += 1
+            self.case_lost.append((q, index, last))
+            head = await env.csr.qread(q, HceRegs.SQ_HEAD)
+            held = model.halt_at(q, head)
+            await env.csr.qwrite(q, HceRegs.QCTRL, HceRegs.qctrl_value(
+                True, model.queues[q].halt_on_err) | HceRegs.QCTRL_RESTART)
+            model.restart(q, held)
 
     async def read_log(self):
         """Every record in the error log, popped: a list of (word0, word1)."""

@@ -54,7 +54,7 @@ class HceIndepRasInjectTest(HceIndepRasBase):
             else:
                 await self._par_case(case[0], case[1], halt, rng.randrange(cfg.num_cores))
             run += 1
-        lost = self.submitted - self.records_seen
+        lost = self.submitted - self.records_seen - self.records_lost
         if lost:
             self.error(f"{lost} descriptors without a completion record")
         self.report(f"PERF ras_injections_run {run}")
@@ -90,8 +90,23 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         log = await self.read_log()
         corr = (cnt1 & 0xFFFF) - (cnt0 & 0xFFFF)
         uncorr = (cnt1 >> 16) - (cnt0 >> 16)
-        if double:
+        lost, self.case_lost = self.case_lost, []
+        if double and ram == "WRBUF" and lost:
+            # The flipped beat was a completion record's: a failed record write.
+            if fails or len(lost) != 1 or lost[0][2] != qm.ST_ECC_WRBUF:
+                self.error(f"{what}: records {[(q, hex(r.status)) for q, r in fails]}, "
+                           f"record losses {lost}: expected one loss with ST_ECC_WRBUF")
+            q, index, _ = lost[0]
+            if not [w for w in log if rb.word_fields(w[0])["src"] == rb.SRC["WRBUF"]
+                    and w[1] & 0xFFFF == index]:
+                self.error(f"{what}: no WRBUF log record for the lost record of q={q} "
+                           f"sq_index={index}")
+        elif double:
             self.check_failure(what, fails, (_RAMS[ram],), rb.SRC[ram], rb.CLS_UNCORR, log=log)
+            for q, rec in fails:
+                if ram == "PREFETCH" and (rec.tag or rec.opcode):
+                    self.error(f"{what}: ST_ECC_DESC record with tag 0x{rec.tag:x} opcode "
+                               f"0x{rec.opcode:x}: a poisoned descriptor's fields are unused")
             if uncorr < 1:
                 self.error(f"{what}: CNT_{ram}.UNCORR did not rise ({cnt0:08x} -> {cnt1:08x})")
         else:

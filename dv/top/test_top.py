@@ -58,13 +58,15 @@ XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's la
          for group in ("aclk_reset",) for config in CONFIGS}
 # Independent tests of the key store, the CSR periphery, the RAS unit, queue isolation and
 # single-domain resets, written from the specification and the models.
-INDEP_GROUPS = ("indep_keys", "indep_zeroize", "indep_ras", "indep_ras_axi", "indep_iso",
-                "indep_reset")
+INDEP_GROUPS = ("indep_keys", "indep_zeroize", "indep_coal", "indep_ras", "indep_ras_axi",
+                "indep_iso", "indep_reset")
 GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in INDEP_GROUPS]
 _INDEP_MISSING = {
     "indep_keys": "the key store, its load-port operations and key registers, and the CSR "
                   "periphery's SLVERR, AxPROT rules, CFG_LOCK, ERR_CAUSE and IP_ID are not built",
     "indep_zeroize": "the key store and zeroization are not built (no key can be loaded)",
+    "indep_coal": "interrupt coalescing (IRQ_COAL, COAL_CTRL) is not built: every record sets "
+                  "IRQ_STATUS.CQ",
     "indep_ras": "the RAS unit, its counters, error log and injection registers and the core's "
                  "parity groups are not built",
     "indep_ras_axi": "the completion detail word, the error log, the record-write failure "
