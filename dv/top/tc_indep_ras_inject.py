@@ -15,12 +15,16 @@ PAR_INJ_TWO), sets every queue to halt or to go on, and runs OP_HASH jobs on eve
 * a parity injection (SHA-384/512 traffic, with SHA-3 and SHA-256 for the bank and the
   capture register): one job (two for a state-bank lane of a dual-lane pair) ends
   ST_STATE_PARITY with the group's source and class PARITY, PAR_CNT rises.
+* the error log (a read error of one job makes the record): one bit reads corrected and
+  counts, two bits give HEAD_UNCORR, RAS_CAUSE.LOG_ECC and an UNCORR count.
 A halting queue must stop within the halt bound and finish after RESTART. The context store,
-key store, node stack and error log injections are not in this test (see the group's list).
+key store and node stack injections are not in this test: they need the context store, the
+sequencer's node stack, and the key store together with the RAS unit.
 Reports PERF ras_injections_run and ras_jobs_lost.
 """
 
 import hce_queue_model as qm
+from hce_tb_memory import AXI_SLVERR
 import tc_indep_ras_base as rb
 from tc_indep_ras_base import HceIndepRasBase
 
@@ -43,13 +47,16 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         self.start()
         await self.setup_queues(sq_log2=5, cq_log2=5)
         cases = [(ram, double) for ram in _RAMS for double in (False, True)]
+        cases += [("ERRLOG", double) for double in (False, True)]
         cases += [(grp, kind) for grp in _GROUPS for kind in (0, 1, 2)]
         rng.shuffle(cases)
         run = 0
         for i, case in enumerate(cases):
             halt = i % 2 == 0
             await self.set_policy(halt)
-            if case[0] in _RAMS:
+            if case[0] == "ERRLOG":
+                await self._log_case(case[1], halt)
+            elif case[0] in _RAMS:
                 await self._ram_case(case[0], case[1], halt)
             else:
                 await self._par_case(case[0], case[1], halt, rng.randrange(cfg.num_cores))
@@ -147,3 +154,47 @@ class HceIndepRasInjectTest(HceIndepRasBase):
                 self.error(f"{what}: detail 0x{rec.detail:08x} names another core")
         if (cnt1 & 0xFFFF) <= (cnt0 & 0xFFFF):
             self.error(f"{what}: PAR_CNT did not rise ({cnt0:x} -> {cnt1:x})")
+
+    async def _log_case(self, double, halt):
+        """A flipped bit in the next error log record written: a read error of one job makes
+        the record. One bit: the head reads corrected, CNT_ERRLOG.CORR rises. Two bits:
+        ERRLOG_STATUS.HEAD_UNCORR, RAS_CAUSE.LOG_ECC, CNT_ERRLOG.UNCORR; no job affected."""
+        env = self.env
+        rng = env.rng
+        what = f"ERRLOG {'two bits' if double else 'one bit'}"
+        _, cnt0 = await self.raw_read(rb.CNT["ERRLOG"])
+        await self.raw_write(rb.RAS_CAUSE, 0x7FF)
+        b0 = rng.randrange(32)
+        await self.raw_write(rb.INJ["ERRLOG"], rb.INJ_ARM | (rb.INJ_DOUBLE if double else 0)
+                             | (b0 << 8) | ((b0 + 1) << 16))
+        q = rng.randrange(env.cfg.num_queues)
+        victim = self._hash_job(q)
+        env.mem.add_fault(victim.src_addr + rng.randrange(victim.src_len), 1, AXI_SLVERR,
+                          False)
+        exps = await env.driver.submit(q, [victim])
+        self.submitted += 1
+        self.case_jobs[(q, exps[0].sq_index)] = victim
+        await self.submit_case(2, self._hash_job, may_fail=False)
+        fails = await self.finish_case(halt)
+        env.mem.clear_faults()
+        await self._inj_done(rb.INJ["ERRLOG"], what)
+        _, st = await self.raw_read(rb.ERRLOG_STATUS)
+        _, w0 = await self.raw_read(rb.ERRLOG_HEAD0)
+        log = await self.read_log()
+        _, cnt1 = await self.raw_read(rb.CNT["ERRLOG"])
+        _, cause = await self.raw_read(rb.RAS_CAUSE)
+        if len(fails) != 1 or fails[0][1].status != qm.ST_RD_SLVERR:
+            self.error(f"{what}: records {[(q, hex(r.status)) for q, r in fails]}, expected "
+                       f"one ST_RD_SLVERR")
+        if double:
+            if not st & rb.LOG_HEAD_UNCORR or not cause & (1 << 10) or \
+                    (cnt1 >> 16) <= (cnt0 >> 16):
+                self.error(f"{what}: ERRLOG_STATUS 0x{st:08x} RAS_CAUSE 0x{cause:03x} "
+                           f"CNT_ERRLOG {cnt0:08x} -> {cnt1:08x}: expected HEAD_UNCORR, "
+                           f"LOG_ECC and an UNCORR count")
+        else:
+            if st & rb.LOG_HEAD_UNCORR or (cnt1 & 0xFFFF) <= (cnt0 & 0xFFFF) or \
+                    not fails or w0 != fails[0][1].detail or len(log) != 1:
+                self.error(f"{what}: ERRLOG_STATUS 0x{st:08x} head word 0x{w0:08x} log "
+                           f"{log} CNT_ERRLOG {cnt0:08x} -> {cnt1:08x}: expected the record "
+                           f"corrected and counted")
