@@ -11,7 +11,8 @@ specification ("Responses", "Access rules", "Configuration locks", "IP identific
 3. Lock: LOAD_LOCK over the port; LOAD over the port and over the CSRs and ZEROIZE over the
    CSRs are refused (KEY_REF_LOCKED) and the key still works; ZEROIZE over the port empties
    the slot, which stays locked, refuses the next LOAD, and answers ST_KEY_EMPTY. LOCK of an
-   empty slot over the CSRs; KEY_SLOT_LOCKED shows both bits.
+   empty slot over the CSRs (in a configuration of more than two slots, so that one stays
+   free for part 4); KEY_SLOT_LOCKED shows the locked slots.
 4. CFG_LOCK.KEY_CSR: a KEY_CMD LOAD is then refused with KEY_REF_CSR_OFF and a KEY_DATA write
    answers SLVERR, while the load port still loads.
 5. Access rules: a key register write that is not privileged and secure answers SLVERR and
@@ -146,12 +147,15 @@ class HceIndepKeyPolicyTest(HceIndepBase):
             self.error(f"LOAD after the port ZEROIZE of a locked slot gave reason {r}")
         await env.driver.submit(0, [self.mac_job(qm.MODE_SHA224, slot, 30)])
         await env.driver.wait_all()
-        empty = cfg.num_keys - 2
-        r = await self.csr_op(ib.KEY_OP_LOCK, empty)
-        if r != ib.KEY_REF_NONE:
-            self.error(f"CSR LOCK of an empty slot gave reason {r}")
+        want = 1 << slot
+        if cfg.num_keys > 2:
+            # With two slots, slot 0 stays unlocked for the CFG_LOCK part.
+            empty = cfg.num_keys - 2
+            r = await self.csr_op(ib.KEY_OP_LOCK, empty)
+            if r != ib.KEY_REF_NONE:
+                self.error(f"CSR LOCK of an empty slot gave reason {r}")
+            want |= 1 << empty
         _, locked = await self.raw_read(ib.KEY_SLOT_LOCKED)
-        want = (1 << slot) | (1 << empty)
         if locked & 0xFFFF != want:
             self.error(f"KEY_SLOT_LOCKED 0x{locked:04x}, expected 0x{want:04x}")
         _, valid = await self.raw_read(ib.KEY_SLOT_VALID)

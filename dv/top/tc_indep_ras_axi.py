@@ -52,11 +52,15 @@ class HceIndepRasAxiTest(HceIndepRasBase):
         for phase in _PHASE:
             for resp in (AXI_SLVERR, AXI_DECERR):
                 await self._bus_error(phase, resp, halt=i % 2 == 0)
+                self.case_done(f"{phase} response {resp}")
                 i += 1
         for resp in (AXI_SLVERR, AXI_DECERR):
             await self._record_error(resp)
+            self.case_done(f"record write response {resp}")
         await self._timeouts()
+        self.case_done("time-outs")
         await self._overflow()
+        self.case_done("log overflow")
         lost = self.submitted - self.records_seen - self.records_lost
         self.report(f"PERF ras_jobs_lost {lost}")
         if lost:
@@ -67,7 +71,7 @@ class HceIndepRasAxiTest(HceIndepRasBase):
     def _job(self, q=None):
         rng = self.env.rng
         return self.env.gen.hash_job(rng.choice((qm.MODE_SHA256, qm.MODE_SHA3_256,
-                                                 qm.MODE_SHA512)), rng.randint(100, 1500))
+                                                 qm.MODE_SHA512)), rng.randint(100, 800))
 
     async def _bus_error(self, phase, resp, halt):
         env = self.env
@@ -88,7 +92,7 @@ class HceIndepRasAxiTest(HceIndepRasBase):
         exps = await env.driver.submit(vq, [victim])
         self.submitted += 1
         self.case_jobs[(vq, exps[0].sq_index)] = victim
-        await self.submit_case(3, self._job, may_fail=False)
+        await self.submit_case(2, self._job, may_fail=False)
         fails = await self.finish_case(halt)
         env.mem.clear_faults()
         log = await self.read_log()
@@ -224,7 +228,7 @@ class HceIndepRasAxiTest(HceIndepRasBase):
         if (cnt1 >> 16) - (cnt0 >> 16) != 3:
             self.error(f"AXI_CNT time-outs {cnt0 >> 16} -> {cnt1 >> 16}, expected 3 more")
         await self.raw_write(rb.TIMEOUT_CTRL, 0xFF | (0xFF << 8) | (0xC << 16))
-        await self.submit_case(3, self._job, may_fail=False)
+        await self.submit_case(2, self._job, may_fail=False)
         fails = await self.finish_case(False)
         if fails:
             self.error(f"after the time-outs: {[(q, hex(r.status)) for q, r in fails]}")

@@ -74,6 +74,7 @@ class HceIndepRasBase(HceIndepBase):
         self.records_lost = 0         # record writes that failed, as CPL_FAIL_IDX names them
         self.case_lost = []           # (queue, sq_index, LAST_ERR) of the running case
         self.abandoned = 0            # jobs of queues set up again after a hang
+        self.errors_shown = 0
         self.env.driver.record_listeners.append(self._on_record)
         model = self.env.model
         observe = model.observe
@@ -96,6 +97,15 @@ class HceIndepRasBase(HceIndepBase):
         elif rec.detail != 0:
             self.error(f"q={q} sq_index={rec.sq_index}: ST_OK with detail 0x{rec.detail:08x}")
 
+    def case_done(self, what):
+        """A progress line per case (a simulation stopped by its wall-clock limit still shows
+        which cases ran), with the errors the case added."""
+        errors = self.env.all_errors() + self.failures
+        new = errors[self.errors_shown:]
+        self.errors_shown = len(errors)
+        self.report(f"{self.get_type_name()}: case {what}: "
+                    + ("; ".join(new)[:600] if new else "no error"))
+
     async def set_policy(self, halt):
         """Every queue halts on error (halt) or goes on."""
         env = self.env
@@ -114,7 +124,7 @@ class HceIndepRasBase(HceIndepBase):
                 exp.may_fail = may_fail
                 self.case_jobs[(q, exp.sq_index)] = desc
 
-    async def finish_case(self, halt, max_idle=60_000):
+    async def finish_case(self, halt, max_idle=20_000):
         """Wait for every record; a halted queue is checked against the halt bound and
         restarted from SQ_HEAD. Returns the failing records of the case."""
         env = self.env

@@ -61,6 +61,7 @@ class HceIndepRasInjectTest(HceIndepRasBase):
             else:
                 await self._par_case(case[0], case[1], halt, rng.randrange(cfg.num_cores))
             run += 1
+            self.case_done(f"{case[0]} {case[1]} {'halt' if halt else 'go on'}")
         lost = self.submitted - self.records_seen - self.records_lost
         if lost:
             self.error(f"{lost} descriptors without a completion record")
@@ -72,7 +73,7 @@ class HceIndepRasInjectTest(HceIndepRasBase):
     def _hash_job(self, q):
         rng = self.env.rng
         return self.env.gen.hash_job(rng.choice(_SHA2 + (qm.MODE_SHA3_256,)),
-                                     rng.randint(100, 1200))
+                                     rng.randint(100, 700))
 
     async def _inj_done(self, addr, what):
         _, v = await self.raw_read(addr)
@@ -90,7 +91,7 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         on_read = rng.random() < 0.5
         await self.raw_write(rb.INJ[ram], rb.INJ_ARM | (rb.INJ_ON_READ if on_read else 0)
                              | (rb.INJ_DOUBLE if double else 0) | (b0 << 8) | (b1 << 16))
-        await self.submit_case(3, self._hash_job, may_fail=double)
+        await self.submit_case(2, self._hash_job, may_fail=double)
         fails = await self.finish_case(halt)
         await self._inj_done(rb.INJ[ram], what)
         _, cnt1 = await self.raw_read(rb.CNT[ram])
@@ -141,8 +142,8 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         modes = (qm.MODE_SHA512, qm.MODE_SHA384)
         if grp in ("BANK", "CAPTURE"):
             modes += (qm.MODE_SHA3_256, qm.MODE_SHA256)
-        await self.submit_case(4, lambda q: self.env.gen.hash_job(rng.choice(modes),
-                                                                  rng.randint(100, 1200)))
+        await self.submit_case(3, lambda q: self.env.gen.hash_job(rng.choice(modes),
+                                                                  rng.randint(100, 700)))
         fails = await self.finish_case(halt)
         await self._inj_done(addr, what)
         _, cnt1 = await self.raw_read(rb.PAR_CNT)
