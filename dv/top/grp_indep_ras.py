@@ -1,4 +1,5 @@
-"""cocotb module: independent test of one and two flipped bits in each aclk RAM and parity group."""
+"""cocotb module: independent test of one and two flipped bits in each aclk RAM and the error
+log."""
 
 import pyuvm
 

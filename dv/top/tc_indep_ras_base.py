@@ -177,6 +177,19 @@ class HceIndepRasBase(HceIndepBase):
                 await self._abandon(max_idle, halt)
                 break
         await ClockCycles(env.clk, 40)
+        if halt:
+            # A queue whose failing job's followers had all been handed on halts with nothing
+            # held: it must still read HALTED, and RESTART lets it take the next case's work.
+            for q in sorted({q for q, rec in self.fails
+                             if (q, rec.sq_index) not in restarted}):
+                qs = await env.csr.qread(q, HceRegs.QSTATUS)
+                if not qs & HceRegs.QSTATUS_HALTED:
+                    self.error(f"q={q}: QSTATUS 0x{qs:08x} not halted after an error with "
+                               f"HALT_ON_ERR")
+                await env.csr.qwrite(q, HceRegs.QCTRL, HceRegs.qctrl_value(True, True)
+                                     | HceRegs.QCTRL_RESTART)
+                model.queues[q].halted = False
+                self.halts[True] += 1
         fails = [(q, rec) for q, rec in self.fails if (q, rec.sq_index) in self.case_jobs]
         if fails and not halt:
             self.halts[False] += 1

@@ -1,5 +1,6 @@
 """One and two flipped bits in each protected aclk RAM and each core parity group, under traffic
-on every queue, with both halt policies and restart.
+on every queue, with both halt policies and restart (the RAMs and the parity groups are two
+tests, each in a simulation of its own).
 
 RAS unit microarchitecture ("Injection", "Acceptance per injection", "Counters", "Error log")
 and the programming model ("Errors, isolation and recovery"). Each case arms one injection
@@ -36,7 +37,7 @@ _SHA2 = (qm.MODE_SHA256, qm.MODE_SHA512, qm.MODE_SHA384, qm.MODE_SHA224)
 
 
 class HceIndepRasInjectTest(HceIndepRasBase):
-    """Every aclk RAM and parity group, one and two bits."""
+    """Every aclk RAM and the error log, one and two bits."""
 
     max_cycles = 3_000_000
 
@@ -46,9 +47,7 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         rng = env.rng
         self.start()
         await self.setup_queues(sq_log2=5, cq_log2=5)
-        cases = [(ram, double) for ram in _RAMS for double in (False, True)]
-        cases += [("ERRLOG", double) for double in (False, True)]
-        cases += [(grp, kind) for grp in _GROUPS for kind in (0, 1, 2)]
+        cases = self.cases()
         rng.shuffle(cases)
         run = 0
         for i, case in enumerate(cases):
@@ -69,6 +68,12 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         self.report(f"PERF ras_jobs_lost {lost}")
         await env.driver.check_and_clear_irqs()
         self.report(f"{self.get_type_name()} ({cfg.name}): {env.cpl_sb.summary()}")
+
+    @staticmethod
+    def cases():
+        """(target, one or two bits) of every aclk RAM and of the error log."""
+        return [(ram, double) for ram in tuple(_RAMS) + ("ERRLOG",)
+                for double in (False, True)]
 
     def _hash_job(self, q):
         rng = self.env.rng
@@ -199,3 +204,11 @@ class HceIndepRasInjectTest(HceIndepRasBase):
                 self.error(f"{what}: ERRLOG_STATUS 0x{st:08x} head word 0x{w0:08x} log "
                            f"{log} CNT_ERRLOG {cnt0:08x} -> {cnt1:08x}: expected the record "
                            f"corrected and counted")
+
+
+class HceIndepParityInjectTest(HceIndepRasInjectTest):
+    """Every core parity group with PAR_INJ_CHECK, PAR_INJ_DATA and PAR_INJ_TWO."""
+
+    @staticmethod
+    def cases():
+        return [(grp, kind) for grp in _GROUPS for kind in (0, 1, 2)]

@@ -58,8 +58,8 @@ XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's la
          for group in ("aclk_reset",) for config in CONFIGS}
 # Independent tests of the key store, the CSR periphery, the RAS unit, queue isolation and
 # single-domain resets, written from the specification and the models.
-INDEP_GROUPS = ("indep_keys", "indep_zeroize", "indep_coal", "indep_ras", "indep_ras_axi",
-                "indep_iso", "indep_reset")
+INDEP_GROUPS = ("indep_keys", "indep_zeroize", "indep_coal", "indep_ras", "indep_parity",
+                "indep_ras_axi", "indep_iso", "indep_reset")
 GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in INDEP_GROUPS]
 _INDEP_MISSING = {
     "indep_keys": "the key store, its load-port operations and key registers, and the CSR "
@@ -69,6 +69,8 @@ _INDEP_MISSING = {
                   "IRQ_STATUS.CQ",
     "indep_ras": "the RAS unit, its counters, error log and injection registers and the core's "
                  "parity groups are not built",
+    "indep_parity": "parity of the core's state bank and registers, its injection registers and "
+                    "the RAS unit are not built",
     "indep_ras_axi": "the completion detail word, the error log, the record-write failure "
                      "registers (QERR, CPL_FAIL_IDX) and response time-outs are not built",
     "indep_iso": "completion-slot reservation at dispatch (a full ring stops every queue) and "

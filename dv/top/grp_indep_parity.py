@@ -1,0 +1,7 @@
+"""cocotb module: independent test of parity injection in every core parity group."""
+
+import pyuvm
+
+from tc_indep_ras_inject import HceIndepParityInjectTest
+
+pyuvm.test()(HceIndepParityInjectTest)
