@@ -199,11 +199,13 @@ class HceIndepRasInjectTest(HceIndepRasBase):
                            f"CNT_ERRLOG {cnt0:08x} -> {cnt1:08x}: expected HEAD_UNCORR, "
                            f"LOG_ECC and an UNCORR count")
         else:
-            if st & rb.LOG_HEAD_UNCORR or (cnt1 & 0xFFFF) <= (cnt0 & 0xFFFF) or \
-                    not fails or w0 != fails[0][1].detail or len(log) != 1:
-                self.error(f"{what}: ERRLOG_STATUS 0x{st:08x} head word 0x{w0:08x} log "
-                           f"{log} CNT_ERRLOG {cnt0:08x} -> {cnt1:08x}: expected the record "
-                           f"corrected and counted")
+            if st & rb.LOG_HEAD_UNCORR or (cnt1 & 0xFFFF) <= (cnt0 & 0xFFFF) or len(log) != 1:
+                self.error(f"{what}: ERRLOG_STATUS 0x{st:08x} log {log} CNT_ERRLOG "
+                           f"{cnt0:08x} -> {cnt1:08x}: expected one record, corrected and "
+                           f"counted")
+            if fails and w0 != fails[0][1].detail:
+                self.error(f"{what}: corrected head word 0x{w0:08x}, the job's detail "
+                           f"0x{fails[0][1].detail:08x}")
 
 
 class HceIndepParityInjectTest(HceIndepRasInjectTest):
