@@ -2,6 +2,6 @@
 
 import pyuvm
 
-from tc_indep_ras_inject import HceIndepParityInjectTest
+from tc_indep_parity_inject import HceIndepParityInjectTest
 
 pyuvm.test()(HceIndepParityInjectTest)

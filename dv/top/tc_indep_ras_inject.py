@@ -31,7 +31,7 @@ from tc_indep_ras_base import HceIndepRasBase
 
 _RAMS = {"PREFETCH": qm.ST_ECC_DESC, "RDBUF": qm.ST_ECC_RDBUF, "WRBUF": qm.ST_ECC_WRBUF}
 # Parity groups (par_grp_e) and the highest word index the group has.
-_GROUPS = {"BANK": (0, 24), "CHAIN": (1, 7), "BLKBUF": (2, 15), "PRECOMP": (3, 1),
+GROUPS = {"BANK": (0, 24), "CHAIN": (1, 7), "BLKBUF": (2, 15), "PRECOMP": (3, 1),
            "CONST": (4, 31), "CAPTURE": (5, 7)}
 _SHA2 = (qm.MODE_SHA256, qm.MODE_SHA512, qm.MODE_SHA384, qm.MODE_SHA224)
 
@@ -133,7 +133,7 @@ class HceIndepRasInjectTest(HceIndepRasBase):
 
     async def _par_case(self, grp, kind, halt, core):
         rng = self.env.rng
-        code, last = _GROUPS[grp]
+        code, last = GROUPS[grp]
         what = f"{grp} core {core} kind {kind} {'halt' if halt else 'go on'}"
         _, cnt0 = await self.raw_read(rb.PAR_CNT)
         w0 = rng.randint(0, min(last, 7))
@@ -207,10 +207,3 @@ class HceIndepRasInjectTest(HceIndepRasBase):
                 self.error(f"{what}: corrected head word 0x{w0:08x}, the job's detail "
                            f"0x{fails[0][1].detail:08x}")
 
-
-class HceIndepParityInjectTest(HceIndepRasInjectTest):
-    """Every core parity group with PAR_INJ_CHECK, PAR_INJ_DATA and PAR_INJ_TWO."""
-
-    @staticmethod
-    def cases():
-        return [(grp, kind) for grp in _GROUPS for kind in (0, 1, 2)]
