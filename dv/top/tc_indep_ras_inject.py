@@ -206,4 +206,3 @@ class HceIndepRasInjectTest(HceIndepRasBase):
             if fails and w0 != fails[0][1].detail:
                 self.error(f"{what}: corrected head word 0x{w0:08x}, the job's detail "
                            f"0x{fails[0][1].detail:08x}")
-
