@@ -16,14 +16,18 @@ specification ("Responses", "Access rules", "Configuration locks", "IP identific
 4. CFG_LOCK.KEY_CSR: a KEY_CMD LOAD is then refused with KEY_REF_CSR_OFF and a KEY_DATA write
    answers SLVERR, while the load port still loads.
 5. Access rules: a key register write that is not privileged and secure answers SLVERR and
-   loads nothing; an unmapped offset and a reserved key-range offset answer SLVERR and read 0;
-   a write to IP_ID answers SLVERR; IP_ID reads 0x41424845; ERR_CAUSE shows DECODE, PROT and
-   KEY, and ERR_ADDR holds the first refused access.
+   loads nothing; a QCTRL write that is not privileged and secure and an IRQ_ENABLE write that
+   is not privileged answer SLVERR and change nothing, while a privileged non-secure
+   IRQ_ENABLE write, an unprivileged doorbell and an unprivileged CTRL read answer OKAY; an
+   unmapped offset and a reserved key-range offset answer SLVERR and read 0; a write to IP_ID
+   answers SLVERR; IP_ID reads 0x41424845; ERR_CAUSE shows PROT and DECODE, and ERR_ADDR
+   holds the first refused access.
 """
 
 from cocotb.triggers import ClockCycles
 
 import hce_queue_model as qm
+from hce_tb_regs import HceRegs
 import tc_indep_base as ib
 from tc_indep_base import HceIndepBase
 
@@ -204,6 +208,27 @@ class HceIndepKeyPolicyTest(HceIndepBase):
                 if resp != ib.RESP_SLVERR:
                     self.error(f"key register 0x{addr:03x} write with AxPROT {prot:03b} "
                                f"answered {resp}, expected SLVERR")
+        # Queue configuration (PRIV_SEC writes), IRQ_ENABLE (PRIV writes), doorbells (ANY),
+        # reads of CTRL (ANY): each written with the value it holds, so nothing changes.
+        q = env.rng.randrange(env.cfg.num_queues)
+        _, qctrl = await self.raw_read(HceRegs.q(q, HceRegs.QCTRL), ib.PROT_USER_NONSEC)
+        _, irq_en = await self.raw_read(HceRegs.IRQ_ENABLE, ib.PROT_USER_NONSEC)
+        rules = [(HceRegs.q(q, HceRegs.QCTRL), qctrl, ib.PROT_PRIV_NONSEC, ib.RESP_SLVERR),
+                 (HceRegs.q(q, HceRegs.QCTRL), qctrl ^ 0xFF00, ib.PROT_USER_SEC, ib.RESP_SLVERR),
+                 (HceRegs.IRQ_ENABLE, 0, ib.PROT_USER_SEC, ib.RESP_SLVERR),
+                 (HceRegs.IRQ_ENABLE, irq_en, ib.PROT_PRIV_NONSEC, ib.RESP_OKAY),
+                 (HceRegs.q(q, HceRegs.SQ_TAIL), 0, ib.PROT_USER_NONSEC, ib.RESP_OKAY)]
+        for addr, value, prot, want in rules:
+            resp = await self.raw_write(addr, value, prot)
+            if resp != want:
+                self.error(f"write 0x{addr:03x} = 0x{value:x} with AxPROT {prot:03b} answered "
+                           f"{resp}, expected {want}")
+        _, qctrl2 = await self.raw_read(HceRegs.q(q, HceRegs.QCTRL), ib.PROT_USER_NONSEC)
+        _, irq_en2 = await self.raw_read(HceRegs.IRQ_ENABLE, ib.PROT_USER_NONSEC)
+        resp, _ = await self.raw_read(HceRegs.CTRL, ib.PROT_USER_NONSEC)
+        if qctrl2 != qctrl or irq_en2 != irq_en or resp != ib.RESP_OKAY:
+            self.error(f"refused writes changed QCTRL 0x{qctrl:x} -> 0x{qctrl2:x} or IRQ_ENABLE "
+                       f"0x{irq_en:x} -> 0x{irq_en2:x}, or a CTRL read answered {resp}")
         await ClockCycles(env.clk, 200)
         _, st = await self.raw_read(ib.KEY_STATUS)
         _, valid = await self.raw_read(ib.KEY_SLOT_VALID)

@@ -28,7 +28,7 @@ class HceIndepKeyZeroizeTest(HceIndepBase):
     """Random-point zeroization of keyed jobs."""
 
     max_cycles = 1_500_000
-    rounds = 8
+    rounds = 10
 
     async def body(self):
         env = self.env
@@ -62,8 +62,10 @@ class HceIndepKeyZeroizeTest(HceIndepBase):
                 for desc, exp in zip(descs, exps):
                     exp.may_fail = True
                     self.watch[(q, exp.sq_index)] = desc
-            await ClockCycles(env.clk, rng.choice([0, rng.randint(0, 400),
-                                                   rng.randint(0, 4000)]))
+            # Early (key requests, first blocks), middle (inner and outer passes, the last
+            # key-dependent block) and late (output of the long KMACXOF jobs) in the round.
+            await ClockCycles(env.clk, rng.choice([rng.randint(0, 400), rng.randint(400, 4000),
+                                                   rng.randint(4000, 15000)]))
             via_csr = rng.random() < 0.5
             reason = await (self.csr_op if via_csr else self.port_op)(ib.KEY_OP_ZEROIZE, slot)
             if reason != ib.KEY_REF_NONE:
