@@ -8,7 +8,8 @@ ST_STATE_PARITY and no output, and the jobs after it are correct. In dual-lane m
 in one 32-bit half of a group with a parity bit per half ends only that half's job lane; the
 other lane completes with its right digest. Each group is injected with PAR_INJ_CHECK,
 PAR_INJ_DATA and PAR_INJ_TWO in turn, in long SHA-512, SHA-256 and SHA3-256 jobs. par_err_o
-reports (one per job lane and pass) are counted and must match the injections' job lanes.
+reports (one per job lane and pass) are counted and must match the injections' job lanes. The squeeze
+unit's capture register (group CAPTURE) is injected in SHA-512, SHA3-256 and a pair's lane 1.
 Expected values: hashlib through the reference model.
 """
 
@@ -19,7 +20,7 @@ from cocotb.triggers import RisingEdge
 from model import hce_hash_model as hm
 from eng_base_test import EngBaseTest
 
-BANK, CHAIN, BLKBUF, PRECOMP, CONST = 0, 1, 2, 3, 4
+BANK, CHAIN, BLKBUF, PRECOMP, CONST, CAPTURE = 0, 1, 2, 3, 4, 5
 CHECK, DATA, TWO = 0, 1, 2
 
 
@@ -45,8 +46,8 @@ class EngRegParityTest(EngBaseTest):
     async def case(self, items, beats, group, kind, word0, word1, bit_idx, lanes=None):
         env = self.env
         if kind == TWO and word1 == word0:
-            word1 = (word0 + 1) % (25 if group == BANK else 8 if group == CHAIN else
-                                   2 if group == PRECOMP else 16)
+            word1 = (word0 + 1) % (25 if group == BANK else 8 if group in (CHAIN, CAPTURE)
+                                   else 2 if group == PRECOMP else 16)
         if group == CONST:
             word1 = word0 = 0  # one word: PAR_INJ_TWO flips it once (word1 = word0)
         sent = env.dat_drv[0].beats_sent
@@ -85,6 +86,10 @@ class EngRegParityTest(EngBaseTest):
                             rng.randrange(17), rng.randrange(17), rng.randrange(64))
             await self.case([self.job(hm.MODE_SHA3_256, 1500)], 40, BANK, kind,
                             rng.randrange(25), rng.randrange(25), rng.randrange(64))
+            await self.case([self.job(hm.MODE_SHA512, 1500)], 40, CAPTURE, kind,
+                            rng.randrange(8), rng.randrange(8), rng.randrange(64))
+            await self.case([self.job(hm.MODE_SHA3_256, 1000)], 40, CAPTURE, kind,
+                            rng.randrange(17), rng.randrange(17), rng.randrange(64))
         # Dual lane: an upper-half error ends lane 1 only; a lower-half one lane 0 only.
         await self.case(self.pair(hm.MODE_SHA256, 1500, hm.MODE_SHA256, 1500), 30, BLKBUF,
                         DATA, 3, 3, 32 + rng.randrange(32), lanes=(1,))
@@ -92,6 +97,8 @@ class EngRegParityTest(EngBaseTest):
                         CHECK, 2, 2, rng.randrange(32), lanes=(0,))
         await self.case(self.pair(hm.MODE_SHA256, 1500, hm.MODE_SHA256, 1500), 30, PRECOMP,
                         DATA, 1, 1, 32 + rng.randrange(32), lanes=(1,))
+        await self.case(self.pair(hm.MODE_SHA256, 1500, hm.MODE_SHA224, 1500), 30, CAPTURE,
+                        DATA, 5, 5, 32 + rng.randrange(32), lanes=(1,))
         # A bank lane's parity covers both halves: both lanes end.
         await self.case(self.pair(hm.MODE_SHA256, 1500, hm.MODE_SHA256, 1500), 30, BANK,
                         CHECK, 17, 17, 0)

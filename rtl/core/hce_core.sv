@@ -69,6 +69,8 @@ module hce_core (
     // RAS: register parity of the bank, chaining, block buffer, precompute and constant groups
     input wire hce_pkg::par_inj_t ras_core_par_inj_i,  // injection command, level while armed
     output logic core_ras_par_done_o,  // pulse: the command was applied
+    output hce_core_pkg::par_arm_t core_sqz_inj_o,  // pending flips of the capture group
+    input wire logic [1:0] sqz_core_inj_hit_i,  // ... applied by the squeeze unit
     output logic core_ras_par_err_valid_o,  // pulse: first failing word of a pass and lane
     output hce_pkg::core_par_err_t core_ras_par_err_o
 );
@@ -752,11 +754,10 @@ module hce_core (
   assign par_hit1[PAR_GRP_PRECOMP] = pre_hit[1];
   assign par_hit0[PAR_GRP_CONST] = const_hit[0];
   assign par_hit1[PAR_GRP_CONST] = const_hit[1];
-  // The squeeze unit's capture register is its own group; no word of it is written here.
-  assign par_hit0[PAR_GRP_CAPTURE] = 1'b0;
-  assign par_hit1[PAR_GRP_CAPTURE] = 1'b0;
-  logic unused_capture_arm;
-  assign unused_capture_arm = ^par_arm[PAR_GRP_CAPTURE];
+  // The squeeze unit's capture register is its group CAPTURE.
+  assign core_sqz_inj_o = par_arm[PAR_GRP_CAPTURE];
+  assign par_hit0[PAR_GRP_CAPTURE] = sqz_core_inj_hit_i[0];
+  assign par_hit1[PAR_GRP_CAPTURE] = sqz_core_inj_hit_i[1];
 
   // Bank lanes: the injection inverts the lane's parity bit in the next round cycle (for
   // PAR_INJ_DATA and PAR_INJ_TWO as for PAR_INJ_CHECK: the lane's parity disagrees with it).

@@ -83,34 +83,42 @@ module hce_engine #(
   end
 
   // Framing unit -> core
-  logic                                       pad_core_cmd_valid;
-  logic                                       pad_core_cmd_ready;
-  core_cmd_t                                  pad_core_cmd;
-  logic                                       pad_core_word_valid;
-  logic                                       pad_core_word_ready;
-  blk_word_t                                  pad_core_word;
+  logic                                           pad_core_cmd_valid;
+  logic                                           pad_core_cmd_ready;
+  core_cmd_t                                      pad_core_cmd;
+  logic                                           pad_core_word_valid;
+  logic                                           pad_core_word_ready;
+  blk_word_t                                      pad_core_word;
   // Framing unit -> squeeze unit, and the digest feedback
-  logic                                       pad_sqz_cmd_valid;
-  logic                                       pad_sqz_cmd_ready;
-  sqz_cmd_t                                   pad_sqz_cmd;
-  logic                                       sqz_pad_fb_valid;
-  logic                                       sqz_pad_fb_ready;
-  ebeat_t                                     sqz_pad_fb;
+  logic                                           pad_sqz_cmd_valid;
+  logic                                           pad_sqz_cmd_ready;
+  sqz_cmd_t                                       pad_sqz_cmd;
+  logic                                           sqz_pad_fb_valid;
+  logic                                           sqz_pad_fb_ready;
+  ebeat_t                                         sqz_pad_fb;
   // Core -> squeeze unit
-  logic                                       core_sqz_valid;
-  logic                                       core_sqz_ready;
-  logic                                       core_sqz_more;
-  logic      [     JOB_LANES-1:0]             core_sqz_taken;
-  logic      [     JOB_LANES-1:0]             core_sqz_lanes;
-  logic                                       core_sqz_keccak;
-  logic                                       core_sqz_w32;
-  logic      [    LANE_IDX_W-1:0]             core_sqz_rate;
-  logic      [     JOB_LANES-1:0]             core_sqz_err;
-  logic      [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
+  logic                                           core_sqz_valid;
+  logic                                           core_sqz_ready;
+  logic                                           core_sqz_more;
+  // Register parity: the capture group's injection and the two report sources
+  par_arm_t                                       core_sqz_inj;
+  logic          [               1:0]             sqz_core_inj_hit;
+  logic                                           core_par_err_valid;
+  logic                                           core_parity_err;
+  core_par_err_t                                  core_par_err;
+  logic                                           sqz_par_err_valid;
+  core_par_err_t                                  sqz_par_err;
+  logic          [     JOB_LANES-1:0]             core_sqz_taken;
+  logic          [     JOB_LANES-1:0]             core_sqz_lanes;
+  logic                                           core_sqz_keccak;
+  logic                                           core_sqz_w32;
+  logic          [    LANE_IDX_W-1:0]             core_sqz_rate;
+  logic          [     JOB_LANES-1:0]             core_sqz_err;
+  logic          [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
   // Idle of each unit
-  logic                                       pad_idle;
-  logic                                       core_idle;
-  logic                                       sqz_idle;
+  logic                                           pad_idle;
+  logic                                           core_idle;
+  logic                                           sqz_idle;
 
   hce_pad u_pad (
       .clk_i                (clk_i),
@@ -179,11 +187,13 @@ module hce_engine #(
       .idle_o                  (core_idle),
       .ras_inj_valid_i         (ras_inj_valid_i),
       .ras_inj_lane_i          (ras_inj_lane_i),
-      .ras_parity_err_o        (ras_parity_err_o),
+      .ras_parity_err_o        (core_parity_err),
       .ras_core_par_inj_i      (par_inj_i),
       .core_ras_par_done_o     (par_done_o),
-      .core_ras_par_err_valid_o(par_err_valid_o),
-      .core_ras_par_err_o      (par_err_o)
+      .core_sqz_inj_o          (core_sqz_inj),
+      .sqz_core_inj_hit_i      (sqz_core_inj_hit),
+      .core_ras_par_err_valid_o(core_par_err_valid),
+      .core_ras_par_err_o      (core_par_err)
   );
 
   hce_squeeze #(
@@ -204,6 +214,10 @@ module hce_engine #(
       .core_sqz_rate_i    (core_sqz_rate),
       .core_sqz_err_i     (core_sqz_err),
       .core_sqz_state_i   (core_sqz_state),
+      .core_sqz_inj_i     (core_sqz_inj),
+      .sqz_core_inj_hit_o (sqz_core_inj_hit),
+      .sqz_par_err_valid_o(sqz_par_err_valid),
+      .sqz_par_err_o      (sqz_par_err),
       .out_valid_o        (out_valid_o),
       .out_ready_i        (out_ready_i),
       .out_o              (out_o),
@@ -217,8 +231,15 @@ module hce_engine #(
       .idle_o             (sqz_idle)
   );
 
+  // Parity reports of the core and of the capture register, one per cycle, the core's first
+  // (they coincide only when a core group and the capture register of another request fail
+  // in the same cycle; the capture report is then not sent).
+  assign par_err_valid_o  = core_par_err_valid || sqz_par_err_valid;
+  assign ras_parity_err_o = core_parity_err || sqz_par_err_valid;
+  assign par_err_o        = core_par_err_valid ? core_par_err : sqz_par_err;
+
   // Combinational: the engine bridge registers it in eclk before its synchronizer.
-  assign idle_o = pad_idle && core_idle && sqz_idle;
+  assign idle_o           = pad_idle && core_idle && sqz_idle;
 
 endmodule
 

@@ -40,6 +40,12 @@ module hce_squeeze #(
     input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_err_i,  // parity error, per lane
     output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_taken_o,  // with ready: halves taken
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] core_sqz_state_i,
+    // Capture register parity (group CAPTURE): pending injection from the core's injector,
+    // its flips applied, and the first failing word of a request whose output it ends
+    input wire hce_core_pkg::par_arm_t core_sqz_inj_i,
+    output logic [1:0] sqz_core_inj_hit_o,  // {word1, word0} flip applied
+    output logic sqz_par_err_valid_o,  // pulse
+    output hce_pkg::core_par_err_t sqz_par_err_o,
     // Output stream (digest, tag or XOF bytes)
     output logic out_valid_o,
     input wire logic out_ready_i,
@@ -120,7 +126,8 @@ module hce_squeeze #(
   // Capture register
   logic [CAP_N-1:0][LANE_W-1:0] cap_q;
   logic [NL-1:0] cap_full_q;
-  logic [NL-1:0] cap_err_q;
+  logic [NL-1:0] cap_err_q;  // a parity error with the state or in the capture register
+  logic [NL-1:0] cap_perr_q;  // the core reported a parity error with the state
   logic cap_w32_q;  // the captured state is SHA-224/256: half l is job lane l's
   logic [NL-1:0] cap_kill;  // halves whose job lane is aborted in this cycle
   logic [LANE_IDX_W-1:0] cap_rate_q;
@@ -275,12 +282,71 @@ module hce_squeeze #(
     end
   end
 
+  // Capture register parity (RAS unit specification, "Parity of the core's registers"): one
+  // even-parity bit per word half, generated from the captured state, the injection applied
+  // at a capture write of its word. Every captured word of the request's halves is checked
+  // (from registers) before its first beat: a failing word ends the request as a parity
+  // error with the state does (no bytes, ST_STATE_PARITY).
+  logic [CAP_N-1:0][NL-1:0] cap_par_q;
+  logic [CAP_N-1:0][NL-1:0] cap_bad;  // captured word halves whose parity disagrees
+  logic [CAP_N-1:0] cap_hit0;
+  logic [CAP_N-1:0] cap_hit1;
+  logic cap_kec_q;  // the captured state is Keccak (every word written)
+  logic [NL-1:0] cap_bad_lane;
+  logic [15:0] cap_bad_addr;  // first failing word of the current request (bit 5: upper)
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_kec_q <= 1'b0;
+    end else if (cap_fire) begin
+      cap_kec_q <= core_sqz_keccak_i;
+    end
+  end
+
+  always_comb begin
+    cap_bad_lane = '0;
+    cap_bad_addr = '0;
+    for (int i = CAP_N - 1; i >= 0; i--) begin
+      for (int h = NL - 1; h >= 0; h--) begin
+        if (cap_bad[i][h] && cap_full_q[h] && (cap_kec_q || (i < int'(CHAIN_WORDS)))) begin
+          cap_bad_lane[h] = 1'b1;
+          if (cur_own[h]) begin
+            cap_bad_addr = 16'(unsigned'(i) + 32 * unsigned'(h));
+          end
+        end
+      end
+    end
+  end
+
+  assign cap_err_q = cap_perr_q | (cap_w32_q ? cap_bad_lane : {NL{cap_bad_lane != '0}});
+  assign sqz_core_inj_hit_o = {|cap_hit1, |cap_hit0};
+  assign sqz_par_err_valid_o = (state_q == S_WAIT) && data_ready &&
+                               ((cap_bad_lane & cur_own) != '0) && ((cap_perr_q & cur_own) == '0);
+  always_comb begin
+    sqz_par_err_o       = '0;
+    sqz_par_err_o.group = 3'(PAR_GRP_CAPTURE);
+    sqz_par_err_o.lanes = cur_w32 ? cur_own : 2'b01;
+    sqz_par_err_o.addr  = cap_bad_addr;
+  end
+
   for (genvar i = 0; i < CAP_N; i++) begin : gen_cap
     logic [NL-1:0] half_we;
     logic [LANE_W-1:0] entry_d;
+    logic [LANE_W-1:0] cap_in;  // the captured word with an injected flip
+    hce_core_pkg::par_hit_t inj;
+    logic [NL-1:0] par_d;
+    assign inj = hce_core_pkg::par_hit(
+        core_sqz_inj_i,
+        PAR_WORD_W'(i),
+        (cap_fire && (core_sqz_keccak_i || (i < CHAIN_WORDS))) ? cap_set : '0
+    );
+    assign cap_in = core_sqz_state_i[i] ^ inj.mask;
+    assign cap_hit0[i] = inj.hit0;
+    assign cap_hit1[i] = inj.hit1;
     always_comb begin
       half_we = '0;
-      entry_d = core_sqz_state_i[i];
+      entry_d = cap_in;
+      par_d   = hce_core_pkg::par_halves(core_sqz_state_i[i]) ^ inj.pflip;
       if (cap_fire && (core_sqz_keccak_i || (i < CHAIN_WORDS))) begin
         half_we = cap_set;
       end
@@ -288,9 +354,18 @@ module hce_squeeze #(
         if (cap_zero[h]) begin
           half_we[h]        = 1'b1;
           entry_d[h*HW+:HW] = '0;
+          par_d[h]          = 1'b0;
         end
       end
     end
+    always_ff @(posedge clk_i) begin
+      for (int unsigned h = 0; h < NL; h++) begin
+        if (half_we[h]) begin
+          cap_par_q[i][h] <= par_d[h];
+        end
+      end
+    end
+    assign cap_bad[i] = hce_core_pkg::par_halves(cap_q[i]) ^ cap_par_q[i];
     always_ff @(posedge clk_i) begin
       if (half_we[0]) begin
         cap_q[i][HW-1:0] <= entry_d[HW-1:0];
@@ -306,16 +381,16 @@ module hce_squeeze #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cap_full_q <= '0;
-      cap_err_q  <= '0;
+      cap_perr_q <= '0;
       cap_rate_q <= '0;
       cap_w32_q  <= 1'b0;
     end else begin
       cap_full_q <= ((cap_full_q & ~cap_clr) | cap_set) & ~cap_zero;
       for (int unsigned l = 0; l < NL; l++) begin
         if (cap_zero[l]) begin
-          cap_err_q[l] <= 1'b0;
+          cap_perr_q[l] <= 1'b0;
         end else if (cap_set[l]) begin
-          cap_err_q[l] <= core_sqz_err_i[l];
+          cap_perr_q[l] <= core_sqz_err_i[l];
         end
       end
       if (cap_fire && core_sqz_keccak_i) begin
