@@ -47,6 +47,7 @@ bind hce_core hce_core_chk u_hce_core_chk (
     .off_lanes_i     (off_lanes_q),
     .iv_pend_i       (iv_pend_q),
     .set_full_i      (set_full_q),
+    .off_set_i       (off_set_q),
     .set_fill_i      (set_fill_iv | set_fill_mid | set_fill_wr),
     .set_take_i      ((ovl_sha || jn) ? set_half : 2'b00),
     .join_i          (jn),

@@ -68,6 +68,7 @@ module hce_core_chk (
     input wire logic [1:0] off_lanes_i,  // ... its halves
     input wire logic [1:0] iv_pend_i,  // halves whose initial value is owed to the chaining regs
     input wire logic [1:0] set_full_i,  // second chaining set halves that hold a value
+    input wire logic [1:0] off_set_i,  // ... an offered state
     input wire logic [1:0] set_fill_i,  // ... written in this cycle (a whole value)
     input wire logic [1:0] set_take_i,  // ... read by this cycle's block start
     input wire logic join_i,  // a job lane joins the running pass
@@ -453,17 +454,26 @@ module hce_core_chk (
       stall_i |-> (iv_pend_i != '0) || off_valid_i)
   else $error("SHA-2 rounds stopped with no initial value owed and no state offered");
 
-  // A running lane's half of the chaining registers is not offered unless its initial value
-  // is still owed (it then enters after the capture).
+  // A running lane's half of the chaining registers is not offered from them unless its
+  // initial value is still owed (in the next cycle the offered state moves into the second
+  // set and the value into the chaining registers).
   a_offer_half_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      off_valid_i && run_w32_i |-> ((off_lanes_i & run_lanes_i & ~iv_pend_i) == '0))
+      off_valid_i && run_w32_i |-> ((off_lanes_i & run_lanes_i & ~iv_pend_i & ~off_set_i) == '0))
   else $error("offered half %b also belongs to running lanes %b", off_lanes_i, run_lanes_i);
 
   a_offer_whole_owed :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      off_valid_i && !run_w32_i && (run_lanes_i != '0) |-> iv_pend_i == 2'b11)
+      off_valid_i && !run_w32_i && (run_lanes_i != '0) |-> (iv_pend_i | off_set_i) == 2'b11)
   else $error("previous 64-bit state offered while a pass with its initial value loaded runs");
+
+  // An offered state held in the second set: its halves are full and nothing else is
+  // written there until the capture.
+  a_offer_in_set_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      off_set_i != '0 |-> off_valid_i && ((off_set_i & ~set_full_i) == '0) &&
+                          ((off_set_i & ~off_lanes_i) == '0) && ((set_fill_i & off_set_i) == '0))
+  else $error("offered state in the second set halves %b lost or overwritten", off_set_i);
 
   // The second chaining register set: a start reads only written halves, a fill writes only
   // free halves.
@@ -512,6 +522,8 @@ module hce_core_chk (
   cover property (@(posedge clk_i) disable iff (!rst_ni) mid_valid_i && mid_ready_i);
   c_blk_load :
   cover property (@(posedge clk_i) disable iff (!rst_ni) blk_fire);
+  c_offer_in_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (off_set_i != '0) && sqz_fire);
   c_kill_half :
   cover property (@(posedge clk_i) disable iff (!rst_ni) kill_half_i);
   c_abort_waiting :

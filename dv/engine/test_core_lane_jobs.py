@@ -7,7 +7,9 @@ Words are sent block by block, alternating between the lanes that have blocks, a
 framing unit does. Every job's final state (one lane at a time, core_sqz_lanes_o) must give
 its digest (hashlib); the lane-1 jobs must all end before the long lane-0 job (the lanes are
 independent jobs, not one pass); the whole sequence must take fewer cycles than running the
-jobs one after another. Random squeeze stalls.
+jobs one after another. Then seven one-block lane-1 jobs beside a ten-block lane-0 job: all
+seven must end before it, so each lane-1 job starts in the block start where the one before
+it ends (the finished state moves into the second chaining set). Random squeeze stalls.
 """
 
 import hashlib
@@ -24,8 +26,8 @@ async def core_lane_jobs(dut):
     tb = CoreTb(dut, 304)
     await tb.start()
     rng = tb.rng
-    for rnd in range(3):
-        tb.sqz_stall = 0.25 * rnd
+    for rnd in range(5):
+        tb.sqz_stall = 0.25 * (rnd % 3)
         # (lane, alg, message)
         jobs = [(0, CALG_SHA256, 64 * 7 + rng.randint(0, 40)),
                 (1, CALG_SHA256, rng.randint(0, 55)),
@@ -33,6 +35,12 @@ async def core_lane_jobs(dut):
                 (1, CALG_SHA256, rng.randint(0, 55)),
                 (0, CALG_SHA224, rng.randint(0, 55)),
                 (1, CALG_SHA256, 64 + rng.randint(0, 55))]
+        if rnd >= 3:
+            # One-block lane-1 jobs back to back beside a ten-block lane-0 job: each must
+            # start in the block start where the one before it ends.
+            jobs = [(0, CALG_SHA256, 64 * 9 + rng.randint(0, 40))]
+            jobs += [(1, rng.choice((CALG_SHA224, CALG_SHA256)), rng.randint(0, 55))
+                     for _ in range(7)]
         jobs = [(l, a, bytes(rng.getrandbits(8) for _ in range(n))) for l, a, n in jobs]
         pending = {0: [], 1: []}  # blocks to send per lane: (block, final)
         first_cap = len(tb.captures)
@@ -79,9 +87,9 @@ async def core_lane_jobs(dut):
                 assert digest32(half(words, lane), n) == dig, \
                     f"round {rnd}: lane {lane} job {j} digest wrong, seed {tb.seed}"
         end_long = got[0][0][1]
-        assert all(c < end_long for _, c in got[1][:3]), \
+        assert all(c < end_long for _, c in got[1][:(7 if rnd >= 3 else 3)]), \
             f"round {rnd}: lane-1 jobs did not run beside the long lane-0 job, seed {tb.seed}"
         blocks = sum(len(ref.sha2_pad(m, 64)) // 64 for _, _, m in jobs)
         took = tb.cycle - start
-        print(f"round {rnd}: {blocks} blocks of 6 jobs in {took} cycles", flush=True)
+        print(f"round {rnd}: {blocks} blocks of {len(jobs)} jobs in {took} cycles", flush=True)
         assert took < 65 * blocks, f"round {rnd}: per-lane jobs not overlapped, seed {tb.seed}"

@@ -138,6 +138,9 @@ module hce_core (
   // Halves whose initial value (in the second set) still has to enter the chaining registers
   logic [JOB_LANES-1:0] iv_pend_q;
   logic [JOB_LANES-1:0] iv_pend_d;
+  logic [JOB_LANES-1:0] off_set_q;  // offered halves whose state is in the second set
+  logic [JOB_LANES-1:0] off_set_d;
+  logic [JOB_LANES-1:0] set_swap;  // halves moving an offered state into the set
   // Second chaining register set: halves that hold a value, the format it was written for
   logic [JOB_LANES-1:0] set_full_q;
   logic [JOB_LANES-1:0] set_full_d;
@@ -351,6 +354,7 @@ module hce_core (
   // -----------------------------------------------------------------------------------------
   assign nxt_halves = nxt_w32 ? nxt_q.lanes : '1;
   assign nxt_set_rdy = ((set_full_q & nxt_halves) == nxt_halves) &&
+                       ((off_set_q & nxt_halves) == '0) &&
                        ((iv_pend_q & nxt_halves) == '0);
   assign set_need_cur = ((state_q == ST_INIT) || (state_q == ST_LOAD)) && !keccak_q &&
                         ((init_q == CINIT_MIDSTATE) || (init_q == CINIT_RESTORE));
@@ -387,7 +391,9 @@ module hce_core (
   assign set_used = ((state_q == ST_INIT) && !keccak_q &&
                      ((init_q == CINIT_IV) || (init_q == CINIT_KEEP))) ? '1 :
                     ((ctl.iv_load && iv_from_set) ? iv_half : '0);
-  assign set_full_d = (set_full_q | set_done) & ~set_used & ~set_kill;
+  // A half that holds an offered state (off_set_q) stays full until the capture.
+  assign set_full_d = ((set_full_q | set_done) & ~(set_used & ~set_swap) & ~set_kill) &
+                      ~(off_set_q & ~off_set_d);
 
   // ---------------------------------------------------------------------------------------
   // Final state: offered in ST_PRESENT, or from the chaining registers while the next SHA-2
@@ -436,19 +442,19 @@ module hce_core (
   assign bnd_go = (state_q == ST_SHA_UPD) && (cont != '0) && blk_rdy;
   assign bnd_take = bnd_go && (!fin_any || (!abort_any && !zeroize_i));
   assign off_set = (state_q == ST_SHA_UPD) && fin_any && (cont != '0) && !abort_any && !zeroize_i;
-  // A lane joins only once its half's previous state has been captured: a join whose rounds
-  // waited for that capture could wait on the other lane's output, which waits on this pass.
+  // A lane may join in the block start where its previous job ends (or while that job's state
+  // is offered): in the next cycle its half of the chaining registers takes the set's value
+  // and the set takes the offered state (set_swap), so the rounds never wait for a capture.
   assign jn_ok = w32_q && nxt_valid_q && nxt_w32 && ((nxt_q.lanes & cont) == '0) &&
-                 ((nxt_q.lanes & (off_valid_q ? off_lanes_q : '0)) == '0) &&
-                 ((nxt_q.lanes & ((state_q == ST_SHA_UPD) ? fin_lanes : '0)) == '0) &&
                  (nxt_q.init != CINIT_KEEP) && nxt_set_rdy && nxt_rdy;
   assign jn_go = jn_ok && (bnd_go || ((state_q == ST_WAIT) && !keccak_q && blk_rdy));
   assign jn = jn_go && !abort_any && !zeroize_i && ((state_q != ST_SHA_UPD) || bnd_take);
   assign start_drop = (state_q == ST_SHA_UPD) && ctl.sha_start && !ovl_sha && !bnd_take;
 
   // The rounds wait before their first chaining-update step while an initial value is owed
-  // to the chaining registers (its halves still offered). An offered half of a lane that no
-  // longer runs needs no stall: the chaining update moves only the running halves.
+  // to the chaining registers. It enters in round 0 (an offered state in those halves moves
+  // into the set at the same time), so this is a guard; an offered half of a lane that no
+  // longer runs needs no stall, as the chaining update moves only the running halves.
   assign sha_stall = (iv_pend_q != '0) && (rnd_q >= rnd_upd);
 
   assign st_word = ctx_core_word_i;
@@ -655,9 +661,15 @@ module hce_core (
   // Chaining register loads: the IV table in ST_INIT, else the second set (ST_LOAD, and the
   // halves owed after a start from the set, once no state is offered from them).
   assign iv_from_set = state_q != ST_INIT;
+  // Halves whose offered state moves into the set while the set's value enters the chaining
+  // registers (both register to register, in one cycle).
+  // A half captured in this very cycle needs no move.
+  assign set_swap = ((state_q == ST_SHA_RUN) && off_valid_q) ?
+                    (iv_pend_q & off_lanes_q & ~off_set_q & ~sqz_taken) : '0;
+  assign off_set_d = (off_set_q | set_swap) & off_lanes_d & {JOB_LANES{off_valid_d}};
   always_comb begin
     if (state_q == ST_SHA_RUN) begin
-      iv_half = iv_pend_q & ~(off_valid_q ? off_lanes_q : '0);
+      iv_half = iv_pend_q;
     end else if (state_q == ST_LOAD) begin
       iv_half = set_tgt_halves;
     end else begin
@@ -802,7 +814,7 @@ module hce_core (
     offer_bad = '0;
     if (!core_sqz_keccak_o) begin
       for (int unsigned k = 0; k < CHAIN_WORDS; k++) begin
-        offer_bad = offer_bad | (chain_bad[k] & core_sqz_lanes_o);
+        offer_bad = offer_bad | (chain_bad[k] & core_sqz_lanes_o & ~off_set_q);
       end
     end
   end
@@ -932,6 +944,7 @@ module hce_core (
       off_valid_q <= 1'b0;
       off_lanes_q <= '0;
       iv_pend_q   <= '0;
+      off_set_q   <= '0;
       set_full_q  <= '0;
       set_w32_q   <= 1'b0;
       set_zero_q  <= '0;
@@ -943,6 +956,7 @@ module hce_core (
       off_valid_q <= off_valid_d;
       off_lanes_q <= off_lanes_d;
       iv_pend_q   <= iv_pend_d;
+      off_set_q   <= off_set_d;
       set_full_q  <= set_full_d;
       set_zero_q  <= set_kill;
       if ((set_fill_iv | set_fill_mid | set_fill_wr) != '0) begin
@@ -1120,6 +1134,8 @@ module hce_core (
       .wr_we_i  (set_fill_wr),
       .wr_idx_i (ctx_core_word_i.idx),
       .wr_data_i(ctx_core_word_i.data),
+      .ch_we_i  (set_swap),
+      .ch_i     (chain),
       .zero_i   (set_zero_q),
       .set_o    (set_words)
   );
@@ -1171,7 +1187,10 @@ module hce_core (
       end
     end else begin
       for (int unsigned i = 0; i < CHAIN_WORDS; i++) begin
-        core_sqz_state_o[i] = chain[i];
+        for (int unsigned h = 0; h < JOB_LANES; h++) begin
+          core_sqz_state_o[i][h*HALF_W+:HALF_W] = off_set_q[h] ? set_words[i][h*HALF_W+:HALF_W] :
+                                                              chain[i][h*HALF_W+:HALF_W];
+        end
       end
     end
   end

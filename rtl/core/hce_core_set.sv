@@ -4,8 +4,10 @@
 // joins the running pass) while the chaining registers still belong to the previous pass. Each
 // 32-bit half of the eight words is written on its own (SHA-224/256 job lane l in half l; both
 // halves in 64-bit modes): iv_we_i loads the IV table's words, mid_we_i the sequencer's
-// one-cycle midstate, wr_we_i one restore word at wr_idx_i. A block start reads the set for the
-// halves that start a new pass; the chaining registers take it after the previous capture.
+// one-cycle midstate, wr_we_i one restore word at wr_idx_i, ch_we_i the chaining registers'
+// words (a finished lane's state moves here, to be offered, in the cycle its half of the
+// chaining registers takes the set's value for the next job). A block start reads the set for
+// the halves that start a new pass.
 // zero_i[h] clears half h of every word (an abort of its lane, or a zeroization), so that no
 // secret stays behind. The fill state (which halves hold a value) is kept by the sequencer.
 // Latency: set_o one cycle after a write. Handshakes: none.
@@ -22,6 +24,8 @@ module hce_core_set (
     input wire logic [hce_core_pkg::JOB_LANES-1:0] wr_we_i,  // halves of word wr_idx_i
     input wire logic [hce_pkg::LANE_IDX_W-1:0] wr_idx_i,  // restore word index 0..7
     input wire logic [hce_pkg::LANE_W-1:0] wr_data_i,
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] ch_we_i,  // halves taking ch_i
+    input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] ch_i,
     input wire logic [hce_core_pkg::JOB_LANES-1:0] zero_i,  // clear these halves
     // State
     output logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] set_o
@@ -42,6 +46,9 @@ module hce_core_set (
         half_d[k][h]  = '0;
         if (zero_i[h]) begin
           half_we[k][h] = 1'b1;
+        end else if (ch_we_i[h]) begin
+          half_we[k][h] = 1'b1;
+          half_d[k][h]  = ch_i[k][h*HW+:HW];
         end else if (iv_we_i[h]) begin
           half_we[k][h] = 1'b1;
           half_d[k][h]  = iv_i[k][h*HW+:HW];
