@@ -10,6 +10,7 @@ rtl/core/hce_core_bank.sv
 rtl/core/hce_core_chain.sv
 rtl/core/hce_core_set.sv
 rtl/core/hce_core_par_inj.sv
+rtl/core/hce_core_par_chk.sv
 rtl/core/hce_core_buf.sv
 rtl/core/hce_core_dp.sv
 rtl/core/hce_core_const.sv

@@ -253,26 +253,12 @@ module hce_core (
   logic [LANES-1:0] bank_flip;
   logic [LANES-1:0] lane_bad;
   logic [CHAIN_WORDS-1:0][JOB_LANES-1:0] chain_bad;
-  logic [CHAIN_WORDS-1:0][JOB_LANES-1:0] chain_chk;
   logic [JOB_LANES-1:0] offer_bad;  // halves of the offered state with a bad word
   logic [MAX_RATE_LANES-1:0][JOB_LANES-1:0] blk_bad;
-  logic [MAX_RATE_LANES-1:0][JOB_LANES-1:0] blk_chk;
-  logic [JOB_LANES-1:0] blk_chk_any;
   logic [1:0][JOB_LANES-1:0] pre_bad;
-  logic [JOB_LANES-1:0] pre_chk;
   logic [JOB_LANES-1:0] const_bad;
-  logic [JOB_LANES-1:0] const_chk;
-  logic take_w32;  // format of the block taken this cycle
-  logic [LANE_IDX_W-1:0] take_rate;
-  logic [JOB_LANES-1:0] take_halves;
-  logic buf_take_kec;  // the block taken is a Keccak block
-  core_par_err_t err_now;
-  logic err_now_any;
-  core_par_err_t err_q;
   logic err_valid_q;
-  logic [JOB_LANES-1:0] reg_err_d;  // job lanes a registered check ends
-  logic [JOB_LANES-1:0] reg_err_q;
-  logic [JOB_LANES-1:0] rep_done_q;  // lanes whose error this pass has been reported
+  logic [JOB_LANES-1:0] reg_err_q;  // job lanes a registered check ends
   logic [MAX_RATE_LANES-1:0][LANE_W-1:0] buf_words;
   logic [CHAIN_WORDS-1:0][LANE_W-1:0] iv_words;
   logic [LANES-1:0] flip;
@@ -788,149 +774,39 @@ module hce_core (
     end
   end
 
-  // Halves checked this cycle, per group.
-  assign take_w32 = wr_w32;
-  assign take_rate = ovl_kec ? nxt_q.rate_lanes : rate_q;
-  assign take_halves = take_w32 ? buf_take : {JOB_LANES{buf_take[0]}};
-  always_comb begin
-    blk_chk = '0;
-    for (int unsigned i = 0; i < MAX_RATE_LANES; i++) begin
-      if (((buf_take_kec ? 32'(take_rate) : 32'(SCHED_LANES))) > i) begin
-        blk_chk[i] = blk_bad[i] & take_halves;
-      end
-    end
-  end
-  assign buf_take_kec = (ovl_kec || (ctl.absorb && !ctl.kec_clear)) ? 1'b1 : 1'b0;
-
-  always_comb begin
-    chain_chk = '0;
-    if (ctl.chain_upd) begin
-      chain_chk[CHAIN_HALF-1]  = chain_bad[CHAIN_HALF-1] & cfg.half_act;
-      chain_chk[CHAIN_WORDS-1] = chain_bad[CHAIN_WORDS-1] & cfg.half_act;
-    end
-  end
-  // Every word of an offered SHA-2 state, in the halves offered.
-  always_comb begin
-    offer_bad = '0;
-    if (!core_sqz_keccak_o) begin
-      for (int unsigned k = 0; k < CHAIN_WORDS; k++) begin
-        offer_bad = offer_bad | (chain_bad[k] & core_sqz_lanes_o & ~off_set_q);
-      end
-    end
-  end
-  assign pre_chk = ctl.sha_round ? ((pre_bad[0] | pre_bad[1]) & cfg.half_act) : '0;
-  assign const_chk = (const_adv && !keccak_q) ? (const_bad & cfg.half_act) :
-                     (const_adv ? const_bad : '0);
-
-  function automatic logic [JOB_LANES-1:0] lanes_of(logic [JOB_LANES-1:0] halves, logic w32);
-    return w32 ? halves : {JOB_LANES{halves != '0}};
-  endfunction
-
-  // The first failing word of this cycle, by group: bank, chaining, block buffer,
-  // precompute, constant (RAS unit specification, "Error sources": the address fields).
-  always_comb begin
-    logic found;
-    err_now     = '0;
-    err_now_any = 1'b1;
-    found       = 1'b0;
-    if (par_err) begin
-      err_now.group = 3'(PAR_GRP_BANK);
-      err_now.lanes = 2'b11;
-      for (int unsigned i = 0; i < LANES; i++) begin
-        if (lane_bad[i] && !found) begin
-          err_now.addr = 16'(i);
-          found        = 1'b1;
-        end
-      end
-    end else if ((chain_chk != '0) || (sqz_fire && ((offer_bad & sqz_taken) != '0))) begin
-      err_now.group = 3'(PAR_GRP_CHAIN);
-      for (int unsigned h = 0; h < JOB_LANES; h++) begin
-        for (int unsigned k = 0; k < CHAIN_WORDS; k++) begin
-          if (!found && (chain_chk[k][h] || (sqz_fire && chain_bad[k][h] && sqz_taken[h] &&
-                                             !core_sqz_keccak_o))) begin
-            err_now.addr  = 16'(k + 16 * h);
-            err_now.lanes = lanes_of(JOB_LANES'(2'b01 << h), w32_q);
-            found         = 1'b1;
-          end
-        end
-      end
-    end else if (blk_chk != '0) begin
-      err_now.group = 3'(PAR_GRP_BLKBUF);
-      for (int unsigned h = 0; h < JOB_LANES; h++) begin
-        for (int unsigned i = 0; i < MAX_RATE_LANES; i++) begin
-          if (!found && blk_chk[i][h]) begin
-            err_now.addr  = 16'(i + 32 * h);
-            err_now.lanes = lanes_of(JOB_LANES'(2'b01 << h), take_w32);
-            found         = 1'b1;
-          end
-        end
-      end
-    end else if (pre_chk != '0) begin
-      err_now.group = 3'(PAR_GRP_PRECOMP);
-      for (int unsigned h = 0; h < JOB_LANES; h++) begin
-        for (int unsigned w = 0; w < 2; w++) begin
-          if (!found && pre_bad[w][h] && cfg.half_act[h]) begin
-            err_now.addr  = 16'(w + 16 * h);
-            err_now.lanes = lanes_of(JOB_LANES'(2'b01 << h), w32_q);
-            found         = 1'b1;
-          end
-        end
-      end
-    end else if (const_chk != '0) begin
-      err_now.group = 3'(PAR_GRP_CONST);
-      err_now.addr  = const_chk[0] ? 16'd0 : 16'd256;
-      err_now.lanes = lanes_of(const_chk[0] ? 2'b01 : 2'b10, w32_q && !keccak_q);
-    end else begin
-      err_now_any = 1'b0;
-    end
-    // The report names job lanes: lane 0 for a whole-core pass.
-    if (err_now_any && !(w32_q && !keccak_q)) begin
-      err_now.lanes = 2'b01;
-    end
-  end
-
-  // Lanes whose error of this cycle ends them (all checked groups but the bank, whose error
-  // is taken at once through par_err).
-  assign reg_err_d = lanes_of(
-      chain_chk[CHAIN_HALF-1] | chain_chk[CHAIN_WORDS-1], w32_q
-  ) | lanes_of(
-      blk_chk_any, take_w32
-  ) | lanes_of(
-      pre_chk, w32_q
-  ) | lanes_of(
-      const_chk, w32_q && !keccak_q
+  // Checks of the groups where they are used, and the report (hce_core_par_chk).
+  hce_core_par_chk u_par_chk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .w32_i          (w32_q),
+      .keccak_i       (keccak_q),
+      .half_act_i     (cfg.half_act),
+      .pass_start_i   (cmd_to_cur || promote),
+      .join_lanes_i   (jn ? nxt_q.lanes : '0),
+      .take_i         (buf_take),
+      .take_w32_i     (wr_w32),
+      .take_kec_i     (ovl_kec || (ctl.absorb && !ctl.kec_clear)),
+      .take_rate_i    (ovl_kec ? nxt_q.rate_lanes : rate_q),
+      .chain_upd_i    (ctl.chain_upd),
+      .sha_round_i    (ctl.sha_round),
+      .const_use_i    (const_adv),
+      .offer_lanes_i  (core_sqz_lanes_o),
+      .offer_keccak_i (core_sqz_keccak_o),
+      .offer_in_set_i (off_set_q),
+      .sqz_fire_i     (sqz_fire),
+      .sqz_taken_i    (sqz_taken),
+      .bank_err_i     (par_err),
+      .lane_bad_i     (lane_bad),
+      .chain_bad_i    (chain_bad),
+      .blk_bad_i      (blk_bad),
+      .pre_bad_i      (pre_bad),
+      .const_bad_i    (const_bad),
+      .offer_bad_o    (offer_bad),
+      .reg_err_o      (reg_err_q),
+      .err_valid_o    (err_valid_q),
+      .par_err_valid_o(core_ras_par_err_valid_o),
+      .par_err_o      (core_ras_par_err_o)
   );
-  always_comb begin
-    blk_chk_any = '0;
-    for (int unsigned i = 0; i < MAX_RATE_LANES; i++) begin
-      blk_chk_any = blk_chk_any | blk_chk[i];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_err_q   <= '0;
-      err_q       <= '0;
-      err_valid_q <= 1'b0;
-      rep_done_q  <= '0;
-    end else begin
-      reg_err_q   <= reg_err_d;
-      err_q       <= err_now;
-      err_valid_q <= err_now_any;
-      if (cmd_to_cur || promote) begin
-        rep_done_q <= '0;
-      end else begin
-        rep_done_q <= (rep_done_q | (err_valid_q ? err_q.lanes : '0)) & ~(jn ? nxt_q.lanes : '0);
-      end
-    end
-  end
-
-  // One report per job lane and pass: its first failing word.
-  assign core_ras_par_err_valid_o = err_valid_q && ((err_q.lanes & ~rep_done_q) != '0);
-  always_comb begin
-    core_ras_par_err_o       = err_q;
-    core_ras_par_err_o.lanes = err_q.lanes & ~rep_done_q;
-  end
 
   // ---------------------------------------------------------------------------------------
   // Registers

@@ -7,7 +7,8 @@
 // (hit0_i, hit1_i); done_o pulses when every flip of the command has been applied. A word
 // outside the group is never written, so that command never completes (the RAS unit
 // disarms it). A new command is taken only after ARM has fallen.
-// Latency: arm_o from the cycle after ARM rises; done_o in the cycle of the last flip.
+// Latency: arm_o from the cycle after ARM rises; done_o the cycle after the last flip (a
+// register, so that no port input reaches the done output through a group's write enables).
 // Handshakes: none (level in, pulse out).
 
 `default_nettype none
@@ -53,8 +54,16 @@ module hce_core_par_inj (
     end
   end
 
-  assign done_o = busy_q && inj_i.armed && (pend0_q || pend1_q) &&
-                  !(pend0_q && !hit0) && !(pend1_q && !hit1);
+  logic done_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= busy_q && inj_i.armed && (pend0_q || pend1_q) && !(pend0_q && !hit0) &&
+                !(pend1_q && !hit1);
+    end
+  end
+  assign done_o = done_q;
 
   for (genvar g = 0; g < PAR_GROUPS; g++) begin : gen_arm
     assign arm_o[g].arm0    = pend0_q && inj_i.armed && (inj_i.group == par_grp_e'(g));
