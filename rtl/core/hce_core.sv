@@ -69,6 +69,8 @@ module hce_core (
     // RAS: register parity of the bank, chaining, block buffer, precompute and constant groups
     input wire hce_pkg::par_inj_t ras_core_par_inj_i,  // injection command, level while armed
     output logic core_ras_par_done_o,  // pulse: the command was applied
+    output hce_core_pkg::par_arm_t core_sqz_inj_o,  // pending flips of the capture group
+    input wire logic [1:0] sqz_core_inj_hit_i,  // ... applied by the squeeze unit
     output logic core_ras_par_err_valid_o,  // pulse: first failing word of a pass and lane
     output hce_pkg::core_par_err_t core_ras_par_err_o
 );
@@ -136,6 +138,9 @@ module hce_core (
   // Halves whose initial value (in the second set) still has to enter the chaining registers
   logic [JOB_LANES-1:0] iv_pend_q;
   logic [JOB_LANES-1:0] iv_pend_d;
+  logic [JOB_LANES-1:0] off_set_q;  // offered halves whose state is in the second set
+  logic [JOB_LANES-1:0] off_set_d;
+  logic [JOB_LANES-1:0] set_swap;  // halves moving an offered state into the set
   // Second chaining register set: halves that hold a value, the format it was written for
   logic [JOB_LANES-1:0] set_full_q;
   logic [JOB_LANES-1:0] set_full_d;
@@ -248,26 +253,12 @@ module hce_core (
   logic [LANES-1:0] bank_flip;
   logic [LANES-1:0] lane_bad;
   logic [CHAIN_WORDS-1:0][JOB_LANES-1:0] chain_bad;
-  logic [CHAIN_WORDS-1:0][JOB_LANES-1:0] chain_chk;
   logic [JOB_LANES-1:0] offer_bad;  // halves of the offered state with a bad word
   logic [MAX_RATE_LANES-1:0][JOB_LANES-1:0] blk_bad;
-  logic [MAX_RATE_LANES-1:0][JOB_LANES-1:0] blk_chk;
-  logic [JOB_LANES-1:0] blk_chk_any;
   logic [1:0][JOB_LANES-1:0] pre_bad;
-  logic [JOB_LANES-1:0] pre_chk;
   logic [JOB_LANES-1:0] const_bad;
-  logic [JOB_LANES-1:0] const_chk;
-  logic take_w32;  // format of the block taken this cycle
-  logic [LANE_IDX_W-1:0] take_rate;
-  logic [JOB_LANES-1:0] take_halves;
-  logic buf_take_kec;  // the block taken is a Keccak block
-  core_par_err_t err_now;
-  logic err_now_any;
-  core_par_err_t err_q;
   logic err_valid_q;
-  logic [JOB_LANES-1:0] reg_err_d;  // job lanes a registered check ends
-  logic [JOB_LANES-1:0] reg_err_q;
-  logic [JOB_LANES-1:0] rep_done_q;  // lanes whose error this pass has been reported
+  logic [JOB_LANES-1:0] reg_err_q;  // job lanes a registered check ends
   logic [MAX_RATE_LANES-1:0][LANE_W-1:0] buf_words;
   logic [CHAIN_WORDS-1:0][LANE_W-1:0] iv_words;
   logic [LANES-1:0] flip;
@@ -349,6 +340,7 @@ module hce_core (
   // -----------------------------------------------------------------------------------------
   assign nxt_halves = nxt_w32 ? nxt_q.lanes : '1;
   assign nxt_set_rdy = ((set_full_q & nxt_halves) == nxt_halves) &&
+                       ((off_set_q & nxt_halves) == '0) &&
                        ((iv_pend_q & nxt_halves) == '0);
   assign set_need_cur = ((state_q == ST_INIT) || (state_q == ST_LOAD)) && !keccak_q &&
                         ((init_q == CINIT_MIDSTATE) || (init_q == CINIT_RESTORE));
@@ -385,7 +377,9 @@ module hce_core (
   assign set_used = ((state_q == ST_INIT) && !keccak_q &&
                      ((init_q == CINIT_IV) || (init_q == CINIT_KEEP))) ? '1 :
                     ((ctl.iv_load && iv_from_set) ? iv_half : '0);
-  assign set_full_d = (set_full_q | set_done) & ~set_used & ~set_kill;
+  // A half that holds an offered state (off_set_q) stays full until the capture.
+  assign set_full_d = ((set_full_q | set_done) & ~(set_used & ~set_swap) & ~set_kill) &
+                      ~(off_set_q & ~off_set_d);
 
   // ---------------------------------------------------------------------------------------
   // Final state: offered in ST_PRESENT, or from the chaining registers while the next SHA-2
@@ -434,19 +428,19 @@ module hce_core (
   assign bnd_go = (state_q == ST_SHA_UPD) && (cont != '0) && blk_rdy;
   assign bnd_take = bnd_go && (!fin_any || (!abort_any && !zeroize_i));
   assign off_set = (state_q == ST_SHA_UPD) && fin_any && (cont != '0) && !abort_any && !zeroize_i;
-  // A lane joins only once its half's previous state has been captured: a join whose rounds
-  // waited for that capture could wait on the other lane's output, which waits on this pass.
+  // A lane may join in the block start where its previous job ends (or while that job's state
+  // is offered): in the next cycle its half of the chaining registers takes the set's value
+  // and the set takes the offered state (set_swap), so the rounds never wait for a capture.
   assign jn_ok = w32_q && nxt_valid_q && nxt_w32 && ((nxt_q.lanes & cont) == '0) &&
-                 ((nxt_q.lanes & (off_valid_q ? off_lanes_q : '0)) == '0) &&
-                 ((nxt_q.lanes & ((state_q == ST_SHA_UPD) ? fin_lanes : '0)) == '0) &&
                  (nxt_q.init != CINIT_KEEP) && nxt_set_rdy && nxt_rdy;
   assign jn_go = jn_ok && (bnd_go || ((state_q == ST_WAIT) && !keccak_q && blk_rdy));
   assign jn = jn_go && !abort_any && !zeroize_i && ((state_q != ST_SHA_UPD) || bnd_take);
   assign start_drop = (state_q == ST_SHA_UPD) && ctl.sha_start && !ovl_sha && !bnd_take;
 
   // The rounds wait before their first chaining-update step while an initial value is owed
-  // to the chaining registers (its halves still offered). An offered half of a lane that no
-  // longer runs needs no stall: the chaining update moves only the running halves.
+  // to the chaining registers. It enters in round 0 (an offered state in those halves moves
+  // into the set at the same time), so this is a guard; an offered half of a lane that no
+  // longer runs needs no stall, as the chaining update moves only the running halves.
   assign sha_stall = (iv_pend_q != '0) && (rnd_q >= rnd_upd);
 
   assign st_word = ctx_core_word_i;
@@ -653,9 +647,15 @@ module hce_core (
   // Chaining register loads: the IV table in ST_INIT, else the second set (ST_LOAD, and the
   // halves owed after a start from the set, once no state is offered from them).
   assign iv_from_set = state_q != ST_INIT;
+  // Halves whose offered state moves into the set while the set's value enters the chaining
+  // registers (both register to register, in one cycle).
+  // A half captured in this very cycle needs no move.
+  assign set_swap = ((state_q == ST_SHA_RUN) && off_valid_q) ?
+                    (iv_pend_q & off_lanes_q & ~off_set_q & ~sqz_taken) : '0;
+  assign off_set_d = (off_set_q | set_swap) & off_lanes_d & {JOB_LANES{off_valid_d}};
   always_comb begin
     if (state_q == ST_SHA_RUN) begin
-      iv_half = iv_pend_q & ~(off_valid_q ? off_lanes_q : '0);
+      iv_half = iv_pend_q;
     end else if (state_q == ST_LOAD) begin
       iv_half = set_tgt_halves;
     end else begin
@@ -752,11 +752,10 @@ module hce_core (
   assign par_hit1[PAR_GRP_PRECOMP] = pre_hit[1];
   assign par_hit0[PAR_GRP_CONST] = const_hit[0];
   assign par_hit1[PAR_GRP_CONST] = const_hit[1];
-  // The squeeze unit's capture register is its own group; no word of it is written here.
-  assign par_hit0[PAR_GRP_CAPTURE] = 1'b0;
-  assign par_hit1[PAR_GRP_CAPTURE] = 1'b0;
-  logic unused_capture_arm;
-  assign unused_capture_arm = ^par_arm[PAR_GRP_CAPTURE];
+  // The squeeze unit's capture register is its group CAPTURE.
+  assign core_sqz_inj_o = par_arm[PAR_GRP_CAPTURE];
+  assign par_hit0[PAR_GRP_CAPTURE] = sqz_core_inj_hit_i[0];
+  assign par_hit1[PAR_GRP_CAPTURE] = sqz_core_inj_hit_i[1];
 
   // Bank lanes: the injection inverts the lane's parity bit in the next round cycle (for
   // PAR_INJ_DATA and PAR_INJ_TWO as for PAR_INJ_CHECK: the lane's parity disagrees with it).
@@ -775,149 +774,39 @@ module hce_core (
     end
   end
 
-  // Halves checked this cycle, per group.
-  assign take_w32 = wr_w32;
-  assign take_rate = ovl_kec ? nxt_q.rate_lanes : rate_q;
-  assign take_halves = take_w32 ? buf_take : {JOB_LANES{buf_take[0]}};
-  always_comb begin
-    blk_chk = '0;
-    for (int unsigned i = 0; i < MAX_RATE_LANES; i++) begin
-      if (((buf_take_kec ? 32'(take_rate) : 32'(SCHED_LANES))) > i) begin
-        blk_chk[i] = blk_bad[i] & take_halves;
-      end
-    end
-  end
-  assign buf_take_kec = (ovl_kec || (ctl.absorb && !ctl.kec_clear)) ? 1'b1 : 1'b0;
-
-  always_comb begin
-    chain_chk = '0;
-    if (ctl.chain_upd) begin
-      chain_chk[CHAIN_HALF-1]  = chain_bad[CHAIN_HALF-1] & cfg.half_act;
-      chain_chk[CHAIN_WORDS-1] = chain_bad[CHAIN_WORDS-1] & cfg.half_act;
-    end
-  end
-  // Every word of an offered SHA-2 state, in the halves offered.
-  always_comb begin
-    offer_bad = '0;
-    if (!core_sqz_keccak_o) begin
-      for (int unsigned k = 0; k < CHAIN_WORDS; k++) begin
-        offer_bad = offer_bad | (chain_bad[k] & core_sqz_lanes_o);
-      end
-    end
-  end
-  assign pre_chk = ctl.sha_round ? ((pre_bad[0] | pre_bad[1]) & cfg.half_act) : '0;
-  assign const_chk = (const_adv && !keccak_q) ? (const_bad & cfg.half_act) :
-                     (const_adv ? const_bad : '0);
-
-  function automatic logic [JOB_LANES-1:0] lanes_of(logic [JOB_LANES-1:0] halves, logic w32);
-    return w32 ? halves : {JOB_LANES{halves != '0}};
-  endfunction
-
-  // The first failing word of this cycle, by group: bank, chaining, block buffer,
-  // precompute, constant (RAS unit specification, "Error sources": the address fields).
-  always_comb begin
-    logic found;
-    err_now     = '0;
-    err_now_any = 1'b1;
-    found       = 1'b0;
-    if (par_err) begin
-      err_now.group = 3'(PAR_GRP_BANK);
-      err_now.lanes = 2'b11;
-      for (int unsigned i = 0; i < LANES; i++) begin
-        if (lane_bad[i] && !found) begin
-          err_now.addr = 16'(i);
-          found        = 1'b1;
-        end
-      end
-    end else if ((chain_chk != '0) || (sqz_fire && ((offer_bad & sqz_taken) != '0))) begin
-      err_now.group = 3'(PAR_GRP_CHAIN);
-      for (int unsigned h = 0; h < JOB_LANES; h++) begin
-        for (int unsigned k = 0; k < CHAIN_WORDS; k++) begin
-          if (!found && (chain_chk[k][h] || (sqz_fire && chain_bad[k][h] && sqz_taken[h] &&
-                                             !core_sqz_keccak_o))) begin
-            err_now.addr  = 16'(k + 16 * h);
-            err_now.lanes = lanes_of(JOB_LANES'(2'b01 << h), w32_q);
-            found         = 1'b1;
-          end
-        end
-      end
-    end else if (blk_chk != '0) begin
-      err_now.group = 3'(PAR_GRP_BLKBUF);
-      for (int unsigned h = 0; h < JOB_LANES; h++) begin
-        for (int unsigned i = 0; i < MAX_RATE_LANES; i++) begin
-          if (!found && blk_chk[i][h]) begin
-            err_now.addr  = 16'(i + 32 * h);
-            err_now.lanes = lanes_of(JOB_LANES'(2'b01 << h), take_w32);
-            found         = 1'b1;
-          end
-        end
-      end
-    end else if (pre_chk != '0) begin
-      err_now.group = 3'(PAR_GRP_PRECOMP);
-      for (int unsigned h = 0; h < JOB_LANES; h++) begin
-        for (int unsigned w = 0; w < 2; w++) begin
-          if (!found && pre_bad[w][h] && cfg.half_act[h]) begin
-            err_now.addr  = 16'(w + 16 * h);
-            err_now.lanes = lanes_of(JOB_LANES'(2'b01 << h), w32_q);
-            found         = 1'b1;
-          end
-        end
-      end
-    end else if (const_chk != '0) begin
-      err_now.group = 3'(PAR_GRP_CONST);
-      err_now.addr  = const_chk[0] ? 16'd0 : 16'd256;
-      err_now.lanes = lanes_of(const_chk[0] ? 2'b01 : 2'b10, w32_q && !keccak_q);
-    end else begin
-      err_now_any = 1'b0;
-    end
-    // The report names job lanes: lane 0 for a whole-core pass.
-    if (err_now_any && !(w32_q && !keccak_q)) begin
-      err_now.lanes = 2'b01;
-    end
-  end
-
-  // Lanes whose error of this cycle ends them (all checked groups but the bank, whose error
-  // is taken at once through par_err).
-  assign reg_err_d = lanes_of(
-      chain_chk[CHAIN_HALF-1] | chain_chk[CHAIN_WORDS-1], w32_q
-  ) | lanes_of(
-      blk_chk_any, take_w32
-  ) | lanes_of(
-      pre_chk, w32_q
-  ) | lanes_of(
-      const_chk, w32_q && !keccak_q
+  // Checks of the groups where they are used, and the report (hce_core_par_chk).
+  hce_core_par_chk u_par_chk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .w32_i          (w32_q),
+      .keccak_i       (keccak_q),
+      .half_act_i     (cfg.half_act),
+      .pass_start_i   (cmd_to_cur || promote),
+      .join_lanes_i   (jn ? nxt_q.lanes : '0),
+      .take_i         (buf_take),
+      .take_w32_i     (wr_w32),
+      .take_kec_i     (ovl_kec || (ctl.absorb && !ctl.kec_clear)),
+      .take_rate_i    (ovl_kec ? nxt_q.rate_lanes : rate_q),
+      .chain_upd_i    (ctl.chain_upd),
+      .sha_round_i    (ctl.sha_round),
+      .const_use_i    (const_adv),
+      .offer_lanes_i  (core_sqz_lanes_o),
+      .offer_keccak_i (core_sqz_keccak_o),
+      .offer_in_set_i (off_set_q),
+      .sqz_fire_i     (sqz_fire),
+      .sqz_taken_i    (sqz_taken),
+      .bank_err_i     (par_err),
+      .lane_bad_i     (lane_bad),
+      .chain_bad_i    (chain_bad),
+      .blk_bad_i      (blk_bad),
+      .pre_bad_i      (pre_bad),
+      .const_bad_i    (const_bad),
+      .offer_bad_o    (offer_bad),
+      .reg_err_o      (reg_err_q),
+      .err_valid_o    (err_valid_q),
+      .par_err_valid_o(core_ras_par_err_valid_o),
+      .par_err_o      (core_ras_par_err_o)
   );
-  always_comb begin
-    blk_chk_any = '0;
-    for (int unsigned i = 0; i < MAX_RATE_LANES; i++) begin
-      blk_chk_any = blk_chk_any | blk_chk[i];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_err_q   <= '0;
-      err_q       <= '0;
-      err_valid_q <= 1'b0;
-      rep_done_q  <= '0;
-    end else begin
-      reg_err_q   <= reg_err_d;
-      err_q       <= err_now;
-      err_valid_q <= err_now_any;
-      if (cmd_to_cur || promote) begin
-        rep_done_q <= '0;
-      end else begin
-        rep_done_q <= (rep_done_q | (err_valid_q ? err_q.lanes : '0)) & ~(jn ? nxt_q.lanes : '0);
-      end
-    end
-  end
-
-  // One report per job lane and pass: its first failing word.
-  assign core_ras_par_err_valid_o = err_valid_q && ((err_q.lanes & ~rep_done_q) != '0);
-  always_comb begin
-    core_ras_par_err_o       = err_q;
-    core_ras_par_err_o.lanes = err_q.lanes & ~rep_done_q;
-  end
 
   // ---------------------------------------------------------------------------------------
   // Registers
@@ -931,6 +820,7 @@ module hce_core (
       off_valid_q <= 1'b0;
       off_lanes_q <= '0;
       iv_pend_q   <= '0;
+      off_set_q   <= '0;
       set_full_q  <= '0;
       set_w32_q   <= 1'b0;
       set_zero_q  <= '0;
@@ -942,6 +832,7 @@ module hce_core (
       off_valid_q <= off_valid_d;
       off_lanes_q <= off_lanes_d;
       iv_pend_q   <= iv_pend_d;
+      off_set_q   <= off_set_d;
       set_full_q  <= set_full_d;
       set_zero_q  <= set_kill;
       if ((set_fill_iv | set_fill_mid | set_fill_wr) != '0) begin
@@ -1119,6 +1010,8 @@ module hce_core (
       .wr_we_i  (set_fill_wr),
       .wr_idx_i (ctx_core_word_i.idx),
       .wr_data_i(ctx_core_word_i.data),
+      .ch_we_i  (set_swap),
+      .ch_i     (chain),
       .zero_i   (set_zero_q),
       .set_o    (set_words)
   );
@@ -1170,7 +1063,10 @@ module hce_core (
       end
     end else begin
       for (int unsigned i = 0; i < CHAIN_WORDS; i++) begin
-        core_sqz_state_o[i] = chain[i];
+        for (int unsigned h = 0; h < JOB_LANES; h++) begin
+          core_sqz_state_o[i][h*HALF_W+:HALF_W] = off_set_q[h] ? set_words[i][h*HALF_W+:HALF_W] :
+                                                              chain[i][h*HALF_W+:HALF_W];
+        end
       end
     end
   end
