@@ -597,7 +597,8 @@ Offset  Register      Bits   Access  Reset  Field
 ..                    31:16  RO      0      ``sq_index`` of that record
 ======  ============  =====  ======  =====  =====================================
 
-Offsets 0x138, 0x13C, 0x164 to 0x17C, 0x19C, 0x1B0 to 0x1FC are reserved (read 0). The RAS
+Offsets 0x138, 0x13C, 0x164 to 0x17C, 0x19C, 0x1B0 to 0x1FC are reserved: they answer SLVERR,
+read 0 and ignore writes (:doc:`periphery`, "Responses"). The RAS
 range keeps the CSR block's decode (bits 11:10 = 0, bits 9:8 = 1); reads have no side effects.
 
 Interfaces

@@ -5,7 +5,8 @@ with the cycles between two reads); INJ_PAR of cores not built read 0 and ignore
 fields (RAS_CAUSE_EN, CORR_THRESH, SCRUB_CTRL, TIMEOUT_CTRL, RAS_CTRL.LOG_CORR) read back two
 patterns within their fields; the pulse fields and ERRLOG_POP read 0. An injection register
 takes its fields while not armed, is armed by ARM = 1, ignores every write while armed except
-ARM = 0, which disarms it. The reserved offsets of the range read 0 and ignore writes.
+ARM = 0, which disarms it. The reserved offsets of the range answer SLVERR, read 0 and ignore
+writes (CSR periphery specification, "Responses").
 Registers come from the reference model's table (hce_ras_model.RAS_REGS).
 """
 
@@ -80,9 +81,13 @@ class HceRasRegsTest(HceRasTestBase):
             await self.wr(name, 0)
 
     async def _reserved(self):
+        slverr = 2
         for addr in RESERVED:
-            await self.env.csr.write(addr, 0xFFFF_FFFF)
-            got = await self.env.csr.read(addr)
+            wresp = await self.env.csr.raw_write(addr, 0xFFFF_FFFF)
+            got, rresp = await self.env.csr.raw_read(addr)
+            if wresp != slverr or rresp != slverr:
+                self.error(f"reserved RAS offset 0x{addr:03x}: write response {wresp}, read "
+                           f"response {rresp}, expected SLVERR")
             if got:
                 self.error(f"reserved RAS offset 0x{addr:03x} reads 0x{got:08x}")
 
