@@ -29,7 +29,8 @@ Decoding
 --------
 
 Bits [11:8] of the byte address select the global block (0), the RAS range (1, not built),
-the key range (2) or the performance counters (3, not built); bits [11:10] = 1 the queue
+the key range (2) or the performance counters (3, ``hce_csr_perf``; BYTES[q] not built); bits
+[11:10] = 1 the queue
 blocks, bits [9:6] the queue and [5:2] the register. Address bits above bit 11, the ranges not
 built, queue blocks of absent queues, unlisted offsets, writes to read-only registers and
 accesses that fail their AxPROT rule answer SLVERR, write nothing and read 0
@@ -130,6 +131,7 @@ Known limitations
 
 * The capability values in the SystemRDL source are those of Datacenter-RoT; a Secure-boot
   build reads its own parameters.
-* No interrupt coalescing and no performance counters (:doc:`periphery`, "Not built yet").
+* Interrupt coalescing (``hce_csr_coal``) sets IRQ_STATUS.CQ through the queue manager; the
+  performance counters lack BYTES[q] (:doc:`periphery`, "As built" and "Not built yet").
 * The synthesis figure above is of the block before the periphery; the CSR block has not been
   synthesized again.

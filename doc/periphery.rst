@@ -6,12 +6,13 @@ map of :doc:`registers/registers`: SLVERR responses, access rules by AxPROT, con
 locks, the error-cause register behind the error interrupt, interrupt coalescing per completion
 queue, performance counters, an IP identification register, the capability rule, and the
 properties of the SystemRDL source that disagreed with the RTL. It was written before the RTL.
-Built now (``rtl/csr/hce_csr.sv`` with ``hce_csr_rule.sv``, ``hce_csr_key.sv`` and
-``hce_csr_err.sv``; in ``rtl/csr/hce_regs.rdl`` and the generated register reference): the
-responses, the access rules, CFG_LOCK, the error causes, IP_ID, CAP_FEAT and the key range.
-Not built: interrupt coalescing (IRQ_COAL, COAL_CTRL) and the performance counters ("Not built
-yet"); their offsets answer SLVERR. The RAS range (0x100 to 0x1FF) is specified in :doc:`ras`
-(not built: SLVERR) and the key range (0x200 to 0x2FF) in :doc:`keys`.
+Built now (``rtl/csr/hce_csr.sv`` with ``hce_csr_rule.sv``, ``hce_csr_key.sv``,
+``hce_csr_err.sv``, ``hce_csr_coal.sv``, ``hce_csr_perf.sv`` and ``hce_csr_perf_cnt.sv``; in
+``rtl/csr/hce_regs.rdl`` and the generated register reference): the responses, the access
+rules, CFG_LOCK, the error causes, interrupt coalescing (IRQ_COAL, COAL_CTRL), the performance
+counters except BYTES[q], IP_ID, CAP_FEAT and the key range. Not built: the BYTES[q] counters
+("Not built yet"); their offsets answer SLVERR. The RAS range (0x100 to 0x1FF) is specified in
+:doc:`ras` (not built: SLVERR) and the key range (0x200 to 0x2FF) in :doc:`keys`.
 
 Standards: AMBA AXI and ACE Protocol Specification (AXI4-Lite; AxPROT in section "Access
 permissions"; RRESP and BRESP in section "Read and write response structure").
@@ -251,11 +252,46 @@ As built
   (no RAS unit). An enabled event sets IRQ_STATUS.ERR through the IRQ_TEST set path of the
   queue manager, one cycle after the event.
 * CFG_LOCK.RAS_INJ is stored and read back; there are no injection registers for it to lock.
+* Interrupt coalescing (``hce_csr_coal``). The queue manager no longer sets IRQ_STATUS.CQ
+  itself: it reports each written record to the CSR block (``qmgr_rec_evt_t`` in
+  ``qmgr_glb_sts_t``: written, FLAG_IRQ with ``ST_OK``, another status; one record per cycle,
+  in the cycle of the completion writer's report) and sets IRQ_STATUS.CQ[q] from the CSR
+  block's set pulse (``csr_ctrl_t.irq_cq_set``), which is combinational from the report: the
+  count compare is between registers, so only an AND and an OR follow the report, and the bit
+  is set at the edge after the writer's report, as it was before coalescing; the pin follows
+  one cycle later. IRQ_STATUS.ERR is set by the queue manager as before. The tick is a
+  free-running 15-bit divider compared with 2^PRESCALE - 1 and registered. The timer of a
+  queue restarts at its first pending record and counts ticks; the bit is set at the tick
+  that finds the timer at TIMEOUT or more, that is on the (TIMEOUT + 1)-th tick after the
+  record: at least TIMEOUT whole ticks and at most TIMEOUT + 1 ticks after it, plus the cycle
+  of the tick register and IRQ_STATUS. The pending count saturates at 255. A change of
+  COUNT or TIMEOUT applies from the next record or tick. Cost per queue: an 8-bit count, a
+  16-bit timer, IRQ_COAL (24 bits) and a set flop; for the block a 15-bit divider, PRESCALE
+  and the tick flop.
+* Performance counters (``hce_csr_perf``, one ``hce_csr_perf_cnt`` each): every event is
+  registered once in the counter unit, then counted, so a counter moves two cycles after its
+  event. A counter is 48 bits, incremented by 0, 1 or 2 through parallel-prefix
+  incrementers (the +2 sum increments bits 47:1), and saturates. PERF_CTRL.CLEAR is a
+  registered pulse one cycle after the write and wins over an event in its cycle. The events:
+  STALL_DISP is a cycle in which the dispatcher holds a checked job (its input register or
+  its window) and no issue finishes; this also counts the cycles a lone dual-lane job waits
+  for a partner and the cycles a job waits behind an older job of its queue or a fence, not
+  only the cycles without a free core. PAIR_ELIG and PAIRED count at the end of an issue: a
+  pair adds 2 to both, a whole-core job that was eligible for pairing 1 to PAIR_ELIG (the
+  top level builds the dispatcher without lone lane jobs). STALL_RD and STALL_WR come from the
+  AXI4 manager ports at the top level. JOBS[q] counts the queue manager's record reports (every
+  status, a failed record write included). BUSY[c] is the engine bridge's synchronized idle
+  level inverted; it is ignored for the first three cycles after a reset of the bus domain,
+  while the synchronizer (reset value: not idle) fills. In Datacenter-RoT the unit holds 17
+  counters (816 bits) and a 16-bit shadow; in Secure-boot 8.
+* BYTES[q] is not built: a record does not carry the descriptor's ``slen`` back from the
+  dispatcher's retire path, so the count has no source at the record. Its offsets 0x380 to
+  0x3BC answer SLVERR, and CAP_FEAT.PERF reads 0 until it is built.
 * IRQ_TEST is described in the SystemRDL source with one single-pulse field per bit (CQ0 to
   CQ7, ERR): the compiler accepts ``singlepulse`` only on one-bit fields. KEY_CMD's fields are
   plain write-only fields.
-* CAP_FEAT reads 0x18F: SLVERR, AxPROT, CFG_LOCK, ERR_CAUSE, the key CSR path and the load
-  port. CAP_ALGS.HMAC and KEY_STORE read 1 (HMAC and KMAC run at the top level).
+* CAP_FEAT reads 0x19F: SLVERR, AxPROT, CFG_LOCK, ERR_CAUSE, coalescing, the key CSR path
+  and the load port. CAP_FEAT.PERF reads 0: BYTES[q] is not built. CAP_ALGS.HMAC and KEY_STORE read 1 (HMAC and KMAC run at the top level).
 * The SystemRDL entries of the table above are fixed (IRQ_STATUS ``hw = r``, IRQ_TEST
   single-pulse, the IRQ_STATUS.ERR, address map and SIZE descriptions), except CQ_HEAD's
   description, which the queue manager's owner keeps. ``make lint`` (``lint-regs``)
@@ -272,14 +308,27 @@ ERR_CAUSE, ERR_CAUSE_EN and ERR_ADDR, IP_ID, CAP_FEAT, CFG_LOCK.QCFG and its res
 ``basic`` (``tc_csr_map.py``: every register of the SystemRDL source out of reset, read-only
 and unmapped addresses answering SLVERR) and ``keys`` (the key range, CFG_LOCK.KEY_CSR) in both
 configurations, seed 1. The checkers ``hce_csr_chk`` and ``hce_top_port_chk`` now allow SLVERR
-and check that a refused read returns 0. Not run: coalescing and counters (not built).
+and check that a refused read returns 0.
+
+Coalescing and counters (``csr_coal``: ``tc_csr_coal.py``; ``csr_perf``: ``tc_csr_perf.py``;
+the checkers ``hce_csr_coal_chk`` and ``hce_csr_perf_chk``). ``tc_csr_coal.py`` runs one job at
+a time on queue 0 and compares each rise of ``irq_cq_o[0]`` with the last write response
+before it: COUNT 1 and 0 (every FLAG_IRQ record, within 2 cycles plus the pin's flop), COUNT C
+from the seed (records without FLAG_IRQ in between count nothing), TIMEOUT T with PRESCALE
+from the seed (between T ticks and (T + 1) ticks + 3 cycles), a second record that does not
+restart the timer, an error record that sets the bit at once and clears the pending count.
+``tc_csr_perf.py`` runs random traffic on every queue under backpressure and compares JOBS[q]
+with the records of each queue and PAIR_ELIG with the jobs the queue model finds eligible,
+bounds PAIRED, the stall and BUSY counters by the traffic's cycles, checks a pair of two
+SHA-256 jobs, CLEAR, ENABLE = 0 and that BYTES[q] answers SLVERR. ``tc_csr_access.py`` adds the
+rules of COAL_CTRL, IRQ_COAL and PERF_CTRL and their CFG_LOCK.QCFG refusals, ``tc_csr_map.py``
+the new registers of the SystemRDL source. Not checked by a test: the HI shadow with non-zero
+high bits and counter saturation (2^32 events are out of a simulation's reach).
 
 Not built yet
 -------------
 
-* Interrupt coalescing per completion queue (IRQ_COAL, COAL_CTRL): IRQ_STATUS.CQ[q] is set by
-  the queue manager for every record with ``FLAG_IRQ`` or an error, as before.
-* The performance counters and PERF_CTRL.
+* The BYTES[q] performance counters (see "As built").
 * The RAS range's registers (the RAS unit adds them to ``hce_csr_rule`` and its window).
 * A refused SIZE or ring-base write of a busy queue (the queue manager's owner adds it; a
   write under CFG_LOCK.QCFG is refused here).

@@ -141,7 +141,7 @@ extern "C" {
 #define HCE_REGS__CAP_FEAT__COALESCE_bm 0x10
 #define HCE_REGS__CAP_FEAT__COALESCE_bp 4
 #define HCE_REGS__CAP_FEAT__COALESCE_bw 1
-#define HCE_REGS__CAP_FEAT__COALESCE_reset 0x0
+#define HCE_REGS__CAP_FEAT__COALESCE_reset 0x1
 #define HCE_REGS__CAP_FEAT__PERF_bm 0x20
 #define HCE_REGS__CAP_FEAT__PERF_bp 5
 #define HCE_REGS__CAP_FEAT__PERF_bw 1
@@ -216,6 +216,12 @@ extern "C" {
 #define HCE_REGS__IRQ_TEST__ERR_bp 8
 #define HCE_REGS__IRQ_TEST__ERR_bw 1
 #define HCE_REGS__IRQ_TEST__ERR_reset 0x0
+
+// reg - hce_regs::COAL_CTRL
+#define HCE_REGS__COAL_CTRL__PRESCALE_bm 0xf
+#define HCE_REGS__COAL_CTRL__PRESCALE_bp 0
+#define HCE_REGS__COAL_CTRL__PRESCALE_bw 4
+#define HCE_REGS__COAL_CTRL__PRESCALE_reset 0x8
 
 // reg - hce_regs::ERR_CAUSE
 #define HCE_REGS__ERR_CAUSE__CPL_bm 0x1
@@ -351,6 +357,142 @@ extern "C" {
 #define HCE_REGS__KEY_SLOT_LOCKED__LOCKED_bw 16
 #define HCE_REGS__KEY_SLOT_LOCKED__LOCKED_reset 0x0
 
+// reg - hce_regs::PERF_CTRL
+#define HCE_REGS__PERF_CTRL__ENABLE_bm 0x1
+#define HCE_REGS__PERF_CTRL__ENABLE_bp 0
+#define HCE_REGS__PERF_CTRL__ENABLE_bw 1
+#define HCE_REGS__PERF_CTRL__ENABLE_reset 0x1
+#define HCE_REGS__PERF_CTRL__CLEAR_bm 0x2
+#define HCE_REGS__PERF_CTRL__CLEAR_bp 1
+#define HCE_REGS__PERF_CTRL__CLEAR_bw 1
+#define HCE_REGS__PERF_CTRL__CLEAR_reset 0x0
+
+// reg - hce_regs::perf_cnt_t_desc_c32bb01c::LO
+#define HCE_REGS__PERF_CNT_T_DESC_C32BB01C__LO__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CNT_T_DESC_C32BB01C__LO__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_C32BB01C__LO__COUNT_bw 32
+#define HCE_REGS__PERF_CNT_T_DESC_C32BB01C__LO__COUNT_reset 0x0
+
+// reg - hce_regs::perf_cnt_t_desc_c32bb01c::HI
+#define HCE_REGS__PERF_CNT_T_DESC_C32BB01C__HI__COUNT_bm 0xffff
+#define HCE_REGS__PERF_CNT_T_DESC_C32BB01C__HI__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_C32BB01C__HI__COUNT_bw 16
+#define HCE_REGS__PERF_CNT_T_DESC_C32BB01C__HI__COUNT_reset 0x0
+
+// regfile - hce_regs::perf_cnt_t_desc_c32bb01c
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} hce_regs__perf_cnt_t_desc_c32bb01c_t;
+
+// reg - hce_regs::perf_cnt_t_desc_16114ee7::LO
+#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__LO__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__LO__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__LO__COUNT_bw 32
+#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__LO__COUNT_reset 0x0
+
+// reg - hce_regs::perf_cnt_t_desc_16114ee7::HI
+#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__HI__COUNT_bm 0xffff
+#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__HI__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__HI__COUNT_bw 16
+#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__HI__COUNT_reset 0x0
+
+// regfile - hce_regs::perf_cnt_t_desc_16114ee7
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} hce_regs__perf_cnt_t_desc_16114ee7_t;
+
+// reg - hce_regs::perf_cnt_t_desc_5e53ecaa::LO
+#define HCE_REGS__PERF_CNT_T_DESC_5E53ECAA__LO__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CNT_T_DESC_5E53ECAA__LO__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_5E53ECAA__LO__COUNT_bw 32
+#define HCE_REGS__PERF_CNT_T_DESC_5E53ECAA__LO__COUNT_reset 0x0
+
+// reg - hce_regs::perf_cnt_t_desc_5e53ecaa::HI
+#define HCE_REGS__PERF_CNT_T_DESC_5E53ECAA__HI__COUNT_bm 0xffff
+#define HCE_REGS__PERF_CNT_T_DESC_5E53ECAA__HI__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_5E53ECAA__HI__COUNT_bw 16
+#define HCE_REGS__PERF_CNT_T_DESC_5E53ECAA__HI__COUNT_reset 0x0
+
+// regfile - hce_regs::perf_cnt_t_desc_5e53ecaa
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} hce_regs__perf_cnt_t_desc_5e53ecaa_t;
+
+// reg - hce_regs::perf_cnt_t_desc_0912b48c::LO
+#define HCE_REGS__PERF_CNT_T_DESC_0912B48C__LO__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CNT_T_DESC_0912B48C__LO__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_0912B48C__LO__COUNT_bw 32
+#define HCE_REGS__PERF_CNT_T_DESC_0912B48C__LO__COUNT_reset 0x0
+
+// reg - hce_regs::perf_cnt_t_desc_0912b48c::HI
+#define HCE_REGS__PERF_CNT_T_DESC_0912B48C__HI__COUNT_bm 0xffff
+#define HCE_REGS__PERF_CNT_T_DESC_0912B48C__HI__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_0912B48C__HI__COUNT_bw 16
+#define HCE_REGS__PERF_CNT_T_DESC_0912B48C__HI__COUNT_reset 0x0
+
+// regfile - hce_regs::perf_cnt_t_desc_0912b48c
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} hce_regs__perf_cnt_t_desc_0912b48c_t;
+
+// reg - hce_regs::perf_cnt_t_desc_9b05602a::LO
+#define HCE_REGS__PERF_CNT_T_DESC_9B05602A__LO__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CNT_T_DESC_9B05602A__LO__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_9B05602A__LO__COUNT_bw 32
+#define HCE_REGS__PERF_CNT_T_DESC_9B05602A__LO__COUNT_reset 0x0
+
+// reg - hce_regs::perf_cnt_t_desc_9b05602a::HI
+#define HCE_REGS__PERF_CNT_T_DESC_9B05602A__HI__COUNT_bm 0xffff
+#define HCE_REGS__PERF_CNT_T_DESC_9B05602A__HI__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_9B05602A__HI__COUNT_bw 16
+#define HCE_REGS__PERF_CNT_T_DESC_9B05602A__HI__COUNT_reset 0x0
+
+// regfile - hce_regs::perf_cnt_t_desc_9b05602a
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} hce_regs__perf_cnt_t_desc_9b05602a_t;
+
+// reg - hce_regs::perf_cnt_t_desc_c61388ad::LO
+#define HCE_REGS__PERF_CNT_T_DESC_C61388AD__LO__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CNT_T_DESC_C61388AD__LO__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_C61388AD__LO__COUNT_bw 32
+#define HCE_REGS__PERF_CNT_T_DESC_C61388AD__LO__COUNT_reset 0x0
+
+// reg - hce_regs::perf_cnt_t_desc_c61388ad::HI
+#define HCE_REGS__PERF_CNT_T_DESC_C61388AD__HI__COUNT_bm 0xffff
+#define HCE_REGS__PERF_CNT_T_DESC_C61388AD__HI__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_C61388AD__HI__COUNT_bw 16
+#define HCE_REGS__PERF_CNT_T_DESC_C61388AD__HI__COUNT_reset 0x0
+
+// regfile - hce_regs::perf_cnt_t_desc_c61388ad
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} hce_regs__perf_cnt_t_desc_c61388ad_t;
+
+// reg - hce_regs::perf_cnt_t_desc_1860f517::LO
+#define HCE_REGS__PERF_CNT_T_DESC_1860F517__LO__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CNT_T_DESC_1860F517__LO__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_1860F517__LO__COUNT_bw 32
+#define HCE_REGS__PERF_CNT_T_DESC_1860F517__LO__COUNT_reset 0x0
+
+// reg - hce_regs::perf_cnt_t_desc_1860f517::HI
+#define HCE_REGS__PERF_CNT_T_DESC_1860F517__HI__COUNT_bm 0xffff
+#define HCE_REGS__PERF_CNT_T_DESC_1860F517__HI__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_1860F517__HI__COUNT_bw 16
+#define HCE_REGS__PERF_CNT_T_DESC_1860F517__HI__COUNT_reset 0x0
+
+// regfile - hce_regs::perf_cnt_t_desc_1860f517
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t LO;
+    uint32_t HI;
+} hce_regs__perf_cnt_t_desc_1860f517_t;
+
 // reg - hce_regs::queue_t::SQ_BASE_LO
 #define HCE_REGS__QUEUE_T__SQ_BASE_LO__ADDR_bm 0xffffffc0
 #define HCE_REGS__QUEUE_T__SQ_BASE_LO__ADDR_bp 6
@@ -441,6 +583,16 @@ extern "C" {
 #define HCE_REGS__QUEUE_T__QSTATUS__LAST_ERR_bw 8
 #define HCE_REGS__QUEUE_T__QSTATUS__LAST_ERR_reset 0x0
 
+// reg - hce_regs::queue_t::IRQ_COAL
+#define HCE_REGS__QUEUE_T__IRQ_COAL__COUNT_bm 0xff
+#define HCE_REGS__QUEUE_T__IRQ_COAL__COUNT_bp 0
+#define HCE_REGS__QUEUE_T__IRQ_COAL__COUNT_bw 8
+#define HCE_REGS__QUEUE_T__IRQ_COAL__COUNT_reset 0x1
+#define HCE_REGS__QUEUE_T__IRQ_COAL__TIMEOUT_bm 0xffff0000
+#define HCE_REGS__QUEUE_T__IRQ_COAL__TIMEOUT_bp 16
+#define HCE_REGS__QUEUE_T__IRQ_COAL__TIMEOUT_bw 16
+#define HCE_REGS__QUEUE_T__IRQ_COAL__TIMEOUT_reset 0x0
+
 // regfile - hce_regs::queue_t
 typedef struct __attribute__ ((__packed__)) {
     uint32_t SQ_BASE_LO;
@@ -454,7 +606,9 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t CQ_TAIL;
     uint32_t CQ_HEAD;
     uint32_t QSTATUS;
-    uint8_t RESERVED_2c_3f[0x14];
+    uint8_t RESERVED_2c_33[0x8];
+    uint32_t IRQ_COAL;
+    uint8_t RESERVED_38_3f[0x8];
 } hce_regs__queue_t__stride40_t;
 
 // addrmap - hce_regs
@@ -470,7 +624,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t IRQ_STATUS;
     uint32_t IRQ_ENABLE;
     uint32_t IRQ_TEST;
-    uint8_t RESERVED_2c_2f[0x4];
+    uint32_t COAL_CTRL;
     uint32_t ERR_CAUSE;
     uint32_t ERR_CAUSE_EN;
     uint32_t ERR_ADDR;
@@ -483,7 +637,19 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t KEY_STATUS;
     uint32_t KEY_SLOT_VALID;
     uint32_t KEY_SLOT_LOCKED;
-    uint8_t RESERVED_258_3ff[0x1a8];
+    uint8_t RESERVED_258_2ff[0xa8];
+    uint32_t PERF_CTRL;
+    uint8_t RESERVED_304_307[0x4];
+    hce_regs__perf_cnt_t_desc_c32bb01c_t PERF_STALL_DISP;
+    hce_regs__perf_cnt_t_desc_16114ee7_t PERF_PAIR_ELIG;
+    hce_regs__perf_cnt_t_desc_5e53ecaa_t PERF_PAIRED;
+    hce_regs__perf_cnt_t_desc_0912b48c_t PERF_STALL_RD;
+    hce_regs__perf_cnt_t_desc_9b05602a_t PERF_STALL_WR;
+    uint8_t RESERVED_330_33f[0x10];
+    hce_regs__perf_cnt_t_desc_c61388ad_t PERF_JOBS[8];
+    uint8_t RESERVED_380_3bf[0x40];
+    hce_regs__perf_cnt_t_desc_1860f517_t PERF_BUSY[4];
+    uint8_t RESERVED_3e0_3ff[0x20];
     hce_regs__queue_t__stride40_t QUEUE[8];
 } hce_regs_t;
 

@@ -37,7 +37,11 @@ def rows(node, prefix, offset_text):
             stride = child.array_stride if child.is_array else 0
             dims = child.array_dimensions[0] if child.is_array else 1
             text = f"0x{base:03X} + 0x{stride:X} * n (n < {dims})" if child.is_array else None
-            yield from rows(child, f"{child.inst_name}[n].", text or f"0x{base:03X}")
+            name = f"{child.inst_name}[n]" if child.is_array else child.inst_name
+            if child.get_property("desc"):
+                yield [text or f"0x{base:03X}", name, "", "", "", "",
+                       one_line(child.get_property("desc"))]
+            yield from rows(child, f"{name}.", text or f"0x{base:03X}")
         elif isinstance(child, RegNode):
             off = child.raw_address_offset
             addr = f"{offset_text} + 0x{off:02X}" if offset_text else f"0x{off:03X}"

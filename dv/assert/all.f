@@ -16,6 +16,8 @@ dv/assert/hce_qmgr_chk.sv
 dv/assert/hce_qmgr_queue_chk.sv
 dv/assert/hce_qmgr_bind.sv
 dv/assert/hce_csr_chk.sv
+dv/assert/hce_csr_coal_chk.sv
+dv/assert/hce_csr_perf_chk.sv
 dv/assert/hce_csr_bind.sv
 dv/assert/hce_disp_retire_chk.sv
 dv/assert/hce_disp_chk.sv

@@ -1,7 +1,9 @@
-// Binds the CSR block checker to every instance of hce_csr.
+// Binds the CSR block checkers to every instance of hce_csr, hce_csr_coal and hce_csr_perf.
 //
 // Function: connects hce_csr_chk to the AXI4-Lite port, the queue configuration and command
-// outputs and the abort pulse of hce_csr. Latency and handshakes: none.
+// outputs and the abort pulse of hce_csr; hce_csr_coal_chk to the record reports, the tick and
+// the set pulses of the coalescing unit; hce_csr_perf_chk to the counter read select and
+// events. Latency and handshakes: none.
 
 `default_nettype none
 
@@ -33,6 +35,29 @@ bind hce_csr hce_csr_chk #(
     .cfg_i    (csr_qmgr_cfg_o),
     .cmd_i    (csr_qmgr_cmd_o),
     .abort_i  (csr_abort_o)
+);
+
+bind hce_csr_coal hce_csr_coal_chk #(
+    .NumQueues(NumQueues)
+) u_hce_csr_coal_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .rec_irq_i(rec_irq_i),
+    .rec_err_i(rec_err_i),
+    .tick_i   (tick_q),
+    .count0_i (gen_queue[0].count_q),
+    .set_i    (set_o)
+);
+
+bind hce_csr_perf hce_csr_perf_chk #(
+    .NumCnt(NumCnt)
+) u_hce_csr_perf_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rd_sel_i   (rd_sel),
+    .inc_i      (inc_q),
+    .pair_elig_i(disp_pair_elig_i),
+    .paired_i   (disp_paired_i)
 );
 
 `default_nettype wire

@@ -5,22 +5,26 @@ identification and capabilities"), typed in here as the expected table (the desi
 reference):
 
 * Every register class under all eight AxPROT values: reads of registers outside the key range
-  answer OKAY under any AxPROT; writes of CTRL, CFG_LOCK and the queue configuration (SQ_BASE,
-  CQ_BASE, SIZE, QCTRL, SQ_HEAD) need AxPROT[0] = 1 and AxPROT[1] = 0, writes of IRQ_ENABLE
-  need AxPROT[0] = 1, the doorbells SQ_TAIL and CQ_HEAD take any AxPROT. A refused write
+  answer OKAY under any AxPROT; writes of CTRL, CFG_LOCK, COAL_CTRL and the queue
+  configuration (SQ_BASE, CQ_BASE, SIZE, QCTRL, SQ_HEAD, IRQ_COAL) need AxPROT[0] = 1 and
+  AxPROT[1] = 0, writes of IRQ_ENABLE and PERF_CTRL need AxPROT[0] = 1, the doorbells SQ_TAIL
+  and CQ_HEAD take any AxPROT. A refused write
   answers SLVERR and leaves the register as it was; AxPROT[2] never matters.
 * Unmapped offsets in every range (global, RAS, key, performance counters, queue block,
-  absent queue, above 0x800) answer SLVERR to reads (data 0) and writes; writes to read-only
-  registers (VERSION, IP_ID, CAP_FEAT, STATUS, CQ_TAIL, QSTATUS) answer SLVERR.
+  absent queue, above 0x800, the BYTES counters, which are not built) answer SLVERR to reads
+  (data 0) and writes; writes to read-only registers (VERSION, IP_ID, CAP_FEAT, STATUS,
+  CQ_TAIL, QSTATUS, a counter) answer SLVERR.
 * IP_ID reads 0x41424845; CAP_FEAT reads exactly the features this build runs (SLVERR,
-  AxPROT, CFG_LOCK, ERR_CAUSE, the key CSR path and the load port: 0x18F) and
+  AxPROT, CFG_LOCK, ERR_CAUSE, coalescing (run in tc_csr_coal.py), the key CSR path and the
+  load port: 0x19F; the performance counters lack BYTES and read 0) and
   CAP_ALGS.KEY_STORE and .HMAC are 1 (an OP_MAC job runs in tc_key_mac.py).
 * ERR_CAUSE: a refused read of an unmapped offset sets DECODE, ERR_ADDR holds that access
   (VALID, WRITE 0, its AxPROT and address) and later refusals do not replace it; a refused
   write under AxPROT sets PROT; IRQ_STATUS.ERR is set; with ERR_CAUSE_EN 0 a refusal sets its
   cause but not IRQ_STATUS.ERR; writing 1 clears the causes and, with the last access cause,
   ERR_ADDR.
-* CFG_LOCK.QCFG: ring base, SIZE and SQ_HEAD writes answer SLVERR and change nothing; a QCTRL
+* CFG_LOCK.QCFG: ring base, SIZE, SQ_HEAD, IRQ_COAL and COAL_CTRL writes answer SLVERR and
+  change nothing; a QCTRL
   write may still set ENABLE, and answers SLVERR (keeping HALT_ON_ERR and WEIGHT) if it tried
   to change them. The test ends with a reset of the bus domain, which clears CFG_LOCK.
 """
@@ -35,7 +39,10 @@ CAP_FEAT = 0x01C
 CFG_LOCK = 0x03C
 CFG_LOCK_QCFG = 1
 IP_ID_VALUE = 0x4142_4845
-CAP_FEAT_VALUE = 0x18F
+CAP_FEAT_VALUE = 0x19F
+COAL_CTRL = 0x02C
+IRQ_COAL = 0x34
+PERF_CTRL = 0x300
 ERR_CAUSE = 0x030
 ERR_CAUSE_EN = 0x034
 ERR_ADDR = 0x038
@@ -123,11 +130,17 @@ class HceCsrAccessTest(HceBaseTest):
         await self._write_rule("QCTRL", q0 + R.QCTRL, 0x0000_0302, priv_sec, 0)
         await self._write_rule("SQ_TAIL", q0 + R.SQ_TAIL, 0x0000_0003, lambda p: True, 0)
         await self._write_rule("CQ_HEAD", q0 + R.CQ_HEAD, 0x0000_0005, lambda p: True, 0)
+        await self._write_rule("COAL_CTRL", COAL_CTRL, 0x5, priv_sec, 0x8)
+        await self._write_rule("IRQ_COAL", q0 + IRQ_COAL, 0x00A0_0003, priv_sec, 0x1)
+        await self._write_rule("PERF_CTRL", PERF_CTRL, 0x0, priv, 0x1)
         # Refused accesses: unmapped offsets and writes to read-only registers.
-        unmapped = [0x02C, 0x040, 0x0FC, 0x100, 0x1FC, 0x258, 0x2FC, 0x300, 0x3FC,
-                    R.q(0, 0x2C), R.q(0, 0x34), R.q(0, 0x3C), 0x800, 0xFFC]
+        unmapped = [0x040, 0x0FC, 0x100, 0x1FC, 0x258, 0x2FC, 0x304, 0x330, 0x33C, 0x380,
+                    0x3BC, 0x3E0, 0x3FC, R.q(0, 0x2C), R.q(0, 0x38), R.q(0, 0x3C), 0x800,
+                    0xFFC]
         if nq < 8:
-            unmapped += [R.q(nq, R.SQ_BASE_LO), R.q(7, R.QSTATUS)]
+            unmapped += [R.q(nq, R.SQ_BASE_LO), R.q(7, R.QSTATUS), 0x340 + 8 * nq, 0x37C]
+        if env.cfg.num_cores < 4:
+            unmapped += [0x3C0 + 8 * env.cfg.num_cores, 0x3DC]
         for addr in unmapped:
             for prot in (0, 1, 2, 3):
                 self._expect(f"unmapped 0x{addr:03x} read, AxPROT {prot}",
@@ -135,7 +148,7 @@ class HceCsrAccessTest(HceBaseTest):
                 self._expect(f"unmapped 0x{addr:03x} write, AxPROT {prot}",
                              await csr.raw_write(addr, 0xFFFF_FFFF, prot), SLVERR)
         for addr in (R.VERSION, IP_ID, CAP_FEAT, R.STATUS, R.CAP_ALGS, q0 + R.CQ_TAIL,
-                     q0 + R.QSTATUS):
+                     q0 + R.QSTATUS, 0x308, 0x344, 0x3C0):
             before = await csr.read(addr)
             self._expect(f"write of read-only 0x{addr:03x}",
                          await csr.raw_write(addr, 0xFFFF_FFFF), SLVERR)
@@ -148,11 +161,15 @@ class HceCsrAccessTest(HceBaseTest):
         self._expect("CFG_LOCK after writing 0", await csr.read(CFG_LOCK), 0)
         await csr.write(CFG_LOCK, CFG_LOCK_QCFG)
         self._expect("CFG_LOCK", await csr.read(CFG_LOCK), CFG_LOCK_QCFG)
-        for off in (R.SQ_BASE_LO, R.SQ_BASE_HI, R.CQ_BASE_LO, R.CQ_BASE_HI, R.SIZE, R.SQ_HEAD):
+        for off in (R.SQ_BASE_LO, R.SQ_BASE_HI, R.CQ_BASE_LO, R.CQ_BASE_HI, R.SIZE, R.SQ_HEAD,
+                    IRQ_COAL):
             before = await csr.read(q0 + off)
             self._expect(f"queue offset 0x{off:02x} write under CFG_LOCK.QCFG",
                          await csr.raw_write(q0 + off, 0x0000_2040), SLVERR)
             self._expect(f"queue offset 0x{off:02x} after it", await csr.read(q0 + off), before)
+        self._expect("COAL_CTRL write under CFG_LOCK.QCFG", await csr.raw_write(COAL_CTRL, 0x3),
+                     SLVERR)
+        self._expect("COAL_CTRL after it", await csr.read(COAL_CTRL), 0x8)
         self._expect("QCTRL changing WEIGHT under CFG_LOCK.QCFG",
                      await csr.raw_write(q0 + R.QCTRL, 0x0000_0302), SLVERR)
         self._expect("QCTRL after it", await csr.read(q0 + R.QCTRL), 0x0000_0202)

@@ -11,12 +11,15 @@ ignores writes while its queue is enabled, byte strobes are honoured per byte, a
 of the 4 KiB window the source does not map answers SLVERR to reads (data 0) and writes (CSR
 periphery specification, "Responses"). The key range and CFG_LOCK have side effects that last
 until reset (a key command, a lock) and are left to the key store tests (tc_key_admin.py) and
-the access test (tc_csr_access.py); here they are read out of reset only.
+the access test (tc_csr_access.py); here they are read out of reset only. The counters of
+absent queues and cores answer SLVERR like an absent queue block.
 IRQ_TEST sets IRQ_STATUS bits, the interrupt outputs follow IRQ_STATUS & IRQ_ENABLE, and
 writing 1 clears a bit. The global CTRL.ENABLE stays 0 while the queue registers hold test
 patterns, so no descriptor is fetched (a fetch would show as a stray access in the memory
 model).
 """
+
+import re
 
 from cocotb.triggers import ClockCycles
 
@@ -83,7 +86,14 @@ class HceCsrMapTest(HceBaseTest):
                     f"Datacenter-RoT configuration has {cfg_value}")
 
     def _absent(self, reg):
-        return reg.queue is not None and reg.queue >= self.env.cfg.num_queues
+        """A register of an absent queue: its queue block, or its JOBS counter; or the BUSY
+        counter of an absent core."""
+        cfg = self.env.cfg
+        match = re.match(r"PERF_(JOBS|BUSY)\[(\d+)\]", reg.path)
+        if match:
+            limit = cfg.num_queues if match.group(1) == "JOBS" else cfg.num_cores
+            return int(match.group(2)) >= limit
+        return reg.queue is not None and reg.queue >= cfg.num_queues
 
     @staticmethod
     def _lasting(reg):

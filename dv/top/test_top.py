@@ -52,6 +52,8 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("keys", ("datacenter_rot", "secure_boot")),
           ("csr_access", ("datacenter_rot", "secure_boot")),
           ("key_driver", ("datacenter_rot", "secure_boot")),
+          ("csr_coal", ("datacenter_rot", "secure_boot")),
+          ("csr_perf", ("datacenter_rot", "secure_boot")),
           ("perf", ("datacenter_rot",)),
           ("pair_perf", ("datacenter_rot",)),
           ("basic", ("datacenter_rot", "secure_boot"))]

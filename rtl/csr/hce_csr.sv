@@ -6,7 +6,8 @@
 // a SIZE write, IRQ_STATUS write-1-to-clear, IRQ_TEST) and returns the queue manager's state on
 // reads. Capability registers are constants from the parameters. An access that is unmapped,
 // writes a read-only register, fails its AxPROT rule (hce_csr_rule) or is refused by CFG_LOCK
-// answers SLVERR, writes nothing and reads 0. The key range is hce_csr_key's.
+// answers SLVERR, writes nothing and reads 0. The key range is hce_csr_key's, interrupt
+// coalescing (COAL_CTRL, IRQ_COAL) hce_csr_coal's and the counter range hce_csr_perf's.
 // Latency: a write is performed in the cycle of the later of its AW and W handshakes; the
 // register and B valid follow at the next edge, the command pulses one cycle later. R is valid
 // 2 cycles after the AR handshake. Handshakes: AW and W are accepted independently, in either
@@ -74,7 +75,14 @@ module hce_csr #(
     input  wire logic                                         cpl_err_i,         // record not OK
     input  wire logic                                         cpl_fail_i,        // record lost
     input  wire logic                                         cpl_key_err_i,     // key status
-    input  wire logic                                         key_port_ref_i     // port refused
+    input  wire logic                                         key_port_ref_i,    // port refused
+    // Performance counter events
+    input  wire logic                                         disp_stall_i,      // job waits
+    input  wire logic                         [          1:0] disp_pair_elig_i,  // pairable
+    input  wire logic                         [          1:0] disp_paired_i,     // as a pair
+    input  wire logic                                         axi_rd_stall_i,    // AR waits
+    input  wire logic                                         axi_wr_stall_i,    // AW, W wait
+    input  wire logic                         [ NumCores-1:0] core_busy_i        // not idle
 );
 
   import hce_pkg::*;
@@ -105,6 +113,7 @@ module hce_csr #(
   localparam logic [11:0] ADDR_ERR_CAUSE = 12'h030;
   localparam logic [11:0] ADDR_ERR_CAUSE_EN = 12'h034;
   localparam logic [11:0] ADDR_ERR_ADDR = 12'h038;
+  localparam logic [11:0] ADDR_COAL_CTRL = 12'h02C;
   localparam logic [11:0] ADDR_KEY_BASE = 12'h200;  // key range 0x200 to 0x2FF
   localparam logic [11:0] ADDR_QUEUE_BASE = 12'h400;  // queue q block at base + q * stride
   localparam int unsigned QUEUE_STRIDE_LOG2 = 6;  // 0x40 bytes per queue block
@@ -121,6 +130,7 @@ module hce_csr #(
   localparam logic [5:0] QOFF_CQ_TAIL = 6'h20;
   localparam logic [5:0] QOFF_CQ_HEAD = 6'h24;
   localparam logic [5:0] QOFF_QSTATUS = 6'h28;
+  localparam logic [5:0] QOFF_IRQ_COAL = 6'h34;
 
   // Ring base alignment: submission entries are 64 bytes, completion records 16 bytes.
   localparam int unsigned SQ_BASE_ALIGN_LOG2 = 6;
@@ -175,10 +185,10 @@ module hce_csr #(
   };
   // IP_ID: DESIGNER 0x4142 and PRODUCT 0x4845 (CSR periphery specification).
   localparam logic [31:0] IP_ID_VALUE = 32'h4142_4845;
-  // CAP_FEAT: SLVERR responses (bit 0), AxPROT rules (1), CFG_LOCK (2), ERR_CAUSE (3), the
-  // key store's CSR path (7) and its load port (8) are built. Coalescing (4), performance
-  // counters (5) and the RAS unit (6) read 0 until they are built.
-  localparam logic [31:0] CAP_FEAT_VALUE = 32'h0000_018F;
+  // CAP_FEAT: SLVERR responses (bit 0), AxPROT rules (1), CFG_LOCK (2), ERR_CAUSE (3),
+  // coalescing (4), the key store's CSR path (7) and its load port (8) are built. The
+  // performance counters (5) lack BYTES[q] and the RAS unit (6) is not built: both read 0.
+  localparam logic [31:0] CAP_FEAT_VALUE = 32'h0000_019F;
   localparam int unsigned CFG_LOCK_W = 3;  // CFG_LOCK bits (cfg_lock_e)
 
   // ---------------------------------------------------------------------------------------------
@@ -267,6 +277,7 @@ module hce_csr #(
   logic                  wr_locked;  // refused by CFG_LOCK or by the key path
   logic                  wr_key_refused;
   logic                  wr_key;  // write to the key range that its rule allows
+  logic                  wr_rule_perf;
   logic [ NumQueues-1:0] wr_qctrl_locked;  // QCTRL write that tried to change a locked field
   logic [CFG_LOCK_W-1:0] cfg_lock_q;  // CFG_LOCK: QCFG, KEY_CSR, RAS_INJ
   logic [           1:0] b_resp_q;
@@ -348,7 +359,8 @@ module hce_csr #(
   // ---------------------------------------------------------------------------------------------
 
   hce_csr_rule #(
-      .NumQueues(NumQueues)
+      .NumQueues(NumQueues),
+      .NumCores (NumCores)
   ) u_wr_rule (
       .addr_i  (wr_addr),
       .high_i  (wr_high),
@@ -357,7 +369,8 @@ module hce_csr #(
       .decode_o(wr_rule_decode),
       .prot_o  (wr_rule_prot),
       .key_o   (wr_rule_key),
-      .queue_o (wr_rule_queue)
+      .queue_o (wr_rule_queue),
+      .perf_o  (wr_rule_perf)
   );
 
   // Queue configuration locked: ring bases, SIZE and SQ_HEAD refuse writes; QCTRL keeps
@@ -366,11 +379,16 @@ module hce_csr #(
     wr_locked = wr_rule_key && wr_key_refused;
     if (wr_rule_queue && cfg_lock_q[CFG_LOCK_QCFG]) begin
       unique case (wr_qoff)
-        QOFF_SQ_BASE_LO, QOFF_SQ_BASE_HI, QOFF_CQ_BASE_LO, QOFF_CQ_BASE_HI, QOFF_SIZE, QOFF_SQ_HEAD:
+        QOFF_SQ_BASE_LO, QOFF_SQ_BASE_HI, QOFF_CQ_BASE_LO, QOFF_CQ_BASE_HI, QOFF_SIZE, QOFF_SQ_HEAD,
+            QOFF_IRQ_COAL:
         wr_locked = 1'b1;
         QOFF_CTRL: wr_locked = |wr_qctrl_locked;
         default: ;
       endcase
+    end
+    // COAL_CTRL is queue configuration too.
+    if (!wr_high && (wr_addr[11:2] == ADDR_COAL_CTRL[11:2]) && cfg_lock_q[CFG_LOCK_QCFG]) begin
+      wr_locked = 1'b1;
     end
   end
 
@@ -396,18 +414,23 @@ module hce_csr #(
   // ---------------------------------------------------------------------------------------------
   // Global registers
   // ---------------------------------------------------------------------------------------------
-  logic             glb_enable_q;  // CTRL.ENABLE
-  logic [IRQ_W-1:0] irq_enable_q;  // IRQ_ENABLE
-  logic             abort_q;  // CTRL.ABORT pulse
-  logic [IRQ_W-1:0] irq_clear_q;  // IRQ_STATUS write-1-to-clear pulse
-  logic [IRQ_W-1:0] irq_test_q;  // IRQ_TEST pulse
-  logic             err_irq_set;  // an enabled ERR_CAUSE event: set IRQ_STATUS.ERR
-  logic             wr_ctrl;
-  logic             wr_irq_status;
-  logic             wr_irq_enable;
-  logic             wr_irq_test;
-  logic [     31:0] ctrl_merged;
-  logic [     31:0] irq_enable_merged;
+  logic                       glb_enable_q;  // CTRL.ENABLE
+  logic [    IRQ_W-1:0]       irq_enable_q;  // IRQ_ENABLE
+  logic                       abort_q;  // CTRL.ABORT pulse
+  logic [    IRQ_W-1:0]       irq_clear_q;  // IRQ_STATUS write-1-to-clear pulse
+  logic [    IRQ_W-1:0]       irq_test_q;  // IRQ_TEST pulse
+  logic                       err_irq_set;  // an enabled ERR_CAUSE event: set IRQ_STATUS.ERR
+  // Coalescing: its IRQ_STATUS.CQ set pulses and read views; the counters' read view.
+  logic [         31:0]       coal_ctrl_value;
+  logic [NumQueues-1:0][31:0] coal_queue_value;
+  logic [NumQueues-1:0]       coal_cq_set;
+  logic [         31:0]       perf_value;
+  logic                       wr_ctrl;
+  logic                       wr_irq_status;
+  logic                       wr_irq_enable;
+  logic                       wr_irq_test;
+  logic [         31:0]       ctrl_merged;
+  logic [         31:0]       irq_enable_merged;
 
   always_comb begin : glb_decode
     wr_ctrl           = wr_glb && (wr_addr[9:2] == ADDR_CTRL[9:2]);
@@ -575,6 +598,7 @@ module hce_csr #(
   assign csr_qmgr_ctrl_o.irq_enable    = irq_enable_q;
   assign csr_qmgr_ctrl_o.irq_clear     = irq_clear_q;
   assign csr_qmgr_ctrl_o.irq_test      = irq_test_q;
+  assign csr_qmgr_ctrl_o.irq_cq_set    = MAX_QUEUES'(coal_cq_set);
   assign csr_abort_o                   = abort_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -589,6 +613,7 @@ module hce_csr #(
   logic        rd_rule_prot;
   logic        rd_rule_key;
   logic        rd_rule_queue;
+  logic        rd_rule_perf;
   logic [31:0] key_value;  // KEY_STATUS and the slot maps
   logic        r_valid_q;
   logic [31:0] r_data_q;
@@ -637,7 +662,8 @@ module hce_csr #(
   end
 
   hce_csr_rule #(
-      .NumQueues(NumQueues)
+      .NumQueues(NumQueues),
+      .NumCores (NumCores)
   ) u_rd_rule (
       .addr_i  (ar_addr_q),
       .high_i  (ar_high_q),
@@ -646,7 +672,8 @@ module hce_csr #(
       .decode_o(rd_rule_decode),
       .prot_o  (rd_rule_prot),
       .key_o   (rd_rule_key),
-      .queue_o (rd_rule_queue)
+      .queue_o (rd_rule_queue),
+      .perf_o  (rd_rule_perf)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -753,6 +780,7 @@ module hce_csr #(
       ADDR_ERR_CAUSE[9:0]:    glb_value = 32'(err_cause);
       ADDR_ERR_CAUSE_EN[9:0]: glb_value = 32'(err_enable);
       ADDR_ERR_ADDR[9:0]:     glb_value = err_addr;
+      ADDR_COAL_CTRL[9:0]:    glb_value = coal_ctrl_value;
       default:                glb_value = '0;
     endcase
   end
@@ -785,6 +813,7 @@ module hce_csr #(
         QOFF_SQ_HEAD: queue_value[q] = {16'd0, qmgr_csr_sts_i[q].sq_head};
         QOFF_CQ_TAIL: queue_value[q] = {16'd0, qmgr_csr_sts_i[q].cq_tail};
         QOFF_CQ_HEAD: queue_value[q] = {16'd0, csr_qmgr_cfg_o[q].cq_head};
+        QOFF_IRQ_COAL: queue_value[q] = coal_queue_value[q];
         QOFF_QSTATUS: begin
           queue_value[q] = {
             16'd0,
@@ -805,6 +834,8 @@ module hce_csr #(
       rd_value = glb_value;
     end else if (rd_rule_key) begin
       rd_value = key_value;
+    end else if (rd_rule_perf) begin
+      rd_value = perf_value;
     end else if (!ar_high_q && (ar_addr_q[11:10] == ADDR_QUEUE_BASE[11:10])) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
         if (ar_addr_q[9:QUEUE_STRIDE_LOG2] == QSEL_W'(q)) begin
@@ -814,11 +845,58 @@ module hce_csr #(
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt coalescing and performance counters (CSR periphery specification)
+  // ---------------------------------------------------------------------------------------------
+  logic [NumQueues-1:0] wr_irq_coal;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_wr_irq_coal
+    assign wr_irq_coal[q] = wr_queue && (wr_qsel == QSEL_W'(unsigned'(q))) &&
+                            (wr_qoff == QOFF_IRQ_COAL);
+  end
+
+  hce_csr_coal #(
+      .NumQueues(NumQueues)
+  ) u_coal (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_ctrl_i    (wr_glb && (wr_addr[9:2] == ADDR_COAL_CTRL[9:2])),
+      .wr_queue_i   (wr_irq_coal),
+      .wr_data_i    (wr_data),
+      .wr_strb_i    (wr_strb),
+      .ctrl_value_o (coal_ctrl_value),
+      .queue_value_o(coal_queue_value),
+      .rec_irq_i    (qmgr_csr_glb_i.rec.irq[NumQueues-1:0]),
+      .rec_err_i    (qmgr_csr_glb_i.rec.err[NumQueues-1:0]),
+      .set_o        (coal_cq_set)
+  );
+
+  hce_csr_perf #(
+      .NumQueues(NumQueues),
+      .NumCores (NumCores)
+  ) u_perf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_ctrl_i       (wr_ok && wr_rule_perf),
+      .wr_data_i       (wr_data),
+      .wr_strb_i       (wr_strb),
+      .rd_off_i        (ar_addr_q[7:2]),
+      .rd_take_i       (ar_held_q && rd_rule_perf && !rd_rule_prot),
+      .rd_value_o      (perf_value),
+      .disp_stall_i    (disp_stall_i),
+      .disp_pair_elig_i(disp_pair_elig_i),
+      .disp_paired_i   (disp_paired_i),
+      .axi_rd_stall_i  (axi_rd_stall_i),
+      .axi_wr_stall_i  (axi_wr_stall_i),
+      .rec_done_i      (qmgr_csr_glb_i.rec.done[NumQueues-1:0]),
+      .core_busy_i     (core_busy_i)
+  );
+
   // The upper bits of the merged words hold no field.
   logic unused_csr;
 
   assign unused_csr = ^{irq_enable_merged[31:IRQ_W], sq_head_merged[31:RING_IDX_W],
-                        rd_rule_queue, ADDR_KEY_BASE};
+                        rd_rule_queue, ADDR_KEY_BASE, qmgr_csr_glb_i.rec};
 
 endmodule
 

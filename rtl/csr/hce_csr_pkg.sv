@@ -43,6 +43,7 @@ package hce_csr_pkg;
     logic [IRQ_W-1:0]               irq_enable;     // IRQ_ENABLE (level)
     logic [IRQ_W-1:0]               irq_clear;      // IRQ_STATUS write-1-to-clear (pulse)
     logic [IRQ_W-1:0]               irq_test;       // IRQ_TEST write-1-to-set (pulse)
+    logic [hce_pkg::MAX_QUEUES-1:0] irq_cq_set;     // IRQ_STATUS.CQ set by coalescing (pulse)
   } csr_ctrl_t;
 
   // Per-queue state from the queue manager for register reads.
@@ -54,9 +55,18 @@ package hce_csr_pkg;
     logic [hce_pkg::STATUS_W-1:0]   last_err;  // QSTATUS.LAST_ERR
   } qmgr_queue_sts_t;
 
+  // Record reports of the queue manager, for coalescing and the counters (one-cycle pulses,
+  // at most one queue per cycle, in the cycle the completion writer reports the record).
+  typedef struct packed {
+    logic [hce_pkg::MAX_QUEUES-1:0] done;  // a record of queue q written, any status
+    logic [hce_pkg::MAX_QUEUES-1:0] irq;   // ... with FLAG_IRQ and ST_OK
+    logic [hce_pkg::MAX_QUEUES-1:0] err;   // ... with a status other than ST_OK
+  } qmgr_rec_evt_t;
+
   // Global state from the queue manager for register reads.
   typedef struct packed {
     logic [IRQ_W-1:0] irq_status;  // IRQ_STATUS
+    qmgr_rec_evt_t    rec;         // record reports
   } qmgr_glb_sts_t;
 
 endpackage

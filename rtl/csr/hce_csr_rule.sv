@@ -6,15 +6,16 @@
 // a register with no writable field is refused with cause DECODE; an access whose AxPROT does
 // not meet the register's rule (ANY, PRIV: AxPROT[0] = 1, PRIV_SEC: AxPROT[0] = 1 and
 // AxPROT[1] = 0) with cause PROT. A refused access answers SLVERR, writes nothing and reads 0.
-// The RAS range (0x100 to 0x1FF) and the performance counter range (0x300 to 0x3FF) are not
-// mapped in this decode: the units that build them add their registers here.
+// The RAS range (0x100 to 0x1FF) is not mapped in this decode: the RAS unit adds its registers
+// here. In the performance counter range (0x300 to 0x3FF) BYTES[q] is not built (unmapped).
 // Latency: combinational.
 // Handshakes: none.
 
 `default_nettype none
 
 module hce_csr_rule #(
-    parameter int unsigned NumQueues = 8  // queue blocks present, 1 to 8
+    parameter int unsigned NumQueues = 8,  // queue blocks present, 1 to 8
+    parameter int unsigned NumCores  = 4   // BUSY counters present, 1 to 4
 ) (
     input  wire logic [11:2] addr_i,    // word address inside the 4 KiB window
     input  wire logic        high_i,    // address bits above bit 11 are not zero
@@ -23,13 +24,17 @@ module hce_csr_rule #(
     output logic             decode_o,  // refused: unmapped, or a write to a read-only register
     output logic             prot_o,    // refused: AxPROT does not meet the rule
     output logic             key_o,     // the key range 0x200 to 0x2FF, mapped
-    output logic             queue_o    // a present queue block, mapped
+    output logic             queue_o,   // a present queue block, mapped
+    output logic             perf_o     // the performance counter range, mapped
 );
 
   import hce_pkg::*;
 
   if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_nq_check
     $error("hce_csr_rule: NumQueues must be 1 to 8");
+  end
+  if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_nc_check
+    $error("hce_csr_rule: NumCores must be 1 to 4");
   end
 
   // Access class of one register and direction.
@@ -48,6 +53,7 @@ module hce_csr_rule #(
   logic         qpresent;
   logic         is_key;
   logic         is_queue;
+  logic         is_perf;
 
   assign byte_addr = {addr_i, 2'b00};
   assign qoff      = byte_addr[5:0];
@@ -58,12 +64,13 @@ module hce_csr_rule #(
     wr_rule  = RULE_NONE;
     is_key   = 1'b0;
     is_queue = 1'b0;
+    is_perf  = 1'b0;
     if (!high_i) begin
       if (byte_addr[11:10] == 2'b01) begin
         // Queue blocks.
         if (qpresent) begin
           unique case (qoff)
-            6'h00, 6'h04, 6'h08, 6'h0C, 6'h10, 6'h14, 6'h1C: begin
+            6'h00, 6'h04, 6'h08, 6'h0C, 6'h10, 6'h14, 6'h1C, 6'h34: begin
               rd_rule = RULE_ANY;
               wr_rule = RULE_PSEC;
             end
@@ -87,13 +94,26 @@ module hce_csr_rule #(
           rd_rule = RULE_PSEC;
         end
         is_key = (rd_rule != RULE_NONE);
+      end else if (byte_addr[11:8] == 4'h3) begin
+        // Performance counters: PERF_CTRL, then LO and HI words of each counter built.
+        if (byte_addr[7:0] == 8'h00) begin
+          rd_rule = RULE_ANY;
+          wr_rule = RULE_PRIV;
+        end else if (byte_addr[7:0] >= 8'h08 && byte_addr[7:0] <= 8'h2C) begin
+          rd_rule = RULE_ANY;  // STALL_DISP, PAIR_ELIG, PAIRED, STALL_RD, STALL_WR
+        end else if (byte_addr[7:6] == 2'b01 && 32'(byte_addr[5:3]) < NumQueues) begin
+          rd_rule = RULE_ANY;  // JOBS[q]
+        end else if (byte_addr[7:6] == 2'b11 && 32'(byte_addr[5:3]) < NumCores) begin
+          rd_rule = RULE_ANY;  // BUSY[c]
+        end
+        is_perf = (rd_rule != RULE_NONE);
       end else if (byte_addr[11:8] == 4'h0) begin
         // Global block.
         unique case (byte_addr[7:0])
           8'h00, 8'h04, 8'h08, 8'h0C, 8'h14, 8'h18, 8'h1C: begin
             rd_rule = RULE_ANY;  // VERSION, capabilities, STATUS, IP_ID, CAP_FEAT
           end
-          8'h10, 8'h3C: begin  // CTRL, CFG_LOCK
+          8'h10, 8'h2C, 8'h3C: begin  // CTRL, COAL_CTRL, CFG_LOCK
             rd_rule = RULE_ANY;
             wr_rule = RULE_PSEC;
           end
@@ -125,6 +145,7 @@ module hce_csr_rule #(
 
   assign key_o   = is_key;
   assign queue_o = is_queue;
+  assign perf_o  = is_perf;
 
 endmodule
 

@@ -15,8 +15,9 @@ nothing and read 0 (CSR periphery specification). Key registers need privileged,
 accesses (AxPROT[0] = 1, AxPROT[1] = 0) for reads and writes; CTRL, CFG_LOCK and the queue
 configuration need them for writes; IRQ_STATUS, IRQ_ENABLE and IRQ_TEST need privileged
 writes; the doorbells SQ_TAIL and CQ_HEAD and every read outside the key range take any
-AxPROT. 0x100-0x1FF is reserved for the RAS unit and 0x300-0x3FF for the performance
-counters (SLVERR until they are built). The map is shown
+AxPROT, except PERF_CTRL writes (privileged) and COAL_CTRL and IRQ_COAL writes (privileged,
+secure). 0x100-0x1FF is reserved for the RAS unit (SLVERR until it is built); in 0x300-0x3FF
+the per-queue BYTES counters are not built (SLVERR). The map is shown
 for Datacenter-RoT (8 queues); a configuration with fewer queues has queue blocks 0 to
 NumQueues - 1 only, and the other queue blocks and the interrupt bits of absent queues read 0
 and ignore writes. The capability registers read the configuration as built; the reset values
@@ -97,8 +98,9 @@ configuration). A feature bit reads 0 while that feature is not built.";
         field { sw = r; hw = na; desc = "AxPROT access rules."; } AXPROT[1:1] = 0x1;
         field { sw = r; hw = na; desc = "CFG_LOCK."; } CFG_LOCK[2:2] = 0x1;
         field { sw = r; hw = na; desc = "ERR_CAUSE."; } ERR_CAUSE[3:3] = 0x1;
-        field { sw = r; hw = na; desc = "Interrupt coalescing (not built)."; } COALESCE[4:4] = 0x0;
-        field { sw = r; hw = na; desc = "Performance counters (not built)."; } PERF[5:5] = 0x0;
+        field { sw = r; hw = na; desc = "Interrupt coalescing."; } COALESCE[4:4] = 0x1;
+        field { sw = r; hw = na; desc = "Performance counters (0: the per-queue BYTES counters
+are not built)."; } PERF[5:5] = 0x0;
         field { sw = r; hw = na; desc = "RAS unit (not built)."; } RAS[6:6] = 0x0;
         field { sw = r; hw = na; desc = "Key store CSR path."; } KEY_CSR[7:7] = 0x1;
         field { sw = r; hw = na; desc = "Key store load port."; } KEY_PORT[8:8] = 0x1;
@@ -108,9 +110,10 @@ configuration). A feature bit reads 0 while that feature is not built.";
         name = "Interrupt status";
         desc = "Write 1 to clear a bit.";
         field { sw = rw; hw = r; onwrite = woclr; hwset;
-                desc = "Bit q: a record was written on completion queue q for a descriptor with
-FLAG_IRQ set or a status other than ST_OK. Set by the queue manager, cleared by writing 1; it
-drives irq_cq[q]."; } CQ[7:0] = 0x0;
+                desc = "Bit q: records written on completion queue q for descriptors with
+FLAG_IRQ set reached IRQ_COAL.COUNT, or IRQ_COAL.TIMEOUT ticks passed since the first of them,
+or a record with a status other than ST_OK was written. Set by the queue manager from the
+coalescing of the CSR block, cleared by writing 1; it drives irq_cq[q]."; } CQ[7:0] = 0x0;
         field { sw = rw; hw = r; onwrite = woclr; hwset;
                 desc = "A record with a status other than ST_OK was written, or an error event
 set an ERR_CAUSE bit that ERR_CAUSE_EN enables. Set by the queue manager, cleared by writing 1;
@@ -138,6 +141,13 @@ it drives irq_err."; } ERR[8:8] = 0x0;
         field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.CQ[7]."; } CQ7[7:7] = 0x0;
         field { sw = w; hw = r; singlepulse; desc = "Set IRQ_STATUS.ERR."; } ERR[8:8] = 0x0;
     } IRQ_TEST @ 0x028;
+
+    reg {
+        name = "Interrupt coalescing control";
+        desc = "Tick of the coalescing timers of every completion queue. Writes need privileged,
+secure accesses and answer SLVERR while CFG_LOCK.QCFG is set.";
+        field { sw = rw; hw = r; desc = "Tick = 2^PRESCALE aclk cycles."; } PRESCALE[3:0] = 0x8;
+    } COAL_CTRL @ 0x02C;
 
     reg {
         name = "Error causes";
@@ -189,6 +199,49 @@ KEY_POLICY writes answer SLVERR; LOAD, LOAD_LOCK and LOCK commands are refused
         field { sw = rw; hw = r; onwrite = wset; desc = "RAS injection registers (none built
 yet)."; } RAS_INJ[2:2] = 0x0;
     } CFG_LOCK @ 0x03C;
+
+    reg {
+        name = "Performance counter control";
+        desc = "Writes need privileged accesses.";
+        field { sw = rw; hw = r; desc = "1: the counters count."; } ENABLE[0:0] = 0x1;
+        field { sw = w; hw = r; singlepulse; desc = "Write 1: clear every counter."; }
+            CLEAR[1:1] = 0x0;
+    } PERF_CTRL @ 0x300;
+
+    // One 48-bit counter: LO then HI. A LO read copies bits 47:32 of that counter into the
+    // shadow that every HI word reads until the next LO read.
+    regfile perf_cnt_t {
+        reg {
+            name = "Counter bits 31:0";
+            desc = "Reading it copies bits 47:32 into the HI shadow.";
+            field { sw = r; hw = w; desc = "Count bits 31:0."; } COUNT[31:0] = 0x0;
+        } LO @ 0x0;
+        reg {
+            name = "Counter bits 47:32";
+            desc = "Bits 47:32 of the counter whose LO word was read last.";
+            field { sw = r; hw = w; desc = "Count bits 47:32."; } COUNT[15:0] = 0x0;
+        } HI @ 0x4;
+    };
+
+    perf_cnt_t PERF_STALL_DISP @ 0x308;
+    PERF_STALL_DISP -> desc = "aclk cycles in which the dispatcher holds a checked job and no
+issue finishes (no core free for it, or a pair or fence wait).";
+    perf_cnt_t PERF_PAIR_ELIG @ 0x310;
+    PERF_PAIR_ELIG -> desc = "Jobs dispatched to a core that were eligible for pairing (OP_HASH,
+SHA-224/256, FLAG_NO_PAIR clear).";
+    perf_cnt_t PERF_PAIRED @ 0x318;
+    PERF_PAIRED -> desc = "Jobs dispatched into a pair; the pairing rate is PAIRED / PAIR_ELIG.";
+    perf_cnt_t PERF_STALL_RD @ 0x320;
+    PERF_STALL_RD -> desc = "aclk cycles with ARVALID high and ARREADY low.";
+    perf_cnt_t PERF_STALL_WR @ 0x328;
+    PERF_STALL_WR -> desc = "aclk cycles with AWVALID high and AWREADY low, or WVALID high and
+WREADY low.";
+    perf_cnt_t PERF_JOBS[8] @ 0x340 += 0x8;
+    PERF_JOBS -> desc = "Completion records written for queue q (every status); absent queues'
+counters are not built.";
+    perf_cnt_t PERF_BUSY[4] @ 0x3C0 += 0x8;
+    PERF_BUSY -> desc = "aclk cycles in which core c is not idle (its idle level synchronized
+into aclk); absent cores' counters are not built.";
 
     reg {
         name = "Key data";
@@ -332,6 +385,16 @@ a record not yet written."; } BUSY[1:1] = 0x0;
             field { sw = r; hw = w; desc = "Status of the last error completion."; }
                 LAST_ERR[15:8] = 0x0;
         } QSTATUS @ 0x28;
+
+        reg {
+            name = "Interrupt coalescing";
+            desc = "Writes need privileged, secure accesses and answer SLVERR while
+CFG_LOCK.QCFG is set.";
+            field { sw = rw; hw = r; desc = "Pending records (FLAG_IRQ, ST_OK) that set
+IRQ_STATUS.CQ; 0 and 1: every record."; } COUNT[7:0] = 0x1;
+            field { sw = rw; hw = r; desc = "Ticks from the first pending record that set
+IRQ_STATUS.CQ; 0: no time-out."; } TIMEOUT[31:16] = 0x0;
+        } IRQ_COAL @ 0x34;
     };
 
     queue_t QUEUE[8] @ 0x400 += 0x40;

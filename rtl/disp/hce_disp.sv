@@ -75,6 +75,10 @@ module hce_disp #(
     input wire logic abort_i,  // CTRL.ABORT: every lane of every core
     input wire logic [hce_pkg::MAX_QUEUES-1:0] queue_disable_i,  // the queue was disabled
     input wire logic ring_more_i,  // descriptors wait in a ring, not yet handed on
+    // Performance counter events (CSR periphery specification, "Performance counters")
+    output logic perf_stall_o,  // a checked job is held and no issue finishes
+    output logic [1:0] perf_elig_o,  // pairable jobs whose issue finishes, 0 to 2
+    output logic [1:0] perf_paired_o,  // jobs whose issue as a pair finishes, 0 or 2
     // Status
     output logic idle_o  // no job anywhere here
 );
@@ -535,6 +539,23 @@ module hce_disp #(
   assign cpl_detail_o    = '0;
 
   assign idle_o          = !in_valid && win_idle && (core_busy == '0) && (src_cpl_valid == '0);
+
+  // Performance counter events, at the end of an issue. A pair's two jobs are both pairable.
+  always_comb begin : perf_events
+    perf_stall_o  = (in_valid || !win_idle) && !iss_done;
+    perf_elig_o   = 2'd0;
+    perf_paired_o = 2'd0;
+    if (iss_done) begin
+      unique case (iss_kind)
+        ISS_PAIR: begin
+          perf_elig_o   = 2'd2;
+          perf_paired_o = 2'd2;
+        end
+        ISS_WHOLE, ISS_LANE: perf_elig_o = {1'b0, iss_job[0].pairable};
+        default: ;
+      endcase
+    end
+  end
 
   // The lone-timeout strobe is for the bound checker's coverage only.
   logic unused_cover;

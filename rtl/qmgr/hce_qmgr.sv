@@ -329,7 +329,8 @@ module hce_qmgr #(
 
   always_comb begin : irq_next
     irq_event = '0;
-    irq_event[NumQueues-1:0] = irq_cq_set;
+    // Queue bits come from the CSR block's coalescing, which takes the record reports below.
+    irq_event[NumQueues-1:0] = csr_qmgr_ctrl_i.irq_cq_set[NumQueues-1:0];
     irq_event[IRQ_ERR_BIT] = irq_err_set;
     irq_valid_mask = '0;
     irq_valid_mask[NumQueues-1:0] = '1;
@@ -353,6 +354,15 @@ module hce_qmgr #(
   end
 
   assign qmgr_csr_glb_o.irq_status = irq_status_q;
+
+  // Record reports for coalescing and the counters: a written record with an interrupt set
+  // is an error record when the error bit is set with it (one record per cycle).
+  always_comb begin : rec_report
+    qmgr_csr_glb_o.rec = '0;
+    qmgr_csr_glb_o.rec.done[NumQueues-1:0] = q_cplw_done;
+    qmgr_csr_glb_o.rec.irq[NumQueues-1:0] = irq_err_set ? '0 : irq_cq_set;
+    qmgr_csr_glb_o.rec.err[NumQueues-1:0] = irq_err_set ? irq_cq_set : '0;
+  end
   assign irq_cq_o = irq_out_q[NumQueues-1:0];
   assign irq_err_o = irq_out_q[IRQ_ERR_BIT];
   assign idle_o = (q_idle == '1) && fetch_idle && disp_idle && cpl_idle;

@@ -170,6 +170,18 @@ module hce_top #(
   logic                                         cpl_key_event;
   logic                                         key_port_refused;
 
+  // Performance counter events: dispatcher, AXI4 manager stalls
+  logic                                         disp_perf_stall;
+  logic                         [          1:0] disp_perf_elig;
+  logic                         [          1:0] disp_perf_paired;
+  logic                                         axi_rd_stall;
+  logic                                         axi_wr_stall;
+  logic                         [ NumCores-1:0] core_busy;  // engine not idle, in aclk
+
+  assign axi_rd_stall = m_axi_arvalid_o && !m_axi_arready_i;
+  assign axi_wr_stall = (m_axi_awvalid_o && !m_axi_awready_i) ||
+                        (m_axi_wvalid_o && !m_axi_wready_i);
+
   hce_csr #(
       .NumQueues     (NumQueues),
       .NumCores      (NumCores),
@@ -219,7 +231,13 @@ module hce_top #(
       .cpl_err_i       (cpl_err_event),
       .cpl_fail_i      (cpl_fail_event),
       .cpl_key_err_i   (cpl_key_event),
-      .key_port_ref_i  (key_port_refused)
+      .key_port_ref_i  (key_port_refused),
+      .disp_stall_i    (disp_perf_stall),
+      .disp_pair_elig_i(disp_perf_elig),
+      .disp_paired_i   (disp_perf_paired),
+      .axi_rd_stall_i  (axi_rd_stall),
+      .axi_wr_stall_i  (axi_wr_stall),
+      .core_busy_i     (core_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -540,6 +558,9 @@ module hce_top #(
       .abort_i        (csr_abort),
       .queue_disable_i(q_disable),
       .ring_more_i    (qmgr_disp_more),
+      .perf_stall_o   (disp_perf_stall),
+      .perf_elig_o    (disp_perf_elig),
+      .perf_paired_o  (disp_perf_paired),
       .idle_o         (disp_idle)
   );
 
@@ -770,6 +791,7 @@ module hce_top #(
   // Block status
   // ---------------------------------------------------------------------------------------------
   assign block_idle = qmgr_idle && disp_idle && rdma_idle && wdma_idle && (&br_idle);
+  assign core_busy = ~br_idle;
 
 endmodule
 

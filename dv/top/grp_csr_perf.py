@@ -1,0 +1,7 @@
+"""cocotb module: performance counters against the queue model's counts of the same traffic."""
+
+import pyuvm
+
+from tc_csr_perf import HceCsrPerfTest
+
+pyuvm.test()(HceCsrPerfTest)
