@@ -259,7 +259,10 @@ As built
   block's set pulse (``csr_ctrl_t.irq_cq_set``), which is combinational from the report: the
   count compare is between registers, so only an AND and an OR follow the report, and the bit
   is set at the edge after the writer's report, as it was before coalescing; the pin follows
-  one cycle later. IRQ_STATUS.ERR is set by the queue manager as before. The tick is a
+  one cycle later. The bounds above count from the record's write response as the queue
+  manager sees it, the completion writer's report; that report follows the record's B
+  handshake by 4 cycles (:doc:`wdma`, "Latency"), so from the B handshake IRQ_STATUS.CQ is set
+  5 cycles later for the C-th record (the specification's bound from the report: 2). IRQ_STATUS.ERR is set by the queue manager as before. The tick is a
   free-running 15-bit divider compared with 2^PRESCALE - 1 and registered. The timer of a
   queue restarts at its first pending record and counts ticks; the bit is set at the tick
   that finds the timer at TIMEOUT or more, that is on the (TIMEOUT + 1)-th tick after the
@@ -311,12 +314,16 @@ configurations, seed 1. The checkers ``hce_csr_chk`` and ``hce_top_port_chk`` no
 and check that a refused read returns 0.
 
 Coalescing and counters (``csr_coal``: ``tc_csr_coal.py``; ``csr_perf``: ``tc_csr_perf.py``;
-the checkers ``hce_csr_coal_chk`` and ``hce_csr_perf_chk``). ``tc_csr_coal.py`` runs one job at
-a time on queue 0 and compares each rise of ``irq_cq_o[0]`` with the last write response
-before it: COUNT 1 and 0 (every FLAG_IRQ record, within 2 cycles plus the pin's flop), COUNT C
-from the seed (records without FLAG_IRQ in between count nothing), TIMEOUT T with PRESCALE
-from the seed (between T ticks and (T + 1) ticks + 3 cycles), a second record that does not
-restart the timer, an error record that sets the bit at once and clears the pending count.
+the checkers ``hce_csr_coal_chk`` and ``hce_csr_perf_chk``, which register their inputs once
+and check the registered copies: Verilator sampled the record reports and the combinational
+set pulse inconsistently when one property read both directly). ``tc_csr_coal.py`` runs one job at
+a time on queue 0 and compares each rise of ``irq_cq_o[0]`` with the last B handshake before
+it, plus the 4 cycles from the B handshake to the completion writer's report (:doc:`wdma`,
+"Latency") and the pin's flop: COUNT 1 and 0 (every FLAG_IRQ record, within 2 cycles of the
+report), COUNT C from the seed (records without FLAG_IRQ in between count nothing), TIMEOUT T
+with PRESCALE from the seed (between T ticks and (T + 1) ticks + 2 cycles after the report),
+a second record that does not restart the timer, an error record that sets the bit at once
+and clears the pending count.
 ``tc_csr_perf.py`` runs random traffic on every queue under backpressure and compares JOBS[q]
 with the records of each queue and PAIR_ELIG with the jobs the queue model finds eligible,
 bounds PAIRED, the stall and BUSY counters by the traffic's cycles, checks a pair of two

@@ -4,8 +4,11 @@ From the CSR periphery specification ("Interrupt coalescing", "Planned registers
 queue manager's interrupt rule (the output irq_cq[q] is a flop of IRQ_STATUS.CQ[q] AND
 IRQ_ENABLE.CQ[q], one aclk cycle behind IRQ_STATUS). The test watches the pin and the AXI4
 write-response channel; each job runs alone, so the last write response before a record's
-interrupt is that record's. A pin rise is compared with the specification's bounds plus the
-one cycle of the output flop:
+interrupt is that record's. The bounds count from the record's write response as the queue
+manager sees it, the completion writer's report that the record is written, which follows
+the B handshake by 4 cycles (write DMA microarchitecture, "Latency": B handshake to done 3,
+wr_done to the completion writer's done 1). A pin rise is compared with the specification's
+bounds plus those 4 cycles and the one cycle of the output flop:
 
 * Out of reset (COUNT 1, TIMEOUT 0) every record with FLAG_IRQ sets the bit within 2 cycles
   of its write response; a record without FLAG_IRQ sets nothing.
@@ -33,6 +36,7 @@ COAL_CTRL = 0x02C
 IRQ_COAL = 0x34
 STATUS_SLACK = 2       # cycles from the write response to IRQ_STATUS (specification)
 PIN_DELAY = 1          # IRQ_STATUS to irq_cq[q] (queue manager specification, "Interrupts")
+REPORT_DELAY = 4       # B handshake to the completion writer's report (write DMA, "Latency")
 BAD_MODE = 6           # a mode_e value no engine implements: ST_BAD_MODE
 
 
@@ -91,9 +95,10 @@ class HceCsrCoalTest(HceBaseTest):
         _, cyc, last_b = rises[0]
         delay = cyc - last_b
         self.delays.append(delay)
-        if not 0 < delay <= STATUS_SLACK + PIN_DELAY:
-            self._error(f"{what}: irq_cq[0] rose {delay} cycles after the write response, "
-                        f"bound {STATUS_SLACK + PIN_DELAY}")
+        bound = REPORT_DELAY + STATUS_SLACK + PIN_DELAY
+        if not 0 < delay <= bound:
+            self._error(f"{what}: irq_cq[0] rose {delay} cycles after the B handshake, "
+                        f"bound {bound}")
 
     def _none(self, what, rises):
         if rises:
@@ -148,7 +153,8 @@ class HceCsrCoalTest(HceBaseTest):
             tick = 1 << prescale
             await csr.write(COAL_CTRL, prescale)
             await csr.write(q0 + IRQ_COAL, (timeout << 16) | 0x40)
-            lo, hi = timeout * tick, (timeout + 1) * tick + STATUS_SLACK + PIN_DELAY
+            lo = REPORT_DELAY + timeout * tick
+            hi = REPORT_DELAY + (timeout + 1) * tick + STATUS_SLACK + PIN_DELAY
             first = len(self.watch.rises)
             await self._job()
             start_b = self.watch.last_b
@@ -163,7 +169,7 @@ class HceCsrCoalTest(HceBaseTest):
                 self.delays.append(delay)
                 if not lo <= delay <= hi:
                     self._error(f"{what}: irq_cq[0] rose {delay} cycles after the first "
-                                f"record's write response, bounds {lo} to {hi}")
+                                f"record's B handshake, bounds {lo} to {hi}")
             await self._clear()
         await csr.write(COAL_CTRL, 0x8)
         # Errors are never coalesced, and their set clears the pending count.
@@ -176,5 +182,5 @@ class HceCsrCoalTest(HceBaseTest):
         await self._clear()
         await self._count_phase(count, "after the error")
         self.report(f"{self.get_type_name()} ({env.cfg.name}): COUNT {count}, (PRESCALE, "
-                    f"TIMEOUT) {[r[:2] for r in rounds]}; write response to irq_cq delays "
+                    f"TIMEOUT) {[r[:2] for r in rounds]}; B handshake to irq_cq delays "
                     f"{sorted(set(self.delays))} cycles")

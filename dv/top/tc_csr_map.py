@@ -249,6 +249,12 @@ class HceCsrMapTest(HceBaseTest):
         # before the registers are compared with their reset values again.
         await self.env.csr.write(0x030, 0xFF)
         await self.env.csr.write(R.IRQ_STATUS, 0x1FF)
+        # The read/write checks leave 0 behind: registers whose reset value is not 0
+        # (COAL_CTRL, IRQ_COAL, PERF_CTRL) get it back before the second comparison.
+        for reg in self.rdl.regs:
+            if not self._absent(reg) and not self._lasting(reg) and \
+                    any(f.plain_rw for f in reg.fields) and self._reset_value(reg):
+                await self.env.csr.write(reg.addr, self._reset_value(reg))
         await self._check_resets()
         self.report(f"{self.get_type_name()} ({self.env.cfg.name}): {len(self.rdl.regs)} "
                     f"registers of the SystemRDL source checked")

@@ -13,9 +13,10 @@ checks (dv/model), never from the design:
   passed); PAIRED is even and at most PAIR_ELIG. STALL_RD, STALL_WR and STALL_DISP are above 0
   (backpressure on AR, AW and W; more jobs than cores) and every cycle counter is at most the
   cycles the traffic took; the BUSY counters of the cores together are above 0.
+* Writing 1 to CLEAR zeroes the counters; with PERF_CTRL.ENABLE = 0 no counter moves while
+  jobs run.
 * Two SHA-256 jobs of one length behind one doorbell on an idle block go as a pair:
   PAIR_ELIG = PAIRED = 2.
-* With PERF_CTRL.ENABLE = 0 no counter moves while jobs run; writing 1 to CLEAR zeroes them.
 * LO then HI reads of one counter give one value (the HI word is the shadow of the last LO
   read); the traffic here stays below 2^32, so HI reads 0 throughout: the shadow's copy of
   non-zero high bits is not reached by this test.
@@ -140,21 +141,11 @@ class HceCsrPerfTest(HceBaseTest):
                     f"{sum(len(d) for d in jobs.values())} jobs, PAIR_ELIG {got['PAIR_ELIG']}, "
                     f"PAIRED {got['PAIRED']} (rate {rate:.2f}), STALL_DISP {got['STALL_DISP']}, "
                     f"STALL_RD {got['STALL_RD']}, STALL_WR {got['STALL_WR']}, BUSY {busy}")
-        # CLEAR, then a pair on an idle block.
+        # CLEAR; ENABLE = 0; then a pair on an idle block.
         await csr.write(PERF_CTRL, PERF_ENABLE | PERF_CLEAR)
         if await csr.read(PERF_CTRL) != PERF_ENABLE:
             self._error("PERF_CTRL after CLEAR is not ENABLE = 1 (CLEAR reads 0)")
         self._expect_zero("after PERF_CTRL.CLEAR", await self._all())
-        length = rng.randint(0, 300)
-        pair = [env.gen.hash_job(qm.MODE_SHA256, length) for _ in range(2)]
-        await env.driver.submit(0, pair)
-        await env.driver.wait_all()
-        for name, exp in (("PAIR_ELIG", 2), ("PAIRED", 2), ("JOBS[0]", 2)):
-            value = await self._counter({"PAIR_ELIG": PAIR_ELIG, "PAIRED": PAIRED,
-                                         "JOBS[0]": jobs_addr(0)}[name])
-            if value != exp:
-                self._error(f"two SHA-256 jobs behind one doorbell: {name} {value}, "
-                            f"expected {exp}")
         # ENABLE = 0 freezes every counter.
         await csr.write(PERF_CTRL, 0)
         before = await self._all()
@@ -165,4 +156,16 @@ class HceCsrPerfTest(HceBaseTest):
             if value != before[name]:
                 self._error(f"PERF_CTRL.ENABLE = 0: {name} moved from {before[name]} to {value}")
         await csr.write(PERF_CTRL, PERF_ENABLE)
+        # A pair on an idle block, counted from 0.
+        await csr.write(PERF_CTRL, PERF_ENABLE | PERF_CLEAR)
+        length = rng.randint(0, 300)
+        pair = [env.gen.hash_job(qm.MODE_SHA256, length) for _ in range(2)]
+        await env.driver.submit(0, pair)
+        await env.driver.wait_all()
+        for name, exp in (("PAIR_ELIG", 2), ("PAIRED", 2), ("JOBS[0]", 2)):
+            value = await self._counter({"PAIR_ELIG": PAIR_ELIG, "PAIRED": PAIRED,
+                                         "JOBS[0]": jobs_addr(0)}[name])
+            if value != exp:
+                self._error(f"two SHA-256 jobs behind one doorbell: {name} {value}, "
+                            f"expected {exp}")
         await ClockCycles(env.clk, 4)
