@@ -330,7 +330,17 @@ bounds PAIRED, the stall and BUSY counters by the traffic's cycles, checks a pai
 SHA-256 jobs, CLEAR, ENABLE = 0 and that BYTES[q] answers SLVERR. ``tc_csr_access.py`` adds the
 rules of COAL_CTRL, IRQ_COAL and PERF_CTRL and their CFG_LOCK.QCFG refusals, ``tc_csr_map.py``
 the new registers of the SystemRDL source. Not checked by a test: the HI shadow with non-zero
-high bits and counter saturation (2^32 events are out of a simulation's reach).
+high bits and counter saturation (2^32 events are out of a simulation's reach); STALL_DISP and
+BUSY only by bounds, not by exact counts (the model does not time the dispatcher or the cores).
+
+Run on this version, seed 1 in both configurations: ``make lint`` (with ``lint-regs``),
+``make elab`` and the groups ``csr_coal``, ``csr_perf``, ``csr_access`` and ``basic``, all
+passing; ``csr_perf`` also with seed 2 in Datacenter-RoT. Measured with seed 1: from a record's
+B handshake to ``irq_cq_o`` 6 cycles for an immediate set (4 to the writer's report, 1 to
+IRQ_STATUS, 1 to the pin); the random traffic of ``tc_csr_perf.py`` paired 24 of 28 eligible
+jobs in Datacenter-RoT and 10 of 10 in Secure-boot. Not run on this version: the other
+top-level groups (the record reports now set IRQ_STATUS.CQ; the bit is set in the same cycle
+as before, but ``traffic``, ``control`` and ``errors`` were not rerun).
 
 Not built yet
 -------------

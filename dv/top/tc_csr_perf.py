@@ -118,7 +118,8 @@ class HceCsrPerfTest(HceBaseTest):
         start = HceTbClock.cycle()
         await self.run_traffic(jobs, max_gap=50)
         elapsed = HceTbClock.cycle() - start
-        env.set_backpressure(0)
+        # The backpressure stays on: clearing a channel's pause generator in the middle of a
+        # pause leaves that channel paused (cocotbext-axi keeps the last pause value).
         got = await self._all()
         for q, descs in jobs.items():
             if got[f"JOBS[{q}]"] != len(descs):
