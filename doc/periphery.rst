@@ -335,12 +335,13 @@ BUSY only by bounds, not by exact counts (the model does not time the dispatcher
 
 Run on this version, seed 1 in both configurations: ``make lint`` (with ``lint-regs``),
 ``make elab`` and the groups ``csr_coal``, ``csr_perf``, ``csr_access`` and ``basic``, all
-passing; ``csr_perf`` also with seed 2 in Datacenter-RoT. Measured with seed 1: from a record's
+passing; ``csr_perf`` also with seed 2 in Datacenter-RoT (30 of 32 eligible jobs paired);
+``errors``, ``control`` and ``mac`` (records with error statuses and FLAG_IRQ, IRQ_STATUS
+checked by the driver model) with seed 1 in both configurations, passing. Measured with seed 1: from a record's
 B handshake to ``irq_cq_o`` 6 cycles for an immediate set (4 to the writer's report, 1 to
 IRQ_STATUS, 1 to the pin); the random traffic of ``tc_csr_perf.py`` paired 24 of 28 eligible
 jobs in Datacenter-RoT and 10 of 10 in Secure-boot. Not run on this version: the other
-top-level groups (the record reports now set IRQ_STATUS.CQ; the bit is set in the same cycle
-as before, but ``traffic``, ``control`` and ``errors`` were not rerun).
+top-level groups (``traffic``, ``pairing``, ``sweep``, the reset groups and the rest).
 
 Not built yet
 -------------
