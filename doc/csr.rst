@@ -29,7 +29,7 @@ Decoding
 --------
 
 Bits [11:8] of the byte address select the global block (0), the RAS range (1), the key range
-(2) or the performance counters (3, not built); bits [11:10] = 1 the queue blocks, bits [9:6]
+(2) or the performance counters (3, ``hce_csr_perf``; BYTES[q] not built); bits [11:10] = 1 the queue blocks, bits [9:6]
 the queue and [5:2] the register. The RAS range (0x100 to 0x1FF) is forwarded to the RAS unit:
 a write that its access rule allows in the cycle it is performed (``csr_ras_we_o`` with the
 word index ``csr_ras_waddr_o`` = address bits 7:2, the data and the strobes), a read by its
@@ -135,6 +135,7 @@ Known limitations
 
 * The capability values in the SystemRDL source are those of Datacenter-RoT; a Secure-boot
   build reads its own parameters.
-* No interrupt coalescing and no performance counters (:doc:`periphery`, "Not built yet").
+* Interrupt coalescing (``hce_csr_coal``) sets IRQ_STATUS.CQ through the queue manager; the
+  performance counters lack BYTES[q] (:doc:`periphery`, "As built" and "Not built yet").
 * The synthesis figure above is of the block before the periphery; the CSR block has not been
   synthesized again.

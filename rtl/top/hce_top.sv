@@ -240,6 +240,17 @@ module hce_top #(
 
   assign wdma_ras_quar[4:WrQuarW] = '0;
   logic [NumCores-1:0] core_ras_par_done;
+  // Performance counter events: dispatcher, AXI4 manager stalls
+  logic                disp_perf_stall;
+  logic [         1:0] disp_perf_elig;
+  logic [         1:0] disp_perf_paired;
+  logic                axi_rd_stall;
+  logic                axi_wr_stall;
+  logic [NumCores-1:0] core_busy;  // engine not idle, in aclk
+
+  assign axi_rd_stall = m_axi_arvalid_o && !m_axi_arready_i;
+  assign axi_wr_stall = (m_axi_awvalid_o && !m_axi_awready_i) ||
+                        (m_axi_wvalid_o && !m_axi_wready_i);
 
   hce_csr #(
       .NumQueues     (NumQueues),
@@ -296,7 +307,13 @@ module hce_top #(
       .csr_ras_wdata_o (csr_ras_wdata),
       .csr_ras_wstrb_o (csr_ras_wstrb),
       .csr_ras_raddr_o (csr_ras_raddr),
-      .ras_csr_rdata_i (ras_csr_rdata)
+      .ras_csr_rdata_i (ras_csr_rdata),
+      .disp_stall_i    (disp_perf_stall),
+      .disp_pair_elig_i(disp_perf_elig),
+      .disp_paired_i   (disp_perf_paired),
+      .axi_rd_stall_i  (axi_rd_stall),
+      .axi_wr_stall_i  (axi_wr_stall),
+      .core_busy_i     (core_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -641,6 +658,9 @@ module hce_top #(
       .abort_i        (csr_abort),
       .queue_disable_i(q_disable),
       .ring_more_i    (qmgr_disp_more),
+      .perf_stall_o   (disp_perf_stall),
+      .perf_elig_o    (disp_perf_elig),
+      .perf_paired_o  (disp_perf_paired),
       .idle_o         (disp_idle)
   );
 
@@ -1000,6 +1020,7 @@ module hce_top #(
   // Block status
   // ---------------------------------------------------------------------------------------------
   assign block_idle = qmgr_idle && disp_idle && rdma_idle && wdma_idle && (&br_idle);
+  assign core_busy  = ~br_idle;
 
 endmodule
 
