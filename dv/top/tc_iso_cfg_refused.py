@@ -33,9 +33,8 @@ class HceIsoCfgRefusedTest(HceBaseTest):
     max_cycles = 900_000
 
     async def _write(self, q, reg, value):
-        resp = await self.env.csr.master.write(HceRegs.q(q, getattr(HceRegs, reg)),
-                                               int(value & 0xFFFFFFFF).to_bytes(4, "little"))
-        return int(resp.resp)
+        # The driver's AxPROT (privileged, secure): the access rules allow these writes.
+        return await self.env.csr.raw_write(HceRegs.q(q, getattr(HceRegs, reg)), value)
 
     async def _refused(self, q, reg, when):
         env = self.env
