@@ -47,6 +47,7 @@ module hce_eng_bridge #(
     input wire logic [1:0] a_abort_i,  // pulse per lane
     input wire logic [hce_pkg::MAX_QUEUES-1:0] a_qabort_i,  // pulse per queue (disable)
     output logic a_idle_o,  // engine idle, synchronized
+    output logic a_up_o,  // the engine has been seen idle since the aclk reset
     // eclk side, to the engine
     input wire logic eclk_i,
     input wire logic erst_ni,  // eclk side and engine reset (with the aclk reset, see header)
@@ -296,6 +297,20 @@ module hce_eng_bridge #(
   );
 
   assign a_idle_o = a_eng_idle && !a_rst_busy;
+
+  // Set the first time the engine is seen idle after a reset, so that the cycles in which the
+  // engine is still held in reset or recovering do not count as busy (performance counters).
+  logic a_up_q;
+
+  always_ff @(posedge aclk_i or negedge arst_ni) begin
+    if (!arst_ni) begin
+      a_up_q <= 1'b0;
+    end else if (a_idle_o) begin
+      a_up_q <= 1'b1;
+    end
+  end
+
+  assign a_up_o = a_up_q;
 
 endmodule
 

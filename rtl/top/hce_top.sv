@@ -578,6 +578,7 @@ module hce_top #(
   logic     [  NumCores-1:0][1:0] br_rderr_ready;
   status_e  [  NumCores-1:0][1:0] br_rderr_status;
   logic     [  NumCores-1:0]      br_idle;
+  logic     [  NumCores-1:0]      br_up;  // engine seen idle since the aclk reset
   logic     [  NumCores-1:0][1:0] br_abort;
   logic     [  NumCores-1:0][1:0] disp_rd_valid;
   logic     [  NumCores-1:0][1:0] disp_rd_ready;
@@ -747,6 +748,7 @@ module hce_top #(
         .a_abort_i       (br_abort[c]),
         .a_qabort_i      (br_qabort[c]),
         .a_idle_o        (br_idle[c]),
+        .a_up_o          (br_up[c]),
         .eclk_i          (eclk_i),
         .erst_ni         (eng_rst_n),
         .e_job_valid_o   (e_job_valid),
@@ -1020,7 +1022,7 @@ module hce_top #(
   // Block status
   // ---------------------------------------------------------------------------------------------
   assign block_idle = qmgr_idle && disp_idle && rdma_idle && wdma_idle && (&br_idle);
-  assign core_busy  = ~br_idle;
+  assign core_busy  = ~br_idle & br_up;
 
 endmodule
 
