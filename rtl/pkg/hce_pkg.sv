@@ -448,12 +448,15 @@ package hce_pkg;
     ctx_state_e            state;       // 1:0
   } ctx_hdr_t;
 
-  // Transfers of one engine on the context store's RAM port.
-  typedef enum logic [1:0] {
-    CTX_OP_RESTORE = 2'd0,  // checks C1 to C4, byte count, state and partial block out
-    CTX_OP_COMMIT  = 2'd1,  // state, byte count, partial block and header in
-    CTX_OP_CLEAR   = 2'd2,  // valid flag cleared, the slot's words zeroized
-    CTX_OP_PREFIX  = 2'd3   // SEQ_PRE_CTX: header and count checked, chaining value out
+  // Requests of one engine to the context store. RELEASE ends a part whose restore was
+  // answered with ST_OK but whose pass failed (read error, poison, parity, abort): the slot is
+  // left as it was, and the request takes no RAM cycle.
+  typedef enum logic [2:0] {
+    CTX_OP_RESTORE = 3'd0,  // checks C1 to C4, byte count, state and partial block out
+    CTX_OP_COMMIT  = 3'd1,  // state, byte count, partial block and header in
+    CTX_OP_CLEAR   = 3'd2,  // valid flag cleared, the slot's words zeroized
+    CTX_OP_PREFIX  = 3'd3,  // SEQ_PRE_CTX: header and count checked, chaining value out
+    CTX_OP_RELEASE = 3'd4   // the part failed: nothing written
   } ctx_op_e;
 
   // Request of one engine (framing unit or sequencer) to the context store.

@@ -1,0 +1,4 @@
+# Context store (hce_ctx); needs rtl/pkg/pkg.f, rtl/common/common.f and hce_core_pkg
+# (rtl/core/core.f) first.
+rtl/ctx/hce_ctx_eng.sv
+rtl/ctx/hce_ctx.sv

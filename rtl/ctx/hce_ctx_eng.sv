@@ -1,0 +1,843 @@
+// Context store: transfer sequencer of one engine and its save buffer.
+//
+// Function: turns each request of the engine's framing unit (or sequencer) into one transfer
+// on the context store's RAM port: a restore or prefix read (header, checks C1 to C3, byte
+// count, state words, partial-block words), a commit (state words from the core's state read
+// port, byte count, partial block from the save buffer, header last), a clear (valid flag,
+// then the 49 session words zeroed) or a release (no RAM cycle). Keeps the engine's resident
+// slot, which lets a restore skip the state words the core still holds.
+// Latency (idle port, eclk cycles from the request handshake): restore of a SHA-256 slot with
+// no partial block, response 9, last state word out 16; commit 3 + S + P + 2; clear 51.
+// Handshakes: req, rsp, state, part valid/ready; tail always ready; the port is held from
+// port_gnt_i to port_done_o; ecc_err_o and abort_i are pulses.
+
+`default_nettype none
+
+module hce_ctx_eng #(
+    parameter int unsigned OutDepth = 6  // restore word buffer: covers the 3-cycle read loop
+) (
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // reset, active low
+    // Requests of the framing unit (or sequencer), in order
+    input wire logic req_valid_i,
+    output logic req_ready_o,
+    input wire hce_pkg::ctx_req_t req_i,
+    // One response per restore, prefix read, commit, clear and release
+    output logic rsp_valid_o,
+    input wire logic rsp_ready_i,
+    output hce_pkg::ctx_rsp_t rsp_o,
+    // Uncorrectable state or partial-block word of a restore, after its response (pulse)
+    output logic ecc_err_o,
+    output logic [hce_pkg::CTX_ADDR_W-1:0] ecc_addr_o,  // its word address
+    // State words of a restore (to the core) or a prefix read (to the sequencer)
+    output logic state_valid_o,
+    input wire logic state_ready_i,
+    output hce_core_pkg::core_state_word_t state_word_o,
+    // Core state read port (commit): combinational data while core_rd_ok_i
+    output logic [hce_pkg::LANE_IDX_W-1:0] core_rd_idx_o,
+    input wire logic [hce_pkg::LANE_W-1:0] core_rd_data_i,
+    input wire logic core_rd_ok_i,
+    // Partial-block words of a restore, after the state words
+    output logic part_valid_o,
+    input wire logic part_ready_i,
+    output hce_pkg::ebeat_t part_o,
+    // Tail words of the running part into the save buffer (always taken)
+    input wire logic tail_valid_i,
+    output logic tail_ready_o,
+    input wire hce_pkg::ebeat_t tail_i,
+    // Control
+    input wire logic abort_i,  // end the open part
+    output logic idle_o,  // nothing pending
+    // Slot held by a transfer or an open part (for the scrubber and the checker)
+    output logic hold_valid_o,
+    output logic [hce_pkg::CTX_W-1:0] hold_slot_o,
+    // RAM port of the context store
+    output logic port_req_o,  // a transfer waits
+    input wire logic port_gnt_i,  // pulse: port taken
+    output logic port_done_o,  // last cycle held
+    output logic port_rd_o,  // registered ops
+    output logic port_wr_o,
+    output logic [hce_pkg::CTX_ADDR_W-1:0] port_addr_o,
+    output logic [hce_pkg::CTX_WORD_W-1:0] port_wdata_o,
+    input wire logic port_rd_valid_i,  // read response
+    input wire logic [hce_pkg::CTX_WORD_W-1:0] port_rd_data_i,
+    input wire logic port_rd_uncorr_i,
+    input wire logic [hce_pkg::CTX_ADDR_W-1:0] port_rd_addr_i,
+    input wire logic slot_valid_i,  // flag of hold_slot_o
+    output logic flag_set_o,  // with header write
+    output logic flag_clr_o,  // of hold_slot_o
+    // Key store load count of one key slot (C3, keyed OP_INIT header)
+    output logic [hce_pkg::KEY_SLOT_W-1:0] key_slot_o,
+    input wire hce_pkg::key_gen_t key_gen_i,
+    // Commit or clear of a slot by another engine (invalidates the resident slot)
+    input wire logic other_evt_valid_i,
+    input wire logic [hce_pkg::CTX_W-1:0] other_evt_slot_i
+);
+
+  import hce_pkg::*;
+  import hce_core_pkg::*;
+
+  if (OutDepth < 4) begin : gen_depth_check
+    $error("hce_ctx_eng: OutDepth must be at least 4 to stream one word per cycle");
+  end
+
+  localparam int unsigned WordW = CTX_WORD_IDX_W;
+  localparam int unsigned CntW = 5;  // state or partial word count, 0 to 25
+  localparam int unsigned LevelW = $clog2(OutDepth + 1);
+  localparam logic [WordW-1:0] WordHdr = WordW'(CTX_WORD_HDR);
+  localparam logic [WordW-1:0] WordCntLo = WordW'(CTX_WORD_CNT);
+  localparam logic [WordW-1:0] WordCntHi = WordW'(CTX_WORD_CNT + 1);
+  localparam logic [WordW-1:0] WordState = WordW'(CTX_WORD_STATE);
+  localparam logic [WordW-1:0] WordPart = WordW'(CTX_WORD_PART);
+  localparam logic [WordW-1:0] WordLastUsed = WordW'(CTX_USED_WORDS - 1);
+  localparam logic [CntW-1:0] Sha2Words = CntW'(CTX_SHA2_STATE_WORDS);
+  localparam logic [CntW-1:0] KeccakWords = CntW'(CTX_KECCAK_STATE_WORDS);
+
+  // Transfer states.
+  typedef enum logic [2:0] {
+    E_IDLE  = 3'd0,  // takes the next request
+    E_ARB   = 3'd1,  // waits for the port
+    E_HDR   = 3'd2,  // header read in flight
+    E_CHECK = 3'd3,  // C1 to C3 on the registered header
+    E_READ  = 3'd4,  // count, state and partial reads; responses returning
+    E_WRITE = 3'd5,  // commit writes, header last
+    E_ZERO  = 3'd6,  // zero writes of the session words (clear, or after C1, C3, C4)
+    E_DONE  = 3'd7   // last registered operation at the RAM; port released
+  } eng_state_e;
+
+  // One restore word in the output buffer.
+  typedef struct packed {
+    logic                   is_part;  // partial-block word (else a state word)
+    logic [LANE_IDX_W-1:0]  idx;      // state word index
+    logic [CTX_WORD_W-1:0]  data;
+    logic                   last;
+    logic [EKEEP_CNT_W-1:0] keep;     // partial word: bytes held
+    logic                   poison;   // uncorrectable word
+  } out_word_t;
+
+  eng_state_e                 state_q;
+  eng_state_e                 state_d;
+
+  ctx_req_t                   req_q;
+  ctx_hdr_t                   hdr_q;
+  logic                       hdr_uncorr_q;
+  logic       [    WordW-1:0] word_q;  // next word to issue
+  logic       [    WordW-1:0] word_d;
+  logic                       issue_done_q;  // every read of the transfer issued
+  logic       [          2:0] inflight_q;  // reads issued, response not yet back
+  logic       [     CntW-1:0] nstate_q;  // state words of this restore (0 when skipped)
+  logic       [     CntW-1:0] npart_q;  // partial words of this restore
+  logic                       skip_q;
+  logic       [CTX_CNT_W-1:0] cnt_q;
+  logic                       cnt_err_q;
+  logic                       discard_q;  // returning words are dropped (count error, abort)
+  logic                       ecc_seen_q;  // uncorrectable word in this transfer: zero the slot
+  logic                       abort_seen_q;  // abort during the transfer: no response
+  logic                       part_open_q;
+  logic                       resident_valid_q;
+  logic       [    CTX_W-1:0] resident_slot_q;
+  logic                       rsp_valid_q;
+  ctx_rsp_t                   rsp_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Request intake and decode
+  // ---------------------------------------------------------------------------------------------
+  logic                       req_fire;
+  logic                       req_release;
+  logic                       abort_now;
+
+  assign abort_now   = abort_i;
+  assign req_ready_o = (state_q == E_IDLE) && !rsp_valid_q;
+  assign req_fire    = req_valid_i && req_ready_o;
+  assign req_release = req_fire && (req_i.op == CTX_OP_RELEASE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : req_reg
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else if (req_fire) begin
+      req_q <= req_i;
+    end
+  end
+
+  // Word counts of the request's mode (commit) and of the header's mode (restore).
+  logic [CntW-1:0] req_nstate;
+  logic [CntW-1:0] req_npart;
+  logic [CntW-1:0] hdr_nstate;
+  logic [CntW-1:0] hdr_npart;
+  logic [     8:0] req_part_round;
+  logic [     8:0] hdr_part_round;
+
+  assign req_nstate     = mode_is_keccak(req_q.mode) ? KeccakWords : Sha2Words;
+  assign hdr_nstate     = mode_is_keccak(hdr_q.mode) ? KeccakWords : Sha2Words;
+  assign req_part_round = {1'b0, req_q.hdr.part_bytes} + 9'd7;
+  assign hdr_part_round = {1'b0, hdr_q.part_bytes} + 9'd7;
+  assign req_npart      = CntW'(req_part_round >> 3);
+  assign hdr_npart      = CntW'(hdr_part_round >> 3);
+
+  // ---------------------------------------------------------------------------------------------
+  // Checks C1 to C3 on the registered header (E_CHECK)
+  // ---------------------------------------------------------------------------------------------
+  status_e       chk_status;
+  logic          chk_skip;
+  logic          chk_clear;  // C1 or C3: the store ends the session itself
+  logic          chk_state_ok;
+  logic          chk_mode_ok;
+  logic    [7:0] chk_rem;  // bytes that complete the partial block
+  logic          chk_no_block;
+  logic          chk_resident;
+
+  always_comb begin : check_state
+    chk_state_ok = 1'b0;
+    unique case (req_q.opcode)
+      OP_UPDATE, OP_FINAL: chk_state_ok = (hdr_q.state == CTX_ST_ABSORB);
+      OP_SQUEEZE:          chk_state_ok = (hdr_q.state == CTX_ST_SQUEEZE);
+      default:             chk_state_ok = 1'b0;
+    endcase
+    if (req_q.op == CTX_OP_PREFIX) begin
+      // A prefix is an unkeyed session of whole blocks: no partial block, not at the IV.
+      chk_state_ok = (hdr_q.state == CTX_ST_ABSORB) && !hdr_q.keyed && !hdr_q.at_iv &&
+          (hdr_q.part_bytes == '0);
+    end
+  end
+
+  assign chk_mode_ok  = (hdr_q.mode == req_q.mode);
+  assign chk_rem      = mode_block_bytes(hdr_q.mode) - hdr_q.part_bytes;
+  assign chk_no_block = (req_q.msg_len < LEN_W'(chk_rem));
+  assign chk_resident = resident_valid_q && (resident_slot_q == req_q.slot) && req_q.state_kept;
+
+  always_comb begin : check_status
+    chk_clear = 1'b0;
+    if (hdr_uncorr_q) begin
+      chk_status = ST_ECC_CTX;
+      chk_clear  = 1'b1;
+    end else if (!chk_state_ok || !chk_mode_ok) begin
+      chk_status = ST_CTX_INVALID;
+    end else if (hdr_q.keyed && (hdr_q.key_gen != key_gen_i)) begin
+      chk_status = ST_KEY_CHANGED;
+      chk_clear  = 1'b1;
+    end else begin
+      chk_status = ST_OK;
+    end
+  end
+
+  // State words are skipped where the core already holds them (resident), where the session
+  // is at its IV, and for an update that absorbs no block; a prefix read always sends them.
+  assign chk_skip = (req_q.op == CTX_OP_RESTORE) &&
+      (hdr_q.at_iv || chk_resident || ((req_q.opcode == OP_UPDATE) && chk_no_block));
+
+  // ---------------------------------------------------------------------------------------------
+  // Read issue order (E_READ): count words, state words, partial words
+  // ---------------------------------------------------------------------------------------------
+  logic [WordW-1:0] rd_state_last;
+  logic [WordW-1:0] rd_part_last;
+  logic             rd_in_state;
+  logic             rd_last;
+  logic [WordW-1:0] rd_next;
+
+  assign rd_state_last = WordState + WordW'(nstate_q) - 1'b1;
+  assign rd_part_last  = WordPart + WordW'(npart_q) - 1'b1;
+  assign rd_in_state   = (word_q >= WordState) && (word_q < WordPart);
+
+  always_comb begin : read_order
+    rd_last = 1'b0;
+    rd_next = word_q + 1'b1;
+    if (word_q == WordCntHi) begin
+      if (nstate_q != '0) begin
+        rd_next = WordState;
+      end else if (npart_q != '0) begin
+        rd_next = WordPart;
+      end else begin
+        rd_last = 1'b1;
+      end
+    end else if (rd_in_state && (word_q == rd_state_last)) begin
+      if (npart_q != '0) begin
+        rd_next = WordPart;
+      end else begin
+        rd_last = 1'b1;
+      end
+    end else if (!rd_in_state && (word_q == rd_part_last)) begin
+      rd_last = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Write order (E_WRITE): count, state, partial, header last. An OP_INIT commit writes all 49
+  // session words (zero where it has no data), so that every word of a valid slot is a
+  // codeword that a session wrote even where the zero fill after reset has not run.
+  // ---------------------------------------------------------------------------------------------
+  logic             wr_fill;
+  logic [WordW-1:0] wr_state_last;
+  logic [WordW-1:0] wr_part_last;
+  logic             wr_in_state;
+  logic             wr_in_part;
+  logic [WordW-1:0] wr_next;
+  logic             wr_hdr;
+
+  assign wr_fill       = (req_q.opcode == OP_INIT);
+  assign wr_state_last = WordState + WordW'(req_nstate) - 1'b1;
+  assign wr_part_last  = WordPart + WordW'(req_npart) - 1'b1;
+  assign wr_in_state   = (word_q >= WordState) && (word_q < WordPart);
+  assign wr_in_part    = (word_q >= WordPart);
+  assign wr_hdr        = (word_q == WordHdr);
+
+  always_comb begin : write_order
+    wr_next = word_q + 1'b1;
+    if (wr_fill) begin
+      if (word_q == WordLastUsed) begin
+        wr_next = WordHdr;
+      end
+    end else if (word_q == WordCntHi) begin
+      if (req_q.state_wr) begin
+        wr_next = WordState;
+      end else if (req_npart != '0) begin
+        wr_next = WordPart;
+      end else begin
+        wr_next = WordHdr;
+      end
+    end else if (wr_in_state && (word_q == wr_state_last)) begin
+      wr_next = (req_npart != '0) ? WordPart : WordHdr;
+    end else if (wr_in_part && (word_q == wr_part_last)) begin
+      wr_next = WordHdr;
+    end
+  end
+
+  // Write data of the word being issued.
+  logic     [LANE_IDX_W-1:0] wr_state_idx;
+  logic     [      CntW-1:0] wr_part_idx;
+  logic                      wr_need_core;
+  logic     [CTX_WORD_W-1:0] wr_core_word;
+  logic     [CTX_WORD_W-1:0] wr_data;
+  ctx_hdr_t                  wr_hdr_word;
+  logic     [CTX_WORD_W-1:0] sbuf_q       [CTX_PART_WORDS];
+
+  assign wr_state_idx = LANE_IDX_W'(word_q - WordState);
+  assign wr_part_idx = CntW'(word_q - WordPart);
+  assign wr_need_core = wr_in_state && req_q.state_wr && (CntW'(wr_state_idx) < req_nstate);
+  assign core_rd_idx_o = wr_state_idx;
+  // SHA-224/256 chaining words are stored in bits 31:0 with bits 63:32 zero.
+  assign wr_core_word = mode_is_sha256_family(
+      req_q.mode
+  ) ? {32'h0, core_rd_data_i[31:0]} : core_rd_data_i;
+
+  always_comb begin : write_hdr
+    wr_hdr_word = req_q.hdr;
+    if (wr_fill && req_q.hdr.keyed) begin
+      wr_hdr_word.key_gen = key_gen_i;
+    end
+  end
+
+  always_comb begin : write_data
+    wr_data = '0;
+    if (wr_hdr) begin
+      wr_data = wr_hdr_word;
+    end else if (word_q == WordCntLo) begin
+      wr_data = req_q.byte_cnt[CTX_WORD_W-1:0];
+    end else if (word_q == WordCntHi) begin
+      wr_data = req_q.byte_cnt[CTX_CNT_W-1:CTX_WORD_W];
+    end else if (wr_need_core) begin
+      wr_data = wr_core_word;
+    end else if (wr_in_part && (wr_part_idx < req_npart)) begin
+      wr_data = sbuf_q[wr_part_idx];
+    end
+  end
+
+  assign key_slot_o = (state_q == E_WRITE) ? req_q.hdr.key_slot : hdr_q.key_slot;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read responses: header, count, restore words
+  // ---------------------------------------------------------------------------------------------
+  logic                   ret_valid;
+  logic      [ WordW-1:0] ret_word;
+  logic                   ret_hdr;
+  logic                   ret_cnt_lo;
+  logic                   ret_cnt_hi;
+  logic                   ret_out;  // a state or partial word
+  logic                   ret_is_part;
+  logic      [  CntW-1:0] ret_part_idx;
+  logic                   ret_uncorr_out;
+  out_word_t              out_in;
+  logic                   out_push;
+  logic                   out_pop;
+  out_word_t              out_head;
+  logic                   out_head_valid;
+  logic      [LevelW-1:0] out_level;
+  logic                   out_room;
+
+  assign ret_valid      = port_rd_valid_i && (inflight_q != '0);
+  assign ret_word       = port_rd_addr_i[WordW-1:0];
+  assign ret_hdr        = ret_valid && (ret_word == WordHdr);
+  assign ret_cnt_lo     = ret_valid && (ret_word == WordCntLo);
+  assign ret_cnt_hi     = ret_valid && (ret_word == WordCntHi);
+  assign ret_out        = ret_valid && (ret_word >= WordState);
+  assign ret_is_part    = (ret_word >= WordPart);
+  assign ret_part_idx   = CntW'(ret_word - WordPart);
+  assign ret_uncorr_out = ret_out && port_rd_uncorr_i && !discard_q;
+
+  always_comb begin : out_word
+    out_in         = '0;
+    out_in.is_part = ret_is_part;
+    out_in.idx     = LANE_IDX_W'(ret_word - WordState);
+    out_in.data    = port_rd_data_i;
+    out_in.poison  = port_rd_uncorr_i;
+    out_in.keep    = EKEEP_CNT_W'(EBEAT_BYTES);
+    if (ret_is_part) begin
+      out_in.last = (ret_part_idx == (npart_q - 1'b1));
+      if (out_in.last && (hdr_q.part_bytes[2:0] != '0)) begin
+        out_in.keep = EKEEP_CNT_W'(hdr_q.part_bytes[2:0]);
+      end
+    end else begin
+      out_in.last = (CntW'(out_in.idx) == (nstate_q - 1'b1));
+    end
+  end
+
+  assign out_push = ret_out && !discard_q && !abort_seen_q && !abort_now;
+
+  hce_fifo_sync #(
+      .Width($bits(out_word_t)),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (abort_now),
+      .wr_valid_i(out_push),
+      .wr_ready_o(),
+      .wr_data_i (out_in),
+      .rd_valid_o(out_head_valid),
+      .rd_ready_i(out_pop),
+      .rd_data_o (out_head),
+      .level_o   (out_level)
+  );
+
+  // A read is issued only when its response has a place: the buffer's free entries cover
+  // the reads in flight (3 cycles from issue to response).
+  assign out_room      = (32'(out_level) + 32'(inflight_q)) < OutDepth;
+
+  assign state_valid_o = out_head_valid && !out_head.is_part;
+  assign part_valid_o  = out_head_valid && out_head.is_part;
+  assign out_pop       = (state_valid_o && state_ready_i) || (part_valid_o && part_ready_i);
+
+  always_comb begin : out_ports
+    state_word_o      = '0;
+    state_word_o.idx  = out_head.idx;
+    state_word_o.data = out_head.data;
+    state_word_o.last = out_head.last;
+    part_o            = '0;
+    part_o.data       = out_head.data;
+    part_o.keep       = out_head.keep;
+    part_o.last       = out_head.last;
+    part_o.poison     = out_head.poison;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Transfer state machine
+  // ---------------------------------------------------------------------------------------------
+  logic issue_rd;  // a read issued this cycle (registered to the port)
+  logic issue_wr;  // a write issued this cycle
+  logic issue_last;  // the transfer's last read or write
+  logic e_read_end;
+
+  assign e_read_end = issue_done_q && (inflight_q == '0);
+
+  always_comb begin : issue_logic
+    issue_rd   = 1'b0;
+    issue_wr   = 1'b0;
+    issue_last = 1'b0;
+    unique case (state_q)
+      E_ARB: begin
+        issue_rd = port_gnt_i && slot_valid_i &&
+            ((req_q.op == CTX_OP_RESTORE) || (req_q.op == CTX_OP_PREFIX));
+      end
+      E_READ: begin
+        issue_rd   = !issue_done_q && !discard_q && !abort_seen_q && out_room;
+        issue_last = rd_last;
+      end
+      E_WRITE: begin
+        issue_wr   = !wr_need_core || core_rd_ok_i;
+        issue_last = wr_hdr;
+      end
+      E_ZERO: begin
+        issue_wr   = 1'b1;
+        issue_last = (word_q == WordLastUsed);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_comb begin : next_state
+    state_d = state_q;
+    word_d  = word_q;
+    unique case (state_q)
+      // Next request; a release needs no port.
+      E_IDLE: begin
+        if (req_fire && !req_release) begin
+          state_d = E_ARB;
+        end
+      end
+      // Grant: clear and commit start writing; a restore of an empty slot ends at once.
+      E_ARB: begin
+        if (port_gnt_i) begin
+          unique case (req_q.op)
+            CTX_OP_COMMIT: begin
+              state_d = E_WRITE;
+              word_d  = WordCntLo;
+            end
+            CTX_OP_CLEAR: begin
+              state_d = E_ZERO;
+              word_d  = WordHdr;
+            end
+            default: begin
+              state_d = slot_valid_i ? E_HDR : E_DONE;
+            end
+          endcase
+        end
+      end
+      E_HDR: begin
+        if (ret_hdr) begin
+          state_d = E_CHECK;
+        end
+      end
+      // A failed check ends the transfer; C1 and C3 empty the slot first.
+      E_CHECK: begin
+        if (chk_status != ST_OK) begin
+          state_d = chk_clear ? E_ZERO : E_DONE;
+          word_d  = WordHdr;
+        end else begin
+          state_d = E_READ;
+          word_d  = WordCntLo;
+        end
+      end
+      E_READ: begin
+        if (issue_rd) begin
+          word_d = rd_next;
+        end
+        if (e_read_end) begin
+          state_d = ecc_seen_q ? E_ZERO : E_DONE;
+          word_d  = WordHdr;
+        end
+      end
+      E_WRITE: begin
+        if (issue_wr) begin
+          word_d = wr_next;
+          if (issue_last) begin
+            state_d = E_DONE;
+          end
+        end
+      end
+      E_ZERO: begin
+        word_d = word_q + 1'b1;
+        if (issue_last) begin
+          state_d = E_DONE;
+        end
+      end
+      E_DONE: begin
+        state_d = E_IDLE;
+      end
+      default: begin
+        state_d = E_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : state_reg
+    if (!rst_ni) begin
+      state_q <= E_IDLE;
+      word_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      word_q  <= word_d;
+    end
+  end
+
+  // Reads in flight and the end of the read issue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : inflight_reg
+    if (!rst_ni) begin
+      inflight_q   <= '0;
+      issue_done_q <= 1'b0;
+    end else begin
+      inflight_q <= inflight_q + 3'(issue_rd) - 3'(ret_valid);
+      if (state_q == E_CHECK) begin
+        issue_done_q <= 1'b0;
+      end else if ((state_q == E_READ) &&
+                   ((issue_rd && issue_last) || discard_q || abort_seen_q)) begin
+        issue_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Registered port operations: only the port holder drives them (the store ORs the engines).
+  always_ff @(posedge clk_i or negedge rst_ni) begin : port_reg
+    if (!rst_ni) begin
+      port_rd_o    <= 1'b0;
+      port_wr_o    <= 1'b0;
+      port_addr_o  <= '0;
+      port_wdata_o <= '0;
+      flag_set_o   <= 1'b0;
+    end else begin
+      port_rd_o    <= issue_rd;
+      port_wr_o    <= issue_wr;
+      flag_set_o   <= issue_wr && (state_q == E_WRITE) && wr_hdr;
+      port_addr_o  <= '0;
+      port_wdata_o <= '0;
+      if (issue_rd) begin
+        port_addr_o <= {req_q.slot, (state_q == E_ARB) ? WordHdr : word_q};
+      end else if (issue_wr) begin
+        port_addr_o  <= {req_q.slot, word_q};
+        port_wdata_o <= (state_q == E_WRITE) ? wr_data : '0;
+      end
+    end
+  end
+
+  assign port_req_o = (state_q == E_ARB);
+  assign port_done_o = (state_q == E_DONE);
+
+  // The valid flag is cleared at the grant of a clear, at a failed C1 or C3, and at the first
+  // uncorrectable word of a restore, so that no later transfer uses the slot's words.
+  assign flag_clr_o = ((state_q == E_ARB) && port_gnt_i && (req_q.op == CTX_OP_CLEAR)) ||
+      ((state_q == E_CHECK) && chk_clear) ||
+      (((state_q == E_READ) && ret_valid) && port_rd_uncorr_i && !ecc_seen_q && (ret_word != '0));
+
+  // ---------------------------------------------------------------------------------------------
+  // Header, count, error and abort registers of the transfer
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : hdr_reg
+    if (!rst_ni) begin
+      hdr_q        <= '0;
+      hdr_uncorr_q <= 1'b0;
+    end else if (ret_hdr) begin
+      hdr_q        <= port_rd_data_i;
+      hdr_uncorr_q <= port_rd_uncorr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : check_reg
+    if (!rst_ni) begin
+      nstate_q <= '0;
+      npart_q  <= '0;
+      skip_q   <= 1'b0;
+    end else if (state_q == E_CHECK) begin
+      skip_q   <= chk_skip;
+      nstate_q <= chk_skip ? '0 : hdr_nstate;
+      npart_q  <= (req_q.op == CTX_OP_PREFIX) ? '0 : hdr_npart;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
+    if (!rst_ni) begin
+      cnt_q <= '0;
+    end else if (ret_cnt_lo) begin
+      cnt_q[CTX_WORD_W-1:0] <= port_rd_data_i;
+    end else if (ret_cnt_hi) begin
+      cnt_q[CTX_CNT_W-1:CTX_WORD_W] <= port_rd_data_i;
+    end
+  end
+
+  logic cnt_err_now;  // uncorrectable count word: the response says ST_ECC_CTX
+
+  assign cnt_err_now = (ret_cnt_lo || ret_cnt_hi) && port_rd_uncorr_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : err_reg
+    if (!rst_ni) begin
+      cnt_err_q  <= 1'b0;
+      discard_q  <= 1'b0;
+      ecc_seen_q <= 1'b0;
+    end else if (state_q == E_CHECK) begin
+      cnt_err_q  <= 1'b0;
+      discard_q  <= 1'b0;
+      ecc_seen_q <= 1'b0;
+    end else if (state_q == E_READ) begin
+      cnt_err_q  <= cnt_err_q || cnt_err_now;
+      discard_q  <= discard_q || (ret_cnt_hi && (cnt_err_q || cnt_err_now));
+      ecc_seen_q <= ecc_seen_q || (ret_valid && port_rd_uncorr_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : abort_reg
+    if (!rst_ni) begin
+      abort_seen_q <= 1'b0;
+    end else if (state_q == E_IDLE) begin
+      abort_seen_q <= 1'b0;
+    end else if (abort_now) begin
+      abort_seen_q <= 1'b1;
+    end
+  end
+
+  assign ecc_err_o  = ret_uncorr_out && !abort_seen_q;
+  assign ecc_addr_o = port_rd_addr_i;
+
+  // ---------------------------------------------------------------------------------------------
+  // Response register
+  // ---------------------------------------------------------------------------------------------
+  logic     rsp_load;
+  ctx_rsp_t rsp_d;
+
+  always_comb begin : rsp_next
+    rsp_load         = 1'b0;
+    rsp_d            = '0;
+    rsp_d.hdr        = hdr_q;
+    rsp_d.byte_cnt   = cnt_q;
+    rsp_d.state_skip = skip_q;
+    rsp_d.status     = ST_OK;
+    unique case (state_q)
+      E_IDLE: begin
+        rsp_load = req_release;
+      end
+      E_ARB: begin
+        // An empty slot: nothing is read. A clear answers once its flag is cleared.
+        if (port_gnt_i && (req_q.op != CTX_OP_COMMIT)) begin
+          if (req_q.op == CTX_OP_CLEAR) begin
+            rsp_load = 1'b1;
+          end else if (!slot_valid_i) begin
+            rsp_load     = 1'b1;
+            rsp_d.status = ST_CTX_INVALID;
+          end
+        end
+      end
+      E_CHECK: begin
+        rsp_load     = (chk_status != ST_OK);
+        rsp_d.status = chk_status;
+      end
+      E_READ: begin
+        rsp_load                               = ret_cnt_hi;
+        rsp_d.byte_cnt[CTX_CNT_W-1:CTX_WORD_W] = port_rd_data_i;
+        if (cnt_err_q || cnt_err_now) begin
+          rsp_d.status = ST_ECC_CTX;
+        end
+      end
+      E_WRITE: begin
+        rsp_load = issue_wr && wr_hdr;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rsp_valid_reg
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else if (abort_now) begin
+      rsp_valid_q <= 1'b0;
+    end else if (rsp_load && !abort_seen_q) begin
+      rsp_valid_q <= 1'b1;
+    end else if (rsp_ready_i) begin
+      rsp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rsp_reg
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else if (rsp_load) begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o       = rsp_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Open part and resident slot
+  // ---------------------------------------------------------------------------------------------
+  logic part_open_set;
+  logic part_end;
+
+  // A part is open from a restore answered with ST_OK to its commit, clear or release.
+  assign part_open_set = (state_q == E_READ) && ret_cnt_hi && !cnt_err_q && !cnt_err_now &&
+      !abort_seen_q && !abort_now && (req_q.op == CTX_OP_RESTORE);
+  assign part_end = req_fire || abort_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : part_open_reg
+    if (!rst_ni) begin
+      part_open_q <= 1'b0;
+    end else if (part_open_set) begin
+      part_open_q <= 1'b1;
+    end else if (part_end) begin
+      part_open_q <= 1'b0;
+    end
+  end
+
+  logic resident_set;
+  logic resident_clr;
+
+  assign resident_set = (state_q == E_WRITE) && issue_wr && wr_hdr;
+  assign resident_clr = abort_now || flag_clr_o ||
+      (other_evt_valid_i && (other_evt_slot_i == resident_slot_q)) ||
+      ((state_q == E_ARB) && port_gnt_i && (req_q.slot != resident_slot_q)) ||
+      ((state_q == E_READ) && ret_uncorr_out);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : resident_reg
+    if (!rst_ni) begin
+      resident_valid_q <= 1'b0;
+      resident_slot_q  <= '0;
+    end else if (resident_set) begin
+      resident_valid_q <= 1'b1;
+      resident_slot_q  <= req_q.slot;
+    end else if (resident_clr) begin
+      resident_valid_q <= 1'b0;
+    end
+  end
+
+  assign hold_valid_o = (state_q != E_IDLE) || part_open_q;
+  assign hold_slot_o  = req_q.slot;
+  assign idle_o       = (state_q == E_IDLE) && !part_open_q && !rsp_valid_q && !out_head_valid;
+
+  // ---------------------------------------------------------------------------------------------
+  // Save buffer: tail words of the part, zeroized at the end of every part and on abort
+  // (a commit in progress keeps it until its last partial word is written)
+  // ---------------------------------------------------------------------------------------------
+  logic [      CntW-1:0] sbuf_idx_q;
+  logic                  sbuf_zero;
+  logic [CTX_WORD_W-1:0] tail_masked;
+
+  assign tail_ready_o = 1'b1;
+  // A commit that has been asked for takes effect whatever comes after it, so an abort does
+  // not zero the buffer under it; the commit's end does.
+  logic commit_pending;
+
+  assign commit_pending = ((state_q == E_ARB) || (state_q == E_WRITE)) &&
+      (req_q.op == CTX_OP_COMMIT);
+  assign sbuf_zero = ((state_q == E_DONE) && (req_q.op == CTX_OP_COMMIT)) || req_release ||
+      (req_fire && (req_i.op == CTX_OP_CLEAR)) || (abort_now && !commit_pending);
+
+  always_comb begin : tail_mask
+    tail_masked = '0;
+    for (int unsigned b = 0; b < EBEAT_BYTES; b++) begin
+      if (EKEEP_CNT_W'(b) < tail_i.keep) begin
+        tail_masked[8*b+:8] = tail_i.data[8*b+:8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sbuf_idx_reg
+    if (!rst_ni) begin
+      sbuf_idx_q <= '0;
+    end else if (sbuf_zero) begin
+      sbuf_idx_q <= '0;
+    end else if (tail_valid_i && (sbuf_idx_q < CntW'(CTX_PART_WORDS))) begin
+      sbuf_idx_q <= sbuf_idx_q + 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < CTX_PART_WORDS; i++) begin : gen_sbuf
+    logic sbuf_we;
+
+    assign sbuf_we = tail_valid_i && (32'(sbuf_idx_q) == i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : sbuf_reg
+      if (!rst_ni) begin
+        sbuf_q[i] <= '0;
+      end else if (sbuf_zero) begin
+        sbuf_q[i] <= '0;
+      end else if (sbuf_we) begin
+        sbuf_q[i] <= tail_masked;
+      end
+    end
+  end
+
+  logic unused_eng;
+
+  assign unused_eng = ^{tail_i.last, tail_i.poison, tail_i.lane};
+
+endmodule
+
+`default_nettype wire
