@@ -21,5 +21,7 @@ dv/assert/hce_disp_retire_chk.sv
 dv/assert/hce_disp_chk.sv
 dv/assert/hce_disp_bridge_chk.sv
 dv/assert/hce_disp_bind.sv
+dv/assert/hce_ctx_chk.sv
+dv/assert/hce_ctx_bind.sv
 dv/assert/hce_top_port_chk.sv
 dv/assert/hce_top_bind.sv

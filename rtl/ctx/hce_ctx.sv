@@ -106,6 +106,7 @@ module hce_ctx #(
   logic [    NumEng-1:0]                 eng_hold_valid;
   logic [    NumEng-1:0][     CTX_W-1:0] eng_hold_slot;
   logic [    NumEng-1:0]                 eng_slot_valid;
+  logic [    NumEng-1:0]                 eng_slot_range;
   logic [    NumEng-1:0]                 eng_flag_set;
   logic [    NumEng-1:0]                 eng_flag_clr;
   logic [    NumEng-1:0][KEY_SLOT_W-1:0] eng_key_slot;
@@ -134,9 +135,9 @@ module hce_ctx #(
   logic [NumCtx-1:0] flags_q;
 
   for (genvar e = 0; e < NumEng; e++) begin : gen_eng
-    assign eng_slot_valid[e] = (32'(eng_hold_slot[e]) < NumCtx) &&
-        flags_q[SlotW'(eng_hold_slot[e])];
-    assign eng_other_evt[e] = evt_valid && busy_q && (32'(owner_q) != e);
+    assign eng_slot_range[e] = (32'(eng_hold_slot[e]) < NumCtx);
+    assign eng_slot_valid[e] = eng_slot_range[e] && flags_q[SlotW'(eng_hold_slot[e])];
+    assign eng_other_evt[e]  = evt_valid && busy_q && (32'(owner_q) != e);
 
     hce_ctx_eng u_eng (
         .clk_i            (clk_i),
@@ -177,6 +178,7 @@ module hce_ctx #(
         .port_rd_uncorr_i (ram_rd_uncorr),
         .port_rd_addr_i   (ram_rd_addr_ext),
         .slot_valid_i     (eng_slot_valid[e]),
+        .slot_range_i     (eng_slot_range[e]),
         .flag_set_o       (eng_flag_set[e]),
         .flag_clr_o       (eng_flag_clr[e]),
         .key_slot_o       (eng_key_slot[e]),

@@ -64,6 +64,7 @@ module hce_ctx_eng #(
     input wire logic port_rd_uncorr_i,
     input wire logic [hce_pkg::CTX_ADDR_W-1:0] port_rd_addr_i,
     input wire logic slot_valid_i,  // flag of hold_slot_o
+    input wire logic slot_range_i,  // slot below NumCtx
     output logic flag_set_o,  // with header write
     output logic flag_clr_o,  // of hold_slot_o
     // Key store load count of one key slot (C3, keyed OP_INIT header)
@@ -444,7 +445,7 @@ module hce_ctx_eng #(
     issue_last = 1'b0;
     unique case (state_q)
       E_ARB: begin
-        issue_rd = port_gnt_i && slot_valid_i &&
+        issue_rd = port_gnt_i && slot_valid_i && slot_range_i &&
             ((req_q.op == CTX_OP_RESTORE) || (req_q.op == CTX_OP_PREFIX));
       end
       E_READ: begin
@@ -476,7 +477,9 @@ module hce_ctx_eng #(
       end
       // Grant: clear and commit start writing; a restore of an empty slot ends at once.
       E_ARB: begin
-        if (port_gnt_i) begin
+        if (port_gnt_i && !slot_range_i) begin
+          state_d = E_DONE;
+        end else if (port_gnt_i) begin
           unique case (req_q.op)
             CTX_OP_COMMIT: begin
               state_d = E_WRITE;
@@ -593,7 +596,8 @@ module hce_ctx_eng #(
 
   // The valid flag is cleared at the grant of a clear, at a failed C1 or C3, and at the first
   // uncorrectable word of a restore, so that no later transfer uses the slot's words.
-  assign flag_clr_o = ((state_q == E_ARB) && port_gnt_i && (req_q.op == CTX_OP_CLEAR)) ||
+  assign flag_clr_o = ((state_q == E_ARB) && port_gnt_i && slot_range_i &&
+      (req_q.op == CTX_OP_CLEAR)) ||
       ((state_q == E_CHECK) && chk_clear) ||
       (((state_q == E_READ) && ret_valid) && port_rd_uncorr_i && !ecc_seen_q && (ret_word != '0));
 
@@ -683,8 +687,13 @@ module hce_ctx_eng #(
         rsp_load = req_release;
       end
       E_ARB: begin
+        // A slot past the configuration's count (the dispatcher's check M1 keeps it from the
+        // engines) is refused without a RAM operation, so that it never aliases another slot.
         // An empty slot: nothing is read. A clear answers once its flag is cleared.
-        if (port_gnt_i && (req_q.op != CTX_OP_COMMIT)) begin
+        if (port_gnt_i && !slot_range_i) begin
+          rsp_load     = 1'b1;
+          rsp_d.status = ST_CTX_INVALID;
+        end else if (port_gnt_i && (req_q.op != CTX_OP_COMMIT)) begin
           if (req_q.op == CTX_OP_CLEAR) begin
             rsp_load = 1'b1;
           end else if (!slot_valid_i) begin
@@ -760,10 +769,12 @@ module hce_ctx_eng #(
   logic resident_clr;
 
   assign resident_set = (state_q == E_WRITE) && issue_wr && wr_hdr;
-  assign resident_clr = abort_now || flag_clr_o ||
+  // Cleared by an abort, by this engine's clear of the slot or an error that empties it, by a
+  // commit or clear of the slot from another engine, and by a restore of another slot.
+  assign resident_clr = abort_now || (flag_clr_o && (req_q.slot == resident_slot_q)) ||
       (other_evt_valid_i && (other_evt_slot_i == resident_slot_q)) ||
-      ((state_q == E_ARB) && port_gnt_i && (req_q.slot != resident_slot_q)) ||
-      ((state_q == E_READ) && ret_uncorr_out);
+      ((state_q == E_ARB) && port_gnt_i && (req_q.slot != resident_slot_q) &&
+       ((req_q.op == CTX_OP_RESTORE) || (req_q.op == CTX_OP_PREFIX)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : resident_reg
     if (!rst_ni) begin
@@ -777,7 +788,10 @@ module hce_ctx_eng #(
     end
   end
 
-  assign hold_valid_o = (state_q != E_IDLE) || part_open_q;
+  // The zero writes after a response (clear, C1, C3, C4) keep the port but no longer hold the
+  // slot: a later transfer of it waits for the port and finds the flag cleared.
+  assign hold_valid_o = part_open_q || ((state_q != E_IDLE) && (state_q != E_ZERO) &&
+                                        (state_q != E_DONE));
   assign hold_slot_o  = req_q.slot;
   assign idle_o       = (state_q == E_IDLE) && !part_open_q && !rsp_valid_q && !out_head_valid;
 

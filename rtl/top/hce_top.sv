@@ -661,6 +661,85 @@ module hce_top #(
   assign unused_key_port = ^{key_valid_i, key_slot_i, key_data_i, key_len_i, key_policy_i};
 
   // ---------------------------------------------------------------------------------------------
+  // Context store (eclk): the saved sessions of every engine, in one SECDED RAM
+  // ---------------------------------------------------------------------------------------------
+  logic                           [  NumCores-1:0]                 ctx_req_valid;
+  logic                           [  NumCores-1:0]                 ctx_req_ready;
+  ctx_req_t                       [  NumCores-1:0]                 ctx_req;
+  logic                           [  NumCores-1:0]                 ctx_rsp_valid;
+  ctx_rsp_t                       [  NumCores-1:0]                 ctx_rsp;
+  logic                           [  NumCores-1:0]                 ctx_ecc_err;
+  logic                           [  NumCores-1:0][CTX_ADDR_W-1:0] ctx_ecc_addr;
+  logic                           [  NumCores-1:0]                 ctx_core_valid;
+  hce_core_pkg::core_state_word_t [  NumCores-1:0]                 ctx_core_word;
+  logic                           [  NumCores-1:0][LANE_IDX_W-1:0] ctx_core_rd_idx;
+  logic                           [  NumCores-1:0]                 ctx_part_valid;
+  ebeat_t                         [  NumCores-1:0]                 ctx_part;
+  logic                           [  NumCores-1:0]                 ctx_tail_ready;
+  logic                           [  NumCores-1:0]                 ctx_eng_idle;
+  logic                           [KEY_SLOT_W-1:0]                 ctx_key_gen_slot;
+  logic                                                            ctx_scrub_ready;
+  logic                                                            ctx_ras_err_valid;
+  ctx_err_t                                                        ctx_ras_err;
+  logic                                                            ctx_zero_done;
+
+  // No engine sends a context request yet: the framing unit's session control (hce_pad_sess)
+  // attaches each engine's request, response, restore, state read, partial and tail ports
+  // here; until then every session opcode ends with ST_BAD_OPCODE in the dispatcher.
+  assign ctx_req_valid = '0;
+  assign ctx_req       = '0;
+
+  hce_ctx #(
+      .NumEng(NumCores),
+      .NumCtx(Cfg.num_ctx)
+  ) u_ctx (
+      .clk_i                (eclk_i),
+      .rst_ni               (e_rst_n),
+      .eng_ctx_req_valid_i  (ctx_req_valid),
+      .eng_ctx_req_ready_o  (ctx_req_ready),
+      .eng_ctx_req_i        (ctx_req),
+      .ctx_eng_rsp_valid_o  (ctx_rsp_valid),
+      .ctx_eng_rsp_ready_i  ('1),
+      .ctx_eng_rsp_o        (ctx_rsp),
+      .ctx_eng_ecc_err_o    (ctx_ecc_err),
+      .ctx_eng_ecc_addr_o   (ctx_ecc_addr),
+      .ctx_core_valid_o     (ctx_core_valid),
+      .ctx_core_ready_i     ('1),
+      .ctx_core_word_o      (ctx_core_word),
+      .ctx_core_rd_idx_o    (ctx_core_rd_idx),
+      .core_ctx_rd_data_i   ('0),
+      .core_ctx_rd_ok_i     ('0),
+      .ctx_pad_part_valid_o (ctx_part_valid),
+      .ctx_pad_part_ready_i ('1),
+      .ctx_pad_part_o       (ctx_part),
+      .pad_ctx_tail_valid_i ('0),
+      .pad_ctx_tail_ready_o (ctx_tail_ready),
+      .pad_ctx_tail_i       ('0),
+      .eng_ctx_abort_i      ('0),
+      .ctx_eng_idle_o       (ctx_eng_idle),
+      // The key store attaches its per-slot load counts here; with no key store every count
+      // reads 0 (no keyed session can be started without it).
+      .ctx_key_gen_slot_o   (ctx_key_gen_slot),
+      .key_ctx_gen_i        ('0),
+      // The RAS unit attaches its scrubber, error log and injection levels here.
+      .ras_ctx_scrub_valid_i(1'b0),
+      .ras_ctx_scrub_ready_o(ctx_scrub_ready),
+      .ras_ctx_scrub_i      ('0),
+      .ctx_ras_err_valid_o  (ctx_ras_err_valid),
+      .ctx_ras_err_o        (ctx_ras_err),
+      .ras_ctx_inj_single_i (1'b0),
+      .ras_ctx_inj_double_i (1'b0),
+      .ctx_zero_done_o      (ctx_zero_done)
+  );
+
+  logic unused_ctx;
+
+  assign unused_ctx = ^{ctx_req_ready, ctx_rsp_valid, ctx_rsp, ctx_ecc_err, ctx_ecc_addr,
+                        ctx_core_valid, ctx_core_word, ctx_core_rd_idx, ctx_part_valid, ctx_part,
+                        ctx_tail_ready, ctx_eng_idle, ctx_key_gen_slot, ctx_scrub_ready,
+                        ctx_ras_err_valid, ctx_ras_err, ctx_zero_done};
+
+  // ---------------------------------------------------------------------------------------------
   // Block status
   // ---------------------------------------------------------------------------------------------
   assign block_idle = qmgr_idle && disp_idle && rdma_idle && wdma_idle && (&br_idle);

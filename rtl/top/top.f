@@ -8,4 +8,5 @@ rtl/csr/hce_csr_pkg.sv
 -f rtl/wdma/wdma.f
 -f rtl/disp/disp.f
 -f rtl/core/engine.f
+-f rtl/ctx/ctx.f
 rtl/top/hce_top.sv

@@ -1,0 +1,82 @@
+// Context store checker, bound to every hce_ctx.
+//
+// Function: no slot held by two engines (a transfer or an open part, one comparison per pair
+// of engines), at most one RAM operation per cycle, the port granted only while it is free
+// and to one engine, RAM operations, flag updates and the done pulse only from the port
+// holder (from its grant cycle on), the valid flags known. Input-only. Latency and handshakes: none.
+// No property is checked at time 0, where a simulator may see a clock edge on the random
+// initial values before the reset and the inputs are driven.
+
+`default_nettype none
+
+module hce_ctx_chk #(
+    parameter int unsigned NumEng = 4,  // engines
+    parameter int unsigned NumCtx = 64,  // slots
+    localparam int unsigned EngW = hce_pkg::clog2_min1(NumEng)
+) (
+    input wire logic                                  clk_i,         // eclk
+    input wire logic                                  rst_ni,        // reset, active low
+    // Slots held by each engine
+    input wire logic [NumEng-1:0]                     hold_valid_i,
+    input wire logic [NumEng-1:0][hce_pkg::CTX_W-1:0] hold_slot_i,
+    // Port arbitration
+    input wire logic [NumEng-1:0]                     port_req_i,
+    input wire logic [NumEng-1:0]                     port_gnt_i,
+    input wire logic [NumEng-1:0]                     port_done_i,
+    input wire logic                                  port_free_i,   // no holder, no scrub
+    input wire logic                                  busy_i,
+    input wire logic [  EngW-1:0]                     owner_i,
+    // RAM operations of every source
+    input wire logic [NumEng-1:0]                     eng_rd_i,
+    input wire logic [NumEng-1:0]                     eng_wr_i,
+    input wire logic                                  zf_wr_i,
+    input wire logic                                  scr_rd_i,
+    input wire logic                                  scr_wb_i,
+    // Valid flag updates
+    input wire logic [NumEng-1:0]                     flag_set_i,
+    input wire logic [NumEng-1:0]                     flag_clr_i,
+    input wire logic [NumCtx-1:0]                     flags_i
+);
+
+  a_one_ram_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(
+      {eng_rd_i, eng_wr_i, zf_wr_i, scr_rd_i, scr_wb_i}
+  ))
+  else $error("more than one context store RAM operation in a cycle");
+
+  a_gnt_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(port_gnt_i))
+  else $error("context store port granted to two engines");
+
+  a_gnt_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      (port_gnt_i != '0) |-> port_free_i && ((port_gnt_i & port_req_i) == port_gnt_i))
+  else $error("context store port granted while held, or to an engine that did not ask");
+
+  a_flags_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(flags_i))
+  else $error("context store valid flags unknown");
+
+  for (genvar e = 0; e < NumEng; e++) begin : gen_eng
+    a_op_holder :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+        (eng_rd_i[e] || eng_wr_i[e] || flag_set_i[e] || flag_clr_i[e] || port_done_i[e]) |->
+        port_gnt_i[e] || (busy_i && (32'(owner_i) == e)))
+    else $error("engine %0d used the context store port without holding it", e);
+
+    a_req_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+        port_req_i[e] && !port_gnt_i[e] |=> port_req_i[e])
+    else $error("engine %0d dropped its port request before the grant", e);
+
+    for (genvar f = e + 1; f < NumEng; f++) begin : gen_pair
+      a_slot_once :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+          !(hold_valid_i[e] && hold_valid_i[f] && (hold_slot_i[e] == hold_slot_i[f])))
+      else $error("engines %0d and %0d hold context slot %0d", e, f, hold_slot_i[e]);
+    end
+  end
+
+endmodule
+
+`default_nettype wire

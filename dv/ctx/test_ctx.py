@@ -1,0 +1,37 @@
+"""pytest entry of the context store unit tests: one simulation per configuration and seed.
+
+Runs dv/ctx/ctx_store_tests.py on hce_ctx_tb (hce_ctx with stand-in core state files and key
+load counts) at both shipped sizes, Datacenter-RoT (4 engines, 64 slots) and Secure-boot (1
+engine, 4 slots), with the context store checker (dv/assert/hce_ctx_bind.sv) and the
+common-cell checkers bound. Run: .venv/bin/python -m pytest -q dv/ctx (one seed: HCE_SEED=2)
+"""
+
+import pytest
+
+import hce_sim
+
+HCE_TIER = 2  # dv/conftest.py: a short build, with the common cells'
+# The RAM write strobe and address that the double-error test aims its injection at.
+PUBLIC = [("hce_ctx", "ram_wr_en"), ("hce_ctx", "ram_addr_mux")]
+CONFIGS = [(4, 64), (1, 4)]
+
+
+def _sources():
+    srcs = hce_sim.read_filelist("rtl/core/engine.f", "rtl/ctx/ctx.f", "dv/assert/assert.f")
+    srcs += [str(hce_sim.ROOT / "dv" / "assert" / n) for n in ("hce_ctx_chk.sv",
+                                                              "hce_ctx_bind.sv")]
+    srcs.append(str(hce_sim.ROOT / "dv" / "ctx" / "hce_ctx_tb.sv"))
+    return srcs
+
+
+def hce_build(item):
+    return ("ctx", item.callspec.params.get("num_eng"))
+
+
+@pytest.mark.parametrize("num_eng,num_ctx", CONFIGS, ids=["dc_rot", "secure_boot"])
+def test_ctx(num_eng, num_ctx, seed):
+    params = {"NumEng": num_eng, "NumCtx": num_ctx}
+    hce_sim.run(f"ctx/e{num_eng}_s{num_ctx}", "hce_ctx_tb", _sources(), "ctx_store_tests",
+                parameters=params, seed=seed, public=PUBLIC,
+                extra_env={f"HCE_P_{k}": str(v) for k, v in params.items()}
+                | {"COCOTB_LOG_LEVEL": "WARNING"})
