@@ -3,7 +3,8 @@
 // Function: no slot held by two engines (a transfer or an open part, one comparison per pair
 // of engines), at most one RAM operation per cycle, the port granted only while it is free
 // and to one engine, RAM operations, flag updates and the done pulse only from the port
-// holder (from its grant cycle on), the valid flags known. Input-only. Latency and handshakes: none.
+// holder (from its grant cycle on), the valid flags known. Input-only.
+// Latency and handshakes: none.
 // No property is checked at time 0, where a simulator may see a clock edge on the random
 // initial values before the reset and the inputs are driven.
 

@@ -1,10 +1,11 @@
 """pytest entry of the context store unit tests: one simulation per configuration and seed.
 
-Runs dv/ctx/ctx_store_tests.py on hce_ctx_tb (hce_ctx with stand-in core state files and key
-load counts) at both shipped sizes, Datacenter-RoT (4 engines, 64 slots) and Secure-boot (1
-engine, 4 slots), with the context store checker (dv/assert/hce_ctx_bind.sv) and the
-common-cell checkers bound. Run: .venv/bin/python -m pytest -q dv/ctx (one seed: HCE_SEED=2)
-"""
+test_ctx runs dv/ctx/ctx_store_tests.py on hce_ctx_tb (hce_ctx with stand-in core state
+files and key load counts) at both shipped sizes, Datacenter-RoT (4 engines, 64 slots) and
+Secure-boot (1 engine, 4 slots), with the context store checker (dv/assert/hce_ctx_bind.sv)
+and the common-cell checkers bound. test_disp_slots runs dv/ctx/slots_tests.py on the
+dispatcher's slot table, hce_disp_slots, at both sizes.
+Run: .venv/bin/python -m pytest -q dv/ctx (one seed: HCE_SEED=2)"""
 
 import pytest
 
@@ -25,7 +26,9 @@ def _sources():
 
 
 def hce_build(item):
-    return ("ctx", item.callspec.params.get("num_eng"))
+    params = dict(item.callspec.params) if hasattr(item, "callspec") else {}
+    params.pop("seed", None)
+    return (item.originalname, tuple(sorted(params.items())))
 
 
 @pytest.mark.parametrize("num_eng,num_ctx", CONFIGS, ids=["dc_rot", "secure_boot"])
@@ -33,5 +36,21 @@ def test_ctx(num_eng, num_ctx, seed):
     params = {"NumEng": num_eng, "NumCtx": num_ctx}
     hce_sim.run(f"ctx/e{num_eng}_s{num_ctx}", "hce_ctx_tb", _sources(), "ctx_store_tests",
                 parameters=params, seed=seed, public=PUBLIC,
+                extra_env={f"HCE_P_{k}": str(v) for k, v in params.items()}
+                | {"COCOTB_LOG_LEVEL": "WARNING"})
+
+
+SLOT_CONFIGS = [(4, 8, 64), (1, 2, 4)]
+
+
+@pytest.mark.parametrize("num_cores,num_queues,num_ctx", SLOT_CONFIGS,
+                         ids=["dc_rot", "secure_boot"])
+def test_disp_slots(num_cores, num_queues, num_ctx, seed):
+    """The dispatcher's slot table (hce_disp_slots) against the reference model's."""
+    params = {"NumCores": num_cores, "NumQueues": num_queues, "NumCtx": num_ctx, "MaxJobs": 2}
+    srcs = hce_sim.read_filelist("rtl/pkg/pkg.f") + [
+        str(hce_sim.ROOT / "rtl" / "disp" / "hce_disp_slots.sv")]
+    hce_sim.run(f"ctx/slots_c{num_cores}", "hce_disp_slots", srcs, "slots_tests",
+                parameters=params, seed=seed,
                 extra_env={f"HCE_P_{k}": str(v) for k, v in params.items()}
                 | {"COCOTB_LOG_LEVEL": "WARNING"})

@@ -480,6 +480,14 @@ package hce_pkg;
     logic                 state_skip;  // restore: no state words follow (resident, IV, none)
   } ctx_rsp_t;
 
+  // Dispatcher slot table: what becomes of a pick candidate that uses a context slot.
+  typedef enum logic [1:0] {
+    CTX_ACT_RUN   = 2'd0,  // dispatched to the decided core
+    CTX_ACT_BUSY  = 2'd1,  // held by another queue: completes at once with ST_CTX_BUSY
+    CTX_ACT_PARK  = 2'd2,  // waits in its queue's park register
+    CTX_ACT_STALL = 2'd3   // waits where it is (and holds its queue)
+  } ctx_slot_act_e;
+
   // Scrub request from the RAS unit: one RAM word.
   typedef struct packed {logic [CTX_ADDR_W-1:0] addr;} ctx_scrub_req_t;
 

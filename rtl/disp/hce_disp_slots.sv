@@ -1,0 +1,346 @@
+// Dispatcher slot table: serialization of jobs that use a context slot, the park registers
+// and context affinity (aclk).
+//
+// Function: one entry per slot in flops (parts in flight, holder queue, holder core), one park
+// register per queue (the slot of its parked job), per core the slot jobs in flight in order
+// (lane 0, MaxJobs deep) and the resident slot. For each pick candidate that uses a slot it
+// decides, from that slot's entry alone: RUN on a core (behind the holder on its core, on the
+// idle resident core, or on the usual choice), BUSY (held by another queue: ST_CTX_BUSY), PARK
+// (wait in the queue's park register) or STALL (the queue waits). Counts the multi-part jobs
+// dispatched and those sent to their resident core (32 bits, saturating).
+// Latency: decisions are combinational from registers; updates take effect on the next edge.
+// Handshakes: dispatch, park and retire are pulses; a retire names its core's oldest lane-0
+// job.
+
+`default_nettype none
+
+module hce_disp_slots #(
+    parameter int unsigned NumCores = 4,  // engines, 1..4
+    parameter int unsigned NumQueues = 8,  // queues, 1..8
+    parameter int unsigned NumCtx = 64,  // context slots, 1..64
+    parameter int unsigned MaxJobs = 2,  // jobs in flight per core lane, 1..4
+    parameter int unsigned NumCand = 5,  // pick candidates decided in parallel
+    // Derived: core index width.
+    localparam int unsigned CoreW = hce_pkg::clog2_min1(NumCores)
+) (
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset
+    // Pick candidates: the slot each uses, its queue, whether it is its queue's parked job
+    input wire logic [NumCand-1:0] cand_uses_i,
+    input wire logic [NumCand-1:0][hce_pkg::CTX_W-1:0] cand_slot_i,
+    input wire logic [NumCand-1:0][hce_pkg::QUEUE_W-1:0] cand_queue_i,
+    input wire logic [NumCand-1:0] cand_parked_i,
+    // Cores: idle (no job in flight on either lane), lane 0 below MaxJobs, the usual choice
+    input wire logic [NumCores-1:0] core_idle_i,
+    input wire logic [NumCores-1:0] core_room_i,
+    input wire logic usual_valid_i,
+    input wire logic [CoreW-1:0] usual_core_i,
+    // Decisions, one per candidate (meaningful where cand_uses_i)
+    output hce_pkg::ctx_slot_act_e [NumCand-1:0] cand_act_o,
+    output logic [NumCand-1:0][CoreW-1:0] cand_core_o,  // RUN core
+    // Park registers
+    output logic [NumQueues-1:0] park_valid_o,
+    output logic [NumQueues-1:0][hce_pkg::CTX_W-1:0] park_slot_o,
+    input wire logic park_set_i,  // pulse
+    input wire logic [hce_pkg::QUEUE_W-1:0] park_queue_i,
+    input wire logic [hce_pkg::CTX_W-1:0] park_slot_i,
+    // Dispatch of a lane-0 or whole-core job to a core (pulse)
+    input wire logic disp_valid_i,
+    input wire logic disp_uses_i,  // uses a slot
+    input wire logic disp_multi_i,  // multi-part
+    input wire logic [hce_pkg::CTX_W-1:0] disp_slot_i,
+    input wire logic [hce_pkg::QUEUE_W-1:0] disp_queue_i,
+    input wire logic [CoreW-1:0] disp_core_i,
+    // Engine status of each core's oldest lane-0 job in the retire path (pulse per core)
+    input wire logic [NumCores-1:0] ret_valid_i,
+    input wire logic [NumCores-1:0] ret_ok_i,  // ST_OK
+    input wire logic [NumCores-1:0] ret_ends_i,  // ends session
+    // Affinity counters (to the CSR block)
+    output logic [31:0] cnt_multi_o,
+    output logic [31:0] cnt_resident_o
+);
+
+  import hce_pkg::*;
+
+  localparam int unsigned HeldW = $clog2(MaxJobs + 1);
+  localparam int unsigned SlotIdxW = clog2_min1(NumCtx);
+  localparam int unsigned QIdxW = clog2_min1(NumQueues);
+  localparam int unsigned CntW = $clog2(MaxJobs + 1);
+
+  if ((NumCores < 1) || (NumCores > MAX_CORES)) begin : gen_cores_check
+    $error("hce_disp_slots: NumCores must be 1 to %0d", MAX_CORES);
+  end
+  if ((NumQueues < 1) || (NumQueues > MAX_QUEUES)) begin : gen_queues_check
+    $error("hce_disp_slots: NumQueues must be 1 to %0d", MAX_QUEUES);
+  end
+  if ((NumCtx < 1) || (NumCtx > MAX_CTX)) begin : gen_ctx_check
+    $error("hce_disp_slots: NumCtx must be 1 to %0d", MAX_CTX);
+  end
+  if ((MaxJobs < 1) || (MaxJobs > 4)) begin : gen_jobs_check
+    $error("hce_disp_slots: MaxJobs must be 1 to 4");
+  end
+
+  // One slot's entry.
+  typedef struct packed {
+    logic [HeldW-1:0] held;  // parts in flight
+    logic [QUEUE_W-1:0] hold_queue;  // queue of the holders
+    logic [CoreW-1:0] hold_core;  // core of the holders
+  } slot_ent_t;
+
+  // One lane-0 job in flight on a core.
+  typedef struct packed {
+    logic             uses;  // it uses a slot
+    logic [CTX_W-1:0] slot;
+  } core_job_t;
+
+  slot_ent_t [   NumCtx-1:0]              tab_q;
+  logic      [NumQueues-1:0]              park_valid_q;
+  logic      [NumQueues-1:0][  CTX_W-1:0] park_slot_q;
+  core_job_t [ NumCores-1:0][MaxJobs-1:0] cj_q;  // entry 0 oldest
+  logic      [ NumCores-1:0][   CntW-1:0] cj_cnt_q;
+  logic      [ NumCores-1:0]              res_valid_q;
+  logic      [ NumCores-1:0][  CTX_W-1:0] res_slot_q;
+
+  // Table index of a 6-bit slot number and park index of a queue number: slots past NumCtx and
+  // queues past NumQueues never reach the table (the dispatcher's check M1, the queue
+  // manager's queue count), so their upper bits are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SlotIdxW-1:0] sidx(logic [CTX_W-1:0] slot);
+    return SlotIdxW'(slot);
+  endfunction
+
+  function automatic logic [QIdxW-1:0] qidx(logic [QUEUE_W-1:0] queue_num);
+    return QIdxW'(queue_num);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------------------------
+  // Per core: youngest lane-0 job and its slot, room
+  // ---------------------------------------------------------------------------------------------
+  core_job_t [NumCores-1:0] cj_young;
+  logic      [NumCores-1:0] cj_room;
+  logic      [NumCores-1:0] cj_empty;
+
+  always_comb begin : core_young
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      cj_young[c] = '0;
+      for (int unsigned j = 0; j < MaxJobs; j++) begin
+        if (32'(cj_cnt_q[c]) == j + 1) begin
+          cj_young[c] = cj_q[c][j];
+        end
+      end
+      cj_empty[c] = (cj_cnt_q[c] == '0);
+      cj_room[c]  = (32'(cj_cnt_q[c]) < MaxJobs) && core_room_i[c];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Decisions: from the candidate's slot entry, its queue's park register and four compares
+  // with the resident slots
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : decide
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      slot_ent_t             ent;
+      logic                  park_same;
+      logic                  res_hit;
+      logic      [CoreW-1:0] res_core;
+      ent = tab_q[sidx(cand_slot_i[k])];
+      park_same = park_valid_q[qidx(cand_queue_i[k])] &&
+          (park_slot_q[qidx(cand_queue_i[k])] == cand_slot_i[k]);
+      res_hit = 1'b0;
+      res_core = '0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (res_valid_q[c] && (res_slot_q[c] == cand_slot_i[k]) && cj_empty[c] && core_idle_i[c])
+        begin
+          res_hit  = 1'b1;
+          res_core = CoreW'(c);
+        end
+      end
+      cand_act_o[k]  = CTX_ACT_STALL;
+      cand_core_o[k] = '0;
+      if (!cand_uses_i[k]) begin
+        // A job without a slot: the window's own rules; the usual core.
+        cand_act_o[k]  = CTX_ACT_RUN;
+        cand_core_o[k] = usual_core_i;
+      end else if ((ent.held != '0) && (ent.hold_queue != cand_queue_i[k])) begin
+        cand_act_o[k] = CTX_ACT_BUSY;
+      end else if (!cand_parked_i[k] && park_same) begin
+        cand_act_o[k] = CTX_ACT_STALL;  // behind its queue's parked job of the same slot
+      end else if (ent.held != '0) begin
+        if (cj_room[ent.hold_core] && cj_young[ent.hold_core].uses &&
+            (cj_young[ent.hold_core].slot == cand_slot_i[k])) begin
+          cand_act_o[k]  = CTX_ACT_RUN;
+          cand_core_o[k] = ent.hold_core;
+        end else if (cand_parked_i[k] || !park_valid_q[qidx(cand_queue_i[k])]) begin
+          cand_act_o[k] = CTX_ACT_PARK;
+        end
+      end else if (res_hit) begin
+        cand_act_o[k]  = CTX_ACT_RUN;
+        cand_core_o[k] = res_core;
+      end else if (usual_valid_i) begin
+        cand_act_o[k]  = CTX_ACT_RUN;
+        cand_core_o[k] = usual_core_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot entries: one increment (dispatch) and at most one decrement (the retire of the
+  // holder core's oldest job) per slot and cycle
+  // ---------------------------------------------------------------------------------------------
+  logic [NumCores-1:0] ret_uses;
+
+  for (genvar c = 0; c < NumCores; c++) begin : gen_ret
+    assign ret_uses[c] = ret_valid_i[c] && (cj_cnt_q[c] != '0) && cj_q[c][0].uses;
+  end
+
+  for (genvar s = 0; s < NumCtx; s++) begin : gen_tab
+    logic      inc;
+    logic      dec;
+    slot_ent_t ent_d;
+
+    assign inc = disp_valid_i && disp_uses_i && (32'(sidx(disp_slot_i)) == s);
+
+    always_comb begin : dec_of
+      dec = 1'b0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (ret_uses[c] && (32'(sidx(cj_q[c][0].slot)) == s)) begin
+          dec = 1'b1;
+        end
+      end
+    end
+
+    always_comb begin : ent_next
+      ent_d      = tab_q[s];
+      ent_d.held = tab_q[s].held + HeldW'(inc) - HeldW'(dec);
+      if (inc) begin
+        ent_d.hold_core = disp_core_i;
+        if (tab_q[s].held == '0) begin
+          ent_d.hold_queue = disp_queue_i;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : ent_reg
+      if (!rst_ni) begin
+        tab_q[s] <= '0;
+      end else if (inc || dec) begin
+        tab_q[s] <= ent_d;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Per core: the lane-0 jobs in flight (a shift register, oldest at 0) and the resident slot
+  // ---------------------------------------------------------------------------------------------
+  logic [NumCores-1:0] res_ret_clr;  // a failed or session-ending retire drops the residency
+
+  for (genvar c = 0; c < NumCores; c++) begin : gen_core
+    logic      push;
+    logic      pop;
+    core_job_t job_in;
+
+    assign push        = disp_valid_i && (32'(disp_core_i) == c);
+    assign pop         = ret_valid_i[c] && (cj_cnt_q[c] != '0);
+    assign job_in.uses = disp_uses_i;
+    assign job_in.slot = disp_slot_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : cj_reg
+      if (!rst_ni) begin
+        cj_q[c]     <= '0;
+        cj_cnt_q[c] <= '0;
+      end else if (push || pop) begin
+        for (int unsigned j = 0; j < MaxJobs; j++) begin
+          // Entry j after the pop is entry j + 1 before it; the push lands behind the rest.
+          core_job_t keep;
+          keep = pop ? ((j + 1 < MaxJobs) ? cj_q[c][(j+1)%MaxJobs] : '0) : cj_q[c][j];
+          if (push && (32'(cj_cnt_q[c]) - 32'(pop) == j)) begin
+            cj_q[c][j] <= job_in;
+          end else begin
+            cj_q[c][j] <= keep;
+          end
+        end
+        cj_cnt_q[c] <= cj_cnt_q[c] + CntW'(push) - CntW'(pop);
+      end
+    end
+
+    // Resident slot: set by a multi-part job, cleared by any other job on the core, by a
+    // multi-part job of the slot on another core, and by a failed or session-ending retire.
+    logic res_set;
+    logic res_clr;
+
+    assign res_set = push && disp_uses_i && disp_multi_i;
+    assign res_ret_clr[c] = ret_uses[c] && (!ret_ok_i[c] || ret_ends_i[c]) && res_valid_q[c] &&
+        (res_slot_q[c] == cj_q[c][0].slot);
+    assign res_clr = (push && !(disp_uses_i && disp_multi_i)) ||
+        (disp_valid_i && disp_uses_i && disp_multi_i && (32'(disp_core_i) != c) &&
+         res_valid_q[c] && (res_slot_q[c] == disp_slot_i)) || res_ret_clr[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : res_reg
+      if (!rst_ni) begin
+        res_valid_q[c] <= 1'b0;
+        res_slot_q[c]  <= '0;
+      end else if (res_set) begin
+        res_valid_q[c] <= 1'b1;
+        res_slot_q[c]  <= disp_slot_i;
+      end else if (res_clr) begin
+        res_valid_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Park registers: set by a job that parks, cleared when its queue dispatches that slot
+  // ---------------------------------------------------------------------------------------------
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_park
+    logic set;
+    logic clr;
+
+    assign set = park_set_i && (32'(park_queue_i) == q);
+    assign clr = disp_valid_i && disp_uses_i && (32'(disp_queue_i) == q) &&
+        park_valid_q[q] && (park_slot_q[q] == disp_slot_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : park_reg
+      if (!rst_ni) begin
+        park_valid_q[q] <= 1'b0;
+        park_slot_q[q]  <= '0;
+      end else if (set) begin
+        park_valid_q[q] <= 1'b1;
+        park_slot_q[q]  <= park_slot_i;
+      end else if (clr) begin
+        park_valid_q[q] <= 1'b0;
+      end
+    end
+  end
+
+  assign park_valid_o = park_valid_q;
+  assign park_slot_o  = park_slot_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Affinity counters, saturating
+  // ---------------------------------------------------------------------------------------------
+  logic disp_multi;
+  logic disp_hit;
+
+  assign disp_multi = disp_valid_i && disp_uses_i && disp_multi_i;
+  // A retire in the same cycle takes effect first: a residency it drops is no hit.
+  assign disp_hit   = disp_multi && res_valid_q[disp_core_i] &&
+      (res_slot_q[disp_core_i] == disp_slot_i) && !res_ret_clr[disp_core_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
+    if (!rst_ni) begin
+      cnt_multi_o    <= '0;
+      cnt_resident_o <= '0;
+    end else begin
+      if (disp_multi && (cnt_multi_o != '1)) begin
+        cnt_multi_o <= cnt_multi_o + 1'b1;
+      end
+      if (disp_hit && (cnt_resident_o != '1)) begin
+        cnt_resident_o <= cnt_resident_o + 1'b1;
+      end
+    end
+  end
+
+endmodule
+
+`default_nettype wire
