@@ -8,6 +8,7 @@ bind hce_pad hce_pad_chk u_hce_pad_chk (
     .job_valid_i          (job_valid_i),
     .job_ready_o          (job_ready_o),
     .job_i                (job_i),
+    .sess_nocore_i        (sess_i.nocore),
     .dat_valid_i          (dat_valid_i),
     .dat_ready_o          (dat_ready_o),
     .dat_i                (dat_i),

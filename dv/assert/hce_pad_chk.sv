@@ -7,7 +7,8 @@
 // command to ST_ABORTED and drops the inner digest). Key requests for lane 0 only, one at a
 // time: no request offered while a response is owed, no response without a request. A lane
 // holds at most its running job and one waiting header (a lane never holds two running jobs);
-// exactly one non-feedback squeeze command per accepted job lane, for that lane, and none
+// exactly one non-feedback squeeze command per accepted job lane (none for a session part
+// with no core pass), for that lane, and none
 // owed while idle_o is high (two cycles after a header excepted); a feedback command only for
 // lane 0 of an open job. No block word offered
 // without an accepted pass command whose final words (one per lane of the pass, msg_last)
@@ -25,6 +26,7 @@ module hce_pad_chk (
     input wire logic                     job_ready_o,            // job header ready
     input wire hce_pkg::eng_job_t        job_i,                  // job header
     // Message streams
+    input wire logic                     sess_nocore_i,          // session part: no core pass
     input wire logic               [1:0] dat_valid_i,            // message beat valid per lane
     input wire logic               [1:0] dat_ready_o,            // message beat ready per lane
     input wire hce_pkg::ebeat_t    [1:0] dat_i,                  // message beat per lane
@@ -233,7 +235,8 @@ module hce_pad_chk (
       if (!rst_ni) begin
         lane_open_q[l] <= '0;
       end else begin
-        lane_open_q[l] <= lane_open_q[l] + 2'(job_acc && job_lane_bit[l]) -
+        // A session part with no core pass (hce_pad_sess) owes no squeeze command.
+        lane_open_q[l] <= lane_open_q[l] + 2'(job_acc && job_lane_bit[l] && !sess_nocore_i) -
                           2'(sqz_acc && !pad_sqz_cmd_o.feedback && sqz_lane_bit[l]);
       end
     end

@@ -278,7 +278,9 @@ class CtxBench:
         for b in self.agents:
             if b is not a and b.resident == s:
                 b.resident = None
-        a.resident = s
+        # A commit without state words leaves the resident slot as it was.
+        if op["state_wr"]:
+            a.resident = s
 
     def drop_resident(self, s, keep=None):
         for b in self.agents:
@@ -402,6 +404,7 @@ class CtxBench:
                 if (ecc >> e) & 1:
                     op["ecc_pulses"].append(self.cycle)
                 if op["phase"] == "req" and (req_ready >> e) & 1:
+                    op["t_req"] = self.cycle
                     op["phase"] = "rsp"
                     if op["op"] in (OP_RESTORE, OP_PREFIX) and "exp_status" not in op:
                         op["exp"] = self.expect_restore(a, op)
@@ -409,11 +412,14 @@ class CtxBench:
                 if (st_valid >> e) & 1 and (st_ready >> e) & 1:
                     op["got_words"].append(unpack(WORD_FIELDS, self._slice(
                         dut.ctx_core_word_o, e, ww)))
+                    op["t_last"] = self.cycle
                 if (pt_valid >> e) & 1 and (pt_ready >> e) & 1:
                     op["got_parts"].append(unpack(BEAT_FIELDS, self._slice(
                         dut.ctx_pad_part_o, e, bw)))
+                    op["t_last"] = self.cycle
                 if op["phase"] == "rsp" and (rsp_valid >> e) & 1 and (rsp_ready >> e) & 1:
                     op["rsp"] = unpack(RSP_FIELDS, self._slice(dut.ctx_eng_rsp_o, e, rw))
+                    op["t_rsp"] = self.cycle
                     op["phase"] = "words"
                 if op["phase"] == "words" and self._words_done(op):
                     self._finish(a, op)
@@ -432,6 +438,7 @@ class CtxBench:
         e = a.e
         name = f"engine {e} cycle {self.cycle} op {op['op']} slot {op['slot']}"
         rsp = op["rsp"]
+        a.log.append(op)
         if os.environ.get("CTX_DEBUG"):
             print(f"{name}: status {rsp['status']:#x} opcode {op.get('opcode', 0):#x}")
         if op["op"] in (OP_RESTORE, OP_PREFIX) and "exp_status" not in op:

@@ -102,6 +102,14 @@ async def ctx_directed(dut):
     khdr = rand_hdr(rng, hm.MODE_SHAKE128, at_iv=0, part_bytes=167)
     b.push(commit_op(rng, kslot, hm.MODE_SHAKE128, OPC_INIT, khdr, state_wr=1))
     await bench.run(5000)
+    # Cycles on an idle port from the request handshake to the response and to the last word
+    # out (the bench's ready is always high here): the commit, the restores with the state
+    # skipped and sent, the clear.
+    for op in a.log:
+        print(f"ctx_directed: op {op['op']} opcode {op.get('opcode', 0):#x}: response "
+              f"{op['t_rsp'] - op['t_req']} cycles, last word "
+              f"{op.get('t_last', op['t_rsp']) - op['t_req']} cycles, "
+              f"{len(op['got_words'])} state and {len(op['got_parts'])} partial words")
     a.push(restore_op(kslot, OPC_FINAL, hm.MODE_SHAKE128, msg_len=5, state_kept=1))
     a.push({"op": OP_RELEASE, "slot": kslot})
     await bench.run(5000)

@@ -54,3 +54,22 @@ def test_disp_slots(num_cores, num_queues, num_ctx, seed):
                 parameters=params, seed=seed,
                 extra_env={f"HCE_P_{k}": str(v) for k, v in params.items()}
                 | {"COCOTB_LOG_LEVEL": "WARNING"})
+
+
+def _sess_sources():
+    srcs = hce_sim.read_filelist("rtl/core/engine.f", "rtl/ctx/ctx.f", "dv/assert/assert.f")
+    for name in ("hce_engine_port_chk.sv", "hce_engine_bind.sv", "hce_core_chk.sv",
+                 "hce_core_bind.sv", "hce_pad_chk.sv", "hce_pad_bind.sv", "hce_ctx_chk.sv",
+                 "hce_ctx_bind.sv"):
+        srcs.append(str(hce_sim.ROOT / "dv" / "assert" / name))
+    srcs.append(str(hce_sim.ROOT / "dv" / "ctx" / "hce_sess_tb.sv"))
+    return srcs
+
+
+@pytest.mark.parametrize("num_ctx", [4, 64], ids=["secure_boot", "dc_rot"])
+def test_sess(num_ctx, seed):
+    """Multi-part sessions on one engine with its context store (dv/ctx/sess_tests.py)."""
+    params = {"NumCtx": num_ctx}
+    hce_sim.run(f"ctx/sess_s{num_ctx}", "hce_sess_tb", _sess_sources(), "sess_tests",
+                parameters=params, seed=seed,
+                extra_env={"HCE_P_NumCtx": str(num_ctx), "COCOTB_LOG_LEVEL": "WARNING"})

@@ -108,40 +108,47 @@ class HceLatencyTest(HceBaseTest):
 
         wr.b_channel.send = b_at_memory_latency
 
-    async def body(self):
+    async def _doorbell_to_record(self, desc, max_idle=5_000):
+        """Write desc into queue 0's ring, ring the doorbell and wait for its record: returns the
+        cycles of the doorbell's W handshake, of the record's first write and of its BRESP."""
         env = self.env
         drv = env.driver
+        ring = drv.rings[0]
+        drv.write_descriptor(0, desc)
+        record_burst = []
+
+        def on_write(addr, length, cycle):
+            if ring.cq_base <= addr < ring.cq_end and not record_burst:
+                record_burst.append(cycle)
+                record_burst.append(cocotb.start_soon(self._b_handshake()))
+
+        env.wr.listeners.insert(0, on_write)
+        w_task = cocotb.start_soon(self._w_handshake())
+        await drv.doorbell(0)
+        start = await w_task
+        await drv.wait_all(max_idle=max_idle)
+        env.wr.listeners.remove(on_write)
+        if not record_burst:
+            raise AssertionError("no completion record write seen")
+        end = await record_burst[1]
+        return start, record_burst[0], end
+
+    async def body(self):
+        env = self.env
         self._last_w = []     # cycle of every last W beat, in burst order
         self._b_seen = 0
         env.set_latency(read=(MEMORY_CYCLES, MEMORY_CYCLES), write=(0, 0))
         env.set_backpressure(0)
         self._hold_b_after_last_w()
         await self.setup_queues([0])
-        ring = drv.rings[0]
         worst = 0
         for run in range(RUNS):
             await ClockCycles(env.clk, 200)
             desc = env.gen.hash_job(qm.MODE_SHA256, 64, src_offset=0, dst_offset=0)
-            drv.write_descriptor(0, desc)
-            record_burst = []
-
-            def on_write(addr, length, cycle):
-                if ring.cq_base <= addr < ring.cq_end and not record_burst:
-                    record_burst.append(cycle)
-                    record_burst.append(cocotb.start_soon(self._b_handshake()))
-
-            env.wr.listeners.insert(0, on_write)
-            w_task = cocotb.start_soon(self._w_handshake())
             events = []
             timing = []
             tl_task = cocotb.start_soon(self._timeline(events, timing))
-            await drv.doorbell(0)
-            start = await w_task
-            await drv.wait_all(max_idle=5_000)
-            env.wr.listeners.remove(on_write)
-            if not record_burst:
-                raise AssertionError("no completion record write seen")
-            end = await record_burst[1]
+            start, record_last, end = await self._doorbell_to_record(desc)
             await ClockCycles(env.clk, 2)
             tl_task.cancel()
             if timing:
@@ -150,7 +157,7 @@ class HceLatencyTest(HceBaseTest):
             latency = end - start
             worst = max(worst, latency)
             self.report(f"{self.get_type_name()}: run {run}: doorbell W handshake at cycle "
-                        f"{start}, completion record last beat at {record_burst[0]}, BRESP at "
+                        f"{start}, completion record last beat at {record_last}, BRESP at "
                         f"{end}: {latency} aclk cycles; handshakes (R, W: last beat) "
                         f"{' '.join(events)}")
         self.report(f"PERF sha256_64b_latency {worst} aclk_cycles limit {LIMIT}")

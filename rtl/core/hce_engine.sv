@@ -3,10 +3,10 @@
 // Function: takes job headers and message streams (one per dual-lane job lane), frames and pads
 // them in hce_pad (which also requests keys and splits MACs into passes), hashes the padded
 // blocks in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one
-// completion status per job lane. The midstate, context save and restore, and zeroization
-// ports of the core are tied off: no chain sequencer or context store is attached to this
-// engine. abort_i[l] ends job lane l (a whole-core job is lane 0's) in all three units and
-// zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
+// completion status per job lane. hce_pad_sess runs the parts of multi-part sessions with
+// the context store outside the engine (its ports below); the midstate and zeroization ports
+// of the core are tied off: no chain sequencer is attached to this engine. abort_i[l] ends
+// job lane l (a whole-core job is lane 0's) in all three units and zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
 // Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
 // SHA-256 149 cycles (two blocks of 65), SHA-512 112 (one block of 81), SHA3-256 51.
 // Handshakes: valid/ready on every stream (see the port comments); abort_i is a pulse.
@@ -51,7 +51,28 @@ module hce_engine #(
     // RAS: state bank lane parity
     input wire logic ras_inj_valid_i,  // pulse: flip the parity of one lane
     input wire logic [hce_pkg::LANE_IDX_W-1:0] ras_inj_lane_i,
-    output logic ras_parity_err_o  // pulse: a parity check failed
+    output logic ras_parity_err_o,  // pulse: a parity check failed
+    // Context store: session control requests and responses, restore words into the core, the
+    // core's state read (commit), partial-block words in and tail words out
+    output logic ctx_req_valid_o,
+    input wire logic ctx_req_ready_i,
+    output hce_pkg::ctx_req_t ctx_req_o,
+    input wire logic ctx_rsp_valid_i,
+    output logic ctx_rsp_ready_o,
+    input wire hce_pkg::ctx_rsp_t ctx_rsp_i,
+    input wire logic ctx_ecc_i,  // pulse: uncorrectable restore word
+    input wire logic ctx_core_valid_i,
+    output logic ctx_core_ready_o,
+    input wire hce_core_pkg::core_state_word_t ctx_core_word_i,
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] ctx_rd_idx_i,
+    output logic [hce_pkg::LANE_W-1:0] ctx_rd_data_o,
+    output logic ctx_rd_ok_o,  // core idle, state stable
+    input wire logic ctx_part_valid_i,
+    output logic ctx_part_ready_o,
+    input wire hce_pkg::ebeat_t ctx_part_i,
+    output logic ctx_tail_valid_o,  // always taken
+    output hce_pkg::ebeat_t ctx_tail_o,
+    output logic ctx_abort_o  // lane 0 abort: end the open part
 );
 
   import hce_pkg::*;
@@ -85,25 +106,88 @@ module hce_engine #(
   logic      [    LANE_IDX_W-1:0]             core_sqz_rate;
   logic                                       core_sqz_err;
   logic      [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
-  // Midstate and context ports of the core, tied off (no sequencer or context store here)
+  // Midstate port of the core, tied off (no sequencer here)
   logic                                       core_mid_ready;
-  logic                                       core_ctx_ready;
-  logic      [        LANE_W-1:0]             core_ctx_rd_data;
-  logic                                       core_ctx_rd_ok;
   // Idle of each unit
   logic                                       pad_idle;
   logic                                       core_idle;
   logic                                       sqz_idle;
 
+  assign ctx_abort_o = abort_i[0];
+
+  // ---------------------------------------------------------------------------------------------
+  // Session control: parts of multi-part sessions, lane 0's partial-block replay, the status
+  // held until the slot is written
+  // ---------------------------------------------------------------------------------------------
+  logic                         sess_job_valid;
+  logic                         sess_job_ready;
+  eng_job_t                     sess_job;
+  hce_pad_pkg::sess_cfg_t       sess_cfg;
+  logic                         sess_ecc;
+  status_e                      sess_pad_status;
+  logic                   [1:0] sess_dat_valid;
+  logic                   [1:0] sess_dat_ready;
+  ebeat_t                 [1:0] sess_dat;
+  logic                         sqz_sts_valid;
+  logic                         sqz_sts_ready;
+  eng_sts_t                     sqz_sts;
+  logic                         sess_idle;
+
+  hce_pad_sess u_sess (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_valid_i     (job_valid_i),
+      .job_ready_o     (job_ready_o),
+      .job_i           (job_i),
+      .pad_job_valid_o (sess_job_valid),
+      .pad_job_ready_i (sess_job_ready),
+      .pad_job_o       (sess_job),
+      .sess_o          (sess_cfg),
+      .sess_ecc_o      (sess_ecc),
+      .pad_status_i    (sess_pad_status),
+      .pad_tail_valid_i(ctx_tail_valid_o),
+      .pad_tail_i      (ctx_tail_o),
+      .dat_valid_i     (dat_valid_i[0]),
+      .dat_ready_o     (dat_ready_o[0]),
+      .dat_i           (dat_i[0]),
+      .part_valid_i    (ctx_part_valid_i),
+      .part_ready_o    (ctx_part_ready_o),
+      .part_i          (ctx_part_i),
+      .pad_dat_valid_o (sess_dat_valid[0]),
+      .pad_dat_ready_i (sess_dat_ready[0]),
+      .pad_dat_o       (sess_dat[0]),
+      .sqz_sts_valid_i (sqz_sts_valid),
+      .sqz_sts_ready_o (sqz_sts_ready),
+      .sqz_sts_i       (sqz_sts),
+      .sts_valid_o     (sts_valid_o),
+      .sts_ready_i     (sts_ready_i),
+      .sts_o           (sts_o),
+      .eng_idle_i      (pad_idle && core_idle && sqz_idle),
+      .abort_i         (abort_i[0]),
+      .ctx_req_valid_o (ctx_req_valid_o),
+      .ctx_req_ready_i (ctx_req_ready_i),
+      .ctx_req_o       (ctx_req_o),
+      .ctx_rsp_valid_i (ctx_rsp_valid_i),
+      .ctx_rsp_ready_o (ctx_rsp_ready_o),
+      .ctx_rsp_i       (ctx_rsp_i),
+      .ctx_ecc_i       (ctx_ecc_i),
+      .idle_o          (sess_idle)
+  );
+
+  // Lane 1 never carries a part: its stream goes straight to the framing unit.
+  assign sess_dat_valid[1] = dat_valid_i[1];
+  assign sess_dat[1]       = dat_i[1];
+  assign dat_ready_o[1]    = sess_dat_ready[1];
+
   hce_pad u_pad (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .job_valid_i          (job_valid_i),
-      .job_ready_o          (job_ready_o),
-      .job_i                (job_i),
-      .dat_valid_i          (dat_valid_i),
-      .dat_ready_o          (dat_ready_o),
-      .dat_i                (dat_i),
+      .job_valid_i          (sess_job_valid),
+      .job_ready_o          (sess_job_ready),
+      .job_i                (sess_job),
+      .dat_valid_i          (sess_dat_valid),
+      .dat_ready_o          (sess_dat_ready),
+      .dat_i                (sess_dat),
       .key_req_valid_o      (key_req_valid_o),
       .key_req_ready_i      (key_req_ready_i),
       .key_req_o            (key_req_o),
@@ -123,7 +207,12 @@ module hce_engine #(
       .sqz_pad_fb_ready_o   (sqz_pad_fb_ready),
       .sqz_pad_fb_i         (sqz_pad_fb),
       .abort_i              (abort_i),
-      .idle_o               (pad_idle)
+      .idle_o               (pad_idle),
+      .sess_i               (sess_cfg),
+      .sess_ecc_i           (sess_ecc),
+      .sess_status_o        (sess_pad_status),
+      .pad_ctx_tail_valid_o (ctx_tail_valid_o),
+      .pad_ctx_tail_o       (ctx_tail_o)
   );
 
   hce_core u_core (
@@ -147,12 +236,12 @@ module hce_engine #(
       .mid_core_valid_i     (1'b0),
       .mid_core_ready_o     (core_mid_ready),
       .mid_core_word_i      ('0),
-      .ctx_core_valid_i     (1'b0),
-      .ctx_core_ready_o     (core_ctx_ready),
-      .ctx_core_word_i      ('0),
-      .ctx_core_rd_idx_i    ('0),
-      .core_ctx_rd_data_o   (core_ctx_rd_data),
-      .core_ctx_rd_ok_o     (core_ctx_rd_ok),
+      .ctx_core_valid_i     (ctx_core_valid_i),
+      .ctx_core_ready_o     (ctx_core_ready_o),
+      .ctx_core_word_i      (ctx_core_word_i),
+      .ctx_core_rd_idx_i    (ctx_rd_idx_i),
+      .core_ctx_rd_data_o   (ctx_rd_data_o),
+      .core_ctx_rd_ok_o     (ctx_rd_ok_o),
       .abort_i              (abort_i),
       .zeroize_i            (1'b0),
       .idle_o               (core_idle),
@@ -184,19 +273,19 @@ module hce_engine #(
       .sqz_pad_fb_valid_o (sqz_pad_fb_valid),
       .sqz_pad_fb_ready_i (sqz_pad_fb_ready),
       .sqz_pad_fb_o       (sqz_pad_fb),
-      .sts_valid_o        (sts_valid_o),
-      .sts_ready_i        (sts_ready_i),
-      .sts_o              (sts_o),
+      .sts_valid_o        (sqz_sts_valid),
+      .sts_ready_i        (sqz_sts_ready),
+      .sts_o              (sqz_sts),
       .abort_i            (abort_i),
       .idle_o             (sqz_idle)
   );
 
   // Combinational: the engine bridge registers it in eclk before its synchronizer.
-  assign idle_o = pad_idle && core_idle && sqz_idle;
+  assign idle_o = pad_idle && core_idle && sqz_idle && sess_idle;
 
   // The tied-off ports' outputs have no user in this engine.
   logic unused_tie_off;
-  assign unused_tie_off = ^{core_mid_ready, core_ctx_ready, core_ctx_rd_data, core_ctx_rd_ok};
+  assign unused_tie_off = core_mid_ready;
 
 endmodule
 

@@ -6,8 +6,9 @@
 // port, byte count, partial block from the save buffer, header last), a clear (valid flag,
 // then the 49 session words zeroed) or a release (no RAM cycle). Keeps the engine's resident
 // slot, which lets a restore skip the state words the core still holds.
-// Latency (idle port, eclk cycles from the request handshake): restore of a SHA-256 slot with
-// no partial block, response 9, last state word out 16; commit 3 + S + P + 2; clear 51.
+// Latency (idle port, eclk cycles from the request handshake, measured by the unit bench):
+// restore response 11, last of 8 SHA-256 state words 19; commit response 2 + the words written
+// (3 + S + P; all 49 for an OP_INIT); clear response 2, the port held 49 cycles more.
 // Handshakes: req, rsp, state, part valid/ready; tail always ready; the port is held from
 // port_gnt_i to port_done_o; ecc_err_o and abort_i are pulses.
 
@@ -768,7 +769,10 @@ module hce_ctx_eng #(
   logic resident_set;
   logic resident_clr;
 
-  assign resident_set = (state_q == E_WRITE) && issue_wr && wr_hdr;
+  // Only a commit that writes the state words makes the slot resident: after one that does
+  // not (the part absorbed no block), the core still holds whatever it held before, which is
+  // the slot's state only if the slot was resident already (the register is then unchanged).
+  assign resident_set = (state_q == E_WRITE) && issue_wr && wr_hdr && req_q.state_wr;
   // Cleared by an abort, by this engine's clear of the slot or an error that empties it, by a
   // commit or clear of the slot from another engine, and by a restore of another slot.
   assign resident_clr = abort_now || (flag_clr_o && (req_q.slot == resident_slot_q)) ||
@@ -792,8 +796,8 @@ module hce_ctx_eng #(
   // slot: a later transfer of it waits for the port and finds the flag cleared.
   assign hold_valid_o = part_open_q || ((state_q != E_IDLE) && (state_q != E_ZERO) &&
                                         (state_q != E_DONE));
-  assign hold_slot_o  = req_q.slot;
-  assign idle_o       = (state_q == E_IDLE) && !part_open_q && !rsp_valid_q && !out_head_valid;
+  assign hold_slot_o = req_q.slot;
+  assign idle_o = (state_q == E_IDLE) && !part_open_q && !rsp_valid_q && !out_head_valid;
 
   // ---------------------------------------------------------------------------------------------
   // Save buffer: tail words of the part, zeroized at the end of every part and on abort

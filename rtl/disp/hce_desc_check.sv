@@ -2,13 +2,15 @@
 //
 // Function: checks opcode, mode, key slot, reserved fields and output length against the
 // programming model (architecture specification, "Descriptor checks", in the order listed
-// there) and computes the job's effective output length and customization-string length.
+// there), then the multi-part checks M1 and M2 ("Multi-part sessions"), and computes the
+// job's effective output length and customization-string length.
 // Latency: combinational. Handshakes: none.
 
 `default_nettype none
 
 module hce_desc_check #(
-    parameter int unsigned NumKeys = 16  // key slots present
+    parameter int unsigned NumKeys = 16,  // key slots present
+    parameter int unsigned NumCtx  = 64   // context slots present
 ) (
     input wire hce_pkg::job_t job_i,  // job from the queue manager
     output hce_pkg::status_e status_o,  // ST_OK or the first failed check
@@ -35,17 +37,50 @@ module hce_desc_check #(
   assign mode   = mode_e'(desc.mode);
   assign opcode = opcode_e'(desc.opcode);
 
-  // Mode allowed with the opcode: OP_MAC takes SHA-2 (HMAC) and KMAC modes, OP_HASH the rest.
+  // Parts of multi-part sessions (programming model, "Multi-part sessions").
+  logic part;
+  logic part_keyed;  // an OP_INIT of a keyed session: HMAC (FLAG_HMAC) or a KMAC mode
+  logic part_cust_view;  // bytes 32..63 are the desc_cust_t view (an OP_INIT of such a mode)
+
+  assign part = (opcode == OP_INIT) || (opcode == OP_UPDATE) || (opcode == OP_FINAL) ||
+      (opcode == OP_SQUEEZE) || (opcode == OP_CLEAR);
+  assign part_keyed = (opcode == OP_INIT) && (desc.flags[FLAG_HMAC] || mode_is_kmac(mode));
+  assign part_cust_view = (opcode == OP_INIT) && mode_has_cust(mode);
+
+  // Mode allowed with the opcode: OP_MAC takes SHA-2 (HMAC) and KMAC modes, OP_HASH the rest;
+  // the parts of a session any mode, OP_SQUEEZE an XOF only, OP_CLEAR no mode at all.
   always_comb begin
     mode_ok = 1'b0;
-    if (mode_is_valid(mode)) begin
+    if (opcode == OP_CLEAR) begin
+      mode_ok = 1'b1;
+    end else if (mode_is_valid(mode)) begin
       if (opcode == OP_MAC) begin
         mode_ok = mode_is_sha2(mode) || mode_is_kmac(mode);
+      end else if (opcode == OP_SQUEEZE) begin
+        mode_ok = mode_is_xof(mode);
+      end else if (part) begin
+        mode_ok = 1'b1;
       end else begin
         mode_ok = !mode_is_kmac(mode);
       end
     end
   end
+
+  // Checks M1 and M2 of the parts.
+  logic m1_bad;
+  logic m2_bad;
+
+  assign m1_bad = (32'(desc.ctx_slot) >= NumCtx) ||
+      (desc.flags[FLAG_KEEP_CTX] && ((opcode != OP_FINAL) && (opcode != OP_SQUEEZE))) ||
+      (desc.flags[FLAG_KEEP_CTX] && (opcode == OP_FINAL) && !mode_is_xof(
+      mode
+  )) || ((opcode == OP_INIT) && desc.flags[FLAG_HMAC] && !mode_is_sha2(
+      mode
+  )) || (part_keyed && (32'(desc.key_slot) >= NumKeys)) || (!part_keyed && (desc.key_slot != '0)) ||
+      (!part_cust_view && (desc.spec != '0));
+  assign m2_bad = ((desc.out_len != '0) &&
+                   ((opcode == OP_INIT) || (opcode == OP_UPDATE) || (opcode == OP_CLEAR))) ||
+      ((desc.src_len != '0) && ((opcode == OP_SQUEEZE) || (opcode == OP_CLEAR)));
 
   // Fixed-output modes take at most the digest size (a shorter length truncates).
   assign fixed_out = !mode_is_xof(mode) && !mode_is_kmac(mode);
@@ -58,20 +93,31 @@ module hce_desc_check #(
       status_o = job_i.status;
     end else if (opcode == OP_NOP) begin
       status_o = ST_OK;
-    end else if (opcode != OP_HASH && opcode != OP_MAC) begin
+    end else if (opcode != OP_HASH && opcode != OP_MAC && !part) begin
       status_o = ST_BAD_OPCODE;
     end else if (!mode_ok) begin
       status_o = ST_BAD_MODE;
-    end else if (desc.rsvd4 != '0 || desc.flags[7:4] != '0) begin
+    end else if (desc.rsvd4 != '0 || desc.flags[7:5] != '0 ||
+                 (desc.flags[FLAG_HMAC] && (opcode != OP_INIT))) begin
       status_o = ST_BAD_FIELD;
     end else if (opcode == OP_MAC && 32'(desc.key_slot) >= NumKeys) begin
       status_o = ST_BAD_FIELD;
-    end else if (mode_has_cust(mode) && cust.rsvd != '0) begin
+    end else if ((opcode != OP_CLEAR) && mode_has_cust(mode) && cust.rsvd != '0) begin
       status_o = ST_BAD_FIELD;
-    end else if (mode_is_kmac(mode) && cust.n_len != '0) begin
+    end else if ((opcode != OP_CLEAR) && mode_is_kmac(mode) && cust.n_len != '0) begin
       status_o = ST_BAD_FIELD;  // KMAC's function name is fixed ("KMAC")
-    end else if (fixed_out && desc.out_len > LEN_W'(mode_digest_bytes(mode))) begin
+    end else if ((opcode != OP_CLEAR) && fixed_out && desc.out_len > LEN_W'(mode_digest_bytes(
+            mode
+        ))) begin
       status_o = ST_BAD_LENGTH;
+    end else if (part && m1_bad) begin
+      status_o = ST_BAD_FIELD;
+    end else if (part && m2_bad) begin
+      status_o = ST_BAD_LENGTH;
+    end else if (part_keyed) begin
+      // Keyed sessions (HMAC, KMAC) are not built: the engine's session control runs the
+      // unkeyed modes only.
+      status_o = ST_BAD_MODE;
     end else begin
       needs_core_o = 1'b1;
     end

@@ -20,6 +20,7 @@
 module hce_disp #(
     parameter int unsigned NumCores       = 4,    // engines, 1..4
     parameter int unsigned NumKeys        = 16,   // key slots, for the descriptor check
+    parameter int unsigned NumCtx         = 64,   // context slots, for the check M1
     parameter int unsigned MaxJobs        = 2,    // jobs in flight per core lane
     parameter int unsigned PairWaitCycles = 64,   // PAIR_WAIT_CYCLES (doc/disp.rst)
     parameter bit          LaneJobs       = 1'b0  // the engine runs a lone paired header
@@ -137,7 +138,8 @@ module hce_disp #(
   disp_job_t              in_ent;
 
   hce_desc_check #(
-      .NumKeys(NumKeys)
+      .NumKeys(NumKeys),
+      .NumCtx (NumCtx)
   ) u_check (
       .job_i       (in_job),
       .status_o    (chk_status),

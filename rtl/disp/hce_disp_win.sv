@@ -199,6 +199,19 @@ module hce_disp_win #(
   logic                    pick;  // the issue stage is loaded this cycle
   iss_kind_e               pick_kind;
 
+  // Parts of multi-part sessions all go to core 0, in pick order: one engine runs every part,
+  // so no two jobs ever hold a slot and a queue's parts take effect in order (the slot table,
+  // hce_disp_slots, that would spread them over the cores is not connected yet).
+  logic      [NumCand-1:0] cand_part;
+
+  always_comb begin : parts
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      cand_part[k] = cand[k].core_job && ((cand[k].opcode == OP_INIT) ||
+          (cand[k].opcode == OP_UPDATE) || (cand[k].opcode == OP_FINAL) ||
+          (cand[k].opcode == OP_SQUEEZE) || (cand[k].opcode == OP_CLEAR));
+    end
+  end
+
   always_comb begin : kinds
     for (int unsigned k = 0; k < NumCand; k++) begin
       if (!cand[k].core_job) begin
@@ -227,7 +240,7 @@ module hce_disp_win #(
       unique case (cand_kind[k])
         ISS_DIRECT: has_res = 1'b1;
         ISS_LANE:   has_res = lane_room != '0;
-        default:    has_res = core_room != '0;
+        default:    has_res = cand_part[k] ? core_room[0] : (core_room != '0);
       endcase
       cand_sel[k] = cand_go[k] && !waits && has_res;
     end
@@ -318,7 +331,7 @@ module hce_disp_win #(
       pick_core = CoreW'(lane_idx_ext[LaneIdxW:1]);
       pick_lane = lane_idx[0];
     end else begin
-      pick_core = core_idx;
+      pick_core = cand_part[sel_idx] ? '0 : core_idx;
       pick_lane = 1'b0;
     end
   end

@@ -57,7 +57,13 @@ module hce_pad
     input  wire hce_pkg::ebeat_t         sqz_pad_fb_i,
     // Control
     input  wire logic              [1:0] abort_i,                // end lane l's job
-    output logic                         idle_o                  // no job, no byte held
+    output logic                         idle_o,                 // no job, no byte held
+    // Session control (hce_pad_sess): the part's pass control, lane 0's tail words and status
+    input  wire sess_cfg_t               sess_i,                 // with a session header
+    input  wire logic                    sess_ecc_i,             // end lane 0: ST_ECC_CTX
+    output hce_pkg::status_e             sess_status_o,          // lane 0 status
+    output logic                         pad_ctx_tail_valid_o,   // tail word (always taken)
+    output hce_pkg::ebeat_t              pad_ctx_tail_o
 );
 
   localparam int unsigned NLANES = 2;
@@ -189,7 +195,10 @@ module hce_pad
       .status_i        (ln_status),
       .pass_done_i     (ln_pass_done),
       .strm_last_i     (ln_strm_last),
-      .idle_o          (sq_idle)
+      .idle_o          (sq_idle),
+      .sess_i          (sess_i),
+      .sess_ecc_i      (sess_ecc_i),
+      .sess_status_o   (sess_status_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -220,6 +229,11 @@ module hce_pad
       ab_pend_q <= ab_pend_d;
     end
   end
+
+  // Tail words of a session pass (lane 0 only: sessions never pair).
+  logic [NLANES-1:0]             ln_tail_valid;
+  logic [NLANES-1:0][WORD_W-1:0] ln_tail_data;
+  logic [NLANES-1:0][ CNT_W-1:0] ln_tail_cnt;
 
   for (genvar l = 0; l < NLANES; l++) begin : gen_lane
     hce_pad_lane u_lane (
@@ -252,9 +266,24 @@ module hce_pad
         .out_hold_i    (ln_out_hold[l]),
         .out_data_o    (ln_out_data[l]),
         .out_blk_last_o(ln_out_blk_last[l]),
-        .out_msg_last_o(ln_out_msg_last[l])
+        .out_msg_last_o(ln_out_msg_last[l]),
+        .tail_valid_o  (ln_tail_valid[l]),
+        .tail_data_o   (ln_tail_data[l]),
+        .tail_cnt_o    (ln_tail_cnt[l])
     );
   end : gen_lane
+
+  // Sessions run in lane 0: its tail words go to the save buffer.
+  always_comb begin : tail_out
+    pad_ctx_tail_valid_o = ln_tail_valid[0];
+    pad_ctx_tail_o       = '0;
+    pad_ctx_tail_o.data  = ln_tail_data[0];
+    pad_ctx_tail_o.keep  = ln_tail_cnt[0];
+  end
+
+  logic unused_tail;
+
+  assign unused_tail = ^{ln_tail_valid[1], ln_tail_data[1], ln_tail_cnt[1]};
 
   // Lane 1 never sees the inner digest: its feedback outputs have no user.
   logic unused_ln1_fb;

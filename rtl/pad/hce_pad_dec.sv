@@ -6,7 +6,8 @@
 // block size, padding byte, length field, the enabled segments and the header bytes of
 // cSHAKE and KMAC (left_encode, right_encode). outer_i selects the HMAC outer pass (opad key
 // block and the fed-back inner digest instead of the message). A lane with nothing to do (a
-// failed check, OP_NOP) gets the empty message with SHA-256 framing: one block.
+// failed check, OP_NOP) gets the empty message with SHA-256 framing: one block. A part of
+// a multi-part session (sess_i) takes its message length, padding and length base from it.
 // Latency: combinational; the job sequencer registers the result.
 // Handshakes: none.
 
@@ -18,6 +19,7 @@ module hce_pad_dec
     input  wire hce_pkg::eng_job_t job_i,     // job header of this lane
     input  wire logic              dual_i,    // the header belongs to a dual-lane pair
     input  wire logic              outer_i,   // configuration of the HMAC outer pass
+    input  wire sess_cfg_t         sess_i,    // session control of a multi-part part
     output hce_pkg::status_e       status_o,  // first failed check, ST_OK if none
     output logic                   nop_o,     // OP_NOP: no output, status OK
     output logic                   hmac_o,    // OP_MAC with a SHA-2 mode
@@ -86,6 +88,21 @@ module hce_pad_dec
           dec_op_st = hce_pkg::ST_BAD_MODE;
         end
       end
+      // Multi-part parts, from the session control only (it restored the slot first): the
+      // unkeyed modes without customization; a failed restore gives its status here.
+      hce_pkg::OP_INIT, hce_pkg::OP_UPDATE, hce_pkg::OP_FINAL: begin
+        if (!sess_i.sess) begin
+          dec_op_st = hce_pkg::ST_BAD_OPCODE;
+        end else if (sess_i.err != hce_pkg::ST_OK) begin
+          dec_op_st = sess_i.err;
+        end else if (!hce_pkg::mode_is_valid(
+                dec_mode
+            ) || dec_kmac || dual_i || hce_pkg::mode_has_cust(
+                dec_mode
+            )) begin
+          dec_op_st = hce_pkg::ST_BAD_MODE;
+        end
+      end
       default: begin
         dec_op_st = hce_pkg::ST_BAD_OPCODE;
       end
@@ -121,6 +138,8 @@ module hce_pad_dec
     cfg_o.frm.sha2      = !dec_work || dec_sha2;
     cfg_o.frm.len128    = dec_work && dec_sha2 && !hce_pkg::mode_is_sha256_family(dec_mode);
     cfg_o.frm.blk_words = dec_work ? BLKW_W'(dec_rate >> 3) : BLKW_SHA256;
+    cfg_o.frm.nopad     = dec_work && sess_i.sess && sess_i.nopad;
+    cfg_o.frm.len_base  = (dec_work && sess_i.sess) ? sess_i.len_base : '0;
     if (!dec_work || dec_sha2) begin
       cfg_o.frm.pad_byte = PADB_SHA2;
     end else if (dec_cust) begin
@@ -145,7 +164,7 @@ module hce_pad_dec
     cfg_o.fb       = dec_work && hmac_o && outer_i;
     cfg_o.n_len    = dec_job.n_len;
     cfg_o.s_len    = dec_job.s_len;
-    cfg_o.msg_len  = dec_job.msg_len;
+    cfg_o.msg_len  = (dec_work && sess_i.sess) ? sess_i.msg_len : dec_job.msg_len;
     cfg_o.hdr2     = dec_le_s.bytes;
     cfg_o.hdr2_cnt = dec_le_s.cnt;
     cfg_o.renc     = dec_re_l.bytes;
@@ -163,6 +182,11 @@ module hce_pad_dec
       cfg_o.hdr_cnt = dec_le_n.cnt + CNT_LE_RATE;
     end
   end
+
+  // The core pass's start and the no-pass case are the sequencer's.
+  logic unused_sess;
+
+  assign unused_sess = ^{sess_i.nocore, sess_i.init};
 
 endmodule
 

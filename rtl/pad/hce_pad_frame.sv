@@ -7,11 +7,13 @@
 // in bit 7 of the block's last byte (FIPS 202 section 5.1). The length field is the bit count
 // of the pass, built from a registered count of full words and the byte count of the final
 // word, zero-extended to 64 or 128 bits. SHA-2 words are byte-reversed into big-endian order;
-// Keccak lanes pass in stream (little-endian) order.
+// Keccak lanes pass in stream (little-endian) order. A session pass (cfg_i.nopad) has no
+// padding: its whole blocks go to the core, msg_last on the last of them, and the words of
+// the block that pass_bytes_i leaves incomplete go to the tail port (the save buffer).
 // Latency: none (the word is built from the packer's registered word); one word per cycle.
 // Handshakes: pk_valid_i/pk_ready_o from the packer; out_valid_o/out_ready_i to the lane
-// multiplexer. pass_start_i arms the framer for a pass; done_o is high after the word with
-// msg_last has left. clr_i (abort) returns the framer to idle at once.
+// multiplexer; tail_valid_o always taken. pass_start_i arms the framer for a pass; done_o is
+// high after the word with msg_last has left. clr_i (abort) returns the framer to idle.
 
 `default_nettype none
 
@@ -35,7 +37,12 @@ module hce_pad_frame
     output logic            [WORD_W-1:0] out_data_o,      // word in core order
     output logic                         out_blk_last_o,
     output logic                         out_msg_last_o,
-    output logic                         done_o           // the pass's final word has left
+    output logic                         done_o,          // the pass's final word has left
+    // Session pass (cfg_i.nopad): bytes of the pass, and the tail words to the save buffer
+    input  wire logic       [ LEN_W-1:0] pass_bytes_i,
+    output logic                         tail_valid_o,
+    output logic            [WORD_W-1:0] tail_data_o,     // stream order, zero above cnt
+    output logic            [ CNT_W-1:0] tail_cnt_o
 );
 
   // Framer states.
@@ -54,8 +61,8 @@ module hce_pad_frame
   logic      [  BLKW_W-1:0] fr_widx_d;
   logic                     fr_final_q;  // the block in FR_TAIL is the pass's final block
   logic                     fr_final_d;
-  logic      [  WCNT_W-1:0] fr_wcnt_q;  // full words of the pass (SHA-2 length)
-  logic      [  WCNT_W-1:0] fr_wcnt_d;
+  logic      [  BASE_W-1:0] fr_wcnt_q;  // full words of the session (SHA-2 length)
+  logic      [  BASE_W-1:0] fr_wcnt_d;
   logic      [   OFF_W-1:0] fr_tailb_q;  // bytes of the final partial word (SHA-2 length)
   logic      [   OFF_W-1:0] fr_tailb_d;
   logic                     fr_cnt_en;
@@ -79,6 +86,49 @@ module hce_pad_frame
   assign fr_bit_len   = LEN128_W'({fr_wcnt_q, fr_tailb_q, 3'b000});
   assign fr_fire      = out_valid_o && out_ready_i;
 
+  // ---------------------------------------------------------------------------------------------
+  // Session pass without padding: bytes left, tail diversion, final whole block
+  // ---------------------------------------------------------------------------------------------
+  logic [LEN_W:0] np_left_q;  // bytes of the pass not yet framed
+  logic [LEN_W:0] np_left_d;
+  logic           np_div_q;  // the rest of the pass goes to the tail port
+  logic           np_fin_q;  // the block being framed is the pass's last whole block
+  logic [    8:0] np_blk_bytes;
+  logic           np_div;  // this word goes to the tail port
+  logic           np_fin;  // this word's block is the last whole block
+  logic           np_word;  // a packer word is framed in FR_DATA this cycle
+  logic           np_blk_start;
+
+  // At each block start the bytes left decide: fewer than a block, the rest is the tail;
+  // fewer than two blocks, this block is the last one sent to the core.
+  assign np_blk_bytes = {1'b0, cfg_i.blk_words, 3'b000};
+  assign np_blk_start = (fr_widx_q == '0);
+  assign np_div = cfg_i.nopad &&
+      (np_div_q || (np_blk_start && (np_left_q < (LEN_W + 1)'(np_blk_bytes))));
+  assign np_fin = np_blk_start ? (np_left_q < (LEN_W + 1)'({np_blk_bytes, 1'b0})) : np_fin_q;
+  assign np_word = (fr_state_q == FR_DATA) && pk_valid_i && pk_ready_o;
+
+  assign tail_valid_o = np_word && np_div && (pk_cnt_i != CNT_ZERO);
+  assign tail_data_o = pk_data_i;
+  assign tail_cnt_o = pk_cnt_i;
+  assign np_left_d = np_left_q - (LEN_W + 1)'(pk_cnt_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : np_reg
+    if (!rst_ni) begin
+      np_left_q <= '0;
+      np_div_q  <= 1'b0;
+      np_fin_q  <= 1'b0;
+    end else if (pass_start_i) begin
+      np_left_q <= {1'b0, pass_bytes_i};
+      np_div_q  <= 1'b0;
+      np_fin_q  <= 1'b0;
+    end else if (np_word) begin
+      np_left_q <= np_left_d;
+      np_div_q  <= np_div;
+      np_fin_q  <= np_fin;
+    end
+  end
+
   // Output word and its flags, by state.
   always_comb begin
     out_valid_o   = 1'b0;
@@ -91,11 +141,14 @@ module hce_pad_frame
     unique case (fr_state_q)
       FR_DATA: begin
         // A fill marker with no bytes at a block start adds nothing: the run was aligned.
-        out_valid_o = pk_valid_i &&
+        // A session pass's tail words leave on the tail port, which is always ready.
+        out_valid_o = pk_valid_i && !np_div &&
                       !((pk_mark_i == MARK_FILL) && (pk_cnt_i == '0) && (fr_widx_q == '0));
         pk_ready_o = out_ready_i || !out_valid_o;
         fr_word = pk_data_i;
-        if ((pk_mark_i == MARK_PAD) && (pk_cnt_i != CNT_WORD)) begin
+        if (cfg_i.nopad) begin
+          fr_final_word = 1'b0;
+        end else if ((pk_mark_i == MARK_PAD) && (pk_cnt_i != CNT_WORD)) begin
           fr_padb_here  = 1'b1;
           fr_padb_pos   = pk_cnt_i[OFF_W-1:0];
           fr_final_word = !cfg_i.sha2 && fr_blk_end;
@@ -136,7 +189,7 @@ module hce_pad_frame
 
   assign out_data_o     = (cfg_i.sha2 && !fr_len_word) ? bswap64(fr_word) : fr_word;
   assign out_blk_last_o = fr_blk_end;
-  assign out_msg_last_o = fr_final_word;
+  assign out_msg_last_o = cfg_i.nopad ? (np_fin && fr_blk_end) : fr_final_word;
   assign done_o         = (fr_state_q == FR_DONE);
 
   // Next state.
@@ -150,7 +203,12 @@ module hce_pad_frame
         end
       end
       FR_DATA: begin
-        if (fr_fire) begin
+        if (cfg_i.nopad) begin
+          // No padding: the pass ends with the word that carries the pad marker.
+          if (np_word && (pk_mark_i == MARK_PAD)) begin
+            fr_state_d = FR_DONE;
+          end
+        end else if (fr_fire) begin
           unique case (pk_mark_i)
             MARK_FILL: fr_state_d = fr_blk_end ? FR_DATA : FR_ZFILL;
             MARK_PAD: begin
@@ -201,7 +259,7 @@ module hce_pad_frame
     fr_widx_d = fr_widx_q;
     if (pass_start_i) begin
       fr_widx_d = '0;
-    end else if (fr_fire) begin
+    end else if (fr_fire || (np_word && np_div)) begin
       fr_widx_d = fr_blk_end ? '0 : (fr_widx_q + BLKW_ONE);
     end
   end
@@ -212,7 +270,7 @@ module hce_pad_frame
     fr_tailb_d = fr_tailb_q;
     fr_cnt_en  = 1'b0;
     if (pass_start_i) begin
-      fr_wcnt_d  = '0;
+      fr_wcnt_d  = cfg_i.len_base;
       fr_tailb_d = '0;
       fr_cnt_en  = 1'b1;
     end else if (fr_fire && (fr_state_q == FR_DATA)) begin

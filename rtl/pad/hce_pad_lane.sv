@@ -10,7 +10,8 @@
 // short (packer cleared, pad marker next), so the core still sees whole blocks and a final
 // block; the cut waits while out_hold_i says the offered word is stalled at a full output
 // buffer, so that word is never withdrawn. On an abort (kill_i) the packer and framer are
-// cleared and the pass ends at once with no further word.
+// cleared and the pass ends at once with no further word. A session pass without padding
+// sends its tail words out on the tail port.
 // Latency: a stream byte reaches the block word output two cycles after its beat is presented
 // (chunk register, holding register; the framer is combinational).
 // Handshakes: dat_*, fb_*, out_* valid/ready; job_start_i, pass_start_i and kill_i pulses
@@ -54,7 +55,11 @@ module hce_pad_lane
     input  wire logic                             out_hold_i,      // offered word must stay
     output logic                  [   WORD_W-1:0] out_data_o,      // core order
     output logic                                  out_blk_last_o,
-    output logic                                  out_msg_last_o
+    output logic                                  out_msg_last_o,
+    // Tail words of a session pass without padding (to the save buffer, always taken)
+    output logic                                  tail_valid_o,
+    output logic                  [   WORD_W-1:0] tail_data_o,
+    output logic                  [    CNT_W-1:0] tail_cnt_o
 );
 
   localparam int unsigned KWORDS = KEY_W / WORD_W;  // 64-bit words of a key slot
@@ -436,7 +441,11 @@ module hce_pad_lane
       .out_data_o    (out_data_o),
       .out_blk_last_o(out_blk_last_o),
       .out_msg_last_o(out_msg_last_o),
-      .done_o        (fr_done)
+      .done_o        (fr_done),
+      .pass_bytes_i  (cfg_i.msg_len),
+      .tail_valid_o  (tail_valid_o),
+      .tail_data_o   (tail_data_o),
+      .tail_cnt_o    (tail_cnt_o)
   );
 
   // ---------------------------------------------------------------------------------------------

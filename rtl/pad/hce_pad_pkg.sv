@@ -25,11 +25,13 @@ package hce_pad_pkg;
   localparam int unsigned RE40_W = 48;  // right_encode of a value below 2^40: 6 bytes
   localparam int unsigned KHDR_W = 40;  // left_encode(rate) || left_encode(8 key bytes)
   localparam int unsigned HDR2_W = 32;  // left_encode(8 s_len)
-  // Full 64-bit words of one pass, for the SHA-2 length field. A pass is at most one HMAC key
-  // block (128 bytes) plus a message of 2^LEN_W - 1 bytes, under 2^(LEN_W + 1) bytes; the
-  // 64- or 128-bit length field is this count, zero-extended (FIPS 180-4 section 5.1).
-  localparam int unsigned WCNT_W = LEN_W - 2;
   localparam int unsigned LEN128_W = 128;  // SHA-384/512 length field
+  // Full 64-bit words for the SHA-2 length field (FIPS 180-4 section 5.1): the words of the
+  // session before this pass (the session's byte count less the partial block replayed in
+  // this pass, a multiple of the block size, over 8; 0 for a one-shot job), then the pass's.
+  // The 128-bit bit count is this count times 64 plus the final word's bytes times 8, so the
+  // count's bits above LEN128_W - 6 never reach the field.
+  localparam int unsigned BASE_W = LEN128_W - 6;
 
   localparam logic [CNT_W-1:0] CNT_ZERO = 0;
   localparam logic [CNT_W-1:0] CNT_WORD = 8;  // bytes in a full word
@@ -106,7 +108,20 @@ package hce_pad_pkg;
     logic              len128;     // 128-bit length field (two words)
     logic [BLKW_W-1:0] blk_words;  // 64-bit words per block (8, 16, or the rate lanes)
     logic [7:0]        pad_byte;   // first padding byte
+    logic              nopad;      // session INIT or UPDATE: whole blocks only, tail to save
+    logic [BASE_W-1:0] len_base;   // session OP_FINAL: words before this pass (length field)
   } frame_cfg_t;
+
+  // Session control of the pass (hce_pad_sess), given with the job header.
+  typedef struct packed {
+    logic                sess;      // a multi-part part (INIT, UPDATE, FINAL)
+    logic                nopad;     // INIT or UPDATE: no padding, tail to the save buffer
+    logic                nocore;    // fewer bytes than a block: no core pass at all
+    hce_pkg::core_init_e init;      // where the core pass starts
+    logic [BASE_W-1:0]   len_base;  // OP_FINAL of SHA-2: words before this pass
+    logic [LEN_W-1:0]    msg_len;   // bytes of the pass's message: replayed and new
+    hce_pkg::status_e    err;       // the part failed before its pass (restore check)
+  } sess_cfg_t;
 
   typedef struct packed {
     frame_cfg_t        frm;       // block framing

@@ -65,7 +65,11 @@ module hce_pad_seq
     input  wire hce_pkg::status_e  [          1:0] status_i,          // lane status
     input  wire logic              [          1:0] pass_done_i,       // lane sent its final word
     input  wire logic              [          1:0] strm_last_i,       // lane stream consumed
-    output logic                                   idle_o
+    output logic                                   idle_o,
+    // Session control (hce_pad_sess): with a header it offers while the framing unit is idle
+    input  wire sess_cfg_t                         sess_i,
+    input  wire logic                              sess_ecc_i,        // end lane 0: ST_ECC_CTX
+    output hce_pkg::status_e                       sess_status_o      // lane 0 status
 );
 
   localparam int unsigned NLANES = 2;
@@ -169,6 +173,23 @@ module hce_pad_seq
   logic                               unused_key_rsp_lane;
   assign unused_key_rsp_lane = key_rsp_i.lane;
 
+  // Session control of the running job, taken with a header that comes straight from the port
+  // (the session control offers its headers only to an idle framing unit). A pass with fewer
+  // bytes than a block has no core command and no squeeze command (sq_nocore).
+  sess_cfg_t sq_sess_q;
+  logic      sq_nocore;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sess_reg
+    if (!rst_ni) begin
+      sq_sess_q <= '0;
+    end else if (hdr_take && (sq_state_q == SQ_IDLE)) begin
+      sq_sess_q <= hd_valid_q ? '0 : sess_i;
+    end
+  end
+
+  assign sq_nocore = sq_sess_q.nocore && (sq_dec_st[0] == hce_pkg::ST_OK);
+  assign sess_status_o = status_i[0];
+
   assign sq_sqz_fire = sqz_valid_o && sqz_ready_i;
   assign sq_mac = (sq_job_q[0].opcode == hce_pkg::OP_MAC) && (sq_lanes_q == 2'b01);
   assign sq_active = (sq_state_q != SQ_IDLE) && (sq_state_q != SQ_JOB1) && (sq_state_q != SQ_END);
@@ -218,6 +239,7 @@ module hce_pad_seq
         .job_i   (sq_job_q[l]),
         .dual_i  (sq_job_q[l].paired),
         .outer_i (sq_dec_outer),
+        .sess_i  (sq_sess_q),
         .status_o(sq_dec_st[l]),
         .nop_o   (sq_dec_nop[l]),
         .hmac_o  (sq_dec_hmac[l]),
@@ -268,7 +290,7 @@ module hce_pad_seq
       end
       // Pass start, core command, lanes running.
       SQ_PASS: begin
-        sq_state_d = sq_all_aborted ? sq_sqz_first : SQ_CMD;
+        sq_state_d = sq_all_aborted ? sq_sqz_first : (sq_nocore ? SQ_RUN : SQ_CMD);
       end
       SQ_CMD: begin
         if (sq_all_aborted) begin
@@ -280,7 +302,7 @@ module hce_pad_seq
       // An aborted lane ends its pass at once (pass_done_i).
       SQ_RUN: begin
         if (sq_all_aborted || ((pass_done_i | ~sq_lanes_q) == 2'b11)) begin
-          sq_state_d = sq_sqz_first;
+          sq_state_d = (sq_nocore && !sq_all_aborted) ? SQ_END : sq_sqz_first;
         end
       end
       // Squeeze commands: lane 0, lane 1 of a pair; the HMAC inner pass goes on to the outer.
@@ -432,7 +454,8 @@ module hce_pad_seq
     core_cmd_o.alg_hi     = sq_alive[1] ? sq_alg_q[1] : sq_alg_q[0];
     core_cmd_o.lanes      = sq_alive;
     core_cmd_o.rate_lanes = sq_cfg_q[0].frm.blk_words;
-    core_cmd_o.init       = hce_pkg::CINIT_IV;
+    // A session part starts where its restore left the core; a failed one from the IV.
+    core_cmd_o.init       = (sq_dec_st[0] == hce_pkg::ST_OK) ? sq_sess_q.init : hce_pkg::CINIT_IV;
   end
   assign cmd_sent_o   = (sq_state_q == SQ_RUN) && !sq_all_aborted;
   assign lanes_o      = sq_lanes_q;
@@ -466,6 +489,9 @@ module hce_pad_seq
                    (key_rsp_i.status != hce_pkg::ST_OK)) begin
         err_set_o[l]  = 1'b1;
         err_code_o[l] = key_rsp_i.status;
+      end else if ((l == 0) && sess_ecc_i && sq_active) begin
+        err_set_o[l]  = 1'b1;
+        err_code_o[l] = hce_pkg::ST_ECC_CTX;
       end else if ((l == 0) && sq_zero_q && sq_active && (sq_state_q != SQ_SQZ0) &&
                    (sq_state_q != SQ_SQZ1)) begin
         err_set_o[l]  = 1'b1;
@@ -492,7 +518,7 @@ module hce_pad_seq
     sqz_o.alg      = sq_alg_q[sq_lane_sel];
     sqz_o.lane     = sq_lane_sel;
     sqz_o.feedback = sq_sqz_fb && !sq_lane_sel;
-    sqz_o.suppress = (ss != hce_pkg::ST_OK) || sq_nop_q[sq_lane_sel];
+    sqz_o.suppress = (ss != hce_pkg::ST_OK) || sq_nop_q[sq_lane_sel] || sq_sess_q.nopad;
     sqz_o.id       = sj.id;
     sqz_o.core     = sj.core;
     sqz_o.status   = ss;

@@ -5,4 +5,5 @@ rtl/pad/hce_pad_frame.sv
 rtl/pad/hce_pad_lane.sv
 rtl/pad/hce_pad_dec.sv
 rtl/pad/hce_pad_seq.sv
+rtl/pad/hce_pad_sess.sv
 rtl/pad/hce_pad.sv

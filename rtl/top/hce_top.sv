@@ -465,6 +465,7 @@ module hce_top #(
   hce_disp #(
       .NumCores      (NumCores),
       .NumKeys       (Cfg.num_keys),
+      .NumCtx        (Cfg.num_ctx),
       .MaxJobs       (CoreMaxJobs),
       .PairWaitCycles(PairWaitCycles),
       .LaneJobs      (EngLaneJobs)
@@ -514,6 +515,37 @@ module hce_top #(
       .ring_more_i    (qmgr_disp_more),
       .idle_o         (disp_idle)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Context store ports of each engine (the store itself is below the engines)
+  // ---------------------------------------------------------------------------------------------
+  logic                           [  NumCores-1:0]                 ctx_req_valid;
+  logic                           [  NumCores-1:0]                 ctx_req_ready;
+  ctx_req_t                       [  NumCores-1:0]                 ctx_req;
+  logic                           [  NumCores-1:0]                 ctx_rsp_valid;
+  ctx_rsp_t                       [  NumCores-1:0]                 ctx_rsp;
+  logic                           [  NumCores-1:0]                 ctx_ecc_err;
+  logic                           [  NumCores-1:0][CTX_ADDR_W-1:0] ctx_ecc_addr;
+  logic                           [  NumCores-1:0]                 ctx_core_valid;
+  hce_core_pkg::core_state_word_t [  NumCores-1:0]                 ctx_core_word;
+  logic                           [  NumCores-1:0][LANE_IDX_W-1:0] ctx_core_rd_idx;
+  logic                           [  NumCores-1:0]                 ctx_part_valid;
+  ebeat_t                         [  NumCores-1:0]                 ctx_part;
+  logic                           [  NumCores-1:0]                 ctx_tail_ready;
+  logic                           [  NumCores-1:0]                 ctx_eng_idle;
+  logic                           [KEY_SLOT_W-1:0]                 ctx_key_gen_slot;
+  logic                                                            ctx_scrub_ready;
+  logic                                                            ctx_ras_err_valid;
+  ctx_err_t                                                        ctx_ras_err;
+  logic                                                            ctx_zero_done;
+  logic                           [  NumCores-1:0]                 ctx_rsp_ready;
+  logic                           [  NumCores-1:0]                 ctx_core_ready;
+  logic                           [  NumCores-1:0][    LANE_W-1:0] core_ctx_rd_data;
+  logic                           [  NumCores-1:0]                 core_ctx_rd_ok;
+  logic                           [  NumCores-1:0]                 ctx_part_ready;
+  logic                           [  NumCores-1:0]                 ctx_tail_valid;
+  ebeat_t                         [  NumCores-1:0]                 ctx_tail;
+  logic                           [  NumCores-1:0]                 ctx_abort;
 
   // ---------------------------------------------------------------------------------------------
   // Engines, each behind its bridge
@@ -624,7 +656,26 @@ module hce_top #(
         .idle_o          (e_idle),
         .ras_inj_valid_i (1'b0),
         .ras_inj_lane_i  ('0),
-        .ras_parity_err_o()
+        .ras_parity_err_o(),
+        .ctx_req_valid_o (ctx_req_valid[c]),
+        .ctx_req_ready_i (ctx_req_ready[c]),
+        .ctx_req_o       (ctx_req[c]),
+        .ctx_rsp_valid_i (ctx_rsp_valid[c]),
+        .ctx_rsp_ready_o (ctx_rsp_ready[c]),
+        .ctx_rsp_i       (ctx_rsp[c]),
+        .ctx_ecc_i       (ctx_ecc_err[c]),
+        .ctx_core_valid_i(ctx_core_valid[c]),
+        .ctx_core_ready_o(ctx_core_ready[c]),
+        .ctx_core_word_i (ctx_core_word[c]),
+        .ctx_rd_idx_i    (ctx_core_rd_idx[c]),
+        .ctx_rd_data_o   (core_ctx_rd_data[c]),
+        .ctx_rd_ok_o     (core_ctx_rd_ok[c]),
+        .ctx_part_valid_i(ctx_part_valid[c]),
+        .ctx_part_ready_o(ctx_part_ready[c]),
+        .ctx_part_i      (ctx_part[c]),
+        .ctx_tail_valid_o(ctx_tail_valid[c]),
+        .ctx_tail_o      (ctx_tail[c]),
+        .ctx_abort_o     (ctx_abort[c])
     );
 
     // No key store in this release: every key request is answered with ST_KEY_EMPTY one
@@ -663,32 +714,8 @@ module hce_top #(
   // ---------------------------------------------------------------------------------------------
   // Context store (eclk): the saved sessions of every engine, in one SECDED RAM
   // ---------------------------------------------------------------------------------------------
-  logic                           [  NumCores-1:0]                 ctx_req_valid;
-  logic                           [  NumCores-1:0]                 ctx_req_ready;
-  ctx_req_t                       [  NumCores-1:0]                 ctx_req;
-  logic                           [  NumCores-1:0]                 ctx_rsp_valid;
-  ctx_rsp_t                       [  NumCores-1:0]                 ctx_rsp;
-  logic                           [  NumCores-1:0]                 ctx_ecc_err;
-  logic                           [  NumCores-1:0][CTX_ADDR_W-1:0] ctx_ecc_addr;
-  logic                           [  NumCores-1:0]                 ctx_core_valid;
-  hce_core_pkg::core_state_word_t [  NumCores-1:0]                 ctx_core_word;
-  logic                           [  NumCores-1:0][LANE_IDX_W-1:0] ctx_core_rd_idx;
-  logic                           [  NumCores-1:0]                 ctx_part_valid;
-  ebeat_t                         [  NumCores-1:0]                 ctx_part;
-  logic                           [  NumCores-1:0]                 ctx_tail_ready;
-  logic                           [  NumCores-1:0]                 ctx_eng_idle;
-  logic                           [KEY_SLOT_W-1:0]                 ctx_key_gen_slot;
-  logic                                                            ctx_scrub_ready;
-  logic                                                            ctx_ras_err_valid;
-  ctx_err_t                                                        ctx_ras_err;
-  logic                                                            ctx_zero_done;
-
-  // No engine sends a context request yet: the framing unit's session control (hce_pad_sess)
-  // attaches each engine's request, response, restore, state read, partial and tail ports
-  // here; until then every session opcode ends with ST_BAD_OPCODE in the dispatcher.
-  assign ctx_req_valid = '0;
-  assign ctx_req       = '0;
-
+  // Each engine's session control (hce_pad_sess) and core are attached here; the dispatcher
+  // sends every part of a multi-part session to core 0 (hce_disp_win).
   hce_ctx #(
       .NumEng(NumCores),
       .NumCtx(Cfg.num_ctx)
@@ -699,23 +726,23 @@ module hce_top #(
       .eng_ctx_req_ready_o  (ctx_req_ready),
       .eng_ctx_req_i        (ctx_req),
       .ctx_eng_rsp_valid_o  (ctx_rsp_valid),
-      .ctx_eng_rsp_ready_i  ('1),
+      .ctx_eng_rsp_ready_i  (ctx_rsp_ready),
       .ctx_eng_rsp_o        (ctx_rsp),
       .ctx_eng_ecc_err_o    (ctx_ecc_err),
       .ctx_eng_ecc_addr_o   (ctx_ecc_addr),
       .ctx_core_valid_o     (ctx_core_valid),
-      .ctx_core_ready_i     ('1),
+      .ctx_core_ready_i     (ctx_core_ready),
       .ctx_core_word_o      (ctx_core_word),
       .ctx_core_rd_idx_o    (ctx_core_rd_idx),
-      .core_ctx_rd_data_i   ('0),
-      .core_ctx_rd_ok_i     ('0),
+      .core_ctx_rd_data_i   (core_ctx_rd_data),
+      .core_ctx_rd_ok_i     (core_ctx_rd_ok),
       .ctx_pad_part_valid_o (ctx_part_valid),
-      .ctx_pad_part_ready_i ('1),
+      .ctx_pad_part_ready_i (ctx_part_ready),
       .ctx_pad_part_o       (ctx_part),
-      .pad_ctx_tail_valid_i ('0),
+      .pad_ctx_tail_valid_i (ctx_tail_valid),
       .pad_ctx_tail_ready_o (ctx_tail_ready),
-      .pad_ctx_tail_i       ('0),
-      .eng_ctx_abort_i      ('0),
+      .pad_ctx_tail_i       (ctx_tail),
+      .eng_ctx_abort_i      (ctx_abort),
       .ctx_eng_idle_o       (ctx_eng_idle),
       // The key store attaches its per-slot load counts here; with no key store every count
       // reads 0 (no keyed session can be started without it).
@@ -734,10 +761,10 @@ module hce_top #(
 
   logic unused_ctx;
 
-  assign unused_ctx = ^{ctx_req_ready, ctx_rsp_valid, ctx_rsp, ctx_ecc_err, ctx_ecc_addr,
-                        ctx_core_valid, ctx_core_word, ctx_core_rd_idx, ctx_part_valid, ctx_part,
-                        ctx_tail_ready, ctx_eng_idle, ctx_key_gen_slot, ctx_scrub_ready,
-                        ctx_ras_err_valid, ctx_ras_err, ctx_zero_done};
+  // The word address of an uncorrectable restore word goes to the completion's detail field
+  // and the error log with the RAS unit; the idle flags and the zero fill's end are status.
+  assign unused_ctx = ^{ctx_ecc_addr, ctx_tail_ready, ctx_eng_idle, ctx_key_gen_slot,
+                        ctx_scrub_ready, ctx_ras_err_valid, ctx_ras_err, ctx_zero_done};
 
   // ---------------------------------------------------------------------------------------------
   // Block status

@@ -1,0 +1,511 @@
+// Session control of one engine's framing unit: multi-part parts between the job port, the
+// framing unit and the context store.
+//
+// Function: other jobs pass straight through. A part (OP_INIT, OP_UPDATE, OP_FINAL, OP_CLEAR)
+// waits until the engine is idle, asks the context store for its restore (UPDATE, FINAL) or
+// clear, then hands the header to the framing unit with the pass control (sess_cfg_t): the
+// replayed partial block ahead of the message on lane 0's stream, the loaded length base, no
+// padding and the tail to the save buffer for INIT and UPDATE, no core pass at all when the
+// part fills no block. After the pass it asks for the commit (INIT, UPDATE), the clear (FINAL)
+// or the release (a failed pass), and only then lets the part's engine status go, so that the
+// dispatcher frees the slot after the slot is written. A failed restore, a clear and the parts
+// not built here (OP_SQUEEZE, OP_FINAL with FLAG_KEEP_CTX) run as failed or empty jobs of the
+// framing unit, whose status passes unchanged.
+// Latency: a part starts its pass 5 cycles after the restore response; its status leaves 3
+// cycles after the commit response.
+// Handshakes: valid/ready on every stream; abort_i and ctx_ecc_i are pulses.
+
+`default_nettype none
+
+module hce_pad_sess
+  import hce_pad_pkg::*;
+(
+    input  wire logic              clk_i,             // eclk
+    input  wire logic              rst_ni,            // eclk reset, active low
+    // Job headers from the engine bridge
+    input  wire logic              job_valid_i,
+    output logic                   job_ready_o,
+    input  wire hce_pkg::eng_job_t job_i,
+    // Job headers to the framing unit, with the pass control of a part
+    output logic                   pad_job_valid_o,
+    input  wire logic              pad_job_ready_i,
+    output hce_pkg::eng_job_t      pad_job_o,
+    output sess_cfg_t              sess_o,
+    output logic                   sess_ecc_o,        // end lane 0: ST_ECC_CTX
+    input  wire hce_pkg::status_e  pad_status_i,      // lane 0 status
+    input  wire logic              pad_tail_valid_i,  // tail word to the save buffer
+    input  wire hce_pkg::ebeat_t   pad_tail_i,
+    // Lane 0 stream: the bridge's, then the replayed partial block ahead of a part's message
+    input  wire logic              dat_valid_i,
+    output logic                   dat_ready_o,
+    input  wire hce_pkg::ebeat_t   dat_i,
+    input  wire logic              part_valid_i,
+    output logic                   part_ready_o,
+    input  wire hce_pkg::ebeat_t   part_i,
+    output logic                   pad_dat_valid_o,
+    input  wire logic              pad_dat_ready_i,
+    output hce_pkg::ebeat_t        pad_dat_o,
+    // Engine status: from the squeeze unit, to the engine bridge
+    input  wire logic              sqz_sts_valid_i,
+    output logic                   sqz_sts_ready_o,
+    input  wire hce_pkg::eng_sts_t sqz_sts_i,
+    output logic                   sts_valid_o,
+    input  wire logic              sts_ready_i,
+    output hce_pkg::eng_sts_t      sts_o,
+    // Engine state
+    input  wire logic              eng_idle_i,        // framing, core, squeeze idle
+    input  wire logic              abort_i,           // lane 0 (whole-core) abort
+    // Context store
+    output logic                   ctx_req_valid_o,
+    input  wire logic              ctx_req_ready_i,
+    output hce_pkg::ctx_req_t      ctx_req_o,
+    input  wire logic              ctx_rsp_valid_i,
+    output logic                   ctx_rsp_ready_o,
+    input  wire hce_pkg::ctx_rsp_t ctx_rsp_i,
+    input  wire logic              ctx_ecc_i,         // uncorrectable restore word
+    output logic                   idle_o
+);
+
+  import hce_pkg::*;
+
+  // Session control states.
+  typedef enum logic [3:0] {
+    P_IDLE = 4'd0,  // other jobs pass; a part is taken
+    P_WAIT = 4'd1,  // the engine finishes the jobs before the part
+    P_REQ  = 4'd2,  // restore or clear request out
+    P_RSP  = 4'd3,  // waiting for its response
+    P_HAND = 4'd4,  // header to the framing unit
+    P_RUN  = 4'd5,  // the pass runs: partial block replayed, tail to the save buffer
+    P_CREQ = 4'd6,  // commit, clear or release request out
+    P_CRSP = 4'd7,  // waiting for its response
+    P_STS  = 4'd8   // the part's engine status out
+  } sess_state_e;
+
+  sess_state_e st_q;
+  sess_state_e st_d;
+  eng_job_t job_q;  // the part's header
+  logic job_part;  // the offered header is a part
+  ctx_hdr_t hdr_q;  // the slot's header (restore), or the new session's
+  logic [CTX_CNT_W-1:0] cnt_q;  // the slot's byte count
+  sess_cfg_t cfg_q;  // pass control handed with the header
+  logic own_q;  // the part keeps its status (commit or clear after the pass)
+  status_e fail_q;  // status of a part that fails before its pass (else ST_OK)
+  logic ecc_q;  // an uncorrectable restore word was passed on
+  logic kept_q;  // the core has run no pass since this engine's last commit
+  logic [EKEEP_CNT_W+4:0] tail_bytes_q;  // tail bytes of the pass (under a block)
+  logic [4:0] replay_q;  // partial-block words still to replay
+  logic sts_take;  // the held squeeze status has arrived
+  status_e end_st;  // the part's status after its pass
+  ctx_op_e end_op;  // commit, clear or release
+
+  assign job_part = (job_i.opcode == OP_INIT) || (job_i.opcode == OP_UPDATE) ||
+      (job_i.opcode == OP_FINAL) || (job_i.opcode == OP_SQUEEZE) || (job_i.opcode == OP_CLEAR);
+
+  // ---------------------------------------------------------------------------------------------
+  // Job port: other jobs straight through while no part is in the engine
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : job_port
+    pad_job_valid_o = 1'b0;
+    pad_job_o       = job_i;
+    sess_o          = '0;
+    job_ready_o     = 1'b0;
+    if (st_q == P_IDLE) begin
+      pad_job_valid_o = job_valid_i && !job_part;
+      job_ready_o     = job_part || pad_job_ready_i;
+    end else if (st_q == P_HAND) begin
+      pad_job_valid_o = 1'b1;
+      pad_job_o       = job_q;
+      sess_o          = cfg_q;
+      // A clear runs as an empty job of the framing unit, whose stream it consumes.
+      if (job_q.opcode == OP_CLEAR) begin
+        pad_job_o.opcode = OP_NOP;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Restore response: the pass control of the part
+  // ---------------------------------------------------------------------------------------------
+  logic      [hce_pkg::LEN_W:0] rsp_total;  // replayed and new bytes of the pass
+  logic      [             8:0] rsp_blk;
+  logic      [   CTX_CNT_W-1:0] rsp_base;  // bytes before the replayed partial block
+  sess_cfg_t                    rsp_cfg;
+  logic                         part_unbuilt;  // a part this engine does not run
+
+  assign rsp_blk = {1'b0, mode_block_bytes(job_q.mode)};
+  assign rsp_total = (hce_pkg::LEN_W + 1)'(ctx_rsp_i.hdr.part_bytes) + (hce_pkg::LEN_W + 1)'(job_q.msg_len);
+  assign rsp_base = ctx_rsp_i.byte_cnt - CTX_CNT_W'(ctx_rsp_i.hdr.part_bytes);
+  assign part_unbuilt = (job_q.opcode == OP_SQUEEZE) ||
+      ((job_q.opcode == OP_FINAL) && job_q.keep_ctx);
+  // The modes this engine runs sessions of (the framing unit's check for parts): a part of
+  // another mode runs its failed empty pass there, so it is never planned without one.
+  logic mode_ok;
+
+  assign mode_ok = mode_is_valid(
+      job_q.mode
+  ) && !mode_is_kmac(
+      job_q.mode
+  ) && !mode_has_cust(
+      job_q.mode
+  ) && !job_q.paired;
+
+  always_comb begin : rsp_pass
+    rsp_cfg = '0;
+    rsp_cfg.sess = 1'b1;
+    rsp_cfg.nopad = (job_q.opcode != OP_FINAL);
+    rsp_cfg.nocore   = (job_q.opcode == OP_UPDATE) && (ctx_rsp_i.status == ST_OK) && mode_ok &&
+        (rsp_total < (hce_pkg::LEN_W + 1)'(rsp_blk));
+    rsp_cfg.msg_len = hce_pkg::LEN_W'(rsp_total);
+    rsp_cfg.len_base = BASE_W'(rsp_base >> 3);
+    rsp_cfg.err = ctx_rsp_i.status;
+    if (!ctx_rsp_i.state_skip) begin
+      rsp_cfg.init = CINIT_RESTORE;
+    end else if (ctx_rsp_i.hdr.at_iv) begin
+      rsp_cfg.init = CINIT_IV;
+    end else begin
+      rsp_cfg.init = CINIT_KEEP;
+    end
+  end
+
+  // An INIT part: a new unkeyed session at its IV, the message alone.
+  sess_cfg_t init_cfg;
+
+  always_comb begin : init_pass
+    init_cfg         = '0;
+    init_cfg.sess    = 1'b1;
+    init_cfg.nopad   = 1'b1;
+    init_cfg.nocore  = mode_ok && (job_q.msg_len < hce_pkg::LEN_W'(mode_block_bytes(job_q.mode)));
+    init_cfg.msg_len = job_q.msg_len;
+    init_cfg.init    = CINIT_IV;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // State machine
+  // ---------------------------------------------------------------------------------------------
+  logic hand_fire;
+  logic req_fire;
+  logic rsp_fire;
+  logic pass_end;
+
+  assign hand_fire = (st_q == P_HAND) && pad_job_ready_i;
+  assign req_fire  = ctx_req_valid_o && ctx_req_ready_i;
+  assign rsp_fire  = ctx_rsp_valid_i && ctx_rsp_ready_o;
+  // A part with no core pass ends when the framing unit is idle again; a part with a pass
+  // ends with its squeeze status, held here.
+  // (A part whose header check failed in the framing unit runs the empty pass there, so a
+  // squeeze status may come for a part planned without a core pass.)
+  assign sts_take  = sqz_sts_valid_i && own_q;
+  assign pass_end  = sts_take || (cfg_q.nocore && eng_idle_i && (replay_q == '0));
+
+  always_comb begin : next_state
+    st_d = st_q;
+    unique case (st_q)
+      P_IDLE: begin
+        if (job_valid_i && job_part) begin
+          st_d = P_WAIT;
+        end
+      end
+      // The jobs ahead of the part have left the engine, their statuses too.
+      P_WAIT: begin
+        if (eng_idle_i) begin
+          unique case (job_q.opcode)
+            OP_UPDATE, OP_FINAL: st_d = part_unbuilt ? P_HAND : P_REQ;
+            OP_CLEAR:            st_d = P_REQ;
+            default:             st_d = P_HAND;
+          endcase
+        end
+      end
+      P_REQ: begin
+        if (req_fire) begin
+          st_d = P_RSP;
+        end
+      end
+      // An abort while the restore runs: the context store drops its response and words.
+      P_RSP: begin
+        if (rsp_fire || abort_i) begin
+          st_d = P_HAND;
+        end
+      end
+      // Parts that keep their status wait for the pass; the others are the framing unit's.
+      P_HAND: begin
+        if (hand_fire) begin
+          st_d = (own_q && !abort_i) ? P_RUN : P_IDLE;
+        end
+      end
+      P_RUN: begin
+        if (pass_end) begin
+          st_d = P_CREQ;
+        end
+      end
+      P_CREQ: begin
+        if (req_fire) begin
+          st_d = P_CRSP;
+        end
+      end
+      P_CRSP: begin
+        if (rsp_fire) begin
+          st_d = P_STS;
+        end
+      end
+      P_STS: begin
+        if (sts_valid_o && sts_ready_i) begin
+          st_d = P_IDLE;
+        end
+      end
+      default: begin
+        st_d = P_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : state_reg
+    if (!rst_ni) begin
+      st_q <= P_IDLE;
+    end else begin
+      st_q <= st_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Part registers
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : job_reg
+    if (!rst_ni) begin
+      job_q <= '0;
+    end else if ((st_q == P_IDLE) && job_valid_i && job_part) begin
+      job_q <= job_i;
+    end
+  end
+
+  // Pass control: an INIT's at once; an UPDATE's or FINAL's from the restore response; a
+  // failed restore, a clear and an unbuilt part run without a session.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : cfg_reg
+    if (!rst_ni) begin
+      cfg_q  <= '0;
+      own_q  <= 1'b0;
+      hdr_q  <= '0;
+      cnt_q  <= '0;
+      fail_q <= ST_OK;
+    end else if ((st_q == P_WAIT) && eng_idle_i) begin
+      cfg_q       <= init_cfg;
+      own_q       <= (job_q.opcode == OP_INIT);
+      hdr_q       <= '0;
+      hdr_q.state <= CTX_ST_ABSORB;
+      hdr_q.at_iv <= 1'b1;
+      hdr_q.mode  <= job_q.mode;
+      cnt_q       <= '0;
+      fail_q      <= ST_OK;
+      if (part_unbuilt) begin
+        cfg_q      <= '0;
+        cfg_q.sess <= 1'b1;
+        cfg_q.err  <= ST_BAD_OPCODE;
+        own_q      <= 1'b0;
+      end
+    end else if (abort_i && ((st_q == P_RSP) || (st_q == P_HAND))) begin
+      // The part ends as an aborted job of the framing unit, from the IV.
+      cfg_q      <= '0;
+      cfg_q.sess <= 1'b1;
+      cfg_q.err  <= ST_ABORTED;
+      own_q      <= 1'b0;
+    end else if ((st_q == P_RSP) && rsp_fire) begin
+      if (job_q.opcode == OP_CLEAR) begin
+        cfg_q <= '0;
+        own_q <= 1'b0;
+      end else begin
+        cfg_q  <= rsp_cfg;
+        own_q  <= (ctx_rsp_i.status == ST_OK);
+        hdr_q  <= ctx_rsp_i.hdr;
+        cnt_q  <= ctx_rsp_i.byte_cnt;
+        fail_q <= ctx_rsp_i.status;
+      end
+    end
+  end
+
+  // Uncorrectable restore word of the part; tail bytes of the pass; words still to replay.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : pass_reg
+    if (!rst_ni) begin
+      ecc_q        <= 1'b0;
+      tail_bytes_q <= '0;
+      replay_q     <= '0;
+    end else begin
+      if (st_q == P_WAIT) begin
+        ecc_q        <= 1'b0;
+        tail_bytes_q <= '0;
+        replay_q     <= '0;
+      end else begin
+        if (ctx_ecc_i) begin
+          ecc_q <= 1'b1;
+        end
+        if (pad_tail_valid_i) begin
+          tail_bytes_q <= tail_bytes_q + (EKEEP_CNT_W + 5)'(pad_tail_i.keep);
+        end
+        if (abort_i) begin
+          replay_q <= '0;
+        end else if ((st_q == P_RSP) && rsp_fire && (ctx_rsp_i.status == ST_OK) &&
+            (job_q.opcode != OP_CLEAR)) begin
+          replay_q <= 5'((9'(ctx_rsp_i.hdr.part_bytes) + 9'd7) >> 3);
+        end else if (part_valid_i && part_ready_o) begin
+          replay_q <= replay_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // The core state stays the slot's from a commit until the core runs another pass.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : kept_reg
+    if (!rst_ni) begin
+      kept_q <= 1'b0;
+    end else if (abort_i) begin
+      kept_q <= 1'b0;
+    end else if ((st_q == P_CRSP) && rsp_fire && (end_op == CTX_OP_COMMIT)) begin
+      kept_q <= 1'b1;
+    end else if (((st_q == P_IDLE) && pad_job_valid_o && pad_job_ready_i) ||
+                 (hand_fire && !cfg_q.nocore)) begin
+      kept_q <= 1'b0;
+    end
+  end
+
+  assign sess_ecc_o = ecc_q && (st_q == P_RUN);
+
+  // ---------------------------------------------------------------------------------------------
+  // Context store requests
+  // ---------------------------------------------------------------------------------------------
+  // The part's result: its lane status (the held squeeze status, or the framing unit's lane
+  // status for a part with no core pass), ST_ECC_CTX after an uncorrectable restore word.
+  always_comb begin : part_end
+    end_st = sqz_sts_valid_i ? sqz_sts_i.status : pad_status_i;
+    if (ecc_q) begin
+      end_st = ST_ECC_CTX;
+    end
+    if (end_st != ST_OK) begin
+      end_op = CTX_OP_RELEASE;
+    end else if (job_q.opcode == OP_FINAL) begin
+      end_op = CTX_OP_CLEAR;
+    end else begin
+      end_op = CTX_OP_COMMIT;
+    end
+  end
+
+  // The end status and request, registered when the pass ends.
+  status_e end_st_q;
+  ctx_op_e end_op_q;
+  logic    end_sqz_q;  // the part's status is the squeeze unit's, held
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : end_reg
+    if (!rst_ni) begin
+      end_st_q  <= ST_OK;
+      end_op_q  <= CTX_OP_RELEASE;
+      end_sqz_q <= 1'b0;
+    end else if ((st_q == P_RUN) && pass_end) begin
+      end_st_q  <= end_st;
+      end_op_q  <= end_op;
+      end_sqz_q <= sts_take;
+    end
+  end
+
+  always_comb begin : ctx_req
+    ctx_req_valid_o      = (st_q == P_REQ) || (st_q == P_CREQ);
+    ctx_req_o            = '0;
+    ctx_req_o.slot       = job_q.ctx_slot;
+    ctx_req_o.opcode     = job_q.opcode;
+    ctx_req_o.mode       = job_q.mode;
+    ctx_req_o.msg_len    = job_q.msg_len;
+    ctx_req_o.state_kept = kept_q;
+    if (st_q == P_REQ) begin
+      ctx_req_o.op = (job_q.opcode == OP_CLEAR) ? CTX_OP_CLEAR : CTX_OP_RESTORE;
+    end else begin
+      ctx_req_o.op             = end_op_q;
+      ctx_req_o.state_wr       = !cfg_q.nocore;
+      ctx_req_o.hdr            = hdr_q;
+      ctx_req_o.hdr.state      = CTX_ST_ABSORB;
+      ctx_req_o.hdr.at_iv      = hdr_q.at_iv && cfg_q.nocore;
+      ctx_req_o.hdr.part_bytes = CTX_OFF_W'(tail_bytes_q);
+      ctx_req_o.byte_cnt       = cnt_q + CTX_CNT_W'(job_q.msg_len);
+    end
+  end
+
+  assign ctx_rsp_ready_o = (st_q == P_RSP) || (st_q == P_CRSP);
+
+  // ---------------------------------------------------------------------------------------------
+  // Lane 0 stream: the partial block first, without its last flag (the message's last beat
+  // ends the stream)
+  // ---------------------------------------------------------------------------------------------
+  // The bridge's beats belong to the headers in order: a beat is shown to the framing unit only
+  // once its header has been handed over (headers handed against last beats passed), so that
+  // a beat of a waiting part is never offered and then withdrawn.
+  logic       replay;
+  logic [2:0] hand_cnt_q;
+  logic [2:0] last_cnt_q;
+  logic       strm_own;
+
+  assign replay   = (replay_q != '0);
+  assign strm_own = (hand_cnt_q != last_cnt_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : strm_reg
+    if (!rst_ni) begin
+      hand_cnt_q <= '0;
+      last_cnt_q <= '0;
+    end else begin
+      // (A lone lane-1 header of a pair has its stream on lane 1.)
+      if (((st_q == P_IDLE) && pad_job_valid_o && pad_job_ready_i &&
+           !(job_i.paired && job_i.lane)) || hand_fire) begin
+        hand_cnt_q <= hand_cnt_q + 1'b1;
+      end
+      if (!replay && dat_valid_i && pad_dat_ready_i && strm_own && dat_i.last) begin
+        last_cnt_q <= last_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin : lane0_stream
+    if (replay) begin
+      pad_dat_valid_o = part_valid_i;
+      pad_dat_o       = part_i;
+      pad_dat_o.last  = 1'b0;
+      pad_dat_o.lane  = 1'b0;
+      part_ready_o    = pad_dat_ready_i;
+      dat_ready_o     = 1'b0;
+    end else begin
+      pad_dat_valid_o = dat_valid_i && strm_own;
+      pad_dat_o       = dat_i;
+      part_ready_o    = 1'b0;
+      dat_ready_o     = pad_dat_ready_i && strm_own;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Engine status: held from the squeeze unit while a part keeps its status; a part with no
+  // core pass has none there and sends its own
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : status_port
+    sts_valid_o     = sqz_sts_valid_i;
+    sts_o           = sqz_sts_i;
+    sqz_sts_ready_o = sts_ready_i;
+    if (own_q && (st_q != P_IDLE) && (st_q != P_WAIT)) begin
+      sts_valid_o     = 1'b0;
+      sqz_sts_ready_o = 1'b0;
+      if (st_q == P_STS) begin
+        sts_valid_o     = end_sqz_q ? sqz_sts_valid_i : 1'b1;
+        sqz_sts_ready_o = end_sqz_q && sts_ready_i;
+        if (!end_sqz_q) begin
+          sts_o           = '0;
+          sts_o.core      = job_q.core;
+          sts_o.id        = job_q.id;
+          sts_o.lane      = 1'b0;
+          sts_o.out_bytes = '0;
+        end
+        sts_o.status = end_st_q;
+      end
+    end
+  end
+
+  assign idle_o = (st_q == P_IDLE);
+
+  logic unused_sess;
+
+  assign unused_sess = ^{fail_q, pad_tail_i.data, pad_tail_i.last, pad_tail_i.poison,
+                         pad_tail_i.lane};
+
+endmodule
+
+`default_nettype wire
