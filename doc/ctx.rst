@@ -3,27 +3,43 @@ Context store microarchitecture (rtl/ctx)
 
 This document specifies the context store (``hce_ctx``, eclk, one per block) and the parts of
 the dispatcher, the framing unit, the unified core and the squeeze unit that multi-part sessions
-need, before their RTL: the unit is not built yet, and ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL``,
-``OP_SQUEEZE`` and ``OP_CLEAR`` still end with ``ST_BAD_OPCODE`` (README, "Known issues"). The
-software view (opcodes, fields, the checks M1 to M3 and C1 to C4, the session state per slot,
-the ordering rules, the statuses and reset) is in :doc:`programming`, "Multi-part sessions";
+need. It was written before their RTL; where building the RTL showed the first text wrong, the
+text below is corrected and the correction is listed in "Changes made with the RTL". What is
+built, what was run and what is not built are at the end ("Built and run", "Not built yet"):
+the context store, the engine's session control for unkeyed modes and the dispatcher's slot
+table are built; the block runs sessions with ``hce_top``'s parameter ``Sessions`` = 1, and by
+default (0) ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL``, ``OP_SQUEEZE`` and ``OP_CLEAR`` still end
+with ``ST_BAD_OPCODE`` (README, "Known issues"). The software view (opcodes, fields, the checks
+M1 to M3 and C1 to C4, the session state per slot, the ordering rules, the statuses and reset)
+is in :doc:`programming`, "Multi-part sessions";
 this document does not repeat it. The reference model of sessions is
 ``dv/model/hce_ctx_model.py``; it models the slot format below word for word.
 
 Standards: FIPS 180-4 (Secure Hash Standard), FIPS 202 (SHA-3 Standard), NIST SP 800-185
 (SHA-3 Derived Functions), FIPS 198-1 (The Keyed-Hash Message Authentication Code).
 
-Files (to be built; list ``rtl/ctx/ctx.f`` after ``rtl/pkg/pkg.f`` and ``rtl/common/common.f``):
+Files (list ``rtl/ctx/ctx.f`` after ``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and the core's
+``hce_core_pkg``, whose ``core_state_word_t`` the restore words use; ``rtl/top/top.f`` lists it
+after ``rtl/core/engine.f``):
 
-=====================  ========================================================================
-File                   Content
-=====================  ========================================================================
-``hce_ctx.sv``         top: slot valid flags, port arbiter, SECDED RAM, zero fill, scrub port
-``hce_ctx_eng.sv``     one engine's transfer sequencer: restore, commit, clear, prefix read,
-                       and its save buffer (one instance per engine)
-``hce_ctx_chk.sv``     checker (``dv/assert/hce_ctx_bind.sv``): no slot held by two engines,
-                       handshakes, one RAM operation per cycle, word counts per transfer
-=====================  ========================================================================
+==============================  ===============================================================
+File                            Content
+==============================  ===============================================================
+``hce_ctx.sv``                  top: slot valid flags, port arbiter, SECDED RAM, zero fill,
+                                scrub port, error reports
+``hce_ctx_eng.sv``              one engine's transfer sequencer: restore, commit, clear, prefix
+                                read, release, and its save buffer (one instance per engine)
+``hce_ctx_chk.sv``              checker (``dv/assert/hce_ctx_bind.sv``): no slot held by two
+                                engines, one RAM operation per cycle, the port used only by
+                                its holder, requests held until granted; the bind file adds the
+                                valid/ready checker on each engine's request, response, restore
+                                and partial-block streams
+``rtl/pad/hce_pad_sess.sv``     the engine's session control (see "Changes in the framing,
+                                core and squeeze units")
+``rtl/disp/hce_disp_slots.sv``  the dispatcher's slot table, park registers and affinity
+                                counters (see "Serialization against jobs in flight")
+``syn/ctx/``                    synthesis of ``hce_ctx`` alone (``bash syn/ctx/run.sh``)
+==============================  ===============================================================
 
 Place in the design
 -------------------
@@ -151,20 +167,29 @@ All on ``eclk``/``rst_ni``; valid/ready unless noted, the rule of :doc:`common`.
 Port group (per engine n)   Contract
 ==========================  ==================================================================
 ``eng_ctx_req_*``           ``ctx_req_t`` from the framing unit (the chain and tree sequencer
-                            for ``SEQ_PRE_CTX``): operation (``ctx_op_e``), slot, the part's
-                            opcode, mode and message length, and ``state_kept`` (the core has
-                            run no pass since this engine's last commit). One request per
-                            part, taken in order; a commit or clear follows the restore of the
-                            same part.
-``ctx_eng_rsp_*``           ``ctx_rsp_t`` to the framing unit, one per restore, prefix read or
-                            commit: the check result (``ST_OK``, ``ST_ECC_CTX``,
-                            ``ST_CTX_INVALID``, ``ST_KEY_CHANGED``), the header fields and the
-                            byte count, and whether the state words were skipped. For a restore
-                            it comes after the header and count words and before the state
-                            words. A C4 error is a pulse on ``ctx_eng_ecc_err`` with the
-                            word that has it (and ``poison`` on a partial-block word).
+                            for ``SEQ_PRE_CTX``): operation (``ctx_op_e``: restore, commit,
+                            clear, prefix read, release), slot, the part's opcode, mode and
+                            message length, and ``state_kept`` (the core has run no pass since
+                            this engine's last commit). Taken in order. A restore answered with
+                            ``ST_OK`` opens a part, which the engine's next request ends: a
+                            commit, a clear or a release (the part's pass failed; nothing is
+                            written, no RAM cycle). A restore answered with another status
+                            opens no part.
+``ctx_eng_rsp_*``           ``ctx_rsp_t`` to the framing unit, one per request: the check
+                            result (``ST_OK``, ``ST_ECC_CTX``, ``ST_CTX_INVALID``,
+                            ``ST_KEY_CHANGED``), the header fields and the byte count, and
+                            whether the state words were skipped. For a restore it comes after
+                            the header and count words and before the state words. A C4 error
+                            in a state or partial-block word is a pulse on ``ctx_eng_ecc_err``
+                            with the word's address (and ``poison`` on a partial-block word);
+                            an uncorrectable count word is the response's ``ST_ECC_CTX``. A
+                            request for a slot at or past ``NumCtx`` (which the dispatcher's
+                            check M1 keeps from the engines) is answered ``ST_CTX_INVALID``
+                            with no RAM operation, so that it never aliases another slot.
 ``ctx_core_*``              Restore words to the core's ``CINIT_RESTORE`` load
-                            (``core_state_word_t``: chaining word or lane ``idx``, ``last``).
+                            (``core_state_word_t``: chaining word or lane ``idx``, ``last``);
+                            the chaining words of a prefix read leave on the same port (the
+                            engine steers them to the sequencer).
 ``ctx_core_rd_idx``,        The core's state read port (combinational, valid while the core is
 ``core_ctx_rd_*``           idle), read one word per cycle by a commit.
 ``ctx_pad_part_*``          Partial-block words to the framing unit (``ebeat_t``: 8 bytes,
@@ -172,8 +197,10 @@ Port group (per engine n)   Contract
                             response.
 ``pad_ctx_tail_*``          Tail words from the framing unit into this engine's save buffer
                             (same type): the bytes of the part past its last whole block.
-``sqz_ctx_pos_*``           The squeeze unit's end offset (``sqz_off``) for a FINAL or SQUEEZE
-                            with ``FLAG_KEEP_CTX`` (pulse, no ready).
+``sqz_off`` (no port)       The squeeze unit's end offset for a FINAL or SQUEEZE with
+                            ``FLAG_KEEP_CTX`` reaches the store in the commit request's
+                            header (``ctx_req_t.hdr.sqz_off``), which the framing unit fills
+                            in: the store needs no port of its own for it.
 ``ctx_key_gen_slot``,       The key store's load count of one key slot (combinational read of a
 ``key_ctx_gen``             register per key slot in the key store), for C3 and for the
                             header of a keyed ``OP_INIT``.
@@ -186,7 +213,11 @@ Port group (per engine n)   Contract
 ==========================  ==================================================================
 
 The types are in ``hce_pkg`` ("Context store"). The core ports exist (:doc:`core`); the others
-are new and are built with the unit.
+are built with the unit. ``ctx_eng_idle_o`` per engine (no transfer, no open part, nothing
+buffered) and ``ctx_zero_done_o`` (the zero fill after reset has finished) are status outputs.
+In ``hce_engine`` the ports are named ``ctx_req_*``, ``ctx_rsp_*``, ``ctx_ecc_i``,
+``ctx_core_*``, ``ctx_rd_idx_i``, ``ctx_rd_data_o``, ``ctx_rd_ok_o``, ``ctx_part_*``,
+``ctx_tail_*`` and ``ctx_abort_o``.
 
 Transfers
 ---------
@@ -210,11 +241,17 @@ Restore (``CTX_OP_RESTORE``: ``OP_UPDATE``, ``OP_FINAL``, ``OP_SQUEEZE``)
      framing unit.
   3. An uncorrectable word (C4) is passed on with ``ctx_eng_ecc_err``: the framing unit cuts the
      part and ends it with ``ST_ECC_CTX`` (the core's loaded state is then never used or saved),
-     and the context store clears the slot's valid flag and zero-fills the slot after the transfer.
-     A corrected word is used as corrected and reported to the RAS unit.
+     and the context store clears the slot's valid flag at once and zero-fills the slot's 49
+     session words before it gives up the port. It does the same after a failed C1 or C3 and
+     after an uncorrectable count word, so a restore that ends the session empties the slot by
+     itself; the engine's later release (or clear) only ends the part. A corrected word is used
+     as corrected and reported to the RAS unit.
 
-  Words read: R = 3 + S + P (S = 0, 8 or 25; P = 0 to 21). Cycles: R + 5 (SHA-256 with no
-  partial block: 16; skipped state: 8; SHAKE128 with 167 partial bytes: 54).
+  Words read: R = 3 + S + P (S = 0, 8 or 25; P = 0 to 21). Measured by the unit bench on an idle
+  port, from the request's handshake: the response after 11 cycles (grant, header read and
+  decode, check, the two count words), the last of 8 SHA-256 state words leaves after 19, with
+  two partial words after 21; with the state skipped, two partial words after 13; an empty slot
+  answers after 6 (``ST_CTX_INVALID`` from the valid flag, nothing read).
 
 Commit (``CTX_OP_COMMIT``)
   At the end of a successful ``OP_INIT`` or ``OP_UPDATE``, and of an ``OP_FINAL`` or ``OP_SQUEEZE``
@@ -224,10 +261,15 @@ Commit (``CTX_OP_COMMIT``)
   state words (read from the idle core's state read port, one per cycle), the count words, the
   partial-block words (from the save buffer) and the header last, then sets the valid flag. A part
   that absorbed no whole block does not write the state words (``state_wr`` = 0): the slot's are
-  still right, or, for an ``OP_INIT``, the header says ``at_iv``. For a keyed ``OP_INIT`` the
+  still right, or, for an ``OP_INIT``, the header says ``at_iv``. An ``OP_INIT`` commit writes
+  all 49 session words, zero where the part has no data (state words at the IV, partial words
+  past ``part_bytes``), so that every word of a valid slot is a codeword written since reset
+  whatever the zero fill has reached (see "Reset"); it takes 51 cycles from the request to the
+  response. For a keyed ``OP_INIT`` the
   header takes the key store's load count of ``key_slot`` read at the commit; it equals the count
   of the key the part used, because a load or zeroization of a key slot waits for, or ends, the
-  slot's users. Words written: 3 + S + P; cycles: that plus 1 (grant). The core takes no pass
+  slot's users. Words written: 3 + S + P; the response 2 cycles after the last of them is
+  issued (grant, header write). The core takes no pass
   command until the commit's last state read (the framing unit holds the next job's core command).
   A commit that has started is not stopped by an abort: the part has taken effect, and its status
   is the part's own (the abort ends the jobs behind it).
@@ -236,9 +278,11 @@ Clear (``CTX_OP_CLEAR``)
   For ``OP_CLEAR``, at the end of an ``OP_FINAL`` or ``OP_SQUEEZE`` without ``FLAG_KEEP_CTX``, and
   after ``ST_ECC_CTX``, ``ST_KEY_CHANGED`` or ``ST_KEY_ZEROIZED`` of an ``OP_UPDATE``, ``OP_FINAL``
   or ``OP_SQUEEZE``. The valid flag is cleared in the grant cycle; then the 49 words the session
-  may use are written with the codeword of zero, one per cycle. The part's status is sent after the
-  flag is cleared; the zero writes keep the port (a later transfer of any slot waits for them), so
-  that the slot's old words are overwritten before anything else reads the array.
+  may use are written with the codeword of zero, one per cycle. The response comes 2 cycles after
+  the request (the flag is cleared in the grant cycle); the zero writes keep the port (a later
+  transfer of any slot waits for them), so that the slot's old words are overwritten before
+  anything else reads the array. From the response on the engine no longer holds the slot: a
+  transfer of the slot from another engine waits for the port and then finds it empty.
 
 Prefix read (``CTX_OP_PREFIX``)
   For ``OP_CHAIN`` or ``OP_TREE`` with ``SEQ_PRE_CTX``. Header and count words, checked as for
@@ -281,6 +325,28 @@ Slot table (dispatcher, aclk, one entry per slot in flops: 64 x 7 bits at Datace
   * ``held`` is decremented when the engine status of a holding job arrives in the retire
     path (the engine sends a part's status only after its commit or clear has finished).
 
+``hce_disp_slots`` (rtl/disp) holds the slot table, the park registers' slots, per core the
+lane-0 jobs in flight in order (``MaxJobs`` deep: the retire of a core's oldest job names the
+slot to decrement, and the youngest one says whether a part may follow its holder) and the
+resident slots with the two counters of "Context affinity". It decides ``NumCand`` pick
+candidates at once (``ctx_slot_act_e``: run on a core, ``ST_CTX_BUSY``, park, stall), each from
+its slot's entry, its queue's park register and four compares with the resident slots; a
+dispatch, a park and a retire per core update it on the next edge (a retire and a dispatch of
+the same cycle act in that order). It is not yet connected to the dispatcher's window
+(``hce_disp_win``), which would keep the parked job itself and issue ``ST_CTX_BUSY`` through
+its direct completions.
+
+As built, the dispatcher sends every part of a multi-part session to core 0 (``hce_disp_win``:
+a part waits for room on core 0, in its queue's order), so that one engine runs every part in
+pick order: no two jobs ever hold a slot and the parts of one queue take effect in order, but
+the parts of all sessions share one core, there is no ``ST_CTX_BUSY`` (parts of one session
+from two queues take effect in pick order, each once) and no affinity choice (core 0 is always
+the resident core; the engine's skip of the state words works as specified). The descriptor
+check (``hce_desc_check``) runs the checks M1 and M2. ``hce_top``'s parameter ``Sessions``
+(default 0) turns the parts on: with 0 the dispatcher ends them with ``ST_BAD_OPCODE``, as
+before, because the block's queue model (``dv/model/hce_queue_model.py``) and the top-level
+tests that expect that status do not know sessions yet.
+
 Park register (per queue, one job)
   A parked job holds only the later jobs of its queue that use the same slot or are fenced;
   other jobs of its queue pass it, and other queues never see it. One comparison per queue
@@ -320,27 +386,54 @@ Changes in the framing, core and squeeze units
 ----------------------------------------------
 
 Framing unit (:doc:`pad`)
-  * A new byte source, ``CTX``, replays the partial block from ``ctx_pad_part_*`` before the
-    part's message segment (``CTX``, then ``MSG``): the packer places the new bytes right
-    after the old ones at any alignment, as it does between segments now.
-  * The length counter starts from the restored byte count minus ``part_bytes`` (the replayed
-    bytes are counted again as they pass) and is 128 bits wide in the stored form; the pass's
-    word count (``WCNT_W``) stays per pass.
-  * An ``OP_INIT`` or ``OP_UPDATE`` pass has no ``PAD`` segment: the framing unit knows at the
-    part's start how many bytes the pass has (``part_bytes`` + ``msg_len`` for an update; the
-    prefix blocks + ``msg_len`` for an init), sends the whole blocks to the core with
-    ``blk_last`` on each and ``msg_last`` on the last whole block, and sends the bytes after it
-    (fewer than a block) to the save buffer instead of the core. A part with no whole block
-    sends no core command at all; its commit writes the header, count and partial words only.
+  The session control is a module of its own, ``hce_pad_sess``, between the engine's job port
+  and ``hce_pad``, with small hooks in ``hce_pad_seq`` (the pass control ``sess_cfg_t`` taken
+  with the header), ``hce_pad_dec`` (the parts' checks and message length), ``hce_pad_frame``
+  and ``hce_pad_lane`` (below). As built, it takes one part at a time: a part waits until the
+  engine is idle (the jobs ahead of it and their statuses have left), and the next header
+  waits until the part's status has left. This gives up the overlap of a part with the jobs
+  around it on its engine, and is what the cycle figures below measure.
+
+  * The partial block is replayed on lane 0's stream ahead of the message (the session
+    control multiplexes ``ctx_pad_part_*`` and the bridge's stream; the part's message length
+    is ``part_bytes`` + ``msg_len``), rather than from a byte source of its own inside the
+    lane: the packer places the new bytes right after the old ones at any alignment, as it
+    does within a stream. The bridge's beats are shown to the framing unit only once the
+    header they belong to has been handed over (headers handed against last beats passed),
+    so that a beat of a waiting part is never offered and then withdrawn.
+  * The framer's SHA-2 word count (``BASE_W`` = 122 bits, all that reaches the 128-bit length
+    field) is loaded at the pass start with the restored byte count minus ``part_bytes``,
+    over 8, and counts the pass's words (replayed ones included) on top.
+  * An ``OP_INIT`` or ``OP_UPDATE`` pass has no padding (``frame_cfg_t.nopad``): the framer
+    counts the pass's bytes down from ``part_bytes`` + ``msg_len`` and decides at each block
+    start, from that count alone (no division by the block size): fewer than a block left, the
+    rest of the pass goes to the tail port (``tail_*``, to the save buffer); fewer than two,
+    this block is the last one sent to the core and carries ``msg_last``. The pad marker that
+    ends the message ends the pass. A part with no whole block (``sess_cfg_t.nocore``) has no
+    core command and no squeeze command; its commit writes the header, count and partial
+    words only, and the session control sends the part's status itself. The framing unit's
+    port checker (``hce_pad_chk``) expects no squeeze command for such a part.
   * The part's squeeze command captures the state and produces no bytes for ``OP_INIT`` and
     ``OP_UPDATE``; the engine status of every multi-part job is held until its commit or
     clear has been answered, so that the dispatcher frees the slot only after the slot is
     written.
-  * ``OP_FINAL`` segments: ``CTX``, ``MSG``, then those of the one-shot job after its message
-    (``RENC`` and ``PAD`` for KMAC; ``PAD``; the HMAC outer pass with the key fetched again).
-    ``OP_INIT`` segments: those of the one-shot job up to and including ``MSG``.
+  * ``OP_FINAL`` segments: the replayed partial block and ``MSG``, then those of the one-shot
+    job after its message (``RENC`` and ``PAD`` for KMAC; ``PAD``; the HMAC outer pass with
+    the key fetched again). ``OP_INIT`` segments: those of the one-shot job up to and
+    including ``MSG``. As built: the unkeyed modes without customization (SHA-2, SHA-3,
+    SHAKE); KMAC, KMACXOF, cSHAKE and HMAC sessions are refused (``ST_BAD_MODE``).
   * Checks C1 to C4 come back in the restore response; the framing unit ends a failed part as
-    it ends a job whose header check failed (empty pass, output suppressed, stream consumed).
+    it ends a job whose header check failed (empty pass from the IV, output suppressed, stream
+    consumed): the session control hands the header over with the status in
+    ``sess_cfg_t.err``. An uncorrectable state or partial word found after the response
+    (``ctx_eng_ecc_err``) ends lane 0 with ``ST_ECC_CTX`` through the lane's error path
+    (``sess_ecc``). A clear runs as an ``OP_NOP`` of the framing unit after the clear's
+    response, so that its stream is consumed and its status comes the usual way.
+  * ``FLAG_KEEP_CTX`` and ``OP_SQUEEZE`` are not built: the engine ends them with
+    ``ST_BAD_OPCODE`` (the squeeze unit's start and end offsets below are not built either).
+  * Without a context store (``hce_engine`` parameter ``Sessions`` = 0, the engine bench)
+    the session control passes every part to the framing unit, which ends it with
+    ``ST_BAD_OPCODE`` as before.
 
 Unified core (:doc:`core`)
   * ``CINIT_RESTORE`` and ``CINIT_KEEP`` are used as specified; an update pass ends in
@@ -402,9 +495,13 @@ Reset
 
 ``rst_ni`` clears the valid flags (every slot EMPTY at once), the engines' resident
 registers, the save buffers and the port arbiter. The zero fill then writes the codeword of
-zero to every word of the array, one per cycle at the lowest priority but the scrub port
+zero to every word of the array, one per free cycle at the lowest priority but the scrub port
 (4,096 cycles at Datacenter-RoT on an idle port, 10.2 us; 256 at Secure-boot); requests are
-served meanwhile, because a session's restore reads only words its own commits wrote. The
+served meanwhile. The fill skips the 49 session words of a slot whose valid flag is set: a
+commit wrote them after the reset, and writing zeros over them would destroy that session
+(the first text of this section missed this). It still writes words 49 to 63 of such a slot,
+and an ``OP_INIT`` commit writes all 49 session words (see "Commit"), so the scrubber, which
+starts after the fill, only ever reads codewords. The
 dispatcher's slot table and resident registers are reset with ``arst_ni``; a reset of one
 domain alone leaves the other's tables describing jobs that the reset ended, so the block is
 reset in both domains together (:doc:`integration`).
@@ -444,6 +541,83 @@ worth 8 eclk of core time per SHA-256 part (25 per Keccak part), which shows in 
 throughput of many sessions, not in this latency. A part's latency is 133 aclk cycles above
 its compressions; a FINAL adds the padding block, the output and its write response.
 
+Changes made with the RTL
+-------------------------
+
+The first text of this document was corrected where the RTL showed it wrong or incomplete:
+
+* ``ctx_op_e`` is 3 bits wide and has ``CTX_OP_RELEASE``: a part whose restore was answered
+  ``ST_OK`` but whose pass failed (read error, poison, parity, abort) must end without
+  writing the slot, and no other request does that.
+* A restore that fails C1, C3 or an uncorrectable count or later word empties the slot itself
+  (valid flag at once, zero writes before the port is released); a failed restore opens no
+  part, so the engine sends nothing after it. Every request is answered, a clear and a
+  release included.
+* The zero fill after reset skips the session words of valid slots (it would otherwise
+  overwrite sessions committed before it reached them), and an ``OP_INIT`` commit writes all
+  49 session words, so that the scrubber never reads a word no one wrote.
+* A commit that writes no state words (the part absorbed no block) leaves the engine's
+  resident slot as it was: setting it would let the next part skip the state words while the
+  core holds another session's state (found by the session bench: a one-byte UPDATE between
+  parts of two sessions on one engine).
+* From the response of a clear (and the zero writes after C1, C3, C4) the engine no longer
+  holds the slot; the zero writes still keep the port.
+* The squeeze unit's end offset reaches the store in the commit's header, not on a port of
+  its own; a prefix read's chaining words leave on the restore word port.
+* A slot at or past ``NumCtx`` is refused (``ST_CTX_INVALID``, no RAM operation).
+* The partial block is replayed on the lane's stream rather than from a byte source inside
+  the lane; the framer decides the tail at each block start from a byte count, and a part
+  with no whole block has no squeeze command (the framing unit's port checker was extended
+  for it).
+
+Built and run
+-------------
+
+Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``), ``rtl/pad/hce_pad_sess.sv`` and the hooks in
+the framing unit, ``rtl/disp/hce_disp_slots.sv``, the descriptor checks M1 and M2 and the core-0
+rule in the dispatcher, one ``hce_ctx`` in eclk at the top level attached to every engine, the
+checker ``dv/assert/hce_ctx_chk.sv`` and its bind file (listed in ``dv/assert/all.f``).
+
+Run (each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2 -p no:cacheprovider``):
+
+* ``dv/ctx`` (18 tests: 3 seeds of each of the 6 below), all passing:
+
+  - ``test_ctx`` (Datacenter-RoT 4 engines and 64 slots, Secure-boot 1 engine and 4 slots):
+    ``hce_ctx`` with stand-in core state files and key counts, against a slot model written
+    from this document: directed transfers and the affinity skip; 60 rounds of random parts
+    on every engine with random backpressure (INIT commits, UPDATE, FINAL, SQUEEZE and prefix
+    restores ending in a commit, clear or release, clears, key reloads), every response,
+    state word and partial word compared; ``ST_KEY_CHANGED`` after a key reload (the slot
+    empties); double-bit errors in the header, a count word, a state word and a partial word
+    (the status or the ``ecc_err`` pulse and poison, the slot empty afterwards, another
+    engine's slot unaffected, the RAS reports with the word addresses); a single-bit error
+    corrected on a restore and found, reported and written back by the scrubber; reset with
+    sessions open; a slot past the count refused. The checker is bound throughout; its first
+    runs failed where it and the RTL disagreed on when an engine holds the port (the grant
+    cycle is the holder's) and the slot (not during a clear's trailing zero writes); both
+    rules are now stated above and checked.
+  - ``test_disp_slots`` (both sizes): ``hce_disp_slots``, 6,000 cycles of five random
+    candidates decided by the design and by the reference model's ``HceSlotTable`` with
+    random dispatches, parks and retires, and the two counters.
+  - ``test_sess`` (4 and 64 slots): ``hce_engine`` with an ``hce_ctx`` (``dv/ctx/
+    hce_sess_tb.sv``), every engine and core checker bound: 12 sessions of SHA-224/256/
+    384/512, SHA3-256/512 and SHAKE128/256 interleaved over the slots with one-shot jobs,
+    chunks of 0, 1, block edges and 2 to 5 KiB, every FINAL against hashlib; bad parts
+    (``ST_CTX_INVALID`` on an empty slot, another mode, after a FINAL and after a clear, the
+    stream consumed, the session hit going on).
+
+* ``dv/model/test_ctx_model.py``: 85 passed (the package's slot format is unchanged).
+* ``dv/engine -k "fixed_modes or sha2_boundaries"``: 6 passed after the framing unit's
+  hooks; the rest of the engine bench was not run on this version.
+* ``make lint``'s steps (Verilator ``-Wall``, slang, Verible) and ``make elab``'s Yosys check
+  on both configurations, run by hand with the flattened file list (the shared virtual
+  environment that the Makefile calls was not present; the tests ran in a private one).
+* ``bash syn/ctx/run.sh``: ``hce_ctx`` at Datacenter-RoT alone, ASAP7 slow corner, eclk
+  400 MHz with 20 % port delays: setup met with a worst slack of 1,090 ps (a path from the
+  scrub port's address through the port arbiter into the RAM's write data; the
+  register-to-register paths have more), no hold violation; 60,170 cells, 21,782 um2 of which
+  13,400 um2 are the four ``fakeram7_2048x39`` macros.
+
 Verification
 ------------
 
@@ -460,14 +634,29 @@ empties, other slots finish), errors in words a restore does not read, single-bi
 correction, the key load count (reload and zeroization between parts, zeroization during a
 part), clear, reset, the prefix read of chain jobs, the dispatcher's slot table rules and two
 queues submitting parts of one session, and the slot format against ``hce_pkg`` and this
-document. The model's SHA-2 compression is checked against hashlib. Not run: anything on RTL
-(the unit is not built); KMAC keys under 4 bytes (no independent implementation takes them);
-byte counts past 2^32 (the padding's length field modulo 2^64 is not checked against any
-library). No top-level test of sessions exists yet (the unit is not built).
+document. The model's SHA-2 compression is checked against hashlib. Not run on the model:
+KMAC keys under 4 bytes (no independent implementation takes them); byte counts past 2^32
+(the padding's length field modulo 2^64 is not checked against any library). The RTL's runs
+are in "Built and run" above; the specification's acceptance tests of sessions at the top
+level (64 interleaved sessions on all queues, two queues on one session, the double-bit error
+before a queued restore, every bad-input status, reset with sessions open) are not written
+yet, and the top-level queue model does not model sessions.
 
 Not built yet
 -------------
 
-* The whole unit, the slot table and park registers of the dispatcher, the framing unit's
-  ``CTX`` source, tail diversion and 128-bit length counter, the squeeze unit's start and end
-  offsets, the key store's load count, and the two affinity counters (no CSR yet).
+* Sessions are off at the top level by default (``hce_top`` ``Sessions`` = 0) until the
+  queue model and the top-level tests know them.
+* The dispatcher's slot table (``hce_disp_slots``) is built and tested alone but not
+  connected: every part goes to core 0, there is no ``ST_CTX_BUSY``, no park register and no
+  affinity choice; the two affinity counters have no CSR.
+* ``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` on ``OP_FINAL`` (the squeeze unit's start and end offsets),
+  keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either) and
+  cSHAKE sessions: ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``.
+* Prefix reads (``SEQ_PRE_CTX``): built in the store and tested there, no sequencer attached.
+* The scrub port, the error reports and the injection levels are not attached to a RAS unit
+  at the top level (idle inputs there); the completion's ``detail`` field does not carry the
+  word address of ``ST_ECC_CTX``.
+* An abort of a part: handled as specified only as far as the session bench's bad parts go;
+  no test aborts a part while its restore or commit runs.
+* One part at a time per engine (see "Framing unit" above).

@@ -53,6 +53,9 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("pair_perf", ("datacenter_rot",)),
           ("basic", ("datacenter_rot", "secure_boot")),
           ("ctx_smoke", ("datacenter_rot", "secure_boot"))]
+# Groups built with other top-level parameters, in a build of their own: group -> (build name
+# suffix, parameters). The session smoke test needs the sessions that hce_top leaves off.
+GROUP_PARAMS = {"ctx_smoke": ("_sessions", {"Sessions": 1})}
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
 XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "
          "handshake checker (a_valid_held) fires in the eclk domain, valid dropped before ready"
@@ -68,16 +71,19 @@ def _sources():
 
 
 def hce_build(item):
-    return f"top_{item.callspec.params['config']}"
+    suffix = GROUP_PARAMS.get(item.callspec.params["group"], ("", {}))[0]
+    return f"top_{item.callspec.params['config']}{suffix}"
 
 
 @pytest.mark.parametrize("group,config", CASES)
 def test_top(group, config, seed, record_property):
     sel = CONFIGS[config]
-    name = f"top_{config}"
+    suffix, params = GROUP_PARAMS.get(group, ("", {}))
+    name = f"top_{config}{suffix}"
     report = hce_sim.run_dir(name, f"grp_{group}", seed) / f"report_grp_{group}.txt"
     try:
-        hce_sim.run(name, "hce_top", _sources(), f"grp_{group}", parameters={"Config": sel},
+        hce_sim.run(name, "hce_top", _sources(), f"grp_{group}",
+                    parameters={"Config": sel, **params},
                     seed=seed, build_args=COVER_BUILD_ARGS, public=PUBLIC,
                     plusargs=cover_plusargs(f"grp_{group}"), extra_env={"HCE_CONFIG": str(sel)})
     finally:

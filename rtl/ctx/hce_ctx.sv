@@ -5,7 +5,7 @@
 // a round-robin arbiter that grants the port for whole transfers, the zero fill after reset
 // (at a lower priority) and the scrub port of the RAS unit (lowest). Every corrected or
 // uncorrectable read is reported to the RAS unit. Slots are never readable outside eclk.
-// Latency: a transfer is granted in the cycle after its engine asks on an idle port; the
+// Latency: a transfer is granted in the cycle its engine asks, on an idle port; the
 // arbiter bounds a transfer's wait to NumEng - 1 others; see hce_ctx_eng per transfer. Zero
 // fill: NumCtx x 64 free cycles after reset. Scrub: 3 cycles, 4 with a write-back.
 // Handshakes: per engine as hce_ctx_eng; scrub valid/ready; error reports are pulses.

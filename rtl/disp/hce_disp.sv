@@ -21,6 +21,7 @@ module hce_disp #(
     parameter int unsigned NumCores       = 4,    // engines, 1..4
     parameter int unsigned NumKeys        = 16,   // key slots, for the descriptor check
     parameter int unsigned NumCtx         = 64,   // context slots, for the check M1
+    parameter bit          Sessions       = 0,    // multi-part parts run, else ST_BAD_OPCODE
     parameter int unsigned MaxJobs        = 2,    // jobs in flight per core lane
     parameter int unsigned PairWaitCycles = 64,   // PAIR_WAIT_CYCLES (doc/disp.rst)
     parameter bit          LaneJobs       = 1'b0  // the engine runs a lone paired header
@@ -138,8 +139,9 @@ module hce_disp #(
   disp_job_t              in_ent;
 
   hce_desc_check #(
-      .NumKeys(NumKeys),
-      .NumCtx (NumCtx)
+      .NumKeys (NumKeys),
+      .NumCtx  (NumCtx),
+      .Sessions(Sessions)
   ) u_check (
       .job_i       (in_job),
       .status_o    (chk_status),

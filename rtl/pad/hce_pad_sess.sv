@@ -11,15 +11,17 @@
 // dispatcher frees the slot after the slot is written. A failed restore, a clear and the parts
 // not built here (OP_SQUEEZE, OP_FINAL with FLAG_KEEP_CTX) run as failed or empty jobs of the
 // framing unit, whose status passes unchanged.
-// Latency: a part starts its pass 5 cycles after the restore response; its status leaves 3
-// cycles after the commit response.
+// Latency: a part waits until the engine is idle; its header is offered to the framing unit
+// in the cycle after the restore response, its status in the cycle after the commit's.
 // Handshakes: valid/ready on every stream; abort_i and ctx_ecc_i are pulses.
 
 `default_nettype none
 
 module hce_pad_sess
   import hce_pad_pkg::*;
-(
+#(
+    parameter bit Enable = 1'b1  // 0: no context store attached, parts go to the framing unit
+) (
     input  wire logic              clk_i,             // eclk
     input  wire logic              rst_ni,            // eclk reset, active low
     // Job headers from the engine bridge
@@ -98,8 +100,9 @@ module hce_pad_sess
   status_e end_st;  // the part's status after its pass
   ctx_op_e end_op;  // commit, clear or release
 
-  assign job_part = (job_i.opcode == OP_INIT) || (job_i.opcode == OP_UPDATE) ||
-      (job_i.opcode == OP_FINAL) || (job_i.opcode == OP_SQUEEZE) || (job_i.opcode == OP_CLEAR);
+  // Without a context store (Enable = 0) the framing unit ends every part with ST_BAD_OPCODE.
+  assign job_part = Enable && ((job_i.opcode == OP_INIT) || (job_i.opcode == OP_UPDATE) ||
+      (job_i.opcode == OP_FINAL) || (job_i.opcode == OP_SQUEEZE) || (job_i.opcode == OP_CLEAR));
 
   // ---------------------------------------------------------------------------------------------
   // Job port: other jobs straight through while no part is in the engine
@@ -439,7 +442,7 @@ module hce_pad_sess
   logic       strm_own;
 
   assign replay   = (replay_q != '0);
-  assign strm_own = (hand_cnt_q != last_cnt_q);
+  assign strm_own = !Enable || (hand_cnt_q != last_cnt_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : strm_reg
     if (!rst_ni) begin
