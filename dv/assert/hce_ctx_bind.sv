@@ -1,32 +1,37 @@
 // Binds the context store checker to every hce_ctx and the valid/ready checker to each
 // engine's request, response, restore-word and partial-word streams.
 //
-// Function: hce_ctx_chk on the port arbitration, RAM operations, valid flags and held slots
-// of hce_ctx (bound by name); hce_hs_chk on four streams of every hce_ctx_eng. Latency and
-// handshakes: none.
+// Function: hce_ctx_chk on the port arbitration, RAM operations, valid flags, held slots and
+// restore word order of hce_ctx (bound by name); hce_hs_chk on four streams of every
+// hce_ctx_eng. Latency and handshakes: none.
 
 bind hce_ctx hce_ctx_chk #(
     .NumEng(NumEng),
     .NumCtx(NumCtx)
 ) u_hce_ctx_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .hold_valid_i(eng_hold_valid),
-    .hold_slot_i (eng_hold_slot),
-    .port_req_i  (eng_port_req),
-    .port_gnt_i  (eng_port_gnt),
-    .port_done_i (eng_port_done),
-    .port_free_i (port_free),
-    .busy_i      (busy_q),
-    .owner_i     (owner_q),
-    .eng_rd_i    (eng_port_rd),
-    .eng_wr_i    (eng_port_wr),
-    .zf_wr_i     (zf_wr),
-    .scr_rd_i    (scr_rd),
-    .scr_wb_i    (scr_wb),
-    .flag_set_i  (eng_flag_set),
-    .flag_clr_i  (eng_flag_clr),
-    .flags_i     (flags_q)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .hold_valid_i (eng_hold_valid),
+    .hold_slot_i  (eng_hold_slot),
+    .port_req_i   (eng_port_req),
+    .port_gnt_i   (eng_port_gnt),
+    .port_done_i  (eng_port_done),
+    .port_free_i  (port_free),
+    .busy_i       (busy_q),
+    .owner_i      (owner_q),
+    .eng_rd_i     (eng_port_rd),
+    .eng_wr_i     (eng_port_wr),
+    .zf_wr_i      (zf_wr),
+    .scr_rd_i     (scr_rd),
+    .scr_wb_i     (scr_wb),
+    .flag_set_i   (eng_flag_set),
+    .flag_clr_i   (eng_flag_clr),
+    .flags_i      (flags_q),
+    .state_valid_i(ctx_core_valid_o),
+    .state_ready_i(ctx_core_ready_i),
+    .state_word_i (ctx_core_word_o),
+    .part_valid_i (ctx_pad_part_valid_o),
+    .part_ready_i (ctx_pad_part_ready_i)
 );
 
 bind hce_ctx_eng hce_hs_chk #(

@@ -3,7 +3,9 @@
 // Function: no slot held by two engines (a transfer or an open part, one comparison per pair
 // of engines), at most one RAM operation per cycle, the port granted only while it is free
 // and to one engine, RAM operations, flag updates and the done pulse only from the port
-// holder (from its grant cycle on), the valid flags known. Input-only.
+// holder (from its grant cycle on), the valid flags known; per engine, the restore words of
+// a transfer numbered 0, 1, ... with last on word 7 (SHA-2) or 24 (Keccak) and no partial
+// word while state words are still owed. Input-only.
 // Latency and handshakes: none.
 // No property is checked at time 0, where a simulator may see a clock edge on the random
 // initial values before the reset and the inputs are driven.
@@ -15,28 +17,34 @@ module hce_ctx_chk #(
     parameter int unsigned NumCtx = 64,  // slots
     localparam int unsigned EngW = hce_pkg::clog2_min1(NumEng)
 ) (
-    input wire logic                                  clk_i,         // eclk
-    input wire logic                                  rst_ni,        // reset, active low
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // reset, active low
     // Slots held by each engine
-    input wire logic [NumEng-1:0]                     hold_valid_i,
+    input wire logic [NumEng-1:0] hold_valid_i,
     input wire logic [NumEng-1:0][hce_pkg::CTX_W-1:0] hold_slot_i,
     // Port arbitration
-    input wire logic [NumEng-1:0]                     port_req_i,
-    input wire logic [NumEng-1:0]                     port_gnt_i,
-    input wire logic [NumEng-1:0]                     port_done_i,
-    input wire logic                                  port_free_i,   // no holder, no scrub
-    input wire logic                                  busy_i,
-    input wire logic [  EngW-1:0]                     owner_i,
+    input wire logic [NumEng-1:0] port_req_i,
+    input wire logic [NumEng-1:0] port_gnt_i,
+    input wire logic [NumEng-1:0] port_done_i,
+    input wire logic port_free_i,  // no holder, no scrub
+    input wire logic busy_i,
+    input wire logic [EngW-1:0] owner_i,
     // RAM operations of every source
-    input wire logic [NumEng-1:0]                     eng_rd_i,
-    input wire logic [NumEng-1:0]                     eng_wr_i,
-    input wire logic                                  zf_wr_i,
-    input wire logic                                  scr_rd_i,
-    input wire logic                                  scr_wb_i,
+    input wire logic [NumEng-1:0] eng_rd_i,
+    input wire logic [NumEng-1:0] eng_wr_i,
+    input wire logic zf_wr_i,
+    input wire logic scr_rd_i,
+    input wire logic scr_wb_i,
     // Valid flag updates
-    input wire logic [NumEng-1:0]                     flag_set_i,
-    input wire logic [NumEng-1:0]                     flag_clr_i,
-    input wire logic [NumCtx-1:0]                     flags_i
+    input wire logic [NumEng-1:0] flag_set_i,
+    input wire logic [NumEng-1:0] flag_clr_i,
+    input wire logic [NumCtx-1:0] flags_i,
+    // Restore words and partial-block words to each engine
+    input wire logic [NumEng-1:0] state_valid_i,
+    input wire logic [NumEng-1:0] state_ready_i,
+    input wire hce_core_pkg::core_state_word_t [NumEng-1:0] state_word_i,
+    input wire logic [NumEng-1:0] part_valid_i,
+    input wire logic [NumEng-1:0] part_ready_i
 );
 
   a_one_ram_op :
@@ -69,6 +77,37 @@ module hce_ctx_chk #(
     assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
         port_req_i[e] && !port_gnt_i[e] |=> port_req_i[e])
     else $error("engine %0d dropped its port request before the grant", e);
+
+    // Restore word count: the next index expected, 0 between transfers.
+    logic [hce_pkg::LANE_IDX_W-1:0] exp_idx_q;
+    logic                           st_fire;
+
+    assign st_fire = state_valid_i[e] && state_ready_i[e];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : exp_idx_reg
+      if (!rst_ni) begin
+        exp_idx_q <= '0;
+      end else if (st_fire) begin
+        exp_idx_q <= state_word_i[e].last ? '0 : (state_word_i[e].idx + 1'b1);
+      end
+    end
+
+    a_state_idx :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+        st_fire |-> (state_word_i[e].idx == exp_idx_q))
+    else $error("engine %0d: restore word %0d, expected %0d", e, state_word_i[e].idx, exp_idx_q);
+
+    a_state_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+        st_fire && state_word_i[e].last |->
+        (32'(state_word_i[e].idx) == hce_pkg::CTX_SHA2_STATE_WORDS - 1) ||
+        (32'(state_word_i[e].idx) == hce_pkg::CTX_KECCAK_STATE_WORDS - 1))
+    else $error("engine %0d: last restore word at index %0d", e, state_word_i[e].idx);
+
+    a_part_after_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+        part_valid_i[e] && part_ready_i[e] |-> (exp_idx_q == '0))
+    else $error("engine %0d: partial-block word before the last restore word", e);
 
     for (genvar f = e + 1; f < NumEng; f++) begin : gen_pair
       a_slot_once :
