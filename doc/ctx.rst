@@ -535,6 +535,13 @@ write to wait for)
 Total                                                                    1,435.25     1,435.25
 =====================================================================  ===========  ===========
 
+Measured (``dv/top/tc_ctx_smoke.py``, group ``ctx_smoke``, Datacenter-RoT, ``Sessions`` = 1,
+seed 1): 1,440 aclk cycles with affinity and 1,440 without, against the budget's 1,435.25
+(above it by 5 cycles, 0.3 %). The read model serves the four bursts of the 1 KiB read one
+after the other, so the later bursts come later than the specification's 20-cycle memory would
+bring them, and the figure is an upper bound. Equal figures with and without affinity are
+what the budget predicts: on an idle engine the restore overlaps the read of the message.
+
 The restore starts when the part's header reaches the engine, about 25 aclk cycles before the
 first message word does, so on an idle engine both cases give the same figure: affinity is
 worth 8 eclk of core time per SHA-256 part (25 per Keccak part), which shows in the
@@ -610,7 +617,8 @@ Run (each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2 -p no:cache
 * ``dv/engine -k "fixed_modes or sha2_boundaries"``: 6 passed after the framing unit's
   hooks; the rest of the engine bench was not run on this version.
 * ``make lint``'s steps (Verilator ``-Wall``, slang, Verible) and ``make elab``'s Yosys check
-  on both configurations, run by hand with the flattened file list (the shared virtual
+  on both configurations (``make elab``'s check also with ``Sessions`` = 1), run by hand
+  with the flattened file list (the shared virtual
   environment that the Makefile calls was not present; the tests ran in a private one).
 * ``bash syn/ctx/run.sh``: ``hce_ctx`` at Datacenter-RoT alone, ASAP7 slow corner, eclk
   400 MHz with 20 % port delays: setup met with a worst slack of 1,090 ps (a path from the
