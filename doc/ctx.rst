@@ -613,18 +613,31 @@ Run (each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2 -p no:cache
     (``ST_CTX_INVALID`` on an empty slot, another mode, after a FINAL and after a clear, the
     stream consumed, the session hit going on).
 
+* ``dv/top -k ctx_smoke`` (``hce_top`` built with ``Sessions`` = 1, seed 1): the session of
+  each of SHA-256, SHA-512, SHA3-256 and SHAKE128 (INIT, UPDATEs of 0, 1, block - 4, two
+  blocks and 3,000 bytes, FINAL) writes the hashlib digest; INIT, UPDATE and CLEAR records
+  have ``out_bytes`` 0; UPDATE after a FINAL and after a CLEAR gets ``ST_CTX_INVALID``; every
+  record against the test's expectations and the environment's checks, every bound checker
+  on; and the PERF line (see "Cycle budget").
+* ``dv/top -k "basic_datacenter_rot or perf_datacenter_rot or pair_perf_datacenter_rot"``
+  (default ``hce_top``): passed; ``sha256_64b_latency`` 317 aclk cycles, as before.
 * ``dv/model/test_ctx_model.py``: 85 passed (the package's slot format is unchanged).
-* ``dv/engine -k "fixed_modes or sha2_boundaries"``: 6 passed after the framing unit's
-  hooks; the rest of the engine bench was not run on this version.
+* ``dv/engine`` (seed 1) on this version: ``bad_job``, ``nop_failed``, ``keccak_boundaries``,
+  ``xof``, ``kmac``, ``kmac_implied``, ``hmac``, ``abort``, ``abort_output``,
+  ``abort_stalled``, ``poison``, ``lane_poison``, ``random``, ``b2b_random`` and ``dual``: 15
+  passed; ``fixed_modes`` and ``sha2_boundaries`` passed (3 seeds) on an earlier revision of
+  the hooks; the other engine groups (reset, long, backpressure, parity, the pairing and
+  lane-abort groups, the performance groups) were not run on this version.
 * ``make lint``'s steps (Verilator ``-Wall``, slang, Verible) and ``make elab``'s Yosys check
   on both configurations (``make elab``'s check also with ``Sessions`` = 1), run by hand
   with the flattened file list (the shared virtual
   environment that the Makefile calls was not present; the tests ran in a private one).
 * ``bash syn/ctx/run.sh``: ``hce_ctx`` at Datacenter-RoT alone, ASAP7 slow corner, eclk
-  400 MHz with 20 % port delays: setup met with a worst slack of 1,090 ps (a path from the
-  scrub port's address through the port arbiter into the RAM's write data; the
-  register-to-register paths have more), no hold violation; 60,170 cells, 21,782 um2 of which
-  13,400 um2 are the four ``fakeram7_2048x39`` macros.
+  400 MHz with 20 % port delays: setup met with a worst slack of 1,098 ps (paths from the
+  scrub port's address through the scrub take logic to ``ras_ctx_scrub_ready_o`` and into
+  the RAM's write data; every other path, register to register included, has more), no hold
+  violation; 59,844 cells, 21,735 um2 of which 13,400 um2 are the four ``fakeram7_2048x39``
+  macros. Not part of ``make synth``; run once, on this revision.
 
 Verification
 ------------
