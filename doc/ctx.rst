@@ -28,7 +28,8 @@ File                            Content
 ``hce_ctx.sv``                  top: slot valid flags, port arbiter, SECDED RAM, zero fill,
                                 scrub port, error reports
 ``hce_ctx_eng.sv``              one engine's transfer sequencer: restore, commit, clear, prefix
-                                read, release, and its save buffer (one instance per engine)
+                                read, release (one instance per engine)
+``hce_ctx_sbuf.sv``             one engine's save buffer (in ``hce_ctx_eng``)
 ``hce_ctx_chk.sv``              checker (``dv/assert/hce_ctx_bind.sv``): no slot held by two
                                 engines, one RAM operation per cycle, the port used only by
                                 its holder, requests held until granted; the bind file adds the
@@ -535,9 +536,9 @@ write to wait for)
 Total                                                                    1,435.25     1,435.25
 =====================================================================  ===========  ===========
 
-Measured (``dv/top/tc_ctx_smoke.py``, group ``ctx_smoke``, Datacenter-RoT, ``Sessions`` = 1,
-seed 1): 1,440 aclk cycles with affinity and 1,440 without, against the budget's 1,435.25
-(above it by 5 cycles, 0.3 %). The read model serves the four bursts of the 1 KiB read one
+Measured (``dv/top/tc_ctx_smoke.py``, group ``ctx_smoke``, ``Sessions`` = 1, seed 1): at
+Datacenter-RoT 1,440 aclk cycles with affinity and 1,440 without, against the budget's 1,435.25
+(above it by 5 cycles, 0.3 %); at Secure-boot (64-bit bus) 1,444 and 1,444. The read model serves the four bursts of the 1 KiB read one
 after the other, so the later bursts come later than the specification's 20-cycle memory would
 bring them, and the figure is an upper bound. Equal figures with and without affinity are
 what the budget predicts: on an idle engine the restore overlaps the read of the message.
@@ -580,12 +581,14 @@ The first text of this document was corrected where the RTL showed it wrong or i
 Built and run
 -------------
 
-Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``), ``rtl/pad/hce_pad_sess.sv`` and the hooks in
-the framing unit, ``rtl/disp/hce_disp_slots.sv``, the descriptor checks M1 and M2 and the core-0
-rule in the dispatcher, one ``hce_ctx`` in eclk at the top level attached to every engine, the
-checker ``dv/assert/hce_ctx_chk.sv`` and its bind file (listed in ``dv/assert/all.f``).
+Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``, ``hce_ctx_sbuf``),
+``rtl/pad/hce_pad_sess.sv`` and the hooks in the framing unit, ``rtl/disp/hce_disp_slots.sv``,
+the descriptor checks M1 and M2 and the core-0 rule in the dispatcher, one ``hce_ctx`` in eclk
+at the top level attached to every engine, the checker ``dv/assert/hce_ctx_chk.sv`` and its
+bind file (listed in ``dv/assert/all.f``).
 
-Run (each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2 -p no:cacheprovider``):
+Run (each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2 -p no:cacheprovider``,
+or ``-n 1``; the virtual environment was a private one, see below):
 
 * ``dv/ctx`` (18 tests: 3 seeds of each of the 6 below), all passing:
 
@@ -613,7 +616,8 @@ Run (each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2 -p no:cache
     (``ST_CTX_INVALID`` on an empty slot, another mode, after a FINAL and after a clear, the
     stream consumed, the session hit going on).
 
-* ``dv/top -k ctx_smoke`` (``hce_top`` built with ``Sessions`` = 1, seed 1): the session of
+* ``dv/top -k ctx_smoke`` (``hce_top`` built with ``Sessions`` = 1, both configurations, seed
+  1; 42 records each, 37 ``ST_OK`` and 5 ``ST_CTX_INVALID``): the session of
   each of SHA-256, SHA-512, SHA3-256 and SHAKE128 (INIT, UPDATEs of 0, 1, block - 4, two
   blocks and 3,000 bytes, FINAL) writes the hashlib digest; INIT, UPDATE and CLEAR records
   have ``out_bytes`` 0; UPDATE after a FINAL and after a CLEAR gets ``ST_CTX_INVALID``; every

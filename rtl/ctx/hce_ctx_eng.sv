@@ -1,11 +1,12 @@
-// Context store: transfer sequencer of one engine and its save buffer.
+// Context store: transfer sequencer of one engine.
 //
 // Function: turns each request of the engine's framing unit (or sequencer) into one transfer
 // on the context store's RAM port: a restore or prefix read (header, checks C1 to C3, byte
 // count, state words, partial-block words), a commit (state words from the core's state read
 // port, byte count, partial block from the save buffer, header last), a clear (valid flag,
-// then the 49 session words zeroed) or a release (no RAM cycle). Keeps the engine's resident
-// slot, which lets a restore skip the state words the core still holds.
+// then the 49 session words zeroed) or a release (no RAM cycle), with the part's tail in
+// the save buffer (hce_ctx_sbuf). Keeps the engine's resident slot, which lets a restore skip
+// the state words the core still holds.
 // Latency (idle port, eclk cycles from the request handshake, measured by the unit bench):
 // restore response 11, last of 8 SHA-256 state words 19; commit response 2 + the words written
 // (3 + S + P; all 49 for an OP_INIT); clear response 2, the port held 49 cycles more.
@@ -310,7 +311,7 @@ module hce_ctx_eng #(
   logic     [CTX_WORD_W-1:0] wr_core_word;
   logic     [CTX_WORD_W-1:0] wr_data;
   ctx_hdr_t                  wr_hdr_word;
-  logic     [CTX_WORD_W-1:0] sbuf_q       [CTX_PART_WORDS];
+  logic     [CTX_WORD_W-1:0] sbuf_rd_data;  // save buffer word wr_part_idx
 
   assign wr_state_idx = LANE_IDX_W'(word_q - WordState);
   assign wr_part_idx = CntW'(word_q - WordPart);
@@ -339,7 +340,7 @@ module hce_ctx_eng #(
     end else if (wr_need_core) begin
       wr_data = wr_core_word;
     end else if (wr_in_part && (wr_part_idx < req_npart)) begin
-      wr_data = sbuf_q[wr_part_idx];
+      wr_data = sbuf_rd_data;
     end
   end
 
@@ -803,9 +804,7 @@ module hce_ctx_eng #(
   // Save buffer: tail words of the part, zeroized at the end of every part and on abort
   // (a commit in progress keeps it until its last partial word is written)
   // ---------------------------------------------------------------------------------------------
-  logic [      CntW-1:0] sbuf_idx_q;
-  logic                  sbuf_zero;
-  logic [CTX_WORD_W-1:0] tail_masked;
+  logic sbuf_zero;
 
   assign tail_ready_o = 1'b1;
   // A commit that has been asked for takes effect whatever comes after it, so an abort does
@@ -817,44 +816,15 @@ module hce_ctx_eng #(
   assign sbuf_zero = ((state_q == E_DONE) && (req_q.op == CTX_OP_COMMIT)) || req_release ||
       (req_fire && (req_i.op == CTX_OP_CLEAR)) || (abort_now && !commit_pending);
 
-  always_comb begin : tail_mask
-    tail_masked = '0;
-    for (int unsigned b = 0; b < EBEAT_BYTES; b++) begin
-      if (EKEEP_CNT_W'(b) < tail_i.keep) begin
-        tail_masked[8*b+:8] = tail_i.data[8*b+:8];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : sbuf_idx_reg
-    if (!rst_ni) begin
-      sbuf_idx_q <= '0;
-    end else if (sbuf_zero) begin
-      sbuf_idx_q <= '0;
-    end else if (tail_valid_i && (sbuf_idx_q < CntW'(CTX_PART_WORDS))) begin
-      sbuf_idx_q <= sbuf_idx_q + 1'b1;
-    end
-  end
-
-  for (genvar i = 0; i < CTX_PART_WORDS; i++) begin : gen_sbuf
-    logic sbuf_we;
-
-    assign sbuf_we = tail_valid_i && (32'(sbuf_idx_q) == i);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin : sbuf_reg
-      if (!rst_ni) begin
-        sbuf_q[i] <= '0;
-      end else if (sbuf_zero) begin
-        sbuf_q[i] <= '0;
-      end else if (sbuf_we) begin
-        sbuf_q[i] <= tail_masked;
-      end
-    end
-  end
-
-  logic unused_eng;
-
-  assign unused_eng = ^{tail_i.last, tail_i.poison, tail_i.lane};
+  hce_ctx_sbuf u_sbuf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tail_valid_i(tail_valid_i),
+      .tail_i      (tail_i),
+      .rd_idx_i    (wr_part_idx),
+      .rd_data_o   (sbuf_rd_data),
+      .zero_i      (sbuf_zero)
+  );
 
 endmodule
 
