@@ -169,16 +169,94 @@ FLAG_NO_PAIR honoured (header paired bit, lane  HcePairNoPairTest               
 mask)
 FENCE holds only its queue while other queues   HceFenceTest                    in suite
 complete
-Chain and tree jobs against the model; 16       —                               planned
-chains of 15 steps in 2,500 eclk cycles
-64 interleaved multi-part sessions; context     —                               planned
-saved after a partial squeeze; a double-bit
-error in a context about to be restored
+Chain and tree jobs against the model, bad      grp_chain, grp_tree, grp_xmss,  in suite,
+inputs, AXI errors, abort, spill and refill,    grp_tree_ecc, grp_chain_perf,   expected
+stack ECC, RFC 8554 known answer; 16 chains of  grp_tree_perf (see "Chain, tree  failure
+15 steps in 2,500 eclk cycles                   and session tests" below)
+64 interleaved multi-part sessions; context     grp_ctx, grp_ctx_ecc,           in suite,
+saved after a partial squeeze; a double-bit     grp_ctx_keyed, grp_ctx_perf     expected
+error in a context about to be restored                                         failure
 Keys from the port and the CSRs, key reads      —                               planned
 return zero, zeroization racing a queued job
 Single- and double-bit injection in every RAM   —                               planned
 and lane parity; error log; counters
 ==============================================  ==============================  ========
+
+Chain, tree and session tests
+-----------------------------
+
+Written from the programming model ("Chain and tree jobs", "Chain and tree checks",
+"Multi-part sessions"), :doc:`seq` and :doc:`ctx`, before their RTL. Records and outputs come
+from ``dv/top/tc_ctx_model.py``: the queue model with the sequencer model and the context
+model behind it; session outputs are also checked against one long one-shot output of
+hashlib, pycryptodome, the standard library's hmac and the openssl command line
+(``tc_ctx_base``), and chain ends of the RFC 8554 case against hashlib. The pairing monitor
+records the engines' headers and SHA-256 block starts, which the pairing figures and the
+two-queue test read. Each group runs in both configurations unless marked.
+
+=======================  ======================================================================
+Group: test              What it runs and checks
+=======================  ======================================================================
+chain: random            random plain-form chain jobs, SHA-256, SHA-512, SHAKE256, random
+                         templates, widths, offsets, counter starts, chain indices, n, 1 to 255
+                         steps, prefix none or from memory, on every queue with hash jobs,
+                         latency and backpressure
+chain: bad               every chain bad-input status of checks 4, 5, 8 and S1 to S3 (40 cases,
+                         each status typed from the specification and compared with the
+                         model), no output
+chain: errors            SLVERR and DECERR on prefix, template, first value and output write
+chain: abort             CTRL.ABORT during 255-step SHA-512 and SHA-256 chains: ST_ABORTED,
+                         output buffers untouched, the next jobs correct
+tree: random             random plain-form trees of 2 to 300 leaves, every mode, split and
+                         FLAG_NO_PAIR, exact spill areas; spill traffic against the model
+tree: bad                every tree bad-input status of checks 4, 5 and S1 to S4 (22 cases),
+                         no output and no spill write
+tree: errors             DECERR on the template, SLVERR on a leaf, SLVERR and DECERR on a spill
+                         write and on a refill read, DECERR on the output write
+tree: spill              4,096 x 32 bytes SHA-256 (split), 1,024 x 64 SHA-512, 1,024 x 64
+                         SHAKE256: spill writes byte for byte, refill reads covering the model's
+tree: abort              CTRL.ABORT during a 1,024-leaf SHA-256 tree and a spilling 1,024-leaf
+                         SHA-512 tree
+tree: LMS                RFC 8554 Appendix F Test Case 2 (second-level key): LM-OTS chains of
+                         leaf 0 on the engine (two per core), against hashlib; the 32-leaf tree
+                         on the engine gives T[1]
+xmss                     random XMSS-form chain and tree jobs, every mode
+tree_ecc                 INJ_STACK single-bit (corrected, counted) and double-bit (ST_ECC_STACK,
+                         detail word, counted) on the next stack read
+chain_perf (DC only)     ``top_chain_16x15_eclk`` (limit 2,500), ``top_chain_pairing_rate``
+tree_perf (DC only)      ``top_tree_sha256_eclk_per_node`` (limit 40),
+                         ``top_tree_pairing_rate``
+ctx: random              64 interleaved unkeyed sessions, every SHA-2, SHA-3, SHAKE and cSHAKE
+                         mode, parts of 0 bytes to 5 KiB with edges at random block positions,
+                         FINAL and SQUEEZE outputs; slots reused 16 times at Secure-boot
+ctx: squeeze             FINAL with FLAG_KEEP_CTX, then SQUEEZE parts ending inside, at the end
+                         of, one past and across rate blocks, equal to one long squeeze
+ctx: two queues          two queues submitting parts of one session: ST_OK or ST_CTX_BUSY, no
+                         refused part at an engine, no overlap of two queues' parts, digest of
+                         the parts that took effect
+ctx: bad                 every M1, M2 and C2 status and the mode and length checks (35 cases);
+                         the sessions go on unchanged; OP_CLEAR
+ctx: prefix              chain and tree jobs with SEQ_PRE_CTX: valid prefixes and every
+                         ST_CTX_INVALID case; the session unchanged by the job
+ctx: reset               reset with every slot open: every part after it ST_CTX_INVALID
+ctx_ecc                  INJ_CTX on the restore of a fenced part: single-bit (corrected) and
+                         double-bit (ST_ECC_CTX, detail word, slot empty, others unaffected)
+ctx_keyed                HMAC, KMAC and KMACXOF sessions with keys from the key port;
+                         ST_KEY_CHANGED after a key reload
+ctx_perf (DC only)       ``top_ctx_update_cycles`` with and without affinity (printed)
+=======================  ======================================================================
+
+What was run (seed 1): every group above in both configurations on the present design,
+where each test fails as it must (``ST_BAD_OPCODE`` records, the key port that never answers,
+injection registers that read 0), without reaching its cycle watchdog; the groups are
+expected failures in ``dv/top/test_top.py`` until the units land. No test of these groups has
+passed on this design.
+
+Not covered here: an HMAC session as a chain prefix (ST_CTX_INVALID), a key zeroized while a
+keyed part runs (``ST_KEY_ZEROIZED``), a reset of the engine domain alone with sessions open
+(the test resets both domains, as :doc:`ctx` requires), SLH-DSA and XMSS known answers
+(FIPS 205 and RFC 8391 print no test vectors), and the pass counters of the sequencer (the
+pairing figures are taken from the core's block starts instead).
 
 Memory model of the top-level tests
 -----------------------------------
