@@ -7,9 +7,10 @@ need. It was written before their RTL; where building the RTL showed the first t
 text below is corrected and the correction is listed in "Changes made with the RTL". What is
 built, what was run and what is not built are at the end ("Built and run", "Not built yet"):
 the context store, the engine's session control for unkeyed modes and the dispatcher's slot
-table are built; the block runs sessions with ``hce_top``'s parameter ``Sessions`` = 1, and by
-default (0) ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL``, ``OP_SQUEEZE`` and ``OP_CLEAR`` still end
-with ``ST_BAD_OPCODE`` (README, "Known issues"). The software view (opcodes, fields, the checks
+table are built; sessions run in every shipped configuration (there is no parameter that
+turns them off): ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL`` and ``OP_CLEAR`` of unkeyed modes
+without customization run, the parts listed in "Not built yet" end with their status there.
+The software view (opcodes, fields, the checks
 M1 to M3 and C1 to C4, the session state per slot, the ordering rules, the statuses and reset)
 is in :doc:`programming`, "Multi-part sessions";
 this document does not repeat it. The reference model of sessions is
@@ -333,20 +334,35 @@ resident slots with the two counters of "Context affinity". It decides ``NumCand
 candidates at once (``ctx_slot_act_e``: run on a core, ``ST_CTX_BUSY``, park, stall), each from
 its slot's entry, its queue's park register and four compares with the resident slots; a
 dispatch, a park and a retire per core update it on the next edge (a retire and a dispatch of
-the same cycle act in that order). It is not yet connected to the dispatcher's window
-(``hce_disp_win``), which would keep the parked job itself and issue ``ST_CTX_BUSY`` through
-its direct completions.
+the same cycle act in that order).
 
-As built, the dispatcher sends every part of a multi-part session to core 0 (``hce_disp_win``:
-a part waits for room on core 0, in its queue's order), so that one engine runs every part in
-pick order: no two jobs ever hold a slot and the parts of one queue take effect in order, but
-the parts of all sessions share one core, there is no ``ST_CTX_BUSY`` (parts of one session
-from two queues take effect in pick order, each once) and no affinity choice (core 0 is always
-the resident core; the engine's skip of the state words works as specified). The descriptor
-check (``hce_desc_check``) runs the checks M1 and M2. ``hce_top``'s parameter ``Sessions``
-(default 0) turns the parts on: with 0 the dispatcher ends them with ``ST_BAD_OPCODE``, as
-before, because the block's queue model (``dv/model/hce_queue_model.py``) and the top-level
-tests that expect that status do not know sessions yet.
+As built, ``hce_disp_win`` instantiates ``hce_disp_slots`` and decides every part (a core job
+of ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL``, ``OP_SQUEEZE`` or ``OP_CLEAR``) from it, all pick
+candidates of the window and the incoming job at once:
+
+* RUN: the part goes to the table's core (behind its slot's holder on the holder's core, to
+  the idle resident core, or to the window's usual round-robin core choice); the window's
+  other rules (queue order, fences, room on the core) apply as to any whole-core job.
+* BUSY (the slot is held by a job in flight of another queue): the part leaves through the
+  window's direct completions with ``ST_CTX_BUSY`` and no core.
+* PARK and STALL: the part waits where it is. The park register is not used (its inputs are
+  idle): a part that would park waits in the window and holds the later jobs of its queue,
+  so the programming model's rule that other jobs of the queue pass a parked part is not
+  met (see "Not built yet").
+* A dispatch of a lane-0 or whole-core job updates the table; the retire path's release of a
+  core's lane 0 is the table's retire, with ``ST_OK`` taken from the engine status and the
+  lane's read-error status and "ends its session" taken as an engine status with output bytes
+  (an ``OP_FINAL``; an ``OP_CLEAR`` leaves the dispatcher's residency set, which only makes a
+  later ``OP_INIT`` of the slot prefer that core). The residency is a hint; the engine's own
+  resident slot decides the skip of the state words.
+* The two counters leave ``hce_disp_win`` (``ctx_multi_o``, ``ctx_resident_o``) and end in
+  ``hce_disp``; they have no CSR yet. The session performance test reads them in simulation.
+
+The descriptor
+check (``hce_desc_check``) runs the checks M1 and M2. Parts run in every configuration: no
+parameter of ``hce_top``, the dispatcher or the engine turns them off. The top-level
+environment's queue model (``dv/top/hce_sess_queue_model.py``) predicts them with the context
+model (``dv/model/hce_ctx_model.py``).
 
 Park register (per queue, one job)
   A parked job holds only the later jobs of its queue that use the same slot or are fenced;
@@ -432,9 +448,8 @@ Framing unit (:doc:`pad`)
     response, so that its stream is consumed and its status comes the usual way.
   * ``FLAG_KEEP_CTX`` and ``OP_SQUEEZE`` are not built: the engine ends them with
     ``ST_BAD_OPCODE`` (the squeeze unit's start and end offsets below are not built either).
-  * Without a context store (``hce_engine`` parameter ``Sessions`` = 0, the engine bench)
-    the session control passes every part to the framing unit, which ends it with
-    ``ST_BAD_OPCODE`` as before.
+  * The engine always has its session control; the engine bench (``dv/engine``), which has
+    no context store, sends no parts.
 
 Unified core (:doc:`core`)
   * ``CINIT_RESTORE`` and ``CINIT_KEEP`` are used as specified; an update pass ends in
@@ -670,11 +685,9 @@ yet, and the top-level queue model does not model sessions.
 Not built yet
 -------------
 
-* Sessions are off at the top level by default (``hce_top`` ``Sessions`` = 0) until the
-  queue model and the top-level tests know them.
-* The dispatcher's slot table (``hce_disp_slots``) is built and tested alone but not
-  connected: every part goes to core 0, there is no ``ST_CTX_BUSY``, no park register and no
-  affinity choice; the two affinity counters have no CSR.
+* The dispatcher's park register: the slot table is connected to the window, but a part that
+  would park waits in the window and holds its queue's later jobs. The two affinity counters
+  have no CSR.
 * ``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` on ``OP_FINAL`` (the squeeze unit's start and end offsets),
   keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either) and
   cSHAKE sessions: ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``.

@@ -68,8 +68,7 @@ module hce_sess_tb #(
   logic                                                     ctx_zero_done;
 
   hce_engine #(
-      .CoreIndex(0),
-      .Sessions (1'b1)
+      .CoreIndex(0)
   ) u_engine (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -21,6 +21,7 @@ from hce_csr_agent import HceCsrAgent
 from hce_digest_scoreboard import HceDigestScoreboard
 from hce_job_gen import HceJobGen
 from hce_key_agent import HceKeyAgent
+from hce_sess_queue_model import HceSessQueueModel
 from hce_sw_driver import HceSwDriver
 from hce_tb_axi_read import HceTbAxiRead
 from hce_tb_axi_write import HceTbAxiWrite
@@ -68,9 +69,9 @@ class HceTopEnv(uvm_env):
                                 self.cfg.wr_outstanding)
         self.csr = HceCsrAgent(dut, self.clk, dut.arst_ni)
         self.key = HceKeyAgent(dut, self.clk)
-        # OP_HASH and OP_MAC are built; the key store is not, so no slot ever holds a key.
-        self.model = qm.HceQueueModel(self.cfg, self.mem, self.mem.fault,
-                                      supported_opcodes=(qm.OP_NOP, qm.OP_HASH, qm.OP_MAC))
+        # OP_HASH, OP_MAC and the session parts are built; the key store is not, so no slot
+        # ever holds a key.
+        self.model = HceSessQueueModel(self.cfg, self.mem, self.mem.fault)
         self.cpl_sb.model = self.model
         self.digest_sb.mem = self.mem
         self.driver = HceSwDriver(self)

@@ -82,3 +82,9 @@ class HceCtxPerfTest(HceCtxTestBase):
         self.report(f"PERF top_ctx_update_cycles {with_aff:.2f} aclk_cycles limit none")
         self.report(f"PERF top_ctx_update_cycles_no_affinity {without:.2f} aclk_cycles "
                     f"limit none")
+        # The dispatcher's affinity counters (doc/ctx.rst, "Context affinity"): multi-part
+        # jobs dispatched, and those sent to the core that was their slot's resident core.
+        slots = env.dut.u_disp.u_win.u_slots
+        self.report(f"{self.get_type_name()} ({env.cfg.name}): affinity counters: "
+                    f"{int(slots.cnt_multi_o.value)} multi-part jobs dispatched, "
+                    f"{int(slots.cnt_resident_o.value)} on their resident core")

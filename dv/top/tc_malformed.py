@@ -1,6 +1,7 @@
 """Malformed descriptors end with their status code and never hang the queue.
 
-Undefined opcodes and opcodes not built in this release (ST_BAD_OPCODE), undefined modes and
+Undefined opcodes and opcodes not built in this release (ST_BAD_OPCODE), session parts on
+slots that hold no session (ST_CTX_INVALID, ST_BAD_MODE), undefined modes and
 modes not allowed with OP_HASH (ST_BAD_MODE), reserved byte 4, reserved flag bits and reserved
 bytes 44..63 of a customization mode (ST_BAD_FIELD), output lengths above the digest size of a
 fixed-output mode (ST_BAD_LENGTH), and descriptors that fail several checks (the first check in
@@ -14,8 +15,12 @@ from hce_test_base import HceBaseTest
 
 BAD_OPCODES = (0x09, 0x0A, 0x3C, 0x7F, 0x80, 0xFF)
 BAD_MODES = (0x06, 0x07, 0x14, 0x1F, 0x80, 0xFF)
-NOT_BUILT_OPCODES = (qm.OP_CHAIN, qm.OP_TREE, qm.OP_INIT, qm.OP_UPDATE, qm.OP_FINAL,
-                     qm.OP_SQUEEZE)
+NOT_BUILT_OPCODES = (qm.OP_CHAIN, qm.OP_TREE)
+# Parts of sessions on slots that hold none (no OP_INIT is ever sent here): ST_CTX_INVALID, or
+# ST_BAD_MODE for OP_SQUEEZE of a mode that is not an XOF (programming model, "Multi-part
+# sessions"); the queue model predicts each from the context model.
+BAD_PARTS = ((qm.OP_UPDATE, qm.MODE_SHA256), (qm.OP_FINAL, qm.MODE_SHA3_256),
+             (qm.OP_SQUEEZE, qm.MODE_SHAKE128), (qm.OP_SQUEEZE, qm.MODE_SHA256))
 
 
 class HceMalformedTest(HceBaseTest):
@@ -41,9 +46,12 @@ class HceMalformedTest(HceBaseTest):
         for mode in qm.SHA2_MODES + qm.SHA3_MODES:
             bad.append(gen.hash_job(mode, env.rng.randint(0, 300),
                                     out_len=qm.DIGEST_BYTES[mode] + env.rng.choice([1, 100])))
-        # Opcodes defined but not built in this release (chain, tree, multi-part).
+        # Opcodes defined but not built in this release (chain, tree).
         for op in NOT_BUILT_OPCODES:
             bad.append(gen.hash_job(qm.MODE_SHA256, env.rng.randint(0, 100), opcode=op))
+        for op, mode in BAD_PARTS:
+            bad.append(gen.session_part(op, mode, env.rng.randrange(cfg.num_ctx),
+                                        env.rng.randbytes(env.rng.randint(0, 100)), 0, 0, 0))
         # Reserved fields: byte 4, flag bits 7:4, bytes 44..63 of a customization mode.
         for value in (0x01, 0x80):
             d = gen.hash_job(env.rng.choice(qm.HASH_MODES), env.rng.randint(0, 100))

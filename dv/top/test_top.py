@@ -35,6 +35,8 @@ CHECKERS = "dv/assert/all.f"
 # other signal below the top level is not.
 PUBLIC = [("hce_engine", "job_*"), ("hce_engine", "sts_*"), ("hce_core", "buf_take"),
           ("hce_core", "w32_q")]
+# The dispatcher's affinity counters (read by the session performance test).
+PUBLIC += [("hce_disp_slots", "cnt_*")]
 HCE_TIER = 0  # dv/conftest.py: the longest builds, started first
 # (group, configurations), the longest first so that they start first. The specification's
 # performance limits are for Datacenter-RoT.
@@ -55,7 +57,7 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("ctx_smoke", ("datacenter_rot", "secure_boot"))]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters). The session smoke test needs the sessions that hce_top leaves off.
-GROUP_PARAMS = {"ctx_smoke": ("_sessions", {"Sessions": 1})}
+GROUP_PARAMS = {}
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
 XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "
          "handshake checker (a_valid_held) fires in the eclk domain, valid dropped before ready"
@@ -71,6 +73,7 @@ GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
            ("chain_perf", ("datacenter_rot",)),
            ("tree_perf", ("datacenter_rot",)),
            ("ctx_perf", ("datacenter_rot",))]
+GROUPS += [("ctx_rderr", ("datacenter_rot", "secure_boot"))]
 # Features not built yet: each test of these groups fails on its records (the opcode ends with
 # ST_BAD_OPCODE) or its watchdog until the unit lands.
 XFAIL.update({(group, config): "chain and tree sequencer not built: OP_CHAIN and OP_TREE end "

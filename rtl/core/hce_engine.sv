@@ -14,8 +14,7 @@
 `default_nettype none
 
 module hce_engine #(
-    parameter int unsigned CoreIndex = 0,  // reported in eng_sts_t.core
-    parameter bit Sessions = 1'b0  // a context store is attached: run multi-part parts
+    parameter int unsigned CoreIndex = 0  // reported in eng_sts_t.core
 ) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset, active low
@@ -134,9 +133,7 @@ module hce_engine #(
   eng_sts_t                     sqz_sts;
   logic                         sess_idle;
 
-  hce_pad_sess #(
-      .Enable(Sessions)
-  ) u_sess (
+  hce_pad_sess u_sess (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .job_valid_i     (job_valid_i),

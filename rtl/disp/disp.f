@@ -2,6 +2,7 @@
 rtl/disp/hce_disp_pkg.sv
 rtl/disp/hce_desc_check.sv
 rtl/disp/hce_disp_retire.sv
+rtl/disp/hce_disp_slots.sv
 rtl/disp/hce_disp_win.sv
 rtl/disp/hce_disp.sv
 rtl/disp/hce_beat_dsize.sv

@@ -9,9 +9,8 @@
 `default_nettype none
 
 module hce_desc_check #(
-    parameter int unsigned NumKeys  = 16,   // key slots present
-    parameter int unsigned NumCtx   = 64,   // context slots present
-    parameter bit          Sessions = 1'b0  // multi-part parts run (else ST_BAD_OPCODE)
+    parameter int unsigned NumKeys = 16,  // key slots present
+    parameter int unsigned NumCtx  = 64   // context slots present
 ) (
     input wire hce_pkg::job_t job_i,  // job from the queue manager
     output hce_pkg::status_e status_o,  // ST_OK or the first failed check
@@ -43,7 +42,7 @@ module hce_desc_check #(
   logic part_keyed;  // an OP_INIT of a keyed session: HMAC (FLAG_HMAC) or a KMAC mode
   logic part_cust_view;  // bytes 32..63 are the desc_cust_t view (an OP_INIT of such a mode)
 
-  assign part = Sessions && ((opcode == OP_INIT) || (opcode == OP_UPDATE) ||
+  assign part = ((opcode == OP_INIT) || (opcode == OP_UPDATE) ||
       (opcode == OP_FINAL) || (opcode == OP_SQUEEZE) || (opcode == OP_CLEAR));
   assign part_keyed = (opcode == OP_INIT) && (desc.flags[FLAG_HMAC] || mode_is_kmac(mode));
   assign part_cust_view = (opcode == OP_INIT) && mode_has_cust(mode);

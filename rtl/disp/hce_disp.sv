@@ -21,7 +21,6 @@ module hce_disp #(
     parameter int unsigned NumCores       = 4,    // engines, 1..4
     parameter int unsigned NumKeys        = 16,   // key slots, for the descriptor check
     parameter int unsigned NumCtx         = 64,   // context slots, for the check M1
-    parameter bit          Sessions       = 0,    // multi-part parts run, else ST_BAD_OPCODE
     parameter int unsigned MaxJobs        = 2,    // jobs in flight per core lane
     parameter int unsigned PairWaitCycles = 64,   // PAIR_WAIT_CYCLES (doc/disp.rst)
     parameter bit          LaneJobs       = 1'b0  // the engine runs a lone paired header
@@ -139,9 +138,8 @@ module hce_disp #(
   disp_job_t              in_ent;
 
   hce_desc_check #(
-      .NumKeys (NumKeys),
-      .NumCtx  (NumCtx),
-      .Sessions(Sessions)
+      .NumKeys(NumKeys),
+      .NumCtx (NumCtx)
   ) u_check (
       .job_i       (in_job),
       .status_o    (chk_status),
@@ -192,12 +190,27 @@ module hce_disp #(
   logic      [NumCores-1:0]      ret_whole_free;
   logic                          lone_timeout;
   logic                          win_idle;
+  // Context affinity: the lane 0 job a retire path frees ended ST_OK, or ended its session (an
+  // OP_FINAL wrote its digest); the two affinity counters have no CSR yet.
+  logic      [NumCores-1:0]      ret_ok;
+  logic      [NumCores-1:0]      ret_ends;
+  logic      [        31:0]      ctx_multi;
+  logic      [        31:0]      ctx_resident;
+  logic                          unused_ctx_cnt;
+
+  assign unused_ctx_cnt = ^{ctx_multi, ctx_resident};
+
+  for (genvar c = 0; c < NumCores; c++) begin : gen_ret_ctx
+    assign ret_ok[c]   = (eng_sts_i[c].status == ST_OK) && (rderr_status_i[c][0] == ST_OK);
+    assign ret_ends[c] = (eng_sts_i[c].out_bytes != '0);
+  end
 
   hce_disp_win #(
       .NumCores      (NumCores),
       .MaxJobs       (MaxJobs),
       .PairWaitCycles(PairWaitCycles),
-      .LaneJobs      (LaneJobs)
+      .LaneJobs      (LaneJobs),
+      .NumCtx        (NumCtx)
   ) u_win (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -213,9 +226,13 @@ module hce_disp #(
       .iss_job_o     (iss_job),
       .lane_free_i   (ret_lane_free),
       .whole_free_i  (ret_whole_free),
+      .ret_ok_i      (ret_ok),
+      .ret_ends_i    (ret_ends),
       .cpl_fire_i    (cpl_valid_o && cpl_ready_i),
       .cpl_queue_i   (cpl_id_o.queue),
       .lone_timeout_o(lone_timeout),
+      .ctx_multi_o   (ctx_multi),
+      .ctx_resident_o(ctx_resident),
       .idle_o        (win_idle)
   );
 

@@ -21,7 +21,8 @@ module hce_disp_win #(
     parameter int unsigned MaxJobs        = 2,     // jobs in flight per lane
     parameter int unsigned PairWaitCycles = 64,    // longest wait of a lone dual-lane job
     parameter bit          LaneJobs       = 1'b0,  // the engine runs a lone paired header
-    parameter int unsigned Depth          = 4      // window entries, 2..8
+    parameter int unsigned Depth          = 4,     // window entries, 2..8
+    parameter int unsigned NumCtx         = 64     // context slots, 1..64
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // aclk reset, active low
@@ -40,11 +41,15 @@ module hce_disp_win #(
     // Lane releases from the retire paths: a job of the lane left the engine
     input wire logic [NumCores-1:0][1:0] lane_free_i,
     input wire logic [NumCores-1:0] whole_free_i,  // the lane 0 job freed was whole-core
+    input wire logic [NumCores-1:0] ret_ok_i,  // that lane 0 job ended ST_OK
+    input wire logic [NumCores-1:0] ret_ends_i,  // that lane 0 job ended its session
     // Completions leaving the dispatcher
     input wire logic cpl_fire_i,
     input wire logic [hce_pkg::QUEUE_W-1:0] cpl_queue_i,
     // Status and coverage
     output logic lone_timeout_o,  // a lone dual-lane job goes after waiting PairWaitCycles
+    output logic [31:0] ctx_multi_o,  // multi-part jobs dispatched (saturating)
+    output logic [31:0] ctx_resident_o,  // of those, sent to their resident core
     output logic idle_o  // no job in the window or the issue stage
 );
 
@@ -191,30 +196,41 @@ module hce_disp_win #(
   // ---------------------------------------------------------------------------------------------
   // Selection: the oldest candidate that may go, is not waiting and has its resource
   // ---------------------------------------------------------------------------------------------
-  iss_kind_e [NumCand-1:0] cand_kind;
-  logic      [NumCand-1:0] cand_sel;
-  logic      [NumCand-1:0] sel_oh;
-  logic      [  CandW-1:0] sel_idx;
-  logic                    sel_valid;
-  logic                    pick;  // the issue stage is loaded this cycle
-  iss_kind_e               pick_kind;
+  iss_kind_e     [ NumCand-1:0]              cand_kind;
+  logic          [ NumCand-1:0]              cand_sel;
+  logic          [ NumCand-1:0]              sel_oh;
+  logic          [   CandW-1:0]              sel_idx;
+  logic                                      sel_valid;
+  logic                                      pick;  // the issue stage is loaded this cycle
+  iss_kind_e                                 pick_kind;
 
-  // Parts of multi-part sessions all go to core 0, in pick order: one engine runs every part,
-  // so no two jobs ever hold a slot and a queue's parts take effect in order (the slot table,
-  // hce_disp_slots, that would spread them over the cores is not connected yet).
-  logic      [NumCand-1:0] cand_part;
+  // Parts of multi-part sessions: the slot table (hce_disp_slots) decides each part's core
+  // (behind the slot's holder, the idle resident core, or the usual round-robin core), whether
+  // it ends at once with ST_CTX_BUSY (held by another queue) or waits where it is. The park
+  // register is not used: a part that would park waits in the window and holds its queue.
+  logic          [ NumCand-1:0]              cand_part;
+  ctx_slot_act_e [ NumCand-1:0]              slot_act;
+  logic          [ NumCand-1:0][  CoreW-1:0] slot_core;
+  logic          [ NumCand-1:0]              cand_busy;  // ends with ST_CTX_BUSY, no core
+  logic          [ NumCand-1:0]              cand_run;  // may go to slot_core
+  logic                                      slot_disp;  // a lane 0 or whole-core job is picked
+  logic          [ NumCand-1:0][  CTX_W-1:0] cand_slots;
+  logic          [ NumCand-1:0][QUEUE_W-1:0] cand_queues;
+  logic          [NumCores-1:0]              ret_lane0_free;
 
   always_comb begin : parts
     for (int unsigned k = 0; k < NumCand; k++) begin
       cand_part[k] = cand[k].core_job && ((cand[k].opcode == OP_INIT) ||
           (cand[k].opcode == OP_UPDATE) || (cand[k].opcode == OP_FINAL) ||
           (cand[k].opcode == OP_SQUEEZE) || (cand[k].opcode == OP_CLEAR));
+      cand_busy[k] = cand_part[k] && (slot_act[k] == CTX_ACT_BUSY);
+      cand_run[k] = cand_part[k] && (slot_act[k] == CTX_ACT_RUN);
     end
   end
 
   always_comb begin : kinds
     for (int unsigned k = 0; k < NumCand; k++) begin
-      if (!cand[k].core_job) begin
+      if (!cand[k].core_job || cand_busy[k]) begin
         cand_kind[k] = ISS_DIRECT;
       end else if (first_oh[k] && has_pair) begin
         cand_kind[k] = ISS_PAIR;
@@ -240,7 +256,7 @@ module hce_disp_win #(
       unique case (cand_kind[k])
         ISS_DIRECT: has_res = 1'b1;
         ISS_LANE:   has_res = lane_room != '0;
-        default:    has_res = cand_part[k] ? core_room[0] : (core_room != '0);
+        default:    has_res = cand_part[k] ? cand_run[k] : (core_room != '0);
       endcase
       cand_sel[k] = cand_go[k] && !waits && has_res;
     end
@@ -331,8 +347,71 @@ module hce_disp_win #(
       pick_core = CoreW'(lane_idx_ext[LaneIdxW:1]);
       pick_lane = lane_idx[0];
     end else begin
-      pick_core = cand_part[sel_idx] ? '0 : core_idx;
+      pick_core = cand_part[sel_idx] ? slot_core[sel_idx] : core_idx;
       pick_lane = 1'b0;
+    end
+  end
+
+  assign slot_disp = pick && ((pick_kind == ISS_WHOLE) || (pick_kind == ISS_PAIR) ||
+      ((pick_kind == ISS_LANE) && !pick_lane));
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the park registers are not used
+  hce_disp_slots #(
+      .NumCores (NumCores),
+      .NumQueues(MAX_QUEUES),
+      .NumCtx   (NumCtx),
+      .MaxJobs  (MaxJobs),
+      .NumCand  (NumCand)
+  ) u_slots (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cand_uses_i   (cand_part),
+      .cand_slot_i   (cand_slots),
+      .cand_queue_i  (cand_queues),
+      .cand_parked_i ('0),
+      .core_idle_i   (core_idle),
+      .core_room_i   (core_room),
+      .usual_valid_i (core_any),
+      .usual_core_i  (core_idx),
+      .cand_act_o    (slot_act),
+      .cand_core_o   (slot_core),
+      .park_valid_o  (),
+      .park_slot_o   (),
+      .park_set_i    (1'b0),
+      .park_queue_i  ('0),
+      .park_slot_i   ('0),
+      .disp_valid_i  (slot_disp),
+      .disp_uses_i   (cand_part[sel_idx]),
+      .disp_multi_i  (cand_part[sel_idx]),
+      .disp_slot_i   (cand[sel_idx].ctx_slot),
+      .disp_queue_i  (cand[sel_idx].id.queue),
+      .disp_core_i   (pick_core),
+      .ret_valid_i   (ret_lane0_free),
+      .ret_ok_i      (ret_ok_i),
+      .ret_ends_i    (ret_ends_i),
+      .cnt_multi_o   (ctx_multi_o),
+      .cnt_resident_o(ctx_resident_o)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin : slot_fields
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      cand_slots[k]  = cand[k].ctx_slot;
+      cand_queues[k] = cand[k].id.queue;
+    end
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      ret_lane0_free[c] = lane_free_i[c][0];
+    end
+  end
+
+  // The picked job as issued: a part refused by the slot table leaves as a direct job.
+  disp_job_t pick_job;
+
+  always_comb begin : pick_status
+    pick_job = cand[sel_idx];
+    if (cand_busy[sel_idx]) begin
+      pick_job.status   = ST_CTX_BUSY;
+      pick_job.core_job = 1'b0;
     end
   end
 
@@ -360,7 +439,7 @@ module hce_disp_win #(
       iss_kind_o   <= pick_kind;
       iss_core_o   <= pick_core;
       iss_lane_o   <= pick_lane;
-      iss_job_o[0] <= cand[sel_idx];
+      iss_job_o[0] <= pick_job;
       iss_job_o[1] <= second_job;
     end
   end

@@ -19,9 +19,7 @@
 
 module hce_pad_sess
   import hce_pad_pkg::*;
-#(
-    parameter bit Enable = 1'b1  // 0: no context store attached, parts go to the framing unit
-) (
+(
     input  wire logic              clk_i,             // eclk
     input  wire logic              rst_ni,            // eclk reset, active low
     // Job headers from the engine bridge
@@ -100,8 +98,7 @@ module hce_pad_sess
   status_e end_st;  // the part's status after its pass
   ctx_op_e end_op;  // commit, clear or release
 
-  // Without a context store (Enable = 0) the framing unit ends every part with ST_BAD_OPCODE.
-  assign job_part = Enable && ((job_i.opcode == OP_INIT) || (job_i.opcode == OP_UPDATE) ||
+  assign job_part = ((job_i.opcode == OP_INIT) || (job_i.opcode == OP_UPDATE) ||
       (job_i.opcode == OP_FINAL) || (job_i.opcode == OP_SQUEEZE) || (job_i.opcode == OP_CLEAR));
 
   // ---------------------------------------------------------------------------------------------
@@ -442,7 +439,7 @@ module hce_pad_sess
   logic       strm_own;
 
   assign replay   = (replay_q != '0);
-  assign strm_own = !Enable || (hand_cnt_q != last_cnt_q);
+  assign strm_own = (hand_cnt_q != last_cnt_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : strm_reg
     if (!rst_ni) begin

@@ -12,9 +12,6 @@
 
 module hce_top #(
     parameter hce_pkg::config_e Config = hce_pkg::CONFIG_DATACENTER_ROT,  // shipped configuration
-    // Multi-part sessions run (1) or their parts end with ST_BAD_OPCODE (0): 0 until the
-    // block's top-level model of queues knows sessions
-    parameter bit Sessions = 1'b0,
     // Derived from the configuration
     localparam hce_pkg::cfg_t Cfg = hce_pkg::cfg_of(Config),
     localparam int unsigned DataWidth = Cfg.axi_data_w,
@@ -469,7 +466,6 @@ module hce_top #(
       .NumCores      (NumCores),
       .NumKeys       (Cfg.num_keys),
       .NumCtx        (Cfg.num_ctx),
-      .Sessions      (Sessions),
       .MaxJobs       (CoreMaxJobs),
       .PairWaitCycles(PairWaitCycles),
       .LaneJobs      (EngLaneJobs)
@@ -634,8 +630,7 @@ module hce_top #(
     );
 
     hce_engine #(
-        .CoreIndex(c),
-        .Sessions (Sessions)
+        .CoreIndex(c)
     ) u_engine (
         .clk_i           (eclk_i),
         .rst_ni          (e_rst_n),
@@ -720,7 +715,7 @@ module hce_top #(
   // Context store (eclk): the saved sessions of every engine, in one SECDED RAM
   // ---------------------------------------------------------------------------------------------
   // Each engine's session control (hce_pad_sess) and core are attached here; the dispatcher
-  // sends every part of a multi-part session to core 0 (hce_disp_win) when Sessions is set.
+  // sends every part of a multi-part session to core 0 (hce_disp_win).
   hce_ctx #(
       .NumEng(NumCores),
       .NumCtx(Cfg.num_ctx)
