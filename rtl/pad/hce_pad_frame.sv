@@ -9,7 +9,9 @@
 // word, zero-extended to 64 or 128 bits. SHA-2 words are byte-reversed into big-endian order;
 // Keccak lanes pass in stream (little-endian) order. A session pass (cfg_i.nopad) has no
 // padding: its whole blocks go to the core, msg_last on the last of them, and the words of
-// the block that pass_bytes_i leaves incomplete go to the tail port (the save buffer).
+// the block that pass_bytes_i leaves incomplete go to the tail port (the save buffer). A
+// session pass cut short by a failed lane (its pad marker before the tail) zero-fills the
+// block and ends it with msg_last, so that the core's pass and the squeeze status still come.
 // Latency: none (the word is built from the packer's registered word); one word per cycle.
 // Handshakes: pk_valid_i/pk_ready_o from the packer; out_valid_o/out_ready_i to the lane
 // multiplexer; tail_valid_o always taken. pass_start_i arms the framer for a pass; done_o is
@@ -98,6 +100,9 @@ module hce_pad_frame
   logic           np_fin;  // this word's block is the last whole block
   logic           np_word;  // a packer word is framed in FR_DATA this cycle
   logic           np_blk_start;
+  logic           np_cut_word;  // the pad marker of a failed pass, in a block sent to the core
+  logic           np_cut_q;  // zero-filling the block of a failed pass: msg_last at its end
+  logic           np_cut_d;
 
   // At each block start the bytes left decide: fewer than a block, the rest is the tail;
   // fewer than two blocks, this block is the last one sent to the core.
@@ -107,6 +112,9 @@ module hce_pad_frame
       (np_div_q || (np_blk_start && (np_left_q < (LEN_W + 1)'(np_blk_bytes))));
   assign np_fin = np_blk_start ? (np_left_q < (LEN_W + 1)'({np_blk_bytes, 1'b0})) : np_fin_q;
   assign np_word = (fr_state_q == FR_DATA) && pk_valid_i && pk_ready_o;
+  // A pass that is not cut has its pad marker in the tail (or after its last whole block).
+  assign np_cut_word = cfg_i.nopad && (fr_state_q == FR_DATA) && pk_valid_i &&
+      (pk_mark_i == MARK_PAD) && !np_div;
 
   assign tail_valid_o = np_word && np_div && (pk_cnt_i != CNT_ZERO);
   assign tail_data_o = pk_data_i;
@@ -187,15 +195,17 @@ module hce_pad_frame
     end
   end
 
-  assign out_data_o     = (cfg_i.sha2 && !fr_len_word) ? bswap64(fr_word) : fr_word;
+  assign out_data_o = (cfg_i.sha2 && !fr_len_word) ? bswap64(fr_word) : fr_word;
   assign out_blk_last_o = fr_blk_end;
-  assign out_msg_last_o = cfg_i.nopad ? (np_fin && fr_blk_end) : fr_final_word;
-  assign done_o         = (fr_state_q == FR_DONE);
+  assign out_msg_last_o = cfg_i.nopad ? (fr_blk_end && (np_fin || np_cut_word || np_cut_q)) :
+      fr_final_word;
+  assign done_o = (fr_state_q == FR_DONE);
 
   // Next state.
   always_comb begin
     fr_state_d = fr_state_q;
     fr_final_d = fr_final_q;
+    np_cut_d   = np_cut_q;
     unique case (fr_state_q)
       FR_IDLE, FR_DONE: begin
         if (pass_start_i) begin
@@ -206,7 +216,8 @@ module hce_pad_frame
         if (cfg_i.nopad) begin
           // No padding: the pass ends with the word that carries the pad marker.
           if (np_word && (pk_mark_i == MARK_PAD)) begin
-            fr_state_d = FR_DONE;
+            fr_state_d = (np_cut_word && !fr_blk_end) ? FR_ZFILL : FR_DONE;
+            np_cut_d   = np_cut_word && !fr_blk_end;
           end
         end else if (fr_fire) begin
           unique case (pk_mark_i)
@@ -230,7 +241,8 @@ module hce_pad_frame
       end
       FR_ZFILL: begin
         if (fr_fire && fr_blk_end) begin
-          fr_state_d = FR_DATA;
+          fr_state_d = np_cut_q ? FR_DONE : FR_DATA;
+          np_cut_d   = 1'b0;
         end
       end
       FR_PADB: begin
@@ -289,14 +301,17 @@ module hce_pad_frame
       fr_state_q <= FR_IDLE;
       fr_widx_q  <= '0;
       fr_final_q <= 1'b0;
+      np_cut_q   <= 1'b0;
     end else if (clr_i) begin
       fr_state_q <= FR_IDLE;
       fr_widx_q  <= '0;
       fr_final_q <= 1'b0;
+      np_cut_q   <= 1'b0;
     end else begin
       fr_state_q <= fr_state_d;
       fr_widx_q  <= fr_widx_d;
       fr_final_q <= fr_final_d;
+      np_cut_q   <= pass_start_i ? 1'b0 : np_cut_d;
     end
   end
 
