@@ -602,8 +602,36 @@ the descriptor checks M1 and M2 and the core-0 rule in the dispatcher, one ``hce
 at the top level attached to every engine, the checker ``dv/assert/hce_ctx_chk.sv`` and its
 bind file (listed in ``dv/assert/all.f``).
 
-Run (each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2 -p no:cacheprovider``,
-or ``-n 1``; the virtual environment was a private one, see below):
+Run on this revision (sessions in every configuration, the slot table connected, the
+framer's cut session pass), each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2
+-p no:cacheprovider dv/top -k ...``, seed 1, both configurations unless named:
+
+* ``errors`` (``tc_malformed`` with parts on empty slots: ``ST_CTX_INVALID`` and
+  ``ST_BAD_MODE`` from the context model; ``tc_axi_errors``; ``tc_halt_restart``),
+  ``ctx_smoke`` and ``ctx_rderr`` (``tc_ctx_rderr``: 24 parts of SHA-256, SHA-512, SHA3-256
+  and SHAKE128 sessions with a faulted source byte, under a block, one block, several blocks
+  and 1 KiB, ``ST_RD_SLVERR`` or ``ST_RD_DECERR``, each session's digest after them against
+  hashlib): all passed. ``tc_ctx_rderr`` was not run on the revision before the framer's fix,
+  so that it fails there is not shown by a run; the fix is for the hang the top-level tests
+  found (a session pass cut short by a read error left the core waiting for the rest of its
+  block).
+* ``ctx_perf`` (Datacenter-RoT): passed; ``top_ctx_update_cycles`` 1,440 aclk cycles with
+  affinity, 1,439 without; the affinity counters read 4 multi-part jobs dispatched, 2 on their
+  resident core (the UPDATE right after the INIT and the FINAL).
+* ``ctx``: ``tc_ctx_two_queues`` passed at both sizes (7 and 8 parts ``ST_CTX_BUSY`` of 14 and
+  15 at Datacenter-RoT, 6 and 7 of 12 and 14 at Secure-boot, every digest checked);
+  ``tc_ctx_random``, ``tc_ctx_squeeze``, ``tc_ctx_bad``, ``tc_ctx_prefix`` and
+  ``tc_ctx_reset`` failed, on the parts not built (``OP_SQUEEZE`` and ``FLAG_KEEP_CTX``:
+  ``ST_BAD_OPCODE``; cSHAKE sessions: ``ST_BAD_MODE``; chain and tree jobs with
+  ``SEQ_PRE_CTX``: no sequencer) and, in ``tc_ctx_random`` at Datacenter-RoT, one SHA3-384
+  session (slot 8, 5,205 bytes in 7 parts, an OP_FINAL of 4,480 bytes) whose digest differs
+  from hashlib's; not found yet (the same test at Secure-boot, one engine, has no such
+  session failure).
+* ``ctx_ecc`` and ``ctx_keyed``: failed (no RAS injection registers; no key store merged).
+* ``make lint`` and ``make elab`` (both configurations): passed.
+
+Run on the earlier revision (with the ``Sessions`` parameter), each with the same command
+or ``-n 1``; the virtual environment was a private one, see below:
 
 * ``dv/ctx`` (18 tests: 3 seeds of each of the 6 below), all passing:
 
