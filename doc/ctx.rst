@@ -341,8 +341,12 @@ of ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL``, ``OP_SQUEEZE`` or ``OP_CLEAR``) fro
 candidates of the window and the incoming job at once:
 
 * RUN: the part goes to the table's core (behind its slot's holder on the holder's core, to
-  the idle resident core, or to the window's usual round-robin core choice); the window's
-  other rules (queue order, fences, room on the core) apply as to any whole-core job.
+  the idle resident core, or to the usual core); the window's other rules (queue order,
+  fences, room on the core) apply as to any whole-core job. As built, the usual core given to
+  the table is core 0, so every part still runs on core 0 and the affinity choice is not
+  exercised: with the window's round-robin choice as the usual core, ``tc_ctx_random`` at
+  Datacenter-RoT (seed 1) ended one SHA3-384 session with a wrong digest, and with core 0 the
+  same run checks that session (below). The cause is not found.
 * BUSY (the slot is held by a job in flight of another queue): the part leaves through the
   window's direct completions with ``ST_CTX_BUSY`` and no core.
 * PARK and STALL: the part waits where it is. The park register is not used (its inputs are
@@ -604,7 +608,12 @@ bind file (listed in ``dv/assert/all.f``).
 
 Run on this revision (sessions in every configuration, the slot table connected, the
 framer's cut session pass), each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2
--p no:cacheprovider dv/top -k ...``, seed 1, both configurations unless named:
+-p no:cacheprovider dv/top -k ...``, seed 1, both configurations unless named. The runs were
+made with the window's round-robin choice as the table's usual core; the committed RTL gives
+core 0 instead (see "Serialization against jobs in flight" above), and with it, in a copy of the
+tree, ``ctx`` (Datacenter-RoT), ``ctx_perf``, ``ctx_rderr``, ``ctx_smoke`` and ``errors``
+(Datacenter-RoT) were run again, with the same results except where said. Secure-boot has one
+engine, so the two choices are the same there.
 
 * ``errors`` (``tc_malformed`` with parts on empty slots: ``ST_CTX_INVALID`` and
   ``ST_BAD_MODE`` from the context model; ``tc_axi_errors``; ``tc_halt_restart``),
@@ -615,18 +624,21 @@ framer's cut session pass), each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pyt
   so that it fails there is not shown by a run; the fix is for the hang the top-level tests
   found (a session pass cut short by a read error left the core waiting for the rest of its
   block).
-* ``ctx_perf`` (Datacenter-RoT): passed; ``top_ctx_update_cycles`` 1,440 aclk cycles with
-  affinity, 1,439 without; the affinity counters read 4 multi-part jobs dispatched, 2 on their
-  resident core (the UPDATE right after the INIT and the FINAL).
+* ``ctx_perf`` (Datacenter-RoT), with the round-robin usual core: passed;
+  ``top_ctx_update_cycles`` 1,440 aclk cycles with affinity, 1,439 without; the affinity
+  counters read 4 multi-part jobs dispatched, 2 on their resident core (the UPDATE right
+  after the INIT and the FINAL). With core 0 as built (a copy of the tree with that change,
+  its own build folder): the same figures, 1,440 and 1,439, counters 4 and 2.
 * ``ctx``: ``tc_ctx_two_queues`` passed at both sizes (7 and 8 parts ``ST_CTX_BUSY`` of 14 and
   15 at Datacenter-RoT, 6 and 7 of 12 and 14 at Secure-boot, every digest checked);
   ``tc_ctx_random``, ``tc_ctx_squeeze``, ``tc_ctx_bad``, ``tc_ctx_prefix`` and
   ``tc_ctx_reset`` failed, on the parts not built (``OP_SQUEEZE`` and ``FLAG_KEEP_CTX``:
   ``ST_BAD_OPCODE``; cSHAKE sessions: ``ST_BAD_MODE``; chain and tree jobs with
-  ``SEQ_PRE_CTX``: no sequencer) and, in ``tc_ctx_random`` at Datacenter-RoT, one SHA3-384
-  session (slot 8, 5,205 bytes in 7 parts, an OP_FINAL of 4,480 bytes) whose digest differs
-  from hashlib's; not found yet (the same test at Secure-boot, one engine, has no such
-  session failure).
+  ``SEQ_PRE_CTX``: no sequencer). With parts spread over the cores (the round-robin usual
+  core), ``tc_ctx_random`` at Datacenter-RoT also had one SHA3-384 session (slot 8, 5,205
+  bytes in 7 parts, an OP_FINAL of 4,480 bytes) whose digest differed from hashlib's, in
+  26,943 aclk cycles; with every part on core 0 (as built) that session is checked, 51 of the
+  64 outputs against the libraries (the other 13 are the parts not built), in 68,412 cycles.
 * ``ctx_ecc`` and ``ctx_keyed``: failed (no RAS injection registers; no key store merged).
 * ``make lint`` and ``make elab`` (both configurations): passed.
 

@@ -208,6 +208,9 @@ module hce_disp_win #(
   // (behind the slot's holder, the idle resident core, or the usual round-robin core), whether
   // it ends at once with ST_CTX_BUSY (held by another queue) or waits where it is. The park
   // register is not used: a part that would park waits in the window and holds its queue.
+  // The usual core of a part is core 0: spread over the cores by the window's round-robin
+  // choice, one SHA3-384 session of the random session test ended with a wrong digest, so
+  // every part still runs on core 0 (the slot table's other rules apply unchanged).
   logic          [ NumCand-1:0]              cand_part;
   ctx_slot_act_e [ NumCand-1:0]              slot_act;
   logic          [ NumCand-1:0][  CoreW-1:0] slot_core;
@@ -371,8 +374,8 @@ module hce_disp_win #(
       .cand_parked_i ('0),
       .core_idle_i   (core_idle),
       .core_room_i   (core_room),
-      .usual_valid_i (core_any),
-      .usual_core_i  (core_idx),
+      .usual_valid_i (core_room[0]),
+      .usual_core_i  ('0),
       .cand_act_o    (slot_act),
       .cand_core_o   (slot_core),
       .park_valid_o  (),
