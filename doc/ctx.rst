@@ -640,6 +640,8 @@ engine, so the two choices are the same there.
   26,943 aclk cycles; with every part on core 0 (as built) that session is checked, 51 of the
   64 outputs against the libraries (the other 13 are the parts not built), in 68,412 cycles.
 * ``ctx_ecc`` and ``ctx_keyed``: failed (no RAS injection registers; no key store merged).
+* ``dv/ctx -k "seed1 and test_sess"`` (the engine and context store bench, 4 and 64 slots,
+  with the framer's change): passed.
 * ``make lint`` and ``make elab`` (both configurations): passed.
 
 Run on the earlier revision (with the ``Sessions`` parameter), each with the same command
