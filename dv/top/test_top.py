@@ -35,6 +35,8 @@ CHECKERS = "dv/assert/all.f"
 # other signal below the top level is not.
 PUBLIC = [("hce_engine", "job_*"), ("hce_engine", "sts_*"), ("hce_core", "buf_take"),
           ("hce_core", "w32_q")]
+# The dispatcher's affinity counters (read by the session performance test).
+PUBLIC += [("hce_disp_slots", "cnt_*")]
 HCE_TIER = 0  # dv/conftest.py: the longest builds, started first
 # (group, configurations), the longest first so that they start first. The specification's
 # performance limits are for Datacenter-RoT.
@@ -62,7 +64,11 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("iso", ("datacenter_rot", "secure_boot")),
           ("halt", ("datacenter_rot", "secure_boot")),
           ("iso_ring", ("datacenter_rot", "secure_boot")),
-          ("basic", ("datacenter_rot", "secure_boot"))]
+          ("basic", ("datacenter_rot", "secure_boot")),
+          ("ctx_smoke", ("datacenter_rot", "secure_boot"))]
+# Groups built with other top-level parameters, in a build of their own: group -> (build name
+# suffix, parameters).
+GROUP_PARAMS = {}
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
 XFAIL = {(group, config): "halt bound: after a source read error more descriptors of the "
          "halting queue complete after the failing one than the programming guide's "
@@ -80,6 +86,7 @@ GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
            ("chain_perf", ("datacenter_rot",)),
            ("tree_perf", ("datacenter_rot",)),
            ("ctx_perf", ("datacenter_rot",))]
+GROUPS += [("ctx_rderr", ("datacenter_rot", "secure_boot"))]
 # Features not built yet: each test of these groups fails on its records (the opcode ends with
 # ST_BAD_OPCODE) or its watchdog until the unit lands.
 XFAIL.update({(group, config): "chain and tree sequencer not built: OP_CHAIN and OP_TREE end "
@@ -89,16 +96,16 @@ XFAIL.update({(group, "datacenter_rot"): "chain and tree sequencer not built: th
 XFAIL.update({(group, config): "chain and tree sequencer and RAS injection registers not "
               "built: no node stack error can be injected" for group in ("tree_ecc",)
               for config in CONFIGS})
-XFAIL.update({(group, config): "context store not built: OP_INIT, OP_UPDATE, OP_FINAL, "
-              "OP_SQUEEZE and OP_CLEAR end with ST_BAD_OPCODE (and OP_CHAIN, OP_TREE with "
-              "SEQ_PRE_CTX need the sequencer)" for group in ("ctx",) for config in CONFIGS})
-XFAIL.update({(group, config): "context store and RAS injection registers not built: no "
-              "context error can be injected" for group in ("ctx_ecc",) for config in CONFIGS})
-XFAIL.update({(group, config): "context store and key store not built: keyed sessions need "
-              "both (the key port never answers)" for group in ("ctx_keyed",)
+XFAIL.update({(group, config): "OP_SQUEEZE and FLAG_KEEP_CTX end with ST_BAD_OPCODE, cSHAKE "
+              "sessions with ST_BAD_MODE, OP_CHAIN and OP_TREE with SEQ_PRE_CTX need the "
+              "sequencer; at Datacenter-RoT seed 1 one SHA3-384 session's digest is wrong"
+              for group in ("ctx",) for config in CONFIGS})
+XFAIL.update({(group, config): "RAS injection registers not built: no context error can be "
+              "injected; cSHAKE sessions end with ST_BAD_MODE" for group in ("ctx_ecc",)
               for config in CONFIGS})
-XFAIL.update({("ctx_perf", "datacenter_rot"): "context store not built: top_ctx_update_cycles "
-              "is not measured"})
+XFAIL.update({(group, config): "key store not merged: the key port never answers, and keyed "
+              "sessions are not built in the engine" for group in ("ctx_keyed",)
+              for config in CONFIGS})
 XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the other lane "
               "runs: the engine runs with LaneJobs = 0, as with LaneJobs = 1 the framing unit's "
               "one word port can hold one lane's words that the core cannot take while it waits "
@@ -140,16 +147,19 @@ def _sources():
 
 
 def hce_build(item):
-    return f"top_{item.callspec.params['config']}"
+    suffix = GROUP_PARAMS.get(item.callspec.params["group"], ("", {}))[0]
+    return f"top_{item.callspec.params['config']}{suffix}"
 
 
 @pytest.mark.parametrize("group,config", CASES)
 def test_top(group, config, seed, record_property):
     sel = CONFIGS[config]
-    name = f"top_{config}"
+    suffix, params = GROUP_PARAMS.get(group, ("", {}))
+    name = f"top_{config}{suffix}"
     report = hce_sim.run_dir(name, f"grp_{group}", seed) / f"report_grp_{group}.txt"
     try:
-        hce_sim.run(name, "hce_top", _sources(), f"grp_{group}", parameters={"Config": sel},
+        hce_sim.run(name, "hce_top", _sources(), f"grp_{group}",
+                    parameters={"Config": sel, **params},
                     seed=seed, build_args=COVER_BUILD_ARGS, public=PUBLIC,
                     plusargs=cover_plusargs(f"grp_{group}"), extra_env={"HCE_CONFIG": str(sel)})
     finally:

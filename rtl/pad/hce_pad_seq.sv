@@ -69,7 +69,11 @@ module hce_pad_seq
     input  wire hce_pkg::status_e  [          1:0] status_i,          // lane status
     input  wire logic              [          1:0] pass_done_i,       // lane sent its final word
     input  wire logic              [          1:0] strm_last_i,       // lane stream consumed
-    output logic                                   idle_o
+    output logic                                   idle_o,
+    // Session control (hce_pad_sess): with a header it offers while the framing unit is idle
+    input  wire sess_cfg_t                         sess_i,
+    input  wire logic                              sess_ecc_i,        // end lane 0: ST_ECC_CTX
+    output hce_pkg::status_e                       sess_status_o      // lane 0 status
 );
 
   localparam int unsigned NLANES = 2;
@@ -215,6 +219,23 @@ module hce_pad_seq
     end
   end
   assign sq_mac = sq_whole_q && (sq_job_q[0].opcode == hce_pkg::OP_MAC);
+
+  // Session control of lane 0's whole-core job, taken with a header that comes straight from
+  // the port (the session control offers its headers only to an idle framing unit). A pass with
+  // fewer bytes than a block has no core command and no squeeze command (sq_nocore).
+  sess_cfg_t sq_sess_q;
+  logic      sq_nocore;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sess_reg
+    if (!rst_ni) begin
+      sq_sess_q <= '0;
+    end else if (hdr_take[0] && (sq_state_q[0] == LS_IDLE)) begin
+      sq_sess_q <= (hd_valid_q[0] || hdr[0].paired) ? '0 : sess_i;
+    end
+  end
+
+  assign sq_nocore = sq_sess_q.nocore && (sq_dec_st[0] == hce_pkg::ST_OK);
+  assign sess_status_o = status_i[0];
   assign sq_active = sq_busy[0] && (sq_state_q[0] != LS_END);
 
   // ---------------------------------------------------------------------------------------------
@@ -298,6 +319,7 @@ module hce_pad_seq
         .job_i   (sq_job_q[l]),
         .dual_i  (sq_job_q[l].paired),
         .outer_i ((l == 0) && sq_dec_outer),
+        .sess_i  ((l == 0) ? sq_sess_q : '0),
         .status_o(sq_dec_st[l]),
         .nop_o   (sq_dec_nop[l]),
         .hmac_o  (sq_dec_hmac[l]),
@@ -360,7 +382,7 @@ module hce_pad_seq
         end
         // Pass start, core command, the lane running.
         LS_PASS: begin
-          sq_state_d[l] = sq_abort_q[l] ? LS_SQZ : LS_CMD;
+          sq_state_d[l] = sq_abort_q[l] ? LS_SQZ : (((l == 0) && sq_nocore) ? LS_RUN : LS_CMD);
         end
         LS_CMD: begin
           if (sq_abort_q[l]) begin
@@ -372,7 +394,7 @@ module hce_pad_seq
         // An aborted lane ends its pass at once (pass_done_i).
         LS_RUN: begin
           if (sq_abort_q[l] || pass_done_i[l]) begin
-            sq_state_d[l] = LS_SQZ;
+            sq_state_d[l] = ((l == 0) && sq_nocore && !sq_abort_q[l]) ? LS_END : LS_SQZ;
           end
         end
         // Squeeze command; the HMAC inner pass goes on to the outer pass.
@@ -580,12 +602,14 @@ module hce_pad_seq
   assign cmd_fire = core_cmd_valid_o && core_cmd_ready_i;
 
   always_comb begin
-    core_cmd_o            = '0;
-    core_cmd_o.alg        = cmd_lanes[0] ? sq_alg_q[0] : sq_alg_q[1];
-    core_cmd_o.alg_hi     = cmd_lanes[1] ? sq_alg_q[1] : sq_alg_q[0];
-    core_cmd_o.lanes      = cmd_lanes;
+    core_cmd_o = '0;
+    core_cmd_o.alg = cmd_lanes[0] ? sq_alg_q[0] : sq_alg_q[1];
+    core_cmd_o.alg_hi = cmd_lanes[1] ? sq_alg_q[1] : sq_alg_q[0];
+    core_cmd_o.lanes = cmd_lanes;
     core_cmd_o.rate_lanes = sq_cfg_q[0].frm.blk_words;
-    core_cmd_o.init       = hce_pkg::CINIT_IV;
+    // A session part starts where its restore left the core; a failed one from the IV.
+    core_cmd_o.init       = (cmd_lanes[0] && sq_whole_q && (sq_dec_st[0] == hce_pkg::ST_OK)) ?
+                            sq_sess_q.init : hce_pkg::CINIT_IV;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -642,6 +666,9 @@ module hce_pad_seq
                    (key_rsp_i.status != hce_pkg::ST_OK)) begin
         err_set_o[l]  = 1'b1;
         err_code_o[l] = key_rsp_i.status;
+      end else if ((l == 0) && sess_ecc_i && sq_active) begin
+        err_set_o[l]  = 1'b1;
+        err_code_o[l] = hce_pkg::ST_ECC_CTX;
       end else if ((l == 0) && sq_zero_q && sq_active && (sq_state_q[0] != LS_SQZ)) begin
         err_set_o[l]  = 1'b1;
         err_code_o[l] = hce_pkg::ST_KEY_ZEROIZED;
@@ -681,17 +708,18 @@ module hce_pad_seq
     hce_pkg::eng_job_t sj;
     /* verilator lint_on UNUSEDSIGNAL */
     hce_pkg::status_e  ss;
-    sj             = sq_job_q[sqz_sel];
-    ss             = status_i[sqz_sel];
-    sqz_o          = '0;
-    sqz_o.alg      = sq_alg_q[sqz_sel];
-    sqz_o.lane     = sqz_sel;
+    sj = sq_job_q[sqz_sel];
+    ss = status_i[sqz_sel];
+    sqz_o = '0;
+    sqz_o.alg = sq_alg_q[sqz_sel];
+    sqz_o.lane = sqz_sel;
     sqz_o.feedback = sq_sqz_fb && !sqz_sel;
-    sqz_o.suppress = (ss != hce_pkg::ST_OK) || sq_nop_q[sqz_sel];
+    sqz_o.suppress = (ss != hce_pkg::ST_OK) || sq_nop_q[sqz_sel] || ((sqz_sel == 1'b0) &&
+                     sq_sess_q.nopad);
     sqz_o.no_state = sq_abort_q[sqz_sel] || (ss == hce_pkg::ST_ABORTED);
-    sqz_o.id       = sj.id;
-    sqz_o.core     = sj.core;
-    sqz_o.status   = sq_qcut_q[sqz_sel] ? hce_pkg::ST_ABORTED : ss;
+    sqz_o.id = sj.id;
+    sqz_o.core = sj.core;
+    sqz_o.status = sq_qcut_q[sqz_sel] ? hce_pkg::ST_ABORTED : ss;
     if (sqz_o.suppress) begin
       sqz_o.out_len = '0;
     end else if (sqz_o.feedback || (sj.out_len == '0)) begin

@@ -498,12 +498,15 @@ package hce_pkg;
     ctx_state_e            state;       // 1:0
   } ctx_hdr_t;
 
-  // Transfers of one engine on the context store's RAM port.
-  typedef enum logic [1:0] {
-    CTX_OP_RESTORE = 2'd0,  // checks C1 to C4, byte count, state and partial block out
-    CTX_OP_COMMIT  = 2'd1,  // state, byte count, partial block and header in
-    CTX_OP_CLEAR   = 2'd2,  // valid flag cleared, the slot's words zeroized
-    CTX_OP_PREFIX  = 2'd3   // SEQ_PRE_CTX: header and count checked, chaining value out
+  // Requests of one engine to the context store. RELEASE ends a part whose restore was
+  // answered with ST_OK but whose pass failed (read error, poison, parity, abort): the slot is
+  // left as it was, and the request takes no RAM cycle.
+  typedef enum logic [2:0] {
+    CTX_OP_RESTORE = 3'd0,  // checks C1 to C4, byte count, state and partial block out
+    CTX_OP_COMMIT  = 3'd1,  // state, byte count, partial block and header in
+    CTX_OP_CLEAR   = 3'd2,  // valid flag cleared, the slot's words zeroized
+    CTX_OP_PREFIX  = 3'd3,  // SEQ_PRE_CTX: header and count checked, chaining value out
+    CTX_OP_RELEASE = 3'd4   // the part failed: nothing written
   } ctx_op_e;
 
   // Request of one engine (framing unit or sequencer) to the context store.
@@ -526,6 +529,14 @@ package hce_pkg;
     logic [CTX_CNT_W-1:0] byte_cnt;    // restore: the slot's byte count
     logic                 state_skip;  // restore: no state words follow (resident, IV, none)
   } ctx_rsp_t;
+
+  // Dispatcher slot table: what becomes of a pick candidate that uses a context slot.
+  typedef enum logic [1:0] {
+    CTX_ACT_RUN   = 2'd0,  // dispatched to the decided core
+    CTX_ACT_BUSY  = 2'd1,  // held by another queue: completes at once with ST_CTX_BUSY
+    CTX_ACT_PARK  = 2'd2,  // waits in its queue's park register
+    CTX_ACT_STALL = 2'd3   // waits where it is (and holds its queue)
+  } ctx_slot_act_e;
 
   // Scrub request from the RAS unit: one RAM word.
   typedef struct packed {logic [CTX_ADDR_W-1:0] addr;} ctx_scrub_req_t;

@@ -611,6 +611,7 @@ module hce_top #(
   hce_disp #(
       .NumCores      (NumCores),
       .NumKeys       (Cfg.num_keys),
+      .NumCtx        (Cfg.num_ctx),
       .MaxJobs       (CoreMaxJobs),
       .PairWaitCycles(PairWaitCycles),
       .LaneJobs      (EngLaneJobs)
@@ -666,23 +667,54 @@ module hce_top #(
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Context store ports of each engine (the store itself is below the engines)
+  // ---------------------------------------------------------------------------------------------
+  logic                           [  NumCores-1:0]                 ctx_req_valid;
+  logic                           [  NumCores-1:0]                 ctx_req_ready;
+  ctx_req_t                       [  NumCores-1:0]                 ctx_req;
+  logic                           [  NumCores-1:0]                 ctx_rsp_valid;
+  ctx_rsp_t                       [  NumCores-1:0]                 ctx_rsp;
+  logic                           [  NumCores-1:0]                 ctx_ecc_err;
+  logic                           [  NumCores-1:0][CTX_ADDR_W-1:0] ctx_ecc_addr;
+  logic                           [  NumCores-1:0]                 ctx_core_valid;
+  hce_core_pkg::core_state_word_t [  NumCores-1:0]                 ctx_core_word;
+  logic                           [  NumCores-1:0][LANE_IDX_W-1:0] ctx_core_rd_idx;
+  logic                           [  NumCores-1:0]                 ctx_part_valid;
+  ebeat_t                         [  NumCores-1:0]                 ctx_part;
+  logic                           [  NumCores-1:0]                 ctx_tail_ready;
+  logic                           [  NumCores-1:0]                 ctx_eng_idle;
+  logic                           [KEY_SLOT_W-1:0]                 ctx_key_gen_slot;
+  logic                                                            ctx_scrub_ready;
+  logic                                                            ctx_ras_err_valid;
+  ctx_err_t                                                        ctx_ras_err;
+  logic                                                            ctx_zero_done;
+  logic                           [  NumCores-1:0]                 ctx_rsp_ready;
+  logic                           [  NumCores-1:0]                 ctx_core_ready;
+  logic                           [  NumCores-1:0][    LANE_W-1:0] core_ctx_rd_data;
+  logic                           [  NumCores-1:0]                 core_ctx_rd_ok;
+  logic                           [  NumCores-1:0]                 ctx_part_ready;
+  logic                           [  NumCores-1:0]                 ctx_tail_valid;
+  ebeat_t                         [  NumCores-1:0]                 ctx_tail;
+  logic                           [  NumCores-1:0]                 ctx_abort;
+
+  // ---------------------------------------------------------------------------------------------
   // Engines, each behind its bridge
   // ---------------------------------------------------------------------------------------------
   // Key requests of the engines and the key store's answers (eclk)
-  logic     [NumCores-1:0] e_key_req_valid;
-  logic     [NumCores-1:0] e_key_req_ready;
-  key_req_t [NumCores-1:0] e_key_req;
-  logic     [NumCores-1:0] e_key_rsp_valid;
-  key_rsp_t                e_key_rsp;
-  logic     [NumCores-1:0] e_key_zeroize;
-  logic     [NumCores-1:0] e_key_release;
-  job_id_t  [NumCores-1:0] e_key_release_id;
-  logic     [NumCores-1:0] e_key_out;
-  job_id_t  [NumCores-1:0] e_key_out_id;
-  logic     [NumCores-1:0] e_key_zero_sqz;
-  job_id_t  [NumCores-1:0] e_key_zero_id;
-  logic     [NumCores-1:0] e_key_end;
-  job_id_t  [NumCores-1:0] e_key_end_id;
+  logic                           [  NumCores-1:0]                 e_key_req_valid;
+  logic                           [  NumCores-1:0]                 e_key_req_ready;
+  key_req_t                       [  NumCores-1:0]                 e_key_req;
+  logic                           [  NumCores-1:0]                 e_key_rsp_valid;
+  key_rsp_t                                                        e_key_rsp;
+  logic                           [  NumCores-1:0]                 e_key_zeroize;
+  logic                           [  NumCores-1:0]                 e_key_release;
+  job_id_t                        [  NumCores-1:0]                 e_key_release_id;
+  logic                           [  NumCores-1:0]                 e_key_out;
+  job_id_t                        [  NumCores-1:0]                 e_key_out_id;
+  logic                           [  NumCores-1:0]                 e_key_zero_sqz;
+  job_id_t                        [  NumCores-1:0]                 e_key_zero_id;
+  logic                           [  NumCores-1:0]                 e_key_end;
+  job_id_t                        [  NumCores-1:0]                 e_key_end_id;
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_core
     localparam int unsigned Lane0Client = RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * c;
@@ -801,20 +833,14 @@ module hce_top #(
         .abort_i         (e_abort),
         .qabort_i        (e_qabort),
         .idle_o          (e_idle),
-        // Idle until attached: the midstate and block loads (chain and tree sequencer), the
-        // restore words, save reads and zeroization (context store).
+        // Idle until attached: the midstate and block loads (chain and tree sequencer) and the
+        // core's zeroization (not driven: see the key store document, "Zeroization").
         .seq_mid_valid_i (1'b0),
         .seq_mid_ready_o (),
         .seq_mid_i       ('0),
         .seq_blk_valid_i (1'b0),
         .seq_blk_ready_o (),
         .seq_blk_i       ('0),
-        .ctx_valid_i     (1'b0),
-        .ctx_ready_o     (),
-        .ctx_word_i      ('0),
-        .ctx_rd_idx_i    ('0),
-        .ctx_rd_data_o   (),
-        .ctx_rd_ok_o     (),
         .ctx_zeroize_i   (1'b0),
         .ras_inj_valid_i (e_par_inj_valid),
         .ras_inj_lane_i  (e_par_inj_lane),
@@ -823,7 +849,26 @@ module hce_top #(
         .par_inj_i       ('0),
         .par_done_o      (),
         .par_err_valid_o (),
-        .par_err_o       ()
+        .par_err_o       (),
+        .ctx_req_valid_o (ctx_req_valid[c]),
+        .ctx_req_ready_i (ctx_req_ready[c]),
+        .ctx_req_o       (ctx_req[c]),
+        .ctx_rsp_valid_i (ctx_rsp_valid[c]),
+        .ctx_rsp_ready_o (ctx_rsp_ready[c]),
+        .ctx_rsp_i       (ctx_rsp[c]),
+        .ctx_ecc_i       (ctx_ecc_err[c]),
+        .ctx_core_valid_i(ctx_core_valid[c]),
+        .ctx_core_ready_o(ctx_core_ready[c]),
+        .ctx_core_word_i (ctx_core_word[c]),
+        .ctx_rd_idx_i    (ctx_core_rd_idx[c]),
+        .ctx_rd_data_o   (core_ctx_rd_data[c]),
+        .ctx_rd_ok_o     (core_ctx_rd_ok[c]),
+        .ctx_part_valid_i(ctx_part_valid[c]),
+        .ctx_part_ready_o(ctx_part_ready[c]),
+        .ctx_part_i      (ctx_part[c]),
+        .ctx_tail_valid_o(ctx_tail_valid[c]),
+        .ctx_tail_o      (ctx_tail[c]),
+        .ctx_abort_o     (ctx_abort[c])
     );
 
     // Parity injection command in and parity error event out, across the clock boundary.
@@ -898,8 +943,8 @@ module hce_top #(
       .eng_key_release_id_i (e_key_release_id),
       .eng_key_end_i        (e_key_end),
       .eng_key_end_id_i     (e_key_end_id),
-      // The context store attaches here (doc/ctx.rst); until then slot 0 is read and unused.
-      .ctx_key_gen_slot_i   ('0),
+      // The context store's read of one slot's load count (keyed sessions).
+      .ctx_key_gen_slot_i   (ctx_key_gen_slot),
       .key_ctx_gen_o        (key_ctx_gen),
       // The RAS unit attaches here (doc/ras.rst): scrub reads, error reports and injection
       // are idle until then.
@@ -936,8 +981,7 @@ module hce_top #(
   // Outputs of the ports whose units are not attached yet (context store, RAS unit).
   logic unused_key_store;
 
-  assign unused_key_store = ^{key_scrub_ready, key_ras_err_valid, key_ras_err, key_ras_err_queue,
-                              key_ctx_gen};
+  assign unused_key_store = ^{key_scrub_ready, key_ras_err_valid, key_ras_err, key_ras_err_queue};
 
   // ---------------------------------------------------------------------------------------------
   // RAS unit
@@ -1019,10 +1063,67 @@ module hce_top #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Context store (eclk): the saved sessions of every engine, in one SECDED RAM
+  // ---------------------------------------------------------------------------------------------
+  // Each engine's session control (hce_pad_sess) and core are attached here; the dispatcher
+  // sends every part of a multi-part session to core 0 (hce_disp_win).
+  hce_ctx #(
+      .NumEng(NumCores),
+      .NumCtx(Cfg.num_ctx)
+  ) u_ctx (
+      .clk_i                (eclk_i),
+      .rst_ni               (e_rst_n),
+      .eng_ctx_req_valid_i  (ctx_req_valid),
+      .eng_ctx_req_ready_o  (ctx_req_ready),
+      .eng_ctx_req_i        (ctx_req),
+      .ctx_eng_rsp_valid_o  (ctx_rsp_valid),
+      .ctx_eng_rsp_ready_i  (ctx_rsp_ready),
+      .ctx_eng_rsp_o        (ctx_rsp),
+      .ctx_eng_ecc_err_o    (ctx_ecc_err),
+      .ctx_eng_ecc_addr_o   (ctx_ecc_addr),
+      .ctx_core_valid_o     (ctx_core_valid),
+      .ctx_core_ready_i     (ctx_core_ready),
+      .ctx_core_word_o      (ctx_core_word),
+      .ctx_core_rd_idx_o    (ctx_core_rd_idx),
+      .core_ctx_rd_data_i   (core_ctx_rd_data),
+      .core_ctx_rd_ok_i     (core_ctx_rd_ok),
+      .ctx_pad_part_valid_o (ctx_part_valid),
+      .ctx_pad_part_ready_i (ctx_part_ready),
+      .ctx_pad_part_o       (ctx_part),
+      .pad_ctx_tail_valid_i (ctx_tail_valid),
+      .pad_ctx_tail_ready_o (ctx_tail_ready),
+      .pad_ctx_tail_i       (ctx_tail),
+      .eng_ctx_abort_i      (ctx_abort),
+      .ctx_eng_idle_o       (ctx_eng_idle),
+      // The key store's load count of the slot named by ctx_key_gen_slot.
+      .ctx_key_gen_slot_o   (ctx_key_gen_slot),
+      .key_ctx_gen_i        (key_ctx_gen),
+      // The RAS unit attaches its scrubber, error log and injection levels here.
+      .ras_ctx_scrub_valid_i(1'b0),
+      .ras_ctx_scrub_ready_o(ctx_scrub_ready),
+      .ras_ctx_scrub_i      ('0),
+      .ctx_ras_err_valid_o  (ctx_ras_err_valid),
+      .ctx_ras_err_o        (ctx_ras_err),
+      .ras_ctx_inj_wr_i     (1'b0),
+      .ras_ctx_inj_wmask_i  ('0),
+      .ras_ctx_inj_rd_i     (1'b0),
+      .ras_ctx_inj_rmask_i  ('0),
+      .ctx_ras_inj_done_o   (),
+      .ctx_zero_done_o      (ctx_zero_done)
+  );
+
+  logic unused_ctx;
+
+  // The word address of an uncorrectable restore word goes to the completion's detail field
+  // and the error log with the RAS unit; the idle flags and the zero fill's end are status.
+  assign unused_ctx = ^{ctx_ecc_addr, ctx_tail_ready, ctx_eng_idle,
+                        ctx_scrub_ready, ctx_ras_err_valid, ctx_ras_err, ctx_zero_done};
+
+  // ---------------------------------------------------------------------------------------------
   // Block status
   // ---------------------------------------------------------------------------------------------
   assign block_idle = qmgr_idle && disp_idle && rdma_idle && wdma_idle && (&br_idle);
-  assign core_busy  = ~br_idle & br_up;
+  assign core_busy = ~br_idle & br_up;
 
 endmodule
 

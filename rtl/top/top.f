@@ -10,4 +10,5 @@ rtl/csr/hce_csr_pkg.sv
 -f rtl/core/engine.f
 -f rtl/keys/keys.f
 -f rtl/ras/ras.f
+-f rtl/ctx/ctx.f
 rtl/top/hce_top.sv
