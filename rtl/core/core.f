@@ -14,4 +14,7 @@ rtl/core/hce_core_par_chk.sv
 rtl/core/hce_core_buf.sv
 rtl/core/hce_core_dp.sv
 rtl/core/hce_core_const.sv
+rtl/core/hce_core_pass.sv
+rtl/core/hce_core_seq.sv
+rtl/core/hce_core_join.sv
 rtl/core/hce_core.sv

@@ -118,6 +118,20 @@ package hce_core_pkg;
     logic [LANE_IDX_W-1:0] rate;      // Keccak rate in lanes
   } dp_cfg_t;
 
+  // Sequencer state of the running pass (hce_core_seq); read by the core's other control
+  // modules.
+  typedef enum logic [2:0] {
+    ST_IDLE,     // no pass: a waiting command starts one
+    ST_INIT,     // initial value or zero state
+    ST_LOAD,     // midstate or restore words
+    ST_WAIT,     // waiting for a complete block (Keccak: round 0 runs here)
+    ST_SHA_RUN,  // SHA-2 rounds
+    ST_SHA_UPD,  // last chaining update step (the next block or pass may start in this cycle)
+    ST_KEC_RUN,  // Keccak rounds 1..23
+    ST_PRESENT   // final state offered to the squeeze unit (Keccak: round 0 of a squeeze
+                 // permutation or of the next pass runs here)
+  } core_seq_e;
+
 endpackage
 
 `default_nettype wire
