@@ -85,9 +85,12 @@ class EngEnv(uvm_env):
         # Queue aborts (one bit per queue) come from the dispatcher; this testbench sends none.
         dut.qabort_i.value = 0
         # The core's sequencer and context store ports: no such unit beside this engine.
+        # The context store's ports stay idle: no session part is sent here (the context store
+        # and its sessions are tested in dv/ctx and at the top level).
         for sig in (dut.seq_mid_valid_i, dut.seq_mid_i, dut.seq_blk_valid_i, dut.seq_blk_i,
-                    dut.ctx_valid_i, dut.ctx_word_i, dut.ctx_rd_idx_i, dut.ctx_zeroize_i,
-                    dut.par_inj_i):
+                    dut.ctx_core_valid_i, dut.ctx_core_word_i, dut.ctx_rd_idx_i,
+                    dut.ctx_zeroize_i, dut.par_inj_i, dut.ctx_req_ready_i, dut.ctx_rsp_valid_i,
+                    dut.ctx_rsp_i, dut.ctx_ecc_i, dut.ctx_part_valid_i, dut.ctx_part_i):
             sig.value = 0
         dut.rst_ni.value = 0
         dut.clk_i.value = 0
