@@ -295,8 +295,8 @@ Known limitations
   flight waits for its oldest to complete.
 * The failing word address of an uncorrectable buffer word does not reach the completion
   record's detail field (``job_t`` has no detail; the dispatcher builds the error word from
-  the status, with address 0); the RAS log record has it. The prefetch buffer's scrubber is
-  not built.
+  the status, with address 0); the RAS log record has it. The prefetch buffer's scrubber
+  (``hce_ras_scrub`` in ``hce_qmgr_disp``) is described in :doc:`ras`, "Not built yet".
 * ``rdma_keep_i`` is not used by the logic (whole descriptors are implied); the checker
   asserts full beats.
 * Timed by synthesis only (no placement, no wire load).

@@ -9,8 +9,9 @@ register and error interrupt, the error log, the injection registers of every SE
 of every core, the time base and the time-out tick, the register block of the RAS range, and
 the parity crossing of the bank; wired to it: the prefetch buffer, the read buffer, the write
 buffers, the AXI responses of every phase, each core's bank parity, and the write DMA's
-response time-outs with quarantine. Not built: the scrubbers, the read DMA's time-outs, the
-parity groups beyond the bank, the Gray-coded event crossing, and the context store, key store
+response time-outs with quarantine, the read DMA's response time-outs with quarantine, and
+the scrub sequencer with the prefetch buffer's scrubber (in the queue manager). Not built: the
+scrubbers of the eclk RAMs, the parity groups beyond the bank, the Gray-coded event crossing, and the context store, key store
 and node stack (other units); "Not built yet" below lists them with the deviations of the
 built part. The software view (what each error status means, the ``detail``
 field, queue isolation, halt, time-outs, the completion-record write failure, reset of one
@@ -22,8 +23,8 @@ structure"; ID rules: chapter "Transaction Identifiers and Ordering"). The SECDE
 cells' (:doc:`common`, "hce_secded_pkg").
 
 Files (``rtl/ras/ras.f``, listed after ``rtl/pkg/pkg.f`` and ``rtl/common/common.f``; the
-scrubber ``hce_ras_scrub.sv`` is not built and ``hce_ras_cdc.sv`` is built for the bank parity
-only, see "Not built yet"):
+scrubber ``hce_ras_scrub.sv`` is built and instantiated for the prefetch buffer only, and
+``hce_ras_cdc.sv`` is built for the bank parity only, see "Not built yet"):
 
 ====================  ===================================================================
 File                  Content
@@ -736,6 +737,16 @@ model:
   AXI_CNT, cause, quarantine and its release, the AXI ID not reused, traffic after it) and a
   completion record's B never given (a failed record write, AXI_CPL TIMEOUT, the slot left
   quarantined, traffic on the remaining slots);
+* ``tc_ras_rd_timeout``: a data read's R beats held 3,000 cycles with RD_LIMIT = 8 ticks of
+  16 cycles (ST_RD_TIMEOUT with no output, detail AXI_RD TIMEOUT with address 0, one log
+  record AXI_RD TIMEOUT naming a read AXI ID, AXI_CNT, RAS_CAUSE.TIMEOUT and not AXI_STUCK,
+  TIMEOUT_STATUS.RD_QUAR 1 while the response is out and 0 after it, the ID not reused (the
+  read memory model's check), every other job of every queue ST_OK, traffic after it);
+* ``tc_ras_scrub``: a one-bit write injection into a descriptor kept idle in the prefetch
+  buffer behind long jobs, INTERVAL = 16, LOG_CORR = 1: SCRUB_STATUS.FIXED[0] and PASS[0]
+  before that descriptor's dispatch, CNT_PREFETCH one CORR, one log record PREFETCH CORR
+  with ``job_valid`` = 0, every job ST_OK, and no second count at the dispatch read (the word
+  was written back);
 * ``tc_ras_summary``: the PERF lines. Measured: ``PERF ras_injections_run 18 cases limit 26``
   (the limit is missed: the 8 cases short of it need the units listed below) and
   ``PERF ras_jobs_lost 0 descriptors limit 0``.
@@ -750,14 +761,28 @@ Not built yet
 
 What this version does not do, and where the built part departs from the sections above:
 
-* Scrubbing: no ``hce_ras_scrub``. SCRUB_CTRL and SCRUB_STATUS are registers; their enable
-  and interval go to the top level and stop there, and PASS and FIXED are never set.
+* Scrubbing: built for the prefetch buffer. ``hce_ras_scrub`` (the sequencer above, checked
+  by ``hce_ras_scrub_chk``: grant only with a request, request held, grants at least 16
+  cycles apart) is instantiated in the queue manager's dispatch stage (``hce_qmgr_disp``),
+  which keeps one eligibility flag per buffer word (set when the descriptor's last bank
+  lands, cleared by its dispatch read; a slot whose queue is flushed before its dispatch stays
+  eligible and is scrubbed as stale data until it lands again), gives the read port to the
+  scrubber only in a cycle with no dispatch read and the write port to a write-back only in a
+  cycle with no landing write (so no descriptor waits for it), drops the write-back when the
+  word is read out or landed between the scrub read and the write-back, and keeps the
+  injector's commands off the scrub accesses. PASS[0] and FIXED[0] are set. The eclk RAMs'
+  scrubbers and their SCRUB_CTRL level crossing are not built (those RAMs are not in this
+  release): the ENABLE bits 1 to 3 go nowhere and PASS and FIXED bits 1 to 3 are 0.
 * Response time-outs: built for writes (the write DMA's ``hce_wdma_timeout``: per-slot
   counters, ``ST_WR_TIMEOUT``, a timed-out record write as a failed record write, quarantine
-  until the late B, TIMEOUT_STATUS.WR_QUAR and STUCK, RAS_CAUSE.AXI_STUCK). Not built for
-  reads: the read DMA's per-slot counters, the poisoned fill of the missing beats,
-  ``ST_RD_TIMEOUT`` and ``ST_DESC_TIMEOUT`` and the read quarantine (RD_LIMIT goes nowhere,
-  RD_QUAR reads 0): a read response that never comes still hangs the block. A timed-out record
+  until the late B, TIMEOUT_STATUS.WR_QUAR and STUCK, RAS_CAUSE.AXI_STUCK) and for reads (the
+  read DMA's ``hce_rdma_timeout``: per-slot counters, the poisoned fill of the missing beats
+  with ``ST_RD_TIMEOUT``, quarantine of slot, ID and credit until the late RLAST,
+  TIMEOUT_STATUS.RD_QUAR, STUCK; :doc:`rdma`, "Response time-outs"). A descriptor fetch that
+  times out ends ``ST_ECC_RDBUF``, not ``ST_DESC_TIMEOUT``: the queue manager's two-bit landing
+  code has no time-out value (its event in the log is AXI_DESC TIMEOUT as specified). A read
+  response that never comes leaves its slot quarantined for ever (STUCK once the room is used
+  up), as specified. A timed-out record
   write gives the queue ``ST_WR_TIMEOUT`` in LAST_ERR, not ``ST_CPL_TIMEOUT`` (the queue manager
   takes the write status as it comes).
 * Engine-side crossing: ``hce_ras_cdc`` carries one core's parity command (ARM through

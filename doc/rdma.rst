@@ -9,7 +9,8 @@ It runs on ``aclk`` (500 MHz in the reference flow).
 
 Files: ``rtl/rdma/hce_rdma.sv`` (top: issue, reservation, AR and R registers, AXI credits, read
 buffer), ``hce_rdma_split.sv`` (one command splitter per client), ``hce_rdma_slots.sv`` (slot
-table), ``hce_rdma_drain.sv`` (per-client slot order, buffer read, rotation, poison) and
+table), ``hce_rdma_timeout.sv`` (response time-out counters and quarantine),
+``hce_rdma_drain.sv`` (per-client slot order, buffer read, rotation, poison) and
 ``hce_rdma_pack.sv`` (one packer and output FIFO per client). File list ``rtl/rdma/rdma.f``; it
 needs ``rtl/pkg/hce_pkg.sv`` and the common cells first. Checker:
 ``dv/assert/hce_rdma_chk.sv``, bound by ``dv/assert/hce_rdma_bind.sv``.
@@ -395,15 +396,39 @@ On earlier versions:
   In Secure-boot (two bursts in flight, 64-bit) the same one-job test gives 25%; the 75% limit is
   the specification's for Datacenter-RoT only.
 
+Response time-outs
+------------------
+
+As the RAS unit microarchitecture specifies ("Response time-outs", "Quarantine"), in
+``hce_rdma_timeout``:
+
+* Each slot has an 8-bit counter of the RAS unit's time-out tick (``ras_to_tick_i``, one every
+  2^PRESCALE aclk cycles), cleared at the burst's AR handshake and at each of its R beats (the
+  registered R stage), counting while the burst's RLAST is not in. At ``ras_rd_limit_i`` (1 to
+  255; 0 disables) the slot times out, the lowest due slot in a cycle.
+* A timed-out slot's beats not received become fill items in the slot table: the drain reads
+  no buffer word for them and delivers them poisoned with ``ST_RD_TIMEOUT``, so the client's
+  stream runs to its end as for an error response. Late beats of the burst are not written.
+* The slot stays allocated with its buffer area, AXI ID and AXI credit until the late RLAST
+  arrives (quarantine); then it is freed in the next cycle without a drain free (one free per
+  cycle, for the slot credit counter and the client reservation). The reservation counts the
+  quarantined slot as still held by its client, so the rule that gives every client a slot is
+  unchanged.
+* One RAS event per time-out (AXI_DESC or AXI_RD, class TIMEOUT, the AXI ID); the late RLAST
+  reports no AXI error. ``ras_rd_quar_o`` gives TIMEOUT_STATUS.RD_QUAR; a time-out that finds
+  NumSlots - NumClients slots quarantined gives ``ras_stuck_o`` (AXI_STUCK) and is quarantined
+  anyway.
+* While a slot is quarantined ``idle_o`` is 0 (a burst is on the bus).
+
 Not built
 ---------
 
 * No testbench of the read DMA alone is in the project; the development harness above is not
   part of it. The top-level tests do not bind this unit's checker.
-* Response time-outs (RAS unit microarchitecture, "Response time-outs"): the per-slot tick
-  counters, the poisoned fill of the missing beats and the quarantine are not built; the RAS
-  unit drives the tick and the limits (``ras_to_tick_o``, ``ras_rd_limit_o``) and they are left
-  open at the top level.
+* Response time-outs are built (next section) for data reads; a descriptor fetch that times
+  out reaches the queue manager as a poisoned beat with ``ST_RD_TIMEOUT``, which its landing
+  code (two bits: OK, SLVERR, DECERR, ECC) takes as ECC, so the descriptor ends
+  ``ST_ECC_RDBUF``, not ``ST_DESC_TIMEOUT``, until the landing code is widened.
 * The RAS events carry no job identity (``job_valid`` = 0) and the completion record's detail of
   a read error has no address (the log record has it).
 * No QoS or priority between clients beyond round-robin; no early ``RREADY`` throttling.

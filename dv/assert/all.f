@@ -22,6 +22,7 @@ dv/assert/hce_disp_chk.sv
 dv/assert/hce_disp_bridge_chk.sv
 dv/assert/hce_disp_bind.sv
 dv/assert/hce_ras_chk.sv
+dv/assert/hce_ras_scrub_chk.sv
 dv/assert/hce_ras_bind.sv
 dv/assert/hce_top_port_chk.sv
 dv/assert/hce_top_bind.sv

@@ -28,3 +28,23 @@ bind hce_ras hce_ras_chk #(
 );
 
 `default_nettype wire
+
+// The scrub sequencer checker, on every hce_ras_scrub (the prefetch buffer's, in the queue
+// manager).
+`default_nettype none
+
+bind hce_ras_scrub hce_ras_scrub_chk #(
+    .Depth(Depth),
+    .AddrW(AddrW)
+) u_hce_ras_scrub_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .enable_i  (enable_i),
+    .interval_i(interval_i),
+    .elig_i    (elig_i),
+    .req_o     (req_o),
+    .addr_o    (addr_o),
+    .gnt_i     (gnt_i)
+);
+
+`default_nettype wire

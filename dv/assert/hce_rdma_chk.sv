@@ -185,7 +185,7 @@ module hce_rdma_chk #(
     a_out_poison_status :
     assert property (@(posedge clk_i) disable iff (chk_off)
         out_valid_o[c] |-> (out_poison_o[c] ? (out_status_o[c] inside {ST_RD_SLVERR,
-                                                 ST_RD_DECERR, ST_ECC_RDBUF})
+                                                 ST_RD_DECERR, ST_ECC_RDBUF, ST_RD_TIMEOUT})
                                              : (out_status_o[c] == ST_OK)))
     else $error("client %0d: poison and status disagree", c);
   end

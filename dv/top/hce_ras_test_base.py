@@ -143,6 +143,13 @@ class HceRasTestBase(HceBaseTest):
         HceRasTestBase.submitted += len(exps)
         return exps
 
+    async def traffic_all(self, n=2, max_len=600):
+        """n random hash jobs of up to max_len bytes on every queue."""
+        env = self.env
+        for q in range(env.cfg.num_queues):
+            await self.submit(q, [env.gen.random_hash_job(qm.HASH_MODES, max_len=max_len)
+                                  for _ in range(n)])
+
     def record_lost(self):
         """A record lost to a failed record write, reported by CQ_TAIL."""
         HceRasTestBase.seen += 1

@@ -12,6 +12,9 @@ touch a fault range of the memory makes _read raise; the beat answers SLVERR or 
 zero data. Protocol rules the design must keep (INCR bursts, full-width beats, at most 16
 beats, no 4 KiB crossing, IDs 0 to 15, one burst per ID in flight, no more bursts in flight
 than the configuration allows) are checked on every request and recorded as errors.
+hold_responses() delays the bursts that read from a range by a number of cycles, or for ever (a
+response that never comes, for the response time-out tests); a held burst keeps its ID in
+flight, so the ID check above also finds an ID reused before the late response.
 """
 
 from collections import deque
@@ -26,6 +29,7 @@ MAX_READ_ID = 15   # read IDs 0 to 15, one per read-buffer slot (integration gui
 # aclk cycles from a beat handed to the R source to its handshake with a ready design: the
 # latency is counted from the AR handshake to the first R handshake, so this is taken off.
 R_PIPE_CYCLES = 2
+HOLD_FOR_EVER = 1 << 40        # cycles: a held burst that is served only after clear_holds()
 
 
 class HceTbBusError(Exception):
@@ -56,6 +60,7 @@ class HceTbAxiRead(AxiRamRead):
         self.beat_addrs = deque()
         self._accept_cycles = deque()
         self._new_burst = Event()
+        self.holds = []               # (start, end, cycles or None) of held read ranges
         self._tasks = []
         super().__init__(bus, clock, reset, reset_active_level=False, mem=mem.store)
         self.ar_channel.queue_occupancy_limit = 4
@@ -125,11 +130,33 @@ class HceTbAxiRead(AxiRamRead):
                 listener(addr, (length + 1) * self.byte_lanes - (addr % self.byte_lanes),
                          accepted)
             self.ids_in_flight.add(arid)
-            lat = self.rng.randint(*self.latency)
+            lat = self.rng.randint(*self.latency) + self._held_cycles(addr, length + 1)
             beat_addr = addr & ~(self.byte_lanes - 1)
             self.pending.append({"id": arid, "addr": beat_addr, "beats": length + 1, "sent": 0,
                                  "ready": accepted + lat - R_PIPE_CYCLES})
             self._new_burst.set()
+
+    def hold_responses(self, start, length, cycles=None):
+        """Hold the R beats of every burst that reads from [start, start + length) for
+        `cycles` more cycles, or for ever (None)."""
+        self.holds.append((start, start + length, cycles))
+
+    def clear_holds(self):
+        """End every hold: a burst held for ever is served from now on."""
+        self.holds = []
+        now = HceTbClock.cycle()
+        for b in self.pending:
+            b["ready"] = min(b["ready"], now)
+        self._new_burst.set()
+
+    def _held_cycles(self, addr, beats):
+        lo = addr
+        hi = (addr & ~(self.byte_lanes - 1)) + beats * self.byte_lanes
+        extra = 0
+        for start, end, cycles in self.holds:
+            if start < hi and lo < end:
+                extra = max(extra, HOLD_FOR_EVER if cycles is None else cycles)
+        return extra
 
     def _eligible(self, now):
         seen = set()

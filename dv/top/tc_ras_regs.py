@@ -1,7 +1,8 @@
 """The RAS register range against the RAS unit microarchitecture's register table.
 
 Out of reset every RAS register reads its table reset value (RAS_TIME reads a count that grows
-with the cycles between two reads); INJ_PAR of cores not built read 0 and ignore writes. The RW
+with the cycles between two reads; SCRUB_STATUS has PASS[PREFETCH] set, since the scrubber of
+the empty prefetch buffer completes a pass every NumQueues x 4 cycles at the reset SCRUB_CTRL); INJ_PAR of cores not built read 0 and ignore writes. The RW
 fields (RAS_CAUSE_EN, CORR_THRESH, SCRUB_CTRL, TIMEOUT_CTRL, RAS_CTRL.LOG_CORR) read back two
 patterns within their fields; the pulse fields and ERRLOG_POP read 0. An injection register
 takes its fields while not armed, is armed by ARM = 1, ignores every write while armed except
@@ -14,6 +15,7 @@ from cocotb.triggers import ClockCycles
 import hce_ras_model as rm
 from hce_ras_test_base import INJ_ARM, REG, HceRasTestBase
 
+SCRUB_PASS_PREFETCH = 1 << 0
 RESERVED = [0x138, 0x13C] + list(range(0x164, 0x180, 4)) + [0x19C] + \
     list(range(0x1B0, 0x200, 4))
 
@@ -38,6 +40,10 @@ class HceRasRegsTest(HceRasTestBase):
             want = rm.reg_reset(fields)
             if name.startswith("INJ_PAR[") and int(name[8]) >= cores:
                 want = 0
+            if name == "SCRUB_STATUS":
+                # SCRUB_CTRL enables every scrubber out of reset; the prefetch buffer's walk
+                # skips its empty words one per cycle, so its PASS is set within a few cycles.
+                want |= SCRUB_PASS_PREFETCH
             self.expect_eq(f"{name} out of reset", got, want)
 
     async def _rw(self):

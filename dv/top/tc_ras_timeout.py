@@ -14,7 +14,7 @@ unit microarchitecture ("Response time-outs"):
   RAS_CAUSE.CPL_FAIL, the slot stays quarantined (WR_QUAR 1) and the block still runs traffic
   on its remaining slots (STATUS.IDLE stays 0 while a burst is on the bus).
 
-The read DMA's time-out is not built; RD_LIMIT is set to 0 (off) here.
+RD_LIMIT is set to 0 (off) here; the read time-out is tc_ras_rd_timeout's.
 """
 
 import cocotb
@@ -36,12 +36,6 @@ class HceRasTimeoutTest(HceRasTestBase):
 
     max_cycles = 600_000
 
-    async def _traffic(self, n=2):
-        env = self.env
-        for q in range(env.cfg.num_queues):
-            await self.submit(q, [env.gen.random_hash_job(qm.HASH_MODES, max_len=600)
-                                  for _ in range(n)])
-
     async def _quar(self):
         return (await self.rd("TIMEOUT_STATUS") >> 8) & 0x1F
 
@@ -60,7 +54,7 @@ class HceRasTimeoutTest(HceRasTestBase):
         exp.out_bytes = 0
         exp.output = b""
         exp.irq = True
-        await self._traffic()
+        await self.traffic_all()
         while exp.sq_index in env.model.queues[q].outstanding:
             await ClockCycles(env.clk, 50)
         quar = await self._quar()
@@ -86,7 +80,7 @@ class HceRasTimeoutTest(HceRasTestBase):
         cause = await self.rd("RAS_CAUSE")
         if not cause & rm.CAUSE["TIMEOUT"]:
             self.error(f"RAS_CAUSE 0x{cause:03x}: TIMEOUT not set")
-        await self._traffic()
+        await self.traffic_all()
         await env.driver.wait_all()
         self.case_done("timeout_wr_late")
 
@@ -119,7 +113,7 @@ class HceRasTimeoutTest(HceRasTestBase):
         if cause & want != want:
             self.error(f"RAS_CAUSE 0x{cause:03x}, expected bits 0x{want:03x}")
         self.expect_eq("WR_QUAR with a response that never comes", await self._quar(), 1)
-        await self._traffic()
+        await self.traffic_all()
         await env.driver.wait_all()
         self.case_done("timeout_cpl_never")
 

@@ -74,6 +74,11 @@ module hce_qmgr #(
     output logic ras_ev_valid_o,  // pulse: prefetch buffer error event
     output hce_pkg::ras_event_t ras_ev_o,  // its event
     input wire logic ras_irq_err_i,  // pulse: a RAS cause sets IRQ_STATUS.ERR
+    // RAS: prefetch buffer scrubbing (SCRUB_CTRL levels in, SCRUB_STATUS pulses out)
+    input wire logic ras_scrub_en_i,  // SCRUB_CTRL.ENABLE[PREFETCH]
+    input wire logic [15:0] ras_scrub_intvl_i,  // SCRUB_CTRL.INTERVAL
+    output logic ras_scrub_pass_o,  // pulse: a pass completed
+    output logic ras_scrub_fixed_o,  // pulse: a corrected word written back
     // Interrupts
     output logic [NumQueues-1:0] irq_cq_o,  // per queue
     output logic irq_err_o,  // error
@@ -275,6 +280,10 @@ module hce_qmgr #(
       .ras_inj_done_o (ras_inj_done_o),
       .ras_ev_valid_o (ras_ev_valid_o),
       .ras_ev_o       (ras_ev_o),
+      .scrub_en_i     (ras_scrub_en_i),
+      .scrub_intvl_i  (ras_scrub_intvl_i),
+      .scrub_pass_o   (ras_scrub_pass_o),
+      .scrub_fixed_o  (ras_scrub_fixed_o),
       .job_valid_o    (job_valid_o),
       .job_ready_i    (job_ready_i),
       .job_o          (job_o),

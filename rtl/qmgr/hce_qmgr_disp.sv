@@ -9,6 +9,9 @@
 // Latency: grant to job_valid_o 2 cycles (the buffer read; the FIFO falls through when empty).
 // A read is issued only while the FIFO and the read pipeline together hold fewer than
 // JobFifoDepth jobs, so the FIFO never overflows; jobs of one queue leave in SQ_HEAD order.
+// Scrubbing: an hce_ras_scrub walks the buffer words that hold a landed descriptor, reading
+// them in cycles with no dispatch read and writing a corrected word back in a cycle with no
+// landing write, unless the word was read out or landed again since the scrub read.
 // Handshakes: job valid/ready (valid held until ready, payload stable).
 
 `default_nettype none
@@ -49,6 +52,11 @@ module hce_qmgr_disp #(
     output logic ras_inj_done_o,  // pulse
     output logic ras_ev_valid_o,  // pulse
     output hce_pkg::ras_event_t ras_ev_o,  // event
+    // RAS: background scrubbing of the buffer (SCRUB_CTRL levels in, SCRUB_STATUS pulses out)
+    input wire logic scrub_en_i,  // SCRUB_CTRL.ENABLE[PREFETCH]
+    input wire logic [15:0] scrub_intvl_i,  // SCRUB_CTRL.INTERVAL
+    output logic scrub_pass_o,  // pulse: a pass over the buffer completed
+    output logic scrub_fixed_o,  // pulse: a corrected word was written back
     // Jobs to the dispatcher
     output logic job_valid_o,  // job valid
     input wire logic job_ready_i,  // accepted
@@ -140,7 +148,19 @@ module hce_qmgr_disp #(
   logic [ BANKS-1:0]                bank_inj_wr_done;
   logic [ BANKS-1:0]                bank_inj_rd_done;
 
-  assign rd_addr = (BUF_AW'(arb_gnt_idx) << SLOT_W) | BUF_AW'(d0_slot);
+  // Scrub access (section "Prefetch buffer scrubbing" below): a scrub read takes the read port
+  // only in a cycle with no dispatch read, a write-back the write port only in a cycle with no
+  // landing write, so the scrubber never delays a descriptor.
+  logic                             sc_req;
+  logic [BUF_AW-1:0]                sc_addr;
+  logic                             sc_gnt;  // scrub read issued now
+  logic                             wb_go;  // write-back issued now
+  logic                             wb_valid_q;  // a write-back waits for the write port
+  logic [BUF_AW-1:0]                wb_addr_q;
+  logic [ BANKS-1:0][DataWidth-1:0] wb_data_q;
+
+  assign sc_gnt  = sc_req && !rd_fire && !wb_valid_q;
+  assign rd_addr = rd_fire ? (BUF_AW'(arb_gnt_idx) << SLOT_W) | BUF_AW'(d0_slot) : sc_addr;
 
   for (genvar b = 0; b < BANKS; b++) begin : gen_bank
     hce_secded_ram #(
@@ -150,10 +170,10 @@ module hce_qmgr_disp #(
     ) u_buf (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .wr_en_i    (buf_wr_en_i[b]),
-        .wr_addr_i  (buf_wr_addr_i),
-        .wr_data_i  (buf_wr_data_i),
-        .rd_en_i    (rd_fire),
+        .wr_en_i    (buf_wr_en_i[b] || wb_go),
+        .wr_addr_i  (wb_go ? wb_addr_q : buf_wr_addr_i),
+        .wr_data_i  (wb_go ? wb_data_q[b] : buf_wr_data_i),
+        .rd_en_i    (rd_fire || sc_gnt),
         .rd_addr_i  (rd_addr),
         .rd_valid_o (bank_rd_valid[b]),
         .rd_data_o  (bank_rd_data[b]),
@@ -161,9 +181,10 @@ module hce_qmgr_disp #(
         .rd_uncorr_o(bank_uncorr[b]),
         // one buffer read per cycle: the read pipeline knows the address
         .err_addr_o (),
-        .inj_wr_i   (ras_inj_wr_i),
+        // Injections apply to the next landing write or dispatch read, never to a scrub access.
+        .inj_wr_i   (ras_inj_wr_i && !wb_go),
         .inj_wmask_i(ras_inj_wmask_i),
-        .inj_rd_i   (ras_inj_rd_i),
+        .inj_rd_i   (ras_inj_rd_i && !sc_gnt),
         .inj_rmask_i(ras_inj_rmask_i),
         .inj_wdone_o(bank_inj_wr_done[b]),
         .inj_rdone_o(bank_inj_rd_done[b])
@@ -173,7 +194,10 @@ module hce_qmgr_disp #(
   // A write injection stays armed until the last bank of a descriptor is written, so one
   // injection puts the same flip in every bank word of one landing; the banks are read
   // together, so a read injection is done with bank 0's read.
-  assign d2_valid       = bank_rd_valid[0];
+  logic d1_scrub_q;  // the read in stage 1 is a scrub read
+  logic d2_scrub_q;  // the read in stage 2 is a scrub read
+
+  assign d2_valid       = bank_rd_valid[0] && !d2_scrub_q;
   assign ras_inj_done_o = bank_inj_wr_done[BANKS-1] || bank_inj_rd_done[0];
 
   // ---------------------------------------------------------------------------------------------
@@ -191,19 +215,23 @@ module hce_qmgr_disp #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : pipe_ctrl_regs
     if (!rst_ni) begin
       d1_valid_q <= 1'b0;
+      d1_scrub_q <= 1'b0;
+      d2_scrub_q <= 1'b0;
     end else begin
       d1_valid_q <= rd_fire;
+      d1_scrub_q <= sc_gnt;
+      d2_scrub_q <= d1_scrub_q;
     end
   end
 
   always_ff @(posedge clk_i) begin : pipe_data_regs
-    if (rd_fire) begin
-      d1_q_q <= arb_gnt_idx;
+    if (rd_fire || sc_gnt) begin
+      d1_q_q <= rd_fire ? arb_gnt_idx : sc_addr[BUF_AW-1:SLOT_W];
       d1_idx_q <= d0_idx;
       d1_sts_q <= d0_sts;
-      d1_slot_q <= d0_slot;
+      d1_slot_q <= rd_fire ? d0_slot : sc_addr[SLOT_W-1:0];
     end
-    if (d1_valid_q) begin
+    if (d1_valid_q || d1_scrub_q) begin
       d2_q_q <= d1_q_q;
       d2_idx_q <= d1_idx_q;
       d2_sts_q <= d1_sts_q;
@@ -254,17 +282,19 @@ module hce_qmgr_disp #(
 
   assign d2_word = {d2_q_q, d2_slot_q};
 
+  // A word found by the scrubber names no job.
   always_comb begin : ras_event
     ras_ev_o               = '0;
     ras_ev_o.err.src       = RAS_SRC_PREFETCH;
     ras_ev_o.err.cls       = (bank_uncorr != '0) ? RAS_CLASS_UNCORR : RAS_CLASS_CORR;
-    ras_ev_o.err.queue     = d2_job.id.queue;
-    ras_ev_o.err.job_valid = 1'b1;
+    ras_ev_o.err.queue     = d2_scrub_q ? '0 : d2_job.id.queue;
+    ras_ev_o.err.job_valid = !d2_scrub_q;
     ras_ev_o.err.addr      = RAS_ADDR_W'(d2_word) | (RAS_ADDR_W'(first_bank) << RasBankLsb);
-    ras_ev_o.sq_index      = d2_idx_q;
+    ras_ev_o.sq_index      = d2_scrub_q ? '0 : d2_idx_q;
+    ras_ev_o.scrub         = d2_scrub_q;
   end
 
-  assign ras_ev_valid_o = d2_valid && ((bank_corr != '0) || (bank_uncorr != '0));
+  assign ras_ev_valid_o = bank_rd_valid[0] && ((bank_corr != '0) || (bank_uncorr != '0));
 
   // FLAG_IRQ back to the job's queue, for the completion of this job.
   always_comb begin : flag_out
@@ -278,6 +308,98 @@ module hce_qmgr_disp #(
 
   assign disp_flag_idx_o = d2_idx_q[JOB_W-1:0];
   assign disp_flag_irq_o = d2_job.desc.flags[FLAG_IRQ];
+
+  // ---------------------------------------------------------------------------------------------
+  // Prefetch buffer scrubbing (RAS unit microarchitecture, "Scrubbing")
+  // ---------------------------------------------------------------------------------------------
+  // Eligible words: landed (the last bank written) and not read out by a dispatch since. A slot
+  // whose queue is flushed before its dispatch stays eligible until it lands again, and is
+  // scrubbed as stale data.
+  localparam int unsigned BufDepth = NumQueues * PrefetchDepth;
+
+  logic [BufDepth-1:0] sc_elig_q;
+  logic [BufDepth-1:0] sc_land;
+  logic [BufDepth-1:0] sc_read;
+
+  always_comb begin : sc_elig_events
+    sc_land = '0;
+    sc_read = '0;
+    sc_land[buf_wr_addr_i] = buf_wr_en_i[BANKS-1];
+    sc_read[rd_addr] = rd_fire;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sc_elig_regs
+    if (!rst_ni) begin
+      sc_elig_q <= '0;
+    end else begin
+      sc_elig_q <= (sc_elig_q & ~sc_read) | sc_land;
+    end
+  end
+
+  hce_ras_scrub #(
+      .Depth(BufDepth)
+  ) u_scrub (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (scrub_en_i),
+      .interval_i(scrub_intvl_i),
+      .elig_i    (sc_elig_q),
+      .req_o     (sc_req),
+      .addr_o    (sc_addr),
+      .gnt_i     (sc_gnt),
+      .pass_o    (scrub_pass_o)
+  );
+
+  // Write-back of a corrected word: taken at the scrub read's data (stage 2) when a bank
+  // corrected and none failed; dropped when a dispatch read or a landing touches the word
+  // between the scrub read and the write-back (the word then has a newer user or content).
+  logic sc_live_q;  // a scrub read is in stages 1 and 2
+  logic sc_stale_q;  // its word was read out or landed since the scrub read
+  logic sc_touch;  // the scrubbed word is read out or landed now
+  logic wb_take;
+
+  assign sc_touch = (rd_fire && rd_addr == wb_addr_q) ||
+                    ((buf_wr_en_i != '0) && buf_wr_addr_i == wb_addr_q);
+  assign wb_take  = d2_scrub_q && (bank_corr != '0) && (bank_uncorr == '0) &&
+                    !sc_stale_q && !sc_touch;
+  assign wb_go = wb_valid_q && !sc_touch && (buf_wr_en_i == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sc_wb_ctrl_regs
+    if (!rst_ni) begin
+      sc_live_q     <= 1'b0;
+      sc_stale_q    <= 1'b0;
+      wb_valid_q    <= 1'b0;
+      scrub_fixed_o <= 1'b0;
+    end else begin
+      scrub_fixed_o <= wb_go;
+      if (sc_gnt) begin
+        // A landing of the same word in the cycle of the scrub read makes its data stale.
+        sc_live_q  <= 1'b1;
+        sc_stale_q <= (buf_wr_en_i != '0) && (buf_wr_addr_i == sc_addr);
+      end else begin
+        if (d2_scrub_q) begin
+          sc_live_q <= 1'b0;
+        end
+        if (sc_live_q && sc_touch) begin
+          sc_stale_q <= 1'b1;
+        end
+      end
+      if (wb_take) begin
+        wb_valid_q <= 1'b1;
+      end else if (wb_go || (wb_valid_q && sc_touch)) begin
+        wb_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : sc_wb_data_regs
+    if (sc_gnt) begin
+      wb_addr_q <= sc_addr;
+    end
+    if (wb_take) begin
+      wb_data_q <= bank_rd_data;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Output FIFO

@@ -1,6 +1,9 @@
-# RAS unit (aclk): injection registers, error log, top of the unit, engine-side crossing.
+# RAS unit (aclk): injection registers, error log, counters, scrub sequencer, top of the unit,
+# engine-side crossing.
 rtl/ras/hce_ras_inj.sv
 rtl/ras/hce_ras_log.sv
 rtl/ras/hce_ras_cnt.sv
+rtl/ras/hce_ras_scrub.sv
+rtl/ras/hce_ras_to_pick.sv
 rtl/ras/hce_ras_cdc.sv
 rtl/ras/hce_ras.sv

@@ -8,6 +8,9 @@
 // so responses of different IDs may return in any order. Each client drains its slots in issue
 // order (hce_rdma_drain, which also rotates each beat) into a packer that merges and packs its
 // bytes (hce_rdma_pack). SLVERR, DECERR and uncorrectable read-buffer ECC poison the beats.
+// A burst whose response stops for RD_LIMIT time-out ticks times out (hce_rdma_timeout): its
+// missing beats drain as beats poisoned with ST_RD_TIMEOUT, and its slot, AXI ID and AXI credit
+// stay quarantined until the late RLAST, whose beats are dropped.
 // The buffer has BufBytes / (16 * DataWidth / 8) slots.
 // Latency (aligned data): a command accepted in cycle t gives ARVALID in t + 2; an R beat
 // accepted in cycle u is at out_valid_o in u + 6 (unaligned data with more bytes to come: u + 7).
@@ -70,6 +73,14 @@ module hce_rdma #(
     output hce_pkg::ras_event_t ras_buf_ev_o,
     output logic ras_axi_valid_o,  // pulse: a burst ended with SLVERR or DECERR
     output hce_pkg::ras_event_t ras_axi_ev_o,
+    // RAS: response time-outs (tick and RD_LIMIT in; quarantine, no-room and time-out events
+    // out)
+    input wire logic ras_to_tick_i,
+    input wire logic [hce_pkg::RAS_TO_LIMIT_W-1:0] ras_rd_limit_i,
+    output logic [$clog2(BufBytes/(16*DataWidth/8)+1)-1:0] ras_rd_quar_o,  // slots quarantined
+    output logic ras_stuck_o,  // pulse: a time-out found no quarantine room
+    output logic ras_to_valid_o,  // pulse: a burst timed out
+    output hce_pkg::ras_event_t ras_to_ev_o,
     // Status
     output logic idle_o  // nothing held or in flight
 );
@@ -268,7 +279,10 @@ module hce_rdma #(
   // this breaks the deadlock where one lane of a paired core holds every slot while the core
   // waits for the other lane's data.
   // -----------------------------------------------------------------------------------------------
-  logic [NumClients-1:0]               drain_free_client;  // a slot of this client was freed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumClients-1:0]               drain_free_client;  // the drain ended a slot (checker)
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumClients-1:0]               resv_free_client;  // a slot of this client was freed
   logic [NumClients-1:0][SlotCntW-1:0] resv_held_q;  // slots held per client
   logic [NumClients-1:0]               resv_none;  // client holds no slot
   logic [NumClients-1:0]               resv_one;  // client holds exactly one slot
@@ -292,8 +306,8 @@ module hce_rdma #(
   logic resv_spare_down;  // a take by a client that holds slots
 
   always_comb begin : resv_spare_next
-    resv_spare_up = (drain_free_client != '0) && ((drain_free_client & ~iss_gnt & resv_one) == '0);
-    resv_spare_down = iss_gnt_valid && ((iss_gnt & ~drain_free_client & resv_none) == '0);
+    resv_spare_up = (resv_free_client != '0) && ((resv_free_client & ~iss_gnt & resv_one) == '0);
+    resv_spare_down = iss_gnt_valid && ((iss_gnt & ~resv_free_client & resv_none) == '0);
     resv_spare_en = resv_spare_up != resv_spare_down;
     resv_spare_d = resv_spare_up ? resv_spare_q + SlotCntW'(1'b1) : resv_spare_q - SlotCntW'(1'b1);
   end
@@ -311,7 +325,7 @@ module hce_rdma #(
     logic give;
 
     assign take = iss_gnt[c];
-    assign give = drain_free_client[c];
+    assign give = resv_free_client[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : held_reg
       if (!rst_ni) begin
@@ -428,6 +442,11 @@ module hce_rdma #(
   logic [NumSlots-1:0] slot_busy;  // checked against the credits (bound checker)
   /* verilator lint_on UNUSEDSIGNAL */
   logic [$clog2(NumSlots+1)-1:0] slot_credit_count;
+  logic [NumSlots-1:0] to_slot_tout;  // pulse: the slot's burst timed out
+  logic [NumSlots-1:0] to_slot_quar;  // the slot is quarantined
+  logic [NumSlots-1:0] slot_item_fill;
+  logic slots_free;  // a slot is freed (its client's reservation count drops)
+  logic [SlotW-1:0] slots_free_slot;
 
   hce_rdma_slots #(
       .DataWidth(DataWidth),
@@ -460,6 +479,11 @@ module hce_rdma #(
       .adv_i          (drain_slots_adv),
       .adv_slot_i     (drain_slots_adv_slot),
       .adv_last_i     (drain_slots_adv_last),
+      .tout_i         (to_slot_tout),
+      .quar_i         (to_slot_quar),
+      .item_fill_o    (slot_item_fill),
+      .free_o         (slots_free),
+      .free_slot_o    (slots_free_slot),
       .slot_busy_o    (slot_busy)
   );
 
@@ -544,6 +568,7 @@ module hce_rdma #(
       .item_bytes_i    (slot_item_bytes),
       .item_cmd_end_i  (slot_item_cmd_end),
       .item_fin_i      (slot_item_fin),
+      .item_fill_i     (slot_item_fill),
       .adv_o           (drain_slots_adv),
       .adv_slot_o      (drain_slots_adv_slot),
       .adv_last_o      (drain_slots_adv_last),
@@ -637,10 +662,12 @@ module hce_rdma #(
     end
   end
 
+  // The late RLAST of a timed-out burst reports nothing: its time-out was the event.
   always_comb begin : r_burst_end
-    r_burst_resp   = slot_rresp_q[r_slot_s1];
+    r_burst_resp = slot_rresp_q[r_slot_s1];
     r_burst_client = slot_client_q[r_slot_s1];
-    r_burst_err    = r_valid_s1 && r_last_s1 && (slot_rerr_q[r_slot_s1] || r_err_s1);
+    r_burst_err    = r_valid_s1 && r_last_s1 && (slot_rerr_q[r_slot_s1] || r_err_s1) &&
+                     !to_slot_quar[r_slot_s1];
     if (!slot_rerr_q[r_slot_s1]) begin
       r_burst_resp = r_resp_s1;
     end
@@ -676,6 +703,48 @@ module hce_rdma #(
       end
     end
   end
+
+  // -----------------------------------------------------------------------------------------------
+  // Response time-outs. A slot's counter runs from its AR handshake and restarts at each of its R
+  // beats (registered R stage); the slot's client names the event's source. The client whose slot
+  // is freed comes from the slot (the slot is written at issue and not reused before the free).
+  // -----------------------------------------------------------------------------------------------
+  logic [NumSlots-1:0] to_ar;
+  logic [NumSlots-1:0] to_desc;
+  logic [NumSlots-1:0] to_rbeat;
+  logic [NumSlots-1:0] to_rlast;
+
+  always_comb begin : to_slot_events
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      to_ar[k]    = m_axi_arvalid_o && m_axi_arready_i && (ar_q.id == AXI_ID_W'(k));
+      to_desc[k]  = (slot_client_q[k] == ClientW'(RD_CLIENT_DESC));
+      to_rbeat[k] = r_valid_s1 && (r_id_s1 == AXI_ID_W'(k));
+      to_rlast[k] = to_rbeat[k] && r_last_s1;
+    end
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      resv_free_client[c] = slots_free && (slot_client_q[slots_free_slot] == ClientW'(c));
+    end
+  end
+
+  hce_rdma_timeout #(
+      .NumSlots  (NumSlots),
+      .NumClients(NumClients)
+  ) u_timeout (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tick_i      (ras_to_tick_i),
+      .limit_i     (ras_rd_limit_i),
+      .ar_i        (to_ar),
+      .desc_i      (to_desc),
+      .rbeat_i     (to_rbeat),
+      .rlast_i     (to_rlast),
+      .tout_o      (to_slot_tout),
+      .quar_o      (to_slot_quar),
+      .quar_count_o(ras_rd_quar_o),
+      .stuck_o     (ras_stuck_o),
+      .ev_valid_o  (ras_to_valid_o),
+      .ev_o        (ras_to_ev_o)
+  );
 
   // Idle: no command held, every slot and AXI credit returned, nothing in the read pipeline,
   // no byte held or queued in a packer.

@@ -11,7 +11,8 @@
 // fill position will be when the item reaches it. Stage 2 rotates the decoded beat so that its
 // first valid byte lands at that position and derives poison (the uncorrectable-ECC flag of the
 // buffer word, else the stored RRESP); stage 3 registers both for the packer, so the variable
-// shift and the packer's byte merge sit in different cycles.
+// shift and the packer's byte merge sit in different cycles. A fill item (a beat of a timed-out
+// burst that never arrived) reads no buffer word and is poisoned with ST_RD_TIMEOUT.
 // Latency: an item granted in cycle t reaches its client's packer in cycle t + 3.
 // Handshakes: none; pack_item_o is a strobe (the packer always accepts: room was checked).
 
@@ -50,6 +51,7 @@ module hce_rdma_drain #(
     input wire logic [NumSlots-1:0][KeepW-1:0] item_bytes_i,  // valid bytes from lo
     input wire logic [NumSlots-1:0] item_cmd_end_i,  // last data of a command
     input wire logic [NumSlots-1:0] item_fin_i,  // last data of a job
+    input wire logic [NumSlots-1:0] item_fill_i,  // data beat never received (time-out)
     output logic adv_o,  // one item drained
     output logic [SlotW-1:0] adv_slot_o,  // from this slot
     output logic adv_last_o,  // it was the slot's last
@@ -195,6 +197,7 @@ module hce_rdma_drain #(
   logic [      BeatW-1:0] gnt_beat;
   logic                   gnt_last;
   logic                   gnt_data;
+  logic                   gnt_fill;  // a fill item: no buffer read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SlotW+BeatW-1:0] gnt_addr;  // {slot, beat}; with one slot its slot bit is unused
   /* verilator lint_on UNUSEDSIGNAL */
@@ -207,6 +210,7 @@ module hce_rdma_drain #(
     gnt_last = |(drain_gnt & head_last);
     gnt_data = |(drain_gnt & head_data);
     gnt_beat = item_beat_i[gnt_slot];
+    gnt_fill = gnt_data && item_fill_i[gnt_slot];
   end
 
   always_comb begin : stage0_out
@@ -215,7 +219,7 @@ module hce_rdma_drain #(
     adv_last_o     = gnt_last;
     order_pop      = drain_gnt & head_last;
     free_client_o  = order_pop;
-    rbuf_rd_en_o   = gnt_data;
+    rbuf_rd_en_o   = gnt_data && !gnt_fill;
     gnt_addr       = {gnt_slot, gnt_beat};
     rbuf_rd_addr_o = gnt_addr[RamAddrW-1:0];
   end
@@ -230,6 +234,7 @@ module hce_rdma_drain #(
     logic [KeepW-1:0]   bytes;
     logic               cmd_end;
     logic               fin;
+    logic               fill;
   } pitem_t;
 
   typedef struct packed {
@@ -243,7 +248,9 @@ module hce_rdma_drain #(
   item_t                 item_s0;
   item_t                 item_s1;
   pitem_t                item_s2;
-  pitem_t                item_s3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  pitem_t                item_s3;  // its fill bit is used in stage 2 only
+  /* verilator lint_on UNUSEDSIGNAL */
   logic   [BeatIdxW-1:0] rot_amount_s1;  // byte rotation, from the fill prediction
   logic   [BeatIdxW-1:0] rot_amount_s2;
 
@@ -253,6 +260,7 @@ module hce_rdma_drain #(
     item_s0.pitem.bytes   = item_bytes_i[gnt_slot];
     item_s0.pitem.cmd_end = item_cmd_end_i[gnt_slot];
     item_s0.pitem.fin     = item_fin_i[gnt_slot];
+    item_s0.pitem.fill    = gnt_fill;
     item_s0.lo            = item_lo_i[gnt_slot];
   end
 
@@ -361,7 +369,10 @@ module hce_rdma_drain #(
   always_comb begin : poison
     poison_s2 = 1'b0;
     status_s2 = ST_OK;
-    if (item_s2.data && rbuf_rd_valid_i) begin
+    if (item_s2.data && item_s2.fill) begin
+      poison_s2 = 1'b1;
+      status_s2 = ST_RD_TIMEOUT;
+    end else if (item_s2.data && rbuf_rd_valid_i) begin
       if (rbuf_rd_uncorr_i) begin
         poison_s2 = 1'b1;
         status_s2 = ST_ECC_RDBUF;

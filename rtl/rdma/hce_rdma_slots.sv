@@ -7,6 +7,11 @@
 // job, one flush item. The drain advances a slot by one item per grant; the slot and its credit
 // are freed when its last item is drained (the buffer read of that beat is already issued, and
 // a reused slot is not written before its new burst's AR is sent).
+// Response time-out: from a slot's time-out (tout_i) its beats not received are fill items
+// (item_fill_o: no buffer read, poisoned by the drain) and late beats are not written. A slot
+// still quarantined (quar_i) when its last item drains stays allocated, with its credit, until
+// the quarantine ends; it is then freed in the next cycle without a drain free (one free per
+// cycle, so the credit counter and the client's reservation count see one at a time).
 // Latency: an R beat written in cycle t makes its item available in cycle t + 1; a slot freed in
 // cycle t can be allocated in cycle t + 1.
 // Handshakes: none (alloc_i, rbeat_i and adv_i are one-cycle strobes).
@@ -56,6 +61,12 @@ module hce_rdma_slots #(
     input wire logic adv_i,  // drain one item
     input wire logic [SlotW-1:0] adv_slot_i,  // of this slot
     input wire logic adv_last_i,  // its last: free the slot
+    // Response time-out (hce_rdma_timeout)
+    input wire logic [NumSlots-1:0] tout_i,  // pulse: the slot timed out
+    input wire logic [NumSlots-1:0] quar_i,  // its late RLAST is not in yet
+    output logic [NumSlots-1:0] item_fill_o,  // next item is a beat never received
+    output logic free_o,  // a slot is freed now
+    output logic [SlotW-1:0] free_slot_o,  // that slot
     // Status
     output logic [NumSlots-1:0] slot_busy_o  // slot allocated
 );
@@ -75,6 +86,8 @@ module hce_rdma_slots #(
   logic [NumSlots-1:0]               data_q;  // AXI burst (not a 0-byte close)
   logic [NumSlots-1:0]               cmd_end_q;  // last burst of its command
   logic [NumSlots-1:0]               close_q;  // a flush item follows the last beat
+  logic [NumSlots-1:0]               fill_q;  // timed out: missing beats are fill items
+  logic [NumSlots-1:0]               held_q;  // drained, waiting for the quarantine to end
 
   // -----------------------------------------------------------------------------------------------
   // Allocation: lowest free slot, one credit per slot
@@ -124,7 +137,7 @@ module hce_rdma_slots #(
   always_comb begin : rbeat_write
     rbeat_in_range = (rbeat_id_i < AXI_ID_W'(NumSlots));
     rbeat_slot = rbeat_in_range ? SlotW'(rbeat_id_i) : '0;
-    rbeat_ok       = rbeat_i && rbeat_in_range && busy_q[rbeat_slot] &&
+    rbeat_ok       = rbeat_i && rbeat_in_range && busy_q[rbeat_slot] && !fill_q[rbeat_slot] &&
                      (rcv_q[rbeat_slot] < beats_q[rbeat_slot]);
     rbuf_wr_en_o = rbeat_ok;
     rbeat_addr = {rbeat_slot, rcv_q[rbeat_slot][LenW-1:0]};
@@ -141,23 +154,51 @@ module hce_rdma_slots #(
 
   always_comb begin : items
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      at_last[s]        = data_q[s] && (rdp_q[s] == CntW'(len_q[s]));
-      item_data_o[s]    = (rdp_q[s] < beats_q[s]);
-      item_avail_o[s]   = busy_q[s] && (!item_data_o[s] || (rcv_q[s] > rdp_q[s]));
-      item_last_o[s]    = close_q[s] ? (rdp_q[s] == beats_q[s]) : at_last[s];
-      item_beat_o[s]    = rdp_q[s][LenW-1:0];
-      item_lo_o[s]      = (rdp_q[s] == '0) ? first_q[s] : '0;
-      item_bytes_o[s]   = (at_last[s] ? end_q[s] : KeepW'(BeatBytes)) - KeepW'(item_lo_o[s]);
+      at_last[s] = data_q[s] && (rdp_q[s] == CntW'(len_q[s]));
+      item_data_o[s] = (rdp_q[s] < beats_q[s]);
+      item_fill_o[s] = fill_q[s] && item_data_o[s] && (rcv_q[s] <= rdp_q[s]);
+      item_avail_o[s]   = busy_q[s] && !held_q[s] &&
+                          (!item_data_o[s] || (rcv_q[s] > rdp_q[s]) || fill_q[s]);
+      item_last_o[s] = close_q[s] ? (rdp_q[s] == beats_q[s]) : at_last[s];
+      item_beat_o[s] = rdp_q[s][LenW-1:0];
+      item_lo_o[s] = (rdp_q[s] == '0) ? first_q[s] : '0;
+      item_bytes_o[s] = (at_last[s] ? end_q[s] : KeepW'(BeatBytes)) - KeepW'(item_lo_o[s]);
       item_cmd_end_o[s] = item_data_o[s] && at_last[s] && cmd_end_q[s];
-      item_fin_o[s]     = item_data_o[s] && at_last[s] && close_q[s];
+      item_fin_o[s] = item_data_o[s] && at_last[s] && close_q[s];
     end
   end
 
+  // A drained last item frees its slot unless the slot is quarantined; a held slot whose
+  // quarantine has ended is freed in a cycle with no drain free (lowest first).
+  logic                drain_free;
+  logic [NumSlots-1:0] hold_set;
+  logic [NumSlots-1:0] release_dec;
+
   always_comb begin : free_decode
+    drain_free = adv_i && adv_last_i && !quar_i[adv_slot_i];
+    hold_set = '0;
+    hold_set[adv_slot_i] = adv_i && adv_last_i && quar_i[adv_slot_i];
+    release_dec = '0;
+    for (int unsigned s = NumSlots; s > 0; s--) begin
+      if (held_q[s-1] && !quar_i[s-1]) begin
+        release_dec = '0;
+        release_dec[s-1] = !drain_free;
+      end
+    end
     free_dec = '0;
-    free_dec[adv_slot_i] = adv_i && adv_last_i;
+    free_dec[adv_slot_i] = drain_free;
+    free_dec = free_dec | release_dec;
     free_any = |free_dec;
   end
+
+  always_comb begin : free_index
+    free_slot_o = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      free_slot_o |= free_dec[s] ? SlotW'(s) : '0;
+    end
+  end
+
+  assign free_o = free_any;
 
   // -----------------------------------------------------------------------------------------------
   // Registers
@@ -172,6 +213,20 @@ module hce_rdma_slots #(
         busy_q[s] <= 1'b0;
       end else if (alloc_dec[s] || free_dec[s]) begin
         busy_q[s] <= alloc_dec[s];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : tout_regs
+      if (!rst_ni) begin
+        fill_q[s] <= 1'b0;
+        held_q[s] <= 1'b0;
+      end else begin
+        if (alloc_dec[s] || tout_i[s]) begin
+          fill_q[s] <= tout_i[s];
+        end
+        if (hold_set[s] || free_dec[s]) begin
+          held_q[s] <= hold_set[s];
+        end
       end
     end
 

@@ -170,7 +170,8 @@ module hce_top #(
   localparam int unsigned EvWrTo = 4;
   localparam int unsigned EvWrbuf0 = 5;
   localparam int unsigned EvCore0 = EvWrbuf0 + NumSources;
-  localparam int unsigned NumEv = EvCore0 + NumCores;
+  localparam int unsigned EvRdTo = EvCore0 + NumCores;  // read response time-outs
+  localparam int unsigned NumEv = EvRdTo + 1;
 
   logic                           csr_ras_we;
   logic       [              5:0] csr_ras_waddr;
@@ -204,7 +205,26 @@ module hce_top #(
   localparam int unsigned WrQuarW = $clog2(Cfg.wr_outstanding + 1);  // quarantined write slots
 
   assign wdma_ras_quar[4:WrQuarW] = '0;
+  // Read response time-outs: the read DMA's limit, quarantined slots and no-room report.
+  localparam int unsigned RdQuarW = $clog2(Cfg.rd_buf_bytes / (16 * DataWidth / 8) + 1);
+  logic [7:0] ras_rd_limit;
+  logic [4:0] rdma_ras_quar;
+  logic       rdma_ras_stuck;
+
+  if (RdQuarW < 5) begin : gen_rd_quar_pad
+    assign rdma_ras_quar[4:RdQuarW] = '0;
+  end
   logic [NumCores-1:0] core_ras_par_done;
+  // Scrubbing: the prefetch buffer's scrubber is in the queue manager; the eclk RAMs' scrubbers
+  // (context store, key store, node stack) are not in this release, their PASS and FIXED are 0.
+  localparam int unsigned RAS_SCRUB_PREFETCH = 0;  // SCRUB_CTRL.ENABLE bit of the buffer
+  logic [RAS_NUM_SCRUB-1:0] ras_scrub_enable;
+  logic [             15:0] ras_scrub_interval;
+  logic [RAS_NUM_SCRUB-1:0] scrub_ras_pass;
+  logic [RAS_NUM_SCRUB-1:0] scrub_ras_fixed;
+
+  assign scrub_ras_pass[RAS_NUM_SCRUB-1:1]  = '0;
+  assign scrub_ras_fixed[RAS_NUM_SCRUB-1:1] = '0;
 
   hce_csr #(
       .NumQueues     (NumQueues),
@@ -313,6 +333,12 @@ module hce_top #(
       .ras_buf_ev_o    (ras_ev[EvRdbuf]),
       .ras_axi_valid_o (ras_ev_valid[EvRdAxi]),
       .ras_axi_ev_o    (ras_ev[EvRdAxi]),
+      .ras_to_tick_i   (ras_to_tick),
+      .ras_rd_limit_i  (ras_rd_limit),
+      .ras_rd_quar_o   (rdma_ras_quar[RdQuarW-1:0]),
+      .ras_stuck_o     (rdma_ras_stuck),
+      .ras_to_valid_o  (ras_ev_valid[EvRdTo]),
+      .ras_to_ev_o     (ras_ev[EvRdTo]),
       .idle_o          (rdma_idle)
   );
 
@@ -465,6 +491,10 @@ module hce_top #(
       .ras_ev_valid_o    (ras_ev_valid[EvPrefetch]),
       .ras_ev_o          (ras_ev[EvPrefetch]),
       .ras_irq_err_i     (ras_irq_err),
+      .ras_scrub_en_i    (ras_scrub_enable[RAS_SCRUB_PREFETCH]),
+      .ras_scrub_intvl_i (ras_scrub_interval),
+      .ras_scrub_pass_o  (scrub_ras_pass[RAS_SCRUB_PREFETCH]),
+      .ras_scrub_fixed_o (scrub_ras_fixed[RAS_SCRUB_PREFETCH]),
       .irq_cq_o          (irq_cq_o),
       .irq_err_o         (irq_err_o),
       .qmgr_disp_more_o  (qmgr_disp_more),
@@ -764,8 +794,8 @@ module hce_top #(
   // ---------------------------------------------------------------------------------------------
   // Not in this release, so tied here and listed in the README's known issues: the context
   // store, key store and node stack (no RAM to inject, their done inputs 0), the scrubbers
-  // (no pass or fixed report), the queue manager's record-write failure report, and the read
-  // DMA's response time-out (its limit open, no quarantine count).
+  // of the engine-clock RAMs (no pass or fixed report) and the queue manager's record-write
+  // failure report.
   hce_ras #(
       .NumCores     (NumCores),
       .NumEv        (NumEv),
@@ -784,7 +814,7 @@ module hce_top #(
       .ev_valid_i            (ras_ev_valid),
       .ev_i                  (ras_ev),
       .cpl_fail_i            (1'b0),
-      .axi_stuck_i           (wdma_ras_stuck),
+      .axi_stuck_i           (wdma_ras_stuck || rdma_ras_stuck),
       .ras_prefetch_wr_en_o  (ras_prefetch_wr_en),
       .ras_prefetch_wr_mask_o(ras_prefetch_wr_mask),
       .ras_prefetch_rd_en_o  (ras_prefetch_rd_en),
@@ -808,14 +838,14 @@ module hce_top #(
       .stack_ras_done_i      (1'b0),
       .ras_core_par_inj_o    (ras_core_par_inj),
       .core_ras_par_done_i   (core_ras_par_done),
-      .ras_scrub_enable_o    (),
-      .ras_scrub_interval_o  (),
-      .scrub_ras_pass_i      ('0),
-      .scrub_ras_fixed_i     ('0),
+      .ras_scrub_enable_o    (ras_scrub_enable),
+      .ras_scrub_interval_o  (ras_scrub_interval),
+      .scrub_ras_pass_i      (scrub_ras_pass),
+      .scrub_ras_fixed_i     (scrub_ras_fixed),
       .ras_to_tick_o         (ras_to_tick),
-      .ras_rd_limit_o        (),
+      .ras_rd_limit_o        (ras_rd_limit),
       .ras_wr_limit_o        (ras_wr_limit),
-      .rdma_ras_quar_i       ('0),
+      .rdma_ras_quar_i       (rdma_ras_quar),
       .wdma_ras_quar_i       (wdma_ras_quar),
       .ras_irq_err_o         (ras_irq_err)
   );

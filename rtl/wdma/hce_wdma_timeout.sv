@@ -44,7 +44,6 @@ module hce_wdma_timeout #(
   import hce_pkg::*;
   import hce_wdma_pkg::*;
 
-  localparam int unsigned SlotW = $clog2(NumOutstanding + 1);
 
   if (NumOutstanding < 1 || NumOutstanding > MAX_OUTSTANDING) begin : gen_bad_outstanding
     $error("hce_wdma_timeout: NumOutstanding must be 1 to 8");
@@ -64,17 +63,10 @@ module hce_wdma_timeout #(
 
   assign limit_on = (limit_i != '0);
 
-  always_comb begin : due_pick
-    take = '0;
+  always_comb begin : due_flags
     for (int unsigned k = 0; k < NumOutstanding; k++) begin
       due[k] = limit_on && wait_q[k] && !bdone_i[k] && !b_i[k] && !tout_q[k] &&
                (cnt_q[k] >= limit_i);
-    end
-    for (int unsigned k = NumOutstanding; k > 0; k--) begin
-      if (due[k-1]) begin
-        take = '0;
-        take[k-1] = 1'b1;
-      end
     end
   end
 
@@ -127,44 +119,28 @@ module hce_wdma_timeout #(
   assign quar_o = quar_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Quarantine count, no-room report and the event
+  // The pick of one due slot, the quarantine count, the no-room report and the event. A slot
+  // counts as quarantined from its time-out: until it retires, and after that while
+  // quarantined.
   // ---------------------------------------------------------------------------------------------
-  logic [QuarW-1:0] quar_count;
-  logic [SlotW-1:0] take_idx;
-  logic             take_cpl;
-
-  always_comb begin : quar_sum
-    quar_count = '0;
-    take_idx   = '0;
-    take_cpl   = 1'b0;
-    for (int unsigned k = 0; k < NumOutstanding; k++) begin
-      // A slot counts from its time-out: until it retires, and after that while quarantined.
-      quar_count = quar_count + QuarW'(quar_q[k] || tpend_q[k]);
-      if (take[k]) begin
-        take_idx = SlotW'(k);
-        take_cpl = cpl_i[k];
-      end
-    end
-  end
-
-  assign quar_count_o = quar_count;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : ev_regs
-    if (!rst_ni) begin
-      ev_valid_o <= 1'b0;
-      stuck_o    <= 1'b0;
-      ev_o       <= '0;
-    end else begin
-      ev_valid_o <= take != '0;
-      stuck_o    <= (take != '0) && (32'(quar_count) >= NumOutstanding - 1);
-      if (take != '0) begin
-        ev_o          <= '0;
-        ev_o.err.src  <= take_cpl ? RAS_SRC_AXI_CPL : RAS_SRC_AXI_WR;
-        ev_o.err.cls  <= RAS_CLASS_TIMEOUT;
-        ev_o.err.addr <= RAS_ADDR_W'(WR_ID_BASE + AXI_ID_W'(take_idx));
-      end
-    end
-  end
+  hce_ras_to_pick #(
+      .NumSlots(NumOutstanding),
+      .QuarMax (NumOutstanding - 1),
+      .SrcMain (RAS_SRC_AXI_WR),
+      .SrcAlt  (RAS_SRC_AXI_CPL),
+      .IdBase  (WR_ID_BASE)
+  ) u_pick (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .due_i       (due),
+      .quar_i      (quar_q | tpend_q),
+      .alt_i       (cpl_i),
+      .take_o      (take),
+      .quar_count_o(quar_count_o),
+      .stuck_o     (stuck_o),
+      .ev_valid_o  (ev_valid_o),
+      .ev_o        (ev_o)
+  );
 
 endmodule
 

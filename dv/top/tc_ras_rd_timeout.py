@@ -1,0 +1,103 @@
+"""Read responses that come late: the read DMA's response time-out.
+
+TIMEOUT_CTRL is set to RD_LIMIT = 8 ticks of 2^4 aclk cycles (112 to 128 cycles after the
+last sign of the burst). The RAS unit microarchitecture ("Response time-outs", "Quarantine")
+and the programming guide ("Errors, isolation and recovery") give what is checked:
+
+* the source read of one job on one queue is held for 3,000 cycles: that job ends
+  ST_RD_TIMEOUT with 0 output bytes and the detail {AXI_RD, TIMEOUT, queue, job_valid,
+  address 0} (the read errors give address 0 in the detail); every other job, on every
+  queue, submitted while the response is held, ends ST_OK with its digest;
+* one log record AXI_RD TIMEOUT whose address is a read AXI ID (0 to 15); AXI_CNT counts one
+  time-out; RAS_CAUSE.TIMEOUT is set and STUCK is not;
+* TIMEOUT_STATUS.RD_QUAR is 1 while the late response is out and 0 after it arrives; the
+  read memory model finds no AXI ID reused while its burst is in flight;
+* the block runs traffic on every queue after the late response.
+
+The message is short (at most 40 bytes at a 256-byte boundary, one burst in both
+configurations), so one slot is quarantined: Secure-boot has room for one (and two AXI read
+credits, one of which the quarantine keeps).
+"""
+
+from cocotb.triggers import ClockCycles
+
+import hce_queue_model as qm
+import hce_ras_model as rm
+from hce_ras_test_base import HceRasTestBase, LOG_SETTLE_CYCLES
+
+RD_LIMIT = 8
+WR_LIMIT = 0xFF
+PRESCALE = 4
+LATE_CYCLES = 3000
+MAX_READ_ID = 15
+
+
+class HceRasRdTimeoutTest(HceRasTestBase):
+    """A late read response: status, detail, log, counters, quarantine, block usable."""
+
+    max_cycles = 600_000
+
+    async def _timeout_status(self):
+        value = await self.rd("TIMEOUT_STATUS")
+        return value & 0x1F, (value >> 16) & 1
+
+    async def _source_late(self, q):
+        env = self.env
+        await self.clear_all()
+        records = []
+        env.driver.record_listeners.append(lambda qq, rec, cyc: records.append((qq, rec)))
+        # A burst never crosses a 16-beat boundary (read DMA microarchitecture): a message of
+        # at most 40 bytes at a 256-byte boundary is one burst in both configurations.
+        desc = env.gen.hash_job(qm.MODE_SHA256, env.rng.randint(1, 40), src_offset=0,
+                                src_align=256)
+        env.rd.hold_responses(desc.src_addr, desc.src_len, LATE_CYCLES)
+        exp = (await self.submit(q, [desc]))[0]
+        exp.status = qm.ST_RD_TIMEOUT
+        exp.out_bytes = 0
+        exp.output = b""
+        exp.irq = True
+        await self.traffic_all()
+        while exp.sq_index in env.model.queues[q].outstanding:
+            await ClockCycles(env.clk, 50)
+        quar, stuck = await self._timeout_status()
+        self.expect_eq("RD_QUAR while the late response is out", quar, 1)
+        self.expect_eq("STUCK", stuck, 0)
+        await env.driver.wait_all()
+        await ClockCycles(env.clk, LATE_CYCLES)
+        env.rd.clear_holds()
+        await ClockCycles(env.clk, 100)
+        quar, _ = await self._timeout_status()
+        self.expect_eq("RD_QUAR after the late response", quar, 0)
+        mine = [r for qq, r in records if qq == q and r.sq_index == exp.sq_index]
+        if len(mine) != 1:
+            self.error(f"q={q} index {exp.sq_index}: {len(mine)} records, expected 1")
+        else:
+            want = rm.ErrWord(rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_TIMEOUT, 0, q, True, 0)
+            self.expect_eq(f"detail of {mine[0].describe()}", mine[0].detail, want.pack())
+        await ClockCycles(env.clk, LOG_SETTLE_CYCLES)
+        log = await self.read_log()
+        got = [(r.err.src, r.err.cls) for r, _ in log]
+        if got != [(rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_TIMEOUT)]:
+            self.error(f"log {[r.err.describe() for r, _ in log]}, expected one AXI_RD "
+                       f"TIMEOUT record")
+        elif log[0][0].err.addr > MAX_READ_ID:
+            self.error(f"log address 0x{log[0][0].err.addr:x} is not a read AXI ID")
+        self.expect_eq("AXI_CNT", await self.rd("AXI_CNT"), 1 << 16)
+        cause = await self.rd("RAS_CAUSE")
+        if not cause & rm.CAUSE["TIMEOUT"]:
+            self.error(f"RAS_CAUSE 0x{cause:03x}: TIMEOUT not set")
+        if cause & rm.CAUSE["AXI_STUCK"]:
+            self.error(f"RAS_CAUSE 0x{cause:03x}: AXI_STUCK set with quarantine room")
+        await self.traffic_all()
+        await env.driver.wait_all()
+        self.case_done("timeout_rd_late")
+
+    async def body(self):
+        env = self.env
+        await self.start()
+        await self.wr("TIMEOUT_CTRL", RD_LIMIT | WR_LIMIT << 8 | PRESCALE << 16)
+        await self._source_late(env.rng.randrange(env.cfg.num_queues))
+        await self.wr("TIMEOUT_CTRL", rm.reg_reset(next(f for n, _, f in rm.RAS_REGS
+                                                        if n == "TIMEOUT_CTRL")))
+        await env.driver.check_and_clear_irqs()
+        self.report(f"{self.get_type_name()} ({env.cfg.name}): {env.cpl_sb.summary()}")
