@@ -26,25 +26,28 @@ Files (``rtl/ras/ras.f``, listed after ``rtl/pkg/pkg.f`` and ``rtl/common/common
 scrubber ``hce_ras_scrub.sv`` is built and instantiated for the prefetch buffer only, and
 ``hce_ras_cdc.sv`` is built for the bank parity only, see "Not built yet"):
 
-====================  ===================================================================
-File                  Content
-====================  ===================================================================
-``hce_ras.sv``        top: event intake, counters, cause register, interrupt, register
-                      block of the RAS range, time base
-``hce_ras_log.sv``    error log FIFO: write arbiter, SECDED RAM, head register, overflow
-``hce_ras_cnt.sv``    the counters (per RAM CORR and UNCORR, parity, AXI, time-out) and the
-                      CORR_THRESH compare
-``hce_ras_inj.sv``    one injector per SECDED RAM and per core's parity groups: the armed
-                      command levels, their crossing and the DONE report
-``hce_ras_scrub.sv``  one scrub sequencer (walk pointer, interval counter); aclk instance
-                      for the prefetch buffer, eclk instance for the context store, key
-                      store and node stacks
-``hce_ras_cdc.sv``    eclk side of the event crossing: Gray-coded counts and the event
-                      FIFO of one engine-side source group
-``hce_ras_chk.sv``    checker (``dv/assert/hce_ras_bind.sv``): one log write per cycle,
-                      counters monotonic and saturating, injection applied at most once
-                      per arm, scrub spacing, cause bits set only by an enabled event
-====================  ===================================================================
+=======================  ===================================================================
+File                     Content
+=======================  ===================================================================
+``hce_ras.sv``           top: event intake, counters, cause register, interrupt, register
+                         block of the RAS range, time base
+``hce_ras_log.sv``       error log FIFO: write arbiter, SECDED RAM, head register, overflow
+``hce_ras_cnt.sv``       the counters (per RAM CORR and UNCORR, parity, AXI, time-out) and the
+                         CORR_THRESH compare
+``hce_ras_inj.sv``       one injector per SECDED RAM and per core's parity groups: the armed
+                         command levels, their crossing and the DONE report
+``hce_ras_scrub.sv``     one scrub sequencer (walk pointer, interval counter); aclk instance
+                         for the prefetch buffer, eclk instance for the context store, key
+                         store and node stacks
+``hce_ras_to_pick.sv``   the DMAs' response time-out pick (one per cycle), quarantine count,
+                         no-room report and time-out event (used by ``hce_rdma_timeout``
+                         and ``hce_wdma_timeout``)
+``hce_ras_cdc.sv``       eclk side of the event crossing: Gray-coded counts and the event
+                         FIFO of one engine-side source group
+``hce_ras_chk.sv``       checker (``dv/assert/hce_ras_bind.sv``): one log write per cycle,
+                         counters monotonic and saturating, injection applied at most once
+                         per arm, scrub spacing, cause bits set only by an enabled event
+=======================  ===================================================================
 
 Place in the design
 -------------------
@@ -708,16 +711,15 @@ Use by the queue model
 Verification plan and status
 ----------------------------
 
-Run on this version (seeds 1 to 3 of dv/conftest.py): ``make lint`` and ``make elab`` (both
-configurations); ``dv/model`` (every model test, ``test_ras_model.py`` included); the
-common-cell tests of ``hce_secded_ram`` (``dv/common``, ``-k secded_ram``: write and read
-masks, done pulses); the top-level groups ``ras`` in both configurations (passed),
-``ras_floor`` in Secure-boot (an expected failure, below), and ``errors``, ``basic``,
-``memory``, ``reset``, ``aclk_reset``, ``eclk_reset``, ``control`` and ``traffic`` in
-Secure-boot and ``errors``, ``basic`` and ``memory`` in Datacenter-RoT (passed; ``aclk_reset``
-is the known expected failure and passed on one seed).
-Not run on this version: the other top-level groups and configurations, and the whole
-``make test``.
+Run on this version (the read time-outs and the prefetch scrubber; seed 1 of dv/conftest.py):
+``make lint`` and ``make elab`` (both configurations); the top-level groups ``ras`` in both
+configurations, ``errors``, ``basic`` and ``memory`` in Secure-boot and ``errors`` and
+``basic`` in Datacenter-RoT (results in "Not built yet" where one failed, else passed). Run
+on the version before (seeds 1 to 3): ``dv/model``, the common-cell tests of
+``hce_secded_ram`` and the groups listed there (``ras_floor``, ``reset``, ``aclk_reset``,
+``eclk_reset``, ``control``, ``traffic``), which were not run again on this version.
+Not run on this version: seeds 2 and 3, the other top-level groups and configurations, the
+whole ``make test``, and synthesis of the changed units.
 
 The group ``ras`` (``dv/top/grp_ras.py``, the checker ``hce_ras_chk`` bound) runs, each test
 against the reference model (``hce_ras_model.injection_plan`` and ``expect()``) and the queue
@@ -785,6 +787,14 @@ What this version does not do, and where the built part departs from the section
   up), as specified. A timed-out record
   write gives the queue ``ST_WR_TIMEOUT`` in LAST_ERR, not ``ST_CPL_TIMEOUT`` (the queue manager
   takes the write status as it comes).
+* Read time-outs and prefetch scrubbing as built are tested by one case each
+  (``tc_ras_rd_timeout``: a burst held whole; ``tc_ras_scrub``: one single-bit error). Not
+  tested: a burst whose beats stop part-way (fill of the remaining beats), a descriptor fetch
+  time-out, two time-outs with the quarantine room used up (STUCK), a double-bit error found
+  by the scrubber (SCRUB_UNCORR), and a write-back dropped by a dispatch read or landing.
+  Not synthesized: the scrub address multiplexer on the buffer's read port (selected by the
+  dispatch grant) and the read DMA's slot-free path into the client reservation (the freed
+  slot's client is now looked up from the slot) add logic on paths that met aclk before.
 * Engine-side crossing: ``hce_ras_cdc`` carries one core's parity command (ARM through
   ``hce_sync_2ff``, the fields sampled on its rising edge) and the bank's parity error level
   (its rising edge through ``hce_pulse_sync``), not the Gray-coded counts and the event FIFO:
