@@ -711,14 +711,15 @@ Use by the queue model
 Verification plan and status
 ----------------------------
 
-Run on this version (the read time-outs and the prefetch scrubber; seed 1 of dv/conftest.py):
-``make lint`` and ``make elab`` (both configurations); the top-level groups ``ras`` in both
-configurations, ``errors``, ``basic`` and ``memory`` in Secure-boot and ``errors`` and
-``basic`` in Datacenter-RoT (results in "Not built yet" where one failed, else passed). Run
+Run on this version (the read time-outs and the prefetch scrubber): ``make lint`` and
+``make elab`` (both configurations); the top-level group ``ras`` in both configurations on
+seeds 1 to 3, and ``errors``, ``basic`` and ``memory`` in Secure-boot and ``errors`` and
+``basic`` in Datacenter-RoT on seed 1 (all passed). Run
 on the version before (seeds 1 to 3): ``dv/model``, the common-cell tests of
 ``hce_secded_ram`` and the groups listed there (``ras_floor``, ``reset``, ``aclk_reset``,
 ``eclk_reset``, ``control``, ``traffic``), which were not run again on this version.
-Not run on this version: seeds 2 and 3, the other top-level groups and configurations, the
+Not run on this version: seeds 2 and 3 of the groups other than ``ras``, the other top-level
+groups and configurations, the
 whole ``make test``, and synthesis of the changed units.
 
 The group ``ras`` (``dv/top/grp_ras.py``, the checker ``hce_ras_chk`` bound) runs, each test
