@@ -28,6 +28,7 @@ dv/assert/hce_disp_bind.sv
 dv/assert/hce_keys_chk.sv
 dv/assert/hce_keys_bind.sv
 dv/assert/hce_ras_chk.sv
+dv/assert/hce_ras_scrub_chk.sv
 dv/assert/hce_ras_bind.sv
 dv/assert/hce_qmgr_once_chk.sv
 dv/assert/hce_ctx_chk.sv
