@@ -368,7 +368,9 @@ aclk):
   engine.
 * ``ctx_key_gen_slot``, ``key_ctx_gen`` (``key_gen_t``): the load count read of the context
   store (:doc:`ctx`).
-* ``ras_key_scrub_*``, ``key_ras_err_*`` (``key_err_t``), ``ras_key_inj_*`` (:doc:`ras`).
+* ``ras_key_scrub_*``, ``key_ras_err_*`` (``key_err_t``, the fetch's queue and submission
+  index ``key_ras_err_index_o``), ``ras_key_inj_*`` (:doc:`ras`; crossed by
+  ``hce_ras_key_cdc`` at the top level, the scrub port tied idle).
 * ``key_slot_valid_o``, ``key_slot_locked_o``: the bit maps to the CSR block.
 
 Changes the other units need (made with the RTL, in their documents)

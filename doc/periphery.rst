@@ -247,8 +247,9 @@ As built
   performed (or of the read being answered), so it adds no cycle to the responses
   (``hce_csr_rule``). A write that is refused writes nothing; a refused read returns 0.
 * ERR_CAUSE.CPL and KEY_USE are set when a record with such a status is handed to the
-  completion writer, CPL_FAIL when a record's write answers with an error; ERR_CAUSE.RAS is 0
-  (no RAS unit). An enabled event sets IRQ_STATUS.ERR through the IRQ_TEST set path of the
+  completion writer, CPL_FAIL when a record's write answers with an error; ERR_CAUSE.RAS by
+  the RAS unit's ``ras_irq_err_o`` pulse (``ras_err_i``: a RAS_CAUSE bit that RAS_CAUSE_EN
+  enables). An enabled event sets IRQ_STATUS.ERR through the IRQ_TEST set path of the
   queue manager, one cycle after the event.
 * CFG_LOCK.RAS_INJ is stored and read back; there are no injection registers for it to lock.
 * IRQ_TEST is described in the SystemRDL source with one single-pulse field per bit (CQ0 to

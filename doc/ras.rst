@@ -741,9 +741,13 @@ model:
   ``PERF ras_jobs_lost 0 descriptors limit 0``.
 
 The group ``ras_floor`` arms the injection cases of the plan that need a unit not built (the
-context store, key store and node stack, the parity groups other than the bank, PAR_INJ_TWO)
-and fails because none of them is applied; it is an expected failure in
-``dv/top/test_top.py`` until those units exist.
+context store and node stack) and fails because none of them is applied; it is an expected
+failure in ``dv/top/test_top.py`` until those units exist. The key store's cases (one and two
+bits, on the load's write or a fetch's read, with HMAC jobs on the slot) are in
+``tc_indep_ras_inject`` (group ``indep_ras``); the bank's CHECK, DATA and TWO in
+``tc_ras_parity`` (group ``ras``), where DONE is now polled after the jobs, since the core
+applies a flip at a round; the other parity groups in ``tc_indep_parity_inject`` (group
+``indep_parity``).
 
 Not built yet
 -------------
@@ -760,21 +764,34 @@ What this version does not do, and where the built part departs from the section
   RD_QUAR reads 0): a read response that never comes still hangs the block. A timed-out record
   write gives the queue ``ST_WR_TIMEOUT`` in LAST_ERR, not ``ST_CPL_TIMEOUT`` (the queue manager
   takes the write status as it comes).
-* Engine-side crossing: ``hce_ras_cdc`` carries one core's parity command (ARM through
-  ``hce_sync_2ff``, the fields sampled on its rising edge) and the bank's parity error level
-  (its rising edge through ``hce_pulse_sync``), not the Gray-coded counts and the event FIFO:
-  parity errors closer than one crossing merge into one event and one count, and no drop is
-  counted. The context store and key store group does not exist.
-* Parity: only the BANK group, kinds PAR_INJ_CHECK and PAR_INJ_DATA, both applied as a flip of
-  the lane's parity bit (the bank checks one parity bit per lane, so either gives one detected
-  lane); DONE is set when the command reaches the core, not when the core applies it at its
-  next round. PAR_INJ_TWO and the groups CHAIN, BLKBUF, PRECOMP, CONST and CAPTURE never set
-  DONE (the core's registers have no parity yet), nor does the feedback poison end a job. The
-  bank's error report carries no lane: the event's address is 0, and its job identity is not
-  known in aclk (``job_valid`` = 0).
-* The eclk RAMs (CTX, KEY, STACK): INJ_CTX, INJ_KEY and INJ_STACK and their command levels
-  (``ras_inj_t``) are built; the units are not, so the levels are left open and the done
-  inputs tied to 0 at the top level, and the crossing belongs to the receiving unit.
+* Engine-side crossings: per core, ``hce_ras_cdc`` carries the INJ_PAR command (ARM through
+  ``hce_sync_2ff``, the fields captured on its rising edge and held as the engine's
+  ``par_inj_t`` level until ARM falls), the engine's done pulse (``hce_pulse_sync``) and each
+  parity report (``core_par_err_t``) through an ``hce_fifo_async`` of depth 4, so close
+  reports are never merged; the event names the group's source (BANK, CHAIN, BLKBUF, PRECOMP,
+  CONST, CAPTURE), class PARITY, the core and the report's address. For the key store,
+  ``hce_ras_key_cdc`` carries INJ_KEY (ARM synchronized; the codeword mask decoded in eclk on
+  its rising edge; the write or read enable held until the RAM's masked-access pulse, so one
+  access is injected), the done pulse, and each ``key_err_t`` report with the fetch's queue and
+  submission index through an ``hce_fifo_async`` of depth 4 (event KEY, CORR or UNCORR, the
+  word {slot, word}, ``job_valid`` for a fetch). Not built: the Gray-coded count crossing and
+  the drop counter (a report that finds its crossing FIFO full is dropped and not counted in
+  OVF_COUNT; a core sends at most one report per pass and job lane), and the job identity of a
+  parity event (the engine's present job header is not crossed: ``job_valid`` = 0).
+* Parity: every group and kind is injected through the core's injector (``hce_core_par_inj``;
+  the bank lane flip port ``ras_inj_valid_i`` is tied 0); DONE is set when the core has applied
+  every flip of the command (core microarchitecture, "Parity"), so a command for a core that
+  runs no job stays armed until software disarms it. The completion record's detail of an
+  ``ST_STATE_PARITY`` job names BANK, the core and address 0 whatever the group: the engine's
+  status carries no group, so the record of a CHAIN, BLKBUF, PRECOMP, CONST or CAPTURE error
+  departs from "Error word and record" (the log record has the group and address). The
+  feedback poison does not end a job.
+* The eclk RAMs: INJ_KEY reaches the key store (above). INJ_CTX and INJ_STACK and their
+  command levels (``ras_inj_t``) are built; the context store and node stack are not, so those
+  levels are left open and their done inputs tied to 0 at the top level. The key store's scrub
+  port is tied idle (no key scrubber).
+* ERR_CAUSE.RAS: set by ``ras_irq_err_o`` (a RAS_CAUSE bit that RAS_CAUSE_EN enables), which
+  also sets IRQ_STATUS.ERR through the queue manager as before.
 * Job identity: only the prefetch buffer's events name the job (queue, ``sq_index``); the read
   and write DMAs do not know the job of a beat, so RDBUF, WRBUF and AXI events have
   ``job_valid`` = 0. The completion record's detail names the job but carries an address only

@@ -26,6 +26,7 @@ dv/assert/hce_disp_bind.sv
 dv/assert/hce_keys_chk.sv
 dv/assert/hce_keys_bind.sv
 dv/assert/hce_ras_chk.sv
+dv/assert/hce_ras_cdc_chk.sv
 dv/assert/hce_ras_bind.sv
 dv/assert/hce_qmgr_once_chk.sv
 dv/assert/hce_top_port_chk.sv

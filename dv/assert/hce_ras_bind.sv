@@ -27,4 +27,39 @@ bind hce_ras hce_ras_chk #(
     .inj_done_i  (inj_done)
 );
 
+
+
+// The engine-side crossings: each core's parity crossing and the key store's crossing.
+bind hce_ras_cdc hce_ras_cdc_chk #(
+    .IsKey(1'b0)
+) u_hce_ras_cdc_chk (
+    .aclk_i      (aclk_i),
+    .arst_ni     (arst_ni),
+    .a_ev_valid_i(a_ev_valid_o),
+    .a_ev_i      (a_ev_o),
+    .eclk_i      (eclk_i),
+    .erst_ni     (erst_ni),
+    .e_armed_i   (e_inj_o.armed),
+    .e_cmd_i     (32'(e_cmd_q)),
+    .e_inj_wr_i  (1'b0),
+    .e_inj_rd_i  (1'b0),
+    .e_inj_done_i(e_done_i)
+);
+
+bind hce_ras_key_cdc hce_ras_cdc_chk #(
+    .IsKey(1'b1)
+) u_hce_ras_cdc_chk (
+    .aclk_i      (aclk_i),
+    .arst_ni     (arst_ni),
+    .a_ev_valid_i(a_ev_valid_o),
+    .a_ev_i      (a_ev_o),
+    .eclk_i      (eclk_i),
+    .erst_ni     (erst_ni),
+    .e_armed_i   (e_pend_q),
+    .e_cmd_i     (32'({e_on_read_q, e_mask_q[23:0]})),
+    .e_inj_wr_i  (e_inj_wr_o),
+    .e_inj_rd_i  (e_inj_rd_o),
+    .e_inj_done_i(e_inj_done_i)
+);
+
 `default_nettype wire

@@ -18,14 +18,22 @@ PAR_INJ_TWO), sets every queue to halt or to go on, and runs OP_HASH jobs on eve
   ST_STATE_PARITY with the group's source and class PARITY, PAR_CNT rises.
 * the error log (a read error of one job makes the record): one bit reads corrected and
   counts, two bits give HEAD_UNCORR, RAS_CAUSE.LOG_ECC and an UNCORR count.
-A halting queue must stop within the halt bound and finish after RESTART. The context store,
-key store and node stack injections are not in this test: they need the context store, the
-sequencer's node stack, and the key store together with the RAS unit.
+* the key store (INJ_KEY, a 64-byte key so that every word of the slot is fetched, with
+  HMAC jobs on that slot from every queue): on the next write (the key's load) or the next
+  read (a fetch). One bit: every MAC ends ST_OK with the library's output and CNT_KEY.CORR
+  rises. Two bits on a read: exactly that fetch's job ends ST_ECC_KEY; on the load's write:
+  every job on the slot does (the word stays bad until the slot is loaded again, key store
+  microarchitecture, "Scrubbing and errors"); each with detail {KEY, UNCORR, job_valid,
+  queue}, its log record naming the slot's word, and CNT_KEY.UNCORR rises.
+A halting queue must stop within the halt bound and finish after RESTART. The context store
+and node stack injections are not in this test: they need the context store and the
+sequencer's node stack.
 Reports PERF ras_injections_run and ras_jobs_lost.
 """
 
 import hce_queue_model as qm
 from hce_tb_memory import AXI_SLVERR
+import tc_indep_base as ib
 import tc_indep_ras_base as rb
 from tc_indep_ras_base import HceIndepRasBase
 
@@ -34,6 +42,8 @@ _RAMS = {"PREFETCH": qm.ST_ECC_DESC, "RDBUF": qm.ST_ECC_RDBUF, "WRBUF": qm.ST_EC
 GROUPS = {"BANK": (0, 24), "CHAIN": (1, 7), "BLKBUF": (2, 15), "PRECOMP": (3, 1),
            "CONST": (4, 31), "CAPTURE": (5, 7)}
 _SHA2 = (qm.MODE_SHA256, qm.MODE_SHA512, qm.MODE_SHA384, qm.MODE_SHA224)
+_HMAC = (qm.MODE_SHA256, qm.MODE_SHA384, qm.MODE_SHA512)
+ERR_CAUSE_RAS = 1 << 2  # ERR_CAUSE.RAS
 
 
 class HceIndepRasInjectTest(HceIndepRasBase):
@@ -55,6 +65,8 @@ class HceIndepRasInjectTest(HceIndepRasBase):
             await self.set_policy(halt)
             if case[0] == "ERRLOG":
                 await self._log_case(case[1], halt)
+            elif case[0] == "KEY":
+                await self._key_case(case[1], halt)
             elif case[0] in _RAMS:
                 await self._ram_case(case[0], case[1], halt)
             else:
@@ -71,8 +83,8 @@ class HceIndepRasInjectTest(HceIndepRasBase):
 
     @staticmethod
     def cases():
-        """(target, one or two bits) of every aclk RAM and of the error log."""
-        return [(ram, double) for ram in tuple(_RAMS) + ("ERRLOG",)
+        """(target, one or two bits) of every aclk RAM, the error log and the key store."""
+        return [(ram, double) for ram in tuple(_RAMS) + ("ERRLOG", "KEY")
                 for double in (False, True)]
 
     def _hash_job(self, q):
@@ -127,6 +139,67 @@ class HceIndepRasInjectTest(HceIndepRasBase):
                 self.error(f"{what}: records {[(q, hex(r.status)) for q, r in fails]}")
             if corr < 1 or uncorr:
                 self.error(f"{what}: CNT_{ram} {cnt0:08x} -> {cnt1:08x}: CORR must rise, "
+                           f"UNCORR must not")
+            if log:
+                self.error(f"{what}: error log records {log} for a corrected error")
+
+    async def _key_case(self, double, halt):
+        env = self.env
+        rng = env.rng
+        on_read = rng.random() < 0.5
+        what = (f"KEY {'two bits' if double else 'one bit'} on the next "
+                f"{'read' if on_read else 'write'} {'halt' if halt else 'go on'}")
+        slot = rng.randrange(env.cfg.num_keys)
+        policy = ib.policy_word(_HMAC)
+        key = bytes(rng.getrandbits(8) for _ in range(64))
+        _, cnt0 = await self.raw_read(rb.CNT["KEY"])
+        b0 = rng.randrange(72)
+        b1 = (b0 + rng.randint(1, 71)) % 72
+        arm = rb.INJ_ARM | (rb.INJ_ON_READ if on_read else 0) | \
+            (rb.INJ_DOUBLE if double else 0) | (b0 << 8) | (b1 << 16)
+        if on_read:
+            await self.load_key(slot, key, policy, via_csr=rng.random() < 0.5)
+            await self.raw_write(rb.INJ["KEY"], arm)
+        else:
+            await self.raw_write(rb.INJ["KEY"], arm)
+            await self.load_key(slot, key, policy, via_csr=rng.random() < 0.5)
+        per_queue = 2
+        await self.submit_case(per_queue, lambda q: self.mac_job(rng.choice(_HMAC), slot,
+                                                                 rng.randint(0, 400)),
+                               may_fail=double)
+        fails = await self.finish_case(halt)
+        await self._inj_done(rb.INJ["KEY"], what)
+        _, cnt1 = await self.raw_read(rb.CNT["KEY"])
+        log = await self.read_log()
+        corr = (cnt1 & 0xFFFF) - (cnt0 & 0xFFFF)
+        uncorr = (cnt1 >> 16) - (cnt0 >> 16)
+        jobs = per_queue * env.cfg.num_queues
+        if double:
+            # A halted queue's jobs after the failing one may be held back and restarted, so
+            # a bad stored word fails one job of the slot per queue at least.
+            counts = (1, 1) if on_read else (1, jobs)
+            self.check_failure(what, fails, (qm.ST_ECC_KEY,), rb.SRC["KEY"], rb.CLS_UNCORR,
+                               counts=counts, log=log)
+            for w0, _ in log:
+                f = rb.word_fields(w0)
+                if f["src"] == rb.SRC["KEY"] and (f["addr"] >> 3) != slot:
+                    self.error(f"{what}: log word 0x{w0:08x} names word {f['addr']:#x}, not "
+                               f"a word of slot {slot}")
+            if uncorr < 1:
+                self.error(f"{what}: CNT_KEY.UNCORR did not rise ({cnt0:08x} -> {cnt1:08x})")
+            # RAS_CAUSE.UNCORR is enabled out of reset, so ERR_CAUSE.RAS is set (CSR periphery
+            # specification, "Error causes").
+            _, err_cause = await self.raw_read(ib.ERR_CAUSE)
+            if not err_cause & ERR_CAUSE_RAS:
+                self.error(f"{what}: ERR_CAUSE 0x{err_cause:02x}: RAS not set")
+            await self.raw_write(ib.ERR_CAUSE, ERR_CAUSE_RAS)
+            # Load the slot again so that no later job meets the bad word.
+            await self.load_key(slot, key, policy, via_csr=False)
+        else:
+            if fails:
+                self.error(f"{what}: records {[(q, hex(r.status)) for q, r in fails]}")
+            if corr < 1 or uncorr:
+                self.error(f"{what}: CNT_KEY {cnt0:08x} -> {cnt1:08x}: CORR must rise, "
                            f"UNCORR must not")
             if log:
                 self.error(f"{what}: error log records {log} for a corrected error")

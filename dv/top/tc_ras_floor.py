@@ -1,7 +1,8 @@
-"""The injection cases of the reference model's plan whose RAM or parity register is not built
-on this version: the context store, key store and node stack (INJ_CTX, INJ_KEY, INJ_STACK, one
-and two bits, write and read) and the core's parity groups other than the bank's lanes
-(CHAIN, BLKBUF, PRECOMP, CONST, CAPTURE, each kind) and PAR_INJ_TWO of the bank.
+"""The injection cases of the reference model's plan whose RAM is not built on this version:
+the context store and node stack (INJ_CTX, INJ_STACK, one and two bits, write and read). The
+key store's cases run in the independent RAS injection test (tc_indep_ras_inject, with keyed
+jobs), the core's parity groups in tc_ras_parity (bank) and tc_indep_parity_inject (every
+group and kind).
 
 Each case arms its injector and runs SHA-256 and SHA3-256 jobs on every queue; the case passes
 when DONE is set (the injection was applied). Until those units take their commands, DONE is
@@ -15,7 +16,7 @@ import hce_queue_model as qm
 import hce_ras_model as rm
 from hce_ras_test_base import HceRasTestBase
 
-NOT_BUILT_RAMS = (rm.RAS_SRC_CTX, rm.RAS_SRC_KEY, rm.RAS_SRC_STACK)
+NOT_BUILT_RAMS = (rm.RAS_SRC_CTX, rm.RAS_SRC_STACK)
 
 
 class HceRasFloorTest(HceRasTestBase):
@@ -46,10 +47,6 @@ class HceRasFloorTest(HceRasTestBase):
         for case in rm.injection_plan(cfg):
             if case.src in NOT_BUILT_RAMS:
                 reg = await self.arm_ram(case.src, [1, 2][:case.flips], case.on_read)
-            elif case.is_parity and (case.src != rm.RAS_SRC_BANK or
-                                     case.par_kind == rm.PAR_INJ_TWO):
-                group = rm._PAR_SRC_GROUP[case.src]
-                reg = await self.arm_parity(case.core, group, case.par_kind, 0, word1=1)
             else:
                 continue
             if not await self._try(case.name(), reg):

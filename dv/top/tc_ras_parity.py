@@ -1,16 +1,19 @@
 """State-bank lane parity injection at the top level (INJ_PAR, group BANK), under traffic.
 
-Cases from the reference model's plan: kinds PAR_INJ_CHECK and PAR_INJ_DATA of the BANK group
-(the bank keeps one parity bit per lane, so both give one detected lane). INJ_PAR[c] of each core
-in turn is armed with a random lane; then SHA3-256 jobs (every lane of the bank in use) are
+Cases from the reference model's plan: kinds PAR_INJ_CHECK, PAR_INJ_DATA and PAR_INJ_TWO of the
+BANK group (the bank keeps one parity bit per lane, so each gives a detected lane; TWO flips two
+lanes). INJ_PAR[c] of each core in turn is armed with a random lane (and a second one for TWO);
+DONE is set once the core has applied every flip, at a round of a job, so the register is
+polled while the jobs run. SHA3-256 jobs (every lane of the bank in use) are
 submitted, one per core at a time, until one ends ST_STATE_PARITY (the dispatcher decides which
 core a job gets, so the job that meets the armed core is not known beforehand; every such job
 may fail).
 Acceptance (RAS unit microarchitecture, "Acceptance per injection"): exactly one job ends
 ST_STATE_PARITY with no output and the detail {BANK, PARITY, core, queue, job_valid}; PAR_CNT
 counts one; one log record names BANK and the core; RAS_CAUSE.PARITY is set; every other job,
-on every queue, ends ST_OK with its output. The kind PAR_INJ_TWO and the other groups are in
-the injection-floor group (their registers are not built into the core yet).
+on every queue, ends ST_OK with its output; ERR_CAUSE.RAS is set (RAS_CAUSE_EN enables PARITY
+out of reset). The other groups, whose records' detail the specification gives as their own
+source, run in the independent parity group (tc_indep_parity_inject).
 """
 
 import cocotb
@@ -21,11 +24,13 @@ import hce_ras_model as rm
 from hce_ras_test_base import HceRasTestBase, LOG_SETTLE_CYCLES
 
 BANK_LANES = 25
+ERR_CAUSE = 0x030  # CSR periphery specification, "Error causes"
+ERR_CAUSE_RAS = 1 << 2
 MAX_TRIES = 12
 
 
 class HceRasParityTest(HceRasTestBase):
-    """BANK parity CHECK and DATA on each core, with traffic on every queue."""
+    """BANK parity CHECK, DATA and TWO on each core, with traffic on every queue."""
 
     max_cycles = 1_000_000
 
@@ -33,15 +38,13 @@ class HceRasParityTest(HceRasTestBase):
         env = self.env
         name = case.name()
         await self.clear_all()
+        await env.csr.write(ERR_CAUSE, ERR_CAUSE_RAS)
         records = []
         env.driver.record_listeners.append(lambda q, rec, cyc: records.append((q, rec)))
         lane = env.rng.randrange(BANK_LANES)
+        lane1 = (lane + env.rng.randint(1, BANK_LANES - 1)) % BANK_LANES
         reg = await self.arm_parity(case.core, rm.PAR_GRP_BANK, case.par_kind, lane,
-                                    bit=env.rng.randrange(64))
-        if not await self.wait_done(reg):
-            self.error(f"{name}: {reg} DONE never set")
-            await self.disarm(reg)
-            return
+                                    bit=env.rng.randrange(64), word1=lane1)
         traffic = {q: [env.gen.random_hash_job(qm.HASH_MODES, max_len=800) for _ in range(2)]
                    for q in range(env.cfg.num_queues)}
         hit = None
@@ -61,6 +64,10 @@ class HceRasParityTest(HceRasTestBase):
             if bad:
                 hit = bad[0]
                 break
+        # The core applies the flips at a round of the armed core's job.
+        if not await self.wait_done(reg, max_polls=20):
+            self.error(f"{name}: {reg} DONE never set")
+            await self.disarm(reg)
         for q, descs in traffic.items():
             cocotb.start_soon(self.submit(q, descs))
         await ClockCycles(env.clk, 10)
@@ -86,6 +93,10 @@ class HceRasParityTest(HceRasTestBase):
         cause = await self.rd("RAS_CAUSE")
         if not cause & rm.CAUSE["PARITY"]:
             self.error(f"{name}: RAS_CAUSE 0x{cause:03x}: PARITY not set")
+        err_cause = await env.csr.read(ERR_CAUSE)
+        if not err_cause & ERR_CAUSE_RAS:
+            self.error(f"{name}: ERR_CAUSE 0x{err_cause:02x}: RAS not set")
+        await env.csr.write(ERR_CAUSE, ERR_CAUSE_RAS)
         self.case_done(name)
 
     async def body(self):
@@ -93,7 +104,7 @@ class HceRasParityTest(HceRasTestBase):
         cfg = env.cfg
         await self.start()
         cases = []
-        for n, kind in enumerate((rm.PAR_INJ_CHECK, rm.PAR_INJ_DATA)):
+        for n, kind in enumerate((rm.PAR_INJ_CHECK, rm.PAR_INJ_DATA, rm.PAR_INJ_TWO)):
             cases.append(rm.InjectionCase(rm.RAS_SRC_BANK, par_kind=kind,
                                           core=n % cfg.num_cores))
         for case in cases:

@@ -102,8 +102,7 @@ XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the 
               "one word port can hold one lane's words that the core cannot take while it waits "
               "for the other lane's block (engine hang)" for config in CONFIGS})
 XFAIL[("ras_floor", "secure_boot")] = (
-    "injection into the context store, key store and node stack and into the core's parity "
-    "groups other than the bank lanes: those RAMs and registers are not built, DONE never set")
+    "injection into the context store and node stack: those RAMs are not built, DONE never set")
 # Independent tests of the key store, the CSR periphery, the RAS unit, queue isolation and
 # single-domain resets, written from the specification and the models.
 INDEP_GROUPS = ("indep_keys", "indep_zeroize", "indep_coal", "indep_ras", "indep_parity",
@@ -117,8 +116,9 @@ _INDEP_MISSING = {
                   "IRQ_STATUS.CQ",
     "indep_ras": "the RAS unit, its counters, error log and injection registers and the core's "
                  "parity groups are not built",
-    "indep_parity": "parity of the core's state bank and registers, its injection registers and "
-                    "the RAS unit are not built",
+    "indep_parity": "the record's detail of ST_STATE_PARITY names BANK with address 0 whatever "
+                    "the group (the engine's status carries no group), and a parity event "
+                    "names no job (job_valid 0), so no log record matches the detail",
     "indep_ras_axi": "the completion detail word, the error log, the record-write failure "
                      "registers (QERR, CPL_FAIL_IDX) and response time-outs are not built",
     "indep_iso": "completion-slot reservation at dispatch (a full ring stops every queue) and "

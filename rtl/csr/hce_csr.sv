@@ -75,6 +75,7 @@ module hce_csr #(
     input  wire logic                                         cpl_err_i,         // record not OK
     input  wire logic                                         cpl_fail_i,        // record lost
     input  wire logic                                         cpl_key_err_i,     // key status
+    input  wire logic                                         ras_err_i,         // RAS cause
     input  wire logic                                         key_port_ref_i,    // port refused
     // RAS unit: the RAS range 0x100-0x1FF, forwarded (word index inside the range)
     output logic                                              csr_ras_we_o,      // write pulse
@@ -693,7 +694,8 @@ module hce_csr #(
   assign err_rd_refused = ar_held_q && (rd_rule_decode || rd_rule_prot);
   assign err_enable_merged = strb_merge(32'(err_enable), wr_data, wr_strb);
 
-  // Bits in err_cause_e order (checked at elaboration below); the RAS unit's cause is 0.
+  // Bits in err_cause_e order (checked at elaboration below); RAS is the RAS unit's pulse for a
+  // RAS_CAUSE bit that RAS_CAUSE_EN enables.
   if (int'(ERR_CAUSE_CPL) != 0 || int'(ERR_CAUSE_CPL_FAIL) != 1 || int'(ERR_CAUSE_RAS) != 2 ||
       int'(ERR_CAUSE_DECODE) != 3 || int'(ERR_CAUSE_PROT) != 4 || int'(ERR_CAUSE_LOCKED) != 5 ||
       int'(ERR_CAUSE_KEY) != 6 || int'(ERR_CAUSE_KEY_USE) != 7) begin : gen_err_cause_check
@@ -706,7 +708,7 @@ module hce_csr #(
     wr_fire && !wr_rule_decode && !wr_rule_prot && (wr_locked || wr_cfg_refused),
     (wr_fire && !wr_rule_decode && wr_rule_prot) || (ar_held_q && !rd_rule_decode && rd_rule_prot),
     (wr_fire && wr_rule_decode) || (ar_held_q && rd_rule_decode),
-    1'b0,
+    ras_err_i,
     cpl_fail_i,
     cpl_err_i
   };

@@ -70,6 +70,7 @@ module hce_keys #(
     output logic key_ras_err_valid_o,
     output hce_pkg::key_err_t key_ras_err_o,
     output logic [hce_pkg::QUEUE_W-1:0] key_ras_err_queue_o,
+    output logic [hce_pkg::RING_IDX_W-1:0] key_ras_err_index_o,  // fetch's submission index
     input wire logic ras_key_inj_wr_i,  // XOR ras_key_inj_wmask_i into written codewords
     input wire logic [hce_pkg::KEY_WORD_W+hce_pkg::secded_check_bits(
 hce_pkg::KEY_WORD_W
@@ -277,6 +278,7 @@ hce_pkg::KEY_WORD_W
   logic                                       use_err_valid;
   key_err_t                                   use_err;
   logic      [   QUEUE_W-1:0]                 use_err_queue;
+  logic      [RING_IDX_W-1:0]                 use_err_index;
 
   hce_keys_op #(
       .NumKeys  (NumKeys),
@@ -347,7 +349,8 @@ hce_pkg::KEY_WORD_W
       .user_slot_o  (use_user_slot),
       .err_valid_o  (use_err_valid),
       .err_o        (use_err),
-      .err_queue_o  (use_err_queue)
+      .err_queue_o  (use_err_queue),
+      .err_index_o  (use_err_index)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -422,6 +425,7 @@ hce_pkg::KEY_WORD_W
   assign key_ras_err_valid_o = use_err_valid || scrub_err;
   assign key_ras_err_o       = use_err_valid ? use_err : scrub_err_word;
   assign key_ras_err_queue_o = use_err_valid ? use_err_queue : '0;
+  assign key_ras_err_index_o = use_err_valid ? use_err_index : '0;
 
   // ---------------------------------------------------------------------------------------------
   // Slot bit maps and the context store's load count read

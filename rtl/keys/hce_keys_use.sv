@@ -61,7 +61,8 @@ module hce_keys_use #(
     // Error report of a fetch read
     output logic err_valid_o,  // pulse
     output hce_pkg::key_err_t err_o,
-    output logic [hce_pkg::QUEUE_W-1:0] err_queue_o
+    output logic [hce_pkg::QUEUE_W-1:0] err_queue_o,
+    output logic [hce_pkg::RING_IDX_W-1:0] err_index_o  // the job's submission index
 );
 
   import hce_pkg::*;
@@ -272,6 +273,7 @@ module hce_keys_use #(
       err_valid_o <= 1'b0;
       err_o       <= '0;
       err_queue_o <= '0;
+      err_index_o <= '0;
     end else begin
       err_valid_o  <= rd_valid_i && (us_state_q == US_READ) && (rd_corr_i || rd_uncorr_i);
       err_o.corr   <= rd_corr_i;
@@ -279,6 +281,7 @@ module hce_keys_use #(
       err_o.scrub  <= 1'b0;
       err_o.addr   <= rd_addr_ret_i;
       err_queue_o  <= us_req_q.id.queue;
+      err_index_o  <= us_req_q.id.sq_index;
     end
   end
 

@@ -1,15 +1,15 @@
-// RAS unit: the eclk side of one core's parity injection and parity error report.
+// RAS unit: the eclk side of one core's register parity injection and parity error reports.
 //
 // Function: the core's INJ_PAR command (an aclk level, fields stable while ARM is 1) crosses
-// through hce_sync_2ff; the fields are captured in eclk on the synchronized ARM's rising edge,
-// and a BANK command of kind CHECK or DATA with WORD0 below 25 is sent to the engine as one
-// lane-parity flip (the bank keeps one parity bit per lane, so either kind gives one detected
-// lane). The done pulse returns through hce_pulse_sync. Other groups and kinds are not taken by
-// this core (no done: software disarms). Each rising edge of the engine's parity error level
-// (the first failing cycle of a pass) crosses through hce_pulse_sync and becomes one BANK
-// PARITY event of this core; events closer than one crossing merge into one.
-// Latency: ARM to the engine's injection pulse 3 to 4 eclk cycles; done to aclk and parity
-// error to the event 2 to 3 aclk cycles after the eclk pulse.
+// through hce_ras_cdc_arm; the fields are captured in eclk on the synchronized ARM's rising
+// edge and given to the engine as its par_inj_t level (every group and kind) until the
+// synchronized ARM falls. The engine's done pulse returns through hce_pulse_sync. Each parity
+// error report (core_par_err_t, one per pass and job lane) crosses through hce_ras_cdc_ev
+// (an asynchronous FIFO of depth 4) and becomes, in aclk, one PARITY event of its group's
+// source, core and address; close reports are never merged. A report that finds the FIFO full
+// is dropped (the core sends at most one per pass and job lane).
+// Latency: ARM to the engine's command 3 to 4 eclk cycles; done to aclk 2 to 3 aclk cycles
+// after the eclk pulse; a report to its event 5 to 6 aclk cycles.
 // Handshakes: none; levels and single-cycle strobes.
 
 `default_nettype none
@@ -18,23 +18,25 @@ module hce_ras_cdc #(
     parameter int unsigned CoreIndex = 0  // core reported in the event's error word
 ) (
     // Bus domain
-    input  wire logic                                        aclk_i,         // aclk
-    input  wire logic                                        arst_ni,        // aclk reset
-    input  wire hce_pkg::par_inj_t                           a_par_inj_i,    // INJ_PAR command
-    output logic                                             a_par_done_o,   // pulse: applied
-    output logic                                             a_ev_valid_o,   // pulse: parity error
-    output hce_pkg::ras_event_t                              a_ev_o,         // its event
+    input  wire logic                   aclk_i,         // aclk
+    input  wire logic                   arst_ni,        // aclk reset
+    input  wire hce_pkg::par_inj_t      a_par_inj_i,    // INJ_PAR command
+    output logic                        a_par_done_o,   // pulse: applied
+    output logic                        a_ev_valid_o,   // pulse: parity error event
+    output hce_pkg::ras_event_t         a_ev_o,         // its event
     // Engine domain
-    input  wire logic                                        eclk_i,         // eclk
-    input  wire logic                                        erst_ni,        // eclk reset
-    output logic                                             e_inj_valid_o,  // flip one lane parity
-    output logic                   [hce_pkg::LANE_IDX_W-1:0] e_inj_lane_o,   // that lane
-    input  wire logic                                        e_parity_err_i  // engine parity error
+    input  wire logic                   eclk_i,         // eclk
+    input  wire logic                   erst_ni,        // eclk reset
+    output hce_pkg::par_inj_t           e_inj_o,        // command level to the engine
+    input  wire logic                   e_done_i,       // pulse: the command was applied
+    input  wire logic                   e_err_valid_i,  // pulse: parity error report
+    input  wire hce_pkg::core_par_err_t e_err_i         // the report
 );
 
   import hce_pkg::*;
 
-  localparam int unsigned BankLanes = 25;  // state bank lanes 0..24
+  localparam int unsigned ErrW = $bits(core_par_err_t);
+  localparam int unsigned EvDepth = 4;  // reports in the crossing FIFO
 
   if (CoreIndex >= MAX_CORES) begin : gen_core_check
     $error("hce_ras_cdc: CoreIndex must be below %0d, got %0d", MAX_CORES, CoreIndex);
@@ -46,94 +48,100 @@ module hce_ras_cdc #(
   logic     e_armed_sync;
   logic     e_armed_q;
   logic     e_arm_rise;
-  logic     e_inj_q;
-  logic     e_take;
-  par_inj_t e_cmd;
+  par_inj_t e_cmd_q;
 
-  hce_sync_2ff #(
-      .Width(1)
-  ) u_arm_sync (
-      .clk_i (eclk_i),
-      .rst_ni(erst_ni),
-      .d_i   (a_par_inj_i.armed),
-      .q_o   (e_armed_sync)
+  hce_ras_cdc_arm u_arm (
+      .eclk_i   (eclk_i),
+      .erst_ni  (erst_ni),
+      .a_arm_i  (a_par_inj_i.armed),
+      .e_sync_o (e_armed_sync),
+      .e_rise_o (e_arm_rise),
+      .e_armed_o(e_armed_q)
   );
 
-  assign e_arm_rise = e_armed_sync && !e_armed_q;
-
-  // The command fields are static while ARM is 1 (writes are ignored then), and the rising
-  // edge is seen two eclk cycles after ARM rose, so they are sampled settled here.
-  assign e_cmd = a_par_inj_i;
-  assign e_take = e_arm_rise && (e_cmd.group == PAR_GRP_BANK) &&
-                  (e_cmd.kind == PAR_INJ_CHECK || e_cmd.kind == PAR_INJ_DATA) &&
-                  (32'(e_cmd.word0) < BankLanes);
-
-  always_ff @(posedge eclk_i or negedge erst_ni) begin : e_arm_regs
+  // The command fields are static while ARM is 1 (the injection register ignores writes then),
+  // and the rising edge is seen two eclk cycles after ARM rose, so they are sampled settled. A
+  // disarm and a new ARM are each a CSR write, many eclk cycles apart, so the synchronized ARM
+  // falls between two commands and the engine's injector takes each one.
+  always_ff @(posedge eclk_i or negedge erst_ni) begin : e_cmd_reg
     if (!erst_ni) begin
-      e_armed_q <= 1'b0;
-      e_inj_q   <= 1'b0;
-    end else begin
-      e_armed_q <= e_armed_sync;
-      e_inj_q   <= e_take;
+      e_cmd_q <= '0;
+    end else if (e_arm_rise) begin
+      e_cmd_q <= a_par_inj_i;
     end
   end
 
-  always_ff @(posedge eclk_i or negedge erst_ni) begin : e_lane_reg
-    if (!erst_ni) begin
-      e_inj_lane_o <= '0;
-    end else if (e_take) begin
-      e_inj_lane_o <= LANE_IDX_W'(e_cmd.word0);
-    end
+  always_comb begin : e_cmd_out
+    e_inj_o       = e_cmd_q;
+    e_inj_o.armed = e_armed_q;
   end
-
-  assign e_inj_valid_o = e_inj_q;
 
   hce_pulse_sync u_done_sync (
       .src_clk_i  (eclk_i),
       .src_rst_ni (erst_ni),
-      .src_pulse_i(e_inj_q),
+      .src_pulse_i(e_done_i),
       .dst_clk_i  (aclk_i),
       .dst_rst_ni (arst_ni),
       .dst_pulse_o(a_par_done_o)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Parity error: one event per rising edge of the engine's error level
+  // Parity error reports: one event per report, through an asynchronous FIFO
   // ---------------------------------------------------------------------------------------------
-  logic e_err_q;
-  logic e_err_rise;
+  logic                     a_rep_valid;
+  logic          [ErrW-1:0] a_rep_data;
+  core_par_err_t            a_rep;
+  logic                     e_drop;
 
-  always_ff @(posedge eclk_i or negedge erst_ni) begin : e_err_reg
-    if (!erst_ni) begin
-      e_err_q <= 1'b0;
-    end else begin
-      e_err_q <= e_parity_err_i;
-    end
-  end
-
-  assign e_err_rise = e_parity_err_i && !e_err_q;
-
-  hce_pulse_sync u_err_sync (
-      .src_clk_i  (eclk_i),
-      .src_rst_ni (erst_ni),
-      .src_pulse_i(e_err_rise),
-      .dst_clk_i  (aclk_i),
-      .dst_rst_ni (arst_ni),
-      .dst_pulse_o(a_ev_valid_o)
+  hce_ras_cdc_ev #(
+      .Width(ErrW),
+      .Depth(EvDepth)
+  ) u_ev (
+      .aclk_i   (aclk_i),
+      .arst_ni  (arst_ni),
+      .a_valid_o(a_rep_valid),
+      .a_data_o (a_rep_data),
+      .eclk_i   (eclk_i),
+      .erst_ni  (erst_ni),
+      .e_valid_i(e_err_valid_i),
+      .e_data_i (e_err_i),
+      .e_drop_o (e_drop)
   );
 
-  always_comb begin : event_word
+  assign a_rep = core_par_err_t'(a_rep_data);
+
+  // Source of each register group (RAS unit specification, "Error sources").
+  function automatic ras_src_e group_src(logic [2:0] group);
+    ras_src_e src;
+    unique case (par_grp_e'(group))
+      PAR_GRP_BANK:    src = RAS_SRC_BANK;
+      PAR_GRP_CHAIN:   src = RAS_SRC_CHAIN;
+      PAR_GRP_BLKBUF:  src = RAS_SRC_BLKBUF;
+      PAR_GRP_PRECOMP: src = RAS_SRC_PRECOMP;
+      PAR_GRP_CONST:   src = RAS_SRC_CONST;
+      PAR_GRP_CAPTURE: src = RAS_SRC_CAPTURE;
+      default:         src = RAS_SRC_BANK;
+    endcase
+    return src;
+  endfunction
+
+  // The event word is decoded from the registered report (a 3-bit group decode).
+  always_comb begin : a_event_word
     a_ev_o          = '0;
-    a_ev_o.err.src  = RAS_SRC_BANK;
+    a_ev_o.err.src  = group_src(a_rep.group);
     a_ev_o.err.cls  = RAS_CLASS_PARITY;
     a_ev_o.err.core = CORE_W'(CoreIndex);
+    a_ev_o.err.addr = RAS_ADDR_W'(a_rep.addr);
   end
 
-  // The bit and second word of a command are not used by the bank's lane-parity flip; ARM is
-  // taken through its synchronizer, never directly.
-  logic unused_cmd;
+  assign a_ev_valid_o = a_rep_valid;
 
-  assign unused_cmd = ^{e_cmd.bit_idx, e_cmd.word1, e_cmd.armed};
+  // The job lanes of a report are the engine's concern (it ends them); a dropped report is
+  // described in the header; the command is held from the registered ARM, not the synchronizer
+  // output.
+  logic unused_rep;
+
+  assign unused_rep = ^{a_rep.lanes, e_drop, e_armed_sync};
 
 endmodule
 

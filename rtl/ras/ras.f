@@ -2,5 +2,8 @@
 rtl/ras/hce_ras_inj.sv
 rtl/ras/hce_ras_log.sv
 rtl/ras/hce_ras_cnt.sv
+rtl/ras/hce_ras_cdc_arm.sv
+rtl/ras/hce_ras_cdc_ev.sv
 rtl/ras/hce_ras_cdc.sv
+rtl/ras/hce_ras_key_cdc.sv
 rtl/ras/hce_ras.sv

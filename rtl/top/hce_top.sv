@@ -205,7 +205,8 @@ module hce_top #(
   localparam int unsigned EvWrTo = 4;
   localparam int unsigned EvWrbuf0 = 5;
   localparam int unsigned EvCore0 = EvWrbuf0 + NumSources;
-  localparam int unsigned NumEv = EvCore0 + NumCores;
+  localparam int unsigned EvKey = EvCore0 + NumCores;  // key store (crossed from eclk)
+  localparam int unsigned NumEv = EvKey + 1;
 
   logic                           csr_ras_we;
   logic       [              5:0] csr_ras_waddr;
@@ -290,6 +291,7 @@ module hce_top #(
       .cpl_err_i       (cpl_err_event),
       .cpl_fail_i      (cpl_fail_event),
       .cpl_key_err_i   (cpl_key_event),
+      .ras_err_i       (ras_irq_err),
       .key_port_ref_i  (key_port_refused),
       .csr_ras_we_o    (csr_ras_we),
       .csr_ras_waddr_o (csr_ras_waddr),
@@ -667,23 +669,25 @@ module hce_top #(
     localparam int unsigned Lane0Client = RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * c;
     localparam int unsigned Lane1Client = Lane0Client + 1;
 
-    eng_job_t                  e_job;
-    logic                      e_job_valid;
-    logic                      e_job_ready;
-    logic     [           1:0] e_dat_valid;
-    logic     [           1:0] e_dat_ready;
-    ebeat_t   [           1:0] e_dat;
-    logic                      e_out_valid;
-    logic                      e_out_ready;
-    ebeat_t                    e_out;
-    logic                      e_sts_valid;
-    logic                      e_sts_ready;
-    eng_sts_t                  e_sts;
-    logic     [           1:0] e_abort;
-    logic                      e_idle;
-    logic                      e_par_inj_valid;  // bank lane parity flip from the RAS crossing
-    logic     [LANE_IDX_W-1:0] e_par_inj_lane;
-    logic                      e_parity_err;
+    eng_job_t            e_job;
+    logic                e_job_valid;
+    logic                e_job_ready;
+    logic          [1:0] e_dat_valid;
+    logic          [1:0] e_dat_ready;
+    ebeat_t        [1:0] e_dat;
+    logic                e_out_valid;
+    logic                e_out_ready;
+    ebeat_t              e_out;
+    logic                e_sts_valid;
+    logic                e_sts_ready;
+    eng_sts_t            e_sts;
+    logic          [1:0] e_abort;
+    logic                e_idle;
+    par_inj_t            e_par_inj;  // register parity command from the RAS crossing
+    logic                e_par_done;
+    logic                e_par_err_valid;
+    core_par_err_t       e_par_err;
+    logic                e_parity_err;  // any failing check (covered by e_par_err)
 
     // Read commands of both lanes come from the dispatcher: lane 0 for whole-core jobs and the
     // lower lane of a pair, lane 1 for the upper lane.
@@ -794,31 +798,36 @@ module hce_top #(
         .ctx_rd_data_o   (),
         .ctx_rd_ok_o     (),
         .ctx_zeroize_i   (1'b0),
-        .ras_inj_valid_i (e_par_inj_valid),
-        .ras_inj_lane_i  (e_par_inj_lane),
+        // Every parity group, the bank's included, is injected through par_inj_i.
+        .ras_inj_valid_i (1'b0),
+        .ras_inj_lane_i  ('0),
         .ras_parity_err_o(e_parity_err),
-        // Idle until the RAS unit attaches: register parity injection and error reports.
-        .par_inj_i       ('0),
-        .par_done_o      (),
-        .par_err_valid_o (),
-        .par_err_o       ()
+        .par_inj_i       (e_par_inj),
+        .par_done_o      (e_par_done),
+        .par_err_valid_o (e_par_err_valid),
+        .par_err_o       (e_par_err)
     );
+
+    // Each failing check of a pass is reported on par_err_*, which the RAS crossing takes.
+    logic unused_parity_err;
+    assign unused_parity_err = e_parity_err;
 
     // Parity injection command in and parity error event out, across the clock boundary.
     hce_ras_cdc #(
         .CoreIndex(c)
     ) u_ras_cdc (
-        .aclk_i        (aclk_i),
-        .arst_ni       (a_rst_n),
-        .a_par_inj_i   (ras_core_par_inj[c]),
-        .a_par_done_o  (core_ras_par_done[c]),
-        .a_ev_valid_o  (ras_ev_valid[EvCore0+c]),
-        .a_ev_o        (ras_ev[EvCore0+c]),
-        .eclk_i        (eclk_i),
-        .erst_ni       (e_rst_n),
-        .e_inj_valid_o (e_par_inj_valid),
-        .e_inj_lane_o  (e_par_inj_lane),
-        .e_parity_err_i(e_parity_err)
+        .aclk_i       (aclk_i),
+        .arst_ni      (a_rst_n),
+        .a_par_inj_i  (ras_core_par_inj[c]),
+        .a_par_done_o (core_ras_par_done[c]),
+        .a_ev_valid_o (ras_ev_valid[EvCore0+c]),
+        .a_ev_o       (ras_ev[EvCore0+c]),
+        .eclk_i       (eclk_i),
+        .erst_ni      (e_rst_n),
+        .e_inj_o      (e_par_inj),
+        .e_done_i     (e_par_done),
+        .e_err_valid_i(e_par_err_valid),
+        .e_err_i      (e_par_err)
     );
 
     // A job ends for the key store when its status leaves the engine.
@@ -835,6 +844,16 @@ module hce_top #(
   logic        [QUEUE_W-1:0] key_ras_err_queue;
   key_gen_t                  key_ctx_gen;
   key_refuse_e               key_done_reason;
+
+  localparam int unsigned KeyCodeW = KEY_WORD_W + secded_check_bits(KEY_WORD_W);
+  ras_inj_t                  ras_key_inj;  // INJ_KEY command (aclk level)
+  logic                      key_ras_done;  // aclk pulse: the injected access was taken
+  logic                      e_key_inj_wr;
+  logic     [  KeyCodeW-1:0] e_key_inj_wmask;
+  logic                      e_key_inj_rd;
+  logic     [  KeyCodeW-1:0] e_key_inj_rmask;
+  logic                      e_key_inj_done;
+  logic     [RING_IDX_W-1:0] key_ras_err_index;  // fetch's submission index of an error
 
   hce_keys #(
       .NumKeys  (Cfg.num_keys),
@@ -879,19 +898,43 @@ module hce_top #(
       // The context store attaches here (doc/ctx.rst); until then slot 0 is read and unused.
       .ctx_key_gen_slot_i   ('0),
       .key_ctx_gen_o        (key_ctx_gen),
-      // The RAS unit attaches here (doc/ras.rst): scrub reads, error reports and injection
-      // are idle until then.
+      // RAS unit: error reports and injection through hce_ras_key_cdc; the key scrubber is
+      // not built, so no scrub read is requested.
       .ras_key_scrub_valid_i(1'b0),
       .ras_key_scrub_ready_o(key_scrub_ready),
       .ras_key_scrub_addr_i ('0),
       .key_ras_err_valid_o  (key_ras_err_valid),
       .key_ras_err_o        (key_ras_err),
       .key_ras_err_queue_o  (key_ras_err_queue),
-      .ras_key_inj_wr_i     (1'b0),
-      .ras_key_inj_wmask_i  ('0),
-      .ras_key_inj_rd_i     (1'b0),
-      .ras_key_inj_rmask_i  ('0),
-      .key_ras_inj_done_o   ()
+      .key_ras_err_index_o  (key_ras_err_index),
+      .ras_key_inj_wr_i     (e_key_inj_wr),
+      .ras_key_inj_wmask_i  (e_key_inj_wmask),
+      .ras_key_inj_rd_i     (e_key_inj_rd),
+      .ras_key_inj_rmask_i  (e_key_inj_rmask),
+      .key_ras_inj_done_o   (e_key_inj_done)
+  );
+
+  // Key store injection command in and error events out, across the clock boundary.
+  hce_ras_key_cdc #(
+      .CodeW(KeyCodeW)
+  ) u_ras_key_cdc (
+      .aclk_i       (aclk_i),
+      .arst_ni      (a_rst_n),
+      .a_inj_i      (ras_key_inj),
+      .a_inj_done_o (key_ras_done),
+      .a_ev_valid_o (ras_ev_valid[EvKey]),
+      .a_ev_o       (ras_ev[EvKey]),
+      .eclk_i       (eclk_i),
+      .erst_ni      (e_rst_n),
+      .e_inj_wr_o   (e_key_inj_wr),
+      .e_inj_wmask_o(e_key_inj_wmask),
+      .e_inj_rd_o   (e_key_inj_rd),
+      .e_inj_rmask_o(e_key_inj_rmask),
+      .e_inj_done_i (e_key_inj_done),
+      .e_err_valid_i(key_ras_err_valid),
+      .e_err_i      (key_ras_err),
+      .e_err_queue_i(key_ras_err_queue),
+      .e_err_index_i(key_ras_err_index)
   );
 
   assign key_done_code_o = key_done_reason;
@@ -914,14 +957,13 @@ module hce_top #(
   // Outputs of the ports whose units are not attached yet (context store, RAS unit).
   logic unused_key_store;
 
-  assign unused_key_store = ^{key_scrub_ready, key_ras_err_valid, key_ras_err, key_ras_err_queue,
-                              key_ctx_gen};
+  assign unused_key_store = ^{key_scrub_ready, key_ctx_gen};
 
   // ---------------------------------------------------------------------------------------------
   // RAS unit
   // ---------------------------------------------------------------------------------------------
   // Not in this release, so tied here and listed in the README's known issues: the context
-  // store, key store and node stack (no RAM to inject, their done inputs 0), the scrubbers
+  // store and node stack (no RAM to inject, their done inputs 0), the scrubbers
   // (no pass or fixed report), the queue manager's record-write failure report, and the read
   // DMA's response time-out (its limit open, no quarantine count).
   hce_ras #(
@@ -960,8 +1002,8 @@ module hce_top #(
       .wrbuf_ras_done_i      (wrbuf_ras_done),
       .ras_ctx_inj_o         (),
       .ctx_ras_done_i        (1'b0),
-      .ras_key_inj_o         (),
-      .key_ras_done_i        (1'b0),
+      .ras_key_inj_o         (ras_key_inj),
+      .key_ras_done_i        (key_ras_done),
       .ras_stack_inj_o       (),
       .stack_ras_done_i      (1'b0),
       .ras_core_par_inj_o    (ras_core_par_inj),

@@ -1,0 +1,75 @@
+// Checker of the RAS unit's engine-side crossings, bound to hce_ras_cdc and hce_ras_key_cdc.
+//
+// Function: eclk side: the injection command held by the crossing does not change while it is
+// armed; at most one of the write and read injection enables is high; an enable falls the
+// cycle after the access it injected (one access per command). aclk side: every event is of
+// the crossing's sources and classes (PARITY of a register group, or KEY with CORR or UNCORR).
+// Input-only. Latency and handshakes: none.
+
+`default_nettype none
+
+module hce_ras_cdc_chk #(
+    parameter bit IsKey = 1'b0  // 1: the key store's crossing; 0: a core's parity crossing
+) (
+    input wire logic                       aclk_i,
+    input wire logic                       arst_ni,
+    input wire logic                       a_ev_valid_i,  // event pulse
+    input wire hce_pkg::ras_event_t        a_ev_i,        // its event
+    input wire logic                       eclk_i,
+    input wire logic                       erst_ni,
+    input wire logic                       e_armed_i,     // command held armed
+    input wire logic                [31:0] e_cmd_i,       // command fields held (zero-extended)
+    input wire logic                       e_inj_wr_i,    // write injection enable
+    input wire logic                       e_inj_rd_i,    // read injection enable
+    input wire logic                       e_inj_done_i   // the injected access
+);
+
+  import hce_pkg::*;
+
+  // The checks start with the first reset of each domain.
+  logic a_rst_seen;
+  logic e_rst_seen;
+  logic a_off;
+  logic e_off;
+
+  initial a_rst_seen = 1'b0;
+  initial e_rst_seen = 1'b0;
+  always @(negedge arst_ni) a_rst_seen <= 1'b1;
+  always @(negedge erst_ni) e_rst_seen <= 1'b1;
+  assign a_off = !arst_ni || !a_rst_seen;
+  assign e_off = !erst_ni || !e_rst_seen;
+
+  a_cmd_stable :
+  assert property (@(posedge eclk_i) disable iff (e_off) e_armed_i && $past(
+      e_armed_i
+  ) |-> $stable(
+      e_cmd_i
+  ))
+  else $error("injection command changed while armed");
+
+  a_one_enable :
+  assert property (@(posedge eclk_i) disable iff (e_off) !(e_inj_wr_i && e_inj_rd_i))
+  else $error("write and read injection enabled together");
+
+  a_one_access :
+  assert property (@(posedge eclk_i) disable iff (e_off)
+      (e_inj_wr_i || e_inj_rd_i) && e_inj_done_i |=> !e_inj_wr_i && !e_inj_rd_i)
+  else $error("injection enable still high after its access");
+
+  if (IsKey) begin : gen_key
+    a_ev_kind :
+    assert property (@(posedge aclk_i) disable iff (a_off) a_ev_valid_i |->
+        a_ev_i.err.src == RAS_SRC_KEY &&
+        (a_ev_i.err.cls == RAS_CLASS_CORR || a_ev_i.err.cls == RAS_CLASS_UNCORR))
+    else $error("key store crossing event of source %0d class %0d", a_ev_i.err.src, a_ev_i.err.cls);
+  end else begin : gen_par
+    a_ev_kind :
+    assert property (@(posedge aclk_i) disable iff (a_off) a_ev_valid_i |->
+        a_ev_i.err.src inside {[RAS_SRC_BANK : RAS_SRC_CAPTURE]} &&
+        a_ev_i.err.cls == RAS_CLASS_PARITY)
+    else $error("parity crossing event of source %0d class %0d", a_ev_i.err.src, a_ev_i.err.cls);
+  end
+
+endmodule
+
+`default_nettype wire
