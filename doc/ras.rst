@@ -718,6 +718,19 @@ is the known expected failure and passed on one seed).
 Not run on this version: the other top-level groups and configurations, and the whole
 ``make test``.
 
+Run after the core's register parity and the key store were attached (Datacenter-RoT, seed
+1): ``make lint`` and ``make elab`` (both configurations); the group ``ras``, where
+``tc_ras_parity`` (BANK CHECK, DATA and TWO, with ERR_CAUSE.RAS) and ``tc_ras_inject`` passed
+and ``tc_ras_regs`` failed on the reserved offsets of the RAS range, which answer SLVERR where
+the test expects OKAY (the CSR periphery's access rules; this change does not touch them);
+the group ``indep_parity`` (an expected failure): every group with every kind was applied
+(DONE set) and ended one job with ``ST_STATE_PARITY`` and a log record of the group's source,
+and the records' detail named BANK with address 0, and the log records named no job (see
+"Not built yet"); a CONST case armed word 1 to 7, which the one constant register does not
+have (the test now arms word 0). Not run: the key store's cases of ``tc_indep_ras_inject``,
+Secure-boot, seeds 2 and 3, and the ``ras`` group's tests after ``tc_ras_parity`` on this
+build.
+
 The group ``ras`` (``dv/top/grp_ras.py``, the checker ``hce_ras_chk`` bound) runs, each test
 against the reference model (``hce_ras_model.injection_plan`` and ``expect()``) and the queue
 model:

@@ -39,8 +39,10 @@ from tc_indep_ras_base import HceIndepRasBase
 
 _RAMS = {"PREFETCH": qm.ST_ECC_DESC, "RDBUF": qm.ST_ECC_RDBUF, "WRBUF": qm.ST_ECC_WRBUF}
 # Parity groups (par_grp_e) and the highest word index the group has.
+# CONST is the one register const_q (RAS unit microarchitecture, "Parity of the core's
+# registers"), so its only word is 0.
 GROUPS = {"BANK": (0, 24), "CHAIN": (1, 7), "BLKBUF": (2, 15), "PRECOMP": (3, 1),
-           "CONST": (4, 31), "CAPTURE": (5, 7)}
+           "CONST": (4, 0), "CAPTURE": (5, 7)}
 _SHA2 = (qm.MODE_SHA256, qm.MODE_SHA512, qm.MODE_SHA384, qm.MODE_SHA224)
 _HMAC = (qm.MODE_SHA256, qm.MODE_SHA384, qm.MODE_SHA512)
 ERR_CAUSE_RAS = 1 << 2  # ERR_CAUSE.RAS
