@@ -727,9 +727,16 @@ the group ``indep_parity`` (an expected failure): every group with every kind wa
 (DONE set) and ended one job with ``ST_STATE_PARITY`` and a log record of the group's source,
 and the records' detail named BANK with address 0, and the log records named no job (see
 "Not built yet"); a CONST case armed word 1 to 7, which the one constant register does not
-have (the test now arms word 0). Not run: the key store's cases of ``tc_indep_ras_inject``,
-Secure-boot, seeds 2 and 3, and the ``ras`` group's tests after ``tc_ras_parity`` on this
-build.
+have (the test now arms word 0). The other tests of ``ras`` passed (``PERF ras_injections_run
+19 cases limit 26``, ``PERF ras_jobs_lost 0 descriptors limit 0``). The group ``indep_ras``
+(an expected failure; the final RTL with the crossing checker ``hce_ras_cdc_chk`` bound, no
+assertion failed): the key store's one-bit case passed (every MAC ``ST_OK``, CNT_KEY.CORR
+rose), the two-bit case on the load's write ended every job of the slot (16) with
+``ST_ECC_KEY`` and detail {KEY, UNCORR, job_valid, queue}, with one log record each naming the
+job's queue and submission index and the word {slot, word}, and failed only because the
+detail's address is 0 (as for RDBUF and WRBUF, "Not built yet"); ``PERF ras_injections_run
+10``, ``PERF ras_jobs_lost 0``. Not run: Secure-boot, seeds 2 and 3 to the end, the key
+store's cases on a fetch's read (seed 1 drew the write for both).
 
 The group ``ras`` (``dv/top/grp_ras.py``, the checker ``hce_ras_chk`` bound) runs, each test
 against the reference model (``hce_ras_model.injection_plan`` and ``expect()``) and the queue

@@ -114,9 +114,10 @@ _INDEP_MISSING = {
     "indep_zeroize": "the key store and zeroization are not built (no key can be loaded)",
     "indep_coal": "interrupt coalescing (IRQ_COAL, COAL_CTRL) is not built: every record sets "
                   "IRQ_STATUS.CQ",
-    "indep_ras": "a record's detail carries address 0 where its log record has the RAM word, "
-                 "and the read and write buffers' events name no job (job_valid 0), so no log "
-                 "record matches its record's detail",
+    "indep_ras": "a record's detail carries address 0 where its log record has the RAM word "
+                 "(key store, read and write buffers), and the read DMA's and the buffers' "
+                 "events name no job (job_valid 0), so no log record matches its record's "
+                 "detail",
     "indep_parity": "the record's detail of ST_STATE_PARITY names BANK with address 0 whatever "
                     "the group (the engine's status carries no group), and a parity event "
                     "names no job (job_valid 0), so no log record matches the detail",
