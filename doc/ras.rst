@@ -735,8 +735,9 @@ rose), the two-bit case on the load's write ended every job of the slot (16) wit
 ``ST_ECC_KEY`` and detail {KEY, UNCORR, job_valid, queue}, with one log record each naming the
 job's queue and submission index and the word {slot, word}, and failed only because the
 detail's address is 0 (as for RDBUF and WRBUF, "Not built yet"); ``PERF ras_injections_run
-10``, ``PERF ras_jobs_lost 0``. Not run: Secure-boot, seeds 2 and 3 to the end, the key
-store's cases on a fetch's read (seed 1 drew the write for both).
+10``, ``PERF ras_jobs_lost 0``. Not run: Secure-boot, seeds 2 and 3 to the end; whether seed 1's
+one-bit key case was on a write or a read is not in its log, so the two-bit case on a fetch's
+read is not known to have run.
 
 The group ``ras`` (``dv/top/grp_ras.py``, the checker ``hce_ras_chk`` bound) runs, each test
 against the reference model (``hce_ras_model.injection_plan`` and ``expect()``) and the queue
