@@ -29,6 +29,7 @@ dv/assert/hce_keys_chk.sv
 dv/assert/hce_keys_bind.sv
 dv/assert/hce_ras_chk.sv
 dv/assert/hce_ras_scrub_chk.sv
+dv/assert/hce_ras_cdc_chk.sv
 dv/assert/hce_ras_bind.sv
 dv/assert/hce_qmgr_once_chk.sv
 dv/assert/hce_ctx_chk.sv
