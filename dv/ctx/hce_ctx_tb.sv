@@ -54,6 +54,14 @@ module hce_ctx_tb #(
     output logic ctx_zero_done_o
 );
 
+  // The bench's injection levels as the RAM's write masks: codeword bit 0, or bits 0 and 1.
+  localparam int unsigned InjCodeW = hce_pkg::CTX_WORD_W + hce_pkg::secded_check_bits(
+      hce_pkg::CTX_WORD_W
+  );
+  localparam logic [InjCodeW-1:0] InjMaskSingle = InjCodeW'(1);
+  localparam logic [InjCodeW-1:0] InjMaskDouble = InjCodeW'(3);
+
+
   logic [NumEng-1:0][hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] tb_state_q;
   logic [NumEng-1:0][hce_pkg::LANE_IDX_W-1:0] ctx_core_rd_idx;
   logic [NumEng-1:0][hce_pkg::LANE_W-1:0] core_ctx_rd_data;
@@ -115,8 +123,11 @@ module hce_ctx_tb #(
       .ras_ctx_scrub_i      (ras_ctx_scrub_i),
       .ctx_ras_err_valid_o  (ctx_ras_err_valid_o),
       .ctx_ras_err_o        (ctx_ras_err_o),
-      .ras_ctx_inj_single_i (ras_ctx_inj_single_i),
-      .ras_ctx_inj_double_i (ras_ctx_inj_double_i),
+      .ras_ctx_inj_wr_i     (ras_ctx_inj_single_i || ras_ctx_inj_double_i),
+      .ras_ctx_inj_wmask_i  (ras_ctx_inj_double_i ? InjMaskDouble : InjMaskSingle),
+      .ras_ctx_inj_rd_i     (1'b0),
+      .ras_ctx_inj_rmask_i  ('0),
+      .ctx_ras_inj_done_o   (),
       .ctx_zero_done_o      (ctx_zero_done_o)
   );
 

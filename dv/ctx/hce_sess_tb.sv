@@ -151,8 +151,11 @@ module hce_sess_tb #(
       .ras_ctx_scrub_i      ('0),
       .ctx_ras_err_valid_o  (ctx_err_valid),
       .ctx_ras_err_o        (ctx_err),
-      .ras_ctx_inj_single_i (1'b0),
-      .ras_ctx_inj_double_i (1'b0),
+      .ras_ctx_inj_wr_i     (1'b0),
+      .ras_ctx_inj_wmask_i  ('0),
+      .ras_ctx_inj_rd_i     (1'b0),
+      .ras_ctx_inj_rmask_i  ('0),
+      .ctx_ras_inj_done_o   (),
       .ctx_zero_done_o      (ctx_zero_done)
   );
 
