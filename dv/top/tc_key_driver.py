@@ -10,10 +10,10 @@ queue 0 (hce_queue_setup), loads a key over the CSRs (hce_key_load), builds desc
 (hce_cpl_poll) and zeroizes the key (hce_key_zeroize). Expected outputs come from hashlib, the
 standard library's hmac and pycryptodome: SHA-256, SHA3-256, HMAC-SHA-256, HMAC-SHA-512 and
 KMAC128 with S must match, and an HMAC job after the zeroization must end with ST_KEY_EMPTY.
-The chain, tree and session builders (hce_desc_chain, hce_desc_tree, hce_desc_ctx) are run too;
-their units are not built, so the programming model's answer for those opcodes, ST_BAD_OPCODE,
-is expected, and their descriptor bytes are compared with the layout of the programming model
-(desc_chain_t, desc_tree_t) as the queue model packs the common fields.
+The chain, tree and session builders (hce_desc_chain, hce_desc_tree, hce_desc_ctx) are run too:
+an OP_INIT of an empty slot from hce_desc_ctx must end ST_OK (programming model, "Multi-part
+sessions"), and the descriptor bytes of all three are compared with the layout of the
+programming model (desc_chain_t, desc_tree_t) as the queue model packs the common fields.
 """
 
 import ctypes
@@ -211,7 +211,7 @@ class HceKeyDriverTest(HceBaseTest):
             errors.append(f"{name}: zeroize {results['zeroize']}, MAC after it: "
                           f"{rec.describe() if rec else None}")
         rec, raw = results["init_op"]
-        if rec is None or rec.status != qm.ST_BAD_OPCODE or raw[0] != 0x05 or raw[5] != 0:
+        if rec is None or rec.status != qm.ST_OK or raw[0] != 0x05 or raw[5] != 0:
             errors.append(f"{name}: OP_INIT from hce_desc_ctx: {rec.describe() if rec else None}")
         views = {"chain": (qm.OP_CHAIN, seq_view(tmpl, 0, 0x01020304, 7, 0,
                                                   [22, 32, 0, 15, 20, 16], 4, 2, 1)),
