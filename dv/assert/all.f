@@ -7,6 +7,8 @@ dv/assert/hce_core_chk.sv
 dv/assert/hce_core_bind.sv
 dv/assert/hce_pad_chk.sv
 dv/assert/hce_pad_bind.sv
+dv/assert/hce_seq_chk.sv
+dv/assert/hce_seq_bind.sv
 dv/assert/hce_rdma_chk.sv
 dv/assert/hce_rdma_bind.sv
 dv/assert/hce_wdma_chk.sv

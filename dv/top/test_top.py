@@ -51,6 +51,8 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("mac", ("datacenter_rot", "secure_boot")),
           ("perf", ("datacenter_rot",)),
           ("pair_perf", ("datacenter_rot",)),
+          ("seq", ("datacenter_rot", "secure_boot")),
+          ("seq_perf", ("datacenter_rot",)),
           ("basic", ("datacenter_rot", "secure_boot"))]
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
 XFAIL = {(group, config): "aclk reset alone under traffic: the framing unit's lane-data "

@@ -4,4 +4,5 @@
 -f rtl/pad/pad.f
 -f rtl/core/core.f
 -f rtl/squeeze/squeeze.f
+-f rtl/seq/seq.f
 rtl/core/hce_engine.sv

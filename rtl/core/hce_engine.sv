@@ -3,9 +3,10 @@
 // Function: takes job headers and message streams (one per dual-lane job lane), frames and pads
 // them in hce_pad (which also requests keys and splits MACs into passes), hashes the padded
 // blocks in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one
-// completion status per job lane. The midstate, context save and restore, and zeroization
-// ports of the core are tied off: no chain sequencer or context store is attached to this
-// engine. abort_i[l] ends job lane l (a whole-core job is lane 0's) in all three units and
+// completion status per job lane. Chain jobs run in the chain and tree sequencer (hce_seq),
+// which sits between the bridge and the core and lets every other job pass by; it drives the
+// core's midstate port. The context save and restore, and zeroization ports of the core are
+// tied off: no context store is attached to this engine. abort_i[l] ends job lane l (a whole-core job is lane 0's) in all three units and
 // zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
 // Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
 // SHA-256 149 cycles (two blocks of 65), SHA-512 112 (one block of 81), SHA3-256 51.
@@ -61,6 +62,8 @@ module hce_engine #(
     $error("hce_engine: CoreIndex must be below hce_pkg::MAX_CORES");
   end
 
+  localparam int unsigned MidW = $bits(core_state_word_t);  // midstate word of the sequencer
+
   // Framing unit -> core
   logic                                       pad_core_cmd_valid;
   logic                                       pad_core_cmd_ready;
@@ -85,8 +88,30 @@ module hce_engine #(
   logic      [    LANE_IDX_W-1:0]             core_sqz_rate;
   logic                                       core_sqz_err;
   logic      [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
-  // Midstate and context ports of the core, tied off (no sequencer or context store here)
-  logic                                       core_mid_ready;
+  // Chain and tree sequencer: framing unit side, core side, squeeze side
+  logic                                       seq_pad_job_valid;
+  logic                                       seq_pad_job_ready;
+  logic      [               1:0]             seq_pad_dat_valid;
+  logic      [               1:0]             seq_pad_dat_ready;
+  logic                                       seq_core_cmd_valid;
+  logic                                       seq_core_cmd_ready;
+  core_cmd_t                                  seq_core_cmd;
+  logic                                       seq_core_word_valid;
+  logic                                       seq_core_word_ready;
+  blk_word_t                                  seq_core_word;
+  logic                                       seq_core_mid_valid;
+  logic                                       seq_core_mid_ready;
+  logic      [          MidW-1:0]             seq_core_mid_word;  // core_state_word_t
+  logic                                       seq_core_sqz_ready;
+  logic                                       seq_sqz_valid;
+  logic                                       sqz_out_valid;
+  logic                                       sqz_out_ready;
+  ebeat_t                                     sqz_out;
+  logic                                       sqz_sts_valid;
+  logic                                       sqz_sts_ready;
+  eng_sts_t                                   sqz_sts;
+  logic                                       seq_idle;
+  // Context ports of the core, tied off (no context store here)
   logic                                       core_ctx_ready;
   logic      [        LANE_W-1:0]             core_ctx_rd_data;
   logic                                       core_ctx_rd_ok;
@@ -95,7 +120,7 @@ module hce_engine #(
   logic                                       core_idle;
   logic                                       sqz_idle;
 
-  hce_pad u_pad (
+  hce_seq u_seq (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .job_valid_i          (job_valid_i),
@@ -103,6 +128,59 @@ module hce_engine #(
       .job_i                (job_i),
       .dat_valid_i          (dat_valid_i),
       .dat_ready_o          (dat_ready_o),
+      .pad_job_valid_o      (seq_pad_job_valid),
+      .pad_job_ready_i      (seq_pad_job_ready),
+      .pad_dat_valid_o      (seq_pad_dat_valid),
+      .pad_dat_ready_i      (seq_pad_dat_ready),
+      .dat_i                (dat_i[0]),
+      .pad_core_cmd_valid_i (pad_core_cmd_valid),
+      .pad_core_cmd_ready_o (pad_core_cmd_ready),
+      .pad_core_cmd_i       (pad_core_cmd),
+      .pad_core_word_valid_i(pad_core_word_valid),
+      .pad_core_word_ready_o(pad_core_word_ready),
+      .pad_core_word_i      (pad_core_word),
+      .core_cmd_valid_o     (seq_core_cmd_valid),
+      .core_cmd_ready_i     (seq_core_cmd_ready),
+      .core_cmd_o           (seq_core_cmd),
+      .core_word_valid_o    (seq_core_word_valid),
+      .core_word_ready_i    (seq_core_word_ready),
+      .core_word_o          (seq_core_word),
+      .core_mid_valid_o     (seq_core_mid_valid),
+      .core_mid_ready_i     (seq_core_mid_ready),
+      .core_mid_word_o      (seq_core_mid_word),
+      .core_sqz_valid_i     (core_sqz_valid),
+      .core_sqz_ready_o     (seq_core_sqz_ready),
+      .core_sqz_err_i       (core_sqz_err),
+      .core_sqz_state_i     (core_sqz_state),
+      .sqz_core_valid_o     (seq_sqz_valid),
+      .sqz_core_ready_i     (core_sqz_ready),
+      .sqz_out_valid_i      (sqz_out_valid),
+      .sqz_out_ready_o      (sqz_out_ready),
+      .sqz_out_i            (sqz_out),
+      .sqz_sts_valid_i      (sqz_sts_valid),
+      .sqz_sts_ready_o      (sqz_sts_ready),
+      .sqz_sts_i            (sqz_sts),
+      .out_valid_o          (out_valid_o),
+      .out_ready_i          (out_ready_i),
+      .out_o                (out_o),
+      .sts_valid_o          (sts_valid_o),
+      .sts_ready_i          (sts_ready_i),
+      .sts_o                (sts_o),
+      .abort_i              (abort_i),
+      .pad_idle_i           (pad_idle),
+      .core_idle_i          (core_idle),
+      .sqz_idle_i           (sqz_idle),
+      .idle_o               (seq_idle)
+  );
+
+  hce_pad u_pad (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .job_valid_i          (seq_pad_job_valid),
+      .job_ready_o          (seq_pad_job_ready),
+      .job_i                (job_i),
+      .dat_valid_i          (seq_pad_dat_valid),
+      .dat_ready_o          (seq_pad_dat_ready),
       .dat_i                (dat_i),
       .key_req_valid_o      (key_req_valid_o),
       .key_req_ready_i      (key_req_ready_i),
@@ -129,14 +207,14 @@ module hce_engine #(
   hce_core u_core (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .pad_core_cmd_valid_i (pad_core_cmd_valid),
-      .pad_core_cmd_ready_o (pad_core_cmd_ready),
-      .pad_core_cmd_i       (pad_core_cmd),
-      .pad_core_word_valid_i(pad_core_word_valid),
-      .pad_core_word_ready_o(pad_core_word_ready),
-      .pad_core_word_i      (pad_core_word),
+      .pad_core_cmd_valid_i (seq_core_cmd_valid),
+      .pad_core_cmd_ready_o (seq_core_cmd_ready),
+      .pad_core_cmd_i       (seq_core_cmd),
+      .pad_core_word_valid_i(seq_core_word_valid),
+      .pad_core_word_ready_o(seq_core_word_ready),
+      .pad_core_word_i      (seq_core_word),
       .core_sqz_valid_o     (core_sqz_valid),
-      .core_sqz_ready_i     (core_sqz_ready),
+      .core_sqz_ready_i     (seq_core_sqz_ready),
       .core_sqz_more_i      (core_sqz_more),
       .core_sqz_lanes_o     (core_sqz_lanes),
       .core_sqz_keccak_o    (core_sqz_keccak),
@@ -144,9 +222,9 @@ module hce_engine #(
       .core_sqz_rate_o      (core_sqz_rate),
       .core_sqz_err_o       (core_sqz_err),
       .core_sqz_state_o     (core_sqz_state),
-      .mid_core_valid_i     (1'b0),
-      .mid_core_ready_o     (core_mid_ready),
-      .mid_core_word_i      ('0),
+      .mid_core_valid_i     (seq_core_mid_valid),
+      .mid_core_ready_o     (seq_core_mid_ready),
+      .mid_core_word_i      (seq_core_mid_word),
       .ctx_core_valid_i     (1'b0),
       .ctx_core_ready_o     (core_ctx_ready),
       .ctx_core_word_i      ('0),
@@ -169,7 +247,7 @@ module hce_engine #(
       .pad_sqz_cmd_valid_i(pad_sqz_cmd_valid),
       .pad_sqz_cmd_ready_o(pad_sqz_cmd_ready),
       .pad_sqz_cmd_i      (pad_sqz_cmd),
-      .core_sqz_valid_i   (core_sqz_valid),
+      .core_sqz_valid_i   (seq_sqz_valid),
       .core_sqz_ready_o   (core_sqz_ready),
       .core_sqz_more_o    (core_sqz_more),
       .core_sqz_lanes_i   (core_sqz_lanes),
@@ -178,25 +256,25 @@ module hce_engine #(
       .core_sqz_rate_i    (core_sqz_rate),
       .core_sqz_err_i     (core_sqz_err),
       .core_sqz_state_i   (core_sqz_state),
-      .out_valid_o        (out_valid_o),
-      .out_ready_i        (out_ready_i),
-      .out_o              (out_o),
+      .out_valid_o        (sqz_out_valid),
+      .out_ready_i        (sqz_out_ready),
+      .out_o              (sqz_out),
       .sqz_pad_fb_valid_o (sqz_pad_fb_valid),
       .sqz_pad_fb_ready_i (sqz_pad_fb_ready),
       .sqz_pad_fb_o       (sqz_pad_fb),
-      .sts_valid_o        (sts_valid_o),
-      .sts_ready_i        (sts_ready_i),
-      .sts_o              (sts_o),
+      .sts_valid_o        (sqz_sts_valid),
+      .sts_ready_i        (sqz_sts_ready),
+      .sts_o              (sqz_sts),
       .abort_i            (abort_i),
       .idle_o             (sqz_idle)
   );
 
   // Combinational: the engine bridge registers it in eclk before its synchronizer.
-  assign idle_o = pad_idle && core_idle && sqz_idle;
+  assign idle_o = pad_idle && core_idle && sqz_idle && seq_idle;
 
   // The tied-off ports' outputs have no user in this engine.
   logic unused_tie_off;
-  assign unused_tie_off = ^{core_mid_ready, core_ctx_ready, core_ctx_rd_data, core_ctx_rd_ok};
+  assign unused_tie_off = ^{core_ctx_ready, core_ctx_rd_data, core_ctx_rd_ok};
 
 endmodule
 

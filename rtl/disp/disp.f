@@ -1,6 +1,7 @@
 # Dispatcher and engine bridge
 rtl/disp/hce_disp_pkg.sv
 rtl/disp/hce_desc_check.sv
+rtl/disp/hce_disp_seq_check.sv
 rtl/disp/hce_disp_retire.sv
 rtl/disp/hce_disp_win.sv
 rtl/disp/hce_disp.sv

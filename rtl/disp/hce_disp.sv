@@ -20,6 +20,7 @@
 module hce_disp #(
     parameter int unsigned NumCores       = 4,    // engines, 1..4
     parameter int unsigned NumKeys        = 16,   // key slots, for the descriptor check
+    parameter int unsigned NumCtx         = 64,   // context slots, for the chain check
     parameter int unsigned MaxJobs        = 2,    // jobs in flight per core lane
     parameter int unsigned PairWaitCycles = 64,   // PAIR_WAIT_CYCLES (doc/disp.rst)
     parameter bit          LaneJobs       = 1'b0  // the engine runs a lone paired header
@@ -149,6 +150,24 @@ module hce_disp #(
   assign in_cust = desc_cust_t'(in_job.desc.spec);
   assign in_mode = mode_e'(in_job.desc.mode);
 
+  // Chain and tree jobs: their own check, and the template read in place of N and S.
+  logic                in_seq;
+  status_e             seq_status;
+  logic    [     16:0] seq_tmpl_len;
+  logic    [LEN_W-1:0] seq_out_len;
+
+  assign in_seq = (opcode_e'(in_job.desc.opcode) == OP_CHAIN) ||
+                  (opcode_e'(in_job.desc.opcode) == OP_TREE);
+
+  hce_disp_seq_check #(
+      .NumCtx(NumCtx)
+  ) u_seq_check (
+      .job_i        (in_job),
+      .status_o     (seq_status),
+      .tmpl_rd_len_o(seq_tmpl_len),
+      .out_len_o    (seq_out_len)
+  );
+
   always_comb begin : entry_build
     in_ent = '0;
     in_ent.id = in_job.id;
@@ -172,6 +191,13 @@ module hce_disp #(
     if (mode_has_cust(in_mode)) begin
       in_ent.n_len = in_cust.n_len;
       in_ent.s_len = in_cust.s_len;
+    end
+    if (in_seq) begin
+      in_ent.status   = seq_status;
+      in_ent.core_job = seq_status == ST_OK;
+      in_ent.out_len  = seq_out_len;
+      in_ent.cust_len = seq_tmpl_len;
+      in_ent.view     = in_job.desc.spec;
     end
   end
 
@@ -281,6 +307,7 @@ module hce_disp #(
     eng_job_o.out_len  = hdr_job.out_len;
     eng_job_o.n_len    = hdr_job.n_len;
     eng_job_o.s_len    = hdr_job.s_len;
+    eng_job_o.view     = hdr_job.view;
   end
 
   // Core select, one-hot: no port is indexed by the issue register, which is a datapath

@@ -31,7 +31,8 @@ package hce_disp_pkg;
     logic [ADDR_W-1:0]     cust_addr;  // N and S, customization modes only
     logic [15:0]           n_len;      // 0 unless a customization mode
     logic [15:0]           s_len;      // 0 unless a customization mode
-    logic [16:0]           cust_len;   // n_len + s_len
+    logic [16:0]           cust_len;   // n_len + s_len (chain: prefix and template bytes)
+    logic [255:0]          view;       // OP_CHAIN, OP_TREE: descriptor bytes 32..63, else 0
   } disp_job_t;
 
   // What the issue stage does with the job or jobs the window picked.

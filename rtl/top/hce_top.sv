@@ -465,6 +465,7 @@ module hce_top #(
   hce_disp #(
       .NumCores      (NumCores),
       .NumKeys       (Cfg.num_keys),
+      .NumCtx        (Cfg.num_ctx),
       .MaxJobs       (CoreMaxJobs),
       .PairWaitCycles(PairWaitCycles),
       .LaneJobs      (EngLaneJobs)

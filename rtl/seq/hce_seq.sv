@@ -1,0 +1,256 @@
+// Chain and tree sequencer of one core (eclk): runs OP_CHAIN jobs on the core, and lets every
+// other job pass by to the framing and squeeze units.
+//
+// Function: sits between the engine bridge and the core. Job headers go in order either to the
+// step control (hce_seq_ctl, OP_CHAIN and OP_TREE) or to the framing unit; the lane streams,
+// the core's command, block and midstate ports, the core's final state and the engine's output
+// and status streams follow the unit that owns the core. Ownership changes only when the
+// framing unit, the core, the squeeze unit and the step control are all idle, so a chain job
+// never shares the core with a framed job and their outputs never interleave. The template
+// image (hce_seq_img) and the value registers (hce_seq_val) hold a chain job's blocks.
+// Latency: no added cycle on the framed path (multiplexers only); an ownership change takes
+// one cycle after the engine is idle. Chain step latency: see hce_seq_ctl.
+// Handshakes: valid/ready on every stream; abort_i per lane, a pulse, to both owners.
+
+`default_nettype none
+
+module hce_seq (
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // eclk reset, active low
+    // From the engine bridge: job headers and the two lane streams
+    input wire logic job_valid_i,
+    output logic job_ready_o,
+    input wire hce_pkg::eng_job_t job_i,
+    input wire logic [1:0] dat_valid_i,
+    output logic [1:0] dat_ready_o,
+    // To the framing unit (headers of every other opcode; streams while it owns the core)
+    output logic pad_job_valid_o,
+    input wire logic pad_job_ready_i,
+    output logic [1:0] pad_dat_valid_o,
+    input wire logic [1:0] pad_dat_ready_i,
+    input wire hce_pkg::ebeat_t dat_i,  // lane 0's stream (the framing unit takes both)
+    // Framing unit's core ports
+    input wire logic pad_core_cmd_valid_i,
+    output logic pad_core_cmd_ready_o,
+    input wire hce_pkg::core_cmd_t pad_core_cmd_i,
+    input wire logic pad_core_word_valid_i,
+    output logic pad_core_word_ready_o,
+    input wire hce_pkg::blk_word_t pad_core_word_i,
+    // Core's command, block and midstate ports
+    output logic core_cmd_valid_o,
+    input wire logic core_cmd_ready_i,
+    output hce_pkg::core_cmd_t core_cmd_o,
+    output logic core_word_valid_o,
+    input wire logic core_word_ready_i,
+    output hce_pkg::blk_word_t core_word_o,
+    output logic core_mid_valid_o,
+    input wire logic core_mid_ready_i,
+    output hce_core_pkg::core_state_word_t core_mid_word_o,
+    // Core's final state, to the squeeze unit or the step control
+    input wire logic core_sqz_valid_i,
+    output logic core_sqz_ready_o,
+    input wire logic core_sqz_err_i,
+    input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] core_sqz_state_i,
+    output logic sqz_core_valid_o,  // the core's valid, to the squeeze unit
+    input wire logic sqz_core_ready_i,
+    // Squeeze unit's output and status streams
+    input wire logic sqz_out_valid_i,
+    output logic sqz_out_ready_o,
+    input wire hce_pkg::ebeat_t sqz_out_i,
+    input wire logic sqz_sts_valid_i,
+    output logic sqz_sts_ready_o,
+    input wire hce_pkg::eng_sts_t sqz_sts_i,
+    // Engine output and status streams
+    output logic out_valid_o,
+    input wire logic out_ready_i,
+    output hce_pkg::ebeat_t out_o,
+    output logic sts_valid_o,
+    input wire logic sts_ready_i,
+    output hce_pkg::eng_sts_t sts_o,
+    // Control
+    input wire logic [1:0] abort_i,  // pulse per lane (a chain job is lane 0's)
+    input wire logic pad_idle_i,
+    input wire logic core_idle_i,
+    input wire logic sqz_idle_i,
+    output logic idle_o  // no chain job
+);
+
+  import hce_pkg::*;
+  import hce_core_pkg::*;
+  import hce_seq_pkg::*;
+
+  // ---------------------------------------------------------------------------------------------
+  // Ownership of the core: the head header's kind decides; the change waits for idle units.
+  // ---------------------------------------------------------------------------------------------
+  logic own_seq_q;  // the step control owns the core and the engine's streams
+  logic own_seq_d;
+  logic hdr_seq;  // the head header is a chain or tree job
+  logic all_idle;
+  logic ctl_job_valid;
+  logic ctl_job_ready;
+  logic ctl_idle;
+
+  assign hdr_seq  = (job_i.opcode == OP_CHAIN) || (job_i.opcode == OP_TREE);
+  assign all_idle = pad_idle_i && core_idle_i && sqz_idle_i && ctl_idle;
+
+  always_comb begin : owner_next
+    own_seq_d = own_seq_q;
+    if (job_valid_i && (hdr_seq != own_seq_q) && all_idle) begin
+      own_seq_d = hdr_seq;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : owner_reg
+    if (!rst_ni) begin
+      own_seq_q <= 1'b0;
+    end else begin
+      own_seq_q <= own_seq_d;
+    end
+  end
+
+  assign pad_job_valid_o = job_valid_i && !hdr_seq && !own_seq_q;
+  assign ctl_job_valid   = job_valid_i && hdr_seq && own_seq_q;
+  assign job_ready_o     = own_seq_q ? (hdr_seq && ctl_job_ready) : (!hdr_seq && pad_job_ready_i);
+
+  // ---------------------------------------------------------------------------------------------
+  // Step control, template image, value registers
+  // ---------------------------------------------------------------------------------------------
+  logic                                   ctl_dat_ready;
+  logic                                   ctl_cmd_valid;
+  core_cmd_t                              ctl_cmd;
+  logic                                   ctl_word_valid;
+  blk_word_t                              ctl_word;
+  logic                                   ctl_sqz_ready;
+  logic                                   ctl_out_valid;
+  ebeat_t                                 ctl_out;
+  logic                                   ctl_sts_valid;
+  eng_sts_t                               ctl_sts;
+  seq_job_t                               seq_job;
+  logic                                   img_wr;
+  logic      [       IMG_WORD_W-1:0]      img_wr_word;
+  logic                                   img_fin;
+  logic                                   img_patch;
+  logic      [                 31:0]      img_ctr;
+  logic      [                  7:0]      img_rot;
+  logic      [       IMG_WORD_W-1:0]      img_rd_word;
+  logic      [           LANE_W-1:0]      img_rd_data;
+  logic                                   val_shift;
+  logic                                   val_cap;
+  logic                                   val_mid_cap;
+  logic      [$clog2(VAL_BEATS)-1:0]      val_beat;
+  logic      [          EBEAT_W-1:0]      val_beat_data;
+  logic      [$clog2(MID_WORDS)-1:0]      val_mid_idx;
+  logic      [           LANE_W-1:0]      val_mid_data;
+  logic      [        VAL_BYTES-1:0][7:0] val_bytes;
+
+  hce_seq_ctl u_ctl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_valid_i    (ctl_job_valid),
+      .job_ready_o    (ctl_job_ready),
+      .job_i          (job_i),
+      .dat_valid_i    (dat_valid_i[0] && own_seq_q),
+      .dat_ready_o    (ctl_dat_ready),
+      .dat_i          (dat_i),
+      .cmd_valid_o    (ctl_cmd_valid),
+      .cmd_ready_i    (core_cmd_ready_i && own_seq_q),
+      .cmd_o          (ctl_cmd),
+      .word_valid_o   (ctl_word_valid),
+      .word_ready_i   (core_word_ready_i && own_seq_q),
+      .word_o         (ctl_word),
+      .mid_valid_o    (core_mid_valid_o),
+      .mid_ready_i    (core_mid_ready_i),
+      .mid_o          (core_mid_word_o),
+      .sqz_valid_i    (core_sqz_valid_i && own_seq_q),
+      .sqz_ready_o    (ctl_sqz_ready),
+      .sqz_err_i      (core_sqz_err_i),
+      .out_valid_o    (ctl_out_valid),
+      .out_ready_i    (out_ready_i && own_seq_q),
+      .out_o          (ctl_out),
+      .sts_valid_o    (ctl_sts_valid),
+      .sts_ready_i    (sts_ready_i && own_seq_q),
+      .sts_o          (ctl_sts),
+      .job_o          (seq_job),
+      .img_wr_o       (img_wr),
+      .img_wr_word_o  (img_wr_word),
+      .img_fin_o      (img_fin),
+      .img_patch_o    (img_patch),
+      .img_ctr_o      (img_ctr),
+      .img_rot_o      (img_rot),
+      .img_rd_word_o  (img_rd_word),
+      .img_rd_data_i  (img_rd_data),
+      .val_shift_o    (val_shift),
+      .val_cap_o      (val_cap),
+      .val_mid_cap_o  (val_mid_cap),
+      .val_beat_o     (val_beat),
+      .val_beat_data_i(val_beat_data),
+      .val_mid_idx_o  (val_mid_idx),
+      .val_mid_data_i (val_mid_data),
+      .abort_i        (abort_i[0]),
+      .idle_o         (ctl_idle)
+  );
+
+  hce_seq_img u_img (
+      .clk_i    (clk_i),
+      .job_i    (seq_job),
+      .wr_i     (img_wr),
+      .wr_word_i(img_wr_word),
+      .wr_data_i(dat_i.data),
+      .fin_i    (img_fin),
+      .patch_i  (img_patch),
+      .ctr_i    (img_ctr),
+      .rot_i    (img_rot),
+      .val_i    (val_bytes),
+      .rd_word_i(img_rd_word),
+      .rd_data_o(img_rd_data)
+  );
+
+  hce_seq_val u_val (
+      .clk_i       (clk_i),
+      .fn_i        (seq_job.fn),
+      .shift_i     (val_shift),
+      .shift_data_i(dat_i.data),
+      .shift_keep_i(dat_i.keep),
+      .cap_i       (val_cap),
+      .mid_cap_i   (val_mid_cap),
+      .state_i     (core_sqz_state_i),
+      .val_o       (val_bytes),
+      .beat_idx_i  (val_beat),
+      .beat_data_o (val_beat_data),
+      .mid_idx_i   (val_mid_idx),
+      .mid_data_o  (val_mid_data)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Stream, core and output multiplexers by owner. A chain job uses lane 0's stream only.
+  // ---------------------------------------------------------------------------------------------
+  assign pad_dat_valid_o       = own_seq_q ? 2'b00 : dat_valid_i;
+  assign dat_ready_o           = own_seq_q ? {1'b0, ctl_dat_ready} : pad_dat_ready_i;
+
+  assign core_cmd_valid_o      = own_seq_q ? ctl_cmd_valid : pad_core_cmd_valid_i;
+  assign core_cmd_o            = own_seq_q ? ctl_cmd : pad_core_cmd_i;
+  assign pad_core_cmd_ready_o  = core_cmd_ready_i && !own_seq_q;
+  assign core_word_valid_o     = own_seq_q ? ctl_word_valid : pad_core_word_valid_i;
+  assign core_word_o           = own_seq_q ? ctl_word : pad_core_word_i;
+  assign pad_core_word_ready_o = core_word_ready_i && !own_seq_q;
+
+  assign sqz_core_valid_o      = core_sqz_valid_i && !own_seq_q;
+  assign core_sqz_ready_o      = own_seq_q ? ctl_sqz_ready : sqz_core_ready_i;
+
+  assign out_valid_o           = own_seq_q ? ctl_out_valid : sqz_out_valid_i;
+  assign out_o                 = own_seq_q ? ctl_out : sqz_out_i;
+  assign sqz_out_ready_o       = out_ready_i && !own_seq_q;
+  assign sts_valid_o           = own_seq_q ? ctl_sts_valid : sqz_sts_valid_i;
+  assign sts_o                 = own_seq_q ? ctl_sts : sqz_sts_i;
+  assign sqz_sts_ready_o       = sts_ready_i && !own_seq_q;
+
+  assign idle_o                = ctl_idle;
+
+  // A chain job runs in lane 0 alone: lane 1's abort names no chain job.
+  logic unused_abort;
+
+  assign unused_abort = abort_i[1];
+
+endmodule
+
+`default_nettype wire

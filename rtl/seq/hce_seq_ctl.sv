@@ -1,0 +1,488 @@
+// Step control of the chain and tree sequencer: one chain job at a time, whole core, lane 0.
+//
+// Function: takes a chain job's header and decodes its view; takes its stream (prefix block of
+// SEQ_PRE_MEM, template, first chain value) into the template image and the value register;
+// runs the prefix pass once and keeps its chaining value; finalizes the image; then per step
+// patches the counter and chain value, sends the pass command, the midstate words (prefix only)
+// and the block words to the core, and captures the final state. After the last step it sends
+// the n-byte value on the output stream and one status. A poisoned beat, a parity error or an
+// abort of lane 0 ends the job with no output once its stream has been taken to its end.
+// Latency per step, SHA-256 with a prefix: capture, patch, command, the core's initial and
+// eight midstate cycles, the block start, 64 rounds, the chaining update: 78 cycles.
+// Handshakes: valid/ready on the header, stream, core, output and status ports; the core's
+// final state is captured in the sqz handshake cycle; abort_i is a pulse.
+
+`default_nettype none
+
+module hce_seq_ctl (
+    input wire logic clk_i,  // eclk
+    input wire logic rst_ni,  // eclk reset, active low
+    // Chain job header (OP_CHAIN only)
+    input wire logic job_valid_i,
+    output logic job_ready_o,
+    input wire hce_pkg::eng_job_t job_i,
+    // Stream of lane 0
+    input wire logic dat_valid_i,
+    output logic dat_ready_o,
+    input wire hce_pkg::ebeat_t dat_i,
+    // Core: pass commands, block words, midstate words, final state
+    output logic cmd_valid_o,
+    input wire logic cmd_ready_i,
+    output hce_pkg::core_cmd_t cmd_o,
+    output logic word_valid_o,
+    input wire logic word_ready_i,
+    output hce_pkg::blk_word_t word_o,
+    output logic mid_valid_o,
+    input wire logic mid_ready_i,
+    output hce_core_pkg::core_state_word_t mid_o,
+    input wire logic sqz_valid_i,
+    output logic sqz_ready_o,
+    input wire logic sqz_err_i,  // parity error in the pass
+    // Output stream and status
+    output logic out_valid_o,
+    input wire logic out_ready_i,
+    output hce_pkg::ebeat_t out_o,
+    output logic sts_valid_o,
+    input wire logic sts_ready_i,
+    output hce_pkg::eng_sts_t sts_o,
+    // Template image and value registers
+    output hce_seq_pkg::seq_job_t job_o,
+    output logic img_wr_o,
+    output logic [hce_seq_pkg::IMG_WORD_W-1:0] img_wr_word_o,
+    output logic img_fin_o,
+    output logic img_patch_o,
+    output logic [31:0] img_ctr_o,
+    output logic [7:0] img_rot_o,
+    output logic [hce_seq_pkg::IMG_WORD_W-1:0] img_rd_word_o,
+    input wire logic [hce_pkg::LANE_W-1:0] img_rd_data_i,
+    output logic val_shift_o,
+    output logic val_cap_o,
+    output logic val_mid_cap_o,
+    output logic [$clog2(hce_seq_pkg::VAL_BEATS)-1:0] val_beat_o,
+    input wire logic [hce_pkg::EBEAT_W-1:0] val_beat_data_i,
+    output logic [$clog2(hce_seq_pkg::MID_WORDS)-1:0] val_mid_idx_o,
+    input wire logic [hce_pkg::LANE_W-1:0] val_mid_data_i,
+    // Control
+    input wire logic abort_i,  // pulse: end the job of lane 0
+    output logic idle_o  // no job
+);
+
+  import hce_pkg::*;
+  import hce_core_pkg::*;
+  import hce_seq_pkg::*;
+
+  typedef enum logic [3:0] {
+    S_IDLE,       // no job
+    S_IN,         // taking the stream into the image and the value register
+    S_PRE_CMD,    // prefix pass command
+    S_PRE_WORDS,  // prefix block words
+    S_PRE_CAP,    // prefix pass final state into the midstate register
+    S_FIN,        // padding, length and chain index into the image
+    S_PATCH,      // counter and chain value into the image
+    S_CMD,        // step pass command
+    S_LOAD,       // midstate and block words of the step
+    S_CAP,        // step pass final state into the value register
+    S_OUT,        // output beats
+    S_DRAIN,      // after an error or abort: the rest of the stream is dropped
+    S_STS         // status
+  } state_e;
+
+  localparam logic [IMG_WORD_W-1:0] WordsSha256 = IMG_WORD_W'(8);  // words per block
+  localparam logic [IMG_WORD_W-1:0] WordsSha512 = IMG_WORD_W'(16);
+  localparam logic [IMG_WORD_W-1:0] WordsShake = IMG_WORD_W'(KECCAK_RATE_SHAKE256);
+  localparam int unsigned MidIdxW = $clog2(MID_WORDS);
+  localparam int unsigned BeatIdxW = $clog2(VAL_BEATS);
+
+  state_e                       state_q;
+  state_e                       state_d;
+  seq_job_t                     job_q;
+  seq_job_t                     job_dec;
+  status_e                      sts_q;  // status of the job so far
+  logic                         err_q;  // the job has failed or was aborted
+  logic                         in_last_q;  // the stream's last beat was taken
+  logic                         pre_done_q;  // the prefix block has been taken from the stream
+  logic                         first_q;  // the next patch is the first step's
+  logic        [BYTE_CNT_W-1:0] bc_q;  // stream bytes taken
+  logic        [IMG_WORD_W-1:0] wd_q;  // block words sent in this pass
+  logic        [   MidIdxW-1:0] md_q;  // midstate words sent in this pass
+  logic                         md_done_q;  // every midstate word of the pass is sent
+  logic                         wd_done_q;  // every block word of the pass is sent
+  logic        [           7:0] step_q;  // steps done
+  logic        [          31:0] ctr_q;  // counter value of the next step
+  logic        [  BeatIdxW-1:0] ob_q;  // output beats sent
+
+  // Events
+  logic                         job_fire;
+  logic                         dat_fire;
+  logic                         cmd_fire;
+  logic                         word_fire;
+  logic                         mid_fire;
+  logic                         cap_fire;
+  logic                         out_fire;
+  logic                         sts_fire;
+  logic                         abort_now;  // an abort that ends the job in this cycle
+  logic                         pre_end;  // this beat completes the prefix block
+  logic        [IMG_WORD_W-1:0] blk_words;  // words per block
+  logic        [IMG_WORD_W-1:0] pass_words;  // words of a step pass (one or two blocks)
+  logic                         word_last;  // the offered word is the pass's last
+  logic                         out_last;  // the offered beat is the job's last
+  logic        [           7:0] out_left;  // output bytes not yet sent, this beat's included
+
+  // ---------------------------------------------------------------------------------------------
+  // Header decode
+  // ---------------------------------------------------------------------------------------------
+  desc_chain_t                  chn;
+
+  assign chn = desc_chain_t'(job_i.view);
+
+  always_comb begin : header_decode
+    job_dec = '0;
+    job_dec.core = job_i.core;
+    job_dec.id = job_i.id;
+    job_dec.fn         = (job_i.mode == MODE_SHA512) ? SFN_SHA512 :
+                         (job_i.mode == MODE_SHAKE256) ? SFN_SHAKE256 : SFN_SHA256;
+    job_dec.pre = chn.ctl.pre_src == SEQ_PRE_MEM;
+    job_dec.pre_bytes = job_dec.pre ? mode_block_bytes(job_i.mode) : 8'd0;
+    job_dec.tmpl_len = chn.tmpl_len;
+    job_dec.n_bytes = chn.n_bytes;
+    job_dec.cv_off = chn.cv_off;
+    job_dec.ctr_off = chn.ctr_off;
+    job_dec.ctr_bytes = chn.widths.ctr_bytes;
+    job_dec.cidx_off = chn.cidx_off;
+    job_dec.cidx_bytes = chn.widths.idx_bytes;
+    job_dec.cidx_val = chn.cidx_val;
+    job_dec.start_ctr = chn.start_ctr;
+    job_dec.step_count = chn.step_count;
+    // Padding: 0x80 and the 64- or 128-bit length after the template.
+    job_dec.two_blocks = (job_i.mode == MODE_SHA512) ? (chn.tmpl_len > 8'd111) :
+                                                       (chn.tmpl_len > 8'd55);
+  end
+
+  assign job_o = job_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------------------------
+  assign job_ready_o = state_q == S_IDLE;
+  assign job_fire = job_valid_i && job_ready_o;
+  assign dat_ready_o = (state_q == S_IN) || ((state_q == S_DRAIN) && !in_last_q);
+  assign dat_fire = dat_valid_i && dat_ready_o;
+  assign cmd_valid_o = (state_q == S_PRE_CMD) || (state_q == S_CMD);
+  assign cmd_fire = cmd_valid_o && cmd_ready_i;
+  assign word_valid_o = (state_q == S_PRE_WORDS) || ((state_q == S_LOAD) && !wd_done_q);
+  assign word_fire = word_valid_o && word_ready_i;
+  assign mid_valid_o = (state_q == S_LOAD) && !md_done_q;
+  assign mid_fire = mid_valid_o && mid_ready_i;
+  assign sqz_ready_o = (state_q == S_PRE_CAP) || (state_q == S_CAP);
+  assign cap_fire = sqz_valid_i && sqz_ready_o;
+  assign out_valid_o = state_q == S_OUT;
+  assign out_fire = out_valid_o && out_ready_i;
+  assign sts_valid_o = state_q == S_STS;
+  assign sts_fire = sts_valid_o && sts_ready_i;
+  assign idle_o = state_q == S_IDLE;
+
+  // An abort ends a job that has not reached its output; the core drops that pass itself.
+  assign abort_now = abort_i && (state_q != S_IDLE) && (state_q != S_OUT) &&
+                     (state_q != S_STS) && (state_q != S_DRAIN);
+
+  // The prefix block ends on a beat boundary: every beat but the stream's last is full.
+  assign pre_end = job_q.pre && !pre_done_q &&
+                   (bc_q + BYTE_CNT_W'(EBEAT_BYTES) == BYTE_CNT_W'(job_q.pre_bytes));
+
+  always_comb begin : pass_size
+    unique case (job_q.fn)
+      SFN_SHA512: blk_words = WordsSha512;
+      SFN_SHAKE256: blk_words = WordsShake;
+      default: blk_words = WordsSha256;
+    endcase
+  end
+  assign pass_words = job_q.two_blocks ? IMG_WORD_W'(2 * blk_words) : blk_words;
+  assign word_last = (state_q == S_PRE_WORDS) ? (wd_q == blk_words - 1'b1) :
+                                                (wd_q == pass_words - 1'b1);
+
+  // ---------------------------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : next_state
+    state_d = state_q;
+    if (abort_now) begin
+      state_d = in_last_q ? S_STS : S_DRAIN;
+    end else begin
+      unique case (state_q)
+        S_IDLE: begin
+          if (job_fire) begin
+            state_d = S_IN;
+          end
+        end
+        S_IN: begin
+          if (dat_fire && dat_i.last) begin
+            state_d = (err_q || dat_i.poison) ? S_STS : S_FIN;
+          end else if (dat_fire && dat_i.poison) begin
+            state_d = S_DRAIN;
+          end else if (dat_fire && pre_end) begin
+            state_d = S_PRE_CMD;
+          end
+        end
+        S_PRE_CMD: begin
+          if (cmd_fire) begin
+            state_d = S_PRE_WORDS;
+          end
+        end
+        S_PRE_WORDS: begin
+          if (word_fire && word_last) begin
+            state_d = S_PRE_CAP;
+          end
+        end
+        S_PRE_CAP: begin
+          if (cap_fire) begin
+            state_d = sqz_err_i ? S_DRAIN : S_IN;
+          end
+        end
+        S_FIN:   state_d = S_PATCH;
+        S_PATCH: state_d = S_CMD;
+        S_CMD: begin
+          if (cmd_fire) begin
+            state_d = S_LOAD;
+          end
+        end
+        S_LOAD: begin
+          if ((wd_done_q || (word_fire && word_last)) &&
+              (md_done_q || (mid_fire && (md_q == MidIdxW'(MID_WORDS - 1))))) begin
+            state_d = S_CAP;
+          end
+        end
+        S_CAP: begin
+          if (cap_fire) begin
+            if (sqz_err_i) begin
+              state_d = S_STS;
+            end else if (step_q + 8'd1 == job_q.step_count) begin
+              state_d = S_OUT;
+            end else begin
+              state_d = S_PATCH;
+            end
+          end
+        end
+        S_OUT: begin
+          if (out_fire && out_last) begin
+            state_d = S_STS;
+          end
+        end
+        S_DRAIN: begin
+          if (in_last_q || (dat_fire && dat_i.last)) begin
+            state_d = S_STS;
+          end
+        end
+        S_STS: begin
+          if (sts_fire) begin
+            state_d = S_IDLE;
+          end
+        end
+        default: state_d = S_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : state_reg
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Job record (datapath: loaded at the header)
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin : job_reg
+    if (job_fire) begin
+      job_q <= job_dec;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Status: the first failure is kept. A poisoned beat's status is replaced by the read error
+  // in the dispatcher's retire path.
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : status_reg
+    if (!rst_ni) begin
+      sts_q <= ST_OK;
+      err_q <= 1'b0;
+    end else if (job_fire) begin
+      sts_q <= ST_OK;
+      err_q <= 1'b0;
+    end else if (!err_q) begin
+      if (abort_now) begin
+        sts_q <= ST_ABORTED;
+        err_q <= 1'b1;
+      end else if (dat_fire && dat_i.poison) begin
+        sts_q <= ST_RD_SLVERR;
+        err_q <= 1'b1;
+      end else if (cap_fire && sqz_err_i) begin
+        sts_q <= ST_STATE_PARITY;
+        err_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stream progress
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : stream_reg
+    if (!rst_ni) begin
+      bc_q       <= '0;
+      in_last_q  <= 1'b0;
+      pre_done_q <= 1'b0;
+    end else if (job_fire) begin
+      bc_q       <= '0;
+      in_last_q  <= 1'b0;
+      pre_done_q <= 1'b0;
+    end else if (dat_fire) begin
+      bc_q      <= bc_q + BYTE_CNT_W'(dat_i.keep);
+      in_last_q <= dat_i.last;
+      if (pre_end) begin
+        pre_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Image word of a stream beat: prefix words from 0, then template words from 0 again.
+  logic [BYTE_CNT_W-1:0] img_pos;
+
+  assign img_pos = pre_done_q ? (bc_q - BYTE_CNT_W'(job_q.pre_bytes)) : bc_q;
+  assign img_wr_o = dat_fire && (state_q == S_IN) && (img_pos < BYTE_CNT_W'(IMG_BYTES));
+  assign img_wr_word_o = img_pos[3+:IMG_WORD_W];
+  assign val_shift_o = dat_fire && (state_q == S_IN);
+
+  // ---------------------------------------------------------------------------------------------
+  // Pass progress: block and midstate words
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin : pass_reg
+    if (!rst_ni) begin
+      wd_q      <= '0;
+      md_q      <= '0;
+      wd_done_q <= 1'b0;
+      md_done_q <= 1'b0;
+    end else if (cmd_fire) begin
+      wd_q      <= '0;
+      md_q      <= '0;
+      wd_done_q <= 1'b0;
+      md_done_q <= !job_q.pre || (state_q == S_PRE_CMD);
+    end else begin
+      if (word_fire) begin
+        wd_q <= wd_q + 1'b1;
+        if (word_last) begin
+          wd_done_q <= 1'b1;
+        end
+      end
+      if (mid_fire) begin
+        md_q <= md_q + 1'b1;
+        if (md_q == MidIdxW'(MID_WORDS - 1)) begin
+          md_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Steps and the counter value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : step_reg
+    if (!rst_ni) begin
+      step_q  <= '0;
+      ctr_q   <= '0;
+      first_q <= 1'b0;
+    end else if (job_fire) begin
+      step_q  <= '0;
+      ctr_q   <= 32'(job_dec.start_ctr);
+      first_q <= 1'b1;
+    end else begin
+      if (state_q == S_PATCH) begin
+        first_q <= 1'b0;
+      end
+      if (cap_fire && (state_q == S_CAP)) begin
+        step_q <= step_q + 8'd1;
+        ctr_q  <= ctr_q + 32'd1;
+      end
+    end
+  end
+
+  // Output beats.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : out_reg
+    if (!rst_ni) begin
+      ob_q <= '0;
+    end else if (job_fire) begin
+      ob_q <= '0;
+    end else if (out_fire) begin
+      ob_q <= ob_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Outputs to the core, the image and the value registers
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : core_cmd
+    cmd_o = '0;
+    cmd_o.alg        = (job_q.fn == SFN_SHA512) ? CALG_SHA512 :
+                       (job_q.fn == SFN_SHAKE256) ? CALG_KECCAK : CALG_SHA256;
+    cmd_o.alg_hi = cmd_o.alg;
+    cmd_o.lanes = 2'b01;
+    cmd_o.rate_lanes = (job_q.fn == SFN_SHAKE256) ? LANE_IDX_W'(KECCAK_RATE_SHAKE256) : '0;
+    cmd_o.init = (job_q.pre && (state_q == S_CMD)) ? CINIT_MIDSTATE : CINIT_IV;
+  end
+
+  always_comb begin : core_word
+    word_o          = '0;
+    word_o.data     = img_rd_data_i;
+    word_o.lane     = 1'b0;
+    word_o.blk_last = word_last || ((state_q == S_LOAD) && (wd_q == blk_words - 1'b1));
+    word_o.msg_last = word_last;
+  end
+
+  always_comb begin : core_mid
+    mid_o      = '0;
+    mid_o.idx  = LANE_IDX_W'(md_q);
+    mid_o.data = val_mid_data_i;
+    mid_o.last = md_q == MidIdxW'(MID_WORDS - 1);
+  end
+
+  assign img_rd_word_o = wd_q;
+  assign val_mid_idx_o = md_q;
+  assign img_fin_o = state_q == S_FIN;
+  assign img_patch_o = state_q == S_PATCH;
+  assign img_ctr_o = ctr_q;
+  // The first value is right-aligned in the value register (the stream's last n bytes).
+  assign img_rot_o = first_q ? (job_q.cv_off + job_q.n_bytes - 8'(VAL_BYTES)) : job_q.cv_off;
+  assign val_cap_o = cap_fire && (state_q == S_CAP) && !sqz_err_i;
+  assign val_mid_cap_o = cap_fire && (state_q == S_PRE_CAP) && !sqz_err_i;
+  assign val_beat_o = ob_q;
+
+  assign out_left = job_q.n_bytes - {2'b00, ob_q, 3'b000};
+  assign out_last = out_left <= 8'(EBEAT_BYTES);
+
+  always_comb begin : out_beat
+    out_o      = '0;
+    out_o.data = val_beat_data_i;
+    out_o.keep = out_last ? EKEEP_CNT_W'(out_left) : EKEEP_CNT_W'(EBEAT_BYTES);
+    out_o.last = out_last;
+    out_o.lane = 1'b0;
+  end
+
+  always_comb begin : status_out
+    sts_o           = '0;
+    sts_o.core      = job_q.core;
+    sts_o.id        = job_q.id;
+    sts_o.lane      = 1'b0;
+    sts_o.status    = sts_q;
+    sts_o.out_bytes = (sts_q == ST_OK) ? LEN_W'(job_q.n_bytes) : '0;
+  end
+
+  // Header fields the chain sequencer does not use (checked in the dispatcher).
+  logic unused_hdr;
+
+  assign unused_hdr = ^{job_i.opcode, job_i.lane, job_i.paired, job_i.keep_ctx, job_i.key_slot,
+                        job_i.ctx_slot, job_i.msg_len, job_i.out_len, job_i.n_len, job_i.s_len,
+                        chn.tmpl_addr, chn.rsvd40, chn.rsvd54, chn.ctl.xmss, chn.ctl.hgt_child,
+                        chn.ctl.rsvd, chn.widths.rsvd3, chn.widths.rsvd7, dat_i.lane,
+                        dat_i.data};
+
+endmodule
+
+`default_nettype wire

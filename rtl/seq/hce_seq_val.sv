@@ -1,0 +1,98 @@
+// Chain value and midstate registers of the chain and tree sequencer.
+//
+// Function: the chain value register (64 bytes) takes every stream beat of a job by shifting
+// it in at the top (the first chain value, the last n bytes of the stream, ends right-aligned),
+// and the final state of every step from the core, truncated by position (SHA-256: H0..H7 of
+// job lane 0 in the low halves, big-endian; SHA-512: H0..H7 big-endian; SHAKE256: lanes 0..7
+// little-endian, FIPS 202 section B.1), left-aligned. It gives its bytes to the template image
+// and one output beat at a time. The midstate register keeps the prefix pass's chaining words
+// (as the core offers them) and gives one a cycle to the core's midstate port.
+// Latency: the shift and the captures take effect at the next edge; reads are combinational.
+// Handshakes: none (strobes of the step control, at most one per cycle per register).
+
+`default_nettype none
+
+module hce_seq_val (
+    input wire logic clk_i,  // eclk
+    input wire hce_seq_pkg::seq_fn_e fn_i,  // hash function of the job
+    // Stream beat shifted in
+    input wire logic shift_i,
+    input wire logic [hce_pkg::EBEAT_W-1:0] shift_data_i,
+    input wire logic [hce_pkg::EKEEP_CNT_W-1:0] shift_keep_i,  // 0 to 8 bytes
+    // Final state of a pass
+    input wire logic cap_i,  // into the chain value register
+    input wire logic mid_cap_i,  // into the midstate register
+    input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] state_i,
+    // Reads
+    output logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] val_o,
+    input wire logic [$clog2(hce_seq_pkg::VAL_BEATS)-1:0] beat_idx_i,
+    output logic [hce_pkg::EBEAT_W-1:0] beat_data_o,
+    input wire logic [$clog2(hce_seq_pkg::MID_WORDS)-1:0] mid_idx_i,
+    output logic [hce_pkg::LANE_W-1:0] mid_data_o
+);
+
+  import hce_pkg::*;
+  import hce_seq_pkg::*;
+
+  logic [VAL_BYTES-1:0][7:0] val_q;
+  logic [VAL_BYTES-1:0][7:0] val_d;
+  logic [VAL_BYTES-1:0][7:0] cap_bytes;
+  logic [MID_WORDS-1:0][LANE_W-1:0] mid_q;
+
+  // Final state bytes in digest order.
+  always_comb begin : capture_order
+    cap_bytes = '0;
+    for (int unsigned i = 0; i < MID_WORDS; i++) begin
+      for (int unsigned j = 0; j < 8; j++) begin
+        unique case (fn_i)
+          SFN_SHA256: begin
+            if (j < 4) begin
+              cap_bytes[4*i+j] = state_i[i][31-8*j-:8];
+            end
+          end
+          SFN_SHA512: cap_bytes[8*i+j] = state_i[i][63-8*j-:8];
+          default: cap_bytes[8*i+j] = state_i[i][8*j+:8];
+        endcase
+      end
+    end
+  end
+
+  // Shift by keep bytes: byte k takes byte k + keep, or beat byte k + keep - 64.
+  always_comb begin : value_next
+    val_d = val_q;
+    if (cap_i) begin
+      val_d = cap_bytes;
+    end else if (shift_i) begin
+      for (int unsigned k = 0; k < VAL_BYTES; k++) begin
+        for (int unsigned s = 1; s <= EBEAT_BYTES; s++) begin
+          if (shift_keep_i == EKEEP_CNT_W'(s)) begin
+            if (k + s < VAL_BYTES) begin
+              val_d[k] = val_q[k+s];
+            end else begin
+              val_d[k] = shift_data_i[8*(k+s-VAL_BYTES)+:8];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : value_reg
+    if (cap_i || shift_i) begin
+      val_q <= val_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : mid_reg
+    if (mid_cap_i) begin
+      mid_q <= state_i[MID_WORDS-1:0];
+    end
+  end
+
+  assign val_o       = val_q;
+  assign beat_data_o = EBEAT_W'(val_q[EBEAT_BYTES*beat_idx_i+:EBEAT_BYTES]);
+  assign mid_data_o  = mid_q[mid_idx_i];
+
+endmodule
+
+`default_nettype wire
