@@ -102,7 +102,8 @@ Checks done later, by the unit that owns the resource: key slot empty (``ST_KEY_
 policy (``ST_KEY_POLICY``) in the key store; the multi-part fields and a context slot busy with
 another queue's job (``ST_CTX_BUSY``) in the dispatcher, and the session held by the slot
 (``ST_CTX_INVALID``, ``ST_KEY_CHANGED``, ``ST_ECC_CTX``) in the context store ("Multi-part
-sessions" below); the chain and tree fields in the sequencer ("Chain and tree checks" below).
+sessions" below); the chain and tree fields in the dispatcher, for the sequencer ("Chain and
+tree checks" below).
 
 Chain and tree jobs
 -------------------
@@ -281,9 +282,10 @@ Limits
 Chain and tree checks
 ---------------------
 
-After the dispatcher's checks 1 to 8 ("Descriptor checks"), the sequencer checks a chain or
-tree job before it reads or writes anything, in this order; the first failure is the status,
-nothing is written, and ``out_bytes`` is 0:
+After the dispatcher's checks 1 to 8 ("Descriptor checks"), a chain or tree job is checked
+before it reads or writes anything, in this order (in the dispatcher, which issues the job's
+reads, for the sequencer: :doc:`seq`, "Built in this release"); the first failure is the
+status, nothing is read or written, and ``out_bytes`` is 0:
 
 S1
   ``ST_BAD_FIELD``: ``key`` not 0; ``FLAG_KEEP_CTX`` set; a reserved byte or bit of the view not

@@ -1,12 +1,12 @@
 Chain and tree sequencer microarchitecture
 ==========================================
 
-This document specifies the chain and tree sequencer (``hce_seq``, one per core, eclk) before
-its RTL: the unit is not built yet, and ``OP_CHAIN`` and ``OP_TREE`` still end with
-``ST_BAD_OPCODE`` (README, "Known issues"). The software view, with the descriptor views
-``desc_chain_t`` and ``desc_tree_t``, the step and node definitions, the limits, the checks and
-the statuses, is in :doc:`programming`, "Chain and tree jobs"; this document does not repeat
-it. The reference model of both job types is ``dv/model/hce_seq_model.py``.
+This document specifies the chain and tree sequencer (``hce_seq``, one per core, eclk). It was
+written before the RTL; the part of it that is built, and where the RTL departs from it, is in
+"Built in this release" below. The software view, with the descriptor views ``desc_chain_t``
+and ``desc_tree_t``, the step and node definitions, the limits, the checks and the statuses, is
+in :doc:`programming`, "Chain and tree jobs"; this document does not repeat it. The reference
+model of both job types is ``dv/model/hce_seq_model.py``.
 
 Standards: FIPS 205 (Stateless Hash-Based Digital Signature Standard), RFC 8554
 (Leighton-Micali Hash-Based Signatures), RFC 8391 (XMSS: eXtended Merkle Signature Scheme),
@@ -424,6 +424,63 @@ XMSS and WOTS+ (RFC 8391, sections 2.5, 3.1.2, 4.1.4, 4.1.5, 4.1.6 and 5.1), XMS
   document; the 192-bit sets of that document pad with 4 bytes instead of n and are not
   covered either.
 
+Built in this release
+---------------------
+
+RTL: ``rtl/seq`` (``hce_seq``, ``hce_seq_ctl``, ``hce_seq_img``, ``hce_seq_val``,
+``hce_seq_leaf``, ``hce_seq_stack``, ``hce_seq_pkg``; file list ``rtl/seq/seq.f``), the
+dispatcher's chain and tree check ``rtl/disp/hce_disp_seq_check.sv``, hooks in ``hce_disp``
+(check, view, template read), ``hce_engine`` (the sequencer between the bridge and the core) and
+the package (``eng_job_t.view``). Bound checker: ``dv/assert/hce_seq_chk.sv`` on
+``hce_seq_ctl``.
+
+Built as specified above:
+
+* Chain jobs in the plain form, SHA-256, SHA-512 and SHAKE256, every n of the plain form,
+  one- and two-block templates, ``SEQ_PRE_NONE`` and ``SEQ_PRE_MEM`` (the prefix block
+  compressed once per job, its chaining value kept and loaded at every step).
+* Tree jobs in the plain form, the same modes and prefixes, 2 to 4,096 leaves: the leaves
+  streamed into a leaf buffer while nodes are hashed, the post-order reduction with the carry
+  of an odd level's last node, the height (or the children's height) and the node index
+  (B >> z) + p patched per node, the node stack in ``hce_secded_ram`` (64 words of 64 bits
+  plus 8 check bits, single port) with a double-bit error ending the job with
+  ``ST_ECC_STACK``.
+* The template image with its padding written once per job; the patch of two number fields
+  and one n-byte value per patch cycle through one eight-stage byte rotator (a tree node takes
+  two patch cycles, left child then right child).
+* Statuses: the chain and tree checks of :doc:`programming` (dispatcher checks 4, 5 and 8 for
+  these modes, then S1 to S4, in that order); a read error (poison) ends the job with the read
+  status; a parity error with ``ST_STATE_PARITY``; ``CTRL.ABORT`` with ``ST_ABORTED``. No job
+  that fails writes anything at ``dst``.
+
+Departures from the specification above, each a known issue:
+
+* Where the checks run: S1 to S4 are checked in the dispatcher (aclk, ``hce_disp_seq_check``,
+  between its input register and its window), not in a check stage of the sequencer, so that a
+  failing job issues no read at all ("before it reads or writes anything"); the sequencer
+  trusts the fields it gets. The check is combinational in that stage and has not been timed.
+* Not built, ended with ``ST_BAD_OPCODE`` after all checks pass (the rule of dispatcher check 3
+  for parts not built): the XMSS form, ``SEQ_PRE_CTX`` (no context store on this branch), and a
+  tree job whose one-part stack would not fit the core's 64 stack words (no spill and refill:
+  SHA-512 and SHAKE256 trees of n above 40 bytes with enough leaves, for example 1,024 leaves
+  of 64 bytes).
+* Pairing is not built: every chain and tree job takes lane 0 of a whole core (a tree job runs
+  as one part, whatever its mode and flags; its result is the same). The dispatcher does not
+  pair chain jobs. The pass counters and the two pairing-rate figures are not built.
+* The core's one-cycle midstate and block loads are not used (they are not on this branch):
+  the midstate goes in word by word (eight cycles) and the block words one a cycle, so a
+  SHA-256 step with a prefix takes about 78 cycles (about 13 above the rounds and update, more
+  than the 8 allowed). The command is sent after the patch; it does not overlap the capture.
+* Spill and refill through the DMAs, the refill read client and the spill write path are not
+  built.
+* The stack's injection inputs are held off and its corrected-error pulse is not counted: the
+  RAS unit is not on this branch.
+* A core runs either framed jobs or sequencer jobs: the sequencer takes the core only when the
+  framing unit, the core and the squeeze unit are idle, and gives it back when it is idle; a
+  chain or tree job never overlaps a framed job on one core.
+* Abort: an abort ends a job that has not begun its output; one that arrives during the output
+  beats has no effect (the job has finished computing and completes).
+
 Verification of the specification
 ---------------------------------
 
@@ -449,7 +506,22 @@ order, the bus-error order, the hash and block counts and the pairing rate of a 
   configurations with the area exactly the needed size (one byte less is ``ST_BAD_SPILL``); a
   bus error on each kind of traffic.
 
-Not done here: the RTL, its top-level tests (random jobs against the model, spill and refill
-in both configurations, double-bit stack errors, AXI errors on each kind of traffic, abort
-mid-job, every bad-input status, the targets and pairing rates), and the core, dispatcher,
-read DMA and bridge changes listed under "Place in the engine".
+Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and group
+``seq_perf`` in Datacenter-RoT; expected values from ``dv/model/hce_seq_model.py``):
+
+* ``tc_seq_smoke.py``: random plain-form chain jobs (SHA-256, SHA-512, SHAKE256; random n,
+  template lengths of one and two blocks, field widths, offsets and counter starts; 1 to 12
+  steps and one job of 255 steps; no prefix or a prefix block) and tree jobs (2 to 40 leaves
+  and one of 300; random height and index widths, node index base, ``hgt_child``, offsets,
+  prefix) mixed on every queue with bad descriptors of S1 to S4 (step count 0, a reserved
+  byte, a prefix with SHAKE256, n out of range, ``slen`` and ``olen`` wrong, a field past the
+  template, overlapping fields, a counter that does not fit, a leaf count of 1, a reserved
+  ``ctl`` bit of a tree, a short spill area).
+* ``tc_seq_chain_perf.py`` (``top_chain_16x15_eclk``) and ``tc_seq_tree_perf.py``
+  (``top_tree_sha256_eclk_per_node``): both miss their limits (figures in the README's
+  "Measured results"); the group is an expected failure in ``dv/top/test_top.py``.
+
+Not run: spill and refill (not built), double-bit errors in the stack (no injection path),
+AXI errors on template and leaf traffic and abort mid-job at the top level (the paths are built
+and covered by the checker's cover points only where a test reaches them), the pairing rates
+(not built), a unit testbench of the sequencer, and a synthesis of ``hce_seq`` alone.

@@ -1,7 +1,9 @@
-"""cocotb module: chain jobs end to end against the sequencer model."""
+"""cocotb module: chain and tree jobs end to end against the sequencer model."""
 
 import pyuvm
 
+from tc_seq_errors import HceSeqErrorsTest
 from tc_seq_smoke import HceSeqSmokeTest
 
 pyuvm.test()(HceSeqSmokeTest)
+pyuvm.test()(HceSeqErrorsTest)

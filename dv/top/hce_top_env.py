@@ -16,6 +16,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from pyuvm import uvm_env
 
 import hce_queue_model as qm
+import hce_seq_jobs
 from hce_cpl_scoreboard import HceCplScoreboard
 from hce_csr_agent import HceCsrAgent
 from hce_digest_scoreboard import HceDigestScoreboard
@@ -75,6 +76,8 @@ class HceTopEnv(uvm_env):
         self.digest_sb.mem = self.mem
         self.driver = HceSwDriver(self)
         self.gen = HceJobGen(self.mem, self.rng)
+        # Chain and tree jobs (OP_CHAIN, OP_TREE) are predicted by the sequencer model.
+        hce_seq_jobs.install(self)
         self.watchdog = HceWatchdog(self.clk, self.driver.outstanding_text)
 
     def _drive_idle_inputs(self):

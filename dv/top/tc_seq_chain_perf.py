@@ -12,18 +12,13 @@ specification's limit); above it the test fails. The results are checked against
 sequencer's reference model as in every test.
 """
 
-from cocotb.triggers import ClockCycles
-
 import hce_seq_model as sm
-from hce_seq_jobs import chain_job, install
-from hce_tb_clock import HceTbClock
+from hce_seq_jobs import chain_job, eclk_to_records, install
 from hce_test_base import HceBaseTest
 
 LIMIT = 2500
 JOBS = 16
 STEPS = 15
-ACLK_PS = 2000
-ECLK_PS = 2500
 
 
 class HceSeqChainPerfTest(HceBaseTest):
@@ -36,7 +31,6 @@ class HceSeqChainPerfTest(HceBaseTest):
         drv = env.driver
         install(env)
         await self.setup_queues([0])
-        ring = drv.rings[0]
         descs = []
         for i in range(JOBS):
             spec = sm.ChainSpec(cidx_val=i, start_ctr=0, tmpl_len=38, n=16, cv_off=22,
@@ -45,25 +39,9 @@ class HceSeqChainPerfTest(HceBaseTest):
             descs.append(chain_job(env, sm.MODE_SHA256, spec, out_len=16))
         for d in descs:
             drv.write_descriptor(0, d)
-        records = []
-
-        def on_write(addr, length, cycle):
-            if ring.cq_base <= addr < ring.cq_end:
-                records.append(cycle)
-
-        env.wr.listeners.insert(0, on_write)
-        await ClockCycles(env.clk, 10)
-        start = HceTbClock.cycle()
-        await drv.doorbell(0)
-        await drv.wait_all(max_idle=20_000)
-        env.wr.listeners.remove(on_write)
-        if len(records) < JOBS:
-            raise AssertionError(f"{len(records)} completion record writes seen, expected "
-                                 f"{JOBS}")
-        aclk = max(records) - start
-        eclk = aclk * ACLK_PS // ECLK_PS
-        self.report(f"{self.get_type_name()}: doorbell at aclk cycle {start}, last completion "
-                    f"record at {max(records)}: {aclk} aclk cycles, {eclk} eclk cycles")
+        eclk, aclk, start = await eclk_to_records(env, 0, JOBS, 20_000)
+        self.report(f"{self.get_type_name()}: doorbell at aclk cycle {start}: {aclk} aclk "
+                    f"cycles, {eclk} eclk cycles to the last completion record")
         self.report(f"PERF top_chain_16x15_eclk {eclk} eclk_cycles limit {LIMIT}")
         if eclk > LIMIT:
             raise AssertionError(f"16 chains of 15 steps took {eclk} eclk cycles, above the "

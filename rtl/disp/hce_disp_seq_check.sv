@@ -2,19 +2,21 @@
 // writes anything, and its read plan (aclk).
 //
 // Function: the dispatcher's checks 4, 5 and 8 for the chain and tree modes, then the
-// sequencer's checks S1 to S3 of the programming model ("Chain and tree checks"), in that order;
+// sequencer's checks S1 to S4 of the programming model ("Chain and tree checks"), in that order;
 // the first failure is the status. Done in the dispatcher, so that a job that fails them issues
-// no read and writes nothing. A chain job that passes them but needs a part not built in this
-// release (the XMSS form, the context prefix) ends with ST_BAD_OPCODE, as does every tree job.
-// Read plan of a passing chain job: prefix (SEQ_PRE_MEM) and template as one read at tmpl_addr,
-// then the first chain value at src_addr; output n bytes.
+// no read and writes nothing. A job that passes them but needs a part not built in this release
+// ends with ST_BAD_OPCODE: the XMSS form, the context prefix, and a tree whose node stack would
+// spill (the sequencer runs every tree in one part, on the whole stack of its core).
+// Read plan of a passing job: prefix (SEQ_PRE_MEM) and template as one read at tmpl_addr, then
+// the source (the first chain value, or the leaves); output n bytes.
 // Latency: combinational (between the dispatcher's input register and its window).
 // Handshakes: none.
 
 `default_nettype none
 
 module hce_disp_seq_check #(
-    parameter int unsigned NumCtx = 64  // context slots of the configuration
+    parameter int unsigned NumCtx = 64,  // context slots of the configuration
+    parameter int unsigned StackWords = 64  // node stack words per core
 ) (
     input wire hce_pkg::job_t job_i,  // job from the queue manager, OP_CHAIN or OP_TREE
     output hce_pkg::status_e status_o,  // ST_OK or the first failed check
@@ -29,13 +31,17 @@ module hce_disp_seq_check #(
   localparam logic [7:0] TmplMaxSha256 = 8'd119;  // two blocks less padding and length
   localparam logic [7:0] TmplMaxSha512 = 8'd239;
   localparam logic [7:0] TmplMaxShake256 = 8'd135;  // one rate block less padding
+  localparam int unsigned MaxLeaves = 4096;
+  localparam int unsigned NumFields = 4;
 
   /* verilator lint_off UNUSEDSIGNAL */  // addresses are not checked here
   desc_t             desc;
   desc_chain_t       chn;
+  desc_tree_t        tre;
   /* verilator lint_on UNUSEDSIGNAL */
   mode_e             mode;
   logic              sha2;
+  logic              tree;
   logic              mode_ok;
   logic        [7:0] n_min;
   logic        [7:0] n_max;
@@ -44,7 +50,9 @@ module hce_disp_seq_check #(
 
   assign desc = job_i.desc;
   assign chn = desc_chain_t'(desc.spec);
+  assign tre = desc_tree_t'(desc.spec);
   assign mode = mode_e'(desc.mode);
+  assign tree = opcode_e'(desc.opcode) == OP_TREE;
 
   assign mode_ok = (mode == MODE_SHA256) || (mode == MODE_SHA512) || (mode == MODE_SHAKE256);
   assign sha2 = mode != MODE_SHAKE256;
@@ -69,11 +77,10 @@ module hce_disp_seq_check #(
   assign pre_bytes = (chn.ctl.pre_src == SEQ_PRE_MEM) ? mode_block_bytes(mode) : 8'd0;
 
   // ---------------------------------------------------------------------------------------------
-  // Patch fields of a chain job: step counter, chain index, chain value (plain form) or the
-  // key-and-mask word (XMSS form). Ends are 9 bits wide: an offset plus a width may pass 255.
+  // Patch fields: counter or height, chain or node index, then the chain value (chain), the
+  // left and right children (tree), or the key-and-mask word (XMSS form). Ends are 9 bits wide:
+  // an offset plus a width may pass 255.
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned NumFields = 3;
-
   logic [NumFields-1:0][8:0] fld_off;
   logic [NumFields-1:0][8:0] fld_end;
   logic [NumFields-1:0]      fld_used;
@@ -87,11 +94,14 @@ module hce_disp_seq_check #(
     fld_off[1]  = 9'(chn.cidx_off);
     fld_end[1]  = 9'(chn.cidx_off) + 9'(chn.widths.idx_bytes);
     fld_used[1] = chn.widths.idx_bytes != '0;
+    fld_off[3]  = 9'(tre.right_off);
+    fld_end[3]  = 9'(tre.right_off) + 9'(tre.n_bytes);
+    fld_used[3] = tree && !tre.ctl.xmss;
     if (chn.ctl.xmss) begin
       fld_off[2] = 9'(chn.tmpl_len) - 9'(KmBytes);
       fld_end[2] = 9'(chn.tmpl_len);
     end else begin
-      fld_off[2] = 9'(chn.cv_off);
+      fld_off[2] = 9'(chn.cv_off);  // chain value, or the tree's left child
       fld_end[2] = 9'(chn.cv_off) + 9'(chn.n_bytes);
     end
     fld_used[2] = 1'b1;
@@ -113,65 +123,130 @@ module hce_disp_seq_check #(
     end
   end
 
-  // Counter and chain index fit their widths (widths above 4 fail before these are used).
-  logic [17:0] ctr_last;  // start_ctr + step_count - 1
+  // Number fields fit their widths (widths above 4 fail before these are used): the chain's
+  // last counter and its chain index, the tree's largest node index (B >> 1) + floor(N / 2) - 1.
+  logic [17:0] ctr_last;
+  logic [32:0] idx_last;
   logic        ctr_fits;
-  logic        cidx_fits;
+  logic        idx_fits;
 
   assign ctr_last = 18'(chn.start_ctr) + 18'(chn.step_count) - 18'd1;
+  assign idx_last = tree ? (33'(tre.idx_base >> 1) + 33'(tre.leaf_count >> 1) - 33'd1) :
+                           33'(chn.cidx_val);
 
   always_comb begin : fit_check
     unique case (chn.widths.ctr_bytes)
-      3'd1: ctr_fits = ctr_last < 18'h100;
-      3'd2: ctr_fits = ctr_last < 18'h10000;
+      3'd1: ctr_fits = tree || (ctr_last < 18'h100);
+      3'd2: ctr_fits = tree || (ctr_last < 18'h10000);
       default: ctr_fits = 1'b1;
     endcase
     unique case (chn.widths.idx_bytes)
-      3'd0: cidx_fits = chn.cidx_val == '0;
-      3'd1: cidx_fits = chn.cidx_val < 32'h100;
-      3'd2: cidx_fits = chn.cidx_val < 32'h10000;
-      3'd3: cidx_fits = chn.cidx_val < 32'h1000000;
-      default: cidx_fits = 1'b1;
+      3'd0: idx_fits = tree || (chn.cidx_val == '0);
+      3'd1: idx_fits = idx_last < 33'h100;
+      3'd2: idx_fits = idx_last < 33'h10000;
+      3'd3: idx_fits = idx_last < 33'h1000000;
+      default: idx_fits = idx_last < 33'h100000000;
     endcase
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Tree: height H = ceil(log2 N), the stack depth D and capacity C per part, the spill area
+  // the programming model asks for (S4), and the stack the one-part run needs.
+  // ---------------------------------------------------------------------------------------------
+  logic [ 3:0] tree_h;
+  logic [ 3:0] words;  // W = ceil(n / 8)
+  logic        split;  // two parts: SHA-256 plain form without FLAG_NO_PAIR
+  logic [ 3:0] depth_max;  // D, at least 0
+  logic [ 6:0] cap_nodes;  // C = floor(M / W)
+  logic [15:0] spill_need;  // R x parts
+  logic        stack_fits;  // the one-part run: (H - 1) x W words at most StackWords
+  logic [12:0] leaves_m1;
+
+  assign leaves_m1 = 13'(tre.leaf_count - 16'd1);
+
+  always_comb begin : height_encode
+    tree_h = '0;
+    for (int unsigned b = 0; b < 13; b++) begin
+      if (leaves_m1[b]) begin
+        tree_h = 4'(b + 1);
+      end
+    end
+  end
+
+  assign words = 4'(5'(tre.n_bytes[6:3]) + 5'(tre.n_bytes[2:0] != '0));
+  assign split = (mode == MODE_SHA256) && !tre.ctl.xmss && !desc.flags[FLAG_NO_PAIR];
+  assign depth_max = split ? ((tree_h > 4'd2) ? (tree_h - 4'd2) : 4'd0) :
+                             ((tree_h > 4'd1) ? (tree_h - 4'd1) : 4'd0);
+
+  // floor(M / W) by table, M = StackWords (one part) or StackWords / 2 (two parts).
+  always_comb begin : capacity_table
+    cap_nodes = 7'((split ? (StackWords / 2) : StackWords) / 8);
+    for (int unsigned w = 1; w <= 8; w++) begin
+      if (words == 4'(w)) begin
+        cap_nodes = 7'((split ? (StackWords / 2) : StackWords) / w);
+      end
+    end
+  end
+
+  always_comb begin : spill_size
+    logic [6:0] over;
+    over = (7'(depth_max) > cap_nodes) ? (7'(depth_max) - cap_nodes) : 7'd0;
+    spill_need = 16'(over) * {9'd0, words, 3'b000};
+    if (split) begin
+      spill_need = {spill_need[14:0], 1'b0};
+    end
+  end
+
+  assign stack_fits = (10'(tree_h) - 10'd1) * 10'(words) <= 10'(StackWords);
+
+  // ---------------------------------------------------------------------------------------------
   // Checks in the order of the programming model; the first failure decides.
   // ---------------------------------------------------------------------------------------------
-  logic s1_field;  // S1
-  logic s2_length;  // S2
-  logic s3_field;  // S3
-  logic ctx_bad;
+  logic        s1_field;  // S1
+  logic        s2_length;  // S2
+  logic        s3_field;  // S3
+  logic        ctx_bad;
+  logic        rsvd_bad;  // reserved bytes and bits of the view
+  logic        count_bad;  // step count or leaf count
+  logic        unused_bad;  // an unused number field's offset (or chain index value) not 0
+  logic        xmss_off_bad;  // XMSS form: a chain value or child offset not 0
+  logic [19:0] src_need;  // slen: n (chain) or N x n (tree)
 
   assign ctx_bad = (chn.ctl.pre_src == SEQ_PRE_CTX) ? (32'(desc.ctx_slot) >= NumCtx) :
                                                       (desc.ctx_slot != '0);
+  assign rsvd_bad = tree ? (tre.ctl.rsvd != '0) :
+                           ((chn.ctl.rsvd != '0) || chn.ctl.hgt_child || (chn.rsvd40 != '0) ||
+                            (chn.rsvd54 != '0));
+  assign count_bad = tree ? ((tre.leaf_count < 16'd2) || (32'(tre.leaf_count) > MaxLeaves)) :
+                            (chn.step_count == '0);
 
-  assign s1_field = (desc.key_slot != '0) || desc.flags[FLAG_KEEP_CTX] ||
-                    (chn.ctl.rsvd != '0) || chn.widths.rsvd3 || chn.widths.rsvd7 ||
-                    (2'(chn.ctl.pre_src) == 2'd3) || (chn.rsvd40 != '0) || (chn.rsvd54 != '0) ||
-                    chn.ctl.hgt_child || ctx_bad || (!sha2 && (chn.ctl.pre_src != SEQ_PRE_NONE)) ||
-                    (sha2 && chn.ctl.xmss && (chn.ctl.pre_src == SEQ_PRE_NONE)) ||
-                    (chn.step_count == '0);
+  assign s1_field = (desc.key_slot != '0) || desc.flags[FLAG_KEEP_CTX] || rsvd_bad ||
+                    chn.widths.rsvd3 || chn.widths.rsvd7 || (2'(chn.ctl.pre_src) == 2'd3) ||
+                    ctx_bad || (!sha2 && (chn.ctl.pre_src != SEQ_PRE_NONE)) ||
+                    (sha2 && chn.ctl.xmss && (chn.ctl.pre_src == SEQ_PRE_NONE)) || count_bad;
+
+  assign src_need = tree ? (20'(tre.leaf_count[12:0]) * 20'(tre.n_bytes)) : 20'(chn.n_bytes);
 
   assign s2_length = (chn.n_bytes < n_min) || (chn.n_bytes > n_max) ||
-                     (desc.src_len != LEN_W'(chn.n_bytes)) ||
+                     (desc.src_len != LEN_W'(src_need)) ||
                      ((desc.out_len != '0) && (desc.out_len != LEN_W'(chn.n_bytes)));
+
+  assign unused_bad = tree ? (((tre.widths.ctr_bytes == '0) && (tre.hgt_off != '0)) ||
+                              ((tre.widths.idx_bytes == '0) && (tre.idx_off != '0))) :
+                             ((chn.widths.idx_bytes == '0) && (chn.cidx_off != '0));
+  assign xmss_off_bad = chn.ctl.xmss && ((chn.cv_off != '0) || (tree && (tre.right_off != '0)));
 
   assign s3_field = (chn.tmpl_len == '0) || (chn.tmpl_len > tmpl_max) ||
                     (chn.ctl.xmss && (chn.tmpl_len < 8'(KmBytes))) ||
-                    (chn.widths.ctr_bytes == '0) ||
+                    (!tree && (chn.widths.ctr_bytes == '0)) ||
                     (32'(chn.widths.ctr_bytes) > FieldMaxBytes) ||
-                    (32'(chn.widths.idx_bytes) > FieldMaxBytes) ||
-                    ((chn.widths.idx_bytes == '0) && (chn.cidx_off != '0)) ||
-                    (chn.ctl.xmss && (chn.cv_off != '0)) || fld_past || fld_overlap ||
-                    !ctr_fits || !cidx_fits;
+                    (32'(chn.widths.idx_bytes) > FieldMaxBytes) || unused_bad || xmss_off_bad ||
+                    fld_past || fld_overlap || !ctr_fits || !idx_fits;
 
   always_comb begin : check_order
     status_o = ST_OK;
     if (job_i.status != ST_OK) begin
       status_o = job_i.status;
-    end else if (opcode_e'(desc.opcode) != OP_CHAIN) begin
-      status_o = ST_BAD_OPCODE;  // tree jobs: not built in this release
     end else if (!mode_ok) begin
       status_o = ST_BAD_MODE;
     end else if ((desc.rsvd4 != '0) || (desc.flags[7:4] != '0)) begin
@@ -184,8 +259,10 @@ module hce_disp_seq_check #(
       status_o = ST_BAD_LENGTH;
     end else if (s3_field) begin
       status_o = ST_BAD_FIELD;
-    end else if (chn.ctl.xmss || (chn.ctl.pre_src == SEQ_PRE_CTX)) begin
-      status_o = ST_BAD_OPCODE;  // XMSS form and context prefix: not built in this release
+    end else if (tree && (tre.spill_len < spill_need)) begin
+      status_o = ST_BAD_SPILL;
+    end else if (chn.ctl.xmss || (chn.ctl.pre_src == SEQ_PRE_CTX) || (tree && !stack_fits)) begin
+      status_o = ST_BAD_OPCODE;  // not built in this release
     end
   end
 

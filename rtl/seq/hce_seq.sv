@@ -7,7 +7,8 @@
 // and status streams follow the unit that owns the core. Ownership changes only when the
 // framing unit, the core, the squeeze unit and the step control are all idle, so a chain job
 // never shares the core with a framed job and their outputs never interleave. The template
-// image (hce_seq_img) and the value registers (hce_seq_val) hold a chain job's blocks.
+// image (hce_seq_img), the value registers (hce_seq_val), the leaf buffer (hce_seq_leaf) and
+// the node stack (hce_seq_stack) hold a job's blocks, values, leaves and waiting nodes.
 // Latency: no added cycle on the framed path (multiplexers only); an ownership change takes
 // one cycle after the engine is idle. Chain step latency: see hce_seq_ctl.
 // Handshakes: valid/ready on every stream; abort_i per lane, a pulse, to both owners.
@@ -142,6 +143,26 @@ module hce_seq (
   logic      [$clog2(MID_WORDS)-1:0]      val_mid_idx;
   logic      [           LANE_W-1:0]      val_mid_data;
   logic      [        VAL_BYTES-1:0][7:0] val_bytes;
+  logic      [                 31:0]      img_idx;
+  logic      [                  7:0]      img_val_off;
+  seq_src_e                               img_src;
+  logic      [        IMG_BYTES-1:0][7:0] img_src_bytes;
+  logic                                   val_load;
+  logic                                   leaf_clear;
+  logic                                   leaf_push;
+  logic      [                  3:0]      leaf_skip;
+  logic                                   leaf_room;
+  logic                                   leaf_pop;
+  logic                                   leaf_pop_two;
+  logic      [   LEAF_BUF_BYTES-1:0][7:0] leaf_bytes;
+  logic      [                  7:0]      leaf_fill;
+  logic                                   stk_clear;
+  logic                                   stk_push;
+  logic                                   stk_pop;
+  logic                                   stk_busy;
+  logic                                   stk_ecc_err;
+  logic                                   stk_rd_corr;
+  logic      [        VAL_BYTES-1:0][7:0] stk_left;
 
   hce_seq_ctl u_ctl (
       .clk_i          (clk_i),
@@ -176,16 +197,32 @@ module hce_seq (
       .img_fin_o      (img_fin),
       .img_patch_o    (img_patch),
       .img_ctr_o      (img_ctr),
+      .img_idx_o      (img_idx),
+      .img_val_off_o  (img_val_off),
       .img_rot_o      (img_rot),
+      .img_src_o      (img_src),
       .img_rd_word_o  (img_rd_word),
       .img_rd_data_i  (img_rd_data),
       .val_shift_o    (val_shift),
       .val_cap_o      (val_cap),
       .val_mid_cap_o  (val_mid_cap),
+      .val_load_o     (val_load),
       .val_beat_o     (val_beat),
       .val_beat_data_i(val_beat_data),
       .val_mid_idx_o  (val_mid_idx),
       .val_mid_data_i (val_mid_data),
+      .leaf_clear_o   (leaf_clear),
+      .leaf_push_o    (leaf_push),
+      .leaf_skip_o    (leaf_skip),
+      .leaf_room_i    (leaf_room),
+      .leaf_pop_o     (leaf_pop),
+      .leaf_pop_two_o (leaf_pop_two),
+      .leaf_fill_i    (leaf_fill),
+      .stk_clear_o    (stk_clear),
+      .stk_push_o     (stk_push),
+      .stk_pop_o      (stk_pop),
+      .stk_busy_i     (stk_busy),
+      .stk_ecc_err_i  (stk_ecc_err),
       .abort_i        (abort_i[0]),
       .idle_o         (ctl_idle)
   );
@@ -199,8 +236,10 @@ module hce_seq (
       .fin_i    (img_fin),
       .patch_i  (img_patch),
       .ctr_i    (img_ctr),
+      .idx_i    (img_idx),
+      .val_off_i(img_val_off),
       .rot_i    (img_rot),
-      .val_i    (val_bytes),
+      .val_i    (img_src_bytes),
       .rd_word_i(img_rd_word),
       .rd_data_o(img_rd_data)
   );
@@ -213,6 +252,8 @@ module hce_seq (
       .shift_keep_i(dat_i.keep),
       .cap_i       (val_cap),
       .mid_cap_i   (val_mid_cap),
+      .load_i      (val_load),
+      .load_val_i  (leaf_bytes[VAL_BYTES-1:0]),
       .state_i     (core_sqz_state_i),
       .val_o       (val_bytes),
       .beat_idx_i  (val_beat),
@@ -220,6 +261,50 @@ module hce_seq (
       .mid_idx_i   (val_mid_idx),
       .mid_data_o  (val_mid_data)
   );
+
+  hce_seq_leaf u_leaf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (leaf_clear),
+      .n_i        (seq_job.n_bytes),
+      .push_i     (leaf_push),
+      .push_data_i(dat_i.data),
+      .push_keep_i(dat_i.keep),
+      .push_skip_i(leaf_skip),
+      .room_o     (leaf_room),
+      .pop_i      (leaf_pop),
+      .pop_two_i  (leaf_pop_two),
+      .bytes_o    (leaf_bytes),
+      .fill_o     (leaf_fill)
+  );
+
+  // The stack's injection inputs and its corrected-error count belong to the RAS unit, which is
+  // not part of this engine yet: injection is held off and corrections are not counted.
+  hce_seq_stack u_stack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (stk_clear),
+      .words_i     (seq_job.words),
+      .push_i      (stk_push),
+      .push_val_i  (val_bytes),
+      .pop_i       (stk_pop),
+      .busy_o      (stk_busy),
+      .left_o      (stk_left),
+      .rd_corr_o   (stk_rd_corr),
+      .ecc_err_o   (stk_ecc_err),
+      .inj_single_i(1'b0),
+      .inj_double_i(1'b0)
+  );
+
+  // Source of a patch's value: the value register, the popped left child or the leaf buffer.
+  always_comb begin : patch_source
+    img_src_bytes = '0;
+    unique case (img_src)
+      SRC_LEFT: img_src_bytes[VAL_BYTES-1:0] = stk_left;
+      SRC_LEAF: img_src_bytes[LEAF_BUF_BYTES-1:0] = leaf_bytes;
+      default:  img_src_bytes[VAL_BYTES-1:0] = val_bytes;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Stream, core and output multiplexers by owner. A chain job uses lane 0's stream only.
@@ -246,10 +331,11 @@ module hce_seq (
 
   assign idle_o                = ctl_idle;
 
-  // A chain job runs in lane 0 alone: lane 1's abort names no chain job.
+  // A chain or tree job runs in lane 0 alone: lane 1's abort names none of them. The stack's
+  // corrected-error pulse has no counter here (see the stack above).
   logic unused_abort;
 
-  assign unused_abort = abort_i[1];
+  assign unused_abort = ^{abort_i[1], stk_rd_corr};
 
 endmodule
 

@@ -1,14 +1,19 @@
-// Step control of the chain and tree sequencer: one chain job at a time, whole core, lane 0.
+// Step control of the chain and tree sequencer: one chain or tree job at a time, whole core,
+// lane 0.
 //
-// Function: takes a chain job's header and decodes its view; takes its stream (prefix block of
-// SEQ_PRE_MEM, template, first chain value) into the template image and the value register;
-// runs the prefix pass once and keeps its chaining value; finalizes the image; then per step
-// patches the counter and chain value, sends the pass command, the midstate words (prefix only)
-// and the block words to the core, and captures the final state. After the last step it sends
-// the n-byte value on the output stream and one status. A poisoned beat, a parity error or an
-// abort of lane 0 ends the job with no output once its stream has been taken to its end.
-// Latency per step, SHA-256 with a prefix: capture, patch, command, the core's initial and
-// eight midstate cycles, the block start, 64 rounds, the chaining update: 78 cycles.
+// Function: takes a job's header and decodes its view; takes its stream (prefix block of
+// SEQ_PRE_MEM, template, then the first chain value or the leaves) into the template image,
+// the value register or the leaf buffer; runs the prefix pass once and keeps its chaining
+// value; finalizes the image. Chain: per step it patches the counter and chain value, sends the
+// pass command, the midstate words (prefix only) and the block words to the core, and captures
+// the final state. Tree: it reduces the leaves in post-order (programming model, "Tree job";
+// sequencer document, "Tree reduction order"): a leaf pair or a carried last leaf, then per
+// node a pop of the left sibling or a push of the value, each node's height and index patched.
+// The n-byte result goes out on the output stream with one status. A poisoned beat, a parity
+// error, an uncorrectable stack word or an abort ends the job with no output once no pass is in
+// flight and its stream has been taken to its end.
+// Latency per step or node, SHA-256 with a prefix: capture, one or two patch cycles, command,
+// the core's initial and eight midstate cycles, the block start, 64 rounds, the chaining update.
 // Handshakes: valid/ready on the header, stream, core, output and status ports; the core's
 // final state is captured in the sqz handshake cycle; abort_i is a pulse.
 
@@ -17,7 +22,7 @@
 module hce_seq_ctl (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset, active low
-    // Chain job header (OP_CHAIN only)
+    // Chain or tree job header
     input wire logic job_valid_i,
     output logic job_ready_o,
     input wire hce_pkg::eng_job_t job_i,
@@ -45,23 +50,42 @@ module hce_seq_ctl (
     output logic sts_valid_o,
     input wire logic sts_ready_i,
     output hce_pkg::eng_sts_t sts_o,
-    // Template image and value registers
+    // Template image
     output hce_seq_pkg::seq_job_t job_o,
     output logic img_wr_o,
     output logic [hce_seq_pkg::IMG_WORD_W-1:0] img_wr_word_o,
     output logic img_fin_o,
     output logic img_patch_o,
     output logic [31:0] img_ctr_o,
+    output logic [31:0] img_idx_o,
+    output logic [7:0] img_val_off_o,
     output logic [7:0] img_rot_o,
+    output hce_seq_pkg::seq_src_e img_src_o,
     output logic [hce_seq_pkg::IMG_WORD_W-1:0] img_rd_word_o,
     input wire logic [hce_pkg::LANE_W-1:0] img_rd_data_i,
+    // Value registers
     output logic val_shift_o,
     output logic val_cap_o,
     output logic val_mid_cap_o,
+    output logic val_load_o,
     output logic [$clog2(hce_seq_pkg::VAL_BEATS)-1:0] val_beat_o,
     input wire logic [hce_pkg::EBEAT_W-1:0] val_beat_data_i,
     output logic [$clog2(hce_seq_pkg::MID_WORDS)-1:0] val_mid_idx_o,
     input wire logic [hce_pkg::LANE_W-1:0] val_mid_data_i,
+    // Leaf buffer
+    output logic leaf_clear_o,
+    output logic leaf_push_o,
+    output logic [3:0] leaf_skip_o,
+    input wire logic leaf_room_i,
+    output logic leaf_pop_o,
+    output logic leaf_pop_two_o,
+    input wire logic [7:0] leaf_fill_i,
+    // Node stack
+    output logic stk_clear_o,
+    output logic stk_push_o,
+    output logic stk_pop_o,
+    input wire logic stk_busy_i,
+    input wire logic stk_ecc_err_i,
     // Control
     input wire logic abort_i,  // pulse: end the job of lane 0
     output logic idle_o  // no job
@@ -71,17 +95,22 @@ module hce_seq_ctl (
   import hce_core_pkg::*;
   import hce_seq_pkg::*;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,       // no job
-    S_IN,         // taking the stream into the image and the value register
+    S_IN,         // prefix and template (chain: the whole stream) into the image
     S_PRE_CMD,    // prefix pass command
     S_PRE_WORDS,  // prefix block words
     S_PRE_CAP,    // prefix pass final state into the midstate register
-    S_FIN,        // padding, length and chain index into the image
-    S_PATCH,      // counter and chain value into the image
-    S_CMD,        // step pass command
-    S_LOAD,       // midstate and block words of the step
-    S_CAP,        // step pass final state into the value register
+    S_FIN,        // padding and length into the image
+    S_NEXT,       // tree: the next leaf pair, or the last leaf carried
+    S_PATCH,      // counter or height, index, chain value or left child into the image
+    S_PATCH2,     // tree: right child into the image
+    S_CMD,        // pass command
+    S_LOAD,       // midstate and block words of the pass
+    S_CAP,        // pass final state into the value register
+    S_DEC,        // tree: push, pop, carry or root
+    S_POP,        // tree: left sibling from the stack
+    S_PUSH,       // tree: value onto the stack
     S_OUT,        // output beats
     S_DRAIN,      // after an error or abort: the rest of the stream is dropped
     S_STS         // status
@@ -101,15 +130,19 @@ module hce_seq_ctl (
   logic                         err_q;  // the job has failed or was aborted
   logic                         in_last_q;  // the stream's last beat was taken
   logic                         pre_done_q;  // the prefix block has been taken from the stream
-  logic                         first_q;  // the next patch is the first step's
-  logic        [BYTE_CNT_W-1:0] bc_q;  // stream bytes taken
+  logic                         first_q;  // the next patch is the first chain step's
+  logic        [BYTE_CNT_W-1:0] bc_q;  // stream bytes taken (prefix and template)
   logic        [IMG_WORD_W-1:0] wd_q;  // block words sent in this pass
   logic        [   MidIdxW-1:0] md_q;  // midstate words sent in this pass
   logic                         md_done_q;  // every midstate word of the pass is sent
   logic                         wd_done_q;  // every block word of the pass is sent
-  logic        [           7:0] step_q;  // steps done
+  logic        [           7:0] step_q;  // chain steps done
   logic        [          31:0] ctr_q;  // counter value of the next step
   logic        [  BeatIdxW-1:0] ob_q;  // output beats sent
+  logic                         pair_q;  // tree: the node being hashed is a leaf pair's
+  logic        [   LEVEL_W-1:0] z_q;  // tree: height of the value (or of the node being hashed)
+  logic        [    LEAF_W-1:0] p_q;  // tree: its position in its level
+  logic        [    LEAF_W-1:0] q_q;  // tree: next input (leaf pair) index
 
   // Events
   logic                         job_fire;
@@ -122,23 +155,51 @@ module hce_seq_ctl (
   logic                         sts_fire;
   logic                         abort_now;  // an abort that ends the job in this cycle
   logic                         pre_end;  // this beat completes the prefix block
+  logic                         tmpl_end;  // tree: this beat holds the template's last byte
+  logic        [BYTE_CNT_W-1:0] head_bytes;  // prefix and template bytes
   logic        [IMG_WORD_W-1:0] blk_words;  // words per block
   logic        [IMG_WORD_W-1:0] pass_words;  // words of a step pass (one or two blocks)
   logic                         word_last;  // the offered word is the pass's last
   logic                         out_last;  // the offered beat is the job's last
   logic        [           7:0] out_left;  // output bytes not yet sent, this beat's included
+  logic                         tree_in;  // tree: leaf beats are taken
+  logic                         leaf_pair;  // tree: the next input is a leaf pair
+  logic                         leaf_ready;  // tree: its leaves are in the buffer
+  logic        [    LEAF_W-1:0] level_count;  // tree: nodes at height z_q, ceil(N / 2^z)
+  logic                         safe_stop;  // tree: no pass in flight, an error ends the job here
 
   // ---------------------------------------------------------------------------------------------
   // Header decode
   // ---------------------------------------------------------------------------------------------
   desc_chain_t                  chn;
+  /* verilator lint_off UNUSEDSIGNAL */  // the fields shared with the chain view
+  desc_tree_t                   tre;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         hdr_tree;
 
-  assign chn = desc_chain_t'(job_i.view);
+  assign chn      = desc_chain_t'(job_i.view);
+  assign tre      = desc_tree_t'(job_i.view);
+  assign hdr_tree = job_i.opcode == OP_TREE;
+
+  // ceil(log2 N) for N of 2 to 4,096: the bit length of N - 1.
+  function automatic logic [LEVEL_W-1:0] tree_height(logic [LEAF_W-1:0] leaves);
+    logic [ LEAF_W-1:0] last;
+    logic [LEVEL_W-1:0] h;
+    last = leaves - 1'b1;
+    h = '0;
+    for (int unsigned b = 0; b < LEAF_W; b++) begin
+      if (last[b]) begin
+        h = LEVEL_W'(b + 1);
+      end
+    end
+    return h;
+  endfunction
 
   always_comb begin : header_decode
     job_dec = '0;
     job_dec.core = job_i.core;
     job_dec.id = job_i.id;
+    job_dec.tree = hdr_tree;
     job_dec.fn         = (job_i.mode == MODE_SHA512) ? SFN_SHA512 :
                          (job_i.mode == MODE_SHAKE256) ? SFN_SHAKE256 : SFN_SHA256;
     job_dec.pre = chn.ctl.pre_src == SEQ_PRE_MEM;
@@ -146,6 +207,7 @@ module hce_seq_ctl (
     job_dec.tmpl_len = chn.tmpl_len;
     job_dec.n_bytes = chn.n_bytes;
     job_dec.cv_off = chn.cv_off;
+    job_dec.right_off = tre.right_off;
     job_dec.ctr_off = chn.ctr_off;
     job_dec.ctr_bytes = chn.widths.ctr_bytes;
     job_dec.cidx_off = chn.cidx_off;
@@ -153,9 +215,16 @@ module hce_seq_ctl (
     job_dec.cidx_val = chn.cidx_val;
     job_dec.start_ctr = chn.start_ctr;
     job_dec.step_count = chn.step_count;
+    job_dec.hgt_child = tre.ctl.hgt_child;
+    job_dec.leaf_count = LEAF_W'(tre.leaf_count);
+    job_dec.top = tree_height(LEAF_W'(tre.leaf_count));
+    job_dec.words = 4'((5'(chn.n_bytes[6:3]) + 5'(chn.n_bytes[2:0] != '0)));
     // Padding: 0x80 and the 64- or 128-bit length after the template.
-    job_dec.two_blocks = (job_i.mode == MODE_SHA512) ? (chn.tmpl_len > 8'd111) :
-                                                       (chn.tmpl_len > 8'd55);
+    unique case (job_i.mode)
+      MODE_SHA512: job_dec.two_blocks = chn.tmpl_len > 8'd111;
+      MODE_SHA256: job_dec.two_blocks = chn.tmpl_len > 8'd55;
+      default: job_dec.two_blocks = 1'b0;  // SHAKE256: one rate block
+    endcase
   end
 
   assign job_o = job_q;
@@ -163,9 +232,14 @@ module hce_seq_ctl (
   // ---------------------------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------------------------
+  assign tree_in = job_q.tree && !in_last_q && leaf_room_i &&
+                   ((state_q == S_FIN) || (state_q == S_NEXT) || (state_q == S_PATCH) ||
+                    (state_q == S_PATCH2) || (state_q == S_CMD) || (state_q == S_LOAD) ||
+                    (state_q == S_CAP) || (state_q == S_DEC) || (state_q == S_POP) ||
+                    (state_q == S_PUSH));
   assign job_ready_o = state_q == S_IDLE;
   assign job_fire = job_valid_i && job_ready_o;
-  assign dat_ready_o = (state_q == S_IN) || ((state_q == S_DRAIN) && !in_last_q);
+  assign dat_ready_o = (state_q == S_IN) || tree_in || ((state_q == S_DRAIN) && !in_last_q);
   assign dat_fire = dat_valid_i && dat_ready_o;
   assign cmd_valid_o = (state_q == S_PRE_CMD) || (state_q == S_CMD);
   assign cmd_fire = cmd_valid_o && cmd_ready_i;
@@ -181,13 +255,15 @@ module hce_seq_ctl (
   assign sts_fire = sts_valid_o && sts_ready_i;
   assign idle_o = state_q == S_IDLE;
 
-  // An abort ends a job that has not reached its output; the core drops that pass itself.
+  // An abort ends a job that has not reached its output; the core drops its pass itself.
   assign abort_now = abort_i && (state_q != S_IDLE) && (state_q != S_OUT) &&
                      (state_q != S_STS) && (state_q != S_DRAIN);
 
   // The prefix block ends on a beat boundary: every beat but the stream's last is full.
+  assign head_bytes = BYTE_CNT_W'(job_q.pre_bytes) + BYTE_CNT_W'(job_q.tmpl_len);
   assign pre_end = job_q.pre && !pre_done_q &&
                    (bc_q + BYTE_CNT_W'(EBEAT_BYTES) == BYTE_CNT_W'(job_q.pre_bytes));
+  assign tmpl_end = job_q.tree && (bc_q + BYTE_CNT_W'(dat_i.keep) >= head_bytes);
 
   always_comb begin : pass_size
     unique case (job_q.fn)
@@ -199,6 +275,13 @@ module hce_seq_ctl (
   assign pass_words = job_q.two_blocks ? IMG_WORD_W'(2 * blk_words) : blk_words;
   assign word_last = (state_q == S_PRE_WORDS) ? (wd_q == blk_words - 1'b1) :
                                                 (wd_q == pass_words - 1'b1);
+
+  // Tree inputs and levels.
+  assign leaf_pair = {q_q, 1'b1} < (LEAF_W + 1)'(job_q.leaf_count);
+  assign leaf_ready = leaf_fill_i >= (leaf_pair ? {job_q.n_bytes[6:0], 1'b0} : job_q.n_bytes);
+  assign level_count = LEAF_W'(((LEAF_W + 1)'(job_q.leaf_count) +
+                                ((LEAF_W + 1)'(1) << z_q) - 1'b1) >> z_q);
+  assign safe_stop = err_q || stk_ecc_err_i;
 
   // ---------------------------------------------------------------------------------------------
   // Next state
@@ -215,12 +298,12 @@ module hce_seq_ctl (
           end
         end
         S_IN: begin
-          if (dat_fire && dat_i.last) begin
-            state_d = (err_q || dat_i.poison) ? S_STS : S_FIN;
-          end else if (dat_fire && dat_i.poison) begin
-            state_d = S_DRAIN;
+          if (dat_fire && (dat_i.poison || err_q)) begin
+            state_d = dat_i.last ? S_STS : S_DRAIN;
           end else if (dat_fire && pre_end) begin
             state_d = S_PRE_CMD;
+          end else if (dat_fire && (dat_i.last || tmpl_end)) begin
+            state_d = S_FIN;
           end
         end
         S_PRE_CMD: begin
@@ -238,8 +321,16 @@ module hce_seq_ctl (
             state_d = sqz_err_i ? S_DRAIN : S_IN;
           end
         end
-        S_FIN:   state_d = S_PATCH;
-        S_PATCH: state_d = S_CMD;
+        S_FIN: state_d = job_q.tree ? S_NEXT : S_PATCH;
+        S_NEXT: begin
+          if (safe_stop) begin
+            state_d = S_DRAIN;
+          end else if (leaf_ready) begin
+            state_d = leaf_pair ? S_PATCH : S_DEC;
+          end
+        end
+        S_PATCH: state_d = job_q.tree ? S_PATCH2 : S_CMD;
+        S_PATCH2: state_d = S_CMD;
         S_CMD: begin
           if (cmd_fire) begin
             state_d = S_LOAD;
@@ -254,12 +345,36 @@ module hce_seq_ctl (
         S_CAP: begin
           if (cap_fire) begin
             if (sqz_err_i) begin
-              state_d = S_STS;
+              state_d = job_q.tree ? S_DRAIN : S_STS;
+            end else if (job_q.tree) begin
+              state_d = S_DEC;
             end else if (step_q + 8'd1 == job_q.step_count) begin
               state_d = S_OUT;
             end else begin
               state_d = S_PATCH;
             end
+          end
+        end
+        // The root needs every leaf, so the stream has ended when it is reached.
+        S_DEC: begin
+          if (safe_stop) begin
+            state_d = S_DRAIN;
+          end else if (z_q == job_q.top) begin
+            state_d = S_OUT;
+          end else if (p_q[0]) begin
+            state_d = S_POP;
+          end else if ((p_q + 1'b1) < level_count) begin
+            state_d = S_PUSH;
+          end
+        end
+        S_POP: begin
+          if (!stk_busy_i) begin
+            state_d = stk_ecc_err_i ? S_DRAIN : S_PATCH;
+          end
+        end
+        S_PUSH: begin
+          if (!stk_busy_i) begin
+            state_d = S_NEXT;
           end
         end
         S_OUT: begin
@@ -314,11 +429,14 @@ module hce_seq_ctl (
       if (abort_now) begin
         sts_q <= ST_ABORTED;
         err_q <= 1'b1;
-      end else if (dat_fire && dat_i.poison) begin
+      end else if (dat_fire && dat_i.poison && (state_q != S_DRAIN)) begin
         sts_q <= ST_RD_SLVERR;
         err_q <= 1'b1;
       end else if (cap_fire && sqz_err_i) begin
         sts_q <= ST_STATE_PARITY;
+        err_q <= 1'b1;
+      end else if (stk_ecc_err_i) begin
+        sts_q <= ST_ECC_STACK;
         err_q <= 1'b1;
       end
     end
@@ -337,8 +455,10 @@ module hce_seq_ctl (
       in_last_q  <= 1'b0;
       pre_done_q <= 1'b0;
     end else if (dat_fire) begin
-      bc_q      <= bc_q + BYTE_CNT_W'(dat_i.keep);
       in_last_q <= dat_i.last;
+      if (state_q == S_IN) begin
+        bc_q <= bc_q + BYTE_CNT_W'(dat_i.keep);
+      end
       if (pre_end) begin
         pre_done_q <= 1'b1;
       end
@@ -347,11 +467,21 @@ module hce_seq_ctl (
 
   // Image word of a stream beat: prefix words from 0, then template words from 0 again.
   logic [BYTE_CNT_W-1:0] img_pos;
+  logic [BYTE_CNT_W-1:0] leaf_skip;
 
   assign img_pos = pre_done_q ? (bc_q - BYTE_CNT_W'(job_q.pre_bytes)) : bc_q;
   assign img_wr_o = dat_fire && (state_q == S_IN) && (img_pos < BYTE_CNT_W'(IMG_BYTES));
   assign img_wr_word_o = img_pos[3+:IMG_WORD_W];
-  assign val_shift_o = dat_fire && (state_q == S_IN);
+  assign val_shift_o = dat_fire && (state_q == S_IN) && !job_q.tree;
+
+  // Tree: leaf bytes of the template's last beat (after its template bytes) and of every later
+  // beat go to the leaf buffer.
+  assign leaf_skip = head_bytes - bc_q;
+  assign leaf_push_o = dat_fire && job_q.tree && !dat_i.poison &&
+                       (((state_q == S_IN) && tmpl_end &&
+                         (leaf_skip < BYTE_CNT_W'(dat_i.keep))) || tree_in);
+  assign leaf_skip_o = (state_q == S_IN) ? 4'(leaf_skip) : 4'd0;
+  assign leaf_clear_o = job_fire;
 
   // ---------------------------------------------------------------------------------------------
   // Pass progress: block and midstate words
@@ -383,7 +513,7 @@ module hce_seq_ctl (
     end
   end
 
-  // Steps and the counter value.
+  // Chain steps and the counter value.
   always_ff @(posedge clk_i or negedge rst_ni) begin : step_reg
     if (!rst_ni) begin
       step_q  <= '0;
@@ -404,6 +534,39 @@ module hce_seq_ctl (
     end
   end
 
+  // Tree position: a leaf pair is node (1, q), a carried leaf value (1, q); a pop makes the
+  // parent (z + 1, p / 2) the node being hashed; a carry moves the value up unchanged.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : tree_reg
+    if (!rst_ni) begin
+      z_q    <= '0;
+      p_q    <= '0;
+      q_q    <= '0;
+      pair_q <= 1'b0;
+    end else if (job_fire) begin
+      z_q    <= '0;
+      p_q    <= '0;
+      q_q    <= '0;
+      pair_q <= 1'b0;
+    end else begin
+      if ((state_q == S_NEXT) && !safe_stop && leaf_ready) begin
+        z_q    <= LEVEL_W'(1);
+        p_q    <= q_q;
+        q_q    <= q_q + 1'b1;
+        pair_q <= leaf_pair;
+      end
+      if ((state_q == S_POP) && !stk_busy_i) begin
+        z_q    <= z_q + 1'b1;
+        p_q    <= p_q >> 1;
+        pair_q <= 1'b0;
+      end
+      if ((state_q == S_DEC) && !safe_stop && (z_q != job_q.top) && !p_q[0] &&
+          ((p_q + 1'b1) >= level_count)) begin
+        z_q <= z_q + 1'b1;
+        p_q <= p_q >> 1;
+      end
+    end
+  end
+
   // Output beats.
   always_ff @(posedge clk_i or negedge rst_ni) begin : out_reg
     if (!rst_ni) begin
@@ -416,7 +579,7 @@ module hce_seq_ctl (
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Outputs to the core, the image and the value registers
+  // Outputs to the core
   // ---------------------------------------------------------------------------------------------
   always_comb begin : core_cmd
     cmd_o = '0;
@@ -443,16 +606,45 @@ module hce_seq_ctl (
     mid_o.last = md_q == MidIdxW'(MID_WORDS - 1);
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Outputs to the image, the value registers, the leaf buffer and the stack
+  // ---------------------------------------------------------------------------------------------
   assign img_rd_word_o = wd_q;
   assign val_mid_idx_o = md_q;
-  assign img_fin_o = state_q == S_FIN;
-  assign img_patch_o = state_q == S_PATCH;
-  assign img_ctr_o = ctr_q;
-  // The first value is right-aligned in the value register (the stream's last n bytes).
-  assign img_rot_o = first_q ? (job_q.cv_off + job_q.n_bytes - 8'(VAL_BYTES)) : job_q.cv_off;
+  assign img_fin_o     = state_q == S_FIN;
+  assign img_patch_o   = (state_q == S_PATCH) || (state_q == S_PATCH2);
+
+  always_comb begin : patch_fields
+    img_ctr_o     = ctr_q;
+    img_idx_o     = job_q.cidx_val;
+    img_val_off_o = job_q.cv_off;
+    img_src_o     = SRC_VAL;
+    // The first chain value is right-aligned in the value register (the stream's last bytes).
+    img_rot_o     = first_q ? (job_q.cv_off + job_q.n_bytes - 8'(VAL_BYTES)) : job_q.cv_off;
+    if (job_q.tree) begin
+      img_ctr_o = 32'(job_q.hgt_child ? LEVEL_W'(z_q - 1'b1) : z_q);
+      img_idx_o = (job_q.cidx_val >> z_q) + 32'(p_q);
+      if (state_q == S_PATCH) begin
+        img_src_o = pair_q ? SRC_LEAF : SRC_LEFT;
+        img_rot_o = job_q.cv_off;
+      end else begin
+        img_val_off_o = job_q.right_off;
+        img_src_o     = pair_q ? SRC_LEAF : SRC_VAL;
+        img_rot_o     = pair_q ? (job_q.right_off - job_q.n_bytes) : job_q.right_off;
+      end
+    end
+  end
+
   assign val_cap_o = cap_fire && (state_q == S_CAP) && !sqz_err_i;
   assign val_mid_cap_o = cap_fire && (state_q == S_PRE_CAP) && !sqz_err_i;
+  assign val_load_o = (state_q == S_NEXT) && !safe_stop && leaf_ready && !leaf_pair;
   assign val_beat_o = ob_q;
+  assign leaf_pop_o = val_load_o || ((state_q == S_PATCH2) && pair_q);
+  assign leaf_pop_two_o = state_q == S_PATCH2;
+  assign stk_clear_o = job_fire;
+  assign stk_push_o = (state_q == S_DEC) && !safe_stop && (z_q != job_q.top) && !p_q[0] &&
+                      ((p_q + 1'b1) < level_count);
+  assign stk_pop_o = (state_q == S_DEC) && !safe_stop && (z_q != job_q.top) && p_q[0];
 
   assign out_left = job_q.n_bytes - {2'b00, ob_q, 3'b000};
   assign out_last = out_left <= 8'(EBEAT_BYTES);
@@ -474,14 +666,13 @@ module hce_seq_ctl (
     sts_o.out_bytes = (sts_q == ST_OK) ? LEN_W'(job_q.n_bytes) : '0;
   end
 
-  // Header fields the chain sequencer does not use (checked in the dispatcher).
+  // Header fields the sequencer does not use (checked in the dispatcher), and beat routing.
   logic unused_hdr;
 
-  assign unused_hdr = ^{job_i.opcode, job_i.lane, job_i.paired, job_i.keep_ctx, job_i.key_slot,
+  assign unused_hdr = ^{job_i.lane, job_i.paired, job_i.keep_ctx, job_i.key_slot,
                         job_i.ctx_slot, job_i.msg_len, job_i.out_len, job_i.n_len, job_i.s_len,
-                        chn.tmpl_addr, chn.rsvd40, chn.rsvd54, chn.ctl.xmss, chn.ctl.hgt_child,
-                        chn.ctl.rsvd, chn.widths.rsvd3, chn.widths.rsvd7, dat_i.lane,
-                        dat_i.data};
+                        chn.tmpl_addr, chn.rsvd40, chn.rsvd54, chn.ctl.xmss, chn.ctl.rsvd,
+                        chn.widths.rsvd3, chn.widths.rsvd7, dat_i.lane, dat_i.data};
 
 endmodule
 

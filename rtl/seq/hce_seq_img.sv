@@ -3,10 +3,11 @@
 // Function: a 256-byte register image. Written by the template stream (whole 64-bit words;
 // the prefix block of SEQ_PRE_MEM first, then the template from byte 0), then finalized once per
 // job (the padding and length of FIPS 180-4 section 5.1, or the SHAKE256 suffix and pad10*1 of
-// FIPS 202 sections 5.1 and 6.2, and the chain index field), then patched before every step: the
-// step counter (big-endian, 1 to 4 bytes, through 4:1 byte selects) and the chain value (n bytes
-// through an eight-stage byte rotator, its amount given per step). Read one 64-bit word a cycle
-// in the core's word order (SHA-2 big-endian, Keccak little-endian lanes).
+// FIPS 202 sections 5.1 and 6.2), then patched before every step or node: two number fields
+// (step counter or height, and chain or node index; big-endian, 0 to 4 bytes, through 4:1 byte
+// selects) and one n-byte value (chain value, left or right child) from a 256-byte source
+// through an eight-stage byte rotator, its amount and its field given per patch. Read one 64-bit
+// word a cycle in the core's word order (SHA-2 big-endian, Keccak little-endian lanes).
 // Latency: a write, finalize or patch takes effect at the next edge; the read is combinational.
 // Handshakes: none (the step control sequences the strobes, at most one per cycle).
 
@@ -24,11 +25,13 @@ module hce_seq_img (
     input wire logic [hce_pkg::EBEAT_W-1:0] wr_data_i,  // byte 0 in bits 7:0
     // Finalize: padding, length and chain index
     input wire logic fin_i,
-    // Patch: step counter and chain value
+    // Patch: the two number fields and one value field
     input wire logic patch_i,
-    input wire logic [31:0] ctr_i,  // step counter value
-    input wire logic [7:0] rot_i,  // rotation that brings value byte 0 to cv_off
-    input wire logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] val_i,  // chain value bytes
+    input wire logic [31:0] ctr_i,  // step counter or height, at ctr_off
+    input wire logic [31:0] idx_i,  // chain or node index, at cidx_off
+    input wire logic [7:0] val_off_i,  // value field: n bytes from here
+    input wire logic [7:0] rot_i,  // rotation that brings the value's first byte to val_off_i
+    input wire logic [hce_seq_pkg::IMG_BYTES-1:0][7:0] val_i,  // value source bytes
     // Read of one word in the core's order
     input wire logic [hce_seq_pkg::IMG_WORD_W-1:0] rd_word_i,
     output logic [hce_pkg::LANE_W-1:0] rd_data_o
@@ -55,6 +58,7 @@ module hce_seq_img (
   logic [ 8:0] cidx_end;
   logic [ 8:0] ctr_end;
   logic [ 8:0] val_end;
+  logic [ 8:0] val_beg;
 
   assign len_bits = {4'b0000, 9'(job_i.pre_bytes) + 9'(job_i.tmpl_len), 3'b000};
   always_comb begin
@@ -66,7 +70,8 @@ module hce_seq_img (
   assign tmpl_end = 9'(job_i.tmpl_len);
   assign cidx_end = 9'(job_i.cidx_off) + 9'(job_i.cidx_bytes);
   assign ctr_end  = 9'(job_i.ctr_off) + 9'(job_i.ctr_bytes);
-  assign val_end  = 9'(job_i.cv_off) + 9'(job_i.n_bytes);
+  assign val_beg  = 9'(val_off_i);
+  assign val_end  = 9'(val_off_i) + 9'(job_i.n_bytes);
 
   // Big-endian byte of a 1- to 4-byte field: byte d of the field (d = i - off) is value byte
   // width - 1 - d, counted from the least significant.
@@ -77,17 +82,12 @@ module hce_seq_img (
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Chain value rotator: the value's 64 bytes at image bytes 0..63, rotated up by rot_i, in
-  // eight stages of byte moves of 1, 2, ..., 128.
+  // Value rotator: the source bytes rotated up by rot_i, in eight stages of byte moves of 1, 2,
+  // ..., 128.
   // ---------------------------------------------------------------------------------------------
   logic [8:0][IMG_BYTES-1:0][7:0] rot_stage;
 
-  always_comb begin : rotator_in
-    rot_stage[0] = '0;
-    for (int unsigned i = 0; i < VAL_BYTES; i++) begin
-      rot_stage[0][i] = val_i[i];
-    end
-  end
+  assign rot_stage[0] = val_i;
 
   for (genvar s = 0; s < 8; s++) begin : gen_rot
     for (genvar i = 0; i < IMG_BYTES; i++) begin : gen_byte
@@ -107,9 +107,7 @@ module hce_seq_img (
           img_d[i] = wr_data_i[8*(i%8)+:8];
         end
       end else if (fin_i) begin
-        if ((9'(i) >= 9'(job_i.cidx_off)) && (9'(i) < cidx_end)) begin
-          img_d[i] = field_byte(job_i.cidx_val, job_i.cidx_bytes, 2'(i) - job_i.cidx_off[1:0]);
-        end else if (job_i.fn == SFN_SHAKE256) begin
+        if (job_i.fn == SFN_SHAKE256) begin
           if (9'(i) == tmpl_end) begin
             img_d[i] = (i == ShakeLastByte) ? 8'h9f : 8'h1f;
           end else if (9'(i) > tmpl_end) begin
@@ -129,7 +127,9 @@ module hce_seq_img (
       end else if (patch_i) begin
         if ((9'(i) >= 9'(job_i.ctr_off)) && (9'(i) < ctr_end)) begin
           img_d[i] = field_byte(ctr_i, job_i.ctr_bytes, 2'(i) - job_i.ctr_off[1:0]);
-        end else if ((9'(i) >= 9'(job_i.cv_off)) && (9'(i) < val_end)) begin
+        end else if ((9'(i) >= 9'(job_i.cidx_off)) && (9'(i) < cidx_end)) begin
+          img_d[i] = field_byte(idx_i, job_i.cidx_bytes, 2'(i) - job_i.cidx_off[1:0]);
+        end else if ((9'(i) >= val_beg) && (9'(i) < val_end)) begin
           img_d[i] = rot_stage[8][i];
         end
       end

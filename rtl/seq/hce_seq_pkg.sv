@@ -19,6 +19,11 @@ package hce_seq_pkg;
   localparam int unsigned MID_WORDS = 8;  // SHA-2 chaining words of the midstate
   localparam int unsigned BYTE_CNT_W = 9;  // stream bytes: prefix, template, first value
   localparam int unsigned KECCAK_RATE_SHAKE256 = 17;  // SHAKE256 rate in 64-bit lanes
+  localparam int unsigned LEAF_BUF_BYTES = 136;  // leaf buffer: two 64-byte leaves and a beat
+  localparam int unsigned STACK_WORDS = 64;  // node stack words per core
+  localparam int unsigned STACK_ADDR_W = $clog2(STACK_WORDS);
+  localparam int unsigned LEVEL_W = 4;  // tree heights 0 to 12
+  localparam int unsigned LEAF_W = 13;  // leaf counts and node positions, up to 4,096
 
   // Hash function of a chain or tree job.
   typedef enum logic [1:0] {
@@ -27,24 +32,38 @@ package hce_seq_pkg;
     SFN_SHAKE256 = 2'd2
   } seq_fn_e;
 
-  // A chain job as the sequencer runs it, decoded from its header once at job start.
+  // Source of the value that a patch writes into the template image.
+  typedef enum logic [1:0] {
+    SRC_VAL  = 2'd0,  // the value register: chain value, or a node's right child
+    SRC_LEFT = 2'd1,  // the node stack's popped left child
+    SRC_LEAF = 2'd2   // the leaf buffer: a leaf pair's left and right children
+  } seq_src_e;
+
+  // A chain or tree job as the sequencer runs it, decoded from its header once at job start.
+  // A tree job's height and node index fields use the chain's counter and chain index fields.
   typedef struct packed {
-    logic [CORE_W-1:0] core;
-    job_id_t           id;
-    seq_fn_e           fn;
-    logic              pre;         // SEQ_PRE_MEM: the first block of the stream is the prefix
-    logic [7:0]        pre_bytes;   // 0, 64 or 128
-    logic [7:0]        tmpl_len;
-    logic [7:0]        n_bytes;
-    logic [7:0]        cv_off;
-    logic [7:0]        ctr_off;
-    logic [2:0]        ctr_bytes;
-    logic [7:0]        cidx_off;
-    logic [2:0]        cidx_bytes;
-    logic [31:0]       cidx_val;
-    logic [15:0]       start_ctr;
-    logic [7:0]        step_count;
-    logic              two_blocks;  // SHA-2: the padded template takes two blocks
+    logic [CORE_W-1:0]  core;
+    job_id_t            id;
+    logic               tree;        // OP_TREE
+    seq_fn_e            fn;
+    logic               pre;         // SEQ_PRE_MEM: the first block of the stream is the prefix
+    logic [7:0]         pre_bytes;   // 0, 64 or 128
+    logic [7:0]         tmpl_len;
+    logic [7:0]         n_bytes;
+    logic [7:0]         cv_off;      // chain value; tree: left child
+    logic [7:0]         right_off;   // tree: right child
+    logic [7:0]         ctr_off;     // step counter; tree: height
+    logic [2:0]         ctr_bytes;
+    logic [7:0]         cidx_off;    // chain index; tree: node index
+    logic [2:0]         cidx_bytes;
+    logic [31:0]        cidx_val;    // chain index value; tree: node index base B
+    logic [15:0]        start_ctr;
+    logic [7:0]         step_count;
+    logic               hgt_child;   // tree: the height field is the children's height
+    logic [LEAF_W-1:0]  leaf_count;  // tree: N
+    logic [LEVEL_W-1:0] top;         // tree: the root's height ceil(log2 N)
+    logic [3:0]         words;       // tree: stack words of a node, ceil(n / 8)
+    logic               two_blocks;  // SHA-2: the padded template takes two blocks
   } seq_job_t;
 
 endpackage

@@ -1,12 +1,13 @@
 // Chain value and midstate registers of the chain and tree sequencer.
 //
-// Function: the chain value register (64 bytes) takes every stream beat of a job by shifting
-// it in at the top (the first chain value, the last n bytes of the stream, ends right-aligned),
-// and the final state of every step from the core, truncated by position (SHA-256: H0..H7 of
-// job lane 0 in the low halves, big-endian; SHA-512: H0..H7 big-endian; SHAKE256: lanes 0..7
-// little-endian, FIPS 202 section B.1), left-aligned. It gives its bytes to the template image
-// and one output beat at a time. The midstate register keeps the prefix pass's chaining words
-// (as the core offers them) and gives one a cycle to the core's midstate port.
+// Function: the chain value register (64 bytes) takes every stream beat of a chain job by
+// shifting it in at the top (the first chain value, the last n bytes of the stream, ends
+// right-aligned), the final state of every step or node from the core, truncated by position
+// (SHA-256: H0..H7 of job lane 0 in the low halves, big-endian; SHA-512: H0..H7 big-endian;
+// SHAKE256: lanes 0..7 little-endian, FIPS 202 section B.1), left-aligned, and a carried leaf
+// of a tree job. It gives its bytes to the template image and one output beat at a time. The
+// midstate register keeps the prefix pass's chaining words (as the core offers them) and
+// gives one a cycle to the core's midstate port.
 // Latency: the shift and the captures take effect at the next edge; reads are combinational.
 // Handshakes: none (strobes of the step control, at most one per cycle per register).
 
@@ -22,6 +23,8 @@ module hce_seq_val (
     // Final state of a pass
     input wire logic cap_i,  // into the chain value register
     input wire logic mid_cap_i,  // into the midstate register
+    input wire logic load_i,  // a value (a carried leaf) into the value register
+    input wire logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] load_val_i,
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] state_i,
     // Reads
     output logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] val_o,
@@ -62,6 +65,8 @@ module hce_seq_val (
     val_d = val_q;
     if (cap_i) begin
       val_d = cap_bytes;
+    end else if (load_i) begin
+      val_d = load_val_i;
     end else if (shift_i) begin
       for (int unsigned k = 0; k < VAL_BYTES; k++) begin
         for (int unsigned s = 1; s <= EBEAT_BYTES; s++) begin
@@ -78,7 +83,7 @@ module hce_seq_val (
   end
 
   always_ff @(posedge clk_i) begin : value_reg
-    if (cap_i || shift_i) begin
+    if (cap_i || load_i || shift_i) begin
       val_q <= val_d;
     end
   end

@@ -3,5 +3,7 @@
 rtl/seq/hce_seq_pkg.sv
 rtl/seq/hce_seq_img.sv
 rtl/seq/hce_seq_val.sv
+rtl/seq/hce_seq_leaf.sv
+rtl/seq/hce_seq_stack.sv
 rtl/seq/hce_seq_ctl.sv
 rtl/seq/hce_seq.sv
