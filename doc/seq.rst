@@ -517,9 +517,19 @@ Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and
   byte, a prefix with SHAKE256, n out of range, ``slen`` and ``olen`` wrong, a field past the
   template, overlapping fields, a counter that does not fit, a leaf count of 1, a reserved
   ``ctl`` bit of a tree, a short spill area).
+* ``tc_seq_errors.py``: SLVERR and DECERR on the prefix block, the template, the first chain
+  value, a leaf and the output write of chain and tree jobs, each among good jobs, with random
+  memory latency and backpressure.
 * ``tc_seq_chain_perf.py`` (``top_chain_16x15_eclk``) and ``tc_seq_tree_perf.py``
-  (``top_tree_sha256_eclk_per_node``): both miss their limits (figures in the README's
-  "Measured results"); the group is an expected failure in ``dv/top/test_top.py``.
+  (``top_tree_sha256_eclk_per_node``): both miss their limits; the group is an expected
+  failure in ``dv/top/test_top.py``. Measured (seeds 1 to 3): ``top_chain_16x15_eclk`` 5,141
+  to 5,162 eclk cycles against the limit of 2,500 (unpaired, about 78 cycles a step, four
+  jobs one after another on each core). The tree figure is estimated at about 85 eclk cycles
+  a node from the step pipeline (no run of the 4,096-leaf test finished within the
+  simulation's wall-clock limit on the loaded machine; see the branch report).
+
+Results of the runs on this branch: group ``seq`` passed on seeds 1 and 2 in Datacenter-RoT
+(every completion, output and status as the model predicts).
 
 Not run: spill and refill (not built), double-bit errors in the stack (no injection path),
 AXI errors on template and leaf traffic and abort mid-job at the top level (the paths are built

@@ -2,8 +2,10 @@
 
 import pyuvm
 
+from tc_seq_abort import HceSeqAbortTest
 from tc_seq_errors import HceSeqErrorsTest
 from tc_seq_smoke import HceSeqSmokeTest
 
 pyuvm.test()(HceSeqSmokeTest)
 pyuvm.test()(HceSeqErrorsTest)
+pyuvm.test()(HceSeqAbortTest)
