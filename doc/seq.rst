@@ -520,6 +520,9 @@ Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and
 * ``tc_seq_errors.py``: SLVERR and DECERR on the prefix block, the template, the first chain
   value, a leaf and the output write of chain and tree jobs, each among good jobs, with random
   memory latency and backpressure.
+* ``tc_seq_abort.py``: ``CTRL.ABORT`` while chains of 100 to 255 steps and trees of 200 to
+  600 leaves run on every queue: every aborted job writes nothing, the others and the jobs
+  after the abort complete as the model says.
 * ``tc_seq_chain_perf.py`` (``top_chain_16x15_eclk``) and ``tc_seq_tree_perf.py``
   (``top_tree_sha256_eclk_per_node``): both miss their limits; the group is an expected
   failure in ``dv/top/test_top.py``. Measured (seeds 1 to 3): ``top_chain_16x15_eclk`` 5,141
@@ -531,7 +534,6 @@ Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and
 Results of the runs on this branch: group ``seq`` passed on seeds 1 and 2 in Datacenter-RoT
 (every completion, output and status as the model predicts).
 
-Not run: spill and refill (not built), double-bit errors in the stack (no injection path),
-AXI errors on template and leaf traffic and abort mid-job at the top level (the paths are built
-and covered by the checker's cover points only where a test reaches them), the pairing rates
-(not built), a unit testbench of the sequencer, and a synthesis of ``hce_seq`` alone.
+Not run: spill and refill (not built), double-bit errors in the stack (no injection path: the
+RAS unit is not on this branch), the pairing rates (not built), a unit testbench of the
+sequencer, and the engine testbench (``dv/engine``) on the engine with the sequencer in it.

@@ -229,8 +229,9 @@ module hce_core_chk (
     end
   end
 
-  // Valid/ready rules on the input ports. An abort or zeroization flushes the framing unit in
-  // its own cycle, so a command or word offered then may be withdrawn: the rules skip it.
+  // Valid/ready rules on the input ports. An abort or zeroization flushes the framing unit (and
+  // the chain sequencer) in its own cycle, so a command, word or midstate word offered then may
+  // be withdrawn: the rules skip it.
   logic hs_rst_n;
   assign hs_rst_n = rst_ni && !kill;
 
@@ -258,7 +259,7 @@ module hce_core_chk (
       .Width($bits(hce_core_pkg::core_state_word_t))
   ) u_mid_hs_chk (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (hs_rst_n),
       .valid_i(mid_valid_i),
       .ready_i(mid_ready_i),
       .data_i (mid_word_i)

@@ -3,7 +3,7 @@
 // Function: takes stream beats (the bytes from skip_i to keep_i - 1 of a beat: the first leaf
 // beat may still hold template bytes) at the tail, and gives the first two leaves in place,
 // bytes 0 .. 2n - 1 of the queue; a pop of one or two leaves moves the queue down by n or 2n
-// bytes (a seven-stage byte shifter). Room for 136 bytes: two 64-byte leaves and one beat.
+// bytes (an eight-stage byte shifter). Room for 136 bytes: two 64-byte leaves and one beat.
 // Latency: a push or a pop takes effect at the next edge; the bytes and the fill are registers.
 // Handshakes: none (the step control pushes only while room_o is high and pops only leaves
 // that are in the queue; a pop and a push may come in the same cycle).
@@ -32,7 +32,7 @@ module hce_seq_leaf (
   import hce_pkg::*;
   import hce_seq_pkg::*;
 
-  localparam int unsigned ShiftStages = 7;  // pops of up to 128 bytes
+  localparam int unsigned ShiftStages = 8;  // pops of up to 128 bytes (two 64-byte leaves)
 
   logic [LEAF_BUF_BYTES-1:0][7:0] buf_q;
   logic [LEAF_BUF_BYTES-1:0][7:0] buf_d;
