@@ -534,6 +534,13 @@ Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and
 Results of the runs on this branch: group ``seq`` passed on seeds 1 and 2 in Datacenter-RoT
 (every completion, output and status as the model predicts).
 
+Synthesis of ``hce_seq`` alone (``bash syn/seq/run.sh``: the stock OpenROAD flow, ASAP7, the
+node stack in RAM macros, OpenSTA at the slow corner, eclk 400 MHz, ports 20 % of the period
+into the cycle): worst setup slack +1,000 ps (a stream beat's keep and skip arithmetic into the
+leaf buffer; the patch path is not among the worst paths), 89,533 cells, 10,380 um2. It was run
+on the leaf buffer with seven shifter stages, before the eighth (pops of two 64-byte leaves)
+was added; not run again since.
+
 Not run: spill and refill (not built), double-bit errors in the stack (no injection path: the
 RAS unit is not on this branch), the pairing rates (not built), a unit testbench of the
 sequencer, and the engine testbench (``dv/engine``) on the engine with the sequencer in it.
