@@ -531,8 +531,14 @@ Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and
   a node from the step pipeline (no run of the 4,096-leaf test finished within the
   simulation's wall-clock limit on the loaded machine; see the branch report).
 
-Results of the runs on this branch: group ``seq`` passed on seeds 1 and 2 in Datacenter-RoT
-(every completion, output and status as the model predicts).
+Results of the runs on this branch (every completion, output and status as the model
+predicts): group ``seq`` with ``tc_seq_smoke`` and ``tc_seq_errors`` passed on seeds 1 and 2
+in Datacenter-RoT on the RTL before the leaf buffer's eighth shifter stage; on the final RTL the
+whole group (``tc_seq_smoke``, ``tc_seq_errors``, ``tc_seq_abort``) passed on seed 1 in
+Secure-boot. The first Secure-boot run found the two faults fixed since: trees of n = 64 (the
+leaf buffer popped at most 127 bytes) and the core checker's midstate handshake rule in an
+abort cycle. Groups ``basic`` and ``errors`` (the malformed-descriptor test sends chain and
+tree opcodes) passed on seed 1 in Datacenter-RoT before that fix.
 
 Synthesis of ``hce_seq`` alone (``bash syn/seq/run.sh``: the stock OpenROAD flow, ASAP7, the
 node stack in RAM macros, OpenSTA at the slow corner, eclk 400 MHz, ports 20 % of the period
