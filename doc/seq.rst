@@ -534,8 +534,8 @@ Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and
 Results of the runs on this branch (every completion, output and status as the model
 predicts): group ``seq`` with ``tc_seq_smoke`` and ``tc_seq_errors`` passed on seeds 1 and 2
 in Datacenter-RoT on the RTL before the leaf buffer's eighth shifter stage; on the final RTL the
-whole group (``tc_seq_smoke``, ``tc_seq_errors``, ``tc_seq_abort``) passed on seed 1 in
-Secure-boot. The first Secure-boot run found the two faults fixed since: trees of n = 64 (the
+whole group (``tc_seq_smoke``, ``tc_seq_errors``, ``tc_seq_abort``) passed on seed 1 in both
+configurations (seeds 2 and 3 not run on it). The first Secure-boot run found the two faults fixed since: trees of n = 64 (the
 leaf buffer popped at most 127 bytes) and the core checker's midstate handshake rule in an
 abort cycle. Groups ``basic`` and ``errors`` (the malformed-descriptor test sends chain and
 tree opcodes) passed on seed 1 in Datacenter-RoT before that fix.
