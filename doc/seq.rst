@@ -1,12 +1,12 @@
 Chain and tree sequencer microarchitecture
 ==========================================
 
-This document specifies the chain and tree sequencer (``hce_seq``, one per core, eclk) before
-its RTL: the unit is not built yet, and ``OP_CHAIN`` and ``OP_TREE`` still end with
-``ST_BAD_OPCODE`` (README, "Known issues"). The software view, with the descriptor views
-``desc_chain_t`` and ``desc_tree_t``, the step and node definitions, the limits, the checks and
-the statuses, is in :doc:`programming`, "Chain and tree jobs"; this document does not repeat
-it. The reference model of both job types is ``dv/model/hce_seq_model.py``.
+This document specifies the chain and tree sequencer (``hce_seq``, one per core, eclk). It was
+written before the RTL; the part of it that is built, and where the RTL departs from it, is in
+"Built in this release" below. The software view, with the descriptor views ``desc_chain_t``
+and ``desc_tree_t``, the step and node definitions, the limits, the checks and the statuses, is
+in :doc:`programming`, "Chain and tree jobs"; this document does not repeat it. The reference
+model of both job types is ``dv/model/hce_seq_model.py``.
 
 Standards: FIPS 205 (Stateless Hash-Based Digital Signature Standard), RFC 8554
 (Leighton-Micali Hash-Based Signatures), RFC 8391 (XMSS: eXtended Merkle Signature Scheme),
@@ -25,10 +25,11 @@ Interfaces this needs beyond the present engine, to be built with the unit:
 
 * Job header: the dispatcher forwards bytes 32..63 of a chain or tree descriptor (the view)
   and ``ctx``, ``src`` length and ``dst`` with the header.
-* Core: a one-cycle midstate load (the eight chaining words of each lane, or of SHA-512, in
-  one cycle, from the sequencer's midstate register) in place of the word-serial
-  ``mid_core_*`` load, and a one-cycle block load (a whole padded block into the block
-  buffer). The core's round datapath, chaining update and lane masking are unchanged.
+* Core: a one-cycle midstate load (``core_mid_t`` on ``mid_core_*``: the eight chaining words
+  of each lane, or of SHA-512, in one cycle, from the sequencer's midstate register) and a
+  one-cycle block load (``core_blk_t`` on ``blk_core_*``: a whole padded block into the block
+  buffer). Both are built in the core (:doc:`core`); the sequencer drives the midstate load,
+  and the block load is not driven yet (see "Built in this release").
 * Final state: the sequencer reads the core's ``core_sqz_state_o`` at ``ST_PRESENT`` directly
   (the squeeze unit's output stream is not on the step path).
 * Refill reads: one more read DMA client per core (refill), requested by the sequencer through
@@ -424,6 +425,65 @@ XMSS and WOTS+ (RFC 8391, sections 2.5, 3.1.2, 4.1.4, 4.1.5, 4.1.6 and 5.1), XMS
   document; the 192-bit sets of that document pad with 4 bytes instead of n and are not
   covered either.
 
+Built in this release
+---------------------
+
+RTL: ``rtl/seq`` (``hce_seq``, ``hce_seq_ctl``, ``hce_seq_img``, ``hce_seq_val``,
+``hce_seq_leaf``, ``hce_seq_stack``, ``hce_seq_pkg``; file list ``rtl/seq/seq.f``), the
+dispatcher's chain and tree check ``rtl/disp/hce_disp_seq_check.sv``, hooks in ``hce_disp``
+(check, view, template read), ``hce_engine`` (the sequencer between the bridge and the core) and
+the package (``eng_job_t.view``). Bound checker: ``dv/assert/hce_seq_chk.sv`` on
+``hce_seq_ctl``.
+
+Built as specified above:
+
+* Chain jobs in the plain form, SHA-256, SHA-512 and SHAKE256, every n of the plain form,
+  one- and two-block templates, ``SEQ_PRE_NONE`` and ``SEQ_PRE_MEM`` (the prefix block
+  compressed once per job, its chaining value kept and loaded at every step).
+* Tree jobs in the plain form, the same modes and prefixes, 2 to 4,096 leaves: the leaves
+  streamed into a leaf buffer while nodes are hashed, the post-order reduction with the carry
+  of an odd level's last node, the height (or the children's height) and the node index
+  (B >> z) + p patched per node, the node stack in ``hce_secded_ram`` (64 words of 64 bits
+  plus 8 check bits, single port) with a double-bit error ending the job with
+  ``ST_ECC_STACK``.
+* The template image with its padding written once per job; the patch of two number fields
+  and one n-byte value per patch cycle through one eight-stage byte rotator (a tree node takes
+  two patch cycles, left child then right child).
+* Statuses: the chain and tree checks of :doc:`programming` (dispatcher checks 4, 5 and 8 for
+  these modes, then S1 to S4, in that order); a read error (poison) ends the job with the read
+  status; a parity error with ``ST_STATE_PARITY``; ``CTRL.ABORT`` with ``ST_ABORTED``. No job
+  that fails writes anything at ``dst``.
+
+Departures from the specification above, each a known issue:
+
+* Where the checks run: S1 to S4 are checked in the dispatcher (aclk, ``hce_disp_seq_check``,
+  between its input register and its window), not in a check stage of the sequencer, so that a
+  failing job issues no read at all ("before it reads or writes anything"); the sequencer
+  trusts the fields it gets. The check is combinational in that stage and has not been timed.
+* Not built, ended with ``ST_BAD_OPCODE`` after all checks pass (the rule of dispatcher check 3
+  for parts not built): the XMSS form, ``SEQ_PRE_CTX`` (no context store on this branch), and a
+  tree job whose one-part stack would not fit the core's 64 stack words (no spill and refill:
+  SHA-512 and SHAKE256 trees of n above 40 bytes with enough leaves, for example 1,024 leaves
+  of 64 bytes).
+* Pairing is not built: every chain and tree job takes lane 0 of a whole core (a tree job runs
+  as one part, whatever its mode and flags; its result is the same). The dispatcher does not
+  pair chain jobs. The pass counters and the two pairing-rate figures are not built.
+* The core's one-cycle midstate load is used: the sequencer presents its midstate register
+  whole (``core_mid_t``, lanes 2'b01) in one handshake. The one-cycle block load is not
+  driven: ``hce_engine`` holds ``blk_core_valid_i`` low, and the block words still go in one
+  a cycle on the word port (8 cycles a SHA-256 block, 16 SHA-512, 17 SHAKE256), so a SHA-256
+  step is still above the 8 cycles of overhead allowed. The command is sent after the patch;
+  it does not overlap the capture.
+* Spill and refill through the DMAs, the refill read client and the spill write path are not
+  built.
+* The stack's injection inputs are held off and its corrected-error pulse is not counted: the
+  RAS unit is not on this branch.
+* A core runs either framed jobs or sequencer jobs: the sequencer takes the core only when the
+  framing unit, the core and the squeeze unit are idle, and gives it back when it is idle; a
+  chain or tree job never overlaps a framed job on one core.
+* Abort: an abort ends a job that has not begun its output; one that arrives during the output
+  beats has no effect (the job has finished computing and completes).
+
 Verification of the specification
 ---------------------------------
 
@@ -449,7 +509,47 @@ order, the bus-error order, the hash and block counts and the pairing rate of a 
   configurations with the area exactly the needed size (one byte less is ``ST_BAD_SPILL``); a
   bus error on each kind of traffic.
 
-Not done here: the RTL, its top-level tests (random jobs against the model, spill and refill
-in both configurations, double-bit stack errors, AXI errors on each kind of traffic, abort
-mid-job, every bad-input status, the targets and pairing rates), and the core, dispatcher,
-read DMA and bridge changes listed under "Place in the engine".
+Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and group
+``seq_perf`` in Datacenter-RoT; expected values from ``dv/model/hce_seq_model.py``):
+
+* ``tc_seq_smoke.py``: random plain-form chain jobs (SHA-256, SHA-512, SHAKE256; random n,
+  template lengths of one and two blocks, field widths, offsets and counter starts; 1 to 12
+  steps and one job of 255 steps; no prefix or a prefix block) and tree jobs (2 to 40 leaves
+  and one of 300; random height and index widths, node index base, ``hgt_child``, offsets,
+  prefix) mixed on every queue with bad descriptors of S1 to S4 (step count 0, a reserved
+  byte, a prefix with SHAKE256, n out of range, ``slen`` and ``olen`` wrong, a field past the
+  template, overlapping fields, a counter that does not fit, a leaf count of 1, a reserved
+  ``ctl`` bit of a tree, a short spill area).
+* ``tc_seq_errors.py``: SLVERR and DECERR on the prefix block, the template, the first chain
+  value, a leaf and the output write of chain and tree jobs, each among good jobs, with random
+  memory latency and backpressure.
+* ``tc_seq_abort.py``: ``CTRL.ABORT`` while chains of 100 to 255 steps and trees of 200 to
+  600 leaves run on every queue: every aborted job writes nothing, the others and the jobs
+  after the abort complete as the model says.
+* ``tc_seq_chain_perf.py`` (``top_chain_16x15_eclk``) and ``tc_seq_tree_perf.py``
+  (``top_tree_sha256_eclk_per_node``): both miss their limits; the group is an expected
+  failure in ``dv/top/test_top.py``. Measured (seeds 1 to 3): ``top_chain_16x15_eclk`` 5,141
+  to 5,162 eclk cycles against the limit of 2,500 (unpaired, about 78 cycles a step, four
+  jobs one after another on each core). The tree figure is estimated at about 85 eclk cycles
+  a node from the step pipeline (no run of the 4,096-leaf test finished within the
+  simulation's wall-clock limit on the loaded machine; see the branch report).
+
+Results of the runs on this branch (every completion, output and status as the model
+predicts): group ``seq`` with ``tc_seq_smoke`` and ``tc_seq_errors`` passed on seeds 1 and 2
+in Datacenter-RoT on the RTL before the leaf buffer's eighth shifter stage; on the final RTL the
+whole group (``tc_seq_smoke``, ``tc_seq_errors``, ``tc_seq_abort``) passed on seed 1 in both
+configurations (seeds 2 and 3 not run on it). The first Secure-boot run found the two faults fixed since: trees of n = 64 (the
+leaf buffer popped at most 127 bytes) and the core checker's midstate handshake rule in an
+abort cycle. Groups ``basic`` and ``errors`` (the malformed-descriptor test sends chain and
+tree opcodes) passed on seed 1 in Datacenter-RoT before that fix.
+
+Synthesis of ``hce_seq`` alone (``bash syn/seq/run.sh``: the stock OpenROAD flow, ASAP7, the
+node stack in RAM macros, OpenSTA at the slow corner, eclk 400 MHz, ports 20 % of the period
+into the cycle): worst setup slack +1,000 ps (a stream beat's keep and skip arithmetic into the
+leaf buffer; the patch path is not among the worst paths), 89,533 cells, 10,380 um2. It was run
+on the leaf buffer with seven shifter stages, before the eighth (pops of two 64-byte leaves)
+was added; not run again since.
+
+Not run: spill and refill (not built), double-bit errors in the stack (no injection path: the
+RAS unit is not on this branch), the pairing rates (not built), a unit testbench of the
+sequencer, and the engine testbench (``dv/engine``) on the engine with the sequencer in it.

@@ -84,9 +84,8 @@ class EngEnv(uvm_env):
         dut.key_zero_id_i.value = 0
         # Queue aborts (one bit per queue) come from the dispatcher; this testbench sends none.
         dut.qabort_i.value = 0
-        # The core's sequencer and context store ports: no such unit beside this engine.
-        for sig in (dut.seq_mid_valid_i, dut.seq_mid_i, dut.seq_blk_valid_i, dut.seq_blk_i,
-                    dut.ctx_valid_i, dut.ctx_word_i, dut.ctx_rd_idx_i, dut.ctx_zeroize_i,
+        # The core's context store ports: no such unit beside this engine.
+        for sig in (dut.ctx_valid_i, dut.ctx_word_i, dut.ctx_rd_idx_i, dut.ctx_zeroize_i,
                     dut.par_inj_i):
             sig.value = 0
         dut.rst_ni.value = 0

@@ -60,6 +60,8 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("iso", ("datacenter_rot", "secure_boot")),
           ("halt", ("datacenter_rot", "secure_boot")),
           ("iso_ring", ("datacenter_rot", "secure_boot")),
+          ("seq", ("datacenter_rot", "secure_boot")),
+          ("seq_perf", ("datacenter_rot",)),
           ("basic", ("datacenter_rot", "secure_boot"))]
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
 XFAIL = {(group, config): "halt bound: after a source read error more descriptors of the "
@@ -127,6 +129,10 @@ _INDEP_MISSING = {
                    "ST_ABORTED and ERESET detail, and RAS_CAUSE and the error log are not built"}
 XFAIL.update({(group, config): reason for group, reason in _INDEP_MISSING.items()
               for config in CONFIGS})
+XFAIL[("seq_perf", "datacenter_rot")] = ("chain and tree sequencer: jobs do not run paired in the "
+                                         "two lanes and the midstate loads word by word, so "
+                                         "top_chain_16x15_eclk and "
+                                         "top_tree_sha256_eclk_per_node miss their limits")
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

@@ -3,12 +3,13 @@
 // Function: takes job headers and message streams (one per dual-lane job lane), frames and pads
 // them in hce_pad (which also requests keys and splits MACs into passes), hashes the padded
 // blocks in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one
-// completion status per job lane. The core's one-cycle midstate and block loads (chain and
-// tree sequencer), its context restore words, save reads and zeroization (context store) are
-// ports of the engine; where no such unit is attached the top level drives them idle.
-// abort_i[l] ends job lane l (a whole-core job is lane 0's) in all three units and
-// zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
-// qabort_i[q] ends only queue q's jobs still in the framing unit (their passes cut short).
+// completion status per job lane. Chain and tree jobs run in the chain and tree sequencer
+// (hce_seq) between the bridge and the core, which lets every other job pass by and drives the
+// core's one-cycle midstate load (the block load is held idle). The core's context restore
+// words, save reads and zeroization (context store) are engine ports, idle at the top level
+// where no such unit is attached. abort_i[l] ends job lane l (a whole-core job is lane 0's) in
+// every unit and zeroizes that lane's state in the core and the squeeze unit; the other lane
+// goes on. qabort_i[q] ends only queue q's jobs still in the framing unit.
 // Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
 // SHA-256 149 cycles (two blocks of 65), SHA-512 112 (one block of 81), SHA3-256 51.
 // Handshakes: valid/ready on every stream (see the port comments); abort_i is a pulse.
@@ -62,13 +63,6 @@ module hce_engine #(
     input wire logic [hce_pkg::MAX_QUEUES-1:0] qabort_i,  // pulse per queue: end its jobs
                                                           // in the framing unit
     output logic idle_o,  // no job, no buffered byte
-    // Chain and tree sequencer: midstate and whole block in one cycle each
-    input wire logic seq_mid_valid_i,
-    output logic seq_mid_ready_o,
-    input wire hce_pkg::core_mid_t seq_mid_i,
-    input wire logic seq_blk_valid_i,
-    output logic seq_blk_ready_o,
-    input wire hce_pkg::core_blk_t seq_blk_i,
     // Context store: restore words, save reads while the core is idle, zeroization
     input wire logic ctx_valid_i,
     output logic ctx_ready_o,
@@ -128,14 +122,36 @@ module hce_engine #(
   logic          [    LANE_IDX_W-1:0]             core_sqz_rate;
   logic          [     JOB_LANES-1:0]             core_sqz_err;
   logic          [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
+  // Chain and tree sequencer: framing unit side, core side, squeeze side
+  logic                                           seq_pad_job_valid;
+  logic                                           seq_pad_job_ready;
+  logic          [               1:0]             seq_pad_dat_valid;
+  logic          [               1:0]             seq_pad_dat_ready;
+  logic                                           seq_core_cmd_valid;
+  logic                                           seq_core_cmd_ready;
+  core_cmd_t                                      seq_core_cmd;
+  logic                                           seq_core_word_valid;
+  logic                                           seq_core_word_ready;
+  blk_word_t                                      seq_core_word;
+  logic                                           seq_core_mid_valid;
+  logic                                           seq_core_mid_ready;
+  core_mid_t                                      seq_core_mid;
+  logic                                           seq_core_sqz_ready;
+  logic          [     JOB_LANES-1:0]             seq_core_sqz_taken;
+  logic                                           seq_sqz_valid;
+  logic                                           sqz_out_valid;
+  logic                                           sqz_out_ready;
+  ebeat_t                                         sqz_out;
+  logic                                           sqz_sts_valid;
+  logic                                           sqz_sts_ready;
+  eng_sts_t                                       sqz_sts;
+  logic                                           seq_idle;
   // Idle of each unit
   logic                                           pad_idle;
   logic                                           core_idle;
   logic                                           sqz_idle;
 
-  hce_pad #(
-      .LaneJobs(LaneJobs)
-  ) u_pad (
+  hce_seq u_seq (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .job_valid_i          (job_valid_i),
@@ -143,6 +159,64 @@ module hce_engine #(
       .job_i                (job_i),
       .dat_valid_i          (dat_valid_i),
       .dat_ready_o          (dat_ready_o),
+      .pad_job_valid_o      (seq_pad_job_valid),
+      .pad_job_ready_i      (seq_pad_job_ready),
+      .pad_dat_valid_o      (seq_pad_dat_valid),
+      .pad_dat_ready_i      (seq_pad_dat_ready),
+      .dat_i                (dat_i[0]),
+      .pad_core_cmd_valid_i (pad_core_cmd_valid),
+      .pad_core_cmd_ready_o (pad_core_cmd_ready),
+      .pad_core_cmd_i       (pad_core_cmd),
+      .pad_core_word_valid_i(pad_core_word_valid),
+      .pad_core_word_ready_o(pad_core_word_ready),
+      .pad_core_word_i      (pad_core_word),
+      .core_cmd_valid_o     (seq_core_cmd_valid),
+      .core_cmd_ready_i     (seq_core_cmd_ready),
+      .core_cmd_o           (seq_core_cmd),
+      .core_word_valid_o    (seq_core_word_valid),
+      .core_word_ready_i    (seq_core_word_ready),
+      .core_word_o          (seq_core_word),
+      .core_mid_valid_o     (seq_core_mid_valid),
+      .core_mid_ready_i     (seq_core_mid_ready),
+      .core_mid_o           (seq_core_mid),
+      .core_sqz_valid_i     (core_sqz_valid),
+      .core_sqz_ready_o     (seq_core_sqz_ready),
+      .core_sqz_err_i       (core_sqz_err),
+      .core_sqz_lanes_i     (core_sqz_lanes),
+      .core_sqz_taken_o     (seq_core_sqz_taken),
+      .core_sqz_state_i     (core_sqz_state),
+      .sqz_core_valid_o     (seq_sqz_valid),
+      .sqz_core_ready_i     (core_sqz_ready),
+      .sqz_core_taken_i     (core_sqz_taken),
+      .sqz_out_valid_i      (sqz_out_valid),
+      .sqz_out_ready_o      (sqz_out_ready),
+      .sqz_out_i            (sqz_out),
+      .sqz_sts_valid_i      (sqz_sts_valid),
+      .sqz_sts_ready_o      (sqz_sts_ready),
+      .sqz_sts_i            (sqz_sts),
+      .out_valid_o          (out_valid_o),
+      .out_ready_i          (out_ready_i),
+      .out_o                (out_o),
+      .sts_valid_o          (sts_valid_o),
+      .sts_ready_i          (sts_ready_i),
+      .sts_o                (sts_o),
+      .abort_i              (abort_i),
+      .pad_idle_i           (pad_idle),
+      .core_idle_i          (core_idle),
+      .sqz_idle_i           (sqz_idle),
+      .idle_o               (seq_idle)
+  );
+
+  hce_pad #(
+      .LaneJobs(LaneJobs)
+  ) u_pad (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .job_valid_i          (seq_pad_job_valid),
+      .job_ready_o          (seq_pad_job_ready),
+      .job_i                (job_i),
+      .dat_valid_i          (seq_pad_dat_valid),
+      .dat_ready_o          (seq_pad_dat_ready),
       .dat_i                (dat_i),
       .key_req_valid_o      (key_req_valid_o),
       .key_req_ready_i      (key_req_ready_i),
@@ -170,28 +244,30 @@ module hce_engine #(
   hce_core u_core (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
-      .pad_core_cmd_valid_i    (pad_core_cmd_valid),
-      .pad_core_cmd_ready_o    (pad_core_cmd_ready),
-      .pad_core_cmd_i          (pad_core_cmd),
-      .pad_core_word_valid_i   (pad_core_word_valid),
-      .pad_core_word_ready_o   (pad_core_word_ready),
-      .pad_core_word_i         (pad_core_word),
+      .pad_core_cmd_valid_i    (seq_core_cmd_valid),
+      .pad_core_cmd_ready_o    (seq_core_cmd_ready),
+      .pad_core_cmd_i          (seq_core_cmd),
+      .pad_core_word_valid_i   (seq_core_word_valid),
+      .pad_core_word_ready_o   (seq_core_word_ready),
+      .pad_core_word_i         (seq_core_word),
       .core_sqz_valid_o        (core_sqz_valid),
-      .core_sqz_ready_i        (core_sqz_ready),
+      .core_sqz_ready_i        (seq_core_sqz_ready),
       .core_sqz_more_i         (core_sqz_more),
-      .core_sqz_taken_i        (core_sqz_taken),
+      .core_sqz_taken_i        (seq_core_sqz_taken),
       .core_sqz_lanes_o        (core_sqz_lanes),
       .core_sqz_keccak_o       (core_sqz_keccak),
       .core_sqz_w32_o          (core_sqz_w32),
       .core_sqz_rate_o         (core_sqz_rate),
       .core_sqz_err_o          (core_sqz_err),
       .core_sqz_state_o        (core_sqz_state),
-      .mid_core_valid_i        (seq_mid_valid_i),
-      .mid_core_ready_o        (seq_mid_ready_o),
-      .mid_core_i              (seq_mid_i),
-      .blk_core_valid_i        (seq_blk_valid_i),
-      .blk_core_ready_o        (seq_blk_ready_o),
-      .blk_core_i              (seq_blk_i),
+      .mid_core_valid_i        (seq_core_mid_valid),
+      .mid_core_ready_o        (seq_core_mid_ready),
+      .mid_core_i              (seq_core_mid),
+      // One-cycle block load: not driven yet (the sequencer sends its block words on the
+      // word port); see the sequencer document, "Built in this release".
+      .blk_core_valid_i        (1'b0),
+      .blk_core_ready_o        (),
+      .blk_core_i              ('0),
       .ctx_core_valid_i        (ctx_valid_i),
       .ctx_core_ready_o        (ctx_ready_o),
       .ctx_core_word_i         (ctx_word_i),
@@ -220,7 +296,7 @@ module hce_engine #(
       .pad_sqz_cmd_valid_i(pad_sqz_cmd_valid),
       .pad_sqz_cmd_ready_o(pad_sqz_cmd_ready),
       .pad_sqz_cmd_i      (pad_sqz_cmd),
-      .core_sqz_valid_i   (core_sqz_valid),
+      .core_sqz_valid_i   (seq_sqz_valid),
       .core_sqz_ready_o   (core_sqz_ready),
       .core_sqz_more_o    (core_sqz_more),
       .core_sqz_taken_o   (core_sqz_taken),
@@ -234,15 +310,15 @@ module hce_engine #(
       .sqz_core_inj_hit_o (sqz_core_inj_hit),
       .sqz_par_err_valid_o(sqz_par_err_valid),
       .sqz_par_err_o      (sqz_par_err),
-      .out_valid_o        (out_valid_o),
-      .out_ready_i        (out_ready_i),
-      .out_o              (out_o),
+      .out_valid_o        (sqz_out_valid),
+      .out_ready_i        (sqz_out_ready),
+      .out_o              (sqz_out),
       .sqz_pad_fb_valid_o (sqz_pad_fb_valid),
       .sqz_pad_fb_ready_i (sqz_pad_fb_ready),
       .sqz_pad_fb_o       (sqz_pad_fb),
-      .sts_valid_o        (sts_valid_o),
-      .sts_ready_i        (sts_ready_i),
-      .sts_o              (sts_o),
+      .sts_valid_o        (sqz_sts_valid),
+      .sts_ready_i        (sqz_sts_ready),
+      .sts_o              (sqz_sts),
       .abort_i            (abort_i),
       .idle_o             (sqz_idle),
       .key_zero_i         (key_zero_sqz_i),
@@ -265,7 +341,7 @@ module hce_engine #(
   assign par_err_o        = core_par_err_valid ? core_par_err : sqz_par_err;
 
   // Combinational: the engine bridge registers it in eclk before its synchronizer.
-  assign idle_o           = pad_idle && core_idle && sqz_idle;
+  assign idle_o           = pad_idle && core_idle && sqz_idle && seq_idle;
 
 endmodule
 

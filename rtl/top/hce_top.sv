@@ -593,6 +593,7 @@ module hce_top #(
   hce_disp #(
       .NumCores      (NumCores),
       .NumKeys       (Cfg.num_keys),
+      .NumCtx        (Cfg.num_ctx),
       .MaxJobs       (CoreMaxJobs),
       .PairWaitCycles(PairWaitCycles),
       .LaneJobs      (EngLaneJobs)
@@ -779,14 +780,7 @@ module hce_top #(
         .abort_i         (e_abort),
         .qabort_i        (e_qabort),
         .idle_o          (e_idle),
-        // Idle until attached: the midstate and block loads (chain and tree sequencer), the
-        // restore words, save reads and zeroization (context store).
-        .seq_mid_valid_i (1'b0),
-        .seq_mid_ready_o (),
-        .seq_mid_i       ('0),
-        .seq_blk_valid_i (1'b0),
-        .seq_blk_ready_o (),
-        .seq_blk_i       ('0),
+        // Idle until attached: the restore words, save reads and zeroization (context store).
         .ctx_valid_i     (1'b0),
         .ctx_ready_o     (),
         .ctx_word_i      ('0),
