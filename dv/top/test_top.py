@@ -130,7 +130,8 @@ _INDEP_MISSING = {
 XFAIL.update({(group, config): reason for group, reason in _INDEP_MISSING.items()
               for config in CONFIGS})
 XFAIL[("seq_perf", "datacenter_rot")] = ("chain and tree sequencer: jobs do not run paired in the "
-                                         "two lanes and the midstate loads word by word, so "
+                                         "two lanes and the block words go in one a cycle (the "
+                                         "core's one-cycle block load is not driven), so "
                                          "top_chain_16x15_eclk and "
                                          "top_tree_sha256_eclk_per_node miss their limits")
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
