@@ -550,6 +550,17 @@ leaf buffer; the patch path is not among the worst paths), 89,533 cells, 10,380 
 on the leaf buffer with seven shifter stages, before the eighth (pops of two 64-byte leaves)
 was added; not run again since.
 
-Not run: spill and refill (not built), double-bit errors in the stack (no injection path: the
-RAS unit is not on this branch), the pairing rates (not built), a unit testbench of the
-sequencer, and the engine testbench (``dv/engine``) on the engine with the sequencer in it.
+Runs on the sequencer with the one-cycle midstate load (after the merge with the unified
+core's one-cycle ports): ``make lint`` (Verilator -Wall and slang, both configurations, and the
+format check) and ``make elab`` (both configurations) passed; the engine testbench
+(``dv/engine``, seed 1, 39 tests) passed after its bad-opcode test stopped counting
+``OP_CHAIN`` and ``OP_TREE`` as opcodes the engine does not run; at the top level, seed 1,
+Datacenter-RoT: group ``pairing`` passed and group ``seq_perf`` missed its limit with
+``top_chain_16x15_eclk`` 5,082 eclk cycles (limit 2,500; 5,141 with the word-serial
+midstate). Started but not finished before the deadline (not a pass): groups ``seq``,
+``basic``, ``chain``, ``tree``, ``xmss``, ``chain_perf`` and ``tree_perf``, and every
+Secure-boot group.
+
+Not run: spill and refill (not built), double-bit errors in the stack (the RAS unit's
+injection does not reach the stack: the sequencer holds its injection inputs low), the pairing
+rates (not built), and a unit testbench of the sequencer.

@@ -82,13 +82,22 @@ GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
            ("ctx_perf", ("datacenter_rot",))]
 # Features not built yet: each test of these groups fails on its records (the opcode ends with
 # ST_BAD_OPCODE) or its watchdog until the unit lands.
-XFAIL.update({(group, config): "chain and tree sequencer not built: OP_CHAIN and OP_TREE end "
-              "with ST_BAD_OPCODE" for group in ("chain", "tree", "xmss") for config in CONFIGS})
-XFAIL.update({(group, "datacenter_rot"): "chain and tree sequencer not built: the target is not "
-              "measured" for group in ("chain_perf", "tree_perf")})
-XFAIL.update({(group, config): "chain and tree sequencer and RAS injection registers not "
-              "built: no node stack error can be injected" for group in ("tree_ecc",)
+XFAIL.update({("chain", config): "not yet run against the sequencer in the engine: plain-form "
+              "chain jobs are built, but the group has not been seen to pass"
               for config in CONFIGS})
+XFAIL.update({("tree", config): "node stack spill and refill not built: a tree whose stack "
+              "would not fit the core's stack words (tc_tree_spill) ends with ST_BAD_OPCODE"
+              for config in CONFIGS})
+XFAIL.update({("xmss", config): "XMSS form of chain and tree jobs not built: it ends with "
+              "ST_BAD_OPCODE" for config in CONFIGS})
+XFAIL.update({(group, "datacenter_rot"): "chain jobs do not run paired in the two SHA-256 lanes "
+              "and the block words go in one a cycle (the core's one-cycle block load is not "
+              "driven): top_chain_16x15_eclk 5,082 eclk cycles in group seq_perf on seed 1 "
+              "(limit 2,500); the tree figure misses for the same reasons"
+              for group in ("chain_perf", "tree_perf")})
+XFAIL.update({(group, config): "the RAS unit's injection does not reach the node stack (the "
+              "sequencer holds the stack's injection inputs low): no node stack error can be "
+              "injected" for group in ("tree_ecc",) for config in CONFIGS})
 XFAIL.update({(group, config): "context store not built: OP_INIT, OP_UPDATE, OP_FINAL, "
               "OP_SQUEEZE and OP_CLEAR end with ST_BAD_OPCODE (and OP_CHAIN, OP_TREE with "
               "SEQ_PRE_CTX need the sequencer)" for group in ("ctx",) for config in CONFIGS})
