@@ -85,9 +85,12 @@ GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
 XFAIL.update({("chain", config): "not yet run against the sequencer in the engine: plain-form "
               "chain jobs are built, but the group has not been seen to pass"
               for config in CONFIGS})
-XFAIL.update({("tree", config): "node stack spill and refill not built: a tree whose stack "
-              "would not fit the core's stack words (tc_tree_spill) ends with ST_BAD_OPCODE"
-              for config in CONFIGS})
+XFAIL.update({("tree", config): "the sequencer's owner multiplexer withdraws the lane-0 data "
+              "valid it showed the framing unit when the core passes to the sequencer "
+              "(hce_pad_chk a_valid_held fires in tc_tree_random and tc_tree_errors, seed 1, "
+              "Datacenter-RoT); and node stack spill and refill are not built: a tree whose "
+              "stack would not fit the core's stack words (tc_tree_spill) ends with "
+              "ST_BAD_OPCODE" for config in CONFIGS})
 XFAIL.update({("xmss", config): "XMSS form of chain and tree jobs not built: it ends with "
               "ST_BAD_OPCODE" for config in CONFIGS})
 XFAIL.update({(group, "datacenter_rot"): "chain jobs do not run paired in the two SHA-256 lanes "
