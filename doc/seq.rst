@@ -557,12 +557,13 @@ format check) and ``make elab`` (both configurations) passed; the engine testben
 ``OP_CHAIN`` and ``OP_TREE`` as opcodes the engine does not run; at the top level, seed 1,
 Datacenter-RoT: group ``pairing`` passed and group ``seq_perf`` missed its limit with
 ``top_chain_16x15_eclk`` 5,082 eclk cycles (limit 2,500; 5,141 with the word-serial
-midstate); groups ``seq`` and ``basic`` passed. Group ``tree`` failed: in
+midstate); group ``basic`` passed; in group ``seq`` ``tc_seq_smoke`` and ``tc_seq_errors``
+passed and ``tc_seq_abort`` was stopped unfinished at the deadline. Group ``tree`` failed: in
 ``tc_tree_random`` and ``tc_tree_errors`` the framing unit's checker (``a_valid_held`` on
 lane 0's data) fires, because the owner multiplexer of ``hce_seq`` shows the framing unit the
 bridge's lane-0 valid while the framing unit owns the core and withdraws it when the core
 passes to the sequencer (the first beat of a tree job offered before the change); a known
-issue, not fixed. Started but not finished (not a pass): groups ``chain``, ``xmss``,
+issue, not fixed (its other tests were stopped unfinished). Not run: groups ``chain``, ``xmss``,
 ``chain_perf`` and ``tree_perf``, and every Secure-boot group.
 
 Not run: spill and refill (not built), double-bit errors in the stack (the RAS unit's
