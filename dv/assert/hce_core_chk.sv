@@ -223,8 +223,9 @@ module hce_core_chk (
     end
   end
 
-  // Valid/ready rules on the input ports. An abort or zeroization flushes the framing unit in
-  // its own cycle, so a command or word offered then may be withdrawn: the rules skip it.
+  // Valid/ready rules on the input ports. An abort or zeroization flushes the framing unit (and
+  // the chain sequencer) in its own cycle, so a command, word or midstate offered then may be
+  // withdrawn: the rules skip it.
   logic hs_rst_n;
   assign hs_rst_n = rst_ni && !kill;
 

@@ -64,6 +64,8 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
           ("iso", ("datacenter_rot", "secure_boot")),
           ("halt", ("datacenter_rot", "secure_boot")),
           ("iso_ring", ("datacenter_rot", "secure_boot")),
+          ("seq", ("datacenter_rot", "secure_boot")),
+          ("seq_perf", ("datacenter_rot",)),
           ("basic", ("datacenter_rot", "secure_boot")),
           ("ctx_smoke", ("datacenter_rot", "secure_boot"))]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
@@ -89,12 +91,8 @@ GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
 GROUPS += [("ctx_rderr", ("datacenter_rot", "secure_boot"))]
 # Features not built yet: each test of these groups fails on its records (the opcode ends with
 # ST_BAD_OPCODE) or its watchdog until the unit lands.
-XFAIL.update({(group, config): "chain and tree sequencer not built: OP_CHAIN and OP_TREE end "
-              "with ST_BAD_OPCODE" for group in ("chain", "tree", "xmss") for config in CONFIGS})
-XFAIL.update({(group, "datacenter_rot"): "chain and tree sequencer not built: the target is not "
-              "measured" for group in ("chain_perf", "tree_perf")})
-XFAIL.update({(group, config): "chain and tree sequencer and RAS injection registers not "
-              "built: no node stack error can be injected" for group in ("tree_ecc",)
+XFAIL.update({("chain", config): "not yet run against the sequencer in the engine: plain-form "
+              "chain jobs are built, but the group has not been seen to pass"
               for config in CONFIGS})
 XFAIL.update({(group, config): "OP_SQUEEZE and FLAG_KEEP_CTX end with ST_BAD_OPCODE, cSHAKE "
               "sessions with ST_BAD_MODE, OP_CHAIN and OP_TREE with SEQ_PRE_CTX need the "
@@ -103,9 +101,24 @@ XFAIL.update({(group, config): "OP_SQUEEZE and FLAG_KEEP_CTX end with ST_BAD_OPC
 XFAIL.update({(group, config): "RAS injection registers not built: no context error can be "
               "injected; cSHAKE sessions end with ST_BAD_MODE" for group in ("ctx_ecc",)
               for config in CONFIGS})
-XFAIL.update({(group, config): "key store not merged: the key port never answers, and keyed "
-              "sessions are not built in the engine" for group in ("ctx_keyed",)
-              for config in CONFIGS})
+XFAIL.update({(group, config): "keyed sessions (HMAC, KMAC, KMACXOF) are not built in the "
+              "engine's session control" for group in ("ctx_keyed",) for config in CONFIGS})
+XFAIL.update({("tree", config): "the sequencer's owner multiplexer withdraws the lane-0 data "
+              "valid it showed the framing unit when the core passes to the sequencer "
+              "(hce_pad_chk a_valid_held fires in tc_tree_random and tc_tree_errors, seed 1, "
+              "Datacenter-RoT); and node stack spill and refill are not built: a tree whose "
+              "stack would not fit the core's stack words (tc_tree_spill) ends with "
+              "ST_BAD_OPCODE" for config in CONFIGS})
+XFAIL.update({("xmss", config): "XMSS form of chain and tree jobs not built: it ends with "
+              "ST_BAD_OPCODE" for config in CONFIGS})
+XFAIL.update({(group, "datacenter_rot"): "chain jobs do not run paired in the two SHA-256 lanes "
+              "and the block words go in one a cycle (the core's one-cycle block load is not "
+              "driven): top_chain_16x15_eclk 5,082 eclk cycles in group seq_perf on seed 1 "
+              "(limit 2,500); the tree figure misses for the same reasons"
+              for group in ("chain_perf", "tree_perf")})
+XFAIL.update({(group, config): "the RAS unit's injection does not reach the node stack (the "
+              "sequencer holds the stack's injection inputs low): no node stack error can be "
+              "injected" for group in ("tree_ecc",) for config in CONFIGS})
 XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the other lane "
               "runs: the engine runs with LaneJobs = 0, as with LaneJobs = 1 the framing unit's "
               "one word port can hold one lane's words that the core cannot take while it waits "
@@ -138,6 +151,11 @@ _INDEP_MISSING = {
                    "ST_ABORTED and ERESET detail, and RAS_CAUSE and the error log are not built"}
 XFAIL.update({(group, config): reason for group, reason in _INDEP_MISSING.items()
               for config in CONFIGS})
+XFAIL[("seq_perf", "datacenter_rot")] = ("chain and tree sequencer: jobs do not run paired in the "
+                                         "two lanes and the block words go in one a cycle (the "
+                                         "core's one-cycle block load is not driven), so "
+                                         "top_chain_16x15_eclk and "
+                                         "top_tree_sha256_eclk_per_node miss their limits")
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

@@ -3,11 +3,11 @@
 // Function: takes job headers and message streams (one per dual-lane job lane), frames and pads
 // them in hce_pad (which also requests keys and splits MACs into passes), hashes the padded
 // blocks in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one
-// completion status per job lane. hce_pad_sess runs the parts of multi-part sessions with
-// the context store outside the engine (its ports below). The core's one-cycle midstate and
-// block loads (chain and tree sequencer) and its zeroization are ports of the engine; where no
-// such unit is attached the top level drives them idle.
-// abort_i[l] ends job lane l (a whole-core job is lane 0's) in all three units and
+// completion status per job lane. Chain and tree jobs run in the chain and tree sequencer
+// (hce_seq) between the bridge and the core, which lets every other job pass by and drives the
+// core's one-cycle midstate load (the block load is held idle). hce_pad_sess, behind it, runs
+// the parts of multi-part sessions with the context store outside the engine (its ports
+// below). abort_i[l] ends job lane l (a whole-core job is lane 0's) in every unit and
 // zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
 // qabort_i[q] ends only queue q's jobs still in the framing unit (their passes cut short).
 // Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
@@ -63,13 +63,6 @@ module hce_engine #(
     input wire logic [hce_pkg::MAX_QUEUES-1:0] qabort_i,  // pulse per queue: end its jobs
                                                           // in the framing unit
     output logic idle_o,  // no job, no buffered byte
-    // Chain and tree sequencer: midstate and whole block in one cycle each
-    input wire logic seq_mid_valid_i,
-    output logic seq_mid_ready_o,
-    input wire hce_pkg::core_mid_t seq_mid_i,
-    input wire logic seq_blk_valid_i,
-    output logic seq_blk_ready_o,
-    input wire hce_pkg::core_blk_t seq_blk_i,
     // Context store: restore words, save reads while the core is idle, zeroization
     input wire logic ctx_core_valid_i,
     output logic ctx_core_ready_o,
@@ -144,6 +137,30 @@ module hce_engine #(
   logic          [    LANE_IDX_W-1:0]             core_sqz_rate;
   logic          [     JOB_LANES-1:0]             core_sqz_err;
   logic          [MAX_RATE_LANES-1:0][LANE_W-1:0] core_sqz_state;
+  // Chain and tree sequencer: framing unit side, core side, squeeze side
+  logic                                           seq_pad_job_valid;
+  logic                                           seq_pad_job_ready;
+  logic          [               1:0]             seq_pad_dat_valid;
+  logic          [               1:0]             seq_pad_dat_ready;
+  logic                                           seq_core_cmd_valid;
+  logic                                           seq_core_cmd_ready;
+  core_cmd_t                                      seq_core_cmd;
+  logic                                           seq_core_word_valid;
+  logic                                           seq_core_word_ready;
+  blk_word_t                                      seq_core_word;
+  logic                                           seq_core_mid_valid;
+  logic                                           seq_core_mid_ready;
+  core_mid_t                                      seq_core_mid;
+  logic                                           seq_core_sqz_ready;
+  logic          [     JOB_LANES-1:0]             seq_core_sqz_taken;
+  logic                                           seq_sqz_valid;
+  logic                                           sqz_out_valid;
+  logic                                           sqz_out_ready;
+  ebeat_t                                         sqz_out;
+  logic                                           sqz_sts_valid;
+  logic                                           sqz_sts_ready;
+  eng_sts_t                                       sqz_sts;
+  logic                                           seq_idle;
   // Idle of each unit
   logic                                           pad_idle;
   logic                                           core_idle;
@@ -164,16 +181,16 @@ module hce_engine #(
   logic                   [1:0] sess_dat_valid;
   logic                   [1:0] sess_dat_ready;
   ebeat_t                 [1:0] sess_dat;
-  logic                         sqz_sts_valid;
-  logic                         sqz_sts_ready;
-  eng_sts_t                     sqz_sts;
   logic                         sess_idle;
+  logic                         sess_sts_valid;  // statuses after the session control
+  logic                         sess_sts_ready;
+  eng_sts_t                     sess_sts;
 
   hce_pad_sess u_sess (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .job_valid_i     (job_valid_i),
-      .job_ready_o     (job_ready_o),
+      .job_valid_i     (seq_pad_job_valid),
+      .job_ready_o     (seq_pad_job_ready),
       .job_i           (job_i),
       .pad_job_valid_o (sess_job_valid),
       .pad_job_ready_i (sess_job_ready),
@@ -183,8 +200,8 @@ module hce_engine #(
       .pad_status_i    (sess_pad_status),
       .pad_tail_valid_i(ctx_tail_valid_o),
       .pad_tail_i      (ctx_tail_o),
-      .dat_valid_i     (dat_valid_i[0]),
-      .dat_ready_o     (dat_ready_o[0]),
+      .dat_valid_i     (seq_pad_dat_valid[0]),
+      .dat_ready_o     (seq_pad_dat_ready[0]),
       .dat_i           (dat_i[0]),
       .part_valid_i    (ctx_part_valid_i),
       .part_ready_o    (ctx_part_ready_o),
@@ -195,9 +212,9 @@ module hce_engine #(
       .sqz_sts_valid_i (sqz_sts_valid),
       .sqz_sts_ready_o (sqz_sts_ready),
       .sqz_sts_i       (sqz_sts),
-      .sts_valid_o     (sts_valid_o),
-      .sts_ready_i     (sts_ready_i),
-      .sts_o           (sts_o),
+      .sts_valid_o     (sess_sts_valid),
+      .sts_ready_i     (sess_sts_ready),
+      .sts_o           (sess_sts),
       .eng_idle_i      (pad_idle && core_idle && sqz_idle),
       .abort_i         (abort_i[0]),
       .ctx_req_valid_o (ctx_req_valid_o),
@@ -211,9 +228,66 @@ module hce_engine #(
   );
 
   // Lane 1 never carries a part: its stream goes straight to the framing unit.
-  assign sess_dat_valid[1] = dat_valid_i[1];
-  assign sess_dat[1]       = dat_i[1];
-  assign dat_ready_o[1]    = sess_dat_ready[1];
+  assign sess_dat_valid[1]    = seq_pad_dat_valid[1];
+  assign sess_dat[1]          = dat_i[1];
+  assign seq_pad_dat_ready[1] = sess_dat_ready[1];
+
+
+  hce_seq u_seq (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .job_valid_i          (job_valid_i),
+      .job_ready_o          (job_ready_o),
+      .job_i                (job_i),
+      .dat_valid_i          (dat_valid_i),
+      .dat_ready_o          (dat_ready_o),
+      .pad_job_valid_o      (seq_pad_job_valid),
+      .pad_job_ready_i      (seq_pad_job_ready),
+      .pad_dat_valid_o      (seq_pad_dat_valid),
+      .pad_dat_ready_i      (seq_pad_dat_ready),
+      .dat_i                (dat_i[0]),
+      .pad_core_cmd_valid_i (pad_core_cmd_valid),
+      .pad_core_cmd_ready_o (pad_core_cmd_ready),
+      .pad_core_cmd_i       (pad_core_cmd),
+      .pad_core_word_valid_i(pad_core_word_valid),
+      .pad_core_word_ready_o(pad_core_word_ready),
+      .pad_core_word_i      (pad_core_word),
+      .core_cmd_valid_o     (seq_core_cmd_valid),
+      .core_cmd_ready_i     (seq_core_cmd_ready),
+      .core_cmd_o           (seq_core_cmd),
+      .core_word_valid_o    (seq_core_word_valid),
+      .core_word_ready_i    (seq_core_word_ready),
+      .core_word_o          (seq_core_word),
+      .core_mid_valid_o     (seq_core_mid_valid),
+      .core_mid_ready_i     (seq_core_mid_ready),
+      .core_mid_o           (seq_core_mid),
+      .core_sqz_valid_i     (core_sqz_valid),
+      .core_sqz_ready_o     (seq_core_sqz_ready),
+      .core_sqz_err_i       (core_sqz_err),
+      .core_sqz_lanes_i     (core_sqz_lanes),
+      .core_sqz_taken_o     (seq_core_sqz_taken),
+      .core_sqz_state_i     (core_sqz_state),
+      .sqz_core_valid_o     (seq_sqz_valid),
+      .sqz_core_ready_i     (core_sqz_ready),
+      .sqz_core_taken_i     (core_sqz_taken),
+      .sqz_out_valid_i      (sqz_out_valid),
+      .sqz_out_ready_o      (sqz_out_ready),
+      .sqz_out_i            (sqz_out),
+      .sqz_sts_valid_i      (sess_sts_valid),
+      .sqz_sts_ready_o      (sess_sts_ready),
+      .sqz_sts_i            (sess_sts),
+      .out_valid_o          (out_valid_o),
+      .out_ready_i          (out_ready_i),
+      .out_o                (out_o),
+      .sts_valid_o          (sts_valid_o),
+      .sts_ready_i          (sts_ready_i),
+      .sts_o                (sts_o),
+      .abort_i              (abort_i),
+      .pad_idle_i           (pad_idle && sess_idle),
+      .core_idle_i          (core_idle),
+      .sqz_idle_i           (sqz_idle),
+      .idle_o               (seq_idle)
+  );
 
   hce_pad #(
       .LaneJobs(LaneJobs)
@@ -257,28 +331,30 @@ module hce_engine #(
   hce_core u_core (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
-      .pad_core_cmd_valid_i    (pad_core_cmd_valid),
-      .pad_core_cmd_ready_o    (pad_core_cmd_ready),
-      .pad_core_cmd_i          (pad_core_cmd),
-      .pad_core_word_valid_i   (pad_core_word_valid),
-      .pad_core_word_ready_o   (pad_core_word_ready),
-      .pad_core_word_i         (pad_core_word),
+      .pad_core_cmd_valid_i    (seq_core_cmd_valid),
+      .pad_core_cmd_ready_o    (seq_core_cmd_ready),
+      .pad_core_cmd_i          (seq_core_cmd),
+      .pad_core_word_valid_i   (seq_core_word_valid),
+      .pad_core_word_ready_o   (seq_core_word_ready),
+      .pad_core_word_i         (seq_core_word),
       .core_sqz_valid_o        (core_sqz_valid),
-      .core_sqz_ready_i        (core_sqz_ready),
+      .core_sqz_ready_i        (seq_core_sqz_ready),
       .core_sqz_more_i         (core_sqz_more),
-      .core_sqz_taken_i        (core_sqz_taken),
+      .core_sqz_taken_i        (seq_core_sqz_taken),
       .core_sqz_lanes_o        (core_sqz_lanes),
       .core_sqz_keccak_o       (core_sqz_keccak),
       .core_sqz_w32_o          (core_sqz_w32),
       .core_sqz_rate_o         (core_sqz_rate),
       .core_sqz_err_o          (core_sqz_err),
       .core_sqz_state_o        (core_sqz_state),
-      .mid_core_valid_i        (seq_mid_valid_i),
-      .mid_core_ready_o        (seq_mid_ready_o),
-      .mid_core_i              (seq_mid_i),
-      .blk_core_valid_i        (seq_blk_valid_i),
-      .blk_core_ready_o        (seq_blk_ready_o),
-      .blk_core_i              (seq_blk_i),
+      .mid_core_valid_i        (seq_core_mid_valid),
+      .mid_core_ready_o        (seq_core_mid_ready),
+      .mid_core_i              (seq_core_mid),
+      // One-cycle block load: not driven yet (the sequencer sends its block words on the
+      // word port); see the sequencer document, "Built in this release".
+      .blk_core_valid_i        (1'b0),
+      .blk_core_ready_o        (),
+      .blk_core_i              ('0),
       .ctx_core_valid_i        (ctx_core_valid_i),
       .ctx_core_ready_o        (ctx_core_ready_o),
       .ctx_core_word_i         (ctx_core_word_i),
@@ -307,7 +383,7 @@ module hce_engine #(
       .pad_sqz_cmd_valid_i(pad_sqz_cmd_valid),
       .pad_sqz_cmd_ready_o(pad_sqz_cmd_ready),
       .pad_sqz_cmd_i      (pad_sqz_cmd),
-      .core_sqz_valid_i   (core_sqz_valid),
+      .core_sqz_valid_i   (seq_sqz_valid),
       .core_sqz_ready_o   (core_sqz_ready),
       .core_sqz_more_o    (core_sqz_more),
       .core_sqz_taken_o   (core_sqz_taken),
@@ -321,9 +397,9 @@ module hce_engine #(
       .sqz_core_inj_hit_o (sqz_core_inj_hit),
       .sqz_par_err_valid_o(sqz_par_err_valid),
       .sqz_par_err_o      (sqz_par_err),
-      .out_valid_o        (out_valid_o),
-      .out_ready_i        (out_ready_i),
-      .out_o              (out_o),
+      .out_valid_o        (sqz_out_valid),
+      .out_ready_i        (sqz_out_ready),
+      .out_o              (sqz_out),
       .sqz_pad_fb_valid_o (sqz_pad_fb_valid),
       .sqz_pad_fb_ready_i (sqz_pad_fb_ready),
       .sqz_pad_fb_o       (sqz_pad_fb),
@@ -352,7 +428,7 @@ module hce_engine #(
   assign par_err_o        = core_par_err_valid ? core_par_err : sqz_par_err;
 
   // Combinational: the engine bridge registers it in eclk before its synchronizer.
-  assign idle_o           = pad_idle && core_idle && sqz_idle && sess_idle;
+  assign idle_o           = pad_idle && core_idle && sqz_idle && sess_idle && seq_idle;
 
 endmodule
 

@@ -867,14 +867,7 @@ module hce_top #(
         .abort_i         (e_abort),
         .qabort_i        (e_qabort),
         .idle_o          (e_idle),
-        // Idle until attached: the midstate and block loads (chain and tree sequencer) and the
-        // core's zeroization (not driven: see the key store document, "Zeroization").
-        .seq_mid_valid_i (1'b0),
-        .seq_mid_ready_o (),
-        .seq_mid_i       ('0),
-        .seq_blk_valid_i (1'b0),
-        .seq_blk_ready_o (),
-        .seq_blk_i       ('0),
+        // The core's zeroization is not driven (key store document, "Zeroization").
         .ctx_zeroize_i   (1'b0),
         // Every parity group, the bank's included, is injected through par_inj_i.
         .ras_inj_valid_i (1'b0),
