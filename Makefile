@@ -5,7 +5,8 @@
 #                undriven or multiply driven net
 #   make synth   OpenROAD flow synthesis of the whole block, Datacenter-RoT then Secure-boot,
 #                timed by OpenSTA at the ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz)
-#   make synth-core  the same for the unified core alone (eclk 400 MHz)
+#   make synth-core  the same for the unified core alone (eclk 400 MHz); synth-ctx and
+#                synth-seq for the context store and the chain and tree sequencer alone
 
 SHELL    := /bin/bash
 ROOT     := $(abspath .)
@@ -18,7 +19,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test elab synth synth-core \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test elab synth synth-core synth-ctx synth-seq \
   regs clean
 
 all: lint test elab
@@ -87,6 +88,12 @@ synth:
 
 synth-core:
 	bash syn/core/run.sh
+
+synth-ctx:
+	bash syn/ctx/run.sh
+
+synth-seq:
+	bash syn/seq/run.sh
 
 REGS_OUT ?= .
 regs: venv

@@ -449,10 +449,11 @@ synthesis of the changed framing unit.
 What is not built
 -----------------
 
-* Multi-part sessions (OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE), chain and tree jobs: the
-  context save and restore of the byte count and the partial block, ``CINIT_RESTORE`` and
-  ``CINIT_MIDSTATE`` passes and template patching are not built; these opcodes end with
-  ``ST_BAD_OPCODE`` and their stream is consumed.
+* Multi-part sessions: OP_INIT, OP_UPDATE, OP_FINAL and OP_CLEAR of the unkeyed modes run
+  through the session control (``hce_pad_sess``, the context store microarchitecture), which
+  restores the byte count and replays the partial block; OP_SQUEEZE, ``FLAG_KEEP_CTX``, keyed
+  and cSHAKE sessions are not built. Chain and tree jobs do not pass through this unit: the
+  chain and tree sequencer runs them.
 * HMAC keys longer than the block: a key slot holds at most 64 bytes, which is never longer
   than a SHA-2 block (64 or 128 bytes), so the hash-the-key step of FIPS 198-1 section 4 never
   applies and is not built (``sqz_cmd_t.feedback`` is used only for the inner digest).
@@ -473,7 +474,8 @@ What is not built
   whose halves fill and start independently: the fix needs the core to tell which halves take
   words (a ready per lane) so that the multiplexer offers only words the core can take, or a
   word port per lane.
-* The loadable 128-bit length counter and squeeze position of multi-part sessions: the length
-  field counts the pass's words from zero (``WCNT_W`` = 30 bits); no port restores it.
+* The squeeze position of multi-part sessions is not loadable (OP_SQUEEZE is not built); the
+  length field's base is loaded from the session's restored byte count (context store
+  microarchitecture, "Changes in the framing, core and squeeze units").
 * The unit's internal handshakes (between sequencer, lanes and packer) have no checker; its
   ports are checked by ``hce_pad_chk``, the core checker and the engine port checker.

@@ -26,6 +26,7 @@ from Crypto.Hash import KMAC128
 from cocotb.task import bridge, resume
 
 import hce_queue_model as qm
+import hce_seq_model as sm
 from hce_drv_lib import MEM_RD, MEM_WR, REG_RD, REG_WR, Chain, Platform, Tree, build_library, \
     seq_view
 from hce_test_base import HceBaseTest
@@ -219,7 +220,9 @@ class HceKeyDriverTest(HceBaseTest):
                                                [22, 32, 0, 0, 20, 16], 4, 4, 0x0C))}
         for what, (opcode, view) in views.items():
             rec, raw = results[what]
-            exp_status = qm.ST_OK if opcode in env.model.supported_opcodes else qm.ST_BAD_OPCODE
+            # The sequencer model's answer for the descriptor the driver built (its fields are
+            # checked as the dispatcher checks them).
+            exp_status = env.seq_model.predict(sm.SeqDescriptor.unpack(bytes(raw))).status
             if rec is None or rec.status != exp_status or raw[0] != opcode or raw[32:] != view:
                 errors.append(f"{name}: {what} descriptor {raw.hex()} (bytes 32..63 expected "
                               f"{view.hex()}), record {rec.describe() if rec else None}")

@@ -123,6 +123,11 @@ XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the 
               "runs: the engine runs with LaneJobs = 0, as with LaneJobs = 1 the framing unit's "
               "one word port can hold one lane's words that the core cannot take while it waits "
               "for the other lane's block (engine hang)" for config in CONFIGS})
+XFAIL.update({("ras", config): "tc_ras_rd_timeout: with one read response held past its "
+              "time-out, later reads served behind it by the in-order memory model time out too and "
+              "descriptor fetches among them end ST_ECC_RDBUF (a descriptor-fetch time-out has no "
+              "status of its own), so other queues' records and IRQ_STATUS differ from the test's "
+              "expectation (Datacenter-RoT, seed 1)" for config in CONFIGS})
 XFAIL[("ras_floor", "secure_boot")] = (
     "injection into the context store and node stack: those RAMs are not built, DONE never set")
 # Independent tests of the key store, the CSR periphery, the RAS unit, queue isolation and

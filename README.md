@@ -17,51 +17,79 @@ AXI4-Lite.
 
 ## Features
 
-Built, and run end to end by `make test` (see "Known issues" for what is not built):
+Built, and run end to end by `make test` (see "Known issues" for what is not built or fails):
 
-- Unified core (doc/core.rst): one 25 x 64-bit state bank shared by SHA-2 and Keccak, parity on
-  every lane, one SHA-2 round per cycle with precomputed h + K + W and carry-save sums, the
-  carry split at bit 32 for two SHA-224/256 lanes in lockstep, one Keccak-f[1600] round per
-  cycle with the next rate block absorbed in one cycle, a block buffer, one shared constant ROM
-  read a cycle ahead. Passes overlap: the next pass's configuration waits in a second register,
-  its first block is collected during the present compression or permutation, and a new job
-  starts in the last chaining-update cycle (SHA-2) or the capture cycle (Keccak) of the one
-  before. Abort is per lane.
+- Unified core (doc/core.rst): one 25 x 64-bit state bank shared by SHA-2 and Keccak, one
+  SHA-2 round per cycle with precomputed h + K + W and carry-save sums, the carry split at bit
+  32 for two SHA-224/256 lanes, one Keccak-f[1600] round per cycle with the next rate block
+  absorbed in one cycle, a block buffer, one shared constant ROM read a cycle ahead. Passes
+  overlap: the next pass's configuration waits in a second register, its first block is
+  collected during the present compression or permutation, and a new job starts in the last
+  chaining-update cycle (SHA-2) or the capture cycle (Keccak) of the one before. Each lane of a
+  dual-lane pair is its own job: a one-lane pass joins the other lane's running pass at a block
+  boundary and each lane's final state is offered alone; a second chaining register set takes
+  a new job's IV, a midstate (one cycle) or restore words while the previous pass finishes.
+  Parity on every bank lane and on the chaining, block buffer, precompute, constant and squeeze
+  capture registers, with injection. Abort is per lane.
 - Framing unit (doc/pad.rst): Merkle-Damgard padding with 64- and 128-bit lengths, pad10*1
   with the SHA-3, SHAKE and cSHAKE suffixes, bytepad, left_encode and right_encode for cSHAKE,
-  KMAC and KMACXOF, HMAC inner and outer key blocks, any byte length and alignment, per-lane
-  state for dual-lane pairs and lone dual-lane jobs, the next job's header held while a job
-  runs. Squeeze unit (doc/squeeze.rst): truncation, XOF output of any length with
-  re-permutation, byte order, output backpressure, per-lane zeroization.
+  KMAC and KMACXOF, HMAC inner and outer key blocks, any byte length and alignment, one job
+  state machine and header register per lane. Squeeze unit (doc/squeeze.rst): one request queue
+  per lane, truncation, XOF output of any length with re-permutation, byte order, output
+  backpressure, per-lane zeroization, key zeroization before the first output beat.
+- Chain and tree sequencer (doc/seq.rst), one per core: OP_CHAIN (1 to 255 steps) and OP_TREE
+  (2 to 4,096 leaves, node height and index patched) in the plain form for SHA-256, SHA-512 and
+  SHAKE256, a one-block template patched per step, a prefix block compressed once and its
+  midstate loaded into the core in one cycle at every step, a SECDED node stack; the
+  dispatcher checks every chain and tree field before any read.
+- Context store and multi-part sessions (doc/ctx.rst): 64 (Datacenter-RoT) or 4 (Secure-boot)
+  slots of SECDED SRAM (ASAP7 macros), OP_INIT, OP_UPDATE, OP_FINAL and OP_CLEAR for the
+  unkeyed SHA-2, SHA-3 and SHAKE modes, restore and commit over the core's restore and state
+  read ports with the partial block replayed and the 128-bit byte count loaded, one holder per
+  slot with ST_CTX_BUSY across queues.
+- Key store (doc/keys.rst): 16 or 2 slots of SECDED storage with length, policy (algorithms and
+  queues), lock and load count, loaded over the sideband key port or write-only CSRs (key
+  registers read 0: no path to the read data), HMAC and KMAC keys fed to the framing unit,
+  zeroization that waits for or ends the slot's users (ST_KEY_ZEROIZED, no output written).
+- RAS unit (doc/ras.rst): an error log of 32 records in SECDED storage with overflow count,
+  correctable and uncorrectable counters per RAM, the cause register and error interrupt,
+  injection of one or two bits into the descriptor prefetch buffer, read buffer, write buffer,
+  error log and key store and into every core parity group, the detail word in the completion
+  record, read and write response time-outs with quarantine, background scrubbing of the
+  descriptor prefetch buffer.
 - Dispatcher (doc/disp.rst): a window of four checked jobs that pairs two SHA-224/256 jobs of
   the same or different queues into one core's two lanes (a lone job waits for a partner at
   most 64 aclk cycles, and not while a core is idle with nothing behind it), keeps each
   queue's order, holds a FENCE descriptor's own queue only, carries lane 1's read commands,
-  read errors and returns, and aborts only the lanes of a disabled queue.
+  read errors and returns, and ends only the jobs of a disabled queue.
 - Bus side: queue manager with up to eight submission and completion rings, doorbells,
-  weighted round-robin, a SECDED prefetch buffer of four descriptors per queue,
-  halt-or-continue error policy and restart (doc/qmgr.rst); read DMA with up to 16 outstanding
-  16-beat bursts against read-buffer credits, 4 KiB splitting, reordering by ID, realignment and
-  poison (doc/rdma.rst); write DMA with up to eight outstanding bursts and a completion writer
-  that writes each record after the write responses of its data (doc/wdma.rst); engine
-  bridges of asynchronous FIFOs (doc/disp.rst); CSR block with version and capability
-  registers (doc/csr.rst, doc/registers/registers.rst).
+  weighted round-robin, a SECDED prefetch buffer of four descriptors per queue, a completion
+  slot reserved at dispatch (a full completion ring stops only its own queue), early error
+  strobes for the halt-or-continue policy, restart (doc/qmgr.rst); read DMA with up to 16
+  outstanding 16-beat bursts against read-buffer credits, 4 KiB splitting, reordering by ID,
+  realignment and poison (doc/rdma.rst); write DMA with up to eight outstanding bursts and a
+  completion writer that writes each record after the write responses of its data
+  (doc/wdma.rst); engine bridges of asynchronous FIFOs that end every job in flight with
+  ST_ABORTED on a reset of the engine domain alone (doc/disp.rst).
+- CSR block and periphery (doc/csr.rst, doc/periphery.rst, doc/registers/registers.rst): SLVERR
+  on unmapped, read-only and refused accesses, AxPROT rules, CFG_LOCK, ERR_CAUSE behind the
+  error interrupt, refused ring SIZE and base writes, interrupt coalescing per completion
+  queue, performance counters, IP_ID and the capability registers.
 - Common cells (doc/common.rst): RAM wrappers with ASAP7 macro mapping and behavioural macro
-  models for simulation (dv/macros), SECDED encoder, decoder and RAM with injection, Gray-code
-  asynchronous FIFO (optional output register), synchronous FIFO (optional fall-through),
-  synchronizers, pulse and reset synchronizers, clock gate, arbiters, credit counter, register
-  slice, parallel-prefix incrementer.
-- Synthesis (syn/): one top-level SDC (both clocks, asynchronous groups, data-path max delays
-  on every Gray-coded pointer and synchronizer input, delays on every port), `make synth` of
-  the whole block in both configurations with OpenSTA at the ASAP7 slow corner.
+  models for simulation (dv/macros), SECDED encoder, decoder and RAM with write and read mask
+  injection, Gray-code asynchronous FIFO, synchronous FIFO, synchronizers, pulse and reset
+  synchronizers, clock gate, arbiters, credit counter, register slice, parallel-prefix
+  incrementer.
+- Synthesis (syn/): one top-level SDC, `make synth` of the whole block in both configurations,
+  `make synth-core`, `make synth-ctx` and `make synth-seq` for the core, the context store and
+  the sequencer alone, OpenSTA at the ASAP7 slow corner.
+- Software (sw/): the register header generated from rtl/csr/hce_regs.rdl (`make regs`;
+  `make lint` fails when it or the register document is stale) and a C driver with key,
+  session, chain and tree descriptor builders, run by one top-level test through ctypes.
 
 The specification is in doc/ (reStructuredText): architecture.rst, programming.rst,
-integration.rst, registers/registers.rst (generated from rtl/csr/hce_regs.rdl by `make regs`),
-testplan.rst and one document per unit, including the units specified and not built yet:
-the chain and tree sequencer (seq.rst), the context store (ctx.rst), the RAS unit (ras.rst),
-the key store (keys.rst) and the CSR periphery (periphery.rst). Their reference models are in
-dv/model with their own tests. The register header sw/hce_regs.h is generated from the
-register source; sw/hce_drv.c is a small driver.
+integration.rst, registers/registers.rst (generated by `make regs`), testplan.rst and one
+document per unit. The reference models are in dv/model with their own tests.
 
 ## Configurations
 
@@ -77,8 +105,7 @@ register source; sw/hce_drv.c is a small driver.
 | Tree stack entries  | 256                   | 64          |
 
 Select with `hce_top #(.Config(hce_pkg::CONFIG_DATACENTER_ROT))` or `CONFIG_SECURE_BOOT`.
-Contexts, key slots and the tree stack are parameters of units specified but not built yet
-(see "Known issues").
+The tree stack is split evenly across the cores (64 entries of 64 bits per core).
 
 ## Quick start
 
@@ -87,7 +114,8 @@ make test     # creates .venv (cocotb, pyuvm, cocotbext-axi, ...) on first use, 
 make lint     # Verilator -Wall and slang on both configurations, Verible format check, driver
 make elab     # Yosys read_slang of the whole design: no latch, loop, undriven or multi-driven net
 make synth    # OpenROAD flow synthesis of the whole block, both configurations, OpenSTA at the
-              # ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz); make synth-core: the core alone
+              # ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz); make synth-core, synth-ctx and
+              # synth-seq: the core, the context store and the sequencer alone
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, ccache (.ci/run installs
@@ -105,7 +133,7 @@ Each figure names the make target that measured it; the limits are the specifica
 back-to-back and pairing limits are the project's own targets for the overlapped engine).
 Every test writes its figure as a `PERF <metric> <value> <unit> limit <limit>` line and fails
 if the limit is missed; `make test` repeats every such line, with its seed, in its closing
-summary. Figures below are seed 1; seeds 2 and 3 gave the same cycle counts.
+summary. Figures below are seed 1.
 
 | Figure | Measured | Limit | Measured by |
 |---|---|---|---|
@@ -116,13 +144,19 @@ summary. Figures below are seed 1; seeds 2 and 3 gave the same cycle counts.
 | Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.0 | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
 | Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
-| 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 317 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
+| 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
-| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack | +587.7 ps (60,189 cells, 7,740 um2) | 0 or more | `make synth-core` |
-| Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
-| Whole block, Datacenter-RoT, flat synthesis, slow corner: worst setup slack aclk / eclk | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
-| `make test` wall time, clean build folder, 8 cores (ccache holding earlier builds of the same sources) | 8 min 13 s (3,194 s CPU; 747 passed, 8 expected failures, 1 unexpected pass) | aim: 10 minutes | `make test` |
-| `.ci/run` on a clean clone, HOME unset (venv, lint, test, elab), 8 cores | 10 min 40 s in all; `make test` 8 min 56 s (14 min 11 s and 11 min 50 s with a whole-block synthesis running beside it) | CI aim: 10 minutes | `.ci/run` |
+| 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`) | 5,082 (not met) | 2,500 | `make test` (dv/top, `grp_seq_perf`, Datacenter-RoT, expected failure) |
+| 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,440 / 1,439 | none | `make test` (dv/top, `grp_ctx_perf`, Datacenter-RoT) |
+| RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `grp_ras`, Datacenter-RoT) |
+| Halt bound: descriptors of a halting queue completed after the failing one (source read error), Datacenter-RoT seeds 1 to 3 / Secure-boot seed 1 | 12, 10, 10 / 10 (not met) | 14 / 8 | `make test` (dv/top, `grp_halt`) |
+| Key load over the sideband port, handshake to `key_done_o`, slot with no user | 23 to 24 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
+| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity) | +404.1 ps (77,310 cells, 9,829 um2; hold +89.9 ps) | 0 or more | `make synth-core` |
+| Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps) | 0 or more | `make synth-ctx` |
+| Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
+| Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
+| `make test` wall time, clean build folder, 8 cores (ccache holding earlier builds of the same sources), on the earlier suite before the sequencer, session, key, RAS and isolation tests | 8 min 13 s (3,194 s CPU; 747 passed, 8 expected failures, 1 unexpected pass) | aim: 10 minutes | `make test` |
+| `.ci/run` on a clean clone, HOME unset (venv, lint, test, elab), 8 cores, on that earlier suite | 10 min 40 s in all; `make test` 8 min 56 s (14 min 11 s and 11 min 50 s with a whole-block synthesis running beside it) | CI aim: 10 minutes | `.ci/run` |
 | `make test` wall time, 2 cores (`taskset -c 0,1`), cold ccache, on the suite before the pairing, breadth and back-to-back tests were added | 21 min 23 s (2,136 s CPU) | aim: 10 minutes | `make test` |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
@@ -135,83 +169,140 @@ listed, hit or not hit, in `build/cover_report.txt` after `make test`.
 
 One line and a reason each. Work lands with these; a release has none of them.
 
-Units specified and not built:
-- Chain and tree sequencer (doc/seq.rst): `OP_CHAIN` and `OP_TREE` end with `ST_BAD_OPCODE`;
-  `top_chain_16x15_eclk` and `top_tree_sha256_eclk_per_node` are not measured (only the
-  model, dv/model/hce_seq_model.py, exists, checked against hashlib and one RFC 8554 test case).
-- Context store and multi-part sessions (doc/ctx.rst): `OP_INIT`, `OP_UPDATE`, `OP_FINAL`,
-  `OP_SQUEEZE` and `OP_CLEAR` end with `ST_BAD_OPCODE`; the core's midstate, save and restore
-  ports are tied off at the engine and have no test; the framing unit's byte count and the
-  squeeze position are not loadable yet; no context affinity.
-- Key store (doc/keys.rst): `key_ready_o` is held low and every HMAC and KMAC job at the top
-  level ends with `ST_KEY_EMPTY`; MAC framing is verified at engine level only. The
-  specification serves keys of at most 64 bytes (HMAC-SHA-384/512 keys of 65 to 128 bytes are
-  refused) and makes a zeroization after a job's first output beat wait for the job instead of
-  ending it.
-- RAS unit and queue isolation (doc/ras.rst, doc/programming.rst "Errors, isolation and
-  recovery"): no error log, counters, scrubbing or injection registers; the SECDED RAMs' and
-  the state bank's injection inputs are tied off and their error outputs unconnected, so
-  `ST_ECC_*` statuses are never produced end to end; the completion record's `detail` is 0;
-  completions leave the queue manager in one stream, so an undrained completion ring holds up
-  every queue; no response time-outs.
-- CSR periphery (doc/periphery.rst): every access is answered OKAY, AxPROT is not checked, no
-  lock bits, coalescing, performance counters or error-cause register.
+Chain and tree sequencer (doc/seq.rst):
+- The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
+  expected failure); node stack spill and refill are not built, so a tree whose stack would not
+  fit the core's 64 stack words ends with `ST_BAD_OPCODE` (`tc_tree_spill`).
+- `top_chain_16x15_eclk` is 5,082 eclk cycles against the specification's 2,500 (`grp_seq_perf`
+  and `grp_chain_perf`, expected failures): chain steps do not run paired in the two SHA-256
+  lanes and the core's one-cycle block load is not driven (block words go in one a cycle);
+  `top_tree_sha256_eclk_per_node` (limit 40) has no measurement, the 4,096-leaf run passing the
+  simulation's wall-clock limit on a loaded machine.
+- In-flight pairing, the dispatcher's pairing of chain jobs and the pass counters are not built:
+  `top_tree_pairing_rate` and `top_chain_pairing_rate` are not printed.
+- At an ownership change the sequencer withdraws a lane-0 data valid it showed the framing
+  unit (`hce_pad_chk` `a_valid_held` fires in `tc_tree_random` and `tc_tree_errors`; `grp_tree`,
+  expected failure): the valid must be held off the framing unit while a chain or tree header
+  waits at the head of the stream.
+- A core runs framed jobs or chain and tree jobs, never both at once: ownership changes only
+  when the framing unit, core and squeeze unit are idle.
+- The node stack's injection inputs are held low and it has no scrubber (`grp_tree_ecc`,
+  expected failure): the RAS unit's stack command has no crossing to the sequencer.
+- `grp_chain` has not been seen to pass on the merged engine and stays an expected failure.
+
+Context store and sessions (doc/ctx.rst):
+- Every session part runs on core 0, one part at a time per engine: spreading parts over the
+  cores gave one wrong SHA3-384 session digest (`tc_ctx_random`, Datacenter-RoT, seed 1) whose
+  cause was not found; so context affinity is not exercised and its two counters have no CSR.
+- The dispatcher's park register is not used: a part that must wait for its slot holds back
+  the later jobs of its own queue, which the programming model does not allow.
+- `OP_SQUEEZE` and `FLAG_KEEP_CTX` end with `ST_BAD_OPCODE` (the squeeze unit's start and end
+  offsets are not built), keyed sessions (HMAC, KMAC, KMACXOF) and cSHAKE sessions are not built
+  (`grp_ctx`, `grp_ctx_keyed`, expected failures).
+- The context store's injection, scrub and error ports are not attached to the RAS unit
+  (`grp_ctx_ecc` and `grp_ras_floor`, expected failures): no `ST_ECC_CTX` end to end.
+- `top_ctx_update_cycles` is 1,440 aclk cycles with and without affinity (no specification
+  limit; the design budget in doc/ctx.rst is 1,435); the slot table has no bound checker; no
+  test aborts a part while its restore or commit runs.
+
+Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
+- Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until
+  the first job's status has left the engine (one user register per engine).
+- After a job ended by a zeroization its state stays in the core's bank and chaining registers
+  until the next pass overwrites it (the core's zeroize input is not driven); the framing
+  unit's packer, the core registers and the squeeze capture are not reset to zero.
+- The key store is not scrubbed (its scrub port is tied idle); a reset of either domain under
+  MAC traffic is not tested.
+- HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
+  specification's limit; the framing unit does not itself refuse KMAC with `n_len` not zero
+  (the dispatcher's check does).
+- The per-queue BYTES performance counters are not built (their offsets answer SLVERR and
+  CAP_FEAT.PERF reads 0); STALL_DISP also counts cycles where a job waits for a partner or a
+  fence; the counters' HI words and saturation are not exercised.
+- An uncoalesced completion interrupt rises 6 aclk cycles after the record's write response,
+  against the 2 (+1) of the periphery specification (`grp_indep_coal`, expected failure).
+- No QERR register (CQ_NOROOM, CFG_REFUSED): a refused SIZE or base write answers SLVERR with
+  no sticky flag (`grp_indep_iso`, expected failure).
+- ERR_CAUSE.CPL and KEY_USE are set when a record enters the completion writer, not when its
+  write completes.
+
+RAS unit (doc/ras.rst):
+- `ras_injections_run` is 19 against 26 (`grp_ras_floor`, expected failure): the context store
+  and node stack are not injected.
+- Only the descriptor prefetch buffer is scrubbed (no scrubber for the context store, key store
+  or node stack).
+- A record's detail word and its error-log record differ: the log lacks the job's queue and
+  submission index for DMA and buffer events, the detail has address 0, and a parity error's
+  detail names BANK with address 0 whatever the group (`grp_indep_ras`, `grp_indep_parity`,
+  expected failures): the engine's status carries no group and the DMAs do not know a beat's
+  job.
+- An engine-side report that finds its crossing FIFO full is dropped and not counted in
+  OVF_COUNT (the Gray-coded count crossing is not built).
+- Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
+  expected failure).
+- A failed completion-record write neither halts the queue nor sets `ST_CPL_*` in LAST_ERR,
+  CPL_FAIL_IDX is not built, and the AXI_CPL log record names the AXI ID, not the slot
+  (`grp_indep_ras_axi`, expected failure).
+- `tc_ras_rd_timeout` fails on the merged design (`grp_ras`, expected failure, so the group's
+  other tests are not counted either): with one read response held past its time-out, the reads
+  the in-order memory model serves behind it time out too, and the descriptor fetches among them
+  end `ST_ECC_RDBUF`; the test's expectation of other queues' records and IRQ_STATUS differs.
+- A descriptor-fetch read time-out ends `ST_ECC_RDBUF`, not `ST_DESC_TIMEOUT` (the queue
+  manager's landing code has no time-out value); the write-buffer injection can hit two write
+  sources in the same cycle.
 
 Engine and dispatcher:
-- A freed lane cannot take new work while the other lane of its pair runs: the framing unit
-  starts one job or pair at a time, so the dispatcher runs with `LaneJobs = 0` and its
-  lane-reuse path is never exercised (cover points `c_lone_lane1` not hit); a lone SHA-224/256
-  job runs alone in its lane.
-- The engine pairs a lane-1 header with a lane-0 header only when it arrives within three eclk
-  cycles; a later one runs as a second lone job (digests right, pairing lost).
-- No second chaining register set: a midstate or restore pass starts only after the previous
-  pass's capture.
-- Engine checker `a_word_in_pass` (hce_core_chk) fires when abort bit 1 alone arrives during a
-  whole-core pass (`test_eng_lane_abort_whole`, expected failure); results are right with
-  assertions off, so the checker is suspected, not the design.
-- An abort of a lane while that lane's output is being sent is not tested.
-- Lane parity: the parity of a fresh adder result is taken from the stored data a cycle later,
-  so a storage fault in that first cycle is missed; a half-zeroization cycle regenerates every
-  lane's parity and can drop an injection made in that cycle.
+- A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
+  met): the core supports per-lane jobs, but with the framing unit's `LaneJobs = 1` its single
+  in-order word port hangs the engine when a joining lane's words wait behind the other lane's
+  block, so the engine runs with `LaneJobs = 0` (`grp_pair_reuse`, expected failure; cover
+  point `c_lone_lane1` not hit); it needs a per-lane word ready from the core.
+- With `LaneJobs = 0` the engine pairs a lane-1 header with a lane-0 header only within three
+  eclk cycles (the dispatcher writes it in the next aclk cycle); a later one runs after the
+  other lane's job.
+- The dispatcher's window of four jobs can fill with a fenced queue's waiting followers, which
+  stops input for every queue: the queue manager should hold a queue whose next descriptor has
+  `FLAG_FENCE` while it has jobs in flight.
+- A queue disable does not end a job whose header is still in the bridge's FIFO or whose
+  squeeze command has been offered; such a job completes normally.
+- The squeeze interface has two specified exceptions to valid/ready (a partial capture of a
+  two-lane offer, `core_sqz_taken`, and an offer that grows by a lane without a capture).
+- Parity: the second chaining register set and the save port carry none; a registered check
+  failing in a pass's last cycle also ends an overlapped pass in the same halves; bank-group
+  PAR_INJ_DATA flips the lane's parity bit, not a data bit; the CONST group reports address 0;
+  one report per cycle per engine (a coinciding capture report is dropped); the framing unit
+  ignores a feedback beat's poison, so an HMAC job whose inner digest fails parity runs its
+  outer pass before ending with `ST_STATE_PARITY`.
 - A random initial state (Verilator seed 7) made `a_parity_only_injected` (hce_core_chk) fire
-  at 1 ns, before reset, in both configurations, on a revision before the overlapped core; not
-  rerun since; the suite's seeds 1 to 3 do not show it.
-- The dispatcher's window of four jobs can fill with waiting jobs (a fenced queue's followers),
-  which stops input for every queue.
-- A queue-disable abort also ends a job queued behind the aborted one in the same engine lane,
-  whatever its queue.
-- The dispatcher's job window and the resized engine bridges have been timed only inside the
-  flat whole-block runs (aclk meets there with 81 ps of margin in Datacenter-RoT).
+  before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
 Resets and errors:
-- Reset of the bus domain alone under traffic: the framing unit's lane-data checker
-  (`a_valid_held`, hce_pad_chk) fires in the eclk domain (`grp_aclk_reset`, expected failure
-  in both configurations; one Secure-boot seed passes).
-- Reset of the engine domain alone: the jobs in the engines never get a completion record and
-  STATUS never shows idle; a reset of both domains is needed (the specification is silent).
-- Halt-on-error: on Secure-boot five descriptors after the failing one were handed on, against
-  "up to about four" in the programming guide.
+- Halt bound on Secure-boot: after a source read error 10 descriptors complete after the
+  failing one, against the programming guide's 2 x NumCores + 6 = 8 (`grp_halt` Secure-boot,
+  expected failure): the dispatcher window, the queue manager's pipeline and two jobs per engine
+  lane hold more than the bound counts.
 - A read or write response from before a reset of the block that arrives after it can be taken
   for a new burst with the same ID: the interconnect must be reset with the block
   (doc/integration.rst).
 - Pulse synchronizer: an event in the first 2 + 3 x (destination period / source period) source
   cycles after a reset of the source domain alone may merge into a transfer that began before
-  the reset (doc/common.rst); the abort crossings are its only users.
-- One run of `HceRingWrapTest` on an earlier revision saw one descriptor completed twice; it
-  did not reproduce on later revisions and its cause was not found.
+  the reset (doc/common.rst).
+- The duplicate completion seen once on an earlier revision was not reproduced with the
+  one-record-per-index checker bound (2,000 descriptors on Secure-boot, 3,200 on Datacenter-RoT,
+  rings of 4 entries, `grp_iso_ring` with `HCE_RING_JOBS`); its cause was never found.
 
 Timing, area and flow:
-- The 64-byte latency has 3 cycles of margin; the completion record is not prepared while the
-  digest is written (it needs the dispatcher's retire path to offer the completion with the
-  digest's write command; doc/wdma.rst), and the figure does not approach 260.
-- The engine bridges do not use the asynchronous FIFO's output register (`OutReg`, one eclk
-  cycle of latency): the FIFO's read data feeds the framing lanes through logic.
-- Area: the read DMA's output FIFOs (11,723 flops in Datacenter-RoT) and the Secure-boot
-  queue manager's prefetch buffer are not yet sized to their bandwidth; the per-unit table of
-  `make synth` attributes only flops and RAM macros to their unit.
-- The macro variant of the RAM wrappers is simulated by the common-cell RAM tests on
-  behavioural macro models (dv/macros); no top-level test runs it.
+- The whole block has not been synthesized since the sequencer, context store, key store, RAS
+  unit and CSR periphery were added: the `make synth` figures above are of the earlier revision,
+  and the key store's crossing constraint in the SDC has not been run through the flow.
+- The 64-byte latency has 2 cycles of margin (318 of 320; the engine bridge's return slice adds
+  one cycle); the completion record is not prepared while the digest is written.
+- The engine bridges do not use the asynchronous FIFO's output register; the read DMA's output
+  FIFOs (11,723 flops in Datacenter-RoT on the earlier revision) and the Secure-boot prefetch
+  buffer are not sized to their bandwidth.
+- The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
-- `make test` took 21 minutes on 2 cores, on a smaller suite than today's, and `.ci/run` 10 min
-  40 s on 8 cores (14 minutes with a synthesis running beside it): CI's aim is ten minutes.
+- Modules past the coding standard's 600 lines of logic and not yet split: hce_csr (about 870
+  lines), hce_pad_seq, hce_squeeze, hce_ras and hce_ctx_eng (670 to 790 lines each, comments
+  included).
