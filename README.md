@@ -153,6 +153,7 @@ summary. Figures below are seed 1.
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user | 23 to 24 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity) | +404.1 ps (77,310 cells, 9,829 um2; hold +89.9 ps) | 0 or more | `make synth-core` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps) | 0 or more | `make synth-ctx` |
+| Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack | +1,156.0 ps (89,828 cells, 10,481 um2; hold +92.8 ps) | 0 or more | `make synth-seq` |
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
 | `make test` wall time, clean build folder, 8 cores (ccache holding earlier builds of the same sources), on the earlier suite before the sequencer, session, key, RAS and isolation tests | 8 min 13 s (3,194 s CPU; 747 passed, 8 expected failures, 1 unexpected pass) | aim: 10 minutes | `make test` |
