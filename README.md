@@ -158,6 +158,7 @@ summary. Figures below are seed 1.
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
 | `make test` wall time, clean build folder, 8 cores (ccache holding earlier builds of the same sources), on the earlier suite before the sequencer, session, key, RAS and isolation tests | 8 min 13 s (3,194 s CPU; 747 passed, 8 expected failures, 1 unexpected pass) | aim: 10 minutes | `make test` |
 | `.ci/run` on a clean clone, HOME unset (venv, lint, test, elab), 8 cores, on that earlier suite | 10 min 40 s in all; `make test` 8 min 56 s (14 min 11 s and 11 min 50 s with a whole-block synthesis running beside it) | CI aim: 10 minutes | `.ci/run` |
+| `.ci/run` on a clean clone of this revision (before the session bench's port fix), HOME unset, 8 cores, with two unit syntheses running beside it at the start | lint 11 min; `make test` had run 40 % of its 981 tests (74 of its 261 top-level simulations) after 32 minutes when the revision landed; the run did not finish within the session | CI aim: 10 minutes | `.ci/run` |
 | `make test` wall time, 2 cores (`taskset -c 0,1`), cold ccache, on the suite before the pairing, breadth and back-to-back tests were added | 21 min 23 s (2,136 s CPU) | aim: 10 minutes | `make test` |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
@@ -189,7 +190,8 @@ Chain and tree sequencer (doc/seq.rst):
   when the framing unit, core and squeeze unit are idle.
 - The node stack's injection inputs are held low and it has no scrubber (`grp_tree_ecc`,
   expected failure): the RAS unit's stack command has no crossing to the sequencer.
-- `grp_chain` has not been seen to pass on the merged engine and stays an expected failure.
+- `grp_chain` passed on Datacenter-RoT seed 1 in the last CI run of this revision; it stays
+  listed as an expected failure until its other seeds and Secure-boot have been seen to pass.
 
 Context store and sessions (doc/ctx.rst):
 - Every session part runs on core 0, one part at a time per engine: spreading parts over the
@@ -304,6 +306,9 @@ Timing, area and flow:
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
+- `make test` is far over the ten-minute aim: 261 top-level simulations (most random groups on
+  three seeds, several of a minute or more, the 4,096-leaf tree runs up to the 600 s
+  simulation limit); a full `.ci/run` of this revision was not completed before it landed.
 - Modules past the coding standard's 600 lines of logic and not yet split: hce_csr (about 870
   lines), hce_pad_seq, hce_squeeze, hce_ras and hce_ctx_eng (670 to 790 lines each, comments
   included).
