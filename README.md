@@ -309,6 +309,9 @@ Timing, area and flow:
 - `make test` is far over the ten-minute aim: 261 top-level simulations (most random groups on
   three seeds, several of a minute or more, the 4,096-leaf tree runs up to the 600 s
   simulation limit); a full `.ci/run` of this revision was not completed before it landed.
+- Repeated code that `duplicates --change` reports and that is not yet factored out: the
+  per-slot tick counters of hce_rdma_timeout and hce_wdma_timeout, and the reset-arming block of
+  the coalescing and performance-counter checkers.
 - Modules past the coding standard's 600 lines of logic and not yet split: hce_csr (about 870
   lines), hce_pad_seq, hce_squeeze, hce_ras and hce_ctx_eng (670 to 790 lines each, comments
   included).
