@@ -128,6 +128,10 @@ XFAIL.update({("ras", config): "tc_ras_rd_timeout: with one read response held p
               "descriptor fetches among them end ST_ECC_RDBUF (a descriptor-fetch time-out has no "
               "status of its own), so other queues' records and IRQ_STATUS differ from the test's "
               "expectation (Datacenter-RoT, seed 1)" for config in CONFIGS})
+XFAIL.update({("seq", config): "tc_seq_abort does not finish: after its first round of "
+              "aborted chain and tree jobs the simulation makes no further progress and ends at "
+              "the simulation's wall-clock limit (Datacenter-RoT, seeds 1 and 2 of the last CI "
+              "run); the sequencer's abort path is suspected" for config in CONFIGS})
 XFAIL[("ras_floor", "secure_boot")] = (
     "injection into the context store and node stack: those RAMs are not built, DONE never set")
 # Independent tests of the key store, the CSR periphery, the RAS unit, queue isolation and

@@ -186,6 +186,10 @@ Chain and tree sequencer (doc/seq.rst):
   unit (`hce_pad_chk` `a_valid_held` fires in `tc_tree_random` and `tc_tree_errors`; `grp_tree`,
   expected failure): the valid must be held off the framing unit while a chain or tree header
   waits at the head of the stream.
+- `tc_seq_abort` does not finish (`grp_seq`, expected failure, so the group's smoke and error
+  tests, which pass, are not counted either): after its first round of aborted chain and tree
+  jobs the simulation makes no further progress until the simulation's wall-clock limit; the
+  sequencer's abort path is suspected.
 - A core runs framed jobs or chain and tree jobs, never both at once: ownership changes only
   when the framing unit, core and squeeze unit are idle.
 - The node stack's injection inputs are held low and it has no scrubber (`grp_tree_ecc`,
