@@ -640,6 +640,22 @@ package hce_pkg;
   } key_err_t;
 
   // ---------------------------------------------------------------------------------------------
+  // Node stack of one core (eclk), as the RAS unit sees it: injection, scrubbing and error
+  // reports. Chain and tree sequencer microarchitecture, section "Node stack".
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned STK_WORDS = 64;  // node stack words per core
+  localparam int unsigned STK_ADDR_W = $clog2(STK_WORDS);  // node stack word address
+  localparam int unsigned STK_WORD_W = 64;  // data bits of one node stack word (SECDED adds 8)
+
+  // Error report of one node stack read to the RAS unit (pulse).
+  typedef struct packed {
+    logic                  corr;    // single-bit error, corrected
+    logic                  uncorr;  // uncorrectable error
+    logic                  scrub;   // found by the scrubber (else by a node read)
+    logic [STK_ADDR_W-1:0] addr;    // RAM word address
+  } stk_err_t;
+
+  // ---------------------------------------------------------------------------------------------
   // CSR periphery (aclk): access rules, configuration locks and the causes behind the error
   // interrupt. CSR periphery specification, sections "Access rules", "Configuration locks"
   // and "Error causes".
