@@ -268,6 +268,47 @@ keyed part runs (``ST_KEY_ZEROIZED``), a reset of the engine domain alone with s
 (FIPS 205 and RFC 8391 print no test vectors), and the pass counters of the sequencer (the
 pairing figures are taken from the core's block starts instead).
 
+Zeroization points, resets under MAC traffic, scrubbing, part aborts
+--------------------------------------------------------------------
+
+Written from the programming model ("Keys and MAC jobs", "Reset of one domain alone",
+"What a failed part does to the slot", "Multi-part sessions"), :doc:`keys`, :doc:`ctx` and
+:doc:`ras` ("Scrubbing", "Injection"), not from the RTL. Each group is a simulation of its
+own in both configurations; expected values come from the queue, context and sequencer
+models and the libraries (hashlib, the standard library's hmac, pycryptodome, the openssl
+command line).
+
+========================  ======================================================================
+Group: test               What it runs and checks
+========================  ======================================================================
+key_points:               zeroization of a MAC job's key slot at points taken from the job's own
+tc_key_zeroize_points     bus traffic: queued (0 to 40 cycles after the doorbell: ST_KEY_EMPTY or
+                          ST_KEY_ZEROIZED), the last key-dependent block of an HMAC job (60 to
+                          120 cycles before the output AW that an identical job showed:
+                          ST_KEY_ZEROIZED), the output (at the first output AW of a KMACXOF or
+                          HMAC job: ST_OK with the whole output); a failed job's output buffer
+                          untouched; a job after the done report ST_KEY_EMPTY
+reset_mac_eclk,           erst_ni or arst_ni alone while HMAC, KMAC and KMACXOF jobs run on every
+reset_mac_aclk:           queue: one record per descriptor (ST_OK, ST_ABORTED, or ST_KEY_EMPTY
+tc_reset_mac_*            with the buffer untouched) after an engine reset, RAS_CAUSE.ERESET;
+                          after a bus reset no write of an old job, fresh rings and the
+                          descriptors without a record submitted again; then KEY_SLOT_VALID and
+                          KEY_SLOT_LOCKED 0, ST_KEY_EMPTY on an old slot, the keys loaded again
+                          and every MAC right
+scrub:                    a one-bit write injection into an idle key slot (the load), an idle
+tc_scrub_eclk_rams        context slot (an OP_INIT's commit) and a live node stack word (a push
+                          of a 128-leaf SHA-512 tree, up to three jobs): SCRUB_STATUS.FIXED and
+                          PASS, CNT_<RAM> one CORR, one CORR log record with job_valid 0 naming
+                          the slot, later jobs right and no second count
+ctx_abort:                CTRL.ABORT at the handshake of an OP_UPDATE's restore request
+tc_ctx_abort_part         (ST_ABORTED, the session goes on without the part) and of its commit
+                          request (ST_OK, the part took effect); each session's FINAL against
+                          hashlib
+ctx_squeeze_keyed:        tc_ctx_squeeze over KMACXOF128 and KMACXOF256 sessions bound to key
+tc_ctx_squeeze_kmacxof    slots: FINAL with FLAG_KEEP_CTX and SQUEEZE parts against one long
+                          KMACXOF output of ``openssl mac``
+========================  ======================================================================
+
 Memory model of the top-level tests
 -----------------------------------
 

@@ -8,6 +8,8 @@ the slot from both. The queue model checks a policy's mode bits; this base adds 
 the key model's policy_field().
 """
 
+from cocotb.triggers import RisingEdge
+
 import hce_key_model as km
 import hce_queue_model as qm
 from hce_key_csr import HceKeyCsr
@@ -93,3 +95,13 @@ class HceKeyTestBase(HceBaseTest):
         s_len = rng.choice([0, 5, 40]) if mode in qm.KMAC_MODES else None
         return env.gen.hash_job(mode, msg_len, out_len, opcode=qm.OP_MAC, s_len=s_len,
                                 key_slot=slot)
+
+    async def wait_key_ready(self, max_cycles=5000):
+        """Wait for key_ready_o after a reset (the key store's zero fill); an error if it
+        stays low."""
+        env = self.env
+        for _ in range(max_cycles):
+            await RisingEdge(env.clk)
+            if int(env.dut.key_ready_o.value):
+                return
+        env.driver.errors.append(f"{self.get_type_name()}: key_ready_o low after the reset")

@@ -22,6 +22,15 @@ class HceCtxSqueezeTest(HceCtxTestBase):
     """Squeeze continuation after a saved partial squeeze."""
 
     max_cycles = 1_200_000
+    modes = MODES
+
+    async def make_keys(self):
+        """Key slot -> key of the keyed sessions (none here)."""
+        return {}
+
+    def session_kwargs(self, mode, index, keys):
+        n_str, s_str = self.random_strings(mode)
+        return {"n_str": n_str, "s_str": s_str}
 
     def _pieces(self, rate):
         rng = self.env.rng
@@ -50,10 +59,11 @@ class HceCtxSqueezeTest(HceCtxTestBase):
         await self.prepare(latency=(0, 20), backpressure=0.05, ring_log2=5)
         count = min(cfg.num_ctx, 4 * cfg.num_queues)
         sessions = []
+        keys = await self.make_keys()
         for i in range(count):
-            mode = MODES[i % len(MODES)]
-            n_str, s_str = self.random_strings(mode)
-            ses = self.new_session(i, i % cfg.num_queues, mode, n_str=n_str, s_str=s_str)
+            mode = self.modes[i % len(self.modes)]
+            ses = self.new_session(i, i % cfg.num_queues, mode,
+                                   **self.session_kwargs(mode, i, keys))
             rate = qm.BLOCK_BYTES[mode]
             ses.part(gen, qm.OP_INIT, rng.randbytes(rng.randint(0, 2 * rate)))
             first, sizes = self._pieces(rate)

@@ -11,7 +11,7 @@ and a reset of both domains at the end (the programming model asks for it after 
 reset alone).
 """
 
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
 import hce_key_model as km
 import hce_queue_model as qm
@@ -30,20 +30,12 @@ class HceKeyResetTest(HceKeyTestBase):
         await env.driver.submit(0, [self.mac_desc(mode, slot, 200, 0)])
         await env.driver.wait_all()
 
-    async def _wait_key_ready(self):
-        env = self.env
-        for _ in range(5000):
-            await RisingEdge(env.clk)
-            if int(env.dut.key_ready_o.value):
-                return
-        env.driver.errors.append(f"{self.get_type_name()}: key_ready_o low after the reset")
-
     async def _after_reset(self, what):
         env = self.env
         env.driver.forget()
         env.model.__init__(env.cfg, env.mem, env.mem.fault, env.model.supported_opcodes)
         self.start_keys()
-        await self._wait_key_ready()
+        await self.wait_key_ready()
         self.expect(f"KEY_SLOT_VALID after {what}", await env.csr.read(km.KEY_SLOT_VALID), 0)
         self.expect(f"KEY_SLOT_LOCKED after {what}", await env.csr.read(km.KEY_SLOT_LOCKED), 0)
         await self.setup_queues(queues=[0], sq_log2=3, cq_log2=3)
@@ -80,7 +72,7 @@ class HceKeyResetTest(HceKeyTestBase):
         await FallingEdge(dut.eclk_i)
         dut.erst_ni.value = 1
         await ClockCycles(env.clk, 8)
-        await self._wait_key_ready()
+        await self.wait_key_ready()
         self.expect("KEY_SLOT_VALID after the engine reset alone",
                     await env.csr.read(km.KEY_SLOT_VALID), 0)
         self.expect("KEY_SLOT_LOCKED after the engine reset alone",

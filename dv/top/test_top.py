@@ -165,6 +165,29 @@ XFAIL[("seq_perf", "datacenter_rot")] = ("chain and tree sequencer: jobs do not 
                                          "core's one-cycle block load is not driven), so "
                                          "top_chain_16x15_eclk and "
                                          "top_tree_sha256_eclk_per_node miss their limits")
+# Independent tests of zeroization points, single-domain resets under MAC traffic, scrubbing
+# of the engine-side RAMs, aborts of session parts and keyed squeeze continuation.
+NEW_GROUPS = ("key_points", "reset_mac_eclk", "reset_mac_aclk", "scrub", "ctx_abort",
+              "ctx_squeeze_keyed")
+GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in NEW_GROUPS]
+XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that ends MAC jobs with "
+              "ST_ABORTED does not set RAS_CAUSE.ERESET (the ERESET events are not built); the "
+              "records, the emptied key slots and the MACs after it were right (Secure-boot, "
+              "seed 1)" for config in CONFIGS})
+XFAIL.update({("reset_mac_aclk", config): "after a bus-domain reset alone under MAC traffic a "
+              "MAC job on a slot emptied by the reset never completes (no record for 40,000 "
+              "cycles) while OP_HASH jobs on every queue complete: the key request path hangs; "
+              "suspected: the key store's user register of an engine whose MAC job the reset "
+              "ended is never cleared (Secure-boot, seed 1)" for config in CONFIGS})
+XFAIL.update({("ctx_abort", config): "CTRL.ABORT of an OP_UPDATE at its commit request: the part "
+              "never completes (no record for 40,000 cycles); at its restore request: the part "
+              "ends ST_ABORTED, then the session's next parts never complete (Secure-boot, "
+              "seed 1)" for config in CONFIGS})
+XFAIL.update({("scrub", config): "the key store's scrub port is tied idle (no FIXED, the error "
+              "stays and each fetch corrects it again), and INJ_CTX and INJ_STACK do not reach "
+              "the context store and the node stacks (DONE never set)" for config in CONFIGS})
+XFAIL.update({("ctx_squeeze_keyed", config): "keyed sessions are not built: an OP_INIT of "
+              "KMACXOF128 or KMACXOF256 ends ST_BAD_MODE" for config in CONFIGS})
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])
