@@ -300,9 +300,9 @@ tc_scrub_eclk_rams        context slot (an OP_INIT's commit) and a live node sta
                           of a 128-leaf SHA-512 tree, up to three jobs): SCRUB_STATUS.FIXED and
                           PASS, CNT_<RAM> one CORR, one CORR log record with job_valid 0 naming
                           the slot, later jobs right and no second count
-ctx_abort:                CTRL.ABORT at the handshake of an OP_UPDATE's restore request
-tc_ctx_abort_part         (ST_ABORTED, the session goes on without the part) and of its commit
-                          request (ST_OK, the part took effect); each session's FINAL against
+ctx_abort_restore,        CTRL.ABORT at the handshake of an OP_UPDATE's restore request
+ctx_abort_commit:         (ST_ABORTED, the session goes on without the part) or of its commit
+tc_ctx_abort_*            request (ST_OK, the part took effect); each session's FINAL against
                           hashlib
 ctx_squeeze_keyed:        tc_ctx_squeeze over KMACXOF128 and KMACXOF256 sessions bound to key
 tc_ctx_squeeze_kmacxof    slots: FINAL with FLAG_KEEP_CTX and SQUEEZE parts against one long

@@ -1,11 +1,13 @@
-"""CTRL.ABORT of a session part while its restore or its commit runs.
+"""Base of the tests of CTRL.ABORT of a session part while its restore or its commit runs.
 
 Context store microarchitecture ("Restore", "Commit") and programming model ("What a failed
 part does to the slot"): an OP_UPDATE aborted before its commit ends ST_ABORTED and leaves the
 slot as it was, so the session goes on as if the part had not been submitted; a commit that
 has started is not stopped by an abort: the part takes effect and ends with its own status
 (ST_OK). The point is taken from the engine's request to the context store (hce_top's
-ctx_req_valid, ctx_req_ready and ctx_req.op of each core), not from a delay:
+ctx_req_valid, ctx_req_ready and ctx_req.op of each core), not from a delay. `point` names
+the one a subclass tests (each in a simulation of its own, so that a hang of one does not hide
+the other):
 
 * restore: CTRL.ABORT is written 0 to 8 aclk cycles after the handshake of the part's
   CTX_OP_RESTORE request; the part absorbs 512 bytes or more, so it cannot have reached its
@@ -31,13 +33,14 @@ CTX_OP_RESTORE = 0
 CTX_OP_COMMIT = 1
 CTX_OP_W = 3               # ctx_op_e, the top bits of ctx_req_t
 MODES = (qm.MODE_SHA256, qm.MODE_SHA512, qm.MODE_SHA3_256, qm.MODE_SHAKE128)
-ROUNDS = 8
+ROUNDS = 4
 
 
 class HceCtxAbortPartTest(HceCtxTestBase):
-    """Abort during a part's restore (no effect) and during its commit (the part takes effect)."""
+    """Abort during a part's restore (no effect) or during its commit (the part takes effect)."""
 
-    max_cycles = 600_000
+    max_cycles = 400_000
+    point = None
 
     async def _watch(self, op, seen):
         """Set `seen` at the handshake of a context store request with opcode `op`."""
@@ -57,7 +60,8 @@ class HceCtxAbortPartTest(HceCtxTestBase):
                     seen.set()
                     return
 
-    async def _round(self, rnd, point):
+    async def _round(self, rnd):
+        point = self.point
         env = self.env
         rng = env.rng
         drv = env.driver
@@ -65,6 +69,8 @@ class HceCtxAbortPartTest(HceCtxTestBase):
         mode = MODES[rnd % len(MODES)]
         ses = self.new_session(rng.randrange(env.cfg.num_ctx), 0, mode)
         ses.part(gen, qm.OP_INIT, rng.randbytes(rng.randint(0, 400)))
+        self.report(f"{self.get_type_name()}: round {rnd}: {qm.MODE_NAMES[mode]} session in slot "
+                    f"{ses.slot}, OP_INIT of {len(ses.message)} bytes")
         await self.submit_all({0: ses.parts[:]})
         kept = len(ses.message)
         slot_before = copy.deepcopy(self.model.ctx.slots[ses.slot])
@@ -112,9 +118,8 @@ class HceCtxAbortPartTest(HceCtxTestBase):
         await self.prepare(latency=(0, 20), backpressure=0.0, ring_log2=3)
         outcomes = []
         for rnd in range(ROUNDS):
-            point = ("commit", "restore")[rnd & 1]
-            status = await self._round(rnd, point)
-            outcomes.append(f"{point}:{qm.STATUS_NAMES.get(status, status)}")
+            status = await self._round(rnd)
+            outcomes.append(f"{self.point}:{qm.STATUS_NAMES.get(status, status)}")
         await env.driver.check_and_clear_irqs()
         self.report(f"{self.get_type_name()} ({env.cfg.name}): {', '.join(outcomes)}; "
                     f"{env.cpl_sb.summary()}")

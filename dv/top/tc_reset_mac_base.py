@@ -162,5 +162,6 @@ class HceResetMacTestBase(HceKeyTestBase):
         await drv.wait_all(max_idle=40_000)
         await drv.check_and_clear_irqs()
         self.report(f"{name} ({cfg.name}): {self.domain} reset alone under MAC traffic: "
-                    f"{before} records before it, records by status {statuses}, {again} "
+                    f"{before} records before it, records by status "
+                    f"{ {qm.STATUS_NAMES.get(k, k): v for k, v in statuses.items()} }, {again} "
                     f"descriptors submitted again; {env.cpl_sb.summary()}")

@@ -167,8 +167,8 @@ XFAIL[("seq_perf", "datacenter_rot")] = ("chain and tree sequencer: jobs do not 
                                          "top_tree_sha256_eclk_per_node miss their limits")
 # Independent tests of zeroization points, single-domain resets under MAC traffic, scrubbing
 # of the engine-side RAMs, aborts of session parts and keyed squeeze continuation.
-NEW_GROUPS = ("key_points", "reset_mac_eclk", "reset_mac_aclk", "scrub", "ctx_abort",
-              "ctx_squeeze_keyed")
+NEW_GROUPS = ("key_points", "reset_mac_eclk", "reset_mac_aclk", "scrub", "ctx_abort_restore",
+              "ctx_abort_commit", "ctx_squeeze_keyed")
 GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in NEW_GROUPS]
 XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that ends MAC jobs with "
               "ST_ABORTED does not set RAS_CAUSE.ERESET (the ERESET events are not built); the "
@@ -179,10 +179,15 @@ XFAIL.update({("reset_mac_aclk", config): "after a bus-domain reset alone under 
               "cycles) while OP_HASH jobs on every queue complete: the key request path hangs; "
               "suspected: the key store's user register of an engine whose MAC job the reset "
               "ended is never cleared (Secure-boot, seed 1)" for config in CONFIGS})
-XFAIL.update({("ctx_abort", config): "CTRL.ABORT of an OP_UPDATE at its commit request: the part "
-              "never completes (no record for 40,000 cycles); at its restore request: the part "
-              "ends ST_ABORTED, then the session's next parts never complete (Secure-boot, "
-              "seed 1)" for config in CONFIGS})
+XFAIL.update({("ctx_abort_commit", config): "CTRL.ABORT at an OP_UPDATE's commit request: the "
+              "part never completes (no record for 40,000 cycles; Secure-boot, seed 1)"
+              for config in CONFIGS})
+XFAIL.update({("ctx_abort_restore", config): "the framing unit's data checker (hce_pad_chk "
+              "a_valid_held, lane 0) fires during the first OP_INIT of a SHA-256 session (58, "
+              "89 and 344 bytes on seeds 1, 2 and 3, Secure-boot); in an earlier run of the same "
+              "rounds, CTRL.ABORT at an OP_UPDATE's restore request ended the part ST_ABORTED "
+              "and then the session's next parts never completed (no record for 60,000 cycles)"
+              for config in CONFIGS})
 XFAIL.update({("scrub", config): "the key store's scrub port is tied idle (no FIXED, the error "
               "stays and each fetch corrects it again), and INJ_CTX and INJ_STACK do not reach "
               "the context store and the node stacks (DONE never set)" for config in CONFIGS})
