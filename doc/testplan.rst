@@ -300,6 +300,11 @@ tc_scrub_eclk_rams        context slot (an OP_INIT's commit) and a live node sta
                           of a 128-leaf SHA-512 tree, up to three jobs): SCRUB_STATUS.FIXED and
                           PASS, CNT_<RAM> one CORR, one CORR log record with job_valid 0 naming
                           the slot, later jobs right and no second count
+scrub_prefetch:           a two-bit write injection into an idle prefetch buffer entry: the walk
+tc_scrub_prefetch_uncorr  reports it (CNT_PREFETCH UNCORR, RAS_CAUSE.SCRUB_UNCORR, log records with
+                          job_valid 0, no FIXED) and leaves it; the dispatch read then ends the
+                          descriptor ST_ECC_DESC (tag and opcode 0) with one more UNCORR and a
+                          log record naming its queue and sq_index
 ctx_abort_restore,        CTRL.ABORT at the handshake of an OP_UPDATE's restore request
 ctx_abort_commit:         (ST_ABORTED, the session goes on without the part) or of its commit
 tc_ctx_abort_*            request (ST_OK, the part took effect); each session's FINAL against

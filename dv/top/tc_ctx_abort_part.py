@@ -34,6 +34,8 @@ CTX_OP_COMMIT = 1
 CTX_OP_W = 3               # ctx_op_e, the top bits of ctx_req_t
 MODES = (qm.MODE_SHA256, qm.MODE_SHA512, qm.MODE_SHA3_256, qm.MODE_SHAKE128)
 ROUNDS = 4
+# A part of at most 2,000 bytes ends within a few thousand cycles: a hang shows in 15,000.
+SHORT_IDLE = 15_000
 
 
 class HceCtxAbortPartTest(HceCtxTestBase):
@@ -71,7 +73,7 @@ class HceCtxAbortPartTest(HceCtxTestBase):
         ses.part(gen, qm.OP_INIT, rng.randbytes(rng.randint(0, 400)))
         self.report(f"{self.get_type_name()}: round {rnd}: {qm.MODE_NAMES[mode]} session in slot "
                     f"{ses.slot}, OP_INIT of {len(ses.message)} bytes")
-        await self.submit_all({0: ses.parts[:]})
+        await self.submit_all({0: ses.parts[:]}, max_idle=SHORT_IDLE)
         kept = len(ses.message)
         slot_before = copy.deepcopy(self.model.ctx.slots[ses.slot])
         part = ses.part(gen, qm.OP_UPDATE, rng.randbytes(rng.randint(512, 2000)))
@@ -95,7 +97,7 @@ class HceCtxAbortPartTest(HceCtxTestBase):
         elif point == "restore":
             await ClockCycles(env.clk, rng.randint(0, 8))
         await env.csr.write(HceRegs.CTRL, HceRegs.CTRL_ENABLE | HceRegs.CTRL_ABORT)
-        await drv.wait_all(max_idle=40_000)
+        await drv.wait_all(max_idle=SHORT_IDLE)
         drv.record_listeners.pop()
         status = records[0].status if records else None
         want = qm.ST_ABORTED if point == "restore" else qm.ST_OK
@@ -109,7 +111,7 @@ class HceCtxAbortPartTest(HceCtxTestBase):
         ses.part(gen, qm.OP_UPDATE, rng.randbytes(rng.randint(0, 300)))
         ses.part(gen, qm.OP_FINAL, rng.randbytes(rng.randint(0, 100)),
                  100 if mode in qm.XOF_MODES else 0)
-        await self.submit_all({0: ses.parts[-2:]})
+        await self.submit_all({0: ses.parts[-2:]}, max_idle=SHORT_IDLE)
         self.check_sessions([ses])
         return status
 

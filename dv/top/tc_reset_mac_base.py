@@ -17,9 +17,10 @@ engines:
   again on fresh rings and every descriptor without a record is submitted again.
 
 Then, in both cases: KEY_SLOT_VALID and KEY_SLOT_LOCKED read 0 (the reset emptied every slot
-and cleared every lock), an OP_HASH job on every queue ends ST_OK, a MAC job on a slot loaded before the reset ends ST_KEY_EMPTY, the
-same keys are loaded again (the formerly locked slot included), and the resubmitted
-descriptors and a round of new MAC jobs on every queue end ST_OK with MACs that the queue model
+and cleared every lock), an OP_HASH job on every queue ends ST_OK, a MAC job on a slot loaded
+before the reset ends ST_KEY_EMPTY, the same keys are loaded again (the formerly locked slot
+included), and the resubmitted descriptors and a round of new MAC jobs on every queue end
+ST_OK with MACs that the queue model
 and the digest scoreboard check against cryptography, the standard library's hmac,
 pycryptodome and the openssl command line.
 """
@@ -35,6 +36,8 @@ ALL_MODES = km.policy_word(qm.SHA2_MODES, qm.KMAC_MODES)
 DST_FILL = 0x5A  # hce_job_gen fills every output buffer with it
 CAUSE_ERESET = 1 << 9
 RAS_CAUSE = HceRegs.RAS_BASE + 0x04
+# aclk cycles with no record that end a wait for a few short jobs
+SHORT_IDLE = 10_000
 
 
 class HceResetMacTestBase(HceKeyTestBase):
@@ -146,12 +149,13 @@ class HceResetMacTestBase(HceKeyTestBase):
         self.expect("KEY_SLOT_VALID after the reset", await env.csr.read(km.KEY_SLOT_VALID), 0)
         self.expect("KEY_SLOT_LOCKED after the reset", await env.csr.read(km.KEY_SLOT_LOCKED), 0)
         # Unkeyed jobs first, on every queue, so that a hang of the keyed path shows apart.
+        # Each of these short jobs ends within a few thousand cycles: a hang shows in 10,000.
         for q in range(cfg.num_queues):
             await drv.submit(q, [env.gen.random_hash_job(qm.HASH_MODES, max_len=300)])
-        await drv.wait_all()
+        await drv.wait_all(max_idle=SHORT_IDLE)
         # A slot loaded before the reset is empty (the queue model predicts ST_KEY_EMPTY).
         await drv.submit(0, [self.mac_desc(qm.MODE_SHA256, slots[0], 100, 0)])
-        await drv.wait_all()
+        await drv.wait_all(max_idle=SHORT_IDLE)
         await self._load_keys(keys)
         again = sum(len(d) for d in resubmit.values())
         for q, old in resubmit.items():

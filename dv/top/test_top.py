@@ -168,7 +168,7 @@ XFAIL[("seq_perf", "datacenter_rot")] = ("chain and tree sequencer: jobs do not 
 # Independent tests of zeroization points, single-domain resets under MAC traffic, scrubbing
 # of the engine-side RAMs, aborts of session parts and keyed squeeze continuation.
 NEW_GROUPS = ("key_points", "reset_mac_eclk", "reset_mac_aclk", "scrub", "ctx_abort_restore",
-              "ctx_abort_commit", "ctx_squeeze_keyed")
+              "ctx_abort_commit", "ctx_squeeze_keyed", "scrub_prefetch")
 GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in NEW_GROUPS]
 XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that ends MAC jobs with "
               "ST_ABORTED does not set RAS_CAUSE.ERESET (the ERESET events are not built); the "
@@ -176,9 +176,10 @@ XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that end
               "seed 1)" for config in CONFIGS})
 XFAIL.update({("reset_mac_aclk", config): "after a bus-domain reset alone under MAC traffic a "
               "MAC job on a slot emptied by the reset never completes (no record for 40,000 "
-              "cycles) while OP_HASH jobs on every queue complete: the key request path hangs; "
-              "suspected: the key store's user register of an engine whose MAC job the reset "
-              "ended is never cleared (Secure-boot, seed 1)" for config in CONFIGS})
+              "cycles; both configurations, seed 1) while OP_HASH jobs on every queue "
+              "complete: the key request path hangs; suspected: the key store's user register "
+              "of an engine whose MAC job the reset ended is never cleared"
+              for config in CONFIGS})
 XFAIL.update({("ctx_abort_commit", config): "CTRL.ABORT at an OP_UPDATE's commit request: the "
               "part never completes (no record for 40,000 cycles; Secure-boot, seed 1)"
               for config in CONFIGS})
