@@ -20,9 +20,8 @@ Then, in both cases: KEY_SLOT_VALID and KEY_SLOT_LOCKED read 0 (the reset emptie
 and cleared every lock), an OP_HASH job on every queue ends ST_OK, a MAC job on a slot loaded
 before the reset ends ST_KEY_EMPTY, the same keys are loaded again (the formerly locked slot
 included), and the resubmitted descriptors and a round of new MAC jobs on every queue end
-ST_OK with MACs that the queue model
-and the digest scoreboard check against cryptography, the standard library's hmac,
-pycryptodome and the openssl command line.
+ST_OK with MACs that the queue model and the digest scoreboard check against cryptography,
+the standard library's hmac, pycryptodome and the openssl command line.
 """
 
 from cocotb.triggers import ClockCycles, FallingEdge, Timer

@@ -50,6 +50,8 @@ class HceScrubPrefetchUncorrTest(HceRasTestBase):
         await self.clear_all()
         await self.wr("SCRUB_CTRL", INTERVAL << 16)
         await self.wr("SCRUB_STATUS", 0xF000F)
+        # Enough long jobs to fill every core lane, the dispatcher and queue 0's prefetch
+        # slots (fewer let the target be dispatched before the walk reaches it).
         n_long = 4 * cfg.num_cores + 8
         await self.submit(0, [self.quiet_job(qm.MODE_SHA512, LONG_BYTES) for _ in range(n_long)])
         await ClockCycles(env.clk, 2000)
