@@ -297,7 +297,7 @@ tc_reset_mac_*            with the buffer untouched) after an engine reset, RAS_
                           and every MAC right
 scrub:                    a one-bit write injection into an idle key slot (the load), an idle
 tc_scrub_eclk_rams        context slot (an OP_INIT's commit) and a live node stack word (a push
-                          of a 128-leaf SHA-512 tree, up to three jobs): SCRUB_STATUS.FIXED and
+                          of a 32-leaf SHA-512 tree, up to three jobs): SCRUB_STATUS.FIXED and
                           PASS, CNT_<RAM> one CORR, one CORR log record with job_valid 0 naming
                           the slot, later jobs right and no second count
 scrub_prefetch:           a two-bit write injection into an idle prefetch buffer entry: the walk
@@ -313,6 +313,17 @@ ctx_squeeze_keyed:        tc_ctx_squeeze over KMACXOF128 and KMACXOF256 sessions
 tc_ctx_squeeze_kmacxof    slots: FINAL with FLAG_KEEP_CTX and SQUEEZE parts against one long
                           KMACXOF output of ``openssl mac``
 ========================  ======================================================================
+
+What was run (this revision, seed 1, both configurations unless named): ``key_points``
+passed (Secure-boot also seeds 2 and 3, Datacenter-RoT seed 3); ``scrub_prefetch`` passed
+(Secure-boot also seed 2). The others fail on the present design and are expected failures
+in ``dv/top/test_top.py`` with their reasons: ``reset_mac_eclk`` (RAS_CAUSE.ERESET not set;
+everything else right, Secure-boot seeds 1 to 3), ``reset_mac_aclk`` (a MAC job after the
+bus reset never completes), ``ctx_abort_commit`` (the aborted part never completes),
+``ctx_abort_restore`` (Datacenter-RoT: the session's parts after the aborted one never
+complete; Secure-boot: the framing unit's checker ``hce_pad_chk`` ``a_valid_held`` fires
+during the first OP_INIT), ``scrub`` (the key store's scrub port tied idle, INJ_CTX and
+INJ_STACK not attached) and ``ctx_squeeze_keyed`` (keyed sessions not built).
 
 Memory model of the top-level tests
 -----------------------------------

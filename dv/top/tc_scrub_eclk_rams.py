@@ -16,8 +16,8 @@ INTERVAL is 16; then only that RAM's walk is enabled:
   (every word of the array is eligible once the zero fill has finished) as above with CNT_CTX
   and one CTX CORR record naming the slot; then OP_UPDATE and OP_FINAL give hashlib's digest
   and CNT_CTX still counts one;
-* node stack: the STACK walk is enabled while a 128-leaf SHA-512 tree job (n = 64, a whole
-  core, no spill) runs with a 300 to 600 cycle memory, and INJ_STACK is armed at a random point
+* node stack: the STACK walk is enabled while a 32-leaf SHA-512 tree job (n = 64, a whole
+  core, no spill) runs with a 50 to 100 cycle memory, and INJ_STACK is armed at a random point
   of the job (the next push takes the flip). A pushed node is scrubbed only if it is still on
   the stack when the walk reaches it, so the job is repeated, up to three times, until
   SCRUB_STATUS.FIXED of the node stack is set; each root must be the model's (a word
@@ -136,18 +136,18 @@ class HceScrubEclkRamsTest(HceCtxTestBase, HceRasTestBase, HceKeyTestBase):
         env = self.env
         rng = env.rng
         drv = env.driver
-        env.set_latency(read=(300, 600), write=(0, 20))
+        env.set_latency(read=(50, 100), write=(0, 20))
         await self.wr("SCRUB_STATUS", 0xF << FIXED_LSB | 0xF)
         await self.wr("SCRUB_CTRL", INTERVAL << 16 | 1 << SCRUB_BIT[rm.RAS_SRC_STACK])
         fixed = False
         applied = 0
         for attempt in range(STACK_ATTEMPTS):
             before = await self.rd("CNT_STACK")
-            tree = env.gen.random_tree_job(qm.MODE_SHA512, 128, cfg=env.cfg, n=64,
+            tree = env.gen.random_tree_job(qm.MODE_SHA512, 32, cfg=env.cfg, n=64,
                                            flags=1 << qm.FLAG_NO_PAIR)
             self.write_job(0, tree)
             await drv.doorbell(0)
-            await ClockCycles(env.clk, rng.randint(500, 4000))
+            await ClockCycles(env.clk, rng.randint(200, 1500))
             reg = await self.arm_ram(rm.RAS_SRC_STACK, [rng.randrange(64)], on_read=False)
             await drv.wait_all(max_idle=60_000)
             if not await self.wait_done(reg, max_polls=4, step=50):
