@@ -297,9 +297,9 @@ tc_reset_mac_*            with the buffer untouched) after an engine reset, RAS_
                           and every MAC right
 scrub:                    a one-bit write injection into an idle key slot (the load), an idle
 tc_scrub_eclk_rams        context slot (an OP_INIT's commit) and a live node stack word (a push
-                          of a 32-leaf SHA-512 tree, up to three jobs): SCRUB_STATUS.FIXED and
-                          PASS, CNT_<RAM> one CORR, one CORR log record with job_valid 0 naming
-                          the slot, later jobs right and no second count
+                          of a 32-leaf SHA-512 tree, up to three jobs): SCRUB_STATUS.FIXED (and
+                          PASS for the key store), CNT_<RAM> one CORR, one CORR log record with
+                          job_valid 0 naming the slot, later jobs right and no second count
 scrub_prefetch:           a two-bit write injection into an idle prefetch buffer entry: the walk
 tc_scrub_prefetch_uncorr  reports it (CNT_PREFETCH UNCORR, RAS_CAUSE.SCRUB_UNCORR, log records with
                           job_valid 0, no FIXED) and leaves it; the dispatch read then ends the

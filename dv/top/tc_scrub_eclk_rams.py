@@ -13,9 +13,10 @@ INTERVAL is 16; then only that RAM's walk is enabled:
   then HMAC-SHA-512 and KMAC256 jobs on the slot (the fetch reads all eight words) end ST_OK
   with the libraries' MACs and CNT_KEY still counts one: the word was written back;
 * context slot: the commit of an OP_INIT of a SHA-256 session takes the flip; the CTX walk
-  (every word of the array is eligible once the zero fill has finished) as above with CNT_CTX
-  and one CTX CORR record naming the slot; then OP_UPDATE and OP_FINAL give hashlib's digest
-  and CNT_CTX still counts one;
+  (every word of the array is eligible once the zero fill has finished) must set FIXED within
+  the bound of a pass (PASS is not waited for: a pass takes over 80,000 cycles at
+  Datacenter-RoT), with CNT_CTX and one CTX CORR record naming the slot as above; then
+  OP_UPDATE and OP_FINAL give hashlib's digest and CNT_CTX still counts one;
 * node stack: the STACK walk is enabled while a 32-leaf SHA-512 tree job (n = 64, a whole
   core, no spill) runs with a 50 to 100 cycle memory, and INJ_STACK is armed at a random point
   of the job (the next push takes the flip). A pushed node is scrubbed only if it is still on
@@ -51,12 +52,12 @@ class HceScrubEclkRamsTest(HceCtxTestBase, HceRasTestBase, HceKeyTestBase):
 
     max_cycles = 900_000
 
-    async def _walk(self, src, words):
-        """Enable the walk of one RAM and wait for FIXED and PASS; returns True when seen."""
+    async def _walk(self, src, words, need_pass=True):
+        """Enable the walk of one RAM and wait for FIXED (and PASS); returns True when seen."""
         bit = SCRUB_BIT[src]
         await self.wr("SCRUB_STATUS", 0xF << FIXED_LSB | 0xF)
         await self.wr("SCRUB_CTRL", INTERVAL << 16 | 1 << bit)
-        want = 1 << (FIXED_LSB + bit) | 1 << bit
+        want = 1 << (FIXED_LSB + bit) | (1 << bit if need_pass else 0)
         # One scrub read per INTERVAL at each eligible word, one cycle at the others, and a
         # corrected word's write-back: a pass is at most words x (INTERVAL + 2) eclk cycles.
         bound = int(words * (INTERVAL + 2) * ECLK_PER_ACLK) + 2000
@@ -69,7 +70,7 @@ class HceScrubEclkRamsTest(HceCtxTestBase, HceRasTestBase, HceKeyTestBase):
         await self.wr("SCRUB_CTRL", INTERVAL << 16)
         if status & want != want:
             self.error(f"{rm.SRC_NAMES[src]} walk: SCRUB_STATUS 0x{status:08x} after {bound} "
-                       f"cycles, expected FIXED and PASS (0x{want:08x})")
+                       f"cycles, expected 0x{want:08x} (FIXED{' and PASS' if need_pass else ''})")
             return False
         return True
 
@@ -123,7 +124,9 @@ class HceScrubEclkRamsTest(HceCtxTestBase, HceRasTestBase, HceKeyTestBase):
 
         if not await self._plant(rm.RAS_SRC_CTX, init):
             return
-        if await self._walk(rm.RAS_SRC_CTX, env.cfg.num_ctx << CTX_WORD_BITS):
+        # The walk reaches the word within one pass (over 80,000 cycles at Datacenter-RoT):
+        # FIXED is waited for, not the end of the pass.
+        if await self._walk(rm.RAS_SRC_CTX, env.cfg.num_ctx << CTX_WORD_BITS, need_pass=False):
             self.expect_eq("CNT_CTX after the walk", await self.rd("CNT_CTX"), 1)
             await self._check_log(rm.RAS_SRC_CTX, ses.slot, CTX_WORD_BITS)
         ses.part(env.gen, qm.OP_UPDATE, rng.randbytes(rng.randint(1, 300)))
