@@ -172,22 +172,23 @@ NEW_GROUPS = ("key_points", "reset_mac_eclk", "reset_mac_aclk", "scrub", "ctx_ab
 GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in NEW_GROUPS]
 XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that ends MAC jobs with "
               "ST_ABORTED does not set RAS_CAUSE.ERESET (the ERESET events are not built); the "
-              "records, the emptied key slots and the MACs after it were right (Secure-boot, "
-              "seed 1)" for config in CONFIGS})
+              "records, the emptied key slots and the MACs after it were right (Secure-boot seeds "
+              "1 to 3, Datacenter-RoT seed 1)" for config in CONFIGS})
 XFAIL.update({("reset_mac_aclk", config): "after a bus-domain reset alone under MAC traffic a "
-              "MAC job on a slot emptied by the reset never completes (no record for 40,000 "
-              "cycles; both configurations, seed 1) while OP_HASH jobs on every queue "
+              "MAC job on a slot emptied by the reset never completes (no record for 10,000 "
+              "cycles and more; both configurations, seed 1) while OP_HASH jobs on every queue "
               "complete: the key request path hangs; suspected: the key store's user register "
               "of an engine whose MAC job the reset ended is never cleared"
               for config in CONFIGS})
 XFAIL.update({("ctx_abort_commit", config): "CTRL.ABORT at an OP_UPDATE's commit request: the "
-              "part never completes (no record for 40,000 cycles; Secure-boot, seed 1)"
-              for config in CONFIGS})
+              "part never completes (no record for 15,000 cycles and more; both configurations, "
+              "seed 1)" for config in CONFIGS})
 XFAIL.update({("ctx_abort_restore", config): "the framing unit's data checker (hce_pad_chk "
               "a_valid_held, lane 0) fires during the first OP_INIT of a SHA-256 session (58, "
               "89 and 344 bytes on seeds 1, 2 and 3, Secure-boot); in an earlier run of the same "
               "rounds, CTRL.ABORT at an OP_UPDATE's restore request ended the part ST_ABORTED "
-              "and then the session's next parts never completed (no record for 60,000 cycles)"
+              "and then the session's next parts never completed (no record for 60,000 cycles; "
+              "Datacenter-RoT seed 1 too)"
               for config in CONFIGS})
 XFAIL.update({("scrub", config): "the key store's scrub port is tied idle (no FIXED, the error "
               "stays and each fetch corrects it again), and INJ_CTX and INJ_STACK do not reach "
