@@ -315,8 +315,8 @@ tc_ctx_squeeze_kmacxof    slots: FINAL with FLAG_KEEP_CTX and SQUEEZE parts agai
 ========================  ======================================================================
 
 What was run (this revision, seed 1, both configurations unless named): ``key_points``
-passed (Secure-boot also seeds 2 and 3, Datacenter-RoT seed 3); ``scrub_prefetch`` passed
-(Secure-boot also seed 2). The others fail on the present design and are expected failures
+passed (Secure-boot also seeds 2 and 3, Datacenter-RoT seeds 2 and 3); ``scrub_prefetch``
+passed (also seed 2 in both configurations). The others fail on the present design and are expected failures
 in ``dv/top/test_top.py`` with their reasons: ``reset_mac_eclk`` (RAS_CAUSE.ERESET not set;
 everything else right, Secure-boot seeds 1 to 3), ``reset_mac_aclk`` (a MAC job after the
 bus reset never completes), ``ctx_abort_commit`` (the aborted part never completes),
