@@ -9,7 +9,8 @@ built, what was run and what is not built are at the end ("Built and run", "Not 
 the context store, the engine's session control for unkeyed modes and the dispatcher's slot
 table are built; sessions run in every shipped configuration (there is no parameter that
 turns them off): ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL`` and ``OP_CLEAR`` of unkeyed modes
-without customization run, the parts listed in "Not built yet" end with their status there.
+without customization run, and so do ``OP_SQUEEZE`` and ``FLAG_KEEP_CTX`` of XOF sessions;
+the parts listed in "Not built yet" end with their status there.
 The software view (opcodes, fields, the checks
 M1 to M3 and C1 to C4, the session state per slot, the ordering rules, the statuses and reset)
 is in :doc:`programming`, "Multi-part sessions";
@@ -450,8 +451,14 @@ Framing unit (:doc:`pad`)
     (``ctx_eng_ecc_err``) ends lane 0 with ``ST_ECC_CTX`` through the lane's error path
     (``sess_ecc``). A clear runs as an ``OP_NOP`` of the framing unit after the clear's
     response, so that its stream is consumed and its status comes the usual way.
-  * ``FLAG_KEEP_CTX`` and ``OP_SQUEEZE`` are not built: the engine ends them with
-    ``ST_BAD_OPCODE`` (the squeeze unit's start and end offsets below are not built either).
+  * ``OP_FINAL`` with ``FLAG_KEEP_CTX`` runs as an ``OP_FINAL``, and then commits instead of
+    clearing: the state words (read from the idle core: the state whose rate block the last
+    output byte came from), the header with ``state`` = ``CTX_ST_SQUEEZE``, ``part_bytes`` 0
+    and ``sqz_off`` the squeeze unit's end offset (``sts_pos_o``, taken with the held status).
+    ``OP_SQUEEZE`` restores the slot (C2: the squeeze state) and hands the framing unit a pass
+    with no padding, no message byte and no block (``sess_cfg_t.sqz``): its core command has
+    ``noblk`` (the core offers the restored or kept state at once) and its squeeze command
+    ``start`` = ``sqz_off``; then a commit as above (with ``FLAG_KEEP_CTX``) or a clear.
   * The engine always has its session control; the engine bench (``dv/engine``), which has
     no context store, sends no parts.
 
@@ -459,14 +466,16 @@ Unified core (:doc:`core`)
   * ``CINIT_RESTORE`` and ``CINIT_KEEP`` are used as specified; an update pass ends in
     ``ST_PRESENT`` with the chaining value (SHA-2) or state (Keccak) in the bank and
     registers, which the commit reads while the core is idle.
-  * For ``OP_SQUEEZE`` a pass with no blocks: restore, then ``ST_PRESENT`` at once (or after
-    one permutation when ``sqz_off`` equals the rate).
+  * For ``OP_SQUEEZE`` a pass with no blocks (``core_cmd_t.noblk``): restore (or keep), then
+    ``ST_PRESENT`` at once. When ``sqz_off`` equals the rate the squeeze unit releases that
+    first capture with a request for a permutation, so the core needs no case of its own.
 
 Squeeze unit (:doc:`squeeze`)
-  * A request of ``OP_SQUEEZE`` starts at byte ``sqz_off`` of the restored rate block (a
-    start offset carried beside ``sqz_cmd_t``); its position counter within the rate block
-    (reset at each permutation, a compare with the rate and no modulo) gives the end offset,
-    sent on ``sqz_ctx_pos_*`` after the last byte.
+  * A request of ``OP_SQUEEZE`` starts at byte ``sqz_off`` of the restored rate block (the
+    start offset ``sqz_cmd_t.start``); its position counter within the rate block (reset at
+    each permutation, a compare with the rate and no modulo) gives the end offset, sent on
+    ``sts_pos_o`` with the request's status to the session control, which puts it in the
+    commit's header (the first text named a port ``sqz_ctx_pos_*`` to the context store).
 
 Keyed sessions
 --------------
@@ -730,9 +739,8 @@ Not built yet
 * The dispatcher's park register: the slot table is connected to the window, but a part that
   would park waits in the window and holds its queue's later jobs. The two affinity counters
   have no CSR.
-* ``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` on ``OP_FINAL`` (the squeeze unit's start and end offsets),
-  keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either) and
-  cSHAKE sessions: ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``.
+* Keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either) and
+  cSHAKE sessions: ``ST_BAD_MODE``. (``OP_SQUEEZE`` and ``FLAG_KEEP_CTX`` are built.)
 * Prefix reads (``SEQ_PRE_CTX``): built in the store and tested there, no sequencer attached.
 * The scrub port, the error reports and the injection levels are not attached to a RAS unit
   at the top level (idle inputs there); the completion's ``detail`` field does not carry the

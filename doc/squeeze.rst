@@ -19,7 +19,8 @@ Interfaces
 
 ``pad_sqz_cmd_*`` (``sqz_cmd_t``, from the framing unit)
   One request per pass that produces bytes, in pass order: algorithm, job lane, output length
-  (0: the digest size), ``feedback``, ``suppress`` (the job lane failed: produce nothing),
+  (0: the digest size), ``start`` (Keccak: the byte of the first captured rate block where the
+  output begins; 0 except for ``OP_SQUEEZE``, see "Squeeze position"), ``feedback``, ``suppress`` (the job lane failed: produce nothing),
   ``no_state`` (the job lane was aborted by ``abort_i`` before its pass ended: no state to
   take), identity and status. A suppressed request without ``no_state`` takes its pass's state
   and sends only its status (a failed or queue-aborted lane, whose pass the core ran to its
@@ -37,7 +38,9 @@ Interfaces
   Digest feedback to the framing unit, same format.
 ``sts_*`` (``eng_sts_t``)
   One status per job lane after its last output beat: identity, lane, status and the number of
-  bytes sent.
+  bytes sent. ``sts_pos_o`` (``SQZ_POS_W`` bits), valid with it: a Keccak request's end
+  offset, the bytes of its last rate block that are written (1 to the rate), which the
+  session control writes into the slot's header for ``FLAG_KEEP_CTX`` (:doc:`ctx`).
 ``abort_i[1:0]``, ``idle_o``
   See "Abort". ``idle_o``: no request held, capture register empty.
 
@@ -163,12 +166,31 @@ arrival order. Not run: a test that makes a lane-1 state wait behind a lane-0 re
 purpose (the order case of "Request queues" is reasoned, and covered only by the pairing
 traffic).
 
+Squeeze position
+----------------
+
+A Keccak request keeps its position in the captured rate block in bytes (``pos_q``, 8 bits):
+``start`` when it becomes current, advanced by each beat's count, reset to 0 by a beat that
+ends the rate block before the request's last byte. So beats need not be lane-aligned: a beat
+carries the 8 bytes from the position on (two capture words shifted by the position's byte
+offset), and a beat that reaches the end of the rate block carries only the bytes left there
+(a short beat that is not ``last``; the stream allows any count on any beat). The next block's
+beats start at its byte 0. After the last beat the position is the end offset on
+``sts_pos_o``: from 1 to the rate, the rate meaning that the next byte needs a permutation.
+Positions are compared with the rate and added to, never divided.
+
+A capture gives ``rate - position`` bytes; the re-permutation request (``more_q``) is "the
+bytes still wanted exceed that". ``OP_SQUEEZE`` of a saved session restores the state whose
+rate block the previous part ended in (its core pass has no block, :doc:`core`) and starts at
+the saved offset: below the rate, its first bytes come from that block; at the rate, the first
+capture holds none of its bytes, is released at once (``skip_blk``) and permuted again, and the
+output starts at byte 0 of the next block. A start past the rate (never written by a commit)
+counts as the rate. The first output beat is still the key store's release point.
+
 Not built yet
 -------------
 
-* A loadable squeeze position for a saved XOF context (``OP_FINAL`` with ``FLAG_KEEP_CTX``
-  and ``OP_SQUEEZE``): every request starts at byte 0 of its first capture; no port loads a
-  position, and the context store is not built.
+* Nothing of this unit's specification is missing; see "Verification" for what was not run.
 
 Key store
 ---------

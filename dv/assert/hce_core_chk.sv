@@ -105,6 +105,7 @@ module hce_core_chk (
   logic [1:0] ab_seen_q;  // lanes aborted since their last pass command: their words drop
   logic word_chk;  // the accepted word is subject to the pass rules
   logic cmd_fire;
+  logic cmd_blk;  // an accepted command whose pass takes blocks
   logic word_fire;
   logic blk_fire;
   logic sqz_fire;
@@ -125,6 +126,8 @@ module hce_core_chk (
   assign kill      = (abort_i != '0) || zeroize_i;
   assign lane_kill = zeroize_i ? 2'b11 : abort_i;
   assign cmd_fire  = cmd_valid_i && cmd_ready_i;
+  // A pass with no block (noblk) has no words: it never enters the word-framing queue.
+  assign cmd_blk   = cmd_fire && !cmd_i.noblk;
   assign word_fire = word_valid_i && word_ready_i;
   assign blk_fire  = blk_valid_i && blk_ready_i;
   assign sqz_fire  = sqz_valid_i && sqz_ready_i;
@@ -186,20 +189,20 @@ module hce_core_chk (
         rd_ptr_q[l] <= '0;
         count_q[l]  <= '0;
       end else begin
-        if (cmd_fire && cmd_i.lanes[l]) begin
+        if (cmd_blk && cmd_i.lanes[l]) begin
           wr_ptr_q[l] <= wr_ptr_q[l] + 1'b1;
         end
         if (lane_end[l]) begin
           rd_ptr_q[l] <= rd_ptr_q[l] + 1'b1;
         end
-        count_q[l] <= count_q[l] + (PtrW + 1)'(cmd_fire && cmd_i.lanes[l]) -
+        count_q[l] <= count_q[l] + (PtrW + 1)'(cmd_blk && cmd_i.lanes[l]) -
                       (PtrW + 1)'(lane_end[l]);
       end
     end
 
     // Payload registers of the command queue (no reset: read only while counted).
     always_ff @(posedge clk_i) begin
-      if (cmd_fire && cmd_i.lanes[l]) begin
+      if (cmd_blk && cmd_i.lanes[l]) begin
         pass_q[l][wr_ptr_q[l]] <= cmd_pass;
       end
     end
@@ -299,7 +302,7 @@ module hce_core_chk (
 
   a_cmd_queue_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      cmd_fire && !kill |->
+      cmd_blk && !kill |->
       (!cmd_i.lanes[0] || count_q[0] < (PtrW + 1)'(Depth) || lane_end[0]) &&
       (!cmd_i.lanes[1] || count_q[1] < (PtrW + 1)'(Depth) || lane_end[1]))
   else $error("more than %0d pass commands of a lane accepted ahead of their words", Depth);

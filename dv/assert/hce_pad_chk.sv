@@ -10,10 +10,10 @@
 // exactly one non-feedback squeeze command per accepted job lane (none for a session part
 // with no core pass), for that lane, and none
 // owed while idle_o is high (two cycles after a header excepted); a feedback command only for
-// lane 0 of an open job. No block word offered
-// without an accepted pass command whose final words (one per lane of the pass, msg_last)
-// have not all been taken; an abort ends every pass. Written from the port comments of
-// hce_pad and the shared package. Input-only; bound by dv/assert/hce_pad_bind.sv.
+// lane 0 of an open job. No block word offered without an accepted pass command whose final
+// words (one per lane of the pass, msg_last; none for a pass with no block) have not all been
+// taken; an abort ends every pass. Written from the port comments of hce_pad and the shared
+// package. Input-only; bound by dv/assert/hce_pad_bind.sv.
 // Queue aborts known; a squeeze command with ST_ABORTED suppressed. Latency, handshakes: none.
 
 `default_nettype none
@@ -211,7 +211,9 @@ module hce_pad_chk (
         fin_owed_q[l] <= '0;
         ab_seen_q[l]  <= 1'b1;
       end else begin
-        fin_owed_q[l] <= fin_owed_q[l] + OwedW'(cmd_acc && pad_core_cmd_o.lanes[l]) -
+        // A pass with no block (OP_SQUEEZE, noblk) owes no final word.
+        fin_owed_q[l] <= fin_owed_q[l] +
+                         OwedW'(cmd_acc && pad_core_cmd_o.lanes[l] && !pad_core_cmd_o.noblk) -
                          OwedW'(word_acc && pad_core_word_o.msg_last && (word_lane == l[0]));
         if (cmd_acc) begin
           ab_seen_q[l] <= 1'b0;

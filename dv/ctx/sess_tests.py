@@ -25,7 +25,7 @@ from eng_types import EBEAT, ENG_JOB, ENG_STS  # noqa: E402
 from model import hce_hash_model as hm  # noqa: E402
 
 NUM_CTX = int(os.environ.get("HCE_P_NumCtx", "4"))
-OP_HASH, OP_INIT, OP_UPDATE, OP_FINAL, OP_CLEAR = 0x01, 0x05, 0x06, 0x07, 0x09
+OP_HASH, OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE, OP_CLEAR = 0x01, 0x05, 0x06, 0x07, 0x08, 0x09
 ST_OK, ST_CTX_INVALID = 0x00, 0x38
 MODES = [hm.MODE_SHA256, hm.MODE_SHA224, hm.MODE_SHA512, hm.MODE_SHA384, hm.MODE_SHA3_256,
          hm.MODE_SHA3_512, hm.MODE_SHAKE128, hm.MODE_SHAKE256]
@@ -72,10 +72,10 @@ class Engine:
             await RisingEdge(self.dut.clk_i)
             self.cycle += 1
 
-    def submit(self, opcode, mode, slot, msg=b"", out_len=0):
+    def submit(self, opcode, mode, slot, msg=b"", out_len=0, keep=0):
         idx = len(self.jobs)
         hdr = dict(core=0, queue=idx % 8, sq_index=idx & 0xFFFF, opcode=opcode, mode=mode,
-                   ctx_slot=slot, msg_len=len(msg), out_len=out_len)
+                   ctx_slot=slot, msg_len=len(msg), out_len=out_len, keep_ctx=keep)
         self.jobs.append((hdr, msg))
         return idx
 
@@ -163,6 +163,16 @@ class Engine:
                                      f"statuses after {limit} cycles")
         for _ in range(50):
             await RisingEdge(self.dut.clk_i)
+
+
+async def started(dut, name, salt):
+    """The test's random generator (its seed printed) and a started engine driver."""
+    seed = int(os.environ.get("HCE_SEED", "1"), 0)
+    print(f"{name}: HCE_SEED={seed}")
+    rng = random.Random(seed * 7919 + salt)
+    eng = Engine(dut, rng)
+    await eng.start()
+    return rng, eng
 
 
 def chunk_sizes(rng, mode):
@@ -283,3 +293,64 @@ async def sess_bad_parts(dut):
     await eng.drain(60000)
     errors = check_results(eng, ex)
     assert not errors, "\n".join(errors[:10])
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def sess_squeeze(dut):
+    """SHAKE sessions kept after a partial squeeze (OP_FINAL with FLAG_KEEP_CTX) and squeezed
+    further by OP_SQUEEZE parts that end inside a rate block, at its end, one byte past it and
+    blocks later, interleaved with another session's parts so that the state is restored from
+    the slot and also kept in the core; the pieces joined equal one long hashlib squeeze. After
+    a SQUEEZE without the flag the slot is empty (ST_CTX_INVALID); OP_SQUEEZE of a session in
+    the absorb state and OP_UPDATE of one in the squeeze state are ST_CTX_INVALID."""
+    rng, eng = await started(dut, "sess_squeeze", 23)
+    ex = {}
+    plans = []
+    for slot, mode in enumerate([hm.MODE_SHAKE128, hm.MODE_SHAKE256][:NUM_CTX]):
+        rate = hm.block_bytes(mode)
+        msg = bytes(rng.getrandbits(8) for _ in range(rng.randint(0, 2 * rate)))
+        pieces = [rng.choice([1, rate - 1, rate, rng.randint(1, rate)])]
+        pos = pieces[0]
+        for kind in rng.sample(["inside", "end", "past", "across", "start"], 5):
+            left = rate - pos % rate
+            size = {"inside": max(1, left - 1 - rng.randrange(max(1, left - 1))),
+                    "end": left, "past": left + 1, "start": rate,
+                    "across": 2 * rate + rng.randrange(rate)}[kind]
+            pieces.append(size)
+            pos += size
+        plans.append((slot, mode, msg, pieces))
+    longs = {slot: expected(mode, msg, sum(pieces)) for slot, mode, msg, pieces in plans}
+    steps = {slot: [] for slot, _, _, _ in plans}
+    for slot, mode, msg, pieces in plans:
+        cut = rng.randint(0, len(msg))
+        steps[slot].append((OP_INIT, mode, msg[:cut], 0, 0))
+        steps[slot].append((OP_FINAL, mode, msg[cut:], pieces[0], 1))
+        for k, size in enumerate(pieces[1:]):
+            steps[slot].append((OP_SQUEEZE, mode, b"", size, int(k < len(pieces) - 2)))
+    done = {slot: 0 for slot in steps}
+    while any(steps.values()):
+        slot = rng.choice([s for s in steps if steps[s]])
+        # Two parts of one session back to back at times, so that the core keeps its state.
+        for _ in range(rng.choice([1, 1, 2])):
+            if not steps[slot]:
+                break
+            opcode, mode, msg, size, keep = steps[slot].pop(0)
+            idx = eng.submit(opcode, mode, slot, msg, size if opcode != OP_INIT else 0, keep)
+            if opcode == OP_INIT:
+                ex[idx] = (ST_OK, None)
+            else:
+                ex[idx] = (ST_OK, longs[slot][done[slot]:done[slot] + size])
+                eng.notes[idx] = f"slot {slot} bytes {done[slot]} to {done[slot] + size}"
+                done[slot] += size
+    slot, mode = plans[0][0], plans[0][1]
+    ex[eng.submit(OP_SQUEEZE, mode, slot, b"", 16)] = (ST_CTX_INVALID, None)
+    ex[eng.submit(OP_INIT, mode, slot, b"abc")] = (ST_OK, None)
+    ex[eng.submit(OP_SQUEEZE, mode, slot, b"", 16, 1)] = (ST_CTX_INVALID, None)
+    ex[eng.submit(OP_FINAL, mode, slot, b"", 40, 1)] = (ST_OK, expected(mode, b"abc", 40))
+    ex[eng.submit(OP_UPDATE, mode, slot, b"d")] = (ST_CTX_INVALID, None)
+    ex[eng.submit(OP_SQUEEZE, mode, slot, b"", 300)] = (ST_OK,
+                                                          expected(mode, b"abc", 340)[40:])
+    await eng.drain(200000)
+    errors = check_results(eng, ex)
+    assert not errors, "\n".join(errors[:10])
+    print(f"sess_squeeze: {len(eng.jobs)} jobs in {eng.cycle} cycles")

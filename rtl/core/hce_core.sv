@@ -112,6 +112,7 @@ module hce_core (
   logic [JOB_LANES-1:0] lanes_q;  // job lanes of the pass
   logic [LANE_IDX_W-1:0] rate_q;
   core_init_e init_q;
+  logic noblk_q;  // the running pass takes no block
   logic keccak_q;
   logic w32_q;
   logic [W32_COPIES-1:0] w32_rep_q;  // copies of w32_q, one per datapath group
@@ -236,6 +237,9 @@ module hce_core (
   // written are those of the pass the set serves.
   logic unused_mid_lanes;
   assign unused_mid_lanes = ^mid_core_i.lanes;
+  // The waiting pass's noblk is read from hce_core_pass's copy at its promotion.
+  logic unused_nxt_noblk;
+  assign unused_nxt_noblk = nxt_q.noblk;
 
   assign st_word = ctx_core_word_i;
   assign st_fire = ctx_core_valid_i && ctx_core_ready_o && kec_ld;
@@ -256,6 +260,7 @@ module hce_core (
       .nxt_w32_i    (nxt_w32),
       .nxt_set_rdy_i(nxt_set_rdy),
       .init_i       (init_q),
+      .noblk_i      (noblk_q),
       .keccak_i     (keccak_q),
       .w32_i        (w32_q),
       .rate_i       (rate_q),
@@ -344,6 +349,7 @@ module hce_core (
       .lanes_o         (lanes_q),
       .rate_o          (rate_q),
       .init_o          (init_q),
+      .noblk_o         (noblk_q),
       .keccak_o        (keccak_q),
       .w32_o           (w32_q),
       .w32_rep_o       (w32_rep_q),

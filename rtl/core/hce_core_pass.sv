@@ -61,6 +61,7 @@ module hce_core_pass (
     output logic [hce_core_pkg::JOB_LANES-1:0] lanes_o,
     output logic [hce_pkg::LANE_IDX_W-1:0] rate_o,
     output hce_pkg::core_init_e init_o,
+    output logic noblk_o,  // Keccak pass with no block (OP_SQUEEZE)
     output logic keccak_o,
     output logic w32_o,
     output logic [hce_core_pkg::W32_COPIES-1:0] w32_rep_o,  // copies of w32_o, one per group
@@ -211,6 +212,7 @@ module hce_core_pass (
       lanes_o  <= 2'b01;
       rate_o   <= '0;
       init_o   <= CINIT_IV;
+      noblk_o  <= 1'b0;
       keccak_o <= 1'b0;
       w32_o    <= 1'b0;
     end else if (cmd_to_cur_i) begin
@@ -219,6 +221,7 @@ module hce_core_pass (
       lanes_o  <= cmd_i.lanes;
       rate_o   <= cmd_i.rate_lanes;
       init_o   <= cmd_i.init;
+      noblk_o  <= cmd_i.noblk && (cmd_i.alg == CALG_KECCAK);
       keccak_o <= (cmd_i.alg == CALG_KECCAK);
       w32_o    <= (cmd_i.alg == CALG_SHA224) || (cmd_i.alg == CALG_SHA256);
     end else if (promote_i) begin
@@ -227,6 +230,7 @@ module hce_core_pass (
       lanes_o  <= nxt_o.lanes;
       rate_o   <= nxt_o.rate_lanes;
       init_o   <= nxt_o.init;
+      noblk_o  <= nxt_o.noblk && nxt_keccak_o;
       keccak_o <= nxt_keccak_o;
       w32_o    <= nxt_w32_o;
     end else if (jn_i) begin

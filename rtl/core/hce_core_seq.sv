@@ -29,6 +29,7 @@ module hce_core_seq (
     input wire logic nxt_set_rdy_i,  // its initial value is in the second set
     // Running pass configuration (hce_core_pass)
     input wire hce_pkg::core_init_e init_i,
+    input wire logic noblk_i,  // Keccak pass with no block: offer the loaded state
     input wire logic keccak_i,
     input wire logic w32_i,
     input wire logic [hce_pkg::LANE_IDX_W-1:0] rate_i,
@@ -110,6 +111,7 @@ module hce_core_seq (
   logic wr_nxt;  // the buffer collects the waiting pass's first block
   logic nxt_collect;  // the buffer takes the waiting pass's lanes
   logic all_fin;  // every running lane ends with the current block
+  logic noblk_go;  // a pass with no block offers its loaded state
 
   // ---------------------------------------------------------------------------------------
   // Block words. The buffer collects the running pass's blocks; once that pass's final
@@ -160,6 +162,14 @@ module hce_core_seq (
   // longer runs needs no stall, as the chaining update moves only the running halves.
   assign sha_stall = (iv_pend_i != '0) && (rnd_o >= rnd_upd);
 
+  // A Keccak pass with no block (OP_SQUEEZE of a saved session) goes to ST_PRESENT once its
+  // state is loaded: from ST_INIT when it keeps the present state, from ST_LOAD with the last
+  // restore word. Its lanes then count as having taken their final block, so that the
+  // squeeze permutations return to ST_PRESENT as after any final block.
+  assign noblk_go = keccak_i && noblk_i && !kill_i && !to_init_o && !cmd_to_cur_i &&
+                    (((state_o == ST_INIT) && (init_i == CINIT_KEEP)) ||
+                     ((state_o == ST_LOAD) && st_fire_i && st_last_i));
+
   // ---------------------------------------------------------------------------------------
   // State machine
   // ---------------------------------------------------------------------------------------
@@ -174,12 +184,16 @@ module hce_core_seq (
         ST_IDLE: ;
         // Initial value or zero state; midstate and restore words follow.
         ST_INIT: begin
-          state_d = ((init_i == CINIT_MIDSTATE) || (init_i == CINIT_RESTORE)) ? ST_LOAD : ST_WAIT;
+          if (noblk_go) begin
+            state_d = ST_PRESENT;
+          end else begin
+            state_d = ((init_i == CINIT_MIDSTATE) || (init_i == CINIT_RESTORE)) ? ST_LOAD : ST_WAIT;
+          end
         end
         // Keccak restore lanes until the last; SHA-2 waits for the second set.
         ST_LOAD: begin
           if (keccak_i ? (st_fire_i && st_last_i) : ld_set_rdy_i) begin
-            state_d = ST_WAIT;
+            state_d = noblk_go ? ST_PRESENT : ST_WAIT;
           end
         end
         // A complete block starts the rounds (Keccak: round 0 runs in this cycle).
@@ -357,6 +371,9 @@ module hce_core_seq (
     end else if (promote_o) begin
       blk_fin_q   <= buf_final_i & buf_take_o;
       fin_taken_q <= buf_final_i & buf_take_o;
+    end else if (noblk_go) begin
+      blk_fin_q   <= lane_act_o;
+      fin_taken_q <= lane_act_o;
     end else if (buf_take_o != '0) begin
       blk_fin_q   <= buf_final_i & buf_take_o;
       fin_taken_q <= (fin_taken_q & ~(jn_i ? nxt_lanes_i : '0)) | (buf_final_i & buf_take_o);

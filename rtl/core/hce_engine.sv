@@ -160,6 +160,7 @@ module hce_engine #(
   logic                                           sqz_sts_valid;
   logic                                           sqz_sts_ready;
   eng_sts_t                                       sqz_sts;
+  sqz_pos_t                                       sqz_sts_pos;  // end offset of an XOF part
   logic                                           seq_idle;
   // Idle of each unit
   logic                                           pad_idle;
@@ -212,6 +213,7 @@ module hce_engine #(
       .sqz_sts_valid_i (sqz_sts_valid),
       .sqz_sts_ready_o (sqz_sts_ready),
       .sqz_sts_i       (sqz_sts),
+      .sqz_pos_i       (sqz_sts_pos),
       .sts_valid_o     (sess_sts_valid),
       .sts_ready_i     (sess_sts_ready),
       .sts_o           (sess_sts),
@@ -406,6 +408,7 @@ module hce_engine #(
       .sts_valid_o        (sqz_sts_valid),
       .sts_ready_i        (sqz_sts_ready),
       .sts_o              (sqz_sts),
+      .sts_pos_o          (sqz_sts_pos),
       .abort_i            (abort_i),
       .idle_o             (sqz_idle),
       .key_zero_i         (key_zero_sqz_i),

@@ -37,6 +37,7 @@ module hce_pad_dec
   logic                          dec_kmac;
   logic                          dec_xof;
   logic                          dec_cust;
+  logic                          dec_sqz;  // OP_SQUEEZE pass of a session
   logic                          dec_work;  // checks passed and not OP_NOP
   logic              [      7:0] dec_rate;  // block or rate bytes
   logic              [      7:0] dec_dig;  // digest bytes
@@ -50,6 +51,8 @@ module hce_pad_dec
   logic                          dec_len_bad;  // output length check
 
   assign dec_job = job_i;
+  // An OP_SQUEEZE pass absorbs nothing: no prefix, no key, no padding, its empty stream only.
+  assign dec_sqz = sess_i.sess && sess_i.sqz;
   assign dec_mode = dec_job.mode;
   assign dec_sha2 = hce_pkg::mode_is_sha2(dec_mode);
   assign dec_kmac = hce_pkg::mode_is_kmac(dec_mode);
@@ -89,7 +92,8 @@ module hce_pad_dec
         end
       end
       // Multi-part parts, from the session control only (it restored the slot first): the
-      // unkeyed modes without customization; a failed restore gives its status here.
+      // unkeyed modes without customization; OP_SQUEEZE of any XOF session (its pass has no
+      // block); a failed restore gives its status here.
       hce_pkg::OP_INIT, hce_pkg::OP_UPDATE, hce_pkg::OP_FINAL: begin
         if (!sess_i.sess) begin
           dec_op_st = hce_pkg::ST_BAD_OPCODE;
@@ -100,6 +104,15 @@ module hce_pad_dec
             ) || dec_kmac || dual_i || hce_pkg::mode_has_cust(
                 dec_mode
             )) begin
+          dec_op_st = hce_pkg::ST_BAD_MODE;
+        end
+      end
+      hce_pkg::OP_SQUEEZE: begin
+        if (!sess_i.sess) begin
+          dec_op_st = hce_pkg::ST_BAD_OPCODE;
+        end else if (sess_i.err != hce_pkg::ST_OK) begin
+          dec_op_st = sess_i.err;
+        end else if (!dec_xof || dual_i) begin
           dec_op_st = hce_pkg::ST_BAD_MODE;
         end
       end
@@ -157,9 +170,9 @@ module hce_pad_dec
   always_comb begin
     cfg_o.hkey     = dec_work && hmac_o;
     cfg_o.hkey_pad = outer_i ? HMAC_OPAD : HMAC_IPAD;
-    cfg_o.cust     = dec_work && dec_cust;
+    cfg_o.cust     = dec_work && dec_cust && !dec_sqz;
     cfg_o.n_strm   = !(dec_kmac && (dec_job.n_len == '0));
-    cfg_o.kmac     = dec_work && dec_kmac;
+    cfg_o.kmac     = dec_work && dec_kmac && !dec_sqz;
     cfg_o.msg      = dec_work && !(hmac_o && outer_i);
     cfg_o.fb       = dec_work && hmac_o && outer_i;
     cfg_o.n_len    = dec_job.n_len;
@@ -186,7 +199,7 @@ module hce_pad_dec
   // The core pass's start and the no-pass case are the sequencer's.
   logic unused_sess;
 
-  assign unused_sess = ^{sess_i.nocore, sess_i.init};
+  assign unused_sess = ^{sess_i.nocore, sess_i.init, sess_i.sqz_off};
 
 endmodule
 

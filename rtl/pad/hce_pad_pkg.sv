@@ -112,11 +112,14 @@ package hce_pad_pkg;
     logic [BASE_W-1:0] len_base;   // session OP_FINAL: words before this pass (length field)
   } frame_cfg_t;
 
-  // Session control of the pass (hce_pad_sess), given with the job header.
+  // Session control of the pass (hce_pad_sess), given with the job header. nopad (INIT,
+  // UPDATE, SQUEEZE): no padding, whole blocks only, the bytes past them to the save buffer.
   typedef struct packed {
-    logic                sess;      // a multi-part part (INIT, UPDATE, FINAL)
-    logic                nopad;     // INIT or UPDATE: no padding, tail to the save buffer
+    logic                sess;      // a multi-part part (INIT .. SQUEEZE)
+    logic                nopad;     // no padding, tail to the save buffer
     logic                nocore;    // fewer bytes than a block: no core pass at all
+    logic                sqz;       // OP_SQUEEZE: a core pass with no block
+    hce_pkg::sqz_pos_t   sqz_off;   // OP_SQUEEZE: squeeze offset, 1 to the rate
     hce_pkg::core_init_e init;      // where the core pass starts
     logic [BASE_W-1:0]   len_base;  // OP_FINAL of SHA-2: words before this pass
     logic [LEN_W-1:0]    msg_len;   // bytes of the pass's message: replayed and new

@@ -235,6 +235,10 @@ module hce_pad_seq
   end
 
   assign sq_nocore = sq_sess_q.nocore && (sq_dec_st[0] == hce_pkg::ST_OK);
+  // Lane 0's pass command belongs to a session part that passed its checks.
+  logic sq_sess_ok;
+
+  assign sq_sess_ok = cmd_lanes[0] && sq_whole_q && (sq_dec_st[0] == hce_pkg::ST_OK);
   assign sess_status_o = status_i[0];
   assign sq_active = sq_busy[0] && (sq_state_q[0] != LS_END);
 
@@ -602,14 +606,15 @@ module hce_pad_seq
   assign cmd_fire = core_cmd_valid_o && core_cmd_ready_i;
 
   always_comb begin
-    core_cmd_o = '0;
-    core_cmd_o.alg = cmd_lanes[0] ? sq_alg_q[0] : sq_alg_q[1];
-    core_cmd_o.alg_hi = cmd_lanes[1] ? sq_alg_q[1] : sq_alg_q[0];
-    core_cmd_o.lanes = cmd_lanes;
+    core_cmd_o            = '0;
+    core_cmd_o.alg        = cmd_lanes[0] ? sq_alg_q[0] : sq_alg_q[1];
+    core_cmd_o.alg_hi     = cmd_lanes[1] ? sq_alg_q[1] : sq_alg_q[0];
+    core_cmd_o.lanes      = cmd_lanes;
     core_cmd_o.rate_lanes = sq_cfg_q[0].frm.blk_words;
-    // A session part starts where its restore left the core; a failed one from the IV.
-    core_cmd_o.init       = (cmd_lanes[0] && sq_whole_q && (sq_dec_st[0] == hce_pkg::ST_OK)) ?
-                            sq_sess_q.init : hce_pkg::CINIT_IV;
+    // A session part starts where its restore left the core; a failed one from the IV. An
+    // OP_SQUEEZE part's pass takes no block.
+    core_cmd_o.init       = sq_sess_ok ? sq_sess_q.init : hce_pkg::CINIT_IV;
+    core_cmd_o.noblk      = sq_sess_ok && sq_sess_q.sqz;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -714,8 +719,12 @@ module hce_pad_seq
     sqz_o.alg = sq_alg_q[sqz_sel];
     sqz_o.lane = sqz_sel;
     sqz_o.feedback = sq_sqz_fb && !sqz_sel;
+    // INIT and UPDATE passes only capture the state for the commit; OP_SQUEEZE starts at the
+    // slot's squeeze offset.
     sqz_o.suppress = (ss != hce_pkg::ST_OK) || sq_nop_q[sqz_sel] || ((sqz_sel == 1'b0) &&
-                     sq_sess_q.nopad);
+                     sq_sess_q.nopad && !sq_sess_q.sqz);
+    sqz_o.start = ((sqz_sel == 1'b0) && sq_sess_q.sqz && (ss == hce_pkg::ST_OK)) ?
+                  sq_sess_q.sqz_off : '0;
     sqz_o.no_state = sq_abort_q[sqz_sel] || (ss == hce_pkg::ST_ABORTED);
     sqz_o.id = sj.id;
     sqz_o.core = sj.core;

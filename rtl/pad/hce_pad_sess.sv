@@ -1,16 +1,17 @@
 // Session control of one engine's framing unit: multi-part parts between the job port, the
 // framing unit and the context store.
 //
-// Function: other jobs pass straight through. A part (OP_INIT, OP_UPDATE, OP_FINAL, OP_CLEAR)
-// waits until the engine is idle, asks the context store for its restore (UPDATE, FINAL) or
-// clear, then hands the header to the framing unit with the pass control (sess_cfg_t): the
-// replayed partial block ahead of the message on lane 0's stream, the loaded length base, no
-// padding and the tail to the save buffer for INIT and UPDATE, no core pass at all when the
-// part fills no block. After the pass it asks for the commit (INIT, UPDATE), the clear (FINAL)
-// or the release (a failed pass), and only then lets the part's engine status go, so that the
-// dispatcher frees the slot after the slot is written. A failed restore, a clear and the parts
-// not built here (OP_SQUEEZE, OP_FINAL with FLAG_KEEP_CTX) run as failed or empty jobs of the
-// framing unit, whose status passes unchanged.
+// Function: other jobs pass straight through. A part (OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE,
+// OP_CLEAR) waits until the engine is idle, asks the context store for its restore (UPDATE,
+// FINAL, SQUEEZE) or clear, then hands the header to the framing unit with the pass control
+// (sess_cfg_t): the replayed partial block ahead of the message on lane 0's stream, the loaded
+// length base, no padding and the tail to the save buffer for INIT and UPDATE, no core pass at
+// all when the part fills no block, a pass with no block and the slot's squeeze offset for
+// SQUEEZE. After the pass it asks for the commit (INIT, UPDATE, and FINAL or SQUEEZE with
+// FLAG_KEEP_CTX: the state and the squeeze unit's end offset), the clear (FINAL, SQUEEZE) or
+// the release (a failed pass), and only then lets the part's engine status go, so that the
+// dispatcher frees the slot after the slot is written. A failed restore and a clear run as
+// failed or empty jobs of the framing unit, whose status passes unchanged.
 // Latency: a part waits until the engine is idle; its header is offered to the framing unit
 // in the cycle after the restore response, its status in the cycle after the commit's.
 // Handshakes: valid/ready on every stream; abort_i and ctx_ecc_i are pulses.
@@ -49,6 +50,7 @@ module hce_pad_sess
     input  wire logic              sqz_sts_valid_i,
     output logic                   sqz_sts_ready_o,
     input  wire hce_pkg::eng_sts_t sqz_sts_i,
+    input  wire hce_pkg::sqz_pos_t sqz_pos_i,         // end offset, with the status
     output logic                   sts_valid_o,
     input  wire logic              sts_ready_i,
     output hce_pkg::eng_sts_t      sts_o,
@@ -101,6 +103,12 @@ module hce_pad_sess
   assign job_part = ((job_i.opcode == OP_INIT) || (job_i.opcode == OP_UPDATE) ||
       (job_i.opcode == OP_FINAL) || (job_i.opcode == OP_SQUEEZE) || (job_i.opcode == OP_CLEAR));
 
+  // The part writes output (FINAL, SQUEEZE): it ends the session, or keeps it in the squeeze
+  // state with FLAG_KEEP_CTX.
+  logic part_out;
+
+  assign part_out = (job_q.opcode == OP_FINAL) || (job_q.opcode == OP_SQUEEZE);
+
   // ---------------------------------------------------------------------------------------------
   // Job port: other jobs straight through while no part is in the engine
   // ---------------------------------------------------------------------------------------------
@@ -130,13 +138,10 @@ module hce_pad_sess
   logic      [             8:0] rsp_blk;
   logic      [   CTX_CNT_W-1:0] rsp_base;  // bytes before the replayed partial block
   sess_cfg_t                    rsp_cfg;
-  logic                         part_unbuilt;  // a part this engine does not run
 
   assign rsp_blk = {1'b0, mode_block_bytes(job_q.mode)};
   assign rsp_total = (hce_pkg::LEN_W + 1)'(ctx_rsp_i.hdr.part_bytes) + (hce_pkg::LEN_W + 1)'(job_q.msg_len);
   assign rsp_base = ctx_rsp_i.byte_cnt - CTX_CNT_W'(ctx_rsp_i.hdr.part_bytes);
-  assign part_unbuilt = (job_q.opcode == OP_SQUEEZE) ||
-      ((job_q.opcode == OP_FINAL) && job_q.keep_ctx);
   // The modes this engine runs sessions of (the framing unit's check for parts): a part of
   // another mode runs its failed empty pass there, so it is never planned without one.
   logic mode_ok;
@@ -153,6 +158,8 @@ module hce_pad_sess
     rsp_cfg = '0;
     rsp_cfg.sess = 1'b1;
     rsp_cfg.nopad = (job_q.opcode != OP_FINAL);
+    rsp_cfg.sqz = (job_q.opcode == OP_SQUEEZE);
+    rsp_cfg.sqz_off = ctx_rsp_i.hdr.sqz_off;
     rsp_cfg.nocore   = (job_q.opcode == OP_UPDATE) && (ctx_rsp_i.status == ST_OK) && mode_ok &&
         (rsp_total < (hce_pkg::LEN_W + 1)'(rsp_blk));
     rsp_cfg.msg_len = hce_pkg::LEN_W'(rsp_total);
@@ -209,9 +216,8 @@ module hce_pad_sess
       P_WAIT: begin
         if (eng_idle_i) begin
           unique case (job_q.opcode)
-            OP_UPDATE, OP_FINAL: st_d = part_unbuilt ? P_HAND : P_REQ;
-            OP_CLEAR:            st_d = P_REQ;
-            default:             st_d = P_HAND;
+            OP_UPDATE, OP_FINAL, OP_SQUEEZE, OP_CLEAR: st_d = P_REQ;
+            default:                                   st_d = P_HAND;
           endcase
         end
       end
@@ -295,12 +301,6 @@ module hce_pad_sess
       hdr_q.mode  <= job_q.mode;
       cnt_q       <= '0;
       fail_q      <= ST_OK;
-      if (part_unbuilt) begin
-        cfg_q      <= '0;
-        cfg_q.sess <= 1'b1;
-        cfg_q.err  <= ST_BAD_OPCODE;
-        own_q      <= 1'b0;
-      end
     end else if (abort_i && ((st_q == P_RSP) || (st_q == P_HAND))) begin
       // The part ends as an aborted job of the framing unit, from the IV.
       cfg_q      <= '0;
@@ -379,27 +379,31 @@ module hce_pad_sess
     end
     if (end_st != ST_OK) begin
       end_op = CTX_OP_RELEASE;
-    end else if (job_q.opcode == OP_FINAL) begin
+    end else if (part_out && !job_q.keep_ctx) begin
       end_op = CTX_OP_CLEAR;
     end else begin
       end_op = CTX_OP_COMMIT;
     end
   end
 
-  // The end status and request, registered when the pass ends.
-  status_e end_st_q;
-  ctx_op_e end_op_q;
-  logic    end_sqz_q;  // the part's status is the squeeze unit's, held
+  // The end status and request, registered when the pass ends, with the squeeze unit's end
+  // offset (the bytes of the present rate block written, 1 to the rate) of an output part.
+  status_e                 end_st_q;
+  ctx_op_e                 end_op_q;
+  logic                    end_sqz_q;  // the part's status is the squeeze unit's, held
+  logic    [SQZ_POS_W-1:0] end_pos_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : end_reg
     if (!rst_ni) begin
       end_st_q  <= ST_OK;
       end_op_q  <= CTX_OP_RELEASE;
       end_sqz_q <= 1'b0;
+      end_pos_q <= '0;
     end else if ((st_q == P_RUN) && pass_end) begin
       end_st_q  <= end_st;
       end_op_q  <= end_op;
       end_sqz_q <= sts_take;
+      end_pos_q <= sqz_pos_i;
     end
   end
 
@@ -421,6 +425,13 @@ module hce_pad_sess
       ctx_req_o.hdr.at_iv      = hdr_q.at_iv && cfg_q.nocore;
       ctx_req_o.hdr.part_bytes = CTX_OFF_W'(tail_bytes_q);
       ctx_req_o.byte_cnt       = cnt_q + CTX_CNT_W'(job_q.msg_len);
+      // An output part kept with FLAG_KEEP_CTX: the state after its last output block and
+      // the position in that block; no partial block.
+      if (part_out) begin
+        ctx_req_o.hdr.state      = CTX_ST_SQUEEZE;
+        ctx_req_o.hdr.part_bytes = '0;
+        ctx_req_o.hdr.sqz_off    = CTX_OFF_W'(end_pos_q);
+      end
     end
   end
 

@@ -345,8 +345,11 @@ package hce_pkg;
   // lanes names the job lanes of the pass: 2'b01 for a whole-core pass (any function) or lane 0
   // of a pair alone, 2'b10 for lane 1 alone, 2'b11 for both lanes of a dual-lane pair. A pass
   // with lane 1 runs SHA-224 or SHA-256 in the 32-bit halves: alg is lane 0's function and
-  // alg_hi lane 1's (both carry lane 1's function when lane 0 is not in the pass).
+  // alg_hi lane 1's (both carry lane 1's function when lane 0 is not in the pass). noblk (a
+  // whole-core Keccak pass of OP_SQUEEZE, restored or kept) takes no block: the core offers
+  // its state as soon as it is loaded, as after a final block.
   typedef struct packed {
+    logic                  noblk;       // Keccak: no block, offer the loaded state at once
     core_alg_e             alg;
     core_alg_e             alg_hi;
     logic [1:0]            lanes;
@@ -410,11 +413,17 @@ package hce_pkg;
 
   // Output request, from the framing unit to the squeeze unit, one per pass that produces
   // bytes: either the job's output (to the write DMA) or a digest fed back to the framing unit
-  // (HMAC inner hash, hashed long key).
+  // (HMAC inner hash, hashed long key). start is the byte of the first captured Keccak rate
+  // block where the output begins (OP_SQUEEZE: the slot's squeeze offset, 1 to the rate; the
+  // rate means the first capture gives no byte and is permuted again); 0 for every other pass.
+  localparam int unsigned SQZ_POS_W = 8;  // byte position within a rate block, 0 to 168
+  typedef logic [SQZ_POS_W-1:0] sqz_pos_t;
+
   typedef struct packed {
     core_alg_e         alg;
     logic              lane;
     logic [LEN_W-1:0]  out_len;   // bytes to produce; more than one rate block re-permutes
+    sqz_pos_t          start;     // Keccak: first output byte within the first capture
     logic              feedback;  // 1 = send to the framing unit, 0 = job output
     logic              suppress;  // 1 = produce nothing (job ended in error)
     logic              no_state;  // 1 = no final state to take: the lane was aborted (abort_i)

@@ -8,7 +8,10 @@
 // the lane-1 requests queued before it have gone. Bytes leave as 8-byte beats on the output or
 // feedback stream: SHA-2 words big-endian (FIPS 180-4, section 3.1), Keccak lanes little-endian
 // (FIPS 202, section B.1), truncated to out_len; one eng_sts_t after a lane's last beat (none for
-// feedback). suppress = 1 sends only the status; no_state = 1 takes no state. A parity error
+// feedback). A Keccak request starts at byte start of its first capture (OP_SQUEEZE: the slot's
+// squeeze offset; at the rate that capture gives no byte and is permuted again) and reports
+// the position after its last byte within its last rate block (sts_pos_o, with its status).
+// suppress = 1 sends only the status; no_state = 1 takes no state. A parity error
 // sends no bytes and the lane's next status is ST_STATE_PARITY. abort_i[l] ends every held
 // request of job lane l with ST_ABORTED and zeroizes that lane's capture halves. A job that the
 // key store's zeroize notice names before its first output beat (key_release_o, its release
@@ -57,6 +60,7 @@ module hce_squeeze #(
     output logic sts_valid_o,
     input wire logic sts_ready_i,
     output hce_pkg::eng_sts_t sts_o,
+    output hce_pkg::sqz_pos_t sts_pos_o,  // Keccak: end offset, 1 to the rate
     // Control
     input wire logic [hce_core_pkg::JOB_LANES-1:0] abort_i,  // end job lane l's requests
     output logic idle_o,  // nothing held
@@ -128,8 +132,12 @@ module hce_squeeze #(
   logic [LEN_W-1:0] rem_q;  // bytes still to send
   logic [LEN_W-1:0] cap_rem_q;  // Keccak: bytes not yet covered by a capture
   logic [LEN_W-1:0] sent_q;  // bytes sent
-  logic [IDX_W-1:0] beat_idx_q;  // capture entry (Keccak, SHA-512) or pair of entries
+  logic [IDX_W-1:0] beat_idx_q;  // SHA-2: capture entry (SHA-512) or pair of entries
   logic first_q;  // no capture used yet for this request
+  logic [SQZ_POS_W-1:0] pos_q;  // Keccak: bytes of the present rate block passed or sent
+  logic [SQZ_POS_W-1:0] blk_left;  // Keccak: bytes of the captured rate block still to send
+  logic [LEN_W-1:0] cap_cover;  // Keccak: bytes that the capture in this cycle gives
+  logic skip_blk;  // the first capture holds no byte of the request: permute again
   logic err_q;  // parity error seen for this request
   logic [NL-1:0] par_pend_q;  // per job lane: a feedback pass had a parity error
   logic more_q;  // the next capture must be permuted again
@@ -265,7 +273,6 @@ module hce_squeeze #(
   localparam logic [LEN_W-1:0] BYTES_512 = 64;
   localparam logic [LEN_W-1:0] KECCAK_WIDTH = 200;  // Keccak-f[1600] state bytes
   localparam logic [LEN_W-1:0] BEAT_BYTES = EBEAT_BYTES;
-  localparam logic [LANE_IDX_W-1:0] LANE_ONE = 1;
 
   function automatic logic [LEN_W-1:0] sha2_digest_bytes(core_alg_e alg);
     unique case (alg)
@@ -319,7 +326,23 @@ module hce_squeeze #(
   // through this unit back into the core's sequencer. Its inputs change at a new request
   // (more_ok_q blocks that request's capture for one cycle), at a capture (the next capture
   // is a block of beats later) and with the core's rate at a pass command (a block earlier).
-  assign more_d = (cur_q.alg == CALG_KECCAK) && !cur_q.suppress && (eff_rem > rate_bytes) &&
+  // A capture gives the bytes of the rate block from the request's start offset on for the
+  // first capture, from byte 0 for the later ones. The offset is a register that changes only
+  // at a new request and at a capture (not with the beats), as the rule above requires.
+  logic [SQZ_POS_W-1:0] cov_pos_q;  // first byte of the next capture that the request takes
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cov_pos_q <= '0;
+    end else if (start_cur) begin
+      cov_pos_q <= (sel_head.alg == CALG_KECCAK) ? sel_head.start : '0;
+    end else if (cap_fire && core_sqz_keccak_i) begin
+      cov_pos_q <= '0;
+    end
+  end
+
+  assign cap_cover = (rate_bytes > LEN_W'(cov_pos_q)) ? rate_bytes - LEN_W'(cov_pos_q) : '0;
+  assign more_d = (cur_q.alg == CALG_KECCAK) && !cur_q.suppress && (eff_rem > cap_cover) &&
                   !kz_set && !kz_q;
   assign core_sqz_more_o = more_q && core_sqz_keccak_i;
 
@@ -475,7 +498,7 @@ module hce_squeeze #(
           state_d = (stream_open_q && !cur_q.feedback) ? S_CLOSE : S_STS;
         end else if (data_ready && discard) begin
           state_d = (stream_open_q && !cur_q.feedback) ? S_CLOSE : S_STS;
-        end else if (data_ready) begin
+        end else if (data_ready && !skip_blk) begin
           state_d = S_OUT;
         end
       end
@@ -507,7 +530,7 @@ module hce_squeeze #(
     cap_clr = '0;
     if ((state_q == S_OUT) && beat_fire && (beat_last || block_end)) begin
       cap_clr = cur_own;
-    end else if ((state_q == S_WAIT) && data_ready && discard) begin
+    end else if ((state_q == S_WAIT) && data_ready && (discard || skip_blk)) begin
       cap_clr = cur_own;
     end
   end
@@ -523,6 +546,18 @@ module hce_squeeze #(
     return {bswap32(value[HW-1:0]), bswap32(value[LANE_W-1:HW])};
   endfunction
 
+  // Keccak: the 8 bytes from the position on, across two lanes when the position is not a
+  // multiple of 8 (the bytes past the rate block are never counted in keep).
+  logic [IDX_W-1:0] kec_idx;
+  logic [IDX_W-1:0] kec_idx_hi;
+  logic [2*LANE_W-1:0] kec_pair;
+  logic [LANE_W-1:0] kec_data;
+
+  assign kec_idx    = IDX_W'(pos_q >> 3);
+  assign kec_idx_hi = kec_idx + 1'b1;
+  assign kec_pair   = {(32'(kec_idx_hi) < CAP_N) ? cap_q[kec_idx_hi] : '0, cap_q[kec_idx]};
+  assign kec_data   = LANE_W'(kec_pair >> {pos_q[2:0], 3'b000});
+
   // SHA-224/256: beat i holds H[2i] and H[2i+1] of the lane's half, each big-endian.
   always_comb begin
     logic [IDX_W-1:0] lo_idx;
@@ -534,7 +569,7 @@ module hce_squeeze #(
     lo_word = cur_q.lane ? cap_q[lo_idx][LANE_W-1:HW] : cap_q[lo_idx][HW-1:0];
     hi_word = cur_q.lane ? cap_q[hi_idx][LANE_W-1:HW] : cap_q[hi_idx][HW-1:0];
     if (cur_q.alg == CALG_KECCAK) begin
-      beat_data = cap_q[beat_idx_q];
+      beat_data = kec_data;
     end else if (cur_w32) begin
       beat_data = {bswap32(hi_word), bswap32(lo_word)};
     end else begin
@@ -542,9 +577,22 @@ module hce_squeeze #(
     end
   end
 
-  assign beat_last = (rem_q <= BEAT_BYTES);
-  assign beat_keep = beat_last ? EKEEP_CNT_W'(rem_q) : EKEEP_CNT_W'(EBEAT_BYTES);
-  assign block_end = (cur_q.alg == CALG_KECCAK) && (beat_idx_q == cap_rate_q - LANE_ONE);
+  // A Keccak beat ends at the end of its rate block (a short beat that is not the last one
+  // when the position is not a multiple of 8); the next block's beats start at its byte 0.
+  logic [LEN_W-1:0] beat_room;  // bytes this beat may carry
+
+  logic [SQZ_POS_W-1:0] cap_bytes;  // rate bytes of the captured state
+
+  // A start past the rate (never written by a commit) counts as the rate: no byte there.
+  assign cap_bytes = SQZ_POS_W'({cap_rate_q, 3'b000});
+  assign blk_left  = (cap_bytes > pos_q) ? cap_bytes - pos_q : '0;
+  assign block_end = (cur_q.alg == CALG_KECCAK) && (blk_left <= SQZ_POS_W'(EBEAT_BYTES));
+  assign beat_room = block_end ? LEN_W'(blk_left) : BEAT_BYTES;
+  assign beat_last = (rem_q <= beat_room);
+  assign beat_keep = beat_last ? EKEEP_CNT_W'(rem_q) : EKEEP_CNT_W'(beat_room);
+  // The first capture of a request that starts at the end of a rate block holds none of its
+  // bytes: it is released, and the permutation asked for with it gives the first bytes.
+  assign skip_blk  = (cur_q.alg == CALG_KECCAK) && (blk_left == '0);
 
   always_comb begin
     beat        = '0;
@@ -591,6 +639,7 @@ module hce_squeeze #(
   end
 
   assign sts_valid_o = (state_q == S_STS) && !cur_q.feedback;
+  assign sts_pos_o   = pos_q;
   assign sts_fire    = sts_valid_o && sts_ready_i;
 
   // ---------------------------------------------------------------------------------------
@@ -620,15 +669,24 @@ module hce_squeeze #(
       sent_q     <= '0;
       beat_idx_q <= '0;
       first_q    <= 1'b0;
+      pos_q      <= '0;
     end else if (start_cur) begin
+      pos_q      <= (sel_head.alg == CALG_KECCAK) ? sel_head.start : '0;
       rem_q      <= sha2_out_bytes(sel_head.alg, sel_head.out_len);
       cap_rem_q  <= '0;
       sent_q     <= '0;
       beat_idx_q <= '0;
       first_q    <= 1'b1;
     end else begin
+      // Keccak position: the last beat leaves it at the end offset (1 to the rate); a block
+      // end before the last beat, or a skipped first capture, starts the next block at 0.
+      if (beat_fire) begin
+        pos_q <= (block_end && !beat_last) ? '0 : pos_q + SQZ_POS_W'(beat_keep);
+      end else if ((state_q == S_WAIT) && data_ready && skip_blk && !discard) begin
+        pos_q <= '0;
+      end
       if (cap_fire && core_sqz_keccak_i) begin
-        cap_rem_q <= (eff_rem > rate_bytes) ? eff_rem - rate_bytes : '0;
+        cap_rem_q <= (eff_rem > cap_cover) ? eff_rem - cap_cover : '0;
         if (first_q) begin
           rem_q <= eff_rem;
         end
@@ -636,9 +694,9 @@ module hce_squeeze #(
       if (beat_fire) begin
         rem_q      <= rem_q - LEN_W'(beat_keep);
         sent_q     <= sent_q + LEN_W'(beat_keep);
-        beat_idx_q <= block_end ? '0 : beat_idx_q + 1'b1;
+        beat_idx_q <= beat_idx_q + 1'b1;
       end
-      if ((state_q == S_WAIT) && data_ready) begin
+      if ((state_q == S_WAIT) && data_ready && !skip_blk) begin
         first_q <= 1'b0;
       end
     end
