@@ -9,7 +9,8 @@ built, what was run and what is not built are at the end ("Built and run", "Not 
 the context store, the engine's session control for unkeyed modes and the dispatcher's slot
 table are built; sessions run in every shipped configuration (there is no parameter that
 turns them off): ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL`` and ``OP_CLEAR`` of unkeyed modes
-without customization run, and so do ``OP_SQUEEZE`` and ``FLAG_KEEP_CTX`` of XOF sessions;
+without customization run, and so do cSHAKE sessions and ``OP_SQUEEZE`` and
+``FLAG_KEEP_CTX`` of XOF sessions;
 the parts listed in "Not built yet" end with their status there.
 The software view (opcodes, fields, the checks
 M1 to M3 and C1 to C4, the session state per slot, the ordering rules, the statuses and reset)
@@ -442,8 +443,16 @@ Framing unit (:doc:`pad`)
   * ``OP_FINAL`` segments: the replayed partial block and ``MSG``, then those of the one-shot
     job after its message (``RENC`` and ``PAD`` for KMAC; ``PAD``; the HMAC outer pass with
     the key fetched again). ``OP_INIT`` segments: those of the one-shot job up to and
-    including ``MSG``. As built: the unkeyed modes without customization (SHA-2, SHA-3,
-    SHAKE); KMAC, KMACXOF, cSHAKE and HMAC sessions are refused (``ST_BAD_MODE``).
+    including ``MSG``. As built: the unkeyed modes (SHA-2, SHA-3, SHAKE, cSHAKE); KMAC,
+    KMACXOF and HMAC sessions are refused (``ST_BAD_MODE``). A cSHAKE ``OP_INIT`` with N or S
+    frames bytepad(encode_string(N) || encode_string(S), rate) as the one-shot job does; the
+    framer counts the prefix's bytes apart (``pre_bytes_i``, the segments' byte counts, no
+    division) and takes its tail decisions from the message's first byte on, and when the
+    message has less than a block the prefix's last block carries ``msg_last``. Such a part
+    always has a core pass. The header's ``no_cust`` records N and S both empty (NIST SP
+    800-185, section 3.3); later parts carry no N or S, and the ``OP_FINAL`` pads with the
+    cSHAKE byte (0x04) unless ``no_cust`` is set (SHAKE's 0x1F). The byte count in the slot
+    does not include the prefix (it is read only for the SHA-2 length field).
   * Checks C1 to C4 come back in the restore response; the framing unit ends a failed part as
     it ends a job whose header check failed (empty pass from the IV, output suppressed, stream
     consumed): the session control hands the header over with the status in
@@ -739,8 +748,8 @@ Not built yet
 * The dispatcher's park register: the slot table is connected to the window, but a part that
   would park waits in the window and holds its queue's later jobs. The two affinity counters
   have no CSR.
-* Keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either) and
-  cSHAKE sessions: ``ST_BAD_MODE``. (``OP_SQUEEZE`` and ``FLAG_KEEP_CTX`` are built.)
+* Keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either):
+  ``ST_BAD_MODE``. (``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` and cSHAKE sessions are built.)
 * Prefix reads (``SEQ_PRE_CTX``): built in the store and tested there, no sequencer attached.
 * The scrub port, the error reports and the injection levels are not attached to a RAS unit
   at the top level (idle inputs there); the completion's ``detail`` field does not carry the

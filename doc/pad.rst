@@ -449,10 +449,10 @@ synthesis of the changed framing unit.
 What is not built
 -----------------
 
-* Multi-part sessions: OP_INIT, OP_UPDATE, OP_FINAL and OP_CLEAR of the unkeyed modes run
-  through the session control (``hce_pad_sess``, the context store microarchitecture), which
-  restores the byte count and replays the partial block; OP_SQUEEZE, ``FLAG_KEEP_CTX``, keyed
-  and cSHAKE sessions are not built. Chain and tree jobs do not pass through this unit: the
+* Multi-part sessions: OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE and OP_CLEAR of the unkeyed
+  modes (cSHAKE included) run through the session control (``hce_pad_sess``, the context
+  store microarchitecture), which restores the byte count and replays the partial block, with
+  ``FLAG_KEEP_CTX``; keyed sessions (HMAC, KMAC, KMACXOF) are not built. Chain and tree jobs do not pass through this unit: the
   chain and tree sequencer runs them.
 * HMAC keys longer than the block: a key slot holds at most 64 bytes, which is never longer
   than a SHA-2 block (64 or 128 bytes), so the hash-the-key step of FIPS 198-1 section 4 never
@@ -474,8 +474,9 @@ What is not built
   whose halves fill and start independently: the fix needs the core to tell which halves take
   words (a ready per lane) so that the multiplexer offers only words the core can take, or a
   word port per lane.
-* The squeeze position of multi-part sessions is not loadable (OP_SQUEEZE is not built); the
-  length field's base is loaded from the session's restored byte count (context store
-  microarchitecture, "Changes in the framing, core and squeeze units").
+* (Built: the squeeze position of multi-part sessions, loaded by OP_SQUEEZE as the squeeze
+  command's ``start``; the length field's base, loaded from the session's restored byte count;
+  the bytepad prefix of a session's OP_INIT, counted apart by the framer: context store
+  microarchitecture, "Changes in the framing, core and squeeze units".)
 * The unit's internal handshakes (between sequencer, lanes and packer) have no checker; its
   ports are checked by ``hce_pad_chk``, the core checker and the engine port checker.

@@ -354,3 +354,48 @@ async def sess_squeeze(dut):
     errors = check_results(eng, ex)
     assert not errors, "\n".join(errors[:10])
     print(f"sess_squeeze: {len(eng.jobs)} jobs in {eng.cycle} cycles")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def sess_cshake(dut):
+    """cSHAKE128 and cSHAKE256 sessions with N and S (each empty or not, prefixes of one and
+    of two rate blocks) absorbed at OP_INIT as one-shot cSHAKE frames them, messages in parts
+    of 0 bytes to several blocks, OP_FINAL with and without FLAG_KEEP_CTX and OP_SQUEEZE after
+    it; every output against the model's cSHAKE (pycryptodome, hashlib for N and S empty)."""
+    rng, eng = await started(dut, "sess_cshake", 24)
+    ex = {}
+    cases = []
+    for k in range(6):
+        mode = hm.MODE_CSHAKE128 if k % 2 == 0 else hm.MODE_CSHAKE256
+        rate = hm.block_bytes(mode)
+        n_len, s_len = [(0, 0), (5, 0), (0, 9), (rng.randint(1, 40), rng.randint(1, 40)),
+                        (rng.randint(1, rate), rng.randint(rate, 2 * rate)),
+                        (rate - 10 - rng.randrange(4), rng.randrange(3))][k]
+        name = bytes(rng.getrandbits(8) for _ in range(n_len))
+        custom = bytes(rng.getrandbits(8) for _ in range(s_len))
+        cases.append((k % NUM_CTX, mode, name, custom))
+    for slot, mode, name, custom in cases:
+        rate = hm.block_bytes(mode)
+        parts = [bytes(rng.getrandbits(8) for _ in range(rng.choice([0, 1, rate - 1, rate,
+                                                                   2 * rate + 3])))
+                 for _ in range(rng.randint(1, 3))]
+        whole = b"".join(parts)
+        keep = rng.random() < 0.5
+        first = rng.choice([1, 32, rate, rate + 7])
+        more = rng.choice([1, rate - 1, 2 * rate]) if keep else 0
+        out = hm.hash_bytes(mode, whole, first + more, name, custom)
+        hdr = eng.submit(OP_INIT, mode, slot, name + custom + parts[0])
+        eng.jobs[hdr][0].update(n_len=len(name), s_len=len(custom), msg_len=len(parts[0]))
+        ex[hdr] = (ST_OK, None)
+        for chunk in parts[1:-1] if len(parts) > 1 else []:
+            ex[eng.submit(OP_UPDATE, mode, slot, chunk)] = (ST_OK, None)
+        last = parts[-1] if len(parts) > 1 else b""
+        idx = eng.submit(OP_FINAL, mode, slot, last, first, int(keep))
+        ex[idx] = (ST_OK, out[:first])
+        eng.notes[idx] = f"N {len(name)} S {len(custom)} parts {[len(p) for p in parts]}"
+        if keep:
+            ex[eng.submit(OP_SQUEEZE, mode, slot, b"", more)] = (ST_OK, out[first:])
+    await eng.drain(200000)
+    errors = check_results(eng, ex)
+    assert not errors, "\n".join(errors[:10])
+    print(f"sess_cshake: {len(eng.jobs)} jobs in {eng.cycle} cycles")

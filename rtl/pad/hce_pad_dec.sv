@@ -38,6 +38,8 @@ module hce_pad_dec
   logic                          dec_xof;
   logic                          dec_cust;
   logic                          dec_sqz;  // OP_SQUEEZE pass of a session
+  logic                          dec_cont;  // a session part after its OP_INIT
+  logic                          dec_cust_pad;  // cSHAKE padding byte
   logic                          dec_work;  // checks passed and not OP_NOP
   logic              [      7:0] dec_rate;  // block or rate bytes
   logic              [      7:0] dec_dig;  // digest bytes
@@ -53,6 +55,10 @@ module hce_pad_dec
   assign dec_job = job_i;
   // An OP_SQUEEZE pass absorbs nothing: no prefix, no key, no padding, its empty stream only.
   assign dec_sqz = sess_i.sess && sess_i.sqz;
+  // The later parts of a session (UPDATE, FINAL, SQUEEZE) carry no N or S: the prefix was
+  // absorbed at OP_INIT, and a FINAL's padding byte follows the session's (sess_i.cust).
+  assign dec_cont = sess_i.sess && (dec_job.opcode != hce_pkg::OP_INIT);
+  assign dec_cust_pad = dec_cont ? sess_i.cust : dec_cust;
   assign dec_mode = dec_job.mode;
   assign dec_sha2 = hce_pkg::mode_is_sha2(dec_mode);
   assign dec_kmac = hce_pkg::mode_is_kmac(dec_mode);
@@ -92,18 +98,14 @@ module hce_pad_dec
         end
       end
       // Multi-part parts, from the session control only (it restored the slot first): the
-      // unkeyed modes without customization; OP_SQUEEZE of any XOF session (its pass has no
+      // unkeyed modes, cSHAKE included; OP_SQUEEZE of any XOF session (its pass has no
       // block); a failed restore gives its status here.
       hce_pkg::OP_INIT, hce_pkg::OP_UPDATE, hce_pkg::OP_FINAL: begin
         if (!sess_i.sess) begin
           dec_op_st = hce_pkg::ST_BAD_OPCODE;
         end else if (sess_i.err != hce_pkg::ST_OK) begin
           dec_op_st = sess_i.err;
-        end else if (!hce_pkg::mode_is_valid(
-                dec_mode
-            ) || dec_kmac || dual_i || hce_pkg::mode_has_cust(
-                dec_mode
-            )) begin
+        end else if (!hce_pkg::mode_is_valid(dec_mode) || dec_kmac || dual_i) begin
           dec_op_st = hce_pkg::ST_BAD_MODE;
         end
       end
@@ -155,7 +157,7 @@ module hce_pad_dec
     cfg_o.frm.len_base  = (dec_work && sess_i.sess) ? sess_i.len_base : '0;
     if (!dec_work || dec_sha2) begin
       cfg_o.frm.pad_byte = PADB_SHA2;
-    end else if (dec_cust) begin
+    end else if (dec_cust_pad) begin
       cfg_o.frm.pad_byte = PADB_CSHAKE;
     end else if (dec_xof) begin
       cfg_o.frm.pad_byte = PADB_SHAKE;
@@ -170,7 +172,7 @@ module hce_pad_dec
   always_comb begin
     cfg_o.hkey     = dec_work && hmac_o;
     cfg_o.hkey_pad = outer_i ? HMAC_OPAD : HMAC_IPAD;
-    cfg_o.cust     = dec_work && dec_cust && !dec_sqz;
+    cfg_o.cust     = dec_work && dec_cust && !dec_cont;
     cfg_o.n_strm   = !(dec_kmac && (dec_job.n_len == '0));
     cfg_o.kmac     = dec_work && dec_kmac && !dec_sqz;
     cfg_o.msg      = dec_work && !(hmac_o && outer_i);

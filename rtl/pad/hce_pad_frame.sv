@@ -9,7 +9,9 @@
 // word, zero-extended to 64 or 128 bits. SHA-2 words are byte-reversed into big-endian order;
 // Keccak lanes pass in stream (little-endian) order. A session pass (cfg_i.nopad) has no
 // padding: its whole blocks go to the core, msg_last on the last of them, and the words of
-// the block that pass_bytes_i leaves incomplete go to the tail port (the save buffer). A
+// the block that pass_bytes_i leaves incomplete go to the tail port (the save buffer); a
+// prefix of pre_bytes_i bytes before the message (the bytepad blocks of cSHAKE and KMAC) is
+// framed as in any pass, zero fill included, and counted apart from pass_bytes_i. A
 // session pass cut short by a failed lane (its pad marker before the tail) zero-fills the
 // block and ends it with msg_last, so that the core's pass and the squeeze status still come.
 // Latency: none (the word is built from the packer's registered word); one word per cycle.
@@ -42,6 +44,7 @@ module hce_pad_frame
     output logic                         done_o,          // the pass's final word has left
     // Session pass (cfg_i.nopad): bytes of the pass, and the tail words to the save buffer
     input  wire logic       [ LEN_W-1:0] pass_bytes_i,
+    input  wire logic       [ LEN_W-1:0] pre_bytes_i,     // prefix bytes before the message
     output logic                         tail_valid_o,
     output logic            [WORD_W-1:0] tail_data_o,     // stream order, zero above cnt
     output logic            [ CNT_W-1:0] tail_cnt_o
@@ -91,26 +94,45 @@ module hce_pad_frame
   // ---------------------------------------------------------------------------------------------
   // Session pass without padding: bytes left, tail diversion, final whole block
   // ---------------------------------------------------------------------------------------------
-  logic [LEN_W:0] np_left_q;  // bytes of the pass not yet framed
-  logic [LEN_W:0] np_left_d;
-  logic           np_div_q;  // the rest of the pass goes to the tail port
-  logic           np_fin_q;  // the block being framed is the pass's last whole block
-  logic [    8:0] np_blk_bytes;
-  logic           np_div;  // this word goes to the tail port
-  logic           np_fin;  // this word's block is the last whole block
-  logic           np_word;  // a packer word is framed in FR_DATA this cycle
-  logic           np_blk_start;
-  logic           np_cut_word;  // the pad marker of a failed pass, in a block sent to the core
-  logic           np_cut_q;  // zero-filling the block of a failed pass: msg_last at its end
-  logic           np_cut_d;
+  logic [  LEN_W:0] np_left_q;  // bytes of the pass not yet framed
+  logic [  LEN_W:0] np_left_d;
+  logic             np_div_q;  // the rest of the pass goes to the tail port
+  logic             np_fin_q;  // the block being framed is the pass's last whole block
+  logic [      8:0] np_blk_bytes;
+  logic             np_div;  // this word goes to the tail port
+  logic             np_fin;  // this word's block is the last whole block
+  logic             np_word;  // a packer word is framed in FR_DATA this cycle
+  logic             np_blk_start;
+  logic             np_cut_word;  // the pad marker of a failed pass, in a block sent to the core
+  logic             np_cut_q;  // zero-filling the block of a failed pass: msg_last at its end
+  logic             np_cut_d;
+
+  // Prefix of a session's OP_INIT (bytepad blocks): its bytes are counted down apart, and the
+  // message's decisions start once they are all framed and the zero fill after them is done
+  // (np_arm). The prefix's last block is the pass's last block sent to the core when the
+  // message has less than a block: that word carries msg_last (np_pre_fin).
+  logic [LEN_W-1:0] np_pre_q;  // prefix bytes not yet framed
+  logic             np_pend_q;  // the prefix's last fill marker is not taken yet
+  logic             np_pre_last;  // the packer word holds the prefix's last bytes (or none)
+  logic             np_arm;  // the message's decisions apply
+  logic             np_pre_end;  // this word is in the prefix's last block, past its bytes
+  logic             np_pre_fin;
+
+  assign np_pre_last = np_pend_q && pk_valid_i && (np_pre_q == LEN_W'(pk_cnt_i));
+  assign np_arm = !np_pend_q && (fr_state_q != FR_ZFILL);
+  assign np_pre_end = ((fr_state_q == FR_ZFILL) && !np_pend_q) ||
+      ((fr_state_q == FR_DATA) && np_pre_last);
+  assign np_pre_fin = cfg_i.nopad && !np_arm && np_pre_end &&
+      (np_left_q < (LEN_W + 1)'(np_blk_bytes));
 
   // At each block start the bytes left decide: fewer than a block, the rest is the tail;
   // fewer than two blocks, this block is the last one sent to the core.
   assign np_blk_bytes = {1'b0, cfg_i.blk_words, 3'b000};
   assign np_blk_start = (fr_widx_q == '0);
-  assign np_div = cfg_i.nopad &&
+  assign np_div = cfg_i.nopad && np_arm &&
       (np_div_q || (np_blk_start && (np_left_q < (LEN_W + 1)'(np_blk_bytes))));
-  assign np_fin = np_blk_start ? (np_left_q < (LEN_W + 1)'({np_blk_bytes, 1'b0})) : np_fin_q;
+  assign np_fin = np_arm &&
+      (np_blk_start ? (np_left_q < (LEN_W + 1)'({np_blk_bytes, 1'b0})) : np_fin_q);
   assign np_word = (fr_state_q == FR_DATA) && pk_valid_i && pk_ready_o;
   // A pass that is not cut has its pad marker in the tail (or after its last whole block).
   assign np_cut_word = cfg_i.nopad && (fr_state_q == FR_DATA) && pk_valid_i &&
@@ -130,10 +152,26 @@ module hce_pad_frame
       np_left_q <= {1'b0, pass_bytes_i};
       np_div_q  <= 1'b0;
       np_fin_q  <= 1'b0;
-    end else if (np_word) begin
+    end else if (np_word && np_arm) begin
       np_left_q <= np_left_d;
       np_div_q  <= np_div;
       np_fin_q  <= np_fin;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : np_pre_reg
+    if (!rst_ni) begin
+      np_pre_q  <= '0;
+      np_pend_q <= 1'b0;
+    end else if (clr_i) begin
+      np_pre_q  <= '0;
+      np_pend_q <= 1'b0;
+    end else if (pass_start_i) begin
+      np_pre_q  <= pre_bytes_i;
+      np_pend_q <= cfg_i.nopad && (pre_bytes_i != '0);
+    end else if (np_word && np_pend_q) begin
+      np_pre_q  <= np_pre_q - LEN_W'(pk_cnt_i);
+      np_pend_q <= !(np_pre_last && (pk_mark_i == MARK_FILL));
     end
   end
 
@@ -197,8 +235,8 @@ module hce_pad_frame
 
   assign out_data_o = (cfg_i.sha2 && !fr_len_word) ? bswap64(fr_word) : fr_word;
   assign out_blk_last_o = fr_blk_end;
-  assign out_msg_last_o = cfg_i.nopad ? (fr_blk_end && (np_fin || np_cut_word || np_cut_q)) :
-      fr_final_word;
+  assign out_msg_last_o = cfg_i.nopad ?
+      (fr_blk_end && (np_fin || np_cut_word || np_cut_q || np_pre_fin)) : fr_final_word;
   assign done_o = (fr_state_q == FR_DONE);
 
   // Next state.
@@ -214,10 +252,13 @@ module hce_pad_frame
       end
       FR_DATA: begin
         if (cfg_i.nopad) begin
-          // No padding: the pass ends with the word that carries the pad marker.
+          // No padding: the pass ends with the word that carries the pad marker; a prefix's
+          // fill marker zero-fills its block as in any pass.
           if (np_word && (pk_mark_i == MARK_PAD)) begin
             fr_state_d = (np_cut_word && !fr_blk_end) ? FR_ZFILL : FR_DONE;
             np_cut_d   = np_cut_word && !fr_blk_end;
+          end else if (fr_fire && (pk_mark_i == MARK_FILL) && !fr_blk_end) begin
+            fr_state_d = FR_ZFILL;
           end
         end else if (fr_fire) begin
           unique case (pk_mark_i)

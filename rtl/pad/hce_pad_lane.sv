@@ -425,6 +425,21 @@ module hce_pad_lane
       .empty_o    (pk_empty)
   );
 
+  // Bytes of the segments before the message (the bytepad prefixes without their zero fill),
+  // which a session's OP_INIT pass frames ahead of the bytes it counts for its tail.
+  logic [LEN_W-1:0] ln_pre_bytes;
+
+  always_comb begin : pre_bytes
+    ln_pre_bytes = '0;
+    if (cfg_i.cust) begin
+      ln_pre_bytes = LEN_W'(cfg_i.hdr_cnt) + LEN_W'(cfg_i.hdr2_cnt) + LEN_W'(cfg_i.s_len) +
+                     (cfg_i.n_strm ? LEN_W'(cfg_i.n_len) : '0);
+    end
+    if (cfg_i.kmac) begin
+      ln_pre_bytes = ln_pre_bytes + LEN_W'(khdr_cnt_i) + LEN_W'(key_len_i);
+    end
+  end
+
   hce_pad_frame u_frame (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -443,6 +458,7 @@ module hce_pad_lane
       .out_msg_last_o(out_msg_last_o),
       .done_o        (fr_done),
       .pass_bytes_i  (cfg_i.msg_len),
+      .pre_bytes_i   (ln_pre_bytes),
       .tail_valid_o  (tail_valid_o),
       .tail_data_o   (tail_data_o),
       .tail_cnt_o    (tail_cnt_o)

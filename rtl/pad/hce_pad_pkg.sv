@@ -119,6 +119,7 @@ package hce_pad_pkg;
     logic                nopad;     // no padding, tail to the save buffer
     logic                nocore;    // fewer bytes than a block: no core pass at all
     logic                sqz;       // OP_SQUEEZE: a core pass with no block
+    logic                cust;      // customized cSHAKE session: FINAL pads with 0x04
     hce_pkg::sqz_pos_t   sqz_off;   // OP_SQUEEZE: squeeze offset, 1 to the rate
     hce_pkg::core_init_e init;      // where the core pass starts
     logic [BASE_W-1:0]   len_base;  // OP_FINAL of SHA-2: words before this pass

@@ -146,13 +146,18 @@ module hce_pad_sess
   // another mode runs its failed empty pass there, so it is never planned without one.
   logic mode_ok;
 
-  assign mode_ok = mode_is_valid(
+  assign mode_ok = mode_is_valid(job_q.mode) && !mode_is_kmac(job_q.mode) && !job_q.paired;
+
+  // An OP_INIT of cSHAKE with N or S (or of KMAC) absorbs its bytepad prefix first, in whole
+  // blocks: such a part always has a core pass. cSHAKE with N and S empty is SHAKE (NIST SP
+  // 800-185, section 3.3): the header's no_cust bit keeps that for the FINAL's padding.
+  logic init_prefix;
+
+  assign init_prefix = mode_has_cust(
       job_q.mode
-  ) && !mode_is_kmac(
+  ) && (mode_is_kmac(
       job_q.mode
-  ) && !mode_has_cust(
-      job_q.mode
-  ) && !job_q.paired;
+  ) || (job_q.n_len != '0) || (job_q.s_len != '0));
 
   always_comb begin : rsp_pass
     rsp_cfg = '0;
@@ -160,6 +165,7 @@ module hce_pad_sess
     rsp_cfg.nopad = (job_q.opcode != OP_FINAL);
     rsp_cfg.sqz = (job_q.opcode == OP_SQUEEZE);
     rsp_cfg.sqz_off = ctx_rsp_i.hdr.sqz_off;
+    rsp_cfg.cust = mode_has_cust(job_q.mode) && !ctx_rsp_i.hdr.no_cust;
     rsp_cfg.nocore   = (job_q.opcode == OP_UPDATE) && (ctx_rsp_i.status == ST_OK) && mode_ok &&
         (rsp_total < (hce_pkg::LEN_W + 1)'(rsp_blk));
     rsp_cfg.msg_len = hce_pkg::LEN_W'(rsp_total);
@@ -174,16 +180,17 @@ module hce_pad_sess
     end
   end
 
-  // An INIT part: a new unkeyed session at its IV, the message alone.
+  // An INIT part: a new unkeyed session at its IV, its prefix (cSHAKE) and message.
   sess_cfg_t init_cfg;
 
   always_comb begin : init_pass
-    init_cfg         = '0;
-    init_cfg.sess    = 1'b1;
-    init_cfg.nopad   = 1'b1;
-    init_cfg.nocore  = mode_ok && (job_q.msg_len < hce_pkg::LEN_W'(mode_block_bytes(job_q.mode)));
+    init_cfg = '0;
+    init_cfg.sess = 1'b1;
+    init_cfg.nopad = 1'b1;
+    init_cfg.nocore = mode_ok && !init_prefix &&
+        (job_q.msg_len < hce_pkg::LEN_W'(mode_block_bytes(job_q.mode)));
     init_cfg.msg_len = job_q.msg_len;
-    init_cfg.init    = CINIT_IV;
+    init_cfg.init = CINIT_IV;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -293,14 +300,15 @@ module hce_pad_sess
       cnt_q  <= '0;
       fail_q <= ST_OK;
     end else if ((st_q == P_WAIT) && eng_idle_i) begin
-      cfg_q       <= init_cfg;
-      own_q       <= (job_q.opcode == OP_INIT);
-      hdr_q       <= '0;
-      hdr_q.state <= CTX_ST_ABSORB;
-      hdr_q.at_iv <= 1'b1;
-      hdr_q.mode  <= job_q.mode;
-      cnt_q       <= '0;
-      fail_q      <= ST_OK;
+      cfg_q         <= init_cfg;
+      own_q         <= (job_q.opcode == OP_INIT);
+      hdr_q         <= '0;
+      hdr_q.state   <= CTX_ST_ABSORB;
+      hdr_q.at_iv   <= 1'b1;
+      hdr_q.mode    <= job_q.mode;
+      hdr_q.no_cust <= mode_has_cust(job_q.mode) && !init_prefix;
+      cnt_q         <= '0;
+      fail_q        <= ST_OK;
     end else if (abort_i && ((st_q == P_RSP) || (st_q == P_HAND))) begin
       // The part ends as an aborted job of the framing unit, from the IV.
       cfg_q      <= '0;
