@@ -7,9 +7,11 @@ permutation after each rate block), converts byte order, and sends the bytes as 
 with a byte count and backpressure, either as the job's output or as the digest fed back to the
 framing unit (HMAC inner hash, hashed long key). After a job lane's last output byte it sends
 that lane's completion status. It runs on ``eclk``, one per engine (``hce_engine``), beside the
-unified core (:doc:`core`) and the framing unit (:doc:`pad`). File ``rtl/squeeze/hce_squeeze.sv``
-(list ``rtl/squeeze/squeeze.f``, after ``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and
-``rtl/core/core.f``). Handshake checkers on its four stream ports: ``dv/assert/hce_core_bind.sv``.
+unified core (:doc:`core`) and the framing unit (:doc:`pad`). Files
+``rtl/squeeze/hce_squeeze.sv`` (request queues, output sequencing, status, abort and key
+notice) and ``rtl/squeeze/hce_squeeze_cap.sv`` (the capture register, its parity and the beat
+read: byte order and the position shift), list ``rtl/squeeze/squeeze.f``, after
+``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and ``rtl/core/core.f``. Handshake checkers on its four stream ports: ``dv/assert/hce_core_bind.sv``.
 
 Parameters: ``CoreIndex`` (reported in ``eng_sts_t.core``, below ``MAX_CORES``) and
 ``CmdDepth`` (output requests held, at least 2; 4 in the engine), both checked at elaboration.

@@ -2,20 +2,18 @@
 //
 // Function: pairs each output request (hce_pkg::sqz_cmd_t; one queue per job lane, in that
 // lane's pass order) with the final state of its pass, captured in the core_sqz handshake cycle
-// (SHA-2 chaining words, per 32-bit half for each SHA-224/256 lane, or the Keccak rate lanes),
-// so the core may start its next pass or permute again at once (core_sqz_more_o, a register).
-// A SHA-224/256 request goes once its lane's half is captured; any other (lane 0) request once
-// the lane-1 requests queued before it have gone. Bytes leave as 8-byte beats on the output or
-// feedback stream: SHA-2 words big-endian (FIPS 180-4, section 3.1), Keccak lanes little-endian
-// (FIPS 202, section B.1), truncated to out_len; one eng_sts_t after a lane's last beat (none for
-// feedback). A Keccak request starts at byte start of its first capture (OP_SQUEEZE: the slot's
-// squeeze offset; at the rate that capture gives no byte and is permuted again) and reports
-// the position after its last byte within its last rate block (sts_pos_o, with its status).
-// suppress = 1 sends only the status; no_state = 1 takes no state. A parity error
-// sends no bytes and the lane's next status is ST_STATE_PARITY. abort_i[l] ends every held
-// request of job lane l with ST_ABORTED and zeroizes that lane's capture halves. A job that the
-// key store's zeroize notice names before its first output beat (key_release_o, its release
-// point) sends nothing, ends with ST_KEY_ZEROIZED and has its capture cleared.
+// into hce_squeeze_cap (SHA-2 chaining words, per 32-bit half for each SHA-224/256 lane, or the
+// Keccak rate lanes), so the core may start its next pass or permute again at once
+// (core_sqz_more_o, a register). A SHA-224/256 request goes once its lane's half is captured;
+// any other (lane 0) request once the lane-1 requests queued before it have gone. Bytes leave
+// as beats of up to 8 bytes on the output or feedback stream, SHA-2 big-endian, Keccak
+// little-endian, truncated to out_len; a Keccak request starts at byte start of its first
+// capture (OP_SQUEEZE; at the rate, that capture is permuted again) and reports its end offset
+// (sts_pos_o) with its eng_sts_t, one per lane after its last beat (none for feedback).
+// suppress = 1 sends only the status; no_state = 1 takes no state. A parity error sends no
+// bytes, ST_STATE_PARITY. abort_i[l] ends job lane l's requests with ST_ABORTED and zeroizes
+// its capture halves. A job that the key store's zeroize notice names before its first output
+// beat (key_release_o) sends nothing and ends with ST_KEY_ZEROIZED.
 // Latency: first beat two cycles after the capture (a SHA-224/256 request becomes current in
 // its capture cycle, another one cycle before it may capture). Handshakes: valid/ready.
 
@@ -76,7 +74,6 @@ module hce_squeeze #(
   import hce_core_pkg::*;
 
   localparam int unsigned NL = JOB_LANES;
-  localparam int unsigned HW = HALF_W;
   localparam int unsigned CAP_N = MAX_RATE_LANES;
   localparam int unsigned IDX_W = $clog2(CAP_N);
   localparam int unsigned LEVEL_W = $clog2(CmdDepth + 1);
@@ -151,11 +148,9 @@ module hce_squeeze #(
   logic [NL-1:0][LEVEL_W-1:0] abort_cnt_q;  // queued requests that still end as aborted
   logic [NL-1:0] head_aborted;  // the lane's head ends as aborted
 
-  // Capture register
-  logic [CAP_N-1:0][LANE_W-1:0] cap_q;
+  // Capture register (hce_squeeze_cap)
   logic [NL-1:0] cap_full_q;
   logic [NL-1:0] cap_err_q;  // a parity error with the state or in the capture register
-  logic [NL-1:0] cap_perr_q;  // the core reported a parity error with the state
   logic cap_w32_q;  // the captured state is SHA-224/256: half l is job lane l's
   logic [NL-1:0] cap_kill;  // halves whose job lane is aborted in this cycle
   logic [LANE_IDX_W-1:0] cap_rate_q;
@@ -356,44 +351,43 @@ module hce_squeeze #(
     end
   end
 
-  // Capture register parity (RAS unit specification, "Parity of the core's registers"): one
-  // even-parity bit per word half, generated from the captured state, the injection applied
-  // at a capture write of its word. Every captured word of the request's halves is checked
-  // (from registers) before its first beat: a failing word ends the request as a parity
-  // error with the state does (no bytes, ST_STATE_PARITY).
-  logic [CAP_N-1:0][NL-1:0] cap_par_q;
-  logic [CAP_N-1:0][NL-1:0] cap_bad;  // captured word halves whose parity disagrees
-  logic [CAP_N-1:0] cap_hit0;
-  logic [CAP_N-1:0] cap_hit1;
-  logic cap_kec_q;  // the captured state is Keccak (every word written)
-  logic [NL-1:0] cap_bad_lane;
-  logic [15:0] cap_bad_addr;  // first failing word of the current request (bit 5: upper)
+  // Capture register, its parity and its beat read (hce_squeeze_cap).
+  logic [NL-1:0] cap_perr_q;  // the core reported a parity error with the state
+  logic [NL-1:0] cap_bad_lane;  // halves with a failing captured word
+  logic [  15:0] cap_bad_addr;  // first failing word of the current request (bit 5: upper)
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cap_kec_q <= 1'b0;
-    end else if (cap_fire) begin
-      cap_kec_q <= core_sqz_keccak_i;
-    end
-  end
+  hce_squeeze_cap u_cap (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cap_fire_i (cap_fire),
+      .cap_set_i  (cap_set),
+      .keccak_i   (core_sqz_keccak_i),
+      .w32_i      (core_sqz_w32_i),
+      .rate_i     (core_sqz_rate_i),
+      .perr_i     (core_sqz_err_i),
+      .state_i    (core_sqz_state_i),
+      .inj_i      (core_sqz_inj_i),
+      .inj_hit_o  (sqz_core_inj_hit_o),
+      .clr_i      (cap_clr),
+      .zero_i     (cap_zero),
+      .full_o     (cap_full_q),
+      .perr_o     (cap_perr_q),
+      .err_o      (cap_err_q),
+      .w32_o      (cap_w32_q),
+      .rate_o     (cap_rate_q),
+      .own_i      (cur_own),
+      .bad_lane_o (cap_bad_lane),
+      .bad_addr_o (cap_bad_addr),
+      .rd_keccak_i(cur_q.alg == CALG_KECCAK),
+      .rd_w32_i   (cur_w32),
+      .rd_lane_i  (cur_q.lane),
+      .rd_idx_i   (beat_idx_q),
+      .rd_pos_i   (pos_q),
+      .rd_data_o  (beat_data)
+  );
 
-  always_comb begin
-    cap_bad_lane = '0;
-    cap_bad_addr = '0;
-    for (int i = CAP_N - 1; i >= 0; i--) begin
-      for (int h = NL - 1; h >= 0; h--) begin
-        if (cap_bad[i][h] && cap_full_q[h] && (cap_kec_q || (i < int'(CHAIN_WORDS)))) begin
-          cap_bad_lane[h] = 1'b1;
-          if (cur_own[h]) begin
-            cap_bad_addr = 16'(unsigned'(i) + 32 * unsigned'(h));
-          end
-        end
-      end
-    end
-  end
-
-  assign cap_err_q = cap_perr_q | (cap_w32_q ? cap_bad_lane : {NL{cap_bad_lane != '0}});
-  assign sqz_core_inj_hit_o = {|cap_hit1, |cap_hit0};
+  // A failing captured word of the request's halves ends it as a parity error with the state
+  // does (no bytes, ST_STATE_PARITY) and is reported once, before its first beat.
   assign sqz_par_err_valid_o = (state_q == S_WAIT) && data_ready &&
                                ((cap_bad_lane & cur_own) != '0) && ((cap_perr_q & cur_own) == '0);
   always_comb begin
@@ -401,79 +395,6 @@ module hce_squeeze #(
     sqz_par_err_o.group = 3'(PAR_GRP_CAPTURE);
     sqz_par_err_o.lanes = cur_w32 ? cur_own : 2'b01;
     sqz_par_err_o.addr  = cap_bad_addr;
-  end
-
-  for (genvar i = 0; i < CAP_N; i++) begin : gen_cap
-    logic [NL-1:0] half_we;
-    logic [LANE_W-1:0] entry_d;
-    logic [LANE_W-1:0] cap_in;  // the captured word with an injected flip
-    hce_core_pkg::par_hit_t inj;
-    logic [NL-1:0] par_d;
-    assign inj = hce_core_pkg::par_hit(
-        core_sqz_inj_i,
-        PAR_WORD_W'(i),
-        (cap_fire && (core_sqz_keccak_i || (i < CHAIN_WORDS))) ? cap_set : '0
-    );
-    assign cap_in = core_sqz_state_i[i] ^ inj.mask;
-    assign cap_hit0[i] = inj.hit0;
-    assign cap_hit1[i] = inj.hit1;
-    always_comb begin
-      half_we = '0;
-      entry_d = cap_in;
-      par_d   = hce_core_pkg::par_halves(core_sqz_state_i[i]) ^ inj.pflip;
-      if (cap_fire && (core_sqz_keccak_i || (i < CHAIN_WORDS))) begin
-        half_we = cap_set;
-      end
-      for (int unsigned h = 0; h < NL; h++) begin
-        if (cap_zero[h]) begin
-          half_we[h]        = 1'b1;
-          entry_d[h*HW+:HW] = '0;
-          par_d[h]          = 1'b0;
-        end
-      end
-    end
-    always_ff @(posedge clk_i) begin
-      for (int unsigned h = 0; h < NL; h++) begin
-        if (half_we[h]) begin
-          cap_par_q[i][h] <= par_d[h];
-        end
-      end
-    end
-    assign cap_bad[i] = hce_core_pkg::par_halves(cap_q[i]) ^ cap_par_q[i];
-    always_ff @(posedge clk_i) begin
-      if (half_we[0]) begin
-        cap_q[i][HW-1:0] <= entry_d[HW-1:0];
-      end
-    end
-    always_ff @(posedge clk_i) begin
-      if (half_we[1]) begin
-        cap_q[i][LANE_W-1:HW] <= entry_d[LANE_W-1:HW];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cap_full_q <= '0;
-      cap_perr_q <= '0;
-      cap_rate_q <= '0;
-      cap_w32_q  <= 1'b0;
-    end else begin
-      cap_full_q <= ((cap_full_q & ~cap_clr) | cap_set) & ~cap_zero;
-      for (int unsigned l = 0; l < NL; l++) begin
-        if (cap_zero[l]) begin
-          cap_perr_q[l] <= 1'b0;
-        end else if (cap_set[l]) begin
-          cap_perr_q[l] <= core_sqz_err_i[l];
-        end
-      end
-      if (cap_fire && core_sqz_keccak_i) begin
-        cap_rate_q <= core_sqz_rate_i;
-      end
-      if (cap_fire) begin
-        cap_w32_q <= core_sqz_w32_i;
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------------------
@@ -538,45 +459,6 @@ module hce_squeeze #(
   // ---------------------------------------------------------------------------------------
   // Beat formatting
   // ---------------------------------------------------------------------------------------
-  function automatic logic [HW-1:0] bswap32(logic [HW-1:0] value);
-    return {value[7:0], value[15:8], value[23:16], value[31:24]};
-  endfunction
-
-  function automatic logic [LANE_W-1:0] bswap64(logic [LANE_W-1:0] value);
-    return {bswap32(value[HW-1:0]), bswap32(value[LANE_W-1:HW])};
-  endfunction
-
-  // Keccak: the 8 bytes from the position on, across two lanes when the position is not a
-  // multiple of 8 (the bytes past the rate block are never counted in keep).
-  logic [IDX_W-1:0] kec_idx;
-  logic [IDX_W-1:0] kec_idx_hi;
-  logic [2*LANE_W-1:0] kec_pair;
-  logic [LANE_W-1:0] kec_data;
-
-  assign kec_idx    = IDX_W'(pos_q >> 3);
-  assign kec_idx_hi = kec_idx + 1'b1;
-  assign kec_pair   = {(32'(kec_idx_hi) < CAP_N) ? cap_q[kec_idx_hi] : '0, cap_q[kec_idx]};
-  assign kec_data   = LANE_W'(kec_pair >> {pos_q[2:0], 3'b000});
-
-  // SHA-224/256: beat i holds H[2i] and H[2i+1] of the lane's half, each big-endian.
-  always_comb begin
-    logic [IDX_W-1:0] lo_idx;
-    logic [IDX_W-1:0] hi_idx;
-    logic [HW-1:0]    lo_word;
-    logic [HW-1:0]    hi_word;
-    lo_idx  = {beat_idx_q[IDX_W-2:0], 1'b0};
-    hi_idx  = {beat_idx_q[IDX_W-2:0], 1'b1};
-    lo_word = cur_q.lane ? cap_q[lo_idx][LANE_W-1:HW] : cap_q[lo_idx][HW-1:0];
-    hi_word = cur_q.lane ? cap_q[hi_idx][LANE_W-1:HW] : cap_q[hi_idx][HW-1:0];
-    if (cur_q.alg == CALG_KECCAK) begin
-      beat_data = kec_data;
-    end else if (cur_w32) begin
-      beat_data = {bswap32(hi_word), bswap32(lo_word)};
-    end else begin
-      beat_data = bswap64(cap_q[beat_idx_q]);
-    end
-  end
-
   // A Keccak beat ends at the end of its rate block (a short beat that is not the last one
   // when the position is not a multiple of 8); the next block's beats start at its byte 0.
   logic [LEN_W-1:0] beat_room;  // bytes this beat may carry
