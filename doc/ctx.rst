@@ -662,6 +662,22 @@ engine, so the two choices are the same there.
   with the framer's change): passed.
 * ``make lint`` and ``make elab`` (both configurations): passed.
 
+Run for ``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` and cSHAKE sessions (this revision), seed 1 unless
+named: ``dv/ctx -k "test_sess and secure_boot"`` (4 slots) with its new tests
+``sess_squeeze`` (SHAKE128 and SHAKE256 sessions: a FINAL with ``FLAG_KEEP_CTX``, then SQUEEZE
+parts ending inside a rate block, at its end, one byte past it, at a whole block and blocks
+later, interleaved so that the state is both restored and kept; the pieces against one long
+hashlib squeeze; SQUEEZE after the last part, SQUEEZE of an absorbing session and UPDATE of a
+squeezing one: ``ST_CTX_INVALID``) and ``sess_cshake`` (cSHAKE128/256, N and S empty or not,
+prefixes of one and two blocks and one ending near a block edge, FINAL with and without
+``FLAG_KEEP_CTX`` and a SQUEEZE after it, against the model's cSHAKE): passed; the engine
+testbench groups ``xof``, ``kmac``, ``kmac_implied``, ``keccak_boundaries``, ``fixed_modes``,
+``hmac``, ``random``, ``dual``, ``parity``, ``reg_parity``, ``abort_output`` and
+``lane_abort_output``: passed; Verilator ``-Wall`` of ``hce_engine``: clean. Not run: the
+top-level ``ctx`` and ``ctx_smoke`` groups (their build did not finish within the test's
+30-minute limit on the shared machine), the session bench at 64 slots, a synthesis of the
+changed squeeze unit.
+
 Run on the earlier revision (with the ``Sessions`` parameter), each with the same command
 or ``-n 1``; the virtual environment was a private one, see below:
 

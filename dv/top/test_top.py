@@ -94,13 +94,12 @@ GROUPS += [("ctx_rderr", ("datacenter_rot", "secure_boot"))]
 XFAIL.update({("chain", config): "not yet run against the sequencer in the engine: plain-form "
               "chain jobs are built, but the group has not been seen to pass"
               for config in CONFIGS})
-XFAIL.update({(group, config): "OP_SQUEEZE and FLAG_KEEP_CTX end with ST_BAD_OPCODE, cSHAKE "
-              "sessions with ST_BAD_MODE, OP_CHAIN and OP_TREE with SEQ_PRE_CTX need the "
-              "sequencer; at Datacenter-RoT seed 1 one SHA3-384 session's digest is wrong"
+XFAIL.update({(group, config): "not yet run with OP_SQUEEZE, FLAG_KEEP_CTX and cSHAKE "
+              "sessions built (session bench only); OP_CHAIN and OP_TREE with SEQ_PRE_CTX need "
+              "the sequencer; at Datacenter-RoT seed 1 one SHA3-384 session's digest is wrong"
               for group in ("ctx",) for config in CONFIGS})
 XFAIL.update({(group, config): "RAS injection registers not built: no context error can be "
-              "injected; cSHAKE sessions end with ST_BAD_MODE" for group in ("ctx_ecc",)
-              for config in CONFIGS})
+              "injected" for group in ("ctx_ecc",) for config in CONFIGS})
 XFAIL.update({(group, config): "keyed sessions (HMAC, KMAC, KMACXOF) are not built in the "
               "engine's session control" for group in ("ctx_keyed",) for config in CONFIGS})
 XFAIL.update({("tree", config): "the sequencer's owner multiplexer withdraws the lane-0 data "
