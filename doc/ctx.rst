@@ -673,7 +673,9 @@ prefixes of one and two blocks and one ending near a block edge, FINAL with and 
 ``FLAG_KEEP_CTX`` and a SQUEEZE after it, against the model's cSHAKE): passed; the engine
 testbench groups ``xof``, ``kmac``, ``kmac_implied``, ``keccak_boundaries``, ``fixed_modes``,
 ``hmac``, ``random``, ``dual``, ``parity``, ``reg_parity``, ``abort_output`` and
-``lane_abort_output``: passed; Verilator ``-Wall`` of ``hce_engine``: clean. Not run: the
+``lane_abort_output``: passed; the session bench also on seeds 2 and 3; Verilator ``-Wall``
+and slang of ``hce_top`` on both configurations: clean; ``make elab``: passed on both
+configurations. Not run: the
 top-level ``ctx`` and ``ctx_smoke`` groups (their build did not finish within the test's
 30-minute limit on the shared machine), the session bench at 64 slots, a synthesis of the
 changed squeeze unit.

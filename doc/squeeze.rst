@@ -189,6 +189,15 @@ capture holds none of its bytes, is released at once (``skip_blk``) and permuted
 output starts at byte 0 of the next block. A start past the rate (never written by a commit)
 counts as the rate. The first output beat is still the key store's release point.
 
+Squeeze position and the capture module (this revision, seed 1): the engine testbench groups
+``xof``, ``kmac``, ``kmac_implied``, ``keccak_boundaries``, ``fixed_modes``, ``hmac``,
+``random``, ``dual``, ``parity``, ``reg_parity``, ``abort_output`` and ``lane_abort_output``
+passed, and the session bench (``dv/ctx``, ``test_sess``, 4 slots, seeds 1 to 3) with its
+``sess_squeeze`` and ``sess_cshake`` tests (start offsets inside a block and at the rate,
+short beats at block ends). Not run: the other engine groups, the top-level groups, a
+synthesis (the Keccak beat now shifts two capture words by the byte position, a deeper path
+to ``out_o`` than the old lane select).
+
 Not built yet
 -------------
 
