@@ -9,7 +9,9 @@ built, what was run and what is not built are at the end ("Built and run", "Not 
 the context store, the engine's session control for unkeyed modes and the dispatcher's slot
 table are built; sessions run in every shipped configuration (there is no parameter that
 turns them off): ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL`` and ``OP_CLEAR`` of unkeyed modes
-without customization run, the parts listed in "Not built yet" end with their status there.
+without customization run, and so do cSHAKE sessions and ``OP_SQUEEZE`` and
+``FLAG_KEEP_CTX`` of XOF sessions;
+the parts listed in "Not built yet" end with their status there.
 The software view (opcodes, fields, the checks
 M1 to M3 and C1 to C4, the session state per slot, the ordering rules, the statuses and reset)
 is in :doc:`programming`, "Multi-part sessions";
@@ -441,8 +443,16 @@ Framing unit (:doc:`pad`)
   * ``OP_FINAL`` segments: the replayed partial block and ``MSG``, then those of the one-shot
     job after its message (``RENC`` and ``PAD`` for KMAC; ``PAD``; the HMAC outer pass with
     the key fetched again). ``OP_INIT`` segments: those of the one-shot job up to and
-    including ``MSG``. As built: the unkeyed modes without customization (SHA-2, SHA-3,
-    SHAKE); KMAC, KMACXOF, cSHAKE and HMAC sessions are refused (``ST_BAD_MODE``).
+    including ``MSG``. As built: the unkeyed modes (SHA-2, SHA-3, SHAKE, cSHAKE); KMAC,
+    KMACXOF and HMAC sessions are refused (``ST_BAD_MODE``). A cSHAKE ``OP_INIT`` with N or S
+    frames bytepad(encode_string(N) || encode_string(S), rate) as the one-shot job does; the
+    framer counts the prefix's bytes apart (``pre_bytes_i``, the segments' byte counts, no
+    division) and takes its tail decisions from the message's first byte on, and when the
+    message has less than a block the prefix's last block carries ``msg_last``. Such a part
+    always has a core pass. The header's ``no_cust`` records N and S both empty (NIST SP
+    800-185, section 3.3); later parts carry no N or S, and the ``OP_FINAL`` pads with the
+    cSHAKE byte (0x04) unless ``no_cust`` is set (SHAKE's 0x1F). The byte count in the slot
+    does not include the prefix (it is read only for the SHA-2 length field).
   * Checks C1 to C4 come back in the restore response; the framing unit ends a failed part as
     it ends a job whose header check failed (empty pass from the IV, output suppressed, stream
     consumed): the session control hands the header over with the status in
@@ -450,8 +460,14 @@ Framing unit (:doc:`pad`)
     (``ctx_eng_ecc_err``) ends lane 0 with ``ST_ECC_CTX`` through the lane's error path
     (``sess_ecc``). A clear runs as an ``OP_NOP`` of the framing unit after the clear's
     response, so that its stream is consumed and its status comes the usual way.
-  * ``FLAG_KEEP_CTX`` and ``OP_SQUEEZE`` are not built: the engine ends them with
-    ``ST_BAD_OPCODE`` (the squeeze unit's start and end offsets below are not built either).
+  * ``OP_FINAL`` with ``FLAG_KEEP_CTX`` runs as an ``OP_FINAL``, and then commits instead of
+    clearing: the state words (read from the idle core: the state whose rate block the last
+    output byte came from), the header with ``state`` = ``CTX_ST_SQUEEZE``, ``part_bytes`` 0
+    and ``sqz_off`` the squeeze unit's end offset (``sts_pos_o``, taken with the held status).
+    ``OP_SQUEEZE`` restores the slot (C2: the squeeze state) and hands the framing unit a pass
+    with no padding, no message byte and no block (``sess_cfg_t.sqz``): its core command has
+    ``noblk`` (the core offers the restored or kept state at once) and its squeeze command
+    ``start`` = ``sqz_off``; then a commit as above (with ``FLAG_KEEP_CTX``) or a clear.
   * The engine always has its session control; the engine bench (``dv/engine``), which has
     no context store, sends no parts.
 
@@ -459,14 +475,16 @@ Unified core (:doc:`core`)
   * ``CINIT_RESTORE`` and ``CINIT_KEEP`` are used as specified; an update pass ends in
     ``ST_PRESENT`` with the chaining value (SHA-2) or state (Keccak) in the bank and
     registers, which the commit reads while the core is idle.
-  * For ``OP_SQUEEZE`` a pass with no blocks: restore, then ``ST_PRESENT`` at once (or after
-    one permutation when ``sqz_off`` equals the rate).
+  * For ``OP_SQUEEZE`` a pass with no blocks (``core_cmd_t.noblk``): restore (or keep), then
+    ``ST_PRESENT`` at once. When ``sqz_off`` equals the rate the squeeze unit releases that
+    first capture with a request for a permutation, so the core needs no case of its own.
 
 Squeeze unit (:doc:`squeeze`)
-  * A request of ``OP_SQUEEZE`` starts at byte ``sqz_off`` of the restored rate block (a
-    start offset carried beside ``sqz_cmd_t``); its position counter within the rate block
-    (reset at each permutation, a compare with the rate and no modulo) gives the end offset,
-    sent on ``sqz_ctx_pos_*`` after the last byte.
+  * A request of ``OP_SQUEEZE`` starts at byte ``sqz_off`` of the restored rate block (the
+    start offset ``sqz_cmd_t.start``); its position counter within the rate block (reset at
+    each permutation, a compare with the rate and no modulo) gives the end offset, sent on
+    ``sts_pos_o`` with the request's status to the session control, which puts it in the
+    commit's header (the first text named a port ``sqz_ctx_pos_*`` to the context store).
 
 Keyed sessions
 --------------
@@ -644,6 +662,24 @@ engine, so the two choices are the same there.
   with the framer's change): passed.
 * ``make lint`` and ``make elab`` (both configurations): passed.
 
+Run for ``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` and cSHAKE sessions (this revision), seed 1 unless
+named: ``dv/ctx -k "test_sess and secure_boot"`` (4 slots) with its new tests
+``sess_squeeze`` (SHAKE128 and SHAKE256 sessions: a FINAL with ``FLAG_KEEP_CTX``, then SQUEEZE
+parts ending inside a rate block, at its end, one byte past it, at a whole block and blocks
+later, interleaved so that the state is both restored and kept; the pieces against one long
+hashlib squeeze; SQUEEZE after the last part, SQUEEZE of an absorbing session and UPDATE of a
+squeezing one: ``ST_CTX_INVALID``) and ``sess_cshake`` (cSHAKE128/256, N and S empty or not,
+prefixes of one and two blocks and one ending near a block edge, FINAL with and without
+``FLAG_KEEP_CTX`` and a SQUEEZE after it, against the model's cSHAKE): passed; the engine
+testbench groups ``xof``, ``kmac``, ``kmac_implied``, ``keccak_boundaries``, ``fixed_modes``,
+``hmac``, ``random``, ``dual``, ``parity``, ``reg_parity``, ``abort_output`` and
+``lane_abort_output``: passed; the session bench also on seeds 2 and 3; Verilator ``-Wall``
+and slang of ``hce_top`` on both configurations: clean; ``make elab``: passed on both
+configurations. Not run: the
+top-level ``ctx`` and ``ctx_smoke`` groups (their build did not finish within the test's
+30-minute limit on the shared machine), the session bench at 64 slots, a synthesis of the
+changed squeeze unit.
+
 Run on the earlier revision (with the ``Sessions`` parameter), each with the same command
 or ``-n 1``; the virtual environment was a private one, see below:
 
@@ -730,9 +766,8 @@ Not built yet
 * The dispatcher's park register: the slot table is connected to the window, but a part that
   would park waits in the window and holds its queue's later jobs. The two affinity counters
   have no CSR.
-* ``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` on ``OP_FINAL`` (the squeeze unit's start and end offsets),
-  keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either) and
-  cSHAKE sessions: ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``.
+* Keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either):
+  ``ST_BAD_MODE``. (``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` and cSHAKE sessions are built.)
 * Prefix reads (``SEQ_PRE_CTX``): built in the store and tested there, no sequencer attached.
 * The scrub port, the error reports and the injection levels are not attached to a RAS unit
   at the top level (idle inputs there); the completion's ``detail`` field does not carry the

@@ -7,9 +7,11 @@ permutation after each rate block), converts byte order, and sends the bytes as 
 with a byte count and backpressure, either as the job's output or as the digest fed back to the
 framing unit (HMAC inner hash, hashed long key). After a job lane's last output byte it sends
 that lane's completion status. It runs on ``eclk``, one per engine (``hce_engine``), beside the
-unified core (:doc:`core`) and the framing unit (:doc:`pad`). File ``rtl/squeeze/hce_squeeze.sv``
-(list ``rtl/squeeze/squeeze.f``, after ``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and
-``rtl/core/core.f``). Handshake checkers on its four stream ports: ``dv/assert/hce_core_bind.sv``.
+unified core (:doc:`core`) and the framing unit (:doc:`pad`). Files
+``rtl/squeeze/hce_squeeze.sv`` (request queues, output sequencing, status, abort and key
+notice) and ``rtl/squeeze/hce_squeeze_cap.sv`` (the capture register, its parity and the beat
+read: byte order and the position shift), list ``rtl/squeeze/squeeze.f``, after
+``rtl/pkg/pkg.f``, ``rtl/common/common.f`` and ``rtl/core/core.f``. Handshake checkers on its four stream ports: ``dv/assert/hce_core_bind.sv``.
 
 Parameters: ``CoreIndex`` (reported in ``eng_sts_t.core``, below ``MAX_CORES``) and
 ``CmdDepth`` (output requests held, at least 2; 4 in the engine), both checked at elaboration.
@@ -19,7 +21,8 @@ Interfaces
 
 ``pad_sqz_cmd_*`` (``sqz_cmd_t``, from the framing unit)
   One request per pass that produces bytes, in pass order: algorithm, job lane, output length
-  (0: the digest size), ``feedback``, ``suppress`` (the job lane failed: produce nothing),
+  (0: the digest size), ``start`` (Keccak: the byte of the first captured rate block where the
+  output begins; 0 except for ``OP_SQUEEZE``, see "Squeeze position"), ``feedback``, ``suppress`` (the job lane failed: produce nothing),
   ``no_state`` (the job lane was aborted by ``abort_i`` before its pass ended: no state to
   take), identity and status. A suppressed request without ``no_state`` takes its pass's state
   and sends only its status (a failed or queue-aborted lane, whose pass the core ran to its
@@ -37,7 +40,9 @@ Interfaces
   Digest feedback to the framing unit, same format.
 ``sts_*`` (``eng_sts_t``)
   One status per job lane after its last output beat: identity, lane, status and the number of
-  bytes sent.
+  bytes sent. ``sts_pos_o`` (``SQZ_POS_W`` bits), valid with it: a Keccak request's end
+  offset, the bytes of its last rate block that are written (1 to the rate), which the
+  session control writes into the slot's header for ``FLAG_KEEP_CTX`` (:doc:`ctx`).
 ``abort_i[1:0]``, ``idle_o``
   See "Abort". ``idle_o``: no request held, capture register empty.
 
@@ -163,12 +168,40 @@ arrival order. Not run: a test that makes a lane-1 state wait behind a lane-0 re
 purpose (the order case of "Request queues" is reasoned, and covered only by the pairing
 traffic).
 
+Squeeze position
+----------------
+
+A Keccak request keeps its position in the captured rate block in bytes (``pos_q``, 8 bits):
+``start`` when it becomes current, advanced by each beat's count, reset to 0 by a beat that
+ends the rate block before the request's last byte. So beats need not be lane-aligned: a beat
+carries the 8 bytes from the position on (two capture words shifted by the position's byte
+offset), and a beat that reaches the end of the rate block carries only the bytes left there
+(a short beat that is not ``last``; the stream allows any count on any beat). The next block's
+beats start at its byte 0. After the last beat the position is the end offset on
+``sts_pos_o``: from 1 to the rate, the rate meaning that the next byte needs a permutation.
+Positions are compared with the rate and added to, never divided.
+
+A capture gives ``rate - position`` bytes; the re-permutation request (``more_q``) is "the
+bytes still wanted exceed that". ``OP_SQUEEZE`` of a saved session restores the state whose
+rate block the previous part ended in (its core pass has no block, :doc:`core`) and starts at
+the saved offset: below the rate, its first bytes come from that block; at the rate, the first
+capture holds none of its bytes, is released at once (``skip_blk``) and permuted again, and the
+output starts at byte 0 of the next block. A start past the rate (never written by a commit)
+counts as the rate. The first output beat is still the key store's release point.
+
+Squeeze position and the capture module (this revision, seed 1): the engine testbench groups
+``xof``, ``kmac``, ``kmac_implied``, ``keccak_boundaries``, ``fixed_modes``, ``hmac``,
+``random``, ``dual``, ``parity``, ``reg_parity``, ``abort_output`` and ``lane_abort_output``
+passed, and the session bench (``dv/ctx``, ``test_sess``, 4 slots, seeds 1 to 3) with its
+``sess_squeeze`` and ``sess_cshake`` tests (start offsets inside a block and at the rate,
+short beats at block ends). Not run: the other engine groups, the top-level groups, a
+synthesis (the Keccak beat now shifts two capture words by the byte position, a deeper path
+to ``out_o`` than the old lane select).
+
 Not built yet
 -------------
 
-* A loadable squeeze position for a saved XOF context (``OP_FINAL`` with ``FLAG_KEEP_CTX``
-  and ``OP_SQUEEZE``): every request starts at byte 0 of its first capture; no port loads a
-  position, and the context store is not built.
+* Nothing of this unit's specification is missing; see "Verification" for what was not run.
 
 Key store
 ---------
