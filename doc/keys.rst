@@ -370,7 +370,7 @@ aclk):
   store (:doc:`ctx`).
 * ``ras_key_scrub_*``, ``key_ras_err_*`` (``key_err_t``, the fetch's queue and submission
   index ``key_ras_err_index_o``), ``ras_key_inj_*`` (:doc:`ras`; crossed by
-  ``hce_ras_key_cdc`` at the top level, the scrub port tied idle).
+  ``hce_ras_ram_cdc`` at the top level, the scrub port driven by the RAS unit's eclk scrubber).
 * ``key_slot_valid_o``, ``key_slot_locked_o``: the bit maps to the CSR block.
 
 Changes the other units need (made with the RTL, in their documents)

@@ -125,8 +125,9 @@ more.
 Responses return in command order. Every beat is written straight into the prefetch buffer:
 bank ``beat`` (one bank per beat of a 64-byte descriptor: 4 banks of 128 bits or 8 of 64 bits)
 at address ``queue * 4 + land_slot``. The last beat of a descriptor sets the slot's ready bit
-and records the first read error of its beats (poison with ST_RD_SLVERR, ST_RD_DECERR, or any
-other cause such as ST_ECC_RDBUF); the stream's last flag ends the command and pops the
+and records the first read error of its beats as the slot's landing code (``hce_pkg::qm_land_e``:
+poison with ST_RD_SLVERR, ST_RD_DECERR, ST_RD_TIMEOUT, or any other cause such as
+ST_ECC_RDBUF); the stream's last flag ends the command and pops the
 tracking FIFO. Returns for a queue that is stopped or draining are dropped.
 
 Weighted round robin and dispatch
@@ -140,8 +141,8 @@ issue is the hand-over point: SQ_HEAD advances, the slot is freed and the job's 
 set in that cycle. Two cycles later the banks deliver the corrected descriptor and the job is
 offered at once (the job FIFO falls through while empty; a job the dispatcher does not take
 in that cycle waits in the FIFO, with valid and payload held); the job is
-``{desc, queue, sq_index, status}`` with status ST_DESC_SLVERR, ST_DESC_DECERR or ST_ECC_RDBUF
-from the slot's read error, else ST_ECC_DESC if any bank reported an uncorrectable error, else
+``{desc, queue, sq_index, status}`` with status ST_DESC_SLVERR, ST_DESC_DECERR,
+ST_DESC_TIMEOUT or ST_ECC_RDBUF from the slot's landing code, else ST_ECC_DESC if any bank reported an uncorrectable error, else
 ST_OK. Such jobs are dispatched like any other, so each gets a completion. Jobs of one queue
 leave in SQ_HEAD order; jobs of different queues interleave as the arbiter grants. Last
 descriptor beat to job valid is 3 cycles; sustained dispatch is 2 jobs per 3 cycles.
@@ -175,8 +176,14 @@ by tag and sq_index. Completion valid to record valid is 2 cycles.
 The completion writer reports records in record order. On each report CQ_TAIL of the queue it
 names advances, IRQ_STATUS.CQ[q] is set if the descriptor had FLAG_IRQ or a status other than
 ST_OK, and IRQ_STATUS.ERR is set if the status was not ST_OK. A failed record write
-(a write status other than ST_OK) also sets both bits, LAST_ERR, and HALTED when HALT_ON_ERR
-is set; CQ_TAIL still advances.
+(a write status other than ST_OK) also sets both bits, sets HALTED whatever HALT_ON_ERR says,
+and sets LAST_ERR to ST_CPL_SLVERR, ST_CPL_DECERR or ST_CPL_TIMEOUT (ST_ECC_WRBUF for an
+uncorrectable write-buffer beat); CQ_TAIL still advances (programming guide, "Failed completion
+record"). Each record awaiting its write keeps its completion slot and ``sq_index`` in the
+pending FIFO, so a failure gives one registered report one cycle after the writer's
+(``cpl_csr_fail_valid_o`` with the queue, the slot and the ``sq_index``, and the write status)
+for the CSR block's QERR and CPL_FAIL_IDX and the RAS unit's error log; ``qmgr_csr_cq_noroom_o``
+gives each queue's no-room level (no completion slot free for the next dispatch).
 
 Halt, disable and restart
 -------------------------

@@ -10,10 +10,13 @@ of every core, the time base and the time-out tick, the register block of the RA
 the parity crossing of the bank; wired to it: the prefetch buffer, the read buffer, the write
 buffers, the AXI responses of every phase, each core's bank parity, and the write DMA's
 response time-outs with quarantine, the read DMA's response time-outs with quarantine, and
-the scrub sequencer with the prefetch buffer's scrubber (in the queue manager). Not built: the
-scrubbers of the eclk RAMs, the parity groups beyond the bank, the Gray-coded event crossing, and the context store, key store
-and node stack (other units); "Not built yet" below lists them with the deviations of the
-built part. The software view (what each error status means, the ``detail``
+the scrub sequencer with the prefetch buffer's scrubber (in the queue manager), the
+injection and error crossings of the context store, the key store and every core's node stack
+(one cell, ``hce_ras_ram_cdc``), the scrubbers of those three eclk RAMs (``hce_ras_escrub``),
+and the queue manager's report of a failed completion-record write. Not built: the Gray-coded
+event crossing, the node stack itself (the sequencer's; its RAS ports on the engine are held
+idle in this release) and the ERESET events; "Not built yet" below lists them with the
+deviations of the built part. The software view (what each error status means, the ``detail``
 field, queue isolation, halt, time-outs, the completion-record write failure, reset of one
 domain alone) is in :doc:`programming`, "Errors, isolation and recovery"; this document does
 not repeat it. The reference model is ``dv/model/hce_ras_model.py`` ("Reference model" below).
@@ -42,8 +45,13 @@ File                     Content
 ``hce_ras_to_pick.sv``   the DMAs' response time-out pick (one per cycle), quarantine count,
                          no-room report and time-out event (used by ``hce_rdma_timeout``
                          and ``hce_wdma_timeout``)
-``hce_ras_cdc.sv``       eclk side of the event crossing: Gray-coded counts and the event
-                         FIFO of one engine-side source group
+``hce_ras_cdc.sv``       eclk side of one core's parity crossing: the INJ_PAR command and
+                         the event FIFO of its parity reports
+``hce_ras_ram_cdc.sv``   eclk side of one SECDED RAM's crossing (key store, context store,
+                         or the node stacks of every core): INJ_* command, done pulse, one
+                         report register per port and the event FIFO
+``hce_ras_escrub.sv``    the eclk scrubbers: SCRUB_CTRL into eclk, one ``hce_ras_scrub`` per
+                         RAM (per core for the node stacks), PASS back to aclk
 ``hce_ras_chk.sv``       checker (``dv/assert/hce_ras_bind.sv``): one log write per cycle,
                          counters monotonic and saturating, injection applied at most once
                          per arm, scrub spacing, cause bits set only by an enabled event
@@ -712,7 +720,20 @@ Use by the queue model
 Verification plan and status
 ----------------------------
 
-Run on this version (the read time-outs and the prefetch scrubber): ``make lint`` and
+Run after the context store, node stack and eclk scrubbers were attached and the failed
+record write was built (Secure-boot, seed 1, tests run with expected failures not excused):
+Verilator ``-Wall`` and slang on both configurations; the group ``ras`` passed (every test,
+``tc_ras_rd_timeout``, ``tc_ras_axi`` and ``tc_ras_timeout`` with the halt and RESTART after
+a lost record included; ``PERF ras_injections_run 19 cases limit 26``, ``PERF ras_jobs_lost 0
+descriptors limit 0``); ``errors`` passed; ``ctx_ecc``: both injections applied (DONE, the
+counter one more CORR or UNCORR, the poisoned part ``ST_ECC_CTX`` with its detail) and the
+group failed only on its cSHAKE session (``ST_BAD_MODE``, the engine's session control);
+``ras_floor``: the two context store write cases applied, the read cases not (the scrubber
+then waited at a word of a slot held by an engine, the weakness above), the node stack cases
+not (no stack in this release). Not run: Datacenter-RoT
+(its build did not finish within the session), seeds 2 and 3, the other groups.
+
+Run on the version before (the read time-outs and the prefetch scrubber): ``make lint`` and
 ``make elab`` (both configurations); the top-level group ``ras`` in both configurations on
 seeds 1 to 3, and ``errors``, ``basic`` and ``memory`` in Secure-boot and ``errors`` and
 ``basic`` in Datacenter-RoT on seed 1 (all passed). Run
@@ -800,20 +821,35 @@ What this version does not do, and where the built part departs from the section
   cycle with no landing write (so no descriptor waits for it), drops the write-back when the
   word is read out or landed between the scrub read and the write-back, and keeps the
   injector's commands off the scrub accesses. PASS[0] and FIXED[0] are set. The eclk RAMs'
-  scrubbers and their SCRUB_CTRL level crossing are not built (those RAMs are not in this
-  release): the ENABLE bits 1 to 3 go nowhere and PASS and FIXED bits 1 to 3 are 0.
+  scrubbers are in ``hce_ras_escrub`` at the top level: ENABLE bits 1 to 3 cross through
+  ``hce_sync_2ff``, INTERVAL through ``hce_sync_2ff`` into a register loaded only when two
+  successive synchronized samples agree (a value caught while its bits change is never used),
+  one sequencer per RAM and per core's node stack, and each PASS pulse returns through
+  ``hce_pulse_sync`` (PASS[3]: a pass of any core's stack). FIXED[1] and FIXED[3] are set by
+  the crossing's scrub event of class CORR (those RAMs write a corrected word back); FIXED[2]
+  stays 0: the key store reads a scrubbed word and reports it but does not write it back
+  (its scrub port has no write-back; a corrected key word counts at every fetch until the
+  slot is loaded again). Eligibility: the context store's sequencer walks the words a slot
+  uses (0 to 48 of each 64-word stride) and the store grants a word only when no engine holds
+  its slot, the zero fill has finished and no transfer asks for the port (a word of a slot an
+  engine keeps resident is still requested, so the walk waits there until the engine lets the
+  slot go: a known weakness); the key store's and
+  the node stacks' sequencers walk every word and their RAMs decide (the node stack's scrub
+  port is held idle in this release, so its sequencers wait at their first word). Deviation
+  from "Bound on the delay of a job": the context store keeps its port for a scrub's read,
+  decode and write-back (3 cycles, 4 with a write-back; context store microarchitecture), so
+  a job transfer that asks in those cycles waits up to 4 eclk cycles, not
+  ``SCRUB_DELAY_MAX`` = 1; not measured.
 * Response time-outs: built for writes (the write DMA's ``hce_wdma_timeout``: per-slot
   counters, ``ST_WR_TIMEOUT``, a timed-out record write as a failed record write, quarantine
   until the late B, TIMEOUT_STATUS.WR_QUAR and STUCK, RAS_CAUSE.AXI_STUCK) and for reads (the
   read DMA's ``hce_rdma_timeout``: per-slot counters, the poisoned fill of the missing beats
   with ``ST_RD_TIMEOUT``, quarantine of slot, ID and credit until the late RLAST,
   TIMEOUT_STATUS.RD_QUAR, STUCK; :doc:`rdma`, "Response time-outs"). A descriptor fetch that
-  times out ends ``ST_ECC_RDBUF``, not ``ST_DESC_TIMEOUT``: the queue manager's two-bit landing
-  code has no time-out value (its event in the log is AXI_DESC TIMEOUT as specified). A read
+  times out ends ``ST_DESC_TIMEOUT`` (the queue manager's landing code, ``qm_land_e``, has a
+  time-out value). A read
   response that never comes leaves its slot quarantined for ever (STUCK once the room is used
-  up), as specified. A timed-out record
-  write gives the queue ``ST_WR_TIMEOUT`` in LAST_ERR, not ``ST_CPL_TIMEOUT`` (the queue manager
-  takes the write status as it comes).
+  up), as specified.
 * Read time-outs and prefetch scrubbing as built are tested by one case each
   (``tc_ras_rd_timeout``: a burst held whole; ``tc_ras_scrub``: one single-bit error). Not
   tested: a burst whose beats stop part-way (fill of the remaining beats), a descriptor fetch
@@ -828,7 +864,7 @@ What this version does not do, and where the built part departs from the section
   parity report (``core_par_err_t``) through an ``hce_fifo_async`` of depth 4, so close
   reports are never merged; the event names the group's source (BANK, CHAIN, BLKBUF, PRECOMP,
   CONST, CAPTURE), class PARITY, the core and the report's address. For the key store,
-  ``hce_ras_key_cdc`` carries INJ_KEY (ARM synchronized; the codeword mask decoded in eclk on
+  ``hce_ras_ram_cdc`` carries INJ_KEY (ARM synchronized; the codeword mask decoded in eclk on
   its rising edge; the write or read enable held until the RAM's masked-access pulse, so one
   access is injected), the done pulse, and each ``key_err_t`` report with the fetch's queue and
   submission index through an ``hce_fifo_async`` of depth 4 (event KEY, CORR or UNCORR, the
@@ -844,25 +880,36 @@ What this version does not do, and where the built part departs from the section
   status carries no group, so the record of a CHAIN, BLKBUF, PRECOMP, CONST or CAPTURE error
   departs from "Error word and record" (the log record has the group and address). The
   feedback poison does not end a job.
-* The eclk RAMs: INJ_KEY reaches the key store (above). INJ_CTX and INJ_STACK and their
-  command levels (``ras_inj_t``) are built, but their crossings to the context store and the
-  node stack are not: those levels are left open and their done inputs tied to 0 at the top
-  level. The key store's scrub
-  port is tied idle (no key scrubber).
+* The eclk RAMs: INJ_KEY, INJ_CTX and INJ_STACK each cross through one ``hce_ras_ram_cdc``
+  (the cell described above for the key store, parameterized by codeword and address width,
+  number of RAMs and source). The node stack cell serves every core: one command, its write or
+  read enable shown to every core's stack and dropped at the first masked access of any core
+  (two cores masked in the same cycle both take it, one DONE); each core's report waits in a
+  one-entry register of its port and the ports enter the crossing FIFO in round-robin order,
+  the core in bits 17:16 of the event. A report that finds its port register full is dropped
+  (not counted in OVF_COUNT). A context store report of an engine's read names the job in that
+  engine's lane 0 (the last lane-0 header the engine took, which is the running job while a
+  lane takes its next header only after its job ended); a scrub's names none. A node stack
+  report names the job in its core's lane 0 the same way. The node stack is the sequencer's and
+  is not in this release: its ports on the engine are held idle, so INJ_STACK is never applied.
 * ERR_CAUSE.RAS: set by ``ras_irq_err_o`` (a RAS_CAUSE bit that RAS_CAUSE_EN enables), which
   also sets IRQ_STATUS.ERR through the queue manager as before.
-* Job identity: only the prefetch buffer's events name the job (queue, ``sq_index``); the read
-  and write DMAs do not know the job of a beat, so RDBUF, WRBUF and AXI events have
-  ``job_valid`` = 0. The completion record's detail names the job but carries an address only
+* Job identity: the prefetch buffer's, the key store's, the context store's and the node
+  stacks' events and the failed record writes name the job (queue, ``sq_index``); the read
+  and write DMAs do not know the job of a beat, so RDBUF, WRBUF (but a record's) and AXI
+  events have ``job_valid`` = 0. The completion record's detail names the job but carries an address only
   for a write error (the failing burst's AWID); the descriptor, read and parity errors give
   address 0 in the detail, and the log record has the address.
-* AXI_CNT counts one per burst with an error response, not one per beat. The AXI_CPL event
-  names the burst's AXI ID, not the completion slot. RAS_CAUSE.CPL_FAIL is set by AXI_CPL
-  events only: the queue manager's report of a failed record write (``cpl_fail_i``, and a
-  WRBUF error in a record) is tied to 0, and the ERESET events are not built.
+* AXI_CNT counts one per burst with an error response, not one per beat. A failed record write
+  is logged and counted once, from the queue manager's failure report (its completion slot in
+  bits 15:0, the job's queue and ``sq_index``; source AXI_CPL with the response's class, or
+  WRBUF UNCORR for an uncorrectable beat), which also drives ``cpl_fail_i``; the write DMA's
+  own events of a record write (an AXI_CPL response or time-out, an uncorrectable beat of
+  source 0) are not passed to the RAS unit at the top level. The ERESET events are not built.
 * The write-buffer injection goes to every source's buffer: two sources that access their
   buffers in the same cycle right after arming both take it (one DONE).
 * The queue block's QERR and CPL_FAIL_IDX and CFG_LOCK.RAS_INJ are not built (queue
-  isolation and the CSR periphery).
+  isolation and the CSR periphery); the queue manager drives their event (``cpl_csr_fail_*``,
+  ``qmgr_csr_cq_noroom``), which no register reads in this release.
 * The key store, whose RAM this document assumes to have 64-bit words addressed {slot, word}:
   the key store document, when written, governs and this document follows it.

@@ -29,9 +29,10 @@ bind hce_ras hce_ras_chk #(
 
 
 
-// The engine-side crossings: each core's parity crossing and the key store's crossing.
+// The engine-side crossings: each core's parity crossing and the crossings of the key store,
+// the context store and the node stacks.
 bind hce_ras_cdc hce_ras_cdc_chk #(
-    .IsKey(1'b0)
+    .IsRam(1'b0)
 ) u_hce_ras_cdc_chk (
     .aclk_i      (aclk_i),
     .arst_ni     (arst_ni),
@@ -46,8 +47,9 @@ bind hce_ras_cdc hce_ras_cdc_chk #(
     .e_inj_done_i(e_done_i)
 );
 
-bind hce_ras_key_cdc hce_ras_cdc_chk #(
-    .IsKey(1'b1)
+bind hce_ras_ram_cdc hce_ras_cdc_chk #(
+    .IsRam(1'b1),
+    .Src  (Src)
 ) u_hce_ras_cdc_chk (
     .aclk_i      (aclk_i),
     .arst_ni     (arst_ni),
@@ -59,7 +61,7 @@ bind hce_ras_key_cdc hce_ras_cdc_chk #(
     .e_cmd_i     (32'({e_on_read_q, e_mask_q[23:0]})),
     .e_inj_wr_i  (e_inj_wr_o),
     .e_inj_rd_i  (e_inj_rd_o),
-    .e_inj_done_i(e_inj_done_i)
+    .e_inj_done_i(e_inj_done_i != '0)
 );
 
 `default_nettype wire

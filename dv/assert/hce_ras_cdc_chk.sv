@@ -1,15 +1,17 @@
-// Checker of the RAS unit's engine-side crossings, bound to hce_ras_cdc and hce_ras_key_cdc.
+// Checker of the RAS unit's engine-side crossings, bound to hce_ras_cdc and hce_ras_ram_cdc.
 //
 // Function: eclk side: the injection command held by the crossing does not change while it is
 // armed; at most one of the write and read injection enables is high; an enable falls the
 // cycle after the access it injected (one access per command). aclk side: every event is of
-// the crossing's sources and classes (PARITY of a register group, or KEY with CORR or UNCORR).
+// the crossing's sources and classes (PARITY of a register group, or
+// the RAM's source with CORR or UNCORR).
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
 
 module hce_ras_cdc_chk #(
-    parameter bit IsKey = 1'b0  // 1: the key store's crossing; 0: a core's parity crossing
+    parameter bit IsRam = 1'b0,  // 1: a SECDED RAM's crossing; 0: a core's parity
+    parameter hce_pkg::ras_src_e Src = hce_pkg::RAS_SRC_KEY  // the RAM's source (IsRam)
 ) (
     input wire logic                       aclk_i,
     input wire logic                       arst_ni,
@@ -56,12 +58,12 @@ module hce_ras_cdc_chk #(
       (e_inj_wr_i || e_inj_rd_i) && e_inj_done_i |=> !e_inj_wr_i && !e_inj_rd_i)
   else $error("injection enable still high after its access");
 
-  if (IsKey) begin : gen_key
+  if (IsRam) begin : gen_ram
     a_ev_kind :
     assert property (@(posedge aclk_i) disable iff (a_off) a_ev_valid_i |->
-        a_ev_i.err.src == RAS_SRC_KEY &&
+        a_ev_i.err.src == Src &&
         (a_ev_i.err.cls == RAS_CLASS_CORR || a_ev_i.err.cls == RAS_CLASS_UNCORR))
-    else $error("key store crossing event of source %0d class %0d", a_ev_i.err.src, a_ev_i.err.cls);
+    else $error("RAM crossing event of source %0d class %0d", a_ev_i.err.src, a_ev_i.err.cls);
   end else begin : gen_par
     a_ev_kind :
     assert property (@(posedge aclk_i) disable iff (a_off) a_ev_valid_i |->

@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles
 
 import hce_queue_model as qm
 import hce_ras_model as rm
+from hce_tb_regs import HceRegs
 from hce_test_base import HceBaseTest
 
 REG = {name: offset for name, offset, _ in rm.RAS_REGS}
@@ -153,6 +154,28 @@ class HceRasTestBase(HceBaseTest):
     def record_lost(self):
         """A record lost to a failed record write, reported by CQ_TAIL."""
         HceRasTestBase.seen += 1
+
+    async def restart_after_lost_record(self, q, last_err, name, max_polls=200):
+        """A failed record write halts its queue whatever HALT_ON_ERR says, with LAST_ERR the
+        record-write code (programming guide, "Failed completion record"): wait for HALTED,
+        check LAST_ERR, and RESTART the queue (enabled, continue policy as set up)."""
+        csr = self.env.csr
+        qstatus = 0
+        for _ in range(max_polls):
+            qstatus = await csr.qread(q, HceRegs.QSTATUS)
+            if qstatus & HceRegs.QSTATUS_HALTED:
+                break
+            await ClockCycles(self.env.clk, 50)
+        if not qstatus & HceRegs.QSTATUS_HALTED:
+            self.error(f"{name}: q={q} not halted after a failed record write "
+                       f"(QSTATUS 0x{qstatus:08x})")
+            return
+        got = (qstatus >> HceRegs.QSTATUS_ERR_LSB) & 0xFF
+        if got != last_err:
+            self.error(f"{name}: q={q} QSTATUS.LAST_ERR 0x{got:02x} after a failed record "
+                       f"write, expected 0x{last_err:02x}")
+        await csr.qwrite(q, HceRegs.QCTRL, HceRegs.qctrl_value(True, False) |
+                         HceRegs.QCTRL_RESTART)
 
     def case_done(self, name):
         HceRasTestBase.cases_run += 1

@@ -7,7 +7,8 @@ acceptance (RAS unit microarchitecture, "Error sources" and "Error word and reco
 
 * the job's record has the phase's status and the detail {source, class, queue, job_valid}
   (a write error also names the failing burst's AXI ID, 0x20 + slot); a failed record write
-  leaves the ring as the programming model says (CQ_TAIL passes the lost record);
+  leaves the ring as the programming model says (CQ_TAIL passes the lost record) and halts the
+  queue with LAST_ERR ST_CPL_SLVERR or ST_CPL_DECERR, which RESTART resumes;
 * one log record with the phase's source (AXI_DESC, AXI_RD, AXI_WR, AXI_CPL), the class and the
   burst's AXI ID; AXI_CNT counts one response; RAS_CAUSE.AXI (and CPL_FAIL for a record write)
   is set; every other job ends ST_OK.
@@ -73,6 +74,8 @@ class HceRasAxiTest(HceRasTestBase):
             model.record_lost(q, exp.sq_index, status)
             env.driver.skip_record(q)
             self.record_lost()
+            await self.restart_after_lost_record(
+                q, qm.ST_CPL_DECERR if resp == AXI_DECERR else qm.ST_CPL_SLVERR, name)
         await env.driver.wait_all()
         env.mem.clear_faults()
         await ClockCycles(env.clk, LOG_SETTLE_CYCLES)

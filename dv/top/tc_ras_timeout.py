@@ -11,8 +11,9 @@ unit microarchitecture ("Response time-outs"):
   runs traffic afterwards;
 * a completion-record write whose B never comes: the record is lost as a failed record write
   (CQ_TAIL passes it, the programming model's accounting), one log record AXI_CPL TIMEOUT,
-  RAS_CAUSE.CPL_FAIL, the slot stays quarantined (WR_QUAR 1) and the block still runs traffic
-  on its remaining slots (STATUS.IDLE stays 0 while a burst is on the bus).
+  RAS_CAUSE.CPL_FAIL, the slot stays quarantined (WR_QUAR 1), the queue halts with LAST_ERR
+  ST_CPL_TIMEOUT until RESTART, and the block still runs traffic on its remaining slots
+  (STATUS.IDLE stays 0 while a burst is on the bus).
 
 RD_LIMIT is set to 0 (off) here; the read time-out is tc_ras_rd_timeout's.
 """
@@ -113,6 +114,7 @@ class HceRasTimeoutTest(HceRasTestBase):
         if cause & want != want:
             self.error(f"RAS_CAUSE 0x{cause:03x}, expected bits 0x{want:03x}")
         self.expect_eq("WR_QUAR with a response that never comes", await self._quar(), 1)
+        await self.restart_after_lost_record(q, qm.ST_CPL_TIMEOUT, "timeout_cpl_never")
         await self.traffic_all()
         await env.driver.wait_all()
         self.case_done("timeout_cpl_never")

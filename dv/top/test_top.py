@@ -98,9 +98,9 @@ XFAIL.update({(group, config): "OP_SQUEEZE and FLAG_KEEP_CTX end with ST_BAD_OPC
               "sessions with ST_BAD_MODE, OP_CHAIN and OP_TREE with SEQ_PRE_CTX need the "
               "sequencer; at Datacenter-RoT seed 1 one SHA3-384 session's digest is wrong"
               for group in ("ctx",) for config in CONFIGS})
-XFAIL.update({(group, config): "RAS injection registers not built: no context error can be "
-              "injected; cSHAKE sessions end with ST_BAD_MODE" for group in ("ctx_ecc",)
-              for config in CONFIGS})
+XFAIL.update({(group, config): "cSHAKE sessions end with ST_BAD_MODE (the engine's session "
+              "control); the context store injections themselves were applied and checked "
+              "(Secure-boot, seed 1)" for group in ("ctx_ecc",) for config in CONFIGS})
 XFAIL.update({(group, config): "keyed sessions (HMAC, KMAC, KMACXOF) are not built in the "
               "engine's session control" for group in ("ctx_keyed",) for config in CONFIGS})
 XFAIL.update({("tree", config): "the sequencer's owner multiplexer withdraws the lane-0 data "
@@ -124,16 +124,18 @@ XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the 
               "one word port can hold one lane's words that the core cannot take while it waits "
               "for the other lane's block (engine hang)" for config in CONFIGS})
 XFAIL.update({("ras", config): "tc_ras_rd_timeout: with one read response held past its "
-              "time-out, later reads served behind it by the in-order memory model time out too and "
-              "descriptor fetches among them end ST_ECC_RDBUF (a descriptor-fetch time-out has no "
-              "status of its own), so other queues' records and IRQ_STATUS differ from the test's "
-              "expectation (Datacenter-RoT, seed 1)" for config in CONFIGS})
+              "time-out, later reads served behind it timed out too and descriptor fetches among "
+              "them ended ST_ECC_RDBUF, so other queues' records and IRQ_STATUS differed from the "
+              "test's expectation (Datacenter-RoT, seed 1, before descriptor fetches had "
+              "ST_DESC_TIMEOUT); the group passed on Secure-boot seed 1 since, Datacenter-RoT "
+              "not run again" for config in CONFIGS})
 XFAIL.update({("seq", config): "tc_seq_abort does not finish: after its first round of "
               "aborted chain and tree jobs the simulation makes no further progress and ends at "
               "the simulation's wall-clock limit (Datacenter-RoT, seeds 1 and 2 of the last CI "
               "run); the sequencer's abort path is suspected" for config in CONFIGS})
 XFAIL[("ras_floor", "secure_boot")] = (
-    "injection into the context store and node stack: those RAMs are not built, DONE never set")
+    "injection into the node stack: the stack is the sequencer's and not in this release (its "
+    "RAS ports on the engine are held idle), so the four INJ_STACK cases never set DONE")
 # Independent tests of the key store, the CSR periphery, the RAS unit, queue isolation and
 # single-domain resets, written from the specification and the models.
 INDEP_GROUPS = ("indep_keys", "indep_zeroize", "indep_coal", "indep_ras", "indep_parity",

@@ -80,6 +80,21 @@ module hce_engine #(
     output logic par_done_o,  // pulse: applied
     output logic par_err_valid_o,  // pulse
     output hce_pkg::core_par_err_t par_err_o,
+    // RAS: node stack injection levels and done, scrub port, error reports
+    input wire logic ras_stk_inj_wr_i,
+    input wire logic [hce_pkg::STK_WORD_W+hce_pkg::secded_check_bits(
+hce_pkg::STK_WORD_W
+)-1:0] ras_stk_inj_wmask_i,
+    input wire logic ras_stk_inj_rd_i,
+    input wire logic [hce_pkg::STK_WORD_W+hce_pkg::secded_check_bits(
+hce_pkg::STK_WORD_W
+)-1:0] ras_stk_inj_rmask_i,
+    output logic stk_ras_inj_done_o,
+    input wire logic ras_stk_scrub_valid_i,
+    output logic ras_stk_scrub_ready_o,
+    input wire logic [hce_pkg::STK_ADDR_W-1:0] ras_stk_scrub_addr_i,
+    output logic stk_ras_err_valid_o,
+    output hce_pkg::stk_err_t stk_ras_err_o,
     // Context store: session control requests and responses, partial-block words in and tail
     // words out (the restore words and the state read are the ports above)
     output logic ctx_req_valid_o,
@@ -427,8 +442,19 @@ module hce_engine #(
   assign ras_parity_err_o = core_parity_err || sqz_par_err_valid;
   assign par_err_o        = core_par_err_valid ? core_par_err : sqz_par_err;
 
+  // Node stack RAS ports: the node stack of the chain and tree sequencer drives them; until
+  // it is in this engine they are held idle (no injected access, no scrub grant, no report).
+  logic unused_stk_ras;
+
+  assign stk_ras_inj_done_o = 1'b0;
+  assign ras_stk_scrub_ready_o = 1'b0;
+  assign stk_ras_err_valid_o = 1'b0;
+  assign stk_ras_err_o = '0;
+  assign unused_stk_ras = ^{ras_stk_inj_wr_i, ras_stk_inj_wmask_i, ras_stk_inj_rd_i,
+                            ras_stk_inj_rmask_i, ras_stk_scrub_valid_i, ras_stk_scrub_addr_i};
+
   // Combinational: the engine bridge registers it in eclk before its synchronizer.
-  assign idle_o           = pad_idle && core_idle && sqz_idle && sess_idle && seq_idle;
+  assign idle_o = pad_idle && core_idle && sqz_idle && sess_idle && seq_idle;
 
 endmodule
 

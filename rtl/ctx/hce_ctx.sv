@@ -60,6 +60,8 @@ module hce_ctx #(
     input wire hce_pkg::ctx_scrub_req_t ras_ctx_scrub_i,
     output logic ctx_ras_err_valid_o,
     output hce_pkg::ctx_err_t ctx_ras_err_o,
+    output logic ctx_ras_err_job_o,  // the report's read was an engine transfer's
+    output logic [hce_pkg::clog2_min1(NumEng)-1:0] ctx_ras_err_eng_o,  // ... of this engine
     input wire logic ras_ctx_inj_wr_i,  // XOR ras_ctx_inj_wmask_i into written codewords
     input wire logic [hce_pkg::CTX_WORD_W+hce_pkg::secded_check_bits(
 hce_pkg::CTX_WORD_W
@@ -422,10 +424,37 @@ hce_pkg::CTX_WORD_W
   // ---------------------------------------------------------------------------------------------
   // Error reports to the RAS unit, one per corrected or uncorrectable read
   // ---------------------------------------------------------------------------------------------
+  // The engine of each read, delayed by the RAM's two-cycle read latency, so that a report
+  // names the engine whose transfer read the word even when the port changes hands meanwhile.
+  logic [     1:0] rd_eng_q;
+  logic [EngW-1:0] rd_owner_s1_q;
+  logic [EngW-1:0] rd_owner_s2_q;
+  logic            rd_by_eng;
+
+  assign rd_by_eng = busy_q && (eng_port_rd != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rd_eng_regs
+    if (!rst_ni) begin
+      rd_eng_q      <= '0;
+      rd_owner_s1_q <= '0;
+      rd_owner_s2_q <= '0;
+    end else begin
+      rd_eng_q <= {rd_eng_q[0], rd_by_eng};
+      if (rd_by_eng) begin
+        rd_owner_s1_q <= owner_q;
+      end
+      if (rd_eng_q[0]) begin
+        rd_owner_s2_q <= rd_owner_s1_q;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : ras_err_reg
     if (!rst_ni) begin
       ctx_ras_err_valid_o <= 1'b0;
       ctx_ras_err_o       <= '0;
+      ctx_ras_err_job_o   <= 1'b0;
+      ctx_ras_err_eng_o   <= '0;
     end else begin
       ctx_ras_err_valid_o <= ram_rd_valid && (ram_rd_corr || ram_rd_uncorr);
       if (ram_rd_valid) begin
@@ -433,6 +462,8 @@ hce_pkg::CTX_WORD_W
         ctx_ras_err_o.uncorr <= ram_rd_uncorr;
         ctx_ras_err_o.scrub  <= (scr_state_q == SCR_DEC);
         ctx_ras_err_o.addr   <= ram_rd_addr_ext;
+        ctx_ras_err_job_o    <= rd_eng_q[1];
+        ctx_ras_err_eng_o    <= rd_owner_s2_q;
       end
     end
   end

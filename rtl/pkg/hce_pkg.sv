@@ -237,6 +237,16 @@ package hce_pkg;
   } cpl_t;
 
   // ---------------------------------------------------------------------------------------------
+  // Read result of a landed descriptor, kept per prefetch slot from the landing to the
+  // dispatch read (queue manager), which turns it into the job's status.
+  typedef enum logic [2:0] {
+    QM_LAND_OK      = 3'd0,  // read without error
+    QM_LAND_SLVERR  = 3'd1,  // ST_DESC_SLVERR
+    QM_LAND_DECERR  = 3'd2,  // ST_DESC_DECERR
+    QM_LAND_ECC     = 3'd3,  // ST_ECC_RDBUF: an uncorrectable read buffer beat
+    QM_LAND_TIMEOUT = 3'd4   // ST_DESC_TIMEOUT: the read's response timed out
+  } qm_land_e;
+
   // Job identity carried from the queue manager to the completion writer.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {

@@ -70,6 +70,13 @@ module hce_qmgr #(
     output logic cplw_done_ready_o,  // always 1
     input wire logic [hce_pkg::QUEUE_W-1:0] cplw_done_queue_i,  // queue
     input wire hce_pkg::status_e cplw_done_status_i,  // write status
+    // Failed record write, to the CSR block (QERR, CPL_FAIL_IDX) and the RAS unit (pulse)
+    output logic cpl_csr_fail_valid_o,  // pulse
+    output logic [hce_pkg::QUEUE_W-1:0] cpl_csr_fail_queue_o,  // its queue
+    output logic [hce_pkg::RING_IDX_W-1:0] cpl_csr_fail_slot_o,  // completion slot
+    output logic [hce_pkg::RING_IDX_W-1:0] cpl_csr_fail_index_o,  // sq_index
+    output hce_pkg::status_e cpl_fail_status_o,  // the write status
+    output logic [NumQueues-1:0] qmgr_csr_cq_noroom_o,  // no completion slot for a dispatch
     // RAS: prefetch buffer SECDED injection and error event, error interrupt
     input wire logic ras_inj_wr_i,  // mask the next descriptor landing
     input wire logic [DataWidth+hce_pkg::secded_check_bits(DataWidth)-1:0] ras_inj_wmask_i,
@@ -116,38 +123,38 @@ module hce_qmgr #(
   // ---------------------------------------------------------------------------------------------
   // Per-queue state
   // ---------------------------------------------------------------------------------------------
-  logic    [NumQueues-1:0][     CNT_W-1:0] q_fetch_cnt;
-  logic    [NumQueues-1:0][RING_IDX_W-1:0] q_fetch_idx;
-  logic    [NumQueues-1:0]                 q_fetch_ok;
-  logic    [NumQueues-1:0]                 q_fetch_issue;
-  logic    [NumQueues-1:0]                 q_fetch_done;
-  logic    [NumQueues-1:0][    SLOT_W-1:0] q_land_slot;
-  logic    [NumQueues-1:0]                 q_land_discard;
-  logic    [NumQueues-1:0]                 q_land_valid;
-  logic    [          1:0]                 land_sts;
-  logic    [NumQueues-1:0]                 q_disp_req;
-  logic    [NumQueues-1:0][RING_IDX_W-1:0] q_disp_idx;
-  logic    [NumQueues-1:0][    SLOT_W-1:0] q_disp_slot;
-  logic    [NumQueues-1:0][           1:0] q_disp_sts;
-  logic    [NumQueues-1:0]                 q_disp_issue;
-  logic    [NumQueues-1:0]                 q_flag_we;
-  logic    [    JOB_W-1:0]                 flag_idx;
-  logic                                    flag_irq;
-  logic    [NumQueues-1:0]                 q_cq_full;
-  logic    [NumQueues-1:0][RING_IDX_W-1:0] q_cq_alloc;
-  logic    [NumQueues-1:0]                 q_cq_phase;
-  logic    [NumQueues-1:0][ JobWindow-1:0] q_job_irq;
-  logic    [NumQueues-1:0]                 q_cpl_accept;
-  logic    [    JOB_W-1:0]                 cpl_idx;
-  status_e                                 cpl_status;
-  logic    [NumQueues-1:0]                 q_cplw_done;
-  status_e                                 cplw_done_status;
-  logic    [NumQueues-1:0]                 q_idle;
-  logic    [NumQueues-1:0]                 q_more;
-  logic    [NumQueues-1:0]                 err_strobe_q;  // registered error strobes
-  logic    [NumQueues-1:0][    ADDR_W-1:0] q_fetch_addr;
-  logic    [NumQueues-1:0][    ADDR_W-1:0] q_cq_addr;
-  logic    [NumQueues-1:0][           7:0] q_weight;
+  logic     [NumQueues-1:0][     CNT_W-1:0] q_fetch_cnt;
+  logic     [NumQueues-1:0][RING_IDX_W-1:0] q_fetch_idx;
+  logic     [NumQueues-1:0]                 q_fetch_ok;
+  logic     [NumQueues-1:0]                 q_fetch_issue;
+  logic     [NumQueues-1:0]                 q_fetch_done;
+  logic     [NumQueues-1:0][    SLOT_W-1:0] q_land_slot;
+  logic     [NumQueues-1:0]                 q_land_discard;
+  logic     [NumQueues-1:0]                 q_land_valid;
+  qm_land_e                                 land_sts;
+  logic     [NumQueues-1:0]                 q_disp_req;
+  logic     [NumQueues-1:0][RING_IDX_W-1:0] q_disp_idx;
+  logic     [NumQueues-1:0][    SLOT_W-1:0] q_disp_slot;
+  qm_land_e [NumQueues-1:0]                 q_disp_sts;
+  logic     [NumQueues-1:0]                 q_disp_issue;
+  logic     [NumQueues-1:0]                 q_flag_we;
+  logic     [    JOB_W-1:0]                 flag_idx;
+  logic                                     flag_irq;
+  logic     [NumQueues-1:0]                 q_cq_full;
+  logic     [NumQueues-1:0][RING_IDX_W-1:0] q_cq_alloc;
+  logic     [NumQueues-1:0]                 q_cq_phase;
+  logic     [NumQueues-1:0][ JobWindow-1:0] q_job_irq;
+  logic     [NumQueues-1:0]                 q_cpl_accept;
+  logic     [    JOB_W-1:0]                 cpl_idx;
+  status_e                                  cpl_status;
+  logic     [NumQueues-1:0]                 q_cplw_done;
+  status_e                                  cplw_done_status;
+  logic     [NumQueues-1:0]                 q_idle;
+  logic     [NumQueues-1:0]                 q_more;
+  logic     [NumQueues-1:0]                 err_strobe_q;  // registered error strobes
+  logic     [NumQueues-1:0][    ADDR_W-1:0] q_fetch_addr;
+  logic     [NumQueues-1:0][    ADDR_W-1:0] q_cq_addr;
+  logic     [NumQueues-1:0][           7:0] q_weight;
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
     assign q_weight[q] = csr_qmgr_cfg_i[q].weight;
@@ -200,6 +207,7 @@ module hce_qmgr #(
         .disp_flag_idx_i   (flag_idx),
         .disp_flag_irq_i   (flag_irq),
         .cq_full_o         (q_cq_full[q]),
+        .cq_noroom_o       (qmgr_csr_cq_noroom_o[q]),
         .cq_alloc_o        (q_cq_alloc[q]),
         .cq_phase_o        (q_cq_phase[q]),
         .job_irq_o         (q_job_irq[q]),
@@ -320,6 +328,7 @@ module hce_qmgr #(
       .cpl_detail_i      (cpl_detail_i),
       .cq_phase_i        (q_cq_phase),
       .cq_addr_i         (q_cq_addr),
+      .cq_alloc_i        (q_cq_alloc),
       .job_irq_i         (q_job_irq),
       .cpl_accept_o      (q_cpl_accept),
       .cpl_idx_o         (cpl_idx),
@@ -337,6 +346,11 @@ module hce_qmgr #(
       .cplw_done_status_o(cplw_done_status),
       .irq_cq_set_o      (irq_cq_set),
       .irq_err_set_o     (irq_err_set),
+      .fail_valid_o      (cpl_csr_fail_valid_o),
+      .fail_queue_o      (cpl_csr_fail_queue_o),
+      .fail_slot_o       (cpl_csr_fail_slot_o),
+      .fail_index_o      (cpl_csr_fail_index_o),
+      .fail_status_o     (cpl_fail_status_o),
       .idle_o            (cpl_idle)
   );
 

@@ -5,7 +5,9 @@
 // (tag, opcode, status, phase, queue, sq_index, out_bytes, detail) and hands it with the slot
 // address to the completion writer. Records leave in the order completions arrive. A FIFO of
 // records awaiting their write keeps the queue and the interrupt decision; when the writer
-// reports a record written, the queue's CQ_TAIL advances and its interrupt bits are set.
+// reports a record written, the queue's CQ_TAIL advances and its interrupt bits are set. A
+// record whose write failed also gives one failure report (queue, completion slot, sq_index)
+// for QERR, CPL_FAIL_IDX and the error log.
 // Every job reserved its slot when it was handed on (hce_qmgr_queue), so a completion never
 // waits for software to consume records: a full completion ring stops only its own queue.
 // Latency: cpl_valid_i to cplw_valid_o 2 cycles (input slice, then the slot stage with the
@@ -35,6 +37,7 @@ module hce_qmgr_cpl #(
     // Per-queue completion ring state
     input wire logic [NumQueues-1:0] cq_phase_i,  // its phase
     input wire logic [NumQueues-1:0][hce_pkg::ADDR_W-1:0] cq_addr_i,  // next slot's address
+    input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] cq_alloc_i,  // next slot's index
     input wire logic [NumQueues-1:0][JobWindow-1:0] job_irq_i,  // FLAG_IRQ
     output logic [NumQueues-1:0] cpl_accept_o,  // slot taken
     output logic [JOB_W-1:0] cpl_idx_o,  // sq_index
@@ -55,6 +58,12 @@ module hce_qmgr_cpl #(
     // Interrupt events
     output logic [NumQueues-1:0] irq_cq_set_o,  // queue bit
     output logic irq_err_set_o,  // error bit
+    // Failed record write (registered pulse, one cycle after the writer's done)
+    output logic fail_valid_o,  // pulse
+    output logic [hce_pkg::QUEUE_W-1:0] fail_queue_o,  // its queue
+    output logic [hce_pkg::RING_IDX_W-1:0] fail_slot_o,  // its completion slot
+    output logic [hce_pkg::RING_IDX_W-1:0] fail_index_o,  // its sq_index
+    output hce_pkg::status_e fail_status_o,  // the write status
     // Status
     output logic idle_o  // empty
 );
@@ -80,8 +89,10 @@ module hce_qmgr_cpl #(
 
   // Record awaiting its write: queue and interrupt decision.
   typedef struct packed {
-    logic irq;  // FLAG_IRQ or status != ST_OK
-    logic err;  // status != ST_OK
+    logic [RING_IDX_W-1:0] slot;   // completion slot
+    logic [RING_IDX_W-1:0] index;  // sq_index
+    logic                  irq;    // FLAG_IRQ or status != ST_OK
+    logic                  err;    // status != ST_OK
   } pend_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -117,15 +128,16 @@ module hce_qmgr_cpl #(
   // ---------------------------------------------------------------------------------------------
   // Slot stage: the completion takes its queue's next ring slot (reserved at dispatch)
   // ---------------------------------------------------------------------------------------------
-  logic              s1_q_ok;  // queue index in range
-  logic [QIDX_W-1:0] s1_q;
-  logic              s1_phase;
-  logic [ADDR_W-1:0] s1_addr;
-  logic              s1_flag_irq;
-  logic              s1_err;
-  logic              s1_fire;  // record enters the output register
-  logic              out_free;  // output register empty or being emptied
-  logic              pend_wr_ready;
+  logic                  s1_q_ok;  // queue index in range
+  logic [    QIDX_W-1:0] s1_q;
+  logic                  s1_phase;
+  logic [    ADDR_W-1:0] s1_addr;
+  logic [RING_IDX_W-1:0] s1_slot;
+  logic                  s1_flag_irq;
+  logic                  s1_err;
+  logic                  s1_fire;  // record enters the output register
+  logic                  out_free;  // output register empty or being emptied
+  logic                  pend_wr_ready;
 
   assign s1_q_ok = 32'(s1_cpl.id.queue) < NumQueues;
   assign s1_q    = s1_cpl.id.queue[QIDX_W-1:0];
@@ -136,11 +148,13 @@ module hce_qmgr_cpl #(
   always_comb begin : slot_sel
     s1_phase    = 1'b0;
     s1_addr     = '0;
+    s1_slot     = '0;
     s1_flag_irq = 1'b0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       if (s1_q == QIDX_W'(q)) begin
         s1_phase    = cq_phase_i[q];
         s1_addr     = cq_addr_i[q];
+        s1_slot     = cq_alloc_i[q];
         s1_flag_irq = job_irq_i[q][s1_cpl.id.sq_index[JOB_W-1:0]];
       end
     end
@@ -216,8 +230,10 @@ module hce_qmgr_cpl #(
   pend_t pend_out;
   logic  pend_rd_valid;
 
-  assign pend_in.irq = s1_flag_irq || s1_err;
-  assign pend_in.err = s1_err;
+  assign pend_in.slot  = s1_slot;
+  assign pend_in.index = s1_cpl.id.sq_index;
+  assign pend_in.irq   = s1_flag_irq || s1_err;
+  assign pend_in.err   = s1_err;
 
   hce_fifo_sync #(
       .Width($bits(pend_t)),
@@ -249,6 +265,30 @@ module hce_qmgr_cpl #(
       end
     end
     irq_err_set_o = cplw_done_valid_i && (pend_out.err || (cplw_done_status_i != ST_OK));
+  end
+
+  // The failure report names the record by its slot and sq_index, kept with it since the slot
+  // stage; the write status is the writer's.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : fail_valid_reg
+    if (!rst_ni) begin
+      fail_valid_o <= 1'b0;
+    end else begin
+      fail_valid_o <= cplw_done_valid_i && (cplw_done_status_i != ST_OK);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : fail_data_regs
+    if (!rst_ni) begin
+      fail_queue_o  <= '0;
+      fail_slot_o   <= '0;
+      fail_index_o  <= '0;
+      fail_status_o <= ST_OK;
+    end else if (cplw_done_valid_i && (cplw_done_status_i != ST_OK)) begin
+      fail_queue_o  <= cplw_done_queue_i;
+      fail_slot_o   <= pend_out.slot;
+      fail_index_o  <= pend_out.index;
+      fail_status_o <= cplw_done_status_i;
+    end
   end
 
   assign idle_o = !s1_valid && !out_valid_q && !pend_rd_valid;

@@ -34,7 +34,7 @@ module hce_qmgr_disp #(
     input wire logic [NumQueues-1:0] disp_req_i,  // head ready
     input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] disp_idx_i,  // SQ_HEAD
     input wire logic [NumQueues-1:0][SLOT_W-1:0] disp_slot_i,  // its slot
-    input wire logic [NumQueues-1:0][1:0] disp_sts_i,  // error code
+    input wire hce_pkg::qm_land_e [NumQueues-1:0] disp_sts_i,  // error code
     input wire logic [NumQueues-1:0][7:0] weight_i,  // WRR weight
     output logic [NumQueues-1:0] disp_issue_o,  // head taken
     output logic [NumQueues-1:0] disp_flag_we_o,  // flags known
@@ -73,10 +73,6 @@ module hce_qmgr_disp #(
   localparam int unsigned JOB_BITS = $bits(job_t);
 
   // Read error codes of a landed descriptor (as written by the fetch engine).
-  localparam logic [1:0] LAND_OK = 2'd0;
-  localparam logic [1:0] LAND_SLVERR = 2'd1;
-  localparam logic [1:0] LAND_DECERR = 2'd2;
-  localparam logic [1:0] LAND_ECC = 2'd3;
 
   if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_nq_check
     $error("hce_qmgr_disp: NumQueues must be 1 to 8");
@@ -119,19 +115,19 @@ module hce_qmgr_disp #(
   assign disp_issue_o = rd_fire ? arb_gnt : '0;
 
   // Granted queue's fields, as AND-OR multiplexers on the one-hot grant.
-  logic [RING_IDX_W-1:0] d0_idx;
-  logic [    SLOT_W-1:0] d0_slot;
-  logic [           1:0] d0_sts;
+  logic     [RING_IDX_W-1:0] d0_idx;
+  logic     [    SLOT_W-1:0] d0_slot;
+  qm_land_e                  d0_sts;
 
   always_comb begin : disp_sel
     d0_idx  = '0;
     d0_slot = '0;
-    d0_sts  = '0;
+    d0_sts  = QM_LAND_OK;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       if (arb_gnt[q]) begin
         d0_idx  = d0_idx | disp_idx_i[q];
         d0_slot = d0_slot | disp_slot_i[q];
-        d0_sts  = d0_sts | disp_sts_i[q];
+        d0_sts  = qm_land_e'(d0_sts | disp_sts_i[q]);
       end
     end
   end
@@ -203,14 +199,14 @@ module hce_qmgr_disp #(
   // ---------------------------------------------------------------------------------------------
   // Read pipeline side-band: queue, index and read error code travel beside the buffer read
   // ---------------------------------------------------------------------------------------------
-  logic [    QIDX_W-1:0] d1_q_q;
-  logic [RING_IDX_W-1:0] d1_idx_q;
-  logic [           1:0] d1_sts_q;
-  logic [    SLOT_W-1:0] d1_slot_q;
-  logic [    SLOT_W-1:0] d2_slot_q;
-  logic [    QIDX_W-1:0] d2_q_q;
-  logic [RING_IDX_W-1:0] d2_idx_q;
-  logic [           1:0] d2_sts_q;
+  logic     [    QIDX_W-1:0] d1_q_q;
+  logic     [RING_IDX_W-1:0] d1_idx_q;
+  qm_land_e                  d1_sts_q;
+  logic     [    SLOT_W-1:0] d1_slot_q;
+  logic     [    SLOT_W-1:0] d2_slot_q;
+  logic     [    QIDX_W-1:0] d2_q_q;
+  logic     [RING_IDX_W-1:0] d2_idx_q;
+  qm_land_e                  d2_sts_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : pipe_ctrl_regs
     if (!rst_ni) begin
@@ -247,7 +243,7 @@ module hce_qmgr_disp #(
 
   // A descriptor that landed with a read error, or with an uncorrectable buffer word, is
   // zeroed: its fields are never used, and its record has tag and opcode 0.
-  assign d2_desc_bad = (bank_uncorr != '0) || (d2_sts_q != LAND_OK);
+  assign d2_desc_bad = (bank_uncorr != '0) || (d2_sts_q != QM_LAND_OK);
 
   always_comb begin : job_build
     d2_job.desc                 = d2_desc_bad ? '0 : desc_t'(bank_rd_data);
@@ -255,10 +251,11 @@ module hce_qmgr_disp #(
     d2_job.id.queue[QIDX_W-1:0] = d2_q_q;
     d2_job.id.sq_index          = d2_idx_q;
     unique case (d2_sts_q)
-      LAND_SLVERR: d2_job.status = ST_DESC_SLVERR;
-      LAND_DECERR: d2_job.status = ST_DESC_DECERR;
-      LAND_ECC:    d2_job.status = ST_ECC_RDBUF;
-      LAND_OK:     d2_job.status = (bank_uncorr != '0) ? ST_ECC_DESC : ST_OK;
+      QM_LAND_SLVERR:  d2_job.status = ST_DESC_SLVERR;
+      QM_LAND_DECERR:  d2_job.status = ST_DESC_DECERR;
+      QM_LAND_ECC:     d2_job.status = ST_ECC_RDBUF;
+      QM_LAND_TIMEOUT: d2_job.status = ST_DESC_TIMEOUT;
+      default:         d2_job.status = (bank_uncorr != '0) ? ST_ECC_DESC : ST_OK;
     endcase
   end
 

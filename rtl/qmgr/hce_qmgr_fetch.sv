@@ -38,7 +38,7 @@ module hce_qmgr_fetch #(
     input wire logic [NumQueues-1:0][SLOT_W-1:0] land_slot_i,  // next slot
     input wire logic [NumQueues-1:0] land_discard_i,  // drop returns
     output logic [NumQueues-1:0] land_valid_o,  // slot filled
-    output logic [1:0] land_sts_o,  // error code
+    output hce_pkg::qm_land_e land_sts_o,  // error code
     // Prefetch buffer write port (one bank per beat of a descriptor)
     output logic [BANKS-1:0] buf_wr_en_o,  // bank write
     output logic [BUF_AW-1:0] buf_wr_addr_o,  // queue, slot
@@ -69,10 +69,6 @@ module hce_qmgr_fetch #(
   localparam int unsigned DESC_SHIFT = $clog2(DESC_BYTES);
 
   // Read error codes carried with a landed descriptor.
-  localparam logic [1:0] LAND_OK = 2'd0;
-  localparam logic [1:0] LAND_SLVERR = 2'd1;
-  localparam logic [1:0] LAND_DECERR = 2'd2;
-  localparam logic [1:0] LAND_ECC = 2'd3;
 
   if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_nq_check
     $error("hce_qmgr_fetch: NumQueues must be 1 to 8");
@@ -193,15 +189,15 @@ module hce_qmgr_fetch #(
   // ---------------------------------------------------------------------------------------------
   // Landing: beat and descriptor counters of the command at the head of the tracking FIFO
   // ---------------------------------------------------------------------------------------------
-  logic [BEAT_W-1:0] beat_cnt_q;  // beat inside the descriptor
-  logic [       1:0] desc_err_q;  // first error code of the descriptor so far
-  logic              beat_take;  // a beat is accepted
-  logic              desc_end;  // last beat of a descriptor
-  logic              cmd_end;  // last beat of the command
-  logic [       1:0] beat_err;  // error code of this beat
-  logic [       1:0] desc_err;  // error code of the descriptor including this beat
-  logic              land_drop;  // the command's queue was flushed
-  logic [SLOT_W-1:0] land_slot;  // the command's queue's landing slot
+  logic     [BEAT_W-1:0] beat_cnt_q;  // beat inside the descriptor
+  qm_land_e              desc_err_q;  // first error code of the descriptor so far
+  logic                  beat_take;  // a beat is accepted
+  logic                  desc_end;  // last beat of a descriptor
+  logic                  cmd_end;  // last beat of the command
+  qm_land_e              beat_err;  // error code of this beat
+  qm_land_e              desc_err;  // error code of the descriptor including this beat
+  logic                  land_drop;  // the command's queue was flushed
+  logic     [SLOT_W-1:0] land_slot;  // the command's queue's landing slot
 
   assign beat_take    = rdma_valid_i;
   assign rdma_ready_o = 1'b1;
@@ -210,17 +206,19 @@ module hce_qmgr_fetch #(
   assign trk_rd_ready = beat_take && cmd_end;
 
   always_comb begin : beat_error
-    beat_err = LAND_OK;
+    beat_err = QM_LAND_OK;
     if (rdma_poison_i) begin
       if (rdma_status_i == ST_RD_SLVERR) begin
-        beat_err = LAND_SLVERR;
+        beat_err = QM_LAND_SLVERR;
       end else if (rdma_status_i == ST_RD_DECERR) begin
-        beat_err = LAND_DECERR;
+        beat_err = QM_LAND_DECERR;
+      end else if (rdma_status_i == ST_RD_TIMEOUT) begin
+        beat_err = QM_LAND_TIMEOUT;
       end else begin
-        beat_err = LAND_ECC;
+        beat_err = QM_LAND_ECC;
       end
     end
-    desc_err = (desc_err_q != LAND_OK) ? desc_err_q : beat_err;
+    desc_err = (desc_err_q != QM_LAND_OK) ? desc_err_q : beat_err;
   end
 
   always_comb begin : land_sel
@@ -237,11 +235,11 @@ module hce_qmgr_fetch #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : land_regs
     if (!rst_ni) begin
       beat_cnt_q <= '0;
-      desc_err_q <= LAND_OK;
+      desc_err_q <= QM_LAND_OK;
     end else if (beat_take) begin
       if (desc_end) begin
         beat_cnt_q <= '0;
-        desc_err_q <= LAND_OK;
+        desc_err_q <= QM_LAND_OK;
       end else begin
         beat_cnt_q <= beat_cnt_q + BEAT_W'(1'b1);
         desc_err_q <= desc_err;

@@ -34,18 +34,19 @@ module hce_qmgr_queue #(
     output logic [$clog2(PrefetchDepth)-1:0] land_slot_o,  // next slot filled
     output logic land_discard_o,  // drop returns
     input wire logic land_valid_i,  // slot filled
-    input wire logic [1:0] land_sts_i,  // read error code
+    input wire hce_pkg::qm_land_e land_sts_i,  // read error code
     // Dispatch
     output logic disp_req_o,  // head buffered
     output logic [hce_pkg::RING_IDX_W-1:0] disp_idx_o,  // SQ_HEAD
     output logic [$clog2(PrefetchDepth)-1:0] disp_slot_o,  // slot of SQ_HEAD
-    output logic [1:0] disp_sts_o,  // its error code
+    output hce_pkg::qm_land_e disp_sts_o,  // its error code
     input wire logic disp_issue_i,  // head taken
     input wire logic disp_flag_we_i,  // job flags known
     input wire logic [$clog2(JobWindow)-1:0] disp_flag_idx_i,  // sq_index bits
     input wire logic disp_flag_irq_i,  // FLAG_IRQ
     // Completion
     output logic cq_full_o,  // no free slot
+    output logic cq_noroom_o,  // no completion slot free for the next dispatch
     output logic [hce_pkg::RING_IDX_W-1:0] cq_alloc_o,  // next slot
     output logic cq_phase_o,  // its phase bit
     output logic [JobWindow-1:0] job_irq_o,  // FLAG_IRQ table
@@ -80,55 +81,55 @@ module hce_qmgr_queue #(
   // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
-  logic [        IDX_W-1:0]      sq_head_q;  // SQ_HEAD: next index to hand on
-  logic [        IDX_W-1:0]      sq_head_d;
-  logic                          sq_head_en;
-  logic [        IDX_W-1:0]      sq_fetch_q;  // next index to fetch
-  logic [        IDX_W-1:0]      sq_fetch_d;
-  logic                          sq_fetch_en;
-  logic [        CNT_W-1:0]      fetch_cnt_q;  // descriptors the next command may read
-  logic [        CNT_W-1:0]      fetch_cnt_d;
-  logic [              2:0]      cmd_out_q;  // fetch commands not yet returned
-  logic [              2:0]      cmd_out_d;
-  logic                          drain_q;  // returns of a flushed window pending
-  logic                          drain_d;
-  logic                          halted_q;  // halted by an error completion
-  logic                          halted_d;
-  logic [PrefetchDepth-1:0]      slot_ready_q;  // slot holds a landed descriptor
-  logic [PrefetchDepth-1:0]      slot_ready_d;
-  logic [PrefetchDepth-1:0][1:0] slot_sts_q;  // read error code per slot
-  logic [       SLOT_W-1:0]      land_slot_q;  // slot of the next landing descriptor
-  logic [       SLOT_W-1:0]      land_slot_d;
-  logic [       SLOT_W-1:0]      head_slot_q;  // slot of SQ_HEAD
-  logic [    JobWindow-1:0]      job_pend_q;  // job handed on, completion not seen
-  logic [    JobWindow-1:0]      job_pend_d;
-  logic [    JobWindow-1:0]      job_irq_q;  // FLAG_IRQ of each job in the window
-  logic [        JOB_W-1:0]      job_old_q;  // oldest job of the window (sq_index bits)
-  logic [        JOB_W-1:0]      job_old_d;
-  logic                          job_old_en;
-  logic [       JCNT_W-1:0]      job_cnt_q;  // jobs in the window
-  logic [       JCNT_W-1:0]      job_cnt_d;
-  logic [        IDX_W-1:0]      cq_alloc_q;  // next completion slot to hand out
-  logic [        IDX_W-1:0]      cq_tail_q;  // CQ_TAIL: next slot to be written
-  logic                          cq_phase_q;  // phase bit of cq_alloc_q
-  logic [        IDX_W-1:0]      cq_resv_q;  // next completion slot to reserve at dispatch
-  logic                          cq_noroom_q;  // every slot up to CQ_HEAD written or reserved
-  logic [     STATUS_W-1:0]      last_err_q;  // QSTATUS.LAST_ERR
-  logic [     STATUS_W-1:0]      last_err_d;
-  logic                          last_err_en;
+  logic     [        IDX_W-1:0] sq_head_q;  // SQ_HEAD: next index to hand on
+  logic     [        IDX_W-1:0] sq_head_d;
+  logic                         sq_head_en;
+  logic     [        IDX_W-1:0] sq_fetch_q;  // next index to fetch
+  logic     [        IDX_W-1:0] sq_fetch_d;
+  logic                         sq_fetch_en;
+  logic     [        CNT_W-1:0] fetch_cnt_q;  // descriptors the next command may read
+  logic     [        CNT_W-1:0] fetch_cnt_d;
+  logic     [              2:0] cmd_out_q;  // fetch commands not yet returned
+  logic     [              2:0] cmd_out_d;
+  logic                         drain_q;  // returns of a flushed window pending
+  logic                         drain_d;
+  logic                         halted_q;  // halted by an error completion
+  logic                         halted_d;
+  logic     [PrefetchDepth-1:0] slot_ready_q;  // slot holds a landed descriptor
+  logic     [PrefetchDepth-1:0] slot_ready_d;
+  qm_land_e [PrefetchDepth-1:0] slot_sts_q;  // read error code per slot
+  logic     [       SLOT_W-1:0] land_slot_q;  // slot of the next landing descriptor
+  logic     [       SLOT_W-1:0] land_slot_d;
+  logic     [       SLOT_W-1:0] head_slot_q;  // slot of SQ_HEAD
+  logic     [    JobWindow-1:0] job_pend_q;  // job handed on, completion not seen
+  logic     [    JobWindow-1:0] job_pend_d;
+  logic     [    JobWindow-1:0] job_irq_q;  // FLAG_IRQ of each job in the window
+  logic     [        JOB_W-1:0] job_old_q;  // oldest job of the window (sq_index bits)
+  logic     [        JOB_W-1:0] job_old_d;
+  logic                         job_old_en;
+  logic     [       JCNT_W-1:0] job_cnt_q;  // jobs in the window
+  logic     [       JCNT_W-1:0] job_cnt_d;
+  logic     [        IDX_W-1:0] cq_alloc_q;  // next completion slot to hand out
+  logic     [        IDX_W-1:0] cq_tail_q;  // CQ_TAIL: next slot to be written
+  logic                         cq_phase_q;  // phase bit of cq_alloc_q
+  logic     [        IDX_W-1:0] cq_resv_q;  // next completion slot to reserve at dispatch
+  logic                         cq_noroom_q;  // every slot up to CQ_HEAD written or reserved
+  logic     [     STATUS_W-1:0] last_err_q;  // QSTATUS.LAST_ERR
+  logic     [     STATUS_W-1:0] last_err_d;
+  logic                         last_err_en;
 
   // ---------------------------------------------------------------------------------------------
   // Ring masks and the stop condition
   // ---------------------------------------------------------------------------------------------
-  logic [        IDX_W-1:0]      sq_mask;  // submission entries - 1
-  logic [        IDX_W-1:0]      cq_mask;  // completion entries - 1
-  logic [        IDX_W-1:0]      sq_tail_m;  // doorbell inside the ring
-  logic [        IDX_W-1:0]      sq_head_m;  // SQ_HEAD inside the ring
-  logic                          q_stop;  // disabled or halted: no fetch, no dispatch, flush
-  logic [       JCNT_W-1:0]      job_lim;  // window size for this ring: min(JobWindow, entries)
-  logic                          head_we;  // accepted SQ_HEAD write
-  logic                          cq_reset;  // accepted completion ring reset
-  logic                          q_busy;  // descriptors fetched, jobs pending or records owed
+  logic     [        IDX_W-1:0] sq_mask;  // submission entries - 1
+  logic     [        IDX_W-1:0] cq_mask;  // completion entries - 1
+  logic     [        IDX_W-1:0] sq_tail_m;  // doorbell inside the ring
+  logic     [        IDX_W-1:0] sq_head_m;  // SQ_HEAD inside the ring
+  logic                         q_stop;  // disabled or halted: no fetch, no dispatch, flush
+  logic     [       JCNT_W-1:0] job_lim;  // window size for this ring: min(JobWindow, entries)
+  logic                         head_we;  // accepted SQ_HEAD write
+  logic                         cq_reset;  // accepted completion ring reset
+  logic                         q_busy;  // descriptors fetched, jobs pending or records owed
 
   always_comb begin : ring_masks
     sq_mask   = IDX_W'((32'd1 << cfg_i.sq_log2) - 32'd1);
@@ -257,9 +258,23 @@ module hce_qmgr_queue #(
   // ---------------------------------------------------------------------------------------------
   // Halt and last error
   // ---------------------------------------------------------------------------------------------
-  logic cpl_err;  // accepted completion reports an error
-  logic done_err;  // completion record write failed
+  logic    cpl_err;  // accepted completion reports an error
+  logic    done_err;  // completion record write failed
+  status_e done_err_st;  // its QSTATUS.LAST_ERR code
 
+  // A failed record write is reported with the record-write codes (ST_CPL_*; an uncorrectable
+  // write-buffer beat keeps ST_ECC_WRBUF), programming guide, "Failed completion record".
+  always_comb begin : done_err_map
+    unique case (cplw_done_status_i)
+      ST_WR_SLVERR:  done_err_st = ST_CPL_SLVERR;
+      ST_WR_DECERR:  done_err_st = ST_CPL_DECERR;
+      ST_WR_TIMEOUT: done_err_st = ST_CPL_TIMEOUT;
+      default:       done_err_st = cplw_done_status_i;
+    endcase
+  end
+
+  // A job's error halts the queue under HALT_ON_ERR; a failed record write halts it whatever
+  // HALT_ON_ERR says, since software must account for the lost record before it goes on.
   always_comb begin : halt_next
     cpl_err  = cpl_accept_i && (cpl_status_i != ST_OK);
     done_err = cplw_done_i && (cplw_done_status_i != ST_OK);
@@ -267,11 +282,14 @@ module hce_qmgr_queue #(
     if (cmd_i.restart) begin
       halted_d = 1'b0;
     end
-    if ((cpl_err || done_err || err_strobe_i) && cfg_i.halt_on_err) begin
+    if ((cpl_err || err_strobe_i) && cfg_i.halt_on_err) begin
+      halted_d = 1'b1;
+    end
+    if (done_err) begin
       halted_d = 1'b1;
     end
     last_err_en = cpl_err || done_err;
-    last_err_d  = done_err ? cplw_done_status_i : cpl_status_i;
+    last_err_d  = done_err ? done_err_st : cpl_status_i;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -444,6 +462,7 @@ module hce_qmgr_queue #(
   assign disp_slot_o = head_slot_q;
   assign disp_sts_o = slot_sts_q[head_slot_q];
   assign cq_full_o = cq_alloc_inc == (cfg_i.cq_head & cq_mask);
+  assign cq_noroom_o = cq_noroom_q;
   assign cq_alloc_o = cq_alloc_m;
   assign cq_phase_o = cq_phase_q;
   assign job_irq_o = job_irq_q;

@@ -143,8 +143,8 @@ module hce_ras #(
   if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_cores_check
     $error("hce_ras: NumCores must be 1 to %0d, got %0d", MAX_CORES, NumCores);
   end
-  if (NumEv < 1 || NumEv > 16) begin : gen_ev_check
-    $error("hce_ras: NumEv must be 1 to 16, got %0d", NumEv);
+  if (NumEv < 1 || NumEv > 24) begin : gen_ev_check
+    $error("hce_ras: NumEv must be 1 to 24, got %0d", NumEv);
   end
 
   // ---------------------------------------------------------------------------------------------

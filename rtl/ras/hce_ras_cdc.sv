@@ -105,6 +105,7 @@ module hce_ras_cdc #(
       .erst_ni  (erst_ni),
       .e_valid_i(e_err_valid_i),
       .e_data_i (e_err_i),
+      .e_ready_o(),
       .e_drop_o (e_drop)
   );
 

@@ -3,7 +3,7 @@
 // Function: each eclk report (a pulse with its word) enters an hce_fifo_async of Depth words;
 // in aclk the oldest word is taken every cycle it is there and given as a registered pulse and
 // word, so close reports are never merged. A report that finds the FIFO full is dropped
-// (e_drop_o pulses).
+// (e_drop_o pulses); a sender that waits for e_ready_o loses none.
 // Latency: a report to a_valid_o 5 to 6 aclk cycles. Handshakes: none (pulses in and out).
 
 `default_nettype none
@@ -20,6 +20,7 @@ module hce_ras_cdc_ev #(
     input  wire logic             erst_ni,    // eclk reset
     input  wire logic             e_valid_i,  // pulse: a report
     input  wire logic [Width-1:0] e_data_i,   // its word
+    output logic                  e_ready_o,  // room for a report this cycle
     output logic                  e_drop_o    // pulse: the report found the FIFO full
 );
 
@@ -44,7 +45,8 @@ module hce_ras_cdc_ev #(
       .rd_data_o (a_rep_data)
   );
 
-  assign e_drop_o = e_valid_i && !e_ready;
+  assign e_ready_o = e_ready;
+  assign e_drop_o  = e_valid_i && !e_ready;
 
   always_ff @(posedge aclk_i or negedge arst_ni) begin : a_valid_reg
     if (!arst_ni) begin

@@ -207,7 +207,32 @@ module hce_top #(
   localparam int unsigned EvCore0 = EvWrbuf0 + NumSources;
   localparam int unsigned EvRdTo = EvCore0 + NumCores;  // read response time-outs
   localparam int unsigned EvKey = EvRdTo + 1;  // key store (crossed from eclk)
-  localparam int unsigned NumEv = EvKey + 1;
+  localparam int unsigned EvCtx = EvKey + 1;  // context store (crossed from eclk)
+  localparam int unsigned EvStack = EvCtx + 1;  // every core's node stack (crossed from eclk)
+  localparam int unsigned EvCpl = EvStack + 1;  // failed completion-record writes
+  localparam int unsigned NumEv = EvCpl + 1;
+
+  // Failed completion-record writes (queue manager), for the CSR block's QERR and CPL_FAIL_IDX
+  // and the RAS unit.
+  logic                     cpl_csr_fail_valid;
+  logic    [   QUEUE_W-1:0] cpl_csr_fail_queue;
+  logic    [RING_IDX_W-1:0] cpl_csr_fail_slot;
+  logic    [RING_IDX_W-1:0] cpl_csr_fail_index;
+  status_e                  cpl_fail_status;
+  logic    [ NumQueues-1:0] qmgr_csr_cq_noroom;
+  logic                     wdma_b_ev_valid;
+  logic                     wdma_to_ev_valid;
+  logic    [NumSources-1:0] wdma_buf_ev_valid;
+
+  // Class of a failed record write's event, from the write status.
+  function automatic ras_class_e cpl_fail_class(status_e st);
+    unique case (st)
+      ST_WR_DECERR:  return RAS_CLASS_DECERR;
+      ST_WR_TIMEOUT: return RAS_CLASS_TIMEOUT;
+      ST_ECC_WRBUF:  return RAS_CLASS_UNCORR;
+      default:       return RAS_CLASS_SLVERR;
+    endcase
+  endfunction
 
   logic                           csr_ras_we;
   logic       [              5:0] csr_ras_waddr;
@@ -262,16 +287,16 @@ module hce_top #(
   assign axi_rd_stall = m_axi_arvalid_o && !m_axi_arready_i;
   assign axi_wr_stall = (m_axi_awvalid_o && !m_axi_awready_i) ||
                         (m_axi_wvalid_o && !m_axi_wready_i);
-  // Scrubbing: the prefetch buffer's scrubber is in the queue manager; the eclk RAMs' scrubbers
-  // (context store, key store, node stack) are not in this release, their PASS and FIXED are 0.
+  // Scrubbing: the prefetch buffer's scrubber is in the queue manager; the eclk RAMs'
+  // scrubbers (context store, key store, node stacks) are in hce_ras_escrub below the engines.
   localparam int unsigned RAS_SCRUB_PREFETCH = 0;  // SCRUB_CTRL.ENABLE bit of the buffer
+  localparam int unsigned RAS_SCRUB_CTX = 1;  // ... of the context store
+  localparam int unsigned RAS_SCRUB_KEY = 2;  // ... of the key store
+  localparam int unsigned RAS_SCRUB_STACK = 3;  // ... of every core's node stack
   logic [RAS_NUM_SCRUB-1:0] ras_scrub_enable;
   logic [             15:0] ras_scrub_interval;
   logic [RAS_NUM_SCRUB-1:0] scrub_ras_pass;
   logic [RAS_NUM_SCRUB-1:0] scrub_ras_fixed;
-
-  assign scrub_ras_pass[RAS_NUM_SCRUB-1:1]  = '0;
-  assign scrub_ras_fixed[RAS_NUM_SCRUB-1:1] = '0;
 
   hce_csr #(
       .NumQueues     (NumQueues),
@@ -467,18 +492,63 @@ module hce_top #(
       .ras_inj_rd_i    (ras_wrbuf_rd_en),
       .ras_inj_rmask_i (ras_wrbuf_rd_mask),
       .ras_inj_done_o  (wrbuf_ras_done),
-      .ras_buf_valid_o (ras_ev_valid[EvCore0-1:EvWrbuf0]),
+      .ras_buf_valid_o (wdma_buf_ev_valid),
       .ras_buf_ev_o    (ras_ev[EvCore0-1:EvWrbuf0]),
-      .ras_b_valid_o   (ras_ev_valid[EvWrAxi]),
+      .ras_b_valid_o   (wdma_b_ev_valid),
       .ras_b_ev_o      (ras_ev[EvWrAxi]),
       .ras_to_tick_i   (ras_to_tick),
       .ras_wr_limit_i  (ras_wr_limit),
       .ras_wr_quar_o   (wdma_ras_quar[WrQuarW-1:0]),
       .ras_stuck_o     (wdma_ras_stuck),
-      .ras_to_valid_o  (ras_ev_valid[EvWrTo]),
+      .ras_to_valid_o  (wdma_to_ev_valid),
       .ras_to_ev_o     (ras_ev[EvWrTo]),
       .idle_o          (wdma_idle)
   );
+
+  // A completion record's failed write is logged once, by the queue manager's failure report
+  // (EvCpl: the completion slot and the job's sq_index): the write DMA's own events of that
+  // write (AXI_CPL response or time-out, an uncorrectable beat of source 0, the completion
+  // writer's buffer) are not passed on, so each failed record counts and logs once.
+  assign ras_ev_valid[EvWrAxi] = wdma_b_ev_valid && (ras_ev[EvWrAxi].err.src != RAS_SRC_AXI_CPL);
+  assign ras_ev_valid[EvWrTo] = wdma_to_ev_valid && (ras_ev[EvWrTo].err.src != RAS_SRC_AXI_CPL);
+  assign ras_ev_valid[EvWrbuf0] = wdma_buf_ev_valid[0] &&
+      (ras_ev[EvWrbuf0].err.cls != RAS_CLASS_UNCORR);
+  if (NumSources > 1) begin : gen_wrbuf_ev
+    assign ras_ev_valid[EvCore0-1:EvWrbuf0+1] = wdma_buf_ev_valid[NumSources-1:1];
+  end
+
+  // The failure report as an error event: source AXI_CPL with the response's class, or WRBUF
+  // UNCORR for an uncorrectable beat, the completion slot in the address field.
+  logic       cpl_fail_ev_valid_q;
+  ras_event_t cpl_fail_ev_q;
+
+  always_ff @(posedge aclk_i or negedge a_rst_n) begin : cpl_fail_ev_reg
+    if (!a_rst_n) begin
+      cpl_fail_ev_valid_q <= 1'b0;
+      cpl_fail_ev_q       <= '0;
+    end else begin
+      cpl_fail_ev_valid_q <= cpl_csr_fail_valid;
+      if (cpl_csr_fail_valid) begin
+        cpl_fail_ev_q <= '0;
+        cpl_fail_ev_q.err.src       <= (cpl_fail_status == ST_ECC_WRBUF) ? RAS_SRC_WRBUF :
+            RAS_SRC_AXI_CPL;
+        cpl_fail_ev_q.err.cls <= cpl_fail_class(cpl_fail_status);
+        cpl_fail_ev_q.err.job_valid <= 1'b1;
+        cpl_fail_ev_q.err.queue <= cpl_csr_fail_queue;
+        cpl_fail_ev_q.err.addr <= RAS_ADDR_W'(cpl_csr_fail_slot);
+        cpl_fail_ev_q.sq_index <= cpl_csr_fail_index;
+      end
+    end
+  end
+
+  assign ras_ev_valid[EvCpl] = cpl_fail_ev_valid_q;
+  assign ras_ev[EvCpl]       = cpl_fail_ev_q;
+
+  // QERR.CQ_NOROOM of the CSR block's queue registers reads this level; until that register
+  // is in the CSR block it has no reader here.
+  logic unused_cq_noroom;
+
+  assign unused_cq_noroom = ^qmgr_csr_cq_noroom;
 
   // ---------------------------------------------------------------------------------------------
   // Queue manager and completion writer
@@ -511,60 +581,66 @@ module hce_top #(
       .DataWidth    (DataWidth),
       .PrefetchDepth(PrefetchDepth)
   ) u_qmgr (
-      .clk_i             (aclk_i),
-      .rst_ni            (a_rst_n),
-      .csr_qmgr_ctrl_i   (csr_qmgr_ctrl),
-      .csr_qmgr_cfg_i    (csr_qmgr_cfg),
-      .csr_qmgr_cmd_i    (csr_qmgr_cmd),
-      .qmgr_csr_sts_o    (qmgr_csr_sts),
-      .qmgr_csr_glb_o    (qmgr_csr_glb),
-      .rdma_cmd_valid_o  (rd_cmd_valid[0]),
-      .rdma_cmd_ready_i  (rd_cmd_ready[0]),
-      .rdma_cmd_o        (rd_cmd[0]),
-      .rdma_valid_i      (rd_out_valid[0]),
-      .rdma_ready_o      (rd_out_ready[0]),
-      .rdma_data_i       (rd_out_data[0]),
-      .rdma_keep_i       (rd_out_keep[0]),
-      .rdma_last_i       (rd_out_last[0]),
-      .rdma_poison_i     (rd_out_poison[0]),
-      .rdma_status_i     (rd_out_status[0]),
-      .job_valid_o       (qm_job_valid),
-      .job_ready_i       (qm_job_ready),
-      .job_o             (qm_job),
-      .cpl_valid_i       (cpl_valid),
-      .cpl_ready_o       (cpl_ready),
-      .cpl_id_i          (cpl_id),
-      .cpl_status_i      (cpl_status),
-      .cpl_out_bytes_i   (cpl_out_bytes),
-      .cpl_tag_i         (cpl_tag),
-      .cpl_opcode_i      (cpl_opcode),
-      .cpl_detail_i      (cpl_detail),
-      .err_strobe_i      (q_err_strobe),
-      .cplw_valid_o      (cplw_valid),
-      .cplw_ready_i      (cplw_ready),
-      .cplw_addr_o       (cplw_addr),
-      .cplw_cpl_o        (cplw_cpl),
-      .cplw_queue_o      (cplw_queue),
-      .cplw_done_valid_i (cplw_done_valid),
-      .cplw_done_ready_o (cplw_done_ready),
-      .cplw_done_queue_i (cplw_done_queue),
-      .cplw_done_status_i(cplw_done_status),
-      .ras_inj_wr_i      (ras_prefetch_wr_en),
-      .ras_inj_wmask_i   (ras_prefetch_wr_mask),
-      .ras_inj_rd_i      (ras_prefetch_rd_en),
-      .ras_inj_rmask_i   (ras_prefetch_rd_mask),
-      .ras_inj_done_o    (prefetch_ras_done),
-      .ras_ev_valid_o    (ras_ev_valid[EvPrefetch]),
-      .ras_ev_o          (ras_ev[EvPrefetch]),
-      .ras_irq_err_i     (ras_irq_err),
-      .ras_scrub_en_i    (ras_scrub_enable[RAS_SCRUB_PREFETCH]),
-      .ras_scrub_intvl_i (ras_scrub_interval),
-      .ras_scrub_pass_o  (scrub_ras_pass[RAS_SCRUB_PREFETCH]),
-      .ras_scrub_fixed_o (scrub_ras_fixed[RAS_SCRUB_PREFETCH]),
-      .irq_cq_o          (irq_cq_o),
-      .irq_err_o         (irq_err_o),
-      .qmgr_disp_more_o  (qmgr_disp_more),
-      .idle_o            (qmgr_idle)
+      .clk_i               (aclk_i),
+      .rst_ni              (a_rst_n),
+      .csr_qmgr_ctrl_i     (csr_qmgr_ctrl),
+      .csr_qmgr_cfg_i      (csr_qmgr_cfg),
+      .csr_qmgr_cmd_i      (csr_qmgr_cmd),
+      .qmgr_csr_sts_o      (qmgr_csr_sts),
+      .qmgr_csr_glb_o      (qmgr_csr_glb),
+      .rdma_cmd_valid_o    (rd_cmd_valid[0]),
+      .rdma_cmd_ready_i    (rd_cmd_ready[0]),
+      .rdma_cmd_o          (rd_cmd[0]),
+      .rdma_valid_i        (rd_out_valid[0]),
+      .rdma_ready_o        (rd_out_ready[0]),
+      .rdma_data_i         (rd_out_data[0]),
+      .rdma_keep_i         (rd_out_keep[0]),
+      .rdma_last_i         (rd_out_last[0]),
+      .rdma_poison_i       (rd_out_poison[0]),
+      .rdma_status_i       (rd_out_status[0]),
+      .job_valid_o         (qm_job_valid),
+      .job_ready_i         (qm_job_ready),
+      .job_o               (qm_job),
+      .cpl_valid_i         (cpl_valid),
+      .cpl_ready_o         (cpl_ready),
+      .cpl_id_i            (cpl_id),
+      .cpl_status_i        (cpl_status),
+      .cpl_out_bytes_i     (cpl_out_bytes),
+      .cpl_tag_i           (cpl_tag),
+      .cpl_opcode_i        (cpl_opcode),
+      .cpl_detail_i        (cpl_detail),
+      .err_strobe_i        (q_err_strobe),
+      .cplw_valid_o        (cplw_valid),
+      .cplw_ready_i        (cplw_ready),
+      .cplw_addr_o         (cplw_addr),
+      .cplw_cpl_o          (cplw_cpl),
+      .cplw_queue_o        (cplw_queue),
+      .cplw_done_valid_i   (cplw_done_valid),
+      .cplw_done_ready_o   (cplw_done_ready),
+      .cplw_done_queue_i   (cplw_done_queue),
+      .cplw_done_status_i  (cplw_done_status),
+      .cpl_csr_fail_valid_o(cpl_csr_fail_valid),
+      .cpl_csr_fail_queue_o(cpl_csr_fail_queue),
+      .cpl_csr_fail_slot_o (cpl_csr_fail_slot),
+      .cpl_csr_fail_index_o(cpl_csr_fail_index),
+      .cpl_fail_status_o   (cpl_fail_status),
+      .qmgr_csr_cq_noroom_o(qmgr_csr_cq_noroom),
+      .ras_inj_wr_i        (ras_prefetch_wr_en),
+      .ras_inj_wmask_i     (ras_prefetch_wr_mask),
+      .ras_inj_rd_i        (ras_prefetch_rd_en),
+      .ras_inj_rmask_i     (ras_prefetch_rd_mask),
+      .ras_inj_done_o      (prefetch_ras_done),
+      .ras_ev_valid_o      (ras_ev_valid[EvPrefetch]),
+      .ras_ev_o            (ras_ev[EvPrefetch]),
+      .ras_irq_err_i       (ras_irq_err),
+      .ras_scrub_en_i      (ras_scrub_enable[RAS_SCRUB_PREFETCH]),
+      .ras_scrub_intvl_i   (ras_scrub_interval),
+      .ras_scrub_pass_o    (scrub_ras_pass[RAS_SCRUB_PREFETCH]),
+      .ras_scrub_fixed_o   (scrub_ras_fixed[RAS_SCRUB_PREFETCH]),
+      .irq_cq_o            (irq_cq_o),
+      .irq_err_o           (irq_err_o),
+      .qmgr_disp_more_o    (qmgr_disp_more),
+      .idle_o              (qmgr_idle)
   );
 
   hce_cpl_writer #(
@@ -701,52 +777,80 @@ module hce_top #(
   // ---------------------------------------------------------------------------------------------
   // Context store ports of each engine (the store itself is below the engines)
   // ---------------------------------------------------------------------------------------------
-  logic                           [  NumCores-1:0]                 ctx_req_valid;
-  logic                           [  NumCores-1:0]                 ctx_req_ready;
-  ctx_req_t                       [  NumCores-1:0]                 ctx_req;
-  logic                           [  NumCores-1:0]                 ctx_rsp_valid;
-  ctx_rsp_t                       [  NumCores-1:0]                 ctx_rsp;
-  logic                           [  NumCores-1:0]                 ctx_ecc_err;
-  logic                           [  NumCores-1:0][CTX_ADDR_W-1:0] ctx_ecc_addr;
-  logic                           [  NumCores-1:0]                 ctx_core_valid;
-  hce_core_pkg::core_state_word_t [  NumCores-1:0]                 ctx_core_word;
-  logic                           [  NumCores-1:0][LANE_IDX_W-1:0] ctx_core_rd_idx;
-  logic                           [  NumCores-1:0]                 ctx_part_valid;
-  ebeat_t                         [  NumCores-1:0]                 ctx_part;
-  logic                           [  NumCores-1:0]                 ctx_tail_ready;
-  logic                           [  NumCores-1:0]                 ctx_eng_idle;
-  logic                           [KEY_SLOT_W-1:0]                 ctx_key_gen_slot;
-  logic                                                            ctx_scrub_ready;
-  logic                                                            ctx_ras_err_valid;
-  ctx_err_t                                                        ctx_ras_err;
-  logic                                                            ctx_zero_done;
-  logic                           [  NumCores-1:0]                 ctx_rsp_ready;
-  logic                           [  NumCores-1:0]                 ctx_core_ready;
-  logic                           [  NumCores-1:0][    LANE_W-1:0] core_ctx_rd_data;
-  logic                           [  NumCores-1:0]                 core_ctx_rd_ok;
-  logic                           [  NumCores-1:0]                 ctx_part_ready;
-  logic                           [  NumCores-1:0]                 ctx_tail_valid;
-  ebeat_t                         [  NumCores-1:0]                 ctx_tail;
-  logic                           [  NumCores-1:0]                 ctx_abort;
+  logic                           [            NumCores-1:0]                 ctx_req_valid;
+  logic                           [            NumCores-1:0]                 ctx_req_ready;
+  ctx_req_t                       [            NumCores-1:0]                 ctx_req;
+  logic                           [            NumCores-1:0]                 ctx_rsp_valid;
+  ctx_rsp_t                       [            NumCores-1:0]                 ctx_rsp;
+  logic                           [            NumCores-1:0]                 ctx_ecc_err;
+  logic                           [            NumCores-1:0][CTX_ADDR_W-1:0] ctx_ecc_addr;
+  logic                           [            NumCores-1:0]                 ctx_core_valid;
+  hce_core_pkg::core_state_word_t [            NumCores-1:0]                 ctx_core_word;
+  logic                           [            NumCores-1:0][LANE_IDX_W-1:0] ctx_core_rd_idx;
+  logic                           [            NumCores-1:0]                 ctx_part_valid;
+  ebeat_t                         [            NumCores-1:0]                 ctx_part;
+  logic                           [            NumCores-1:0]                 ctx_tail_ready;
+  logic                           [            NumCores-1:0]                 ctx_eng_idle;
+  logic                           [          KEY_SLOT_W-1:0]                 ctx_key_gen_slot;
+  logic                                                                      ctx_scrub_ready;
+  logic                                                                      ctx_ras_err_valid;
+  ctx_err_t                                                                  ctx_ras_err;
+  logic                                                                      ctx_ras_err_job;
+  logic                           [clog2_min1(NumCores)-1:0]                 ctx_ras_err_eng;
+  localparam int unsigned CtxCodeW = CTX_WORD_W + secded_check_bits(CTX_WORD_W);
+  logic                                e_ctx_inj_wr;
+  logic     [CtxCodeW-1:0]             e_ctx_inj_wmask;
+  logic                                e_ctx_inj_rd;
+  logic     [CtxCodeW-1:0]             e_ctx_inj_rmask;
+  logic                                e_ctx_inj_done;
+  logic                                ctx_ras_drop;
+  logic                                ctx_zero_done;
+  logic     [NumCores-1:0]             ctx_rsp_ready;
+  logic     [NumCores-1:0]             ctx_core_ready;
+  logic     [NumCores-1:0][LANE_W-1:0] core_ctx_rd_data;
+  logic     [NumCores-1:0]             core_ctx_rd_ok;
+  logic     [NumCores-1:0]             ctx_part_ready;
+  logic     [NumCores-1:0]             ctx_tail_valid;
+  ebeat_t   [NumCores-1:0]             ctx_tail;
+  logic     [NumCores-1:0]             ctx_abort;
 
   // ---------------------------------------------------------------------------------------------
   // Engines, each behind its bridge
   // ---------------------------------------------------------------------------------------------
   // Key requests of the engines and the key store's answers (eclk)
-  logic                           [  NumCores-1:0]                 e_key_req_valid;
-  logic                           [  NumCores-1:0]                 e_key_req_ready;
-  key_req_t                       [  NumCores-1:0]                 e_key_req;
-  logic                           [  NumCores-1:0]                 e_key_rsp_valid;
-  key_rsp_t                                                        e_key_rsp;
-  logic                           [  NumCores-1:0]                 e_key_zeroize;
-  logic                           [  NumCores-1:0]                 e_key_release;
-  job_id_t                        [  NumCores-1:0]                 e_key_release_id;
-  logic                           [  NumCores-1:0]                 e_key_out;
-  job_id_t                        [  NumCores-1:0]                 e_key_out_id;
-  logic                           [  NumCores-1:0]                 e_key_zero_sqz;
-  job_id_t                        [  NumCores-1:0]                 e_key_zero_id;
-  logic                           [  NumCores-1:0]                 e_key_end;
-  job_id_t                        [  NumCores-1:0]                 e_key_end_id;
+  logic     [NumCores-1:0]             e_key_req_valid;
+  logic     [NumCores-1:0]             e_key_req_ready;
+  key_req_t [NumCores-1:0]             e_key_req;
+  logic     [NumCores-1:0]             e_key_rsp_valid;
+  key_rsp_t                            e_key_rsp;
+  logic     [NumCores-1:0]             e_key_zeroize;
+  logic     [NumCores-1:0]             e_key_release;
+  job_id_t  [NumCores-1:0]             e_key_release_id;
+  logic     [NumCores-1:0]             e_key_out;
+  job_id_t  [NumCores-1:0]             e_key_out_id;
+  logic     [NumCores-1:0]             e_key_zero_sqz;
+  job_id_t  [NumCores-1:0]             e_key_zero_id;
+  logic     [NumCores-1:0]             e_key_end;
+  job_id_t  [NumCores-1:0]             e_key_end_id;
+  // The job in each engine's lane 0 (the lane of session parts and of chain and tree jobs):
+  // the job that a context store or node stack read of that engine belongs to.
+  job_id_t  [NumCores-1:0]             e_lane0_id;
+  // Node stack of each core: injection, scrub port and error reports (eclk)
+  localparam int unsigned StkCodeW = STK_WORD_W + secded_check_bits(STK_WORD_W);
+  logic                                      e_stk_inj_wr;
+  logic     [  StkCodeW-1:0]                 e_stk_inj_wmask;
+  logic                                      e_stk_inj_rd;
+  logic     [  StkCodeW-1:0]                 e_stk_inj_rmask;
+  logic     [  NumCores-1:0]                 e_stk_inj_done;
+  logic     [  NumCores-1:0]                 e_stk_scrub_ready;
+  logic     [  NumCores-1:0]                 e_stk_scrub_req;
+  logic     [  NumCores-1:0][STK_ADDR_W-1:0] e_stk_scrub_addr;
+  logic                                      e_ctx_scrub_req;
+  logic     [CTX_ADDR_W-1:0]                 e_ctx_scrub_addr;
+  logic                                      e_key_scrub_req;
+  logic     [KEY_ADDR_W-1:0]                 e_key_scrub_addr;
+  logic     [  NumCores-1:0]                 e_stk_err_valid;
+  stk_err_t [  NumCores-1:0]                 e_stk_err;
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_core
     localparam int unsigned Lane0Client = RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * c;
@@ -838,64 +942,75 @@ module hce_top #(
         .CoreIndex(c),
         .LaneJobs (EngLaneJobs)
     ) u_engine (
-        .clk_i           (eclk_i),
-        .rst_ni          (eng_rst_n),
-        .job_valid_i     (e_job_valid),
-        .job_ready_o     (e_job_ready),
-        .job_i           (e_job),
-        .dat_valid_i     (e_dat_valid),
-        .dat_ready_o     (e_dat_ready),
-        .dat_i           (e_dat),
-        .key_req_valid_o (e_key_req_valid[c]),
-        .key_req_ready_i (e_key_req_ready[c]),
-        .key_req_o       (e_key_req[c]),
-        .key_rsp_valid_i (e_key_rsp_valid[c]),
-        .key_rsp_i       (e_key_rsp),
-        .key_zeroize_i   (e_key_zeroize[c]),
-        .key_release_o   (e_key_release[c]),
-        .key_release_id_o(e_key_release_id[c]),
-        .key_out_o       (e_key_out[c]),
-        .key_out_id_o    (e_key_out_id[c]),
-        .key_zero_sqz_i  (e_key_zero_sqz[c]),
-        .key_zero_id_i   (e_key_zero_id[c]),
-        .out_valid_o     (e_out_valid),
-        .out_ready_i     (e_out_ready),
-        .out_o           (e_out),
-        .sts_valid_o     (e_sts_valid),
-        .sts_ready_i     (e_sts_ready),
-        .sts_o           (e_sts),
-        .abort_i         (e_abort),
-        .qabort_i        (e_qabort),
-        .idle_o          (e_idle),
+        .clk_i                (eclk_i),
+        .rst_ni               (eng_rst_n),
+        .job_valid_i          (e_job_valid),
+        .job_ready_o          (e_job_ready),
+        .job_i                (e_job),
+        .dat_valid_i          (e_dat_valid),
+        .dat_ready_o          (e_dat_ready),
+        .dat_i                (e_dat),
+        .key_req_valid_o      (e_key_req_valid[c]),
+        .key_req_ready_i      (e_key_req_ready[c]),
+        .key_req_o            (e_key_req[c]),
+        .key_rsp_valid_i      (e_key_rsp_valid[c]),
+        .key_rsp_i            (e_key_rsp),
+        .key_zeroize_i        (e_key_zeroize[c]),
+        .key_release_o        (e_key_release[c]),
+        .key_release_id_o     (e_key_release_id[c]),
+        .key_out_o            (e_key_out[c]),
+        .key_out_id_o         (e_key_out_id[c]),
+        .key_zero_sqz_i       (e_key_zero_sqz[c]),
+        .key_zero_id_i        (e_key_zero_id[c]),
+        .out_valid_o          (e_out_valid),
+        .out_ready_i          (e_out_ready),
+        .out_o                (e_out),
+        .sts_valid_o          (e_sts_valid),
+        .sts_ready_i          (e_sts_ready),
+        .sts_o                (e_sts),
+        .abort_i              (e_abort),
+        .qabort_i             (e_qabort),
+        .idle_o               (e_idle),
         // The core's zeroization is not driven (key store document, "Zeroization").
-        .ctx_zeroize_i   (1'b0),
+        .ctx_zeroize_i        (1'b0),
         // Every parity group, the bank's included, is injected through par_inj_i.
-        .ras_inj_valid_i (1'b0),
-        .ras_inj_lane_i  ('0),
-        .ras_parity_err_o(e_parity_err),
-        .par_inj_i       (e_par_inj),
-        .par_done_o      (e_par_done),
-        .par_err_valid_o (e_par_err_valid),
-        .par_err_o       (e_par_err),
-        .ctx_req_valid_o (ctx_req_valid[c]),
-        .ctx_req_ready_i (ctx_req_ready[c]),
-        .ctx_req_o       (ctx_req[c]),
-        .ctx_rsp_valid_i (ctx_rsp_valid[c]),
-        .ctx_rsp_ready_o (ctx_rsp_ready[c]),
-        .ctx_rsp_i       (ctx_rsp[c]),
-        .ctx_ecc_i       (ctx_ecc_err[c]),
-        .ctx_core_valid_i(ctx_core_valid[c]),
-        .ctx_core_ready_o(ctx_core_ready[c]),
-        .ctx_core_word_i (ctx_core_word[c]),
-        .ctx_rd_idx_i    (ctx_core_rd_idx[c]),
-        .ctx_rd_data_o   (core_ctx_rd_data[c]),
-        .ctx_rd_ok_o     (core_ctx_rd_ok[c]),
-        .ctx_part_valid_i(ctx_part_valid[c]),
-        .ctx_part_ready_o(ctx_part_ready[c]),
-        .ctx_part_i      (ctx_part[c]),
-        .ctx_tail_valid_o(ctx_tail_valid[c]),
-        .ctx_tail_o      (ctx_tail[c]),
-        .ctx_abort_o     (ctx_abort[c])
+        .ras_inj_valid_i      (1'b0),
+        .ras_inj_lane_i       ('0),
+        .ras_parity_err_o     (e_parity_err),
+        .par_inj_i            (e_par_inj),
+        .par_done_o           (e_par_done),
+        .par_err_valid_o      (e_par_err_valid),
+        .par_err_o            (e_par_err),
+        // Node stack: the scrubber of the engine-clock RAMs is not built (idle scrub port).
+        .ras_stk_inj_wr_i     (e_stk_inj_wr),
+        .ras_stk_inj_wmask_i  (e_stk_inj_wmask),
+        .ras_stk_inj_rd_i     (e_stk_inj_rd),
+        .ras_stk_inj_rmask_i  (e_stk_inj_rmask),
+        .stk_ras_inj_done_o   (e_stk_inj_done[c]),
+        .ras_stk_scrub_valid_i(e_stk_scrub_req[c]),
+        .ras_stk_scrub_ready_o(e_stk_scrub_ready[c]),
+        .ras_stk_scrub_addr_i (e_stk_scrub_addr[c]),
+        .stk_ras_err_valid_o  (e_stk_err_valid[c]),
+        .stk_ras_err_o        (e_stk_err[c]),
+        .ctx_req_valid_o      (ctx_req_valid[c]),
+        .ctx_req_ready_i      (ctx_req_ready[c]),
+        .ctx_req_o            (ctx_req[c]),
+        .ctx_rsp_valid_i      (ctx_rsp_valid[c]),
+        .ctx_rsp_ready_o      (ctx_rsp_ready[c]),
+        .ctx_rsp_i            (ctx_rsp[c]),
+        .ctx_ecc_i            (ctx_ecc_err[c]),
+        .ctx_core_valid_i     (ctx_core_valid[c]),
+        .ctx_core_ready_o     (ctx_core_ready[c]),
+        .ctx_core_word_i      (ctx_core_word[c]),
+        .ctx_rd_idx_i         (ctx_core_rd_idx[c]),
+        .ctx_rd_data_o        (core_ctx_rd_data[c]),
+        .ctx_rd_ok_o          (core_ctx_rd_ok[c]),
+        .ctx_part_valid_i     (ctx_part_valid[c]),
+        .ctx_part_ready_o     (ctx_part_ready[c]),
+        .ctx_part_i           (ctx_part[c]),
+        .ctx_tail_valid_o     (ctx_tail_valid[c]),
+        .ctx_tail_o           (ctx_tail[c]),
+        .ctx_abort_o          (ctx_abort[c])
     );
 
     // Each failing check of a pass is reported on par_err_*, which the RAS crossing takes.
@@ -923,6 +1038,17 @@ module hce_top #(
     // A job ends for the key store when its status leaves the engine.
     assign e_key_end[c]    = e_sts_valid && e_sts_ready;
     assign e_key_end_id[c] = e_sts.id;
+
+    // A lane takes its next header only once its job has ended (LaneJobs = 0), so the last
+    // lane-0 header names the job whose session control or sequencer reads the context store
+    // or the node stack.
+    always_ff @(posedge eclk_i or negedge eng_rst_n) begin : e_lane0_id_reg
+      if (!eng_rst_n) begin
+        e_lane0_id[c] <= '0;
+      end else if (e_job_valid && e_job_ready && !e_job.lane) begin
+        e_lane0_id[c] <= e_job.id;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -944,6 +1070,7 @@ module hce_top #(
   logic     [  KeyCodeW-1:0] e_key_inj_rmask;
   logic                      e_key_inj_done;
   logic     [RING_IDX_W-1:0] key_ras_err_index;  // fetch's submission index of an error
+  logic                      key_ras_drop;  // a key store report lost at a full crossing
 
   hce_keys #(
       .NumKeys  (Cfg.num_keys),
@@ -988,11 +1115,11 @@ module hce_top #(
       // The context store's read of one slot's load count (keyed sessions).
       .ctx_key_gen_slot_i   (ctx_key_gen_slot),
       .key_ctx_gen_o        (key_ctx_gen),
-      // RAS unit: error reports and injection through hce_ras_key_cdc; the key scrubber is
-      // not built, so no scrub read is requested.
-      .ras_key_scrub_valid_i(1'b0),
+      // RAS unit: error reports and injection through hce_ras_ram_cdc; scrub reads from the
+      // eclk scrubbers (hce_ras_escrub).
+      .ras_key_scrub_valid_i(e_key_scrub_req),
       .ras_key_scrub_ready_o(key_scrub_ready),
-      .ras_key_scrub_addr_i ('0),
+      .ras_key_scrub_addr_i (e_key_scrub_addr),
       .key_ras_err_valid_o  (key_ras_err_valid),
       .key_ras_err_o        (key_ras_err),
       .key_ras_err_queue_o  (key_ras_err_queue),
@@ -1005,26 +1132,33 @@ module hce_top #(
   );
 
   // Key store injection command in and error events out, across the clock boundary.
-  hce_ras_key_cdc #(
-      .CodeW(KeyCodeW)
+  hce_ras_ram_cdc #(
+      .CodeW   (KeyCodeW),
+      .AddrW   (KEY_ADDR_W),
+      .NumPorts(1),
+      .Src     (RAS_SRC_KEY)
   ) u_ras_key_cdc (
-      .aclk_i       (aclk_i),
-      .arst_ni      (a_rst_n),
-      .a_inj_i      (ras_key_inj),
-      .a_inj_done_o (key_ras_done),
-      .a_ev_valid_o (ras_ev_valid[EvKey]),
-      .a_ev_o       (ras_ev[EvKey]),
-      .eclk_i       (eclk_i),
-      .erst_ni      (e_rst_n),
-      .e_inj_wr_o   (e_key_inj_wr),
-      .e_inj_wmask_o(e_key_inj_wmask),
-      .e_inj_rd_o   (e_key_inj_rd),
-      .e_inj_rmask_o(e_key_inj_rmask),
-      .e_inj_done_i (e_key_inj_done),
-      .e_err_valid_i(key_ras_err_valid),
-      .e_err_i      (key_ras_err),
-      .e_err_queue_i(key_ras_err_queue),
-      .e_err_index_i(key_ras_err_index)
+      .aclk_i        (aclk_i),
+      .arst_ni       (a_rst_n),
+      .a_inj_i       (ras_key_inj),
+      .a_inj_done_o  (key_ras_done),
+      .a_ev_valid_o  (ras_ev_valid[EvKey]),
+      .a_ev_o        (ras_ev[EvKey]),
+      .eclk_i        (eclk_i),
+      .erst_ni       (e_rst_n),
+      .e_inj_wr_o    (e_key_inj_wr),
+      .e_inj_wmask_o (e_key_inj_wmask),
+      .e_inj_rd_o    (e_key_inj_rd),
+      .e_inj_rmask_o (e_key_inj_rmask),
+      .e_inj_done_i  (e_key_inj_done),
+      .e_err_valid_i (key_ras_err_valid),
+      .e_err_uncorr_i(key_ras_err.uncorr),
+      .e_err_scrub_i (key_ras_err.scrub),
+      .e_err_addr_i  (key_ras_err.addr),
+      .e_err_job_i   (1'b1),
+      .e_err_queue_i (key_ras_err_queue),
+      .e_err_index_i (key_ras_err_index),
+      .e_drop_o      (key_ras_drop)
   );
 
   assign key_done_code_o = key_done_reason;
@@ -1047,15 +1181,19 @@ module hce_top #(
   // Outputs of the ports whose units are not attached yet (context store, RAS unit).
   logic unused_key_store;
 
-  assign unused_key_store = ^{key_scrub_ready};
+  assign unused_key_store = ^{key_ras_err.corr};
 
   // ---------------------------------------------------------------------------------------------
   // RAS unit
   // ---------------------------------------------------------------------------------------------
-  // Not in this release, so tied here and listed in the README's known issues: the context
-  // store and node stack (no RAM to inject, their done inputs 0), the scrubbers of the
-  // engine-clock RAMs (no pass or fixed report) and the queue manager's record-write failure
-  // report.
+  // Not in this release, so tied here and listed in the README's known issues: the scrubbers
+  // of the engine-clock RAMs (no pass or fixed report) and the queue manager's record-write
+  // failure report.
+  ras_inj_t ras_ctx_inj;  // INJ_CTX command (aclk level)
+  logic     ctx_ras_done;  // aclk pulse: the injected context store access was taken
+  ras_inj_t ras_stk_inj;  // INJ_STACK command (aclk level), to every core's node stack
+  logic     stk_ras_done;  // aclk pulse: the injected node stack access was taken
+
   hce_ras #(
       .NumCores     (NumCores),
       .NumEv        (NumEv),
@@ -1073,7 +1211,7 @@ module hce_top #(
       .ras_csr_rdata_o       (ras_csr_rdata),
       .ev_valid_i            (ras_ev_valid),
       .ev_i                  (ras_ev),
-      .cpl_fail_i            (1'b0),
+      .cpl_fail_i            (cpl_csr_fail_valid),
       .axi_stuck_i           (wdma_ras_stuck || rdma_ras_stuck),
       .ras_prefetch_wr_en_o  (ras_prefetch_wr_en),
       .ras_prefetch_wr_mask_o(ras_prefetch_wr_mask),
@@ -1090,12 +1228,12 @@ module hce_top #(
       .ras_wrbuf_rd_en_o     (ras_wrbuf_rd_en),
       .ras_wrbuf_rd_mask_o   (ras_wrbuf_rd_mask),
       .wrbuf_ras_done_i      (wrbuf_ras_done),
-      .ras_ctx_inj_o         (),
-      .ctx_ras_done_i        (1'b0),
+      .ras_ctx_inj_o         (ras_ctx_inj),
+      .ctx_ras_done_i        (ctx_ras_done),
       .ras_key_inj_o         (ras_key_inj),
       .key_ras_done_i        (key_ras_done),
-      .ras_stack_inj_o       (),
-      .stack_ras_done_i      (1'b0),
+      .ras_stack_inj_o       (ras_stk_inj),
+      .stack_ras_done_i      (stk_ras_done),
       .ras_core_par_inj_o    (ras_core_par_inj),
       .core_ras_par_done_i   (core_ras_par_done),
       .ras_scrub_enable_o    (ras_scrub_enable),
@@ -1165,25 +1303,138 @@ module hce_top #(
       .ctx_key_gen_slot_o   (ctx_key_gen_slot),
       .key_ctx_gen_i        (key_ctx_gen),
       // The RAS unit attaches its scrubber, error log and injection levels here.
-      .ras_ctx_scrub_valid_i(1'b0),
+      .ras_ctx_scrub_valid_i(e_ctx_scrub_req),
       .ras_ctx_scrub_ready_o(ctx_scrub_ready),
-      .ras_ctx_scrub_i      ('0),
+      .ras_ctx_scrub_i      (ctx_scrub_req_t'(e_ctx_scrub_addr)),
       .ctx_ras_err_valid_o  (ctx_ras_err_valid),
       .ctx_ras_err_o        (ctx_ras_err),
-      .ras_ctx_inj_wr_i     (1'b0),
-      .ras_ctx_inj_wmask_i  ('0),
-      .ras_ctx_inj_rd_i     (1'b0),
-      .ras_ctx_inj_rmask_i  ('0),
-      .ctx_ras_inj_done_o   (),
+      .ctx_ras_err_job_o    (ctx_ras_err_job),
+      .ctx_ras_err_eng_o    (ctx_ras_err_eng),
+      .ras_ctx_inj_wr_i     (e_ctx_inj_wr),
+      .ras_ctx_inj_wmask_i  (e_ctx_inj_wmask),
+      .ras_ctx_inj_rd_i     (e_ctx_inj_rd),
+      .ras_ctx_inj_rmask_i  (e_ctx_inj_rmask),
+      .ctx_ras_inj_done_o   (e_ctx_inj_done),
       .ctx_zero_done_o      (ctx_zero_done)
+  );
+
+  // Context store injection command in and error events out, across the clock boundary; a
+  // report of an engine's read names the job in that engine's lane 0.
+  hce_ras_ram_cdc #(
+      .CodeW   (CtxCodeW),
+      .AddrW   (CTX_ADDR_W),
+      .NumPorts(1),
+      .Src     (RAS_SRC_CTX)
+  ) u_ras_ctx_cdc (
+      .aclk_i        (aclk_i),
+      .arst_ni       (a_rst_n),
+      .a_inj_i       (ras_ctx_inj),
+      .a_inj_done_o  (ctx_ras_done),
+      .a_ev_valid_o  (ras_ev_valid[EvCtx]),
+      .a_ev_o        (ras_ev[EvCtx]),
+      .eclk_i        (eclk_i),
+      .erst_ni       (e_rst_n),
+      .e_inj_wr_o    (e_ctx_inj_wr),
+      .e_inj_wmask_o (e_ctx_inj_wmask),
+      .e_inj_rd_o    (e_ctx_inj_rd),
+      .e_inj_rmask_o (e_ctx_inj_rmask),
+      .e_inj_done_i  (e_ctx_inj_done),
+      .e_err_valid_i (ctx_ras_err_valid),
+      .e_err_uncorr_i(ctx_ras_err.uncorr),
+      .e_err_scrub_i (ctx_ras_err.scrub),
+      .e_err_addr_i  (ctx_ras_err.addr),
+      .e_err_job_i   (ctx_ras_err_job),
+      .e_err_queue_i (e_lane0_id[ctx_ras_err_eng].queue),
+      .e_err_index_i (e_lane0_id[ctx_ras_err_eng].sq_index),
+      .e_drop_o      (ctx_ras_drop)
+  );
+
+  // Node stack injection command to every core and their error events out: one command, taken
+  // by the first stack access of any core; a report names its core and the job in lane 0.
+  // Scrubbers of the engine-clock RAMs. A corrected word found by a scrub read is written back
+  // by its RAM (the context store and node stack; the key store rewrites a word only by a
+  // load), so FIXED is set by the crossing's scrub event of class CORR.
+  hce_ras_escrub #(
+      .NumCtx  (Cfg.num_ctx),
+      .NumKeys (Cfg.num_keys),
+      .NumCores(NumCores)
+  ) u_ras_escrub (
+      .aclk_i      (aclk_i),
+      .arst_ni     (a_rst_n),
+      .a_enable_i  (ras_scrub_enable[RAS_SCRUB_STACK:RAS_SCRUB_CTX]),
+      .a_interval_i(ras_scrub_interval),
+      .a_pass_o    (scrub_ras_pass[RAS_SCRUB_STACK:RAS_SCRUB_CTX]),
+      .eclk_i      (eclk_i),
+      .erst_ni     (e_rst_n),
+      .e_ctx_req_o (e_ctx_scrub_req),
+      .e_ctx_addr_o(e_ctx_scrub_addr),
+      .e_ctx_gnt_i (ctx_scrub_ready),
+      .e_key_req_o (e_key_scrub_req),
+      .e_key_addr_o(e_key_scrub_addr),
+      .e_key_gnt_i (key_scrub_ready),
+      .e_stk_req_o (e_stk_scrub_req),
+      .e_stk_addr_o(e_stk_scrub_addr),
+      .e_stk_gnt_i (e_stk_scrub_ready)
+  );
+
+  assign scrub_ras_fixed[RAS_SCRUB_CTX] = ras_ev_valid[EvCtx] && ras_ev[EvCtx].scrub &&
+      (ras_ev[EvCtx].err.cls == RAS_CLASS_CORR);
+  assign scrub_ras_fixed[RAS_SCRUB_KEY] = 1'b0;
+  assign scrub_ras_fixed[RAS_SCRUB_STACK] = ras_ev_valid[EvStack] && ras_ev[EvStack].scrub &&
+      (ras_ev[EvStack].err.cls == RAS_CLASS_CORR);
+
+  logic [NumCores-1:0]                 e_stk_err_uncorr;
+  logic [NumCores-1:0]                 e_stk_err_scrub;
+  logic [NumCores-1:0][STK_ADDR_W-1:0] e_stk_err_addr;
+  logic [NumCores-1:0][   QUEUE_W-1:0] e_stk_err_queue;
+  logic [NumCores-1:0][RING_IDX_W-1:0] e_stk_err_index;
+  logic                                stk_ras_drop;
+
+  for (genvar c = 0; c < NumCores; c++) begin : gen_stk_rep
+    assign e_stk_err_uncorr[c] = e_stk_err[c].uncorr;
+    assign e_stk_err_scrub[c]  = e_stk_err[c].scrub;
+    assign e_stk_err_addr[c]   = e_stk_err[c].addr;
+    assign e_stk_err_queue[c]  = e_lane0_id[c].queue;
+    assign e_stk_err_index[c]  = e_lane0_id[c].sq_index;
+  end
+
+  hce_ras_ram_cdc #(
+      .CodeW   (StkCodeW),
+      .AddrW   (STK_ADDR_W),
+      .NumPorts(NumCores),
+      .Src     (RAS_SRC_STACK)
+  ) u_ras_stk_cdc (
+      .aclk_i        (aclk_i),
+      .arst_ni       (a_rst_n),
+      .a_inj_i       (ras_stk_inj),
+      .a_inj_done_o  (stk_ras_done),
+      .a_ev_valid_o  (ras_ev_valid[EvStack]),
+      .a_ev_o        (ras_ev[EvStack]),
+      .eclk_i        (eclk_i),
+      .erst_ni       (e_rst_n),
+      .e_inj_wr_o    (e_stk_inj_wr),
+      .e_inj_wmask_o (e_stk_inj_wmask),
+      .e_inj_rd_o    (e_stk_inj_rd),
+      .e_inj_rmask_o (e_stk_inj_rmask),
+      .e_inj_done_i  (e_stk_inj_done),
+      .e_err_valid_i (e_stk_err_valid),
+      .e_err_uncorr_i(e_stk_err_uncorr),
+      .e_err_scrub_i (e_stk_err_scrub),
+      .e_err_addr_i  (e_stk_err_addr),
+      .e_err_job_i   ({NumCores{1'b1}}),
+      .e_err_queue_i (e_stk_err_queue),
+      .e_err_index_i (e_stk_err_index),
+      .e_drop_o      (stk_ras_drop)
   );
 
   logic unused_ctx;
 
-  // The word address of an uncorrectable restore word goes to the completion's detail field
-  // and the error log with the RAS unit; the idle flags and the zero fill's end are status.
+  // The word address of an uncorrectable restore word reaches the completion's detail through
+  // the engine's status; the idle flags and the zero fill's end are status. A report lost at a
+  // full crossing (ctx, key, stack) is not counted (the RAS unit's drop count is for aclk).
   assign unused_ctx = ^{ctx_ecc_addr, ctx_tail_ready, ctx_eng_idle,
-                        ctx_scrub_ready, ctx_ras_err_valid, ctx_ras_err, ctx_zero_done};
+                        ctx_ras_err.corr, ctx_zero_done, ctx_ras_drop, key_ras_drop, stk_ras_drop,
+                        e_stk_err};
 
   // ---------------------------------------------------------------------------------------------
   // Block status
