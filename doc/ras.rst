@@ -728,9 +728,9 @@ a lost record included; ``PERF ras_injections_run 19 cases limit 26``, ``PERF ra
 descriptors limit 0``); ``errors`` passed; ``ctx_ecc``: both injections applied (DONE, the
 counter one more CORR or UNCORR, the poisoned part ``ST_ECC_CTX`` with its detail) and the
 group failed only on its cSHAKE session (``ST_BAD_MODE``, the engine's session control);
-``ras_floor``: the two context store write cases applied, the read cases not (the scrubber
-then waited at a word of a slot held by an engine, the weakness above), the node stack cases
-not (no stack in this release). Not run: Datacenter-RoT
+``ras_floor``: the four context store cases applied (the write cases by an OP_INIT's commit,
+the read cases by a scrub read at the smallest interval), the four node stack cases not (no
+stack in this release), so the group fails as expected. Not run: Datacenter-RoT
 (its build did not finish within the session), seeds 2 and 3, the other groups.
 
 Run on the version before (the read time-outs and the prefetch scrubber): ``make lint`` and
@@ -830,10 +830,9 @@ What this version does not do, and where the built part departs from the section
   stays 0: the key store reads a scrubbed word and reports it but does not write it back
   (its scrub port has no write-back; a corrected key word counts at every fetch until the
   slot is loaded again). Eligibility: the context store's sequencer walks the words a slot
-  uses (0 to 48 of each 64-word stride) and the store grants a word only when no engine holds
-  its slot, the zero fill has finished and no transfer asks for the port (a word of a slot an
-  engine keeps resident is still requested, so the walk waits there until the engine lets the
-  slot go: a known weakness); the key store's and
+  uses (0 to 48 of each 64-word stride), a word of a slot an engine holds is not eligible
+  (the store reports it for the presented word, so the walk skips it), and the store grants a
+  word only when the zero fill has finished and no transfer asks for the port; the key store's and
   the node stacks' sequencers walk every word and their RAMs decide (the node stack's scrub
   port is held idle in this release, so its sequencers wait at their first word). Deviation
   from "Bound on the delay of a job": the context store keeps its port for a scrub's read,

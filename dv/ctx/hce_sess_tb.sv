@@ -176,6 +176,7 @@ module hce_sess_tb #(
       .ctx_ras_err_valid_o  (ctx_err_valid),
       .ctx_ras_err_o        (ctx_err),
       .ctx_ras_err_job_o    (),
+      .ras_ctx_scrub_held_o (),
       .ctx_ras_err_eng_o    (),
       .ras_ctx_inj_wr_i     (1'b0),
       .ras_ctx_inj_wmask_i  ('0),

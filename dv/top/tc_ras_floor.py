@@ -7,7 +7,9 @@ Each case arms its injector and runs SHA-256 and SHA3-256 jobs on every queue; a
 write case also runs one OP_INIT session part on queue 0 (its commit writes the slot), and a
 read case is taken by the next read of the RAM, a scrub read included: for a context store
 read case the scrubbers run at the smallest interval (16 cycles), so that the case does not
-wait for a pass at the reset rate, and are set back to the reset value after it. The case passes when DONE is set (the injection was applied). A case whose
+wait for a pass at the reset rate (DONE is polled for up to 10,000 aclk cycles, longer than
+the interval loaded at the previous scrub grant), and are set back to the reset value after
+it. The case passes when DONE is set (the injection was applied). A case whose
 RAM never takes the command (the node stack, not in this release) fails the test, which lists
 the cases: the group is an expected failure in test_top.py with that reason. Every job must
 still end ST_OK.
@@ -49,7 +51,9 @@ class HceRasFloorTest(HceRasTestBase):
             await self.submit(q, descs)
         await env.driver.wait_all()
         await ClockCycles(env.clk, 100)
-        applied = await self.wait_done(reg, max_polls=4)
+        # A scrub read may wait for the interval loaded at the previous grant (up to the reset
+        # value, 4,096 eclk cycles) before the smallest interval takes effect.
+        applied = await self.wait_done(reg, max_polls=200 if scrub_fast else 4)
         if scrub_fast:
             await self.wr("SCRUB_CTRL", rm.reg_reset(next(f for n, _, f in rm.RAS_REGS
                                                           if n == "SCRUB_CTRL")))

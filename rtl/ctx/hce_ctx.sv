@@ -57,6 +57,7 @@ module hce_ctx #(
     // RAS unit: scrub requests, error reports, injection levels
     input wire logic ras_ctx_scrub_valid_i,
     output logic ras_ctx_scrub_ready_o,
+    output logic ras_ctx_scrub_held_o,  // the presented word's slot is held by an engine
     input wire hce_pkg::ctx_scrub_req_t ras_ctx_scrub_i,
     output logic ctx_ras_err_valid_o,
     output hce_pkg::ctx_err_t ctx_ras_err_o,
@@ -296,6 +297,7 @@ hce_pkg::CTX_WORD_W
   assign scr_take = port_free && !arb_gnt_valid && !zf_active_q && ras_ctx_scrub_valid_i &&
       (scr_held == '0);
   assign ras_ctx_scrub_ready_o = scr_take;
+  assign ras_ctx_scrub_held_o = scr_held != '0;
 
   always_comb begin : scr_next
     scr_state_d = scr_state_q;

@@ -36,6 +36,7 @@ module hce_ras_escrub #(
     output logic e_ctx_req_o,  // context store
     output logic [hce_pkg::CTX_ADDR_W-1:0] e_ctx_addr_o,  // {slot, word}
     input wire logic e_ctx_gnt_i,
+    input wire logic e_ctx_held_i,  // the presented word's slot is held by an engine
     output logic e_key_req_o,  // key store
     output logic [hce_pkg::KEY_ADDR_W-1:0] e_key_addr_o,  // {slot, word}
     input wire logic e_key_gnt_i,
@@ -110,8 +111,11 @@ module hce_ras_escrub #(
   logic [CtxAddrW-1:0] ctx_walk;
   logic                e_ctx_pass;
 
+  // A word of a slot that an engine holds (a resident session) is not eligible: the store
+  // reports it for the presented address, which is the walk pointer's word, so the sequencer
+  // skips it (or leaves its request) instead of waiting for the engine to let the slot go.
   for (genvar w = 0; w < CtxDepth; w++) begin : gen_ctx_elig
-    assign ctx_elig[w] = ((w % CTX_SLOT_WORDS) < CTX_USED_WORDS);
+    assign ctx_elig[w] = ((w % CTX_SLOT_WORDS) < CTX_USED_WORDS) && !e_ctx_held_i;
   end
 
   hce_ras_scrub #(

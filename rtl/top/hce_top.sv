@@ -846,6 +846,7 @@ module hce_top #(
   logic     [  NumCores-1:0]                 e_stk_scrub_req;
   logic     [  NumCores-1:0][STK_ADDR_W-1:0] e_stk_scrub_addr;
   logic                                      e_ctx_scrub_req;
+  logic                                      ctx_scrub_held;
   logic     [CTX_ADDR_W-1:0]                 e_ctx_scrub_addr;
   logic                                      e_key_scrub_req;
   logic     [KEY_ADDR_W-1:0]                 e_key_scrub_addr;
@@ -1305,6 +1306,7 @@ module hce_top #(
       // The RAS unit attaches its scrubber, error log and injection levels here.
       .ras_ctx_scrub_valid_i(e_ctx_scrub_req),
       .ras_ctx_scrub_ready_o(ctx_scrub_ready),
+      .ras_ctx_scrub_held_o (ctx_scrub_held),
       .ras_ctx_scrub_i      (ctx_scrub_req_t'(e_ctx_scrub_addr)),
       .ctx_ras_err_valid_o  (ctx_ras_err_valid),
       .ctx_ras_err_o        (ctx_ras_err),
@@ -1369,6 +1371,7 @@ module hce_top #(
       .e_ctx_req_o (e_ctx_scrub_req),
       .e_ctx_addr_o(e_ctx_scrub_addr),
       .e_ctx_gnt_i (ctx_scrub_ready),
+      .e_ctx_held_i(ctx_scrub_held),
       .e_key_req_o (e_key_scrub_req),
       .e_key_addr_o(e_key_scrub_addr),
       .e_key_gnt_i (key_scrub_ready),
