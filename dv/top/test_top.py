@@ -128,7 +128,9 @@ XFAIL.update({("ras", config): "tc_ras_rd_timeout: with one read response held p
               "them ended ST_ECC_RDBUF, so other queues' records and IRQ_STATUS differed from the "
               "test's expectation (Datacenter-RoT, seed 1, before descriptor fetches had "
               "ST_DESC_TIMEOUT); the group passed on Secure-boot seed 1 since, Datacenter-RoT "
-              "not run again" for config in CONFIGS})
+              "not run again; on Secure-boot seed 2 tc_ras_inject fails decoding an error log "
+              "head record with bit 22 set (an uncorrectable record is shown as read; not "
+              "analysed further)" for config in CONFIGS})
 XFAIL.update({("seq", config): "tc_seq_abort does not finish: after its first round of "
               "aborted chain and tree jobs the simulation makes no further progress and ends at "
               "the simulation's wall-clock limit (Datacenter-RoT, seeds 1 and 2 of the last CI "
