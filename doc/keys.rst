@@ -454,6 +454,16 @@ What the RTL does where this document's text above says otherwise, with the reas
   port idle).
 * The context store's load count read (``ctx_key_gen_slot_i``) is combinational from the slot
   state flops.
+* Zeroization of the engine state. A job that the framing unit cuts short for a zeroization
+  (its squeeze command carries ``ST_KEY_ZEROIZED``) has its key register and packer cleared
+  by the cut; the squeeze unit clears the capture halves of the cut pass as it discards them;
+  the engine holds the core's command and midstate ports from that squeeze command until the
+  core is idle and then zeroizes the core (bank, chaining, precompute, second chaining set and
+  block buffer; :doc:`core`, "Abort and zeroization"). The next job waits for that: a few
+  cycles after the cut pass. After the engine-domain reset the same zeroization of the core
+  runs in its first idle cycle, and the squeeze unit's capture register is cleared in the first
+  cycle, instead of a reset on about 5,600 datapath flops per engine; the packer, the key
+  register and the key store's registers reset to zero.
 
 Verification plan and status
 ----------------------------
@@ -486,18 +496,26 @@ change, both configurations unless noted: the top-level groups ``traffic``, ``er
 ``memory``, ``boundary`` and ``pairing``, ``sweep`` (Secure-boot), ``perf`` and ``pair_perf``
 (Datacenter-RoT; the 64-byte latency stays at 317 aclk cycles); all passed.
 
+Run after the zeroization of the engine state (the core's zeroization after a cut job and
+after reset, the squeeze unit's capture clear): ``make lint-verilator`` and ``lint-slang`` on
+both configurations, and the top-level groups ``keys`` (``tc_key_zeroize.py`` ended 9 jobs
+with ``ST_KEY_ZEROIZED``), ``csr_access`` in Datacenter-RoT, seed 1, with the core checker's
+``a_zeroized`` bound; passed. Not run after it: Secure-boot, seeds 2 and 3, the engine-level
+testbench (``dv/engine``) and the other groups.
+
 Not built yet
 -------------
 
-* The core's zeroization of its state bank, chaining registers and block buffer at the end of
-  a cut pass: after a job ended by a zeroization, its state stays in the core until the next
-  pass overwrites it (the squeeze unit clears its capture of a job it ends, and the framing
-  unit its key register).
+* The core's zeroization after a job that the squeeze unit ends (a notice after the framing
+  unit's release and before the first output beat): the squeeze unit clears its capture, but
+  the core's final state of the job's last pass stays until the next pass overwrites it. A
+  job that the framing unit cuts short is cleared from the core (below, "As built").
 * A reset of the bus domain alone under MAC traffic is not tested.
 * The framing unit's own refusal of a KMAC job with ``n_len`` not zero (the dispatcher's
   check 7 refuses it with ``ST_BAD_FIELD`` before any engine sees it).
-* The reset to zero of the framing unit's packer, the core's registers and the squeeze unit's
-  capture register (the key register and the key store's own registers are reset).
+* The core's datapath registers and the squeeze unit's capture register are not reset
+  flops: they are cleared in the first cycle after the engine-domain reset (below, "As
+  built"), not by the reset itself.
 * The scrubber's write-back, the RAS unit's attachment (scrub, error words, injection) and the
   context store's HOLD requests.
 * The Yosys check that the fan-in cone of ``s_axil_rdata_o`` holds no key register: the read

@@ -359,8 +359,9 @@ Queue abort
 
 Secrets
   The key register is cleared at the job's end, on zeroization and on abort; the packer's
-  registers are cleared on every cut and abort and shift zeros in behind the bytes that
-  leave.
+  registers reset to zero, are cleared on every cut (a zeroization cuts the pass) and abort and
+  shift zeros in behind the bytes that leave. The core and the squeeze unit are cleared after
+  a job cut by a zeroization (:doc:`core`, "Abort and zeroization").
 
 Latency and throughput
 ----------------------

@@ -183,6 +183,9 @@ capture; a Keccak capture is held back in the cycle the notice is taken, so that
 re-permutation is asked for a request that ends. A notice in the cycle the request's state is
 captured comes too late: the request sends its whole output. ``key_release_o`` pulses, with the
 job's identity, in the cycle the first output beat of a job's request is about to be offered
-(the job's release point for the key store, :doc:`keys`, "As built"). Run: the top-level
+(the job's release point for the key store, :doc:`keys`, "As built"). A request that the
+framing unit cut short for a zeroization (``ST_KEY_ZEROIZED``, suppressed) has its capture
+halves cleared as it discards them. The capture register has no reset: the reset leaves every
+half's zeroization pending, so it is cleared in the first cycle after reset. Run: the top-level
 ``keys`` group (``tc_key_zeroize.py``) in both configurations; the engine-level testbench ties
 the notice off.

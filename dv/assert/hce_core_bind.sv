@@ -57,7 +57,12 @@ bind hce_core hce_core_chk u_hce_core_chk (
     .run_w32_i       (w32_q),
     .run_lanes_i     (lane_act_q),
     .run_idle_i      (state_q == ST_IDLE),
-    .kill_half_i     (kill_half)
+    .kill_half_i     (kill_half),
+    .zero_i          (zero_q),
+    .bank_i          (bank),
+    .chain_i         (chain),
+    .pre_i           (u_dp.pre_q),
+    .dpre_i          (u_dp.dpre_q)
 );
 
 bind hce_squeeze hce_hs_chk #(

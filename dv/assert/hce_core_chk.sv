@@ -78,7 +78,13 @@ module hce_core_chk (
     input wire logic run_w32_i,  // the running pass is SHA-224/256
     input wire logic [1:0] run_lanes_i,  // job lanes still running
     input wire logic run_idle_i,  // no pass runs (sequencer idle)
-    input wire logic kill_half_i  // a lane abort leaves the other lane running
+    input wire logic kill_half_i,  // a lane abort leaves the other lane running
+    // Datapath registers after a zeroization (internal signals, bound by name)
+    input wire logic zero_i,  // the bank, chaining and precompute registers are cleared now
+    input wire logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] bank_i,
+    input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] chain_i,
+    input wire logic [hce_pkg::LANE_W-1:0] pre_i,  // h + K + W
+    input wire logic [hce_pkg::LANE_W-1:0] dpre_i  // d + h + K + W
 );
 
   import hce_pkg::*;
@@ -504,6 +510,17 @@ module hce_core_chk (
   cover property (@(posedge clk_i) disable iff (!rst_ni) ovl_sha_i && (nxt_lanes_i == 2'b11));
   c_ovl_sha_lane1 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ovl_sha_i && (nxt_lanes_i == 2'b10));
+
+  // A zeroization leaves no state: in the cycle after the clear the bank, the chaining words
+  // and both precompute registers are zero (no parity injection armed, which may flip a bit
+  // of a written word).
+  a_zeroized :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      zero_i && (par_inj_i == '0) |=>
+      (bank_i == '0) && (chain_i == '0) && (pre_i == '0) && (dpre_i == '0))
+  else $error("state left in the core after a zeroization");
+  c_zeroized :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) zero_i);
   c_ovl_kec :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ovl_kec_i);
   c_stall :

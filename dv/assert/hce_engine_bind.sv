@@ -30,5 +30,6 @@ bind hce_engine hce_engine_port_chk #(
     .idle_o          (idle_o),
     .ras_inj_valid_i (ras_inj_valid_i),
     .ras_inj_lane_i  (ras_inj_lane_i),
-    .ras_parity_err_o(ras_parity_err_o)
+    .ras_parity_err_o(ras_parity_err_o),
+    .zero_cut_i      (core_zero_cut)
 );

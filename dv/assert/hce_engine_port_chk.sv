@@ -48,7 +48,10 @@ module hce_engine_port_chk #(
     // RAS
     input wire logic ras_inj_valid_i,  // parity injection pulse
     input wire logic [hce_pkg::LANE_IDX_W-1:0] ras_inj_lane_i,  // parity injection lane
-    input wire logic ras_parity_err_o  // parity error pulse
+    input wire logic ras_parity_err_o,  // parity error pulse
+    // Internal (bound by name): a job cut short by a key zeroization hands on its squeeze
+    // command, after which the engine zeroizes the core
+    input wire logic zero_cut_i
 );
 
   import hce_pkg::*;
@@ -309,6 +312,9 @@ module hce_engine_port_chk #(
       {abort_i, key_zeroize_i, ras_inj_valid_i}
   ))
   else $error("engine control input X or Z");
+
+  c_zero_cut :
+  cover property (@(posedge clk_i) disable iff (!chk_rst_n) zero_cut_i);
 
   a_ras_inj_lane_range :
   assert property (@(posedge clk_i) disable iff (!chk_rst_n)

@@ -1,6 +1,4 @@
-// Unified SHA-2/Keccak hash core: sequencer (hce_core_seq), pass configuration (hce_core_pass),
-// lane join and offer control (hce_core_join), constant ROM and datapath.
-//
+// Unified SHA-2/Keccak hash core: sequencer, pass configuration, lane join, ROM and datapath.
 // Function: runs hash passes (hce_pkg::core_cmd_t) back to back; the next command waits in a
 // second configuration register, its initial value (IV, one-cycle midstate, restore words) in
 // the second chaining register set (hce_core_set). SHA-2: one round per cycle, a block costs
@@ -17,7 +15,8 @@
 // permutation, whose round 0 runs in the handshake cycle. abort_i[l] ends job lane l in the
 // running, offered and waiting passes (a whole-core pass is lane 0's): its half of the buffer
 // empties at once, its half of the bank, chaining and precompute registers is zeroized a
-// cycle later; zeroize_i ends everything. Words of an ended lane drop until its next command.
+// cycle later; zeroize_i does so for both lanes and the waiting set. Words of an ended lane
+// drop until its next command.
 
 `default_nettype none
 
@@ -204,6 +203,7 @@ module hce_core (
   logic par_err;
   logic [LANES-1:0][LANE_W-1:0] bank;
   logic [CHAIN_WORDS-1:0][LANE_W-1:0] chain;
+  logic [JOB_LANES-1:0] dp_zero_half;  // halves of the bank, chaining and precompute cleared
 
   // ---------------------------------------------------------------------------------------
   // Aborts. An abort names job lanes; the state of a whole-core pass belongs to lane 0. The
@@ -625,6 +625,10 @@ module hce_core (
       .set_o    (set_words)
   );
 
+  // A zeroization clears the precompute registers too: it reaches them through the half
+  // zeroization of both halves, in the cycle the bank and chaining registers are cleared.
+  assign dp_zero_half = zero_half_q | {JOB_LANES{zero_q}};
+
   assign cfg.keccak   = keccak_q;
   assign cfg.half_act = w32_q ? lane_act_q : '1;
   assign cfg.rate     = rate_q;
@@ -636,7 +640,7 @@ module hce_core (
       .cfg_i      (cfg),
       .w32_rep_i  (w32_rep_q),
       .load_half_i(load_half),
-      .zero_half_i(zero_half_q),
+      .zero_half_i(dp_zero_half),
       .set_half_i (set_half),
       .iv_half_i  (iv_half),
       .iv_set_i   (iv_from_set),

@@ -169,6 +169,51 @@ module hce_engine #(
   assign ctx_abort_o = abort_i[0];
 
   // ---------------------------------------------------------------------------------------------
+  // Zeroization of the core after a job cut short by a key zeroization, and after reset. The
+  // framing unit offers such a job's squeeze command (ST_KEY_ZEROIZED) only after the cut pass's
+  // command and words have left it, and starts no other pass before that command is taken. From
+  // the next cycle the core takes no command or midstate until it is idle (the cut pass offered
+  // and discarded by the squeeze unit); its zeroization then clears the bank, chaining,
+  // precompute, set and buffer registers, so that none of the job's key-dependent state is left.
+  // The reset leaves the request pending: the datapath registers, which have no reset, are
+  // cleared in the first idle cycle after it.
+  // ---------------------------------------------------------------------------------------------
+  logic core_zero_pend_q;  // a core zeroization is owed: command and midstate ports held
+  logic core_zero_pend_d;
+  logic core_zero_cut;  // the squeeze command of a job cut by a key zeroization is taken
+  logic core_zero;  // zeroize the core in this cycle
+  logic core_cmd_valid;  // the sequencer's command and midstate into the core, held while owed
+  logic core_cmd_ready;
+  logic core_mid_valid;
+  logic core_mid_ready;
+
+  assign core_zero_cut = pad_sqz_cmd_valid && pad_sqz_cmd_ready &&
+                         (pad_sqz_cmd.status == ST_KEY_ZEROIZED);
+  assign core_zero = core_zero_pend_q && core_idle;
+
+  always_comb begin
+    core_zero_pend_d = core_zero_pend_q;
+    if (core_zero_cut) begin
+      core_zero_pend_d = 1'b1;
+    end else if (core_zero) begin
+      core_zero_pend_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_zero_pend_q <= 1'b1;
+    end else begin
+      core_zero_pend_q <= core_zero_pend_d;
+    end
+  end
+
+  assign core_cmd_valid     = seq_core_cmd_valid && !core_zero_pend_q;
+  assign seq_core_cmd_ready = core_cmd_ready && !core_zero_pend_q;
+  assign core_mid_valid     = seq_core_mid_valid && !core_zero_pend_q;
+  assign seq_core_mid_ready = core_mid_ready && !core_zero_pend_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Session control: parts of multi-part sessions, lane 0's partial-block replay, the status
   // held until the slot is written
   // ---------------------------------------------------------------------------------------------
@@ -331,8 +376,8 @@ module hce_engine #(
   hce_core u_core (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
-      .pad_core_cmd_valid_i    (seq_core_cmd_valid),
-      .pad_core_cmd_ready_o    (seq_core_cmd_ready),
+      .pad_core_cmd_valid_i    (core_cmd_valid),
+      .pad_core_cmd_ready_o    (core_cmd_ready),
       .pad_core_cmd_i          (seq_core_cmd),
       .pad_core_word_valid_i   (seq_core_word_valid),
       .pad_core_word_ready_o   (seq_core_word_ready),
@@ -347,8 +392,8 @@ module hce_engine #(
       .core_sqz_rate_o         (core_sqz_rate),
       .core_sqz_err_o          (core_sqz_err),
       .core_sqz_state_o        (core_sqz_state),
-      .mid_core_valid_i        (seq_core_mid_valid),
-      .mid_core_ready_o        (seq_core_mid_ready),
+      .mid_core_valid_i        (core_mid_valid),
+      .mid_core_ready_o        (core_mid_ready),
       .mid_core_i              (seq_core_mid),
       // One-cycle block load: not driven yet (the sequencer sends its block words on the
       // word port); see the sequencer document, "Built in this release".
@@ -362,7 +407,7 @@ module hce_engine #(
       .core_ctx_rd_data_o      (ctx_rd_data_o),
       .core_ctx_rd_ok_o        (ctx_rd_ok_o),
       .abort_i                 (abort_i),
-      .zeroize_i               (ctx_zeroize_i),
+      .zeroize_i               (ctx_zeroize_i || core_zero),
       .idle_o                  (core_idle),
       .ras_inj_valid_i         (ras_inj_valid_i),
       .ras_inj_lane_i          (ras_inj_lane_i),

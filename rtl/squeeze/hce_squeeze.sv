@@ -685,14 +685,15 @@ module hce_squeeze #(
   assign abort_act = aborted_q || abort_cur;
 
   // Capture halves of an aborted lane are zeroized at once, or, while a beat read from them is
-  // offered, as soon as the output leaves S_OUT.
+  // offered, as soon as the output leaves S_OUT. The reset leaves every half pending, so the
+  // capture register, which has no reset of its own, is cleared in the first cycle after it.
   assign cap_kill  = cap_w32_q ? abort_i : {NL{abort_i[0]}};
   assign zero_wait = (state_q == S_OUT) ? cur_own : '0;
   assign cap_zero  = (cap_kill | zero_pend_q | kz_clear) & ~zero_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      zero_pend_q <= '0;
+      zero_pend_q <= '1;
     end else begin
       zero_pend_q <= (cap_kill | zero_pend_q) & zero_wait;
     end
@@ -743,7 +744,10 @@ module hce_squeeze #(
   assign kz_set   = kz_lvl_q && (kz_id_q == cur_q.id) && (state_q == S_WAIT) && first_q &&
                     !cur_q.feedback && !cur_q.suppress && (cur_q.status == ST_OK) &&
                     !abort_act && !data_ready && !kz_q;
-  assign kz_clear = (kz_q && (state_q == S_WAIT) && data_ready) ? cur_own : '0;
+  // The halves of a job that the notice ends here, or that the framing unit cut short for a
+  // zeroization (its request suppressed with ST_KEY_ZEROIZED), are cleared as they are discarded.
+  assign kz_clear = ((kz_q || (cur_q.status == ST_KEY_ZEROIZED)) && (state_q == S_WAIT) &&
+                     data_ready) ? cur_own : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
