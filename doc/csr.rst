@@ -10,7 +10,8 @@ C header (``sw/hce_regs.h``) and the reference table.
 Files: ``rtl/csr/hce_csr_pkg.sv`` (the interface structs to the queue manager),
 ``rtl/csr/hce_csr_rule.sv`` (the access rule of an address: mapped, writable, AxPROT),
 ``rtl/csr/hce_csr_key.sv`` (the key range: staging registers, KEY_CMD, KEY_STATUS, slot maps),
-``rtl/csr/hce_csr_err.sv`` (ERR_CAUSE, ERR_CAUSE_EN, ERR_ADDR) and ``rtl/csr/hce_csr.sv``; file
+``rtl/csr/hce_csr_err.sv`` (ERR_CAUSE, ERR_CAUSE_EN, ERR_ADDR), ``rtl/csr/hce_csr_qerr.sv``
+(each queue's QERR and CPL_FAIL_IDX) and ``rtl/csr/hce_csr.sv``; file
 list ``rtl/csr/csr.f``. The periphery (responses, access rules, locks, error causes, IP_ID,
 CAP_FEAT) is specified in :doc:`periphery` and the key range in :doc:`keys`. Checker: ``dv/assert/hce_csr_chk.sv``,
 bound by ``dv/assert/hce_csr_bind.sv``. ``make regs`` regenerates the C header and the
@@ -58,6 +59,15 @@ Registers and side effects
   read 0.
 * Read from the queue manager: SQ_HEAD, CQ_TAIL, QSTATUS, IRQ_STATUS, STATUS.HALTED; from the
   top level: STATUS.IDLE (``idle_i``).
+* QERR and CPL_FAIL_IDX (``hce_csr_qerr``, RAS unit microarchitecture, "Registers"):
+  CFG_REFUSED is set by a refused SIZE or ring-base write of the queue and cleared by writing 1
+  (a refusal in the same cycle wins; QERR writes need AxPROT[0] = 1); CQ_NOROOM reads the queue
+  manager's level ``qmgr_csr_cq_noroom_i``; CPL_FAIL, CPL_FAIL_CNT (saturating at 255) and
+  CPL_FAIL_IDX (slot and ``sq_index`` of the first) come from the RAS unit's one event per
+  failed record write (``cpl_csr_fail_valid_i``, ``_queue_i``, ``_slot_i``, ``_index_i``) and
+  are cleared by the queue's RESTART pulse (an event in that cycle is kept). As built, the top
+  level holds the event and the level idle: neither the RAS unit nor the queue manager
+  reports them yet, so CPL_FAIL, CPL_FAIL_CNT, CPL_FAIL_IDX and CQ_NOROOM read 0.
 * Constants: VERSION (1.0.0), CAP_CONFIG, CAP_ALGS, CAP_SIZES, IP_ID, CAP_FEAT. CAP_ALGS gives
   this release as built: modes 0-5 and 8-19, HMAC (bit 24) and KEY_STORE (bit 29) are 1;
   DUAL_LANE, CHAIN, TREE and MULTI_PART (bits 25-28) read 0 until their bits are set in both
@@ -129,6 +139,15 @@ passed, no assertion fired. Synthesis of ``hce_csr`` alone with the stock OpenRO
 slack, worst setup path arriving at 0.82 ns (0.4 ns of it the input delay: an AXI4-Lite
 channel input through the address decode to a queue register). There is no unit
 testbench of the CSR block.
+
+Run after QERR, CPL_FAIL_IDX and the move of ERR_CAUSE.CPL and KEY_USE to the record's write
+completion: ``make lint-verilator``, ``lint-slang`` and ``lint-regs`` on both configurations;
+the top-level groups ``csr_access`` (``tc_csr_access.py`` now also checks QERR.CFG_REFUSED:
+a refused SIZE, SQ_BASE_LO and CQ_BASE_HI write sets it, a write of 0 or under AxPROT[0] = 0
+leaves it, writing 1 clears it, CPL_FAIL_IDX refuses writes), ``basic`` (``tc_csr_map.py``:
+QERR and CPL_FAIL_IDX from the SystemRDL source), ``keys`` and ``mac`` in Datacenter-RoT,
+seed 1; passed. Not run: Secure-boot, seeds 2 and 3; CPL_FAIL, CPL_FAIL_CNT, CPL_FAIL_IDX and
+CQ_NOROOM have no source at the top level yet, so no test reaches them.
 
 Known limitations
 -----------------

@@ -247,8 +247,10 @@ As built
 * The access rule is decoded combinationally from the registered address of the write being
   performed (or of the read being answered), so it adds no cycle to the responses
   (``hce_csr_rule``). A write that is refused writes nothing; a refused read returns 0.
-* ERR_CAUSE.CPL and KEY_USE are set when a record with such a status is handed to the
-  completion writer, CPL_FAIL when a record's write answers with an error; ERR_CAUSE.RAS by
+* ERR_CAUSE.CPL and KEY_USE are set when a record with such a status has been written (the
+  completion writer's report of a write that answered OKAY, through the queue manager's
+  record report ``qmgr_rec_evt_t.sts_err`` and ``sts_key``), CPL_FAIL when a record's write
+  answers with an error (a record whose write failed sets CPL_FAIL only); ERR_CAUSE.RAS by
   the RAS unit's ``ras_irq_err_o`` pulse (``ras_err_i``: a RAS_CAUSE bit that RAS_CAUSE_EN
   enables). An enabled event sets IRQ_STATUS.ERR through the IRQ_TEST set path of the
   queue manager, one cycle after the event.

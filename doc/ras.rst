@@ -862,7 +862,8 @@ What this version does not do, and where the built part departs from the section
   WRBUF error in a record) is tied to 0, and the ERESET events are not built.
 * The write-buffer injection goes to every source's buffer: two sources that access their
   buffers in the same cycle right after arming both take it (one DONE).
-* The queue block's QERR and CPL_FAIL_IDX and CFG_LOCK.RAS_INJ are not built (queue
-  isolation and the CSR periphery).
+* The queue block's QERR and CPL_FAIL_IDX are built in the CSR block, but the failed
+  record-write event and the queue manager's CQ_NOROOM level are held idle at the top level:
+  only QERR.CFG_REFUSED works (:doc:`csr`, "Registers and side effects").
 * The key store, whose RAM this document assumes to have 64-bit words addressed {slot, word}:
   the key store document, when written, governs and this document follows it.

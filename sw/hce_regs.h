@@ -839,6 +839,34 @@ typedef struct __attribute__ ((__packed__)) {
 #define HCE_REGS__QUEUE_T__QSTATUS__LAST_ERR_bw 8
 #define HCE_REGS__QUEUE_T__QSTATUS__LAST_ERR_reset 0x0
 
+// reg - hce_regs::queue_t::QERR
+#define HCE_REGS__QUEUE_T__QERR__CPL_FAIL_bm 0x1
+#define HCE_REGS__QUEUE_T__QERR__CPL_FAIL_bp 0
+#define HCE_REGS__QUEUE_T__QERR__CPL_FAIL_bw 1
+#define HCE_REGS__QUEUE_T__QERR__CPL_FAIL_reset 0x0
+#define HCE_REGS__QUEUE_T__QERR__CFG_REFUSED_bm 0x2
+#define HCE_REGS__QUEUE_T__QERR__CFG_REFUSED_bp 1
+#define HCE_REGS__QUEUE_T__QERR__CFG_REFUSED_bw 1
+#define HCE_REGS__QUEUE_T__QERR__CFG_REFUSED_reset 0x0
+#define HCE_REGS__QUEUE_T__QERR__CQ_NOROOM_bm 0x4
+#define HCE_REGS__QUEUE_T__QERR__CQ_NOROOM_bp 2
+#define HCE_REGS__QUEUE_T__QERR__CQ_NOROOM_bw 1
+#define HCE_REGS__QUEUE_T__QERR__CQ_NOROOM_reset 0x0
+#define HCE_REGS__QUEUE_T__QERR__CPL_FAIL_CNT_bm 0xff00
+#define HCE_REGS__QUEUE_T__QERR__CPL_FAIL_CNT_bp 8
+#define HCE_REGS__QUEUE_T__QERR__CPL_FAIL_CNT_bw 8
+#define HCE_REGS__QUEUE_T__QERR__CPL_FAIL_CNT_reset 0x0
+
+// reg - hce_regs::queue_t::CPL_FAIL_IDX
+#define HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SLOT_bm 0xffff
+#define HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SLOT_bp 0
+#define HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SLOT_bw 16
+#define HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SLOT_reset 0x0
+#define HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SQ_INDEX_bm 0xffff0000
+#define HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SQ_INDEX_bp 16
+#define HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SQ_INDEX_bw 16
+#define HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SQ_INDEX_reset 0x0
+
 // reg - hce_regs::queue_t::IRQ_COAL
 #define HCE_REGS__QUEUE_T__IRQ_COAL__COUNT_bm 0xff
 #define HCE_REGS__QUEUE_T__IRQ_COAL__COUNT_bp 0
@@ -862,7 +890,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t CQ_TAIL;
     uint32_t CQ_HEAD;
     uint32_t QSTATUS;
-    uint8_t RESERVED_2c_33[0x8];
+    uint32_t QERR;
+    uint32_t CPL_FAIL_IDX;
     uint32_t IRQ_COAL;
     uint8_t RESERVED_38_3f[0x8];
 } hce_regs__queue_t__stride40_t;

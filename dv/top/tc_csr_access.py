@@ -24,6 +24,9 @@ reference):
   write under AxPROT sets PROT; IRQ_STATUS.ERR is set; with ERR_CAUSE_EN 0 a refusal sets its
   cause but not IRQ_STATUS.ERR; writing 1 clears the causes and, with the last access cause,
   ERR_ADDR.
+* QERR.CFG_REFUSED: a SIZE or ring-base write while the queue is enabled answers SLVERR, keeps
+  the register and sets it; a QERR write of 0, or under AxPROT[0] = 0, leaves it; writing 1
+  clears it; CPL_FAIL_IDX reads 0 and refuses writes.
 * CFG_LOCK.QCFG: ring base, SIZE, SQ_HEAD, IRQ_COAL and COAL_CTRL writes answer SLVERR and
   change nothing; a QCTRL
   write may still set ENABLE, and answers SLVERR (keeping HALT_ON_ERR and WEIGHT) if it tried
@@ -50,6 +53,9 @@ ERR_ADDR = 0x038
 CAUSE_DECODE = 1 << 3
 CAUSE_PROT = 1 << 4
 CAUSE_LOCKED = 1 << 5
+QERR = 0x2C
+QERR_CFG_REFUSED = 1 << 1
+CPL_FAIL_IDX = 0x30
 CAP_ALGS_HMAC = 1 << 24
 CAP_ALGS_KEY_STORE = 1 << 29
 
@@ -136,7 +142,7 @@ class HceCsrAccessTest(HceBaseTest):
         await self._write_rule("PERF_CTRL", PERF_CTRL, 0x0, priv, 0x1)
         # Refused accesses: unmapped offsets and writes to read-only registers.
         unmapped = [0x040, 0x0FC, 0x138, 0x1FC, 0x258, 0x2FC, 0x304, 0x330, 0x33C, 0x380,
-                    0x3BC, 0x3E0, 0x3FC, R.q(0, 0x2C), R.q(0, 0x38), R.q(0, 0x3C), 0x800,
+                    0x3BC, 0x3E0, 0x3FC, R.q(0, 0x38), R.q(0, 0x3C), 0x800,
                     0xFFC]
         if nq < 8:
             unmapped += [R.q(nq, R.SQ_BASE_LO), R.q(7, R.QSTATUS), 0x340 + 8 * nq, 0x37C]
@@ -186,3 +192,39 @@ class HceCsrAccessTest(HceBaseTest):
         self._expect("CFG_LOCK after the bus reset", await csr.read(CFG_LOCK), 0)
         await csr.write(q0 + R.SQ_BASE_LO, 0x0000_1000)
         self._expect("SQ_BASE_LO writable again", await csr.read(q0 + R.SQ_BASE_LO), 0x1000)
+        await self._cfg_refused(q0)
+
+    async def _cfg_refused(self, q0):
+        """QERR.CFG_REFUSED (programming model, "Setting a queue up again"; RAS unit
+        microarchitecture, "Registers"): a SIZE or ring-base write while the queue is enabled
+        answers SLVERR, keeps the register and sets CFG_REFUSED; a QERR write of 0 or one
+        under AxPROT[0] = 0 leaves it; writing 1 clears it. CPL_FAIL_IDX is read only."""
+        csr = self.env.csr
+        await csr.write(ERR_CAUSE_EN, 0)
+        await csr.write(q0 + R.SIZE, 0x0000_0304)
+        # Queue enabled, global enable 0: no descriptor is fetched.
+        await csr.write(q0 + R.QCTRL, 0x0000_0001)
+        self._expect("QERR with the queue enabled", await csr.read(q0 + QERR), 0)
+        for name, off in (("SIZE", R.SIZE), ("SQ_BASE_LO", R.SQ_BASE_LO),
+                          ("CQ_BASE_HI", R.CQ_BASE_HI)):
+            before = await csr.read(q0 + off)
+            self._expect(f"{name} write while enabled",
+                         await csr.raw_write(q0 + off, 0x0000_0540), SLVERR)
+            self._expect(f"{name} after it", await csr.read(q0 + off), before)
+            self._expect(f"QERR after the refused {name} write", await csr.read(q0 + QERR),
+                         QERR_CFG_REFUSED)
+            self._expect("QERR write of 0", await csr.raw_write(q0 + QERR, 0), OKAY)
+            self._expect("QERR write under AxPROT 0",
+                         await csr.raw_write(q0 + QERR, QERR_CFG_REFUSED, 0), SLVERR)
+            self._expect("QERR after both", await csr.read(q0 + QERR), QERR_CFG_REFUSED)
+            self._expect("QERR write of 1 to CFG_REFUSED",
+                         await csr.raw_write(q0 + QERR, QERR_CFG_REFUSED), OKAY)
+            self._expect(f"QERR cleared after {name}", await csr.read(q0 + QERR), 0)
+        self._expect("CPL_FAIL_IDX", await csr.read(q0 + CPL_FAIL_IDX), 0)
+        self._expect("CPL_FAIL_IDX write", await csr.raw_write(q0 + CPL_FAIL_IDX, 1), SLVERR)
+        await csr.write(q0 + R.QCTRL, 0)
+        self._expect("SIZE write while disabled", await csr.raw_write(q0 + R.SIZE, 0x0000_0505),
+                     OKAY)
+        self._expect("QERR after an accepted SIZE write", await csr.read(q0 + QERR), 0)
+        await csr.write(ERR_CAUSE, 0xFF)
+        await csr.write(ERR_CAUSE_EN, 0xFF)

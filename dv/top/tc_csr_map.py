@@ -141,6 +141,17 @@ class HceCsrMapTest(HceBaseTest):
         await csr.write(reg.addr, 0)
         self._expect(f"{reg.path} after writing 0", await csr.read(reg.addr), keep)
 
+    async def _check_w1c(self, reg):
+        """A register whose only writable fields are write-1-to-clear (QERR): a write of all
+        ones answers OKAY, clears those fields and sets nothing."""
+        csr = self.env.csr
+        w1c = sum(f.mask for f in reg.fields if f.w1c)
+        before = await csr.read(reg.addr)
+        self._expect(f"{reg.path} write response", await csr.raw_write(reg.addr, 0xFFFF_FFFF),
+                     0)
+        self._expect(f"{reg.path} after writing all ones", await csr.read(reg.addr),
+                     before & ~w1c)
+
     async def _check_queue(self, q):
         csr = self.env.csr
         regs = [r for r in self.rdl.regs if r.queue == q]
@@ -157,8 +168,10 @@ class HceCsrMapTest(HceBaseTest):
                 continue
             if any(f.plain_rw for f in reg.fields):
                 await self._check_rw(reg)
+            elif any(f.writable for f in reg.fields):
+                await self._check_w1c(reg)
             else:
-                # Read-only register (CQ_TAIL, QSTATUS): writes answer SLVERR.
+                # Read-only register (CQ_TAIL, QSTATUS, CPL_FAIL_IDX): writes answer SLVERR.
                 await self._check_refused(f"{reg.path} (read-only)", reg.addr)
         # QCTRL: RESTART is single-pulse and reads 0. With the queue enabled (and the global
         # enable off) SQ_HEAD ignores writes.

@@ -4,6 +4,7 @@ rtl/csr/hce_csr_rule.sv
 rtl/csr/hce_csr_key.sv
 rtl/csr/hce_csr_err.sv
 rtl/csr/hce_csr_coal.sv
+rtl/csr/hce_csr_qerr.sv
 rtl/csr/hce_csr_perf_cnt.sv
 rtl/csr/hce_csr_perf.sv
 rtl/csr/hce_csr.sv

@@ -7,8 +7,9 @@
 // reads. Capability registers are constants from the parameters. An access that is unmapped,
 // writes a read-only register, fails its AxPROT rule (hce_csr_rule) or is refused by CFG_LOCK
 // answers SLVERR, writes nothing and reads 0, and so does a write of a ring's SIZE or base
-// while the queue is enabled or busy. The key range is hce_csr_key's, interrupt coalescing
-// (COAL_CTRL, IRQ_COAL) hce_csr_coal's and the counter range hce_csr_perf's.
+// while the queue is enabled or busy (QERR.CFG_REFUSED records it). The key range is
+// hce_csr_key's, coalescing (COAL_CTRL, IRQ_COAL) hce_csr_coal's, QERR and CPL_FAIL_IDX
+// hce_csr_qerr's and the counter range hce_csr_perf's.
 // Latency: a write is performed in the cycle of the later of its AW and W handshakes; the
 // register and B valid follow at the next edge, the command pulses one cycle later. R is valid
 // 2 cycles after the AR handshake. Handshakes: AW and W are accepted independently, in either
@@ -29,69 +30,73 @@ module hce_csr #(
     parameter int unsigned TreeStackDepth = 256,  // CAP_SIZES.TREE_STACK, 1 to 65535
     parameter int unsigned AddrWidth      = 12    // AXI4-Lite address bits, 12 or more
 ) (
-    input  wire logic                                         clk_i,             // aclk
-    input  wire logic                                         rst_ni,            // aclk reset
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset
     // AXI4-Lite subordinate: write address
-    input  wire logic                                         s_axil_awvalid_i,  // AW valid
-    output logic                                              s_axil_awready_o,  // AW ready
-    input  wire logic                         [AddrWidth-1:0] s_axil_awaddr_i,   // byte address
-    input  wire logic                         [          2:0] s_axil_awprot_i,   // access rule
+    input wire logic s_axil_awvalid_i,  // AW valid
+    output logic s_axil_awready_o,  // AW ready
+    input wire logic [AddrWidth-1:0] s_axil_awaddr_i,  // byte address
+    input wire logic [2:0] s_axil_awprot_i,  // access rule
     // AXI4-Lite subordinate: write data
-    input  wire logic                                         s_axil_wvalid_i,   // W valid
-    output logic                                              s_axil_wready_o,   // W ready
-    input  wire logic                         [         31:0] s_axil_wdata_i,    // data
-    input  wire logic                         [          3:0] s_axil_wstrb_i,    // byte enables
+    input wire logic s_axil_wvalid_i,  // W valid
+    output logic s_axil_wready_o,  // W ready
+    input wire logic [31:0] s_axil_wdata_i,  // data
+    input wire logic [3:0] s_axil_wstrb_i,  // byte enables
     // AXI4-Lite subordinate: write response
-    output logic                                              s_axil_bvalid_o,   // B valid
-    input  wire logic                                         s_axil_bready_i,   // B ready
-    output logic                              [          1:0] s_axil_bresp_o,    // OKAY, SLVERR
+    output logic s_axil_bvalid_o,  // B valid
+    input wire logic s_axil_bready_i,  // B ready
+    output logic [1:0] s_axil_bresp_o,  // OKAY, SLVERR
     // AXI4-Lite subordinate: read address
-    input  wire logic                                         s_axil_arvalid_i,  // AR valid
-    output logic                                              s_axil_arready_o,  // AR ready
-    input  wire logic                         [AddrWidth-1:0] s_axil_araddr_i,   // byte address
-    input  wire logic                         [          2:0] s_axil_arprot_i,   // access rule
+    input wire logic s_axil_arvalid_i,  // AR valid
+    output logic s_axil_arready_o,  // AR ready
+    input wire logic [AddrWidth-1:0] s_axil_araddr_i,  // byte address
+    input wire logic [2:0] s_axil_arprot_i,  // access rule
     // AXI4-Lite subordinate: read data
-    output logic                                              s_axil_rvalid_o,   // R valid
-    input  wire logic                                         s_axil_rready_i,   // R ready
-    output logic                              [         31:0] s_axil_rdata_o,    // data
-    output logic                              [          1:0] s_axil_rresp_o,    // OKAY, SLVERR
+    output logic s_axil_rvalid_o,  // R valid
+    input wire logic s_axil_rready_i,  // R ready
+    output logic [31:0] s_axil_rdata_o,  // data
+    output logic [1:0] s_axil_rresp_o,  // OKAY, SLVERR
     // Queue manager
-    output hce_csr_pkg::csr_ctrl_t                            csr_qmgr_ctrl_o,   // global
-    output hce_csr_pkg::csr_queue_cfg_t       [NumQueues-1:0] csr_qmgr_cfg_o,    // queue regs
-    output hce_csr_pkg::csr_queue_cmd_t       [NumQueues-1:0] csr_qmgr_cmd_o,    // queue pulses
-    input  wire hce_csr_pkg::qmgr_queue_sts_t [NumQueues-1:0] qmgr_csr_sts_i,    // read-back
-    input  wire hce_csr_pkg::qmgr_glb_sts_t                   qmgr_csr_glb_i,    // IRQ_STATUS
+    output hce_csr_pkg::csr_ctrl_t csr_qmgr_ctrl_o,  // global
+    output hce_csr_pkg::csr_queue_cfg_t [NumQueues-1:0] csr_qmgr_cfg_o,  // queue regs
+    output hce_csr_pkg::csr_queue_cmd_t [NumQueues-1:0] csr_qmgr_cmd_o,  // queue pulses
+    input wire hce_csr_pkg::qmgr_queue_sts_t [NumQueues-1:0] qmgr_csr_sts_i,  // read-back
+    input wire hce_csr_pkg::qmgr_glb_sts_t qmgr_csr_glb_i,  // IRQ_STATUS
     // Engine control and status
-    output logic                                              csr_abort_o,       // CTRL.ABORT
-    input  wire logic                                         idle_i,            // STATUS.IDLE
+    output logic csr_abort_o,  // CTRL.ABORT
+    input wire logic idle_i,  // STATUS.IDLE
     // Key store: the CSR path's operation, its done report and the slot maps
-    output logic                                              csr_key_valid_o,   // operation
-    input  wire logic                                         csr_key_ready_i,   // taken
-    output hce_pkg::key_load_t                                csr_key_o,         // op, slot, key
-    input  wire logic                                         key_csr_done_i,    // done pulse
-    input  wire hce_pkg::key_done_t                           key_csr_rpt_i,     // report
-    input  wire logic                         [         15:0] key_valid_map_i,   // MAX_KEYS bits
-    input  wire logic                         [         15:0] key_lock_map_i,    // MAX_KEYS bits
+    output logic csr_key_valid_o,  // operation
+    input wire logic csr_key_ready_i,  // taken
+    output hce_pkg::key_load_t csr_key_o,  // op, slot, key
+    input wire logic key_csr_done_i,  // done pulse
+    input wire hce_pkg::key_done_t key_csr_rpt_i,  // report
+    input wire logic [15:0] key_valid_map_i,  // MAX_KEYS bits
+    input wire logic [15:0] key_lock_map_i,  // MAX_KEYS bits
     // Error events for ERR_CAUSE (pulses)
-    input  wire logic                                         cpl_err_i,         // record not OK
-    input  wire logic                                         cpl_fail_i,        // record lost
-    input  wire logic                                         cpl_key_err_i,     // key status
-    input  wire logic                                         ras_err_i,         // RAS cause
-    input  wire logic                                         key_port_ref_i,    // port refused
+    input wire logic cpl_fail_i,  // record lost
+    input wire logic ras_err_i,  // RAS cause
+    input wire logic key_port_ref_i,  // port refused
+    // RAS unit: one event per failed completion-record write; queue manager: no room
+    input wire logic cpl_csr_fail_valid_i,  // pulse
+    input wire logic [hce_pkg::QUEUE_W-1:0] cpl_csr_fail_queue_i,  // queue
+    input wire logic [hce_pkg::RING_IDX_W-1:0] cpl_csr_fail_slot_i,  // cpl slot
+    input wire logic [hce_pkg::RING_IDX_W-1:0] cpl_csr_fail_index_i,  // sq_index
+    input wire logic [hce_pkg::MAX_QUEUES-1:0] qmgr_csr_cq_noroom_i,  // level
     // RAS unit: the RAS range 0x100-0x1FF, forwarded (word index inside the range)
-    output logic                                              csr_ras_we_o,      // write pulse
-    output logic                              [          5:0] csr_ras_waddr_o,   // write word
-    output logic                              [         31:0] csr_ras_wdata_o,   // write data
-    output logic                              [          3:0] csr_ras_wstrb_o,   // byte enables
-    output logic                              [          5:0] csr_ras_raddr_o,   // read word
-    input  wire logic                         [         31:0] ras_csr_rdata_i,   // read data
+    output logic csr_ras_we_o,  // write pulse
+    output logic [5:0] csr_ras_waddr_o,  // write word
+    output logic [31:0] csr_ras_wdata_o,  // write data
+    output logic [3:0] csr_ras_wstrb_o,  // byte enables
+    output logic [5:0] csr_ras_raddr_o,  // read word
+    input wire logic [31:0] ras_csr_rdata_i,  // read data
     // Performance counter events
-    input  wire logic                                         disp_stall_i,      // job waits
-    input  wire logic                         [          1:0] disp_pair_elig_i,  // pairable
-    input  wire logic                         [          1:0] disp_paired_i,     // as a pair
-    input  wire logic                                         axi_rd_stall_i,    // AR waits
-    input  wire logic                                         axi_wr_stall_i,    // AW, W wait
-    input  wire logic                         [ NumCores-1:0] core_busy_i        // not idle
+    input wire logic disp_stall_i,  // job waits
+    input wire logic [1:0] disp_pair_elig_i,  // pairable
+    input wire logic [1:0] disp_paired_i,  // as a pair
+    input wire logic axi_rd_stall_i,  // AR waits
+    input wire logic axi_wr_stall_i,  // AW, W wait
+    input wire logic [NumCores-1:0] core_busy_i  // not idle
 );
 
   import hce_pkg::*;
@@ -139,7 +144,10 @@ module hce_csr #(
   localparam logic [5:0] QOFF_CQ_TAIL = 6'h20;
   localparam logic [5:0] QOFF_CQ_HEAD = 6'h24;
   localparam logic [5:0] QOFF_QSTATUS = 6'h28;
+  localparam logic [5:0] QOFF_QERR = 6'h2C;
+  localparam logic [5:0] QOFF_CPL_FAIL_IDX = 6'h30;
   localparam logic [5:0] QOFF_IRQ_COAL = 6'h34;
+  localparam int unsigned QERR_CFG_REFUSED_BIT = 1;  // QERR.CFG_REFUSED, write 1 to clear
 
   // Ring base alignment: submission entries are 64 bytes, completion records 16 bytes.
   localparam int unsigned SQ_BASE_ALIGN_LOG2 = 6;
@@ -730,14 +738,14 @@ module hce_csr #(
   end
 
   assign err_event = {
-    cpl_key_err_i,
+    qmgr_csr_glb_i.rec.sts_key,
     key_refused || key_port_ref_i,
     wr_fire && !wr_rule_decode && !wr_rule_prot && (wr_locked || wr_cfg_refused),
     (wr_fire && !wr_rule_decode && wr_rule_prot) || (ar_held_q && !rd_rule_decode && rd_rule_prot),
     (wr_fire && wr_rule_decode) || (ar_held_q && rd_rule_decode),
     ras_err_i,
     cpl_fail_i,
-    cpl_err_i
+    qmgr_csr_glb_i.rec.sts_err
   };
 
   hce_csr_err u_err (
@@ -817,6 +825,33 @@ module hce_csr #(
 
   // Read views of the queue blocks.
   logic [NumQueues-1:0][31:0] queue_value;
+  logic [NumQueues-1:0][31:0] qerr_value;
+  logic [NumQueues-1:0][31:0] fail_idx_value;
+  logic [NumQueues-1:0]       qerr_clear;  // QERR write of 1 to CFG_REFUSED
+  logic [NumQueues-1:0]       q_restart;  // RESTART pulses, as the queue manager sees them
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_qerr_wr
+    assign qerr_clear[q] = wr_queue && (wr_qsel == QSEL_W'(unsigned'(q))) &&
+                           (wr_qoff == QOFF_QERR) && wr_ones[QERR_CFG_REFUSED_BIT];
+    assign q_restart[q] = csr_qmgr_cmd_o[q].restart;
+  end
+
+  hce_csr_qerr #(
+      .NumQueues(NumQueues)
+  ) u_qerr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cpl_fail_valid_i(cpl_csr_fail_valid_i),
+      .cpl_fail_queue_i(cpl_csr_fail_queue_i),
+      .cpl_fail_slot_i (cpl_csr_fail_slot_i),
+      .cpl_fail_index_i(cpl_csr_fail_index_i),
+      .cq_noroom_i     (qmgr_csr_cq_noroom_i[NumQueues-1:0]),
+      .cfg_refused_i   (cfg_refuse),
+      .clear_refused_i (qerr_clear),
+      .restart_i       (q_restart),
+      .qerr_o          (qerr_value),
+      .fail_idx_o      (fail_idx_value)
+  );
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_read
     always_comb begin : queue_read
@@ -844,6 +879,8 @@ module hce_csr #(
         QOFF_CQ_TAIL: queue_value[q] = {16'd0, qmgr_csr_sts_i[q].cq_tail};
         QOFF_CQ_HEAD: queue_value[q] = {16'd0, csr_qmgr_cfg_o[q].cq_head};
         QOFF_IRQ_COAL: queue_value[q] = coal_queue_value[q];
+        QOFF_QERR: queue_value[q] = qerr_value[q];
+        QOFF_CPL_FAIL_IDX: queue_value[q] = fail_idx_value[q];
         QOFF_QSTATUS: begin
           queue_value[q] = {
             16'd0,
@@ -942,7 +979,8 @@ module hce_csr #(
   logic unused_csr;
 
   assign unused_csr = ^{irq_enable_merged[31:IRQ_W], sq_head_merged[31:RING_IDX_W],
-                        rd_rule_queue, rd_rule_ras_inj, ADDR_KEY_BASE, qmgr_csr_glb_i.rec};
+                        rd_rule_queue, rd_rule_ras_inj, ADDR_KEY_BASE, qmgr_csr_glb_i.rec,
+                        qmgr_csr_cq_noroom_i};
 
 endmodule
 

@@ -58,9 +58,11 @@ package hce_csr_pkg;
   // Record reports of the queue manager, for coalescing and the counters (one-cycle pulses,
   // at most one queue per cycle, in the cycle the completion writer reports the record).
   typedef struct packed {
-    logic [hce_pkg::MAX_QUEUES-1:0] done;  // a record of queue q written, any status
-    logic [hce_pkg::MAX_QUEUES-1:0] irq;   // ... with FLAG_IRQ and ST_OK
-    logic [hce_pkg::MAX_QUEUES-1:0] err;   // ... with a status other than ST_OK
+    logic [hce_pkg::MAX_QUEUES-1:0] done;     // a record of queue q written, any status
+    logic [hce_pkg::MAX_QUEUES-1:0] irq;      // ... with FLAG_IRQ and ST_OK
+    logic [hce_pkg::MAX_QUEUES-1:0] err;      // ... with a status other than ST_OK
+    logic                           sts_err;  // a record written with a status other than ST_OK
+    logic                           sts_key;  // ... with ST_KEY_POLICY, _ZEROIZED or ST_ECC_KEY
   } qmgr_rec_evt_t;
 
   // Global state from the queue manager for register reads.

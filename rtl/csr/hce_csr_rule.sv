@@ -81,8 +81,12 @@ module hce_csr_rule #(
               rd_rule = RULE_ANY;
               wr_rule = RULE_ANY;
             end
-            6'h20, 6'h28: begin  // CQ_TAIL, QSTATUS
+            6'h20, 6'h28, 6'h30: begin  // CQ_TAIL, QSTATUS, CPL_FAIL_IDX
               rd_rule = RULE_ANY;
+            end
+            6'h2C: begin  // QERR (CFG_REFUSED, write 1 to clear)
+              rd_rule = RULE_ANY;
+              wr_rule = RULE_PRIV;
             end
             default: ;
           endcase

@@ -570,6 +570,31 @@ a record not yet written."; } BUSY[1:1] = 0x0;
         } QSTATUS @ 0x28;
 
         reg {
+            name = "Queue errors";
+            desc = "Completion-record write failures since the last RESTART, refused ring
+configuration writes and the completion ring's room. Writes need privileged accesses; RESTART
+clears CPL_FAIL and CPL_FAIL_CNT.";
+            field { sw = r; hw = w; desc = "A completion-record write of this queue failed since
+the last RESTART."; } CPL_FAIL[0:0] = 0x0;
+            field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "A SIZE or ring-base write
+was refused (queue enabled or busy). Write 1 to clear; a refusal in the same cycle wins."; }
+                CFG_REFUSED[1:1] = 0x0;
+            field { sw = r; hw = w; desc = "No completion slot is free for the next dispatch."; }
+                CQ_NOROOM[2:2] = 0x0;
+            field { sw = r; hw = w; desc = "Failed completion-record writes since RESTART,
+saturating at 255."; } CPL_FAIL_CNT[15:8] = 0x0;
+        } QERR @ 0x2C;
+
+        reg {
+            name = "First failed completion record";
+            desc = "The first failed completion-record write since the last RESTART (zero after
+RESTART).";
+            field { sw = r; hw = w; desc = "Completion slot of the record."; } SLOT[15:0] = 0x0;
+            field { sw = r; hw = w; desc = "sq_index of the record's descriptor."; }
+                SQ_INDEX[31:16] = 0x0;
+        } CPL_FAIL_IDX @ 0x30;
+
+        reg {
             name = "Interrupt coalescing";
             desc = "Writes need privileged, secure accesses and answer SLVERR while
 CFG_LOCK.QCFG is set.";

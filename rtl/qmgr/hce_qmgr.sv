@@ -302,6 +302,8 @@ module hce_qmgr #(
   // ---------------------------------------------------------------------------------------------
   logic [NumQueues-1:0] irq_cq_set;
   logic                 irq_err_set;
+  logic                 rec_sts_err;
+  logic                 rec_sts_key;
   logic                 cpl_idle;
 
   hce_qmgr_cpl #(
@@ -337,6 +339,8 @@ module hce_qmgr #(
       .cplw_done_status_o(cplw_done_status),
       .irq_cq_set_o      (irq_cq_set),
       .irq_err_set_o     (irq_err_set),
+      .rec_sts_err_o     (rec_sts_err),
+      .rec_sts_key_o     (rec_sts_key),
       .idle_o            (cpl_idle)
   );
 
@@ -384,6 +388,8 @@ module hce_qmgr #(
     qmgr_csr_glb_o.rec.done[NumQueues-1:0] = q_cplw_done;
     qmgr_csr_glb_o.rec.irq[NumQueues-1:0] = irq_err_set ? '0 : irq_cq_set;
     qmgr_csr_glb_o.rec.err[NumQueues-1:0] = irq_err_set ? irq_cq_set : '0;
+    qmgr_csr_glb_o.rec.sts_err = rec_sts_err;
+    qmgr_csr_glb_o.rec.sts_key = rec_sts_key;
   end
   assign irq_cq_o = irq_out_q[NumQueues-1:0];
   assign irq_err_o = irq_out_q[IRQ_ERR_BIT];

@@ -55,6 +55,10 @@ module hce_qmgr_cpl #(
     // Interrupt events
     output logic [NumQueues-1:0] irq_cq_set_o,  // queue bit
     output logic irq_err_set_o,  // error bit
+    // Error causes: a record written (its write answered OKAY) whose own status is not ST_OK,
+    // and one with a key-use status
+    output logic rec_sts_err_o,
+    output logic rec_sts_key_o,
     // Status
     output logic idle_o  // empty
 );
@@ -82,6 +86,7 @@ module hce_qmgr_cpl #(
   typedef struct packed {
     logic irq;  // FLAG_IRQ or status != ST_OK
     logic err;  // status != ST_OK
+    logic key;  // a key-use status (ERR_CAUSE.KEY_USE)
   } pend_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -218,6 +223,8 @@ module hce_qmgr_cpl #(
 
   assign pend_in.irq = s1_flag_irq || s1_err;
   assign pend_in.err = s1_err;
+  assign pend_in.key = (s1_cpl.status == ST_KEY_POLICY) || (s1_cpl.status == ST_KEY_ZEROIZED) ||
+                       (s1_cpl.status == ST_ECC_KEY);
 
   hce_fifo_sync #(
       .Width($bits(pend_t)),
@@ -250,6 +257,9 @@ module hce_qmgr_cpl #(
     end
     irq_err_set_o = cplw_done_valid_i && (pend_out.err || (cplw_done_status_i != ST_OK));
   end
+
+  assign rec_sts_err_o = cplw_done_valid_i && (cplw_done_status_i == ST_OK) && pend_out.err;
+  assign rec_sts_key_o = cplw_done_valid_i && (cplw_done_status_i == ST_OK) && pend_out.key;
 
   assign idle_o = !s1_valid && !out_valid_q && !pend_rd_valid;
 

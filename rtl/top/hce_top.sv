@@ -182,10 +182,9 @@ module hce_top #(
   key_done_t                                    key_csr_done_rpt;
   logic                         [ MAX_KEYS-1:0] key_slot_valid;
   logic                         [ MAX_KEYS-1:0] key_slot_locked;
-  // Error events for ERR_CAUSE: records with an error status, lost records, key refusals
-  logic                                         cpl_err_event;
+  // Error events for ERR_CAUSE: lost records, key refusals (the records' statuses come with
+  // the queue manager's record reports)
   logic                                         cpl_fail_event;
-  logic                                         cpl_key_event;
   logic                                         key_port_refused;
 
   // ---------------------------------------------------------------------------------------------
@@ -284,58 +283,63 @@ module hce_top #(
       .TreeStackDepth(Cfg.tree_stack_depth),
       .AddrWidth     (CsrAddrW)
   ) u_csr (
-      .clk_i           (aclk_i),
-      .rst_ni          (a_rst_n),
-      .s_axil_awvalid_i(s_axil_awvalid_i),
-      .s_axil_awready_o(s_axil_awready_o),
-      .s_axil_awaddr_i (s_axil_awaddr_i),
-      .s_axil_awprot_i (s_axil_awprot_i),
-      .s_axil_wvalid_i (s_axil_wvalid_i),
-      .s_axil_wready_o (s_axil_wready_o),
-      .s_axil_wdata_i  (s_axil_wdata_i),
-      .s_axil_wstrb_i  (s_axil_wstrb_i),
-      .s_axil_bvalid_o (s_axil_bvalid_o),
-      .s_axil_bready_i (s_axil_bready_i),
-      .s_axil_bresp_o  (s_axil_bresp_o),
-      .s_axil_arvalid_i(s_axil_arvalid_i),
-      .s_axil_arready_o(s_axil_arready_o),
-      .s_axil_araddr_i (s_axil_araddr_i),
-      .s_axil_arprot_i (s_axil_arprot_i),
-      .s_axil_rvalid_o (s_axil_rvalid_o),
-      .s_axil_rready_i (s_axil_rready_i),
-      .s_axil_rdata_o  (s_axil_rdata_o),
-      .s_axil_rresp_o  (s_axil_rresp_o),
-      .csr_qmgr_ctrl_o (csr_qmgr_ctrl),
-      .csr_qmgr_cfg_o  (csr_qmgr_cfg),
-      .csr_qmgr_cmd_o  (csr_qmgr_cmd),
-      .qmgr_csr_sts_i  (qmgr_csr_sts),
-      .qmgr_csr_glb_i  (qmgr_csr_glb),
-      .csr_abort_o     (csr_abort),
-      .idle_i          (block_idle),
-      .csr_key_valid_o (csr_key_valid),
-      .csr_key_ready_i (csr_key_ready),
-      .csr_key_o       (csr_key),
-      .key_csr_done_i  (key_csr_done),
-      .key_csr_rpt_i   (key_csr_done_rpt),
-      .key_valid_map_i (key_slot_valid),
-      .key_lock_map_i  (key_slot_locked),
-      .cpl_err_i       (cpl_err_event),
-      .cpl_fail_i      (cpl_fail_event),
-      .cpl_key_err_i   (cpl_key_event),
-      .ras_err_i       (ras_irq_err),
-      .key_port_ref_i  (key_port_refused),
-      .csr_ras_we_o    (csr_ras_we),
-      .csr_ras_waddr_o (csr_ras_waddr),
-      .csr_ras_wdata_o (csr_ras_wdata),
-      .csr_ras_wstrb_o (csr_ras_wstrb),
-      .csr_ras_raddr_o (csr_ras_raddr),
-      .ras_csr_rdata_i (ras_csr_rdata),
-      .disp_stall_i    (disp_perf_stall),
-      .disp_pair_elig_i(disp_perf_elig),
-      .disp_paired_i   (disp_perf_paired),
-      .axi_rd_stall_i  (axi_rd_stall),
-      .axi_wr_stall_i  (axi_wr_stall),
-      .core_busy_i     (core_busy)
+      .clk_i               (aclk_i),
+      .rst_ni              (a_rst_n),
+      .s_axil_awvalid_i    (s_axil_awvalid_i),
+      .s_axil_awready_o    (s_axil_awready_o),
+      .s_axil_awaddr_i     (s_axil_awaddr_i),
+      .s_axil_awprot_i     (s_axil_awprot_i),
+      .s_axil_wvalid_i     (s_axil_wvalid_i),
+      .s_axil_wready_o     (s_axil_wready_o),
+      .s_axil_wdata_i      (s_axil_wdata_i),
+      .s_axil_wstrb_i      (s_axil_wstrb_i),
+      .s_axil_bvalid_o     (s_axil_bvalid_o),
+      .s_axil_bready_i     (s_axil_bready_i),
+      .s_axil_bresp_o      (s_axil_bresp_o),
+      .s_axil_arvalid_i    (s_axil_arvalid_i),
+      .s_axil_arready_o    (s_axil_arready_o),
+      .s_axil_araddr_i     (s_axil_araddr_i),
+      .s_axil_arprot_i     (s_axil_arprot_i),
+      .s_axil_rvalid_o     (s_axil_rvalid_o),
+      .s_axil_rready_i     (s_axil_rready_i),
+      .s_axil_rdata_o      (s_axil_rdata_o),
+      .s_axil_rresp_o      (s_axil_rresp_o),
+      .csr_qmgr_ctrl_o     (csr_qmgr_ctrl),
+      .csr_qmgr_cfg_o      (csr_qmgr_cfg),
+      .csr_qmgr_cmd_o      (csr_qmgr_cmd),
+      .qmgr_csr_sts_i      (qmgr_csr_sts),
+      .qmgr_csr_glb_i      (qmgr_csr_glb),
+      .csr_abort_o         (csr_abort),
+      .idle_i              (block_idle),
+      .csr_key_valid_o     (csr_key_valid),
+      .csr_key_ready_i     (csr_key_ready),
+      .csr_key_o           (csr_key),
+      .key_csr_done_i      (key_csr_done),
+      .key_csr_rpt_i       (key_csr_done_rpt),
+      .key_valid_map_i     (key_slot_valid),
+      .key_lock_map_i      (key_slot_locked),
+      .cpl_fail_i          (cpl_fail_event),
+      .ras_err_i           (ras_irq_err),
+      .key_port_ref_i      (key_port_refused),
+      // Failed completion-record writes and the completion rings' room: not attached yet
+      // (the RAS unit and the queue manager do not report them), held idle.
+      .cpl_csr_fail_valid_i(1'b0),
+      .cpl_csr_fail_queue_i('0),
+      .cpl_csr_fail_slot_i ('0),
+      .cpl_csr_fail_index_i('0),
+      .qmgr_csr_cq_noroom_i('0),
+      .csr_ras_we_o        (csr_ras_we),
+      .csr_ras_waddr_o     (csr_ras_waddr),
+      .csr_ras_wdata_o     (csr_ras_wdata),
+      .csr_ras_wstrb_o     (csr_ras_wstrb),
+      .csr_ras_raddr_o     (csr_ras_raddr),
+      .ras_csr_rdata_i     (ras_csr_rdata),
+      .disp_stall_i        (disp_perf_stall),
+      .disp_pair_elig_i    (disp_perf_elig),
+      .disp_paired_i       (disp_perf_paired),
+      .axi_rd_stall_i      (axi_rd_stall),
+      .axi_wr_stall_i      (axi_wr_stall),
+      .core_busy_i         (core_busy)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -1027,21 +1031,14 @@ module hce_top #(
       .e_err_index_i(key_ras_err_index)
   );
 
-  assign key_done_code_o = key_done_reason;
+  assign key_done_code_o  = key_done_reason;
 
   // ---------------------------------------------------------------------------------------------
-  // Error events for the CSR block's ERR_CAUSE: a record with a status other than ST_OK as it
-  // enters the completion writer, a record whose write failed, a record with a key-use
-  // status, a key port operation refused
+  // Error events for the CSR block's ERR_CAUSE: a record whose write failed, a key port
+  // operation refused. A record with a status other than ST_OK or a key-use status sets its
+  // cause when its write completes, from the queue manager's record report.
   // ---------------------------------------------------------------------------------------------
-  logic cplw_take;
-
-  assign cplw_take = cplw_valid && cplw_ready;
-  assign cpl_err_event = cplw_take && (status_e'(cplw_cpl.status) != ST_OK);
-  assign cpl_key_event    = cplw_take && ((status_e'(cplw_cpl.status) == ST_KEY_POLICY) ||
-                                          (status_e'(cplw_cpl.status) == ST_KEY_ZEROIZED) ||
-                                          (status_e'(cplw_cpl.status) == ST_ECC_KEY));
-  assign cpl_fail_event = cplw_done_valid && cplw_done_ready && (cplw_done_status != ST_OK);
+  assign cpl_fail_event   = cplw_done_valid && cplw_done_ready && (cplw_done_status != ST_OK);
   assign key_port_refused = key_done_o && (key_done_reason != KEY_REF_NONE);
 
   // Outputs of the ports whose units are not attached yet (context store, RAS unit).
