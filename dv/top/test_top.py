@@ -155,9 +155,8 @@ _INDEP_MISSING = {
     "indep_ras_axi": "the completion detail word, the error log and response time-outs are "
                      "not built; QERR.CPL_FAIL and CPL_FAIL_IDX are built in the CSR block but "
                      "the RAS unit's failed-record event is held idle at the top level",
-    "indep_iso": "completion-slot reservation at dispatch (a full ring stops every queue) not "
-                 "seen to pass; QERR.CQ_NOROOM reads 0: the queue manager's level is held idle "
-                 "at the top level",
+    "indep_iso": "QERR.CQ_NOROOM reads 0: the queue manager's no-room level is held idle at "
+                 "the top level (the group's only error at Datacenter-RoT, seed 1)",
     "indep_reset": "an engine-domain reset alone does not end the jobs in flight with "
                    "ST_ABORTED and ERESET detail, and RAS_CAUSE and the error log are not built"}
 XFAIL.update({(group, config): reason for group, reason in _INDEP_MISSING.items()
