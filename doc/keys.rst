@@ -500,7 +500,7 @@ Run after the zeroization of the engine state (the core's zeroization after a cu
 after reset, the squeeze unit's capture clear): ``make lint-verilator`` and ``lint-slang`` on
 both configurations, and the top-level groups ``keys`` (``tc_key_zeroize.py`` ended 9 jobs
 with ``ST_KEY_ZEROIZED``), ``csr_access`` in Datacenter-RoT, seed 1, with the core checker's
-``a_zeroized`` bound; then ``mac``, ``basic``, ``errors`` and the engine-level tests
+``a_zeroized`` bound; then ``mac``, ``basic``, ``errors``, ``eclk_reset`` and the engine-level tests
 ``test_eng_key_errors`` (zeroization mid-job at the engine's ports), ``test_eng_hmac``,
 ``test_eng_kmac``, ``test_eng_kmac_implied``, ``test_eng_reset``, the ``test_eng_abort`` tests
 and the SHA-256, SHA-256 pair and SHA-512 throughput tests (65, 65 and 81 eclk cycles, as
