@@ -907,8 +907,9 @@ What this version does not do, and where the built part departs from the section
   source 0) are not passed to the RAS unit at the top level. The ERESET events are not built.
 * The write-buffer injection goes to every source's buffer: two sources that access their
   buffers in the same cycle right after arming both take it (one DONE).
-* The queue block's QERR and CPL_FAIL_IDX and CFG_LOCK.RAS_INJ are not built (queue
-  isolation and the CSR periphery); the queue manager drives their event (``cpl_csr_fail_*``,
-  ``qmgr_csr_cq_noroom``), which no register reads in this release.
+* The queue block's QERR and CPL_FAIL_IDX are built in the CSR block (:doc:`csr`, "Registers
+  and side effects"), fed by the queue manager's failed record-write event
+  (``cpl_csr_fail_*``) and CQ_NOROOM level (``qmgr_csr_cq_noroom``); CFG_LOCK.RAS_INJ is not
+  built.
 * The key store, whose RAM this document assumes to have 64-bit words addressed {slot, word}:
   the key store document, when written, governs and this document follows it.

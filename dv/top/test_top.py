@@ -157,10 +157,11 @@ _INDEP_MISSING = {
     "indep_parity": "the record's detail of ST_STATE_PARITY names BANK with address 0 whatever "
                     "the group (the engine's status carries no group), and a parity event "
                     "names no job (job_valid 0), so no log record matches the detail",
-    "indep_ras_axi": "the completion detail word, the error log, the record-write failure "
-                     "registers (QERR, CPL_FAIL_IDX) and response time-outs are not built",
-    "indep_iso": "completion-slot reservation at dispatch (a full ring stops every queue) and "
-                 "QERR are not built",
+    "indep_ras_axi": "the completion detail word, the error log and response time-outs are "
+                     "not built; QERR.CPL_FAIL and CPL_FAIL_IDX are built in the CSR block but "
+                     "the RAS unit's failed-record event is held idle at the top level",
+    "indep_iso": "QERR.CQ_NOROOM reads 0: the queue manager's no-room level is held idle at "
+                 "the top level (the group's only error at Datacenter-RoT, seed 1)",
     "indep_reset": "an engine-domain reset alone does not end the jobs in flight with "
                    "ST_ABORTED and ERESET detail, and RAS_CAUSE and the error log are not built"}
 XFAIL.update({(group, config): reason for group, reason in _INDEP_MISSING.items()

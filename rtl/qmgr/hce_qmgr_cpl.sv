@@ -64,6 +64,10 @@ module hce_qmgr_cpl #(
     output logic [hce_pkg::RING_IDX_W-1:0] fail_slot_o,  // its completion slot
     output logic [hce_pkg::RING_IDX_W-1:0] fail_index_o,  // its sq_index
     output hce_pkg::status_e fail_status_o,  // the write status
+    // Error causes: a record written (its write answered OKAY) whose own status is not ST_OK,
+    // and one with a key-use status
+    output logic rec_sts_err_o,
+    output logic rec_sts_key_o,
     // Status
     output logic idle_o  // empty
 );
@@ -93,6 +97,7 @@ module hce_qmgr_cpl #(
     logic [RING_IDX_W-1:0] index;  // sq_index
     logic                  irq;    // FLAG_IRQ or status != ST_OK
     logic                  err;    // status != ST_OK
+    logic                  key;    // a key-use status (ERR_CAUSE.KEY_USE)
   } pend_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -234,6 +239,8 @@ module hce_qmgr_cpl #(
   assign pend_in.index = s1_cpl.id.sq_index;
   assign pend_in.irq   = s1_flag_irq || s1_err;
   assign pend_in.err   = s1_err;
+  assign pend_in.key   = (s1_cpl.status == ST_KEY_POLICY) ||
+                         (s1_cpl.status == ST_KEY_ZEROIZED) || (s1_cpl.status == ST_ECC_KEY);
 
   hce_fifo_sync #(
       .Width($bits(pend_t)),
@@ -290,6 +297,8 @@ module hce_qmgr_cpl #(
       fail_status_o <= cplw_done_status_i;
     end
   end
+  assign rec_sts_err_o = cplw_done_valid_i && (cplw_done_status_i == ST_OK) && pend_out.err;
+  assign rec_sts_key_o = cplw_done_valid_i && (cplw_done_status_i == ST_OK) && pend_out.key;
 
   assign idle_o = !s1_valid && !out_valid_q && !pend_rd_valid;
 
