@@ -28,8 +28,7 @@ Interfaces this needs beyond the present engine, to be built with the unit:
 * Core: a one-cycle midstate load (``core_mid_t`` on ``mid_core_*``: the eight chaining words
   of each lane, or of SHA-512, in one cycle, from the sequencer's midstate register) and a
   one-cycle block load (``core_blk_t`` on ``blk_core_*``: a whole padded block into the block
-  buffer). Both are built in the core (:doc:`core`); the sequencer drives the midstate load,
-  and the block load is not driven yet (see "Built in this release").
+  buffer). Both are built in the core (:doc:`core`) and driven by the sequencer.
 * Final state: the sequencer reads the core's ``core_sqz_state_o`` at ``ST_PRESENT`` directly
   (the squeeze unit's output stream is not on the step path).
 * Refill reads: one more read DMA client per core (refill), requested by the sequencer through
@@ -468,19 +467,26 @@ Departures from the specification above, each a known issue:
 * Pairing is not built: every chain and tree job takes lane 0 of a whole core (a tree job runs
   as one part, whatever its mode and flags; its result is the same). The dispatcher does not
   pair chain jobs. The pass counters and the two pairing-rate figures are not built.
-* The core's one-cycle midstate load is used: the sequencer presents its midstate register
-  whole (``core_mid_t``, lanes 2'b01) in one handshake. The one-cycle block load is not
-  driven: ``hce_engine`` holds ``blk_core_valid_i`` low, and the block words still go in one
-  a cycle on the word port (8 cycles a SHA-256 block, 16 SHA-512, 17 SHAKE256), so a SHA-256
-  step is still above the 8 cycles of overhead allowed. The command is sent after the patch;
-  it does not overlap the capture.
+* The core's one-cycle midstate and block loads are used: the sequencer presents its
+  midstate register whole (``core_mid_t``, lanes 2'b01) and the patched image's block whole
+  (``core_blk_t``, wired from the image register: SHA-256 words in the lower halves of
+  entries 0 to 15, SHA-512 words in entries 0 to 15, SHAKE256 lanes in entries 0 to 16), both
+  in the cycle after the last patch cycle; the pass command goes with the last patch cycle.
+  A two-block template's second block is loaded when the core's block buffer empties at the
+  first block's start. The sequencer no longer uses the word port. A chain step follows the
+  step pipeline above (capture, patch with the command, load); a tree node has one more patch
+  cycle (its right child) and the stack's pop or push between its passes.
 * Spill and refill through the DMAs, the refill read client and the spill write path are not
   built.
 * The stack's injection inputs are held off and its corrected-error pulse is not counted: the
   RAS unit is not on this branch.
 * A core runs either framed jobs or sequencer jobs: the sequencer takes the core only when the
-  framing unit, the core and the squeeze unit are idle, and gives it back when it is idle; a
-  chain or tree job never overlaps a framed job on one core.
+  framing unit, the core and the squeeze unit are idle and every framed job's stream has been
+  taken to its last beat (headers handed to the framing side counted against last beats, per
+  lane), and gives it back when it is idle; a chain or tree job never overlaps a framed job on
+  one core. A beat on a lane with no open framed stream belongs to a later header and is not
+  shown to the framing side, so a chain or tree job's first beat is never offered to the
+  framing unit and then withdrawn at the ownership change.
 * Abort: an abort ends a job that has not begun its output; one that arrives during the output
   beats has no effect (the job has finished computing and completes).
 
@@ -533,6 +539,17 @@ Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and
   jobs one after another on each core). The tree figure is estimated at about 85 eclk cycles
   a node from the step pipeline (no run of the 4,096-leaf test finished within the
   simulation's wall-clock limit on the loaded machine; see the branch report).
+
+Runs on the sequencer with the one-cycle block load and the open-stream count of the
+ownership change (Datacenter-RoT, seed 1, a machine loaded to a load average of 30 to 47 on 8
+cores): ``make lint-verilator`` passed for Datacenter-RoT (Secure-boot was stopped unfinished
+at a time limit); ``tc_seq_chain_perf`` (group ``seq_perf``) completed every chain as the
+model says and measured ``top_chain_16x15_eclk`` 4,634 eclk cycles (limit 2,500; 5,082 with
+the block words on the word port), about 70 cycles a SHA-256 pass, four jobs of 15 steps and
+one prefix pass one after another on each core, unpaired. ``tc_seq_abort`` was run alone on
+the branch's RTL before these changes: it ran 600 s (the simulation's wall-clock limit)
+without finishing its first round on the loaded machine, so whether it hangs in the design or
+is only slow was not settled.
 
 Results of the runs on this branch (every completion, output and status as the model
 predicts): group ``seq`` with ``tc_seq_smoke`` and ``tc_seq_errors`` passed on seeds 1 and 2

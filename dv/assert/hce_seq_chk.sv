@@ -1,8 +1,8 @@
 // Protocol checker of the chain sequencer's step control (hce_seq_ctl), bound to every
 // instance.
 //
-// Function: valid/ready rules (hce_hs_chk) on the header, core command, block word, one-cycle
-// midstate, output and status ports (the command, word and midstate ports exempt in an abort
+// Function: valid/ready rules (hce_hs_chk) on the header, core command, one-cycle block,
+// midstate, output and status ports (the command, block and midstate ports exempt in an abort
 // cycle, which withdraws them). At most one image operation (stream write, finalize, patch) and
 // at most one value register operation (shift, capture) per cycle. Per job: one status after
 // one header, no second header before it; a midstate only in a pass started from the
@@ -14,32 +14,32 @@
 `default_nettype none
 
 module hce_seq_chk (
-    input wire logic               clk_i,         // eclk
-    input wire logic               rst_ni,        // eclk reset, active low
-    input wire logic               job_valid_i,   // header valid
-    input wire logic               job_ready_o,   // header ready
-    input wire hce_pkg::eng_job_t  job_i,         // header
-    input wire logic               cmd_valid_o,   // pass command valid
-    input wire logic               cmd_ready_i,   // pass command ready
-    input wire hce_pkg::core_cmd_t cmd_o,         // pass command
-    input wire logic               word_valid_o,  // block word valid
-    input wire logic               word_ready_i,  // block word ready
-    input wire hce_pkg::blk_word_t word_o,        // block word
-    input wire logic               mid_valid_o,   // midstate word valid
-    input wire logic               mid_ready_i,   // midstate word ready
-    input wire hce_pkg::core_mid_t mid_o,         // midstate, whole
-    input wire logic               out_valid_o,   // output beat valid
-    input wire logic               out_ready_i,   // output beat ready
-    input wire hce_pkg::ebeat_t    out_o,         // output beat
-    input wire logic               sts_valid_o,   // status valid
-    input wire logic               sts_ready_i,   // status ready
-    input wire hce_pkg::eng_sts_t  sts_o,         // status
-    input wire logic               img_wr_o,      // image stream write
-    input wire logic               img_fin_o,     // image finalize
-    input wire logic               img_patch_o,   // image patch
-    input wire logic               val_shift_o,   // value register shift
-    input wire logic               val_cap_o,     // value register capture
-    input wire logic               abort_i        // abort pulse
+    input wire logic               clk_i,        // eclk
+    input wire logic               rst_ni,       // eclk reset, active low
+    input wire logic               job_valid_i,  // header valid
+    input wire logic               job_ready_o,  // header ready
+    input wire hce_pkg::eng_job_t  job_i,        // header
+    input wire logic               cmd_valid_o,  // pass command valid
+    input wire logic               cmd_ready_i,  // pass command ready
+    input wire hce_pkg::core_cmd_t cmd_o,        // pass command
+    input wire logic               blk_valid_o,  // block load valid
+    input wire logic               blk_ready_i,  // block load ready
+    input wire hce_pkg::core_blk_t blk_o,        // block load
+    input wire logic               mid_valid_o,  // midstate word valid
+    input wire logic               mid_ready_i,  // midstate word ready
+    input wire hce_pkg::core_mid_t mid_o,        // midstate, whole
+    input wire logic               out_valid_o,  // output beat valid
+    input wire logic               out_ready_i,  // output beat ready
+    input wire hce_pkg::ebeat_t    out_o,        // output beat
+    input wire logic               sts_valid_o,  // status valid
+    input wire logic               sts_ready_i,  // status ready
+    input wire hce_pkg::eng_sts_t  sts_o,        // status
+    input wire logic               img_wr_o,     // image stream write
+    input wire logic               img_fin_o,    // image finalize
+    input wire logic               img_patch_o,  // image patch
+    input wire logic               val_shift_o,  // value register shift
+    input wire logic               val_cap_o,    // value register capture
+    input wire logic               abort_i       // abort pulse
 );
 
   import hce_pkg::*;
@@ -85,13 +85,13 @@ module hce_seq_chk (
   );
 
   hce_hs_chk #(
-      .Width($bits(blk_word_t))
-  ) u_word_hs_chk (
+      .Width($bits(core_blk_t))
+  ) u_blk_hs_chk (
       .clk_i  (clk_i),
       .rst_ni (hs_rst_n),
-      .valid_i(word_valid_o),
-      .ready_i(word_ready_i),
-      .data_i (word_o)
+      .valid_i(blk_valid_o),
+      .ready_i(blk_ready_i),
+      .data_i (blk_o)
   );
 
   hce_hs_chk #(

@@ -112,10 +112,9 @@ XFAIL.update({("tree", config): "the sequencer's owner multiplexer withdraws the
 XFAIL.update({("xmss", config): "XMSS form of chain and tree jobs not built: it ends with "
               "ST_BAD_OPCODE" for config in CONFIGS})
 XFAIL.update({(group, "datacenter_rot"): "chain jobs do not run paired in the two SHA-256 lanes "
-              "and the block words go in one a cycle (the core's one-cycle block load is not "
-              "driven): top_chain_16x15_eclk 5,082 eclk cycles in group seq_perf on seed 1 "
-              "(limit 2,500); the tree figure misses for the same reasons"
-              for group in ("chain_perf", "tree_perf")})
+              "(in-flight pairing not built): top_chain_16x15_eclk 4,634 eclk cycles in group "
+              "seq_perf on seed 1 with the one-cycle block load (limit 2,500); the tree figure "
+              "misses for the same reason" for group in ("chain_perf", "tree_perf")})
 XFAIL.update({(group, config): "the RAS unit's injection does not reach the node stack (the "
               "sequencer holds the stack's injection inputs low): no node stack error can be "
               "injected" for group in ("tree_ecc",) for config in CONFIGS})
@@ -161,10 +160,9 @@ _INDEP_MISSING = {
 XFAIL.update({(group, config): reason for group, reason in _INDEP_MISSING.items()
               for config in CONFIGS})
 XFAIL[("seq_perf", "datacenter_rot")] = ("chain and tree sequencer: jobs do not run paired in the "
-                                         "two lanes and the block words go in one a cycle (the "
-                                         "core's one-cycle block load is not driven), so "
-                                         "top_chain_16x15_eclk and "
-                                         "top_tree_sha256_eclk_per_node miss their limits")
+                                         "two lanes (in-flight pairing not built), so "
+                                         "top_chain_16x15_eclk (4,634 eclk cycles on seed 1) "
+                                         "and top_tree_sha256_eclk_per_node miss their limits")
 CASES = [pytest.param(group, config, id=f"{group}_{config}",
                       marks=[pytest.mark.xfail(strict=False, reason=XFAIL[(group, config)])]
                       if (group, config) in XFAIL else [])

@@ -5,7 +5,7 @@
 // blocks in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one
 // completion status per job lane. Chain and tree jobs run in the chain and tree sequencer
 // (hce_seq) between the bridge and the core, which lets every other job pass by and drives the
-// core's one-cycle midstate load (the block load is held idle). hce_pad_sess, behind it, runs
+// core's one-cycle midstate and block loads. hce_pad_sess, behind it, runs
 // the parts of multi-part sessions with the context store outside the engine (its ports
 // below). abort_i[l] ends job lane l (a whole-core job is lane 0's) in every unit and
 // zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
@@ -148,6 +148,9 @@ module hce_engine #(
   logic                                           seq_core_word_valid;
   logic                                           seq_core_word_ready;
   blk_word_t                                      seq_core_word;
+  logic                                           seq_core_blk_valid;
+  logic                                           seq_core_blk_ready;
+  core_blk_t                                      seq_core_blk;
   logic                                           seq_core_mid_valid;
   logic                                           seq_core_mid_ready;
   core_mid_t                                      seq_core_mid;
@@ -246,6 +249,7 @@ module hce_engine #(
       .pad_dat_valid_o      (seq_pad_dat_valid),
       .pad_dat_ready_i      (seq_pad_dat_ready),
       .dat_i                (dat_i[0]),
+      .dat_last_i           ({dat_i[1].last, dat_i[0].last}),
       .pad_core_cmd_valid_i (pad_core_cmd_valid),
       .pad_core_cmd_ready_o (pad_core_cmd_ready),
       .pad_core_cmd_i       (pad_core_cmd),
@@ -258,6 +262,9 @@ module hce_engine #(
       .core_word_valid_o    (seq_core_word_valid),
       .core_word_ready_i    (seq_core_word_ready),
       .core_word_o          (seq_core_word),
+      .core_blk_valid_o     (seq_core_blk_valid),
+      .core_blk_ready_i     (seq_core_blk_ready),
+      .core_blk_o           (seq_core_blk),
       .core_mid_valid_o     (seq_core_mid_valid),
       .core_mid_ready_i     (seq_core_mid_ready),
       .core_mid_o           (seq_core_mid),
@@ -350,11 +357,9 @@ module hce_engine #(
       .mid_core_valid_i        (seq_core_mid_valid),
       .mid_core_ready_o        (seq_core_mid_ready),
       .mid_core_i              (seq_core_mid),
-      // One-cycle block load: not driven yet (the sequencer sends its block words on the
-      // word port); see the sequencer document, "Built in this release".
-      .blk_core_valid_i        (1'b0),
-      .blk_core_ready_o        (),
-      .blk_core_i              ('0),
+      .blk_core_valid_i        (seq_core_blk_valid),
+      .blk_core_ready_o        (seq_core_blk_ready),
+      .blk_core_i              (seq_core_blk),
       .ctx_core_valid_i        (ctx_core_valid_i),
       .ctx_core_ready_o        (ctx_core_ready_o),
       .ctx_core_word_i         (ctx_core_word_i),

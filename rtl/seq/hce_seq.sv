@@ -5,8 +5,9 @@
 // step control (hce_seq_ctl, OP_CHAIN and OP_TREE) or to the framing unit; the lane streams,
 // the core's command, block and midstate ports, the core's final state and the engine's output
 // and status streams follow the unit that owns the core. Ownership changes only when the
-// framing unit, the core, the squeeze unit and the step control are all idle, so a chain job
-// never shares the core with a framed job and their outputs never interleave. The template
+// framing unit, the core, the squeeze unit and the step control are all idle and no framed
+// job's stream is open, so a chain job never shares the core with a framed job and their
+// outputs never interleave. The template
 // image (hce_seq_img), the value registers (hce_seq_val), the leaf buffer (hce_seq_leaf) and
 // the node stack (hce_seq_stack) hold a job's blocks, values, leaves and waiting nodes.
 // Latency: no added cycle on the framed path (multiplexers only); an ownership change takes
@@ -30,6 +31,7 @@ module hce_seq (
     output logic [1:0] pad_dat_valid_o,
     input wire logic [1:0] pad_dat_ready_i,
     input wire hce_pkg::ebeat_t dat_i,  // lane 0's stream (the framing unit takes both)
+    input wire logic [1:0] dat_last_i,  // each lane's beat is its stream's last
     // Framing unit's core ports
     input wire logic pad_core_cmd_valid_i,
     output logic pad_core_cmd_ready_o,
@@ -44,6 +46,9 @@ module hce_seq (
     output logic core_word_valid_o,
     input wire logic core_word_ready_i,
     output hce_pkg::blk_word_t core_word_o,
+    output logic core_blk_valid_o,  // whole block in one cycle (the step control's only)
+    input wire logic core_blk_ready_i,
+    output hce_pkg::core_blk_t core_blk_o,
     output logic core_mid_valid_o,  // midstate in one cycle
     input wire logic core_mid_ready_i,
     output hce_pkg::core_mid_t core_mid_o,
@@ -98,8 +103,47 @@ module hce_seq (
   logic ctl_job_ready;
   logic ctl_idle;
 
+  // Streams of framed jobs still open: headers handed to the framing side against last beats it
+  // took, per lane (a lone lane-1 header of a pair has its stream on lane 1). The bridge's beats
+  // follow the headers in order, so a beat on a lane with no open framed stream belongs to a
+  // later header: it is not shown to the framing side (a chain or tree job's first beat would
+  // be offered and then withdrawn at the ownership change), and the core passes to the step
+  // control only when no framed stream is open (the framing unit can be idle before it has
+  // taken the rest of a failed job's stream).
+  localparam int unsigned OpenW = 3;  // headers the framing side holds ahead of their streams
+
+  logic [1:0][OpenW-1:0] open_q;
+  logic [1:0][OpenW-1:0] open_d;
+  logic [1:0]            open_any;
+  logic [1:0]            hdr_lane;  // the handed header's stream lane, one-hot
+  logic [1:0]            pad_last;  // a framed stream's last beat is taken, per lane
+
   assign hdr_seq  = (job_i.opcode == OP_CHAIN) || (job_i.opcode == OP_TREE);
-  assign all_idle = pad_idle_i && core_idle_i && sqz_idle_i && ctl_idle;
+  assign hdr_lane = (job_i.paired && job_i.lane) ? 2'b10 : 2'b01;
+
+  for (genvar l = 0; l < 2; l++) begin : gen_open
+    assign open_any[l] = open_q[l] != '0;
+    assign pad_last[l] = pad_dat_valid_o[l] && pad_dat_ready_i[l] && dat_last_i[l];
+
+    always_comb begin : open_next
+      open_d[l] = open_q[l];
+      if (pad_job_valid_o && pad_job_ready_i && hdr_lane[l] && !pad_last[l]) begin
+        open_d[l] = open_q[l] + 1'b1;
+      end else if (pad_last[l] && !(pad_job_valid_o && pad_job_ready_i && hdr_lane[l])) begin
+        open_d[l] = open_q[l] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : open_reg
+      if (!rst_ni) begin
+        open_q[l] <= '0;
+      end else begin
+        open_q[l] <= open_d[l];
+      end
+    end
+  end
+
+  assign all_idle = pad_idle_i && core_idle_i && sqz_idle_i && ctl_idle && (open_any == '0);
 
   always_comb begin : owner_next
     own_seq_d = own_seq_q;
@@ -126,8 +170,7 @@ module hce_seq (
   logic                                          ctl_dat_ready;
   logic                                          ctl_cmd_valid;
   core_cmd_t                                     ctl_cmd;
-  logic                                          ctl_word_valid;
-  blk_word_t                                     ctl_word;
+  logic                                          ctl_blk_valid;
   logic                                          ctl_sqz_ready;
   logic                                          ctl_out_valid;
   ebeat_t                                        ctl_out;
@@ -140,8 +183,8 @@ module hce_seq (
   logic                                          img_patch;
   logic      [                 31:0]             img_ctr;
   logic      [                  7:0]             img_rot;
-  logic      [       IMG_WORD_W-1:0]             img_rd_word;
-  logic      [           LANE_W-1:0]             img_rd_data;
+  logic                                          img_blk_idx;
+  logic      [   MAX_RATE_LANES-1:0][LANE_W-1:0] img_blk;
   logic                                          val_shift;
   logic                                          val_cap;
   logic                                          val_mid_cap;
@@ -182,9 +225,9 @@ module hce_seq (
       .cmd_valid_o    (ctl_cmd_valid),
       .cmd_ready_i    (core_cmd_ready_i && own_seq_q),
       .cmd_o          (ctl_cmd),
-      .word_valid_o   (ctl_word_valid),
-      .word_ready_i   (core_word_ready_i && own_seq_q),
-      .word_o         (ctl_word),
+      .blk_valid_o    (ctl_blk_valid),
+      .blk_ready_i    (core_blk_ready_i && own_seq_q),
+      .blk_o          (core_blk_o),
       .mid_valid_o    (core_mid_valid_o),
       .mid_ready_i    (core_mid_ready_i),
       .mid_o          (core_mid_o),
@@ -207,8 +250,8 @@ module hce_seq (
       .img_val_off_o  (img_val_off),
       .img_rot_o      (img_rot),
       .img_src_o      (img_src),
-      .img_rd_word_o  (img_rd_word),
-      .img_rd_data_i  (img_rd_data),
+      .img_blk_idx_o  (img_blk_idx),
+      .img_blk_i      (img_blk),
       .val_shift_o    (val_shift),
       .val_cap_o      (val_cap),
       .val_mid_cap_o  (val_mid_cap),
@@ -245,8 +288,8 @@ module hce_seq (
       .val_off_i(img_val_off),
       .rot_i    (img_rot),
       .val_i    (img_src_bytes),
-      .rd_word_i(img_rd_word),
-      .rd_data_o(img_rd_data)
+      .blk_idx_i(img_blk_idx),
+      .blk_o    (img_blk)
   );
 
   hce_seq_val u_val (
@@ -313,15 +356,17 @@ module hce_seq (
   // ---------------------------------------------------------------------------------------------
   // Stream, core and output multiplexers by owner. A chain job uses lane 0's stream only.
   // ---------------------------------------------------------------------------------------------
-  assign pad_dat_valid_o       = own_seq_q ? 2'b00 : dat_valid_i;
-  assign dat_ready_o           = own_seq_q ? {1'b0, ctl_dat_ready} : pad_dat_ready_i;
+  assign pad_dat_valid_o       = own_seq_q ? 2'b00 : (dat_valid_i & open_any);
+  assign dat_ready_o           = own_seq_q ? {1'b0, ctl_dat_ready} : (pad_dat_ready_i & open_any);
 
   assign core_cmd_valid_o      = own_seq_q ? ctl_cmd_valid : pad_core_cmd_valid_i;
   assign core_cmd_o            = own_seq_q ? ctl_cmd : pad_core_cmd_i;
   assign pad_core_cmd_ready_o  = core_cmd_ready_i && !own_seq_q;
-  assign core_word_valid_o     = own_seq_q ? ctl_word_valid : pad_core_word_valid_i;
-  assign core_word_o           = own_seq_q ? ctl_word : pad_core_word_i;
+  // Block words come from the framing unit alone, one-cycle block loads from the step control.
+  assign core_word_valid_o     = pad_core_word_valid_i && !own_seq_q;
+  assign core_word_o           = pad_core_word_i;
   assign pad_core_word_ready_o = core_word_ready_i && !own_seq_q;
+  assign core_blk_valid_o      = ctl_blk_valid && own_seq_q;
 
   assign sqz_core_valid_o      = core_sqz_valid_i && !own_seq_q;
   assign core_sqz_ready_o      = own_seq_q ? ctl_sqz_ready : sqz_core_ready_i;

@@ -5,15 +5,17 @@
 // SEQ_PRE_MEM, template, then the first chain value or the leaves) into the template image,
 // the value register or the leaf buffer; runs the prefix pass once and keeps its chaining
 // value; finalizes the image. Chain: per step it patches the counter and chain value, sends the
-// pass command, the midstate words (prefix only) and the block words to the core, and captures
-// the final state. Tree: it reduces the leaves in post-order (programming model, "Tree job";
+// pass command (in the patch cycle), then the midstate (prefix only) and the block in one cycle
+// each to the core, and captures the final state. Tree: it reduces the leaves in post-order (programming model, "Tree job";
 // sequencer document, "Tree reduction order"): a leaf pair or a carried last leaf, then per
 // node a pop of the left sibling or a push of the value, each node's height and index patched.
 // The n-byte result goes out on the output stream with one status. A poisoned beat, a parity
 // error, an uncorrectable stack word or an abort ends the job with no output once no pass is in
 // flight and its stream has been taken to its end.
-// Latency per step or node, SHA-256 with a prefix: capture, one or two patch cycles, command,
-// the core's initial and one midstate cycle, the block start, 64 rounds, the chaining update.
+// Latency per step, SHA-256 with a prefix: the capture, one patch cycle (the command with it),
+// one cycle of midstate and block load, the block start, 64 rounds, the chaining update: 5
+// cycles above the rounds (sequencer document, "Chain step pipeline"); a tree node takes one
+// more patch cycle (its right child).
 // Handshakes: valid/ready on the header, stream, core, output and status ports; the core's
 // final state is captured in the sqz handshake cycle; abort_i is a pulse.
 
@@ -30,13 +32,13 @@ module hce_seq_ctl (
     input wire logic dat_valid_i,
     output logic dat_ready_o,
     input wire hce_pkg::ebeat_t dat_i,
-    // Core: pass commands, block words, midstate words, final state
+    // Core: pass commands, one-cycle block loads, midstate, final state
     output logic cmd_valid_o,
     input wire logic cmd_ready_i,
     output hce_pkg::core_cmd_t cmd_o,
-    output logic word_valid_o,
-    input wire logic word_ready_i,
-    output hce_pkg::blk_word_t word_o,
+    output logic blk_valid_o,
+    input wire logic blk_ready_i,
+    output hce_pkg::core_blk_t blk_o,
     output logic mid_valid_o,
     input wire logic mid_ready_i,
     output hce_pkg::core_mid_t mid_o,  // the midstate register, whole
@@ -61,8 +63,8 @@ module hce_seq_ctl (
     output logic [7:0] img_val_off_o,
     output logic [7:0] img_rot_o,
     output hce_seq_pkg::seq_src_e img_src_o,
-    output logic [hce_seq_pkg::IMG_WORD_W-1:0] img_rd_word_o,
-    input wire logic [hce_pkg::LANE_W-1:0] img_rd_data_i,
+    output logic img_blk_idx_o,
+    input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] img_blk_i,
     // Value registers
     output logic val_shift_o,
     output logic val_cap_o,
@@ -95,29 +97,26 @@ module hce_seq_ctl (
   import hce_seq_pkg::*;
 
   typedef enum logic [4:0] {
-    S_IDLE,       // no job
-    S_IN,         // prefix and template (chain: the whole stream) into the image
-    S_PRE_CMD,    // prefix pass command
-    S_PRE_WORDS,  // prefix block words
-    S_PRE_CAP,    // prefix pass final state into the midstate register
-    S_FIN,        // padding and length into the image
-    S_NEXT,       // tree: the next leaf pair, or the last leaf carried
-    S_PATCH,      // counter or height, index, chain value or left child into the image
-    S_PATCH2,     // tree: right child into the image
-    S_CMD,        // pass command
-    S_LOAD,       // midstate and block words of the pass
-    S_CAP,        // pass final state into the value register
-    S_DEC,        // tree: push, pop, carry or root
-    S_POP,        // tree: left sibling from the stack
-    S_PUSH,       // tree: value onto the stack
-    S_OUT,        // output beats
-    S_DRAIN,      // after an error or abort: the rest of the stream is dropped
-    S_STS         // status
+    S_IDLE,     // no job
+    S_IN,       // prefix and template (chain: the whole stream) into the image
+    S_PRE_CMD,  // prefix pass command
+    S_PRE_BLK,  // prefix block load
+    S_PRE_CAP,  // prefix pass final state into the midstate register
+    S_FIN,      // padding and length into the image
+    S_NEXT,     // tree: the next leaf pair, or the last leaf carried
+    S_PATCH,    // counter or height, index, chain value or left child into the image
+    S_PATCH2,   // tree: right child into the image
+    S_CMD,      // pass command, when the core did not take it in the last patch cycle
+    S_LOAD,     // midstate and block loads of the pass
+    S_CAP,      // pass final state into the value register
+    S_DEC,      // tree: push, pop, carry or root
+    S_POP,      // tree: left sibling from the stack
+    S_PUSH,     // tree: value onto the stack
+    S_OUT,      // output beats
+    S_DRAIN,    // after an error or abort: the rest of the stream is dropped
+    S_STS       // status
   } state_e;
 
-  localparam logic [IMG_WORD_W-1:0] WordsSha256 = IMG_WORD_W'(8);  // words per block
-  localparam logic [IMG_WORD_W-1:0] WordsSha512 = IMG_WORD_W'(16);
-  localparam logic [IMG_WORD_W-1:0] WordsShake = IMG_WORD_W'(KECCAK_RATE_SHAKE256);
   localparam int unsigned BeatIdxW = $clog2(VAL_BEATS);
 
   state_e                       state_q;
@@ -130,9 +129,9 @@ module hce_seq_ctl (
   logic                         pre_done_q;  // the prefix block has been taken from the stream
   logic                         first_q;  // the next patch is the first chain step's
   logic        [BYTE_CNT_W-1:0] bc_q;  // stream bytes taken (prefix and template)
-  logic        [IMG_WORD_W-1:0] wd_q;  // block words sent in this pass
+  logic                         bk_q;  // blocks loaded in this pass (0 or 1)
   logic                         md_done_q;  // the pass's midstate is loaded (or none is due)
-  logic                         wd_done_q;  // every block word of the pass is sent
+  logic                         bk_done_q;  // every block of the pass is loaded
   logic        [           7:0] step_q;  // chain steps done
   logic        [          31:0] ctr_q;  // counter value of the next step
   logic        [  BeatIdxW-1:0] ob_q;  // output beats sent
@@ -145,7 +144,7 @@ module hce_seq_ctl (
   logic                         job_fire;
   logic                         dat_fire;
   logic                         cmd_fire;
-  logic                         word_fire;
+  logic                         blk_fire;
   logic                         mid_fire;
   logic                         cap_fire;
   logic                         out_fire;
@@ -154,9 +153,8 @@ module hce_seq_ctl (
   logic                         pre_end;  // this beat completes the prefix block
   logic                         tmpl_end;  // tree: this beat holds the template's last byte
   logic        [BYTE_CNT_W-1:0] head_bytes;  // prefix and template bytes
-  logic        [IMG_WORD_W-1:0] blk_words;  // words per block
-  logic        [IMG_WORD_W-1:0] pass_words;  // words of a step pass (one or two blocks)
-  logic                         word_last;  // the offered word is the pass's last
+  logic                         blk_last;  // the offered block is the pass's last
+  logic                         cmd_patch;  // the command is offered in this patch cycle
   logic                         out_last;  // the offered beat is the job's last
   logic        [           7:0] out_left;  // output bytes not yet sent, this beat's included
   logic                         tree_in;  // tree: leaf beats are taken
@@ -238,10 +236,12 @@ module hce_seq_ctl (
   assign job_fire = job_valid_i && job_ready_o;
   assign dat_ready_o = (state_q == S_IN) || tree_in || ((state_q == S_DRAIN) && !in_last_q);
   assign dat_fire = dat_valid_i && dat_ready_o;
-  assign cmd_valid_o = (state_q == S_PRE_CMD) || (state_q == S_CMD);
+  // The command does not depend on the patch: it goes with the last patch cycle.
+  assign cmd_patch = job_q.tree ? (state_q == S_PATCH2) : (state_q == S_PATCH);
+  assign cmd_valid_o = (state_q == S_PRE_CMD) || (state_q == S_CMD) || cmd_patch;
   assign cmd_fire = cmd_valid_o && cmd_ready_i;
-  assign word_valid_o = (state_q == S_PRE_WORDS) || ((state_q == S_LOAD) && !wd_done_q);
-  assign word_fire = word_valid_o && word_ready_i;
+  assign blk_valid_o = (state_q == S_PRE_BLK) || ((state_q == S_LOAD) && !bk_done_q);
+  assign blk_fire = blk_valid_o && blk_ready_i;
   assign mid_valid_o = (state_q == S_LOAD) && !md_done_q;
   assign mid_fire = mid_valid_o && mid_ready_i;
   assign sqz_ready_o = (state_q == S_PRE_CAP) || (state_q == S_CAP);
@@ -262,16 +262,8 @@ module hce_seq_ctl (
                    (bc_q + BYTE_CNT_W'(EBEAT_BYTES) == BYTE_CNT_W'(job_q.pre_bytes));
   assign tmpl_end = job_q.tree && (bc_q + BYTE_CNT_W'(dat_i.keep) >= head_bytes);
 
-  always_comb begin : pass_size
-    unique case (job_q.fn)
-      SFN_SHA512: blk_words = WordsSha512;
-      SFN_SHAKE256: blk_words = WordsShake;
-      default: blk_words = WordsSha256;
-    endcase
-  end
-  assign pass_words = job_q.two_blocks ? IMG_WORD_W'(2 * blk_words) : blk_words;
-  assign word_last = (state_q == S_PRE_WORDS) ? (wd_q == blk_words - 1'b1) :
-                                                (wd_q == pass_words - 1'b1);
+  // The prefix pass has one block; a step or node pass one or two.
+  assign blk_last = (state_q == S_PRE_BLK) || !job_q.two_blocks || bk_q;
 
   // Tree inputs and levels.
   assign leaf_pair = {q_q, 1'b1} < (LEAF_W + 1)'(job_q.leaf_count);
@@ -305,11 +297,11 @@ module hce_seq_ctl (
         end
         S_PRE_CMD: begin
           if (cmd_fire) begin
-            state_d = S_PRE_WORDS;
+            state_d = S_PRE_BLK;
           end
         end
-        S_PRE_WORDS: begin
-          if (word_fire && word_last) begin
+        S_PRE_BLK: begin
+          if (blk_fire) begin
             state_d = S_PRE_CAP;
           end
         end
@@ -326,15 +318,21 @@ module hce_seq_ctl (
             state_d = leaf_pair ? S_PATCH : S_DEC;
           end
         end
-        S_PATCH: state_d = job_q.tree ? S_PATCH2 : S_CMD;
-        S_PATCH2: state_d = S_CMD;
+        S_PATCH: begin
+          if (job_q.tree) begin
+            state_d = S_PATCH2;
+          end else begin
+            state_d = cmd_fire ? S_LOAD : S_CMD;
+          end
+        end
+        S_PATCH2: state_d = cmd_fire ? S_LOAD : S_CMD;
         S_CMD: begin
           if (cmd_fire) begin
             state_d = S_LOAD;
           end
         end
         S_LOAD: begin
-          if ((wd_done_q || (word_fire && word_last)) && (md_done_q || mid_fire)) begin
+          if ((bk_done_q || (blk_fire && blk_last)) && (md_done_q || mid_fire)) begin
             state_d = S_CAP;
           end
         end
@@ -480,22 +478,23 @@ module hce_seq_ctl (
   assign leaf_clear_o = job_fire;
 
   // ---------------------------------------------------------------------------------------------
-  // Pass progress: block and midstate words
+  // Pass progress: block and midstate loads. The second block of a two-block pass is taken
+  // when the core's block buffer empties at the first block's start.
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin : pass_reg
     if (!rst_ni) begin
-      wd_q      <= '0;
-      wd_done_q <= 1'b0;
+      bk_q      <= 1'b0;
+      bk_done_q <= 1'b0;
       md_done_q <= 1'b0;
     end else if (cmd_fire) begin
-      wd_q      <= '0;
-      wd_done_q <= 1'b0;
+      bk_q      <= 1'b0;
+      bk_done_q <= 1'b0;
       md_done_q <= !job_q.pre || (state_q == S_PRE_CMD);
     end else begin
-      if (word_fire) begin
-        wd_q <= wd_q + 1'b1;
-        if (word_last) begin
-          wd_done_q <= 1'b1;
+      if (blk_fire) begin
+        bk_q <= 1'b1;
+        if (blk_last) begin
+          bk_done_q <= 1'b1;
         end
       end
       if (mid_fire) begin
@@ -579,15 +578,15 @@ module hce_seq_ctl (
     cmd_o.alg_hi = cmd_o.alg;
     cmd_o.lanes = 2'b01;
     cmd_o.rate_lanes = (job_q.fn == SFN_SHAKE256) ? LANE_IDX_W'(KECCAK_RATE_SHAKE256) : '0;
-    cmd_o.init = (job_q.pre && (state_q == S_CMD)) ? CINIT_MIDSTATE : CINIT_IV;
+    cmd_o.init = (job_q.pre && (state_q != S_PRE_CMD)) ? CINIT_MIDSTATE : CINIT_IV;
   end
 
-  always_comb begin : core_word
-    word_o          = '0;
-    word_o.data     = img_rd_data_i;
-    word_o.lane     = 1'b0;
-    word_o.blk_last = word_last || ((state_q == S_LOAD) && (wd_q == blk_words - 1'b1));
-    word_o.msg_last = word_last;
+  // The block load names lane 0 alone; msg_last marks the pass's last block.
+  always_comb begin : core_blk
+    blk_o          = '0;
+    blk_o.data     = img_blk_i;
+    blk_o.lanes    = 2'b01;
+    blk_o.msg_last = {1'b0, blk_last};
   end
 
   // The midstate's lanes repeat the pass command's (lane 0 alone, 2'b01).
@@ -600,7 +599,7 @@ module hce_seq_ctl (
   // ---------------------------------------------------------------------------------------------
   // Outputs to the image, the value registers, the leaf buffer and the stack
   // ---------------------------------------------------------------------------------------------
-  assign img_rd_word_o = wd_q;
+  assign img_blk_idx_o = bk_q && (state_q == S_LOAD);
   assign img_fin_o     = state_q == S_FIN;
   assign img_patch_o   = (state_q == S_PATCH) || (state_q == S_PATCH2);
 

@@ -6,9 +6,10 @@
 // FIPS 202 sections 5.1 and 6.2), then patched before every step or node: two number fields
 // (step counter or height, and chain or node index; big-endian, 0 to 4 bytes, through 4:1 byte
 // selects) and one n-byte value (chain value, left or right child) from a 256-byte source
-// through an eight-stage byte rotator, its amount and its field given per patch. Read one 64-bit
-// word a cycle in the core's word order (SHA-2 big-endian, Keccak little-endian lanes).
-// Latency: a write, finalize or patch takes effect at the next edge; the read is combinational.
+// through an eight-stage byte rotator, its amount and its field given per patch. Read one whole
+// block in the layout of the core's one-cycle block load (SHA-2 words big-endian, Keccak lanes
+// little-endian).
+// Latency: a write, finalize or patch takes effect at the next edge; the block read is combinational.
 // Handshakes: none (the step control sequences the strobes, at most one per cycle).
 
 `default_nettype none
@@ -32,9 +33,9 @@ module hce_seq_img (
     input wire logic [7:0] val_off_i,  // value field: n bytes from here
     input wire logic [7:0] rot_i,  // rotation that brings the value's first byte to val_off_i
     input wire logic [hce_seq_pkg::IMG_BYTES-1:0][7:0] val_i,  // value source bytes
-    // Read of one word in the core's order
-    input wire logic [hce_seq_pkg::IMG_WORD_W-1:0] rd_word_i,
-    output logic [hce_pkg::LANE_W-1:0] rd_data_o
+    // Read of one whole block in the core's block buffer layout (hce_pkg::core_blk_t data)
+    input wire logic blk_idx_i,  // block 0 or 1 of a two-block template
+    output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] blk_o
 );
 
   import hce_pkg::*;
@@ -145,20 +146,43 @@ module hce_seq_img (
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Read: SHA-2 words are big-endian (the first byte most significant), Keccak lanes
-  // little-endian.
+  // Block read for the core's one-cycle block load: SHA-256 entry i holds big-endian W[i] of
+  // the block in bits 31:0 (lane 0; lane 1's half zero), SHA-512 entry i big-endian W[i],
+  // SHAKE256 entry i rate lane i little-endian; the entries past the block are zero. The
+  // selects are wiring over the image register plus one 3:1 multiplexer per entry bit.
   // ---------------------------------------------------------------------------------------------
-  logic [7:0][7:0] rd_bytes;
+  localparam int unsigned Sha256BlkBytes = 64;
+  localparam int unsigned Sha512BlkBytes = 128;
+  localparam int unsigned BlkWords = 16;  // SHA-2 message words of a block
+  localparam int unsigned W32Bytes = 4;
 
-  assign rd_bytes = img_q[8*rd_word_i+:8];
-
-  always_comb begin : read_order
-    for (int unsigned b = 0; b < 8; b++) begin
-      if (job_i.fn == SFN_SHAKE256) begin
-        rd_data_o[8*b+:8] = rd_bytes[b];
-      end else begin
-        rd_data_o[8*b+:8] = rd_bytes[7-b];
-      end
+  always_comb begin : block_read
+    blk_o = '0;
+    for (int unsigned e = 0; e < MAX_RATE_LANES; e++) begin
+      unique case (job_i.fn)
+        SFN_SHA512: begin
+          if (e < BlkWords) begin
+            for (int unsigned b = 0; b < 8; b++) begin
+              blk_o[e][8*b+:8] = blk_idx_i ? img_q[Sha512BlkBytes+8*e+7-b] : img_q[8*e+7-b];
+            end
+          end
+        end
+        SFN_SHAKE256: begin
+          if (e < KECCAK_RATE_SHAKE256) begin
+            for (int unsigned b = 0; b < 8; b++) begin
+              blk_o[e][8*b+:8] = img_q[8*e+b];
+            end
+          end
+        end
+        default: begin
+          if (e < BlkWords) begin
+            for (int unsigned b = 0; b < W32Bytes; b++) begin
+              blk_o[e][8*b+:8] = blk_idx_i ? img_q[Sha256BlkBytes+W32Bytes*e+3-b] :
+                                             img_q[W32Bytes*e+3-b];
+            end
+          end
+        end
+      endcase
     end
   end
 
