@@ -549,7 +549,13 @@ the block words on the word port), about 70 cycles a SHA-256 pass, four jobs of 
 one prefix pass one after another on each core, unpaired. ``tc_seq_abort`` was run alone on
 the branch's RTL before these changes: it ran 600 s (the simulation's wall-clock limit)
 without finishing its first round on the loaded machine, so whether it hangs in the design or
-is only slow was not settled.
+is only slow was not settled. ``tc_seq_smoke`` alone passed (38 records, every one as the
+model says, 82,749 aclk cycles); ``tc_tree_random`` alone (group ``tree``) passed with no
+checker firing (24 tree jobs, 2,590 nodes, 8 hash jobs among them, 32 records, 161,615 aclk
+cycles). Not run on this RTL: the other tests of groups ``tree``, ``seq`` and ``chain``, any
+Secure-boot group, seeds 2 and 3. Synthesis of ``hce_seq`` alone (``make synth-seq``): worst
+setup slack +1,119 ps at eclk 400 MHz (a stream beat into the leaf buffer; the block load is
+not among the worst paths), 89,978 cells, 10,401 um2.
 
 Results of the runs on this branch (every completion, output and status as the model
 predicts): group ``seq`` with ``tc_seq_smoke`` and ``tc_seq_errors`` passed on seeds 1 and 2
@@ -565,7 +571,7 @@ node stack in RAM macros, OpenSTA at the slow corner, eclk 400 MHz, ports 20 % o
 into the cycle): worst setup slack +1,000 ps (a stream beat's keep and skip arithmetic into the
 leaf buffer; the patch path is not among the worst paths), 89,533 cells, 10,380 um2. It was run
 on the leaf buffer with seven shifter stages, before the eighth (pops of two 64-byte leaves)
-was added; not run again since.
+was added; run again with the block load (above).
 
 Runs on the sequencer with the one-cycle midstate load (after the merge with the unified
 core's one-cycle ports): ``make lint`` (Verilator -Wall and slang, both configurations, and the
