@@ -235,10 +235,10 @@ module hce_qmgr_cpl #(
   pend_t pend_out;
   logic  pend_rd_valid;
 
-  assign pend_in.slot  = s1_slot;
+  assign pend_in.slot = s1_slot;
   assign pend_in.index = s1_cpl.id.sq_index;
-  assign pend_in.irq   = s1_flag_irq || s1_err;
-  assign pend_in.err   = s1_err;
+  assign pend_in.irq = s1_flag_irq || s1_err;
+  assign pend_in.err = s1_err;
   assign pend_in.key   = (s1_cpl.status == ST_KEY_POLICY) ||
                          (s1_cpl.status == ST_KEY_ZEROIZED) || (s1_cpl.status == ST_ECC_KEY);
 
