@@ -20,7 +20,7 @@ TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
 .PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test elab synth synth-core synth-ctx synth-seq \
-  regs clean
+  regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
 
@@ -39,21 +39,25 @@ endef
 
 lint: lint-verilator lint-slang lint-format lint-sw lint-regs
 
-# Verilator takes an enum parameter by its value: 0 Datacenter-RoT, 1 Secure-boot.
-lint-verilator: venv
-	@id=0; for cfg in $(CONFIGS); do \
-	  echo "verilator -Wall $$cfg"; \
-	  verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt $(call sources,$(TOP_F)) \
-	    --top-module $(TOP) -GConfig=$$id || exit 1; \
-	  id=$$((id + 1)); \
-	done
+# One target per configuration, so that `make -j` lints the configurations at once. Verilator
+# takes an enum parameter by its value: 0 Datacenter-RoT, 1 Secure-boot.
+CONFIG_ID_CONFIG_DATACENTER_ROT := 0
+CONFIG_ID_CONFIG_SECURE_BOOT := 1
 
-lint-slang: venv
-	@for cfg in $(CONFIGS); do \
-	  echo "slang $$cfg"; \
-	  slang $$(cat lint/slang.flags | grep -v '^#') -Irtl/pkg --top $(TOP) \
-	    -G Config=hce_pkg::$$cfg $(call sources,$(TOP_F)) || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(CONFIGS))
+
+$(addprefix lint-verilator-,$(CONFIGS)): lint-verilator-%: venv
+	@echo "verilator -Wall $*"
+	@verilator --lint-only -Wall -Irtl/pkg lint/verilator.vlt lint/verilator_split.vlt \
+	  $(call sources,$(TOP_F)) \
+	  --top-module $(TOP) -GConfig=$(CONFIG_ID_$*)
+
+lint-slang: $(addprefix lint-slang-,$(CONFIGS))
+
+$(addprefix lint-slang-,$(CONFIGS)): lint-slang-%: venv
+	@echo "slang $*"
+	@slang $$(cat lint/slang.flags | grep -v '^#') -Irtl/pkg --top $(TOP) \
+	  -G Config=hce_pkg::$* $(call sources,$(TOP_F))
 
 # Verible verifies one file per call; every file is checked before the target fails.
 lint-format:
@@ -71,14 +75,14 @@ lint-sw:
 test: venv
 	$(PY) -m pytest -q -p no:cacheprovider -n $(HCE_JOBS) --dist load --maxschedchunk 1 dv
 
-elab: venv
+elab: $(addprefix elab-,$(CONFIGS))
+
+$(addprefix elab-,$(CONFIGS)): elab-%: venv
 	@mkdir -p $(BUILD)/elab
-	@for cfg in $(CONFIGS); do \
-	  echo "yosys read_slang $$cfg"; \
-	  yosys -q -l $(BUILD)/elab/$$cfg.log -p "read_slang -Irtl/pkg --top $(TOP) \
-	    -G Config=hce_pkg::$$cfg $(call sources,$(TOP_F)); \
-	    script lint/elab_check.ys" || exit 1; \
-	done
+	@echo "yosys read_slang $*"
+	@yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -Irtl/pkg --top $(TOP) \
+	  -G Config=hce_pkg::$* $(call sources,$(TOP_F)); \
+	  script lint/elab_check.ys"
 
 # One run per configuration; each fails when the flow fails or a report line is missing.
 SYN_CONFIGS := datacenter_rot secure_boot
