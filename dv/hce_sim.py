@@ -236,6 +236,11 @@ def _sim_env(toplevel, test_module, seed, sim_seed, test_filter, results, extra_
         "COCOTB_RESULTS_FILE": str(results),
         "HCE_SEED": str(seed),
     })
+    # cocotb rewrites the assertions of every module the tests import (pytest's rewriting) and
+    # compiles it: cached byte code, kept under the build folder rather than beside the
+    # sources, saves that work at the start of every simulation after the first.
+    env.pop("PYTHONDONTWRITEBYTECODE", None)
+    env["PYTHONPYCACHEPREFIX"] = str(BUILD / "pycache")
     if test_filter:
         env["COCOTB_TEST_FILTER"] = test_filter
     env.update(extra_env or {})

@@ -12,10 +12,10 @@ is written again only after the record of the descriptor it held.
 """
 
 import cocotb
-from cocotb.triggers import Event, First, ClockCycles
+from cocotb.triggers import Event, First
 
 import hce_queue_model as qm
-from hce_tb_clock import HceTbClock
+from hce_tb_clock import HceClockCycles, HceTbClock
 from hce_tb_regs import HceRegs
 
 
@@ -219,7 +219,7 @@ class HceSwDriver:
         seen = len(self.records)
         if self.progress.is_set():
             self.progress.clear()
-        await First(self.progress.wait(), ClockCycles(self.env.clk, max_idle))
+        await First(self.progress.wait(), HceClockCycles(self.env.clk, max_idle))
         if len(self.records) == seen:
             raise HceHang(f"{self.test_name}: {what}: no completion record for {max_idle} aclk "
                           f"cycles; outstanding: {self.outstanding_text()}")
@@ -230,7 +230,7 @@ class HceSwDriver:
         while not self.model.all_done():
             await self._wait_progress(max_idle, "waiting for completions")
         # Let the last CQ_HEAD write and interrupt updates settle.
-        await ClockCycles(self.env.clk, 40)
+        await HceClockCycles(self.env.clk, 40)
 
     def outstanding_text(self, limit=12):
         items = []
@@ -264,7 +264,7 @@ class HceSwDriver:
                                f"do not match IRQ_STATUS 0x{status:03x} & IRQ_ENABLE "
                                f"0x{enable:03x}")
         await self.csr.write(HceRegs.IRQ_STATUS, status)
-        await ClockCycles(self.env.clk, 4)
+        await HceClockCycles(self.env.clk, 4)
         after = await self.csr.read(HceRegs.IRQ_STATUS)
         if after & status:
             self.errors.append(f"{self.test_name}: IRQ_STATUS 0x{after:03x} after writing 1 to "

@@ -20,10 +20,10 @@ flight, so the ID check above also finds an ID reused before the late response.
 from collections import deque
 
 import cocotb
-from cocotb.triggers import Event, First, ClockCycles
+from cocotb.triggers import Event, First
 from cocotbext.axi import AxiRamRead
 
-from hce_tb_clock import HceTbClock
+from hce_tb_clock import HceClockCycles, HceTbClock
 
 MAX_READ_ID = 15   # read IDs 0 to 15, one per read-buffer slot (integration guide)
 # aclk cycles from a beat handed to the R source to its handshake with a ready design: the
@@ -182,7 +182,8 @@ class HceTbAxiRead(AxiRamRead):
                 if not ready:
                     wait = min(b["ready"] for b in self.pending) - now
                     self._new_burst.clear()
-                    await First(ClockCycles(self.clock, max(1, wait)), self._new_burst.wait())
+                    await First(HceClockCycles(self.clock, max(1, wait)),
+                                self._new_burst.wait())
                     continue
                 pick = self.rng.choice(ready) if self.reorder else ready[0]
                 if pick["sent"] == 0 and pick is not self.pending[0]:

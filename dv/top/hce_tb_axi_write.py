@@ -33,11 +33,11 @@ from collections import deque
 import logging
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, First
+from cocotb.triggers import Event, First
 from cocotbext.axi import AxiRamWrite
 
 from hce_tb_axi_read import HceTbBusError
-from hce_tb_clock import HceTbClock
+from hce_tb_clock import HceClockCycles, HceTbClock
 from hce_tb_memory import AXI_DECERR, AXI_OKAY
 
 WRITE_ID_BASE = 0x20
@@ -226,7 +226,8 @@ class HceTbAxiWrite(AxiRamWrite):
             if not due:
                 wait = min(b["ready"] for b in self._responses) - now
                 self._resp_event.clear()
-                await First(ClockCycles(self.clock, max(1, wait)), self._resp_event.wait())
+                await First(HceClockCycles(self.clock, max(1, wait)),
+                            self._resp_event.wait())
                 continue
             pick = self.rng.choice(due) if self.reorder else due[0]
             if pick is not self._responses[0]:

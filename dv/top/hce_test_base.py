@@ -12,11 +12,10 @@ import time
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles
 
 from pyuvm import uvm_test
 
-from hce_tb_clock import HceTbClock
+from hce_tb_clock import HceClockCycles, HceTbClock
 from hce_top_env import HceTopEnv
 
 MAX_REPORTED = 25
@@ -93,7 +92,7 @@ class HceBaseTest(uvm_test):
                 await env.driver.submit(q, descs[pos:pos + n], max_idle=max_idle)
                 pos += n
                 if max_gap:
-                    await ClockCycles(env.clk, env.rng.randint(0, max_gap))
+                    await HceClockCycles(env.clk, env.rng.randint(0, max_gap))
 
         tasks = [cocotb.start_soon(submitter(q, d)) for q, d in jobs.items() if d]
         for task in tasks:

@@ -12,7 +12,7 @@ import random
 import warnings
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import FallingEdge, Timer
 from pyuvm import uvm_env
 
 import hce_queue_model as qm
@@ -27,7 +27,7 @@ from hce_sw_driver import HceSwDriver
 from hce_tb_axi_read import HceTbAxiRead
 from hce_tb_axi_write import HceTbAxiWrite
 from hce_tb_bus import HceTbBus
-from hce_tb_clock import HceTbClock
+from hce_tb_clock import HceClockCycles, HceTbClock
 from hce_tb_memory import HceTbMemory
 from hce_watchdog import HceWatchdog
 
@@ -118,20 +118,20 @@ class HceTopEnv(uvm_env):
         await Timer(300, unit="ps")
         dut.arst_ni.value = 0
         dut.erst_ni.value = 0
-        await ClockCycles(self.clk, cycles)
+        await HceClockCycles(self.clk, cycles)
         if eclk_first:
             await FallingEdge(dut.eclk_i)
             dut.erst_ni.value = 1
-            await ClockCycles(self.clk, 3)
+            await HceClockCycles(self.clk, 3)
             await FallingEdge(self.clk)
             dut.arst_ni.value = 1
         else:
             await FallingEdge(self.clk)
             dut.arst_ni.value = 1
-            await ClockCycles(dut.eclk_i, 3)
+            await HceClockCycles(dut.eclk_i, 3)
             await FallingEdge(dut.eclk_i)
             dut.erst_ni.value = 1
-        await ClockCycles(self.clk, 8)
+        await HceClockCycles(self.clk, 8)
 
     # ---- memory behaviour -------------------------------------------------------------------
     def set_latency(self, read=(0, 0), write=(0, 0), write_resp=(0, 0)):

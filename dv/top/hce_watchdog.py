@@ -5,9 +5,10 @@ or a slow machine, with the descriptors still outstanding.
 """
 
 import cocotb
-from cocotb.triggers import ClockCycles, First
+from cocotb.triggers import First
 
 from hce_sw_driver import HceHang
+from hce_tb_clock import HceClockCycles
 
 
 class HceWatchdog:
@@ -19,7 +20,7 @@ class HceWatchdog:
 
     async def guard(self, coro, max_cycles, what):
         task = cocotb.start_soon(coro)
-        await First(task, ClockCycles(self.clk, max_cycles))
+        await First(task, HceClockCycles(self.clk, max_cycles))
         if not task.done():
             task.cancel()
             raise HceHang(f"{what}: not finished after {max_cycles} aclk cycles (watchdog); "
