@@ -9,8 +9,9 @@ workers never build one folder twice at once; a later caller finds the stamp of 
 build (same command, same source contents) and reuses it. Verilator is called directly rather
 than through cocotb's runner, which marks every signal public (--public-flat-rw): here only the
 top module's own signals (its ports among them) and the internal signals a test names
-(`public`) are public, so that Verilator optimizes the rest. The C++ is split into many small files, compiled on all cores at once
-through ccache (its folder: CCACHE_DIR, default $TMPDIR/hce-ccache).
+(`public`) are public, so that Verilator optimizes the rest, and only the top module's inputs
+are writable. The C++ is split into many small files, compiled on all cores at once through
+ccache (its folder: CCACHE_DIR, default $TMPDIR/hce-ccache).
 
 Simulations: each runs in its own folder build/<name>/<module>_s<seed>, so that simulations of
 one build run in parallel. A simulation over its wall-clock limit is killed and fails. A bound
@@ -70,6 +71,11 @@ COMMON_ARGS = [
     "--output-groups", "0",
 ]
 
+# Verilator directives of every run of the design (lint and simulation builds).
+SPLIT_VLT = ROOT / "lint" / "verilator_split.vlt"
+# Names of the input ports of every top level the tests drive (the house style's suffixes).
+INPUT_PORTS = ("*_i", "*_ni")
+
 # A failing bound checker: Verilator prints "[<time>] %Error: <file>:<line>: Assertion failed in
 # <scope>: <message>", then "%Error: <file>:<line>: Verilog $stop".
 CHECKER_RE = re.compile(r"^.*%(?:Error|Fatal)\b.*$", re.M)
@@ -99,10 +105,29 @@ def _cocotb_config():
     return cocotb_tools.config
 
 
+def _rel(path):
+    """`path` relative to the repository root when it lies inside it, else absolute.
+
+    Verilator writes the source names it was given into the C++ (assertion messages, coverage
+    points): relative names make the generated files of two checkouts identical, so that
+    ccache compiles them once for both (a CI clone reuses a developer's objects)."""
+    path = Path(path).resolve()
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
 def _public_vlt(toplevel, public):
-    """Verilator control file: the top level's signals, and `public` as (module, signal)."""
-    lines = ["`verilator_config", f'public_flat_rw -module "{toplevel}" -var "*"']
-    lines += [f'public_flat_rw -module "{mod}" -var "{var}"' for mod, var in public]
+    """Verilator control file: the top level's signals, and `public` as (module, signal).
+
+    Only the top level's inputs (named *_i, *_ni) are writable; every other public signal is
+    read-only. Verilator must assume that a writable signal changes whenever the testbench
+    runs, so it evaluates all logic downstream of one at every evaluation (the input region):
+    with the nets between units writable that was most of the design, twice per clock cycle."""
+    lines = ["`verilator_config", f'public_flat_rd -module "{toplevel}" -var "*"']
+    lines += [f'public_flat_rw -module "{toplevel}" -var "{var}"' for var in INPUT_PORTS]
+    lines += [f'public_flat_rd -module "{mod}" -var "{var}"' for mod, var in public]
     return "\n".join(lines) + "\n"
 
 
@@ -177,16 +202,17 @@ def build(name, toplevel, sources, parameters=None, defines=None, build_args=Non
            "-LDFLAGS", f"-Wl,-rpath,{config.libs_dir} -L{config.libs_dir} "
            "-lcocotbvpi_verilator"]
     cmd += COMMON_ARGS + list(build_args or [])
-    cmd += ["--timescale", "1ns/1ps", f"-I{ROOT / 'rtl' / 'pkg'}"]
+    cmd += ["--timescale", "1ns/1ps", f"-I{_rel(ROOT / 'rtl' / 'pkg')}"]
     cmd += [f"-D{k}={v}" for k, v in (defines or {}).items()]
     cmd += [f"-G{k}={v}" for k, v in (parameters or {}).items()]
-    cmd += [str(vlt), str(config.share_dir / "lib" / "verilator" / "verilator.cpp")]
-    cmd += [str(s) for s in sources]
+    cmd += [_rel(vlt), _rel(SPLIT_VLT)]
+    cmd += [str(config.share_dir / "lib" / "verilator" / "verilator.cpp")]
+    cmd += [_rel(s) for s in sources]
     make = ["make", "-s", "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0",
             "OBJCACHE=ccache", f"OPT_FAST={OPT_FAST}"]
     vlt_text = _public_vlt(toplevel, public)
     digest = hashlib.sha256(json.dumps([cmd, make, vlt_text]).encode())
-    for path in list(sources) + sorted((ROOT / "rtl" / "pkg").glob("*.sv*")):
+    for path in list(sources) + sorted((ROOT / "rtl" / "pkg").glob("*.sv*")) + [SPLIT_VLT]:
         digest.update(Path(path).read_bytes())
     stamp = build_dir / "build.stamp"
     with open(BUILD / f"{name.replace('/', '_')}.lock", "w") as lock:
@@ -200,9 +226,10 @@ def build(name, toplevel, sources, parameters=None, defines=None, build_args=Non
         log.write_text("")
         env = _make_env()
         times = []
-        for step in (cmd, make):
+        # Verilator runs in the repository root, where the source names are relative.
+        for step, cwd in ((cmd, ROOT), (make, build_dir)):
             start = time.monotonic()
-            code, timed_out = _call(step, build_dir, log, env, BUILD_TIMEOUT)
+            code, timed_out = _call(step, cwd, log, env, BUILD_TIMEOUT)
             times.append(time.monotonic() - start)
             if code != 0:
                 why = f"over {BUILD_TIMEOUT} s" if timed_out else f"exit {code}"
