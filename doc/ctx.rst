@@ -30,12 +30,21 @@ File                            Content
                                 scrub port, error reports
 ``hce_ctx_eng.sv``              one engine's transfer sequencer: restore, commit, clear, prefix
                                 read, release (one instance per engine)
+``hce_ctx_out.sv``              one engine's restore word buffer (in ``hce_ctx_eng``): numbers
+                                the state and partial words read back and streams them to the
+                                core and the framing unit
 ``hce_ctx_sbuf.sv``             one engine's save buffer (in ``hce_ctx_eng``)
 ``hce_ctx_chk.sv``              checker (``dv/assert/hce_ctx_bind.sv``): no slot held by two
                                 engines, one RAM operation per cycle, the port used only by
-                                its holder, requests held until granted; the bind file adds the
-                                valid/ready checker on each engine's request, response, restore
-                                and partial-block streams
+                                its holder, requests held until granted, one engine's flag
+                                event at a time; the bind file adds the valid/ready checker on
+                                each engine's request, response, restore and partial-block
+                                streams
+``hce_disp_slots_chk.sv``       checker of the dispatcher's slot table
+                                (``dv/assert/hce_disp_slots_bind.sv``): its own count of the
+                                jobs in flight per slot against the table's, one queue and one
+                                core per held slot, each dispatched slot job released exactly
+                                once, park registers set only while empty
 ``rtl/pad/hce_pad_sess.sv``     the engine's session control (see "Changes in the framing,
                                 core and squeeze units")
 ``rtl/disp/hce_disp_slots.sv``  the dispatcher's slot table, park registers and affinity
@@ -338,29 +347,39 @@ the same cycle act in that order).
 
 As built, ``hce_disp_win`` instantiates ``hce_disp_slots`` and decides every part (a core job
 of ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL``, ``OP_SQUEEZE`` or ``OP_CLEAR``) from it, all pick
-candidates of the window and the incoming job at once:
+candidates at once: the window's entries, the incoming job and one parked job:
 
 * RUN: the part goes to the table's core (behind its slot's holder on the holder's core, to
-  the idle resident core, or to the usual core); the window's other rules (queue order,
-  fences, room on the core) apply as to any whole-core job. As built, the usual core given to
-  the table is core 0, so every part still runs on core 0 and the affinity choice is not
-  exercised: with the window's round-robin choice as the usual core, ``tc_ctx_random`` at
-  Datacenter-RoT (seed 1) ended one SHA3-384 session with a wrong digest, and with core 0 the
-  same run checks that session (below). The cause is not found.
+  the idle resident core, or to the usual core, which is the window's round-robin choice of
+  an idle core, else a core with room); the window's other rules (queue order, fences, room on
+  the core) apply as to any whole-core job.
 * BUSY (the slot is held by a job in flight of another queue): the part leaves through the
   window's direct completions with ``ST_CTX_BUSY`` and no core.
-* PARK and STALL: the part waits where it is. The park register is not used (its inputs are
-  idle): a part that would park waits in the window and holds the later jobs of its queue,
-  so the programming model's rule that other jobs of the queue pass a parked part is not
-  met (see "Not built yet").
+* PARK: the part, the oldest job of its queue in the window, moves from the window into its
+  queue's park register (``hce_disp_win`` holds the job's fields, one ``disp_job_t`` without
+  the chain and tree view per queue; ``hce_disp_slots`` its slot and valid bit). It takes one
+  pick cycle and leaves the issue stage free. The queue's later jobs then go on, except those
+  that use the parked job's slot (STALL) and fenced ones (a fenced job also waits for its
+  queue's park register to empty).
+* The parked candidate: each park register whose slot's held count is 0 may leave (one table
+  read per queue); the lowest such queue's job is the extra candidate, decided as a parked
+  job (the same-slot STALL rule does not apply to it) and picked by the usual rules; its pick
+  empties the park register, whether it goes to a core or (not possible while its held count
+  is 0) completes directly.
+* STALL: the part waits where it is and holds the later jobs of its queue: a part that uses
+  its queue's parked job's slot, or a second part that must park while its queue's park
+  register is full (the programming model's limit).
 * A dispatch of a lane-0 or whole-core job updates the table; the retire path's release of a
   core's lane 0 is the table's retire, with ``ST_OK`` taken from the engine status and the
   lane's read-error status and "ends its session" taken as an engine status with output bytes
   (an ``OP_FINAL``; an ``OP_CLEAR`` leaves the dispatcher's residency set, which only makes a
   later ``OP_INIT`` of the slot prefer that core). The residency is a hint; the engine's own
   resident slot decides the skip of the state words.
-* The two counters leave ``hce_disp_win`` (``ctx_multi_o``, ``ctx_resident_o``) and end in
-  ``hce_disp``; they have no CSR yet. The session performance test reads them in simulation.
+* The two counters leave ``hce_disp_win`` and ``hce_disp`` (``ctx_multi_o``,
+  ``ctx_resident_o``) for the CSR block, which reads them as ``PERF_CTX_MULTI`` (0x330) and
+  ``PERF_CTX_RESIDENT`` (0x338) in the performance counter range; ``PERF_CTRL`` neither
+  stops nor clears them (they are the dispatcher's, 32 bits, saturating). The session
+  performance test reads them there.
 
 The descriptor
 check (``hce_desc_check``) runs the checks M1 and M2. Parts run in every configuration: no
@@ -385,14 +404,17 @@ Dispatcher (aclk)
   completes with a status other than ``ST_OK`` or ends its session. A job with ``held`` = 0
   goes to the core whose resident slot is s if that core is idle (no job in flight); it never
   waits for that core: if it is busy, the job takes the usual choice (an idle core, else one
-  with room) and its state is restored there. Two counters (32 bits, saturating, to be read
-  through the CSR block): multi-part jobs dispatched, and jobs dispatched to their resident
-  core. The top-level test reports their ratio.
+  with room) and its state is restored there. Two counters (32 bits, saturating, read
+  through the CSR block as ``PERF_CTX_MULTI`` and ``PERF_CTX_RESIDENT``): multi-part jobs
+  dispatched, and jobs dispatched to their resident core. The top-level test reports both.
 
 Engine (eclk)
   The hint is not trusted for correctness. ``hce_ctx_eng`` keeps its own resident slot and
   valid bit: set by this engine's commit of slot s, cleared by a commit or clear of s from
-  another engine, by this engine's clear of s and by any restore of another slot. A restore
+  another engine, by this engine's clear of s, by any restore of another slot, by any
+  prefix read (the chain or tree passes after it change the core's state, and those jobs do
+  not pass the session control, so ``state_kept`` does not see them) and by any request whose
+  ``state_kept`` is 0 (the core has run a pass since the last commit). A restore
   skips the state words only when the engine's register holds s and the request's
   ``state_kept`` is 1 (no pass since the commit, no abort, no zeroization); the header,
   count and partial words are still read, because the framing unit keeps none of them across
@@ -592,6 +614,20 @@ The first text of this document was corrected where the RTL showed it wrong or i
 * The squeeze unit's end offset reaches the store in the commit's header, not on a port of
   its own; a prefix read's chaining words leave on the restore word port.
 * A slot at or past ``NumCtx`` is refused (``ST_CTX_INVALID``, no RAM operation).
+* The other engines' resident slots are cleared from the pulses of the engine that sets or
+  clears a valid flag, not from the port holder's: a clear clears its flag in its grant
+  cycle, before the store's holder register names the engine, and the first RTL therefore
+  never told the other engines of a clear (a stale resident slot; found by reading).
+* Any prefix read clears the engine's resident slot (see "Context affinity").
+* Any request with ``state_kept`` = 0 clears the engine's resident slot. The first RTL kept
+  it across a commit that writes no state words, and the session control reports the state
+  kept again after every commit; so a part of another slot that ran a pass between a commit
+  of slot s and a part of s that absorbed no block (an ``OP_SQUEEZE`` of an XOF session,
+  which runs as a failed empty pass) left the engine claiming s while the core held that
+  pass's state, and the next part of s skipped its state words. This was the wrong SHA3-384
+  digest of ``tc_ctx_random`` (Datacenter-RoT, seed 1: the session's FINAL on core 3 after
+  an ``OP_UPDATE`` of 0 bytes behind an ``OP_SQUEEZE`` of slot 55), found when the parts
+  were spread over the cores, which made that order of jobs on one engine likely.
 * The partial block is replayed on the lane's stream rather than from a byte source inside
   the lane; the framer decides the tail at each block start from a byte count, and a part
   with no whole block has no squeeze command (the framing unit's port checker was extended
@@ -600,13 +636,37 @@ The first text of this document was corrected where the RTL showed it wrong or i
 Built and run
 -------------
 
-Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``, ``hce_ctx_sbuf``),
-``rtl/pad/hce_pad_sess.sv`` and the hooks in the framing unit, ``rtl/disp/hce_disp_slots.sv``,
-the descriptor checks M1 and M2 and the core-0 rule in the dispatcher, one ``hce_ctx`` in eclk
-at the top level attached to every engine, the checker ``dv/assert/hce_ctx_chk.sv`` and its
-bind file (listed in ``dv/assert/all.f``).
+Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``, ``hce_ctx_out``, ``hce_ctx_sbuf``),
+``rtl/pad/hce_pad_sess.sv`` and the hooks in the framing unit, ``rtl/disp/hce_disp_slots.sv``
+with the park registers and the affinity counters (read as ``PERF_CTX_MULTI`` and
+``PERF_CTX_RESIDENT``), the descriptor checks M1 and M2 and the spreading of parts over the
+cores in the dispatcher, one ``hce_ctx`` in eclk at the top level attached to every engine,
+the checkers ``dv/assert/hce_ctx_chk.sv`` and ``dv/assert/hce_disp_slots_chk.sv`` and their
+bind files (listed in ``dv/assert/all.f``).
 
-Run on this revision (sessions in every configuration, the slot table connected, the
+Run on this revision (parts spread over the cores, the park registers, the counters' CSRs,
+the slot table checker), seed 1 unless named; the top-level groups on ``hce_top`` built as
+``dv/top/test_top.py`` builds it (every checker of ``dv/assert/all.f`` bound), with
+``COCOTB_TEST_FILTER=HceCtxRandomTest`` for the random session test alone:
+
+* Secure-boot: ``tc_ctx_random`` (seed 1; see "Not built yet" for the parts that end with
+  ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``): 53 of the 64 session outputs
+  checked against the libraries and equal, the other 11 the unbuilt XOF and cSHAKE parts,
+  every record as the context model predicts except those parts; ``ctx_smoke`` passed
+  (``top_ctx_update_cycles`` 1,445 and 1,445); ``csr_access`` passed.
+* ``dv/ctx`` (``test_ctx`` at both sizes, ``test_disp_slots`` at both sizes with the new
+  checker and park interface, ``test_sess`` with 4 and 64 slots): passed.
+* Datacenter-RoT: the wrong SHA3-384 digest of ``tc_ctx_random`` seed 1 was reproduced on
+  the revision before with the round-robin usual core (and a probe of every engine's job
+  headers showed the order of jobs in "Changes made with the RTL"); this revision's
+  top-level groups at Datacenter-RoT were not run when this list was written.
+* ``verilator --lint-only -Wall`` of the whole top (``make lint-verilator``), both
+  configurations: clean on this revision. Not run: slang, ``make elab``, synthesis.
+
+Runs of the revision before (every part on core 0, no park register, no CSR for the
+counters), kept for the figures they measured:
+
+Run on that revision (sessions in every configuration, the slot table connected, the
 framer's cut session pass), each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2
 -p no:cacheprovider dv/top -k ...``, seed 1, both configurations unless named. The runs were
 made with the window's round-robin choice as the table's usual core; the committed RTL gives
@@ -727,9 +787,6 @@ yet, and the top-level queue model does not model sessions.
 Not built yet
 -------------
 
-* The dispatcher's park register: the slot table is connected to the window, but a part that
-  would park waits in the window and holds its queue's later jobs. The two affinity counters
-  have no CSR.
 * ``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` on ``OP_FINAL`` (the squeeze unit's start and end offsets),
   keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either) and
   cSHAKE sessions: ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``.
@@ -740,3 +797,5 @@ Not built yet
 * An abort of a part: handled as specified only as far as the session bench's bad parts go;
   no test aborts a part while its restore or commit runs.
 * One part at a time per engine (see "Framing unit" above).
+* The park registers are built for all eight queues in every configuration (``hce_disp``
+  passes no queue count to ``hce_disp_win``): at Secure-boot six of them are never used.

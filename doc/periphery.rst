@@ -204,7 +204,7 @@ Offset  Register  Bits   Access  Reset  Field
 ..                31:16  RW      0      TIMEOUT: ticks from the first pending record (0 off)
 ======  ========  =====  ======  =====  ======================================================
 
-Offsets 0x040 to 0x0FC, 0x304, 0x330 to 0x33C, 0x3E0 to 0x3FC and queue offsets 0x38 to 0x3C
+Offsets 0x040 to 0x0FC, 0x304, 0x334, 0x33C, 0x3E0 to 0x3FC and queue offsets 0x38 to 0x3C
 are reserved (SLVERR).
 
 SystemRDL properties that disagree with the RTL today

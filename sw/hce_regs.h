@@ -713,6 +713,18 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HI;
 } hce_regs__perf_cnt_t_desc_9b05602a_t;
 
+// reg - hce_regs::PERF_CTX_MULTI
+#define HCE_REGS__PERF_CTX_MULTI__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CTX_MULTI__COUNT_bp 0
+#define HCE_REGS__PERF_CTX_MULTI__COUNT_bw 32
+#define HCE_REGS__PERF_CTX_MULTI__COUNT_reset 0x0
+
+// reg - hce_regs::PERF_CTX_RESIDENT
+#define HCE_REGS__PERF_CTX_RESIDENT__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CTX_RESIDENT__COUNT_bp 0
+#define HCE_REGS__PERF_CTX_RESIDENT__COUNT_bw 32
+#define HCE_REGS__PERF_CTX_RESIDENT__COUNT_reset 0x0
+
 // reg - hce_regs::perf_cnt_t_desc_c61388ad::LO
 #define HCE_REGS__PERF_CNT_T_DESC_C61388AD__LO__COUNT_bm 0xffffffff
 #define HCE_REGS__PERF_CNT_T_DESC_C61388AD__LO__COUNT_bp 0
@@ -903,7 +915,10 @@ typedef struct __attribute__ ((__packed__)) {
     hce_regs__perf_cnt_t_desc_5e53ecaa_t PERF_PAIRED;
     hce_regs__perf_cnt_t_desc_0912b48c_t PERF_STALL_RD;
     hce_regs__perf_cnt_t_desc_9b05602a_t PERF_STALL_WR;
-    uint8_t RESERVED_330_33f[0x10];
+    uint32_t PERF_CTX_MULTI;
+    uint8_t RESERVED_334_337[0x4];
+    uint32_t PERF_CTX_RESIDENT;
+    uint8_t RESERVED_33c_33f[0x4];
     hce_regs__perf_cnt_t_desc_c61388ad_t PERF_JOBS[8];
     uint8_t RESERVED_380_3bf[0x40];
     hce_regs__perf_cnt_t_desc_1860f517_t PERF_BUSY[4];

@@ -36,5 +36,7 @@ dv/assert/hce_ras_bind.sv
 dv/assert/hce_qmgr_once_chk.sv
 dv/assert/hce_ctx_chk.sv
 dv/assert/hce_ctx_bind.sv
+dv/assert/hce_disp_slots_chk.sv
+dv/assert/hce_disp_slots_bind.sv
 dv/assert/hce_top_port_chk.sv
 dv/assert/hce_top_bind.sv

@@ -62,6 +62,13 @@ module hce_ctx_chk #(
       (port_gnt_i != '0) |-> port_free_i && ((port_gnt_i & port_req_i) == port_gnt_i))
   else $error("context store port granted while held, or to an engine that did not ask");
 
+  // The other engines' resident slots are cleared from these pulses: one source at a time.
+  a_flag_evt_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(
+      flag_set_i | flag_clr_i
+  ))
+  else $error("two engines set or cleared context store valid flags in one cycle");
+
   a_flags_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(flags_i))
   else $error("context store valid flags unknown");

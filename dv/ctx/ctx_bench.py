@@ -278,7 +278,8 @@ class CtxBench:
         for b in self.agents:
             if b is not a and b.resident == s:
                 b.resident = None
-        # A commit without state words leaves the resident slot as it was.
+        # A commit without state words leaves the resident slot as it was (a commit request
+        # without state_kept has cleared it already).
         if op["state_wr"]:
             a.resident = s
 
@@ -406,6 +407,11 @@ class CtxBench:
                 if op["phase"] == "req" and (req_ready >> e) & 1:
                     op["t_req"] = self.cycle
                     op["phase"] = "rsp"
+                    # A request without state_kept says the core has run a pass since the
+                    # engine's last commit: the engine's resident slot is cleared (context
+                    # store specification, "Context affinity").
+                    if not op.get("state_kept", 0):
+                        a.resident = None
                     if op["op"] in (OP_RESTORE, OP_PREFIX) and "exp_status" not in op:
                         op["exp"] = self.expect_restore(a, op)
                     continue

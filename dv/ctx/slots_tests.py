@@ -45,7 +45,8 @@ async def slots_random(dut):
     cocotb.start_soon(Clock(dut.clk_i, 2000, unit="ps").start())
     for sig in (dut.cand_uses_i, dut.cand_slot_i, dut.cand_queue_i, dut.cand_parked_i,
                 dut.core_idle_i, dut.core_room_i, dut.usual_valid_i, dut.usual_core_i,
-                dut.park_set_i, dut.park_queue_i, dut.park_slot_i, dut.disp_valid_i,
+                dut.park_set_i, dut.park_queue_i, dut.park_slot_i, dut.park_clr_i,
+                dut.park_clr_queue_i, dut.disp_valid_i,
                 dut.disp_uses_i, dut.disp_multi_i, dut.disp_slot_i, dut.disp_queue_i,
                 dut.disp_core_i, dut.ret_valid_i, dut.ret_ok_i, dut.ret_ends_i):
         sig.value = 0
@@ -111,6 +112,7 @@ async def slots_random(dut):
         dut.ret_ends_i.value = ret_ends
         dut.disp_valid_i.value = 0
         dut.park_set_i.value = 0
+        dut.park_clr_i.value = 0
         pick = rng.randrange(NUM_CAND)
         (q, s, parked), (act, core) = cands[pick], got[pick]
         roll = rng.random()
@@ -125,6 +127,10 @@ async def slots_random(dut):
             dut.disp_slot_i.value = 0
         elif act == cm.DISPATCH_RUN and roll < 0.8:
             multi = rng.random() < 0.9
+            if model.park[q] == s:
+                # The queue's parked job leaves its park register.
+                dut.park_clr_i.value = 1
+                dut.park_clr_queue_i.value = q
             model.dispatch(q, s, core, multi_part=multi)
             dut.disp_valid_i.value = 1
             dut.disp_uses_i.value = 1
@@ -142,6 +148,7 @@ async def slots_random(dut):
         dut.ret_valid_i.value = 0
         dut.disp_valid_i.value = 0
         dut.park_set_i.value = 0
+        dut.park_clr_i.value = 0
     assert not errors, "\n".join(errors[:5])
     await ReadOnly()
     multi, hits = int(dut.cnt_multi_o.value), int(dut.cnt_resident_o.value)

@@ -15,7 +15,8 @@ on Datacenter-RoT:
 
 The specification sets no limit: both figures are printed as
 `PERF top_ctx_update_cycles[_no_affinity] <cycles> aclk_cycles limit none`. The session's
-digest after both updates is checked against hashlib.
+digest after both updates is checked against hashlib. The affinity counters are read through
+PERF_CTX_MULTI and PERF_CTX_RESIDENT; the first must count the session's four parts.
 """
 
 import cocotb
@@ -26,6 +27,10 @@ from hce_tb_clock import HceTbClock
 from tc_ctx_base import HceCtxTestBase
 
 UPDATE_BYTES = 1024
+# The dispatcher's context affinity counters (register description: PERF_CTX_MULTI,
+# PERF_CTX_RESIDENT).
+PERF_CTX_MULTI = 0x330
+PERF_CTX_RESIDENT = 0x338
 
 
 class HceCtxPerfTest(HceCtxTestBase):
@@ -82,9 +87,12 @@ class HceCtxPerfTest(HceCtxTestBase):
         self.report(f"PERF top_ctx_update_cycles {with_aff:.2f} aclk_cycles limit none")
         self.report(f"PERF top_ctx_update_cycles_no_affinity {without:.2f} aclk_cycles "
                     f"limit none")
-        # The dispatcher's affinity counters (doc/ctx.rst, "Context affinity"): multi-part
-        # jobs dispatched, and those sent to the core that was their slot's resident core.
-        slots = env.dut.u_disp.u_win.u_slots
+        # The dispatcher's affinity counters (context store specification, "Context
+        # affinity"), read through the CSRs: multi-part jobs dispatched, and those sent to the
+        # core that was their slot's resident core.
+        multi = await env.csr.read(PERF_CTX_MULTI)
+        resident = await env.csr.read(PERF_CTX_RESIDENT)
         self.report(f"{self.get_type_name()} ({env.cfg.name}): affinity counters: "
-                    f"{int(slots.cnt_multi_o.value)} multi-part jobs dispatched, "
-                    f"{int(slots.cnt_resident_o.value)} on their resident core")
+                    f"{multi} multi-part jobs dispatched, {resident} on their resident core")
+        if multi != 4:
+            raise AssertionError(f"PERF_CTX_MULTI {multi}, 4 multi-part jobs dispatched")

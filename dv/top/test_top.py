@@ -35,8 +35,6 @@ CHECKERS = "dv/assert/all.f"
 # other signal below the top level is not.
 PUBLIC = [("hce_engine", "job_*"), ("hce_engine", "sts_*"), ("hce_core", "buf_take"),
           ("hce_core", "w32_q")]
-# The dispatcher's affinity counters (read by the session performance test).
-PUBLIC += [("hce_disp_slots", "cnt_*")]
 HCE_TIER = 0  # dv/conftest.py: the longest builds, started first
 # (group, configurations), the longest first so that they start first. The specification's
 # performance limits are for Datacenter-RoT.
@@ -96,8 +94,7 @@ XFAIL.update({("chain", config): "not yet run against the sequencer in the engin
               for config in CONFIGS})
 XFAIL.update({(group, config): "OP_SQUEEZE and FLAG_KEEP_CTX end with ST_BAD_OPCODE, cSHAKE "
               "sessions with ST_BAD_MODE, OP_CHAIN and OP_TREE with SEQ_PRE_CTX need the "
-              "sequencer; at Datacenter-RoT seed 1 one SHA3-384 session's digest is wrong"
-              for group in ("ctx",) for config in CONFIGS})
+              "sequencer" for group in ("ctx",) for config in CONFIGS})
 XFAIL.update({(group, config): "RAS injection registers not built: no context error can be "
               "injected; cSHAKE sessions end with ST_BAD_MODE" for group in ("ctx_ecc",)
               for config in CONFIGS})

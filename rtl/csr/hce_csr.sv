@@ -89,6 +89,8 @@ module hce_csr #(
     input  wire logic                                         disp_stall_i,      // job waits
     input  wire logic                         [          1:0] disp_pair_elig_i,  // pairable
     input  wire logic                         [          1:0] disp_paired_i,     // as a pair
+    input  wire logic                         [         31:0] disp_ctx_multi_i,  // multi-part
+    input  wire logic                         [         31:0] disp_ctx_res_i,    // resident
     input  wire logic                                         axi_rd_stall_i,    // AR waits
     input  wire logic                                         axi_wr_stall_i,    // AW, W wait
     input  wire logic                         [ NumCores-1:0] core_busy_i        // not idle
@@ -932,6 +934,8 @@ module hce_csr #(
       .disp_stall_i    (disp_stall_i),
       .disp_pair_elig_i(disp_pair_elig_i),
       .disp_paired_i   (disp_paired_i),
+      .disp_ctx_multi_i(disp_ctx_multi_i),
+      .disp_ctx_res_i  (disp_ctx_res_i),
       .axi_rd_stall_i  (axi_rd_stall_i),
       .axi_wr_stall_i  (axi_wr_stall_i),
       .rec_done_i      (qmgr_csr_glb_i.rec.done[NumQueues-1:0]),

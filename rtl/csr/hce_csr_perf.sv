@@ -6,6 +6,8 @@
 // Counters: STALL_DISP, PAIR_ELIG, PAIRED, STALL_RD, STALL_WR, JOBS[q] and BUSY[c]; BYTES[q] is
 // not built (its offsets are unmapped in hce_csr_rule). A read of a counter's LO word copies
 // its bits 47:32 into the shadow register, which every HI word reads until the next LO read.
+// CTX_MULTI and CTX_RESIDENT read the dispatcher's two 32-bit context affinity counters,
+// which PERF_CTRL neither stops nor clears.
 // Latency: an event counts 2 cycles after it (event register, counter register). The read
 // view is combinational from the registers and the read offset; the CSR block registers it.
 // Handshakes: none; wr_ctrl_i is the CSR block's write enable (one per transaction), rd_take_i
@@ -31,6 +33,8 @@ module hce_csr_perf #(
     input  wire logic                 disp_stall_i,      // a checked job waits at the dispatcher
     input  wire logic [          1:0] disp_pair_elig_i,  // pairable jobs issued, 0 to 2
     input  wire logic [          1:0] disp_paired_i,     // jobs issued as a pair, 0 or 2
+    input  wire logic [         31:0] disp_ctx_multi_i,  // affinity: multi-part jobs
+    input  wire logic [         31:0] disp_ctx_res_i,    // ... on their resident core
     input  wire logic                 axi_rd_stall_i,    // ARVALID and not ARREADY
     input  wire logic                 axi_wr_stall_i,    // AWVALID or WVALID waiting
     input  wire logic [NumQueues-1:0] rec_done_i,        // record written, any status
@@ -47,6 +51,8 @@ module hce_csr_perf #(
   localparam int unsigned CTRL_CLEAR_BIT = 1;  // PERF_CTRL.CLEAR (write 1, pulse)
   // Counter offsets (bits 7:3 of the byte offset; bit 2 selects HI).
   localparam logic [7:0] OFF_CTRL = 8'h00;
+  localparam logic [7:0] OFF_CTX_MULTI = 8'h30;  // CTX_MULTI, the dispatcher's counter
+  localparam logic [7:0] OFF_CTX_RES = 8'h38;  // CTX_RESIDENT
   localparam logic [1:0] OFF_QUEUE_SEL = 2'b01;  // 0x340 + 8q: JOBS[q]
   localparam logic [1:0] OFF_CORE_SEL = 2'b11;  // 0x3C0 + 8c: BUSY[c]
   localparam int unsigned IDX_JOBS = NumGlb;
@@ -184,6 +190,10 @@ module hce_csr_perf #(
   always_comb begin : rd_value
     if (rd_is_ctrl) begin
       rd_value_o = 32'(enable_q);
+    end else if (rd_byte == OFF_CTX_MULTI) begin
+      rd_value_o = disp_ctx_multi_i;
+    end else if (rd_byte == OFF_CTX_RES) begin
+      rd_value_o = disp_ctx_res_i;
     end else if (rd_is_hi) begin
       rd_value_o = 32'(shadow_q);
     end else begin

@@ -126,6 +126,8 @@ module hce_csr_rule #(
           wr_rule = RULE_PRIV;
         end else if (byte_addr[7:0] >= 8'h08 && byte_addr[7:0] <= 8'h2C) begin
           rd_rule = RULE_ANY;  // STALL_DISP, PAIR_ELIG, PAIRED, STALL_RD, STALL_WR
+        end else if (byte_addr[7:0] == 8'h30 || byte_addr[7:0] == 8'h38) begin
+          rd_rule = RULE_ANY;  // CTX_MULTI, CTX_RESIDENT (32 bits, no HI word)
         end else if (byte_addr[7:6] == 2'b01 && 32'(byte_addr[5:3]) < NumQueues) begin
           rd_rule = RULE_ANY;  // JOBS[q]
         end else if (byte_addr[7:6] == 2'b11 && 32'(byte_addr[5:3]) < NumCores) begin

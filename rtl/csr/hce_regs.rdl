@@ -236,6 +236,20 @@ SHA-224/256, FLAG_NO_PAIR clear).";
     perf_cnt_t PERF_STALL_WR @ 0x328;
     PERF_STALL_WR -> desc = "aclk cycles with AWVALID high and AWREADY low, or WVALID high and
 WREADY low.";
+    reg {
+        name = "Multi-part jobs dispatched";
+        desc = "The dispatcher's context affinity counter of multi-part jobs (OP_INIT,
+OP_UPDATE, OP_FINAL, OP_SQUEEZE, OP_CLEAR) dispatched to a core. 32 bits, saturating; reset
+to 0 by the bus reset only (PERF_CTRL neither stops nor clears it).";
+        field { sw = r; hw = w; desc = "Count."; } COUNT[31:0] = 0x0;
+    } PERF_CTX_MULTI @ 0x330;
+    reg {
+        name = "Multi-part jobs dispatched to their resident core";
+        desc = "Of the jobs PERF_CTX_MULTI counts, those dispatched to the core whose
+resident slot was the job's slot (context affinity); the affinity rate is PERF_CTX_RESIDENT /
+PERF_CTX_MULTI. 32 bits, saturating; reset to 0 by the bus reset only.";
+        field { sw = r; hw = w; desc = "Count."; } COUNT[31:0] = 0x0;
+    } PERF_CTX_RESIDENT @ 0x338;
     perf_cnt_t PERF_JOBS[8] @ 0x340 += 0x8;
     PERF_JOBS -> desc = "Completion records written for queue q (every status); absent queues'
 counters are not built.";

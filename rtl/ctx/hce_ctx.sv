@@ -132,14 +132,23 @@ hce_pkg::CTX_WORD_W
 
   assign ram_rd_addr_ext = CTX_ADDR_W'(ram_rd_addr);
 
-  // Port holder and its slot event (a commit's header write or a clear of the flag).
-  logic             busy_q;
-  logic [ EngW-1:0] owner_q;
-  logic             evt_valid;
-  logic [CTX_W-1:0] evt_slot;
+  // Port holder, and the slot event of the engine that raises one (a commit's header write or
+  // a clear of the flag). A clear raises it in its grant cycle, before busy_q and owner_q name
+  // its engine, so the event is taken from the engines' own pulses: at most one engine raises
+  // one in a cycle (the port holder, or the engine granted in that cycle while no one holds).
+  logic              busy_q;
+  logic [  EngW-1:0] owner_q;
+  logic [NumEng-1:0] evt_src;
+  logic [ CTX_W-1:0] evt_slot;
 
-  assign evt_valid = |(eng_flag_set | eng_flag_clr);
-  assign evt_slot  = eng_hold_slot[owner_q];
+  assign evt_src = eng_flag_set | eng_flag_clr;
+
+  always_comb begin : evt_slot_mux
+    evt_slot = '0;
+    for (int unsigned e = 0; e < NumEng; e++) begin
+      evt_slot = evt_slot | (evt_src[e] ? eng_hold_slot[e] : '0);
+    end
+  end
 
   // Valid flags, one per slot.
   logic [NumCtx-1:0] flags_q;
@@ -147,7 +156,7 @@ hce_pkg::CTX_WORD_W
   for (genvar e = 0; e < NumEng; e++) begin : gen_eng
     assign eng_slot_range[e] = (32'(eng_hold_slot[e]) < NumCtx);
     assign eng_slot_valid[e] = eng_slot_range[e] && flags_q[SlotW'(eng_hold_slot[e])];
-    assign eng_other_evt[e]  = evt_valid && busy_q && (32'(owner_q) != e);
+    assign eng_other_evt[e]  = (evt_src & ~(NumEng'(1) << e)) != '0;
 
     hce_ctx_eng u_eng (
         .clk_i            (clk_i),

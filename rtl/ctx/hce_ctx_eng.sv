@@ -5,8 +5,9 @@
 // count, state words, partial-block words), a commit (state words from the core's state read
 // port, byte count, partial block from the save buffer, header last), a clear (valid flag,
 // then the 49 session words zeroed) or a release (no RAM cycle), with the part's tail in
-// the save buffer (hce_ctx_sbuf). Keeps the engine's resident slot, which lets a restore skip
-// the state words the core still holds.
+// the save buffer (hce_ctx_sbuf) and the restore words in the restore word buffer
+// (hce_ctx_out). Keeps the engine's resident slot, which lets a restore skip the state words
+// the core still holds.
 // Latency (idle port, eclk cycles from the request handshake, measured by the unit bench):
 // restore response 11, last of 8 SHA-256 state words 19; commit response 2 + the words written
 // (3 + S + P; all 49 for an OP_INIT); clear response 2, the port held 49 cycles more.
@@ -107,16 +108,6 @@ module hce_ctx_eng #(
     E_ZERO  = 3'd6,  // zero writes of the session words (clear, or after C1, C3, C4)
     E_DONE  = 3'd7   // last registered operation at the RAM; port released
   } eng_state_e;
-
-  // One restore word in the output buffer.
-  typedef struct packed {
-    logic                   is_part;  // partial-block word (else a state word)
-    logic [LANE_IDX_W-1:0]  idx;      // state word index
-    logic [CTX_WORD_W-1:0]  data;
-    logic                   last;
-    logic [EKEEP_CNT_W-1:0] keep;     // partial word: bytes held
-    logic                   poison;   // uncorrectable word
-  } out_word_t;
 
   eng_state_e                 state_q;
   eng_state_e                 state_d;
@@ -349,22 +340,17 @@ module hce_ctx_eng #(
   // ---------------------------------------------------------------------------------------------
   // Read responses: header, count, restore words
   // ---------------------------------------------------------------------------------------------
-  logic                   ret_valid;
-  logic      [ WordW-1:0] ret_word;
-  logic                   ret_hdr;
-  logic                   ret_cnt_lo;
-  logic                   ret_cnt_hi;
-  logic                   ret_out;  // a state or partial word
-  logic                   ret_is_part;
-  logic      [  CntW-1:0] ret_part_idx;
-  logic                   ret_uncorr_out;
-  out_word_t              out_in;
-  logic                   out_push;
-  logic                   out_pop;
-  out_word_t              out_head;
-  logic                   out_head_valid;
-  logic      [LevelW-1:0] out_level;
-  logic                   out_room;
+  logic              ret_valid;
+  logic [ WordW-1:0] ret_word;
+  logic              ret_hdr;
+  logic              ret_cnt_lo;
+  logic              ret_cnt_hi;
+  logic              ret_out;  // a state or partial word
+  logic              ret_uncorr_out;
+  logic              out_push;
+  logic              out_head_valid;
+  logic [LevelW-1:0] out_level;
+  logic              out_room;
 
   assign ret_valid      = port_rd_valid_i && (inflight_q != '0);
   assign ret_word       = port_rd_addr_i[WordW-1:0];
@@ -372,64 +358,35 @@ module hce_ctx_eng #(
   assign ret_cnt_lo     = ret_valid && (ret_word == WordCntLo);
   assign ret_cnt_hi     = ret_valid && (ret_word == WordCntHi);
   assign ret_out        = ret_valid && (ret_word >= WordState);
-  assign ret_is_part    = (ret_word >= WordPart);
-  assign ret_part_idx   = CntW'(ret_word - WordPart);
   assign ret_uncorr_out = ret_out && port_rd_uncorr_i && !discard_q;
+  assign out_push       = ret_out && !discard_q && !abort_seen_q && !abort_now;
 
-  always_comb begin : out_word
-    out_in         = '0;
-    out_in.is_part = ret_is_part;
-    out_in.idx     = LANE_IDX_W'(ret_word - WordState);
-    out_in.data    = port_rd_data_i;
-    out_in.poison  = port_rd_uncorr_i;
-    out_in.keep    = EKEEP_CNT_W'(EBEAT_BYTES);
-    if (ret_is_part) begin
-      out_in.last = (ret_part_idx == (npart_q - 1'b1));
-      if (out_in.last && (hdr_q.part_bytes[2:0] != '0)) begin
-        out_in.keep = EKEEP_CNT_W'(hdr_q.part_bytes[2:0]);
-      end
-    end else begin
-      out_in.last = (CntW'(out_in.idx) == (nstate_q - 1'b1));
-    end
-  end
-
-  assign out_push = ret_out && !discard_q && !abort_seen_q && !abort_now;
-
-  hce_fifo_sync #(
-      .Width($bits(out_word_t)),
-      .Depth(OutDepth)
-  ) u_out_fifo (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clr_i     (abort_now),
-      .wr_valid_i(out_push),
-      .wr_ready_o(),
-      .wr_data_i (out_in),
-      .rd_valid_o(out_head_valid),
-      .rd_ready_i(out_pop),
-      .rd_data_o (out_head),
-      .level_o   (out_level)
+  hce_ctx_out #(
+      .OutDepth(OutDepth)
+  ) u_out (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (out_push),
+      .word_i       (ret_word),
+      .data_i       (port_rd_data_i),
+      .uncorr_i     (port_rd_uncorr_i),
+      .nstate_i     (nstate_q),
+      .npart_i      (npart_q),
+      .part_tail_i  (hdr_q.part_bytes[2:0]),
+      .clr_i        (abort_now),
+      .level_o      (out_level),
+      .valid_o      (out_head_valid),
+      .state_valid_o(state_valid_o),
+      .state_ready_i(state_ready_i),
+      .state_word_o (state_word_o),
+      .part_valid_o (part_valid_o),
+      .part_ready_i (part_ready_i),
+      .part_o       (part_o)
   );
 
   // A read is issued only when its response has a place: the buffer's free entries cover
   // the reads in flight (3 cycles from issue to response).
-  assign out_room      = (32'(out_level) + 32'(inflight_q)) < OutDepth;
-
-  assign state_valid_o = out_head_valid && !out_head.is_part;
-  assign part_valid_o  = out_head_valid && out_head.is_part;
-  assign out_pop       = (state_valid_o && state_ready_i) || (part_valid_o && part_ready_i);
-
-  always_comb begin : out_ports
-    state_word_o      = '0;
-    state_word_o.idx  = out_head.idx;
-    state_word_o.data = out_head.data;
-    state_word_o.last = out_head.last;
-    part_o            = '0;
-    part_o.data       = out_head.data;
-    part_o.keep       = out_head.keep;
-    part_o.last       = out_head.last;
-    part_o.poison     = out_head.poison;
-  end
+  assign out_room = (32'(out_level) + 32'(inflight_q)) < OutDepth;
 
   // ---------------------------------------------------------------------------------------------
   // Transfer state machine
@@ -775,11 +732,19 @@ module hce_ctx_eng #(
   // the slot's state only if the slot was resident already (the register is then unchanged).
   assign resident_set = (state_q == E_WRITE) && issue_wr && wr_hdr && req_q.state_wr;
   // Cleared by an abort, by this engine's clear of the slot or an error that empties it, by a
-  // commit or clear of the slot from another engine, and by a restore of another slot.
-  assign resident_clr = abort_now || (flag_clr_o && (req_q.slot == resident_slot_q)) ||
+  // commit or clear of the slot from another engine, by a restore of another slot, by any
+  // prefix read (the chain or tree passes that follow it change the core's state, and those
+  // jobs pass the session control by, so the request's state_kept does not see them), and by
+  // any request whose state_kept is 0: the core has run a pass since this engine's last
+  // commit. The last matters for a commit that writes no state words: after it the session
+  // control reports the state kept again, although the pass before it (a failed or unbuilt
+  // part of another slot, say) has overwritten the core's state.
+  assign resident_clr = abort_now || (req_fire && !req_i.state_kept) ||
+      (flag_clr_o && (req_q.slot == resident_slot_q)) ||
       (other_evt_valid_i && (other_evt_slot_i == resident_slot_q)) ||
-      ((state_q == E_ARB) && port_gnt_i && (req_q.slot != resident_slot_q) &&
-       ((req_q.op == CTX_OP_RESTORE) || (req_q.op == CTX_OP_PREFIX)));
+      ((state_q == E_ARB) && port_gnt_i &&
+       (((req_q.op == CTX_OP_RESTORE) && (req_q.slot != resident_slot_q)) ||
+        (req_q.op == CTX_OP_PREFIX)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : resident_reg
     if (!rst_ni) begin

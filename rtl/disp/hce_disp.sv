@@ -81,6 +81,9 @@ module hce_disp #(
     output logic perf_stall_o,  // a checked job is held and no issue finishes
     output logic [1:0] perf_elig_o,  // pairable jobs whose issue finishes, 0 to 2
     output logic [1:0] perf_paired_o,  // jobs whose issue as a pair finishes, 0 or 2
+    // Context affinity counters (saturating), read through the CSR block
+    output logic [31:0] ctx_multi_o,  // multi-part jobs dispatched
+    output logic [31:0] ctx_resident_o,  // of those, sent to their resident core
     // Status
     output logic idle_o  // no job anywhere here
 );
@@ -222,15 +225,9 @@ module hce_disp #(
   logic                          lone_timeout;
   logic                          win_idle;
   // Context affinity: the lane 0 job a retire path frees ended ST_OK, or ended its session (an
-  // OP_FINAL wrote its digest); the two affinity counters have no CSR yet.
+  // OP_FINAL wrote its digest).
   logic      [NumCores-1:0]      ret_ok;
   logic      [NumCores-1:0]      ret_ends;
-  logic      [        31:0]      ctx_multi;
-  logic      [        31:0]      ctx_resident;
-  logic                          unused_ctx_cnt;
-
-  assign unused_ctx_cnt = ^{ctx_multi, ctx_resident};
-
   for (genvar c = 0; c < NumCores; c++) begin : gen_ret_ctx
     assign ret_ok[c]   = (eng_sts_i[c].status == ST_OK) && (rderr_status_i[c][0] == ST_OK);
     assign ret_ends[c] = (eng_sts_i[c].out_bytes != '0);
@@ -262,8 +259,8 @@ module hce_disp #(
       .cpl_fire_i    (cpl_valid_o && cpl_ready_i),
       .cpl_queue_i   (cpl_id_o.queue),
       .lone_timeout_o(lone_timeout),
-      .ctx_multi_o   (ctx_multi),
-      .ctx_resident_o(ctx_resident),
+      .ctx_multi_o   (ctx_multi_o),
+      .ctx_resident_o(ctx_resident_o),
       .idle_o        (win_idle)
   );
 

@@ -38,12 +38,15 @@ module hce_disp_slots #(
     // Decisions, one per candidate (meaningful where cand_uses_i)
     output hce_pkg::ctx_slot_act_e [NumCand-1:0] cand_act_o,
     output logic [NumCand-1:0][CoreW-1:0] cand_core_o,  // RUN core
-    // Park registers
+    // Park registers: the slot of each queue's parked job, and whether no job holds it
     output logic [NumQueues-1:0] park_valid_o,
     output logic [NumQueues-1:0][hce_pkg::CTX_W-1:0] park_slot_o,
-    input wire logic park_set_i,  // pulse
+    output logic [NumQueues-1:0] park_free_o,  // valid and its slot's held count is 0
+    input wire logic park_set_i,  // pulse: a job parks
     input wire logic [hce_pkg::QUEUE_W-1:0] park_queue_i,
     input wire logic [hce_pkg::CTX_W-1:0] park_slot_i,
+    input wire logic park_clr_i,  // pulse: the parked job of park_clr_queue_i leaves
+    input wire logic [hce_pkg::QUEUE_W-1:0] park_clr_queue_i,
     // Dispatch of a lane-0 or whole-core job to a core (pulse)
     input wire logic disp_valid_i,
     input wire logic disp_uses_i,  // uses a slot
@@ -290,15 +293,17 @@ module hce_disp_slots #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Park registers: set by a job that parks, cleared when its queue dispatches that slot
+  // Park registers: set by a job that parks, cleared when the parked job leaves (to a core or
+  // as a direct completion). A parked job may leave once its slot's held count is 0: one table
+  // read per queue.
   // ---------------------------------------------------------------------------------------------
   for (genvar q = 0; q < NumQueues; q++) begin : gen_park
     logic set;
     logic clr;
 
     assign set = park_set_i && (32'(park_queue_i) == q);
-    assign clr = disp_valid_i && disp_uses_i && (32'(disp_queue_i) == q) &&
-        park_valid_q[q] && (park_slot_q[q] == disp_slot_i);
+    assign clr = park_clr_i && (32'(park_clr_queue_i) == q);
+    assign park_free_o[q] = park_valid_q[q] && (tab_q[sidx(park_slot_q[q])].held == '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : park_reg
       if (!rst_ni) begin

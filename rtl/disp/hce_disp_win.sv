@@ -22,7 +22,8 @@ module hce_disp_win #(
     parameter int unsigned PairWaitCycles = 64,    // longest wait of a lone dual-lane job
     parameter bit          LaneJobs       = 1'b0,  // the engine runs a lone paired header
     parameter int unsigned Depth          = 4,     // window entries, 2..8
-    parameter int unsigned NumCtx         = 64     // context slots, 1..64
+    parameter int unsigned NumCtx         = 64,    // context slots, 1..64
+    parameter int unsigned NumQueues      = 8      // queues (park registers), 1..8
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // aclk reset, active low
@@ -59,7 +60,10 @@ module hce_disp_win #(
   localparam int unsigned CoreW = clog2_min1(NumCores);
   localparam int unsigned NumLanes = 2 * NumCores;
   localparam int unsigned LaneIdxW = clog2_min1(NumLanes);
-  localparam int unsigned NumCand = Depth + 1;  // window entries and the incoming job
+  // Candidates: the window entries, the incoming job and one parked job whose slot is free.
+  localparam int unsigned NumCand = Depth + 2;
+  localparam int unsigned ParkCand = Depth + 1;  // index of the parked candidate
+  localparam int unsigned PQIdxW = clog2_min1(NumQueues);
   localparam int unsigned CandW = clog2_min1(NumCand);
   localparam int unsigned OccW = $clog2(MaxJobs + 1);
   localparam int unsigned QCntW = 6;  // jobs of one queue in flight (the queue manager: 16)
@@ -78,6 +82,9 @@ module hce_disp_win #(
   end
   if (PairWaitCycles < 1 || PairWaitCycles > 1024) begin : gen_wait_check
     $error("hce_disp_win: PairWaitCycles must be 1 to 1024, got %0d", PairWaitCycles);
+  end
+  if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_queues_check
+    $error("hce_disp_win: NumQueues must be 1 to %0d, got %0d", MAX_QUEUES, NumQueues);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -114,7 +121,39 @@ module hce_disp_win #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Candidates: window entries 0 .. Depth-1 (oldest first), then the incoming job
+  // Park registers (one job per queue): a part whose slot is held by an earlier job of its
+  // queue that it cannot follow on the holder's core leaves the window into its queue's park
+  // register, so that the queue's later jobs that do not depend on it go on. The job fields
+  // are registered here, the slot and the valid bit in hce_disp_slots. The parked candidate is
+  // the lowest queue whose parked job's slot is free (held count 0): a parked job waits only
+  // for its slot, and a pick takes one per cycle, so no parked job waits on another for long.
+  // ---------------------------------------------------------------------------------------------
+  disp_job_t [NumQueues-1:0] park_job_q;
+  logic      [NumQueues-1:0] park_valid;
+  logic      [NumQueues-1:0] park_free;
+  logic                      park_any;  // a parked job may leave
+  logic      [   PQIdxW-1:0] park_idx;  // its queue
+
+  always_comb begin : park_choice
+    park_any = 1'b0;
+    park_idx = '0;
+    for (int unsigned q = NumQueues; q > 0; q--) begin
+      if (park_free[q-1]) begin
+        park_any = 1'b1;
+        park_idx = PQIdxW'(q - 1);
+      end
+    end
+  end
+
+  // Queue numbers past NumQueues never reach the dispatcher (the queue manager's count).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PQIdxW-1:0] pqidx(logic [QUEUE_W-1:0] queue_num);
+    return PQIdxW'(queue_num);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------------------------
+  // Candidates: window entries 0 .. Depth-1 (oldest first), the incoming job, the parked job
   // ---------------------------------------------------------------------------------------------
   disp_job_t [NumCand-1:0]              cand;
   logic      [NumCand-1:0]              cand_valid;
@@ -126,8 +165,10 @@ module hce_disp_win #(
       cand[k]       = win_q[k];
       cand_valid[k] = win_valid_q[k];
     end
-    cand[Depth]       = in_job_i;
-    cand_valid[Depth] = in_valid_i && in_ready_o;
+    cand[Depth]          = in_job_i;
+    cand_valid[Depth]    = in_valid_i && in_ready_o;
+    cand[ParkCand]       = park_job_q[park_idx];
+    cand_valid[ParkCand] = park_any;
   end
 
   always_comb begin : queue_order
@@ -135,9 +176,15 @@ module hce_disp_win #(
       for (int unsigned j = 0; j < NumCand; j++) begin
         older_same[k][j] = (j < k) && cand_valid[j] && (cand[j].id.queue == cand[k].id.queue);
       end
+      // A fenced job also waits for its queue's parked job (it depends on every earlier job).
       cand_go[k] = cand_valid[k] && (older_same[k] == '0) &&
-                   (!cand[k].fence || (qjobs_q[cand[k].id.queue] == '0));
+                   (!cand[k].fence || ((qjobs_q[cand[k].id.queue] == '0) &&
+                                       !park_valid[pqidx(cand[k].id.queue)]));
     end
+    // The parked job is older than every job of its queue in the window: it took the queue's
+    // order when it parked.
+    cand_go[ParkCand] = cand_valid[ParkCand] &&
+        (!cand[ParkCand].fence || (qjobs_q[cand[ParkCand].id.queue] == '0));
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -201,21 +248,22 @@ module hce_disp_win #(
   logic          [ NumCand-1:0]              sel_oh;
   logic          [   CandW-1:0]              sel_idx;
   logic                                      sel_valid;
-  logic                                      pick;  // the issue stage is loaded this cycle
+  logic                                      pick;  // a candidate is taken this cycle
+  logic                                      pick_iss;  // ... into the issue stage
+  logic                                      pick_park;  // ... into its queue's park register
   iss_kind_e                                 pick_kind;
 
   // Parts of multi-part sessions: the slot table (hce_disp_slots) decides each part's core
   // (behind the slot's holder, the idle resident core, or the usual round-robin core), whether
-  // it ends at once with ST_CTX_BUSY (held by another queue) or waits where it is. The park
-  // register is not used: a part that would park waits in the window and holds its queue.
-  // The usual core of a part is core 0: spread over the cores by the window's round-robin
-  // choice, one SHA3-384 session of the random session test ended with a wrong digest, so
-  // every part still runs on core 0 (the slot table's other rules apply unchanged).
+  // it ends at once with ST_CTX_BUSY (held by another queue), parks (its slot is held by an
+  // earlier job of its queue that it cannot follow) or waits where it is (its queue's park
+  // register is taken, or it uses the parked job's slot).
   logic          [ NumCand-1:0]              cand_part;
   ctx_slot_act_e [ NumCand-1:0]              slot_act;
   logic          [ NumCand-1:0][  CoreW-1:0] slot_core;
   logic          [ NumCand-1:0]              cand_busy;  // ends with ST_CTX_BUSY, no core
   logic          [ NumCand-1:0]              cand_run;  // may go to slot_core
+  logic          [ NumCand-1:0]              cand_park;  // may move to its park register
   logic                                      slot_disp;  // a lane 0 or whole-core job is picked
   logic          [ NumCand-1:0][  CTX_W-1:0] cand_slots;
   logic          [ NumCand-1:0][QUEUE_W-1:0] cand_queues;
@@ -228,6 +276,7 @@ module hce_disp_win #(
           (cand[k].opcode == OP_SQUEEZE) || (cand[k].opcode == OP_CLEAR));
       cand_busy[k] = cand_part[k] && (slot_act[k] == CTX_ACT_BUSY);
       cand_run[k] = cand_part[k] && (slot_act[k] == CTX_ACT_RUN);
+      cand_park[k] = cand_part[k] && (slot_act[k] == CTX_ACT_PARK) && (k != ParkCand);
     end
   end
 
@@ -259,7 +308,7 @@ module hce_disp_win #(
       unique case (cand_kind[k])
         ISS_DIRECT: has_res = 1'b1;
         ISS_LANE:   has_res = lane_room != '0;
-        default:    has_res = cand_part[k] ? cand_run[k] : (core_room != '0);
+        default:    has_res = cand_part[k] ? (cand_run[k] || cand_park[k]) : (core_room != '0);
       endcase
       cand_sel[k] = cand_go[k] && !waits && has_res;
     end
@@ -277,6 +326,8 @@ module hce_disp_win #(
   end
 
   assign pick      = sel_valid && !iss_valid_q;
+  assign pick_park = pick && cand_park[sel_idx];
+  assign pick_iss  = pick && !cand_park[sel_idx];
   assign pick_kind = cand_kind[sel_idx];
 
   // ---------------------------------------------------------------------------------------------
@@ -297,8 +348,8 @@ module hce_disp_win #(
   logic                lane_ack;
 
   assign core_req = (core_idle != '0) ? core_idle : core_room;
-  assign core_ack = pick && (pick_kind == ISS_WHOLE || pick_kind == ISS_PAIR);
-  assign lane_ack = pick && (pick_kind == ISS_LANE);
+  assign core_ack = pick_iss && (pick_kind == ISS_WHOLE || pick_kind == ISS_PAIR);
+  assign lane_ack = pick_iss && (pick_kind == ISS_LANE);
 
   always_comb begin : lane_request
     if (lane_reuse != '0) begin
@@ -355,47 +406,67 @@ module hce_disp_win #(
     end
   end
 
-  assign slot_disp = pick && ((pick_kind == ISS_WHOLE) || (pick_kind == ISS_PAIR) ||
+  assign slot_disp = pick_iss && ((pick_kind == ISS_WHOLE) || (pick_kind == ISS_PAIR) ||
       ((pick_kind == ISS_LANE) && !pick_lane));
 
-  /* verilator lint_off PINCONNECTEMPTY */  // the park registers are not used
+  /* verilator lint_off PINCONNECTEMPTY */  // the parked slots: read by the checker only
   hce_disp_slots #(
       .NumCores (NumCores),
-      .NumQueues(MAX_QUEUES),
+      .NumQueues(NumQueues),
       .NumCtx   (NumCtx),
       .MaxJobs  (MaxJobs),
       .NumCand  (NumCand)
   ) u_slots (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cand_uses_i   (cand_part),
-      .cand_slot_i   (cand_slots),
-      .cand_queue_i  (cand_queues),
-      .cand_parked_i ('0),
-      .core_idle_i   (core_idle),
-      .core_room_i   (core_room),
-      .usual_valid_i (core_room[0]),
-      .usual_core_i  ('0),
-      .cand_act_o    (slot_act),
-      .cand_core_o   (slot_core),
-      .park_valid_o  (),
-      .park_slot_o   (),
-      .park_set_i    (1'b0),
-      .park_queue_i  ('0),
-      .park_slot_i   ('0),
-      .disp_valid_i  (slot_disp),
-      .disp_uses_i   (cand_part[sel_idx]),
-      .disp_multi_i  (cand_part[sel_idx]),
-      .disp_slot_i   (cand[sel_idx].ctx_slot),
-      .disp_queue_i  (cand[sel_idx].id.queue),
-      .disp_core_i   (pick_core),
-      .ret_valid_i   (ret_lane0_free),
-      .ret_ok_i      (ret_ok_i),
-      .ret_ends_i    (ret_ends_i),
-      .cnt_multi_o   (ctx_multi_o),
-      .cnt_resident_o(ctx_resident_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cand_uses_i     (cand_part),
+      .cand_slot_i     (cand_slots),
+      .cand_queue_i    (cand_queues),
+      .cand_parked_i   (NumCand'(1) << ParkCand),
+      .core_idle_i     (core_idle),
+      .core_room_i     (core_room),
+      .usual_valid_i   (core_any),
+      .usual_core_i    (core_idx),
+      .cand_act_o      (slot_act),
+      .cand_core_o     (slot_core),
+      .park_valid_o    (park_valid),
+      .park_slot_o     (),
+      .park_free_o     (park_free),
+      .park_set_i      (pick_park),
+      .park_queue_i    (cand[sel_idx].id.queue),
+      .park_slot_i     (cand[sel_idx].ctx_slot),
+      .park_clr_i      (pick && (sel_idx == CandW'(ParkCand))),
+      .park_clr_queue_i(cand[ParkCand].id.queue),
+      .disp_valid_i    (slot_disp),
+      .disp_uses_i     (cand_part[sel_idx]),
+      .disp_multi_i    (cand_part[sel_idx]),
+      .disp_slot_i     (cand[sel_idx].ctx_slot),
+      .disp_queue_i    (cand[sel_idx].id.queue),
+      .disp_core_i     (pick_core),
+      .ret_valid_i     (ret_lane0_free),
+      .ret_ok_i        (ret_ok_i),
+      .ret_ends_i      (ret_ends_i),
+      .cnt_multi_o     (ctx_multi_o),
+      .cnt_resident_o  (ctx_resident_o)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // The parked job's fields. A part carries no chain or tree view, so that field is not
+  // stored (its flops are constant).
+  disp_job_t park_job_in;
+
+  always_comb begin : park_job_fields
+    park_job_in      = cand[sel_idx];
+    park_job_in.view = '0;
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_park_job
+    always_ff @(posedge clk_i) begin : park_job_reg
+      if (pick_park && (pqidx(cand[sel_idx].id.queue) == PQIdxW'(q))) begin
+        park_job_q[q] <= park_job_in;
+      end
+    end
+  end
 
   always_comb begin : slot_fields
     for (int unsigned k = 0; k < NumCand; k++) begin
@@ -432,13 +503,13 @@ module hce_disp_win #(
   always_ff @(posedge clk_i or negedge rst_ni) begin : iss_valid_reg
     if (!rst_ni) begin
       iss_valid_q <= 1'b0;
-    end else if (pick || iss_done_i) begin
-      iss_valid_q <= pick;
+    end else if (pick_iss || iss_done_i) begin
+      iss_valid_q <= pick_iss;
     end
   end
 
   always_ff @(posedge clk_i) begin : iss_regs
-    if (pick) begin
+    if (pick_iss) begin
       iss_kind_o   <= pick_kind;
       iss_core_o   <= pick_core;
       iss_lane_o   <= pick_lane;
@@ -502,7 +573,7 @@ module hce_disp_win #(
   // ---------------------------------------------------------------------------------------------
   logic first_picked;
 
-  assign first_picked = pick && ((sel_oh & first_oh) != '0);
+  assign first_picked = pick_iss && ((sel_oh & first_oh) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : wait_reg
     if (!rst_ni) begin
@@ -526,7 +597,7 @@ module hce_disp_win #(
 
       always_comb begin : occ_events
         take = 1'b0;
-        if (pick && pick_core == CoreW'(unsigned'(c))) begin
+        if (pick_iss && pick_core == CoreW'(unsigned'(c))) begin
           unique case (pick_kind)
             ISS_WHOLE, ISS_PAIR: take = 1'b1;
             ISS_LANE:            take = pick_lane == l[0];
@@ -555,10 +626,10 @@ module hce_disp_win #(
 
     always_comb begin : qjobs_events
       inc = 2'd0;
-      if (pick && cand[sel_idx].id.queue == QUEUE_W'(unsigned'(q))) begin
+      if (pick_iss && cand[sel_idx].id.queue == QUEUE_W'(unsigned'(q))) begin
         inc = 2'd1;
       end
-      if (pick && pick_kind == ISS_PAIR && second_job.id.queue == QUEUE_W'(unsigned'(q))) begin
+      if (pick_iss && pick_kind == ISS_PAIR && second_job.id.queue == QUEUE_W'(unsigned'(q))) begin
         inc = inc + 2'd1;
       end
       dec = cpl_fire_i && (cpl_queue_i == QUEUE_W'(unsigned'(q)));
@@ -573,7 +644,7 @@ module hce_disp_win #(
     end
   end
 
-  assign idle_o = (win_valid_q == '0) && !iss_valid_q;
+  assign idle_o = (win_valid_q == '0) && !iss_valid_q && (park_valid == '0);
 
   // The arbiters' valid outputs are implied by the resource checks of the selection.
   logic unused_any;

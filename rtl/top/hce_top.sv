@@ -255,6 +255,8 @@ module hce_top #(
   logic                disp_perf_stall;
   logic [         1:0] disp_perf_elig;
   logic [         1:0] disp_perf_paired;
+  logic [        31:0] disp_ctx_multi;  // context affinity counters of the dispatcher
+  logic [        31:0] disp_ctx_resident;
   logic                axi_rd_stall;
   logic                axi_wr_stall;
   logic [NumCores-1:0] core_busy;  // engine not idle, in aclk
@@ -333,6 +335,8 @@ module hce_top #(
       .disp_stall_i    (disp_perf_stall),
       .disp_pair_elig_i(disp_perf_elig),
       .disp_paired_i   (disp_perf_paired),
+      .disp_ctx_multi_i(disp_ctx_multi),
+      .disp_ctx_res_i  (disp_ctx_resident),
       .axi_rd_stall_i  (axi_rd_stall),
       .axi_wr_stall_i  (axi_wr_stall),
       .core_busy_i     (core_busy)
@@ -695,6 +699,8 @@ module hce_top #(
       .perf_stall_o   (disp_perf_stall),
       .perf_elig_o    (disp_perf_elig),
       .perf_paired_o  (disp_perf_paired),
+      .ctx_multi_o    (disp_ctx_multi),
+      .ctx_resident_o (disp_ctx_resident),
       .idle_o         (disp_idle)
   );
 
