@@ -649,9 +649,9 @@ the slot table checker), seed 1 unless named; the top-level groups on ``hce_top`
 ``dv/top/test_top.py`` builds it (every checker of ``dv/assert/all.f`` bound), with
 ``COCOTB_TEST_FILTER=HceCtxRandomTest`` for the random session test alone:
 
-* Secure-boot: ``tc_ctx_random`` (seed 1; see "Not built yet" for the parts that end with
-  ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``): 53 of the 64 session outputs
-  checked against the libraries and equal, the other 11 the unbuilt XOF and cSHAKE parts,
+* Secure-boot: ``tc_ctx_random`` (seeds 1, 2 and 3; see "Not built yet" for the parts that
+  end with ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``): 53, 52 and 55 of the 64 session outputs
+  checked against the libraries and equal, the others the unbuilt XOF and cSHAKE parts,
   every record as the context model predicts except those parts; ``ctx_smoke`` passed
   (``top_ctx_update_cycles`` 1,445 and 1,445); ``csr_access`` passed.
 * ``dv/ctx`` (``test_ctx`` at both sizes, ``test_disp_slots`` at both sizes with the new
