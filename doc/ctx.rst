@@ -577,9 +577,11 @@ write to wait for)
 Total                                                                    1,435.25     1,435.25
 =====================================================================  ===========  ===========
 
-Measured (``dv/top/tc_ctx_smoke.py``, group ``ctx_smoke``, ``Sessions`` = 1, seed 1): at
-Datacenter-RoT 1,440 aclk cycles with affinity and 1,440 without, against the budget's 1,435.25
-(above it by 5 cycles, 0.3 %); at Secure-boot (64-bit bus) 1,444 and 1,444. The read model serves the four bursts of the 1 KiB read one
+Measured (``dv/top/tc_ctx_smoke.py``, group ``ctx_smoke``, seed 1) on the revision with
+parts spread over the cores: at Datacenter-RoT 1,441 aclk cycles with affinity and 1,441
+without, against the budget's 1,435.25 (above it by 6 cycles, 0.4 %); at Secure-boot (64-bit
+bus) 1,445 and 1,445; group ``ctx_perf`` (``dv/top/tc_ctx_perf.py``, Datacenter-RoT) 1,440
+and 1,441. The revision before measured 1,440 and 1,440, and 1,444 and 1,444. The read model serves the four bursts of the 1 KiB read one
 after the other, so the later bursts come later than the specification's 20-cycle memory would
 bring them, and the figure is an upper bound. Equal figures with and without affinity are
 what the budget predicts: on an idle engine the restore overlaps the read of the message.
@@ -653,13 +655,20 @@ the slot table checker), seed 1 unless named; the top-level groups on ``hce_top`
   end with ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``): 53, 52 and 55 of the 64 session outputs
   checked against the libraries and equal, the others the unbuilt XOF and cSHAKE parts,
   every record as the context model predicts except those parts; ``ctx_smoke`` passed
-  (``top_ctx_update_cycles`` 1,445 and 1,445); ``csr_access`` passed.
+  (``top_ctx_update_cycles`` 1,445 and 1,445); ``csr_access``, ``basic`` (with the register
+  map test on the two new registers), ``errors`` and ``ctx_rderr`` passed.
 * ``dv/ctx`` (``test_ctx`` at both sizes, ``test_disp_slots`` at both sizes with the new
   checker and park interface, ``test_sess`` with 4 and 64 slots): passed.
 * Datacenter-RoT: the wrong SHA3-384 digest of ``tc_ctx_random`` seed 1 was reproduced on
   the revision before with the round-robin usual core (and a probe of every engine's job
-  headers showed the order of jobs in "Changes made with the RTL"); this revision's
-  top-level groups at Datacenter-RoT were not run when this list was written.
+  headers showed the order of jobs in "Changes made with the RTL"). On this revision
+  ``tc_ctx_random`` seed 1: 51 of the 64 session outputs checked and equal (that session
+  among them), the other 13 the unbuilt XOF and cSHAKE parts, every other record as the
+  context model predicts, in 26,315 aclk cycles (68,412 with every part on core 0);
+  ``ctx_perf`` passed (``top_ctx_update_cycles`` 1,440 aclk cycles with affinity, 1,441
+  without; ``PERF_CTX_MULTI`` 4, ``PERF_CTX_RESIDENT`` 2, read through the CSRs);
+  ``ctx_smoke`` passed (1,441 and 1,441). Not run at Datacenter-RoT on this revision:
+  ``basic``, ``csr_access``, ``errors``, ``ctx_rderr`` and the other groups.
 * ``verilator --lint-only -Wall`` of the whole top (``make lint-verilator``), both
   configurations: clean on this revision. Not run: slang, ``make elab``, synthesis.
 
