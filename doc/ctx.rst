@@ -664,7 +664,8 @@ the slot table checker), seed 1 unless named; the top-level groups on ``hce_top`
   headers showed the order of jobs in "Changes made with the RTL"). On this revision
   ``tc_ctx_random`` seed 1: 51 of the 64 session outputs checked and equal (that session
   among them), the other 13 the unbuilt XOF and cSHAKE parts, every other record as the
-  context model predicts, in 26,315 aclk cycles (68,412 with every part on core 0);
+  context model predicts, in 26,315 aclk cycles (68,412 with every part on core 0); seeds 2
+  and 3: 53 and 55 outputs checked and equal, the others (11 and 9) unbuilt parts;
   ``ctx_perf`` passed (``top_ctx_update_cycles`` 1,440 aclk cycles with affinity, 1,441
   without; ``PERF_CTX_MULTI`` 4, ``PERF_CTX_RESIDENT`` 2, read through the CSRs);
   ``ctx_smoke`` passed (1,441 and 1,441). Not run at Datacenter-RoT on this revision:
