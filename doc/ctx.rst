@@ -668,8 +668,10 @@ the slot table checker), seed 1 unless named; the top-level groups on ``hce_top`
   and 3: 53 and 55 outputs checked and equal, the others (11 and 9) unbuilt parts;
   ``ctx_perf`` passed (``top_ctx_update_cycles`` 1,440 aclk cycles with affinity, 1,441
   without; ``PERF_CTX_MULTI`` 4, ``PERF_CTX_RESIDENT`` 2, read through the CSRs);
-  ``ctx_smoke`` passed (1,441 and 1,441); ``csr_access`` and ``basic`` passed. Not run at
-  Datacenter-RoT on this revision: ``errors``, ``ctx_rderr`` and the other groups.
+  ``ctx_smoke`` passed (1,441 and 1,441); ``csr_access``, ``basic``, ``errors`` and
+  ``ctx_rderr`` passed. Not run on this revision: the other top-level groups (the pairing,
+  traffic and performance groups among them), seeds 2 and 3 of any group but
+  ``tc_ctx_random``.
 * ``verilator --lint-only -Wall`` of the whole top (``make lint-verilator``), both
   configurations: clean on this revision. Not run: slang, ``make elab``, synthesis.
 
