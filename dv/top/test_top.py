@@ -35,8 +35,6 @@ CHECKERS = "dv/assert/all.f"
 # other signal below the top level is not.
 PUBLIC = [("hce_engine", "job_*"), ("hce_engine", "sts_*"), ("hce_core", "buf_take"),
           ("hce_core", "w32_q")]
-# The dispatcher's affinity counters (read by the session performance test).
-PUBLIC += [("hce_disp_slots", "cnt_*")]
 HCE_TIER = 0  # dv/conftest.py: the longest builds, started first
 # (group, configurations), the longest first so that they start first. The specification's
 # performance limits are for Datacenter-RoT.
@@ -94,10 +92,9 @@ GROUPS += [("ctx_rderr", ("datacenter_rot", "secure_boot"))]
 XFAIL.update({("chain", config): "not yet run against the sequencer in the engine: plain-form "
               "chain jobs are built, but the group has not been seen to pass"
               for config in CONFIGS})
-XFAIL.update({(group, config): "not yet run with OP_SQUEEZE, FLAG_KEEP_CTX and cSHAKE "
-              "sessions built (session bench only); OP_CHAIN and OP_TREE with SEQ_PRE_CTX need "
-              "the sequencer; at Datacenter-RoT seed 1 one SHA3-384 session's digest is wrong"
-              for group in ("ctx",) for config in CONFIGS})
+XFAIL.update({(group, config): "not yet run at the top level with OP_SQUEEZE, FLAG_KEEP_CTX and "
+              "cSHAKE sessions built (session bench only); OP_CHAIN and OP_TREE with "
+              "SEQ_PRE_CTX need the sequencer" for group in ("ctx",) for config in CONFIGS})
 XFAIL.update({(group, config): "not yet run with both the cSHAKE sessions and the context "
               "store's RAS attachment built: before them cSHAKE sessions ended with ST_BAD_MODE, "
               "and the context store injections were applied and checked (Secure-boot, seed 1)"
