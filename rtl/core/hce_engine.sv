@@ -282,6 +282,7 @@ hce_pkg::STK_WORD_W
       .sts_o           (sess_sts),
       .eng_idle_i      (pad_idle && core_idle && sqz_idle),
       .abort_i         (abort_i[0]),
+      .core_cmd_fire_i (core_cmd_valid && core_cmd_ready),
       .ctx_req_valid_o (ctx_req_valid_o),
       .ctx_req_ready_i (ctx_req_ready_i),
       .ctx_req_o       (ctx_req_o),

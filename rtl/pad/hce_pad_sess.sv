@@ -57,6 +57,7 @@ module hce_pad_sess
     // Engine state
     input  wire logic              eng_idle_i,        // framing, core, squeeze idle
     input  wire logic              abort_i,           // lane 0 (whole-core) abort
+    input  wire logic              core_cmd_fire_i,   // the core took a pass command (any owner)
     // Context store
     output logic                   ctx_req_valid_o,
     input  wire logic              ctx_req_ready_i,
@@ -359,11 +360,14 @@ module hce_pad_sess
     end
   end
 
-  // The core state stays the slot's from a commit until the core runs another pass.
+  // The core state stays the slot's from a commit until the core runs another pass. Any pass
+  // command the core takes ends it, whoever sent it: the chain and tree sequencer drives the
+  // core without this unit seeing its jobs. A pass taken in the commit's own cycle belongs to
+  // another job, so the clear wins (the next part then restores its state from the slot).
   always_ff @(posedge clk_i or negedge rst_ni) begin : kept_reg
     if (!rst_ni) begin
       kept_q <= 1'b0;
-    end else if (abort_i) begin
+    end else if (abort_i || core_cmd_fire_i) begin
       kept_q <= 1'b0;
     end else if ((st_q == P_CRSP) && rsp_fire && (end_op == CTX_OP_COMMIT)) begin
       kept_q <= 1'b1;
