@@ -847,14 +847,20 @@ What this version does not do, and where the built part departs from the section
 * The eclk RAMs: INJ_KEY reaches the key store (above). INJ_CTX and INJ_STACK and their
   command levels (``ras_inj_t``) are built, but their crossings to the context store and the
   node stack are not: those levels are left open and their done inputs tied to 0 at the top
-  level. The key store's scrub
+  level. The node stack's side is built on each ``hce_engine`` (eclk): the codeword masks
+  ``ras_stk_inj_wr_i``/``ras_stk_inj_wmask_i`` and ``ras_stk_inj_rd_i``/``ras_stk_inj_rmask_i``
+  with ``stk_ras_inj_done_o``, the scrub request ``ras_stk_scrub_valid_i``/``_ready_o`` with
+  ``ras_stk_scrub_addr_i``, and the report ``stk_ras_err_valid_o`` with ``stk_ras_err_o``
+  (``stk_err_t``); the scrubber's rule is in :doc:`seq`, "Node stack". ``hce_top`` holds those
+  inputs idle and leaves the outputs open until the crossing is built. The key store's scrub
   port is tied idle (no key scrubber).
 * ERR_CAUSE.RAS: set by ``ras_irq_err_o`` (a RAS_CAUSE bit that RAS_CAUSE_EN enables), which
   also sets IRQ_STATUS.ERR through the queue manager as before.
 * Job identity: only the prefetch buffer's events name the job (queue, ``sq_index``); the read
   and write DMAs do not know the job of a beat, so RDBUF, WRBUF and AXI events have
   ``job_valid`` = 0. The completion record's detail names the job but carries an address only
-  for a write error (the failing burst's AWID); the descriptor, read and parity errors give
+  for a write error (the failing burst's AWID) and for ``ST_ECC_STACK`` (the failing node
+  stack word, carried in ``eng_sts_t.err_addr``); the descriptor, read and parity errors give
   address 0 in the detail, and the log record has the address.
 * AXI_CNT counts one per burst with an error response, not one per beat. The AXI_CPL event
   names the burst's AXI ID, not the completion slot. RAS_CAUSE.CPL_FAIL is set by AXI_CPL

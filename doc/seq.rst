@@ -223,9 +223,29 @@ Bandwidth
   written during the next compression.
 
 ECC
-  A single-bit error is corrected and counted (a RAS event); a double-bit error ends the tree
-  job with ``ST_ECC_STACK`` and no output; other jobs go on. The RAM's
-  injection input comes from the RAS unit's injection registers.
+  A single-bit error is corrected and counted (a RAS event); a double-bit error read by a pop
+  ends the tree job with ``ST_ECC_STACK`` and no output, the completion record's detail naming
+  the node stack (``RAS_SRC_STACK``), the core and the failing word; other jobs go on. The
+  RAM's injection masks come from the RAS unit's injection registers and apply to node writes
+  and pop reads only (not to scrub accesses), so that an armed injection reaches a job.
+RAS ports (``hce_seq_stack``, passed through ``hce_seq`` to ``hce_engine``, eclk)
+  ``ras_stk_inj_wr_i``/``ras_stk_inj_wmask_i`` and ``ras_stk_inj_rd_i``/``ras_stk_inj_rmask_i``
+  (codeword-wide masks, levels held by the injector until ``stk_ras_inj_done_o``), the scrub
+  request ``ras_stk_scrub_valid_i``/``ras_stk_scrub_ready_o`` with ``ras_stk_scrub_addr_i``,
+  and the error report ``stk_ras_err_valid_o`` with ``stk_ras_err_o`` (``hce_pkg::stk_err_t``:
+  corrected, uncorrectable, found by the scrubber, word address), one registered pulse per
+  read with an error, a pop's or the scrubber's.
+Scrubbing
+  A scrub request for a live word (below the stack pointer) is granted only in a cycle in
+  which no push or pop runs, starts or waits; the scrubber then holds the RAM's one port for
+  its read, its decode and, for a corrected word, its write-back (3 or 4 cycles). A push or
+  pop that the step control issues meanwhile is held pending (``busy_o`` high) and starts
+  when the scrubber lets go, so no node word is written between a scrub read and its
+  write-back: the write-back never races a push or pop, and the delay of one node operation is
+  at most 4 cycles per scrub (at most one scrub per SCRUB_CTRL.INTERVAL, 16 cycles or more). A
+  request for a word that holds no node is granted in its cycle with no access. An
+  uncorrectable word found by the scrubber is reported (``scrub`` = 1) and left as it is; the
+  pop that reads it ends the job.
 
 In-flight pairing
 -----------------
@@ -476,8 +496,12 @@ Departures from the specification above, each a known issue:
   it does not overlap the capture.
 * Spill and refill through the DMAs, the refill read client and the spill write path are not
   built.
-* The stack's injection inputs are held off and its corrected-error pulse is not counted: the
-  RAS unit is not on this branch.
+* The stack's RAS ports (injection masks, scrub requests, error reports; "Node stack", RAS
+  ports and Scrubbing above) are built on ``hce_engine``, and ``ST_ECC_STACK`` carries the
+  failing word into the completion record's detail (``eng_sts_t.err_addr``). The RAS unit's
+  crossing of INJ_STACK, the stack scrubber's walk and the reports to the counters and the
+  log are not built: ``hce_top`` holds the engines' stack inputs idle and leaves their outputs
+  open, so at the top level no injection reaches the stack and nothing is counted.
 * A core runs either framed jobs or sequencer jobs: the sequencer takes the core only when the
   framing unit, the core and the squeeze unit are idle, and gives it back when it is idle; a
   chain or tree job never overlaps a framed job on one core.
@@ -566,6 +590,9 @@ passes to the sequencer (the first beat of a tree job offered before the change)
 issue, not fixed (its other tests were stopped unfinished). Not run: groups ``chain``, ``xmss``,
 ``chain_perf`` and ``tree_perf``, and every Secure-boot group.
 
-Not run: spill and refill (not built), double-bit errors in the stack (the RAS unit's
-injection does not reach the stack: the sequencer holds its injection inputs low), the pairing
-rates (not built), and a unit testbench of the sequencer.
+Not run: spill and refill (not built), double-bit errors in the stack at the top level (the
+RAS unit's injection does not reach the stack: ``hce_top`` holds the engines' stack inputs
+idle), the pairing rates (not built), and a unit testbench of the sequencer. The node stack
+alone has one (``dv/seq/test_seq_stack.py``: pushes and pops of every W under random scrub
+requests, single- and double-bit write injections, double-bit read injections, the error
+reports and the failing word).

@@ -111,6 +111,23 @@ restarted by handshakes, unlike the drain watchdog), flags every output byte pas
 length as it arrives and ends once an output runs 4,096 bytes past it; its seed is printed and
 the environment variable ``HCE_SEED`` overrides it.
 
+Node stack (``dv/seq``, DUT ``hce_seq_stack``)
+----------------------------------------------
+
+==============================================  ==============================  ========
+Feature or corner case                          Test                            State
+==============================================  ==============================  ========
+Pushes and pops of every node size W = 1 to 8   test_seq_stack (stack_traffic)  in suite
+under random scrub requests: every node pops
+back, no error report, every request granted
+Single-bit write injection corrected (by the    test_seq_stack (stack_inject)   in suite
+scrubber's write-back or the pop); double-bit
+write and read injections end the job's pops
+with ecc_err_o and the failing word; the
+scrubber's uncorrectable word does not; the
+read mask never lands on a scrub read
+==============================================  ==============================  ========
+
 Top level (``dv/top``, DUT ``hce_top``, both configurations)
 ------------------------------------------------------------
 

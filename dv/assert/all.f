@@ -9,6 +9,7 @@ dv/assert/hce_pad_chk.sv
 dv/assert/hce_pad_seq_chk.sv
 dv/assert/hce_pad_bind.sv
 dv/assert/hce_seq_chk.sv
+dv/assert/hce_seq_stack_chk.sv
 dv/assert/hce_seq_bind.sv
 dv/assert/hce_rdma_chk.sv
 dv/assert/hce_rdma_bind.sv

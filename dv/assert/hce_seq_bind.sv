@@ -1,6 +1,7 @@
-// Binds the chain sequencer's step-control checker to every hce_seq_ctl instance.
+// Binds the chain sequencer's checkers to every instance.
 //
-// Function: attaches hce_seq_chk to the hce_seq_ctl ports. Latency and handshakes: none.
+// Function: attaches hce_seq_chk to the hce_seq_ctl ports and hce_seq_stack_chk to the node
+// stack's ports and RAM operations. Latency and handshakes: none.
 
 bind hce_seq_ctl hce_seq_chk u_hce_seq_chk (
     .clk_i       (clk_i),
@@ -29,4 +30,27 @@ bind hce_seq_ctl hce_seq_chk u_hce_seq_chk (
     .val_shift_o (val_shift_o),
     .val_cap_o   (val_cap_o),
     .abort_i     (abort_i)
+);
+
+bind hce_seq_stack hce_seq_stack_chk u_hce_seq_stack_chk (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .push_i               (push_i),
+    .pop_i                (pop_i),
+    .busy_o               (busy_o),
+    .op_wr_i              (op_wr),
+    .op_rd_i              (op_rd),
+    .scr_rd_i             (scr_rd),
+    .scr_wb_i             (scr_wb),
+    .scr_dec_i            (scr_dec),
+    .rd_valid_i           (rd_valid),
+    .rd_corr_i            (rd_corr),
+    .ras_stk_inj_wr_i     (ras_stk_inj_wr_i),
+    .ras_stk_inj_rd_i     (ras_stk_inj_rd_i),
+    .stk_ras_inj_done_o   (stk_ras_inj_done_o),
+    .ras_stk_scrub_valid_i(ras_stk_scrub_valid_i),
+    .ras_stk_scrub_ready_o(ras_stk_scrub_ready_o),
+    .ras_stk_scrub_addr_i (ras_stk_scrub_addr_i),
+    .stk_ras_err_valid_o  (stk_ras_err_valid_o),
+    .stk_ras_err_o        (stk_ras_err_o)
 );

@@ -90,6 +90,11 @@ class EngEnv(uvm_env):
                     dut.ctx_zeroize_i, dut.par_inj_i, dut.ctx_req_ready_i, dut.ctx_rsp_valid_i,
                     dut.ctx_rsp_i, dut.ctx_ecc_i, dut.ctx_part_valid_i, dut.ctx_part_i):
             sig.value = 0
+        # The node stack's RAS ports stay idle: no injection and no scrub request here (the
+        # stack's injection is tested at the top level).
+        for sig in (dut.ras_stk_inj_wr_i, dut.ras_stk_inj_wmask_i, dut.ras_stk_inj_rd_i,
+                    dut.ras_stk_inj_rmask_i, dut.ras_stk_scrub_valid_i, dut.ras_stk_scrub_addr_i):
+            sig.value = 0
         dut.rst_ni.value = 0
         dut.clk_i.value = 0
         # The inputs start from random values: let the idle values and the reset settle

@@ -161,6 +161,9 @@ class EngScoreboard(uvm_component):
             problems.append(f"id {sts['queue']}/{sts['sq_index']}")
         if sts["core"] != self.core:
             problems.append(f"core {sts['core']}, expected {self.core}")
+        # Only ST_ECC_STACK (a tree job, never sent here) names a failing word.
+        if sts["err_addr"] != 0:
+            problems.append(f"err_addr {sts['err_addr']}, expected 0")
         if problems:
             self.error(f"cycle {sts['cycle']}: {entry.describe()}: " + "; ".join(problems))
         # Completed entries leave the front of the list so that matching stays cheap.

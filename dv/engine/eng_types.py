@@ -48,7 +48,7 @@ EBEAT = PackedStruct("ebeat_t", [
 
 # eng_sts_t
 ENG_STS = PackedStruct("eng_sts_t", [
-    ("core", 2), ("queue", 3), ("sq_index", 16), ("lane", 1), ("status", 8),
+    ("err_addr", 8), ("core", 2), ("queue", 3), ("sq_index", 16), ("lane", 1), ("status", 8),
     ("out_bytes", 32)])
 
 # key_req_t

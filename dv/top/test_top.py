@@ -117,8 +117,9 @@ XFAIL.update({(group, "datacenter_rot"): "chain jobs do not run paired in the tw
               "(limit 2,500); the tree figure misses for the same reasons"
               for group in ("chain_perf", "tree_perf")})
 XFAIL.update({(group, config): "the RAS unit's injection does not reach the node stack (the "
-              "sequencer holds the stack's injection inputs low): no node stack error can be "
-              "injected" for group in ("tree_ecc",) for config in CONFIGS})
+              "engine's stack RAS ports are built but hce_top holds them idle, the RAS unit's "
+              "stack crossing is not built): no node stack error can be injected"
+              for group in ("tree_ecc",) for config in CONFIGS})
 XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the other lane "
               "runs: the engine runs with LaneJobs = 0, as with LaneJobs = 1 the framing unit's "
               "one word port can hold one lane's words that the core cannot take while it waits "

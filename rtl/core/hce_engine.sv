@@ -94,7 +94,18 @@ module hce_engine #(
     input wire hce_pkg::ebeat_t ctx_part_i,
     output logic ctx_tail_valid_o,  // always taken
     output hce_pkg::ebeat_t ctx_tail_o,
-    output logic ctx_abort_o  // lane 0 abort: end the open part
+    output logic ctx_abort_o,  // lane 0 abort: end the open part
+    // RAS unit: node stack injection, scrubbing and error reports (eclk)
+    input wire logic ras_stk_inj_wr_i,  // XOR ras_stk_inj_wmask_i into written codewords
+    input wire logic [hce_pkg::STK_CODE_W-1:0] ras_stk_inj_wmask_i,
+    input wire logic ras_stk_inj_rd_i,  // XOR ras_stk_inj_rmask_i into read codewords
+    input wire logic [hce_pkg::STK_CODE_W-1:0] ras_stk_inj_rmask_i,
+    output logic stk_ras_inj_done_o,  // pulse: a masked write or read
+    input wire logic ras_stk_scrub_valid_i,  // scrub one word (read, correct, write back)
+    output logic ras_stk_scrub_ready_o,
+    input wire logic [hce_pkg::STK_ADDR_W-1:0] ras_stk_scrub_addr_i,
+    output logic stk_ras_err_valid_o,  // pulse per corrected or uncorrectable read
+    output hce_pkg::stk_err_t stk_ras_err_o
 );
 
   import hce_pkg::*;
@@ -286,7 +297,17 @@ module hce_engine #(
       .pad_idle_i           (pad_idle && sess_idle),
       .core_idle_i          (core_idle),
       .sqz_idle_i           (sqz_idle),
-      .idle_o               (seq_idle)
+      .idle_o               (seq_idle),
+      .ras_stk_inj_wr_i     (ras_stk_inj_wr_i),
+      .ras_stk_inj_wmask_i  (ras_stk_inj_wmask_i),
+      .ras_stk_inj_rd_i     (ras_stk_inj_rd_i),
+      .ras_stk_inj_rmask_i  (ras_stk_inj_rmask_i),
+      .stk_ras_inj_done_o   (stk_ras_inj_done_o),
+      .ras_stk_scrub_valid_i(ras_stk_scrub_valid_i),
+      .ras_stk_scrub_ready_o(ras_stk_scrub_ready_o),
+      .ras_stk_scrub_addr_i (ras_stk_scrub_addr_i),
+      .stk_ras_err_valid_o  (stk_ras_err_valid_o),
+      .stk_ras_err_o        (stk_ras_err_o)
   );
 
   hce_pad #(

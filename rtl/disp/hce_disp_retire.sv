@@ -87,11 +87,12 @@ module hce_disp_retire #(
 
   // Job waiting for its write to be acknowledged.
   typedef struct packed {
-    job_rec_t          rec;
-    status_e           status;     // read error, else engine status
-    logic [CORE_W-1:0] core;       // core that returned the status (detail of engine errors)
-    logic [LEN_W-1:0]  out_bytes;
-    logic              wrote;      // a write DMA command was issued for it
+    job_rec_t rec;
+    status_e status;  // read error, else engine status
+    logic [CORE_W-1:0] core;  // core that returned the status (detail of engine errors)
+    logic [ENG_ERR_ADDR_W-1:0] err_addr;  // failing engine RAM word (detail of ST_ECC_STACK)
+    logic [LEN_W-1:0] out_bytes;
+    logic wrote;  // a write DMA command was issued for it
   } wait_rec_t;
 
   localparam int unsigned PtrW = clog2_min1(MaxJobs);
@@ -302,10 +303,12 @@ module hce_disp_retire #(
     wait_push.out_bytes = wr_issued_q ? rec_head[sts_lane].out_len : '0;
     wait_push.wrote     = wr_issued_q;
     wait_push.core      = sts_i.core;
+    wait_push.err_addr  = '0;
     if (rderr_status_i[sts_lane] != ST_OK) begin
       wait_push.status = rderr_status_i[sts_lane];
     end else begin
-      wait_push.status = sts_i.status;
+      wait_push.status   = sts_i.status;
+      wait_push.err_addr = sts_i.err_addr;
     end
   end
 
@@ -360,14 +363,16 @@ module hce_disp_retire #(
   end
 
   // Detail: the error word of the status that decided the completion. A write error names
-  // the failing burst (wr_done_t.err_addr); read and engine errors carry no address here (the
+  // the failing burst (wr_done_t.err_addr), ST_ECC_STACK the failing node stack word (the
+  // engine's eng_sts_t.err_addr); read and other engine errors carry no address here (the
   // error log record has it).
   always_comb begin : cpl_detail
     if (wait_head.status == ST_OK && wait_head.wrote && wr_done_i.status != ST_OK) begin
       cpl_detail_o = ras_status_word(wr_done_i.status, wait_head.rec.id.queue, wait_head.core,
                                      RAS_ADDR_W'(wr_done_i.err_addr));
     end else begin
-      cpl_detail_o = ras_status_word(wait_head.status, wait_head.rec.id.queue, wait_head.core, '0);
+      cpl_detail_o = ras_status_word(wait_head.status, wait_head.rec.id.queue, wait_head.core,
+                                     RAS_ADDR_W'(wait_head.err_addr));
     end
   end
 

@@ -291,12 +291,17 @@ package hce_pkg;
   } ebeat_t;
 
   // Engine completion status, one per job lane, after its last output byte left the engine.
+  // err_addr names the failing word of an engine-side RAM error (the node stack word of
+  // ST_ECC_STACK) for the completion record's detail; it is 0 with every other status.
+  localparam int unsigned ENG_ERR_ADDR_W = 8;  // engine-side RAM word address in a status
+
   typedef struct packed {
-    logic [CORE_W-1:0] core;
-    job_id_t           id;
-    logic              lane;
-    status_e           status;
-    logic [LEN_W-1:0]  out_bytes;
+    logic [ENG_ERR_ADDR_W-1:0] err_addr;
+    logic [CORE_W-1:0]         core;
+    job_id_t                   id;
+    logic                      lane;
+    status_e                   status;
+    logic [LEN_W-1:0]          out_bytes;
   } eng_sts_t;
 
   // Key request from an engine to the key store (eclk) and its response. id names the job (its
@@ -646,6 +651,7 @@ package hce_pkg;
   localparam int unsigned STK_WORDS = 64;  // node stack words per core
   localparam int unsigned STK_ADDR_W = $clog2(STK_WORDS);  // node stack word address
   localparam int unsigned STK_WORD_W = 64;  // data bits of one node stack word (SECDED adds 8)
+  localparam int unsigned STK_CODE_W = STK_WORD_W + secded_check_bits(STK_WORD_W);  // codeword
 
   // Error report of one node stack read to the RAS unit (pulse).
   typedef struct packed {

@@ -76,7 +76,18 @@ module hce_seq (
     input wire logic pad_idle_i,
     input wire logic core_idle_i,
     input wire logic sqz_idle_i,
-    output logic idle_o  // no chain job
+    output logic idle_o,  // no chain job
+    // RAS unit: node stack injection, scrubbing and error reports
+    input wire logic ras_stk_inj_wr_i,  // XOR ras_stk_inj_wmask_i into written codewords
+    input wire logic [hce_pkg::STK_CODE_W-1:0] ras_stk_inj_wmask_i,
+    input wire logic ras_stk_inj_rd_i,  // XOR ras_stk_inj_rmask_i into read codewords
+    input wire logic [hce_pkg::STK_CODE_W-1:0] ras_stk_inj_rmask_i,
+    output logic stk_ras_inj_done_o,  // pulse: a masked write or read
+    input wire logic ras_stk_scrub_valid_i,  // scrub one word (read, correct, write back)
+    output logic ras_stk_scrub_ready_o,
+    input wire logic [hce_pkg::STK_ADDR_W-1:0] ras_stk_scrub_addr_i,
+    output logic stk_ras_err_valid_o,  // pulse per corrected or uncorrectable read
+    output hce_pkg::stk_err_t stk_ras_err_o
 );
 
   import hce_pkg::*;
@@ -167,7 +178,7 @@ module hce_seq (
   logic                                          stk_pop;
   logic                                          stk_busy;
   logic                                          stk_ecc_err;
-  logic                                          stk_rd_corr;
+  logic      [       STK_ADDR_W-1:0]             stk_err_addr;
   logic      [        VAL_BYTES-1:0][       7:0] stk_left;
 
   hce_seq_ctl u_ctl (
@@ -282,22 +293,28 @@ module hce_seq (
       .fill_o     (leaf_fill)
   );
 
-  // The stack's injection inputs and its corrected-error count belong to the RAS unit, which is
-  // not part of this engine yet: injection is held off and corrections are not counted.
   hce_seq_stack u_stack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (stk_clear),
-      .words_i     (seq_job.words),
-      .push_i      (stk_push),
-      .push_val_i  (val_bytes),
-      .pop_i       (stk_pop),
-      .busy_o      (stk_busy),
-      .left_o      (stk_left),
-      .rd_corr_o   (stk_rd_corr),
-      .ecc_err_o   (stk_ecc_err),
-      .inj_single_i(1'b0),
-      .inj_double_i(1'b0)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .clear_i              (stk_clear),
+      .words_i              (seq_job.words),
+      .push_i               (stk_push),
+      .push_val_i           (val_bytes),
+      .pop_i                (stk_pop),
+      .busy_o               (stk_busy),
+      .left_o               (stk_left),
+      .ecc_err_o            (stk_ecc_err),
+      .err_addr_o           (stk_err_addr),
+      .ras_stk_inj_wr_i     (ras_stk_inj_wr_i),
+      .ras_stk_inj_wmask_i  (ras_stk_inj_wmask_i),
+      .ras_stk_inj_rd_i     (ras_stk_inj_rd_i),
+      .ras_stk_inj_rmask_i  (ras_stk_inj_rmask_i),
+      .stk_ras_inj_done_o   (stk_ras_inj_done_o),
+      .ras_stk_scrub_valid_i(ras_stk_scrub_valid_i),
+      .ras_stk_scrub_ready_o(ras_stk_scrub_ready_o),
+      .ras_stk_scrub_addr_i (ras_stk_scrub_addr_i),
+      .stk_ras_err_valid_o  (stk_ras_err_valid_o),
+      .stk_ras_err_o        (stk_ras_err_o)
   );
 
   // Source of a patch's value: the value register, the popped left child or the leaf buffer.
@@ -308,6 +325,14 @@ module hce_seq (
       SRC_LEAF: img_src_bytes[LEAF_BUF_BYTES-1:0] = leaf_bytes;
       default:  img_src_bytes[VAL_BYTES-1:0] = val_bytes;
     endcase
+  end
+
+  // The failing stack word goes with ST_ECC_STACK into the completion record's detail.
+  eng_sts_t ctl_sts_addr;
+
+  always_comb begin : status_addr
+    ctl_sts_addr          = ctl_sts;
+    ctl_sts_addr.err_addr = (ctl_sts.status == ST_ECC_STACK) ? ENG_ERR_ADDR_W'(stk_err_addr) : '0;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -332,16 +357,15 @@ module hce_seq (
   assign out_o                 = own_seq_q ? ctl_out : sqz_out_i;
   assign sqz_out_ready_o       = out_ready_i && !own_seq_q;
   assign sts_valid_o           = own_seq_q ? ctl_sts_valid : sqz_sts_valid_i;
-  assign sts_o                 = own_seq_q ? ctl_sts : sqz_sts_i;
+  assign sts_o                 = own_seq_q ? ctl_sts_addr : sqz_sts_i;
   assign sqz_sts_ready_o       = sts_ready_i && !own_seq_q;
 
   assign idle_o                = ctl_idle;
 
-  // A chain or tree job runs in lane 0 alone: lane 1's abort names none of them. The stack's
-  // corrected-error pulse has no counter here (see the stack above).
+  // A chain or tree job runs in lane 0 alone: lane 1's abort names none of them.
   logic unused_abort;
 
-  assign unused_abort = ^{abort_i[1], stk_rd_corr, core_sqz_err_i[1]};
+  assign unused_abort = ^{abort_i[1], core_sqz_err_i[1]};
 
 endmodule
 

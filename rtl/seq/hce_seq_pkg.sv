@@ -20,7 +20,7 @@ package hce_seq_pkg;
   localparam int unsigned BYTE_CNT_W = 9;  // stream bytes: prefix, template, first value
   localparam int unsigned KECCAK_RATE_SHAKE256 = 17;  // SHAKE256 rate in 64-bit lanes
   localparam int unsigned LEAF_BUF_BYTES = 136;  // leaf buffer: two 64-byte leaves and a beat
-  localparam int unsigned STACK_WORDS = 64;  // node stack words per core
+  localparam int unsigned STACK_WORDS = STK_WORDS;  // node stack words per core
   localparam int unsigned STACK_ADDR_W = $clog2(STACK_WORDS);
   localparam int unsigned LEVEL_W = 4;  // tree heights 0 to 12
   localparam int unsigned LEAF_W = 13;  // leaf counts and node positions, up to 4,096
