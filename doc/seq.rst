@@ -590,6 +590,15 @@ passes to the sequencer (the first beat of a tree job offered before the change)
 issue, not fixed (its other tests were stopped unfinished). Not run: groups ``chain``, ``xmss``,
 ``chain_perf`` and ``tree_perf``, and every Secure-boot group.
 
+Runs on the node stack's RAS ports (this revision): the node stack's unit test
+(``dv/seq/test_seq_stack.py``) passed on seeds 1, 2 and 3; the engine testbench
+(``dv/engine/test_engine.py``, seed 1, 34 tests) and the session bench (``dv/ctx``,
+``test_sess``, seed 1) passed; ``make lint-verilator``, ``lint-slang`` and ``lint-format``
+passed. At the top level, Datacenter-RoT: ``tc_seq_smoke`` (seed 1) and ``tc_seq_errors``
+(seeds 1 and 2) passed, each run alone in group ``seq``, and group ``basic`` passed (seed 1);
+``tc_seq_abort``, the groups ``tree`` and ``tree_ecc``, the other groups and every Secure-boot
+group were not run on it.
+
 Not run: spill and refill (not built), double-bit errors in the stack at the top level (the
 RAS unit's injection does not reach the stack: ``hce_top`` holds the engines' stack inputs
 idle), the pairing rates (not built), and a unit testbench of the sequencer. The node stack
