@@ -595,9 +595,11 @@ Runs on the node stack's RAS ports (this revision): the node stack's unit test
 (``dv/engine/test_engine.py``, seed 1, 34 tests) and the session bench (``dv/ctx``,
 ``test_sess``, seed 1) passed; ``make lint-verilator``, ``lint-slang`` and ``lint-format``
 passed. At the top level, Datacenter-RoT: ``tc_seq_smoke`` (seed 1) and ``tc_seq_errors``
-(seeds 1 and 2) passed, each run alone in group ``seq``, and group ``basic`` passed (seed 1);
-``tc_seq_abort``, the groups ``tree`` and ``tree_ecc``, the other groups and every Secure-boot
-group were not run on it.
+(seeds 1 and 2) passed, each run alone in group ``seq``; in group ``tree``, run alone,
+``tc_tree_random`` (seed 1: 24 tree jobs, 2,590 nodes, every record as the model says; the
+framing unit's checker did not fire) and ``tc_tree_bad`` (seed 2) passed; group ``basic``
+passed (seed 1). ``tc_seq_abort``, ``tc_tree_errors``, ``tc_tree_spill``, group ``tree_ecc``,
+the other groups and every Secure-boot group were not run on it.
 
 Not run: spill and refill (not built), double-bit errors in the stack at the top level (the
 RAS unit's injection does not reach the stack: ``hce_top`` holds the engines' stack inputs
