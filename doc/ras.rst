@@ -889,15 +889,17 @@ What this version does not do, and where the built part departs from the section
   (not counted in OVF_COUNT). A context store report of an engine's read names the job in that
   engine's lane 0 (the last lane-0 header the engine took, which is the running job while a
   lane takes its next header only after its job ended); a scrub's names none. A node stack
-  report names the job in its core's lane 0 the same way. The node stack is the sequencer's and
-  is not in this release: its ports on the engine are held idle, so INJ_STACK is never applied.
+  report names the job in its core's lane 0 the same way.
+  Each core's node stack takes the masks on its node writes and pop reads only, never on the
+  scrubber's own accesses (:doc:`seq`, "Node stack").
 * ERR_CAUSE.RAS: set by ``ras_irq_err_o`` (a RAS_CAUSE bit that RAS_CAUSE_EN enables), which
   also sets IRQ_STATUS.ERR through the queue manager as before.
 * Job identity: the prefetch buffer's, the key store's, the context store's and the node
   stacks' events and the failed record writes name the job (queue, ``sq_index``); the read
   and write DMAs do not know the job of a beat, so RDBUF, WRBUF (but a record's) and AXI
   events have ``job_valid`` = 0. The completion record's detail names the job but carries an address only
-  for a write error (the failing burst's AWID); the descriptor, read and parity errors give
+  for a write error (the failing burst's AWID) and for ``ST_ECC_STACK`` (the failing node
+  stack word, carried in ``eng_sts_t.err_addr``); the descriptor, read and parity errors give
   address 0 in the detail, and the log record has the address.
 * AXI_CNT counts one per burst with an error response, not one per beat. A failed record write
   is logged and counted once, from the queue manager's failure report (its completion slot in

@@ -103,16 +103,6 @@ module hce_sess_tb #(
       .par_done_o           (),
       .par_err_valid_o      (),
       .par_err_o            (),
-      .ras_stk_inj_wr_i     (1'b0),
-      .ras_stk_inj_wmask_i  ('0),
-      .ras_stk_inj_rd_i     (1'b0),
-      .ras_stk_inj_rmask_i  ('0),
-      .stk_ras_inj_done_o   (),
-      .ras_stk_scrub_valid_i(1'b0),
-      .ras_stk_scrub_ready_o(),
-      .ras_stk_scrub_addr_i ('0),
-      .stk_ras_err_valid_o  (),
-      .stk_ras_err_o        (),
       .key_zero_sqz_i       (1'b0),
       .key_zero_id_i        ('0),
       .key_out_o            (),
@@ -137,7 +127,18 @@ module hce_sess_tb #(
       .ctx_part_i           (ctx_part),
       .ctx_tail_valid_o     (ctx_tail_valid),
       .ctx_tail_o           (ctx_tail),
-      .ctx_abort_o          (ctx_abort)
+      .ctx_abort_o          (ctx_abort),
+      // The node stack's RAS ports are idle: this bench runs no tree job.
+      .ras_stk_inj_wr_i     (1'b0),
+      .ras_stk_inj_wmask_i  ('0),
+      .ras_stk_inj_rd_i     (1'b0),
+      .ras_stk_inj_rmask_i  ('0),
+      .stk_ras_inj_done_o   (),
+      .ras_stk_scrub_valid_i(1'b0),
+      .ras_stk_scrub_ready_o(),
+      .ras_stk_scrub_addr_i ('0),
+      .stk_ras_err_valid_o  (),
+      .stk_ras_err_o        ()
   );
 
   hce_ctx #(

@@ -985,7 +985,7 @@ module hce_top #(
         .par_done_o           (e_par_done),
         .par_err_valid_o      (e_par_err_valid),
         .par_err_o            (e_par_err),
-        // Node stack: the scrubber of the engine-clock RAMs is not built (idle scrub port).
+        // Node stack: RAS injection, scrub requests and error reports
         .ras_stk_inj_wr_i     (e_stk_inj_wr),
         .ras_stk_inj_wmask_i  (e_stk_inj_wmask),
         .ras_stk_inj_rd_i     (e_stk_inj_rd),
