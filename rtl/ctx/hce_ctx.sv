@@ -159,7 +159,7 @@ hce_pkg::CTX_WORD_W
   for (genvar e = 0; e < NumEng; e++) begin : gen_eng
     assign eng_slot_range[e] = (32'(eng_hold_slot[e]) < NumCtx);
     assign eng_slot_valid[e] = eng_slot_range[e] && flags_q[SlotW'(eng_hold_slot[e])];
-    assign eng_other_evt[e]  = (evt_src & ~(NumEng'(1) << e)) != '0;
+    assign eng_other_evt[e]  = (evt_src & ~(NumEng'(1'b1) << e)) != '0;
 
     hce_ctx_eng u_eng (
         .clk_i            (clk_i),

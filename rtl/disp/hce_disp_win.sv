@@ -462,7 +462,7 @@ module hce_disp_win #(
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_park_job
     always_ff @(posedge clk_i) begin : park_job_reg
-      if (pick_park && (pqidx(cand[sel_idx].id.queue) == PQIdxW'(q))) begin
+      if (pick_park && (pqidx(cand[sel_idx].id.queue) == PQIdxW'(unsigned'(q)))) begin
         park_job_q[q] <= park_job_in;
       end
     end
