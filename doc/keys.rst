@@ -293,7 +293,9 @@ scrubber's walk starts; requests in that time answer ``ST_KEY_EMPTY``. ``arst_ni
 alone): the intake register, the CSR staging registers and the done report reset; the eclk
 side sees the bus reset as a level through ``hce_sync_2ff`` and zeroizes every slot (each
 ``gen`` advances, every lock clears) while the engines are held aborted (:doc:`programming`,
-"Reset of one domain alone").
+"Reset of one domain alone"). The same zeroization clears every user register: the engines'
+reset is the AND of both domains' resets, so their jobs end without a status that would
+release their slot.
 
 Key material outside the key store
   Every register that can hold a key or key-dependent state resets to zero with its domain's

@@ -310,6 +310,12 @@ module hce_keys_use #(
         user_out_q[e]   <= 1'b0;
         user_slot_q[e]  <= '0;
         user_id_q[e]    <= '0;
+      end else if (wipe_i) begin
+        // A bus-domain reset also resets the engines (their reset is the AND of both
+        // domains'), so their jobs end without a status: no user is left.
+        user_valid_q[e] <= 1'b0;
+        user_rel_q[e]   <= 1'b0;
+        user_out_q[e]   <= 1'b0;
       end else if (set_user) begin
         user_valid_q[e] <= 1'b1;
         user_rel_q[e]   <= 1'b0;

@@ -30,23 +30,36 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   boundary and each lane's final state is offered alone; a second chaining register set takes
   a new job's IV, a midstate (one cycle) or restore words while the previous pass finishes.
   Parity on every bank lane and on the chaining, block buffer, precompute, constant and squeeze
-  capture registers, with injection. Abort is per lane.
+  capture registers, with injection. Abort is per lane. A Keccak pass with no block offers a
+  restored XOF state at once. After a job ended by a key zeroization, and after reset, the
+  bank, both chaining register sets, the precompute registers and the block buffer are
+  zeroized.
 - Framing unit (doc/pad.rst): Merkle-Damgard padding with 64- and 128-bit lengths, pad10*1
   with the SHA-3, SHAKE and cSHAKE suffixes, bytepad, left_encode and right_encode for cSHAKE,
   KMAC and KMACXOF, HMAC inner and outer key blocks, any byte length and alignment, one job
   state machine and header register per lane. Squeeze unit (doc/squeeze.rst): one request queue
   per lane, truncation, XOF output of any length with re-permutation, byte order, output
-  backpressure, per-lane zeroization, key zeroization before the first output beat.
+  backpressure, output that starts at a saved byte position of a rate block and reports where
+  it stopped, per-lane zeroization, key zeroization before the first output beat (the capture
+  of a cut job is cleared).
 - Chain and tree sequencer (doc/seq.rst), one per core: OP_CHAIN (1 to 255 steps) and OP_TREE
   (2 to 4,096 leaves, node height and index patched) in the plain form for SHA-256, SHA-512 and
   SHAKE256, a one-block template patched per step, a prefix block compressed once and its
-  midstate loaded into the core in one cycle at every step, a SECDED node stack; the
-  dispatcher checks every chain and tree field before any read.
+  midstate loaded into the core in one cycle at every step, each padded block loaded into the
+  core's block buffer in one cycle, a SECDED node stack with the RAS unit's injection,
+  scrubbing and error reports (a double-bit error ends that tree job with ST_ECC_STACK and the
+  failing word in the record's detail); the dispatcher checks every chain and tree field
+  before any read.
 - Context store and multi-part sessions (doc/ctx.rst): 64 (Datacenter-RoT) or 4 (Secure-boot)
   slots of SECDED SRAM (ASAP7 macros), OP_INIT, OP_UPDATE, OP_FINAL and OP_CLEAR for the
-  unkeyed SHA-2, SHA-3 and SHAKE modes, restore and commit over the core's restore and state
-  read ports with the partial block replayed and the 128-bit byte count loaded, one holder per
-  slot with ST_CTX_BUSY across queues.
+  unkeyed SHA-2, SHA-3, SHAKE and cSHAKE modes, OP_FINAL with FLAG_KEEP_CTX and any number of
+  OP_SQUEEZE parts continuing an XOF from its saved squeeze position, restore and commit over
+  the core's restore and state read ports with the partial block replayed and the 128-bit
+  byte count loaded, one holder per slot with ST_CTX_BUSY across queues. The dispatcher spreads
+  parts over the cores with context affinity (a part on the core that still holds its state
+  skips the restore; PERF_CTX_MULTI and PERF_CTX_RESIDENT count them), and a part whose slot
+  is busy with an earlier job of its queue waits in the queue's park register while the
+  queue's other jobs go on.
 - Key store (doc/keys.rst): 16 or 2 slots of SECDED storage with length, policy (algorithms and
   queues), lock and load count, loaded over the sideband key port or write-only CSRs (key
   registers read 0: no path to the read data), HMAC and KMAC keys fed to the framing unit,
@@ -54,9 +67,13 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
 - RAS unit (doc/ras.rst): an error log of 32 records in SECDED storage with overflow count,
   correctable and uncorrectable counters per RAM, the cause register and error interrupt,
   injection of one or two bits into the descriptor prefetch buffer, read buffer, write buffer,
-  error log and key store and into every core parity group, the detail word in the completion
-  record, read and write response time-outs with quarantine, background scrubbing of the
-  descriptor prefetch buffer.
+  error log, key store, context store and every core's node stack (the eclk RAMs through one
+  parameterized crossing cell) and into every core parity group, the detail word in the
+  completion record, read and write response time-outs with quarantine (a descriptor fetch
+  that times out ends ST_DESC_TIMEOUT), background scrubbing of the descriptor prefetch buffer
+  (aclk) and of the context store, key store and node stacks (eclk). A failed completion-record
+  write halts its queue, sets LAST_ERR to its ST_CPL_* status, QERR.CPL_FAIL and CPL_FAIL_IDX,
+  and is logged once with its completion slot and sq_index.
 - Dispatcher (doc/disp.rst): a window of four checked jobs that pairs two SHA-224/256 jobs of
   the same or different queues into one core's two lanes (a lone job waits for a partner at
   most 64 aclk cycles, and not while a core is idle with nothing behind it), keeps each
@@ -73,8 +90,10 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   ST_ABORTED on a reset of the engine domain alone (doc/disp.rst).
 - CSR block and periphery (doc/csr.rst, doc/periphery.rst, doc/registers/registers.rst): SLVERR
   on unmapped, read-only and refused accesses, AxPROT rules, CFG_LOCK, ERR_CAUSE behind the
-  error interrupt, refused ring SIZE and base writes, interrupt coalescing per completion
-  queue, performance counters, IP_ID and the capability registers.
+  error interrupt (ERR_CAUSE.CPL and KEY_USE set when the record's write completes), refused
+  ring SIZE and base writes with QERR.CFG_REFUSED, QERR (CPL_FAIL, CQ_NOROOM, CPL_FAIL_CNT) and
+  CPL_FAIL_IDX per queue, interrupt coalescing per completion queue, performance counters,
+  IP_ID and the capability registers.
 - Common cells (doc/common.rst): RAM wrappers with ASAP7 macro mapping and behavioural macro
   models for simulation (dv/macros), SECDED encoder, decoder and RAM with write and read mask
   injection, Gray-code asynchronous FIFO, synchronous FIFO, synchronizers, pulse and reset
@@ -124,8 +143,11 @@ flow scripts with the ASAP7 platform (`$FLOW_HOME`) for `make synth`. The pinned
 are in dv/requirements.txt. `make test` runs all tests in parallel, one pytest-xdist worker per
 core (`HCE_JOBS`), with `HCE_BUILD_DIR` (default `build/`) holding one build folder per DUT and
 configuration, shared by its simulations, and ccache's folder in `$TMPDIR/hce-ccache`
-(`CCACHE_DIR`). Every random test runs on the fixed seed list of dv/conftest.py; `HCE_SEED=N`
-runs seed N alone, as a failure's message names it.
+(`CCACHE_DIR`; sources are passed to Verilator by their paths in the repository, so that
+checkouts share it). Every random test runs on the fixed seed list of dv/conftest.py;
+`HCE_SEED=N` runs seed N alone, as a failure's message names it. `make lint` and `make elab`
+have one target per configuration (`make -j4 lint` runs them at once); `.ci/run` runs lint and
+elab beside `make test`.
 
 ## Measured results
 
