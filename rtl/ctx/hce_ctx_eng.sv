@@ -126,7 +126,8 @@ module hce_ctx_eng #(
   logic                       cnt_err_q;
   logic                       discard_q;  // returning words are dropped (count error, abort)
   logic                       ecc_seen_q;  // uncorrectable word in this transfer: zero the slot
-  logic                       abort_seen_q;  // abort during the transfer: no response
+  logic                       abort_seen_q;  // abort during the transfer
+  logic                       abort_drops;  // the transfer is a read to the engine: no response
   logic                       part_open_q;
   logic                       resident_valid_q;
   logic       [    CTX_W-1:0] resident_slot_q;
@@ -680,12 +681,17 @@ module hce_ctx_eng #(
     endcase
   end
 
+  // An abort drops the response of a restore or prefix read, whose words the engine no longer
+  // takes. A commit, clear or release that has been asked for takes effect whatever comes
+  // after it, and the session control waits for its response to send the part's status.
+  assign abort_drops = (req_q.op == CTX_OP_RESTORE) || (req_q.op == CTX_OP_PREFIX);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : rsp_valid_reg
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
-    end else if (abort_now) begin
+    end else if (abort_now && abort_drops) begin
       rsp_valid_q <= 1'b0;
-    end else if (rsp_load && !abort_seen_q) begin
+    end else if (rsp_load && !(abort_seen_q && abort_drops)) begin
       rsp_valid_q <= 1'b1;
     end else if (rsp_ready_i) begin
       rsp_valid_q <= 1'b0;
