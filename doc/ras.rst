@@ -600,8 +600,9 @@ Offset  Register      Bits   Access  Reset  Field
                                             the last RESTART
 ..                    1      W1C     0      CFG_REFUSED: a SIZE or base write was
                                             refused
-..                    2      RO      0      CQ_NOROOM: no completion slot free
-                                            for the next dispatch
+..                    2      RO      0      CQ_NOROOM: the queue is enabled and
+                                            no completion slot is free for the
+                                            next dispatch
 ..                    15:8   RO      0      CPL_FAIL_CNT: failed record writes
                                             since RESTART, saturating
 0x30    CPL_FAIL_IDX  15:0   RO      0      completion slot of the first failed

@@ -593,7 +593,8 @@ the last RESTART."; } CPL_FAIL[0:0] = 0x0;
             field { sw = rw; hw = w; onwrite = woclr; hwset; desc = "A SIZE or ring-base write
 was refused (queue enabled or busy). Write 1 to clear; a refusal in the same cycle wins."; }
                 CFG_REFUSED[1:1] = 0x0;
-            field { sw = r; hw = w; desc = "No completion slot is free for the next dispatch."; }
+            field { sw = r; hw = w; desc = "The queue is enabled and no completion slot is free for
+the next dispatch."; }
                 CQ_NOROOM[2:2] = 0x0;
             field { sw = r; hw = w; desc = "Failed completion-record writes since RESTART,
 saturating at 255."; } CPL_FAIL_CNT[15:8] = 0x0;

@@ -462,7 +462,9 @@ module hce_qmgr_queue #(
   assign disp_slot_o = head_slot_q;
   assign disp_sts_o = slot_sts_q[head_slot_q];
   assign cq_full_o = cq_alloc_inc == (cfg_i.cq_head & cq_mask);
-  assign cq_noroom_o = cq_noroom_q;
+  // QERR.CQ_NOROOM: an enabled queue that could hand nothing on for want of a completion slot
+  // (a disabled queue hands nothing on anyway, so the field reads its reset value 0).
+  assign cq_noroom_o = cq_noroom_q && cfg_i.enable;
   assign cq_alloc_o = cq_alloc_m;
   assign cq_phase_o = cq_phase_q;
   assign job_irq_o = job_irq_q;
