@@ -1,17 +1,17 @@
 """Completion-record write errors: SLVERR and DECERR on the write of a record.
 
-The queue manager's specification: a failed record write sets IRQ_STATUS.CQ[q] and
-IRQ_STATUS.ERR and LAST_ERR (the write status), halts the queue when HALT_ON_ERR is set, and
-CQ_TAIL still advances. The record is lost (its slot keeps what it held); its job's output was
-written before the record and stays correct.
+The programming guide, "Failed completion record": a failed record write sets
+IRQ_STATUS.CQ[q] and IRQ_STATUS.ERR, halts the queue whatever HALT_ON_ERR says, with LAST_ERR
+ST_CPL_SLVERR or ST_CPL_DECERR, and CQ_TAIL still advances. The record is lost (its slot keeps
+what it held); its job's output was written before the record and stays correct.
 
 Queue 0 (continue policy) gets SLVERR on the whole of one completion slot, queue 1 (halt
 policy) DECERR on another. Each queue's jobs are submitted one at a time, so the model knows
-which descriptor's record lands in the faulty slot. After the failure: queue 0 goes on, its
-next records fill the following slots; queue 1 is halted with SQ_HEAD after the job, takes no
-new job until RESTART and then completes the ones waiting. The other queues (in Secure-boot
-there are none) run random jobs throughout and must not notice. CQ_TAIL, QSTATUS and the
-interrupt status are checked against the model after each failure.
+which descriptor's record lands in the faulty slot. After the failure each queue is halted with
+SQ_HEAD after the job, takes no new job until RESTART and then completes the ones waiting, its
+next records filling the following slots. The other queues (in Secure-boot there are none) run
+random jobs throughout and must not notice. CQ_TAIL, QSTATUS and the interrupt status are
+checked against the model after each failure.
 """
 
 import cocotb
@@ -47,6 +47,7 @@ class HceRecordErrorsTest(HceBaseTest):
             env.mem.add_fault(slot, qm.CPL_BYTES, resp, True)
             exp = (await drv.submit(q, [desc]))[0]
             status = qm.ST_WR_DECERR if resp == AXI_DECERR else qm.ST_WR_SLVERR
+            last_err = qm.ST_CPL_DECERR if resp == AXI_DECERR else qm.ST_CPL_SLVERR
             await self._wait_tail(q, st.cq_written + 1)
             model.record_lost(q, exp.sq_index, status)
             drv.skip_record(q)
@@ -57,16 +58,15 @@ class HceRecordErrorsTest(HceBaseTest):
                                   f"its record lost, expected {exp.output.hex()}")
             qstatus = await env.csr.qread(q, HceRegs.QSTATUS)
             halted = bool(qstatus & HceRegs.QSTATUS_HALTED)
-            if (qstatus >> HceRegs.QSTATUS_ERR_LSB) & 0xFF != status or halted != st.halt_on_err:
+            if (qstatus >> HceRegs.QSTATUS_ERR_LSB) & 0xFF != last_err or not halted:
                 drv.errors.append(f"{name}: q={q} QSTATUS 0x{qstatus:08x} after the record "
                                   f"write {qm.STATUS_NAMES[status]}: expected LAST_ERR "
-                                  f"{qm.STATUS_NAMES[status]}, HALTED={int(st.halt_on_err)}")
+                                  f"{qm.STATUS_NAMES[last_err]}, HALTED=1")
             irq = await env.csr.read(HceRegs.IRQ_STATUS)
             if not irq & (1 << q) or not irq & HceRegs.IRQ_ERR:
                 drv.errors.append(f"{name}: q={q} IRQ_STATUS 0x{irq:03x} after the record "
                                   f"write error: CQ[{q}] and ERR must be set")
-            if st.halt_on_err:
-                await self._held_until_restart(q)
+            await self._held_until_restart(q)
 
     async def _wait_tail(self, q, count):
         """Wait until the queue's CQ_TAIL has moved past `count` records."""
@@ -96,7 +96,8 @@ class HceRecordErrorsTest(HceBaseTest):
         if head != head_before:
             drv.errors.append(f"{self.get_type_name()}: q={q} SQ_HEAD {head} while halted by a "
                               f"record write error, the model expects {head_before}")
-        await env.csr.qwrite(q, HceRegs.QCTRL, HceRegs.qctrl_value(True, True) |
+        await env.csr.qwrite(q, HceRegs.QCTRL,
+                             HceRegs.qctrl_value(True, model.queues[q].halt_on_err) |
                              HceRegs.QCTRL_RESTART)
         model.restart(q, held)
         while model.queues[q].outstanding:
