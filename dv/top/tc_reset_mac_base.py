@@ -141,6 +141,9 @@ class HceResetMacTestBase(HceKeyTestBase):
                 drv.errors.append(f"{name}: RAS_CAUSE 0x{cause:03x}: ERESET not set")
             await drv.check_and_clear_irqs()
         else:
+            # The rings start again from index 0: the records after the reset name new
+            # descriptors, not the ones submitted before it.
+            descs.clear()
             env.model.__init__(cfg, env.mem, env.mem.fault, env.model.supported_opcodes)
             self.start_keys()
             await self.setup_queues(sq_log2=4, cq_log2=4)
@@ -153,7 +156,8 @@ class HceResetMacTestBase(HceKeyTestBase):
             await drv.submit(q, [env.gen.random_hash_job(qm.HASH_MODES, max_len=300)])
         await drv.wait_all(max_idle=SHORT_IDLE)
         # A slot loaded before the reset is empty (the queue model predicts ST_KEY_EMPTY).
-        await drv.submit(0, [self.mac_desc(qm.MODE_SHA256, slots[0], 100, 0)])
+        for exp in await drv.submit(0, [self.mac_desc(qm.MODE_SHA256, slots[0], 100, 0)]):
+            descs[(0, exp.sq_index)] = exp.desc
         await drv.wait_all(max_idle=SHORT_IDLE)
         await self._load_keys(keys)
         again = sum(len(d) for d in resubmit.values())
@@ -161,7 +165,8 @@ class HceResetMacTestBase(HceKeyTestBase):
             if old:
                 await drv.submit(q, old)
         for q in range(cfg.num_queues):
-            await drv.submit(q, self._jobs(slots, 3))
+            for exp in await drv.submit(q, self._jobs(slots, 3)):
+                descs[(q, exp.sq_index)] = exp.desc
         await drv.wait_all(max_idle=40_000)
         await drv.check_and_clear_irqs()
         self.report(f"{name} ({cfg.name}): {self.domain} reset alone under MAC traffic: "
