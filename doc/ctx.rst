@@ -285,7 +285,11 @@ Commit (``CTX_OP_COMMIT``)
   issued (grant, header write). The core takes no pass
   command until the commit's last state read (the framing unit holds the next job's core command).
   A commit that has started is not stopped by an abort: the part has taken effect, and its status
-  is the part's own (the abort ends the jobs behind it).
+  is the part's own (the abort ends the jobs behind it). A part's commit starts when its pass
+  ends: from then until the commit's response the engine keeps lane 0's abort from the context
+  store's engine port (whose save buffer it would zeroize) and from the core (whose state the
+  commit reads), and the context store answers the commit, clear or release even if an abort
+  came; only a restore's or prefix read's response is dropped by an abort.
 
 Clear (``CTX_OP_CLEAR``)
   For ``OP_CLEAR``, at the end of an ``OP_FINAL`` or ``OP_SQUEEZE`` without ``FLAG_KEEP_CTX``, and

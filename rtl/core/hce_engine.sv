@@ -181,7 +181,16 @@ module hce_engine #(
   logic                                           core_idle;
   logic                                           sqz_idle;
 
-  assign ctx_abort_o = abort_i[0];
+  // A part whose pass has ended is committed whatever an abort says (context store
+  // microarchitecture, the abort rule): while its commit runs, lane 0's abort reaches neither
+  // the context store, whose save buffer it would zeroize, nor the core, whose state the commit
+  // reads and which the abort would zeroize. No other job is in the engine then: the session
+  // control takes no header until the part's status has left.
+  logic                                           sess_commit;
+  logic          [               1:0]             core_abort;
+
+  assign ctx_abort_o = abort_i[0] && !sess_commit;
+  assign core_abort  = {abort_i[1], abort_i[0] && !sess_commit};
 
   // ---------------------------------------------------------------------------------------------
   // Zeroization of the core after a job cut short by a key zeroization, and after reset. The
@@ -286,6 +295,7 @@ module hce_engine #(
       .ctx_rsp_ready_o (ctx_rsp_ready_o),
       .ctx_rsp_i       (ctx_rsp_i),
       .ctx_ecc_i       (ctx_ecc_i),
+      .commit_o        (sess_commit),
       .idle_o          (sess_idle)
   );
 
@@ -435,7 +445,7 @@ module hce_engine #(
       .ctx_core_rd_idx_i       (ctx_rd_idx_i),
       .core_ctx_rd_data_o      (ctx_rd_data_o),
       .core_ctx_rd_ok_o        (ctx_rd_ok_o),
-      .abort_i                 (abort_i),
+      .abort_i                 (core_abort),
       .zeroize_i               (ctx_zeroize_i || core_zero),
       .idle_o                  (core_idle),
       .ras_inj_valid_i         (ras_inj_valid_i),

@@ -66,6 +66,8 @@ module hce_pad_sess
     output logic                   ctx_rsp_ready_o,
     input  wire hce_pkg::ctx_rsp_t ctx_rsp_i,
     input  wire logic              ctx_ecc_i,         // uncorrectable restore word
+    output logic                   commit_o,          // the part's pass has ended: its commit,
+                                                      // clear or release runs
     output logic                   idle_o
 );
 
@@ -522,7 +524,8 @@ module hce_pad_sess
     end
   end
 
-  assign idle_o = (st_q == P_IDLE);
+  assign idle_o   = (st_q == P_IDLE);
+  assign commit_o = (st_q == P_CREQ) || (st_q == P_CRSP);
 
   logic unused_sess;
 

@@ -168,20 +168,21 @@ summary. Figures below are seed 1.
 | Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
-| 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`) | 5,082 (not met) | 2,500 | `make test` (dv/top, `grp_seq_perf`, Datacenter-RoT, expected failure) |
-| 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,440 / 1,439 | none | `make test` (dv/top, `grp_ctx_perf`, Datacenter-RoT) |
-| RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `grp_ras`, Datacenter-RoT) |
+| 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), unpaired, one-cycle block load | 4,634 (not met) | 2,500 | `make test` (dv/top, `grp_seq_perf`, `tc_seq_chain_perf`, Datacenter-RoT, seed 1, expected failure) |
+| 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,440 / 1,441 | none | `make test` (dv/top, `grp_ctx_perf`, Datacenter-RoT, seed 1) |
+| RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `grp_ras`, Secure-boot, seed 1, before the node stack was attached) |
 | Halt bound: descriptors of a halting queue completed after the failing one (source read error), Datacenter-RoT seeds 1 to 3 / Secure-boot seed 1 | 12, 10, 10 / 10 (not met) | 14 / 8 | `make test` (dv/top, `grp_halt`) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user | 23 to 24 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity) | +404.1 ps (77,310 cells, 9,829 um2; hold +89.9 ps) | 0 or more | `make synth-core` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps) | 0 or more | `make synth-ctx` |
-| Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack | +1,156.0 ps (89,828 cells, 10,481 um2; hold +92.8 ps) | 0 or more | `make synth-seq` |
+| Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
 | `make test` wall time, clean build folder, 8 cores (ccache holding earlier builds of the same sources), on the earlier suite before the sequencer, session, key, RAS and isolation tests | 8 min 13 s (3,194 s CPU; 747 passed, 8 expected failures, 1 unexpected pass) | aim: 10 minutes | `make test` |
 | `.ci/run` on a clean clone, HOME unset (venv, lint, test, elab), 8 cores, on that earlier suite | 10 min 40 s in all; `make test` 8 min 56 s (14 min 11 s and 11 min 50 s with a whole-block synthesis running beside it) | CI aim: 10 minutes | `.ci/run` |
-| `.ci/run` on a clean clone of this revision (before the session bench's port fix), HOME unset, 8 cores, with two unit syntheses running beside it at the start | lint 11 min; `make test` had run 40 % of its 981 tests (74 of its 261 top-level simulations) after 32 minutes when the revision landed; the run did not finish within the session | CI aim: 10 minutes | `.ci/run` |
+| `.ci/run` of the previous landing on a clean clone (by the landing CI) | passed in 4,494 s (75 min) | CI aim: 10 minutes | `.ci/run` |
 | `make test` wall time, 2 cores (`taskset -c 0,1`), cold ccache, on the suite before the pairing, breadth and back-to-back tests were added | 21 min 23 s (2,136 s CPU) | aim: 10 minutes | `make test` |
+| Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot, with the leaf buffer's stage array split (lint/verilator_split.vlt) | 121 s / 39 to 43 s (343 s / 84 s before) | none | `make lint-verilator` (run with `--stats`) |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -194,91 +195,101 @@ listed, hit or not hit, in `build/cover_report.txt` after `make test`.
 One line and a reason each. Work lands with these; a release has none of them.
 
 Chain and tree sequencer (doc/seq.rst):
+- Node stack spill and refill are not built: a tree whose stack would not fit the core's 64
+  stack words ends with `ST_BAD_OPCODE` (`tc_tree_spill` in `grp_tree`, expected failure); its
+  SHA-256 case spills only as a tree split over the two lanes, so it also needs in-flight
+  pairing.
 - The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
-  expected failure); node stack spill and refill are not built, so a tree whose stack would not
-  fit the core's 64 stack words ends with `ST_BAD_OPCODE` (`tc_tree_spill`).
-- `top_chain_16x15_eclk` is 5,082 eclk cycles against the specification's 2,500 (`grp_seq_perf`
-  and `grp_chain_perf`, expected failures): chain steps do not run paired in the two SHA-256
-  lanes and the core's one-cycle block load is not driven (block words go in one a cycle);
-  `top_tree_sha256_eclk_per_node` (limit 40) has no measurement, the 4,096-leaf run passing the
-  simulation's wall-clock limit on a loaded machine.
-- In-flight pairing, the dispatcher's pairing of chain jobs and the pass counters are not built:
-  `top_tree_pairing_rate` and `top_chain_pairing_rate` are not printed.
-- At an ownership change the sequencer withdraws a lane-0 data valid it showed the framing
-  unit (`hce_pad_chk` `a_valid_held` fires in `tc_tree_random` and `tc_tree_errors`; `grp_tree`,
-  expected failure): the valid must be held off the framing unit while a chain or tree header
-  waits at the head of the stream.
+  expected failure).
+- In-flight pairing, the dispatcher's pairing of chain jobs and the pass counters are not
+  built: `top_tree_pairing_rate` and `top_chain_pairing_rate` are not printed, and
+  `top_chain_16x15_eclk` is 4,634 eclk cycles against the specification's 2,500 (`grp_seq_perf`,
+  `grp_chain_perf`, expected failures; about 70 eclk cycles per unpaired SHA-256 pass with the
+  one-cycle block load); `top_tree_sha256_eclk_per_node` (limit 40) has no measurement.
 - `tc_seq_abort` does not finish (`grp_seq`, expected failure, so the group's smoke and error
-  tests, which pass, are not counted either): after its first round of aborted chain and tree
-  jobs the simulation makes no further progress until the simulation's wall-clock limit; the
-  sequencer's abort path is suspected.
+  tests, which pass, are not counted either): it reaches the simulation's wall-clock limit
+  before the end of its first round; reading the abort path found nothing that waits forever,
+  and at the model's speed its 900,000-cycle watchdog outlasts the 600 s limit, so a design
+  hang and a slow simulation were not told apart.
 - A core runs framed jobs or chain and tree jobs, never both at once: ownership changes only
   when the framing unit, core and squeeze unit are idle.
-- The node stack's injection inputs are held low and it has no scrubber (`grp_tree_ecc`,
-  expected failure): the RAS unit's stack command has no crossing to the sequencer.
-- `grp_chain` passed on Datacenter-RoT seed 1 in the last CI run of this revision; it stays
-  listed as an expected failure until its other seeds and Secure-boot have been seen to pass.
+- The node stack's scrubber has the lowest priority and waits while node operations follow
+  each other with no free cycle; its read, correct and write-back logic repeats the context
+  store's.
+- The open-stream counters that keep a lane's valid off the framing unit at an ownership
+  change have no assertion (no checker is bound to hce_seq itself).
 
 Context store and sessions (doc/ctx.rst):
-- Every session part runs on core 0, one part at a time per engine: spreading parts over the
-  cores gave one wrong SHA3-384 session digest (`tc_ctx_random`, Datacenter-RoT, seed 1) whose
-  cause was not found; so context affinity is not exercised and its two counters have no CSR.
-- The dispatcher's park register is not used: a part that must wait for its slot holds back
-  the later jobs of its own queue, which the programming model does not allow.
-- `OP_SQUEEZE` and `FLAG_KEEP_CTX` end with `ST_BAD_OPCODE` (the squeeze unit's start and end
-  offsets are not built), keyed sessions (HMAC, KMAC, KMACXOF) and cSHAKE sessions are not built
-  (`grp_ctx`, `grp_ctx_keyed`, expected failures).
-- The context store's injection, scrub and error ports are not attached to the RAS unit
-  (`grp_ctx_ecc` and `grp_ras_floor`, expected failures): no `ST_ECC_CTX` end to end.
-- `top_ctx_update_cycles` is 1,440 aclk cycles with and without affinity (no specification
-  limit; the design budget in doc/ctx.rst is 1,435); the slot table has no bound checker; no
-  test aborts a part while its restore or commit runs.
+- Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE` (`grp_ctx_keyed`,
+  `grp_ctx_squeeze_keyed`, expected failures).
+- CTRL.ABORT at a session part's commit request leaves that part without a record
+  (`grp_ctx_abort_commit`, expected failure, both configurations); at its restore request the
+  part ends `ST_ABORTED` and the session's next parts then get no record (`grp_ctx_abort_restore`,
+  Datacenter-RoT); at Secure-boot the framing unit's checker `hce_pad_chk a_valid_held` (lane 0)
+  fires first, during a plain SHA-256 `OP_INIT` of the same test (seeds 1 to 3). Not analysed.
+- `top_ctx_update_cycles` is 1,440 aclk cycles with affinity and 1,441 without at
+  Datacenter-RoT (no specification limit; the design budget in doc/ctx.rst is 1,435).
+- The slot's byte count of a cSHAKE session leaves out the bytepad prefix (doc/ctx.rst says it
+  includes it); nothing reads it for Keccak modes.
+- The dispatcher's affinity hint takes an output part with `FLAG_KEEP_CTX` as the end of its
+  session, so the next `OP_SQUEEZE` restores from the slot (a lost skip, not a wrong result).
+- Park registers are built for eight queues in every configuration (six unused at Secure-boot).
+- The `grp_ctx` and `grp_ctx_ecc` expected failures stay until the groups have been seen to
+  pass on both configurations and three seeds with OP_SQUEEZE, cSHAKE sessions, affinity and
+  the context store's RAS attachment all built.
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
+- After a bus-domain reset alone under MAC traffic, a later MAC job never completes while hash
+  jobs on every queue do (`grp_reset_mac_aclk`, expected failure, both configurations): the key
+  request path hangs; suspected: the key store's user register of an engine whose MAC job the
+  reset ended is not cleared.
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until
   the first job's status has left the engine (one user register per engine).
-- After a job ended by a zeroization its state stays in the core's bank and chaining registers
-  until the next pass overwrites it (the core's zeroize input is not driven); the framing
-  unit's packer, the core registers and the squeeze capture are not reset to zero.
-- The key store is not scrubbed (its scrub port is tied idle); a reset of either domain under
-  MAC traffic is not tested.
+- A job that the squeeze unit's own notice ends (a zeroization after the framing unit released
+  the key, before the first output beat) leaves its last pass's state in the core until a later
+  pass overwrites it: the core may already run the next job, and clearing it there would cost
+  every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
+  engine until the cut pass is discarded (not measured).
+- The key store's scrubber reads and reports a corrected word but does not write it back
+  (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
   specification's limit; the framing unit does not itself refuse KMAC with `n_len` not zero
   (the dispatcher's check does).
 - The per-queue BYTES performance counters are not built (their offsets answer SLVERR and
   CAP_FEAT.PERF reads 0); STALL_DISP also counts cycles where a job waits for a partner or a
-  fence; the counters' HI words and saturation are not exercised.
+  fence; the counters' HI words and saturation are not exercised; PERF_CTRL does not stop or
+  clear the dispatcher's two affinity counters.
 - An uncoalesced completion interrupt rises 6 aclk cycles after the record's write response,
-  against the 2 (+1) of the periphery specification (`grp_indep_coal`, expected failure).
-- No QERR register (CQ_NOROOM, CFG_REFUSED): a refused SIZE or base write answers SLVERR with
-  no sticky flag (`grp_indep_iso`, expected failure).
-- ERR_CAUSE.CPL and KEY_USE are set when a record enters the completion writer, not when its
-  write completes.
+  against the 2 (+1) of the periphery specification (`grp_indep_coal`, expected failure): four
+  of the cycles are in the write DMA's and completion writer's report path.
+- hce_csr.sv (about 1,000 lines) and hce_pad_seq.sv (about 830) are past the coding standard's
+  600 lines of logic and not split yet.
 
 RAS unit (doc/ras.rst):
-- `ras_injections_run` is 19 against 26 (`grp_ras_floor`, expected failure): the context store
-  and node stack are not injected.
-- Only the descriptor prefetch buffer is scrubbed (no scrubber for the context store, key store
-  or node stack).
+- `ras_injections_run` is 19 in `grp_ras` against 26 (`grp_ras_floor`, expected failure); the
+  four node stack cases of `grp_ras_floor` have not yet been run with the stack attached.
+- The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer
+  may wait up to 4 eclk cycles for it, against the specification's bound of 1.
+- One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both
+  take it and set DONE once. Context store and node stack reports name the job in the engine's
+  lane 0, which is right only while a lane takes its next job after the last one ended
+  (LaneJobs = 0).
 - A record's detail word and its error-log record differ: the log lacks the job's queue and
   submission index for DMA and buffer events, the detail has address 0, and a parity error's
   detail names BANK with address 0 whatever the group (`grp_indep_ras`, `grp_indep_parity`,
   expected failures): the engine's status carries no group and the DMAs do not know a beat's
   job.
-- An engine-side report that finds its crossing FIFO full is dropped and not counted in
-  OVF_COUNT (the Gray-coded count crossing is not built).
+- An engine-side report that finds its crossing register or FIFO full is dropped and not
+  counted in OVF_COUNT.
 - Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
-  expected failure).
-- A failed completion-record write neither halts the queue nor sets `ST_CPL_*` in LAST_ERR,
-  CPL_FAIL_IDX is not built, and the AXI_CPL log record names the AXI ID, not the slot
-  (`grp_indep_ras_axi`, expected failure).
-- `tc_ras_rd_timeout` fails on the merged design (`grp_ras`, expected failure, so the group's
-  other tests are not counted either): with one read response held past its time-out, the reads
-  the in-order memory model serves behind it time out too, and the descriptor fetches among them
-  end `ST_ECC_RDBUF`; the test's expectation of other queues' records and IRQ_STATUS differs.
-- A descriptor-fetch read time-out ends `ST_ECC_RDBUF`, not `ST_DESC_TIMEOUT` (the queue
-  manager's landing code has no time-out value); the write-buffer injection can hit two write
-  sources in the same cycle.
+  `grp_reset_mac_eclk`, expected failures).
+- `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
+  descriptor fetches got `ST_DESC_TIMEOUT` and has not been rerun on Datacenter-RoT; on
+  Secure-boot seed 2 `tc_ras_inject` fails decoding an error-log head record with bit 22 set
+  (not analysed).
+- `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected failure: DMA events
+  name no job, and one of its later cases reached the simulation's wall-clock limit (not
+  analysed).
 
 Engine and dispatcher:
 - A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
@@ -302,6 +313,8 @@ Engine and dispatcher:
   one report per cycle per engine (a coinciding capture report is dropped); the framing unit
   ignores a feedback beat's poison, so an HMAC job whose inner digest fails parity runs its
   outer pass before ending with `ST_STATE_PARITY`.
+- The squeeze unit's Keccak beat now shifts two capture words by the byte position (any start
+  offset); the squeeze unit has not been synthesized since.
 - A random initial state (Verilator seed 7) made `a_parity_only_injected` (hce_core_chk) fire
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
@@ -321,23 +334,26 @@ Resets and errors:
   rings of 4 entries, `grp_iso_ring` with `HCE_RING_JOBS`); its cause was never found.
 
 Timing, area and flow:
-- The whole block has not been synthesized since the sequencer, context store, key store, RAS
-  unit and CSR periphery were added: the `make synth` figures above are of the earlier revision,
-  and the key store's crossing constraint in the SDC has not been run through the flow.
+SYNTH_LINE
 - The 64-byte latency has 2 cycles of margin (318 of 320; the engine bridge's return slice adds
   one cycle); the completion record is not prepared while the digest is written.
 - The engine bridges do not use the asynchronous FIFO's output register; the read DMA's output
-  FIFOs (11,723 flops in Datacenter-RoT on the earlier revision) and the Secure-boot prefetch
+  FIFOs (11,723 flops in Datacenter-RoT on an earlier revision) and the Secure-boot prefetch
   buffer are not sized to their bandwidth.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
-- `make test` is far over the ten-minute aim: 261 top-level simulations (most random groups on
-  three seeds, several of a minute or more, the 4,096-leaf tree runs up to the 600 s
-  simulation limit); a full `.ci/run` of this revision was not completed before it landed.
+SUITE_LINE
+- Simulation of hce_top is bound by the Verilator model, not by Python: about 2 ms of CPU per
+  aclk cycle on the Datacenter-RoT build (perf: 22 % re-evaluation of logic fed by the top's
+  input ports, 27 % assertion sampling and enable checks, 31 % sequential logic, 3 % Python).
+- Verilator's loop breaking spends about 45 s of CPU of each Datacenter-RoT verilation on
+  `hce_seq_img.rot_stage`, `hce_disp_win.cand_part` and `hce_csr.wr_qsel` (packed stage arrays
+  read as combinational loops; one variable per stage would remove it).
+- A test run with the new testbench waits (three wake-ups for a long wait instead of one per
+  cycle) draws its random stimulus in another order than before, so an earlier revision's
+  seed does not reproduce the same stimulus.
 - Repeated code that `duplicates --change` reports and that is not yet factored out: the
-  per-slot tick counters of hce_rdma_timeout and hce_wdma_timeout, and the reset-arming block of
-  the coalescing and performance-counter checkers.
-- Modules past the coding standard's 600 lines of logic and not yet split: hce_csr (about 870
-  lines), hce_pad_seq, hce_squeeze, hce_ras and hce_ctx_eng (670 to 790 lines each, comments
-  included).
+  per-slot tick counters of hce_rdma_timeout and hce_wdma_timeout, the reset-arming block of
+  the coalescing and performance-counter checkers, the scrub read-correct-write-back of the
+  context store and node stack.
