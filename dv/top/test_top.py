@@ -92,9 +92,11 @@ GROUPS += [("ctx_rderr", ("datacenter_rot", "secure_boot"))]
 XFAIL.update({("chain", config): "not yet run against the sequencer in the engine: plain-form "
               "chain jobs are built, but the group has not been seen to pass"
               for config in CONFIGS})
-XFAIL.update({(group, config): "not yet run at the top level with OP_SQUEEZE, FLAG_KEEP_CTX and "
-              "cSHAKE sessions built (session bench only); OP_CHAIN and OP_TREE with "
-              "SEQ_PRE_CTX need the sequencer" for group in ("ctx",) for config in CONFIGS})
+XFAIL.update({(group, config): "a part with FLAG_KEEP_CTX (OP_FINAL or OP_SQUEEZE of an XOF) "
+              "writes a wrong last output byte, and every byte from the end of the first rate "
+              "block on when its output is longer (tc_ctx_squeeze, tc_ctx_random, "
+              "Datacenter-RoT seed 1); OP_CHAIN and OP_TREE with SEQ_PRE_CTX are not built "
+              "(tc_ctx_prefix: ST_BAD_OPCODE)" for group in ("ctx",) for config in CONFIGS})
 XFAIL.update({(group, config): "not yet run with both the cSHAKE sessions and the context "
               "store's RAS attachment built: before them cSHAKE sessions ended with ST_BAD_MODE, "
               "and the context store injections were applied and checked (Secure-boot, seed 1)"
@@ -113,9 +115,9 @@ XFAIL.update({(group, "datacenter_rot"): "chain jobs do not run paired in the tw
               "(in-flight pairing not built): top_chain_16x15_eclk 4,634 eclk cycles in group "
               "seq_perf on seed 1 with the one-cycle block load (limit 2,500); the tree figure "
               "misses for the same reason" for group in ("chain_perf", "tree_perf")})
-XFAIL.update({(group, config): "the RAS unit's injection does not reach the node stack (the "
-              "engine's stack RAS ports are built but hce_top holds them idle, the RAS unit's "
-              "stack crossing is not built): no node stack error can be injected"
+XFAIL.update({(group, config): "not yet seen to pass with the node stack's RAS ports wired "
+              "to the RAS unit's stack crossing (both built in this revision; before them no "
+              "node stack error could be injected)"
               for group in ("tree_ecc",) for config in CONFIGS})
 XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the other lane "
               "runs: the engine runs with LaneJobs = 0, as with LaneJobs = 1 the framing unit's "
@@ -134,8 +136,8 @@ XFAIL.update({("seq", config): "tc_seq_abort does not finish: after its first ro
               "the simulation's wall-clock limit (Datacenter-RoT, seeds 1 and 2 of the last CI "
               "run); the sequencer's abort path is suspected" for config in CONFIGS})
 XFAIL[("ras_floor", "secure_boot")] = (
-    "injection into the node stack: the stack is the sequencer's and not in this release (its "
-    "RAS ports on the engine are held idle), so the four INJ_STACK cases never set DONE")
+    "not yet seen to pass with the node stack's RAS ports wired to the RAS unit's stack "
+    "crossing; before them the four INJ_STACK cases never set DONE")
 # Independent tests of the key store, the CSR periphery, the RAS unit, queue isolation and
 # single-domain resets, written from the specification and the models.
 INDEP_GROUPS = ("indep_keys", "indep_zeroize", "indep_coal", "indep_ras", "indep_parity",
@@ -176,25 +178,25 @@ XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that end
               "ST_ABORTED does not set RAS_CAUSE.ERESET (the ERESET events are not built); the "
               "records, the emptied key slots and the MACs after it were right (Secure-boot seeds "
               "1 to 3, Datacenter-RoT seed 1)" for config in CONFIGS})
-XFAIL.update({("reset_mac_aclk", config): "after a bus-domain reset alone under MAC traffic a "
-              "MAC job on a slot emptied by the reset never completes (no record for 10,000 "
-              "cycles and more; both configurations, seed 1) while OP_HASH jobs on every queue "
-              "complete: the key request path hangs; suspected: the key store's user register "
-              "of an engine whose MAC job the reset ended is never cleared"
+XFAIL.update({("reset_mac_aclk", config): "not yet seen to pass on Datacenter-RoT and seeds 2 "
+              "and 3: a MAC job after a bus-domain reset alone never completed, as the key "
+              "store's user registers of the engines whose jobs the reset ended stayed set "
+              "(fixed; the group passed on Secure-boot seed 1 since)"
               for config in CONFIGS})
 XFAIL.update({("ctx_abort_commit", config): "CTRL.ABORT at an OP_UPDATE's commit request: the "
-              "part never completes (no record for 15,000 cycles and more; both configurations, "
-              "seed 1)" for config in CONFIGS})
+              "part never completed (the context store dropped the commit's response); once "
+              "answered, the sessions' digests were wrong (the abort zeroized the core state the "
+              "commit read); both fixed, not yet seen to pass on both configurations and three "
+              "seeds" for config in CONFIGS})
 XFAIL.update({("ctx_abort_restore", config): "the framing unit's data checker (hce_pad_chk "
-              "a_valid_held, lane 0) fires during the first OP_INIT of a SHA-256 session (58, "
-              "89 and 344 bytes on seeds 1, 2 and 3, Secure-boot); in an earlier run of the same "
-              "rounds, CTRL.ABORT at an OP_UPDATE's restore request ended the part ST_ABORTED "
-              "and then the session's next parts never completed (no record for 60,000 cycles; "
-              "Datacenter-RoT seed 1 too)"
-              for config in CONFIGS})
-XFAIL.update({("scrub", config): "the key store's scrub port is tied idle (no FIXED, the error "
-              "stays and each fetch corrects it again), and INJ_CTX and INJ_STACK do not reach "
-              "the context store and the node stacks (DONE never set)" for config in CONFIGS})
+              "a_valid_held, lane 0) fires (Secure-boot, seed 1, this revision; seeds 1 to 3 on "
+              "an earlier one); CTRL.ABORT at an OP_UPDATE's restore request ends the part "
+              "ST_ABORTED and then the session's next parts get no record (Datacenter-RoT, "
+              "seed 1)" for config in CONFIGS})
+XFAIL.update({("scrub", config): "the key store's scrubber reads and reports but does not write "
+              "a corrected word back: SCRUB_STATUS has no FIXED bit for the key store and each "
+              "fetch corrects the error again (Datacenter-RoT seed 1); the context store and "
+              "node stack cases have not run past it" for config in CONFIGS})
 XFAIL.update({("ctx_squeeze_keyed", config): "keyed sessions are not built: an OP_INIT of "
               "KMACXOF128 or KMACXOF256 ends ST_BAD_MODE" for config in CONFIGS})
 CASES = [pytest.param(group, config, id=f"{group}_{config}",

@@ -53,7 +53,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
 - Context store and multi-part sessions (doc/ctx.rst): 64 (Datacenter-RoT) or 4 (Secure-boot)
   slots of SECDED SRAM (ASAP7 macros), OP_INIT, OP_UPDATE, OP_FINAL and OP_CLEAR for the
   unkeyed SHA-2, SHA-3, SHAKE and cSHAKE modes, OP_FINAL with FLAG_KEEP_CTX and any number of
-  OP_SQUEEZE parts continuing an XOF from its saved squeeze position, restore and commit over
+  OP_SQUEEZE parts continuing an XOF from its saved squeeze position (built; their output is
+  wrong at the top level, see "Known issues"), restore and commit over
   the core's restore and state read ports with the partial block replayed and the 128-bit
   byte count loaded, one holder per slot with ST_CTX_BUSY across queues. The dispatcher spreads
   parts over the cores with context affinity (a part on the core that still holds its state
@@ -220,13 +221,21 @@ Chain and tree sequencer (doc/seq.rst):
   change have no assertion (no checker is bound to hce_seq itself).
 
 Context store and sessions (doc/ctx.rst):
+- A part with `FLAG_KEEP_CTX` (an XOF's `OP_FINAL` or `OP_SQUEEZE`) writes a wrong last output
+  byte, and every byte from the end of the first rate block on when its output is longer
+  (`tc_ctx_squeeze` and `tc_ctx_random` in `grp_ctx`, expected failure, Datacenter-RoT seed 1:
+  known data corruption); the session bench's split squeezes at Secure-boot size passed. Not
+  analysed: the squeeze unit's saved-position path or the kept state's commit.
 - Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE` (`grp_ctx_keyed`,
   `grp_ctx_squeeze_keyed`, expected failures).
-- CTRL.ABORT at a session part's commit request leaves that part without a record
-  (`grp_ctx_abort_commit`, expected failure, both configurations); at its restore request the
-  part ends `ST_ABORTED` and the session's next parts then get no record (`grp_ctx_abort_restore`,
-  Datacenter-RoT); at Secure-boot the framing unit's checker `hce_pad_chk a_valid_held` (lane 0)
-  fires first, during a plain SHA-256 `OP_INIT` of the same test (seeds 1 to 3). Not analysed.
+- CTRL.ABORT at a session part's restore request ends the part `ST_ABORTED` and the session's
+  next parts then get no record (`grp_ctx_abort_restore`, expected failure, Datacenter-RoT
+  seed 1: a hang); at Secure-boot the framing unit's checker `hce_pad_chk a_valid_held`
+  (lane 0 data valid dropped before ready) fires first (seed 1). Not analysed. An abort at a commit request
+  left the part without a record and then saved zeroized state; both are fixed (the commit
+  completes and the abort does not reach the core or the store's port meanwhile), and
+  `grp_ctx_abort_commit` stays an expected failure until seen to pass on both configurations
+  and three seeds.
 - `top_ctx_update_cycles` is 1,440 aclk cycles with affinity and 1,441 without at
   Datacenter-RoT (no specification limit; the design budget in doc/ctx.rst is 1,435).
 - The slot's byte count of a cSHAKE session leaves out the bytepad prefix (doc/ctx.rst says it
@@ -239,10 +248,10 @@ Context store and sessions (doc/ctx.rst):
   the context store's RAS attachment all built.
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
-- After a bus-domain reset alone under MAC traffic, a later MAC job never completes while hash
-  jobs on every queue do (`grp_reset_mac_aclk`, expected failure, both configurations): the key
-  request path hangs; suspected: the key store's user register of an engine whose MAC job the
-  reset ended is not cleared.
+- `grp_reset_mac_aclk` stays an expected failure until seen to pass on both configurations and
+  three seeds: after a bus-domain reset alone a MAC job never completed, because the key
+  store's user registers of the engines whose jobs the reset ended stayed set (fixed; the group
+  passed on Secure-boot seed 1 since).
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until
   the first job's status has left the engine (one user register per engine).
 - A job that the squeeze unit's own notice ends (a zeroization after the framing unit released
@@ -267,7 +276,8 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 
 RAS unit (doc/ras.rst):
 - `ras_injections_run` is 19 in `grp_ras` against 26 (`grp_ras_floor`, expected failure); the
-  four node stack cases of `grp_ras_floor` have not yet been run with the stack attached.
+  four node stack cases of `grp_ras_floor` and `grp_tree_ecc` have not yet been seen to pass with
+  the node stack attached.
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer
   may wait up to 4 eclk cycles for it, against the specification's bound of 1.
 - One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both
