@@ -97,10 +97,6 @@ XFAIL.update({(group, config): "a part with FLAG_KEEP_CTX (OP_FINAL or OP_SQUEEZ
               "block on when its output is longer (tc_ctx_squeeze, tc_ctx_random, "
               "Datacenter-RoT seed 1); OP_CHAIN and OP_TREE with SEQ_PRE_CTX are not built "
               "(tc_ctx_prefix: ST_BAD_OPCODE)" for group in ("ctx",) for config in CONFIGS})
-XFAIL.update({(group, config): "not yet run with both the cSHAKE sessions and the context "
-              "store's RAS attachment built: before them cSHAKE sessions ended with ST_BAD_MODE, "
-              "and the context store injections were applied and checked (Secure-boot, seed 1)"
-              for group in ("ctx_ecc",) for config in CONFIGS})
 XFAIL.update({(group, config): "keyed sessions (HMAC, KMAC, KMACXOF) are not built in the "
               "engine's session control" for group in ("ctx_keyed",) for config in CONFIGS})
 XFAIL.update({("tree", config): "the sequencer's owner multiplexer withdraws the lane-0 data "
@@ -115,10 +111,6 @@ XFAIL.update({(group, "datacenter_rot"): "chain jobs do not run paired in the tw
               "(in-flight pairing not built): top_chain_16x15_eclk 4,634 eclk cycles in group "
               "seq_perf on seed 1 with the one-cycle block load (limit 2,500); the tree figure "
               "misses for the same reason" for group in ("chain_perf", "tree_perf")})
-XFAIL.update({(group, config): "not yet seen to pass with the node stack's RAS ports wired "
-              "to the RAS unit's stack crossing (both built in this revision; before them no "
-              "node stack error could be injected)"
-              for group in ("tree_ecc",) for config in CONFIGS})
 XFAIL.update({("pair_reuse", config): "a freed lane takes no new work while the other lane "
               "runs: the engine runs with LaneJobs = 0, as with LaneJobs = 1 the framing unit's "
               "one word port can hold one lane's words that the core cannot take while it waits "
@@ -144,9 +136,6 @@ INDEP_GROUPS = ("indep_keys", "indep_zeroize", "indep_coal", "indep_ras", "indep
                 "indep_ras_axi", "indep_iso", "indep_reset")
 GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in INDEP_GROUPS]
 _INDEP_MISSING = {
-    "indep_keys": "the key store, its load-port operations and key registers, and the CSR "
-                  "periphery's SLVERR, AxPROT rules, CFG_LOCK, ERR_CAUSE and IP_ID are not built",
-    "indep_zeroize": "the key store and zeroization are not built (no key can be loaded)",
     "indep_coal": "interrupt coalescing (IRQ_COAL, COAL_CTRL) is not built: every record sets "
                   "IRQ_STATUS.CQ",
     "indep_ras": "a record's detail carries address 0 where its log record has the RAM word "
@@ -156,11 +145,9 @@ _INDEP_MISSING = {
     "indep_parity": "the record's detail of ST_STATE_PARITY names BANK with address 0 whatever "
                     "the group (the engine's status carries no group), and a parity event "
                     "names no job (job_valid 0), so no log record matches the detail",
-    "indep_ras_axi": "the completion detail word, the error log and response time-outs are "
-                     "not built; QERR.CPL_FAIL and CPL_FAIL_IDX are built in the CSR block but "
-                     "the RAS unit's failed-record event is held idle at the top level",
-    "indep_iso": "QERR.CQ_NOROOM reads 0: the queue manager's no-room level is held idle at "
-                 "the top level (the group's only error at Datacenter-RoT, seed 1)",
+    "indep_ras_axi": "DMA events name no job (the log and the detail differ), and the "
+                     "simulation reaches the 600 s wall-clock limit in a later case (not "
+                     "analysed; both configurations, seeds 1 to 3)",
     "indep_reset": "an engine-domain reset alone does not end the jobs in flight with "
                    "ST_ABORTED and ERESET detail, and RAS_CAUSE and the error log are not built"}
 XFAIL.update({(group, config): reason for group, reason in _INDEP_MISSING.items()

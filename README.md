@@ -182,6 +182,7 @@ summary. Figures below are seed 1.
 | `make test` wall time, clean build folder, 8 cores (ccache holding earlier builds of the same sources), on the earlier suite before the sequencer, session, key, RAS and isolation tests | 8 min 13 s (3,194 s CPU; 747 passed, 8 expected failures, 1 unexpected pass) | aim: 10 minutes | `make test` |
 | `.ci/run` on a clean clone, HOME unset (venv, lint, test, elab), 8 cores, on that earlier suite | 10 min 40 s in all; `make test` 8 min 56 s (14 min 11 s and 11 min 50 s with a whole-block synthesis running beside it) | CI aim: 10 minutes | `.ci/run` |
 | `.ci/run` of the previous landing on a clean clone (by the landing CI) | passed in 4,494 s (75 min) | CI aim: 10 minutes | `.ci/run` |
+| `.ci/run` on a clean clone of this revision before its last fixes (the QERR reset value, the record-write error test, the reset test's descriptor map, the key store's user registers at a bus reset, the commit under abort), HOME unset, 8 cores, with other simulations and a synthesis running beside it | `make test` 4,339 s (1 h 12 min): 861 passed, 12 failed (`grp_basic` and `grp_control`, all six runs each, fixed after it and rerun: 12 passed), 121 expected failures, 38 unexpected passes; lint and elab passed | CI aim: 10 minutes | `.ci/run` |
 | `make test` wall time, 2 cores (`taskset -c 0,1`), cold ccache, on the suite before the pairing, breadth and back-to-back tests were added | 21 min 23 s (2,136 s CPU) | aim: 10 minutes | `make test` |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot, with the leaf buffer's stage array split (lint/verilator_split.vlt) | 121 s / 39 to 43 s (343 s / 84 s before) | none | `make lint-verilator` (run with `--stats`) |
 
@@ -243,9 +244,6 @@ Context store and sessions (doc/ctx.rst):
 - The dispatcher's affinity hint takes an output part with `FLAG_KEEP_CTX` as the end of its
   session, so the next `OP_SQUEEZE` restores from the slot (a lost skip, not a wrong result).
 - Park registers are built for eight queues in every configuration (six unused at Secure-boot).
-- The `grp_ctx` and `grp_ctx_ecc` expected failures stay until the groups have been seen to
-  pass on both configurations and three seeds with OP_SQUEEZE, cSHAKE sessions, affinity and
-  the context store's RAS attachment all built.
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - `grp_reset_mac_aclk` stays an expected failure until seen to pass on both configurations and
@@ -275,9 +273,9 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   600 lines of logic and not split yet.
 
 RAS unit (doc/ras.rst):
-- `ras_injections_run` is 19 in `grp_ras` against 26 (`grp_ras_floor`, expected failure); the
-  four node stack cases of `grp_ras_floor` and `grp_tree_ecc` have not yet been seen to pass with
-  the node stack attached.
+- `ras_injections_run` is 19 in `grp_ras` against 26 (`grp_ras_floor`, expected failure, its
+  four node stack cases not yet seen to pass with the node stack attached; `grp_tree_ecc` and
+  `grp_ctx_ecc` now pass on both configurations and seeds 1 to 3).
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer
   may wait up to 4 eclk cycles for it, against the specification's bound of 1.
 - One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both
@@ -344,7 +342,12 @@ Resets and errors:
   rings of 4 entries, `grp_iso_ring` with `HCE_RING_JOBS`); its cause was never found.
 
 Timing, area and flow:
-SYNTH_LINE
+- The whole block has not been synthesized since the sequencer, context store, key store, RAS
+  unit and CSR periphery were added: the `make synth` figures above are of an earlier revision.
+  A flat Datacenter-RoT `make synth` of this session's starting revision, started at the
+  session's start on a machine loaded by eight parallel builds, was still in ABC's technology
+  mapping after 3 hours and was stopped unfinished; the key store's crossing constraint in the
+  SDC has not been run through the flow either.
 - The 64-byte latency has 2 cycles of margin (318 of 320; the engine bridge's return slice adds
   one cycle); the completion record is not prepared while the digest is written.
 - The engine bridges do not use the asynchronous FIFO's output register; the read DMA's output
@@ -353,7 +356,10 @@ SYNTH_LINE
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
-SUITE_LINE
+- `make test` is far over the ten-minute aim and `.ci/run` takes about 75 minutes (the CI limit
+  is 120): 309 top-level simulations (most groups on two configurations and three seeds, several
+  of a minute or more); the sequencer groups `grp_seq`, `grp_tree`, `grp_seq_perf` (Datacenter-RoT)
+  and `grp_indep_ras_axi` run into the 600 s simulation limit.
 - Simulation of hce_top is bound by the Verilator model, not by Python: about 2 ms of CPU per
   aclk cycle on the Datacenter-RoT build (perf: 22 % re-evaluation of logic fed by the top's
   input ports, 27 % assertion sampling and enable checks, 31 % sequential logic, 3 % Python).
