@@ -165,16 +165,6 @@ XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that end
               "ST_ABORTED does not set RAS_CAUSE.ERESET (the ERESET events are not built); the "
               "records, the emptied key slots and the MACs after it were right (Secure-boot seeds "
               "1 to 3, Datacenter-RoT seed 1)" for config in CONFIGS})
-XFAIL.update({("reset_mac_aclk", config): "not yet seen to pass on Datacenter-RoT and seeds 2 "
-              "and 3: a MAC job after a bus-domain reset alone never completed, as the key "
-              "store's user registers of the engines whose jobs the reset ended stayed set "
-              "(fixed; the group passed on Secure-boot seed 1 since)"
-              for config in CONFIGS})
-XFAIL.update({("ctx_abort_commit", config): "CTRL.ABORT at an OP_UPDATE's commit request: the "
-              "part never completed (the context store dropped the commit's response); once "
-              "answered, the sessions' digests were wrong (the abort zeroized the core state the "
-              "commit read); both fixed, not yet seen to pass on both configurations and three "
-              "seeds" for config in CONFIGS})
 XFAIL.update({("ctx_abort_restore", config): "the framing unit's data checker (hce_pad_chk "
               "a_valid_held, lane 0) fires (Secure-boot, seed 1, this revision; seeds 1 to 3 on "
               "an earlier one); CTRL.ABORT at an OP_UPDATE's restore request ends the part "

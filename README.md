@@ -232,11 +232,7 @@ Context store and sessions (doc/ctx.rst):
 - CTRL.ABORT at a session part's restore request ends the part `ST_ABORTED` and the session's
   next parts then get no record (`grp_ctx_abort_restore`, expected failure, Datacenter-RoT
   seed 1: a hang); at Secure-boot the framing unit's checker `hce_pad_chk a_valid_held`
-  (lane 0 data valid dropped before ready) fires first (seed 1). Not analysed. An abort at a commit request
-  left the part without a record and then saved zeroized state; both are fixed (the commit
-  completes and the abort does not reach the core or the store's port meanwhile), and
-  `grp_ctx_abort_commit` stays an expected failure until seen to pass on both configurations
-  and three seeds.
+  (lane 0 data valid dropped before ready) fires first (seed 1). Not analysed.
 - `top_ctx_update_cycles` is 1,440 aclk cycles with affinity and 1,441 without at
   Datacenter-RoT (no specification limit; the design budget in doc/ctx.rst is 1,435).
 - The slot's byte count of a cSHAKE session leaves out the bytepad prefix (doc/ctx.rst says it
@@ -246,10 +242,6 @@ Context store and sessions (doc/ctx.rst):
 - Park registers are built for eight queues in every configuration (six unused at Secure-boot).
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
-- `grp_reset_mac_aclk` stays an expected failure until seen to pass on both configurations and
-  three seeds: after a bus-domain reset alone a MAC job never completed, because the key
-  store's user registers of the engines whose jobs the reset ended stayed set (fixed; the group
-  passed on Secure-boot seed 1 since).
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until
   the first job's status has left the engine (one user register per engine).
 - A job that the squeeze unit's own notice ends (a zeroization after the framing unit released
