@@ -417,10 +417,10 @@ Dispatcher (aclk)
 Engine (eclk)
   The hint is not trusted for correctness. ``hce_ctx_eng`` keeps its own resident slot and
   valid bit: set by this engine's commit of slot s, cleared by a commit or clear of s from
-  another engine, by this engine's clear of s, by any restore of another slot, by any
-  prefix read (the chain or tree passes after it change the core's state, and those jobs do
-  not pass the session control, so ``state_kept`` does not see them) and by any request whose
-  ``state_kept`` is 0 (the core has run a pass since the last commit). A restore
+  another engine, by this engine's clear of s, by any restore or prefix read of another slot
+  and by any request whose ``state_kept`` is 0 (the core has run a pass since the last commit:
+  the session control clears its kept state at every pass command the core takes, including
+  the chain and tree sequencer's, whose jobs do not pass the session control). A restore
   skips the state words only when the engine's register holds s and the request's
   ``state_kept`` is 1 (no pass since the commit, no abort, no zeroization); the header,
   count and partial words are still read, because the framing unit keeps none of them across
@@ -642,7 +642,9 @@ The first text of this document was corrected where the RTL showed it wrong or i
   clears a valid flag, not from the port holder's: a clear clears its flag in its grant
   cycle, before the store's holder register names the engine, and the first RTL therefore
   never told the other engines of a clear (a stale resident slot; found by reading).
-* Any prefix read clears the engine's resident slot (see "Context affinity").
+* A chain or tree pass clears the session control's kept state (it sees every pass command
+  the core takes), so a part after a chain or tree job on the engine restores its state words
+  (see "Context affinity").
 * Any request with ``state_kept`` = 0 clears the engine's resident slot. The first RTL kept
   it across a commit that writes no state words, and the session control reports the state
   kept again after every commit; so a part of another slot that ran a pass between a commit

@@ -738,19 +738,17 @@ module hce_ctx_eng #(
   // the slot's state only if the slot was resident already (the register is then unchanged).
   assign resident_set = (state_q == E_WRITE) && issue_wr && wr_hdr && req_q.state_wr;
   // Cleared by an abort, by this engine's clear of the slot or an error that empties it, by a
-  // commit or clear of the slot from another engine, by a restore of another slot, by any
-  // prefix read (the chain or tree passes that follow it change the core's state, and those
-  // jobs pass the session control by, so the request's state_kept does not see them), and by
-  // any request whose state_kept is 0: the core has run a pass since this engine's last
-  // commit. The last matters for a commit that writes no state words: after it the session
-  // control reports the state kept again, although the pass before it (a failed or unbuilt
-  // part of another slot, say) has overwritten the core's state.
+  // commit or clear of the slot from another engine, by a restore or prefix read of another
+  // slot, and by any request whose state_kept is 0: the core has run a pass since this
+  // engine's last commit (the session control sees every pass command the core takes, the
+  // chain and tree sequencer's included). The last matters for a commit that writes no state
+  // words: after it the session control reports the state kept again, although the pass
+  // before it (a failed part of another slot, say) has overwritten the core's state.
   assign resident_clr = abort_now || (req_fire && !req_i.state_kept) ||
       (flag_clr_o && (req_q.slot == resident_slot_q)) ||
       (other_evt_valid_i && (other_evt_slot_i == resident_slot_q)) ||
-      ((state_q == E_ARB) && port_gnt_i &&
-       (((req_q.op == CTX_OP_RESTORE) && (req_q.slot != resident_slot_q)) ||
-        (req_q.op == CTX_OP_PREFIX)));
+      ((state_q == E_ARB) && port_gnt_i && (req_q.slot != resident_slot_q) &&
+       ((req_q.op == CTX_OP_RESTORE) || (req_q.op == CTX_OP_PREFIX)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : resident_reg
     if (!rst_ni) begin
