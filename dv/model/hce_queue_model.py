@@ -252,7 +252,11 @@ class HceExpected:
     write_range: tuple | None  # (addr, length) the job may write, None if it may write nothing
     irq: bool                  # the record sets the queue's IRQ_STATUS bit
     may_abort: bool = False    # a CTRL.ABORT may have found the job in an engine
-    may_fail: bool = False     # a reset of the engine domain alone may have lost the job
+    # Statuses the specification allows in place of `status` for a job that an event (a
+    # reset of one domain, a zeroize, an injected error) may or may not have hit; the test
+    # names them from the event it caused. With one of them the job writes nothing: out_bytes
+    # 0 and the record sets IRQ_STATUS.
+    alt_status: tuple = ()
 
     def describe(self):
         return (f"q={self.queue} sq_index={self.sq_index} {self.desc.describe()} -> "
@@ -473,12 +477,12 @@ class HceQueueModel:
             exp.status = ST_ABORTED
             exp.out_bytes = 0
             exp.irq = True
-        if exp.may_fail and rec.status not in (exp.status, ST_OK):
-            # A job lost to a reset of one domain may end with any error status, and then
-            # with 0 output bytes; if it ends with ST_OK, its output must be right.
+        if rec.status in exp.alt_status and rec.status != exp.status:
             if rec.out_bytes != 0:
-                errors.append(f"out_bytes {rec.out_bytes} with an error status, expected 0")
-            exp.status = rec.status
+                errors.append(f"out_bytes {rec.out_bytes} with "
+                              f"{STATUS_NAMES.get(rec.status, hex(rec.status))}, expected 0")
+            # The expectation becomes that one of the test's named statuses.
+            exp.status = exp.alt_status[exp.alt_status.index(rec.status)]
             exp.out_bytes = 0
             exp.irq = True
         if rec.status != exp.status:

@@ -76,7 +76,9 @@ class HceDomainResetTest(HceResetTrafficTest):
         at_reset = 0
         for st in env.model.queues:
             for exp in st.outstanding.values():
-                exp.may_fail = True
+                # A job the reset found in an engine ends ST_ABORTED (programming model,
+                # "Reset of one domain alone"); any other ends as predicted.
+                exp.alt_status = (qm.ST_ABORTED,)
                 at_reset += 1
         statuses = {}
         drv.record_listeners.append(

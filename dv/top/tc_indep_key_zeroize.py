@@ -60,7 +60,8 @@ class HceIndepKeyZeroizeTest(HceIndepBase):
                 exps = await env.driver.submit(q, descs)
                 self.note_mac_jobs(q, descs, exps)
                 for desc, exp in zip(descs, exps):
-                    exp.may_fail = True
+                    # Cut by the zeroize or still waiting for its key: the module docstring.
+                    exp.alt_status = (qm.ST_KEY_ZEROIZED, qm.ST_KEY_EMPTY)
                     self.watch[(q, exp.sq_index)] = desc
             # Early (key requests, first blocks), middle (inner and outer passes, the last
             # key-dependent block) and late (output of the long KMACXOF jobs) in the round.

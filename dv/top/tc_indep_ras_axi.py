@@ -92,7 +92,7 @@ class HceIndepRasAxiTest(HceIndepRasBase):
         exps = await env.driver.submit(vq, [victim])
         self.submitted += 1
         self.case_jobs[(vq, exps[0].sq_index)] = victim
-        await self.submit_case(2, self._job, may_fail=False)
+        await self.submit_case(2, self._job, alt_status=())
         fails = await self.finish_case(halt)
         env.mem.clear_faults()
         log = await self.read_log()
@@ -152,7 +152,7 @@ class HceIndepRasAxiTest(HceIndepRasBase):
             drv.write_descriptor(vq, desc)
         self.submitted += 2
         await drv.doorbell(vq)
-        await self.submit_case(2, self._job, may_fail=False)
+        await self.submit_case(2, self._job, alt_status=())
         for q in range(env.cfg.num_queues):
             if q == vq:
                 continue
@@ -211,7 +211,7 @@ class HceIndepRasAxiTest(HceIndepRasBase):
             desc = env.gen.hash_job(qm.MODE_SHA256, 40)
             exps = await env.driver.submit(q, [desc])
             self.submitted += 1
-            exps[0].may_fail = True
+            exps[0].alt_status = (status,)
             self.case_jobs[(q, exps[0].sq_index)] = desc
             fails = await self.finish_case(False)
             await hold
@@ -228,7 +228,7 @@ class HceIndepRasAxiTest(HceIndepRasBase):
         if (cnt1 >> 16) - (cnt0 >> 16) != 3:
             self.error(f"AXI_CNT time-outs {cnt0 >> 16} -> {cnt1 >> 16}, expected 3 more")
         await self.raw_write(rb.TIMEOUT_CTRL, 0xFF | (0xFF << 8) | (0xC << 16))
-        await self.submit_case(2, self._job, may_fail=False)
+        await self.submit_case(2, self._job, alt_status=())
         fails = await self.finish_case(False)
         if fails:
             self.error(f"after the time-outs: {[(q, hex(r.status)) for q, r in fails]}")

@@ -83,7 +83,7 @@ class HceIndepRasBase(HceIndepBase):
             # A job whose descriptor bytes were lost or never used has tag and opcode 0
             # (programming model, "Error statuses"): not the model's prediction.
             exp = model.queues[q].outstanding.get(rec.sq_index)
-            if exp is not None and exp.may_fail and rec.status in _DESC_LOST:
+            if exp is not None and rec.status in exp.alt_status and rec.status in _DESC_LOST:
                 exp.tag = None
                 exp.opcode = None
             return observe(q, rec)
@@ -113,15 +113,16 @@ class HceIndepRasBase(HceIndepBase):
             env.model.queues[q].halt_on_err = halt
             await env.csr.qwrite(q, HceRegs.QCTRL, HceRegs.qctrl_value(True, halt))
 
-    async def submit_case(self, per_queue, job_fn, may_fail=True):
-        """per_queue jobs from job_fn(q) on every queue; every one may be the failing job."""
+    async def submit_case(self, per_queue, job_fn, alt_status=()):
+        """per_queue jobs from job_fn(q) on every queue; every one may be the failing job,
+        which ends with one of alt_status (the statuses the case's event gives a job)."""
         env = self.env
         for q in range(env.cfg.num_queues):
             descs = [job_fn(q) for _ in range(per_queue)]
             exps = await env.driver.submit(q, descs)
             self.submitted += len(descs)
             for desc, exp in zip(descs, exps):
-                exp.may_fail = may_fail
+                exp.alt_status = tuple(alt_status)
                 self.case_jobs[(q, exp.sq_index)] = desc
 
     async def finish_case(self, halt, max_idle=20_000):

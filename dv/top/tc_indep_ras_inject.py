@@ -110,7 +110,8 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         on_read = rng.random() < 0.5
         await self.raw_write(rb.INJ[ram], rb.INJ_ARM | (rb.INJ_ON_READ if on_read else 0)
                              | (rb.INJ_DOUBLE if double else 0) | (b0 << 8) | (b1 << 16))
-        await self.submit_case(2, self._hash_job, may_fail=double)
+        await self.submit_case(2, self._hash_job,
+                               alt_status=(_RAMS[ram],) if double else ())
         fails = await self.finish_case(halt)
         await self._inj_done(rb.INJ[ram], what)
         _, cnt1 = await self.raw_read(rb.CNT[ram])
@@ -168,7 +169,7 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         per_queue = 2
         await self.submit_case(per_queue, lambda q: self.mac_job(rng.choice(_HMAC), slot,
                                                                  rng.randint(0, 400)),
-                               may_fail=double)
+                               alt_status=(qm.ST_ECC_KEY,) if double else ())
         fails = await self.finish_case(halt)
         await self._inj_done(rb.INJ["KEY"], what)
         _, cnt1 = await self.raw_read(rb.CNT["KEY"])
@@ -255,7 +256,7 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         exps = await env.driver.submit(q, [victim])
         self.submitted += 1
         self.case_jobs[(q, exps[0].sq_index)] = victim
-        await self.submit_case(2, self._hash_job, may_fail=False)
+        await self.submit_case(2, self._hash_job, alt_status=())
         fails = await self.finish_case(halt)
         env.mem.clear_faults()
         await self._inj_done(rb.INJ["ERRLOG"], what)

@@ -37,7 +37,7 @@ class HceIndepResetEclkTest(HceIndepRasBase):
             await self.raw_write(rb.RAS_CAUSE, 0x7FF)
             await self.submit_case(5, lambda q: env.gen.random_hash_job(qm.HASH_MODES,
                                                                         max_len=3000),
-                                   may_fail=rnd < 3)
+                                   alt_status=(qm.ST_ABORTED,) if rnd < 3 else ())
             if rnd < 3:
                 await ClockCycles(env.clk, rng.randint(50, 3000))
                 await FallingEdge(dut.eclk_i)

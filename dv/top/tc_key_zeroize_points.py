@@ -123,7 +123,7 @@ class HceKeyZeroizePointsTest(HceKeyTestBase):
         env.driver.record_listeners.append(on_record)
         exp = (await env.driver.submit(q, [desc]))[0]
         if point != "output":
-            exp.may_fail = True
+            exp.alt_status = tuple(s for s in ALLOWED[point] if s != qm.ST_OK)
         if point == "queued":
             await ClockCycles(env.clk, rng.randint(0, 40))
         elif point == "last_block":

@@ -118,7 +118,10 @@ class HceResetMacTestBase(HceKeyTestBase):
         per_q = 5 if cfg.num_queues > 2 else 8
         for q in range(cfg.num_queues):
             for exp in await drv.submit(q, self._jobs(slots, per_q)):
-                exp.may_fail = True
+                # In an engine at the reset: ST_ABORTED; a MAC job not yet in one finds its
+                # slot emptied by the reset: ST_KEY_EMPTY (module docstring).
+                exp.alt_status = (qm.ST_ABORTED, qm.ST_KEY_EMPTY) if \
+                    exp.desc.opcode == qm.OP_MAC else (qm.ST_ABORTED,)
                 descs[(q, exp.sq_index)] = exp.desc
         await ClockCycles(env.clk, rng.randint(800, 3000))
         before = len(recorded)
