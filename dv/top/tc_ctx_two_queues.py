@@ -58,7 +58,7 @@ class HceCtxTwoQueuesTest(HceCtxTestBase):
                 for desc in descs:
                     exp = drv.write_descriptor(q, desc)
                     # Either outcome is allowed; the test checks which one each part had.
-                    exp.may_fail = True
+                    exp.alt_status = (qm.ST_CTX_BUSY,)
                     parts[(q, exp.sq_index)] = desc
                     exps.append(exp)
                 await drv.doorbell(q)

@@ -76,7 +76,8 @@ class HceKeyZeroizeTest(HceKeyTestBase):
                                              for _ in range(rng.randint(1, 2))]
             exps = await env.driver.submit(q, descs)
             for exp in exps:
-                exp.may_fail = True     # all or nothing: checked in on_record
+                # Cut or still queued, all or nothing: checked in on_record.
+                exp.alt_status = (qm.ST_KEY_ZEROIZED, qm.ST_KEY_EMPTY)
                 pre[(q, exp.sq_index)] = exp.desc
             # Every third round zeroizes right after the doorbell, while the jobs are still in
             # the queue manager or the dispatcher (the race with a queued job); the others at

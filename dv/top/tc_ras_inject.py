@@ -110,7 +110,7 @@ class HceRasInjectTest(HceRasTestBase):
         reg = await self.arm_ram(case.src, self._positions(case), case.on_read)
         exp = (await self.submit(q, [self._target(case, q)]))[0]
         if exp_case.failed_jobs:
-            exp.may_fail = True
+            exp.alt_status = (exp_case.status,)
             if case.src in (rm.RAS_SRC_PREFETCH, rm.RAS_SRC_RDBUF):
                 exp.tag = None
                 exp.opcode = None

@@ -55,7 +55,7 @@ class HceRasParityTest(HceRasTestBase):
             for k in range(env.cfg.num_cores):
                 q = (n + k) % env.cfg.num_queues
                 exp = (await self.submit(q, [self.quiet_job(qm.MODE_SHA3_256)]))[0]
-                exp.may_fail = True
+                exp.alt_status = (qm.ST_STATE_PARITY,)
                 exps.append((q, exp))
             for q, exp in exps:
                 while exp.sq_index in env.model.queues[q].outstanding:
