@@ -15,17 +15,17 @@ drawn (sweep_jobs):
   makes that SHAKE).
 
 That is about 20,000 jobs and 80 MB of messages, far more than one simulation of the top level
-runs. The set is cut into numbered slices, each its own simulation: the jobs in a fixed order
-(a shuffle from the constant ORDER_SEED, then longest first), dealt to the N slices in turn,
-forward then backward, so that each slice has about the same message bytes, a mix of modes
-and lengths from the shortest to the longest. N is the number of slices of SLICE_BYTES message bytes in
-the configuration (smaller in Secure-boot, which has one core and a 64-bit bus). A run takes
+runs. The set is cut into numbered slices, each its own simulation: the jobs in a fixed order (a
+shuffle from the constant ORDER_SEED, then longest first), dealt to the N slices in turn,
+forward then backward, so that each slice has about the same message bytes, a mix of modes and
+lengths from the shortest to the longest. N is the number of slices of SLICE_BYTES message bytes
+in the configuration (smaller in Secure-boot, which has one core and a 64-bit bus). A run takes
 slice HCE_SWEEP_SLICE when that is set, else slice (HCE_SEED - 1) mod N, so that seeds 1 to N
-together run every job once; each run prints its slice. Message contents, buffer offsets,
-cSHAKE strings, the queue order and the AXI timing come from the seed. Each job goes to a
-queue in random order, with random latency, backpressure and valid gaps on all five AXI4
-channels; every digest is checked against hashlib (cSHAKE with N or S: pycryptodome) by the
-digest scoreboard and the queue model.
+together run every job once; each run prints its slice. Message contents, buffer offsets, cSHAKE
+strings, the queue order and the AXI timing come from the seed. Each job goes to a queue in
+random order, with random latency, backpressure and valid gaps on all five AXI4 channels; every
+digest is checked against hashlib (cSHAKE with N or S: pycryptodome) by the digest scoreboard
+and the queue model.
 """
 
 import os

@@ -9,11 +9,13 @@ so the model knows SQ_HEAD exactly: the index after the bad descriptor. Once the
 halted and idle, four more descriptors are written and the doorbell rung: none may complete and
 SQ_HEAD must not move until RESTART, after which all four complete.
 
-Phase 2: a run with the bad descriptor in the middle, the later ones already in the ring when
-it fails. Descriptors already read out of the prefetch buffer complete normally, the others
-wait: the completed ones must be the descriptors right after the bad one, in ring order with
-no gap (the model's halt point), and SQ_HEAD must name the first one without a record. After
-RESTART the held descriptors and three more complete.
+Phase 2: a run with the bad descriptor fourth, the later ones (four more than the halt bound)
+already in the ring when it fails. Descriptors already read out of the prefetch buffer complete
+normally, the others wait: the completed ones must be the descriptors right after the bad one,
+in ring order with no gap (the model's halt point), at most the programming guide's halt bound
+of them (2 x NumCores + 6), and SQ_HEAD must name the first one without a record; for 2,000
+cycles no more records come on the halted queue. After RESTART the held descriptors and three
+more complete.
 
 QSTATUS.HALTED, LAST_ERR and the queue's STATUS bit are checked at each halt; HALTED and
 RESTART read 0 after the restart.
@@ -113,8 +115,9 @@ class HceHaltRestartTest(HceBaseTest):
         await self._restart(held)
         await drv.wait_all()
 
-        # Phase 2: the bad descriptor has eight more behind it in the ring.
-        run = [self._job() for _ in range(12)]
+        # Phase 2: the bad descriptor has more behind it in the ring than the halt bound lets
+        # complete (2 x NumCores + 6, programming guide), so that some must be held.
+        run = [self._job() for _ in range(4 + 2 * cfg.num_cores + 6 + 4)]
         run[3].mode = BAD_MODE
         first_after = (model.queues[0].sq_tail + 4) % model.queues[0].sq_size
         await drv.submit(0, run)
@@ -125,8 +128,20 @@ class HceHaltRestartTest(HceBaseTest):
             drv.errors.append(f"{name}: sq_index {index} completed after the halt although "
                               f"sq_index {halt} before it has not")
         handed = (halt - first_after) % model.queues[0].sq_size
+        bound = 2 * cfg.num_cores + 6
+        if handed > bound:
+            drv.errors.append(f"{name}: {handed} descriptors after the bad one completed, the "
+                              f"programming guide's halt bound is {bound}")
         await self._check_head(halt, "at the halt")
         held = model.halt_at(0, halt)
+        # Held descriptors stay held: no record on the halted queue until RESTART.
+        quiet = []
+        drv.record_listeners.append(lambda q, rec, cycle: quiet.append(rec) if q == 0 else None)
+        await ClockCycles(env.clk, 2000)
+        drv.record_listeners.pop()
+        if quiet:
+            drv.errors.append(f"{name}: {len(quiet)} records on halted queue 0 before RESTART "
+                              f"(sq_index {[r.sq_index for r in quiet]})")
         await self._restart(held)
         await drv.submit(0, [env.gen.hash_job(qm.MODE_SHA512, env.rng.randint(0, 500))
                              for _ in range(3)])

@@ -160,8 +160,14 @@ class HceIndepRasAxiTest(HceIndepRasBase):
                 if not model.queues[q].outstanding:
                     break
                 await ClockCycles(env.clk, 100)
+        # The queue stopped at the lost record: the two descriptors written after it wait,
+        # and SQ_HEAD names the first of them.
+        halt_index = (exp.sq_index + 1) % st.sq_size
         head = await env.csr.qread(vq, HceRegs.SQ_HEAD)
-        held = model.halt_at(vq, head)
+        if head != halt_index:
+            self.error(f"{what}: SQ_HEAD {head} on the stopped queue, expected {halt_index} "
+                       f"(the descriptor after the lost record's)")
+        held = model.halt_at(vq, halt_index)
         await env.csr.qwrite(vq, HceRegs.QCTRL, HceRegs.qctrl_value(True, False)
                              | HceRegs.QCTRL_RESTART)
         model.restart(vq, held)

@@ -150,21 +150,27 @@ class HceIndepRasBase(HceIndepBase):
                 if not qs & HceRegs.QSTATUS_HALTED or qs & HceRegs.QSTATUS_BUSY:
                     continue
                 restarted.add((q, rec.sq_index))
-                head = await env.csr.qread(q, HceRegs.SQ_HEAD)
+                # The halt point is the first descriptor after the failing one without a
+                # record (the queue is idle: every descriptor handed on has completed);
+                # SQ_HEAD must name it, and the descriptors from it on are held. The last
+                # record written may still be on its way to the driver.
+                await ClockCycles(env.clk, 100)
                 first = (rec.sq_index + 1) % model.queues[q].sq_size
-                after = 0
-                probe = first
-                while probe != head:
-                    after += 1
-                    probe = (probe + 1) % model.queues[q].sq_size
+                halt_index, stray = model.halt_point(q, first)
+                after = (halt_index - first) % model.queues[q].sq_size
                 bound = 2 * cfg.num_cores + 6
                 if after > bound:
                     self.error(f"q={q}: {after} descriptors handed on after the failing "
                                f"sq_index {rec.sq_index}, halt bound {bound}")
-                _, stray = model.halt_point(q, head)
                 if stray:
-                    self.error(f"q={q}: descriptors {stray} completed beyond SQ_HEAD {head}")
-                held = model.halt_at(q, head)
+                    self.error(f"q={q}: descriptors {stray} completed after the halt although "
+                               f"sq_index {halt_index} before them has not")
+                head = await env.csr.qread(q, HceRegs.SQ_HEAD)
+                if head != halt_index:
+                    self.error(f"q={q}: SQ_HEAD {head} at the halt after sq_index "
+                               f"{rec.sq_index}; the first descriptor without a record is "
+                               f"{halt_index}")
+                held = model.halt_at(q, halt_index)
                 for exp in held:
                     self.case_jobs.pop((q, exp.sq_index), None)
                 await env.csr.qwrite(q, HceRegs.QCTRL, HceRegs.qctrl_value(True, True)
@@ -241,8 +247,14 @@ class HceIndepRasBase(HceIndepBase):
             env.driver.skip_record(q)
             self.records_lost += 1
             self.case_lost.append((q, index, last))
+            # The queue stopped at the lost record: the descriptors after it without a
+            # record are held (SQ_HEAD must name the first of them) until RESTART.
+            halt_index, _ = model.halt_point(q, (index + 1) % model.queues[q].sq_size)
             head = await env.csr.qread(q, HceRegs.SQ_HEAD)
-            held = model.halt_at(q, head)
+            if head != halt_index:
+                self.error(f"q={q}: SQ_HEAD {head} after the lost record of sq_index {index}; "
+                           f"the first descriptor without a record is {halt_index}")
+            held = model.halt_at(q, halt_index)
             await env.csr.qwrite(q, HceRegs.QCTRL, HceRegs.qctrl_value(
                 True, model.queues[q].halt_on_err) | HceRegs.QCTRL_RESTART)
             model.restart(q, held)
