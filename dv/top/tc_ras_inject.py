@@ -159,14 +159,18 @@ class HceRasInjectTest(HceRasTestBase):
             return
         if exp_case.failed_jobs and failed:
             rec = failed[0][1]
-            addr = 0
+            # The address the specification gives (RAS unit microarchitecture, "Error word
+            # and record"): 0 for the read side; for the write buffer beat 0 (the injection
+            # hits the first beat written) of source 1 + core, the core being any of the
+            # configuration's (one in Secure-boot).
+            addrs = [0]
             if case.src == rm.RAS_SRC_WRBUF:
-                # The write buffer's error names its source (1 + core) in bits 10:8.
-                addr = rec.detail & 0xFFFF
-                if addr & 0xFF or not 1 <= addr >> 8 <= self.env.cfg.num_cores:
-                    self.error(f"{name}: detail address 0x{addr:x} names no core's buffer")
-            want = rm.ErrWord(case.src, rm.RAS_CLASS_UNCORR, 0, q, True, addr)
-            self.expect_eq(f"{name}: detail of the failing record", rec.detail, want.pack())
+                addrs = [(1 + core) << 8 for core in range(self.env.cfg.num_cores)]
+            wants = [rm.ErrWord(case.src, rm.RAS_CLASS_UNCORR, 0, q, True, a).pack()
+                     for a in addrs]
+            if rec.detail not in wants:
+                self.error(f"{name}: detail of the failing record 0x{rec.detail:08x}, "
+                           f"expected one of {[hex(w) for w in wants]}")
             # The first read-buffer beat after arming is the target's descriptor fetch: a
             # descriptor with an unusable beat, like one with an unusable prefetch word, is
             # never used, so its record has tag and opcode 0.
