@@ -1,0 +1,7 @@
+"""cocotb module: partial-strobe writes to every writable register."""
+
+import pyuvm
+
+from tc_csr_strobes import HceCsrStrobesTest
+
+pyuvm.test()(HceCsrStrobesTest)

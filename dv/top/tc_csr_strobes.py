@@ -1,0 +1,210 @@
+"""Partial-strobe writes (WSTRB not all ones) to every writable register, expected from the
+register specification.
+
+CSR block microarchitecture ("Decoding"): WSTRB applies byte by byte; a read-write register
+keeps the bytes whose strobe is 0, and a write-1 field (IRQ_STATUS clear, IRQ_TEST set, ABORT,
+RESTART) sees 0 in a byte whose strobe is 0. The registers and fields are those of the
+SystemRDL source (rtl/csr/hce_regs.rdl, read by hce_rdl_map), each write one AXI4-Lite
+transaction whose strobes are one of the nine contiguous byte runs other than all four bytes
+(the only strobe patterns AxiLiteMaster makes: one byte at each lane, two bytes at lanes 0,
+1 and 2, three bytes at lanes 0 and 1).
+
+* Storage: every register with a software-writable read-write field, of the global block,
+  the RAS range and every present queue block, in the configuration: for each strobe pattern a
+  random full word first, then a random word with that strobe; each plain read-write field
+  must read the strobed bytes of the second word and the other bytes of the first. Single-pulse
+  fields (CTRL.ABORT, QCTRL.RESTART, RAS_CTRL's clears, PERF_CTRL.CLEAR) and the injection
+  registers' ARM and DONE are written 0 here (their effects are not part of this check). The
+  global CTRL.ENABLE is 0 (after its own check) while the queue registers hold patterns, so
+  that no descriptor is fetched, and each queue's SQ_TAIL and SQ_HEAD are left equal.
+* IRQ_TEST: 0x1FF with each strobe pattern sets exactly the IRQ_STATUS bits in the strobed
+  bytes (CQ in byte 0, ERR in byte 1); IRQ_STATUS then takes 0x1FF with each pattern and clears
+  exactly the bits in the strobed bytes.
+* ERR_CAUSE (write 1 to clear, bits in byte 0): after a write to a read-only register
+  (ERR_CAUSE.DECODE), 0xFF with a strobe that leaves byte 0 out clears nothing, and with byte 0
+  strobed it clears the bit.
+* QERR.CFG_REFUSED (byte 0): set by a SIZE write while the queue is enabled (SLVERR); a write
+  of all ones that leaves byte 0 out keeps it, one with byte 0 clears it.
+* CFG_LOCK (lasting until reset, so last): writes of all ones that leave byte 0 out lock
+  nothing (CFG_LOCK reads 0 and a SIZE write is accepted), a write of byte 0 alone sets all
+  three locks.
+The key range (write-only registers whose contents are seen only through a key load and a
+MAC) is not in this test.
+"""
+
+from hce_csr_agent import PROT_DRIVER
+from hce_rdl_map import HceRdlMap
+from hce_test_base import HceBaseTest
+from hce_tb_regs import HceRegs as R
+
+# (first lane, bytes) of every contiguous strobe run other than the full word.
+STROBES = [(lane, count) for lane in range(4) for count in range(1, 5 - lane)
+           if (lane, count) != (0, 4)]
+ERR_CAUSE = 0x030
+KEY_RANGE = range(0x200, 0x300)
+# Fields written 0 in the storage check: single-pulse fields and the injection registers'
+# ARM (a write with ARM = 1 arms an injection) and DONE (write 1 to clear).
+_ZEROED = ("ARM", "DONE")
+
+
+def lane_mask(lane, count):
+    return ((1 << (8 * count)) - 1) << (8 * lane)
+
+
+class HceCsrStrobesTest(HceBaseTest):
+    """Byte strobes on every writable register, from the SystemRDL source."""
+
+    max_cycles = 400_000
+
+    def _expect(self, what, got, exp):
+        if got != exp:
+            self.env.driver.errors.append(f"{self.get_type_name()}: {what}: 0x{got:08x}, "
+                                          f"expected 0x{exp:08x}")
+
+    async def _write_lanes(self, addr, value, lane, count):
+        """One AXI4-Lite write of bytes lane .. lane + count - 1 of value; returns BRESP."""
+        data = int(value & 0xFFFF_FFFF).to_bytes(4, "little")[lane:lane + count]
+        resp = await self.env.csr.master.write(addr + lane, data, prot=PROT_DRIVER)
+        return int(resp.resp)
+
+    def _present(self, reg):
+        cfg = self.env.cfg
+        if reg.queue is not None:
+            return reg.queue < cfg.num_queues
+        if reg.path.startswith("RAS.INJ_PAR["):
+            return int(reg.path.split("[")[1].split("]")[0]) < cfg.num_cores
+        return True
+
+    def _storage_regs(self):
+        regs = []
+        for reg in self.rdl.regs:
+            if reg.addr in KEY_RANGE or reg.name == "CFG_LOCK" or not self._present(reg):
+                continue
+            if any(f.plain_rw for f in reg.fields):
+                regs.append(reg)
+        return regs
+
+    async def _check_storage(self, reg):
+        """For each strobe run: old word, then new word with the run; every plain read-write
+        field reads the merge."""
+        rng = self.env.rng
+        csr = self.env.csr
+        rw = sum(f.mask for f in reg.fields if f.plain_rw and f.name not in _ZEROED)
+        keep = sum(f.reset << f.lsb for f in reg.fields if f.readable and not f.plain_rw
+                   and not f.hw_writes)
+        hw = sum(f.mask for f in reg.fields if f.hw_writes and not f.plain_rw)
+        for lane, count in STROBES:
+            old = rng.getrandbits(32) & rw
+            new = rng.getrandbits(32) & rw
+            await csr.write(reg.addr, old)
+            resp = await self._write_lanes(reg.addr, new, lane, count)
+            self._expect(f"{reg.path} write response, strobes {lane}+{count}", resp, 0)
+            mask = lane_mask(lane, count)
+            want = (new & mask) | (old & ~mask & rw) | keep
+            got = await csr.read(reg.addr)
+            self._expect(f"{reg.path} after 0x{old:08x} then 0x{new:08x} with bytes "
+                         f"{lane} to {lane + count - 1}", got & ~hw, want & ~hw)
+        await csr.write(reg.addr, reg.reset_value() & rw)
+
+    async def _check_irq(self):
+        csr = self.env.csr
+        nq = self.env.cfg.num_queues
+        present = ((1 << nq) - 1) | R.IRQ_ERR
+        await csr.write(R.IRQ_ENABLE, 0)
+        for lane, count in STROBES:
+            mask = lane_mask(lane, count)
+            await csr.write(R.IRQ_STATUS, 0x1FF)
+            self._expect("IRQ_STATUS cleared", await csr.read(R.IRQ_STATUS), 0)
+            self._expect(f"IRQ_TEST write response, bytes {lane}+{count}",
+                         await self._write_lanes(R.IRQ_TEST, 0x1FF, lane, count), 0)
+            self._expect(f"IRQ_STATUS after IRQ_TEST 0x1FF with bytes {lane} to "
+                         f"{lane + count - 1}", await csr.read(R.IRQ_STATUS), present & mask)
+            await csr.write(R.IRQ_TEST, 0x1FF)
+            self._expect(f"IRQ_STATUS write response, bytes {lane}+{count}",
+                         await self._write_lanes(R.IRQ_STATUS, 0x1FF, lane, count), 0)
+            self._expect(f"IRQ_STATUS after a clear of 0x1FF with bytes {lane} to "
+                         f"{lane + count - 1}", await csr.read(R.IRQ_STATUS), present & ~mask)
+        await csr.write(R.IRQ_STATUS, 0x1FF)
+
+    async def _check_err_cause(self):
+        csr = self.env.csr
+        decode = 1 << 3
+        version = self.rdl.reg("VERSION").addr
+        for lane, count in STROBES:
+            await csr.write(ERR_CAUSE, 0xFF)
+            self._expect("write to VERSION (read-only) response",
+                         await csr.raw_write(version, 0), 2)
+            before = await csr.read(ERR_CAUSE)
+            self._expect("ERR_CAUSE.DECODE after a write to VERSION", before & decode, decode)
+            await self._write_lanes(ERR_CAUSE, 0xFF, lane, count)
+            want = 0 if lane == 0 else before
+            self._expect(f"ERR_CAUSE after a clear of 0xFF with bytes {lane} to "
+                         f"{lane + count - 1}", await csr.read(ERR_CAUSE), want)
+        await csr.write(ERR_CAUSE, 0xFF)
+
+    async def _check_qerr(self, q):
+        csr = self.env.csr
+        qerr = self.rdl.reg(f"QUEUE[{q}].QERR").addr
+        refused = 1 << 1
+        for lane, count in STROBES:
+            await csr.qwrite(q, R.QCTRL, R.qctrl_value(True, False))
+            self._expect(f"q{q} SIZE write while enabled response",
+                         await csr.raw_write(R.q(q, R.SIZE), 0x0404), 2)
+            await csr.qwrite(q, R.QCTRL, 0)
+            before = await csr.read(qerr)
+            self._expect(f"q{q} QERR.CFG_REFUSED after a refused SIZE write", before & refused,
+                         refused)
+            await self._write_lanes(qerr, 0xFFFF_FFFF, lane, count)
+            want = before & ~refused if lane == 0 else before
+            self._expect(f"q{q} QERR after a clear with bytes {lane} to {lane + count - 1}",
+                         await csr.read(qerr), want)
+        await csr.write(qerr, 0xFFFF_FFFF)
+        await csr.write(ERR_CAUSE, 0xFF)
+
+    async def _check_lock(self):
+        csr = self.env.csr
+        lock = self.rdl.reg("CFG_LOCK").addr
+        for lane, count in STROBES:
+            if lane == 0:
+                continue
+            self._expect(f"CFG_LOCK write response, bytes {lane}+{count}",
+                         await self._write_lanes(lock, 0xFFFF_FFFF, lane, count), 0)
+            self._expect(f"CFG_LOCK after all ones with bytes {lane} to {lane + count - 1}",
+                         await csr.read(lock), 0)
+        self._expect("SIZE write with CFG_LOCK 0", await csr.raw_write(R.q(0, R.SIZE), 0x0404),
+                     0)
+        await self._write_lanes(lock, 0x7, 0, 1)
+        self._expect("CFG_LOCK after 0x7 with byte 0 alone", await csr.read(lock), 0x7)
+        self._expect("SIZE write with CFG_LOCK.QCFG", await csr.raw_write(R.q(0, R.SIZE), 0),
+                     2)
+
+    async def body(self):
+        env = self.env
+        self.rdl = HceRdlMap()
+        await env.csr.write(R.CTRL, 0)
+        regs = self._storage_regs()
+        # Global CTRL first (then 0 again), then the other global and RAS registers, then each
+        # queue block with its QCTRL last, so that its ENABLE never refuses a SIZE or ring-base
+        # write of the check.
+        def order(reg):
+            if reg.queue is None:
+                return (0 if reg.name == "CTRL" else 1, 0, False)
+            return (2, reg.queue, reg.name == "CTRL")
+
+        regs.sort(key=order)
+        for reg in regs:
+            await self._check_storage(reg)
+            if reg.queue is None and reg.name == "CTRL":
+                await env.csr.write(R.CTRL, 0)
+        for q in range(env.cfg.num_queues):
+            await env.csr.qwrite(q, R.QCTRL, 0)
+            await env.csr.qwrite(q, R.SQ_TAIL, 0)
+            await env.csr.qwrite(q, R.SQ_HEAD, 0)
+        await self._check_irq()
+        await self._check_err_cause()
+        for q in range(env.cfg.num_queues):
+            await self._check_qerr(q)
+        await self._check_lock()
+        self.report(f"{self.get_type_name()} ({env.cfg.name}): {len(regs)} registers x "
+                    f"{len(STROBES)} strobe runs, IRQ_TEST, IRQ_STATUS, ERR_CAUSE, QERR, "
+                    f"CFG_LOCK")
