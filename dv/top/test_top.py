@@ -161,6 +161,10 @@ XFAIL[("seq_perf", "datacenter_rot")] = ("chain and tree sequencer: jobs do not 
 NEW_GROUPS = ("key_points", "reset_mac_eclk", "reset_mac_aclk", "scrub", "ctx_abort_restore",
               "ctx_abort_commit", "ctx_squeeze_keyed", "scrub_prefetch")
 GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in NEW_GROUPS]
+GROUPS += [("csr_strobes", ("datacenter_rot", "secure_boot"))]
+GROUPS += [("wr_timeout", ("datacenter_rot", "secure_boot"))]
+GROUPS += [("chain_fields", ("datacenter_rot", "secure_boot"))]
+GROUPS += [("key_scrub", ("datacenter_rot", "secure_boot"))]
 XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that ends MAC jobs with "
               "ST_ABORTED does not set RAS_CAUSE.ERESET (the ERESET events are not built); the "
               "records, the emptied key slots and the MACs after it were right (Secure-boot seeds "
