@@ -147,15 +147,26 @@ Reset under traffic                             HceResetTrafficTest             
 AXI errors on a descriptor read, a data read    HceAxiErrorsTest                in suite
 and a write; other queues finish
 Malformed descriptor fields                     HceMalformedTest                in suite
-Halt-on-error policy and restart, SQ_HEAD at    HceHaltRestartTest              in suite
-the halt predicted by the queue model
+Halt-on-error policy and restart: the halt      HceHaltRestartTest              in suite
+point from the records seen, SQ_HEAD checked
+against it, the halt bound, no record while
+halted
 Write responses 800 to 4,000 cycles after the   HceWriteStressTest              in suite
 last W beat, out of order, eight outstanding,
 outputs cut into short bursts at 16-beat blocks
 Source and destination at every byte offset of  HceBufferOffsetsTest            in suite
 a beat, across 4 KiB pages and burst blocks
-Lengths near every block or rate boundary from  HceBoundarySweepTest            in suite
-0 to 8 KiB, all modes, all queues (set below)
+Every length within 9 bytes of every block or   HceBoundarySweepTest            in suite
+rate boundary from 0 to 8 KiB, every mode, all
+queues, one numbered slice per run (set below)
+Partial-strobe writes to every writable         HceCsrStrobesTest               in suite
+register (storage, IRQ_TEST, IRQ_STATUS,
+ERR_CAUSE, QERR, CFG_LOCK)
+Write response time-outs one after another and  HceWrTimeoutCountTest           in suite
+several at once: status, detail, log, AXI_CNT
+counts, WR_QUAR, traffic around them
+The same, each log record naming its job        HceWrTimeoutLogTest             in suite
+(job_valid, queue, sq_index)
 CTRL.ABORT under traffic: ST_ABORTED, zero      HceAbortTest                    in suite
 fill, queues continue
 SLVERR and DECERR on a completion-record write  HceRecordErrorsTest             in suite
@@ -234,6 +245,11 @@ chain: bad               every chain bad-input status of checks 4, 5, 8 and S1 t
 chain: errors            SLVERR and DECERR on prefix, template, first value and output write
 chain: abort             CTRL.ABORT during 255-step SHA-512 and SHA-256 chains: ST_ABORTED,
                          output buffers untouched, the next jobs correct
+chain_fields             counter widths 1 to 4 at every offset of a full-length template, every
+                         mode, two or three steps, a chain index beside it; each job's template
+                         drawn until the model's output differs from that of a counter one byte
+                         off, one byte narrower or wider, little-endian or not stepped, and of
+                         a missing chain index; the model's chain ends checked against hashlib
 tree: random             random plain-form trees of 2 to 300 leaves, every mode, split and
                          FLAG_NO_PAIR, exact spill areas; spill traffic against the model
 tree: bad                every tree bad-input status of checks 4, 5 and S1 to S4 (22 cases),
@@ -322,6 +338,12 @@ tc_scrub_prefetch_uncorr  reports it (CNT_PREFETCH UNCORR, RAS_CAUSE.SCRUB_UNCOR
                           job_valid 0, no FIXED) and leaves it; the dispatch read then ends the
                           descriptor ST_ECC_DESC (tag and opcode 0) with one more UNCORR and a
                           log record naming its queue and sq_index
+key_scrub:                a two-bit write injection into an idle key slot (the load): the key
+tc_key_scrub_uncorr       walk reports it (CNT_KEY UNCORR, RAS_CAUSE.SCRUB_UNCORR and not UNCORR,
+                          log records KEY UNCORR with job_valid 0 naming one word of the slot,
+                          no FIXED) and leaves it; an HMAC job on the slot then ends ST_ECC_KEY
+                          with that word in its detail, one more UNCORR, a log record with its
+                          sq_index and RAS_CAUSE.UNCORR; after a new load MACs are right
 ctx_abort_restore,        CTRL.ABORT at the handshake of an OP_UPDATE's restore request
 ctx_abort_commit:         (ST_ABORTED, the session goes on without the part) or of its commit
 tc_ctx_abort_*            request (ST_OK, the part took effect); each session's FINAL against
@@ -365,15 +387,17 @@ in every mode. Two tests cover it between them:
 
 * ``HceBoundaryLengthsTest``: block multiples k = 0, 1 and 2, all nineteen offsets -9 .. +9, in
   every ``OP_HASH`` mode, plus the SHA-2 length-field spill points.
-* ``HceBoundarySweepTest``: the boundaries k * B up to 8 KiB of each of the seven block sizes
-  (64, 128, 72, 104, 136, 144, 168 bytes) with k in one residue class modulo 4 (modulo 16 in
-  Secure-boot, which has one core), the class drawn from the seed, so that four (sixteen)
-  seeds together take every boundary. Each boundary is taken once, by the modes of that block
-  size in turn, at one offset d that steps through all nineteen values as k grows
-  (d = (7 k + r) mod 19 - 9, r from the seed per block size); the SHA-2 modes also take the
-  length-field spill point of each block. On seed 1 that is 186 jobs (749 KB of messages) in
-  Datacenter-RoT and 47 jobs (177 KB) in Secure-boot. The full cross product (about 10,000
-  jobs) is not run.
+* ``HceBoundarySweepTest``: the whole set, enumerated: in each of the sixteen ``OP_HASH`` modes
+  every length k * B + d (B the mode's block or rate, k * B from 0 to 8192, d from -9 to +9,
+  the length in 0 .. 8192), and for SHA-2 the two lengths either side of each length-field
+  spill point; SHAKE and cSHAKE step through seven output lengths (the default, 1, the rate
+  and either side of it, two rates and one, 600) and cSHAKE through seven N and S lengths
+  (empty ones included). That is 20,263 jobs and 82,952,040 message bytes. They are cut into
+  numbered slices of equal message bytes (a fixed shuffle, then longest first, dealt forward
+  and backward), 150,000 bytes a slice in Secure-boot (554 slices, 37 jobs each) and 600,000
+  in Datacenter-RoT (139 slices, 145 or 146 jobs each). A simulation runs one slice:
+  ``HCE_SWEEP_SLICE`` when set, else slice (HCE_SEED - 1) mod N, so ``make test`` (seeds 1 to
+  3) runs slices 0 to 2 and seeds 1 to N together run the whole set.
 
 Cover points
 ------------

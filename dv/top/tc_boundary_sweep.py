@@ -30,8 +30,10 @@ and the queue model.
 
 import os
 import random
+import time
 
 import hce_queue_model as qm
+from hce_tb_clock import HceTbClock
 from hce_test_base import SEED, HceBaseTest
 
 MAX_LEN = 8192
@@ -128,6 +130,12 @@ class HceBoundarySweepTest(HceBaseTest):
         self.report(f"{self.get_type_name()} ({cfg.name}): slice {index} of {count} "
                     f"(HCE_SWEEP_SLICE={index}): {len(all_jobs)} jobs, "
                     f"{sum(d.src_len for d in all_jobs)} message bytes")
+        start_cycle = HceTbClock.cycle()
+        start_cpu = time.process_time()
         await self.run_traffic(jobs, max_batch=8, max_gap=0)
+        cycles = HceTbClock.cycle() - start_cycle
+        cpu = time.process_time() - start_cpu
         self.report(f"{self.get_type_name()} ({cfg.name}): slice {index} of {count}: "
-                    f"{env.cpl_sb.summary()}, {env.digest_sb.checked} digests checked")
+                    f"{env.cpl_sb.summary()}, {env.digest_sb.checked} digests checked; "
+                    f"{cycles} aclk cycles in {cpu:.0f} CPU s ({cycles / max(cpu, 1e-3):.0f} "
+                    f"cycles per CPU second)")

@@ -12,7 +12,8 @@ transaction whose strobes are one of the nine contiguous byte runs other than al
 * Storage: every register with a software-writable read-write field, of the global block,
   the RAS range and every present queue block, in the configuration: for each strobe pattern a
   random full word first, then a random word with that strobe; each plain read-write field
-  must read the strobed bytes of the second word and the other bytes of the first. Single-pulse
+  must read the strobed bytes of the second word and the other bytes of the first (IRQ_ENABLE's
+  bits of absent queues read 0). Single-pulse
   fields (CTRL.ABORT, QCTRL.RESTART, RAS_CTRL's clears, PERF_CTRL.CLEAR) and the injection
   registers' ARM and DONE are written 0 here (their effects are not part of this check). The
   global CTRL.ENABLE is 0 (after its own check) while the queue registers hold patterns, so
@@ -90,6 +91,9 @@ class HceCsrStrobesTest(HceBaseTest):
         rng = self.env.rng
         csr = self.env.csr
         rw = sum(f.mask for f in reg.fields if f.plain_rw and f.name not in _ZEROED)
+        if reg.name == "IRQ_ENABLE":
+            # The interrupt bits of absent queues do not exist (read 0).
+            rw &= ~(0xFF & ~((1 << self.env.cfg.num_queues) - 1))
         keep = sum(f.reset << f.lsb for f in reg.fields if f.readable and not f.plain_rw
                    and not f.hw_writes)
         hw = sum(f.mask for f in reg.fields if f.hw_writes and not f.plain_rw)

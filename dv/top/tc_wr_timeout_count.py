@@ -9,7 +9,8 @@ writes it held, so it expects:
 
 * each held job ends ST_WR_TIMEOUT with out_bytes 0 and the detail {AXI_WR, TIMEOUT, its
   queue, job_valid, the burst's AXI ID}, the ID one of the write DMA's (0x20 + slot);
-* one error log record AXI_WR TIMEOUT per held job, with that word;
+* one error log record AXI_WR TIMEOUT per held job, with that AXI ID (the job it names, as the
+  error word's job_valid field requires: HceWrTimeoutLogTest, tc_wr_timeout_log.py);
 * AXI_CNT's time-out count (bits 31:16) rises by the number held and its error count (bits
   15:0) does not move; RAS_CAUSE.TIMEOUT is set and AXI_STUCK is not (no more write bursts
   are quarantined at once than the programming model's 7, 1 at Secure-boot);
@@ -36,6 +37,16 @@ class HceWrTimeoutCountTest(HceRasTestBase):
     """Late write responses: status, detail, log, AXI_CNT, quarantine, traffic around them."""
 
     max_cycles = 600_000
+
+    def check_log(self, name, log, wants):
+        """One AXI_WR TIMEOUT record per held job with the AXI ID of its detail (the job
+        identity in the log: HceWrTimeoutLogTest). wants: (detail, sq_index) per held job."""
+        got = sorted((r.err.src, r.err.cls, r.err.addr) for r, _ in log)
+        want = sorted((w >> 27, (w >> 24) & 7, w & 0xFFFF) for w, _ in wants)
+        if got != want:
+            self.error(f"{name}: log {[r.err.describe() for r, _ in log]}, expected one AXI_WR "
+                       f"TIMEOUT record per held job with its AXI ID, words "
+                       f"{[hex(w) for w, _ in wants]}")
 
     async def _quar(self):
         return (await self.rd("TIMEOUT_STATUS") >> 8) & 0x1F
@@ -96,13 +107,10 @@ class HceWrTimeoutCountTest(HceRasTestBase):
             if rec.detail not in ids:
                 self.error(f"{name}: {rec.describe()}: detail is not AXI_WR TIMEOUT of queue "
                            f"{q} with a write slot's AXI ID")
-            wants.append(rec.detail)
+            wants.append((rec.detail, exp.sq_index))
         await ClockCycles(env.clk, LOG_SETTLE_CYCLES)
         log = await self.read_log()
-        got = sorted(r.err.pack() for r, _ in log)
-        if got != sorted(wants):
-            self.error(f"{name}: log {[r.err.describe() for r, _ in log]}, expected one AXI_WR "
-                       f"TIMEOUT record per held job, words {[hex(w) for w in wants]}")
+        self.check_log(name, log, wants)
         axi = await self.rd("AXI_CNT")
         if axi != total << 16:
             self.error(f"{name}: AXI_CNT 0x{axi:08x}, expected {total} time-outs and no bus "
