@@ -29,13 +29,20 @@ transaction whose strobes are one of the nine contiguous byte runs other than al
 * CFG_LOCK (lasting until reset, so last): writes of all ones that leave byte 0 out lock
   nothing (CFG_LOCK reads 0 and a SIZE write is accepted), a write of byte 0 alone sets all
   three locks.
-The key range (write-only registers whose contents are seen only through a key load and a
-MAC) is not in this test.
+* The key range (write-only registers, seen only through a key load and a MAC): each KEY_DATA
+  word gets a random full word and then the key's bytes with one strobe run (the runs in turn),
+  KEY_LEN a random full word and then the length in byte 0 alone, KEY_POLICY the policy in two
+  writes of two bytes, KEY_CMD the LOAD command; the slot must then hold the merge of each
+  word's two writes (its strobed bytes from the key, the others from the random word) cut to
+  the length: HMAC-SHA-256 and KMAC128 jobs on it must give the libraries' MACs under that key
+  (the queue model and the digest scoreboard). This runs before CFG_LOCK.KEY_CSR is set.
 """
 
+import hce_key_model as km
+import hce_queue_model as qm
 from hce_csr_agent import PROT_DRIVER
+from hce_key_test_base import HceKeyTestBase
 from hce_rdl_map import HceRdlMap
-from hce_test_base import HceBaseTest
 from hce_tb_regs import HceRegs as R
 
 # (first lane, bytes) of every contiguous strobe run other than the full word.
@@ -52,7 +59,10 @@ def lane_mask(lane, count):
     return ((1 << (8 * count)) - 1) << (8 * lane)
 
 
-class HceCsrStrobesTest(HceBaseTest):
+ALL_MODES = km.policy_word(qm.SHA2_MODES, qm.KMAC_MODES)
+
+
+class HceCsrStrobesTest(HceKeyTestBase):
     """Byte strobes on every writable register, from the SystemRDL source."""
 
     max_cycles = 400_000
@@ -165,6 +175,45 @@ class HceCsrStrobesTest(HceBaseTest):
         await csr.write(qerr, 0xFFFF_FFFF)
         await csr.write(ERR_CAUSE, 0xFF)
 
+    async def _check_key_csr(self):
+        env = self.env
+        rng = env.rng
+        csr = env.csr
+        self.start_keys()
+        slot = rng.randrange(env.cfg.num_keys)
+        length = rng.randint(33, 64)
+        key = rng.randbytes(64)
+        merged = bytearray()
+        for i in range(km.KEY_CSR_WORDS):
+            old = rng.getrandbits(32)
+            new = int.from_bytes(key[4 * i:4 * i + 4], "little")
+            lane, count = STROBES[i % len(STROBES)]
+            await csr.write(km.KEY_DATA0 + 4 * i, old)
+            self._expect(f"KEY_DATA[{i}] write response, bytes {lane}+{count}",
+                         await self._write_lanes(km.KEY_DATA0 + 4 * i, new, lane, count), 0)
+            mask = lane_mask(lane, count)
+            merged += ((new & mask) | (old & ~mask)).to_bytes(4, "little")
+        await csr.write(km.KEY_LEN, rng.getrandbits(32))
+        self._expect("KEY_LEN write response, byte 0",
+                     await self._write_lanes(km.KEY_LEN, length, 0, 1), 0)
+        await csr.write(km.KEY_POLICY, rng.getrandbits(32))
+        await self._write_lanes(km.KEY_POLICY, ALL_MODES, 0, 2)
+        await self._write_lanes(km.KEY_POLICY, ALL_MODES, 2, 2)
+        self._expect("KEY_CMD LOAD response", await self.key_csr.command(km.KEY_OP_LOAD, slot),
+                     0)
+        status = await self.key_csr.wait_idle()
+        await csr.write(km.KEY_STATUS, 0x6)
+        self._expect("KEY_STATUS refusal reason after the LOAD", (status >> 4) & 0x7,
+                     km.KEY_REF_NONE)
+        self.keys_took_effect(slot, bytes(merged[:length]), ALL_MODES)
+        await self.setup_queues(queues=[0], sq_log2=2, cq_log2=2)
+        jobs = [self.mac_desc(qm.MODE_SHA256, slot, rng.randint(0, 200), 0),
+                self.mac_desc(qm.MODE_KMAC128, slot, rng.randint(0, 200), 32)]
+        await env.driver.submit(0, jobs)
+        await env.driver.wait_all()
+        await csr.write(R.CTRL, 0)
+        await csr.qwrite(0, R.QCTRL, 0)
+
     async def _check_lock(self):
         csr = self.env.csr
         lock = self.rdl.reg("CFG_LOCK").addr
@@ -208,7 +257,8 @@ class HceCsrStrobesTest(HceBaseTest):
         await self._check_err_cause()
         for q in range(env.cfg.num_queues):
             await self._check_qerr(q)
+        await self._check_key_csr()
         await self._check_lock()
         self.report(f"{self.get_type_name()} ({env.cfg.name}): {len(regs)} registers x "
                     f"{len(STROBES)} strobe runs, IRQ_TEST, IRQ_STATUS, ERR_CAUSE, QERR, "
-                    f"CFG_LOCK")
+                    f"the key registers, CFG_LOCK")

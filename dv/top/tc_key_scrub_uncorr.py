@@ -49,8 +49,11 @@ class HceKeyScrubUncorrTest(HceRasTestBase, HceKeyTestBase):
         env = self.env
         await self.wr("SCRUB_STATUS", 0xF << FIXED_LSB | 0xF)
         await self.wr("SCRUB_CTRL", INTERVAL << 16 | 1 << KEY_BIT)
-        words = env.cfg.num_keys << KEY_WORD_BITS
-        bound = int(words * (INTERVAL + 2) * ECLK_PER_ACLK) + 2000
+        # A pass over D words takes at most D x INTERVAL cycles on an idle port (RAS unit
+        # microarchitecture, "Scrubbing"); the bound allows twice the words (a slot of 16
+        # words) and twice the interval, and the walk's start.
+        words = 2 * env.cfg.num_keys << KEY_WORD_BITS
+        bound = int(words * 2 * (INTERVAL + 2) * ECLK_PER_ACLK) + 5000
         status = 0
         for _ in range(bound // 100 + 1):
             status = await self.rd("SCRUB_STATUS")
@@ -130,11 +133,13 @@ class HceKeyScrubUncorrTest(HceRasTestBase, HceKeyTestBase):
         mine = [r for r in records if r.sq_index == exp.sq_index]
         if len(mine) == 1:
             f = mine[0].detail
-            fields = (f >> 27, (f >> 24) & 7, (f >> 18) & 1, (f >> 19) & 7, f & 0xFFFF)
-            want = (rm.RAS_SRC_KEY, rm.RAS_CLASS_UNCORR, 1, q, word)
-            if fields != want:
-                self.error(f"{mine[0].describe()}: detail fields (src, class, job_valid, queue, "
-                           f"address) {fields}, expected {want}")
+            fields = (f >> 27, (f >> 24) & 7, (f >> 18) & 1, (f >> 19) & 7)
+            want = (rm.RAS_SRC_KEY, rm.RAS_CLASS_UNCORR, 1, q)
+            addr = f & 0xFFFF
+            if fields != want or addr not in ({word} if word is not None else words):
+                self.error(f"{mine[0].describe()}: detail fields (src, class, job_valid, queue) "
+                           f"{fields} address 0x{addr:x}, expected {want} and the word the "
+                           f"walk found ({word}) or else a word of slot {slot}")
         else:
             self.error(f"q={q} sq_index={exp.sq_index}: {len(mine)} records")
         cnt2 = await self.rd("CNT_KEY")
@@ -147,9 +152,13 @@ class HceKeyScrubUncorrTest(HceRasTestBase, HceKeyTestBase):
         log = await self.read_log()
         got = [(r.err.src, r.err.cls, r.err.job_valid, r.err.queue, r.err.addr, r.sq_index)
                for r, _ in log]
-        want = [(rm.RAS_SRC_KEY, rm.RAS_CLASS_UNCORR, True, q, word, exp.sq_index)]
-        if got != want:
-            self.error(f"log after the fetch {got}, expected {want}")
+        want = [(rm.RAS_SRC_KEY, rm.RAS_CLASS_UNCORR, True, q, a, exp.sq_index)
+                for a in ({word} if word is not None else words)]
+        if len(got) != 1 or got[0] not in want:
+            self.error(f"log after the fetch {got}, expected one of {want}")
+        elif len(mine) == 1 and mine[0].detail & 0xFFFF != got[0][4]:
+            self.error(f"detail address 0x{mine[0].detail & 0xFFFF:x} of the failed fetch, its "
+                       f"log record's 0x{got[0][4]:x}")
 
         # A new load writes every word.
         self.expect("key load again", await self.load(slot, key, ALL_MODES), 0)
