@@ -161,7 +161,8 @@ rate boundary from 0 to 8 KiB, every mode, all
 queues, one numbered slice per run (set below)
 Partial-strobe writes to every writable         HceCsrStrobesTest               in suite
 register (storage, IRQ_TEST, IRQ_STATUS,
-ERR_CAUSE, QERR, CFG_LOCK)
+ERR_CAUSE, QERR, the key registers through a
+load and MACs, CFG_LOCK)
 Write response time-outs one after another and  HceWrTimeoutCountTest           in suite
 several at once: status, detail, log, AXI_CNT
 counts, WR_QUAR, traffic around them
@@ -249,7 +250,9 @@ chain_fields             counter widths 1 to 4 at every offset of a full-length 
                          mode, two or three steps, a chain index beside it; each job's template
                          drawn until the model's output differs from that of a counter one byte
                          off, one byte narrower or wider, little-endian or not stepped, and of
-                         a missing chain index; the model's chain ends checked against hashlib
+                         a missing chain index; the model's chain ends checked against hashlib;
+                         1,954 jobs in eight slices, one per run (HCE_CHAIN_FIELDS_SLICE, else
+                         the seed)
 tree: random             random plain-form trees of 2 to 300 leaves, every mode, split and
                          FLAG_NO_PAIR, exact spill areas; spill traffic against the model
 tree: bad                every tree bad-input status of checks 4, 5 and S1 to S4 (22 cases),
