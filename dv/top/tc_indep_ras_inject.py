@@ -224,7 +224,8 @@ class HceIndepRasInjectTest(HceIndepRasBase):
         if grp in ("BANK", "CAPTURE"):
             modes += (qm.MODE_SHA3_256, qm.MODE_SHA256)
         await self.submit_case(3, lambda q: self.env.gen.hash_job(rng.choice(modes),
-                                                                  rng.randint(100, 700)))
+                                                                  rng.randint(100, 700)),
+                               alt_status=(qm.ST_STATE_PARITY,))
         fails = await self.finish_case(halt)
         await self._inj_done(addr, what)
         _, cnt1 = await self.raw_read(rb.PAR_CNT)
