@@ -341,12 +341,14 @@ tc_scrub_prefetch_uncorr  reports it (CNT_PREFETCH UNCORR, RAS_CAUSE.SCRUB_UNCOR
                           job_valid 0, no FIXED) and leaves it; the dispatch read then ends the
                           descriptor ST_ECC_DESC (tag and opcode 0) with one more UNCORR and a
                           log record naming its queue and sq_index
-key_scrub:                a two-bit write injection into an idle key slot (the load): the key
-tc_key_scrub_uncorr       walk reports it (CNT_KEY UNCORR, RAS_CAUSE.SCRUB_UNCORR and not UNCORR,
-                          log records KEY UNCORR with job_valid 0 naming one word of the slot,
-                          no FIXED) and leaves it; an HMAC job on the slot then ends ST_ECC_KEY
-                          with that word in its detail, one more UNCORR, a log record with its
-                          sq_index and RAS_CAUSE.UNCORR; after a new load MACs are right
+key_scrub:                a two-bit write injection into an idle key slot other than 0 (the
+tc_key_scrub_uncorr,      load): the key walk reports it (CNT_KEY UNCORR, RAS_CAUSE.SCRUB_UNCORR
+tc_key_scrub_detail       and not UNCORR, log records KEY UNCORR with job_valid 0 naming one word
+                          of the slot, no FIXED) and leaves it; an HMAC job on the slot then ends
+                          ST_ECC_KEY (detail KEY, UNCORR, its queue), one more UNCORR, a log
+                          record with that word and its sq_index, RAS_CAUSE.UNCORR; after a new
+                          load MACs are right; the detail test also wants that word in the
+                          record's detail address
 ctx_abort_restore,        CTRL.ABORT at the handshake of an OP_UPDATE's restore request
 ctx_abort_commit:         (ST_ABORTED, the session goes on without the part) or of its commit
 tc_ctx_abort_*            request (ST_OK, the part took effect); each session's FINAL against
