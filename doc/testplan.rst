@@ -399,8 +399,8 @@ in every mode. Two tests cover it between them:
   and either side of it, two rates and one, 600) and cSHAKE through seven N and S lengths
   (empty ones included). That is 20,263 jobs and 82,952,040 message bytes. They are cut into
   numbered slices of equal message bytes (a fixed shuffle, then longest first, dealt forward
-  and backward), 150,000 bytes a slice in Secure-boot (554 slices, 37 jobs each) and 600,000
-  in Datacenter-RoT (139 slices, 145 or 146 jobs each). A simulation runs one slice:
+  and backward), 150,000 bytes a slice in Secure-boot (554 slices of 36 or 37 jobs) and
+  300,000 in Datacenter-RoT (277 slices of 73 or 74 jobs). A simulation runs one slice:
   ``HCE_SWEEP_SLICE`` when set, else slice (HCE_SEED - 1) mod N, so ``make test`` (seeds 1 to
   3) runs slices 0 to 2 and seeds 1 to N together run the whole set.
 

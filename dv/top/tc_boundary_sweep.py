@@ -41,8 +41,9 @@ SPAN = 9
 # Fixed order of the whole set before it is cut into slices: a constant, so that every run,
 # whatever its seed, cuts the same slices.
 ORDER_SEED = 0x48434553
-# Message bytes per slice: about 1.5 million aclk cycles of traffic in each configuration.
-SLICE_BYTES_MULTI_CORE = 600_000
+# Message bytes per slice: about 100,000 aclk cycles of traffic in Secure-boot (1.4 message
+# bytes per cycle) and 50,000 in Datacenter-RoT (6 bytes per cycle), as measured.
+SLICE_BYTES_MULTI_CORE = 300_000
 SLICE_BYTES_ONE_CORE = 150_000
 
 
