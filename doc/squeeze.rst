@@ -35,7 +35,10 @@ Interfaces
   otherwise both are lane 0's).
 ``out_*`` (``ebeat_t``)
   Output bytes of one job lane after another, never interleaved; ``keep`` is the byte count
-  of the beat, ``last`` ends the lane's output, ``lane`` names it.
+  of the beat, ``last`` ends the lane's output, ``lane`` names it. The stream is packed:
+  every beat but a lane's last carries 8 bytes (the dispatcher's retire path counts the
+  bytes of a write as 8 per beat, :doc:`disp`); ``dv/assert/hce_sqz_pack_chk.sv`` asserts
+  it at the engine's output port and on the feedback stream.
 ``sqz_pad_fb_*`` (``ebeat_t``)
   Digest feedback to the framing unit, same format.
 ``sts_*`` (``eng_sts_t``)
@@ -119,8 +122,11 @@ each byte-swapped. Keccak lanes are sent as they are, little-endian (FIPS 202, s
 Truncation: a SHA-2 request sends ``out_len`` bytes (0 or more than the digest: the digest
 size of FIPS 180-4); SHA-512/224, SHA-512/256, SHA-224 and SHA-384 are truncations of the
 chaining words. A Keccak request sends ``out_len`` bytes, or, for 0, the SHA-3 digest of
-c/2 bits (100 - 4 x rate lanes bytes, FIPS 202, section 6.1). The last beat carries the bytes
-left (1 to 8). Latency: first beat two cycles after the capture, then one beat per cycle.
+c/2 bits (100 - 4 x rate lanes bytes, FIPS 202, section 6.1). Every beat carries 8 bytes but
+the last, which carries the bytes left (1 to 8). Latency: first beat two cycles after the
+capture, then one beat per cycle; a Keccak request that started at a byte offset that is not
+a multiple of 8 spends, at each rate block end before its last byte, one cycle with no beat
+(the carry, see "Squeeze position") in place of the short beat it would otherwise send.
 
 Status: ``ST_ABORTED`` after an abort, else ``ST_STATE_PARITY`` after a parity error of the
 lane's passes, else the request's status.
@@ -172,14 +178,25 @@ Squeeze position
 ----------------
 
 A Keccak request keeps its position in the captured rate block in bytes (``pos_q``, 8 bits):
-``start`` when it becomes current, advanced by each beat's count, reset to 0 by a beat that
-ends the rate block before the request's last byte. So beats need not be lane-aligned: a beat
-carries the 8 bytes from the position on (two capture words shifted by the position's byte
-offset), and a beat that reaches the end of the rate block carries only the bytes left there
-(a short beat that is not ``last``; the stream allows any count on any beat). The next block's
-beats start at its byte 0. After the last beat the position is the end offset on
-``sts_pos_o``: from 1 to the rate, the rate meaning that the next byte needs a permutation.
-Positions are compared with the rate and added to, never divided.
+``start`` when it becomes current, advanced by each beat's count. So beats need not be
+lane-aligned: a beat carries the 8 bytes from the position on (two capture words shifted by
+the position's byte offset, one byte shifter). A beat that reaches the end of the rate block
+with exactly 8 bytes left there is a full beat, and the next block's beats start at its byte
+0. Where fewer than 8 bytes are left at the block end (the offset is not a multiple of 8) and
+the request wants more, no beat is sent in that cycle: the last rate word moves, with its two
+stored parity bits, into the carry word of the capture module, the block is released for the
+next capture, and the position keeps its byte offset (below 8). The next block's first beat
+is read with the carry word as its low word and word 0 of the new block as its high word,
+through the same byte shifter (a 2:1 word select ahead of it, no second shifter): the bytes
+left from the previous block followed by the first bytes of the new one, 8 in all. After it
+the position is the same byte offset of the new block; rates are whole 8-byte words, so
+every block of the request keeps that offset, and every beat but the request's last carries
+8 bytes. The carry word's parity is checked with the new capture's words before the block's
+first beat (a failure ends the request as any capture parity error does, reported at the
+address of the last rate word); it is zeroized when its beat is sent, when the request ends
+and with any zeroization of the capture halves. After the last beat the position is the end
+offset on ``sts_pos_o``: from 1 to the rate, the rate meaning that the next byte needs a
+permutation. Positions are compared with the rate and added to, never divided.
 
 A capture gives ``rate - position`` bytes; the re-permutation request (``more_q``) is "the
 bytes still wanted exceed that". ``OP_SQUEEZE`` of a saved session restores the state whose

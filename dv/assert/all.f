@@ -2,6 +2,7 @@
 # then each unit's checker and bind file, then the top-level port checker.
 -f dv/assert/assert.f
 dv/assert/hce_engine_port_chk.sv
+dv/assert/hce_sqz_pack_chk.sv
 dv/assert/hce_engine_bind.sv
 dv/assert/hce_core_chk.sv
 dv/assert/hce_core_bind.sv

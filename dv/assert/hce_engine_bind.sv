@@ -1,7 +1,8 @@
 // Binds the engine port checker to every hce_engine instance.
 //
 // Function: attaches hce_engine_port_chk, with the instance's CoreIndex, to all hce_engine
-// ports. Latency and handshakes: none.
+// ports, and hce_sqz_pack_chk to the engine's output and the squeeze unit's feedback stream.
+// Latency and handshakes: none.
 
 bind hce_engine hce_engine_port_chk #(
     .CoreIndex(CoreIndex)
@@ -32,4 +33,19 @@ bind hce_engine hce_engine_port_chk #(
     .ras_inj_lane_i  (ras_inj_lane_i),
     .ras_parity_err_o(ras_parity_err_o),
     .zero_cut_i      (core_zero_cut)
+);
+
+// Packed output and feedback beats of the squeeze unit (every beat but a lane's last full).
+bind hce_engine hce_sqz_pack_chk u_hce_sqz_out_pack_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(out_valid_o),
+    .beat_i (out_o)
+);
+
+bind hce_squeeze hce_sqz_pack_chk u_hce_sqz_fb_pack_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(sqz_pad_fb_valid_o),
+    .beat_i (sqz_pad_fb_o)
 );

@@ -60,9 +60,9 @@ def test_disp_slots(num_cores, num_queues, num_ctx, seed):
 
 def _sess_sources():
     srcs = hce_sim.read_filelist("rtl/core/engine.f", "rtl/ctx/ctx.f", "dv/assert/assert.f")
-    for name in ("hce_engine_port_chk.sv", "hce_engine_bind.sv", "hce_core_chk.sv",
-                 "hce_core_bind.sv", "hce_pad_chk.sv", "hce_pad_seq_chk.sv", "hce_pad_bind.sv",
-                 "hce_ctx_chk.sv",
+    for name in ("hce_engine_port_chk.sv", "hce_sqz_pack_chk.sv", "hce_engine_bind.sv",
+                 "hce_core_chk.sv", "hce_core_bind.sv", "hce_pad_chk.sv", "hce_pad_seq_chk.sv",
+                 "hce_pad_bind.sv", "hce_ctx_chk.sv",
                  "hce_ctx_bind.sv"):
         srcs.append(str(hce_sim.ROOT / "dv" / "assert" / name))
     srcs.append(str(hce_sim.ROOT / "dv" / "ctx" / "hce_sess_tb.sv"))
@@ -76,3 +76,12 @@ def test_sess(num_ctx, seed):
     hce_sim.run(f"ctx/sess_s{num_ctx}", "hce_sess_tb", _sess_sources(), "sess_tests",
                 parameters=params, seed=seed,
                 extra_env={"HCE_P_NumCtx": str(num_ctx), "COCOTB_LOG_LEVEL": "WARNING"})
+
+
+def test_sess_sqz_pos(seed):
+    """Squeeze continuation from every saved position of a rate block, SHAKE128 and SHAKE256
+    (dv/ctx/sess_sqz_pos_tests.py), on the session bench with 4 slots."""
+    params = {"NumCtx": 4}
+    hce_sim.run("ctx/sess_s4", "hce_sess_tb", _sess_sources(), "sess_sqz_pos_tests",
+                parameters=params, seed=seed,
+                extra_env={"HCE_P_NumCtx": "4", "COCOTB_LOG_LEVEL": "WARNING"})

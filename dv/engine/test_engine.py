@@ -34,6 +34,7 @@ def _sources():
     # register slice inside the engine.
     for path in hce_sim.read_filelist(engine_f, "dv/assert/assert.f") + [
             str(ROOT / "dv" / "assert" / "hce_engine_port_chk.sv"),
+            str(ROOT / "dv" / "assert" / "hce_sqz_pack_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_engine_bind.sv"),
             str(ROOT / "dv" / "assert" / "hce_core_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_core_bind.sv"),

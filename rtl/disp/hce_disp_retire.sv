@@ -183,7 +183,9 @@ module hce_disp_retire #(
   // The write DMA command always carries the job's output length, so exactly that many bytes
   // must follow it. The byte count left is a register with two registered flags (8 or fewer,
   // 16 or fewer left), so keep and last come from flops, not from a subtract and compare in
-  // the cycle of the beat. Every beat but the last of a packed stream holds 8 bytes.
+  // the cycle of the beat. The engine's output stream is packed (doc/squeeze.rst, "Output",
+  // asserted at the engine port by hce_sqz_pack_chk): every beat but a job lane's last holds
+  // 8 bytes, so the count goes down by 8 per beat until the last.
   localparam logic [EKEEP_CNT_W-1:0] KEEP_FULL = EKEEP_CNT_W'(EBEAT_BYTES);
   localparam logic [LEN_W-1:0] LEN_BEAT = LEN_W'(EBEAT_BYTES);
   localparam logic [LEN_W-1:0] LEN_TWO_BEATS = LEN_W'(2 * EBEAT_BYTES);

@@ -6,9 +6,10 @@
 // Keccak rate lanes), so the core may start its next pass or permute again at once
 // (core_sqz_more_o, a register). A SHA-224/256 request goes once its lane's half is captured;
 // any other (lane 0) request once the lane-1 requests queued before it have gone. Bytes leave
-// as beats of up to 8 bytes on the output or feedback stream, SHA-2 big-endian, Keccak
-// little-endian, truncated to out_len; a Keccak request starts at byte start of its first
-// capture (OP_SQUEEZE; at the rate, that capture is permuted again) and reports its end offset
+// as packed beats (8 bytes each but a request's last) on the output or feedback stream, SHA-2
+// big-endian, Keccak little-endian, truncated to out_len; a Keccak request starts at byte start
+// of its first capture (OP_SQUEEZE; at the rate, that capture is permuted again; bytes left at
+// a block end are carried into the next block's first beat) and reports its end offset
 // (sts_pos_o) with its eng_sts_t, one per lane after its last beat (none for feedback).
 // suppress = 1 sends only the status; no_state = 1 takes no state. A parity error sends no
 // bytes, ST_STATE_PARITY. abort_i[l] ends job lane l's requests with ST_ABORTED and zeroizes
@@ -134,6 +135,11 @@ module hce_squeeze #(
   logic [SQZ_POS_W-1:0] pos_q;  // Keccak: bytes of the present rate block passed or sent
   logic [SQZ_POS_W-1:0] blk_left;  // Keccak: bytes of the captured rate block still to send
   logic [LEN_W-1:0] cap_cover;  // Keccak: bytes that the capture in this cycle gives
+  logic cry_q;  // Keccak: the last bytes of the previous rate block wait in the carry word
+  logic cry_take;  // they are moved there now, in place of a short beat
+  logic cry_clr;  // the carry word is no longer needed
+  logic cry_bad;  // the carry word fails its parity
+  logic own_err;  // a parity error in the words the current request reads
   logic skip_blk;  // the first capture holds no byte of the request: permute again
   logic err_q;  // parity error seen for this request
   logic [NL-1:0] par_pend_q;  // per job lane: a feedback pass had a parity error
@@ -383,18 +389,29 @@ module hce_squeeze #(
       .rd_lane_i  (cur_q.lane),
       .rd_idx_i   (beat_idx_q),
       .rd_pos_i   (pos_q),
-      .rd_data_o  (beat_data)
+      .rd_cry_i   (cry_q),
+      .rd_data_o  (beat_data),
+      .cry_take_i (cry_take),
+      .cry_clr_i  (cry_clr),
+      .cry_bad_o  (cry_bad)
   );
 
-  // A failing captured word of the request's halves ends it as a parity error with the state
-  // does (no bytes, ST_STATE_PARITY) and is reported once, before its first beat.
-  assign sqz_par_err_valid_o = (state_q == S_WAIT) && data_ready &&
-                               ((cap_bad_lane & cur_own) != '0) && ((cap_perr_q & cur_own) == '0);
+  // A failing captured word of the request's halves, or a failing carry word, ends it as a
+  // parity error with the state does (no bytes, ST_STATE_PARITY) and is reported once, before
+  // its first beat (of the block). The carry word came from the last rate word.
+  logic cap_own_bad;  // a captured word of the request's halves fails its parity
+  logic cry_err;  // the carry word in use fails its parity
+
+  assign cap_own_bad = (cap_bad_lane & cur_own) != '0;
+  assign cry_err = cry_q && cry_bad;
+  assign own_err = ((cap_err_q & cur_own) != '0) || cry_err;
+  assign sqz_par_err_valid_o = (state_q == S_WAIT) && data_ready && (cap_own_bad || cry_err) &&
+                               ((cap_perr_q & cur_own) == '0);
   always_comb begin
     sqz_par_err_o       = '0;
     sqz_par_err_o.group = 3'(PAR_GRP_CAPTURE);
     sqz_par_err_o.lanes = cur_w32 ? cur_own : 2'b01;
-    sqz_par_err_o.addr  = cap_bad_addr;
+    sqz_par_err_o.addr  = cap_own_bad ? cap_bad_addr : 16'(cap_rate_q - 1'b1);
   end
 
   // ---------------------------------------------------------------------------------------
@@ -404,7 +421,7 @@ module hce_squeeze #(
   // A feedback request with a parity error still sends its beats (poisoned) so that the
   // framing unit's pass completes; the job's status request then reports the error.
   assign discard    = cur_q.suppress || (par_pend_q[cur_q.lane] && !cur_q.feedback) ||
-                      (((cap_err_q & cur_own) != '0) && !cur_q.feedback) || kz_q;
+                      (own_err && !cur_q.feedback) || kz_q;
 
   always_comb begin
     state_d = state_q;
@@ -424,7 +441,9 @@ module hce_squeeze #(
         end
       end
       S_OUT: begin
-        if (beat_fire && beat_last) begin
+        if (cry_take) begin
+          state_d = S_WAIT;
+        end else if (beat_fire && beat_last) begin
           state_d = S_STS;
         end else if (beat_fire && abort_act) begin
           state_d = cur_q.feedback ? S_STS : S_CLOSE;
@@ -449,7 +468,7 @@ module hce_squeeze #(
   // Halves released: after the last beat, at the end of a Keccak block, or when discarded.
   always_comb begin
     cap_clr = '0;
-    if ((state_q == S_OUT) && beat_fire && (beat_last || block_end)) begin
+    if ((state_q == S_OUT) && (cry_take || (beat_fire && (beat_last || block_end)))) begin
       cap_clr = cur_own;
     end else if ((state_q == S_WAIT) && data_ready && (discard || skip_blk)) begin
       cap_clr = cur_own;
@@ -459,22 +478,29 @@ module hce_squeeze #(
   // ---------------------------------------------------------------------------------------
   // Beat formatting
   // ---------------------------------------------------------------------------------------
-  // A Keccak beat ends at the end of its rate block (a short beat that is not the last one
-  // when the position is not a multiple of 8); the next block's beats start at its byte 0.
+  // Beats are packed: each carries 8 bytes but the request's last. A Keccak block end where
+  // fewer than 8 bytes are left (a start offset that is not a multiple of 8) and more bytes
+  // are wanted sends no beat: its cycle (cry_take) moves the last rate word into the carry
+  // word and releases the block; the next block's first beat is those bytes followed by the
+  // first bytes of the new block (position below 8, read with the carry word as its low
+  // word), and the position is then the same byte offset of the new block. Rates are whole
+  // words, so every block of the request has the same byte offset.
   logic [LEN_W-1:0] beat_room;  // bytes this beat may carry
 
   logic [SQZ_POS_W-1:0] cap_bytes;  // rate bytes of the captured state
 
   // A start past the rate (never written by a commit) counts as the rate: no byte there.
   assign cap_bytes = SQZ_POS_W'({cap_rate_q, 3'b000});
-  assign blk_left  = (cap_bytes > pos_q) ? cap_bytes - pos_q : '0;
-  assign block_end = (cur_q.alg == CALG_KECCAK) && (blk_left <= SQZ_POS_W'(EBEAT_BYTES));
+  assign blk_left = (cap_bytes > pos_q) ? cap_bytes - pos_q : '0;
+  assign block_end = (cur_q.alg == CALG_KECCAK) && !cry_q && (blk_left <= SQZ_POS_W'(EBEAT_BYTES));
   assign beat_room = block_end ? LEN_W'(blk_left) : BEAT_BYTES;
   assign beat_last = (rem_q <= beat_room);
   assign beat_keep = beat_last ? EKEEP_CNT_W'(rem_q) : EKEEP_CNT_W'(beat_room);
+  assign cry_take  = (state_q == S_OUT) && block_end && !beat_last &&
+                     (blk_left != SQZ_POS_W'(EBEAT_BYTES));
   // The first capture of a request that starts at the end of a rate block holds none of its
   // bytes: it is released, and the permutation asked for with it gives the first bytes.
-  assign skip_blk  = (cur_q.alg == CALG_KECCAK) && (blk_left == '0);
+  assign skip_blk = (cur_q.alg == CALG_KECCAK) && (blk_left == '0);
 
   always_comb begin
     beat        = '0;
@@ -490,14 +516,14 @@ module hce_squeeze #(
     end
   end
 
-  assign beat_valid         = (state_q == S_OUT) || (state_q == S_CLOSE);
+  assign beat_valid         = ((state_q == S_OUT) && !cry_take) || (state_q == S_CLOSE);
   assign beat_ready         = cur_q.feedback ? sqz_pad_fb_ready_i : out_ready_i;
   assign beat_fire          = (state_q == S_OUT) && beat_valid && beat_ready;
   assign close_fire         = (state_q == S_CLOSE) && out_ready_i;
 
   assign out_valid_o        = beat_valid && !cur_q.feedback;
   assign out_o              = beat;
-  assign sqz_pad_fb_valid_o = (state_q == S_OUT) && cur_q.feedback;
+  assign sqz_pad_fb_valid_o = (state_q == S_OUT) && !cry_take && cur_q.feedback;
   assign sqz_pad_fb_o       = beat;
 
   // ---------------------------------------------------------------------------------------
@@ -560,10 +586,15 @@ module hce_squeeze #(
       beat_idx_q <= '0;
       first_q    <= 1'b1;
     end else begin
-      // Keccak position: the last beat leaves it at the end offset (1 to the rate); a block
-      // end before the last beat, or a skipped first capture, starts the next block at 0.
-      if (beat_fire) begin
-        pos_q <= (block_end && !beat_last) ? '0 : pos_q + SQZ_POS_W'(beat_keep);
+      // Keccak position: the last beat leaves it at the end offset (1 to the rate); a full
+      // beat at a block end before the last beat, or a skipped first capture, starts the next
+      // block at 0; a carry keeps the byte offset, and the beat that sends the carried bytes
+      // (8 of them past the position) advances it by its bytes of the new block only.
+      if (cry_take) begin
+        pos_q <= SQZ_POS_W'(pos_q[2:0]);
+      end else if (beat_fire) begin
+        pos_q <= (block_end && !beat_last) ? '0 :
+                 pos_q + SQZ_POS_W'(beat_keep) - (cry_q ? SQZ_POS_W'(EBEAT_BYTES) : '0);
       end else if ((state_q == S_WAIT) && data_ready && skip_blk && !discard) begin
         pos_q <= '0;
       end
@@ -589,7 +620,7 @@ module hce_squeeze #(
       err_q <= 1'b0;
     end else if (start_cur) begin
       err_q <= 1'b0;
-    end else if ((state_q == S_WAIT) && data_ready && ((cap_err_q & cur_own) != '0)) begin
+    end else if ((state_q == S_WAIT) && data_ready && own_err) begin
       err_q <= 1'b1;
     end
   end
@@ -600,9 +631,22 @@ module hce_squeeze #(
       par_pend_q <= '0;
     end else if (sts_fire) begin
       par_pend_q[cur_q.lane] <= 1'b0;
-    end else if ((state_q == S_WAIT) && data_ready && cur_q.feedback &&
-                 ((cap_err_q & cur_own) != '0)) begin
+    end else if ((state_q == S_WAIT) && data_ready && cur_q.feedback && own_err) begin
       par_pend_q[cur_q.lane] <= 1'b1;
+    end
+  end
+
+  // Carry: set in place of a short beat at a block end, cleared by the beat that sends the
+  // carried bytes or when the request ends without it (status, close or discard).
+  assign cry_clr = cry_q && (beat_fire || (state_q == S_STS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cry_q <= 1'b0;
+    end else if (start_cur || cry_clr) begin
+      cry_q <= 1'b0;
+    end else if (cry_take) begin
+      cry_q <= 1'b1;
     end
   end
 

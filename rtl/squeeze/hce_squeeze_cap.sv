@@ -8,9 +8,11 @@
 // unit specification, "Parity of the core's registers"). clr_i releases halves, zero_i
 // zeroizes them (data, parity and flags). Parity is checked from registers on every word
 // that the captured format holds. The read port gives one output beat in output byte order:
-// a Keccak beat is the 8 bytes from a byte position on (two words shifted, the bytes past the
-// rate never counted), a SHA-224/256 beat H[2i] and H[2i+1] of one half, each big-endian
-// (FIPS 180-4, section 3.1), a SHA-384/512 beat one chaining word byte-swapped.
+// a Keccak beat is the 8 bytes from a byte position on (two words, or the carry word and
+// word 0, shifted by the position's byte offset), a SHA-224/256 beat H[2i] and H[2i+1] of one
+// half, each big-endian (FIPS 180-4, section 3.1), a SHA-384/512 beat one chaining word
+// byte-swapped. The carry word keeps the last rate word, with its stored parity, across a
+// re-permutation (cry_take_i), so that the beat that joins two rate blocks is a full one.
 // Latency: written in the capture cycle, flags and parity checks from registers; the read
 // port is combinational on the registers. Handshakes: none of its own (the squeeze unit's).
 
@@ -48,7 +50,12 @@ module hce_squeeze_cap (
     input wire logic rd_lane_i,  // SHA-224/256: the half read
     input wire logic [$clog2(hce_pkg::MAX_RATE_LANES)-1:0] rd_idx_i,  // SHA-2: word or pair
     input wire hce_pkg::sqz_pos_t rd_pos_i,  // Keccak: byte position
-    output logic [hce_pkg::LANE_W-1:0] rd_data_o
+    input wire logic rd_cry_i,  // Keccak: the beat's low word is the carry word
+    output logic [hce_pkg::LANE_W-1:0] rd_data_o,
+    // Carry word: the word at rd_pos_i, kept while the next rate block is permuted
+    input wire logic cry_take_i,  // load it (its stored parity with it)
+    input wire logic cry_clr_i,  // zeroize it (also at any zero_i)
+    output logic cry_bad_o  // its data and parity disagree
 );
 
   import hce_pkg::*;
@@ -190,16 +197,41 @@ module hce_squeeze_cap (
   endfunction
 
   // Keccak: the 8 bytes from the position on, across two words when the position is not a
-  // multiple of 8 (the bytes past the rate block are never counted in the beat's keep).
+  // multiple of 8 (the bytes past the rate block are never counted in the beat's keep). The
+  // beat that joins two rate blocks takes the carry word as its low word and word 0 of the
+  // new block as its high word (the position is then below 8): a 2:1 word select ahead of
+  // the one byte shift, so no second shifter follows it.
   logic [   IDX_W-1:0] kec_idx;
   logic [   IDX_W-1:0] kec_idx_hi;
+  logic [  LANE_W-1:0] kec_lo;
+  logic [  LANE_W-1:0] kec_hi;
   logic [2*LANE_W-1:0] kec_pair;
   logic [  LANE_W-1:0] kec_data;
+  logic [  LANE_W-1:0] cry_q;  // carry word (the last rate word of the previous block)
+  logic [      NL-1:0] cry_par_q;  // its parity bits, as stored with it in the capture
+  logic                cry_we;
+  logic                cry_zero;
 
-  assign kec_idx    = IDX_W'(rd_pos_i >> 3);
+  assign kec_idx = IDX_W'(rd_pos_i >> 3);
   assign kec_idx_hi = kec_idx + 1'b1;
-  assign kec_pair   = {(32'(kec_idx_hi) < CAP_N) ? cap_q[kec_idx_hi] : '0, cap_q[kec_idx]};
-  assign kec_data   = LANE_W'(kec_pair >> {rd_pos_i[2:0], 3'b000});
+  assign kec_lo = rd_cry_i ? cry_q : cap_q[kec_idx];
+  assign kec_hi = rd_cry_i ? cap_q[kec_idx] : ((32'(kec_idx_hi) < CAP_N) ? cap_q[kec_idx_hi] : '0);
+  assign kec_pair = {kec_hi, kec_lo};
+  assign kec_data = LANE_W'(kec_pair >> {rd_pos_i[2:0], 3'b000});
+
+  // The carry word is zeroized with the capture halves and when its request no longer needs
+  // it; the squeeze unit never reads it before a take.
+  assign cry_zero = cry_clr_i || (zero_i != '0);
+  assign cry_we = cry_take_i || cry_zero;
+
+  always_ff @(posedge clk_i) begin
+    if (cry_we) begin
+      cry_q     <= cry_zero ? '0 : cap_q[kec_idx];
+      cry_par_q <= cry_zero ? '0 : cap_par_q[kec_idx];
+    end
+  end
+
+  assign cry_bad_o = (hce_core_pkg::par_halves(cry_q) ^ cry_par_q) != '0;
 
   // SHA-224/256: beat i holds H[2i] and H[2i+1] of the lane's half, each big-endian.
   always_comb begin
