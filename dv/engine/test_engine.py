@@ -46,8 +46,16 @@ def _sources():
     return srcs
 
 
+# The upset test's build: the engine bench with the state bank's lane registers writable
+# (dv/engine/bank_upset.vlt), apart from the main build so that the other groups keep their
+# speed.
+UPSET_BUILD_NAME = "engine_upset"
+UPSET_VLT = ROOT / "dv" / "engine" / "bank_upset.vlt"
+UPSET_GROUP_SEED = 59
+
+
 def hce_build(item):
-    return BUILD_NAME
+    return UPSET_BUILD_NAME if item.originalname == "test_engine_upset" else BUILD_NAME
 
 
 def _run(module, group_seed, seed):
@@ -115,3 +123,11 @@ def test_engine_perf(module, group_seed, metric, seed, record_property):
             # Repeated in pytest's closing summary (dv/conftest.py), also under pytest -q.
             record_property("perf", f"{perf_file.read_text().strip()} (HCE_SEED={seed})")
     assert perf_file.exists(), f"{module} printed no PERF line"
+
+
+def test_engine_upset(seed):
+    """A data bit flipped in a state bank lane register (test_eng_bank_upset)."""
+    hce_sim.run(UPSET_BUILD_NAME, "hce_engine", _sources() + [str(UPSET_VLT)],
+                "test_eng_bank_upset", parameters={"CoreIndex": CORE_INDEX}, seed=seed,
+                sim_seed=UPSET_GROUP_SEED + 1000 * (seed - 1), public=PUBLIC,
+                extra_env={"COCOTB_LOG_LEVEL": "WARNING"})

@@ -85,8 +85,7 @@ module hce_core_dp (
   logic [          W-1:0]        keep_mask;  // zero in the halves being zeroized
   logic                          zero_any;
   logic [      LANES-1:0]        par_gen;  // lane parity generated from the written data
-  logic [      LANES-1:0]        par_late;  // written from an adder: parity from the next cycle
-  logic [      LANES-1:0][W-1:0] par_src;  // data the parity is generated from
+  logic [      LANES-1:0]        par_wr;  // parity of each lane's written data
   logic [      LANES-1:0][W-1:0] sha_load;  // SHA-2 block start values
   logic [      LANES-1:0][W-1:0] sha_rnd;  // SHA-2 round values
   logic [      LANES-1:0]        sha_rnd_par;  // parity of the moved SHA-2 lanes
@@ -116,8 +115,13 @@ module hce_core_dp (
   logic [          W-1:0]        pre_d_old;
   logic [CHAIN_WORDS-1:0][W-1:0] chain_iv;  // what iv_load writes
 
+  logic [  JOB_LANES-1:0]        keep_half;  // halves that are not being zeroized
+  logic [  JOB_LANES-1:0]        start_par_a;  // half parities of a at a block start
+  logic [  JOB_LANES-1:0]        start_par_e;  // ... of e
+
   assign load_mask = {{HALF_W{load_half_i[1]}}, {HALF_W{load_half_i[0]}}};
   assign keep_mask = ~{{HALF_W{zero_half_i[1]}}, {HALF_W{zero_half_i[0]}}};
+  assign keep_half = ~zero_half_i;
   assign zero_any  = zero_half_i != '0;
   assign set_mask  = {{HALF_W{set_half_i[1]}}, {HALF_W{set_half_i[0]}}};
   assign chain_iv  = iv_set_i ? set_i : iv_i;
@@ -323,35 +327,67 @@ module hce_core_dp (
                          ({W{hold_sel[I]}} & keep_mask & bank_q[I]);
     // A half zeroization rewrites every lane, so every lane's parity is generated afresh.
     assign par_gen[I] = !(ctl_i.sha_round && SHA2_MOVE_MASK[I]) || zero_any;
-    // Lanes a, e and 15 take the SHA-2 adder outputs: their parity comes a cycle later from
-    // the stored data (hce_core_bank), so their parity source leaves the SHA-2 terms out and
-    // no parity tree follows the round's carry-propagate adders.
-    if (SHA2_ADD_MASK[I]) begin : gen_late
-      assign par_late[I] = ctl_i.sha_start | ctl_i.sha_round;
-      assign par_src[I]  = ({W{ctl_i.kec_round}} & keep_mask & kec_out[I]) |
-                           ({W{wr_sel[I]}} & keep_mask & wr_data_i) |
-                           ({W{hold_sel[I]}} & keep_mask & bank_q[I]);
-    end else begin : gen_now
-      assign par_late[I] = 1'b0;
-      assign par_src[I]  = lane_d[I];
+    // Lanes a, e and 15 take the SHA-2 adder outputs: their parity is stored in the write
+    // cycle, from half parities of each source taken beside the lane's select gates (the
+    // parity trees follow the round's and the chaining update's carry-propagate adders on the
+    // parity bit's own path, not the data's). The sources are mutually exclusive, as for the
+    // data (a non-exclusive select would write corrupt data and show as a parity error).
+    if (SHA2_ADD_MASK[I]) begin : gen_add_par
+      logic [JOB_LANES-1:0] rnd_par;  // SHA-2 round result: a, e or W(t+16)
+      logic [JOB_LANES-1:0] load_par;  // block start value
+      logic [JOB_LANES-1:0] kec_par;  // Keccak round result
+      logic [JOB_LANES-1:0] wr_par;  // restore word
+      logic [JOB_LANES-1:0] hold_par;  // the lane itself (half zeroization)
+      logic [JOB_LANES-1:0] src_par;  // selected source, per half
+      if (I == LANE_A) begin : gen_a
+        assign rnd_par  = par_halves(a_new);
+        assign load_par = start_par_a;
+      end else if (I == LANE_E) begin : gen_e
+        assign rnd_par  = par_halves(e_new);
+        assign load_par = start_par_e;
+      end else begin : gen_w
+        assign rnd_par  = par_halves(w_new);
+        assign load_par = par_halves(sha_load[I]);
+      end
+      assign kec_par = par_halves(kec_out[I]);
+      assign wr_par = par_halves(wr_data_i);
+      assign hold_par = par_halves(bank_q[I]);
+      assign src_par   = ({JOB_LANES{ctl_i.kec_round}} & kec_par) |
+                         ({JOB_LANES{ctl_i.sha_start}} & load_par) |
+                         ({JOB_LANES{ctl_i.sha_round}} & rnd_par) |
+                         ({JOB_LANES{wr_sel[I]}} & wr_par) |
+                         ({JOB_LANES{hold_sel[I]}} & hold_par);
+      assign par_wr[I] = ^(src_par & keep_half);
+    end else begin : gen_data_par
+      assign par_wr[I] = ^lane_d[I];
     end
   end
 
+  // Half parities of a and e at a block start (start_vars[0] and start_vars[NH]): of the
+  // chaining update's adder outputs in its last step, else of the chaining registers; in the
+  // halves that start from the second set, of its words.
+  logic [JOB_LANES-1:0] old_par_a;
+  logic [JOB_LANES-1:0] old_par_e;
+
+  assign old_par_a   = ctl_i.start_next ? par_halves(sum_a) : par_halves(chain_a[0]);
+  assign old_par_e   = ctl_i.start_next ? par_halves(sum_e) : par_halves(chain_e[0]);
+  assign start_par_a = (par_halves(set_i[0]) & set_half_i) | (old_par_a & ~set_half_i);
+  assign start_par_e = (par_halves(set_i[NH]) & set_half_i) | (old_par_e & ~set_half_i);
+
   hce_core_bank u_bank (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .lane_we_i (lane_we),
-      .lane_d_i  (lane_d),
-      .par_src_i (par_src),
-      .par_gen_i (par_gen),
-      .par_late_i(par_late),
-      .par_d_i   (sha_rnd_par),
-      .flip_i    (flip_i),
-      .lane_q_o  (bank_q),
-      .par_q_o   (par_q),
-      .chk_en_i  (chk_en_i),
-      .err_o     (par_err_o),
-      .bad_o     (lane_bad_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .lane_we_i(lane_we),
+      .lane_d_i (lane_d),
+      .par_wr_i (par_wr),
+      .par_gen_i(par_gen),
+      .par_d_i  (sha_rnd_par),
+      .flip_i   (flip_i),
+      .lane_q_o (bank_q),
+      .par_q_o  (par_q),
+      .chk_en_i (chk_en_i),
+      .err_o    (par_err_o),
+      .bad_o    (lane_bad_o)
   );
 
   assign bank_o = bank_q;
