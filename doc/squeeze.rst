@@ -215,6 +215,20 @@ short beats at block ends). Not run: the other engine groups, the top-level grou
 synthesis (the Keccak beat now shifts two capture words by the byte position, a deeper path
 to ``out_o`` than the old lane select).
 
+Packed beats and the carry word (this revision, seed 1): the session bench's
+``sess_sqz_pos_tests`` (``dv/ctx/test_ctx.py::test_sess_sqz_pos``, 4 slots) ran every start
+position of a rate block, 0 to 167 for SHAKE128 and 0 to 135 for SHAKE256 (an ``OP_FINAL``
+with ``FLAG_KEEP_CTX`` of p bytes plus 0 or 1 rate blocks, an ``OP_SQUEEZE`` with the flag
+over one to three more blocks, a last ``OP_SQUEEZE`` without it): all 672 and 544 parts
+matched hashlib and every beat but a part's last carried 8 bytes (10,459 and 7,300 output
+beats, 67,420 and 53,122 cycles), with ``hce_sqz_pack_chk`` bound. On the previous revision
+the same test found 151 and 129 short beats that were not a part's last (the bench joins the
+bytes of its beats, so its outputs matched; the top level's retire path does not). The
+carry word's parity check has no test of its own: no injection reaches the carry word (an
+injected capture word fails at its own capture), so its failure path is reviewed, not run.
+A synthesis of the squeeze unit was not run (the carry select adds a 2:1 word select ahead
+of the byte shifter on the path to ``out_o``).
+
 Not built yet
 -------------
 
