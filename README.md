@@ -53,10 +53,10 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
 - Context store and multi-part sessions (doc/ctx.rst): 64 (Datacenter-RoT) or 4 (Secure-boot)
   slots of SECDED SRAM (ASAP7 macros), OP_INIT, OP_UPDATE, OP_FINAL and OP_CLEAR for the
   unkeyed SHA-2, SHA-3, SHAKE and cSHAKE modes, OP_FINAL with FLAG_KEEP_CTX and any number of
-  OP_SQUEEZE parts continuing an XOF from its saved squeeze position (built; their output is
-  wrong at the top level, see "Known issues"), restore and commit over
-  the core's restore and state read ports with the partial block replayed and the 128-bit
-  byte count loaded, one holder per slot with ST_CTX_BUSY across queues. The dispatcher spreads
+  OP_SQUEEZE parts continuing an XOF from its saved squeeze position (packed output beats from
+  any position), restore and commit over the core's restore and state read ports with the
+  partial block replayed and the 128-bit byte count loaded, one holder per slot with
+  ST_CTX_BUSY across queues. The dispatcher spreads
   parts over the cores with context affinity (a part on the core that still holds its state
   skips the restore; PERF_CTX_MULTI and PERF_CTX_RESIDENT count them), and a part whose slot
   is busy with an earlier job of its queue waits in the queue's park register while the
@@ -174,7 +174,7 @@ summary. Figures below are seed 1.
 | RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `grp_ras`, Secure-boot, seed 1, before the node stack was attached) |
 | Halt bound: descriptors of a halting queue completed after the failing one (source read error), Datacenter-RoT seeds 1 to 3 / Secure-boot seed 1 | 12, 10, 10 / 10 (not met) | 14 / 8 | `make test` (dv/top, `grp_halt`) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user | 23 to 24 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
-| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity) | +404.1 ps (77,310 cells, 9,829 um2; hold +89.9 ps) | 0 or more | `make synth-core` |
+| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +303.4 ps, at the parity bit of lane a (the lane data registers: +651.1 ps) (78,875 cells, 9,991 um2; hold +77.8 ps; before the bank parity change: +404.1 ps, 77,310 cells, 9,829 um2) | 0 or more | `make synth-core` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps) | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
@@ -222,11 +222,6 @@ Chain and tree sequencer (doc/seq.rst):
   change have no assertion (no checker is bound to hce_seq itself).
 
 Context store and sessions (doc/ctx.rst):
-- A part with `FLAG_KEEP_CTX` (an XOF's `OP_FINAL` or `OP_SQUEEZE`) writes a wrong last output
-  byte, and every byte from the end of the first rate block on when its output is longer
-  (`tc_ctx_squeeze` and `tc_ctx_random` in `grp_ctx`, expected failure, Datacenter-RoT seed 1:
-  known data corruption); the session bench's split squeezes at Secure-boot size passed. Not
-  analysed: the squeeze unit's saved-position path or the kept state's commit.
 - Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE` (`grp_ctx_keyed`,
   `grp_ctx_squeeze_keyed`, expected failures).
 - CTRL.ABORT at a session part's restore request ends the part `ST_ABORTED` and the session's
@@ -313,8 +308,10 @@ Engine and dispatcher:
   one report per cycle per engine (a coinciding capture report is dropped); the framing unit
   ignores a feedback beat's poison, so an HMAC job whose inner digest fails parity runs its
   outer pass before ending with `ST_STATE_PARITY`.
-- The squeeze unit's Keccak beat now shifts two capture words by the byte position (any start
-  offset); the squeeze unit has not been synthesized since.
+- The squeeze unit's Keccak beat shifts two capture words, or the carry word and word 0, by
+  the byte position (any start offset, packed beats); the squeeze unit has not been
+  synthesized since, and the carry word's parity failure path has no test (no injection
+  reaches it).
 - A random initial state (Verilator seed 7) made `a_parity_only_injected` (hce_core_chk) fire
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
