@@ -228,6 +228,14 @@ carry word's parity check has no test of its own: no injection reaches the carry
 injected capture word fails at its own capture), so its failure path is reviewed, not run.
 A synthesis of the squeeze unit was not run (the carry select adds a 2:1 word select ahead
 of the byte shifter on the path to ``out_o``).
+At the top level (seed 1, both configurations, ``hce_sqz_pack_chk`` bound through
+``dv/assert/all.f``): the new ``ctx_sqz_pos`` group (``tc_ctx_sqz_pos``: 28 SHAKE128 and
+SHAKE256 sessions from 14 start positions each, 112 parts) passed, all 28 sessions matching
+one hashlib squeeze; on the previous revision 3 of 28 matched on either configuration. In
+the ``ctx`` group, ``tc_ctx_squeeze`` and ``tc_ctx_random`` passed on both configurations
+(on the previous revision both failed on Secure-boot, seed 1); ``tc_ctx_prefix`` still
+fails (``SEQ_PRE_CTX`` not built). The engine testbench's 34 groups, the core-level groups
+and the session bench's ``test_sess`` (4 slots) passed with it.
 
 Not built yet
 -------------
