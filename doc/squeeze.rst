@@ -233,7 +233,7 @@ At the top level (seed 1, both configurations, ``hce_sqz_pack_chk`` bound throug
 SHAKE256 sessions from 14 start positions each, 112 parts) passed, all 28 sessions matching
 one hashlib squeeze; on the previous revision 3 of 28 matched on either configuration. In
 the ``ctx`` group, ``tc_ctx_squeeze`` and ``tc_ctx_random`` passed on both configurations
-(on the previous revision both failed on Secure-boot, seed 1); ``tc_ctx_prefix`` still
+(on the previous revision both failed on both configurations, seed 1); ``tc_ctx_prefix`` still
 fails (``SEQ_PRE_CTX`` not built). The engine testbench's 34 groups, the core-level groups
 and the session bench's ``test_sess`` (4 slots) passed with it.
 
