@@ -32,6 +32,11 @@ File                            Content
                                 scrub port, error reports
 ``hce_ctx_eng.sv``              one engine's transfer sequencer: restore, commit, clear, prefix
                                 read, release (one instance per engine)
+``hce_ctx_check.sv``            one engine's checks C1 to C3, the state-word skip and the
+                                restore's word counts (in ``hce_ctx_eng``, combinational)
+``hce_ctx_order.sv``            one engine's word order: the next read of a restore, the next
+                                write of a commit and its data (in ``hce_ctx_eng``,
+                                combinational)
 ``hce_ctx_out.sv``              one engine's restore word buffer (in ``hce_ctx_eng``): numbers
                                 the state and partial words read back and streams them to the
                                 core and the framing unit
@@ -291,6 +296,41 @@ Commit (``CTX_OP_COMMIT``)
   commit reads), and the context store answers the commit, clear or release even if an abort
   came; only a restore's or prefix read's response is dropped by an abort.
 
+Abort of a part
+  CTRL.ABORT (the engine's lane 0 abort) ends a part that has not reached its commit with
+  ``ST_ABORTED`` and leaves the slot as it was (:doc:`programming`, "What a failed part does
+  to the slot"); the session control hands such a part to the framing unit as aborted, which
+  runs no core pass for it (:doc:`pad`, "Abort"). By phase:
+
+  * waiting for the engine: no request is sent;
+  * restore request offered and not yet taken, or taken in the abort cycle: the request is
+    not withdrawn; the context store applies the abort to it (its transfer runs without a
+    response or a word for the engine, and opens no part) and the session control takes no
+    response for it;
+  * restore running (header, count, state and partial reads): the response and every word
+    not yet offered are dropped; a partial word offered and not taken in the abort cycle is
+    kept in a register of the restore word buffer and offered until taken (valid holds until
+    ready on ``ctx_pad_part_*``); a state word offered to the core in the abort cycle is
+    dropped, as the core's abort rule states for its restore port (:doc:`core`, "Abort and
+    zeroization": no handshake is taken in the abort cycle, and the pass is gone after it);
+  * header handed over, pass running: the part ends with the framing unit's ``ST_ABORTED``
+    status and a release;
+  * commit or clear asked for: it takes effect (see "Commit"); a clear's response is always
+    waited for.
+
+Bounded port hold
+  A restore streams its words at the consumers' pace: the core takes the state words once
+  its pass command is taken, the framing unit the partial words once the header is handed
+  over. A restore whose buffer is full with no read in flight for ``PauseCycles`` (8) cycles
+  gives up the port (an ``E_DONE`` cycle, then ``E_PAUSE``) and asks for it again once its
+  buffer has room or an abort came, resuming at the next word (no header read, no second
+  response). An engine that does not take its words therefore holds the port for at most
+  ``PauseCycles`` cycles at a time, and the other engines' transfers go on; the slot stays
+  held by the engine. On the usual path (the core's command taken a few cycles after the
+  response) the buffer never stalls that long, so the restore's timing is unchanged. The
+  checker ``hce_ctx_eng_chk`` (bound to every ``hce_ctx_eng`` in ``hce_ctx_bind.sv``) asserts
+  the bound (``a_restore_stall_bound``) and covers a pause (``c_restore_paused``).
+
 Clear (``CTX_OP_CLEAR``)
   For ``OP_CLEAR``, at the end of an ``OP_FINAL`` or ``OP_SQUEEZE`` without ``FLAG_KEEP_CTX``, and
   after ``ST_ECC_CTX``, ``ST_KEY_CHANGED`` or ``ST_KEY_ZEROIZED`` of an ``OP_UPDATE``, ``OP_FINAL``
@@ -449,7 +489,23 @@ Framing unit (:doc:`pad`)
     lane: the packer places the new bytes right after the old ones at any alignment, as it
     does within a stream. The bridge's beats are shown to the framing unit only once the
     header they belong to has been handed over (headers handed against last beats passed),
-    so that a beat of a waiting part is never offered and then withdrawn.
+    so that a beat of a waiting part is never offered and then withdrawn; the replayed words
+    likewise only from the cycle after the header's hand-over. An abort during the replay
+    ends it, except a replayed word offered and not taken in the abort cycle: it stays offered
+    (the context store's restore word buffer keeps it, see "Abort of a part") and the lane,
+    whose aborted job drains its stream up to ``last``, takes it. A partial word that the
+    store holds with no replay to take it is taken and dropped by the session control.
+  * The context store requests leave a register of the session control (``ctx_req_t`` and
+    its valid), loaded as the state machine enters the request state, so that the request
+    reaches the store's request register from a flop (the whole-block synthesis of the
+    revision before timed that path at -391 ps). The commit's byte count (``cnt`` +
+    ``msg_len``) has its carry split at bit 32: the low word's add and the upper 96 bits'
+    increment (the common cells' parallel-prefix incrementer) are registered while the header
+    is handed over, and the commit takes one of the two upper words. The replay base (the
+    restored count less ``part_bytes``) is an 8-bit subtract whose borrow decrements the upper
+    120 bits through the same incrementer on their complement. No 128-bit carry chain is left
+    in the session control; the framer's 122-bit word count increments through the
+    incrementer too.
   * The framer's SHA-2 word count (``BASE_W`` = 122 bits, all that reaches the 128-bit length
     field) is loaded at the pass start with the restored byte count minus ``part_bytes``,
     over 8, and counts the pass's words (replayed ones included) on top.

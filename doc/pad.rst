@@ -24,15 +24,20 @@ hce_pad_pkg.sv         Segment and marker encodings, the chunk and pass configur
                        padding constants, left_encode and right_encode.
 hce_pad.sv             Top: the job sequencer, two lanes, the inner digest's register slice,
                        the dual-lane word multiplexer and the two-word output buffer.
-hce_pad_seq.sv         Job sequencer: headers, key request, passes, core and squeeze commands,
-                       abort and zeroization.
+hce_pad_seq.sv         Job sequencer: headers, passes, core commands, abort and zeroization.
+hce_pad_key.sv         Lane 0's key request and key register with the SEG_KHDR bytes (in the
+                       sequencer).
+hce_pad_sqz_cmd.sv     The squeeze command port: lane choice, held lane and command fields (in
+                       the sequencer).
 hce_pad_dec.sv         Header checks and the pass configuration of one lane (combinational,
                        two instances in the sequencer).
+hce_pad_sess.sv        The engine's session control (:doc:`ctx`, "Framing unit").
 hce_pad_lane.sv        One lane: segment sequencer, byte sources (stream, key, headers, inner
                        digest), stream tracking, lane status.
 hce_pad_pack.sv        Byte packer: chunks of 0 to 8 bytes in, 64-bit words out (two stages).
-hce_pad_frame.sv       Block framer: word index, fill, padding byte, length field or final bit,
-                       SHA-2 byte order.
+hce_pad_frame.sv       Block framer: word index, fill, padding byte, length field or final bit
+                       (the 122-bit word count incremented by the common cells'
+                       parallel-prefix incrementer), SHA-2 byte order.
 =====================  =========================================================================
 
 Block diagram
@@ -341,6 +346,15 @@ Abort
   digest still owed is no longer waited for and its beats are dropped. A key request already
   out is held until taken and its response awaited (the key port is not flushed). The streams
   are consumed up to ``last``, then the unit is idle.
+
+  A session part that the session control hands over as aborted (CTRL.ABORT came while the
+  part waited, or while its restore was asked for or ran: ``sess_cfg_t.err`` =
+  ``ST_ABORTED``, decoded as the lane's status) ends exactly as a held header whose lane was
+  aborted: the decoded ``ST_ABORTED`` sets the lane's abort flag, so the lane sends no key
+  request, no core command and no word, and its squeeze command carries ``ST_ABORTED`` and
+  ``no_state`` = 1. Before this rule such a part sent a core command for a pass that no lane
+  fed, and the core waited for its block forever (the next part then waited for an idle
+  engine, and a later one-shot job ran with the waiting pass's configuration).
 
 Queue abort
   ``qabort_i[q]`` ends the jobs of queue ``q`` only (the job header's ``id.queue``): the running

@@ -7,17 +7,23 @@
 // then the 49 session words zeroed) or a release (no RAM cycle), with the part's tail in
 // the save buffer (hce_ctx_sbuf) and the restore words in the restore word buffer
 // (hce_ctx_out). Keeps the engine's resident slot, which lets a restore skip the state words
-// the core still holds.
+// the core still holds. A restore whose words are not taken gives the port up: after
+// PauseCycles cycles with its buffer full and no read in flight it releases the port and
+// asks for it again once the buffer has room, so that one engine's core never stops the
+// other engines' transfers. An abort that finds a restore or prefix request waiting (or
+// taken in its cycle) applies to it, as to one running.
 // Latency (idle port, eclk cycles from the request handshake, measured by the unit bench):
 // restore response 11, last of 8 SHA-256 state words 19; commit response 2 + the words written
-// (3 + S + P; all 49 for an OP_INIT); clear response 2, the port held 49 cycles more.
+// (3 + S + P; all 49 for an OP_INIT); clear response 2, the port held 49 cycles more; a
+// restore holds the port with no read in flight for at most PauseCycles cycles.
 // Handshakes: req, rsp, state, part valid/ready; tail always ready; the port is held from
 // port_gnt_i to port_done_o; ecc_err_o and abort_i are pulses.
 
 `default_nettype none
 
 module hce_ctx_eng #(
-    parameter int unsigned OutDepth = 6  // restore word buffer: covers the 3-cycle read loop
+    parameter int unsigned OutDepth    = 6,  // restore word buffer: covers the 3-cycle read loop
+    parameter int unsigned PauseCycles = 8   // stalled restore cycles before the port is freed
 ) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // reset, active low
@@ -84,6 +90,9 @@ module hce_ctx_eng #(
   if (OutDepth < 4) begin : gen_depth_check
     $error("hce_ctx_eng: OutDepth must be at least 4 to stream one word per cycle");
   end
+  if ((PauseCycles < 2) || (PauseCycles > 64)) begin : gen_pause_check
+    $error("hce_ctx_eng: PauseCycles must be 2 to 64, got %0d", PauseCycles);
+  end
 
   localparam int unsigned WordW = CTX_WORD_IDX_W;
   localparam int unsigned CntW = 5;  // state or partial word count, 0 to 25
@@ -92,22 +101,22 @@ module hce_ctx_eng #(
   localparam logic [WordW-1:0] WordCntLo = WordW'(CTX_WORD_CNT);
   localparam logic [WordW-1:0] WordCntHi = WordW'(CTX_WORD_CNT + 1);
   localparam logic [WordW-1:0] WordState = WordW'(CTX_WORD_STATE);
-  localparam logic [WordW-1:0] WordPart = WordW'(CTX_WORD_PART);
   localparam logic [WordW-1:0] WordLastUsed = WordW'(CTX_USED_WORDS - 1);
-  localparam logic [CntW-1:0] Sha2Words = CntW'(CTX_SHA2_STATE_WORDS);
-  localparam logic [CntW-1:0] KeccakWords = CntW'(CTX_KECCAK_STATE_WORDS);
 
   // Transfer states.
-  typedef enum logic [2:0] {
-    E_IDLE  = 3'd0,  // takes the next request
-    E_ARB   = 3'd1,  // waits for the port
-    E_HDR   = 3'd2,  // header read in flight
-    E_CHECK = 3'd3,  // C1 to C3 on the registered header
-    E_READ  = 3'd4,  // count, state and partial reads; responses returning
-    E_WRITE = 3'd5,  // commit writes, header last
-    E_ZERO  = 3'd6,  // zero writes of the session words (clear, or after C1, C3, C4)
-    E_DONE  = 3'd7   // last registered operation at the RAM; port released
+  typedef enum logic [3:0] {
+    E_IDLE  = 4'd0,  // takes the next request
+    E_ARB   = 4'd1,  // waits for the port
+    E_HDR   = 4'd2,  // header read in flight
+    E_CHECK = 4'd3,  // C1 to C3 on the registered header
+    E_READ  = 4'd4,  // count, state and partial reads; responses returning
+    E_WRITE = 4'd5,  // commit writes, header last
+    E_ZERO  = 4'd6,  // zero writes of the session words (clear, or after C1, C3, C4)
+    E_DONE  = 4'd7,  // last registered operation at the RAM; port released
+    E_PAUSE = 4'd8   // a stalled restore without the port, until its buffer has room
   } eng_state_e;
+
+  localparam int unsigned StallW = $clog2(PauseCycles + 1);
 
   eng_state_e                 state_q;
   eng_state_e                 state_d;
@@ -129,6 +138,10 @@ module hce_ctx_eng #(
   logic                       abort_seen_q;  // abort during the transfer
   logic                       abort_drops;  // the transfer is a read to the engine: no response
   logic                       part_open_q;
+  logic                       pause_q;  // the restore gave the port up: resume where it was
+  logic       [   StallW-1:0] stall_q;  // cycles the restore has held the port with no read
+  logic                       stall_now;  // this cycle: buffer full, nothing in flight
+  logic                       abort_req_q;  // an abort came while a request waited
   logic                       resident_valid_q;
   logic       [    CTX_W-1:0] resident_slot_q;
   logic                       rsp_valid_q;
@@ -154,187 +167,56 @@ module hce_ctx_eng #(
     end
   end
 
-  // Word counts of the request's mode (commit) and of the header's mode (restore).
-  logic [CntW-1:0] req_nstate;
-  logic [CntW-1:0] req_npart;
-  logic [CntW-1:0] hdr_nstate;
-  logic [CntW-1:0] hdr_npart;
-  logic [     8:0] req_part_round;
-  logic [     8:0] hdr_part_round;
+  // Checks C1 to C3 on the registered header (E_CHECK), the state-word skip and the word
+  // counts of the restore.
+  status_e            chk_status;
+  logic               chk_skip;
+  logic               chk_clear;  // C1 or C3: the store ends the session itself
+  logic    [CntW-1:0] hdr_nstate;
+  logic    [CntW-1:0] hdr_npart;
 
-  assign req_nstate     = mode_is_keccak(req_q.mode) ? KeccakWords : Sha2Words;
-  assign hdr_nstate     = mode_is_keccak(hdr_q.mode) ? KeccakWords : Sha2Words;
-  assign req_part_round = {1'b0, req_q.hdr.part_bytes} + 9'd7;
-  assign hdr_part_round = {1'b0, hdr_q.part_bytes} + 9'd7;
-  assign req_npart      = CntW'(req_part_round >> 3);
-  assign hdr_npart      = CntW'(hdr_part_round >> 3);
+  hce_ctx_check u_check (
+      .req_i           (req_q),
+      .hdr_i           (hdr_q),
+      .hdr_uncorr_i    (hdr_uncorr_q),
+      .key_gen_i       (key_gen_i),
+      .resident_valid_i(resident_valid_q),
+      .resident_slot_i (resident_slot_q),
+      .status_o        (chk_status),
+      .clear_o         (chk_clear),
+      .skip_o          (chk_skip),
+      .nstate_o        (hdr_nstate),
+      .npart_o         (hdr_npart)
+  );
 
-  // ---------------------------------------------------------------------------------------------
-  // Checks C1 to C3 on the registered header (E_CHECK)
-  // ---------------------------------------------------------------------------------------------
-  status_e       chk_status;
-  logic          chk_skip;
-  logic          chk_clear;  // C1 or C3: the store ends the session itself
-  logic          chk_state_ok;
-  logic          chk_mode_ok;
-  logic    [7:0] chk_rem;  // bytes that complete the partial block
-  logic          chk_no_block;
-  logic          chk_resident;
+  // Word order of a transfer: the next read of a restore (count, state, partial words) and
+  // the next write of a commit (count, state, partial, header last) with its data.
+  logic                  rd_last;
+  logic [     WordW-1:0] rd_next;
+  logic [     WordW-1:0] wr_next;
+  logic                  wr_hdr;
+  logic                  wr_need_core;
+  logic [      CntW-1:0] wr_part_idx;
+  logic [CTX_WORD_W-1:0] wr_data;
+  logic [CTX_WORD_W-1:0] sbuf_rd_data;  // save buffer word wr_part_idx
 
-  always_comb begin : check_state
-    chk_state_ok = 1'b0;
-    unique case (req_q.opcode)
-      OP_UPDATE, OP_FINAL: chk_state_ok = (hdr_q.state == CTX_ST_ABSORB);
-      OP_SQUEEZE:          chk_state_ok = (hdr_q.state == CTX_ST_SQUEEZE);
-      default:             chk_state_ok = 1'b0;
-    endcase
-    if (req_q.op == CTX_OP_PREFIX) begin
-      // A prefix is an unkeyed session of whole blocks: no partial block, not at the IV.
-      chk_state_ok = (hdr_q.state == CTX_ST_ABSORB) && !hdr_q.keyed && !hdr_q.at_iv &&
-          (hdr_q.part_bytes == '0);
-    end
-  end
-
-  assign chk_mode_ok  = (hdr_q.mode == req_q.mode);
-  assign chk_rem      = mode_block_bytes(hdr_q.mode) - hdr_q.part_bytes;
-  assign chk_no_block = (req_q.msg_len < LEN_W'(chk_rem));
-  assign chk_resident = resident_valid_q && (resident_slot_q == req_q.slot) && req_q.state_kept;
-
-  always_comb begin : check_status
-    chk_clear = 1'b0;
-    if (hdr_uncorr_q) begin
-      chk_status = ST_ECC_CTX;
-      chk_clear  = 1'b1;
-    end else if (!chk_state_ok || !chk_mode_ok) begin
-      chk_status = ST_CTX_INVALID;
-    end else if (hdr_q.keyed && (hdr_q.key_gen != key_gen_i)) begin
-      chk_status = ST_KEY_CHANGED;
-      chk_clear  = 1'b1;
-    end else begin
-      chk_status = ST_OK;
-    end
-  end
-
-  // State words are skipped where the core already holds them (resident), where the session
-  // is at its IV, and for an update that absorbs no block; a prefix read always sends them.
-  assign chk_skip = (req_q.op == CTX_OP_RESTORE) &&
-      (hdr_q.at_iv || chk_resident || ((req_q.opcode == OP_UPDATE) && chk_no_block));
-
-  // ---------------------------------------------------------------------------------------------
-  // Read issue order (E_READ): count words, state words, partial words
-  // ---------------------------------------------------------------------------------------------
-  logic [WordW-1:0] rd_state_last;
-  logic [WordW-1:0] rd_part_last;
-  logic             rd_in_state;
-  logic             rd_last;
-  logic [WordW-1:0] rd_next;
-
-  assign rd_state_last = WordState + WordW'(nstate_q) - 1'b1;
-  assign rd_part_last  = WordPart + WordW'(npart_q) - 1'b1;
-  assign rd_in_state   = (word_q >= WordState) && (word_q < WordPart);
-
-  always_comb begin : read_order
-    rd_last = 1'b0;
-    rd_next = word_q + 1'b1;
-    if (word_q == WordCntHi) begin
-      if (nstate_q != '0) begin
-        rd_next = WordState;
-      end else if (npart_q != '0) begin
-        rd_next = WordPart;
-      end else begin
-        rd_last = 1'b1;
-      end
-    end else if (rd_in_state && (word_q == rd_state_last)) begin
-      if (npart_q != '0) begin
-        rd_next = WordPart;
-      end else begin
-        rd_last = 1'b1;
-      end
-    end else if (!rd_in_state && (word_q == rd_part_last)) begin
-      rd_last = 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Write order (E_WRITE): count, state, partial, header last. An OP_INIT commit writes all 49
-  // session words (zero where it has no data), so that every word of a valid slot is a
-  // codeword that a session wrote even where the zero fill after reset has not run.
-  // ---------------------------------------------------------------------------------------------
-  logic             wr_fill;
-  logic [WordW-1:0] wr_state_last;
-  logic [WordW-1:0] wr_part_last;
-  logic             wr_in_state;
-  logic             wr_in_part;
-  logic [WordW-1:0] wr_next;
-  logic             wr_hdr;
-
-  assign wr_fill       = (req_q.opcode == OP_INIT);
-  assign wr_state_last = WordState + WordW'(req_nstate) - 1'b1;
-  assign wr_part_last  = WordPart + WordW'(req_npart) - 1'b1;
-  assign wr_in_state   = (word_q >= WordState) && (word_q < WordPart);
-  assign wr_in_part    = (word_q >= WordPart);
-  assign wr_hdr        = (word_q == WordHdr);
-
-  always_comb begin : write_order
-    wr_next = word_q + 1'b1;
-    if (wr_fill) begin
-      if (word_q == WordLastUsed) begin
-        wr_next = WordHdr;
-      end
-    end else if (word_q == WordCntHi) begin
-      if (req_q.state_wr) begin
-        wr_next = WordState;
-      end else if (req_npart != '0) begin
-        wr_next = WordPart;
-      end else begin
-        wr_next = WordHdr;
-      end
-    end else if (wr_in_state && (word_q == wr_state_last)) begin
-      wr_next = (req_npart != '0) ? WordPart : WordHdr;
-    end else if (wr_in_part && (word_q == wr_part_last)) begin
-      wr_next = WordHdr;
-    end
-  end
-
-  // Write data of the word being issued.
-  logic     [LANE_IDX_W-1:0] wr_state_idx;
-  logic     [      CntW-1:0] wr_part_idx;
-  logic                      wr_need_core;
-  logic     [CTX_WORD_W-1:0] wr_core_word;
-  logic     [CTX_WORD_W-1:0] wr_data;
-  ctx_hdr_t                  wr_hdr_word;
-  logic     [CTX_WORD_W-1:0] sbuf_rd_data;  // save buffer word wr_part_idx
-
-  assign wr_state_idx = LANE_IDX_W'(word_q - WordState);
-  assign wr_part_idx = CntW'(word_q - WordPart);
-  assign wr_need_core = wr_in_state && req_q.state_wr && (CntW'(wr_state_idx) < req_nstate);
-  assign core_rd_idx_o = wr_state_idx;
-  // SHA-224/256 chaining words are stored in bits 31:0 with bits 63:32 zero.
-  assign wr_core_word = mode_is_sha256_family(
-      req_q.mode
-  ) ? {32'h0, core_rd_data_i[31:0]} : core_rd_data_i;
-
-  always_comb begin : write_hdr
-    wr_hdr_word = req_q.hdr;
-    if (wr_fill && req_q.hdr.keyed) begin
-      wr_hdr_word.key_gen = key_gen_i;
-    end
-  end
-
-  always_comb begin : write_data
-    wr_data = '0;
-    if (wr_hdr) begin
-      wr_data = wr_hdr_word;
-    end else if (word_q == WordCntLo) begin
-      wr_data = req_q.byte_cnt[CTX_WORD_W-1:0];
-    end else if (word_q == WordCntHi) begin
-      wr_data = req_q.byte_cnt[CTX_CNT_W-1:CTX_WORD_W];
-    end else if (wr_need_core) begin
-      wr_data = wr_core_word;
-    end else if (wr_in_part && (wr_part_idx < req_npart)) begin
-      wr_data = sbuf_rd_data;
-    end
-  end
+  hce_ctx_order u_order (
+      .word_i        (word_q),
+      .nstate_i      (nstate_q),
+      .npart_i       (npart_q),
+      .req_i         (req_q),
+      .key_gen_i     (key_gen_i),
+      .rd_next_o     (rd_next),
+      .rd_last_o     (rd_last),
+      .wr_next_o     (wr_next),
+      .wr_hdr_o      (wr_hdr),
+      .wr_need_core_o(wr_need_core),
+      .wr_part_idx_o (wr_part_idx),
+      .core_rd_idx_o (core_rd_idx_o),
+      .core_rd_data_i(core_rd_data_i),
+      .sbuf_rd_data_i(sbuf_rd_data),
+      .wr_data_o     (wr_data)
+  );
 
   assign key_slot_o = (state_q == E_WRITE) ? req_q.hdr.key_slot : hdr_q.key_slot;
 
@@ -405,7 +287,7 @@ module hce_ctx_eng #(
     issue_last = 1'b0;
     unique case (state_q)
       E_ARB: begin
-        issue_rd = port_gnt_i && slot_valid_i && slot_range_i &&
+        issue_rd = port_gnt_i && slot_valid_i && slot_range_i && !pause_q &&
             ((req_q.op == CTX_OP_RESTORE) || (req_q.op == CTX_OP_PREFIX));
       end
       E_READ: begin
@@ -437,7 +319,9 @@ module hce_ctx_eng #(
       end
       // Grant: clear and commit start writing; a restore of an empty slot ends at once.
       E_ARB: begin
-        if (port_gnt_i && !slot_range_i) begin
+        if (port_gnt_i && pause_q) begin
+          state_d = E_READ;
+        end else if (port_gnt_i && !slot_range_i) begin
           state_d = E_DONE;
         end else if (port_gnt_i) begin
           unique case (req_q.op)
@@ -477,6 +361,8 @@ module hce_ctx_eng #(
         if (e_read_end) begin
           state_d = ecc_seen_q ? E_ZERO : E_DONE;
           word_d  = WordHdr;
+        end else if (stall_now && (32'(stall_q) == (PauseCycles - 1))) begin
+          state_d = E_DONE;
         end
       end
       E_WRITE: begin
@@ -494,12 +380,38 @@ module hce_ctx_eng #(
         end
       end
       E_DONE: begin
-        state_d = E_IDLE;
+        state_d = pause_q ? E_PAUSE : E_IDLE;
+      end
+      // The port is asked for again once the buffer has room or an abort has come (the read
+      // issue then ends as it does for an abort while holding the port, the zero writes
+      // after an uncorrectable word included).
+      E_PAUSE: begin
+        if (out_room || abort_seen_q || abort_now) begin
+          state_d = E_ARB;
+        end
       end
       default: begin
         state_d = E_IDLE;
       end
     endcase
+  end
+
+  // A restore stalls when its buffer is full with no read in flight and reads still to issue.
+  assign stall_now = (state_q == E_READ) && !issue_done_q && !discard_q && !abort_seen_q &&
+      !out_room && (inflight_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : pause_reg
+    if (!rst_ni) begin
+      stall_q <= '0;
+      pause_q <= 1'b0;
+    end else begin
+      stall_q <= stall_now ? (stall_q + 1'b1) : '0;
+      if ((state_q == E_READ) && (state_d == E_DONE) && !e_read_end) begin
+        pause_q <= 1'b1;
+      end else if ((state_q == E_ARB) && port_gnt_i) begin
+        pause_q <= 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : state_reg
@@ -616,13 +528,27 @@ module hce_ctx_eng #(
     end
   end
 
+  // An abort that finds a restore or prefix request offered and not yet taken, or taken in its
+  // cycle, applies to that request: the session control then takes no response for it.
+  logic req_drops;  // the offered request is a restore or prefix read
+
+  assign req_drops = (req_i.op == CTX_OP_RESTORE) || (req_i.op == CTX_OP_PREFIX);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin : abort_reg
     if (!rst_ni) begin
       abort_seen_q <= 1'b0;
-    end else if (state_q == E_IDLE) begin
-      abort_seen_q <= 1'b0;
-    end else if (abort_now) begin
-      abort_seen_q <= 1'b1;
+      abort_req_q  <= 1'b0;
+    end else begin
+      if (state_q == E_IDLE) begin
+        abort_seen_q <= req_fire && req_drops && (abort_now || abort_req_q);
+      end else if (abort_now) begin
+        abort_seen_q <= 1'b1;
+      end
+      if (req_fire || !req_valid_i) begin
+        abort_req_q <= 1'b0;
+      end else if (abort_now) begin
+        abort_req_q <= 1'b1;
+      end
     end
   end
 
@@ -650,7 +576,9 @@ module hce_ctx_eng #(
         // A slot past the configuration's count (the dispatcher's check M1 keeps it from the
         // engines) is refused without a RAM operation, so that it never aliases another slot.
         // An empty slot: nothing is read. A clear answers once its flag is cleared.
-        if (port_gnt_i && !slot_range_i) begin
+        if (port_gnt_i && pause_q) begin
+          rsp_load = 1'b0;
+        end else if (port_gnt_i && !slot_range_i) begin
           rsp_load     = 1'b1;
           rsp_d.status = ST_CTX_INVALID;
         end else if (port_gnt_i && (req_q.op != CTX_OP_COMMIT)) begin

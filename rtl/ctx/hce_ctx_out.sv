@@ -4,10 +4,13 @@
 // (its word index in the slot, data and uncorrectable flag), numbers it (state word index, or
 // partial word with its byte count on the last one), and buffers it in a FIFO of OutDepth
 // words that feeds the core's restore port (state words) and the framing unit's partial-block
-// port (partial words), in RAM order. clr_i drops every buffered word (abort).
+// port (partial words), in RAM order. clr_i drops every buffered word (abort), except a
+// partial word offered and not taken in that cycle, which stays offered until taken.
 // Latency: a word pushed is offered in the next cycle; one word per cycle either way.
 // Handshakes: push_i has no ready: the transfer sequencer issues a read only while the free
-// entries cover the reads in flight (level_o); state and partial ports are valid/ready.
+// entries cover the reads in flight (level_o); state and partial ports are valid/ready (the
+// state port follows the core's abort rule: a word offered in the abort cycle is dropped, as
+// the core takes no restore word in that cycle and none of the aborted pass afterwards).
 
 `default_nettype none
 
@@ -69,6 +72,9 @@ module hce_ctx_out #(
   out_word_t            word_in;
   out_word_t            head;
   logic                 pop;
+  logic                 fifo_valid;
+  logic                 held_valid_q;  // a partial word offered at a clear, not yet taken
+  out_word_t            held_q;
 
   assign is_part  = (word_i >= WordPart);
   assign part_idx = CntW'(word_i - WordPart);
@@ -102,26 +108,54 @@ module hce_ctx_out #(
       .wr_valid_i(push_i),
       .wr_ready_o(),
       .wr_data_i (word_in),
-      .rd_valid_o(valid_o),
-      .rd_ready_i(pop),
+      .rd_valid_o(fifo_valid),
+      .rd_ready_i(pop && !held_valid_q),
       .rd_data_o (head),
       .level_o   (level_o)
   );
 
-  assign state_valid_o = valid_o && !head.is_part;
-  assign part_valid_o  = valid_o && head.is_part;
-  assign pop           = (state_valid_o && state_ready_i) || (part_valid_o && part_ready_i);
+  // A partial word offered to the framing unit when a clear comes is kept in a register and
+  // offered until taken: valid holds until ready on that port whatever the abort does (the
+  // session control takes it, replayed into a draining lane or dropped).
+  always_ff @(posedge clk_i or negedge rst_ni) begin : held_valid_reg
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else if (clr_i && !held_valid_q) begin
+      held_valid_q <= fifo_valid && head.is_part && !part_ready_i;
+    end else if (part_ready_i) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : held_reg
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else if (clr_i && !held_valid_q) begin
+      held_q <= head;
+    end
+  end
+
+  out_word_t out_head;
+  logic      unused_head_kind;  // the port decides the kind from the FIFO head and held flag
+
+  assign unused_head_kind = out_head.is_part;
+
+  assign out_head         = held_valid_q ? held_q : head;
+  assign valid_o          = fifo_valid || held_valid_q;
+  assign state_valid_o    = fifo_valid && !head.is_part && !held_valid_q;
+  assign part_valid_o     = held_valid_q || (fifo_valid && head.is_part);
+  assign pop              = (state_valid_o && state_ready_i) || (part_valid_o && part_ready_i);
 
   always_comb begin : out_ports
     state_word_o      = '0;
-    state_word_o.idx  = head.idx;
-    state_word_o.data = head.data;
-    state_word_o.last = head.last;
+    state_word_o.idx  = out_head.idx;
+    state_word_o.data = out_head.data;
+    state_word_o.last = out_head.last;
     part_o            = '0;
-    part_o.data       = head.data;
-    part_o.keep       = head.keep;
-    part_o.last       = head.last;
-    part_o.poison     = head.poison;
+    part_o.data       = out_head.data;
+    part_o.keep       = out_head.keep;
+    part_o.last       = out_head.last;
+    part_o.poison     = out_head.poison;
   end
 
 endmodule

@@ -318,6 +318,18 @@ module hce_pad_frame
   end
 
   // SHA-2 length: full words counted one at a time, the final partial word's bytes kept apart.
+  // The word count is BASE_W (122) bits wide: its increment is a parallel-prefix network, not
+  // a carry chain.
+  logic [BASE_W-1:0] fr_wcnt_inc;
+
+  hce_inc_prefix #(
+      .Width(BASE_W)
+  ) u_wcnt_inc (
+      .a_i    (fr_wcnt_q),
+      .sum_o  (fr_wcnt_inc),
+      .carry_o()
+  );
+
   always_comb begin
     fr_wcnt_d  = fr_wcnt_q;
     fr_tailb_d = fr_tailb_q;
@@ -329,7 +341,7 @@ module hce_pad_frame
     end else if (fr_fire && (fr_state_q == FR_DATA)) begin
       fr_cnt_en = 1'b1;
       if (pk_cnt_i == CNT_WORD) begin
-        fr_wcnt_d = fr_wcnt_q + 1'b1;
+        fr_wcnt_d = fr_wcnt_inc;
       end else begin
         fr_tailb_d = pk_cnt_i[OFF_W-1:0];
       end

@@ -77,8 +77,6 @@ module hce_pad_seq
 );
 
   localparam int unsigned NLANES = 2;
-  localparam int unsigned KEY_BYTES = KEY_W / 8;
-  localparam logic [KEY_LEN_W-1:0] KEY_LEN_MAX = KEY_LEN_W'(KEY_BYTES);
 
   // Lane states.
   typedef enum logic [3:0] {
@@ -113,104 +111,87 @@ module hce_pad_seq
   assign qab_any = hce_pkg::MAX_QUEUES'(qabort_i);
 
   // Lane state machines and job registers
-  ln_state_e          [   NLANES-1:0] sq_state_q;
-  ln_state_e          [   NLANES-1:0] sq_state_d;
-  hce_pkg::eng_job_t  [   NLANES-1:0] sq_job_q;  // job header of each lane
-  logic               [   NLANES-1:0] sq_busy;  // the lane runs a job (past its header)
-  logic               [   NLANES-1:0] sq_on;  // the lane runs a job or waits for a partner
-  logic               [   NLANES-1:0] sq_abort_q;  // abort seen during the lane's job
-  logic               [   NLANES-1:0] sq_abort_d;
-  logic                               sq_whole_q;  // lane 0 runs a whole-core job
-  logic                               sq_whole_d;
-  logic               [   WAIT_W-1:0] sq_wait_q;  // cycles left for lane 1's header
-  logic               [   WAIT_W-1:0] sq_wait_d;
-  logic                               sq_outer_q;  // lane 0: HMAC outer pass
-  logic                               sq_outer_d;
-  logic                               sq_zero_q;  // lane 0: key zeroized during this MAC job
-  logic                               sq_zero_d;
-  logic                               sq_fbp_q;  // lane 0: inner digest owed
-  logic                               sq_fbp_d;
+  ln_state_e          [NLANES-1:0] sq_state_q;
+  ln_state_e          [NLANES-1:0] sq_state_d;
+  hce_pkg::eng_job_t  [NLANES-1:0] sq_job_q;  // job header of each lane
+  logic               [NLANES-1:0] sq_busy;  // the lane runs a job (past its header)
+  logic               [NLANES-1:0] sq_on;  // the lane runs a job or waits for a partner
+  logic               [NLANES-1:0] sq_abort_q;  // abort seen during the lane's job
+  logic               [NLANES-1:0] sq_abort_d;
+  logic                            sq_whole_q;  // lane 0 runs a whole-core job
+  logic                            sq_whole_d;
+  logic               [WAIT_W-1:0] sq_wait_q;  // cycles left for lane 1's header
+  logic               [WAIT_W-1:0] sq_wait_d;
+  logic                            sq_outer_q;  // lane 0: HMAC outer pass
+  logic                            sq_outer_d;
+  logic                            sq_zero_q;  // lane 0: key zeroized during this MAC job
+  logic                            sq_zero_d;
+  logic                            sq_fbp_q;  // lane 0: inner digest owed
+  logic                            sq_fbp_d;
 
   // Header registers, one per lane (lane 0's also holds whole-core headers). A header passes
   // straight through when its register is empty and its lane takes it in the cycle it arrives.
-  logic                               port_lane;  // lane of the header on the port
-  logic               [   NLANES-1:0] hd_valid_q;
-  logic               [   NLANES-1:0] hd_valid_d;
-  hce_pkg::eng_job_t  [   NLANES-1:0] hd_q;
-  logic               [   NLANES-1:0] hd_abort_q;  // its lane was aborted while it was held
-  logic               [   NLANES-1:0] hd_abort_d;
-  logic               [   NLANES-1:0] hd_qab_q;  // its queue was aborted while it was held
-  logic               [   NLANES-1:0] hd_qab_d;
-  logic               [   NLANES-1:0] hd_load;  // the port's header enters the register
-  logic                               hd_older0_q;  // both held: lane 0's header came first
-  logic                               hd_older0_d;
-  logic               [   NLANES-1:0] hdr_valid;  // a header is offered to the lane
-  hce_pkg::eng_job_t  [   NLANES-1:0] hdr;
-  logic               [   NLANES-1:0] hdr_abort;  // an abort applies to the offered header
-  logic               [   NLANES-1:0] hdr_qab;  // a queue abort applies to the offered header
-  logic               [   NLANES-1:0] hdr_take;  // the lane takes its offered header
-  logic                               hdr0_whole;  // lane 0's offered header is a whole-core job
-  logic                               hdr0_first;  // lane 0's offered header came before lane 1's
+  logic                            port_lane;  // lane of the header on the port
+  logic               [NLANES-1:0] hd_valid_q;
+  logic               [NLANES-1:0] hd_valid_d;
+  hce_pkg::eng_job_t  [NLANES-1:0] hd_q;
+  logic               [NLANES-1:0] hd_abort_q;  // its lane was aborted while it was held
+  logic               [NLANES-1:0] hd_abort_d;
+  logic               [NLANES-1:0] hd_qab_q;  // its queue was aborted while it was held
+  logic               [NLANES-1:0] hd_qab_d;
+  logic               [NLANES-1:0] hd_load;  // the port's header enters the register
+  logic                            hd_older0_q;  // both held: lane 0's header came first
+  logic                            hd_older0_d;
+  logic               [NLANES-1:0] hdr_valid;  // a header is offered to the lane
+  hce_pkg::eng_job_t  [NLANES-1:0] hdr;
+  logic               [NLANES-1:0] hdr_abort;  // an abort applies to the offered header
+  logic               [NLANES-1:0] hdr_qab;  // a queue abort applies to the offered header
+  logic               [NLANES-1:0] hdr_take;  // the lane takes its offered header
+  logic                            hdr0_whole;  // lane 0's offered header is a whole-core job
+  logic                            hdr0_first;  // lane 0's offered header came before lane 1's
 
   // Queue aborts per lane
-  logic               [   NLANES-1:0] sq_qab_q;  // the lane's job's queue was aborted
-  logic               [   NLANES-1:0] sq_qab_d;
-  logic               [   NLANES-1:0] sq_qab_now;  // queue abort of the lane's job, now or before
-  logic               [   NLANES-1:0] sq_qab_win;  // the lane's squeeze command is not offered yet
-  logic               [   NLANES-1:0] sq_qab_hit;  // cut the lane with QAB_CUT_STATUS now
-  logic               [   NLANES-1:0] sq_qcut_q;  // the lane's status came from a queue abort
-  logic               [   NLANES-1:0] sq_qcut_d;
+  logic               [NLANES-1:0] sq_qab_q;  // the lane's job's queue was aborted
+  logic               [NLANES-1:0] sq_qab_d;
+  logic               [NLANES-1:0] sq_qab_now;  // queue abort of the lane's job, now or before
+  logic               [NLANES-1:0] sq_qab_win;  // the lane's squeeze command is not offered yet
+  logic               [NLANES-1:0] sq_qab_hit;  // cut the lane with QAB_CUT_STATUS now
+  logic               [NLANES-1:0] sq_qcut_q;  // the lane's status came from a queue abort
+  logic               [NLANES-1:0] sq_qcut_d;
 
   // Checks and configuration
-  hce_pkg::status_e   [   NLANES-1:0] sq_dec_st;  // checks of each lane's header
-  logic               [   NLANES-1:0] sq_dec_nop;  // OP_NOP: no output, status OK
+  hce_pkg::status_e   [NLANES-1:0] sq_dec_st;  // checks of each lane's header
+  logic               [NLANES-1:0] sq_dec_nop;  // OP_NOP: no output, status OK
   // HMAC runs in lane 0 only: lane 1's decode of it is not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               [   NLANES-1:0] sq_dec_hmac;
+  logic               [NLANES-1:0] sq_dec_hmac;
   /* verilator lint_on UNUSEDSIGNAL */
-  lane_cfg_t          [   NLANES-1:0] sq_dec_cfg;
-  hce_pkg::core_alg_e [   NLANES-1:0] sq_dec_alg;
-  logic                               sq_dec_outer;  // lane 0's configuration is the outer pass
-  lane_cfg_t          [   NLANES-1:0] sq_cfg_q;
-  hce_pkg::core_alg_e [   NLANES-1:0] sq_alg_q;
-  logic               [   NLANES-1:0] sq_nop_q;
-  logic               [   NLANES-1:0] sq_cfg_en;
+  lane_cfg_t          [NLANES-1:0] sq_dec_cfg;
+  hce_pkg::core_alg_e [NLANES-1:0] sq_dec_alg;
+  logic                            sq_dec_outer;  // lane 0's configuration is the outer pass
+  lane_cfg_t          [NLANES-1:0] sq_cfg_q;
+  hce_pkg::core_alg_e [NLANES-1:0] sq_alg_q;
+  logic               [NLANES-1:0] sq_nop_q;
+  logic               [NLANES-1:0] sq_cfg_en;
 
-  // Key (lane 0)
-  logic               [    KEY_W-1:0] sq_key_q;
-  logic               [    KEY_W-1:0] sq_key_d;
-  logic               [KEY_LEN_W-1:0] sq_klen_q;
-  logic               [KEY_LEN_W-1:0] sq_klen_d;
-  logic               [   KHDR_W-1:0] sq_khdr_q;
-  logic               [   KHDR_W-1:0] sq_khdr_d;
-  logic               [    CNT_W-1:0] sq_khdr_cnt_q;
-  logic               [    CNT_W-1:0] sq_khdr_cnt_d;
-  logic                               sq_key_load;  // good key response
-  logic                               sq_key_clr;  // zeroize, abort or job end
-  logic               [    KEY_W-1:0] sq_key_rsp;  // response key, bytes above its length zero
-  logic               [KEY_LEN_W-1:0] sq_klen_rsp;  // response length, at most KEY_BYTES
-  logic                               sq_key_en;
-  enc24_t                             sq_le_klen;  // left_encode(8 key bytes)
-  logic                               sq_mac;  // lane 0 runs an OP_MAC job
-  logic                               sq_active;  // lane 0: between the checks and its last command
-  logic                               sq_key_use;  // the key is still to be absorbed
+  logic                            sq_mac;  // lane 0 runs an OP_MAC job
+  logic                            sq_active;  // lane 0: between the checks and its last command
+  logic                            sq_key_use;  // the key is still to be absorbed
 
   // Core and squeeze command ports
-  logic               [   NLANES-1:0] cmd_want;  // lanes offering their pass's command
-  logic               [   NLANES-1:0] cmd_sync;  // the lane waits for the other lane's command
-  logic               [   NLANES-1:0] cmd_lanes;  // lanes of the offered command
-  logic               [   NLANES-1:0] cmd_hold_q;  // lanes of a command offered and not taken
-  logic                               cmd_fire;
-  logic                               sqz_sel;  // lane of the offered squeeze command
-  logic                               sqz_hold_q;  // a squeeze command is offered and not taken
-  logic                               sqz_lane_q;  // its lane
-  logic               [   NLANES-1:0] sqz_fire;  // per lane: its squeeze command is taken
-  logic                               sq_sqz_fb;  // lane 0's squeeze command feeds its digest back
-  logic                               sq_fb_issue;  // the inner pass's squeeze command is taken
+  logic               [NLANES-1:0] cmd_want;  // lanes offering their pass's command
+  logic               [NLANES-1:0] cmd_sync;  // the lane waits for the other lane's command
+  logic               [NLANES-1:0] cmd_lanes;  // lanes of the offered command
+  logic               [NLANES-1:0] cmd_hold_q;  // lanes of a command offered and not taken
+  logic                            cmd_fire;
+  logic                            sqz_sel;  // lane of the offered squeeze command
+  logic                            sqz_hold_q;  // a squeeze command is offered and not taken
+  logic                            sqz_lane_q;  // its lane
+  logic               [NLANES-1:0] sqz_wait;  // lanes in LS_SQZ
+  logic               [NLANES-1:0] sqz_fire;  // per lane: its squeeze command is taken
+  logic                            sq_sqz_fb;  // lane 0's squeeze command feeds its digest back
+  logic                            sq_fb_issue;  // the inner pass's squeeze command is taken
 
-  // The key response's lane field is routing for the key store only.
-  logic                               unused_key_rsp_lane;
-  assign unused_key_rsp_lane = key_rsp_i.lane;
 
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
@@ -451,9 +432,17 @@ module hce_pad_seq
   end
 
   // Abort of a lane's job between its header and its end, including an abort of its lane
-  // while the header was held.
+  // while the header was held, and a session part that the session control hands over as
+  // aborted (an abort during its restore, decoded as ST_ABORTED): that part ends exactly as an
+  // aborted held header does, with no key request, no core command and no block, so that the
+  // core is never left waiting for the block of a pass no lane feeds.
+  logic sq_sess_abort;
+
+  assign sq_sess_abort = (sq_state_q[0] == LS_DEC) && (sq_dec_st[0] == hce_pkg::ST_ABORTED);
+
   always_comb begin
-    sq_abort_d = sq_abort_q | (abort_i & sq_on);
+    sq_abort_d    = sq_abort_q | (abort_i & sq_on);
+    sq_abort_d[0] = sq_abort_d[0] || sq_sess_abort;
     for (int unsigned l = 0; l < NLANES; l++) begin
       if (sq_state_q[l] == LS_IDLE) begin
         sq_abort_d[l] = hdr_take[l] && hdr_abort[l];
@@ -540,45 +529,28 @@ module hce_pad_seq
     end
   end
 
+
   // ---------------------------------------------------------------------------------------------
-  // Key register: loaded from a good response with the bytes above its length cleared; cleared
-  // on zeroize, on abort and at the job's end.
+  // Key request and key register of lane 0 (hce_pad_key): cleared on zeroize, on abort and at
+  // the job's end.
   // ---------------------------------------------------------------------------------------------
-  assign sq_key_load = (sq_state_q[0] == LS_KRSP) && key_rsp_valid_i &&
-                       (key_rsp_i.status == hce_pkg::ST_OK);
-  assign sq_key_clr  = key_zeroize_i || abort_i[0] || sq_zero_q || sq_abort_q[0] ||
-                       (sq_state_q[0] == LS_IDLE);
-  assign sq_key_en = sq_key_load || sq_key_clr;
-  // The response's key, its length clamped to the slot size and the bytes above it cleared.
-  assign sq_klen_rsp = (key_rsp_i.len > KEY_LEN_MAX) ? KEY_LEN_MAX : key_rsp_i.len;
-  always_comb begin
-    for (int unsigned b = 0; b < KEY_BYTES; b++) begin
-      sq_key_rsp[8*b+:8] = (KEY_LEN_W'(b) < sq_klen_rsp) ? key_rsp_i.key[8*b+:8] : 8'h00;
-    end
-  end
-
-  assign sq_key_d = sq_key_clr ? '0 : sq_key_rsp;
-  assign sq_klen_d = sq_key_clr ? '0 : sq_klen_rsp;
-  assign sq_le_klen = left_encode24({14'h0, sq_klen_d, 3'b000});
-
-  // left_encode(rate) || left_encode(8 key bytes), the start of bytepad(encode_string(K), rate).
-  // The key is at most 64 bytes: its left_encode has at most 3 bytes.
-  assign sq_khdr_d = {
-    sq_le_klen.bytes[23:0], hce_pkg::mode_block_bytes(sq_job_q[0].mode), LE_ONE_BYTE
-  };
-  assign sq_khdr_cnt_d = sq_le_klen.cnt + CNT_LE_RATE;
-
-  assign key_req_valid_o = (sq_state_q[0] == LS_KREQ);
-  always_comb begin
-    key_req_o      = '0;
-    key_req_o.slot = sq_job_q[0].key_slot;
-    key_req_o.mode = sq_job_q[0].mode;
-    key_req_o.lane = 1'b0;
-    // The job's identity: its queue for the policy, and the key store's match of the job's
-    // release (its final squeeze command) and end (its status). Every OP_MAC job fetches.
-    key_req_o.id   = sq_job_q[0].id;
-    key_req_o.kind = hce_pkg::KEY_USE_FETCH;
-  end
+  hce_pad_key u_key (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .job_i(sq_job_q[0]),
+      .kreq_i(sq_state_q[0] == LS_KREQ),
+      .krsp_i(sq_state_q[0] == LS_KRSP),
+      .clr_i          (key_zeroize_i || abort_i[0] || sq_zero_q || sq_abort_q[0] ||
+                       (sq_state_q[0] == LS_IDLE)),
+      .key_req_valid_o(key_req_valid_o),
+      .key_req_o(key_req_o),
+      .key_rsp_valid_i(key_rsp_valid_i),
+      .key_rsp_i(key_rsp_i),
+      .key_o(key_o),
+      .key_len_o(key_len_o),
+      .khdr_o(khdr_o),
+      .khdr_cnt_o(khdr_cnt_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Core command. The lanes in LS_CMD share one command when both get there together and none
@@ -644,10 +616,6 @@ module hce_pad_seq
   end
   assign job_run_o = sq_busy;
   assign cfg_o = sq_cfg_q;
-  assign key_o = sq_key_q;
-  assign key_len_o = sq_klen_q;
-  assign khdr_o = sq_khdr_q;
-  assign khdr_cnt_o = sq_khdr_cnt_q;
   assign fb_pending_o = sq_fbp_q;
   assign idle_o = (sq_state_q[0] == LS_IDLE) && (sq_state_q[1] == LS_IDLE) && (hd_valid_q == '0);
 
@@ -684,59 +652,37 @@ module hce_pad_seq
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Squeeze command of a lane in LS_SQZ, built from registers: lane 0 first when both wait; an
-  // offered command keeps its lane until taken.
-  // ---------------------------------------------------------------------------------------------
-  assign sqz_sel = sqz_hold_q ? sqz_lane_q : (sq_state_q[0] != LS_SQZ);
-  assign sqz_valid_o = (sq_state_q[sqz_sel] == LS_SQZ);
 
+  // ---------------------------------------------------------------------------------------------
+  // Squeeze command of a lane in LS_SQZ (hce_pad_sqz_cmd), built from registers: lane 0 first
+  // when both wait; an offered command keeps its lane until taken.
+  // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
-      sqz_fire[l] = sqz_valid_o && sqz_ready_i && (sqz_sel == l[0]);
+      sqz_wait[l] = (sq_state_q[l] == LS_SQZ);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sqz_hold_q <= 1'b0;
-      sqz_lane_q <= 1'b0;
-    end else begin
-      sqz_hold_q <= sqz_valid_o && !sqz_ready_i;
-      sqz_lane_q <= sqz_sel;
-    end
-  end
-
-  always_comb begin
-    // Routing and length fields of the header; the rest is used by the decoder.
-    /* verilator lint_off UNUSEDSIGNAL */
-    hce_pkg::eng_job_t sj;
-    /* verilator lint_on UNUSEDSIGNAL */
-    hce_pkg::status_e  ss;
-    sj = sq_job_q[sqz_sel];
-    ss = status_i[sqz_sel];
-    sqz_o = '0;
-    sqz_o.alg = sq_alg_q[sqz_sel];
-    sqz_o.lane = sqz_sel;
-    sqz_o.feedback = sq_sqz_fb && !sqz_sel;
-    // INIT and UPDATE passes only capture the state for the commit; OP_SQUEEZE starts at the
-    // slot's squeeze offset.
-    sqz_o.suppress = (ss != hce_pkg::ST_OK) || sq_nop_q[sqz_sel] || ((sqz_sel == 1'b0) &&
-                     sq_sess_q.nopad && !sq_sess_q.sqz);
-    sqz_o.start = ((sqz_sel == 1'b0) && sq_sess_q.sqz && (ss == hce_pkg::ST_OK)) ?
-                  sq_sess_q.sqz_off : '0;
-    sqz_o.no_state = sq_abort_q[sqz_sel] || (ss == hce_pkg::ST_ABORTED);
-    sqz_o.id = sj.id;
-    sqz_o.core = sj.core;
-    sqz_o.status = sq_qcut_q[sqz_sel] ? hce_pkg::ST_ABORTED : ss;
-    if (sqz_o.suppress) begin
-      sqz_o.out_len = '0;
-    end else if (sqz_o.feedback || (sj.out_len == '0)) begin
-      sqz_o.out_len = LEN_W'(hce_pkg::mode_digest_bytes(sj.mode));
-    end else begin
-      sqz_o.out_len = sj.out_len;
-    end
-  end
+  hce_pad_sqz_cmd u_sqz_cmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wait_i     (sqz_wait),
+      .job_i      (sq_job_q),
+      .alg_i      (sq_alg_q),
+      .status_i   (status_i),
+      .nop_i      (sq_nop_q),
+      .abort_i    (sq_abort_q),
+      .qcut_i     (sq_qcut_q),
+      .feedback_i (sq_sqz_fb),
+      .sess_i     (sq_sess_q),
+      .sqz_valid_o(sqz_valid_o),
+      .sqz_ready_i(sqz_ready_i),
+      .sqz_o      (sqz_o),
+      .sel_o      (sqz_sel),
+      .hold_o     (sqz_hold_q),
+      .hold_lane_o(sqz_lane_q),
+      .fire_o     (sqz_fire)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Registers
@@ -803,20 +749,6 @@ module hce_pad_seq
     end
   end : gen_lane_reg
 
-  // The key is secret: it is reset, and cleared as soon as the job no longer needs it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sq_key_q      <= '0;
-      sq_klen_q     <= '0;
-      sq_khdr_q     <= '0;
-      sq_khdr_cnt_q <= '0;
-    end else if (sq_key_en) begin
-      sq_key_q      <= sq_key_d;
-      sq_klen_q     <= sq_klen_d;
-      sq_khdr_q     <= sq_khdr_d;
-      sq_khdr_cnt_q <= sq_khdr_cnt_d;
-    end
-  end
 
 endmodule
 

@@ -12,9 +12,13 @@
 // the release (a failed pass), and only then lets the part's engine status go, so that the
 // dispatcher frees the slot after the slot is written. A failed restore and a clear run as
 // failed or empty jobs of the framing unit, whose status passes unchanged.
+// CTRL.ABORT before the pass (the part waiting, its restore asked for or running) hands the
+// header over as aborted (ST_ABORTED: no core pass); a clear asked for and a commit take effect.
 // Latency: a part waits until the engine is idle; its header is offered to the framing unit
-// in the cycle after the restore response, its status in the cycle after the commit's.
-// Handshakes: valid/ready on every stream; abort_i and ctx_ecc_i are pulses.
+// in the cycle after the restore response, its status in the cycle after the commit's; the
+// context store requests leave a register.
+// Handshakes: valid/ready on every stream (a replayed beat offered at an abort is held until
+// the draining lane takes it); abort_i and ctx_ecc_i are pulses.
 
 `default_nettype none
 
@@ -98,6 +102,10 @@ module hce_pad_sess
   logic ecc_q;  // an uncorrectable restore word was passed on
   logic kept_q;  // the core has run no pass since this engine's last commit
   logic [EKEEP_CNT_W+4:0] tail_bytes_q;  // tail bytes of the pass (under a block)
+  logic [EKEEP_CNT_W+4:0] tail_bytes_d;  // with this cycle's tail word
+  logic replay;  // lane 0's stream is the replayed partial block
+  logic req_valid_q;  // a context store request is offered
+  ctx_req_t req_q;  // the request
   logic [4:0] replay_q;  // partial-block words still to replay
   logic sts_take;  // the held squeeze status has arrived
   status_e end_st;  // the part's status after its pass
@@ -111,6 +119,12 @@ module hce_pad_sess
   logic part_out;
 
   assign part_out = (job_q.opcode == OP_FINAL) || (job_q.opcode == OP_SQUEEZE);
+
+  // The part asks the context store for a restore or a clear before its pass.
+  logic part_restore;
+
+  assign part_restore = (job_q.opcode == OP_UPDATE) || (job_q.opcode == OP_FINAL) ||
+      (job_q.opcode == OP_SQUEEZE) || (job_q.opcode == OP_CLEAR);
 
   // ---------------------------------------------------------------------------------------------
   // Job port: other jobs straight through while no part is in the engine
@@ -137,14 +151,38 @@ module hce_pad_sess
   // ---------------------------------------------------------------------------------------------
   // Restore response: the pass control of the part
   // ---------------------------------------------------------------------------------------------
+  localparam int unsigned CNT_HI_W = CTX_CNT_W - CTX_OFF_W;  // count bits above the partial block
+  localparam int unsigned SUM_HI_W = CTX_CNT_W - hce_pkg::LEN_W;  // count bits above a length
+
   logic      [hce_pkg::LEN_W:0] rsp_total;  // replayed and new bytes of the pass
   logic      [             8:0] rsp_blk;
   logic      [   CTX_CNT_W-1:0] rsp_base;  // bytes before the replayed partial block
   sess_cfg_t                    rsp_cfg;
 
   assign rsp_blk = {1'b0, mode_block_bytes(job_q.mode)};
-  assign rsp_total = (hce_pkg::LEN_W + 1)'(ctx_rsp_i.hdr.part_bytes) + (hce_pkg::LEN_W + 1)'(job_q.msg_len);
-  assign rsp_base = ctx_rsp_i.byte_cnt - CTX_CNT_W'(ctx_rsp_i.hdr.part_bytes);
+  assign rsp_total = (hce_pkg::LEN_W + 1)'(ctx_rsp_i.hdr.part_bytes) +
+      (hce_pkg::LEN_W + 1)'(job_q.msg_len);
+
+  // The base is the count less the partial block's bytes (under 256): an 8-bit subtract, whose
+  // borrow decrements the upper 120 bits through a parallel-prefix incrementer on their
+  // complement (x - 1 = ~(~x + 1)), so that no 128-bit carry chain is on the response path.
+  logic [ CTX_OFF_W:0] base_lo;  // low byte less part_bytes, with the borrow
+  logic [CNT_HI_W-1:0] base_hi_inv_inc;
+  logic [CNT_HI_W-1:0] base_hi;
+
+  assign base_lo = {1'b0, ctx_rsp_i.byte_cnt[CTX_OFF_W-1:0]} - {1'b0, ctx_rsp_i.hdr.part_bytes};
+
+  hce_inc_prefix #(
+      .Width(CNT_HI_W)
+  ) u_base_dec (
+      .a_i    (~ctx_rsp_i.byte_cnt[CTX_CNT_W-1:CTX_OFF_W]),
+      .sum_o  (base_hi_inv_inc),
+      .carry_o()
+  );
+
+  assign base_hi = base_lo[CTX_OFF_W] ? ~base_hi_inv_inc :
+      ctx_rsp_i.byte_cnt[CTX_CNT_W-1:CTX_OFF_W];
+  assign rsp_base = {base_hi, base_lo[CTX_OFF_W-1:0]};
   // The modes this engine runs sessions of (the framing unit's check for parts): a part of
   // another mode runs its failed empty pass there, so it is never planned without one.
   logic mode_ok;
@@ -196,6 +234,16 @@ module hce_pad_sess
     init_cfg.init = CINIT_IV;
   end
 
+  // An aborted part: it ends as an aborted job of the framing unit, with no core pass and no
+  // block (the job sequencer treats a decoded ST_ABORTED as its lane's abort).
+  sess_cfg_t abort_cfg;
+
+  always_comb begin : abort_pass
+    abort_cfg      = '0;
+    abort_cfg.sess = 1'b1;
+    abort_cfg.err  = ST_ABORTED;
+  end
+
   // ---------------------------------------------------------------------------------------------
   // State machine
   // ---------------------------------------------------------------------------------------------
@@ -205,7 +253,7 @@ module hce_pad_sess
   logic pass_end;
 
   assign hand_fire = (st_q == P_HAND) && pad_job_ready_i;
-  assign req_fire  = ctx_req_valid_o && ctx_req_ready_i;
+  assign req_fire  = req_valid_q && ctx_req_ready_i;
   assign rsp_fire  = ctx_rsp_valid_i && ctx_rsp_ready_o;
   // A part with no core pass ends when the framing unit is idle again; a part with a pass
   // ends with its squeeze status, held here.
@@ -213,6 +261,34 @@ module hce_pad_sess
   // squeeze status may come for a part planned without a core pass.)
   assign sts_take  = sqz_sts_valid_i && own_q;
   assign pass_end  = sts_take || (cfg_q.nocore && eng_idle_i && (replay_q == '0));
+
+  // CTRL.ABORT while the part waits for the engine or its restore request waits for the
+  // context store: the part is aborted before its pass (a clear once asked for takes effect).
+  // The context store applies an abort that finds a restore request waiting to that request.
+  logic ab_q;  // an abort came while the part waited or its request was offered
+  logic ab_any;  // that, or one now
+  logic part_clear;  // the part is an OP_CLEAR
+
+  assign part_clear = (job_q.opcode == OP_CLEAR);
+  assign ab_any = ab_q || abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : abort_reg
+    if (!rst_ni) begin
+      ab_q <= 1'b0;
+    end else if (st_q == P_IDLE) begin
+      ab_q <= 1'b0;
+    end else if (abort_i && ((st_q == P_WAIT) || (st_q == P_REQ))) begin
+      ab_q <= 1'b1;
+    end
+  end
+
+  // The part is handed over as aborted: at the end of the wait, at the take of its restore
+  // request, or while its restore runs (the context store then drops its response and words).
+  logic ab_req;
+  logic ab_rsp;
+
+  assign ab_req = (st_q == P_REQ) && req_fire && ab_any && !part_clear;
+  assign ab_rsp = abort_i && (((st_q == P_RSP) && !part_clear) || (st_q == P_HAND));
 
   always_comb begin : next_state
     st_d = st_q;
@@ -225,20 +301,18 @@ module hce_pad_sess
       // The jobs ahead of the part have left the engine, their statuses too.
       P_WAIT: begin
         if (eng_idle_i) begin
-          unique case (job_q.opcode)
-            OP_UPDATE, OP_FINAL, OP_SQUEEZE, OP_CLEAR: st_d = P_REQ;
-            default:                                   st_d = P_HAND;
-          endcase
+          st_d = (ab_any || !part_restore) ? P_HAND : P_REQ;
         end
       end
       P_REQ: begin
         if (req_fire) begin
-          st_d = P_RSP;
+          st_d = ab_req ? P_HAND : P_RSP;
         end
       end
-      // An abort while the restore runs: the context store drops its response and words.
+      // An abort while the restore runs: the context store drops its response and words. A
+      // clear's response always comes (the clear takes effect).
       P_RSP: begin
-        if (rsp_fire || abort_i) begin
+        if (rsp_fire || ab_rsp) begin
           st_d = P_HAND;
         end
       end
@@ -303,8 +377,8 @@ module hce_pad_sess
       cnt_q  <= '0;
       fail_q <= ST_OK;
     end else if ((st_q == P_WAIT) && eng_idle_i) begin
-      cfg_q         <= init_cfg;
-      own_q         <= (job_q.opcode == OP_INIT);
+      cfg_q         <= ab_any ? abort_cfg : init_cfg;
+      own_q         <= (job_q.opcode == OP_INIT) && !ab_any;
       hdr_q         <= '0;
       hdr_q.state   <= CTX_ST_ABSORB;
       hdr_q.at_iv   <= 1'b1;
@@ -312,12 +386,9 @@ module hce_pad_sess
       hdr_q.no_cust <= mode_has_cust(job_q.mode) && !init_prefix;
       cnt_q         <= '0;
       fail_q        <= ST_OK;
-    end else if (abort_i && ((st_q == P_RSP) || (st_q == P_HAND))) begin
-      // The part ends as an aborted job of the framing unit, from the IV.
-      cfg_q      <= '0;
-      cfg_q.sess <= 1'b1;
-      cfg_q.err  <= ST_ABORTED;
-      own_q      <= 1'b0;
+    end else if (ab_req || ab_rsp) begin
+      cfg_q <= abort_cfg;
+      own_q <= 1'b0;
     end else if ((st_q == P_RSP) && rsp_fire) begin
       if (job_q.opcode == OP_CLEAR) begin
         cfg_q <= '0;
@@ -347,15 +418,15 @@ module hce_pad_sess
         if (ctx_ecc_i) begin
           ecc_q <= 1'b1;
         end
-        if (pad_tail_valid_i) begin
-          tail_bytes_q <= tail_bytes_q + (EKEEP_CNT_W + 5)'(pad_tail_i.keep);
-        end
+        tail_bytes_q <= tail_bytes_d;
+        // An abort ends the replay, except a beat offered and not taken, which the lane (its
+        // job aborted, draining its stream) takes next.
         if (abort_i) begin
-          replay_q <= '0;
+          replay_q <= (replay && part_valid_i && !pad_dat_ready_i) ? 5'd1 : 5'd0;
         end else if ((st_q == P_RSP) && rsp_fire && (ctx_rsp_i.status == ST_OK) &&
             (job_q.opcode != OP_CLEAR)) begin
           replay_q <= 5'((9'(ctx_rsp_i.hdr.part_bytes) + 9'd7) >> 3);
-        end else if (part_valid_i && part_ready_o) begin
+        end else if (replay && part_valid_i && pad_dat_ready_i) begin
           replay_q <= replay_q - 1'b1;
         end
       end
@@ -371,7 +442,7 @@ module hce_pad_sess
       kept_q <= 1'b0;
     end else if (abort_i || core_cmd_fire_i) begin
       kept_q <= 1'b0;
-    end else if ((st_q == P_CRSP) && rsp_fire && (end_op == CTX_OP_COMMIT)) begin
+    end else if ((st_q == P_CRSP) && rsp_fire && (req_q.op == CTX_OP_COMMIT)) begin
       kept_q <= 1'b1;
     end else if (((st_q == P_IDLE) && pad_job_valid_o && pad_job_ready_i) ||
                  (hand_fire && !cfg_q.nocore)) begin
@@ -402,52 +473,107 @@ module hce_pad_sess
 
   // The end status and request, registered when the pass ends, with the squeeze unit's end
   // offset (the bytes of the present rate block written, 1 to the rate) of an output part.
-  status_e                 end_st_q;
-  ctx_op_e                 end_op_q;
-  logic                    end_sqz_q;  // the part's status is the squeeze unit's, held
-  logic    [SQZ_POS_W-1:0] end_pos_q;
+  status_e end_st_q;
+  logic    end_sqz_q;  // the part's status is the squeeze unit's, held
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : end_reg
     if (!rst_ni) begin
       end_st_q  <= ST_OK;
-      end_op_q  <= CTX_OP_RELEASE;
       end_sqz_q <= 1'b0;
-      end_pos_q <= '0;
     end else if ((st_q == P_RUN) && pass_end) begin
       end_st_q  <= end_st;
-      end_op_q  <= end_op;
       end_sqz_q <= sts_take;
-      end_pos_q <= sqz_pos_i;
     end
   end
 
+  // The commit's byte count, cnt_q + msg_len, with its carry split at the length's width:
+  // the low word's add and the upper word's increment are registered while the header is
+  // handed over (cnt_q is stable from the response on), and the commit takes one of them.
+  logic [hce_pkg::LEN_W:0] sum_lo_q;  // low word of the count plus the length, with its carry
+  logic [SUM_HI_W-1:0] sum_hi_inc;
+  logic [SUM_HI_W-1:0] sum_hi_inc_q;  // upper word of the count plus one
+  logic [CTX_CNT_W-1:0] sum_cnt;
+
+  hce_inc_prefix #(
+      .Width(SUM_HI_W)
+  ) u_cnt_inc (
+      .a_i    (cnt_q[CTX_CNT_W-1:hce_pkg::LEN_W]),
+      .sum_o  (sum_hi_inc),
+      .carry_o()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sum_reg
+    if (!rst_ni) begin
+      sum_lo_q     <= '0;
+      sum_hi_inc_q <= '0;
+    end else if (st_q == P_HAND) begin
+      sum_lo_q     <= {1'b0, cnt_q[hce_pkg::LEN_W-1:0]} + {1'b0, job_q.msg_len};
+      sum_hi_inc_q <= sum_hi_inc;
+    end
+  end
+
+  assign sum_cnt = {
+    sum_lo_q[hce_pkg::LEN_W] ? sum_hi_inc_q : cnt_q[CTX_CNT_W-1:hce_pkg::LEN_W],
+    sum_lo_q[hce_pkg::LEN_W-1:0]
+  };
+
+  // Request register: loaded as the state machine enters P_REQ (from the part's header) or
+  // P_CREQ (from the pass's result in the cycle the pass ends, the tail bytes of that cycle
+  // included), offered until taken.
+  logic     req_load;
+  ctx_req_t req_d;
+
+  assign tail_bytes_d = pad_tail_valid_i ?
+      (tail_bytes_q + (EKEEP_CNT_W + 5)'(pad_tail_i.keep)) : tail_bytes_q;
+  assign req_load = ((st_q == P_WAIT) && (st_d == P_REQ)) || ((st_q == P_RUN) && pass_end);
+
   always_comb begin : ctx_req
-    ctx_req_valid_o      = (st_q == P_REQ) || (st_q == P_CREQ);
-    ctx_req_o            = '0;
-    ctx_req_o.slot       = job_q.ctx_slot;
-    ctx_req_o.opcode     = job_q.opcode;
-    ctx_req_o.mode       = job_q.mode;
-    ctx_req_o.msg_len    = job_q.msg_len;
-    ctx_req_o.state_kept = kept_q;
-    if (st_q == P_REQ) begin
-      ctx_req_o.op = (job_q.opcode == OP_CLEAR) ? CTX_OP_CLEAR : CTX_OP_RESTORE;
+    req_d            = '0;
+    req_d.slot       = job_q.ctx_slot;
+    req_d.opcode     = job_q.opcode;
+    req_d.mode       = job_q.mode;
+    req_d.msg_len    = job_q.msg_len;
+    req_d.state_kept = kept_q;
+    if (st_q == P_WAIT) begin
+      req_d.op = part_clear ? CTX_OP_CLEAR : CTX_OP_RESTORE;
     end else begin
-      ctx_req_o.op             = end_op_q;
-      ctx_req_o.state_wr       = !cfg_q.nocore;
-      ctx_req_o.hdr            = hdr_q;
-      ctx_req_o.hdr.state      = CTX_ST_ABSORB;
-      ctx_req_o.hdr.at_iv      = hdr_q.at_iv && cfg_q.nocore;
-      ctx_req_o.hdr.part_bytes = CTX_OFF_W'(tail_bytes_q);
-      ctx_req_o.byte_cnt       = cnt_q + CTX_CNT_W'(job_q.msg_len);
+      req_d.op             = end_op;
+      req_d.state_wr       = !cfg_q.nocore;
+      req_d.hdr            = hdr_q;
+      req_d.hdr.state      = CTX_ST_ABSORB;
+      req_d.hdr.at_iv      = hdr_q.at_iv && cfg_q.nocore;
+      req_d.hdr.part_bytes = CTX_OFF_W'(tail_bytes_d);
+      req_d.byte_cnt       = sum_cnt;
       // An output part kept with FLAG_KEEP_CTX: the state after its last output block and
       // the position in that block; no partial block.
       if (part_out) begin
-        ctx_req_o.hdr.state      = CTX_ST_SQUEEZE;
-        ctx_req_o.hdr.part_bytes = '0;
-        ctx_req_o.hdr.sqz_off    = CTX_OFF_W'(end_pos_q);
+        req_d.hdr.state      = CTX_ST_SQUEEZE;
+        req_d.hdr.part_bytes = '0;
+        req_d.hdr.sqz_off    = CTX_OFF_W'(sqz_pos_i);
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : req_valid_reg
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (req_load) begin
+      req_valid_q <= 1'b1;
+    end else if (ctx_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : req_reg
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else if (req_load) begin
+      req_q <= req_d;
+    end
+  end
+
+  assign ctx_req_valid_o = req_valid_q;
+  assign ctx_req_o       = req_q;
 
   assign ctx_rsp_ready_o = (st_q == P_RSP) || (st_q == P_CRSP);
 
@@ -458,12 +584,17 @@ module hce_pad_sess
   // The bridge's beats belong to the headers in order: a beat is shown to the framing unit only
   // once its header has been handed over (headers handed against last beats passed), so that
   // a beat of a waiting part is never offered and then withdrawn.
-  logic       replay;
   logic [2:0] hand_cnt_q;
   logic [2:0] last_cnt_q;
   logic       strm_own;
 
-  assign replay   = (replay_q != '0);
+  // The replay is offered once the header is handed over, never before (an abort in P_HAND
+  // would otherwise withdraw it). A partial-block word with no replay to take it (one the
+  // context store held at an abort) is taken and dropped.
+  logic       part_sink;
+
+  assign replay    = (replay_q != '0) && (st_q != P_HAND);
+  assign part_sink = (replay_q == '0) && (st_q != P_RSP);
   assign strm_own = (hand_cnt_q != last_cnt_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : strm_reg
@@ -493,7 +624,7 @@ module hce_pad_sess
     end else begin
       pad_dat_valid_o = dat_valid_i && strm_own;
       pad_dat_o       = dat_i;
-      part_ready_o    = 1'b0;
+      part_ready_o    = part_sink;
       dat_ready_o     = pad_dat_ready_i && strm_own;
     end
   end

@@ -4,6 +4,8 @@ rtl/pad/hce_pad_pack.sv
 rtl/pad/hce_pad_frame.sv
 rtl/pad/hce_pad_lane.sv
 rtl/pad/hce_pad_dec.sv
+rtl/pad/hce_pad_key.sv
+rtl/pad/hce_pad_sqz_cmd.sv
 rtl/pad/hce_pad_seq.sv
 rtl/pad/hce_pad_sess.sv
 rtl/pad/hce_pad.sv
