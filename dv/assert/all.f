@@ -3,6 +3,8 @@
 -f dv/assert/assert.f
 dv/assert/hce_engine_port_chk.sv
 dv/assert/hce_engine_bind.sv
+dv/assert/hce_engine_zero_chk.sv
+dv/assert/hce_engine_zero_bind.sv
 dv/assert/hce_core_chk.sv
 dv/assert/hce_core_bind.sv
 dv/assert/hce_pad_chk.sv
@@ -36,6 +38,7 @@ dv/assert/hce_ras_cdc_chk.sv
 dv/assert/hce_ras_bind.sv
 dv/assert/hce_qmgr_once_chk.sv
 dv/assert/hce_ctx_chk.sv
+dv/assert/hce_ctx_eng_chk.sv
 dv/assert/hce_ctx_bind.sv
 dv/assert/hce_disp_slots_chk.sv
 dv/assert/hce_disp_slots_bind.sv

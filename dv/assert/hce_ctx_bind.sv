@@ -54,11 +54,15 @@ bind hce_ctx_eng hce_hs_chk #(
     .data_i (rsp_o)
 );
 
+// The restore-word stream follows the core's abort rule (unified core microarchitecture,
+// "Abort and zeroization"): in an abort cycle the core takes no restore word and the pass they
+// were for is gone, so a word offered then is dropped; the core's own checker exempts the
+// abort cycle on these wires in the same way. The partial-word stream has no such exemption.
 bind hce_ctx_eng hce_hs_chk #(
     .Width($bits(hce_core_pkg::core_state_word_t))
 ) u_hce_ctx_state_chk (
     .clk_i  (clk_i),
-    .rst_ni (rst_ni),
+    .rst_ni (rst_ni && !abort_i),
     .valid_i(state_valid_o),
     .ready_i(state_ready_i),
     .data_i (state_word_o)
@@ -72,4 +76,15 @@ bind hce_ctx_eng hce_hs_chk #(
     .valid_i(part_valid_o),
     .ready_i(part_ready_i),
     .data_i (part_o)
+);
+
+bind hce_ctx_eng hce_ctx_eng_chk #(
+    .PauseCycles(PauseCycles)
+) u_hce_ctx_eng_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .read_i    ((state_q == E_READ) && ((req_q.op == hce_pkg::CTX_OP_RESTORE) ||
+                                        (req_q.op == hce_pkg::CTX_OP_PREFIX))),
+    .progress_i(issue_rd || (inflight_q != '0)),
+    .pause_i(state_q == E_PAUSE)
 );
