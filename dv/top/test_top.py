@@ -161,6 +161,8 @@ XFAIL[("seq_perf", "datacenter_rot")] = ("chain and tree sequencer: jobs do not 
 NEW_GROUPS = ("key_points", "reset_mac_eclk", "reset_mac_aclk", "scrub", "ctx_abort_restore",
               "ctx_abort_commit", "ctx_squeeze_keyed", "scrub_prefetch")
 GROUPS += [(group, ("datacenter_rot", "secure_boot")) for group in NEW_GROUPS]
+GROUPS += [("ctx_abort_phases", ("secure_boot", "datacenter_rot"))]
+GROUPS += [("key_zeroize_window", ("secure_boot", "datacenter_rot"))]
 XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that ends MAC jobs with "
               "ST_ABORTED does not set RAS_CAUSE.ERESET (the ERESET events are not built); the "
               "records, the emptied key slots and the MACs after it were right (Secure-boot seeds "
