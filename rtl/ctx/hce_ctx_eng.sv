@@ -611,7 +611,10 @@ module hce_ctx_eng #(
 
   // An abort drops the response of a restore or prefix read, whose words the engine no longer
   // takes. A commit, clear or release that has been asked for takes effect whatever comes
-  // after it, and the session control waits for its response to send the part's status.
+  // after it, and the session control waits for its response to send the part's status. A
+  // release is answered in its request cycle in E_IDLE, while req_q and abort_seen_q still
+  // describe the transfer before it (an aborted restore, when the part's pass was aborted a
+  // few cycles after it): that response is never dropped.
   assign abort_drops = (req_q.op == CTX_OP_RESTORE) || (req_q.op == CTX_OP_PREFIX);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : rsp_valid_reg
@@ -619,7 +622,7 @@ module hce_ctx_eng #(
       rsp_valid_q <= 1'b0;
     end else if (abort_now && abort_drops) begin
       rsp_valid_q <= 1'b0;
-    end else if (rsp_load && !(abort_seen_q && abort_drops)) begin
+    end else if (rsp_load && !(abort_seen_q && abort_drops && !req_release)) begin
       rsp_valid_q <= 1'b1;
     end else if (rsp_ready_i) begin
       rsp_valid_q <= 1'b0;
