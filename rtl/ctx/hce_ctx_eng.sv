@@ -1,17 +1,15 @@
 // Context store: transfer sequencer of one engine.
 //
 // Function: turns each request of the engine's framing unit (or sequencer) into one transfer
-// on the context store's RAM port: a restore or prefix read (header, checks C1 to C3, byte
-// count, state words, partial-block words), a commit (state words from the core's state read
-// port, byte count, partial block from the save buffer, header last), a clear (valid flag,
-// then the 49 session words zeroed) or a release (no RAM cycle), with the part's tail in
-// the save buffer (hce_ctx_sbuf) and the restore words in the restore word buffer
-// (hce_ctx_out). Keeps the engine's resident slot, which lets a restore skip the state words
-// the core still holds. A restore whose words are not taken gives the port up: after
-// PauseCycles cycles with its buffer full and no read in flight it releases the port and
-// asks for it again once the buffer has room, so that one engine's core never stops the
-// other engines' transfers. An abort that finds a restore or prefix request waiting (or
-// taken in its cycle) applies to it, as to one running.
+// on the context store's RAM port: a restore or prefix read (header, checks C1 to C3 in
+// hce_ctx_check, byte count, state words, partial-block words), a commit (state words from the
+// core's state read port, byte count, partial block from the save buffer hce_ctx_sbuf, header
+// last; word order in hce_ctx_order), a clear (valid flag, then the 49 session words zeroed)
+// or a release (no RAM cycle); restore words leave through hce_ctx_out. Keeps the engine's
+// resident slot, which lets a restore skip the state words the core still holds. A restore
+// whose words are not taken frees the port after PauseCycles stalled cycles (buffer full, no
+// read in flight) and asks for it again once the buffer has room. An abort that finds a
+// restore or prefix request waiting (or taken in its cycle) applies to it.
 // Latency (idle port, eclk cycles from the request handshake, measured by the unit bench):
 // restore response 11, last of 8 SHA-256 state words 19; commit response 2 + the words written
 // (3 + S + P; all 49 for an OP_INIT); clear response 2, the port held 49 cycles more; a

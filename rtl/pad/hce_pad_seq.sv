@@ -1,13 +1,13 @@
 // Job sequencer of the framing unit: job headers, key requests, passes and squeeze commands.
 //
 // Function: one job state machine per lane. Lane 0 runs whole-core jobs (any mode, HMAC in an
-// inner and an outer pass, the key request of OP_MAC) and lane-0 jobs of dual-lane pairs; lane
-// 1 runs lane-1 jobs. Each lane has a header register (job_ready_o is the empty flag of the
-// register of the offered header's lane), checks and configuration (hce_pad_dec), a core
+// inner and an outer pass, the key request of OP_MAC, hce_pad_key) and lane-0 jobs of pairs;
+// lane 1 runs lane-1 jobs. Each lane has a header register (job_ready_o is the empty flag of
+// the register of the offered header's lane), checks and configuration (hce_pad_dec), a core
 // command per pass (lanes = its lane; two lanes that reach the command state together share
 // one command with lanes = 11) and one sqz_cmd_t per job lane and pass once the pass's final
-// words have left the lane. A paired lane-0 header waits up to PairWaitCycles for its partner
-// when lane 1 is free. With LaneJobs a lane starts its next job while the other lane's job
+// words have left the lane (hce_pad_sqz_cmd). A paired lane-0 header waits PairWaitCycles
+// for its partner when lane 1 is free. With LaneJobs a lane starts its next job while the other lane's job
 // runs (the core joins it to the running pass); without, a job or a pair starts only when both
 // lanes are free. A whole-core job waits for lane 1 to be free. A lane that fails before its
 // pass runs one empty pass, output suppressed. abort_i[l] ends lane l's job and its held header

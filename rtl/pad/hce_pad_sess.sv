@@ -1,4 +1,4 @@
-// Session control of one engine's framing unit: multi-part parts between the job port, the
+// Session control of one engine's framing unit: session parts between the job port, the
 // framing unit and the context store.
 //
 // Function: other jobs pass straight through. A part (OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE,
@@ -14,9 +14,8 @@
 // failed or empty jobs of the framing unit, whose status passes unchanged.
 // CTRL.ABORT before the pass (the part waiting, its restore asked for or running) hands the
 // header over as aborted (ST_ABORTED: no core pass); a clear asked for and a commit take effect.
-// Latency: a part waits until the engine is idle; its header is offered to the framing unit
-// in the cycle after the restore response, its status in the cycle after the commit's; the
-// context store requests leave a register.
+// Latency: a part waits until the engine is idle; its header is offered in the cycle after the
+// restore response, its status in the cycle after the commit's; requests leave a register.
 // Handshakes: valid/ready on every stream (a replayed beat offered at an abort is held until
 // the draining lane takes it); abort_i and ctx_ecc_i are pulses.
 

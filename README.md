@@ -229,10 +229,6 @@ Context store and sessions (doc/ctx.rst):
   analysed: the squeeze unit's saved-position path or the kept state's commit.
 - Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE` (`grp_ctx_keyed`,
   `grp_ctx_squeeze_keyed`, expected failures).
-- CTRL.ABORT at a session part's restore request ends the part `ST_ABORTED` and the session's
-  next parts then get no record (`grp_ctx_abort_restore`, expected failure, Datacenter-RoT
-  seed 1: a hang); at Secure-boot the framing unit's checker `hce_pad_chk a_valid_held`
-  (lane 0 data valid dropped before ready) fires first (seed 1). Not analysed.
 - `top_ctx_update_cycles` is 1,440 aclk cycles with affinity and 1,441 without at
   Datacenter-RoT (no specification limit; the design budget in doc/ctx.rst is 1,435).
 - The slot's byte count of a cSHAKE session leaves out the bytepad prefix (doc/ctx.rst says it
@@ -261,8 +257,8 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - An uncoalesced completion interrupt rises 6 aclk cycles after the record's write response,
   against the 2 (+1) of the periphery specification (`grp_indep_coal`, expected failure): four
   of the cycles are in the write DMA's and completion writer's report path.
-- hce_csr.sv (about 1,000 lines) and hce_pad_seq.sv (about 830) are past the coding standard's
-  600 lines of logic and not split yet.
+- hce_csr.sv (about 1,000 lines) is past the coding standard's 600 lines of logic and not split
+  yet.
 
 RAS unit (doc/ras.rst):
 - `ras_injections_run` is 19 in `grp_ras` against 26 (`grp_ras_floor`, expected failure, its
