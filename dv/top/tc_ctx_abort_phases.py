@@ -11,8 +11,9 @@ handshakes), not from a delay:
 * restore: 0 to 12 eclk cycles after the handshake of the part's CTX_OP_RESTORE request;
 * replay: 0 to 6 eclk cycles after the restore's response, while the slot's partial block
   (9 bytes to a block less one, so two or more words) is replayed ahead of the message;
-* pass: 30 to 250 eclk cycles after the response, while the part's 512 to 2,000 bytes are
-  hashed;
+* pass: 20 to 80 eclk cycles after the response, while the part's 1,200 to 2,000 bytes are
+  hashed (at least 200 eclk cycles of compression in every mode of the test, so the abort
+  lands before the part's commit);
 * commit: at the handshake of the part's CTX_OP_COMMIT request (the part then takes effect).
 
 Each round opens a session of SHA-256, SHA-512, SHA3-256 or SHAKE128 on a random slot, runs
@@ -103,7 +104,7 @@ class HceCtxAbortPhasesTest(HceCtxTestBase):
         await self.submit_all({0: ses.parts[:]}, max_idle=SHORT_IDLE)
         kept = len(ses.message)
         slot_before = copy.deepcopy(self.model.ctx.slots[ses.slot])
-        part = ses.part(gen, qm.OP_UPDATE, rng.randbytes(rng.randint(512, 2000)))
+        part = ses.part(gen, qm.OP_UPDATE, rng.randbytes(rng.randint(1200, 2000)))
         exp = self.write_job(0, part)
         exp.may_abort = True
         seen = Event()
@@ -125,7 +126,7 @@ class HceCtxAbortPhasesTest(HceCtxTestBase):
         if not seen.is_set():
             self.fail(f"round {rnd} ({phase}): the part's phase was never seen")
         else:
-            delay = {"restore": (0, 12), "replay": (0, 6), "pass": (30, 250),
+            delay = {"restore": (0, 12), "replay": (0, 6), "pass": (20, 80),
                      "commit": (0, 0)}[phase]
             await ClockCycles(env.dut.eclk_i, rng.randint(*delay))
         await env.csr.write(HceRegs.CTRL, HceRegs.CTRL_ENABLE | HceRegs.CTRL_ABORT)

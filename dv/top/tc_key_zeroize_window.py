@@ -112,8 +112,8 @@ class HceKeyZeroizeWindowTest(HceKeyTestBase):
             exps[0].may_fail = True
             delay = (spans[mode] + 40) * rnd // ROUNDS + rng.randint(0, 7)
             await ClockCycles(env.clk, max(1, delay))
-            self.expect(f"round {rnd} zeroize", await self.zeroize(raced_slot, via_csr=bool(rnd & 2)),
-                        0)
+            reason = await self.zeroize(raced_slot, via_csr=bool(rnd & 2))
+            self.expect(f"round {rnd} zeroize", reason, 0)
             await env.driver.wait_all()
             env.driver.record_listeners.remove(on_record)
             status = got[0].status if got else None
