@@ -718,7 +718,8 @@ The first text of this document was corrected where the RTL showed it wrong or i
 Built and run
 -------------
 
-Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``, ``hce_ctx_out``, ``hce_ctx_sbuf``),
+Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``, ``hce_ctx_check``, ``hce_ctx_order``,
+``hce_ctx_out``, ``hce_ctx_sbuf``),
 ``rtl/pad/hce_pad_sess.sv`` and the hooks in the framing unit, ``rtl/disp/hce_disp_slots.sv``
 with the park registers and the affinity counters (read as ``PERF_CTX_MULTI`` and
 ``PERF_CTX_RESIDENT``), the descriptor checks M1 and M2 and the spreading of parts over the
@@ -726,7 +727,32 @@ cores in the dispatcher, one ``hce_ctx`` in eclk at the top level attached to ev
 the checkers ``dv/assert/hce_ctx_chk.sv`` and ``dv/assert/hce_disp_slots_chk.sv`` and their
 bind files (listed in ``dv/assert/all.f``).
 
-Run on this revision (parts spread over the cores, the park registers, the counters' CSRs,
+Run on the revision with the part aborts, the bounded port hold and the split modules
+(``hce_ctx_check``, ``hce_ctx_order``, ``hce_pad_key``, ``hce_pad_sqz_cmd``), seed 1, each with
+``HCE_SEED=1 HCE_BUILD_JOBS=3 .venv/bin/python -m pytest -q -p no:cacheprovider -n 2 dv/top/
+test_top.py -k ...``:
+
+* Secure-boot: ``ctx_abort_phases`` (new: CTRL.ABORT at the restore, the replay, the pass
+  and the commit of an ``OP_UPDATE``, twice each, then one-shot jobs of other modes and the
+  session's last parts): restore, replay and pass ``ST_ABORTED``, commit ``ST_OK``, 48
+  records, every session output and one-shot digest as the libraries give; ``ctx_abort_restore``:
+  four ``ST_ABORTED`` parts and the sessions after them right (on the revision before, the
+  framing unit's checker ``hce_pad_chk a_valid_held`` fired in the first round);
+  ``ctx_abort_commit``, ``ctx_smoke``, ``ctx_ecc``, ``keys``, ``mac``, ``key_points``: passed;
+  ``ctx``: fails as before on the ``FLAG_KEEP_CTX`` output (``tc_ctx_squeeze``'s wrong last
+  bytes, the known issue). The first run of ``ctx_abort_phases`` hung in its first round: a
+  release answered in the first idle cycle after an aborted restore was dropped (the engine
+  still held that restore's request and abort flag); fixed, then passed.
+* Unchanged result on the revision before and this one: ``ctx`` at Secure-boot fails with the
+  same 18 error lines (the ``FLAG_KEEP_CTX`` output), run on both.
+* ``dv/ctx`` (``test_ctx`` at both sizes with the new port-hold checker bound, ``test_disp_slots``
+  at both sizes, ``test_sess`` with 4 and 64 slots), seed 1: 6 passed; whether its random
+  backpressure made a restore give the port up was not measured (the bench writes no cover
+  counts).
+* ``make lint-verilator-CONFIG_SECURE_BOOT``, ``make lint-slang`` (both configurations),
+  ``make lint-format`` and ``make elab-CONFIG_SECURE_BOOT``: passed.
+
+
 the slot table checker), seed 1 unless named; the top-level groups on ``hce_top`` built as
 ``dv/top/test_top.py`` builds it (every checker of ``dv/assert/all.f`` bound), with
 ``COCOTB_TEST_FILTER=HceCtxRandomTest`` for the random session test alone:
@@ -903,8 +929,11 @@ Not built yet
 * The scrub port, the error reports and the injection levels are not attached to a RAS unit
   at the top level (idle inputs there); the completion's ``detail`` field does not carry the
   word address of ``ST_ECC_CTX``.
-* An abort of a part: handled as specified only as far as the session bench's bad parts go;
-  no test aborts a part while its restore or commit runs.
+* The state words of a restore aborted in the cycle they are offered to the core are
+  dropped (the core's abort rule); no test aborts exactly in a cycle where the core takes
+  restore words, and the session bench does not abort parts.
+* No top-level test makes a restore stall long enough to give the port up
+  (``c_restore_paused`` not hit at the top level); the bound is asserted on every run.
 * One part at a time per engine (see "Framing unit" above).
 * The park registers are built for all eight queues in every configuration (``hce_disp``
   passes no queue count to ``hce_disp_win``): at Secure-boot six of them are never used.
