@@ -193,6 +193,30 @@ async def ctx_random(dut):
         bench.stats
 
 
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def ctx_slow_consumer(dut):
+    """Restores whose words are taken slowly (ready 1 cycle in 10 on the restore-word, partial
+    and response ports) on every engine at once: a restore whose buffer stays full gives the
+    RAM port up and resumes later (context store microarchitecture, "Bounded port hold",
+    asserted by hce_ctx_eng_chk), and every response and word still matches the slot model."""
+    bench = await bench_of(dut, 9)
+    rng = bench.rng
+    bench.ready_prob = 0.1
+    slots = list(range(NUM_CTX))
+    for r in range(6):
+        rng.shuffle(slots)
+        for a, slot in zip(bench.agents, slots):
+            mode = rng.choice([hm.MODE_SHAKE128, hm.MODE_SHA3_256, hm.MODE_SHA512])
+            hdr = rand_hdr(rng, mode, at_iv=0, part_bytes=rng.randint(9, 100))
+            a.push(commit_op(rng, slot, mode, OPC_INIT, hdr, state_wr=1))
+            a.push(restore_op(slot, OPC_UPDATE, mode, 5000, 0))
+            a.push({"op": OP_RELEASE, "slot": slot})
+        await bench.run(bench.cycle + 20000)
+    check(bench)
+    print(f"ctx_slow_consumer: {bench.stats}, {bench.cycle} cycles")
+    assert bench.stats["restore"] >= 6 * NUM_ENG, bench.stats
+
+
 @cocotb.test(timeout_time=50, timeout_unit="ms")
 async def ctx_key_changed(dut):
     """A keyed session whose key slot was reloaded since its INIT gets ST_KEY_CHANGED at its
