@@ -746,9 +746,12 @@ test_top.py -k ...``:
 * Unchanged result on the revision before and this one: ``ctx`` at Secure-boot fails with the
   same 18 error lines (the ``FLAG_KEEP_CTX`` output), run on both.
 * ``dv/ctx`` (``test_ctx`` at both sizes with the new port-hold checker bound, ``test_disp_slots``
-  at both sizes, ``test_sess`` with 4 and 64 slots), seed 1: 6 passed; whether its random
-  backpressure made a restore give the port up was not measured (the bench writes no cover
-  counts).
+  at both sizes, ``test_sess`` with 4 and 64 slots), seed 1: 6 passed; ``test_ctx``'s new
+  ``ctx_slow_consumer`` (restores on every engine whose words are taken one cycle in ten, so
+  that the buffer stays full past ``PauseCycles``): 24 restores at 4 engines and 64 slots, 6
+  at 1 engine and 4 slots, every response and word as the slot model gives, the bound's
+  assertion on throughout (the bench writes no cover counts, so the number of pauses was
+  not counted).
 * ``make lint-verilator-CONFIG_SECURE_BOOT``, ``make lint-slang`` (both configurations),
   ``make lint-format`` and ``make elab-CONFIG_SECURE_BOOT``: passed.
 
@@ -933,7 +936,8 @@ Not built yet
   dropped (the core's abort rule); no test aborts exactly in a cycle where the core takes
   restore words, and the session bench does not abort parts.
 * No top-level test makes a restore stall long enough to give the port up
-  (``c_restore_paused`` not hit at the top level); the bound is asserted on every run.
+  (``c_restore_paused`` not hit at the top level); the unit bench's ``ctx_slow_consumer``
+  does, and the bound is asserted on every run.
 * One part at a time per engine (see "Framing unit" above).
 * The park registers are built for all eight queues in every configuration (``hce_disp``
   passes no queue count to ``hce_disp_win``): at Secure-boot six of them are never used.
