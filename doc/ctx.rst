@@ -743,6 +743,11 @@ test_top.py -k ...``:
   bytes, the known issue). The first run of ``ctx_abort_phases`` hung in its first round: a
   release answered in the first idle cycle after an aborted restore was dropped (the engine
   still held that restore's request and abort flag); fixed, then passed.
+* Datacenter-RoT: ``ctx_abort_phases``: restore, replay and pass ``ST_ABORTED``, commit
+  ``ST_OK``, 72 records, every output right; ``ctx_abort_restore``: four ``ST_ABORTED`` parts
+  and the sessions after them right (on the revision before: the first round's next
+  ``OP_INIT`` got no record, a hang); ``ctx_perf``: passed, ``top_ctx_update_cycles`` 1,440
+  aclk cycles with affinity and 1,441 without (as before).
 * Unchanged result on the revision before and this one: ``ctx`` at Secure-boot fails with the
   same 18 error lines (the ``FLAG_KEEP_CTX`` output), run on both.
 * ``dv/ctx`` (``test_ctx`` at both sizes with the new port-hold checker bound, ``test_disp_slots``
