@@ -748,6 +748,8 @@ test_top.py -k ...``:
   and the sessions after them right (on the revision before: the first round's next
   ``OP_INIT`` got no record, a hang); ``ctx_perf``: passed, ``top_ctx_update_cycles`` 1,440
   aclk cycles with affinity and 1,441 without (as before).
+* Seeds 2 and 3: ``ctx_abort_phases`` and ``ctx_abort_restore`` on both configurations and
+  ``key_zeroize_window`` on Secure-boot passed, with the same statuses per phase.
 * Unchanged result on the revision before and this one: ``ctx`` at Secure-boot fails with the
   same 18 error lines (the ``FLAG_KEEP_CTX`` output), run on both.
 * ``dv/ctx`` (``test_ctx`` at both sizes with the new port-hold checker bound, ``test_disp_slots``
