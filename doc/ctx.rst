@@ -32,6 +32,11 @@ File                            Content
                                 scrub port, error reports
 ``hce_ctx_eng.sv``              one engine's transfer sequencer: restore, commit, clear, prefix
                                 read, release (one instance per engine)
+``hce_ctx_check.sv``            one engine's checks C1 to C3, the state-word skip and the
+                                restore's word counts (in ``hce_ctx_eng``, combinational)
+``hce_ctx_order.sv``            one engine's word order: the next read of a restore, the next
+                                write of a commit and its data (in ``hce_ctx_eng``,
+                                combinational)
 ``hce_ctx_out.sv``              one engine's restore word buffer (in ``hce_ctx_eng``): numbers
                                 the state and partial words read back and streams them to the
                                 core and the framing unit
@@ -291,6 +296,41 @@ Commit (``CTX_OP_COMMIT``)
   commit reads), and the context store answers the commit, clear or release even if an abort
   came; only a restore's or prefix read's response is dropped by an abort.
 
+Abort of a part
+  CTRL.ABORT (the engine's lane 0 abort) ends a part that has not reached its commit with
+  ``ST_ABORTED`` and leaves the slot as it was (:doc:`programming`, "What a failed part does
+  to the slot"); the session control hands such a part to the framing unit as aborted, which
+  runs no core pass for it (:doc:`pad`, "Abort"). By phase:
+
+  * waiting for the engine: no request is sent;
+  * restore request offered and not yet taken, or taken in the abort cycle: the request is
+    not withdrawn; the context store applies the abort to it (its transfer runs without a
+    response or a word for the engine, and opens no part) and the session control takes no
+    response for it;
+  * restore running (header, count, state and partial reads): the response and every word
+    not yet offered are dropped; a partial word offered and not taken in the abort cycle is
+    kept in a register of the restore word buffer and offered until taken (valid holds until
+    ready on ``ctx_pad_part_*``); a state word offered to the core in the abort cycle is
+    dropped, as the core's abort rule states for its restore port (:doc:`core`, "Abort and
+    zeroization": no handshake is taken in the abort cycle, and the pass is gone after it);
+  * header handed over, pass running: the part ends with the framing unit's ``ST_ABORTED``
+    status and a release;
+  * commit or clear asked for: it takes effect (see "Commit"); a clear's response is always
+    waited for.
+
+Bounded port hold
+  A restore streams its words at the consumers' pace: the core takes the state words once
+  its pass command is taken, the framing unit the partial words once the header is handed
+  over. A restore whose buffer is full with no read in flight for ``PauseCycles`` (8) cycles
+  gives up the port (an ``E_DONE`` cycle, then ``E_PAUSE``) and asks for it again once its
+  buffer has room or an abort came, resuming at the next word (no header read, no second
+  response). An engine that does not take its words therefore holds the port for at most
+  ``PauseCycles`` cycles at a time, and the other engines' transfers go on; the slot stays
+  held by the engine. On the usual path (the core's command taken a few cycles after the
+  response) the buffer never stalls that long, so the restore's timing is unchanged. The
+  checker ``hce_ctx_eng_chk`` (bound to every ``hce_ctx_eng`` in ``hce_ctx_bind.sv``) asserts
+  the bound (``a_restore_stall_bound``) and covers a pause (``c_restore_paused``).
+
 Clear (``CTX_OP_CLEAR``)
   For ``OP_CLEAR``, at the end of an ``OP_FINAL`` or ``OP_SQUEEZE`` without ``FLAG_KEEP_CTX``, and
   after ``ST_ECC_CTX``, ``ST_KEY_CHANGED`` or ``ST_KEY_ZEROIZED`` of an ``OP_UPDATE``, ``OP_FINAL``
@@ -449,7 +489,23 @@ Framing unit (:doc:`pad`)
     lane: the packer places the new bytes right after the old ones at any alignment, as it
     does within a stream. The bridge's beats are shown to the framing unit only once the
     header they belong to has been handed over (headers handed against last beats passed),
-    so that a beat of a waiting part is never offered and then withdrawn.
+    so that a beat of a waiting part is never offered and then withdrawn; the replayed words
+    likewise only from the cycle after the header's hand-over. An abort during the replay
+    ends it, except a replayed word offered and not taken in the abort cycle: it stays offered
+    (the context store's restore word buffer keeps it, see "Abort of a part") and the lane,
+    whose aborted job drains its stream up to ``last``, takes it. A partial word that the
+    store holds with no replay to take it is taken and dropped by the session control.
+  * The context store requests leave a register of the session control (``ctx_req_t`` and
+    its valid), loaded as the state machine enters the request state, so that the request
+    reaches the store's request register from a flop (the whole-block synthesis of the
+    revision before timed that path at -391 ps). The commit's byte count (``cnt`` +
+    ``msg_len``) has its carry split at bit 32: the low word's add and the upper 96 bits'
+    increment (the common cells' parallel-prefix incrementer) are registered while the header
+    is handed over, and the commit takes one of the two upper words. The replay base (the
+    restored count less ``part_bytes``) is an 8-bit subtract whose borrow decrements the upper
+    120 bits through the same incrementer on their complement. No 128-bit carry chain is left
+    in the session control; the framer's 122-bit word count increments through the
+    incrementer too.
   * The framer's SHA-2 word count (``BASE_W`` = 122 bits, all that reaches the 128-bit length
     field) is loaded at the pass start with the restored byte count minus ``part_bytes``,
     over 8, and counts the pass's words (replayed ones included) on top.
@@ -662,7 +718,8 @@ The first text of this document was corrected where the RTL showed it wrong or i
 Built and run
 -------------
 
-Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``, ``hce_ctx_out``, ``hce_ctx_sbuf``),
+Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``, ``hce_ctx_check``, ``hce_ctx_order``,
+``hce_ctx_out``, ``hce_ctx_sbuf``),
 ``rtl/pad/hce_pad_sess.sv`` and the hooks in the framing unit, ``rtl/disp/hce_disp_slots.sv``
 with the park registers and the affinity counters (read as ``PERF_CTX_MULTI`` and
 ``PERF_CTX_RESIDENT``), the descriptor checks M1 and M2 and the spreading of parts over the
@@ -670,7 +727,42 @@ cores in the dispatcher, one ``hce_ctx`` in eclk at the top level attached to ev
 the checkers ``dv/assert/hce_ctx_chk.sv`` and ``dv/assert/hce_disp_slots_chk.sv`` and their
 bind files (listed in ``dv/assert/all.f``).
 
-Run on this revision (parts spread over the cores, the park registers, the counters' CSRs,
+Run on the revision with the part aborts, the bounded port hold and the split modules
+(``hce_ctx_check``, ``hce_ctx_order``, ``hce_pad_key``, ``hce_pad_sqz_cmd``), seed 1, each with
+``HCE_SEED=1 HCE_BUILD_JOBS=3 .venv/bin/python -m pytest -q -p no:cacheprovider -n 2 dv/top/
+test_top.py -k ...``:
+
+* Secure-boot: ``ctx_abort_phases`` (new: CTRL.ABORT at the restore, the replay, the pass
+  and the commit of an ``OP_UPDATE``, twice each, then one-shot jobs of other modes and the
+  session's last parts): restore, replay and pass ``ST_ABORTED``, commit ``ST_OK``, 48
+  records, every session output and one-shot digest as the libraries give; ``ctx_abort_restore``:
+  four ``ST_ABORTED`` parts and the sessions after them right (on the revision before, the
+  framing unit's checker ``hce_pad_chk a_valid_held`` fired in the first round);
+  ``ctx_abort_commit``, ``ctx_smoke``, ``ctx_ecc``, ``keys``, ``mac``, ``key_points``: passed;
+  ``ctx``: fails as before on the ``FLAG_KEEP_CTX`` output (``tc_ctx_squeeze``'s wrong last
+  bytes, the known issue). The first run of ``ctx_abort_phases`` hung in its first round: a
+  release answered in the first idle cycle after an aborted restore was dropped (the engine
+  still held that restore's request and abort flag); fixed, then passed.
+* Datacenter-RoT: ``ctx_abort_phases``: restore, replay and pass ``ST_ABORTED``, commit
+  ``ST_OK``, 72 records, every output right; ``ctx_abort_restore``: four ``ST_ABORTED`` parts
+  and the sessions after them right (on the revision before: the first round's next
+  ``OP_INIT`` got no record, a hang); ``ctx_perf``: passed, ``top_ctx_update_cycles`` 1,440
+  aclk cycles with affinity and 1,441 without (as before).
+* Seeds 2 and 3: ``ctx_abort_phases`` and ``ctx_abort_restore`` on both configurations and
+  ``key_zeroize_window`` on Secure-boot passed, with the same statuses per phase.
+* Unchanged result on the revision before and this one: ``ctx`` at Secure-boot fails with the
+  same 18 error lines (the ``FLAG_KEEP_CTX`` output), run on both.
+* ``dv/ctx`` (``test_ctx`` at both sizes with the new port-hold checker bound, ``test_disp_slots``
+  at both sizes, ``test_sess`` with 4 and 64 slots), seed 1: 6 passed; ``test_ctx``'s new
+  ``ctx_slow_consumer`` (restores on every engine whose words are taken one cycle in ten, so
+  that the buffer stays full past ``PauseCycles``): 24 restores at 4 engines and 64 slots, 6
+  at 1 engine and 4 slots, every response and word as the slot model gives, the bound's
+  assertion on throughout (the bench writes no cover counts, so the number of pauses was
+  not counted).
+* ``make lint-verilator-CONFIG_SECURE_BOOT``, ``make lint-slang`` (both configurations),
+  ``make lint-format`` and ``make elab-CONFIG_SECURE_BOOT``: passed.
+
+
 the slot table checker), seed 1 unless named; the top-level groups on ``hce_top`` built as
 ``dv/top/test_top.py`` builds it (every checker of ``dv/assert/all.f`` bound), with
 ``COCOTB_TEST_FILTER=HceCtxRandomTest`` for the random session test alone:
@@ -847,8 +939,12 @@ Not built yet
 * The scrub port, the error reports and the injection levels are not attached to a RAS unit
   at the top level (idle inputs there); the completion's ``detail`` field does not carry the
   word address of ``ST_ECC_CTX``.
-* An abort of a part: handled as specified only as far as the session bench's bad parts go;
-  no test aborts a part while its restore or commit runs.
+* The state words of a restore aborted in the cycle they are offered to the core are
+  dropped (the core's abort rule); no test aborts exactly in a cycle where the core takes
+  restore words, and the session bench does not abort parts.
+* No top-level test makes a restore stall long enough to give the port up
+  (``c_restore_paused`` not hit at the top level); the unit bench's ``ctx_slow_consumer``
+  does, and the bound is asserted on every run.
 * One part at a time per engine (see "Framing unit" above).
 * The park registers are built for all eight queues in every configuration (``hce_disp``
   passes no queue count to ``hce_disp_win``): at Secure-boot six of them are never used.

@@ -166,6 +166,8 @@ GROUPS += [("csr_strobes", ("datacenter_rot", "secure_boot"))]
 GROUPS += [("wr_timeout", ("datacenter_rot", "secure_boot"))]
 GROUPS += [("chain_fields", ("datacenter_rot", "secure_boot"))]
 GROUPS += [("key_scrub", ("datacenter_rot", "secure_boot"))]
+GROUPS += [("ctx_abort_phases", ("secure_boot", "datacenter_rot"))]
+GROUPS += [("key_zeroize_window", ("secure_boot", "datacenter_rot"))]
 XFAIL.update({("reset_mac_eclk", config): "an engine-domain reset alone that ends MAC jobs with "
               "ST_ABORTED does not set RAS_CAUSE.ERESET (the ERESET events are not built); the "
               "records, the emptied key slots and the MACs after it were right (Secure-boot seeds "
