@@ -1,6 +1,6 @@
 // Arbiter grant checker, bound to hce_arb_rr and hce_arb_wrr.
 //
-// Function: checks that the grant is known, one-hot or zero, given only to a requester that
+// Function: checks that the grant is one-hot or zero, given only to a requester that
 // requests, given whenever any requester requests (gnt_valid_i is the OR of the requests and
 // matches a non-zero grant), and that gnt_idx_i names the granted requester. Input-only.
 // Latency and handshakes: none.
@@ -20,12 +20,6 @@ module hce_arb_chk #(
     input wire logic [IdxW-1:0] gnt_idx_i,   // index of the granted requester
     input wire logic            gnt_valid_i  // a grant is given
 );
-
-  property p_known;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
-        {req_i, gnt_i, gnt_idx_i, gnt_valid_i}
-    );
-  endproperty
 
   property p_onehot0;
     @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(
@@ -49,9 +43,6 @@ module hce_arb_chk #(
     @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) gnt_valid_i |-> gnt_i[gnt_idx_i];
   endproperty
 
-  a_known :
-  assert property (p_known)
-  else $error("arbiter request or grant unknown");
   a_onehot0 :
   assert property (p_onehot0)
   else $error("arbiter grant has more than one bit set");

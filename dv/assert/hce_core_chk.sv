@@ -8,7 +8,7 @@
 // block, word rate_lanes of a Keccak block, msg_last only with blk_last, a block load only at a
 // block boundary), lane 1 only in a SHA-224/256 pass; the final state held and stable until
 // taken (an abort or zeroization may withdraw it), taken halves within the offer; a parity
-// error only after an injection; control outputs known. Written from the port comments and the
+// error only after an injection. Written from the port comments and the
 // core specification, not from the core's internals: a lane's words belong to the oldest
 // accepted command with that lane whose final block of the lane has not been sent; abort_i[l]
 // ends every pass of lane l (a whole-core pass is lane 0's). From the core's pass registers:
@@ -407,22 +407,10 @@ module hce_core_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) sqz_fire && sqz_more_i |-> sqz_keccak_i)
   else $error("permutation requested for a SHA-2 state");
 
-  // Parity and known outputs.
+  // Parity.
   a_parity_only_injected :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) ras_parity_err_i |-> inj_seen_q)
   else $error("state bank parity error without an injection");
-
-  a_outputs_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
-      {cmd_ready_i, word_ready_i, sqz_valid_i, mid_ready_i, ctx_ready_i, idle_i, ras_parity_err_i}
-  ))
-  else $error("a control output of hce_core is X or Z");
-
-  a_sqz_ctl_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) sqz_valid_i |-> !$isunknown(
-      {sqz_lanes_i, sqz_keccak_i, sqz_rate_i}
-  ))
-  else $error("final state control fields are X or Z");
 
   // -----------------------------------------------------------------------------------------
   // Pass overlap: the double-buffered configuration

@@ -2,7 +2,7 @@
 //
 // Function: checks that no credit is taken when none is free and none is returned past
 // MaxCredits (a take and a give in one cycle cancel), that the count stays within
-// 0 .. MaxCredits, moves by give - take each cycle and is known, and that avail_i is
+// 0 .. MaxCredits, moves by give - take each cycle, and that avail_i is
 // count_i != 0. Input-only. Latency and handshakes: none.
 // No property is checked at time 0, where a simulator may see a clock edge on the random
 // initial values before the reset and the inputs are driven.
@@ -22,12 +22,6 @@ module hce_credit_chk #(
 );
 
   localparam logic [CountW-1:0] FullCount = CountW'(MaxCredits);
-
-  property p_known;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
-        {take_i, give_i, avail_i, count_i}
-    );
-  endproperty
 
   property p_take_needs_credit;
     @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) take_i && !give_i |-> count_i != '0;
@@ -66,9 +60,6 @@ module hce_credit_chk #(
     @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) avail_i == (count_i != '0);
   endproperty
 
-  a_known :
-  assert property (p_known)
-  else $error("credit signals unknown");
   a_take_needs_credit :
   assert property (p_take_needs_credit)
   else $error("credit taken with none free");

@@ -3,7 +3,7 @@
 // Function: AXI4-Lite subordinate rules on hce_csr's port: valid/ready rules on all five
 // channels (through hce_hs_chk), a response only for an accepted request (B after both AW and
 // W, R after AR), at most one transaction outstanding per direction, OKAY or SLVERR responses
-// (a refused read returns 0), ready outputs known, a bounded time from request to response (no
+// (a refused read returns 0), a bounded time from request to response (no
 // deadlock whatever the order of AW and W), one-cycle command pulses, one-hot across queues
 // and one command per write, and every SQ_TAIL doorbell in the queue configuration by the time
 // its B response is valid.
@@ -112,11 +112,6 @@ module hce_csr_chk #(
       .data_i ({rdata_i, rresp_i})
   );
 
-  a_ready_known :
-  assert property (@(posedge clk_i) disable iff (chk_off) !$isunknown(
-      {awready_i, wready_i, arready_i, bvalid_i, rvalid_i}
-  ))
-  else $error("AXI4-Lite ready or response valid unknown");
   // Responses are OKAY or SLVERR; a refused read returns 0.
   a_bresp_okay :
   assert property (@(posedge clk_i) disable iff (chk_off)

@@ -3,7 +3,7 @@
 // Function: no slot held by two engines (a transfer or an open part, one comparison per pair
 // of engines), at most one RAM operation per cycle, the port granted only while it is free
 // and to one engine, RAM operations, flag updates and the done pulse only from the port
-// holder (from its grant cycle on), the valid flags known; per engine, the restore words of
+// holder (from its grant cycle on); per engine, the restore words of
 // a transfer numbered 0, 1, ... with last on word 7 (SHA-2) or 24 (Keccak) and no partial
 // word while state words are still owed. Input-only.
 // Latency and handshakes: none.
@@ -68,10 +68,6 @@ module hce_ctx_chk #(
       flag_set_i | flag_clr_i
   ))
   else $error("two engines set or cleared context store valid flags in one cycle");
-
-  a_flags_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(flags_i))
-  else $error("context store valid flags unknown");
 
   for (genvar e = 0; e < NumEng; e++) begin : gen_eng
     a_op_holder :

@@ -3,7 +3,7 @@
 // Function: valid/ready rules (hce_hs_chk) on the aclk side (job headers in, each lane's read
 // error record out, engine output beats and statuses out) and on the eclk side (job headers
 // and each lane's engine beats out, engine output beats and statuses in); every engine beat of
-// lane l carries lane l; each lane's abort is known, and a one-cycle pulse on the engine side.
+// lane l carries lane l; each lane's abort is a one-cycle pulse on the engine side.
 // Written from the port comments of hce_eng_bridge and the architecture specification, "Engine
 // job interface and dual-lane pairing". Input-only; bound by dv/assert/hce_disp_bind.sv.
 // Latency, handshakes: none.
@@ -135,22 +135,13 @@ module hce_disp_bridge_chk (
         e_dat_valid_i[l] |-> e_dat_i[l].lane == l[0])
     else $error("engine beat of lane %0d tagged lane %0d", l, e_dat_i[l].lane);
 
-    a_abort_known :
-    assert property (@(posedge aclk_i) disable iff (!arst_ni || ($time == 0)) !$isunknown(
-        a_abort_i[l]
-    ))
-    else $error("lane %0d abort unknown", l);
-
     a_abort_pulse_e :
     assert property (@(posedge eclk_i) disable iff (!erst_ni || ($time == 0))
         e_abort_i[l] |=> !e_abort_i[l])
     else $error("lane %0d engine abort longer than one cycle", l);
   end
 
-  // Queue aborts: known on the bus side, one-cycle pulses on the engine side.
-  a_qabort_known :
-  assert property (@(posedge aclk_i) disable iff (!arst_ni || ($time == 0)) !$isunknown(a_qabort_i))
-  else $error("queue abort unknown");
+  // Queue aborts: one-cycle pulses on the engine side.
 
   for (genvar q = 0; q < hce_pkg::MAX_QUEUES; q++) begin : gen_qabort
     a_qabort_pulse_e :

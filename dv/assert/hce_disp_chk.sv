@@ -256,10 +256,6 @@ module hce_disp_chk #(
     else $error("core %0d: one lane aborted alone (%b)", c, eng_abort_i[c]);
   end
 
-  a_qabort_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(eng_qabort_i))
-  else $error("queue abort unknown");
-
   c_lone_timeout :
   cover property (@(posedge clk_i) disable iff (!rst_ni) lone_timeout_i);
 

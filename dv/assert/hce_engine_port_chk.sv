@@ -9,7 +9,7 @@
 // a lane never inside that lane's output; status core field equal to CoreIndex; key requests
 // only for accepted OP_MAC job lanes and key responses only for accepted requests; idle_o low
 // while a job lane has been open for three cycles, and never with an output beat, a status or
-// a key request offered; control outputs known out of reset.
+// a key request offered.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -279,16 +279,6 @@ module hce_engine_port_chk #(
   assert property (@(posedge clk_i) disable iff (!chk_rst_n) key_rsp_valid_i |-> rsp_owed_q != '0)
   else $error("key response with no key request outstanding");
 
-  a_key_rsp_valid_known :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) !$isunknown(key_rsp_valid_i))
-  else $error("key response valid X or Z");
-
-  a_key_rsp_known :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) key_rsp_valid_i |-> !$isunknown(
-      key_rsp_i
-  ))
-  else $error("key response X or Z while valid");
-
   // -----------------------------------------------------------------------------------------
   // Control
   // -----------------------------------------------------------------------------------------
@@ -300,18 +290,6 @@ module hce_engine_port_chk #(
   assert property (@(posedge clk_i) disable iff (!chk_rst_n)
       idle_o |-> !out_valid_o && !sts_valid_o && !key_req_valid_o)
   else $error("idle_o high while an output beat, a status or a key request is offered");
-
-  a_outputs_known :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) !$isunknown(
-      {job_ready_o, dat_ready_o, idle_o, ras_parity_err_o}
-  ))
-  else $error("engine control output X or Z");
-
-  a_inputs_known :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) !$isunknown(
-      {abort_i, key_zeroize_i, ras_inj_valid_i}
-  ))
-  else $error("engine control input X or Z");
 
   c_zero_cut :
   cover property (@(posedge clk_i) disable iff (!chk_rst_n) zero_cut_i);

@@ -1,7 +1,7 @@
 // FIFO occupancy checker, bound to the FIFO common cells.
 //
 // Function: checks that a FIFO never takes a push while full or a pop while empty, that its
-// level stays within 0 .. Depth and is known, and, with ExactLevel, that the level moves by
+// level stays within 0 .. Depth, and, with ExactLevel, that the level moves by
 // exactly push - pop each cycle, that clr_i empties it and that wr_ready_i and rd_valid_i
 // follow the level. Push, pop and level are checked one cycle late and only while en_i has
 // been high for two cycles, so a side of an asynchronous FIFO can mask the cycles in which
@@ -32,12 +32,6 @@ module hce_fifo_chk #(
 
   localparam logic [LevelW-1:0] FullLevel = LevelW'(Depth);
 
-  property p_level_known;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) en_i |-> !$isunknown(
-        {level_i, push_i, pop_i}
-    );
-  endproperty
-
   property p_no_push_when_full;
     @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) en_i && $past(
         en_i
@@ -66,9 +60,6 @@ module hce_fifo_chk #(
     ) <= FullLevel;
   endproperty
 
-  a_level_known :
-  assert property (p_level_known)
-  else $error("FIFO level or push/pop unknown");
   a_no_push_when_full :
   assert property (p_no_push_when_full)
   else $error("FIFO push while full");

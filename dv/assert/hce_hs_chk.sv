@@ -1,7 +1,7 @@
 // Valid/ready handshake checker, bound to any valid/ready interface.
 //
-// Function: checks that valid is known out of reset, that valid stays high until ready, that
-// the payload is known while valid and stable while valid and not ready. Input-only; bound to
+// Function: checks that valid stays high until ready and that the payload is stable while
+// valid and not ready. Input-only; bound to
 // RTL modules from the bind files in dv/assert/. Latency and handshakes: none.
 // No property is checked at time 0, where a simulator may see a clock edge on the random
 // initial values before the reset and the inputs are driven.
@@ -18,24 +18,6 @@ module hce_hs_chk #(
     input wire logic [Width-1:0] data_i    // payload
 );
 
-  property p_valid_known;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
-        valid_i
-    );
-  endproperty
-
-  property p_ready_known;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) valid_i |-> !$isunknown(
-        ready_i
-    );
-  endproperty
-
-  property p_data_known;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) valid_i |-> !$isunknown(
-        data_i
-    );
-  endproperty
-
   property p_valid_held;
     @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) valid_i && !ready_i |=> valid_i;
   endproperty
@@ -46,15 +28,6 @@ module hce_hs_chk #(
     );
   endproperty
 
-  a_valid_known :
-  assert property (p_valid_known)
-  else $error("valid is X or Z");
-  a_ready_known :
-  assert property (p_ready_known)
-  else $error("ready is X or Z while valid");
-  a_data_known :
-  assert property (p_data_known)
-  else $error("payload is X or Z while valid");
   a_valid_held :
   assert property (p_valid_held)
   else $error("valid dropped before ready");

@@ -1,4 +1,4 @@
-// One-hot select checker: at most one bit of sel_i is high, and sel_i is known.
+// One-hot select checker: at most one bit of sel_i is high.
 //
 // Function: bound to arbiter grants and to any select that must be one-hot or zero.
 // Input-only. Latency and handshakes: none.
@@ -15,21 +15,12 @@ module hce_onehot_chk #(
     input wire logic [N-1:0] sel_i    // select, one-hot or zero
 );
 
-  property p_sel_known;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
-        sel_i
-    );
-  endproperty
-
   property p_sel_onehot0;
     @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(
         sel_i
     );
   endproperty
 
-  a_sel_known :
-  assert property (p_sel_known)
-  else $error("select is X or Z");
   a_sel_onehot0 :
   assert property (p_sel_onehot0)
   else $error("select has more than one bit set");

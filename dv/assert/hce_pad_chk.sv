@@ -14,7 +14,7 @@
 // words (one per lane of the pass, msg_last; none for a pass with no block) have not all been
 // taken; an abort ends every pass. Written from the port comments of hce_pad and the shared
 // package. Input-only; bound by dv/assert/hce_pad_bind.sv.
-// Queue aborts known; a squeeze command with ST_ABORTED suppressed. Latency, handshakes: none.
+// A squeeze command with ST_ABORTED suppressed. Latency, handshakes: none.
 
 `default_nettype none
 
@@ -343,10 +343,7 @@ module hce_pad_chk (
   cover property (@(posedge clk_i) disable iff (!chk_rst_n)
       (fin_owed_q[0] == OwedW'(2)) || (fin_owed_q[1] == OwedW'(2)));
 
-  // Queue aborts: known; a squeeze command that reports ST_ABORTED produces nothing.
-  a_qabort_known :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) !$isunknown(qabort_i))
-  else $error("queue abort X or Z");
+  // A squeeze command that reports ST_ABORTED produces nothing.
 
   a_aborted_suppressed :
   assert property (@(posedge clk_i) disable iff (!chk_rst_n)

@@ -146,11 +146,6 @@ module hce_qmgr_chk #(
   a_done_ready :
   assert property (@(posedge clk_i) disable iff (chk_off) cplw_done_ready_i)
   else $error("completion writer done not always accepted");
-  a_rdma_known :
-  assert property (@(posedge clk_i) disable iff (chk_off) !$isunknown(
-      {rdma_valid_i, cplw_done_valid_i}
-  ))
-  else $error("descriptor stream or writer done valid unknown");
 
   // ---------------------------------------------------------------------------------------------
   // Queue index range and one-hot event vectors

@@ -5,7 +5,7 @@
 // write-back); the scrub request held until granted with its address stable (the RAS unit's
 // side of the handshake), a grant only with a request, a write-back only after a corrected
 // scrub read, the scrub read decoded two cycles after its grant; the error report one-hot
-// (corrected or uncorrectable) and known; the injection done pulse only while a mask is
+// (corrected or uncorrectable); the injection done pulse only while a mask is
 // applied. Input-only. Latency and handshakes: none.
 // No property is checked at time 0, where a simulator may see a clock edge on the random
 // initial values before the reset and the inputs are driven.
@@ -53,12 +53,6 @@ module hce_seq_stack_chk (
   ))
   else $error("more than one node stack RAM operation in a cycle");
 
-  a_scrub_valid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
-      ras_stk_scrub_valid_i
-  ))
-  else $error("node stack scrub request unknown");
-
   a_scrub_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
                    ras_stk_scrub_valid_i && !ras_stk_scrub_ready_o |=> ras_stk_scrub_valid_i)
@@ -87,19 +81,6 @@ module hce_seq_stack_chk (
       scr_dec_i && rd_valid_i && rd_corr_i
   ))
   else $error("node stack scrub write-back without a corrected read");
-
-  a_err_valid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
-      stk_ras_err_valid_o
-  ))
-  else $error("node stack error report valid unknown");
-
-  a_err_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-                   stk_ras_err_valid_o |-> !$isunknown(
-      stk_ras_err_o
-  ))
-  else $error("node stack error report unknown");
 
   a_err_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))

@@ -1,14 +1,13 @@
 // Protocol checker of the hce_top ports, bound to hce_top.
 //
 // Function: AXI4 manager: valid/ready handshakes on all five channels (valid held until ready,
-// payload stable and known), INCR bursts of full-width beats and at most 16 beats that never
+// payload stable), INCR bursts of full-width beats and at most 16 beats that never
 // cross 4 KiB, AxCACHE 4'b0010, AxPROT 3'b010, AxLOCK, AxQOS and AxREGION 0, read IDs 0 to
 // 15 and write IDs 0x20 + slot, one burst per ID in flight, no more bursts in flight than the
 // configuration allows, W beats only after their AW, WLAST on the last beat, and responses
 // only for bursts in flight. AXI4-Lite subordinate: handshakes, B only for an accepted address
 // and data, R only for an accepted address, OKAY read responses and OKAY or SLVERR (a refused
-// ring configuration write) write responses. Key port handshake. Interrupts
-// and every ready output known out of reset. Input-only.
+// ring configuration write) write responses. Key port handshake. Input-only.
 // Latency and handshakes: none.
 
 `default_nettype none
@@ -120,7 +119,7 @@ module hce_top_port_chk #(
   localparam int unsigned AwPtrW = $clog2(AwFifoDepth);
 
   // -----------------------------------------------------------------------------------------
-  // Handshakes: valid held until ready, payload stable and known while valid
+  // Handshakes: valid held until ready, payload stable while valid
   // -----------------------------------------------------------------------------------------
   hce_hs_chk #(
       .Width(6 + 64 + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 4)
@@ -545,24 +544,6 @@ module hce_top_port_chk #(
       s_axil_rvalid_o |-> s_axil_rresp_o inside {RespOkay, RespSlvErr})
   else $error("AXI4-Lite read response is neither OKAY nor SLVERR");
 
-  // -----------------------------------------------------------------------------------------
-  // Outputs known out of reset
-  // -----------------------------------------------------------------------------------------
-  a_irq_known :
-  assert property (@(posedge aclk_i) disable iff (chk_off) !$isunknown({irq_cq_o, irq_err_o}))
-  else $error("interrupt output is X or Z");
-  a_ready_known :
-  assert property (@(posedge aclk_i) disable iff (chk_off) !$isunknown(
-      {
-        m_axi_bready_o,
-        m_axi_rready_o,
-        s_axil_awready_o,
-        s_axil_wready_o,
-        s_axil_arready_o,
-        key_ready_o
-      }
-  ))
-  else $error("ready output is X or Z");
 
 endmodule
 

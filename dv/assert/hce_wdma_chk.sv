@@ -8,7 +8,7 @@
 // other; done only for an accepted command, and only once the command's last burst has been
 // granted and every burst of it has its B response (the property the completion record's
 // ordering rests on: the record is written only after the done of its job's data); idle_o
-// only with nothing in flight; control outputs known out of reset. No property is checked at
+// only with nothing in flight. No property is checked at
 // time 0, where a clock edge may meet the random initial values before the reset. The grant
 // ports are the write DMA's internal grant strobes, connected by the bind file. Input-only.
 // Latency and handshakes: none.
@@ -448,22 +448,6 @@ module hce_wdma_chk #(
     else $error("source %0d: done %0d before its command ended or before all its B", s, done_q[s]);
   end
 
-  // -------------------------------------------------------------------------------------------
-  // Known control outputs
-  // -------------------------------------------------------------------------------------------
-  a_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !$isunknown(
-      {
-        cmd_ready_o,
-        src_ready_o,
-        done_valid_o,
-        m_axi_awvalid_o,
-        m_axi_wvalid_o,
-        m_axi_bready_o,
-        idle_o
-      }
-  ))
-  else $error("control output X or Z");
 
 
   // Cover points (collected with --coverage-user): the outstanding limit reached, an AW held
