@@ -34,6 +34,8 @@ import sys
 import time
 import xml.etree.ElementTree as ET
 
+import hce_sampled_check
+
 ROOT = Path(__file__).resolve().parent.parent
 # HCE_BUILD_DIR moves every build (one folder per DUT and configuration) elsewhere, so that two
 # runs of the suite on one checkout do not share build folders.
@@ -235,6 +237,9 @@ def build(name, toplevel, sources, parameters=None, defines=None, build_args=Non
                 why = f"over {BUILD_TIMEOUT} s" if timed_out else f"exit {code}"
                 tail = "".join(log.read_text().splitlines(True)[-40:])
                 raise AssertionError(f"{name}: build failed ({step[0]}, {why}), {log}:\n{tail}")
+            if step is cmd:
+                # No $sampled shadow copy of a large array (dv/hce_sampled_check.py).
+                hce_sampled_check.check(build_dir)
         (build_dir / "build_time.txt").write_text(
             f"verilator {times[0]:.1f} s, C++ {times[1]:.1f} s\n")
         stamp.write_text(digest.hexdigest())
