@@ -1,11 +1,10 @@
 // Arbiter grant checker, bound to hce_arb_rr and hce_arb_wrr.
 //
-// Function: checks that the grant is one-hot or zero, given only to a requester that
-// requests, given whenever any requester requests (gnt_valid_i is the OR of the requests and
-// matches a non-zero grant), and that gnt_idx_i names the granted requester. Input-only.
-// Latency and handshakes: none.
-// No property is checked at time 0, where a simulator may see a clock edge on the random
-// initial values before the reset and the inputs are driven.
+// Function: checks that the grant is one-hot or zero, given only to a requester that requests,
+// given whenever any requester requests (gnt_valid_i is the OR of the requests and matches a
+// non-zero grant), and that gnt_idx_i names the granted requester. Input-only. Latency and
+// handshakes: none. No property is checked at the first clock edge, where a simulator may see the
+// random initial values before the reset and the inputs are driven.
 
 `default_nettype none
 
@@ -21,49 +20,55 @@ module hce_arb_chk #(
     input wire logic            gnt_valid_i  // a grant is given
 );
 
-  property p_onehot0;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(
-        gnt_i
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
+
+  // One directive for every grant rule (a directive costs the simulator a check per
+  // evaluation); the message names the rule that failed.
+  logic onehot_ok;
+  logic requested_ok;
+  logic valid_req_ok;
+  logic valid_gnt_ok;
+  logic idx_ok;
+
+  assign onehot_ok    = $onehot0(gnt_i);
+  assign requested_ok = (gnt_i & ~req_i) == '0;
+  assign valid_req_ok = gnt_valid_i == (req_i != '0);
+  assign valid_gnt_ok = gnt_valid_i == (gnt_i != '0);
+  assign idx_ok       = !gnt_valid_i || gnt_i[gnt_idx_i];
+
+  a_grant :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      onehot_ok && requested_ok && valid_req_ok && valid_gnt_ok && idx_ok)
+  else
+    $error(
+        "%s",
+        !$sampled(
+            onehot_ok
+        ) ? "arbiter grant has more than one bit set" : !$sampled(
+            requested_ok
+        ) ? "arbiter grant without a request" : !$sampled(
+            valid_req_ok
+        ) ? "arbiter gnt_valid does not match the requests" : !$sampled(
+            valid_gnt_ok
+        ) ? "arbiter gnt_valid does not match the grant" :
+            "arbiter grant index does not name the granted requester"
     );
-  endproperty
-
-  property p_gnt_requested;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) (gnt_i & ~req_i) == '0;
-  endproperty
-
-  property p_valid_is_any_req;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) gnt_valid_i == (req_i != '0);
-  endproperty
-
-  property p_valid_is_gnt;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) gnt_valid_i == (gnt_i != '0);
-  endproperty
-
-  property p_idx_matches;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) gnt_valid_i |-> gnt_i[gnt_idx_i];
-  endproperty
-
-  a_onehot0 :
-  assert property (p_onehot0)
-  else $error("arbiter grant has more than one bit set");
-  a_gnt_requested :
-  assert property (p_gnt_requested)
-  else $error("arbiter grant without a request");
-  a_valid_is_any_req :
-  assert property (p_valid_is_any_req)
-  else $error("arbiter gnt_valid does not match the requests");
-  a_valid_is_gnt :
-  assert property (p_valid_is_gnt)
-  else $error("arbiter gnt_valid does not match the grant");
-  a_idx_matches :
-  assert property (p_idx_matches)
-  else $error("arbiter grant index does not name the granted requester");
-
 
   // Cover point (collected with --coverage-user): a grant while another requester waits.
   c_contention :
-  cover property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      gnt_valid_i && ((req_i & ~gnt_i) != '0));
+  cover property (@(posedge clk_i) disable iff (chk_off) gnt_valid_i && ((req_i & ~gnt_i) != '0));
 
 endmodule
 

@@ -87,6 +87,20 @@ module hce_core_chk (
     input wire logic [hce_pkg::LANE_W-1:0] dpre_i  // d + h + K + W
 );
 
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
+
   import hce_pkg::*;
 
   localparam int unsigned CntW = 5;  // words of a block, up to 21
@@ -290,24 +304,23 @@ module hce_core_chk (
 
   // Pass commands.
   a_cmd_rate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       cmd_valid_i && cmd_i.alg == CALG_KECCAK |->
       cmd_i.rate_lanes inside {5'd9, 5'd13, 5'd17, 5'd18, 5'd21})
   else $error("Keccak pass command with a rate of %0d lanes", cmd_i.rate_lanes);
 
   a_cmd_dual_alg :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       cmd_valid_i && cmd_i.lanes[1] |->
       cmd_i.alg inside {CALG_SHA224, CALG_SHA256} && cmd_i.alg_hi inside {CALG_SHA224, CALG_SHA256})
   else $error("pass command with lane 1 and algorithms %0d and %0d", cmd_i.alg, cmd_i.alg_hi);
 
   a_cmd_lanes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      cmd_valid_i |-> cmd_i.lanes != 2'b00)
+  assert property (@(posedge clk_i) disable iff (chk_off) cmd_valid_i |-> cmd_i.lanes != 2'b00)
   else $error("pass command with no job lane");
 
   a_cmd_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       cmd_blk && !kill |->
       (!cmd_i.lanes[0] || count_q[0] < (PtrW + 1)'(Depth) || lane_end[0]) &&
       (!cmd_i.lanes[1] || count_q[1] < (PtrW + 1)'(Depth) || lane_end[1]))
@@ -315,23 +328,22 @@ module hce_core_chk (
 
   // Block framing.
   a_word_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      word_chk |-> cur_v[word_lane])
+  assert property (@(posedge clk_i) disable iff (chk_off) word_chk |-> cur_v[word_lane])
   else $error("block word of lane %0d accepted with no pass command before it", word_lane);
 
   a_word_lane_format :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       word_chk && cur_v[word_lane] && word_lane |-> cur[1].w32)
   else $error("block word of lane 1 for a whole-core pass");
 
   a_blk_in_pass :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       blk_fire |-> ((blk_lanes & ~cur_v) == '0) &&
                    (!blk_lanes[0] || word_cnt_q[0] == '0) && (!blk_lanes[1] || word_cnt_q[1] == '0))
   else $error("block load for lanes %b with no pass or inside a word-built block", blk_lanes);
 
   a_blk_last_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       word_chk && cur_v[word_lane] |->
       (word_i.blk_last == ((word_cnt_q[word_lane] + 1'b1) == words_per_blk)))
   else
@@ -343,7 +355,7 @@ module hce_core_chk (
     );
 
   a_msg_last_on_blk_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       word_fire && word_i.msg_last |-> word_i.blk_last)
   else $error("msg_last on a word that does not end a block");
 
@@ -351,7 +363,7 @@ module hce_core_chk (
   // Final state offered to the squeeze unit.
   // An abort or zeroization in the next cycle may withdraw the state at once.
   a_sqz_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       sqz_valid_i && !sqz_ready_i && !kill |=> sqz_valid_i || kill)
   else $error("core dropped its final state before the squeeze unit took it");
 
@@ -378,7 +390,7 @@ module hce_core_chk (
   end
 
   a_sqz_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       sqz_valid_i && !sqz_ready_i && !kill ##1 sqz_valid_i && !kill |->
       sqz_state_held && ((sqz_lanes_q & ~sqz_lanes_i) == '0) && $stable(
       sqz_keccak_i
@@ -388,67 +400,63 @@ module hce_core_chk (
   else $error("final state changed while offered");
 
   a_sqz_lanes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       sqz_valid_i && !kill |-> (sqz_lanes_i != '0) && (!sqz_keccak_i || (sqz_lanes_i == 2'b11)))
   else $error("final state offered with a wrong lane mask %b", sqz_lanes_i);
 
   a_sqz_taken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       sqz_fire && !sqz_keccak_i |-> (sqz_taken_i != '0) && ((sqz_taken_i & ~sqz_lanes_i) == '0))
   else $error("capture of halves %b of an offer of halves %b", sqz_taken_i, sqz_lanes_i);
 
   a_sqz_rate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       sqz_valid_i && !kill && sqz_keccak_i |->
       sqz_rate_i inside {5'd9, 5'd13, 5'd17, 5'd18, 5'd21})
   else $error("Keccak final state offered with a rate of %0d lanes", sqz_rate_i);
 
   a_sqz_more_keccak :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) sqz_fire && sqz_more_i |-> sqz_keccak_i)
+  assert property (@(posedge clk_i) disable iff (chk_off) sqz_fire && sqz_more_i |-> sqz_keccak_i)
   else $error("permutation requested for a SHA-2 state");
 
   // Parity.
   a_parity_only_injected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) ras_parity_err_i |-> inj_seen_q)
+  assert property (@(posedge clk_i) disable iff (chk_off) ras_parity_err_i |-> inj_seen_q)
   else $error("state bank parity error without an injection");
 
   // -----------------------------------------------------------------------------------------
   // Pass overlap: the double-buffered configuration
   // -----------------------------------------------------------------------------------------
   a_nxt_not_overwritten :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      cmd_fire && !cur_load_i |-> !nxt_valid_i)
+  assert property (@(posedge clk_i) disable iff (chk_off) cmd_fire && !cur_load_i |-> !nxt_valid_i)
   else $error("pass command written into a waiting configuration that holds a pass");
 
   a_cur_load_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       cur_load_i |-> cmd_fire && run_idle_i && !nxt_valid_i && !off_valid_i && (run_lanes_i == '0))
   else $error("pass command loaded into the running configuration while a pass runs");
 
   a_promote_from_nxt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      promote_i |-> nxt_valid_i && !cur_load_i)
+  assert property (@(posedge clk_i) disable iff (chk_off) promote_i |-> nxt_valid_i && !cur_load_i)
   else $error("pass promoted with no waiting configuration");
 
   a_nxt_lanes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      nxt_valid_i |-> nxt_lanes_i != '0)
+  assert property (@(posedge clk_i) disable iff (chk_off) nxt_valid_i |-> nxt_lanes_i != '0)
   else $error("waiting configuration with no job lane");
 
   a_off_sha_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       off_valid_i |-> !run_keccak_i && !sqz_keccak_i)
   else $error("previous SHA-2 state offered while a Keccak pass runs or is offered");
 
   a_ovl_same_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      ovl_sha_i |=> run_w32_i == $past(
+  assert property (@(posedge clk_i) disable iff (chk_off) ovl_sha_i |=> run_w32_i == $past(
       run_w32_i
   ))
   else $error("overlapped SHA-2 start with another word size");
 
   a_stall_only_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       stall_i |-> (iv_pend_i != '0) || off_valid_i)
   else $error("SHA-2 rounds stopped with no initial value owed and no state offered");
 
@@ -456,19 +464,19 @@ module hce_core_chk (
   // initial value is still owed (in the next cycle the offered state moves into the second
   // set and the value into the chaining registers).
   a_offer_half_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       off_valid_i && run_w32_i |-> ((off_lanes_i & run_lanes_i & ~iv_pend_i & ~off_set_i) == '0))
   else $error("offered half %b also belongs to running lanes %b", off_lanes_i, run_lanes_i);
 
   a_offer_whole_owed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       off_valid_i && !run_w32_i && (run_lanes_i != '0) |-> (iv_pend_i | off_set_i) == 2'b11)
   else $error("previous 64-bit state offered while a pass with its initial value loaded runs");
 
   // An offered state held in the second set: its halves are full and nothing else is
   // written there until the capture.
   a_offer_in_set_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       off_set_i != '0 |-> off_valid_i && ((off_set_i & ~set_full_i) == '0) &&
                           ((off_set_i & ~off_lanes_i) == '0) && ((set_fill_i & off_set_i) == '0))
   else $error("offered state in the second set halves %b lost or overwritten", off_set_i);
@@ -476,22 +484,22 @@ module hce_core_chk (
   // The second chaining register set: a start reads only written halves, a fill writes only
   // free halves.
   a_set_start_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       set_take_i != '0 |-> (set_take_i & ~set_full_i) == '0)
   else $error("block start from empty halves %b of the second chaining set", set_take_i);
 
   a_set_fill_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       set_fill_i != '0 |-> (set_fill_i & set_full_i) == '0)
   else $error("second chaining set halves %b written while full", set_fill_i);
 
   a_mid_lanes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       mid_valid_i && mid_ready_i |-> mid_i.lanes != '0)
   else $error("midstate with no lane");
 
   a_join_disjoint :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       join_i |-> run_w32_i && ((nxt_lanes_i & run_lanes_i & ~fin_lanes_i) == '0))
   else $error("job lane joins a pass in which it still runs");
 
@@ -506,7 +514,7 @@ module hce_core_chk (
   // and both precompute registers are zero (no parity injection armed, which may flip a bit
   // of a written word).
   a_zeroized :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       zero_i && (par_inj_i == '0) |=>
       (bank_i == '0) && (chain_i == '0) && (pre_i == '0) && (dpre_i == '0))
   else $error("state left in the core after a zeroization");

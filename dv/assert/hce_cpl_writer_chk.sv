@@ -1,13 +1,12 @@
 // Checker of the hce_cpl_writer ordering, bound to every instance of hce_cpl_writer.
 //
-// Function: one write command per record, of CPL_BYTES bytes at the record's ring address,
-// source 0, in record order (offered from the cycle the record is taken); two full source
-// beats per record, the last flag on the second only; a write done only for a record whose
-// command was issued; the done to the queue manager only after the record's write done, in
-// order, with the write done's status; at most PendDepth records between intake and write
-// done. No property is checked at time 0, where a clock edge may meet the random initial
-// values before the reset.
-// Input-only. Latency and handshakes: none.
+// Function: one write command per record, of CPL_BYTES bytes at the record's ring address, source
+// 0, in record order (offered from the cycle the record is taken); two full source beats per
+// record, the last flag on the second only; a write done only for a record whose command was
+// issued; the done to the queue manager only after the record's write done, in order, with the
+// write done's status; at most PendDepth records between intake and write done. No property is
+// checked at the first clock edge, where a simulator may see the random initial values before the
+// reset. Input-only. Latency and handshakes: none.
 
 `default_nettype none
 
@@ -38,6 +37,20 @@ module hce_cpl_writer_chk #(
     input wire logic                                         done_ready_i,     // done ready
     input wire hce_pkg::status_e                             done_status_o     // status
 );
+
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
 
   import hce_pkg::*;
 
@@ -100,29 +113,28 @@ module hce_cpl_writer_chk #(
   end
 
   a_cmd_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       wr_cmd_valid_o |-> (wr_cmd_o.len == LEN_W'(CPL_BYTES)) && (wr_cmd_o.source == '0) &&
                          ((cmds_q != taken_q) ? (wr_cmd_o.addr == addr_q[cmds_q[QW-1:0]]) :
                                                 (cpl_hs && (wr_cmd_o.addr == cpl_addr_i))))
   else $error("completion write command not the next record's 16 bytes at its address");
   a_src_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       wr_src_valid_o |-> (wr_src_keep_o == KeepFull) && (wr_src_last_o == beat_hi_q))
   else $error("record beat not full, or last flag not on the second beat");
   a_wdone_after_cmd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       wr_done_valid_i && wr_done_ready_o |-> (wdone_q != cmds_q))
   else $error("write done taken for a record whose command was not issued");
   a_done_after_wdone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       done_valid_o |-> (st_wr_q != st_rd_q) && (done_status_o == st_q[st_rd_q[QW-1:0]]))
   else $error("record done before its write done, or with another status");
   a_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      (taken_q - wdone_q) <= CntW'(PendDepth))
+  assert property (@(posedge clk_i) disable iff (chk_off) (taken_q - wdone_q) <= CntW'(PendDepth))
   else $error("more than %0d records between intake and write done", PendDepth);
   a_q_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       ((taken_q - cmds_q) < CntW'(QDepth)) && ((st_wr_q - st_rd_q) < (QW + 1)'(QDepth)))
   else $error("checker queue overflow");
 

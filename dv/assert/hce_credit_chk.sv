@@ -1,10 +1,9 @@
 // Credit counter checker, bound to hce_credit_cnt.
 //
-// Function: checks that no credit is taken when none is free and none is returned past
-// MaxCredits (a take and a give in one cycle cancel), that the count stays within
-// 0 .. MaxCredits, moves by give - take each cycle, and that avail_i is
-// count_i != 0. Input-only. Latency and handshakes: none.
-// No property is checked at time 0, where a simulator may see a clock edge on the random
+// Function: checks that no credit is taken when none is free and none is returned past MaxCredits
+// (a take and a give in one cycle cancel), that the count stays within 0 .. MaxCredits, moves by
+// give - take each cycle, and that avail_i is count_i != 0. Input-only. Latency and handshakes:
+// none. No property is checked at the first clock edge, where a simulator may see the random
 // initial values before the reset and the inputs are driven.
 
 `default_nettype none
@@ -21,74 +20,79 @@ module hce_credit_chk #(
     input wire logic [CountW-1:0] count_i   // credits free
 );
 
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
+
   localparam logic [CountW-1:0] FullCount = CountW'(MaxCredits);
 
-  property p_take_needs_credit;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) take_i && !give_i |-> count_i != '0;
-  endproperty
+  // Last cycle's inputs, in explicit registers so that the rules are one directive (a directive
+  // costs the simulator a check per evaluation).
+  logic              last_on_q;  // last cycle checked
+  logic              last_take_q;
+  logic              last_give_q;
+  logic [CountW-1:0] last_count_q;
+  logic              take_none;  // a take with no credit free (and no give)
+  logic              give_over;  // a give past MaxCredits (and no take)
+  logic              now_ok;  // this cycle's rules: no take_none, no give_over, range, avail
+  logic              step_ok;  // the count moved by last cycle's give - take
 
-  property p_give_within_max;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      give_i && !take_i |-> count_i != FullCount;
-  endproperty
+  always @(posedge clk_i) begin
+    last_on_q    <= !chk_off;
+    last_take_q  <= take_i;
+    last_give_q  <= give_i;
+    last_count_q <= count_i;
+  end
 
-  property p_count_in_range;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) count_i <= FullCount;
-  endproperty
+  assign take_none = take_i && !give_i && (count_i == '0);
+  assign give_over = give_i && !take_i && (count_i == FullCount);
+  assign now_ok = !take_none && !give_over && (count_i <= FullCount) &&
+      (avail_i == (count_i != '0));
+  always_comb begin
+    step_ok = 1'b1;
+    if (last_on_q) begin
+      if (last_take_q == last_give_q) begin
+        step_ok = count_i == last_count_q;
+      end else if (last_take_q && (last_count_q != '0)) begin
+        step_ok = count_i == last_count_q - 1'b1;
+      end else if (last_give_q && (last_count_q != FullCount)) begin
+        step_ok = count_i == last_count_q + 1'b1;
+      end
+    end
+  end
 
-  property p_take_step;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      take_i && !give_i && (count_i != '0) |=> count_i == $past(
-        count_i
-    ) - 1'b1;
-  endproperty
-
-  property p_give_step;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      give_i && !take_i && (count_i != FullCount) |=> count_i == $past(
-        count_i
-    ) + 1'b1;
-  endproperty
-
-  property p_hold;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) take_i == give_i |=> $stable(
-        count_i
+  a_credit :
+  assert property (@(posedge clk_i) disable iff (chk_off) now_ok && step_ok)
+  else
+    $error(
+        "%s",
+        $sampled(
+            take_none
+        ) ? "credit taken with none free" : $sampled(
+            give_over
+        ) ? "credit returned past MaxCredits" : ($sampled(
+            count_i
+        ) > FullCount) ? "credit count above max" : !$sampled(
+            step_ok
+        ) ? "credit count not moved by give - take" : "avail does not match count"
     );
-  endproperty
-
-  property p_avail;
-    @(posedge clk_i) disable iff (!rst_ni || ($time == 0)) avail_i == (count_i != '0);
-  endproperty
-
-  a_take_needs_credit :
-  assert property (p_take_needs_credit)
-  else $error("credit taken with none free");
-  a_give_within_max :
-  assert property (p_give_within_max)
-  else $error("credit returned past MaxCredits");
-  a_count_in_range :
-  assert property (p_count_in_range)
-  else $error("credit count above max");
-  a_take_step :
-  assert property (p_take_step)
-  else $error("credit count not decremented");
-  a_give_step :
-  assert property (p_give_step)
-  else $error("credit count not incremented");
-  a_hold :
-  assert property (p_hold)
-  else $error("credit count changed without a net take/give");
-  a_avail :
-  assert property (p_avail)
-  else $error("avail does not match count");
-
 
   // Cover points (collected with --coverage-user): every credit in use (the limit), and a take
   // and a give in one cycle.
   c_exhausted :
-  cover property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) count_i == '0);
+  cover property (@(posedge clk_i) disable iff (chk_off) count_i == '0);
   c_take_give :
-  cover property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) take_i && give_i);
+  cover property (@(posedge clk_i) disable iff (chk_off) take_i && give_i);
 
 endmodule
 

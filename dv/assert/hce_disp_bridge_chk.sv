@@ -47,6 +47,31 @@ module hce_disp_bridge_chk (
     input wire logic              [hce_pkg::MAX_QUEUES-1:0] e_qabort_i
 );
 
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_a_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_a_off;
+
+  always @(posedge aclk_i) begin
+    chk_a_armed <= 1'b1;
+  end
+
+  assign chk_a_off = !arst_ni || !chk_a_armed;
+
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_e_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_e_off;
+
+  always @(posedge eclk_i) begin
+    chk_e_armed <= 1'b1;
+  end
+
+  assign chk_e_off = !erst_ni || !chk_e_armed;
+
   import hce_pkg::*;
 
   hce_hs_chk #(
@@ -131,13 +156,12 @@ module hce_disp_bridge_chk (
     );
 
     a_dat_lane :
-    assert property (@(posedge eclk_i) disable iff (!erst_ni || ($time == 0))
+    assert property (@(posedge eclk_i) disable iff (chk_e_off)
         e_dat_valid_i[l] |-> e_dat_i[l].lane == l[0])
     else $error("engine beat of lane %0d tagged lane %0d", l, e_dat_i[l].lane);
 
     a_abort_pulse_e :
-    assert property (@(posedge eclk_i) disable iff (!erst_ni || ($time == 0))
-        e_abort_i[l] |=> !e_abort_i[l])
+    assert property (@(posedge eclk_i) disable iff (chk_e_off) e_abort_i[l] |=> !e_abort_i[l])
     else $error("lane %0d engine abort longer than one cycle", l);
   end
 
@@ -145,8 +169,7 @@ module hce_disp_bridge_chk (
 
   for (genvar q = 0; q < hce_pkg::MAX_QUEUES; q++) begin : gen_qabort
     a_qabort_pulse_e :
-    assert property (@(posedge eclk_i) disable iff (!erst_ni || ($time == 0))
-        e_qabort_i[q] |=> !e_qabort_i[q])
+    assert property (@(posedge eclk_i) disable iff (chk_e_off) e_qabort_i[q] |=> !e_qabort_i[q])
     else $error("queue %0d engine abort longer than one cycle", q);
   end
 

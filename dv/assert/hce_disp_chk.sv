@@ -54,6 +54,20 @@ module hce_disp_chk #(
     input wire logic lone_timeout_i
 );
 
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
+
   import hce_pkg::*;
 
   localparam int unsigned CntW = $clog2(MaxJobs + 2);
@@ -86,7 +100,7 @@ module hce_disp_chk #(
       );
 
       a_rd_client :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      assert property (@(posedge clk_i) disable iff (chk_off)
           rd_cmd_valid_i[c][l] |->
           32'(rd_cmd_i[l].client) == RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * c + l)
       else $error("read command of core %0d lane %0d on client %0d", c, l, rd_cmd_i[l].client);
@@ -104,19 +118,19 @@ module hce_disp_chk #(
   );
 
   a_one_header_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(eng_job_valid_i))
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(eng_job_valid_i))
   else $error("headers offered to several cores at once: %b", eng_job_valid_i);
 
   // ---------------------------------------------------------------------------------------------
   // Header rules
   // ---------------------------------------------------------------------------------------------
   a_whole_in_lane0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       (eng_job_valid_i != '0) && !eng_job_i.paired |-> !eng_job_i.lane)
   else $error("whole-core header in lane 1");
 
   a_paired_eligible :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       (eng_job_valid_i != '0) && eng_job_i.paired |->
       (eng_job_i.opcode == OP_HASH) && mode_is_sha256_family(
       eng_job_i.mode
@@ -140,18 +154,18 @@ module hce_disp_chk #(
 
     if (!LaneJobs) begin : gen_pair_rules
       a_pair_lane1_next :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      assert property (@(posedge clk_i) disable iff (chk_off)
           hdr_fire[c] && pair_open_q[c] |-> eng_job_i.paired && eng_job_i.lane)
       else $error("core %0d: the header after a pair's lane 0 is not its lane 1", c);
 
       a_pair_lane1_after_lane0 :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      assert property (@(posedge clk_i) disable iff (chk_off)
           hdr_fire[c] && eng_job_i.paired && eng_job_i.lane |-> pair_open_q[c])
       else $error("core %0d: lane 1 header without a lane 0 header before it", c);
     end
 
     a_header_core :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         eng_job_valid_i[c] |-> 32'(eng_job_i.core) == c)
     else $error("header to core %0d names core %0d", c, eng_job_i.core);
   end
@@ -200,18 +214,16 @@ module hce_disp_chk #(
       end
 
       a_lane_jobs_max :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-          lane_cnt_q[c][l] <= CntW'(MaxJobs))
+      assert property (@(posedge clk_i) disable iff (chk_off) lane_cnt_q[c][l] <= CntW'(MaxJobs))
       else $error("core %0d lane %0d holds %0d jobs", c, l, lane_cnt_q[c][l]);
 
       a_sts_lane_holds_job :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      assert property (@(posedge clk_i) disable iff (chk_off)
           eng_sts_valid_i[c] && (eng_sts_i[c].lane == l[0]) |-> lane_cnt_q[c][l] != '0)
       else $error("core %0d lane %0d status without a job", c, l);
 
       a_sts_own_job :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-          pop |-> eng_sts_i[c].id == ids_q[0])
+      assert property (@(posedge clk_i) disable iff (chk_off) pop |-> eng_sts_i[c].id == ids_q[0])
       else
         $error(
             "core %0d lane %0d status of job %0d/%0d, oldest job is %0d/%0d",
@@ -224,7 +236,7 @@ module hce_disp_chk #(
         );
 
       a_out_lane_holds_job :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      assert property (@(posedge clk_i) disable iff (chk_off)
           eng_out_valid_i[c] && (eng_out_i[c].lane == l[0]) |-> lane_cnt_q[c][l] != '0)
       else $error("core %0d lane %0d output beat without a job", c, l);
     end
@@ -251,8 +263,7 @@ module hce_disp_chk #(
 
     // CTRL.ABORT is the only lane abort: it ends both lanes.
     a_lane_abort_both :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-        eng_abort_i[c] inside {2'b00, 2'b11})
+    assert property (@(posedge clk_i) disable iff (chk_off) eng_abort_i[c] inside {2'b00, 2'b11})
     else $error("core %0d: one lane aborted alone (%b)", c, eng_abort_i[c]);
   end
 
@@ -290,14 +301,13 @@ module hce_disp_chk #(
   end
 
   a_job_once_in :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       in_fire |-> !open_q[in_slot] || (cpl_fire && cpl_slot == in_slot))
   else
     $error("job %0d/%0d taken while a job of that slot is open", job_i.id.queue, job_i.id.sq_index);
 
   a_job_once_out :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      cpl_fire |-> open_q[cpl_slot])
+  assert property (@(posedge clk_i) disable iff (chk_off) cpl_fire |-> open_q[cpl_slot])
   else
     $error(
         "completion of job %0d/%0d that is not open (twice, or never taken)",

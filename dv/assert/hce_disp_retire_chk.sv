@@ -29,6 +29,20 @@ module hce_disp_retire_chk (
     input wire logic             [      hce_pkg::LEN_W-1:0] cpl_out_bytes_i
 );
 
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
+
   import hce_pkg::*;
 
   localparam int unsigned SrcW = EBEAT_W + EKEEP_CNT_W + 1;
@@ -87,26 +101,26 @@ module hce_disp_retire_chk (
   end
 
   a_no_cmd_while_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) cmd_fire |-> !open_q)
+  assert property (@(posedge clk_i) disable iff (chk_off) cmd_fire |-> !open_q)
   else $error("write command issued before the last byte of the one before");
 
   a_src_after_cmd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) wr_src_valid_i |-> open_q)
+  assert property (@(posedge clk_i) disable iff (chk_off) wr_src_valid_i |-> open_q)
   else $error("write source beat without an open command");
 
   a_keep_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       wr_src_valid_i |-> (wr_src_keep_i != '0) &&
                          (wr_src_keep_i <= EKEEP_CNT_W'(EBEAT_BYTES)))
   else $error("write source beat keep %0d out of range", wr_src_keep_i);
 
   a_full_unless_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       wr_src_valid_i && !wr_src_last_i |-> wr_src_keep_i == EKEEP_CNT_W'(EBEAT_BYTES))
   else $error("write source beat of %0d bytes before the last", wr_src_keep_i);
 
   a_last_at_length :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       wr_src_valid_i |-> (wr_src_last_i == (LEN_W'(wr_src_keep_i) == left_q)))
   else
     $error(
@@ -117,12 +131,12 @@ module hce_disp_retire_chk (
     );
 
   a_no_overrun :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       wr_src_valid_i |-> LEN_W'(wr_src_keep_i) <= left_q)
   else $error("write source beat of %0d bytes with %0d left", wr_src_keep_i, left_q);
 
   a_error_no_bytes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       cpl_valid_i && (cpl_status_i != ST_OK) |-> cpl_out_bytes_i == '0)
   else $error("completion status %0h with %0d output bytes", cpl_status_i, cpl_out_bytes_i);
 

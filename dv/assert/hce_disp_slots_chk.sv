@@ -1,15 +1,14 @@
 // Dispatcher slot table checker, bound to every hce_disp_slots.
 //
-// Function: keeps its own count of the jobs in flight per slot (a dispatch of a slot job adds
-// one; the retire of a core's oldest lane-0 job, tracked here in a FIFO per core of its own,
-// takes one from that job's slot) and checks the table against it: the held count equals the
-// count; a slot's jobs in flight are all of one queue and on one core, so no two engines or
-// queues ever hold one slot; a retire releases a held slot, and each dispatched slot job is
-// released exactly once (the count never goes below zero and never past MaxJobs). A park
-// register is set only while empty and cleared only while set. Input-only.
-// Latency and handshakes: none.
-// No property is checked at time 0, where a simulator may see a clock edge on the random
-// initial values before the reset and the inputs are driven.
+// Function: keeps its own count of the jobs in flight per slot (a dispatch of a slot job adds one;
+// the retire of a core's oldest lane-0 job, tracked here in a FIFO per core of its own, takes one
+// from that job's slot) and checks the table against it: the held count equals the count; a slot's
+// jobs in flight are all of one queue and on one core, so no two engines or queues ever hold one
+// slot; a retire releases a held slot, and each dispatched slot job is released exactly once (the
+// count never goes below zero and never past MaxJobs). A park register is set only while empty and
+// cleared only while set. Input-only. Latency and handshakes: none. No property is checked at the
+// first clock edge, where a simulator may see the random initial values before the reset and the
+// inputs are driven.
 
 `default_nettype none
 
@@ -41,6 +40,20 @@ module hce_disp_slots_chk #(
     input wire logic park_clr_i,
     input wire logic [hce_pkg::QUEUE_W-1:0] park_clr_queue_i
 );
+
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
 
   localparam int unsigned CntW = $clog2(MaxJobs + 2);
   localparam int unsigned FifoW = $clog2(MaxJobs + 1);
@@ -88,12 +101,12 @@ module hce_disp_slots_chk #(
     end
 
     a_ret_known_job :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         ret_valid_i[c] |-> (fifo_cnt_q[c] != '0))
     else $error("slot table: retire on core %0d with no lane-0 job in flight", c);
 
     a_core_room :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         push && !pop |-> (32'(fifo_cnt_q[c]) < MaxJobs))
     else $error("slot table: more than %0d lane-0 jobs dispatched to core %0d", MaxJobs, c);
   end
@@ -136,16 +149,16 @@ module hce_disp_slots_chk #(
     end
 
     a_one_release :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         (dec != '0) |-> (dec == 2'd1) && ((cnt_q != '0) || inc))
     else $error("slot table: slot %0d released twice, or released while not held", s);
 
     a_held_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) 32'(cnt_q) <= MaxJobs)
+    assert property (@(posedge clk_i) disable iff (chk_off) 32'(cnt_q) <= MaxJobs)
     else $error("slot table: slot %0d held by %0d jobs", s, cnt_q);
 
     a_one_holder :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         inc && (32'(cnt_q) > 32'(dec)) |-> (disp_queue_i == queue_q) && (disp_core_i == core_q))
     else
       $error(
@@ -158,23 +171,23 @@ module hce_disp_slots_chk #(
       );
 
     a_held_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) 32'(held) == 32'(cnt_q))
+    assert property (@(posedge clk_i) disable iff (chk_off) 32'(held) == 32'(cnt_q))
     else $error("slot table: slot %0d held count %0d, %0d jobs in flight", s, held, cnt_q);
 
     a_held_owner :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         (cnt_q != '0) |-> (tab_queue == queue_q) && (tab_core == core_q))
     else $error("slot table: slot %0d entry names another queue or core than its holders", s);
   end
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_park
     a_park_set_empty :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         park_set_i && (32'(park_queue_i) == q) |-> !park_valid_i[q])
     else $error("slot table: queue %0d parks a job while its park register is full", q);
 
     a_park_clr_full :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         park_clr_i && (32'(park_clr_queue_i) == q) |-> park_valid_i[q])
     else $error("slot table: queue %0d's empty park register released", q);
   end

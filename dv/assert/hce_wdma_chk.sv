@@ -1,17 +1,16 @@
 // Protocol checker of the hce_wdma ports, bound to every instance of hce_wdma.
 //
-// Function: valid/ready handshake checks (hce_hs_chk) on every command, source, done and AXI4
-// write channel; source beats packed (keep 8 but on a last beat, 1 to 8 there); AW bursts INCR,
-// full width, beat-aligned, at most 16 beats, inside one 4 KiB page, with an ID 0x20 + slot
-// that is not in flight; at most NumOutstanding bursts in flight; B only for an ID in flight;
-// every W beat after its burst's AW handshake, WLAST on the burst's beat AWLEN and on no
-// other; done only for an accepted command, and only once the command's last burst has been
-// granted and every burst of it has its B response (the property the completion record's
-// ordering rests on: the record is written only after the done of its job's data); idle_o
-// only with nothing in flight. No property is checked at
-// time 0, where a clock edge may meet the random initial values before the reset. The grant
-// ports are the write DMA's internal grant strobes, connected by the bind file. Input-only.
-// Latency and handshakes: none.
+// Function: valid/ready handshake checks (hce_hs_chk) on every command, source, done and AXI4 write
+// channel; source beats packed (keep 8 but on a last beat, 1 to 8 there); AW bursts INCR, full
+// width, beat-aligned, at most 16 beats, inside one 4 KiB page, with an ID 0x20 + slot that is not
+// in flight; at most NumOutstanding bursts in flight; B only for an ID in flight; every W beat
+// after its burst's AW handshake, WLAST on the burst's beat AWLEN and on no other; done only for an
+// accepted command, and only once the command's last burst has been granted and every burst of it
+// has its B response (the property the completion record's ordering rests on: the record is written
+// only after the done of its job's data); idle_o only with nothing in flight. No property is
+// checked at the first clock edge, where a simulator may see the random initial values before the
+// reset. The grant ports are the write DMA's internal grant strobes, connected by the bind file.
+// Input-only. Latency and handshakes: none.
 
 `default_nettype none
 
@@ -70,6 +69,20 @@ module hce_wdma_chk #(
     input wire logic [NumSources-1:0] zero_retire_i  // zero-byte end
 );
 
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
+
   import hce_pkg::*;
 
   localparam int unsigned BeatBytes = DataWidth / 8;
@@ -122,18 +135,18 @@ module hce_wdma_chk #(
 
     // Packed stream: full beats but the last, which holds 1 to 8 bytes.
     a_src_keep_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         src_valid_i[s] |-> (src_keep_i[s] != '0) && (src_keep_i[s] <= KeepFull))
     else $error("source %0d: keep out of 1..8", s);
     a_src_packed :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         src_valid_i[s] && !src_last_i[s] |-> (src_keep_i[s] == KeepFull))
     else $error("source %0d: short beat before the last", s);
 
     // Source 0 is sized for completion records only: one record at a record-aligned address.
     if (s == 0) begin : gen_cpl_cmd
       a_cpl_cmd_shape :
-      assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+      assert property (@(posedge clk_i) disable iff (chk_off)
           cmd_valid_i[s] |-> (cmd_i[s].len <= LEN_W'(CPL_BYTES)) &&
                              (cmd_i[s].addr[$clog2(
           CPL_BYTES
@@ -142,11 +155,11 @@ module hce_wdma_chk #(
     end
 
     a_done_source :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         done_valid_o[s] |-> (done_o[s].source == 3'(unsigned'(s))))
     else $error("done on port %0d names another source", s);
     a_done_status :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         done_valid_o[s] |-> done_o[s].status inside {ST_OK, ST_WR_SLVERR, ST_WR_DECERR,
                                                      ST_WR_TIMEOUT, ST_ECC_WRBUF})
     else $error("source %0d: done status not a write status", s);
@@ -162,8 +175,7 @@ module hce_wdma_chk #(
       end
     end
     a_done_for_cmd :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-        done_valid_o[s] |-> (open_q != '0))
+    assert property (@(posedge clk_i) disable iff (chk_off) done_valid_o[s] |-> (open_q != '0))
     else $error("source %0d: done without an open command", s);
   end
 
@@ -216,20 +228,20 @@ module hce_wdma_chk #(
   assign aw_page_end = {1'b0, m_axi_awaddr_o[11:0]} + 13'((32'(m_axi_awlen_o) + 32'd1) * BeatBytes);
 
   a_aw_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       m_axi_awvalid_o |-> (m_axi_awlen_o < 8'(MaxBeats)))
   else $error("AW burst longer than 16 beats");
   a_aw_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       m_axi_awvalid_o |-> (aw_page_end <= 13'(PageBytes)))
   else $error("AW burst crosses a 4 KiB boundary");
   a_aw_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       m_axi_awvalid_o |-> (m_axi_awburst_o == 2'b01) && (m_axi_awsize_o == 3'(LaneW)) &&
                           (m_axi_awaddr_o[LaneW-1:0] == '0) && !m_axi_awlock_o)
   else $error("AW burst not INCR, full width and beat-aligned");
   a_aw_id_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       m_axi_awvalid_o |-> (m_axi_awid_o >= IdBase) &&
                           (m_axi_awid_o < IdBase + AXI_ID_W'(NumOutstanding)))
   else $error("AWID outside 0x20 + slot");
@@ -262,19 +274,17 @@ module hce_wdma_chk #(
   end
 
   a_aw_id_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       m_axi_awvalid_o |-> !id_busy_q[m_axi_awid_o])
   else $error("AWID %0h reused while in flight", m_axi_awid_o);
   a_b_id_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      m_axi_bvalid_i |-> id_busy_q[m_axi_bid_i])
+  assert property (@(posedge clk_i) disable iff (chk_off) m_axi_bvalid_i |-> id_busy_q[m_axi_bid_i])
   else $error("B for ID %0h, which is not in flight", m_axi_bid_i);
   a_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      inflight_q <= CntW'(NumOutstanding))
+  assert property (@(posedge clk_i) disable iff (chk_off) inflight_q <= CntW'(NumOutstanding))
   else $error("more than %0d write bursts in flight", NumOutstanding);
   a_idle_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       idle_o |-> (inflight_q == '0) && !m_axi_awvalid_o && !m_axi_wvalid_o)
   else $error("idle_o with a write burst in flight");
 
@@ -313,16 +323,14 @@ module hce_wdma_chk #(
   end
 
   a_w_after_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      m_axi_wvalid_o |-> w_has_aw)
+  assert property (@(posedge clk_i) disable iff (chk_off) m_axi_wvalid_o |-> w_has_aw)
   else $error("W beat before its burst's AW handshake");
   a_wlast_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       m_axi_wvalid_o && w_has_aw |-> (m_axi_wlast_o == (w_beat_q == w_aw_len)))
   else $error("WLAST %0d on beat %0d of a burst with AWLEN %0d", m_axi_wlast_o, w_beat_q, w_aw_len);
   a_aw_q_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      (aw_wr_q - aw_rd_q) < (QW + 1)'(QDepth))
+  assert property (@(posedge clk_i) disable iff (chk_off) (aw_wr_q - aw_rd_q) < (QW + 1)'(QDepth))
   else $error("checker queue overflow: more than %0d AW bursts ahead of W", QDepth);
 
   // -------------------------------------------------------------------------------------------
@@ -401,12 +409,12 @@ module hce_wdma_chk #(
   end
 
   a_gnt_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
       gnt_src_i
   ) && ((gnt_src_i & zero_retire_i) == '0))
   else $error("grant strobes not one-hot or a grant and a zero retire on one source");
   a_gq_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
       ((gq_wr_q - gq_rd_q) < (GntW + 1)'(GntDepth)) && (!aw_hs || (gq_wr_q != gq_rd_q)))
   else $error("AW handshake without a grant, or grants too far ahead of AW");
 
@@ -443,7 +451,7 @@ module hce_wdma_chk #(
     end
 
     a_done_after_b :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+    assert property (@(posedge clk_i) disable iff (chk_off)
         done_valid_o[s] |-> !older_open && (ended_q[s] != done_q[s]))
     else $error("source %0d: done %0d before its command ended or before all its B", s, done_q[s]);
   end
