@@ -1,7 +1,7 @@
-// Binds the key store checker to every hce_keys instance.
+// Binds the key store checkers to every hce_keys instance.
 //
-// Function: attaches hce_keys_chk to the ports and RAM port of hce_keys. Latency and
-// handshakes: none.
+// Function: attaches hce_keys_chk to the ports and RAM port of hce_keys, and hce_keys_done_chk
+// to the load port's done report in hce_keys_intake. Latency and handshakes: none.
 
 `default_nettype none
 
@@ -31,6 +31,15 @@ bind hce_keys hce_keys_chk #(
     .e_start            (e_start),
     .e_op_idle          (e_op_idle),
     .op_drain           (e_op_drain)
+);
+
+bind hce_keys_intake hce_keys_done_chk u_hce_keys_done_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .key_valid_i(key_valid_i),
+    .key_ready_o(key_ready_o),
+    .key_done_o (key_done_o),
+    .e_ready_i  (sync_e_ready)
 );
 
 `default_nettype wire
