@@ -1,14 +1,14 @@
 // Node stack checker, bound to every hce_seq_stack.
 //
 // Function: the step control's push and pop pulses only while the stack is not busy and never
-// together; at most one RAM operation per cycle (node write, node read, scrub read, scrub
-// write-back); the scrub request held until granted with its address stable (the RAS unit's
-// side of the handshake), a grant only with a request, a write-back only after a corrected
-// scrub read, the scrub read decoded two cycles after its grant; the error report one-hot
-// (corrected or uncorrectable); the injection done pulse only while a mask is
-// applied. Input-only. Latency and handshakes: none.
-// No property is checked at time 0, where a simulator may see a clock edge on the random
-// initial values before the reset and the inputs are driven.
+// together; no push on a stack without room for the node and no pop below the bottom; at most one
+// RAM operation per cycle (node write, node read, scrub read, scrub write-back); the scrub request
+// held until granted with its address stable (the RAS unit's side of the handshake), a grant only
+// with a request, a write-back only after a corrected scrub read, the scrub read decoded two cycles
+// after its grant; the error report one-hot (corrected or uncorrectable); the injection done pulse
+// only while a mask is applied. Input-only. Latency and handshakes: none. No property is checked at
+// the first clock edge, where a simulator may see the random initial values before the reset and
+// the inputs are driven.
 
 `default_nettype none
 
@@ -19,6 +19,10 @@ module hce_seq_stack_chk (
     input wire logic push_i,
     input wire logic pop_i,
     input wire logic busy_o,
+    input wire logic push_go_i,  // a push starts
+    input wire logic pop_go_i,  // a pop starts
+    input wire logic [3:0] words_i,  // W, words of a node
+    input wire logic [hce_pkg::STK_ADDR_W:0] sp_i,  // stack words in use
     // RAM operations of both sources
     input wire logic op_wr_i,
     input wire logic op_rd_i,
@@ -38,28 +42,52 @@ module hce_seq_stack_chk (
     input wire hce_pkg::stk_err_t stk_ras_err_o
 );
 
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
+
   a_op_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) (push_i || pop_i) |->
-                   !busy_o)
+  assert property (@(posedge clk_i) disable iff (chk_off) (push_i || pop_i) |-> !busy_o)
   else $error("node stack push or pop while the stack is busy");
 
   a_op_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !(push_i && pop_i))
+  assert property (@(posedge clk_i) disable iff (chk_off) !(push_i && pop_i))
   else $error("node stack push and pop in one cycle");
 
+  // The step control refuses a tree whose nodes would not fit (ST_BAD_OPCODE): no push starts
+  // on a stack without room for the node, and no pop below the bottom.
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      push_go_i |-> 32'(sp_i) + 32'(words_i) <= hce_pkg::STK_WORDS)
+  else $error("node stack push on a full stack: %0d words in use, node of %0d", sp_i, words_i);
+
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (chk_off) pop_go_i |-> 32'(sp_i) >= 32'(words_i))
+  else $error("node stack pop below the bottom: %0d words in use, node of %0d", sp_i, words_i);
+
   a_one_ram_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) $onehot0(
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
       {op_wr_i, op_rd_i, scr_rd_i, scr_wb_i}
   ))
   else $error("more than one node stack RAM operation in a cycle");
 
   a_scrub_valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
                    ras_stk_scrub_valid_i && !ras_stk_scrub_ready_o |=> ras_stk_scrub_valid_i)
   else $error("node stack scrub request withdrawn before its grant");
 
   a_scrub_addr_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
                    ras_stk_scrub_valid_i && !ras_stk_scrub_ready_o |=>
                    $stable(
       ras_stk_scrub_addr_i
@@ -67,30 +95,29 @@ module hce_seq_stack_chk (
   else $error("node stack scrub address changed while the request waited");
 
   a_scrub_grant_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
                    ras_stk_scrub_ready_o |-> ras_stk_scrub_valid_i)
   else $error("node stack scrub granted with no request");
 
   a_scrub_read_decoded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
                    scr_rd_i |-> ##2 (scr_dec_i && rd_valid_i))
   else $error("node stack scrub read not decoded two cycles after its grant");
 
   a_scrub_wb_corr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) scr_wb_i |-> $past(
+  assert property (@(posedge clk_i) disable iff (chk_off) scr_wb_i |-> $past(
       scr_dec_i && rd_valid_i && rd_corr_i
   ))
   else $error("node stack scrub write-back without a corrected read");
 
   a_err_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-                   stk_ras_err_valid_o |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (chk_off) stk_ras_err_valid_o |-> $onehot(
       {stk_ras_err_o.corr, stk_ras_err_o.uncorr}
   ))
   else $error("node stack error report neither or both corrected and uncorrectable");
 
   a_inj_done_armed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
+  assert property (@(posedge clk_i) disable iff (chk_off)
                    stk_ras_inj_done_o |-> (ras_stk_inj_wr_i || ras_stk_inj_rd_i))
   else $error("node stack injection done with no injection mask applied");
 
