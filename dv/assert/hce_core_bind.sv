@@ -2,7 +2,8 @@
 // to the output request, output stream, digest feedback and status ports of every hce_squeeze.
 //
 // Function: hce_core_chk on the ports of hce_core and on its pass registers (bound by name);
-// hce_hs_chk on four hce_squeeze streams. The core/squeeze interface itself is checked from
+// hce_onehot_chk on the state bank's write operations of the datapath controls; hce_hs_chk on
+// four hce_squeeze streams. The core/squeeze interface itself is checked from
 // the core side. Latency and handshakes: none.
 
 bind hce_core hce_core_chk u_hce_core_chk (
@@ -63,6 +64,16 @@ bind hce_core hce_core_chk u_hce_core_chk (
     .chain_i         (chain),
     .pre_i           (u_dp.pre_q),
     .dpre_i          (u_dp.dpre_q)
+);
+
+// The bank lanes' AND-OR multiplexers (hce_core_dp) need their sources one-hot or zero:
+// zeroization, a Keccak round, a SHA-2 start or round, a midstate or restore write.
+bind hce_core hce_onehot_chk #(
+    .N(5)
+) u_bank_op_onehot_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .sel_i ({ctl.zero_bank, ctl.kec_round, ctl.sha_start, ctl.sha_round, ctl.state_wr})
 );
 
 bind hce_squeeze hce_hs_chk #(

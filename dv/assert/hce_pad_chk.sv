@@ -1,19 +1,18 @@
 // Protocol checker of the framing unit's ports (hce_pad), bound to every instance of hce_pad.
 //
-// Function: valid/ready rules (hce_hs_chk) on the job, both message lanes, the key request,
-// the core command, the block word, the squeeze command and the inner digest ports; on the
-// core command, block word, squeeze command and inner digest ports the abort cycle is exempt
-// (an abort withdraws a command or word offered in its cycle, changes an offered squeeze
-// command to ST_ABORTED and drops the inner digest). Key requests for lane 0 only, one at a
-// time: no request offered while a response is owed, no response without a request. A lane
-// holds at most its running job and one waiting header (a lane never holds two running jobs);
-// exactly one non-feedback squeeze command per accepted job lane (none for a session part
-// with no core pass), for that lane, and none
-// owed while idle_o is high (two cycles after a header excepted); a feedback command only for
-// lane 0 of an open job. No block word offered without an accepted pass command whose final
+// Function: valid/ready rules (hce_hs_chk) on the job, both message lanes, the key request, the
+// core command, the block word, the squeeze command and the inner digest ports; on the core
+// command, block word, squeeze command and inner digest ports the abort cycle is exempt (an abort
+// withdraws a command or word offered in its cycle, changes an offered squeeze command to
+// ST_ABORTED and drops the inner digest). Key requests for lane 0 only, one at a time: no request
+// offered while a response is owed, no response without a request. A lane holds at most its running
+// job and one waiting header (a lane never holds two running jobs); exactly one non-feedback
+// squeeze command per accepted job lane (none for a session part with no core pass), for that lane,
+// and none owed while idle_o is high (two cycles after a header excepted); a feedback command only
+// for lane 0 of an open job. No block word offered without an accepted pass command whose final
 // words (one per lane of the pass, msg_last; none for a pass with no block) have not all been
-// taken; an abort ends every pass. Written from the port comments of hce_pad and the shared
-// package. Input-only; bound by dv/assert/hce_pad_bind.sv.
+// taken; an abort ends every pass; idle_o never high while final words are owed. Written from the
+// port comments of hce_pad and the shared package. Input-only; bound by dv/assert/hce_pad_bind.sv.
 // A squeeze command with ST_ABORTED suppressed. Latency, handshakes: none.
 
 `default_nettype none
@@ -329,6 +328,16 @@ module hce_pad_chk (
       fin_owed_q[word_lane] != '0)
   else $error("block word offered with no accepted pass command owing words");
 
+  // The sequencer hands the core to its step control only while this unit is idle: a pass
+  // whose final words are still owed must keep idle_o low.
+  a_idle_no_word_owed :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      idle_o |-> (fin_owed_q[0] == '0) && (fin_owed_q[1] == '0))
+  else
+    $error(
+        "idle_o high while a pass's final words are owed (%0d, %0d)", fin_owed_q[0], fin_owed_q[1]
+    );
+
   // Covers of the per-lane job cases.
   c_lone_lane1 :
   cover property (@(posedge clk_i) disable iff (!chk_rst_n)
@@ -344,7 +353,6 @@ module hce_pad_chk (
       (fin_owed_q[0] == OwedW'(2)) || (fin_owed_q[1] == OwedW'(2)));
 
   // A squeeze command that reports ST_ABORTED produces nothing.
-
   a_aborted_suppressed :
   assert property (@(posedge clk_i) disable iff (!chk_rst_n)
       pad_sqz_cmd_valid_o && (pad_sqz_cmd_o.status == ST_ABORTED) |->
