@@ -11,6 +11,8 @@ dv/assert/hce_pad_bind.sv
 dv/assert/hce_seq_chk.sv
 dv/assert/hce_seq_stack_chk.sv
 dv/assert/hce_seq_bind.sv
+dv/assert/hce_seq_own_chk.sv
+dv/assert/hce_seq_own_bind.sv
 dv/assert/hce_rdma_chk.sv
 dv/assert/hce_rdma_bind.sv
 dv/assert/hce_wdma_chk.sv
@@ -29,6 +31,7 @@ dv/assert/hce_disp_bridge_chk.sv
 dv/assert/hce_eng_bridge_rst_chk.sv
 dv/assert/hce_disp_bind.sv
 dv/assert/hce_keys_chk.sv
+dv/assert/hce_keys_done_chk.sv
 dv/assert/hce_keys_bind.sv
 dv/assert/hce_ras_chk.sv
 dv/assert/hce_ras_scrub_chk.sv
