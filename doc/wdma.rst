@@ -353,7 +353,7 @@ unit by the bind file):
   (``a_done_after_b``); a burst whose B timed out counts as answered (its ID stays in flight,
   quarantined, until the late B). The done status is a write status, ``ST_WR_TIMEOUT``
   included (``a_done_status``).
-* Grant strobes one-hot; ``idle_o`` only with nothing in flight; control outputs known.
+* Grant strobes one-hot; ``idle_o`` only with nothing in flight.
 
 ``hce_cpl_writer_chk``: one command per record, 16 bytes at the record's address, source 0,
 in order; two full source beats per record, last on the second only; a write done only for a
