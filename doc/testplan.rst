@@ -182,6 +182,9 @@ Dual-lane SHA-256 cycles per block pair per     HcePairThroughputTest           
 core (limit 72), sixteen 4 KiB jobs
 Pairing rate of random mixed-mode traffic       HcePairMixedRateTest            in suite
 (printed, no limit)
+Simulation speed: aclk cycles per CPU second    HceSimSpeedTest (grp_sim_speed) in suite
+of the model under hash traffic on every queue,
+checkers bound (printed, no limit)
 One lane of a paired core poisoned (SLVERR,     HcePairPoisonTest               in suite
 DECERR) while the other completes
 One lane aborted by disabling its queue mid-    HcePairDisableTest              in suite
@@ -379,7 +382,8 @@ Cover points
 ------------
 
 The bound checkers of ``dv/assert`` (those of the common cells, the DMAs, the queue manager,
-the completion writer and the CSR block) carry these cover properties, counted per instance
+the completion writer, the CSR block, the key store's load port and the sequencer) carry these
+cover properties, counted per instance
 when the simulation is built with ``--coverage-user``:
 
 ====================================  ===================================================
@@ -402,6 +406,9 @@ counter)                              ``c_take_give``
                                       outstanding), ``c_head_load``, ``c_cq_restart``
 ``hce_cpl_writer_chk``                ``c_pending_limit``
 ``hce_csr_chk``                       ``c_abort``
+``hce_keys_done_chk``                 ``c_key_done`` (a load port done report)
+``hce_seq_own_chk`` (every core)      ``c_own_change`` (the core passes between the
+                                      framing unit and the step control)
 ====================================  ===================================================
 
 The top-level runner builds each simulation with ``hce_cover_report.BUILD_ARGS``, runs it
@@ -412,3 +419,68 @@ the counts of every top-level simulation with
 point and instance, HIT or NOT HIT; ``dv/top/conftest.py`` writes it at the end of every
 session that ran a top-level simulation, and fails the session if no counts exist. The
 coverage target is not set yet: a point not hit is listed, not a failure.
+
+Bound checkers
+--------------
+
+Every simulation binds the checkers of ``dv/assert`` (``dv/assert/all.f`` at the top level; the
+unit benches bind their own unit's). A failing assertion stops the simulation. The properties
+of the key port's done report, the sequencer's ownership logic and node stack, and the core's
+datapath controls:
+
+=================================  ===========================================================
+Checker and property               What it checks
+=================================  ===========================================================
+``hce_keys_done_chk``              ``key_done_o`` is a one-cycle pulse, only for a load port
+``a_key_done_owed``,               operation taken and not yet reported; no operation is
+``a_key_one_owed``                 taken while one is owed its report (integration guide,
+                                   "Key port"); an operation in flight while the engine side
+                                   is not ready is dropped without a report (key store
+                                   specification, "Intake and crossing")
+``hce_seq_own_chk``                the sequencer's open-stream counters never step below zero
+``a_open_range``                   or past their maximum, per lane
+``hce_seq_own_chk``                a lane's beat valid to the framing unit is held until
+``a_pad_valid_held``               taken, across an ownership change of the core too
+``hce_seq_own_chk``                the core changes owner only in a cycle after every unit
+``a_own_change_idle``              was idle and no framed stream was open
+``hce_seq_stack_chk``              no node push starts without room for the node (overflow),
+``a_no_overflow``,                 no pop starts below the bottom
+``a_no_underflow``
+``hce_pad_chk``                    the framing unit's ``idle_o`` is never high while a pass's
+``a_idle_no_word_owed``            final words (``msg_last``) are owed to the core: the
+                                   sequencer takes the core on that idle
+``hce_onehot_chk``                 the state bank's write operations of the core's datapath
+``u_bank_op_onehot_chk``           controls (zeroization, Keccak round, SHA-2 start, SHA-2
+                                   round, midstate or restore write) are one-hot or zero, as
+                                   the bank lanes' AND-OR multiplexers need
+=================================  ===========================================================
+
+Each was made to fire once on a copy of the RTL with one planted fault (outside the
+repository; the product is unchanged), in the unit bench or top-level group named in the
+report of that change.
+
+Speed rules of the checkers. The checkers cost most of a top-level simulation's CPU time, so
+they follow three rules, and the build enforces the first:
+
+* A concurrent assertion never reads a large array: Verilator keeps a ``$sampled`` copy of
+  every variable an assertion reads and copies it at every evaluation (seven per aclk cycle
+  at the top level). Tables are read in a clocked block and the assertion reads a one-bit
+  result a cycle later (``hce_qmgr_once_chk`` keeps one reset epoch per submission index, so
+  that a reset clears its 512 Ki entries by moving the epoch on). ``dv/hce_sampled_check.py``
+  fails every simulation build whose model holds a ``$sampled`` copy over 4 KiB.
+* ``disable iff`` reads a checker-local flop, off at the first clock edge (where the random
+  initial values may meet a clock edge before the reset), never ``$time``, which costs a
+  run-time call per directive and evaluation.
+* Few, wide directives: Verilator checks the assertion enable twice per directive and
+  evaluation. ``hce_hs_chk``, bound to several hundred interfaces, has one assertion
+  (``a_valid_held``: valid held and payload stable while valid and not ready; its message
+  names the rule that failed) and its two cover points.
+
+Checks not run in Verilator
+---------------------------
+
+Verilator is two-state: an X or Z never reaches a checker, so ``$isunknown`` can never fail in
+it. The checkers therefore carry no X or Z property. The sign-off check that the block leaves
+reset with every control output known (valid, ready, interrupt and idle outputs) is done on the
+synthesized netlist, started from X in Icarus (four-state): that simulation is not built yet
+(README, "Known issues"), so no X check runs today.
