@@ -1,6 +1,6 @@
 """Simulation speed of the top-level model: aclk cycles per CPU second under hash traffic.
 
-Random OP_HASH jobs of up to 2 KiB on every queue at once, with random memory latency and
+Twelve random OP_HASH jobs of up to 4 KiB on every queue at once, with random memory latency and
 AXI4 backpressure, the bound checkers on. The figure is the aclk cycles simulated during the
 traffic divided by the CPU time of the simulation process over the same span (the Verilator
 model and the Python testbench run in one process), printed as
@@ -18,7 +18,7 @@ from hce_test_base import HceBaseTest
 class HceSimSpeedTest(HceBaseTest):
     """aclk cycles per CPU second of the model under traffic."""
 
-    max_cycles = 150_000
+    max_cycles = 250_000
 
     async def body(self):
         env = self.env
@@ -26,7 +26,7 @@ class HceSimSpeedTest(HceBaseTest):
         env.set_latency(read=(0, 30), write=(0, 20))
         env.set_backpressure(0.2)
         await self.setup_queues(sq_log2=3, cq_log2=3)
-        jobs = {q: [env.gen.random_hash_job(qm.HASH_MODES, max_len=2048) for _ in range(4)]
+        jobs = {q: [env.gen.random_hash_job(qm.HASH_MODES, max_len=4096) for _ in range(12)]
                 for q in range(cfg.num_queues)}
         start_cycle = HceTbClock.cycle()
         start_cpu = time.process_time()
