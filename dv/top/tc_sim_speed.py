@@ -18,7 +18,7 @@ from hce_test_base import HceBaseTest
 class HceSimSpeedTest(HceBaseTest):
     """aclk cycles per CPU second of the model under traffic."""
 
-    max_cycles = 250_000
+    max_cycles = 150_000
 
     async def body(self):
         env = self.env
