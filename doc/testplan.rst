@@ -182,7 +182,7 @@ Dual-lane SHA-256 cycles per block pair per     HcePairThroughputTest           
 core (limit 72), sixteen 4 KiB jobs
 Pairing rate of random mixed-mode traffic       HcePairMixedRateTest            in suite
 (printed, no limit)
-Simulation speed: aclk cycles per CPU second    HceSimSpeedTest (grp_sim_speed) in suite
+Simulation speed: aclk cycles per CPU second    HceSimSpeedTest                 in suite
 of the model under hash traffic on every queue,
 checkers bound (printed, no limit)
 One lane of a paired core poisoned (SLVERR,     HcePairPoisonTest               in suite
@@ -455,9 +455,36 @@ Checker and property               What it checks
                                    the bank lanes' AND-OR multiplexers need
 =================================  ===========================================================
 
-Each was made to fire once on a copy of the RTL with one planted fault (outside the
-repository; the product is unchanged), in the unit bench or top-level group named in the
-report of that change.
+Each property was run once against a planted fault, on a copy of the repository outside it
+(the product is unchanged), Secure-boot, seed 1; each fault was switched on by a plusarg in an
+otherwise unchanged build:
+
+=================================  ===========================================  ===============
+Property                           Planted fault                                Test: result
+=================================  ===========================================  ===============
+``a_key_done_owed``                ``key_done_o`` held a second cycle           HceKeyMacTest:
+                                   (hce_keys_intake)                            fired
+``a_key_one_owed``                 ``key_ready_o`` high while the done report   HceKeyMacTest:
+                                   is owed, with a key agent that offers a      fired
+                                   second operation at once
+``a_open_range``                   the open-stream counter never counts down    HceRandomTraffic
+                                   (hce_seq)                                    Test: fired
+``a_own_change_idle``              the core changes owner without waiting for   HceChainRandom
+                                   idle units (hce_seq)                         Test: fired
+``a_no_overflow``                  the dispatcher's stack check passes every    HceTreeSpillTest
+                                   tree (hce_disp_seq_check), with a 1,024-     (SHAKE256 case
+                                   leaf SHAKE256 tree of 64-byte nodes          only): fired
+``u_bank_op_onehot_chk``           a SHA-2 round raised in every Keccak round   HceSmokeSha3Test:
+                                   (hce_core_seq)                               fired
+=================================  ===========================================  ===============
+
+The rewritten common-cell checkers were run the same way in their unit benches
+(``dv/common``): the arbiter's grant index inverted in bit 0 (``a_grant`` fired), the credit
+counter's ``avail_o`` tied high (``a_credit`` fired), the register slice's output data
+reloaded while stalled (``hce_hs_chk`` ``a_valid_held``, payload message, fired). Two FIFO
+faults (ready tied high, level off by one when full) were caught first by the FIFO bench's
+own checks, so ``a_level_ok`` and ``a_level_exact`` were not seen to fire. ``a_no_underflow``
+was not run against a fault.
 
 Speed rules of the checkers. The checkers cost most of a top-level simulation's CPU time, so
 they follow three rules, and the build enforces the first:
