@@ -476,6 +476,16 @@ Property                           Planted fault                                
                                    leaf SHAKE256 tree of 64-byte nodes          only): fired
 ``u_bank_op_onehot_chk``           a SHA-2 round raised in every Keccak round   HceSmokeSha3Test:
                                    (hce_core_seq)                               fired
+``a_pad_valid_held``               lane 0's beat valid to the framing unit      HceRandomTraffic
+                                   dropped the cycle after a stall (hce_seq)    Test: fired
+``a_once_record`` (reset epochs,   every record's ``sq_index`` one above its    HceSmokeSha256
+one-bit results)                   descriptor's (hce_qmgr_cpl)                  Test: fired
+``a_once_handed``                  every hand-over's ``sq_index`` 0             HceRandomTraffic
+                                   (hce_qmgr_disp)                              Test: the
+                                                                                dispatcher's
+                                                                                ``a_job_once_in``
+                                                                                fired a cycle
+                                                                                first
 =================================  ===========================================  ===============
 
 The rewritten common-cell checkers were run the same way in their unit benches
