@@ -476,6 +476,9 @@ Property                           Planted fault                                
                                    leaf SHAKE256 tree of 64-byte nodes          only): fired
 ``u_bank_op_onehot_chk``           a SHA-2 round raised in every Keccak round   HceSmokeSha3Test:
                                    (hce_core_seq)                               fired
+``a_idle_no_word_owed``            ``idle_o`` tied high (hce_pad); the older    HceSmokeSha256
+                                   ``a_idle_no_open_lane`` fires first on it    Test: fired
+                                   and was left out of that copy's checker
 ``a_pad_valid_held``               lane 0's beat valid to the framing unit      HceRandomTraffic
                                    dropped the cycle after a stall (hce_seq)    Test: fired
 ``a_once_record`` (reset epochs,   every record's ``sq_index`` one above its    HceSmokeSha256
