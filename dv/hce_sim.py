@@ -10,8 +10,9 @@ build (same command, same source contents) and reuses it. Verilator is called di
 than through cocotb's runner, which marks every signal public (--public-flat-rw): here only the
 top module's own signals (its ports among them) and the internal signals a test names
 (`public`) are public, so that Verilator optimizes the rest, and only the top module's inputs
-are writable. The C++ is split into many small files, compiled on all cores at once through
-ccache (its folder: CCACHE_DIR, default $TMPDIR/hce-ccache).
+are writable. The C++ is split into many small files, compiled on all cores at once, through
+ccache where it is installed (its folder: CCACHE_DIR, default $TMPDIR/hce-ccache) and by the
+compiler alone where it is not.
 
 Simulations: each runs in its own folder build/<name>/<module>_s<seed>, so that simulations of
 one build run in parallel. A simulation over its wall-clock limit is killed and fails. A bound
@@ -45,6 +46,8 @@ JOBS = int(os.environ.get("HCE_BUILD_JOBS", str(len(os.sched_getaffinity(0)))))
 # ccache's folder: in TMPDIR, so that every checkout and CI run on the machine shares it.
 CCACHE_DIR = Path(os.environ.get("CCACHE_DIR",
                                  str(Path(os.environ.get("TMPDIR", "/tmp")) / "hce-ccache")))
+# ccache is used where it is installed; without it every build compiles all of its C++.
+HAVE_CCACHE = shutil.which("ccache") is not None
 # C++ optimization of the model's hot code (HCE_OPT_FAST): Verilator's default -Os. Measured
 # on hce_top Secure-boot (CPU time of the build and of three simulations): -O1 builds in 9 %
 # less time than -Os and simulates 16 to 53 % slower, -O0 builds in 35 % less and simulates
@@ -79,6 +82,9 @@ INPUT_PORTS = ("*_i", "*_ni")
 # A failing bound checker: Verilator prints "[<time>] %Error: <file>:<line>: Assertion failed in
 # <scope>: <message>", then "%Error: <file>:<line>: Verilog $stop".
 CHECKER_RE = re.compile(r"^.*%(?:Error|Fatal)\b.*$", re.M)
+# The line of a test that starts: cocotb's "running <module>.<test> (<n>/<total>)" (shown at
+# its INFO level only), or "HCE_CASE_START <test>", which the top-level tests print.
+RUNNING_RE = re.compile(r"(?:running(?:\x1b\[[0-9;]*m)? (\S+) \(\d+/\d+\)|HCE_CASE_START (\S+))")
 
 
 def read_filelist(*lists):
@@ -132,9 +138,10 @@ def _public_vlt(toplevel, public):
 
 
 def _ccache_env():
-    if shutil.which("ccache") is None:
-        raise AssertionError("ccache is not on PATH: install it (Debian package ccache)")
+    """The build's environment; with ccache's settings where ccache is on PATH."""
     env = dict(os.environ)
+    if not HAVE_CCACHE:
+        return env
     env["CCACHE_DIR"] = str(CCACHE_DIR)
     # The same generated file compiled in two build folders is one cache entry.
     env.setdefault("CCACHE_BASEDIR", str(ROOT))
@@ -209,7 +216,7 @@ def build(name, toplevel, sources, parameters=None, defines=None, build_args=Non
     cmd += [str(config.share_dir / "lib" / "verilator" / "verilator.cpp")]
     cmd += [_rel(s) for s in sources]
     make = ["make", "-s", "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0",
-            "OBJCACHE=ccache", f"OPT_FAST={OPT_FAST}"]
+            f"OBJCACHE={'ccache' if HAVE_CCACHE else ''}", f"OPT_FAST={OPT_FAST}"]
     vlt_text = _public_vlt(toplevel, public)
     digest = hashlib.sha256(json.dumps([cmd, make, vlt_text]).encode())
     for path in list(sources) + sorted((ROOT / "rtl" / "pkg").glob("*.sv*")) + [SPLIT_VLT]:
@@ -308,16 +315,20 @@ def _simulate(build_dir, run_folder, toplevel, test_module, seed, sim_seed, plus
     return got, text, timed_out
 
 
-def run(name, toplevel, sources, test_module, parameters=None, defines=None, seed=1,
-        sim_seed=None, build_args=None, plusargs=None, testcase=None, extra_env=None,
-        public=()):
+def run_cases(name, toplevel, sources, test_module, parameters=None, defines=None, seed=1,
+              sim_seed=None, build_args=None, plusargs=None, testcase=None, extra_env=None,
+              public=()):
     """Build `toplevel` into build/<name> (once) and run cocotb `test_module` on it.
 
     `sources` are absolute paths (see read_filelist). `test_module` is importable from the
     directory of the calling test (dv/<unit>/), which is put on PYTHONPATH together with dv/.
     `seed` is the test's seed, handed to the tests as HCE_SEED; `sim_seed` (default `seed`)
-    seeds cocotb's random module and Verilator's random initial state.
-    Raises AssertionError naming every cocotb test that failed or did not run.
+    seeds cocotb's random module and Verilator's random initial state. `testcase` (a name or a
+    list) runs only those cocotb tests.
+    Returns (folder, outcome): outcome maps each cocotb test's name, in the order they ran, to
+    None for a pass or the failure text. A cocotb test named in `testcase` that did not run is
+    in it with a failure text. Raises AssertionError when the build fails or when the
+    simulation reports no test at all.
     """
     build_dir = build(name, toplevel, sources, parameters, defines, build_args, public)
     sim_seed = seed if sim_seed is None else sim_seed
@@ -330,21 +341,32 @@ def run(name, toplevel, sources, test_module, parameters=None, defines=None, see
     tests = list(testcase) if isinstance(testcase, (list, tuple)) else testcase
     if isinstance(tests, str):
         tests = [tests]
-    outcome = {}      # test name -> failure text or None
-    order = []
+    wanted = list(tests or [])
+    outcome = {}      # test name -> failure text or None, in the order the tests ran
     attempt = 0
     while True:
         attempt += 1
         got, text, timed_out = _simulate(build_dir, folder, toplevel, test_module, seed,
                                          sim_seed, plusargs, tests, extra_env, attempt)
         checker = [m.group(0).strip() for m in CHECKER_RE.finditer(text)]
+        log = folder / f"sim_{attempt}.log"
         if got is None:
+            # No results file: the simulator was killed at the wall-clock limit or crashed.
+            # Every test not reported by an earlier attempt fails with the reason and the test
+            # that was running (cocotb's "running" line).
             why = (f"wall-clock limit of {SIM_TIMEOUT:.0f} s reached, simulation killed"
                    if timed_out else "the simulation wrote no results file")
+            running = ["".join(m) for m in RUNNING_RE.findall(text)]
+            if running:
+                why += f" while {running[-1].rsplit('.', 1)[-1]} ran"
+            detail = "; ".join(checker)
             tail = "".join(text.splitlines(True)[-30:])
-            raise AssertionError(f"{name}/{test_module}: {why}; "
-                                 f"{folder / f'sim_{attempt}.log'}:\n"
-                                 + "\n".join(checker) + "\n" + tail)
+            if not outcome and not wanted:
+                raise AssertionError(f"{name}/{test_module}: {why}; {log}:\n{detail}\n{tail}")
+            for test in (tests or []):
+                outcome.setdefault(test, f"not reported: {why} ({log})"
+                                   + (f"; {detail}" if detail else ""))
+            break
         stopped = None
         rest = []
         for test, kind, fail in got:
@@ -352,8 +374,6 @@ def run(name, toplevel, sources, test_module, parameters=None, defines=None, see
             if stopped is not None:
                 rest.append(short)
                 continue
-            if short not in outcome:
-                order.append(short)
             # cocotb fails the test that was running when the simulator stopped, and every
             # later one, with a SimFailure.
             if kind is not None and kind.endswith("SimFailure"):
@@ -367,14 +387,27 @@ def run(name, toplevel, sources, test_module, parameters=None, defines=None, see
         if stopped is None or not rest:
             break
         tests = rest
+    for test in wanted:
+        outcome.setdefault(test, "did not run (the simulation did not report it)")
     if not outcome:
         raise AssertionError(f"{name}/{test_module}: no cocotb test ran")
-    failed = [t for t in order if outcome[t] is not None]
-    summary = "\n".join(f"  {'FAIL' if outcome[t] else 'pass'} {t}"
-                        + (f": {outcome[t]}" if outcome[t] else "") for t in order)
+    return folder, outcome
+
+
+def run(name, toplevel, sources, test_module, parameters=None, defines=None, seed=1,
+        sim_seed=None, build_args=None, plusargs=None, testcase=None, extra_env=None,
+        public=()):
+    """run_cases(), and raise AssertionError naming every cocotb test that failed or did not
+    run. Returns the simulation's folder."""
+    folder, outcome = run_cases(name, toplevel, sources, test_module, parameters, defines,
+                                seed, sim_seed, build_args, plusargs, testcase, extra_env,
+                                public)
+    failed = [t for t, fail in outcome.items() if fail is not None]
+    summary = "\n".join(f"  {'FAIL' if fail else 'pass'} {t}" + (f": {fail}" if fail else "")
+                        for t, fail in outcome.items())
     print(summary, flush=True)
-    assert not failed, (f"{name}/{test_module} HCE_SEED={seed}: {len(failed)} of {len(order)} "
-                        f"cocotb tests failed (logs in {folder}):\n{summary}")
+    assert not failed, (f"{name}/{test_module} HCE_SEED={seed}: {len(failed)} of "
+                        f"{len(outcome)} cocotb tests failed (logs in {folder}):\n{summary}")
     return folder
 
 
