@@ -1,5 +1,7 @@
 # Abacus-HCE build: lint, test, elab, synth.
-#   make test    self-checking unit and top-level tests (cocotb + pyuvm on Verilator)
+#   make test    self-checking unit and top-level tests (cocotb + pyuvm on Verilator): every
+#                unit test on seed 1, every top-level group once (dv/top/test_top.py)
+#   make test-full  the same over every top-level group, configuration and seed
 #   make lint    Verilator -Wall and slang on each shipped configuration, Verible format check
 #   make elab    Yosys read_slang of the whole design per configuration: no latch, loop,
 #                undriven or multiply driven net
@@ -19,7 +21,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test elab synth synth-core synth-ctx synth-seq \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab synth synth-core synth-ctx synth-seq \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -71,9 +73,16 @@ lint-sw:
 	gcc -std=c11 -Wall -Wextra -Werror -Isw -c sw/hce_drv.c -o $(BUILD)/sw/hce_drv.o
 
 # Simulations and builds run in parallel, one pytest-xdist worker per core (HCE_JOBS); each
-# worker holds one test and one queued, in the order dv/conftest.py sets.
+# worker holds one simulation (all the pytest items of its cases) and one queued, in the order
+# dv/conftest.py sets. Expected failures are strict (dv/top/known_failures.py).
+PYTEST := $(PY) -m pytest -q -p no:cacheprovider -n $(HCE_JOBS) --dist loadgroup \
+  --no-loadscope-reorder
+
 test: venv
-	$(PY) -m pytest -q -p no:cacheprovider -n $(HCE_JOBS) --dist load --maxschedchunk 1 dv
+	$(PYTEST) dv
+
+test-full: venv
+	HCE_SUITE=full $(PYTEST) dv
 
 elab: $(addprefix elab-,$(CONFIGS))
 

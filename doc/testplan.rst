@@ -6,7 +6,8 @@ self-checking cocotb tests on Verilator (pyuvm for the engine and top-level envi
 fixed seeds, with the SystemVerilog checkers of ``dv/assert`` bound. Expected values come from
 Python's hashlib, cryptography (HMAC), pycryptodome (cSHAKE, KMAC) and the project's reference
 model (``dv/model``), itself cross-checked against those libraries and the openssl command line
-by ``dv/model/test_model.py``; never from the design. ``make test`` runs all of them. The
+by ``dv/model/test_model.py``; never from the design. ``make test`` runs every one of them
+once and ``make test-full`` on every configuration and seed (see "Test runs"). The
 "State" column says whether the test exists in the suite ("in suite") or is planned for the unit
 that enables it ("planned"); which tests pass is recorded in the README's known-issues list.
 
@@ -127,6 +128,47 @@ with ecc_err_o and the failing word; the
 scrubber's uncorrectable word does not; the
 read mask never lands on a scrub read
 ==============================================  ==============================  ========
+
+Test runs
+---------
+
+``make test`` is the per-landing run: every unit test under ``dv/`` on seed 1, and every
+top-level group once, on the configuration and seed that exercise what it tests
+(``dv/top/test_top.py``: Secure-boot, seed 1, unless the group's entry in ``QUICK`` names
+Datacenter-RoT with its reason, or the group runs on Datacenter-RoT only). ``make test-full``
+runs the whole cross: every unit test and every top-level group on each of its configurations
+and every seed of ``hce_sim.CI_SEEDS`` (1, 2 and 3). ``HCE_SEED`` replaces the seeds of
+either run.
+
+Each top-level group is one simulation per configuration and seed, and each of its cocotb test
+cases is its own pytest item (the cases are read from the group's ``pyuvm.test()(Class)``
+lines). The items of one simulation form one pytest-xdist group (``--dist loadgroup``): the
+first to run starts the simulation with every selected case, and each item reports its own
+case. A bound checker that stops the simulation fails the case that was running; the cases
+after it run again in a new simulation.
+
+Expected failures are per case, in ``dv/top/known_failures.py``: (group, case class,
+configuration or none, seed or none) and the tag of the README's known-issues line that
+explains it. They are strict: a listed case that passes fails the run, so the list is exact.
+A case that could not be judged (a failed build, a simulation that did not report it) fails
+even when it is listed. ``test_known_failure_table`` checks that every entry names a group and
+case that exist and a tag of the README's known issues, and that every tagged known-issues line
+is named by an entry or listed as not a test failure.
+
+Watchdogs. Every top-level case runs under its own aclk cycle budget (``max_cycles``) and under
+the simulation's budget for all of its cases together (``HCE_SIM_CYCLES``, set per
+configuration in ``test_top.SIM_CYCLES`` from the measured cycle rate so that a simulation
+ends well inside its 600 s wall-clock limit); either one ends a hung case with the
+descriptors still outstanding: queue, submission index, opcode, the descriptor's fields, and
+the last bus burst the testbench saw of the job (descriptor fetch, source read or output
+write) with its cycle. Each case's report line gives its aclk cycles, its budget, its wall and
+CPU seconds and its cycle rate.
+
+Measurements. A ``PERF <metric> <value> <unit> limit <limit>`` line fails its case when the
+value misses the limit (a floor for percentages and counts of cases run, a ceiling otherwise;
+``limit none`` is printed only), and a PERF line that names a limit in another form fails
+too. pytest's closing summary repeats the PERF lines of every item, expected failures and
+unexpected passes included.
 
 Top level (``dv/top``, DUT ``hce_top``, both configurations)
 ------------------------------------------------------------
@@ -276,7 +318,7 @@ ctx_perf (DC only)       ``top_ctx_update_cycles`` with and without affinity (pr
 What was run (seed 1): every group above in both configurations on the present design,
 where each test fails as it must (``ST_BAD_OPCODE`` records, the key port that never answers,
 injection registers that read 0), without reaching its cycle watchdog; the groups are
-expected failures in ``dv/top/test_top.py`` until the units land. No test of these groups has
+expected failures (``dv/top/known_failures.py``) until the units land. No test of these groups has
 passed on this design.
 
 Not covered here: an HMAC session as a chain prefix (ST_CTX_INVALID), a key zeroized while a
@@ -334,7 +376,7 @@ tc_ctx_squeeze_kmacxof    slots: FINAL with FLAG_KEEP_CTX and SQUEEZE parts agai
 What was run (this revision, seed 1, both configurations unless named): ``key_points``
 passed (Secure-boot also seeds 2 and 3, Datacenter-RoT seeds 2 and 3); ``scrub_prefetch``
 passed (also seed 2 in both configurations). The others fail on the present design and are expected failures
-in ``dv/top/test_top.py`` with their reasons: ``reset_mac_eclk`` (RAS_CAUSE.ERESET not set;
+(``dv/top/known_failures.py``, with their README known-issues lines): ``reset_mac_eclk`` (RAS_CAUSE.ERESET not set;
 everything else right, Secure-boot seeds 1 to 3), ``reset_mac_aclk`` (a MAC job after the
 bus reset never completes), ``ctx_abort_commit`` (the aborted part never completes),
 ``ctx_abort_restore`` (Datacenter-RoT: the session's parts after the aborted one never

@@ -1,9 +1,10 @@
 """pytest set-up shared by every test under dv/: seeds, wall-clock limits and test order.
 
 Seeds: a test that takes a `seed` argument is a random test; it runs once per seed of
-CI_SEEDS, the fixed list that `make test` (and so CI) runs, or once per seed of HCE_SEED
-(one seed or a comma-separated list) when that is set, to repeat a run: every simulation
-prints the seed it ran with, and a failure names it.
+hce_sim.suite_seeds(): seed 1 in `make test`, every seed of CI_SEEDS in `make test-full`
+(HCE_SUITE=full), or the seeds of HCE_SEED (one seed or a comma-separated list) when that is
+set, to repeat a run: every simulation prints the seed it ran with, and a failure names it.
+The top-level tests choose their seeds per group (dv/top/test_top.py).
 
 Builds: the controlling process holds a make jobserver that all builds share (dv/hce_sim.py),
 one compiler job per core in all.
@@ -12,11 +13,15 @@ Wall-clock limit: every test fails after TEST_TIMEOUT_S seconds (pytest-timeout)
 waiting for a shared build and the simulation; hce_sim also kills a simulation that runs past
 its own limit. The cycle watchdogs of the tests catch a hang of the design first.
 
-Order: tests run in parallel workers (pytest-xdist, `make test`). The first two simulations of
-every build are sent out first, the longest builds first (hce_top, then the engine, then the
-common cells), so that all builds start at once; then the other simulations in the reverse
-order, so that the ones whose build is done come first; then the tests that build nothing. A test module gives its tier (HCE_TIER: lower starts
-earlier) and, through hce_build(item), the build each of its tests uses.
+Order: tests run in parallel workers (pytest-xdist, `--dist loadgroup`, which this file sets
+whenever workers run): the items of one simulation (an `xdist_group` mark, dv/top) go to one
+worker together, and each worker holds one simulation and one queued. The first two
+simulations of every build are sent out first, the longest builds first (hce_top, then the
+engine, then the common cells), so that all builds start at once; then the other simulations
+in the reverse order, so that the ones whose build is done come first; then the tests that
+build nothing. Within a build the simulations keep their module's order (the longest first).
+A test module gives its tier (HCE_TIER: lower starts earlier) and, through hce_build(item),
+the build each of its tests uses.
 """
 
 import os
@@ -27,8 +32,8 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-# Seeds of every random test in `make test`. Seed 1 is each test's original stimulus.
-CI_SEEDS = (1, 2, 3)
+import hce_sim  # noqa: E402
+
 # Wall-clock limit of one test: the longest build under load (about 9 minutes for hce_top on
 # a machine loaded four times over) and the simulation's own limit, with margin.
 TEST_TIMEOUT_S = 1800
@@ -37,9 +42,14 @@ _JOBSERVER = []
 
 
 def pytest_configure(config):
-    """The controlling process (not an xdist worker) starts the builds' shared jobserver."""
-    if not hasattr(config, "workerinput") and "HCE_JOBSERVER" not in os.environ:
-        import hce_sim
+    """The controlling process (not an xdist worker) starts the builds' shared jobserver and
+    makes xdist keep the items of one simulation on one worker, in the order set here."""
+    if hasattr(config, "workerinput"):
+        return
+    if getattr(config.option, "numprocesses", None):
+        config.option.dist = "loadgroup"
+        config.option.loadscopereorder = False
+    if "HCE_JOBSERVER" not in os.environ:
         _JOBSERVER.append(hce_sim.start_jobserver(hce_sim.BUILD))
 
 
@@ -51,12 +61,11 @@ def pytest_sessionfinish(session, exitstatus):
         return
     reporter = session.config.pluginmanager.get_plugin("terminalreporter")
     stats = reporter.stats.values() if reporter is not None else []
-    ran_top = any("test_top.py::" in getattr(report, "nodeid", "")
+    ran_top = any("test_top.py::test_top[" in getattr(report, "nodeid", "")
                   for reports in stats for report in reports)
     if not ran_top:
         return
     import subprocess
-    import hce_sim
     sys.path.insert(0, str(Path(__file__).resolve().parent / "top"))
     from hce_cover_report import write_report
     try:
@@ -72,17 +81,10 @@ def pytest_unconfigure(config):
         Path(os.environ.pop("HCE_JOBSERVER")).unlink(missing_ok=True)
 
 
-def seeds():
-    """The seeds to run: HCE_SEED when set, else CI_SEEDS."""
-    env = os.environ.get("HCE_SEED", "").strip()
-    if env:
-        return [int(s, 0) for s in env.split(",") if s.strip()]
-    return list(CI_SEEDS)
-
-
 def pytest_generate_tests(metafunc):
     if "seed" in metafunc.fixturenames:
-        metafunc.parametrize("seed", seeds(), ids=[f"seed{s}" for s in seeds()])
+        seeds = hce_sim.suite_seeds()
+        metafunc.parametrize("seed", seeds, ids=[f"seed{s}" for s in seeds])
 
 
 def _tier(item):
@@ -95,32 +97,45 @@ def _build_of(item):
     return fn(item) if fn else None
 
 
+def _sim_of(item):
+    """The simulation an item belongs to: its xdist_group name, else the item itself."""
+    mark = item.get_closest_marker("xdist_group")
+    if mark is not None:
+        return mark.args[0] if mark.args else mark.kwargs.get("name")
+    return item.nodeid
+
+
 def pytest_collection_modifyitems(config, items):
     builds = {}
     rest = []
     for item in items:
         item.add_marker(pytest.mark.timeout(TEST_TIMEOUT_S))
         build = _build_of(item)
-        if build is None:
-            rest.append(item)
+        # One unit per simulation: its items stay together and in order.
+        units = rest if build is None else builds.setdefault(build, [])
+        sim = _sim_of(item)
+        if units and units[-1][0] == sim:
+            units[-1][1].append(item)
         else:
-            builds.setdefault(build, []).append(item)
-    # pytest-xdist hands each worker two consecutive tests at the start: the first two of a
-    # build go together, so that the worker that builds also runs the build's next
+            units.append((sim, [item]))
+    # pytest-xdist hands each worker two consecutive simulations at the start: the first two
+    # of a build go together, so that the worker that builds also runs the build's next
     # simulation instead of a second worker waiting for the build's lock. The other
     # simulations follow the shortest builds first: a worker that takes a simulation of a
     # build still running waits for it, idle.
     firsts, later = [], []
-    for group in sorted(builds.values(), key=lambda group: _tier(group[0])):
-        firsts += group[:2]
-        later += group[2:]
-    items[:] = firsts + sorted(later, key=lambda item: -_tier(item)) + rest
+    for units in sorted(builds.values(), key=lambda units: _tier(units[0][1][0])):
+        firsts += units[:2]
+        later += units[2:]
+    ordered = firsts + sorted(later, key=lambda unit: -_tier(unit[1][0])) + rest
+    items[:] = [item for _, unit in ordered for item in unit]
 
 
 def pytest_terminal_summary(terminalreporter):
-    """Repeat every PERF line that a test recorded, sorted, also under pytest -q."""
+    """Repeat every PERF line that a test recorded, sorted, also under pytest -q: of passed,
+    failed, expected-failed and unexpectedly passed items alike."""
     lines = []
-    for key in ("passed", "failed"):
+    for key in ("passed", "failed", "xfailed", "xpassed"):
         for report in terminalreporter.stats.get(key, []):
             if report.when == "call":
                 lines += [value for name, value in report.user_properties if name == "perf"]

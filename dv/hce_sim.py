@@ -46,8 +46,10 @@ JOBS = int(os.environ.get("HCE_BUILD_JOBS", str(len(os.sched_getaffinity(0)))))
 # ccache's folder: in TMPDIR, so that every checkout and CI run on the machine shares it.
 CCACHE_DIR = Path(os.environ.get("CCACHE_DIR",
                                  str(Path(os.environ.get("TMPDIR", "/tmp")) / "hce-ccache")))
-# ccache is used where it is installed; without it every build compiles all of its C++.
-HAVE_CCACHE = shutil.which("ccache") is not None
+# ccache is used where it is installed (HCE_CCACHE=0 turns it off); without it every build
+# compiles all of its C++.
+HAVE_CCACHE = (shutil.which("ccache") is not None
+               and os.environ.get("HCE_CCACHE", "1").strip() != "0")
 # C++ optimization of the model's hot code (HCE_OPT_FAST): Verilator's default -Os. Measured
 # on hce_top Secure-boot (CPU time of the build and of three simulations): -O1 builds in 9 %
 # less time than -Os and simulates 16 to 53 % slower, -O0 builds in 35 % less and simulates
@@ -59,6 +61,9 @@ OUTPUT_SPLIT = "4000"
 # tests catch a hang first, this catches a simulator or Python loop that no longer advances
 # simulated time.
 SIM_TIMEOUT = float(os.environ.get("HCE_SIM_TIMEOUT", "600"))
+# Seeds of every random test in `make test-full` (HCE_SUITE=full); `make test` runs seed 1.
+# Seed 1 is each test's original stimulus.
+CI_SEEDS = (1, 2, 3)
 # Wall-clock limit of one build step (Verilator, or the C++ compiler).
 BUILD_TIMEOUT = 1200
 
@@ -246,6 +251,17 @@ def build(name, toplevel, sources, parameters=None, defines=None, build_args=Non
             f"verilator {times[0]:.1f} s, C++ {times[1]:.1f} s\n")
         stamp.write_text(digest.hexdigest())
     return build_dir
+
+
+def suite_seeds():
+    """The seeds a random test runs: HCE_SEED (one seed or a comma-separated list) when set,
+    else CI_SEEDS in the full suite (HCE_SUITE=full) and seed 1 in `make test`."""
+    env = os.environ.get("HCE_SEED", "").strip()
+    if env:
+        return [int(s, 0) for s in env.split(",") if s.strip()]
+    if os.environ.get("HCE_SUITE", "").strip() == "full":
+        return list(CI_SEEDS)
+    return [1]
 
 
 def run_dir(name, test_module, seed):

@@ -6,10 +6,15 @@ rings the doorbell (SQ_TAIL), and consumes completion records, then gives the sl
 (CQ_HEAD). Consumption is driven by the write monitor. A record is taken once all 16 bytes of
 its slot have been written and every slot before it has been taken, as software reads the ring
 in slot order (the memory may complete record writes out of order). Every record goes
-to the completion scoreboard and the digest scoreboard. At most size - 1 descriptors are
+to the completion scoreboard and the digest scoreboard. A hang is described by the descriptors
+still outstanding (queue, submission index, opcode and fields), each with the last bus burst the
+testbench saw of it (its descriptor fetch, a source read or an output write, from a short
+history of AR and AW addresses) and so the last unit known to have worked on it. At most size - 1 descriptors are
 outstanding per submission ring, as the ring's empty rule (head == tail) requires, and a slot
 is written again only after the record of the descriptor it held.
 """
+
+from collections import deque
 
 import cocotb
 from cocotb.triggers import Event, First
@@ -17,6 +22,10 @@ from cocotb.triggers import Event, First
 import hce_queue_model as qm
 from hce_tb_clock import HceClockCycles, HceTbClock
 from hce_tb_regs import HceRegs
+
+
+# AR and AW bursts kept for the hang description.
+BUS_HISTORY = 512
 
 
 class HceHang(Exception):
@@ -63,6 +72,13 @@ class HceSwDriver:
         self.test_name = "?"
         self.record_listeners = []    # callables (queue, record, cycle)
         env.wr.listeners.append(self._on_write)
+        self.bus_history = deque(maxlen=BUS_HISTORY)   # (cycle, "read" or "write", addr, bytes)
+        lanes = self.cfg.axi_data_w // 8
+        env.rd.ar_listeners.append(
+            lambda addr, length, cycle: self.bus_history.append((cycle, "read", addr, length)))
+        env.wr.aw_listeners.append(
+            lambda addr, beats, cycle: self.bus_history.append((cycle, "write", addr,
+                                                                beats * lanes)))
 
     # ---- set-up -----------------------------------------------------------------------------
     async def init_global(self, irq_enable=None):
@@ -232,11 +248,26 @@ class HceSwDriver:
         # Let the last CQ_HEAD write and interrupt updates settle.
         await HceClockCycles(self.env.clk, 40)
 
+    def last_seen(self, exp):
+        """The last burst of the history that touched exp's descriptor slot, source or
+        output, as text naming the unit that issued it."""
+        desc = exp.desc
+        st = self.model.queues[exp.queue]
+        slot = st.sq_base + qm.DESC_BYTES * (exp.sq_index % st.sq_size)
+        ranges = [("read", slot, qm.DESC_BYTES, "descriptor fetch (queue manager)"),
+                  ("read", desc.src_addr, desc.src_len, "source read (read DMA)"),
+                  ("write", desc.dst_addr, desc.out_len, "output write (write DMA)")]
+        for cycle, kind, addr, length in reversed(self.bus_history):
+            for want, lo, size, what in ranges:
+                if kind == want and size and addr < lo + size and lo < addr + length:
+                    return f"last seen: {what} at aclk cycle {cycle}"
+        return f"last seen: none of its bursts among the last {len(self.bus_history)}"
+
     def outstanding_text(self, limit=12):
         items = []
         for q in range(self.cfg.num_queues):
             for exp in self.model.queues[q].outstanding.values():
-                items.append(exp.describe())
+                items.append(f"{exp.describe()} [{self.last_seen(exp)}]")
         more = f" ... and {len(items) - limit} more" if len(items) > limit else ""
         return "; ".join(items[:limit]) + more if items else "none"
 

@@ -130,7 +130,9 @@ The tree stack is split evenly across the cores (64 entries of 64 bits per core)
 ## Quick start
 
 ```
-make test     # creates .venv (cocotb, pyuvm, cocotbext-axi, ...) on first use, runs all tests
+make test     # creates .venv (cocotb, pyuvm, cocotbext-axi, ...) on first use; every unit test
+              # on seed 1 and every top-level group once (the per-landing run)
+make test-full  # every unit test and top-level group on every configuration and seed 1 to 3
 make lint     # Verilator -Wall and slang on both configurations, Verible format check, driver
 make elab     # Yosys read_slang of the whole design: no latch, loop, undriven or multi-driven net
 make synth    # OpenROAD flow synthesis of the whole block, both configurations, OpenSTA at the
@@ -138,15 +140,23 @@ make synth    # OpenROAD flow synthesis of the whole block, both configurations,
               # synth-seq: the core, the context store and the sequencer alone
 ```
 
-Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, ccache (.ci/run installs
-it with apt-get when missing), Python 3.11; the OpenROAD
+Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
+where it is installed (the builds use it when it is on PATH and compile without it otherwise;
+`HCE_CCACHE=0` turns it off; .ci/run installs it with apt-get when missing); the OpenROAD
 flow scripts with the ASAP7 platform (`$FLOW_HOME`) for `make synth`. The pinned Python packages
 are in dv/requirements.txt. `make test` runs all tests in parallel, one pytest-xdist worker per
 core (`HCE_JOBS`), with `HCE_BUILD_DIR` (default `build/`) holding one build folder per DUT and
 configuration, shared by its simulations, and ccache's folder in `$TMPDIR/hce-ccache`
 (`CCACHE_DIR`; sources are passed to Verilator by their paths in the repository, so that
-checkouts share it). Every random test runs on the fixed seed list of dv/conftest.py;
-`HCE_SEED=N` runs seed N alone, as a failure's message names it. `make lint` and `make elab`
+checkouts share it). `make test` runs each top-level group on one configuration and seed
+(dv/top/test_top.py, `choice()` and `QUICK`: Secure-boot seed 1 unless the group needs
+Datacenter-RoT) and `make test-full` the whole cross (`HCE_SUITE=full`); `HCE_SEED=N` (or a
+list `1,2`) replaces the seeds of either, as a failure's message names them. Every top-level
+test case is its own pytest item (`-k 'ras-secure_boot-s1-HceRasInjectTest'` runs one), and
+the cases that fail because of a known issue are listed per case, configuration and seed in
+dv/top/known_failures.py with the tag of their line below: those are strict expected
+failures, so a listed case that passes fails the run, and every other case must pass.
+`make lint` and `make elab`
 have one target per configuration (`make -j4 lint` runs them at once); `.ci/run` runs lint and
 elab beside `make test`.
 
