@@ -34,7 +34,7 @@ FILL = 0x5A   # the job generator's fill of output buffers
 class HceAbortTest(HceBaseTest):
     """CTRL.ABORT under traffic; zero fill; queues continue."""
 
-    max_cycles = 900_000
+    max_cycles = 120_000
 
     def _long_job(self):
         env = self.env

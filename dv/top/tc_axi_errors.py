@@ -17,7 +17,7 @@ from hce_tb_regs import HceRegs
 class HceAxiErrorsTest(HceBaseTest):
     """Bus errors end exactly the affected job."""
 
-    max_cycles = 400_000
+    max_cycles = 47_000
 
     async def body(self):
         env = self.env

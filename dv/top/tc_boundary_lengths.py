@@ -13,7 +13,7 @@ from hce_test_base import HceBaseTest
 class HceBoundaryLengthsTest(HceBaseTest):
     """Padding corner cases of every mode."""
 
-    max_cycles = 2_000_000
+    max_cycles = 400_000
 
     async def body(self):
         env = self.env

@@ -36,7 +36,7 @@ STRIDE_ONE_CORE = 16
 class HceBoundarySweepTest(HceBaseTest):
     """One length near each block or rate boundary up to 8 KiB, spread over modes."""
 
-    max_cycles = 6_000_000
+    max_cycles = 540_000
 
     def _lengths(self):
         """(mode, length) pairs of the sweep."""

@@ -23,7 +23,7 @@ MODES = (qm.MODE_SHA256, qm.MODE_SHA512, qm.MODE_SHA3_256, qm.MODE_SHA3_512, qm.
 class HceBufferOffsetsTest(HceBaseTest):
     """Every byte offset in a beat for source and destination, page and burst crossings."""
 
-    max_cycles = 800_000
+    max_cycles = 83_000
 
     def _page_offset(self, lane):
         """Offset within a page that is `lane` bytes past a 16-byte boundary and 1 to 40

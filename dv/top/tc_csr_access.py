@@ -71,7 +71,7 @@ def priv_sec(prot):
 class HceCsrAccessTest(HceBaseTest):
     """Access rules, refusals and configuration locks of the CSR block."""
 
-    max_cycles = 200_000
+    max_cycles = 20_000
 
     def _expect(self, what, got, exp):
         if got != exp:

@@ -66,7 +66,7 @@ class _IrqWatch:
 class HceCsrCoalTest(HceBaseTest):
     """Count, time-out and error rules of interrupt coalescing on queue 0."""
 
-    max_cycles = 400_000
+    max_cycles = 26_000
 
     def _error(self, text):
         self.env.driver.errors.append(f"{self.get_type_name()}: {text}")

@@ -38,7 +38,7 @@ RAS_RANGE = range(0x100, 0x200)
 class HceCsrMapTest(HceBaseTest):
     """CSR block behaviour over AXI4-Lite, against the SystemRDL source."""
 
-    max_cycles = 200_000
+    max_cycles = 38_000
 
     def _expect(self, what, got, exp):
         if got != exp:

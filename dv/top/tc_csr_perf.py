@@ -57,7 +57,7 @@ def busy_addr(c):
 class HceCsrPerfTest(HceBaseTest):
     """Counter values after known traffic."""
 
-    max_cycles = 600_000
+    max_cycles = 21_000
 
     def _error(self, text):
         self.env.driver.errors.append(f"{self.get_type_name()}: {text}")

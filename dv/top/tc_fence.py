@@ -27,7 +27,7 @@ SHA256_FAMILY = (qm.MODE_SHA224, qm.MODE_SHA256)
 class HceFenceTest(HcePairTestBase):
     """A fenced queue waits; the others do not."""
 
-    max_cycles = 300_000
+    max_cycles = 52_000
 
     async def pair_body(self):
         env = self.env

@@ -34,7 +34,7 @@ FAIL_AT = 3
 class HceHaltBoundTest(HceBaseTest):
     """HALT_ON_ERR: descriptors completing after the failing one, against the bound."""
 
-    max_cycles = 900_000
+    max_cycles = 80_000
 
     def _job(self):
         env = self.env

@@ -31,7 +31,7 @@ BAD_MODE = 0x07
 class HceHaltRestartTest(HceBaseTest):
     """HALT_ON_ERR, SQ_HEAD at the halt from the model, RESTART."""
 
-    max_cycles = 400_000
+    max_cycles = 63_000
 
     def _job(self, max_len=2000):
         env = self.env

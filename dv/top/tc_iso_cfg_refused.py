@@ -30,7 +30,7 @@ GUARDED = ("SIZE", "SQ_BASE_LO", "SQ_BASE_HI", "CQ_BASE_LO", "CQ_BASE_HI")
 class HceIsoCfgRefusedTest(HceBaseTest):
     """SLVERR and no effect for SIZE and base writes to an enabled or busy queue."""
 
-    max_cycles = 900_000
+    max_cycles = 140_000
 
     async def _write(self, q, reg, value):
         # The driver's AxPROT (privileged, secure): the access rules allow these writes.

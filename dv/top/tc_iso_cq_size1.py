@@ -23,7 +23,7 @@ CQ_LOG2 = 3
 class HceIsoCqSize1Test(HceBaseTest):
     """A completion ring of one entry on queue 0 while the other queues complete."""
 
-    max_cycles = 600_000
+    max_cycles = 23_000
 
     async def body(self):
         env = self.env

@@ -28,7 +28,7 @@ STALLED_JOBS = 7
 class HceIsoCqStallTest(HceBaseTest):
     """An undrained completion ring on queue 0 while the other queues complete."""
 
-    max_cycles = 900_000
+    max_cycles = 42_000
 
     async def _round(self, number):
         env = self.env

@@ -22,7 +22,7 @@ from hce_test_base import HceBaseTest
 class HceIsoRingLongTest(HceBaseTest):
     """Many passes over small rings: every descriptor exactly one record."""
 
-    max_cycles = 20_000_000
+    max_cycles = 280_000
 
     async def body(self):
         env = self.env

@@ -26,7 +26,7 @@ ALL_MODES = km.policy_word(qm.SHA2_MODES, qm.KMAC_MODES)
 class HceKeyAbortTest(HceKeyTestBase):
     """CTRL.ABORT of MAC jobs, then the slot drains and keys work again."""
 
-    max_cycles = 600_000
+    max_cycles = 80_000
 
     async def body(self):
         env = self.env

@@ -34,7 +34,7 @@ CFG_LOCK_KEY_CSR = 1 << 1
 class HceKeyAdminTest(HceKeyTestBase):
     """Operations, refusals and locks over both paths; the key registers read 0."""
 
-    max_cycles = 300_000
+    max_cycles = 20_000
 
     async def body(self):
         env = self.env

@@ -38,7 +38,7 @@ ALL_KEYED = sum(1 << m for m in qm.MAC_MODES) | (0xFF << 24)
 class HceKeyDriverTest(HceBaseTest):
     """The block driven through the C driver's functions."""
 
-    max_cycles = 400_000
+    max_cycles = 20_000
 
     async def body(self):
         env = self.env

@@ -24,7 +24,7 @@ ALL_MODES = km.policy_word(qm.SHA2_MODES, qm.KMAC_MODES)
 class HceKeyMacTest(HceKeyTestBase):
     """HMAC and KMAC results with keys from the port and the CSRs."""
 
-    max_cycles = 600_000
+    max_cycles = 120_000
 
     async def body(self):
         env = self.env

@@ -23,7 +23,7 @@ ALL_MODES = km.policy_word(qm.SHA2_MODES, qm.KMAC_MODES)
 class HceKeyResetTest(HceKeyTestBase):
     """Slots after a reset of either domain alone."""
 
-    max_cycles = 200_000
+    max_cycles = 20_000
 
     async def _mac(self, slot, mode=qm.MODE_SHA256):
         env = self.env

@@ -26,7 +26,7 @@ DST_FILL = 0x5A  # hce_job_gen fills every output buffer with it
 class HceKeyZeroizeTest(HceKeyTestBase):
     """Zeroization of a slot in use: no job writes part of its output."""
 
-    max_cycles = 900_000
+    max_cycles = 62_000
     rounds = 14
 
     def long_job(self, slot):

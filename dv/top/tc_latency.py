@@ -32,7 +32,7 @@ MEMORY_CYCLES = 20   # the specification's memory latency, read and write
 class HceLatencyTest(HceBaseTest):
     """Doorbell-to-completion latency of one 64-byte SHA-256 job."""
 
-    max_cycles = 40_000
+    max_cycles = 20_000
 
     async def _w_handshake(self):
         dut = self.env.dut

@@ -19,7 +19,7 @@ from hce_tb_memory import AXI_SLVERR
 class HceMacTest(HceBaseTest):
     """OP_MAC with empty key slots."""
 
-    max_cycles = 300_000
+    max_cycles = 30_000
 
     async def body(self):
         env = self.env

@@ -26,7 +26,7 @@ BAD_PARTS = ((qm.OP_UPDATE, qm.MODE_SHA256), (qm.OP_FINAL, qm.MODE_SHA3_256),
 class HceMalformedTest(HceBaseTest):
     """Bad opcode, bad mode, bad length."""
 
-    max_cycles = 200_000
+    max_cycles = 34_000
 
     async def body(self):
         env = self.env

@@ -19,7 +19,7 @@ from hce_tb_regs import HceRegs
 class HcePairAbortTest(HcePairAbortBase):
     """CTRL.ABORT aborts both lanes of a pair; the engine runs again afterwards."""
 
-    max_cycles = 150_000
+    max_cycles = 20_000
     paired_starts = 6
 
     async def pair_body(self):

@@ -19,7 +19,7 @@ from hce_tb_regs import HceRegs
 class HcePairDisableTest(HcePairAbortBase):
     """Queue disable aborts one lane of a pair; the partner's digest is right."""
 
-    max_cycles = 150_000
+    max_cycles = 30_000
 
     async def pair_body(self):
         env = self.env

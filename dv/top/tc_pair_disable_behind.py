@@ -35,7 +35,7 @@ QUEUE_B = 1
 class HcePairDisableBehindTest(HcePairTestBase):
     """Queue disable with a job of another queue in the same engine lane."""
 
-    max_cycles = 200_000
+    max_cycles = 22_000
 
     async def _phase(self, disable):
         env = self.env

@@ -38,7 +38,7 @@ MIN_REUSED = 2
 class HcePairLaneReuseTest(HcePairTestBase):
     """A lane freed early, by an abort or by poison takes new work beside a running job."""
 
-    max_cycles = 400_000
+    max_cycles = 120_000
 
     def _queues(self):
         """(filler, long job, partner, followers) queues: the partner's queue holds nothing

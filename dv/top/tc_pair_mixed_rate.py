@@ -17,7 +17,7 @@ SHA256_FAMILY = (qm.MODE_SHA224, qm.MODE_SHA256)
 class HcePairMixedRateTest(HcePairTestBase):
     """Pairing rate of random mixed traffic."""
 
-    max_cycles = 400_000
+    max_cycles = 62_000
 
     async def pair_body(self):
         env = self.env

@@ -23,7 +23,7 @@ JOBS = 16
 class HcePairPoisonTest(HcePairTestBase):
     """A read error in one lane of a pair; the partner's digest is right."""
 
-    max_cycles = 200_000
+    max_cycles = 70_000
 
     async def pair_body(self):
         env = self.env

@@ -23,7 +23,7 @@ SHA256_FAMILY = (qm.MODE_SHA224, qm.MODE_SHA256)
 class HcePairRandomTest(HcePairTestBase):
     """Pairs forming and breaking under random traffic."""
 
-    max_cycles = 600_000
+    max_cycles = 250_000
 
     async def pair_body(self):
         env = self.env

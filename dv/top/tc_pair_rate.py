@@ -20,7 +20,7 @@ MSG_BYTES = 1024
 class HcePairRateTest(HcePairTestBase):
     """Percent of SHA-256 blocks that ran paired, sixteen queued jobs."""
 
-    max_cycles = 60_000
+    max_cycles = 20_000
 
     async def pair_body(self):
         env = self.env

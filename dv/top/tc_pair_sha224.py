@@ -19,7 +19,7 @@ MIXED = {qm.MODE_SHA224, qm.MODE_SHA256}
 class HcePairSha224Test(HcePairTestBase):
     """Mixed-mode pairs of SHA-224 and SHA-256."""
 
-    max_cycles = 100_000
+    max_cycles = 49_000
 
     async def pair_body(self):
         env = self.env

@@ -24,7 +24,7 @@ MODES = (qm.MODE_SHA224, qm.MODE_SHA256)
 class HcePairSpillTest(HcePairTestBase):
     """Uneven lengths in a pair; length-field spill in one lane."""
 
-    max_cycles = 200_000
+    max_cycles = 150_000
 
     async def pair_body(self):
         env = self.env

@@ -21,7 +21,7 @@ MSG_BYTES = 4096
 class HcePairThroughputTest(HcePairTestBase):
     """Cycles per two SHA-256 blocks per core, steady state."""
 
-    max_cycles = 120_000
+    max_cycles = 34_000
 
     async def pair_body(self):
         env = self.env

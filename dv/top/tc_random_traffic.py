@@ -13,7 +13,7 @@ from hce_test_base import HceBaseTest
 class HceRandomTrafficTest(HceBaseTest):
     """All queues, all modes, random lengths, backpressure."""
 
-    max_cycles = 600_000
+    max_cycles = 98_000
 
     async def body(self):
         env = self.env

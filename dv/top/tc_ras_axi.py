@@ -31,7 +31,7 @@ PHASES = (("desc", rm.RAS_SRC_AXI_DESC), ("rd", rm.RAS_SRC_AXI_RD), ("wr", rm.RA
 class HceRasAxiTest(HceRasTestBase):
     """Error responses of each bus phase: status, detail, log, counter and cause."""
 
-    max_cycles = 800_000
+    max_cycles = 34_000
 
     async def _wait_tail(self, q, count):
         env = self.env

@@ -30,7 +30,7 @@ class HceRasFloorTest(HceRasTestBase):
     """Arms the context store's and node stack's injectors and reports the cases never
     applied."""
 
-    max_cycles = 600_000
+    max_cycles = 150_000
     ctx_slots_used = 0
 
     async def _try(self, name, reg, case):

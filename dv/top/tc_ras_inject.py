@@ -36,7 +36,7 @@ BUILT_RAMS = (rm.RAS_SRC_PREFETCH, rm.RAS_SRC_RDBUF, rm.RAS_SRC_WRBUF, rm.RAS_SR
 class HceRasInjectTest(HceRasTestBase):
     """One and two bits in each aclk SECDED RAM, write and read, both policies."""
 
-    max_cycles = 1_500_000
+    max_cycles = 160_000
 
     async def _set_halt(self, q, halt):
         env = self.env

@@ -27,7 +27,7 @@ JOBS = 40
 class HceRasLogTest(HceRasTestBase):
     """Error log FIFO behaviour from the register view."""
 
-    max_cycles = 800_000
+    max_cycles = 20_000
 
     async def _overflow(self):
         env = self.env

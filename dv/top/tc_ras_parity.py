@@ -32,7 +32,7 @@ MAX_TRIES = 12
 class HceRasParityTest(HceRasTestBase):
     """BANK parity CHECK, DATA and TWO on each core, with traffic on every queue."""
 
-    max_cycles = 1_000_000
+    max_cycles = 23_000
 
     async def _case(self, case):
         env = self.env

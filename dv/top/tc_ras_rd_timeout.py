@@ -35,7 +35,7 @@ MAX_READ_ID = 15
 class HceRasRdTimeoutTest(HceRasTestBase):
     """A late read response: status, detail, log, counters, quarantine, block usable."""
 
-    max_cycles = 600_000
+    max_cycles = 23_000
 
     async def _timeout_status(self):
         value = await self.rd("TIMEOUT_STATUS")

@@ -24,7 +24,7 @@ RESERVED = [0x138, 0x13C] + list(range(0x164, 0x180, 4)) + [0x19C] + \
 class HceRasRegsTest(HceRasTestBase):
     """Reset values, access types and reserved offsets of the RAS range."""
 
-    max_cycles = 200_000
+    max_cycles = 20_000
 
     def _field_mask(self, fields, kinds):
         return sum(((1 << w) - 1) << lsb for lsb, w, kind, _ in fields if kind in kinds)

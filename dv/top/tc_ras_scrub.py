@@ -34,7 +34,7 @@ LONG_BYTES = 8192
 class HceRasScrubTest(HceRasTestBase):
     """An injected single-bit error in an idle prefetch entry, found and fixed by the scrubber."""
 
-    max_cycles = 1_500_000
+    max_cycles = 320_000
 
     async def body(self):
         env = self.env

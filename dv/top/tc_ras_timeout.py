@@ -35,7 +35,7 @@ WR_ID_BASE = 0x20
 class HceRasTimeoutTest(HceRasTestBase):
     """Late and missing write responses: status, detail, log, quarantine, block usable."""
 
-    max_cycles = 600_000
+    max_cycles = 26_000
 
     async def _quar(self):
         return (await self.rd("TIMEOUT_STATUS") >> 8) & 0x1F

@@ -24,7 +24,7 @@ LATENCY = 100
 class HceReadBandwidthTest(HceBaseTest):
     """Read-data-valid fraction on aclk cycles."""
 
-    max_cycles = 60_000
+    max_cycles = 20_000
 
     async def _monitor(self, stats):
         dut = self.env.dut

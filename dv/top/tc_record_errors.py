@@ -26,7 +26,7 @@ from hce_tb_regs import HceRegs
 class HceRecordErrorsTest(HceBaseTest):
     """A record's own write error: reported, counted, policy applied, ring advances."""
 
-    max_cycles = 400_000
+    max_cycles = 57_000
 
     async def _one_by_one(self, q, count, fail_at, resp):
         """Run `count` jobs on queue q one at a time; the record of job `fail_at` hits a fault

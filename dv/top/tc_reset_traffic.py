@@ -19,7 +19,7 @@ from hce_tb_regs import HceRegs
 class HceResetTrafficTest(HceBaseTest):
     """Both resets in the middle of traffic."""
 
-    max_cycles = 400_000
+    max_cycles = 49_000
 
     async def _start_traffic(self):
         env = self.env

@@ -12,7 +12,7 @@ from hce_test_base import HceBaseTest
 class HceRingWrapTest(HceBaseTest):
     """Small rings, many wraps."""
 
-    max_cycles = 400_000
+    max_cycles = 49_000
 
     async def body(self):
         env = self.env

@@ -24,7 +24,7 @@ STEPS = 15
 class HceSeqChainPerfTest(HceBaseTest):
     """top_chain_16x15_eclk."""
 
-    max_cycles = 200_000
+    max_cycles = 20_000
 
     async def body(self):
         env = self.env

@@ -27,7 +27,7 @@ BURST_BEATS = 16
 class HceWriteStressTest(HceBaseTest):
     """Late, reordered write responses; outputs in many short bursts."""
 
-    max_cycles = 600_000
+    max_cycles = 240_000
 
     def _short_job(self, block):
         env = self.env
