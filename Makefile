@@ -75,8 +75,7 @@ lint-sw:
 # Simulations and builds run in parallel, one pytest-xdist worker per core (HCE_JOBS); each
 # worker holds one simulation (all the pytest items of its cases) and one queued, in the order
 # dv/conftest.py sets. Expected failures are strict (dv/top/known_failures.py).
-PYTEST := $(PY) -m pytest -q -p no:cacheprovider -n $(HCE_JOBS) --dist loadgroup \
-  --no-loadscope-reorder
+PYTEST := $(PY) -m pytest -q -p no:cacheprovider -n $(HCE_JOBS)
 
 test: venv
 	$(PYTEST) dv

@@ -142,9 +142,9 @@ either run.
 
 Each top-level group is one simulation per configuration and seed, and each of its cocotb test
 cases is its own pytest item (the cases are read from the group's ``pyuvm.test()(Class)``
-lines). The items of one simulation form one pytest-xdist group (``--dist loadgroup``): the
-first to run starts the simulation with every selected case, and each item reports its own
-case. A bound checker that stops the simulation fails the case that was running; the cases
+lines). The items of one simulation go to one pytest-xdist worker together, in order (the
+scheduler in ``dv/conftest.py``): the first to run starts the simulation with every selected
+case, and each item reports its own case. A bound checker that stops the simulation fails the case that was running; the cases
 after it run again in a new simulation.
 
 Expected failures are per case, in ``dv/top/known_failures.py``: (group, case class,

@@ -13,9 +13,9 @@ Wall-clock limit: every test fails after TEST_TIMEOUT_S seconds (pytest-timeout)
 waiting for a shared build and the simulation; hce_sim also kills a simulation that runs past
 its own limit. The cycle watchdogs of the tests catch a hang of the design first.
 
-Order: tests run in parallel workers (pytest-xdist, `--dist loadgroup`, which this file sets
-whenever workers run): the items of one simulation (an `xdist_group` mark, dv/top) go to one
-worker together, and each worker holds one simulation and one queued. The first two
+Order: tests run in parallel workers (pytest-xdist) under this file's scheduler, which keeps
+the items of one simulation (dv/top: one item per case, its `xdist_group` mark) on one worker
+together, in order; each worker holds one simulation and one queued. The first two
 simulations of every build are sent out first, the longest builds first (hce_top, then the
 engine, then the common cells), so that all builds start at once; then the other simulations
 in the reverse order, so that the ones whose build is done come first; then the tests that
@@ -25,6 +25,7 @@ the build each of its tests uses.
 """
 
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -42,15 +43,38 @@ _JOBSERVER = []
 
 
 def pytest_configure(config):
-    """The controlling process (not an xdist worker) starts the builds' shared jobserver and
-    makes xdist keep the items of one simulation on one worker, in the order set here."""
+    """The controlling process (not an xdist worker) starts the builds' shared jobserver; with
+    xdist it keeps the order set here (no reordering of the scheduler's work units)."""
     if hasattr(config, "workerinput"):
         return
     if getattr(config.option, "numprocesses", None):
-        config.option.dist = "loadgroup"
         config.option.loadscopereorder = False
     if "HCE_JOBSERVER" not in os.environ:
         _JOBSERVER.append(hce_sim.start_jobserver(hce_sim.BUILD))
+
+
+# A top-level item's node id: test_top[<group>-<config>-s<seed>-<case>]; its simulation is
+# everything before the case.
+_TOP_ITEM_RE = re.compile(r"::test_top\[([a-z0-9_]+-[a-z_]+-s\d+)-\w+\]$")
+
+
+def _scope(nodeid):
+    """The work unit of an item for xdist: its simulation, else the item alone."""
+    match = _TOP_ITEM_RE.search(nodeid)
+    return f"top:{match.group(1)}" if match else nodeid
+
+
+def pytest_xdist_make_scheduler(config, log):
+    """xdist's scheduler with one work unit per simulation: every item of one top-level
+    simulation goes to one worker, in order, whatever `--dist` says. (xdist's own loadgroup
+    mode names the group in the node id, which pytest 9 no longer lets it change.)"""
+    from xdist.scheduler import LoadScopeScheduling
+
+    class HceSimScheduling(LoadScopeScheduling):
+        def _split_scope(self, nodeid):
+            return _scope(nodeid)
+
+    return HceSimScheduling(config, log)
 
 
 def pytest_sessionfinish(session, exitstatus):

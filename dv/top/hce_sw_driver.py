@@ -6,12 +6,12 @@ rings the doorbell (SQ_TAIL), and consumes completion records, then gives the sl
 (CQ_HEAD). Consumption is driven by the write monitor. A record is taken once all 16 bytes of
 its slot have been written and every slot before it has been taken, as software reads the ring
 in slot order (the memory may complete record writes out of order). Every record goes
-to the completion scoreboard and the digest scoreboard. A hang is described by the descriptors
-still outstanding (queue, submission index, opcode and fields), each with the last bus burst the
-testbench saw of it (its descriptor fetch, a source read or an output write, from a short
-history of AR and AW addresses) and so the last unit known to have worked on it. At most size - 1 descriptors are
+to the completion scoreboard and the digest scoreboard. At most size - 1 descriptors are
 outstanding per submission ring, as the ring's empty rule (head == tail) requires, and a slot
-is written again only after the record of the descriptor it held.
+is written again only after the record of the descriptor it held. A hang is described by the
+descriptors still outstanding (queue, submission index, opcode and fields), each with the last
+bus burst the testbench saw of it (its descriptor fetch, a source read or an output write,
+from a short history of AR and AW addresses), and so the last unit known to have worked on it.
 """
 
 from collections import deque

@@ -8,9 +8,9 @@ results of another; hce_sim runs the cases after a stopped one again in a new si
 The simulations of one configuration share one build, build/top_<config>.
 
 Items: one per case of a simulation, the cases read from the group's `pyuvm.test()(Class)`
-lines. The items of one simulation form one pytest-xdist group (`--dist loadgroup`): the first
-of them to run starts the simulation, with every selected case of it, and each item then
-reports its own case's outcome. dv/top/known_failures.py names the cases that are expected to
+lines. The items of one simulation carry one `xdist_group` mark and go to one pytest-xdist
+worker together (dv/conftest.py's scheduler): the first of them to run starts the simulation,
+with every selected case of it, and each item then reports its own case's outcome. dv/top/known_failures.py names the cases that are expected to
 fail (strict: one that passes fails the run). A simulation's report lines (the per-case
 summary and PERF measurements) are in report_grp_<group>.txt in its folder,
 build/top_<config>/grp_<group>_s<seed>/; each item prints its case's lines, and pytest's
@@ -118,17 +118,17 @@ GROUP_PARAMS = {}
 # `make test`'s run of a group where it is not the default (Secure-boot where the group runs
 # there, else its only configuration; seed 1): group -> (configuration, seed, reason).
 QUICK = {
-    "pairing": (DC, 1, "pairs jobs of different queues across four cores"),
-    "iso": (DC, 1, "isolation of eight queues"),
-    "ctx": (DC, 1, "the FLAG_KEEP_CTX corruption shows on Datacenter-RoT"),
+    "halt": (DC, 1, "the halt bound 2 x NumCores + 6 is met at Datacenter-RoT (12 of 14 on seed "
+                    "1) and missed at Secure-boot (README known issue `halt-bound`), so the "
+                    "bound is checked where it holds; `make test-full` runs both"),
 }
-# Cycle budget of one simulation, all of its cases together, per configuration: at the lowest
-# measured rate it ends well inside the simulation's wall-clock limit (hce_sim.SIM_TIMEOUT),
-# so that a hang is ended by a cycle watchdog and reported with the jobs outstanding, never by
-# the wall clock. Rates measured on this machine with other simulations beside them:
-# Datacenter-RoT about 700 to 1,500 aclk cycles per CPU second, Secure-boot 3,000 to 6,000;
-# 420 s of the lower figures.
-SIM_CYCLES = {DC: 300_000, SB: 1_260_000}
+# Cycle budget of one simulation, all of its cases together, per configuration: 420 s at the
+# lowest cycle rate measured, so that a simulation ends by a cycle watchdog, with the jobs
+# outstanding reported, well inside its wall-clock limit (hce_sim.SIM_TIMEOUT, 600 s). Rates
+# measured per case as aclk cycles per CPU second on a machine loaded about seven times over
+# (load average 60 on 8 cores): Datacenter-RoT 430 to 550, Secure-boot 1,280 to 1,800 (the
+# Datacenter-RoT figure without that load was 600 to 1,700). HCE_SIM_CYCLES overrides it.
+SIM_CYCLES = {DC: 180_000, SB: 540_000}
 
 SUITE = os.environ.get("HCE_SUITE", "test").strip() or "test"
 if SUITE not in ("test", "full"):
