@@ -23,7 +23,7 @@ FILL = 0x5A   # the job generator's fill of output buffers
 class HceChainAbortTest(HceSeqTestBase):
     """Abort mid-chain; the engine goes on."""
 
-    max_cycles = 600_000
+    max_cycles = 540_000
 
     def _jobs(self):
         """The two long jobs, for queue 0 and queue 1."""

@@ -100,7 +100,7 @@ TREE_BAD = [
 class HceChainBadTest(HceSeqTestBase):
     """Bad chain descriptors among good ones."""
 
-    max_cycles = 900_000
+    max_cycles = 20_000
     chain_cases = CHAIN_BAD
     tree_cases = []
 

@@ -18,7 +18,7 @@ from tc_chain_base import HceSeqTestBase
 class HceChainErrorsTest(HceSeqTestBase):
     """Bus errors on prefix, template, source, spill, refill and output traffic."""
 
-    max_cycles = 1_200_000
+    max_cycles = 28_000
 
     def _chain(self):
         return self.env.gen.random_chain_job(qm.MODE_SHA256, steps=self.env.rng.randint(2, 20),

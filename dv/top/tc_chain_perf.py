@@ -27,7 +27,7 @@ ACLK_PER_ECLK = 2.5 / 2.0
 class HceChainPerfTest(HceSeqTestBase):
     """top_chain_16x15_eclk and top_chain_pairing_rate."""
 
-    max_cycles = 200_000
+    max_cycles = 20_000
 
     def _chain(self, index):
         gen = self.env.gen

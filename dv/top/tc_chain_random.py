@@ -20,7 +20,7 @@ from tc_chain_base import HceSeqTestBase
 class HceChainRandomTest(HceSeqTestBase):
     """Random plain-form chain jobs, every mode, every queue."""
 
-    max_cycles = 1_200_000
+    max_cycles = 250_000
     forms = [(mode, False) for mode in sm.SEQ_MODES]
 
     async def seq_body(self):

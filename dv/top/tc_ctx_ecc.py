@@ -25,7 +25,7 @@ ERR_SRC_CTX = 4
 class HceCtxEccTest(HceCtxTestBase):
     """Context store ECC on a restore."""
 
-    max_cycles = 1_200_000
+    max_cycles = 84_000
 
     async def _round(self, double):
         env = self.env

@@ -24,7 +24,7 @@ KEYED_MODES = qm.SHA2_MODES + qm.KMAC_MODES
 class HceCtxKeyedTest(HceCtxRandomTest):
     """Interleaved HMAC, KMAC and KMACXOF sessions; ST_KEY_CHANGED."""
 
-    max_cycles = 2_500_000
+    max_cycles = 150_000
     modes = KEYED_MODES
 
     async def load_key(self, slot, key):

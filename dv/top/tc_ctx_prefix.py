@@ -26,7 +26,7 @@ from tc_ctx_base import HceCtxTestBase
 class HceCtxPrefixTest(HceCtxTestBase):
     """SEQ_PRE_CTX prefixes: valid and invalid slots."""
 
-    max_cycles = 900_000
+    max_cycles = 540_000
 
     def _chain_on(self, slot, mode=qm.MODE_SHA256):
         job = self.env.gen.random_chain_job(mode, steps=self.env.rng.randint(1, 20),

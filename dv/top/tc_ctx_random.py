@@ -28,7 +28,7 @@ MODES = qm.SHA2_MODES + qm.SHA3_MODES + qm.SHAKE_MODES + qm.CSHAKE_MODES
 class HceCtxRandomTest(HceCtxTestBase):
     """64 interleaved unkeyed sessions."""
 
-    max_cycles = 2_500_000
+    max_cycles = 540_000
     modes = MODES
 
     def chunk(self, mode):

@@ -23,7 +23,7 @@ RESPONSES = {AXI_SLVERR: qm.ST_RD_SLVERR, AXI_DECERR: qm.ST_RD_DECERR}
 class HceCtxReadErrorTest(HceCtxTestBase):
     """Faulted session parts complete and change nothing."""
 
-    max_cycles = 1_500_000
+    max_cycles = 36_000
 
     def _faulted(self, ses, opcode, length, resp):
         """A part of ses whose source has one faulted byte; not added to the session."""

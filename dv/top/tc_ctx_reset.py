@@ -20,7 +20,7 @@ KEEP = 1 << qm.FLAG_KEEP_CTX
 class HceCtxResetTest(HceCtxTestBase):
     """Slots empty after reset."""
 
-    max_cycles = 1_500_000
+    max_cycles = 20_000
 
     async def seq_body(self):
         env = self.env

@@ -38,7 +38,7 @@ SESSIONS = [(qm.MODE_SHA256, "sha256"), (qm.MODE_SHA512, "sha512"),
 class HceCtxSmokeTest(HceLatencyTest):
     """Sessions of four modes, bad parts, and the PERF line of a 1 KiB update."""
 
-    max_cycles = 400_000
+    max_cycles = 81_000
 
     def _install_session_model(self):
         """Expectations of the session parts, from hashlib; other jobs go to the queue model."""

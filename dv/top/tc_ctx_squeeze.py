@@ -21,7 +21,7 @@ KEEP = 1 << qm.FLAG_KEEP_CTX
 class HceCtxSqueezeTest(HceCtxTestBase):
     """Squeeze continuation after a saved partial squeeze."""
 
-    max_cycles = 1_200_000
+    max_cycles = 540_000
     modes = MODES
 
     async def make_keys(self):

@@ -34,7 +34,7 @@ QUIET_CYCLES = 20_000
 class HceDomainResetTest(HceResetTrafficTest):
     """One domain's reset alone under traffic (domain: "aclk" or "eclk")."""
 
-    max_cycles = 600_000
+    max_cycles = 32_000
     domain = None
 
     async def _stop_submitting(self, tasks):

@@ -41,7 +41,7 @@ _PHASE = {"desc": ("AXI_DESC", qm.ST_DESC_SLVERR, qm.ST_DESC_DECERR),
 class HceIndepRasAxiTest(HceIndepRasBase):
     """Bus errors of every phase, time-outs, log overflow."""
 
-    max_cycles = 2_000_000
+    max_cycles = 540_000
 
     async def body(self):
         env = self.env

@@ -51,7 +51,7 @@ ERR_CAUSE_RAS = 1 << 2  # ERR_CAUSE.RAS
 class HceIndepRasInjectTest(HceIndepRasBase):
     """Every aclk RAM and the error log, one and two bits."""
 
-    max_cycles = 3_000_000
+    max_cycles = 540_000
 
     async def body(self):
         env = self.env

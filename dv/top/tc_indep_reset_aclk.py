@@ -22,7 +22,7 @@ from tc_indep_base import HceIndepBase
 class HceIndepResetAclkTest(HceIndepBase):
     """arst_ni alone, twice under traffic, with resubmission."""
 
-    max_cycles = 1_500_000
+    max_cycles = 540_000
 
     async def body(self):
         env = self.env

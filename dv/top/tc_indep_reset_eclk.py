@@ -23,7 +23,7 @@ _CLS_RESET = 7
 class HceIndepResetEclkTest(HceIndepRasBase):
     """erst_ni alone, three times under traffic."""
 
-    max_cycles = 1_500_000
+    max_cycles = 540_000
 
     async def body(self):
         env = self.env

@@ -42,7 +42,7 @@ SHORT_IDLE = 10_000
 class HceResetMacTestBase(HceKeyTestBase):
     """One domain's reset alone under MAC traffic (domain: "eclk" or "aclk")."""
 
-    max_cycles = 700_000
+    max_cycles = 540_000
     domain = None
 
     async def _load_keys(self, keys):

@@ -50,7 +50,7 @@ ALL_MODES = 0x3F | (0xF << 16) | (0xFF << 24)
 class HceScrubEclkRamsTest(HceCtxTestBase, HceRasTestBase, HceKeyTestBase):
     """The key, context and node stack walks find and fix a planted single-bit error."""
 
-    max_cycles = 900_000
+    max_cycles = 540_000
 
     async def _walk(self, src, words, need_pass=True):
         """Enable the walk of one RAM and wait for FIXED (and PASS); returns True when seen."""

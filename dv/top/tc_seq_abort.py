@@ -24,7 +24,7 @@ FILL = 0x5A  # the fill of output buffers (hce_seq_jobs)
 class HceSeqAbortTest(HceBaseTest):
     """CTRL.ABORT mid-chain and mid-tree."""
 
-    max_cycles = 300_000
+    max_cycles = 540_000
 
     def _long_job(self):
         env = self.env

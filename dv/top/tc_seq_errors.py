@@ -19,7 +19,7 @@ KINDS = ("prefix", "template", "source", "output")
 class HceSeqErrorsTest(HceBaseTest):
     """Read and write errors on chain and tree jobs."""
 
-    max_cycles = 300_000
+    max_cycles = 34_000
 
     async def body(self):
         env = self.env

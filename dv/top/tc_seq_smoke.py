@@ -24,7 +24,7 @@ MODES = (sm.MODE_SHA256, sm.MODE_SHA512, sm.MODE_SHAKE256)
 class HceSeqSmokeTest(HceBaseTest):
     """Random chain and tree jobs and bad descriptors against the sequencer model."""
 
-    max_cycles = 400_000
+    max_cycles = 370_000
 
     def bad_jobs(self):
         env = self.env

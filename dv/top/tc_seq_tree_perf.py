@@ -22,7 +22,7 @@ LEAVES = 4096
 class HceSeqTreePerfTest(HceBaseTest):
     """top_tree_sha256_eclk_per_node."""
 
-    max_cycles = 1_500_000
+    max_cycles = 180_000
 
     async def body(self):
         env = self.env

@@ -29,7 +29,7 @@ ERR_SRC_STACK = 6
 class HceTreeEccTest(HceSeqTestBase):
     """Node stack ECC: correction and the poisoned tree job."""
 
-    max_cycles = 600_000
+    max_cycles = 130_000
 
     async def _injected_tree(self, double):
         env = self.env

@@ -26,7 +26,7 @@ ACLK_PER_ECLK = 2.5 / 2.0
 class HceTreePerfTest(HceSeqTestBase):
     """top_tree_sha256_eclk_per_node and top_tree_pairing_rate."""
 
-    max_cycles = 400_000
+    max_cycles = 180_000
 
     async def seq_body(self):
         env = self.env

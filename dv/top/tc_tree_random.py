@@ -20,7 +20,7 @@ from tc_chain_base import HceSeqTestBase
 class HceTreeRandomTest(HceSeqTestBase):
     """Random plain-form tree jobs, every mode, every queue."""
 
-    max_cycles = 1_500_000
+    max_cycles = 540_000
     forms = [(mode, False) for mode in sm.SEQ_MODES]
 
     async def seq_body(self):

@@ -21,7 +21,7 @@ CASES = ((sm.MODE_SHA256, 4096, 32), (sm.MODE_SHA512, 1024, 64), (sm.MODE_SHAKE2
 class HceTreeSpillTest(HceSeqTestBase):
     """Spill and refill reached by legal trees."""
 
-    max_cycles = 900_000
+    max_cycles = 540_000
 
     async def seq_body(self):
         env = self.env
