@@ -84,9 +84,10 @@ def pytest_sessionfinish(session, exitstatus):
     if hasattr(session.config, "workerinput"):
         return
     reporter = session.config.pluginmanager.get_plugin("terminalreporter")
-    stats = reporter.stats.values() if reporter is not None else []
+    stats = reporter.stats if reporter is not None else {}
     ran_top = any("test_top.py::test_top[" in getattr(report, "nodeid", "")
-                  for reports in stats for report in reports)
+                  for key in ("passed", "failed", "xfailed", "xpassed", "error")
+                  for report in stats.get(key, []))
     if not ran_top:
         return
     import subprocess

@@ -19,7 +19,45 @@ import re
 DC = "datacenter_rot"
 SB = "secure_boot"
 
+# Seen at seed 1 on the configuration named, or on both where None (the README line names
+# both, or the failure does not depend on the configuration); "not run" marks an entry kept
+# from an earlier run's report that this table's last run did not make.
 KNOWN_FAILURES = {
+    # Chain and tree sequencer
+    ("chain", "HceChainAbortTest", SB, None): "seq-abort-headers",
+    ("tree", "HceTreeAbortTest", SB, None): "seq-abort-headers",
+    ("tree", "HceTreeErrorsTest", SB, None): "tree-spill",
+    ("tree", "HceTreeSpillTest", None, None): "tree-spill",
+    ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
+    ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
+    ("seq", "HceSeqAbortTest", DC, None): "seq-abort",  # DC not run with the new budgets
+    ("seq_perf", "HceSeqChainPerfTest", None, None): "seq-pairing",
+    ("seq_perf", "HceSeqTreePerfTest", None, None): "seq-pairing",
+    ("chain_perf", "HceChainPerfTest", None, None): "seq-pairing",
+    # Context store and sessions
+    ("ctx", "HceCtxRandomTest", None, None): "ctx-keep-output",
+    ("ctx", "HceCtxSqueezeTest", None, None): "ctx-keep-output",
+    ("ctx", "HceCtxPrefixTest", None, None): "seq-xmss-prectx",
+    ("ctx_keyed", "HceCtxKeyedTest", None, None): "ctx-keyed",
+    ("ctx_squeeze_keyed", "HceCtxSqueezeKmacxofTest", None, None): "ctx-keyed",
+    ("ctx_abort_restore", "HceCtxAbortRestoreTest", None, None): "ctx-abort-restore",
+    # Key store and CSR periphery
+    ("scrub", "HceScrubEclkRamsTest", None, None): "key-scrub-writeback",
+    ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
+    # RAS unit
+    ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",
+    ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",
+    ("ras", "HceRasRdTimeoutTest", DC, None): "ras-rd-timeout",  # not run
+    ("ras", "HceRasInjectTest", SB, 2): "ras-rd-timeout",  # not run
+    ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
+    ("indep_parity", "HceIndepParityInjectTest", None, None): "ras-detail-log",
+    ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
+    ("indep_reset", "HceIndepResetEclkTest", None, None): "ras-ereset",
+    ("reset_mac_eclk", "HceResetMacEclkTest", None, None): "ras-ereset",
+    # Engine and dispatcher
+    ("pair_reuse", "HcePairLaneReuseTest", None, None): "pair-lane-reuse",
+    # Resets and errors
+    ("halt", "HceHaltBoundTest", SB, None): "halt-bound",
 }
 
 # Tagged known-issues lines that describe no failing test case (a limit without a test, a

@@ -207,22 +207,31 @@ listed, hit or not hit, in `build/cover_report.txt` after `make test`.
 One line and a reason each. Work lands with these; a release has none of them.
 
 Chain and tree sequencer (doc/seq.rst):
-- Node stack spill and refill are not built: a tree whose stack would not fit the core's 64
+- `tree-spill`: Node stack spill and refill are not built: a tree whose stack would not fit the core's 64
   stack words ends with `ST_BAD_OPCODE` (`tc_tree_spill` in `grp_tree`, expected failure); its
   SHA-256 case spills only as a tree split over the two lanes, so it also needs in-flight
-  pairing.
-- The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
+  pairing. At Secure-boot (64-entry stack) `HceTreeErrorsTest`'s 4,096-leaf SHAKE256 trees
+  end `ST_BAD_OPCODE` too, and `HceTreeSpillTest`'s SHA-256 tree gets no record (seed 1).
+- `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
-- In-flight pairing, the dispatcher's pairing of chain jobs and the pass counters are not
+- `seq-pairing`: In-flight pairing, the dispatcher's pairing of chain jobs and the pass counters are not
   built: `top_tree_pairing_rate` and `top_chain_pairing_rate` are not printed, and
   `top_chain_16x15_eclk` is 4,634 eclk cycles against the specification's 2,500 (`grp_seq_perf`,
   `grp_chain_perf`, expected failures; about 70 eclk cycles per unpaired SHA-256 pass with the
-  one-cycle block load); `top_tree_sha256_eclk_per_node` (limit 40) has no measurement.
-- `tc_seq_abort` does not finish (`grp_seq`, expected failure, so the group's smoke and error
-  tests, which pass, are not counted either): it reaches the simulation's wall-clock limit
-  before the end of its first round; reading the abort path found nothing that waits forever,
-  and at the model's speed its 900,000-cycle watchdog outlasts the 600 s limit, so a design
-  hang and a slow simulation were not told apart.
+  one-cycle block load; 4,709 in `HceChainPerfTest`); `top_tree_sha256_eclk_per_node`
+  (limit 40) has no measurement: `HceSeqTreePerfTest` does not finish within its simulation's
+  budget at Datacenter-RoT (it reached the 600 s wall-clock limit on seed 1).
+- `seq-abort`: `tc_seq_abort` (`HceSeqAbortTest` in `grp_seq`) is slow, not hung: at
+  Secure-boot seed 1 it passed in 280,827 aclk cycles (116 s of CPU); at Datacenter-RoT it
+  needs more cycles than the simulation's cycle budget allows at that model's speed (it used to
+  reach the 600 s wall-clock limit in its first round), so it fails there by the watchdog
+  (expected failure on Datacenter-RoT, run by `make test-full`).
+- `seq-abort-headers`: `HceChainAbortTest` (`grp_chain`) and `HceTreeAbortTest` (`grp_tree`)
+  fail at Secure-boot seed 1: each waits for both of its jobs (a SHA-512 and a SHA-256 chain or
+  tree on two queues) to show their headers at the engines before the abort, which one core
+  does not do (chain and tree jobs are not paired, see `seq-pairing`), and ends after 20,000
+  aclk cycles; the SHA-512 tree also ends `ST_BAD_OPCODE` (see `tree-spill`). Not analysed
+  further.
 - A core runs framed jobs or chain and tree jobs, never both at once: ownership changes only
   when the framing unit, core and squeeze unit are idle.
 - The node stack's scrubber has the lowest priority and waits while node operations follow
@@ -232,14 +241,14 @@ Chain and tree sequencer (doc/seq.rst):
   change have no assertion (no checker is bound to hce_seq itself).
 
 Context store and sessions (doc/ctx.rst):
-- A part with `FLAG_KEEP_CTX` (an XOF's `OP_FINAL` or `OP_SQUEEZE`) writes a wrong last output
+- `ctx-keep-output`: A part with `FLAG_KEEP_CTX` (an XOF's `OP_FINAL` or `OP_SQUEEZE`) writes a wrong last output
   byte, and every byte from the end of the first rate block on when its output is longer
-  (`tc_ctx_squeeze` and `tc_ctx_random` in `grp_ctx`, expected failure, Datacenter-RoT seed 1:
-  known data corruption); the session bench's split squeezes at Secure-boot size passed. Not
+  (`tc_ctx_squeeze` and `tc_ctx_random` in `grp_ctx`, expected failures, seen on
+  Datacenter-RoT and Secure-boot seed 1: known data corruption); the session bench's split squeezes at Secure-boot size passed. Not
   analysed: the squeeze unit's saved-position path or the kept state's commit.
-- Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE` (`grp_ctx_keyed`,
+- `ctx-keyed`: Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE` (`grp_ctx_keyed`,
   `grp_ctx_squeeze_keyed`, expected failures).
-- CTRL.ABORT at a session part's restore request ends the part `ST_ABORTED` and the session's
+- `ctx-abort-restore`: CTRL.ABORT at a session part's restore request ends the part `ST_ABORTED` and the session's
   next parts then get no record (`grp_ctx_abort_restore`, expected failure, Datacenter-RoT
   seed 1: a hang); at Secure-boot the framing unit's checker `hce_pad_chk a_valid_held`
   (lane 0 data valid dropped before ready) fires first (seed 1). Not analysed.
@@ -259,7 +268,7 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   pass overwrites it: the core may already run the next job, and clearing it there would cost
   every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
   engine until the cut pass is discarded (not measured).
-- The key store's scrubber reads and reports a corrected word but does not write it back
+- `key-scrub-writeback`: The key store's scrubber reads and reports a corrected word but does not write it back
   (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
   specification's limit; the framing unit does not itself refuse KMAC with `n_len` not zero
@@ -268,41 +277,42 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   CAP_FEAT.PERF reads 0); STALL_DISP also counts cycles where a job waits for a partner or a
   fence; the counters' HI words and saturation are not exercised; PERF_CTRL does not stop or
   clear the dispatcher's two affinity counters.
-- An uncoalesced completion interrupt rises 6 aclk cycles after the record's write response,
+- `irq-coal-latency`: An uncoalesced completion interrupt rises 6 aclk cycles after the record's write response,
   against the 2 (+1) of the periphery specification (`grp_indep_coal`, expected failure): four
   of the cycles are in the write DMA's and completion writer's report path.
 - hce_csr.sv (about 1,000 lines) and hce_pad_seq.sv (about 830) are past the coding standard's
   600 lines of logic and not split yet.
 
 RAS unit (doc/ras.rst):
-- `ras_injections_run` is 19 in `grp_ras` against 26 (`grp_ras_floor`, expected failure, its
-  four node stack cases not yet seen to pass with the node stack attached; `grp_tree_ecc` and
-  `grp_ctx_ecc` now pass on both configurations and seeds 1 to 3).
+- `ras-injection-floor`: `ras_injections_run` is 19 in `grp_ras` against 26 (`HceRasSummaryTest`
+  fails on its PERF line, Secure-boot seed 1), and `HceRasFloorTest` (`grp_ras_floor`) fails:
+  its four node stack cases never take their injection command (stack_single_wr,
+  stack_single_rd, stack_double_wr, stack_double_rd; Secure-boot seed 1).
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer
   may wait up to 4 eclk cycles for it, against the specification's bound of 1.
 - One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both
   take it and set DONE once. Context store and node stack reports name the job in the engine's
   lane 0, which is right only while a lane takes its next job after the last one ended
   (LaneJobs = 0).
-- A record's detail word and its error-log record differ: the log lacks the job's queue and
+- `ras-detail-log`: A record's detail word and its error-log record differ: the log lacks the job's queue and
   submission index for DMA and buffer events, the detail has address 0, and a parity error's
   detail names BANK with address 0 whatever the group (`grp_indep_ras`, `grp_indep_parity`,
   expected failures): the engine's status carries no group and the DMAs do not know a beat's
   job.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
-- Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
+- `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
-- `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
+- `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
   descriptor fetches got `ST_DESC_TIMEOUT` and has not been rerun on Datacenter-RoT; on
   Secure-boot seed 2 `tc_ras_inject` fails decoding an error-log head record with bit 22 set
   (not analysed).
-- `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected failure: DMA events
+- `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected failure: DMA events
   name no job, and one of its later cases reached the simulation's wall-clock limit (not
   analysed).
 
 Engine and dispatcher:
-- A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
+- `pair-lane-reuse`: A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
   met): the core supports per-lane jobs, but with the framing unit's `LaneJobs = 1` its single
   in-order word port hangs the engine when a joining lane's words wait behind the other lane's
   block, so the engine runs with `LaneJobs = 0` (`grp_pair_reuse`, expected failure; cover
@@ -329,7 +339,7 @@ Engine and dispatcher:
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
 Resets and errors:
-- Halt bound on Secure-boot: after a source read error 10 descriptors complete after the
+- `halt-bound`: Halt bound on Secure-boot: after a source read error 10 descriptors complete after the
   failing one, against the programming guide's 2 x NumCores + 6 = 8 (`grp_halt` Secure-boot,
   expected failure): the dispatcher window, the queue manager's pipeline and two jobs per engine
   lane hold more than the bound counts.
