@@ -122,12 +122,15 @@ QUICK = {
                     "1) and missed at Secure-boot (README known issue `halt-bound`), so the "
                     "bound is checked where it holds; `make test-full` runs both"),
 }
-# Cycle budget of one simulation, all of its cases together, per configuration: 420 s at the
-# lowest cycle rate measured, so that a simulation ends by a cycle watchdog, with the jobs
-# outstanding reported, well inside its wall-clock limit (hce_sim.SIM_TIMEOUT, 600 s). Rates
-# measured per case as aclk cycles per CPU second on a machine loaded about seven times over
-# (load average 60 on 8 cores): Datacenter-RoT 430 to 550, Secure-boot 1,280 to 1,800 (the
-# Datacenter-RoT figure without that load was 600 to 1,700). HCE_SIM_CYCLES overrides it.
+# Cycle budget of one simulation, all of its cases together, per configuration, so that a
+# simulation ends by a cycle watchdog, with the jobs outstanding reported, inside its
+# wall-clock limit (hce_sim.SIM_TIMEOUT, 600 s). Rates measured per case, in aclk cycles per
+# CPU second, with the machine loaded four to seven times over: Datacenter-RoT 393 to 534
+# (median 447), Secure-boot 933 to 2,449 (median 1,607); the budgets take 400 s and 336 s at
+# the medians, 458 s and 579 s at the lowest rates. The largest Secure-boot group needs about
+# 470,000 cycles (grp_tree with its spill case's 200,000-cycle hang); the Datacenter-RoT groups
+# of `make test` need at most about 35,000 apart from the two tree performance cases, which do
+# not finish within it. HCE_SIM_CYCLES overrides it.
 SIM_CYCLES = {DC: 180_000, SB: 540_000}
 
 SUITE = os.environ.get("HCE_SUITE", "test").strip() or "test"

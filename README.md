@@ -193,6 +193,7 @@ summary. Figures below are seed 1.
 | `.ci/run` on a clean clone, HOME unset (venv, lint, test, elab), 8 cores, on that earlier suite | 10 min 40 s in all; `make test` 8 min 56 s (14 min 11 s and 11 min 50 s with a whole-block synthesis running beside it) | CI aim: 10 minutes | `.ci/run` |
 | `.ci/run` of the previous landing on a clean clone (by the landing CI) | passed in 4,494 s (75 min) | CI aim: 10 minutes | `.ci/run` |
 | `.ci/run` on a clean clone of this revision before its last fixes (the QERR reset value, the record-write error test, the reset test's descriptor map, the key store's user registers at a bus reset, the commit under abort), HOME unset, 8 cores, with other simulations and a synthesis running beside it | `make test` 4,339 s (1 h 12 min): 861 passed, 12 failed (`grp_basic` and `grp_control`, all six runs each, fixed after it and rerun: 12 passed), 121 expected failures, 38 unexpected passes; lint and elab passed | CI aim: 10 minutes | `.ci/run` |
+| Top-level model speed per case, aclk cycles per CPU second, Datacenter-RoT / Secure-boot (machine loaded four to seven times over) | 393 to 534, median 447 / 933 to 2,449, median 1,607 | none | `make test` report lines (`... aclk cycles per CPU second`) |
 | `make test` wall time, 2 cores (`taskset -c 0,1`), cold ccache, on the suite before the pairing, breadth and back-to-back tests were added | 21 min 23 s (2,136 s CPU) | aim: 10 minutes | `make test` |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot, with the leaf buffer's stage array split (lint/verilator_split.vlt) | 121 s / 39 to 43 s (343 s / 84 s before) | none | `make lint-verilator` (run with `--stats`) |
 
@@ -301,6 +302,10 @@ RAS unit (doc/ras.rst):
   job.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
+- `tb-indep-reset-aclk`: `HceIndepResetAclkTest` (`grp_indep_reset`) stops in its first round
+  with a testbench error (Secure-boot seed 1): it rebuilds the queue model after the bus
+  reset with one positional argument more than `HceSeqCtxModel` takes (`TypeError: got
+  multiple values for argument 'keys'`), so the bus-reset checks of that test have not run.
 - `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
 - `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
@@ -368,10 +373,18 @@ Timing, area and flow:
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
-- `make test` is far over the ten-minute aim and `.ci/run` takes about 75 minutes (the CI limit
-  is 120): 309 top-level simulations (most groups on two configurations and three seeds, several
-  of a minute or more); the sequencer groups `grp_seq`, `grp_tree`, `grp_seq_perf` (Datacenter-RoT)
-  and `grp_indep_ras_axi` run into the 600 s simulation limit.
+- `make test` now runs each top-level group once (55 simulations, mostly Secure-boot seed 1)
+  and the unit tests on seed 1, but it has not been timed as a whole on an otherwise idle
+  machine: on this machine, loaded four to seven times over by other work, the Secure-boot
+  cases of every group took 1,607 s of CPU in all and the Datacenter-RoT performance groups'
+  cases about 400 s, beside the two top-level builds (a Datacenter-RoT Verilator run alone is
+  220 s). Its critical path is the Datacenter-RoT build followed by `grp_seq_perf` or
+  `grp_tree_perf`, whose tree cases run to the simulation's cycle budget (180,000 aclk cycles,
+  about 6 minutes at the loaded rate), so the ten-minute aim is not shown met. `make test-full`
+  (309 simulations) has not been run with the per-case structure; under the old structure its
+  sequencer groups, `grp_ctx` (Datacenter-RoT) and `grp_indep_ras_axi` reached the 600 s
+  simulation limit on a loaded machine, which the cycle budgets now end first at the measured
+  rates, but not when the machine is so loaded that wall time runs three times CPU time.
 - Simulation of hce_top is bound by the Verilator model, not by Python: about 2 ms of CPU per
   aclk cycle on the Datacenter-RoT build (perf: 22 % re-evaluation of logic fed by the top's
   input ports, 27 % assertion sampling and enable checks, 31 % sequential logic, 3 % Python).
