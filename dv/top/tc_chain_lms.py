@@ -48,7 +48,7 @@ def _chain_end(ident, q, i, x, steps):
 class HceChainLmsTest(HceSeqTestBase):
     """RFC 8554 Test Case 2, second-level public key, on the engine."""
 
-    max_cycles = 400_000
+    max_cycles = 200_000
 
     async def seq_body(self):
         env = self.env

@@ -88,7 +88,7 @@ READ_ERRORS = [
 class HceCtxBadTest(HceCtxTestBase):
     """Bad session parts change nothing."""
 
-    max_cycles = 540_000
+    max_cycles = 20_000
 
     def _case(self, name, opcode, mode, slot, edits, status):
         env = self.env

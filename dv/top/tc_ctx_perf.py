@@ -36,7 +36,7 @@ PERF_CTX_RESIDENT = 0x338
 class HceCtxPerfTest(HceCtxTestBase):
     """OP_UPDATE latency with and without affinity."""
 
-    max_cycles = 180_000
+    max_cycles = 20_000
 
     async def _w_handshake(self):
         """aclk cycle of the next AXI4-Lite W handshake (the doorbell's)."""

@@ -31,7 +31,7 @@ BURSTS = 4
 class HceCtxTwoQueuesTest(HceCtxTestBase):
     """One session's parts from two queues."""
 
-    max_cycles = 540_000
+    max_cycles = 120_000
 
     async def _one_session(self, slot, mode):
         env = self.env

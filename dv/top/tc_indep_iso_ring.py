@@ -27,7 +27,7 @@ BAD_MODE = 0x07     # no mode_e value: ST_BAD_MODE at the dispatcher's field che
 class HceIndepIsoRingTest(HceIndepRasBase):
     """Undrained completion ring; halt bound."""
 
-    max_cycles = 540_000
+    max_cycles = 110_000
 
     async def body(self):
         env = self.env

@@ -25,7 +25,7 @@ _KMAC = (qm.MODE_KMAC128, qm.MODE_KMAC256, qm.MODE_KMACXOF128, qm.MODE_KMACXOF25
 class HceIndepKeyMacTest(HceIndepBase):
     """Random keyed MACs; key registers read 0."""
 
-    max_cycles = 540_000
+    max_cycles = 140_000
 
     async def body(self):
         env = self.env

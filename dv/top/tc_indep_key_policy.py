@@ -37,7 +37,7 @@ _DST_FILL = 0x5A
 class HceIndepKeyPolicyTest(HceIndepBase):
     """Policy, lock, refusals and access rules."""
 
-    max_cycles = 540_000
+    max_cycles = 21_000
 
     async def body(self):
         env = self.env

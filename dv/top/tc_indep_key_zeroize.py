@@ -27,7 +27,7 @@ _DST_FILL = 0x5A    # hce_job_gen fills output buffers with this byte
 class HceIndepKeyZeroizeTest(HceIndepBase):
     """Random-point zeroization of keyed jobs."""
 
-    max_cycles = 540_000
+    max_cycles = 190_000
     rounds = 10
 
     async def body(self):

@@ -36,7 +36,7 @@ CNT_UNCORR_LSB = 16
 class HceScrubPrefetchUncorrTest(HceRasTestBase):
     """The scrubber reports a double-bit error and leaves it for the descriptor's reader."""
 
-    max_cycles = 540_000
+    max_cycles = 320_000
 
     def _log_view(self, log):
         return [(r.err.src, r.err.cls, r.err.job_valid, r.err.queue if r.err.job_valid else 0,

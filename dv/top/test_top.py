@@ -128,9 +128,9 @@ QUICK = {
 # CPU second, with the machine loaded four to seven times over: Datacenter-RoT 393 to 534
 # (median 447), Secure-boot 933 to 2,449 (median 1,607); the budgets take 400 s and 336 s at
 # the medians, 458 s and 579 s at the lowest rates. The largest Secure-boot group needs about
-# 470,000 cycles (grp_tree with its spill case's 200,000-cycle hang); the Datacenter-RoT groups
-# of `make test` need at most about 35,000 apart from the two tree performance cases, which do
-# not finish within it. HCE_SIM_CYCLES overrides it.
+# 470,000 cycles (grp_tree with its spill case's 200,000-cycle hang); the measured
+# Datacenter-RoT groups of `make test` need at most about 35,000, and the two tree performance
+# cases have not been seen to finish within it. HCE_SIM_CYCLES overrides it.
 SIM_CYCLES = {DC: 180_000, SB: 540_000}
 
 SUITE = os.environ.get("HCE_SUITE", "test").strip() or "test"
