@@ -10,8 +10,9 @@ The simulations of one configuration share one build, build/top_<config>.
 Items: one per case of a simulation, the cases read from the group's `pyuvm.test()(Class)`
 lines. The items of one simulation carry one `xdist_group` mark and go to one pytest-xdist
 worker together (dv/conftest.py's scheduler): the first of them to run starts the simulation,
-with every selected case of it, and each item then reports its own case's outcome. dv/top/known_failures.py names the cases that are expected to
-fail (strict: one that passes fails the run). A simulation's report lines (the per-case
+with every selected case of it, and each item then reports its own case's outcome.
+dv/top/known_failures.py names the cases that are expected to fail (strict: one that passes
+fails the run). A simulation's report lines (the per-case
 summary and PERF measurements) are in report_grp_<group>.txt in its folder,
 build/top_<config>/grp_<group>_s<seed>/; each item prints its case's lines, and pytest's
 closing summary repeats every PERF line.
