@@ -34,6 +34,7 @@ KNOWN_FAILURES = {
     ("seq_perf", "HceSeqChainPerfTest", None, None): "seq-pairing",
     ("seq_perf", "HceSeqTreePerfTest", None, None): "seq-pairing",
     ("chain_perf", "HceChainPerfTest", None, None): "seq-pairing",
+    ("tree_perf", "HceTreePerfTest", None, None): "seq-pairing",
     # Context store and sessions
     ("ctx", "HceCtxRandomTest", None, None): "ctx-keep-output",
     ("ctx", "HceCtxSqueezeTest", None, None): "ctx-keep-output",

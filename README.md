@@ -220,8 +220,10 @@ Chain and tree sequencer (doc/seq.rst):
   `top_chain_16x15_eclk` is 4,634 eclk cycles against the specification's 2,500 (`grp_seq_perf`,
   `grp_chain_perf`, expected failures; about 70 eclk cycles per unpaired SHA-256 pass with the
   one-cycle block load; 4,709 in `HceChainPerfTest`); `top_tree_sha256_eclk_per_node`
-  (limit 40) has no measurement: `HceSeqTreePerfTest` does not finish within its simulation's
-  budget at Datacenter-RoT (it reached the 600 s wall-clock limit on seed 1).
+  (limit 40) has no measurement: `HceSeqTreePerfTest` and `HceTreePerfTest` (`grp_tree_perf`)
+  do not finish within their simulation's budget of 180,000 aclk cycles at Datacenter-RoT
+  (seeds 1 and 7; on seed 1 under the old budgets the first reached the 600 s wall-clock
+  limit).
 - `seq-abort`: `tc_seq_abort` (`HceSeqAbortTest` in `grp_seq`) is slow, not hung: at
   Secure-boot seed 1 it passed in 280,827 aclk cycles (116 s of CPU); at Datacenter-RoT it
   needs more cycles than the simulation's cycle budget allows at that model's speed (it used to
