@@ -102,7 +102,7 @@ def slice_jobs(jobs, count, index):
 class HceBoundarySweepTest(HceBaseTest):
     """One slice of the enumerated boundary sweep on all queues at once."""
 
-    max_cycles = 6_000_000
+    max_cycles = 540_000
 
     def _slice(self):
         """(slice index, slice count, the slice's jobs)."""

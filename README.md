@@ -130,7 +130,9 @@ The tree stack is split evenly across the cores (64 entries of 64 bits per core)
 ## Quick start
 
 ```
-make test     # creates .venv (cocotb, pyuvm, cocotbext-axi, ...) on first use, runs all tests
+make test     # creates .venv (cocotb, pyuvm, cocotbext-axi, ...) on first use; every unit test
+              # on seed 1 and every top-level group once (the per-landing run)
+make test-full  # every unit test and top-level group on every configuration and seed 1 to 3
 make lint     # Verilator -Wall and slang on both configurations, Verible format check, driver
 make elab     # Yosys read_slang of the whole design: no latch, loop, undriven or multi-driven net
 make synth    # OpenROAD flow synthesis of the whole block, both configurations, OpenSTA at the
@@ -138,15 +140,23 @@ make synth    # OpenROAD flow synthesis of the whole block, both configurations,
               # synth-seq: the core, the context store and the sequencer alone
 ```
 
-Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, ccache (.ci/run installs
-it with apt-get when missing), Python 3.11; the OpenROAD
+Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
+where it is installed (the builds use it when it is on PATH and compile without it otherwise;
+`HCE_CCACHE=0` turns it off; .ci/run installs it with apt-get when missing); the OpenROAD
 flow scripts with the ASAP7 platform (`$FLOW_HOME`) for `make synth`. The pinned Python packages
 are in dv/requirements.txt. `make test` runs all tests in parallel, one pytest-xdist worker per
 core (`HCE_JOBS`), with `HCE_BUILD_DIR` (default `build/`) holding one build folder per DUT and
 configuration, shared by its simulations, and ccache's folder in `$TMPDIR/hce-ccache`
 (`CCACHE_DIR`; sources are passed to Verilator by their paths in the repository, so that
-checkouts share it). Every random test runs on the fixed seed list of dv/conftest.py;
-`HCE_SEED=N` runs seed N alone, as a failure's message names it. `make lint` and `make elab`
+checkouts share it). `make test` runs each top-level group on one configuration and seed
+(dv/top/test_top.py, `choice()` and `QUICK`: Secure-boot seed 1 unless the group needs
+Datacenter-RoT) and `make test-full` the whole cross (`HCE_SUITE=full`); `HCE_SEED=N` (or a
+list `1,2`) replaces the seeds of either, as a failure's message names them. Every top-level
+test case is its own pytest item (`-k 'ras-secure_boot-s1-HceRasInjectTest'` runs one), and
+the cases that fail because of a known issue are listed per case, configuration and seed in
+dv/top/known_failures.py with the tag of their line below: those are strict expected
+failures, so a listed case that passes fails the run, and every other case must pass.
+`make lint` and `make elab`
 have one target per configuration (`make -j4 lint` runs them at once); `.ci/run` runs lint and
 elab beside `make test`.
 
@@ -183,6 +193,7 @@ summary. Figures below are seed 1.
 | `.ci/run` on a clean clone, HOME unset (venv, lint, test, elab), 8 cores, on that earlier suite | 10 min 40 s in all; `make test` 8 min 56 s (14 min 11 s and 11 min 50 s with a whole-block synthesis running beside it) | CI aim: 10 minutes | `.ci/run` |
 | `.ci/run` of the previous landing on a clean clone (by the landing CI) | passed in 4,494 s (75 min) | CI aim: 10 minutes | `.ci/run` |
 | `.ci/run` on a clean clone of this revision before its last fixes (the QERR reset value, the record-write error test, the reset test's descriptor map, the key store's user registers at a bus reset, the commit under abort), HOME unset, 8 cores, with other simulations and a synthesis running beside it | `make test` 4,339 s (1 h 12 min): 861 passed, 12 failed (`grp_basic` and `grp_control`, all six runs each, fixed after it and rerun: 12 passed), 121 expected failures, 38 unexpected passes; lint and elab passed | CI aim: 10 minutes | `.ci/run` |
+| Top-level model speed per case, aclk cycles per CPU second, Datacenter-RoT / Secure-boot (machine loaded four to seven times over) | 393 to 534, median 447 / 933 to 2,449, median 1,607 | none | `make test` report lines (`... aclk cycles per CPU second`) |
 | `make test` wall time, 2 cores (`taskset -c 0,1`), cold ccache, on the suite before the pairing, breadth and back-to-back tests were added | 21 min 23 s (2,136 s CPU) | aim: 10 minutes | `make test` |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot, with the leaf buffer's stage array split (lint/verilator_split.vlt) | 121 s / 39 to 43 s (343 s / 84 s before) | none | `make lint-verilator` (run with `--stats`) |
 
@@ -197,22 +208,33 @@ listed, hit or not hit, in `build/cover_report.txt` after `make test`.
 One line and a reason each. Work lands with these; a release has none of them.
 
 Chain and tree sequencer (doc/seq.rst):
-- Node stack spill and refill are not built: a tree whose stack would not fit the core's 64
+- `tree-spill`: Node stack spill and refill are not built: a tree whose stack would not fit the core's 64
   stack words ends with `ST_BAD_OPCODE` (`tc_tree_spill` in `grp_tree`, expected failure); its
   SHA-256 case spills only as a tree split over the two lanes, so it also needs in-flight
-  pairing.
-- The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
+  pairing. At Secure-boot (64-entry stack) `HceTreeErrorsTest`'s 4,096-leaf SHAKE256 trees
+  end `ST_BAD_OPCODE` too, and `HceTreeSpillTest`'s SHA-256 tree gets no record (seed 1).
+- `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
-- In-flight pairing, the dispatcher's pairing of chain jobs and the pass counters are not
+- `seq-pairing`: In-flight pairing, the dispatcher's pairing of chain jobs and the pass counters are not
   built: `top_tree_pairing_rate` and `top_chain_pairing_rate` are not printed, and
   `top_chain_16x15_eclk` is 4,634 eclk cycles against the specification's 2,500 (`grp_seq_perf`,
   `grp_chain_perf`, expected failures; about 70 eclk cycles per unpaired SHA-256 pass with the
-  one-cycle block load); `top_tree_sha256_eclk_per_node` (limit 40) has no measurement.
-- `tc_seq_abort` does not finish (`grp_seq`, expected failure, so the group's smoke and error
-  tests, which pass, are not counted either): it reaches the simulation's wall-clock limit
-  before the end of its first round; reading the abort path found nothing that waits forever,
-  and at the model's speed its 900,000-cycle watchdog outlasts the 600 s limit, so a design
-  hang and a slow simulation were not told apart.
+  one-cycle block load; 4,709 in `HceChainPerfTest`); `top_tree_sha256_eclk_per_node`
+  (limit 40) has no measurement: `HceSeqTreePerfTest` and `HceTreePerfTest` (`grp_tree_perf`)
+  do not finish within their simulation's budget of 180,000 aclk cycles at Datacenter-RoT
+  (seeds 1 and 7; on seed 1 under the old budgets the first reached the 600 s wall-clock
+  limit).
+- `seq-abort`: `tc_seq_abort` (`HceSeqAbortTest` in `grp_seq`) is slow, not hung: at
+  Secure-boot seed 1 it passed in 280,827 aclk cycles (116 s of CPU); at Datacenter-RoT it
+  needs more cycles than the simulation's cycle budget allows at that model's speed (it used to
+  reach the 600 s wall-clock limit in its first round), so it fails there by the watchdog
+  (expected failure on Datacenter-RoT, run by `make test-full`).
+- `seq-abort-headers`: `HceChainAbortTest` (`grp_chain`) and `HceTreeAbortTest` (`grp_tree`)
+  fail at Secure-boot seed 1: each waits for both of its jobs (a SHA-512 and a SHA-256 chain or
+  tree on two queues) to show their headers at the engines before the abort, which one core
+  does not do (chain and tree jobs are not paired, see `seq-pairing`), and ends after 20,000
+  aclk cycles; the SHA-512 tree also ends `ST_BAD_OPCODE` (see `tree-spill`). Not analysed
+  further.
 - A core runs framed jobs or chain and tree jobs, never both at once: ownership changes only
   when the framing unit, core and squeeze unit are idle.
 - The node stack's scrubber has the lowest priority and waits while node operations follow
@@ -222,8 +244,8 @@ Chain and tree sequencer (doc/seq.rst):
   change have no assertion (no checker is bound to hce_seq itself).
 
 Context store and sessions (doc/ctx.rst):
-- Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE` (`grp_ctx_keyed`,
-  `grp_ctx_squeeze_keyed`, expected failures).
+- `ctx-keyed`: Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE`
+  (`grp_ctx_keyed`, `grp_ctx_squeeze_keyed`, expected failures).
 - `top_ctx_update_cycles` is 1,440 aclk cycles with affinity and 1,441 without at
   Datacenter-RoT (no specification limit; the design budget in doc/ctx.rst is 1,435).
 - The slot's byte count of a cSHAKE session leaves out the bytepad prefix (doc/ctx.rst says it
@@ -240,7 +262,7 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   pass overwrites it: the core may already run the next job, and clearing it there would cost
   every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
   engine until the cut pass is discarded (not measured).
-- The key store's scrubber reads and reports a corrected word but does not write it back
+- `key-scrub-writeback`: The key store's scrubber reads and reports a corrected word but does not write it back
   (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
   specification's limit; the framing unit does not itself refuse KMAC with `n_len` not zero
@@ -249,41 +271,46 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   CAP_FEAT.PERF reads 0); STALL_DISP also counts cycles where a job waits for a partner or a
   fence; the counters' HI words and saturation are not exercised; PERF_CTRL does not stop or
   clear the dispatcher's two affinity counters.
-- An uncoalesced completion interrupt rises 6 aclk cycles after the record's write response,
+- `irq-coal-latency`: An uncoalesced completion interrupt rises 6 aclk cycles after the record's write response,
   against the 2 (+1) of the periphery specification (`grp_indep_coal`, expected failure): four
   of the cycles are in the write DMA's and completion writer's report path.
 - hce_csr.sv (about 1,000 lines) is past the coding standard's 600 lines of logic and not split
   yet.
 
 RAS unit (doc/ras.rst):
-- `ras_injections_run` is 19 in `grp_ras` against 26 (`grp_ras_floor`, expected failure, its
-  four node stack cases not yet seen to pass with the node stack attached; `grp_tree_ecc` and
-  `grp_ctx_ecc` now pass on both configurations and seeds 1 to 3).
+- `ras-injection-floor`: `ras_injections_run` is 19 in `grp_ras` against 26 (`HceRasSummaryTest`
+  fails on its PERF line, Secure-boot seed 1), and `HceRasFloorTest` (`grp_ras_floor`) fails:
+  its four node stack cases never take their injection command (stack_single_wr,
+  stack_single_rd, stack_double_wr, stack_double_rd; Secure-boot seed 1).
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer
   may wait up to 4 eclk cycles for it, against the specification's bound of 1.
 - One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both
   take it and set DONE once. Context store and node stack reports name the job in the engine's
   lane 0, which is right only while a lane takes its next job after the last one ended
   (LaneJobs = 0).
-- A record's detail word and its error-log record differ: the log lacks the job's queue and
+- `ras-detail-log`: A record's detail word and its error-log record differ: the log lacks the job's queue and
   submission index for DMA and buffer events, the detail has address 0, and a parity error's
   detail names BANK with address 0 whatever the group (`grp_indep_ras`, `grp_indep_parity`,
   expected failures): the engine's status carries no group and the DMAs do not know a beat's
   job.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
-- Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
+- `tb-indep-reset-aclk`: `HceIndepResetAclkTest` (`grp_indep_reset`) stops in its first round
+  with a testbench error (Secure-boot seed 1): it rebuilds the queue model after the bus
+  reset with one positional argument more than `HceSeqCtxModel` takes (`TypeError: got
+  multiple values for argument 'keys'`), so the bus-reset checks of that test have not run.
+- `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
-- `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
+- `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
   descriptor fetches got `ST_DESC_TIMEOUT` and has not been rerun on Datacenter-RoT; on
   Secure-boot seed 2 `tc_ras_inject` fails decoding an error-log head record with bit 22 set
   (not analysed).
-- `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected failure: DMA events
+- `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected failure: DMA events
   name no job, and one of its later cases reached the simulation's wall-clock limit (not
   analysed).
 
 Engine and dispatcher:
-- A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
+- `pair-lane-reuse`: A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
   met): the core supports per-lane jobs, but with the framing unit's `LaneJobs = 1` its single
   in-order word port hangs the engine when a joining lane's words wait behind the other lane's
   block, so the engine runs with `LaneJobs = 0` (`grp_pair_reuse`, expected failure; cover
@@ -312,7 +339,7 @@ Engine and dispatcher:
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
 Resets and errors:
-- Halt bound on Secure-boot: after a source read error 10 descriptors complete after the
+- `halt-bound`: Halt bound on Secure-boot: after a source read error 10 descriptors complete after the
   failing one, against the programming guide's 2 x NumCores + 6 = 8 (`grp_halt` Secure-boot,
   expected failure): the dispatcher window, the queue manager's pipeline and two jobs per engine
   lane hold more than the bound counts.
@@ -341,10 +368,18 @@ Timing, area and flow:
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
-- `make test` is far over the ten-minute aim and `.ci/run` takes about 75 minutes (the CI limit
-  is 120): 309 top-level simulations (most groups on two configurations and three seeds, several
-  of a minute or more); the sequencer groups `grp_seq`, `grp_tree`, `grp_seq_perf` (Datacenter-RoT)
-  and `grp_indep_ras_axi` run into the 600 s simulation limit.
+- `make test` now runs each top-level group once (55 simulations, mostly Secure-boot seed 1)
+  and the unit tests on seed 1, but it has not been timed as a whole on an otherwise idle
+  machine: on this machine, loaded four to seven times over by other work, the Secure-boot
+  cases of every group took 1,607 s of CPU in all and the Datacenter-RoT performance groups'
+  cases about 400 s, beside the two top-level builds (a Datacenter-RoT Verilator run alone is
+  220 s). Its critical path is the Datacenter-RoT build followed by `grp_seq_perf` or
+  `grp_tree_perf`, whose tree cases run to the simulation's cycle budget (180,000 aclk cycles,
+  about 6 minutes at the loaded rate), so the ten-minute aim is not shown met. `make test-full`
+  (309 simulations) has not been run with the per-case structure; under the old structure its
+  sequencer groups, `grp_ctx` (Datacenter-RoT) and `grp_indep_ras_axi` reached the 600 s
+  simulation limit on a loaded machine, which the cycle budgets now end first at the measured
+  rates, but not when the machine is so loaded that wall time runs three times CPU time.
 - Simulation of hce_top is bound by the Verilator model, not by Python: about 2 ms of CPU per
   aclk cycle on the Datacenter-RoT build (perf: 22 % re-evaluation of logic fed by the top's
   input ports, 27 % assertion sampling and enable checks, 31 % sequential logic, 3 % Python).
