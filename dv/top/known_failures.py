@@ -51,8 +51,9 @@ KNOWN_FAILURES = {
     ("indep_parity", "HceIndepParityInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     ("indep_reset", "HceIndepResetEclkTest", None, None): "ras-ereset",
-    ("indep_reset", "HceIndepResetAclkTest", None, None): "tb-indep-reset-aclk",
     ("reset_mac_eclk", "HceResetMacEclkTest", None, None): "ras-ereset",
+    ("wr_timeout", "HceWrTimeoutLogTest", None, None): "wr-timeout-log-job",
+    ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", None, None): "pair-lane-reuse",
     # Resets and errors

@@ -52,8 +52,13 @@ class HceIndepResetAclkTest(HceIndepBase):
             await FallingEdge(env.clk)
             dut.arst_ni.value = 1
             await ClockCycles(env.clk, 40)
-            env.model.__init__(cfg, env.mem, env.mem.fault, env.model.supported_opcodes,
-                               keys=env.model.keys)
+            # The model starts again as after power-on: the plain queue model takes its
+            # opcode list, the session and sequence model (a subclass) fixes its own.
+            if type(env.model).__init__ is qm.HceQueueModel.__init__:
+                env.model.__init__(cfg, env.mem, env.mem.fault, env.model.supported_opcodes,
+                                   keys=env.model.keys)
+            else:
+                env.model.__init__(cfg, env.mem, env.mem.fault, keys=env.model.keys)
             irq = await env.csr.read(HceRegs.IRQ_STATUS)
             qctrl = [await env.csr.qread(q, HceRegs.QCTRL) for q in range(cfg.num_queues)]
             if irq or any(qctrl):

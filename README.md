@@ -295,10 +295,14 @@ RAS unit (doc/ras.rst):
   job.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
-- `tb-indep-reset-aclk`: `HceIndepResetAclkTest` (`grp_indep_reset`) stops in its first round
-  with a testbench error (Secure-boot seed 1): it rebuilds the queue model after the bus
-  reset with one positional argument more than `HceSeqCtxModel` takes (`TypeError: got
-  multiple values for argument 'keys'`), so the bus-reset checks of that test have not run.
+- `wr-timeout-log-job`: A write response time-out's error-log record has job_valid 0, queue 0
+  and sq_index 0, where the RAS specification's error word names the job the time-out ended
+  (that job's completion record detail does name it) (`HceWrTimeoutLogTest` in
+  `grp_wr_timeout`, both configurations).
+- `key-detail-addr`: The `ST_ECC_KEY` record of a key fetch that meets an uncorrectable word
+  has address 0 in its detail, where the RAS specification's error word carries the failing
+  slot and word; its error-log record does carry them (`HceKeyScrubDetailTest` in
+  `grp_key_scrub`, both configurations).
 - `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
 - `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
