@@ -4,11 +4,11 @@
 // payload stable and known), INCR bursts of full-width beats and at most 16 beats that never
 // cross 4 KiB, AxCACHE 4'b0010, AxPROT 3'b010, AxLOCK, AxQOS and AxREGION 0, read IDs 0 to
 // 15 and write IDs 0x20 + slot, one burst per ID in flight, no more bursts in flight than the
-// configuration allows, W beats only after their AW, WLAST on the last beat, and responses
-// only for bursts in flight. AXI4-Lite subordinate: handshakes, B only for an accepted address
-// and data, R only for an accepted address, OKAY read responses and OKAY or SLVERR (a refused
-// ring configuration write) write responses. Key port handshake. Interrupts
-// and every ready output known out of reset. Input-only.
+// configuration allows, W bursts in AW order with WLAST on the last beat, each begun at most
+// two bursts ahead of its AW, and responses only for bursts in flight. AXI4-Lite subordinate:
+// handshakes, B only for an accepted address and data, R only for an accepted address, OKAY
+// read responses and OKAY or SLVERR (a refused ring configuration write) write responses. Key
+// port handshake. Interrupts and every ready output known out of reset. Input-only.
 // Latency and handshakes: none.
 
 `default_nettype none
@@ -433,73 +433,83 @@ module hce_top_port_chk #(
   else $error("more write bursts in flight than the configuration allows");
 
   // -----------------------------------------------------------------------------------------
-  // WLAST: the lengths of accepted AW bursts, in order, against the W beat count
+  // W bursts in AW order, WLAST on each burst's last beat only, W ahead of AW within bounds
   // -----------------------------------------------------------------------------------------
-  logic [AwFifoDepth-1:0][7:0] aw_len_q;
-  logic [AwPtrW-1:0] aw_wr_ptr_q;
-  logic [AwPtrW-1:0] aw_rd_ptr_q;
-  logic [AwPtrW:0] aw_count_q;
-  logic [AwPtrW:0] aw_count_d;
-  logic [CntW-1:0] w_ahead_q;
-  logic [CntW-1:0] w_ahead_d;
-  logic [7:0] w_beat_q;
-  logic [7:0] w_beat_d;
-  logic aw_skip;
-  logic aw_push;
-  logic w_len_known;
-  logic [7:0] w_len;
-  logic w_burst_end;
-  logic w_orphan_end;
+  // AXI4 lets W run ahead of its AW (AMBA AXI and ACE Protocol Specification, section A3.3.1);
+  // the block sends a burst's W without waiting for AWREADY (integration guide). W burst n
+  // belongs to AW n. Entry n of aw_len_q holds AWLEN of burst n while its AW leads, or the beats
+  // - 1 its W sent while its W leads; whichever side comes second compares. The write DMA
+  // grants a burst only with room in its two-entry AW register slice: at most WLeadMax W bursts
+  // begin before their AW handshake.
+  localparam int unsigned WLeadMax = 2;
+  logic [7:0] aw_len_q[AwFifoDepth];
+  logic [CntW-1:0] aw_n_q;  // AW handshakes
+  logic [CntW-1:0] wl_n_q;  // W bursts ended
+  logic [7:0] w_beat_q;  // beats of the current W burst before this one
+  logic signed [CntW-1:0] aw_ahead;  // AW handshakes minus W bursts ended
+  logic signed [CntW-1:0] w_ahead;  // W bursts begun, the offered one included, minus AWs
+  logic w_wlast;
+  logic aw_known;  // the current W burst's AW was accepted before this cycle
+  logic aw_same;  // the current W burst's AW is accepted in this cycle
+  logic aw_late;  // this cycle's AW finds its W burst ended
+  logic [7:0] w_len;  // AWLEN of the current W burst, when known
+  logic w_len_bad;
+  logic aw_len_bad;
+  logic w_lead_bad;
 
-  // AXI4 lets W beats run ahead of their AW. A W burst that ended before its AW arrived
-  // (w_ahead_q counts them) is not checked, and its AW, when it comes, is not queued.
-  assign aw_skip = aw_fire && w_ahead_q != '0;
-  assign aw_push = aw_fire && w_ahead_q == '0;
-  assign w_len_known = aw_count_q != '0 || aw_push;
-  assign w_len = (aw_count_q != '0) ? aw_len_q[aw_rd_ptr_q] : m_axi_awlen_o;
-  assign w_burst_end = w_fire && m_axi_wlast_o && w_len_known;
-  assign w_orphan_end = w_fire && m_axi_wlast_o && !w_len_known;
+  assign w_wlast = w_fire && m_axi_wlast_o;
+  assign aw_ahead = signed'(aw_n_q - wl_n_q);
+  assign w_ahead = signed'(wl_n_q + CntW'(1) - aw_n_q);
+  assign aw_known = (aw_ahead > 0);
+  assign aw_same = aw_fire && (aw_ahead == 0);
+  assign aw_late = aw_fire && (aw_ahead < 0);
+  assign w_len = aw_known ? aw_len_q[wl_n_q[AwPtrW-1:0]] : m_axi_awlen_o;
 
-  always_comb begin
-    aw_count_d = aw_count_q + (AwPtrW + 1)'(aw_push) - (AwPtrW + 1)'(w_burst_end);
-    w_ahead_d  = w_ahead_q + CntW'(w_orphan_end) - CntW'(aw_skip);
-    w_beat_d   = w_beat_q;
-    if (w_fire) w_beat_d = m_axi_wlast_o ? 8'd0 : w_beat_q + 8'd1;
+  always_comb begin : w_order_flags
+    if (aw_known || aw_same) begin
+      w_len_bad = w_fire && (m_axi_wlast_o != (w_beat_q == w_len));
+    end else begin
+      w_len_bad = w_fire && (w_beat_q >= 8'(MaxLen)) && ((w_beat_q > 8'(MaxLen)) || !m_axi_wlast_o);
+    end
+    aw_len_bad = aw_late && (m_axi_awlen_o != aw_len_q[aw_n_q[AwPtrW-1:0]]);
+    w_lead_bad = m_axi_wvalid_o && (w_beat_q == '0) && !aw_same &&
+                 (w_ahead > signed'(CntW'(WLeadMax)));
   end
 
   always_ff @(posedge aclk_i or negedge arst_ni) begin
     if (!arst_ni) begin
-      aw_wr_ptr_q <= '0;
-      aw_rd_ptr_q <= '0;
-      aw_count_q  <= '0;
-      w_ahead_q   <= '0;
-      w_beat_q    <= '0;
+      aw_n_q   <= '0;
+      wl_n_q   <= '0;
+      w_beat_q <= '0;
     end else begin
-      if (aw_push) aw_wr_ptr_q <= aw_wr_ptr_q + AwPtrW'(1'b1);
-      if (w_burst_end) aw_rd_ptr_q <= aw_rd_ptr_q + AwPtrW'(1'b1);
-      aw_count_q <= aw_count_d;
-      w_ahead_q  <= w_ahead_d;
-      w_beat_q   <= w_beat_d;
+      aw_n_q <= aw_n_q + CntW'(aw_fire);
+      wl_n_q <= wl_n_q + CntW'(w_wlast);
+      if (w_fire) w_beat_q <= m_axi_wlast_o ? 8'd0 : w_beat_q + 8'd1;
     end
   end
 
   always_ff @(posedge aclk_i) begin
-    if (aw_push) aw_len_q[aw_wr_ptr_q] <= m_axi_awlen_o;
+    if (aw_fire && (aw_known || (aw_same && !w_wlast))) begin
+      aw_len_q[aw_n_q[AwPtrW-1:0]] <= m_axi_awlen_o;
+    end
+    if (w_wlast && !aw_known && !aw_same) begin
+      aw_len_q[wl_n_q[AwPtrW-1:0]] <= w_beat_q;
+    end
   end
 
   a_wlast :
-  assert property (@(posedge aclk_i) disable iff (chk_off)
-      w_fire && w_len_known |-> m_axi_wlast_o == (w_beat_q == w_len))
+  assert property (@(posedge aclk_i) disable iff (chk_off) !w_len_bad)
   else $error("WLAST not on the last beat of the burst");
-  // The block issues write data only after its burst's address (integration guide).
-  a_w_after_aw :
-  assert property (@(posedge aclk_i) disable iff (chk_off)
-      m_axi_wvalid_o |-> aw_count_q != '0 || m_axi_awvalid_o)
-  else $error("W beat before its burst's AW");
+  a_w_aw_order :
+  assert property (@(posedge aclk_i) disable iff (chk_off) !aw_len_bad)
+  else $error("AWLEN does not match the beats of its W burst, which ended earlier");
+  a_w_lead :
+  assert property (@(posedge aclk_i) disable iff (chk_off) !w_lead_bad)
+  else $error("W burst begun more than %0d bursts ahead of its AW", WLeadMax);
   a_aw_fifo :
   assert property (@(posedge aclk_i) disable iff (chk_off)
-      aw_push |-> 32'(aw_count_q) < AwFifoDepth || w_burst_end)
-  else $error("checker: more AW bursts ahead of their data than it tracks");
+      (aw_ahead < signed'(CntW'(AwFifoDepth))) && (aw_ahead > -signed'(CntW'(AwFifoDepth))))
+  else $error("checker: AW and W more bursts apart than it tracks");
 
   // -----------------------------------------------------------------------------------------
   // AXI4-Lite: responses only for accepted requests; OKAY, or SLVERR for a write

@@ -4,14 +4,14 @@
 // write channel; source beats packed (keep 8 but on a last beat, 1 to 8 there); AW bursts INCR,
 // full width, beat-aligned, at most 16 beats, inside one 4 KiB page, with an ID 0x20 + slot
 // that is not in flight; at most NumOutstanding bursts in flight; B only for an ID in flight;
-// every W beat after its burst's AW handshake, WLAST on the burst's beat AWLEN and on no
-// other; done only for an accepted command, and only once the command's last burst has been
-// granted and every burst of it has its B response (the property the completion record's
-// ordering rests on: the record is written only after the done of its job's data); idle_o
-// only with nothing in flight; control outputs known out of reset. No property is checked at
-// time 0, where a clock edge may meet the random initial values before the reset. The grant
-// ports are the write DMA's internal grant strobes, connected by the bind file. Input-only.
-// Latency and handshakes: none.
+// W bursts in AW order (AWLEN + 1 beats each, WLAST on the last only), each begun at most two
+// bursts ahead of its AW handshake; done only for an accepted command, and only once the
+// command's last burst has been granted and every burst of it has its B response (the
+// property the completion record's ordering rests on: the record is written only after the
+// done of its job's data); idle_o only with nothing in flight; control outputs known out of
+// reset. No property is checked at time 0, where a clock edge may meet the random initial
+// values before the reset. The grant ports are the write DMA's internal grant strobes,
+// connected by the bind file. Input-only. Latency and handshakes: none.
 
 `default_nettype none
 
@@ -74,6 +74,7 @@ module hce_wdma_chk #(
 
   localparam int unsigned BeatBytes = DataWidth / 8;
   localparam int unsigned LaneW = $clog2(BeatBytes);
+  localparam int unsigned CplOffW = $clog2(CPL_BYTES);  // byte offset bits in a record slot
   localparam int unsigned MaxBeats = 16;
   localparam int unsigned PageBytes = 4096;
   localparam logic [AXI_ID_W-1:0] IdBase = 6'h20;
@@ -130,15 +131,15 @@ module hce_wdma_chk #(
         src_valid_i[s] && !src_last_i[s] |-> (src_keep_i[s] == KeepFull))
     else $error("source %0d: short beat before the last", s);
 
-    // Source 0 is sized for completion records only: one record at a record-aligned address.
+    // Source 0 is sized for completion records only: one record, or the part of one that a
+    // phase-last record write issues, inside one record-aligned slot.
     if (s == 0) begin : gen_cpl_cmd
       a_cpl_cmd_shape :
       assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
           cmd_valid_i[s] |-> (cmd_i[s].len <= LEN_W'(CPL_BYTES)) &&
-                             (cmd_i[s].addr[$clog2(
-          CPL_BYTES
-      )-1:0] == '0))
-      else $error("source 0: command is not one aligned completion record");
+                             ((32'(cmd_i[s].addr[CplOffW-1:0]) + 32'(cmd_i[s].len)) <= CPL_BYTES)
+                             && (cmd_i[s].addr[LaneW-1:0] == '0))
+      else $error("source 0: command is not one aligned completion record or part of one");
     end
 
     a_done_source :
@@ -279,51 +280,91 @@ module hce_wdma_chk #(
   else $error("idle_o with a write burst in flight");
 
   // -------------------------------------------------------------------------------------------
-  // W after AW, and WLAST on the burst's beat AWLEN only
+  // W bursts in AW order, WLAST on each burst's beat AWLEN only, W ahead of AW within bounds
   // -------------------------------------------------------------------------------------------
-  logic [7:0] aw_len_q[QDepth];  // AWLEN of accepted bursts whose W is not complete
-  logic [QW:0] aw_wr_q;
-  logic [QW:0] aw_rd_q;
+  // AXI4 lets W run ahead of its AW (AMBA AXI and ACE Protocol Specification, section A3.3.1),
+  // and the write DMA sends a granted burst's W without waiting for the AW handshake. W burst
+  // n belongs to AW n. Entry n of len_q holds AWLEN of burst n while its AW leads its W, or the
+  // beats - 1 that its W sent while its W leads its AW; whichever side comes second compares.
+  // The write DMA grants a burst only with room in its two-entry AW register slice, so at most
+  // WLeadMax W bursts begin before their AW handshake.
+  localparam int unsigned WLeadMax = 2;
+  logic [7:0] len_q[QDepth];
+  logic [CntW-1:0] aw_n_q;  // AW handshakes
+  logic [CntW-1:0] wl_n_q;  // W bursts ended (WLAST handshakes)
   logic [7:0] w_beat_q;  // beats of the current W burst before this one
+  logic signed [CntW-1:0] aw_ahead;  // AW handshakes minus W bursts ended
+  logic signed [CntW-1:0] w_ahead;  // W bursts begun, the offered one included, minus AWs
   logic w_hs;
-  logic w_has_aw;
-  logic [7:0] w_aw_len;
+  logic w_wlast;  // WLAST handshake
+  logic aw_known;  // the current W burst's AW was accepted before this cycle
+  logic aw_same;  // the current W burst's AW is accepted in this cycle
+  logic aw_late;  // this cycle's AW finds its W burst ended
+  logic [7:0] w_aw_len;  // AWLEN of the current W burst, when known
+  logic w_len_bad;  // WLAST not on beat AWLEN, or a W burst past 16 beats
+  logic aw_len_bad;  // AW whose W burst ended earlier with another length
+  logic w_lead_bad;  // a W burst begun too far ahead of its AW
 
   assign w_hs = m_axi_wvalid_o && m_axi_wready_i;
-  assign w_has_aw = (aw_wr_q != aw_rd_q);
-  assign w_aw_len = aw_len_q[aw_rd_q[QW-1:0]];
+  assign w_wlast = w_hs && m_axi_wlast_o;
+  assign aw_ahead = signed'(aw_n_q - wl_n_q);
+  assign w_ahead = signed'(wl_n_q + CntW'(1) - aw_n_q);
+  assign aw_known = (aw_ahead > 0);
+  assign aw_same = aw_hs && (aw_ahead == 0);
+  assign aw_late = aw_hs && (aw_ahead < 0);
+  assign w_aw_len = aw_known ? len_q[wl_n_q[QW-1:0]] : m_axi_awlen_o;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_comb begin : w_order_flags
+    if (aw_known || aw_same) begin
+      w_len_bad = m_axi_wvalid_o && (m_axi_wlast_o != (w_beat_q == w_aw_len));
+    end else begin
+      w_len_bad = m_axi_wvalid_o && (w_beat_q >= 8'(MaxBeats - 1)) &&
+                  ((w_beat_q >= 8'(MaxBeats)) || !m_axi_wlast_o);
+    end
+    aw_len_bad = aw_late && (m_axi_awlen_o != len_q[aw_n_q[QW-1:0]]);
+    w_lead_bad = m_axi_wvalid_o && (w_beat_q == '0) && !aw_same &&
+                 (w_ahead > signed'(CntW'(WLeadMax)));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : w_order_regs
     if (!rst_ni) begin
-      aw_wr_q  <= '0;
-      aw_rd_q  <= '0;
+      aw_n_q   <= '0;
+      wl_n_q   <= '0;
       w_beat_q <= '0;
     end else begin
-      if (aw_hs) begin
-        aw_len_q[aw_wr_q[QW-1:0]] <= m_axi_awlen_o;
-        aw_wr_q <= aw_wr_q + 1'b1;
-      end
+      aw_n_q <= aw_n_q + CntW'(aw_hs);
+      wl_n_q <= wl_n_q + CntW'(w_wlast);
       if (w_hs) begin
         w_beat_q <= m_axi_wlast_o ? '0 : w_beat_q + 1'b1;
-        if (m_axi_wlast_o) begin
-          aw_rd_q <= aw_rd_q + 1'b1;
-        end
       end
     end
   end
 
-  a_w_after_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      m_axi_wvalid_o |-> w_has_aw)
-  else $error("W beat before its burst's AW handshake");
+  // An AW ahead of its W stores AWLEN (unless its burst ends in the same cycle); a W burst
+  // that ends ahead of its AW stores its length.
+  always_ff @(posedge clk_i) begin : w_order_len
+    if (aw_hs && (aw_known || (aw_same && !w_wlast))) begin
+      len_q[aw_n_q[QW-1:0]] <= m_axi_awlen_o;
+    end
+    if (w_wlast && !aw_known && !aw_same) begin
+      len_q[wl_n_q[QW-1:0]] <= w_beat_q;
+    end
+  end
+
   a_wlast_beat :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      m_axi_wvalid_o && w_has_aw |-> (m_axi_wlast_o == (w_beat_q == w_aw_len)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !w_len_bad)
   else $error("WLAST %0d on beat %0d of a burst with AWLEN %0d", m_axi_wlast_o, w_beat_q, w_aw_len);
+  a_w_aw_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !aw_len_bad)
+  else
+    $error("AWLEN %0d does not match the beats of its W burst, which ended earlier", m_axi_awlen_o);
+  a_w_lead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0)) !w_lead_bad)
+  else $error("W burst begun more than %0d bursts ahead of its AW", WLeadMax);
   a_aw_q_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      (aw_wr_q - aw_rd_q) < (QW + 1)'(QDepth))
-  else $error("checker queue overflow: more than %0d AW bursts ahead of W", QDepth);
+      (aw_ahead < signed'(CntW'(QDepth))) && (aw_ahead > -signed'(CntW'(QDepth))))
+  else $error("checker queue overflow: AW and W more than %0d bursts apart", QDepth);
 
   // -------------------------------------------------------------------------------------------
   // Done after every B response of the command

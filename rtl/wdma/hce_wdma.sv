@@ -5,15 +5,15 @@
 // onto the DataWidth bus with WSTRB, and buffers each burst's beats in SECDED RAM. A buffered
 // burst competes for the bus in round-robin order (hce_arb_rr, one grant per burst); the grant
 // takes a free slot (write ID 0x20 + slot, at most NumOutstanding in flight), issues AW, and
-// queues the burst for the W channel, which sends whole bursts in AW order, each only after
-// its AW handshake. hce_wdma_resp retires bursts per source in command order after their B
-// response and reports one done per command with its first error (ST_WR_SLVERR,
-// ST_WR_DECERR, ST_ECC_WRBUF). A beat with an uncorrectable buffer error is sent with
-// WSTRB = 0. Zero-byte commands finish in order with no AXI traffic.
-// Latency: AWVALID 4 cycles after the handshake of the source beat that completes a burst;
-// first W beat 3 cycles after the grant (AW register, AW handshake, W register) with AWREADY
-// high, 4 when the burst's last beat was written just before the grant (the source prefetches
-// its beats ahead of the grant). Throughput: one W beat per cycle across bursts and sources.
+// queues the burst for the W channel, which sends whole bursts in AW order without waiting for
+// their AW handshake (W leads AW by at most two bursts). hce_wdma_resp retires bursts per
+// source in command order after their B response and reports one done per command with its
+// first error (ST_WR_SLVERR, ST_WR_DECERR, ST_ECC_WRBUF). A beat with an uncorrectable buffer
+// error is sent with WSTRB = 0. Zero-byte commands finish in order with no AXI traffic.
+// Latency: AWVALID 4 cycles after the handshake of the source beat that completes a burst and
+// 1 after the grant; the first WVALID 2 after the grant whatever AWREADY does (W queue, W
+// register), 3 when the burst's last beat was written just before the grant (the source
+// prefetches its beats ahead of the grant). Throughput: one W beat per cycle.
 // Handshakes: cmd, src, done and all AXI channels are valid/ready; AW and W come from
 // registers (hce_reg_slice); B is always taken.
 
@@ -299,10 +299,6 @@ module hce_wdma #(
   logic [      SlotW-1:0] wq_slot;
   logic [BURST_LEN_W-1:0] wq_len_m1;
   logic [BURST_LEN_W-1:0] w_beat_q;  // beats of the head burst already sent
-  logic [      SlotW-1:0] aw_pend_q;  // bursts with AW accepted and no W beat sent yet
-  logic                   aw_hs;
-  logic                   w_first;  // the beat is the first of its burst
-  logic                   w_allowed;  // the head burst's AW has been accepted
   logic                   w_in_valid;
   logic                   w_in_ready;
   logic                   w_take;
@@ -332,20 +328,11 @@ module hce_wdma #(
 
   assign {wq_src, wq_slot, wq_len_m1} = wq_word;
 
-  // Write data never leads its address: a burst's first beat waits for its AW handshake, so
-  // an interconnect that routes W by the AW it has seen never stalls on the W channel.
-  assign aw_hs = m_axi_awvalid_o && m_axi_awready_i;
-  assign w_first = (w_beat_q == '0);
-  assign w_allowed = !w_first || (aw_pend_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : aw_pend_reg
-    if (!rst_ni) begin
-      aw_pend_q <= '0;
-    end else if (aw_hs != (w_take && w_first)) begin
-      aw_pend_q <= aw_hs ? aw_pend_q + 1'b1 : aw_pend_q - 1'b1;
-    end
-  end
-
+  // W bursts go in grant order, which is AW order (the AW register slice is first in, first
+  // out), without waiting for their AW handshake: AXI4 forbids a manager to wait for AWREADY
+  // before WVALID, and a subordinate may hold AWREADY until it sees WVALID (AMBA AXI and ACE
+  // Protocol Specification, section A3.3.1). A burst is granted only with room in the AW
+  // slice, so W leads AW by at most the slice's two bursts.
   // Beat of the head burst's source.
   always_comb begin : w_src_mux
     w_in_valid = 1'b0;
@@ -354,7 +341,7 @@ module hce_wdma #(
     w_uncorr = 1'b0;
     for (int unsigned s = 0; s < NumSources; s++) begin
       if (wq_src == SrcW'(s)) begin
-        w_in_valid = wq_valid && out_valid[s] && w_allowed;
+        w_in_valid = wq_valid && out_valid[s];
         w_data = out_data[s];
         w_strb = out_strb[s];
         w_uncorr = out_uncorr[s];
