@@ -103,7 +103,8 @@ bind hce_cpl_writer hce_hs_chk #(
 );
 
 bind hce_cpl_writer hce_cpl_writer_chk #(
-    .PendDepth(PendDepth)
+    .PendDepth(PendDepth),
+    .DataWidth(DataWidth)
 ) u_hce_cpl_writer_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

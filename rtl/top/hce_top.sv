@@ -645,7 +645,8 @@ module hce_top #(
   );
 
   hce_cpl_writer #(
-      .PendDepth(CplPendDepth)
+      .PendDepth(CplPendDepth),
+      .DataWidth(DataWidth)
   ) u_cpl_writer (
       .clk_i          (aclk_i),
       .rst_ni         (a_rst_n),
