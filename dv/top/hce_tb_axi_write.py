@@ -8,9 +8,10 @@ AxiRamWrite's channels and replaces its burst loop with three loops:
   checked (INCR, full-width beats, at most 16 beats, no 4 KiB crossing, write IDs 0x20 + slot,
   no ID reused while its burst is in flight, no more bursts in flight than the configuration
   allows).
-* W: beats are taken as they come (no stall beyond the pause generator) and matched to the
-  bursts in AW order, as AXI4 requires. Each beat is checked (a burst's first beat never
-  leads its AW handshake, WLAST on the last beat only, no strobe below the burst's start).
+* W: beats are taken as they come (no stall beyond the pause generator), before or after
+  their AW, and matched to the bursts in AW order, as AXI4 requires. Each beat is checked
+  (WLAST on the last beat only, no strobe below the burst's start, a burst begun at most
+  W_LEAD_MAX bursts ahead of its AW handshake).
   Strobed bytes that touch a fault range of the memory are dropped and turn the burst's
   response into SLVERR or DECERR; the others are checked against the memory's permitted
   ranges.
@@ -21,12 +22,22 @@ AxiRamWrite's channels and replaces its burst loop with three loops:
   the responses of the bursts that write into a range by a number of cycles, or for ever
   (a response that never comes, for the response time-out tests).
 
+Two AW modes (set_aw_mode) model subordinates that AXI4 allows (AMBA AXI and ACE Protocol
+Specification, section A3.3.1): "wait_w" raises AWREADY only while more W bursts have begun
+(a W beat taken) than AWs have been taken, a subordinate that waits for WVALID before AWREADY,
+which deadlocks a manager that holds W until its AW handshake; "w_early" holds AWREADY low for
+`aw_hold` cycles after every AW handshake while W is taken at once, so W runs far ahead of its
+address. Either combines with the AW pause generator.
+
 A burst's bytes reach the memory only when its response is sent, as behind a posted-write
 interconnect, where data is guaranteed visible only at its B: a completion record written
 before the write responses of its job's data finds an output buffer that does not yet hold
 the data, and the scoreboards report it. The write listeners (the completion consumer and the
 latency probe) get the byte ranges each burst wrote at that moment (bytes dropped for a fault
-are not reported: a completion record whose write failed is never seen by software).
+are not reported: a completion record whose write failed is never seen by software). With
+`beat_visible` set, each beat's bytes reach the memory, and the listeners, as soon as the beat
+is matched to its AW instead: AXI gives another reader no order among the beats of a burst
+before its response, and a reader that polls memory may see the first beat of a burst alone.
 """
 
 from collections import deque
@@ -48,6 +59,9 @@ B_PIPE_CYCLES = 2
 HOLD_FOR_EVER = 1 << 40
 # W beats the sink takes ahead of the responder: enough that WREADY drops only under a pause.
 W_QUEUE_BEATS = 32
+# W bursts the write DMA may begin before their AW handshake: a burst is granted only with room
+# in its two-entry AW register slice (doc/wdma.rst, "W channel").
+W_LEAD_MAX = 2
 
 
 class HceTbAxiWrite(AxiRamWrite):
@@ -75,6 +89,13 @@ class HceTbAxiWrite(AxiRamWrite):
         self._aw_event = Event()
         self._resp_event = Event()
         self._tasks = []
+        self.beat_visible = False     # commit each beat when matched, not at the burst's B
+        self.aw_mode = None           # None, "wait_w" or "w_early" (set_aw_mode)
+        self.aw_hold = (20, 60)       # "w_early": AWREADY low this many cycles after an AW
+        self.aw_taken = 0             # AW handshakes
+        self.w_begun = 0              # W bursts of which a beat has been taken
+        self.w_lead_max = 0           # most W bursts begun ahead of their AW handshake
+        self._w_in_burst = False
         super().__init__(bus, clock, reset, reset_active_level=False, mem=mem.store)
         self.log.setLevel(logging.ERROR)
         self.aw_channel.queue_occupancy_limit = 4
@@ -88,11 +109,47 @@ class HceTbAxiWrite(AxiRamWrite):
                                 (self.w_channel, self._w_cycles)):
             make = channel._transaction_obj
 
-            def stamped(make=make, stamps=stamps):
+            def stamped(make=make, stamps=stamps, is_aw=channel is self.aw_channel):
                 stamps.append(HceTbClock.cycle())
+                if is_aw:
+                    self.aw_taken += 1
                 return make()
 
             channel._transaction_obj = stamped
+
+    def set_aw_mode(self, mode, hold=None):
+        """AWREADY rule (None, "wait_w", "w_early"); the AW pause generator, set before or
+        after, is combined with it."""
+        assert mode in (None, "wait_w", "w_early"), mode
+        self.aw_mode = mode
+        if hold is not None:
+            self.aw_hold = hold
+        channel = self.aw_channel
+        if not hasattr(self, "_aw_set_pause"):
+            self._aw_set_pause = channel.set_pause_generator
+            channel.set_pause_generator = self._set_aw_pause
+        self._set_aw_pause(getattr(self, "_aw_user_pause", None))
+
+    def _set_aw_pause(self, generator=None):
+        self._aw_user_pause = generator
+        self._aw_set_pause(self._aw_gate(generator))
+
+    def _aw_gate(self, user):
+        """Pause value of AWREADY per cycle: the user's pause OR the mode's rule."""
+        seen = self.aw_taken
+        hold = self.rng.randint(*self.aw_hold) if self.aw_mode == "w_early" else 0
+        while True:
+            paused = next(user) if user is not None else False
+            if self.aw_mode == "wait_w":
+                paused = paused or self.w_begun <= self.aw_taken
+            elif self.aw_mode == "w_early":
+                if self.aw_taken != seen:
+                    seen = self.aw_taken
+                    hold = self.rng.randint(*self.aw_hold)
+                if hold > 0:
+                    hold -= 1
+                    paused = True
+            yield paused
 
     def _handle_reset(self, state):
         # AxiRamWrite's single burst loop is replaced by the three loops below.
@@ -105,6 +162,9 @@ class HceTbAxiWrite(AxiRamWrite):
             self._bursts.clear()
             self._responses = []
             self._ids_in_flight = set()
+            self.aw_taken = 0
+            self.w_begun = 0
+            self._w_in_burst = False
             self.aw_channel.clear()
             self.w_channel.clear()
             self.b_channel.clear()
@@ -152,6 +212,15 @@ class HceTbAxiWrite(AxiRamWrite):
         while True:
             w = await self.w_channel.recv()
             cycle = self._w_cycles.popleft() if self._w_cycles else HceTbClock.cycle()
+            if not self._w_in_burst:
+                self.w_begun += 1
+                lead = self.w_begun - self.aw_taken
+                self.w_lead_max = max(self.w_lead_max, lead)
+                if lead > W_LEAD_MAX:
+                    self.errors.append(f"W burst {self.w_begun} begun at cycle {cycle} with "
+                                       f"{self.aw_taken} AWs taken: more than {W_LEAD_MAX} "
+                                       f"bursts ahead of its AW")
+            self._w_in_burst = not int(w.wlast)
             while not self._bursts:
                 self._aw_event.clear()
                 await self._aw_event.wait()
@@ -159,9 +228,6 @@ class HceTbAxiWrite(AxiRamWrite):
             where = f"AW id=0x{b['id']:x} addr=0x{b['addr']:x}"
             n = b["seen"]
             b["seen"] += 1
-            if n == 0 and cycle < b["aw_cycle"]:
-                self.errors.append(f"{where}: first W beat at cycle {cycle} leads the AW "
-                                   f"handshake at cycle {b['aw_cycle']}")
             last = int(w.wlast)
             if last != int(n == b["beats"] - 1):
                 self.errors.append(f"{where}: WLAST={last} on beat {n} of {b['beats']}")
@@ -212,7 +278,12 @@ class HceTbAxiWrite(AxiRamWrite):
                 b["resp"] = max(b["resp"], fault)
             else:
                 self.tb_mem.check_write(addr, end - lane, f"cycle {cycle}")
-                b["ops"].append((addr, data[lane:end]))
+                if self.beat_visible:
+                    self.tb_mem.write(addr, data[lane:end])
+                    for listener in list(self.listeners):
+                        listener(addr, end - lane, HceTbClock.cycle())
+                else:
+                    b["ops"].append((addr, data[lane:end]))
             lane = end
 
     async def _respond(self):
