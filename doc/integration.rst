@@ -166,8 +166,14 @@ AXI behaviour seen by the interconnect
   outstanding in Datacenter-RoT and 2 in Secure-boot; read data of different IDs may return in
   any order and interleaved.
 * AWID is 0x20 plus the write slot, 0x20 to 0x27; at most 8 write bursts outstanding (2 in
-  Secure-boot); write data follows its AW in order, a burst's first W beat never leads its AW
-  handshake, and a burst is issued only when all of its data is buffered.
+  Secure-boot); W bursts follow AW order, and a burst is issued only when all of its data is
+  buffered. A burst's W may begin before its AW handshake, at most two bursts ahead: the block
+  never waits for AWREADY before asserting WVALID (AMBA AXI and ACE Protocol Specification,
+  section A3.3.1), so the interconnect must accept W ahead of its AW.
+* Completion records: the memory path to the completion rings must keep an aligned 16-byte
+  write (Datacenter-RoT) or 8-byte write (Secure-boot) single-copy atomic (AMBA AXI and ACE
+  Protocol Specification, "Single-copy atomicity size"), so that software polling a record's
+  phase never reads it half written (:doc:`programming`, "Completion record").
 * A response from before a reset of the block that arrives after it can be taken for a burst
   issued after the reset under the same ID: reset the interconnect together with the block,
   or drain it first.
