@@ -551,6 +551,22 @@ Bytes    Field       Meaning
                      that no RAS source gives
 =======  ==========  ==========================================================================
 
+A record is never seen by a reader with its new phase and any other byte still old, so
+software that polls the phase may read the whole record as soon as the phase matches the
+pass:
+
+* Datacenter-RoT (128-bit bus): the record is written as one aligned 16-byte beat. This needs
+  the memory path to the completion rings to keep an aligned 16-byte write single-copy atomic
+  (AMBA AXI and ACE Protocol Specification, "Single-copy atomicity size"; :doc:`integration`).
+* Secure-boot (64-bit bus): bytes 8..15 are written first, and bytes 0..7, which hold the
+  phase, only after the write response of bytes 8..15; each is one aligned 8-byte beat. Until
+  the second write lands the slot keeps its old phase. If the first write fails, the second is
+  not made.
+
+Software that polls reads the 16 bytes after it has seen the phase (with a read barrier
+between the two where the processor may reorder reads). The engine advances CQ_TAIL only
+after the record's last write response, so software that reads CQ_TAIL first needs no care.
+
 Status codes
 ------------
 
@@ -727,9 +743,14 @@ Failed completion record
   write-buffer beat leaves the ring in this state:
 
   * CQ_TAIL has advanced past the slot, as for a good record, so every later record goes to the
-    slot and with the phase it would have had. The failed slot holds whatever memory held (for
-    a ring used before, the record of the previous pass, whose phase bit software already
-    treats as old).
+    slot and with the phase it would have had. The failed slot holds whatever memory held:
+    zeros (phase 0) on the ring's first pass, else the record of the previous pass (phase 1
+    or 0), in Secure-boot possibly with new bytes 8..15 (the first of its two writes succeeded
+    and the second failed); its phase is then the one the *next* pass over the ring will
+    write, so phase-polling software would take it as a new record one pass later unless it is
+    rewritten (below). A write that answers SLVERR or DECERR may also have written the slot
+    (AXI leaves this to the subordinate); a slot that holds the failed pass's phase holds the
+    whole record.
   * The queue halts, whatever HALT_ON_ERR says. QSTATUS.LAST_ERR is ``ST_CPL_SLVERR``,
     ``ST_CPL_DECERR``, ``ST_CPL_TIMEOUT`` or ``ST_ECC_WRBUF``; QERR.CPL_FAIL is 1 and
     CPL_FAIL_CNT counts the failed records; CPL_FAIL_IDX holds the completion slot and the
@@ -738,14 +759,27 @@ Failed completion record
     IRQ_STATUS.CQ[q] and IRQ_STATUS.ERR are set.
   * Jobs already handed on complete and their records are written to the next slots.
 
-  Software recovers by reading CPL_FAIL_IDX (and the log for any further failure), treating
-  each failed slot as consumed when its consumer index reaches it (it does not wait for that
-  slot's phase), taking the named descriptors as completed with an unknown outcome (their
-  output may or may not be written; resubmit them if needed), and writing RESTART, which clears
-  HALTED, CPL_FAIL, CPL_FAIL_CNT and CPL_FAIL_IDX. If the ring itself is unreachable, it
-  disables the queue, waits for it to be idle, writes a new CQ_BASE and SIZE (which restarts the
-  ring), and enables it again. Every descriptor thus has exactly one record in its ring or one
-  failure report that names its ``sq_index``, never both.
+  Software recovers as follows:
+
+  1. Read CPL_FAIL_IDX (slot and ``sq_index`` of the first failure; the error log names any
+     further one).
+  2. Treat each failed slot as consumed when its consumer index reaches it (do not wait for
+     that slot's phase), and take the named descriptors as completed with an unknown outcome:
+     their output may or may not be written; resubmit them if needed.
+  3. Before giving a failed slot back (writing CQ_HEAD past it), write the slot's phase byte
+     (byte 4) with the phase of the pass in which the write failed (the phase software
+     expected there), or write the whole slot with that phase and zeros elsewhere. The slot
+     then reads as old on the next pass until the engine writes that pass's record there.
+     Without this step a phase-polling reader would take the stale slot as a record of the
+     next pass.
+  4. Write RESTART, which clears HALTED, CPL_FAIL, CPL_FAIL_CNT and CPL_FAIL_IDX.
+
+  If the ring itself is unreachable, software disables the queue, waits for it to be idle,
+  fills a new ring with zeros, writes the new CQ_BASE and SIZE (which restarts the ring with
+  phase 1), and enables it again. Every descriptor thus has exactly one record in its ring or
+  one failure report that names its ``sq_index``; a record that software took by its phase
+  before the failure report arrived (its write answered an error but landed) is the
+  descriptor's record, and the report names the same ``sq_index``.
 
 Response time-outs
   TIMEOUT_CTRL sets a read and a write time-out in ticks of 2^PRESCALE aclk cycles (reset:

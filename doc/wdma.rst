@@ -40,15 +40,15 @@ source by ``hce_wdma``):
 * Core sources: 32 beats, two full 16-beat bursts, one filling while the other is sent, so a
   long XOF output keeps the W channel busy. 32 x 144 data and strobe bits plus check bits in
   Datacenter-RoT, 32 x 72 plus check bits in Secure-boot.
-* Source 0, the completion writer: its only commands are 16-byte records at 16-byte aligned
-  addresses, so each is one burst of ``16 / (DW/8)`` beats (1 in Datacenter-RoT, 2 in
-  Secure-boot). The buffer holds four records (4 or 8 beats): the completion writer has at
-  most ``PendDepth`` records between intake and done, and a record leaves the buffer when its
-  W beats are sent, about 3 cycles after its grant, so four buffered records let records go
-  out back to back. Before this sizing source 0 had the 32-beat buffer of a core source: 28 or
+* Source 0, the completion writer: its only commands are a 16-byte record at a 16-byte aligned
+  address (Datacenter-RoT: one 1-beat burst) or one 8-byte half of a record at an 8-byte
+  aligned address (Secure-boot, "Record atomicity": two 1-beat bursts per record). The buffer
+  holds four records' beats (4 or 8): the completion writer has at most ``PendDepth`` records
+  between intake and done, and a beat leaves the buffer when it is sent, about 2 cycles after
+  its grant, so four buffered records let records go out back to back. Before this sizing source 0 had the 32-beat buffer of a core source: 28 or
   24 beats (about 4,000 or 2,000 flops with check bits) were never used. The bound checker
-  (``a_cpl_cmd_shape``) fails a source-0 command that is not one aligned record, since the
-  buffer could not hold a longer burst.
+  (``a_cpl_cmd_shape``) fails a source-0 command that is not inside one aligned record slot,
+  since the buffer could not hold a longer burst.
 
 Ports and handshakes
 --------------------
@@ -95,7 +95,8 @@ the producer holds valid and the payload until it does. Ports are grouped as fol
 ``hce_wdma_timeout`` (response time-outs, RAS unit microarchitecture "Response time-outs")
   Per slot an 8-bit tick counter, cleared at allocation and at the slot's WLAST (taken at the
   W register slice's input, one or two cycles ahead of the bus handshake), counting ticks until
-  the B. At WR_LIMIT ticks without a B the slot times out (the lowest due slot in a cycle; the
+  the B. The WLAST may lead the burst's AW handshake: a subordinate that holds ``AWREADY`` low
+  for the whole time-out after taking the W data also times the burst out. At WR_LIMIT ticks without a B the slot times out (the lowest due slot in a cycle; the
   others stay due): the response tracking retires it as if its B had come, with
   ``ST_WR_TIMEOUT`` (a completion record's write ends as a failed record write), and the
   event goes to the RAS unit. A slot that retires with its B still missing is quarantined: it
@@ -107,9 +108,12 @@ the producer holds valid and the payload until it does. Ports are grouped as fol
 
 * ``cpl_valid_i``/``cpl_ready_o`` with ``cpl_addr_i`` (the ring slot address), ``cpl_i``
   (``cpl_t``, 128 bits, record byte 0 in bits 7:0) and ``cpl_queue_i``, from the queue manager.
-* ``wr_cmd_*`` and ``wr_src_*`` to write DMA source 0: one command of 16 bytes per record and
-  two 8-byte beats (bytes 0..7, then 8..15 with last).
-* ``wr_done_*`` from write DMA source 0, one per record.
+* ``wr_cmd_*`` and ``wr_src_*`` to write DMA source 0. Datacenter-RoT: one command of 16
+  bytes per record and two 8-byte source beats (bytes 0..7, then 8..15 with last), one bus
+  beat. Secure-boot: two commands per record, each with one 8-byte source beat (last): bytes
+  8..15 at the slot address + 8, then bytes 0..7 at the slot address, or a command of 0 bytes
+  and no beat when the first write failed ("Record atomicity").
+* ``wr_done_*`` from write DMA source 0, one per command.
 * ``done_valid_o``/``done_ready_i`` with ``done_queue_o`` and ``done_status_o``: the record is
   in memory (``ST_OK``) or its write failed, in record order.
 
@@ -159,11 +163,17 @@ Arbitration and AW (``hce_wdma``)
   commands at the head of the ready FIFO retire in order without a grant.
 
 W channel
-  The W queue sends whole bursts in AW order. A burst's first beat waits until its AW has been
-  accepted (a counter of AW handshakes whose burst has sent no beat), so write data never
-  leads its address; the remaining beats follow back to back, because the burst was in the
+  The W queue sends whole bursts in grant order, which is AW order (the AW register slice is
+  first in, first out), without waiting for the AW handshake: AXI4 forbids a manager to wait
+  for ``AWREADY`` before asserting ``WVALID``, and lets a subordinate wait for ``WVALID``
+  before asserting ``AWREADY`` (AMBA AXI and ACE Protocol Specification, section A3.3.1), so a
+  manager that held W for its AW would deadlock behind such a subordinate. A burst is granted
+  only with room in the two-entry AW register slice, so W runs at most two bursts ahead of
+  its AW handshake. The beats of a burst follow back to back, because the burst was in the
   buffer before it was granted. Each beat is taken from the prefetch FIFO of the burst's
-  source and passes through the W register slice; ``WLAST`` marks beat ``AWLEN``.
+  source and passes through the W register slice; ``WLAST`` marks beat ``AWLEN``. An
+  interconnect that routes W by the AW it has seen must therefore accept W ahead of AW, as
+  AXI4 requires of it.
 
 Responses (``hce_wdma_resp``)
   See "Response tracking".
@@ -247,14 +257,49 @@ A completion record is written only after the write responses of all of its job'
 3. The queue manager turns the completion into a record and hands it to ``hce_cpl_writer``,
    which issues its write command to source 0; its AW follows that command.
 
-``hce_cpl_writer`` takes a record when its 2-entry command FIFO, its 2-entry record FIFO and
-its pending-queue FIFO (``PendDepth``) all have room; the command (16 bytes at the slot
+In Datacenter-RoT ``hce_cpl_writer`` takes a record when its 2-entry command FIFO, its
+2-entry record FIFO and its pending-queue FIFO (``PendDepth``) all have room; the command (16 bytes at the slot
 address, source 0) comes from the command FIFO and the two source beats from the record FIFO,
 both passing the record through while empty, so source 0 sees the command and the first beat
 in the cycle the record is taken. The
 record's queue waits in the pending FIFO until source 0's done, which then goes out through a
 register slice with the write status. Records are written and reported in the order taken.
 A record's own write error is reported to the queue manager in ``done_status_o``.
+
+Record atomicity
+----------------
+
+Software may poll a slot's phase bit (byte 4) instead of CQ_TAIL (programming guide,
+"Completion record"), so the bytes of a record must be in memory, as another reader sees it,
+no later than its phase. AXI gives another reader no order among the beats of one burst, nor
+between two bursts before the first one's write response; what it does give is that an
+aligned transfer no larger than the system's single-copy atomicity size is seen whole (AMBA
+AXI and ACE Protocol Specification, "Single-copy atomicity size"). The completion writer
+therefore writes:
+
+* Datacenter-RoT (128-bit bus): the record as one aligned 16-byte burst of one full-width beat.
+  It is seen whole where the path to the completion rings keeps a 16-byte aligned write
+  single-copy atomic (integration guide); this costs no cycle.
+* Secure-boot (64-bit bus): a record needs two beats, so it is written phase last. The first
+  command writes bytes 8..15 (``out_bytes``, ``detail``) at the slot address + 8; when its
+  done arrives, which the write DMA gives only after the burst's write response, the second
+  writes bytes 0..7 (tag, opcode, status, phase, queue, ``sq_index``) at the slot address.
+  Each is one aligned 8-byte beat. If the first write fails (SLVERR, DECERR, time-out or an
+  uncorrectable buffer beat), the second command has 0 bytes: the write DMA ends it in order
+  with no bus traffic, so the slot keeps its old phase, and the record's done carries the
+  first write's status. The record costs one write round trip more (about 25 aclk cycles with
+  a 20-cycle memory); Secure-boot has no latency limit.
+
+``gen_phase_last`` in ``hce_cpl_writer``: a record is taken when fewer than ``PendDepth``
+records are in flight, the command and beat FIFOs (2 entries each, passed through while
+empty) have room and no second half is waiting; its first command and beat are issued at
+once, and its address, bytes 0..7 and queue wait in a hold FIFO. Each issued command's part
+(first or second) goes into a kind FIFO that names the part of each done. A first part's
+done writes its status into a result FIFO and is always taken (every FIFO has room for
+``PendDepth`` records), so the dones of source 0, and its done credits, never wait behind the
+queue manager; the head of the result FIFO and of the hold FIFO then issue the second part,
+which takes priority over a new record. A second part's done goes, with the first part's
+status if that failed, to the done register.
 
 Latency and throughput
 ----------------------
@@ -267,16 +312,20 @@ Command taken to the splitter's first plan entry            1 (splitter; the com
 Source beat taken to the buffer write                       2 (realigner stages)
 Last beat of a burst written to AWVALID                     2 (ready FIFO, grant into AW
                                                             register)
-Grant to the first ``WVALID``, AWREADY high                 3 (AW register, AW handshake
-                                                            count, W register); 4 when
-                                                            the buffer read is still on
-                                                            its way
+Grant to ``AWVALID``                                        1 (AW register)
+Grant to the first ``WVALID``, whatever AWREADY does        2 (W queue, W register); 3
+                                                            when the buffer read is still
+                                                            on its way
 B handshake to ``done_valid_o``                             3 (B register, retire, done FIFO)
-``wr_done`` to the completion writer's done                 1
+``wr_done`` to the completion writer's done                 1 (of the record's last write)
 Record taken to source 0's command (completion writer)      0 (pass-through)
+Secure-boot: first write's ``wr_done`` to the second        1 (result FIFO, command FIFO
+command                                                     passed through)
 ==========================================================  ===========================
 
-Measured before the command FIFOs were passed through (one cycle less from the command now),
+Measured before the command FIFOs were passed through (one cycle less from the command now)
+and while the first W beat still waited for the AW handshake (one cycle less to the first W
+beat now),
 on ``hce_wdma`` alone (DW = 128, idle unit, ``AWREADY`` and ``WREADY`` high, the B
 response 20 cycles after ``WLAST``; cycle 0 is the command handshake, the source offers a beat
 every cycle):
@@ -344,9 +393,12 @@ unit by the bind file):
 * AW: INCR, full width, beat-aligned, not locked, at most 16 beats, inside one 4 KiB page, ID
   in ``0x20 .. 0x20 + NumOutstanding - 1`` and not already in flight; B only for an ID in
   flight; at most ``NumOutstanding`` bursts in flight (AW handshake to B handshake).
-* W: every beat after its burst's AW handshake (``a_w_after_aw``), ``WLAST`` on beat
-  ``AWLEN`` and on no other (``a_wlast_beat``), which also makes the beats per burst
-  ``AWLEN + 1``.
+* W: W burst n belongs to AW n, whichever comes first: with its AW accepted, ``WLAST`` on
+  beat ``AWLEN`` and on no other (``a_wlast_beat``); a W burst that ends before its AW has
+  its beat count compared with that AW's ``AWLEN`` at the AW handshake (``a_w_aw_order``) and
+  at most 16 beats; no W burst begins more than two bursts ahead of its AW handshake, the AW
+  register slice's depth (``a_w_lead``). ``hce_top_port_chk`` checks the same at the block's
+  port (``a_wlast``, ``a_w_aw_order``, ``a_w_lead``).
 * Done after every B: each granted burst carries its source and command number from the grant
   through the AW slice to its ID; at a source's done, no burst of that or an earlier command
   is between grant and B, and the command's last burst has been granted
@@ -355,10 +407,13 @@ unit by the bind file):
   included (``a_done_status``).
 * Grant strobes one-hot; ``idle_o`` only with nothing in flight; control outputs known.
 
-``hce_cpl_writer_chk``: one command per record, 16 bytes at the record's address, source 0,
-in order; two full source beats per record, last on the second only; a write done only for a
-record whose command was issued; a done to the queue manager only after the record's write
-done, with its status; at most ``PendDepth`` records pending.
+``hce_cpl_writer_chk``: in Datacenter-RoT one command per record, 16 bytes at the record's
+address, source 0, in order, and two full source beats per record, last on the second only;
+in Secure-boot per record a first command of 8 bytes at the address + 8, in record order, and
+a second at the address, of 8 bytes or of 0 after a failed first, only after the first's
+write done (``a_phase_after_rest``), one full last beat per command; a write done only for an
+issued command; a done to the queue manager only after the record's last write done, with
+the first failing status; at most ``PendDepth`` records pending.
 
 The common cells inside (FIFOs, credit counters, arbiter, register slices) carry their own
 bound checkers (``dv/assert/hce_common_bind.sv``).

@@ -85,9 +85,11 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   slot reserved at dispatch (a full completion ring stops only its own queue), early error
   strobes for the halt-or-continue policy, restart (doc/qmgr.rst); read DMA with up to 16
   outstanding 16-beat bursts against read-buffer credits, 4 KiB splitting, reordering by ID,
-  realignment and poison (doc/rdma.rst); write DMA with up to eight outstanding bursts and a
-  completion writer that writes each record after the write responses of its data
-  (doc/wdma.rst); engine bridges of asynchronous FIFOs that end every job in flight with
+  realignment and poison (doc/rdma.rst); write DMA with up to eight outstanding bursts, W
+  sent without waiting for its AW handshake (AXI4), and a completion writer that writes each
+  record after the write responses of its data, as one beat on the 128-bit bus and phase last
+  (bytes 8..15, then after their write response bytes 0..7) on the 64-bit bus, so that
+  software polling the phase never reads a half-written record (doc/wdma.rst); engine bridges of asynchronous FIFOs that end every job in flight with
   ST_ABORTED on a reset of the engine domain alone (doc/disp.rst).
 - CSR block and periphery (doc/csr.rst, doc/periphery.rst, doc/registers/registers.rst): SLVERR
   on unmapped, read-only and refused accesses, AxPROT rules, CFG_LOCK, ERR_CAUSE behind the
@@ -323,6 +325,9 @@ Resets and errors:
   failing one, against the programming guide's 2 x NumCores + 6 = 8 (`grp_halt` Secure-boot,
   expected failure): the dispatcher window, the queue manager's pipeline and two jobs per engine
   lane hold more than the bound counts.
+- A write burst's response time-out counts from its WLAST, which may lead its AW handshake: a
+  subordinate that takes the W data and then holds AWREADY low for the whole time-out also
+  times the burst out (doc/wdma.rst).
 - A read or write response from before a reset of the block that arrives after it can be taken
   for a new burst with the same ID: the interconnect must be reset with the block
   (doc/integration.rst).
