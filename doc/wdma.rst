@@ -421,20 +421,35 @@ bound checkers (``dv/assert/hce_common_bind.sv``).
 Verification status
 -------------------
 
-On the landed version, with every checker of ``dv/assert/all.f`` bound: every top-level group
-of ``make test`` in both configurations on seeds 1, 2 and 3 (the expected failures are the
-README's known issues), and the whole-block synthesis of both configurations (``make synth``:
-aclk worst setup slack +81 ps in Datacenter-RoT, +397 ps in Secure-boot).
-
 The unit has no testbench of its own in the suite; it is exercised by the top-level tests
 (``dv/top``), whose builds bind the unit's checkers (``hce_wdma_chk.sv``,
 ``hce_cpl_writer_chk.sv``) with the rest of ``dv/assert/all.f``. ``HceWriteStressTest`` (group
 ``memory``) returns write responses out of order with up to the outstanding limit in flight
 and with latencies of thousands of cycles on outputs split into short bursts; with the ready
 FIFO's room check removed from a copy of the RTL it fails at the handshake checker of that
-FIFO's write port (Secure-boot, seed 1). The latency figures above were measured on
-``hce_wdma`` alone with a throw-away testbench outside the project. Not run: coverage, formal
-proofs, synthesis and timing of the unit alone.
+FIFO's write port (Secure-boot, seed 1, on an earlier revision). The latency figures above
+were measured on ``hce_wdma`` alone with a throw-away testbench outside the project.
+
+Write-channel order and record atomicity (groups ``aw_wait``, ``aw_wait_memory`` and
+``cpl_atomic``):
+
+* With the first W beat still held until the AW handshake, Secure-boot, seed 1:
+  ``HceTrafficAwWaitsWTest`` (``AWREADY`` waits for ``WVALID``) hangs and is ended by the
+  driver's idle limit after 40,301 aclk cycles with no record; ``HceTrafficWEarlyTest`` fails
+  because no W burst began before its AW; ``HceCplAtomicTest`` reads 60 of 64 records torn at
+  their phase flip (the two-beat record with the phase in its first beat).
+* On this revision, Secure-boot, seed 1: all six tests of the three groups pass (at most one W
+  burst begun ahead of its AW with two slots; 64 records read at their phase flip, none torn;
+  two failed record writes recovered over more than three passes of a four-record ring). With
+  the recovery's phase rewrite left out, ``HceCplFailRecoverTest`` takes a stale slot as a
+  record twice (the zeros of the first pass on the second, the first pass's record on the
+  third).
+* On this revision, Secure-boot, seed 1, the groups ``basic``, ``traffic``, ``memory``,
+  ``errors``, ``iso_ring``, ``ras`` (``HceRasAxiTest`` and ``HceRasTimeoutTest`` fail and
+  time out record writes) and ``control`` (``HceRecordErrorsTest``) pass.
+
+Not run on this revision: the other groups, seeds 2 and 3, and coverage, formal proofs,
+synthesis and timing of the unit alone.
 
 Not built
 ---------
