@@ -438,15 +438,22 @@ Write-channel order and record atomicity (groups ``aw_wait``, ``aw_wait_memory``
   driver's idle limit after 40,301 aclk cycles with no record; ``HceTrafficWEarlyTest`` fails
   because no W burst began before its AW; ``HceCplAtomicTest`` reads 60 of 64 records torn at
   their phase flip (the two-beat record with the phase in its first beat).
-* On this revision, Secure-boot, seed 1: all six tests of the three groups pass (at most one W
-  burst begun ahead of its AW with two slots; 64 records read at their phase flip, none torn;
-  two failed record writes recovered over more than three passes of a four-record ring). With
+* On this revision, seed 1, both configurations: all six tests of the three groups pass
+  (Secure-boot: 64 records read at their phase flip, none torn; Datacenter-RoT: 128, none
+  torn; two failed record writes recovered over more than three passes of a four-record
+  ring). The write model's count of W bursts begun ahead of their AW, taken when it matches a
+  beat and so a cycle or more behind the handshake, reached 1; the bound checkers' lead
+  limit of 2 held. With
   the recovery's phase rewrite left out, ``HceCplFailRecoverTest`` takes a stale slot as a
   record twice (the zeros of the first pass on the second, the first pass's record on the
   third).
-* On this revision, Secure-boot, seed 1, the groups ``basic``, ``traffic``, ``memory``,
-  ``errors``, ``iso_ring``, ``ras`` (``HceRasAxiTest`` and ``HceRasTimeoutTest`` fail and
-  time out record writes) and ``control`` (``HceRecordErrorsTest``) pass.
+* On this revision, seed 1, both configurations, the groups ``basic``, ``traffic``,
+  ``memory``, ``errors``, ``iso_ring`` and ``control`` (``HceRecordErrorsTest``) pass, and in
+  ``ras`` the record-write failure and time-out tests (``HceRasAxiTest``,
+  ``HceRasTimeoutTest``) pass; ``ras`` passes whole on Secure-boot, and on Datacenter-RoT
+  ``HceRasRegsTest`` (INJ_CTX read-back) and ``HceRasRdTimeoutTest`` (descriptor fetches
+  behind a held read response) fail, as the group's known issue says of the latter.
+  ``HceLatencyTest`` gives ``sha256_64b_latency`` 318 aclk cycles (limit 320), as before.
 
 Not run on this revision: the other groups, seeds 2 and 3, and coverage, formal proofs,
 synthesis and timing of the unit alone.

@@ -346,7 +346,10 @@ Timing, area and flow:
   mapping after 3 hours and was stopped unfinished; the key store's crossing constraint in the
   SDC has not been run through the flow either.
 - The 64-byte latency has 2 cycles of margin (318 of 320; the engine bridge's return slice adds
-  one cycle); the completion record is not prepared while the digest is written.
+  one cycle); the completion record is not prepared while the digest is written. Sending W
+  without waiting for its AW did not shorten it (318 again, Datacenter-RoT seed 1): the first W
+  beat of the digest and of the record waits 3 cycles after AW for the burst buffer's
+  prefetch, which a bypass for a burst written the cycle before would save.
 - The engine bridges do not use the asynchronous FIFO's output register; the read DMA's output
   FIFOs (11,723 flops in Datacenter-RoT on an earlier revision) and the Secure-boot prefetch
   buffer are not sized to their bandwidth.
