@@ -45,7 +45,8 @@ source by ``hce_wdma``):
   aligned address (Secure-boot, "Record atomicity": two 1-beat bursts per record). The buffer
   holds four records' beats (4 or 8): the completion writer has at most ``PendDepth`` records
   between intake and done, and a beat leaves the buffer when it is sent, about 2 cycles after
-  its grant, so four buffered records let records go out back to back. Before this sizing source 0 had the 32-beat buffer of a core source: 28 or
+  its grant, so four buffered records let records go out back to back. Before this sizing source 0
+  had the 32-beat buffer of a core source: 28 or
   24 beats (about 4,000 or 2,000 flops with check bits) were never used. The bound checker
   (``a_cpl_cmd_shape``) fails a source-0 command that is not inside one aligned record slot,
   since the buffer could not hold a longer burst.
@@ -96,7 +97,8 @@ the producer holds valid and the payload until it does. Ports are grouped as fol
   Per slot an 8-bit tick counter, cleared at allocation and at the slot's WLAST (taken at the
   W register slice's input, one or two cycles ahead of the bus handshake), counting ticks until
   the B. The WLAST may lead the burst's AW handshake: a subordinate that holds ``AWREADY`` low
-  for the whole time-out after taking the W data also times the burst out. At WR_LIMIT ticks without a B the slot times out (the lowest due slot in a cycle; the
+  for the whole time-out after taking the W data also times the burst out. At WR_LIMIT ticks without
+  a B the slot times out (the lowest due slot in a cycle; the
   others stay due): the response tracking retires it as if its B had come, with
   ``ST_WR_TIMEOUT`` (a completion record's write ends as a failed record write), and the
   event goes to the RAS unit. A slot that retires with its B still missing is quarantined: it
@@ -143,7 +145,8 @@ Per source (``hce_wdma_src``)
   A command is written into two 2-entry FIFOs: the splitter's (address and length) and the
   realigner's (start lane and a zero-length flag). Both pass a command through while they are
   empty (``hce_fifo_sync`` with ``FallThrough``): an idle splitter or realigner starts on it
-  in the cycle it is taken, and it is stored only if its consumer is busy. The splitter writes one plan entry per
+  in the cycle it is taken, and it is stored only if its consumer is busy. The splitter writes one
+  plan entry per
   burst into a 2-entry plan FIFO. The realigner turns the byte stream into bus beats with
   strobes. Beats are written into the SECDED burst buffer (``hce_secded_ram``, two-port, 32
   words of data and strobes) against a beat credit counter (``hce_credit_cnt``); when the last
@@ -258,7 +261,8 @@ A completion record is written only after the write responses of all of its job'
    which issues its write command to source 0; its AW follows that command.
 
 In Datacenter-RoT ``hce_cpl_writer`` takes a record when its 2-entry command FIFO, its
-2-entry record FIFO and its pending-queue FIFO (``PendDepth``) all have room; the command (16 bytes at the slot
+2-entry record FIFO and its pending-queue FIFO (``PendDepth``) all have room; the command (16 bytes
+at the slot
 address, source 0) comes from the command FIFO and the two source beats from the record FIFO,
 both passing the record through while empty, so source 0 sees the command and the first beat
 in the cycle the record is taken. The
