@@ -19,6 +19,20 @@ module hce_ctx_eng_chk #(
     input wire logic pause_i      // the transfer has given the port up
 );
 
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
+
   localparam int unsigned CntW = $clog2(PauseCycles + 4);
 
   logic [CntW-1:0] idle_q;  // cycles held with no progress
@@ -34,8 +48,7 @@ module hce_ctx_eng_chk #(
   end
 
   a_restore_stall_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      32'(idle_q) <= (PauseCycles + 1))
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(idle_q) <= (PauseCycles + 1))
   else $error("a restore held the context store port %0d cycles with no read", idle_q);
 
   c_restore_paused :

@@ -20,6 +20,20 @@ module hce_engine_zero_chk (
     input wire logic mid_fire_i    // the core takes a midstate
 );
 
+  // Off at the first clock edge, where a simulator may see the random initial values before
+  // the reset and the inputs are driven; a flop rather than a test of $time, which would
+  // cost a run-time call per check and evaluation. The initial value is the point.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic chk_off;
+
+  always @(posedge clk_i) begin
+    chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
+
   // A zeroization is owed from the cut's squeeze command to the core's zeroization.
   logic owed_q;
 
@@ -34,8 +48,7 @@ module hce_engine_zero_chk (
   end
 
   a_no_pass_before_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || ($time == 0))
-      owed_q |-> !cmd_fire_i && !mid_fire_i)
+  assert property (@(posedge clk_i) disable iff (chk_off) owed_q |-> !cmd_fire_i && !mid_fire_i)
   else $error("a pass command or midstate taken before the core was zeroized after a cut job");
 
   c_cmd_owed :

@@ -120,6 +120,9 @@ GROUPS = [
     ("wr_timeout", BOTH),
     ("chain_fields", BOTH),
     ("key_scrub", BOTH),
+    ("aw_wait", BOTH),
+    ("aw_wait_memory", BOTH),
+    ("cpl_atomic", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
