@@ -6,7 +6,8 @@
 #   make synth   OpenROAD flow synthesis of the whole block, Datacenter-RoT then Secure-boot,
 #                timed by OpenSTA at the ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz)
 #   make synth-core  the same for the unified core alone (eclk 400 MHz); synth-ctx and
-#                synth-seq for the context store and the chain and tree sequencer alone
+#                synth-seq for the context store and the chain and tree sequencer alone;
+#                synth-disp for the dispatcher alone (aclk 500 MHz, both configurations)
 
 SHELL    := /bin/bash
 ROOT     := $(abspath .)
@@ -19,7 +20,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test elab synth synth-core synth-ctx synth-seq \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test elab synth synth-core synth-ctx synth-seq synth-disp \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -98,6 +99,10 @@ synth-ctx:
 
 synth-seq:
 	bash syn/seq/run.sh
+
+# The dispatcher alone (aclk 500 MHz), one run per configuration.
+synth-disp:
+	@for cfg in $(SYN_CONFIGS); do bash syn/disp/run.sh $$cfg || exit 1; done
 
 REGS_OUT ?= .
 regs: venv

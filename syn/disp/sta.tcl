@@ -1,0 +1,13 @@
+# Slow-corner static timing of the synthesized hce_disp netlist (OpenSTA, sta). Run by
+# syn/disp/run.sh after the flow's synthesis step. LIB_FILES: the platform's slow-corner (SS)
+# NLDM libraries; RESULTS_DIR: the flow's results folder.
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
+read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+link_design hce_disp
+read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+report_checks -path_delay max -group_path_count 3 -fields {slew cap fanout} -digits 1
+report_checks -path_delay min -group_path_count 1 -digits 1
+report_wns
+report_tns
