@@ -2,7 +2,7 @@
 // completions (aclk).
 //
 // Function: takes jobs from the queue manager in order, checks their descriptors
-// (hce_desc_check) into a window of checked jobs (hce_disp_win), which picks the next issue:
+// (hce_desc_check, ahead of the input register) into a window of checked jobs (hce_disp_win), which picks the next issue:
 // a failed or empty job completes at once; a whole-core job goes to a core with room; two
 // eligible SHA-224/256 hash jobs go as a pair into one core's lanes; a lone eligible job waits
 // a bounded time for a partner. The issue stage sends the engine header(s) to the core's bridge,
@@ -10,8 +10,8 @@
 // and the job records to the core's retire path (hce_disp_retire). Completions of all cores
 // and of the direct path are arbitrated round-robin to the queue manager. CTRL.ABORT aborts
 // every lane; a queue disable goes, as a queue abort, to the cores that hold a job of it.
-// Latency: job in to engine header and read command out 2 cycles on a free core (input
-// register, then check, window pick and issue register); completion request to cpl_valid_o
+// Latency: job in to engine header and read command out 2 cycles on a free core (check and
+// input register, then window pick and issue register); completion request to cpl_valid_o
 // 0 cycles: cpl_ready_i must come from a register (the queue manager's completion input slice).
 // Handshakes: valid/ready on every port; abort_i, queue_disable_i and eng_abort_o are pulses.
 
@@ -19,6 +19,7 @@
 
 module hce_disp #(
     parameter int unsigned NumCores       = 4,    // engines, 1..4
+    parameter int unsigned NumQueues      = 8,    // queues, 1..8 (park registers)
     parameter int unsigned NumKeys        = 16,   // key slots, for the descriptor check
     parameter int unsigned NumCtx         = 64,   // context slots, for the checks M1 and S4
     parameter int unsigned MaxJobs        = 2,    // jobs in flight per core lane
@@ -113,103 +114,108 @@ module hce_disp #(
   } cpl_req_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Input register: cuts the path from the queue manager's prefetch buffer read and SECDED
-  // decode (its job FIFO may pass a job through in the cycle it is read).
-  // ---------------------------------------------------------------------------------------------
-  logic in_valid;
-  logic in_ready;
-  job_t in_job;
-
-  hce_reg_slice #(
-      .Width($bits(job_t))
-  ) u_in_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (job_valid_i),
-      .in_ready_o (job_ready_o),
-      .in_data_i  (job_i),
-      .out_valid_o(in_valid),
-      .out_ready_i(in_ready),
-      .out_data_o (in_job)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Check: the registered job's descriptor check and class, into the window
+  // Check: the descriptor check and class of the offered job, ahead of the input register, so
+  // that the window's pick reads only registered check results. The queue manager's job port
+  // is its FIFO output or, with the FIFO empty, its buffer read's SECDED decode; the check
+  // (about eight gate levels) follows that decode in the same cycle.
   // ---------------------------------------------------------------------------------------------
   status_e                chk_status;
   logic                   chk_needs_core;
   logic       [LEN_W-1:0] chk_out_len;
   logic       [     16:0] chk_cust_len;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bytes, checked in hce_desc_check
-  desc_cust_t             in_cust;
+  desc_cust_t             job_cust;
   /* verilator lint_on UNUSEDSIGNAL */
-  mode_e                  in_mode;
-  disp_job_t              in_ent;
+  mode_e                  job_mode;
+  disp_job_t              job_ent;
 
   hce_desc_check #(
       .NumKeys(NumKeys),
       .NumCtx (NumCtx)
   ) u_check (
-      .job_i       (in_job),
+      .job_i       (job_i),
       .status_o    (chk_status),
       .needs_core_o(chk_needs_core),
       .out_len_o   (chk_out_len),
       .cust_len_o  (chk_cust_len)
   );
 
-  assign in_cust = desc_cust_t'(in_job.desc.spec);
-  assign in_mode = mode_e'(in_job.desc.mode);
+  assign job_cust = desc_cust_t'(job_i.desc.spec);
+  assign job_mode = mode_e'(job_i.desc.mode);
 
   // Chain and tree jobs: their own check, and the template read in place of N and S.
-  logic                in_seq;
+  logic                job_seq;
   status_e             seq_status;
   logic    [     16:0] seq_tmpl_len;
   logic    [LEN_W-1:0] seq_out_len;
 
-  assign in_seq = (opcode_e'(in_job.desc.opcode) == OP_CHAIN) ||
-                  (opcode_e'(in_job.desc.opcode) == OP_TREE);
+  assign job_seq = (opcode_e'(job_i.desc.opcode) == OP_CHAIN) ||
+                   (opcode_e'(job_i.desc.opcode) == OP_TREE);
 
   hce_disp_seq_check #(
       .NumCtx(NumCtx)
   ) u_seq_check (
-      .job_i        (in_job),
+      .job_i        (job_i),
       .status_o     (seq_status),
       .tmpl_rd_len_o(seq_tmpl_len),
       .out_len_o    (seq_out_len)
   );
 
   always_comb begin : entry_build
-    in_ent = '0;
-    in_ent.id = in_job.id;
-    in_ent.status = chk_status;
-    in_ent.core_job = chk_needs_core;
-    in_ent.pairable  = chk_needs_core && (opcode_e'(in_job.desc.opcode) == OP_HASH) &&
-                       mode_is_sha256_family(in_mode) && !in_job.desc.flags[FLAG_NO_PAIR];
-    in_ent.fence = in_job.desc.flags[FLAG_FENCE];
-    in_ent.keep_ctx = in_job.desc.flags[FLAG_KEEP_CTX];
-    in_ent.opcode = in_job.desc.opcode;
-    in_ent.mode = in_job.desc.mode;
-    in_ent.key_slot = in_job.desc.key_slot[KEY_SLOT_W-1:0];
-    in_ent.ctx_slot = in_job.desc.ctx_slot[CTX_W-1:0];
-    in_ent.src_addr = in_job.desc.src_addr;
-    in_ent.src_len = in_job.desc.src_len;
-    in_ent.dst_addr = in_job.desc.dst_addr;
-    in_ent.out_len = chk_out_len;
-    in_ent.tag = in_job.desc.tag;
-    in_ent.cust_addr = in_cust.cust_addr;
-    in_ent.cust_len = chk_cust_len;
-    if (mode_has_cust(in_mode)) begin
-      in_ent.n_len = in_cust.n_len;
-      in_ent.s_len = in_cust.s_len;
+    job_ent = '0;
+    job_ent.id = job_i.id;
+    job_ent.status = chk_status;
+    job_ent.core_job = chk_needs_core;
+    job_ent.pairable  = chk_needs_core && (opcode_e'(job_i.desc.opcode) == OP_HASH) &&
+                        mode_is_sha256_family(job_mode) && !job_i.desc.flags[FLAG_NO_PAIR];
+    job_ent.part = chk_needs_core && opcode_is_part(opcode_e'(job_i.desc.opcode));
+    job_ent.fence = job_i.desc.flags[FLAG_FENCE];
+    job_ent.keep_ctx = job_i.desc.flags[FLAG_KEEP_CTX];
+    job_ent.opcode = job_i.desc.opcode;
+    job_ent.mode = job_i.desc.mode;
+    job_ent.key_slot = job_i.desc.key_slot[KEY_SLOT_W-1:0];
+    job_ent.ctx_slot = job_i.desc.ctx_slot[CTX_W-1:0];
+    job_ent.src_addr = job_i.desc.src_addr;
+    job_ent.src_len = job_i.desc.src_len;
+    job_ent.dst_addr = job_i.desc.dst_addr;
+    job_ent.out_len = chk_out_len;
+    job_ent.tag = job_i.desc.tag;
+    job_ent.cust_addr = job_cust.cust_addr;
+    job_ent.cust_len = chk_cust_len;
+    if (mode_has_cust(job_mode)) begin
+      job_ent.n_len = job_cust.n_len;
+      job_ent.s_len = job_cust.s_len;
     end
-    if (in_seq) begin
-      in_ent.status   = seq_status;
-      in_ent.core_job = seq_status == ST_OK;
-      in_ent.out_len  = seq_out_len;
-      in_ent.cust_len = seq_tmpl_len;
-      in_ent.view     = in_job.desc.spec;
+    if (job_seq) begin
+      job_ent.status   = seq_status;
+      job_ent.core_job = seq_status == ST_OK;
+      job_ent.part     = 1'b0;
+      job_ent.out_len  = seq_out_len;
+      job_ent.cust_len = seq_tmpl_len;
+      job_ent.view     = job_i.desc.spec;
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Input register: the checked job record. Cuts the path from the queue manager's prefetch
+  // buffer read, SECDED decode and the check to the window's pick.
+  // ---------------------------------------------------------------------------------------------
+  logic      in_valid;
+  logic      in_ready;
+  disp_job_t in_ent;
+
+  hce_reg_slice #(
+      .Width($bits(disp_job_t))
+  ) u_in_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_valid_i),
+      .in_ready_o (job_ready_o),
+      .in_data_i  (job_ent),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready),
+      .out_data_o (in_ent)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Window and pick
@@ -238,7 +244,8 @@ module hce_disp #(
       .MaxJobs       (MaxJobs),
       .PairWaitCycles(PairWaitCycles),
       .LaneJobs      (LaneJobs),
-      .NumCtx        (NumCtx)
+      .NumCtx        (NumCtx),
+      .NumQueues     (NumQueues)
   ) u_win (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

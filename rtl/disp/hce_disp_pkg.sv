@@ -1,5 +1,6 @@
 // Dispatcher types: the checked job record that the dispatcher keeps from its window to the
-// engine header, the read commands and the retire path, and the kinds of issue.
+// engine header, the read commands and the retire path, a window job's copy of its slot table
+// entry, and the kinds of issue.
 //
 // Function: shared by hce_disp, hce_disp_win and the dispatcher checkers. Latency and
 // handshakes: none.
@@ -17,6 +18,7 @@ package hce_disp_pkg;
     status_e               status;     // ST_OK or the first failed descriptor check
     logic                  core_job;   // it runs on a core (checks passed, not OP_NOP)
     logic                  pairable;   // core job, OP_HASH, SHA-224/256, FLAG_NO_PAIR clear
+    logic                  part;       // core job, a part of a multi-part session (ctx_slot)
     logic                  fence;      // FLAG_FENCE
     logic                  keep_ctx;   // FLAG_KEEP_CTX
     logic [7:0]            opcode;
@@ -34,6 +36,23 @@ package hce_disp_pkg;
     logic [16:0]           cust_len;   // n_len + s_len (chain: prefix and template bytes)
     logic [255:0]          view;       // OP_CHAIN, OP_TREE: descriptor bytes 32..63, else 0
   } disp_job_t;
+
+  // Parts of multi-part sessions: the opcodes that use the job's context slot.
+  function automatic logic opcode_is_part(opcode_e opcode);
+    return (opcode == OP_INIT) || (opcode == OP_UPDATE) || (opcode == OP_FINAL) ||
+           (opcode == OP_SQUEEZE) || (opcode == OP_CLEAR);
+  endfunction
+
+  // Parts in flight on one context slot: 0 to MaxJobs (at most 4).
+  localparam int unsigned SLOT_HELD_W = 3;
+
+  // One slot table entry as a window job keeps it: a copy of its slot's entry, looked up once
+  // as the job enters the window and then updated with the table's own events.
+  typedef struct packed {
+    logic [SLOT_HELD_W-1:0] held;        // parts in flight
+    logic [QUEUE_W-1:0]     hold_queue;  // queue of the holders
+    logic [CORE_W-1:0]      hold_core;   // core of the holders
+  } slot_ent_t;
 
   // What the issue stage does with the job or jobs the window picked.
   typedef enum logic [1:0] {

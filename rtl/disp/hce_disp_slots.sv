@@ -4,11 +4,12 @@
 // Function: one entry per slot in flops (parts in flight, holder queue, holder core), one park
 // register per queue (the slot of its parked job), per core the slot jobs in flight in order
 // (lane 0, MaxJobs deep) and the resident slot. For each pick candidate that uses a slot it
-// decides, from that slot's entry alone: RUN on a core (behind the holder on its core, on the
-// idle resident core, or on the usual choice), BUSY (held by another queue: ST_CTX_BUSY), PARK
-// (wait in the queue's park register) or STALL (the queue waits). Counts the multi-part jobs
+// decides, from its copy of that slot's entry (kept by the window) alone: RUN on a core
+// (behind the holder on its core, on the idle resident core, or on the usual choice), BUSY
+// (held by another queue: ST_CTX_BUSY), PARK (wait in the queue's park register) or STALL. Counts the multi-part jobs
 // dispatched and those sent to their resident core (32 bits, saturating).
-// Latency: decisions are combinational from registers; updates take effect on the next edge.
+// Latency: decisions are combinational from registers; updates take effect on the next edge;
+// the counters count one cycle after the dispatch.
 // Handshakes: dispatch, park and retire are pulses; a retire names its core's oldest lane-0
 // job.
 
@@ -30,6 +31,15 @@ module hce_disp_slots #(
     input wire logic [NumCand-1:0][hce_pkg::CTX_W-1:0] cand_slot_i,
     input wire logic [NumCand-1:0][hce_pkg::QUEUE_W-1:0] cand_queue_i,
     input wire logic [NumCand-1:0] cand_parked_i,
+    // Each candidate's copy of its slot's entry, kept by the window (equal to the table's)
+    input wire hce_disp_pkg::slot_ent_t [NumCand-1:0] cand_ent_i,
+    // Table reads for the window: the slot of a job entering the window and of the chosen
+    // parked job (entries as registered, before this cycle's events)
+    input wire logic [1:0][hce_pkg::CTX_W-1:0] look_slot_i,
+    output hce_disp_pkg::slot_ent_t [1:0] look_ent_o,
+    // This cycle's table decrements, one per core: the retired part's slot
+    output logic [NumCores-1:0] dec_valid_o,
+    output logic [NumCores-1:0][hce_pkg::CTX_W-1:0] dec_slot_o,
     // Cores: idle (no job in flight on either lane), lane 0 below MaxJobs, the usual choice
     input wire logic [NumCores-1:0] core_idle_i,
     input wire logic [NumCores-1:0] core_room_i,
@@ -64,6 +74,8 @@ module hce_disp_slots #(
 );
 
   import hce_pkg::*;
+  import hce_disp_pkg::slot_ent_t;
+  import hce_disp_pkg::SLOT_HELD_W;
 
   localparam int unsigned HeldW = $clog2(MaxJobs + 1);
   localparam int unsigned SlotIdxW = clog2_min1(NumCtx);
@@ -82,13 +94,16 @@ module hce_disp_slots #(
   if ((MaxJobs < 1) || (MaxJobs > 4)) begin : gen_jobs_check
     $error("hce_disp_slots: MaxJobs must be 1 to 4");
   end
+  if (HeldW > SLOT_HELD_W) begin : gen_held_check
+    $error("hce_disp_slots: the window's held count (%0d bits) is too narrow", SLOT_HELD_W);
+  end
 
   // One slot's entry.
   typedef struct packed {
     logic [HeldW-1:0] held;  // parts in flight
     logic [QUEUE_W-1:0] hold_queue;  // queue of the holders
     logic [CoreW-1:0] hold_core;  // core of the holders
-  } slot_ent_t;
+  } tab_ent_t;
 
   // One lane-0 job in flight on a core.
   typedef struct packed {
@@ -96,7 +111,7 @@ module hce_disp_slots #(
     logic [CTX_W-1:0] slot;
   } core_job_t;
 
-  slot_ent_t [   NumCtx-1:0]              tab_q;
+  tab_ent_t  [   NumCtx-1:0]              tab_q;
   logic      [NumQueues-1:0]              park_valid_q;
   logic      [NumQueues-1:0][  CTX_W-1:0] park_slot_q;
   core_job_t [ NumCores-1:0][MaxJobs-1:0] cj_q;  // entry 0 oldest
@@ -114,6 +129,11 @@ module hce_disp_slots #(
 
   function automatic logic [QIdxW-1:0] qidx(logic [QUEUE_W-1:0] queue_num);
     return QIdxW'(queue_num);
+  endfunction
+
+  // Core index of a holder core field: cores past NumCores never hold a slot.
+  function automatic logic [CoreW-1:0] hcore(logic [CORE_W-1:0] core);
+    return CoreW'(core);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -138,16 +158,31 @@ module hce_disp_slots #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Decisions: from the candidate's slot entry, its queue's park register and four compares
-  // with the resident slots
+  // Table reads for the window, in the window's entry format
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : look
+    for (int unsigned i = 0; i < 2; i++) begin
+      tab_ent_t ent;
+      ent                      = tab_q[sidx(look_slot_i[i])];
+      look_ent_o[i].held       = SLOT_HELD_W'(ent.held);
+      look_ent_o[i].hold_queue = ent.hold_queue;
+      look_ent_o[i].hold_core  = CORE_W'(ent.hold_core);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Decisions: from the candidate's copy of its slot entry, its queue's park register and four
+  // compares with the resident slots
   // ---------------------------------------------------------------------------------------------
   always_comb begin : decide
     for (int unsigned k = 0; k < NumCand; k++) begin
       slot_ent_t             ent;
+      logic      [CoreW-1:0] hold_core;
       logic                  park_same;
       logic                  res_hit;
       logic      [CoreW-1:0] res_core;
-      ent = tab_q[sidx(cand_slot_i[k])];
+      ent = cand_ent_i[k];
+      hold_core = hcore(ent.hold_core);
       park_same = park_valid_q[qidx(cand_queue_i[k])] &&
           (park_slot_q[qidx(cand_queue_i[k])] == cand_slot_i[k]);
       res_hit = 1'b0;
@@ -170,10 +205,10 @@ module hce_disp_slots #(
       end else if (!cand_parked_i[k] && park_same) begin
         cand_act_o[k] = CTX_ACT_STALL;  // behind its queue's parked job of the same slot
       end else if (ent.held != '0) begin
-        if (cj_room[ent.hold_core] && cj_young[ent.hold_core].uses &&
-            (cj_young[ent.hold_core].slot == cand_slot_i[k])) begin
+        if (cj_room[hold_core] && cj_young[hold_core].uses &&
+            (cj_young[hold_core].slot == cand_slot_i[k])) begin
           cand_act_o[k]  = CTX_ACT_RUN;
-          cand_core_o[k] = ent.hold_core;
+          cand_core_o[k] = hold_core;
         end else if (cand_parked_i[k] || !park_valid_q[qidx(cand_queue_i[k])]) begin
           cand_act_o[k] = CTX_ACT_PARK;
         end
@@ -194,13 +229,15 @@ module hce_disp_slots #(
   logic [NumCores-1:0] ret_uses;
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_ret
-    assign ret_uses[c] = ret_valid_i[c] && (cj_cnt_q[c] != '0) && cj_q[c][0].uses;
+    assign ret_uses[c]    = ret_valid_i[c] && (cj_cnt_q[c] != '0) && cj_q[c][0].uses;
+    assign dec_valid_o[c] = ret_uses[c];
+    assign dec_slot_o[c]  = cj_q[c][0].slot;
   end
 
   for (genvar s = 0; s < NumCtx; s++) begin : gen_tab
-    logic      inc;
-    logic      dec;
-    slot_ent_t ent_d;
+    logic     inc;
+    logic     dec;
+    tab_ent_t ent_d;
 
     assign inc = disp_valid_i && disp_uses_i && (32'(sidx(disp_slot_i)) == s);
 
@@ -324,8 +361,12 @@ module hce_disp_slots #(
   // ---------------------------------------------------------------------------------------------
   // Affinity counters, saturating
   // ---------------------------------------------------------------------------------------------
+  // The events are registered first (the counters count one cycle late), so that the
+  // dispatch decision does not reach the 32-bit incrementers.
   logic disp_multi;
   logic disp_hit;
+  logic disp_multi_q;
+  logic disp_hit_q;
 
   assign disp_multi = disp_valid_i && disp_uses_i && disp_multi_i;
   // A retire in the same cycle takes effect first: a residency it drops is no hit.
@@ -334,13 +375,17 @@ module hce_disp_slots #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
     if (!rst_ni) begin
+      disp_multi_q   <= 1'b0;
+      disp_hit_q     <= 1'b0;
       cnt_multi_o    <= '0;
       cnt_resident_o <= '0;
     end else begin
-      if (disp_multi && (cnt_multi_o != '1)) begin
+      disp_multi_q <= disp_multi;
+      disp_hit_q   <= disp_hit;
+      if (disp_multi_q && (cnt_multi_o != '1)) begin
         cnt_multi_o <= cnt_multi_o + 1'b1;
       end
-      if (disp_hit && (cnt_resident_o != '1)) begin
+      if (disp_hit_q && (cnt_resident_o != '1)) begin
         cnt_resident_o <= cnt_resident_o + 1'b1;
       end
     end

@@ -128,20 +128,48 @@ module hce_disp_win #(
   // the lowest queue whose parked job's slot is free (held count 0): a parked job waits only
   // for its slot, and a pick takes one per cycle, so no parked job waits on another for long.
   // ---------------------------------------------------------------------------------------------
-  disp_job_t [NumQueues-1:0] park_job_q;
-  logic      [NumQueues-1:0] park_valid;
-  logic      [NumQueues-1:0] park_free;
-  logic                      park_any;  // a parked job may leave
-  logic      [   PQIdxW-1:0] park_idx;  // its queue
+  //
+  // The choice is registered: the lowest free queue is found from this cycle's park registers
+  // and table and offered in the next cycle, with its slot's table entry looked up here and
+  // updated with this cycle's events. The offer is checked again then against the park
+  // register (it may have left or been refilled) and the updated entry (a job of another queue
+  // may have taken the slot): the parked job goes only while its slot is free, as before.
+  // ---------------------------------------------------------------------------------------------
+  disp_job_t [NumQueues-1:0]            park_job_q;
+  logic      [NumQueues-1:0]            park_valid;
+  logic      [NumQueues-1:0][CTX_W-1:0] park_slot;
+  logic      [NumQueues-1:0]            park_free;
+  logic                                 park_any_d;  // a parked job may leave
+  logic      [   PQIdxW-1:0]            park_idx_d;  // its queue
+  logic                                 park_any_q;  // the registered choice
+  logic      [   PQIdxW-1:0]            park_idx_q;
+  slot_ent_t                            park_sent_q;  // its slot's table entry
+  slot_ent_t                            park_look_ent;  // that entry, read this cycle
+  slot_ent_t                            park_sent_d;
 
   always_comb begin : park_choice
-    park_any = 1'b0;
-    park_idx = '0;
+    park_any_d = 1'b0;
+    park_idx_d = '0;
     for (int unsigned q = NumQueues; q > 0; q--) begin
       if (park_free[q-1]) begin
-        park_any = 1'b1;
-        park_idx = PQIdxW'(q - 1);
+        park_any_d = 1'b1;
+        park_idx_d = PQIdxW'(q - 1);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : park_choice_reg
+    if (!rst_ni) begin
+      park_any_q <= 1'b0;
+    end else begin
+      park_any_q <= park_any_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : park_choice_data_reg
+    if (park_any_d) begin
+      park_idx_q  <= park_idx_d;
+      park_sent_q <= park_sent_d;
     end
   end
 
@@ -167,8 +195,8 @@ module hce_disp_win #(
     end
     cand[Depth]          = in_job_i;
     cand_valid[Depth]    = in_valid_i && in_ready_o;
-    cand[ParkCand]       = park_job_q[park_idx];
-    cand_valid[ParkCand] = park_any;
+    cand[ParkCand]       = park_job_q[park_idx_q];
+    cand_valid[ParkCand] = park_any_q && park_valid[park_idx_q] && (park_sent_q.held == '0);
   end
 
   always_comb begin : queue_order
@@ -271,11 +299,9 @@ module hce_disp_win #(
 
   always_comb begin : parts
     for (int unsigned k = 0; k < NumCand; k++) begin
-      cand_part[k] = cand[k].core_job && ((cand[k].opcode == OP_INIT) ||
-          (cand[k].opcode == OP_UPDATE) || (cand[k].opcode == OP_FINAL) ||
-          (cand[k].opcode == OP_SQUEEZE) || (cand[k].opcode == OP_CLEAR));
+      cand_part[k] = cand[k].part;
       cand_busy[k] = cand_part[k] && (slot_act[k] == CTX_ACT_BUSY);
-      cand_run[k] = cand_part[k] && (slot_act[k] == CTX_ACT_RUN);
+      cand_run[k]  = cand_part[k] && (slot_act[k] == CTX_ACT_RUN);
       cand_park[k] = cand_part[k] && (slot_act[k] == CTX_ACT_PARK) && (k != ParkCand);
     end
   end
@@ -302,8 +328,9 @@ module hce_disp_win #(
       waits = 1'b0;
       if (first_oh[k]) begin
         waits = !has_pair && !first_go;
-      end else if (k == Depth && cand[k].pairable) begin
-        waits = first_valid || !in_go;
+      end else if (k == Depth) begin
+        // A part goes from the window only: its slot entry is looked up as it enters.
+        waits = cand_part[k] || (cand[k].pairable && (first_valid || !in_go));
       end
       unique case (cand_kind[k])
         ISS_DIRECT: has_res = 1'b1;
@@ -409,7 +436,74 @@ module hce_disp_win #(
   assign slot_disp = pick_iss && ((pick_kind == ISS_WHOLE) || (pick_kind == ISS_PAIR) ||
       ((pick_kind == ISS_LANE) && !pick_lane));
 
-  /* verilator lint_off PINCONNECTEMPTY */  // the parked slots: read by the checker only
+  // ---------------------------------------------------------------------------------------------
+  // Slot table entries kept by the window jobs: each job's entry is read from the table once,
+  // as it enters the window (or, for the parked candidate, at the registered park choice), and
+  // then follows the table's own increments (a dispatch of its slot) and decrements (a retire
+  // of a job of its slot), so that it always equals the table's entry for its slot and the
+  // pick reads no table entry through a slot-number multiplexer.
+  // ---------------------------------------------------------------------------------------------
+  slot_ent_t [   Depth-1:0]            win_sent_q;  // entry of each window job's slot
+  slot_ent_t [ NumCand-1:0]            cand_sent;
+  slot_ent_t                           in_look_ent;  // the incoming job's slot entry
+  logic      [NumCores-1:0]            tab_dec_valid;  // a table decrement, per core
+  logic      [NumCores-1:0][CTX_W-1:0] tab_dec_slot;  // of this slot
+
+  // This cycle's table events: the dispatch of a part (one increment) and the retires of the
+  // cores' oldest lane-0 parts (one decrement each).
+  typedef struct packed {
+    logic                           inc;
+    logic [CTX_W-1:0]               inc_slot;
+    logic [QUEUE_W-1:0]             inc_queue;
+    logic [CORE_W-1:0]              inc_core;
+    logic [NumCores-1:0]            dec;
+    logic [NumCores-1:0][CTX_W-1:0] dec_slot;
+  } tab_evt_t;
+
+  tab_evt_t tab_evt;
+
+  // The table's update of one slot's entry for this cycle's events (as hce_disp_slots does).
+  function automatic slot_ent_t sent_next(slot_ent_t ent, logic [CTX_W-1:0] slot, tab_evt_t evt);
+    slot_ent_t nxt;
+    logic      inc;
+    logic      dec;
+    inc = evt.inc && (evt.inc_slot == slot);
+    dec = 1'b0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      if (evt.dec[c] && (evt.dec_slot[c] == slot)) begin
+        dec = 1'b1;
+      end
+    end
+    nxt      = ent;
+    nxt.held = ent.held + SLOT_HELD_W'(inc) - SLOT_HELD_W'(dec);
+    if (inc) begin
+      nxt.hold_core = evt.inc_core;
+      if (ent.held == '0) begin
+        nxt.hold_queue = evt.inc_queue;
+      end
+    end
+    return nxt;
+  endfunction
+
+  always_comb begin : tab_events
+    tab_evt.inc       = slot_disp && cand_part[sel_idx];
+    tab_evt.inc_slot  = cand[sel_idx].ctx_slot;
+    tab_evt.inc_queue = cand[sel_idx].id.queue;
+    tab_evt.inc_core  = CORE_W'(pick_core);
+    tab_evt.dec       = tab_dec_valid;
+    tab_evt.dec_slot  = tab_dec_slot;
+  end
+
+  always_comb begin : cand_sent_of
+    for (int unsigned k = 0; k < Depth; k++) begin
+      cand_sent[k] = win_sent_q[k];
+    end
+    cand_sent[Depth]    = in_look_ent;  // not used: a part goes from the window only
+    cand_sent[ParkCand] = park_sent_q;
+  end
+
+  assign park_sent_d = sent_next(park_look_ent, park_slot[park_idx_d], tab_evt);
+
   hce_disp_slots #(
       .NumCores (NumCores),
       .NumQueues(NumQueues),
@@ -421,6 +515,7 @@ module hce_disp_win #(
       .rst_ni          (rst_ni),
       .cand_uses_i     (cand_part),
       .cand_slot_i     (cand_slots),
+      .cand_ent_i      (cand_sent),
       .cand_queue_i    (cand_queues),
       .cand_parked_i   (NumCand'(1) << ParkCand),
       .core_idle_i     (core_idle),
@@ -429,8 +524,12 @@ module hce_disp_win #(
       .usual_core_i    (core_idx),
       .cand_act_o      (slot_act),
       .cand_core_o     (slot_core),
+      .look_slot_i     ({park_slot[park_idx_d], in_job_i.ctx_slot}),
+      .look_ent_o      ({park_look_ent, in_look_ent}),
+      .dec_valid_o     (tab_dec_valid),
+      .dec_slot_o      (tab_dec_slot),
       .park_valid_o    (park_valid),
-      .park_slot_o     (),
+      .park_slot_o     (park_slot),
       .park_free_o     (park_free),
       .park_set_i      (pick_park),
       .park_queue_i    (cand[sel_idx].id.queue),
@@ -449,7 +548,6 @@ module hce_disp_win #(
       .cnt_multi_o     (ctx_multi_o),
       .cnt_resident_o  (ctx_resident_o)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // The parked job's fields. A part carries no chain or tree view, so that field is not
   // stored (its flops are constant).
@@ -536,20 +634,25 @@ module hce_disp_win #(
   assign in_take = in_valid_i && in_ready_o && !(pick && sel_oh[Depth]);
   assign win_en = (win_rm != '0) || in_take;
 
+  slot_ent_t [Depth-1:0] win_sent_d;
+
   always_comb begin : win_next
     int unsigned n;
     win_d       = win_q;
+    win_sent_d  = win_sent_q;
     win_valid_d = '0;
     n           = 0;
     for (int unsigned k = 0; k < Depth; k++) begin
       if (win_valid_q[k] && !win_rm[k]) begin
         win_d[n]       = win_q[k];
+        win_sent_d[n]  = sent_next(win_sent_q[k], win_q[k].ctx_slot, tab_evt);
         win_valid_d[n] = 1'b1;
         n++;
       end
     end
     if (in_take && n < Depth) begin
       win_d[n]       = in_job_i;
+      win_sent_d[n]  = sent_next(in_look_ent, in_job_i.ctx_slot, tab_evt);
       win_valid_d[n] = 1'b1;
     end
   end
@@ -565,6 +668,14 @@ module hce_disp_win #(
   always_ff @(posedge clk_i) begin : win_regs
     if (win_en) begin
       win_q <= win_d;
+    end
+  end
+
+  // The slot entries follow the table in every cycle that the window holds a job, not only
+  // when the window moves.
+  always_ff @(posedge clk_i) begin : win_sent_regs
+    if ((win_valid_q != '0) || in_take) begin
+      win_sent_q <= win_sent_d;
     end
   end
 
