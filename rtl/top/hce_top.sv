@@ -719,6 +719,7 @@ module hce_top #(
 
   hce_disp #(
       .NumCores      (NumCores),
+      .NumQueues     (Cfg.num_queues),
       .NumKeys       (Cfg.num_keys),
       .NumCtx        (Cfg.num_ctx),
       .MaxJobs       (CoreMaxJobs),
