@@ -1,24 +1,26 @@
 // Read DMA command splitter, one per client.
 //
-// Function: buffers two read commands of one client and cuts the command at the head into AXI4
-// INCR bursts of at most BurstBeats beats. A burst never crosses a boundary of BurstBytes bytes
-// (BurstBeats full beats); BurstBytes divides 4096, so no burst crosses a 4 KiB boundary (AMBA
-// AXI and ACE Protocol Specification, section A3.4.1). The first burst of a command starts at the
-// beat that holds the command's first byte; every later burst starts on a BurstBytes boundary.
-// A command of 0 bytes with last = 0 is dropped; one with last = 1 gives one burst request
-// without AXI traffic (has_data = 0) that closes the client's stream.
+// Function: buffers CmdDepth read commands of one client and cuts the command at the head into
+// AXI4 INCR bursts of at most BurstBeats beats. A burst never crosses a boundary of BurstBytes
+// bytes (BurstBeats full beats); BurstBytes divides 4096, so no burst crosses a 4 KiB boundary
+// (AMBA AXI and ACE Protocol Specification, section A3.4.1). The first burst of a command starts
+// at the beat that holds the command's first byte; every later burst starts on a BurstBytes
+// boundary. A command of 0 bytes with last = 0 is dropped; one with last = 1 gives one burst
+// request without AXI traffic (has_data = 0) that closes the client's stream.
 // Latency: a command offered while the FIFO is empty is offered as a burst request in the same
 // cycle (the FIFO is passed through; it is written only if the command outlives that cycle);
 // the next burst of the same command is offered in the cycle after a grant, or two cycles after
 // it when the grant crossed a 4 KiB page (the page number is incremented in a cycle of its own).
-// Handshakes: cmd_valid_i/cmd_ready_o (valid/ready, two-entry FIFO); burst_valid_o/burst_ready_i
-// (the request and its payload stay until burst_ready_i, the issue grant of that cycle).
+// Handshakes: cmd_valid_i/cmd_ready_o (valid/ready, CmdDepth-entry FIFO);
+// burst_valid_o/burst_ready_i (the request and its payload stay until burst_ready_i, the issue
+// grant of that cycle).
 
 `default_nettype none
 
 module hce_rdma_split #(
     parameter  int unsigned DataWidth  = 128,                    // AXI data bits, 64 or 128
     parameter  int unsigned BurstBeats = 16,                     // beats per full burst
+    parameter  int unsigned CmdDepth   = 4,                      // command FIFO entries
     // Derived widths, not to be overridden
     localparam int unsigned BeatBytes  = DataWidth / 8,
     localparam int unsigned BeatIdxW   = $clog2(BeatBytes),
@@ -50,8 +52,14 @@ module hce_rdma_split #(
   localparam int unsigned BurstBytes = BurstBeats * BeatBytes;
   localparam int unsigned WinW = $clog2(BurstBytes);  // byte offset within a window
   localparam int unsigned PageW = 12;  // byte offset within a 4 KiB page
-  localparam int unsigned CmdFifoDepth = 2;
+  // A core lane client holds at most MaxJobs (2) jobs reserved by the dispatcher, each with at
+  // most two commands (N and S, then the message): four entries take every command of a lane's
+  // jobs, so the dispatcher's shared issue stage never waits on a lane busy with a long read.
+  localparam int unsigned CmdFifoDepth = CmdDepth;
 
+  if (CmdDepth < 2) begin : gen_depth_check
+    $error("hce_rdma_split: CmdDepth must be at least 2, got %0d", CmdDepth);
+  end
   if (WinW >= PageW) begin : gen_win_check
     $error("hce_rdma_split: BurstBeats x DataWidth/8 must be less than 4 KiB");
   end
