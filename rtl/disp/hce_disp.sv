@@ -78,6 +78,7 @@ module hce_disp #(
     input wire logic abort_i,  // CTRL.ABORT: every lane of every core
     input wire logic [hce_pkg::MAX_QUEUES-1:0] queue_disable_i,  // the queue was disabled
     input wire logic ring_more_i,  // descriptors wait in a ring, not yet handed on
+    output logic [NumQueues-1:0] ctx_hold_o,  // the queue waits for a context slot
     // Performance counter events (CSR periphery specification, "Performance counters")
     output logic perf_stall_o,  // a checked job is held and no issue finishes
     output logic [1:0] perf_elig_o,  // pairable jobs whose issue finishes, 0 to 2
@@ -266,6 +267,7 @@ module hce_disp #(
       .cpl_fire_i    (cpl_valid_o && cpl_ready_i),
       .cpl_queue_i   (cpl_id_o.queue),
       .lone_timeout_o(lone_timeout),
+      .ctx_hold_o    (ctx_hold_o),
       .ctx_multi_o   (ctx_multi_o),
       .ctx_resident_o(ctx_resident_o),
       .idle_o        (win_idle)

@@ -49,6 +49,7 @@ module hce_disp_win #(
     input wire logic [hce_pkg::QUEUE_W-1:0] cpl_queue_i,
     // Status and coverage
     output logic lone_timeout_o,  // a lone dual-lane job goes after waiting PairWaitCycles
+    output logic [NumQueues-1:0] ctx_hold_o,  // the queue waits for a slot (reg.)
     output logic [31:0] ctx_multi_o,  // multi-part jobs dispatched (saturating)
     output logic [31:0] ctx_resident_o,  // of those, sent to their resident core
     output logic idle_o  // no job in the window or the issue stage
@@ -502,7 +503,15 @@ module hce_disp_win #(
     cand_sent[ParkCand] = park_sent_q;
   end
 
-  assign park_sent_d = sent_next(park_look_ent, park_slot[park_idx_d], tab_evt);
+  // Table reads: 0 for the job entering the window, 1 for the parked job chosen now.
+  logic      [1:0][CTX_W-1:0] look_slots;
+  slot_ent_t [1:0]            look_ents;
+
+  assign look_slots[0] = in_job_i.ctx_slot;
+  assign look_slots[1] = park_slot[park_idx_d];
+  assign in_look_ent   = look_ents[0];
+  assign park_look_ent = look_ents[1];
+  assign park_sent_d   = sent_next(park_look_ent, park_slot[park_idx_d], tab_evt);
 
   hce_disp_slots #(
       .NumCores (NumCores),
@@ -524,8 +533,8 @@ module hce_disp_win #(
       .usual_core_i    (core_idx),
       .cand_act_o      (slot_act),
       .cand_core_o     (slot_core),
-      .look_slot_i     ({park_slot[park_idx_d], in_job_i.ctx_slot}),
-      .look_ent_o      ({park_look_ent, in_look_ent}),
+      .look_slot_i     (look_slots),
+      .look_ent_o      (look_ents),
       .dec_valid_o     (tab_dec_valid),
       .dec_slot_o      (tab_dec_slot),
       .park_valid_o    (park_valid),
@@ -756,6 +765,38 @@ module hce_disp_win #(
   end
 
   assign idle_o = (win_valid_q == '0) && !iss_valid_q && (park_valid == '0);
+
+  // ---------------------------------------------------------------------------------------------
+  // Context hold, per queue (registered, to the queue manager): the queue's oldest window job
+  // is a part that waits for its context slot (held by earlier jobs of its queue that it cannot
+  // follow while the queue's park register is taken, or behind the parked job of that slot).
+  // The queue manager then hands on no more jobs of that queue, so that its followers do not
+  // fill the window while it waits. A part that waits only for a core with room holds nothing.
+  // ---------------------------------------------------------------------------------------------
+  logic [NumQueues-1:0] ctx_hold_d;
+  logic [NumQueues-1:0] ctx_hold_q;
+
+  always_comb begin : ctx_hold_next
+    ctx_hold_d = '0;
+    for (int unsigned k = 0; k < Depth; k++) begin
+      if (cand_go[k] && cand_part[k] && (slot_act[k] == CTX_ACT_STALL) &&
+          ((cand_sent[k].held != '0) || park_valid[pqidx(
+              cand[k].id.queue
+          )])) begin
+        ctx_hold_d[pqidx(cand[k].id.queue)] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ctx_hold_reg
+    if (!rst_ni) begin
+      ctx_hold_q <= '0;
+    end else begin
+      ctx_hold_q <= ctx_hold_d;
+    end
+  end
+
+  assign ctx_hold_o = ctx_hold_q;
 
   // The arbiters' valid outputs are implied by the resource checks of the selection.
   logic unused_any;

@@ -59,6 +59,8 @@ module hce_qmgr #(
     input wire logic [31:0] cpl_detail_i,  // error detail
     // Early error strobes: an engine or read error of a job of queue q decided in this cycle
     input wire logic [NumQueues-1:0] err_strobe_i,  // per queue
+    // Dispatcher hold levels: queue q's oldest job there waits for its context slot
+    input wire logic [NumQueues-1:0] disp_hold_i,  // per queue, registered
     // Completion writer: records
     output logic cplw_valid_o,  // record valid
     input wire logic cplw_ready_i,  // accepted
@@ -151,6 +153,7 @@ module hce_qmgr #(
   status_e                                  cplw_done_status;
   logic     [NumQueues-1:0]                 q_idle;
   logic     [NumQueues-1:0]                 q_more;
+  logic     [NumQueues-1:0]                 q_inflight;  // jobs handed on, not completed
   logic     [NumQueues-1:0]                 err_strobe_q;  // registered error strobes
   logic     [NumQueues-1:0][    ADDR_W-1:0] q_fetch_addr;
   logic     [NumQueues-1:0][    ADDR_W-1:0] q_cq_addr;
@@ -219,6 +222,7 @@ module hce_qmgr #(
         .err_strobe_i      (err_strobe_q[q]),
         .sts_o             (qmgr_csr_sts_o[q]),
         .more_o            (q_more[q]),
+        .inflight_o        (q_inflight[q]),
         .idle_o            (q_idle[q])
     );
   end
@@ -280,6 +284,8 @@ module hce_qmgr #(
       .disp_idx_i     (q_disp_idx),
       .disp_slot_i    (q_disp_slot),
       .disp_sts_i     (q_disp_sts),
+      .inflight_i     (q_inflight),
+      .hold_i         (disp_hold_i),
       .weight_i       (q_weight),
       .disp_issue_o   (q_disp_issue),
       .disp_flag_we_o (q_flag_we),

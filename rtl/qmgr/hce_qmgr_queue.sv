@@ -59,6 +59,7 @@ module hce_qmgr_queue #(
     // Register read-back
     output hce_csr_pkg::qmgr_queue_sts_t sts_o,  // QSTATUS etc.
     output logic more_o,  // submitted, not yet handed on (enabled, not halted)
+    output logic inflight_o,  // a job handed on has not completed
     output logic idle_o  // nothing pending
 );
 
@@ -481,6 +482,9 @@ module hce_qmgr_queue #(
   assign sts_o.busy = q_busy;
   assign sts_o.last_err = last_err_q;
   assign idle_o = !q_busy;
+  // The window count falls one job per cycle behind the completions, so it may read nonzero
+  // for a few cycles after the last completion: a FENCE descriptor then waits that long.
+  assign inflight_o = job_cnt_q != '0;
 
   // Ring bases and the WRR weight are used by the fetch, dispatch and completion stages.
   logic unused_cfg;
