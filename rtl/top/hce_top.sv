@@ -155,6 +155,7 @@ module hce_top #(
   logic                 e_arst_n;  // aclk reset port, synchronized to eclk
   logic                 eng_rst_n;
   logic [NumQueues-1:0] q_err_strobe;  // early error strobes to the queue manager, per queue
+  logic [NumQueues-1:0] disp_ctx_hold;  // queues the dispatcher holds for a context slot
 
   hce_rst_sync u_eng_arst_sync (
       .clk_i (eclk_i),
@@ -611,6 +612,7 @@ module hce_top #(
       .cpl_opcode_i        (cpl_opcode),
       .cpl_detail_i        (cpl_detail),
       .err_strobe_i        (q_err_strobe),
+      .disp_hold_i         (disp_ctx_hold),
       .cplw_valid_o        (cplw_valid),
       .cplw_ready_i        (cplw_ready),
       .cplw_addr_o         (cplw_addr),
@@ -770,6 +772,7 @@ module hce_top #(
       .abort_i        (csr_abort),
       .queue_disable_i(q_disable),
       .ring_more_i    (qmgr_disp_more),
+      .ctx_hold_o     (disp_ctx_hold),
       .perf_stall_o   (disp_perf_stall),
       .perf_elig_o    (disp_perf_elig),
       .perf_paired_o  (disp_perf_paired),
