@@ -147,6 +147,27 @@ ST_OK. Such jobs are dispatched like any other, so each gets a completion. Jobs 
 leave in SQ_HEAD order; jobs of different queues interleave as the arbiter grants. Last
 descriptor beat to job valid is 3 cycles; sustained dispatch is 2 jobs per 3 cycles.
 
+Held queues
+  Two kinds of waiting job are held here, before the hand-over, so that the dispatcher's
+  window of four jobs only holds jobs that can run and one waiting queue cannot fill it and
+  stop every queue:
+
+  * FENCE: ``FLAG_FENCE`` of every buffered descriptor is kept in one flop per buffer slot,
+    written with the descriptor's first beat (byte 2). A queue whose SQ_HEAD descriptor has
+    the bit does not request while its job window is not empty (jobs handed on and not
+    completed). The window count falls one job per cycle behind the completions, so a fenced
+    descriptor may wait a few cycles longer than its last earlier completion; it reaches the
+    dispatcher with no job of its queue in flight, and the dispatcher's own fence rule then
+    lets it go at once. The bit is not SECDED-protected (a flip only delays or hastens one
+    fence by the dispatcher's own rule, which still holds).
+  * Context hold: the dispatcher's registered hold level per queue (``ctx_hold_o``, set while
+    the queue's oldest window job is a part that waits for its context slot) masks the
+    queue's request. Jobs already in the read pipeline, the job FIFO and the dispatcher's
+    input register (up to five) still arrive behind it.
+
+  The mask is two gates on the request (a 4:1 multiplexer of the slot's bit by SQ_HEAD's
+  slot index, registered inputs). Run: group ``queue_hold`` (``HceQueueHoldTest``).
+
 SECDED prefetch buffer
 ----------------------
 

@@ -1,0 +1,7 @@
+"""cocotb module: a 1 MiB job on one lane while the other cores run short jobs."""
+
+import pyuvm
+
+from tc_lane_stall import HceLaneStallTest
+
+pyuvm.test()(HceLaneStallTest)
