@@ -18,6 +18,7 @@ Parameters
 Parameter           Value    Meaning
 ==================  =======  ===================================================================
 ``NumCores``        4 / 1    engines (Datacenter-RoT / Secure-boot)
+``NumQueues``       8 / 2    queues: the park registers and the context hold levels
 ``MaxJobs``         2        jobs in flight per core lane (header issued, status not yet taken)
 ``PairWaitCycles``  64       ``PAIR_WAIT_CYCLES``: longest wait of a lone eligible job, aclk
 ``LaneJobs``        0        1 when the engine runs a lone paired header in one lane while the
@@ -31,13 +32,14 @@ Dispatcher pipeline
 ===========  ==================================================================================
 Stage        Work
 ===========  ==================================================================================
-input        ``hce_reg_slice`` on the queue manager's job port (cuts the path from the
-             prefetch buffer's SECDED decode).
-check        ``hce_desc_check`` (combinational) on the registered job, and the job's class:
-             direct (a failed check, a descriptor error, ``OP_NOP``), eligible for pairing
-             (``OP_HASH``, SHA-224 or SHA-256, ``FLAG_NO_PAIR`` clear, checks passed), or
-             another core job; ``FLAG_FENCE``. The checked job record (``disp_job_t``) enters
-             the window, or goes straight to the issue stage when it may go at once.
+check,       ``hce_desc_check`` and ``hce_disp_seq_check`` (combinational) on the queue
+input        manager's job port, ahead of the input register, and the job's class: direct (a
+             failed check, a descriptor error, ``OP_NOP``), eligible for pairing (``OP_HASH``,
+             SHA-224 or SHA-256, ``FLAG_NO_PAIR`` clear, checks passed), a part of a
+             multi-part session, or another core job; ``FLAG_FENCE``. The checked job record
+             (``disp_job_t``) is registered in ``hce_reg_slice``, so that the pick reads only
+             registered check results; from there it enters the window, or goes straight to
+             the issue stage when it may go at once (a part always enters the window first).
 window,      Four checked jobs, oldest first (a collapsing register array), plus the incoming
 pick         job. In each cycle that the issue stage is empty, the oldest candidate that may go,
              is not waiting for a partner and has its resource is registered into the issue
@@ -51,8 +53,10 @@ issue        Engine headers (to the core's bridge) with their retire records; th
              A direct job goes to a two-entry FIFO of completions without a core.
 ===========  ==================================================================================
 
-A job on an idle core leaves the dispatcher two cycles after it arrives, as before (input
-register, then check and pick into the issue register). The issue stage is loaded only while
+A job on an idle core leaves the dispatcher two cycles after it arrives, as before (check
+into the input register, then pick into the issue register); a part of a multi-part session
+takes one cycle more (it enters the window, where its slot table entry is read, before it may
+go). The issue stage is loaded only while
 empty, so it takes a whole-core or lane job every two cycles and a pair every three, against
 a core time of at least 68 eclk cycles (85 aclk) per job.
 
@@ -113,15 +117,41 @@ Core and lane choice
   status).
 
 Check and pick timing
-  The pick reads registers only (window entries, their registered class and check results,
-  lane occupancy counters, per-queue counts) except for the incoming job, whose descriptor
-  check (about eight gate levels: a 160-bit reserved-field OR, a 32-bit length compare, the
-  mode decode) feeds the selection. Selection: 5 x 5 queue compares of 3 bits, a five-way
-  priority choice, two round-robin arbiters over the registered lane state (4 and 8 inputs,
-  computed in parallel with the selection), then the issue register and the window's
-  collapse multiplexers (three inputs per entry). The issue stage is loaded only while
-  empty, so no ready from the bridges or the read DMA enters the pick. This is the design's
-  allocation for aclk 500 MHz; the dispatcher is timed only inside the whole-block synthesis.
+  The pick reads registers only: the window entries and the input register (checked records:
+  the check, about eight gate levels of a 160-bit reserved-field OR, a 32-bit length compare
+  and the mode decode, runs ahead of the input register, after the queue manager's SECDED
+  decode), lane occupancy counters, per-queue counts, the registered park choice and each
+  candidate's copy of its slot table entry. Selection: 6 x 6 queue compares of 3 bits, a
+  six-way priority choice, two round-robin arbiters over the registered lane state (4 and 8
+  inputs, computed in parallel with the selection), then the issue register, the slot table
+  update and the window's collapse multiplexers. The issue stage is loaded only while empty,
+  so no ready from the bridges or the read DMA enters the pick.
+
+Slot table entries in the window
+  A part decides from its slot's table entry (parts in flight, holder queue and core). The
+  table has ``NumCtx`` entries; reading it through a 64-way multiplexer per candidate, behind
+  the park choice's own table reads, was the dispatcher's critical path. Each window job
+  therefore keeps a copy of its slot's entry (``slot_ent_t``), read from the table once as it
+  enters the window and then updated in every cycle with the table's own events (the dispatch
+  of a part of that slot, the retire of a core's oldest lane-0 part of that slot: a 6-bit
+  compare each), so that it always equals the table's entry. A part in the input register
+  therefore never goes at once: it enters the window first.
+
+Park choice
+  The parked candidate (the lowest queue whose parked job's slot is free) is chosen from the
+  park registers and the table in one cycle and offered in the next, with its slot's entry
+  read and updated like a window job's. In the cycle it is offered it goes only if its park
+  register is still full and the updated entry still shows the slot free, so a stale choice
+  costs a cycle and never a wrong decision. The affinity counters count one cycle after the
+  dispatch (the events are registered first).
+
+Context hold
+  A queue whose oldest window job is a part waiting for its slot (held by earlier parts of its
+  queue that it cannot follow, or behind the parked job of that slot) raises its hold level
+  (``ctx_hold_o``, registered, one bit per queue). The queue manager then hands on no more
+  jobs of that queue (:doc:`qmgr`, "Held queues"), so that its followers do not fill the
+  window; a ``FLAG_FENCE`` descriptor is held there too until no job of its queue is in
+  flight. The window's own fence rule stays as a second line.
 
 Unpairing
 ---------
@@ -233,6 +263,12 @@ Ordering and hazards
   for that job, because the engine consumes the whole stream before it ends a job.
 * The bridge's return FIFO takes a status before an output beat offered in the same cycle: the
   engine raises a lane's status only after that lane's last output beat.
+* Each read client's command FIFO (``hce_rdma_split``) holds four commands: a lane holds at
+  most ``MaxJobs`` = 2 jobs, each with at most two read commands (N and S or the template,
+  then the message), so every command of a lane's jobs fits and the single issue stage never
+  waits for a lane busy with a long read (with two entries a second two-command job behind a
+  1 MiB read held issue to every core until that read was nearly done). Run: group
+  ``lane_stall`` (``HceLaneStallTest``).
 * The read DMA reserves one read-buffer slot per client; with lane 1 carried, every lane client
   of every core receives commands, so no slot is reserved for a client that never reads. The
   reservation also breaks the deadlock between the two lanes of a pair (:doc:`rdma`,
@@ -366,8 +402,4 @@ abort or by poison, takes new work beside a running job) is an expected failure 
 ``pairing``, ``pair_perf``, ``perf`` and ``pair_reuse`` groups (``control`` not run) (``top_pairing_rate`` 97.06 %,
 ``top_sha256x2_cycles_per_block_pair`` 65.25, ``top_pairing_rate_mixed`` 46.28 %,
 ``sha256_64b_latency`` 317), but hung in the engine testbench (:doc:`pad`, "What is not
-built"). Not built: a fix for the window of four jobs filling with a fenced queue's waiting
-followers (the input register then holds a job that cannot enter, and every queue waits); it
-needs the queue manager to hold a queue whose next descriptor has ``FLAG_FENCE`` while that
-queue has jobs handed on and not completed, since the dispatcher cannot refuse a job of one
-queue without stopping the single stream from the queue manager.
+built").

@@ -692,8 +692,13 @@ Halt or continue
   * Descriptors already in the prefetch buffer are dropped; SQ_HEAD names the first
     descriptor not handed on. Every descriptor between the failing one and SQ_HEAD was handed
     on and gets its record, with its own status: some may have completed before the failing
-    one (on other cores), and at most 2 x NumCores + 6 of them (14 at Datacenter-RoT, 8 at
-    Secure-boot) are still in flight at the strobe and complete after it.
+    one (on other cores), and at most min(16, SQ entries) - 1 of them (15 with a ring of 16
+    entries or more, in both configurations) are still in flight at the strobe and complete
+    after it. The bound is structural: the queue manager hands on at most 16 jobs of one
+    queue (and no more than its ring holds) that have not completed, and the failing job is
+    one of them. The number reached depends on where the error is decided (a source read
+    error at the engine's status of the job, after its whole stream) and on the other queues'
+    load.
   * QSTATUS.HALTED and LAST_ERR tell software what happened. Writing QCTRL.RESTART clears the
     halt, and fetching resumes at SQ_HEAD (software may rewrite SQ_HEAD while the queue is
     disabled and idle, to skip descriptors). A RESTART in the cycle of a new strobe leaves the

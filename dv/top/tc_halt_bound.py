@@ -2,8 +2,9 @@
 
 Programming guide, "Errors, isolation and recovery", "Halt or continue": the unit that
 decides a job's error sends the queue manager an error strobe before the record is written,
-HALTED is set on it, and at most 2 x NumCores + 6 descriptors after the failing one (14 at
-Datacenter-RoT, 8 at Secure-boot) are still in flight at the strobe and complete after it;
+HALTED is set on it, and at most min(16, SQ entries) - 1 descriptors after the failing one (15
+here: rings of 32 entries, in both configurations) are still in flight at the strobe and
+complete after it, the queue manager's window of 16 jobs handed on and not completed;
 every descriptor between the failing one and SQ_HEAD was handed on and gets its record, and
 none from SQ_HEAD on completes until RESTART.
 
@@ -29,6 +30,10 @@ from hce_tb_regs import HceRegs
 BAD_MODE = 0x07
 RUN = 24
 FAIL_AT = 3
+SQ_LOG2 = 5
+# Jobs of one queue handed on and not completed, at most (programming guide, "Halt or
+# continue").
+JOB_WINDOW = 16
 
 
 class HceHaltBoundTest(HceBaseTest):
@@ -117,10 +122,10 @@ class HceHaltBoundTest(HceBaseTest):
         cfg = env.cfg
         drv = env.driver
         env.set_latency(read=(0, 10), write=(0, 10))
-        bound = 2 * cfg.num_cores + 6
+        bound = min(JOB_WINDOW, 1 << SQ_LOG2) - 1
         await drv.init_global()
         for q in range(cfg.num_queues):
-            await drv.setup_queue(q, sq_log2=5, cq_log2=5, halt_on_err=True)
+            await drv.setup_queue(q, sq_log2=SQ_LOG2, cq_log2=SQ_LOG2, halt_on_err=True)
         others = {q: [env.gen.random_hash_job(qm.HASH_MODES, max_len=1000) for _ in range(8)]
                   for q in range(1, cfg.num_queues)}
         for q, descs in others.items():

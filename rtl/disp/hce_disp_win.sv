@@ -10,6 +10,7 @@
 // or waiting job holds only its own queue. The oldest eligible job without a partner waits at
 // most PairWaitCycles, and not at all while a core (a lane, with LaneJobs) is free and no
 // other job is behind it. Lanes are reserved at the pick, so a pick never sees a stale lane.
+// A queue whose oldest job waits for its context slot raises its hold level to the queue manager.
 // Latency: incoming job to issue stage 1 cycle when it goes at once.
 // Handshakes: in_valid_i/in_ready_o valid/ready (in_ready_o from a register); the issue stage
 // is a register loaded only while empty and emptied by iss_done_i.
@@ -779,11 +780,12 @@ module hce_disp_win #(
   always_comb begin : ctx_hold_next
     ctx_hold_d = '0;
     for (int unsigned k = 0; k < Depth; k++) begin
-      if (cand_go[k] && cand_part[k] && (slot_act[k] == CTX_ACT_STALL) &&
-          ((cand_sent[k].held != '0) || park_valid[pqidx(
-              cand[k].id.queue
-          )])) begin
-        ctx_hold_d[pqidx(cand[k].id.queue)] = 1'b1;
+      logic [PQIdxW-1:0] q;
+      logic              slot_wait;
+      q         = pqidx(cand[k].id.queue);
+      slot_wait = (cand_sent[k].held != '0) || park_valid[q];
+      if (cand_go[k] && cand_part[k] && (slot_act[k] == CTX_ACT_STALL) && slot_wait) begin
+        ctx_hold_d[q] = 1'b1;
       end
     end
   end
