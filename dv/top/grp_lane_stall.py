@@ -1,4 +1,4 @@
-"""cocotb module: a 1 MiB job on one lane while the other cores run short jobs."""
+"""cocotb module: a long job on one lane while the other cores run short jobs."""
 
 import pyuvm
 

@@ -1,7 +1,11 @@
-"""One lane busy with a 1 MiB job; the other cores keep running short jobs.
+"""One lane busy with a long job; the other cores keep running short jobs.
 
-Queue 0 gets one SHAKE128 job of 1 MiB (its read runs at the core's pace for the whole job,
-about 6,200 rate blocks). Once its header has reached an engine, every other queue gets short
+Queue 0 gets one SHAKE128 job of LONG_BYTES (its read runs at the core's pace for the whole
+job, one 168-byte rate block per Keccak-f permutation). 256 KiB (about 1,560 blocks, some
+55,000 aclk cycles) is used rather than 1 MiB: a stream of 1 MiB takes at least 164,000 aclk
+cycles to cross the engine's one-word-per-eclk lane port, which a loaded machine does not
+simulate within the simulation's wall-clock limit, and the stall shown here does not depend
+on the length (a stalled issue stage waits for the long read's last burst request). Once its header has reached an engine, every other queue gets short
 cSHAKE128 jobs with N and S (two read commands each) in one batch. The dispatcher keeps up to
 two jobs per core lane in flight (dispatcher microarchitecture, "Core and lane choice"), so
 one short job may go behind the long one on its core and wait for it there; every other
@@ -20,7 +24,7 @@ import hce_queue_model as qm
 from hce_pair_test_base import HcePairTestBase
 from hce_tb_clock import ACLK_PERIOD_PS, ECLK_PERIOD_PS
 
-LONG_BYTES = 1 << 20
+LONG_BYTES = 256 << 10
 SHORT_PER_QUEUE = 6
 SHORT_MAX_BYTES = 300
 # Share of the long job's run within which every short job on another core must complete.
@@ -28,9 +32,9 @@ SHORT_SHARE = 0.25
 
 
 class HceLaneStallTest(HcePairTestBase):
-    """A 1 MiB job on one lane does not stop issue to the other cores."""
+    """A long job on one lane does not stop issue to the other cores."""
 
-    max_cycles = 450_000
+    max_cycles = 150_000
 
     def _busy(self, core, start, end, since):
         """eclk cycles within [start, end) in which `core` ran a job: a job runs from its
@@ -68,7 +72,7 @@ class HceLaneStallTest(HcePairTestBase):
                                   out_len=32, n_len=rng.randint(1, 8), s_len=rng.randint(1, 40))
                      for _ in range(SHORT_PER_QUEUE)]
             shorts += await drv.submit(q, descs)
-        await drv.wait_all(max_idle=400_000)
+        await drv.wait_all(max_idle=100_000)
         long_end = [s for s in self.mon.statuses[since[1]:]
                     if (s.queue, s.sq_index) == (0, long_exp.sq_index)]
         heads = {(h.queue, h.sq_index): h for h in self.mon.headers[since[0]:]}
