@@ -70,11 +70,7 @@ GROUPS = [("sweep", ("datacenter_rot", "secure_boot")),
 # suffix, parameters).
 GROUP_PARAMS = {}
 # Simulations that fail because of a design fault not fixed yet: (group, config) -> reason.
-XFAIL = {(group, config): "halt bound: after a source read error more descriptors of the "
-         "halting queue complete after the failing one than the programming guide's "
-         "2 x NumCores + 6 (10 on Secure-boot, seed 1): the dispatcher window, the queue "
-         "manager's pipeline and two jobs per engine lane hold more than the bound counts"
-         for group in ("halt",) for config in ("secure_boot",)}
+XFAIL = {}
 # Chain, tree and multi-part sessions at the top level.
 GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
            ("tree", ("datacenter_rot", "secure_boot")),
