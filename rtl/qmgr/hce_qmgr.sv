@@ -153,7 +153,7 @@ module hce_qmgr #(
   status_e                                  cplw_done_status;
   logic     [NumQueues-1:0]                 q_idle;
   logic     [NumQueues-1:0]                 q_more;
-  logic     [NumQueues-1:0]                 q_inflight;  // jobs handed on, not completed
+  logic     [NumQueues-1:0]                 q_head_fence;  // FLAG_FENCE of each queue's head
   logic     [NumQueues-1:0]                 err_strobe_q;  // registered error strobes
   logic     [NumQueues-1:0][    ADDR_W-1:0] q_fetch_addr;
   logic     [NumQueues-1:0][    ADDR_W-1:0] q_cq_addr;
@@ -206,6 +206,8 @@ module hce_qmgr #(
         .disp_slot_o       (q_disp_slot[q]),
         .disp_sts_o        (q_disp_sts[q]),
         .disp_issue_i      (q_disp_issue[q]),
+        .disp_head_fence_i (q_head_fence[q]),
+        .disp_hold_i       (disp_hold_i[q]),
         .disp_flag_we_i    (q_flag_we[q]),
         .disp_flag_idx_i   (flag_idx),
         .disp_flag_irq_i   (flag_irq),
@@ -222,7 +224,6 @@ module hce_qmgr #(
         .err_strobe_i      (err_strobe_q[q]),
         .sts_o             (qmgr_csr_sts_o[q]),
         .more_o            (q_more[q]),
-        .inflight_o        (q_inflight[q]),
         .idle_o            (q_idle[q])
     );
   end
@@ -284,8 +285,7 @@ module hce_qmgr #(
       .disp_idx_i     (q_disp_idx),
       .disp_slot_i    (q_disp_slot),
       .disp_sts_i     (q_disp_sts),
-      .inflight_i     (q_inflight),
-      .hold_i         (disp_hold_i),
+      .head_fence_o   (q_head_fence),
       .weight_i       (q_weight),
       .disp_issue_o   (q_disp_issue),
       .disp_flag_we_o (q_flag_we),

@@ -1,8 +1,7 @@
 // Abacus-HCE queue manager: dispatch of buffered descriptors as jobs.
 //
 // Function: weighted round robin between the queues whose descriptor at SQ_HEAD is buffered
-// and may go (a FLAG_FENCE descriptor only once no job of its queue is in flight; no queue
-// that the dispatcher holds for a context slot); the winner's slot is read from the SECDED prefetch buffer (one bank per beat of a
+// and may go; the winner's slot is read from the SECDED prefetch buffer (one bank per beat of a
 // descriptor, all banks read together) and the job (descriptor, queue, sq_index, status) is
 // offered to the dispatcher through a two-entry output FIFO. The status is the descriptor
 // read error of the slot if any, else ST_ECC_DESC on an uncorrectable buffer error, else
@@ -36,8 +35,7 @@ module hce_qmgr_disp #(
     input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] disp_idx_i,  // SQ_HEAD
     input wire logic [NumQueues-1:0][SLOT_W-1:0] disp_slot_i,  // its slot
     input wire hce_pkg::qm_land_e [NumQueues-1:0] disp_sts_i,  // error code
-    input wire logic [NumQueues-1:0] inflight_i,  // jobs handed on, not completed
-    input wire logic [NumQueues-1:0] hold_i,  // the dispatcher holds the queue (context)
+    output logic [NumQueues-1:0] head_fence_o,  // FLAG_FENCE of the descriptor at SQ_HEAD
     input wire logic [NumQueues-1:0][7:0] weight_i,  // WRR weight
     output logic [NumQueues-1:0] disp_issue_o,  // head taken
     output logic [NumQueues-1:0] disp_flag_we_o,  // flags known
@@ -100,16 +98,14 @@ module hce_qmgr_disp #(
   assign occupancy = (LVL_W + 1)'(fifo_level) + (LVL_W + 1)'(d1_valid_q) + (LVL_W + 1)'(d2_valid);
   assign credit_ok = occupancy < (LVL_W + 1)'(JobFifoDepth);
 
-  // Queues held here rather than in the dispatcher's window, so that the window of four jobs
-  // never fills with jobs that cannot run (a fenced job's followers, or a queue's jobs behind
-  // a part waiting for its context slot) and stops every queue. FLAG_FENCE of every buffered
-  // descriptor is kept in a flop per buffer slot, written with the descriptor's first beat
-  // (byte 2); the head's bit is read through the queue's slot index.
+  // FLAG_FENCE of every buffered descriptor, in a flop per buffer slot written with the
+  // descriptor's first beat (byte 2), and of each queue's head through its slot index: the
+  // queue holds a fenced head while it has jobs in flight (hce_qmgr_queue), so that the
+  // dispatcher's window never fills with a fenced job's waiting followers.
   localparam int unsigned FenceBit = 8 * 2 + FLAG_FENCE;  // FLAG_FENCE in the first beat
   localparam int unsigned NumSlots = NumQueues * PrefetchDepth;
 
-  logic [ NumSlots-1:0] slot_fence_q;  // FLAG_FENCE of the descriptor in each buffer slot
-  logic [NumQueues-1:0] q_go;  // the queue's head may be handed on
+  logic [NumSlots-1:0] slot_fence_q;  // FLAG_FENCE of the descriptor in each buffer slot
 
   for (genvar i = 0; i < NumSlots; i++) begin : gen_fence
     always_ff @(posedge clk_i or negedge rst_ni) begin : fence_reg
@@ -121,11 +117,8 @@ module hce_qmgr_disp #(
     end
   end
 
-  for (genvar q = 0; q < NumQueues; q++) begin : gen_go
-    logic fence;
-
-    assign fence   = slot_fence_q[q*PrefetchDepth+32'(disp_slot_i[q])];
-    assign q_go[q] = disp_req_i[q] && !(fence && inflight_i[q]) && !hold_i[q];
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_head_fence
+    assign head_fence_o[q] = slot_fence_q[q*PrefetchDepth+32'(disp_slot_i[q])];
   end
 
   hce_arb_wrr #(
@@ -134,7 +127,7 @@ module hce_qmgr_disp #(
   ) u_wrr (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (q_go),
+      .req_i      (disp_req_i),
       .ack_i      (rd_fire),
       .weight_i   (weight_i),
       .gnt_o      (arb_gnt),

@@ -41,6 +41,8 @@ module hce_qmgr_queue #(
     output logic [$clog2(PrefetchDepth)-1:0] disp_slot_o,  // slot of SQ_HEAD
     output hce_pkg::qm_land_e disp_sts_o,  // its error code
     input wire logic disp_issue_i,  // head taken
+    input wire logic disp_head_fence_i,  // the descriptor at SQ_HEAD has FLAG_FENCE
+    input wire logic disp_hold_i,  // the dispatcher holds the queue (context slot wait)
     input wire logic disp_flag_we_i,  // job flags known
     input wire logic [$clog2(JobWindow)-1:0] disp_flag_idx_i,  // sq_index bits
     input wire logic disp_flag_irq_i,  // FLAG_IRQ
@@ -59,7 +61,6 @@ module hce_qmgr_queue #(
     // Register read-back
     output hce_csr_pkg::qmgr_queue_sts_t sts_o,  // QSTATUS etc.
     output logic more_o,  // submitted, not yet handed on (enabled, not halted)
-    output logic inflight_o,  // a job handed on has not completed
     output logic idle_o  // nothing pending
 );
 
@@ -118,6 +119,7 @@ module hce_qmgr_queue #(
   logic     [     STATUS_W-1:0] last_err_q;  // QSTATUS.LAST_ERR
   logic     [     STATUS_W-1:0] last_err_d;
   logic                         last_err_en;
+  logic                         disp_fence_wait;  // a FENCE head waits for the queue's jobs
 
   // ---------------------------------------------------------------------------------------------
   // Ring masks and the stop condition
@@ -457,7 +459,13 @@ module hce_qmgr_queue #(
   assign fetch_ok_o = !q_stop && !drain_q && glb_enable_i;
   assign land_slot_o = land_slot_q;
   assign land_discard_o = q_stop || drain_q;
-  assign disp_req_o = slot_ready_q[head_slot_q] && !q_stop && (job_cnt_q < job_lim) && !cq_noroom_q;
+  // A FENCE head waits while a job of the queue is in flight, and the queue waits while the
+  // dispatcher holds it, here rather than in the dispatcher's window of four jobs, which
+  // their followers would fill. The window count falls one job per cycle behind the
+  // completions, so a fenced head may wait a few cycles past its last earlier completion.
+  assign disp_fence_wait = disp_head_fence_i && (job_cnt_q != '0);
+  assign disp_req_o = slot_ready_q[head_slot_q] && !q_stop && (job_cnt_q < job_lim) &&
+      !cq_noroom_q && !disp_fence_wait && !disp_hold_i;
   assign disp_idx_o = sq_head_m;
   assign more_o = !q_stop && glb_enable_i && !cq_noroom_q && (sq_tail_m != sq_head_m);
   assign disp_slot_o = head_slot_q;
@@ -482,9 +490,6 @@ module hce_qmgr_queue #(
   assign sts_o.busy = q_busy;
   assign sts_o.last_err = last_err_q;
   assign idle_o = !q_busy;
-  // The window count falls one job per cycle behind the completions, so it may read nonzero
-  // for a few cycles after the last completion: a FENCE descriptor then waits that long.
-  assign inflight_o = job_cnt_q != '0;
 
   // Ring bases and the WRR weight are used by the fetch, dispatch and completion stages.
   logic unused_cfg;
