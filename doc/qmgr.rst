@@ -165,8 +165,10 @@ Held queues
     queue's request. Jobs already in the read pipeline, the job FIFO and the dispatcher's
     input register (up to five) still arrive behind it.
 
-  The mask is two gates on the request (a 4:1 multiplexer of the slot's bit by SQ_HEAD's
-  slot index, registered inputs). Run: group ``queue_hold`` (``HceQueueHoldTest``).
+  Both mask the queue's own dispatch request in ``hce_qmgr_queue`` (the head's fence bit comes
+  from ``hce_qmgr_disp`` through a 4:1 multiplexer on SQ_HEAD's slot index, from registers),
+  so the arbiter still grants whenever a request stands. Run: group ``queue_hold``
+  (``HceQueueHoldTest``).
 
 SECDED prefetch buffer
 ----------------------
