@@ -9,5 +9,9 @@ link_design hce_disp
 read_sdc $::env(RESULTS_DIR)/1_synth.sdc
 report_checks -path_delay max -group_path_count 3 -fields {slew cap fanout} -digits 1
 report_checks -path_delay min -group_path_count 1 -digits 1
+# Register to register (the port delays of the SDC do not enter): the dispatcher's own paths.
+puts "REG2REG"
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 3 -digits 1
 report_wns
 report_tns
