@@ -393,6 +393,25 @@ slang on ``hce_disp`` alone with ``LaneJobs = 1``, one core, ``MaxJobs`` 1 and 3
 unit testbench of the dispatcher (there is none), synthesis of the dispatcher or the bridge
 alone.
 
+Check ahead of the input register, slot entries in the window, registered park choice,
+context hold and four-command lane FIFOs (this revision, seed 1): ``make synth-disp``
+(``syn/disp``: ``hce_disp`` alone, aclk 2.0 ns, 50 ps setup uncertainty, ports at 20 % of the
+period, ASAP7 slow corner) gave at Secure-boot +389.3 ps worst setup slack (the job port's
+400 ps input delay through the descriptor check into the input register) and +652.1 ps from
+register to register (the per-queue fence count through the pick), 49,205 cells, 6,513 um2
+(the version before these changes, synthesized the same way: +282.9 ps, from the input
+register through the check and the pick into the fence counts, 57,437 cells, 7,928 um2); at
+Datacenter-RoT +423.3 ps (the job port into the input register) and +635.4 ps from register
+to register (the fence count through the pick into the slot table entries), 83,366 cells,
+11,318 um2. The version before was not synthesized alone at Datacenter-RoT; a flat synthesis
+of the whole block had found -453 ps there on the slot table paths. Not run: a flat
+synthesis of the whole block with this version (the check now follows the queue manager's
+SECDED decode in one cycle: about 1.1 ns of check logic, measured here after the port's
+400 ps).
+Top-level groups run on Secure-boot: ``basic``, ``pairing``, ``control``, ``iso``, ``halt``
+and ``ctx_smoke`` passed (``top_ctx_update_cycles`` 1,446 with and without affinity: a part
+now enters the window before it goes). DC_TEST_PLACEHOLDER
+
 Queue aborts and ``LaneJobs`` (this revision, seed 1): the ``pairing`` group, with
 ``tc_pair_disable_behind`` (a queue disable with a job of another queue behind, and in front
 of, the ended job in the same engine lane), ``control``, ``pair_perf`` and ``perf`` passed in
