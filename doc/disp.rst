@@ -410,7 +410,15 @@ SECDED decode in one cycle: about 1.1 ns of check logic, measured here after the
 400 ps).
 Top-level groups run on Secure-boot: ``basic``, ``pairing``, ``control``, ``iso``, ``halt``
 and ``ctx_smoke`` passed (``top_ctx_update_cycles`` 1,446 with and without affinity: a part
-now enters the window before it goes). DC_TEST_PLACEHOLDER
+now enters the window before it goes). On Datacenter-RoT: ``perf`` (``sha256_64b_latency``
+318, limit 320, as before), ``pair_perf`` (``top_pairing_rate`` 100 %,
+``top_sha256x2_cycles_per_block_pair`` 65.0, ``top_pairing_rate_mixed`` 30.0 %), ``lane_stall``
+(a 256 KiB SHAKE128 job on core 0 and 42 short two-command cSHAKE128 jobs: the 41 on other
+cores all completed within the long job's first 4 %, ``top_lane_stall_other_busy`` 97.8 %)
+and ``queue_hold`` (45 records of other queues while the fenced job waited, 48 while the
+session's parts waited) passed. Not run: the two new groups on the version before these
+changes (they are written to fail there: with two command entries the issue stage waits for
+the long read, and the window fills with the fenced queue's followers).
 
 Queue aborts and ``LaneJobs`` (this revision, seed 1): the ``pairing`` group, with
 ``tc_pair_disable_behind`` (a queue disable with a job of another queue behind, and in front
