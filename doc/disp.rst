@@ -416,7 +416,9 @@ now enters the window before it goes). On Datacenter-RoT: ``perf`` (``sha256_64b
 (a 256 KiB SHAKE128 job on core 0 and 42 short two-command cSHAKE128 jobs: the 41 on other
 cores all completed within the long job's first 4 %, ``top_lane_stall_other_busy`` 97.8 %)
 and ``queue_hold`` (45 records of other queues while the fenced job waited, 48 while the
-session's parts waited) passed. Not run: the two new groups on the version before these
+session's parts waited), ``pairing``, ``control``, ``halt`` (13 descriptors after a source
+read error, bound 15), ``iso``, ``basic`` and ``ctx_smoke`` (``top_ctx_update_cycles`` 1,442)
+passed. Not run: the two new groups on the version before these
 changes (they are written to fail there: with two command entries the issue stage waits for
 the long read, and the window fills with the fenced queue's followers).
 
