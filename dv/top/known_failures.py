@@ -57,7 +57,6 @@ KNOWN_FAILURES = {
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", None, None): "pair-lane-reuse",
     # Resets and errors
-    ("halt", "HceHaltBoundTest", SB, None): "halt-bound",
 }
 
 # Tagged known-issues lines that describe no failing test case (a limit without a test, a

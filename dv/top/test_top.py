@@ -123,6 +123,8 @@ GROUPS = [
     ("aw_wait", BOTH),
     ("aw_wait_memory", BOTH),
     ("cpl_atomic", BOTH),
+    ("lane_stall", (DC,)),
+    ("queue_hold", (DC,)),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
@@ -130,9 +132,6 @@ GROUP_PARAMS = {}
 # `make test`'s run of a group where it is not the default (Secure-boot where the group runs
 # there, else its only configuration; seed 1): group -> (configuration, seed, reason).
 QUICK = {
-    "halt": (DC, 1, "the halt bound 2 x NumCores + 6 is met at Datacenter-RoT (12 of 14 on seed "
-                    "1) and missed at Secure-boot (README known issue `halt-bound`), so the "
-                    "bound is checked where it holds; `make test-full` runs both"),
 }
 # Cycle budget of one simulation, all of its cases together, per configuration, so that a
 # simulation ends by a cycle watchdog, with the jobs outstanding reported, inside its

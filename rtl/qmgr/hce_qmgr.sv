@@ -59,6 +59,8 @@ module hce_qmgr #(
     input wire logic [31:0] cpl_detail_i,  // error detail
     // Early error strobes: an engine or read error of a job of queue q decided in this cycle
     input wire logic [NumQueues-1:0] err_strobe_i,  // per queue
+    // Dispatcher hold levels: queue q's oldest job there waits for its context slot
+    input wire logic [NumQueues-1:0] disp_hold_i,  // per queue, registered
     // Completion writer: records
     output logic cplw_valid_o,  // record valid
     input wire logic cplw_ready_i,  // accepted
@@ -151,6 +153,7 @@ module hce_qmgr #(
   status_e                                  cplw_done_status;
   logic     [NumQueues-1:0]                 q_idle;
   logic     [NumQueues-1:0]                 q_more;
+  logic     [NumQueues-1:0]                 q_head_fence;  // FLAG_FENCE of each queue's head
   logic     [NumQueues-1:0]                 err_strobe_q;  // registered error strobes
   logic     [NumQueues-1:0][    ADDR_W-1:0] q_fetch_addr;
   logic     [NumQueues-1:0][    ADDR_W-1:0] q_cq_addr;
@@ -203,6 +206,8 @@ module hce_qmgr #(
         .disp_slot_o       (q_disp_slot[q]),
         .disp_sts_o        (q_disp_sts[q]),
         .disp_issue_i      (q_disp_issue[q]),
+        .disp_head_fence_i (q_head_fence[q]),
+        .disp_hold_i       (disp_hold_i[q]),
         .disp_flag_we_i    (q_flag_we[q]),
         .disp_flag_idx_i   (flag_idx),
         .disp_flag_irq_i   (flag_irq),
@@ -280,6 +285,7 @@ module hce_qmgr #(
       .disp_idx_i     (q_disp_idx),
       .disp_slot_i    (q_disp_slot),
       .disp_sts_i     (q_disp_sts),
+      .head_fence_o   (q_head_fence),
       .weight_i       (q_weight),
       .disp_issue_o   (q_disp_issue),
       .disp_flag_we_o (q_flag_we),

@@ -1,7 +1,7 @@
 // Abacus-HCE queue manager: dispatch of buffered descriptors as jobs.
 //
-// Function: weighted round robin between the queues whose descriptor at SQ_HEAD is buffered;
-// the winner's slot is read from the SECDED prefetch buffer (one bank per beat of a
+// Function: weighted round robin between the queues whose descriptor at SQ_HEAD is buffered
+// and may go; the winner's slot is read from the SECDED prefetch buffer (one bank per beat of a
 // descriptor, all banks read together) and the job (descriptor, queue, sq_index, status) is
 // offered to the dispatcher through a two-entry output FIFO. The status is the descriptor
 // read error of the slot if any, else ST_ECC_DESC on an uncorrectable buffer error, else
@@ -35,6 +35,7 @@ module hce_qmgr_disp #(
     input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] disp_idx_i,  // SQ_HEAD
     input wire logic [NumQueues-1:0][SLOT_W-1:0] disp_slot_i,  // its slot
     input wire hce_pkg::qm_land_e [NumQueues-1:0] disp_sts_i,  // error code
+    output logic [NumQueues-1:0] head_fence_o,  // FLAG_FENCE of the descriptor at SQ_HEAD
     input wire logic [NumQueues-1:0][7:0] weight_i,  // WRR weight
     output logic [NumQueues-1:0] disp_issue_o,  // head taken
     output logic [NumQueues-1:0] disp_flag_we_o,  // flags known
@@ -96,6 +97,29 @@ module hce_qmgr_disp #(
 
   assign occupancy = (LVL_W + 1)'(fifo_level) + (LVL_W + 1)'(d1_valid_q) + (LVL_W + 1)'(d2_valid);
   assign credit_ok = occupancy < (LVL_W + 1)'(JobFifoDepth);
+
+  // FLAG_FENCE of every buffered descriptor, in a flop per buffer slot written with the
+  // descriptor's first beat (byte 2), and of each queue's head through its slot index: the
+  // queue holds a fenced head while it has jobs in flight (hce_qmgr_queue), so that the
+  // dispatcher's window never fills with a fenced job's waiting followers.
+  localparam int unsigned FenceBit = 8 * 2 + FLAG_FENCE;  // FLAG_FENCE in the first beat
+  localparam int unsigned NumSlots = NumQueues * PrefetchDepth;
+
+  logic [NumSlots-1:0] slot_fence_q;  // FLAG_FENCE of the descriptor in each buffer slot
+
+  for (genvar i = 0; i < NumSlots; i++) begin : gen_fence
+    always_ff @(posedge clk_i or negedge rst_ni) begin : fence_reg
+      if (!rst_ni) begin
+        slot_fence_q[i] <= 1'b0;
+      end else if (buf_wr_en_i[0] && (buf_wr_addr_i == BUF_AW'(unsigned'(i)))) begin
+        slot_fence_q[i] <= buf_wr_data_i[FenceBit];
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_head_fence
+    assign head_fence_o[q] = slot_fence_q[q*PrefetchDepth+32'(disp_slot_i[q])];
+  end
 
   hce_arb_wrr #(
       .N      (NumQueues),

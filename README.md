@@ -324,9 +324,9 @@ Engine and dispatcher:
 - With `LaneJobs = 0` the engine pairs a lane-1 header with a lane-0 header only within three
   eclk cycles (the dispatcher writes it in the next aclk cycle); a later one runs after the
   other lane's job.
-- The dispatcher's window of four jobs can fill with a fenced queue's waiting followers, which
-  stops input for every queue: the queue manager should hold a queue whose next descriptor has
-  `FLAG_FENCE` while it has jobs in flight.
+- A queue held at the queue manager (a fenced head with jobs in flight, or a context-stalled
+  oldest job) may still have up to five jobs already past the hand-over arrive in the window
+  behind the held one; the queue manager's per-slot fence flags carry no SECDED.
 - A queue disable does not end a job whose header is still in the bridge's FIFO or whose
   squeeze command has been offered; such a job completes normally.
 - The squeeze interface has two specified exceptions to valid/ready (a partial capture of a
@@ -345,10 +345,10 @@ Engine and dispatcher:
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
 Resets and errors:
-- `halt-bound`: Halt bound on Secure-boot: after a source read error 10 descriptors complete after the
-  failing one, against the programming guide's 2 x NumCores + 6 = 8 (`grp_halt` Secure-boot,
-  expected failure): the dispatcher window, the queue manager's pipeline and two jobs per engine
-  lane hold more than the bound counts.
+- The halt bound is the structure's (the job window less one: min(16, SQ entries) - 1
+  descriptors of a halting queue may complete after the failing one, programming guide), not
+  a tighter one: a source read error strobes the halt at the engine's status of the job, after
+  its whole stream, not at its first poisoned beat.
 - A write burst's response time-out counts from its WLAST, which may lead its AW handshake: a
   subordinate that takes the W data and then holds AWREADY low for the whole time-out also
   times the burst out (doc/wdma.rst).
