@@ -4,3 +4,5 @@ dv/assert/hce_credit_chk.sv
 dv/assert/hce_onehot_chk.sv
 dv/assert/hce_arb_chk.sv
 dv/assert/hce_common_bind.sv
+dv/assert/hce_cdc_hold_chk.sv
+dv/assert/hce_cdc_hold_bind.sv

@@ -2,6 +2,7 @@
 rtl/common/hce_secded_pkg.sv
 rtl/common/hce_sync_2ff.sv
 rtl/common/hce_pulse_sync.sv
+rtl/common/hce_cdc_hold.sv
 rtl/common/hce_rst_sync.sv
 rtl/common/hce_clk_gate.sv
 rtl/common/hce_ram_1p_macro.sv

@@ -2,7 +2,7 @@
 // the key requests of the engines.
 //
 // Function: the aclk intake (hce_keys_intake) takes one operation at a time from the load port
-// or the CSR path and hands it to the engine domain by a toggle handshake; hce_keys_op runs it
+// or the CSR path and hands it to the engine domain through hce_cdc_hold; hce_keys_op runs it
 // against the slot state flops and the key RAM (hce_secded_ram, one port, words {slot, word}),
 // draining the slot's users; hce_keys_use answers the engines' key requests. After the engine
 // reset the RAM is zero-filled (one word a cycle) before the first operation; requests in that
@@ -97,12 +97,17 @@ hce_pkg::KEY_WORD_W
   // aclk: intake and the crossing's bus side
   // ---------------------------------------------------------------------------------------------
   key_load_t a_port_load;
-  logic      a_req_tgl;
-  key_load_t a_intake;
-  logic      a_intake_valid;
+  logic      a_op_valid;
+  logic      a_op_ready;
+  key_load_t a_op;
+  logic      a_done_valid;
+  key_done_t a_done;
   key_done_t a_done_rpt;
-  logic      e_ack_tgl_q;
-  logic      e_done_tgl;
+  logic      e_op_valid;  // pulse: an operation arrived in e_op
+  key_load_t e_op;  // the operation crossing's destination register
+  logic      e_op_clr;
+  logic      e_done_valid;
+  logic      e_done_ready;
   key_done_t e_done;
   logic      e_ready_q;  // zero fill done
 
@@ -129,12 +134,11 @@ hce_pkg::KEY_WORD_W
       .csr_i         (csr_key_i),
       .csr_done_o    (key_csr_done_o),
       .csr_done_rpt_o(key_csr_done_rpt_o),
-      .req_tgl_o     (a_req_tgl),
-      .intake_o      (a_intake),
-      .intake_valid_o(a_intake_valid),
-      .ack_tgl_i     (e_ack_tgl_q),
-      .done_tgl_i    (e_done_tgl),
-      .done_i        (e_done),
+      .op_valid_o    (a_op_valid),
+      .op_ready_i    (a_op_ready),
+      .op_o          (a_op),
+      .done_valid_i  (a_done_valid),
+      .done_i        (a_done),
       .e_ready_i     (e_ready_q)
   );
 
@@ -159,45 +163,51 @@ hce_pkg::KEY_WORD_W
   );
 
   // ---------------------------------------------------------------------------------------------
-  // eclk: the crossing's engine side. The intake register has been stable since its toggle
-  // flipped; it is captured in the cycle the synchronized toggle is seen (a quasi-static path).
+  // The crossings: the operation (the key in its hold register until the engine side has it,
+  // then zeroed) and the done report, each through hce_cdc_hold
   // ---------------------------------------------------------------------------------------------
-  logic e_req_tgl;
-  logic e_req_seen_q;
   logic e_op_idle;
   logic e_op_drain;
   logic e_start;
-  logic e_stale;
 
-  hce_sync_2ff #(
-      .Width(1)
-  ) u_req_sync (
-      .clk_i (eclk_i),
-      .rst_ni(erst_ni),
-      .d_i   (a_req_tgl),
-      .q_o   (e_req_tgl)
+  hce_cdc_hold #(
+      .Width     ($bits(key_load_t)),
+      .ClearOnAck(1'b1)
+  ) u_op_hold (
+      .src_clk_i  (aclk_i),
+      .src_rst_ni (arst_ni),
+      .src_valid_i(a_op_valid),
+      .src_ready_o(a_op_ready),
+      .src_data_i (a_op),
+      .src_ack_o  (),
+      .dst_clk_i  (eclk_i),
+      .dst_rst_ni (erst_ni),
+      .dst_clr_i  (e_op_clr),
+      .dst_valid_o(e_op_valid),
+      .dst_data_o (e_op)
   );
 
-  // An edge seen during the zero fill (a toggle left over from before this domain's reset) is
-  // consumed without an operation: the bus side has dropped that operation.
-  assign e_start = (e_req_tgl != e_req_seen_q) && e_ready_q && a_intake_valid && e_op_idle;
-  // A toggle edge with the intake register empty is left over from a reset of the bus domain
-  // (its toggle restarts at 0): consumed without an operation.
-  assign e_stale = (e_req_tgl != e_req_seen_q) && !a_intake_valid;
+  hce_cdc_hold #(
+      .Width     ($bits(key_done_t)),
+      .ClearOnAck(1'b0)
+  ) u_done_hold (
+      .src_clk_i  (eclk_i),
+      .src_rst_ni (erst_ni),
+      .src_valid_i(e_done_valid),
+      .src_ready_o(e_done_ready),
+      .src_data_i (e_done),
+      .src_ack_o  (),
+      .dst_clk_i  (aclk_i),
+      .dst_rst_ni (arst_ni),
+      .dst_clr_i  (1'b0),
+      .dst_valid_o(a_done_valid),
+      .dst_data_o (a_done)
+  );
 
-  always_ff @(posedge eclk_i or negedge erst_ni) begin
-    if (!erst_ni) begin
-      e_req_seen_q <= 1'b0;
-      e_ack_tgl_q  <= 1'b0;
-    end else begin
-      if (!e_ready_q || e_start || e_stale) begin
-        e_req_seen_q <= e_req_tgl;
-      end
-      if (e_start) begin
-        e_ack_tgl_q <= !e_ack_tgl_q;
-      end
-    end
-  end
+  // An operation that arrives during the zero fill is dropped: the bus side, seeing the engine
+  // side not ready, has dropped it too. The intake sends an operation only after the report of
+  // the one before, so the operation unit is idle whenever one arrives.
+  assign e_start = e_op_valid && e_ready_q && e_op_idle;
 
   // ---------------------------------------------------------------------------------------------
   // Reset of the bus domain alone: seen in eclk as the fall of a bus-domain flop that its reset
@@ -289,7 +299,8 @@ hce_pkg::KEY_WORD_W
       .rst_ni      (erst_ni),
       .start_i     (e_start),
       .wipe_i      (e_wipe),
-      .op_i        (a_intake),
+      .op_i        (e_op),
+      .op_clr_o    (e_op_clr),
       .idle_o      (e_op_idle),
       .drain_o     (e_op_drain),
       .meta_o      (e_meta),
@@ -300,7 +311,8 @@ hce_pkg::KEY_WORD_W
       .fetch_slot_i(use_slot),
       .user_valid_i(use_user_valid),
       .user_slot_i (use_user_slot),
-      .done_tgl_o  (e_done_tgl),
+      .done_valid_o(e_done_valid),
+      .done_ready_i(e_done_ready),
       .done_o      (e_done)
   );
 

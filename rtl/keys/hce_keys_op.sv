@@ -8,12 +8,12 @@
 // fetch already reading the slot has finished, write the eight words of the slot (ZEROIZE: the
 // codeword of zero; LOAD: the key, bytes at and above the length zero), wait until no user
 // register holds the slot and no fetch of it is in flight, then update the slot state (load
-// count + 1, closing 0) and send the done report (done_tgl_o flips with done_o stable).
+// count + 1, closing 0) and offer the done report (done_valid_o until done_ready_i).
 // wipe_i (a reset of the bus domain) clears every slot and ends the operation unreported.
 // Latency: LOCK or a refusal 3 cycles to the report; ZEROIZE and LOAD of a slot with no user
 // 12 cycles plus the wait for a fetch in progress (at most 12).
-// Handshakes: start_i is taken only while idle_o; the RAM writes are never refused (the port
-// arbiter gives them priority after the zero fill).
+// Handshakes: start_i is taken only while idle_o; done_valid_o/done_ready_i valid/ready; the RAM
+// writes are never refused (the port arbiter gives them priority after the zero fill).
 
 `default_nettype none
 
@@ -24,10 +24,11 @@ module hce_keys_op #(
 ) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset
-    // Operation from the intake crossing
-    input wire logic start_i,  // capture op_i
+    // Operation from the intake crossing, held in the crossing's destination register
+    input wire logic start_i,  // start the operation in op_i
     input wire logic wipe_i,  // bus-domain reset: clear every slot, end the operation
-    input wire hce_pkg::key_load_t op_i,
+    input wire hce_pkg::key_load_t op_i,  // stable from start_i until op_clr_o
+    output logic op_clr_o,  // zero the crossing's register: the operation has ended
     output logic idle_o,
     output logic drain_o,  // waiting for the slot's users to end
     // Slot state, read by the key requests and the CSR bit maps
@@ -42,8 +43,9 @@ module hce_keys_op #(
     // User registers of the engines
     input wire logic [NumCores-1:0] user_valid_i,
     input wire logic [NumCores-1:0][hce_pkg::KEY_SLOT_W-1:0] user_slot_i,
-    // Done report to aclk
-    output logic done_tgl_o,
+    // Done report to aclk, through the report crossing
+    output logic done_valid_o,
+    input wire logic done_ready_i,
     output hce_pkg::key_done_t done_o
 );
 
@@ -77,14 +79,10 @@ module hce_keys_op #(
 
   op_state_e                   op_state_q;
   op_state_e                   op_state_d;
-  key_load_t                   op_q;  // holds a key for LOAD: reset, cleared at the end
-  logic                        op_en;
   key_refuse_e                 op_reason_q;
   key_refuse_e                 op_reason_d;
   logic        [   WCNT_W-1:0] op_word_q;
   logic        [   WCNT_W-1:0] op_word_d;
-  logic                        op_tgl_q;
-  key_done_t                   op_done_q;
   key_meta_t   [  NumKeys-1:0] meta_q;
   key_meta_t                   op_meta;  // state of the operation's slot
   logic                        op_slot_ok;  // slot index below NumKeys
@@ -94,11 +92,11 @@ module hce_keys_op #(
   logic        [KEY_LEN_W-1:0] op_len;  // length stored: zero for ZEROIZE
   logic        [    KEY_W-1:0] op_key_masked;
 
-  assign op_slot_ok = (32'(op_q.slot) < NumKeys);
-  assign op_meta = op_slot_ok ? meta_q[op_q.slot] : '0;
-  assign op_load = (op_q.op == KEY_OP_LOAD) || (op_q.op == KEY_OP_LOAD_LOCK);
-  assign op_fetching = fetch_busy_i && (fetch_slot_i == op_q.slot);
-  assign op_len = op_load ? op_q.len : '0;
+  assign op_slot_ok = (32'(op_i.slot) < NumKeys);
+  assign op_meta = op_slot_ok ? meta_q[op_i.slot] : '0;
+  assign op_load = (op_i.op == KEY_OP_LOAD) || (op_i.op == KEY_OP_LOAD_LOCK);
+  assign op_fetching = fetch_busy_i && (fetch_slot_i == op_i.slot);
+  assign op_len = op_load ? op_i.len : '0;
 
   // Of the slot state, the operation checks the lock only.
   logic unused_op_meta;
@@ -109,7 +107,7 @@ module hce_keys_op #(
   always_comb begin
     op_users = op_fetching;
     for (int unsigned e = 0; e < NumCores; e++) begin
-      if (user_valid_i[e] && (user_slot_i[e] == op_q.slot)) begin
+      if (user_valid_i[e] && (user_slot_i[e] == op_i.slot)) begin
         op_users = 1'b1;
       end
     end
@@ -122,11 +120,11 @@ module hce_keys_op #(
     op_reason_d = KEY_REF_NONE;
     if (!op_slot_ok) begin
       op_reason_d = KEY_REF_SLOT;
-    end else if (op_load && (op_q.len > MAX_LEN)) begin
+    end else if (op_load && (op_i.len > MAX_LEN)) begin
       op_reason_d = KEY_REF_LENGTH;
     end else if (op_load && op_meta.locked) begin
       op_reason_d = KEY_REF_LOCKED;
-    end else if ((op_q.op == KEY_OP_ZEROIZE) && op_meta.locked && op_q.from_csr) begin
+    end else if ((op_i.op == KEY_OP_ZEROIZE) && op_meta.locked && op_i.from_csr) begin
       op_reason_d = KEY_REF_LOCKED;
     end
   end
@@ -143,7 +141,7 @@ module hce_keys_op #(
         end
       end
       KO_CHECK: begin
-        if ((op_reason_d != KEY_REF_NONE) || (op_q.op == KEY_OP_LOCK)) begin
+        if ((op_reason_d != KEY_REF_NONE) || (op_i.op == KEY_OP_LOCK)) begin
           op_state_d = (op_reason_d != KEY_REF_NONE) ? KO_DONE : KO_UPDATE;
         end else begin
           op_state_d = KO_WAIT;
@@ -168,7 +166,9 @@ module hce_keys_op #(
         op_state_d = KO_DONE;
       end
       KO_DONE: begin
-        op_state_d = KO_IDLE;
+        if (done_ready_i) begin
+          op_state_d = KO_IDLE;
+        end
       end
       default: begin
         op_state_d = KO_IDLE;
@@ -189,59 +189,56 @@ module hce_keys_op #(
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned b = 0; b < KEY_W / 8; b++) begin
-      op_key_masked[8*b+:8] = (KEY_LEN_W'(b) < op_len) ? op_q.key[8*b+:8] : 8'h00;
+      op_key_masked[8*b+:8] = (KEY_LEN_W'(b) < op_len) ? op_i.key[8*b+:8] : 8'h00;
     end
   end
 
-  assign wr_en_o = (op_state_q == KO_WRITE);
-  assign wr_addr_o = {op_q.slot, op_word_q[KEY_WORD_IDX_W-1:0]};
+  assign wr_en_o   = (op_state_q == KO_WRITE);
+  assign wr_addr_o = {op_i.slot, op_word_q[KEY_WORD_IDX_W-1:0]};
   assign wr_data_o = op_key_masked[KEY_WORD_W*op_word_q[KEY_WORD_IDX_W-1:0]+:KEY_WORD_W];
 
   // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
-  assign op_en = (start_i && (op_state_q == KO_IDLE)) || (op_state_q == KO_DONE);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_state_q  <= KO_IDLE;
       op_reason_q <= KEY_REF_NONE;
       op_word_q   <= '0;
-      op_tgl_q    <= 1'b0;
-      op_done_q   <= '0;
     end else begin
-      op_state_q <= wipe_i ? KO_IDLE : op_state_d;
+      // A report already offered is sent even at a wipe, so the report crossing's valid is held
+      // until taken; the intake, reset or waiting for the zero fill, discards it.
+      op_state_q <= (wipe_i && (op_state_q != KO_DONE)) ? KO_IDLE : op_state_d;
       op_word_q  <= wipe_i ? '0 : op_word_d;
       if (op_state_q == KO_CHECK) begin
         op_reason_q <= op_reason_d;
       end
-      if (op_state_q == KO_DONE) begin
-        op_tgl_q           <= !op_tgl_q;
-        op_done_q.from_csr <= op_q.from_csr;
-        op_done_q.op       <= op_q.op;
-        op_done_q.slot     <= op_q.slot;
-        op_done_q.reason   <= op_reason_q;
-      end
     end
   end
 
-  // The operation register holds a key during a LOAD: reset to zero and cleared at its end.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_q <= '0;
-    end else if (wipe_i) begin
-      op_q <= '0;
-    end else if (op_en) begin
-      op_q <= (op_state_q == KO_IDLE) ? op_i : '0;
-    end
+  // The operation is held in the crossing's destination register (op_i), which a new operation
+  // loads only while this unit is idle (the intake sends the next one after this one's report);
+  // it holds a key during a LOAD and is zeroed when the report is taken or the slots are wiped.
+  assign op_clr_o = ((op_state_q == KO_DONE) && done_ready_i) || wipe_i;
+
+  // The done report, offered until the report crossing takes it (it is idle except just after a
+  // reset of the bus domain alone).
+  always_comb begin
+    done_o          = '0;
+    done_o.from_csr = op_i.from_csr;
+    done_o.op       = op_i.op;
+    done_o.slot     = op_i.slot;
+    done_o.reason   = op_reason_q;
   end
+
+  assign done_valid_o = (op_state_q == KO_DONE);
 
   // Slot state: closing from the check to the update; the update writes the new state.
   for (genvar s = 0; s < NumKeys; s++) begin : gen_meta
     localparam logic [KEY_SLOT_W-1:0] SlotIdx = KEY_SLOT_W'(s);
     logic this_slot;
 
-    assign this_slot = op_slot_ok && (op_q.slot == SlotIdx);
+    assign this_slot = op_slot_ok && (op_i.slot == SlotIdx);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -250,33 +247,31 @@ module hce_keys_op #(
         meta_q[s]     <= '0;
         meta_q[s].gen <= meta_q[s].gen + 1'b1;
       end else if (this_slot && (op_state_q == KO_CHECK) && (op_reason_d == KEY_REF_NONE) &&
-                   (op_q.op != KEY_OP_LOCK)) begin
+                   (op_i.op != KEY_OP_LOCK)) begin
         meta_q[s].closing <= 1'b1;
       end else if (this_slot && (op_state_q == KO_UPDATE)) begin
         meta_q[s].closing <= 1'b0;
-        if (op_q.op == KEY_OP_LOCK) begin
+        if (op_i.op == KEY_OP_LOCK) begin
           meta_q[s].locked <= 1'b1;
         end else begin
           meta_q[s].gen    <= meta_q[s].gen + 1'b1;
           meta_q[s].valid  <= op_load;
           meta_q[s].len    <= op_len;
           meta_q[s].policy <= '0;
-          meta_q[s].locked <= meta_q[s].locked || (op_q.op == KEY_OP_LOAD_LOCK);
+          meta_q[s].locked <= meta_q[s].locked || (op_i.op == KEY_OP_LOAD_LOCK);
           if (op_load) begin
-            meta_q[s].policy.queues <= op_q.policy.queues & QUEUE_MASK;
-            meta_q[s].policy.kmac   <= op_q.policy.kmac;
-            meta_q[s].policy.hmac   <= op_q.policy.hmac;
+            meta_q[s].policy.queues <= op_i.policy.queues & QUEUE_MASK;
+            meta_q[s].policy.kmac   <= op_i.policy.kmac;
+            meta_q[s].policy.hmac   <= op_i.policy.hmac;
           end
         end
       end
     end
   end
 
-  assign meta_o     = meta_q;
-  assign idle_o     = (op_state_q == KO_IDLE);
-  assign drain_o    = (op_state_q == KO_DRAIN);
-  assign done_tgl_o = op_tgl_q;
-  assign done_o     = op_done_q;
+  assign meta_o  = meta_q;
+  assign idle_o  = (op_state_q == KO_IDLE);
+  assign drain_o = (op_state_q == KO_DRAIN);
 
 endmodule
 

@@ -1,14 +1,14 @@
 // RAS unit: the eclk side of one core's register parity injection and parity error reports.
 //
-// Function: the core's INJ_PAR command (an aclk level, fields stable while ARM is 1) crosses
-// through hce_ras_cdc_arm; the fields are captured in eclk on the synchronized ARM's rising
-// edge and given to the engine as its par_inj_t level (every group and kind) until the
-// synchronized ARM falls. The engine's done pulse returns through hce_pulse_sync. Each parity
-// error report (core_par_err_t, one per pass and job lane) crosses through hce_ras_cdc_ev
-// (an asynchronous FIFO of depth 4) and becomes, in aclk, one PARITY event of its group's
-// source, core and address; close reports are never merged. A report that finds the FIFO full
-// is dropped (the core sends at most one per pass and job lane).
-// Latency: ARM to the engine's command 3 to 4 eclk cycles; done to aclk 2 to 3 aclk cycles
+// Function: the core's INJ_PAR command (an aclk level, fields stable while ARM is 1) is sent
+// through hce_cdc_hold at each change of ARM and given to the engine as its par_inj_t level
+// (every group and kind) from the eclk copy, until the disarm word arrives. The engine's done
+// pulse returns through hce_pulse_sync. Each parity error report (core_par_err_t, one per
+// pass and job lane) crosses through hce_ras_cdc_ev (an asynchronous FIFO of depth 4) and
+// becomes, in aclk, one PARITY event of its group's source, core and address; close reports
+// are never merged. A report that finds the FIFO full is dropped (the core sends at most one
+// per pass and job lane).
+// Latency: ARM to the engine's command 4 to 5 eclk cycles; done to aclk 2 to 3 aclk cycles
 // after the eclk pulse; a report to its event 5 to 6 aclk cycles.
 // Handshakes: none; levels and single-cycle strobes.
 
@@ -43,38 +43,51 @@ module hce_ras_cdc #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Injection command: ARM synchronized, fields captured on its rising edge
+  // Injection command: each change of ARM sends the command word through hce_cdc_hold
   // ---------------------------------------------------------------------------------------------
-  logic     e_armed_sync;
-  logic     e_armed_q;
-  logic     e_arm_rise;
-  par_inj_t e_cmd_q;
+  logic     a_armed_q;  // ARM of the previous aclk cycle
+  logic     a_cmd_pend_q;  // a change of ARM not yet sent
+  logic     a_cmd_ready;
+  logic     a_cmd_take;
+  logic     e_cmd_valid;
+  par_inj_t e_cmd_q;  // the crossing's destination register: the last command word
 
-  hce_ras_cdc_arm u_arm (
-      .eclk_i   (eclk_i),
-      .erst_ni  (erst_ni),
-      .a_arm_i  (a_par_inj_i.armed),
-      .e_sync_o (e_armed_sync),
-      .e_rise_o (e_arm_rise),
-      .e_armed_o(e_armed_q)
-  );
+  // The command fields are static while ARM is 1 (the injection register ignores writes then);
+  // the word sent is the command as it is at the handshake, so a change that waits for the
+  // crossing sends the latest command, and a disarm followed by a new ARM reaches the engine
+  // as two words, each of which its injector sees.
+  assign a_cmd_take = a_cmd_pend_q && a_cmd_ready;
 
-  // The command fields are static while ARM is 1 (the injection register ignores writes then),
-  // and the rising edge is seen two eclk cycles after ARM rose, so they are sampled settled. A
-  // disarm and a new ARM are each a CSR write, many eclk cycles apart, so the synchronized ARM
-  // falls between two commands and the engine's injector takes each one.
-  always_ff @(posedge eclk_i or negedge erst_ni) begin : e_cmd_reg
-    if (!erst_ni) begin
-      e_cmd_q <= '0;
-    end else if (e_arm_rise) begin
-      e_cmd_q <= a_par_inj_i;
+  always_ff @(posedge aclk_i or negedge arst_ni) begin : a_cmd_regs
+    if (!arst_ni) begin
+      a_armed_q    <= 1'b0;
+      a_cmd_pend_q <= 1'b0;
+    end else begin
+      a_armed_q <= a_par_inj_i.armed;
+      if ((a_par_inj_i.armed != a_armed_q) || a_cmd_take) begin
+        a_cmd_pend_q <= (a_par_inj_i.armed != a_armed_q);
+      end
     end
   end
 
-  always_comb begin : e_cmd_out
-    e_inj_o       = e_cmd_q;
-    e_inj_o.armed = e_armed_q;
-  end
+  hce_cdc_hold #(
+      .Width     ($bits(par_inj_t)),
+      .ClearOnAck(1'b0)
+  ) u_cmd_hold (
+      .src_clk_i  (aclk_i),
+      .src_rst_ni (arst_ni),
+      .src_valid_i(a_cmd_pend_q),
+      .src_ready_o(a_cmd_ready),
+      .src_data_i (a_par_inj_i),
+      .src_ack_o  (),
+      .dst_clk_i  (eclk_i),
+      .dst_rst_ni (erst_ni),
+      .dst_clr_i  (1'b0),
+      .dst_valid_o(e_cmd_valid),
+      .dst_data_o (e_cmd_q)
+  );
+
+  assign e_inj_o = e_cmd_q;
 
   hce_pulse_sync u_done_sync (
       .src_clk_i  (eclk_i),
@@ -142,7 +155,7 @@ module hce_ras_cdc #(
   // output.
   logic unused_rep;
 
-  assign unused_rep = ^{a_rep.lanes, e_drop, e_armed_sync};
+  assign unused_rep = ^{a_rep.lanes, e_drop, e_cmd_valid};
 
 endmodule
 

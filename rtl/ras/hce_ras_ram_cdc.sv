@@ -1,19 +1,19 @@
 // RAS unit: the eclk side of one SECDED RAM's injection and error reports (key store, context
 // store, or the node stacks of every core).
 //
-// Function: the INJ_* command (ras_inj_t, an aclk level, fields stable while ARM is 1) crosses
-// through hce_ras_cdc_arm; on the synchronized ARM's rising edge the codeword mask is decoded
-// from BIT0, BIT1 and DOUBLE into a register (a position at or above CodeW flips nothing) and
-// the write or read enable (ON_READ) is held until one of the NumPorts RAMs reports a masked
-// access, so one access is injected (two RAMs masked in the same cycle both take it). That done
-// pulse returns through hce_pulse_sync. Each port's error report (corrected or uncorrectable,
-// scrub, word address, and the reading job's queue and submission index) waits in a one-entry
-// register of its port; one port's report per cycle, in round-robin order, enters an
+// Function: the INJ_* command (ras_inj_t, an aclk level, fields stable while ARM is 1) is sent
+// through hce_cdc_hold at each change of ARM; an armed word decodes the codeword mask from
+// BIT0, BIT1 and DOUBLE into a register (a position at or above CodeW flips nothing) and holds
+// the write or read enable (ON_READ) until one of the NumPorts RAMs reports a masked access or
+// a disarm word arrives, so one access is injected (two RAMs masked in one cycle both take
+// it). That done pulse returns through hce_pulse_sync. Each port's error report (corrected or
+// uncorrectable, scrub, word address, the reading job's queue and submission index) waits in a
+// one-entry register of its port; one port's report per cycle, in round-robin order, enters an
 // asynchronous FIFO of depth 4 and becomes, in aclk, one event of source Src, class CORR or
 // UNCORR, with the word address and, for NumPorts > 1, the port (core) in the core field. A
 // job's read names the job (job_valid); a scrub's or an unattributed read's does not. A report
 // that finds its port register full is dropped (e_drop_o, a status pulse).
-// Latency: ARM to the enable 3 to 4 eclk cycles; done to aclk 2 to 3 aclk cycles after the eclk
+// Latency: ARM to the enable 4 to 5 eclk cycles; done to aclk 2 to 3 aclk cycles after the eclk
 // pulse; a report to its event 6 to 7 aclk cycles with no other port waiting.
 // Handshakes: none; levels and single-cycle strobes.
 
@@ -78,45 +78,77 @@ module hce_ras_ram_cdc #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Injection: ARM synchronized, mask decoded on its rising edge, one access masked
+  // Injection: each change of ARM sends the command word through hce_cdc_hold; an armed word
+  // decodes its mask, and one access is masked
   // ---------------------------------------------------------------------------------------------
-  logic             e_armed_sync;
-  logic             e_armed_q;
-  logic             e_arm_rise;
-  logic             e_pend_q;  // armed and the masked access not yet taken
-  logic             e_on_read_q;
-  logic [CodeW-1:0] e_mask_q;
-  logic [CodeW-1:0] e_mask_d;
-  logic             e_inj_taken;
+  logic                 a_armed_q;  // ARM of the previous aclk cycle
+  logic                 a_cmd_pend_q;  // a change of ARM not yet sent
+  logic                 a_cmd_ready;
+  logic                 a_cmd_take;
+  logic                 e_cmd_valid;  // pulse: a command word arrived
+  ras_inj_t             e_cmd;  // the last command word
+  logic                 e_arm;
+  logic                 e_disarm;
+  logic                 e_pend_q;  // armed and the masked access not yet taken
+  logic                 e_on_read_q;
+  logic     [CodeW-1:0] e_mask_q;
+  logic     [CodeW-1:0] e_mask_d;
+  logic                 e_inj_taken;
 
-  hce_ras_cdc_arm u_arm (
-      .eclk_i   (eclk_i),
-      .erst_ni  (erst_ni),
-      .a_arm_i  (a_inj_i.armed),
-      .e_sync_o (e_armed_sync),
-      .e_rise_o (e_arm_rise),
-      .e_armed_o(e_armed_q)
+  // The word sent is the command as it is at the handshake, so a change that waits for the
+  // crossing sends the latest command.
+  assign a_cmd_take = a_cmd_pend_q && a_cmd_ready;
+
+  always_ff @(posedge aclk_i or negedge arst_ni) begin : a_cmd_regs
+    if (!arst_ni) begin
+      a_armed_q    <= 1'b0;
+      a_cmd_pend_q <= 1'b0;
+    end else begin
+      a_armed_q <= a_inj_i.armed;
+      if ((a_inj_i.armed != a_armed_q) || a_cmd_take) begin
+        a_cmd_pend_q <= (a_inj_i.armed != a_armed_q);
+      end
+    end
+  end
+
+  hce_cdc_hold #(
+      .Width     ($bits(ras_inj_t)),
+      .ClearOnAck(1'b0)
+  ) u_cmd_hold (
+      .src_clk_i  (aclk_i),
+      .src_rst_ni (arst_ni),
+      .src_valid_i(a_cmd_pend_q),
+      .src_ready_o(a_cmd_ready),
+      .src_data_i (a_inj_i),
+      .src_ack_o  (),
+      .dst_clk_i  (eclk_i),
+      .dst_rst_ni (erst_ni),
+      .dst_clr_i  (1'b0),
+      .dst_valid_o(e_cmd_valid),
+      .dst_data_o (e_cmd)
   );
 
+  assign e_arm       = e_cmd_valid && e_cmd.armed;
+  assign e_disarm    = e_cmd_valid && !e_cmd.armed;
   assign e_inj_taken = e_pend_q && (e_inj_done_i != '0);
 
   always_ff @(posedge eclk_i or negedge erst_ni) begin : e_ctrl_regs
     if (!erst_ni) begin
       e_pend_q <= 1'b0;
     end else begin
-      if (e_arm_rise) begin
+      if (e_arm) begin
         e_pend_q <= 1'b1;
-      end else if (!e_armed_sync || e_inj_taken) begin
+      end else if (e_disarm || e_inj_taken) begin
         e_pend_q <= 1'b0;
       end
     end
   end
 
-  // One-hot decode of each position; DOUBLE with BIT1 = BIT0 flips one bit. The fields are
-  // static while ARM is 1 and sampled two eclk cycles after it rose.
+  // One-hot decode of each position from the eclk copy of the command; DOUBLE with BIT1 = BIT0
+  // flips one bit.
   always_comb begin : e_mask_decode
     for (int unsigned i = 0; i < CodeW; i++) begin
-      e_mask_d[i] = (32'(a_inj_i.bit0) == i) || (a_inj_i.double && (32'(a_inj_i.bit1) == i));
+      e_mask_d[i] = (32'(e_cmd.bit0) == i) || (e_cmd.double && (32'(e_cmd.bit1) == i));
     end
   end
 
@@ -124,9 +156,9 @@ module hce_ras_ram_cdc #(
     if (!erst_ni) begin
       e_mask_q    <= '0;
       e_on_read_q <= 1'b0;
-    end else if (e_arm_rise) begin
+    end else if (e_arm) begin
       e_mask_q    <= e_mask_d;
-      e_on_read_q <= a_inj_i.on_read;
+      e_on_read_q <= e_cmd.on_read;
     end
   end
 
@@ -253,7 +285,7 @@ module hce_ras_ram_cdc #(
   // The held reports wait for room (e_push needs it), so the FIFO's own drop never fires.
   logic unused_ev;
 
-  assign unused_ev = ^{e_fifo_drop, e_armed_q};
+  assign unused_ev = e_fifo_drop;
 
 endmodule
 
