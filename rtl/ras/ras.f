@@ -6,7 +6,6 @@ rtl/ras/hce_ras_cnt.sv
 rtl/ras/hce_ras_scrub.sv
 rtl/ras/hce_ras_escrub.sv
 rtl/ras/hce_ras_to_pick.sv
-rtl/ras/hce_ras_cdc_arm.sv
 rtl/ras/hce_ras_cdc_ev.sv
 rtl/ras/hce_ras_cdc.sv
 rtl/ras/hce_ras_ram_cdc.sv
