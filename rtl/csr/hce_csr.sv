@@ -178,15 +178,15 @@ module hce_csr #(
     4'd0, 8'(DataWidth / 8), 5'(NumKeys), 7'(NumCtx), 4'(NumQueues), 4'(NumCores)
   };
   // CAP_ALGS: the modes and features of this release as built, the same in every
-  // configuration. Modes 0-5 (SHA-2) and 8-19 (SHA-3, SHAKE, cSHAKE, KMAC, KMACXOF) are in the
-  // engine, and so are HMAC and the key store; dual-lane pairing, chain and tree jobs and
-  // multi-part sessions read 0 here until their bits are set with their tests.
+  // configuration (capability rule, CSR periphery specification). Modes 0-5 (SHA-2) and 8-19
+  // (SHA-3, SHAKE, cSHAKE, KMAC, KMACXOF), HMAC, dual-lane SHA-224/256, chain and tree jobs,
+  // multi-part sessions and the key store are built and run at the top level.
   localparam logic [19:0] CAP_MODES = 20'hF_FF3F;
-  localparam logic CAP_HMAC = 1'b1;  // runs at the top level with the key store
-  localparam logic CAP_DUAL_LANE = 1'b0;
-  localparam logic CAP_CHAIN = 1'b0;
-  localparam logic CAP_TREE = 1'b0;
-  localparam logic CAP_MULTI_PART = 1'b0;
+  localparam logic CAP_HMAC = 1'b1;
+  localparam logic CAP_DUAL_LANE = 1'b1;
+  localparam logic CAP_CHAIN = 1'b1;
+  localparam logic CAP_TREE = 1'b1;
+  localparam logic CAP_MULTI_PART = 1'b1;
   localparam logic CAP_KEY_STORE = 1'b1;
   localparam logic [31:0] CAP_ALGS_VALUE = {
     2'd0,

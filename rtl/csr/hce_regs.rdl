@@ -48,15 +48,16 @@ listed for them are those of Datacenter-RoT.";
     reg {
         name = "Algorithm capabilities";
         desc = "Modes and features of this release as built (the same in every
-configuration). A feature bit reads 0 while that feature is not built.";
+configuration). A feature bit reads 1 exactly when the build has that feature and it runs at
+the top level.";
         field { sw = r; hw = na; desc = "Bit m set for every mode_e value m implemented."; }
             MODES[19:0] = 0xfff3f;
         field { sw = r; hw = na; desc = "HMAC-SHA2."; } HMAC[24:24] = 0x1;
-        field { sw = r; hw = na; desc = "Dual-lane SHA-224/256."; } DUAL_LANE[25:25] = 0x0;
-        field { sw = r; hw = na; desc = "Chain jobs."; } CHAIN[26:26] = 0x0;
-        field { sw = r; hw = na; desc = "Tree jobs."; } TREE[27:27] = 0x0;
+        field { sw = r; hw = na; desc = "Dual-lane SHA-224/256."; } DUAL_LANE[25:25] = 0x1;
+        field { sw = r; hw = na; desc = "Chain jobs."; } CHAIN[26:26] = 0x1;
+        field { sw = r; hw = na; desc = "Tree jobs."; } TREE[27:27] = 0x1;
         field { sw = r; hw = na; desc = "Multi-part sessions (saved contexts)."; }
-            MULTI_PART[28:28] = 0x0;
+            MULTI_PART[28:28] = 0x1;
         field { sw = r; hw = na; desc = "Key store."; } KEY_STORE[29:29] = 0x1;
     } CAP_ALGS @ 0x008;
 
