@@ -1268,12 +1268,15 @@ module hce_top #(
   // ---------------------------------------------------------------------------------------------
   // Each engine's session control (hce_pad_sess) and core are attached here; the dispatcher
   // sends every part of a multi-part session to core 0 (hce_disp_win).
+  // Reset with the engines (either domain's reset): its engine ports restart with the engines
+  // whose transfers they serve, and a reset of the bus domain alone, which forgets the
+  // dispatcher's slot table, empties every slot as the engine-domain reset does.
   hce_ctx #(
       .NumEng(NumCores),
       .NumCtx(Cfg.num_ctx)
   ) u_ctx (
       .clk_i                (eclk_i),
-      .rst_ni               (e_rst_n),
+      .rst_ni               (eng_rst_n),
       .eng_ctx_req_valid_i  (ctx_req_valid),
       .eng_ctx_req_ready_o  (ctx_req_ready),
       .eng_ctx_req_i        (ctx_req),
