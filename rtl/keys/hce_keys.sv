@@ -20,7 +20,8 @@
 module hce_keys #(
     parameter int unsigned NumKeys   = 16,  // key slots, 1 to 16
     parameter int unsigned NumCores  = 4,   // engines
-    parameter int unsigned NumQueues = 8    // queues
+    parameter int unsigned NumQueues = 8,   // queues
+    parameter int unsigned RecPend   = 10   // records between issue and done report, at most
 ) (
     input wire logic aclk_i,  // bus clock
     input wire logic arst_ni,  // synchronized
@@ -45,6 +46,11 @@ module hce_keys #(
     output hce_pkg::key_done_t key_csr_done_rpt_o,
     output logic [hce_pkg::MAX_KEYS-1:0] key_slot_valid_o,
     output logic [hce_pkg::MAX_KEYS-1:0] key_slot_locked_o,
+    // Completion records (aclk): a record taken by the completion writer with its job, and each
+    // record's done report (after its write response), in the same order
+    input wire logic rec_issue_i,  // pulse
+    input wire hce_pkg::job_id_t rec_issue_id_i,
+    input wire logic rec_done_i,  // pulse
     // Engines (eclk)
     input wire logic [NumCores-1:0] eng_key_req_valid_i,
     output logic [NumCores-1:0] key_eng_req_ready_o,
@@ -91,6 +97,9 @@ hce_pkg::KEY_WORD_W
 
   if (NumKeys < 1 || NumKeys > MAX_KEYS) begin : gen_keys_check
     $error("hce_keys: NumKeys must be 1 to 16");
+  end
+  if (RecPend < 2) begin : gen_rec_pend_check
+    $error("hce_keys: RecPend must be at least 2, got %0d", RecPend);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -267,6 +276,54 @@ hce_pkg::KEY_WORD_W
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Records written: the identity of each record taken by the completion writer waits here
+  // until its done report, then crosses to eclk, where it frees the retiring register of its
+  // job. The crossing FIFO is drained every eclk cycle, faster than records come (at most one
+  // every two aclk cycles), so it is full only during the clear sequence of an engine-domain
+  // reset, which also resets the retiring registers: a record then dropped is not needed.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned RecCdcDepth = 8;
+
+  logic    a_rec_valid;
+  job_id_t a_rec_id;
+  logic    a_rec_cdc_ready;
+  logic    e_rec_valid;
+  job_id_t e_rec_id;
+
+  hce_fifo_sync #(
+      .Width($bits(job_id_t)),
+      .Depth(RecPend)
+  ) u_rec_fifo (
+      .clk_i     (aclk_i),
+      .rst_ni    (arst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(rec_issue_i),
+      .wr_ready_o(),
+      .wr_data_i (rec_issue_id_i),
+      .rd_valid_o(a_rec_valid),
+      .rd_ready_i(rec_done_i),
+      .rd_data_o (a_rec_id),
+      .level_o   ()
+  );
+
+  hce_fifo_async #(
+      .Width ($bits(job_id_t)),
+      .Depth (RecCdcDepth),
+      .OutReg(1'b0)
+  ) u_rec_cdc (
+      .wr_clk_i  (aclk_i),
+      .wr_rst_ni (arst_ni),
+      .wr_valid_i(rec_done_i && a_rec_valid && a_rec_cdc_ready),
+      .wr_ready_o(a_rec_cdc_ready),
+      .wr_data_i (a_rec_id),
+      .rd_clk_i  (eclk_i),
+      .rd_rst_ni (erst_ni),
+      .rd_valid_o(e_rec_valid),
+      .rd_ready_i(1'b1),
+      .rd_data_o (e_rec_id)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Operations and requests
   // ---------------------------------------------------------------------------------------------
   key_meta_t [   NumKeys-1:0]                 e_meta;
@@ -274,6 +331,10 @@ hce_pkg::KEY_WORD_W
   logic      [KEY_ADDR_W-1:0]                 op_wr_addr;
   logic      [KEY_WORD_W-1:0]                 op_wr_data;
   logic                                       use_busy;
+  logic      [  NumCores-1:0]                 use_ret_valid;
+  logic      [  NumCores-1:0][KEY_SLOT_W-1:0] use_ret_slot;
+  logic      [2*NumCores-1:0]                 op_user_valid;  // user, then retiring registers
+  logic      [2*NumCores-1:0][KEY_SLOT_W-1:0] op_user_slot;
   logic      [KEY_SLOT_W-1:0]                 use_slot;
   logic      [  NumCores-1:0]                 use_user_valid;
   logic      [  NumCores-1:0][KEY_SLOT_W-1:0] use_user_slot;
@@ -290,9 +351,18 @@ hce_pkg::KEY_WORD_W
   logic      [   QUEUE_W-1:0]                 use_err_queue;
   logic      [RING_IDX_W-1:0]                 use_err_index;
 
+  always_comb begin : op_user_regs
+    for (int unsigned e = 0; e < NumCores; e++) begin
+      op_user_valid[e]          = use_user_valid[e];
+      op_user_slot[e]           = use_user_slot[e];
+      op_user_valid[NumCores+e] = use_ret_valid[e];
+      op_user_slot[NumCores+e]  = use_ret_slot[e];
+    end
+  end
+
   hce_keys_op #(
       .NumKeys  (NumKeys),
-      .NumCores (NumCores),
+      .NumUsers (2 * NumCores),
       .NumQueues(NumQueues)
   ) u_op (
       .clk_i       (eclk_i),
@@ -309,8 +379,8 @@ hce_pkg::KEY_WORD_W
       .wr_data_o   (op_wr_data),
       .fetch_busy_i(use_busy),
       .fetch_slot_i(use_slot),
-      .user_valid_i(use_user_valid),
-      .user_slot_i (use_user_slot),
+      .user_valid_i(op_user_valid),
+      .user_slot_i (op_user_slot),
       .done_valid_o(e_done_valid),
       .done_ready_i(e_done_ready),
       .done_o      (e_done)
@@ -329,40 +399,44 @@ hce_pkg::KEY_WORD_W
       .NumKeys (NumKeys),
       .NumCores(NumCores)
   ) u_use (
-      .clk_i        (eclk_i),
-      .rst_ni       (erst_ni),
-      .wipe_i       (e_wipe),
-      .req_valid_i  (eng_key_req_valid_i),
-      .req_ready_o  (key_eng_req_ready_o),
-      .req_i        (eng_key_req_i),
-      .rsp_valid_o  (key_eng_rsp_valid_o),
-      .rsp_o        (key_eng_rsp_o),
-      .zeroize_o    (key_eng_zeroize_o),
-      .zeroize_sqz_o(key_eng_zero_sqz_o),
-      .zeroize_id_o (key_eng_zero_id_o),
-      .out_i        (eng_key_out_i),
-      .out_id_i     (eng_key_out_id_i),
-      .release_i    (eng_key_release_i),
-      .release_id_i (eng_key_release_id_i),
-      .end_i        (eng_key_end_i),
-      .end_id_i     (eng_key_end_id_i),
-      .meta_i       (e_meta),
-      .rd_req_o     (use_rd_req),
-      .rd_addr_o    (use_rd_addr),
-      .rd_gnt_i     (use_rd_gnt),
-      .rd_valid_i   (ram_rd_valid && !tag_scrub_q[1]),
-      .rd_data_i    (ram_rd_data),
-      .rd_corr_i    (ram_rd_corr),
-      .rd_uncorr_i  (ram_rd_uncorr),
-      .rd_addr_ret_i(KEY_ADDR_W'(ram_rd_addr_ret)),
-      .busy_o       (use_busy),
-      .slot_o       (use_slot),
-      .user_valid_o (use_user_valid),
-      .user_slot_o  (use_user_slot),
-      .err_valid_o  (use_err_valid),
-      .err_o        (use_err),
-      .err_queue_o  (use_err_queue),
-      .err_index_o  (use_err_index)
+      .clk_i         (eclk_i),
+      .rst_ni        (erst_ni),
+      .wipe_i        (e_wipe),
+      .req_valid_i   (eng_key_req_valid_i),
+      .req_ready_o   (key_eng_req_ready_o),
+      .req_i         (eng_key_req_i),
+      .rsp_valid_o   (key_eng_rsp_valid_o),
+      .rsp_o         (key_eng_rsp_o),
+      .zeroize_o     (key_eng_zeroize_o),
+      .zeroize_sqz_o (key_eng_zero_sqz_o),
+      .zeroize_id_o  (key_eng_zero_id_o),
+      .out_i         (eng_key_out_i),
+      .out_id_i      (eng_key_out_id_i),
+      .release_i     (eng_key_release_i),
+      .release_id_i  (eng_key_release_id_i),
+      .end_i         (eng_key_end_i),
+      .end_id_i      (eng_key_end_id_i),
+      .rec_valid_i   (e_rec_valid),
+      .rec_id_i      (e_rec_id),
+      .meta_i        (e_meta),
+      .rd_req_o      (use_rd_req),
+      .rd_addr_o     (use_rd_addr),
+      .rd_gnt_i      (use_rd_gnt),
+      .rd_valid_i    (ram_rd_valid && !tag_scrub_q[1]),
+      .rd_data_i     (ram_rd_data),
+      .rd_corr_i     (ram_rd_corr),
+      .rd_uncorr_i   (ram_rd_uncorr),
+      .rd_addr_ret_i (KEY_ADDR_W'(ram_rd_addr_ret)),
+      .busy_o        (use_busy),
+      .slot_o        (use_slot),
+      .user_valid_o  (use_user_valid),
+      .user_slot_o   (use_user_slot),
+      .retire_valid_o(use_ret_valid),
+      .retire_slot_o (use_ret_slot),
+      .err_valid_o   (use_err_valid),
+      .err_o         (use_err),
+      .err_queue_o   (use_err_queue),
+      .err_index_o   (use_err_index)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -6,9 +6,10 @@
 // LOCK go straight to their report. LOAD, LOAD_LOCK and ZEROIZE set the slot's closing bit (no
 // new user from the next cycle; the users not yet released see their notice), wait until a key
 // fetch already reading the slot has finished, write the eight words of the slot (ZEROIZE: the
-// codeword of zero; LOAD: the key, bytes at and above the length zero), wait until no user
-// register holds the slot and no fetch of it is in flight, then update the slot state (load
-// count + 1, closing 0) and offer the done report (done_valid_o until done_ready_i).
+// codeword of zero; LOAD: the key, bytes at and above the length zero), wait until no user or
+// retiring register holds the slot (no job that used the key is left in the block, its record
+// written) and no fetch of it is in flight, then update the slot state (load count + 1,
+// closing 0) and offer the done report (done_valid_o until done_ready_i).
 // wipe_i (a reset of the bus domain) clears every slot and ends the operation unreported.
 // Latency: LOCK or a refusal 3 cycles to the report; ZEROIZE and LOAD of a slot with no user
 // 12 cycles plus the wait for a fetch in progress (at most 12).
@@ -19,7 +20,7 @@
 
 module hce_keys_op #(
     parameter int unsigned NumKeys   = 16,  // key slots, 1 to 16
-    parameter int unsigned NumCores  = 4,   // engines, one user register each
+    parameter int unsigned NumUsers  = 8,   // user and retiring registers (two per engine)
     parameter int unsigned NumQueues = 8    // queues: policy bits of absent queues stored as 0
 ) (
     input wire logic clk_i,  // eclk
@@ -40,9 +41,10 @@ module hce_keys_op #(
     // Key fetch in progress (checked, reading, or answering) and its slot
     input wire logic fetch_busy_i,
     input wire logic [hce_pkg::KEY_SLOT_W-1:0] fetch_slot_i,
-    // User registers of the engines
-    input wire logic [NumCores-1:0] user_valid_i,
-    input wire logic [NumCores-1:0][hce_pkg::KEY_SLOT_W-1:0] user_slot_i,
+    // User and retiring registers of the engines (a job that holds or held a key and has no
+    // record yet)
+    input wire logic [NumUsers-1:0] user_valid_i,
+    input wire logic [NumUsers-1:0][hce_pkg::KEY_SLOT_W-1:0] user_slot_i,
     // Done report to aclk, through the report crossing
     output logic done_valid_o,
     input wire logic done_ready_i,
@@ -54,8 +56,8 @@ module hce_keys_op #(
   if (NumKeys < 1 || NumKeys > MAX_KEYS) begin : gen_keys_check
     $error("hce_keys_op: NumKeys must be 1 to 16");
   end
-  if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_cores_check
-    $error("hce_keys_op: NumCores must be 1 to 4");
+  if (NumUsers < 1 || NumUsers > 2 * MAX_CORES) begin : gen_users_check
+    $error("hce_keys_op: NumUsers must be 1 to %0d, got %0d", 2 * MAX_CORES, NumUsers);
   end
   if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_queues_check
     $error("hce_keys_op: NumQueues must be 1 to 8");
@@ -103,10 +105,10 @@ module hce_keys_op #(
   assign unused_op_meta = ^{op_meta.gen, op_meta.policy, op_meta.len, op_meta.closing,
                             op_meta.valid};
 
-  // The users of the slot: a compare of the NumCores user registers, never a search.
+  // The users of the slot: a compare of the NumUsers registers, never a search.
   always_comb begin
     op_users = op_fetching;
-    for (int unsigned e = 0; e < NumCores; e++) begin
+    for (int unsigned e = 0; e < NumUsers; e++) begin
       if (user_valid_i[e] && (user_slot_i[e] == op_i.slot)) begin
         op_users = 1'b1;
       end

@@ -8,7 +8,10 @@
 // ceil(len / 8) words of a FETCH that passed into the response register (an uncorrectable word:
 // ST_ECC_KEY and a zero key), and answers with one rsp_valid_o pulse; a refused request reads
 // no word. A ST_OK answer makes the engine a user of the slot: its user register holds the slot
-// and the job until the job's end (end_i with the job's identity); the job's release (release_i,
+// and the job until the job's end (end_i with the job's identity), then its retiring register
+// until the job's record is written (rec_valid_i with its identity; until then the job may
+// still read its source in the bus side); the engine is granted its next request once both are
+// free. The job's release (release_i,
 // its final squeeze command) ends the framing unit's zeroize notice, its release point (its
 // first output beat) the squeeze unit's. A notice is high while the user's slot is closing and
 // the user is not yet released for that unit.
@@ -41,6 +44,10 @@ module hce_keys_use #(
     input wire hce_pkg::job_id_t [NumCores-1:0] out_id_i,
     input wire logic [NumCores-1:0] end_i,  // pulses
     input wire hce_pkg::job_id_t [NumCores-1:0] end_id_i,
+    // Records written (pulse with the job's identity): a job that left its engine has left
+    // the block
+    input wire logic rec_valid_i,
+    input wire hce_pkg::job_id_t rec_id_i,
     // Slot state
     input wire hce_pkg::key_meta_t [NumKeys-1:0] meta_i,
     // RAM reads
@@ -58,6 +65,8 @@ module hce_keys_use #(
     // User registers
     output logic [NumCores-1:0] user_valid_o,
     output logic [NumCores-1:0][hce_pkg::KEY_SLOT_W-1:0] user_slot_o,
+    output logic [NumCores-1:0] retire_valid_o,  // retiring registers: ended, record not yet
+    output logic [NumCores-1:0][hce_pkg::KEY_SLOT_W-1:0] retire_slot_o,
     // Error report of a fetch read
     output logic err_valid_o,  // pulse
     output hce_pkg::key_err_t err_o,
@@ -113,11 +122,17 @@ module hce_keys_use #(
   logic [NumCores-1:0] user_out_q;  // past its release point: its first output beat
   logic [NumCores-1:0][KEY_SLOT_W-1:0] user_slot_q;
   job_id_t [NumCores-1:0] user_id_q;
+  // Retiring registers: a user whose job has left the engine and whose record is not yet
+  // written (the job may still be draining its source stream in the bus side).
+  logic [NumCores-1:0] ret_valid_q;
+  logic [NumCores-1:0][KEY_SLOT_W-1:0] ret_slot_q;
+  job_id_t [NumCores-1:0] ret_id_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Arbiter: engines with a user register still valid wait for that job's end
+  // Arbiter: engines with a user register still valid wait for that job's end, and for its
+  // record, so that each engine has one user and one retiring register
   // ---------------------------------------------------------------------------------------------
-  assign us_req_elig = req_valid_i & ~user_valid_q;
+  assign us_req_elig = req_valid_i & ~user_valid_q & ~ret_valid_q;
 
   hce_arb_rr #(
       .N(NumCores)
@@ -335,6 +350,28 @@ module hce_keys_use #(
       end
     end
 
+    // Retiring register: from the job's end in the engine until its record is written. The
+    // record of a job comes after its status has crossed to the bus side, so after its end.
+    logic ret_done;
+
+    assign ret_done = ret_valid_q[e] && rec_valid_i && (rec_id_i == ret_id_q[e]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ret_valid_q[e] <= 1'b0;
+        ret_slot_q[e]  <= '0;
+        ret_id_q[e]    <= '0;
+      end else if (wipe_i) begin
+        ret_valid_q[e] <= 1'b0;
+      end else if (end_user) begin
+        ret_valid_q[e] <= 1'b1;
+        ret_slot_q[e]  <= user_slot_q[e];
+        ret_id_q[e]    <= user_id_q[e];
+      end else if (ret_done) begin
+        ret_valid_q[e] <= 1'b0;
+      end
+    end
+
     // The framing unit's notice lasts until its release of the job (the final squeeze
     // command), the squeeze unit's until the job's release point (its first output beat).
     assign closing = user_valid_q[e] && (32'(user_slot_q[e]) < NumKeys) &&
@@ -344,10 +381,12 @@ module hce_keys_use #(
     assign zeroize_id_o[e] = user_id_q[e];
   end
 
-  assign busy_o       = (us_state_q != US_IDLE);
-  assign slot_o       = us_req_q.slot;
-  assign user_valid_o = user_valid_q;
-  assign user_slot_o  = user_slot_q;
+  assign busy_o         = (us_state_q != US_IDLE);
+  assign slot_o         = us_req_q.slot;
+  assign user_valid_o   = user_valid_q;
+  assign user_slot_o    = user_slot_q;
+  assign retire_valid_o = ret_valid_q;
+  assign retire_slot_o  = ret_slot_q;
 
 endmodule
 
