@@ -1,16 +1,17 @@
 // RAS unit: the scrubbers of the engine-clock RAMs (context store, key store, node stacks).
 //
-// Function: SCRUB_CTRL's ENABLE bits of these RAMs cross to eclk through hce_sync_2ff; the
-// 16-bit INTERVAL crosses the same way and is taken into its eclk register only when two
-// successive synchronized samples agree, so a value caught while its bits change is never used
-// (software changes it rarely; the stated pass time counts from the register's update). One
+// Function: SCRUB_CTRL's ENABLE bits of these RAMs cross to eclk through hce_sync_2ff (each
+// bit a level of its own); the 16-bit INTERVAL crosses through hce_cdc_hold, sent again at
+// every round trip, so its eclk register always holds a whole value and takes a new one within
+// two round trips, also after an engine-domain reset (the stated pass time counts from the
+// register's update). One
 // hce_ras_scrub sequencer per RAM (one per core's node stack) walks the words; the RAM's port
 // grants a request only in a cycle no job transfer asks for (the RAM owner's rule), reads the
 // word, reports it and writes a corrected word back. Each sequencer's pass pulse returns to
 // aclk through hce_pulse_sync (one per RAM; the node stacks' passes are ORed, PASS[STACK]
 // meaning a pass of any core's stack).
-// Latency: ENABLE and INTERVAL reach the sequencers 3 to 4 eclk cycles after they change in
-// aclk; a pass pulse reaches aclk 2 to 3 aclk cycles after it happens.
+// Latency: ENABLE reaches the sequencers 3 to 4 eclk cycles after it changes in aclk, INTERVAL
+// at most two round trips of hce_cdc_hold (about 20 aclk cycles); a pass pulse reaches aclk 2 to 3 aclk cycles after it happens.
 // Handshakes: per RAM, req/gnt as valid/ready (request held with a stable address until the
 // grant; a RAM's ready may be high without a request, and counts only with one).
 
@@ -67,9 +68,7 @@ module hce_ras_escrub #(
   // SCRUB_CTRL into eclk
   // ---------------------------------------------------------------------------------------------
   logic [ 2:0] e_enable;
-  logic [15:0] e_interval_sync;
-  logic [15:0] e_interval_prev_q;
-  logic [15:0] e_interval_q;
+  logic [15:0] e_interval_q;  // the crossing's destination register
 
   hce_sync_2ff #(
       .Width(3)
@@ -80,27 +79,23 @@ module hce_ras_escrub #(
       .q_o   (e_enable)
   );
 
-  hce_sync_2ff #(
-      .Width(16)
-  ) u_interval_sync (
-      .clk_i (eclk_i),
-      .rst_ni(erst_ni),
-      .d_i   (a_interval_i),
-      .q_o   (e_interval_sync)
+  // Reset value 0: no walk until the first INTERVAL word has arrived.
+  hce_cdc_hold #(
+      .Width     (16),
+      .ClearOnAck(1'b0)
+  ) u_interval_hold (
+      .src_clk_i  (aclk_i),
+      .src_rst_ni (arst_ni),
+      .src_valid_i(1'b1),
+      .src_ready_o(),
+      .src_data_i (a_interval_i),
+      .src_ack_o  (),
+      .dst_clk_i  (eclk_i),
+      .dst_rst_ni (erst_ni),
+      .dst_clr_i  (1'b0),
+      .dst_valid_o(),
+      .dst_data_o (e_interval_q)
   );
-
-  // Reset value 0: no walk until the synchronized INTERVAL has been seen stable.
-  always_ff @(posedge eclk_i or negedge erst_ni) begin : e_interval_regs
-    if (!erst_ni) begin
-      e_interval_prev_q <= '0;
-      e_interval_q      <= '0;
-    end else begin
-      e_interval_prev_q <= e_interval_sync;
-      if (e_interval_sync == e_interval_prev_q) begin
-        e_interval_q <= e_interval_sync;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Sequencers
