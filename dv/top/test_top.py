@@ -87,6 +87,8 @@ GROUPS += [("chain", ("datacenter_rot", "secure_boot")),
            ("tree_perf", ("datacenter_rot",)),
            ("ctx_perf", ("datacenter_rot",))]
 GROUPS += [("ctx_rderr", ("datacenter_rot", "secure_boot"))]
+GROUPS += [(group, ("datacenter_rot", "secure_boot"))
+           for group in ("cap_regs", "key_drain", "reset_mixed_eclk", "reset_mixed_aclk")]
 # Features not built yet: each test of these groups fails on its records (the opcode ends with
 # ST_BAD_OPCODE) or its watchdog until the unit lands.
 XFAIL.update({("chain", config): "not yet run against the sequencer in the engine: plain-form "
