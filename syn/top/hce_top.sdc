@@ -51,15 +51,18 @@ if {[llength $fifo_mem] == 0} {
 }
 set_max_delay -ignore_clock_latency $cdc_max_delay -from $fifo_mem
 
-# Key store crossing (hce_keys): the intake register and its valid flag (aclk) are read in eclk,
-# and the done report (eclk) in aclk, only after their request or done toggle has been seen
-# through a synchronizer, so at least two destination cycles after they last changed; their
-# data paths are bounded like the synchronizer inputs. They have no reader in their own domain.
-set key_qs [get_cells -quiet {*u_intake*in_reg_q* *u_intake*in_valid_q* *u_op*op_done_q*}]
-if {[llength $key_qs] == 0} {
-  error "hce_top.sdc: no key store crossing register (in_reg_q, in_valid_q, op_done_q) found"
+# Word crossings (hce_cdc_hold: the key store's operation and done report, the RAS unit's
+# injection commands): the hold register is read by the destination register of its own cell
+# only after its request toggle has been seen through a synchronizer, at least two destination
+# cycles after it last changed, so its data path is bounded like a synchronizer input. The flat
+# netlist names a flop after the signal it drives; the hold register drives nothing outside its
+# cell instance, so its flops keep the instance path and the register name (<instance>.
+# cdc_hold_q), and every instance of the cell is named u_<name>_hold.
+set hold_q [get_cells -quiet {*_hold.cdc_hold_q*}]
+if {[llength $hold_q] == 0} {
+  error "hce_top.sdc: no word crossing hold register (hce_cdc_hold, *_hold.cdc_hold_q) found"
 }
-set_max_delay -ignore_clock_latency $cdc_max_delay -from $key_qs
+set_max_delay -ignore_clock_latency $cdc_max_delay -from $hold_q
 
 # ------------------------------------------------------------------------------------------------
 # Ports. Every port except the clocks belongs to one domain: the resets to their own clock, all

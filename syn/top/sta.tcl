@@ -66,9 +66,11 @@ foreach clk {aclk eclk} {
   puts "HOLD $cfg $clk WNS [fmt $wns] TNS [fmt $tns]"
 }
 
-# Crossing paths (the max-delay exceptions of hce_top.sdc): the worst into a synchronizer and
-# the worst out of an asynchronous FIFO's storage.
-foreach {what dir pattern} {synchronizer -to *sync_meta_q* fifo_storage -from *cdc_mem_q*} {
+# Crossing paths (the max-delay exceptions of hce_top.sdc): the worst into a synchronizer, the
+# worst out of an asynchronous FIFO's storage and the worst out of a word crossing's hold
+# register.
+foreach {what dir pattern} {synchronizer -to *sync_meta_q* fifo_storage -from *cdc_mem_q*
+  hold_register -from *_hold.cdc_hold_q*} {
   set path [find_timing_paths $dir [get_cells $pattern] -path_delay max -group_path_count 1 \
               -endpoint_path_count 1 -slack_max 1e9]
   if {[llength $path] == 0} {
