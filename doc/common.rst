@@ -32,8 +32,9 @@ another technology changes only ``rtl/common``:
   (the last column padded), and keeps the wrapper's read timing (see each RAM below).
 * ``hce_clk_gate`` is a latch-based gate in simulation and the ASAP7 ``ICGx1_ASAP7_75t_R`` cell
   under ``HCE_ASAP7_MACROS``.
-* ``hce_sync_2ff``, ``hce_pulse_sync``, ``hce_rst_sync`` and ``hce_fifo_async`` carry every
-  clock and reset crossing; no other module samples a signal of another domain.
+* ``hce_sync_2ff``, ``hce_pulse_sync``, ``hce_cdc_hold``, ``hce_rst_sync`` and
+  ``hce_fifo_async`` carry every clock and reset crossing; no other module samples a signal of
+  another domain.
 
 The macro and tile variants are simulated on behavioural models of the macros in
 ``dv/macros`` (the platform's Verilog models of the macros are not usable as simulation
@@ -194,6 +195,55 @@ Latency
   ``hce_fifo_async`` or a Gray-coded counter).
 Handshakes
   None at the ports (events are single-cycle strobes).
+
+hce_cdc_hold: word crossing
+---------------------------
+
+Function
+  Carries one word at a time from one clock domain to another. A source handshake loads the
+  word and a valid bit into the hold register (``cdc_hold_q``) and flips the request toggle;
+  the toggle crosses through ``hce_sync_2ff``, and on the edge after the destination sees it
+  change, the destination copies the hold register into its own register (``dst_data_o``) and
+  pulses ``dst_valid_o`` (only where the valid bit is set). The destination's seen toggle
+  crosses back through ``hce_sync_2ff`` as the acknowledge; once it equals the request the
+  transfer ends in the source (``src_ack_o`` pulse, the valid bit cleared and, with
+  ``ClearOnAck``, the data zeroed, so that a key leaves the source flops as soon as it has
+  arrived). The hold register changes only while no transfer is in flight, so the one path
+  between the domains, from ``cdc_hold_q`` to the destination register, carries a word that
+  has been stable for at least two destination cycles; the SDC bounds it like a synchronizer
+  input. It replaces any reading of another domain's register on a synchronized flag: the
+  word, its valid bit and the capture are inside the cell.
+Reset rules
+  Each side resets alone. After a source reset the source waits two of its cycles, until its
+  synchronized acknowledge shows the destination's toggle; a toggle left by the old request is
+  then seen by the destination with the valid bit clear and only acknowledged, so the source
+  is ready again after one round trip. After a destination reset the destination takes the
+  synchronized toggle as it finds it for three cycles without a transfer: a word in flight
+  across a destination reset is dropped (its source still sees the acknowledge), never
+  delivered twice. A word taken while the source is reset may be captured in the destination
+  with the valid bit or data changing; users whose source may reset alone discard what arrives
+  around it (the key store's bus-domain wipe, the RAS unit's disarm).
+Parameters
+  ``Width`` (at least 1), ``ClearOnAck`` (0 or 1, default 0).
+Ports
+  Source ``src_clk_i``, ``src_rst_ni``, ``src_valid_i``, ``src_ready_o``, ``src_data_i``,
+  ``src_ack_o``; destination ``dst_clk_i``, ``dst_rst_ni``, ``dst_clr_i`` (zero the destination
+  register), ``dst_valid_o``, ``dst_data_o``.
+Latency
+  Source handshake to ``dst_valid_o`` 3 to 4 destination edges; the acknowledge 2 to 3 source
+  edges after that; one word per round trip (about 6 destination plus 4 source cycles). A
+  user that holds ``src_valid_i`` high re-sends its word at every round trip, which makes the
+  cell a quasi-static bus crossing that recovers by itself after a destination reset (the
+  scrubbers' INTERVAL).
+Handshakes
+  ``src_valid_i``/``src_ready_o`` valid/ready (the word is taken at the handshake);
+  ``dst_valid_o`` and ``src_ack_o`` single-cycle pulses.
+Users
+  The key store's operation (aclk to eclk, ``ClearOnAck`` = 1: the hold register is the intake
+  register) and its done report (eclk to aclk), the RAS unit's injection commands of the eclk
+  RAMs and of every core's parity (aclk to eclk, one word at each change of ARM), and the eclk
+  scrubbers' INTERVAL (aclk to eclk, re-sent). Every instance is named ``u_<name>_hold``
+  (``syn/top/hce_top.sdc`` finds the hold registers as ``*_hold.cdc_hold_q*``).
 
 hce_rst_sync: reset synchronizer
 --------------------------------
@@ -377,6 +427,12 @@ Bound checkers
   ``gnt_idx_o`` naming it.
 * ``hce_onehot_chk`` on ``hce_secded_ram`` with one port: a read and a write never in one
   cycle.
+* ``hce_cdc_hold_chk`` on ``hce_cdc_hold`` (``hce_cdc_hold_bind.sv``): no word taken while one is
+  in flight, the hold register stable while its word is in flight, an acknowledge only for a
+  word in flight, a taken word held with its valid bit, source valid held until ready; in the
+  destination, a word shown for one cycle, equal to the hold register while that still holds
+  it, and only where the hold register held a word; cover points for a delivery and for a
+  source waiting.
 
 Properties use only ``|->``, ``|=>``, ``$past`` and ``$stable`` (no ``or``, ``within`` or
 ``[->N]`` sequences, which Verilator accepts without checking).
@@ -448,3 +504,8 @@ hce_pulse_sync      one pulse of one cycle per event spaced a        ten clock r
 hce_clk_gate        gated edge exactly when the enable of the        one
                     cycle before was high, no glitch or short phase
 ==================  ===============================================  =========================
+
+``hce_cdc_hold`` has no bench of its own in ``dv/common`` yet: it runs, with its checker bound,
+in the top-level groups that use it (``keys``, ``key_points``, ``key_drain``, ``indep_keys``,
+``indep_zeroize``, ``ras``, the reset groups), at the fixed clocks of the top-level testbench
+only; other clock ratios and resets at every phase of a transfer are not run.

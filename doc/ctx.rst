@@ -566,9 +566,17 @@ commit wrote them after the reset, and writing zeros over them would destroy tha
 (the first text of this section missed this). It still writes words 49 to 63 of such a slot,
 and an ``OP_INIT`` commit writes all 49 session words (see "Commit"), so the scrubber, which
 starts after the fill, only ever reads codewords. The
-dispatcher's slot table and resident registers are reset with ``arst_ni``; a reset of one
-domain alone leaves the other's tables describing jobs that the reset ended, so the block is
-reset in both domains together (:doc:`integration`).
+dispatcher's slot table and resident registers are reset with ``arst_ni``. The context store
+is reset with the engines, by either domain's reset (``rst_ni`` is the engines' reset, the AND
+of the synchronized ``erst_ni`` and ``arst_ni``), so each domain may be reset alone
+(:doc:`integration`): an engine-domain reset alone empties every slot, and the jobs it ends
+reach the dispatcher as ``ST_ABORTED`` statuses that release their slot table entries; a
+bus-domain reset alone, which forgets the slot table, resets the store's engine ports with the
+engines whose transfers they serve and empties every slot too, so no session outlives the
+dispatcher's record of it. Parts submitted after either reset find their slot empty
+(``ST_CTX_INVALID``); a new ``OP_INIT`` opens a new session. Run: groups ``reset_mixed_eclk``
+and ``reset_mixed_aclk`` (``tc_reset_mixed_*.py``: sessions, chain jobs and MAC jobs in flight
+at the reset, every later job checked).
 
 Cycle budget: ``top_ctx_update_cycles``
 ---------------------------------------

@@ -16,7 +16,8 @@ Clocks and resets
   deassertion); they may be asserted and released in any order. Either may be asserted alone
   under traffic (programming guide, "Reset of one domain alone"): after an engine reset alone
   every job that was in an engine ends with ``ST_ABORTED`` and the queues go on; an aclk reset
-  alone also resets the engines and forgets every ring, as a block reset does.
+  alone also resets the engines and the context store (every session slot empty) and forgets
+  every ring, as a block reset does; the key store wipes every slot on it.
 
 AXI4 manager (``m_axi_*``)
   All five channels with their full signal sets: AW (``awid`` 6 bits, ``awaddr`` 64, ``awlen``
@@ -47,8 +48,10 @@ Key port (``key_*``)
   An operation is taken when valid and ready are both high; ``key_ready_o`` stays low from
   then until its done report, and during the key store's zero fill after reset. A LOAD
   zeroizes the slot first and waits for the slot's users (:doc:`keys`, "Zeroization"); a
-  locked slot can only be zeroized over this port. The port is in aclk; the operation
-  crosses to eclk inside the block by a toggle handshake on a quasi-static register (the key
+  locked slot can only be zeroized over this port; a ZEROIZE or LOAD reports done only once
+  every job that used the slot has left the block (its completion record written). The port is
+  in aclk; the operation crosses to eclk inside the block through the word crossing cell
+  ``hce_cdc_hold``, whose source register is zeroed once the engine side has the key (the key
   sits in aclk flops for about 8 cycles per load). Keys can never be read back.
 
 Interrupts
@@ -77,32 +80,74 @@ Abort                    a to e     ``hce_pulse_sync`` (``u_abort_sync``),  max 
                                     ``hce_sync_2ff``
 Engine idle              e to a     ``hce_sync_2ff`` (``u_idle_sync``),     max delay on the
                                     from a flop in eclk                     synchronizer input
+=======================  =========  ======================================  ======================
+
+Elsewhere (``u_keys``, ``u_escrub``, the RAS crossings ``u_ras_*_cdc`` and each core's
+``gen_core[c].u_ras_cdc``):
+
+=======================  =========  ======================================  ======================
+Crossing                 Direction  Cell (instance)                         Constraint
+=======================  =========  ======================================  ======================
+Key operation            a to e     ``hce_cdc_hold``                        max delay from the
+                                    (``u_keys.u_op_hold``)                  hold register; the
+                                                                            toggles: max delay
+                                                                            on the synchronizer
+                                                                            inputs
+Key done report          e to a     ``hce_cdc_hold``                        as above
+                                    (``u_keys.u_done_hold``)
+Completion records to    a to e     ``hce_fifo_async`` depth 8              as the FIFOs above
+the key store                       (``u_keys.u_rec_cdc``)
+Key engine-ready level,  e to a,    ``hce_sync_2ff``                        max delay on the
+slot bit maps, bus       a to e                                             synchronizer inputs
+alive level
+RAM and parity           a to e     ``hce_cdc_hold`` (``u_cmd_hold`` in     max delay from the
+injection commands                  each RAS crossing)                      hold register
+Injection done, scrub    e to a     ``hce_pulse_sync``                      max delay on both
+passes                                                                      synchronizer inputs
+Error reports (key,      e to a     ``hce_fifo_async`` depth 4 (``u_ev``)   as the FIFOs above
+context, node stack,
+parity)
+Scrub ENABLE             a to e     ``hce_sync_2ff`` (one level per RAM)    max delay on the
+                                                                            synchronizer input
+Scrub INTERVAL           a to e     ``hce_cdc_hold``                        max delay from the
+                                    (``u_escrub.u_interval_hold``, sent     hold register
+                                    again at every round trip)
 Resets                   port to    ``hce_rst_sync`` (``u_arst_sync``,      false path from the
                          domain     ``u_erst_sync``)                        reset ports
 =======================  =========  ======================================  ======================
 
-The key store's crossing is built: its request, acknowledgement and done toggles and the slot
-bit maps go through ``hce_sync_2ff``; the intake register (``key_load_t``) and the done report
-(``key_done_t``) are quasi-static, stable from before their toggle flips until after it is
-seen; ``syn/top/hce_top.sdc`` bounds their data paths by one aclk period without clock
-latency, as it does the synchronizer inputs (written, not yet run through ``make synth``). The RAS unit and the context store are not built yet; their
-crossings (RAS events to aclk) will use the same cells and therefore the same constraints.
+Every word that crosses goes through ``hce_cdc_hold`` (hold register, request toggle through
+``hce_sync_2ff``, capture in the destination cell, acknowledge back), every stream through
+``hce_fifo_async``, every event through ``hce_pulse_sync`` and every level through
+``hce_sync_2ff``; no eclk logic reads an aclk register directly, and no aclk logic an eclk one.
+Three crossings that did so before are now in the cell: the RAS unit's injection fields of the
+eclk RAMs and of the cores' parity (read in eclk on the synchronized ARM), the key store's
+intake register and its valid bit (read raw in eclk) and its done report (read in aclk on the
+synchronized toggle); the scrubbers' INTERVAL, sixteen independent synchronizers taken when two
+samples agreed, is a cell transfer too.
 
 Constraints (``syn/top/hce_top.sdc``, written for synthesis and for the layout flow):
 
 * The clocks are in asynchronous groups with ``-allow_paths``: paths between them stay timed,
   so every crossing has a bound and a path between the domains outside the cells above would
   show as a failing path instead of disappearing.
-* ``set_max_delay -ignore_clock_latency`` (a data-path-only bound) of one ``aclk`` period (2.0 ns, the shorter period) to the
-  first flop of every two-flop synchronizer (``sync_meta_q`` in ``hce_sync_2ff``: every Gray
-  pointer and clear-handshake level of ``hce_fifo_async``, the request and acknowledge of
-  ``hce_pulse_sync``, the idle level) and from the storage of every ``hce_fifo_async``
-  (``cdc_mem_q``) to its read side. A Gray pointer then changes by at most one bit within one
-  source cycle of either clock; the storage word is read at least two read cycles after its
-  pointer crossed.
+* ``set_max_delay -ignore_clock_latency`` (a data-path-only bound) of one ``aclk`` period
+  (2.0 ns, the shorter period) to the first flop of every two-flop synchronizer
+  (``sync_meta_q`` in ``hce_sync_2ff``: every Gray pointer and clear-handshake level of
+  ``hce_fifo_async``, the request and acknowledge of ``hce_pulse_sync`` and ``hce_cdc_hold``,
+  the levels), from the storage of every ``hce_fifo_async`` (``cdc_mem_q``) to its read side
+  and from the hold register of every ``hce_cdc_hold`` (``cdc_hold_q``, found by the cell's
+  instance names ``*_hold.cdc_hold_q*``) to its destination register. A Gray pointer then
+  changes by at most one bit within one source cycle of either clock; the storage word and the
+  hold register are read at least two destination cycles after their toggle or pointer
+  crossed. Each lookup fails the SDC when it finds no cell (the flat netlist names a flop after
+  the signal it drives, so every lookup is of a register that drives only logic inside its own
+  cell instance).
 * For a CDC tool: the synchronizer flops are the two ``q`` stages inside ``hce_sync_2ff``
   (``sync_meta_q``, ``sync_out_q``); the asynchronous FIFO's storage is written in the write
-  domain and read in the read domain only under the pointer handshake.
+  domain and read in the read domain only under the pointer handshake; the word crossing's
+  hold register is written in the source domain only while no transfer is in flight and read
+  by its destination register only on the synchronized toggle.
 
 ``hce_fifo_async`` has an ``OutReg`` parameter (default 0): with 1 the read data and valid
 come from flops in the read domain, so the storage read multiplexer ends in a register instead

@@ -156,14 +156,16 @@ it is low from the handshake until that operation's done report, and during the 
 after reset.
 
 Intake and crossing
-  The transfer (or a KEY_CMD of the CSR path; round-robin when both are waiting) is written
-  into the aclk intake register (``key_load_t``). The register's request toggle crosses
-  through ``hce_sync_2ff``; the eclk side captures the register, which is stable until the
-  acknowledgement, two eclk cycles after it sees the toggle (a quasi-static multi-cycle path:
-  ``set_max_delay -datapath_only`` of one eclk period on the data bits). The acknowledgement
-  toggle returns through ``hce_sync_2ff``, and the intake register is then cleared to zero in
-  aclk. A key therefore sits in aclk flops for about 8 aclk cycles per load. The done report
-  returns the same way (toggle and a quasi-static ``key_done_t``).
+  The transfer (or a KEY_CMD of the CSR path; round-robin when both are waiting) is taken
+  into the word crossing cell ``hce_cdc_hold`` (:doc:`common`; ``u_op_hold``, ``ClearOnAck`` =
+  1), whose hold register in aclk is the intake register (``key_load_t`` and a valid bit). Its
+  request toggle crosses through ``hce_sync_2ff``; the cell's destination register in eclk
+  captures the hold register on the synchronized toggle (the hold register is stable from the
+  toggle's flip until the acknowledgement: the SDC bounds the path like a synchronizer input)
+  and is the operation register of ``hce_keys_op``, zeroed when the operation's report is
+  taken. The acknowledgement toggle returns through ``hce_sync_2ff`` and the hold register is
+  then zeroed in aclk. A key therefore sits in aclk flops for about 8 aclk cycles per load.
+  The done report returns through a second cell (``u_done_hold``, eclk to aclk).
 Load latency (estimate, to be measured)
   Handshake to eclk capture about 4 eclk cycles; the eight zero writes and the eight key
   writes of a LOAD 16 cycles; the slot is valid after the drain (at once with no user); the
@@ -195,9 +197,16 @@ Service
 Users
   One user register per engine (valid, slot, released), set in the cycle of a ``ST_OK``
   response, cleared by the engine's end pulse (``eng_key_end``: the job's status has left the
-  engine, or its abort is done). A MAC job never runs paired, so one register per engine is
-  enough. "The users of slot s" is the compare of the NumCores registers against s, never a
-  search.
+  engine, or its abort is done). The job then moves to the engine's retiring register (slot
+  and job identity), which holds it until the job's completion record is written: a job cut by
+  a zeroization leaves the engine long before its record, while the read DMA still reads its
+  source for thousands of cycles. The identity of every record the completion writer takes
+  waits in a FIFO in aclk (``u_rec_fifo``, in record order) until that record's done report
+  (after its BRESP), then crosses to eclk (``u_rec_cdc``, an asynchronous FIFO read every eclk
+  cycle) and frees the retiring register that holds that job. An engine is granted a key
+  request only while both its registers are free. A MAC job never runs paired, so one pair of
+  registers per engine is enough. "The users of slot s" is the compare of the 2 x NumCores
+  registers against s, never a search.
 Release point
   The cycle the squeeze unit offers the first output beat of the job, an HMAC job's inner
   digest fed back to the framing unit not counting as output (``eng_key_release``, pulse;
@@ -437,10 +446,18 @@ What the RTL does where this document's text above says otherwise, with the reas
 * LOAD writes the eight words of the new key (bytes at and above the length zero) in place of
   the eight zero writes followed by the eight key writes: every word of the slot is written
   either way, before the drain.
-* Intake register ``valid`` travels with the data; the engine side takes an operation only
-  when it sees the request toggle with ``valid`` set and its zero fill done, so a toggle left
-  over from before a reset of one domain starts nothing. While the engine side is not ready
-  (its reset or zero fill), the bus side drops an operation in flight without a report.
+* The intake register's valid bit travels with the data inside ``hce_cdc_hold``: the
+  destination shows an operation only for a toggle whose hold register holds one, so a toggle
+  left over from before a reset of one domain starts nothing, and the engine side starts an
+  operation only after its zero fill. While the engine side is not ready (its reset or zero
+  fill), the bus side drops an operation in flight without a report.
+* ZEROIZE and LOAD wait, in their drain, for the retiring registers too ("Users"), so the done
+  report comes after the completion records of every job that held the key: the report means
+  that no job that used the slot is left in the block. It costs a MAC job that follows another
+  on the same engine its key request's wait for the first job's record (the record write after
+  the first job's status; not measured). A record whose job identity is reused by a later
+  descriptor of a ring smaller than the jobs in flight may free the retiring register of the
+  earlier job with the later job's record.
 * The load port's reason output is named ``key_done_code_o`` (``key_refuse_e``), the CSR
   block's inputs ``key_csr_rpt_i``, ``key_valid_map_i`` and ``key_lock_map_i``.
 * The CSR path refuses KEY_DATA, KEY_LEN and KEY_POLICY writes with SLVERR while its own

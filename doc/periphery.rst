@@ -165,10 +165,15 @@ Capability rule
   Every capability bit and field (CAP_CONFIG, CAP_ALGS, CAP_SIZES, CAP_FEAT) reads 1, or the
   configuration's size, exactly for what the build has and a top-level test runs: a bit is set
   in ``hce_csr.sv`` and the SystemRDL source in the same change that makes its feature run at
-  the top level, and a register test reads each bit and runs a probe of the feature (an
-  ``OP_MAC`` job for KEY_STORE, a paired job for DUAL_LANE, a refused access for AxPROT), so a
-  bit set for a missing feature, or clear for a present one, fails. Today's CAP_ALGS.HMAC = 1
-  is wrong by this rule: no HMAC job completes at the top level without the key store.
+  the top level, and is cleared where a part of its feature is not built. CAP_ALGS: MODES has
+  bit m for every ``mode_e`` value m of the specification's functions (SHA-224 to SHA-512/256,
+  SHA3-224 to SHA3-512, SHAKE128/256, cSHAKE128/256, KMAC128/256, KMACXOF128/256); HMAC,
+  DUAL_LANE, CHAIN, TREE, MULTI_PART and KEY_STORE read 1 in every shipped configuration (each
+  runs in its top-level groups: ``mac`` and ``keys``, ``pairing``, ``chain``, ``tree``,
+  ``ctx``). CAP_FEAT reads 0x1DF: PERF is 0 while the per-queue BYTES counters are not built.
+  The register test ``tc_cap_regs.py`` (group ``cap_regs``, both configurations) reads every
+  field and bit against the specification's configuration table and feature list, typed into
+  the test, and checks that bits outside the fields read 0.
 
 Planned registers
 -----------------
@@ -233,8 +238,10 @@ CQ_HEAD desc           the engine stalls while         no descriptor is handed o
                        (CQ_TAIL + 1) mod size equals   written plus reserved slots reach
                        CQ_HEAD                         2^CQ_LOG2 - 1 (programming model,
                                                        "Completion ring slots")
-CAP_ALGS.HMAC          reset 1                         0 until the key store runs HMAC at the
-                                                       top level ("Capability rule")
+CAP_ALGS.HMAC,         HMAC 1 and the other four 0     all 1: HMAC, dual-lane pairing, chain
+DUAL_LANE, CHAIN,      (the RTL had the same)          and tree jobs and multi-part sessions
+TREE, MULTI_PART                                       run at the top level ("Capability
+                                                       rule"); now in both
 =====================  ==============================  =======================================
 
 With the RTL, ``make lint`` gains a check that ``sw/hce_regs.h`` and
