@@ -526,6 +526,15 @@ and the SHA-256, SHA-256 pair and SHA-512 throughput tests (65, 65 and 81 eclk c
 before); passed. Not run after it: Secure-boot, seeds 2 and 3, the other groups and engine
 tests.
 
+Run after the crossing through ``hce_cdc_hold`` and the retiring registers (Secure-boot,
+seed 1, every bound checker, ``hce_cdc_hold_chk`` included): the top-level groups ``keys``,
+``key_points``, ``indep_keys``, ``indep_zeroize``, ``key_drain`` (``tc_key_drain.py``: 6 jobs cut
+with ``ST_KEY_ZEROIZED`` while reading their sources, 0 records of a job that used the key
+after the done report), ``reset_mac_aclk``, ``reset_mac_eclk`` (expected failure, ERESET
+only), ``reset_mixed_eclk``, ``reset_mixed_aclk``, ``csr_access`` and ``basic``; passed. The
+Datacenter-RoT runs are listed in the README. ``tc_key_drain.py`` was not run against the
+revision before the retiring registers.
+
 Not built yet
 -------------
 

@@ -64,7 +64,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
 - Key store (doc/keys.rst): 16 or 2 slots of SECDED storage with length, policy (algorithms and
   queues), lock and load count, loaded over the sideband key port or write-only CSRs (key
   registers read 0: no path to the read data), HMAC and KMAC keys fed to the framing unit,
-  zeroization that waits for or ends the slot's users (ST_KEY_ZEROIZED, no output written).
+  zeroization that waits for or ends the slot's users (ST_KEY_ZEROIZED, no output written)
+  and reports done only once their completion records are written.
 - RAS unit (doc/ras.rst): an error log of 32 records in SECDED storage with overflow count,
   correctable and uncorrectable counters per RAM, the cause register and error interrupt,
   injection of one or two bits into the descriptor prefetch buffer, read buffer, write buffer,
@@ -98,8 +99,9 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
 - Common cells (doc/common.rst): RAM wrappers with ASAP7 macro mapping and behavioural macro
   models for simulation (dv/macros), SECDED encoder, decoder and RAM with write and read mask
   injection, Gray-code asynchronous FIFO, synchronous FIFO, synchronizers, pulse and reset
-  synchronizers, clock gate, arbiters, credit counter, register slice, parallel-prefix
-  incrementer.
+  synchronizers, a word crossing (hold register, toggle and acknowledge: every word that
+  crosses between the clocks), clock gate, arbiters, credit counter, register slice,
+  parallel-prefix incrementer.
 - Synthesis (syn/): one top-level SDC, `make synth` of the whole block in both configurations,
   `make synth-core`, `make synth-ctx` and `make synth-seq` for the core, the context store and
   the sequencer alone, OpenSTA at the ASAP7 slow corner.
@@ -243,7 +245,13 @@ Context store and sessions (doc/ctx.rst):
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until
-  the first job's status has left the engine (one user register per engine).
+  the first job's completion record has been written (one user and one retiring register per
+  engine, so that a zeroization's done report follows the records of the jobs that used the
+  key); the cost was not measured. A record whose job identity (queue, sq_index) is reused by
+  a later descriptor before the first one's record (a ring smaller than the jobs in flight)
+  may free the first job's retiring register with the later record.
+- The word crossing cell (hce_cdc_hold) has no bench of its own in dv/common: it runs with its
+  checker in the top-level groups at the testbench's two clocks only.
 - A job that the squeeze unit's own notice ends (a zeroization after the framing unit released
   the key, before the first output beat) leaves its last pass's state in the core until a later
   pass overwrites it: the core may already run the next job, and clearing it there would cost
@@ -338,8 +346,14 @@ Timing, area and flow:
   unit and CSR periphery were added: the `make synth` figures above are of an earlier revision.
   A flat Datacenter-RoT `make synth` of this session's starting revision, started at the
   session's start on a machine loaded by eight parallel builds, was still in ABC's technology
-  mapping after 3 hours and was stopped unfinished; the key store's crossing constraint in the
-  SDC has not been run through the flow either.
+  mapping after 3 hours and was stopped unfinished. A flat synthesis of both configurations of
+  a later revision (before the word crossing cell), run side by side on a machine at a load of
+  about 60, reached ABC's mapping after about 70 minutes in Secure-boot and was still in Yosys's
+  generic passes after an hour in Datacenter-RoT: the one-hour target per configuration of
+  `make synth` is not shown to be met. The SDC's crossing lookups (the word crossing cell's hold
+  registers by `*_hold.cdc_hold_q*`, the synchronizers, the FIFO storage) were checked with
+  OpenSTA on the stock flow's flat netlist of one RAS crossing (hce_ras_cdc) alone, not on a
+  whole-block netlist of this revision.
 - The 64-byte latency has 2 cycles of margin (318 of 320; the engine bridge's return slice adds
   one cycle); the completion record is not prepared while the digest is written.
 - The engine bridges do not use the asynchronous FIFO's output register; the read DMA's output
