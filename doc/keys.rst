@@ -170,9 +170,10 @@ Load latency (estimate, to be measured)
   Handshake to eclk capture about 4 eclk cycles; the eight zero writes and the eight key
   writes of a LOAD 16 cycles; the slot is valid after the drain (at once with no user); the
   done report reaches aclk about 4 aclk cycles later: about 30 eclk cycles for a load of a
-  slot with no user. Measured: 23 to 24 aclk cycles from the port's handshake to
-  ``key_done_o`` for a load of a slot with no user (``tc_key_mac.py``, Datacenter-RoT, seed 1,
-  the testbench's clocks).
+  slot with no user. Measured: 26 aclk cycles from the port's handshake to ``key_done_o``
+  for a load of a slot with no user (``tc_key_mac.py``, Datacenter-RoT, seed 1, the
+  testbench's clocks; 23 to 24 before the operation and its report crossed through
+  ``hce_cdc_hold``, whose destination registers add a cycle each way).
 
 Key use
 -------

@@ -175,7 +175,7 @@ summary. Figures below are seed 1.
 | 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,440 / 1,441 | none | `make test` (dv/top, `grp_ctx_perf`, Datacenter-RoT, seed 1) |
 | RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `grp_ras`, Secure-boot, seed 1, before the node stack was attached) |
 | Halt bound: descriptors of a halting queue completed after the failing one (source read error), Datacenter-RoT seeds 1 to 3 / Secure-boot seed 1 | 12, 10, 10 / 10 (not met) | 14 / 8 | `make test` (dv/top, `grp_halt`) |
-| Key load over the sideband port, handshake to `key_done_o`, slot with no user | 23 to 24 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
+| Key load over the sideband port, handshake to `key_done_o`, slot with no user (operation and report through the word crossing cell) | 26 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT, seed 1) |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity) | +404.1 ps (77,310 cells, 9,829 um2; hold +89.9 ps) | 0 or more | `make synth-core` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps) | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
