@@ -348,12 +348,12 @@ Timing, area and flow:
   session's start on a machine loaded by eight parallel builds, was still in ABC's technology
   mapping after 3 hours and was stopped unfinished. A flat synthesis of both configurations of
   a later revision (before the word crossing cell), run side by side on a machine at a load of
-  about 60, reached ABC's mapping after about 70 minutes in Secure-boot and was still in Yosys's
-  generic passes after an hour in Datacenter-RoT: the one-hour target per configuration of
-  `make synth` is not shown to be met. The SDC's crossing lookups (the word crossing cell's hold
-  registers by `*_hold.cdc_hold_q*`, the synchronizers, the FIFO storage) were checked with
-  OpenSTA on the stock flow's flat netlist of one RAS crossing (hce_ras_cdc) alone, not on a
-  whole-block netlist of this revision.
+  about 60, reached ABC's mapping after about 70 minutes in Secure-boot and was still in
+  Yosys's generic passes (SHARE) after 95 minutes in Datacenter-RoT: the one-hour target per
+  configuration of `make synth` is not shown to be met. The SDC's crossing lookups (the word
+  crossing cell's hold registers by `*_hold.cdc_hold_q*`, the synchronizers, the FIFO storage)
+  were checked with OpenSTA on the stock flow's flat netlist of one RAS crossing (hce_ras_cdc)
+  alone, not on a whole-block netlist of this revision.
 - The 64-byte latency has 2 cycles of margin (318 of 320; the engine bridge's return slice adds
   one cycle); the completion record is not prepared while the digest is written.
 - The engine bridges do not use the asynchronous FIFO's output register; the read DMA's output
