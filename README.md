@@ -344,9 +344,9 @@ Resets and errors:
 Timing, area and flow:
 - The whole block has not been synthesized since the sequencer, context store, key store, RAS
   unit and CSR periphery were added: the `make synth` figures above are of an earlier revision.
-  A flat Datacenter-RoT `make synth` of this session's starting revision, started at the
-  session's start on a machine loaded by eight parallel builds, was still in ABC's technology
-  mapping after 3 hours and was stopped unfinished. A flat synthesis of both configurations of
+  A flat Datacenter-RoT `make synth` of an earlier revision, on a machine loaded by eight
+  parallel builds, was still in ABC's technology mapping after 3 hours and was stopped
+  unfinished. A flat synthesis of both configurations of
   a later revision (before the word crossing cell), run side by side on a machine at a load of
   about 60, reached ABC's mapping after about 70 minutes in Secure-boot and was still in
   Yosys's generic passes (SHARE) after 95 minutes in Datacenter-RoT: the one-hour target per
