@@ -1077,7 +1077,9 @@ module hce_top #(
   logic                      key_ras_drop;  // a key store report lost at a full crossing
 
   // The key store follows every completion record from the completion writer's input to its
-  // done report (the completion writer's pending FIFO and its two-entry done slice).
+  // done report (the completion writer's pending FIFO and its two-entry done slice). Its eclk
+  // side is reset with the engines (either domain's reset), so that the engines' key requests,
+  // the user and retiring registers and the slots restart with the engines that use them.
   hce_keys #(
       .NumKeys  (Cfg.num_keys),
       .NumCores (NumCores),
@@ -1087,7 +1089,7 @@ module hce_top #(
       .aclk_i               (aclk_i),
       .arst_ni              (a_rst_n),
       .eclk_i               (eclk_i),
-      .erst_ni              (e_rst_n),
+      .erst_ni              (eng_rst_n),
       .key_valid_i          (key_valid_i),
       .key_ready_o          (key_ready_o),
       .key_op_i             (key_op_e'(key_op_i)),
