@@ -16,8 +16,8 @@ Clocks and resets
   deassertion); they may be asserted and released in any order. Either may be asserted alone
   under traffic (programming guide, "Reset of one domain alone"): after an engine reset alone
   every job that was in an engine ends with ``ST_ABORTED`` and the queues go on; an aclk reset
-  alone also resets the engines and the context store (every session slot empty) and forgets
-  every ring, as a block reset does; the key store wipes every slot on it.
+  alone also resets the engines, the context store (every session slot empty) and the key
+  store's engine side (every key slot empty) and forgets every ring, as a block reset does.
 
 AXI4 manager (``m_axi_*``)
   All five channels with their full signal sets: AW (``awid`` 6 bits, ``awaddr`` 64, ``awlen``

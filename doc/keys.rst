@@ -77,9 +77,9 @@ Slot state (``key_meta_t``, flops, reset to zero)
   context store reads (:doc:`ctx`, "Interfaces") need no RAM read.
 Load count
   ``gen`` advances by one, wrapping at 2^16, each time a LOAD, LOAD_LOCK or ZEROIZE of the slot
-  takes effect, and at the zeroization of a bus-domain reset; a refused operation or a LOCK does
-  not change it; the engine-domain reset sets it to 0 (the context store is emptied by the same
-  reset).
+  takes effect; a refused operation or a LOCK does not change it; a reset of either domain
+  sets it to 0 (the key store's eclk side and the context store are reset with the engines, so
+  the context store is emptied by the same reset).
 
 Policy
 ------
@@ -464,11 +464,14 @@ What the RTL does where this document's text above says otherwise, with the reas
 * The CSR path refuses KEY_DATA, KEY_LEN and KEY_POLICY writes with SLVERR while its own
   operation is in flight (KEY_STATUS.BUSY), so that a command waiting for the intake keeps the
   key it was given; the staging registers are cleared when the intake takes the command.
-* A reset of the bus domain alone is seen in eclk as the fall of a bus-domain flop through
-  ``hce_sync_2ff``: every slot is cleared at once (valid, length, policy and lock; each load
-  count advances), an operation in flight is dropped without a report, a fetch being checked
-  or read answers ``ST_KEY_EMPTY``, and the zero fill runs again. Jobs that already hold a key
-  are not stopped by the key store (the engines are not held aborted by it).
+* The key store's eclk side is reset with the engines (``hce_top`` connects ``erst_ni`` to the
+  engines' reset, the AND of both domains' synchronized resets): a reset of the bus domain
+  alone resets it together with the engines whose key requests, user and retiring registers
+  it holds (a request that an engine's reset withdraws is never seen half-served), clears
+  every slot and lock, drops an operation in flight without a report and runs the zero fill
+  again. The wipe on the fall of a bus-domain flop seen through ``hce_sync_2ff`` (every slot
+  cleared, each load count advanced) is still built; with this reset it no longer fires, and
+  it is left as the rule for an integration that resets the key store on ``erst_ni`` alone.
 * The scrub port reads a word at the lowest priority and reports its SECDED result; it writes
   no corrected word back (the RAS unit that drives it is not attached: the top level ties the
   port idle).
