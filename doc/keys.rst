@@ -77,9 +77,9 @@ Slot state (``key_meta_t``, flops, reset to zero)
   context store reads (:doc:`ctx`, "Interfaces") need no RAM read.
 Load count
   ``gen`` advances by one, wrapping at 2^16, each time a LOAD, LOAD_LOCK or ZEROIZE of the slot
-  takes effect, and at the zeroization of a bus-domain reset; a refused operation or a LOCK does
-  not change it; the engine-domain reset sets it to 0 (the context store is emptied by the same
-  reset).
+  takes effect; a refused operation or a LOCK does not change it; a reset of either domain
+  sets it to 0 (the key store's eclk side and the context store are reset with the engines, so
+  the context store is emptied by the same reset).
 
 Policy
 ------
@@ -156,21 +156,24 @@ it is low from the handshake until that operation's done report, and during the 
 after reset.
 
 Intake and crossing
-  The transfer (or a KEY_CMD of the CSR path; round-robin when both are waiting) is written
-  into the aclk intake register (``key_load_t``). The register's request toggle crosses
-  through ``hce_sync_2ff``; the eclk side captures the register, which is stable until the
-  acknowledgement, two eclk cycles after it sees the toggle (a quasi-static multi-cycle path:
-  ``set_max_delay -datapath_only`` of one eclk period on the data bits). The acknowledgement
-  toggle returns through ``hce_sync_2ff``, and the intake register is then cleared to zero in
-  aclk. A key therefore sits in aclk flops for about 8 aclk cycles per load. The done report
-  returns the same way (toggle and a quasi-static ``key_done_t``).
+  The transfer (or a KEY_CMD of the CSR path; round-robin when both are waiting) is taken
+  into the word crossing cell ``hce_cdc_hold`` (:doc:`common`; ``u_op_hold``, ``ClearOnAck`` =
+  1), whose hold register in aclk is the intake register (``key_load_t`` and a valid bit). Its
+  request toggle crosses through ``hce_sync_2ff``; the cell's destination register in eclk
+  captures the hold register on the synchronized toggle (the hold register is stable from the
+  toggle's flip until the acknowledgement: the SDC bounds the path like a synchronizer input)
+  and is the operation register of ``hce_keys_op``, zeroed when the operation's report is
+  taken. The acknowledgement toggle returns through ``hce_sync_2ff`` and the hold register is
+  then zeroed in aclk. A key therefore sits in aclk flops for about 8 aclk cycles per load.
+  The done report returns through a second cell (``u_done_hold``, eclk to aclk).
 Load latency (estimate, to be measured)
   Handshake to eclk capture about 4 eclk cycles; the eight zero writes and the eight key
   writes of a LOAD 16 cycles; the slot is valid after the drain (at once with no user); the
   done report reaches aclk about 4 aclk cycles later: about 30 eclk cycles for a load of a
-  slot with no user. Measured: 23 to 24 aclk cycles from the port's handshake to
-  ``key_done_o`` for a load of a slot with no user (``tc_key_mac.py``, Datacenter-RoT, seed 1,
-  the testbench's clocks).
+  slot with no user. Measured: 26 aclk cycles from the port's handshake to ``key_done_o``
+  for a load of a slot with no user (``tc_key_mac.py``, Datacenter-RoT, seed 1, the
+  testbench's clocks; 23 to 24 before the operation and its report crossed through
+  ``hce_cdc_hold``, whose destination registers add a cycle each way).
 
 Key use
 -------
@@ -195,9 +198,16 @@ Service
 Users
   One user register per engine (valid, slot, released), set in the cycle of a ``ST_OK``
   response, cleared by the engine's end pulse (``eng_key_end``: the job's status has left the
-  engine, or its abort is done). A MAC job never runs paired, so one register per engine is
-  enough. "The users of slot s" is the compare of the NumCores registers against s, never a
-  search.
+  engine, or its abort is done). The job then moves to the engine's retiring register (slot
+  and job identity), which holds it until the job's completion record is written: a job cut by
+  a zeroization leaves the engine long before its record, while the read DMA still reads its
+  source for thousands of cycles. The identity of every record the completion writer takes
+  waits in a FIFO in aclk (``u_rec_fifo``, in record order) until that record's done report
+  (after its BRESP), then crosses to eclk (``u_rec_cdc``, an asynchronous FIFO read every eclk
+  cycle) and frees the retiring register that holds that job. An engine is granted a key
+  request only while both its registers are free. A MAC job never runs paired, so one pair of
+  registers per engine is enough. "The users of slot s" is the compare of the 2 x NumCores
+  registers against s, never a search.
 Release point
   The cycle the squeeze unit offers the first output beat of the job, an HMAC job's inner
   digest fed back to the framing unit not counting as output (``eng_key_release``, pulse;
@@ -437,20 +447,31 @@ What the RTL does where this document's text above says otherwise, with the reas
 * LOAD writes the eight words of the new key (bytes at and above the length zero) in place of
   the eight zero writes followed by the eight key writes: every word of the slot is written
   either way, before the drain.
-* Intake register ``valid`` travels with the data; the engine side takes an operation only
-  when it sees the request toggle with ``valid`` set and its zero fill done, so a toggle left
-  over from before a reset of one domain starts nothing. While the engine side is not ready
-  (its reset or zero fill), the bus side drops an operation in flight without a report.
+* The intake register's valid bit travels with the data inside ``hce_cdc_hold``: the
+  destination shows an operation only for a toggle whose hold register holds one, so a toggle
+  left over from before a reset of one domain starts nothing, and the engine side starts an
+  operation only after its zero fill. While the engine side is not ready (its reset or zero
+  fill), the bus side drops an operation in flight without a report.
+* ZEROIZE and LOAD wait, in their drain, for the retiring registers too ("Users"), so the done
+  report comes after the completion records of every job that held the key: the report means
+  that no job that used the slot is left in the block. It costs a MAC job that follows another
+  on the same engine its key request's wait for the first job's record (the record write after
+  the first job's status; not measured). A record whose job identity is reused by a later
+  descriptor of a ring smaller than the jobs in flight may free the retiring register of the
+  earlier job with the later job's record.
 * The load port's reason output is named ``key_done_code_o`` (``key_refuse_e``), the CSR
   block's inputs ``key_csr_rpt_i``, ``key_valid_map_i`` and ``key_lock_map_i``.
 * The CSR path refuses KEY_DATA, KEY_LEN and KEY_POLICY writes with SLVERR while its own
   operation is in flight (KEY_STATUS.BUSY), so that a command waiting for the intake keeps the
   key it was given; the staging registers are cleared when the intake takes the command.
-* A reset of the bus domain alone is seen in eclk as the fall of a bus-domain flop through
-  ``hce_sync_2ff``: every slot is cleared at once (valid, length, policy and lock; each load
-  count advances), an operation in flight is dropped without a report, a fetch being checked
-  or read answers ``ST_KEY_EMPTY``, and the zero fill runs again. Jobs that already hold a key
-  are not stopped by the key store (the engines are not held aborted by it).
+* The key store's eclk side is reset with the engines (``hce_top`` connects ``erst_ni`` to the
+  engines' reset, the AND of both domains' synchronized resets): a reset of the bus domain
+  alone resets it together with the engines whose key requests, user and retiring registers
+  it holds (a request that an engine's reset withdraws is never seen half-served), clears
+  every slot and lock, drops an operation in flight without a report and runs the zero fill
+  again. The wipe on the fall of a bus-domain flop seen through ``hce_sync_2ff`` (every slot
+  cleared, each load count advanced) is still built; with this reset it no longer fires, and
+  it is left as the rule for an integration that resets the key store on ``erst_ni`` alone.
 * The scrub port reads a word at the lowest priority and reports its SECDED result; it writes
   no corrected word back (the RAS unit that drives it is not attached: the top level ties the
   port idle).
@@ -508,6 +529,15 @@ with ``ST_KEY_ZEROIZED``), ``csr_access`` in Datacenter-RoT, seed 1, with the co
 and the SHA-256, SHA-256 pair and SHA-512 throughput tests (65, 65 and 81 eclk cycles, as
 before); passed. Not run after it: Secure-boot, seeds 2 and 3, the other groups and engine
 tests.
+
+Run after the crossing through ``hce_cdc_hold`` and the retiring registers (Secure-boot,
+seed 1, every bound checker, ``hce_cdc_hold_chk`` included): the top-level groups ``keys``,
+``key_points``, ``indep_keys``, ``indep_zeroize``, ``key_drain`` (``tc_key_drain.py``: 6 jobs cut
+with ``ST_KEY_ZEROIZED`` while reading their sources, 0 records of a job that used the key
+after the done report), ``reset_mac_aclk``, ``reset_mac_eclk`` (expected failure, ERESET
+only), ``reset_mixed_eclk``, ``reset_mixed_aclk``, ``csr_access`` and ``basic``; passed. The
+Datacenter-RoT runs are listed in the README. ``tc_key_drain.py`` was not run against the
+revision before the retiring registers.
 
 Not built yet
 -------------

@@ -125,6 +125,10 @@ GROUPS = [
     ("cpl_atomic", BOTH),
     ("lane_stall", (DC,)),
     ("queue_hold", (DC,)),
+    ("cap_regs", BOTH),
+    ("key_drain", BOTH),
+    ("reset_mixed_eclk", BOTH),
+    ("reset_mixed_aclk", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).

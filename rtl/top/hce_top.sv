@@ -1081,15 +1081,20 @@ module hce_top #(
   logic     [RING_IDX_W-1:0] key_ras_err_index;  // fetch's submission index of an error
   logic                      key_ras_drop;  // a key store report lost at a full crossing
 
+  // The key store follows every completion record from the completion writer's input to its
+  // done report (the completion writer's pending FIFO and its two-entry done slice). Its eclk
+  // side is reset with the engines (either domain's reset), so that the engines' key requests,
+  // the user and retiring registers and the slots restart with the engines that use them.
   hce_keys #(
       .NumKeys  (Cfg.num_keys),
       .NumCores (NumCores),
-      .NumQueues(NumQueues)
+      .NumQueues(NumQueues),
+      .RecPend  (CplPendDepth + 2)
   ) u_keys (
       .aclk_i               (aclk_i),
       .arst_ni              (a_rst_n),
       .eclk_i               (eclk_i),
-      .erst_ni              (e_rst_n),
+      .erst_ni              (eng_rst_n),
       .key_valid_i          (key_valid_i),
       .key_ready_o          (key_ready_o),
       .key_op_i             (key_op_e'(key_op_i)),
@@ -1107,6 +1112,9 @@ module hce_top #(
       .key_csr_done_rpt_o   (key_csr_done_rpt),
       .key_slot_valid_o     (key_slot_valid),
       .key_slot_locked_o    (key_slot_locked),
+      .rec_issue_i          (cplw_valid && cplw_ready),
+      .rec_issue_id_i       ('{queue: cplw_queue, sq_index: cplw_cpl.sq_index}),
+      .rec_done_i           (cplw_done_valid && cplw_done_ready),
       .eng_key_req_valid_i  (e_key_req_valid),
       .key_eng_req_ready_o  (e_key_req_ready),
       .eng_key_req_i        (e_key_req),
@@ -1273,12 +1281,15 @@ module hce_top #(
   // ---------------------------------------------------------------------------------------------
   // Each engine's session control (hce_pad_sess) and core are attached here; the dispatcher
   // sends every part of a multi-part session to core 0 (hce_disp_win).
+  // Reset with the engines (either domain's reset): its engine ports restart with the engines
+  // whose transfers they serve, and a reset of the bus domain alone, which forgets the
+  // dispatcher's slot table, empties every slot as the engine-domain reset does.
   hce_ctx #(
       .NumEng(NumCores),
       .NumCtx(Cfg.num_ctx)
   ) u_ctx (
       .clk_i                (eclk_i),
-      .rst_ni               (e_rst_n),
+      .rst_ni               (eng_rst_n),
       .eng_ctx_req_valid_i  (ctx_req_valid),
       .eng_ctx_req_ready_o  (ctx_req_ready),
       .eng_ctx_req_i        (ctx_req),
