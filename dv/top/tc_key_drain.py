@@ -86,7 +86,8 @@ class HceKeyDrainTest(HceKeyTestBase):
             for q in queues:
                 descs = [self._long_job(slot) for _ in range(rng.randint(1, 2))]
                 for exp in await drv.submit(q, descs):
-                    exp.may_fail = True     # all or nothing: checked in on_record
+                    # Cut by the zeroization or run whole (checked in on_record).
+                    exp.alt_status = (qm.ST_KEY_ZEROIZED, qm.ST_KEY_EMPTY)
                     raced[(q, exp.sq_index)] = exp.desc
                     ids.append((q, exp.sq_index))
             await ClockCycles(env.clk, rng.randint(200, 3000))

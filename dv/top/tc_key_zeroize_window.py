@@ -109,7 +109,9 @@ class HceKeyZeroizeWindowTest(HceKeyTestBase):
 
             env.driver.record_listeners.append(on_record)
             exps = await env.driver.submit(q, [desc] + self._behind(other_slot))
-            exps[0].may_fail = True
+            # The raced job may end in any of the allowed ways; its digest is checked when
+            # it ends ST_OK.
+            exps[0].alt_status = tuple(s for s in ALLOWED if s != qm.ST_OK)
             delay = (spans[mode] + 40) * rnd // ROUNDS + rng.randint(0, 7)
             await ClockCycles(env.clk, max(1, delay))
             reason = await self.zeroize(raced_slot, via_csr=bool(rnd & 2))

@@ -37,6 +37,8 @@ ALL_MODES = km.policy_word(qm.SHA2_MODES, qm.KMAC_MODES)
 KEY_SLOT = 0
 # aclk cycles with no record that end a wait (the longest job here is a few thousand cycles)
 MAX_IDLE = 60_000
+# Statuses a job in flight at a reset of one domain may end with instead of its own.
+RESET_STATUSES = (qm.ST_ABORTED, qm.ST_CTX_INVALID, qm.ST_KEY_EMPTY)
 
 
 class HceResetMixedTestBase(HceCtxTestBase, HceKeyTestBase):
@@ -144,7 +146,9 @@ class HceResetMixedTestBase(HceCtxTestBase, HceKeyTestBase):
         jobs, _ = self._mixed_round(2 if cfg.num_queues > 2 else 4)
         exps = await self._write_round(jobs)
         for exp in exps:
-            exp.may_fail = True
+            # A job in flight at the reset may end aborted, find its session slot or key
+            # emptied by the reset (programming guide, "Reset of one domain alone").
+            exp.alt_status = RESET_STATUSES
         await ClockCycles(env.clk, rng.randint(1500, 5000))
         before = sum(statuses.values())
         resubmit = await self._pulse_reset()
@@ -180,7 +184,7 @@ class HceResetMixedTestBase(HceCtxTestBase, HceKeyTestBase):
         clears = {q: [env.gen.session_part(qm.OP_CLEAR, qm.MODE_SHA256, q)]
                   for q in range(cfg.num_queues)}
         for exp in await self._write_round(clears):
-            exp.may_fail = True
+            exp.alt_status = RESET_STATUSES
         await drv.wait_all(max_idle=MAX_IDLE)
         self.model.reset_engine()
         self.expect("key load after the reset", await self.load(KEY_SLOT, key, ALL_MODES), 0)
