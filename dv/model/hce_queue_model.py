@@ -238,9 +238,10 @@ class HceCompletion:
                 f" phase={self.phase} out_bytes={self.out_bytes} detail=0x{self.detail:08x}")
 
 
-@dataclass
+@dataclass(slots=True)
 class HceExpected:
-    """What one descriptor must produce."""
+    """What one descriptor must produce. Slotted: a test that sets a field the class does not
+    have fails at once instead of having no effect."""
     queue: int
     sq_index: int
     desc: HceDescriptor
