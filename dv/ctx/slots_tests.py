@@ -25,6 +25,21 @@ MAX_JOBS = int(os.environ.get("HCE_P_MaxJobs", "2"))
 NUM_CAND = 5
 ACT = {0: cm.DISPATCH_RUN, 1: cm.DISPATCH_BUSY, 2: cm.DISPATCH_PARK, 3: cm.DISPATCH_STALL}
 CORE_W = max(1, (NUM_CORES - 1).bit_length())
+# hce_disp_pkg::slot_ent_t, the window's copy of a slot's entry: {held, hold_queue, hold_core}
+# with the package's widths (SLOT_HELD_W 3, QUEUE_W 3, CORE_W 2).
+ENT_W = 8
+
+
+def slot_entry(model, slot):
+    """The window's copy of a slot's table entry, as the model's table holds it."""
+    if not model.held[slot]:
+        return None
+    return (model.held[slot], model.owner_queue[slot], model.owner_core[slot])
+
+
+def pack_entry(ent):
+    held, queue, core = ent if ent is not None else (0, 0, 0)
+    return (held << 5) | (queue << 2) | core
 
 
 class _Cfg:
@@ -44,6 +59,7 @@ async def slots_random(dut):
     rng = random.Random(seed * 7919 + 11)
     cocotb.start_soon(Clock(dut.clk_i, 2000, unit="ps").start())
     for sig in (dut.cand_uses_i, dut.cand_slot_i, dut.cand_queue_i, dut.cand_parked_i,
+                dut.cand_ent_i, dut.look_slot_i,
                 dut.core_idle_i, dut.core_room_i, dut.usual_valid_i, dut.usual_core_i,
                 dut.park_set_i, dut.park_queue_i, dut.park_slot_i, dut.park_clr_i,
                 dut.park_clr_queue_i, dut.disp_valid_i,
@@ -74,11 +90,25 @@ async def slots_random(dut):
         dut.cand_slot_i.value = vec([s for _, s, _ in cands], 6)
         dut.cand_queue_i.value = vec([q for q, _, _ in cands], 3)
         dut.cand_parked_i.value = vec([int(p) for _, _, p in cands], 1)
+        # The window keeps each job's copy of its slot's entry equal to the table's
+        # (dispatcher microarchitecture): the copy comes from the model's table.
+        dut.cand_ent_i.value = vec([pack_entry(slot_entry(model, s)) for _, s, _ in cands],
+                                   ENT_W)
+        looks = [rng.choice(slots) for _ in range(2)]
+        dut.look_slot_i.value = vec(looks, 6)
         dut.core_idle_i.value = (1 << NUM_CORES) - 1
         dut.core_room_i.value = (1 << NUM_CORES) - 1
         dut.usual_valid_i.value = int(usual is not None)
         dut.usual_core_i.value = usual or 0
         await ReadOnly()
+        look_ents = int(dut.look_ent_o.value)
+        for i, ls in enumerate(looks):
+            got_ent = (look_ents >> (ENT_W * i)) & ((1 << ENT_W) - 1)
+            want_ent = slot_entry(model, ls)
+            if (got_ent >> 5) != (want_ent[0] if want_ent else 0) or \
+                    (want_ent is not None and got_ent != pack_entry(want_ent)):
+                errors.append(f"cycle {cycle}: table read of slot {ls}: entry 0x{got_ent:02x}, "
+                              f"model {want_ent}")
         acts = int(dut.cand_act_o.value)
         cores = int(dut.cand_core_o.value)
         got = []
@@ -150,6 +180,8 @@ async def slots_random(dut):
         dut.park_set_i.value = 0
         dut.park_clr_i.value = 0
     assert not errors, "\n".join(errors[:5])
+    # The counters count one cycle after a dispatch (dispatcher microarchitecture).
+    await RisingEdge(dut.clk_i)
     await ReadOnly()
     multi, hits = int(dut.cnt_multi_o.value), int(dut.cnt_resident_o.value)
     print(f"slots_random: decisions {counts}; multi-part {multi}, resident {hits}")

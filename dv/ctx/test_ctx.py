@@ -50,7 +50,8 @@ def test_disp_slots(num_cores, num_queues, num_ctx, seed):
     """The dispatcher's slot table (hce_disp_slots) against the reference model's."""
     params = {"NumCores": num_cores, "NumQueues": num_queues, "NumCtx": num_ctx, "MaxJobs": 2}
     srcs = hce_sim.read_filelist("rtl/pkg/pkg.f") + [
-        str(hce_sim.ROOT / "rtl" / "disp" / "hce_disp_slots.sv")] + [
+        str(hce_sim.ROOT / "rtl" / "disp" / n) for n in ("hce_disp_pkg.sv",
+                                                         "hce_disp_slots.sv")] + [
         str(hce_sim.ROOT / "dv" / "assert" / n) for n in ("hce_disp_slots_chk.sv",
                                                           "hce_disp_slots_bind.sv")]
     hce_sim.run(f"ctx/slots_c{num_cores}", "hce_disp_slots", srcs, "slots_tests",
