@@ -150,7 +150,9 @@ can drain one beat per cycle.
 Command split
 -------------
 
-``hce_rdma_split`` holds two commands per client and cuts the head command into bursts. A burst
+``hce_rdma_split`` holds four commands per client (``CmdDepth``: the two commands of each of
+two jobs in a lane, so that a second two-command job behind a busy one never stops the
+dispatcher's issue to other lanes) and cuts the head command into bursts. A burst
 never crosses a window of ``16 x DataWidth / 8`` bytes (256 or 128 bytes); these windows divide
 4 KiB, so no burst crosses a 4 KiB boundary (AMBA AXI and ACE Protocol Specification, section
 A3.4.1). The first burst of a command starts at the beat that holds its first byte and runs to
