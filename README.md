@@ -29,7 +29,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   dual-lane pair is its own job: a one-lane pass joins the other lane's running pass at a block
   boundary and each lane's final state is offered alone; a second chaining register set takes
   a new job's IV, a midstate (one cycle) or restore words while the previous pass finishes.
-  Parity on every bank lane and on the chaining, block buffer, precompute, constant and squeeze
+  Parity on every bank lane (the adder lanes' parity computed from the value written, in its
+  write cycle) and on the chaining, block buffer, precompute, constant and squeeze
   capture registers, with injection. Abort is per lane. A Keccak pass with no block offers a
   restored XOF state at once. After a job ended by a key zeroization, and after reset, the
   bank, both chaining register sets, the precompute registers and the block buffer are
@@ -56,7 +57,9 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   OP_SQUEEZE parts continuing an XOF from its saved squeeze position (packed output beats from
   any position), restore and commit over the core's restore and state read ports with the
   partial block replayed and the 128-bit byte count loaded, one holder per slot with
-  ST_CTX_BUSY across queues. The dispatcher spreads
+  ST_CTX_BUSY across queues; an abort at any phase of a part (restore, replay, pass, commit)
+  ends it as a real abort does, with no orphan core pass, and a restore that the core does
+  not take gives the shared RAM port up after 8 idle cycles. The dispatcher spreads
   parts over the cores with context affinity (a part on the core that still holds its state
   skips the restore; PERF_CTX_MULTI and PERF_CTX_RESIDENT count them), and a part whose slot
   is busy with an earlier job of its queue waits in the queue's park register while the
@@ -79,8 +82,13 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
 - Dispatcher (doc/disp.rst): a window of four checked jobs that pairs two SHA-224/256 jobs of
   the same or different queues into one core's two lanes (a lone job waits for a partner at
   most 64 aclk cycles, and not while a core is idle with nothing behind it), keeps each
-  queue's order, holds a FENCE descriptor's own queue only, carries lane 1's read commands,
-  read errors and returns, and ends only the jobs of a disabled queue.
+  queue's order, carries lane 1's read commands, read errors and returns, and ends only the
+  jobs of a disabled queue. Descriptor checks run ahead of its input register, each window
+  job keeps its own copy of its context slot's entry, and the park choice is registered. The
+  queue manager holds a queue whose head is fenced while it has jobs in flight, or whose
+  oldest window job waits for its context slot, so that the window holds jobs that can run;
+  each read client takes the commands of two jobs, so that a busy lane never stops issue to
+  the others.
 - Bus side: queue manager with up to eight submission and completion rings, doorbells,
   weighted round-robin, a SECDED prefetch buffer of four descriptors per queue, a completion
   slot reserved at dispatch (a full completion ring stops only its own queue), early error
@@ -105,8 +113,10 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   crosses between the clocks), clock gate, arbiters, credit counter, register slice,
   parallel-prefix incrementer.
 - Synthesis (syn/): one top-level SDC, `make synth` of the whole block in both configurations,
-  `make synth-core`, `make synth-ctx` and `make synth-seq` for the core, the context store and
-  the sequencer alone, OpenSTA at the ASAP7 slow corner.
+  `make synth-core`, `make synth-ctx`, `make synth-seq` and `make synth-disp` for the core,
+  the context store, the sequencer and the dispatcher alone, OpenSTA at the ASAP7 slow
+  corner; every crossing constrained by the common cells' instance names, and a run fails on
+  a missing cell, report line or negative slack.
 - Software (sw/): the register header generated from rtl/csr/hce_regs.rdl (`make regs`;
   `make lint` fails when it or the register document is stale) and a C driver with key,
   session, chain and tree descriptor builders, run by one top-level test through ctypes.
@@ -140,8 +150,9 @@ make test-full  # every unit test and top-level group on every configuration and
 make lint     # Verilator -Wall and slang on both configurations, Verible format check, driver
 make elab     # Yosys read_slang of the whole design: no latch, loop, undriven or multi-driven net
 make synth    # OpenROAD flow synthesis of the whole block, both configurations, OpenSTA at the
-              # ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz); make synth-core, synth-ctx and
-              # synth-seq: the core, the context store and the sequencer alone
+              # ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz); make synth-core, synth-ctx,
+              # synth-seq and synth-disp: the core, the context store, the sequencer and the
+              # dispatcher alone
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
@@ -183,23 +194,23 @@ summary. Figures below are seed 1.
 | Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
-| 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), unpaired, one-cycle block load | 4,634 (not met) | 2,500 | `make test` (dv/top, `grp_seq_perf`, `tc_seq_chain_perf`, Datacenter-RoT, seed 1, expected failure) |
-| 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,440 / 1,441 | none | `make test` (dv/top, `grp_ctx_perf`, Datacenter-RoT, seed 1) |
-| RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `grp_ras`, Secure-boot, seed 1, before the node stack was attached) |
-| Halt bound: descriptors of a halting queue completed after the failing one (source read error), Datacenter-RoT seeds 1 to 3 / Secure-boot seed 1 | 12, 10, 10 / 10 (not met) | 14 / 8 | `make test` (dv/top, `grp_halt`) |
+| 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), unpaired, one-cycle block load | 4,634 / 4,709 (not met) | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1, expected failures) |
+| 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,441 / 1,441 | none | `make test` (dv/top, `HceCtxPerfTest`, Datacenter-RoT, seed 1) |
+| RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot, seed 1, expected failure) |
+| Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error, Secure-boot | 9 / 4 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot, seed 1) |
+| Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 97.9 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT, seed 1) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user (operation and report through the word crossing cell) | 26 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT, seed 1) |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +303.4 ps, at the parity bit of lane a (the lane data registers: +651.1 ps) (78,875 cells, 9,991 um2; hold +77.8 ps; before the bank parity change: +404.1 ps, 77,310 cells, 9,829 um2) | 0 or more | `make synth-core` |
-| Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps) | 0 or more | `make synth-ctx` |
+| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT (before the context hold levels were added to the window) | +389.3 / +652.1 ps (49,205 cells, 6,513 um2) and +423.3 / +635.4 ps (83,366 cells, 11,318 um2); before the checks moved ahead of the input register, Secure-boot +282.9 ps | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
+| Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
-| `make test` wall time, clean build folder, 8 cores (ccache holding earlier builds of the same sources), on the earlier suite before the sequencer, session, key, RAS and isolation tests | 8 min 13 s (3,194 s CPU; 747 passed, 8 expected failures, 1 unexpected pass) | aim: 10 minutes | `make test` |
-| `.ci/run` on a clean clone, HOME unset (venv, lint, test, elab), 8 cores, on that earlier suite | 10 min 40 s in all; `make test` 8 min 56 s (14 min 11 s and 11 min 50 s with a whole-block synthesis running beside it) | CI aim: 10 minutes | `.ci/run` |
-| `.ci/run` of the previous landing on a clean clone (by the landing CI) | passed in 4,494 s (75 min) | CI aim: 10 minutes | `.ci/run` |
-| `.ci/run` on a clean clone of this revision before its last fixes (the QERR reset value, the record-write error test, the reset test's descriptor map, the key store's user registers at a bus reset, the commit under abort), HOME unset, 8 cores, with other simulations and a synthesis running beside it | `make test` 4,339 s (1 h 12 min): 861 passed, 12 failed (`grp_basic` and `grp_control`, all six runs each, fixed after it and rerun: 12 passed), 121 expected failures, 38 unexpected passes; lint and elab passed | CI aim: 10 minutes | `.ci/run` |
-| Top-level model speed per case, aclk cycles per CPU second, Datacenter-RoT / Secure-boot (machine loaded four to seven times over) | 393 to 534, median 447 / 933 to 2,449, median 1,607 | none | `make test` report lines (`... aclk cycles per CPU second`) |
-| `make test` wall time, 2 cores (`taskset -c 0,1`), cold ccache, on the suite before the pairing, breadth and back-to-back tests were added | 21 min 23 s (2,136 s CPU) | aim: 10 minutes | `make test` |
-| Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot, with the leaf buffer's stage array split (lint/verilator_split.vlt) | 121 s / 39 to 43 s (343 s / 84 s before) | none | `make lint-verilator` (run with `--stats`) |
+| Top-level model speed, aclk cycles per CPU second (`top_aclk_cycles_per_cpu_s`), Datacenter-RoT / Secure-boot, with every checker bound | 612 / 1,789 to 1,836 (420 / 1,439 before the checker rewrite, same test and load) | none | `make test` (dv/top, `HceSimSpeedTest`; Datacenter-RoT by `make test-full`) |
+| `.ci/run` on a clean clone, HOME unset, 8 cores, ccache holding builds of earlier revisions (venv, lint and elab beside the tests) | 14 min 45 s in all; `make test` 14 min 8 s (848 s: 539 passed, 25 expected failures, 2 failed in the slot table bench, fixed after it and rerun: 2 passed); the Datacenter-RoT top build alone 642 s (Verilator 178 s, C++ 464 s) | aim: 10 minutes | `.ci/run` |
+| `make test-full` (every group on both configurations, seeds 1 to 3) | not run on this revision | none | `make test-full` |
+| Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (whole set about 30,000 and 40,000 CPU s) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
+| Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s | none | `make lint-verilator` (run with `--stats`) |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -244,8 +255,6 @@ Chain and tree sequencer (doc/seq.rst):
 - The node stack's scrubber has the lowest priority and waits while node operations follow
   each other with no free cycle; its read, correct and write-back logic repeats the context
   store's.
-- The open-stream counters that keep a lane's valid off the framing unit at an ownership
-  change have no assertion (no checker is bound to hce_seq itself).
 
 Context store and sessions (doc/ctx.rst):
 - `ctx-keyed`: Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE`
@@ -256,7 +265,14 @@ Context store and sessions (doc/ctx.rst):
   includes it); nothing reads it for Keccak modes.
 - The dispatcher's affinity hint takes an output part with `FLAG_KEEP_CTX` as the end of its
   session, so the next `OP_SQUEEZE` restores from the slot (a lost skip, not a wrong result).
-- Park registers are built for eight queues in every configuration (six unused at Secure-boot).
+- The restore-word stream from the context store to the core may drop an offered word in the
+  cycle of an abort (its checker, like the core's on the same wires, is off in that cycle; the
+  partial-block stream keeps valid until ready). A commit still holds the context RAM port
+  while it waits for the core to be idle (bounded only because the core is idle at a commit),
+  and no top-level test makes a restore stall long enough to give up the port
+  (`c_restore_paused` is hit by the context store bench only).
+- `top_ctx_update_cycles` at Secure-boot is 1,445 aclk cycles with and without affinity
+  (`HceCtxSmokeTest`, seed 1).
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until
@@ -266,7 +282,12 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   a later descriptor before the first one's record (a ring smaller than the jobs in flight)
   may free the first job's retiring register with the later record.
 - The word crossing cell (hce_cdc_hold) has no bench of its own in dv/common: it runs with its
-  checker in the top-level groups at the testbench's two clocks only.
+  checker in the top-level groups at the testbench's two clocks only. In the RAS crossings a
+  disarm followed by a new ARM within one round trip arrives in eclk as the new command alone,
+  which could fire `hce_ras_cdc_chk a_cmd_stable` (not seen; not analysed).
+- The key store's eclk side now takes the engines' reset, so its bus-reset wipe of the engine
+  user registers no longer fires: dead logic, kept until the reset rules are settled
+  (doc/keys.rst).
 - A job that the squeeze unit's own notice ends (a zeroization after the framing unit released
   the key, before the first output beat) leaves its last pass's state in the core until a later
   pass overwrites it: the core may already run the next job, and clearing it there would cost
@@ -349,6 +370,8 @@ Engine and dispatcher:
   the byte position (any start offset, packed beats); the squeeze unit has not been
   synthesized since, and the carry word's parity failure path has no test (no injection
   reaches it).
+- `HcePairRateTest` measured `top_pairing_rate` 87.5 % against its limit of 90 % on seed 7
+  (Datacenter-RoT), a seed neither suite runs; not analysed.
 - A random initial state (Verilator seed 7) made `a_parity_only_injected` (hce_core_chk) fire
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
@@ -360,6 +383,9 @@ Resets and errors:
 - A write burst's response time-out counts from its WLAST, which may lead its AW handshake: a
   subordinate that takes the W data and then holds AWREADY low for the whole time-out also
   times the burst out (doc/wdma.rst).
+- The C driver (sw/hce_drv.c) has no recovery from a failed record write: it returns
+  `HCE_ERR_PHASE` at the failed slot instead of rewriting the slot's phase byte as the
+  programming guide's recovery says.
 - A read or write response from before a reset of the block that arrives after it can be taken
   for a new burst with the same ID: the interconnect must be reset with the block
   (doc/integration.rst).
@@ -394,27 +420,41 @@ Timing, area and flow:
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
-- `make test` now runs each top-level group once (55 simulations, mostly Secure-boot seed 1)
-  and the unit tests on seed 1, but it has not been timed as a whole on an otherwise idle
-  machine: on this machine, loaded four to seven times over by other work, the Secure-boot
-  cases of every group took 1,607 s of CPU in all and the Datacenter-RoT performance groups'
-  cases about 400 s, beside the two top-level builds (a Datacenter-RoT Verilator run alone is
-  220 s). Its critical path is the Datacenter-RoT build followed by `grp_seq_perf` or
-  `grp_tree_perf`, whose tree cases run to the simulation's cycle budget (180,000 aclk cycles,
-  about 6 minutes at the loaded rate), so the ten-minute aim is not shown met. `make test-full`
-  (309 simulations) has not been run with the per-case structure; under the old structure its
-  sequencer groups, `grp_ctx` (Datacenter-RoT) and `grp_indep_ras_axi` reached the 600 s
-  simulation limit on a loaded machine, which the cycle budgets now end first at the measured
-  rates, but not when the machine is so loaded that wall time runs three times CPU time.
-- Simulation of hce_top is bound by the Verilator model, not by Python: about 2 ms of CPU per
-  aclk cycle on the Datacenter-RoT build (perf: 22 % re-evaluation of logic fed by the top's
-  input ports, 27 % assertion sampling and enable checks, 31 % sequential logic, 3 % Python).
+- `make test` took 14 min 8 s on 8 cores in `.ci/run` on a clean clone (ten-minute aim not
+  met): the Datacenter-RoT top build alone takes 642 s of it (Verilator 178 s,
+  of which about 45 s is loop breaking, see below; C++ 464 s beside the other builds), then
+  its tree performance cases run to their 180,000-cycle budget (`seq-pairing`). The 2-core
+  figure (aim: 40 minutes) was not measured. `make test` runs most groups on Secure-boot seed
+  1 only; `make test-full` (about 330 simulations) has not been run on this revision, so its
+  per-case expected-failure entries for Datacenter-RoT and seeds 2 and 3 come from earlier
+  runs and may be incomplete.
+- The boundary acceptance (every length within 9 bytes of every block or rate boundary up to
+  8 KiB, every mode, all queues under backpressure) is enumerated in 277 / 554 slices, but
+  only slice 0 runs in `make test` (Secure-boot) and slices 0 to 2 in `make test-full`: the
+  whole set, about 20 CPU-hours, runs only with `HCE_SEED=1,...,N` and has not been run.
+- No X or Z check runs: Verilator is two-state, so the bound checkers carry no `$isunknown`;
+  the control-output X check belongs to the Icarus simulation of the synthesized netlist,
+  which is not built yet.
+- Of the new checker properties, `a_no_underflow` (node stack) was not run against a planted
+  fault, and the merged FIFO assertions were not seen to fire on one (the FIFO bench's own
+  checks caught the faults first).
+- Simulation of hce_top is bound by the Verilator model: 612 aclk cycles per CPU second at
+  Datacenter-RoT after the checker rewrite (perf: 29 % sequential logic, 22 % combinational,
+  11.5 % assertion-enable checks, most of them the 1,751 cover directives, 3.4 % sampling,
+  21 % Python).
 - Verilator's loop breaking spends about 45 s of CPU of each Datacenter-RoT verilation on
   `hce_seq_img.rot_stage`, `hce_disp_win.cand_part` and `hce_csr.wr_qsel` (packed stage arrays
   read as combinational loops; one variable per stage would remove it).
 - A test run with the new testbench waits (three wake-ups for a long wait instead of one per
   cycle) draws its random stimulus in another order than before, so an earlier revision's
   seed does not reproduce the same stimulus.
+- Two testbench expectations still read design registers: `tc_indep_ras_base` takes a lost
+  record's index and status from CPL_FAIL_IDX and LAST_ERR (then checks the status against
+  the expected one), and `tc_ras_inject` accepts detail address 0 for read-buffer errors, as
+  the RAS specification's list of what is not built allows.
+- The dispatcher's descriptor check now follows the queue manager's SECDED decode in the same
+  aclk cycle; `make synth-disp` stands a 400 ps input delay in for the decode, and no flat
+  synthesis of this revision has timed the joined path.
 - Repeated code that `duplicates --change` reports and that is not yet factored out: the
   per-slot tick counters of hce_rdma_timeout and hce_wdma_timeout, the reset-arming block of
   the coalescing and performance-counter checkers, the scrub read-correct-write-back of the
