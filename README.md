@@ -456,7 +456,10 @@ Timing, area and flow:
   aclk cycle; `make synth-disp` stands a 400 ps input delay in for the decode, and no flat
   synthesis of this revision has timed the joined path.
 - Repeated code that `duplicates --change` reports and that is not yet factored out: the
-  per-slot tick counters of hce_rdma_timeout and hce_wdma_timeout, the reset-arming block of
+  mixed-traffic reset test's set-up repeats the MAC reset test's (tc_reset_mixed_base,
+  tc_reset_mac_base, 34 lines), the completion writer's two record forms repeat their command
+  and done logic, the two RAS crossings repeat their word crossing cell wiring, the session
+  abort phases test repeats the part abort test's session checks; the per-slot tick counters of hce_rdma_timeout and hce_wdma_timeout, the reset-arming block of
   the coalescing and performance-counter checkers, the scrub read-correct-write-back of the
   context store and node stack; a failed record write is detected twice (the top level's
   `cpl_fail_event` for ERR_CAUSE.CPL, and the queue manager's `cpl_csr_fail_*` report one cycle
