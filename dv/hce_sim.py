@@ -173,23 +173,36 @@ def start_jobserver(folder):
     return fd
 
 
-def _make_env():
+# The build on the suite's critical path (HCE_PRIORITY_BUILDS, build names, comma-separated):
+# the Datacenter-RoT top model, the longest build, whose simulations come last. It compiles
+# on all cores outside the shared jobserver, and every other build and every simulation runs
+# at a lower scheduling priority (nice 10), so that while it builds it takes the cores and the
+# rest fills what it leaves. Measured: on 8 cores beside the other builds its C++ took 464 s.
+PRIORITY_BUILDS = frozenset(
+    b for b in os.environ.get("HCE_PRIORITY_BUILDS", "top_datacenter_rot").split(",") if b)
+NICE = ["nice", "-n", "10"]
+
+
+def _make_env(priority=False):
     env = _ccache_env()
     fifo = os.environ.get("HCE_JOBSERVER")
-    if fifo and Path(fifo).exists():
+    if priority:
+        env["MAKEFLAGS"] = f" -j{JOBS}"
+    elif fifo and Path(fifo).exists():
         env["MAKEFLAGS"] = f" -j{JOBS} --jobserver-auth=fifo:{fifo}"
     else:
         env["MAKEFLAGS"] = f" -j{JOBS}"
     return env
 
 
-def _call(cmd, cwd, log, env, timeout):
+def _call(cmd, cwd, log, env, timeout, nice=True):
     """Run `cmd` in its own process group with output to `log`; (exit code, timed out).
 
-    The group is killed on a time-out and on any exception here (a pytest-timeout), so that
-    no simulator or compiler outlives its test."""
+    `nice`: at the lower scheduling priority of everything but the priority build. The group
+    is killed on a time-out and on any exception here (a pytest-timeout), so that no simulator
+    or compiler outlives its test."""
     with open(log, "a") as fh:
-        proc = subprocess.Popen(cmd, cwd=cwd, env=env, stdout=fh, stderr=subprocess.STDOUT,
+        proc = subprocess.Popen((NICE if nice else []) + list(cmd), cwd=cwd, env=env, stdout=fh, stderr=subprocess.STDOUT,
                                 start_new_session=True)
         try:
             return proc.wait(timeout=timeout), False
@@ -238,12 +251,13 @@ def build(name, toplevel, sources, parameters=None, defines=None, build_args=Non
         vlt.write_text(vlt_text)
         log = build_dir / "build.log"
         log.write_text("")
-        env = _make_env()
+        priority = name in PRIORITY_BUILDS
+        env = _make_env(priority)
         times = []
         # Verilator runs in the repository root, where the source names are relative.
         for step, cwd in ((cmd, ROOT), (make, build_dir)):
             start = time.monotonic()
-            code, timed_out = _call(step, cwd, log, env, BUILD_TIMEOUT)
+            code, timed_out = _call(step, cwd, log, env, BUILD_TIMEOUT, nice=not priority)
             times.append(time.monotonic() - start)
             if code != 0:
                 why = f"over {BUILD_TIMEOUT} s" if timed_out else f"exit {code}"
