@@ -171,6 +171,8 @@ test case is its own pytest item (`-k 'ras-secure_boot-s1-HceRasInjectTest'` run
 the cases that fail because of a known issue are listed per case, configuration and seed in
 dv/top/known_failures.py with the tag of their line below: those are strict expected
 failures, so a listed case that passes fails the run, and every other case must pass.
+The Datacenter-RoT top build, the longest, compiles on all cores while every other build
+and simulation runs at nice 10 (`HCE_PRIORITY_BUILDS` names the builds that do so).
 `make lint` and `make elab`
 have one target per configuration (`make -j4 lint` runs them at once); `.ci/run` runs lint and
 elab beside `make test`.
