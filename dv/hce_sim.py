@@ -177,7 +177,11 @@ def start_jobserver(folder):
 # the Datacenter-RoT top model, the longest build, whose simulations come last. It compiles
 # on all cores outside the shared jobserver, and every other build and every simulation runs
 # at a lower scheduling priority (nice 10), so that while it builds it takes the cores and the
-# rest fills what it leaves. Measured: on 8 cores beside the other builds its C++ took 464 s.
+# rest fills what it leaves. Every command runs in a session of its own, and where the kernel
+# groups the scheduling of each session (autogroup), the nice value of a process counts only
+# inside its session: the session's own nice value (/proc/<pid>/autogroup) is set as well, or
+# eight compile jobs of the priority build would share one session's CPU share against one
+# share per simulation. Measured: on 8 cores beside the other builds its C++ took 464 s.
 PRIORITY_BUILDS = frozenset(
     b for b in os.environ.get("HCE_PRIORITY_BUILDS", "top_datacenter_rot").split(",") if b)
 NICE = ["nice", "-n", "10"]
@@ -195,6 +199,16 @@ def _make_env(priority=False):
     return env
 
 
+def _nice_session(pid):
+    """Lower the scheduling weight of the session of `pid` where the kernel groups sessions
+    (autogroup); without autogroup there is no such file and the process's nice value is
+    enough. A scheduling hint only: a refused write changes no result."""
+    try:
+        Path(f"/proc/{pid}/autogroup").write_text(f"{NICE[2]}\n")
+    except OSError:
+        pass
+
+
 def _call(cmd, cwd, log, env, timeout, nice=True):
     """Run `cmd` in its own process group with output to `log`; (exit code, timed out).
 
@@ -202,8 +216,10 @@ def _call(cmd, cwd, log, env, timeout, nice=True):
     is killed on a time-out and on any exception here (a pytest-timeout), so that no simulator
     or compiler outlives its test."""
     with open(log, "a") as fh:
-        proc = subprocess.Popen((NICE if nice else []) + list(cmd), cwd=cwd, env=env, stdout=fh, stderr=subprocess.STDOUT,
-                                start_new_session=True)
+        proc = subprocess.Popen((NICE if nice else []) + list(cmd), cwd=cwd, env=env,
+                                stdout=fh, stderr=subprocess.STDOUT, start_new_session=True)
+        if nice:
+            _nice_session(proc.pid)
         try:
             return proc.wait(timeout=timeout), False
         except subprocess.TimeoutExpired:
