@@ -209,7 +209,8 @@ summary. Figures below are seed 1.
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
 | Top-level model speed, aclk cycles per CPU second (`top_aclk_cycles_per_cpu_s`), Datacenter-RoT / Secure-boot, with every checker bound | 612 / 1,789 to 1,836 (420 / 1,439 before the checker rewrite, same test and load) | none | `make test` (dv/top, `HceSimSpeedTest`; Datacenter-RoT by `make test-full`) |
-| `.ci/run` on a clean clone, HOME unset, 8 cores, ccache holding builds of earlier revisions (venv, lint and elab beside the tests) | 14 min 45 s in all; `make test` 14 min 8 s (848 s: 539 passed, 25 expected failures, 2 failed in the slot table bench, fixed after it and rerun: 2 passed); the Datacenter-RoT top build alone 642 s (Verilator 178 s, C++ 464 s) | aim: 10 minutes | `.ci/run` |
+| `.ci/run` on a clean clone, HOME unset, 8 cores, ccache off (`HCE_CCACHE=0`: every build compiled from scratch), the Datacenter-RoT top as the priority build | passed in 21 min 20 s; `make test` 20 min 48 s (541 passed, 25 expected failures; 7,386 s user and 356 s system CPU, so at least 16 minutes of 8 cores); Datacenter-RoT top build 377 s (Verilator 172 s, C++ 206 s), Secure-boot top build 467 s | aim: 10 minutes | `.ci/run` |
+| `.ci/run` on a clean clone, HOME unset, 8 cores, ccache holding builds of earlier revisions, before the priority build | 14 min 45 s in all; `make test` 14 min 8 s (539 passed, 25 expected failures, 2 failed in the slot table bench, fixed after it); Datacenter-RoT top build 642 s (Verilator 178 s, C++ 464 s) | aim: 10 minutes | `.ci/run` |
 | `make test-full` (every group on both configurations, seeds 1 to 3) | not run on this revision | none | `make test-full` |
 | Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (whole set about 30,000 and 40,000 CPU s) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s | none | `make lint-verilator` (run with `--stats`) |
@@ -422,14 +423,15 @@ Timing, area and flow:
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
-- `make test` took 14 min 8 s on 8 cores in `.ci/run` on a clean clone (ten-minute aim not
-  met): the Datacenter-RoT top build alone takes 642 s of it (Verilator 178 s,
-  of which about 45 s is loop breaking, see below; C++ 464 s beside the other builds), then
-  its tree performance cases run to their 180,000-cycle budget (`seq-pairing`). The 2-core
-  figure (aim: 40 minutes) was not measured. `make test` runs most groups on Secure-boot seed
-  1 only; `make test-full` (about 330 simulations) has not been run on this revision, so its
-  per-case expected-failure entries for Datacenter-RoT and seeds 2 and 3 come from earlier
-  runs and may be incomplete.
+- `make test` misses its ten-minute aim on 8 cores: 14 min 8 s in `.ci/run` with ccache
+  holding earlier builds, 20 min 48 s with ccache off, where the suite's CPU (7,741 s) alone
+  needs over 16 minutes of 8 cores: the top-level simulations, the unit benches (the engine
+  bench about 15 minutes of CPU) and the two top builds. Making the Datacenter-RoT top build
+  the priority build cut it from 642 s to 377 s, and the Secure-boot build, which now waits,
+  is on the critical path (467 s). The 2-core figure (aim: 40 minutes) was not measured.
+  `make test` runs most groups on Secure-boot seed 1 only; `make test-full` (about 330
+  simulations) has not been run on this revision, so its per-case expected-failure entries
+  for Datacenter-RoT and seeds 2 and 3 come from earlier runs and may be incomplete.
 - The boundary acceptance (every length within 9 bytes of every block or rate boundary up to
   8 KiB, every mode, all queues under backpressure) is enumerated in 277 / 554 slices, but
   only slice 0 runs in `make test` (Secure-boot) and slices 0 to 2 in `make test-full`: the
