@@ -408,7 +408,9 @@ Timing, area and flow:
   a later revision (before the word crossing cell), run side by side on a machine at a load of
   about 60, reached ABC's mapping after about 70 minutes in Secure-boot and was still in
   Yosys's generic passes (SHARE) after 95 minutes in Datacenter-RoT: the one-hour target per
-  configuration of `make synth` is not shown to be met. The SDC's crossing lookups (the word
+  configuration of `make synth` is not shown to be met; a Secure-boot run of this revision
+  (`syn/top/run.sh secure_boot`), beside the test runs, was still in ABC's mapping after an
+  hour, unfinished when this revision landed. The SDC's crossing lookups (the word
   crossing cell's hold registers by `*_hold.cdc_hold_q*`, the synchronizers, the FIFO storage)
   were checked with OpenSTA on the stock flow's flat netlist of one RAS crossing (hce_ras_cdc)
   alone, not on a whole-block netlist of this revision.
