@@ -39,6 +39,33 @@ RAS_CAUSE = HceRegs.RAS_BASE + 0x04
 SHORT_IDLE = 10_000
 
 
+async def pulse_domain_reset(env, domain):
+    """Pulse the reset of one domain ("eclk" or "aclk") alone under traffic. Returns, for
+    the bus reset, the descriptors of each queue that have no record (for the engine
+    reset, none)."""
+    dut = env.dut
+    rng = env.rng
+    if domain == "eclk":
+        dut.erst_ni.value = 0
+        await ClockCycles(dut.eclk_i, rng.randint(4, 40))
+        await FallingEdge(dut.eclk_i)
+        dut.erst_ni.value = 1
+        return {}
+    env.driver.stop_head_updates()
+    await env.csr.master.wait()
+    await Timer(rng.randint(1, 1999), unit="ps")
+    # No await between this list and the reset: no record can come in between.
+    resubmit = {q: [e.desc for e in sorted(st.outstanding.values(), key=lambda e: e.sq_index)]
+                for q, st in enumerate(env.model.queues)}
+    dut.arst_ni.value = 0
+    env.driver.forget()
+    await ClockCycles(env.clk, 12)
+    await FallingEdge(env.clk)
+    dut.arst_ni.value = 1
+    await ClockCycles(env.clk, 40)
+    return resubmit
+
+
 class HceResetMacTestBase(HceKeyTestBase):
     """One domain's reset alone under MAC traffic (domain: "eclk" or "aclk")."""
 
@@ -63,29 +90,7 @@ class HceResetMacTestBase(HceKeyTestBase):
         return out
 
     async def _pulse_reset(self):
-        """Returns, for the bus reset, the descriptors of each queue that have no record."""
-        env = self.env
-        dut = env.dut
-        rng = env.rng
-        if self.domain == "eclk":
-            dut.erst_ni.value = 0
-            await ClockCycles(dut.eclk_i, rng.randint(4, 40))
-            await FallingEdge(dut.eclk_i)
-            dut.erst_ni.value = 1
-            return {}
-        env.driver.stop_head_updates()
-        await env.csr.master.wait()
-        await Timer(rng.randint(1, 1999), unit="ps")
-        # No await between this list and the reset: no record can come in between.
-        resubmit = {q: [e.desc for e in sorted(st.outstanding.values(), key=lambda e: e.sq_index)]
-                    for q, st in enumerate(env.model.queues)}
-        dut.arst_ni.value = 0
-        env.driver.forget()
-        await ClockCycles(env.clk, 12)
-        await FallingEdge(env.clk)
-        dut.arst_ni.value = 1
-        await ClockCycles(env.clk, 40)
-        return resubmit
+        return await pulse_domain_reset(self.env, self.domain)
 
     async def body(self):
         env = self.env

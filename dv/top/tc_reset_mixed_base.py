@@ -24,13 +24,14 @@ one-shot results of hashlib, chain jobs against the sequencer model, and OP_MAC 
 loaded again against the model, cryptography and hashlib.
 """
 
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles
 
 import hce_key_model as km
 import hce_queue_model as qm
 import hce_seq_model as sm
 from hce_key_test_base import HceKeyTestBase
 from tc_ctx_base import HceCtxTestBase
+from tc_reset_mac_base import pulse_domain_reset
 
 SESSION_MODES = (qm.MODE_SHA256, qm.MODE_SHA512, qm.MODE_SHA3_256, qm.MODE_SHAKE128)
 ALL_MODES = km.policy_word(qm.SHA2_MODES, qm.KMAC_MODES)
@@ -103,29 +104,7 @@ class HceResetMixedTestBase(HceCtxTestBase, HceKeyTestBase):
         return exps
 
     async def _pulse_reset(self):
-        """Returns, for the bus reset, the descriptors of each queue that have no record."""
-        env = self.env
-        dut = env.dut
-        rng = env.rng
-        if self.domain == "eclk":
-            dut.erst_ni.value = 0
-            await ClockCycles(dut.eclk_i, rng.randint(4, 40))
-            await FallingEdge(dut.eclk_i)
-            dut.erst_ni.value = 1
-            return {}
-        env.driver.stop_head_updates()
-        await env.csr.master.wait()
-        await Timer(rng.randint(1, 1999), unit="ps")
-        # No await between this list and the reset: no record can come in between.
-        resubmit = {q: [e.desc for e in sorted(st.outstanding.values(), key=lambda e: e.sq_index)]
-                    for q, st in enumerate(env.model.queues)}
-        dut.arst_ni.value = 0
-        env.driver.forget()
-        await ClockCycles(env.clk, 12)
-        await FallingEdge(env.clk)
-        dut.arst_ni.value = 1
-        await ClockCycles(env.clk, 40)
-        return resubmit
+        return await pulse_domain_reset(self.env, self.domain)
 
     async def seq_body(self):
         env = self.env
