@@ -469,9 +469,10 @@ Timing, area and flow:
   aclk cycle; `make synth-disp` stands a 400 ps input delay in for the decode, and no flat
   synthesis of this revision has timed the joined path.
 - Repeated code that `duplicates --change` reports and that is not yet factored out: the
-  mixed-traffic reset test's set-up repeats the MAC reset test's (tc_reset_mixed_base,
-  tc_reset_mac_base, 34 lines), the completion writer's two record forms repeat their command
-  and done logic, the two RAS crossings repeat their word crossing cell wiring, the session
+  completion writer's two record forms repeat their command FIFO and done logic in two
+  generate branches, the two RAS crossings repeat the front end that sends the injection
+  command on each change of ARM (a send-on-change option of the word crossing cell would
+  serve both), the session
   abort phases test repeats the part abort test's session checks; the per-slot tick counters of hce_rdma_timeout and hce_wdma_timeout, the reset-arming block of
   the coalescing and performance-counter checkers, the scrub read-correct-write-back of the
   context store and node stack; a failed record write is detected twice (the top level's
