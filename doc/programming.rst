@@ -52,8 +52,8 @@ Bytes    Field   Meaning
 6..7     tag     any value, echoed in the completion record
 8..15    src     source address, any byte alignment
 16..19   slen    source length in bytes (0 allowed)
-20..23   olen    output length in bytes; 0 = the mode's digest size (SHAKE128 32, SHAKE256 64,
-                 KMAC128 32, KMAC256 64)
+20..23   olen    output length in bytes; 0 = the mode's digest size (SHAKE128, cSHAKE128,
+                 KMAC128, KMACXOF128: 32; SHAKE256, cSHAKE256, KMAC256, KMACXOF256: 64)
 24..31   dst     destination address, any byte alignment
 32..63   spec    opcode-specific, below
 =======  ======  ===============================================================================
@@ -62,6 +62,8 @@ cSHAKE, KMAC and KMACXOF (``desc_cust_t``): bytes 32..39 ``cust_addr``; 40..41 `
 function name N, cSHAKE only: KMAC's N is "KMAC" and ``n_len`` must be 0); 42..43 ``s_len``
 (customization string S); 44..63 reserved, zero. N and S are read from ``cust_addr``, N first
 and S right after it.
+
+``OP_HASH`` and ``OP_MAC`` of a mode without ``desc_cust_t``: bytes 32..63 are ignored.
 
 Chain (``desc_chain_t``) and tree (``desc_tree_t``): see "Chain and tree jobs" below.
 
@@ -310,7 +312,9 @@ Limits
                                    least 4 in the XMSS form
   step counter                     1 to 4 bytes; start_ctr + s - 1 below 2^(8 x width)
   chain index, height, node index  0 to 4 bytes; the chain index value and the largest node
-                                   index (B >> 1) + floor(N / 2) - 1 below 2^(8 x width)
+                                   index (B >> 1) + floor(N / 2) - 1 below 2^(8 x width); a
+                                   field of width 0 is not patched and has no fit rule (a
+                                   chain index of width 0 must be 0)
   context prefix                   a saved session of the job's mode, a non-zero multiple of
                                    the block size, no partial block
   ===============================  ===========================================================
