@@ -221,10 +221,11 @@ Abort (per lane) and queue abort
   job queued behind it in the engine for that lane) with ``ST_ABORTED``, drops its input and
   zeroizes that lane's state; the other lane's job goes on and completes correctly. A
   whole-core job is ended by bit 0. ``CTRL.ABORT`` sets both bits of every core. Disabling a
-  queue sends a queue abort (one pulse per queue) to the cores that hold a job of that queue:
-  the engine ends, with ``ST_ABORTED``, only that queue's jobs that have reached it and have
-  not yet finished their passes; a job of another queue in the same lane, in front or behind,
-  completes correctly.
+  queue sends a queue abort (one pulse per queue) to the cores that hold a job of that queue.
+  A queue disable ends that queue's framed jobs in the engine with ``ST_ABORTED`` (those its
+  framing unit holds, before their squeeze command: :doc:`disp`, "Abort and queue abort");
+  its chain and tree jobs run to their end. A job of another queue in the same lane, in front
+  or behind, completes correctly.
 
 Errors in one lane
   Poison in a lane's stream, a parity error confined to a lane's half of the state bank, or any
@@ -290,24 +291,26 @@ SHAKE256 at 28 eclk cycles or fewer per 1088-bit block per core; four concurrent
 jobs with 100-cycle memory keeping read data valid on at least 75% of aclk cycles; a 64-byte
 SHA-256 job on an idle engine with 20-cycle memory in at most 320 aclk cycles from doorbell to
 completion record; 16 SHA-256 chains of 15 steps with a cached midstate in 2,500 eclk cycles or
-fewer. The budgets below are the design's allocation; the measured figures are in the README
-with the make target that measured them.
+fewer. A rate counts every block the core compresses or permutes, the padding block included,
+in the steady state of back-to-back 4 KiB jobs. The budgets below are the design's allocation;
+the measured figures are in the README with the make target that measured them.
 
 Per block, one core (eclk cycles)
 
-=================================  ======  =========================================  ======
+==================================  ======  =========================================  ======
 Work                                Rounds  Other cycles (unit and stage)              Limit
-=================================  ======  =========================================  ======
-SHA-512, 1024-bit block              80     ≤ 8: core load of the block buffer into     88
-                                            the schedule window (overlapped), chaining
-                                            update (two serial adds, overlapped with
-                                            the next block's first rounds), round
-                                            pipeline fill (precompute stage)
-Dual SHA-256, two 512-bit blocks     64     ≤ 8: as SHA-512                             72
-SHAKE256, 1088-bit block             24     ≤ 4: absorb of the collected block into     28
-                                            the lanes (1), permutation start (1), idle
-                                            margin (2)
-=================================  ======  =========================================  ======
+==================================  ======  =========================================  ======
+SHA-512, 1024-bit block             80      ≤ 8: core load of the block buffer into    88
+                                            the schedule window (overlapped),
+                                            chaining update (two serial adds,
+                                            overlapped with the next block's first
+                                            rounds), round pipeline fill
+                                            (precompute stage)
+Dual SHA-256, two 512-bit blocks    64      ≤ 8: as SHA-512                            72
+SHAKE256, 1088-bit block            24      ≤ 4: absorb of the collected block into    28
+                                            the lanes (1), permutation start (1),
+                                            idle margin (2)
+==================================  ======  =========================================  ======
 
 The framing unit supplies one 64-bit block word per cycle: a SHAKE256 block of 17 words is
 collected in 17 cycles while the previous block's 24 rounds run, so the absorb path, not the

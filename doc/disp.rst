@@ -240,12 +240,14 @@ engine ends every job it holds. A queue disable (its ``CTRL.ENABLE`` falling, de
 ``hce_top``) sets the queue abort of that queue for every core that holds a job of it: a job
 whose header has gone to the bridge and whose status the retire path has not taken (each
 lane's record buffer gives the set of queues it holds). Both are registered before the
-synchronizers. The engine ends only that queue's jobs that its framing unit holds (running,
-or with their header waiting in the engine) and whose squeeze command has not been offered:
-their passes are cut short through the framing unit's error path, so the core and the squeeze
-unit are not aborted, and a job of another queue in front of or behind one in the same lane is
-never ended by it (:doc:`pad`, "Abort"). A job whose header is still in the bridge's header
-FIFO when the pulse arrives, or whose squeeze command has been offered, completes normally.
+synchronizers. A queue disable ends that queue's framed jobs in the engine; its chain and tree
+jobs run to their end (the sequencer takes no queue abort). The framed jobs ended are those
+that the framing unit holds (running, or with their header waiting in the engine) and whose
+squeeze command has not been offered: their passes are cut short through the framing unit's
+error path, so the core and the squeeze unit are not aborted, and a job of another queue in
+front of or behind one in the same lane is never ended by it (:doc:`pad`, "Abort"). A job
+whose header is still in the bridge's header FIFO when the pulse arrives, or whose squeeze
+command has been offered, completes normally.
 
 The queue manager's rules stay as they were: every job handed to the dispatcher still gets its
 completion record; an aborted job completes with ``ST_ABORTED`` (or its earlier error) and 0
