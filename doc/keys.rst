@@ -129,7 +129,10 @@ Refusals (``key_refuse_e``, checked in this order; a refused operation changes n
 Reason               When
 ===================  =================================================================
 ``KEY_REF_BUSY``     CSR path only: a KEY_CMD write while its previous operation is
-                     not done (KEY_STATUS.BUSY); the write answers SLVERR
+                     not done (KEY_STATUS.BUSY); the write answers SLVERR, sets
+                     KEY_STATUS.REFUSED, REASON and SLOT for that command (DONE 0),
+                     and ERR_CAUSE.KEY and ERR_CAUSE.LOCKED; the operation in flight
+                     goes on and its done report sets KEY_STATUS again
 ``KEY_REF_SLOT``     slot index at or above ``NumKeys``
 ``KEY_REF_CSR_OFF``  CSR path only: LOAD, LOAD_LOCK or LOCK while CFG_LOCK.KEY_CSR is 1
 ``KEY_REF_LENGTH``   LOAD or LOAD_LOCK with a length above 64

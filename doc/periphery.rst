@@ -12,7 +12,7 @@ Built now (``rtl/csr/hce_csr.sv`` with ``hce_csr_rule.sv``, ``hce_csr_key.sv``,
 rules, CFG_LOCK, the error causes, interrupt coalescing (IRQ_COAL, COAL_CTRL), the performance
 counters except BYTES[q], IP_ID, CAP_FEAT and the key range. Not built: the BYTES[q] counters
 ("Not built yet"); their offsets answer SLVERR. The RAS range (0x100 to 0x1FF) is specified in
-:doc:`ras` (not built: SLVERR) and the key range (0x200 to 0x2FF) in :doc:`keys`.
+:doc:`ras` and the key range (0x200 to 0x2FF) in :doc:`keys`.
 
 Standards: AMBA AXI and ACE Protocol Specification (AXI4-Lite; AxPROT in section "Access
 permissions"; RRESP and BRESP in section "Read and write response structure").
@@ -27,8 +27,9 @@ An access answers SLVERR, writes nothing and reads 0 when it is:
 * a write to a register with no writable field (VERSION, the capability registers, IP_ID,
   STATUS, CQ_TAIL, QSTATUS, the counters) (ERR_CAUSE.DECODE);
 * refused by its access rule (ERR_CAUSE.PROT);
-* a write refused by a configuration lock, or a refused SIZE or ring-base write
-  (:doc:`programming`, "Setting a queue up again") (ERR_CAUSE.LOCKED).
+* a write refused by a configuration lock, a refused SIZE or ring-base write
+  (:doc:`programming`, "Setting a queue up again"), or a key register write refused while
+  KEY_STATUS.BUSY (ERR_CAUSE.LOCKED).
 
 A read of a write-only register (the key registers, IRQ_TEST, ERRLOG_POP) answers OKAY with 0.
 ERR_ADDR captures the first refused access ("Error causes"). DECERR is never returned: it is the
@@ -95,7 +96,8 @@ Bit  Name        Set by
 2    RAS         a RAS_CAUSE bit that RAS_CAUSE_EN enables (:doc:`ras`)
 3    DECODE      an unmapped access or a write to a read-only register
 4    PROT        an access refused by its access rule
-5    LOCKED      a write refused by CFG_LOCK or a refused SIZE or ring-base write
+5    LOCKED      a write refused by CFG_LOCK, a refused SIZE or ring-base write, or a
+                 key register write refused while KEY_STATUS.BUSY
 6    KEY         a key load, zeroization or lock refused (either path)
 7    KEY_USE     a record with ``ST_KEY_POLICY``, ``ST_KEY_ZEROIZED`` or ``ST_ECC_KEY``
 ===  ==========  ==================================================================
@@ -119,7 +121,9 @@ pending until IRQ_STATUS.CQ[q] is set; IRQ_STATUS.CQ[q] is set when:
 Setting it clears the pending count and stops the timer. Bounds, each to be checked by a test:
 with TIMEOUT = T > 0 a pending record sets IRQ_STATUS.CQ[q] at most (T + 1) ticks + 2 aclk cycles
 after its write response (the tick phase is free-running); with COUNT = C the C-th pending
-record sets it within 2 aclk cycles of its write response; no record sets it earlier than one of
+record sets it within 2 aclk cycles of the latest write response of this record and of the
+records written before it (write responses may come out of order, records are reported in the
+order taken: :doc:`wdma`, "Completion ordering"); no record sets it earlier than one of
 the three rules allows. With TIMEOUT = 0 and C > 1 a record may stay pending until C - 1 more
 arrive: that is software's choice. Coalescing never delays the record itself, CQ_TAIL or the
 phase bit; only the interrupt. Cost per queue: an 8-bit count, a 16-bit timer and one tick
@@ -261,7 +265,6 @@ As built
   the RAS unit's ``ras_irq_err_o`` pulse (``ras_err_i``: a RAS_CAUSE bit that RAS_CAUSE_EN
   enables). An enabled event sets IRQ_STATUS.ERR through the IRQ_TEST set path of the
   queue manager, one cycle after the event.
-* CFG_LOCK.RAS_INJ is stored and read back; there are no injection registers for it to lock.
 * Interrupt coalescing (``hce_csr_coal``). The queue manager no longer sets IRQ_STATUS.CQ
   itself: it reports each written record to the CSR block (``qmgr_rec_evt_t`` in
   ``qmgr_glb_sts_t``: written, FLAG_IRQ with ``ST_OK``, another status; one record per cycle,
@@ -303,13 +306,13 @@ As built
 * IRQ_TEST is described in the SystemRDL source with one single-pulse field per bit (CQ0 to
   CQ7, ERR): the compiler accepts ``singlepulse`` only on one-bit fields. KEY_CMD's fields are
   plain write-only fields.
-* CAP_FEAT reads 0x19F: SLVERR, AxPROT, CFG_LOCK, ERR_CAUSE, coalescing, the key CSR path
-  and the load port. CAP_FEAT.PERF reads 0: BYTES[q] is not built. CAP_ALGS.HMAC and KEY_STORE read 1 (HMAC and KMAC run at the top level).
+* CAP_FEAT reads 0x1DF: SLVERR, AxPROT, CFG_LOCK, ERR_CAUSE, coalescing, the RAS unit, the
+  key CSR path and the load port. CAP_FEAT.PERF reads 0: BYTES[q] is not built. CAP_ALGS.HMAC
+  and KEY_STORE read 1 (HMAC and KMAC run at the top level).
 * The SystemRDL entries of the table above are fixed (IRQ_STATUS ``hw = r``, IRQ_TEST
-  single-pulse, the IRQ_STATUS.ERR, address map and SIZE descriptions), except CQ_HEAD's
-  description, which the queue manager's owner keeps. ``make lint`` (``lint-regs``)
-  regenerates ``sw/hce_regs.h`` and ``doc/registers/registers.rst`` into ``build/regs`` and
-  fails on a difference.
+  single-pulse, the IRQ_STATUS.ERR, address map, SIZE and CQ_HEAD descriptions). ``make lint``
+  (``lint-regs``) regenerates ``sw/hce_regs.h`` and ``doc/registers/registers.rst`` into
+  ``build/regs`` and fails on a difference.
 
 Verification plan and status
 ----------------------------
@@ -357,6 +360,3 @@ Not built yet
 -------------
 
 * The BYTES[q] performance counters (see "As built").
-* The RAS range's registers (the RAS unit adds them to ``hce_csr_rule`` and its window).
-* A refused SIZE or ring-base write of a busy queue (the queue manager's owner adds it; a
-  write under CFG_LOCK.QCFG is refused here).
