@@ -584,8 +584,12 @@ Offset    Register        Bits   Access  Reset   Field
 0x198     INJ_ERRLOG      23:0   as      0       as INJ_PREFETCH
 0x1A0+4c  INJ_PAR[c]      0      RWA     0       ARM (core c below NumCores)
 ..                        3      W1C     0       DONE
-..                        6:4    RWA     0       GROUP (``par_grp_e``)
-..                        9:8    RWA     0       KIND (``par_inj_e``)
+..                        6:4    RWA     0       GROUP (``par_grp_e``): 0 BANK, 1 CHAIN,
+                                                 2 BLKBUF, 3 PRECOMP, 4 CONST, 5 CAPTURE
+                                                 (6 and 7 flip nothing and never set
+                                                 DONE)
+..                        9:8    RWA     0       KIND (``par_inj_e``): 0 CHECK, 1 DATA,
+                                                 2 TWO (3 reserved)
 ..                        15:10  RWA     0       BIT: data bit of the word
 ..                        20:16  RWA     0       WORD0
 ..                        28:24  RWA     0       WORD1 (``PAR_INJ_TWO``)

@@ -1,6 +1,7 @@
 // Abacus-HCE register map (SystemRDL 2.0), Datacenter-RoT configuration: 8 queues. The
-// Secure-boot configuration implements queue blocks 0 and 1; the other queue blocks and the
-// interrupt bits of absent queues read 0 and ignore writes there.
+// Secure-boot configuration implements queue blocks 0 and 1; the queue blocks of absent queues
+// answer SLVERR (ERR_CAUSE.DECODE) and read 0; the interrupt bits of absent queues read 0 and
+// ignore writes.
 //
 // The CSR block (rtl/csr/hce_csr.sv) is written by hand to this map. `make regs` generates
 // sw/hce_regs.h (PeakRDL c-header) and doc/registers/registers.rst (doc/registers/
@@ -19,8 +20,8 @@ AxPROT, except PERF_CTRL writes (privileged) and COAL_CTRL and IRQ_COAL writes (
 secure). 0x100-0x1FF is the RAS unit's range; in 0x300-0x3FF the per-queue BYTES counters are
 not built (SLVERR). The map is shown
 for Datacenter-RoT (8 queues); a configuration with fewer queues has queue blocks 0 to
-NumQueues - 1 only, and the other queue blocks and the interrupt bits of absent queues read 0
-and ignore writes. The capability registers read the configuration as built; the reset values
+NumQueues - 1 only: the queue blocks of absent queues answer SLVERR (ERR_CAUSE.DECODE) and read
+0; the interrupt bits of absent queues read 0 and ignore writes. The capability registers read the configuration as built; the reset values
 listed for them are those of Datacenter-RoT.";
     default regwidth = 32;
     default accesswidth = 32;
@@ -484,8 +485,10 @@ applied."; } DONE[3:3] = 0x0;
             field { sw = rw; hw = r; desc = "Arm."; } ARM[0:0] = 0x0;
             field { sw = rw; hw = na; onwrite = woclr; hwset; desc = "The injection was
 applied."; } DONE[3:3] = 0x0;
-            field { sw = rw; hw = r; desc = "par_grp_e (RWA)."; } GROUP[6:4] = 0x0;
-            field { sw = rw; hw = r; desc = "par_inj_e (RWA)."; } KIND[9:8] = 0x0;
+            field { sw = rw; hw = r; desc = "par_grp_e: 0 BANK, 1 CHAIN, 2 BLKBUF, 3 PRECOMP,
+4 CONST, 5 CAPTURE; 6 and 7 flip nothing and never set DONE (RWA)."; } GROUP[6:4] = 0x0;
+            field { sw = rw; hw = r; desc = "par_inj_e: 0 CHECK, 1 DATA, 2 TWO; 3 reserved
+(RWA)."; } KIND[9:8] = 0x0;
             field { sw = rw; hw = r; desc = "Data bit of the word (RWA)."; } BIT[15:10] = 0x0;
             field { sw = rw; hw = r; desc = "Word (RWA)."; } WORD0[20:16] = 0x0;
             field { sw = rw; hw = r; desc = "Second word, PAR_INJ_TWO (RWA)."; }
@@ -526,10 +529,10 @@ applied."; } DONE[3:3] = 0x0;
 
         reg {
             name = "Ring sizes";
-            desc = "Ring sizes as log2 of entries, 1 to 15. Write only while the queue is
-disabled and not busy (QSTATUS.BUSY = 0); such a write also restarts the completion ring: CQ_TAIL
-reads 0 and the next record has phase 1. A write while the queue is busy changes the sizes but
-does not restart the ring. Writes answer SLVERR while CFG_LOCK.QCFG is set.";
+            desc = "Ring sizes as log2 of entries, 1 to 15. A write while the queue is
+disabled and not busy (QSTATUS.BUSY = 0) also restarts the completion ring: CQ_TAIL reads 0 and
+the next record has phase 1. A write while the queue is enabled or busy is refused: SLVERR, the
+register keeps its value, QERR.CFG_REFUSED. Writes answer SLVERR while CFG_LOCK.QCFG is set.";
             field { sw = rw; hw = r; desc = "log2 of submission entries."; } SQ_LOG2[3:0] = 0x0;
             field { sw = rw; hw = r; desc = "log2 of completion entries."; } CQ_LOG2[11:8] = 0x0;
         } SIZE @ 0x10;
@@ -569,8 +572,9 @@ The ring uses the value modulo the ring size.";
 
         reg {
             name = "Completion ring head";
-            desc = "Software's consumer index. The engine stalls while (CQ_TAIL + 1) mod size
-equals CQ_HEAD.";
+            desc = "Software's consumer index. No descriptor of the queue is handed on while the
+records written and not yet consumed (CQ_TAIL to CQ_HEAD) and the slots reserved by its jobs in
+flight reach 2^CQ_LOG2 - 1 (QERR.CQ_NOROOM).";
             field { sw = rw; hw = r; desc = "Ring index."; } INDEX[15:0] = 0x0;
         } CQ_HEAD @ 0x24;
 
@@ -580,7 +584,11 @@ equals CQ_HEAD.";
             field { sw = r; hw = w; desc = "Halted by an error completion."; } HALTED[0:0] = 0x0;
             field { sw = r; hw = w; desc = "A descriptor fetched or in flight, a job pending or
 a record not yet written."; } BUSY[1:1] = 0x0;
-            field { sw = r; hw = w; desc = "Status of the last error completion."; }
+            field { sw = r; hw = w; desc = "Status of the queue's error taken last: a job
+status other than ST_OK when the queue manager takes the job's completion (before its record
+is written), or the ST_CPL_* code (ST_ECC_WRBUF) of a failed completion-record write when that
+write ends. With several errors in flight it may differ from the last error record in the
+ring."; }
                 LAST_ERR[15:8] = 0x0;
         } QSTATUS @ 0x28;
 
