@@ -190,7 +190,7 @@ summary. Figures below are seed 1.
 | SHA-512, eclk cycles per 1024-bit block per core (steady state, 4 KiB jobs) | 81.0 | 88 | `make test` (dv/engine, `test_eng_perf_sha512`) |
 | Dual-lane SHA-256, eclk cycles per two 512-bit blocks per core, engine | 65.0 | 72 | `make test` (dv/engine, `test_eng_perf_sha256x2`) |
 | SHAKE256, eclk cycles per 1088-bit block per core | 24.0 | 28 | `make test` (dv/engine, `test_eng_perf_shake256`) |
-| Back-to-back one-block jobs, eclk cycles per job: SHA-256 / SHA-256 pair / SHA-512 / SHA3-256 | 65 / 65 / 81 / 26 | 68 / 70 / 86 / 28 | `make test` (dv/engine, `test_eng_perf_b2b_*`) |
+| Back-to-back one-block jobs, the engine alone (not measured at the block's ports), eclk cycles per job: SHA-256 / SHA-256 pair / SHA-512 / SHA3-256 | 65 / 65 / 81 / 26 | 68 / 70 / 86 / 28 | `make test` (dv/engine, `test_eng_perf_b2b_*`) |
 | Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.0 | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
 | Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
