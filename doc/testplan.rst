@@ -213,6 +213,9 @@ The same, each log record naming its job        HceWrTimeoutLogTest             
 CTRL.ABORT under traffic: ST_ABORTED, zero      HceAbortTest                    in suite
 fill, queues continue
 SLVERR and DECERR on a completion-record write  HceRecordErrorsTest             in suite
+The C driver's recovery from failed record      HceDrvCplFailTest               in suite
+writes (SLVERR) over more than three passes of
+a four-record ring
 aclk reset alone under traffic                  HceAclkResetAloneTest           in suite
 eclk reset alone under traffic                  HceEclkResetAloneTest           in suite
 Undrained completion ring on one queue while    HceIsoCqStallTest               in suite

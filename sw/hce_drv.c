@@ -194,26 +194,58 @@ int hce_submit(hce_queue_t *q, const hce_desc_t *desc)
     return (int)slot;
 }
 
+/* The slot at the consumer index holds no record of this pass although CQ_TAIL has passed it:
+ * its record write failed (programming guide, "Failed completion record"). The slot is written
+ * with this pass's phase and zeros elsewhere, so that it reads as old on the next pass until
+ * the engine writes that pass's record there, and *out names the descriptor where
+ * CPL_FAIL_IDX does. The caller gives the slot back afterwards. */
+static void cpl_lost(const hce_queue_t *q, uint32_t slot, hce_cpl_t *out)
+{
+    uint32_t qerr = rd32(q->dev, Q_OFF(q->index, QERR));
+    uint32_t fail_idx = rd32(q->dev, Q_OFF(q->index, CPL_FAIL_IDX));
+    hce_cpl_t mark;
+
+    memset(&mark, 0, sizeof(mark));
+    mark.phase = q->cq_phase;
+    ring_wr(q->dev, q->cq != NULL ? (void *)&q->cq[slot] : NULL,
+            q->cq_bus + (uint64_t)slot * sizeof(hce_cpl_t), &mark, (uint32_t)sizeof(mark));
+    /* The slot must hold its phase before CQ_HEAD gives it back to the engine. */
+    atomic_thread_fence(memory_order_seq_cst);
+    *out = mark;
+    out->status = HCE_ST_NO_RECORD;
+    out->queue = (uint8_t)q->index;
+    out->sq_index = HCE_SQ_INDEX_UNKNOWN;
+    if ((qerr & HCE_REGS__QUEUE_T__QERR__CPL_FAIL_bm) != 0u &&
+        field(fail_idx, HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SLOT_bm,
+              HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SLOT_bp) == slot) {
+        out->sq_index = (uint16_t)field(fail_idx, HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SQ_INDEX_bm,
+                                        HCE_REGS__QUEUE_T__CPL_FAIL_IDX__SQ_INDEX_bp);
+    }
+}
+
 int hce_cpl_poll(hce_queue_t *q, hce_cpl_t *out)
 {
     uint32_t tail = rd32(q->dev, Q_OFF(q->index, CQ_TAIL)) & q->cq_mask;
+    uint32_t slot = q->cq_head;
+    int rc = 1;
 
-    if (tail == q->cq_head) {
+    if (tail == slot) {
         return 0;
     }
     /* CQ_TAIL advances only after the record's write response: read the record after it. */
     atomic_thread_fence(memory_order_seq_cst);
-    ring_rd(q->dev, q->cq != NULL ? (const void *)&q->cq[q->cq_head] : NULL,
-            q->cq_bus + (uint64_t)q->cq_head * sizeof(hce_cpl_t), out, (uint32_t)sizeof(*out));
+    ring_rd(q->dev, q->cq != NULL ? (const void *)&q->cq[slot] : NULL,
+            q->cq_bus + (uint64_t)slot * sizeof(hce_cpl_t), out, (uint32_t)sizeof(*out));
     if ((out->phase & 1u) != q->cq_phase) {
-        return HCE_ERR_PHASE;
+        cpl_lost(q, slot, out);
+        rc = HCE_CPL_FAILED;
     }
-    q->cq_head = (q->cq_head + 1u) & q->cq_mask;
+    q->cq_head = (slot + 1u) & q->cq_mask;
     if (q->cq_head == 0u) {
         q->cq_phase ^= 1u;
     }
     wr32(q->dev, Q_OFF(q->index, CQ_HEAD), q->cq_head);
-    return 1;
+    return rc;
 }
 
 bool hce_queue_halted(const hce_queue_t *q, uint8_t *last_err)

@@ -64,7 +64,13 @@ typedef struct {
 #define HCE_ERR_ARG  (-2)  /* argument out of range */
 #define HCE_ERR_FULL (-3)  /* submission ring full */
 #define HCE_ERR_BUSY (-4)  /* queue still busy */
-#define HCE_ERR_PHASE (-5) /* completion record phase does not match */
+
+/* hce_cpl_poll: the slot's record write failed; *out names the lost record. */
+#define HCE_CPL_FAILED 2
+/* hce_cpl_t.status of a lost record (not a status_e value). */
+#define HCE_ST_NO_RECORD 0xFFu
+/* hce_cpl_t.sq_index of a lost record that CPL_FAIL_IDX does not name (the error log does). */
+#define HCE_SQ_INDEX_UNKNOWN 0xFFFFu
 
 /* Key store (key store microarchitecture, "Operations" and "Policy"). */
 #define HCE_KEY_OP_LOAD      0u
@@ -196,15 +202,26 @@ int hce_queue_setup(hce_queue_t *q, hce_dev_t *dev, unsigned index,
  * submission index used, or HCE_ERR_FULL. */
 int hce_submit(hce_queue_t *q, const hce_desc_t *desc);
 
-/* Takes the next completion record if one was written: returns 1 with *out filled, 0 if
- * none, HCE_ERR_PHASE if the record's phase bit is not the expected one. */
+/* Takes the next completion slot that the engine has passed (CQ_TAIL): returns 1 with the
+ * record in *out, 0 if there is none, or HCE_CPL_FAILED when the slot does not hold this
+ * pass's phase, that is when its record write failed (programming guide, "Failed completion
+ * record"). The driver then writes the slot with this pass's phase and zeros elsewhere before
+ * giving it back, so that phase-polling software does not take it for a record of the next
+ * pass, and fills *out with status HCE_ST_NO_RECORD, the queue, the pass's phase and the
+ * descriptor's sq_index from CPL_FAIL_IDX (HCE_SQ_INDEX_UNKNOWN when CPL_FAIL_IDX names another
+ * slot: the error log names it). That descriptor's output may or may not be written. A failed
+ * record write halts the queue; jobs already handed on still complete and their records follow
+ * in the next slots. Once the caller has taken the lost records it wants named (RESTART clears
+ * CPL_FAIL_IDX), hce_queue_restart() lets the queue go on. A failed write that still landed is
+ * taken as a record (1): CPL_FAIL_IDX names its sq_index and the queue is halted all the same. */
 int hce_cpl_poll(hce_queue_t *q, hce_cpl_t *out);
 
 /* QSTATUS.HALTED of the queue; *last_err receives QSTATUS.LAST_ERR when not NULL. */
 bool hce_queue_halted(const hce_queue_t *q, uint8_t *last_err);
 
-/* Restarts a halted queue: fetching resumes at SQ_HEAD (the first descriptor not handed to
- * an engine), so descriptors after the failing one run again in order. Returns SQ_HEAD. */
+/* Restarts a halted queue (QCTRL.RESTART, which also clears QERR.CPL_FAIL, CPL_FAIL_CNT and
+ * CPL_FAIL_IDX): fetching resumes at SQ_HEAD (the first descriptor not handed to an engine),
+ * so descriptors after the failing one run again in order. Returns SQ_HEAD. */
 uint32_t hce_queue_restart(hce_queue_t *q);
 
 /* Reads and clears IRQ_STATUS (write 1 to clear the bits read). */

@@ -2,6 +2,8 @@
 
 import pyuvm
 
+from tc_drv_cpl_fail import HceDrvCplFailTest
 from tc_key_driver import HceKeyDriverTest
 
 pyuvm.test()(HceKeyDriverTest)
+pyuvm.test()(HceDrvCplFailTest)

@@ -5,10 +5,17 @@ build_library() compiles the driver into a shared library in the run folder (no
 (hce_platform_t), whose function pointers the testbench fills with callbacks, and the chain and
 tree job fields (hce_chain_t, hce_tree_t) that the descriptor builders take. seq_view() types
 the chain and tree views of descriptor bytes 32..63 from the programming model.
+
+HceDrvBinding loads the driver for one test's environment: its platform hooks make a register
+access one AXI4-Lite transaction of the CSR agent (a cocotb coroutine resumed from the driver's
+thread, which runs while the simulation waits for it) and a ring access a read or write of the
+memory model. The driver runs in a thread started with cocotb's bridge().
 """
 
 import ctypes
 import subprocess
+
+from cocotb.task import resume
 
 import hce_sim
 
@@ -68,3 +75,80 @@ def build_library(out_dir):
                     f"-I{hce_sim.ROOT / 'sw'}", str(hce_sim.ROOT / "sw" / "hce_drv.c"), "-o",
                     str(lib)], check=True)
     return ctypes.CDLL(str(lib))
+
+
+# Return codes and markers of sw/hce_drv.h.
+HCE_CPL_FAILED = 2
+HCE_ST_NO_RECORD = 0xFF
+HCE_SQ_INDEX_UNKNOWN = 0xFFFF
+# sizeof(hce_dev_t) and sizeof(hce_queue_t) fit in these buffers.
+DEV_BYTES = 64
+QUEUE_BYTES = 128
+
+
+def _signatures(drv):
+    """Argument and result types of the driver functions the tests call."""
+    c = ctypes
+    u8p = c.POINTER(c.c_uint8)
+    drv.hce_key_load.argtypes = [c.c_void_p, c.c_uint, u8p, c.c_uint, c.c_uint32, c.c_bool,
+                                 c.c_uint]
+    drv.hce_queue_setup.argtypes = [c.c_void_p, c.c_void_p, c.c_uint, c.c_void_p, c.c_uint64,
+                                    c.c_uint, c.c_void_p, c.c_uint64, c.c_uint, c.c_uint8,
+                                    c.c_bool, c.c_uint]
+    drv.hce_desc_hash.argtypes = [c.c_void_p, c.c_uint8, c.c_uint64, c.c_uint32, c.c_uint64,
+                                  c.c_uint32, c.c_uint16]
+    drv.hce_desc_mac.argtypes = [c.c_void_p, c.c_uint8, c.c_uint, c.c_uint64, c.c_uint32,
+                                 c.c_uint64, c.c_uint32, c.c_uint16]
+    drv.hce_desc_cust.argtypes = [c.c_void_p, c.c_uint64, c.c_uint16, c.c_uint16]
+    drv.hce_desc_ctx.argtypes = [c.c_void_p, c.c_uint8, c.c_uint8, c.c_uint, c.c_uint,
+                                 c.c_uint64, c.c_uint32, c.c_uint64, c.c_uint32, c.c_uint16]
+    drv.hce_desc_chain.argtypes = [c.c_void_p, c.c_uint8, c.c_void_p, c.c_uint64, c.c_uint64,
+                                   c.c_uint, c.c_uint16]
+    drv.hce_desc_tree.argtypes = drv.hce_desc_chain.argtypes
+    for fn in ("hce_desc_hash", "hce_desc_mac", "hce_desc_cust", "hce_desc_ctx",
+               "hce_desc_chain", "hce_desc_tree"):
+        getattr(drv, fn).restype = None
+    drv.hce_irq_enable.argtypes = [c.c_void_p, c.c_uint32]
+    drv.hce_enable.argtypes = [c.c_void_p, c.c_bool]
+    drv.hce_queue_halted.argtypes = [c.c_void_p, u8p]
+    drv.hce_queue_halted.restype = c.c_bool
+    drv.hce_queue_restart.argtypes = [c.c_void_p]
+    drv.hce_queue_restart.restype = c.c_uint32
+
+
+class HceDrvBinding:
+    """The driver library with platform hooks on one test environment's CSR agent and memory
+    model, and the buffers of one device and one queue."""
+
+    def __init__(self, env, out_dir):
+        self.drv = build_library(out_dir)
+        _signatures(self.drv)
+
+        @resume
+        async def csr_read(off):
+            return await env.csr.read(off)
+
+        @resume
+        async def csr_write(off, value):
+            await env.csr.write(off, value)
+
+        def reg_rd(_ctx, off):
+            return csr_read(off)
+
+        def reg_wr(_ctx, off, value):
+            csr_write(off, value)
+
+        def mem_wr(_ctx, bus, src, length):
+            env.mem.write(bus, ctypes.string_at(src, length))
+
+        def mem_rd(_ctx, bus, dst, length):
+            ctypes.memmove(dst, env.mem.read(bus, length), length)
+
+        self.plat = Platform(None, REG_RD(reg_rd), REG_WR(reg_wr), MEM_WR(mem_wr),
+                             MEM_RD(mem_rd))
+        self.dev = ctypes.create_string_buffer(DEV_BYTES)
+        self.queue = ctypes.create_string_buffer(QUEUE_BYTES)
+
+    def init(self):
+        """hce_init_platform; True when it succeeded."""
+        return self.drv.hce_init_platform(self.dev, ctypes.byref(self.plat)) == 0

@@ -1,9 +1,7 @@
 """The C driver (sw/hce_drv.c) run against the RTL: keys, MACs, hashes and the other builders.
 
-The driver is compiled into a shared library for this run and loaded with ctypes. Its platform
-hooks (hce_platform_t) call back into the testbench: a register access becomes one AXI4-Lite
-transaction of the CSR agent (a cocotb coroutine resumed from the driver's thread, which runs
-while the simulation waits for it), a ring access a read or write of the memory model. Through
+The driver is compiled into a shared library for this run and loaded with ctypes, its platform
+hooks (hce_platform_t) on the CSR agent and the memory model (HceDrvBinding). Through
 the driver's own functions only, the test reads the configuration (hce_init_platform), sets up
 queue 0 (hce_queue_setup), loads a key over the CSRs (hce_key_load), builds descriptors
 (hce_desc_hash, hce_desc_cust, hce_desc_mac), submits them (hce_submit), polls their records
@@ -23,12 +21,11 @@ import threading
 from pathlib import Path
 
 from Crypto.Hash import KMAC128
-from cocotb.task import bridge, resume
+from cocotb.task import bridge
 
 import hce_queue_model as qm
 import hce_seq_model as sm
-from hce_drv_lib import MEM_RD, MEM_WR, REG_RD, REG_WR, Chain, Platform, Tree, build_library, \
-    seq_view
+from hce_drv_lib import Chain, HceDrvBinding, Tree, seq_view
 from hce_test_base import HceBaseTest
 
 POLL_LIMIT = 20_000
@@ -44,58 +41,12 @@ class HceKeyDriverTest(HceBaseTest):
         env = self.env
         cfg = env.cfg
         rng = env.rng
-        drv = build_library(Path.cwd())
+        bind = HceDrvBinding(env, Path.cwd())
+        drv = bind.drv
+        dev = bind.dev
+        queue = bind.queue
         errors = env.driver.errors
         name = self.get_type_name()
-
-        @resume
-        async def csr_read(off):
-            return await env.csr.read(off)
-
-        @resume
-        async def csr_write(off, value):
-            await env.csr.write(off, value)
-
-        def reg_rd(_ctx, off):
-            return csr_read(off)
-
-        def reg_wr(_ctx, off, value):
-            csr_write(off, value)
-
-        def mem_wr(_ctx, bus, src, length):
-            env.mem.write(bus, ctypes.string_at(src, length))
-
-        def mem_rd(_ctx, bus, dst, length):
-            ctypes.memmove(dst, env.mem.read(bus, length), length)
-
-        plat = Platform(None, REG_RD(reg_rd), REG_WR(reg_wr), MEM_WR(mem_wr), MEM_RD(mem_rd))
-        dev = ctypes.create_string_buffer(64)
-        queue = ctypes.create_string_buffer(128)
-        u8p = ctypes.POINTER(ctypes.c_uint8)
-        drv.hce_key_load.argtypes = [ctypes.c_void_p, ctypes.c_uint, u8p, ctypes.c_uint,
-                                     ctypes.c_uint32, ctypes.c_bool, ctypes.c_uint]
-        drv.hce_queue_setup.argtypes = [ctypes.c_void_p, ctypes.c_void_p, ctypes.c_uint,
-                                        ctypes.c_void_p, ctypes.c_uint64, ctypes.c_uint,
-                                        ctypes.c_void_p, ctypes.c_uint64, ctypes.c_uint,
-                                        ctypes.c_uint8, ctypes.c_bool, ctypes.c_uint]
-        for fn in ("hce_desc_hash", "hce_desc_mac"):
-            getattr(drv, fn).restype = None
-        drv.hce_desc_hash.argtypes = [ctypes.c_void_p, ctypes.c_uint8, ctypes.c_uint64,
-                                      ctypes.c_uint32, ctypes.c_uint64, ctypes.c_uint32,
-                                      ctypes.c_uint16]
-        drv.hce_desc_mac.argtypes = [ctypes.c_void_p, ctypes.c_uint8, ctypes.c_uint,
-                                     ctypes.c_uint64, ctypes.c_uint32, ctypes.c_uint64,
-                                     ctypes.c_uint32, ctypes.c_uint16]
-        drv.hce_desc_cust.argtypes = [ctypes.c_void_p, ctypes.c_uint64, ctypes.c_uint16,
-                                      ctypes.c_uint16]
-        drv.hce_desc_cust.restype = None
-        drv.hce_desc_ctx.argtypes = [ctypes.c_void_p, ctypes.c_uint8, ctypes.c_uint8,
-                                     ctypes.c_uint, ctypes.c_uint, ctypes.c_uint64,
-                                     ctypes.c_uint32, ctypes.c_uint64, ctypes.c_uint32,
-                                     ctypes.c_uint16]
-        drv.hce_desc_ctx.restype = None
-        drv.hce_irq_enable.argtypes = [ctypes.c_void_p, ctypes.c_uint32]
-        drv.hce_enable.argtypes = [ctypes.c_void_p, ctypes.c_bool]
 
         sq_bus = env.mem.alloc(64 << 4, align=4096, fill=0)
         cq_bus = env.mem.alloc(16 << 4, align=4096, fill=0)
@@ -130,15 +81,9 @@ class HceKeyDriverTest(HceBaseTest):
         tmpl = env.mem.alloc(64)
         chain = Chain(tmpl, 0x01020304, 7, 22, 32, 0, 15, 20, 16, 2, 4, 1, False)
         tree = Tree(tmpl, 0x4000, 1 << 10, 8, 512, 22, 32, 0, 0, 20, 16, 4, 4, 0, True, True)
-        drv.hce_desc_chain.restype = None
-        drv.hce_desc_tree.restype = None
-        drv.hce_desc_chain.argtypes = [ctypes.c_void_p, ctypes.c_uint8, ctypes.c_void_p,
-                                       ctypes.c_uint64, ctypes.c_uint64, ctypes.c_uint,
-                                       ctypes.c_uint16]
-        drv.hce_desc_tree.argtypes = drv.hce_desc_chain.argtypes
 
         def run_driver():
-            if drv.hce_init_platform(dev, ctypes.byref(plat)) != 0:
+            if not bind.init():
                 results["init"] = "hce_init_platform failed"
                 return
             drv.hce_irq_enable(dev, 0)
@@ -162,7 +107,7 @@ class HceKeyDriverTest(HceBaseTest):
                     rc = drv.hce_cpl_poll(queue, cpl)
                     if rc == 1:
                         return qm.HceCompletion.unpack(cpl.raw), bytes(descbuf.raw)
-                    if rc < 0:
+                    if rc != 0:  # an error, or a lost record (none is expected here)
                         return None, bytes(descbuf.raw)
                 return None, bytes(descbuf.raw)
 
