@@ -40,7 +40,7 @@ Clock gate                             cc_clk_gate                          in s
 =====================================  ===================================  ========
 
 Engine (``dv/engine``, DUT ``hce_engine``: framing unit, unified core, squeeze unit)
------------------------------------------------------------------------------------
+------------------------------------------------------------------------------------
 
 ==============================================  ==============================  ========
 Feature or corner case                          Test                            State
@@ -61,8 +61,8 @@ spilling into an extra block
 Poisoned input, one lane of a pair poisoned     test_eng_poison                 in suite
 while the other completes
 Key status error, zeroize during a MAC job      test_eng_key_errors             in suite
-Abort in the middle of a block, and while a key  test_eng_abort                  in suite
-response is owed
+Abort in the middle of a block, and while a     test_eng_abort                  in suite
+key response is owed
 Abort while output is being sent: stream        test_eng_abort_output           in suite
 closed, zeros after the offered beat
 Abort with a core command or block word         test_eng_abort_stalled          in suite
@@ -195,7 +195,8 @@ against it, the halt bound, no record while
 halted
 Write responses 800 to 4,000 cycles after the   HceWriteStressTest              in suite
 last W beat, out of order, eight outstanding,
-outputs cut into short bursts at 16-beat blocks
+outputs cut into short bursts at 16-beat
+blocks
 Source and destination at every byte offset of  HceBufferOffsetsTest            in suite
 a beat, across 4 KiB pages and burst blocks
 Every length within 9 bytes of every block or   HceBoundarySweepTest            in suite
@@ -240,8 +241,8 @@ core (limit 72), sixteen 4 KiB jobs
 Pairing rate of random mixed-mode traffic       HcePairMixedRateTest            in suite
 (printed, no limit)
 Simulation speed: aclk cycles per CPU second    HceSimSpeedTest                 in suite
-of the model under hash traffic on every queue,
-checkers bound (printed, no limit)
+of the model under hash traffic on every
+queue, checkers bound (printed, no limit)
 One lane of a paired core poisoned (SLVERR,     HcePairPoisonTest               in suite
 DECERR) while the other completes
 One lane aborted by disabling its queue mid-    HcePairDisableTest              in suite
@@ -258,8 +259,8 @@ FENCE holds only its queue while other queues   HceFenceTest                    
 complete
 Chain and tree jobs against the model, bad      grp_chain, grp_tree, grp_xmss,  in suite,
 inputs, AXI errors, abort, spill and refill,    grp_tree_ecc, grp_chain_perf,   expected
-stack ECC, RFC 8554 known answer; 16 chains of  grp_tree_perf (see "Chain, tree  failure
-15 steps in 2,500 eclk cycles                   and session tests" below)
+stack ECC, RFC 8554 known answer; 16 chains of  grp_tree_perf (see "Chain,      failure
+15 steps in 2,500 eclk cycles                   tree and session tests" below)
 64 interleaved multi-part sessions; context     grp_ctx, grp_ctx_ecc,           in suite,
 saved after a partial squeeze; a double-bit     grp_ctx_keyed, grp_ctx_perf     expected
 error in a context about to be restored                                         failure
