@@ -783,6 +783,9 @@ Failed completion record
      next pass.
   4. Write RESTART, which clears HALTED, CPL_FAIL, CPL_FAIL_CNT and CPL_FAIL_IDX.
 
+  The C driver's ``hce_cpl_poll`` does steps 1 to 3 at each failed slot and reports the lost
+  record, and ``hce_queue_restart`` does step 4 (``sw/hce_drv.h``).
+
   If the ring itself is unreachable, software disables the queue, waits for it to be idle,
   fills a new ring with zeros, writes the new CQ_BASE and SIZE (which restarts the ring with
   phase 1), and enables it again. Every descriptor thus has exactly one record in its ring or
