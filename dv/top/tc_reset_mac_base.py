@@ -39,10 +39,10 @@ RAS_CAUSE = HceRegs.RAS_BASE + 0x04
 SHORT_IDLE = 10_000
 
 
-async def pulse_domain_reset(env, domain):
-    """Pulse the reset of one domain ("eclk" or "aclk") alone under traffic. Returns, for
-    the bus reset, the descriptors of each queue that have no record (for the engine
-    reset, none)."""
+async def pulse_domain_reset(env, domain, cycles=12):
+    """Pulse the reset of one domain ("eclk" or "aclk") alone under traffic (the bus reset
+    low for `cycles` aclk cycles). Returns, for the bus reset, the descriptors of each queue
+    that have no record (for the engine reset, none)."""
     dut = env.dut
     rng = env.rng
     if domain == "eclk":
@@ -59,7 +59,7 @@ async def pulse_domain_reset(env, domain):
                 for q, st in enumerate(env.model.queues)}
     dut.arst_ni.value = 0
     env.driver.forget()
-    await ClockCycles(env.clk, 12)
+    await ClockCycles(env.clk, cycles)
     await FallingEdge(env.clk)
     dut.arst_ni.value = 1
     await ClockCycles(env.clk, 40)

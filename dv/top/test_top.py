@@ -129,6 +129,9 @@ GROUPS = [
     ("key_drain", BOTH),
     ("reset_mixed_eclk", BOTH),
     ("reset_mixed_aclk", BOTH),
+    ("rdma_status", BOTH),
+    ("ras_arm_reset", BOTH),
+    ("parity_detail", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).

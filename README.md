@@ -323,11 +323,11 @@ RAS unit (doc/ras.rst):
   take it and set DONE once. Context store and node stack reports name the job in the engine's
   lane 0, which is right only while a lane takes its next job after the last one ended
   (LaneJobs = 0).
-- `ras-detail-log`: A record's detail word and its error-log record differ: the log lacks the job's queue and
-  submission index for DMA and buffer events, the detail has address 0, and a parity error's
-  detail names BANK with address 0 whatever the group (`grp_indep_ras`, `grp_indep_parity`,
-  expected failures): the engine's status carries no group and the DMAs do not know a beat's
-  job.
+- `ras-detail-log`: A record's detail word and its error-log record differ: the log lacks the
+  job's queue and submission index for DMA, buffer and core parity events, the detail has
+  address 0, and a parity error's detail names BANK with address 0 whatever the group
+  (`grp_indep_ras`, `grp_indep_parity`, `grp_parity_detail`, expected failures): the engine's
+  status carries no group and the DMAs do not know a beat's job.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
 - `wr-timeout-log-job`: A write response time-out's error-log record has job_valid 0, queue 0
@@ -338,6 +338,12 @@ RAS unit (doc/ras.rst):
   has address 0 in its detail, where the RAS specification's error word carries the failing
   slot and word; its error-log record does carry them (`HceKeyScrubDetailTest` in
   `grp_key_scrub`, both configurations).
+- `ras-arm-reset`: A RAS injection armed across a reset of one domain alone is wrong afterwards
+  (`grp_ras_arm_reset`, expected failures): after a bus-domain reset the injection registers read 0,
+  yet the armed INJ_PAR, INJ_CTX, INJ_KEY or INJ_STACK command is still applied in eclk (parity and
+  ECC failures, RAS_CAUSE and `irq_err_o` with nothing armed); after an engine-domain reset INJ_PAR
+  still reads ARM but the command is never applied. The crossings send a command only on a change of
+  ARM, and their eclk side takes the engine reset alone.
 - `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
 - `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
@@ -380,6 +386,10 @@ Engine and dispatcher:
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
 Resets and errors:
+- `rdma-status-poison`: A read DMA output beat with no poisoned byte can carry a failed read's
+  status (`hce_rdma_chk` `a_out_poison_status` fires, `grp_rdma_status`, expected failures): a whole
+  beat held at the end of one read command (a one-beat S, a chain template) is sent with the status
+  of the next command's failing beat; the records themselves are right.
 - The halt bound is the structure's (the job window less one: min(16, SQ entries) - 1
   descriptors of a halting queue may complete after the failing one, programming guide), not
   a tighter one: a source read error strobes the halt at the engine's status of the job, after
