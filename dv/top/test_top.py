@@ -132,6 +132,7 @@ GROUPS = [
     ("rdma_status", BOTH),
     ("ras_arm_reset", BOTH),
     ("parity_detail", BOTH),
+    ("key_ereset", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).

@@ -297,6 +297,11 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   pass overwrites it: the core may already run the next job, and clearing it there would cost
   every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
   engine until the cut pass is discarded (not measured).
+- `key-ereset-done`: A key port operation in flight at a reset of the engine domain alone is dropped
+  with no done report: key_ready_o rises again 30 to 60 aclk cycles after the handshake and no
+  key_done_o comes for it, at every point of `HceKeyEresetTest`'s grid (`grp_key_ereset`, both
+  configurations, expected failure); the key store's bus side drops the operation while its engine
+  side is not ready (doc/keys.rst, "As built").
 - `key-scrub-writeback`: The key store's scrubber reads and reports a corrected word but does not write it back
   (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
