@@ -105,12 +105,12 @@ class HceRdmaStatusBase(HceKeyTestBase):
         return [self.env.gen.random_hash_job(qm.HASH_MODES, max_len=700) for _ in range(count)]
 
     async def run_failing(self, q, descs):
-        """Submit descs (each expected to end ST_RD_DECERR) on queue q and wait for them."""
+        """Submit descs (each expected to end ST_RD_DECERR) on queue q and wait for them. The
+        fault ranges stay: later buffers are fresh addresses."""
         exps = await self.env.driver.submit(q, descs)
         for desc, exp in zip(descs, exps):
             self.failing[(q, exp.sq_index)] = desc
         await self.env.driver.wait_all(max_idle=20_000)
-        self.env.mem.clear_faults()
 
     async def run_traffic_round(self, per_queue):
         env = self.env

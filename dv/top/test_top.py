@@ -133,6 +133,7 @@ GROUPS = [
     ("ras_arm_reset", BOTH),
     ("parity_detail", BOTH),
     ("key_ereset", BOTH),
+    ("pair_rate_seeds", (DC,)),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
