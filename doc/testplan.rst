@@ -414,6 +414,78 @@ complete; Secure-boot: the framing unit's checker ``hce_pad_chk`` ``a_valid_held
 during the first OP_INIT), ``scrub`` (the key store's scrub port tied idle, INJ_CTX and
 INJ_STACK not attached) and ``ctx_squeeze_keyed`` (keyed sessions not built).
 
+Output status, injections across one-domain resets, parity detail, key port, pairing rounds
+-------------------------------------------------------------------------------------------
+
+Written from :doc:`rdma` ("Output streams"), :doc:`ras` ("Error sources", "Injection",
+"Registers"), :doc:`keys` ("Operations", "Reset"), :doc:`integration` ("Key port"), the
+programming model ("Error word", "Reset of one domain alone"), :doc:`disp` ("Lone wait") and
+the README's pairing figure, not from the RTL. Each group is a simulation of its own, in both
+configurations unless named; expected values come from the queue, context and sequencer
+models, hashlib and cryptography.
+
+========================  ======================================================================
+Group: test               What it runs and checks
+========================  ======================================================================
+rdma_status:              OP_HASH cSHAKE128, N empty, S of exactly one bus beat at a 64-byte
+tc_rdma_status_first      boundary, a 183-byte source at a 256-byte boundary answering DECERR on
+                          every R beat, 20-cycle memory: as the first job after reset, then on
+                          every queue after random traffic; each ends ST_RD_DECERR, out_bytes 0,
+                          output buffer untouched, and ``hce_rdma_chk`` ``a_out_poison_status``
+                          (no status on a beat without poison) holds
+tc_rdma_status_cust       the same for cSHAKE128/256 with N and S filling whole beats in several
+                          splits and KMAC128/256 with a one-beat S (a port-loaded key), after
+                          traffic, some sources unaligned
+tc_rdma_status_chain      SHA-256 OP_CHAIN jobs with a template of whole beats at a 64-byte
+                          boundary and a first chain value answering DECERR on every beat
+ras_arm_reset:            INJ_PAR of every core armed (BANK, DATA, WORD0 0, BIT 3) with no job
+tc_ras_arm_reset_par      running, arst_ni alone low for 20 aclk cycles, the queues set up
+                          again, SHA-256 jobs of 200 bytes: every INJ_PAR reads 0, every record
+                          ST_OK, every counter, PAR_CNT and RAS_CAUSE 0, the error log empty,
+                          ``irq_err_o`` never high
+tc_ras_arm_reset_ram      INJ_CTX, INJ_KEY and INJ_STACK armed with two bits (next write, then
+                          next read; scrubbers off) across the same reset, then a port key load
+                          and HMAC-SHA-256 jobs, a SHA-256 session (INIT, UPDATE, FINAL) and a
+                          16-leaf SHA-256 tree: the same checks
+tc_ras_arm_ereset         INJ_PAR of every core armed across erst_ni alone: the registers read
+                          ARM afterwards (they keep their state), four SHA-256 jobs per core
+                          apply each injection once (DONE, at most two ST_STATE_PARITY records
+                          per core, source BANK), a second round after DONE is cleared all ST_OK
+parity_detail:            INJ_PAR of every core with GROUP CHAIN, BLKBUF, PRECOMP, CONST and
+tc_parity_detail          CAPTURE (PAR_INJ_CHECK, word 0, bit 0), one SHA-512 job of 300 bytes
+                          each: ST_STATE_PARITY, detail source 9 to 13, class PARITY, its core,
+                          job_valid and queue, address 0 for BLKBUF, PRECOMP and CAPTURE, and
+                          one error log record (read through the CSRs) of the job whose word 0
+                          equals the detail
+key_ereset:               a port LOAD (64-byte key, HMAC-SHA-256, every queue) with erst_ni alone
+tc_key_ereset             low 0 to 11 aclk cycles after the handshake for 5 to 24 cycles, on a
+                          grid of twelve points: exactly one ``key_done_o`` for the operation
+                          within 4,000 cycles (none more in the next 500), ``key_ready_o`` low
+                          until it; after the zero fill a new LOAD is taken and an HMAC job on
+                          the slot matches cryptography
+pair_rate_seeds:          Datacenter-RoT only: idle block, 20-cycle memory, queue 0 with a
+tc_pair_rate_seeds        32-entry ring, sixteen 1 KiB SHA-256 jobs at seeded random addresses
+                          published with one SQ_TAIL write, eight rounds in one simulation:
+                          PERF_PAIR_ELIG rises by 16 a round, the lowest PAIRED / PAIR_ELIG is
+                          printed as ``top_pair_rate_min`` against the README's 90 %; every
+                          digest against hashlib
+========================  ======================================================================
+
+What was run (this revision, seed 1): Secure-boot and Datacenter-RoT for every group but
+``pair_rate_seeds`` (Datacenter-RoT only). Every case fails on the present design and is a strict
+expected failure (``dv/top/known_failures.py``, with its README known-issues line): ``rdma_status``
+(``hce_rdma_chk`` ``a_out_poison_status`` fires in all three cases, in the first job after reset
+for ``tc_rdma_status_first``), ``ras_arm_reset`` (after the bus reset ST_STATE_PARITY,
+ST_ECC_STACK, ST_ECC_CTX and ST_ECC_KEY records, counters, RAS_CAUSE and ``irq_err_o`` with every
+injection register reading 0; after the engine reset INJ_PAR keeps ARM and is never applied),
+``parity_detail`` (every detail names BANK with address 0, and the log records carry no job),
+``key_ereset`` (no done report at any point of the grid, ``key_ready_o`` high again 30 to 60 aclk
+cycles after the handshake at Secure-boot, 170 to 200 at Datacenter-RoT) and ``pair_rate_seeds``
+(``top_pair_rate_min`` 87.5 %: 14 of 16 in three of eight rounds). On a scratch copy with the read
+DMA's output status as its specification says, the three ``rdma_status`` cases passed
+(Secure-boot); with every injection disarmed 300 cycles before the bus reset, or no reset pulsed,
+the ``ras_arm_reset`` and ``key_ereset`` checks passed (Secure-boot).
+
 Memory model of the top-level tests
 -----------------------------------
 

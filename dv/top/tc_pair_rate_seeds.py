@@ -17,8 +17,8 @@ the queue model. The seed is printed at the start (rerun with that HCE_SEED).
 
 import os
 
-from hce_tb_clock import HceClockCycles
 import hce_queue_model as qm
+from hce_tb_clock import HceClockCycles
 from hce_test_base import HceBaseTest
 from tc_csr_perf import PAIR_ELIG, PAIRED
 

@@ -16,7 +16,7 @@ hashlib, MACs from cryptography (the digest scoreboard). The seed is printed at 
 import os
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 import hce_key_model as km
 import hce_queue_model as qm
@@ -27,6 +27,8 @@ from tc_chain_base import SCRUB_CTRL, SCRUB_INTERVAL_LSB, SCRUB_INTERVAL_RESET
 from tc_reset_mac_base import pulse_domain_reset
 
 ACLK_RESET_CYCLES = 20
+# aclk cycles between arming and the reset: far more than a command's crossing to eclk.
+ARM_SETTLE_CYCLES = 200
 JOB_BYTES = 200
 KEY_SLOT = 0
 CTX_SLOT = 0
@@ -98,8 +100,10 @@ class HceRasArmResetBase(HceKeyTestBase):
 
     # ---- resets -----------------------------------------------------------------------------
     async def bus_reset(self):
-        """arst_ni alone low for 20 aclk cycles with no traffic; the queues set up again."""
+        """arst_ni alone low for 20 aclk cycles with no traffic, once the armed commands have
+        had time to cross to eclk; the queues set up again."""
         env = self.env
+        await ClockCycles(env.clk, ARM_SETTLE_CYCLES)
         await pulse_domain_reset(env, "aclk", cycles=ACLK_RESET_CYCLES)
         env.model.__init__(env.cfg, env.mem, env.mem.fault, env.model.supported_opcodes)
         self.start_keys()
@@ -110,6 +114,7 @@ class HceRasArmResetBase(HceKeyTestBase):
     async def engine_reset(self):
         """erst_ni alone low with no traffic: key slots and contexts are lost."""
         env = self.env
+        await ClockCycles(env.clk, ARM_SETTLE_CYCLES)
         await pulse_domain_reset(env, "eclk")
         for slot in list(env.model.keys):
             self.slot_emptied(slot)

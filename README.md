@@ -299,10 +299,11 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
   engine until the cut pass is discarded (not measured).
 - `key-ereset-done`: A key port operation in flight at a reset of the engine domain alone is dropped
-  with no done report: key_ready_o rises again 30 to 60 aclk cycles after the handshake and no
-  key_done_o comes for it, at every point of `HceKeyEresetTest`'s grid (`grp_key_ereset`, both
-  configurations, expected failure); the key store's bus side drops the operation while its engine
-  side is not ready (doc/keys.rst, "As built").
+  with no done report: key_ready_o rises again 30 to 60 aclk cycles after the handshake
+  (Secure-boot; 170 to 200 at Datacenter-RoT) and no key_done_o comes for it, at every point of
+  `HceKeyEresetTest`'s grid (`grp_key_ereset`, both configurations, expected failure); the key
+  store's bus side drops the operation while its engine side is not ready (doc/keys.rst, "As
+  built").
 - `key-scrub-writeback`: The key store's scrubber reads and reports a corrected word but does not write it back
   (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
@@ -349,7 +350,10 @@ RAS unit (doc/ras.rst):
   yet the armed INJ_PAR, INJ_CTX, INJ_KEY or INJ_STACK command is still applied in eclk (parity and
   ECC failures, RAS_CAUSE and `irq_err_o` with nothing armed); after an engine-domain reset INJ_PAR
   still reads ARM but the command is never applied. The crossings send a command only on a change of
-  ARM, and their eclk side takes the engine reset alone.
+  ARM, and their eclk side takes the engine reset alone. A disarm (ARM written 0) a few cycles
+  before the bus reset is lost the same way: the parity and node stack injections then still fire
+  (seen on a copy of the test with the disarm added, Secure-boot seed 1; a disarm 300 cycles before
+  the reset holds).
 - `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
 - `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
