@@ -435,7 +435,8 @@ tc_rdma_status_first      boundary, a 183-byte source at a 256-byte boundary ans
                           (no status on a beat without poison) holds
 tc_rdma_status_cust       the same for cSHAKE128/256 with N and S filling whole beats in several
                           splits and KMAC128/256 with a one-beat S (a port-loaded key), after
-                          traffic, some sources unaligned
+                          traffic, some sources unaligned; then random N and S of 0 to 3 beats
+                          and sources failing with DECERR or SLVERR on every queue at once
 tc_rdma_status_chain      SHA-256 OP_CHAIN jobs with a template of whole beats at a 64-byte
                           boundary and a first chain value answering DECERR on every beat
 ras_arm_reset:            INJ_PAR of every core armed (BANK, DATA, WORD0 0, BIT 3) with no job
@@ -459,10 +460,10 @@ tc_parity_detail          CAPTURE (PAR_INJ_CHECK, word 0, bit 0), one SHA-512 jo
                           equals the detail
 key_ereset:               a port LOAD (64-byte key, HMAC-SHA-256, every queue) with erst_ni alone
 tc_key_ereset             low 0 to 11 aclk cycles after the handshake for 5 to 24 cycles, on a
-                          grid of twelve points: exactly one ``key_done_o`` for the operation
-                          within 4,000 cycles (none more in the next 500), ``key_ready_o`` low
-                          until it; after the zero fill a new LOAD is taken and an HMAC job on
-                          the slot matches cryptography
+                          grid of twelve points and eight drawn from the seed: exactly one
+                          ``key_done_o`` for the operation within 2,000 cycles (none more in
+                          the next 300), ``key_ready_o`` low until it; after the zero fill a
+                          new LOAD is taken and an HMAC job on the slot matches cryptography
 pair_rate_seeds:          Datacenter-RoT only: idle block, 20-cycle memory, queue 0 with a
 tc_pair_rate_seeds        32-entry ring, sixteen 1 KiB SHA-256 jobs at seeded random addresses
                           published with one SQ_TAIL write, eight rounds in one simulation:

@@ -5,11 +5,12 @@ Key store microarchitecture ("Operations": every operation, taken or refused, gi
 report; "Reset": the engine reset empties every slot and the RAM is zero-filled before the
 next operation is taken) and integration guide ("Key port": key_ready_o stays low from the
 handshake until the operation's done report, and during the zero fill after reset). On a
-sparse grid of twelve points (the four corners and eight inside) a LOAD of a 64-byte key with
-policy HMAC-SHA-256 and every queue is handed over the port, and erst_ni alone goes low 0 to
-11 aclk cycles after the handshake, for 5 to 24 aclk cycles. From the handshake on, every aclk
+sparse grid of twelve points (the four corners and eight inside) and on eight points drawn
+from the seed, a LOAD of a 64-byte key with policy HMAC-SHA-256 and every queue is handed over
+the port, and erst_ni alone goes low 0 to 11 aclk cycles after the handshake, for 5 to 24
+aclk cycles. From the handshake on, every aclk
 cycle is watched: exactly one key_done_o pulse must come for the operation (taken or refused,
-its slot the one sent) within 4,000 aclk cycles, none more in the next 500, and key_ready_o
+its slot the one sent) within 2,000 aclk cycles, none more in the next 300, and key_ready_o
 must stay low until that pulse. Then, once key_ready_o is high again, the slot is loaded over
 the port with a new key (taken) and an HMAC-SHA-256 job on it must give the MAC of the
 cryptography library (the digest scoreboard). The seed is printed at the start.
@@ -25,20 +26,24 @@ import hce_queue_model as qm
 from hce_key_agent import KEY_OP_LOAD
 from hce_key_test_base import HceKeyTestBase
 
-# (aclk cycles from the handshake to erst_ni low, aclk cycles erst_ni is held low)
+# (aclk cycles from the handshake to erst_ni low, aclk cycles erst_ni is held low): a sparse
+# grid of the corners and eight inside points, then points drawn from the seed.
 GRID = ((0, 5), (0, 24), (11, 5), (11, 24), (1, 9), (2, 17), (3, 12), (4, 20), (5, 7),
         (6, 14), (8, 10), (9, 22))
+DELAYS = (0, 11)
+LENGTHS = (5, 24)
+RANDOM_POINTS = 8
 KEY_BYTES = 64
 POLICY = km.policy_word((qm.MODE_SHA256,))
-DONE_WAIT = 4000      # aclk cycles from the handshake in which the done report must come
-QUIET_AFTER = 500     # aclk cycles after it with no second report
+DONE_WAIT = 2000      # aclk cycles from the handshake in which the done report must come
+QUIET_AFTER = 300     # aclk cycles after it with no second report
 MAC_BYTES = 100
 
 
 class HceKeyEresetTest(HceKeyTestBase):
     """LOAD over the key port cut by an engine-domain reset."""
 
-    max_cycles = 120_000
+    max_cycles = 100_000
 
     async def body(self):
         env = self.env
@@ -48,7 +53,10 @@ class HceKeyEresetTest(HceKeyTestBase):
         self.start_keys()
         await self.setup_queues(queues=[0], sq_log2=3, cq_log2=3)
         codes = {}
-        for n, (delay, length) in enumerate(GRID):
+        rng = env.rng
+        points = list(GRID) + [(rng.randint(*DELAYS), rng.randint(*LENGTHS))
+                               for _ in range(RANDOM_POINTS)]
+        for n, (delay, length) in enumerate(points):
             slot = n % cfg.num_keys
             code = await self._point(slot, delay, length)
             codes[code] = codes.get(code, 0) + 1
@@ -58,8 +66,8 @@ class HceKeyEresetTest(HceKeyTestBase):
             await env.driver.submit(0, [self.mac_desc(qm.MODE_SHA256, slot, MAC_BYTES, 0)])
             await env.driver.wait_all(max_idle=20_000)
         await env.driver.check_and_clear_irqs()
-        self.report(f"{self.get_type_name()} ({cfg.name}): {len(GRID)} points, done codes "
-                    f"{codes} (None: no report), {env.cpl_sb.summary()}, "
+        self.report(f"{self.get_type_name()} ({cfg.name}): {len(points)} points {points}, "
+                    f"done codes {codes} (None: no report), {env.cpl_sb.summary()}, "
                     f"{env.digest_sb.checked} MACs and digests checked")
 
     async def _point(self, slot, delay, length):

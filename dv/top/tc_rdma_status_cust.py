@@ -5,15 +5,16 @@ Read DMA microarchitecture ("Output streams"; the checks are tc_rdma_status_base
 round of random hash jobs on every queue, cSHAKE128 and cSHAKE256 OP_HASH jobs whose N and S
 (at a 64-byte boundary) together fill one, two or three whole bus beats, in several splits
 between N and S, and KMAC128 and KMAC256 OP_MAC jobs (a 32-byte key loaded over the key port)
-whose S is one bus beat, each with a source that answers DECERR on every R beat (183 bytes at
-a 256-byte boundary, or a random length at a random offset), interleaved with random hash
-jobs; then three rounds of random ones on every queue at once (N and S of 0 to 3 beats at a
-64-byte boundary, sources of 1 to 1,000 bytes at any offset, all failing on every beat). Every
-failing job must end ST_RD_DECERR with no output; every other job ST_OK with the digest of
-hashlib.
+whose S is one bus beat, each with a source that answers DECERR on every R beat (183 bytes at a
+256-byte boundary, or a random length at a random offset), interleaved with random hash jobs;
+then three rounds of random ones on every queue at once (N and S of 0 to 3 beats at a 64-byte
+boundary, sources of 1 to 1,000 bytes at any offset, failing on every beat with DECERR or
+SLVERR). Every failing job must end ST_RD_DECERR (ST_RD_SLVERR) with no output; every other job
+ST_OK with the digest of hashlib.
 """
 
 import hce_queue_model as qm
+from hce_tb_memory import AXI_DECERR, AXI_SLVERR
 from tc_rdma_status_base import HceRdmaStatusBase
 
 SRC_BYTES = 183
@@ -73,11 +74,9 @@ class HceRdmaStatusCustTest(HceRdmaStatusBase):
                     descs.append(self.cust_job(mode, rng.randint(1, 1000), n_len, s_len,
                                                rng.choice((8, 32, 64)),
                                                key_slot=KEY_SLOT if mode in qm.KMAC_MODES
-                                               else 0, src_aligned=rng.random() < 0.5))
+                                               else 0, src_aligned=rng.random() < 0.5,
+                                               resp=rng.choice((AXI_DECERR, AXI_SLVERR))))
                 descs += self.traffic(1)
-                exps = await env.driver.submit(q, descs)
-                for desc, exp in zip(descs, exps):
-                    if desc.src_addr in {f[0] for f in env.mem.faults}:
-                        self.failing[(q, exp.sq_index)] = desc
+                await self.submit_jobs(q, descs)
             await env.driver.wait_all(max_idle=20_000)
         await self.run_traffic_round(1)
