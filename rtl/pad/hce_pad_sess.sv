@@ -488,31 +488,67 @@ module hce_pad_sess
   // The commit's byte count, cnt_q + msg_len, with its carry split at the length's width:
   // the low word's add and the upper word's increment are registered while the header is
   // handed over (cnt_q is stable from the response on), and the commit takes one of them.
+  // The upper word's increment is split into chunks of SUM_CHUNK_W bits: each chunk's
+  // increment and its all-ones flag are registered in P_HAND, and the carry into each chunk
+  // (the flags of the chunks below it) selects the incremented chunk or cnt_q's after the
+  // register, so that no path runs through the whole upper word in one cycle.
+  localparam int unsigned SUM_CHUNK_W = 32;  // bits per chunk of the upper word's increment
+  localparam int unsigned SUM_CHUNKS = SUM_HI_W / SUM_CHUNK_W;
+
+  if ((SUM_CHUNKS < 2) || (SUM_CHUNKS * SUM_CHUNK_W != SUM_HI_W)) begin : gen_chunk_check
+    $error("hce_pad_sess: the count bits above a length must be two or more whole chunks");
+  end
+
   logic [hce_pkg::LEN_W:0] sum_lo_q;  // low word of the count plus the length, with its carry
-  logic [SUM_HI_W-1:0] sum_hi_inc;
-  logic [SUM_HI_W-1:0] sum_hi_inc_q;  // upper word of the count plus one
+  logic [SUM_CHUNKS-1:0][SUM_CHUNK_W-1:0] sum_chunk;  // cnt_q's upper word, per chunk
+  logic [SUM_CHUNKS-1:0][SUM_CHUNK_W-1:0] sum_chunk_inc;
+  logic [SUM_CHUNKS-1:0] sum_chunk_ones;
+  logic [SUM_CHUNKS-1:0][SUM_CHUNK_W-1:0] sum_chunk_inc_q;  // each chunk plus one
+  logic [SUM_CHUNKS-2:0] sum_chunk_ones_q;  // ... all ones, for the chunks below the top
+  logic [SUM_CHUNKS-1:0] sum_chunk_cin;  // carry into each chunk of the upper word plus one
+  logic [SUM_HI_W-1:0] sum_hi_inc;  // upper word of the count plus one
   logic [CTX_CNT_W-1:0] sum_cnt;
 
-  hce_inc_prefix #(
-      .Width(SUM_HI_W)
-  ) u_cnt_inc (
-      .a_i    (cnt_q[CTX_CNT_W-1:hce_pkg::LEN_W]),
-      .sum_o  (sum_hi_inc),
-      .carry_o()
-  );
+  for (genvar k = 0; k < SUM_CHUNKS; k++) begin : gen_sum_chunk
+    assign sum_chunk[k] = cnt_q[hce_pkg::LEN_W+k*SUM_CHUNK_W+:SUM_CHUNK_W];
+
+    hce_inc_prefix #(
+        .Width(SUM_CHUNK_W)
+    ) u_cnt_inc (
+        .a_i    (sum_chunk[k]),
+        .sum_o  (sum_chunk_inc[k]),
+        .carry_o(sum_chunk_ones[k])
+    );
+
+    if (k == 0) begin : gen_cin_first
+      assign sum_chunk_cin[k] = 1'b1;
+    end else begin : gen_cin_next
+      assign sum_chunk_cin[k] = sum_chunk_cin[k-1] && sum_chunk_ones_q[k-1];
+    end
+
+    assign sum_hi_inc[k*SUM_CHUNK_W+:SUM_CHUNK_W] = sum_chunk_cin[k] ? sum_chunk_inc_q[k] :
+        sum_chunk[k];
+  end
+
+  // The top chunk's all-ones flag carries into no chunk.
+  logic unused_top_ones;
+
+  assign unused_top_ones = sum_chunk_ones[SUM_CHUNKS-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : sum_reg
     if (!rst_ni) begin
-      sum_lo_q     <= '0;
-      sum_hi_inc_q <= '0;
+      sum_lo_q         <= '0;
+      sum_chunk_inc_q  <= '0;
+      sum_chunk_ones_q <= '0;
     end else if (st_q == P_HAND) begin
-      sum_lo_q     <= {1'b0, cnt_q[hce_pkg::LEN_W-1:0]} + {1'b0, job_q.msg_len};
-      sum_hi_inc_q <= sum_hi_inc;
+      sum_lo_q         <= {1'b0, cnt_q[hce_pkg::LEN_W-1:0]} + {1'b0, job_q.msg_len};
+      sum_chunk_inc_q  <= sum_chunk_inc;
+      sum_chunk_ones_q <= sum_chunk_ones[SUM_CHUNKS-2:0];
     end
   end
 
   assign sum_cnt = {
-    sum_lo_q[hce_pkg::LEN_W] ? sum_hi_inc_q : cnt_q[CTX_CNT_W-1:hce_pkg::LEN_W],
+    sum_lo_q[hce_pkg::LEN_W] ? sum_hi_inc : cnt_q[CTX_CNT_W-1:hce_pkg::LEN_W],
     sum_lo_q[hce_pkg::LEN_W-1:0]
   };
 
