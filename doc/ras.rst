@@ -447,6 +447,11 @@ Effect
   "Parity errors"): no output bytes, ``ST_STATE_PARITY``, the error word of the first failing
   word of the pass. The core reports one event per job lane and pass (that first word); later
   failures of the same pass are not reported again, so PAR_CNT counts job lanes ended. The
+  engine keeps each job lane's first report until that lane's status leaves it: the status
+  then carries the report's source and word (``eng_sts_t.err_src``, ``err_addr``) into the
+  completion record's ``detail``, and the report goes to the RAS crossing with the job's
+  identity, so that the log record has the same error word and the job's ``sq_index``
+  (the event is therefore logged when the job lane ends, not in the cycle of the check). The
   feedback path (an HMAC inner digest read from the capture register), whose poison the
   framing unit ignores today, ends the job: the framing unit takes the poison of a feedback
   beat as the job's error and ends the outer pass with ``ST_STATE_PARITY``.
@@ -468,7 +473,8 @@ Events
   into the group's event FIFO in aclk. An event that finds the crossing FIFO full is dropped
   in eclk and counted in a Gray-coded drop counter that crosses the same way and adds into
   OVF_COUNT. The job identity of an engine-side event is the engine's present job header
-  (``eng_job_t.id``); a scrub event has ``job_valid`` = 0.
+  (``eng_job_t.id``), for a parity event the job lane that the error ended; a scrub event has
+  ``job_valid`` = 0.
 Levels
   ERESET: the dispatcher sees each engine's reset through the bridge (the return FIFO's clear
   sequence and the engine idle level) and raises the ERESET events in aclk itself.
@@ -861,25 +867,30 @@ What this version does not do, and where the built part departs from the section
 * Engine-side crossings: per core, ``hce_ras_cdc`` carries the INJ_PAR command (ARM through
   ``hce_sync_2ff``, the fields captured on its rising edge and held as the engine's
   ``par_inj_t`` level until ARM falls), the engine's done pulse (``hce_pulse_sync``) and each
-  parity report (``core_par_err_t``) through an ``hce_fifo_async`` of depth 4, so close
+  parity report (``lane_par_err_t``: the core's report and the job it ended, sent by the
+  engine as that job lane's status leaves) through an ``hce_fifo_async`` of depth 4, so close
   reports are never merged; the event names the group's source (BANK, CHAIN, BLKBUF, PRECOMP,
-  CONST, CAPTURE), class PARITY, the core and the report's address. For the key store,
+  CONST, CAPTURE), class PARITY, the core, the report's address and the job (``job_valid``,
+  queue, ``sq_index``). For the key store,
   ``hce_ras_ram_cdc`` carries INJ_KEY (ARM synchronized; the codeword mask decoded in eclk on
   its rising edge; the write or read enable held until the RAM's masked-access pulse, so one
   access is injected), the done pulse, and each ``key_err_t`` report with the fetch's queue and
   submission index through an ``hce_fifo_async`` of depth 4 (event KEY, CORR or UNCORR, the
   word {slot, word}, ``job_valid`` for a fetch). Not built: the Gray-coded count crossing and
   the drop counter (a report that finds its crossing FIFO full is dropped and not counted in
-  OVF_COUNT; a core sends at most one report per pass and job lane), and the job identity of a
-  parity event (the engine's present job header is not crossed: ``job_valid`` = 0).
+  OVF_COUNT; an engine sends at most one report per job lane). Only an ``ST_STATE_PARITY``
+  status sends its report: the report of a job lane that ends aborted is not logged or
+  counted.
 * Parity: every group and kind is injected through the core's injector (``hce_core_par_inj``;
   the bank lane flip port ``ras_inj_valid_i`` is tied 0); DONE is set when the core has applied
   every flip of the command (core microarchitecture, "Parity"), so a command for a core that
   runs no job stays armed until software disarms it. The completion record's detail of an
-  ``ST_STATE_PARITY`` job names BANK, the core and address 0 whatever the group: the engine's
-  status carries no group, so the record of a CHAIN, BLKBUF, PRECOMP, CONST or CAPTURE error
-  departs from "Error word and record" (the log record has the group and address). The
-  feedback poison does not end a job.
+  ``ST_STATE_PARITY`` job names the group's source, the core, the first failing word and the
+  job, as its log record does. A report of a job lane's next pass that comes before the
+  previous job's state is taken from the core goes with the previous job's status (it is
+  then dropped when that status is not ``ST_STATE_PARITY``: the next job's detail names BANK
+  with address 0 and no log record is made for it). The feedback poison does not end a
+  job.
 * The eclk RAMs: INJ_KEY, INJ_CTX and INJ_STACK each cross through one ``hce_ras_ram_cdc``
   (the cell described above for the key store, parameterized by codeword and address width,
   number of RAMs and source). The node stack cell serves every core: one command, its write or
@@ -895,12 +906,14 @@ What this version does not do, and where the built part departs from the section
   scrubber's own accesses (:doc:`seq`, "Node stack").
 * ERR_CAUSE.RAS: set by ``ras_irq_err_o`` (a RAS_CAUSE bit that RAS_CAUSE_EN enables), which
   also sets IRQ_STATUS.ERR through the queue manager as before.
-* Job identity: the prefetch buffer's, the key store's, the context store's and the node
-  stacks' events and the failed record writes name the job (queue, ``sq_index``); the read
+* Job identity: the prefetch buffer's, the key store's, the context store's, the node
+  stacks' and the parity events and the failed record writes name the job (queue,
+  ``sq_index``); the read
   and write DMAs do not know the job of a beat, so RDBUF, WRBUF (but a record's) and AXI
   events have ``job_valid`` = 0. The completion record's detail names the job but carries an address only
-  for a write error (the failing burst's AWID) and for ``ST_ECC_STACK`` (the failing node
-  stack word, carried in ``eng_sts_t.err_addr``); the descriptor, read and parity errors give
+  for a write error (the failing burst's AWID), for ``ST_ECC_STACK`` (the failing node
+  stack word, carried in ``eng_sts_t.err_addr``) and for ``ST_STATE_PARITY`` (the parity
+  word, with the group's source in ``eng_sts_t.err_src``); the descriptor and read errors give
   address 0 in the detail, and the log record has the address.
 * AXI_CNT counts one per burst with an error response, not one per beat. A failed record write
   is logged and counted once, from the queue manager's failure report (its completion slot in

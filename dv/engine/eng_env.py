@@ -18,7 +18,7 @@ from eng_dat_driver import EngDatDriver
 from eng_job_driver import EngJobDriver
 from eng_key_responder import EngKeyResponder
 from eng_out_monitor import EngOutMonitor
-from eng_scoreboard import EngScoreboard
+from eng_scoreboard import RAS_SRC_BANK, EngScoreboard
 from eng_sts_monitor import EngStsMonitor
 from eng_sig import reader
 from eng_types import EBEAT_W
@@ -147,7 +147,7 @@ class EngEnv(uvm_env):
         """Pulse ras_inj_valid_i for one cycle with lane `lane`: the job lanes in `entries`
         (the job in the core) must end with ST_STATE_PARITY and no output, and
         ras_parity_err_o must pulse."""
-        self.sb.expect_status(entries, hm.ST_STATE_PARITY)
+        self.sb.expect_status(entries, hm.ST_STATE_PARITY, RAS_SRC_BANK)
         self.parity_injections += 1
         self.dut.ras_inj_lane_i.value = lane
         self.dut.ras_inj_valid_i.value = 1
@@ -159,7 +159,7 @@ class EngEnv(uvm_env):
         """Arm par_inj_i (hce_pkg::par_inj_t) with the given fields until par_done_o pulses
         (at most `limit` cycles), then disarm: the job lanes in `entries` must end with
         ST_STATE_PARITY and no output. Returns whether the injection was applied."""
-        self.sb.expect_status(entries, hm.ST_STATE_PARITY)
+        self.sb.expect_status(entries, hm.ST_STATE_PARITY, RAS_SRC_BANK + group)
         self.parity_injections += 1
         dut = self.dut
         # par_inj_t: armed[21], group[20:18], kind[17:16], word0[15:11], word1[10:6], bit[5:0]

@@ -15,6 +15,7 @@ class EngEntry:
         self.out_last_cycle = None
         self.sts = None
         self.cut = None  # bytes of output sent before an abort that cut it (expect_cut)
+        self.exp_src = None  # RAS source of an injected parity error, where the test knows it
 
     def describe(self):
         return f"job #{self.index} ({self.item.convert2string()})"

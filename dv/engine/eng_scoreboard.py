@@ -19,6 +19,8 @@ from model import hce_hash_model as hm
 from eng_sb_entry import EngEntry
 
 RUNAWAY_BYTES = 4096  # output bytes past the expected length that end the test
+RAS_SRC_BANK = 8  # ras_src_e of the state bank; the parity groups follow it in INJ_PAR order
+RAS_SRC_CAPTURE = 13
 
 
 def _hex_window(data, at, width=32):
@@ -55,11 +57,13 @@ class EngScoreboard(uvm_component):
         self.entries.append(EngEntry(item, self.jobs))
         self.jobs += 1
 
-    def expect_status(self, entries, status):
-        """Injected fault: these entries end with `status` and send no output."""
+    def expect_status(self, entries, status, src=None):
+        """Injected fault: these entries end with `status` and send no output; `src`, where
+        given, is the RAS source that a parity status must name."""
         for e in entries:
             e.exp_status = status
             e.exp_data = b""
+            e.exp_src = src
 
     def expect_cut(self, entry, bytes_before):
         """Abort while `entry`'s output is open after `bytes_before` bytes: the stream must
@@ -161,9 +165,16 @@ class EngScoreboard(uvm_component):
             problems.append(f"id {sts['queue']}/{sts['sq_index']}")
         if sts["core"] != self.core:
             problems.append(f"core {sts['core']}, expected {self.core}")
-        # Only ST_ECC_STACK (a tree job, never sent here) names a failing word.
-        if sts["err_addr"] != 0:
-            problems.append(f"err_addr {sts['err_addr']}, expected 0")
+        # ST_STATE_PARITY names its parity group's RAS source (BANK 8 to CAPTURE 13; RAS unit
+        # microarchitecture, "Error sources"); only it and ST_ECC_STACK (a tree job, never sent
+        # here) name a failing word.
+        if sts["status"] == hm.ST_STATE_PARITY:
+            if entry.exp_src is not None and sts["err_src"] != entry.exp_src:
+                problems.append(f"err_src {sts['err_src']}, expected {entry.exp_src}")
+            elif not RAS_SRC_BANK <= sts["err_src"] <= RAS_SRC_CAPTURE:
+                problems.append(f"err_src {sts['err_src']}, expected a parity group's source")
+        elif sts["err_src"] != 0 or sts["err_addr"] != 0:
+            problems.append(f"err_src {sts['err_src']} err_addr {sts['err_addr']}, expected 0")
         if problems:
             self.error(f"cycle {sts['cycle']}: {entry.describe()}: " + "; ".join(problems))
         # Completed entries leave the front of the list so that matching stays cheap.

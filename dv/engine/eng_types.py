@@ -48,8 +48,8 @@ EBEAT = PackedStruct("ebeat_t", [
 
 # eng_sts_t
 ENG_STS = PackedStruct("eng_sts_t", [
-    ("err_addr", 8), ("core", 2), ("queue", 3), ("sq_index", 16), ("lane", 1), ("status", 8),
-    ("out_bytes", 32)])
+    ("err_src", 5), ("err_addr", 9), ("core", 2), ("queue", 3), ("sq_index", 16), ("lane", 1),
+    ("status", 8), ("out_bytes", 32)])
 
 # key_req_t
 KEY_REQ = PackedStruct("key_req_t", [("slot", 4), ("mode", 8), ("lane", 1), ("queue", 3),

@@ -49,8 +49,6 @@ KNOWN_FAILURES = {
     ("ras", "HceRasRdTimeoutTest", DC, None): "ras-rd-timeout",  # not run
     ("ras", "HceRasInjectTest", SB, 2): "ras-rd-timeout",  # not run
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
-    ("indep_parity", "HceIndepParityInjectTest", None, None): "ras-detail-log",
-    ("parity_detail", "HceParityDetailTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     ("indep_reset", "HceIndepResetEclkTest", None, None): "ras-ereset",
     ("ras_arm_reset", "HceRasArmResetParTest", None, None): "ras-arm-reset",

@@ -75,11 +75,12 @@ module hce_engine #(
     input wire logic ras_inj_valid_i,  // pulse: flip the parity of one lane
     input wire logic [hce_pkg::LANE_IDX_W-1:0] ras_inj_lane_i,
     output logic ras_parity_err_o,  // pulse: a parity check failed
-    // RAS: register parity injection and the first failing word of each pass and job lane
+    // RAS: register parity injection, and the first failing word of each job lane with the
+    // job, sent as the job lane's status leaves
     input wire hce_pkg::par_inj_t par_inj_i,  // a level while armed
     output logic par_done_o,  // pulse: applied
     output logic par_err_valid_o,  // pulse
-    output hce_pkg::core_par_err_t par_err_o,
+    output hce_pkg::lane_par_err_t par_err_o,
     // Context store: session control requests and responses, partial-block words in and tail
     // words out (the restore words and the state read are the ports above)
     output logic ctx_req_valid_o,
@@ -176,6 +177,7 @@ module hce_engine #(
   eng_sts_t                                       sqz_sts;
   sqz_pos_t                                       sqz_sts_pos;  // end offset of an XOF part
   logic                                           seq_idle;
+  eng_sts_t                                       seq_sts;  // status before the parity source
   // Idle of each unit
   logic                                           pad_idle;
   logic                                           core_idle;
@@ -357,7 +359,7 @@ module hce_engine #(
       .out_o                (out_o),
       .sts_valid_o          (sts_valid_o),
       .sts_ready_i          (sts_ready_i),
-      .sts_o                (sts_o),
+      .sts_o                (seq_sts),
       .abort_i              (abort_i),
       .pad_idle_i           (pad_idle && sess_idle),
       .core_idle_i          (core_idle),
@@ -507,13 +509,125 @@ module hce_engine #(
   assign key_release_id_o = pad_sqz_cmd.id;
   // Parity reports of the core and of the capture register, one per cycle, the core's first
   // (they coincide only when a core group and the capture register of another request fail
-  // in the same cycle; the capture report is then not sent).
-  assign par_err_valid_o  = core_par_err_valid || sqz_par_err_valid;
+  // in the same cycle; the capture report is then not taken).
   assign ras_parity_err_o = core_parity_err || sqz_par_err_valid;
-  assign par_err_o        = core_par_err_valid ? core_par_err : sqz_par_err;
 
   // Combinational: the engine bridge registers it in eclk before its synchronizer.
   assign idle_o           = pad_idle && core_idle && sqz_idle && sess_idle && seq_idle;
+
+  // ---------------------------------------------------------------------------------------------
+  // Parity reports by job lane: the first report of each job lane goes with that lane's status,
+  // as the source and word of an ST_STATE_PARITY status (the completion record's detail) and
+  // as the report to the RAS unit with the job's identity, so that the error log record and the
+  // detail carry one error word (RAS unit microarchitecture, "Error word and record"). A core
+  // report waits in the lane's pending register until the lane's state is taken from the core
+  // (the lane's next pass may run before the previous job's status leaves), then moves to the
+  // held register, which the lane's next status takes; a report in the cycle after the take
+  // (the offered state's own check) moves with it. A capture report names the squeeze unit's
+  // present request, whose status is the lane's next one: it goes to the held register. An
+  // ST_STATE_PARITY status with no held report takes the pending one (a pass whose state was
+  // not taken). A take of a whole-core state drops lane 1's pending report (a bank report of
+  // such a pass names both lanes); an abort drops the lane's pending report.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic          valid;
+    core_par_err_t rep;
+  } par_hold_t;
+
+  par_hold_t [JOB_LANES-1:0] par_pend_q;  // report of the lane's pass, state not taken yet
+  par_hold_t [JOB_LANES-1:0] par_held_q;  // report of the lane's next status
+  logic      [JOB_LANES-1:0] par_take_q;  // the lane's state was taken in the last cycle
+  logic                      par_take_w32_q;  // ... as SHA-224/256 halves
+  logic      [JOB_LANES-1:0] par_take;
+  logic      [JOB_LANES-1:0] par_core_rep;  // this cycle's core report names the lane
+  logic      [JOB_LANES-1:0] par_sqz_rep;  // this cycle's capture report names the lane
+  logic      [JOB_LANES-1:0] par_sts_fire;  // the lane's status leaves
+  logic                      par_sts_parity;  // the leaving status is ST_STATE_PARITY
+  par_hold_t                 par_sts_rep;  // the report that goes with it
+
+  // A whole-core state is lane 0's.
+  assign par_take = (core_sqz_valid && seq_core_sqz_ready) ?
+      (core_sqz_w32 ? seq_core_sqz_taken : {1'b0, seq_core_sqz_taken != '0}) : '0;
+  assign par_sts_parity = seq_sts.status == ST_STATE_PARITY;
+
+  for (genvar l = 0; l < JOB_LANES; l++) begin : gen_par_lane
+    par_hold_t par_pend_d;
+    par_hold_t par_held_d;
+    logic      par_drop;  // the pending report's state was taken, or the lane aborted
+    logic      par_pend_sent;  // the pending report goes with a parity status
+
+    assign par_core_rep[l] = core_par_err_valid && core_par_err.lanes[l];
+    assign par_sqz_rep[l] = !core_par_err_valid && sqz_par_err_valid && sqz_par_err.lanes[l];
+    assign par_sts_fire[l] = sts_valid_o && sts_ready_i && (seq_sts.lane == l[0]);
+    assign par_drop = abort_i[l] || par_take_q[l] || ((l == 1) && par_take_q[0] && !par_take_w32_q);
+    assign par_pend_sent = par_sts_fire[l] && par_sts_parity && !par_held_q[l].valid;
+
+    always_comb begin : par_pend_next
+      par_pend_d = par_pend_q[l];
+      if (par_drop || par_pend_sent) begin
+        par_pend_d = '0;
+      end else if (par_core_rep[l] && !par_pend_q[l].valid) begin
+        par_pend_d = '{valid: 1'b1, rep: core_par_err};
+      end
+    end
+
+    // The status leaving in a move's cycle is the previous job's: the move is kept.
+    always_comb begin : par_held_next
+      par_held_d = par_sts_fire[l] ? '0 : par_held_q[l];
+      if (!par_held_d.valid) begin
+        if (par_take_q[l] && par_pend_q[l].valid && !par_pend_sent) begin
+          par_held_d = par_pend_q[l];
+        end else if (par_take_q[l] && par_core_rep[l]) begin
+          par_held_d = '{valid: 1'b1, rep: core_par_err};
+        end else if (par_sqz_rep[l]) begin
+          par_held_d = '{valid: 1'b1, rep: sqz_par_err};
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : par_lane_reg
+      if (!rst_ni) begin
+        par_pend_q[l] <= '0;
+        par_held_q[l] <= '0;
+      end else begin
+        par_pend_q[l] <= par_pend_d;
+        par_held_q[l] <= par_held_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : par_take_reg
+    if (!rst_ni) begin
+      par_take_q     <= '0;
+      par_take_w32_q <= 1'b0;
+    end else begin
+      par_take_q     <= par_take;
+      par_take_w32_q <= core_sqz_w32;
+    end
+  end
+
+  always_comb begin : par_sts_report
+    par_sts_rep = par_held_q[seq_sts.lane];
+    if (!par_sts_rep.valid && par_sts_parity) begin
+      par_sts_rep = par_pend_q[seq_sts.lane];
+    end
+  end
+
+  always_comb begin : sts_par_src
+    sts_o = seq_sts;
+    if (par_sts_parity && par_sts_rep.valid) begin
+      sts_o.err_src  = ENG_ERR_SRC_W'(par_group_src(par_grp_e'(par_sts_rep.rep.group)));
+      sts_o.err_addr = ENG_ERR_ADDR_W'(par_sts_rep.rep.addr);
+    end
+  end
+
+  // Only a parity status sends its report: an aborted job lane's report, and a later pass's
+  // report held at an earlier job's status, are dropped unsent.
+  assign par_err_valid_o     = (par_sts_fire != '0) && par_sts_parity && par_sts_rep.valid;
+  assign par_err_o.id        = seq_sts.id;
+  assign par_err_o.rep.group = par_sts_rep.rep.group;
+  assign par_err_o.rep.lanes = {seq_sts.lane, !seq_sts.lane};  // the status's lane, one-hot
+  assign par_err_o.rep.addr  = par_sts_rep.rep.addr;
 
 endmodule
 

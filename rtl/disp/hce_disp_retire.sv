@@ -74,6 +74,9 @@ module hce_disp_retire #(
   if (MaxJobs < 1 || MaxJobs > 4) begin : gen_jobs_check
     $error("hce_disp_retire: MaxJobs must be 1 to 4, got %0d", MaxJobs);
   end
+  if (ENG_ERR_SRC_W != RAS_SRC_W) begin : gen_src_check
+    $error("hce_disp_retire: eng_sts_t.err_src must be as wide as ras_src_e");
+  end
 
   // Job record kept from dispatch to completion.
   typedef struct packed {
@@ -90,7 +93,8 @@ module hce_disp_retire #(
     job_rec_t rec;
     status_e status;  // read error, else engine status
     logic [CORE_W-1:0] core;  // core that returned the status (detail of engine errors)
-    logic [ENG_ERR_ADDR_W-1:0] err_addr;  // failing engine RAM word (detail of ST_ECC_STACK)
+    logic [ENG_ERR_SRC_W-1:0] err_src;  // parity group's source (ST_STATE_PARITY), else 0
+    logic [ENG_ERR_ADDR_W-1:0] err_addr;  // failing engine word (ST_ECC_STACK, ST_STATE_PARITY)
     logic [LEN_W-1:0] out_bytes;
     logic wrote;  // a write DMA command was issued for it
   } wait_rec_t;
@@ -305,11 +309,13 @@ module hce_disp_retire #(
     wait_push.out_bytes = wr_issued_q ? rec_head[sts_lane].out_len : '0;
     wait_push.wrote     = wr_issued_q;
     wait_push.core      = sts_i.core;
+    wait_push.err_src   = '0;
     wait_push.err_addr  = '0;
     if (rderr_status_i[sts_lane] != ST_OK) begin
       wait_push.status = rderr_status_i[sts_lane];
     end else begin
       wait_push.status   = sts_i.status;
+      wait_push.err_src  = sts_i.err_src;
       wait_push.err_addr = sts_i.err_addr;
     end
   end
@@ -365,16 +371,26 @@ module hce_disp_retire #(
   end
 
   // Detail: the error word of the status that decided the completion. A write error names
-  // the failing burst (wr_done_t.err_addr), ST_ECC_STACK the failing node stack word (the
-  // engine's eng_sts_t.err_addr); read and other engine errors carry no address here (the
+  // the failing burst (wr_done_t.err_addr), ST_ECC_STACK the failing node stack word and
+  // ST_STATE_PARITY the parity group's source and first failing word (the engine's
+  // eng_sts_t.err_src and err_addr); read and other engine errors carry no address here (the
   // error log record has it).
+  ras_src_e wait_src;  // the waiting job's parity source
+
+  assign wait_src = ras_src_e'(wait_head.err_src);
+
   always_comb begin : cpl_detail
     if (wait_head.status == ST_OK && wait_head.wrote && wr_done_i.status != ST_OK) begin
       cpl_detail_o = ras_status_word(wr_done_i.status, wait_head.rec.id.queue, wait_head.core,
                                      RAS_ADDR_W'(wr_done_i.err_addr));
     end else begin
-      cpl_detail_o = ras_status_word(wait_head.status, wait_head.rec.id.queue, wait_head.core,
-                                     RAS_ADDR_W'(wait_head.err_addr));
+      cpl_detail_o = ras_status_word(
+        wait_head.status,
+        wait_head.rec.id.queue,
+        wait_head.core,
+        RAS_ADDR_W'(wait_head.err_addr),
+        wait_src
+      );
     end
   end
 

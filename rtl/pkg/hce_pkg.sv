@@ -301,11 +301,17 @@ package hce_pkg;
   } ebeat_t;
 
   // Engine completion status, one per job lane, after its last output byte left the engine.
-  // err_addr names the failing word of an engine-side RAM error (the node stack word of
-  // ST_ECC_STACK) for the completion record's detail; it is 0 with every other status.
-  localparam int unsigned ENG_ERR_ADDR_W = 8;  // engine-side RAM word address in a status
+  // err_addr names the failing word of an engine-side error for the completion record's
+  // detail: the node stack word of ST_ECC_STACK, the parity word of ST_STATE_PARITY (the
+  // first failing word of the job lane, as its parity report gave it); it is 0 with every
+  // other status. err_src is the RAS source (ras_src_e, declared in the RAS section below) of
+  // an ST_STATE_PARITY status, the parity group's (BANK to CAPTURE); 0 where the status names
+  // its source alone.
+  localparam int unsigned ENG_ERR_ADDR_W = 9;  // engine-side word address in a status
+  localparam int unsigned ENG_ERR_SRC_W = 5;  // ras_src_e in a status
 
   typedef struct packed {
+    logic [ENG_ERR_SRC_W-1:0]  err_src;
     logic [ENG_ERR_ADDR_W-1:0] err_addr;
     logic [CORE_W-1:0]         core;
     job_id_t                   id;
@@ -425,6 +431,13 @@ package hce_pkg;
     logic [1:0]  lanes;
     logic [15:0] addr;
   } core_par_err_t;
+
+  // Parity error report of one engine to the RAS unit: a core report with the job lane that it
+  // ended (rep.lanes names that one lane), sent when the job lane's status leaves the engine.
+  typedef struct packed {
+    job_id_t       id;
+    core_par_err_t rep;
+  } lane_par_err_t;
 
   // Output request, from the framing unit to the squeeze unit, one per pass that produces
   // bytes: either the job's output (to the write DMA) or a digest fed back to the framing unit
@@ -837,13 +850,31 @@ package hce_pkg;
     logic [PAR_BIT_W-1:0]  bit_idx;
   } par_inj_t;
 
+  // Source of a core's parity group (RAS unit microarchitecture, "Error sources").
+  function automatic ras_src_e par_group_src(par_grp_e group);
+    ras_src_e src;
+    unique case (group)
+      PAR_GRP_BANK:    src = RAS_SRC_BANK;
+      PAR_GRP_CHAIN:   src = RAS_SRC_CHAIN;
+      PAR_GRP_BLKBUF:  src = RAS_SRC_BLKBUF;
+      PAR_GRP_PRECOMP: src = RAS_SRC_PRECOMP;
+      PAR_GRP_CONST:   src = RAS_SRC_CONST;
+      PAR_GRP_CAPTURE: src = RAS_SRC_CAPTURE;
+      default:         src = RAS_SRC_BANK;
+    endcase
+    return src;
+  endfunction
+
   // Error word of a completion record from the job's status: the source and class that the
   // status stands for, the job's queue, the core (engine-side sources only) and the failing
-  // address. A status that no RAS source gives (ST_OK, field checks, key and context states,
-  // abort) gives 0. RAS unit microarchitecture, section "Error word and record".
-  function automatic ras_err_word_t ras_status_word(status_e status, logic [QUEUE_W-1:0] queue,
-                                                    logic [CORE_W-1:0] core,
-                                                    logic [RAS_ADDR_W-1:0] addr);
+  // address. eng_src, where given and not RAS_SRC_NONE, is the source that the engine found
+  // for an ST_STATE_PARITY status (its parity group's); the status alone stands for BANK. A
+  // status that no RAS source gives (ST_OK, field checks, key and context states, abort)
+  // gives 0.
+  // RAS unit microarchitecture, section "Error word and record".
+  function automatic ras_err_word_t ras_status_word(
+      status_e status, logic [QUEUE_W-1:0] queue, logic [CORE_W-1:0] core,
+      logic [RAS_ADDR_W-1:0] addr, ras_src_e eng_src = RAS_SRC_NONE);
     ras_err_word_t w;
     w     = '0;
     w.src = RAS_SRC_NONE;
@@ -867,11 +898,14 @@ package hce_pkg;
       ST_STATE_PARITY: {w.src, w.cls} = {RAS_SRC_BANK, RAS_CLASS_PARITY};
       default:         {w.src, w.cls} = {RAS_SRC_NONE, RAS_CLASS_NONE};
     endcase
+    if (status == ST_STATE_PARITY && eng_src != RAS_SRC_NONE) begin
+      w.src = eng_src;
+    end
     if (w.src != RAS_SRC_NONE) begin
       w.queue     = queue;
       w.job_valid = 1'b1;
       w.addr      = addr;
-      if (w.src == RAS_SRC_STACK || w.src == RAS_SRC_BANK) begin
+      if (w.src == RAS_SRC_STACK || (w.src >= RAS_SRC_BANK && w.src <= RAS_SRC_CAPTURE)) begin
         w.core = core;
       end
     end

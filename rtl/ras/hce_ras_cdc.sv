@@ -3,11 +3,11 @@
 // Function: the core's INJ_PAR command (an aclk level, fields stable while ARM is 1) is sent
 // through hce_cdc_hold at each change of ARM and given to the engine as its par_inj_t level
 // (every group and kind) from the eclk copy, until the disarm word arrives. The engine's done
-// pulse returns through hce_pulse_sync. Each parity error report (core_par_err_t, one per
-// pass and job lane) crosses through hce_ras_cdc_ev (an asynchronous FIFO of depth 4) and
-// becomes, in aclk, one PARITY event of its group's source, core and address; close reports
-// are never merged. A report that finds the FIFO full is dropped (the core sends at most one
-// per pass and job lane).
+// pulse returns through hce_pulse_sync. Each parity error report (lane_par_err_t, one per job
+// lane, with its job) crosses through hce_ras_cdc_ev (an asynchronous FIFO of depth 4) and
+// becomes, in aclk, one PARITY event of its group's source, core, address and job; close
+// reports are never merged. A report that finds the FIFO full is dropped (the engine sends at
+// most one per job lane's status).
 // Latency: ARM to the engine's command 4 to 5 eclk cycles; done to aclk 2 to 3 aclk cycles
 // after the eclk pulse; a report to its event 5 to 6 aclk cycles.
 // Handshakes: none; levels and single-cycle strobes.
@@ -30,12 +30,12 @@ module hce_ras_cdc #(
     output hce_pkg::par_inj_t           e_inj_o,        // command level to the engine
     input  wire logic                   e_done_i,       // pulse: the command was applied
     input  wire logic                   e_err_valid_i,  // pulse: parity error report
-    input  wire hce_pkg::core_par_err_t e_err_i         // the report
+    input  wire hce_pkg::lane_par_err_t e_err_i         // the report
 );
 
   import hce_pkg::*;
 
-  localparam int unsigned ErrW = $bits(core_par_err_t);
+  localparam int unsigned ErrW = $bits(lane_par_err_t);
   localparam int unsigned EvDepth = 4;  // reports in the crossing FIFO
 
   if (CoreIndex >= MAX_CORES) begin : gen_core_check
@@ -103,7 +103,7 @@ module hce_ras_cdc #(
   // ---------------------------------------------------------------------------------------------
   logic                     a_rep_valid;
   logic          [ErrW-1:0] a_rep_data;
-  core_par_err_t            a_rep;
+  lane_par_err_t            a_rep;
   logic                     e_drop;
 
   hce_ras_cdc_ev #(
@@ -122,30 +122,18 @@ module hce_ras_cdc #(
       .e_drop_o (e_drop)
   );
 
-  assign a_rep = core_par_err_t'(a_rep_data);
-
-  // Source of each register group (RAS unit specification, "Error sources").
-  function automatic ras_src_e group_src(logic [2:0] group);
-    ras_src_e src;
-    unique case (par_grp_e'(group))
-      PAR_GRP_BANK:    src = RAS_SRC_BANK;
-      PAR_GRP_CHAIN:   src = RAS_SRC_CHAIN;
-      PAR_GRP_BLKBUF:  src = RAS_SRC_BLKBUF;
-      PAR_GRP_PRECOMP: src = RAS_SRC_PRECOMP;
-      PAR_GRP_CONST:   src = RAS_SRC_CONST;
-      PAR_GRP_CAPTURE: src = RAS_SRC_CAPTURE;
-      default:         src = RAS_SRC_BANK;
-    endcase
-    return src;
-  endfunction
+  assign a_rep = lane_par_err_t'(a_rep_data);
 
   // The event word is decoded from the registered report (a 3-bit group decode).
   always_comb begin : a_event_word
-    a_ev_o          = '0;
-    a_ev_o.err.src  = group_src(a_rep.group);
-    a_ev_o.err.cls  = RAS_CLASS_PARITY;
-    a_ev_o.err.core = CORE_W'(CoreIndex);
-    a_ev_o.err.addr = RAS_ADDR_W'(a_rep.addr);
+    a_ev_o               = '0;
+    a_ev_o.err.src       = par_group_src(par_grp_e'(a_rep.rep.group));
+    a_ev_o.err.cls       = RAS_CLASS_PARITY;
+    a_ev_o.err.queue     = a_rep.id.queue;
+    a_ev_o.err.job_valid = 1'b1;
+    a_ev_o.err.core      = CORE_W'(CoreIndex);
+    a_ev_o.err.addr      = RAS_ADDR_W'(a_rep.rep.addr);
+    a_ev_o.sq_index      = a_rep.id.sq_index;
   end
 
   assign a_ev_valid_o = a_rep_valid;
@@ -155,7 +143,7 @@ module hce_ras_cdc #(
   // output.
   logic unused_rep;
 
-  assign unused_rep = ^{a_rep.lanes, e_drop, e_cmd_valid};
+  assign unused_rep = ^{a_rep.rep.lanes, e_drop, e_cmd_valid};
 
 endmodule
 

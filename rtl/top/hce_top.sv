@@ -882,7 +882,7 @@ module hce_top #(
     par_inj_t            e_par_inj;  // register parity command from the RAS crossing
     logic                e_par_done;
     logic                e_par_err_valid;
-    core_par_err_t       e_par_err;
+    lane_par_err_t       e_par_err;
     logic                e_parity_err;  // any failing check (covered by e_par_err)
 
     // Read commands of both lanes come from the dispatcher: lane 0 for whole-core jobs and the

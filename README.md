@@ -328,11 +328,9 @@ RAS unit (doc/ras.rst):
   take it and set DONE once. Context store and node stack reports name the job in the engine's
   lane 0, which is right only while a lane takes its next job after the last one ended
   (LaneJobs = 0).
-- `ras-detail-log`: A record's detail word and its error-log record differ: the log lacks the
-  job's queue and submission index for DMA, buffer and core parity events, the detail has
-  address 0, and a parity error's detail names BANK with address 0 whatever the group
-  (`grp_indep_ras`, `grp_indep_parity`, `grp_parity_detail`, expected failures): the engine's
-  status carries no group and the DMAs do not know a beat's job.
+- `ras-detail-log`: A record's detail word and its error-log record differ for DMA and buffer
+  events: the log lacks the job's queue and submission index, and the detail has address 0
+  (`grp_indep_ras`, expected failure): the DMAs do not know a beat's job.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
 - `wr-timeout-log-job`: A write response time-out's error-log record has job_valid 0, queue 0
@@ -375,7 +373,13 @@ Engine and dispatcher:
   squeeze command has been offered; such a job completes normally.
 - The squeeze interface has two specified exceptions to valid/ready (a partial capture of a
   two-lane offer, `core_sqz_taken`, and an offer that grows by a lane without a capture).
-- Parity: the second chaining register set and the save port carry none; a registered check
+- Parity: a core report of a lane's next pass that comes before the previous job's state is
+  taken from the core goes with the previous job's status and is dropped there unless that
+  status is `ST_STATE_PARITY` (the next job's detail then names BANK with address 0, and no
+  log record or PAR_CNT count is made for it; not seen in a test); a parity event is logged
+  when its job lane's status leaves the engine, not in the cycle of the check, and not for
+  a job lane that ends aborted; the second chaining register set and the save port carry
+  none; a registered check
   failing in a pass's last cycle also ends an overlapped pass in the same halves; bank-group
   PAR_INJ_DATA flips the lane's parity bit, not a data bit; the CONST group reports address 0;
   one report per cycle per engine (a coinciding capture report is dropped); the framing unit
