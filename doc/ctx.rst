@@ -499,9 +499,13 @@ Framing unit (:doc:`pad`)
     its valid), loaded as the state machine enters the request state, so that the request
     reaches the store's request register from a flop (the whole-block synthesis of the
     revision before timed that path at -391 ps). The commit's byte count (``cnt`` +
-    ``msg_len``) has its carry split at bit 32: the low word's add and the upper 96 bits'
-    increment (the common cells' parallel-prefix incrementer) are registered while the header
-    is handed over, and the commit takes one of the two upper words. The replay base (the
+    ``msg_len``) has its carry split at bit 32: the low word's add, and the increment (the
+    common cells' parallel-prefix incrementer) and all-ones flag of each 32-bit chunk of the
+    upper 96 bits, are registered while the header is handed over; after the registers the
+    carry into each chunk (the flags of the chunks below it) selects the incremented chunk or
+    the count's own, and the commit takes the incremented or the plain upper word. No path
+    crosses more than 32 bits of the count in one cycle (the flat synthesis may map a wide
+    incrementer as a chain). The replay base (the
     restored count less ``part_bytes``) is an 8-bit subtract whose borrow decrements the upper
     120 bits through the same incrementer on their complement. No 128-bit carry chain is left
     in the session control; the framer's 122-bit word count increments through the

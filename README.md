@@ -206,7 +206,7 @@ summary. Figures below are seed 1.
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT (before the context hold levels were added to the window) | +389.3 / +652.1 ps (49,205 cells, 6,513 um2) and +423.3 / +635.4 ps (83,366 cells, 11,318 um2); before the checks moved ahead of the input register, Secure-boot +282.9 ps | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
-| Whole block, Secure-boot, flat synthesis of this revision, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +145 ps / -24 ps (not met: TNS -88 ps, the session control's 96-bit count increment, `hce_pad_sess` `cnt_q` to `sum_hi_inc_q`); hold +28 / +47 ps; crossings +1,584 / +542 / +1,782 ps; 466,396 cells, 63,732 um2, 6 RAM macros (the run exits 1 on the negative slack) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
+| Whole block, Secure-boot, flat synthesis of the revision before the session control's count split, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +145 ps / -24 ps (not met: TNS -88 ps, the session control's 96-bit count increment, `hce_pad_sess` `cnt_q` to `sum_hi_inc_q`); hold +28 / +47 ps; crossings +1,584 / +542 / +1,782 ps; 466,396 cells, 63,732 um2, 6 RAM macros (the run exits 1 on the negative slack) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
 | Top-level model speed, aclk cycles per CPU second (`top_aclk_cycles_per_cpu_s`), Datacenter-RoT / Secure-boot, with every checker bound | 612 / 1,789 to 1,836 (420 / 1,439 before the checker rewrite, same test and load) | none | `make test` (dv/top, `HceSimSpeedTest`; Datacenter-RoT by `make test-full`) |
@@ -431,10 +431,13 @@ Timing, area and flow:
   configuration of `make synth` is not shown to be met: a Secure-boot run of this revision
   (`syn/top/run.sh secure_boot`), beside the test runs, took about 73 minutes to its report.
   The Datacenter-RoT configuration has not been synthesized on this revision.
-- Flat Secure-boot synthesis of this revision misses eclk by 24 ps (TNS -88 ps) on the session
-  control's count increment (`hce_pad_sess`: `cnt_q` through the 96-bit `hce_inc_prefix` into
-  `sum_hi_inc_q`, one cycle); aclk is met with +145 ps, under the 5 % margin (+100 ps) only
-  on eclk. Area is 63,732 um2 against the area budget of 40,000 um2 for Secure-boot, and no
+- Flat Secure-boot synthesis of the revision before the session control's count split missed
+  eclk by 24 ps (TNS -88 ps) on the count increment (`hce_pad_sess`: `cnt_q` through the
+  96-bit `hce_inc_prefix` into `sum_hi_inc_q`, one cycle); the increment is now registered
+  per 32-bit chunk and selected after the register, and no flat synthesis has been run since,
+  so the path's margin in the flat netlist is not measured (no make target synthesizes the
+  session control alone). aclk was met with +145 ps, under the 5 % margin
+  (+100 ps) only on eclk. Area is 63,732 um2 against the area budget of 40,000 um2 for Secure-boot, and no
   area budget per unit is written yet; the flat netlist keeps only some unit names, so the
   `UNIT` table puts 405,622 cells under the top. The SDC's crossing lookups (the word
   crossing cell's hold registers by `*_hold.cdc_hold_q*`, the synchronizers, the FIFO storage)
