@@ -234,9 +234,10 @@ Errors in one lane
 Pairing (dispatcher)
   Two eligible jobs (``OP_HASH``, SHA-224 or SHA-256, ``FLAG_NO_PAIR`` clear, descriptor checks
   passed) are paired into one core's two lanes. Pairing is opportunistic: a lone eligible job
-  waits for a partner for at most ``PAIR_WAIT_CYCLES`` aclk cycles (``hce_disp`` parameter,
-  specified in :doc:`disp`) and never while a core is idle and no other job is waiting behind
-  it; it then runs alone (``paired = 0``). A job that waits never blocks a job of another queue
+  waits for a partner for at most ``PAIR_WAIT_CYCLES`` aclk cycles, or
+  ``PAIR_WAIT_FETCH_CYCLES`` while a descriptor submitted behind it has not reached the
+  dispatcher (``hce_disp`` parameters, specified in :doc:`disp`), and never while a core is
+  idle and no other job is waiting behind it; it then runs alone (``paired = 0``). A job that waits never blocks a job of another queue
   that can run. A ``FLAG_FENCE`` descriptor holds only its own queue: it waits until every
   earlier job of its queue has completed, while other queues' jobs are dispatched.
 

@@ -14,17 +14,20 @@ aclk except the eclk side of the bridge. Checkers: ``dv/assert/hce_disp_chk.sv``
 Parameters
 ----------
 
-==================  =======  ===================================================================
-Parameter           Value    Meaning
-==================  =======  ===================================================================
-``NumCores``        4 / 1    engines (Datacenter-RoT / Secure-boot)
-``NumQueues``       8 / 2    queues: the park registers and the context hold levels
-``MaxJobs``         2        jobs in flight per core lane (header issued, status not yet taken)
-``PairWaitCycles``  64       ``PAIR_WAIT_CYCLES``: longest wait of a lone eligible job, aclk
-``LaneJobs``        0        1 when the engine runs a lone paired header in one lane while the
-                             other lane runs or idles (see "Unpairing")
-window depth        4        checked jobs held for pairing, fences and busy cores
-==================  =======  ===================================================================
+=======================  =======  ==================================================================
+Parameter                Value    Meaning
+=======================  =======  ==================================================================
+``NumCores``             4 / 1    engines (Datacenter-RoT / Secure-boot)
+``NumQueues``            8 / 2    queues: the park registers and the context hold levels
+``MaxJobs``              2        jobs in flight per core lane (header issued, status not yet taken)
+``PairWaitCycles``       64       ``PAIR_WAIT_CYCLES``: longest wait of a lone eligible job with
+                                  nothing submitted behind it, aclk (see "Lone wait")
+``PairWaitFetchCycles``  320      ``PAIR_WAIT_FETCH_CYCLES``: longest wait of a lone eligible job
+                                  in all, aclk
+``LaneJobs``             0        1 when the engine runs a lone paired header in one lane while the
+                                  other lane runs or idles (see "Unpairing")
+window depth             4        checked jobs held for pairing, fences and busy cores
+=======================  =======  ==================================================================
 
 Dispatcher pipeline
 -------------------
@@ -85,11 +88,19 @@ Pairing
   the window only, never from the input register, so an incoming eligible job spends one
   cycle in the window before it pairs. A pair needs a core with room in both lanes.
 
-Lone wait (``PAIR_WAIT_CYCLES`` = 64 aclk cycles)
+Lone wait (``PAIR_WAIT_CYCLES`` = 64, ``PAIR_WAIT_FETCH_CYCLES`` = 320 aclk cycles)
   The first eligible job without a partner waits for one, and then goes alone, at the
   earliest of:
 
-  * 64 cycles of waiting (counted while it is the first eligible job without a partner);
+  * 64 cycles of waiting (counted while it is the first eligible job without a partner) in a
+    cycle with no other work behind it (no job in the input register, none offered by the
+    queue manager, and no descriptor submitted to an enabled, not halted queue and not yet
+    handed on: the flag of the second rule), or 320 cycles of waiting in any case. A partner already submitted may
+    still be in its descriptor fetch, which queues behind the read DMA's data bursts (16
+    bursts of 16 beats at Datacenter-RoT, 256 R beats, and the fetch's own round trip of
+    about 40 cycles with 20-cycle memory): the job waits for it up to 320 cycles. The
+    dispatcher does not know the mode of a descriptor before it reaches its input register,
+    so any submitted descriptor extends the wait, whether or not it is an eligible partner;
   * a core with both lanes empty (with ``LaneJobs``: any empty lane) while no other work is
     behind the job: no other job in the window or the input register, none offered by the
     queue manager, and no descriptor submitted to an enabled, not halted queue and not yet
@@ -101,12 +112,15 @@ Lone wait (``PAIR_WAIT_CYCLES`` = 64 aclk cycles)
 
   An incoming eligible job goes at once only under the second or third rule; otherwise it
   enters the window. A waiting job never holds back a job that can run: it is skipped by
-  the selection. The bound: at the queue manager's dispatch rate (2 jobs per 3 cycles) a
-  partner already submitted arrives within a few cycles, and a descriptor fetch with 20-cycle
-  memory takes about 36 cycles; 64 cycles is below the 81 aclk cycles (65 eclk) of one
-  SHA-256 compression, so a lone job waits at most about one block time, and it waits at all
-  only when no core is idle (when every core is busy it would queue behind a running job
-  anyway). The 64-byte latency case (an idle engine, one job) never waits.
+  the selection. The bounds: at the queue manager's dispatch rate (2 jobs per 3 cycles) a
+  partner already prefetched arrives within a few cycles, and a descriptor fetch on an idle
+  read path with 20-cycle memory takes about 36 cycles; 64 cycles is below the 81 aclk cycles
+  (65 eclk) of one SHA-256 compression, so with nothing submitted behind it a lone job waits
+  at most about one block time. 320 cycles, about four block times, bounds the wait for a
+  submitted descriptor whose fetch queues behind data reads, and any wait behind a queue
+  that the queue manager holds (a fenced head, a context slot). A lone job waits at all only
+  when no core is idle or other work is behind it. The 64-byte latency case (an idle engine,
+  one job) never waits.
 
 Core and lane choice
   Round-robin among cores with both lanes empty, else among cores with room in both lanes

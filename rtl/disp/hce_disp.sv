@@ -18,13 +18,14 @@
 `default_nettype none
 
 module hce_disp #(
-    parameter int unsigned NumCores       = 4,    // engines, 1..4
-    parameter int unsigned NumQueues      = 8,    // queues, 1..8 (park registers)
-    parameter int unsigned NumKeys        = 16,   // key slots, for the descriptor check
-    parameter int unsigned NumCtx         = 64,   // context slots, for the checks M1 and S4
-    parameter int unsigned MaxJobs        = 2,    // jobs in flight per core lane
-    parameter int unsigned PairWaitCycles = 64,   // PAIR_WAIT_CYCLES (doc/disp.rst)
-    parameter bit          LaneJobs       = 1'b0  // the engine runs a lone paired header
+    parameter int unsigned NumCores            = 4,    // engines, 1..4
+    parameter int unsigned NumQueues           = 8,    // queues, 1..8 (park registers)
+    parameter int unsigned NumKeys             = 16,   // key slots, for the descriptor check
+    parameter int unsigned NumCtx              = 64,   // context slots, for the checks M1 and S4
+    parameter int unsigned MaxJobs             = 2,    // jobs in flight per core lane
+    parameter int unsigned PairWaitCycles      = 64,   // PAIR_WAIT_CYCLES (doc/disp.rst)
+    parameter int unsigned PairWaitFetchCycles = 320,  // PAIR_WAIT_FETCH_CYCLES
+    parameter bit          LaneJobs            = 1'b0  // the engine runs a lone paired header
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // aclk reset, active low
@@ -241,12 +242,13 @@ module hce_disp #(
   end
 
   hce_disp_win #(
-      .NumCores      (NumCores),
-      .MaxJobs       (MaxJobs),
-      .PairWaitCycles(PairWaitCycles),
-      .LaneJobs      (LaneJobs),
-      .NumCtx        (NumCtx),
-      .NumQueues     (NumQueues)
+      .NumCores           (NumCores),
+      .MaxJobs            (MaxJobs),
+      .PairWaitCycles     (PairWaitCycles),
+      .PairWaitFetchCycles(PairWaitFetchCycles),
+      .LaneJobs           (LaneJobs),
+      .NumCtx             (NumCtx),
+      .NumQueues          (NumQueues)
   ) u_win (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

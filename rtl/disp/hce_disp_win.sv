@@ -8,7 +8,8 @@
 // or, with LaneJobs, one dual-lane job into one free lane. A job may go when no older job of
 // its queue is in the window and, with FLAG_FENCE, no job of its queue is in flight; a fenced
 // or waiting job holds only its own queue. The oldest eligible job without a partner waits at
-// most PairWaitCycles, and not at all while a core (a lane, with LaneJobs) is free and no
+// most PairWaitCycles, or PairWaitFetchCycles while a descriptor submitted behind it has
+// not reached the window, and not at all while a core (a lane, with LaneJobs) is free and no
 // other job is behind it. Lanes are reserved at the pick, so a pick never sees a stale lane.
 // A queue whose oldest job waits for its context slot raises its hold level to the queue manager.
 // Latency: incoming job to issue stage 1 cycle when it goes at once.
@@ -18,13 +19,14 @@
 `default_nettype none
 
 module hce_disp_win #(
-    parameter int unsigned NumCores       = 4,     // engines, 1..4
-    parameter int unsigned MaxJobs        = 2,     // jobs in flight per lane
-    parameter int unsigned PairWaitCycles = 64,    // longest wait of a lone dual-lane job
-    parameter bit          LaneJobs       = 1'b0,  // the engine runs a lone paired header
-    parameter int unsigned Depth          = 4,     // window entries, 2..8
-    parameter int unsigned NumCtx         = 64,    // context slots, 1..64
-    parameter int unsigned NumQueues      = 8      // queues (park registers), 1..8
+    parameter int unsigned NumCores            = 4,     // engines, 1..4
+    parameter int unsigned MaxJobs             = 2,     // jobs in flight per lane
+    parameter int unsigned PairWaitCycles      = 64,    // longest wait of a lone dual-lane job
+    parameter int unsigned PairWaitFetchCycles = 320,   // ... while a job is behind it
+    parameter bit          LaneJobs            = 1'b0,  // the engine runs a lone paired header
+    parameter int unsigned Depth               = 4,     // window entries, 2..8
+    parameter int unsigned NumCtx              = 64,    // context slots, 1..64
+    parameter int unsigned NumQueues           = 8      // queues (park registers), 1..8
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // aclk reset, active low
@@ -69,9 +71,10 @@ module hce_disp_win #(
   localparam int unsigned CandW = clog2_min1(NumCand);
   localparam int unsigned OccW = $clog2(MaxJobs + 1);
   localparam int unsigned QCntW = 6;  // jobs of one queue in flight (the queue manager: 16)
-  localparam int unsigned WaitW = $clog2(PairWaitCycles + 1);
+  localparam int unsigned WaitW = $clog2(PairWaitFetchCycles + 1);
   localparam logic [OccW-1:0] OCC_MAX = OccW'(MaxJobs);
   localparam logic [WaitW-1:0] WAIT_MAX = WaitW'(PairWaitCycles);
+  localparam logic [WaitW-1:0] WAIT_FETCH_MAX = WaitW'(PairWaitFetchCycles);
 
   if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_cores_check
     $error("hce_disp_win: NumCores must be 1 to %0d, got %0d", MAX_CORES, NumCores);
@@ -84,6 +87,9 @@ module hce_disp_win #(
   end
   if (PairWaitCycles < 1 || PairWaitCycles > 1024) begin : gen_wait_check
     $error("hce_disp_win: PairWaitCycles must be 1 to 1024, got %0d", PairWaitCycles);
+  end
+  if (PairWaitFetchCycles < PairWaitCycles || PairWaitFetchCycles > 1024) begin : gen_fetch_check
+    $error("hce_disp_win: PairWaitFetchCycles must be PairWaitCycles to 1024");
   end
   if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_queues_check
     $error("hce_disp_win: NumQueues must be 1 to %0d, got %0d", MAX_QUEUES, NumQueues);
@@ -252,20 +258,26 @@ module hce_disp_win #(
 
   // ---------------------------------------------------------------------------------------------
   // Lone wait. The oldest eligible job without a partner goes alone once it has waited
-  // PairWaitCycles, or at once when a core (with LaneJobs, a lane) is free and no other job is
-  // behind it, or, with LaneJobs, when a lane is free beside a busy one (it then pairs with the
-  // job running there). The incoming job never waits in the input register: it enters the
-  // window unless it goes at once.
+  // PairWaitCycles with no job behind it (none in the input register, none offered by the
+  // queue manager, no descriptor submitted to an enabled, not halted queue and not yet handed
+  // on: in_valid_i and more_i), or
+  // PairWaitFetchCycles in all: a partner already submitted waits in a descriptor fetch,
+  // which may queue behind the read DMA's data bursts. It goes at once when a core (with
+  // LaneJobs, a lane) is free and no other job is behind it, or, with LaneJobs, when a lane is
+  // free beside a busy one (it then pairs with the job running there). The incoming job never
+  // waits in the input register: it enters the window unless it goes at once.
   // ---------------------------------------------------------------------------------------------
   logic free_unit;  // a core (LaneJobs: a lane) is free
   logic reuse_lane;  // LaneJobs: a lane is free beside a busy one
+  logic behind;  // a job is in the input register, offered or submitted behind the window
   logic wait_done;
   logic first_go;  // the oldest eligible job goes without a partner
   logic in_go;  // the incoming eligible job goes at once
 
   assign free_unit = LaneJobs ? (lane_free != '0) : (core_idle != '0);
   assign reuse_lane = LaneJobs && (lane_reuse != '0);
-  assign wait_done = wait_q == WAIT_MAX;
+  assign behind = more_i || in_valid_i;
+  assign wait_done = (wait_q >= WAIT_MAX) && (!behind || (wait_q == WAIT_FETCH_MAX));
   assign first_go   = wait_done || reuse_lane ||
                       (free_unit && ((cand_valid & ~first_oh) == '0) && !more_i);
   assign in_go = reuse_lane || (free_unit && (win_valid_q == '0) && !more_i);
@@ -701,7 +713,7 @@ module hce_disp_win #(
       wait_q <= '0;
     end else if (!first_valid || has_pair || first_picked) begin
       wait_q <= '0;
-    end else if (!wait_done) begin
+    end else if (wait_q != WAIT_FETCH_MAX) begin
       wait_q <= wait_q + WaitW'(1);
     end
   end

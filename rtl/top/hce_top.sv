@@ -114,6 +114,7 @@ module hce_top #(
   localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
   localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core lane (dispatcher, retire)
   localparam int unsigned PairWaitCycles = 64;  // longest wait of a lone dual-lane job
+  localparam int unsigned PairWaitFetchCycles = 320;  // ... with a descriptor submitted
   // The engine runs a whole-core job, a lone paired header with the other lane idle, or a pair;
   // the dispatcher sends pairs and whole-core jobs only. A lane's job beside the other lane's
   // (LaneJobs) can stall the engine: the framing unit's one word port may hold a lane's words
@@ -721,13 +722,14 @@ module hce_top #(
   logic [NumCores-1:0][MAX_QUEUES-1:0] br_qabort;  // queue aborts, per core
 
   hce_disp #(
-      .NumCores      (NumCores),
-      .NumQueues     (Cfg.num_queues),
-      .NumKeys       (Cfg.num_keys),
-      .NumCtx        (Cfg.num_ctx),
-      .MaxJobs       (CoreMaxJobs),
-      .PairWaitCycles(PairWaitCycles),
-      .LaneJobs      (EngLaneJobs)
+      .NumCores           (NumCores),
+      .NumQueues          (Cfg.num_queues),
+      .NumKeys            (Cfg.num_keys),
+      .NumCtx             (Cfg.num_ctx),
+      .MaxJobs            (CoreMaxJobs),
+      .PairWaitCycles     (PairWaitCycles),
+      .PairWaitFetchCycles(PairWaitFetchCycles),
+      .LaneJobs           (EngLaneJobs)
   ) u_disp (
       .clk_i          (aclk_i),
       .rst_ni         (a_rst_n),

@@ -81,7 +81,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   and is logged once with its completion slot and sq_index.
 - Dispatcher (doc/disp.rst): a window of four checked jobs that pairs two SHA-224/256 jobs of
   the same or different queues into one core's two lanes (a lone job waits for a partner at
-  most 64 aclk cycles, and not while a core is idle with nothing behind it), keeps each
+  most 64 aclk cycles with nothing submitted behind it and 320 while a submitted descriptor
+  may be its partner, and not while a core is idle with nothing behind it), keeps each
   queue's order, carries lane 1's read commands, read errors and returns, and ends only the
   jobs of a disabled queue. Descriptor checks run ahead of its input register, each window
   job keeps its own copy of its context slot's entry, and the park choice is registered. The
