@@ -194,6 +194,7 @@ summary. Figures below are seed 1.
 | Back-to-back one-block jobs, eclk cycles per job: SHA-256 / SHA-256 pair / SHA-512 / SHA3-256 | 65 / 65 / 81 / 26 | 68 / 70 / 86 / 28 | `make test` (dv/engine, `test_eng_perf_b2b_*`) |
 | Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.0 | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
+| Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 87.5 % (not met) | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT, seed 1, expected failure) |
 | Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
@@ -299,10 +300,11 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
   engine until the cut pass is discarded (not measured).
 - `key-ereset-done`: A key port operation in flight at a reset of the engine domain alone is dropped
-  with no done report: key_ready_o rises again 30 to 60 aclk cycles after the handshake and no
-  key_done_o comes for it, at every point of `HceKeyEresetTest`'s grid (`grp_key_ereset`, both
-  configurations, expected failure); the key store's bus side drops the operation while its engine
-  side is not ready (doc/keys.rst, "As built").
+  with no done report: key_ready_o rises again 30 to 60 aclk cycles after the handshake
+  (Secure-boot; 170 to 200 at Datacenter-RoT) and no key_done_o comes for it, at every point of
+  `HceKeyEresetTest`'s grid (`grp_key_ereset`, both configurations, expected failure); the key
+  store's bus side drops the operation while its engine side is not ready (doc/keys.rst, "As
+  built").
 - `key-scrub-writeback`: The key store's scrubber reads and reports a corrected word but does not write it back
   (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
@@ -347,7 +349,10 @@ RAS unit (doc/ras.rst):
   yet the armed INJ_PAR, INJ_CTX, INJ_KEY or INJ_STACK command is still applied in eclk (parity and
   ECC failures, RAS_CAUSE and `irq_err_o` with nothing armed); after an engine-domain reset INJ_PAR
   still reads ARM but the command is never applied. The crossings send a command only on a change of
-  ARM, and their eclk side takes the engine reset alone.
+  ARM, and their eclk side takes the engine reset alone. A disarm (ARM written 0) a few cycles
+  before the bus reset is lost the same way: the parity and node stack injections then still fire
+  (seen on a copy of the test with the disarm added, Secure-boot seed 1; a disarm 300 cycles before
+  the reset holds).
 - `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
 - `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
@@ -359,6 +364,11 @@ RAS unit (doc/ras.rst):
   analysed).
 
 Engine and dispatcher:
+- `pair-rate-wait`: Sixteen queued 1 KiB SHA-256 jobs on one queue do not always all pair:
+  `top_pair_rate_min` is 87.5 % (14 of 16 in three of eight rounds, Datacenter-RoT seed 1) against
+  the README's 90 % (`HcePairRateSeedsTest` in `grp_pair_rate_seeds`, expected failure); the
+  dispatcher specification's "Lone wait" has a job whose partner is already submitted wait for it,
+  but under load the 64-cycle lone wait ends before that partner's descriptor reaches the window.
 - `pair-lane-reuse`: A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
   met): the core supports per-lane jobs, but with the framing unit's `LaneJobs = 1` its single
   in-order word port hangs the engine when a joining lane's words wait behind the other lane's
