@@ -9,10 +9,10 @@ submitted, one per core at a time, until one ends ST_STATE_PARITY (the dispatche
 core a job gets, so the job that meets the armed core is not known beforehand; every such job
 may fail).
 Acceptance (RAS unit microarchitecture, "Acceptance per injection"): exactly one job ends
-ST_STATE_PARITY with no output and the detail {BANK, PARITY, core, queue, job_valid}; PAR_CNT
-counts one; one log record names BANK and the core; RAS_CAUSE.PARITY is set; every other job,
-on every queue, ends ST_OK with its output; ERR_CAUSE.RAS is set (RAS_CAUSE_EN enables PARITY
-out of reset). The other groups, whose records' detail the specification gives as their own
+ST_STATE_PARITY with no output and the detail {BANK, PARITY, core, queue, job_valid, the lowest
+failing lane}; PAR_CNT counts one; one log record names BANK and the core; RAS_CAUSE.PARITY is
+set; every other job, on every queue, ends ST_OK with its output; ERR_CAUSE.RAS is set
+(RAS_CAUSE_EN enables PARITY out of reset). The other groups, whose records' detail the specification gives as their own
 source, run in the independent parity group (tc_indep_parity_inject).
 """
 
@@ -81,7 +81,11 @@ class HceRasParityTest(HceRasTestBase):
             q, rec = hit
             if rec.status != qm.ST_STATE_PARITY:
                 self.error(f"{name}: {rec.describe()}: expected ST_STATE_PARITY")
-            want = rm.ErrWord(rm.RAS_SRC_BANK, rm.RAS_CLASS_PARITY, case.core, q, True, 0)
+            # The address is the lowest failing lane (core microarchitecture, "Parity"): both
+            # lanes of PAR_INJ_TWO flip in the same round.
+            first = min(lane, lane1) if case.par_kind == rm.PAR_INJ_TWO else lane
+            want = rm.ErrWord(rm.RAS_SRC_BANK, rm.RAS_CLASS_PARITY, case.core, q, True,
+                              rm.parity_addr(rm.PAR_GRP_BANK, first, 0))
             self.expect_eq(f"{name}: detail", rec.detail, want.pack())
         par = await self.rd("PAR_CNT")
         self.expect_eq(f"{name}: PAR_CNT", par, 1)
