@@ -486,6 +486,9 @@ cycles after the handshake at Secure-boot, 170 to 200 at Datacenter-RoT) and ``p
 DMA's output status as its specification says, the three ``rdma_status`` cases passed
 (Secure-boot); with every injection disarmed 300 cycles before the bus reset, or no reset pulsed,
 the ``ras_arm_reset`` and ``key_ereset`` checks passed (Secure-boot).
+With the parity detail and the dispatcher's wait for a submitted partner built, ``parity_detail``
+passed (Secure-boot and Datacenter-RoT, seed 1) and ``pair_rate_seeds`` passed (Datacenter-RoT,
+seed 1: ``top_pair_rate_min`` 100 %, 16 of 16 in every round).
 
 Memory model of the top-level tests
 -----------------------------------

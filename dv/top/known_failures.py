@@ -59,7 +59,6 @@ KNOWN_FAILURES = {
     ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", None, None): "pair-lane-reuse",
-    ("pair_rate_seeds", "HcePairRateSeedsTest", None, None): "pair-rate-wait",
     # Resets and errors
     ("rdma_status", "HceRdmaStatusFirstTest", None, None): "rdma-status-poison",
     ("rdma_status", "HceRdmaStatusCustTest", None, None): "rdma-status-poison",

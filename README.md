@@ -194,7 +194,7 @@ summary. Figures below are seed 1.
 | Back-to-back one-block jobs, eclk cycles per job: SHA-256 / SHA-256 pair / SHA-512 / SHA3-256 | 65 / 65 / 81 / 26 | 68 / 70 / 86 / 28 | `make test` (dv/engine, `test_eng_perf_b2b_*`) |
 | Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.0 | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
-| Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 87.5 % (not met) | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT, seed 1, expected failure) |
+| Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT, seed 1) |
 | Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
@@ -364,11 +364,10 @@ RAS unit (doc/ras.rst):
   analysed).
 
 Engine and dispatcher:
-- `pair-rate-wait`: Sixteen queued 1 KiB SHA-256 jobs on one queue do not always all pair:
-  `top_pair_rate_min` is 87.5 % (14 of 16 in three of eight rounds, Datacenter-RoT seed 1) against
-  the README's 90 % (`HcePairRateSeedsTest` in `grp_pair_rate_seeds`, expected failure); the
-  dispatcher specification's "Lone wait" has a job whose partner is already submitted wait for it,
-  but under load the 64-cycle lone wait ends before that partner's descriptor reaches the window.
+- A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
+  descriptor is submitted behind it, whatever that descriptor's mode: the dispatcher does not
+  know the mode of a descriptor before its input register (doc/disp.rst, "Lone wait"); the cost
+  to a mixed workload's latency was not measured (`HcePairMixedRateTest` prints its rate only).
 - `pair-lane-reuse`: A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
   met): the core supports per-lane jobs, but with the framing unit's `LaneJobs = 1` its single
   in-order word port hangs the engine when a joining lane's words wait behind the other lane's
@@ -400,8 +399,6 @@ Engine and dispatcher:
   the byte position (any start offset, packed beats); the squeeze unit has not been
   synthesized since, and the carry word's parity failure path has no test (no injection
   reaches it).
-- `HcePairRateTest` measured `top_pairing_rate` 87.5 % against its limit of 90 % on seed 7
-  (Datacenter-RoT), a seed neither suite runs; not analysed.
 - A random initial state (Verilator seed 7) made `a_parity_only_injected` (hce_core_chk) fire
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
