@@ -49,8 +49,6 @@ KNOWN_FAILURES = {
     ("ras", "HceRasRdTimeoutTest", DC, None): "ras-rd-timeout",  # not run
     ("ras", "HceRasInjectTest", SB, 2): "ras-rd-timeout",  # not run
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
-    ("indep_parity", "HceIndepParityInjectTest", None, None): "ras-detail-log",
-    ("parity_detail", "HceParityDetailTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     ("indep_reset", "HceIndepResetEclkTest", None, None): "ras-ereset",
     ("ras_arm_reset", "HceRasArmResetParTest", None, None): "ras-arm-reset",
@@ -61,7 +59,6 @@ KNOWN_FAILURES = {
     ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", None, None): "pair-lane-reuse",
-    ("pair_rate_seeds", "HcePairRateSeedsTest", None, None): "pair-rate-wait",
     # Resets and errors
     ("rdma_status", "HceRdmaStatusFirstTest", None, None): "rdma-status-poison",
     ("rdma_status", "HceRdmaStatusCustTest", None, None): "rdma-status-poison",

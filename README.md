@@ -81,7 +81,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   and is logged once with its completion slot and sq_index.
 - Dispatcher (doc/disp.rst): a window of four checked jobs that pairs two SHA-224/256 jobs of
   the same or different queues into one core's two lanes (a lone job waits for a partner at
-  most 64 aclk cycles, and not while a core is idle with nothing behind it), keeps each
+  most 64 aclk cycles with nothing submitted behind it and 320 while a submitted descriptor
+  may be its partner, and not while a core is idle with nothing behind it), keeps each
   queue's order, carries lane 1's read commands, read errors and returns, and ends only the
   jobs of a disabled queue. Descriptor checks run ahead of its input register, each window
   job keeps its own copy of its context slot's entry, and the park choice is registered. The
@@ -194,7 +195,7 @@ summary. Figures below are seed 1.
 | Back-to-back one-block jobs, the engine alone (not measured at the block's ports), eclk cycles per job: SHA-256 / SHA-256 pair / SHA-512 / SHA3-256 | 65 / 65 / 81 / 26 | 68 / 70 / 86 / 28 | `make test` (dv/engine, `test_eng_perf_b2b_*`) |
 | Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.0 | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
-| Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 87.5 % (not met) | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT, seed 1, expected failure) |
+| Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT, seed 1) |
 | Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
@@ -208,7 +209,7 @@ summary. Figures below are seed 1.
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT (before the context hold levels were added to the window) | +389.3 / +652.1 ps (49,205 cells, 6,513 um2) and +423.3 / +635.4 ps (83,366 cells, 11,318 um2); before the checks moved ahead of the input register, Secure-boot +282.9 ps | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
-| Whole block, Secure-boot, flat synthesis of this revision, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +145 ps / -24 ps (not met: TNS -88 ps, the session control's 96-bit count increment, `hce_pad_sess` `cnt_q` to `sum_hi_inc_q`); hold +28 / +47 ps; crossings +1,584 / +542 / +1,782 ps; 466,396 cells, 63,732 um2, 6 RAM macros (the run exits 1 on the negative slack) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
+| Whole block, Secure-boot, flat synthesis of the revision before the session control's count split, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +145 ps / -24 ps (not met: TNS -88 ps, the session control's 96-bit count increment, `hce_pad_sess` `cnt_q` to `sum_hi_inc_q`); hold +28 / +47 ps; crossings +1,584 / +542 / +1,782 ps; 466,396 cells, 63,732 um2, 6 RAM macros (the run exits 1 on the negative slack) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
 | Top-level model speed, aclk cycles per CPU second (`top_aclk_cycles_per_cpu_s`), Datacenter-RoT / Secure-boot, with every checker bound | 612 / 1,789 to 1,836 (420 / 1,439 before the checker rewrite, same test and load) | none | `make test` (dv/top, `HceSimSpeedTest`; Datacenter-RoT by `make test-full`) |
@@ -331,11 +332,9 @@ RAS unit (doc/ras.rst):
   take it and set DONE once. Context store and node stack reports name the job in the engine's
   lane 0, which is right only while a lane takes its next job after the last one ended
   (LaneJobs = 0).
-- `ras-detail-log`: A record's detail word and its error-log record differ: the log lacks the
-  job's queue and submission index for DMA, buffer and core parity events, the detail has
-  address 0, and a parity error's detail names BANK with address 0 whatever the group
-  (`grp_indep_ras`, `grp_indep_parity`, `grp_parity_detail`, expected failures): the engine's
-  status carries no group and the DMAs do not know a beat's job.
+- `ras-detail-log`: A record's detail word and its error-log record differ for DMA and buffer
+  events: the log lacks the job's queue and submission index, and the detail has address 0
+  (`grp_indep_ras`, expected failure): the DMAs do not know a beat's job.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
 - `wr-timeout-log-job`: A write response time-out's error-log record has job_valid 0, queue 0
@@ -366,11 +365,10 @@ RAS unit (doc/ras.rst):
   analysed).
 
 Engine and dispatcher:
-- `pair-rate-wait`: Sixteen queued 1 KiB SHA-256 jobs on one queue do not always all pair:
-  `top_pair_rate_min` is 87.5 % (14 of 16 in three of eight rounds, Datacenter-RoT seed 1) against
-  the README's 90 % (`HcePairRateSeedsTest` in `grp_pair_rate_seeds`, expected failure); the
-  dispatcher specification's "Lone wait" has a job whose partner is already submitted wait for it,
-  but under load the 64-cycle lone wait ends before that partner's descriptor reaches the window.
+- A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
+  descriptor is submitted behind it, whatever that descriptor's mode: the dispatcher does not
+  know the mode of a descriptor before its input register (doc/disp.rst, "Lone wait"); the cost
+  to a mixed workload's latency was not measured (`HcePairMixedRateTest` prints its rate only).
 - `pair-lane-reuse`: A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
   met): the core supports per-lane jobs, but with the framing unit's `LaneJobs = 1` its single
   in-order word port hangs the engine when a joining lane's words wait behind the other lane's
@@ -386,7 +384,13 @@ Engine and dispatcher:
   squeeze command has been offered; such a job completes normally.
 - The squeeze interface has two specified exceptions to valid/ready (a partial capture of a
   two-lane offer, `core_sqz_taken`, and an offer that grows by a lane without a capture).
-- Parity: the second chaining register set and the save port carry none; a registered check
+- Parity: a core report of a lane's next pass that comes before the previous job's state is
+  taken from the core goes with the previous job's status and is dropped there unless that
+  status is `ST_STATE_PARITY` (the next job's detail then names BANK with address 0, and no
+  log record or PAR_CNT count is made for it; not seen in a test); a parity event is logged
+  when its job lane's status leaves the engine, not in the cycle of the check, and not for
+  a job lane that ends aborted; the second chaining register set and the save port carry
+  none; a registered check
   failing in a pass's last cycle also ends an overlapped pass in the same halves; bank-group
   PAR_INJ_DATA flips the lane's parity bit, not a data bit; the CONST group reports address 0;
   one report per cycle per engine (a coinciding capture report is dropped); the framing unit
@@ -396,8 +400,6 @@ Engine and dispatcher:
   the byte position (any start offset, packed beats); the squeeze unit has not been
   synthesized since, and the carry word's parity failure path has no test (no injection
   reaches it).
-- `HcePairRateTest` measured `top_pairing_rate` 87.5 % against its limit of 90 % on seed 7
-  (Datacenter-RoT), a seed neither suite runs; not analysed.
 - A random initial state (Verilator seed 7) made `a_parity_only_injected` (hce_core_chk) fire
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
@@ -438,10 +440,13 @@ Timing, area and flow:
   configuration of `make synth` is not shown to be met: a Secure-boot run of this revision
   (`syn/top/run.sh secure_boot`), beside the test runs, took about 73 minutes to its report.
   The Datacenter-RoT configuration has not been synthesized on this revision.
-- Flat Secure-boot synthesis of this revision misses eclk by 24 ps (TNS -88 ps) on the session
-  control's count increment (`hce_pad_sess`: `cnt_q` through the 96-bit `hce_inc_prefix` into
-  `sum_hi_inc_q`, one cycle); aclk is met with +145 ps, under the 5 % margin (+100 ps) only
-  on eclk. Area is 63,732 um2 against the area budget of 40,000 um2 for Secure-boot, and no
+- Flat Secure-boot synthesis of the revision before the session control's count split missed
+  eclk by 24 ps (TNS -88 ps) on the count increment (`hce_pad_sess`: `cnt_q` through the
+  96-bit `hce_inc_prefix` into `sum_hi_inc_q`, one cycle); the increment is now registered
+  per 32-bit chunk and selected after the register, and no flat synthesis has been run since,
+  so the path's margin in the flat netlist is not measured (no make target synthesizes the
+  session control alone). aclk was met with +145 ps, under the 5 % margin
+  (+100 ps) only on eclk. Area is 63,732 um2 against the area budget of 40,000 um2 for Secure-boot, and no
   area budget per unit is written yet; the flat netlist keeps only some unit names, so the
   `UNIT` table puts 405,622 cells under the top. The SDC's crossing lookups (the word
   crossing cell's hold registers by `*_hold.cdc_hold_q*`, the synchronizers, the FIFO storage)
