@@ -401,6 +401,32 @@ tc_ctx_abort_*            request (ST_OK, the part took effect); each session's 
 ctx_squeeze_keyed:        tc_ctx_squeeze over KMACXOF128 and KMACXOF256 sessions bound to key
 tc_ctx_squeeze_kmacxof    slots: FINAL with FLAG_KEEP_CTX and SQUEEZE parts against one long
                           KMACXOF output of ``openssl mac``
+ctx_abort_keep:           CTRL.ABORT swept cycle by cycle over the end of OP_FINAL with
+tc_ctx_abort_keep_final,  FLAG_KEEP_CTX (SHAKE128; SHAKE256 and cSHAKE256 at Secure-boot), a
+tc_ctx_qdisable_keep      queue disable over it and over an OP_UPDATE with a core pass. The window
+                          comes from a run without the cut in the same simulation (descriptor
+                          fetch, first output write, commit request, record): a sparse grid,
+                          then every cycle near the commit request and wherever the status
+                          changes between grid points. ST_ABORTED with the slot as it was or
+                          ST_OK with the slot moved on, shown by the parts that follow
+                          (OP_SQUEEZE, probes that end ST_CTX_INVALID); outputs against the
+                          queue model and hashlib (pycryptodome for cSHAKE256)
+ctx_abort_parts:          the same sweep of CTRL.ABORT over the end of OP_INIT, OP_UPDATE and
+tc_ctx_abort_parts,       OP_FINAL without FLAG_KEEP_CTX that run a core pass, and of OP_SQUEEZE
+tc_ctx_abort_squeeze      with and without the flag across a rate block
+ctx_abort_noblock:        CTRL.ABORT swept over OP_UPDATE, OP_INIT and OP_SQUEEZE parts that run
+tc_ctx_abort_noblock_*    no core pass, from the descriptor fetch to past the record (restore,
+                          replay, hand-over, end), each followed by one one-shot job per core and
+                          one more and further parts of the session, every output against
+                          hashlib, the bound checkers on
+ctx_qdisable_noblock:     queue disable (QCTRL.ENABLE 0, then 1 once QSTATUS.BUSY reads 0) swept
+tc_ctx_qdisable_noblock   over an OP_UPDATE that absorbs no whole block (SHAKE128, SHA-256):
+                          ST_ABORTED or ST_OK, never ST_BAD_FIELD; the session's later parts
+                          against hashlib
+ctx_abort_clear:          CTRL.ABORT swept over an OP_CLEAR of a session in the squeeze state:
+tc_ctx_abort_clear        ST_OK only with the slot empty (the next OP_SQUEEZE ends
+                          ST_CTX_INVALID), ST_ABORTED only with the slot untouched (the
+                          OP_SQUEEZE continues the output, hashlib)
 ========================  ======================================================================
 
 What was run (this revision, seed 1, both configurations unless named): ``key_points``

@@ -129,6 +129,11 @@ GROUPS = [
     ("key_drain", BOTH),
     ("reset_mixed_eclk", BOTH),
     ("reset_mixed_aclk", BOTH),
+    ("ctx_abort_keep", BOTH),
+    ("ctx_abort_parts", BOTH),
+    ("ctx_abort_noblock", BOTH),
+    ("ctx_qdisable_noblock", BOTH),
+    ("ctx_abort_clear", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
