@@ -20,7 +20,7 @@ from tc_ctx_cut_rounds import HceCtxCutRounds
 class HceCtxAbortClearTest(HceCtxCutRounds):
     """CTRL.ABORT over OP_CLEAR, then OP_SQUEEZE."""
 
-    max_cycles = 300_000
+    max_cycles = 250_000
     GRID = {"secure_boot": (8, 1, None, 8), "datacenter_rot": (8, 2, None, 8)}
 
     async def sweep_body(self):

@@ -28,7 +28,7 @@ SESSIONS = ((qm.MODE_SHAKE128, 200, 100, 138, None),
 class HceCtxAbortKeepFinalTest(HceCtxCutRounds):
     """CTRL.ABORT over the end of OP_FINAL with FLAG_KEEP_CTX, then OP_SQUEEZE."""
 
-    max_cycles = 400_000
+    max_cycles = 260_000
     GRID = {"secure_boot": (12, 4, 64, 8), "datacenter_rot": (8, 6, 48, 8)}
 
     async def sweep_body(self):

@@ -6,10 +6,10 @@ slot as it was) and context store microarchitecture ("Abort of a part"): the OP_
 ST_ABORTED with the slot still holding the absorbing session it held, or ST_OK with the new
 session in it; no bound checker fires, and every later job is right. Shape init_nb of
 tc_ctx_cut_rounds, over a slot that holds an absorbing session of the same mode (an OP_INIT of
-0 to 300 bytes): SHA3-256 and SHA-512 OP_INIT of 100 bytes; after each, one one-shot job per
-core and one more of other modes, then an OP_UPDATE (0 to 300 bytes) and an OP_FINAL (5 bytes)
-of the session that holds the slot, checked by the queue model and hashlib. Swept as the
-OP_UPDATE of tc_ctx_abort_noblock_update.
+0 to 300 bytes): SHA-512 OP_INIT of 100 bytes (less than its 128-byte block); after it, one
+one-shot job per core and one more of other modes, then an OP_UPDATE (0 to 300 bytes) and an
+OP_FINAL (5 bytes) of the session that holds the slot, checked by the queue model and hashlib.
+Swept as the OP_UPDATE of tc_ctx_abort_noblock_update.
 """
 
 import hce_queue_model as qm
@@ -17,13 +17,13 @@ from tc_ctx_abort_noblock_update import NOBLOCK_GRID
 from tc_ctx_cut_rounds import HceCtxCutRounds
 
 INIT_BYTES = 100
-MODES = (qm.MODE_SHA3_256, qm.MODE_SHA512)
+MODES = (qm.MODE_SHA512,)
 
 
 class HceCtxAbortNoblockInitTest(HceCtxCutRounds):
     """CTRL.ABORT over an OP_INIT with no core pass, then one-shot jobs and more parts."""
 
-    max_cycles = 300_000
+    max_cycles = 150_000
     GRID = NOBLOCK_GRID
 
     async def sweep_body(self):

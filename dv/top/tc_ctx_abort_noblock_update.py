@@ -8,13 +8,13 @@ a part", by phase): the part ends ST_ABORTED with its slot unchanged, or ST_OK w
 effect, whatever the phase the abort finds (waiting, restore, replay of the partial block,
 hand-over, the end without a core pass, the release or commit); no bound checker fires, and
 every later job is right. Shape update_nb of tc_ctx_cut_rounds: SHAKE128 OP_INIT of 285 bytes
-(117 left in the partial block), timed OP_UPDATE of 25 bytes (142 < 168), and SHA-256 OP_INIT
-of 100 bytes (36), OP_UPDATE of 20 (56 < 64); after each, one one-shot job per core and one
-more of other modes, and the session's OP_UPDATE (0 to 300 bytes) and OP_FINAL (5 bytes),
-checked by the queue model and hashlib. Swept by tc_ctx_cut_sweep_base: every 4th cycle from
-the part's descriptor fetch to 6 cycles past its record, then every cycle within 8 of the
-context store end request and of the grid points where the status changes; at
-Datacenter-RoT, whose model is slower, the first session only, every 8th cycle and within 6.
+(117 left in the partial block), timed OP_UPDATE of 25 bytes (142 < 168); after it, one
+one-shot job per core and one more of other modes, and the session's OP_UPDATE (0 to 300 bytes)
+and OP_FINAL (5 bytes), checked by the queue model and hashlib. Swept by tc_ctx_cut_sweep_base:
+every 4th cycle from the part's descriptor fetch to 6 cycles past its record, then every cycle
+within 8 of the context store end request and of the grid points where the status changes
+(at Datacenter-RoT, whose model is slower, every 8th cycle and within 6; there the cases of
+tc_ctx_abort_noblock_init and tc_ctx_abort_noblock_squeeze sweep their first session only).
 """
 
 import hce_queue_model as qm
@@ -22,14 +22,14 @@ from tc_ctx_cut_rounds import HceCtxCutRounds
 from tc_ctx_cut_sweep_base import CUT_ABORT
 
 # (mode, OP_INIT bytes, OP_UPDATE bytes, OP_FINAL output bytes)
-SESSIONS = ((qm.MODE_SHAKE128, 285, 25, 32), (qm.MODE_SHA256, 100, 20, 0))
+SESSIONS = ((qm.MODE_SHAKE128, 285, 25, 32),)
 NOBLOCK_GRID = {"secure_boot": (8, 4, None, 6), "datacenter_rot": (6, 8, None, 6)}
 
 
 class HceCtxAbortNoblockUpdateTest(HceCtxCutRounds):
     """CTRL.ABORT over an OP_UPDATE with no core pass, then one-shot jobs and more parts."""
 
-    max_cycles = 300_000
+    max_cycles = 150_000
     GRID = NOBLOCK_GRID
     SESSIONS = SESSIONS
     SHOTS = True

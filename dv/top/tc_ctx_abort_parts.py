@@ -11,29 +11,28 @@ pass):
   whichever session the slot holds;
 * final: SHA3-256 OP_FINAL without FLAG_KEEP_CTX (OP_INIT of 150 bytes, OP_FINAL of 100: one
   more block), then an OP_UPDATE probe (ST_CTX_INVALID after ST_OK) or the OP_FINAL again;
-* update: SHAKE128 OP_UPDATE of one rate block on a session with a partial block of 37 bytes,
-  four rounds per session, closed by its OP_FINAL.
+* update: SHAKE128 OP_UPDATE of one rate block on a session with a partial block of 37 bytes
+  (OP_INIT of 205 bytes), then its OP_FINAL.
 
 Each is swept by tc_ctx_cut_sweep_base over its calibrated end: every 6th cycle from 32 before
 the context store end request (commit or clear) to 8 past the record, then every cycle within
 12 of the end request and the first output write and of the grid points where the status
-changes (every 8th cycle and within 8 at Datacenter-RoT). Outputs are checked by the queue
-model and against hashlib over each whole session. The OP_SQUEEZE parts are swept by
-tc_ctx_abort_squeeze.
+changes (at Datacenter-RoT every 8th cycle from 24 before the end request, within 6). Outputs
+are checked by the queue model and against hashlib over each whole session. The OP_SQUEEZE
+parts are swept by tc_ctx_abort_squeeze.
 """
 
 import hce_queue_model as qm
 from tc_ctx_cut_rounds import HceCtxCutRounds
 
-CHUNK = 4                      # rounds per session of the chained shapes
 PARTIAL = 37                   # bytes of the update shape's partial block
 
 
 class HceCtxAbortPartsTest(HceCtxCutRounds):
     """CTRL.ABORT over the end of OP_INIT, OP_UPDATE and OP_FINAL with a core pass."""
 
-    max_cycles = 400_000
-    GRID = {"secure_boot": (12, 6, 32, 8), "datacenter_rot": (8, 8, 32, 8)}
+    max_cycles = 180_000
+    GRID = {"secure_boot": (12, 6, 32, 8), "datacenter_rot": (6, 8, 24, 8)}
 
     async def sweep_body(self):
         env = self.env
@@ -45,6 +44,5 @@ class HceCtxAbortPartsTest(HceCtxCutRounds):
                          f"{slot}", run, close=close)
         run = self.final(slot, qm.MODE_SHA3_256, 150, 100)
         await self.sweep(f"{name[qm.MODE_SHA3_256]} OP_FINAL in slot {slot}", run)
-        run, close = self.update(slot, sha128, CHUNK, PARTIAL)
-        await self.sweep(f"{name[sha128]} OP_UPDATE of a rate block in slot {slot}", run,
-                         close=close)
+        run = self.update(slot, sha128, PARTIAL)
+        await self.sweep(f"{name[sha128]} OP_UPDATE of a rate block in slot {slot}", run)

@@ -8,8 +8,8 @@ position before the part, or ST_OK having moved it on or ended it. Shapes of
 tc_ctx_cut_rounds:
 
 * squeeze_keep: SHAKE256 OP_SQUEEZE with FLAG_KEEP_CTX of one rate block (136 bytes) from
-  position 100, four rounds per session, each output checked at its record, closed by an
-  OP_SQUEEZE without the flag;
+  position 100 (OP_INIT of 68 bytes, OP_FINAL with FLAG_KEEP_CTX of 100 output bytes), then
+  an OP_SQUEEZE without the flag;
 * squeeze: SHAKE128 OP_SQUEEZE without FLAG_KEEP_CTX of one rate block (168 bytes) from
   position 100, then an OP_SQUEEZE (ST_CTX_INVALID after ST_OK: the session has ended).
 
@@ -20,7 +20,7 @@ session.
 """
 
 import hce_queue_model as qm
-from tc_ctx_abort_parts import CHUNK, HceCtxAbortPartsTest
+from tc_ctx_abort_parts import HceCtxAbortPartsTest
 from tc_ctx_cut_rounds import HceCtxCutRounds
 
 SQZ_POS = 100                  # squeeze position before the timed part
@@ -29,16 +29,16 @@ SQZ_POS = 100                  # squeeze position before the timed part
 class HceCtxAbortSqueezeTest(HceCtxCutRounds):
     """CTRL.ABORT over the end of OP_SQUEEZE with a core pass, with and without FLAG_KEEP_CTX."""
 
-    max_cycles = 300_000
+    max_cycles = 140_000
     GRID = HceCtxAbortPartsTest.GRID
 
     async def sweep_body(self):
         env = self.env
         slot = env.rng.randrange(env.cfg.num_ctx)
         name = qm.MODE_NAMES
-        run, close = self.squeeze_keep(slot, qm.MODE_SHAKE256, CHUNK, SQZ_POS)
+        run = self.squeeze_keep(slot, qm.MODE_SHAKE256, SQZ_POS)
         await self.sweep(f"{name[qm.MODE_SHAKE256]} OP_SQUEEZE with FLAG_KEEP_CTX of a rate "
-                         f"block in slot {slot}", run, close=close)
+                         f"block in slot {slot}", run)
         run = self.squeeze(slot, qm.MODE_SHAKE128, SQZ_POS, qm.BLOCK_BYTES[qm.MODE_SHAKE128])
         await self.sweep(f"{name[qm.MODE_SHAKE128]} OP_SQUEEZE of a rate block in slot {slot}",
                          run)

@@ -1,10 +1,13 @@
 """Round shapes of the session-part cut sweeps (tc_ctx_cut_sweep_base): the parts that set a
 slot up, the timed part, and the parts that read the slot after it.
 
-Each method returns a round function for HceCtxCutSweepBase.sweep(), and the chained shapes
-also a close function. Sessions stay on one slot and queue 0. After a timed part that ended
-ST_OK the parts that follow continue the session it moved on; after one that ended ST_ABORTED
-they continue the session as it was before it (programming model, "What a failed part does to
+Each method returns a round function for HceCtxCutSweepBase.sweep() (the init and chained
+shapes also a close function). Each round but those two shapes' opens a new session, so that
+every timed part follows the same parts and has the same timing (a part that follows an
+aborted one restores its slot, one that follows its session's part on the same core may not).
+Sessions stay on one slot and queue 0. After a timed part that ended ST_OK the parts that
+follow continue the session it moved on; after one that ended ST_ABORTED they continue the
+session as it was before it (programming model, "What a failed part does to
 the slot"); a probe part whose record must be ST_CTX_INVALID checks that the slot is in the
 state the status says (empty after an OP_CLEAR or an OP_FINAL or OP_SQUEEZE without
 FLAG_KEEP_CTX; absorbing after an aborted OP_FINAL; "Multi-part checks", C2).
@@ -19,11 +22,12 @@ Shapes with a core pass (the timed part absorbs a whole block or crosses a rate 
   the new session's OP_FINAL with FLAG_KEEP_CTX (ST_OK), or an OP_SQUEEZE with FLAG_KEEP_CTX
   of the old one (ST_ABORTED); the one that holds the slot is the old session of the next
   round.
-* update: one session over `chunk` rounds, a timed OP_UPDATE of one rate block each (so that
-  the partial block, and the round's timing, stay the same), closed by its OP_FINAL.
-* squeeze_keep: one session over `chunk` rounds, after an OP_FINAL with FLAG_KEEP_CTX, a timed
-  OP_SQUEEZE with FLAG_KEEP_CTX of one rate block each (the position in the block stays the
-  same), closed by an OP_SQUEEZE without it.
+* update: OP_INIT that leaves a partial block; timed OP_UPDATE of one rate block; then the
+  session's OP_FINAL.
+* squeeze_keep: OP_INIT and OP_FINAL with FLAG_KEEP_CTX; timed OP_SQUEEZE with FLAG_KEEP_CTX
+  of one rate block; then an OP_SQUEEZE without it.
+* update_chain (chained): one session over several rounds, a timed OP_UPDATE each, closed
+  by its OP_FINAL.
 * squeeze: OP_INIT and OP_FINAL with FLAG_KEEP_CTX; timed OP_SQUEEZE without FLAG_KEEP_CTX of
   one rate block; then an OP_SQUEEZE probe (ST_OK) or the OP_SQUEEZE (ST_ABORTED).
 
@@ -117,10 +121,24 @@ class HceCtxCutRounds(HceCtxCutSweepBase):
             self.to_check.append(held[0])
         return run, close
 
-    def _chained(self, slot, mode, chunk, opening, closing, timed):
-        """A session over `chunk` rounds: opening(ses) gives the parts that open it,
-        closing(ses) the part that ends it, timed() the timed part's (opcode, msg, out_len,
-        flags) of each round."""
+    def _plain(self, slot, mode, opening, timed, closing):
+        """A new session each round: opening(ses) gives the parts that set it up, timed() the
+        timed part's (opcode, msg, out_len, flags), closing(ses) the part that ends it."""
+
+        async def run(delay, how):
+            ses = self._new(slot, mode)
+            await self.flush(opening(ses))
+            status, rel = await self.timed(ses, *timed(), delay=delay, how=how)
+            self.pending.append(closing(ses))
+            self.to_check.append(ses)
+            return status, rel
+        return run
+
+    def chained(self, slot, mode, rounds, opening, timed, closing):
+        """One session over `rounds` rounds (shape update_chain): opening(ses) gives the parts
+        that set it up, timed() each round's timed part, closing(ses) the part that ends it.
+        The timed parts of a session follow each other, so one that follows an aborted one
+        restores the slot again at once."""
         held = []
 
         def close():
@@ -129,7 +147,7 @@ class HceCtxCutRounds(HceCtxCutSweepBase):
                 self.to_check.append(held.pop())
 
         async def run(delay, how):
-            if self.round_no % chunk == 0 or not held:
+            if self.round_no % rounds == 0 or not held:
                 close()
                 held.append(self._new(slot, mode))
                 self.pending += opening(held[0])
@@ -137,24 +155,24 @@ class HceCtxCutRounds(HceCtxCutSweepBase):
             return await self.timed(held[0], *timed(), delay=delay, how=how)
         return run, close
 
-    def update(self, slot, mode, chunk, partial):
+    def update(self, slot, mode, partial):
         gen = self.env.gen
         rate = qm.BLOCK_BYTES[mode]
-        return self._chained(
-            slot, mode, chunk,
+        return self._plain(
+            slot, mode,
             lambda ses: [ses.part(gen, qm.OP_INIT, self._bytes(rate + partial))],
-            lambda ses: ses.part(gen, qm.OP_FINAL),
-            lambda: (qm.OP_UPDATE, self._bytes(rate), 0, 0))
+            lambda: (qm.OP_UPDATE, self._bytes(rate), 0, 0),
+            lambda ses: ses.part(gen, qm.OP_FINAL))
 
-    def squeeze_keep(self, slot, mode, chunk, pos):
+    def squeeze_keep(self, slot, mode, pos):
         gen = self.env.gen
         rate = qm.BLOCK_BYTES[mode]
-        return self._chained(
-            slot, mode, chunk,
+        return self._plain(
+            slot, mode,
             lambda ses: [ses.part(gen, qm.OP_INIT, self._bytes(rate // 2)),
                          ses.part(gen, qm.OP_FINAL, b"", pos, KEEP)],
-            lambda ses: ses.part(gen, qm.OP_SQUEEZE, b"", SQZ_LEN),
-            lambda: (qm.OP_SQUEEZE, b"", rate, KEEP))
+            lambda: (qm.OP_SQUEEZE, b"", rate, KEEP),
+            lambda ses: ses.part(gen, qm.OP_SQUEEZE, b"", SQZ_LEN))
 
     def squeeze(self, slot, mode, pos, out_len, keep=False, shots=False):
         """The shape `squeeze` (out_len crosses the rate block) and `squeeze_nb` (it does
@@ -169,7 +187,7 @@ class HceCtxCutRounds(HceCtxCutSweepBase):
                               ses.part(gen, qm.OP_FINAL, b"", pos, KEEP)])
             status, rel = await self.timed(ses, qm.OP_SQUEEZE, b"", out_len, flags, delay, how)
             if shots:
-                self.pending += self.one_shots()
+                self.pending += self.one_shots(ses.mode)
             self._next_squeeze(ses, status == qm.ST_OK and not keep)
             return status, rel
         return run
@@ -201,7 +219,7 @@ class HceCtxCutRounds(HceCtxCutSweepBase):
         gen = self.env.gen
         rng = self.env.rng
         if shots:
-            self.pending += self.one_shots()
+            self.pending += self.one_shots(ses.mode)
         self.pending += [ses.part(gen, qm.OP_UPDATE, self._bytes(rng.randint(0, 300))),
                          ses.part(gen, qm.OP_FINAL, self._bytes(5), out_len)]
         self.to_check.append(ses)

@@ -108,13 +108,15 @@ class HceCtxCutSweepBase(HceCtxAbortPhasesTest):
         holds: ST_CTX_INVALID where the slot is not in the state the opcode needs)."""
         return self.env.gen.session_part(opcode, ses.mode, ses.slot, msg, out_len)
 
-    def one_shots(self):
-        """One one-shot job per core and one more, of modes that sessions here do not use, so
-        that every core (the one that ran the timed part among them) runs one."""
+    def one_shots(self, session_mode):
+        """One one-shot job per core and one more, of modes other than the session's: written
+        with nothing else in flight, they give every core one (the one that ran the timed part
+        among them; the dispatcher gives each idle core a job)."""
         env = self.env
+        modes = [m for m in ONE_SHOT_MODES if m != session_mode]
         jobs = []
         for k in range(env.cfg.num_cores + 1):
-            mode = ONE_SHOT_MODES[(self.round_no + k) % len(ONE_SHOT_MODES)]
+            mode = modes[(self.round_no + k) % len(modes)]
             jobs.append(env.gen.hash_job(mode, env.rng.randint(0, 400),
                                          64 if mode in qm.XOF_MODES else 0))
         return jobs

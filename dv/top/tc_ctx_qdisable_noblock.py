@@ -24,6 +24,7 @@ from tc_ctx_cut_sweep_base import CUT_QDISABLE
 class HceCtxQdisableNoblockTest(HceCtxAbortNoblockUpdateTest):
     """Queue disable over an OP_UPDATE with no core pass."""
 
+    max_cycles = 300_000
     GRID = {"secure_boot": (8, 2, None, 10), "datacenter_rot": (6, 4, None, 10)}
     # (mode, OP_INIT bytes, OP_UPDATE bytes, OP_FINAL output bytes)
     SESSIONS = ((qm.MODE_SHAKE128, 65, 92, 32), (qm.MODE_SHA256, 10, 40, 0))

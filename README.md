@@ -278,35 +278,38 @@ Context store and sessions (doc/ctx.rst):
 - `top_ctx_update_cycles` at Secure-boot is 1,445 aclk cycles with and without affinity
   (`HceCtxSmokeTest`, seed 1).
 - `ctx-abort-keep-end`: CTRL.ABORT in the cycle where a part's ST_OK is decided, before its
-  commit, ends the part ST_OK and commits a zeroized state: the next OP_SQUEEZE writes zeros to
-  the end of the rate block, then Keccak-f[1600] of the zero state. Secure-boot seed 1, d in
-  aclk cycles after the doorbell: OP_FINAL with FLAG_KEEP_CTX at d = 147 and 148 (SHAKE128),
-  163 (SHAKE256, cSHAKE256) (`HceCtxAbortKeepFinalTest`, `grp_ctx_abort_keep`); SHAKE128
-  OP_INIT of 200 bytes at d = 128, 129, 131 (`HceCtxAbortPartsTest`, `grp_ctx_abort_parts`,
-  whose OP_UPDATE sweep `ctx-abort-restore-idx` then stops); SHAKE256 OP_SQUEEZE within the
-  rate block at d = 81 (`HceCtxAbortNoblockSqueezeTest`, `grp_ctx_abort_noblock`); at
-  Datacenter-RoT SHAKE256 OP_SQUEEZE with FLAG_KEEP_CTX across a rate block at d = 140
-  (`HceCtxAbortSqueezeTest`); expected failures.
-- `ctx-abort-restore-idx`: CTRL.ABORT while a restore's state words stream to the core (up to
-  the part's pass command, about 50 aclk cycles after the restore request on Secure-boot) is
-  followed, at the next restore, by `hce_ctx_chk a_state_idx` ("restore word 0, expected N"),
-  which stops the simulation: `HceCtxAbortSqueezeTest` (`grp_ctx_abort_parts`, OP_SQUEEZE
-  with FLAG_KEEP_CTX, abort at d = 91, Secure-boot seed 1), the OP_UPDATE sweep of
-  `HceCtxAbortPartsTest` (d = 91) and, at Datacenter-RoT, `HceCtxAbortNoblockSqueezeTest`
-  (d = 64); expected failures. Not analysed further.
+  commit, ends the part ST_OK and commits a zeroized state: the next OP_SQUEEZE (or the
+  part's own output) gives zeros to the end of the rate block, then Keccak-f[1600] of the zero
+  state. Seed 1, d in aclk cycles after the doorbell, Secure-boot / Datacenter-RoT: OP_FINAL
+  with FLAG_KEEP_CTX, SHAKE128 at d = 147 and 148 / 175, SHAKE256 and cSHAKE256 at 163
+  (`HceCtxAbortKeepFinalTest`, `grp_ctx_abort_keep`); OP_INIT of 200 bytes at 130 / OP_UPDATE
+  of a rate block at 152 and 153 (`HceCtxAbortPartsTest`, `grp_ctx_abort_parts`); OP_SQUEEZE
+  with FLAG_KEEP_CTX across a rate block at 119 and 120 / 138 and 139
+  (`HceCtxAbortSqueezeTest`); OP_SQUEEZE within the rate block at 81 and 82 on Secure-boot
+  (`HceCtxAbortNoblockSqueezeTest`, `grp_ctx_abort_noblock`); expected failures.
+- `ctx-abort-restore-idx`: CTRL.ABORT while the state words of an OP_UPDATE's restore stream to
+  the core, with the session's next OP_UPDATE right behind it, is followed at that restore by
+  `hce_ctx_chk a_state_idx` ("restore word 0, expected 2"), which stops the simulation
+  (`HceCtxAbortRestoreStreamTest`, `grp_ctx_abort_parts`, Secure-boot seed 1: an abort at
+  d = 65, then the next part's restore, aborted at 67; expected failure). Not analysed
+  further.
 - `ctx-abort-noblock`: CTRL.ABORT of an OP_UPDATE or OP_INIT that runs no core pass sends a
   squeeze command for a pass that never ran: `hce_pad_chk a_sqz_for_open_lane` stops the
   simulation (`HceCtxAbortNoblockUpdateTest`, `HceCtxAbortNoblockInitTest`,
-  `grp_ctx_abort_noblock`, expected failures).
+  `grp_ctx_abort_noblock`, seed 1: in the rounds with d = 60 and 44 on Secure-boot, 59 and 39
+  on Datacenter-RoT); at Datacenter-RoT an OP_SQUEEZE within the rate block aborted at d = 72
+  is followed by `hce_ctx_chk a_part_after_state` ("partial-block word before the last restore
+  word") (`HceCtxAbortNoblockSqueezeTest`); expected failures.
 - `ctx-qdisable-status`: A queue disable of an OP_UPDATE that absorbs no whole block ends it
-  with ST_BAD_FIELD (the framing unit's placeholder for the cut) instead of ST_ABORTED:
-  Secure-boot seed 1, d = 57 to 92 (SHAKE128) and 58 to 79 (SHA-256) aclk cycles after the
-  doorbell (`HceCtxQdisableNoblockTest`, `grp_ctx_qdisable_noblock`, expected failure).
-- `ctx-abort-clear`: The record of an OP_CLEAR hit by CTRL.ABORT does not say what happened
-  to the slot: ST_ABORTED with the slot cleared (Secure-boot seed 1: d = 45 to 146 aclk
-  cycles after the doorbell; Datacenter-RoT: 41 to 141) and ST_OK with the slot still holding
-  its session (d = 40 and 41; Datacenter-RoT: 36) (`HceCtxAbortClearTest`,
-  `grp_ctx_abort_clear`, expected failure).
+  with ST_BAD_FIELD (the framing unit's placeholder for the cut) instead of ST_ABORTED, the slot
+  left as it was: seed 1, d = 56 to 91 (SHAKE128) and 56 to 79 (SHA-256) aclk cycles after the
+  doorbell on Secure-boot, 53 to 88 (SHAKE128) on Datacenter-RoT (`HceCtxQdisableNoblockTest`,
+  `grp_ctx_qdisable_noblock`, expected failure).
+- `ctx-abort-clear`: The record of an OP_CLEAR hit by CTRL.ABORT does not say what happened to
+  the slot: ST_ABORTED with the slot cleared (seed 1: d = 45 to 146 aclk cycles after the
+  doorbell on Secure-boot, 41 to 142 on Datacenter-RoT) and ST_OK with the slot still holding
+  its session (d = 40 and 41; 36) (`HceCtxAbortClearTest`, `grp_ctx_abort_clear`, expected
+  failure).
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until
