@@ -413,7 +413,9 @@ tc_ctx_qdisable_keep      queue disable over it and over an OP_UPDATE with a cor
                           queue model and hashlib (pycryptodome for cSHAKE256)
 ctx_abort_parts:          the same sweep of CTRL.ABORT over the end of OP_INIT, OP_UPDATE and
 tc_ctx_abort_parts,       OP_FINAL without FLAG_KEEP_CTX that run a core pass, and of OP_SQUEEZE
-tc_ctx_abort_squeeze      with and without the flag across a rate block
+tc_ctx_abort_squeeze,     with and without the flag across a rate block; over the restore of
+tc_ctx_abort_stream       OP_UPDATE and OP_SQUEEZE parts while the state words stream to the
+                          core, also with the session's next part right behind an aborted one
 ctx_abort_noblock:        CTRL.ABORT swept over OP_UPDATE, OP_INIT and OP_SQUEEZE parts that run
 tc_ctx_abort_noblock_*    no core pass, from the descriptor fetch to past the record (restore,
                           replay, hand-over, end), each followed by one one-shot job per core and
@@ -439,6 +441,22 @@ bus reset never completes), ``ctx_abort_commit`` (the aborted part never complet
 complete; Secure-boot: the framing unit's checker ``hce_pad_chk`` ``a_valid_held`` fires
 during the first OP_INIT), ``scrub`` (the key store's scrub port tied idle, INJ_CTX and
 INJ_STACK not attached) and ``ctx_squeeze_keyed`` (keyed sessions not built).
+
+The session cut sweeps were run at seed 1 in both configurations on a design with the faults
+they were written for. ``ctx_abort_keep``: ``tc_ctx_qdisable_keep`` passed (Secure-boot
+163,735 aclk cycles, 33 s of CPU; Datacenter-RoT 59,489); ``tc_ctx_abort_keep_final`` fails:
+an abort in the cycle where the OP_FINAL's ST_OK is decided gives ST_OK with a zeroized state
+in the slot (the OP_SQUEEZE after it writes zeros and then Keccak-f[1600] of the zero state).
+The cases of ``ctx_abort_parts`` fail in the same way on OP_INIT, OP_UPDATE and OP_SQUEEZE, and
+``tc_ctx_abort_stream`` by ``hce_ctx_chk`` ``a_state_idx``; those of
+``ctx_abort_noblock`` by ``hce_pad_chk`` ``a_sqz_for_open_lane`` (OP_UPDATE, OP_INIT), the
+zeroized state (OP_SQUEEZE, Secure-boot) or ``hce_ctx_chk`` ``a_part_after_state``
+(OP_SQUEEZE, Datacenter-RoT); ``ctx_qdisable_noblock`` by ST_BAD_FIELD records;
+``ctx_abort_clear`` by OP_CLEAR records whose status disagrees with the slot. Each of these is
+an expected failure with its README known-issues line (``ctx-abort-keep-end``,
+``ctx-abort-restore-idx``, ``ctx-abort-noblock``, ``ctx-qdisable-status``,
+``ctx-abort-clear``). CPU at Secure-boot per group, as ``make test`` runs them: 63, 36, 37, 34
+and 25 s (a group whose case a checker stops runs fewer rounds).
 
 Memory model of the top-level tests
 -----------------------------------

@@ -4,9 +4,9 @@ parts that run a core pass, and over the restore of such parts."""
 import pyuvm
 
 from tc_ctx_abort_parts import HceCtxAbortPartsTest
-from tc_ctx_abort_restore_stream import HceCtxAbortRestoreStreamTest
+from tc_ctx_abort_stream import HceCtxAbortStreamTest
 from tc_ctx_abort_squeeze import HceCtxAbortSqueezeTest
 
 pyuvm.test()(HceCtxAbortPartsTest)
 pyuvm.test()(HceCtxAbortSqueezeTest)
-pyuvm.test()(HceCtxAbortRestoreStreamTest)
+pyuvm.test()(HceCtxAbortStreamTest)

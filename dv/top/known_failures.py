@@ -42,7 +42,7 @@ KNOWN_FAILURES = {
     ("ctx_abort_keep", "HceCtxAbortKeepFinalTest", None, None): "ctx-abort-keep-end",
     ("ctx_abort_parts", "HceCtxAbortPartsTest", None, None): "ctx-abort-keep-end",
     ("ctx_abort_parts", "HceCtxAbortSqueezeTest", None, None): "ctx-abort-keep-end",
-    ("ctx_abort_parts", "HceCtxAbortRestoreStreamTest", None, None): "ctx-abort-restore-idx",
+    ("ctx_abort_parts", "HceCtxAbortStreamTest", None, None): "ctx-abort-restore-idx",
     ("ctx_abort_noblock", "HceCtxAbortNoblockUpdateTest", None, None): "ctx-abort-noblock",
     ("ctx_abort_noblock", "HceCtxAbortNoblockInitTest", None, None): "ctx-abort-noblock",
     ("ctx_abort_noblock", "HceCtxAbortNoblockSqueezeTest", SB, None): "ctx-abort-keep-end",

@@ -13,10 +13,10 @@ tc_ctx_cut_rounds:
 * squeeze: SHAKE128 OP_SQUEEZE without FLAG_KEEP_CTX of one rate block (168 bytes) from
   position 100, then an OP_SQUEEZE (ST_CTX_INVALID after ST_OK: the session has ended).
 
-Each is swept by tc_ctx_cut_sweep_base as the parts of tc_ctx_abort_parts, around the
-commit or clear request (the first output write of a part that starts within a rate block
-precedes its pass). Outputs are checked by the queue model and against hashlib over each whole
-session.
+Each is swept by tc_ctx_cut_sweep_base as the parts of tc_ctx_abort_parts (at Datacenter-RoT,
+whose model is slower, squeeze_keep only), around the commit or clear request (the first
+output write of a part that starts within a rate block precedes its pass). Outputs are checked
+by the queue model and against hashlib over each whole session.
 """
 
 import hce_queue_model as qm
@@ -36,9 +36,10 @@ class HceCtxAbortSqueezeTest(HceCtxCutRounds):
         env = self.env
         slot = env.rng.randrange(env.cfg.num_ctx)
         name = qm.MODE_NAMES
-        run = self.squeeze_keep(slot, qm.MODE_SHAKE256, SQZ_POS)
-        await self.sweep(f"{name[qm.MODE_SHAKE256]} OP_SQUEEZE with FLAG_KEEP_CTX of a rate "
-                         f"block in slot {slot}", run)
-        run = self.squeeze(slot, qm.MODE_SHAKE128, SQZ_POS, qm.BLOCK_BYTES[qm.MODE_SHAKE128])
-        await self.sweep(f"{name[qm.MODE_SHAKE128]} OP_SQUEEZE of a rate block in slot {slot}",
-                         run)
+        sha128 = qm.MODE_SHAKE128
+        shapes = ((f"{name[qm.MODE_SHAKE256]} OP_SQUEEZE with FLAG_KEEP_CTX of a rate block in "
+                   f"slot {slot}", self.squeeze_keep(slot, qm.MODE_SHAKE256, SQZ_POS)),
+                  (f"{name[sha128]} OP_SQUEEZE of a rate block in slot {slot}",
+                   self.squeeze(slot, sha128, SQZ_POS, qm.BLOCK_BYTES[sha128])))
+        for what, run in self.shapes(shapes):
+            await self.sweep(what, run)

@@ -25,7 +25,7 @@ END_GAP = 24                   # aclk cycles before the end request where the gr
 CHAIN_ROUNDS = 4               # timed OP_UPDATE parts per session of the chained shape
 
 
-class HceCtxAbortRestoreStreamTest(HceCtxCutRounds):
+class HceCtxAbortStreamTest(HceCtxCutRounds):
     """CTRL.ABORT while a restore's state words stream to the core."""
 
     max_cycles = 120_000

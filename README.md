@@ -282,17 +282,17 @@ Context store and sessions (doc/ctx.rst):
   part's own output) gives zeros to the end of the rate block, then Keccak-f[1600] of the zero
   state. Seed 1, d in aclk cycles after the doorbell, Secure-boot / Datacenter-RoT: OP_FINAL
   with FLAG_KEEP_CTX, SHAKE128 at d = 147 and 148 / 175, SHAKE256 and cSHAKE256 at 163
-  (`HceCtxAbortKeepFinalTest`, `grp_ctx_abort_keep`); OP_INIT of 200 bytes at 130 / OP_UPDATE
-  of a rate block at 152 and 153 (`HceCtxAbortPartsTest`, `grp_ctx_abort_parts`); OP_SQUEEZE
-  with FLAG_KEEP_CTX across a rate block at 119 and 120 / 138 and 139
-  (`HceCtxAbortSqueezeTest`); OP_SQUEEZE within the rate block at 81 and 82 on Secure-boot
+  (`HceCtxAbortKeepFinalTest`, `grp_ctx_abort_keep`); OP_INIT of 200 bytes at 130 / 124 and,
+  on Datacenter-RoT, OP_UPDATE of a rate block at 152 and 153 (`HceCtxAbortPartsTest`,
+  `grp_ctx_abort_parts`); OP_SQUEEZE with FLAG_KEEP_CTX across a rate block at 119 and 120 /
+  139 (`HceCtxAbortSqueezeTest`); OP_SQUEEZE within the rate block at 81 and 82 on Secure-boot
   (`HceCtxAbortNoblockSqueezeTest`, `grp_ctx_abort_noblock`); expected failures.
 - `ctx-abort-restore-idx`: CTRL.ABORT while the state words of an OP_UPDATE's restore stream to
   the core, with the session's next OP_UPDATE right behind it, is followed at that restore by
   `hce_ctx_chk a_state_idx` ("restore word 0, expected 2"), which stops the simulation
-  (`HceCtxAbortRestoreStreamTest`, `grp_ctx_abort_parts`, Secure-boot seed 1: an abort at
-  d = 65, then the next part's restore, aborted at 67; expected failure). Not analysed
-  further.
+  (`HceCtxAbortStreamTest`, `grp_ctx_abort_parts`, seed 1, both configurations: on
+  Secure-boot an abort at d = 65, then the next part's restore, aborted at 67; expected
+  failure). Not analysed further.
 - `ctx-abort-noblock`: CTRL.ABORT of an OP_UPDATE or OP_INIT that runs no core pass sends a
   squeeze command for a pass that never ran: `hce_pad_chk a_sqz_for_open_lane` stops the
   simulation (`HceCtxAbortNoblockUpdateTest`, `HceCtxAbortNoblockInitTest`,
