@@ -33,6 +33,8 @@ class HceCtxAbortStreamTest(HceCtxCutRounds):
 
     def grid(self, rel):
         margin, sparse, _, _ = self.GRID[self.env.cfg.name]
+        if "restore" not in rel or "end" not in rel:
+            return [], set(), margin
         start = rel["restore"] + self.env.rng.randrange(sparse)
         return list(range(start, rel["end"] - END_GAP, sparse)), set(), margin
 

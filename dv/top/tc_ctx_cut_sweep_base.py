@@ -244,6 +244,9 @@ class HceCtxCutSweepBase(HceCtxAbortPhasesTest):
             return
         times = ", ".join(f"{k} {v}" for k, v in sorted(rel.items(), key=lambda kv: kv[1]))
         grid, dense, margin = self.grid(rel)
+        if len(grid) < 2:
+            self.fail(f"{self.what}: the calibration ({times}) leaves no window to sweep")
+            return
         self.report(f"{self.get_type_name()}: {self.what}: calibration (aclk cycles after the "
                     f"doorbell): {times}; sparse grid d = {grid[0]} to {grid[-1]} every "
                     f"{grid[1] - grid[0]}")
