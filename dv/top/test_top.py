@@ -134,6 +134,11 @@ GROUPS = [
     ("parity_detail", BOTH),
     ("key_ereset", BOTH),
     ("pair_rate_seeds", (DC,)),
+    ("ctx_abort_keep", BOTH),
+    ("ctx_abort_parts", BOTH),
+    ("ctx_abort_noblock", BOTH),
+    ("ctx_qdisable_noblock", BOTH),
+    ("ctx_abort_clear", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
