@@ -6,8 +6,9 @@ synchronizer or a clock or reset crossing, and they hold the small reusable bloc
 arbiters, credit counter, register slice, SECDED code) that every unit uses. File list
 ``rtl/common/common.f``, in dependency order; it needs ``rtl/pkg/hce_pkg.sv`` first (for
 ``secded_check_bits`` and ``clog2_min1``). Checkers: ``dv/assert/hce_hs_chk.sv``,
-``hce_fifo_chk.sv``, ``hce_credit_chk.sv``, ``hce_onehot_chk.sv`` and ``hce_arb_chk.sv``, bound
-to the cells by ``dv/assert/hce_common_bind.sv`` (list ``dv/assert/assert.f``).
+``hce_fifo_chk.sv``, ``hce_order_chk.sv``, ``hce_credit_chk.sv``, ``hce_onehot_chk.sv`` and
+``hce_arb_chk.sv``, bound to the cells by ``dv/assert/hce_common_bind.sv`` (list
+``dv/assert/assert.f``).
 
 Conventions for every cell: active-low asynchronous reset ``rst_ni`` (one per clock domain),
 control state reset, datapath and storage registers without reset and with explicit enables,
@@ -420,11 +421,22 @@ Bound checkers
   0 .. ``Depth``; for the synchronous FIFO also the level step (push - pop), ``clr_i``
   emptying it and the flags matching the level. On the asynchronous FIFO each side is checked
   on its own clock with its own view of the level, outside its clear sequence.
+* ``hce_order_chk`` on ``hce_fifo_sync`` and ``hce_reg_slice``: the words held counted from
+  the two handshakes alone, no word in while full or out while empty (except a word passed
+  through an empty FIFO with ``FallThrough``), ready and valid exact, the FIFO's ``level_o``
+  equal to the count, and a tracked word (the next one taken once the last has left) out in
+  order and unchanged.
 * ``hce_credit_chk`` on ``hce_credit_cnt``: no take without a credit, no give past
-  ``MaxCredits``, count within 0 .. ``MaxCredits`` and moving by give - take, ``avail_o``.
+  ``MaxCredits``, count within 0 .. ``MaxCredits``, ``MaxCredits`` after reset, moving by
+  give - take (unchanged after a protocol error), ``avail_o``.
 * ``hce_onehot_chk`` and ``hce_arb_chk`` on ``hce_arb_rr`` and ``hce_arb_wrr``: the grant is
   known, one-hot or zero, only to a requester, given whenever a requester asks, with
-  ``gnt_idx_o`` naming it.
+  ``gnt_idx_o`` naming it; unchanged while no ack is taken and the requests do not change;
+  turns of up to the weight in acks while the holder keeps requesting, and moved on after
+  the last (``hce_arb_rr`` is bound with weights of 0: turns of one ack); a requester that
+  keeps requesting sees at most the sum of the other requesters' turn lengths of acks to
+  others (N - 1 for ``hce_arb_rr``), then the grant. Its turn and wait counts start again
+  when a weight changes.
 * ``hce_onehot_chk`` on ``hce_secded_ram`` with one port: a read and a write never in one
   cycle.
 * ``hce_cdc_hold_chk`` on ``hce_cdc_hold`` (``hce_cdc_hold_bind.sv``): no word taken while one is

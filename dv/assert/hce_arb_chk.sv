@@ -2,22 +2,37 @@
 //
 // Function: checks that the grant is one-hot or zero, given only to a requester that requests,
 // given whenever any requester requests (gnt_valid_i is the OR of the requests and matches a
-// non-zero grant), and that gnt_idx_i names the granted requester. Input-only. Latency and
-// handshakes: none. No property is checked at the first clock edge, where a simulator may see the
-// random initial values before the reset and the inputs are driven.
+// non-zero grant), and that gnt_idx_i names the granted requester; that the grant does not change
+// while no ack is taken and the requests do not change; the turns: a requester keeps the grant for
+// up to its turn length of acks while it keeps requesting (weight_i, 0 counting as 1; hce_arb_rr
+// is bound with weights of 0, a turn of one ack), and after the ack that ends its turn the grant
+// goes to another requester whenever one requests; and no starvation: a requester that keeps
+// requesting sees at most the sum of the other requesters' turn lengths of acks given to others
+// (N - 1 for hce_arb_rr), and is granted once it has seen that many. The turn and wait counts
+// start again when a weight changes. Input-only. Latency and handshakes: none. No property is
+// checked at the first clock edge, where a simulator may see the random initial values before
+// the reset and the inputs are driven.
 
 `default_nettype none
 
 module hce_arb_chk #(
-    parameter int unsigned N    = 4,  // requesters
-    parameter int unsigned IdxW = 2   // grant index bits
+    parameter  int unsigned N       = 4,                  // requesters
+    parameter  int unsigned IdxW    = 2,                  // grant index bits
+    parameter  int unsigned WeightW = 1,                  // weight bits
+    // Derived: width of the acks a requester waits.
+    localparam int unsigned WaitW   = WeightW + IdxW + 1
 ) (
-    input wire logic            clk_i,       // clock
-    input wire logic            rst_ni,      // reset, active low
-    input wire logic [   N-1:0] req_i,       // requests
-    input wire logic [   N-1:0] gnt_i,       // grant
-    input wire logic [IdxW-1:0] gnt_idx_i,   // index of the granted requester
-    input wire logic            gnt_valid_i  // a grant is given
+    input wire logic                         clk_i,       // clock
+    // The turn and wait counts restart on the reset, sampled synchronously.
+    /* verilator lint_off SYNCASYNCNET */
+    input wire logic                         rst_ni,      // reset, active low
+    /* verilator lint_on SYNCASYNCNET */
+    input wire logic [   N-1:0]              req_i,       // requests
+    input wire logic                         ack_i,       // the granted requester was served
+    input wire logic [   N-1:0][WeightW-1:0] weight_i,    // acks per turn (0 counts as 1)
+    input wire logic [   N-1:0]              gnt_i,       // grant
+    input wire logic [IdxW-1:0]              gnt_idx_i,   // index of the granted requester
+    input wire logic                         gnt_valid_i  // a grant is given
 );
 
   // Off at the first clock edge, where a simulator may see the random initial values before
@@ -42,11 +57,11 @@ module hce_arb_chk #(
   logic valid_gnt_ok;
   logic idx_ok;
 
-  assign onehot_ok    = $onehot0(gnt_i);
+  assign onehot_ok    = (gnt_i & (gnt_i - 1'b1)) == '0;
   assign requested_ok = (gnt_i & ~req_i) == '0;
   assign valid_req_ok = gnt_valid_i == (req_i != '0);
   assign valid_gnt_ok = gnt_valid_i == (gnt_i != '0);
-  assign idx_ok       = !gnt_valid_i || gnt_i[gnt_idx_i];
+  assign idx_ok       = !gnt_valid_i || (gnt_i == (N'(1) << gnt_idx_i));
 
   a_grant :
   assert property (@(posedge clk_i) disable iff (chk_off)
@@ -65,6 +80,115 @@ module hce_arb_chk #(
         ) ? "arbiter gnt_valid does not match the grant" :
             "arbiter grant index does not name the granted requester"
     );
+
+  // Turn length of each requester and the sum of the others', the starvation bound.
+  logic [    N-1:0][WeightW-1:0] turn_len;
+  logic [    N-1:0][  WaitW-1:0] wait_max;
+  logic [WaitW-1:0]              turn_sum;
+
+  always_comb begin
+    turn_sum = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      turn_len[i] = (weight_i[i] == '0) ? WeightW'(1) : weight_i[i];
+      turn_sum += WaitW'(turn_len[i]);
+    end
+    for (int unsigned i = 0; i < N; i++) begin
+      wait_max[i] = turn_sum - WaitW'(turn_len[i]);
+    end
+  end
+
+  // Last cycle's requests, grant, ack and weights.
+  logic                      acked;
+  logic                      last_on_q;
+  logic                      last_acked_q;
+  logic [N-1:0]              last_req_q;
+  logic [N-1:0]              last_gnt_q;
+  logic [N-1:0][WeightW-1:0] last_weight_q;
+  logic                      restart;  // reset, or a weight changed: turn and wait counts anew
+
+  assign acked   = ack_i && gnt_valid_i;
+  assign restart = chk_off || (weight_i != last_weight_q);
+
+  always @(posedge clk_i) begin
+    last_on_q     <= !chk_off;
+    last_acked_q  <= acked;
+    last_req_q    <= req_i;
+    last_gnt_q    <= gnt_i;
+    last_weight_q <= weight_i;
+  end
+
+  // Present turn: the requester of the last ack, its acks in this turn, and whether it has
+  // kept requesting since that ack.
+  logic               turn_q;  // an ack has been taken since the restart
+  logic [   IdxW-1:0] turn_idx_q;
+  logic [WeightW-1:0] turn_acks_q;
+  logic               turn_held_q;
+  logic [WeightW-1:0] turn_acks;  // the turn's acks after this cycle's ack
+  logic [      N-1:0] turn_sel;  // the turn's requester, one-hot
+
+  assign turn_acks = (turn_q && (turn_idx_q == gnt_idx_i) &&
+      (turn_acks_q < turn_len[gnt_idx_i])) ? turn_acks_q + 1'b1 : WeightW'(1);
+  assign turn_sel = N'(1) << turn_idx_q;
+
+  always @(posedge clk_i) begin
+    if (restart) begin
+      turn_q <= 1'b0;
+    end else if (acked) begin
+      turn_q      <= 1'b1;
+      turn_idx_q  <= gnt_idx_i;
+      turn_acks_q <= turn_acks;
+      turn_held_q <= 1'b1;
+    end else if ((req_i & turn_sel) == '0) begin
+      turn_held_q <= 1'b0;
+    end
+  end
+
+  // Acks given to others while each requester keeps requesting.
+  logic [N-1:0][WaitW-1:0] wait_q;
+  logic [N-1:0]            wait_ok;
+
+  for (genvar i = 0; i < N; i++) begin : gen_wait
+    always @(posedge clk_i) begin
+      if (restart || !req_i[i] || (acked && gnt_i[i])) begin
+        wait_q[i] <= '0;
+      end else if (acked) begin
+        wait_q[i] <= wait_q[i] + 1'b1;
+      end
+    end
+
+    assign wait_ok[i] = (wait_q[i] < wait_max[i]) ||
+        ((wait_q[i] == wait_max[i]) && (!req_i[i] || gnt_i[i]));
+  end
+
+  // Grant held, turn kept and turn ended: one directive.
+  logic hold_ok;  // no ack and the same requests: the same grant
+  logic keep_ok;  // turn not over, its requester still requesting: it keeps the grant
+  logic move_ok;  // turn over, another requester requesting: the grant moves on
+  logic turn_open;
+  logic turn_done;
+
+  assign turn_open = turn_q && (turn_acks_q < turn_len[turn_idx_q]) && turn_held_q &&
+      ((req_i & turn_sel) != '0);
+  assign turn_done = turn_q && (turn_acks_q >= turn_len[turn_idx_q]);
+  assign hold_ok = !last_on_q || last_acked_q || (req_i != last_req_q) || (gnt_i == last_gnt_q);
+  assign keep_ok = !turn_open || (gnt_i == turn_sel);
+  assign move_ok = !(turn_done && ((req_i & ~turn_sel) != '0)) || ((gnt_i & turn_sel) == '0);
+
+  a_turn :
+  assert property (@(posedge clk_i) disable iff (chk_off) hold_ok && keep_ok && move_ok)
+  else
+    $error(
+        "%s",
+        !$sampled(
+            hold_ok
+        ) ? "arbiter grant changed without an ack" : !$sampled(
+            keep_ok
+        ) ? "arbiter grant left a turn before its weight" : "arbiter turn not ended at its weight"
+    );
+
+  a_no_starve :
+  assert property (@(posedge clk_i) disable iff (chk_off) &wait_ok)
+  else $error("arbiter requester waited past the other requesters' turns");
 
   // Cover point (collected with --coverage-user): a grant while another requester waits.
   c_contention :

@@ -2,7 +2,8 @@
 // The binds sit at compilation-unit level, so they apply whatever the top module is.
 //
 // Function: valid/ready checks on every handshake port (hce_hs_chk), occupancy checks on the
-// FIFOs, credit checks on the credit counter, one-hot and grant checks on the arbiters and a
+// FIFOs, word count and order checks on the synchronous FIFO and the register slice
+// (hce_order_chk), credit checks on the credit counter, one-hot and grant checks on the arbiters and a
 // one-hot check on the one-port SECDED RAM's port use. A handshake checker is held in reset
 // while the cell flushes (clr_i, or an asynchronous FIFO side while its clear sequence runs),
 // because a flush drops a valid word on purpose. On the asynchronous FIFO's write side the
@@ -49,6 +50,26 @@ bind hce_fifo_sync hce_fifo_chk #(
     .level_i   (level_o),
     .wr_ready_i(wr_ready_o),
     .rd_valid_i(fifo_stored_valid)
+);
+
+bind hce_fifo_sync hce_order_chk #(
+    .Width     (Width),
+    .Depth     (Depth),
+    .Bypass    (FallThrough),
+    .CheckLevel(1'b1),
+    .LevelW    (LevelW)
+) u_order_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clr_i      (clr_i),
+    .pick_i     (1'b1),
+    .in_valid_i (wr_valid_i),
+    .in_ready_i (wr_ready_o),
+    .in_data_i  (wr_data_i),
+    .out_valid_i(rd_valid_o),
+    .out_ready_i(rd_ready_i),
+    .out_data_i (rd_data_o),
+    .level_i    (level_o)
 );
 
 // -----------------------------------------------------------------------------------------------
@@ -129,6 +150,24 @@ bind hce_reg_slice hce_hs_chk #(
     .data_i (out_data_o)
 );
 
+bind hce_reg_slice hce_order_chk #(
+    .Width (Width),
+    .Depth (2),
+    .LevelW(2)
+) u_order_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clr_i      (1'b0),
+    .pick_i     (1'b1),
+    .in_valid_i (in_valid_i),
+    .in_ready_i (in_ready_o),
+    .in_data_i  (in_data_i),
+    .out_valid_i(out_valid_o),
+    .out_ready_i(out_ready_i),
+    .out_data_i (out_data_o),
+    .level_i    (2'd0)
+);
+
 // -----------------------------------------------------------------------------------------------
 // hce_credit_cnt
 // -----------------------------------------------------------------------------------------------
@@ -145,7 +184,8 @@ bind hce_credit_cnt hce_credit_chk #(
 );
 
 // -----------------------------------------------------------------------------------------------
-// Arbiters: one-hot grant, only to a requester, index and valid consistent
+// Arbiters: one-hot grant, only to a requester, index and valid consistent, grant held without
+// an ack, turns of the weight (hce_arb_rr: weights of 0, turns of one ack), no starvation
 // -----------------------------------------------------------------------------------------------
 bind hce_arb_rr hce_onehot_chk #(
     .N(N)
@@ -156,12 +196,15 @@ bind hce_arb_rr hce_onehot_chk #(
 );
 
 bind hce_arb_rr hce_arb_chk #(
-    .N   (N),
-    .IdxW(IdxW)
+    .N      (N),
+    .IdxW   (IdxW),
+    .WeightW(1)
 ) u_arb_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .req_i      (req_i),
+    .ack_i      (ack_i),
+    .weight_i   ('0),
     .gnt_i      (gnt_o),
     .gnt_idx_i  (gnt_idx_o),
     .gnt_valid_i(gnt_valid_o)
@@ -176,12 +219,15 @@ bind hce_arb_wrr hce_onehot_chk #(
 );
 
 bind hce_arb_wrr hce_arb_chk #(
-    .N   (N),
-    .IdxW(IdxW)
+    .N      (N),
+    .IdxW   (IdxW),
+    .WeightW(WeightW)
 ) u_arb_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .req_i      (req_i),
+    .ack_i      (ack_i),
+    .weight_i   (weight_i),
     .gnt_i      (gnt_o),
     .gnt_idx_i  (gnt_idx_o),
     .gnt_valid_i(gnt_valid_o)

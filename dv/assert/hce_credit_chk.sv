@@ -1,8 +1,9 @@
 // Credit counter checker, bound to hce_credit_cnt.
 //
 // Function: checks that no credit is taken when none is free and none is returned past MaxCredits
-// (a take and a give in one cycle cancel), that the count stays within 0 .. MaxCredits, moves by
-// give - take each cycle, and that avail_i is count_i != 0. Input-only. Latency and handshakes:
+// (a take and a give in one cycle cancel), that the count stays within 0 .. MaxCredits, is
+// MaxCredits after a reset, moves by give - take each cycle (unchanged, saturated, after a
+// protocol error), and that avail_i is count_i != 0. Input-only. Latency and handshakes:
 // none. No property is checked at the first clock edge, where a simulator may see the random
 // initial values before the reset and the inputs are driven.
 
@@ -39,16 +40,18 @@ module hce_credit_chk #(
   // Last cycle's inputs, in explicit registers so that the rules are one directive (a directive
   // costs the simulator a check per evaluation).
   logic              last_on_q;  // last cycle checked
+  logic              last_reset_q;  // last cycle in reset (armed): the count is MaxCredits now
   logic              last_take_q;
   logic              last_give_q;
   logic [CountW-1:0] last_count_q;
   logic              take_none;  // a take with no credit free (and no give)
   logic              give_over;  // a give past MaxCredits (and no take)
   logic              now_ok;  // this cycle's rules: no take_none, no give_over, range, avail
-  logic              step_ok;  // the count moved by last cycle's give - take
+  logic              step_ok;  // the count moved by last cycle's give - take, or reset
 
   always @(posedge clk_i) begin
     last_on_q    <= !chk_off;
+    last_reset_q <= chk_armed && chk_off;
     last_take_q  <= take_i;
     last_give_q  <= give_i;
     last_count_q <= count_i;
@@ -60,13 +63,16 @@ module hce_credit_chk #(
       (avail_i == (count_i != '0));
   always_comb begin
     step_ok = 1'b1;
-    if (last_on_q) begin
-      if (last_take_q == last_give_q) begin
-        step_ok = count_i == last_count_q;
-      end else if (last_take_q && (last_count_q != '0)) begin
+    if (last_reset_q) begin
+      step_ok = count_i == FullCount;
+    end else if (last_on_q) begin
+      if (last_take_q && !last_give_q && (last_count_q != '0)) begin
         step_ok = count_i == last_count_q - 1'b1;
-      end else if (last_give_q && (last_count_q != FullCount)) begin
+      end else if (last_give_q && !last_take_q && (last_count_q != FullCount)) begin
         step_ok = count_i == last_count_q + 1'b1;
+      end else begin
+        // Both, neither, or a protocol error (the count saturates).
+        step_ok = count_i == last_count_q;
       end
     end
   end
@@ -84,7 +90,8 @@ module hce_credit_chk #(
             count_i
         ) > FullCount) ? "credit count above max" : !$sampled(
             step_ok
-        ) ? "credit count not moved by give - take" : "avail does not match count"
+        ) ? "credit count not moved by give - take, or not MaxCredits after reset" :
+            "avail does not match count"
     );
 
   // Cover points (collected with --coverage-user): every credit in use (the limit), and a take
