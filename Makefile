@@ -10,6 +10,8 @@
 #   make synth-core  the same for the unified core alone (eclk 400 MHz); synth-ctx and
 #                synth-seq for the context store and the chain and tree sequencer alone;
 #                synth-disp for the dispatcher alone (aclk 500 MHz, both configurations)
+#   make formal  SymbiYosys proofs of the small control cells (dv/formal), one line per
+#                cell and parameter set; fails on any proof that fails or is not decided
 
 SHELL    := /bin/bash
 ROOT     := $(abspath .)
@@ -22,7 +24,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab synth synth-core synth-ctx synth-seq synth-disp \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab formal synth synth-core synth-ctx synth-seq synth-disp \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -92,6 +94,10 @@ $(addprefix elab-,$(CONFIGS)): elab-%: venv
 	@yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -Irtl/pkg --top $(TOP) \
 	  -G Config=hce_pkg::$* $(call sources,$(TOP_F)); \
 	  script lint/elab_check.ys"
+
+# Every SymbiYosys job of dv/formal (one per cell, a task per parameter set).
+formal:
+	@HCE_BUILD_DIR=$(BUILD) bash dv/formal/run.sh
 
 # One run per configuration; each fails when the flow fails or a report line is missing.
 SYN_CONFIGS := datacenter_rot secure_boot

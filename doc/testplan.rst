@@ -468,6 +468,8 @@ interface)                            held while not ready)
 counter)                              ``c_take_give``
 ``hce_arb_chk`` (every arbiter)       ``c_contention`` (a grant while another requester
                                       waits)
+``hce_order_chk`` (every synchronous  ``c_order_behind`` (a tracked word out with
+FIFO and register slice)              another word still held behind it)
 ``hce_rdma_chk``                      ``c_outstanding_limit``, ``c_r_slverr``,
                                       ``c_r_decerr``
 ``hce_wdma_chk``                      ``c_outstanding_limit``, ``c_aw_at_limit``,
@@ -586,6 +588,79 @@ they follow three rules, and the build enforces the first:
   evaluation. ``hce_hs_chk``, bound to several hundred interfaces, has one assertion
   (``a_valid_held``: valid held and payload stable while valid and not ready; its message
   names the rule that failed) and its two cover points.
+
+Formal proofs
+-------------
+
+``make formal`` (``dv/formal/run.sh``) runs one SymbiYosys job per cell (``dv/formal/<cell>.sby``)
+with one task per parameter set, and prints one line per task: ``FORMAL <cell> <parameters>
+<result> <seconds> s``. Every task is a full proof (``mode prove``, engine ``abc pdr``, which
+needs no induction depth) of safety properties in every reachable state, from a reset in the
+first cycle, with every input free after it, a reset at any later cycle included, and a
+time-out of 300 s. A task that fails, times out, ends undecided or leaves no status fails the
+target. It is not part of the per-landing CI.
+
+The design is read by Yosys's ``read_slang``, which takes immediate assertions and clocked
+``assert property`` of one expression only: each property is one expression over the present
+cycle and explicit registers of the last one. Where a cell's bound checker is written that way,
+the wrapper instantiates the checker itself (the same source Verilator runs in every
+simulation, its ``disable iff`` flop included), so each of those properties is proved and
+simulated as one text; the tracked word's choice is a free input of the proof (``pick_i``)
+where the bind tracks the next word as soon as the last has left, and the arbiter's weights are
+free constants of the trace. The credit counter's bound checker also flags the user's protocol
+errors, which the proof leaves free, so its wrapper checks the same count rules against its own
+model; the priority encoder has no bound checker (its rules are checked through the
+arbiters'). The parameter sets are those of the cells' instances in the two configurations.
+
+=======================  =====================  ============================================  ======
+Cell (wrapper)           Parameter sets         Properties                                    Result
+=======================  =====================  ============================================  ======
+hce_fifo_sync            Depth 2 FallThrough 1  ``hce_order_chk`` ``a_count``: no push while  proved
+(hce_fifo_sync_formal)   (the DMA command       full, no pop while empty, ``level_o`` =
+                         FIFOs), Depth 5 and 8  pushes - pops since reset or ``clr_i``,
+                         (output and pending    ``wr_ready_o`` not full, ``rd_valid_o`` not
+                         FIFOs), Width 4        empty (FallThrough: or a word offered and no
+                                                flushed); ``a_order``: a tracked word out in
+                                                order and unchanged, a word passed through
+                                                an empty FIFO equal to the offered one
+hce_reg_slice            Width 1 and 8          ``hce_order_chk``: at most two words, none    proved
+(hce_reg_slice_formal)                          out of an empty slice, ``out_valid_o`` while
+                                                a word is held, ``in_ready_o`` while fewer
+                                                than two, data order
+hce_credit_cnt           MaxCredits 2, 5, 32    count equal to the contract's model           proved
+(hce_credit_cnt_formal                          (MaxCredits after reset, take, give, both,
+                                                saturation after a protocol error), within
+                                                0 .. MaxCredits, ``avail_o``
+hce_arb_prio             N 2, 5, 16             every grant bit as the contract gives it      proved
+(hce_arb_prio_formal)                           (lowest masked requester, else lowest),
+                                                one-hot, ``gnt_valid_o``, ``gnt_idx_o``
+hce_arb_rr               N 2, 5, 19 (19: the    ``hce_arb_chk`` ``a_grant``: one-hot or       proved
+(hce_arb_formal)         RAS unit's event       zero, only to a requester, valid and index;
+                         arbiter at             ``a_turn``: grant unchanged without an ack
+                         Datacenter-RoT)        and with the same requests, after an ack the
+                                                grant moves on while another requests;
+                                                ``a_no_starve``: at most N - 1 acks to other
+                                                while a requester waits, and the grant once
+                                                it has seen them
+hce_arb_wrr              N 2 with 8-bit         ``hce_arb_chk`` as for hce_arb_rr, with       proved
+(hce_arb_formal)         weights (Secure-boot'  turns of the weight: the holder keeps the
+                         queue arbiter), N 3    grant for up to its weight of acks (0 counts
+                         and N 8 with 2-bit     as 1) while it keeps requesting, the grant
+                         weights                moves on after the last; at most the sum of
+                                                the other requesters' turns while waiting
+=======================  =====================  ============================================  ======
+
+Every task above was proved by ``make formal`` on this revision, in 50 s of wall time for
+all 17 (the longest, hce_arb_wrr at N 8, 21 s; hce_arb_rr at N 19, 10 s). ``abc pdr`` does
+not decide the weighted arbiter's turn and starvation rules at more than a few requesters
+within the time-out, so ``arb_wrr.sby`` proves them by k-induction (``smtbmc bitwuzla``,
+depth 4) with the induction aids of ``dv/formal/hce_arb_wrr_aid.sv``: assertions, proved
+with the rest, that tie the arbiter's mask and turn count to the checker's turn model and
+bound each requester's acks waited plus the acks still owed ahead of it. Those aids read the
+arbiter's registers; the properties themselves are the contract's. At N 8 with 8-bit weights
+(Datacenter-RoT's queue arbiter) neither bitwuzla nor yices decides the induction step within
+300 s, so that set is not in the job (README, "Known issues"). ``hce_fifo_async`` has no proof
+yet.
 
 Checks not run in Verilator
 ---------------------------

@@ -215,6 +215,7 @@ summary. Figures below are seed 1.
 | `make test-full` (every group on both configurations, seeds 1 to 3) | not run on this revision | none | `make test-full` |
 | Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (whole set about 30,000 and 40,000 CPU s) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s | none | `make lint-verilator` (run with `--stats`) |
+| SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr), each at two or three parameter sets: full proofs, one line per set (doc/testplan.rst, "Formal proofs") | 17 of 17 proved, 50 s wall in all (longest 21 s, hce_arb_wrr at N 8) | every set proved, none failed or undecided | `make formal` |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -430,8 +431,18 @@ Timing, area and flow:
   FIFOs (11,723 flops in Datacenter-RoT on an earlier revision) and the Secure-boot prefetch
   buffer are not sized to their bandwidth.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
-- `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
-  do not exist yet.
+- `make pnr`, the synthesized-netlist simulation, and the coverage and mutant targets do not
+  exist yet.
+- `make formal` proves hce_arb_wrr's turn and starvation rules at N 2 with 8-bit weights and
+  at N 3 and N 8 with 2-bit weights, not at N 8 with 8-bit weights (Datacenter-RoT's queue
+  arbiter): abc pdr and k-induction with bitwuzla or yices do not decide that set within
+  300 s. hce_fifo_async, hce_cdc_hold and hce_pulse_sync have no proof. hce_arb_prio's exact
+  grant rule is proved but has no bound assertion of its own (the arbiters' checker covers
+  its grants). The new properties of hce_order_chk, hce_arb_chk and hce_credit_chk were run
+  against planted faults in the proofs only, not in the Verilator benches.
+- The arbiters' contract gives N 1 to 16 (doc/common.rst), but the RAS unit's event arbiter
+  has 19 requesters at Datacenter-RoT: hce_arb_rr elaborates and is proved at N 19, and the
+  contract's range is not updated.
 - `make test` misses its ten-minute aim on 8 cores: 14 min 8 s in `.ci/run` with ccache
   holding earlier builds, 20 min 48 s with ccache off, where the suite's CPU (7,741 s) alone
   needs over 16 minutes of 8 cores: the top-level simulations, the unit benches (the engine
