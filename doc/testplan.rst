@@ -650,8 +650,8 @@ hce_arb_wrr              N 2 with 8-bit         ``hce_arb_chk`` as for hce_arb_r
                                                 the other requesters' turns while waiting
 =======================  =====================  ============================================  ======
 
-Every task above was proved by ``make formal`` on this revision, in 50 s of wall time for
-all 17 (the longest, hce_arb_wrr at N 8, 21 s; hce_arb_rr at N 19, 10 s). ``abc pdr`` does
+Every task above was proved by ``make formal`` on this revision, in 39 s of wall time for
+all 17 (the longest, hce_arb_wrr at N 8, 15 s; hce_arb_rr at N 19, 10 s). ``abc pdr`` does
 not decide the weighted arbiter's turn and starvation rules at more than a few requesters
 within the time-out, so ``arb_wrr.sby`` proves them by k-induction (``smtbmc bitwuzla``,
 depth 4) with the induction aids of ``dv/formal/hce_arb_wrr_aid.sv``: assertions, proved

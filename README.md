@@ -215,7 +215,7 @@ summary. Figures below are seed 1.
 | `make test-full` (every group on both configurations, seeds 1 to 3) | not run on this revision | none | `make test-full` |
 | Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (whole set about 30,000 and 40,000 CPU s) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s | none | `make lint-verilator` (run with `--stats`) |
-| SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr), each at two or three parameter sets: full proofs, one line per set (doc/testplan.rst, "Formal proofs") | 17 of 17 proved, 50 s wall in all (longest 21 s, hce_arb_wrr at N 8) | every set proved, none failed or undecided | `make formal` |
+| SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr), each at two or three parameter sets: full proofs, one line per set (doc/testplan.rst, "Formal proofs") | 17 of 17 proved, 39 s wall in all (longest 15 s, hce_arb_wrr at N 8), on the loaded machine | every set proved, none failed or undecided | `make formal` |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -438,8 +438,10 @@ Timing, area and flow:
   arbiter): abc pdr and k-induction with bitwuzla or yices do not decide that set within
   300 s. hce_fifo_async, hce_cdc_hold and hce_pulse_sync have no proof. hce_arb_prio's exact
   grant rule is proved but has no bound assertion of its own (the arbiters' checker covers
-  its grants). The new properties of hce_order_chk, hce_arb_chk and hce_credit_chk were run
-  against planted faults in the proofs only, not in the Verilator benches.
+  its grants). Of the new checker properties, `a_turn` (hce_arb_chk) and `a_order`
+  (hce_order_chk) were seen to fire in the dv/common benches on planted faults; `a_no_starve`,
+  hce_order_chk's `a_count` and hce_credit_chk's reset and saturation steps were seen to fail
+  only in the proofs (the benches make no protocol error, so a saturation fault passes them).
 - The arbiters' contract gives N 1 to 16 (doc/common.rst), but the RAS unit's event arbiter
   has 19 requesters at Datacenter-RoT: hce_arb_rr elaborates and is proved at N 19, and the
   contract's range is not updated.
