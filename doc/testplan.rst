@@ -619,7 +619,7 @@ hce_fifo_sync            Depth 2 FallThrough 1  ``hce_order_chk`` ``a_count``: n
 (hce_fifo_sync_formal)   (the DMA command       full, no pop while empty, ``level_o`` =
                          FIFOs), Depth 5 and 8  pushes - pops since reset or ``clr_i``,
                          (output and pending    ``wr_ready_o`` not full, ``rd_valid_o`` not
-                         FIFOs), Width 4        empty (FallThrough: or a word offered and no
+                         FIFOs), Width 4        empty (FallThrough: or a word offered, not
                                                 flushed); ``a_order``: a tracked word out in
                                                 order and unchanged, a word passed through
                                                 an empty FIFO equal to the offered one
@@ -628,7 +628,7 @@ hce_reg_slice            Width 1 and 8          ``hce_order_chk``: at most two w
                                                 a word is held, ``in_ready_o`` while fewer
                                                 than two, data order
 hce_credit_cnt           MaxCredits 2, 5, 32    count equal to the contract's model           proved
-(hce_credit_cnt_formal                          (MaxCredits after reset, take, give, both,
+(hce_credit_cnt_formal)                         (MaxCredits after reset, take, give, both,
                                                 saturation after a protocol error), within
                                                 0 .. MaxCredits, ``avail_o``
 hce_arb_prio             N 2, 5, 16             every grant bit as the contract gives it      proved
@@ -639,19 +639,31 @@ hce_arb_rr               N 2, 5, 19 (19: the    ``hce_arb_chk`` ``a_grant``: one
                          arbiter at             ``a_turn``: grant unchanged without an ack
                          Datacenter-RoT)        and with the same requests, after an ack the
                                                 grant moves on while another requests;
-                                                ``a_no_starve``: at most N - 1 acks to other
-                                                while a requester waits, and the grant once
-                                                it has seen them
+                                                ``a_no_starve``: at most N - 1 acks to
+                                                others while a requester waits, and the
+                                                grant once it has seen them
 hce_arb_wrr              N 2 with 8-bit         ``hce_arb_chk`` as for hce_arb_rr, with       proved
-(hce_arb_formal)         weights (Secure-boot'  turns of the weight: the holder keeps the
-                         queue arbiter), N 3    grant for up to its weight of acks (0 counts
-                         and N 8 with 2-bit     as 1) while it keeps requesting, the grant
-                         weights                moves on after the last; at most the sum of
-                                                the other requesters' turns while waiting
+(hce_arb_formal)         weights (the           turns of the weight: the holder keeps the
+                         Secure-boot queue      grant for up to its weight of acks (0 counts
+                         arbiter), N 3 and      as 1) while it keeps requesting, the grant
+                         N 8 with 2-bit         moves on after the last; at most the sum of
+                         weights                the other requesters' turns while waiting
+hce_fifo_async           Depth 4 and 8,         both sides' ``hce_fifo_chk`` ``a_level_ok``,  fails
+(hce_fifo_async_formal,  OutReg 0 (the engine   connected as the bind: outside its clear
+multiclock)              bridges' and RAS       sequence, no push while the write side's
+                         crossings' FIFOs),     level is Depth, no pop while the read side's
+                         Width 1, two free      is zero, each level within Depth
+                         clocks, free resets
 =======================  =====================  ============================================  ======
 
-Every task above was proved by ``make formal`` on this revision, in 39 s of wall time for
-all 17 (the longest, hce_arb_wrr at N 8, 15 s; hce_arb_rr at N 19, 10 s). ``abc pdr`` does
+Every task above but hce_fifo_async's was proved by ``make formal`` on this revision, which
+took 59 s of wall time for all 19 (the longest, hce_arb_wrr at N 8, 18 s; hce_arb_rr at N 19,
+13 s).
+hce_fifo_async fails at both depths, so the target fails: a write reset that comes while the
+read side still acknowledges an earlier clear, with no read clock edge during the write
+side's short request, leaves the read side ahead of the cleared write pointer (README,
+"Known issues"). Its job is multiclock (each flop on its own free clock) and checks only each
+side's occupancy, not the data order across the clocks. ``abc pdr`` does
 not decide the weighted arbiter's turn and starvation rules at more than a few requesters
 within the time-out, so ``arb_wrr.sby`` proves them by k-induction (``smtbmc bitwuzla``,
 depth 4) with the induction aids of ``dv/formal/hce_arb_wrr_aid.sv``: assertions, proved
@@ -659,8 +671,7 @@ with the rest, that tie the arbiter's mask and turn count to the checker's turn 
 bound each requester's acks waited plus the acks still owed ahead of it. Those aids read the
 arbiter's registers; the properties themselves are the contract's. At N 8 with 8-bit weights
 (Datacenter-RoT's queue arbiter) neither bitwuzla nor yices decides the induction step within
-300 s, so that set is not in the job (README, "Known issues"). ``hce_fifo_async`` has no proof
-yet.
+300 s, so that set is not in the job (README, "Known issues").
 
 Checks not run in Verilator
 ---------------------------

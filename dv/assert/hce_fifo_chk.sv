@@ -70,7 +70,7 @@ module hce_fifo_chk #(
 
   a_level_ok :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      en_i && last_on_q |-> !push_full && !pop_empty && !over_depth)
+      !(en_i && last_on_q) || (!push_full && !pop_empty && !over_depth))
   else
     $error(
         "%s",

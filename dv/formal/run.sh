@@ -10,6 +10,7 @@ export TMPDIR=/tmp
 mkdir -p "$out"
 command -v sby > /dev/null || { echo "FORMAL sby not found"; exit 1; }
 fail=0
+ran=0
 for sby in "$here"/*.sby; do
   job=$(basename "$sby" .sby)
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby" | grep -v '^\[' | grep -v '^$')
@@ -23,7 +24,9 @@ for sby in "$here"/*.sby; do
       sed 's/.*(\([0-9]*\))/\1/' | tail -1)
     echo "FORMAL hce_$job ${params% } $status ${secs:-?} s"
     [ "$status" = PASS ] || fail=1
+    ran=$((ran + 1))
   done
 done
+[ $ran -gt 0 ] || { echo "FORMAL no task found"; fail=1; }
 [ $fail = 0 ] && echo "FORMAL all proved" || echo "FORMAL not all proved (logs in $out)"
 exit $fail
