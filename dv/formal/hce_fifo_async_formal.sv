@@ -2,10 +2,11 @@
 //
 // Function: drives the FIFO from two free clocks (any ratio and phase), free resets of either
 // side (both low until the first write clock edge, then at any time), free write valid and
-// data and read ready, and proves the rules of the bound checkers hce_fifo_chk, connected as the bind
-// connects them: on the write side, outside its clear sequence, no push while the write side's
-// view of the level is Depth and that level never above Depth; on the read side, outside its
-// clear sequence, no pop while its view of the level is zero and that level never above Depth.
+// data and read ready, and proves the rules of the bound checkers hce_fifo_chk, connected as
+// the bind connects them: on the write side, outside its clear sequence, no push while the
+// write side's view of the level is Depth and that level never above Depth; on the read side,
+// outside its clear sequence, no pop while its view of the level is zero and that level never
+// above Depth.
 // Formal proofs only (dv/formal/fifo_async.sby, multiclock).
 // Latency: none. Handshakes: none (every input free).
 
