@@ -435,16 +435,17 @@ Timing, area and flow:
   exist yet.
 - `make formal` fails on hce_fifo_async (Depth 4 and 8, two free clocks and free resets): its
   bound hce_fifo_chk finds the read side's level above Depth at Depth 4 (step 50) and the
-  write side's at Depth 8 (step 41, not analysed). The Depth 4 counterexample: while the read
-  side still acknowledges an earlier clear (R_ACK, rd_ack high), a write reset comes on a read
-  clock edge, whose pointer synchronizer takes the old write pointer (3 words); the write side
-  takes the stale rd_ack as the answer to its new request and drops wr_req after 3 write
-  clock edges, with no read clock edge between, so the read side never sees the request,
-  returns to R_RUN on a zero pointer, pops the stale words and ends one word ahead of the
-  cleared write pointer (level 7 of 4): later words are corrupted until the next reset. It
-  needs a read clock edge-free for several write clock edges (a read clock several times
-  slower; the engine bridges run at 500 / 400 MHz); the common-cell bench (ratios up to 4.4:1,
-  resets under traffic) passes. Not fixed.
+  write side's at Depth 8 (step 41; that trace also shows the read side popping after a
+  clear with the write pointer at zero, not analysed further). The Depth 4 counterexample:
+  while the read side still acknowledges an earlier clear (R_ACK, rd_ack high), a write reset
+  comes on a read clock edge, whose pointer synchronizer takes the old write pointer (3
+  words); the write side takes the stale rd_ack as the answer to its new request and drops
+  wr_req after 3 write clock edges, with no read clock edge between, so the read side never
+  sees the request, returns to R_RUN on a zero pointer, pops the stale words and ends one
+  word ahead of the cleared write pointer (level 7 of 4): later words are corrupted until the
+  next reset. It needs a read clock with no edge for several write clock edges (a read clock
+  several times slower; the engine bridges run at 500 / 400 MHz); the common-cell bench
+  (ratios up to 4.4:1, resets under traffic) passes. Not fixed.
 - `make formal` proves hce_arb_wrr's turn and starvation rules at N 2 with 8-bit weights and
   at N 3 and N 8 with 2-bit weights, not at N 8 with 8-bit weights (Datacenter-RoT's queue
   arbiter): abc pdr and k-induction with bitwuzla or yices do not decide that set within
