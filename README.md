@@ -452,10 +452,11 @@ Timing, area and flow:
   300 s. hce_cdc_hold and hce_pulse_sync have no proof; hce_fifo_async's proof checks only
   each side's occupancy (its bound checker's rules), not the data order across the clocks.
   hce_arb_prio's exact grant rule is proved but has no bound assertion of its own (the
-  arbiters' checker covers its grants). Of the new checker properties, `a_turn` (hce_arb_chk) and `a_order`
-  (hce_order_chk) were seen to fire in the dv/common benches on planted faults; `a_no_starve`,
-  hce_order_chk's `a_count` and hce_credit_chk's reset and saturation steps were seen to fail
-  only in the proofs (the benches make no protocol error, so a saturation fault passes them).
+  arbiters' checker covers its grants). Of the new checker properties, `a_turn`
+  (hce_arb_chk) and `a_order` (hce_order_chk) were seen to fire in the dv/common benches on
+  planted faults; `a_no_starve`, hce_order_chk's `a_count` and hce_credit_chk's reset and
+  saturation steps were seen to fail only in the proofs (the benches make no protocol error,
+  so a saturation fault passes them).
 - The arbiters' contract gives N 1 to 16 (doc/common.rst), but the RAS unit's event arbiter
   has 19 requesters at Datacenter-RoT: hce_arb_rr elaborates and is proved at N 19, and the
   contract's range is not updated.
