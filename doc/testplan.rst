@@ -592,12 +592,12 @@ they follow three rules, and the build enforces the first:
 Formal proofs
 -------------
 
-``make formal`` (``dv/formal/run.sh``) runs one SymbiYosys job per cell (``dv/formal/<cell>.sby``)
-with one task per parameter set, and prints one line per task: ``FORMAL <cell> <parameters>
-<result> <seconds> s``. Every task is a full proof (``mode prove``, engine ``abc pdr``, which
-needs no induction depth) of safety properties in every reachable state, from a reset in the
-first cycle, with every input free after it, a reset at any later cycle included, and a
-time-out of 300 s. A task that fails, times out, ends undecided or leaves no status fails the
+``make formal`` (``dv/formal/run.sh``) runs one SymbiYosys job per cell
+(``dv/formal/<cell>.sby``) with one task per parameter set, and prints one line per task:
+``FORMAL <cell> <parameters> <result> <seconds> s``. Every task is a full proof (``mode
+prove``: engine ``abc pdr``, which needs no induction depth, or k-induction for hce_arb_wrr,
+below) of safety properties in every reachable state, from a reset in the first cycle, with
+every input free after it, a reset at any later cycle included, and a time-out of 300 s. A task that fails, times out, ends undecided or leaves no status fails the
 target. It is not part of the per-landing CI.
 
 The design is read by Yosys's ``read_slang``, which takes immediate assertions and clocked
