@@ -670,8 +670,8 @@ depth 4) with the induction aids of ``dv/formal/hce_arb_wrr_aid.sv``: assertions
 with the rest, that tie the arbiter's mask and turn count to the checker's turn model and
 bound each requester's acks waited plus the acks still owed ahead of it. Those aids read the
 arbiter's registers; the properties themselves are the contract's. At N 8 with 8-bit weights
-(Datacenter-RoT's queue arbiter) neither bitwuzla nor yices decides the induction step within
-300 s, so that set is not in the job (README, "Known issues").
+(Datacenter-RoT's queue arbiter) none of bitwuzla, yices and boolector decides the induction
+step within 300 s, so that set is not in the job (README, "Known issues").
 
 Checks not run in Verilator
 ---------------------------

@@ -448,8 +448,8 @@ Timing, area and flow:
   (ratios up to 4.4:1, resets under traffic) passes. Not fixed.
 - `make formal` proves hce_arb_wrr's turn and starvation rules at N 2 with 8-bit weights and
   at N 3 and N 8 with 2-bit weights, not at N 8 with 8-bit weights (Datacenter-RoT's queue
-  arbiter): abc pdr and k-induction with bitwuzla or yices do not decide that set within
-  300 s. hce_cdc_hold and hce_pulse_sync have no proof; hce_fifo_async's proof checks only
+  arbiter): abc pdr and k-induction with bitwuzla, yices or boolector do not decide that set
+  within 300 s. hce_cdc_hold and hce_pulse_sync have no proof; hce_fifo_async's proof checks only
   each side's occupancy (its bound checker's rules), not the data order across the clocks.
   hce_arb_prio's exact grant rule is proved but has no bound assertion of its own (the
   arbiters' checker covers its grants). Of the new checker properties, `a_turn`
