@@ -2,8 +2,8 @@
 # (0 counts as 1), every requester granted within the sum of the other requesters' turns
 # (hce_arb_formal.sv, with the induction aids of hce_arb_wrr_aid.sv). Proved by k-induction
 # (abc pdr does not decide it within the time-out). N 8 with 8-bit weights (Datacenter-RoT's
-# queue arbiter) is not decided by bitwuzla, yices or boolector within 300 s either: it is proved at N 8 with
-# 2-bit weights and at N 2 (Secure-boot's) with 8-bit weights.
+# queue arbiter) is not decided by bitwuzla, yices or boolector within 300 s either: it is
+# proved at N 8 with 2-bit weights and at N 2 (Secure-boot's) with 8-bit weights.
 [tasks]
 n2_w8
 n3_w2
