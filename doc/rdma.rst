@@ -269,7 +269,10 @@ The read buffer stores ``RRESP`` with each beat, under the same SECDED code as t
 2 a data item is poisoned when the buffer word is uncorrectable (``ST_ECC_RDBUF``), else when the
 stored ``RRESP`` is DECERR (``ST_RD_DECERR``) or SLVERR (``ST_RD_SLVERR``). The poison flag and
 status travel with the bytes: an output beat is poisoned when any of its bytes is, and bytes held
-across beats keep their poison and status. The job's stream always runs to its last beat, so the
+across beats keep their poison and status. A beat's status is taken from the bytes that poison
+it (the held bytes' first, else the new item's), so a beat with no poisoned byte is ``ST_OK``:
+a full beat held at a command end and sent at the next data item holds none of that item's
+bytes, whatever its status. The job's stream always runs to its last beat, so the
 consumer sees the whole length and ends the job with the status. A burst with an error response
 still returns all its beats, so slots and credits are freed as usual; the read DMA never hangs on
 an error. Corrected words give a CORR event and the data is used.

@@ -84,6 +84,7 @@ module hce_rdma_pack #(
   logic                    hold_full;  // a full beat ends a command inside a job: hold it
   logic                    held_poison;  // poison of the held bytes, if any are held
   logic                    new_in_beat;  // the new beat has bytes in this output beat
+  logic                    new_poison;  // poisoned bytes of the new beat in this output beat
 
   always_comb begin : merge
     for (int unsigned j = 0; j < BeatBytes; j++) begin
@@ -95,10 +96,13 @@ module hce_rdma_pack #(
     hold_full   = cmd_end_i && !fin_i && (total == SumW'(BeatBytes));
     held_poison = hold_poison_q && (fill_q != '0);
     new_in_beat = (fill_q != KeepW'(BeatBytes));
+    new_poison  = poison_i && new_in_beat;
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Output beat of this item
+  // Output beat of this item. Its status comes from the bytes that poison it, so that a beat
+  // with no poisoned byte is ST_OK: a full beat held at a command end and sent at the next data
+  // item holds none of that item's bytes, whatever that item's status.
   // -----------------------------------------------------------------------------------------------
   logic  emit;
   beat_t beat;
@@ -108,8 +112,8 @@ module hce_rdma_pack #(
     beat.data   = merged;
     beat.keep   = full ? KeepW'(BeatBytes) : KeepW'(total);
     beat.last   = 1'b0;
-    beat.poison = held_poison || (poison_i && new_in_beat);
-    beat.status = held_poison ? hold_status_q : status_i;
+    beat.poison = held_poison || new_poison;
+    beat.status = held_poison ? hold_status_q : new_poison ? status_i : ST_OK;
     if (item_i && data_i) begin
       emit      = (full && !hold_full) || fin_i;
       beat.last = fin_i && !over;
