@@ -45,6 +45,8 @@ File                     Content
 ``hce_ras_to_pick.sv``   the DMAs' response time-out pick (one per cycle), quarantine count,
                          no-room report and time-out event (used by ``hce_rdma_timeout``
                          and ``hce_wdma_timeout``)
+``hce_ras_cmd_cdc.sv``   one injection command from aclk to eclk: the word sent at each
+                         change of ARM and after each reset of the eclk side
 ``hce_ras_cdc.sv``       eclk side of one core's parity crossing: the INJ_PAR command and
                          the event FIFO of its parity reports
 ``hce_ras_ram_cdc.sv``   eclk side of one SECDED RAM's crossing (key store, context store,
@@ -387,10 +389,25 @@ Interface change to ``hce_secded_ram``
   one-hot decode per position), not in the RAM's path. The common cells document changes with
   the cell when the RTL is built.
 Crossing of the eclk RAMs' commands
-  For CTX, KEY and STACK the armed command is a level from a register: ARM and the fields cross
-  through ``hce_sync_2ff`` (the fields are stable while ARM is 1, because writes are ignored
-  then, and are captured in eclk two cycles after ARM is seen), and the done pulse returns
-  through ``hce_pulse_sync``. ARM reads 1 until the done pulse arrives in aclk.
+  For CTX, KEY and STACK (and INJ_PAR, below) the armed command is a level from a register,
+  and the eclk side holds a copy of it: ``hce_ras_cmd_cdc`` sends the whole command word
+  through the word crossing cell ``hce_cdc_hold`` at each change of ARM and again each time
+  the eclk side comes out of a reset (the fields are stable while ARM is 1, because writes are
+  ignored then; a change that waits for the crossing sends the latest word, and a disarm
+  followed by a new ARM arrives as two words). The done pulse returns through
+  ``hce_pulse_sync``. ARM reads 1 until the done pulse arrives in aclk, or until software
+  disarms.
+Resets and the injection commands
+  The eclk side of every RAS crossing is reset with the engines, by either domain's reset, so
+  it holds no command after a reset until the register's present one has crossed. After a
+  reset of the bus domain (alone or with the engine domain) every INJ register reads 0 and no
+  command armed before the reset acts after it: not on the first accesses of a RAM (the key
+  store's zero fill), not on a core's first job. After a reset of the engine domain alone the
+  registers keep their state: a command that still reads ARM 1 is sent again once the eclk
+  side is up (``hce_ras_cmd_cdc`` sees it up three eclk cycles after its reset, through
+  ``hce_sync_2ff``) and is applied at the next access of its kind after the reset, once, with
+  DONE; one disarmed during the reset is not. The eclk side is seen down by aclk for every reset
+  while an aclk period is shorter than three eclk periods.
 Parity
   One INJ_PAR register per core, fields ``par_inj_t``: ARM, GROUP (``par_grp_e``), KIND
   (``par_inj_e``), WORD0, WORD1, BIT, and DONE. The injection is applied at the next write of the
@@ -401,7 +418,8 @@ Parity
   kind makes them. BIT (0 to 63) names a bit of the 64-bit word; in the groups with a parity bit per
   32-bit half it also picks the half (bit 5 of BIT), for ``PAR_INJ_CHECK`` too. A WORD value outside
   the group (a lane above 24, a word above the group's last) flips nothing and DONE is never set:
-  software disarms. The command crosses to eclk as the RAM commands do.
+  software disarms. The command crosses to eclk as the RAM commands do (``hce_ras_cmd_cdc``,
+  "Crossing of the eclk RAMs' commands"), and the engine is given the last word as its level.
 
 Parity of the core's registers
 ------------------------------
@@ -858,15 +876,15 @@ What this version does not do, and where the built part departs from the section
   Not synthesized: the scrub address multiplexer on the buffer's read port (selected by the
   dispatch grant) and the read DMA's slot-free path into the client reservation (the freed
   slot's client is now looked up from the slot) add logic on paths that met aclk before.
-* Engine-side crossings: per core, ``hce_ras_cdc`` carries the INJ_PAR command (ARM through
-  ``hce_sync_2ff``, the fields captured on its rising edge and held as the engine's
-  ``par_inj_t`` level until ARM falls), the engine's done pulse (``hce_pulse_sync``) and each
+* Engine-side crossings: per core, ``hce_ras_cdc`` carries the INJ_PAR command (the command
+  word through ``hce_ras_cmd_cdc`` at each change of ARM and after each reset of the eclk side,
+  held as the engine's ``par_inj_t`` level until the disarm word), the engine's done pulse (``hce_pulse_sync``) and each
   parity report (``core_par_err_t``) through an ``hce_fifo_async`` of depth 4, so close
   reports are never merged; the event names the group's source (BANK, CHAIN, BLKBUF, PRECOMP,
   CONST, CAPTURE), class PARITY, the core and the report's address. For the key store,
-  ``hce_ras_ram_cdc`` carries INJ_KEY (ARM synchronized; the codeword mask decoded in eclk on
-  its rising edge; the write or read enable held until the RAM's masked-access pulse, so one
-  access is injected), the done pulse, and each ``key_err_t`` report with the fetch's queue and
+  ``hce_ras_ram_cdc`` carries INJ_KEY (the command word through ``hce_ras_cmd_cdc``; the
+  codeword mask decoded in eclk from an armed word; the write or read enable held until the
+  RAM's masked-access pulse, so one access is injected), the done pulse, and each ``key_err_t`` report with the fetch's queue and
   submission index through an ``hce_fifo_async`` of depth 4 (event KEY, CORR or UNCORR, the
   word {slot, word}, ``job_valid`` for a fetch). Not built: the Gray-coded count crossing and
   the drop counter (a report that finds its crossing FIFO full is dropped and not counted in

@@ -1,8 +1,9 @@
 // RAS unit: the eclk side of one core's register parity injection and parity error reports.
 //
-// Function: the core's INJ_PAR command (an aclk level, fields stable while ARM is 1) is sent
-// through hce_cdc_hold at each change of ARM and given to the engine as its par_inj_t level
-// (every group and kind) from the eclk copy, until the disarm word arrives. The engine's done
+// Function: the core's INJ_PAR command (an aclk level, fields stable while ARM is 1) crosses
+// through hce_ras_cmd_cdc (a word at each change of ARM and after each reset of the eclk side)
+// and is given to the engine as its par_inj_t level (every group and kind) from the eclk copy,
+// until the disarm word arrives; the eclk copy is zero after a reset. The engine's done
 // pulse returns through hce_pulse_sync. Each parity error report (core_par_err_t, one per
 // pass and job lane) crosses through hce_ras_cdc_ev (an asynchronous FIFO of depth 4) and
 // becomes, in aclk, one PARITY event of its group's source, core and address; close reports
@@ -43,48 +44,22 @@ module hce_ras_cdc #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Injection command: each change of ARM sends the command word through hce_cdc_hold
+  // Injection command: the register's level, held in eclk as the last word that crossed
   // ---------------------------------------------------------------------------------------------
-  logic     a_armed_q;  // ARM of the previous aclk cycle
-  logic     a_cmd_pend_q;  // a change of ARM not yet sent
-  logic     a_cmd_ready;
-  logic     a_cmd_take;
   logic     e_cmd_valid;
   par_inj_t e_cmd_q;  // the crossing's destination register: the last command word
 
-  // The command fields are static while ARM is 1 (the injection register ignores writes then);
-  // the word sent is the command as it is at the handshake, so a change that waits for the
-  // crossing sends the latest command, and a disarm followed by a new ARM reaches the engine
-  // as two words, each of which its injector sees.
-  assign a_cmd_take = a_cmd_pend_q && a_cmd_ready;
-
-  always_ff @(posedge aclk_i or negedge arst_ni) begin : a_cmd_regs
-    if (!arst_ni) begin
-      a_armed_q    <= 1'b0;
-      a_cmd_pend_q <= 1'b0;
-    end else begin
-      a_armed_q <= a_par_inj_i.armed;
-      if ((a_par_inj_i.armed != a_armed_q) || a_cmd_take) begin
-        a_cmd_pend_q <= (a_par_inj_i.armed != a_armed_q);
-      end
-    end
-  end
-
-  hce_cdc_hold #(
-      .Width     ($bits(par_inj_t)),
-      .ClearOnAck(1'b0)
-  ) u_cmd_hold (
-      .src_clk_i  (aclk_i),
-      .src_rst_ni (arst_ni),
-      .src_valid_i(a_cmd_pend_q),
-      .src_ready_o(a_cmd_ready),
-      .src_data_i (a_par_inj_i),
-      .src_ack_o  (),
-      .dst_clk_i  (eclk_i),
-      .dst_rst_ni (erst_ni),
-      .dst_clr_i  (1'b0),
-      .dst_valid_o(e_cmd_valid),
-      .dst_data_o (e_cmd_q)
+  hce_ras_cmd_cdc #(
+      .Width($bits(par_inj_t))
+  ) u_cmd (
+      .aclk_i       (aclk_i),
+      .arst_ni      (arst_ni),
+      .a_cmd_i      (a_par_inj_i),
+      .a_armed_i    (a_par_inj_i.armed),
+      .eclk_i       (eclk_i),
+      .erst_ni      (erst_ni),
+      .e_cmd_valid_o(e_cmd_valid),
+      .e_cmd_o      (e_cmd_q)
   );
 
   assign e_inj_o = e_cmd_q;

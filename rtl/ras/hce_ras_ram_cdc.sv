@@ -1,12 +1,13 @@
 // RAS unit: the eclk side of one SECDED RAM's injection and error reports (key store, context
 // store, or the node stacks of every core).
 //
-// Function: the INJ_* command (ras_inj_t, an aclk level, fields stable while ARM is 1) is sent
-// through hce_cdc_hold at each change of ARM; an armed word decodes the codeword mask from
-// BIT0, BIT1 and DOUBLE into a register (a position at or above CodeW flips nothing) and holds
-// the write or read enable (ON_READ) until one of the NumPorts RAMs reports a masked access or
-// a disarm word arrives, so one access is injected (two RAMs masked in one cycle both take
-// it). That done pulse returns through hce_pulse_sync. Each port's error report (corrected or
+// Function: the INJ_* command (ras_inj_t, an aclk level, fields stable while ARM is 1) crosses
+// through hce_ras_cmd_cdc (a word at each change of ARM and after each reset of the eclk
+// side); an armed word decodes the codeword mask from BIT0, BIT1 and DOUBLE into a register (a
+// position at or above CodeW flips nothing) and holds the write or read enable (ON_READ) until
+// one of the NumPorts RAMs reports a masked access or a disarm word arrives, so one access is
+// injected (two RAMs masked in one cycle both take it); a reset of the eclk side clears it.
+// That done pulse returns through hce_pulse_sync. Each port's error report (corrected or
 // uncorrectable, scrub, word address, the reading job's queue and submission index) waits in a
 // one-entry register of its port; one port's report per cycle, in round-robin order, enters an
 // asynchronous FIFO of depth 4 and becomes, in aclk, one event of source Src, class CORR or
@@ -78,13 +79,9 @@ module hce_ras_ram_cdc #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Injection: each change of ARM sends the command word through hce_cdc_hold; an armed word
-  // decodes its mask, and one access is masked
+  // Injection: the register's level crosses as words; an armed word decodes its mask, and one
+  // access is masked
   // ---------------------------------------------------------------------------------------------
-  logic                 a_armed_q;  // ARM of the previous aclk cycle
-  logic                 a_cmd_pend_q;  // a change of ARM not yet sent
-  logic                 a_cmd_ready;
-  logic                 a_cmd_take;
   logic                 e_cmd_valid;  // pulse: a command word arrived
   ras_inj_t             e_cmd;  // the last command word
   logic                 e_arm;
@@ -95,37 +92,17 @@ module hce_ras_ram_cdc #(
   logic     [CodeW-1:0] e_mask_d;
   logic                 e_inj_taken;
 
-  // The word sent is the command as it is at the handshake, so a change that waits for the
-  // crossing sends the latest command.
-  assign a_cmd_take = a_cmd_pend_q && a_cmd_ready;
-
-  always_ff @(posedge aclk_i or negedge arst_ni) begin : a_cmd_regs
-    if (!arst_ni) begin
-      a_armed_q    <= 1'b0;
-      a_cmd_pend_q <= 1'b0;
-    end else begin
-      a_armed_q <= a_inj_i.armed;
-      if ((a_inj_i.armed != a_armed_q) || a_cmd_take) begin
-        a_cmd_pend_q <= (a_inj_i.armed != a_armed_q);
-      end
-    end
-  end
-
-  hce_cdc_hold #(
-      .Width     ($bits(ras_inj_t)),
-      .ClearOnAck(1'b0)
-  ) u_cmd_hold (
-      .src_clk_i  (aclk_i),
-      .src_rst_ni (arst_ni),
-      .src_valid_i(a_cmd_pend_q),
-      .src_ready_o(a_cmd_ready),
-      .src_data_i (a_inj_i),
-      .src_ack_o  (),
-      .dst_clk_i  (eclk_i),
-      .dst_rst_ni (erst_ni),
-      .dst_clr_i  (1'b0),
-      .dst_valid_o(e_cmd_valid),
-      .dst_data_o (e_cmd)
+  hce_ras_cmd_cdc #(
+      .Width($bits(ras_inj_t))
+  ) u_cmd (
+      .aclk_i       (aclk_i),
+      .arst_ni      (arst_ni),
+      .a_cmd_i      (a_inj_i),
+      .a_armed_i    (a_inj_i.armed),
+      .eclk_i       (eclk_i),
+      .erst_ni      (erst_ni),
+      .e_cmd_valid_o(e_cmd_valid),
+      .e_cmd_o      (e_cmd)
   );
 
   assign e_arm       = e_cmd_valid && e_cmd.armed;

@@ -151,7 +151,9 @@ module hce_top #(
   // reset port has its own synchronizer in eclk, ANDed with the eclk reset. An aclk reset alone
   // therefore empties every crossing and holds the engines in reset until the bus side runs
   // (asserted with either port, released in eclk after both are released). Both inputs of
-  // the AND are eclk flops released on eclk edges, so the release cannot glitch.
+  // the AND are eclk flops released on eclk edges, so the release cannot glitch. The eclk side
+  // of every RAS crossing is reset the same way: an injection command armed before a reset of
+  // either domain is gone from eclk after it (an aclk reset clears ARM without a disarm word).
   logic                 e_arst_n;  // aclk reset port, synchronized to eclk
   logic                 eng_rst_n;
   logic [NumQueues-1:0] q_err_strobe;  // early error strobes to the queue manager, per queue
@@ -1037,7 +1039,7 @@ module hce_top #(
         .a_ev_valid_o (ras_ev_valid[EvCore0+c]),
         .a_ev_o       (ras_ev[EvCore0+c]),
         .eclk_i       (eclk_i),
-        .erst_ni      (e_rst_n),
+        .erst_ni      (eng_rst_n),
         .e_inj_o      (e_par_inj),
         .e_done_i     (e_par_done),
         .e_err_valid_i(e_par_err_valid),
@@ -1162,7 +1164,7 @@ module hce_top #(
       .a_ev_valid_o  (ras_ev_valid[EvKey]),
       .a_ev_o        (ras_ev[EvKey]),
       .eclk_i        (eclk_i),
-      .erst_ni       (e_rst_n),
+      .erst_ni       (eng_rst_n),
       .e_inj_wr_o    (e_key_inj_wr),
       .e_inj_wmask_o (e_key_inj_wmask),
       .e_inj_rd_o    (e_key_inj_rd),
@@ -1347,7 +1349,7 @@ module hce_top #(
       .a_ev_valid_o  (ras_ev_valid[EvCtx]),
       .a_ev_o        (ras_ev[EvCtx]),
       .eclk_i        (eclk_i),
-      .erst_ni       (e_rst_n),
+      .erst_ni       (eng_rst_n),
       .e_inj_wr_o    (e_ctx_inj_wr),
       .e_inj_wmask_o (e_ctx_inj_wmask),
       .e_inj_rd_o    (e_ctx_inj_rd),
@@ -1426,7 +1428,7 @@ module hce_top #(
       .a_ev_valid_o  (ras_ev_valid[EvStack]),
       .a_ev_o        (ras_ev[EvStack]),
       .eclk_i        (eclk_i),
-      .erst_ni       (e_rst_n),
+      .erst_ni       (eng_rst_n),
       .e_inj_wr_o    (e_stk_inj_wr),
       .e_inj_wmask_o (e_stk_inj_wmask),
       .e_inj_rd_o    (e_stk_inj_rd),

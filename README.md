@@ -470,9 +470,7 @@ Timing, area and flow:
   synthesis of this revision has timed the joined path.
 - Repeated code that `duplicates --change` reports and that is not yet factored out: the
   completion writer's two record forms repeat their command FIFO and done logic in two
-  generate branches, the two RAS crossings repeat the front end that sends the injection
-  command on each change of ARM (a send-on-change option of the word crossing cell would
-  serve both), the session
+  generate branches, the session
   abort phases test repeats the part abort test's session checks; the per-slot tick counters of hce_rdma_timeout and hce_wdma_timeout, the reset-arming block of
   the coalescing and performance-counter checkers, the scrub read-correct-write-back of the
   context store and node stack; a failed record write is detected twice (the top level's
