@@ -15,9 +15,12 @@ Clocks and resets
   reset. Each reset is synchronized inside the block (asynchronous assertion, synchronous
   deassertion); they may be asserted and released in any order. Either may be asserted alone
   under traffic (programming guide, "Reset of one domain alone"): after an engine reset alone
-  every job that was in an engine ends with ``ST_ABORTED`` and the queues go on; an aclk reset
-  alone also resets the engines, the context store (every session slot empty) and the key
-  store's engine side (every key slot empty) and forgets every ring, as a block reset does.
+  every job that was in an engine ends with ``ST_ABORTED`` and the queues go on, and a key port
+  operation in flight ends with its done report, refused with ``KEY_REF_RESET`` ("Key port");
+  an aclk reset alone also resets the engines, the context store (every session slot empty),
+  the key store's engine side (every key slot empty) and the eclk side of the RAS crossings (no
+  injection armed before the reset reaches an engine after it), and forgets every ring, as a
+  block reset does.
 
 AXI4 manager (``m_axi_*``)
   All five channels with their full signal sets: AW (``awid`` 6 bits, ``awaddr`` 64, ``awlen``
@@ -46,7 +49,13 @@ Key port (``key_*``)
   modes in bits 19:16; bit 24 + q allows queue q), and the done report ``key_done_o`` (one
   aclk cycle) with ``key_done_code_o`` (``key_refuse_e``, 0 = taken) and ``key_done_slot_o``.
   An operation is taken when valid and ready are both high; ``key_ready_o`` stays low from
-  then until its done report, and during the key store's zero fill after reset. A LOAD
+  then until its done report, and during the key store's zero fill after reset. An operation
+  in flight at a reset of the engine domain alone gets its done report 3 to 4 aclk cycles
+  after that reset starts, ``key_done_code_o`` = 6 (``KEY_REF_RESET``: the reset has emptied
+  and unlocked every slot, so nothing the operation did is left), and ``key_ready_o`` rises
+  again once the zero fill after the reset is done; the port then works as before. A reset of
+  the bus domain resets the port itself: an operation in flight then gets no report (a key
+  manager that is not reset with the bus domain ends its wait on that reset). A LOAD
   zeroizes the slot first and waits for the slot's users (:doc:`keys`, "Zeroization"); a
   locked slot can only be zeroized over this port; a ZEROIZE or LOAD reports done only once
   every job that used the slot has left the block (its completion record written). The port is
@@ -100,8 +109,10 @@ the key store                       (``u_keys.u_rec_cdc``)
 Key engine-ready level,  e to a,    ``hce_sync_2ff``                        max delay on the
 slot bit maps, bus       a to e                                             synchronizer inputs
 alive level
-RAM and parity           a to e     ``hce_cdc_hold`` (``u_cmd_hold`` in     max delay from the
-injection commands                  each RAS crossing)                      hold register
+RAM and parity           a to e     ``hce_cdc_hold`` (``u_cmd.u_cmd_hold``  max delay from the
+injection commands                  in each RAS crossing)                   hold register
+Eclk side up after its   e to a     ``hce_sync_2ff`` (``u_cmd.u_up_sync``   max delay on the
+reset (RAS crossings)               in each RAS crossing)                   synchronizer input
 Injection done, scrub    e to a     ``hce_pulse_sync``                      max delay on both
 passes                                                                      synchronizer inputs
 Error reports (key,      e to a     ``hce_fifo_async`` depth 4 (``u_ev``)   as the FIFOs above

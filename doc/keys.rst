@@ -143,6 +143,12 @@ it then stays empty and locked: nothing can be loaded into it until reset. Every
 taken or refused, gives one done report (``key_done_t``): on the port ``key_done_o`` with the
 reason, on the CSR path in KEY_STATUS; a refused one also sets ERR_CAUSE.KEY.
 
+An operation in flight (taken, its report not yet given) when the engine domain is reset ends
+with its one report, refused with ``KEY_REF_RESET``: that reset empties and unlocks every slot,
+so nothing the operation did is left. The path stays not ready until the zero fill after the
+reset is done ("Reset"). A reset of the bus domain resets the load port and the CSR path
+themselves: an operation in flight then gets no report.
+
 Load port
 ---------
 
@@ -299,7 +305,8 @@ Reset
 ``erst_ni`` (engine domain): the slot state flops, the user registers and the response
 register reset to zero; the RAM is zero-filled (one write per cycle, 128 cycles at
 Datacenter-RoT, 16 at Secure-boot) before the first operation is taken and before the
-scrubber's walk starts; requests in that time answer ``ST_KEY_EMPTY``. ``arst_ni`` (bus domain
+scrubber's walk starts; requests in that time answer ``ST_KEY_EMPTY``. An operation in flight
+gets its report from the intake, refused with ``KEY_REF_RESET`` ("Operations"). ``arst_ni`` (bus domain
 alone): the intake register, the CSR staging registers and the done report reset; the eclk
 side sees the bus reset as a level through ``hce_sync_2ff`` and zeroizes every slot (each
 ``gen`` advances, every lock clears) while the engines are held aborted (:doc:`programming`,
@@ -450,8 +457,15 @@ What the RTL does where this document's text above says otherwise, with the reas
 * The intake register's valid bit travels with the data inside ``hce_cdc_hold``: the
   destination shows an operation only for a toggle whose hold register holds one, so a toggle
   left over from before a reset of one domain starts nothing, and the engine side starts an
-  operation only after its zero fill. While the engine side is not ready (its reset or zero
-  fill), the bus side drops an operation in flight without a report.
+  operation only after its zero fill. The intake sees the engine side's ready level (set at
+  the end of the zero fill, cleared by the engine side's reset) through ``hce_sync_2ff``; an
+  operation in flight when it sees that level low gets its report there, refused with
+  ``KEY_REF_RESET`` and naming the operation's path and slot (kept in a register at the
+  handshake, without the key), one aclk cycle later on ``key_done_o`` or in KEY_STATUS, 3 to
+  4 aclk cycles after the reset starts. The engine side drops an operation that reaches it
+  before its zero fill is done, and its report of an operation on the way back is cleared in
+  the report crossing's source register by the same reset; a report that crossed before the
+  intake saw the level low is the one given, so there is one report either way.
 * ZEROIZE and LOAD wait, in their drain, for the retiring registers too ("Users"), so the done
   report comes after the completion records of every job that held the key: the report means
   that no job that used the slot is left in the block. It costs a MAC job that follows another
@@ -468,8 +482,8 @@ What the RTL does where this document's text above says otherwise, with the reas
   engines' reset, the AND of both domains' synchronized resets): a reset of the bus domain
   alone resets it together with the engines whose key requests, user and retiring registers
   it holds (a request that an engine's reset withdraws is never seen half-served), clears
-  every slot and lock, drops an operation in flight without a report and runs the zero fill
-  again. The wipe on the fall of a bus-domain flop seen through ``hce_sync_2ff`` (every slot
+  every slot and lock and runs the zero fill again; the intake, in the bus domain, is reset
+  too, so an operation in flight gets no report. The wipe on the fall of a bus-domain flop seen through ``hce_sync_2ff`` (every slot
   cleared, each load count advanced) is still built; with this reset it no longer fires, and
   it is left as the rule for an integration that resets the key store on ``erst_ni`` alone.
 * The scrub port reads a word at the lowest priority and reports its SECDED result; it writes

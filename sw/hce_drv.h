@@ -83,6 +83,7 @@ typedef struct {
 #define HCE_KEY_REF_LENGTH  3
 #define HCE_KEY_REF_BUSY    4
 #define HCE_KEY_REF_CSR_OFF 5
+#define HCE_KEY_REF_RESET   6  /* an engine-domain reset ended it in flight */
 
 /* Opcodes (opcode_e) and the descriptor fields of bytes 32..63. */
 #define HCE_OP_NOP     0x00u

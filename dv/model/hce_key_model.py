@@ -52,6 +52,7 @@ KEY_REF_SLOT = 2
 KEY_REF_LENGTH = 3
 KEY_REF_BUSY = 4
 KEY_REF_CSR_OFF = 5
+KEY_REF_RESET = 6
 
 KEY_USE_FETCH = 0
 KEY_USE_HOLD = 1
@@ -172,6 +173,24 @@ class KeyStoreModel:
         self.events = []
         self.ram_reads = 0
         self.csr_reset()
+
+    def engine_reset(self):
+        """Reset of the engine domain alone: every slot empty as after reset(), and an
+        operation in flight ends with its one done report, refused with KEY_REF_RESET (on the
+        CSR path KEY_STATUS shows it); the CSR staging registers, in the bus domain, keep their
+        values. Returns that operation, or None."""
+        opn = self.pending
+        kept = (self.staging, self.staging_len, self.staging_policy, self.csr_status,
+                self.csr_key_off)
+        self.reset()
+        (self.staging, self.staging_len, self.staging_policy, self.csr_status,
+         self.csr_key_off) = kept
+        if opn is not None:
+            opn.reason = KEY_REF_RESET
+            opn.done = False
+            if opn.from_csr:
+                self._csr_result(opn)
+        return opn
 
     def bus_reset(self):
         """Reset of the bus domain alone: every slot is zeroized as by a load-port ZEROIZE

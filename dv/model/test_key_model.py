@@ -377,6 +377,24 @@ def test_hold_checks_the_session_count():
         km.ST_KEY_CHANGED
 
 
+def test_engine_reset_reports_the_operation_in_flight():
+    store = km.KeyStoreModel(DC)
+    pol = km.policy_word(hmac_modes=(hm.MODE_SHA256,))
+    store.load(2, b"first", pol)
+    assert store.request(0, 2, hm.MODE_SHA256, 0)[0] == km.ST_OK
+    store.users[0].released = True                        # past its release point: waits
+    opn = store.load(2, b"second", pol, from_csr=True)
+    assert not opn.done and store.pending is opn
+    assert store.engine_reset() is opn
+    assert opn.reason == km.KEY_REF_RESET and not opn.done and store.pending is None
+    assert not any(s.valid or s.locked for s in store.slots) and not store.users
+    st = store.csr_status
+    assert st["refused"] and st["reason"] == km.KEY_REF_RESET and st["slot"] == 2
+    assert not st["busy"]
+    assert store.engine_reset() is None
+    assert store.load(2, b"again", pol).done
+
+
 def test_bus_reset_zeroizes_every_slot():
     store = km.KeyStoreModel(DC)
     pol = km.policy_word(hmac_modes=(hm.MODE_SHA256,))

@@ -214,8 +214,8 @@ hce_pkg::KEY_WORD_W
   );
 
   // An operation that arrives during the zero fill is dropped: the bus side, seeing the engine
-  // side not ready, has dropped it too. The intake sends an operation only after the report of
-  // the one before, so the operation unit is idle whenever one arrives.
+  // side not ready, has reported it refused (KEY_REF_RESET). The intake sends an operation only
+  // after the report of the one before, so the operation unit is idle whenever one arrives.
   assign e_start = e_op_valid && e_ready_q && e_op_idle;
 
   // ---------------------------------------------------------------------------------------------

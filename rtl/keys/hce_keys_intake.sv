@@ -6,11 +6,14 @@
 // the intake register: it holds the key until the engine side has taken it, then is zeroed),
 // waits for the done report, which arrives through the report crossing as a pulse with its
 // key_done_t, and takes the next operation once the operation crossing has its acknowledge
-// too; the report is registered and given as a one-cycle pulse to the path that sent it. While the engine side is not ready (its reset or
-// its zero fill after reset, e_ready_i) nothing is taken, and an operation in flight is dropped
-// without a report (the engine-domain reset has cleared every slot).
+// too; the report is registered and given as a one-cycle pulse to the path that sent it. While
+// the engine side is not ready (its reset or its zero fill after reset, e_ready_i) nothing is
+// taken; an operation in flight when the engine side stops being ready gets its one report
+// here, refused with KEY_REF_RESET (the engine-domain reset has cleared every slot), and the
+// path stays not ready until the zero fill is done.
 // Latency: handshake to the crossing 0 cycles (the crossing registers the word); the
-// operation's time in the key store plus the two crossings to the done pulse, plus 1 cycle.
+// operation's time in the key store plus the two crossings to the done pulse, plus 1 cycle;
+// the KEY_REF_RESET report 3 to 4 cycles after the engine side's ready falls.
 // Handshakes: key_valid_i/key_ready_o and csr_valid_i/csr_ready_o valid/ready, and op_valid_o/
 // op_ready_i to the crossing (valid only with ready); done_valid_i a pulse;
 // e_ready_i an eclk level, synchronized here by hce_sync_2ff.
@@ -56,6 +59,8 @@ module hce_keys_intake (
   logic      in_take_csr;
   logic      in_take;
   logic      in_done_take;
+  key_done_t in_rpt;  // the report taken with in_done_take
+  key_done_t in_op_q;  // path, operation and slot of the operation in flight (no key bits)
   key_done_t in_done_q;  // captured report
   logic      in_done_port_q;  // one-cycle report pulses
   logic      in_done_csr_q;
@@ -70,7 +75,20 @@ module hce_keys_intake (
       .q_o   (sync_e_ready)
   );
 
-  assign in_done_take = (in_state_q == IN_DONE) && done_valid_i && sync_e_ready;
+  // An operation in flight ends with the report from the engine side, or with KEY_REF_RESET
+  // once that side is seen not ready: its reset has dropped the operation (or the report on
+  // its way back) and cleared every slot. A report that crosses before the engine side's ready
+  // is seen low here is the one taken; none can arrive after it (the report crossing's source
+  // register is cleared by the same reset that clears e_ready_i).
+  assign in_done_take = (in_state_q == IN_DONE) && (done_valid_i || !sync_e_ready);
+
+  always_comb begin : in_report
+    in_rpt = done_i;
+    if (!sync_e_ready) begin
+      in_rpt        = in_op_q;
+      in_rpt.reason = KEY_REF_RESET;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Arbiter: one operation at a time, round-robin between the two paths at a tie
@@ -97,7 +115,7 @@ module hce_keys_intake (
         end
       end
       IN_DONE: begin
-        if (done_valid_i) begin
+        if (in_done_take) begin
           in_state_d = IN_IDLE;
         end
       end
@@ -105,10 +123,6 @@ module hce_keys_intake (
         in_state_d = IN_IDLE;
       end
     endcase
-    // The engine side reset or refilling: the operation in flight is gone.
-    if (!sync_e_ready) begin
-      in_state_d = IN_IDLE;
-    end
   end
 
   // The taken operation goes straight into the crossing's hold register.
@@ -123,11 +137,23 @@ module hce_keys_intake (
       in_done_csr_q  <= 1'b0;
     end else begin
       in_state_q     <= in_state_d;
-      in_done_port_q <= in_done_take && !done_i.from_csr;
-      in_done_csr_q  <= in_done_take && done_i.from_csr;
+      in_done_port_q <= in_done_take && !in_rpt.from_csr;
+      in_done_csr_q  <= in_done_take && in_rpt.from_csr;
       if (in_take) begin
         in_csr_prio_q <= in_take_port;
       end
+    end
+  end
+
+  // What a KEY_REF_RESET report names: the sender's path, the operation and the slot.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : in_op_reg
+    if (!rst_ni) begin
+      in_op_q <= '0;
+    end else if (in_take) begin
+      in_op_q.from_csr <= op_o.from_csr;
+      in_op_q.op       <= op_o.op;
+      in_op_q.slot     <= op_o.slot;
+      in_op_q.reason   <= KEY_REF_NONE;
     end
   end
 
@@ -136,7 +162,7 @@ module hce_keys_intake (
     if (!rst_ni) begin
       in_done_q <= '0;
     end else if (in_done_take) begin
-      in_done_q <= done_i;
+      in_done_q <= in_rpt;
     end
   end
 

@@ -617,7 +617,8 @@ package hce_pkg;
     KEY_REF_SLOT    = 3'd2,  // slot index not below the number of slots
     KEY_REF_LENGTH  = 3'd3,  // length above KEY_MAX_BYTES
     KEY_REF_BUSY    = 3'd4,  // a KEY_CMD write while the CSR path's operation is in flight
-    KEY_REF_CSR_OFF = 3'd5   // CFG_LOCK.KEY_CSR set: loads and locks over the CSRs refused
+    KEY_REF_CSR_OFF = 3'd5,  // CFG_LOCK.KEY_CSR set: loads and locks over the CSRs refused
+    KEY_REF_RESET   = 3'd6   // an engine-domain reset ended it in flight: every slot is empty
   } key_refuse_e;
 
   // Per-slot state in flops (the key bits are in the SECDED RAM, words {slot, word}).
