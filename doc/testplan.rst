@@ -486,6 +486,15 @@ DMA's output status as its specification says, the three ``rdma_status`` cases p
 (Secure-boot); with every injection disarmed 300 cycles before the bus reset, or no reset pulsed,
 the ``ras_arm_reset`` and ``key_ereset`` checks passed (Secure-boot).
 
+Run after the read DMA's status from the poisoning bytes, the RAS crossings' eclk side reset with
+the engines and their command sent again after each reset of the eclk side, and the key store's
+``KEY_REF_RESET`` report: ``rdma_status`` and ``ras_arm_reset`` passed on Secure-boot seeds 1, 2
+and 3 and Datacenter-RoT seed 1, and are no longer expected failures. ``key_ereset`` got one
+report (``KEY_REF_RESET``) at every point of its grid, with ``key_ready_o`` low until it, and
+passed its loads and MACs after the reset, in the same runs; it stays an expected failure
+(``key-ereset-done``): the refused reports set ERR_CAUSE.KEY and IRQ_STATUS.ERR, which its
+interrupt check does not expect.
+
 Memory model of the top-level tests
 -----------------------------------
 

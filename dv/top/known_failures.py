@@ -53,9 +53,6 @@ KNOWN_FAILURES = {
     ("parity_detail", "HceParityDetailTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     ("indep_reset", "HceIndepResetEclkTest", None, None): "ras-ereset",
-    ("ras_arm_reset", "HceRasArmResetParTest", None, None): "ras-arm-reset",
-    ("ras_arm_reset", "HceRasArmResetRamTest", None, None): "ras-arm-reset",
-    ("ras_arm_reset", "HceRasArmEresetTest", None, None): "ras-arm-reset",
     ("reset_mac_eclk", "HceResetMacEclkTest", None, None): "ras-ereset",
     ("wr_timeout", "HceWrTimeoutLogTest", None, None): "wr-timeout-log-job",
     ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
@@ -63,9 +60,6 @@ KNOWN_FAILURES = {
     ("pair_reuse", "HcePairLaneReuseTest", None, None): "pair-lane-reuse",
     ("pair_rate_seeds", "HcePairRateSeedsTest", None, None): "pair-rate-wait",
     # Resets and errors
-    ("rdma_status", "HceRdmaStatusFirstTest", None, None): "rdma-status-poison",
-    ("rdma_status", "HceRdmaStatusCustTest", None, None): "rdma-status-poison",
-    ("rdma_status", "HceRdmaStatusChainTest", None, None): "rdma-status-poison",
 }
 
 # Tagged known-issues lines that describe no failing test case (a limit without a test, a

@@ -298,12 +298,13 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   pass overwrites it: the core may already run the next job, and clearing it there would cost
   every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
   engine until the cut pass is discarded (not measured).
-- `key-ereset-done`: A key port operation in flight at a reset of the engine domain alone is dropped
-  with no done report: key_ready_o rises again 30 to 60 aclk cycles after the handshake
-  (Secure-boot; 170 to 200 at Datacenter-RoT) and no key_done_o comes for it, at every point of
-  `HceKeyEresetTest`'s grid (`grp_key_ereset`, both configurations, expected failure); the key
-  store's bus side drops the operation while its engine side is not ready (doc/keys.rst, "As
-  built").
+- `key-ereset-done`: `HceKeyEresetTest` (`grp_key_ereset`, both configurations, expected
+  failure) does not expect the error interrupt of the done reports it asks for: a key port
+  operation cut by a reset of the engine domain alone gets one report, refused with
+  `KEY_REF_RESET`, and a refused report sets ERR_CAUSE.KEY and so IRQ_STATUS.ERR (doc/keys.rst,
+  "Operations"), where the test's interrupt check expects IRQ_STATUS 0. Its other checks pass:
+  one report at every point of the grid with key_ready_o low until it, then a load and an HMAC
+  job that match cryptography.
 - `key-scrub-writeback`: The key store's scrubber reads and reports a corrected word but does not write it back
   (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
@@ -345,15 +346,6 @@ RAS unit (doc/ras.rst):
   has address 0 in its detail, where the RAS specification's error word carries the failing
   slot and word; its error-log record does carry them (`HceKeyScrubDetailTest` in
   `grp_key_scrub`, both configurations).
-- `ras-arm-reset`: A RAS injection armed across a reset of one domain alone is wrong afterwards
-  (`grp_ras_arm_reset`, expected failures): after a bus-domain reset the injection registers read 0,
-  yet the armed INJ_PAR, INJ_CTX, INJ_KEY or INJ_STACK command is still applied in eclk (parity and
-  ECC failures, RAS_CAUSE and `irq_err_o` with nothing armed); after an engine-domain reset INJ_PAR
-  still reads ARM but the command is never applied. The crossings send a command only on a change of
-  ARM, and their eclk side takes the engine reset alone. A disarm (ARM written 0) a few cycles
-  before the bus reset is lost the same way: the parity and node stack injections then still fire
-  (seen on a copy of the test with the disarm added, Secure-boot seed 1; a disarm 300 cycles before
-  the reset holds).
 - `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
 - `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
@@ -401,10 +393,6 @@ Engine and dispatcher:
   before reset on an earlier revision; not rerun; seeds 1 to 3 do not show it.
 
 Resets and errors:
-- `rdma-status-poison`: A read DMA output beat with no poisoned byte can carry a failed read's
-  status (`hce_rdma_chk` `a_out_poison_status` fires, `grp_rdma_status`, expected failures): a whole
-  beat held at the end of one read command (a one-beat S, a chain template) is sent with the status
-  of the next command's failing beat; the records themselves are right.
 - The halt bound is the structure's (the job window less one: min(16, SQ entries) - 1
   descriptors of a halting queue may complete after the failing one, programming guide), not
   a tighter one: a source read error strobes the halt at the engine's status of the job, after
