@@ -257,9 +257,11 @@ As built
 * ERR_CAUSE.CPL and KEY_USE are set when a record with such a status has been written (the
   completion writer's report of a write that answered OKAY, through the queue manager's
   record report ``qmgr_rec_evt_t.sts_err`` and ``sts_key``), CPL_FAIL when a record's write
-  answers with an error (a record whose write failed sets CPL_FAIL only); ERR_CAUSE.RAS by
-  the RAS unit's ``ras_irq_err_o`` pulse (``ras_err_i``: a RAS_CAUSE bit that RAS_CAUSE_EN
-  enables). An enabled event sets IRQ_STATUS.ERR through the IRQ_TEST set path of the
+  answers with an error (a record whose write failed sets CPL_FAIL only), from the queue
+  manager's failure report (``cpl_csr_fail_valid``, one cycle after the completion writer's
+  report), the one event that also sets QERR.CPL_FAIL and CPL_FAIL_IDX and logs the failure;
+  ERR_CAUSE.RAS by the RAS unit's ``ras_irq_err_o`` pulse (``ras_err_i``: a RAS_CAUSE bit
+  that RAS_CAUSE_EN enables). An enabled event sets IRQ_STATUS.ERR through the IRQ_TEST set path of the
   queue manager, one cycle after the event.
 * CFG_LOCK.RAS_INJ is stored and read back; there are no injection registers for it to lock.
 * Interrupt coalescing (``hce_csr_coal``). The queue manager no longer sets IRQ_STATUS.CQ

@@ -185,9 +185,8 @@ module hce_top #(
   key_done_t                                    key_csr_done_rpt;
   logic                         [ MAX_KEYS-1:0] key_slot_valid;
   logic                         [ MAX_KEYS-1:0] key_slot_locked;
-  // Error events for ERR_CAUSE: lost records, key refusals (the records' statuses come with
-  // the queue manager's record reports)
-  logic                                         cpl_fail_event;
+  // Error event for ERR_CAUSE: key port refusals (lost records and the records' statuses come
+  // with the queue manager's reports)
   logic                                         key_port_refused;
 
   // ---------------------------------------------------------------------------------------------
@@ -348,7 +347,7 @@ module hce_top #(
       .key_csr_rpt_i       (key_csr_done_rpt),
       .key_valid_map_i     (key_slot_valid),
       .key_lock_map_i      (key_slot_locked),
-      .cpl_fail_i          (cpl_fail_event),
+      .cpl_fail_i          (cpl_csr_fail_valid),
       .ras_err_i           (ras_irq_err),
       .key_port_ref_i      (key_port_refused),
       // Failed completion-record writes and the completion rings' room (queue manager)
@@ -1183,11 +1182,12 @@ module hce_top #(
   assign key_done_code_o  = key_done_reason;
 
   // ---------------------------------------------------------------------------------------------
-  // Error events for the CSR block's ERR_CAUSE: a record whose write failed, a key port
-  // operation refused. A record with a status other than ST_OK or a key-use status sets its
-  // cause when its write completes, from the queue manager's record report.
+  // Error event for the CSR block's ERR_CAUSE: a key port operation refused. A record whose
+  // write failed sets ERR_CAUSE.CPL_FAIL from the queue manager's failure report, the one event
+  // that also feeds QERR, CPL_FAIL_IDX and the error log; a record with a status other than
+  // ST_OK or a key-use status sets its cause when its write completes, from the queue
+  // manager's record report.
   // ---------------------------------------------------------------------------------------------
-  assign cpl_fail_event   = cplw_done_valid && cplw_done_ready && (cplw_done_status != ST_OK);
   assign key_port_refused = key_done_o && (key_done_reason != KEY_REF_NONE);
 
   // Outputs of the ports whose units are not attached yet (context store, RAS unit).

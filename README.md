@@ -486,7 +486,4 @@ Timing, area and flow:
   generate branches, the session
   abort phases test repeats the part abort test's session checks; the per-slot tick counters of hce_rdma_timeout and hce_wdma_timeout, the reset-arming block of
   the coalescing and performance-counter checkers, the scrub read-correct-write-back of the
-  context store and node stack; a failed record write is detected twice (the top level's
-  `cpl_fail_event` for ERR_CAUSE.CPL, and the queue manager's `cpl_csr_fail_*` report one cycle
-  later for QERR, CPL_FAIL_IDX and the log): one event would serve, at the cost of moving
-  ERR_CAUSE.CPL by a cycle; the queue manager's `cq_full_o` is unused.
+  context store and node stack; the queue manager's `cq_full_o` is unused.
