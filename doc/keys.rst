@@ -544,6 +544,22 @@ and the SHA-256, SHA-256 pair and SHA-512 throughput tests (65, 65 and 81 eclk c
 before); passed. Not run after it: Secure-boot, seeds 2 and 3, the other groups and engine
 tests.
 
+Run after the ``KEY_REF_RESET`` report of an operation in flight at an engine-domain reset
+(seed 1 unless noted, every bound checker, ``hce_keys_done_chk`` with its new properties):
+``dv/model/test_key_model.py``; the group ``key_ereset`` on Secure-boot seeds 1, 2 and 3 and
+Datacenter-RoT: one report at every point of its grid (``KEY_REF_RESET`` at each), with
+``key_ready_o`` low until it, then a load and an HMAC job that match cryptography; the group
+stays an expected failure only because its interrupt check does not expect the ERR_CAUSE.KEY
+that a refused report sets (README, ``key-ereset-done``). A sweep of the reset from 0 to 33
+aclk cycles after the port's handshake (Secure-boot, a scratch test) gave ``KEY_REF_RESET`` up
+to 22 cycles and the load's own report from 23, one each time, 3 to 4 aclk cycles after the
+reset started; the same over the CSR path left KEY_STATUS with BUSY 0 and REFUSED (reason 6) or
+DONE every time. ``keys``, ``indep_keys``, ``key_points``, ``key_driver``, ``key_drain``,
+``key_zeroize_window``, ``indep_zeroize``, ``key_scrub``, ``reset_mac_aclk``,
+``reset_mac_eclk``, ``reset_mixed_aclk``, ``reset_mixed_eclk``, ``csr_access``, ``basic`` and
+``mac`` passed or failed as listed on Secure-boot; ``keys``, ``indep_keys``, ``key_points``,
+``key_driver`` and ``reset_mac_*`` on Datacenter-RoT.
+
 Run after the crossing through ``hce_cdc_hold`` and the retiring registers (Secure-boot,
 seed 1, every bound checker, ``hce_cdc_hold_chk`` included): the top-level groups ``keys``,
 ``key_points``, ``indep_keys``, ``indep_zeroize``, ``key_drain`` (``tc_key_drain.py``: 6 jobs cut

@@ -739,6 +739,21 @@ Use by the queue model
 Verification plan and status
 ----------------------------
 
+Run after the eclk side of the RAS crossings was reset with the engines and the commands were
+sent through ``hce_ras_cmd_cdc`` (seed 1 unless noted, every bound checker): Verilator
+``-Wall``, slang and ``make elab`` on Secure-boot; the group ``ras_arm_reset`` (INJ_PAR,
+INJ_CTX, INJ_KEY and INJ_STACK armed across a bus-domain reset, INJ_PAR across an
+engine-domain reset) passed on Secure-boot seeds 1, 2 and 3 and on Datacenter-RoT; ``ras``,
+``indep_ras``, ``indep_parity``, ``indep_ras_axi``, ``ras_floor``, ``scrub``, ``key_scrub``,
+``tree_ecc``, ``ctx_ecc``, ``errors``, ``memory``, ``aclk_reset``, ``eclk_reset``,
+``indep_reset``, ``reset_mac_aclk`` and ``reset_mac_eclk`` passed or failed as listed on
+Secure-boot, and ``ras``, ``indep_ras``, ``indep_ras_axi``, ``errors``, ``memory``,
+``aclk_reset``, ``eclk_reset``, ``indep_reset``, ``reset_mac_aclk``, ``reset_mac_eclk``,
+``control``, ``cpl_atomic`` and ``wr_timeout`` on Datacenter-RoT, where ``tc_ras_regs`` also
+failed: it arms INJ_CTX for the next write while the context store's zero fill after reset
+still runs, and a fill write takes it; the revision before this change fails it the same way
+(README, ``ras-regs-ctx-fill``).
+
 Run after the context store, node stack and eclk scrubbers were attached and the failed
 record write was built (Secure-boot, seed 1, tests run with expected failures not excused):
 Verilator ``-Wall`` and slang on both configurations; the group ``ras`` passed (every test,

@@ -348,6 +348,11 @@ RAS unit (doc/ras.rst):
   `grp_key_scrub`, both configurations).
 - `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
+- `ras-regs-ctx-fill`: `HceRasRegsTest` (`grp_ras`, Datacenter-RoT, expected failure) arms INJ_CTX
+  for the next write a few hundred aclk cycles after reset, while the context store's zero fill
+  (4,096 eclk cycles at Datacenter-RoT, 256 at Secure-boot) still runs: a fill write takes the
+  injection (DONE 1, ARM 0) where the test expects the register to stay armed. Seen the same on
+  the revision before the RAS crossings were reset with the engines, seed 1.
 - `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
   descriptor fetches got `ST_DESC_TIMEOUT` and has not been rerun on Datacenter-RoT; on
   Secure-boot seed 2 `tc_ras_inject` fails decoding an error-log head record with bit 22 set
