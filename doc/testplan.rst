@@ -537,6 +537,15 @@ an expected failure with its README known-issues line (``ctx-abort-keep-end``,
 ``ctx-abort-clear``). CPU at Secure-boot per group, as ``make test`` runs them: 63, 36, 37, 34
 and 25 s (a group whose case a checker stops runs fewer rounds).
 
+Run after the read DMA's status from the poisoning bytes, the RAS crossings' eclk side reset with
+the engines and their command sent again after each reset of the eclk side, and the key store's
+``KEY_REF_RESET`` report: ``rdma_status`` and ``ras_arm_reset`` passed on Secure-boot seeds 1, 2
+and 3 and Datacenter-RoT seed 1, and are no longer expected failures. ``key_ereset`` got one
+report (``KEY_REF_RESET``) at every point of its grid, with ``key_ready_o`` low until it, and
+passed its loads and MACs after the reset, in the same runs; it stays an expected failure
+(``key-ereset-done``): the refused reports set ERR_CAUSE.KEY and IRQ_STATUS.ERR, which its
+interrupt check does not expect.
+
 Memory model of the top-level tests
 -----------------------------------
 

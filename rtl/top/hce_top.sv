@@ -152,7 +152,9 @@ module hce_top #(
   // reset port has its own synchronizer in eclk, ANDed with the eclk reset. An aclk reset alone
   // therefore empties every crossing and holds the engines in reset until the bus side runs
   // (asserted with either port, released in eclk after both are released). Both inputs of
-  // the AND are eclk flops released on eclk edges, so the release cannot glitch.
+  // the AND are eclk flops released on eclk edges, so the release cannot glitch. The eclk side
+  // of every RAS crossing is reset the same way: an injection command armed before a reset of
+  // either domain is gone from eclk after it (an aclk reset clears ARM without a disarm word).
   logic                 e_arst_n;  // aclk reset port, synchronized to eclk
   logic                 eng_rst_n;
   logic [NumQueues-1:0] q_err_strobe;  // early error strobes to the queue manager, per queue
@@ -184,9 +186,8 @@ module hce_top #(
   key_done_t                                    key_csr_done_rpt;
   logic                         [ MAX_KEYS-1:0] key_slot_valid;
   logic                         [ MAX_KEYS-1:0] key_slot_locked;
-  // Error events for ERR_CAUSE: lost records, key refusals (the records' statuses come with
-  // the queue manager's record reports)
-  logic                                         cpl_fail_event;
+  // Error event for ERR_CAUSE: key port refusals (lost records and the records' statuses come
+  // with the queue manager's reports)
   logic                                         key_port_refused;
 
   // ---------------------------------------------------------------------------------------------
@@ -347,7 +348,7 @@ module hce_top #(
       .key_csr_rpt_i       (key_csr_done_rpt),
       .key_valid_map_i     (key_slot_valid),
       .key_lock_map_i      (key_slot_locked),
-      .cpl_fail_i          (cpl_fail_event),
+      .cpl_fail_i          (cpl_csr_fail_valid),
       .ras_err_i           (ras_irq_err),
       .key_port_ref_i      (key_port_refused),
       // Failed completion-record writes and the completion rings' room (queue manager)
@@ -1039,7 +1040,7 @@ module hce_top #(
         .a_ev_valid_o (ras_ev_valid[EvCore0+c]),
         .a_ev_o       (ras_ev[EvCore0+c]),
         .eclk_i       (eclk_i),
-        .erst_ni      (e_rst_n),
+        .erst_ni      (eng_rst_n),
         .e_inj_o      (e_par_inj),
         .e_done_i     (e_par_done),
         .e_err_valid_i(e_par_err_valid),
@@ -1164,7 +1165,7 @@ module hce_top #(
       .a_ev_valid_o  (ras_ev_valid[EvKey]),
       .a_ev_o        (ras_ev[EvKey]),
       .eclk_i        (eclk_i),
-      .erst_ni       (e_rst_n),
+      .erst_ni       (eng_rst_n),
       .e_inj_wr_o    (e_key_inj_wr),
       .e_inj_wmask_o (e_key_inj_wmask),
       .e_inj_rd_o    (e_key_inj_rd),
@@ -1183,11 +1184,12 @@ module hce_top #(
   assign key_done_code_o  = key_done_reason;
 
   // ---------------------------------------------------------------------------------------------
-  // Error events for the CSR block's ERR_CAUSE: a record whose write failed, a key port
-  // operation refused. A record with a status other than ST_OK or a key-use status sets its
-  // cause when its write completes, from the queue manager's record report.
+  // Error event for the CSR block's ERR_CAUSE: a key port operation refused. A record whose
+  // write failed sets ERR_CAUSE.CPL_FAIL from the queue manager's failure report, the one event
+  // that also feeds QERR, CPL_FAIL_IDX and the error log; a record with a status other than
+  // ST_OK or a key-use status sets its cause when its write completes, from the queue
+  // manager's record report.
   // ---------------------------------------------------------------------------------------------
-  assign cpl_fail_event   = cplw_done_valid && cplw_done_ready && (cplw_done_status != ST_OK);
   assign key_port_refused = key_done_o && (key_done_reason != KEY_REF_NONE);
 
   // Outputs of the ports whose units are not attached yet (context store, RAS unit).
@@ -1349,7 +1351,7 @@ module hce_top #(
       .a_ev_valid_o  (ras_ev_valid[EvCtx]),
       .a_ev_o        (ras_ev[EvCtx]),
       .eclk_i        (eclk_i),
-      .erst_ni       (e_rst_n),
+      .erst_ni       (eng_rst_n),
       .e_inj_wr_o    (e_ctx_inj_wr),
       .e_inj_wmask_o (e_ctx_inj_wmask),
       .e_inj_rd_o    (e_ctx_inj_rd),
@@ -1428,7 +1430,7 @@ module hce_top #(
       .a_ev_valid_o  (ras_ev_valid[EvStack]),
       .a_ev_o        (ras_ev[EvStack]),
       .eclk_i        (eclk_i),
-      .erst_ni       (e_rst_n),
+      .erst_ni       (eng_rst_n),
       .e_inj_wr_o    (e_stk_inj_wr),
       .e_inj_wmask_o (e_stk_inj_wmask),
       .e_inj_rd_o    (e_stk_inj_rd),
