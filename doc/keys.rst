@@ -551,9 +551,8 @@ Run after the ``KEY_REF_RESET`` report of an operation in flight at an engine-do
 (seed 1 unless noted, every bound checker, ``hce_keys_done_chk`` with its new properties):
 ``dv/model/test_key_model.py``; the group ``key_ereset`` on Secure-boot seeds 1, 2 and 3 and
 Datacenter-RoT: one report at every point of its grid (``KEY_REF_RESET`` at each), with
-``key_ready_o`` low until it, then a load and an HMAC job that match cryptography; the group
-stays an expected failure only because its interrupt check does not expect the ERR_CAUSE.KEY
-that a refused report sets (README, ``key-ereset-done``). A sweep of the reset from 0 to 33
+``key_ready_o`` low until it, then a load and an HMAC job that match cryptography; its
+interrupt check expects the IRQ_STATUS.ERR that a refused report sets through ERR_CAUSE.KEY. A sweep of the reset from 0 to 33
 aclk cycles after the port's handshake (Secure-boot, a scratch test) gave ``KEY_REF_RESET`` up
 to 22 cycles and the load's own report from 23, one each time, 3 to 4 aclk cycles after the
 reset started; the same over the CSR path left KEY_STATUS with BUSY 0 and REFUSED (reason 6) or

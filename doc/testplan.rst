@@ -542,9 +542,9 @@ the engines and their command sent again after each reset of the eclk side, and 
 ``KEY_REF_RESET`` report: ``rdma_status`` and ``ras_arm_reset`` passed on Secure-boot seeds 1, 2
 and 3 and Datacenter-RoT seed 1, and are no longer expected failures. ``key_ereset`` got one
 report (``KEY_REF_RESET``) at every point of its grid, with ``key_ready_o`` low until it, and
-passed its loads and MACs after the reset, in the same runs; it stays an expected failure
-(``key-ereset-done``): the refused reports set ERR_CAUSE.KEY and IRQ_STATUS.ERR, which its
-interrupt check does not expect.
+passed its loads and MACs after the reset, in the same runs. Its interrupt check now expects
+the IRQ_STATUS.ERR that each refused report sets through ERR_CAUSE.KEY (key store specification,
+"Operations"); so corrected, it passed on Secure-boot seed 1.
 
 Memory model of the top-level tests
 -----------------------------------

@@ -52,7 +52,6 @@ KNOWN_FAILURES = {
     # Key store and CSR periphery
     ("scrub", "HceScrubEclkRamsTest", None, None): "key-scrub-writeback",
     ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
-    ("key_ereset", "HceKeyEresetTest", None, None): "key-ereset-done",
     # RAS unit
     ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",

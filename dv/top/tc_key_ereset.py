@@ -113,6 +113,10 @@ class HceKeyEresetTest(HceKeyTestBase):
         if len(done) > 1:
             self.error(f"{what}: {len(done)} key_done_o pulses for one operation: {done}")
         cycle, code, got_slot = done[0]
+        if code != 0:
+            # A refused operation's report sets ERR_CAUSE.KEY, which sets IRQ_STATUS.ERR (key
+            # store specification, "Operations").
+            self.env.driver.err_seen = True
         if got_slot != slot:
             self.error(f"{what}: the done report names slot {got_slot}")
         if watch["ready_early"] is not None:

@@ -334,13 +334,6 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   pass overwrites it: the core may already run the next job, and clearing it there would cost
   every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
   engine until the cut pass is discarded (not measured).
-- `key-ereset-done`: `HceKeyEresetTest` (`grp_key_ereset`, both configurations, expected
-  failure) does not expect the error interrupt of the done reports it asks for: a key port
-  operation cut by a reset of the engine domain alone gets one report, refused with
-  `KEY_REF_RESET`, and a refused report sets ERR_CAUSE.KEY and so IRQ_STATUS.ERR (doc/keys.rst,
-  "Operations"), where the test's interrupt check expects IRQ_STATUS 0. Its other checks pass:
-  one report at every point of the grid with key_ready_o low until it, then a load and an HMAC
-  job that match cryptography.
 - `key-scrub-writeback`: The key store's scrubber reads and reports a corrected word but does not write it back
   (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
