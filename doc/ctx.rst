@@ -289,20 +289,43 @@ Commit (``CTX_OP_COMMIT``)
   slot's users. Words written: 3 + S + P; the response 2 cycles after the last of them is
   issued (grant, header write). The core takes no pass
   command until the commit's last state read (the framing unit holds the next job's core command).
-  A commit that has started is not stopped by an abort: the part has taken effect, and its status
-  is the part's own (the abort ends the jobs behind it). A part's commit starts when its pass
-  ends: from then until the commit's response the engine keeps lane 0's abort from the context
-  store's engine port (whose save buffer it would zeroize) and from the core (whose state the
-  commit reads), and the context store answers the commit, clear or release even if an abort
-  came; only a restore's or prefix read's response is dropped by an abort.
+  A commit that has been asked for is not stopped by an abort (see "Abort of a part"): from
+  the cycle after the part's end is decided until the commit's response the engine keeps lane
+  0's abort from the context store's engine port (whose save buffer it would zeroize) and from
+  the core (whose state the commit reads), and the context store answers the commit, clear or
+  release even if an abort came; only a restore's or prefix read's response is dropped by an
+  abort.
 
 Abort of a part
-  CTRL.ABORT (the engine's lane 0 abort) ends a part that has not reached its commit with
-  ``ST_ABORTED`` and leaves the slot as it was (:doc:`programming`, "What a failed part does
-  to the slot"); the session control hands such a part to the framing unit as aborted, which
-  runs no core pass for it (:doc:`pad`, "Abort"). By phase:
+  One rule, for CTRL.ABORT (the engine's lane 0 abort) and a queue disable (the framing unit's
+  queue abort) alike: the session control decides a part's end in one cycle, and the record's
+  status and the slot always agree (:doc:`programming`, "What a failed part does to the
+  slot"). The decision cycle is
 
-  * waiting for the engine: no request is sent;
+  * for ``OP_CLEAR``, the cycle its clear request is loaded (the request is then offered until
+    taken and the clear takes effect);
+  * for a part whose restore fails (C1 to C3, an uncorrectable count word), the cycle its
+    response is taken (the part opens nothing; the store has emptied the slot where the check
+    says so);
+  * for every other part, the end of its pass (``pass_end`` in ``hce_pad_sess``): the cycle
+    the squeeze unit's status of a part with a core pass arrives, or the first cycle the
+    framing unit is idle again after a part with no core pass (which has no core command and
+    no squeeze command, aborted or not: :doc:`pad`, "Abort").
+
+  An abort up to and including the decision cycle ends the part ``ST_ABORTED`` and leaves the
+  slot as it was: the part ends with a release (no RAM cycle) or, before its request, with
+  none. In that cycle the abort still reaches the core and the context store's engine port,
+  which zeroize the core's state and the save buffer, so no commit may follow it. From the
+  cycle after the decision the decided end takes effect (the commit, clear or release runs;
+  the engine keeps the abort from the core and the store's port until its response) and the
+  part reports the status decided (``ST_OK`` for a committed part and for a clear). A queue
+  abort ends a part only while its lane's squeeze command is not yet offered (:doc:`pad`,
+  "Queue abort"): its cut placeholder status is reported as ``ST_ABORTED`` both in the squeeze
+  command and in the lane status the session control takes for a part with no core pass. How
+  the phases before the decision end:
+
+  * waiting for the engine: no request is sent; the header is handed over as aborted
+    (``sess_cfg_t.err`` = ``ST_ABORTED``: no core pass, :doc:`pad`, "Abort");
   * restore request offered and not yet taken, or taken in the abort cycle: the request is
     not withdrawn; the context store applies the abort to it (its transfer runs without a
     response or a word for the engine, and opens no part) and the session control takes no
@@ -313,10 +336,11 @@ Abort of a part
     ready on ``ctx_pad_part_*``); a state word offered to the core in the abort cycle is
     dropped, as the core's abort rule states for its restore port (:doc:`core`, "Abort and
     zeroization": no handshake is taken in the abort cycle, and the pass is gone after it);
-  * header handed over, pass running: the part ends with the framing unit's ``ST_ABORTED``
-    status and a release;
-  * commit or clear asked for: it takes effect (see "Commit"); a clear's response is always
-    waited for.
+    the context store's checker counts the restore's words afresh after an abort;
+  * header handed over (an abort in the hand-over cycle reaches the framing unit with the
+    header it takes), pass running or no pass: the framing unit ends the lane as aborted
+    and the session control ends the part ``ST_ABORTED`` with a release at its decision
+    cycle.
 
 Bounded port hold
   A restore streams its words at the consumers' pace: the core takes the state words once
@@ -948,8 +972,9 @@ Not built yet
   at the top level (idle inputs there); the completion's ``detail`` field does not carry the
   word address of ``ST_ECC_CTX``.
 * The state words of a restore aborted in the cycle they are offered to the core are
-  dropped (the core's abort rule); no test aborts exactly in a cycle where the core takes
-  restore words, and the session bench does not abort parts.
+  dropped (the core's abort rule); the session bench's abort sweeps
+  (``dv/ctx/sess_abort_tests.py``) abort parts in every cycle of their restore, the cycles
+  in which the core takes restore words included.
 * No top-level test makes a restore stall long enough to give the port up
   (``c_restore_paused`` not hit at the top level); the unit bench's ``ctx_slow_consumer``
   does, and the bound is asserted on every run.

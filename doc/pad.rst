@@ -356,6 +356,12 @@ Abort
   fed, and the core waited for its block forever (the next part then waited for an idle
   engine, and a later one-shot job ran with the waiting pass's configuration).
 
+  A session part with no core pass (``sess_cfg_t.nocore``: it absorbs no whole block) has no
+  core command and no squeeze command, aborted or not: an aborted one, like a finished one,
+  goes from its pass to LS_END, drains its stream up to ``last`` and ends; the session
+  control, which decides the part's end once the framing unit is idle, sends its status
+  (:doc:`ctx`, "Abort of a part").
+
 Queue abort
   ``qabort_i[q]`` ends the jobs of queue ``q`` only (the job header's ``id.queue``): the running
   job of a lane, and a header of that queue held in a header register (marked, it ends when it
@@ -367,7 +373,9 @@ Queue abort
   or squeeze request is touched. The lane's error path treats ``ST_ABORTED`` as its own abort
   (no cut), so the cut sets a placeholder status the framing unit never produces otherwise
   (``ST_BAD_FIELD``); the squeeze command of that lane carries ``ST_ABORTED``, ``suppress`` = 1
-  and ``no_state`` = 0. A lane whose status already holds an error keeps it (first error
+  and ``no_state`` = 0; the lane status that the session control takes for a session part
+  with no core pass (``sess_status_o``) reads ``ST_ABORTED`` too (the cut flag, like the lane
+  status, is kept until the lane's next header). A lane whose status already holds an error keeps it (first error
   wins). Squeeze commands of lanes ended by ``abort_i`` carry ``no_state`` = 1: the squeeze unit
   takes no state for them.
 

@@ -468,7 +468,15 @@ What a failed part does to the slot
 
   The effect follows what the engine found, not the status reported: a part that finds
   ``ST_ECC_CTX`` or ``ST_KEY_CHANGED`` empties its slot also where a read error of its
-  source is the status of its completion.
+  source, or an abort during its restore, is the status of its completion.
+
+  CTRL.ABORT and a queue disable: a part they reach before its end is decided ends
+  ``ST_ABORTED`` and changes nothing, as above. A part whose end is decided (its pass has
+  ended and its commit or clear of the slot runs, or an ``OP_CLEAR`` has been sent to the
+  context store) is not stopped by them: it ends with its own status (``ST_OK``) and its
+  whole effect (the state after its last block or its last output byte, or the slot
+  emptied). So an ``ST_OK`` record always means the part took effect and an ``ST_ABORTED``
+  record that it did not, whatever the moment of the abort.
 
 Session state per slot
   =============  ===========================================================================
@@ -830,4 +838,6 @@ Abort
 
 CTRL.ABORT ends every job running in the engines with ``ST_ABORTED``; output already started is
 completed with zero bytes so that no engine data reaches memory after the abort. Descriptors not
-yet handed to a core stay in their rings.
+yet handed to a core stay in their rings. A session part whose end is already decided (its commit or
+clear running) ends with its own status and effect ("Multi-part sessions", "What a failed part
+does to the slot").

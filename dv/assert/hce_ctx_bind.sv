@@ -31,7 +31,8 @@ bind hce_ctx hce_ctx_chk #(
     .state_ready_i(ctx_core_ready_i),
     .state_word_i (ctx_core_word_o),
     .part_valid_i (ctx_pad_part_valid_o),
-    .part_ready_i (ctx_pad_part_ready_i)
+    .part_ready_i (ctx_pad_part_ready_i),
+    .abort_i      (eng_ctx_abort_i)
 );
 
 bind hce_ctx_eng hce_hs_chk #(

@@ -4,7 +4,8 @@
 // engines), at most one RAM operation per cycle, the port granted only while it is free and to one
 // engine, RAM operations, flag updates and the done pulse only from the port holder (from its grant
 // cycle on); per engine, the restore words of a transfer numbered 0, 1, ... with last on word 7
-// (SHA-2) or 24 (Keccak) and no partial word while state words are still owed. Input-only. Latency
+// (SHA-2) or 24 (Keccak) and no partial word while state words are still owed; an abort of the
+// engine ends its restore (no word of it offered after the abort cycle). Input-only. Latency
 // and handshakes: none. No property is checked at the first clock edge, where a simulator may see
 // the random initial values before the reset and the inputs are driven.
 
@@ -42,7 +43,8 @@ module hce_ctx_chk #(
     input wire logic [NumEng-1:0] state_ready_i,
     input wire hce_core_pkg::core_state_word_t [NumEng-1:0] state_word_i,
     input wire logic [NumEng-1:0] part_valid_i,
-    input wire logic [NumEng-1:0] part_ready_i
+    input wire logic [NumEng-1:0] part_ready_i,
+    input wire logic [NumEng-1:0] abort_i  // engine's abort of its open part
 );
 
   // Off at the first clock edge, where a simulator may see the random initial values before
@@ -91,7 +93,8 @@ module hce_ctx_chk #(
         port_req_i[e] && !port_gnt_i[e] |=> port_req_i[e])
     else $error("engine %0d dropped its port request before the grant", e);
 
-    // Restore word count: the next index expected, 0 between transfers.
+    // Restore word count: the next index expected, 0 between transfers. An abort ends the
+    // restore (the store drops the words not yet taken, the core the pass they were for).
     logic [hce_pkg::LANE_IDX_W-1:0] exp_idx_q;
     logic                           st_fire;
 
@@ -99,6 +102,8 @@ module hce_ctx_chk #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : exp_idx_reg
       if (!rst_ni) begin
+        exp_idx_q <= '0;
+      end else if (abort_i[e]) begin
         exp_idx_q <= '0;
       end else if (st_fire) begin
         exp_idx_q <= state_word_i[e].last ? '0 : (state_word_i[e].idx + 1'b1);
@@ -116,6 +121,13 @@ module hce_ctx_chk #(
         (32'(state_word_i[e].idx) == hce_pkg::CTX_SHA2_STATE_WORDS - 1) ||
         (32'(state_word_i[e].idx) == hce_pkg::CTX_KECCAK_STATE_WORDS - 1))
     else $error("engine %0d: last restore word at index %0d", e, state_word_i[e].idx);
+
+    // A restore word offered in an abort cycle is dropped (the core takes none in that cycle
+    // and its pass is gone after it): the store drops the rest of the restore with it, so no
+    // word of the aborted restore is offered after the abort.
+    a_state_gone_after_abort :
+    assert property (@(posedge clk_i) disable iff (chk_off) abort_i[e] |=> !state_valid_i[e])
+    else $error("engine %0d: restore word offered after the abort of its restore", e);
 
     a_part_after_state :
     assert property (@(posedge clk_i) disable iff (chk_off)

@@ -2,9 +2,9 @@
 //
 // Function: hce_engine (core 0) with an hce_ctx of one engine and NumCtx slots attached to its
 // session control, core restore and state read, partial-block and tail ports; the engine's
-// job, stream, key, output, status and control ports are the wrapper's. The key store's load
-// counts read 0 and the scrub and injection inputs are idle. Latency and handshakes: as
-// hce_engine.
+// job, stream, key, output, status and control ports (abort and queue abort) are the
+// wrapper's. The key store's load counts read 0 and the scrub and injection inputs are idle.
+// Latency and handshakes: as hce_engine.
 
 `default_nettype none
 
@@ -32,6 +32,7 @@ module hce_sess_tb #(
     input  wire logic                                        sts_ready_i,
     output hce_pkg::eng_sts_t                                sts_o,
     input  wire logic              [                    1:0] abort_i,
+    input  wire logic              [hce_pkg::MAX_QUEUES-1:0] qabort_i,
     output logic                                             idle_o,
     input  wire logic                                        ras_inj_valid_i,
     input  wire logic              [hce_pkg::LANE_IDX_W-1:0] ras_inj_lane_i,
@@ -95,9 +96,9 @@ module hce_sess_tb #(
       .ras_inj_valid_i      (ras_inj_valid_i),
       .ras_inj_lane_i       (ras_inj_lane_i),
       .ras_parity_err_o     (ras_parity_err_o),
-      // Idle in this bench: queue aborts, the core's zeroization, register parity injection
-      // and the key store's zeroize notice and release points (no key store here).
-      .qabort_i             ('0),
+      .qabort_i             (qabort_i),
+      // Idle in this bench: the core's zeroization, register parity injection and the key
+      // store's zeroize notice and release points (no key store here).
       .ctx_zeroize_i        (1'b0),
       .par_inj_i            ('0),
       .par_done_o           (),

@@ -181,11 +181,15 @@ module hce_engine #(
   logic                                           core_idle;
   logic                                           sqz_idle;
 
-  // A part whose pass has ended is committed whatever an abort says (context store
-  // microarchitecture, the abort rule): while its commit runs, lane 0's abort reaches neither
+  // A part whose end is decided keeps it whatever an abort says (context store
+  // microarchitecture, "Abort of a part"): an abort up to the decision cycle ends the part
+  // ST_ABORTED in the session control and reaches every unit; from the next cycle until the
+  // response of the part's commit, clear or release (commit_o) lane 0's abort reaches neither
   // the context store, whose save buffer it would zeroize, nor the core, whose state the commit
-  // reads and which the abort would zeroize. No other job is in the engine then: the session
-  // control takes no header until the part's status has left.
+  // reads and which the abort would zeroize. Both get the same abort, so a restore word that the
+  // store offers in an abort cycle is dropped by both ends (the core ends the restore's pass).
+  // No other job is in the engine then: the session control takes no header until the part's
+  // status has left.
   logic                                           sess_commit;
   logic          [               1:0]             core_abort;
 

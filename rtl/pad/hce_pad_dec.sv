@@ -80,8 +80,13 @@ module hce_pad_dec
     dec_op_st = hce_pkg::ST_OK;
     nop_o     = 1'b0;
     unique case (dec_job.opcode)
+      // An OP_NOP is also how the session control runs an OP_CLEAR: one handed over as aborted
+      // (before its clear was asked for) ends with that status, not as a clear that ran.
       hce_pkg::OP_NOP: begin
         nop_o = 1'b1;
+        if (sess_i.sess) begin
+          dec_op_st = sess_i.err;
+        end
       end
       hce_pkg::OP_HASH: begin
         if (!hce_pkg::mode_is_valid(

@@ -203,7 +203,9 @@ module hce_pad_seq
 
   // Session control of lane 0's whole-core job, taken with a header that comes straight from
   // the port (the session control offers its headers only to an idle framing unit). A pass with
-  // fewer bytes than a block has no core command and no squeeze command (sq_nocore).
+  // fewer bytes than a block has no core command and no squeeze command (sq_nocore), aborted or
+  // not: its lane goes from its pass to LS_END, and the session control, which decides the
+  // part's end once the framing unit is idle, sends its status.
   sess_cfg_t sq_sess_q;
   logic      sq_nocore;
 
@@ -220,7 +222,9 @@ module hce_pad_seq
   logic sq_sess_ok;
 
   assign sq_sess_ok = cmd_lanes[0] && sq_whole_q && (sq_dec_st[0] == hce_pkg::ST_OK);
-  assign sess_status_o = status_i[0];
+  // Lane 0's status for that end, as its squeeze command would report it (a queue abort's cut
+  // placeholder is ST_ABORTED); both registers hold it until the lane's next header.
+  assign sess_status_o = sq_qcut_q[0] ? hce_pkg::ST_ABORTED : status_i[0];
   assign sq_active = sq_busy[0] && (sq_state_q[0] != LS_END);
 
   // ---------------------------------------------------------------------------------------------
@@ -365,9 +369,14 @@ module hce_pad_seq
             sq_state_d[l] = LS_PASS;
           end
         end
-        // Pass start, core command, the lane running.
+        // Pass start, core command, the lane running. A session part with no core pass sends
+        // its bytes to the save buffer in LS_RUN (an aborted one drains its stream there).
         LS_PASS: begin
-          sq_state_d[l] = sq_abort_q[l] ? LS_SQZ : (((l == 0) && sq_nocore) ? LS_RUN : LS_CMD);
+          if ((l == 0) && sq_nocore) begin
+            sq_state_d[l] = LS_RUN;
+          end else begin
+            sq_state_d[l] = sq_abort_q[l] ? LS_SQZ : LS_CMD;
+          end
         end
         LS_CMD: begin
           if (sq_abort_q[l]) begin
@@ -379,7 +388,7 @@ module hce_pad_seq
         // An aborted lane ends its pass at once (pass_done_i).
         LS_RUN: begin
           if (sq_abort_q[l] || pass_done_i[l]) begin
-            sq_state_d[l] = ((l == 0) && sq_nocore && !sq_abort_q[l]) ? LS_END : LS_SQZ;
+            sq_state_d[l] = ((l == 0) && sq_nocore) ? LS_END : LS_SQZ;
           end
         end
         // Squeeze command; the HMAC inner pass goes on to the outer pass.
@@ -516,14 +525,16 @@ module hce_pad_seq
     end
   end
 
-  // The lane took the cut status: its squeeze command reports ST_ABORTED.
+  // The lane took the cut status: its squeeze command, or the lane status that the session
+  // control takes for a part with no core pass, reports ST_ABORTED. Kept, as the lane status
+  // is, until the lane takes its next header.
   always_comb begin
     sq_qcut_d = sq_qcut_q;
     for (int unsigned l = 0; l < NLANES; l++) begin
       if (err_set_o[l] && (err_code_o[l] == QAB_CUT_STATUS) && sq_qab_hit[l]) begin
         sq_qcut_d[l] = 1'b1;
       end
-      if (sq_state_q[l] == LS_IDLE) begin
+      if ((sq_state_q[l] == LS_IDLE) && hdr_take[l]) begin
         sq_qcut_d[l] = 1'b0;
       end
     end

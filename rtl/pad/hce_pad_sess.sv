@@ -2,22 +2,22 @@
 // framing unit and the context store.
 //
 // Function: other jobs pass straight through. A part (OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE,
-// OP_CLEAR) waits until the engine is idle, asks the context store for its restore (UPDATE,
-// FINAL, SQUEEZE) or clear, then hands the header to the framing unit with the pass control
-// (sess_cfg_t): the replayed partial block ahead of the message on lane 0's stream, the loaded
-// length base, no padding and the tail to the save buffer for INIT and UPDATE, no core pass at
-// all when the part fills no block, a pass with no block and the slot's squeeze offset for
-// SQUEEZE. After the pass it asks for the commit (INIT, UPDATE, and FINAL or SQUEEZE with
-// FLAG_KEEP_CTX: the state and the squeeze unit's end offset), the clear (FINAL, SQUEEZE) or
-// the release (a failed pass), and only then lets the part's engine status go, so that the
-// dispatcher frees the slot after the slot is written. A failed restore and a clear run as
-// failed or empty jobs of the framing unit, whose status passes unchanged.
-// CTRL.ABORT before the pass (the part waiting, its restore asked for or running) hands the
-// header over as aborted (ST_ABORTED: no core pass); a clear asked for and a commit take effect.
-// Latency: a part waits until the engine is idle; its header is offered in the cycle after the
-// restore response, its status in the cycle after the commit's; requests leave a register.
-// Handshakes: valid/ready on every stream (a replayed beat offered at an abort is held until
-// the draining lane takes it); abort_i and ctx_ecc_i are pulses.
+// OP_CLEAR) waits until the engine is idle, asks the context store for its restore or clear,
+// then hands the header to the framing unit with the pass control (sess_cfg_t): the replayed
+// partial block ahead of lane 0's message, the length base, no padding and the tail to the save
+// buffer for INIT and UPDATE, no core pass when the part fills no block, a pass with no block
+// and the slot's squeeze offset for SQUEEZE. After the pass it asks for the commit (INIT,
+// UPDATE, FINAL or SQUEEZE with FLAG_KEEP_CTX), the clear (FINAL, SQUEEZE) or the release (a
+// failed pass), and only then lets the part's engine status go, so that the dispatcher frees
+// the slot after the slot is written. A failed restore and a clear run as failed or empty jobs
+// of the framing unit and report the response's status (ST_OK for a clear).
+// Abort: before the hand-over, the header is handed over as aborted (no core pass). A part's
+// end is decided in one cycle (the offer of its clear request, its restore's failed response,
+// the end of its pass); an abort up to and including it ends the part ST_ABORTED, slot as it
+// was; a later one leaves the decided end and status alone (the engine keeps it from the core
+// and the context store port while commit_o is high).
+// Latency: header offered the cycle after the restore response, status the cycle after the
+// commit's. Handshakes: valid/ready (a replayed beat offered at an abort stays offered).
 
 `default_nettype none
 
@@ -96,8 +96,8 @@ module hce_pad_sess
   ctx_hdr_t hdr_q;  // the slot's header (restore), or the new session's
   logic [CTX_CNT_W-1:0] cnt_q;  // the slot's byte count
   sess_cfg_t cfg_q;  // pass control handed with the header
-  logic own_q;  // the part keeps its status (commit or clear after the pass)
-  status_e fail_q;  // status of a part that fails before its pass (else ST_OK)
+  logic own_q;  // the part keeps its status (commit, clear or release after the pass)
+  status_e fail_q;  // status of a part whose end its response decided (else ST_OK)
   logic ecc_q;  // an uncorrectable restore word was passed on
   logic kept_q;  // the core has run no pass since this engine's last commit
   logic [EKEEP_CNT_W+4:0] tail_bytes_q;  // tail bytes of the pass (under a block)
@@ -261,14 +261,20 @@ module hce_pad_sess
   assign sts_take  = sqz_sts_valid_i && own_q;
   assign pass_end  = sts_take || (cfg_q.nocore && eng_idle_i && (replay_q == '0));
 
-  // CTRL.ABORT while the part waits for the engine or its restore request waits for the
-  // context store: the part is aborted before its pass (a clear once asked for takes effect).
-  // The context store applies an abort that finds a restore request waiting to that request.
-  logic ab_q;  // an abort came while the part waited or its request was offered
+  // CTRL.ABORT from the part's take to its end decision. While the part waits for the engine
+  // or its restore request waits for the context store, the part is aborted before its pass
+  // (the context store applies an abort that finds a restore request waiting to that request).
+  // From the hand-over to the end of the pass it makes the part's end ST_ABORTED with a
+  // release: the abort has reached the core and the context store's engine port in its cycle
+  // (the engine keeps it from them only from the cycle after the end decision, commit_o), so
+  // their state and save buffer are no longer the part's. A clear once asked for takes effect.
+  logic ab_q;  // an abort came since the part was taken
   logic ab_any;  // that, or one now
   logic part_clear;  // the part is an OP_CLEAR
+  logic end_fixed;  // the restore or clear response decided the part's end (status fail_q)
 
   assign part_clear = (job_q.opcode == OP_CLEAR);
+  assign end_fixed = part_clear || (fail_q != ST_OK);
   assign ab_any = ab_q || abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : abort_reg
@@ -276,18 +282,21 @@ module hce_pad_sess
       ab_q <= 1'b0;
     end else if (st_q == P_IDLE) begin
       ab_q <= 1'b0;
-    end else if (abort_i && ((st_q == P_WAIT) || (st_q == P_REQ))) begin
+    end else if (abort_i && ((st_q == P_WAIT) || (st_q == P_REQ) || (st_q == P_HAND) ||
+                             (st_q == P_RUN))) begin
       ab_q <= 1'b1;
     end
   end
 
   // The part is handed over as aborted: at the end of the wait, at the take of its restore
   // request, or while its restore runs (the context store then drops its response and words).
+  // An abort in the hand-over cycle leaves the handed header as it is: the framing unit
+  // applies that abort to the header it takes, and ab_q ends the part.
   logic ab_req;
   logic ab_rsp;
 
   assign ab_req = (st_q == P_REQ) && req_fire && ab_any && !part_clear;
-  assign ab_rsp = abort_i && (((st_q == P_RSP) && !part_clear) || (st_q == P_HAND));
+  assign ab_rsp = abort_i && (st_q == P_RSP) && !part_clear;
 
   always_comb begin : next_state
     st_d = st_q;
@@ -318,12 +327,13 @@ module hce_pad_sess
       // Parts that keep their status wait for the pass; the others are the framing unit's.
       P_HAND: begin
         if (hand_fire) begin
-          st_d = (own_q && !abort_i) ? P_RUN : P_IDLE;
+          st_d = own_q ? P_RUN : P_IDLE;
         end
       end
+      // A part whose response decided its end has no request after its empty job.
       P_RUN: begin
         if (pass_end) begin
-          st_d = P_CREQ;
+          st_d = end_fixed ? P_STS : P_CREQ;
         end
       end
       P_CREQ: begin
@@ -389,12 +399,15 @@ module hce_pad_sess
       cfg_q <= abort_cfg;
       own_q <= 1'b0;
     end else if ((st_q == P_RSP) && rsp_fire) begin
+      // A clear has taken effect, and a failed restore has opened no part (the context store
+      // has emptied the slot where the check says so): their end is decided, and they keep
+      // their status (ST_OK, or the check's) whatever their empty job in the framing unit
+      // reports.
+      own_q <= 1'b1;
       if (job_q.opcode == OP_CLEAR) begin
         cfg_q <= '0;
-        own_q <= 1'b0;
       end else begin
         cfg_q  <= rsp_cfg;
-        own_q  <= (ctx_rsp_i.status == ST_OK);
         hdr_q  <= ctx_rsp_i.hdr;
         cnt_q  <= ctx_rsp_i.byte_cnt;
         fail_q <= ctx_rsp_i.status;
@@ -455,11 +468,19 @@ module hce_pad_sess
   // Context store requests
   // ---------------------------------------------------------------------------------------------
   // The part's result: its lane status (the held squeeze status, or the framing unit's lane
-  // status for a part with no core pass), ST_ECC_CTX after an uncorrectable restore word.
+  // status for a part with no core pass), ST_ABORTED after an abort up to this cycle, ST_ECC_CTX
+  // after an uncorrectable restore word (the context store has emptied the slot), and the
+  // response's status where that decided the end.
   always_comb begin : part_end
     end_st = sqz_sts_valid_i ? sqz_sts_i.status : pad_status_i;
+    if (ab_any) begin
+      end_st = ST_ABORTED;
+    end
     if (ecc_q) begin
       end_st = ST_ECC_CTX;
+    end
+    if (end_fixed) begin
+      end_st = fail_q;
     end
     if (end_st != ST_OK) begin
       end_op = CTX_OP_RELEASE;
@@ -524,7 +545,7 @@ module hce_pad_sess
 
   assign tail_bytes_d = pad_tail_valid_i ?
       (tail_bytes_q + (EKEEP_CNT_W + 5)'(pad_tail_i.keep)) : tail_bytes_q;
-  assign req_load = ((st_q == P_WAIT) && (st_d == P_REQ)) || ((st_q == P_RUN) && pass_end);
+  assign req_load = ((st_q == P_WAIT) && (st_d == P_REQ)) || ((st_q == P_RUN) && (st_d == P_CREQ));
 
   always_comb begin : ctx_req
     req_d            = '0;
@@ -659,8 +680,7 @@ module hce_pad_sess
 
   logic unused_sess;
 
-  assign unused_sess = ^{fail_q, pad_tail_i.data, pad_tail_i.last, pad_tail_i.poison,
-                         pad_tail_i.lane};
+  assign unused_sess = ^{pad_tail_i.data, pad_tail_i.last, pad_tail_i.poison, pad_tail_i.lane};
 
 endmodule
 

@@ -57,9 +57,11 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   OP_SQUEEZE parts continuing an XOF from its saved squeeze position (packed output beats from
   any position), restore and commit over the core's restore and state read ports with the
   partial block replayed and the 128-bit byte count loaded, one holder per slot with
-  ST_CTX_BUSY across queues; an abort at any phase of a part (restore, replay, pass, commit)
-  ends it as a real abort does, with no orphan core pass, and a restore that the core does
-  not take gives the shared RAM port up after 8 idle cycles. The dispatcher spreads
+  ST_CTX_BUSY across queues; CTRL.ABORT or a queue disable at any cycle of a part (restore,
+  replay, hand-over, pass or its absence, commit) ends it either ST_ABORTED with the slot as
+  it was or, once its end is decided, with its own status and its whole effect, with no
+  orphan core pass or squeeze command; a restore that the core does not take gives the
+  shared RAM port up after 8 idle cycles. The dispatcher spreads
   parts over the cores with context affinity (a part on the core that still holds its state
   skips the restore; PERF_CTX_MULTI and PERF_CTX_RESIDENT count them), and a part whose slot
   is busy with an earlier job of its queue waits in the queue's park register while the
@@ -269,12 +271,10 @@ Context store and sessions (doc/ctx.rst):
   includes it); nothing reads it for Keccak modes.
 - The dispatcher's affinity hint takes an output part with `FLAG_KEEP_CTX` as the end of its
   session, so the next `OP_SQUEEZE` restores from the slot (a lost skip, not a wrong result).
-- The restore-word stream from the context store to the core may drop an offered word in the
-  cycle of an abort (its checker, like the core's on the same wires, is off in that cycle; the
-  partial-block stream keeps valid until ready). A commit still holds the context RAM port
-  while it waits for the core to be idle (bounded only because the core is idle at a commit),
-  and no top-level test makes a restore stall long enough to give up the port
-  (`c_restore_paused` is hit by the context store bench only).
+- A commit still holds the context RAM port while it waits for the core to be idle (bounded
+  only because the core is idle at a commit), and no top-level test makes a restore stall
+  long enough to give up the port (`c_restore_paused` is hit by the context store bench
+  only).
 - `top_ctx_update_cycles` at Secure-boot is 1,445 aclk cycles with and without affinity
   (`HceCtxSmokeTest`, seed 1).
 
