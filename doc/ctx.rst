@@ -759,6 +759,28 @@ cores in the dispatcher, one ``hce_ctx`` in eclk at the top level attached to ev
 the checkers ``dv/assert/hce_ctx_chk.sv`` and ``dv/assert/hce_disp_slots_chk.sv`` and their
 bind files (listed in ``dv/assert/all.f``).
 
+Run on the revision with the one abort rule of "Abort of a part" (seed 1):
+
+* ``dv/ctx`` ``test_sess_abort`` (new, the session bench with 4 slots: CTRL.ABORT in
+  ``sess_abort_tests``, the queue abort of the part's queue in ``sess_qabort_tests``, each
+  pulsed 1 to L + 2 eclk cycles after the part's header handshake, L the part's length in a
+  round without it, with the driver's backpressure the same in every round; OP_UPDATE and
+  OP_INIT with and without a core pass, OP_FINAL with and without ``FLAG_KEEP_CTX``,
+  OP_SQUEEZE with and without it, OP_CLEAR; state kept at every delay, restored at every third):
+  every round ``ST_ABORTED`` with the slot as it was or ``ST_OK`` with the part's effect, no
+  checker firing, 18 of 18 sweeps passed. On the revision before they failed: a wrong
+  OP_FINAL digest after an OP_UPDATE that ended ``ST_OK`` with an abort in its end cycle,
+  ``hce_pad_chk`` ``a_sqz_for_open_lane`` (OP_INIT with no core pass), ``hce_ctx_chk``
+  ``a_state_idx``, ``ST_BAD_FIELD`` after a queue abort, and an OP_CLEAR that ended ``ST_OK``
+  with its slot not cleared. ``test_ctx`` (both sizes), ``test_disp_slots`` (both sizes),
+  ``test_sess`` (4 and 64 slots) and ``test_sess_sqz_pos``: passed.
+* Top level, Secure-boot: ``ctx_abort_phases``, ``ctx_abort_restore``, ``ctx_abort_commit``
+  passed; the sweeps ``ctx_abort_keep``, ``ctx_abort_parts``, ``ctx_qdisable_noblock`` and
+  ``ctx_abort_clear`` passed (no failing round), ``ctx_abort_noblock``'s cases passed but its
+  last case runs out of the simulation's cycle budget in the group (README known issue
+  ``ctx-abort-noblock-budget``; alone it passed). Datacenter-RoT: the same sweeps passed, with
+  the same budget failure of ``ctx_abort_noblock``'s last case.
+
 Run on the revision with the part aborts, the bounded port hold and the split modules
 (``hce_ctx_check``, ``hce_ctx_order``, ``hce_pad_key``, ``hce_pad_sqz_cmd``), seed 1, each with
 ``HCE_SEED=1 HCE_BUILD_JOBS=3 .venv/bin/python -m pytest -q -p no:cacheprovider -n 2 dv/top/

@@ -230,7 +230,6 @@ class Bench:
 async def sweep(dut, name, queue_abort, salt):
     """Every abort delay over the part `name`, state kept and restored."""
     rng, eng = await started(dut, f"sess_abort {name}", salt)
-    dut.qabort_i.value = 0
     bench = Bench(dut, rng, eng)
     seed = int(os.environ.get("HCE_SEED", "1"), 0)
     for restore in (False, True):

@@ -57,7 +57,8 @@ class Engine:
         cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
         for sig in (dut.job_valid_i, dut.job_i, dut.dat_valid_i, dut.dat_i, dut.key_req_ready_i,
                     dut.key_rsp_valid_i, dut.key_rsp_i, dut.key_zeroize_i, dut.out_ready_i,
-                    dut.sts_ready_i, dut.abort_i, dut.ras_inj_valid_i, dut.ras_inj_lane_i):
+                    dut.sts_ready_i, dut.abort_i, dut.qabort_i, dut.ras_inj_valid_i,
+                    dut.ras_inj_lane_i):
             sig.value = 0
         dut.rst_ni.value = 0
         for _ in range(5):

@@ -277,36 +277,12 @@ Context store and sessions (doc/ctx.rst):
   only).
 - `top_ctx_update_cycles` at Secure-boot is 1,445 aclk cycles with and without affinity
   (`HceCtxSmokeTest`, seed 1).
-- `ctx-abort-keep-end`: CTRL.ABORT in the cycle where a part's ST_OK is decided, before its
-  commit, ends the part ST_OK and commits a zeroized state: the next OP_SQUEEZE writes zeros to
-  the end of the rate block, then Keccak-f[1600] of the zero state. Secure-boot seed 1, d in
-  aclk cycles after the doorbell: OP_FINAL with FLAG_KEEP_CTX at d = 147 and 148 (SHAKE128),
-  163 (SHAKE256, cSHAKE256) (`HceCtxAbortKeepFinalTest`, `grp_ctx_abort_keep`); SHAKE128
-  OP_INIT of 200 bytes at d = 128, 129, 131 (`HceCtxAbortPartsTest`, `grp_ctx_abort_parts`,
-  whose OP_UPDATE sweep `ctx-abort-restore-idx` then stops); SHAKE256 OP_SQUEEZE within the
-  rate block at d = 81 (`HceCtxAbortNoblockSqueezeTest`, `grp_ctx_abort_noblock`); at
-  Datacenter-RoT SHAKE256 OP_SQUEEZE with FLAG_KEEP_CTX across a rate block at d = 140
-  (`HceCtxAbortSqueezeTest`); expected failures.
-- `ctx-abort-restore-idx`: CTRL.ABORT while a restore's state words stream to the core (up to
-  the part's pass command, about 50 aclk cycles after the restore request on Secure-boot) is
-  followed, at the next restore, by `hce_ctx_chk a_state_idx` ("restore word 0, expected N"),
-  which stops the simulation: `HceCtxAbortSqueezeTest` (`grp_ctx_abort_parts`, OP_SQUEEZE
-  with FLAG_KEEP_CTX, abort at d = 91, Secure-boot seed 1), the OP_UPDATE sweep of
-  `HceCtxAbortPartsTest` (d = 91) and, at Datacenter-RoT, `HceCtxAbortNoblockSqueezeTest`
-  (d = 64); expected failures. Not analysed further.
-- `ctx-abort-noblock`: CTRL.ABORT of an OP_UPDATE or OP_INIT that runs no core pass sends a
-  squeeze command for a pass that never ran: `hce_pad_chk a_sqz_for_open_lane` stops the
-  simulation (`HceCtxAbortNoblockUpdateTest`, `HceCtxAbortNoblockInitTest`,
-  `grp_ctx_abort_noblock`, expected failures).
-- `ctx-qdisable-status`: A queue disable of an OP_UPDATE that absorbs no whole block ends it
-  with ST_BAD_FIELD (the framing unit's placeholder for the cut) instead of ST_ABORTED:
-  Secure-boot seed 1, d = 57 to 92 (SHAKE128) and 58 to 79 (SHA-256) aclk cycles after the
-  doorbell (`HceCtxQdisableNoblockTest`, `grp_ctx_qdisable_noblock`, expected failure).
-- `ctx-abort-clear`: The record of an OP_CLEAR hit by CTRL.ABORT does not say what happened
-  to the slot: ST_ABORTED with the slot cleared (Secure-boot seed 1: d = 45 to 146 aclk
-  cycles after the doorbell; Datacenter-RoT: 41 to 141) and ST_OK with the slot still holding
-  its session (d = 40 and 41; Datacenter-RoT: 36) (`HceCtxAbortClearTest`,
-  `grp_ctx_abort_clear`, expected failure).
+- `ctx-abort-noblock-budget`: `grp_ctx_abort_noblock` needs more aclk cycles than its
+  simulation's budget (`SIM_CYCLES`: 540,000 at Secure-boot, 180,000 at Datacenter-RoT, for
+  the group's three cases together): its last case, `HceCtxAbortNoblockSqueezeTest`, starts
+  with 89,218 (Secure-boot) or 49,849 (Datacenter-RoT) cycles left, needs about 192,000 on
+  Secure-boot, and ends by the watchdog (seed 1, expected failure); run alone on Secure-boot it
+  passes, every round with its status and slot in agreement.
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until
