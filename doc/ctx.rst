@@ -774,12 +774,23 @@ Run on the revision with the one abort rule of "Abort of a part" (seed 1):
   ``a_state_idx``, ``ST_BAD_FIELD`` after a queue abort, and an OP_CLEAR that ended ``ST_OK``
   with its slot not cleared. ``test_ctx`` (both sizes), ``test_disp_slots`` (both sizes),
   ``test_sess`` (4 and 64 slots) and ``test_sess_sqz_pos``: passed.
-* Top level, Secure-boot: ``ctx_abort_phases``, ``ctx_abort_restore``, ``ctx_abort_commit``
-  passed; the sweeps ``ctx_abort_keep``, ``ctx_abort_parts``, ``ctx_qdisable_noblock`` and
-  ``ctx_abort_clear`` passed (no failing round), ``ctx_abort_noblock``'s cases passed but its
-  last case runs out of the simulation's cycle budget in the group (README known issue
-  ``ctx-abort-noblock-budget``; alone it passed). Datacenter-RoT: the same sweeps passed, with
-  the same budget failure of ``ctx_abort_noblock``'s last case.
+* Top level (``dv/top/test_top.py``, every checker bound), Secure-boot: the sweeps
+  ``ctx_abort_keep``, ``ctx_abort_parts`` (with ``HceCtxAbortRestoreStreamTest``),
+  ``ctx_abort_noblock``, ``ctx_qdisable_noblock`` and ``ctx_abort_clear`` passed, no failing
+  round (on the revision before they failed: ``ST_OK`` with a zeroized state committed,
+  ``a_state_idx``, ``a_sqz_for_open_lane``, ``ST_BAD_FIELD``, OP_CLEAR statuses that did not
+  match the slot); ``ctx_abort_phases``, ``ctx_abort_restore``, ``ctx_abort_commit``,
+  ``ctx_sqz_pos``, ``ctx``, ``ctx_smoke``, ``ctx_rderr``, ``ctx_ecc`` passed
+  (``HceCtxPrefixTest`` an expected failure). Datacenter-RoT: ``ctx_abort_phases``,
+  ``ctx_abort_restore``, ``ctx_abort_commit``, ``ctx_sqz_pos``, ``ctx_smoke``, ``ctx_rderr``,
+  ``ctx_ecc`` and the sweeps passed, but for ``ctx_abort_noblock``'s last case, which the
+  group's cycle budget does not reach (README known issue ``ctx-abort-noblock-budget``); in
+  ``ctx`` ``HceCtxResetTest`` runs out of its cycle budget, as it does on the revision before
+  (``ctx-reset-budget``).
+* ``dv/engine`` abort groups (``abort``, ``abort_output``, ``abort_stalled``, ``lane_abort``,
+  ``lane_abort_output``, ``lane_abort_whole``): passed. ``make lint-verilator``,
+  ``make lint-slang`` (both configurations), ``make lint-format`` and
+  ``make elab-CONFIG_SECURE_BOOT``: passed.
 
 Run on the revision with the part aborts, the bounded port hold and the split modules
 (``hce_ctx_check``, ``hce_ctx_order``, ``hce_pad_key``, ``hce_pad_sqz_cmd``), seed 1, each with

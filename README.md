@@ -277,39 +277,15 @@ Context store and sessions (doc/ctx.rst):
   only).
 - `top_ctx_update_cycles` at Secure-boot is 1,445 aclk cycles with and without affinity
   (`HceCtxSmokeTest`, seed 1).
-- `ctx-abort-keep-end`: CTRL.ABORT in the cycle where a part's ST_OK is decided, before its
-  commit, ends the part ST_OK and commits a zeroized state: the next OP_SQUEEZE (or the
-  part's own output) gives zeros to the end of the rate block, then Keccak-f[1600] of the zero
-  state. Seed 1, d in aclk cycles after the doorbell, Secure-boot / Datacenter-RoT: OP_FINAL
-  with FLAG_KEEP_CTX, SHAKE128 at d = 147 and 148 / 175, SHAKE256 and cSHAKE256 at 163
-  (`HceCtxAbortKeepFinalTest`, `grp_ctx_abort_keep`); OP_INIT of 200 bytes at 130 / OP_UPDATE
-  of a rate block at 152 and 153 (`HceCtxAbortPartsTest`, `grp_ctx_abort_parts`); OP_SQUEEZE
-  with FLAG_KEEP_CTX across a rate block at 119 and 120 / 138 and 139
-  (`HceCtxAbortSqueezeTest`); OP_SQUEEZE within the rate block at 81 and 82 on Secure-boot
-  (`HceCtxAbortNoblockSqueezeTest`, `grp_ctx_abort_noblock`); expected failures.
-- `ctx-abort-restore-idx`: CTRL.ABORT while the state words of an OP_UPDATE's restore stream to
-  the core, with the session's next OP_UPDATE right behind it, is followed at that restore by
-  `hce_ctx_chk a_state_idx` ("restore word 0, expected 2"), which stops the simulation
-  (`HceCtxAbortRestoreStreamTest`, `grp_ctx_abort_parts`, Secure-boot seed 1: an abort at
-  d = 65, then the next part's restore, aborted at 67; expected failure). Not analysed
-  further.
-- `ctx-abort-noblock`: CTRL.ABORT of an OP_UPDATE or OP_INIT that runs no core pass sends a
-  squeeze command for a pass that never ran: `hce_pad_chk a_sqz_for_open_lane` stops the
-  simulation (`HceCtxAbortNoblockUpdateTest`, `HceCtxAbortNoblockInitTest`,
-  `grp_ctx_abort_noblock`, seed 1: in the rounds with d = 60 and 44 on Secure-boot, 59 and 39
-  on Datacenter-RoT); at Datacenter-RoT an OP_SQUEEZE within the rate block aborted at d = 72
-  is followed by `hce_ctx_chk a_part_after_state` ("partial-block word before the last restore
-  word") (`HceCtxAbortNoblockSqueezeTest`); expected failures.
-- `ctx-qdisable-status`: A queue disable of an OP_UPDATE that absorbs no whole block ends it
-  with ST_BAD_FIELD (the framing unit's placeholder for the cut) instead of ST_ABORTED, the slot
-  left as it was: seed 1, d = 56 to 91 (SHAKE128) and 56 to 79 (SHA-256) aclk cycles after the
-  doorbell on Secure-boot, 53 to 88 (SHAKE128) on Datacenter-RoT (`HceCtxQdisableNoblockTest`,
-  `grp_ctx_qdisable_noblock`, expected failure).
-- `ctx-abort-clear`: The record of an OP_CLEAR hit by CTRL.ABORT does not say what happened to
-  the slot: ST_ABORTED with the slot cleared (seed 1: d = 45 to 146 aclk cycles after the
-  doorbell on Secure-boot, 41 to 142 on Datacenter-RoT) and ST_OK with the slot still holding
-  its session (d = 40 and 41; 36) (`HceCtxAbortClearTest`, `grp_ctx_abort_clear`, expected
-  failure).
+- `ctx-abort-noblock-budget`: At Datacenter-RoT `grp_ctx_abort_noblock` needs more aclk
+  cycles than its simulation's budget (`SIM_CYCLES` 180,000 for the group's three cases):
+  its last case, `HceCtxAbortNoblockSqueezeTest`, starts with 37,228 cycles left and ends by
+  the watchdog (seed 1, expected failure, run by `make test-full`); its two earlier cases pass
+  every round, and at Secure-boot the whole group passes.
+- `ctx-reset-budget`: `HceCtxResetTest` (`grp_ctx`) does not finish within its own budget
+  of 20,000 aclk cycles at Datacenter-RoT (64 slots, seed 1: jobs still running when the
+  watchdog ends it, not a hang), on this revision and on the revision before the session-abort
+  changes alike (expected failure, run by `make test-full`); not analysed further.
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until
