@@ -25,7 +25,7 @@ END_GAP = 24                   # aclk cycles before the end request where the gr
 CHAIN_ROUNDS = 4               # timed OP_UPDATE parts per session of the chained shape
 
 
-class HceCtxAbortRestoreStreamTest(HceCtxCutRounds):
+class HceCtxAbortStreamTest(HceCtxCutRounds):
     """CTRL.ABORT while a restore's state words stream to the core."""
 
     max_cycles = 120_000
@@ -33,6 +33,8 @@ class HceCtxAbortRestoreStreamTest(HceCtxCutRounds):
 
     def grid(self, rel):
         margin, sparse, _, _ = self.GRID[self.env.cfg.name]
+        if "restore" not in rel or "end" not in rel:
+            return [], set(), margin
         start = rel["restore"] + self.env.rng.randrange(sparse)
         return list(range(start, rel["end"] - END_GAP, sparse)), set(), margin
 
