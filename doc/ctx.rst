@@ -775,7 +775,7 @@ Run on the revision with the one abort rule of "Abort of a part" (seed 1):
   with its slot not cleared. ``test_ctx`` (both sizes), ``test_disp_slots`` (both sizes),
   ``test_sess`` (4 and 64 slots) and ``test_sess_sqz_pos``: passed.
 * Top level (``dv/top/test_top.py``, every checker bound), Secure-boot: the sweeps
-  ``ctx_abort_keep``, ``ctx_abort_parts`` (with ``HceCtxAbortRestoreStreamTest``),
+  ``ctx_abort_keep``, ``ctx_abort_parts`` (with ``HceCtxAbortStreamTest``),
   ``ctx_abort_noblock``, ``ctx_qdisable_noblock`` and ``ctx_abort_clear`` passed, no failing
   round (on the revision before they failed: ``ST_OK`` with a zeroized state committed,
   ``a_state_idx``, ``a_sqz_for_open_lane``, ``ST_BAD_FIELD``, OP_CLEAR statuses that did not
