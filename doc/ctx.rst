@@ -289,20 +289,43 @@ Commit (``CTX_OP_COMMIT``)
   slot's users. Words written: 3 + S + P; the response 2 cycles after the last of them is
   issued (grant, header write). The core takes no pass
   command until the commit's last state read (the framing unit holds the next job's core command).
-  A commit that has started is not stopped by an abort: the part has taken effect, and its status
-  is the part's own (the abort ends the jobs behind it). A part's commit starts when its pass
-  ends: from then until the commit's response the engine keeps lane 0's abort from the context
-  store's engine port (whose save buffer it would zeroize) and from the core (whose state the
-  commit reads), and the context store answers the commit, clear or release even if an abort
-  came; only a restore's or prefix read's response is dropped by an abort.
+  A commit that has been asked for is not stopped by an abort (see "Abort of a part"): from
+  the cycle after the part's end is decided until the commit's response the engine keeps lane
+  0's abort from the context store's engine port (whose save buffer it would zeroize) and from
+  the core (whose state the commit reads), and the context store answers the commit, clear or
+  release even if an abort came; only a restore's or prefix read's response is dropped by an
+  abort.
 
 Abort of a part
-  CTRL.ABORT (the engine's lane 0 abort) ends a part that has not reached its commit with
-  ``ST_ABORTED`` and leaves the slot as it was (:doc:`programming`, "What a failed part does
-  to the slot"); the session control hands such a part to the framing unit as aborted, which
-  runs no core pass for it (:doc:`pad`, "Abort"). By phase:
+  One rule, for CTRL.ABORT (the engine's lane 0 abort) and a queue disable (the framing unit's
+  queue abort) alike: the session control decides a part's end in one cycle, and the record's
+  status and the slot always agree (:doc:`programming`, "What a failed part does to the
+  slot"). The decision cycle is
 
-  * waiting for the engine: no request is sent;
+  * for ``OP_CLEAR``, the cycle its clear request is loaded (the request is then offered until
+    taken and the clear takes effect);
+  * for a part whose restore fails (C1 to C3, an uncorrectable count word), the cycle its
+    response is taken (the part opens nothing; the store has emptied the slot where the check
+    says so);
+  * for every other part, the end of its pass (``pass_end`` in ``hce_pad_sess``): the cycle
+    the squeeze unit's status of a part with a core pass arrives, or the first cycle the
+    framing unit is idle again after a part with no core pass (which has no core command and
+    no squeeze command, aborted or not: :doc:`pad`, "Abort").
+
+  An abort up to and including the decision cycle ends the part ``ST_ABORTED`` and leaves the
+  slot as it was: the part ends with a release (no RAM cycle) or, before its request, with
+  none. In that cycle the abort still reaches the core and the context store's engine port,
+  which zeroize the core's state and the save buffer, so no commit may follow it. From the
+  cycle after the decision the decided end takes effect (the commit, clear or release runs;
+  the engine keeps the abort from the core and the store's port until its response) and the
+  part reports the status decided (``ST_OK`` for a committed part and for a clear). A queue
+  abort ends a part only while its lane's squeeze command is not yet offered (:doc:`pad`,
+  "Queue abort"): its cut placeholder status is reported as ``ST_ABORTED`` both in the squeeze
+  command and in the lane status the session control takes for a part with no core pass. How
+  the phases before the decision end:
+
+  * waiting for the engine: no request is sent; the header is handed over as aborted
+    (``sess_cfg_t.err`` = ``ST_ABORTED``: no core pass, :doc:`pad`, "Abort");
   * restore request offered and not yet taken, or taken in the abort cycle: the request is
     not withdrawn; the context store applies the abort to it (its transfer runs without a
     response or a word for the engine, and opens no part) and the session control takes no
@@ -313,10 +336,11 @@ Abort of a part
     ready on ``ctx_pad_part_*``); a state word offered to the core in the abort cycle is
     dropped, as the core's abort rule states for its restore port (:doc:`core`, "Abort and
     zeroization": no handshake is taken in the abort cycle, and the pass is gone after it);
-  * header handed over, pass running: the part ends with the framing unit's ``ST_ABORTED``
-    status and a release;
-  * commit or clear asked for: it takes effect (see "Commit"); a clear's response is always
-    waited for.
+    the context store's checker counts the restore's words afresh after an abort;
+  * header handed over (an abort in the hand-over cycle reaches the framing unit with the
+    header it takes), pass running or no pass: the framing unit ends the lane as aborted
+    and the session control ends the part ``ST_ABORTED`` with a release at its decision
+    cycle.
 
 Bounded port hold
   A restore streams its words at the consumers' pace: the core takes the state words once
@@ -739,6 +763,39 @@ cores in the dispatcher, one ``hce_ctx`` in eclk at the top level attached to ev
 the checkers ``dv/assert/hce_ctx_chk.sv`` and ``dv/assert/hce_disp_slots_chk.sv`` and their
 bind files (listed in ``dv/assert/all.f``).
 
+Run on the revision with the one abort rule of "Abort of a part" (seed 1):
+
+* ``dv/ctx`` ``test_sess_abort`` (new, the session bench with 4 slots: CTRL.ABORT in
+  ``sess_abort_tests``, the queue abort of the part's queue in ``sess_qabort_tests``, each
+  pulsed 1 to L + 2 eclk cycles after the part's header handshake, L the part's length in a
+  round without it, with the driver's backpressure the same in every round; OP_UPDATE and
+  OP_INIT with and without a core pass, OP_FINAL with and without ``FLAG_KEEP_CTX``,
+  OP_SQUEEZE with and without it, OP_CLEAR; state kept at every delay, restored at every third):
+  every round ``ST_ABORTED`` with the slot as it was or ``ST_OK`` with the part's effect, no
+  checker firing, 18 of 18 sweeps passed. On the revision before they failed: a wrong
+  OP_FINAL digest after an OP_UPDATE that ended ``ST_OK`` with an abort in its end cycle,
+  ``hce_pad_chk`` ``a_sqz_for_open_lane`` (OP_INIT with no core pass), ``hce_ctx_chk``
+  ``a_state_idx``, ``ST_BAD_FIELD`` after a queue abort, and an OP_CLEAR that ended ``ST_OK``
+  with its slot not cleared. ``test_ctx`` (both sizes), ``test_disp_slots`` (both sizes),
+  ``test_sess`` (4 and 64 slots) and ``test_sess_sqz_pos``: passed.
+* Top level (``dv/top/test_top.py``, every checker bound), Secure-boot: the sweeps
+  ``ctx_abort_keep``, ``ctx_abort_parts`` (with ``HceCtxAbortStreamTest``),
+  ``ctx_abort_noblock``, ``ctx_qdisable_noblock`` and ``ctx_abort_clear`` passed, no failing
+  round (on the revision before they failed: ``ST_OK`` with a zeroized state committed,
+  ``a_state_idx``, ``a_sqz_for_open_lane``, ``ST_BAD_FIELD``, OP_CLEAR statuses that did not
+  match the slot); ``ctx_abort_phases``, ``ctx_abort_restore``, ``ctx_abort_commit``,
+  ``ctx_sqz_pos``, ``ctx``, ``ctx_smoke``, ``ctx_rderr``, ``ctx_ecc`` passed
+  (``HceCtxPrefixTest`` an expected failure). Datacenter-RoT: ``ctx_abort_phases``,
+  ``ctx_abort_restore``, ``ctx_abort_commit``, ``ctx_sqz_pos``, ``ctx_smoke``, ``ctx_rderr``,
+  ``ctx_ecc`` and the sweeps passed, but for ``ctx_abort_noblock``'s last case, which the
+  group's cycle budget does not reach (README known issue ``ctx-abort-noblock-budget``); in
+  ``ctx`` ``HceCtxResetTest`` runs out of its cycle budget, as it does on the revision before
+  (``ctx-reset-budget``).
+* ``dv/engine`` abort groups (``abort``, ``abort_output``, ``abort_stalled``, ``lane_abort``,
+  ``lane_abort_output``, ``lane_abort_whole``): passed. ``make lint-verilator``,
+  ``make lint-slang`` (both configurations), ``make lint-format`` and
+  ``make elab-CONFIG_SECURE_BOOT``: passed.
+
 Run on the revision with the part aborts, the bounded port hold and the split modules
 (``hce_ctx_check``, ``hce_ctx_order``, ``hce_pad_key``, ``hce_pad_sqz_cmd``), seed 1, each with
 ``HCE_SEED=1 HCE_BUILD_JOBS=3 .venv/bin/python -m pytest -q -p no:cacheprovider -n 2 dv/top/
@@ -952,8 +1009,9 @@ Not built yet
   at the top level (idle inputs there); the completion's ``detail`` field does not carry the
   word address of ``ST_ECC_CTX``.
 * The state words of a restore aborted in the cycle they are offered to the core are
-  dropped (the core's abort rule); no test aborts exactly in a cycle where the core takes
-  restore words, and the session bench does not abort parts.
+  dropped (the core's abort rule); the session bench's abort sweeps
+  (``dv/ctx/sess_abort_tests.py``) abort parts in every cycle of their restore, the cycles
+  in which the core takes restore words included.
 * No top-level test makes a restore stall long enough to give the port up
   (``c_restore_paused`` not hit at the top level); the unit bench's ``ctx_slow_consumer``
   does, and the bound is asserted on every run.
