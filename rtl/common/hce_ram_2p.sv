@@ -2,8 +2,9 @@
 //
 // Function: a write of wr_data_i at wr_addr_i and a read of rd_addr_i in the same cycle.
 // A read of the address written in the same cycle returns the old data. Simulation and small
-// arrays use a behavioural array; with HCE_ASAP7_MACROS an array over MacroMinBits bits is
-// built from ASAP7 fakeregfile (1R1W) macros, tiled in depth and in width.
+// arrays use a behavioural array; with HCE_ASAP7_MACROS an array over MacroMinBits bits, or
+// any array with ForceMacro set, is built from ASAP7 fakeregfile (1R1W) macros, tiled in depth
+// and in width.
 // Latency: rd_data_o is valid the cycle after rd_en_i and is held until the next read.
 // Contents are undefined until written; no reset.
 // Handshakes: none; an address at or above Depth is not allowed.
@@ -13,6 +14,8 @@
 module hce_ram_2p #(
     parameter int unsigned Depth = 256,  // words
     parameter int unsigned Width = 32,  // bits per word
+    // 1: macros under the flow's limit too (an array whose macro tiles are smaller than flops)
+    parameter bit ForceMacro = 1'b0,
     // Derived: address width.
     localparam int unsigned AddrW = (Depth > 1) ? unsigned'($clog2(Depth)) : 1
 ) (
@@ -43,7 +46,7 @@ module hce_ram_2p #(
 `else
   localparam bit MacroFlow = 1'b0;
 `endif
-  localparam bit UseMacros = MacroFlow && ((Depth * Width) > MacroMinBits);
+  localparam bit UseMacros = MacroFlow && (ForceMacro || ((Depth * Width) > MacroMinBits));
 
   if (!UseMacros) begin : gen_behavioural
 

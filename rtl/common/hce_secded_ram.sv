@@ -18,6 +18,7 @@ module hce_secded_ram #(
     parameter int unsigned Depth = 64,  // words
     parameter int unsigned DataWidth = 64,  // data bits per word
     parameter bit TwoPort = 1,  // 1 = separate read and write ports
+    parameter bit ForceMacro = 1'b0,  // 1: RAM macros at any size (TwoPort = 1 only)
     // Derived: address width, check bits and codeword width.
     localparam int unsigned AddrW = (Depth > 1) ? unsigned'($clog2(Depth)) : 1,
     localparam int unsigned CheckW = hce_pkg::secded_check_bits(DataWidth),
@@ -50,6 +51,9 @@ module hce_secded_ram #(
   if (Depth < 2) begin : gen_depth_check
     $error("hce_secded_ram: Depth must be at least 2");
   end
+  if (ForceMacro && !TwoPort) begin : gen_force_macro_check
+    $error("hce_secded_ram: ForceMacro applies to the two-port RAM only");
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Write path: encode, inject
@@ -77,8 +81,9 @@ module hce_secded_ram #(
     assign ram_rd_en = rd_en_i;
 
     hce_ram_2p #(
-        .Depth(Depth),
-        .Width(CodeW)
+        .Depth     (Depth),
+        .Width     (CodeW),
+        .ForceMacro(ForceMacro)
     ) u_ram (
         .clk_i    (clk_i),
         .wr_en_i  (wr_en_i),
