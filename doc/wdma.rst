@@ -51,6 +51,37 @@ source by ``hce_wdma``):
   (``a_cpl_cmd_shape``) fails a source-0 command that is not inside one aligned record slot,
   since the buffer could not hold a longer burst.
 
+Sizing
+------
+
+What each storage structure of more than about 256 flops must cover, from the specification's
+figures (8 outstanding writes in Datacenter-RoT, 2 in Secure-boot; 128- or 64-bit bus), and
+the depth that follows (``make synth-bus`` measures the result, README's measured results):
+
+* Core burst buffers (32 beats each): a burst is offered only when all of its beats are
+  buffered, so that its W beats follow its AW without a gap (a port behaviour kept), so one
+  whole 16-beat burst must fit, and a second one fills while the first is sent, so that a long
+  XOF output keeps the W channel busy: 2 x 16 beats. The depth follows from the burst length,
+  not from the outstanding count. 32 x 153 bits in Datacenter-RoT (macros, four
+  ``fakeregfile_32x46`` tiles each); 32 x 80 bits in Secure-boot, 2,560 flops before, now in
+  the macros as well (``ForceMacro`` of the RAM wrapper, set by ``hce_wdma_src`` for a buffer
+  of 32 beats or more, which fills a tile's 32 words): two tiles per core.
+* Source 0 buffer: four records' beats (above), 4 x 153 or 8 x 80 bits in flops; a macro tile
+  would hold 32 words of which 4 or 8 are used, no smaller than the flops.
+* Prefetch FIFO per source (4 x 145 or 4 x 73 bits): a beat is counted from its buffer read
+  until it leaves the FIFO, three cycles (RAM, decode, FIFO output), so four entries keep one
+  W beat per cycle, which a burst's gapless W beats need; fewer would put gaps into WVALID.
+* Ready FIFO per source (4 buffered bursts) and the command FIFOs (2 commands of address and
+  length): the ready FIFO lets short bursts (records, digests) queue behind each other while
+  earlier ones wait for their grant; the command FIFOs are the common FIFO's smallest depth.
+* Order FIFO (``NumOutstanding + 2`` entries) and the slot table: the outstanding writes.
+* Completion writer: its hold FIFO (Secure-boot: ``PendDepth`` = 8 records' address, bytes
+  0..7 and queue, about 1,050 flops) keeps every record whose first half is written until its
+  second half goes; it must cover the records in flight between intake and done, which the
+  queue manager's pending FIFO (8) matches. Not resized: its depth follows the records in
+  flight over a write response round trip, which no test of this revision measures against
+  the 2 outstanding writes of Secure-boot.
+
 Ports and handshakes
 --------------------
 

@@ -76,6 +76,11 @@ module hce_wdma_src #(
   localparam int unsigned CmdW = ADDR_W + LEN_W;
   localparam int unsigned PlanDepth = 2;
   localparam int unsigned RdyDepth = 4;
+  // A buffer of 32 beats or more fills the words of an ASAP7 fakeregfile tile, which is then
+  // several times smaller than the same bits in flops (write DMA document, "Sizing"): it goes
+  // to the macros even under the flow's 4,096-bit limit (a core's buffer in Secure-boot).
+  localparam int unsigned MacroMinBeats = 32;
+  localparam bit BufMacro = (BufBeats >= MacroMinBeats);
 
   // A burst is offered only once all of its beats are in the buffer: the longest burst must fit.
   if (MaxBurstBeats < 1 || MaxBurstBeats > BURST_BEATS) begin : gen_bad_max_burst
@@ -328,9 +333,10 @@ module hce_wdma_src #(
   logic                        ram_inj_rd_done;
 
   hce_secded_ram #(
-      .Depth    (BufBeats),
-      .DataWidth(WordW),
-      .TwoPort  (1)
+      .Depth     (BufBeats),
+      .DataWidth (WordW),
+      .TwoPort   (1),
+      .ForceMacro(BufMacro)
   ) u_buf (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
