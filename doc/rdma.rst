@@ -228,9 +228,10 @@ Drain
 A slot offers one item at a time: a data beat once it has arrived, and after the last beat of a
 burst that ends a job (or for a close), one flush item. A client requests the drain when its head
 slot's item is available and its packer has room: output FIFO level plus the client's items in
-stages 1 to 3 below ``OutDepth`` (5). An item counts against the room from its grant until its
-beat leaves the output FIFO, at least four cycles at one beat per cycle; the fifth entry keeps a
-stream at one beat per cycle. The head slot's item flags are selected per client before the
+stages 1 to 3 below ``OutDepth`` (4 in Datacenter-RoT, 5 in Secure-boot; "Sizing" below).
+An item counts against the room from its grant until its beat leaves the output FIFO, at
+least four cycles at one beat per cycle: five entries keep a stream at one beat per cycle,
+four let four items go back to back and then four in every five cycles. The head slot's item flags are selected per client before the
 arbiter, so the pop and free strobes after the grant are one-hot AND-OR terms. The clients share
 the buffer's single read port by round-robin.
 
@@ -294,6 +295,35 @@ data valid on at least 75% of ``aclk`` cycles (Datacenter-RoT, 16 bytes per beat
   cycles, 91% of the cycles from the first command to the last beat; at least 75% is met as long
   as the consumers take 12 bytes per cycle in total (the architecture's cycle budgets give
   15.5 bytes per cycle for four SHAKE256 cores).
+
+Sizing
+------
+
+What each storage structure of more than about 256 flops must cover, from the specification's
+figures, and the depth that follows (``make synth-bus`` measures the result, README's
+measured results):
+
+* Read buffer (``BufBytes``: 4 KiB, 16 slots, in Datacenter-RoT; 512 bytes, 4 slots, in
+  Secure-boot): 16 beats per outstanding burst (16 or 2 outstanding reads); in Datacenter-RoT
+  the 100-cycle memory of the bandwidth target needs about 7.6 slots busy ("Bandwidth for the
+  75% target" above). Already in the macros (``fakeregfile`` tiles) in both configurations.
+* Output FIFO per client (``OutDepth`` entries of a beat, its byte count, last, poison and
+  status: 141 bits in Datacenter-RoT, 77 in Secure-boot; nine clients in Datacenter-RoT,
+  three in Secure-boot): the drain cannot stall, so it grants an item only against room, and
+  an item holds its room four cycles. A consumer needs at most a fraction of a beat per cycle
+  for bandwidth: four SHAKE256 cores take 15.5 bytes per cycle together at the architecture's
+  cycle budgets, about a quarter of a 128-bit beat each, and the bus gives one beat per cycle
+  to all clients. What needs one beat per cycle for a single client is the specification's
+  64-byte latency (320 ``aclk`` cycles, Datacenter-RoT, 318 measured): the descriptor fetch and
+  the job's data read are 64 bytes each, and each must drain without a lost cycle. ``N``
+  entries let ``N`` items go back to back, so the depth is the beats of a 64-byte read, capped
+  at the five entries that keep one beat per cycle for good: 4 on the 128-bit bus (5 before,
+  about 1,270 flops less over nine clients), 5 on the 64-bit bus (8 beats). Longer streams at
+  Datacenter-RoT drain at 4 beats in 5 cycles per client, above every consumer's rate.
+* Per-client slot order FIFO (``NumSlots`` slot numbers) and command FIFOs (4 commands): under
+  256 flops per client, and set by the outstanding reads and the dispatcher's two jobs per lane.
+* The packer's hold register (one beat per client) is in ``hce_rdma_pack`` and follows from the
+  packing, not from bandwidth.
 
 Timing
 ------

@@ -100,9 +100,16 @@ module hce_rdma #(
   localparam int unsigned RespW = 2;
   localparam int unsigned WordW = DataWidth + RespW;
   // Output FIFO entries per client: an item counts against the room check from its grant until
-  // its beat leaves the FIFO, at least 4 cycles (3 in the drain, 1 in the FIFO); one more entry
-  // keeps one beat per cycle flowing while the output is ready.
-  localparam int unsigned OutDepth = 5;
+  // its beat leaves the FIFO, at least DrainLoop cycles (3 in the drain, 1 in the FIFO), so
+  // DrainLoop + 1 entries keep one beat per cycle flowing for good and N entries let N items
+  // go back to back, then 4 of every 5 cycles. A 64-byte transfer (a descriptor, a 64-byte
+  // job) must drain at one beat per cycle for the specification's 64-byte latency, which it
+  // does with as many entries as it has beats: 4 on the 128-bit bus, 5 (the cap) on the 64-bit
+  // bus. No client needs more than 4 beats in 5 cycles for bandwidth (read DMA document,
+  // "Sizing").
+  localparam int unsigned DrainLoop = 4;
+  localparam int unsigned ShortBeats = 64 / BeatBytes;  // beats of a 64-byte transfer
+  localparam int unsigned OutDepth = (ShortBeats < DrainLoop + 1) ? ShortBeats : DrainLoop + 1;
   localparam int unsigned LevelW = $clog2(OutDepth + 1);
   localparam int unsigned InflightW = 2;
   localparam int unsigned SlotCntW = $clog2(NumSlots + 1);
