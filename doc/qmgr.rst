@@ -20,8 +20,10 @@ Checkers: ``dv/assert/hce_qmgr_chk.sv`` (bound to ``hce_qmgr``) and
 Parameters
 ----------
 
-``NumQueues`` (1 to 8), ``DataWidth`` (64 or 128, the read DMA stream width) and
-``PrefetchDepth`` (4; checked at elaboration). Internal constants: job window per queue
+``NumQueues`` (1 to 8), ``DataWidth`` (64 or 128, the read DMA stream width),
+``PrefetchDepth`` (4) and ``PrefetchReads`` (prefetch buffer reads per descriptor: 1, 2, 4 or
+8, at most the descriptor's beats; 1 in Datacenter-RoT, 4 in Secure-boot, set by ``hce_top``
+from the bus width), each checked at elaboration. Internal constants: job window per queue
 ``JobWindow`` = 16, job FIFO depth 2, records awaiting their write 8 (the completion writer's
 depth), fetch commands tracked ``4 * NumQueues``.
 
@@ -138,14 +140,15 @@ halted, and its job window has room. ``hce_arb_wrr`` grants one queue (weights f
 CTRL.WEIGHT, 0 counting as 1); the read is issued only while the two pipeline stages and the
 two-entry job FIFO together hold fewer than 2 jobs, so the FIFO never overflows. The read
 issue is the hand-over point: SQ_HEAD advances, the slot is freed and the job's window bit is
-set in that cycle. Two cycles later the banks deliver the corrected descriptor and the job is
-offered at once (the job FIFO falls through while empty; a job the dispatcher does not take
+set in that cycle. ``PrefetchReads + 1`` cycles later (2 in Datacenter-RoT, 5 in Secure-boot)
+the buffer has delivered the corrected descriptor and the job is offered at once (the job FIFO falls through while empty; a job the dispatcher does not take
 in that cycle waits in the FIFO, with valid and payload held); the job is
 ``{desc, queue, sq_index, status}`` with status ST_DESC_SLVERR, ST_DESC_DECERR,
 ST_DESC_TIMEOUT or ST_ECC_RDBUF from the slot's landing code, else ST_ECC_DESC if any bank reported an uncorrectable error, else
 ST_OK. Such jobs are dispatched like any other, so each gets a completion. Jobs of one queue
 leave in SQ_HEAD order; jobs of different queues interleave as the arbiter grants. Last
-descriptor beat to job valid is 3 cycles; sustained dispatch is 2 jobs per 3 cycles.
+descriptor beat to job valid is ``2 + PrefetchReads`` cycles (3 or 6); sustained dispatch is 2
+jobs per 3 cycles with one read per descriptor, else one job per ``PrefetchReads`` cycles.
 
 Held queues
   Two kinds of waiting job are held here, before the hand-over, so that the dispatcher's
@@ -173,14 +176,63 @@ Held queues
 SECDED prefetch buffer
 ----------------------
 
-``BANKS`` instances of ``hce_secded_ram`` (two-port, depth ``4 * NumQueues``), written by the
+``BANKS / PrefetchReads`` instances of ``hce_secded_ram`` (two-port, one beat wide, depth
+``4 * NumQueues * PrefetchReads``): beat ``b`` of the descriptor in slot ``s`` is word
+``s * PrefetchReads + b / (BANKS / PrefetchReads)`` of RAM ``b mod (BANKS / PrefetchReads)``.
+Datacenter-RoT: four RAMs of 32 words, one beat each, read together once per descriptor;
+Secure-boot: two RAMs of 32 words, read together four times (words 0 to 3 of the slot, in
+consecutive cycles). The grant issues word 0; the slot and the job's fields are held in the
+sequence registers for the later reads, and the words before the last wait with their error
+flags in collect registers until the last word leaves the RAMs. The RAMs are written by the
 fetch engine and read by the dispatch stage in the same cycle when they address different
-slots (a slot is never written and read at once: it is read only when ready, written only
-when not). The injection command goes to every bank: a write injection stays armed until the
-last bank of a landing is written, so it flips the same bits in every beat of one descriptor;
-a read injection is done with the dispatch read, which reads every bank. An uncorrectable word
-in any bank makes the job ``ST_ECC_DESC`` with the descriptor zeroed (tag and opcode 0, no field
-used).
+slots: a slot is read only when ready and written only when not; with several reads per
+descriptor the slot is freed at the grant, three cycles before its last read, and a new
+landing into it needs a new fetch command and its read data, at least ten cycles after the
+grant (fetch count and command registers, the read DMA's AR and R paths). The injection command
+goes to every RAM: a write injection stays armed until the last beat of a landing is written,
+so it flips the same bits in every beat of one descriptor; a read injection stays armed until
+the last read of a dispatch, so it flips every beat read out for one job. An uncorrectable
+word in any beat makes the job ``ST_ECC_DESC`` with the descriptor zeroed (tag and opcode 0,
+no field used). One RAS event per descriptor read out (all of its reads together) and one per
+scrub read of a word; the address is the slot with the first failing beat in bits 15:12. The
+scrubber walks the slots (``4 * NumQueues``); a visit to a landed slot reads its
+``PrefetchReads`` words one at a time, each in a cycle with no dispatch read and with no other
+scrub read in flight, so the scrubber never delays a descriptor; a corrected word is written
+back in a cycle with no landing write, and the write-back is dropped when its slot is read out
+or landed between the scrub read and the write-back. In Secure-boot a visit therefore takes up
+to 4 reads and 4 write-backs, about 12 cycles, before the INTERVAL wait.
+
+Sizing
+------
+
+What each storage structure of more than about 256 flops must cover, from the specification's
+figures, and the depth that follows (``make synth-bus`` measures the result, README's
+measured results):
+
+* Prefetch buffer: the specification's 4 descriptors per queue, 64 bytes each: 2 KiB in
+  Datacenter-RoT (8 queues), 512 bytes in Secure-boot (2 queues), plus SECDED check bits. Its
+  read port must keep up with the landing rate, one 64-byte descriptor per 4 cycles on the
+  128-bit bus and per 8 on the 64-bit bus, and its read latency enters the specification's
+  64-byte latency (320 ``aclk`` cycles, Datacenter-RoT, 318 measured: no room for another
+  cycle). Datacenter-RoT: one read per descriptor, four RAMs of 32 x 137 bits (macros, 12
+  ``fakeregfile_32x46`` tiles). Secure-boot: eight RAMs of 8 x 72 bits (4,608 flops) before;
+  now four reads per descriptor from two RAMs of 32 x 72 bits, which fill a
+  ``fakeregfile_32x46`` tile's words and go to the macros (four tiles): one descriptor read
+  per 4 cycles, twice the landing rate, at three more cycles from grant to job (no latency
+  target in Secure-boot).
+* Collect registers (Secure-boot only): the three words read before the last,
+  ``(PrefetchReads - 1) x 2 x 64`` data bits and their error flags.
+* Scrub write-back register: one RAM word across the RAMs (512 bits in Datacenter-RoT, 128 in
+  Secure-boot), the only word the scrubber has in flight.
+* Job FIFO: 2 jobs of ``$bits(job_t)`` (a 512-bit descriptor, its queue, index and status,
+  about 1,060 flops): the read is issued against room in the FIFO (the buffer read cannot
+  stall), so the FIFO must hold the jobs in the read pipeline when the dispatcher stops
+  taking them; two entries, the common FIFO's smallest depth, give 2 jobs per 3 cycles.
+* Records awaiting their write: 8 entries of the pending record (slot, index, flags), as many
+  as the completion writer holds between intake and done (``PendDepth``), so that a record the
+  writer has taken always has an entry.
+* Fetch tracking FIFO (``4 * NumQueues`` queue numbers) and the per-queue FLAG_IRQ tables (16
+  bits per queue) are under 256 flops.
 
 Completion path and ordering
 ----------------------------

@@ -331,7 +331,9 @@ Bound on the delay of a job
   with T transfers (an ``OP_UPDATE``: a restore and a commit) at most T cycles. On the prefetch
   buffer the scrubber uses only cycles the dispatch read and the landing leave free, so it never
   delays a descriptor. The scrubber takes at most 2 port cycles per INTERVAL (a read and a
-  write-back), 1/8 of the port at the smallest interval.
+  write-back), 1/8 of the port at the smallest interval; on the Secure-boot prefetch buffer,
+  whose slot is four RAM words, a read and a write-back per word of the visited slot
+  (:doc:`qmgr`, "SECDED prefetch buffer").
 Status
   SCRUB_STATUS.PASS[r] is set when RAM r's walk pointer wraps, FIXED[r] when a corrected word
   is written back; both write 1 to clear.

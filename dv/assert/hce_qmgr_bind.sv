@@ -10,6 +10,7 @@ bind hce_qmgr hce_qmgr_chk #(
     .NumQueues    (NumQueues),
     .DataWidth    (DataWidth),
     .PrefetchDepth(PrefetchDepth),
+    .PrefetchReads(PrefetchReads),
     .KeepW        (KEEP_W)
 ) u_hce_qmgr_chk (
     .clk_i            (clk_i),

@@ -15,6 +15,7 @@ module hce_qmgr_chk #(
     parameter int unsigned NumQueues     = 8,
     parameter int unsigned DataWidth     = 128,
     parameter int unsigned PrefetchDepth = 4,
+    parameter int unsigned PrefetchReads = 1,    // buffer reads per descriptor
     parameter int unsigned KeepW         = 5
 ) (
     input wire logic clk_i,
@@ -68,7 +69,7 @@ module hce_qmgr_chk #(
     input wire logic job_fifo_wr_i,
     input wire logic job_fifo_ready_i,
     input wire logic [2:0] job_occupancy_i,  // jobs in the buffer read pipeline and job FIFO
-    input wire logic [hce_pkg::DESC_W/DataWidth-1:0] bank_rd_valid_i,  // prefetch banks
+    input wire logic [hce_pkg::DESC_W/DataWidth/PrefetchReads-1:0] bank_rd_valid_i,  // RAMs
     input wire logic pend_valid_i,  // record owed
     // Arbiters
     input wire logic [NumQueues-1:0] fetch_req_i,  // fetch round robin requests
@@ -320,8 +321,8 @@ module hce_qmgr_chk #(
   else $error("prefetch buffer banks not read together");
   a_disp_issue_to_fifo :
   assert property (@(posedge clk_i) disable iff (chk_off)
-    (disp_issue_i != '0) |-> ##2 job_fifo_wr_i)
-  else $error("buffer read not delivered two cycles later");
+    (disp_issue_i != '0) |-> ##(PrefetchReads + 1) job_fifo_wr_i)
+  else $error("buffer read not delivered PrefetchReads + 1 cycles later");
 
   localparam logic [hce_csr_pkg::IRQ_W-1:0] IrqPresent = {
     1'b1, 8'(MAX_QUEUES'((1 << NumQueues) - 1))

@@ -10,8 +10,9 @@
 // reserved for it, so a completion never waits for software. An error strobe (a job's error
 // decided by the dispatcher, a descriptor error at dispatch, or an error completion) halts a
 // HALT_ON_ERR queue one cycle later. Register storage for configuration sits in hce_csr.
-// Latency: SQ_TAIL to descriptor read command 2 cycles; last descriptor beat to job valid 3
-// cycles; completion to record valid 2 cycles; IRQ_STATUS to the interrupt outputs 1 cycle.
+// Latency: SQ_TAIL to descriptor read command 2 cycles; last descriptor beat to job valid
+// 2 + PrefetchReads cycles; completion to record valid 2 cycles; IRQ_STATUS to the interrupt
+// outputs 1 cycle.
 // Handshakes: valid/ready on every interface (valid held until ready, payload stable); the
 // read DMA stream and the writer's done are always accepted.
 
@@ -21,6 +22,7 @@ module hce_qmgr #(
     parameter int unsigned NumQueues = 8,  // queues, 1 to 8
     parameter int unsigned DataWidth = 128,  // read DMA stream bits, 64 or 128
     parameter int unsigned PrefetchDepth = 4,  // descriptors per queue in flight or buffered
+    parameter int unsigned PrefetchReads = 1,  // prefetch buffer reads per descriptor: 1 to 8
     // Derived
     localparam int unsigned KEEP_W = $clog2(DataWidth / 8 + 1)
 ) (
@@ -277,7 +279,8 @@ module hce_qmgr #(
       .NumQueues    (NumQueues),
       .DataWidth    (DataWidth),
       .PrefetchDepth(PrefetchDepth),
-      .JobWindow    (JobWindow)
+      .JobWindow    (JobWindow),
+      .ReadsPerDesc (PrefetchReads)
   ) u_disp (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -111,6 +111,10 @@ module hce_top #(
   // Sizes of the top level's own choosing, named here rather than at the instances.
   localparam int unsigned CsrAddrW = 12;  // AXI4-Lite address bits: one 4 KiB register window
   localparam int unsigned PrefetchDepth = 4;  // descriptors prefetched per queue
+  // Prefetch buffer reads per descriptor: one on the 128-bit bus, where the buffer's four RAMs
+  // of 32 words are macros already; four on the 64-bit bus, so that two RAMs of 32 words fit
+  // the macros, at three more cycles from grant to job (queue manager document, "Sizing").
+  localparam int unsigned PrefetchReads = (DataWidth == 64) ? 4 : 1;
   localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
   localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core lane (dispatcher, retire)
   localparam int unsigned PairWaitCycles = 64;  // longest wait of a lone dual-lane job
@@ -581,7 +585,8 @@ module hce_top #(
   hce_qmgr #(
       .NumQueues    (NumQueues),
       .DataWidth    (DataWidth),
-      .PrefetchDepth(PrefetchDepth)
+      .PrefetchDepth(PrefetchDepth),
+      .PrefetchReads(PrefetchReads)
   ) u_qmgr (
       .clk_i               (aclk_i),
       .rst_ni              (a_rst_n),
