@@ -10,6 +10,8 @@
 #   make synth-core  the same for the unified core alone (eclk 400 MHz); synth-ctx and
 #                synth-seq for the context store and the chain and tree sequencer alone;
 #                synth-disp for the dispatcher alone (aclk 500 MHz, both configurations)
+#   make synth-bus  the queue manager, read DMA, write DMA and completion writer alone
+#                (aclk 500 MHz, both configurations)
 
 SHELL    := /bin/bash
 ROOT     := $(abspath .)
@@ -22,7 +24,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab synth synth-core synth-ctx synth-seq synth-disp \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab synth synth-core synth-ctx synth-seq synth-disp synth-bus \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -111,6 +113,15 @@ synth-seq:
 # The dispatcher alone (aclk 500 MHz), one run per configuration.
 synth-disp:
 	@for cfg in $(SYN_CONFIGS); do bash syn/disp/run.sh $$cfg || exit 1; done
+
+# The bus-side units alone (aclk 500 MHz), one run per unit and configuration; every run is
+# made, and the target fails if any of them failed.
+BUS_UNITS := hce_qmgr hce_rdma hce_wdma hce_cpl_writer
+
+synth-bus:
+	@bad=0; for u in $(BUS_UNITS); do for cfg in $(SYN_CONFIGS); do \
+	  bash syn/bus/run.sh $$u $$cfg || { echo "synth-bus: $$u $$cfg failed"; bad=1; }; \
+	done; done; exit $$bad
 
 REGS_OUT ?= .
 regs: venv
