@@ -194,13 +194,16 @@ so it flips the same bits in every beat of one descriptor; a read injection stay
 the last read of a dispatch, so it flips every beat read out for one job. An uncorrectable
 word in any beat makes the job ``ST_ECC_DESC`` with the descriptor zeroed (tag and opcode 0,
 no field used). One RAS event per descriptor read out (all of its reads together) and one per
-scrub read of a word; the address is the slot with the first failing beat in bits 15:12. The
+scrubbed slot; the address is the slot with the first failing beat in bits 15:12. The
 scrubber walks the slots (``4 * NumQueues``); a visit to a landed slot reads its
 ``PrefetchReads`` words one at a time, each in a cycle with no dispatch read and with no other
-scrub read in flight, so the scrubber never delays a descriptor; a corrected word is written
-back in a cycle with no landing write, and the write-back is dropped when its slot is read out
-or landed between the scrub read and the write-back. In Secure-boot a visit therefore takes up
-to 4 reads and 4 write-backs, about 12 cycles, before the INTERVAL wait.
+scrub read in flight, so the scrubber never delays a descriptor. The words are kept as read
+(the write-back register holds a whole slot) with their error flags; with the last word the
+slot's result is reported, and a slot with a corrected beat and no uncorrectable one is written
+back word by word in cycles with no landing write. The write-back is dropped when the slot is
+read out or landed between the visit's first read and the write-back's last word. In
+Secure-boot a visit takes 4 reads three cycles apart and up to 4 write-back cycles before the
+INTERVAL wait.
 
 Sizing
 ------
@@ -222,8 +225,8 @@ measured results):
   target in Secure-boot).
 * Collect registers (Secure-boot only): the three words read before the last,
   ``(PrefetchReads - 1) x 2 x 64`` data bits and their error flags.
-* Scrub write-back register: one RAM word across the RAMs (512 bits in Datacenter-RoT, 128 in
-  Secure-boot), the only word the scrubber has in flight.
+* Scrub write-back register: one slot (512 bits), the slot the scrubber visits, so that its
+  result and its write-back cover the whole descriptor as the RAS unit's one word per slot.
 * Job FIFO: 2 jobs of ``$bits(job_t)`` (a 512-bit descriptor, its queue, index and status,
   about 1,060 flops): the read is issued against room in the FIFO (the buffer read cannot
   stall), so the FIFO must hold the jobs in the read pipeline when the dispatcher stops

@@ -10,9 +10,9 @@
 // through when empty). A read is issued only while the FIFO and the read pipeline together hold
 // fewer than JobFifoDepth jobs, so the FIFO never overflows; jobs of one queue leave in SQ_HEAD
 // order. Throughput: one job per ReadsPerDesc cycles (ReadsPerDesc = 1: 2 jobs per 3 cycles).
-// Scrubbing: an hce_ras_scrub walks the slots that hold a landed descriptor; each of a slot's
-// words is read in a cycle with no dispatch read and a corrected word written back in a cycle
-// with no landing write, unless its slot was read out or landed again since the scrub read.
+// Scrubbing: an hce_ras_scrub walks the slots that hold a landed descriptor; a visit reads the
+// slot's words in cycles with no dispatch read, reports the slot once and writes a corrected
+// slot back in cycles with no landing write, unless it was read out or landed again since.
 // Handshakes: job valid/ready (valid held until ready, payload stable).
 
 `default_nettype none
@@ -249,23 +249,27 @@ module hce_qmgr_disp #(
   // Scrub access (section "Prefetch buffer scrubbing" below): a scrub read takes the read port
   // only in a cycle with no dispatch read, a write-back the write port only in a cycle with no
   // landing write, so the scrubber never delays a descriptor. The scrubber walks the slots; a
-  // visit reads the slot's ReadsPerDesc words one by one, each in a free read cycle.
-  logic                             sc_req;
-  logic [BUF_AW-1:0]                sc_slot;  // slot to scrub
-  logic [   PAW-1:0]                sc_addr;  // word of the slot read next
-  logic                             sc_rd;  // scrub read of a word issued now
-  logic                             sc_gnt;  // the slot's last word: the visit is done
-  logic                             wb_go;  // write-back issued now
-  logic                             wb_valid_q;  // a write-back waits for the write port
-  logic                             sc_live_q;  // a scrub read is in stages 1 and 2
-  logic [   PAW-1:0]                wb_addr_q;
-  logic [  RAMS-1:0][DataWidth-1:0] wb_data_q;
+  // visit reads the slot's ReadsPerDesc words one by one, each in a free read cycle, and gives
+  // one result for the slot.
+  logic                       sc_req;
+  logic [         BUF_AW-1:0] sc_slot;  // slot to scrub
+  logic [            PAW-1:0] sc_addr;  // word of the slot read next
+  logic                       sc_rd;  // scrub read of a word issued now
+  logic                       sc_first;  // ... of the slot's first word
+  logic                       sc_gnt;  // ... of its last word: the visit is done
+  logic                       sc_inflight_q;  // a scrub read is in stages 1 and 2
+  logic                       wb_go;  // a write-back word is written now
+  logic                       wb_valid_q;  // a write-back waits for the write port
+  logic [         BUF_AW-1:0] wb_slot_q;  // slot of the visit and of its write-back
+  logic [         KIDX_W-1:0] wb_word_q;  // next word of the write-back
+  logic [BANKS*DataWidth-1:0] wb_data_q;  // the visited slot as read, beat 0 first
 
-  logic [KIDX_W-1:0]                sc_word;  // word of the slot read next
+  logic [         KIDX_W-1:0] sc_word;  // word of the slot read next
 
-  // One scrub read in flight at a time, so that a write-back's address and data belong together.
-  assign sc_rd   = sc_req && !rd_main && !wb_valid_q && !sc_live_q;
-  assign sc_gnt  = sc_rd && (sc_word == KIDX_W'(ReadsPerDesc - 1));
+  // One scrub read in flight at a time, so that the visit's words come back in order.
+  assign sc_rd    = sc_req && !rd_main && !wb_valid_q && !sc_inflight_q;
+  assign sc_first = sc_rd && (sc_word == '0);
+  assign sc_gnt   = sc_rd && (sc_word == KIDX_W'(ReadsPerDesc - 1));
   assign sc_addr = (PAW'(sc_slot) << RD_SHIFT) | PAW'(sc_word);
   assign rd_addr = rd_main ? (PAW'(rd_slot) << RD_SHIFT) | PAW'(rd_word) : sc_addr;
 
@@ -305,7 +309,15 @@ module hce_qmgr_disp #(
 
   assign wr_addr = (PAW'(buf_wr_addr_i) << RD_SHIFT) | PAW'(wr_beat >> RAMS_SHIFT);
 
+  logic [PAW-1:0] wb_addr;  // word of the write-back
+
+  assign wb_addr = (PAW'(wb_slot_q) << RD_SHIFT) | PAW'(wb_word_q);
+
   for (genvar r = 0; r < RAMS; r++) begin : gen_bank
+    logic [DataWidth-1:0] wb_word_data;  // this RAM's beat of the write-back word
+
+    assign wb_word_data = wb_data_q[((32'(wb_word_q)<<RAMS_SHIFT)+r)*DataWidth+:DataWidth];
+
     hce_secded_ram #(
         .Depth     (NumSlots * ReadsPerDesc),
         .DataWidth (DataWidth),
@@ -315,8 +327,8 @@ module hce_qmgr_disp #(
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .wr_en_i    (ram_wr_en[r] || wb_go),
-        .wr_addr_i  (wb_go ? wb_addr_q : wr_addr),
-        .wr_data_i  (wb_go ? wb_data_q[r] : buf_wr_data_i),
+        .wr_addr_i  (wb_go ? wb_addr : wr_addr),
+        .wr_data_i  (wb_go ? wb_word_data : buf_wr_data_i),
         .rd_en_i    (rd_main || sc_rd),
         .rd_addr_i  (rd_addr),
         .rd_valid_o (bank_rd_valid[r]),
@@ -341,6 +353,8 @@ module hce_qmgr_disp #(
   // until the last read of a dispatch, so it flips every beat read out for one job.
   logic d1_scrub_q;  // the read in stage 1 is a scrub read
   logic d2_scrub_q;  // the read in stage 2 is a scrub read
+  logic d1_sc_last_q;  // ... of the visited slot's last word
+  logic d2_sc_last_q;
 
   assign ras_inj_done_o = (ras_inj_wr_i && !wb_go && buf_wr_en_i[BANKS-1]) ||
                           (ras_inj_rd_i && rd_last);
@@ -366,17 +380,21 @@ module hce_qmgr_disp #(
     if (!rst_ni) begin
       d1_valid_q <= 1'b0;
       d2_valid_q <= 1'b0;
-      d1_pre_q   <= 1'b0;
-      d2_pre_q   <= 1'b0;
+      d1_pre_q <= 1'b0;
+      d2_pre_q <= 1'b0;
       d1_scrub_q <= 1'b0;
       d2_scrub_q <= 1'b0;
+      d1_sc_last_q <= 1'b0;
+      d2_sc_last_q <= 1'b0;
     end else begin
       d1_valid_q <= rd_last;
       d2_valid_q <= d1_valid_q;
-      d1_pre_q   <= rd_main && !rd_last;
-      d2_pre_q   <= d1_pre_q;
+      d1_pre_q <= rd_main && !rd_last;
+      d2_pre_q <= d1_pre_q;
       d1_scrub_q <= sc_rd;
       d2_scrub_q <= d1_scrub_q;
+      d1_sc_last_q <= sc_gnt;
+      d2_sc_last_q <= d1_sc_last_q;
     end
   end
 
@@ -456,20 +474,40 @@ module hce_qmgr_disp #(
     endcase
   end
 
-  // RAS event: one per descriptor read out that corrected (or could not correct) any beat, and
-  // one per scrub read of a word that did; the address is the slot (queue x PrefetchDepth +
-  // slot) with the first failing beat in bits 15:12.
-  logic [BANKS-1:0] ev_fail;  // failing beats of the event
-  logic [BANK_IDX_W-1:0] first_bank;
+  // Scrub result of the visited slot: the error flags of its words so far, by beat, cleared
+  // when the visit starts; the slot's result is complete with its last word (stage 2).
+  logic [BANKS-1:0] sc_acc_corr_q;
+  logic [BANKS-1:0] sc_acc_uncorr_q;
+  logic [BANKS-1:0] sc_corr;  // the visit's flags with the word in stage 2
+  logic [BANKS-1:0] sc_uncorr;
 
-  always_comb begin : ev_fail_sel
-    ev_fail = '0;
-    if (d2_scrub_q) begin
-      ev_fail = BANKS'(bank_corr | bank_uncorr) << (32'(d2_word_q) << RAMS_SHIFT);
-    end else begin
-      ev_fail = beat_corr | beat_uncorr;
+  assign sc_corr   = sc_acc_corr_q | (BANKS'(bank_corr) << (32'(d2_word_q) << RAMS_SHIFT));
+  assign sc_uncorr = sc_acc_uncorr_q | (BANKS'(bank_uncorr) << (32'(d2_word_q) << RAMS_SHIFT));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : sc_acc_regs
+    if (!rst_ni) begin
+      sc_acc_corr_q   <= '0;
+      sc_acc_uncorr_q <= '0;
+    end else if (sc_first) begin
+      sc_acc_corr_q   <= '0;
+      sc_acc_uncorr_q <= '0;
+    end else if (d2_scrub_q) begin
+      sc_acc_corr_q   <= sc_corr;
+      sc_acc_uncorr_q <= sc_uncorr;
     end
   end
+
+  // RAS event: one per descriptor read out, and one per scrubbed slot, that corrected (or could
+  // not correct) any beat; the address is the slot (queue x PrefetchDepth + slot) with the
+  // first failing beat in bits 15:12.
+  logic [     BANKS-1:0] ev_corr;  // beats of the event
+  logic [     BANKS-1:0] ev_uncorr;
+  logic [     BANKS-1:0] ev_fail;
+  logic [BANK_IDX_W-1:0] first_bank;
+
+  assign ev_corr   = d2_scrub_q ? sc_corr : beat_corr;
+  assign ev_uncorr = d2_scrub_q ? sc_uncorr : beat_uncorr;
+  assign ev_fail   = ev_corr | ev_uncorr;
 
   always_comb begin : first_bank_sel
     first_bank = '0;
@@ -489,8 +527,7 @@ module hce_qmgr_disp #(
   always_comb begin : ras_event
     ras_ev_o = '0;
     ras_ev_o.err.src = RAS_SRC_PREFETCH;
-    ras_ev_o.err.cls       = (d2_scrub_q ? (bank_uncorr != '0) : (beat_uncorr != '0)) ?
-                             RAS_CLASS_UNCORR : RAS_CLASS_CORR;
+    ras_ev_o.err.cls = (ev_uncorr != '0) ? RAS_CLASS_UNCORR : RAS_CLASS_CORR;
     ras_ev_o.err.queue = d2_scrub_q ? '0 : d2_job.id.queue;
     ras_ev_o.err.job_valid = !d2_scrub_q;
     ras_ev_o.err.addr = RAS_ADDR_W'(d2_word) | (RAS_ADDR_W'(first_bank) << RasBankLsb);
@@ -498,7 +535,7 @@ module hce_qmgr_disp #(
     ras_ev_o.scrub = d2_scrub_q;
   end
 
-  assign ras_ev_valid_o = (d2_valid || (d2_scrub_q && bank_rd_valid[0])) && (ev_fail != '0);
+  assign ras_ev_valid_o = (d2_valid || (d2_scrub_q && d2_sc_last_q)) && (ev_fail != '0);
 
   // FLAG_IRQ back to the job's queue, for the completion of this job.
   always_comb begin : flag_out
@@ -552,35 +589,45 @@ module hce_qmgr_disp #(
       .pass_o    (scrub_pass_o)
   );
 
-  // Write-back of a corrected word: taken at the scrub read's data (stage 2) when a RAM
-  // corrected and none failed; dropped when a dispatch read or a landing touches the word's
-  // slot between the scrub read and the write-back (the slot then has a newer user or content).
-  logic              sc_stale_q;  // its slot was read out or landed since the scrub read
-  logic              sc_touch;  // the scrubbed word's slot is read out or landed now
-  logic              wb_take;
-  logic [BUF_AW-1:0] wb_slot;
+  // Write-back of a corrected slot: taken at the visit's last word (stage 2) when a beat
+  // corrected and none failed, then written word by word in cycles with no landing write;
+  // dropped when a dispatch read or a landing touches the slot between the visit's first read
+  // and the write-back's last word (the slot then has a newer user or content; a word already
+  // written back holds the corrected data of the same descriptor).
+  logic sc_live_q;  // a visit is between its first read and its last word's data
+  logic sc_stale_q;  // its slot was read out or landed since the visit began
+  logic sc_touch;  // the visited slot is read out by a dispatch or landed now
+  logic wb_take;
+  logic wb_last;  // the write-back's last word
 
-  assign wb_slot = BUF_AW'(wb_addr_q >> RD_SHIFT);
-  assign sc_touch = (rd_main && rd_slot == wb_slot) ||
-                    ((buf_wr_en_i != '0) && buf_wr_addr_i == wb_slot);
-  assign wb_take  = d2_scrub_q && (bank_corr != '0) && (bank_uncorr == '0) &&
+  assign sc_touch = (rd_main && rd_slot == wb_slot_q) ||
+                    ((buf_wr_en_i != '0) && buf_wr_addr_i == wb_slot_q);
+  assign wb_take  = d2_scrub_q && d2_sc_last_q && (sc_corr != '0) && (sc_uncorr == '0) &&
                     !sc_stale_q && !sc_touch;
   assign wb_go = wb_valid_q && !sc_touch && (buf_wr_en_i == '0);
+  assign wb_last = (wb_word_q == KIDX_W'(ReadsPerDesc - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : sc_wb_ctrl_regs
     if (!rst_ni) begin
+      sc_inflight_q <= 1'b0;
       sc_live_q     <= 1'b0;
       sc_stale_q    <= 1'b0;
       wb_valid_q    <= 1'b0;
+      wb_word_q     <= '0;
       scrub_fixed_o <= 1'b0;
     end else begin
-      scrub_fixed_o <= wb_go;
+      scrub_fixed_o <= wb_go && wb_last;
       if (sc_rd) begin
-        // A landing of the same slot in the cycle of the scrub read makes its data stale.
+        sc_inflight_q <= 1'b1;
+      end else if (d2_scrub_q) begin
+        sc_inflight_q <= 1'b0;
+      end
+      if (sc_first) begin
+        // A landing of the same slot in the cycle of the first read makes its data stale.
         sc_live_q  <= 1'b1;
         sc_stale_q <= (buf_wr_en_i != '0) && (buf_wr_addr_i == sc_slot);
       end else begin
-        if (d2_scrub_q) begin
+        if (d2_scrub_q && d2_sc_last_q) begin
           sc_live_q <= 1'b0;
         end
         if (sc_live_q && sc_touch) begin
@@ -589,18 +636,28 @@ module hce_qmgr_disp #(
       end
       if (wb_take) begin
         wb_valid_q <= 1'b1;
-      end else if (wb_go || (wb_valid_q && sc_touch)) begin
+        wb_word_q  <= '0;
+      end else if ((wb_go && wb_last) || (wb_valid_q && sc_touch)) begin
         wb_valid_q <= 1'b0;
+      end else if (wb_go) begin
+        wb_word_q <= wb_word_q + 1'b1;
       end
     end
   end
 
+  // The visit's words are kept as read: a write-back follows only a visit with no
+  // uncorrectable word, whose words the decoder has corrected.
   always_ff @(posedge clk_i) begin : sc_wb_data_regs
-    if (sc_rd) begin
-      wb_addr_q <= sc_addr;
+    if (sc_first) begin
+      wb_slot_q <= sc_slot;
     end
-    if (wb_take) begin
-      wb_data_q <= bank_rd_data;
+  end
+
+  for (genvar k = 0; k < ReadsPerDesc; k++) begin : gen_wb_word
+    always_ff @(posedge clk_i) begin : wb_word_regs
+      if (d2_scrub_q && (d2_word_q == KIDX_W'(unsigned'(k)))) begin
+        wb_data_q[k*RAMS*DataWidth+:RAMS*DataWidth] <= (RAMS * DataWidth)'(bank_rd_data);
+      end
     end
   end
 
