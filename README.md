@@ -113,9 +113,10 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   crosses between the clocks), clock gate, arbiters, credit counter, register slice,
   parallel-prefix incrementer.
 - Synthesis (syn/): one top-level SDC, `make synth` of the whole block in both configurations,
-  `make synth-core`, `make synth-ctx`, `make synth-seq` and `make synth-disp` for the core,
-  the context store, the sequencer and the dispatcher alone, OpenSTA at the ASAP7 slow
-  corner; every crossing constrained by the common cells' instance names, and a run fails on
+  `make synth-core`, `make synth-ctx`, `make synth-seq`, `make synth-disp` and
+  `make synth-bus` for the core, the context store, the sequencer, the dispatcher and the
+  bus-side units (queue manager, read DMA, write DMA, completion writer) alone, OpenSTA at
+  the ASAP7 slow corner; every crossing constrained by the common cells' instance names, and a run fails on
   a missing cell, report line or negative slack.
 - Software (sw/): the register header generated from rtl/csr/hce_regs.rdl (`make regs`;
   `make lint` fails when it or the register document is stale) and a C driver with key,
@@ -152,8 +153,8 @@ make lint     # Verilator -Wall and slang on both configurations, Verible format
 make elab     # Yosys read_slang of the whole design: no latch, loop, undriven or multi-driven net
 make synth    # OpenROAD flow synthesis of the whole block, both configurations, OpenSTA at the
               # ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz); make synth-core, synth-ctx,
-              # synth-seq and synth-disp: the core, the context store, the sequencer and the
-              # dispatcher alone
+              # synth-seq, synth-disp and synth-bus: the core, the context store, the
+              # sequencer, the dispatcher and the bus-side units alone
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
@@ -201,11 +202,15 @@ summary. Figures below are seed 1.
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), unpaired, one-cycle block load | 4,634 / 4,709 (not met) | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1, expected failures) |
 | 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,441 / 1,441 | none | `make test` (dv/top, `HceCtxPerfTest`, Datacenter-RoT, seed 1) |
 | RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot, seed 1, expected failure) |
-| Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error, Secure-boot | 9 / 4 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot, seed 1) |
+| Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error, Secure-boot | 9 / 3 / 0 (9 / 4 / 0 before the Secure-boot prefetch buffer's four reads per descriptor) | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot, seed 1) |
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 97.9 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT, seed 1) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user (operation and report through the word crossing cell) | 26 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT, seed 1) |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +303.4 ps, at the parity bit of lane a (the lane data registers: +651.1 ps) (78,875 cells, 9,991 um2; hold +77.8 ps; before the bank parity change: +404.1 ps, 77,310 cells, 9,829 um2) | 0 or more | `make synth-core` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT (before the context hold levels were added to the window) | +389.3 / +652.1 ps (49,205 cells, 6,513 um2) and +423.3 / +635.4 ps (83,366 cells, 11,318 um2); before the checks moved ahead of the input register, Secure-boot +282.9 ps | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
+| Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: cells, flops, area, worst setup slack with port delays (register to register), Secure-boot / Datacenter-RoT, after sizing to bandwidth (before: Secure-boot 49,593 cells, 8,798 flops, 7,233 um2, +502.4 ps (+878.4); Datacenter-RoT 53,554 cells, 6,997 flops, 8,295 um2, -12.9 ps (+291.3), a CSR configuration input to `cq_noroom_q`) | 24,812 cells, 4,119 flops, 3,796 um2 with four `fakeregfile_32x46` tiles, +325.6 ps (+865.7; worst: a CSR configuration input through the dispatch grant to `ras_inj_done_o`) / 53,225 cells, 7,006 flops, 8,258 um2 with twelve tiles, +424.2 ps (+690.3); the Datacenter-RoT datapath is that of before (one read per descriptor), and its worst path before, into the queue's no-room flag, is in logic not changed: the slack moved with the netlist's mapping | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` |
+| Read DMA alone, aclk 500 MHz, slow corner, as above, Datacenter-RoT, after sizing the output FIFOs (before: 90,771 cells, 15,112 flops, 13,875 um2, +169.7 ps (+345.6)); Secure-boot (`OutDepth` stays 5), the same before and after: 23,835 cells, 3,912 flops, 3,693 um2, +380.3 ps (+720.6) | 83,679 cells, 13,807 flops, 12,886 um2, +90.5 ps (+251.8), on the same path as before (a slot's item through the drain grant to `ras_inj_done_o`; unrelated paths moved by as much between the two runs) | 0 or more (aim: +100 ps) | `make synth-bus` |
+| Write DMA alone, aclk 500 MHz, slow corner, as above, Secure-boot, after moving the core burst buffer into macros (before: 39,025 cells, 6,899 flops, 5,413 um2, +878.3 ps (+1,052.2)); Datacenter-RoT (in macros already), the same before and after: 87,484 cells, 14,747 flops, 15,189 um2, +749.2 ps | 26,223 cells, 4,509 flops, 3,851 um2 with two `fakeregfile_32x46` tiles, +832.4 ps (+832.4) | 0 or more (aim: +100 ps) | `make synth-bus` |
+| Completion writer alone, aclk 500 MHz, slow corner, as above, Secure-boot / Datacenter-RoT (not changed; the same before and after) | 8,766 cells, 1,553 flops, 1,195 um2, +1,032.5 ps / 2,569 cells, 451 flops, 362 um2, +1,068.2 ps | 0 or more | `make synth-bus` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
 | Whole block, Secure-boot, flat synthesis of this revision, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +145 ps / -24 ps (not met: TNS -88 ps, the session control's 96-bit count increment, `hce_pad_sess` `cnt_q` to `sum_hi_inc_q`); hold +28 / +47 ps; crossings +1,584 / +542 / +1,782 ps; 466,396 cells, 63,732 um2, 6 RAM macros (the run exits 1 on the negative slack) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
@@ -331,6 +336,11 @@ RAS unit (doc/ras.rst):
   take it and set DONE once. Context store and node stack reports name the job in the engine's
   lane 0, which is right only while a lane takes its next job after the last one ended
   (LaneJobs = 0).
+- The RAS register test (`HceRasRegsTest`, group `ras`) fails at Datacenter-RoT seed 1, on this
+  revision and on the one before the bus-side sizing alike: INJ_CTX reads 0x00345608 (bit 3
+  set) after being armed and after ARM = 0, where the test expects 0x00345601 and 0x00345600.
+  `make test` runs the group at Secure-boot only, where it passes; not analysed, and not yet
+  an entry of dv/top/known_failures.py, so `make test-full` fails on it.
 - `ras-detail-log`: A record's detail word and its error-log record differ: the log lacks the
   job's queue and submission index for DMA, buffer and core parity events, the detail has
   address 0, and a parity error's detail names BANK with address 0 whatever the group
@@ -452,9 +462,27 @@ Timing, area and flow:
   without waiting for its AW did not shorten it (318 again, Datacenter-RoT seed 1): the first W
   beat of the digest and of the record waits 3 cycles after AW for the burst buffer's
   prefetch, which a bypass for a burst written the cycle before would save.
-- The engine bridges do not use the asynchronous FIFO's output register; the read DMA's output
-  FIFOs (11,723 flops in Datacenter-RoT on an earlier revision) and the Secure-boot prefetch
-  buffer are not sized to their bandwidth.
+- The engine bridges do not use the asynchronous FIFO's output register.
+- The whole block has not been synthesized since the bus-side units were sized to bandwidth
+  (the Secure-boot prefetch buffer and the cores' write buffers moved into macros, the read
+  DMA's output FIFOs cut to 4 entries in Datacenter-RoT): only the units alone were measured
+  (`make synth-bus`), 3,437 um2 less for the queue manager and 1,562 um2 less for the write
+  DMA in Secure-boot, so the Secure-boot area against its budget of 40,000 um2 is not known.
+  Storage of the bus-side units left as it is (doc/qmgr.rst, doc/wdma.rst, doc/rdma.rst,
+  "Sizing"): the read DMA's per-client command FIFOs (395 flops each, nine clients in
+  Datacenter-RoT, sized by the dispatcher's two jobs per lane), the write DMA's per-source
+  prefetch FIFOs (587 flops each in Datacenter-RoT, needed for W beats without gaps), the queue
+  manager's two-entry job FIFO (about 1,060 flops), and the completion writer's Secure-boot
+  hold FIFO (8 records, about 1,050 flops), whose need against the 2 outstanding writes of
+  Secure-boot was not measured. A SECDED RAM in macros still keeps flops beside its tiles:
+  the read-injection mask, the decoded read data and the tiling's write buffer, each about a
+  codeword wide (779 flops beside each Datacenter-RoT core write buffer of 32 beats); these
+  belong to the common RAM cells.
+- Secure-boot reads each prefetched descriptor in four cycles from two macro RAMs: a job is
+  offered 5 cycles after its grant (2 before), and the slot is freed at the grant, three cycles
+  before its last read; a new landing into it needs at least ten cycles (fetch command and read
+  data), and no assertion checks that no landing meets a read sequence. No Secure-boot latency
+  figure was measured before or after.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
