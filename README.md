@@ -116,8 +116,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   `make synth-core`, `make synth-ctx`, `make synth-seq`, `make synth-disp` and
   `make synth-bus` for the core, the context store, the sequencer, the dispatcher and the
   bus-side units (queue manager, read DMA, write DMA, completion writer) alone, OpenSTA at
-  the ASAP7 slow corner; every crossing constrained by the common cells' instance names, and a run fails on
-  a missing cell, report line or negative slack.
+  the ASAP7 slow corner; every crossing constrained by the common cells' instance names, and
+  a run fails on a missing cell, report line or negative slack.
 - Software (sw/): the register header generated from rtl/csr/hce_regs.rdl (`make regs`;
   `make lint` fails when it or the register document is stale) and a C driver with key,
   session, chain and tree descriptor builders and the programming guide's recovery from a
