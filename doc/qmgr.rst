@@ -334,9 +334,11 @@ requests, and every issue under the grant; the fetch command shape (64-byte alig
 prefetch depth, the fetch pointer not past SQ_TAIL, the dispatch and completion-slot rules,
 records in flight bounded, SQ_HEAD inside the ring, no fetch or dispatch while halted; the
 job FIFO never written while full and the jobs in the read pipeline and FIFO never more than
-its depth; the prefetch banks read together and every buffer read delivered two cycles
-later; the writer's reports owed and in record order; the interrupt outputs equal to
-IRQ_STATUS AND IRQ_ENABLE of the cycle before, and no IRQ_STATUS bit for an absent queue.
+its depth; the prefetch RAMs read together, every dispatch delivered ``PrefetchReads + 1``
+cycles after its grant, and no landing write to the slot a dispatch is reading
+(``a_no_landing_on_read``); the writer's reports owed and in record order; the interrupt
+outputs equal to IRQ_STATUS AND IRQ_ENABLE of the cycle before, and no IRQ_STATUS bit for an
+absent queue.
 
 ``hce_qmgr_once_chk`` (bound to ``hce_top`` by ``dv/assert/hce_top_bind.sv``, at the queue
 manager's job and record ports): one bit per (queue, ``sq_index``), set at the hand-over and
@@ -364,6 +366,17 @@ a state the design can be in.
 
 Verification status
 -------------------
+
+Prefetch buffer sizing (four reads per descriptor in Secure-boot, one scrub result per slot,
+``a_no_landing_on_read``): run at the top level, seed 1, with every checker bound. Secure-boot:
+groups ``basic``, ``traffic``, ``memory``, ``pairing``, ``errors``, ``iso``, ``iso_ring``,
+``halt``, ``ras``, ``scrub_prefetch``, ``cpl_atomic``, ``aw_wait`` and ``wr_timeout`` of
+``make test``, every case passed or failed as listed (``HceRasSummaryTest``,
+``HceWrTimeoutLogTest``). Datacenter-RoT, the same groups and ``perf`` before the checker
+property was added: every case passed or failed as listed except ``HceRasRegsTest`` (README's
+known issues; it fails on the revision before this work too), 64-byte latency 318 aclk
+cycles, read data valid 87.9 %; with the property, ``basic``, ``traffic``, ``perf``,
+``iso_ring``, ``scrub_prefetch`` and the ``ras`` injection and scrub cases passed.
 
 Completion slot reservation, error strobes and the one-record checker (this version): run at
 the top level with every checker of ``dv/assert/all.f`` bound (``hce_qmgr_once_chk`` and the

@@ -70,6 +70,10 @@ module hce_qmgr_chk #(
     input wire logic job_fifo_ready_i,
     input wire logic [2:0] job_occupancy_i,  // jobs in the buffer read pipeline and job FIFO
     input wire logic [hce_pkg::DESC_W/DataWidth/PrefetchReads-1:0] bank_rd_valid_i,  // RAMs
+    input wire logic buf_rd_i,  // a dispatch read of the prefetch buffer (any of its reads)
+    input wire logic [$clog2(NumQueues*PrefetchDepth)-1:0] buf_rd_slot_i,  // its slot
+    input wire logic [hce_pkg::DESC_W/DataWidth-1:0] buf_wr_en_i,  // landing write, per beat
+    input wire logic [$clog2(NumQueues*PrefetchDepth)-1:0] buf_wr_slot_i,  // its slot
     input wire logic pend_valid_i,  // record owed
     // Arbiters
     input wire logic [NumQueues-1:0] fetch_req_i,  // fetch round robin requests
@@ -319,6 +323,12 @@ module hce_qmgr_chk #(
   assert property (@(posedge clk_i) disable iff (chk_off)
     (bank_rd_valid_i == '0) || (bank_rd_valid_i == '1))
   else $error("prefetch buffer banks not read together");
+  // A slot is written only when not being read: with several reads per descriptor the slot is
+  // freed at the grant, before its last read, and no landing may reach it until that read.
+  a_no_landing_on_read :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    (buf_rd_i && (buf_wr_en_i != '0)) |-> (buf_wr_slot_i != buf_rd_slot_i))
+  else $error("prefetch slot written while a dispatch reads it");
   a_disp_issue_to_fifo :
   assert property (@(posedge clk_i) disable iff (chk_off)
     (disp_issue_i != '0) |-> ##(PrefetchReads + 1) job_fifo_wr_i)

@@ -481,8 +481,8 @@ Timing, area and flow:
 - Secure-boot reads each prefetched descriptor in four cycles from two macro RAMs: a job is
   offered 5 cycles after its grant (2 before), and the slot is freed at the grant, three cycles
   before its last read; a new landing into it needs at least ten cycles (fetch command and read
-  data), and no assertion checks that no landing meets a read sequence. No Secure-boot latency
-  figure was measured before or after.
+  data), which the bound checker's `a_no_landing_on_read` watches in the runs. No Secure-boot
+  latency figure was measured before or after.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage, formal and mutant targets
   do not exist yet.
