@@ -10,6 +10,7 @@ bind hce_qmgr hce_qmgr_chk #(
     .NumQueues    (NumQueues),
     .DataWidth    (DataWidth),
     .PrefetchDepth(PrefetchDepth),
+    .PrefetchReads(PrefetchReads),
     .KeepW        (KEEP_W)
 ) u_hce_qmgr_chk (
     .clk_i            (clk_i),
@@ -57,6 +58,10 @@ bind hce_qmgr hce_qmgr_chk #(
     .job_fifo_ready_i (u_disp.fifo_wr_ready),
     .job_occupancy_i  (u_disp.occupancy),
     .bank_rd_valid_i  (u_disp.bank_rd_valid),
+    .buf_rd_i         (u_disp.rd_main),
+    .buf_rd_slot_i    (u_disp.rd_slot),
+    .buf_wr_en_i      (u_disp.buf_wr_en_i),
+    .buf_wr_slot_i    (u_disp.buf_wr_addr_i),
     .pend_valid_i     (u_cpl.pend_rd_valid),
     .fetch_req_i      (u_fetch.arb_req),
     .fetch_gnt_i      (u_fetch.arb_gnt),
