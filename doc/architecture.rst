@@ -233,7 +233,8 @@ Errors in one lane
 
 Pairing (dispatcher)
   Two eligible jobs (``OP_HASH``, SHA-224 or SHA-256, ``FLAG_NO_PAIR`` clear, descriptor checks
-  passed) are paired into one core's two lanes. Pairing is opportunistic: a lone eligible job
+  passed) are paired into one core's two lanes; so are two SHA-256 plain-form ``OP_CHAIN`` jobs
+  (a chain job pairs only with another chain job, :doc:`seq`). Pairing is opportunistic: a lone eligible job
   waits for a partner for at most ``PAIR_WAIT_CYCLES`` aclk cycles (``hce_disp`` parameter,
   specified in :doc:`disp`) and never while a core is idle and no other job is waiting behind
   it; it then runs alone (``paired = 0``). A job that waits never blocks a job of another queue

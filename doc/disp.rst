@@ -35,8 +35,12 @@ Stage        Work
 check,       ``hce_desc_check`` and ``hce_disp_seq_check`` (combinational) on the queue
 input        manager's job port, ahead of the input register, and the job's class: direct (a
              failed check, a descriptor error, ``OP_NOP``), eligible for pairing (``OP_HASH``,
-             SHA-224 or SHA-256, ``FLAG_NO_PAIR`` clear, checks passed), a part of a
-             multi-part session, or another core job; ``FLAG_FENCE``. The checked job record
+             SHA-224 or SHA-256, ``FLAG_NO_PAIR`` clear, checks passed; or ``OP_CHAIN``,
+             SHA-256 plain form, ``FLAG_NO_PAIR`` clear, checks passed, which pairs only with
+             another such chain job and never goes as a lone lane job), a part of a
+             multi-part session, or another core job; ``FLAG_FENCE``. A SHA-256 plain-form
+             ``OP_TREE`` job without ``FLAG_NO_PAIR`` is marked ``eng_job_t.split`` (it runs
+             in both lanes of its core, :doc:`seq`). The checked job record
              (``disp_job_t``) is registered in ``hce_reg_slice``, so that the pick reads only
              registered check results; from there it enters the window, or goes straight to
              the issue stage when it may go at once (a part always enters the window first).

@@ -272,52 +272,72 @@ Targets (Datacenter-RoT, eclk): ``top_chain_16x15_eclk`` at most 2,500 (16 SHA-2
 of 15 steps with a cached midstate, submitted together, doorbell to the last completion
 record) and ``top_tree_sha256_eclk_per_node`` at most 40 (one 4,096-leaf SHA-256 tree, n = 16,
 one block per node with a cached midstate, one core, doorbell to completion record, divided by
-4,095). The figures below are the design's allocation, from the step pipeline above and the
-latency split of :doc:`architecture`, "Cycle budgets" (1 aclk cycle = 0.8 eclk cycle); they
-are not measured.
+4,095). The step allocation is at most 3 cycles above the 64 rounds of a SHA-256 step.
 
-16 chains of 15 steps (SLH-DSA F with n = 16: a 38-byte template, one block per step)
+A paired SHA-256 step, from the core's pipeline (:doc:`core`, "Sequencer", "Second chaining
+register set" and "Pass overlap") and the sequencer's (``hce_seq_ctl``, ``hce_seq_pair``).
+Cycle 0 is round 0 of step k in both lanes; the next step's command and midstate are in the
+core before its capture, so only the block waits for the result:
+
+=======  ===========================  ===========================================================
+Cycle    Core                         Sequencer, both lanes
+=======  ===========================  ===========================================================
+0..63    ``ST_SHA_RUN``, rounds 0-63  after step k's block load: step k + 1's command (lanes
+         (chaining update steps 1-3   ``11``, ``CINIT_MIDSTATE``) into the core's waiting pass;
+         in rounds 61-63)             then its midstate (lanes ``11``) into the second chaining
+                                      register set, free from the round-0 cycle on
+64       ``ST_SHA_UPD``: update       --
+         step 4, final state done
+65       ``ST_PRESENT``: both halves  capture, and in the same cycle the patch: each lane's
+         offered and captured; the    offered half, truncated to n, rotated to ``cv_off`` and
+         waiting pass is promoted     merged with the image and the next counter bytes into
+                                      the image register
+66       ``ST_LOAD``: the chaining    block load of both lanes in one cycle (lanes ``11``)
+         registers take the set
+67       ``ST_WAIT``: block start     --
+68       round 0 of step k + 1
+=======  ===========================  ===========================================================
+
+So a paired step costs 68 cycles, 4 above the 64 rounds (the chaining update's last step,
+the capture with the patch, the block load, the block start), for both lanes (34 per chain
+step). The core starts a promoted ``CINIT_MIDSTATE`` or ``CINIT_RESTORE`` SHA-2 pass in
+``ST_LOAD`` at once (it has nothing to do in ``ST_INIT``); the patch in the capture cycle runs
+from the core's chaining registers through the truncation wiring, the byte rotator and the
+merge into the image register (not timed). The allocation of 3 cycles above the rounds needs
+one cycle less: the block loaded into the core in the capture cycle itself (the patch path
+continued into the block buffer) and the block started in ``ST_LOAD`` with its working
+variables from the second set, as an overlapped start takes them; neither is built (a known
+issue).
+
+16 chains of 15 steps on four cores (SLH-DSA F with n = 16, a 38-byte template, the prefix
+block from memory, ``SEQ_PRE_MEM``), per core two pairs one after the other, each a prefix pass
+and 15 steps:
 
 ================================================================  ==========
 Work                                                                  eclk
 ================================================================  ==========
-Doorbell to the first pair's first step: descriptor fetch and            60
-dispatch (about 40 aclk), template and first value read (28 aclk
-at 20-cycle memory), crossing (5 aclk), midstate load (4)
-Eight pairs on four cores, two pairs per core: 2 x 15 steps of        2,070
-69 cycles per lane
-Second pair of a core: its header, template and first value              4
-arrived during the first pair; midstate and image load
-Stagger of the last core's first pair, the 16 descriptors in one         40
-queue (descriptor prefetch of four per queue); less when spread
-over several queues
-Last value to the last completion record: capture, output beats,         53
-crossing, write and its response, record and its response
-(about 66 aclk)
-Total with the midstate from a context slot (``SEQ_PRE_CTX``)         2,227
-With the prefix block from memory (``SEQ_PRE_MEM``): one more           2,365
-69-cycle pass per job and lane
+Two pairs per core: 2 x (1 prefix pass + 15 steps) x 68              2,176
+Doorbell to the first pass, the second pair's image fill, the           250
+last value to the last completion record (the rest of the
+unpaired design's measurement, 4,634 - 64 x 70 = 154, and the
+prefix pass's start and its template after it, per pair)
+Total                                                                 2,426
 ================================================================  ==========
 
-The limit holds only with the chains paired: unpaired, each core would run its 60 steps one
-after another, 60 x 69 = 4,140 cycles.
+Measured (``make test``, Datacenter-RoT, seed 1): ``top_chain_16x15_eclk`` 2,355 in
+``HceSeqChainPerfTest`` (one queue) and 2,430.8 in ``HceChainPerfTest`` (two jobs per queue,
+``top_chain_pairing_rate`` 100 %), against the limit of 2,500: a margin of 6 % and 3 %.
+Unpaired, each core ran 64 passes of 70 cycles (4,634 measured).
 
-4,096-leaf SHA-256 tree (n = 16, SLH-DSA H, 54-byte template, one block per node)
-
-================================================================  ==========
-Work                                                                  eclk
-================================================================  ==========
-Doorbell to the first pass (as above; the first leaves arrive             60
-with the template)
-Prefix pass (``SEQ_PRE_MEM``; none with ``SEQ_PRE_CTX``)                  69
-2,047 paired passes and the root pass of 69 cycles                   141,312
-Root to completion record                                                 53
-Total                                                                141,494
-Per node (/ 4,095)                                                      34.6
-================================================================  ==========
-
-Leaves: at most two per lane per pass (32 bytes, four stream beats) against 69 cycles, and
-no spill (n = 16: C = 16 per part, D = 10).
+4,096-leaf SHA-256 tree (n = 16, SLH-DSA H, 54-byte template, one block per node), as built
+(lane 1 the leaf pairs, lane 0 the nodes above them, "Built in this release"): 2,048 leaf-pair
+nodes and 2,047 nodes above them; with a node FIFO of 8 a schedule of one pass per cycle of
+work gives about 2,063 passes (a model of the schedule, not of the RTL), and a split-tree pass
+costs about 76 cycles (no early command: the capture, the stack's pop or push, two patch
+cycles, the command, the core's ``ST_INIT`` and ``ST_LOAD``, the block load and start), so
+about 2,063 x 76 / 4,095 = 38 cycles a node against the limit of 40. Leaves: at most two per
+pass (32 bytes, four stream beats) against 76 cycles; no spill (n = 16: D = 10 below the 64
+stack words).
 
 Errors and abort
 ----------------
@@ -484,18 +504,41 @@ Departures from the specification above, each a known issue:
   tree job whose one-part stack would not fit the core's 64 stack words (no spill and refill:
   SHA-512 and SHAKE256 trees of n above 40 bytes with enough leaves, for example 1,024 leaves
   of 64 bytes).
-* Pairing is not built: every chain and tree job takes lane 0 of a whole core (a tree job runs
-  as one part, whatever its mode and flags; its result is the same). The dispatcher does not
-  pair chain jobs. The pass counters and the two pairing-rate figures are not built.
+* Pairing of chain jobs is built as specified: the dispatcher pairs two SHA-256 plain-form
+  chain jobs without ``FLAG_NO_PAIR`` (``hce_disp_pkg::disp_job_t.seq_pair``: a chain job
+  pairs only with another chain job, never as a lone lane job beside a framed job) and sends
+  them as a pair of headers to one core; each lane has its own step control
+  (``hce_seq_ctl``), template image and value registers, and the pass pairing
+  (``hce_seq_pair``) joins the two lanes' passes: one dual-lane command (lanes ``11``) when both
+  lanes offer one with the same start, one midstate load and one block load for both lanes; a
+  lane goes alone when the other has no command coming without a capture first (its job has
+  ended, or has not begun), so a lane whose job ends first leaves the other to run alone. Output
+  and status go one job at a time. The pairing rate is measured by the testbench from the
+  core's block takes (``hce_pair_monitor``), not by pass counters in the RTL (not built).
+* A tree job of that form (SHA-256 plain form, ``FLAG_NO_PAIR`` clear, 3 leaves or more;
+  ``eng_job_t.split`` from the dispatcher) runs in both lanes, but not as the two parts above:
+  lane 1 hashes the leaf pairs, nodes (1, q), in order, from the leaf buffer, into a node FIFO
+  of 8 nodes (``hce_seq_nfifo``), and lane 0 runs the post-order reduction above with the
+  FIFO's nodes as its inputs (a pair of them gives node (2, q), a last single one is carried)
+  and the node stack for the nodes from height 2 up. Lane 1 starts when lane 0 has finalized
+  its image and takes a copy of it and of the midstate register; its passes pair with lane 0's
+  whenever both have work. The schedule needs no second stack and no second leaf stream (the
+  leaves come in order on lane 0's stream, as unsplit), and gives about 2,063 passes for 4,096
+  leaves (99 % of lane 1's passes paired). The model's two-part pairing rate is therefore
+  not the RTL's; the result is the same. A parity error in lane 1, lane 0's errors and
+  aborts end both lanes; the status waits for lane 1 to end its part; lane 0's abort also
+  ends lane 1's half in the core (``hce_engine``: ``split_o`` of ``hce_seq``).
 * The core's one-cycle midstate and block loads are used: the sequencer presents its
-  midstate register whole (``core_mid_t``, lanes 2'b01) and the patched image's block whole
+  midstate register whole (``core_mid_t``) and the patched image's block whole
   (``core_blk_t``, wired from the image register: SHA-256 words in the lower halves of
-  entries 0 to 15, SHA-512 words in entries 0 to 15, SHAKE256 lanes in entries 0 to 16), both
-  in the cycle after the last patch cycle; the pass command goes with the last patch cycle.
-  A two-block template's second block is loaded when the core's block buffer empties at the
-  first block's start. The sequencer no longer uses the word port. A chain step follows the
-  step pipeline above (capture, patch with the command, load); a tree node has one more patch
-  cycle (its right child) and the stack's pop or push between its passes.
+  entries 0 to 15 for lane 0 and in the upper halves for lane 1, SHA-512 words in entries 0 to
+  15, SHAKE256 lanes in entries 0 to 16). A two-block template's second block is loaded when
+  the core's block buffer empties at the first block's start. The sequencer does not use the
+  word port. A chain step follows "Cycle budgets" below: the next step's command and midstate
+  go to the core during the compression, the capture cycle patches the next block from the
+  core's offered state (``SRC_CAP``), and the block is loaded in the next cycle. A tree node
+  takes its command in its last patch cycle, one patch cycle per child and the stack's pop or
+  push between its passes.
 * Spill and refill through the DMAs, the refill read client and the spill write path are not
   built.
 * The stack's RAS ports (injection masks, scrub requests, error reports; "Node stack", RAS

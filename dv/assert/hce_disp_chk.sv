@@ -3,11 +3,12 @@
 // Function: valid/ready rules (hce_hs_chk) on every core's header port, every lane's read
 // command port and the completion port; one header port at a time; each read command on its
 // lane's client; the header rules of the engine job interface (a whole-core header in lane 0,
-// a paired header only for SHA-224/256 OP_HASH, and without LaneJobs a pair as two
-// consecutive headers of one core, lane 0 first); per core lane at most MaxJobs jobs between
-// header and status, every status and output beat for a lane that holds a job, and every
-// status carrying the identity of its lane's oldest job (so a lane's result never mixes with
-// its former partner's); every job taken from the queue manager completes exactly once.
+// a paired header only for SHA-224/256 OP_HASH or SHA-256 OP_CHAIN, and without LaneJobs a
+// pair as two consecutive headers of one core, lane 0 first); per core lane at most MaxJobs
+// jobs between header and status, every status and output beat for a lane that holds a job,
+// and every status carrying the identity of its lane's oldest job (so a lane's result never
+// mixes with its former partner's); every job taken from the queue manager completes exactly
+// once.
 // Covers: a pair issued, a lone job sent after its wait, a lane ended in error while its
 // partner runs, a lane reused beside a running job, a queue abort of a core running two
 // lanes. CTRL.ABORT ends both lanes of a core, never one. Written from the
@@ -132,9 +133,9 @@ module hce_disp_chk #(
   a_paired_eligible :
   assert property (@(posedge clk_i) disable iff (chk_off)
       (eng_job_valid_i != '0) && eng_job_i.paired |->
-      (eng_job_i.opcode == OP_HASH) && mode_is_sha256_family(
+      ((eng_job_i.opcode == OP_HASH) && mode_is_sha256_family(
       eng_job_i.mode
-  ))
+  )) || ((eng_job_i.opcode == OP_CHAIN) && (eng_job_i.mode == MODE_SHA256)))
   else $error("paired header with opcode %0h mode %0h", eng_job_i.opcode, eng_job_i.mode);
 
   // Per core: lane 0's paired header waits for lane 1's (without LaneJobs).

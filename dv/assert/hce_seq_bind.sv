@@ -29,7 +29,8 @@ bind hce_seq_ctl hce_seq_chk u_hce_seq_chk (
     .img_patch_o(img_patch_o),
     .val_shift_o(val_shift_o),
     .val_cap_o  (val_cap_o),
-    .abort_i    (abort_i)
+    .abort_i    (abort_i),
+    .part_i     (leaves_a)
 );
 
 bind hce_seq_stack hce_seq_stack_chk u_hce_seq_stack_chk (

@@ -5,7 +5,8 @@
 // midstate, output and status ports (the command, block and midstate ports exempt in an abort
 // cycle, which withdraws them). At most one image operation (stream write, finalize, patch) and
 // at most one value register operation (shift, capture) per cycle. Per job: one status after
-// one header, no second header before it; a midstate only in a pass started from the
+// one header, no second header before it (a split tree's lane 1 part ends idle, without a
+// status); a midstate only in a pass started from the
 // midstate; output beats of 1 to 8 bytes, the last one marked, and a successful status's
 // out_bytes equal to the bytes sent since the header; no output at all before a failing status.
 // Written from the port comments of hce_seq_ctl and the programming model. Input-only; bound by
@@ -39,7 +40,8 @@ module hce_seq_chk (
     input wire logic               img_patch_o,  // image patch
     input wire logic               val_shift_o,  // value register shift
     input wire logic               val_cap_o,    // value register capture
-    input wire logic               abort_i       // abort pulse
+    input wire logic               abort_i,      // abort pulse
+    input wire logic               part_i        // a split tree's lane 1: ends idle, no status
 );
 
   import hce_pkg::*;
@@ -164,7 +166,7 @@ module hce_seq_chk (
       if (job_fire) begin
         open_q <= 1'b1;
         sent_q <= '0;
-      end else if (sts_fire) begin
+      end else if (sts_fire || (part_i && job_ready_o)) begin
         open_q <= 1'b0;
       end
       if (out_fire) begin

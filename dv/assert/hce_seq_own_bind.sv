@@ -22,7 +22,7 @@ bind hce_seq hce_seq_own_chk #(
     .pad_idle_i     (pad_idle_i),
     .core_idle_i    (core_idle_i),
     .sqz_idle_i     (sqz_idle_i),
-    .ctl_idle       (ctl_idle)
+    .ctl_idle       (&ctl_idle)
 );
 
 `default_nettype wire

@@ -31,9 +31,7 @@ KNOWN_FAILURES = {
     ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
     ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
     ("seq", "HceSeqAbortTest", DC, None): "seq-abort",  # DC not run with the new budgets
-    ("seq_perf", "HceSeqChainPerfTest", None, None): "seq-pairing",
     ("seq_perf", "HceSeqTreePerfTest", None, None): "seq-pairing",
-    ("chain_perf", "HceChainPerfTest", None, None): "seq-pairing",
     ("tree_perf", "HceTreePerfTest", None, None): "seq-pairing",
     # Context store and sessions
     ("ctx", "HceCtxPrefixTest", None, None): "seq-xmss-prectx",

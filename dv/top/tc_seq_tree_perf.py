@@ -22,7 +22,9 @@ LEAVES = 4096
 class HceSeqTreePerfTest(HceBaseTest):
     """top_tree_sha256_eclk_per_node."""
 
-    max_cycles = 180_000
+    # A run at the specification's limit takes 40 x 4,095 eclk cycles (204,750 aclk) after
+    # the doorbell; the watchdog ends a hang 10 % after that.
+    max_cycles = 230_000
 
     async def body(self):
         env = self.env

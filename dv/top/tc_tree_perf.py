@@ -26,7 +26,9 @@ ACLK_PER_ECLK = 2.5 / 2.0
 class HceTreePerfTest(HceSeqTestBase):
     """top_tree_sha256_eclk_per_node and top_tree_pairing_rate."""
 
-    max_cycles = 180_000
+    # A run at the specification's limit takes 40 x 4,095 eclk cycles (204,750 aclk) after
+    # the doorbell; the watchdog ends a hang 10 % after that.
+    max_cycles = 230_000
 
     async def seq_body(self):
         env = self.env

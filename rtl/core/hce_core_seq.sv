@@ -177,6 +177,11 @@ module hce_core_seq (
     state_d = state_o;
     if (kill_i) begin
       state_d = ST_IDLE;
+    end else if (to_init_o && !nxt_keccak_i &&
+                 ((nxt_init_i == CINIT_MIDSTATE) || (nxt_init_i == CINIT_RESTORE))) begin
+      // A SHA-2 pass from the second set has nothing to do in ST_INIT (the constant stream is
+      // primed by the promotion itself): it waits for its value in ST_LOAD at once.
+      state_d = ST_LOAD;
     end else if (to_init_o || cmd_to_cur_i) begin
       state_d = ST_INIT;
     end else begin

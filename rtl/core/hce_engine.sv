@@ -176,6 +176,7 @@ module hce_engine #(
   eng_sts_t                                       sqz_sts;
   sqz_pos_t                                       sqz_sts_pos;  // end offset of an XOF part
   logic                                           seq_idle;
+  logic                                           seq_split;
   // Idle of each unit
   logic                                           pad_idle;
   logic                                           core_idle;
@@ -190,7 +191,8 @@ module hce_engine #(
   logic          [               1:0]             core_abort;
 
   assign ctx_abort_o = abort_i[0] && !sess_commit;
-  assign core_abort  = {abort_i[1], abort_i[0] && !sess_commit};
+  // Lane 1 of a split tree job runs a part of lane 0's job: lane 0's abort ends it too.
+  assign core_abort  = {abort_i[1] || (abort_i[0] && seq_split), abort_i[0] && !sess_commit};
 
   // ---------------------------------------------------------------------------------------------
   // Zeroization of the core after a job cut short by a key zeroization, and after reset. The
@@ -317,7 +319,7 @@ module hce_engine #(
       .pad_job_ready_i      (seq_pad_job_ready),
       .pad_dat_valid_o      (seq_pad_dat_valid),
       .pad_dat_ready_i      (seq_pad_dat_ready),
-      .dat_i                (dat_i[0]),
+      .dat_i                (dat_i),
       .dat_last_i           ({dat_i[1].last, dat_i[0].last}),
       .pad_core_cmd_valid_i (pad_core_cmd_valid),
       .pad_core_cmd_ready_o (pad_core_cmd_ready),
@@ -363,6 +365,7 @@ module hce_engine #(
       .core_idle_i          (core_idle),
       .sqz_idle_i           (sqz_idle),
       .idle_o               (seq_idle),
+      .split_o              (seq_split),
       .ras_stk_inj_wr_i     (ras_stk_inj_wr_i),
       .ras_stk_inj_wmask_i  (ras_stk_inj_wmask_i),
       .ras_stk_inj_rd_i     (ras_stk_inj_rd_i),

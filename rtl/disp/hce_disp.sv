@@ -153,6 +153,12 @@ module hce_disp #(
   assign job_seq = (opcode_e'(job_i.desc.opcode) == OP_CHAIN) ||
                    (opcode_e'(job_i.desc.opcode) == OP_TREE);
 
+  /* verilator lint_off UNUSEDSIGNAL */  // its ctl.xmss bit alone is read here
+  desc_chain_t seq_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign seq_view = desc_chain_t'(job_i.desc.spec);
+
   hce_disp_seq_check #(
       .NumCtx(NumCtx)
   ) u_seq_check (
@@ -194,6 +200,13 @@ module hce_disp #(
       job_ent.out_len  = seq_out_len;
       job_ent.cust_len = seq_tmpl_len;
       job_ent.view     = job_i.desc.spec;
+    end
+    // A SHA-256 plain-form chain job pairs with another one in one core's two lanes; a tree
+    // job of that form runs in both lanes of its core (a whole-core job).
+    if (job_seq && (seq_status == ST_OK) && (job_mode == MODE_SHA256) && !seq_view.ctl.xmss &&
+        !job_i.desc.flags[FLAG_NO_PAIR]) begin
+      job_ent.seq_pair = 1'b1;
+      job_ent.pairable = opcode_e'(job_i.desc.opcode) == OP_CHAIN;
     end
   end
 
@@ -340,6 +353,7 @@ module hce_disp #(
     eng_job_o.n_len    = hdr_job.n_len;
     eng_job_o.s_len    = hdr_job.s_len;
     eng_job_o.view     = hdr_job.view;
+    eng_job_o.split    = hdr_job.seq_pair && (opcode_e'(hdr_job.opcode) == OP_TREE);
   end
 
   // Core select, one-hot: no port is indexed by the issue register, which is a datapath

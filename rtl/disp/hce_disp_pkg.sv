@@ -18,6 +18,7 @@ package hce_disp_pkg;
     status_e               status;     // ST_OK or the first failed descriptor check
     logic                  core_job;   // it runs on a core (checks passed, not OP_NOP)
     logic                  pairable;   // core job, OP_HASH, SHA-224/256, FLAG_NO_PAIR clear
+    logic                  seq_pair;   // SHA-256 plain chain or tree, no FLAG_NO_PAIR (see disp)
     logic                  part;       // core job, a part of a multi-part session (ctx_slot)
     logic                  fence;      // FLAG_FENCE
     logic                  keep_ctx;   // FLAG_KEEP_CTX

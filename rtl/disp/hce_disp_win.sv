@@ -229,12 +229,15 @@ module hce_disp_win #(
 
   always_comb begin : pair_find
     logic found;
-    first_oh = '0;
-    found    = 1'b0;
+    logic first_chain;  // the first is a chain job: its partner must be one too
+    first_oh    = '0;
+    found       = 1'b0;
+    first_chain = 1'b0;
     for (int unsigned k = 0; k < Depth; k++) begin
       if (!found && cand_go[k] && cand[k].pairable) begin
         first_oh[k] = 1'b1;
         found       = 1'b1;
+        first_chain = cand[k].seq_pair;
       end
     end
     first_valid = found;
@@ -242,6 +245,7 @@ module hce_disp_win #(
     found       = 1'b0;
     for (int unsigned k = 0; k < Depth; k++) begin
       if (!found && !first_oh[k] && cand_valid[k] && cand[k].pairable && !cand[k].fence &&
+          (cand[k].seq_pair == first_chain) &&
           ((older_same[k] & ~first_oh) == '0)) begin
         second_oh[k] = 1'b1;
         found        = 1'b1;
@@ -314,7 +318,7 @@ module hce_disp_win #(
         cand_kind[k] = ISS_DIRECT;
       end else if (first_oh[k] && has_pair) begin
         cand_kind[k] = ISS_PAIR;
-      end else if (cand[k].pairable && LaneJobs) begin
+      end else if (cand[k].pairable && !cand[k].seq_pair && LaneJobs) begin
         cand_kind[k] = ISS_LANE;
       end else begin
         cand_kind[k] = ISS_WHOLE;

@@ -269,9 +269,10 @@ package hce_pkg;
   // lane: for cSHAKE, KMAC and KMACXOF first n_len bytes of N, then s_len bytes of S, then
   // msg_len bytes of message; for other modes msg_len bytes of message only.
   // view: descriptor bytes 32..63 of OP_CHAIN and OP_TREE (desc_chain_t, desc_tree_t) for the
-  // chain and tree sequencer, zero for every other opcode; first, so that the other fields
-  // keep their bit positions.
+  // chain and tree sequencer, zero for every other opcode; split: the tree job may run in both
+  // lanes of its core. Both first, so that the other fields keep their bit positions.
   typedef struct packed {
+    logic                  split;     // OP_TREE: SHA-256 plain form, FLAG_NO_PAIR clear
     logic [255:0]          view;
     logic [CORE_W-1:0]     core;      // core the dispatcher assigned (for the status path)
     job_id_t               id;

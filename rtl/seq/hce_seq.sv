@@ -1,15 +1,16 @@
-// Chain and tree sequencer of one core (eclk): runs OP_CHAIN jobs on the core, and lets every
-// other job pass by to the framing and squeeze units.
+// Chain and tree sequencer of one core (eclk): runs OP_CHAIN and OP_TREE jobs on the core,
+// and lets every other job pass by to the framing and squeeze units.
 //
-// Function: sits between the engine bridge and the core. Job headers go in order either to the
-// step control (hce_seq_ctl, OP_CHAIN and OP_TREE) or to the framing unit; the lane streams,
-// the core's command, block and midstate ports, the core's final state and the engine's output
-// and status streams follow the unit that owns the core. Ownership changes only when the
-// framing unit, the core, the squeeze unit and the step control are all idle and no framed
-// job's stream is open, so a chain job never shares the core with a framed job and their
-// outputs never interleave. The template
-// image (hce_seq_img), the value registers (hce_seq_val), the leaf buffer (hce_seq_leaf) and
-// the node stack (hce_seq_stack) hold a job's blocks, values, leaves and waiting nodes.
+// Function: sits between the engine bridge and the core. Job headers go in order either to a
+// step control (hce_seq_ctl; lane 1's takes the second SHA-256 chain job of a pair, lane 0's
+// every other chain or tree job) or to the framing unit; the lane streams, the core's ports
+// and the engine's output and status streams follow the unit that owns the core. Ownership
+// changes only when the framing unit, the core, the squeeze unit and both step controls are
+// idle and no framed job's stream is open, so a chain job never shares the core with a framed
+// job. The pass pairing (hce_seq_pair) joins the two lanes' passes into dual-lane passes. Per
+// lane a template image (hce_seq_img) and value registers (hce_seq_val); the leaf buffer
+// (hce_seq_leaf) and the node stack (hce_seq_stack) serve lane 0's tree jobs. Output and status
+// go one job at a time, from its first beat to its status.
 // Latency: no added cycle on the framed path (multiplexers only); an ownership change takes
 // one cycle after the engine is idle. Chain step latency: see hce_seq_ctl.
 // Handshakes: valid/ready on every stream; abort_i per lane, a pulse, to both owners.
@@ -30,7 +31,7 @@ module hce_seq (
     input wire logic pad_job_ready_i,
     output logic [1:0] pad_dat_valid_o,
     input wire logic [1:0] pad_dat_ready_i,
-    input wire hce_pkg::ebeat_t dat_i,  // lane 0's stream (the framing unit takes both)
+    input wire hce_pkg::ebeat_t [1:0] dat_i,  // the lane streams (lane 1: a pair's second job)
     input wire logic [1:0] dat_last_i,  // each lane's beat is its stream's last
     // Framing unit's core ports
     input wire logic pad_core_cmd_valid_i,
@@ -82,6 +83,7 @@ module hce_seq (
     input wire logic core_idle_i,
     input wire logic sqz_idle_i,
     output logic idle_o,  // no chain job
+    output logic split_o,  // lane 1 runs a part of lane 0's tree job (lane 0's abort ends it)
     // RAS unit: node stack injection, scrubbing and error reports
     input wire logic ras_stk_inj_wr_i,  // XOR ras_stk_inj_wmask_i into written codewords
     input wire logic [hce_pkg::STK_CODE_W-1:0] ras_stk_inj_wmask_i,
@@ -110,9 +112,8 @@ module hce_seq (
   logic own_seq_d;
   logic hdr_seq;  // the head header is a chain or tree job
   logic all_idle;
-  logic ctl_job_valid;
-  logic ctl_job_ready;
-  logic ctl_idle;
+  logic ctl_job_ready_any;
+  logic [1:0] ctl_idle;  // per job lane: no chain or tree job
 
   // Streams of framed jobs still open: headers handed to the framing side against last beats it
   // took, per lane (a lone lane-1 header of a pair has its stream on lane 1). The bridge's beats
@@ -154,7 +155,8 @@ module hce_seq (
     end
   end
 
-  assign all_idle = pad_idle_i && core_idle_i && sqz_idle_i && ctl_idle && (open_any == '0);
+  assign all_idle = pad_idle_i && core_idle_i && sqz_idle_i && (ctl_idle == 2'b11) &&
+                    (open_any == '0);
 
   always_comb begin : owner_next
     own_seq_d = own_seq_q;
@@ -172,166 +174,296 @@ module hce_seq (
   end
 
   assign pad_job_valid_o = job_valid_i && !hdr_seq && !own_seq_q;
-  assign ctl_job_valid   = job_valid_i && hdr_seq && own_seq_q;
-  assign job_ready_o     = own_seq_q ? (hdr_seq && ctl_job_ready) : (!hdr_seq && pad_job_ready_i);
 
   // ---------------------------------------------------------------------------------------------
-  // Step control, template image, value registers
+  // Header routing: lane 1 takes the second job of a pair (a SHA-256 chain job), lane 0 every
+  // other chain or tree job. A whole-core job (a tree, or a SHA-512 or SHAKE256 chain) starts
+  // only with lane 1 idle, and lane 1 starts no job beside one.
   // ---------------------------------------------------------------------------------------------
-  logic                                          ctl_dat_ready;
-  logic                                          ctl_cmd_valid;
-  core_cmd_t                                     ctl_cmd;
-  logic                                          ctl_blk_valid;
-  logic                                          ctl_sqz_ready;
-  logic                                          ctl_out_valid;
-  ebeat_t                                        ctl_out;
-  logic                                          ctl_sts_valid;
-  eng_sts_t                                      ctl_sts;
-  seq_job_t                                      seq_job;
-  logic                                          img_wr;
-  logic      [       IMG_WORD_W-1:0]             img_wr_word;
-  logic                                          img_fin;
-  logic                                          img_patch;
-  logic      [                 31:0]             img_ctr;
-  logic      [                  7:0]             img_rot;
-  logic                                          img_blk_idx;
-  logic      [   MAX_RATE_LANES-1:0][LANE_W-1:0] img_blk;
-  logic                                          val_shift;
-  logic                                          val_cap;
-  logic                                          val_mid_cap;
-  logic      [$clog2(VAL_BEATS)-1:0]             val_beat;
-  logic      [          EBEAT_W-1:0]             val_beat_data;
-  logic      [        MID_WORDS-1:0][LANE_W-1:0] val_mid;
-  logic      [        VAL_BYTES-1:0][       7:0] val_bytes;
-  logic      [                 31:0]             img_idx;
-  logic      [                  7:0]             img_val_off;
-  seq_src_e                                      img_src;
-  logic      [        IMG_BYTES-1:0][       7:0] img_src_bytes;
-  logic                                          val_load;
-  logic                                          leaf_clear;
-  logic                                          leaf_push;
-  logic      [                  3:0]             leaf_skip;
-  logic                                          leaf_room;
-  logic                                          leaf_pop;
-  logic                                          leaf_pop_two;
-  logic      [   LEAF_BUF_BYTES-1:0][       7:0] leaf_bytes;
-  logic      [                  7:0]             leaf_fill;
-  logic                                          stk_clear;
-  logic                                          stk_push;
-  logic                                          stk_pop;
-  logic                                          stk_busy;
-  logic                                          stk_ecc_err;
-  logic      [       STK_ADDR_W-1:0]             stk_err_addr;
-  logic      [        VAL_BYTES-1:0][       7:0] stk_left;
+  logic [1:0] ctl_job_valid;
+  logic [1:0] ctl_job_ready;
+  logic [1:0] ctl_whole;
+  logic [1:0] ctl_soon;
+  logic [1:0] ctl_stop;
+  logic [1:0] ctl_copy;
+  logic [1:0] ctl_fifo_push;
+  logic [1:0] ctl_part_err;
+  logic [1:0] hdr_route;  // the header's lane, one-hot
+  logic [1:0] hdr_ok;  // its lane may take it
+  logic       hdr_whole;
+  logic       hdr_split;
+  logic       hdr_take;  // every lane the header goes to takes it
+  logic       whole_run;  // lane 0 runs a whole-core job
+  logic       split_run;  // lane 0 runs a split tree job
 
-  hce_seq_ctl u_ctl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .job_valid_i    (ctl_job_valid),
-      .job_ready_o    (ctl_job_ready),
-      .job_i          (job_i),
-      .dat_valid_i    (dat_valid_i[0] && own_seq_q),
-      .dat_ready_o    (ctl_dat_ready),
-      .dat_i          (dat_i),
-      .cmd_valid_o    (ctl_cmd_valid),
-      .cmd_ready_i    (core_cmd_ready_i && own_seq_q),
-      .cmd_o          (ctl_cmd),
-      .blk_valid_o    (ctl_blk_valid),
-      .blk_ready_i    (core_blk_ready_i && own_seq_q),
-      .blk_o          (core_blk_o),
-      .mid_valid_o    (core_mid_valid_o),
-      .mid_ready_i    (core_mid_ready_i),
-      .mid_o          (core_mid_o),
-      .sqz_valid_i    (core_sqz_valid_i && own_seq_q),
-      .sqz_ready_o    (ctl_sqz_ready),
-      .sqz_err_i      (core_sqz_err_i[0]),
-      .out_valid_o    (ctl_out_valid),
-      .out_ready_i    (out_ready_i && own_seq_q),
-      .out_o          (ctl_out),
-      .sts_valid_o    (ctl_sts_valid),
-      .sts_ready_i    (sts_ready_i && own_seq_q),
-      .sts_o          (ctl_sts),
-      .job_o          (seq_job),
-      .img_wr_o       (img_wr),
-      .img_wr_word_o  (img_wr_word),
-      .img_fin_o      (img_fin),
-      .img_patch_o    (img_patch),
-      .img_ctr_o      (img_ctr),
-      .img_idx_o      (img_idx),
-      .img_val_off_o  (img_val_off),
-      .img_rot_o      (img_rot),
-      .img_src_o      (img_src),
-      .img_blk_idx_o  (img_blk_idx),
-      .img_blk_i      (img_blk),
-      .val_shift_o    (val_shift),
-      .val_cap_o      (val_cap),
-      .val_mid_cap_o  (val_mid_cap),
-      .val_load_o     (val_load),
-      .val_beat_o     (val_beat),
-      .val_beat_data_i(val_beat_data),
-      .val_mid_i      (val_mid),
-      .leaf_clear_o   (leaf_clear),
-      .leaf_push_o    (leaf_push),
-      .leaf_skip_o    (leaf_skip),
-      .leaf_room_i    (leaf_room),
-      .leaf_pop_o     (leaf_pop),
-      .leaf_pop_two_o (leaf_pop_two),
-      .leaf_fill_i    (leaf_fill),
-      .stk_clear_o    (stk_clear),
-      .stk_push_o     (stk_push),
-      .stk_pop_o      (stk_pop),
-      .stk_busy_i     (stk_busy),
-      .stk_ecc_err_i  (stk_ecc_err),
-      .abort_i        (abort_i[0]),
-      .idle_o         (ctl_idle)
-  );
+  // A split tree's header goes to both lanes at once.
+  assign hdr_split = tree_splits(job_i);
+  assign hdr_route = hdr_split ? 2'b11 : ((job_i.paired && job_i.lane) ? 2'b10 : 2'b01);
+  assign hdr_whole = (job_i.opcode == OP_TREE) || (job_i.mode != MODE_SHA256);
+  assign whole_run = !ctl_idle[0] && ctl_whole[0];
+  assign hdr_ok[0] = !hdr_whole || ctl_idle[1];
+  assign hdr_ok[1] = !whole_run && !split_run;
+  assign hdr_take = (hdr_route & hdr_ok & ctl_job_ready) == hdr_route;
+  assign ctl_job_valid = (job_valid_i && hdr_seq && own_seq_q && hdr_take) ? hdr_route : 2'b00;
+  assign ctl_job_ready_any = hdr_take;
+  assign job_ready_o = own_seq_q ? (hdr_seq && ctl_job_ready_any) : (!hdr_seq && pad_job_ready_i);
 
-  hce_seq_img u_img (
-      .clk_i    (clk_i),
-      .job_i    (seq_job),
-      .wr_i     (img_wr),
-      .wr_word_i(img_wr_word),
-      .wr_data_i(dat_i.data),
-      .fin_i    (img_fin),
-      .patch_i  (img_patch),
-      .ctr_i    (img_ctr),
-      .idx_i    (img_idx),
-      .val_off_i(img_val_off),
-      .rot_i    (img_rot),
-      .val_i    (img_src_bytes),
-      .blk_idx_i(img_blk_idx),
-      .blk_o    (img_blk)
-  );
+  // ---------------------------------------------------------------------------------------------
+  // Step controls, template images and value registers, one per job lane; the leaf buffer and
+  // the node stack serve lane 0 (tree jobs).
+  // ---------------------------------------------------------------------------------------------
+  logic      [               1:0]                                    ctl_dat_ready;
+  logic      [               1:0]                                    ctl_cmd_valid;
+  logic      [               1:0]                                    ctl_cmd_ready;
+  core_cmd_t [               1:0]                                    ctl_cmd;
+  logic      [               1:0]                                    ctl_blk_valid;
+  logic      [               1:0]                                    ctl_blk_ready;
+  core_blk_t [               1:0]                                    ctl_blk;
+  logic      [               1:0]                                    ctl_mid_valid;
+  logic      [               1:0]                                    ctl_mid_ready;
+  core_mid_t [               1:0]                                    ctl_mid;
+  logic      [               1:0]                                    ctl_sqz_valid;
+  logic      [               1:0]                                    ctl_sqz_ready;
+  logic      [               1:0]                                    ctl_sqz_err;
+  logic      [               1:0]                                    ctl_out_valid;
+  logic      [               1:0]                                    ctl_out_ready;
+  ebeat_t    [               1:0]                                    ctl_out;
+  logic      [               1:0]                                    ctl_sts_valid;
+  logic      [               1:0]                                    ctl_sts_ready;
+  eng_sts_t  [               1:0]                                    ctl_sts;
+  seq_job_t  [               1:0]                                    seq_job;
+  logic      [               1:0]                                    img_wr;
+  logic      [               1:0][       IMG_WORD_W-1:0]             img_wr_word;
+  logic      [               1:0]                                    img_fin;
+  logic      [               1:0]                                    img_patch;
+  logic      [               1:0][                 31:0]             img_ctr;
+  logic      [               1:0][                  7:0]             img_rot;
+  logic      [               1:0]                                    img_blk_idx;
+  logic      [               1:0][   MAX_RATE_LANES-1:0][LANE_W-1:0] img_blk;
+  logic      [               1:0][        IMG_BYTES-1:0][       7:0] img_out;
+  logic      [               1:0]                                    val_shift;
+  logic      [               1:0]                                    val_cap;
+  logic      [               1:0]                                    val_mid_cap;
+  logic      [               1:0][$clog2(VAL_BEATS)-1:0]             val_beat;
+  logic      [               1:0][          EBEAT_W-1:0]             val_beat_data;
+  logic      [               1:0][        MID_WORDS-1:0][LANE_W-1:0] val_mid;
+  logic      [               1:0][        VAL_BYTES-1:0][       7:0] val_bytes;
+  logic      [               1:0][        VAL_BYTES-1:0][       7:0] val_cap_bytes;
+  logic      [               1:0][                 31:0]             img_idx;
+  logic      [               1:0][                  7:0]             img_val_off;
+  seq_src_e  [               1:0]                                    img_src;
+  logic      [               1:0][        IMG_BYTES-1:0][       7:0] img_src_bytes;
+  logic      [               1:0]                                    val_load;
+  logic      [               1:0]                                    leaf_clear;
+  logic      [               1:0]                                    leaf_push;
+  logic      [               1:0][                  3:0]             leaf_skip;
+  logic      [               1:0]                                    leaf_pop;
+  logic      [               1:0]                                    leaf_pop_two;
+  logic      [               1:0]                                    stk_clear;
+  logic      [               1:0]                                    stk_push;
+  logic      [               1:0]                                    stk_pop;
+  logic                                                              leaf_room;
+  logic      [LEAF_BUF_BYTES-1:0][                  7:0]             leaf_bytes;
+  logic      [               7:0]                                    leaf_fill;
+  logic                                                              stk_busy;
+  logic                                                              stk_ecc_err;
+  logic      [    STK_ADDR_W-1:0]                                    stk_err_addr;
+  logic      [     VAL_BYTES-1:0][                  7:0]             stk_left;
+  logic      [MAX_RATE_LANES-1:0][           LANE_W-1:0]             sqz_state1;
+  logic      [               1:0][   MAX_RATE_LANES-1:0][LANE_W-1:0] lane_state;
 
-  hce_seq_val u_val (
-      .clk_i       (clk_i),
-      .fn_i        (seq_job.fn),
-      .shift_i     (val_shift),
-      .shift_data_i(dat_i.data),
-      .shift_keep_i(dat_i.keep),
-      .cap_i       (val_cap),
-      .mid_cap_i   (val_mid_cap),
-      .load_i      (val_load),
-      .load_val_i  (leaf_bytes[VAL_BYTES-1:0]),
-      .state_i     (core_sqz_state_i),
-      .val_o       (val_bytes),
-      .beat_idx_i  (val_beat),
-      .beat_data_o (val_beat_data),
-      .mid_o       (val_mid)
+  assign lane_state[0] = core_sqz_state_i;
+  assign lane_state[1] = sqz_state1;
+
+  // Split tree signals between the lanes; the node FIFO.
+  logic lane1_split;
+  logic fin0_q;  // lane 0's image was finalized
+  logic fifo_push1;
+  logic [$clog2(NODE_FIFO_DEPTH+1)-1:0] fifo_count;
+  logic fifo_room;
+  logic [2*NODE_BYTES-1:0][7:0] fifo_pair;
+  logic [IMG_BYTES-1:0][7:0] img_copy;
+  logic [1:0] ctl_abort;
+  logic [1:0][VAL_BYTES-1:0][7:0] load_bytes;
+  logic [1:0][LEAF_BUF_BYTES-1:0][7:0] pair_bytes;
+  logic split0;  // lane 0's job is a split tree
+
+  assign split0      = seq_job[0].split;
+  assign split_run   = !ctl_idle[0] && split0;
+  assign lane1_split = !ctl_idle[1] && seq_job[1].split;
+  assign split_o     = lane1_split;
+  assign ctl_abort   = {abort_i[1] || (abort_i[0] && lane1_split), abort_i[0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : fin_reg
+    if (!rst_ni) begin
+      fin0_q <= 1'b0;
+    end else begin
+      fin0_q <= img_fin[0];
+    end
+  end
+
+  // A split tree's lane 0 takes its inputs from the node FIFO, lane 1 from the leaf buffer.
+  always_comb begin : input_bytes
+    pair_bytes[1] = leaf_bytes;
+    pair_bytes[0] = leaf_bytes;
+    if (split0) begin
+      pair_bytes[0] = '0;
+      pair_bytes[0][2*NODE_BYTES-1:0] = fifo_pair;
+    end
+    load_bytes[0] = pair_bytes[0][VAL_BYTES-1:0];
+    load_bytes[1] = leaf_bytes[VAL_BYTES-1:0];
+  end
+
+  for (genvar l = 0; l < 2; l++) begin : gen_lane
+    localparam bit Lane0 = l == 0;
+
+    hce_seq_ctl #(
+        .Lane1(!Lane0)
+    ) u_ctl (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .job_valid_i    (ctl_job_valid[l]),
+        .job_ready_o    (ctl_job_ready[l]),
+        .job_i          (job_i),
+        .dat_valid_i    (dat_valid_i[l] && own_seq_q),
+        .dat_ready_o    (ctl_dat_ready[l]),
+        .dat_i          (dat_i[l]),
+        .cmd_valid_o    (ctl_cmd_valid[l]),
+        .cmd_ready_i    (ctl_cmd_ready[l]),
+        .cmd_o          (ctl_cmd[l]),
+        .blk_valid_o    (ctl_blk_valid[l]),
+        .blk_ready_i    (ctl_blk_ready[l]),
+        .blk_o          (ctl_blk[l]),
+        .mid_valid_o    (ctl_mid_valid[l]),
+        .mid_ready_i    (ctl_mid_ready[l]),
+        .mid_o          (ctl_mid[l]),
+        .sqz_valid_i    (ctl_sqz_valid[l]),
+        .sqz_ready_o    (ctl_sqz_ready[l]),
+        .sqz_err_i      (ctl_sqz_err[l]),
+        .out_valid_o    (ctl_out_valid[l]),
+        .out_ready_i    (ctl_out_ready[l]),
+        .out_o          (ctl_out[l]),
+        .sts_valid_o    (ctl_sts_valid[l]),
+        .sts_ready_i    (ctl_sts_ready[l]),
+        .sts_o          (ctl_sts[l]),
+        .job_o          (seq_job[l]),
+        .img_wr_o       (img_wr[l]),
+        .img_wr_word_o  (img_wr_word[l]),
+        .img_fin_o      (img_fin[l]),
+        .img_patch_o    (img_patch[l]),
+        .img_ctr_o      (img_ctr[l]),
+        .img_idx_o      (img_idx[l]),
+        .img_val_off_o  (img_val_off[l]),
+        .img_rot_o      (img_rot[l]),
+        .img_src_o      (img_src[l]),
+        .img_blk_idx_o  (img_blk_idx[l]),
+        .img_blk_i      (img_blk[l]),
+        .val_shift_o    (val_shift[l]),
+        .val_cap_o      (val_cap[l]),
+        .val_mid_cap_o  (val_mid_cap[l]),
+        .val_load_o     (val_load[l]),
+        .val_beat_o     (val_beat[l]),
+        .val_beat_data_i(val_beat_data[l]),
+        .val_mid_i      (val_mid[l]),
+        .leaf_clear_o   (leaf_clear[l]),
+        .leaf_push_o    (leaf_push[l]),
+        .leaf_skip_o    (leaf_skip[l]),
+        .leaf_room_i    (Lane0 ? leaf_room : 1'b0),
+        .leaf_pop_o     (leaf_pop[l]),
+        .leaf_pop_two_o (leaf_pop_two[l]),
+        .leaf_fill_i    (leaf_fill),
+        .stk_clear_o    (stk_clear[l]),
+        .stk_push_o     (stk_push[l]),
+        .stk_pop_o      (stk_pop[l]),
+        .stk_busy_i     (Lane0 ? stk_busy : 1'b0),
+        .stk_ecc_err_i  (Lane0 ? stk_ecc_err : 1'b0),
+        .abort_i        (ctl_abort[l]),
+        .idle_o         (ctl_idle[l]),
+        .cmd_soon_o     (ctl_soon[l]),
+        .whole_o        (ctl_whole[l]),
+        .stop_o         (ctl_stop[l]),
+        .peer_stop_i    (ctl_stop[0]),
+        .peer_fin_i     (fin0_q),
+        .copy_o         (ctl_copy[l]),
+        .fifo_count_i   (fifo_count),
+        .fifo_room_i    (fifo_room),
+        .fifo_push_o    (ctl_fifo_push[l]),
+        .part_err_o     (ctl_part_err[l]),
+        .part_err_i     (ctl_part_err[1]),
+        .peer_idle_i    (ctl_idle[1])
+    );
+
+    hce_seq_img u_img (
+        .clk_i     (clk_i),
+        .job_i     (seq_job[l]),
+        .wr_i      (img_wr[l]),
+        .wr_word_i (img_wr_word[l]),
+        .wr_data_i (dat_i[l].data),
+        .fin_i     (img_fin[l]),
+        .patch_i   (img_patch[l]),
+        .ctr_i     (img_ctr[l]),
+        .idx_i     (img_idx[l]),
+        .val_off_i (img_val_off[l]),
+        .rot_i     (img_rot[l]),
+        .val_i     (img_src_bytes[l]),
+        .blk_idx_i (img_blk_idx[l]),
+        .blk_o     (img_blk[l]),
+        .load_i    (ctl_copy[l]),
+        .load_img_i(img_copy),
+        .img_o     (img_out[l])
+    );
+
+    hce_seq_val u_val (
+        .clk_i         (clk_i),
+        .fn_i          (seq_job[l].fn),
+        .shift_i       (val_shift[l]),
+        .shift_data_i  (dat_i[l].data),
+        .shift_keep_i  (dat_i[l].keep),
+        .cap_i         (val_cap[l]),
+        .mid_cap_i     (val_mid_cap[l]),
+        .mid_load_i    (ctl_copy[l]),
+        .mid_load_val_i(val_mid[0]),
+        .load_i        (val_load[l]),
+        .load_val_i    (load_bytes[l]),
+        .state_i       (lane_state[l]),
+        .val_o         (val_bytes[l]),
+        .beat_idx_i    (val_beat[l]),
+        .beat_data_o   (val_beat_data[l]),
+        .mid_o         (val_mid[l]),
+        .cap_o         (val_cap_bytes[l])
+    );
+  end
+
+  assign img_copy   = img_out[0];
+  assign fifo_push1 = ctl_fifo_push[1];
+
+  hce_seq_nfifo #(
+      .Depth(NODE_FIFO_DEPTH)
+  ) u_nfifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (leaf_clear[0]),
+      .push_i    (fifo_push1),
+      .push_val_i(val_bytes[1][NODE_BYTES-1:0]),
+      .pop_i     (split0 && leaf_pop[0]),
+      .pop_two_i (leaf_pop_two[0]),
+      .pair_o    (fifo_pair),
+      .count_o   (fifo_count),
+      .room_o    (fifo_room)
   );
 
   hce_seq_leaf u_leaf (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (leaf_clear),
-      .n_i        (seq_job.n_bytes),
-      .push_i     (leaf_push),
-      .push_data_i(dat_i.data),
-      .push_keep_i(dat_i.keep),
-      .push_skip_i(leaf_skip),
+      .clear_i    (leaf_clear[0]),
+      .n_i        (seq_job[0].n_bytes),
+      .push_i     (leaf_push[0]),
+      .push_data_i(dat_i[0].data),
+      .push_keep_i(dat_i[0].keep),
+      .push_skip_i(leaf_skip[0]),
       .room_o     (leaf_room),
-      .pop_i      (leaf_pop),
-      .pop_two_i  (leaf_pop_two),
+      .pop_i      ((leaf_pop[0] && !split0) || leaf_pop[1]),
+      .pop_two_i  (leaf_pop[1] ? leaf_pop_two[1] : leaf_pop_two[0]),
       .bytes_o    (leaf_bytes),
       .fill_o     (leaf_fill)
   );
@@ -339,11 +471,11 @@ module hce_seq (
   hce_seq_stack u_stack (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .clear_i              (stk_clear),
-      .words_i              (seq_job.words),
-      .push_i               (stk_push),
-      .push_val_i           (val_bytes),
-      .pop_i                (stk_pop),
+      .clear_i              (stk_clear[0]),
+      .words_i              (seq_job[0].words),
+      .push_i               (stk_push[0]),
+      .push_val_i           (val_bytes[0]),
+      .pop_i                (stk_pop[0]),
       .busy_o               (stk_busy),
       .left_o               (stk_left),
       .ecc_err_o            (stk_ecc_err),
@@ -360,57 +492,141 @@ module hce_seq (
       .stk_ras_err_o        (stk_ras_err_o)
   );
 
-  // Source of a patch's value: the value register, the popped left child or the leaf buffer.
+  // Source of a lane's patch value: the value register, the core's state in its capture cycle,
+  // the popped left child (lane 0) or the pair inputs (leaf buffer or node FIFO).
   always_comb begin : patch_source
     img_src_bytes = '0;
-    unique case (img_src)
-      SRC_LEFT: img_src_bytes[VAL_BYTES-1:0] = stk_left;
-      SRC_LEAF: img_src_bytes[LEAF_BUF_BYTES-1:0] = leaf_bytes;
-      default:  img_src_bytes[VAL_BYTES-1:0] = val_bytes;
+    unique case (img_src[0])
+      SRC_LEFT: img_src_bytes[0][VAL_BYTES-1:0] = stk_left;
+      SRC_LEAF: img_src_bytes[0][LEAF_BUF_BYTES-1:0] = pair_bytes[0];
+      SRC_CAP:  img_src_bytes[0][VAL_BYTES-1:0] = val_cap_bytes[0];
+      default:  img_src_bytes[0][VAL_BYTES-1:0] = val_bytes[0];
+    endcase
+    unique case (img_src[1])
+      SRC_LEAF: img_src_bytes[1][LEAF_BUF_BYTES-1:0] = pair_bytes[1];
+      SRC_CAP:  img_src_bytes[1][VAL_BYTES-1:0] = val_cap_bytes[1];
+      default:  img_src_bytes[1][VAL_BYTES-1:0] = val_bytes[1];
     endcase
   end
 
-  // The failing stack word goes with ST_ECC_STACK into the completion record's detail.
-  eng_sts_t ctl_sts_addr;
+  // ---------------------------------------------------------------------------------------------
+  // Pass pairing onto the core's ports
+  // ---------------------------------------------------------------------------------------------
+  logic                      pair_cmd_valid;
+  core_cmd_t                 pair_cmd;
+  logic                      pair_blk_valid;
+  logic                      pair_mid_valid;
+  logic                      pair_sqz_ready;
+  logic      [JOB_LANES-1:0] pair_sqz_taken;
 
+  hce_seq_pair u_pair (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .whole_i         (whole_run),
+      .cmd_soon_i      (ctl_soon & ~ctl_idle),
+      .cmd_valid_i     (ctl_cmd_valid),
+      .cmd_ready_o     (ctl_cmd_ready),
+      .cmd_i           (ctl_cmd),
+      .blk_valid_i     (ctl_blk_valid),
+      .blk_ready_o     (ctl_blk_ready),
+      .blk_i           (ctl_blk),
+      .mid_valid_i     (ctl_mid_valid),
+      .mid_ready_o     (ctl_mid_ready),
+      .mid_i           (ctl_mid),
+      .sqz_valid_o     (ctl_sqz_valid),
+      .sqz_ready_i     (ctl_sqz_ready),
+      .sqz_err_o       (ctl_sqz_err),
+      .sqz_state1_o    (sqz_state1),
+      .core_cmd_valid_o(pair_cmd_valid),
+      .core_cmd_ready_i(core_cmd_ready_i && own_seq_q),
+      .core_cmd_o      (pair_cmd),
+      .core_blk_valid_o(pair_blk_valid),
+      .core_blk_ready_i(core_blk_ready_i && own_seq_q),
+      .core_blk_o      (core_blk_o),
+      .core_mid_valid_o(pair_mid_valid),
+      .core_mid_ready_i(core_mid_ready_i),
+      .core_mid_o      (core_mid_o),
+      .core_sqz_valid_i(core_sqz_valid_i && own_seq_q),
+      .core_sqz_ready_o(pair_sqz_ready),
+      .core_sqz_err_i  (core_sqz_err_i),
+      .core_sqz_lanes_i(core_sqz_lanes_i),
+      .core_sqz_taken_o(pair_sqz_taken),
+      .core_sqz_state_i(core_sqz_state_i)
+  );
+
+  assign core_mid_valid_o = pair_mid_valid;
+
+  // ---------------------------------------------------------------------------------------------
+  // Output and status: one lane's job at a time, from its first output beat to its status.
+  // ---------------------------------------------------------------------------------------------
+  logic     out_lock_q;  // a lane's output has begun
+  logic     out_lane_q;  // ... that lane
+  logic     out_lane;  // lane whose output and status go now
+  logic     out_lane_fire;
+  logic     sts_lane_fire;
+  eng_sts_t out_sts;
+
+  assign out_lane = out_lock_q ? out_lane_q :
+                    !(ctl_out_valid[0] || ctl_sts_valid[0]) &&
+                    (ctl_out_valid[1] || ctl_sts_valid[1]);
+  assign out_lane_fire = ctl_out_valid[out_lane] && out_ready_i && own_seq_q;
+  assign sts_lane_fire = ctl_sts_valid[out_lane] && sts_ready_i && own_seq_q;
+  assign ctl_out_ready = (out_ready_i && own_seq_q) ? (out_lane ? 2'b10 : 2'b01) : 2'b00;
+  assign ctl_sts_ready = (sts_ready_i && own_seq_q) ? (out_lane ? 2'b10 : 2'b01) : 2'b00;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : out_lock_reg
+    if (!rst_ni) begin
+      out_lock_q <= 1'b0;
+      out_lane_q <= 1'b0;
+    end else if (sts_lane_fire) begin
+      out_lock_q <= 1'b0;
+    end else if (out_lane_fire) begin
+      out_lock_q <= 1'b1;
+      out_lane_q <= out_lane;
+    end
+  end
+
+  // The failing stack word goes with ST_ECC_STACK into the completion record's detail.
   always_comb begin : status_addr
-    ctl_sts_addr          = ctl_sts;
-    ctl_sts_addr.err_addr = (ctl_sts.status == ST_ECC_STACK) ? ENG_ERR_ADDR_W'(stk_err_addr) : '0;
+    out_sts = ctl_sts[out_lane];
+    out_sts.err_addr = (!out_lane && (ctl_sts[0].status == ST_ECC_STACK)) ?
+                       ENG_ERR_ADDR_W'(stk_err_addr) : '0;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stream, core and output multiplexers by owner. A chain job uses lane 0's stream only.
+  // Stream, core and output multiplexers by owner.
   // ---------------------------------------------------------------------------------------------
   assign pad_dat_valid_o       = own_seq_q ? 2'b00 : (dat_valid_i & open_any);
-  assign dat_ready_o           = own_seq_q ? {1'b0, ctl_dat_ready} : (pad_dat_ready_i & open_any);
+  assign dat_ready_o           = own_seq_q ? ctl_dat_ready : (pad_dat_ready_i & open_any);
 
-  assign core_cmd_valid_o      = own_seq_q ? ctl_cmd_valid : pad_core_cmd_valid_i;
-  assign core_cmd_o            = own_seq_q ? ctl_cmd : pad_core_cmd_i;
+  assign core_cmd_valid_o      = own_seq_q ? pair_cmd_valid : pad_core_cmd_valid_i;
+  assign core_cmd_o            = own_seq_q ? pair_cmd : pad_core_cmd_i;
   assign pad_core_cmd_ready_o  = core_cmd_ready_i && !own_seq_q;
-  // Block words come from the framing unit alone, one-cycle block loads from the step control.
+  // Block words come from the framing unit alone, one-cycle block loads from the step controls.
   assign core_word_valid_o     = pad_core_word_valid_i && !own_seq_q;
   assign core_word_o           = pad_core_word_i;
   assign pad_core_word_ready_o = core_word_ready_i && !own_seq_q;
-  assign core_blk_valid_o      = ctl_blk_valid && own_seq_q;
+  assign core_blk_valid_o      = pair_blk_valid && own_seq_q;
 
   assign sqz_core_valid_o      = core_sqz_valid_i && !own_seq_q;
-  assign core_sqz_ready_o      = own_seq_q ? ctl_sqz_ready : sqz_core_ready_i;
-  // The step control takes every half its pass offers (lane 0 alone).
-  assign core_sqz_taken_o      = own_seq_q ? core_sqz_lanes_i : sqz_core_taken_i;
+  assign core_sqz_ready_o      = own_seq_q ? pair_sqz_ready : sqz_core_ready_i;
+  assign core_sqz_taken_o      = own_seq_q ? pair_sqz_taken : sqz_core_taken_i;
 
-  assign out_valid_o           = own_seq_q ? ctl_out_valid : sqz_out_valid_i;
-  assign out_o                 = own_seq_q ? ctl_out : sqz_out_i;
+  assign out_valid_o           = own_seq_q ? ctl_out_valid[out_lane] : sqz_out_valid_i;
+  assign out_o                 = own_seq_q ? ctl_out[out_lane] : sqz_out_i;
   assign sqz_out_ready_o       = out_ready_i && !own_seq_q;
-  assign sts_valid_o           = own_seq_q ? ctl_sts_valid : sqz_sts_valid_i;
-  assign sts_o                 = own_seq_q ? ctl_sts_addr : sqz_sts_i;
+  assign sts_valid_o           = own_seq_q ? ctl_sts_valid[out_lane] : sqz_sts_valid_i;
+  assign sts_o                 = own_seq_q ? out_sts : sqz_sts_i;
   assign sqz_sts_ready_o       = sts_ready_i && !own_seq_q;
 
-  assign idle_o                = ctl_idle;
+  assign idle_o                = ctl_idle == 2'b11;
 
-  // A chain or tree job runs in lane 0 alone: lane 1's abort names none of them.
-  logic unused_abort;
+  // Lane 1 runs chain jobs only: its tree strobes and the leaf source of its image stay unused.
+  logic unused_lane1;
 
-  assign unused_abort = ^{abort_i[1], core_sqz_err_i[1]};
+  assign unused_lane1 = ^{leaf_clear[1], leaf_push[1], leaf_skip[1], stk_clear[1], stk_push[1],
+                          stk_pop[1], ctl_whole[1], dat_i[1].lane, ctl_stop[1], ctl_copy[0],
+                          ctl_fifo_push[0], ctl_part_err[0], img_out[1]};
 
 endmodule
 

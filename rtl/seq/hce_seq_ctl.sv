@@ -1,27 +1,29 @@
-// Step control of the chain and tree sequencer: one chain or tree job at a time, whole core,
-// lane 0.
+// Step control of the chain and tree sequencer: one chain or tree job at a time in one job lane
+// (lane 0: any job; lane 1: a pair's second SHA-256 chain job, or a split tree's leaf pairs).
 //
-// Function: takes a job's header and decodes its view; takes its stream (prefix block of
-// SEQ_PRE_MEM, template, then the first chain value or the leaves) into the template image,
-// the value register or the leaf buffer; runs the prefix pass once and keeps its chaining
-// value; finalizes the image. Chain: per step it patches the counter and chain value, sends the
-// pass command (in the patch cycle), then the midstate (prefix only) and the block in one cycle
-// each to the core, and captures the final state. Tree: it reduces the leaves in post-order (programming model, "Tree job";
-// sequencer document, "Tree reduction order"): a leaf pair or a carried last leaf, then per
-// node a pop of the left sibling or a push of the value, each node's height and index patched.
-// The n-byte result goes out on the output stream with one status. A poisoned beat, a parity
-// error, an uncorrectable stack word or an abort ends the job with no output once no pass is in
-// flight and its stream has been taken to its end.
-// Latency per step, SHA-256 with a prefix: the capture, one patch cycle (the command with it),
-// one cycle of midstate and block load, the block start, 64 rounds, the chaining update: 5
-// cycles above the rounds (sequencer document, "Chain step pipeline"); a tree node takes one
-// more patch cycle (its right child).
+// Function: decodes a job's header; takes its stream (SEQ_PRE_MEM prefix block, template, then
+// the first chain value or the leaves) into the image, the value register or the leaf buffer;
+// runs the prefix pass once and keeps its chaining value; finalizes the image. Chain: per step
+// the counter and chain value patch, the command, the midstate and the one-cycle block load,
+// the capture. Tree: the post-order reduction (sequencer document, "Tree reduction order"):
+// a leaf pair or a carried last leaf, then per node a pop of the left sibling or a push, each
+// node's height and index patched. Split tree (Lane1): lane 1 hashes the leaf pairs into the
+// node FIFO, lane 0 reduces the FIFO's nodes from height 2 up. The n-byte result goes out with
+// one status. A poisoned beat, a parity error, an uncorrectable stack word or an abort ends the
+// job with no output once no pass is in flight and its stream has been taken to its end.
+// Latency per chain step: the next step's command and midstate go to the core during the
+// compression; the capture cycle patches the next block from the core's state; the block load
+// follows: 4 cycles above the 64 rounds with the core's start (sequencer document, "Cycle
+// budgets"). A tree node: its command early (unsplit) or in its last patch cycle, one patch
+// cycle per child, the stack's pop or push between passes.
 // Handshakes: valid/ready on the header, stream, core, output and status ports; the core's
 // final state is captured in the sqz handshake cycle; abort_i is a pulse.
 
 `default_nettype none
 
-module hce_seq_ctl (
+module hce_seq_ctl #(
+    parameter bit Lane1 = 1'b0  // job lane 1: a pair's second chain job, a split tree's leaves
+) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset, active low
     // Chain or tree job header
@@ -89,7 +91,21 @@ module hce_seq_ctl (
     input wire logic stk_ecc_err_i,
     // Control
     input wire logic abort_i,  // pulse: end the job of lane 0
-    output logic idle_o  // no job
+    output logic idle_o,  // no job
+    output logic cmd_soon_o,  // a command follows without a capture first (pass pairing)
+    output logic whole_o,  // the job takes the whole core (not a SHA-256 chain or split tree)
+    // Split tree (hce_seq_pkg::tree_splits): lane 1 hashes the leaf pairs into the node FIFO,
+    // lane 0 reduces the FIFO's nodes; the other lane's signals
+    output logic stop_o,  // lane 0: the job has failed or was aborted
+    input wire logic peer_stop_i,  // lane 1: lane 0's stop_o
+    input wire logic peer_fin_i,  // lane 1: lane 0's image was finalized in the last cycle
+    output logic copy_o,  // lane 1: take lane 0's image and midstate register now
+    input wire logic [$clog2(hce_seq_pkg::NODE_FIFO_DEPTH+1)-1:0] fifo_count_i,  // lane 0
+    input wire logic fifo_room_i,  // lane 1: a node fits in the FIFO
+    output logic fifo_push_o,  // lane 1: the value register into the FIFO
+    output logic part_err_o,  // lane 1: a parity error ended its part (held to the next job)
+    input wire logic part_err_i,  // lane 0: lane 1's part_err_o
+    input wire logic peer_idle_i  // lane 0: lane 1 is idle (its part has ended)
 );
 
   import hce_pkg::*;
@@ -99,6 +115,7 @@ module hce_seq_ctl (
   typedef enum logic [4:0] {
     S_IDLE,     // no job
     S_IN,       // prefix and template (chain: the whole stream) into the image
+    S_COPY,     // split tree, lane 1: waits for lane 0's finalized image
     S_PRE_CMD,  // prefix pass command
     S_PRE_BLK,  // prefix block load
     S_PRE_CAP,  // prefix pass final state into the midstate register
@@ -131,6 +148,10 @@ module hce_seq_ctl (
   logic        [BYTE_CNT_W-1:0] bc_q;  // stream bytes taken (prefix and template)
   logic                         bk_q;  // blocks loaded in this pass (0 or 1)
   logic                         md_done_q;  // the pass's midstate is loaded (or none is due)
+  logic                         nxt_cmd_q;  // the next pass's command has been taken early
+  logic                         nxt_off_q;  // tree: it is offered and not yet taken
+  logic                         more_passes;  // a pass follows, its command may go early
+  logic                         pend_pass;  // a pass is offered or taken and not yet fed
   logic                         bk_done_q;  // every block of the pass is loaded
   logic        [           7:0] step_q;  // chain steps done
   logic        [          31:0] ctr_q;  // counter value of the next step
@@ -162,6 +183,14 @@ module hce_seq_ctl (
   logic                         leaf_ready;  // tree: its leaves are in the buffer
   logic        [    LEAF_W-1:0] level_count;  // tree: nodes at height z_q, ceil(N / 2^z)
   logic                         safe_stop;  // tree: no pass in flight, an error ends the job here
+  logic                         more_steps;  // chain: a step follows the one being captured
+  logic                         leaves_a;  // split tree, lane 1: hashes the leaf pairs
+  logic                         nodes_b;  // split tree, lane 0: reduces the FIFO's nodes
+  logic                         part_err_q;
+  logic        [    LEAF_W-1:0] in_count;  // tree: inputs of the reduction (leaves or nodes)
+  logic                         a_done;  // lane 1: every leaf has been taken
+  logic                         early_cmd;  // chain: the next step's command is offered early
+  logic                         cap_patch;  // chain: the next step is patched in this capture
 
   // ---------------------------------------------------------------------------------------------
   // Header decode
@@ -194,6 +223,7 @@ module hce_seq_ctl (
     job_dec = '0;
     job_dec.core = job_i.core;
     job_dec.id = job_i.id;
+    job_dec.lane = job_i.paired && job_i.lane;
     job_dec.tree = hdr_tree;
     job_dec.fn         = (job_i.mode == MODE_SHA512) ? SFN_SHA512 :
                          (job_i.mode == MODE_SHAKE256) ? SFN_SHAKE256 : SFN_SHA256;
@@ -214,6 +244,7 @@ module hce_seq_ctl (
     job_dec.leaf_count = LEAF_W'(tre.leaf_count);
     job_dec.top = tree_height(LEAF_W'(tre.leaf_count));
     job_dec.words = 4'((5'(chn.n_bytes[6:3]) + 5'(chn.n_bytes[2:0] != '0)));
+    job_dec.split = tree_splits(job_i);
     // Padding: 0x80 and the 64- or 128-bit length after the template.
     unique case (job_i.mode)
       MODE_SHA512: job_dec.two_blocks = chn.tmpl_len > 8'd111;
@@ -227,7 +258,9 @@ module hce_seq_ctl (
   // ---------------------------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------------------------
-  assign tree_in = job_q.tree && !in_last_q && leaf_room_i &&
+  assign leaves_a = Lane1 && job_q.tree && job_q.split;
+  assign nodes_b = !Lane1 && job_q.tree && job_q.split;
+  assign tree_in = job_q.tree && !leaves_a && !in_last_q && leaf_room_i &&
                    ((state_q == S_FIN) || (state_q == S_NEXT) || (state_q == S_PATCH) ||
                     (state_q == S_PATCH2) || (state_q == S_CMD) || (state_q == S_LOAD) ||
                     (state_q == S_CAP) || (state_q == S_DEC) || (state_q == S_POP) ||
@@ -237,20 +270,48 @@ module hce_seq_ctl (
   assign dat_ready_o = (state_q == S_IN) || tree_in || ((state_q == S_DRAIN) && !in_last_q);
   assign dat_fire = dat_valid_i && dat_ready_o;
   // The command does not depend on the patch: it goes with the last patch cycle.
-  assign cmd_patch = job_q.tree ? (state_q == S_PATCH2) : (state_q == S_PATCH);
-  assign cmd_valid_o = (state_q == S_PRE_CMD) || (state_q == S_CMD) || cmd_patch;
+  // A pass's command goes with its last patch, or, for every pass but the first, early: in the
+  // capture state of the pass before, once its loads are done (the core holds it as its waiting
+  // pass), unless the job has failed. A tree's early command stays offered until taken.
+  assign cmd_patch = job_q.tree ? ((state_q == S_PATCH2) && !nxt_cmd_q && !nxt_off_q) :
+                     ((state_q == S_PATCH) && !nxt_cmd_q);
+  assign more_steps = (9'(step_q) + 9'd1) < 9'(job_q.step_count);
+  // A split tree takes no early command: one lane's early command could join the other lane's
+  // next pass, whose block waits for a node that the first lane's pass computes.
+  assign more_passes = !job_q.tree ? more_steps : (!job_q.split && (z_q != job_q.top));
+  assign early_cmd = (state_q == S_CAP) && more_passes && !nxt_cmd_q && !nxt_off_q && !safe_stop;
+  assign cmd_valid_o = (state_q == S_PRE_CMD) || (state_q == S_CMD) || cmd_patch || early_cmd ||
+                       nxt_off_q;
+  assign pend_pass = nxt_cmd_q || nxt_off_q || early_cmd;
   assign cmd_fire = cmd_valid_o && cmd_ready_i;
   assign blk_valid_o = (state_q == S_PRE_BLK) || ((state_q == S_LOAD) && !bk_done_q);
   assign blk_fire = blk_valid_o && blk_ready_i;
-  assign mid_valid_o = (state_q == S_LOAD) && !md_done_q;
+  // The midstate follows its command: in the load state, or after an early command.
+  assign mid_valid_o = !md_done_q &&
+                       ((state_q == S_LOAD) || (state_q == S_CAP) || (state_q == S_PATCH) ||
+                        (state_q == S_PATCH2) || (state_q == S_CMD) || (state_q == S_DEC) ||
+                        (state_q == S_POP) || (state_q == S_PUSH) || (state_q == S_NEXT));
   assign mid_fire = mid_valid_o && mid_ready_i;
   assign sqz_ready_o = (state_q == S_PRE_CAP) || (state_q == S_CAP);
   assign cap_fire = sqz_valid_i && sqz_ready_o;
   assign out_valid_o = state_q == S_OUT;
   assign out_fire = out_valid_o && out_ready_i;
-  assign sts_valid_o = state_q == S_STS;
+  // A split tree's status waits for lane 1 to end its part.
+  assign sts_valid_o = (state_q == S_STS) && (!nodes_b || peer_idle_i);
   assign sts_fire = sts_valid_o && sts_ready_i;
   assign idle_o = state_q == S_IDLE;
+  assign whole_o = (job_q.tree && !job_q.split) || (job_q.fn != SFN_SHA256);
+  assign stop_o = err_q;
+  assign copy_o = (state_q == S_COPY) && peer_fin_i && !peer_stop_i;
+  assign fifo_push_o = leaves_a && (state_q == S_DEC);
+  assign part_err_o = part_err_q;
+  assign a_done = {q_q, 1'b0} >= (LEAF_W + 1)'(job_q.leaf_count);
+  // States that reach a command offer without a capture from the core: the pass pairing waits
+  // for a lane in them before it sends the other lane's command alone.
+  assign cmd_soon_o = (state_q == S_IN) || (state_q == S_FIN) || (state_q == S_DEC) ||
+                      (state_q == S_POP) || (state_q == S_PUSH) ||
+                      ((state_q == S_NEXT) && leaf_ready && (!leaves_a || fifo_room_i)) ||
+                      ((state_q == S_PATCH) && !nxt_cmd_q);
 
   // An abort ends a job that has not reached its output; the core drops its pass itself.
   assign abort_now = abort_i && (state_q != S_IDLE) && (state_q != S_OUT) &&
@@ -266,11 +327,15 @@ module hce_seq_ctl (
   assign blk_last = (state_q == S_PRE_BLK) || !job_q.two_blocks || bk_q;
 
   // Tree inputs and levels.
-  assign leaf_pair = {q_q, 1'b1} < (LEAF_W + 1)'(job_q.leaf_count);
-  assign leaf_ready = leaf_fill_i >= (leaf_pair ? {job_q.n_bytes[6:0], 1'b0} : job_q.n_bytes);
+  // A split tree's lane 0 takes the leaf pairs' parents from the node FIFO as its inputs.
+  assign in_count = nodes_b ? LEAF_W'(((LEAF_W + 1)'(job_q.leaf_count) + 1'b1) >> 1) :
+                    job_q.leaf_count;
+  assign leaf_pair = {q_q, 1'b1} < (LEAF_W + 1)'(in_count);
+  assign leaf_ready = nodes_b ? (32'(fifo_count_i) >= (leaf_pair ? 32'd2 : 32'd1)) :
+                      (leaf_fill_i >= (leaf_pair ? {job_q.n_bytes[6:0], 1'b0} : job_q.n_bytes));
   assign level_count = LEAF_W'(((LEAF_W + 1)'(job_q.leaf_count) +
                                 ((LEAF_W + 1)'(1) << z_q) - 1'b1) >> z_q);
-  assign safe_stop = err_q || stk_ecc_err_i;
+  assign safe_stop = err_q || stk_ecc_err_i || (nodes_b && part_err_i);
 
   // ---------------------------------------------------------------------------------------------
   // Next state
@@ -278,12 +343,19 @@ module hce_seq_ctl (
   always_comb begin : next_state
     state_d = state_q;
     if (abort_now) begin
-      state_d = in_last_q ? S_STS : S_DRAIN;
+      state_d = leaves_a ? S_IDLE : (in_last_q ? S_STS : S_DRAIN);
     end else begin
       unique case (state_q)
         S_IDLE: begin
           if (job_fire) begin
-            state_d = S_IN;
+            state_d = (Lane1 && job_dec.split) ? S_COPY : S_IN;
+          end
+        end
+        S_COPY: begin
+          if (peer_stop_i) begin
+            state_d = S_IDLE;
+          end else if (peer_fin_i) begin
+            state_d = S_NEXT;
           end
         end
         S_IN: begin
@@ -312,9 +384,11 @@ module hce_seq_ctl (
         end
         S_FIN: state_d = job_q.tree ? S_NEXT : S_PATCH;
         S_NEXT: begin
-          if (safe_stop) begin
+          if (leaves_a && (peer_stop_i || err_q)) begin
+            state_d = S_IDLE;
+          end else if (safe_stop) begin
             state_d = S_DRAIN;
-          end else if (leaf_ready) begin
+          end else if (leaf_ready && (!leaves_a || fifo_room_i)) begin
             state_d = leaf_pair ? S_PATCH : S_DEC;
           end
         end
@@ -322,10 +396,10 @@ module hce_seq_ctl (
           if (job_q.tree) begin
             state_d = S_PATCH2;
           end else begin
-            state_d = cmd_fire ? S_LOAD : S_CMD;
+            state_d = (nxt_cmd_q || cmd_fire) ? S_LOAD : S_CMD;
           end
         end
-        S_PATCH2: state_d = cmd_fire ? S_LOAD : S_CMD;
+        S_PATCH2: state_d = (nxt_cmd_q || cmd_fire) ? S_LOAD : S_CMD;
         S_CMD: begin
           if (cmd_fire) begin
             state_d = S_LOAD;
@@ -336,9 +410,17 @@ module hce_seq_ctl (
             state_d = S_CAP;
           end
         end
+        // A chain step with a step after it is patched in its capture cycle from the core's state;
+        // a command offered or taken early is held, fed and captured, even after a failure.
         S_CAP: begin
           if (cap_fire) begin
-            if (sqz_err_i) begin
+            if (!job_q.tree && (nxt_cmd_q || (early_cmd && cmd_fire))) begin
+              state_d = S_LOAD;
+            end else if (!job_q.tree && early_cmd) begin
+              state_d = S_CMD;
+            end else if (leaves_a && (sqz_err_i || err_q)) begin
+              state_d = S_IDLE;
+            end else if (sqz_err_i || err_q) begin
               state_d = job_q.tree ? S_DRAIN : S_STS;
             end else if (job_q.tree) begin
               state_d = S_DEC;
@@ -351,7 +433,9 @@ module hce_seq_ctl (
         end
         // The root needs every leaf, so the stream has ended when it is reached.
         S_DEC: begin
-          if (safe_stop) begin
+          if (leaves_a) begin
+            state_d = (peer_stop_i || a_done) ? S_IDLE : S_NEXT;
+          end else if (safe_stop) begin
             state_d = S_DRAIN;
           end else if (z_q == job_q.top) begin
             state_d = S_OUT;
@@ -388,6 +472,12 @@ module hce_seq_ctl (
         end
         default: state_d = S_IDLE;
       endcase
+      // A tree pass whose command was offered or taken early is fed and captured before an
+      // error ends the job (the core holds it).
+      if (job_q.tree && pend_pass && ((state_d == S_DRAIN) || (state_d == S_STS) ||
+                                      (state_d == S_IDLE))) begin
+        state_d = (nxt_cmd_q || cmd_fire) ? S_LOAD : S_CMD;
+      end
     end
   end
 
@@ -431,6 +521,9 @@ module hce_seq_ctl (
         err_q <= 1'b1;
       end else if (stk_ecc_err_i) begin
         sts_q <= ST_ECC_STACK;
+        err_q <= 1'b1;
+      end else if (nodes_b && part_err_i) begin
+        sts_q <= ST_STATE_PARITY;
         err_q <= 1'b1;
       end
     end
@@ -486,6 +579,10 @@ module hce_seq_ctl (
       bk_q      <= 1'b0;
       bk_done_q <= 1'b0;
       md_done_q <= 1'b0;
+    end else if (job_fire) begin
+      bk_q      <= 1'b0;
+      bk_done_q <= 1'b1;
+      md_done_q <= 1'b1;
     end else if (cmd_fire) begin
       bk_q      <= 1'b0;
       bk_done_q <= 1'b0;
@@ -500,6 +597,41 @@ module hce_seq_ctl (
       if (mid_fire) begin
         md_done_q <= 1'b1;
       end
+    end
+  end
+
+  // Split tree, lane 1: a parity error in a leaf pair's pass ends the job in lane 0.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : part_err_reg
+    if (!rst_ni) begin
+      part_err_q <= 1'b0;
+    end else if (job_fire) begin
+      part_err_q <= 1'b0;
+    end else if (leaves_a && cap_fire && sqz_err_i) begin
+      part_err_q <= 1'b1;
+    end
+  end
+
+  // Early command of the next pass: taken in the capture state (a tree's possibly later), used
+  // by the pass's loads.
+  always_ff @(posedge clk_i or negedge rst_ni) begin : early_reg
+    if (!rst_ni) begin
+      nxt_cmd_q <= 1'b0;
+    end else if (job_fire || abort_now) begin
+      nxt_cmd_q <= 1'b0;
+    end else if ((state_d == S_LOAD) && (state_q != S_LOAD)) begin
+      nxt_cmd_q <= 1'b0;  // its pass's loads follow
+    end else if ((early_cmd || nxt_off_q) && cmd_fire) begin
+      nxt_cmd_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : early_off_reg
+    if (!rst_ni) begin
+      nxt_off_q <= 1'b0;
+    end else if (job_fire || abort_now || cmd_fire) begin
+      nxt_off_q <= 1'b0;
+    end else if (early_cmd && job_q.tree) begin
+      nxt_off_q <= 1'b1;
     end
   end
 
@@ -538,8 +670,9 @@ module hce_seq_ctl (
       q_q    <= '0;
       pair_q <= 1'b0;
     end else begin
-      if ((state_q == S_NEXT) && !safe_stop && leaf_ready) begin
-        z_q    <= LEVEL_W'(1);
+      if ((state_q == S_NEXT) && !safe_stop && leaf_ready && (!leaves_a || fifo_room_i) &&
+          !(leaves_a && peer_stop_i)) begin
+        z_q    <= nodes_b ? LEVEL_W'(2'd2) : LEVEL_W'(2'd1);
         p_q    <= q_q;
         q_q    <= q_q + 1'b1;
         pair_q <= leaf_pair;
@@ -549,7 +682,7 @@ module hce_seq_ctl (
         p_q    <= p_q >> 1;
         pair_q <= 1'b0;
       end
-      if ((state_q == S_DEC) && !safe_stop && (z_q != job_q.top) && !p_q[0] &&
+      if ((state_q == S_DEC) && !leaves_a && !safe_stop && (z_q != job_q.top) && !p_q[0] &&
           ((p_q + 1'b1) >= level_count)) begin
         z_q <= z_q + 1'b1;
         p_q <= p_q >> 1;
@@ -601,7 +734,8 @@ module hce_seq_ctl (
   // ---------------------------------------------------------------------------------------------
   assign img_blk_idx_o = bk_q && (state_q == S_LOAD);
   assign img_fin_o     = state_q == S_FIN;
-  assign img_patch_o   = (state_q == S_PATCH) || (state_q == S_PATCH2);
+  assign cap_patch     = cap_fire && (state_q == S_CAP) && !job_q.tree && (nxt_cmd_q || early_cmd);
+  assign img_patch_o   = (state_q == S_PATCH) || (state_q == S_PATCH2) || cap_patch;
 
   always_comb begin : patch_fields
     img_ctr_o     = ctr_q;
@@ -610,6 +744,12 @@ module hce_seq_ctl (
     img_src_o     = SRC_VAL;
     // The first chain value is right-aligned in the value register (the stream's last bytes).
     img_rot_o     = first_q ? (job_q.cv_off + job_q.n_bytes - 8'(VAL_BYTES)) : job_q.cv_off;
+    // The capture patch takes the value as the core offers it and the next counter value.
+    if (cap_patch) begin
+      img_ctr_o = ctr_q + 32'd1;
+      img_src_o = SRC_CAP;
+      img_rot_o = job_q.cv_off;
+    end
     if (job_q.tree) begin
       img_ctr_o = 32'(job_q.hgt_child ? LEVEL_W'(z_q - 1'b1) : z_q);
       img_idx_o = (job_q.cidx_val >> z_q) + 32'(p_q);
@@ -618,22 +758,26 @@ module hce_seq_ctl (
         img_rot_o = job_q.cv_off;
       end else begin
         img_val_off_o = job_q.right_off;
-        img_src_o     = pair_q ? SRC_LEAF : SRC_VAL;
-        img_rot_o     = pair_q ? (job_q.right_off - job_q.n_bytes) : job_q.right_off;
+        img_src_o = pair_q ? SRC_LEAF : SRC_VAL;
+        img_rot_o     = !pair_q ? job_q.right_off :
+                        nodes_b ? (job_q.right_off - 8'(NODE_BYTES)) :
+                        (job_q.right_off - job_q.n_bytes);
       end
     end
   end
 
   assign val_cap_o = cap_fire && (state_q == S_CAP) && !sqz_err_i;
   assign val_mid_cap_o = cap_fire && (state_q == S_PRE_CAP) && !sqz_err_i;
-  assign val_load_o = (state_q == S_NEXT) && !safe_stop && leaf_ready && !leaf_pair;
+  assign val_load_o = (state_q == S_NEXT) && !safe_stop && leaf_ready && !leaf_pair &&
+                      (!leaves_a || (fifo_room_i && !peer_stop_i));
   assign val_beat_o = ob_q;
   assign leaf_pop_o = val_load_o || ((state_q == S_PATCH2) && pair_q);
   assign leaf_pop_two_o = state_q == S_PATCH2;
   assign stk_clear_o = job_fire;
-  assign stk_push_o = (state_q == S_DEC) && !safe_stop && (z_q != job_q.top) && !p_q[0] &&
+  assign stk_push_o = (state_q == S_DEC) && !leaves_a && !safe_stop && (z_q != job_q.top) &&
+                      !p_q[0] &&
                       ((p_q + 1'b1) < level_count);
-  assign stk_pop_o = (state_q == S_DEC) && !safe_stop && (z_q != job_q.top) && p_q[0];
+  assign stk_pop_o = (state_q == S_DEC) && !leaves_a && !safe_stop && (z_q != job_q.top) && p_q[0];
 
   assign out_left = job_q.n_bytes - {2'b00, ob_q, 3'b000};
   assign out_last = out_left <= 8'(EBEAT_BYTES);
@@ -643,14 +787,14 @@ module hce_seq_ctl (
     out_o.data = val_beat_data_i;
     out_o.keep = out_last ? EKEEP_CNT_W'(out_left) : EKEEP_CNT_W'(EBEAT_BYTES);
     out_o.last = out_last;
-    out_o.lane = 1'b0;
+    out_o.lane = job_q.lane;
   end
 
   always_comb begin : status_out
     sts_o           = '0;
     sts_o.core      = job_q.core;
     sts_o.id        = job_q.id;
-    sts_o.lane      = 1'b0;
+    sts_o.lane      = job_q.lane;
     sts_o.status    = sts_q;
     sts_o.out_bytes = (sts_q == ST_OK) ? LEN_W'(job_q.n_bytes) : '0;
   end
@@ -658,7 +802,7 @@ module hce_seq_ctl (
   // Header fields the sequencer does not use (checked in the dispatcher), and beat routing.
   logic unused_hdr;
 
-  assign unused_hdr = ^{job_i.lane, job_i.paired, job_i.keep_ctx, job_i.key_slot,
+  assign unused_hdr = ^{job_i.keep_ctx, job_i.key_slot,
                         job_i.ctx_slot, job_i.msg_len, job_i.out_len, job_i.n_len, job_i.s_len,
                         chn.tmpl_addr, chn.rsvd40, chn.rsvd54, chn.ctl.xmss, chn.ctl.rsvd,
                         chn.widths.rsvd3, chn.widths.rsvd7, dat_i.lane, dat_i.data};

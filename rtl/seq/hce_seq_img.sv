@@ -8,8 +8,9 @@
 // selects) and one n-byte value (chain value, left or right child) from a 256-byte source
 // through an eight-stage byte rotator, its amount and its field given per patch. Read one whole
 // block in the layout of the core's one-cycle block load (SHA-2 words big-endian, Keccak lanes
-// little-endian).
-// Latency: a write, finalize or patch takes effect at the next edge; the block read is combinational.
+// little-endian). A load copies another image whole (lane 1 of a tree split over both lanes).
+// Latency: a load, write, finalize or patch takes effect at the next edge; reads are
+// combinational.
 // Handshakes: none (the step control sequences the strobes, at most one per cycle).
 
 `default_nettype none
@@ -35,7 +36,11 @@ module hce_seq_img (
     input wire logic [hce_seq_pkg::IMG_BYTES-1:0][7:0] val_i,  // value source bytes
     // Read of one whole block in the core's block buffer layout (hce_pkg::core_blk_t data)
     input wire logic blk_idx_i,  // block 0 or 1 of a two-block template
-    output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] blk_o
+    output logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] blk_o,
+    // Copy of a whole finalized image (lane 1 of a split tree takes lane 0's)
+    input wire logic load_i,
+    input wire logic [hce_seq_pkg::IMG_BYTES-1:0][7:0] load_img_i,
+    output logic [hce_seq_pkg::IMG_BYTES-1:0][7:0] img_o
 );
 
   import hce_pkg::*;
@@ -103,7 +108,9 @@ module hce_seq_img (
   always_comb begin : image_next
     img_d = img_q;
     for (int unsigned i = 0; i < IMG_BYTES; i++) begin
-      if (wr_i) begin
+      if (load_i) begin
+        img_d[i] = load_img_i[i];
+      end else if (wr_i) begin
         if (IMG_WORD_W'(i / 8) == wr_word_i) begin
           img_d[i] = wr_data_i[8*(i%8)+:8];
         end
@@ -137,7 +144,8 @@ module hce_seq_img (
     end
   end
 
-  assign img_en = wr_i || fin_i || patch_i;
+  assign img_en = load_i || wr_i || fin_i || patch_i;
+  assign img_o  = img_q;
 
   always_ff @(posedge clk_i) begin : image_reg
     if (img_en) begin

@@ -24,6 +24,9 @@ package hce_seq_pkg;
   localparam int unsigned STACK_ADDR_W = $clog2(STACK_WORDS);
   localparam int unsigned LEVEL_W = 4;  // tree heights 0 to 12
   localparam int unsigned LEAF_W = 13;  // leaf counts and node positions, up to 4,096
+  localparam int unsigned NODE_BYTES = 32;  // a SHA-256 node: the node FIFO's entry
+  localparam int unsigned NODE_FIFO_DEPTH = 8;  // nodes between the lanes of a split tree
+  localparam int unsigned MIN_SPLIT_LEAVES = 3;  // a split tree's lane 0 reduces two or more
 
   // Hash function of a chain or tree job.
   typedef enum logic [1:0] {
@@ -36,7 +39,8 @@ package hce_seq_pkg;
   typedef enum logic [1:0] {
     SRC_VAL  = 2'd0,  // the value register: chain value, or a node's right child
     SRC_LEFT = 2'd1,  // the node stack's popped left child
-    SRC_LEAF = 2'd2   // the leaf buffer: a leaf pair's left and right children
+    SRC_LEAF = 2'd2,  // the leaf buffer: a leaf pair's left and right children
+    SRC_CAP  = 2'd3   // the core's final state in its capture cycle: the next chain value
   } seq_src_e;
 
   // A chain or tree job as the sequencer runs it, decoded from its header once at job start.
@@ -44,6 +48,7 @@ package hce_seq_pkg;
   typedef struct packed {
     logic [CORE_W-1:0]  core;
     job_id_t            id;
+    logic               lane;        // job lane of a paired SHA-256 chain job (1: lane 1)
     logic               tree;        // OP_TREE
     seq_fn_e            fn;
     logic               pre;         // SEQ_PRE_MEM: the first block of the stream is the prefix
@@ -64,7 +69,20 @@ package hce_seq_pkg;
     logic [LEVEL_W-1:0] top;         // tree: the root's height ceil(log2 N)
     logic [3:0]         words;       // tree: stack words of a node, ceil(n / 8)
     logic               two_blocks;  // SHA-2: the padded template takes two blocks
+    logic               split;       // tree: lane 1 hashes the leaf pairs, lane 0 the rest
   } seq_job_t;
+
+  // A SHA-256 plain-form tree job that the dispatcher marked splittable (FLAG_NO_PAIR clear)
+  // runs in both lanes: lane 1 hashes the leaf pairs into the node FIFO, lane 0 reduces the
+  // nodes above them (sequencer document, "Tree reduction order").
+  /* verilator lint_off UNUSEDSIGNAL */  // a few header and view fields decide
+  function automatic logic tree_splits(hce_pkg::eng_job_t job);
+    hce_pkg::desc_tree_t tre;
+    tre = hce_pkg::desc_tree_t'(job.view);
+    return (job.opcode == hce_pkg::OP_TREE) && job.split && (job.mode == hce_pkg::MODE_SHA256) &&
+           (tre.leaf_count >= 16'(MIN_SPLIT_LEAVES)) && (tre.n_bytes <= 8'(NODE_BYTES));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
 

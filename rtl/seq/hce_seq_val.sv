@@ -7,7 +7,9 @@
 // SHAKE256: lanes 0..7 little-endian, FIPS 202 section B.1), left-aligned, and a carried leaf
 // of a tree job. It gives its bytes to the template image and one output beat at a time. The
 // midstate register keeps the prefix pass's chaining words (as the core offers them) and
-// presents them whole to the core's one-cycle midstate port.
+// presents them whole to the core's one-cycle midstate port (or takes another lane's midstate
+// register, lane 1 of a split tree). cap_o gives the offered state in
+// digest order in the capture cycle (the step control's capture patch).
 // Latency: the shift and the captures take effect at the next edge; reads are combinational.
 // Handshakes: none (strobes of the step control, at most one per cycle per register).
 
@@ -23,6 +25,8 @@ module hce_seq_val (
     // Final state of a pass
     input wire logic cap_i,  // into the chain value register
     input wire logic mid_cap_i,  // into the midstate register
+    input wire logic mid_load_i,  // mid_load_val_i into the midstate register
+    input wire logic [hce_seq_pkg::MID_WORDS-1:0][hce_pkg::LANE_W-1:0] mid_load_val_i,
     input wire logic load_i,  // a value (a carried leaf) into the value register
     input wire logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] load_val_i,
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] state_i,
@@ -30,7 +34,8 @@ module hce_seq_val (
     output logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] val_o,
     input wire logic [$clog2(hce_seq_pkg::VAL_BEATS)-1:0] beat_idx_i,
     output logic [hce_pkg::EBEAT_W-1:0] beat_data_o,
-    output logic [hce_seq_pkg::MID_WORDS-1:0][hce_pkg::LANE_W-1:0] mid_o
+    output logic [hce_seq_pkg::MID_WORDS-1:0][hce_pkg::LANE_W-1:0] mid_o,
+    output logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] cap_o  // state_i in digest order, truncated
 );
 
   import hce_pkg::*;
@@ -90,12 +95,15 @@ module hce_seq_val (
   always_ff @(posedge clk_i) begin : mid_reg
     if (mid_cap_i) begin
       mid_q <= state_i[MID_WORDS-1:0];
+    end else if (mid_load_i) begin
+      mid_q <= mid_load_val_i;
     end
   end
 
   assign val_o       = val_q;
   assign beat_data_o = EBEAT_W'(val_q[EBEAT_BYTES*beat_idx_i+:EBEAT_BYTES]);
   assign mid_o       = mid_q;
+  assign cap_o       = cap_bytes;
 
 endmodule
 

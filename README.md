@@ -196,7 +196,8 @@ summary. Figures below are seed 1.
 | Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
-| 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), unpaired, one-cycle block load | 4,634 / 4,709 (not met) | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1, expected failures) |
+| 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,355 / 2,430.8 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1) |
+| Chain pairing rate, the same workload (`top_chain_pairing_rate`, printed, no limit) | 100 % | none | `make test` (dv/top, `HceChainPerfTest`, Datacenter-RoT, seed 1) |
 | 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,441 / 1,441 | none | `make test` (dv/top, `HceCtxPerfTest`, Datacenter-RoT, seed 1) |
 | RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot, seed 1, expected failure) |
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error, Secure-boot | 9 / 4 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot, seed 1) |
@@ -234,15 +235,17 @@ Chain and tree sequencer (doc/seq.rst):
   end `ST_BAD_OPCODE` too, and `HceTreeSpillTest`'s SHA-256 tree gets no record (seed 1).
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
-- `seq-pairing`: In-flight pairing, the dispatcher's pairing of chain jobs and the pass counters are not
-  built: `top_tree_pairing_rate` and `top_chain_pairing_rate` are not printed, and
-  `top_chain_16x15_eclk` is 4,634 eclk cycles against the specification's 2,500 (`grp_seq_perf`,
-  `grp_chain_perf`, expected failures; about 70 eclk cycles per unpaired SHA-256 pass with the
-  one-cycle block load; 4,709 in `HceChainPerfTest`); `top_tree_sha256_eclk_per_node`
-  (limit 40) has no measurement: `HceSeqTreePerfTest` and `HceTreePerfTest` (`grp_tree_perf`)
-  do not finish within their simulation's budget of 180,000 aclk cycles at Datacenter-RoT
-  (seeds 1 and 7; on seed 1 under the old budgets the first reached the 600 s wall-clock
-  limit).
+- `seq-pairing`: Chain jobs pair (the chain target is met, see the measured results); a SHA-256
+  tree splits its leaf pairs (lane 1) from the nodes above them (lane 0) instead of the
+  specification's two halves, so the model's tree pairing rate is not the RTL's. The
+  4,096-leaf tree cases (`HceSeqTreePerfTest` in `grp_seq_perf`, `HceTreePerfTest` in
+  `grp_tree_perf`, expected failures) do not finish within Datacenter-RoT's simulation budget
+  of 180,000 aclk cycles, which is below a run at the specification's limit of 40 eclk cycles a
+  node (204,750 aclk cycles); `top_tree_sha256_eclk_per_node` is measured with a larger
+  `HCE_SIM_CYCLES` only. A chain step costs 4 eclk cycles above the 64 rounds, not the
+  allocated 3 (the block load in the capture cycle and a block start from the second chaining
+  set in `ST_LOAD` are not built). The pass counters of the pairing rates are not built: the
+  tests measure the rates from the core's block takes.
 - `seq-abort`: `tc_seq_abort` (`HceSeqAbortTest` in `grp_seq`) is slow, not hung: at
   Secure-boot seed 1 it passed in 280,827 aclk cycles (116 s of CPU); at Datacenter-RoT it
   needs more cycles than the simulation's cycle budget allows at that model's speed (it used to
@@ -251,8 +254,8 @@ Chain and tree sequencer (doc/seq.rst):
 - `seq-abort-headers`: `HceChainAbortTest` (`grp_chain`) and `HceTreeAbortTest` (`grp_tree`)
   fail at Secure-boot seed 1: each waits for both of its jobs (a SHA-512 and a SHA-256 chain or
   tree on two queues) to show their headers at the engines before the abort, which one core
-  does not do (chain and tree jobs are not paired, see `seq-pairing`), and ends after 20,000
-  aclk cycles; the SHA-512 tree also ends `ST_BAD_OPCODE` (see `tree-spill`). Not analysed
+  does not do (a SHA-512 chain or tree takes the whole core, so a SHA-256 job waits behind it),
+  and ends after 20,000 aclk cycles; the SHA-512 tree also ends `ST_BAD_OPCODE` (see `tree-spill`). Not analysed
   further.
 - A core runs framed jobs or chain and tree jobs, never both at once: ownership changes only
   when the framing unit, core and squeeze unit are idle.
