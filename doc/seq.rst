@@ -335,7 +335,8 @@ nodes and 2,047 nodes above them; with a node FIFO of 8 a schedule of one pass p
 work gives about 2,063 passes (a model of the schedule, not of the RTL), and a split-tree pass
 costs about 76 cycles (no early command: the capture, the stack's pop or push, two patch
 cycles, the command, the core's ``ST_INIT`` and ``ST_LOAD``, the block load and start), so
-about 2,063 x 76 / 4,095 = 38 cycles a node against the limit of 40. Leaves: at most two per
+about 2,063 x 76 / 4,095 = 38 cycles a node against the limit of 40 (measured: 38.7, margin
+3 %, with 98.88 % of the lane-blocks paired). Leaves: at most two per
 pass (32 bytes, four stream beats) against 76 cycles; no spill (n = 16: D = 10 below the 64
 stack words).
 
@@ -524,8 +525,10 @@ Departures from the specification above, each a known issue:
   its image and takes a copy of it and of the midstate register; its passes pair with lane 0's
   whenever both have work. The schedule needs no second stack and no second leaf stream (the
   leaves come in order on lane 0's stream, as unsplit), and gives about 2,063 passes for 4,096
-  leaves (99 % of lane 1's passes paired). The model's two-part pairing rate is therefore
-  not the RTL's; the result is the same. A parity error in lane 1, lane 0's errors and
+  leaves (98.88 % of the lane-blocks paired, measured). The model's two-part pairing rate
+  is therefore not the RTL's; the result is the same. A lane whose pass is in flight counts
+  as one with a command coming, so the other lane's command waits for it and the two lanes'
+  passes stay together. A parity error in lane 1, lane 0's errors and
   aborts end both lanes; the status waits for lane 1 to end its part; lane 0's abort also
   ends lane 1's half in the core (``hce_engine``: ``split_o`` of ``hce_seq``).
 * The core's one-cycle midstate and block loads are used: the sequencer presents its
@@ -656,7 +659,26 @@ passes to the sequencer (the first beat of a tree job offered before the change)
 issue, not fixed (its other tests were stopped unfinished). Not run: groups ``chain``, ``xmss``,
 ``chain_perf`` and ``tree_perf``, and every Secure-boot group.
 
-Runs on the node stack's RAS ports (this revision): the node stack's unit test
+Runs on the pairing sequencer (this revision, seed 1): the model tests
+(``dv/model/test_seq_model.py``, 104) and the node stack's unit test (``dv/seq``) passed;
+Verilator and slang lint (both configurations) and ``make elab-CONFIG_SECURE_BOOT`` passed;
+the core's unit groups (``dv/engine/test_core.py``, 5) passed with the core's start through
+``ST_LOAD``. Secure-boot: groups ``seq``, ``chain``, ``tree``, ``chain_fields`` and
+``tree_ecc`` passed but for their expected failures (``HceChainAbortTest``,
+``HceTreeAbortTest``, ``HceTreeErrorsTest``, ``HceTreeSpillTest``), on the final RTL for
+``seq``, ``chain`` and ``tree``; groups ``basic``, ``pairing`` and ``ctx_smoke`` passed on the
+RTL before the last change (a lane with a pass in flight counts as one with a command
+coming, so that the other lane waits for it: without it the two lanes of a split tree fell
+into passes one after the other, and the 4,096-leaf tree did not finish within 230,000 aclk
+cycles). Datacenter-RoT: ``HceSeqChainPerfTest`` (``top_chain_16x15_eclk`` 2,355) and
+``HceChainPerfTest`` (2,430.8, pairing rate 100 %) passed; with ``HCE_SIM_CYCLES=420000``
+``HceSeqTreePerfTest`` and ``HceTreePerfTest`` passed (``top_tree_sha256_eclk_per_node``
+38.7 and 38.69, limit 40; ``top_tree_pairing_rate`` 98.88 %; the root as the model says,
+197,963 aclk cycles). Not run: the other groups, the other seeds, Datacenter-RoT's ``seq``,
+``chain`` and ``tree`` groups, ``make synth-seq`` (the sequencer's size with two lanes is not
+measured).
+
+Runs on the node stack's RAS ports (the revision before the pairing): the node stack's unit test
 (``dv/seq/test_seq_stack.py``) passed on seeds 1, 2 and 3; the engine testbench
 (``dv/engine/test_engine.py``, seed 1, 34 tests) and the session bench (``dv/ctx``,
 ``test_sess``, seed 1) passed; ``make lint-verilator``, ``lint-slang`` and ``lint-format``

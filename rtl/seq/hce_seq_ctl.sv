@@ -92,7 +92,7 @@ module hce_seq_ctl #(
     // Control
     input wire logic abort_i,  // pulse: end the job of lane 0
     output logic idle_o,  // no job
-    output logic cmd_soon_o,  // a command follows without a capture first (pass pairing)
+    output logic cmd_soon_o,  // a command of its own follows (pass pairing)
     output logic whole_o,  // the job takes the whole core (not a SHA-256 chain or split tree)
     // Split tree (hce_seq_pkg::tree_splits): lane 1 hashes the leaf pairs into the node FIFO,
     // lane 0 reduces the FIFO's nodes; the other lane's signals
@@ -306,9 +306,12 @@ module hce_seq_ctl #(
   assign fifo_push_o = leaves_a && (state_q == S_DEC);
   assign part_err_o = part_err_q;
   assign a_done = {q_q, 1'b0} >= (LEAF_W + 1)'(job_q.leaf_count);
-  // States that reach a command offer without a capture from the core: the pass pairing waits
-  // for a lane in them before it sends the other lane's command alone.
+  // States from which a command offer follows without the other lane's command: the pass
+  // pairing holds the other lane's command for a lane in them, so that the two lanes' passes
+  // stay together (a lane whose pass is in flight offers its next command after the capture).
   assign cmd_soon_o = (state_q == S_IN) || (state_q == S_FIN) || (state_q == S_DEC) ||
+                      (state_q == S_PRE_BLK) || (state_q == S_PRE_CAP) || (state_q == S_LOAD) ||
+                      (state_q == S_CAP) ||
                       (state_q == S_POP) || (state_q == S_PUSH) ||
                       ((state_q == S_NEXT) && leaf_ready && (!leaves_a || fifo_room_i)) ||
                       ((state_q == S_PATCH) && !nxt_cmd_q);

@@ -3,8 +3,8 @@
 //
 // Function: a lane's command goes together with the other lane's as one dual-lane SHA-256
 // command (lanes 2'b11) when both offer one with the same start; a lane goes alone when the
-// other lane offers none and will offer none before a capture (cmd_soon_i), or offers one with
-// another start (lane 0 first). A whole-core job (lane 0 only, lane 1 idle) passes straight
+// other lane offers none and has none coming on its own (cmd_soon_i: no pass in flight and no
+// command due without this lane's), or offers one with another start (lane 0 first). A whole-core job (lane 0 only, lane 1 idle) passes straight
 // through. Midstates follow their commands in order (a two-entry queue of the lane masks of
 // the CINIT_MIDSTATE commands sent): the head command's lanes give one midstate load, taken
 // when each of them offers its midstate. Blocks go together when both lanes offer one in the
@@ -22,7 +22,7 @@ module hce_seq_pair (
     input wire logic rst_ni,  // eclk reset, active low
     // Lane step controls
     input wire logic whole_i,  // lane 0 runs a whole-core job (lane 1 is idle)
-    input wire logic [1:0] cmd_soon_i,  // per lane: a command follows without a capture
+    input wire logic [1:0] cmd_soon_i,  // per lane: a command of its own follows
     input wire logic [1:0] cmd_valid_i,
     output logic [1:0] cmd_ready_o,
     input wire hce_pkg::core_cmd_t [1:0] cmd_i,

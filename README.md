@@ -198,6 +198,8 @@ summary. Figures below are seed 1.
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,355 / 2,430.8 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1) |
 | Chain pairing rate, the same workload (`top_chain_pairing_rate`, printed, no limit) | 100 % | none | `make test` (dv/top, `HceChainPerfTest`, Datacenter-RoT, seed 1) |
+| One 4,096-leaf SHA-256 tree (n = 16, cached midstate), eclk cycles per node (`top_tree_sha256_eclk_per_node`), leaf pairs in lane 1, nodes above in lane 0 | 38.7 / 38.69 | 40 | `HCE_SIM_CYCLES=420000` with `make test`'s group runs (dv/top, `HceSeqTreePerfTest` / `HceTreePerfTest`, Datacenter-RoT, seed 1; expected failures under the default budget) |
+| Tree pairing rate, the same tree (`top_tree_pairing_rate`, printed, no limit; the model's two-half figure 99.98 %) | 98.88 % | none | as above (`HceTreePerfTest`) |
 | 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,441 / 1,441 | none | `make test` (dv/top, `HceCtxPerfTest`, Datacenter-RoT, seed 1) |
 | RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot, seed 1, expected failure) |
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error, Secure-boot | 9 / 4 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot, seed 1) |
@@ -235,17 +237,17 @@ Chain and tree sequencer (doc/seq.rst):
   end `ST_BAD_OPCODE` too, and `HceTreeSpillTest`'s SHA-256 tree gets no record (seed 1).
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
-- `seq-pairing`: Chain jobs pair (the chain target is met, see the measured results); a SHA-256
-  tree splits its leaf pairs (lane 1) from the nodes above them (lane 0) instead of the
-  specification's two halves, so the model's tree pairing rate is not the RTL's. The
-  4,096-leaf tree cases (`HceSeqTreePerfTest` in `grp_seq_perf`, `HceTreePerfTest` in
-  `grp_tree_perf`, expected failures) do not finish within Datacenter-RoT's simulation budget
-  of 180,000 aclk cycles, which is below a run at the specification's limit of 40 eclk cycles a
-  node (204,750 aclk cycles); `top_tree_sha256_eclk_per_node` is measured with a larger
-  `HCE_SIM_CYCLES` only. A chain step costs 4 eclk cycles above the 64 rounds, not the
-  allocated 3 (the block load in the capture cycle and a block start from the second chaining
-  set in `ST_LOAD` are not built). The pass counters of the pairing rates are not built: the
-  tests measure the rates from the core's block takes.
+- `seq-pairing`: Chain jobs pair and SHA-256 trees split over both lanes (the targets are met,
+  see the measured results), but a split tree runs its leaf pairs in lane 1 and the nodes above
+  them in lane 0 instead of the specification's two halves, so the model's tree pairing rate
+  is not the RTL's. The 4,096-leaf tree cases (`HceSeqTreePerfTest` in `grp_seq_perf`,
+  `HceTreePerfTest` in `grp_tree_perf`, expected failures) need 197,963 aclk cycles, more than
+  Datacenter-RoT's simulation budget of 180,000 (which is below a run at the specification's
+  limit, 204,750 aclk cycles): they pass only with `HCE_SIM_CYCLES=420000`. A chain step
+  costs 4 eclk cycles above the 64 rounds, not the allocated 3 (the block load in the capture
+  cycle and a block start from the second chaining set in `ST_LOAD` are not built). The pass
+  counters of the pairing rates are not built: the tests measure the rates from the core's
+  block takes.
 - `seq-abort`: `tc_seq_abort` (`HceSeqAbortTest` in `grp_seq`) is slow, not hung: at
   Secure-boot seed 1 it passed in 280,827 aclk cycles (116 s of CPU); at Datacenter-RoT it
   needs more cycles than the simulation's cycle budget allows at that model's speed (it used to
