@@ -665,13 +665,13 @@ Verilator and slang lint (both configurations) and ``make elab-CONFIG_SECURE_BOO
 the core's unit groups (``dv/engine/test_core.py``, 5) passed with the core's start through
 ``ST_LOAD``. Secure-boot: groups ``seq``, ``chain``, ``tree``, ``chain_fields`` and
 ``tree_ecc`` passed but for their expected failures (``HceChainAbortTest``,
-``HceTreeAbortTest``, ``HceTreeErrorsTest``, ``HceTreeSpillTest``), on the final RTL for
-``seq``, ``chain`` and ``tree``; groups ``basic``, ``pairing`` and ``ctx_smoke`` passed on the
-RTL before the last change (a lane with a pass in flight counts as one with a command
+``HceTreeAbortTest``, ``HceTreeErrorsTest``, ``HceTreeSpillTest``), all on the final RTL;
+group ``pairing`` passed on the final RTL, groups ``basic`` and ``ctx_smoke`` on the RTL
+before the last change (a lane with a pass in flight counts as one with a command
 coming, so that the other lane waits for it: without it the two lanes of a split tree fell
 into passes one after the other, and the 4,096-leaf tree did not finish within 230,000 aclk
 cycles). Datacenter-RoT: ``HceSeqChainPerfTest`` (``top_chain_16x15_eclk`` 2,355) and
-``HceChainPerfTest`` (2,430.8, pairing rate 100 %) passed; with ``HCE_SIM_CYCLES=420000``
+``HceChainPerfTest`` (2,430.8, pairing rate 100 %) passed on the final RTL; with ``HCE_SIM_CYCLES=420000``
 ``HceSeqTreePerfTest`` and ``HceTreePerfTest`` passed (``top_tree_sha256_eclk_per_node``
 38.7 and 38.69, limit 40; ``top_tree_pairing_rate`` 98.88 %; the root as the model says,
 197,963 aclk cycles). Not run: the other groups, the other seeds, Datacenter-RoT's ``seq``,
