@@ -31,8 +31,6 @@ KNOWN_FAILURES = {
     ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
     ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
     ("seq", "HceSeqAbortTest", DC, None): "seq-abort",  # DC not run with the new budgets
-    ("seq_perf", "HceSeqTreePerfTest", None, None): "seq-pairing",  # the simulation budget
-    ("tree_perf", "HceTreePerfTest", None, None): "seq-pairing",  # the simulation budget
     # Context store and sessions
     ("ctx", "HceCtxPrefixTest", None, None): "seq-xmss-prectx",
     ("ctx", "HceCtxResetTest", DC, None): "ctx-reset-budget",

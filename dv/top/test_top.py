@@ -157,6 +157,14 @@ QUICK = {
 # Datacenter-RoT groups of `make test` need at most about 35,000, and the two tree performance
 # cases have not been seen to finish within it. HCE_SIM_CYCLES overrides it.
 SIM_CYCLES = {DC: 180_000, SB: 540_000}
+# Groups whose simulation needs more: group -> {configuration: budget}. The 4,096-leaf SHA-256
+# tree of the tree performance cases takes 204,750 aclk cycles at the limit of 40 eclk cycles
+# per node (197,963 measured), so their budget is that and a margin for the set-up; at the
+# median rate above it is 515 s, inside the wall-clock limit.
+SIM_CYCLES_GROUP = {
+    "seq_perf": {DC: 230_000},
+    "tree_perf": {DC: 230_000},
+}
 
 SUITE = os.environ.get("HCE_SUITE", "test").strip() or "test"
 if SUITE not in ("test", "full"):
@@ -271,7 +279,8 @@ def _simulation(group, config, seed, session):
             plusargs=cover_plusargs(module),
             extra_env={"HCE_CONFIG": str(CONFIGS[config]),
                        "HCE_SIM_CYCLES": os.environ.get("HCE_SIM_CYCLES",
-                                                        str(SIM_CYCLES[config]))})
+                                                        str(SIM_CYCLES_GROUP.get(group, {}).get(
+                                                            config, SIM_CYCLES[config])))})
         error = None
     except AssertionError as exc:
         outcome, error = {}, str(exc)

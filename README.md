@@ -248,17 +248,18 @@ Chain and tree sequencer (doc/seq.rst):
   end `ST_BAD_OPCODE` too, and `HceTreeSpillTest`'s SHA-256 tree gets no record (seed 1).
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
-- `seq-pairing`: Chain jobs pair and SHA-256 trees split over both lanes (the targets are met,
-  see the measured results), but a split tree runs its leaf pairs in lane 1 and the nodes above
-  them in lane 0 instead of the specification's two halves, so the model's tree pairing rate
-  is not the RTL's. The 4,096-leaf tree cases (`HceSeqTreePerfTest` in `grp_seq_perf`,
-  `HceTreePerfTest` in `grp_tree_perf`, expected failures) need 197,963 aclk cycles, more than
-  Datacenter-RoT's simulation budget of 180,000 (which is below a run at the specification's
-  limit, 204,750 aclk cycles): they pass only with `HCE_SIM_CYCLES=420000`. A chain step
-  costs 4 eclk cycles above the 64 rounds, not the allocated 3 (the block load in the capture
-  cycle and a block start from the second chaining set in `ST_LOAD` are not built). The pass
-  counters of the pairing rates are not built: the tests measure the rates from the core's
-  block takes.
+- Chain jobs pair and SHA-256 trees split over both lanes (the targets are met, see the
+  measured results), but a split tree runs its leaf pairs in lane 1 and the nodes above them in
+  lane 0 instead of the specification's two halves, so the model's tree pairing rate is not
+  the RTL's. The 4,096-leaf tree cases (`HceSeqTreePerfTest` in `grp_seq_perf`,
+  `HceTreePerfTest` in `grp_tree_perf`) need 197,963 aclk cycles, so their groups have a
+  Datacenter-RoT simulation budget of 230,000 cycles (dv/top/test_top.py) against the 180,000
+  of the others. A chain step costs 4 eclk cycles above the 64 rounds, not the allocated 3
+  (the block load in the capture cycle and a block start from the second chaining set in
+  `ST_LOAD` are not built). The pass counters of the pairing rates are not built: the tests
+  measure the rates from the core's block takes. The second template image, value set and node
+  FIFO of the pairing sequencer add flops that were not measured (`make synth-seq` not run on
+  this revision): the sequencer was already larger than the core it drives.
 - `seq-abort`: `tc_seq_abort` (`HceSeqAbortTest` in `grp_seq`) is slow, not hung: at
   Secure-boot seed 1 it passed in 280,827 aclk cycles (116 s of CPU); at Datacenter-RoT it
   needs more cycles than the simulation's cycle budget allows at that model's speed (it used to
