@@ -21,7 +21,7 @@ Parameter           Value    Meaning
 ``NumQueues``       8 / 2    queues: the park registers and the context hold levels
 ``MaxJobs``         2        jobs in flight per core lane (header issued, status not yet taken)
 ``PairWaitCycles``  64       ``PAIR_WAIT_CYCLES``: longest wait of a lone eligible job, aclk
-``LaneJobs``        0        1 when the engine runs a lone paired header in one lane while the
+``LaneJobs``        1        1 when the engine runs a lone paired header in one lane while the
                              other lane runs or idles (see "Unpairing")
 window depth        4        checked jobs held for pairing, fences and busy cores
 ==================  =======  ===================================================================
@@ -173,15 +173,15 @@ eligible job goes to the empty lane beside a running one, and a job that goes al
 lane job so that a later eligible job can join it. The retire path and the checker take
 returns of the two lanes interleaved job by job.
 
-``LaneJobs`` is 0 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the
-engines together. With 1 the top-level pairing tests passed but the engine testbench hung (the
-framing unit's single word port can hold one lane's words that the core cannot take while it
-waits for the other lane's block; :doc:`pad`, "What is not built"). With ``LaneJobs = 0`` the engine runs one job, or
-one pair, at a time; the dispatcher sends pairs (two consecutive headers; the engine waits
-``PairWaitCycles`` = 3 eclk cycles for the lane-1 header, and the dispatcher writes it in the
-next aclk cycle, so it is always within the wait) and whole-core jobs, never a lone paired
-header. The freed lane of a pair stays unused until the pair's longer job ends. The top-level
-test of lane reuse (``pair_reuse``) is an expected failure while ``LaneJobs`` is 0.
+``LaneJobs`` is 1 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the
+engines together: the core takes each lane's block words with a ready per lane, so neither
+lane's words wait behind the other's (:doc:`core`, "Per-lane jobs"; :doc:`pad`, "Per-lane jobs
+and dual-lane mode"). With ``LaneJobs = 0`` (a parameter value the top level does not use)
+the engine runs one job, or one pair, at a time; the dispatcher sends pairs (two consecutive
+headers; the engine waits ``PairWaitCycles`` = 3 eclk cycles for the lane-1 header, and the
+dispatcher writes it in the next aclk cycle, so it is always within the wait) and whole-core
+jobs, never a lone paired header, and the freed lane of a pair stays unused until the pair's
+longer job ends.
 
 Pairing bound with ``LaneJobs = 1``: a lone lane job never waits in the engine; a partner
 header taken within two eclk cycles of its lane-0 header shares the first compression (the

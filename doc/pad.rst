@@ -23,7 +23,8 @@ File                   Contents
 hce_pad_pkg.sv         Segment and marker encodings, the chunk and pass configuration structs,
                        padding constants, left_encode and right_encode.
 hce_pad.sv             Top: the job sequencer, two lanes, the inner digest's register slice,
-                       the dual-lane word multiplexer and the two-word output buffer.
+                       a two-word output buffer per lane and the lane choice by the core's
+                       word ready of each lane.
 hce_pad_seq.sv         Job sequencer: headers, passes, core commands, abort and zeroization.
 hce_pad_key.sv         Lane 0's key request and key register with the SEG_KHDR bytes (in the
                        sequencer).
@@ -53,9 +54,9 @@ Block diagram
                   (hce_pad_dec x2)
   lane l stream ──► lane l: sources ─► packer ─► framer ─┐  (l = 0, 1)
                                                          ▼
-  core command ◄── hce_pad_seq          word multiplexer (block by block)
+  core command ◄── hce_pad_seq          output buffer per lane (2 words, fall-through)
   squeeze command ◄── hce_pad_seq                        │
-                          output buffer (2 words, fall-through) ──► core words
+                          lane choice (core's word ready per lane) ──► core words
 
 Interfaces and handshakes
 -------------------------
@@ -94,11 +95,15 @@ Port group               Contract
                          its waiting configuration while the previous pass still runs.
 ``pad_core_word_*``      ``blk_word_t`` words of the pass in the core's order (see below),
                          ``blk_last`` on each block's last word, ``msg_last`` on the last word
-                         of the pass's final block, ``lane`` in dual-lane mode. Through a
-                         two-word fall-through buffer: while it is empty the word comes from
-                         the lanes' registers through the framer and enters the buffer only
-                         if the core does not take it; the lanes see only the buffer's
-                         not-full flag, never the core's ready.
+                         of the pass's final block, ``lane`` in dual-lane mode. Each lane's
+                         words go through its own two-word fall-through buffer: while it is
+                         empty the word comes from the lane's registers through the framer
+                         and enters the buffer only if the core does not take it; the lanes
+                         see only their buffer's not-full flag. A word of lane l is offered
+                         only while ``core_pad_word_rdy_i[l]`` (the core takes a word of lane
+                         l in this cycle) is high, so an offered word is always taken
+                         (``hce_pad_chk`` asserts it); when both lanes can go, the lane that
+                         did not go last goes.
 ``pad_sqz_cmd_*``        One ``sqz_cmd_t`` per lane and pass, after the pass's final word has
                          left the lane: output length (the digest for a feedback request),
                          ``feedback`` for the HMAC inner pass, ``suppress`` and the lane's
@@ -160,7 +165,7 @@ Order of headers: the two lanes' jobs are independent, except that a whole-core 
 both lanes: it starts when lane 1 is free, and a lane-1 header that arrived after it waits
 for it (a flag records which of two held headers came first). Without ``LaneJobs`` a job, or
 a pair, starts only when both lanes are free, as the engine ran before the per-lane core
-(``LaneJobs`` = 0 is the engine's default: see "What is not built").
+(``LaneJobs`` = 1 is the engine's default and the top level's setting).
 
 Checks in ``hce_pad_dec`` (the dispatcher checks descriptors first; these checks make the
 engine safe on its own and are what the engine testbench exercises): an opcode other than
@@ -277,11 +282,13 @@ Without ``LaneJobs`` a lone paired lane-0 header waits ``PairWaitCycles`` (3) cy
 dispatcher writes the lane-1 header of a pair in the next aclk cycle into the same header FIFO,
 so it reaches the engine within the wait.
 
-The word multiplexer sends whole blocks: while both lanes have a pass whose command was taken
-and whose final block is not sent, they alternate block by block; a lane with no block left
-(its final block sent, aborted, or no pass) is skipped, and a lane whose pass starts later
-joins the alternation at the next block end. Each lane fills its own half of the core's block
-buffer, so the other lane's words are never held behind a lane's full half. Each lane gets its
+Each lane's words flow on their own: a lane's word enters its output buffer once its pass's
+command was taken, and leaves whenever the core takes a word of that lane
+(``core_pad_word_rdy_i``). Each lane fills its own half of the core's block buffer; while a
+lane's half is full (its block waits for the next block start) its words wait in its output
+buffer and the other lane's words still reach the core. So a lane whose pass joins the
+other lane's running pass, a lane that has finished and a lane whose length field spills
+into an extra block never hold the other lane's words. Each lane gets its
 own squeeze command with its own status. A lane that fails (poison, short stream) is cut short
 and padded while the other lane completes normally.
 
@@ -418,8 +425,10 @@ The commands, the key request and the feedback ready come from flops. The stream
 register stages inside a lane: the byte shift by the beat offset and the segment byte count
 take the beat from the port (the bridge's FIFO output) into the chunk register; the byte mask
 and the shift by the held count fill the holding register; the padding byte, the length
-field, the byte reversal and the lane multiplexer then drive the core's word port (or the
-output buffer). No path runs from the core's ready into the lanes.
+field and the byte reversal then drive the lane's output buffer (or, through it, the core's
+word port). The core's lane readies choose the lane whose word is offered (a 2:1 select of
+the two buffers' oldest words) and pop that buffer; no path runs from the core's readies into
+the lanes, which see only their buffer's not-full flag.
 
 A trial synthesis of ``hce_pad`` alone (stock OpenROAD flow synthesis, ASAP7 RVT, slow corner,
 no wire load, timed with OpenSTA at 2.5 ns with 20 % port delays) gave about 14,100 cells, a
@@ -452,14 +461,17 @@ ports' lane rules; ``hce_pad_chk`` checks that every squeeze command names its l
 open job (a lane's result never mixes with the other lane's), that a queue abort input is
 known and that a squeeze command with ``ST_ABORTED`` is suppressed.
 
-Run on this revision (seed 1): the engine testbench, all groups (``LaneJobs`` = 0), passed; at
-the top level the ``pairing``, ``control`` and ``pair_perf`` groups and ``perf`` (Datacenter-RoT)
-passed, with ``pair_reuse`` an expected failure; queue aborts by ``tc_pair_disable_behind``
-(``pairing`` group, both configurations). With ``LaneJobs`` = 1 (a copy, not this revision's
-setting) the ``pairing``, ``pair_perf``, ``perf`` and ``pair_reuse`` groups passed (the
-Secure-boot random pairing test after its partner check was widened to lane jobs; ``control``
-not run), and five engine groups hung (see "What is not built"). Not run: seeds 2 and 3, the other top-level groups, a
-synthesis of the changed framing unit.
+Per-lane output buffers and ``LaneJobs`` = 1 (this revision, seed 1): the engine testbench,
+all groups (``HCE_JOBS=2 ... pytest -n 2 dv/engine``, the core-level groups included), passed
+with every PERF line as before (81.0, 65.0, 24.0; back to back 65, 65, 81, 26), and
+``test_eng_lane_reuse`` (new) passed: 213 job lanes, every short lane job of its eight reuse
+rounds ending before the long job in the other lane. ``test_eng_abort_stalled`` now waits
+for a lane's words held in the framing unit while the core takes none of that lane (the
+framing unit no longer offers a word the core does not take); it aborted there three times
+and at a stalled command five times. At the top level, Secure-boot seed 1: ``pair_reuse``
+(formerly an expected failure), ``pairing``, ``traffic``, ``basic``, ``mac`` and ``ctx_smoke``
+passed, with ``c_lone_lane1`` of ``hce_pad_chk`` and of ``hce_core_chk`` hit. Not run: seeds 2
+and 3, a synthesis of the changed framing unit.
 
 What is not built
 -----------------
@@ -472,23 +484,6 @@ What is not built
 * HMAC keys longer than the block: a key slot holds at most 64 bytes, which is never longer
   than a SHA-2 block (64 or 128 bytes), so the hash-the-key step of FIPS 198-1 section 4 never
   applies and is not built (``sqz_cmd_t.feedback`` is used only for the inner digest).
-* ``LaneJobs`` is 0 in the engine and at the top level: a lane job does not start beside a job
-  of the other lane. The core joins a lane's pass to a running pass (unified core, "Per-lane
-  jobs"), and with ``LaneJobs`` = 1 the top-level pairing, pairing-rate and lane-reuse tests
-  passed (``top_pairing_rate`` 97.06 %, ``top_sha256x2_cycles_per_block_pair`` 65.25,
-  ``sha256_64b_latency`` 317 on seed 1), but the engine testbench hung in five groups (dual
-  lanes, back-to-back pairs, backpressure, lane abort, lane poison). A trace of the dual-lane
-  group showed why: lane 0's next job joined beside lane 1 with its first block complete in
-  lane 0's half, but the core deferred the join by one block start (at the start where lane
-  0's previous job ended it first takes that job's state), while the word multiplexer, after
-  one block of lane 1, went on to lane 0's second block; those words then waited in the output
-  buffer, which the core could not take before the join, and at the next block start the core
-  waited for lane 1's block behind them. Holding the joining lane for two blocks of the other
-  lane after its first block (tried on a copy) did not remove the hangs and also failed the
-  dual-lane performance groups; it was not kept. One in-order word port cannot serve two lanes
-  whose halves fill and start independently: the fix needs the core to tell which halves take
-  words (a ready per lane) so that the multiplexer offers only words the core can take, or a
-  word port per lane.
 * (Built: the squeeze position of multi-part sessions, loaded by OP_SQUEEZE as the squeeze
   command's ``start``; the length field's base, loaded from the session's restored byte count;
   the bytepad prefix of a session's OP_INIT, counted apart by the framer: context store

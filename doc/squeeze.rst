@@ -29,10 +29,12 @@ Interfaces
   end). Held in one ``hce_fifo_sync`` of ``CmdDepth`` entries per job lane (see "Request
   queues").
 ``core_sqz_*`` (from the core)
-  The final state of a pass, captured in the handshake cycle; see "Capture".
-  ``core_sqz_more_o`` asks, with ready, for another permutation of a Keccak state;
-  ``core_sqz_w32_i`` tells whose halves the state holds (SHA-224/256: half l is job lane l's;
-  otherwise both are lane 0's).
+  The final state of a pass, one valid/ready per job lane (``core_sqz_valid_i[l]``,
+  ``core_sqz_ready_o[l]``), captured in the handshake cycle; see "Capture". ``core_sqz_w32_i``
+  tells whose halves the state holds (SHA-224/256: half l is job lane l's, and each lane's
+  offer is its own; otherwise the state is lane 0's, offered and taken by bit 0, both
+  halves). ``core_sqz_more_o`` asks, with lane 0's ready, for another permutation of a Keccak
+  state.
 ``out_*`` (``ebeat_t``)
   Output bytes of one job lane after another, never interleaved; ``keep`` is the byte count
   of the beat, ``last`` ends the lane's output, ``lane`` names it. The stream is packed:
@@ -56,10 +58,11 @@ Capture
 -------
 
 The capture register holds 21 words of 64 bits (the largest rate) with a write enable per
-32-bit half and a full flag per half. A SHA-2 state (H0..H7 in words 0..7) is captured
-whenever the halves it offers (``core_sqz_lanes_i``) are empty, so that the lane of a dual pair
-that finishes first is captured while the squeeze unit still sends the other lane's previous
-output. A Keccak state (the rate lanes) is captured only for the current Keccak request waiting
+32-bit half and a full flag per half. Lane l's ready for a SHA-224/256 state is "half l is
+empty" (it does not depend on the offer), so that the lane of a dual pair that finishes first
+is captured while the squeeze unit still sends the other lane's previous output; a
+SHA-384/512 state (H0..H7 in words 0..7, lane 0's) is captured when both halves are empty.
+A Keccak state (the rate lanes) is captured only for the current Keccak request waiting
 for it, into an empty register, and not in the first cycle of a request (see below). The core
 may start its next pass, or the next permutation, in the capture cycle; a SHA-2 state is
 offered from the core's chaining registers while the core already runs the next pass, and is

@@ -1,23 +1,22 @@
 // Checker of the unified hash core's ports: framing unit and sequencer to core, core to squeeze.
 //
-// Function: valid/ready rules (hce_hs_chk) on the pass command, block word, block load,
-// midstate and context restore ports; pass commands well formed (Keccak rate 9, 13, 17, 18 or
-// 21 lanes, a lane mask that is not empty, lane 1 only with SHA-224/256 in both halves); per
-// job lane, block words and block loads only after a pass command with that lane, block
-// framing (blk_last exactly on word 8 of a SHA-224/256 lane block, word 16 of a SHA-384/512
-// block, word rate_lanes of a Keccak block, msg_last only with blk_last, a block load only at a
-// block boundary), lane 1 only in a SHA-224/256 pass; the final state held and stable until
-// taken (an abort or zeroization may withdraw it), taken halves within the offer; a parity
-// error only after an injection. Written from the port comments and the
-// core specification, not from the core's internals: a lane's words belong to the oldest
-// accepted command with that lane whose final block of the lane has not been sent; abort_i[l]
-// ends every pass of lane l (a whole-core pass is lane 0's). From the core's pass registers:
-// the waiting configuration written only while empty, the running one only on an idle core,
-// promotion only from the waiting one; an offered previous state never in a running half
-// unless its initial value is owed; the rounds stop only while a value is owed; the second
-// chaining set read only where full and written only where empty; a join only of lanes that
-// do not run. Covers of overlaps, joins, loads and lane aborts. Input-only; bound by
-// dv/assert/hce_core_bind.sv. Latency, handshakes: none.
+// Function: valid/ready rules (hce_hs_chk) on the command, word, block, midstate and restore ports;
+// commands well formed (Keccak rate 9, 13, 17, 18 or 21 lanes, a lane mask not empty, lane 1 only
+// with SHA-224/256 in both halves); per job lane, block words and block loads only after a pass
+// command with that lane, the word ready equal to the offered word's lane ready, block framing
+// (blk_last exactly on word 8 of a SHA-224/256 lane block, word 16 of a SHA-384/512 block, word
+// rate_lanes of a Keccak block, msg_last only with blk_last, a block load only at a block
+// boundary), lane 1 only in a SHA-224/256 pass; each job lane's final state held and stable until
+// taken (an abort or zeroization may withdraw it), lane 1 only for a SHA-224/256 half; a parity
+// error only after an injection. Written from the port comments and the core specification, not
+// from the core's internals: a lane's words belong to its oldest accepted command whose final block
+// has not been sent; abort_i[l] ends lane l's passes (a whole-core pass is lane 0's). From the pass
+// registers: the waiting configuration written only while empty, the running one only on an idle
+// core, promotion only from the waiting one; an offered previous state never in a running half
+// unless its initial value is owed; the rounds stop only while a value is owed; the second set read
+// only where full, written only where empty; a join only of lanes that do not run. Covers of
+// overlaps, joins, loads, lane aborts. Input-only; bound by dv/assert/hce_core_bind.sv. Latency,
+// handshakes: none.
 
 `default_nettype none
 
@@ -31,12 +30,12 @@ module hce_core_chk (
     input wire logic word_valid_i,
     input wire logic word_ready_i,
     input wire hce_pkg::blk_word_t word_i,
+    input wire logic [1:0] word_rdy_i,  // the core takes a word of lane l
     // Final state to the squeeze unit
-    input wire logic sqz_valid_i,
-    input wire logic sqz_ready_i,
+    input wire logic [1:0] sqz_valid_i,  // per job lane
+    input wire logic [1:0] sqz_ready_i,  // per job lane
     input wire logic sqz_more_i,
-    input wire logic [1:0] sqz_taken_i,
-    input wire logic [1:0] sqz_lanes_i,
+    input wire logic sqz_w32_i,
     input wire logic sqz_keccak_i,
     input wire logic [hce_pkg::LANE_IDX_W-1:0] sqz_rate_i,
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] sqz_state_i,
@@ -150,7 +149,7 @@ module hce_core_chk (
   assign cmd_blk   = cmd_fire && !cmd_i.noblk;
   assign word_fire = word_valid_i && word_ready_i;
   assign blk_fire  = blk_valid_i && blk_ready_i;
-  assign sqz_fire  = sqz_valid_i && sqz_ready_i;
+  assign sqz_fire  = (sqz_valid_i & sqz_ready_i) != '0;
   assign word_lane = word_i.lane;
   assign blk_lanes = blk_i.lanes & ~ab_seen_q & ~lane_kill;
   for (genvar l = 0; l < 2; l++) begin : gen_cur
@@ -354,64 +353,74 @@ module hce_core_chk (
         words_per_blk
     );
 
+  // The word ready is the lane ready of the offered word's lane, so that a framing unit that
+  // offers a lane's word only while that lane is ready never holds a word the core refuses.
+  a_word_rdy :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      word_valid_i |-> word_ready_i == word_rdy_i[word_lane])
+  else $error("word ready %0d differs from the ready of lane %0d", word_ready_i, word_lane);
+
   a_msg_last_on_blk_last :
   assert property (@(posedge clk_i) disable iff (chk_off)
       word_fire && word_i.msg_last |-> word_i.blk_last)
   else $error("msg_last on a word that does not end a block");
 
 
-  // Final state offered to the squeeze unit.
-  // An abort or zeroization in the next cycle may withdraw the state at once.
-  a_sqz_held :
-  assert property (@(posedge clk_i) disable iff (chk_off)
-      sqz_valid_i && !sqz_ready_i && !kill |=> sqz_valid_i || kill)
-  else $error("core dropped its final state before the squeeze unit took it");
+  // Final state offered to the squeeze unit: one valid/ready per job lane (SHA-224/256: half l
+  // is lane l's offer; any other state is lane 0's, both halves). Each lane's offer is held,
+  // with its halves of the state and the offer's format stable, until that lane's ready (an
+  // abort or zeroization may withdraw the offers at once). The parity flag may rise while a
+  // state is offered (a check of the held words), so it is not part of the rule.
+  logic sqz_half;  // the offers are per half
+  logic [1:0] sqz_lanes;  // halves offered
+  assign sqz_half  = sqz_w32_i && !sqz_keccak_i;
+  assign sqz_lanes = sqz_half ? sqz_valid_i : {2{sqz_valid_i[0]}};
 
-  // The offered halves are held: in a SHA-224/256 pass the other lane may go on in the other
-  // halves of the chaining words, and a lane that ends while another lane's state is offered
-  // is added to the offer (the offer may grow, never shrink, before a capture).
-  logic [1:0] sqz_lanes_q;
   logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] sqz_state_q;
-  logic [hce_pkg::LANE_W-1:0] sqz_mask_q;  // halves offered in the previous cycle
+  logic sqz_half_q;
   always_ff @(posedge clk_i) begin
-    sqz_lanes_q <= sqz_lanes_i;
     sqz_state_q <= sqz_state_i;
+    sqz_half_q  <= sqz_half;
   end
-  assign sqz_mask_q = {{32{sqz_lanes_q[1]}}, {32{sqz_lanes_q[0]}}};
 
-  logic sqz_state_held;
-  always_comb begin
-    sqz_state_held = 1'b1;
-    for (int unsigned i = 0; i < hce_pkg::MAX_RATE_LANES; i++) begin
-      if ((sqz_state_i[i] & sqz_mask_q) != (sqz_state_q[i] & sqz_mask_q)) begin
-        sqz_state_held = 1'b0;
+  for (genvar l = 0; l < 2; l++) begin : gen_sqz_lane
+    logic [hce_pkg::LANE_W-1:0] mask;  // the lane's bits of each state word
+    logic held;
+    assign mask = sqz_half_q ? {{32{l == 1}}, {32{l == 0}}} : '1;
+    always_comb begin
+      held = 1'b1;
+      for (int unsigned i = 0; i < hce_pkg::MAX_RATE_LANES; i++) begin
+        if ((sqz_state_i[i] & mask) != (sqz_state_q[i] & mask)) begin
+          held = 1'b0;
+        end
       end
     end
-  end
 
-  a_sqz_stable :
-  assert property (@(posedge clk_i) disable iff (chk_off)
-      sqz_valid_i && !sqz_ready_i && !kill ##1 sqz_valid_i && !kill |->
-      sqz_state_held && ((sqz_lanes_q & ~sqz_lanes_i) == '0) && $stable(
-      sqz_keccak_i
-  ) && $stable(
-      sqz_rate_i
-  ))
-  else $error("final state changed while offered");
+    a_sqz_held :
+    assert property (@(posedge clk_i) disable iff (chk_off)
+        sqz_valid_i[l] && !sqz_ready_i[l] && !kill |=> sqz_valid_i[l] || kill)
+    else $error("core dropped lane %0d's final state before the squeeze unit took it", l);
+
+    a_sqz_stable :
+    assert property (@(posedge clk_i) disable iff (chk_off)
+        sqz_valid_i[l] && !sqz_ready_i[l] && !kill ##1 !kill |->
+        held && $stable(
+        sqz_half
+    ) && $stable(
+        sqz_keccak_i
+    ) && $stable(
+        sqz_rate_i
+    ))
+    else $error("lane %0d's final state changed while offered", l);
+  end : gen_sqz_lane
 
   a_sqz_lanes :
-  assert property (@(posedge clk_i) disable iff (chk_off)
-      sqz_valid_i && !kill |-> (sqz_lanes_i != '0) && (!sqz_keccak_i || (sqz_lanes_i == 2'b11)))
-  else $error("final state offered with a wrong lane mask %b", sqz_lanes_i);
-
-  a_sqz_taken :
-  assert property (@(posedge clk_i) disable iff (chk_off)
-      sqz_fire && !sqz_keccak_i |-> (sqz_taken_i != '0) && ((sqz_taken_i & ~sqz_lanes_i) == '0))
-  else $error("capture of halves %b of an offer of halves %b", sqz_taken_i, sqz_lanes_i);
+  assert property (@(posedge clk_i) disable iff (chk_off) sqz_valid_i[1] && !kill |-> sqz_half)
+  else $error("lane 1 offered a state that is not a SHA-224/256 half");
 
   a_sqz_rate :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      sqz_valid_i && !kill && sqz_keccak_i |->
+      sqz_valid_i[0] && !kill && sqz_keccak_i |->
       sqz_rate_i inside {5'd9, 5'd13, 5'd17, 5'd18, 5'd21})
   else $error("Keccak final state offered with a rate of %0d lanes", sqz_rate_i);
 

@@ -25,6 +25,7 @@ bind hce_pad hce_pad_chk u_hce_pad_chk (
     .pad_core_word_valid_o(pad_core_word_valid_o),
     .pad_core_word_ready_i(pad_core_word_ready_i),
     .pad_core_word_o      (pad_core_word_o),
+    .core_pad_word_rdy_i  (core_pad_word_rdy_i),
     .pad_sqz_cmd_valid_o  (pad_sqz_cmd_valid_o),
     .pad_sqz_cmd_ready_i  (pad_sqz_cmd_ready_i),
     .pad_sqz_cmd_o        (pad_sqz_cmd_o),

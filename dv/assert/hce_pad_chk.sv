@@ -11,9 +11,10 @@
 // and none owed while idle_o is high (two cycles after a header excepted); a feedback command only
 // for lane 0 of an open job. No block word offered without an accepted pass command whose final
 // words (one per lane of the pass, msg_last; none for a pass with no block) have not all been
-// taken; an abort ends every pass; idle_o never high while final words are owed. Written from the
-// port comments of hce_pad and the shared package. Input-only; bound by dv/assert/hce_pad_bind.sv.
-// A squeeze command with ST_ABORTED suppressed. Latency, handshakes: none.
+// taken; an abort ends every pass; idle_o never high while final words are owed; a word offered
+// only while the core takes a word of its lane, and taken. Written from the port comments of
+// hce_pad and the shared package. Input-only; bound by dv/assert/hce_pad_bind.sv. A squeeze
+// command with ST_ABORTED suppressed. Latency, handshakes: none.
 
 `default_nettype none
 
@@ -44,6 +45,7 @@ module hce_pad_chk (
     input wire logic pad_core_word_valid_o,  // block word valid
     input wire logic pad_core_word_ready_i,  // block word ready
     input wire hce_pkg::blk_word_t pad_core_word_o,  // block word
+    input wire logic [1:0] core_pad_word_rdy_i,  // the core takes a word of lane l
     // Squeeze unit
     input wire logic pad_sqz_cmd_valid_o,  // squeeze command valid
     input wire logic pad_sqz_cmd_ready_i,  // squeeze command ready
@@ -327,6 +329,13 @@ module hce_pad_chk (
       pad_core_word_valid_o && (abort_i == '0) && !ab_seen_q[word_lane] |->
       fin_owed_q[word_lane] != '0)
   else $error("block word offered with no accepted pass command owing words");
+
+  // A lane's word is offered only while the core takes a word of that lane, and is then taken:
+  // the lanes' words never wait for each other at the one word port.
+  a_word_lane_rdy :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      pad_core_word_valid_o |-> core_pad_word_rdy_i[word_lane] && pad_core_word_ready_i)
+  else $error("block word of lane %0d offered while the core takes none of that lane", word_lane);
 
   // The sequencer hands the core to its step control only while this unit is idle: a pass
   // whose final words are still owed must keep idle_o low.

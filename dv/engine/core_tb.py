@@ -87,7 +87,6 @@ class CoreTb:
         d = self.dut
         cocotb.start_soon(Clock(d.clk_i, 2500, unit="ps").start())
         for name in ("pad_core_cmd_valid_i", "pad_core_word_valid_i", "core_sqz_ready_i",
-                     "core_sqz_taken_i",
                      "core_sqz_more_i", "mid_core_valid_i", "blk_core_valid_i",
                      "ctx_core_valid_i", "zeroize_i", "ras_inj_valid_i"):
             getattr(d, name).value = 0
@@ -117,19 +116,21 @@ class CoreTb:
         d = self.dut
         while True:
             await RisingEdge(d.clk_i)
-            # core_sqz_lanes_o comes from registers: read after the edge has settled, then take
-            # (as the squeeze unit does) the halves of a SHA-224/256 offer it has room for,
-            # here a random non-empty part of the offer.
+            # Each job lane's offer is its own valid/ready (SHA-224/256: half l is lane l's;
+            # any other state is lane 0's, both halves). The offers come from registers: read
+            # them after the edge has settled, then take a random part of them, as a squeeze
+            # unit with room for some halves does.
             await ReadWrite()
-            lanes = int(d.core_sqz_lanes_o.value)
-            take = lanes
-            if lanes == 3 and int(d.core_sqz_w32_o.value) and not int(d.core_sqz_keccak_o.value):
-                take = self.rng.choice((1, 2, 3, 3))
-            ready = 1 if self.rng.random() >= self.sqz_stall else 0
+            half = int(d.core_sqz_w32_o.value) and not int(d.core_sqz_keccak_o.value)
+            ready = 0
+            for lane in (0, 1):
+                if self.rng.random() >= self.sqz_stall:
+                    ready |= 1 << lane
             d.core_sqz_ready_i.value = ready
-            d.core_sqz_taken_i.value = take
             await ReadOnly()
-            if ready and int(d.core_sqz_valid_o.value):
+            valid = int(d.core_sqz_valid_o.value)
+            take = (valid & ready) if half else (3 if valid & ready & 1 else 0)
+            if take:
                 st = int(d.core_sqz_state_o.value)
                 words = [(st >> (64 * i)) & ref.M64 for i in range(21)]
                 self.captures.append((take, int(d.core_sqz_w32_o.value),

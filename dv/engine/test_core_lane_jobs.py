@@ -3,8 +3,9 @@
 A long SHA-256 job runs in lane 0; one-block and two-block SHA-256 and SHA-224 jobs of lane 1
 are commanded one after another (lanes 2'b10), each joining the running pass at a block
 boundary, and a later lane-0 job joins when the long job has ended while a lane-1 job runs.
-Words are sent block by block, alternating between the lanes that have blocks, as the
-framing unit does. Every job's final state (one lane at a time, core_sqz_lanes_o) must give
+Words are sent on the one word port block by block, alternating between the lanes that have
+blocks (the core's per-lane word readies are not used here). Every job's final state (each
+lane's own offer, core_sqz_valid_o) must give
 its digest (hashlib); the lane-1 jobs must all end before the long lane-0 job (the lanes are
 independent jobs, not one pass); the whole sequence must take fewer cycles than running the
 jobs one after another. Then seven one-block lane-1 jobs beside a ten-block lane-0 job: all

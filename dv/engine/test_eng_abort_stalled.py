@@ -1,18 +1,21 @@
-"""Engine test: abort_i while the framing unit's core command or block word is stalled.
+"""Engine test: abort_i while the framing unit's core command or a lane's block words are stalled.
 
 out_ready_i is held low from the start of each case, so the first job's output cannot leave,
 the squeeze unit cannot take the next final state, and the core stops taking commands and
 words: the pipeline backs up to the framing unit. Once the framing unit has offered a core
-command (or a block word) on its core port without its being taken for STALL_CYCLES cycles in
-a row, with the engine's output beat also stalled, abort_i is pulsed. Every job lane in the
-engine must end with ST_ABORTED and write no output, except the lane whose output beat was
+command on its core port without its being taken, or has held a block word of a lane whose
+word ready from the core is low (the framing unit offers a lane's word only while the core
+takes words of that lane, framing unit specification, "Interfaces and handshakes"), for
+STALL_CYCLES cycles in a row, with the engine's output beat also stalled, abort_i is pulsed.
+Every job lane in the engine must end with ST_ABORTED and write no output, except the lane whose output beat was
 already offered at the abort: the handshake holds that one beat, after which that lane's
 output must close with `last` and carry only zeros (the architecture specification's abort
 rule; EngScoreboard.expect_cut). Then out_ready_i is released and normal jobs (plain hashes,
 HMAC and KMAC with keys from the key port, an XOF, a dual-lane pair) must give correct
 results. Cases: a stalled command behind SHA-512, SHAKE256 with a long output, KMACXOF,
-a dual-lane SHA-256 pair; a stalled block word behind three dual-lane pairs. The framing
-unit's core port is observed on the ports of hce_engine's framing unit instance (u_pad).
+a dual-lane SHA-256 pair; stalled block words behind three dual-lane pairs. The framing
+unit's core port and its per-lane word buffers (ob_head_valid: a lane holds a word for the
+core) are observed on hce_engine's framing unit instance (u_pad).
 """
 
 import pyuvm
@@ -36,9 +39,12 @@ class EngAbortStalledTest(EngBaseTest):
         self.rd = {
             "cmd_valid": reader(pad.pad_core_cmd_valid_o),
             "cmd_ready": reader(pad.pad_core_cmd_ready_i),
-            "word_valid": reader(pad.pad_core_word_valid_o),
-            "word_ready": reader(pad.pad_core_word_ready_i),
         }
+        word_held = reader(pad.ob_head_valid)
+        word_rdy = reader(pad.core_pad_word_rdy_i)
+        # A lane holds a word that the core takes none of: its words wait in the framing unit.
+        self.rd["word_valid"] = lambda: (int(word_held()) & ~int(word_rdy()) & 3) != 0
+        self.rd["word_ready"] = lambda: False
         self.out_valid = reader(self.env.dut.out_valid_o)
         self.out = reader(self.env.dut.out_o)
         self.hits = {"cmd": 0, "word": 0}

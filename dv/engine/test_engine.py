@@ -22,9 +22,10 @@ ROOT = Path(__file__).resolve().parents[2]
 BUILD_NAME = "engine"
 CORE_INDEX = 2  # as eng_env.CORE_INDEX
 HCE_TIER = 1  # dv/conftest.py: built after the top level, before the common cells
-# Signals below the top level that a test reads: the framing unit's core port
-# (test_eng_abort_stalled).
-PUBLIC = [("hce_pad", "pad_core_*")]
+# Signals below the top level that a test reads: the framing unit's core port and its lanes'
+# word buffers (test_eng_abort_stalled).
+PUBLIC = [("hce_pad", "pad_core_*"), ("hce_pad", "core_pad_word_rdy_i"),
+          ("hce_pad", "ob_head_valid")]
 
 
 def _sources():

@@ -10,13 +10,13 @@
 // on the bank, chaining, block buffer, precompute and constant registers, with injection.
 // Latency: back to back, SHA-256 65 cycles a pass or block, SHA-512 81, Keccak 24, while the
 // block buffer keeps up; a pass on an idle core 2 cycles more.
-// Handshakes: pad_core_cmd, pad_core_word, blk_core, mid_core, ctx_core valid/ready; core_sqz
-// valid/ready (core_sqz_taken_i: the halves captured), core_sqz_more_i asking for one more
-// permutation, whose round 0 runs in the handshake cycle. abort_i[l] ends job lane l in the
-// running, offered and waiting passes (a whole-core pass is lane 0's): its half of the buffer
-// empties at once, its half of the bank, chaining and precompute registers is zeroized a
-// cycle later; zeroize_i does so for both lanes and the waiting set. Words of an ended lane
-// drop until its next command.
+// Handshakes: pad_core_cmd, pad_core_word (a word of lane l taken while core_pad_word_rdy_o[l]),
+// blk_core, mid_core, ctx_core valid/ready; core_sqz valid/ready per job lane, core_sqz_more_i
+// asking for one more permutation, whose round 0 runs in the handshake cycle. abort_i[l] ends
+// job lane l in the running, offered and waiting passes (a whole-core pass is lane 0's): its
+// half of the buffer empties at once, its half of the bank, chaining and precompute registers
+// is zeroized a cycle later; zeroize_i does so for both lanes and the waiting set. Words of an
+// ended lane drop until its next command.
 
 `default_nettype none
 
@@ -31,12 +31,12 @@ module hce_core (
     input wire logic pad_core_word_valid_i,
     output logic pad_core_word_ready_o,
     input wire hce_pkg::blk_word_t pad_core_word_i,
-    // Final state of a pass to the squeeze unit
-    output logic core_sqz_valid_o,  // state presented
-    input wire logic core_sqz_ready_i,  // captured this cycle
-    input wire logic core_sqz_more_i,  // with ready: permute again
-    input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_taken_i,  // with ready: halves taken
-    output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_lanes_o,  // halves that hold output
+    output logic [hce_core_pkg::JOB_LANES-1:0] core_pad_word_rdy_o,  // a word of lane l is taken
+    // Final state of a pass to the squeeze unit, one valid/ready per job lane (SHA-224/256:
+    // half l is lane l's; any other state is lane 0's)
+    output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_valid_o,  // lane l's state presented
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_ready_i,  // ... captured this cycle
+    input wire logic core_sqz_more_i,  // with ready of lane 0: permute again
     output logic core_sqz_w32_o,  // SHA-224/256: half l is job lane l's
     output logic core_sqz_keccak_o,  // state is Keccak lanes
     output logic [hce_pkg::LANE_IDX_W-1:0] core_sqz_rate_o,  // Keccak rate in lanes
@@ -128,6 +128,7 @@ module hce_core (
   logic ld_set_rdy;  // ST_LOAD: the running pass's value is in the second set
   // Lane join and offer control (hce_core_join)
   logic sqz_fire;
+  logic [JOB_LANES-1:0] sqz_lanes;  // halves offered
   logic [JOB_LANES-1:0] sqz_taken;  // halves captured in this cycle
   logic pres_fire;  // capture in ST_PRESENT
   logic sqz_repeat;  // the captured Keccak state is permuted again for more output
@@ -155,6 +156,7 @@ module hce_core (
   logic kill;  // abort of every lane of the running pass, or zeroize: the pass ends
   logic kill_half;  // abort of one lane while the other goes on
   logic [JOB_LANES-1:0] buf_clear;  // halves of the buffer emptied this cycle
+  logic [JOB_LANES-1:0] lane_drop;  // words of lane l are taken and dropped (ended lane)
   logic word_drop;  // the offered word belongs to an ended lane
   logic [JOB_LANES-1:0] blk_lanes;  // lanes of the offered block in the buffer's lane terms
   logic blk_drop;  // the offered block belongs to an ended lane
@@ -175,7 +177,7 @@ module hce_core (
   logic [JOB_LANES-1:0] buf_full;
   logic [JOB_LANES-1:0] buf_final;
   logic buf_empty;
-  logic buf_word_ready;
+  logic [JOB_LANES-1:0] buf_lane_ready;  // the buffer takes a word of lane l
   logic buf_blk_ready;
   // Register parity
   par_arm_t [PAR_GROUPS-1:0] par_arm;  // pending injections per group
@@ -228,8 +230,12 @@ module hce_core (
   // Block words and block loads: dropped for an ended lane (abort to its next command).
   // ---------------------------------------------------------------------------------------
   assign buf_clear = zeroize_i ? '1 : (wr_w32 ? abort_i : {JOB_LANES{abort_i[0]}});
-  assign word_drop = flush_q[pad_core_word_i.lane] || abort_i[pad_core_word_i.lane] || zeroize_i;
-  assign pad_core_word_ready_o = buf_word_ready || word_drop;
+  // Per lane: the framing unit offers a word of lane l only while core_pad_word_rdy_o[l] is
+  // high, so each lane's words flow into its half of the buffer whatever the other half holds.
+  assign lane_drop = flush_q | abort_i | {JOB_LANES{zeroize_i}};
+  assign word_drop = lane_drop[pad_core_word_i.lane];
+  assign core_pad_word_rdy_o = buf_lane_ready | lane_drop;
+  assign pad_core_word_ready_o = core_pad_word_rdy_o[pad_core_word_i.lane];
   assign blk_lanes = wr_w32 ? blk_core_i.lanes : 2'b01;
   assign blk_drop = ((blk_lanes & (flush_q | abort_i)) != '0) || zeroize_i;
   assign blk_core_ready_o = buf_blk_ready || blk_drop;
@@ -393,7 +399,6 @@ module hce_core (
       .abort_any_i      (abort_any),
       .zeroize_i        (zeroize_i),
       .kill_i           (kill),
-      .kill_half_i      (kill_half),
       .own_kill_i       (own_kill),
       .pass_err_i       (pass_err_q),
       .par_err_i        (par_err),
@@ -405,8 +410,7 @@ module hce_core (
       .core_sqz_valid_o (core_sqz_valid_o),
       .core_sqz_ready_i (core_sqz_ready_i),
       .core_sqz_more_i  (core_sqz_more_i),
-      .core_sqz_taken_i (core_sqz_taken_i),
-      .core_sqz_lanes_o (core_sqz_lanes_o),
+      .sqz_lanes_o      (sqz_lanes),
       .core_sqz_w32_o   (core_sqz_w32_o),
       .core_sqz_keccak_o(core_sqz_keccak_o),
       .core_sqz_rate_o  (core_sqz_rate_o),
@@ -559,7 +563,7 @@ module hce_core (
       .chain_upd_i    (ctl.chain_upd),
       .sha_round_i    (ctl.sha_round),
       .const_use_i    (const_adv),
-      .offer_lanes_i  (core_sqz_lanes_o),
+      .offer_lanes_i  (sqz_lanes),
       .offer_keccak_i (core_sqz_keccak_o),
       .offer_in_set_i (off_set_q),
       .sqz_fire_i     (sqz_fire),
@@ -597,8 +601,8 @@ module hce_core (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .word_valid_i(pad_core_word_valid_i && !word_drop),
-      .word_ready_o(buf_word_ready),
       .word_i      (pad_core_word_i),
+      .lane_ready_o(buf_lane_ready),
       .blk_valid_i (blk_core_valid_i && !blk_drop),
       .blk_ready_o (buf_blk_ready),
       .blk_i       (blk_core_i),

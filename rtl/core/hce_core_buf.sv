@@ -9,7 +9,8 @@
 // msg_last marks the pass's final block (final_o). A word is accepted while its lane is
 // active and its block is not complete. blk_i (hce_pkg::core_blk_t) writes a whole block of
 // the lanes it names in one cycle, in the entry layout, while those lanes are active and hold
-// no word of their block. take_i empties the taken lanes; clear_i[l] zeroizes half l of every
+// no word of their block. lane_ready_o[l]: a word of lane l is taken in this cycle (lane 1 only
+// in SHA-224/256 format). take_i empties the taken lanes; clear_i[l] zeroizes half l of every
 // entry and lane l's fill state (both bits: the whole buffer).
 // Parity: one even-parity bit per entry half, generated from the written data beside the entry;
 // bad_o names the entry halves whose data and parity disagree (registers only; the sequencer
@@ -24,8 +25,8 @@ module hce_core_buf (
     input wire logic rst_ni,  // reset, active low
     // Block words from the framing unit
     input wire logic word_valid_i,
-    output logic word_ready_o,
     input wire hce_pkg::blk_word_t word_i,
+    output logic [hce_core_pkg::JOB_LANES-1:0] lane_ready_o,  // a word of lane l is taken now
     // Whole blocks from the chain and tree sequencer
     input wire logic blk_valid_i,
     output logic blk_ready_o,
@@ -58,6 +59,7 @@ module hce_core_buf (
   logic [   NL-1:0]                      final_q;
   logic [   NL-1:0]                      started_q;  // at least one word of the block is held
   logic                                  word_lane;  // lane the offered word belongs to
+  logic                                  word_ready;  // the offered word is taken
   logic                                  word_fire;  // word handshake
   logic [DEPTH-1:0][             NL-1:0] half_we;  // entry half write enables
   logic [DEPTH-1:0][hce_pkg::LANE_W-1:0] entry_d;  // entry write data
@@ -70,10 +72,16 @@ module hce_core_buf (
   assign blk_room = lane_act_i & ~full_q & ~started_q & ~clear_i;
   assign blk_ready_o = (blk_lanes != '0) && ((blk_lanes & ~blk_room) == '0);
   assign blk_fire = blk_valid_i && blk_ready_o;
-  // A lane takes its block from one port: no word while a block of that lane is taken.
-  assign word_ready_o = lane_act_i[word_lane] && !full_q[word_lane] && !clear_i[word_lane] &&
-                        !(blk_fire && blk_lanes[word_lane]);
-  assign word_fire = word_valid_i && word_ready_o;
+  // A lane takes its block from one port: no word while a block of that lane is taken. Lane 1
+  // takes words only in SHA-224/256 format (a 64-bit block is lane 0's).
+  always_comb begin
+    for (int unsigned l = 0; l < NL; l++) begin
+      lane_ready_o[l] = ((l == 0) || w32_i) && lane_act_i[l] && !full_q[l] && !clear_i[l] &&
+                        !(blk_fire && blk_lanes[l]);
+    end
+  end
+  assign word_ready = lane_ready_o[word_i.lane];
+  assign word_fire  = word_valid_i && word_ready;
 
   // Entry write enables and data: one 64-bit entry, or two halves in SHA-224/256 format. A
   // cleared half is written with zeros (a word is never accepted into a cleared half).

@@ -9,7 +9,7 @@
 // selects the halves each block start loads and the halves the chaining registers load.
 // Latency: offer registers one cycle; the offer, the capture events and the join decisions
 // are combinational. The datapath decisions (bnd_go_o, jn_go) read registers only.
-// Handshakes: core_sqz valid/ready; core_sqz_taken_i names the halves captured.
+// Handshakes: core_sqz valid/ready per job lane.
 
 `default_nettype none
 
@@ -43,7 +43,6 @@ module hce_core_join (
     input wire logic abort_any_i,
     input wire logic zeroize_i,
     input wire logic kill_i,  // the running pass ends
-    input wire logic kill_half_i,  // one lane ends, the other goes on
     input wire logic [hce_core_pkg::JOB_LANES-1:0] own_kill_i,  // aborted halves
     // Parity
     input wire logic [hce_core_pkg::JOB_LANES-1:0] pass_err_i,  // a check failed in this pass
@@ -54,12 +53,11 @@ module hce_core_join (
     input wire logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] bank_i,
     input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] chain_i,
     input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_pkg::LANE_W-1:0] set_i,
-    // Final state to the squeeze unit
-    output logic core_sqz_valid_o,
-    input wire logic core_sqz_ready_i,
+    // Final state to the squeeze unit, one valid/ready per job lane
+    output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_valid_o,
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_ready_i,
     input wire logic core_sqz_more_i,
-    input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_taken_i,
-    output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_lanes_o,
+    output logic [hce_core_pkg::JOB_LANES-1:0] sqz_lanes_o,  // halves offered
     output logic core_sqz_w32_o,
     output logic core_sqz_keccak_o,
     output logic [hce_pkg::LANE_IDX_W-1:0] core_sqz_rate_o,
@@ -104,13 +102,25 @@ module hce_core_join (
 
   // ---------------------------------------------------------------------------------------
   // Final state: offered in ST_PRESENT, or from the chaining registers while the next SHA-2
-  // pass runs. An abort in its cycle withdraws it.
+  // pass runs. Each job lane's offer is its own valid/ready: half l of a SHA-224/256 state is
+  // lane l's; any other state is lane 0's (both halves, bit 0 alone). An abort in its cycle
+  // withdraws the offers.
   // ---------------------------------------------------------------------------------------
-  assign core_sqz_valid_o = !kill_i && !kill_half_i && !abort_any_i && (core_sqz_lanes_o != '0);
-  assign sqz_fire_o = core_sqz_valid_o && core_sqz_ready_i;
-  // The squeeze unit takes the offered SHA-224/256 halves it has room for (core_sqz_taken_i);
-  // the state of ST_PRESENT counts as captured once all its halves are taken.
-  assign sqz_taken_o = sqz_fire_o ? ((w32_i && !keccak_i) ? core_sqz_taken_i : '1) : '0;
+  logic offer_ok;  // no abort or zeroization withdraws the offers in this cycle
+  logic sqz_half;  // the offer is per 32-bit half (SHA-224/256)
+
+  // A pass ends or loses a lane (hce_core kill, kill_half) only in an abort or zeroization cycle,
+  // so the offers' gate is the two ports alone: no lane decode lies on the capture handshake,
+  // which selects the Keccak round in ST_PRESENT.
+  assign offer_ok = !abort_any_i && !zeroize_i;
+  assign sqz_half = w32_i && !keccak_i;
+  assign core_sqz_valid_o = !offer_ok ? '0 : (sqz_half ? sqz_lanes_o : {1'b0, sqz_lanes_o != '0});
+  // The halves captured in this cycle; the state of ST_PRESENT counts as captured once all
+  // its halves are taken.
+  assign sqz_taken_o = sqz_half ? (core_sqz_valid_o & core_sqz_ready_i) :
+                       {JOB_LANES{core_sqz_valid_o[0] && core_sqz_ready_i[0]}};
+  assign sqz_fire_o = offer_ok && (sqz_half ? ((sqz_lanes_o & core_sqz_ready_i) != '0) :
+                                   ((sqz_lanes_o != '0) && core_sqz_ready_i[0]));
   assign off_fire = sqz_fire_o && off_valid_o;
   assign pres_fire_o = sqz_fire_o && (state_i == ST_PRESENT) &&
                        (keccak_i || !w32_i || ((fin_lanes_i & ~sqz_taken_o) == '0));
@@ -225,16 +235,14 @@ module hce_core_join (
   end
 
   // Offered halves: a previous state in the chaining registers and, in ST_PRESENT, the final
-  // lanes of the running pass (SHA-224/256 halves together, the squeeze unit takes the halves
-  // it has room for).
+  // lanes of the running pass (SHA-224/256: each half is its lane's own offer).
   always_comb begin
     if ((state_i == ST_PRESENT) && keccak_i) begin
-      core_sqz_lanes_o = '1;
+      sqz_lanes_o = '1;
     end else if (!w32_i) begin
-      core_sqz_lanes_o = (off_valid_o || (state_i == ST_PRESENT)) ? '1 : '0;
+      sqz_lanes_o = (off_valid_o || (state_i == ST_PRESENT)) ? '1 : '0;
     end else begin
-      core_sqz_lanes_o = (off_valid_o ? off_lanes_q : '0) |
-                         ((state_i == ST_PRESENT) ? fin_lanes_i : '0);
+      sqz_lanes_o = (off_valid_o ? off_lanes_q : '0) | ((state_i == ST_PRESENT) ? fin_lanes_i : '0);
     end
   end
 

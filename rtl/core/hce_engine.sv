@@ -18,7 +18,7 @@
 
 module hce_engine #(
     parameter int unsigned CoreIndex = 0,    // reported in eng_sts_t.core
-    parameter bit          LaneJobs  = 1'b0  // a lane's job starts beside the other lane's
+    parameter bit          LaneJobs  = 1'b1  // a lane's job starts beside the other lane's
 ) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset, active low
@@ -122,6 +122,7 @@ module hce_engine #(
   logic                                           pad_core_word_valid;
   logic                                           pad_core_word_ready;
   blk_word_t                                      pad_core_word;
+  logic          [     JOB_LANES-1:0]             core_pad_word_rdy;  // per-lane word ready
   // Framing unit -> squeeze unit, and the digest feedback
   logic                                           pad_sqz_cmd_valid;
   logic                                           pad_sqz_cmd_ready;
@@ -129,9 +130,11 @@ module hce_engine #(
   logic                                           sqz_pad_fb_valid;
   logic                                           sqz_pad_fb_ready;
   ebeat_t                                         sqz_pad_fb;
-  // Core -> squeeze unit
-  logic                                           core_sqz_valid;
-  logic                                           core_sqz_ready;
+  // Core -> squeeze unit: one valid/ready per job lane
+  logic          [     JOB_LANES-1:0]             core_sqz_valid;
+  logic          [     JOB_LANES-1:0]             core_sqz_ready;
+  logic          [     JOB_LANES-1:0]             sqz_core_valid;  // after the sequencer
+  logic          [     JOB_LANES-1:0]             sqz_core_ready;
   logic                                           core_sqz_more;
   // Register parity: the capture group's injection and the two report sources
   par_arm_t                                       core_sqz_inj;
@@ -141,8 +144,11 @@ module hce_engine #(
   core_par_err_t                                  core_par_err;
   logic                                           sqz_par_err_valid;
   core_par_err_t                                  sqz_par_err;
-  logic          [     JOB_LANES-1:0]             core_sqz_taken;
-  logic          [     JOB_LANES-1:0]             core_sqz_lanes;
+  logic          [     JOB_LANES-1:0]             core_sqz_taken;  // halves captured
+  logic          [     JOB_LANES-1:0]             core_sqz_lanes;  // halves offered
+  logic                                           core_sqz_fire;  // a capture by the squeeze unit
+  logic                                           core_sqz_half;  // SHA-224/256 offers
+  logic                                           core_sqz_any;  // a lane's state is offered
   logic                                           core_sqz_keccak;
   logic                                           core_sqz_w32;
   logic          [    LANE_IDX_W-1:0]             core_sqz_rate;
@@ -337,14 +343,14 @@ module hce_engine #(
       .core_mid_valid_o     (seq_core_mid_valid),
       .core_mid_ready_i     (seq_core_mid_ready),
       .core_mid_o           (seq_core_mid),
-      .core_sqz_valid_i     (core_sqz_valid),
+      .core_sqz_valid_i     (core_sqz_any),
       .core_sqz_ready_o     (seq_core_sqz_ready),
       .core_sqz_err_i       (core_sqz_err),
       .core_sqz_lanes_i     (core_sqz_lanes),
       .core_sqz_taken_o     (seq_core_sqz_taken),
       .core_sqz_state_i     (core_sqz_state),
       .sqz_core_valid_o     (seq_sqz_valid),
-      .sqz_core_ready_i     (core_sqz_ready),
+      .sqz_core_ready_i     (core_sqz_fire),
       .sqz_core_taken_i     (core_sqz_taken),
       .sqz_out_valid_i      (sqz_out_valid),
       .sqz_out_ready_o      (sqz_out_ready),
@@ -375,6 +381,23 @@ module hce_engine #(
       .stk_ras_err_o        (stk_ras_err_o)
   );
 
+  // ---------------------------------------------------------------------------------------------
+  // Final-state offers. The core and the squeeze unit offer and capture each job lane's state
+  // with its own valid/ready (a SHA-224/256 half per lane; any other state is lane 0's). The
+  // sequencer, which owns the core for chain and tree jobs, sees the offer as one valid with
+  // the offered halves and answers with one ready and the halves taken: half l is offered
+  // while lane l's valid is high (both halves for lane 0's whole state), and lane l's ready is
+  // its half taken.
+  // ---------------------------------------------------------------------------------------------
+  assign core_sqz_half = core_sqz_w32 && !core_sqz_keccak;
+  assign core_sqz_any = core_sqz_valid != '0;
+  assign core_sqz_lanes = core_sqz_half ? core_sqz_valid : {JOB_LANES{core_sqz_valid[0]}};
+  assign core_sqz_ready = core_sqz_lanes & seq_core_sqz_taken & {JOB_LANES{seq_core_sqz_ready}};
+  assign sqz_core_valid = core_sqz_valid & {JOB_LANES{seq_sqz_valid}};
+  assign core_sqz_taken = core_sqz_half ? (sqz_core_valid & sqz_core_ready) :
+                          {JOB_LANES{sqz_core_valid[0] && sqz_core_ready[0]}};
+  assign core_sqz_fire = core_sqz_taken != '0;
+
   hce_pad #(
       .LaneJobs(LaneJobs)
   ) u_pad (
@@ -398,6 +421,7 @@ module hce_engine #(
       .pad_core_word_valid_o(pad_core_word_valid),
       .pad_core_word_ready_i(pad_core_word_ready),
       .pad_core_word_o      (pad_core_word),
+      .core_pad_word_rdy_i  (core_pad_word_rdy),
       .pad_sqz_cmd_valid_o  (pad_sqz_cmd_valid),
       .pad_sqz_cmd_ready_i  (pad_sqz_cmd_ready),
       .pad_sqz_cmd_o        (pad_sqz_cmd),
@@ -423,11 +447,10 @@ module hce_engine #(
       .pad_core_word_valid_i   (seq_core_word_valid),
       .pad_core_word_ready_o   (seq_core_word_ready),
       .pad_core_word_i         (seq_core_word),
+      .core_pad_word_rdy_o     (core_pad_word_rdy),
       .core_sqz_valid_o        (core_sqz_valid),
-      .core_sqz_ready_i        (seq_core_sqz_ready),
+      .core_sqz_ready_i        (core_sqz_ready),
       .core_sqz_more_i         (core_sqz_more),
-      .core_sqz_taken_i        (seq_core_sqz_taken),
-      .core_sqz_lanes_o        (core_sqz_lanes),
       .core_sqz_keccak_o       (core_sqz_keccak),
       .core_sqz_w32_o          (core_sqz_w32),
       .core_sqz_rate_o         (core_sqz_rate),
@@ -467,11 +490,9 @@ module hce_engine #(
       .pad_sqz_cmd_valid_i(pad_sqz_cmd_valid),
       .pad_sqz_cmd_ready_o(pad_sqz_cmd_ready),
       .pad_sqz_cmd_i      (pad_sqz_cmd),
-      .core_sqz_valid_i   (seq_sqz_valid),
-      .core_sqz_ready_o   (core_sqz_ready),
+      .core_sqz_valid_i   (sqz_core_valid),
+      .core_sqz_ready_o   (sqz_core_ready),
       .core_sqz_more_o    (core_sqz_more),
-      .core_sqz_taken_o   (core_sqz_taken),
-      .core_sqz_lanes_i   (core_sqz_lanes),
       .core_sqz_keccak_i  (core_sqz_keccak),
       .core_sqz_w32_i     (core_sqz_w32),
       .core_sqz_rate_i    (core_sqz_rate),

@@ -24,7 +24,7 @@ module hce_pad
   import hce_pad_pkg::*;
   import hce_pkg::MAX_QUEUES;
 #(
-    parameter bit LaneJobs = 1'b0  // a lane starts its next job beside the other lane's job
+    parameter bit LaneJobs = 1'b1  // a lane starts its next job beside the other lane's job
 ) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset, active low
@@ -50,6 +50,7 @@ module hce_pad
     output logic pad_core_word_valid_o,
     input wire logic pad_core_word_ready_i,
     output hce_pkg::blk_word_t pad_core_word_o,
+    input wire logic [1:0] core_pad_word_rdy_i,  // the core takes a word of lane l now
     // Squeeze unit: one command per lane and pass, in pass order
     output logic pad_sqz_cmd_valid_o,
     input wire logic pad_sqz_cmd_ready_i,
@@ -101,7 +102,6 @@ module hce_pad
   logic sq_idle;
   logic [NLANES-1:0] ab_alive;  // lanes running a job not aborted before this cycle
   logic ab_full;  // this cycle's abort leaves no lane with work: flush everything
-  logic [NLANES-1:0][1:0] ob_lane_cnt_q;  // words of each lane in the output buffer
   logic [NLANES-1:0] ab_pend_q;  // lane abort waiting for its held word to be taken
   logic [NLANES-1:0] ab_pend_d;
   logic [NLANES-1:0] ln_kill;  // clear the lane now
@@ -120,20 +120,17 @@ module hce_pad
   logic [NLANES-1:0] ln_out_blk_last;
   logic [NLANES-1:0] ln_out_msg_last;
 
-  // Word multiplexer and output buffer
-  logic mx_lane_q;  // lane whose block is being sent
-  logic mx_lane_d;
-  logic [NLANES-1:0] mx_fin_q;  // lane has sent its final block
-  logic [NLANES-1:0] mx_fin_d;
-  logic mx_valid;
-  logic mx_ready;
-  logic mx_fire;
-  hce_pkg::blk_word_t mx_word;
-  logic [$clog2(OUT_DEPTH+1)-1:0] ob_level;
-  logic ob_bypass;  // buffer empty: words go straight through
-  logic ob_push;  // word enters the buffer
-  logic ob_valid;  // buffer holds a word
-  hce_pkg::blk_word_t ob_word;  // oldest word in the buffer
+  // Per-lane output buffers and the lane choice
+  logic [NLANES-1:0] ln_push_valid;  // the lane offers a word to its output buffer
+  logic [NLANES-1:0] ob_wr_ready;  // the lane's output buffer has room
+  logic [NLANES-1:0] ob_head_valid;  // the lane has a word for the core (buffer or bypass)
+  hce_pkg::blk_word_t [NLANES-1:0] ob_in_word;  // the lane's word into its buffer
+  hce_pkg::blk_word_t [NLANES-1:0] ob_head;  // the lane's oldest word
+  logic [NLANES-1:0][$clog2(OUT_DEPTH+1)-1:0] ob_lane_level;  // words held per lane
+  logic [NLANES-1:0] ob_can;  // the lane's oldest word is taken if offered
+  logic [NLANES-1:0] ob_take;  // the lane's oldest word goes to the core in this cycle
+  logic ob_last_q;  // lane whose word went last
+  logic ob_sel;  // lane offered in this cycle
 
   // ---------------------------------------------------------------------------------------------
   // Message streams (no slice) and the inner digest's register slice
@@ -213,15 +210,16 @@ module hce_pad
   // inner digest.
   // ---------------------------------------------------------------------------------------------
   // Lane aborts. An abort that leaves no lane alive and no word of another lane in the output
-  // buffer flushes the whole unit at once. A lane abort that leaves the other lane's work clears
-  // the lane in the first cycle its word is not held at a full output buffer (clearing it then
-  // would withdraw a word from the buffer's write port); the core drops that lane's words.
+  // buffers flushes the whole unit at once. A lane abort that leaves the other lane's work clears
+  // the lane and its output buffer in the first cycle its word is not held at a full output
+  // buffer (clearing it then would withdraw a word from the buffer's write port); the core drops
+  // the lane's words until then.
   assign ab_alive = sq_lanes & ~sq_aborted;
 
   always_comb begin
     ab_full = ((abort_i & ab_alive) != '0) && ((ab_alive & ~abort_i) == '0);
     for (int unsigned l = 0; l < NLANES; l++) begin
-      if (!abort_i[l] && (ob_lane_cnt_q[l] != '0)) begin
+      if (!abort_i[l] && (ob_lane_level[l] != '0)) begin
         ab_full = 1'b0;
       end
     end
@@ -302,122 +300,76 @@ module hce_pad
   assign unused_ln1_fb = ^{ln_fb_last[1], ln_fb_ready[1]};
 
   // ---------------------------------------------------------------------------------------------
-  // Word multiplexer: a lane's words leave only after its pass's core command was taken; while
-  // both lanes have blocks left they alternate block by block. The core fills one half of its
-  // block buffer per lane, so whole blocks never hold the other lane's words behind a lane whose
-  // half is full.
+  // Word output: one two-word fall-through buffer per lane, and a lane choice by the core's word
+  // ready of each lane. A lane's words leave only after its pass's core command was taken; the
+  // core fills one half of its block buffer per lane, so each lane's words flow into its own
+  // half whatever the other lane's half holds. A lane's word is offered to the core only in a
+  // cycle where the core takes a word of that lane (core_pad_word_rdy_i), so an offered word is
+  // always taken; when both lanes can go, the lane that did not go last goes.
   // ---------------------------------------------------------------------------------------------
-  logic [NLANES-1:0] mx_left;  // the lane's pass runs and its final block is not sent
-
-  assign mx_valid = sq_cmd_sent[mx_lane_q] && ln_out_valid[mx_lane_q];
-  assign mx_fire  = mx_valid && mx_ready;
 
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
-      ln_out_ready[l] = sq_cmd_sent[l] && mx_ready && (mx_lane_q == 1'(l));
+      ln_push_valid[l]       = sq_cmd_sent[l] && ln_out_valid[l];
+      ln_out_ready[l]        = sq_cmd_sent[l] && ob_wr_ready[l];
+      // A word offered to a full buffer must stay until taken (the buffer's write port is
+      // valid/ready): the lane holds off its error cut while this is high.
+      ln_out_hold[l]         = ln_push_valid[l] && !ob_wr_ready[l];
+      ob_in_word[l]          = '0;
+      ob_in_word[l].data     = ln_out_data[l];
+      ob_in_word[l].lane     = 1'(l);
+      ob_in_word[l].blk_last = ln_out_blk_last[l];
+      ob_in_word[l].msg_last = ln_out_msg_last[l];
     end
   end
 
-  // A word offered to the output buffer while it is full must stay until taken (the buffer's
-  // write port is valid/ready): the lane holds off its error cut while this is high.
+  for (genvar l = 0; l < NLANES; l++) begin : gen_out_buf
+    hce_fifo_sync #(
+        .Width      (BLKWORD_W),
+        .Depth      (OUT_DEPTH),
+        .FallThrough(1'b1)
+    ) u_out_buf (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .clr_i     (ab_full || ln_kill[l]),
+        .wr_valid_i(ln_push_valid[l]),
+        .wr_ready_o(ob_wr_ready[l]),
+        .wr_data_i (ob_in_word[l]),
+        .rd_valid_o(ob_head_valid[l]),
+        .rd_ready_i(ob_take[l]),
+        .rd_data_o (ob_head[l]),
+        .level_o   (ob_lane_level[l])
+    );
+  end : gen_out_buf
+
+  // Lane choice: a lane whose word the core takes now; both: the one that did not go last.
+  assign ob_can = ob_head_valid & core_pad_word_rdy_i;
+  assign ob_sel = (ob_can == 2'b11) ? !ob_last_q : ob_can[1];
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
-      ln_out_hold[l] = mx_valid && !mx_ready && (mx_lane_q == 1'(l));
-    end
-  end
-
-  always_comb begin
-    mx_word          = '0;
-    mx_word.data     = ln_out_data[mx_lane_q];
-    mx_word.lane     = mx_lane_q;
-    mx_word.blk_last = ln_out_blk_last[mx_lane_q];
-    mx_word.msg_last = ln_out_msg_last[mx_lane_q];
-  end
-
-  // Lanes that have sent their pass's final block, or were cleared by an abort; a pass start
-  // of the lane opens it again.
-  always_comb begin
-    mx_fin_d = mx_fin_q;
-    if (ab_full) begin
-      mx_fin_d = '1;
-    end else begin
-      if (mx_fire && mx_word.blk_last && mx_word.msg_last) begin
-        mx_fin_d[mx_lane_q] = 1'b1;
-      end
-      mx_fin_d = (mx_fin_d | ln_kill) & ~sq_pass_start;
-    end
-  end
-
-  assign mx_left = sq_cmd_sent & ~mx_fin_d;
-
-  // Lane of the next block: the other lane after each block, when the present lane is cleared
-  // or has no block left, provided the other lane has blocks left.
-  always_comb begin
-    mx_lane_d = mx_lane_q;
-    if (((mx_fire && mx_word.blk_last) || ln_kill[mx_lane_q] || !mx_left[mx_lane_q]) &&
-        mx_left[!mx_lane_q]) begin
-      mx_lane_d = !mx_lane_q;
+      ob_take[l] = ob_can[l] && (ob_sel == 1'(l));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mx_lane_q <= 1'b0;
-      mx_fin_q  <= '1;
-    end else begin
-      mx_lane_q <= mx_lane_d;
-      mx_fin_q  <= mx_fin_d;
+      ob_last_q <= 1'b0;
+    end else if (ob_can != '0) begin
+      ob_last_q <= ob_sel;
     end
   end
 
-  // Output buffer: two words with fall-through. While it is empty the multiplexer's word goes
-  // straight to the core and enters the buffer only if the core does not take it; words leave
-  // in order. Its ready is the buffer's not-full flag, so the core's ready never reaches the
-  // lanes; valid and data come from the buffer or, when it is empty, from the lanes'
-  // registers through the framer. Flushed by an abort.
-  assign ob_bypass             = (ob_level == '0);
-  assign ob_push               = mx_valid && !(ob_bypass && pad_core_word_ready_i);
-  assign pad_core_word_valid_o = ob_bypass ? mx_valid : ob_valid;
-  assign pad_core_word_o       = ob_bypass ? mx_word : ob_word;
+  assign pad_core_word_valid_o = ob_can != '0;
+  assign pad_core_word_o       = ob_head[ob_sel];
 
-  hce_fifo_sync #(
-      .Width(BLKWORD_W),
-      .Depth(OUT_DEPTH)
-  ) u_out_buf (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clr_i     (ab_full),
-      .wr_valid_i(ob_push),
-      .wr_ready_o(mx_ready),
-      .wr_data_i (mx_word),
-      .rd_valid_o(ob_valid),
-      .rd_ready_i(pad_core_word_ready_i),
-      .rd_data_o (ob_word),
-      .level_o   (ob_level)
-  );
-
-  // Words of each lane in the output buffer, so that a lane abort flushes it only when no other
-  // lane's word is in it (a finished lane's last words may still wait there).
-  for (genvar l = 0; l < NLANES; l++) begin : gen_ob_cnt
-    logic ob_in;
-    logic ob_out;
-
-    assign ob_in  = ob_push && mx_ready && (mx_word.lane == l[0]);
-    assign ob_out = ob_valid && pad_core_word_ready_i && (ob_word.lane == l[0]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ob_lane_cnt_q[l] <= '0;
-      end else if (ab_full) begin
-        ob_lane_cnt_q[l] <= '0;
-      end else if (ob_in != ob_out) begin
-        ob_lane_cnt_q[l] <= ob_in ? ob_lane_cnt_q[l] + 2'd1 : ob_lane_cnt_q[l] - 2'd1;
-      end
-    end
-  end : gen_ob_cnt
+  // The core's word ready equals its lane ready for the offered word's lane (the checker
+  // asserts that an offered word is taken); the lane choice uses the lane readies only.
+  logic unused_word_ready;
+  assign unused_word_ready = pad_core_word_ready_i;
 
   // Idle: no job, nothing held in a lane, the feedback slice or the output buffer.
-  assign idle_o = sq_idle && (&ln_idle) && !fb_ln_valid && (ob_level == '0) && (ab_pend_q == '0);
+  assign idle_o = sq_idle && (&ln_idle) && !fb_ln_valid && (ob_lane_level == '0) &&
+                  (ab_pend_q == '0);
 
 endmodule
 

@@ -582,7 +582,8 @@ module hce_pad_seq
     core_cmd_o.alg        = cmd_lanes[0] ? sq_alg_q[0] : sq_alg_q[1];
     core_cmd_o.alg_hi     = cmd_lanes[1] ? sq_alg_q[1] : sq_alg_q[0];
     core_cmd_o.lanes      = cmd_lanes;
-    core_cmd_o.rate_lanes = sq_cfg_q[0].frm.blk_words;
+    // A lane-1 command takes nothing from lane 0, whose next job may start while it is offered.
+    core_cmd_o.rate_lanes = cmd_lanes[0] ? sq_cfg_q[0].frm.blk_words : sq_cfg_q[1].frm.blk_words;
     // A session part starts where its restore left the core; a failed one from the IV. An
     // OP_SQUEEZE part's pass takes no block.
     core_cmd_o.init       = sq_sess_ok ? sq_sess_q.init : hce_pkg::CINIT_IV;

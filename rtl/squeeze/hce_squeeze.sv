@@ -31,15 +31,14 @@ module hce_squeeze #(
     output logic pad_sqz_cmd_ready_o,
     input wire hce_pkg::sqz_cmd_t pad_sqz_cmd_i,
     // Final state of a pass from the core
-    input wire logic core_sqz_valid_i,  // state presented
-    output logic core_sqz_ready_o,  // captured this cycle
-    output logic core_sqz_more_o,  // with ready: permute again
-    input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_lanes_i,  // halves that hold output
+    // (one valid/ready per job lane: SHA-224/256 half l is lane l's, any other state lane 0's)
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_valid_i,  // lane l's state presented
+    output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_ready_o,  // ... captured this cycle
+    output logic core_sqz_more_o,  // with ready of lane 0: permute again
     input wire logic core_sqz_w32_i,  // SHA-224/256: half l is job lane l's
     input wire logic core_sqz_keccak_i,  // state is Keccak lanes
     input wire logic [hce_pkg::LANE_IDX_W-1:0] core_sqz_rate_i,  // Keccak rate in lanes
     input wire logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_err_i,  // parity error, per lane
-    output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_taken_o,  // with ready: halves taken
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] core_sqz_state_i,
     // Capture register parity (group CAPTURE): pending injection from the core's injector,
     // its flips applied, and the first failing word of a request whose output it ends
@@ -299,19 +298,32 @@ module hce_squeeze #(
   // ---------------------------------------------------------------------------------------
   // A Keccak state is taken only for the current Keccak request waiting for it, into an empty
   // register; a SHA-2 digest whenever its halves are free (a lane of a dual pair may end
-  // before the lane whose request comes first). Of a SHA-224/256 state offered in both halves
-  // the free halves are taken (core_sqz_taken_o), so that one lane's capture never waits for
-  // the other lane's output.
+  // before the lane whose request comes first). Each SHA-224/256 lane's state is its own
+  // offer, taken whenever its half is free, so that one lane's capture never waits for the
+  // other lane's output; any other state is lane 0's and fills both halves.
+  logic sqz_half;  // the offers are per 32-bit half (SHA-224/256)
+  logic cap_ok;  // no abort or zeroization blocks a capture in this cycle
+
   assign rate_bytes = LEN_W'({core_sqz_rate_i, 3'b000});
   assign kec_take_ok = (state_q == S_WAIT) && (cur_q.alg == CALG_KECCAK) &&
                        (cap_full_q == '0) && !aborted_q && more_ok_q && !kz_set;
-  assign core_sqz_ready_o = !abort_any && (zero_pend_q == '0) &&
-                            (core_sqz_keccak_i ? kec_take_ok :
-                             (core_sqz_w32_i ? ((core_sqz_lanes_i & ~cap_full_q) != '0) :
-                              ((core_sqz_lanes_i & cap_full_q) == '0)));
-  assign cap_fire = core_sqz_valid_i && core_sqz_ready_o;
-  assign cap_set = cap_fire ? (core_sqz_keccak_i ? '1 : (core_sqz_lanes_i & ~cap_full_q)) : '0;
-  assign core_sqz_taken_o = cap_set;
+  assign sqz_half = core_sqz_w32_i && !core_sqz_keccak_i;
+  assign cap_ok = !abort_any && (zero_pend_q == '0);
+  always_comb begin
+    core_sqz_ready_o = '0;
+    if (!cap_ok) begin
+      core_sqz_ready_o = '0;
+    end else if (sqz_half) begin
+      core_sqz_ready_o = ~cap_full_q;
+    end else if (core_sqz_keccak_i) begin
+      core_sqz_ready_o[0] = kec_take_ok;
+    end else begin
+      core_sqz_ready_o[0] = (cap_full_q == '0);
+    end
+  end
+  assign cap_set = sqz_half ? (core_sqz_valid_i & core_sqz_ready_o) :
+                   {NL{core_sqz_valid_i[0] && core_sqz_ready_o[0]}};
+  assign cap_fire = cap_set != '0;
 
   // Bytes still wanted: out_len 0 of a Keccak request is the SHA-3 digest, c/2 bits; XOF
   // requests carry their length.

@@ -114,11 +114,10 @@ module hce_top #(
   localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
   localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core lane (dispatcher, retire)
   localparam int unsigned PairWaitCycles = 64;  // longest wait of a lone dual-lane job
-  // The engine runs a whole-core job, a lone paired header with the other lane idle, or a pair;
-  // the dispatcher sends pairs and whole-core jobs only. A lane's job beside the other lane's
-  // (LaneJobs) can stall the engine: the framing unit's one word port may hold a lane's words
-  // that the core cannot take while it waits for the other lane's block.
-  localparam bit EngLaneJobs = 1'b0;
+  // The engine runs a whole-core job, a pair, or a dual-lane job in a free lane beside the other
+  // lane's job (LaneJobs): the core takes each lane's block words apart (a word ready per lane),
+  // and the dispatcher offers one dual-lane job into one free lane.
+  localparam bit EngLaneJobs = 1'b1;
   // Bridge FIFO depths: 2 x CoreMaxJobs headers, and the crossing round trip at one engine
   // beat per eclk cycle for data and returns (doc/disp.rst, "Engine bridge").
   localparam int unsigned BridgeJobDepth = 4;  // job headers per header crossing FIFO
@@ -1048,9 +1047,9 @@ module hce_top #(
     assign e_key_end[c]    = e_sts_valid && e_sts_ready;
     assign e_key_end_id[c] = e_sts.id;
 
-    // A lane takes its next header only once its job has ended (LaneJobs = 0), so the last
-    // lane-0 header names the job whose session control or sequencer reads the context store
-    // or the node stack.
+    // The session control and the chain and tree sequencer take no other header while their
+    // job runs, so the last lane-0 header names the job whose session control or sequencer
+    // reads the context store or the node stack.
     always_ff @(posedge eclk_i or negedge eng_rst_n) begin : e_lane0_id_reg
       if (!eng_rst_n) begin
         e_lane0_id[c] <= '0;

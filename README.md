@@ -27,7 +27,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   collected during the present compression or permutation, and a new job starts in the last
   chaining-update cycle (SHA-2) or the capture cycle (Keccak) of the one before. Each lane of a
   dual-lane pair is its own job: a one-lane pass joins the other lane's running pass at a block
-  boundary and each lane's final state is offered alone; a second chaining register set takes
+  boundary, each lane's block words are taken with a ready of their own, and each lane's final
+  state is offered with its own valid/ready; a second chaining register set takes
   a new job's IV, a midstate (one cycle) or restore words while the previous pass finishes.
   Parity on every bank lane (the adder lanes' parity computed from the value written, in its
   write cycle) and on the chaining, block buffer, precompute, constant and squeeze
@@ -38,7 +39,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
 - Framing unit (doc/pad.rst): Merkle-Damgard padding with 64- and 128-bit lengths, pad10*1
   with the SHA-3, SHAKE and cSHAKE suffixes, bytepad, left_encode and right_encode for cSHAKE,
   KMAC and KMACXOF, HMAC inner and outer key blocks, any byte length and alignment, one job
-  state machine and header register per lane. Squeeze unit (doc/squeeze.rst): one request queue
+  state machine, header register and output buffer per lane; a freed lane takes its next
+  SHA-224/256 job while the other lane's job runs. Squeeze unit (doc/squeeze.rst): one request queue
   per lane, truncation, XOF output of any length with re-permutation, byte order, output
   backpressure, output that starts at a saved byte position of a rate block and reports where
   it stopped, per-lane zeroization, key zeroization before the first output beat (the capture
@@ -320,9 +322,9 @@ RAS unit (doc/ras.rst):
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer
   may wait up to 4 eclk cycles for it, against the specification's bound of 1.
 - One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both
-  take it and set DONE once. Context store and node stack reports name the job in the engine's
-  lane 0, which is right only while a lane takes its next job after the last one ended
-  (LaneJobs = 0).
+  take it and set DONE once. Context store and node stack reports name the job of the last
+  lane-0 header the engine took, which is right because the session control and the chain
+  and tree sequencer take no other header while their job runs.
 - `ras-detail-log`: A record's detail word and its error-log record differ: the log lacks the job's queue and
   submission index for DMA and buffer events, the detail has address 0, and a parity error's
   detail names BANK with address 0 whatever the group (`grp_indep_ras`, `grp_indep_parity`,
@@ -349,21 +351,11 @@ RAS unit (doc/ras.rst):
   analysed).
 
 Engine and dispatcher:
-- `pair-lane-reuse`: A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
-  met): the core supports per-lane jobs, but with the framing unit's `LaneJobs = 1` its single
-  in-order word port hangs the engine when a joining lane's words wait behind the other lane's
-  block, so the engine runs with `LaneJobs = 0` (`grp_pair_reuse`, expected failure; cover
-  point `c_lone_lane1` not hit); it needs a per-lane word ready from the core.
-- With `LaneJobs = 0` the engine pairs a lane-1 header with a lane-0 header only within three
-  eclk cycles (the dispatcher writes it in the next aclk cycle); a later one runs after the
-  other lane's job.
 - A queue held at the queue manager (a fenced head with jobs in flight, or a context-stalled
   oldest job) may still have up to five jobs already past the hand-over arrive in the window
   behind the held one; the queue manager's per-slot fence flags carry no SECDED.
 - A queue disable does not end a job whose header is still in the bridge's FIFO or whose
   squeeze command has been offered; such a job completes normally.
-- The squeeze interface has two specified exceptions to valid/ready (a partial capture of a
-  two-lane offer, `core_sqz_taken`, and an offer that grows by a lane without a capture).
 - Parity: the second chaining register set and the save port carry none; a registered check
   failing in a pass's last cycle also ends an overlapped pass in the same halves; bank-group
   PAR_INJ_DATA flips the lane's parity bit, not a data bit; the CONST group reports address 0;
