@@ -98,6 +98,11 @@ job completes, a lane-1 job queued behind it
 ends with ST_ABORTED
 Poison in one lane's stream while the other     test_eng_lane_poison            in suite
 completes, back to back, lone paired headers
+Lane reuse: short lane jobs in one lane beside  test_eng_lane_reuse             in suite
+a long one in the other, each ending before it;
+random mixes of lone lane jobs, pairs and
+SHA-512, SHA-384, SHA3-256, SHAKE128 and
+HMAC-SHA-256 jobs, with gaps and stalls
 OP_NOP and failed jobs in KMAC and cSHAKE       test_eng_nop_failed             in suite
 modes: no output, status, dummy pass within
 one SHA-256 compression, the next job correct

@@ -305,6 +305,23 @@ class EngBaseTest(uvm_test):
             groups = [[self.job(mode, msg_len)] for _ in range(count)]
         return await self.steady_state_perf(groups, 1, metric, limit)
 
+    def lane_mix(self, groups, lane_job, other_job, lone_share=0.5):
+        """`groups` random groups: a lone lane job in a random lane (`lone_share`), a dual-lane
+        pair (one quarter), or `other_job(length)`; lane_job(lane, length) builds a lane job.
+        Lengths up to 130 or up to 1,200 bytes."""
+        rng = self.rng
+        items = []
+        for _ in range(groups):
+            pick = rng.random()
+            length = rng.choice([rng.randrange(0, 130), rng.randrange(0, 1200)])
+            if pick < lone_share:
+                items.append(lane_job(rng.randrange(2), length))
+            elif pick < 0.75:
+                items += [lane_job(0, length), lane_job(1, rng.randrange(0, 1200))]
+            else:
+                items.append(other_job(length))
+        return items
+
     @staticmethod
     def boundary_lengths(block, extra=()):
         """Every length within 9 bytes of 0, one block and two blocks, plus `extra`."""

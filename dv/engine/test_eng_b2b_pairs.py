@@ -63,18 +63,8 @@ class EngB2bPairsTest(EngBaseTest):
         return items
 
     def lone_mix(self):
-        rng = self.rng
-        items = []
-        for _ in range(LONE_GROUPS):
-            pick = rng.random()
-            length = rng.choice([rng.randrange(0, 130), rng.randrange(0, 1200)])
-            if pick < 0.5:
-                items.append(self.lane_job(rng.randrange(2), length))
-            elif pick < 0.75:
-                items += [self.lane_job(0, length), self.lane_job(1, rng.randrange(0, 1200))]
-            else:
-                items.append(self.job(rng.choice(WHOLE_CORE_MODES), length))
-        return items
+        return self.lane_mix(LONE_GROUPS, self.lane_job,
+                             lambda length: self.job(self.rng.choice(WHOLE_CORE_MODES), length))
 
     async def body(self):
         await self.send_spaced(self.spill_pairs())

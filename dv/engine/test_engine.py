@@ -94,6 +94,7 @@ GROUPS = [
     ("test_eng_lane_abort_whole", 56),
     ("test_eng_lane_abort_output", 57),
     ("test_eng_reg_parity", 58),
+    ("test_eng_lane_reuse", 60),
 ]
 
 PERF_GROUPS = [
