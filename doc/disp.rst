@@ -422,7 +422,7 @@ passed. Not run: the two new groups on the version before these
 changes (they are written to fail there: with two command entries the issue stage waits for
 the long read, and the window fills with the fenced queue's followers).
 
-Queue aborts and ``LaneJobs`` (this revision, seed 1): the ``pairing`` group, with
+Queue aborts and ``LaneJobs`` (an earlier revision, seed 1): the ``pairing`` group, with
 ``tc_pair_disable_behind`` (a queue disable with a job of another queue behind, and in front
 of, the ended job in the same engine lane), ``control``, ``pair_perf`` and ``perf`` passed in
 the configurations above; ``pair_reuse`` (``tc_pair_lane_reuse``: a lane freed early, by an
@@ -432,3 +432,11 @@ abort or by poison, takes new work beside a running job) is an expected failure 
 ``top_sha256x2_cycles_per_block_pair`` 65.25, ``top_pairing_rate_mixed`` 46.28 %,
 ``sha256_64b_latency`` 317), but hung in the engine testbench (:doc:`pad`, "What is not
 built").
+
+``LaneJobs = 1`` at the top level (this revision, seed 1): Secure-boot ``pair_reuse``,
+``pairing``, ``traffic``, ``basic``, ``mac`` and ``ctx_smoke`` passed; Datacenter-RoT
+``pairing``, ``pair_perf`` (``top_pairing_rate`` 100 %, ``top_pairing_rate_mixed`` 61.98 %,
+``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and
+``ctx_smoke`` passed, and ``pair_reuse`` failed in its abort case: the freed lane took no
+follower, which seem to have gone as pairs to the three other cores before it freed (not
+analysed to the end; README known issue ``pair-reuse-dc-abort``).

@@ -340,14 +340,13 @@ Abort
   and its job ends as aborted when it starts. When the abort leaves no lane of the running job
   alive, it is a synchronous flush of the whole engine: the core and the squeeze unit see it in
   the same cycle (the core drops its command and word ready in that cycle and clears its
-  buffer). The framing unit, in the same cycle, clears the output buffer, the lanes' packers
+  buffer). The framing unit, in the same cycle, clears the output buffers, the lanes' packers
   and framers, and sets ``ST_ABORTED`` in the running job lanes. From the next cycle it sends
-  no core command and no word for the aborted job: a core command or word that was offered in
-  the abort cycle is withdrawn. When the other lane of a pair goes on, only lane l is cleared,
-  in the first cycle its word is not held at a full output buffer (clearing it then would
-  withdraw a word from the buffer's write port); words of lane l still in the output buffer
-  are taken and dropped by the core; the multiplexer switches to the other lane at once, and a
-  core command not yet taken loses lane l. Each aborted lane that has not yet had its final
+  no core command and no word for the aborted job: a core command offered in the abort cycle
+  is withdrawn, and a word offered in it is taken and dropped by the core. When the other lane of a pair goes on, only lane l and its
+  output buffer are cleared, in the first cycle its word is not held at a full output buffer
+  (clearing it then would withdraw a word from the buffer's write port); until then the core
+  takes and drops lane l's words, and a core command not yet taken loses lane l. Each aborted lane that has not yet had its final
   squeeze command gets one with ``ST_ABORTED`` (the squeeze unit does not pair such a command
   with a pass); a command offered in the abort cycle is changed to ``ST_ABORTED``. An inner
   digest still owed is no longer waited for and its beats are dropped. A key request already
@@ -470,8 +469,11 @@ for a lane's words held in the framing unit while the core takes none of that la
 framing unit no longer offers a word the core does not take); it aborted there three times
 and at a stalled command five times. At the top level, Secure-boot seed 1: ``pair_reuse``
 (formerly an expected failure), ``pairing``, ``traffic``, ``basic``, ``mac`` and ``ctx_smoke``
-passed, with ``c_lone_lane1`` of ``hce_pad_chk`` and of ``hce_core_chk`` hit. Not run: seeds 2
-and 3, a synthesis of the changed framing unit.
+passed, with ``c_lone_lane1`` of ``hce_pad_chk`` and of ``hce_core_chk`` hit; Datacenter-RoT seed
+1: ``pairing``, ``pair_perf`` (``top_pairing_rate`` 100 %, ``top_pairing_rate_mixed`` 61.98 %,
+``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and ``ctx_smoke``
+passed; ``pair_reuse`` failed in its abort case (README known issue ``pair-reuse-dc-abort``,
+an expected failure there). Not run: seeds 2 and 3, a synthesis of the changed framing unit.
 
 What is not built
 -----------------

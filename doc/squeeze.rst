@@ -168,7 +168,7 @@ the other lane completed with the right digest; no test of the suite aborts one 
 Not run: a lane abort while that lane's output stream is open (the close path for one lane is
 reviewed, not verified).
 
-Per-lane request queues (this revision, seed 1): the engine testbench, all groups, and the
+Per-lane request queues (an earlier revision, seed 1): the engine testbench, all groups, and the
 top-level ``pairing``, ``control``, ``pair_perf`` and ``perf`` groups passed with one queue per
 lane and the framing unit's per-lane sequencer (``LaneJobs`` = 0); with ``LaneJobs`` = 1 (a copy)
 the top-level ``pairing``, ``pair_perf``, ``perf`` and ``pair_reuse`` groups passed (not
@@ -239,6 +239,13 @@ the ``ctx`` group, ``tc_ctx_squeeze`` and ``tc_ctx_random`` passed on both confi
 (on the previous revision both failed on both configurations, seed 1); ``tc_ctx_prefix`` still
 fails (``SEQ_PRE_CTX`` not built). The engine testbench's 34 groups, the core-level groups
 and the session bench's ``test_sess`` (4 slots) passed with it.
+
+Per-lane offers (this revision, seed 1): each lane's state is its own valid/ready, so the
+capture of one SHA-224/256 lane while the other lane's half is full is a plain handshake of
+that lane. The engine testbench's groups and the top-level ``pair_reuse``, ``pairing``,
+``traffic``, ``basic``, ``mac`` and ``ctx_smoke`` groups (both configurations; ``pair_reuse``
+passes at Secure-boot only, :doc:`pad`, "Verification") passed with the core checker's
+per-lane ``a_sqz_held`` and ``a_sqz_stable`` bound.
 
 Not built yet
 -------------

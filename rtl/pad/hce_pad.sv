@@ -3,20 +3,20 @@
 // Function: hce_pad_seq takes the job headers, checks them, requests keys and runs each lane's
 // jobs and passes; one hce_pad_lane per engine lane turns its message stream (and the key, the
 // headers and the fed-back inner digest) into padded blocks; this module sends the passes'
-// core commands, then their block words, and one sqz_cmd_t per lane and pass. While both lanes
-// have a pass running the words go block by block, alternating; once a lane has sent its final
-// block, or has no pass, only the other lane's blocks follow, and a lane whose pass starts
-// later joins the alternation at the next block end. abort_i[l] ends lane l's job with
-// ST_ABORTED: when no other lane has a job or a word in the output buffer it flushes the lanes
-// and the output buffer in its cycle (the core and the squeeze unit flush in the same cycle);
-// otherwise lane l alone is cleared, as soon as its offered word is not held at a full output
-// buffer, and the core drops the words of lane l still in the buffer. qabort_i[q] ends queue
-// q's jobs here only (hce_pad_seq): their passes are cut short, core and squeeze unit go on.
-// Latency: a message byte presented on dat_i reaches pad_core_word_o 2 cycles later (chunk and
-// holding registers; the framer and the empty output buffer pass it through); one block word
-// per cycle while the stream supplies 8 bytes per cycle, at any byte alignment.
-// Handshakes: every port is valid/ready; commands, job_ready_o and sqz_pad_fb_ready_o come from
-// registers; dat_ready_o never depends on pad_core_word_ready_i (output buffer's not-full flag).
+// core commands, then their block words, and one sqz_cmd_t per lane and pass. Each lane's words
+// wait in its own output buffer and go whenever the core takes a word of that lane
+// (core_pad_word_rdy_i), so neither lane's words wait behind the other's. abort_i[l] ends lane
+// l's job with ST_ABORTED: when no other lane has a job or a word in its output buffer it
+// flushes the lanes and the buffers in its cycle (the core and the squeeze unit flush in the
+// same cycle); otherwise lane l and its buffer alone are cleared, as soon as its offered word
+// is not held at a full buffer, the core dropping lane l's words until then. qabort_i[q] ends
+// queue q's jobs here only (hce_pad_seq): their passes are cut short, core and squeeze unit go
+// on. Latency: a message byte presented on dat_i reaches pad_core_word_o 2 cycles later (chunk
+// and holding registers; the framer and the empty output buffer pass it through); one block
+// word per cycle while the stream supplies 8 bytes per cycle, at any byte alignment.
+// Handshakes: valid/ready on every port; a word of lane l is offered only while
+// core_pad_word_rdy_i[l] (and so always taken); commands, job_ready_o and sqz_pad_fb_ready_o
+// come from registers; dat_ready_o never depends on the core (output buffers' not-full flags).
 
 `default_nettype none
 

@@ -195,7 +195,7 @@ summary. Figures below are seed 1.
 | Back-to-back one-block jobs, eclk cycles per job: SHA-256 / SHA-256 pair / SHA-512 / SHA3-256 | 65 / 65 / 81 / 26 | 68 / 70 / 86 / 28 | `make test` (dv/engine, `test_eng_perf_b2b_*`) |
 | Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.0 | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
-| Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
+| Pairing rate, random mixed-mode workload (printed, no limit) | 61.98 % (29.0 % before a freed lane took new jobs) | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT, seed 1) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), unpaired, one-cycle block load | 4,634 / 4,709 (not met) | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1, expected failures) |
@@ -204,7 +204,7 @@ summary. Figures below are seed 1.
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error, Secure-boot | 9 / 4 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot, seed 1) |
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 97.9 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT, seed 1) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user (operation and report through the word crossing cell) | 26 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT, seed 1) |
-| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +303.4 ps, at the parity bit of lane a (the lane data registers: +651.1 ps) (78,875 cells, 9,991 um2; hold +77.8 ps; before the bank parity change: +404.1 ps, 77,310 cells, 9,829 um2) | 0 or more | `make synth-core` |
+| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, per-lane word readies and offers, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +91.6 ps, from `abort_i` into the registered parity report (75,910 cells, 9,665 um2; hold +79.2 ps; before the per-lane word readies and offers: +303.4 ps at the parity bit of lane a, 78,875 cells, 9,991 um2) | 0 or more | `make synth-core` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT (before the context hold levels were added to the window) | +389.3 / +652.1 ps (49,205 cells, 6,513 um2) and +423.3 / +635.4 ps (83,366 cells, 11,318 um2); before the checks moved ahead of the input register, Secure-boot +282.9 ps | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
@@ -351,6 +351,19 @@ RAS unit (doc/ras.rst):
   analysed).
 
 Engine and dispatcher:
+- `pair-reuse-dc-abort`: `HcePairLaneReuseTest` (`grp_pair_reuse`) fails at Datacenter-RoT
+  (seed 1) in its abort case alone: the core whose lane the queue disable freed ran no
+  compression with both lanes before the long job ended (the early and poison cases reused
+  the lane 3 and 5 times; Secure-boot passes all three). Not analysed to the end: the eight
+  followers are queued before the lane frees, and with three other cores idle the dispatcher
+  sends them as pairs to those cores (up to two jobs per lane, so some wait behind a running
+  pair there) while the freed lane stays empty; a pick that prefers a lane empty beside a
+  busy one over a pair (tried, not kept) did not change the case.
+- The unified core alone (`make synth-core`) meets eclk with +91.6 ps, down from +303.4 ps
+  before the per-lane word readies and offers (below the 5 % margin of +125 ps): the worst
+  paths run from `abort_i` (500 ps input delay) through the lane and capture control into
+  the parity report and the bank lanes' parity bits; the word ready alone cost about 170 ps
+  and the per-lane offer alone about 80 ps on copies, and the cause was not traced further.
 - A queue held at the queue manager (a fenced head with jobs in flight, or a context-stalled
   oldest job) may still have up to five jobs already past the hand-over arrive in the window
   behind the held one; the queue manager's per-slot fence flags carry no SECDED.
