@@ -342,12 +342,14 @@ module hce_pad
     );
   end : gen_out_buf
 
-  // Lane choice: a lane whose word the core takes now; both: the one that did not go last.
+  // Lane choice: a lane whose word the core takes now; both: the one that did not go last. The
+  // buffer pops on the port's own handshake, which equals the lane ready of the offered word
+  // (hce_pad_chk asserts it), so a word is never lost even where the two would differ.
   assign ob_can = ob_head_valid & core_pad_word_rdy_i;
   assign ob_sel = (ob_can == 2'b11) ? !ob_last_q : ob_can[1];
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
-      ob_take[l] = ob_can[l] && (ob_sel == 1'(l));
+      ob_take[l] = ob_can[l] && (ob_sel == 1'(l)) && pad_core_word_ready_i;
     end
   end
 
@@ -360,12 +362,7 @@ module hce_pad
   end
 
   assign pad_core_word_valid_o = ob_can != '0;
-  assign pad_core_word_o       = ob_head[ob_sel];
-
-  // The core's word ready equals its lane ready for the offered word's lane (the checker
-  // asserts that an offered word is taken); the lane choice uses the lane readies only.
-  logic unused_word_ready;
-  assign unused_word_ready = pad_core_word_ready_i;
+  assign pad_core_word_o = ob_head[ob_sel];
 
   // Idle: no job, nothing held in a lane, the feedback slice or the output buffer.
   assign idle_o = sq_idle && (&ln_idle) && !fb_ln_valid && (ob_lane_level == '0) &&
