@@ -14,21 +14,7 @@ aclk except the eclk side of the bridge. Checkers: ``dv/assert/hce_disp_chk.sv``
 Parameters
 ----------
 
-=======================  =======  ==================================================================
-Parameter                Value    Meaning
-=======================  =======  ==================================================================
-``NumCores``             4 / 1    engines (Datacenter-RoT / Secure-boot)
-``NumQueues``            8 / 2    queues: the park registers and the context hold levels
-``MaxJobs``              2        jobs in flight per core lane (header issued, status not yet taken)
-``PairWaitCycles``       64       ``PAIR_WAIT_CYCLES``: longest wait of a lone eligible job with
-                                  nothing submitted behind it, aclk (see "Lone wait")
-``PairWaitFetchCycles``  320      ``PAIR_WAIT_FETCH_CYCLES``: longest wait of a lone eligible job
-                                  in all, aclk
-``LaneJobs``             0        1 when the engine runs a lone paired header in one lane while the
-                                  other lane runs or idles (see "Unpairing")
-window depth             4        checked jobs held for pairing, fences and busy cores
-=======================  =======  ==================================================================
-
+=======================  =======  ===========================================================
 Dispatcher pipeline
 -------------------
 
@@ -191,15 +177,15 @@ eligible job goes to the empty lane beside a running one, and a job that goes al
 lane job so that a later eligible job can join it. The retire path and the checker take
 returns of the two lanes interleaved job by job.
 
-``LaneJobs`` is 0 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the
-engines together. With 1 the top-level pairing tests passed but the engine testbench hung (the
-framing unit's single word port can hold one lane's words that the core cannot take while it
-waits for the other lane's block; :doc:`pad`, "What is not built"). With ``LaneJobs = 0`` the engine runs one job, or
-one pair, at a time; the dispatcher sends pairs (two consecutive headers; the engine waits
-``PairWaitCycles`` = 3 eclk cycles for the lane-1 header, and the dispatcher writes it in the
-next aclk cycle, so it is always within the wait) and whole-core jobs, never a lone paired
-header. The freed lane of a pair stays unused until the pair's longer job ends. The top-level
-test of lane reuse (``pair_reuse``) is an expected failure while ``LaneJobs`` is 0.
+``LaneJobs`` is 1 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the
+engines together: the core takes each lane's block words with a ready per lane, so neither
+lane's words wait behind the other's (:doc:`core`, "Per-lane jobs"; :doc:`pad`, "Per-lane jobs
+and dual-lane mode"). With ``LaneJobs = 0`` (a parameter value the top level does not use)
+the engine runs one job, or one pair, at a time; the dispatcher sends pairs (two consecutive
+headers; the engine waits ``PairWaitCycles`` = 3 eclk cycles for the lane-1 header, and the
+dispatcher writes it in the next aclk cycle, so it is always within the wait) and whole-core
+jobs, never a lone paired header, and the freed lane of a pair stays unused until the pair's
+longer job ends.
 
 Pairing bound with ``LaneJobs = 1``: a lone lane job never waits in the engine; a partner
 header taken within two eclk cycles of its lane-0 header shares the first compression (the
@@ -442,7 +428,7 @@ passed. Not run: the two new groups on the version before these
 changes (they are written to fail there: with two command entries the issue stage waits for
 the long read, and the window fills with the fenced queue's followers).
 
-Queue aborts and ``LaneJobs`` (this revision, seed 1): the ``pairing`` group, with
+Queue aborts and ``LaneJobs`` (an earlier revision, seed 1): the ``pairing`` group, with
 ``tc_pair_disable_behind`` (a queue disable with a job of another queue behind, and in front
 of, the ended job in the same engine lane), ``control``, ``pair_perf`` and ``perf`` passed in
 the configurations above; ``pair_reuse`` (``tc_pair_lane_reuse``: a lane freed early, by an
@@ -452,3 +438,11 @@ abort or by poison, takes new work beside a running job) is an expected failure 
 ``top_sha256x2_cycles_per_block_pair`` 65.25, ``top_pairing_rate_mixed`` 46.28 %,
 ``sha256_64b_latency`` 317), but hung in the engine testbench (:doc:`pad`, "What is not
 built").
+
+``LaneJobs = 1`` at the top level (this revision, seed 1): Secure-boot ``pair_reuse``,
+``pairing``, ``traffic``, ``basic``, ``mac`` and ``ctx_smoke`` passed; Datacenter-RoT
+``pairing``, ``pair_perf`` (``top_pairing_rate`` 100 %, ``top_pairing_rate_mixed`` 61.98 %,
+``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and
+``ctx_smoke`` passed, and ``pair_reuse`` failed in its abort case: the freed lane took no
+follower, which seem to have gone as pairs to the three other cores before it freed (not
+analysed to the end; README known issue ``pair-reuse-dc-abort``).

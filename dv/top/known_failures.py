@@ -53,7 +53,7 @@ KNOWN_FAILURES = {
     ("wr_timeout", "HceWrTimeoutLogTest", None, None): "wr-timeout-log-job",
     ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
     # Engine and dispatcher
-    ("pair_reuse", "HcePairLaneReuseTest", None, None): "pair-lane-reuse",
+    ("pair_reuse", "HcePairLaneReuseTest", DC, None): "pair-reuse-dc-abort",
     # Resets and errors
 }
 

@@ -27,7 +27,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   collected during the present compression or permutation, and a new job starts in the last
   chaining-update cycle (SHA-2) or the capture cycle (Keccak) of the one before. Each lane of a
   dual-lane pair is its own job: a one-lane pass joins the other lane's running pass at a block
-  boundary and each lane's final state is offered alone; a second chaining register set takes
+  boundary, each lane's block words are taken with a ready of their own, and each lane's final
+  state is offered with its own valid/ready; a second chaining register set takes
   a new job's IV, a midstate (one cycle) or restore words while the previous pass finishes.
   Parity on every bank lane (the adder lanes' parity computed from the value written, in its
   write cycle) and on the chaining, block buffer, precompute, constant and squeeze
@@ -38,7 +39,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
 - Framing unit (doc/pad.rst): Merkle-Damgard padding with 64- and 128-bit lengths, pad10*1
   with the SHA-3, SHAKE and cSHAKE suffixes, bytepad, left_encode and right_encode for cSHAKE,
   KMAC and KMACXOF, HMAC inner and outer key blocks, any byte length and alignment, one job
-  state machine and header register per lane. Squeeze unit (doc/squeeze.rst): one request queue
+  state machine, header register and output buffer per lane; a freed lane takes its next
+  SHA-224/256 job while the other lane's job runs. Squeeze unit (doc/squeeze.rst): one request queue
   per lane, truncation, XOF output of any length with re-permutation, byte order, output
   backpressure, output that starts at a saved byte position of a rate block and reports where
   it stopped, per-lane zeroization, key zeroization before the first output beat (the capture
@@ -199,7 +201,7 @@ summary. Figures below are seed 1.
 | Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.0 | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
 | Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT, seed 1) |
-| Pairing rate, random mixed-mode workload (printed, no limit) | 29.0 % | none | `make test` (dv/top, `HcePairMixedRateTest`) |
+| Pairing rate, random mixed-mode workload (printed, no limit) | 61.98 % (29.0 % before a freed lane took new jobs) | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT, seed 1) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,355 / 2,430.8 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1) |
@@ -211,7 +213,7 @@ summary. Figures below are seed 1.
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error, Secure-boot | 9 / 3 / 0 (9 / 4 / 0 before the Secure-boot prefetch buffer's four reads per descriptor) | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot, seed 1) |
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 97.9 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT, seed 1) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user (operation and report through the word crossing cell) | 26 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT, seed 1) |
-| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +303.4 ps, at the parity bit of lane a (the lane data registers: +651.1 ps) (78,875 cells, 9,991 um2; hold +77.8 ps; before the bank parity change: +404.1 ps, 77,310 cells, 9,829 um2) | 0 or more | `make synth-core` |
+| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, per-lane word readies and offers, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +91.6 ps, from `abort_i` into the registered parity report (75,910 cells, 9,665 um2; hold +79.2 ps; before the per-lane word readies and offers: +303.4 ps at the parity bit of lane a, 78,875 cells, 9,991 um2) | 0 or more | `make synth-core` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT (before the context hold levels were added to the window) | +389.3 / +652.1 ps (49,205 cells, 6,513 um2) and +423.3 / +635.4 ps (83,366 cells, 11,318 um2); before the checks moved ahead of the input register, Secure-boot +282.9 ps | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: cells, flops, area, worst setup slack with port delays (register to register), Secure-boot / Datacenter-RoT, after sizing to bandwidth (before: Secure-boot 49,593 cells, 8,798 flops, 7,233 um2, +502.4 ps (+878.4); Datacenter-RoT 53,554 cells, 6,997 flops, 8,295 um2, -12.9 ps (+291.3), a CSR configuration input to `cq_noroom_q`) | 24,812 cells, 4,119 flops, 3,796 um2 with four `fakeregfile_32x46` tiles, +325.6 ps (+865.7; worst: a CSR configuration input through the dispatch grant to `ras_inj_done_o`) / 53,225 cells, 7,006 flops, 8,258 um2 with twelve tiles, +424.2 ps (+690.3); the Datacenter-RoT datapath is that of before (one read per descriptor), and its worst path before, into the queue's no-room flag, is in logic not changed: the slack moved with the netlist's mapping | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` |
 | Read DMA alone, aclk 500 MHz, slow corner, as above, Datacenter-RoT, after sizing the output FIFOs (before: 90,771 cells, 15,112 flops, 13,875 um2, +169.7 ps (+345.6)); Secure-boot (`OutDepth` stays 5), the same before and after: 23,835 cells, 3,912 flops, 3,693 um2, +380.3 ps (+720.6) | 83,679 cells, 13,807 flops, 12,886 um2, +90.5 ps (+251.8), on the same path as before (a slot's item through the drain grant to `ras_inj_done_o`; unrelated paths moved by as much between the two runs) | 0 or more (aim: +100 ps) | `make synth-bus` |
@@ -344,9 +346,9 @@ RAS unit (doc/ras.rst):
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer
   may wait up to 4 eclk cycles for it, against the specification's bound of 1.
 - One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both
-  take it and set DONE once. Context store and node stack reports name the job in the engine's
-  lane 0, which is right only while a lane takes its next job after the last one ended
-  (LaneJobs = 0).
+  take it and set DONE once. Context store and node stack reports name the job of the last
+  lane-0 header the engine took, which is right because the session control and the chain
+  and tree sequencer take no other header while their job runs.
 - `ras-detail-log`: A record's detail word and its error-log record differ for DMA and buffer
   events: the log lacks the job's queue and submission index, and the detail has address 0
   (`grp_indep_ras`, expected failure): the DMAs do not know a beat's job.
@@ -380,21 +382,24 @@ Engine and dispatcher:
   descriptor is submitted behind it, whatever that descriptor's mode: the dispatcher does not
   know the mode of a descriptor before its input register (doc/disp.rst, "Lone wait"); the cost
   to a mixed workload's latency was not measured (`HcePairMixedRateTest` prints its rate only).
-- `pair-lane-reuse`: A freed lane cannot take new work while the other lane of its pair runs (second attempt, not
-  met): the core supports per-lane jobs, but with the framing unit's `LaneJobs = 1` its single
-  in-order word port hangs the engine when a joining lane's words wait behind the other lane's
-  block, so the engine runs with `LaneJobs = 0` (`grp_pair_reuse`, expected failure; cover
-  point `c_lone_lane1` not hit); it needs a per-lane word ready from the core.
-- With `LaneJobs = 0` the engine pairs a lane-1 header with a lane-0 header only within three
-  eclk cycles (the dispatcher writes it in the next aclk cycle); a later one runs after the
-  other lane's job.
+- `pair-reuse-dc-abort`: `HcePairLaneReuseTest` (`grp_pair_reuse`) fails at Datacenter-RoT
+  (seed 1) in its abort case alone: the core whose lane the queue disable freed ran no
+  compression with both lanes before the long job ended (the early and poison cases reused
+  the lane 3 and 5 times; Secure-boot passes all three). Not analysed to the end: the eight
+  followers are queued before the lane frees, and with three other cores idle the dispatcher
+  sends them as pairs to those cores (up to two jobs per lane, so some wait behind a running
+  pair there) while the freed lane stays empty; a pick that prefers a lane empty beside a
+  busy one over a pair (tried, not kept) did not change the case.
+- The unified core alone (`make synth-core`) meets eclk with +91.6 ps, down from +303.4 ps
+  before the per-lane word readies and offers (below the 5 % margin of +125 ps): the worst
+  paths run from `abort_i` (500 ps input delay) through the lane and capture control into
+  the parity report and the bank lanes' parity bits; the word ready alone cost about 170 ps
+  and the per-lane offer alone about 80 ps on copies, and the cause was not traced further.
 - A queue held at the queue manager (a fenced head with jobs in flight, or a context-stalled
   oldest job) may still have up to five jobs already past the hand-over arrive in the window
   behind the held one; the queue manager's per-slot fence flags carry no SECDED.
 - A queue disable does not end a job whose header is still in the bridge's FIFO or whose
   squeeze command has been offered; such a job completes normally.
-- The squeeze interface has two specified exceptions to valid/ready (a partial capture of a
-  two-lane offer, `core_sqz_taken`, and an offer that grows by a lane without a capture).
 - Parity: a core report of a lane's next pass that comes before the previous job's state is
   taken from the core goes with the previous job's status and is dropped there unless that
   status is `ST_STATE_PARITY` (the next job's detail then names BANK with address 0, and no
