@@ -573,9 +573,9 @@ module hce_engine #(
   logic                      par_sts_parity;  // the leaving status is ST_STATE_PARITY
   par_hold_t                 par_sts_rep;  // the report that goes with it
 
-  // A whole-core state is lane 0's.
-  assign par_take = (core_sqz_valid && seq_core_sqz_ready) ?
-      (core_sqz_w32 ? seq_core_sqz_taken : {1'b0, seq_core_sqz_taken != '0}) : '0;
+  // The lanes whose state the core handed over this cycle; a whole-core state is lane 0's.
+  assign par_take = core_sqz_half ? (core_sqz_valid & core_sqz_ready) :
+                    {1'b0, (core_sqz_valid & core_sqz_ready) != '0};
   assign par_sts_parity = seq_sts.status == ST_STATE_PARITY;
 
   for (genvar l = 0; l < JOB_LANES; l++) begin : gen_par_lane
