@@ -99,14 +99,16 @@ module hce_csr_wdec #(
     refuse_o.locked = wr_i.fire && !rule_decode && !rule_prot && (locked || cfg_refused_i);
   end
 
-  // Targets of the write that its rules allow. The key block refuses some of the writes that
-  // its rule allows, from the raw strobe key_o.
+  // The key block refuses some of the writes that its rule allows, from this raw strobe; it is
+  // apart from the targets below, which depend on the key block's refusal.
+  assign key_o = wr_i.fire && rule_key && !rule_decode && !rule_prot;
+
+  // Targets of the write that its rules allow.
   always_comb begin : target_decode
     ok_o = wr_i.fire && !rule_decode && !rule_prot && !locked;
     glb_o = ok_o && !wr_i.high && (wr_i.addr[11:8] == GLB_RANGE);
     queue_o = ok_o && !wr_i.high && (wr_i.addr[11:10] == ADDR_QUEUE_BASE[11:10]) &&
               (32'(qsel) < NumQueues);
-    key_o = wr_i.fire && rule_key && !rule_decode && !rule_prot;
     perf_o = ok_o && rule_perf;
   end
 
