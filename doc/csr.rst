@@ -8,14 +8,45 @@ manager (:doc:`qmgr`). It is hand-written; the SystemRDL source describes the sa
 C header (``sw/hce_regs.h``) and the reference table.
 
 Files: ``rtl/csr/hce_csr_pkg.sv`` (the interface structs to the queue manager),
-``rtl/csr/hce_csr_rule.sv`` (the access rule of an address: mapped, writable, AxPROT),
-``rtl/csr/hce_csr_key.sv`` (the key range: staging registers, KEY_CMD, KEY_STATUS, slot maps),
-``rtl/csr/hce_csr_err.sv`` (ERR_CAUSE, ERR_CAUSE_EN, ERR_ADDR), ``rtl/csr/hce_csr_qerr.sv``
-(each queue's QERR and CPL_FAIL_IDX) and ``rtl/csr/hce_csr.sv``; file
-list ``rtl/csr/csr.f``. The periphery (responses, access rules, locks, error causes, IP_ID,
-CAP_FEAT) is specified in :doc:`periphery` and the key range in :doc:`keys`. Checker: ``dv/assert/hce_csr_chk.sv``,
+``rtl/csr/hce_csr_map_pkg.sv`` (the register map's addresses and offsets, the structs between
+the register groups, the byte-enable functions), the register groups below and
+``rtl/csr/hce_csr.sv``, which connects them; file list ``rtl/csr/csr.f``. The periphery
+(responses, access rules, locks, error causes, IP_ID, CAP_FEAT) is specified in
+:doc:`periphery` and the key range in :doc:`keys`. Checker: ``dv/assert/hce_csr_chk.sv``,
 bound by ``dv/assert/hce_csr_bind.sv``. ``make regs`` regenerates the C header and the
 register reference from the SystemRDL source; both say so in their first lines.
+
+Structure
+---------
+
+``hce_csr`` holds no register of its own; it instantiates one module per register group and
+connects them by name:
+
+* ``hce_csr_axil``, the AXI4-Lite front end: the AW, W and AR holding registers and the B and
+  R response registers. It gives the write performed (``csr_wr_t``: fire, word address, the
+  address-above-the-map flag, AWPROT, data, strobes) and the read held (``csr_rd_t``), and takes
+  each one's refusal in the same cycle and the read value.
+* ``hce_csr_wdec``, the write decode: the write's access rule (``hce_csr_rule``), CFG_LOCK and
+  its refusals, the write's refusal by ERR_CAUSE cause (``csr_refuse_t``) and its allowed
+  targets (global block, queue block, key range, counter range).
+* ``hce_csr_glb``, the global control and interrupt registers: CTRL.ENABLE, IRQ_ENABLE, the
+  ABORT, IRQ_STATUS clear and IRQ_TEST pulses, the coalescing unit's IRQ_STATUS.CQ set pulses
+  and the SQ_HEAD write value (``csr_ctrl_t``).
+* ``hce_csr_queue``, one per queue: the queue's configuration registers and command pulses
+  (``csr_queue_cfg_t``, ``csr_queue_cmd_t``), the refusal of a SIZE or ring-base write of a
+  busy queue and of a locked QCTRL change, and the queue's IRQ_COAL write and QERR clear.
+* ``hce_csr_rdata``, the read decode and read-data multiplexer: the read's access rule, the
+  capability constants and the read views of the global block (``csr_glb_view_t``), of each
+  queue block (``csr_queue_view_t``) and of the RAS, key and counter ranges.
+* ``hce_csr_key`` (the key range: staging registers, KEY_CMD, KEY_STATUS, slot maps),
+  ``hce_csr_err`` (ERR_CAUSE, ERR_CAUSE_EN, ERR_ADDR), ``hce_csr_qerr`` (each queue's QERR
+  and CPL_FAIL_IDX), ``hce_csr_coal`` (COAL_CTRL, IRQ_COAL) and ``hce_csr_perf`` (the counter
+  range).
+
+The RAS range is forwarded to the RAS unit from ``hce_csr`` itself. The refusals are
+combinational across the groups in the cycle of the write: the key range's and each queue's
+refusal come from the raw write (not from the allowed targets), so the write decode's targets
+depend on them without a loop.
 
 Parameters
 ----------
@@ -148,6 +179,25 @@ leaves it, writing 1 clears it, CPL_FAIL_IDX refuses writes), ``basic`` (``tc_cs
 QERR and CPL_FAIL_IDX from the SystemRDL source), ``keys`` and ``mac`` in Datacenter-RoT,
 seed 1; passed. Not run: Secure-boot, seeds 2 and 3; CPL_FAIL, CPL_FAIL_CNT, CPL_FAIL_IDX and
 CQ_NOROOM have no source at the top level yet, so no test reaches them.
+
+Run on the split into register groups: ``make lint-verilator``, ``lint-slang`` and ``elab``
+on both configurations (clean) and Verible's format check on every file of the split. An
+equivalence check of ``hce_csr`` before and after the split, outside the project's make
+targets: Yosys reads both with ``read_slang``, flattens them, renames the new design's
+registers to the old hierarchy (register correspondence: matching registers start equal) and
+proves every matched signal with ``equiv_make``, ``equiv_simple -seq 5``, ``equiv_induct -seq
+5`` and ``equiv_status -assert``. With the Secure-boot parameters all 13,430 matched signals
+were proved (about 30 s of CPU), with the Datacenter-RoT parameters all 27,827 (about 2 min);
+two faults planted in a scratch copy of the new design (QSTATUS read with BUSY and HALTED
+swapped; a completion ring reset on a refused SIZE write) were each left unproven. The
+top-level groups ``csr_access``, ``csr_strobes``, ``csr_coal``, ``csr_perf``, ``cap_regs``,
+``keys``, ``indep_keys``, ``control``, ``halt``, and the cases ``HceRasRegsTest``,
+``HceRasInjectTest``, ``HceIndepRasInjectTest``, ``HceCsrMapTest`` and
+``HceIsoCfgRefusedTest``, seed 1: in Secure-boot 19 passed and ``HceIndepRasInjectTest`` failed
+as its expected-failure entry says; in Datacenter-RoT the same, except that
+``HceRasRegsTest`` failed (an armed INJ_CTX injection is taken while the engine is idle, so
+INJ_CTX reads DONE set and ARM clear), and it fails the same way on the revision before the
+split. Not run: seeds 2 and 3, the other groups.
 
 Known limitations
 -----------------

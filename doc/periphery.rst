@@ -167,17 +167,17 @@ periphery feature: 0 SLVERR responses, 1 AxPROT rules, 2 CFG_LOCK, 3 ERR_CAUSE, 
 
 Capability rule
   Every capability bit and field (CAP_CONFIG, CAP_ALGS, CAP_SIZES, CAP_FEAT) reads 1, or the
-  configuration's size, exactly for what the build has and a top-level test runs: a bit is set
-  in ``hce_csr.sv`` and the SystemRDL source in the same change that makes its feature run at
-  the top level, and is cleared where a part of its feature is not built. CAP_ALGS: MODES has
-  bit m for every ``mode_e`` value m of the specification's functions (SHA-224 to SHA-512/256,
+  configuration's size, exactly for what the build has and a top-level test runs: a bit is set in
+  ``hce_csr_rdata.sv`` and the SystemRDL source in the same change that makes its feature run at
+  the top level, and is cleared where a part of its feature is not built. CAP_ALGS: MODES has bit
+  m for every ``mode_e`` value m of the specification's functions (SHA-224 to SHA-512/256,
   SHA3-224 to SHA3-512, SHAKE128/256, cSHAKE128/256, KMAC128/256, KMACXOF128/256); HMAC,
   DUAL_LANE, CHAIN, TREE, MULTI_PART and KEY_STORE read 1 in every shipped configuration (each
-  runs in its top-level groups: ``mac`` and ``keys``, ``pairing``, ``chain``, ``tree``,
-  ``ctx``). CAP_FEAT reads 0x1DF: PERF is 0 while the per-queue BYTES counters are not built.
-  The register test ``tc_cap_regs.py`` (group ``cap_regs``, both configurations) reads every
-  field and bit against the specification's configuration table and feature list, typed into
-  the test, and checks that bits outside the fields read 0.
+  runs in its top-level groups: ``mac`` and ``keys``, ``pairing``, ``chain``, ``tree``, ``ctx``).
+  CAP_FEAT reads 0x1DF: PERF is 0 while the per-queue BYTES counters are not built. The register
+  test ``tc_cap_regs.py`` (group ``cap_regs``, both configurations) reads every field and bit
+  against the specification's configuration table and feature list, typed into the test, and
+  checks that bits outside the fields read 0.
 
 Planned registers
 -----------------

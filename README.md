@@ -318,8 +318,6 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - `irq-coal-latency`: An uncoalesced completion interrupt rises 6 aclk cycles after the record's write response,
   against the 2 (+1) of the periphery specification (`grp_indep_coal`, expected failure): four
   of the cycles are in the write DMA's and completion writer's report path.
-- hce_csr.sv (about 1,000 lines) is past the coding standard's 600 lines of logic and not split
-  yet.
 
 RAS unit (doc/ras.rst):
 - `ras-injection-floor`: `ras_injections_run` is 19 in `grp_ras` against 26 (`HceRasSummaryTest`
