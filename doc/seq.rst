@@ -674,7 +674,9 @@ cycles). Datacenter-RoT: ``HceSeqChainPerfTest`` (``top_chain_16x15_eclk`` 2,355
 ``HceChainPerfTest`` (2,430.8, pairing rate 100 %) passed on the final RTL; with ``HCE_SIM_CYCLES=420000``
 ``HceSeqTreePerfTest`` and ``HceTreePerfTest`` passed (``top_tree_sha256_eclk_per_node``
 38.7 and 38.69, limit 40; ``top_tree_pairing_rate`` 98.88 %; the root as the model says,
-197,963 aclk cycles). Not run: the other groups, the other seeds, Datacenter-RoT's ``seq``,
+197,963 aclk cycles); with the groups' simulation budget of 230,000 aclk cycles
+(``dv/top/test_top.py``) the two groups ``seq_perf`` and ``tree_perf`` passed as they run in
+``make test`` (Datacenter-RoT, seed 1, the same figures). Not run: the other groups, the other seeds, Datacenter-RoT's ``seq``,
 ``chain`` and ``tree`` groups, ``make synth-seq`` (the sequencer's size with two lanes is not
 measured).
 

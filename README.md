@@ -206,7 +206,7 @@ summary. Figures below are seed 1.
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 88.0 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,355 / 2,430.8 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1) |
 | Chain pairing rate, the same workload (`top_chain_pairing_rate`, printed, no limit) | 100 % | none | `make test` (dv/top, `HceChainPerfTest`, Datacenter-RoT, seed 1) |
-| One 4,096-leaf SHA-256 tree (n = 16, cached midstate), eclk cycles per node (`top_tree_sha256_eclk_per_node`), leaf pairs in lane 1, nodes above in lane 0 | 38.7 / 38.69 | 40 | `HCE_SIM_CYCLES=420000` with `make test`'s group runs (dv/top, `HceSeqTreePerfTest` / `HceTreePerfTest`, Datacenter-RoT, seed 1; expected failures under the default budget) |
+| One 4,096-leaf SHA-256 tree (n = 16, cached midstate), eclk cycles per node (`top_tree_sha256_eclk_per_node`), leaf pairs in lane 1, nodes above in lane 0 | 38.7 / 38.69 | 40 | `make test` (dv/top, `HceSeqTreePerfTest` / `HceTreePerfTest`, Datacenter-RoT, seed 1, the groups' simulation budget of 230,000 aclk cycles) |
 | Tree pairing rate, the same tree (`top_tree_pairing_rate`, printed, no limit; the model's two-half figure 99.98 %) | 98.88 % | none | as above (`HceTreePerfTest`) |
 | 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | 1,441 / 1,441 | none | `make test` (dv/top, `HceCtxPerfTest`, Datacenter-RoT, seed 1) |
 | RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot, seed 1, expected failure) |
