@@ -73,9 +73,10 @@ module hce_fifo_async #(
 
   // Clear sequence states of the read side.
   typedef enum logic [1:0] {
-    R_WAIT = 2'd0,  // after the read reset: rd_req high, wait for wr_req
-    R_ACK  = 2'd1,  // pointer cleared, rd_ack high, wait for wr_req low and a zero pointer
-    R_RUN  = 2'd2   // normal operation
+    R_WAIT  = 2'd0,  // after the read reset: rd_req high, wait for wr_req
+    R_ACK   = 2'd1,  // pointer cleared, rd_ack high, wait for wr_req low and a zero pointer
+    R_RUN   = 2'd2,  // normal operation
+    R_DRAIN = 2'd3   // wr_req seen low: one cycle for the pointer sampled with it to arrive
   } rd_state_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -83,9 +84,11 @@ module hce_fifo_async #(
   // ---------------------------------------------------------------------------------------------
   logic      [PtrW-1:0] wr_gray_q;  // write pointer, Gray code
   logic                 wr_req_q;  // write side requests a clear
+  logic                 wr_tag_q;  // names the write side's current request
   logic      [PtrW-1:0] rd_gray_q;  // read pointer, Gray code
   logic                 rd_req_q;  // read side requests a clear
   logic                 rd_ack_q;  // read side has cleared its pointer
+  logic                 rd_tag_q;  // tag of the request that rd_ack answers
 
   // ---------------------------------------------------------------------------------------------
   // Write domain
@@ -96,6 +99,11 @@ module hce_fifo_async #(
   logic      [PtrW-1:0] wr_rd_gray_sync;  // read pointer in the write domain
   logic                 wr_rd_req_sync;  // rd_req in the write domain
   logic                 wr_rd_ack_sync;  // rd_ack in the write domain
+  logic                 wr_rd_tag_sync;  // rd_tag in the write domain
+  logic      [     2:0] wr_init_q;  // cycles since the write reset, saturating (thermometer)
+  logic                 wr_tag_load;  // first tag after the write reset
+  logic                 wr_tag_flip;  // a new request after a finished one
+  logic                 wr_ack_ok;  // rd_ack answers the current request
   logic      [PtrW-1:0] wr_level;  // words held, as the write side sees it
   logic                 wr_push;
   logic                 wr_clear;
@@ -111,21 +119,30 @@ module hce_fifo_async #(
   );
 
   hce_sync_2ff #(
-      .Width     (2),
+      .Width     (3),
       .ResetValue('0)
   ) u_wr_ctrl_sync (
       .clk_i (wr_clk_i),
       .rst_ni(wr_rst_ni),
-      .d_i   ({rd_req_q, rd_ack_q}),
-      .q_o   ({wr_rd_req_sync, wr_rd_ack_sync})
+      .d_i   ({rd_req_q, rd_ack_q, rd_tag_q}),
+      .q_o   ({wr_rd_req_sync, wr_rd_ack_sync, wr_rd_tag_sync})
   );
+
+  // An acknowledge counts only with the current request's tag: an rd_ack still high for an
+  // earlier request (a read reset forced rd_ack low before the write side saw it drop, or a
+  // write reset came while the read side acknowledged) carries an older tag. After a write
+  // reset the tag is chosen once the synchronizer holds a sample taken after the reset: the
+  // inverse of the tag the read side shows then, so no acknowledge raised before it matches.
+  assign wr_tag_load = wr_init_q[1] && !wr_init_q[2];
+  assign wr_tag_flip = (wr_state_q != W_REQ) && (wr_state_d == W_REQ);
+  assign wr_ack_ok   = wr_init_q[2] && wr_rd_ack_sync && (wr_rd_tag_sync == wr_tag_q);
 
   // Clear sequence, write side.
   always_comb begin : wr_state_next
     wr_state_d = wr_state_q;
     case (wr_state_q)
       W_REQ: begin
-        if (wr_rd_ack_sync) begin
+        if (wr_ack_ok) begin
           wr_state_d = W_REL;
         end
       end
@@ -146,7 +163,7 @@ module hce_fifo_async #(
     endcase
   end
 
-  assign wr_clear   = (wr_state_q == W_REQ) && wr_rd_ack_sync;
+  assign wr_clear   = (wr_state_q == W_REQ) && wr_ack_ok;
   assign wr_level   = wr_bin_q - gray2bin(wr_rd_gray_sync);
   assign wr_ready_o = (wr_state_q == W_RUN) && !wr_rd_req_sync && (wr_level != FullLevel);
   assign wr_push    = wr_valid_i && wr_ready_o;
@@ -155,9 +172,21 @@ module hce_fifo_async #(
     if (!wr_rst_ni) begin
       wr_state_q <= W_REQ;
       wr_req_q   <= 1'b1;
+      wr_init_q  <= '0;
     end else begin
       wr_state_q <= wr_state_d;
       wr_req_q   <= (wr_state_d == W_REQ);
+      wr_init_q  <= {wr_init_q[1:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin : wr_tag_reg
+    if (!wr_rst_ni) begin
+      wr_tag_q <= 1'b0;
+    end else if (wr_tag_load) begin
+      wr_tag_q <= !wr_rd_tag_sync;
+    end else if (wr_tag_flip) begin
+      wr_tag_q <= !wr_tag_q;
     end
   end
 
@@ -196,6 +225,7 @@ module hce_fifo_async #(
   logic      [ PtrW-1:0] rd_wr_gray_sync;  // write pointer after the two-flop synchronizer
   logic      [ PtrW-1:0] rd_wr_gray_q;  // write pointer one cycle later, used by the read side
   logic                  rd_wr_req_sync;  // wr_req in the read domain
+  logic                  rd_wr_tag_sync;  // wr_tag in the read domain
   logic      [ PtrW-1:0] rd_level;  // words held, as the read side sees it
   logic                  rd_head_valid;  // a word is at the read pointer
   logic      [Width-1:0] rd_head_data;  // that word
@@ -213,13 +243,13 @@ module hce_fifo_async #(
   );
 
   hce_sync_2ff #(
-      .Width     (1),
+      .Width     (2),
       .ResetValue('0)
   ) u_rd_ctrl_sync (
       .clk_i (rd_clk_i),
       .rst_ni(rd_rst_ni),
-      .d_i   (wr_req_q),
-      .q_o   (rd_wr_req_sync)
+      .d_i   ({wr_req_q, wr_tag_q}),
+      .q_o   ({rd_wr_req_sync, rd_wr_tag_sync})
   );
 
   // The extra stage orders the pointer behind wr_req (see the header).
@@ -241,15 +271,18 @@ module hce_fifo_async #(
         end
       end
       R_ACK: begin
-        if (!rd_wr_req_sync && (rd_wr_gray_q == '0)) begin
-          rd_state_d = R_RUN;
+        if (!rd_wr_req_sync) begin
+          rd_state_d = R_DRAIN;
         end
+      end
+      R_DRAIN: begin
+        rd_state_d = rd_wr_req_sync ? R_ACK : R_RUN;
       end
       default: rd_state_d = R_WAIT;
     endcase
   end
 
-  assign rd_clear = (rd_state_q != R_ACK) && rd_wr_req_sync;
+  assign rd_clear = rd_wr_req_sync;
   assign rd_level = gray2bin(rd_wr_gray_q) - rd_bin_q;
   assign rd_head_valid = (rd_state_q == R_RUN) && !rd_wr_req_sync && (rd_level != '0);
   assign rd_head_data = cdc_mem_q[rd_bin_q[AddrW-1:0]];
@@ -296,7 +329,17 @@ module hce_fifo_async #(
     end else begin
       rd_state_q <= rd_state_d;
       rd_req_q   <= (rd_state_d == R_WAIT);
-      rd_ack_q   <= (rd_state_d == R_ACK);
+      rd_ack_q   <= (rd_state_q == R_ACK);
+    end
+  end
+
+  // The tag follows wr_tag while wr_req is seen high, and rd_ack rises one cycle after
+  // R_ACK is entered: the write side never samples a new rd_ack with the tag from before.
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin : rd_tag_reg
+    if (!rd_rst_ni) begin
+      rd_tag_q <= 1'b0;
+    end else if (rd_wr_req_sync) begin
+      rd_tag_q <= rd_wr_tag_sync;
     end
   end
 
