@@ -305,15 +305,20 @@ Function
   write domain and read in the read domain only after the pointer that covers a word has
   crossed.
 Reset rules
-  Either reset alone empties the FIFO through a clear sequence over level signals (no reset
-  crosses a domain; every output changes on its own clock): the write side, after its reset or
-  on a clear request of the read side, holds ``wr_ready_o`` low and raises a request; the read
-  side holds ``rd_valid_o`` low, clears its pointer and acknowledges; the write side clears its
-  pointer and drops the request; the read side runs again once it sees the request low and a
-  zero write pointer, and the write side two cycles after it sees the acknowledge low. Words
-  still in the FIFO when a reset starts are dropped; for a few read cycles after a write reset
-  starts, words written before it may still be read. Every word written after the FIFO is
-  ready again is delivered.
+  Either reset alone empties the FIFO through a four-phase clear over level signals (no reset
+  crosses a domain; every output changes on its own clock), at any moment and any ratio of the
+  two clocks: the write side, after its reset or on a clear request of the read side, holds
+  ``wr_ready_o`` low and raises a request that carries a tag bit, new for each request (after
+  a write reset, the inverse of the tag the read side shows once a sample taken after the
+  reset has crossed); the read side, while it sees the request, holds ``rd_valid_o`` low,
+  clears its pointer, copies the tag and then acknowledges; the write side takes only an
+  acknowledge with its own tag, so never one left from an earlier request (a read reset that
+  forced the acknowledge low, or a write reset while the read side still acknowledged), then
+  clears its pointer and drops the request; the read side runs again one cycle after it sees
+  the request low, when the write pointer sampled with that level has arrived, and the write
+  side two cycles after it sees the acknowledge low. Words still in the FIFO when a reset
+  starts are dropped; for a few read cycles after a write reset starts, words written before
+  it may still be read. Every word written after the FIFO is ready again is delivered.
 Parameters
   ``Width`` (at least 1), ``Depth``, ``OutReg`` (0 or 1, default 0); derived ``AddrW``,
   ``PtrW``. With ``OutReg`` = 1 the read side has an output register: ``rd_data_o`` and
@@ -326,11 +331,14 @@ Ports
   side ``rd_clk_i``, ``rd_rst_ni``, ``rd_valid_o``, ``rd_ready_i``, ``rd_data_o``.
 Latency
   A word written on a ``wr_clk_i`` edge can be taken on the fourth or fifth ``rd_clk_i`` edge
-  after it (fifth or sixth with ``OutReg`` = 1). With both sides always ready and ``Depth`` of 8 or more, one word moves per cycle
-  of the slower clock.
+  after it (fifth or sixth with ``OutReg`` = 1). With both sides always ready and ``Depth``
+  of 8 or more, one word moves per cycle of the slower clock. A clear takes a few cycles of
+  each clock per phase (each level crosses a two-flop synchronizer).
 Handshakes
   Valid/ready on both sides. Flags: ``wr_ready_o`` low when full, ``rd_valid_o`` low when
-  empty, as each side sees the other's pointer.
+  empty, as each side sees the other's pointer. Inside: the clear request and acknowledge are
+  a four-phase handshake with a tag bit; the read side's clear request is held until it
+  acknowledges a request.
 
 hce_inc_prefix: parallel-prefix incrementer
 -------------------------------------------

@@ -4,18 +4,22 @@ Rules checked (common-cell interface, the same Tracker as the ratio test): words
 write order, at most once; no word written before a reset is read once the FIFO is ready
 again; every word written after the FIFO is ready again is read; wr_ready_o and rd_valid_o
 stay low during a reset. The read clock is 4 to 12 times slower than the write clock. Each
-of 40 rounds runs random traffic, then one of:
+of 150 rounds runs random traffic, then one of:
 - a read reset, then, 0 to 4 read periods later (drawn at random, to the picosecond), a
   short write reset: it lands while the read side may still answer the clear of its own
   reset, and on any phase of the read clock;
-- a write reset, then a second write reset 0 to 4 read periods after the first: the second
-  comes while the read side may still acknowledge the clear of the first;
-- a read reset and a write reset in the same read period.
-Each round ends with 30 read periods of traffic, a drain (no writes, the read side always
+- 2 to 4 write resets of one write cycle, 2 write periods to 2 read periods apart: each
+  may come while the read side still acknowledges the clear of the one before;
+- a read reset and a write reset in the same read period;
+- a write reset, a read reset 1 to 4 read periods later (while the read side may be
+  acknowledging the first clear), and a write reset 1 to 6 read periods after that.
+Each round ends with 15 read periods of traffic, a drain (no writes, the read side always
 ready, Depth + 20 read periods) and a check that every word written in the round after the
 FIFO was ready again was read. The write and read sides are always willing in half
 the rounds (the FIFO holds words when the reset comes) and random in the others.
 """
+
+import os
 
 import cocotb
 from cocotb.triggers import Timer
@@ -31,7 +35,8 @@ async def fifo_async_close_resets_slow_read(dut):
     width = param(dut, "Width")
     capacity = param(dut, "Depth") + param(dut, "OutReg", 0)
     rng = rng_for(dut, salt=1)
-    dut._log.info(f"seed {cocotb.RANDOM_SEED}")
+    seed = int(os.environ.get("RANDOM_SEED", getattr(cocotb, "RANDOM_SEED", 1)))
+    dut._log.info(f"random seed {seed} (cc_util.rng_for, salt 1)")
     tr = Tracker(dut._log)
     ctl = {"stop": False, "p_wr": 0.0, "p_rd": 0.0, "wr_reset": 0, "rd_reset": 0, "tokens": 0,
            "mask": (1 << min(width, 24)) - 1, "push_count": 0, "pop_count": 0, "margin": 0}
@@ -58,7 +63,7 @@ async def fifo_async_close_resets_slow_read(dut):
     cocotb.start_soon(reader(dut, tr, ctl, rng))
     cocotb.start_soon(mark_release(tr))
 
-    kinds = {"read then write": 0, "write train": 0, "both": 0}
+    kinds = {"read then write": 0, "write train": 0, "both": 0, "write read write": 0}
     for _ in range(ROUNDS):
         if rng.random() < 0.5:
             ctl["p_wr"], ctl["p_rd"] = 1.0, 1.0
@@ -75,10 +80,16 @@ async def fifo_async_close_resets_slow_read(dut):
             for _ in range(rng.randint(2, 4)):
                 ctl["wr_reset"] = 1
                 await Timer(rng.randint(2 * wr_period, 2 * rd_period), unit="ps")
-        else:
+        elif kind == "both":
             ctl["rd_reset"] = 1
             await Timer(rng.randint(0, rd_period), unit="ps")
             ctl["wr_reset"] = rng.randint(1, 2)
+        else:
+            ctl["wr_reset"] = 1
+            await Timer(rng.randint(rd_period, 4 * rd_period), unit="ps")
+            ctl["rd_reset"] = 1
+            await Timer(rng.randint(rd_period, 6 * rd_period), unit="ps")
+            ctl["wr_reset"] = 1
         start = len(tr.pushed)
         await Timer(15 * rd_period, unit="ps")
         ctl["p_wr"], ctl["p_rd"] = 0.0, 1.0

@@ -71,7 +71,8 @@ def run(name, toplevel, module, parameters, seed, extra=(), macros=False):
 
 @pytest.mark.parametrize("width,depth,out_reg", [(16, 4, 0), (16, 8, 0), (24, 16, 0), (16, 4, 1),
                                                  (24, 16, 1)])
-@pytest.mark.parametrize("module", ["cc_fifo_async", "cc_fifo_async_reset"])
+@pytest.mark.parametrize("module", ["cc_fifo_async", "cc_fifo_async_reset",
+                                    "cc_fifo_async_edges"])
 def test_fifo_async(width, depth, out_reg, module, seed):
     run(f"fifo_async_w{width}_d{depth}_o{out_reg}", "hce_fifo_async", module,
         {"Width": width, "Depth": depth, "OutReg": out_reg}, seed)

@@ -2,19 +2,21 @@
 //
 // Function: Depth-word FIFO (Depth a power of two >= 4), Gray-coded pointers through
 // hce_sync_2ff, a flop array written in the write domain and read in the read domain. Either
-// reset alone empties it by a clear sequence over level signals (no reset crosses a domain):
+// reset alone empties it by a four-phase clear over level signals (no reset crosses a domain):
 // (1) the write side, after its reset or on the read side's rd_req, holds wr_ready_o low and
-// raises wr_req; (2) the read side, on wr_req, holds rd_valid_o low, clears its pointer and
-// raises rd_ack; (3) the write side, on rd_ack, clears its pointer and drops wr_req; (4) the
-// read side, once wr_req is low and the write pointer it sees is zero, drops rd_ack and runs,
-// and the write side runs two cycles after it sees rd_ack low. rd_req is 1 during the read
-// reset and until step 2. The write pointer is used one read cycle after wr_req, so the read
-// side sees wr_req before any pointer a write reset disturbed. Words in the FIFO when a reset
-// starts are dropped; words written just before a write reset may still be read.
-// OutReg = 1: rd_data_o and rd_valid_o come from an output register (Depth + 1 words, full
-// throughput: the register reloads in the cycle it is read).
+// raises wr_req with a tag bit new for each request; (2) the read side, while it sees wr_req,
+// holds rd_valid_o low, clears its pointer, copies the tag and then raises rd_ack; (3) the
+// write side, on rd_ack with its own tag (never an acknowledge left from an earlier request),
+// clears its pointer and drops wr_req; (4) the read side, one cycle after it sees wr_req low,
+// drops rd_ack and runs, and the write side runs two cycles after it sees rd_ack low. rd_req
+// is 1 during the read reset and until step 2. The write pointer is used one read cycle after
+// wr_req, so the read side sees wr_req before any pointer a write reset disturbed. Words in
+// the FIFO when a reset starts are dropped; words written just before a write reset may still
+// be read. OutReg = 1: rd_data_o and rd_valid_o come from an output register (Depth + 1
+// words, full throughput: the register reloads in the cycle it is read).
 // Latency: a word written on a wr_clk edge is readable 4 to 5 rd_clk edges later (5 to 6 with
-// OutReg). Handshakes: valid/ready on both sides.
+// OutReg); a clear takes about 3 cycles of each clock per phase. Handshakes: valid/ready on
+// both sides; wr_req/rd_ack four-phase with a tag, rd_req held until the read side acknowledges.
 
 `default_nettype none
 
@@ -65,7 +67,7 @@ module hce_fifo_async #(
 
   // Clear sequence states of the write side.
   typedef enum logic [1:0] {
-    W_REQ    = 2'd0,  // request a clear, wait for rd_ack
+    W_REQ    = 2'd0,  // request a clear, wait for rd_ack with this request's tag
     W_REL    = 2'd1,  // pointer cleared, wr_req low, wait for rd_ack low
     W_SETTLE = 2'd2,  // one cycle for a read reset that dropped rd_ack to show on rd_req
     W_RUN    = 2'd3   // normal operation
@@ -74,7 +76,7 @@ module hce_fifo_async #(
   // Clear sequence states of the read side.
   typedef enum logic [1:0] {
     R_WAIT  = 2'd0,  // after the read reset: rd_req high, wait for wr_req
-    R_ACK   = 2'd1,  // pointer cleared, rd_ack high, wait for wr_req low and a zero pointer
+    R_ACK   = 2'd1,  // pointer cleared, rd_ack high (a cycle after entry), wait for wr_req low
     R_RUN   = 2'd2,  // normal operation
     R_DRAIN = 2'd3   // wr_req seen low: one cycle for the pointer sampled with it to arrive
   } rd_state_e;
