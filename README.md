@@ -218,7 +218,7 @@ summary. Figures below are seed 1.
 | `make test-full` (every group on both configurations, seeds 1 to 3) | not run on this revision | none | `make test-full` |
 | Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (whole set about 30,000 and 40,000 CPU s) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s | none | `make lint-verilator` (run with `--stats`) |
-| SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr, hce_fifo_async), each at two or three parameter sets: full proofs, one line per set (doc/testplan.rst, "Formal proofs") | 17 of 19 proved; 59 s wall for all 19 (longest 18 s, hce_arb_wrr at N 8) on the loaded machine; hce_fifo_async at Depth 4 and 8 fails (counterexamples, see "Known issues"), so the target fails | every set proved, none failed or undecided (not met) | `make formal` |
+| SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr, hce_fifo_async), each at two or three parameter sets: full proofs, one line per set (doc/testplan.rst, "Formal proofs") | 18 of 19 proved, none failed; about 5 min wall for all 19 on the loaded machine (longest proved 90 s, hce_fifo_async at Depth 4); hce_fifo_async at Depth 8 undecided at the 300 s limit (see "Known issues"), so the target fails | every set proved, none failed or undecided (not met) | `make formal` |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -497,19 +497,11 @@ Timing, area and flow:
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr`, the synthesized-netlist simulation, and the coverage and mutant targets do not
   exist yet.
-- `make formal` fails on hce_fifo_async (Depth 4 and 8, two free clocks and free resets): its
-  bound hce_fifo_chk finds the read side's level above Depth at Depth 4 (step 50) and the
-  write side's at Depth 8 (step 41; that trace also shows the read side popping after a
-  clear with the write pointer at zero, not analysed further). The Depth 4 counterexample:
-  while the read side still acknowledges an earlier clear (R_ACK, rd_ack high), a write reset
-  comes on a read clock edge, whose pointer synchronizer takes the old write pointer (3
-  words); the write side takes the stale rd_ack as the answer to its new request and drops
-  wr_req after 3 write clock edges, with no read clock edge between, so the read side never
-  sees the request, returns to R_RUN on a zero pointer, pops the stale words and ends one
-  word ahead of the cleared write pointer (level 7 of 4): later words are corrupted until the
-  next reset. It needs a read clock with no edge for several write clock edges (a read clock
-  several times slower; the engine bridges run at 500 / 400 MHz); the common-cell bench
-  (ratios up to 4.4:1, resets under traffic) passes. Not fixed.
+- `make formal` does not decide hce_fifo_async at Depth 8 (two free clocks and free resets):
+  abc pdr reaches the 300 s limit in the run of all 19 sets on the loaded machine (Depth 4
+  is proved in 90 s); the same task run alone, in a copy of the job with a 900 s limit, was
+  proved in 210 s, so the proof is near the limit rather than failing. Until it is decided
+  within the limit, the target fails.
 - `make formal` proves hce_arb_wrr's turn and starvation rules at N 2 with 8-bit weights and
   at N 3 and N 8 with 2-bit weights, not at N 8 with 8-bit weights (Datacenter-RoT's queue
   arbiter): abc pdr and k-induction with bitwuzla, yices or boolector do not decide that set
