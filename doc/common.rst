@@ -475,6 +475,16 @@ hce_fifo_async      order, no loss, no duplication; full and empty   Width 16/24
                     either or both sides under traffic; steady
                     throughput; six fixed clock ratios (either side
                     faster, up to 4.4:1, jitter) and three random
+                    cc_fifo_async_reset: resets of one side close
+                    together (a read reset then a write reset,
+                    trains of write resets, both together,
+                    write-read-write), read clock 4 to 12 times
+                    slower; after each, every word written once
+                    ready again is read. cc_fifo_async_edges: a
+                    fixed interleaving of both clocks and resets
+                    (write resets on read edges while the read side
+                    acknowledges the clear before), then 40 words in
+                    order with free clocks
 hce_secded_enc/dec  every single-bit error position corrected and    DataWidth 32, 64, 66, 72,
 (cc_secded)         flagged with the right data; every pair of       128, 130, 144
                     positions flagged uncorrectable, never
