@@ -1,11 +1,13 @@
 """hce_fifo_async: a fixed interleaving of both clocks with resets of each side alone.
 
 The schedule below gives, in steps of 10 ns, each clock's level, each reset, when a word is
-offered (it stays offered until taken or a write reset) and the read ready input: clocks with irregular gaps (the read clock often several times
-slower than the write clock), a read reset while the read side acknowledges the first clear,
-then write resets that start on a read clock edge while the read side acknowledges the clear
-before (steps 14 and 34), with words written between them. Inputs change 1 ns after the
-clock edges of a step, so each edge samples the inputs of the step before it.
+offered (it stays offered until taken or a write reset) and the read ready input. The clocks
+have irregular gaps (the read clock often several times slower than the write clock). A read
+reset comes while the read side acknowledges the first clear (step 7); a write reset starts
+on a read clock edge during the write side's clear (step 14); after 3 words are written, a
+write reset starts on a read clock edge while the read side acknowledges a clear (step 34).
+Inputs change 1 ns after the clock edges of a step, so each edge samples the inputs of the
+step before it.
 
 Rules checked (common-cell interface): every word read was written, in write order, at most
 once (words in the FIFO when a reset starts may be dropped, and a few written just before a
