@@ -74,6 +74,8 @@ module hce_rdma_chk #(
     input wire logic             [          AxiCntW-1:0]                axi_credit_count,
     input wire logic             [       NumClients-1:0][ SlotCntW-1:0] resv_held_q,
     input wire logic             [         SlotCntW-1:0]                resv_spare_q,
+    input wire logic                                                    resv_free_q,
+    input wire logic             [       NumClients-1:0]                resv_free_client,
     // Internal: drain and packers
     input wire logic             [       NumClients-1:0]                drain_gnt,
     input wire logic                                                    drain_slots_adv,
@@ -326,11 +328,16 @@ module hce_rdma_chk #(
   else $error("free strobe %b not one-hot or not the granted client", drain_free_client);
 
   // -----------------------------------------------------------------------------------------------
-  // Slot reservation: held slots per client add up with the free slots, and the spare count is
-  // the free slots minus the clients holding none (so never below zero).
+  // Slot reservation. The counts take a free one cycle after the slot table (resv_free_q): in
+  // that cycle the freed slot is both a free credit and still held by its client. Held slots per
+  // client add up with the free slots counted so; the spare count is those free slots minus the
+  // clients holding none, never below zero, so a client holding none always finds a credit; a
+  // free is of a client that holds a slot, and one-hot.
   // -----------------------------------------------------------------------------------------------
   int unsigned chk_held_sum;
   int unsigned chk_held_none;
+  int unsigned chk_resv_credits;  // free slots as the reservation counts them
+  logic [NumClients-1:0] chk_held_zero;  // client holds no slot
 
   always_comb begin : held_sum
     chk_held_sum  = 0;
@@ -338,27 +345,42 @@ module hce_rdma_chk #(
     for (int unsigned c = 0; c < NumClients; c++) begin
       chk_held_sum += 32'(resv_held_q[c]);
       chk_held_none += 32'(resv_held_q[c] == '0);
+      chk_held_zero[c] = (resv_held_q[c] == '0);
     end
+    chk_resv_credits = 32'(slot_credit_count) - 32'(resv_free_q);
   end
 
   a_resv_sum :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      chk_held_sum + 32'(slot_credit_count) == NumSlots)
+      32'(slot_credit_count) >= 32'(resv_free_q) && chk_held_sum + chk_resv_credits == NumSlots)
   else
     $error(
-        "slots held per client (%0d) and free (%0d) do not add up", chk_held_sum, slot_credit_count
+        "slots held per client (%0d) and free (%0d, %0d pending) do not add up",
+        chk_held_sum,
+        slot_credit_count,
+        resv_free_q
     );
   a_resv_spare :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      32'(slot_credit_count) >= chk_held_none &&
-      32'(resv_spare_q) == 32'(slot_credit_count) - chk_held_none)
+      chk_resv_credits >= chk_held_none &&
+      32'(resv_spare_q) == chk_resv_credits - chk_held_none)
   else
     $error(
-        "spare slots %0d, free %0d, clients holding none %0d",
+        "spare slots %0d, free %0d (%0d pending), clients holding none %0d",
         resv_spare_q,
         slot_credit_count,
+        resv_free_q,
         chk_held_none
     );
+  a_resv_none_credit :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      chk_held_none != 0 |-> slot_credit_count != '0)
+  else $error("%0d clients hold no slot and no slot is free", chk_held_none);
+  a_resv_free_held :
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
+      resv_free_client
+  ) && ((resv_free_client != '0) == resv_free_q) && ((resv_free_client & chk_held_zero) == '0))
+  else $error("reservation free of client %b, which holds no slot", resv_free_client);
   // -----------------------------------------------------------------------------------------------
   // Drain room and overflow
   // -----------------------------------------------------------------------------------------------
