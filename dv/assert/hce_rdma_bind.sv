@@ -55,7 +55,7 @@ bind hce_rdma hce_rdma_chk #(
     .axi_credit_count    (axi_credit_count),
     .resv_held_q         (resv_held_q),
     .resv_spare_q        (resv_spare_q),
-    .resv_free_q         (resv_free_q),
+    .slots_free          (slots_free),
     .resv_free_client    (resv_free_client),
     .drain_gnt           (drain_gnt),
     .drain_slots_adv     (drain_slots_adv),

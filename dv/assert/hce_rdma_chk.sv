@@ -74,7 +74,7 @@ module hce_rdma_chk #(
     input wire logic             [          AxiCntW-1:0]                axi_credit_count,
     input wire logic             [       NumClients-1:0][ SlotCntW-1:0] resv_held_q,
     input wire logic             [         SlotCntW-1:0]                resv_spare_q,
-    input wire logic                                                    resv_free_q,
+    input wire logic                                                    slots_free,
     input wire logic             [       NumClients-1:0]                resv_free_client,
     // Internal: drain and packers
     input wire logic             [       NumClients-1:0]                drain_gnt,
@@ -279,10 +279,18 @@ module hce_rdma_chk #(
     end
   end
 
+  // A freed slot is no longer busy in the cycle its credit returns (slots_free), so that cycle
+  // counts it neither way.
   a_slot_credits :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      32'(slot_credit_count) + chk_busy_count == NumSlots)
-  else $error("slot credits %0d disagree with %0d busy slots", slot_credit_count, chk_busy_count);
+      32'(slot_credit_count) + chk_busy_count + 32'(slots_free) == NumSlots)
+  else
+    $error(
+        "slot credits %0d disagree with %0d busy slots (%0d returning)",
+        slot_credit_count,
+        chk_busy_count,
+        slots_free
+    );
   a_axi_credits :
   assert property (@(posedge clk_i) disable iff (chk_off)
       32'(inflight_q) + 32'(axi_credit_count) <= NumOutstanding)
@@ -328,16 +336,14 @@ module hce_rdma_chk #(
   else $error("free strobe %b not one-hot or not the granted client", drain_free_client);
 
   // -----------------------------------------------------------------------------------------------
-  // Slot reservation. The counts take a free one cycle after the slot table (resv_free_q): in
-  // that cycle the freed slot is both a free credit and still held by its client. Held slots per
-  // client add up with the free slots counted so; the spare count is those free slots minus the
-  // clients holding none, never below zero, so a client holding none always finds a credit; a
-  // free is of a client that holds a slot, and one-hot.
+  // Slot reservation: held slots per client add up with the free slots, and the spare count is
+  // the free slots minus the clients holding none (so never below zero): a client holding none
+  // always finds a credit. A free is one-hot, with the credit's return, and of a client that
+  // holds a slot.
   // -----------------------------------------------------------------------------------------------
-  int unsigned chk_held_sum;
-  int unsigned chk_held_none;
-  int unsigned chk_resv_credits;  // free slots as the reservation counts them
-  logic [NumClients-1:0] chk_held_zero;  // client holds no slot
+  int unsigned                  chk_held_sum;
+  int unsigned                  chk_held_none;
+  logic        [NumClients-1:0] chk_held_zero;  // client holds no slot
 
   always_comb begin : held_sum
     chk_held_sum  = 0;
@@ -347,29 +353,24 @@ module hce_rdma_chk #(
       chk_held_none += 32'(resv_held_q[c] == '0);
       chk_held_zero[c] = (resv_held_q[c] == '0);
     end
-    chk_resv_credits = 32'(slot_credit_count) - 32'(resv_free_q);
   end
 
   a_resv_sum :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      32'(slot_credit_count) >= 32'(resv_free_q) && chk_held_sum + chk_resv_credits == NumSlots)
+      chk_held_sum + 32'(slot_credit_count) == NumSlots)
   else
     $error(
-        "slots held per client (%0d) and free (%0d, %0d pending) do not add up",
-        chk_held_sum,
-        slot_credit_count,
-        resv_free_q
+        "slots held per client (%0d) and free (%0d) do not add up", chk_held_sum, slot_credit_count
     );
   a_resv_spare :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      chk_resv_credits >= chk_held_none &&
-      32'(resv_spare_q) == chk_resv_credits - chk_held_none)
+      32'(slot_credit_count) >= chk_held_none &&
+      32'(resv_spare_q) == 32'(slot_credit_count) - chk_held_none)
   else
     $error(
-        "spare slots %0d, free %0d (%0d pending), clients holding none %0d",
+        "spare slots %0d, free %0d, clients holding none %0d",
         resv_spare_q,
         slot_credit_count,
-        resv_free_q,
         chk_held_none
     );
   a_resv_none_credit :
@@ -379,7 +380,7 @@ module hce_rdma_chk #(
   a_resv_free_held :
   assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
       resv_free_client
-  ) && ((resv_free_client != '0) == resv_free_q) && ((resv_free_client & chk_held_zero) == '0))
+  ) && ((resv_free_client != '0) == slots_free) && ((resv_free_client & chk_held_zero) == '0))
   else $error("reservation free of client %b, which holds no slot", resv_free_client);
   // -----------------------------------------------------------------------------------------------
   // Drain room and overflow

@@ -279,27 +279,18 @@ module hce_rdma #(
   // this breaks the deadlock where one lane of a paired core holds every slot while the core
   // waits for the other lane's data.
   // Timing: the slot free comes late in its cycle (the drain's grant, the last-item and
-  // quarantine selects), so it is registered (resv_free_q, resv_free_slot_q) and the freed
-  // slot's client is looked up in the next cycle; the counts move a cycle after the slot's
-  // credit has returned. No path runs from the slot pointers through the drain arbiter, the
-  // client lookup and the issue grant into the counts in one cycle.
-  // Why the rule still holds: the counts see the slot table as it was one cycle earlier. In that
-  // view the freed slot is still held by its client, so the free slots counted are the credits
-  // minus the pending free (never more than the credits) and the clients holding none are a
-  // subset of the real ones; resv_spare_q is exactly that view's free slots minus its clients
-  // holding none, and every take moves the view and the credits alike. A client that the view
-  // counts as holding none therefore always finds a credit; a client that has just freed its
-  // last slot is counted as holding one for a cycle, so it may wait that cycle while the spare
-  // count is 0 (more conservative, never less).
+  // quarantine selects), so the slot table registers it (slots_free, slots_free_slot name the
+  // slot freed in the cycle before) and returns its credit from that register; the freed slot's
+  // client is looked up, and the counts move, in that same later cycle. No path runs from the
+  // slot pointers through the drain arbiter, the client lookup and the issue grant into the
+  // counts or the credits in one cycle. The credits and the counts take a free in the same
+  // cycle, so the counts match the credits in every cycle and the rule holds unchanged; a freed
+  // slot counts as free (for every client) one cycle later than it is drained.
   // -----------------------------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumClients-1:0]               drain_free_client;  // the drain ended a slot (checker)
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                slots_free;  // a slot is freed now
-  logic [     SlotW-1:0]               slots_free_slot;  // that slot
-  logic                                resv_free_q;  // a slot was freed last cycle
-  logic [     SlotW-1:0]               resv_free_slot_q;  // that slot
-  logic [NumClients-1:0]               resv_free_client;  // its client (one-hot or zero)
+  logic [NumClients-1:0]               resv_free_client;  // a slot of this client was freed
   logic [NumClients-1:0][SlotCntW-1:0] resv_held_q;  // slots held per client
   logic [NumClients-1:0]               resv_none;  // client holds no slot
   logic [NumClients-1:0]               resv_one;  // client holds exactly one slot
@@ -308,23 +299,6 @@ module hce_rdma #(
   logic                                resv_spare_en;
 
   localparam logic [SlotCntW-1:0] SpareInit = SlotCntW'(NumSlots - NumClients);
-
-  // The slot table's free, one cycle late (at most one per cycle). The slot's client register
-  // is still the freed burst's in the next cycle: a slot allocated in that cycle writes it at
-  // the cycle's end.
-  always_ff @(posedge clk_i or negedge rst_ni) begin : resv_free_reg
-    if (!rst_ni) begin
-      resv_free_q <= 1'b0;
-    end else begin
-      resv_free_q <= slots_free;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : resv_free_slot_reg
-    if (slots_free) begin
-      resv_free_slot_q <= slots_free_slot;
-    end
-  end
 
   always_comb begin : resv_flags
     for (int unsigned c = 0; c < NumClients; c++) begin
@@ -479,6 +453,8 @@ module hce_rdma #(
   logic [NumSlots-1:0] to_slot_tout;  // pulse: the slot's burst timed out
   logic [NumSlots-1:0] to_slot_quar;  // the slot is quarantined
   logic [NumSlots-1:0] slot_item_fill;
+  logic slots_free;  // a slot's credit returns (freed last cycle; its client's count drops)
+  logic [SlotW-1:0] slots_free_slot;
 
   hce_rdma_slots #(
       .DataWidth(DataWidth),
@@ -754,11 +730,11 @@ module hce_rdma #(
     end
   end
 
-  // The reservation's registered free: its client from the slot's client register, written at
-  // issue and not rewritten before the end of the cycle after the free.
+  // The reservation's free (registered in the slot table): its client from the slot's client
+  // register, written at issue and not rewritten before the end of the cycle after the free.
   always_comb begin : resv_free_lookup
     for (int unsigned c = 0; c < NumClients; c++) begin
-      resv_free_client[c] = resv_free_q && (slot_client_q[resv_free_slot_q] == ClientW'(c));
+      resv_free_client[c] = slots_free && (slot_client_q[slots_free_slot] == ClientW'(c));
     end
   end
 
@@ -782,13 +758,13 @@ module hce_rdma #(
       .ev_o        (ras_to_ev_o)
   );
 
-  // Idle: no command held, every slot and AXI credit returned and counted by the reservation,
-  // nothing in the read pipeline, no byte held or queued in a packer.
+  // Idle: no command held, every slot and AXI credit returned, nothing in the read pipeline,
+  // no byte held or queued in a packer.
   assign idle_o = !(|split_busy) && (slot_credit_count == ($clog2(
       NumSlots + 1
   ))'(NumSlots)) && (axi_credit_count == ($clog2(
       NumOutstanding + 1
-  ))'(NumOutstanding)) && !drain_busy && !(|pack_busy) && !r_valid_s1 && !resv_free_q;
+  ))'(NumOutstanding)) && !drain_busy && !(|pack_busy) && !r_valid_s1;
 
 endmodule
 
