@@ -184,9 +184,10 @@ Slots
   Slot s owns read-buffer beats ``16s .. 16s + 15`` and AXI ID s. A granted burst takes the
   lowest free slot; one slot credit (``hce_credit_cnt``, ``NumSlots`` credits) is taken with
   it. The slot records ``ARLEN``, the first byte of beat 0, the bytes of the last beat, whether
-  it ends a command or a job, and counts beats received and items drained. A slot and its credit
-  are freed when its last item is drained; by then every beat of its burst has arrived (an item
-  is drained only after its beat is written), so the burst's ``RLAST`` has been seen.
+  it ends a command or a job, and counts beats received and items drained. A slot is freed when
+  its last item is drained, and its credit returns in the next cycle (below, "Reservation
+  timing"); by then every beat of its burst has arrived (an item is drained only after its beat
+  is written), so the burst's ``RLAST`` has been seen.
 
 AXI credits
   ``NumOutstanding`` credits (``hce_credit_cnt``): one taken with each AR issued, one returned
@@ -210,6 +211,17 @@ Reservation
   lanes of one paired core, say), and neither would ever move: a deadlock between credits and
   slots. With it, a stalled client holds at most ``NumSlots - (NumClients - 1)`` slots and every
   other client progresses at least one burst at a time.
+
+Reservation timing
+  The slot table's free comes late in its cycle (after the drain's arbiter, the last-item and
+  quarantine selects), so the slot table registers it: the slot's busy flag clears in the cycle
+  of its last drain, and in the next cycle the registered free returns the slot's credit and names
+  the slot (``free_o``, ``free_slot_o``) to the reservation, which looks up the slot's client
+  (the slot's client register is rewritten only at the end of that cycle, if the slot is taken
+  again in it) and moves the held and spare counts. The credits and the counts take each free in
+  the same cycle, so ``resv_spare_q`` equals the free credits minus the clients holding none in
+  every cycle and the rule holds unchanged. Cost: a freed slot counts as a free credit one cycle
+  later than before (it may still be allocated in the next cycle when another credit is free).
 
 Reorder by ID
 -------------
@@ -313,13 +325,18 @@ The paths that set ``aclk`` (2.0 ns) and how they are cut:
 * Drain: per-slot item flags are compares of registers (no adder); a 16:1 selection by the
   registered head slot, the 9-way arbiter, and one-hot AND-OR terms to the buffer read address,
   the slot counters and the order FIFO pop.
+* Reservation and slot credits: the slot free (at the end of the drain path) is registered in
+  the slot table before the credit counter, the client lookup and the held and spare counts
+  (above, "Reservation timing"), so that the slot pointers, the drain arbiter, the free, the
+  lookup and the counts are not one path. Cost: a slot's credit returns one cycle later.
 * Realignment: split over three registers as above (rotation amount, rotated beat, merged beat).
 * SECDED: the RAM wrapper registers the RAM output and registers the decoded word (read latency
   2); the decode has a cycle of its own.
 * R input: registered before the buffer write; ``RREADY`` is a flop.
 
 The figures of the whole-block synthesis (``make synth``) are in the README and in
-:doc:`integration`.
+:doc:`integration`; the read DMA alone at Datacenter-RoT is synthesized and timed by
+``make synth-rdma`` (ports at 20 % of the period), its figures in the README.
 
 Ordering and hazards
 --------------------
@@ -349,12 +366,14 @@ Assertions
   crossing, ``ARID`` a slot number, at most ``NumOutstanding`` bursts in flight, no ID reused
   while in flight, every R beat for an ID in flight, ``RLAST`` exactly on the burst's last beat,
   ``RREADY`` high out of reset (the in-flight model uses the ports only);
-* credits: slot and AXI credits within 0 to their maximum, slot credits plus busy slots equal
-  ``NumSlots``, AXI credits plus bursts in flight at most ``NumOutstanding``, a burst issued only
-  with a slot credit into a free slot and an AR only with an AXI credit, a slot freed only when
-  busy;
+* credits: slot and AXI credits within 0 to their maximum, slot credits plus busy slots (plus a
+  slot whose credit returns in that cycle) equal ``NumSlots``, AXI credits plus bursts in flight
+  at most ``NumOutstanding``, a burst issued only with a slot credit into a free slot and an AR
+  only with an AXI credit, a slot freed only when busy;
 * reservation: held slots per client plus free slots equal ``NumSlots``; free slots at least the
-  clients holding none; the spare register equals their difference;
+  clients holding none, and a credit free whenever a client holds none; the spare register
+  equals their difference; a free is one-hot, comes with the credit's return, and is of a client
+  that holds a slot;
 * one-hot selects: issue grant, drain grant, free strobe (and the free strobe is the granted
   client's);
 * the drain's room count (items in flight plus FIFO level at most ``OutDepth``), no write to a

@@ -114,10 +114,10 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   crosses between the clocks), clock gate, arbiters, credit counter, register slice,
   parallel-prefix incrementer.
 - Synthesis (syn/): one top-level SDC, `make synth` of the whole block in both configurations,
-  `make synth-core`, `make synth-ctx`, `make synth-seq` and `make synth-disp` for the core,
-  the context store, the sequencer and the dispatcher alone, OpenSTA at the ASAP7 slow
-  corner; every crossing constrained by the common cells' instance names, and a run fails on
-  a missing cell, report line or negative slack.
+  `make synth-core`, `make synth-ctx`, `make synth-seq`, `make synth-disp` and
+  `make synth-rdma` for the core, the context store, the sequencer, the dispatcher and the
+  read DMA alone, OpenSTA at the ASAP7 slow corner; every crossing constrained by the common
+  cells' instance names, and a run fails on a missing cell, report line or negative slack.
 - Software (sw/): the register header generated from rtl/csr/hce_regs.rdl (`make regs`;
   `make lint` fails when it or the register document is stale) and a C driver with key,
   session, chain and tree descriptor builders and the programming guide's recovery from a
@@ -153,8 +153,8 @@ make lint     # Verilator -Wall and slang on both configurations, Verible format
 make elab     # Yosys read_slang of the whole design: no latch, loop, undriven or multi-driven net
 make synth    # OpenROAD flow synthesis of the whole block, both configurations, OpenSTA at the
               # ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz); make synth-core, synth-ctx,
-              # synth-seq and synth-disp: the core, the context store, the sequencer and the
-              # dispatcher alone
+              # synth-seq, synth-disp and synth-rdma: the core, the context store, the
+              # sequencer, the dispatcher and the read DMA alone
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
@@ -207,6 +207,7 @@ summary. Figures below are seed 1.
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user (operation and report through the word crossing cell) | 26 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT, seed 1) |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +303.4 ps, at the parity bit of lane a (the lane data registers: +651.1 ps) (78,875 cells, 9,991 um2; hold +77.8 ps; before the bank parity change: +404.1 ps, 77,310 cells, 9,829 um2) | 0 or more | `make synth-core` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT (before the context hold levels were added to the window) | +389.3 / +652.1 ps (49,205 cells, 6,513 um2) and +423.3 / +635.4 ps (83,366 cells, 11,318 um2); before the checks moved ahead of the input register, Secure-boot +282.9 ps | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
+| Read DMA alone, Datacenter-RoT (128-bit, 16 outstanding reads, 4 KiB buffer, 9 clients), aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register / into the slot reservation's counts (`resv_spare_q`, `resv_held_q`) / into the slot credit counter | +209.0 ps (the read buffer's injection-done output `ras_inj_done_o`, a path this change does not touch: +118.9 to +314.9 ps between runs) / +480.1 ps / +440.7 ps (from the command port) / +696.7 ps (89,976 cells, 14,895 flops, 13,837 um2 with six fakeregfile_128x64 macros); before the slot free was registered: +118.9 / +317.5 / +317.5 / +639.0 ps, the reservation's path from a slot's read pointer through the drain arbiter, the free and the client lookup (89,967 cells, 14,890 flops, 13,730 um2) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-rdma` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
 | Whole block, Secure-boot, flat synthesis of the revision before the session control's count split, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +145 ps / -24 ps (not met: TNS -88 ps, the session control's 96-bit count increment, `hce_pad_sess` `cnt_q` to `sum_hi_inc_q`); hold +28 / +47 ps; crossings +1,584 / +542 / +1,782 ps; 466,396 cells, 63,732 um2, 6 RAM macros (the run exits 1 on the negative slack) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
@@ -479,6 +480,17 @@ Timing, area and flow:
   crossing cell's hold registers by `*_hold.cdc_hold_q*`, the synchronizers, the FIFO storage)
   were checked with OpenSTA on the stock flow's flat netlist of one RAS crossing (hce_ras_cdc)
   alone, not on a whole-block netlist of this revision.
+- A flat Datacenter-RoT synthesis (`syn/top/run.sh datacenter_rot`) of the revision before the
+  read DMA's registered slot free missed aclk by 332 ps on the slot reservation (a slot's read
+  pointer through the drain arbiter, the slot free and the freed slot's client lookup into
+  `resv_spare_q`) and by 4 ps on the same free into the slot credit counter. Both now start
+  from the slot table's registered free (doc/rdma.rst, "Reservation timing"); this is measured
+  on the read DMA alone only (`make synth-rdma`), where the old reservation path had 650 ps
+  more margin than in the flat netlist. The next read DMA paths of that flat netlist are not
+  changed: the dispatcher's job register through the command port, the splitter's
+  pass-through and burst arithmetic and the issue multiplexer into the slot table's burst
+  description and the AR slice (`u_disp.u_win.iss_job_o` to `u_rdma.u_slots.beats_q`, -236 ps;
+  `len_q` and the AR slice's skid register, -155 ps).
 - The 64-byte latency has 2 cycles of margin (318 of 320; the engine bridge's return slice adds
   one cycle); the completion record is not prepared while the digest is written. Sending W
   without waiting for its AW did not shorten it (318 again, Datacenter-RoT seed 1): the first W
