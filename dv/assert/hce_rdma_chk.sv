@@ -74,6 +74,8 @@ module hce_rdma_chk #(
     input wire logic             [          AxiCntW-1:0]                axi_credit_count,
     input wire logic             [       NumClients-1:0][ SlotCntW-1:0] resv_held_q,
     input wire logic             [         SlotCntW-1:0]                resv_spare_q,
+    input wire logic                                                    slots_free,
+    input wire logic             [       NumClients-1:0]                resv_free_client,
     // Internal: drain and packers
     input wire logic             [       NumClients-1:0]                drain_gnt,
     input wire logic                                                    drain_slots_adv,
@@ -277,10 +279,18 @@ module hce_rdma_chk #(
     end
   end
 
+  // A freed slot is no longer busy in the cycle its credit returns (slots_free), so that cycle
+  // counts it neither way.
   a_slot_credits :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      32'(slot_credit_count) + chk_busy_count == NumSlots)
-  else $error("slot credits %0d disagree with %0d busy slots", slot_credit_count, chk_busy_count);
+      32'(slot_credit_count) + chk_busy_count + 32'(slots_free) == NumSlots)
+  else
+    $error(
+        "slot credits %0d disagree with %0d busy slots (%0d returning)",
+        slot_credit_count,
+        chk_busy_count,
+        slots_free
+    );
   a_axi_credits :
   assert property (@(posedge clk_i) disable iff (chk_off)
       32'(inflight_q) + 32'(axi_credit_count) <= NumOutstanding)
@@ -327,10 +337,13 @@ module hce_rdma_chk #(
 
   // -----------------------------------------------------------------------------------------------
   // Slot reservation: held slots per client add up with the free slots, and the spare count is
-  // the free slots minus the clients holding none (so never below zero).
+  // the free slots minus the clients holding none (so never below zero): a client holding none
+  // always finds a credit. A free is one-hot, with the credit's return, and of a client that
+  // holds a slot.
   // -----------------------------------------------------------------------------------------------
-  int unsigned chk_held_sum;
-  int unsigned chk_held_none;
+  int unsigned                  chk_held_sum;
+  int unsigned                  chk_held_none;
+  logic        [NumClients-1:0] chk_held_zero;  // client holds no slot
 
   always_comb begin : held_sum
     chk_held_sum  = 0;
@@ -338,6 +351,7 @@ module hce_rdma_chk #(
     for (int unsigned c = 0; c < NumClients; c++) begin
       chk_held_sum += 32'(resv_held_q[c]);
       chk_held_none += 32'(resv_held_q[c] == '0);
+      chk_held_zero[c] = (resv_held_q[c] == '0);
     end
   end
 
@@ -359,6 +373,15 @@ module hce_rdma_chk #(
         slot_credit_count,
         chk_held_none
     );
+  a_resv_none_credit :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      chk_held_none != 0 |-> slot_credit_count != '0)
+  else $error("%0d clients hold no slot and no slot is free", chk_held_none);
+  a_resv_free_held :
+  assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
+      resv_free_client
+  ) && ((resv_free_client != '0) == slots_free) && ((resv_free_client & chk_held_zero) == '0))
+  else $error("reservation free of client %b, which holds no slot", resv_free_client);
   // -----------------------------------------------------------------------------------------------
   // Drain room and overflow
   // -----------------------------------------------------------------------------------------------

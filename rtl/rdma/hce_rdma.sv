@@ -285,6 +285,14 @@ module hce_rdma #(
   // always get a slot, even when another client's output is stalled and its slots stay full:
   // this breaks the deadlock where one lane of a paired core holds every slot while the core
   // waits for the other lane's data.
+  // Timing: the slot free comes late in its cycle (the drain's grant, the last-item and
+  // quarantine selects), so the slot table registers it (slots_free, slots_free_slot name the
+  // slot freed in the cycle before) and returns its credit from that register; the freed slot's
+  // client is looked up, and the counts move, in that same later cycle. No path runs from the
+  // slot pointers through the drain arbiter, the client lookup and the issue grant into the
+  // counts or the credits in one cycle. The credits and the counts take a free in the same
+  // cycle, so the counts match the credits in every cycle and the rule holds unchanged; a freed
+  // slot counts as free (for every client) one cycle later than it is drained.
   // -----------------------------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumClients-1:0]               drain_free_client;  // the drain ended a slot (checker)
@@ -452,7 +460,7 @@ module hce_rdma #(
   logic [NumSlots-1:0] to_slot_tout;  // pulse: the slot's burst timed out
   logic [NumSlots-1:0] to_slot_quar;  // the slot is quarantined
   logic [NumSlots-1:0] slot_item_fill;
-  logic slots_free;  // a slot is freed (its client's reservation count drops)
+  logic slots_free;  // a slot's credit returns (freed last cycle; its client's count drops)
   logic [SlotW-1:0] slots_free_slot;
 
   hce_rdma_slots #(
@@ -713,8 +721,7 @@ module hce_rdma #(
 
   // -----------------------------------------------------------------------------------------------
   // Response time-outs. A slot's counter runs from its AR handshake and restarts at each of its R
-  // beats (registered R stage); the slot's client names the event's source. The client whose slot
-  // is freed comes from the slot (the slot is written at issue and not reused before the free).
+  // beats (registered R stage); the slot's client names the event's source.
   // -----------------------------------------------------------------------------------------------
   logic [NumSlots-1:0] to_ar;
   logic [NumSlots-1:0] to_desc;
@@ -728,6 +735,11 @@ module hce_rdma #(
       to_rbeat[k] = r_valid_s1 && (r_id_s1 == AXI_ID_W'(k));
       to_rlast[k] = to_rbeat[k] && r_last_s1;
     end
+  end
+
+  // The reservation's free (registered in the slot table): its client from the slot's client
+  // register, written at issue and not rewritten before the end of the cycle after the free.
+  always_comb begin : resv_free_lookup
     for (int unsigned c = 0; c < NumClients; c++) begin
       resv_free_client[c] = slots_free && (slot_client_q[slots_free_slot] == ClientW'(c));
     end
