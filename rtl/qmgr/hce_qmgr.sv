@@ -99,7 +99,7 @@ module hce_qmgr #(
     output logic [NumQueues-1:0] irq_cq_o,  // per queue
     output logic irq_err_o,  // error
     // Status
-    output logic qmgr_disp_more_o,  // descriptors submitted and not yet handed on (registered)
+    output logic qmgr_disp_more_o,  // descriptors submitted and not yet offered (registered)
     output logic idle_o  // no work held
 );
 
@@ -274,6 +274,7 @@ module hce_qmgr #(
   // Dispatch: WRR, prefetch buffer, job FIFO
   // ---------------------------------------------------------------------------------------------
   logic disp_idle;
+  logic disp_pipe_busy;
 
   hce_qmgr_disp #(
       .NumQueues    (NumQueues),
@@ -311,6 +312,7 @@ module hce_qmgr #(
       .job_valid_o    (job_valid_o),
       .job_ready_i    (job_ready_i),
       .job_o          (job_o),
+      .pipe_busy_o    (disp_pipe_busy),
       .idle_o         (disp_idle)
   );
 
@@ -455,13 +457,17 @@ module hce_qmgr #(
 
   assign unused_cq_full = ^q_cq_full;
 
+  // Descriptors behind the job the dispatcher holds: submitted and not yet handed on, or handed
+  // on and still read from the prefetch buffer (an offered job is the dispatcher's job_valid_i).
+  // The Secure-boot prefetch buffer takes four reads per descriptor, so a job may be several
+  // cycles between its grant and its offer: it still counts as behind.
   logic more_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : more_reg
     if (!rst_ni) begin
       more_q <= 1'b0;
     end else begin
-      more_q <= q_more != '0;
+      more_q <= (q_more != '0) || disp_pipe_busy;
     end
   end
 

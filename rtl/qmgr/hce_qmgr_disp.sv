@@ -65,6 +65,7 @@ module hce_qmgr_disp #(
     input wire logic job_ready_i,  // accepted
     output hce_pkg::job_t job_o,  // the job
     // Status
+    output logic pipe_busy_o,  // a granted descriptor is read and not yet offered
     output logic idle_o  // empty
 );
 
@@ -698,6 +699,8 @@ module hce_qmgr_disp #(
   assign job_valid_o = fifo_rd_valid || d2_valid;
   assign job_o       = fifo_rd_valid ? job_t'(fifo_rd_data) : d2_job;
   assign idle_o      = !d1_valid_q && !d2_valid && !fifo_rd_valid;
+  // Before its offer (d2_valid): the reads of a sequence and the first pipeline stage.
+  assign pipe_busy_o = seq_busy || d1_valid_q;
 
   // RAM 0's read valid stands for every RAM; the FIFO's ready is implied by the credit check.
   logic unused_disp;
