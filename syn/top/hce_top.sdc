@@ -57,8 +57,11 @@ set_max_delay -ignore_clock_latency $cdc_max_delay -from $fifo_mem
 # cycles after it last changed, so its data path is bounded like a synchronizer input. The flat
 # netlist names a flop after the signal it drives; the hold register drives nothing outside its
 # cell instance, so its flops keep the instance path and the register name (<instance>.
-# cdc_hold_q), and every instance of the cell is named u_<name>_hold.
-set hold_q [get_cells -quiet {*_hold.cdc_hold_q*}]
+# cdc_hold_q), and every instance of the cell is named u_<name>_hold. The hold register's valid
+# bit is the same flop as the source's pending flag (both set at the take and cleared at the
+# acknowledge), and synthesis merges the two under the name src_pend_q: that flop is part of the
+# hold register and takes the same bound.
+set hold_q [get_cells -quiet {*_hold.cdc_hold_q* *_hold.src_pend_q*}]
 if {[llength $hold_q] == 0} {
   error "hce_top.sdc: no word crossing hold register (hce_cdc_hold, *_hold.cdc_hold_q) found"
 }

@@ -70,7 +70,7 @@ foreach clk {aclk eclk} {
 # worst out of an asynchronous FIFO's storage and the worst out of a word crossing's hold
 # register.
 foreach {what dir pattern} {synchronizer -to *sync_meta_q* fifo_storage -from *cdc_mem_q*
-  hold_register -from *_hold.cdc_hold_q*} {
+  hold_register -from {*_hold.cdc_hold_q* *_hold.src_pend_q*}} {
   set path [find_timing_paths $dir [get_cells $pattern] -path_delay max -group_path_count 1 \
               -endpoint_path_count 1 -slack_max 1e9]
   if {[llength $path] == 0} {
