@@ -94,7 +94,9 @@ Lone wait (``PAIR_WAIT_CYCLES`` = 64, ``PAIR_WAIT_FETCH_CYCLES`` = 320 aclk cycl
   * a core with both lanes empty (with ``LaneJobs``: any empty lane) while no other work is
     behind the job: no other job in the window or the input register, none offered by the
     queue manager, and no descriptor submitted to an enabled, not halted queue and not yet
-    handed on (SQ_TAIL != SQ_HEAD within the ring, a registered flag from the queue manager). A
+    handed on (SQ_TAIL != SQ_HEAD within the ring) or handed on and still read from the
+    prefetch buffer (four reads a descriptor at Secure-boot), a registered flag from the queue
+    manager. A
     core is never left idle by a wait when there is no other work, and a job whose partner
     has already been submitted waits for it;
   * with ``LaneJobs``, an empty lane beside a busy one: the job then runs beside the job in

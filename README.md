@@ -223,7 +223,8 @@ summary. Figures below are seed 1.
 | Read DMA alone, Datacenter-RoT (128-bit, 16 outstanding reads, 4 KiB buffer, 9 clients), aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register / into the slot reservation's counts (`resv_spare_q`, `resv_held_q`) / into the slot credit counter | +209.0 ps (the read buffer's injection-done output `ras_inj_done_o`, a path this change does not touch: +118.9 to +314.9 ps between runs) / +480.1 ps / +440.7 ps (from the command port) / +696.7 ps (89,976 cells, 14,895 flops, 13,837 um2 with six fakeregfile_128x64 macros); before the slot free was registered: +118.9 / +317.5 / +317.5 / +639.0 ps, the reservation's path from a slot's read pointer through the drain arbiter, the free and the client lookup (89,967 cells, 14,890 flops, 13,730 um2) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-rdma` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
-| Whole block, Secure-boot, flat synthesis of the revision before the session control's count split, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +145 ps / -24 ps (not met: TNS -88 ps, the session control's 96-bit count increment, `hce_pad_sess` `cnt_q` to `sum_hi_inc_q`); hold +28 / +47 ps; crossings +1,584 / +542 / +1,782 ps; 466,396 cells, 63,732 um2, 6 RAM macros (the run exits 1 on the negative slack) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
+| Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks, of the revision after the session control's chunked count and the bus-side sizing and before the independent lanes and the pairing sequencer: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +134 ps / +490 ps; hold +28 / +47 ps; crossings +1,702 / +562 / +1,355 ps; 428,306 cells, 58,764 um2 (budget 40,000 um2, not met), 9 RAM macro groups (the revision before the chunked count increment: +145 / -24 ps, 466,396 cells, 63,732 um2) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
+| Whole block, Datacenter-RoT, flat synthesis, slow corner, ideal clocks, of the revision before the chunked count increment, the bus-side sizing and the registered slot free | aclk -332 ps (TNS -100,114 ps: the read DMA's slot reservation, now registered), eclk -709 ps (TNS -18,914 ps: the session control's count increment, now chunked); hold +28 / +47 ps; crossings +1,652 / +449 / +1,782 ps; 1,352,054 cells, 194,272 um2, 56 RAM macros (not met; the run exits 1) | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
 | Top-level model speed, aclk cycles per CPU second (`top_aclk_cycles_per_cpu_s`), Datacenter-RoT / Secure-boot, with every checker bound | 612 / 1,789 to 1,836 (420 / 1,439 before the checker rewrite, same test and load) | none | `make test` (dv/top, `HceSimSpeedTest`; Datacenter-RoT by `make test-full`) |
@@ -441,29 +442,20 @@ Resets and errors:
   rings of 4 entries, `grp_iso_ring` with `HCE_RING_JOBS`); its cause was never found.
 
 Timing, area and flow:
-- The whole block has not been synthesized since the sequencer, context store, key store, RAS
-  unit and CSR periphery were added: the `make synth` figures above are of an earlier revision.
-  A flat Datacenter-RoT `make synth` of an earlier revision, on a machine loaded by eight
-  parallel builds, was still in ABC's technology mapping after 3 hours and was stopped
-  unfinished. A flat synthesis of both configurations of
-  a later revision (before the word crossing cell), run side by side on a machine at a load of
-  about 60, reached ABC's mapping after about 70 minutes in Secure-boot and was still in
-  Yosys's generic passes (SHARE) after 95 minutes in Datacenter-RoT: the one-hour target per
-  configuration of `make synth` is not shown to be met: a Secure-boot run of this revision
-  (`syn/top/run.sh secure_boot`), beside the test runs, took about 73 minutes to its report.
-  The Datacenter-RoT configuration has not been synthesized on this revision.
-- Flat Secure-boot synthesis of the revision before the session control's count split missed
-  eclk by 24 ps (TNS -88 ps) on the count increment (`hce_pad_sess`: `cnt_q` through the
-  96-bit `hce_inc_prefix` into `sum_hi_inc_q`, one cycle); the increment is now registered
-  per 32-bit chunk and selected after the register, and no flat synthesis has been run since,
-  so the path's margin in the flat netlist is not measured (no make target synthesizes the
-  session control alone). aclk was met with +145 ps, under the 5 % margin
-  (+100 ps) only on eclk. Area is 63,732 um2 against the area budget of 40,000 um2 for Secure-boot, and no
-  area budget per unit is written yet; the flat netlist keeps only some unit names, so the
-  `UNIT` table puts 405,622 cells under the top. The SDC's crossing lookups (the word
-  crossing cell's hold registers by `*_hold.cdc_hold_q*`, the synchronizers, the FIFO storage)
-  were checked with OpenSTA on the stock flow's flat netlist of one RAS crossing (hce_ras_cdc)
-  alone, not on a whole-block netlist of this revision.
+- Flat synthesis run times: on a machine loaded by the test runs of several work branches (load
+  20 to 40 on 8 cores), `syn/top/run.sh secure_boot` took about 30 minutes and
+  `syn/top/run.sh datacenter_rot` about 1 hour 50 minutes (1 hour 25 minutes in ABC), so the
+  one-hour target per configuration of `make synth` is met for Secure-boot only.
+- Flat Secure-boot synthesis (`syn/top/run.sh secure_boot`) of the revision after the session
+  control's chunked count increment and the bus-side sizing, and before the independent lanes,
+  the pairing sequencer, the CSR split, the asynchronous FIFO's tagged clear and the read DMA's
+  registered slot free: aclk +134 ps, eclk +490 ps, hold +28 / +47 ps, crossings met, timed
+  with the SDC that bounds the word crossing's merged pending flag (timed with the SDC before
+  that, eclk missed by 3 ps on that flop, `u_keys.u_op_hold.src_pend_q` to
+  `dst_data_o`, a crossing that the SDC's name lookup missed). Area 58,764 um2 against the
+  area budget of 40,000 um2 for Secure-boot (not met), and no area budget per unit is written
+  yet; the flat netlist keeps only some unit names, so the `UNIT` table puts 374,329 cells
+  under the top.
 - A flat Datacenter-RoT synthesis (`syn/top/run.sh datacenter_rot`) of the revision before the
   read DMA's registered slot free missed aclk by 332 ps on the slot reservation (a slot's read
   pointer through the drain arbiter, the slot free and the freed slot's client lookup into
@@ -481,11 +473,11 @@ Timing, area and flow:
   beat of the digest and of the record waits 3 cycles after AW for the burst buffer's
   prefetch, which a bypass for a burst written the cycle before would save.
 - The engine bridges do not use the asynchronous FIFO's output register.
-- The whole block has not been synthesized since the bus-side units were sized to bandwidth
-  (the Secure-boot prefetch buffer and the cores' write buffers moved into macros, the read
-  DMA's output FIFOs cut to 4 entries in Datacenter-RoT): only the units alone were measured
-  (`make synth-bus`), 3,437 um2 less for the queue manager and 1,562 um2 less for the write
-  DMA in Secure-boot, so the Secure-boot area against its budget of 40,000 um2 is not known.
+- The bus-side sizing (the Secure-boot prefetch buffer and the cores' write buffers moved into
+  macros, the read DMA's output FIFOs cut to 4 entries in Datacenter-RoT) was measured on the
+  units alone (`make synth-bus`: 3,437 um2 less for the queue manager and 1,562 um2 less for
+  the write DMA in Secure-boot) and in the flat Secure-boot synthesis above (4,968 um2 less
+  than the revision before the chunked count increment).
   Storage of the bus-side units left as it is (doc/qmgr.rst, doc/wdma.rst, doc/rdma.rst,
   "Sizing"): the read DMA's per-client command FIFOs (395 flops each, nine clients in
   Datacenter-RoT, sized by the dispatcher's two jobs per lane), the write DMA's per-source
