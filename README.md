@@ -396,6 +396,10 @@ Engine and dispatcher:
   paths run from `abort_i` (500 ps input delay) through the lane and capture control into
   the parity report and the bank lanes' parity bits; the word ready alone cost about 170 ps
   and the per-lane offer alone about 80 ps on copies, and the cause was not traced further.
+  The framing unit offers a lane's word only in a cycle where the core's word ready of that
+  lane is high, so that word valid depends on ready through both units in one cycle (an
+  internal port, asserted by `a_word_lane_rdy`); a registered per-lane credit from the core
+  would remove that path.
 - A queue held at the queue manager (a fenced head with jobs in flight, or a context-stalled
   oldest job) may still have up to five jobs already past the hand-over arrive in the window
   behind the held one; the queue manager's per-slot fence flags carry no SECDED.
