@@ -228,6 +228,7 @@ summary. Figures below are seed 1.
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, on that earlier revision | +81 ps / +435 ps (584,156 cells, 84,909 um2, 30 RAM macros; hold met) | 0 or more | `make synth` (`TIMING datacenter_rot` lines) |
 | Top-level model speed, aclk cycles per CPU second (`top_aclk_cycles_per_cpu_s`), Datacenter-RoT / Secure-boot, with every checker bound | 612 / 1,789 to 1,836 (420 / 1,439 before the checker rewrite, same test and load) | none | `make test` (dv/top, `HceSimSpeedTest`; Datacenter-RoT by `make test-full`) |
+| `.ci/run` on a clean clone, HOME unset, 8 cores, ccache holding the builds of this revision's work branches (the simulation models' C++ mostly cached), machine otherwise lightly loaded | passed in 8 min 6 s; `make test` 7 min 48 s (581 passed, 19 expected failures) | aim: 10 minutes | `.ci/run` |
 | `.ci/run` on a clean clone, HOME unset, 8 cores, ccache off (`HCE_CCACHE=0`: every build compiled from scratch), the Datacenter-RoT top as the priority build | passed in 21 min 20 s; `make test` 20 min 48 s (541 passed, 25 expected failures; 7,386 s user and 356 s system CPU, so at least 16 minutes of 8 cores); Datacenter-RoT top build 377 s (Verilator 172 s, C++ 206 s), Secure-boot top build 467 s | aim: 10 minutes | `.ci/run` |
 | `.ci/run` on a clean clone, HOME unset, 8 cores, ccache holding builds of earlier revisions, before the priority build | 14 min 45 s in all; `make test` 14 min 8 s (539 passed, 25 expected failures, 2 failed in the slot table bench, fixed after it); Datacenter-RoT top build 642 s (Verilator 178 s, C++ 464 s) | aim: 10 minutes | `.ci/run` |
 | `make test-full` (every group on both configurations, seeds 1 to 3) | not run on this revision | none | `make test-full` |
@@ -519,8 +520,9 @@ Timing, area and flow:
 - The arbiters' contract gives N 1 to 16 (doc/common.rst), but the RAS unit's event arbiter
   has 19 requesters at Datacenter-RoT: hce_arb_rr elaborates and is proved at N 19, and the
   contract's range is not updated.
-- `make test` misses its ten-minute aim on 8 cores: 14 min 8 s in `.ci/run` with ccache
-  holding earlier builds, 20 min 48 s with ccache off, where the suite's CPU (7,741 s) alone
+- `make test` meets its ten-minute aim on 8 cores only with ccache holding the builds (7 min
+  48 s in `.ci/run` on this revision); on an earlier revision it took 14 min 8 s with ccache
+  holding older builds and 20 min 48 s with ccache off, where the suite's CPU (7,741 s) alone
   needs over 16 minutes of 8 cores: the top-level simulations, the unit benches (the engine
   bench about 15 minutes of CPU) and the two top builds. Making the Datacenter-RoT top build
   the priority build cut it from 642 s to 377 s, and the Secure-boot build, which now waits,
