@@ -223,6 +223,7 @@ summary. Figures below are seed 1.
 | Read DMA alone, Datacenter-RoT (128-bit, 16 outstanding reads, 4 KiB buffer, 9 clients), aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register / into the slot reservation's counts (`resv_spare_q`, `resv_held_q`) / into the slot credit counter | +209.0 ps (the read buffer's injection-done output `ras_inj_done_o`, a path this change does not touch: +118.9 to +314.9 ps between runs) / +480.1 ps / +440.7 ps (from the command port) / +696.7 ps (89,976 cells, 14,895 flops, 13,837 um2 with six fakeregfile_128x64 macros); before the slot free was registered: +118.9 / +317.5 / +317.5 / +639.0 ps, the reservation's path from a slot's read pointer through the drain arbiter, the free and the client lookup (89,967 cells, 14,890 flops, 13,730 um2) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-rdma` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
+| Whole block, Secure-boot, flat synthesis of this revision, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +29 ps (under the +100 ps aim: the queue manager's dispatch pipeline into the dispatcher's input slice) / +322 ps; hold +28 / +47 ps; crossings +1,554 / +520 / +1,355 ps; 502,069 cells, 66,988 um2 (budget 40,000 um2, not met; the core with its framing unit, squeeze unit and sequencer 24,386 flops, 4,770 more than before the independent lanes and the pairing sequencer) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks, of the revision after the session control's chunked count and the bus-side sizing and before the independent lanes and the pairing sequencer: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +134 ps / +490 ps; hold +28 / +47 ps; crossings +1,702 / +562 / +1,355 ps; 428,306 cells, 58,764 um2 (budget 40,000 um2, not met), 9 RAM macro groups (the revision before the chunked count increment: +145 / -24 ps, 466,396 cells, 63,732 um2) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, ideal clocks, of the revision before the chunked count increment, the bus-side sizing and the registered slot free | aclk -332 ps (TNS -100,114 ps: the read DMA's slot reservation, now registered), eclk -709 ps (TNS -18,914 ps: the session control's count increment, now chunked); hold +28 / +47 ps; crossings +1,652 / +449 / +1,782 ps; 1,352,054 cells, 194,272 um2, 56 RAM macros (not met; the run exits 1) | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 | Whole block, Secure-boot, flat synthesis, slow corner: worst setup slack aclk / eclk, on the earlier revision without the sequencer, context store, key store, RAS unit and CSR periphery | +397 ps / +850 ps (210,710 cells, 29,520 um2; hold met) | 0 or more | `make synth` (`TIMING secure_boot` lines) |
@@ -451,6 +452,11 @@ Timing, area and flow:
   20 to 40 on 8 cores), `syn/top/run.sh secure_boot` took about 30 minutes and
   `syn/top/run.sh datacenter_rot` about 1 hour 50 minutes (1 hour 25 minutes in ABC), so the
   one-hour target per configuration of `make synth` is met for Secure-boot only.
+- Flat Secure-boot synthesis of this revision (`syn/top/run.sh secure_boot`, measured results)
+  meets both clocks, aclk with +29 ps only, under the 5 % aim, and is 66,988 um2 against the
+  area budget of 40,000 um2 (not met): the independent lanes and the pairing sequencer added
+  4,770 flops to the core (24,386 flops with its framing unit, squeeze unit and sequencer), and
+  8,224 um2 against the revision below. The sequencer's size was not reduced.
 - Flat Secure-boot synthesis (`syn/top/run.sh secure_boot`) of the revision after the session
   control's chunked count increment and the bus-side sizing, and before the independent lanes,
   the pairing sequencer, the CSR split, the asynchronous FIFO's tagged clear and the read DMA's
