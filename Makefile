@@ -9,8 +9,7 @@
 #                timed by OpenSTA at the ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz)
 #   make synth-core  the same for the unified core alone (eclk 400 MHz); synth-ctx and
 #                synth-seq for the context store and the chain and tree sequencer alone;
-#                synth-disp for the dispatcher alone (aclk 500 MHz, both configurations);
-#                synth-rdma for the read DMA alone (aclk 500 MHz, Datacenter-RoT)
+#                synth-disp for the dispatcher alone (aclk 500 MHz, both configurations)
 #   make synth-bus  the queue manager, read DMA, write DMA and completion writer alone
 #                (aclk 500 MHz, both configurations)
 #   make formal  SymbiYosys proofs of the small control cells (dv/formal), one line per
@@ -27,7 +26,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab formal synth synth-core synth-ctx synth-seq synth-disp synth-rdma synth-bus \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab formal synth synth-core synth-ctx synth-seq synth-disp synth-bus \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -120,11 +119,6 @@ synth-seq:
 # The dispatcher alone (aclk 500 MHz), one run per configuration.
 synth-disp:
 	@for cfg in $(SYN_CONFIGS); do bash syn/disp/run.sh $$cfg || exit 1; done
-
-# The read DMA alone (aclk 500 MHz) at Datacenter-RoT, the configuration with the most slots
-# and clients.
-synth-rdma:
-	bash syn/rdma/run.sh
 
 # The bus-side units alone (aclk 500 MHz), one run per unit and configuration; every run is
 # made, and the target fails if any of them failed.

@@ -365,8 +365,8 @@ The paths that set ``aclk`` (2.0 ns) and how they are cut:
 * R input: registered before the buffer write; ``RREADY`` is a flop.
 
 The figures of the whole-block synthesis (``make synth``) are in the README and in
-:doc:`integration`; the read DMA alone at Datacenter-RoT is synthesized and timed by
-``make synth-rdma`` (ports at 20 % of the period), its figures in the README.
+:doc:`integration`; the read DMA alone is synthesized and timed in both configurations by
+``make synth-bus`` (ports at 20 % of the period), its figures in the README.
 
 Ordering and hazards
 --------------------

@@ -1,5 +1,5 @@
 # Slow-corner static timing of one unit's synthesized netlist (OpenSTA, sta), run by
-# syn/disp/run.sh and syn/rdma/run.sh after the flow's synthesis step. DESIGN_NAME: the unit's
+# syn/disp/run.sh after the flow's synthesis step. DESIGN_NAME: the unit's
 # module; LIB_FILES: the platform's slow-corner (SS) NLDM libraries and any RAM macros';
 # RESULTS_DIR: the flow's results folder.
 foreach lib $::env(LIB_FILES) {

@@ -118,10 +118,9 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   crosses between the clocks), clock gate, arbiters, credit counter, register slice,
   parallel-prefix incrementer.
 - Synthesis (syn/): one top-level SDC, `make synth` of the whole block in both configurations,
-  `make synth-core`, `make synth-ctx`, `make synth-seq`, `make synth-disp`, `make synth-bus`
-  and `make synth-rdma` for the core, the context store, the sequencer, the
-  dispatcher, the bus-side units (queue manager, read DMA, write DMA, completion writer) and
-  the read DMA alone, OpenSTA at the ASAP7 slow corner; every crossing constrained by the
+  `make synth-core`, `make synth-ctx`, `make synth-seq`, `make synth-disp` and `make synth-bus`
+  for the core, the context store, the sequencer, the dispatcher and the bus-side units (queue
+  manager, read DMA, write DMA, completion writer) alone, OpenSTA at the ASAP7 slow corner; every crossing constrained by the
   common cells' instance names, and a run fails on a missing cell, report line or negative
   slack.
 - Software (sw/): the register header generated from rtl/csr/hce_regs.rdl (`make regs`;
@@ -159,8 +158,8 @@ make lint     # Verilator -Wall and slang on both configurations, Verible format
 make elab     # Yosys read_slang of the whole design: no latch, loop, undriven or multi-driven net
 make synth    # OpenROAD flow synthesis of the whole block, both configurations, OpenSTA at the
               # ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz); make synth-core, synth-ctx,
-              # synth-seq, synth-disp, synth-bus and synth-rdma: the core, the context
-              # store, the sequencer, the dispatcher, the bus-side units and the read DMA alone
+              # synth-seq, synth-disp and synth-bus: the core, the context store, the
+              # sequencer, the dispatcher and the bus-side units alone
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
@@ -220,7 +219,7 @@ summary. Figures below are seed 1.
 | Read DMA alone, aclk 500 MHz, slow corner, as above, Datacenter-RoT, after sizing the output FIFOs (before: 90,771 cells, 15,112 flops, 13,875 um2, +169.7 ps (+345.6)); Secure-boot (`OutDepth` stays 5), the same before and after: 23,835 cells, 3,912 flops, 3,693 um2, +380.3 ps (+720.6) | 83,679 cells, 13,807 flops, 12,886 um2, +90.5 ps (+251.8), on the same path as before (a slot's item through the drain grant to `ras_inj_done_o`; unrelated paths moved by as much between the two runs) | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, aclk 500 MHz, slow corner, as above, Secure-boot, after moving the core burst buffer into macros (before: 39,025 cells, 6,899 flops, 5,413 um2, +878.3 ps (+1,052.2)); Datacenter-RoT (in macros already), the same before and after: 87,484 cells, 14,747 flops, 15,189 um2, +749.2 ps | 26,223 cells, 4,509 flops, 3,851 um2 with two `fakeregfile_32x46` tiles, +832.4 ps (+832.4) | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Completion writer alone, aclk 500 MHz, slow corner, as above, Secure-boot / Datacenter-RoT (not changed; the same before and after) | 8,766 cells, 1,553 flops, 1,195 um2, +1,032.5 ps / 2,569 cells, 451 flops, 362 um2, +1,068.2 ps | 0 or more | `make synth-bus` |
-| Read DMA alone, Datacenter-RoT (128-bit, 16 outstanding reads, 4 KiB buffer, 9 clients), aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register / into the slot reservation's counts (`resv_spare_q`, `resv_held_q`) / into the slot credit counter | +209.0 ps (the read buffer's injection-done output `ras_inj_done_o`, a path this change does not touch: +118.9 to +314.9 ps between runs) / +480.1 ps / +440.7 ps (from the command port) / +696.7 ps (89,976 cells, 14,895 flops, 13,837 um2 with six fakeregfile_128x64 macros); before the slot free was registered: +118.9 / +317.5 / +317.5 / +639.0 ps, the reservation's path from a slot's read pointer through the drain arbiter, the free and the client lookup (89,967 cells, 14,890 flops, 13,730 um2) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-rdma` |
+| Read DMA alone, Datacenter-RoT, aclk 500 MHz, slow corner, ports at 20 % of the period, this revision (output FIFOs sized and the slot free registered): worst setup slack with port delays / register to register | +270.6 / +499.7 ps (83,422 cells, 13,632 flops, 12,868 um2 with six macros; hold +55.3 ps); with the sized FIFOs but before the slot free was registered, +90.5 / +251.8 ps (table row above) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` (`syn/bus/run.sh hce_rdma datacenter_rot`) |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
 | Whole block, Secure-boot, flat synthesis of this revision, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +29 ps (under the +100 ps aim: the queue manager's dispatch pipeline into the dispatcher's input slice) / +322 ps; hold +28 / +47 ps; crossings +1,554 / +520 / +1,355 ps; 502,069 cells, 66,988 um2 (budget 40,000 um2, not met; the core with its framing unit, squeeze unit and sequencer 24,386 flops, 4,770 more than before the independent lanes and the pairing sequencer) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
@@ -472,7 +471,7 @@ Timing, area and flow:
   pointer through the drain arbiter, the slot free and the freed slot's client lookup into
   `resv_spare_q`) and by 4 ps on the same free into the slot credit counter. Both now start
   from the slot table's registered free (doc/rdma.rst, "Reservation timing"); this is measured
-  on the read DMA alone only (`make synth-rdma`), where the old reservation path had 650 ps
+  on the read DMA alone only (`make synth-bus`), where the old reservation path had 650 ps
   more margin than in the flat netlist. The next read DMA paths of that flat netlist are not
   changed: the dispatcher's job register through the command port, the splitter's
   pass-through and burst arithmetic and the issue multiplexer into the slot table's burst
