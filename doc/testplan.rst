@@ -495,6 +495,25 @@ tc_parity_detail          CAPTURE (PAR_INJ_CHECK, word 0, bit 0), one SHA-512 jo
                           job_valid and queue, address 0 for BLKBUF, PRECOMP and CAPTURE, and
                           one error log record (read through the CSRs) of the job whose word 0
                           equals the detail
+par_idle_half:            INJ_PAR with GROUP CHAIN, KIND PAR_INJ_CHECK into one 32-bit half (one
+tc_par_idle_half_tree_    job lane), 0 to 20 cycles of memory latency, one queue: the lower half
+low, _high                (WORD0 0, BIT 0, then a random word 1 to 7) or the upper half (BIT 32,
+                          then a random word) of every core, then one SHA-256 plain-form tree of
+                          3 to 8 leaves (random), no prefix, FLAG_NO_PAIR clear:
+                          ST_STATE_PARITY, no output, detail {CHAIN, PARITY, its core,
+                          job_valid, queue, the half in address bit 4}, one log record with that
+                          word and its sq_index, PAR_CNT 1, RAS_CAUSE.PARITY, ERR_CAUSE.RAS,
+                          DONE 1 and ARM 0 on its core, the other cores still armed; only where
+                          the sequencer's order gives lane 1 no node (3 or 5 leaves) and lane 1
+                          starts no block may the upper half's command stay armed (ST_OK with
+                          the model's root, nothing counted), and then a SHA-512 job must take
+                          it with the same checks
+tc_par_idle_half_join     a 2,560-byte SHA-256 job paired with a one-block one so that it runs
+                          in lane 0 or lane 1; once the short job has its record, INJ_PAR of
+                          that core into the empty lane's half (WORD0 0 with BIT 32 and BIT 0,
+                          then a random word and bit), and a SHA-256 job of 0 to 300 bytes that
+                          must join the empty lane: it ends ST_STATE_PARITY with the checks
+                          above, the running job ST_OK with the hashlib digest
 key_ereset:               a port LOAD (64-byte key, HMAC-SHA-256, every queue) with erst_ni alone
 tc_key_ereset             low 0 to 11 aclk cycles after the handshake for 5 to 24 cycles, on a
                           grid of twelve points and eight drawn from the seed: exactly one
@@ -526,6 +545,17 @@ the ``ras_arm_reset`` and ``key_ereset`` checks passed (Secure-boot).
 With the parity detail and the dispatcher's wait for a submitted partner built, ``parity_detail``
 passed (Secure-boot and Datacenter-RoT, seed 1) and ``pair_rate_seeds`` passed (Datacenter-RoT,
 seed 1: ``top_pair_rate_min`` 100 %, 16 of 16 in every round).
+``par_idle_half`` is written from :doc:`ras` ("Injection", "Parity of the core's registers",
+"Acceptance per injection"), :doc:`core` ("Chaining update": loads are per half),
+:doc:`seq` ("Tree reduction order") and :doc:`disp` ("Pick rules"). Run on this revision
+(seed 1, Secure-boot and Datacenter-RoT; about 16,000 aclk cycles each), every case fails and
+is a strict expected failure: in ``tc_par_idle_half_tree_low`` and ``tc_par_idle_half_join``
+every job meant to take the injection ends ST_OK with the right output, its core's INJ_PAR
+reads DONE 1 and ARM 0, and nothing is logged or counted (``par-idle-half``); in
+``tc_par_idle_half_tree_high`` the trees end ST_STATE_PARITY with a detail naming BANK with
+address 0, and no log record, PAR_CNT count or RAS_CAUSE.PARITY follows
+(``par-tree-lane1-report``). The SHA-512 job for a command left armed did not run: every tree
+started blocks in lane 1.
 The session cut sweeps were run at seed 1 in both configurations on a design with the faults
 they were written for. ``ctx_abort_keep``: ``tc_ctx_qdisable_keep`` passed (Secure-boot
 163,735 aclk cycles, 33 s of CPU; Datacenter-RoT 59,489); ``tc_ctx_abort_keep_final`` fails:
