@@ -162,6 +162,8 @@ class HceTopEnv(uvm_env):
                 ch.set_pause_generator(_pause_gen(self.rng, p, max_run))
             else:
                 ch.clear_pause_generator()
+                # cocotbext-axi stops the generator without ending a stall that it was in.
+                ch.pause = False
 
     # ---- errors -----------------------------------------------------------------------------
     def all_errors(self):
