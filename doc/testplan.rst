@@ -243,6 +243,11 @@ Pairing rate (limit 90 %), sixteen queued       HcePairRateTest                 
 1 KiB SHA-256 jobs
 Dual-lane SHA-256 cycles per block pair per     HcePairThroughputTest           in suite
 core (limit 72), sixteen 4 KiB jobs
+Dual-lane SHA-256 cycles per block pair per     HcePairLaneFillTest             expected
+core (limit 72), every lane filled: 24 4 KiB                                    failure
+jobs on eight queues written before the
+doorbells, six rounds from a reset, each at
+seeded random addresses and memory timing
 Pairing rate of random mixed-mode traffic       HcePairMixedRateTest            in suite
 (printed, no limit)
 Simulation speed: aclk cycles per CPU second    HceSimSpeedTest                 in suite
@@ -456,10 +461,11 @@ Output status, injections across one-domain resets, parity detail, key port, pai
 
 Written from :doc:`rdma` ("Output streams"), :doc:`ras` ("Error sources", "Injection",
 "Registers"), :doc:`keys` ("Operations", "Reset"), :doc:`integration` ("Key port"), the
-programming model ("Error word", "Reset of one domain alone"), :doc:`disp` ("Lone wait") and
-the README's pairing figure, not from the RTL. Each group is a simulation of its own, in both
-configurations unless named; expected values come from the queue, context and sequencer
-models, hashlib and cryptography.
+programming model ("Error word", "Reset of one domain alone", "Rings and doorbells"),
+:doc:`disp` ("Lone wait", "Pick rules"), :doc:`architecture` ("Cycle budgets", "Engine job
+interface and dual-lane pairing") and the README's pairing figure, not from the RTL. Each
+group is a simulation of its own, in both configurations unless named; expected values come
+from the queue, context and sequencer models, hashlib and cryptography.
 
 ========================  ======================================================================
 Group: test               What it runs and checks
@@ -507,6 +513,19 @@ tc_pair_rate_seeds        32-entry ring, sixteen 1 KiB SHA-256 jobs at seeded ra
                           PERF_PAIR_ELIG rises by 16 a round, the lowest PAIRED / PAIR_ELIG is
                           printed as ``top_pair_rate_min`` against the README's 90 %; every
                           digest against hashlib
+pair_lane_fill:           Datacenter-RoT only: six rounds, each from a reset of the block with
+tc_pair_lane_fill         its own printed round seed (1000 x HCE_SEED + 0 to 5, or
+                          HCE_LANE_FILL_ROUNDS to rerun rounds alone), which draws 64-byte
+                          aligned or unaligned sources and destinations at random positions,
+                          read and write latency ranges, backpressure and read beat
+                          interleaving; all eight queues with 32-entry rings and weight 1, 24
+                          OP_HASH SHA-256 jobs of 4,096 bytes (FLAG_NO_PAIR clear, job i on
+                          queue i mod 8) written first, then the eight SQ_TAIL doorbells back to
+                          back. A round's figure is the eclk cycles from the eighth record to
+                          the 24th divided by 65 blocks x 2 jobs per lane (architecture
+                          specification, "Cycle budgets"), printed per round and as the worst,
+                          ``top_pair_lane_fill_eclk_per_pair``, against 72; every digest against
+                          hashlib
 ========================  ======================================================================
 
 What was run (this revision, seed 1): Secure-boot and Datacenter-RoT for every group but
@@ -526,6 +545,10 @@ the ``ras_arm_reset`` and ``key_ereset`` checks passed (Secure-boot).
 With the parity detail and the dispatcher's wait for a submitted partner built, ``parity_detail``
 passed (Secure-boot and Datacenter-RoT, seed 1) and ``pair_rate_seeds`` passed (Datacenter-RoT,
 seed 1: ``top_pair_rate_min`` 100 %, 16 of 16 in every round).
+``pair_lane_fill`` (Datacenter-RoT, seed 1) fails on the present design and is a strict expected
+failure (README known issue ``pair-lane-fill``): rounds 1000 and 1002 give 97.04 and 97.24 eclk
+cycles per block pair per core, the other four 64.93 to 65.07; in the failing rounds two cores
+ran 65 one-lane compressions each in the measured interval.
 The session cut sweeps were run at seed 1 in both configurations on a design with the faults
 they were written for. ``ctx_abort_keep``: ``tc_ctx_qdisable_keep`` passed (Secure-boot
 163,735 aclk cycles, 33 s of CPU; Datacenter-RoT 59,489); ``tc_ctx_abort_keep_final`` fails:

@@ -54,6 +54,7 @@ KNOWN_FAILURES = {
     ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", DC, None): "pair-reuse-dc-abort",
+    ("pair_lane_fill", "HcePairLaneFillTest", DC, None): "pair-lane-fill",
     # Resets and errors
 }
 

@@ -75,6 +75,7 @@ GROUPS = [
     ("csr_perf", BOTH),
     ("perf", (DC,)),
     ("pair_perf", (DC,)),
+    ("pair_lane_fill", (DC,)),
     ("pair_reuse", BOTH),
     ("ras", BOTH),
     ("ras_floor", (SB,)),

@@ -392,6 +392,15 @@ Engine and dispatcher:
   sends them as pairs to those cores (up to two jobs per lane, so some wait behind a running
   pair there) while the freed lane stays empty; a pick that prefers a lane empty beside a
   busy one over a pair (tried, not kept) did not change the case.
+- `pair-lane-fill`: `HcePairLaneFillTest` (`grp_pair_lane_fill`, Datacenter-RoT, seed 1)
+  misses the dual-lane SHA-256 target of 72 eclk cycles per block pair per core in two of six
+  rounds (`top_pair_lane_fill_eclk_per_pair` 97.24: rounds 1000 and 1002 at 97.04 and 97.24,
+  the others about 65; `make test`): two eligible jobs wait in the dispatcher as a pair for a
+  core with room in both lanes (dispatcher microarchitecture, "Pick rules": the lane rules
+  serve a job without a partner only) while single lanes beside running jobs stay empty. A
+  trace of round 1000's engine headers (a probe, not kept): the last two jobs of queue 5 went
+  as a pair to core 0, behind two running jobs, 8,582 eclk cycles after the doorbells, and
+  lane 1 of cores 2 and 3 ran nothing from 8,636 to the end (17,110).
 - The unified core alone (`make synth-core`) meets eclk with +91.6 ps, down from +303.4 ps
   before the per-lane word readies and offers (below the 5 % margin of +125 ps): the worst
   paths run from `abort_i` (500 ps input delay) through the lane and capture control into
