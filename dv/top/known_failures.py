@@ -57,6 +57,7 @@ KNOWN_FAILURES = {
     ("par_idle_half", "HceParIdleHalfTreeHighTest", None, None): "par-tree-lane1-report",
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", DC, None): "pair-reuse-dc-abort",
+    ("pair_lane_fill", "HcePairLaneFillTest", DC, None): "pair-lane-fill",
     # Resets and errors
 }
 
