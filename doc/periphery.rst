@@ -142,8 +142,9 @@ Offset      Counter          Counts
 ==========  ===============  =====================================================================
 0x308       STALL_DISP       aclk cycles with a checked job at the dispatcher and no core free
                              for it
-0x310       PAIR_ELIG        jobs dispatched that were eligible for pairing (``OP_HASH``,
-                             SHA-224/256, ``FLAG_NO_PAIR`` clear)
+0x310       PAIR_ELIG        jobs dispatched that were eligible for pairing (``OP_HASH``
+                             SHA-224/256, or ``OP_CHAIN`` SHA-256 plain form; ``FLAG_NO_PAIR``
+                             clear, checks passed)
 0x318       PAIRED           jobs dispatched into a pair; the pairing rate is PAIRED / PAIR_ELIG
 0x320       STALL_RD         aclk cycles with ARVALID high and ARREADY low
 0x328       STALL_WR         aclk cycles with AWVALID high and AWREADY low, or WVALID high and
@@ -295,8 +296,8 @@ As built
   its window) and no issue finishes; this also counts the cycles a lone dual-lane job waits
   for a partner and the cycles a job waits behind an older job of its queue or a fence, not
   only the cycles without a free core. PAIR_ELIG and PAIRED count at the end of an issue: a
-  pair adds 2 to both, a whole-core job that was eligible for pairing 1 to PAIR_ELIG (the
-  top level builds the dispatcher without lone lane jobs). STALL_RD and STALL_WR come from the
+  pair adds 2 to both; a whole-core or lane job that was eligible adds 1 to PAIR_ELIG only (a
+  lane job that joins a running lane is not counted in PAIRED). STALL_RD and STALL_WR come from the
   AXI4 manager ports at the top level. JOBS[q] counts the queue manager's record reports (every
   status, a failed record write included). BUSY[c] is the engine bridge's synchronized idle
   level inverted; it is ignored for the first three cycles after a reset of the bus domain,

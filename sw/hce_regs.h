@@ -641,23 +641,23 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HI;
 } hce_regs__perf_cnt_t_desc_c32bb01c_t;
 
-// reg - hce_regs::perf_cnt_t_desc_16114ee7::LO
-#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__LO__COUNT_bm 0xffffffff
-#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__LO__COUNT_bp 0
-#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__LO__COUNT_bw 32
-#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__LO__COUNT_reset 0x0
+// reg - hce_regs::perf_cnt_t_desc_a16c6718::LO
+#define HCE_REGS__PERF_CNT_T_DESC_A16C6718__LO__COUNT_bm 0xffffffff
+#define HCE_REGS__PERF_CNT_T_DESC_A16C6718__LO__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_A16C6718__LO__COUNT_bw 32
+#define HCE_REGS__PERF_CNT_T_DESC_A16C6718__LO__COUNT_reset 0x0
 
-// reg - hce_regs::perf_cnt_t_desc_16114ee7::HI
-#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__HI__COUNT_bm 0xffff
-#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__HI__COUNT_bp 0
-#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__HI__COUNT_bw 16
-#define HCE_REGS__PERF_CNT_T_DESC_16114EE7__HI__COUNT_reset 0x0
+// reg - hce_regs::perf_cnt_t_desc_a16c6718::HI
+#define HCE_REGS__PERF_CNT_T_DESC_A16C6718__HI__COUNT_bm 0xffff
+#define HCE_REGS__PERF_CNT_T_DESC_A16C6718__HI__COUNT_bp 0
+#define HCE_REGS__PERF_CNT_T_DESC_A16C6718__HI__COUNT_bw 16
+#define HCE_REGS__PERF_CNT_T_DESC_A16C6718__HI__COUNT_reset 0x0
 
-// regfile - hce_regs::perf_cnt_t_desc_16114ee7
+// regfile - hce_regs::perf_cnt_t_desc_a16c6718
 typedef struct __attribute__ ((__packed__)) {
     uint32_t LO;
     uint32_t HI;
-} hce_regs__perf_cnt_t_desc_16114ee7_t;
+} hce_regs__perf_cnt_t_desc_a16c6718_t;
 
 // reg - hce_regs::perf_cnt_t_desc_5e53ecaa::LO
 #define HCE_REGS__PERF_CNT_T_DESC_5E53ECAA__LO__COUNT_bm 0xffffffff
@@ -940,7 +940,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t PERF_CTRL;
     uint8_t RESERVED_304_307[0x4];
     hce_regs__perf_cnt_t_desc_c32bb01c_t PERF_STALL_DISP;
-    hce_regs__perf_cnt_t_desc_16114ee7_t PERF_PAIR_ELIG;
+    hce_regs__perf_cnt_t_desc_a16c6718_t PERF_PAIR_ELIG;
     hce_regs__perf_cnt_t_desc_5e53ecaa_t PERF_PAIRED;
     hce_regs__perf_cnt_t_desc_0912b48c_t PERF_STALL_RD;
     hce_regs__perf_cnt_t_desc_9b05602a_t PERF_STALL_WR;

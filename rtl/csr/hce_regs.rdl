@@ -229,8 +229,8 @@ yet)."; } RAS_INJ[2:2] = 0x0;
     PERF_STALL_DISP -> desc = "aclk cycles in which the dispatcher holds a checked job and no
 issue finishes (no core free for it, or a pair or fence wait).";
     perf_cnt_t PERF_PAIR_ELIG @ 0x310;
-    PERF_PAIR_ELIG -> desc = "Jobs dispatched to a core that were eligible for pairing (OP_HASH,
-SHA-224/256, FLAG_NO_PAIR clear).";
+    PERF_PAIR_ELIG -> desc = "Jobs dispatched to a core that were eligible for pairing (OP_HASH
+SHA-224/256, or OP_CHAIN SHA-256 plain form; FLAG_NO_PAIR clear, checks passed).";
     perf_cnt_t PERF_PAIRED @ 0x318;
     PERF_PAIRED -> desc = "Jobs dispatched into a pair; the pairing rate is PAIRED / PAIR_ELIG.";
     perf_cnt_t PERF_STALL_RD @ 0x320;
