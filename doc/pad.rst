@@ -24,7 +24,7 @@ hce_pad_pkg.sv         Segment and marker encodings, the chunk and pass configur
                        padding constants, left_encode and right_encode.
 hce_pad.sv             Top: the job sequencer, two lanes, the inner digest's register slice,
                        a two-word output buffer per lane and the lane choice by the core's
-                       word ready of each lane.
+                       registered word ready of each lane.
 hce_pad_seq.sv         Job sequencer: headers, passes, core commands, abort and zeroization.
 hce_pad_key.sv         Lane 0's key request and key register with the SEG_KHDR bytes (in the
                        sequencer).
@@ -100,10 +100,11 @@ Port group               Contract
                          empty the word comes from the lane's registers through the framer
                          and enters the buffer only if the core does not take it; the lanes
                          see only their buffer's not-full flag. A word of lane l is offered
-                         only while ``core_pad_word_rdy_i[l]`` (the core takes a word of lane
-                         l in this cycle) is high, so an offered word is always taken
-                         (``hce_pad_chk`` asserts it); when both lanes can go, the lane that
-                         did not go last goes.
+                         only while ``core_pad_word_rdy_i[l]`` (a core register: a word of
+                         lane l offered in this cycle is taken) is high, so an offered word
+                         is always taken (``hce_pad_chk`` asserts it) and the word valid and
+                         the lane choice depend on registers only; when both lanes can go,
+                         the lane that did not go last goes.
 ``pad_sqz_cmd_*``        One ``sqz_cmd_t`` per lane and pass, after the pass's final word has
                          left the lane: output length (the digest for a feedback request),
                          ``feedback`` for the HMAC inner pass, ``suppress`` and the lane's
@@ -283,7 +284,7 @@ dispatcher writes the lane-1 header of a pair in the next aclk cycle into the sa
 so it reaches the engine within the wait.
 
 Each lane's words flow on their own: a lane's word enters its output buffer once its pass's
-command was taken, and leaves whenever the core takes a word of that lane
+command was taken, and leaves whenever the core's registered ready of that lane is high
 (``core_pad_word_rdy_i``). Each lane fills its own half of the core's block buffer; while a
 lane's half is full (its block waits for the next block start) its words wait in its output
 buffer and the other lane's words still reach the core. So a lane whose pass joins the
@@ -339,8 +340,8 @@ Abort
   ends it and bit 1 leaves it alone. A header of lane l held in the header register is marked
   and its job ends as aborted when it starts. When the abort leaves no lane of the running job
   alive, it is a synchronous flush of the whole engine: the core and the squeeze unit see it in
-  the same cycle (the core drops its command and word ready in that cycle and clears its
-  buffer). The framing unit, in the same cycle, clears the output buffers, the lanes' packers
+  the same cycle (the core drops its command ready in that cycle, takes and drops a word
+  offered then, and clears its buffer). The framing unit, in the same cycle, clears the output buffers, the lanes' packers
   and framers, and sets ``ST_ABORTED`` in the running job lanes. From the next cycle it sends
   no core command and no word for the aborted job: a core command offered in the abort cycle
   is withdrawn, and a word offered in it is taken and dropped by the core. When the other lane of a pair goes on, only lane l and its
@@ -423,6 +424,10 @@ SHA3-512               9      24
 Measured by the engine testbench (``dv/engine``, performance groups, no input gaps, 4 KiB
 messages): SHA-512 81.0 cycles per block, dual SHA-256 65.0 cycles per pair of blocks,
 SHAKE256 24.0 cycles per rate block; the core sets each figure, the framing unit keeps up.
+The core's registered word readies cost no cycle: a lane's ready is high in every cycle its
+half of the block buffer has room (the core decides it a cycle ahead; ``hce_core_chk``
+asserts the equality), so a lane's words still go at one per cycle from the block start that
+empties its half.
 The testbench does not measure KMAC or HMAC throughput.
 
 Timing
@@ -433,9 +438,11 @@ register stages inside a lane: the byte shift by the beat offset and the segment
 take the beat from the port (the bridge's FIFO output) into the chunk register; the byte mask
 and the shift by the held count fill the holding register; the padding byte, the length
 field and the byte reversal then drive the lane's output buffer (or, through it, the core's
-word port). The core's lane readies choose the lane whose word is offered (a 2:1 select of
-the two buffers' oldest words) and pop that buffer; no path runs from the core's readies into
-the lanes, which see only their buffer's not-full flag.
+word port). The core's lane readies, which are core registers, choose the lane whose word is
+offered (a 2:1 select of the two buffers' oldest words) and pop that buffer, so the word valid,
+the lane choice and the offered word come from registers of the two units and no path runs
+from the core's word take (its abort, zeroization and block-load inputs) back into them; no
+path runs from the readies into the lanes, which see only their buffer's not-full flag.
 
 A trial synthesis of ``hce_pad`` alone (stock OpenROAD flow synthesis, ASAP7 RVT, slow corner,
 no wire load, timed with OpenSTA at 2.5 ns with 20 % port delays) gave about 14,100 cells, a
@@ -468,7 +475,8 @@ ports' lane rules; ``hce_pad_chk`` checks that every squeeze command names its l
 open job (a lane's result never mixes with the other lane's), that a queue abort input is
 known and that a squeeze command with ``ST_ABORTED`` is suppressed.
 
-Per-lane output buffers and ``LaneJobs`` = 1 (this revision, seed 1): the engine testbench,
+Per-lane output buffers and ``LaneJobs`` = 1 (seed 1, before the core's word readies became
+registers): the engine testbench,
 all groups (``HCE_JOBS=2 ... pytest -n 2 dv/engine``, the core-level groups included), passed
 with every PERF line as before (81.0, 65.0, 24.0; back to back 65, 65, 81, 26), and
 ``test_eng_lane_reuse`` (new) passed: 213 job lanes, every short lane job of its eight reuse
@@ -482,6 +490,8 @@ passed, with ``c_lone_lane1`` of ``hce_pad_chk`` and of ``hce_core_chk`` hit; Da
 ``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and ``ctx_smoke``
 passed; ``pair_reuse`` failed in its abort case (README known issue ``pair-reuse-dc-abort``,
 an expected failure there). Not run: seeds 2 and 3, a synthesis of the changed framing unit.
+The registered word readies (this revision) change no logic of this unit; their runs are
+listed in the unified core's "Verification".
 
 What is not built
 -----------------

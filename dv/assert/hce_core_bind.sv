@@ -16,6 +16,8 @@ bind hce_core hce_core_chk u_hce_core_chk (
     .word_ready_i    (pad_core_word_ready_o),
     .word_i          (pad_core_word_i),
     .word_rdy_i      (core_pad_word_rdy_o),
+    .word_room_i     (u_buf.lane_open),
+    .word_store_i    (u_buf.word_fire),
     .sqz_valid_i     (core_sqz_valid_o),
     .sqz_ready_i     (core_sqz_ready_i),
     .sqz_more_i      (core_sqz_more_i),

@@ -3,7 +3,9 @@
 // Function: valid/ready rules (hce_hs_chk) on the command, word, block, midstate and restore ports;
 // commands well formed (Keccak rate 9, 13, 17, 18 or 21 lanes, a lane mask not empty, lane 1 only
 // with SHA-224/256 in both halves); per job lane, block words and block loads only after a pass
-// command with that lane, the word ready equal to the offered word's lane ready, block framing
+// command with that lane, the word ready equal to the offered word's lane ready, each lane ready
+// (a register) exactly the buffer's room for that lane in its cycle or a lane whose words drop,
+// and a word taken with its lane ready stored unless its lane ends or has ended, block framing
 // (blk_last exactly on word 8 of a SHA-224/256 lane block, word 16 of a SHA-384/512 block, word
 // rate_lanes of a Keccak block, msg_last only with blk_last, a block load only at a block
 // boundary), lane 1 only in a SHA-224/256 pass; each job lane's final state held and stable until
@@ -30,7 +32,9 @@ module hce_core_chk (
     input wire logic word_valid_i,
     input wire logic word_ready_i,
     input wire hce_pkg::blk_word_t word_i,
-    input wire logic [1:0] word_rdy_i,  // the core takes a word of lane l
+    input wire logic [1:0] word_rdy_i,  // a word of lane l is taken now (register)
+    input wire logic [1:0] word_room_i,  // buffer halves with room for a word (internal)
+    input wire logic word_store_i,  // the buffer stores the offered word (internal)
     // Final state to the squeeze unit
     input wire logic [1:0] sqz_valid_i,  // per job lane
     input wire logic [1:0] sqz_ready_i,  // per job lane
@@ -359,6 +363,26 @@ module hce_core_chk (
   assert property (@(posedge clk_i) disable iff (chk_off)
       word_valid_i |-> word_ready_i == word_rdy_i[word_lane])
   else $error("word ready %0d differs from the ready of lane %0d", word_ready_i, word_lane);
+
+  // The lane readies are registers decided a cycle ahead: each must be exactly the room the
+  // buffer has for that lane in its own cycle, or a lane whose words drop (aborted since its
+  // last command). A ready without room would lose a word; room without a ready would lose a
+  // cycle of the block fill.
+  a_word_rdy_room :
+  assert property (@(posedge clk_i) disable iff (chk_off) word_rdy_i == (word_room_i | ab_seen_q))
+  else
+    $error("lane readies %b, buffer room %b, dropped lanes %b", word_rdy_i, word_room_i, ab_seen_q);
+
+  // A word taken with its lane's ready is stored, unless this cycle's abort or zeroization or
+  // an earlier abort ends its lane; the buffer stores no word the port did not take.
+  a_word_rdy_kept :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      word_fire && !lane_kill[word_lane] && !ab_seen_q[word_lane] |-> word_store_i)
+  else $error("word of lane %0d taken with its lane ready but not stored", word_lane);
+
+  a_word_store_taken :
+  assert property (@(posedge clk_i) disable iff (chk_off) word_store_i |-> word_fire)
+  else $error("block buffer stored a word the port did not take");
 
   a_msg_last_on_blk_last :
   assert property (@(posedge clk_i) disable iff (chk_off)

@@ -12,9 +12,10 @@
 // for lane 0 of an open job. No block word offered without an accepted pass command whose final
 // words (one per lane of the pass, msg_last; none for a pass with no block) have not all been
 // taken; an abort ends every pass; idle_o never high while final words are owed; a word offered
-// only while the core takes a word of its lane, and taken. Written from the port comments of
-// hce_pad and the shared package. Input-only; bound by dv/assert/hce_pad_bind.sv. A squeeze
-// command with ST_ABORTED suppressed. Latency, handshakes: none.
+// only while the core's ready of its lane (a core register) is high, and taken. Written from
+// the port comments of hce_pad and the shared package. Input-only; bound by
+// dv/assert/hce_pad_bind.sv. A squeeze command with ST_ABORTED suppressed. Latency,
+// handshakes: none.
 
 `default_nettype none
 
@@ -45,7 +46,7 @@ module hce_pad_chk (
     input wire logic pad_core_word_valid_o,  // block word valid
     input wire logic pad_core_word_ready_i,  // block word ready
     input wire hce_pkg::blk_word_t pad_core_word_o,  // block word
-    input wire logic [1:0] core_pad_word_rdy_i,  // the core takes a word of lane l
+    input wire logic [1:0] core_pad_word_rdy_i,  // a word of lane l is taken now (register)
     // Squeeze unit
     input wire logic pad_sqz_cmd_valid_o,  // squeeze command valid
     input wire logic pad_sqz_cmd_ready_i,  // squeeze command ready
@@ -330,8 +331,9 @@ module hce_pad_chk (
       fin_owed_q[word_lane] != '0)
   else $error("block word offered with no accepted pass command owing words");
 
-  // A lane's word is offered only while the core takes a word of that lane, and is then taken:
-  // the lanes' words never wait for each other at the one word port.
+  // A lane's word is offered only while the core's ready of that lane is high (a register: the
+  // core promised a cycle ahead to take a word of that lane now), and is then taken: no word
+  // goes without the promise, and the lanes' words never wait for each other at the one port.
   a_word_lane_rdy :
   assert property (@(posedge clk_i) disable iff (!chk_rst_n)
       pad_core_word_valid_o |-> core_pad_word_rdy_i[word_lane] && pad_core_word_ready_i)

@@ -10,13 +10,14 @@
 // on the bank, chaining, block buffer, precompute and constant registers, with injection.
 // Latency: back to back, SHA-256 65 cycles a pass or block, SHA-512 81, Keccak 24, while the
 // block buffer keeps up; a pass on an idle core 2 cycles more.
-// Handshakes: pad_core_cmd, pad_core_word (a word of lane l taken while core_pad_word_rdy_o[l]),
-// blk_core, mid_core, ctx_core valid/ready; core_sqz valid/ready per job lane, core_sqz_more_i
-// asking for one more permutation, whose round 0 runs in the handshake cycle. abort_i[l] ends
-// job lane l in the running, offered and waiting passes (a whole-core pass is lane 0's): its
-// half of the buffer empties at once, its half of the bank, chaining and precompute registers
-// is zeroized a cycle later; zeroize_i does so for both lanes and the waiting set. Words of an
-// ended lane drop until its next command.
+// Handshakes: pad_core_cmd, pad_core_word (a word of lane l taken while core_pad_word_rdy_o[l],
+// a register set a cycle ahead from the buffer's room), blk_core, mid_core, ctx_core
+// valid/ready; core_sqz valid/ready per job lane, core_sqz_more_i asking for one more
+// permutation, whose round 0 runs in the handshake cycle. abort_i[l] ends job lane l in the
+// running, offered and waiting passes (a whole-core pass is lane 0's): its half of the buffer
+// empties at once, its half of the bank, chaining and precompute registers is zeroized a cycle
+// later; zeroize_i does so for both lanes and the waiting set. Words of an ended lane drop
+// until its next command.
 
 `default_nettype none
 
@@ -31,7 +32,7 @@ module hce_core (
     input wire logic pad_core_word_valid_i,
     output logic pad_core_word_ready_o,
     input wire hce_pkg::blk_word_t pad_core_word_i,
-    output logic [hce_core_pkg::JOB_LANES-1:0] core_pad_word_rdy_o,  // a word of lane l is taken
+    output logic [hce_core_pkg::JOB_LANES-1:0] core_pad_word_rdy_o,  // lane l's word taken (reg)
     // Final state of a pass to the squeeze unit, one valid/ready per job lane (SHA-224/256:
     // half l is lane l's; any other state is lane 0's)
     output logic [hce_core_pkg::JOB_LANES-1:0] core_sqz_valid_o,  // lane l's state presented
@@ -92,6 +93,8 @@ module hce_core (
   logic nxt_rdy;  // the waiting pass's first block is complete
   logic wr_w32;  // word format of the block being collected
   logic [JOB_LANES-1:0] wr_lanes;  // lanes whose words the buffer takes
+  logic wr_w32_d;  // ... in the next cycle
+  logic [JOB_LANES-1:0] wr_lanes_d;
   logic [JOB_LANES-1:0] buf_take;  // blocks taken this cycle
   logic ovl_sha_go;  // the datapath starts the waiting SHA-2 pass in this cycle
   logic ovl_sha;  // ... and the sequencer promotes it (not in an abort cycle)
@@ -106,6 +109,9 @@ module hce_core (
   logic nxt_w32;
   logic [JOB_LANES-1:0] nxt_halves;  // halves of the waiting pass
   logic nxt_set_rdy;  // the waiting pass's initial value is in the set
+  logic nxt_valid_d;  // the waiting pass in the next cycle
+  logic [JOB_LANES-1:0] nxt_lanes_d;
+  logic nxt_w32_d;
   core_alg_e alg_q;
   core_alg_e alg_hi_q;
   logic [JOB_LANES-1:0] lanes_q;  // job lanes of the pass
@@ -114,9 +120,11 @@ module hce_core (
   logic noblk_q;  // the running pass takes no block
   logic keccak_q;
   logic w32_q;
+  logic w32_d;  // word size of the running pass in the next cycle
   logic [W32_COPIES-1:0] w32_rep_q;  // copies of w32_q, one per datapath group
   logic [JOB_LANES-1:0] pass_err_q;  // a parity check failed during this pass, per job lane
   logic [JOB_LANES-1:0] flush_q;  // after an abort: drop the lane's words until its command
+  logic [JOB_LANES-1:0] flush_d;
   logic zero_q;  // zeroize the bank and chaining registers in this cycle (zeroization)
   logic [JOB_LANES-1:0] zero_half_q;  // zeroize these halves in this cycle (lane abort)
   logic [JOB_LANES-1:0] set_zero_q;  // clear these halves of the set in this cycle
@@ -177,7 +185,6 @@ module hce_core (
   logic [JOB_LANES-1:0] buf_full;
   logic [JOB_LANES-1:0] buf_final;
   logic buf_empty;
-  logic [JOB_LANES-1:0] buf_lane_ready;  // the buffer takes a word of lane l
   logic buf_blk_ready;
   // Register parity
   par_arm_t [PAR_GROUPS-1:0] par_arm;  // pending injections per group
@@ -232,9 +239,12 @@ module hce_core (
   assign buf_clear = zeroize_i ? '1 : (wr_w32 ? abort_i : {JOB_LANES{abort_i[0]}});
   // Per lane: the framing unit offers a word of lane l only while core_pad_word_rdy_o[l] is
   // high, so each lane's words flow into its half of the buffer whatever the other half holds.
+  // The readies are the buffer's registers (room decided a cycle ahead, or a lane whose words
+  // drop), so the framing unit's word valid and word choice depend on registers only; a word
+  // offered with its lane's ready is taken, and dropped if this cycle's abort or zeroization
+  // (or an earlier abort) ends its lane.
   assign lane_drop = flush_q | abort_i | {JOB_LANES{zeroize_i}};
   assign word_drop = lane_drop[pad_core_word_i.lane];
-  assign core_pad_word_rdy_o = buf_lane_ready | lane_drop;
   assign pad_core_word_ready_o = core_pad_word_rdy_o[pad_core_word_i.lane];
   assign blk_lanes = wr_w32 ? blk_core_i.lanes : 2'b01;
   assign blk_drop = ((blk_lanes & (flush_q | abort_i)) != '0) || zeroize_i;
@@ -265,10 +275,14 @@ module hce_core (
       .nxt_keccak_i (nxt_keccak),
       .nxt_w32_i    (nxt_w32),
       .nxt_set_rdy_i(nxt_set_rdy),
+      .nxt_valid_d_i(nxt_valid_d),
+      .nxt_lanes_d_i(nxt_lanes_d),
+      .nxt_w32_d_i  (nxt_w32_d),
       .init_i       (init_q),
       .noblk_i      (noblk_q),
       .keccak_i     (keccak_q),
       .w32_i        (w32_q),
+      .w32_d_i      (w32_d),
       .rate_i       (rate_q),
       .ld_set_rdy_i (ld_set_rdy),
       .st_fire_i    (st_fire),
@@ -305,6 +319,8 @@ module hce_core (
       .nxt_rdy_o    (nxt_rdy),
       .wr_w32_o     (wr_w32),
       .wr_lanes_o   (wr_lanes),
+      .wr_w32_d_o   (wr_w32_d),
+      .wr_lanes_d_o (wr_lanes_d),
       .buf_take_o   (buf_take),
       .ovl_sha_go_o (ovl_sha_go),
       .ovl_sha_o    (ovl_sha),
@@ -350,6 +366,9 @@ module hce_core (
       .nxt_w32_o       (nxt_w32),
       .nxt_halves_o    (nxt_halves),
       .nxt_set_rdy_o   (nxt_set_rdy),
+      .nxt_valid_d_o   (nxt_valid_d),
+      .nxt_lanes_d_o   (nxt_lanes_d),
+      .nxt_w32_d_o     (nxt_w32_d),
       .alg_o           (alg_q),
       .alg_hi_o        (alg_hi_q),
       .lanes_o         (lanes_q),
@@ -358,9 +377,11 @@ module hce_core (
       .noblk_o         (noblk_q),
       .keccak_o        (keccak_q),
       .w32_o           (w32_q),
+      .w32_d_o         (w32_d),
       .w32_rep_o       (w32_rep_q),
       .pass_err_o      (pass_err_q),
       .flush_o         (flush_q),
+      .flush_d_o       (flush_d),
       .zero_o          (zero_q),
       .zero_half_o     (zero_half_q),
       .set_zero_o      (set_zero_q),
@@ -600,14 +621,17 @@ module hce_core (
   hce_core_buf u_buf (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .word_valid_i(pad_core_word_valid_i && !word_drop),
+      .word_valid_i(pad_core_word_valid_i && pad_core_word_ready_o && !word_drop),
       .word_i      (pad_core_word_i),
-      .lane_ready_o(buf_lane_ready),
+      .lane_ready_o(core_pad_word_rdy_o),
       .blk_valid_i (blk_core_valid_i && !blk_drop),
       .blk_ready_o (buf_blk_ready),
       .blk_i       (blk_core_i),
       .w32_i       (wr_w32),
       .lane_act_i  (wr_lanes),
+      .w32_d_i     (wr_w32_d),
+      .lane_act_d_i(wr_lanes_d),
+      .drop_d_i    (flush_d),
       .take_i      (buf_take),
       .clear_i     (buf_clear),
       .buf_o       (buf_words),

@@ -6,17 +6,21 @@
 // (w32_i) word i of job lane l carries {W[2i], W[2i+1]} and goes to entries 2i and 2i+1, half
 // l (bits 31:0 for lane 0, 63:32 for lane 1), so the two lanes of a dual pair fill their own
 // halves in any interleaving. A lane's block is complete (full_o) at its blk_last word; its
-// msg_last marks the pass's final block (final_o). A word is accepted while its lane is
-// active and its block is not complete. blk_i (hce_pkg::core_blk_t) writes a whole block of
-// the lanes it names in one cycle, in the entry layout, while those lanes are active and hold
-// no word of their block. lane_ready_o[l]: a word of lane l is taken in this cycle (lane 1 only
-// in SHA-224/256 format). take_i empties the taken lanes; clear_i[l] zeroizes half l of every
-// entry and lane l's fill state (both bits: the whole buffer).
+// msg_last marks the pass's final block (final_o). A word is accepted while its lane is active
+// and its block is not complete (lane 1 only in SHA-224/256 format). blk_i
+// (hce_pkg::core_blk_t) writes a whole block of the lanes it names in one cycle, in the entry
+// layout, while those lanes are active, hold no word of their block and have no word offered.
+// lane_ready_o[l] is a register: a word of lane l offered in this cycle is taken, because the
+// lane has room (decided in the previous cycle from the next cycle's collection and fill
+// state) or because the core drops that lane's words (drop_d_i). take_i empties the taken
+// lanes; clear_i[l] zeroizes half l of every entry and lane l's fill state (both bits: the
+// whole buffer).
 // Parity: one even-parity bit per entry half, generated from the written data beside the entry;
 // bad_o names the entry halves whose data and parity disagree (registers only; the sequencer
 // checks the taken block). inj_i applies a pending injection at the next write of its entry.
 // Latency: a word or block is in buf_o the cycle after its handshake. Handshakes: word and
-// block valid/ready.
+// block valid/ready; the word readies are registers, so no path runs from this cycle's
+// inputs to them.
 
 `default_nettype none
 
@@ -24,16 +28,19 @@ module hce_core_buf (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // reset, active low
     // Block words from the framing unit
-    input wire logic word_valid_i,
+    input wire logic word_valid_i,  // offered while its lane is ready, not dropped
     input wire hce_pkg::blk_word_t word_i,
     output logic [hce_core_pkg::JOB_LANES-1:0] lane_ready_o,  // a word of lane l is taken now
     // Whole blocks from the chain and tree sequencer
     input wire logic blk_valid_i,
     output logic blk_ready_o,
     input wire hce_pkg::core_blk_t blk_i,
-    // Configuration of the running pass
+    // Blocks collected in this cycle and in the next (hce_core_seq)
     input wire logic w32_i,  // SHA-224/256 word format
     input wire logic [hce_core_pkg::JOB_LANES-1:0] lane_act_i,  // job lanes taking words
+    input wire logic w32_d_i,  // ... in the next cycle
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] lane_act_d_i,
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] drop_d_i,  // lanes whose words drop then
     // Hand-over to the bank
     input wire logic [hce_core_pkg::JOB_LANES-1:0] take_i,  // lanes whose block is taken
     input wire logic [hce_core_pkg::JOB_LANES-1:0] clear_i,  // zeroize and empty, per half
@@ -55,11 +62,18 @@ module hce_core_buf (
   localparam int unsigned DEPTH_W32 = 8;  // words of a SHA-224/256 block (two entries each)
 
   logic [   NL-1:0][          IDX_W-1:0] wr_idx_q;  // next word of each lane's block
+  logic [   NL-1:0][          IDX_W-1:0] wr_idx_d;
   logic [   NL-1:0]                      full_q;
+  logic [   NL-1:0]                      full_d;
   logic [   NL-1:0]                      final_q;
+  logic [   NL-1:0]                      final_d;
   logic [   NL-1:0]                      started_q;  // at least one word of the block is held
+  logic [   NL-1:0]                      started_d;
+  logic [   NL-1:0]                      lane_open;  // lanes with room for a word
+  logic [   NL-1:0]                      lane_take;  // ... and not emptied in this cycle
+  logic [   NL-1:0]                      lane_rdy_d;  // word readies of the next cycle
   logic                                  word_lane;  // lane the offered word belongs to
-  logic                                  word_ready;  // the offered word is taken
+  logic [   NL-1:0]                      word_lanes;  // lane of an offered word, as a mask
   logic                                  word_fire;  // word handshake
   logic [DEPTH-1:0][             NL-1:0] half_we;  // entry half write enables
   logic [DEPTH-1:0][hce_pkg::LANE_W-1:0] entry_d;  // entry write data
@@ -68,20 +82,16 @@ module hce_core_buf (
   logic [   NL-1:0]                      blk_room;  // lanes that can take a whole block
 
   assign word_lane = w32_i ? word_i.lane : 1'b0;
+  assign word_lanes = word_valid_i ? (NL'(1) << word_lane) : '0;
+  // A lane takes its block from one port: no block while a word of that lane is offered (the
+  // word was promised a cycle earlier by the lane's ready).
   assign blk_lanes = w32_i ? blk_i.lanes : 2'b01;
-  assign blk_room = lane_act_i & ~full_q & ~started_q & ~clear_i;
+  assign blk_room = lane_act_i & ~full_q & ~started_q & ~clear_i & ~word_lanes;
   assign blk_ready_o = (blk_lanes != '0) && ((blk_lanes & ~blk_room) == '0);
   assign blk_fire = blk_valid_i && blk_ready_o;
-  // A lane takes its block from one port: no word while a block of that lane is taken. Lane 1
-  // takes words only in SHA-224/256 format (a 64-bit block is lane 0's).
-  always_comb begin
-    for (int unsigned l = 0; l < NL; l++) begin
-      lane_ready_o[l] = ((l == 0) || w32_i) && lane_act_i[l] && !full_q[l] && !clear_i[l] &&
-                        !(blk_fire && blk_lanes[l]);
-    end
-  end
-  assign word_ready = lane_ready_o[word_i.lane];
-  assign word_fire  = word_valid_i && word_ready;
+  assign lane_open = hce_core_pkg::buf_open(w32_i, lane_act_i, full_q);
+  assign lane_take = lane_open & ~clear_i;
+  assign word_fire = word_valid_i && lane_take[word_i.lane];
 
   // Entry write enables and data: one 64-bit entry, or two halves in SHA-224/256 format. A
   // cleared half is written with zeros (a word is never accepted into a cleared half).
@@ -154,30 +164,49 @@ module hce_core_buf (
   assign inj_hit1_o = |hit1;
 
   // Fill state per lane.
+  always_comb begin
+    wr_idx_d  = wr_idx_q;
+    full_d    = full_q;
+    final_d   = final_q;
+    started_d = started_q;
+    for (int unsigned l = 0; l < NL; l++) begin
+      if (take_i[l] || clear_i[l]) begin
+        wr_idx_d[l]  = '0;
+        full_d[l]    = 1'b0;
+        final_d[l]   = 1'b0;
+        started_d[l] = 1'b0;
+      end else if (blk_fire && blk_lanes[l]) begin
+        full_d[l]    = 1'b1;
+        final_d[l]   = blk_i.msg_last[l];
+        started_d[l] = 1'b1;
+      end else if (word_fire && (word_lane == l[0])) begin
+        wr_idx_d[l]  = wr_idx_q[l] + 1'b1;
+        full_d[l]    = word_i.blk_last;
+        final_d[l]   = word_i.blk_last && word_i.msg_last;
+        started_d[l] = 1'b1;
+      end
+    end
+  end
+
+  // Word readies of the next cycle: room in the lane's half as the next cycle's collection and
+  // fill state give it, or a lane whose words the core drops. A lane made ready here takes a
+  // word in the next cycle whatever comes then: an abort or zeroization in that cycle drops the
+  // word, and a block load of that lane waits (blk_room).
+  assign lane_rdy_d = hce_core_pkg::buf_open(w32_d_i, lane_act_d_i, full_d) | drop_d_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_idx_q  <= '0;
-      full_q    <= '0;
-      final_q   <= '0;
-      started_q <= '0;
+      wr_idx_q     <= '0;
+      full_q       <= '0;
+      final_q      <= '0;
+      started_q    <= '0;
+      lane_ready_o <= '0;
     end else begin
-      for (int unsigned l = 0; l < NL; l++) begin
-        if (take_i[l] || clear_i[l]) begin
-          wr_idx_q[l]  <= '0;
-          full_q[l]    <= 1'b0;
-          final_q[l]   <= 1'b0;
-          started_q[l] <= 1'b0;
-        end else if (blk_fire && blk_lanes[l]) begin
-          full_q[l]    <= 1'b1;
-          final_q[l]   <= blk_i.msg_last[l];
-          started_q[l] <= 1'b1;
-        end else if (word_fire && (word_lane == l[0])) begin
-          wr_idx_q[l]  <= wr_idx_q[l] + 1'b1;
-          full_q[l]    <= word_i.blk_last;
-          final_q[l]   <= word_i.blk_last && word_i.msg_last;
-          started_q[l] <= 1'b1;
-        end
-      end
+      wr_idx_q     <= wr_idx_d;
+      full_q       <= full_d;
+      final_q      <= final_d;
+      started_q    <= started_d;
+      lane_ready_o <= lane_rdy_d;
     end
   end
 

@@ -55,6 +55,9 @@ module hce_core_pass (
     output logic nxt_w32_o,
     output logic [hce_core_pkg::JOB_LANES-1:0] nxt_halves_o,  // its chaining halves
     output logic nxt_set_rdy_o,  // its initial value is in the set
+    output logic nxt_valid_d_o,  // the waiting pass in the next cycle
+    output logic [hce_core_pkg::JOB_LANES-1:0] nxt_lanes_d_o,
+    output logic nxt_w32_d_o,
     // Running pass
     output hce_pkg::core_alg_e alg_o,
     output hce_pkg::core_alg_e alg_hi_o,
@@ -64,10 +67,12 @@ module hce_core_pass (
     output logic noblk_o,  // Keccak pass with no block (OP_SQUEEZE)
     output logic keccak_o,
     output logic w32_o,
+    output logic w32_d_o,  // ... in the next cycle
     output logic [hce_core_pkg::W32_COPIES-1:0] w32_rep_o,  // copies of w32_o, one per group
     output logic [hce_core_pkg::JOB_LANES-1:0] pass_err_o,  // a check failed in this pass
     // Aborted lanes and zeroization
     output logic [hce_core_pkg::JOB_LANES-1:0] flush_o,  // lanes whose words drop
+    output logic [hce_core_pkg::JOB_LANES-1:0] flush_d_o,  // ... in the next cycle
     output logic zero_o,  // zeroize the bank and chaining registers in this cycle
     output logic [hce_core_pkg::JOB_LANES-1:0] zero_half_o,  // zeroize these halves
     // Second chaining register set
@@ -85,7 +90,8 @@ module hce_core_pass (
 
   logic nxt_valid_d;
   logic [JOB_LANES-1:0] nxt_lanes_d;
-  logic w32_d;  // word size of the pass being loaded
+  logic cmd_w32;  // the command on the port is SHA-224/256
+  logic w32_ld;  // word size of the pass being loaded
   logic [JOB_LANES-1:0] flush_d;
   logic [JOB_LANES-1:0] set_full_d;
   logic [JOB_LANES-1:0] set_full_q;  // halves of the set that hold a value
@@ -102,6 +108,7 @@ module hce_core_pass (
   // ---------------------------------------------------------------------------------------
   // Waiting pass. It loses the lanes an abort names (a whole-core pass is lane 0's).
   // ---------------------------------------------------------------------------------------
+  assign cmd_w32 = (cmd_i.alg == CALG_SHA224) || (cmd_i.alg == CALG_SHA256);
   assign nxt_keccak_o = nxt_o.alg == CALG_KECCAK;
   assign nxt_w32_o = (nxt_o.alg == CALG_SHA224) || (nxt_o.alg == CALG_SHA256);
 
@@ -113,6 +120,13 @@ module hce_core_pass (
       nxt_lanes_d = cmd_i.lanes;
     end
   end
+
+  // The waiting pass and the running pass's word size as they will be in the next cycle (the
+  // block buffer's registered word readies are decided from them).
+  assign nxt_valid_d_o = nxt_valid_d;
+  assign nxt_lanes_d_o = nxt_lanes_d;
+  assign nxt_w32_d_o = (cmd_fire_i && !cmd_to_cur_i) ? cmd_w32 : nxt_w32_o;
+  assign w32_d_o = (cmd_to_cur_i || promote_i) ? w32_ld : w32_o;
 
   // -----------------------------------------------------------------------------------------
   // Second chaining register set. It serves the oldest pass that needs an initial value there:
@@ -223,7 +237,7 @@ module hce_core_pass (
       init_o   <= cmd_i.init;
       noblk_o  <= cmd_i.noblk && (cmd_i.alg == CALG_KECCAK);
       keccak_o <= (cmd_i.alg == CALG_KECCAK);
-      w32_o    <= (cmd_i.alg == CALG_SHA224) || (cmd_i.alg == CALG_SHA256);
+      w32_o    <= cmd_w32;
     end else if (promote_i) begin
       alg_o    <= nxt_o.alg;
       alg_hi_o <= nxt_o.alg_hi;
@@ -249,8 +263,7 @@ module hce_core_pass (
   // reach every adder and Sigma function of the round, the schedule and the chaining update;
   // each group has its own register, kept apart in synthesis (keep), so that no one register
   // drives a buffer tree into the round's critical path.
-  assign w32_d = cmd_to_cur_i ? ((cmd_i.alg == CALG_SHA224) || (cmd_i.alg == CALG_SHA256)) :
-                 nxt_w32_o;
+  assign w32_ld = cmd_to_cur_i ? cmd_w32 : nxt_w32_o;
 
   for (genvar k = 0; k < W32_COPIES; k++) begin : gen_w32_rep
     (* keep *)
@@ -258,7 +271,7 @@ module hce_core_pass (
       if (!rst_ni) begin
         w32_rep_o[k] <= 1'b0;
       end else if (cmd_to_cur_i || promote_i) begin
-        w32_rep_o[k] <= w32_d;
+        w32_rep_o[k] <= w32_ld;
       end
     end
   end : gen_w32_rep
@@ -283,6 +296,8 @@ module hce_core_pass (
       flush_d = flush_d & ~cmd_i.lanes;
     end
   end
+
+  assign flush_d_o = flush_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -111,6 +111,43 @@ package hce_core_pkg;
     return {^x[LANE_W-1:HALF_W], ^x[HALF_W-1:0]};
   endfunction
 
+  // What the block buffer collects (hce_core_seq): the running pass's blocks until its final
+  // blocks have all been taken, then the waiting pass's first block in its format; a job lane
+  // of a waiting SHA-224/256 pass also collects beside a running SHA-224/256 pass once that
+  // lane has no block left to send in it (per-lane jobs).
+  typedef struct packed {
+    logic                 w32;    // word format of the block being collected
+    logic [JOB_LANES-1:0] lanes;  // job lanes whose words the buffer takes
+    logic [JOB_LANES-1:0] need;   // lanes of the running pass still to send blocks
+    logic                 nxt;    // the waiting pass's lanes are collected
+  } buf_wr_t;
+
+  // Arguments: the running pass's job lanes, those of them whose final block has been taken,
+  // the waiting pass (valid, lanes, word format) and the running pass's word format.
+  function automatic buf_wr_t buf_wr_sel(logic [JOB_LANES-1:0] lane_act,
+                                         logic [JOB_LANES-1:0] fin_taken, logic nxt_valid,
+                                         logic [JOB_LANES-1:0] nxt_lanes, logic nxt_w32, logic w32);
+    buf_wr_t r;
+    logic in_done;
+    r.need  = lane_act & ~fin_taken;
+    in_done = r.need == '0;
+    r.nxt   = nxt_valid && (in_done || (w32 && nxt_w32 && ((nxt_lanes & r.need) == '0)));
+    r.w32   = (in_done && nxt_valid) ? nxt_w32 : w32;
+    r.lanes = r.need | (r.nxt ? nxt_lanes : '0);
+    return r;
+  endfunction
+
+  // Job lanes whose half of the block buffer takes a word: a lane being collected whose block
+  // is not complete; lane 1 only in SHA-224/256 format (a 64-bit block is lane 0's).
+  function automatic logic [JOB_LANES-1:0] buf_open(logic w32, logic [JOB_LANES-1:0] lanes,
+                                                    logic [JOB_LANES-1:0] full);
+    logic [JOB_LANES-1:0] r;
+    for (int unsigned l = 0; l < JOB_LANES; l++) begin
+      r[l] = ((l == 0) || w32) && lanes[l] && !full[l];
+    end
+    return r;
+  endfunction
+
   // Static configuration of the running pass.
   typedef struct packed {
     logic                  keccak;    // Keccak pass

@@ -2,9 +2,10 @@
 //
 // Function: runs the running pass through its initial value, loads, blocks and offer
 // (hce_core_pkg::core_seq_e), keeps its job lanes and final-block flags, decides which
-// blocks the buffer collects and when a block is complete, promotes the waiting pass (in
-// overlap: a SHA-2 pass of the same word size in the last chaining-update cycle, a Keccak
-// pass of the same rate in the capture cycle; else through ST_INIT) and decodes the
+// blocks the buffer collects (in this cycle and, from the next-state values, in the next one,
+// for the buffer's registered word readies) and when a block is complete, promotes the waiting
+// pass (in overlap: a SHA-2 pass of the same word size in the last chaining-update cycle, a
+// Keccak pass of the same rate in the capture cycle; else through ST_INIT) and decodes the
 // datapath's operations of each cycle (one-hot per register group). The datapath decode reads
 // registers and registered flags only (zero_i, zero_half_i), so that no port input starts a
 // path through the round logic; the squeeze unit's capture selects the round of a squeeze
@@ -27,11 +28,15 @@ module hce_core_seq (
     input wire logic nxt_keccak_i,
     input wire logic nxt_w32_i,
     input wire logic nxt_set_rdy_i,  // its initial value is in the second set
+    input wire logic nxt_valid_d_i,  // the waiting pass, next cycle
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] nxt_lanes_d_i,
+    input wire logic nxt_w32_d_i,
     // Running pass configuration (hce_core_pass)
     input wire hce_pkg::core_init_e init_i,
     input wire logic noblk_i,  // Keccak pass with no block: offer the loaded state
     input wire logic keccak_i,
     input wire logic w32_i,
+    input wire logic w32_d_i,  // ... next cycle
     input wire logic [hce_pkg::LANE_IDX_W-1:0] rate_i,
     input wire logic ld_set_rdy_i,  // ST_LOAD: the running pass's value is in the set
     input wire logic st_fire_i,  // a Keccak restore word is taken
@@ -73,6 +78,8 @@ module hce_core_seq (
     output logic nxt_rdy_o,  // the waiting pass's first block is complete
     output logic wr_w32_o,  // word format of the block being collected
     output logic [hce_core_pkg::JOB_LANES-1:0] wr_lanes_o,  // lanes whose words the buffer takes
+    output logic wr_w32_d_o,  // ... in the next cycle
+    output logic [hce_core_pkg::JOB_LANES-1:0] wr_lanes_d_o,
     output logic [hce_core_pkg::JOB_LANES-1:0] buf_take_o,  // blocks taken this cycle
     // Promotion of the waiting pass
     output logic ovl_sha_go_o,  // datapath starts the waiting SHA-2 pass (registers only)
@@ -101,33 +108,38 @@ module hce_core_seq (
   core_seq_e state_d;
   logic [JOB_LANES-1:0] lane_act_d;
   logic [JOB_LANES-1:0] blk_fin_q;  // lanes whose current block is their final block
+  logic [JOB_LANES-1:0] blk_fin_d;
   logic [JOB_LANES-1:0] fin_taken_q;  // lanes whose final block has been taken
+  logic [JOB_LANES-1:0] fin_taken_d;
   logic [RND_W-1:0] rnd_d;
   logic [RND_W-1:0] rnd_inc;  // round index plus one
   logic [RND_W-1:0] rnd_upd;  // first SHA-2 round with a chaining update step
   logic sha_stall;  // the rounds wait for an initial value before the chaining update
-  logic [JOB_LANES-1:0] cur_need;  // lanes of the running pass still to send blocks
+  buf_wr_t wr;  // what the buffer collects
+  buf_wr_t wr_d;  // ... in the next cycle
   logic in_done;  // every final block of the running pass has been taken
-  logic wr_nxt;  // the buffer collects the waiting pass's first block
-  logic nxt_collect;  // the buffer takes the waiting pass's lanes
   logic all_fin;  // every running lane ends with the current block
   logic noblk_go;  // a pass with no block offers its loaded state
 
   // ---------------------------------------------------------------------------------------
-  // Block words. The buffer collects the running pass's blocks; once that pass's final
-  // blocks have all been taken it collects the waiting pass's first block, in its format.
+  // Block words (hce_core_pkg::buf_wr_sel): the running pass's blocks, then the waiting
+  // pass's first block. The same selection on the next-state values tells the buffer which
+  // lanes take words in the next cycle, so that its word readies can be registers.
   // ---------------------------------------------------------------------------------------
-  // A job lane of a waiting SHA-224/256 pass also collects its block beside a running
-  // SHA-224/256 pass once that lane has no block left to send in it (per-lane jobs).
-  assign cur_need = lane_act_o & ~fin_taken_q;
-  assign in_done = (cur_need == '0);
-  assign wr_nxt = in_done && nxt_valid_i;
-  assign nxt_collect = nxt_valid_i &&
-                       (in_done || (w32_i && nxt_w32_i && ((nxt_lanes_i & cur_need) == '0)));
-  assign wr_w32_o = wr_nxt ? nxt_w32_i : w32_i;
-  assign wr_lanes_o = cur_need | (nxt_collect ? nxt_lanes_i : '0);
-  assign blk_rdy_o = !in_done && ((buf_full_i | ~cur_need) == '1);
-  assign nxt_rdy_o = nxt_collect && ((buf_full_i & nxt_lanes_i) == nxt_lanes_i);
+  assign wr = buf_wr_sel(lane_act_o, fin_taken_q, nxt_valid_i, nxt_lanes_i, nxt_w32_i, w32_i);
+  assign wr_d = buf_wr_sel(
+      lane_act_d, fin_taken_d, nxt_valid_d_i, nxt_lanes_d_i, nxt_w32_d_i, w32_d_i
+  );
+  assign wr_w32_o = wr.w32;
+  assign wr_lanes_o = wr.lanes;
+  assign wr_w32_d_o = wr_d.w32;
+  assign wr_lanes_d_o = wr_d.lanes;
+  assign in_done = (wr.need == '0);
+  assign blk_rdy_o = !in_done && ((buf_full_i | ~wr.need) == '1);
+  assign nxt_rdy_o = wr.nxt && ((buf_full_i & nxt_lanes_i) == nxt_lanes_i);
+  // Only the next cycle's format and lanes are needed.
+  logic unused_wr_d;
+  assign unused_wr_d = ^{wr_d.need, wr_d.nxt};
   assign fin_lanes_o = blk_fin_q & lane_act_o;
   assign cont_o = lane_act_o & ~blk_fin_q;
   assign fin_any_o = fin_lanes_o != '0;
@@ -366,22 +378,31 @@ module hce_core_seq (
   end
 
   // Final blocks: of the block in the bank (blk_fin_q) and taken so far (fin_taken_q).
+  always_comb begin
+    blk_fin_d   = blk_fin_q;
+    fin_taken_d = fin_taken_q;
+    if (kill_i || cmd_to_cur_i || (promote_o && (buf_take_o == '0))) begin
+      blk_fin_d   = '0;
+      fin_taken_d = '0;
+    end else if (promote_o) begin
+      blk_fin_d   = buf_final_i & buf_take_o;
+      fin_taken_d = buf_final_i & buf_take_o;
+    end else if (noblk_go) begin
+      blk_fin_d   = lane_act_o;
+      fin_taken_d = lane_act_o;
+    end else if (buf_take_o != '0) begin
+      blk_fin_d   = buf_final_i & buf_take_o;
+      fin_taken_d = (fin_taken_q & ~(jn_i ? nxt_lanes_i : '0)) | (buf_final_i & buf_take_o);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blk_fin_q   <= '0;
       fin_taken_q <= '0;
-    end else if (kill_i || cmd_to_cur_i || (promote_o && (buf_take_o == '0))) begin
-      blk_fin_q   <= '0;
-      fin_taken_q <= '0;
-    end else if (promote_o) begin
-      blk_fin_q   <= buf_final_i & buf_take_o;
-      fin_taken_q <= buf_final_i & buf_take_o;
-    end else if (noblk_go) begin
-      blk_fin_q   <= lane_act_o;
-      fin_taken_q <= lane_act_o;
-    end else if (buf_take_o != '0) begin
-      blk_fin_q   <= buf_final_i & buf_take_o;
-      fin_taken_q <= (fin_taken_q & ~(jn_i ? nxt_lanes_i : '0)) | (buf_final_i & buf_take_o);
+    end else begin
+      blk_fin_q   <= blk_fin_d;
+      fin_taken_q <= fin_taken_d;
     end
   end
 

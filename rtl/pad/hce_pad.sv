@@ -4,7 +4,7 @@
 // jobs and passes; one hce_pad_lane per engine lane turns its message stream (and the key, the
 // headers and the fed-back inner digest) into padded blocks; this module sends the passes'
 // core commands, then their block words, and one sqz_cmd_t per lane and pass. Each lane's words
-// wait in its own output buffer and go whenever the core takes a word of that lane
+// wait in its own output buffer and go whenever the core's registered ready of that lane is high
 // (core_pad_word_rdy_i), so neither lane's words wait behind the other's. abort_i[l] ends lane
 // l's job with ST_ABORTED: when no other lane has a job or a word in its output buffer it
 // flushes the lanes and the buffers in its cycle (the core and the squeeze unit flush in the
@@ -15,8 +15,9 @@
 // and holding registers; the framer and the empty output buffer pass it through); one block
 // word per cycle while the stream supplies 8 bytes per cycle, at any byte alignment.
 // Handshakes: valid/ready on every port; a word of lane l is offered only while
-// core_pad_word_rdy_i[l] (and so always taken); commands, job_ready_o and sqz_pad_fb_ready_o
-// come from registers; dat_ready_o never depends on the core (output buffers' not-full flags).
+// core_pad_word_rdy_i[l] (a core register; the word is then always taken), so the word valid and
+// the lane choice depend on registers only; commands, job_ready_o and sqz_pad_fb_ready_o come
+// from registers; dat_ready_o never depends on the core (output buffers' not-full flags).
 
 `default_nettype none
 
@@ -50,7 +51,7 @@ module hce_pad
     output logic pad_core_word_valid_o,
     input wire logic pad_core_word_ready_i,
     output hce_pkg::blk_word_t pad_core_word_o,
-    input wire logic [1:0] core_pad_word_rdy_i,  // the core takes a word of lane l now
+    input wire logic [1:0] core_pad_word_rdy_i,  // a word of lane l is taken now (register)
     // Squeeze unit: one command per lane and pass, in pass order
     output logic pad_sqz_cmd_valid_o,
     input wire logic pad_sqz_cmd_ready_i,
@@ -304,8 +305,10 @@ module hce_pad
   // ready of each lane. A lane's words leave only after its pass's core command was taken; the
   // core fills one half of its block buffer per lane, so each lane's words flow into its own
   // half whatever the other lane's half holds. A lane's word is offered to the core only in a
-  // cycle where the core takes a word of that lane (core_pad_word_rdy_i), so an offered word is
-  // always taken; when both lanes can go, the lane that did not go last goes.
+  // cycle where the core's ready of that lane (core_pad_word_rdy_i, a register decided by the
+  // core a cycle ahead) is high, so an offered word is always taken and no path runs from the
+  // core's word take back into this valid; when both lanes can go, the lane that did not go
+  // last goes.
   // ---------------------------------------------------------------------------------------------
 
   always_comb begin
