@@ -413,14 +413,22 @@ Resets and the injection commands
 Parity
   One INJ_PAR register per core, fields ``par_inj_t``: ARM, GROUP (``par_grp_e``), KIND
   (``par_inj_e``), WORD0, WORD1, BIT, and DONE. The injection is applied at the next write of the
-  chosen word (of either word for ``PAR_INJ_TWO``) in that core: ``PAR_INJ_CHECK`` inverts the
-  word's parity bit, ``PAR_INJ_DATA`` inverts data bit BIT of the word as written and keeps the
-  parity of the data before the flip, ``PAR_INJ_TWO`` does the same in WORD0 and WORD1 (two parity
-  words, each detected). Two flips in one parity word are not detected by parity, and no injection
-  kind makes them. BIT (0 to 63) names a bit of the 64-bit word; in the groups with a parity bit per
-  32-bit half it also picks the half (bit 5 of BIT), for ``PAR_INJ_CHECK`` too. A WORD value outside
-  the group (a lane above 24, a word above the group's last) flips nothing and DONE is never set:
-  software disarms. The command crosses to eclk as the RAM commands do (``hce_ras_cmd_cdc``,
+  chosen word (of either word for ``PAR_INJ_TWO``) in that core whose value a job lane reads:
+  ``PAR_INJ_CHECK`` inverts the word's parity bit, ``PAR_INJ_DATA`` inverts data bit BIT of the
+  word as written and keeps the parity of the data before the flip, ``PAR_INJ_TWO`` does the same
+  in WORD0 and WORD1 (two parity words, each detected). Two flips in one parity word are not
+  detected by parity, and no injection kind makes them. BIT (0 to 63) names a bit of the 64-bit
+  word; in the groups with a parity bit per 32-bit half it also picks the half (bit 5 of BIT), for
+  ``PAR_INJ_CHECK`` too, and the write that takes the injection is one of that half by the job
+  lane that owns it (in SHA-224/256 half l is job lane l's; in other passes both halves are lane
+  0's), with a value that lane goes on to read: a half that is only held, that is zeroized or
+  cleared, or whose lane is idle or has ended does not take it (a lane that starts, or joins a
+  running pass, takes it at its own writes), and the chaining, precompute and constant groups
+  take none in a cycle where a job lane of the core is aborted or the core is zeroized. A bank
+  lane takes it in a round of a pass that checks that lane (lane 24 in a Keccak pass only).
+  Where no such write comes, the command stays armed (DONE 0). A WORD value outside the group (a
+  lane above 24, a word above the group's last) flips nothing and DONE is never set: software
+  disarms. The command crosses to eclk as the RAM commands do (``hce_ras_cmd_cdc``,
   "Crossing of the eclk RAMs' commands"), and the engine is given the last word as its level.
 
 Parity of the core's registers

@@ -92,6 +92,7 @@ module hce_core (
   logic nxt_rdy;  // the waiting pass's first block is complete
   logic wr_w32;  // word format of the block being collected
   logic [JOB_LANES-1:0] wr_lanes;  // lanes whose words the buffer takes
+  logic [LANE_IDX_W-1:0] wr_blk_words;  // entries of a 64-bit block in that format
   logic [JOB_LANES-1:0] buf_take;  // blocks taken this cycle
   logic ovl_sha_go;  // the datapath starts the waiting SHA-2 pass in this cycle
   logic ovl_sha;  // ... and the sequencer promotes it (not in an abort cycle)
@@ -190,6 +191,12 @@ module hce_core (
   logic [1:0] const_hit;
   logic bank_apply;
   logic [LANES-1:0] bank_flip;
+  logic inj_hold;  // no register parity flip is applied in this cycle
+  par_arm_t chain_arm;  // pending flips of the chaining, precompute and constant groups
+  par_arm_t pre_arm;
+  par_arm_t const_arm;
+  logic [JOB_LANES-1:0] pre_inj_half;  // halves whose lanes use the precompute written now
+  logic [JOB_LANES-1:0] const_inj_half;  // ... the constant written now
   logic [LANES-1:0] lane_bad;
   logic [CHAIN_WORDS-1:0][JOB_LANES-1:0] chain_bad;
   logic [JOB_LANES-1:0] offer_bad;  // halves of the offered state with a bad word
@@ -305,6 +312,7 @@ module hce_core (
       .nxt_rdy_o    (nxt_rdy),
       .wr_w32_o     (wr_w32),
       .wr_lanes_o   (wr_lanes),
+      .wr_words_o   (wr_blk_words),
       .buf_take_o   (buf_take),
       .ovl_sha_go_o (ovl_sha_go),
       .ovl_sha_o    (ovl_sha),
@@ -459,7 +467,8 @@ module hce_core (
       .keccak_i      (keccak_q),
       .w32_i         (w32_q),
       .const_o       (const_q),
-      .inj_i         (par_arm[PAR_GRP_CONST]),
+      .inj_i         (const_arm),
+      .inj_half_i    (const_inj_half),
       .inj_hit0_o    (const_hit[0]),
       .inj_hit1_o    (const_hit[1]),
       .bad_o         (const_bad),
@@ -531,12 +540,44 @@ module hce_core (
   assign par_hit1[PAR_GRP_CAPTURE] = sqz_core_inj_hit_i[1];
 
   // Bank lanes: the injection inverts the lane's parity bit in the next round cycle (for
-  // PAR_INJ_DATA and PAR_INJ_TWO as for PAR_INJ_CHECK: the lane's parity disagrees with it).
+  // PAR_INJ_DATA and PAR_INJ_TWO as for PAR_INJ_CHECK: the lane's parity disagrees with it)
+  // of a pass that checks that lane: lane 24, which no SHA-2 pass uses, waits for a Keccak
+  // round.
+  logic [PAR_WORD_W-1:0] bank_lanes_used;  // lanes the running pass checks
+  assign bank_lanes_used = keccak_q ? PAR_WORD_W'(LANES) : PAR_WORD_W'(SHA2_LANES);
   assign bank_apply = ((state_q == ST_SHA_RUN) || (state_q == ST_KEC_RUN)) && !kill;
   assign bank_hit[0] = bank_apply && par_arm[PAR_GRP_BANK].arm0 &&
-                       (par_arm[PAR_GRP_BANK].word0 < PAR_WORD_W'(LANES));
+                       (par_arm[PAR_GRP_BANK].word0 < bank_lanes_used);
   assign bank_hit[1] = bank_apply && par_arm[PAR_GRP_BANK].arm1 &&
-                       (par_arm[PAR_GRP_BANK].word1 < PAR_WORD_W'(LANES));
+                       (par_arm[PAR_GRP_BANK].word1 < bank_lanes_used);
+
+  // The chaining, precompute and constant registers take no flip in an abort or zeroization
+  // cycle: a value written then may belong to a lane that ends (its zeroization follows) or
+  // to a block start that is discarded, so the injection waits for a later write. The hold
+  // comes from the two ports alone (two gates), beside the write enables' register decode.
+  assign inj_hold = abort_any || zeroize_i;
+  assign chain_arm = par_held(par_arm[PAR_GRP_CHAIN], inj_hold);
+  assign pre_arm = par_held(par_arm[PAR_GRP_PRECOMP], inj_hold);
+  assign const_arm = par_held(par_arm[PAR_GRP_CONST], inj_hold);
+
+  // Precompute and constant halves that take a pending injection: those whose job lanes use
+  // the value written in this cycle. A block start's value is used in round 0 by the halves
+  // it loads; a round's precompute by the running halves in the next round (not the last
+  // round's); a round's constant likewise, except round N-2's, which the next block start
+  // uses, in halves not yet known, and the last Keccak round's and the primed ones, which a
+  // following permutation or block start may not use.
+  assign pre_inj_half = ctl.sha_start ? load_half :
+                        ((ctl.sha_round && (rnd_q != rnd_last)) ? cfg.half_act : '0);
+  always_comb begin
+    const_inj_half = '0;
+    if (ctl.sha_start) begin
+      const_inj_half = load_half;
+    end else if (ctl.sha_round && ((rnd_q + 1'b1) < rnd_last)) begin
+      const_inj_half = cfg.half_act;
+    end else if (ctl.kec_round && (rnd_q != RND_W'(KECCAK_ROUNDS - 1))) begin
+      const_inj_half = '1;
+    end
+  end
   always_comb begin
     bank_flip = '0;
     if (bank_hit[0]) begin
@@ -608,6 +649,7 @@ module hce_core (
       .blk_i       (blk_core_i),
       .w32_i       (wr_w32),
       .lane_act_i  (wr_lanes),
+      .blk_words_i (wr_blk_words),
       .take_i      (buf_take),
       .clear_i     (buf_clear),
       .buf_o       (buf_words),
@@ -664,9 +706,9 @@ module hce_core (
       .chk_en_i   (chk_en),
       .par_err_o  (par_err),
       .lane_bad_o (lane_bad),
-      .inj_chain_i(par_arm[PAR_GRP_CHAIN]),
-      .inj_pre_i  (par_arm[PAR_GRP_PRECOMP]),
-      .pre_live_i (ctl.sha_start || (ctl.sha_round && (rnd_q != rnd_last))),
+      .inj_chain_i(chain_arm),
+      .inj_pre_i  (pre_arm),
+      .pre_use_i  (pre_inj_half),
       .chain_hit_o(chain_hit),
       .pre_hit_o  (pre_hit),
       .chain_bad_o(chain_bad),

@@ -14,7 +14,9 @@
 // entry and lane l's fill state (both bits: the whole buffer).
 // Parity: one even-parity bit per entry half, generated from the written data beside the entry;
 // bad_o names the entry halves whose data and parity disagree (registers only; the sequencer
-// checks the taken block). inj_i applies a pending injection at the next write of its entry.
+// checks the taken block). inj_i applies a pending injection at the next write of its entry
+// half by a word or a block that the block's lane takes (not at a clear, nor into an entry at
+// or above blk_words_i of a 64-bit block load, which no pass reads).
 // Latency: a word or block is in buf_o the cycle after its handshake. Handshakes: word and
 // block valid/ready.
 
@@ -34,6 +36,7 @@ module hce_core_buf (
     // Configuration of the running pass
     input wire logic w32_i,  // SHA-224/256 word format
     input wire logic [hce_core_pkg::JOB_LANES-1:0] lane_act_i,  // job lanes taking words
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] blk_words_i,  // entries of a 64-bit block
     // Hand-over to the bank
     input wire logic [hce_core_pkg::JOB_LANES-1:0] take_i,  // lanes whose block is taken
     input wire logic [hce_core_pkg::JOB_LANES-1:0] clear_i,  // zeroize and empty, per half
@@ -131,7 +134,9 @@ module hce_core_buf (
     hce_core_pkg::par_hit_t inj;
     logic [hce_pkg::LANE_W-1:0] wr_d;
     logic [NL-1:0] par_d;
-    assign inj = hce_core_pkg::par_hit(inj_i, hce_pkg::PAR_WORD_W'(i), half_we[i]);
+    logic [NL-1:0] inj_we;  // halves written with a value that the block's lane reads
+    assign inj_we = (blk_fire && !w32_i && (i >= 32'(blk_words_i))) ? '0 : (half_we[i] & ~clear_i);
+    assign inj = hce_core_pkg::par_hit(inj_i, hce_pkg::PAR_WORD_W'(i), inj_we);
     assign wr_d = entry_d[i] ^ inj.mask;
     assign par_d = hce_core_pkg::par_halves(entry_d[i]) ^ inj.pflip;
     assign hit0[i] = inj.hit0;

@@ -13,7 +13,9 @@
 // Parity (group CHAIN, words 0..3 chain_a, 4..7 chain_e): one even-parity bit per word half,
 // moved with a word that shifts, generated from the written value for the adder's sum and for
 // loads; bad_o names the word halves whose data and parity disagree (registers only). inj_i
-// applies a pending injection at the next write of its word.
+// applies a pending injection at the next write of its word half by a load, a written word or
+// an update step in a half whose job lane runs (half_act_i): never into a held half or a
+// zeroized one, whose value no lane reads.
 // Latency: one cycle per step; sum_a_o/sum_e_o are combinational. Handshakes: none.
 
 `default_nettype none
@@ -168,11 +170,20 @@ module hce_core_chain (
     end
   end
 
+  // Word halves that take a pending injection: written with a value that their running job
+  // lane reads (a load, a written word, an update step), not zeroized.
   hce_core_pkg::par_hit_t [hce_core_pkg::CHAIN_WORDS-1:0] inj;
+  logic [hce_core_pkg::CHAIN_WORDS-1:0][NL-1:0] inj_we;
   logic [hce_core_pkg::CHAIN_WORDS-1:0] hit0;
   logic [hce_core_pkg::CHAIN_WORDS-1:0] hit1;
+  always_comb begin
+    for (int unsigned k = 0; k < hce_core_pkg::CHAIN_WORDS; k++) begin
+      inj_we[k] = (iv_load_i | {NL{wr_i && (wr_idx_i == hce_pkg::LANE_IDX_W'(k))}} |
+                   {NL{upd_i}}) & half_act_i & ~zero_half_i & {NL{!zero_i}};
+    end
+  end
   for (genvar k = 0; k < hce_core_pkg::CHAIN_WORDS; k++) begin : gen_inj
-    assign inj[k]  = hce_core_pkg::par_hit(inj_i, hce_pkg::PAR_WORD_W'(k), chain_en ? '1 : '0);
+    assign inj[k]  = hce_core_pkg::par_hit(inj_i, hce_pkg::PAR_WORD_W'(k), inj_we[k]);
     assign hit0[k] = inj[k].hit0;
     assign hit1[k] = inj[k].hit1;
   end

@@ -24,6 +24,7 @@ module hce_core_const (
     input wire logic w32_i,  // ... SHA-224/256 (else SHA-384/512)
     output logic [hce_pkg::LANE_W-1:0] const_o,  // constant of this cycle's use
     input wire hce_core_pkg::par_arm_t inj_i,  // pending injection (group CONST, word 0)
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] inj_half_i,  // halves that may take it now
     output logic inj_hit0_o,
     output logic inj_hit1_o,
     output logic [hce_core_pkg::JOB_LANES-1:0] bad_o,  // const_o's halves disagree with parity
@@ -104,11 +105,13 @@ module hce_core_const (
 
   // Datapath registers: written only through prime_i and adv_i; a pass primes them before use.
   // Parity (group CONST): generated from the ROM word into const_nx_q and moved with it into
-  // const_q, so that a flip in either register is found when const_q is used.
+  // const_q, so that a flip in either register is found when const_q is used. A pending
+  // injection is applied at a move of the stream (not at a prime) in the halves inj_half_i
+  // names: those whose job lanes use the constant written (the core decides it).
   logic [JOB_LANES-1:0] const_par_q;
   logic [JOB_LANES-1:0] const_nx_par_q;
   par_hit_t inj;
-  assign inj = par_hit(inj_i, PAR_WORD_W'(0), (prime_i || adv_i) ? '1 : '0);
+  assign inj = par_hit(inj_i, PAR_WORD_W'(0), (adv_i && !prime_i) ? inj_half_i : '0);
   assign inj_hit0_o = inj.hit0;
   assign inj_hit1_o = inj.hit1;
 

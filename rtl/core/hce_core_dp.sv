@@ -47,7 +47,9 @@ module hce_core_dp (
     output logic [hce_pkg::LANES-1:0] lane_bad_o,  // lanes whose data and parity disagree
     input wire hce_core_pkg::par_arm_t inj_chain_i,  // pending injections, groups CHAIN and
     input wire hce_core_pkg::par_arm_t inj_pre_i,  // PRECOMP (word 0 pre_q, 1 dpre_q)
-    input wire logic pre_live_i,  // the precompute written now is used (not the last round's)
+    // halves whose job lanes use the precompute written now (a kept block start's starting
+    // halves, a round but the last in the running halves)
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] pre_use_i,
     output logic [1:0] chain_hit_o,  // {word1, word0} flip applied
     output logic [1:0] pre_hit_o,
     output logic [hce_core_pkg::CHAIN_WORDS-1:0][hce_core_pkg::JOB_LANES-1:0] chain_bad_o,
@@ -201,9 +203,13 @@ module hce_core_dp (
   par_hit_t inj_pre;
   par_hit_t inj_dpre;
   logic [1:0][JOB_LANES-1:0] pre_par_q;
-  // An injection goes into a precompute that a round uses (not the last round's).
-  assign inj_pre   = par_hit(inj_pre_i, hce_pkg::PAR_WORD_W'(0), (pre_en && pre_live_i) ? '1 : '0);
-  assign inj_dpre  = par_hit(inj_pre_i, hce_pkg::PAR_WORD_W'(1), (pre_en && pre_live_i) ? '1 : '0);
+  // An injection goes only into a precompute half that its lane's next round uses: not the
+  // last round's, not an idle or finished lane's half, not a zeroized half (and the core
+  // holds it back in an abort cycle, where a block start may be discarded).
+  logic [JOB_LANES-1:0] pre_inj_we;
+  assign pre_inj_we = pre_en ? (pre_use_i & keep_half) : '0;
+  assign inj_pre    = par_hit(inj_pre_i, hce_pkg::PAR_WORD_W'(0), pre_inj_we);
+  assign inj_dpre   = par_hit(inj_pre_i, hce_pkg::PAR_WORD_W'(1), pre_inj_we);
   assign pre_hit_o = {inj_pre.hit1 | inj_dpre.hit1, inj_pre.hit0 | inj_dpre.hit0};
 
   always_ff @(posedge clk_i) begin

@@ -178,7 +178,10 @@ module hce_core_join (
                        (w32_i ? (cont_i | (jn_go ? nxt_lanes_i : '0)) : '1);
 
   // Chaining register loads: the IV table in ST_INIT, else the second set (ST_LOAD, and the
-  // halves owed after a start from the set, once no state is offered from them).
+  // halves owed after a start from the set, once no state is offered from them). Only the
+  // halves of the pass's job lanes are loaded: the half of an idle lane keeps its value (a
+  // lane that joins later takes its own value from the set), so that no load writes a value
+  // that no lane reads.
   assign iv_from_set_o = state_i != ST_INIT;
   // Halves whose offered state moves into the set while the set's value enters the chaining
   // registers (both register to register, in one cycle).
@@ -192,7 +195,7 @@ module hce_core_join (
     end else if (state_i == ST_LOAD) begin
       iv_half_o = set_tgt_halves_i;
     end else begin
-      iv_half_o = '1;
+      iv_half_o = w32_i ? lane_act_i : '1;
     end
   end
 

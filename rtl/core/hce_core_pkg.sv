@@ -65,8 +65,8 @@ package hce_core_pkg;
 
   // Register parity (RAS unit specification, "Parity of the core's registers"): one even
   // parity bit per 32-bit half of each protected word. An injection (hce_pkg::par_inj_t) is
-  // applied at the next write of the chosen word; hce_core_par_inj hands each group its
-  // pending flips.
+  // applied at the next write of the chosen word (half) whose value its job lane reads;
+  // hce_core_par_inj hands each group its pending flips.
   localparam int unsigned PAR_GROUPS = 6;  // hce_pkg::par_grp_e values 0..5
 
   typedef struct packed {
@@ -103,6 +103,15 @@ package hce_core_pkg;
         r.mask[a.bit_idx] = 1'b1;
       end
     end
+    return r;
+  endfunction
+
+  // The pending flips with none left to apply in this cycle (hold): a group then takes none.
+  function automatic par_arm_t par_held(par_arm_t a, logic hold);
+    par_arm_t r;
+    r      = a;
+    r.arm0 = a.arm0 && !hold;
+    r.arm1 = a.arm1 && !hold;
     return r;
   endfunction
 

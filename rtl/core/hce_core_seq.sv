@@ -73,6 +73,7 @@ module hce_core_seq (
     output logic nxt_rdy_o,  // the waiting pass's first block is complete
     output logic wr_w32_o,  // word format of the block being collected
     output logic [hce_core_pkg::JOB_LANES-1:0] wr_lanes_o,  // lanes whose words the buffer takes
+    output logic [hce_pkg::LANE_IDX_W-1:0] wr_words_o,  // entries of a 64-bit block of it
     output logic [hce_core_pkg::JOB_LANES-1:0] buf_take_o,  // blocks taken this cycle
     // Promotion of the waiting pass
     output logic ovl_sha_go_o,  // datapath starts the waiting SHA-2 pass (registers only)
@@ -125,6 +126,8 @@ module hce_core_seq (
   assign nxt_collect = nxt_valid_i &&
                        (in_done || (w32_i && nxt_w32_i && ((nxt_lanes_i & cur_need) == '0)));
   assign wr_w32_o = wr_nxt ? nxt_w32_i : w32_i;
+  assign wr_words_o = (wr_nxt ? nxt_keccak_i : keccak_i) ? (wr_nxt ? nxt_rate_i : rate_i) :
+                          LANE_IDX_W'(SCHED_LANES);
   assign wr_lanes_o = cur_need | (nxt_collect ? nxt_lanes_i : '0);
   assign blk_rdy_o = !in_done && ((buf_full_i | ~cur_need) == '1);
   assign nxt_rdy_o = nxt_collect && ((buf_full_i & nxt_lanes_i) == nxt_lanes_i);
