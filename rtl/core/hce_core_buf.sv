@@ -1,26 +1,21 @@
 // Message block buffer of the unified hash core.
 //
 // Function: collects the next block (SHA-2) or rate block (Keccak) from the framing unit while
-// the bank computes the current one, and hands it over in one cycle (take_i). Word formats
-// (hce_pkg::blk_word_t): in 64-bit modes word i goes to entry i; in SHA-224/256 modes
-// (w32_i) word i of job lane l carries {W[2i], W[2i+1]} and goes to entries 2i and 2i+1, half
-// l (bits 31:0 for lane 0, 63:32 for lane 1), so the two lanes of a dual pair fill their own
-// halves in any interleaving. A lane's block is complete (full_o) at its blk_last word; its
-// msg_last marks the pass's final block (final_o). A word is accepted while its lane is active
-// and its block is not complete (lane 1 only in SHA-224/256 format). blk_i
-// (hce_pkg::core_blk_t) writes a whole block of the lanes it names in one cycle, in the entry
-// layout, while those lanes are active, hold no word of their block and have no word offered.
-// lane_ready_o[l] is a register: a word of lane l offered in this cycle is taken, because the
-// lane has room (decided in the previous cycle from the next cycle's collection and fill
-// state) or because the core drops that lane's words (drop_d_i). take_i empties the taken
-// lanes; clear_i[l] zeroizes half l of every entry and lane l's fill state (both bits: the
-// whole buffer).
-// Parity: one even-parity bit per entry half, generated from the written data beside the entry;
-// bad_o names the entry halves whose data and parity disagree (registers only; the sequencer
-// checks the taken block). inj_i applies a pending injection at the next write of its entry.
+// the bank computes the current one, and hands it over in one cycle (take_i). In 64-bit modes
+// word i goes to entry i; in SHA-224/256 modes (w32_i) word i of job lane l carries
+// {W[2i], W[2i+1]} into entries 2i and 2i+1, half l, so the two lanes of a pair fill their own
+// halves in any interleaving (lane 1 only in that format). A lane's block is complete (full_o)
+// at its blk_last word; msg_last marks the pass's final block (final_o). blk_i writes a whole
+// block of the lanes it names in one cycle, while they are active, hold no word of their block
+// and have no word offered. lane_ready_o[l] is a register, set a cycle ahead from the next
+// cycle's collection and fill state: a word offered with it is taken (stored, or dropped for a
+// lane that drop_d_i names). take_i empties the taken lanes; clear_i[l] zeroizes half l.
+// Parity: one even-parity bit per entry half; bad_o names the halves whose data and parity
+// disagree (registers only). inj_i applies a pending injection at the next write of its entry
+// half by a word or block that the lane takes (never at a clear, nor at or above blk_words_i
+// of a 64-bit block load, which no pass reads).
 // Latency: a word or block is in buf_o the cycle after its handshake. Handshakes: word and
-// block valid/ready; the word readies are registers, so no path runs from this cycle's
-// inputs to them.
+// block valid/ready.
 
 `default_nettype none
 
@@ -41,6 +36,7 @@ module hce_core_buf (
     input wire logic w32_d_i,  // ... in the next cycle
     input wire logic [hce_core_pkg::JOB_LANES-1:0] lane_act_d_i,
     input wire logic [hce_core_pkg::JOB_LANES-1:0] drop_d_i,  // lanes whose words drop then
+    input wire logic [hce_pkg::LANE_IDX_W-1:0] blk_words_i,  // entries of a 64-bit block
     // Hand-over to the bank
     input wire logic [hce_core_pkg::JOB_LANES-1:0] take_i,  // lanes whose block is taken
     input wire logic [hce_core_pkg::JOB_LANES-1:0] clear_i,  // zeroize and empty, per half
@@ -141,7 +137,9 @@ module hce_core_buf (
     hce_core_pkg::par_hit_t inj;
     logic [hce_pkg::LANE_W-1:0] wr_d;
     logic [NL-1:0] par_d;
-    assign inj = hce_core_pkg::par_hit(inj_i, hce_pkg::PAR_WORD_W'(i), half_we[i]);
+    logic [NL-1:0] inj_we;  // halves written with a value that the block's lane reads
+    assign inj_we = (blk_fire && !w32_i && (i >= 32'(blk_words_i))) ? '0 : (half_we[i] & ~clear_i);
+    assign inj = hce_core_pkg::par_hit(inj_i, hce_pkg::PAR_WORD_W'(i), inj_we);
     assign wr_d = entry_d[i] ^ inj.mask;
     assign par_d = hce_core_pkg::par_halves(entry_d[i]) ^ inj.pflip;
     assign hit0[i] = inj.hit0;

@@ -80,6 +80,7 @@ module hce_core_seq (
     output logic [hce_core_pkg::JOB_LANES-1:0] wr_lanes_o,  // lanes whose words the buffer takes
     output logic wr_w32_d_o,  // ... in the next cycle
     output logic [hce_core_pkg::JOB_LANES-1:0] wr_lanes_d_o,
+    output logic [hce_pkg::LANE_IDX_W-1:0] wr_words_o,  // entries of a 64-bit block of it
     output logic [hce_core_pkg::JOB_LANES-1:0] buf_take_o,  // blocks taken this cycle
     // Promotion of the waiting pass
     output logic ovl_sha_go_o,  // datapath starts the waiting SHA-2 pass (registers only)
@@ -132,6 +133,10 @@ module hce_core_seq (
   );
   assign wr_w32_o = wr.w32;
   assign wr_lanes_o = wr.lanes;
+  // Entries of a 64-bit block in the collected pass's format: the Keccak rate or the schedule.
+  assign wr_words_o = (in_done && nxt_valid_i) ?
+      (nxt_keccak_i ? nxt_rate_i : LANE_IDX_W'(SCHED_LANES)) :
+      (keccak_i ? rate_i : LANE_IDX_W'(SCHED_LANES));
   assign wr_w32_d_o = wr_d.w32;
   assign wr_lanes_d_o = wr_d.lanes;
   assign in_done = (wr.need == '0);
