@@ -471,10 +471,13 @@ Effect
   then carries the report's source and word (``eng_sts_t.err_src``, ``err_addr``) into the
   completion record's ``detail``, and the report goes to the RAS crossing with the job's
   identity, so that the log record has the same error word and the job's ``sq_index``
-  (the event is therefore logged when the job lane ends, not in the cycle of the check). The
-  feedback path (an HMAC inner digest read from the capture register), whose poison the
-  framing unit ignores today, ends the job: the framing unit takes the poison of a feedback
-  beat as the job's error and ends the outer pass with ``ST_STATE_PARITY``.
+  (the event is therefore logged when the job lane ends, not in the cycle of the check). A
+  split tree job (:doc:`seq`, "Tree reduction order") is one job lane, lane 0's, whose part 1
+  runs in lane 1: from its header to its status the engine keeps a report that names lane 1
+  as lane 0's, so that the tree's status, detail and log record carry the first failing word
+  of either lane. The feedback path (an HMAC inner digest read from the capture register),
+  whose poison the framing unit ignores today, ends the job: the framing unit takes the poison
+  of a feedback beat as the job's error and ends the outer pass with ``ST_STATE_PARITY``.
 
 Event crossings
 ---------------

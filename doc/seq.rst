@@ -350,7 +350,9 @@ Errors and abort
   which merges it into the job's completion (``ST_WR_*``); the sequencer stops at the first
   failure it is told of, so later spills and refills are not issued.
 * ``ST_CTX_INVALID`` and ``ST_ECC_CTX`` come before the first hash; ``ST_STATE_PARITY`` from the
-  core and ``ST_ECC_STACK`` from the stack end the job where they occur.
+  core and ``ST_ECC_STACK`` from the stack end the job where they occur. A parity error of a
+  split tree's part 1 (lane 1) ends the tree in lane 0 (``split_job_o``, from lane 0's header to
+  its status, tells the engine that lane 1's parity reports are the tree's).
 * Abort (per lane, as for any job): the sequencer stops, drains the job's lane streams,
   discards the stack (its RAM words are overwritten by the next job), sends no output and ends
   the job with ``ST_ABORTED``. Spill writes already issued complete into the scratch area.

@@ -4,8 +4,8 @@
 dv/assert/hce_engine_port_chk.sv
 dv/assert/hce_sqz_pack_chk.sv
 dv/assert/hce_engine_bind.sv
-dv/assert/hce_engine_zero_chk.sv
-dv/assert/hce_engine_zero_bind.sv
+dv/assert/hce_engine_int_chk.sv
+dv/assert/hce_engine_int_bind.sv
 dv/assert/hce_core_chk.sv
 dv/assert/hce_core_bind.sv
 dv/assert/hce_pad_chk.sv

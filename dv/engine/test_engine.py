@@ -1,14 +1,16 @@
 """pytest entry of the engine testbench: one Verilator simulation per group and seed.
 
 Every function runs one cocotb module of dv/engine on hce_engine (rtl/core/engine.f) with the
-engine port checker (dv/assert/hce_engine_bind.sv), the core port checker
-(dv/assert/hce_core_bind.sv) and the framing unit's port checker (dv/assert/hce_pad_bind.sv)
-bound, so that a failing assertion or test in one group does not mask the others. All groups
-share one build in build/engine/. Each group runs once per seed (dv/conftest.py): the group's
-number below seeds Verilator's random initial state, and its test class's SEED the stimulus,
-both offset by 1000 per seed after the first (seed 1 is the original stimulus). The
-performance groups' PERF lines are repeated in pytest's closing summary (also under pytest
--q); each is also left in build/engine/<group>_s<seed>/perf_<metric>.txt.
+engine port checker (dv/assert/hce_engine_bind.sv), the engine's internal checker
+(dv/assert/hce_engine_int_bind.sv: core zeroization, chain and tree parity reports), the core
+port checker (dv/assert/hce_core_bind.sv) and the framing unit's port checker
+(dv/assert/hce_pad_bind.sv) bound, so that a failing assertion or test in one group does not
+mask the others. All groups share one build in build/engine/. Each group runs once per seed
+(dv/conftest.py): the group's number below seeds Verilator's random initial state, and its
+test class's SEED the stimulus, both offset by 1000 per seed after the first (seed 1 is the
+original stimulus). The performance groups' PERF lines are repeated in pytest's closing
+summary (also under pytest -q); each is also left in
+build/engine/<group>_s<seed>/perf_<metric>.txt.
 Run: .venv/bin/python -m pytest -q dv/engine (one seed: HCE_SEED=2 ...)
 """
 
@@ -37,6 +39,8 @@ def _sources():
             str(ROOT / "dv" / "assert" / "hce_engine_port_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_sqz_pack_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_engine_bind.sv"),
+            str(ROOT / "dv" / "assert" / "hce_engine_int_chk.sv"),
+            str(ROOT / "dv" / "assert" / "hce_engine_int_bind.sv"),
             str(ROOT / "dv" / "assert" / "hce_core_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_core_bind.sv"),
             str(ROOT / "dv" / "assert" / "hce_pad_chk.sv"),

@@ -54,7 +54,6 @@ KNOWN_FAILURES = {
     ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
     ("par_idle_half", "HceParIdleHalfTreeLowTest", None, None): "par-idle-half",
     ("par_idle_half", "HceParIdleHalfJoinTest", None, None): "par-idle-half",
-    ("par_idle_half", "HceParIdleHalfTreeHighTest", None, None): "par-tree-lane1-report",
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", DC, None): "pair-reuse-dc-abort",
     # Resets and errors

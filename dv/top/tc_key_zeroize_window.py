@@ -7,7 +7,7 @@ with ST_OK; the engine then zeroizes the core before it takes the next job's pas
 that the jobs queued behind a cut job start on a core that holds none of its key-dependent
 state, and finish with their own results. The window this test reaches is a cut job whose
 next job's command is already offered while the core still finishes the cut pass: short jobs
-(0 to 120 bytes) keep the next job close behind, and the checker hce_engine_zero_chk asserts
+(0 to 120 bytes) keep the next job close behind, and the checker hce_engine_int_chk asserts
 that no pass command or midstate enters the core before its zeroization (its cover points
 c_cmd_owed and c_mid_owed show the window reached).
 

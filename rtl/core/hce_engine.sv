@@ -185,6 +185,7 @@ module hce_engine #(
   logic                                           seq_idle;
   eng_sts_t                                       seq_sts;  // status before the parity source
   logic                                           seq_split;
+  logic                                           seq_split_job;  // lane 1's passes are lane 0's
   // Idle of each unit
   logic                                           pad_idle;
   logic                                           core_idle;
@@ -378,6 +379,7 @@ module hce_engine #(
       .sqz_idle_i           (sqz_idle),
       .idle_o               (seq_idle),
       .split_o              (seq_split),
+      .split_job_o          (seq_split_job),
       .ras_stk_inj_wr_i     (ras_stk_inj_wr_i),
       .ras_stk_inj_wmask_i  (ras_stk_inj_wmask_i),
       .ras_stk_inj_rd_i     (ras_stk_inj_rd_i),
@@ -555,7 +557,12 @@ module hce_engine #(
   // present request, whose status is the lane's next one: it goes to the held register. An
   // ST_STATE_PARITY status with no held report takes the pending one (a pass whose state was
   // not taken). A take of a whole-core state drops lane 1's pending report (a bank report of
-  // such a pass names both lanes); an abort drops the lane's pending report.
+  // such a pass names both lanes); an abort drops the lane's pending report. A split tree job
+  // is lane 0's and ends with lane 0's status, also where lane 1's part fails: from its header
+  // to its status every report that names lane 1 is lane 0's (into lane 0's registers, by the
+  // rules above), so that the tree's status carries the first report of either lane; lane 1
+  // has no job of its own then, so its registers are emptied (a bank report of a lone lane 0
+  // pass names lane 1 too and would wait there for a later lane 1 job's status).
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     logic          valid;
@@ -583,11 +590,20 @@ module hce_engine #(
     par_hold_t par_held_d;
     logic      par_drop;  // the pending report's state was taken, or the lane aborted
     logic      par_pend_sent;  // the pending report goes with a parity status
+    logic      par_no_job;  // the lane has no job of its own: its registers are emptied
 
-    assign par_core_rep[l] = core_par_err_valid && core_par_err.lanes[l];
+    // Lanes of this cycle's core report, lane 1's given to lane 0 during a split tree job.
+    if (l == 0) begin : gen_rep_lane0
+      assign par_core_rep[l] = core_par_err_valid &&
+                               (core_par_err.lanes[0] || (seq_split_job && core_par_err.lanes[1]));
+    end else begin : gen_rep_lane1
+      assign par_core_rep[l] = core_par_err_valid && core_par_err.lanes[l] && !seq_split_job;
+    end
     assign par_sqz_rep[l] = !core_par_err_valid && sqz_par_err_valid && sqz_par_err.lanes[l];
     assign par_sts_fire[l] = sts_valid_o && sts_ready_i && (seq_sts.lane == l[0]);
-    assign par_drop = abort_i[l] || par_take_q[l] || ((l == 1) && par_take_q[0] && !par_take_w32_q);
+    assign par_no_job = (l == 1) && seq_split_job;
+    assign par_drop = abort_i[l] || par_take_q[l] || par_no_job ||
+                      ((l == 1) && par_take_q[0] && !par_take_w32_q);
     assign par_pend_sent = par_sts_fire[l] && par_sts_parity && !par_held_q[l].valid;
 
     always_comb begin : par_pend_next
@@ -601,8 +617,8 @@ module hce_engine #(
 
     // The status leaving in a move's cycle is the previous job's: the move is kept.
     always_comb begin : par_held_next
-      par_held_d = par_sts_fire[l] ? '0 : par_held_q[l];
-      if (!par_held_d.valid) begin
+      par_held_d = (par_sts_fire[l] || par_no_job) ? '0 : par_held_q[l];
+      if (!par_held_d.valid && !par_no_job) begin
         if (par_take_q[l] && par_pend_q[l].valid && !par_pend_sent) begin
           par_held_d = par_pend_q[l];
         end else if (par_take_q[l] && par_core_rep[l]) begin

@@ -84,6 +84,7 @@ module hce_seq (
     input wire logic sqz_idle_i,
     output logic idle_o,  // no chain job
     output logic split_o,  // lane 1 runs a part of lane 0's tree job (lane 0's abort ends it)
+    output logic split_job_o,  // lane 0 runs a split tree job: every lane 1 pass is its
     // RAS unit: node stack injection, scrubbing and error reports
     input wire logic ras_stk_inj_wr_i,  // XOR ras_stk_inj_wmask_i into written codewords
     input wire logic [hce_pkg::STK_CODE_W-1:0] ras_stk_inj_wmask_i,
@@ -292,6 +293,10 @@ module hce_seq (
   assign split_run   = !ctl_idle[0] && split0;
   assign lane1_split = !ctl_idle[1] && seq_job[1].split;
   assign split_o     = lane1_split;
+  // From lane 0's header to its status: lane 1 takes no job of its own in that time
+  // (hdr_ok), so every lane 1 pass, including one that ends in the cycle lane 1 goes idle,
+  // belongs to the split tree.
+  assign split_job_o = split_run;
   assign ctl_abort   = {abort_i[1] || (abort_i[0] && lane1_split), abort_i[0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : fin_reg

@@ -385,11 +385,6 @@ RAS unit (doc/ras.rst):
   RAS_CAUSE.PARITY follows (`grp_par_idle_half`: `HceParIdleHalfTreeLowTest`, the lower half
   before a split SHA-256 tree, and `HceParIdleHalfJoinTest`, either half before a SHA-256
   job that joins a running lane; both configurations, seed 1).
-- `par-tree-lane1-report`: A split SHA-256 tree whose lane 1 fails chaining-register parity
-  ends `ST_STATE_PARITY` with a detail naming BANK with address 0, and no error log record,
-  PAR_CNT count or RAS_CAUSE.PARITY follows (`HceParIdleHalfTreeHighTest` in
-  `grp_par_idle_half`, the upper half before the tree; both configurations, seed 1): lane
-  1's report does not reach the tree's status. Not analysed further.
 
 Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
@@ -418,14 +413,19 @@ Engine and dispatcher:
   behind the held one; the queue manager's per-slot fence flags carry no SECDED.
 - A queue disable does not end a job whose header is still in the bridge's FIFO or whose
   squeeze command has been offered; such a job completes normally.
-- Parity: a core report of a lane's next pass that comes before the previous job's state is
+- Parity: a core report of a framed job lane's next pass (started in overlap, or joined,
+  while the lane's previous job's state is still offered) that comes before that state is
   taken from the core goes with the previous job's status and is dropped there unless that
   status is `ST_STATE_PARITY` (the next job's detail then names BANK with address 0, and no
-  log record or PAR_CNT count is made for it; not seen in a test); a parity event is logged
-  when its job lane's status leaves the engine, not in the cycle of the check, and not for
-  a job lane that ends aborted; the second chaining register set and the save port carry
-  none; a registered check
-  failing in a pass's last cycle also ends an overlapped pass in the same halves; bank-group
+  log record or PAR_CNT count is made for it; not seen in a test; chain and tree jobs run
+  one job per lane at a time and are not affected); a bank report of a SHA-224/256 pass
+  names lane 1 also while lane 1 is idle and waits in lane 1's registers until a whole-core
+  state is taken or a split tree starts: the next lane 1 job, if it fails parity, reports
+  that bank word instead of its own (found by reading the RTL, not seen in a test); a parity
+  event is logged when its job lane's status leaves the engine, not in the cycle of the
+  check, and not for a job lane that ends aborted; the second chaining register set and the
+  save port carry none; a registered check failing in a pass's last cycle also ends an
+  overlapped pass in the same halves; bank-group
   PAR_INJ_DATA flips the lane's parity bit, not a data bit; the CONST group reports address 0;
   one report per cycle per engine (a coinciding capture report is dropped); the framing unit
   ignores a feedback beat's poison, so an HMAC job whose inner digest fails parity runs its
