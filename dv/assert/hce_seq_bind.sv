@@ -30,7 +30,8 @@ bind hce_seq_ctl hce_seq_chk u_hce_seq_chk (
     .val_shift_o(val_shift_o),
     .val_cap_o  (val_cap_o),
     .abort_i    (abort_i),
-    .part_i     (leaves_a)
+    .part_i     (leaves_a),
+    .lane1_i    (Lane1)
 );
 
 bind hce_seq_stack hce_seq_stack_chk u_hce_seq_stack_chk (

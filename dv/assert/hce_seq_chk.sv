@@ -8,7 +8,8 @@
 // one header, no second header before it (a split tree's lane 1 part ends idle, without a
 // status); a midstate only in a pass started from the
 // midstate; output beats of 1 to 8 bytes, the last one marked, and a successful status's
-// out_bytes equal to the bytes sent since the header; no output at all before a failing status.
+// out_bytes equal to the bytes sent since the header; no output at all before a failing status;
+// job lane 1's jobs SHA-256 only.
 // Written from the port comments of hce_seq_ctl and the programming model. Input-only; bound by
 // dv/assert/hce_seq_bind.sv. Latency and handshakes: none.
 
@@ -41,7 +42,8 @@ module hce_seq_chk (
     input wire logic               val_shift_o,  // value register shift
     input wire logic               val_cap_o,    // value register capture
     input wire logic               abort_i,      // abort pulse
-    input wire logic               part_i        // a split tree's lane 1: ends idle, no status
+    input wire logic               part_i,       // a split tree's lane 1: ends idle, no status
+    input wire logic               lane1_i       // the step control of job lane 1
 );
 
   import hce_pkg::*;
@@ -210,6 +212,14 @@ module hce_seq_chk (
     @(posedge clk_i) disable iff (!chk_rst_n) mid_valid_o |-> (init_q == CINIT_MIDSTATE);
   endproperty
 
+  // Job lane 1's image share, value register and pairing hold SHA-256 words only.
+  property p_lane1_sha256;
+    @(posedge clk_i) disable iff (!chk_rst_n) job_fire && lane1_i |-> (job_i.mode == MODE_SHA256);
+  endproperty
+
+  a_lane1_sha256 :
+  assert property (p_lane1_sha256)
+  else $error("hce_seq_chk: a job of mode %0h in job lane 1 (SHA-256 only)", job_i.mode);
   a_one_job :
   assert property (p_one_job)
   else $error("hce_seq_chk: a second chain job header before the first job's status");

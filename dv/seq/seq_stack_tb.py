@@ -50,6 +50,7 @@ class StackTb:
         self.scrub_on = True
         self.scrub_focus = []  # addresses the scrubber picks half the time, when set
         self.cycle = 0
+        self.left = [None] * 8  # the words of the running pop, by index in the node
 
     async def start(self):
         dut = self.dut
@@ -81,6 +82,10 @@ class StackTb:
                                      err & 0x3F))
             if int(dut.stk_ras_inj_done_o.value):
                 self.inj_done += 1
+            if int(dut.left_valid_o.value):
+                idx = int(dut.left_idx_o.value)
+                assert self.left[idx] is None, f"popped word {idx} given twice"
+                self.left[idx] = int(dut.left_word_o.value)
 
     async def _scrubber(self):
         """Scrub requests for random addresses, each held until granted, random gaps."""
@@ -137,13 +142,19 @@ class StackTb:
         await self._wait_idle()
 
     async def pop(self, words):
+        """The popped node's W words, each given once with its index, word 0 first."""
         dut = self.dut
         await FallingEdge(dut.clk_i)
+        self.left = [None] * 8
         dut.pop_i.value = 1
         await FallingEdge(dut.clk_i)
         dut.pop_i.value = 0
         await self._wait_idle()
-        return int(dut.left_o.value).to_bytes(64, "little")[:8 * words]
+        await FallingEdge(dut.clk_i)
+        got = self.left[:words]
+        assert None not in got and self.left[words:] == [None] * (8 - words), (
+            f"pop of {words} words gave words {[w is not None for w in self.left]}")
+        return b"".join(w.to_bytes(8, "little") for w in got)
 
     def mask(self, double):
         b0 = self.rng.randrange(DATA_BITS)

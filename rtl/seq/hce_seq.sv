@@ -7,10 +7,12 @@
 // and the engine's output and status streams follow the unit that owns the core. Ownership
 // changes only when the framing unit, the core, the squeeze unit and both step controls are
 // idle and no framed job's stream is open, so a chain job never shares the core with a framed
-// job. The pass pairing (hce_seq_pair) joins the two lanes' passes into dual-lane passes. Per
-// lane a template image (hce_seq_img) and value registers (hce_seq_val); the leaf buffer
-// (hce_seq_leaf) and the node stack (hce_seq_stack) serve lane 0's tree jobs. Output and status
-// go one job at a time, from its first beat to its status.
+// job. The pass pairing (hce_seq_pair) joins the two lanes' passes into dual-lane passes. One
+// template image per core (hce_seq_img: a share per SHA-256 lane, or all of it for a SHA-512 or
+// SHAKE256 job), value registers per lane (hce_seq_val; lane 1's sized for SHA-256); the leaf
+// buffer (hce_seq_leaf) and the node stack (hce_seq_stack, its popped words patched straight
+// into the image) serve the tree jobs. Output and status go one job at a time, from its first
+// beat to its status.
 // Latency: no added cycle on the framed path (multiplexers only); an ownership change takes
 // one cycle after the engine is idle. Chain step latency: see hce_seq_ctl.
 // Handshakes: valid/ready on every stream; abort_i per lane, a pulse, to both owners.
@@ -209,8 +211,8 @@ module hce_seq (
   assign job_ready_o = own_seq_q ? (hdr_seq && ctl_job_ready_any) : (!hdr_seq && pad_job_ready_i);
 
   // ---------------------------------------------------------------------------------------------
-  // Step controls, template images and value registers, one per job lane; the leaf buffer and
-  // the node stack serve lane 0 (tree jobs).
+  // Step controls and value registers, one per job lane, and the image's share of each; the
+  // leaf buffer and the node stack serve the tree jobs.
   // ---------------------------------------------------------------------------------------------
   logic      [               1:0]                                    ctl_dat_ready;
   logic      [               1:0]                                    ctl_cmd_valid;
@@ -240,7 +242,6 @@ module hce_seq (
   logic      [               1:0][                  7:0]             img_rot;
   logic      [               1:0]                                    img_blk_idx;
   logic      [               1:0][   MAX_RATE_LANES-1:0][LANE_W-1:0] img_blk;
-  logic      [               1:0][        IMG_BYTES-1:0][       7:0] img_out;
   logic      [               1:0]                                    val_shift;
   logic      [               1:0]                                    val_cap;
   logic      [               1:0]                                    val_mid_cap;
@@ -268,7 +269,9 @@ module hce_seq (
   logic                                                              stk_busy;
   logic                                                              stk_ecc_err;
   logic      [    STK_ADDR_W-1:0]                                    stk_err_addr;
-  logic      [     VAL_BYTES-1:0][                  7:0]             stk_left;
+  logic                                                              stk_left_valid;
+  logic      [               2:0]                                    stk_left_idx;
+  logic      [        LANE_W-1:0]                                    stk_left_word;
   logic      [MAX_RATE_LANES-1:0][           LANE_W-1:0]             sqz_state1;
   logic      [               1:0][   MAX_RATE_LANES-1:0][LANE_W-1:0] lane_state;
 
@@ -282,7 +285,6 @@ module hce_seq (
   logic [$clog2(NODE_FIFO_DEPTH+1)-1:0] fifo_count;
   logic fifo_room;
   logic [2*NODE_BYTES-1:0][7:0] fifo_pair;
-  logic [IMG_BYTES-1:0][7:0] img_copy;
   logic [1:0] ctl_abort;
   logic [1:0][VAL_BYTES-1:0][7:0] load_bytes;
   logic [1:0][LEAF_BUF_BYTES-1:0][7:0] pair_bytes;
@@ -393,27 +395,9 @@ module hce_seq (
         .peer_idle_i    (ctl_idle[1])
     );
 
-    hce_seq_img u_img (
-        .clk_i     (clk_i),
-        .job_i     (seq_job[l]),
-        .wr_i      (img_wr[l]),
-        .wr_word_i (img_wr_word[l]),
-        .wr_data_i (dat_i[l].data),
-        .fin_i     (img_fin[l]),
-        .patch_i   (img_patch[l]),
-        .ctr_i     (img_ctr[l]),
-        .idx_i     (img_idx[l]),
-        .val_off_i (img_val_off[l]),
-        .rot_i     (img_rot[l]),
-        .val_i     (img_src_bytes[l]),
-        .blk_idx_i (img_blk_idx[l]),
-        .blk_o     (img_blk[l]),
-        .load_i    (ctl_copy[l]),
-        .load_img_i(img_copy),
-        .img_o     (img_out[l])
-    );
-
-    hce_seq_val u_val (
+    hce_seq_val #(
+        .Sha256Only(!Lane0)
+    ) u_val (
         .clk_i         (clk_i),
         .fn_i          (seq_job[l].fn),
         .shift_i       (val_shift[l]),
@@ -434,7 +418,33 @@ module hce_seq (
     );
   end
 
-  assign img_copy   = img_out[0];
+  // One template image per core: lane 0's share, lane 1's share, or all of it for lane 0's
+  // SHA-512 or SHAKE256 job.
+  logic img_whole;
+
+  assign img_whole = !ctl_idle[0] && (seq_job[0].fn != SFN_SHA256);
+
+  hce_seq_img u_img (
+      .clk_i       (clk_i),
+      .whole_i     (img_whole),
+      .job_i       (seq_job),
+      .wr_i        (img_wr),
+      .wr_word_i   (img_wr_word),
+      .wr_data_i   ({dat_i[1].data, dat_i[0].data}),
+      .fin_i       (img_fin),
+      .patch_i     (img_patch),
+      .ctr_i       (img_ctr),
+      .idx_i       (img_idx),
+      .val_off_i   (img_val_off),
+      .rot_i       (img_rot),
+      .val_i       (img_src_bytes),
+      .wpatch_i    (stk_left_valid),
+      .wpatch_idx_i(stk_left_idx),
+      .copy_i      (ctl_copy[1]),
+      .blk_idx_i   (img_blk_idx),
+      .blk_o       (img_blk)
+  );
+
   assign fifo_push1 = ctl_fifo_push[1];
 
   hce_seq_nfifo #(
@@ -477,7 +487,9 @@ module hce_seq (
       .push_val_i           (val_bytes[0]),
       .pop_i                (stk_pop[0]),
       .busy_o               (stk_busy),
-      .left_o               (stk_left),
+      .left_valid_o         (stk_left_valid),
+      .left_idx_o           (stk_left_idx),
+      .left_word_o          (stk_left_word),
       .ecc_err_o            (stk_ecc_err),
       .err_addr_o           (stk_err_addr),
       .ras_stk_inj_wr_i     (ras_stk_inj_wr_i),
@@ -493,11 +505,12 @@ module hce_seq (
   );
 
   // Source of a lane's patch value: the value register, the core's state in its capture cycle,
-  // the popped left child (lane 0) or the pair inputs (leaf buffer or node FIFO).
+  // the popped left child's word (lane 0; repeated over the image, for the word patch) or the
+  // pair inputs (leaf buffer or node FIFO).
   always_comb begin : patch_source
     img_src_bytes = '0;
     unique case (img_src[0])
-      SRC_LEFT: img_src_bytes[0][VAL_BYTES-1:0] = stk_left;
+      SRC_LEFT: img_src_bytes[0] = {(IMG_BYTES / EBEAT_BYTES) {stk_left_word}};
       SRC_LEAF: img_src_bytes[0][LEAF_BUF_BYTES-1:0] = pair_bytes[0];
       SRC_CAP:  img_src_bytes[0][VAL_BYTES-1:0] = val_cap_bytes[0];
       default:  img_src_bytes[0][VAL_BYTES-1:0] = val_bytes[0];
@@ -626,7 +639,7 @@ module hce_seq (
 
   assign unused_lane1 = ^{leaf_clear[1], leaf_push[1], leaf_skip[1], stk_clear[1], stk_push[1],
                           stk_pop[1], ctl_whole[1], dat_i[1].lane, ctl_stop[1], ctl_copy[0],
-                          ctl_fifo_push[0], ctl_part_err[0], img_out[1]};
+                          ctl_fifo_push[0], ctl_part_err[0]};
 
 endmodule
 

@@ -135,6 +135,9 @@ module hce_seq_ctl #(
   } state_e;
 
   localparam int unsigned BeatIdxW = $clog2(VAL_BEATS);
+  localparam int unsigned ValBytes = Lane1 ? VAL1_BYTES : VAL_BYTES;  // value register bytes
+  // Counter values: start_ctr (16 bits) plus at most 255 steps stay below 2^17.
+  localparam int unsigned CtrW = 17;
 
   state_e                       state_q;
   state_e                       state_d;
@@ -154,7 +157,7 @@ module hce_seq_ctl #(
   logic                         pend_pass;  // a pass is offered or taken and not yet fed
   logic                         bk_done_q;  // every block of the pass is loaded
   logic        [           7:0] step_q;  // chain steps done
-  logic        [          31:0] ctr_q;  // counter value of the next step
+  logic        [      CtrW-1:0] ctr_q;  // counter value of the next step
   logic        [  BeatIdxW-1:0] ob_q;  // output beats sent
   logic                         pair_q;  // tree: the node being hashed is a leaf pair's
   logic        [   LEVEL_W-1:0] z_q;  // tree: height of the value (or of the node being hashed)
@@ -225,7 +228,10 @@ module hce_seq_ctl #(
     job_dec.id = job_i.id;
     job_dec.lane = job_i.paired && job_i.lane;
     job_dec.tree = hdr_tree;
-    job_dec.fn         = (job_i.mode == MODE_SHA512) ? SFN_SHA512 :
+    // Job lane 1 runs SHA-256 jobs only (a pair's second chain job, a split tree's leaves):
+    // its image share, value register and the pass pairing hold SHA-256 words only.
+    job_dec.fn         = Lane1 ? SFN_SHA256 :
+                         (job_i.mode == MODE_SHA512) ? SFN_SHA512 :
                          (job_i.mode == MODE_SHAKE256) ? SFN_SHAKE256 : SFN_SHA256;
     job_dec.pre = chn.ctl.pre_src == SEQ_PRE_MEM;
     job_dec.pre_bytes = job_dec.pre ? mode_block_bytes(job_i.mode) : 8'd0;
@@ -646,7 +652,7 @@ module hce_seq_ctl #(
       first_q <= 1'b0;
     end else if (job_fire) begin
       step_q  <= '0;
-      ctr_q   <= 32'(job_dec.start_ctr);
+      ctr_q   <= CtrW'(job_dec.start_ctr);
       first_q <= 1'b1;
     end else begin
       if (state_q == S_PATCH) begin
@@ -654,7 +660,7 @@ module hce_seq_ctl #(
       end
       if (cap_fire && (state_q == S_CAP)) begin
         step_q <= step_q + 8'd1;
-        ctr_q  <= ctr_q + 32'd1;
+        ctr_q  <= ctr_q + 1'b1;
       end
     end
   end
@@ -741,23 +747,29 @@ module hce_seq_ctl #(
   assign img_patch_o   = (state_q == S_PATCH) || (state_q == S_PATCH2) || cap_patch;
 
   always_comb begin : patch_fields
-    img_ctr_o     = ctr_q;
+    img_ctr_o     = 32'(ctr_q);
     img_idx_o     = job_q.cidx_val;
     img_val_off_o = job_q.cv_off;
     img_src_o     = SRC_VAL;
     // The first chain value is right-aligned in the value register (the stream's last bytes).
-    img_rot_o     = first_q ? (job_q.cv_off + job_q.n_bytes - 8'(VAL_BYTES)) : job_q.cv_off;
+    img_rot_o     = first_q ? (job_q.cv_off + job_q.n_bytes - 8'(ValBytes)) : job_q.cv_off;
     // The capture patch takes the value as the core offers it and the next counter value.
     if (cap_patch) begin
-      img_ctr_o = ctr_q + 32'd1;
+      img_ctr_o = 32'(ctr_q) + 32'd1;
       img_src_o = SRC_CAP;
       img_rot_o = job_q.cv_off;
     end
     if (job_q.tree) begin
       img_ctr_o = 32'(job_q.hgt_child ? LEVEL_W'(z_q - 1'b1) : z_q);
       img_idx_o = (job_q.cidx_val >> z_q) + 32'(p_q);
-      if (state_q == S_PATCH) begin
-        img_src_o = pair_q ? SRC_LEAF : SRC_LEFT;
+      // The left child: a leaf pair's first leaf in the first patch cycle, a popped node word
+      // by word as the stack reads it (S_POP); the right child in the other patch cycles (a
+      // parent node's in both).
+      if ((state_q == S_PATCH) && pair_q) begin
+        img_src_o = SRC_LEAF;
+        img_rot_o = job_q.cv_off;
+      end else if (state_q == S_POP) begin
+        img_src_o = SRC_LEFT;
         img_rot_o = job_q.cv_off;
       end else begin
         img_val_off_o = job_q.right_off;

@@ -16,6 +16,7 @@ package hce_seq_pkg;
   localparam int unsigned IMG_WORD_W = $clog2(IMG_WORDS);
   localparam int unsigned VAL_BYTES = 64;  // chain value register: the largest n
   localparam int unsigned VAL_BEATS = VAL_BYTES / EBEAT_BYTES;
+  localparam int unsigned VAL1_BYTES = 32;  // job lane 1's value register: a SHA-256 value
   localparam int unsigned MID_WORDS = 8;  // SHA-2 chaining words of the midstate
   localparam int unsigned BYTE_CNT_W = 9;  // stream bytes: prefix, template, first value
   localparam int unsigned KECCAK_RATE_SHAKE256 = 17;  // SHAKE256 rate in 64-bit lanes
@@ -38,7 +39,7 @@ package hce_seq_pkg;
   // Source of the value that a patch writes into the template image.
   typedef enum logic [1:0] {
     SRC_VAL  = 2'd0,  // the value register: chain value, or a node's right child
-    SRC_LEFT = 2'd1,  // the node stack's popped left child
+    SRC_LEFT = 2'd1,  // the node stack's popped left child, one word a cycle
     SRC_LEAF = 2'd2,  // the leaf buffer: a leaf pair's left and right children
     SRC_CAP  = 2'd3   // the core's final state in its capture cycle: the next chain value
   } seq_src_e;

@@ -4,7 +4,9 @@
 //
 // Function: a push writes the W = ceil(n / 8) words of a node (bytes in memory order from the
 // first word's byte 0) at the stack pointer, one word a cycle; a pop reads the W words below
-// the stack pointer into the left-child register. A single-bit error is corrected; a double-bit
+// the stack pointer and gives each, decoded, with its index in the node (left_valid_o,
+// left_idx_o, left_word_o: word 0 first, one cycle each, for the image to patch in place; no
+// register holds the node). A single-bit error is corrected; a double-bit
 // error read by a pop sets ecc_err_o and keeps the word address (err_addr_o) until the next
 // job. A scrub request reads one live word (below the stack pointer) and writes a corrected
 // word back; a request for a word that is not live is granted with no access. The scrubber
@@ -28,8 +30,10 @@ module hce_seq_stack (
     input wire logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] push_val_i,  // held during the push
     input wire logic pop_i,
     output logic busy_o,
-    // Popped node
-    output logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] left_o,
+    // Popped node, one decoded word a cycle (bytes in memory order from bits 7:0)
+    output logic left_valid_o,
+    output logic [2:0] left_idx_o,  // word of the node, 0 to W - 1
+    output logic [hce_pkg::LANE_W-1:0] left_word_o,
     // Uncorrectable word read by a pop in this job, and its address
     output logic ecc_err_o,
     output logic [hce_pkg::STK_ADDR_W-1:0] err_addr_o,
@@ -72,8 +76,7 @@ module hce_seq_stack (
     SCR_WB     // corrected word written back
   } scr_state_e;
 
-  // A node as bytes (memory order) and as stack words (byte 0 in bits 7:0 of word 0).
-  typedef logic [VAL_BYTES-1:0][7:0] stk_bytes_t;
+  // A node as stack words (byte 0 in bits 7:0 of word 0).
   typedef logic [VAL_BEATS-1:0][LANE_W-1:0] stk_words_t;
 
   stk_state_e                                state_q;
@@ -110,7 +113,6 @@ module hce_seq_stack (
   logic                                      inj_rdone;
   logic                                      ecc_q;
   logic       [STACK_ADDR_W-1:0]             ecc_addr_q;
-  logic       [   VAL_BEATS-1:0][LANE_W-1:0] left_q;
   logic       [   VAL_BEATS-1:0][LANE_W-1:0] push_words;
 
   // ---------------------------------------------------------------------------------------------
@@ -290,11 +292,10 @@ module hce_seq_stack (
 
   assign stk_ras_inj_done_o = inj_wdone || inj_rdone;
 
-  always_ff @(posedge clk_i) begin : left_reg
-    if (rd_valid && (state_q == K_POP)) begin
-      left_q[rsp_q[2:0]] <= rd_data;
-    end
-  end
+  // A pop's responses, in order: the scrubber never reads while a pop runs.
+  assign left_valid_o = rd_valid && (state_q == K_POP);
+  assign left_idx_o = rsp_q[2:0];
+  assign left_word_o = rd_data;
 
   // Error report of every read with an error, the scrubber's marked as such.
   always_ff @(posedge clk_i or negedge rst_ni) begin : ras_err_reg
@@ -312,7 +313,6 @@ module hce_seq_stack (
     end
   end
 
-  assign left_o     = stk_bytes_t'(left_q);
   assign busy_o     = (state_q != K_IDLE) || push_pend_q || pop_pend_q;
   assign ecc_err_o  = ecc_q;
   assign err_addr_o = ecc_addr_q;

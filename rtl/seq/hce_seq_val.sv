@@ -9,13 +9,20 @@
 // midstate register keeps the prefix pass's chaining words (as the core offers them) and
 // presents them whole to the core's one-cycle midstate port (or takes another lane's midstate
 // register, lane 1 of a split tree). cap_o gives the offered state in
-// digest order in the capture cycle (the step control's capture patch).
+// digest order in the capture cycle (the step control's capture patch). A SHA-256-only
+// instance (Sha256Only, job lane 1) keeps 32 value bytes and the low 32-bit half of each
+// midstate word; its other bytes and halves read as zero.
 // Latency: the shift and the captures take effect at the next edge; reads are combinational.
 // Handshakes: none (strobes of the step control, at most one per cycle per register).
 
 `default_nettype none
 
-module hce_seq_val (
+module hce_seq_val #(
+    parameter bit Sha256Only = 1'b0,  // job lane 1: SHA-256 values and midstates only
+    localparam int unsigned Bytes = Sha256Only ? hce_seq_pkg::VAL1_BYTES :
+                                                 hce_seq_pkg::VAL_BYTES,  // value bytes kept
+    localparam int unsigned MidW = Sha256Only ? hce_pkg::LANE_W / 2 : hce_pkg::LANE_W
+) (
     input wire logic clk_i,  // eclk
     input wire hce_seq_pkg::seq_fn_e fn_i,  // hash function of the job
     // Stream beat shifted in
@@ -41,10 +48,10 @@ module hce_seq_val (
   import hce_pkg::*;
   import hce_seq_pkg::*;
 
-  logic [VAL_BYTES-1:0][7:0] val_q;
-  logic [VAL_BYTES-1:0][7:0] val_d;
   logic [VAL_BYTES-1:0][7:0] cap_bytes;
-  logic [MID_WORDS-1:0][LANE_W-1:0] mid_q;
+  logic [Bytes-1:0][7:0] val_q;
+  logic [Bytes-1:0][7:0] val_d;
+  logic [MID_WORDS-1:0][MidW-1:0] mid_q;
 
   // Final state bytes in digest order.
   always_comb begin : capture_order
@@ -64,21 +71,21 @@ module hce_seq_val (
     end
   end
 
-  // Shift by keep bytes: byte k takes byte k + keep, or beat byte k + keep - 64.
+  // Shift by keep bytes: byte k takes byte k + keep, or beat byte k + keep - Bytes.
   always_comb begin : value_next
     val_d = val_q;
     if (cap_i) begin
-      val_d = cap_bytes;
+      val_d = cap_bytes[Bytes-1:0];
     end else if (load_i) begin
-      val_d = load_val_i;
+      val_d = load_val_i[Bytes-1:0];
     end else if (shift_i) begin
-      for (int unsigned k = 0; k < VAL_BYTES; k++) begin
+      for (int unsigned k = 0; k < Bytes; k++) begin
         for (int unsigned s = 1; s <= EBEAT_BYTES; s++) begin
           if (shift_keep_i == EKEEP_CNT_W'(s)) begin
-            if (k + s < VAL_BYTES) begin
+            if (k + s < Bytes) begin
               val_d[k] = val_q[k+s];
             end else begin
-              val_d[k] = shift_data_i[8*(k+s-VAL_BYTES)+:8];
+              val_d[k] = shift_data_i[8*(k+s-Bytes)+:8];
             end
           end
         end
@@ -93,17 +100,38 @@ module hce_seq_val (
   end
 
   always_ff @(posedge clk_i) begin : mid_reg
-    if (mid_cap_i) begin
-      mid_q <= state_i[MID_WORDS-1:0];
-    end else if (mid_load_i) begin
-      mid_q <= mid_load_val_i;
+    for (int unsigned w = 0; w < MID_WORDS; w++) begin
+      if (mid_cap_i) begin
+        mid_q[w] <= state_i[w][MidW-1:0];
+      end else if (mid_load_i) begin
+        mid_q[w] <= mid_load_val_i[w][MidW-1:0];
+      end
     end
   end
 
-  assign val_o       = val_q;
-  assign beat_data_o = EBEAT_W'(val_q[EBEAT_BYTES*beat_idx_i+:EBEAT_BYTES]);
-  assign mid_o       = mid_q;
+  always_comb begin : reads
+    val_o = '0;
+    val_o[Bytes-1:0] = val_q;
+    mid_o = '0;
+    for (int unsigned w = 0; w < MID_WORDS; w++) begin
+      mid_o[w][MidW-1:0] = mid_q[w];
+    end
+  end
+
+  assign beat_data_o = EBEAT_W'(val_o[EBEAT_BYTES*beat_idx_i+:EBEAT_BYTES]);
   assign cap_o       = cap_bytes;
+
+  // A SHA-256-only instance drops the value bytes and midstate halves it never holds.
+  if (Sha256Only) begin : gen_unused
+    logic unused_val;
+
+    always_comb begin : unused_bits
+      unused_val = ^load_val_i[VAL_BYTES-1:Bytes];
+      for (int unsigned w = 0; w < MID_WORDS; w++) begin
+        unused_val = unused_val ^ (^mid_load_val_i[w][LANE_W-1:MidW]);
+      end
+    end
+  end
 
 endmodule
 

@@ -1,6 +1,7 @@
 # Chain and tree sequencer (hce_seq) and its submodules; needs rtl/pkg/pkg.f and
 # rtl/core/core.f (hce_core_pkg) first.
 rtl/seq/hce_seq_pkg.sv
+rtl/seq/hce_seq_patch.sv
 rtl/seq/hce_seq_img.sv
 rtl/seq/hce_seq_val.sv
 rtl/seq/hce_seq_leaf.sv
