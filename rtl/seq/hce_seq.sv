@@ -504,13 +504,15 @@ module hce_seq (
       .stk_ras_err_o        (stk_ras_err_o)
   );
 
+  typedef logic [EBEAT_BYTES-1:0][7:0] beat_bytes_t;  // a stack word as bytes
+
   // Source of a lane's patch value: the value register, the core's state in its capture cycle,
-  // the popped left child's word (lane 0; repeated over the image, for the word patch) or the
-  // pair inputs (leaf buffer or node FIFO).
+  // the popped left child's word (lane 0, for the word patch) or the pair inputs (leaf buffer or
+  // node FIFO).
   always_comb begin : patch_source
     img_src_bytes = '0;
     unique case (img_src[0])
-      SRC_LEFT: img_src_bytes[0] = {(IMG_BYTES / EBEAT_BYTES) {stk_left_word}};
+      SRC_LEFT: img_src_bytes[0][EBEAT_BYTES-1:0] = beat_bytes_t'(stk_left_word);
       SRC_LEAF: img_src_bytes[0][LEAF_BUF_BYTES-1:0] = pair_bytes[0];
       SRC_CAP:  img_src_bytes[0][VAL_BYTES-1:0] = val_cap_bytes[0];
       default:  img_src_bytes[0][VAL_BYTES-1:0] = val_bytes[0];

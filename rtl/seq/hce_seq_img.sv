@@ -55,14 +55,16 @@ module hce_seq_img (
     $error("hce_seq_img: the image is two shares of 128 bytes (hce_seq_pkg::IMG_BYTES)");
   end
 
+  typedef logic [ShareBytes-1:0][7:0] share_t;  // the bytes of one share
+
   logic [IMG_BYTES-1:0][7:0] img_q;
   logic [IMG_BYTES-1:0][7:0] img0_d;  // lane 0's next image (its share, or all of it)
-  logic [ShareBytes-1:0][7:0] img1_d;  // lane 1's next share
+  share_t img1_d;  // lane 1's next share
   logic img0_en;
   logic img1_en;
   logic lo_en;
   logic hi_en;
-  logic [ShareBytes-1:0][7:0] hi_d;
+  share_t hi_d;
   logic wr1;
 
   // Lane 0's share: all of the image, so that a SHA-512 or SHAKE256 job reaches every byte;
@@ -127,7 +129,7 @@ module hce_seq_img (
   // ---------------------------------------------------------------------------------------------
   assign lo_en = img0_en;
   assign hi_en = whole_i ? img0_en : img1_en;
-  assign hi_d  = whole_i ? img0_d[IMG_BYTES-1:ShareBytes] : img1_d;
+  assign hi_d  = whole_i ? share_t'(img0_d[IMG_BYTES-1:ShareBytes]) : img1_d;
 
   always_ff @(posedge clk_i) begin : image_lo_reg
     if (lo_en) begin

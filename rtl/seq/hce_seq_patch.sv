@@ -8,8 +8,8 @@
 // (two number fields, step counter or height and chain or node index, big-endian, 0 to 4 bytes,
 // through 4:1 byte selects; one n-byte value, chain value or left or right child, from the
 // source bytes through a byte rotator, its amount and its field given per patch), a word patch
-// (word k of a value, the source word repeated over the rotator's input, into bytes 8k to
-// 8k + 7 of the value field: a node popped from the stack, one word a cycle) or a load of
+// (word k of a value, in source bytes 0 to 7, rotated by 8k more into bytes 8k to 8k + 7 of the
+// value field: a node popped from the stack, one word a cycle) or a load of
 // a whole share (lane 1 of a tree split over both lanes takes lane 0's). Reads one whole block
 // in the layout of the core's one-cycle block load. A wide share (Wide = 1: 256 bytes, lane 0)
 // serves every function; a narrow one (128 bytes, lane 1) SHA-256 only.
@@ -45,7 +45,7 @@ module hce_seq_patch #(
     input wire logic [7:0] val_off_i,  // value field: n bytes from here
     input wire logic [RotStages-1:0] rot_i,  // brings the value's first byte to val_off_i
     input wire logic [Bytes-1:0][7:0] val_i,  // value source bytes
-    // Word patch: word wpatch_idx_i of the value (repeated in val_i), with val_off_i and rot_i
+    // Word patch: word wpatch_idx_i of the value (in val_i bytes 0 to 7), with val_off_i and rot_i
     input wire logic wpatch_i,
     input wire logic [2:0] wpatch_idx_i,
     // Load of a whole share
@@ -98,6 +98,26 @@ module hce_seq_patch #(
   assign win_beg  = val_beg + {3'b000, wpatch_idx_i, 3'b000};
   assign win_end  = win_beg + 9'd8;
 
+  // Byte masks of the fields: bit i is set where byte i is at or past x (a thermometer code,
+  // one shifter per bound instead of a compare per byte).
+  function automatic logic [Bytes-1:0] from_byte(logic [8:0] x);
+    return {Bytes{1'b1}} << x;
+  endfunction
+
+  logic [Bytes-1:0] tmpl_at;  // the byte after the template
+  logic [Bytes-1:0] tmpl_past;  // the bytes past that one
+  logic [Bytes-1:0] ctr_in;  // the counter or height field
+  logic [Bytes-1:0] cidx_in;  // the chain or node index field
+  logic [Bytes-1:0] val_in;  // the value field
+  logic [Bytes-1:0] win_in;  // the word patch's bytes of the value field
+
+  assign tmpl_past = from_byte(tmpl_end + 9'd1);
+  assign tmpl_at   = from_byte(tmpl_end) & ~tmpl_past;
+  assign ctr_in    = from_byte(9'(job_i.ctr_off)) & ~from_byte(ctr_end);
+  assign cidx_in   = from_byte(9'(job_i.cidx_off)) & ~from_byte(cidx_end);
+  assign val_in    = from_byte(val_beg) & ~from_byte(val_end);
+  assign win_in    = from_byte(win_beg) & ~from_byte(win_end) & val_in;
+
   // Big-endian byte of a 1- to 4-byte field: byte d of the field (d = i - off) is value byte
   // width - 1 - d, counted from the least significant.
   function automatic logic [7:0] field_byte(logic [31:0] value, logic [2:0] width, logic [1:0] d);
@@ -107,16 +127,18 @@ module hce_seq_patch #(
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Value rotator: the source bytes rotated up by rot_i, in stages of byte moves of 1, 2, ...,
-  // Bytes / 2.
+  // Value rotator: the source bytes rotated up by rot_amt, in stages of byte moves of 1, 2,
+  // ..., Bytes / 2.
   // ---------------------------------------------------------------------------------------------
   logic [RotStages:0][Bytes-1:0][7:0] rot_stage;
+  logic [RotStages-1:0] rot_amt;  // rot_i, plus 8k for word k of a word patch
 
+  assign rot_amt = wpatch_i ? (rot_i + RotStages'({wpatch_idx_i, 3'b000})) : rot_i;
   assign rot_stage[0] = val_i;
 
   for (genvar s = 0; s < RotStages; s++) begin : gen_rot
     for (genvar i = 0; i < Bytes; i++) begin : gen_byte
-      assign rot_stage[s+1][i] = rot_i[s] ? rot_stage[s][(i+Bytes-(1<<s))%Bytes] : rot_stage[s][i];
+      assign rot_stage[s+1][i] = rot_amt[s] ? rot_stage[s][(i+Bytes-(1<<s))%Bytes] : rot_stage[s][i];
     end
   end
 
@@ -135,32 +157,32 @@ module hce_seq_patch #(
         end
       end else if (fin_i) begin
         if (shake) begin
-          if (9'(i) == tmpl_end) begin
+          if (tmpl_at[i]) begin
             img_d_o[i] = (i == ShakeLastByte) ? 8'h9f : 8'h1f;
-          end else if (9'(i) > tmpl_end) begin
+          end else if (tmpl_past[i]) begin
             img_d_o[i] = (i == ShakeLastByte) ? 8'h80 : 8'h00;
           end
         end else begin
-          if (9'(i) == tmpl_end) begin
+          if (tmpl_at[i]) begin
             img_d_o[i] = 8'h80;
           end else if (9'(i) == end_byte - 9'd2) begin
             img_d_o[i] = len_bits[15:8];
           end else if (9'(i) == end_byte - 9'd1) begin
             img_d_o[i] = len_bits[7:0];
-          end else if (9'(i) > tmpl_end) begin
+          end else if (tmpl_past[i]) begin
             img_d_o[i] = 8'h00;
           end
         end
       end else if (patch_i) begin
-        if ((9'(i) >= 9'(job_i.ctr_off)) && (9'(i) < ctr_end)) begin
+        if (ctr_in[i]) begin
           img_d_o[i] = field_byte(ctr_i, job_i.ctr_bytes, 2'(i) - job_i.ctr_off[1:0]);
-        end else if ((9'(i) >= 9'(job_i.cidx_off)) && (9'(i) < cidx_end)) begin
+        end else if (cidx_in[i]) begin
           img_d_o[i] = field_byte(idx_i, job_i.cidx_bytes, 2'(i) - job_i.cidx_off[1:0]);
-        end else if ((9'(i) >= val_beg) && (9'(i) < val_end)) begin
+        end else if (val_in[i]) begin
           img_d_o[i] = rot_stage[RotStages][i];
         end
       end else if (wpatch_i) begin
-        if ((9'(i) >= win_beg) && (9'(i) < win_end) && (9'(i) < val_end)) begin
+        if (win_in[i]) begin
           img_d_o[i] = rot_stage[RotStages][i];
         end
       end
