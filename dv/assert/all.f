@@ -13,6 +13,7 @@ dv/assert/hce_pad_seq_chk.sv
 dv/assert/hce_pad_bind.sv
 dv/assert/hce_seq_chk.sv
 dv/assert/hce_seq_stack_chk.sv
+dv/assert/hce_seq_nfifo_chk.sv
 dv/assert/hce_seq_bind.sv
 dv/assert/hce_seq_own_chk.sv
 dv/assert/hce_seq_own_bind.sv

@@ -1,7 +1,8 @@
 // Binds the chain sequencer's checkers to every instance.
 //
-// Function: attaches hce_seq_chk to the hce_seq_ctl ports and hce_seq_stack_chk to the node
-// stack's ports and RAM operations. Latency and handshakes: none.
+// Function: attaches hce_seq_chk to the hce_seq_ctl ports, hce_seq_stack_chk to the node
+// stack's ports and RAM operations and hce_seq_nfifo_chk to the node FIFO's ports and counts.
+// Latency and handshakes: none.
 
 bind hce_seq_ctl hce_seq_chk u_hce_seq_chk (
     .clk_i      (clk_i),
@@ -59,4 +60,18 @@ bind hce_seq_stack hce_seq_stack_chk u_hce_seq_stack_chk (
     .ras_stk_scrub_addr_i (ras_stk_scrub_addr_i),
     .stk_ras_err_valid_o  (stk_ras_err_valid_o),
     .stk_ras_err_o        (stk_ras_err_o)
+);
+
+bind hce_seq_nfifo hce_seq_nfifo_chk #(
+    .Words(Words)
+) u_hce_seq_nfifo_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .words_i  (words_i),
+    .push_i   (push_i),
+    .pop_i    (pop_i),
+    .pop_two_i(pop_two_i),
+    .room_o   (room_o),
+    .ncnt_i   (ncnt_q),
+    .wcnt_i   (wcnt_q)
 );

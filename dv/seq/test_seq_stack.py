@@ -20,5 +20,6 @@ def test_seq_stack(seed):
     srcs = hce_sim.read_filelist("rtl/pkg/pkg.f", "rtl/common/common.f", "dv/assert/assert.f")
     srcs += [str(hce_sim.ROOT / p) for p in (
         "rtl/seq/hce_seq_pkg.sv", "rtl/seq/hce_seq_stack.sv", "dv/assert/hce_seq_chk.sv",
-        "dv/assert/hce_seq_stack_chk.sv", "dv/assert/hce_seq_bind.sv")]
+        "dv/assert/hce_seq_stack_chk.sv", "dv/assert/hce_seq_nfifo_chk.sv",
+        "dv/assert/hce_seq_bind.sv")]
     hce_sim.run("seq/seq_stack", "hce_seq_stack", srcs, "seq_stack_tb", seed=seed)

@@ -282,7 +282,7 @@ module hce_seq (
   logic lane1_split;
   logic fin0_q;  // lane 0's image was finalized
   logic fifo_push1;
-  logic [$clog2(NODE_FIFO_DEPTH+1)-1:0] fifo_count;
+  logic [$clog2(NODE_FIFO_WORDS+1)-1:0] fifo_count;
   logic fifo_room;
   logic [2*NODE_BYTES-1:0][7:0] fifo_pair;
   logic [1:0] ctl_abort;
@@ -448,11 +448,12 @@ module hce_seq (
   assign fifo_push1 = ctl_fifo_push[1];
 
   hce_seq_nfifo #(
-      .Depth(NODE_FIFO_DEPTH)
+      .Words(NODE_FIFO_WORDS)
   ) u_nfifo (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .clear_i   (leaf_clear[0]),
+      .words_i   (seq_job[0].words),
       .push_i    (fifo_push1),
       .push_val_i(val_bytes[1][NODE_BYTES-1:0]),
       .pop_i     (split0 && leaf_pop[0]),

@@ -100,7 +100,7 @@ module hce_seq_ctl #(
     input wire logic peer_stop_i,  // lane 1: lane 0's stop_o
     input wire logic peer_fin_i,  // lane 1: lane 0's image was finalized in the last cycle
     output logic copy_o,  // lane 1: take lane 0's image and midstate register now
-    input wire logic [$clog2(hce_seq_pkg::NODE_FIFO_DEPTH+1)-1:0] fifo_count_i,  // lane 0
+    input wire logic [$clog2(hce_seq_pkg::NODE_FIFO_WORDS+1)-1:0] fifo_count_i,  // lane 0
     input wire logic fifo_room_i,  // lane 1: a node fits in the FIFO
     output logic fifo_push_o,  // lane 1: the value register into the FIFO
     output logic part_err_o,  // lane 1: a parity error ended its part (held to the next job)
