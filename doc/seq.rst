@@ -56,32 +56,39 @@ check stage              the sequencer checks S1 to S4 of :doc:`programming`, tw
                          up to five byte intervals (ten 8-bit compares), the fit of the
                          counter and index, and the spill size (a priority encoder for
                          ceil(log2 N), a table of C by node words, one small product)
-template image           per lane 128 bytes (SHA-256: two blocks), per core 256 bytes
-                         (SHA-512 two blocks, SHAKE256 one rate block), in registers; filled
-                         once per job from the template stream with the padding already in
-                         place (the total length is known from the prefix and
-                         ``tmpl_len``); the next job's template waits in the lane stream's
-                         crossing FIFO (128 bytes) and the read buffer until the image is free
-patch masks              per job, computed at job start from the offsets: one byte-select
-                         code per image byte (template, counter, index, chain value or left
-                         child, right child, key-and-mask word)
-patch path               one byte rotator per lane share (seven stages over the 128-byte
-                         image of a SHA-256 lane, eight over the 256-byte image of a whole
-                         core), its amount fixed per field and job, used for each n-byte
-                         value in turn: the left child (from the stack or the leaf buffer)
-                         and a leaf pair during the compression, the fresh result (the core's
-                         state, big-endian words to bytes by wiring, truncated to n) after it;
-                         the counter, height and index bytes through 4:1 byte selects; the
-                         merge under the patch masks. Estimated size: about 7,000 two-input
-                         multiplexers per SHA-256 lane share, 16,000 for a whole-core image
-                         (not synthesized)
-midstate register        per lane 256 bits (SHA-256) or 512 bits (SHA-512); loaded once per
-                         job from the prefix compression or the context store
-leaf buffer              per lane two leaf pairs (double-buffered), filled from the lane stream
-                         while the core compresses
+template image           one per core, 256 bytes in registers (``hce_seq_img``): while both
+                         lanes run SHA-256, bytes 0 to 127 are lane 0's share and 128 to 255
+                         lane 1's (two blocks each); a SHA-512 job (two blocks) or a SHAKE256
+                         job (one rate block) of lane 0 has all of it; filled once per job
+                         from the template stream with the padding already in place (the
+                         total length is known from the prefix and ``tmpl_len``); the next
+                         job's template waits in the lane stream's crossing FIFO (128 bytes)
+                         and the read buffer until the image is free
+patch masks              per patch, from the offsets: one byte mask per field (counter, index,
+                         value, a popped word's bytes), each bound a thermometer code
+patch path               one byte rotator per share (``hce_seq_patch``: seven stages over
+                         lane 1's 128-byte share, eight over lane 0's 256 bytes), its amount
+                         per field and job, used for each n-byte value in turn: a leaf pair
+                         after the capture, the popped left child word by word as the stack
+                         reads it, the fresh result (the core's state, big-endian words to
+                         bytes by wiring, truncated to n) in a chain step's capture cycle; the
+                         counter, height and index bytes through 4:1 byte selects; the merge
+                         under the patch masks. Size: "Storage and area" below
+midstate register        per lane 256 bits (lane 1, SHA-256) or 512 bits (lane 0); loaded once
+                         per job from the prefix compression or the context store
+value register           per lane 64 bytes (lane 0) or 32 bytes (lane 1, SHA-256): the first
+                         chain value from the stream, each pass's result, a carried leaf or
+                         node, the output beats
+leaf buffer              one per core, 136 bytes in registers (``hce_seq_leaf``: two 64-byte
+                         leaves and one stream beat), a byte queue filled from lane 0's stream
+                         while the core compresses, read in place by the patch, popped by one
+                         or two leaves
+node FIFO                split SHA-256 tree only: 8 nodes of 32 bytes in registers
+                         (``hce_seq_nfifo``), the leaf pairs' parents from lane 1 to lane 0
 node stack               one ``hce_secded_ram`` per core, 64 words of 64 bits plus 8 check bits
                          (the configuration's tree stack entries divided by its cores), single
-                         port; the stack controller, spill and refill queues
+                         port; a pop gives its words one a cycle to the image (no node
+                         register); the stack controller, spill and refill queues
 step and node control    per lane: the step counter, or the node's height z and position p, the
                          part's level counts, the push, pop and carry decisions; the XMSS-form
                          PRF schedule
@@ -468,8 +475,9 @@ XMSS and WOTS+ (RFC 8391, sections 2.5, 3.1.2, 4.1.4, 4.1.5, 4.1.6 and 5.1), XMS
 Built in this release
 ---------------------
 
-RTL: ``rtl/seq`` (``hce_seq``, ``hce_seq_ctl``, ``hce_seq_img``, ``hce_seq_val``,
-``hce_seq_leaf``, ``hce_seq_stack``, ``hce_seq_pkg``; file list ``rtl/seq/seq.f``), the
+RTL: ``rtl/seq`` (``hce_seq``, ``hce_seq_ctl``, ``hce_seq_img``, ``hce_seq_patch``,
+``hce_seq_val``, ``hce_seq_leaf``, ``hce_seq_nfifo``, ``hce_seq_stack``, ``hce_seq_pair``,
+``hce_seq_hold``, ``hce_seq_pkg``; file list ``rtl/seq/seq.f``), the
 dispatcher's chain and tree check ``rtl/disp/hce_disp_seq_check.sv``, hooks in ``hce_disp``
 (check, view, template read), ``hce_engine`` (the sequencer between the bridge and the core) and
 the package (``eng_job_t.view``). Bound checker: ``dv/assert/hce_seq_chk.sv`` on
@@ -486,9 +494,10 @@ Built as specified above:
   (B >> z) + p patched per node, the node stack in ``hce_secded_ram`` (64 words of 64 bits
   plus 8 check bits, single port) with a double-bit error ending the job with
   ``ST_ECC_STACK``.
-* The template image with its padding written once per job; the patch of two number fields
-  and one n-byte value per patch cycle through one eight-stage byte rotator (a tree node takes
-  two patch cycles, left child then right child).
+* One template image per core in two shares, its padding written once per job; the patch of
+  two number fields and one n-byte value per patch cycle through the share's byte rotator (a
+  leaf pair's node takes two patch cycles, left leaf then right leaf; a parent node takes its
+  left child word by word during the stack's pop and its right child in its patch cycles).
 * Statuses: the chain and tree checks of :doc:`programming` (dispatcher checks 4, 5 and 8 for
   these modes, then S1 to S4, in that order); a read error (poison) ends the job with the read
   status; a parity error with ``ST_STATE_PARITY``; ``CTRL.ABORT`` with ``ST_ABORTED``. No job
@@ -509,7 +518,7 @@ Departures from the specification above, each a known issue:
   chain jobs without ``FLAG_NO_PAIR`` (``hce_disp_pkg::disp_job_t.seq_pair``: a chain job
   pairs only with another chain job, never as a lone lane job beside a framed job) and sends
   them as a pair of headers to one core; each lane has its own step control
-  (``hce_seq_ctl``), template image and value registers, and the pass pairing
+  (``hce_seq_ctl``), share of the template image and value registers, and the pass pairing
   (``hce_seq_pair``) joins the two lanes' passes: one dual-lane command (lanes ``11``) when both
   lanes offer one with the same start, one midstate load and one block load for both lanes; a
   lane goes alone when the other has no command coming without a capture first (its job has
@@ -522,10 +531,11 @@ Departures from the specification above, each a known issue:
   of 8 nodes (``hce_seq_nfifo``), and lane 0 runs the post-order reduction above with the
   FIFO's nodes as its inputs (a pair of them gives node (2, q), a last single one is carried)
   and the node stack for the nodes from height 2 up. Lane 1 starts when lane 0 has finalized
-  its image and takes a copy of it and of the midstate register; its passes pair with lane 0's
-  whenever both have work. The schedule needs no second stack and no second leaf stream (the
-  leaves come in order on lane 0's stream, as unsplit), and gives about 2,063 passes for 4,096
-  leaves (98.88 % of the lane-blocks paired, measured). The model's two-part pairing rate
+  its share of the image and takes a copy of it into its own share and of the midstate
+  register; its passes pair with lane 0's whenever both have work. The schedule needs no
+  second stack and no second leaf stream (the leaves come in order on lane 0's stream, as
+  unsplit), and gives about 2,063 passes for 4,096 leaves (98.88 % of the lane-blocks paired,
+  measured). The model's two-part pairing rate
   is therefore not the RTL's; the result is the same. A lane whose pass is in flight counts
   as one with a command coming, so the other lane's command waits for it and the two lanes'
   passes stay together. A parity error in lane 1, lane 0's errors and
@@ -559,6 +569,54 @@ Departures from the specification above, each a known issue:
   framing unit and then withdrawn at the ownership change.
 * Abort: an abort ends a job that has not begun its output; one that arrives during the output
   beats has no effect (the job has finished computing and completes).
+
+Storage and area
+----------------
+
+The sequencer is the same in both configurations (one per core, 64 stack words per core), so
+one synthesis of ``hce_seq`` alone stands for both. Storage as built, with the flops of each
+block (``make synth-seq``: ``build/syn_seq/modules.txt``, the sources mapped to Yosys's generic
+cells with the hierarchy kept; the node stack's array is a memory there and RAM macros in the
+flow):
+
+=====================================  ==========================================  ======
+Block                                  Storage                                     Flops
+=====================================  ==========================================  ======
+template image (``hce_seq_img``)       256 bytes: two shares, or one whole image    2,048
+value and midstate, lane 0             64 bytes and 8 x 64 bits                     1,024
+value and midstate, lane 1             32 bytes and 8 x 32 bits (SHA-256)             512
+leaf buffer (``hce_seq_leaf``)         136 bytes and the fill                       1,096
+node FIFO (``hce_seq_nfifo``)          16 x 64 bits, pointers and counts            1,042
+node stack (``hce_seq_stack``)         64 x 72 bits in RAM macros (three              197
+                                       ``fakeram7_64x25``); control, and the
+                                       SECDED RAM's read and injection registers
+step controls (``hce_seq_ctl``)        job record, state, counters, two lanes         464
+pass pairing and ownership             hold and midstate-queue registers, owner        22
+total                                                                               6,405
+=====================================  ==========================================  ======
+
+The flow's flat netlist (``make synth-seq``, ASAP7, slow corner, eclk 400 MHz, ports at 20 % of
+the period): 6,463 flops, 152,196 cells, 16,820 um2 with the three macros; worst setup slack
++721.0 ps (port to port, from the header input ``job_i`` to the stack's injection done
+output), +957.3 ps from the core's final-state valid into the image (the capture patch), hold
++86.6 ps. The flow's netlist of the revision before this storage (two 256-byte images, a
+64-byte value register and midstate per lane, a 64-byte popped-node register and a node FIFO
+of 8 x 32 bytes) had 9,815 flops, 173,040 cells and 19,748 um2, worst setup slack +818.3 ps
+(the core's offered halves into lane 1's image); its generic count per module was 10,525
+flops. The core it drives has 4,510 flops, 78,657
+cells and 9,907 um2 (``make synth-core``, this revision): the sequencer has 1.43 times the
+core's flops, not at most half of them. The template image and the midstate registers feed
+the core's one-cycle block and midstate loads, on which the chain step's budget rests
+("Cycle budgets"); the leaf buffer, the node FIFO and the value registers are registers
+because the patch reads them in place in one cycle (a RAM behind the wrappers would need
+word-serial reads prefetched during the compression, and a SECDED error path and RAS
+injection for each new RAM, none of which is built).
+
+The node FIFO holds floor(16 / W) nodes of W = ceil(n / 8) words: 8 of 16 bytes (the tree of
+"Cycle budgets"), 5 of 24 bytes and 4 of 32 bytes (LMS), so a split tree of n above 16 bytes
+waits for FIFO room more often than with 8 nodes; no limit is specified for those. Measured
+(``HceTreeRandomTest``, random trees of n up to 32 among other jobs, Datacenter-RoT, seed 1):
+99,647 aclk cycles, against 96,849 with the FIFO of 8 entries of 32 bytes, the same records.
 
 Verification of the specification
 ---------------------------------
@@ -659,8 +717,24 @@ passes to the sequencer (the first beat of a tree job offered before the change)
 issue, not fixed (its other tests were stopped unfinished). Not run: groups ``chain``, ``xmss``,
 ``chain_perf`` and ``tree_perf``, and every Secure-boot group.
 
-Runs on the pairing sequencer (this revision, seed 1): the model tests
-(``dv/model/test_seq_model.py``, 104) and the node stack's unit test (``dv/seq``) passed;
+Runs on the storage of "Storage and area" (this revision, seed 1): ``make lint`` (Verilator
+-Wall and slang, both configurations, and the format check) and ``make elab`` (both
+configurations) passed; the node stack's unit test (``dv/seq``, with the popped words taken
+from the new word port) passed. Secure-boot: groups ``seq``, ``chain``, ``tree``,
+``chain_fields``, ``tree_ecc`` and ``xmss``, and ``rdma_status``'s chain case, passed but for
+their expected failures (12 passed, 6 expected failures). Datacenter-RoT: ``seq_perf``
+(``top_chain_16x15_eclk`` 2,363, ``top_tree_sha256_eclk_per_node`` 38.7), ``chain_perf``
+(2,425.2, ``top_chain_pairing_rate`` 100 %) and ``tree_perf`` (38.69,
+``top_tree_pairing_rate`` 98.88 %) passed with the figures of the revision before; groups
+``seq``, ``chain``, ``chain_fields`` and ``xmss`` passed but for their expected failures;
+in ``tree`` and ``tree_ecc`` the cases ``HceTreeErrorsTest``, ``HceTreeAbortTest``,
+``HceChainLmsTest`` and ``HceTreeEccTest`` fail, as they do on the revision before this
+storage (the same records; README, known issues ``tree-spill`` and ``seq-chain-hang-dc``).
+Not run on it: the other groups, seeds 2 and 3, the engine testbench.
+
+Runs on the pairing sequencer (the revision before the storage of "Storage and area", seed 1):
+the model tests (``dv/model/test_seq_model.py``, 104) and the node stack's unit test
+(``dv/seq``) passed;
 Verilator and slang lint (both configurations) and ``make elab-CONFIG_SECURE_BOOT`` passed;
 the core's unit groups (``dv/engine/test_core.py``, 5) passed with the core's start through
 ``ST_LOAD``. Secure-boot: groups ``seq``, ``chain``, ``tree``, ``chain_fields`` and
@@ -677,8 +751,7 @@ cycles). Datacenter-RoT: ``HceSeqChainPerfTest`` (``top_chain_16x15_eclk`` 2,355
 197,963 aclk cycles); with the groups' simulation budget of 230,000 aclk cycles
 (``dv/top/test_top.py``) the two groups ``seq_perf`` and ``tree_perf`` passed as they run in
 ``make test`` (Datacenter-RoT, seed 1, the same figures). Not run: the other groups, the other seeds, Datacenter-RoT's ``seq``,
-``chain`` and ``tree`` groups, ``make synth-seq`` (the sequencer's size with two lanes is not
-measured).
+``chain`` and ``tree`` groups, ``make synth-seq`` (measured since, "Storage and area").
 
 Runs on the node stack's RAS ports (the revision before the pairing): the node stack's unit test
 (``dv/seq/test_seq_stack.py``) passed on seeds 1, 2 and 3; the engine testbench

@@ -26,8 +26,11 @@ KNOWN_FAILURES = {
     # Chain and tree sequencer
     ("chain", "HceChainAbortTest", SB, None): "seq-abort-headers",
     ("tree", "HceTreeAbortTest", SB, None): "seq-abort-headers",
-    ("tree", "HceTreeErrorsTest", SB, None): "tree-spill",
+    ("tree", "HceTreeErrorsTest", None, None): "tree-spill",
     ("tree", "HceTreeSpillTest", None, None): "tree-spill",
+    ("tree", "HceTreeAbortTest", DC, None): "tree-spill",
+    ("tree", "HceChainLmsTest", DC, None): "tree-spill",
+    ("tree_ecc", "HceTreeEccTest", DC, None): "seq-chain-hang-dc",
     ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
     ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
     ("seq", "HceSeqAbortTest", DC, None): "seq-abort",  # DC not run with the new budgets

@@ -47,7 +47,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   of a cut job is cleared).
 - Chain and tree sequencer (doc/seq.rst), one per core: OP_CHAIN (1 to 255 steps) and OP_TREE
   (2 to 4,096 leaves, node height and index patched) in the plain form for SHA-256, SHA-512 and
-  SHAKE256, a one-block template patched per step, a prefix block compressed once and its
+  SHAKE256, a one-block template patched per step (one template image per core, a share for
+  each SHA-256 lane), a prefix block compressed once and its
   midstate loaded into the core in one cycle at every step, each padded block loaded into the
   core's block buffer in one cycle, a SECDED node stack with the RAS unit's injection,
   scrubbing and error reports (a double-bit error ends that tree job with ST_ECC_STACK and the
@@ -221,7 +222,7 @@ summary. Figures below are seed 1.
 | Completion writer alone, aclk 500 MHz, slow corner, as above, Secure-boot / Datacenter-RoT (not changed; the same before and after) | 8,766 cells, 1,553 flops, 1,195 um2, +1,032.5 ps / 2,569 cells, 451 flops, 362 um2, +1,068.2 ps | 0 or more | `make synth-bus` |
 | Read DMA alone, Datacenter-RoT, aclk 500 MHz, slow corner, ports at 20 % of the period, this revision (output FIFOs sized and the slot free registered): worst setup slack with port delays / register to register | +270.6 / +499.7 ps (83,422 cells, 13,632 flops, 12,868 um2 with six macros; hold +55.3 ps); with the sized FIFOs but before the slot free was registered, +90.5 / +251.8 ps (table row above) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` (`syn/bus/run.sh hce_rdma datacenter_rot`) |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
-| Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
+| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; flops, cells, area (one template image per core, lane 1's value register sized for SHA-256, popped stack words patched in place, a node FIFO of 16 words; before, the pairing sequencer with two images: 9,815 flops, 173,040 cells, 19,748 um2, +818.3 ps) | +721.0 ps port to port, +957.3 ps from the core's final-state valid into the image; 6,463 flops, 152,196 cells, 16,820 um2 with three `fakeram7_64x25` macros (the core it drives: 4,510 flops, 78,657 cells, 9,907 um2, `make synth-core`) | 0 or more | `make synth-seq` (flops per module in `build/syn_seq/modules.txt`) |
 | Whole block, Secure-boot, flat synthesis of this revision, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +29 ps (under the +100 ps aim: the queue manager's dispatch pipeline into the dispatcher's input slice) / +322 ps; hold +28 / +47 ps; crossings +1,554 / +520 / +1,355 ps; 502,069 cells, 66,988 um2 (budget 40,000 um2, not met; the core with its framing unit, squeeze unit and sequencer 24,386 flops, 4,770 more than before the independent lanes and the pairing sequencer) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks, of the revision after the session control's chunked count and the bus-side sizing and before the independent lanes and the pairing sequencer: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +134 ps / +490 ps; hold +28 / +47 ps; crossings +1,702 / +562 / +1,355 ps; 428,306 cells, 58,764 um2 (budget 40,000 um2, not met), 9 RAM macro groups (the revision before the chunked count increment: +145 / -24 ps, 466,396 cells, 63,732 um2) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, ideal clocks, of the revision before the chunked count increment, the bus-side sizing and the registered slot free | aclk -332 ps (TNS -100,114 ps: the read DMA's slot reservation, now registered), eclk -709 ps (TNS -18,914 ps: the session control's count increment, now chunked); hold +28 / +47 ps; crossings +1,652 / +449 / +1,782 ps; 1,352,054 cells, 194,272 um2, 56 RAM macros (not met; the run exits 1) | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
@@ -250,8 +251,16 @@ Chain and tree sequencer (doc/seq.rst):
 - `tree-spill`: Node stack spill and refill are not built: a tree whose stack would not fit the core's 64
   stack words ends with `ST_BAD_OPCODE` (`tc_tree_spill` in `grp_tree`, expected failure); its
   SHA-256 case spills only as a tree split over the two lanes, so it also needs in-flight
-  pairing. At Secure-boot (64-entry stack) `HceTreeErrorsTest`'s 4,096-leaf SHAKE256 trees
-  end `ST_BAD_OPCODE` too, and `HceTreeSpillTest`'s SHA-256 tree gets no record (seed 1).
+  pairing. In both configurations (64 stack words per core) `HceTreeErrorsTest`'s 4,096-leaf
+  SHAKE256 trees end `ST_BAD_OPCODE` too, and `HceTreeSpillTest`'s SHA-256 tree gets no record
+  (seed 1). At Datacenter-RoT seed 1 that tree's wait uses the rest of the group's simulation
+  budget of 180,000 aclk cycles, so `HceTreeAbortTest` and `HceChainLmsTest`, which run after
+  it in the same simulation, start with one cycle left and fail by the watchdog.
+- `seq-chain-hang-dc`: At Datacenter-RoT seed 1, three SHA-256 chain jobs of `HceTreeEccTest`
+  (`grp_tree_ecc`; on queues 3, 4 and 5, beside hash jobs, other chain jobs and a tree job
+  with a stack injection) get no completion record: no record for 60,000 aclk cycles, their
+  source read at about aclk cycle 5,600 (seen at the same cycles on the revision before the
+  sequencer's storage change). Not analysed.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
 - Chain jobs pair and SHA-256 trees split over both lanes (the targets are met, see the
@@ -263,9 +272,19 @@ Chain and tree sequencer (doc/seq.rst):
   of the others. A chain step costs 4 eclk cycles above the 64 rounds, not the allocated 3
   (the block load in the capture cycle and a block start from the second chaining set in
   `ST_LOAD` are not built). The pass counters of the pairing rates are not built: the tests
-  measure the rates from the core's block takes. The second template image, value set and node
-  FIFO of the pairing sequencer add flops that were not measured (`make synth-seq` not run on
-  this revision): the sequencer was already larger than the core it drives.
+  measure the rates from the core's block takes.
+- The sequencer is larger than the core it drives: 6,463 flops and 16,820 um2 alone
+  (`make synth-seq`) against the core's 4,510 flops and 9,907 um2 (`make synth-core`), where the
+  aim is at most half the core's flops (doc/seq.rst, "Storage and area"). The template image
+  (2,048 flops) and the midstate registers feed the core's one-cycle block and midstate loads;
+  the leaf buffer (1,096), the node FIFO (1,042) and the value registers are read in place by
+  the patch in one cycle; moving them into SECDED RAM behind the wrappers needs word-serial
+  reads prefetched during the compression and a SECDED error path and RAS injection for each
+  new RAM, none of which is built. The node FIFO holds 8 nodes of 16 bytes but 5 of 24 and 4
+  of 32 bytes (LMS trees), so a split tree of n above 16 bytes pairs less often than with the
+  8 entries of 32 bytes before: `HceTreeRandomTest` (random trees of n up to 32, Datacenter-RoT
+  seed 1) took 99,647 aclk cycles against 96,849 before the FIFO change, with the same
+  results; the tree and chain targets' figures did not change.
 - `seq-abort`: `tc_seq_abort` (`HceSeqAbortTest` in `grp_seq`) is slow, not hung: at
   Secure-boot seed 1 it passed in 280,827 aclk cycles (116 s of CPU); at Datacenter-RoT it
   needs more cycles than the simulation's cycle budget allows at that model's speed (it used to
@@ -455,7 +474,8 @@ Timing, area and flow:
   meets both clocks, aclk with +29 ps only, under the 5 % aim, and is 66,988 um2 against the
   area budget of 40,000 um2 (not met): the independent lanes and the pairing sequencer added
   4,770 flops to the core (24,386 flops with its framing unit, squeeze unit and sequencer), and
-  8,224 um2 against the revision below. The sequencer's size was not reduced.
+  8,224 um2 against the revision below. The sequencer was reduced since (`make synth-seq`:
+  9,815 to 6,463 flops, 19,748 to 16,820 um2); no flat synthesis of it was run.
 - Flat Secure-boot synthesis (`syn/top/run.sh secure_boot`) of the revision after the session
   control's chunked count increment and the bus-side sizing, and before the independent lanes,
   the pairing sequencer, the CSR split, the asynchronous FIFO's tagged clear and the read DMA's
