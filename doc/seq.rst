@@ -83,8 +83,9 @@ leaf buffer              one per core, 136 bytes in registers (``hce_seq_leaf``:
                          leaves and one stream beat), a byte queue filled from lane 0's stream
                          while the core compresses, read in place by the patch, popped by one
                          or two leaves
-node FIFO                split SHA-256 tree only: 8 nodes of 32 bytes in registers
-                         (``hce_seq_nfifo``), the leaf pairs' parents from lane 1 to lane 0
+node FIFO                split SHA-256 tree only: 16 words of 64 bits in registers
+                         (``hce_seq_nfifo``), a node in W = ceil(n / 8) of them, the leaf
+                         pairs' parents from lane 1 to lane 0
 node stack               one ``hce_secded_ram`` per core, 64 words of 64 bits plus 8 check bits
                          (the configuration's tree stack entries divided by its cores), single
                          port; a pop gives its words one a cycle to the image (no node
@@ -338,10 +339,11 @@ Unpaired, each core ran 64 passes of 70 cycles (4,634 measured).
 
 4,096-leaf SHA-256 tree (n = 16, SLH-DSA H, 54-byte template, one block per node), as built
 (lane 1 the leaf pairs, lane 0 the nodes above them, "Built in this release"): 2,048 leaf-pair
-nodes and 2,047 nodes above them; with a node FIFO of 8 a schedule of one pass per cycle of
-work gives about 2,063 passes (a model of the schedule, not of the RTL), and a split-tree pass
-costs about 76 cycles (no early command: the capture, the stack's pop or push, two patch
-cycles, the command, the core's ``ST_INIT`` and ``ST_LOAD``, the block load and start), so
+nodes and 2,047 nodes above them; with a node FIFO of 8 nodes (its 16 words hold 8 nodes of
+16 bytes) a schedule of one pass per cycle of work gives about 2,063 passes (a model of the
+schedule, not of the RTL), and a split-tree pass costs about 76 cycles (no early command:
+the capture, the stack's pop or push, two patch cycles, the command, the core's ``ST_INIT``
+and ``ST_LOAD``, the block load and start), so
 about 2,063 x 76 / 4,095 = 38 cycles a node against the limit of 40 (measured: 38.7, margin
 3 %, with 98.88 % of the lane-blocks paired). Leaves: at most two per
 pass (32 bytes, four stream beats) against 76 cycles; no spill (n = 16: D = 10 below the 64
@@ -528,11 +530,11 @@ Departures from the specification above, each a known issue:
 * A tree job of that form (SHA-256 plain form, ``FLAG_NO_PAIR`` clear, 3 leaves or more;
   ``eng_job_t.split`` from the dispatcher) runs in both lanes, but not as the two parts above:
   lane 1 hashes the leaf pairs, nodes (1, q), in order, from the leaf buffer, into a node FIFO
-  of 8 nodes (``hce_seq_nfifo``), and lane 0 runs the post-order reduction above with the
-  FIFO's nodes as its inputs (a pair of them gives node (2, q), a last single one is carried)
-  and the node stack for the nodes from height 2 up. Lane 1 starts when lane 0 has finalized
-  its share of the image and takes a copy of it into its own share and of the midstate
-  register; its passes pair with lane 0's whenever both have work. The schedule needs no
+  (``hce_seq_nfifo``: 8 nodes of 16 bytes, 4 of 32), and lane 0 runs the post-order reduction
+  above with the FIFO's nodes as its inputs (a pair of them gives node (2, q), a last single
+  one is carried) and the node stack for the nodes from height 2 up. Lane 1 starts when lane 0
+  has finalized its share of the image and takes a copy of it into its own share and of the
+  midstate register; its passes pair with lane 0's whenever both have work. The schedule needs no
   second stack and no second leaf stream (the leaves come in order on lane 0's stream, as
   unsplit), and gives about 2,063 passes for 4,096 leaves (98.88 % of the lane-blocks paired,
   measured). The model's two-part pairing rate

@@ -25,7 +25,7 @@ package hce_seq_pkg;
   localparam int unsigned STACK_ADDR_W = $clog2(STACK_WORDS);
   localparam int unsigned LEVEL_W = 4;  // tree heights 0 to 12
   localparam int unsigned LEAF_W = 13;  // leaf counts and node positions, up to 4,096
-  localparam int unsigned NODE_BYTES = 32;  // a SHA-256 node: the node FIFO's entry
+  localparam int unsigned NODE_BYTES = 32;  // a SHA-256 node: the node FIFO's largest
   localparam int unsigned NODE_FIFO_WORDS = 16;  // node FIFO of a split tree: 64-bit words
   localparam int unsigned MIN_SPLIT_LEAVES = 3;  // a split tree's lane 0 reduces two or more
 
