@@ -201,7 +201,8 @@ Service
   register (512 bits), which drives ``key_rsp_t`` to that engine for one cycle and is cleared
   to zero in the next. Latency from the request handshake on an idle RAM port: grant 1, check
   1, RAM and decode 2, words 0 to 8, response 1: at most 13 eclk cycles. The RAM port gives an
-  operation's writes priority, then fetches, then the scrubber; an operation writes 16 words
+  operation's writes priority, then fetches, then the scrubber (its read or write-back); an
+  operation writes 16 words
   at most, so a request is answered within NumCores x 13 + 16 cycles (68 at Datacenter-RoT).
   The request path never waits for a drain.
 Users
@@ -489,9 +490,14 @@ What the RTL does where this document's text above says otherwise, with the reas
   too, so an operation in flight gets no report. The wipe on the fall of a bus-domain flop seen through ``hce_sync_2ff`` (every slot
   cleared, each load count advanced) is still built; with this reset it no longer fires, and
   it is left as the rule for an integration that resets the key store on ``erst_ni`` alone.
-* The scrub port reads a word at the lowest priority and reports its SECDED result; it writes
-  no corrected word back (the RAS unit that drives it is not attached: the top level ties the
-  port idle).
+* The scrub port reads a word at the lowest priority and reports its SECDED result. A
+  corrected word waits in a write-back register (address and corrected data) and is written
+  in a cycle with no operation write and no fetch; no other scrub read is taken meanwhile.
+  The write-back is dropped when an operation on the word's slot starts (in the read cycle
+  or later) or writes that slot between the scrub read and the write-back, and at the wipe
+  and the zero fill, so that it never restores a word that a load or zeroization has
+  replaced (the walk finds a word still in error again). A fetch of the word before the
+  write-back reads it corrected and counts it again.
 * The context store's load count read (``ctx_key_gen_slot_i``) is combinational from the slot
   state flops.
 * Zeroization of the engine state. A job that the framing unit cuts short for a zeroization
@@ -584,7 +590,6 @@ Not built yet
 * The core's datapath registers and the squeeze unit's capture register are not reset
   flops: they are cleared in the first cycle after the engine-domain reset (below, "As
   built"), not by the reset itself.
-* The scrubber's write-back, the RAS unit's attachment (scrub, error words, injection) and the
-  context store's HOLD requests.
+* The context store's HOLD requests.
 * The Yosys check that the fan-in cone of ``s_axil_rdata_o`` holds no key register: the read
   multiplexer has no such input by construction (``hce_csr_key``), not checked by a tool.

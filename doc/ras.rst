@@ -309,9 +309,11 @@ Sequencer (``hce_ras_scrub``, one per clock domain, a walk pointer per RAM)
   While SCRUB_CTRL.ENABLE of a RAM is 1, its walk pointer steps through the word addresses in
   order, one step per cycle. A word that is not eligible (table) is skipped in its cycle with no
   access; at an eligible word the sequencer raises the scrub request and waits for the grant,
-  then waits INTERVAL cycles of the RAM's clock before it steps on. So a RAM sees at most one
-  scrub read per INTERVAL cycles, and a pass over a RAM of D words takes at most D x INTERVAL
-  cycles plus the cycles in which jobs hold the port while a scrub request waits. The
+  then waits INTERVAL cycles of the RAM's clock before it steps on (a wait under way when
+  INTERVAL is lowered, such as one begun at the reset value, ends within the new value). So a
+  RAM sees at most one scrub read per INTERVAL cycles, and a pass over a RAM of D words takes
+  at most D x INTERVAL cycles plus the cycles in which jobs hold the port while a scrub
+  request waits. The
   eligibility is a compare of the walk address against per-slot flags and the
   part windows (registers), never a search.
 Result
@@ -871,11 +873,12 @@ What this version does not do, and where the built part departs from the section
   ``hce_sync_2ff``, INTERVAL through ``hce_sync_2ff`` into a register loaded only when two
   successive synchronized samples agree (a value caught while its bits change is never used),
   one sequencer per RAM and per core's node stack, and each PASS pulse returns through
-  ``hce_pulse_sync`` (PASS[3]: a pass of any core's stack). FIXED[1] and FIXED[3] are set by
-  the crossing's scrub event of class CORR (those RAMs write a corrected word back); FIXED[2]
-  stays 0: the key store reads a scrubbed word and reports it but does not write it back
-  (its scrub port has no write-back; a corrected key word counts at every fetch until the
-  slot is loaded again). Eligibility: the context store's sequencer walks the words a slot
+  ``hce_pulse_sync`` (PASS[3]: a pass of any core's stack). FIXED[1] to FIXED[3] are set by
+  the crossing's scrub event of class CORR (those RAMs write a corrected word back, also in
+  the rare case where the RAM's rule then drops the write-back). The key store writes a
+  corrected word back from a register in a cycle with no operation write or fetch, and drops
+  it when an operation on that slot starts or writes the slot after the scrub read (key
+  store, "As built"). Eligibility: the context store's sequencer walks the words a slot
   uses (0 to 48 of each 64-word stride), a word of a slot an engine holds is not eligible
   (the store reports it for the presented word, so the walk skips it), and the store grants a
   word only when the zero fill has finished and no transfer asks for the port; the key store's and

@@ -38,7 +38,7 @@ KNOWN_FAILURES = {
     ("ctx_keyed", "HceCtxKeyedTest", None, None): "ctx-keyed",
     ("ctx_squeeze_keyed", "HceCtxSqueezeKmacxofTest", None, None): "ctx-keyed",
     # Key store and CSR periphery
-    ("scrub", "HceScrubEclkRamsTest", None, None): "key-scrub-writeback",
+    ("scrub", "HceScrubEclkRamsTest", DC, None): "scrub-ctx-fill",
     ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
     # RAS unit
     ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",

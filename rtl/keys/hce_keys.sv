@@ -9,7 +9,8 @@
 // time find every slot empty. A reset of the bus domain alone wipes every slot and refills.
 // The slot bit maps (valid, locked) reach aclk through hce_sync_2ff.
 // The scrub port reads one word at the lowest priority of the RAM port and reports its SECDED
-// result; it writes nothing back.
+// result; a corrected word is written back from a register at the same priority, unless an
+// operation on its slot started or wrote the slot since the read.
 // Latency: see hce_keys_op (operations) and hce_keys_use (requests); the port's done report
 // about 4 aclk cycles after the operation's end in eclk.
 // Handshakes: key_valid_i/key_ready_o, csr_key_valid_i/csr_key_ready_o, eng_key_req and
@@ -442,11 +443,16 @@ hce_pkg::KEY_WORD_W
   // ---------------------------------------------------------------------------------------------
   // RAM port: the zero fill, then an operation's writes, then fetches, then the scrubber
   // ---------------------------------------------------------------------------------------------
-  assign ram_wr_en = !e_ready_q || op_wr_en;
-  assign ram_wr_addr = !e_ready_q ? e_fill_q : RamAddrW'(op_wr_addr);
-  assign ram_wr_data = !e_ready_q ? '0 : op_wr_data;
+  logic                  wb_fire;  // the scrub write-back takes the port
+  logic                  scrub_busy;  // a scrub read in flight or its write-back waiting
+  logic [  RamAddrW-1:0] wb_addr_q;
+  logic [KEY_WORD_W-1:0] wb_data_q;
+
+  assign ram_wr_en = !e_ready_q || op_wr_en || wb_fire;
+  assign ram_wr_addr = !e_ready_q ? e_fill_q : (op_wr_en ? RamAddrW'(op_wr_addr) : wb_addr_q);
+  assign ram_wr_data = !e_ready_q ? '0 : (op_wr_en ? op_wr_data : wb_data_q);
   assign use_rd_gnt = !ram_wr_en;
-  assign ras_key_scrub_ready_o = !ram_wr_en && !use_rd_req;
+  assign ras_key_scrub_ready_o = !ram_wr_en && !use_rd_req && !scrub_busy;
   assign scrub_fire = ras_key_scrub_valid_i && ras_key_scrub_ready_o;
   assign ram_rd_en = (use_rd_req && use_rd_gnt) || scrub_fire;
   assign ram_rd_addr = RamAddrW'(use_rd_req ? use_rd_addr : ras_key_scrub_addr_i);
@@ -504,6 +510,77 @@ hce_pkg::KEY_WORD_W
       scrub_err_word.uncorr <= ram_rd_uncorr;
       scrub_err_word.scrub  <= 1'b1;
       scrub_err_word.addr   <= KEY_ADDR_W'(ram_rd_addr_ret);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Scrub write-back. One scrub word at a time: no scrub read is taken while one is in flight
+  // (two cycles) or its write-back waits. The word's address is registered at the read and its
+  // corrected data at the result; the write-back then takes the port in a cycle in which no
+  // operation write or fetch asks for it (the lowest priority, one cycle).
+  // Hazard: a load or zeroization of the slot replaces the word between the scrub read and the
+  // write-back; writing the old word then would restore a replaced key. An operation start on
+  // the word's slot (compared in the read cycle too) or an operation write to that slot from
+  // the read on drops the write-back, and so do the wipe and the zero fill. A write-back that
+  // comes before such an operation's writes is overwritten by them. A fetch of the word in
+  // between reads it corrected on the fly and reports it again.
+  // ---------------------------------------------------------------------------------------------
+  logic                  wb_pend_q;  // a corrected word waits for the port
+  logic                  wb_stale_q;  // the word in flight was replaced since its read
+  logic [KEY_SLOT_W-1:0] wb_slot;  // slot of the word in flight or waiting
+  logic [KEY_SLOT_W-1:0] rd_slot;  // slot of the scrub read taken now
+  logic                  wb_kill;  // this cycle replaces the word in flight or waiting
+  // The word read now: a scrub read is taken only in a cycle with no operation write, so only
+  // an operation start can replace it in its read cycle.
+  logic                  rd_kill;
+  logic                  wb_stale;
+  logic                  wb_ret;  // the scrub read's result is on the RAM output
+
+  assign scrub_busy = (tag_scrub_q != '0) || wb_pend_q;
+  assign wb_ret = ram_rd_valid && tag_scrub_q[1];
+  assign wb_slot = KEY_SLOT_W'(wb_addr_q >> KEY_WORD_IDX_W);
+  assign rd_slot = KEY_SLOT_W'(ras_key_scrub_addr_i >> KEY_WORD_IDX_W);
+
+  always_comb begin : wb_kill_logic
+    wb_kill = e_wipe || !e_ready_q;
+    if (e_start && (e_op.slot == wb_slot)) begin
+      wb_kill = 1'b1;
+    end
+    if (op_wr_en && (op_wr_addr[KEY_WORD_IDX_W+:KEY_SLOT_W] == wb_slot)) begin
+      wb_kill = 1'b1;
+    end
+  end
+
+  assign rd_kill  = e_wipe || (e_start && (e_op.slot == rd_slot));
+  assign wb_stale = scrub_fire ? rd_kill : (wb_stale_q || wb_kill);
+  assign wb_fire  = wb_pend_q && e_ready_q && !op_wr_en && !use_rd_req && !wb_kill;
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin
+    if (!erst_ni) begin
+      wb_pend_q  <= 1'b0;
+      wb_stale_q <= 1'b0;
+    end else begin
+      wb_stale_q <= wb_stale;
+      if (wb_ret) begin
+        wb_pend_q <= ram_rd_corr && !wb_stale;
+      end else if (wb_fire || wb_kill) begin
+        wb_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  // The address at the read, the corrected word at the result.
+  always_ff @(posedge eclk_i or negedge erst_ni) begin
+    if (!erst_ni) begin
+      wb_addr_q <= '0;
+      wb_data_q <= '0;
+    end else begin
+      if (scrub_fire) begin
+        wb_addr_q <= RamAddrW'(ras_key_scrub_addr_i);
+      end
+      if (wb_ret) begin
+        wb_data_q <= ram_rd_data;
+      end
     end
   end
 

@@ -5,7 +5,10 @@
 // (elig_i, registers of the RAM's owner) is 0 is skipped in its cycle with no access; at an
 // eligible word req_o is raised with addr_o until gnt_i (the owner grants only a cycle that
 // no job request uses), then the sequencer waits INTERVAL cycles (values 1 to 15 count as 16)
-// before it steps on. pass_o pulses when the pointer wraps from the last word to 0. The
+// before it steps on; a wait under way when INTERVAL is lowered (or the walk enabled after the
+// reset value's long wait began) ends within the new INTERVAL, so that a pass takes at most
+// Depth x INTERVAL cycles from the register's update. pass_o pulses when the pointer wraps
+// from the last word to 0. The
 // owner's decoder reports the word read and writes a corrected word back.
 // Latency: req_o in the cycle after the pointer reaches an eligible word; one access per
 // INTERVAL cycles at most.
@@ -103,7 +106,7 @@ module hce_ras_scrub #(
       if (state_q == SC_REQ && gnt_i) begin
         space_q <= space_load;
       end else if (state_q == SC_SPACE) begin
-        space_q <= space_q - 16'd1;
+        space_q <= (space_q > space_load) ? space_load : space_q - 16'd1;
       end
     end
   end

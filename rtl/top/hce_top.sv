@@ -1374,8 +1374,8 @@ module hce_top #(
   // Node stack injection command to every core and their error events out: one command, taken
   // by the first stack access of any core; a report names its core and the job in lane 0.
   // Scrubbers of the engine-clock RAMs. A corrected word found by a scrub read is written back
-  // by its RAM (the context store and node stack; the key store rewrites a word only by a
-  // load), so FIXED is set by the crossing's scrub event of class CORR.
+  // by its RAM (unless the RAM's rule drops it: a transfer or operation on its slot since the
+  // read), so FIXED is set by the crossing's scrub event of class CORR.
   hce_ras_escrub #(
       .NumCtx  (Cfg.num_ctx),
       .NumKeys (Cfg.num_keys),
@@ -1402,7 +1402,8 @@ module hce_top #(
 
   assign scrub_ras_fixed[RAS_SCRUB_CTX] = ras_ev_valid[EvCtx] && ras_ev[EvCtx].scrub &&
       (ras_ev[EvCtx].err.cls == RAS_CLASS_CORR);
-  assign scrub_ras_fixed[RAS_SCRUB_KEY] = 1'b0;
+  assign scrub_ras_fixed[RAS_SCRUB_KEY] = ras_ev_valid[EvKey] && ras_ev[EvKey].scrub &&
+      (ras_ev[EvKey].err.cls == RAS_CLASS_CORR);
   assign scrub_ras_fixed[RAS_SCRUB_STACK] = ras_ev_valid[EvStack] && ras_ev[EvStack].scrub &&
       (ras_ev[EvStack].err.cls == RAS_CLASS_CORR);
 

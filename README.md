@@ -327,8 +327,6 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   pass overwrites it: the core may already run the next job, and clearing it there would cost
   every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
   engine until the cut pass is discarded (not measured).
-- `key-scrub-writeback`: The key store's scrubber reads and reports a corrected word but does not write it back
-  (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
   specification's limit; the framing unit does not itself refuse KMAC with `n_len` not zero
   (the dispatcher's check does).
@@ -366,6 +364,14 @@ RAS unit (doc/ras.rst):
   `grp_key_scrub`, both configurations).
 - `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
   `grp_reset_mac_eclk`, expected failures).
+- `scrub-ctx-fill`: At Datacenter-RoT the context store case of `HceScrubEclkRamsTest`
+  (`grp_scrub`, seed 1, expected failure) arms INJ_CTX for the next write while the context
+  store's zero fill after reset (4,096 eclk cycles) still runs: a fill write takes the flip
+  (slot 54, word 11 in the run), the CTX walk corrects and logs that word, and the case, which
+  expects the record to name the session's slot, fails; its key store and node stack cases
+  pass, and at Secure-boot (256 fill cycles) all three pass. The RAS specification
+  ("Injection") gives the flip to the next write of any word of the RAM, the fill's included,
+  as for `ras-regs-ctx-fill`.
 - `ras-regs-ctx-fill`: `HceRasRegsTest` (`grp_ras`, Datacenter-RoT, expected failure) arms INJ_CTX
   for the next write a few hundred aclk cycles after reset, while the context store's zero fill
   (4,096 eclk cycles at Datacenter-RoT, 256 at Secure-boot) still runs: a fill write takes the
