@@ -358,8 +358,13 @@ in both configurations, with every checker bound. Not run: synthesis of this ver
 reset during the zero fill of an open output (not aimed at; the tests reset at a random
 point of random traffic).
 
-Not built: the ``detail`` word ERESET with the core (needs the RAS detail field) and
-RAS_CAUSE.ERESET.
+ERESET: each made status carries ``eng_sts_t.err_src`` = ERESET, so that the retire path's
+error word (``ras_status_word``) gives the record's ``detail`` source ERESET, class RESET,
+``job_valid``, the job's queue and the core (bits 17:16 and the address). At the completion
+port the dispatcher raises the RAS unit's ERESET event for every completion whose detail names
+ERESET (``ras_ereset_*``, from a register one cycle after the handshake, with the job's
+``sq_index``), which logs the record and sets RAS_CAUSE.ERESET. A lost job whose stream had
+a read error ends with that read status instead (the first error decides).
 
 Checkers
 --------

@@ -15,7 +15,7 @@ injection and error crossings of the context store, the key store and every core
 (one cell, ``hce_ras_ram_cdc``), the scrubbers of those three eclk RAMs (``hce_ras_escrub``),
 and the queue manager's report of a failed completion-record write. Not built: the Gray-coded
 event crossing, the node stack itself (the sequencer's; its RAS ports on the engine are held
-idle in this release) and the ERESET events; "Not built yet" below lists them with the
+idle in this release); "Not built yet" below lists them with the
 deviations of the built part. The software view (what each error status means, the ``detail``
 field, queue isolation, halt, time-outs, the completion-record write failure, reset of one
 domain alone) is in :doc:`programming`, "Errors, isolation and recovery"; this document does
@@ -498,8 +498,10 @@ Events
   (``eng_job_t.id``), for a parity event the job lane that the error ended; a scrub event has
   ``job_valid`` = 0.
 Levels
-  ERESET: the dispatcher sees each engine's reset through the bridge (the return FIFO's clear
-  sequence and the engine idle level) and raises the ERESET events in aclk itself.
+  ERESET: the dispatcher sees each engine's reset through the bridge (``hce_eng_bridge_rst``:
+  the reset level crossed to aclk), whose ST_ABORTED status of each lost job names ERESET; the
+  dispatcher raises the ERESET event in aclk itself at that job's completion (:doc:`disp`,
+  "Reset of one domain alone").
 
 Ordering: the job's status reaches its completion through the engine's return FIFO and its
 event reaches the log through the RAS crossing; the two are not ordered. A test that reads the
@@ -963,7 +965,7 @@ What this version does not do, and where the built part departs from the section
   bits 15:0, the job's queue and ``sq_index``; source AXI_CPL with the response's class, or
   WRBUF UNCORR for an uncorrectable beat), which also drives ``cpl_fail_i``; the write DMA's
   own events of a record write (an AXI_CPL response or time-out, an uncorrectable beat of
-  source 0) are not passed to the RAS unit at the top level. The ERESET events are not built.
+  source 0) are not passed to the RAS unit at the top level.
 * The write-buffer injection goes to every source's buffer: two sources that access their
   buffers in the same cycle right after arming both take it (one DONE).
 * The queue block's QERR and CPL_FAIL_IDX are built in the CSR block (:doc:`csr`, "Registers

@@ -48,8 +48,6 @@ KNOWN_FAILURES = {
     ("ras", "HceRasInjectTest", SB, 2): "ras-rd-timeout",  # not run
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
-    ("indep_reset", "HceIndepResetEclkTest", None, None): "ras-ereset",
-    ("reset_mac_eclk", "HceResetMacEclkTest", None, None): "ras-ereset",
     ("wr_timeout", "HceWrTimeoutLogTest", None, None): "wr-timeout-log-job",
     ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
     # Engine and dispatcher

@@ -75,6 +75,9 @@ module hce_disp #(
     output logic [hce_pkg::TAG_W-1:0] cpl_tag_o,
     output logic [7:0] cpl_opcode_o,
     output logic [31:0] cpl_detail_o,
+    // RAS unit: the error event of a completion whose detail is ERESET (registered pulse)
+    output logic ras_ereset_valid_o,
+    output hce_pkg::ras_event_t ras_ereset_o,
     // Control
     input wire logic abort_i,  // CTRL.ABORT: every lane of every core
     input wire logic [hce_pkg::MAX_QUEUES-1:0] queue_disable_i,  // the queue was disabled
@@ -617,6 +620,29 @@ module hce_disp #(
   assign cpl_detail_o    = cpl_out.detail;
 
   assign idle_o          = !in_valid && win_idle && (core_busy == '0) && (src_cpl_valid == '0);
+
+  // ERESET events: a job that the bridge took as lost to a reset of the engine domain alone
+  // has its error word in the detail (ras_status_word); its completion, one per cycle at most,
+  // gives the RAS unit the event with the job's sq_index, a cycle later from a register.
+  ras_err_word_t cpl_out_word;
+  logic          ereset_take;
+
+  assign cpl_out_word = ras_err_word_t'(cpl_out.detail);
+  assign ereset_take  = cpl_any && cpl_ready_i && (cpl_out_word.src == RAS_SRC_ERESET);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ereset_regs
+    if (!rst_ni) begin
+      ras_ereset_valid_o <= 1'b0;
+      ras_ereset_o       <= '0;
+    end else begin
+      ras_ereset_valid_o <= ereset_take;
+      if (ereset_take) begin
+        ras_ereset_o.err      <= cpl_out_word;
+        ras_ereset_o.sq_index <= cpl_out.id.sq_index;
+        ras_ereset_o.scrub    <= 1'b0;
+      end
+    end
+  end
 
   // Performance counter events, at the end of an issue. A pair's two jobs are both pairable.
   always_comb begin : perf_events

@@ -373,8 +373,9 @@ module hce_disp_retire #(
   // Detail: the error word of the status that decided the completion. A write error names
   // the failing burst (wr_done_t.err_addr), ST_ECC_STACK the failing node stack word and
   // ST_STATE_PARITY the parity group's source and first failing word (the engine's
-  // eng_sts_t.err_src and err_addr); read and other engine errors carry no address here (the
-  // error log record has it).
+  // eng_sts_t.err_src and err_addr), and the ST_ABORTED status that the bridge makes for a
+  // job lost to a reset of the engine domain alone (err_src ERESET) names ERESET and the core;
+  // read and other engine errors carry no address here (the error log record has it).
   ras_src_e wait_src;  // the waiting job's parity source
 
   assign wait_src = ras_src_e'(wait_head.err_src);

@@ -4,8 +4,8 @@
 // whose status has not come back. A reset of the bridge's eclk side (erst_ni) sets a level
 // that crosses to aclk through hce_sync_2ff and is acknowledged back (a four-phase request,
 // so no reset is missed however short). At its rising edge in aclk every such job is taken as
-// lost: the unit offers one ST_ABORTED status per lost job (with the job's identity and the
-// core) to the dispatcher, drops the rest of each lost job's lane stream up to its last beat,
+// lost: the unit offers one ST_ABORTED status per lost job (with the job's identity, the core
+// and err_src ERESET, which the detail word names) to the dispatcher, drops the rest of each lost job's lane stream up to its last beat,
 // and swallows the header of a lost job whose stream had started before its header went in.
 // While the level is high no header, beat or return crosses, so that the crossing FIFOs'
 // own clear sequences (hce_fifo_async) and this accounting see the same boundary: the FIFOs
@@ -295,6 +295,7 @@ module hce_eng_bridge_rst #(
     fab_sts.id        = id_head[fab_lane];
     fab_sts.lane      = fab_lane;
     fab_sts.status    = ST_ABORTED;
+    fab_sts.err_src   = RAS_SRC_ERESET;  // the detail word names the reset and the core
     fab_sts.out_bytes = '0;
   end
 

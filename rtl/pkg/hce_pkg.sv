@@ -306,8 +306,9 @@ package hce_pkg;
   // detail: the node stack word of ST_ECC_STACK, the parity word of ST_STATE_PARITY (the
   // first failing word of the job lane, as its parity report gave it); it is 0 with every
   // other status. err_src is the RAS source (ras_src_e, declared in the RAS section below) of
-  // an ST_STATE_PARITY status, the parity group's (BANK to CAPTURE); 0 where the status names
-  // its source alone.
+  // an ST_STATE_PARITY status, the parity group's (BANK to CAPTURE), and ERESET for the
+  // ST_ABORTED status that the bridge makes for a job lost to a reset of the engine domain
+  // alone; 0 where the status names its source alone.
   localparam int unsigned ENG_ERR_ADDR_W = 9;  // engine-side word address in a status
   localparam int unsigned ENG_ERR_SRC_W = 5;  // ras_src_e in a status
 
@@ -870,8 +871,10 @@ package hce_pkg;
   // Error word of a completion record from the job's status: the source and class that the
   // status stands for, the job's queue, the core (engine-side sources only) and the failing
   // address. eng_src, where given and not RAS_SRC_NONE, is the source that the engine found
-  // for an ST_STATE_PARITY status (its parity group's); the status alone stands for BANK. A
-  // status that no RAS source gives (ST_OK, field checks, key and context states, abort)
+  // for an ST_STATE_PARITY status (its parity group's); the status alone stands for BANK. An
+  // ST_ABORTED status with eng_src ERESET (a job lost to a reset of the engine domain alone)
+  // gives ERESET, class RESET, with the core in the core field and in the address. A status
+  // that no RAS source gives (ST_OK, field checks, key and context states, other aborts)
   // gives 0.
   // RAS unit microarchitecture, section "Error word and record".
   function automatic ras_err_word_t ras_status_word(
@@ -903,12 +906,19 @@ package hce_pkg;
     if (status == ST_STATE_PARITY && eng_src != RAS_SRC_NONE) begin
       w.src = eng_src;
     end
+    if (status == ST_ABORTED && eng_src == RAS_SRC_ERESET) begin
+      {w.src, w.cls} = {RAS_SRC_ERESET, RAS_CLASS_RESET};
+    end
     if (w.src != RAS_SRC_NONE) begin
       w.queue     = queue;
       w.job_valid = 1'b1;
       w.addr      = addr;
       if (w.src == RAS_SRC_STACK || (w.src >= RAS_SRC_BANK && w.src <= RAS_SRC_CAPTURE)) begin
         w.core = core;
+      end
+      if (w.src == RAS_SRC_ERESET) begin
+        w.core = core;
+        w.addr = RAS_ADDR_W'(core);
       end
     end
     return w;

@@ -362,8 +362,6 @@ RAS unit (doc/ras.rst):
   has address 0 in its detail, where the RAS specification's error word carries the failing
   slot and word; its error-log record does carry them (`HceKeyScrubDetailTest` in
   `grp_key_scrub`, both configurations).
-- `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
-  `grp_reset_mac_eclk`, expected failures).
 - `scrub-ctx-fill`: At Datacenter-RoT the context store case of `HceScrubEclkRamsTest`
   (`grp_scrub`, seed 1, expected failure) arms INJ_CTX for the next write while the context
   store's zero fill after reset (4,096 eclk cycles) still runs: a fill write takes the flip
