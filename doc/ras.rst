@@ -953,13 +953,15 @@ What this version does not do, and where the built part departs from the section
   also sets IRQ_STATUS.ERR through the queue manager as before.
 * Job identity: the prefetch buffer's, the key store's, the context store's, the node
   stacks' and the parity events and the failed record writes name the job (queue,
-  ``sq_index``); the read
-  and write DMAs do not know the job of a beat, so RDBUF, WRBUF (but a record's) and AXI
-  events have ``job_valid`` = 0. The completion record's detail names the job but carries an address only
-  for a write error (the failing burst's AWID), for ``ST_ECC_STACK`` (the failing node
-  stack word, carried in ``eng_sts_t.err_addr``) and for ``ST_STATE_PARITY`` (the parity
-  word, with the group's source in ``eng_sts_t.err_src``); the descriptor and read errors give
-  address 0 in the detail, and the log record has the address.
+  ``sq_index``), and so do the write DMA's AXI_WR events (a B error or a time-out of a
+  core's output burst: the job travels with the write command into the burst's slot); the
+  read DMA does not know the job of a beat, so RDBUF, WRBUF (but a record's), AXI_DESC and
+  AXI_RD events have ``job_valid`` = 0. The completion record's detail names the job but
+  carries an address only for a write error (the failing burst's AWID), for
+  ``ST_ECC_STACK`` (the failing node stack word, carried in ``eng_sts_t.err_addr``) and for
+  ``ST_STATE_PARITY`` (the parity word, with the group's source in ``eng_sts_t.err_src``);
+  the descriptor and read errors give address 0 in the detail, and the log record has the
+  address.
 * AXI_CNT counts one per burst with an error response, not one per beat. A failed record write
   is logged and counted once, from the queue manager's failure report (its completion slot in
   bits 15:0, the job's queue and ``sq_index``; source AXI_CPL with the response's class, or

@@ -91,8 +91,11 @@ the producer holds valid and the payload until it does. Ports are grouped as fol
 ``hce_wdma``
 
 * ``cmd_valid_i[s]``/``cmd_ready_o[s]``/``cmd_i[s]`` (``wr_cmd_t``: ``addr``, ``len`` in bytes,
-  ``source``, which is ignored: the port decides). ``len`` = 0 is allowed and finishes with no
-  AXI traffic.
+  ``source``, which is ignored: the port decides, and ``job``, the queue and ``sq_index`` of
+  the job whose output it is, 0 from the completion writer). ``len`` = 0 is allowed and
+  finishes with no AXI traffic. The job goes with the command through the splitter into each
+  of its bursts (``burst_t.job``) and, at the grant, into the burst's slot (a register per
+  slot, written at allocation), so that the slot's B and time-out events name it.
 * ``src_valid_i[s]``/``src_ready_o[s]`` with ``src_data_i[s]`` (64 bits, byte 0 in bits 7:0),
   ``src_keep_i[s]`` (a byte count, 8 on every beat but the last, 1 to 8 on the last) and
   ``src_last_i[s]`` (the beat with the command's final byte). The stream carries exactly the
@@ -112,15 +115,16 @@ the producer holds valid and the payload until it does. Ports are grouped as fol
   (``ras_buf_valid_o[s]``/``ras_buf_ev_o[s]``: WRBUF, CORR or UNCORR, the beat in bits 4:0 and
   the source in bits 10:8) per buffer read that corrected or could not correct a word; and
   one event per B with SLVERR or DECERR (``ras_b_valid_o``/``ras_b_ev_o``: AXI_CPL for a burst
-  of the completion writer, from a per-slot register written at allocation, else AXI_WR; the
-  address is the BID). The buffer codeword holds a bus beat and its strobes: 153 bits
+  of the completion writer, from a per-slot register written at allocation, else AXI_WR with
+  the slot's job: ``job_valid``, queue and ``sq_index``; the address is the BID). The buffer codeword holds a bus beat and its strobes: 153 bits
   (144 + 9) in Datacenter-RoT, 80 (72 + 8) in Secure-boot.
 * RAS time-outs: ``ras_to_tick_i`` (the RAS unit's tick, one every 2^TIMEOUT_CTRL.PRESCALE
   aclk cycles) and ``ras_wr_limit_i`` (TIMEOUT_CTRL.WR_LIMIT, 0 off) in;
   ``ras_wr_quar_o`` (slots quarantined), ``ras_stuck_o`` (a time-out that found
   ``NumOutstanding - 1`` slots quarantined already) and the time-out event
-  (``ras_to_valid_o``/``ras_to_ev_o``: AXI_WR, or AXI_CPL for the completion writer's burst,
-  class TIMEOUT, the AWID) out.
+  (``ras_to_valid_o``/``ras_to_ev_o``: AXI_WR with the slot's job, or AXI_CPL for the
+  completion writer's burst with none, class TIMEOUT, the AWID) out. The event's word 0 is the
+  timed-out job's completion detail and its ``sq_index`` that job's.
 * ``idle_o``: registered, high when no command, beat, burst or done is anywhere in the unit
   (a quarantined slot's burst still counts: it is on the bus).
 
@@ -499,7 +503,8 @@ Not built
 * Response time-outs: built for writes only (``hce_wdma_timeout``, below); the read DMA's are
   not.
 * The AXI_CPL event names the burst's AXI ID, not the completion slot that the RAS unit
-  document gives; the events carry no job identity (``job_valid`` = 0).
+  document gives, and no job (the queue manager's report of the failed record names it); the
+  buffer (WRBUF) events carry no job identity (``job_valid`` = 0).
 * Bursts are cut at 16-beat address blocks, not at 16 beats from the start: a command that
   starts inside a block gives a short first burst. Merging a short first burst with the next
   is not done.

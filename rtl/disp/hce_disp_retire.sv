@@ -221,6 +221,7 @@ module hce_disp_retire #(
   assign wr_cmd_o.addr   = out_rec.dst;
   assign wr_cmd_o.len    = out_rec.out_len;
   assign wr_cmd_o.source = '0;  // the write DMA port decides the source
+  assign wr_cmd_o.job    = out_rec.id;
   assign wr_cmd_fire     = wr_cmd_valid_o && wr_cmd_ready_i;
 
   // Zero fill runs when the engine's status came before the job's last byte (an abort during

@@ -480,11 +480,14 @@ package hce_pkg;
   } rd_cmd_t;
 
   // Write command: one contiguous byte range, any alignment, taken from write source `source`
-  // (core n, or the completion writer). The write DMA reports done after every BRESP.
+  // (core n, or the completion writer). The write DMA reports done after every BRESP. job
+  // names the job whose output it is, for the write DMA's error events (0 from the completion
+  // writer, whose record-write events the queue manager reports).
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [LEN_W-1:0]  len;
     logic [2:0]        source;  // 0 = completion writer, 1 + n = core n
+    job_id_t           job;
   } wr_cmd_t;
 
   localparam int unsigned WR_ERR_ADDR_W = 16;  // wr_done_t.err_addr: ras_err_word_t.addr

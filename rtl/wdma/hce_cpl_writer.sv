@@ -100,6 +100,7 @@ module hce_cpl_writer #(
       cmd_word.addr = cpl_addr_i;
       cmd_word.len = CPL_BYTES;
       cmd_word.source = '0;
+      cmd_word.job = '0;
     end
 
     hce_fifo_sync #(
@@ -240,6 +241,7 @@ module hce_cpl_writer #(
       cmd_wr = take || phase_issue;
       beat_wr = take || (phase_issue && rest_ok);
       cmd_word.source = '0;
+      cmd_word.job = '0;
       if (phase_issue) begin
         cmd_word.addr = hold_addr;
         cmd_word.len = rest_ok ? LEN_W'(EBEAT_BYTES) : '0;

@@ -27,6 +27,7 @@ package hce_wdma_pkg;
     logic [BURST_LEN_W-1:0]     len_m1;  // beats - 1
     logic                       last;    // final burst of its command
     logic                       zero;    // command of zero bytes
+    hce_pkg::job_id_t           job;     // the command's job (wr_cmd_t.job)
   } burst_t;
 
 endpackage

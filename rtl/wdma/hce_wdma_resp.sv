@@ -1,8 +1,8 @@
 // Write DMA response tracking: burst slots, write responses and per-source done.
 //
 // Function: each burst in flight holds one of NumOutstanding slots (AXI write ID = 0x20 +
-// slot). A slot records its B response and any uncorrectable buffer error seen on its W
-// beats. Each source keeps its granted bursts, and its commands of zero bytes, in an order
+// slot). A slot records its B response, any uncorrectable buffer error seen on its W beats,
+// and its command's job, which its error events name. Each source keeps its granted bursts, and its commands of zero bytes, in an order
 // FIFO; the head retires as soon as its B response is in (zero-byte commands at once), which
 // frees its slot and folds its outcome into the command's first error. The command's last
 // burst pushes one done record. Done therefore follows every B response of the command and
@@ -28,6 +28,7 @@ module hce_wdma_resp #(
     output logic [$clog2(NumOutstanding+1)-1:0] slot_idx_o,  // the free slot granted
     input wire logic [NumSources-1:0] alloc_i,  // burst granted, one-hot
     input wire logic alloc_last_i,  // its command's last burst
+    input wire hce_pkg::job_id_t alloc_job_i,  // its command's job, kept for its error events
     // Order FIFO space, done credits and zero-byte commands
     output logic [NumSources-1:0] ord_ready_o,  // an entry can be pushed
     output logic [NumSources-1:0] done_room_o,  // a command may end
@@ -106,6 +107,7 @@ module hce_wdma_resp #(
   logic [NumOutstanding-1:0] slot_ecc_q;  // a W beat had an uncorrectable buffer error
   logic [1:0] slot_resp_q[NumOutstanding];
   logic [NumOutstanding-1:0] slot_cpl_q;  // the burst is the completion writer's (source 0)
+  job_id_t [NumOutstanding-1:0] slot_job_q;  // the burst's job (a core's output burst)
   logic [NumOutstanding-1:0] slot_free;  // retired this cycle (from the retire logic)
   logic [NumOutstanding-1:0] slot_alloc;
   logic [NumOutstanding-1:0] slot_b;
@@ -162,6 +164,7 @@ module hce_wdma_resp #(
       .limit_i     (to_limit_i),
       .alloc_i     (slot_alloc),
       .cpl_i       (slot_cpl_q),
+      .job_i       (slot_job_q),
       .wlast_i     (slot_wlast),
       .b_i         (slot_b),
       .bdone_i     (slot_bdone_q),
@@ -208,21 +211,27 @@ module hce_wdma_resp #(
       end
       if (slot_alloc[k]) begin
         slot_cpl_q[k] <= alloc_i[0];
+        slot_job_q[k] <= alloc_job_i;
       end
     end
   end
 
-  // RAS event of an error response, one per B (registered).
-  logic b_err;
-  logic b_cpl;
+  // RAS event of an error response, one per B (registered). A core's burst names its job
+  // (job_valid, queue and sq_index), as that job's completion detail does; a record write's
+  // names none (the queue manager reports the failed record with its job).
+  logic    b_err;
+  logic    b_cpl;
+  job_id_t b_job;
 
   always_comb begin : b_err_decode
     b_err = 1'b0;
     b_cpl = 1'b0;
+    b_job = '0;
     for (int unsigned k = 0; k < NumOutstanding; k++) begin
       if (slot_b[k]) begin
         b_err = b_resp_q[1];
         b_cpl = slot_cpl_q[k];
+        b_job = slot_job_q[k];
       end
     end
   end
@@ -234,10 +243,13 @@ module hce_wdma_resp #(
     end else begin
       b_ev_valid_o <= b_err;
       if (b_err) begin
-        b_ev_o          <= '0;
-        b_ev_o.err.src  <= b_cpl ? RAS_SRC_AXI_CPL : RAS_SRC_AXI_WR;
-        b_ev_o.err.cls  <= (b_resp_q == RESP_DECERR) ? RAS_CLASS_DECERR : RAS_CLASS_SLVERR;
-        b_ev_o.err.addr <= RAS_ADDR_W'(b_id_q);
+        b_ev_o               <= '0;
+        b_ev_o.err.src       <= b_cpl ? RAS_SRC_AXI_CPL : RAS_SRC_AXI_WR;
+        b_ev_o.err.cls       <= (b_resp_q == RESP_DECERR) ? RAS_CLASS_DECERR : RAS_CLASS_SLVERR;
+        b_ev_o.err.addr      <= RAS_ADDR_W'(b_id_q);
+        b_ev_o.err.job_valid <= !b_cpl;
+        b_ev_o.err.queue     <= b_cpl ? '0 : b_job.queue;
+        b_ev_o.sq_index      <= b_cpl ? '0 : b_job.sq_index;
       end
     end
   end

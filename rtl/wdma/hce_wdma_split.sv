@@ -13,19 +13,20 @@
 module hce_wdma_split #(
     parameter int unsigned DataWidth = 128  // AXI data bits, 64 or 128
 ) (
-    input  wire logic                                  clk_i,         // aclk
-    input  wire logic                                  rst_ni,        // aclk reset, active low
+    input  wire logic                                   clk_i,         // aclk
+    input  wire logic                                   rst_ni,        // aclk reset, active low
     // Write command of one source
-    input  wire logic                                  cmd_valid_i,   // command present
-    output logic                                       cmd_ready_o,   // command taken
-    input  wire logic            [hce_pkg::ADDR_W-1:0] cmd_addr_i,    // first destination byte
-    input  wire logic            [ hce_pkg::LEN_W-1:0] cmd_len_i,     // bytes
+    input  wire logic                                   cmd_valid_i,   // command present
+    output logic                                        cmd_ready_o,   // command taken
+    input  wire logic             [hce_pkg::ADDR_W-1:0] cmd_addr_i,    // first destination byte
+    input  wire logic             [ hce_pkg::LEN_W-1:0] cmd_len_i,     // bytes
+    input  wire hce_pkg::job_id_t                       cmd_job_i,     // its job, to each burst
     // Burst plan, in address order
-    output logic                                       plan_valid_o,  // burst present
-    input  wire logic                                  plan_ready_i,  // burst taken
-    output hce_wdma_pkg::burst_t                       plan_o,        // burst
+    output logic                                        plan_valid_o,  // burst present
+    input  wire logic                                   plan_ready_i,  // burst taken
+    output hce_wdma_pkg::burst_t                        plan_o,        // burst
     // Status
-    output logic                                       idle_o         // no command in progress
+    output logic                                        idle_o         // no command in progress
 );
 
   import hce_pkg::ADDR_W;
@@ -46,25 +47,26 @@ module hce_wdma_split #(
     $error("hce_wdma_split: a 16-beat block must divide the 4 KiB page");
   end
 
-  logic                  busy_q;  // a command is being cut
-  logic                  busy_d;
-  logic   [BlkAddrW-1:0] blk_q;  // block of the next burst
-  logic   [BlkAddrW-1:0] blk_d;
-  logic   [    BlkW-1:0] off_q;  // byte offset of the next burst in its block
-  logic   [    BlkW-1:0] off_d;
-  logic   [   LEN_W-1:0] rem_q;  // bytes left, the next burst's included
-  logic   [   LEN_W-1:0] rem_d;
-  logic   [      BlkW:0] lim_q;  // bytes from the next burst's start to its block's end
-  logic   [      BlkW:0] lim_d;
-  logic                  load;  // take a command of one or more bytes
-  logic                  advance;  // the next burst is taken
-  logic                  last;  // the next burst is the command's last
-  burst_t                burst_plan;
-  burst_t                zero_plan;
+  logic busy_q;  // a command is being cut
+  logic busy_d;
+  logic [BlkAddrW-1:0] blk_q;  // block of the next burst
+  logic [BlkAddrW-1:0] blk_d;
+  logic [BlkW-1:0] off_q;  // byte offset of the next burst in its block
+  logic [BlkW-1:0] off_d;
+  logic [LEN_W-1:0] rem_q;  // bytes left, the next burst's included
+  logic [LEN_W-1:0] rem_d;
+  logic [BlkW:0] lim_q;  // bytes from the next burst's start to its block's end
+  logic [BlkW:0] lim_d;
+  hce_pkg::job_id_t job_q;  // job of the command being cut
+  logic load;  // take a command of one or more bytes
+  logic advance;  // the next burst is taken
+  logic last;  // the next burst is the command's last
+  burst_t burst_plan;
+  burst_t zero_plan;
   // Only the beat-number bits of these two offsets are used.
   // verilator lint_off UNUSEDSIGNAL
-  logic   [      BlkW:0] end_off;  // offset of the last burst's final byte in its block
-  logic   [    BlkW-1:0] off_inv;  // BlkBytes - 1 - off: last byte of a burst that fills its block
+  logic [BlkW:0] end_off;  // offset of the last burst's final byte in its block
+  logic [BlkW-1:0] off_inv;  // BlkBytes - 1 - off: last byte of a burst that fills its block
   // verilator lint_on UNUSEDSIGNAL
 
   // The command is taken only while no command is being cut and the plan can take an entry,
@@ -85,6 +87,7 @@ module hce_wdma_split #(
                              : off_inv[BlkW-1:LaneW];
     burst_plan.last = last;
     burst_plan.zero = 1'b0;
+    burst_plan.job = job_q;
   end
 
   // Entry of a zero-byte command, straight from the input.
@@ -93,6 +96,7 @@ module hce_wdma_split #(
     zero_plan.addr = cmd_addr_i;
     zero_plan.last = 1'b1;
     zero_plan.zero = 1'b1;
+    zero_plan.job = cmd_job_i;
   end
 
   assign plan_valid_o = busy_q || (cmd_valid_i && (cmd_len_i == '0));
@@ -135,6 +139,9 @@ module hce_wdma_split #(
       off_q <= off_d;
       rem_q <= rem_d;
       lim_q <= lim_d;
+    end
+    if (load) begin
+      job_q <= cmd_job_i;
     end
   end
 

@@ -31,6 +31,7 @@ module hce_wdma_src #(
     output logic cmd_ready_o,  // command taken
     input wire logic [hce_pkg::ADDR_W-1:0] cmd_addr_i,  // first destination byte
     input wire logic [hce_pkg::LEN_W-1:0] cmd_len_i,  // bytes
+    input wire hce_pkg::job_id_t cmd_job_i,  // its job, carried to each burst
     // Source byte stream
     input wire logic src_valid_i,  // source beat present
     output logic src_ready_o,  // source beat taken
@@ -73,7 +74,8 @@ module hce_wdma_src #(
   localparam int unsigned OutDepth = 4;  // prefetch FIFO: read latency + 2
   localparam int unsigned OutW = WordW + 1;  // prefetch word: uncorr, word
   localparam int unsigned OccW = $clog2(OutDepth + 1);
-  localparam int unsigned CmdW = ADDR_W + LEN_W;
+  localparam int unsigned JobW = $bits(hce_pkg::job_id_t);
+  localparam int unsigned CmdW = ADDR_W + LEN_W + JobW;  // {addr, len, job}
   localparam int unsigned PlanDepth = 2;
   localparam int unsigned RdyDepth = 4;
   // A buffer of 32 beats or more fills the words of an ASAP7 fakeregfile tile, which is then
@@ -118,7 +120,7 @@ module hce_wdma_src #(
       .clr_i(1'b0),
       .wr_valid_i(cmd_push),
       .wr_ready_o(spl_cmd_wr_ready),
-      .wr_data_i({cmd_addr_i, cmd_len_i}),
+      .wr_data_i({cmd_addr_i, cmd_len_i, cmd_job_i}),
       .rd_valid_o(spl_cmd_valid),
       .rd_ready_i(spl_cmd_ready),
       .rd_data_o(spl_cmd_data),
@@ -169,8 +171,9 @@ module hce_wdma_src #(
       .rst_ni      (rst_ni),
       .cmd_valid_i (spl_cmd_valid),
       .cmd_ready_o (spl_cmd_ready),
-      .cmd_addr_i  (spl_cmd_data[CmdW-1:LEN_W]),
-      .cmd_len_i   (spl_cmd_data[LEN_W-1:0]),
+      .cmd_addr_i  (spl_cmd_data[CmdW-1:LEN_W+JobW]),
+      .cmd_len_i   (spl_cmd_data[LEN_W+JobW-1:JobW]),
+      .cmd_job_i   (spl_cmd_data[JobW-1:0]),
       .plan_valid_o(split_plan_valid),
       .plan_ready_i(split_plan_ready),
       .plan_o      (split_plan),

@@ -3,8 +3,8 @@
 // Function: each burst slot counts time-out ticks from its WLAST (the RAS unit's tick, one
 // every 2^PRESCALE aclk cycles) until its B response. A slot whose count reaches limit_i
 // (1 to 255; 0 disables) before its B times out: tout_o[k] stands for its B (the response
-// tracking retires it with ST_WR_TIMEOUT) and one RAS event (AXI_WR, or AXI_CPL for a burst of
-// the completion writer, class TIMEOUT, the AXI ID) is given. When the slot retires with its B
+// tracking retires it with ST_WR_TIMEOUT) and one RAS event (AXI_WR with the burst's job, or
+// AXI_CPL for a burst of the completion writer, class TIMEOUT, the AXI ID) is given. When the slot retires with its B
 // still missing it is quarantined (quar_o[k]): it keeps its AXI ID, which is not used again,
 // until the late B arrives, which frees it. At most one slot times out per cycle (the lowest
 // due one; the others stay due). A time-out that finds NumOutstanding - 1 slots quarantined
@@ -19,26 +19,27 @@ module hce_wdma_timeout #(
     // Derived: quarantined-slot count width
     localparam int unsigned QuarW = $clog2(NumOutstanding + 1)
 ) (
-    input  wire logic                                         clk_i,         // aclk
-    input  wire logic                                         rst_ni,        // aclk reset
+    input wire logic clk_i,  // aclk
+    input wire logic rst_ni,  // aclk reset
     // Time base and limit from the RAS unit
-    input  wire logic                                         tick_i,        // time-out tick
-    input  wire logic           [hce_pkg::RAS_TO_LIMIT_W-1:0] limit_i,       // WR_LIMIT
+    input wire logic tick_i,  // time-out tick
+    input wire logic [hce_pkg::RAS_TO_LIMIT_W-1:0] limit_i,  // WR_LIMIT
     // Slot events (one bit per slot)
-    input  wire logic           [         NumOutstanding-1:0] alloc_i,       // burst allocated
-    input  wire logic           [         NumOutstanding-1:0] cpl_i,         // the writer's burst
-    input  wire logic           [         NumOutstanding-1:0] wlast_i,       // its WLAST sent
-    input  wire logic           [         NumOutstanding-1:0] b_i,           // its B now
-    input  wire logic           [         NumOutstanding-1:0] bdone_i,       // its B received
-    input  wire logic           [         NumOutstanding-1:0] free_i,        // retired now
+    input wire logic [NumOutstanding-1:0] alloc_i,  // burst allocated
+    input wire logic [NumOutstanding-1:0] cpl_i,  // the writer's burst
+    input wire hce_pkg::job_id_t [NumOutstanding-1:0] job_i,  // each slot's job (a core's burst)
+    input wire logic [NumOutstanding-1:0] wlast_i,  // its WLAST sent
+    input wire logic [NumOutstanding-1:0] b_i,  // its B now
+    input wire logic [NumOutstanding-1:0] bdone_i,  // its B received
+    input wire logic [NumOutstanding-1:0] free_i,  // retired now
     // Time-out state
-    output logic                [         NumOutstanding-1:0] tout_o,        // timed out
-    output logic                [         NumOutstanding-1:0] quar_o,        // quarantined
-    output logic                [                  QuarW-1:0] quar_count_o,  // slots quarantined
-    output logic                                              stuck_o,       // pulse: no room
+    output logic [NumOutstanding-1:0] tout_o,  // timed out
+    output logic [NumOutstanding-1:0] quar_o,  // quarantined
+    output logic [QuarW-1:0] quar_count_o,  // slots quarantined
+    output logic stuck_o,  // pulse: no room
     // RAS event of a time-out
-    output logic                                              ev_valid_o,    // pulse
-    output hce_pkg::ras_event_t                               ev_o
+    output logic ev_valid_o,  // pulse
+    output hce_pkg::ras_event_t ev_o
 );
 
   import hce_pkg::*;
@@ -52,14 +53,16 @@ module hce_wdma_timeout #(
   // ---------------------------------------------------------------------------------------------
   // Per-slot counters: counting from WLAST until the B, or the time-out
   // ---------------------------------------------------------------------------------------------
-  logic [NumOutstanding-1:0][RAS_TO_LIMIT_W-1:0] cnt_q;
-  logic [NumOutstanding-1:0]                     wait_q;  // WLAST sent, B not in yet
-  logic [NumOutstanding-1:0]                     tout_q;
-  logic [NumOutstanding-1:0]                     tpend_q;  // timed out, not retired yet
-  logic [NumOutstanding-1:0]                     quar_q;
-  logic [NumOutstanding-1:0]                     due;  // count at the limit
-  logic [NumOutstanding-1:0]                     take;  // the one slot that times out now
-  logic                                          limit_on;
+  logic       [NumOutstanding-1:0][RAS_TO_LIMIT_W-1:0] cnt_q;
+  logic       [NumOutstanding-1:0]                     wait_q;  // WLAST sent, B not in yet
+  logic       [NumOutstanding-1:0]                     tout_q;
+  logic       [NumOutstanding-1:0]                     tpend_q;  // timed out, not retired yet
+  logic       [NumOutstanding-1:0]                     quar_q;
+  logic       [NumOutstanding-1:0]                     due;  // count at the limit
+  logic       [NumOutstanding-1:0]                     take;  // the one slot that times out now
+  logic                                                limit_on;
+  logic                                                pick_ev_valid;
+  ras_event_t                                          pick_ev;
 
   assign limit_on = (limit_i != '0);
 
@@ -138,9 +141,47 @@ module hce_wdma_timeout #(
       .take_o      (take),
       .quar_count_o(quar_count_o),
       .stuck_o     (stuck_o),
-      .ev_valid_o  (ev_valid_o),
-      .ev_o        (ev_o)
+      .ev_valid_o  (pick_ev_valid),
+      .ev_o        (pick_ev)
   );
+
+  // The job of the slot that times out, registered with the pick's event: a core's burst
+  // names its job (job_valid, queue, sq_index), as its completion detail does; a record
+  // write's names none (the queue manager reports the failed record with its job).
+  logic    take_core;  // the slot taken now holds a core's burst
+  job_id_t take_job;
+  logic    ev_core_q;
+  job_id_t ev_job_q;
+
+  always_comb begin : take_job_mux
+    take_core = 1'b0;
+    take_job  = '0;
+    for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      if (take[k]) begin
+        take_core = !cpl_i[k];
+        take_job  = job_i[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : ev_job_regs
+    if (!rst_ni) begin
+      ev_core_q <= 1'b0;
+      ev_job_q  <= '0;
+    end else if (take != '0) begin
+      ev_core_q <= take_core;
+      ev_job_q  <= take_core ? take_job : '0;
+    end
+  end
+
+  always_comb begin : ev_build
+    ev_o               = pick_ev;
+    ev_o.err.job_valid = ev_core_q;
+    ev_o.err.queue     = ev_job_q.queue;
+    ev_o.sq_index      = ev_job_q.sq_index;
+  end
+
+  assign ev_valid_o = pick_ev_valid;
 
 endmodule
 

@@ -354,10 +354,6 @@ RAS unit (doc/ras.rst):
   (`grp_indep_ras`, expected failure): the DMAs do not know a beat's job.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
-- `wr-timeout-log-job`: A write response time-out's error-log record has job_valid 0, queue 0
-  and sq_index 0, where the RAS specification's error word names the job the time-out ended
-  (that job's completion record detail does name it) (`HceWrTimeoutLogTest` in
-  `grp_wr_timeout`, both configurations).
 - `key-detail-addr`: The `ST_ECC_KEY` record of a key fetch that meets an uncorrectable word
   has address 0 in its detail, where the RAS specification's error word carries the failing
   slot and word; its error-log record does carry them (`HceKeyScrubDetailTest` in
