@@ -290,6 +290,15 @@ Per core: a job header FIFO, two lane data FIFOs (64-bit engine beats) and one r
 the engine's idle level, registered in eclk, through ``hce_sync_2ff``. The downsizer splits
 each bus beat into one or two 64-bit engine beats, dropping an empty upper half.
 
+Key word of ``ST_ECC_KEY`` (eclk side): the engine does not know which key word failed, so
+the bridge keeps, per lane, the failing word {slot, word} of the last key response of
+``ST_ECC_KEY`` to its engine (``e_key_valid_i``, ``e_key_rsp_i``, ``e_key_addr_i`` from the key
+store) and puts it into that lane's ``ST_ECC_KEY`` status as ``eng_sts_t.err_addr`` before the
+return FIFO; the completion record's detail then names the word. This relies on a lane's
+next key response coming after its job's status has entered the return FIFO (a lane takes
+its next header after its job's status); no assertion checks it, and a later response would
+change only the detail's address. Two 9-bit registers per bridge.
+
 FIFO sizes (both configurations; the engine side is the same):
 
 ==============  =====  =====  ==================================================================

@@ -372,7 +372,9 @@ The eclk scrubber reads every word of a loaded slot that has no operation under 
 lowest priority of the RAM port (:doc:`ras`, "Scrubbing"). A fetch or scrub read that finds a
 single-bit error uses the word corrected and reports ``key_err_t`` (CORR, its {slot, word});
 the scrubber writes it back. An uncorrectable word in a fetch ends the job with
-``ST_ECC_KEY``: the response carries a zero key, the engine does not become a user, and the
+``ST_ECC_KEY``: the response carries a zero key and, beside it, the first uncorrectable word
+{slot, word} (``key_eng_err_addr_o``, which the engine bridge puts into the lane's
+status, so the completion record's detail names it); the engine does not become a user, and the
 error word (source KEY, class UNCORR, {slot, word}, the job's queue) goes to the RAS unit. The
 slot stays loaded and every fetch that reads that word fails the same way until the slot is
 loaded again or zeroized. Words at and above ceil(len / 8) are not read by fetches (the

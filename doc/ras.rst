@@ -957,7 +957,9 @@ What this version does not do, and where the built part departs from the section
   core's output burst: the job travels with the write command into the burst's slot); the
   read DMA does not know the job of a beat, so RDBUF, WRBUF (but a record's), AXI_DESC and
   AXI_RD events have ``job_valid`` = 0. The completion record's detail names the job but
-  carries an address only for a write error (the failing burst's AWID), for
+  carries an address only for a write error (the failing burst's AWID), for ``ST_ECC_KEY``
+  (the fetch's first uncorrectable word {slot, word}: the key store gives it with the
+  response, and the engine bridge puts it into the lane's status, ``eng_sts_t.err_addr``), for
   ``ST_ECC_STACK`` (the failing node stack word, carried in ``eng_sts_t.err_addr``) and for
   ``ST_STATE_PARITY`` (the parity word, with the group's source in ``eng_sts_t.err_src``);
   the descriptor and read errors give address 0 in the detail, and the log record has the

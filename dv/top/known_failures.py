@@ -48,7 +48,6 @@ KNOWN_FAILURES = {
     ("ras", "HceRasInjectTest", SB, 2): "ras-rd-timeout",  # not run
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
-    ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", DC, None): "pair-reuse-dc-abort",
     # Resets and errors

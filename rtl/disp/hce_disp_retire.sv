@@ -372,7 +372,8 @@ module hce_disp_retire #(
   end
 
   // Detail: the error word of the status that decided the completion. A write error names
-  // the failing burst (wr_done_t.err_addr), ST_ECC_STACK the failing node stack word and
+  // the failing burst (wr_done_t.err_addr), ST_ECC_KEY the failing key word and ST_ECC_STACK
+  // the failing node stack word (both carried in eng_sts_t.err_addr) and
   // ST_STATE_PARITY the parity group's source and first failing word (the engine's
   // eng_sts_t.err_src and err_addr), and the ST_ABORTED status that the bridge makes for a
   // job lost to a reset of the engine domain alone (err_src ERESET) names ERESET and the core;

@@ -5,7 +5,8 @@
 // FIFO. The read streams are downsized to 64-bit engine beats before the crossing, so each lane
 // crossing carries 8 bytes per eclk cycle (3.2 GB/s at 400 MHz; a SHAKE256 core at its 28-cycle
 // target consumes 1.94 GB/s). Output beats and statuses share one FIFO so that the dispatcher
-// sees them in engine order: a status always follows its own output beats.
+// sees them in engine order: a status always follows its own output beats. An ST_ECC_KEY
+// status takes the failing key word of its lane's last ST_ECC_KEY key response (err_addr).
 // A reset of the eclk side alone ends every job in the crossing with ST_ABORTED
 // (hce_eng_bridge_rst); erst_ni is also asserted with the aclk reset (hce_top), so an aclk
 // reset empties the crossing and holds the engine in reset until the bus side is running.
@@ -65,7 +66,11 @@ module hce_eng_bridge #(
     input wire hce_pkg::eng_sts_t e_sts_i,
     output logic [1:0] e_abort_o,  // pulse per lane
     output logic [hce_pkg::MAX_QUEUES-1:0] e_qabort_o,  // pulse per queue
-    input wire logic e_idle_i
+    input wire logic e_idle_i,
+    // eclk side, from the key store: a key response to this engine and its failing word
+    input wire logic e_key_valid_i,
+    input wire hce_pkg::key_rsp_t e_key_rsp_i,
+    input wire logic [hce_pkg::KEY_ADDR_W-1:0] e_key_addr_i
 );
 
   import hce_pkg::*;
@@ -159,18 +164,50 @@ module hce_eng_bridge #(
   // A status is taken before an output beat offered in the same cycle: the engine raises a
   // lane's status only after that lane's last output beat, so a beat offered together with a
   // status belongs to a later job lane and must follow the status.
-  logic      e_ret_valid;
-  logic      e_ret_ready;
-  ret_item_t e_ret_item;
-  logic      a_ret_valid;
-  logic      a_ret_ready;
-  ret_item_t a_ret_item;
+  logic                                e_ret_valid;
+  logic                                e_ret_ready;
+  ret_item_t                           e_ret_item;
+  logic                                a_ret_valid;
+  logic                                a_ret_ready;
+  ret_item_t                           a_ret_item;
+
+  // A key fetch that meets an uncorrectable word ends its job with ST_ECC_KEY; the engine
+  // does not know the word, so the failing word {slot, word} of each lane's last such
+  // response is kept here and put into that lane's ST_ECC_KEY status (eng_sts_t.err_addr),
+  // which the completion record's detail names. Ordering: a lane takes its next header after
+  // its job's status, so its next key response comes after that status has passed here and
+  // the register still holds the job's word (not checked by an assertion; a later response
+  // would change only the detail's address).
+  logic      [1:0][ENG_ERR_ADDR_W-1:0] e_key_addr_q;
+  eng_sts_t                            e_sts_key;
+
+  for (genvar l = 0; l < 2; l++) begin : gen_key_addr
+    always_ff @(posedge eclk_i or negedge erst_ni) begin : key_addr_reg
+      if (!erst_ni) begin
+        e_key_addr_q[l] <= '0;
+      end else if (e_key_valid_i && (e_key_rsp_i.lane == l[0]) &&
+                   (e_key_rsp_i.status == ST_ECC_KEY)) begin
+        e_key_addr_q[l] <= ENG_ERR_ADDR_W'(e_key_addr_i);
+      end
+    end
+  end
+
+  always_comb begin : sts_key_addr
+    e_sts_key = e_sts_i;
+    if (e_sts_i.status == ST_ECC_KEY) begin
+      e_sts_key.err_addr = e_key_addr_q[e_sts_i.lane];
+    end
+  end
+
+  // The response's key material and length are the engine's concern only.
+  logic unused_key_rsp;
+  assign unused_key_rsp = ^{e_key_rsp_i.key, e_key_rsp_i.len};
 
   always_comb begin
     e_ret_item = '0;
     if (e_sts_valid_i) begin
       e_ret_item.is_sts  = 1'b1;
-      e_ret_item.payload = RetW'(e_sts_i);
+      e_ret_item.payload = RetW'(e_sts_key);
     end else begin
       e_ret_item.payload = RetW'(e_out_i);
     end

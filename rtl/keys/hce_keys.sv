@@ -58,6 +58,8 @@ module hce_keys #(
     input wire hce_pkg::key_req_t [NumCores-1:0] eng_key_req_i,
     output logic [NumCores-1:0] key_eng_rsp_valid_o,
     output hce_pkg::key_rsp_t key_eng_rsp_o,
+    // with a response of ST_ECC_KEY: the first uncorrectable word {slot, word} (shared)
+    output logic [hce_pkg::KEY_ADDR_W-1:0] key_eng_err_addr_o,
     output logic [NumCores-1:0] key_eng_zeroize_o,
     output logic [NumCores-1:0] key_eng_zero_sqz_o,
     output hce_pkg::job_id_t [NumCores-1:0] key_eng_zero_id_o,
@@ -408,6 +410,7 @@ hce_pkg::KEY_WORD_W
       .req_i         (eng_key_req_i),
       .rsp_valid_o   (key_eng_rsp_valid_o),
       .rsp_o         (key_eng_rsp_o),
+      .rsp_err_addr_o(key_eng_err_addr_o),
       .zeroize_o     (key_eng_zeroize_o),
       .zeroize_sqz_o (key_eng_zero_sqz_o),
       .zeroize_id_o  (key_eng_zero_id_o),

@@ -35,6 +35,7 @@ module hce_keys_use #(
     input wire hce_pkg::key_req_t [NumCores-1:0] req_i,
     output logic [NumCores-1:0] rsp_valid_o,
     output hce_pkg::key_rsp_t rsp_o,  // shared
+    output logic [hce_pkg::KEY_ADDR_W-1:0] rsp_err_addr_o,  // with ST_ECC_KEY: first bad word
     output logic [NumCores-1:0] zeroize_o,  // notice to the framing unit
     output logic [NumCores-1:0] zeroize_sqz_o,  // notice to the squeeze unit
     output hce_pkg::job_id_t [NumCores-1:0] zeroize_id_o,  // the job of the notice
@@ -281,6 +282,21 @@ module hce_keys_use #(
       end
     end
   end
+
+  // First uncorrectable word of the fetch ({slot, word}), for the response's detail address.
+  logic [KEY_ADDR_W-1:0] us_uncorr_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      us_uncorr_addr_q <= '0;
+    end else if (us_state_q == US_CHECK) begin
+      us_uncorr_addr_q <= '0;
+    end else if (rd_valid_i && (us_state_q == US_READ) && rd_uncorr_i && !us_uncorr_q) begin
+      us_uncorr_addr_q <= rd_addr_ret_i;
+    end
+  end
+
+  assign rsp_err_addr_o = us_uncorr_addr_q;
 
   // Fetch error words to the RAS unit (the job's queue with an uncorrectable one).
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -868,6 +868,7 @@ module hce_top #(
   logic     [CTX_ADDR_W-1:0]                 e_ctx_scrub_addr;
   logic                                      e_key_scrub_req;
   logic     [KEY_ADDR_W-1:0]                 e_key_scrub_addr;
+  logic     [KEY_ADDR_W-1:0]                 e_key_err_addr;  // failing word of ST_ECC_KEY
   logic     [  NumCores-1:0]                 e_stk_err_valid;
   stk_err_t [  NumCores-1:0]                 e_stk_err;
 
@@ -954,7 +955,10 @@ module hce_top #(
         .e_sts_i         (e_sts),
         .e_abort_o       (e_abort),
         .e_qabort_o      (e_qabort),
-        .e_idle_i        (e_idle)
+        .e_idle_i        (e_idle),
+        .e_key_valid_i   (e_key_rsp_valid[c]),
+        .e_key_rsp_i     (e_key_rsp),
+        .e_key_addr_i    (e_key_err_addr)
     );
 
     hce_engine #(
@@ -1130,6 +1134,7 @@ module hce_top #(
       .eng_key_req_i        (e_key_req),
       .key_eng_rsp_valid_o  (e_key_rsp_valid),
       .key_eng_rsp_o        (e_key_rsp),
+      .key_eng_err_addr_o   (e_key_err_addr),
       .key_eng_zeroize_o    (e_key_zeroize),
       .key_eng_zero_sqz_o   (e_key_zero_sqz),
       .key_eng_zero_id_o    (e_key_zero_id),

@@ -354,10 +354,6 @@ RAS unit (doc/ras.rst):
   (`grp_indep_ras`, expected failure): the DMAs do not know a beat's job.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
-- `key-detail-addr`: The `ST_ECC_KEY` record of a key fetch that meets an uncorrectable word
-  has address 0 in its detail, where the RAS specification's error word carries the failing
-  slot and word; its error-log record does carry them (`HceKeyScrubDetailTest` in
-  `grp_key_scrub`, both configurations).
 - `scrub-ctx-fill`: At Datacenter-RoT the context store case of `HceScrubEclkRamsTest`
   (`grp_scrub`, seed 1, expected failure) arms INJ_CTX for the next write while the context
   store's zero fill after reset (4,096 eclk cycles) still runs: a fill write takes the flip
