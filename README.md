@@ -349,9 +349,17 @@ RAS unit (doc/ras.rst):
   take it and set DONE once. Context store and node stack reports name the job of the last
   lane-0 header the engine took, which is right because the session control and the chain
   and tree sequencer take no other header while their job runs.
-- `ras-detail-log`: A record's detail word and its error-log record differ for DMA and buffer
-  events: the log lacks the job's queue and submission index, and the detail has address 0
-  (`grp_indep_ras`, expected failure): the DMAs do not know a beat's job.
+- `ras-detail-log`: A record's detail word and its error-log record differ for read DMA and
+  buffer events (`grp_indep_ras`, expected failure; Secure-boot seed 1: the RDBUF and WRBUF
+  two-bit cases and the error log case, whose job ends with an AXI_RD SLVERR): the log lacks
+  the job's queue and submission index, because the read DMA does not know a beat's job and
+  the write DMA's buffer (WRBUF) events name none, and the detail of a read error has address
+  0 (of a WRBUF error, the source without the beat). The write DMA's B and time-out events
+  name their job (each burst slot keeps its command's job).
+  Built neither: a job register per read burst slot written at the burst's issue from a job
+  field of the read command (the dispatcher's and the queue manager's fetch commands), read
+  at the R beat and at the drain of each beat, and the error word's address carried with a
+  beat's read error status to the retire path.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
 - `scrub-ctx-fill`: At Datacenter-RoT the context store case of `HceScrubEclkRamsTest`
@@ -371,9 +379,10 @@ RAS unit (doc/ras.rst):
   descriptor fetches got `ST_DESC_TIMEOUT` and has not been rerun on Datacenter-RoT; on
   Secure-boot seed 2 `tc_ras_inject` fails decoding an error-log head record with bit 22 set
   (not analysed).
-- `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected failure: DMA events
-  name no job, and one of its later cases reached the simulation's wall-clock limit (not
-  analysed).
+- `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected
+  failure: read DMA events name no job (Secure-boot seed 1: a descriptor read with SLVERR is
+  logged with job_valid 0), and a later case did not finish within the simulation's budget of
+  540,000 aclk cycles (not analysed).
 
 Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
