@@ -443,13 +443,14 @@ tc_ctx_abort_clear        ST_OK only with the slot empty (the next OP_SQUEEZE en
 What was run (this revision, seed 1, both configurations unless named): ``key_points``
 passed (Secure-boot also seeds 2 and 3, Datacenter-RoT seeds 2 and 3); ``scrub_prefetch``
 passed (also seed 2 in both configurations). The others fail on the present design and are expected failures
-(``dv/top/known_failures.py``, with their README known-issues lines): ``reset_mac_eclk`` (RAS_CAUSE.ERESET not set;
-everything else right, Secure-boot seeds 1 to 3), ``reset_mac_aclk`` (a MAC job after the
+(``dv/top/known_failures.py``, with their README known-issues lines): ``reset_mac_aclk`` (a MAC job after the
 bus reset never completes), ``ctx_abort_commit`` (the aborted part never completes),
 ``ctx_abort_restore`` (Datacenter-RoT: the session's parts after the aborted one never
 complete; Secure-boot: the framing unit's checker ``hce_pad_chk`` ``a_valid_held`` fires
-during the first OP_INIT), ``scrub`` (the key store's scrub port tied idle, INJ_CTX and
-INJ_STACK not attached) and ``ctx_squeeze_keyed`` (keyed sessions not built).
+during the first OP_INIT) and ``ctx_squeeze_keyed`` (keyed sessions not built). On the
+revision with the ERESET detail and the key store's scrub write-back (seed 1),
+``reset_mac_eclk`` passes on both configurations and ``scrub`` on Secure-boot; at
+Datacenter-RoT ``scrub``'s context store case fails (README, ``scrub-ctx-fill``).
 
 Output status, injections across one-domain resets, parity detail, key port, pairing rounds
 -------------------------------------------------------------------------------------------
