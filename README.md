@@ -363,11 +363,12 @@ RAS unit (doc/ras.rst):
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
 - `scrub-ctx-fill`: At Datacenter-RoT the context store case of `HceScrubEclkRamsTest`
-  (`grp_scrub`, seed 1, expected failure) arms INJ_CTX for the next write while the context
-  store's zero fill after reset (4,096 eclk cycles) still runs: a fill write takes the flip
-  (slot 54, word 11 in the run), the CTX walk corrects and logs that word, and the case, which
-  expects the record to name the session's slot, fails; its key store and node stack cases
-  pass, and at Secure-boot (256 fill cycles) all three pass. The RAS specification
+  (`grp_scrub`, seeds 1 and 2, expected failure) arms INJ_CTX for the next write while the
+  context store's zero fill after reset (4,096 eclk cycles) still runs: a fill write takes the
+  flip, and the case, which expects the session's slot to hold it, fails (seed 1: the CTX walk
+  corrects and logs slot 54, word 11; seed 2: no FIXED and CNT_CTX 0, as for a flip in a word
+  49 to 63 of a slot, which neither the walk nor a session reads); its key store and node
+  stack cases pass, and at Secure-boot (256 fill cycles) all three pass (seeds 1 and 2). The RAS specification
   ("Injection") gives the flip to the next write of any word of the RAM, the fill's included,
   as for `ras-regs-ctx-fill`.
 - `ras-regs-ctx-fill`: `HceRasRegsTest` (`grp_ras`, Datacenter-RoT, expected failure) arms INJ_CTX
