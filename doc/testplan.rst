@@ -772,7 +772,7 @@ hce_credit_cnt           MaxCredits 2, 5, 32    count equal to the contract's mo
 hce_arb_prio             N 2, 5, 16             every grant bit as the contract gives it      proved
 (hce_arb_prio_formal)                           (lowest masked requester, else lowest),
                                                 one-hot, ``gnt_valid_o``, ``gnt_idx_o``
-hce_arb_rr               N 2, 5, 19 (19: the    ``hce_arb_chk`` ``a_grant``: one-hot or       proved
+hce_arb_rr               N 2, 5, 20 (20: the    ``hce_arb_chk`` ``a_grant``: one-hot or       proved
 (hce_arb_formal)         RAS unit's event       zero, only to a requester, valid and index;
                          arbiter at             ``a_turn``: grant unchanged without an ack
                          Datacenter-RoT)        and with the same requests, after an ack the
@@ -794,9 +794,10 @@ multiclock)              bridges' and RAS       sequence, no push while the writ
                          clocks, free resets
 =======================  =====================  ============================================  ======
 
-Every task above but hce_fifo_async's was proved by ``make formal`` on this revision, which
-took 59 s of wall time for all 19 (the longest, hce_arb_wrr at N 8, 18 s; hce_arb_rr at N 19,
-13 s).
+Every task above but hce_fifo_async's was proved by ``make formal`` on an earlier revision,
+which took 59 s of wall time for all 19 (the longest, hce_arb_wrr at N 8, 18 s; hce_arb_rr at
+N 19, then the RAS unit's event arbiter's size, 13 s); hce_arb_rr at N 20 was proved alone
+(``sby`` of that task, abc pdr, 7 s), the other tasks were not run again.
 hce_fifo_async fails at both depths, so the target fails: a write reset that comes while the
 read side still acknowledges an earlier clear, with no read clock edge during the write
 side's short request, leaves the read side ahead of the cleared write pointer (README,

@@ -3,7 +3,7 @@
 [tasks]
 n2
 n5
-n19
+n20
 
 [options]
 mode prove
@@ -15,7 +15,7 @@ abc pdr
 [script]
 n2: read_slang -G N=2 -G Weighted=0 --top hce_arb_formal -f files.f
 n5: read_slang -G N=5 -G Weighted=0 --top hce_arb_formal -f files.f
-n19: read_slang -G N=19 -G Weighted=0 --top hce_arb_formal -f files.f
+n20: read_slang -G N=20 -G Weighted=0 --top hce_arb_formal -f files.f
 prep -top hce_arb_formal
 
 [files]

@@ -529,8 +529,8 @@ Timing, area and flow:
   saturation steps were seen to fail only in the proofs (the benches make no protocol error,
   so a saturation fault passes them).
 - The arbiters' contract gives N 1 to 16 (doc/common.rst), but the RAS unit's event arbiter
-  has 19 requesters at Datacenter-RoT: hce_arb_rr elaborates and is proved at N 19, and the
-  contract's range is not updated.
+  has 20 requesters at Datacenter-RoT (the ERESET events included): hce_arb_rr elaborates and
+  is proved at N 20 (that task alone, 7 s), and the contract's range is not updated.
 - `make test` meets its ten-minute aim on 8 cores only with ccache holding the builds (7 min
   48 s in `.ci/run` on this revision); on an earlier revision it took 14 min 8 s with ccache
   holding older builds and 20 min 48 s with ccache off, where the suite's CPU (7,741 s) alone
