@@ -4,9 +4,10 @@
 // whose status has not come back. A reset of the bridge's eclk side (erst_ni) sets a level
 // that crosses to aclk through hce_sync_2ff and is acknowledged back (a four-phase request,
 // so no reset is missed however short). At its rising edge in aclk every such job is taken as
-// lost: the unit offers one ST_ABORTED status per lost job (with the job's identity, the core
-// and err_src ERESET, which the detail word names) to the dispatcher, drops the rest of each lost job's lane stream up to its last beat,
-// and swallows the header of a lost job whose stream had started before its header went in.
+// lost: the unit offers one ST_ABORTED status per lost job (with the job's identity, the core and
+// err_src ERESET, which the detail word names) to the dispatcher, drops the rest of each lost job's
+// lane stream up to its last beat, and swallows the header of a lost job whose stream had started
+// before its header went in.
 // While the level is high no header, beat or return crosses, so that the crossing FIFOs'
 // own clear sequences (hce_fifo_async) and this accounting see the same boundary: the FIFOs
 // see the reset through synchronizers from flops reset together with this level, at most one

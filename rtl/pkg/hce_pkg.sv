@@ -302,14 +302,14 @@ package hce_pkg;
   } ebeat_t;
 
   // Engine completion status, one per job lane, after its last output byte left the engine.
-  // err_addr names the failing word of an engine-side error for the completion record's
-  // detail: the node stack word of ST_ECC_STACK, the parity word of ST_STATE_PARITY (the
-  // first failing word of the job lane, as its parity report gave it), the key word {slot,
-  // word} of ST_ECC_KEY (put in by the engine bridge from the key store's response); it is 0
-  // with every other status. err_src is the RAS source (ras_src_e, declared in the RAS section below) of
-  // an ST_STATE_PARITY status, the parity group's (BANK to CAPTURE), and ERESET for the
-  // ST_ABORTED status that the bridge makes for a job lost to a reset of the engine domain
-  // alone; 0 where the status names its source alone.
+  // err_addr names the failing word of an engine-side error for the completion record's detail: the
+  // node stack word of ST_ECC_STACK, the parity word of ST_STATE_PARITY (the first failing word of
+  // the job lane, as its parity report gave it), the key word {slot, word} of ST_ECC_KEY (put in by
+  // the engine bridge from the key store's response); it is 0 with every other status. err_src is
+  // the RAS source (ras_src_e, declared in the RAS section below) of an ST_STATE_PARITY status, the
+  // parity group's (BANK to CAPTURE), and ERESET for the ST_ABORTED status that the bridge makes
+  // for a job lost to a reset of the engine domain alone; 0 where the status names its source
+  // alone.
   localparam int unsigned ENG_ERR_ADDR_W = 9;  // engine-side word address in a status
   localparam int unsigned ENG_ERR_SRC_W = 5;  // ras_src_e in a status
 

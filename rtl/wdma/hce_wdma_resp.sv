@@ -1,12 +1,13 @@
 // Write DMA response tracking: burst slots, write responses and per-source done.
 //
-// Function: each burst in flight holds one of NumOutstanding slots (AXI write ID = 0x20 +
-// slot). A slot records its B response, any uncorrectable buffer error seen on its W beats,
-// and its command's job, which its error events name. Each source keeps its granted bursts, and its commands of zero bytes, in an order
-// FIFO; the head retires as soon as its B response is in (zero-byte commands at once), which
-// frees its slot and folds its outcome into the command's first error. The command's last
-// burst pushes one done record. Done therefore follows every B response of the command and
-// keeps command order per source even when responses of different IDs return out of order.
+// Function: each burst in flight holds one of NumOutstanding slots (AXI write ID = 0x20 + slot). A
+// slot records its B response, any uncorrectable buffer error seen on its W beats, and its
+// command's job, which its error events name. Each source keeps its granted bursts, and its
+// commands of zero bytes, in an order FIFO; the head retires as soon as its B response is in
+// (zero-byte commands at once), which frees its slot and folds its outcome into the command's first
+// error. The command's last burst pushes one done record. Done therefore follows every B response
+// of the command and keeps command order per source even when responses of different IDs return out
+// of order.
 // Slots never wait for a done consumer: a source may start the last burst of a command (or
 // retire a zero-byte command) only while it holds a done credit (done_room_o), so its done
 // FIFO always has room when a command ends.

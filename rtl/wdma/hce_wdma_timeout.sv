@@ -1,14 +1,14 @@
 // Write DMA response time-outs: per-slot tick counters and quarantine.
 //
-// Function: each burst slot counts time-out ticks from its WLAST (the RAS unit's tick, one
-// every 2^PRESCALE aclk cycles) until its B response. A slot whose count reaches limit_i
-// (1 to 255; 0 disables) before its B times out: tout_o[k] stands for its B (the response
-// tracking retires it with ST_WR_TIMEOUT) and one RAS event (AXI_WR with the burst's job, or
-// AXI_CPL for a burst of the completion writer, class TIMEOUT, the AXI ID) is given. When the slot retires with its B
-// still missing it is quarantined (quar_o[k]): it keeps its AXI ID, which is not used again,
-// until the late B arrives, which frees it. At most one slot times out per cycle (the lowest
-// due one; the others stay due). A time-out that finds NumOutstanding - 1 slots quarantined
-// already gives stuck_o; the slot is quarantined anyway.
+// Function: each burst slot counts time-out ticks from its WLAST (the RAS unit's tick, one every
+// 2^PRESCALE aclk cycles) until its B response. A slot whose count reaches limit_i (1 to 255; 0
+// disables) before its B times out: tout_o[k] stands for its B (the response tracking retires it
+// with ST_WR_TIMEOUT) and one RAS event (AXI_WR with the burst's job, or AXI_CPL for a burst of the
+// completion writer, class TIMEOUT, the AXI ID) is given. When the slot retires with its B still
+// missing it is quarantined (quar_o[k]): it keeps its AXI ID, which is not used again, until the
+// late B arrives, which frees it. At most one slot times out per cycle (the lowest due one; the
+// others stay due). A time-out that finds NumOutstanding - 1 slots quarantined already gives
+// stuck_o; the slot is quarantined anyway.
 // Latency: tout_o one cycle after the count reaches the limit; the event one cycle later.
 // Handshakes: none; every input is a single-cycle strobe or a level.
 
