@@ -43,9 +43,7 @@ KNOWN_FAILURES = {
     # RAS unit
     ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",
-    ("ras", "HceRasRdTimeoutTest", DC, None): "ras-rd-timeout",  # not run
     ("ras", "HceRasRegsTest", DC, None): "ras-regs-ctx-fill",
-    ("ras", "HceRasInjectTest", SB, 2): "ras-rd-timeout",  # not run
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     # Engine and dispatcher

@@ -376,10 +376,6 @@ RAS unit (doc/ras.rst):
   (4,096 eclk cycles at Datacenter-RoT, 256 at Secure-boot) still runs: a fill write takes the
   injection (DONE 1, ARM 0) where the test expects the register to stay armed. Seen the same on
   the revision before the RAS crossings were reset with the engines, seed 1.
-- `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
-  descriptor fetches got `ST_DESC_TIMEOUT` and has not been rerun on Datacenter-RoT; on
-  Secure-boot seed 2 `tc_ras_inject` fails decoding an error-log head record with bit 22 set
-  (not analysed).
 - `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected
   failure: read DMA events name no job (Secure-boot seed 1: a descriptor read with SLVERR is
   logged with job_valid 0), and a later case did not finish within the simulation's budget of
