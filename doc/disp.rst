@@ -290,6 +290,15 @@ Per core: a job header FIFO, two lane data FIFOs (64-bit engine beats) and one r
 the engine's idle level, registered in eclk, through ``hce_sync_2ff``. The downsizer splits
 each bus beat into one or two 64-bit engine beats, dropping an empty upper half.
 
+Key word of ``ST_ECC_KEY`` (eclk side): the engine does not know which key word failed, so
+the bridge keeps, per lane, the failing word {slot, word} of the last key response of
+``ST_ECC_KEY`` to its engine (``e_key_valid_i``, ``e_key_rsp_i``, ``e_key_addr_i`` from the key
+store) and puts it into that lane's ``ST_ECC_KEY`` status as ``eng_sts_t.err_addr`` before the
+return FIFO; the completion record's detail then names the word. This relies on a lane's
+next key response coming after its job's status has entered the return FIFO (a lane takes
+its next header after its job's status); no assertion checks it, and a later response would
+change only the detail's address. Two 9-bit registers per bridge.
+
 FIFO sizes (both configurations; the engine side is the same):
 
 ==============  =====  =====  ==================================================================
@@ -358,8 +367,13 @@ in both configurations, with every checker bound. Not run: synthesis of this ver
 reset during the zero fill of an open output (not aimed at; the tests reset at a random
 point of random traffic).
 
-Not built: the ``detail`` word ERESET with the core (needs the RAS detail field) and
-RAS_CAUSE.ERESET.
+ERESET: each made status carries ``eng_sts_t.err_src`` = ERESET, so that the retire path's
+error word (``ras_status_word``) gives the record's ``detail`` source ERESET, class RESET,
+``job_valid``, the job's queue and the core (bits 17:16 and the address). At the completion
+port the dispatcher raises the RAS unit's ERESET event for every completion whose detail names
+ERESET (``ras_ereset_*``, from a register one cycle after the handshake, with the job's
+``sq_index``), which logs the record and sets RAS_CAUSE.ERESET. A lost job whose stream had
+a read error ends with that read status instead (the first error decides).
 
 Checkers
 --------

@@ -15,7 +15,7 @@ injection and error crossings of the context store, the key store and every core
 (one cell, ``hce_ras_ram_cdc``), the scrubbers of those three eclk RAMs (``hce_ras_escrub``),
 and the queue manager's report of a failed completion-record write. Not built: the Gray-coded
 event crossing, the node stack itself (the sequencer's; its RAS ports on the engine are held
-idle in this release) and the ERESET events; "Not built yet" below lists them with the
+idle in this release); "Not built yet" below lists them with the
 deviations of the built part. The software view (what each error status means, the ``detail``
 field, queue isolation, halt, time-outs, the completion-record write failure, reset of one
 domain alone) is in :doc:`programming`, "Errors, isolation and recovery"; this document does
@@ -309,9 +309,11 @@ Sequencer (``hce_ras_scrub``, one per clock domain, a walk pointer per RAM)
   While SCRUB_CTRL.ENABLE of a RAM is 1, its walk pointer steps through the word addresses in
   order, one step per cycle. A word that is not eligible (table) is skipped in its cycle with no
   access; at an eligible word the sequencer raises the scrub request and waits for the grant,
-  then waits INTERVAL cycles of the RAM's clock before it steps on. So a RAM sees at most one
-  scrub read per INTERVAL cycles, and a pass over a RAM of D words takes at most D x INTERVAL
-  cycles plus the cycles in which jobs hold the port while a scrub request waits. The
+  then waits INTERVAL cycles of the RAM's clock before it steps on (a wait under way when
+  INTERVAL is lowered, such as one begun at the reset value, ends within the new value). So a
+  RAM sees at most one scrub read per INTERVAL cycles, and a pass over a RAM of D words takes
+  at most D x INTERVAL cycles plus the cycles in which jobs hold the port while a scrub
+  request waits. The
   eligibility is a compare of the walk address against per-slot flags and the
   part windows (registers), never a search.
 Result
@@ -507,8 +509,10 @@ Events
   (``eng_job_t.id``), for a parity event the job lane that the error ended; a scrub event has
   ``job_valid`` = 0.
 Levels
-  ERESET: the dispatcher sees each engine's reset through the bridge (the return FIFO's clear
-  sequence and the engine idle level) and raises the ERESET events in aclk itself.
+  ERESET: the dispatcher sees each engine's reset through the bridge (``hce_eng_bridge_rst``:
+  the reset level crossed to aclk), whose ST_ABORTED status of each lost job names ERESET; the
+  dispatcher raises the ERESET event in aclk itself at that job's completion (:doc:`disp`,
+  "Reset of one domain alone").
 
 Ordering: the job's status reaches its completion through the engine's return FIFO and its
 event reaches the log through the RAS crossing; the two are not ordered. A test that reads the
@@ -882,11 +886,12 @@ What this version does not do, and where the built part departs from the section
   ``hce_sync_2ff``, INTERVAL through ``hce_sync_2ff`` into a register loaded only when two
   successive synchronized samples agree (a value caught while its bits change is never used),
   one sequencer per RAM and per core's node stack, and each PASS pulse returns through
-  ``hce_pulse_sync`` (PASS[3]: a pass of any core's stack). FIXED[1] and FIXED[3] are set by
-  the crossing's scrub event of class CORR (those RAMs write a corrected word back); FIXED[2]
-  stays 0: the key store reads a scrubbed word and reports it but does not write it back
-  (its scrub port has no write-back; a corrected key word counts at every fetch until the
-  slot is loaded again). Eligibility: the context store's sequencer walks the words a slot
+  ``hce_pulse_sync`` (PASS[3]: a pass of any core's stack). FIXED[1] to FIXED[3] are set by
+  the crossing's scrub event of class CORR (those RAMs write a corrected word back, also in
+  the rare case where the RAM's rule then drops the write-back). The key store writes a
+  corrected word back from a register in a cycle with no operation write or fetch, and drops
+  it when an operation on that slot starts or writes the slot after the scrub read (key
+  store, "As built"). Eligibility: the context store's sequencer walks the words a slot
   uses (0 to 48 of each 64-word stride), a word of a slot an engine holds is not eligible
   (the store reports it for the presented word, so the walk skips it), and the store grants a
   word only when the zero fill has finished and no transfer asks for the port; the key store's and
@@ -959,19 +964,23 @@ What this version does not do, and where the built part departs from the section
   also sets IRQ_STATUS.ERR through the queue manager as before.
 * Job identity: the prefetch buffer's, the key store's, the context store's, the node
   stacks' and the parity events and the failed record writes name the job (queue,
-  ``sq_index``); the read
-  and write DMAs do not know the job of a beat, so RDBUF, WRBUF (but a record's) and AXI
-  events have ``job_valid`` = 0. The completion record's detail names the job but carries an address only
-  for a write error (the failing burst's AWID), for ``ST_ECC_STACK`` (the failing node
-  stack word, carried in ``eng_sts_t.err_addr``) and for ``ST_STATE_PARITY`` (the parity
-  word, with the group's source in ``eng_sts_t.err_src``); the descriptor and read errors give
-  address 0 in the detail, and the log record has the address.
+  ``sq_index``), and so do the write DMA's AXI_WR events (a B error or a time-out of a
+  core's output burst: the job travels with the write command into the burst's slot); the
+  read DMA does not know the job of a beat, so RDBUF, WRBUF (but a record's), AXI_DESC and
+  AXI_RD events have ``job_valid`` = 0. The completion record's detail names the job but
+  carries an address only for a write error (the failing burst's AWID), for ``ST_ECC_KEY``
+  (the fetch's first uncorrectable word {slot, word}: the key store gives it with the
+  response, and the engine bridge puts it into the lane's status, ``eng_sts_t.err_addr``), for
+  ``ST_ECC_STACK`` (the failing node stack word, carried in ``eng_sts_t.err_addr``) and for
+  ``ST_STATE_PARITY`` (the parity word, with the group's source in ``eng_sts_t.err_src``);
+  the descriptor and read errors give address 0 in the detail, and the log record has the
+  address.
 * AXI_CNT counts one per burst with an error response, not one per beat. A failed record write
   is logged and counted once, from the queue manager's failure report (its completion slot in
   bits 15:0, the job's queue and ``sq_index``; source AXI_CPL with the response's class, or
   WRBUF UNCORR for an uncorrectable beat), which also drives ``cpl_fail_i``; the write DMA's
   own events of a record write (an AXI_CPL response or time-out, an uncorrectable beat of
-  source 0) are not passed to the RAS unit at the top level. The ERESET events are not built.
+  source 0) are not passed to the RAS unit at the top level.
 * The write-buffer injection goes to every source's buffer: two sources that access their
   buffers in the same cycle right after arming both take it (one DONE).
 * The queue block's QERR and CPL_FAIL_IDX are built in the CSR block (:doc:`csr`, "Registers

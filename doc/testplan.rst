@@ -448,13 +448,14 @@ tc_ctx_abort_clear        ST_OK only with the slot empty (the next OP_SQUEEZE en
 What was run (this revision, seed 1, both configurations unless named): ``key_points``
 passed (Secure-boot also seeds 2 and 3, Datacenter-RoT seeds 2 and 3); ``scrub_prefetch``
 passed (also seed 2 in both configurations). The others fail on the present design and are expected failures
-(``dv/top/known_failures.py``, with their README known-issues lines): ``reset_mac_eclk`` (RAS_CAUSE.ERESET not set;
-everything else right, Secure-boot seeds 1 to 3), ``reset_mac_aclk`` (a MAC job after the
+(``dv/top/known_failures.py``, with their README known-issues lines): ``reset_mac_aclk`` (a MAC job after the
 bus reset never completes), ``ctx_abort_commit`` (the aborted part never completes),
 ``ctx_abort_restore`` (Datacenter-RoT: the session's parts after the aborted one never
 complete; Secure-boot: the framing unit's checker ``hce_pad_chk`` ``a_valid_held`` fires
-during the first OP_INIT), ``scrub`` (the key store's scrub port tied idle, INJ_CTX and
-INJ_STACK not attached) and ``ctx_squeeze_keyed`` (keyed sessions not built).
+during the first OP_INIT) and ``ctx_squeeze_keyed`` (keyed sessions not built). On the
+revision with the ERESET detail and the key store's scrub write-back (seed 1),
+``reset_mac_eclk`` passes on both configurations and ``scrub`` on Secure-boot; at
+Datacenter-RoT ``scrub``'s context store case fails (README, ``scrub-ctx-fill``).
 
 Output status, injections across one-domain resets, parity detail, key port, pairing rounds
 -------------------------------------------------------------------------------------------
@@ -824,7 +825,7 @@ hce_credit_cnt           MaxCredits 2, 5, 32    count equal to the contract's mo
 hce_arb_prio             N 2, 5, 16             every grant bit as the contract gives it      proved
 (hce_arb_prio_formal)                           (lowest masked requester, else lowest),
                                                 one-hot, ``gnt_valid_o``, ``gnt_idx_o``
-hce_arb_rr               N 2, 5, 19 (19: the    ``hce_arb_chk`` ``a_grant``: one-hot or       proved
+hce_arb_rr               N 2, 5, 20 (20: the    ``hce_arb_chk`` ``a_grant``: one-hot or       proved
 (hce_arb_formal)         RAS unit's event       zero, only to a requester, valid and index;
                          arbiter at             ``a_turn``: grant unchanged without an ack
                          Datacenter-RoT)        and with the same requests, after an ack the
@@ -846,9 +847,10 @@ multiclock)              bridges' and RAS       sequence, no push while the writ
                          clocks, free resets
 =======================  =====================  ============================================  ======
 
-Every task above but hce_fifo_async's was proved by ``make formal`` on this revision, which
-took 59 s of wall time for all 19 (the longest, hce_arb_wrr at N 8, 18 s; hce_arb_rr at N 19,
-13 s).
+Every task above but hce_fifo_async's was proved by ``make formal`` on an earlier revision,
+which took 59 s of wall time for all 19 (the longest, hce_arb_wrr at N 8, 18 s; hce_arb_rr at
+N 19, then the RAS unit's event arbiter's size, 13 s); hce_arb_rr at N 20 was proved alone
+(``sby`` of that task, abc pdr, 7 s), the other tasks were not run again.
 hce_fifo_async fails at both depths, so the target fails: a write reset that comes while the
 read side still acknowledges an earlier clear, with no read clock edge during the write
 side's short request, leaves the read side ahead of the cleared write pointer (README,

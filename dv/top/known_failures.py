@@ -41,20 +41,14 @@ KNOWN_FAILURES = {
     ("ctx_keyed", "HceCtxKeyedTest", None, None): "ctx-keyed",
     ("ctx_squeeze_keyed", "HceCtxSqueezeKmacxofTest", None, None): "ctx-keyed",
     # Key store and CSR periphery
-    ("scrub", "HceScrubEclkRamsTest", None, None): "key-scrub-writeback",
+    ("scrub", "HceScrubEclkRamsTest", DC, None): "scrub-ctx-fill",
     ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
     # RAS unit
     ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",
-    ("ras", "HceRasRdTimeoutTest", DC, None): "ras-rd-timeout",  # not run
     ("ras", "HceRasRegsTest", DC, None): "ras-regs-ctx-fill",
-    ("ras", "HceRasInjectTest", SB, 2): "ras-rd-timeout",  # not run
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
-    ("indep_reset", "HceIndepResetEclkTest", None, None): "ras-ereset",
-    ("reset_mac_eclk", "HceResetMacEclkTest", None, None): "ras-ereset",
-    ("wr_timeout", "HceWrTimeoutLogTest", None, None): "wr-timeout-log-job",
-    ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
     ("par_idle_half", "HceParIdleHalfTreeLowTest", None, None): "par-idle-half",
     ("par_idle_half", "HceParIdleHalfJoinTest", None, None): "par-idle-half",
     # Engine and dispatcher

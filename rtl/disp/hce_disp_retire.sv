@@ -221,6 +221,7 @@ module hce_disp_retire #(
   assign wr_cmd_o.addr   = out_rec.dst;
   assign wr_cmd_o.len    = out_rec.out_len;
   assign wr_cmd_o.source = '0;  // the write DMA port decides the source
+  assign wr_cmd_o.job    = out_rec.id;
   assign wr_cmd_fire     = wr_cmd_valid_o && wr_cmd_ready_i;
 
   // Zero fill runs when the engine's status came before the job's last byte (an abort during
@@ -371,10 +372,12 @@ module hce_disp_retire #(
   end
 
   // Detail: the error word of the status that decided the completion. A write error names
-  // the failing burst (wr_done_t.err_addr), ST_ECC_STACK the failing node stack word and
+  // the failing burst (wr_done_t.err_addr), ST_ECC_KEY the failing key word and ST_ECC_STACK
+  // the failing node stack word (both carried in eng_sts_t.err_addr) and
   // ST_STATE_PARITY the parity group's source and first failing word (the engine's
-  // eng_sts_t.err_src and err_addr); read and other engine errors carry no address here (the
-  // error log record has it).
+  // eng_sts_t.err_src and err_addr), and the ST_ABORTED status that the bridge makes for a
+  // job lost to a reset of the engine domain alone (err_src ERESET) names ERESET and the core;
+  // read and other engine errors carry no address here (the error log record has it).
   ras_src_e wait_src;  // the waiting job's parity source
 
   assign wait_src = ras_src_e'(wait_head.err_src);

@@ -215,7 +215,8 @@ module hce_top #(
   localparam int unsigned EvCtx = EvKey + 1;  // context store (crossed from eclk)
   localparam int unsigned EvStack = EvCtx + 1;  // every core's node stack (crossed from eclk)
   localparam int unsigned EvCpl = EvStack + 1;  // failed completion-record writes
-  localparam int unsigned NumEv = EvCpl + 1;
+  localparam int unsigned EvEreset = EvCpl + 1;  // jobs ended by an engine-domain reset alone
+  localparam int unsigned NumEv = EvEreset + 1;
 
   // Failed completion-record writes (queue manager), for the CSR block's QERR and CPL_FAIL_IDX
   // and the RAS unit.
@@ -736,57 +737,59 @@ module hce_top #(
       .PairWaitFetchCycles(PairWaitFetchCycles),
       .LaneJobs           (EngLaneJobs)
   ) u_disp (
-      .clk_i          (aclk_i),
-      .rst_ni         (a_rst_n),
-      .job_valid_i    (qm_job_valid),
-      .job_ready_o    (qm_job_ready),
-      .job_i          (qm_job),
-      .eng_job_valid_o(br_job_valid),
-      .eng_job_ready_i(br_job_ready),
-      .eng_job_o      (br_job),
-      .eng_out_valid_i(br_out_valid),
-      .eng_out_ready_o(br_out_ready),
-      .eng_out_i      (br_out),
-      .eng_sts_valid_i(br_sts_valid),
-      .eng_sts_ready_o(br_sts_ready),
-      .eng_sts_i      (br_sts),
-      .rderr_valid_i  (br_rderr_valid),
-      .rderr_ready_o  (br_rderr_ready),
-      .rderr_status_i (br_rderr_status),
-      .eng_abort_o    (br_abort),
-      .eng_qabort_o   (br_qabort),
-      .rd_cmd_valid_o (disp_rd_valid),
-      .rd_cmd_ready_i (disp_rd_ready),
-      .rd_cmd_o       (disp_rd_cmd),
-      .wr_cmd_valid_o (wr_cmd_valid[NumSources-1:1]),
-      .wr_cmd_ready_i (wr_cmd_ready[NumSources-1:1]),
-      .wr_cmd_o       (wr_cmd[NumSources-1:1]),
-      .wr_src_valid_o (wr_src_valid[NumSources-1:1]),
-      .wr_src_ready_i (wr_src_ready[NumSources-1:1]),
-      .wr_src_data_o  (wr_src_data[NumSources-1:1]),
-      .wr_src_keep_o  (wr_src_keep[NumSources-1:1]),
-      .wr_src_last_o  (wr_src_last[NumSources-1:1]),
-      .wr_done_valid_i(wr_done_valid[NumSources-1:1]),
-      .wr_done_ready_o(wr_done_ready[NumSources-1:1]),
-      .wr_done_i      (wr_done[NumSources-1:1]),
-      .cpl_valid_o    (cpl_valid),
-      .cpl_ready_i    (cpl_ready),
-      .cpl_id_o       (cpl_id),
-      .cpl_status_o   (cpl_status),
-      .cpl_out_bytes_o(cpl_out_bytes),
-      .cpl_tag_o      (cpl_tag),
-      .cpl_opcode_o   (cpl_opcode),
-      .cpl_detail_o   (cpl_detail),
-      .abort_i        (csr_abort),
-      .queue_disable_i(q_disable),
-      .ring_more_i    (qmgr_disp_more),
-      .ctx_hold_o     (disp_ctx_hold),
-      .perf_stall_o   (disp_perf_stall),
-      .perf_elig_o    (disp_perf_elig),
-      .perf_paired_o  (disp_perf_paired),
-      .ctx_multi_o    (disp_ctx_multi),
-      .ctx_resident_o (disp_ctx_resident),
-      .idle_o         (disp_idle)
+      .clk_i             (aclk_i),
+      .rst_ni            (a_rst_n),
+      .job_valid_i       (qm_job_valid),
+      .job_ready_o       (qm_job_ready),
+      .job_i             (qm_job),
+      .eng_job_valid_o   (br_job_valid),
+      .eng_job_ready_i   (br_job_ready),
+      .eng_job_o         (br_job),
+      .eng_out_valid_i   (br_out_valid),
+      .eng_out_ready_o   (br_out_ready),
+      .eng_out_i         (br_out),
+      .eng_sts_valid_i   (br_sts_valid),
+      .eng_sts_ready_o   (br_sts_ready),
+      .eng_sts_i         (br_sts),
+      .rderr_valid_i     (br_rderr_valid),
+      .rderr_ready_o     (br_rderr_ready),
+      .rderr_status_i    (br_rderr_status),
+      .eng_abort_o       (br_abort),
+      .eng_qabort_o      (br_qabort),
+      .rd_cmd_valid_o    (disp_rd_valid),
+      .rd_cmd_ready_i    (disp_rd_ready),
+      .rd_cmd_o          (disp_rd_cmd),
+      .wr_cmd_valid_o    (wr_cmd_valid[NumSources-1:1]),
+      .wr_cmd_ready_i    (wr_cmd_ready[NumSources-1:1]),
+      .wr_cmd_o          (wr_cmd[NumSources-1:1]),
+      .wr_src_valid_o    (wr_src_valid[NumSources-1:1]),
+      .wr_src_ready_i    (wr_src_ready[NumSources-1:1]),
+      .wr_src_data_o     (wr_src_data[NumSources-1:1]),
+      .wr_src_keep_o     (wr_src_keep[NumSources-1:1]),
+      .wr_src_last_o     (wr_src_last[NumSources-1:1]),
+      .wr_done_valid_i   (wr_done_valid[NumSources-1:1]),
+      .wr_done_ready_o   (wr_done_ready[NumSources-1:1]),
+      .wr_done_i         (wr_done[NumSources-1:1]),
+      .cpl_valid_o       (cpl_valid),
+      .cpl_ready_i       (cpl_ready),
+      .cpl_id_o          (cpl_id),
+      .cpl_status_o      (cpl_status),
+      .cpl_out_bytes_o   (cpl_out_bytes),
+      .cpl_tag_o         (cpl_tag),
+      .cpl_opcode_o      (cpl_opcode),
+      .cpl_detail_o      (cpl_detail),
+      .ras_ereset_valid_o(ras_ev_valid[EvEreset]),
+      .ras_ereset_o      (ras_ev[EvEreset]),
+      .abort_i           (csr_abort),
+      .queue_disable_i   (q_disable),
+      .ring_more_i       (qmgr_disp_more),
+      .ctx_hold_o        (disp_ctx_hold),
+      .perf_stall_o      (disp_perf_stall),
+      .perf_elig_o       (disp_perf_elig),
+      .perf_paired_o     (disp_perf_paired),
+      .ctx_multi_o       (disp_ctx_multi),
+      .ctx_resident_o    (disp_ctx_resident),
+      .idle_o            (disp_idle)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -865,6 +868,7 @@ module hce_top #(
   logic     [CTX_ADDR_W-1:0]                 e_ctx_scrub_addr;
   logic                                      e_key_scrub_req;
   logic     [KEY_ADDR_W-1:0]                 e_key_scrub_addr;
+  logic     [KEY_ADDR_W-1:0]                 e_key_err_addr;  // failing word of ST_ECC_KEY
   logic     [  NumCores-1:0]                 e_stk_err_valid;
   stk_err_t [  NumCores-1:0]                 e_stk_err;
 
@@ -951,7 +955,10 @@ module hce_top #(
         .e_sts_i         (e_sts),
         .e_abort_o       (e_abort),
         .e_qabort_o      (e_qabort),
-        .e_idle_i        (e_idle)
+        .e_idle_i        (e_idle),
+        .e_key_valid_i   (e_key_rsp_valid[c]),
+        .e_key_rsp_i     (e_key_rsp),
+        .e_key_addr_i    (e_key_err_addr)
     );
 
     hce_engine #(
@@ -1127,6 +1134,7 @@ module hce_top #(
       .eng_key_req_i        (e_key_req),
       .key_eng_rsp_valid_o  (e_key_rsp_valid),
       .key_eng_rsp_o        (e_key_rsp),
+      .key_eng_err_addr_o   (e_key_err_addr),
       .key_eng_zeroize_o    (e_key_zeroize),
       .key_eng_zero_sqz_o   (e_key_zero_sqz),
       .key_eng_zero_id_o    (e_key_zero_id),
@@ -1374,8 +1382,8 @@ module hce_top #(
   // Node stack injection command to every core and their error events out: one command, taken
   // by the first stack access of any core; a report names its core and the job in lane 0.
   // Scrubbers of the engine-clock RAMs. A corrected word found by a scrub read is written back
-  // by its RAM (the context store and node stack; the key store rewrites a word only by a
-  // load), so FIXED is set by the crossing's scrub event of class CORR.
+  // by its RAM (unless the RAM's rule drops it: a transfer or operation on its slot since the
+  // read), so FIXED is set by the crossing's scrub event of class CORR.
   hce_ras_escrub #(
       .NumCtx  (Cfg.num_ctx),
       .NumKeys (Cfg.num_keys),
@@ -1402,7 +1410,8 @@ module hce_top #(
 
   assign scrub_ras_fixed[RAS_SCRUB_CTX] = ras_ev_valid[EvCtx] && ras_ev[EvCtx].scrub &&
       (ras_ev[EvCtx].err.cls == RAS_CLASS_CORR);
-  assign scrub_ras_fixed[RAS_SCRUB_KEY] = 1'b0;
+  assign scrub_ras_fixed[RAS_SCRUB_KEY] = ras_ev_valid[EvKey] && ras_ev[EvKey].scrub &&
+      (ras_ev[EvKey].err.cls == RAS_CLASS_CORR);
   assign scrub_ras_fixed[RAS_SCRUB_STACK] = ras_ev_valid[EvStack] && ras_ev[EvStack].scrub &&
       (ras_ev[EvStack].err.cls == RAS_CLASS_CORR);
 

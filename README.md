@@ -346,8 +346,6 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   pass overwrites it: the core may already run the next job, and clearing it there would cost
   every MAC job its overlap. The core zeroization after a cut job stalls the next job on that
   engine until the cut pass is discarded (not measured).
-- `key-scrub-writeback`: The key store's scrubber reads and reports a corrected word but does not write it back
-  (SCRUB_STATUS.FIXED bit 2 stays 0; `grp_scrub`, expected failure).
 - HMAC-SHA-384/512 keys of 65 to 128 bytes are refused (`KEY_REF_LENGTH`), the
   specification's limit; the framing unit does not itself refuse KMAC with `n_len` not zero
   (the dispatcher's check does).
@@ -370,33 +368,37 @@ RAS unit (doc/ras.rst):
   take it and set DONE once. Context store and node stack reports name the job of the last
   lane-0 header the engine took, which is right because the session control and the chain
   and tree sequencer take no other header while their job runs.
-- `ras-detail-log`: A record's detail word and its error-log record differ for DMA and buffer
-  events: the log lacks the job's queue and submission index, and the detail has address 0
-  (`grp_indep_ras`, expected failure): the DMAs do not know a beat's job.
+- `ras-detail-log`: A record's detail word and its error-log record differ for read DMA and
+  buffer events (`grp_indep_ras`, expected failure; Secure-boot seed 1: the RDBUF and WRBUF
+  two-bit cases and the error log case, whose job ends with an AXI_RD SLVERR): the log lacks
+  the job's queue and submission index, because the read DMA does not know a beat's job and
+  the write DMA's buffer (WRBUF) events name none, and the detail of a read error has address
+  0 (of a WRBUF error, the source without the beat). The write DMA's B and time-out events
+  name their job (each burst slot keeps its command's job).
+  Built neither: a job register per read burst slot written at the burst's issue from a job
+  field of the read command (the dispatcher's and the queue manager's fetch commands), read
+  at the R beat and at the drain of each beat, and the error word's address carried with a
+  beat's read error status to the retire path.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
-- `wr-timeout-log-job`: A write response time-out's error-log record has job_valid 0, queue 0
-  and sq_index 0, where the RAS specification's error word names the job the time-out ended
-  (that job's completion record detail does name it) (`HceWrTimeoutLogTest` in
-  `grp_wr_timeout`, both configurations).
-- `key-detail-addr`: The `ST_ECC_KEY` record of a key fetch that meets an uncorrectable word
-  has address 0 in its detail, where the RAS specification's error word carries the failing
-  slot and word; its error-log record does carry them (`HceKeyScrubDetailTest` in
-  `grp_key_scrub`, both configurations).
-- `ras-ereset`: Engine-reset aborts carry detail 0 and set no RAS_CAUSE.ERESET (`grp_indep_reset`,
-  `grp_reset_mac_eclk`, expected failures).
+- `scrub-ctx-fill`: At Datacenter-RoT the context store case of `HceScrubEclkRamsTest`
+  (`grp_scrub`, seeds 1 and 2, expected failure) arms INJ_CTX for the next write while the
+  context store's zero fill after reset (4,096 eclk cycles) still runs: a fill write takes the
+  flip, and the case, which expects the session's slot to hold it, fails (seed 1: the CTX walk
+  corrects and logs slot 54, word 11; seed 2: no FIXED and CNT_CTX 0, as for a flip in a word
+  49 to 63 of a slot, which neither the walk nor a session reads); its key store and node
+  stack cases pass, and at Secure-boot (256 fill cycles) all three pass (seeds 1 and 2). The RAS specification
+  ("Injection") gives the flip to the next write of any word of the RAM, the fill's included,
+  as for `ras-regs-ctx-fill`.
 - `ras-regs-ctx-fill`: `HceRasRegsTest` (`grp_ras`, Datacenter-RoT, expected failure) arms INJ_CTX
   for the next write a few hundred aclk cycles after reset, while the context store's zero fill
   (4,096 eclk cycles at Datacenter-RoT, 256 at Secure-boot) still runs: a fill write takes the
   injection (DONE 1, ARM 0) where the test expects the register to stay armed. Seen the same on
   the revision before the RAS crossings were reset with the engines, seed 1.
-- `ras-rd-timeout`: `grp_ras` stays an expected failure: `tc_ras_rd_timeout` passed on Secure-boot seed 1 after
-  descriptor fetches got `ST_DESC_TIMEOUT` and has not been rerun on Datacenter-RoT; on
-  Secure-boot seed 2 `tc_ras_inject` fails decoding an error-log head record with bit 22 set
-  (not analysed).
-- `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected failure: DMA events
-  name no job, and one of its later cases reached the simulation's wall-clock limit (not
-  analysed).
+- `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected
+  failure: read DMA events name no job (Secure-boot seed 1: a descriptor read with SLVERR is
+  logged with job_valid 0), and a later case did not finish within the simulation's budget of
+  540,000 aclk cycles (not analysed).
 - `par-idle-half`: A CHAIN parity injection into the half of a lane that is idle is taken
   by a write that no job reads (the other lane's pass start, which loads both chaining
   halves, or its chaining update) and is lost when the lane's own pass loads its half: the
@@ -555,8 +557,8 @@ Timing, area and flow:
   saturation steps were seen to fail only in the proofs (the benches make no protocol error,
   so a saturation fault passes them).
 - The arbiters' contract gives N 1 to 16 (doc/common.rst), but the RAS unit's event arbiter
-  has 19 requesters at Datacenter-RoT: hce_arb_rr elaborates and is proved at N 19, and the
-  contract's range is not updated.
+  has 20 requesters at Datacenter-RoT (the ERESET events included): hce_arb_rr elaborates and
+  is proved at N 20 (that task alone, 7 s), and the contract's range is not updated.
 - `make test` meets its ten-minute aim on 8 cores only with ccache holding the builds (7 min
   48 s in `.ci/run` on this revision); on an earlier revision it took 14 min 8 s with ccache
   holding older builds and 20 min 48 s with ccache off, where the suite's CPU (7,741 s) alone
