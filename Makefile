@@ -14,6 +14,8 @@
 #                (aclk 500 MHz, both configurations)
 #   make formal  SymbiYosys proofs of the small control cells (dv/formal), one line per
 #                cell and parameter set; fails on any proof that fails or is not decided
+#   make mutants  the planted one-line RTL faults of dv/mutants/mutants.tsv, each on a copy in
+#                build/mutants/<id>/ against its test; fails unless each is killed or waived
 
 SHELL    := /bin/bash
 ROOT     := $(abspath .)
@@ -26,7 +28,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab formal synth synth-core synth-ctx synth-seq synth-disp synth-bus \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab formal mutants synth synth-core synth-ctx synth-seq synth-disp synth-bus \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -100,6 +102,11 @@ $(addprefix elab-,$(CONFIGS)): elab-%: venv
 # Every SymbiYosys job of dv/formal (one per cell, a task per parameter set).
 formal:
 	@HCE_BUILD_DIR=$(BUILD) bash dv/formal/run.sh
+
+# Deliberate faults, each in a copy of the tracked files, two at a time (HCE_MUTANT_JOBS);
+# `make mutants MUTANTS="c01 d02"` runs those rows only.
+mutants: venv
+	@$(PY) dv/mutants/hce_mutants.py run $(MUTANTS)
 
 # One run per configuration; each fails when the flow fails or a report line is missing.
 SYN_CONFIGS := datacenter_rot secure_boot
