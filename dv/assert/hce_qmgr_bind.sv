@@ -16,6 +16,8 @@ bind hce_qmgr hce_qmgr_chk #(
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .cfg_i            (csr_qmgr_cfg_i),
+    .cmd_i            (csr_qmgr_cmd_i),
+    .err_strobe_i     (err_strobe_i),
     .rdma_cmd_valid_i (rdma_cmd_valid_o),
     .rdma_cmd_ready_i (rdma_cmd_ready_i),
     .rdma_cmd_i       (rdma_cmd_o),

@@ -5,8 +5,8 @@
 // pointer invariants (the fetch pointer never passes SQ_TAIL, at most PrefetchDepth descriptors
 // fetched and not handed on, a completion slot is never taken while the ring is full, CQ_TAIL
 // never passes the allocated slots), the read DMA stream shape, the job FIFO occupancy and the
-// prefetch banks read together, the order of the completion writer's reports, and the
-// interrupt outputs.
+// prefetch banks read together, the order of the completion writer's reports, the interrupt
+// outputs, and the halt on the dispatcher's error strobe.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -22,6 +22,8 @@ module hce_qmgr_chk #(
     input wire logic rst_ni,
     // Queue configuration
     input wire hce_csr_pkg::csr_queue_cfg_t [NumQueues-1:0] cfg_i,
+    input wire hce_csr_pkg::csr_queue_cmd_t [NumQueues-1:0] cmd_i,  // RESTART pulses
+    input wire logic [NumQueues-1:0] err_strobe_i,  // the dispatcher's early error strobes
     // Read DMA client 0
     input wire logic rdma_cmd_valid_i,
     input wire logic rdma_cmd_ready_i,
@@ -377,6 +379,32 @@ module hce_qmgr_chk #(
   assert property (@(posedge clk_i) disable iff (chk_off)
     cplw_done_valid_i |-> (rec_wp_q != rec_rp_q) && (cplw_done_queue_i == rec_q_fifo_q[rec_rp_q]))
   else $error("writer done out of record order");
+
+  // ---------------------------------------------------------------------------------------------
+  // Halt or continue (programming guide): with HALT_ON_ERR, HALTED is set on the error strobe,
+  // and no descriptor of the queue is handed on in or after the second cycle after it until
+  // RESTART (a RESTART in the cycle of a new strobe leaves the queue halted).
+  // ---------------------------------------------------------------------------------------------
+  logic [NumQueues-1:0] halt_strobe_s1;  // a halting queue's strobe, one cycle ago
+  logic [NumQueues-1:0] halt_strobe_s2;  // ... two cycles ago
+  logic [NumQueues-1:0] halt_held_q;  // halted by a strobe, no RESTART since
+
+  always_ff @(posedge clk_i) begin : halt_model
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      halt_strobe_s1[q] <= !chk_off && err_strobe_i[q] && cfg_i[q].halt_on_err;
+      halt_strobe_s2[q] <= !chk_off && halt_strobe_s1[q];
+      if (chk_off || cmd_i[q].restart) begin
+        halt_held_q[q] <= 1'b0;
+      end else if (halt_strobe_s2[q]) begin
+        halt_held_q[q] <= 1'b1;
+      end
+    end
+  end
+
+  a_halt_strobe :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    ((halt_strobe_s2 | halt_held_q) & disp_issue_i) == '0)
+  else $error("descriptor handed on two or more cycles after its queue's error strobe");
 
 endmodule
 

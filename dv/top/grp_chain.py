@@ -1,13 +1,16 @@
-"""cocotb module: plain-form chain jobs: random jobs, bad inputs, AXI errors, abort."""
+"""cocotb module: plain-form chain jobs: random jobs, bad inputs, AXI errors, abort, paired
+outputs under write backpressure."""
 
 import pyuvm
 
 from tc_chain_abort import HceChainAbortTest
 from tc_chain_bad import HceChainBadTest
 from tc_chain_errors import HceChainErrorsTest
+from tc_chain_overlap import HceChainOverlapTest
 from tc_chain_random import HceChainRandomTest
 
 pyuvm.test()(HceChainRandomTest)
 pyuvm.test()(HceChainBadTest)
 pyuvm.test()(HceChainErrorsTest)
 pyuvm.test()(HceChainAbortTest)
+pyuvm.test()(HceChainOverlapTest)

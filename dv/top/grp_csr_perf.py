@@ -3,5 +3,7 @@
 import pyuvm
 
 from tc_csr_perf import HceCsrPerfTest
+from tc_csr_perf_clear import HceCsrPerfClearTest
 
 pyuvm.test()(HceCsrPerfTest)
+pyuvm.test()(HceCsrPerfClearTest)

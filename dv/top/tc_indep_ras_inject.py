@@ -146,10 +146,12 @@ class HceIndepRasInjectTest(HceIndepRasBase):
             if log:
                 self.error(f"{what}: error log records {log} for a corrected error")
 
-    async def _key_case(self, double, halt):
+    async def _key_case(self, double, halt, on_read=None):
+        """INJ_KEY with one or two bits; on the next read or write (at random when None)."""
         env = self.env
         rng = env.rng
-        on_read = rng.random() < 0.5
+        if on_read is None:
+            on_read = rng.random() < 0.5
         what = (f"KEY {'two bits' if double else 'one bit'} on the next "
                 f"{'read' if on_read else 'write'} {'halt' if halt else 'go on'}")
         slot = rng.randrange(env.cfg.num_keys)

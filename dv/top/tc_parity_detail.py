@@ -8,7 +8,8 @@ order: INJ_PAR of every core is armed with that GROUP, KIND PAR_INJ_CHECK, WORD0
 (the lower half of word 0), then one SHA-512 job of 300 bytes runs. It must end ST_STATE_PARITY
 with no output, its detail naming the group's source, class PARITY, its core, job_valid and its
 queue, with address 0 (word 0, lower half) for BLKBUF, PRECOMP and CAPTURE (CONST reports the
-constant ROM address, CHAIN the word of H0..H7 it checked), and the error log (read through
+constant ROM address, with bit 8 clear for the lower half; CHAIN the word of H0..H7 it
+checked), and the error log (read through
 ERRLOG_STATUS, ERRLOG_HEAD0/1 and ERRLOG_POP) must hold one record of that job (its sq_index)
 whose word 0 equals the detail. PAR_CNT rises; the injection of the job's core reads DONE, the
 other cores' are disarmed. A SHA-512 job after the last group ends ST_OK (hashlib).
@@ -30,6 +31,9 @@ WORD0 = 0
 # head word) is not the injection's WORD index by the specification's text, so only the
 # detail's equality with the log record pins it.
 UNPINNED = ("CONST", "CHAIN")
+# CONST's address bit 8 names the upper 32-bit half (RAS unit microarchitecture, "Error
+# sources"): clear for an injection into bit 0.
+CONST_UPPER_BIT = 1 << 8
 GROUPS = {"CHAIN": ram.PAR_GRP_CHAIN, "BLKBUF": ram.PAR_GRP_BLKBUF,
           "PRECOMP": ram.PAR_GRP_PRECOMP, "CONST": ram.PAR_GRP_CONST,
           "CAPTURE": ram.PAR_GRP_CAPTURE}
@@ -99,6 +103,9 @@ class HceParityDetailTest(HceIndepRasBase):
                        f"queue {f['queue']}, address {f['addr']:#x}); expected source {src}, "
                        f"class {rb.CLS_PARITY}, job_valid 1, queue {q}"
                        + (f", address {want_addr:#x}" if want_addr is not None else ""))
+        if name == "CONST" and f["addr"] & CONST_UPPER_BIT:
+            self.error(f"{name}: detail address {f['addr']:#x} names the upper half, the "
+                       f"injection was into bit {BIT} (lower half)")
         if [f["core"]] != done:
             self.error(f"{name}: detail names core {f['core']}, the injections applied "
                        f"(DONE) are those of cores {done}")

@@ -5,9 +5,11 @@ Forty jobs whose source reads answer SLVERR (one bus error each, one AXI_RD even
 every queue with nobody popping the log. The RAS unit microarchitecture ("Error log"): the log
 keeps the first 32 records (LEVEL 32, VALID), sets OVERFLOW and RAS_CAUSE.LOG_OVF and counts the
 8 dropped events in OVF_COUNT; the records read in order with 32 consecutive sequence numbers and
-non-decreasing time stamps; a pop while VALID is 0 is ignored; writing OVERFLOW clears it and
-OVF_COUNT; LOG_CLEAR empties the log and the sequence number runs on (the next record's is 40
-above the first one's: the dropped events count too). Then LOG_CORR = 1 with CORR_THRESH = 2: two corrected read-buffer words
+non-decreasing time stamps, each between RAS_TIME read before the first job's doorbell and
+after the last record (the stamp is RAS_TIME when the record is written); a pop while VALID is
+0 is ignored; writing OVERFLOW clears it and OVF_COUNT; LOG_CLEAR empties the log and the
+sequence number runs on (the next record's is 40 above the first one's: the dropped events
+count too). Then LOG_CORR = 1 with CORR_THRESH = 2: two corrected read-buffer words
 (injected) are logged as CORR records and the second sets RAS_CAUSE.CORR_THRESH. CNT_CLEAR
 clears the counters.
 """
@@ -39,11 +41,13 @@ class HceRasLogTest(HceRasTestBase):
             env.mem.add_fault(desc.src_addr + env.rng.randrange(desc.src_len), 1, AXI_SLVERR,
                               False)
             per_q[n % cfg.num_queues].append(desc)
+        time_before = await self.rd("RAS_TIME")
         for q, descs in per_q.items():
             await self.submit(q, descs)
         await env.driver.wait_all()
         env.mem.clear_faults()
         await ClockCycles(env.clk, LOG_SETTLE_CYCLES)
+        time_after = await self.rd("RAS_TIME")
         status = await self.rd("ERRLOG_STATUS")
         want = rm.RAS_LOG_DEPTH | LOG_VALID | LOG_OVERFLOW | (JOBS - rm.RAS_LOG_DEPTH) << 16
         self.expect_eq("ERRLOG_STATUS after 40 events", status, want)
@@ -63,6 +67,10 @@ class HceRasLogTest(HceRasTestBase):
         stamps = [r.time_stamp for r, _ in log]
         if stamps != sorted(stamps):
             self.error(f"time stamps not in order: {stamps}")
+        # The test runs well inside RAS_TIME's 32-bit wrap.
+        if stamps and not time_before <= stamps[0] <= stamps[-1] <= time_after:
+            self.error(f"time stamps {stamps[0]} to {stamps[-1]}, expected RAS_TIME values "
+                       f"from {time_before} to {time_after}")
         for rec, uncorr in log:
             if (rec.err.src, rec.err.cls) != (rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_SLVERR) or uncorr:
                 self.error(f"log record {rec.err.describe()}, expected AXI_RD SLVERR")
