@@ -188,7 +188,8 @@ def judge(xml_path, code, log):
             continue
         # A unit bench: killed by a cocotb test that failed by its checks.
         lines = text.splitlines()
-        judged = [ln.lstrip("E").strip() for ln in lines if FAIL_RE.match(ln) and not UNJUDGED_RE.match(ln)]
+        judged = [ln.lstrip("E").strip() for ln in lines
+                  if FAIL_RE.match(ln) and not UNJUDGED_RE.match(ln)]
         if not judged:
             return "error", (message.splitlines() or ["no failed cocotb test"])[0][:200]
         killed.append(judged[0])
