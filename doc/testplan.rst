@@ -190,6 +190,9 @@ backpressure, out-of-order read responses
 Every length within 9 bytes of a block or rate  HceBoundaryLengthsTest          in suite
 boundary, block multiples 0, 1 and 2
 Ring wrap and the phase bit                     HceRingWrapTest                 in suite
+Rings at bases with alternating address bits    HceRingBaseTest                 in suite
+23 to 46, each submission ring wrapping across
+an 8 MiB boundary
 Reset under traffic                             HceResetTrafficTest             in suite
 AXI errors on a descriptor read, a data read    HceAxiErrorsTest                in suite
 and a write; other queues finish
@@ -231,7 +234,9 @@ SIZE and ring base writes refused with SLVERR   HceIsoCfgRefusedTest            
 while enabled or busy
 Halt bound of HALT_ON_ERR for a check failure,  HceHaltBoundTest                expected
 a source read error and a descriptor read                                       failure
-error
+error; no descriptor handed on from the second
+cycle after the error strobe (``a_halt_strobe``
+of ``hce_qmgr_chk``)
 One record per descriptor over many passes of   HceIsoRingLongTest              in suite
 small rings under random memory timing
 MAC jobs without a key store: every HMAC and    HceMacTest                      in suite
@@ -273,6 +278,11 @@ Keys from the port and the CSRs, key reads      —                             
 return zero, zeroization racing a queued job
 Single- and double-bit injection in every RAM   —                               planned
 and lane parity; error log; counters
+PERF_CTRL.CLEAR in a cycle where a counter      HceCsrPerfClearTest             in suite
+counts (BUSY[0] under a 4 KiB SHA-512 job)
+One flipped key store bit on a load and on a    HceKeyCorrTest (grp_key_corr)   in suite
+fetch: MACs right, CNT_KEY.CORR rises, no log
+record
 ==============================================  ==============================  ========
 
 Chain, tree and session tests
@@ -809,6 +819,69 @@ bound each requester's acks waited plus the acks still owed ahead of it. Those a
 arbiter's registers; the properties themselves are the contract's. At N 8 with 8-bit weights
 (Datacenter-RoT's queue arbiter) none of bitwuzla, yices and boolector decides the induction
 step within 300 s, so that set is not in the job (README, "Known issues").
+
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/hce_mutants.py``) plants deliberate one-line faults, the rows of
+``dv/mutants/mutants.tsv``, each into a copy of the repository's tracked files under
+``build/mutants/<id>/`` (the product's sources are never changed, and no fault is a switch of
+the design). The old line must occur exactly once in its file, or the row is an error. The
+row's test runs in the copy with its pytest selector: a unit bench group, or one top-level case
+on Secure-boot seed 1 (every line drawn is in Secure-boot's elaboration). A mutant is killed
+when the test fails by a check (an assertion, a scoreboard or model mismatch, the cycle
+watchdog); a build error, a wall-clock time-out, a skipped or expected-failure case or a missing
+test is an error, never a kill. The target fails unless every row is killed or is one of at
+most two waived rows, each with its reason in the table. It runs two mutants at a time and is
+not part of lint, test or elab.
+
+The draw. The script's ``lines`` command lists the candidate lines of ``rtl/**/*.sv``
+(assignments, conditions, case selectors and items; no comments, declarations, port lists,
+instance connections, elaboration checks, generate conditions, reset branches or generated
+files) and classes each as control (a condition or case line, or an assignment to a name with
+a control word such as valid, ready, state, count, or with a logical operator on its right) or
+datapath. Each class was shuffled once by ``shuf`` from a seeded ``openssl`` stream (the
+command and seed are in the table's header) and its first 15 usable lines taken in order (of
+4,083 control and 3,186 datapath candidates; the 30 rows fall in 23 files of 13 units). Seven
+drawn lines were passed over and are named in the header: two bare case labels, two
+enumeration constants and three lines whose text occurs more than once in their file. Each
+drawn line got one plausible fault: an inverted condition, a wrong constant or reset value, an
+off-by-one, swapped operands, a dropped term or a dropped check.
+
+Result (``make mutants`` on this revision, all 30 rows, each in its own copy): 24 killed, 2
+waived (c05, c10), 4 survived (c02, c06, c07, d02), no error, so the target fails. Of the
+kills, 14 are by a top-level case's check of a record, an output, a register value or a stray
+write, 4 by the engine bench's scoreboard, 3 by a cycle watchdog or the testbench's
+no-completion limit, and 3 by a bound assertion (one in the context store bench).
+
+Survivors of the first run and what was done:
+
+* New tests, written from the specification: ``HceKeyCorrTest`` (grp_key_corr: a corrected
+  key store word on a load and on a fetch is counted; only ``HceIndepRasInjectTest``, an
+  expected failure, covered it), ``HceCsrPerfClearTest`` (CLEAR wins over an increment in the
+  same cycle), ``HceRingBaseTest`` (ring bases with high address bits set), the error log's
+  time stamps bounded by RAS_TIME in ``HceRasLogTest``, the CONST parity error's half bit in
+  ``HceParityDetailTest``, and the checker property ``a_halt_strobe`` (``hce_qmgr_chk``: no
+  descriptor handed on from the second cycle after a dispatcher error strobe, the programming
+  guide's "Halt or continue").
+* Other existing tests that see the fault: ``HceChainBadTest`` (a dropped length check),
+  ``HceChainRandomTest`` (prefix bytes, the sequencer's output lock), ``HceMalformedTest``
+  (the dispatcher's direct-issue completion), ``HceEclkResetAloneTest`` (the lane of a lost
+  job's status), the engine bench's abort-output groups (an abort taken before a squeeze
+  request starts).
+* Waived (two): c05, a reset value that no output can show (the error log's head register is
+  read only while its valid flag is set, and that flag is set only by the load that writes
+  it), and c10, RREADY in the first cycle after reset, when AXI4 allows no RVALID. Neither was
+  proved by a tool: eqy on hce_ras_log did not decide c05 (one partition per bit ran too long
+  and was stopped; the merged partition step crashed), and c10 holds only under an
+  assumption on the subordinate (no RVALID without an AR), which eqy does not take.
+* Survived (four; README, "Known issues"): c02 and d02, whose effect the cells' contracts
+  allow (the asynchronous FIFO's clear one write cycle longer; an event just after a source
+  reset of the pulse synchronizer merged into an earlier transfer, inside the contract's
+  window), c07 (the queue halts on the error completion, a cycle or more after the strobe;
+  ``a_halt_strobe`` saw no descriptor handed on in that gap), and c06 (no passing test
+  overlaps the two lanes' outputs; ``HceChainOverlapTest`` does, and hangs on the product:
+  an expected failure).
 
 Checks not run in Verilator
 ---------------------------

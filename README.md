@@ -160,6 +160,8 @@ make synth    # OpenROAD flow synthesis of the whole block, both configurations,
               # ASAP7 slow corner (aclk 500 MHz, eclk 400 MHz); make synth-core, synth-ctx,
               # synth-seq, synth-disp and synth-bus: the core, the context store, the
               # sequencer, the dispatcher and the bus-side units alone
+make mutants  # the 30 deliberate one-line RTL faults of dv/mutants/mutants.tsv, each planted in
+              # a copy under build/mutants/ and run against its test (not part of CI)
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
@@ -254,6 +256,12 @@ Chain and tree sequencer (doc/seq.rst):
   end `ST_BAD_OPCODE` too, and `HceTreeSpillTest`'s SHA-256 tree gets no record (seed 1).
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
+- `seq-pair-backpressure`: Short SHA-256 chain jobs paired in a core's two lanes hang under
+  heavy AXI backpressure: `HceChainOverlapTest` (`grp_chain`, 16 chains of 1 to 3 steps per
+  queue, stalls with probability 0.6 on every channel) gets no record for 60,000 aclk cycles at
+  Secure-boot seed 1 (expected failure; Datacenter-RoT not run). With the same test's stalls
+  at 0.3 seed 1 passed and seed 2 hung; at 0.1 seed 1 passed; SHA-512 chains and one-block
+  SHA-256 hash jobs at 0.6 passed. The cause was not looked for.
 - Chain jobs pair and SHA-256 trees split over both lanes (the targets are met, see the
   measured results), but a split tree runs its leaf pairs in lane 1 and the nodes above them in
   lane 0 instead of the specification's two halves, so the model's tree pairing rate is not
@@ -504,8 +512,24 @@ Timing, area and flow:
   data), which the bound checker's `a_no_landing_on_read` watches in the runs. No Secure-boot
   latency figure was measured before or after.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
-- `make pnr`, the synthesized-netlist simulation, and the coverage and mutant targets do not
-  exist yet.
+- `make pnr`, the synthesized-netlist simulation and the coverage target do not exist yet.
+- `make mutants` (dv/mutants: 30 deliberate one-line RTL faults drawn with `shuf`, 15 control
+  and 15 datapath, each planted in a copy and run against its test, a top-level case on
+  Secure-boot seed 1 or a unit bench group) fails: 24 of 30 killed, 2 waived, 4 survived, no
+  error. Survivors: c02 (the
+  asynchronous FIFO's write side requests a clear one cycle later after a read reset seen in
+  its settle state; the contract's "about 3 cycles of each clock per phase" allows it), d02
+  (the pulse synchronizer trusts its acknowledge one source cycle early after a source reset;
+  an event then merges into a transfer started before the reset, which the contract allows in
+  the first 2 + 3 x period-ratio source cycles), c07 (without the dispatcher's early error
+  strobe a queue halts on the error completion, a cycle or more later; the new checker
+  property `a_halt_strobe` saw no descriptor handed on in that gap in `HceHaltBoundTest` or
+  `HceHaltRestartTest`), c06 (the sequencer's output lane lock tied off; `HceChainRandomTest`,
+  `HceChainLmsTest` and `HceSeqSmokeTest` pass with it, and `HceChainOverlapTest`, whose
+  paired outputs overlap, hangs on the product: `seq-pair-backpressure`). Waived: c05 and c10
+  (reasons in the table; not proved by eqy). The rows in files of the error log, key store,
+  framing unit, context store, sequencer and write DMA (c01, c05, c06, c13, c14, d01, d03,
+  d06, d11, d13, d15) match their old lines as text and become errors where those lines change.
 - `make formal` does not decide hce_fifo_async at Depth 8 (two free clocks and free resets):
   abc pdr reaches the 300 s limit in the run of all 19 sets on the loaded machine (Depth 4
   is proved in 90 s); the same task run alone, in a copy of the job with a 900 s limit, was
