@@ -859,16 +859,18 @@ Survivors of the first run and what was done:
 * New tests, written from the specification: ``HceKeyCorrTest`` (grp_key_corr: a corrected
   key store word on a load and on a fetch is counted; only ``HceIndepRasInjectTest``, an
   expected failure, covered it), ``HceCsrPerfClearTest`` (CLEAR wins over an increment in the
-  same cycle), ``HceRingBaseTest`` (ring bases with high address bits set), the error log's
-  time stamps bounded by RAS_TIME in ``HceRasLogTest``, the CONST parity error's half bit in
-  ``HceParityDetailTest``, and the checker property ``a_halt_strobe`` (``hce_qmgr_chk``: no
-  descriptor handed on from the second cycle after a dispatcher error strobe, the programming
-  guide's "Halt or continue").
-* Other existing tests that see the fault: ``HceChainBadTest`` (a dropped length check),
-  ``HceChainRandomTest`` (prefix bytes, the sequencer's output lock), ``HceMalformedTest``
-  (the dispatcher's direct-issue completion), ``HceEclkResetAloneTest`` (the lane of a lost
-  job's status), the engine bench's abort-output groups (an abort taken before a squeeze
-  request starts).
+  same cycle), ``HceRingBaseTest`` (ring bases with high address bits set),
+  ``HceEclkResetOutputTest`` (an engine reset while an output is open: the lost job's status
+  on its own lane), the error log's time stamps bounded by RAS_TIME in ``HceRasLogTest``, the
+  CONST parity error's half bit in ``HceParityDetailTest``, and the checker property
+  ``a_halt_strobe`` (``hce_qmgr_chk``: no descriptor handed on from the second cycle after a
+  dispatcher error strobe, the programming guide's "Halt or continue"). ``HceChainOverlapTest``
+  (paired short chains under heavy backpressure) was written for c06 and hangs on the product.
+* Other existing cases that see the fault: ``HceChainBadTest`` (a dropped length check),
+  ``HceChainRandomTest`` (the prefix block's bytes), ``HceMalformedTest`` (the dispatcher's
+  direct-issue completion), ``HceRasInjectTest`` (the write buffer's poison bit; the first
+  selector named an expected-failure case), the engine bench's abort-output groups (an abort
+  taken before a squeeze request starts).
 * Waived (two): c05, a reset value that no output can show (the error log's head register is
   read only while its valid flag is set, and that flag is set only by the load that writes
   it), and c10, RREADY in the first cycle after reset, when AXI4 allows no RVALID. Neither was
