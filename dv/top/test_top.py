@@ -141,6 +141,7 @@ GROUPS = [
     ("ctx_qdisable_noblock", BOTH),
     ("ctx_abort_clear", BOTH),
     ("par_idle_half", BOTH),
+    ("key_corr", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
