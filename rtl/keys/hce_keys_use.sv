@@ -3,18 +3,18 @@
 //
 // Function: grants one engine's key request at a time (hce_arb_rr; an engine whose user
 // register is valid is not granted until that job has ended), checks it against the slot state
-// flops in one registered stage (empty or closing: ST_KEY_EMPTY; mode bit or queue bit of the
-// policy 0: ST_KEY_POLICY; a HOLD with another load count: ST_KEY_CHANGED), reads the
-// ceil(len / 8) words of a FETCH that passed into the response register (an uncorrectable word:
-// ST_ECC_KEY and a zero key), and answers with one rsp_valid_o pulse; a refused request reads
-// no word. A ST_OK answer makes the engine a user of the slot: its user register holds the slot
-// and the job until the job's end (end_i with the job's identity), then its retiring register
-// until the job's record is written (rec_valid_i with its identity; until then the job may
-// still read its source in the bus side); the engine is granted its next request once both are
-// free. The job's release (release_i,
-// its final squeeze command) ends the framing unit's zeroize notice, its release point (its
-// first output beat) the squeeze unit's. A notice is high while the user's slot is closing and
-// the user is not yet released for that unit.
+// flops in one registered stage (a session part's request: closing ST_KEY_ZEROIZED, another
+// load count ST_KEY_CHANGED; empty or closing: ST_KEY_EMPTY; a FETCH whose mode bit or queue bit
+// of the policy is 0: ST_KEY_POLICY), reads the ceil(len / 8) words of a FETCH that passed into
+// the response register (an uncorrectable word: ST_ECC_KEY and a zero key), and answers with
+// one rsp_valid_o pulse; a refused request reads no word. A ST_OK answer makes the engine a user
+// of the slot: its user register holds the slot and the job until the job's end (end_i with the
+// job's identity), then its retiring register until the job's record is written (rec_valid_i
+// with its identity; until then the job may still read its source in the bus side); the engine
+// is granted its next request once both are free. The job's release (release_i, its final
+// squeeze command) ends the framing unit's zeroize notice, its release point (its first output
+// beat) the squeeze unit's. A notice is high while the slot is closing and the user is not yet
+// released for that unit.
 // Latency: request handshake to response: check 1, then per word one read (when the RAM port is
 // free) and 2 cycles of RAM and decode, response 1: at most 12 cycles on a free port.
 // Handshakes: req_valid_i/req_ready_o valid/ready per engine; rsp_valid_o a pulse, key_rsp_o
@@ -160,14 +160,20 @@ module hce_keys_use #(
   logic unused_us_meta;
   assign unused_us_meta = us_meta.locked;
 
+  // A part of a keyed session after its OP_INIT (sess) is bound to the load count of its OP_INIT:
+  // a slot loaded or zeroized since then is ST_KEY_CHANGED (check C3 again, for a change after
+  // the context store's check), one whose zeroization is under way ST_KEY_ZEROIZED; both end
+  // the session. A HOLD is checked for this only: the policy cannot change without a load.
   always_comb begin
     us_status_d = ST_OK;
-    if (!us_meta.valid || us_meta.closing) begin
+    if (us_req_q.sess && us_meta.closing) begin
+      us_status_d = ST_KEY_ZEROIZED;
+    end else if (us_req_q.sess && (!us_meta.valid || (us_req_q.gen != us_meta.gen))) begin
+      us_status_d = ST_KEY_CHANGED;
+    end else if (!us_meta.valid || us_meta.closing) begin
       us_status_d = ST_KEY_EMPTY;
     end else if (us_req_q.kind == KEY_USE_HOLD) begin
-      if (us_req_q.gen != us_meta.gen) begin
-        us_status_d = ST_KEY_CHANGED;
-      end
+      us_status_d = ST_OK;
     end else if ((us_mode_raw >= 8'(KEY_MODE_BITS)) || !us_mode_bits[us_mode_raw[4:0]]) begin
       us_status_d = ST_KEY_POLICY;
     end else if (!us_meta.policy.queues[us_req_q.id.queue]) begin

@@ -270,8 +270,10 @@ package hce_pkg;
   // msg_len bytes of message; for other modes msg_len bytes of message only.
   // view: descriptor bytes 32..63 of OP_CHAIN and OP_TREE (desc_chain_t, desc_tree_t) for the
   // chain and tree sequencer, zero for every other opcode; split: the tree job may run in both
-  // lanes of its core. Both first, so that the other fields keep their bit positions.
+  // lanes of its core; hmac: FLAG_HMAC of an OP_INIT with a SHA-2 mode (an HMAC session). All
+  // three first, so that the other fields keep their bit positions.
   typedef struct packed {
+    logic                  hmac;      // OP_INIT of an HMAC session
     logic                  split;     // OP_TREE: SHA-256 plain form, FLAG_NO_PAIR clear
     logic [255:0]          view;
     logic [CORE_W-1:0]     core;      // core the dispatcher assigned (for the status path)
@@ -324,20 +326,22 @@ package hce_pkg;
   // Key request from an engine to the key store (eclk) and its response. id names the job (its
   // queue for the policy check; the key store matches its release and end by it); kind and gen
   // are key_use_e and key_gen_t of the key store section, as plain bits here because that
-  // section comes later in this package.
+  // section comes later in this package. sess (first, so that the other fields keep their bit
+  // positions): a part of a keyed session after its OP_INIT, bound to gen.
   typedef struct packed {
+    logic                  sess;  // session part: gen checked, a closing slot is ST_KEY_ZEROIZED
     logic [KEY_SLOT_W-1:0] slot;
     mode_e                 mode;  // checked against the slot's policy
     logic                  lane;
     job_id_t               id;    // the job: its queue is checked against the policy
     logic                  kind;  // key_use_e: 0 FETCH (return the key), 1 HOLD (user only)
-    logic [15:0]           gen;   // HOLD: the slot's load count the session was bound to
+    logic [15:0]           gen;   // sess: the slot's load count the session was bound to
   } key_req_t;
 
   typedef struct packed {
     logic [KEY_W-1:0]     key;     // byte 0 of the key in bits [7:0]; zero on error
     logic [KEY_LEN_W-1:0] len;     // key bytes
-    status_e              status;  // ST_OK, ST_KEY_POLICY, ST_KEY_EMPTY, ST_ECC_KEY
+    status_e              status;  // ST_OK, ST_KEY_POLICY, _EMPTY, _CHANGED, _ZEROIZED, ST_ECC_KEY
     logic                 lane;
   } key_rsp_t;
 
