@@ -67,7 +67,16 @@ module hce_pad_dec
   assign dec_dig = hce_pkg::mode_digest_bytes(dec_mode);
   assign dec_dig_len = LEN_W'(dec_dig);
   assign dec_out_len = (dec_job.out_len == '0) ? dec_dig_len : dec_job.out_len;
-  assign hmac_o = (dec_job.opcode == hce_pkg::OP_MAC) && dec_sha2;
+  // HMAC: an OP_MAC job, or the inner pass of an HMAC session's OP_INIT (key block and message)
+  // or OP_FINAL (the rest of the message, then the outer pass, as for OP_MAC).
+  logic dec_hmac_mac;  // OP_MAC with a SHA-2 mode
+  logic dec_hmac_init;  // OP_INIT of an HMAC session
+
+  assign dec_hmac_mac = (dec_job.opcode == hce_pkg::OP_MAC) && dec_sha2;
+  assign dec_hmac_init = sess_i.sess && sess_i.hmac && dec_sha2 &&
+      (dec_job.opcode == hce_pkg::OP_INIT);
+  assign hmac_o = dec_hmac_mac ||
+      (sess_i.sess && sess_i.hmac && dec_sha2 && (dec_job.opcode == hce_pkg::OP_FINAL));
   // cSHAKE with N and S both empty is SHAKE (NIST SP 800-185 section 3.3).
   assign dec_cust = hce_pkg::mode_has_cust(
       dec_mode
@@ -102,15 +111,15 @@ module hce_pad_dec
           dec_op_st = hce_pkg::ST_BAD_MODE;
         end
       end
-      // Multi-part parts, from the session control only (it restored the slot first): the
-      // unkeyed modes, cSHAKE included; OP_SQUEEZE of any XOF session (its pass has no
-      // block); a failed restore gives its status here.
+      // Multi-part parts, from the session control only (it restored the slot first): every
+      // mode, the keyed ones included; OP_SQUEEZE of any XOF session (its pass has no block);
+      // a failed restore gives its status here.
       hce_pkg::OP_INIT, hce_pkg::OP_UPDATE, hce_pkg::OP_FINAL: begin
         if (!sess_i.sess) begin
           dec_op_st = hce_pkg::ST_BAD_OPCODE;
         end else if (sess_i.err != hce_pkg::ST_OK) begin
           dec_op_st = sess_i.err;
-        end else if (!hce_pkg::mode_is_valid(dec_mode) || dec_kmac || dual_i) begin
+        end else if (!hce_pkg::mode_is_valid(dec_mode) || dual_i) begin
           dec_op_st = hce_pkg::ST_BAD_MODE;
         end
       end
@@ -159,7 +168,8 @@ module hce_pad_dec
     cfg_o.frm.len128    = dec_work && dec_sha2 && !hce_pkg::mode_is_sha256_family(dec_mode);
     cfg_o.frm.blk_words = dec_work ? BLKW_W'(dec_rate >> 3) : BLKW_SHA256;
     cfg_o.frm.nopad     = dec_work && sess_i.sess && sess_i.nopad;
-    cfg_o.frm.len_base  = (dec_work && sess_i.sess) ? sess_i.len_base : '0;
+    // The HMAC outer pass hashes from the IV: its length counts its own bytes only.
+    cfg_o.frm.len_base  = (dec_work && sess_i.sess && !outer_i) ? sess_i.len_base : '0;
     if (!dec_work || dec_sha2) begin
       cfg_o.frm.pad_byte = PADB_SHA2;
     end else if (dec_cust_pad) begin
@@ -175,11 +185,14 @@ module hce_pad_dec
   // Segments and their header bytes
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    cfg_o.hkey     = dec_work && hmac_o;
+    cfg_o.hkey     = dec_work && (dec_hmac_mac || dec_hmac_init || (hmac_o && outer_i));
     cfg_o.hkey_pad = outer_i ? HMAC_OPAD : HMAC_IPAD;
     cfg_o.cust     = dec_work && dec_cust && !dec_cont;
     cfg_o.n_strm   = !(dec_kmac && (dec_job.n_len == '0));
-    cfg_o.kmac     = dec_work && dec_kmac && !dec_sqz;
+    // The key block of KMAC is absorbed by OP_MAC and OP_INIT, right_encode(L) by OP_MAC and
+    // OP_FINAL (a session's OP_UPDATE and OP_SQUEEZE have neither).
+    cfg_o.kmac     = dec_work && dec_kmac && !dec_cont;
+    cfg_o.renc_en  = dec_work && dec_kmac && !dec_sqz && !(sess_i.sess && sess_i.nopad);
     cfg_o.msg      = dec_work && !(hmac_o && outer_i);
     cfg_o.fb       = dec_work && hmac_o && outer_i;
     cfg_o.n_len    = dec_job.n_len;
@@ -206,7 +219,8 @@ module hce_pad_dec
   // The core pass's start and the no-pass case are the sequencer's.
   logic unused_sess;
 
-  assign unused_sess = ^{sess_i.nocore, sess_i.init, sess_i.sqz_off};
+  assign unused_sess = ^{sess_i.nocore, sess_i.init, sess_i.sqz_off, sess_i.key,
+                         sess_i.key_hold, sess_i.key_sess, sess_i.key_gen};
 
 endmodule
 

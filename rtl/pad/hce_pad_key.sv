@@ -1,11 +1,11 @@
-// Key request and key register of the framing unit's lane 0 (OP_MAC jobs).
+// Key request and key register of the framing unit's lane 0 (OP_MAC jobs, keyed session parts).
 //
-// Function: offers the key request of lane 0's job (slot, mode, job identity) while kreq_i,
-// loads the key of a good response taken while krsp_i (the bytes above its length cleared, the
-// length clamped to the slot size) with the SEG_KHDR bytes of KMAC (left_encode(rate) ||
-// left_encode(8 key bytes), the start of bytepad(encode_string(K), rate), NIST SP 800-185
-// section 4.3.1), and clears all of it on clr_i (zeroization, abort, the job's end): the key
-// is secret and kept only while the job needs it.
+// Function: offers the key request of lane 0's job (slot, mode, job identity; a session part's
+// kind and load count) while kreq_i, loads the key of a good response taken while krsp_i (the
+// bytes above its length cleared, the length clamped to the slot size) with the SEG_KHDR bytes
+// of KMAC (left_encode(rate) || left_encode(8 key bytes), the start of bytepad(encode_string(K),
+// rate), NIST SP 800-185 section 4.3.1), and clears all of it on clr_i (zeroization, abort, the
+// job's end): the key is secret and kept only while the job needs it.
 // Latency: the key is in the register in the cycle after its response.
 // Handshakes: key_req valid/ready (valid from the sequencer's state register); the response
 // is taken when valid.
@@ -18,6 +18,7 @@ module hce_pad_key
     input  wire logic                              clk_i,            // eclk
     input  wire logic                              rst_ni,           // eclk reset, active low
     input  wire hce_pkg::eng_job_t                 job_i,            // lane 0's job header
+    input  wire sess_cfg_t                         sess_i,           // its session control
     input  wire logic                              kreq_i,           // lane 0 asks for its key
     input  wire logic                              krsp_i,           // lane 0 waits for it
     input  wire logic                              clr_i,            // clear the key
@@ -80,9 +81,13 @@ module hce_pad_key
     key_req_o.mode = job_i.mode;
     key_req_o.lane = 1'b0;
     // The job's identity: its queue for the policy, and the key store's match of the job's
-    // release (its final squeeze command) and end (its status). Every OP_MAC job fetches.
+    // release (its final squeeze command) and end (its status). Every OP_MAC job, a keyed
+    // OP_INIT and an HMAC OP_FINAL fetch; the other parts of a keyed session send a HOLD. A part
+    // after its OP_INIT is bound to the load count of its session.
     key_req_o.id   = job_i.id;
-    key_req_o.kind = hce_pkg::KEY_USE_FETCH;
+    key_req_o.kind = sess_i.key_hold ? hce_pkg::KEY_USE_HOLD : hce_pkg::KEY_USE_FETCH;
+    key_req_o.sess = sess_i.key_sess;
+    key_req_o.gen  = sess_i.key_gen;
   end
 
   // The key is secret: it is reset, and cleared as soon as the job no longer needs it.
@@ -108,7 +113,7 @@ module hce_pad_key
   // Header fields the key request does not carry.
   logic unused_job;
 
-  assign unused_job = ^{job_i};
+  assign unused_job = ^{job_i, sess_i};
 
 endmodule
 

@@ -157,7 +157,7 @@ module hce_pad_lane
     ln_seg_en[SEG_FILL2] = cfg_i.kmac;
     ln_seg_en[SEG_MSG]   = cfg_i.msg && (cfg_i.msg_len != '0);
     ln_seg_en[SEG_FB]    = cfg_i.fb;
-    ln_seg_en[SEG_RENC]  = cfg_i.kmac;
+    ln_seg_en[SEG_RENC]  = cfg_i.renc_en;
     ln_seg_en[SEG_PAD]   = 1'b1;
     ln_seg_en[SEG_TAIL]  = 1'b1;
     ln_seg_en[SEG_DONE]  = 1'b1;
@@ -440,6 +440,13 @@ module hce_pad_lane
     end
   end
 
+  // Bytes that a session pass without padding counts for its tail: the message, and the HMAC
+  // key block ahead of it (an HMAC OP_INIT: one whole block, so the tail is message bytes).
+  logic [LEN_W-1:0] ln_pass_bytes;
+
+  assign ln_pass_bytes = cfg_i.hkey ?
+      (cfg_i.msg_len + LEN_W'({cfg_i.frm.blk_words, 3'b000})) : cfg_i.msg_len;
+
   hce_pad_frame u_frame (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -457,7 +464,7 @@ module hce_pad_lane
       .out_blk_last_o(out_blk_last_o),
       .out_msg_last_o(out_msg_last_o),
       .done_o        (fr_done),
-      .pass_bytes_i  (cfg_i.msg_len),
+      .pass_bytes_i  (ln_pass_bytes),
       .pre_bytes_i   (ln_pre_bytes),
       .tail_valid_o  (tail_valid_o),
       .tail_data_o   (tail_data_o),

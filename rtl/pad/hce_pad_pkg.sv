@@ -125,6 +125,11 @@ package hce_pad_pkg;
     logic [BASE_W-1:0]   len_base;  // OP_FINAL of SHA-2: words before this pass
     logic [LEN_W-1:0]    msg_len;   // bytes of the pass's message: replayed and new
     hce_pkg::status_e    err;       // the part failed before its pass (restore check)
+    logic                key;       // keyed part: a key request before the pass
+    logic                key_hold;  // ... a HOLD (no key bytes), else a FETCH
+    logic                key_sess;  // ... bound to key_gen (a part after its OP_INIT)
+    hce_pkg::key_gen_t   key_gen;   // the session's load count of its key slot
+    logic                hmac;      // HMAC session: inner pass of an OP_INIT or OP_FINAL
   } sess_cfg_t;
 
   typedef struct packed {
@@ -133,7 +138,8 @@ package hce_pad_pkg;
     logic [7:0]        hkey_pad;  // ipad or opad
     logic              cust;      // bytepad(encode_string(N) || encode_string(S))
     logic              n_strm;    // N comes from the stream (else "KMAC" is in hdr)
-    logic              kmac;      // bytepad(encode_string(K)) and right_encode(L)
+    logic              kmac;      // bytepad(encode_string(K))
+    logic              renc_en;   // right_encode(L) (KMAC's last pass)
     logic              msg;       // the message stream is part of this pass
     logic              fb;        // the inner digest is part of this pass
     logic [WORD_W-1:0] hdr;       // SEG_HDR bytes

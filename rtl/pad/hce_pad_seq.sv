@@ -1,18 +1,18 @@
 // Job sequencer of the framing unit: job headers, key requests, passes and squeeze commands.
 //
 // Function: one job state machine per lane. Lane 0 runs whole-core jobs (any mode, HMAC in an
-// inner and an outer pass, the key request of OP_MAC, hce_pad_key) and lane-0 jobs of pairs;
-// lane 1 runs lane-1 jobs. Each lane has a header register (job_ready_o is the empty flag of
-// the register of the offered header's lane), checks and configuration (hce_pad_dec), a core
-// command per pass (lanes = its lane; two lanes that reach the command state together share
-// one command with lanes = 11) and one sqz_cmd_t per job lane and pass once the pass's final
-// words have left the lane (hce_pad_sqz_cmd). A paired lane-0 header waits PairWaitCycles
-// for its partner when lane 1 is free. With LaneJobs a lane starts its next job while the other lane's job
-// runs (the core joins it to the running pass); without, a job or a pair starts only when both
-// lanes are free. A whole-core job waits for lane 1 to be free. A lane that fails before its
-// pass runs one empty pass, output suppressed. abort_i[l] ends lane l's job and its held header
-// (no further word, ST_ABORTED); qabort_i[q] ends only queue q's jobs (running or held) whose
-// squeeze command is not yet offered, through the lanes' error cut.
+// inner and an outer pass, the key request of OP_MAC and of keyed session parts, hce_pad_key)
+// and lane-0 jobs of pairs; lane 1 runs lane-1 jobs. Each lane has a header register
+// (job_ready_o is the empty flag of the register of the offered header's lane), checks and
+// configuration (hce_pad_dec), a core command per pass (hce_pad_core_cmd: two lanes that reach
+// the command state together share one command with lanes = 11) and one sqz_cmd_t per job lane
+// and pass once the pass's final words have left the lane (hce_pad_sqz_cmd). A paired lane-0
+// header waits PairWaitCycles for its partner when lane 1 is free. With LaneJobs a lane starts
+// its next job while the other lane's job runs (the core joins it to the running pass);
+// without, a job or a pair starts only when both lanes are free. A whole-core job waits for
+// lane 1 to be free. A lane that fails before its pass runs one empty pass, output suppressed.
+// abort_i[l] ends lane l's job and its held header (no further word, ST_ABORTED); qabort_i[q]
+// ends only queue q's jobs (running or held) whose squeeze command is not yet offered.
 // Latency: job header to core_cmd_t valid 3 cycles (5 plus the key store for OP_MAC); a lone
 // paired lane-0 header waits PairWaitCycles more for a partner while lane 1 is free.
 // Handshakes: job_*, key_req_*, core_cmd_* and sqz_* valid/ready, all from registers (an
@@ -174,15 +174,12 @@ module hce_pad_seq
   logic               [NLANES-1:0] sq_nop_q;
   logic               [NLANES-1:0] sq_cfg_en;
 
-  logic                            sq_mac;  // lane 0 runs an OP_MAC job
+  logic                            sq_mac;  // lane 0 runs an OP_MAC job or a keyed session part
   logic                            sq_active;  // lane 0: between the checks and its last command
   logic                            sq_key_use;  // the key is still to be absorbed
 
   // Core and squeeze command ports
-  logic               [NLANES-1:0] cmd_want;  // lanes offering their pass's command
-  logic               [NLANES-1:0] cmd_sync;  // the lane waits for the other lane's command
   logic               [NLANES-1:0] cmd_lanes;  // lanes of the offered command
-  logic               [NLANES-1:0] cmd_hold_q;  // lanes of a command offered and not taken
   logic                            cmd_fire;
   logic                            sqz_sel;  // lane of the offered squeeze command
   logic                            sqz_hold_q;  // a squeeze command is offered and not taken
@@ -199,7 +196,6 @@ module hce_pad_seq
       sq_on[l]   = (sq_state_q[l] != LS_IDLE);
     end
   end
-  assign sq_mac = sq_whole_q && (sq_job_q[0].opcode == hce_pkg::OP_MAC);
 
   // Session control of lane 0's whole-core job, taken with a header that comes straight from
   // the port (the session control offers its headers only to an idle framing unit). A pass with
@@ -218,10 +214,13 @@ module hce_pad_seq
   end
 
   assign sq_nocore = sq_sess_q.nocore && (sq_dec_st[0] == hce_pkg::ST_OK);
-  // Lane 0's pass command belongs to a session part that passed its checks.
+  // A keyed session part requests its key (or a HOLD) as an OP_MAC job does.
+  assign sq_mac = sq_whole_q && ((sq_job_q[0].opcode == hce_pkg::OP_MAC) || sq_sess_q.key);
+  // Lane 0 runs a session part that passed its checks (its first pass's command starts where
+  // the restore left the core).
   logic sq_sess_ok;
 
-  assign sq_sess_ok = cmd_lanes[0] && sq_whole_q && (sq_dec_st[0] == hce_pkg::ST_OK);
+  assign sq_sess_ok = sq_whole_q && (sq_dec_st[0] == hce_pkg::ST_OK);
   // Lane 0's status for that end, as its squeeze command would report it (a queue abort's cut
   // placeholder is ST_ABORTED); both registers hold it until the lane's next header.
   assign sess_status_o = sq_qcut_q[0] ? hce_pkg::ST_ABORTED : status_i[0];
@@ -549,6 +548,7 @@ module hce_pad_seq
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .job_i(sq_job_q[0]),
+      .sess_i(sq_sess_q),
       .kreq_i(sq_state_q[0] == LS_KREQ),
       .krsp_i(sq_state_q[0] == LS_KRSP),
       .clr_i          (key_zeroize_i || abort_i[0] || sq_zero_q || sq_abort_q[0] ||
@@ -564,50 +564,40 @@ module hce_pad_seq
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Core command. The lanes in LS_CMD share one command when both get there together and none
-  // is offered yet; a command offered and not taken keeps its lanes (less an aborted one: the
-  // core takes no command in an abort cycle). A lane whose job is aborted drops out.
+  // Core command of the lanes in LS_CMD (hce_pad_core_cmd)
   // ---------------------------------------------------------------------------------------------
+  logic [NLANES-1:0] cmd_state;  // lanes in LS_CMD
+  logic [NLANES-1:0] cmd_dec;  // lanes that have just taken their header
+  logic [NLANES-1:0][BLKW_W-1:0] cmd_blk_words;
+
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
-      // With LaneJobs a lane job whose partner has just taken its header (LS_DEC or LS_PASS,
-      // at most two cycles) waits for it, so that the two share their first compression.
-      cmd_sync[l] = LaneJobs && (cmd_hold_q == '0) && !sq_whole_q && !sq_abort_q[1-l] &&
-                    ((sq_state_q[1-l] == LS_DEC) || (sq_state_q[1-l] == LS_PASS));
-      cmd_want[l] = (sq_state_q[l] == LS_CMD) && !sq_abort_q[l] && !cmd_sync[l];
-    end
-    if (cmd_hold_q != '0) begin
-      cmd_lanes = cmd_hold_q & cmd_want;
-    end else if (cmd_want[0] && !sq_whole_q) begin
-      cmd_lanes = cmd_want;
-    end else begin
-      cmd_lanes = cmd_want[0] ? 2'b01 : cmd_want;
+      cmd_state[l]     = (sq_state_q[l] == LS_CMD);
+      cmd_dec[l]       = (sq_state_q[l] == LS_DEC) || (sq_state_q[l] == LS_PASS);
+      cmd_blk_words[l] = sq_cfg_q[l].frm.blk_words;
     end
   end
 
-  assign core_cmd_valid_o = (cmd_lanes != '0);
-  assign cmd_fire = core_cmd_valid_o && core_cmd_ready_i;
-
-  always_comb begin
-    core_cmd_o            = '0;
-    core_cmd_o.alg        = cmd_lanes[0] ? sq_alg_q[0] : sq_alg_q[1];
-    core_cmd_o.alg_hi     = cmd_lanes[1] ? sq_alg_q[1] : sq_alg_q[0];
-    core_cmd_o.lanes      = cmd_lanes;
-    // A lane-1 command takes nothing from lane 0, whose next job may start while it is offered.
-    core_cmd_o.rate_lanes = cmd_lanes[0] ? sq_cfg_q[0].frm.blk_words : sq_cfg_q[1].frm.blk_words;
-    // A session part starts where its restore left the core; a failed one from the IV. An
-    // OP_SQUEEZE part's pass takes no block.
-    core_cmd_o.init       = sq_sess_ok ? sq_sess_q.init : hce_pkg::CINIT_IV;
-    core_cmd_o.noblk      = sq_sess_ok && sq_sess_q.sqz;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_hold_q <= '0;
-    end else begin
-      cmd_hold_q <= cmd_fire ? '0 : cmd_lanes;
-    end
-  end
+  hce_pad_core_cmd #(
+      .LaneJobs(LaneJobs)
+  ) u_core_cmd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_i           (cmd_state),
+      .dec_i           (cmd_dec),
+      .abort_i         (sq_abort_q),
+      .whole_i         (sq_whole_q),
+      .alg_i           (sq_alg_q),
+      .blk_words_i     (cmd_blk_words),
+      .sess_ok_i       (sq_sess_ok),
+      .outer_i         (sq_outer_q),
+      .sess_i          (sq_sess_q),
+      .core_cmd_valid_o(core_cmd_valid_o),
+      .core_cmd_ready_i(core_cmd_ready_i),
+      .core_cmd_o      (core_cmd_o),
+      .lanes_o         (cmd_lanes),
+      .fire_o          (cmd_fire)
+  );
 
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin

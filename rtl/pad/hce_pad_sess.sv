@@ -1,16 +1,16 @@
-// Session control of one engine's framing unit: session parts between the job port, the
-// framing unit and the context store.
-//
+// Session control of one engine's framing unit: parts between the job port, the framing unit
+// and the context store.
 // Function: other jobs pass straight through. A part (OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE,
 // OP_CLEAR) waits until the engine is idle, asks the context store for its restore or clear,
 // then hands the header to the framing unit with the pass control (sess_cfg_t): the replayed
 // partial block ahead of lane 0's message, the length base, no padding and the tail to the save
 // buffer for INIT and UPDATE, no core pass when the part fills no block, a pass with no block
-// and the slot's squeeze offset for SQUEEZE. After the pass it asks for the commit (INIT,
-// UPDATE, FINAL or SQUEEZE with FLAG_KEEP_CTX), the clear (FINAL, SQUEEZE) or the release (a
-// failed pass), and only then lets the part's engine status go, so that the dispatcher frees
-// the slot after the slot is written. A failed restore and a clear run as failed or empty jobs
-// of the framing unit and report the response's status (ST_OK for a clear).
+// and the slot's squeeze offset for SQUEEZE, a keyed part's key request (FETCH or HOLD; key
+// slot and load count from the slot's header). After the pass it asks for the commit (INIT,
+// UPDATE, FINAL or SQUEEZE with FLAG_KEEP_CTX), the clear (FINAL, SQUEEZE, a key change) or
+// the release (a failed pass), and only then lets the part's engine status go, so that the
+// dispatcher frees the slot after the slot is written. A failed restore and a clear run as
+// failed or empty jobs of the framing unit and report the response's status.
 // Abort: before the hand-over, the header is handed over as aborted (no core pass). A part's
 // end is decided in one cycle (the offer of its clear request, its restore's failed response,
 // the end of its pass); an abort up to and including it ends the part ST_ABORTED, slot as it
@@ -140,6 +140,10 @@ module hce_pad_sess
       pad_job_valid_o = 1'b1;
       pad_job_o       = job_q;
       sess_o          = cfg_q;
+      // A part after its OP_INIT uses the key slot its session is bound to.
+      if (part_restore) begin
+        pad_job_o.key_slot = hdr_q.key_slot;
+      end
       // A clear runs as an empty job of the framing unit, whose stream it consumes.
       if (job_q.opcode == OP_CLEAR) begin
         pad_job_o.opcode = OP_NOP;
@@ -151,7 +155,6 @@ module hce_pad_sess
   // Restore response: the pass control of the part
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned CNT_HI_W = CTX_CNT_W - CTX_OFF_W;  // count bits above the partial block
-  localparam int unsigned SUM_HI_W = CTX_CNT_W - hce_pkg::LEN_W;  // count bits above a length
 
   logic      [hce_pkg::LEN_W:0] rsp_total;  // replayed and new bytes of the pass
   logic      [             8:0] rsp_blk;
@@ -186,7 +189,16 @@ module hce_pad_sess
   // another mode runs its failed empty pass there, so it is never planned without one.
   logic mode_ok;
 
-  assign mode_ok = mode_is_valid(job_q.mode) && !mode_is_kmac(job_q.mode) && !job_q.paired;
+  assign mode_ok = mode_is_valid(job_q.mode) && !job_q.paired;
+
+  // Keyed sessions: an OP_INIT of HMAC (FLAG_HMAC with a SHA-2 mode) or of a KMAC mode fetches
+  // its key; its HMAC key block is one whole block of the inner hash, counted in the session's
+  // byte count (FIPS 198-1, section 4), so such a part always has a core pass.
+  logic init_hmac;
+  logic init_keyed;
+
+  assign init_hmac  = job_q.hmac && mode_is_sha2(job_q.mode);
+  assign init_keyed = init_hmac || mode_is_kmac(job_q.mode);
 
   // An OP_INIT of cSHAKE with N or S (or of KMAC) absorbs its bytepad prefix first, in whole
   // blocks: such a part always has a core pass. cSHAKE with N and S empty is SHAKE (NIST SP
@@ -211,6 +223,14 @@ module hce_pad_sess
     rsp_cfg.msg_len = hce_pkg::LEN_W'(rsp_total);
     rsp_cfg.len_base = BASE_W'(rsp_base >> 3);
     rsp_cfg.err = ctx_rsp_i.status;
+    // A part of a keyed session registers as a user of its key slot (a HOLD, bound to the
+    // session's load count) before its pass; an HMAC OP_FINAL fetches the key for the outer
+    // pass instead.
+    rsp_cfg.key = ctx_rsp_i.hdr.keyed && (ctx_rsp_i.status == ST_OK);
+    rsp_cfg.key_hold = !((job_q.opcode == OP_FINAL) && mode_is_sha2(job_q.mode));
+    rsp_cfg.key_sess = 1'b1;
+    rsp_cfg.key_gen = ctx_rsp_i.hdr.key_gen;
+    rsp_cfg.hmac = ctx_rsp_i.hdr.keyed && mode_is_sha2(job_q.mode);
     if (!ctx_rsp_i.state_skip) begin
       rsp_cfg.init = CINIT_RESTORE;
     end else if (ctx_rsp_i.hdr.at_iv) begin
@@ -220,17 +240,20 @@ module hce_pad_sess
     end
   end
 
-  // An INIT part: a new unkeyed session at its IV, its prefix (cSHAKE) and message.
+  // An INIT part: a new session at its IV, its prefix (cSHAKE, KMAC) or HMAC key block, and its
+  // message.
   sess_cfg_t init_cfg;
 
   always_comb begin : init_pass
     init_cfg = '0;
     init_cfg.sess = 1'b1;
     init_cfg.nopad = 1'b1;
-    init_cfg.nocore = mode_ok && !init_prefix &&
+    init_cfg.nocore = mode_ok && !init_prefix && !init_hmac &&
         (job_q.msg_len < hce_pkg::LEN_W'(mode_block_bytes(job_q.mode)));
     init_cfg.msg_len = job_q.msg_len;
     init_cfg.init = CINIT_IV;
+    init_cfg.key = init_keyed;
+    init_cfg.hmac = init_hmac;
   end
 
   // An aborted part: it ends as an aborted job of the framing unit, with no core pass and no
@@ -386,15 +409,17 @@ module hce_pad_sess
       cnt_q  <= '0;
       fail_q <= ST_OK;
     end else if ((st_q == P_WAIT) && eng_idle_i) begin
-      cfg_q         <= ab_any ? abort_cfg : init_cfg;
-      own_q         <= (job_q.opcode == OP_INIT) && !ab_any;
-      hdr_q         <= '0;
-      hdr_q.state   <= CTX_ST_ABSORB;
-      hdr_q.at_iv   <= 1'b1;
-      hdr_q.mode    <= job_q.mode;
-      hdr_q.no_cust <= mode_has_cust(job_q.mode) && !init_prefix;
-      cnt_q         <= '0;
-      fail_q        <= ST_OK;
+      cfg_q          <= ab_any ? abort_cfg : init_cfg;
+      own_q          <= (job_q.opcode == OP_INIT) && !ab_any;
+      hdr_q          <= '0;
+      hdr_q.state    <= CTX_ST_ABSORB;
+      hdr_q.at_iv    <= 1'b1;
+      hdr_q.mode     <= job_q.mode;
+      hdr_q.no_cust  <= mode_has_cust(job_q.mode) && !init_prefix;
+      hdr_q.keyed    <= init_keyed;
+      hdr_q.key_slot <= init_keyed ? job_q.key_slot : '0;
+      cnt_q          <= init_hmac ? CTX_CNT_W'(mode_block_bytes(job_q.mode)) : '0;
+      fail_q         <= ST_OK;
     end else if (ab_req || ab_rsp) begin
       cfg_q <= abort_cfg;
       own_q <= 1'b0;
@@ -482,7 +507,11 @@ module hce_pad_sess
     if (end_fixed) begin
       end_st = fail_q;
     end
-    if (end_st != ST_OK) begin
+    // The bound key slot changed or was zeroized while a part after the OP_INIT ran: the
+    // session ends and its slot is zeroized, so that no state derived from the key outlives it.
+    if (((end_st == ST_KEY_CHANGED) || (end_st == ST_KEY_ZEROIZED)) && part_restore) begin
+      end_op = CTX_OP_CLEAR;
+    end else if (end_st != ST_OK) begin
       end_op = CTX_OP_RELEASE;
     end else if (part_out && !job_q.keep_ctx) begin
       end_op = CTX_OP_CLEAR;
@@ -506,72 +535,18 @@ module hce_pad_sess
     end
   end
 
-  // The commit's byte count, cnt_q + msg_len, with its carry split at the length's width:
-  // the low word's add and the upper word's increment are registered while the header is
-  // handed over (cnt_q is stable from the response on), and the commit takes one of them.
-  // The upper word's increment is split into chunks of SUM_CHUNK_W bits: each chunk's
-  // increment and its all-ones flag are registered in P_HAND, and the carry into each chunk
-  // (the flags of the chunks below it) selects the incremented chunk or cnt_q's after the
-  // register, so that no path runs through the whole upper word in one cycle.
-  localparam int unsigned SUM_CHUNK_W = 32;  // bits per chunk of the upper word's increment
-  localparam int unsigned SUM_CHUNKS = SUM_HI_W / SUM_CHUNK_W;
-
-  if ((SUM_CHUNKS < 2) || (SUM_CHUNKS * SUM_CHUNK_W != SUM_HI_W)) begin : gen_chunk_check
-    $error("hce_pad_sess: the count bits above a length must be two or more whole chunks");
-  end
-
-  logic [hce_pkg::LEN_W:0] sum_lo_q;  // low word of the count plus the length, with its carry
-  logic [SUM_CHUNKS-1:0][SUM_CHUNK_W-1:0] sum_chunk;  // cnt_q's upper word, per chunk
-  logic [SUM_CHUNKS-1:0][SUM_CHUNK_W-1:0] sum_chunk_inc;
-  logic [SUM_CHUNKS-1:0] sum_chunk_ones;
-  logic [SUM_CHUNKS-1:0][SUM_CHUNK_W-1:0] sum_chunk_inc_q;  // each chunk plus one
-  logic [SUM_CHUNKS-2:0] sum_chunk_ones_q;  // ... all ones, for the chunks below the top
-  logic [SUM_CHUNKS-1:0] sum_chunk_cin;  // carry into each chunk of the upper word plus one
-  logic [SUM_HI_W-1:0] sum_hi_inc;  // upper word of the count plus one
+  // The commit's byte count, cnt_q + msg_len, its carry split into chunks (hce_pad_sess_cnt):
+  // the partial sums are registered while the header is handed over.
   logic [CTX_CNT_W-1:0] sum_cnt;
 
-  for (genvar k = 0; k < SUM_CHUNKS; k++) begin : gen_sum_chunk
-    assign sum_chunk[k] = cnt_q[hce_pkg::LEN_W+k*SUM_CHUNK_W+:SUM_CHUNK_W];
-
-    hce_inc_prefix #(
-        .Width(SUM_CHUNK_W)
-    ) u_cnt_inc (
-        .a_i    (sum_chunk[k]),
-        .sum_o  (sum_chunk_inc[k]),
-        .carry_o(sum_chunk_ones[k])
-    );
-
-    if (k == 0) begin : gen_cin_first
-      assign sum_chunk_cin[k] = 1'b1;
-    end else begin : gen_cin_next
-      assign sum_chunk_cin[k] = sum_chunk_cin[k-1] && sum_chunk_ones_q[k-1];
-    end
-
-    assign sum_hi_inc[k*SUM_CHUNK_W+:SUM_CHUNK_W] = sum_chunk_cin[k] ? sum_chunk_inc_q[k] :
-        sum_chunk[k];
-  end
-
-  // The top chunk's all-ones flag carries into no chunk.
-  logic unused_top_ones;
-
-  assign unused_top_ones = sum_chunk_ones[SUM_CHUNKS-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : sum_reg
-    if (!rst_ni) begin
-      sum_lo_q         <= '0;
-      sum_chunk_inc_q  <= '0;
-      sum_chunk_ones_q <= '0;
-    end else if (st_q == P_HAND) begin
-      sum_lo_q         <= {1'b0, cnt_q[hce_pkg::LEN_W-1:0]} + {1'b0, job_q.msg_len};
-      sum_chunk_inc_q  <= sum_chunk_inc;
-      sum_chunk_ones_q <= sum_chunk_ones[SUM_CHUNKS-2:0];
-    end
-  end
-
-  assign sum_cnt = {
-    sum_lo_q[hce_pkg::LEN_W] ? sum_hi_inc : cnt_q[CTX_CNT_W-1:hce_pkg::LEN_W],
-    sum_lo_q[hce_pkg::LEN_W-1:0]
-  };
+  hce_pad_sess_cnt u_cnt (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .load_i(st_q == P_HAND),
+      .cnt_i (cnt_q),
+      .len_i (job_q.msg_len),
+      .sum_o (sum_cnt)
+  );
 
   // Request register: loaded as the state machine enters P_REQ (from the part's header) or
   // P_CREQ (from the pass's result in the cycle the pass ends, the tail bytes of that cycle

@@ -96,7 +96,8 @@ module hce_pad_sqz_cmd
   logic unused_sess;
 
   assign unused_sess = ^{sess_i.sess, sess_i.nocore, sess_i.init, sess_i.cust, sess_i.len_base,
-                         sess_i.msg_len, sess_i.err};
+                         sess_i.msg_len, sess_i.err, sess_i.key, sess_i.key_hold, sess_i.key_sess,
+                         sess_i.key_gen, sess_i.hmac};
 
 endmodule
 

@@ -6,6 +6,8 @@ rtl/pad/hce_pad_lane.sv
 rtl/pad/hce_pad_dec.sv
 rtl/pad/hce_pad_key.sv
 rtl/pad/hce_pad_sqz_cmd.sv
+rtl/pad/hce_pad_core_cmd.sv
 rtl/pad/hce_pad_seq.sv
+rtl/pad/hce_pad_sess_cnt.sv
 rtl/pad/hce_pad_sess.sv
 rtl/pad/hce_pad.sv
