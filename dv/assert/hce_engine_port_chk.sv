@@ -7,7 +7,9 @@
 // interleaved with another before its last beat; output and status only for a job lane the
 // engine accepted and that has no status yet (one status per accepted job lane); a status for
 // a lane never inside that lane's output; status core field equal to CoreIndex; key requests
-// only for accepted OP_MAC job lanes and key responses only for accepted requests; idle_o low
+// only for accepted OP_MAC job lanes and, at most one each, for accepted session parts (a keyed
+// session's OP_INIT and later parts) until their status, and key responses only for accepted
+// requests; idle_o low
 // while a job lane has been open for three cycles, and never with an output beat, a status or
 // a key request offered.
 // Input-only. Latency and handshakes: none.
@@ -196,11 +198,44 @@ module hce_engine_port_chk #(
     end
   end : gen_open
 
+  // A session part (one at a time in the engine) may send one key request of its own: whether
+  // it is keyed comes from its slot, which the port does not show. The jobs accepted before the
+  // part have started before it, so a request while both are owed is the OP_MAC job's.
+  logic             job_is_part;
+  logic             part_open_q;  // a part is accepted and its status has not left
+  logic             part_req_q;  // it has sent its key request
+  hce_pkg::job_id_t part_id_q;
+  logic             part_req_acc;  // the accepted key request is the part's
+
+  assign job_is_part = (job_i.opcode == OP_INIT) || (job_i.opcode == OP_UPDATE) ||
+                       (job_i.opcode == OP_FINAL) || (job_i.opcode == OP_SQUEEZE);
+  assign part_req_acc = key_req_acc && (key_owed_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       key_owed_q <= '0;
     end else begin
-      key_owed_q <= key_owed_q + OpenW'(job_acc && job_is_mac) - OpenW'(key_req_acc);
+      key_owed_q <= key_owed_q + OpenW'(job_acc && job_is_mac) - OpenW'(key_req_acc &&
+                                                                         !part_req_acc);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_open_q <= 1'b0;
+      part_req_q  <= 1'b0;
+      part_id_q   <= '0;
+    end else if (job_acc && job_is_part) begin
+      part_open_q <= 1'b1;
+      part_req_q  <= 1'b0;
+      part_id_q   <= job_i.id;
+    end else begin
+      if (sts_acc && (sts_o.id == part_id_q)) begin
+        part_open_q <= 1'b0;
+      end
+      if (part_req_acc) begin
+        part_req_q <= 1'b1;
+      end
     end
   end
 
@@ -272,8 +307,9 @@ module hce_engine_port_chk #(
   // Key store
   // -----------------------------------------------------------------------------------------
   a_key_req_for_mac_job :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) key_req_valid_o |-> key_owed_q != '0)
-  else $error("key request with no accepted OP_MAC job lane waiting for a key");
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      key_req_valid_o |-> (key_owed_q != '0) || (part_open_q && !part_req_q))
+  else $error("key request with no accepted OP_MAC job lane or session part waiting for a key");
 
   a_key_rsp_for_req :
   assert property (@(posedge clk_i) disable iff (!chk_rst_n) key_rsp_valid_i |-> rsp_owed_q != '0)
