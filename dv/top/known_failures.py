@@ -35,8 +35,6 @@ KNOWN_FAILURES = {
     ("ctx", "HceCtxPrefixTest", None, None): "seq-xmss-prectx",
     ("ctx", "HceCtxResetTest", DC, None): "ctx-reset-budget",
     ("ctx_abort_noblock", "HceCtxAbortNoblockSqueezeTest", DC, None): "ctx-abort-noblock-budget",
-    ("ctx_keyed", "HceCtxKeyedTest", None, None): "ctx-keyed",
-    ("ctx_squeeze_keyed", "HceCtxSqueezeKmacxofTest", None, None): "ctx-keyed",
     # Key store and CSR periphery
     ("scrub", "HceScrubEclkRamsTest", None, None): "key-scrub-writeback",
     ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",

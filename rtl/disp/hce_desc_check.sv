@@ -114,10 +114,6 @@ module hce_desc_check #(
       status_o = ST_BAD_FIELD;
     end else if (part && m2_bad) begin
       status_o = ST_BAD_LENGTH;
-    end else if (part_keyed) begin
-      // Keyed sessions (HMAC, KMAC) are not built: the engine's session control runs the
-      // unkeyed modes only.
-      status_o = ST_BAD_MODE;
     end else begin
       needs_core_o = 1'b1;
     end

@@ -179,6 +179,7 @@ module hce_disp #(
     job_ent.part = chk_needs_core && opcode_is_part(opcode_e'(job_i.desc.opcode));
     job_ent.fence = job_i.desc.flags[FLAG_FENCE];
     job_ent.keep_ctx = job_i.desc.flags[FLAG_KEEP_CTX];
+    job_ent.hmac = job_i.desc.flags[FLAG_HMAC] && (opcode_e'(job_i.desc.opcode) == OP_INIT);
     job_ent.opcode = job_i.desc.opcode;
     job_ent.mode = job_i.desc.mode;
     job_ent.key_slot = job_i.desc.key_slot[KEY_SLOT_W-1:0];
@@ -348,6 +349,7 @@ module hce_disp #(
     eng_job_o.lane     = hdr_lane;
     eng_job_o.paired   = (iss_kind == ISS_PAIR) || (iss_kind == ISS_LANE);
     eng_job_o.keep_ctx = hdr_job.keep_ctx;
+    eng_job_o.hmac     = hdr_job.hmac;
     eng_job_o.key_slot = hdr_job.key_slot;
     eng_job_o.ctx_slot = hdr_job.ctx_slot;
     eng_job_o.msg_len  = hdr_job.src_len;

@@ -22,6 +22,7 @@ package hce_disp_pkg;
     logic                  part;       // core job, a part of a multi-part session (ctx_slot)
     logic                  fence;      // FLAG_FENCE
     logic                  keep_ctx;   // FLAG_KEEP_CTX
+    logic                  hmac;       // FLAG_HMAC of an OP_INIT: an HMAC session
     logic [7:0]            opcode;
     logic [7:0]            mode;
     logic [KEY_SLOT_W-1:0] key_slot;

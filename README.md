@@ -284,8 +284,6 @@ Chain and tree sequencer (doc/seq.rst):
   store's.
 
 Context store and sessions (doc/ctx.rst):
-- `ctx-keyed`: Keyed sessions (HMAC, KMAC, KMACXOF) are not built and end with `ST_BAD_MODE`
-  (`grp_ctx_keyed`, `grp_ctx_squeeze_keyed`, expected failures).
 - `top_ctx_update_cycles` is 1,440 aclk cycles with affinity and 1,441 without at
   Datacenter-RoT (no specification limit; the design budget in doc/ctx.rst is 1,435).
 - The slot's byte count of a cSHAKE session leaves out the bytepad prefix (doc/ctx.rst says it
