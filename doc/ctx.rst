@@ -6,12 +6,12 @@ the dispatcher, the framing unit, the unified core and the squeeze unit that mul
 need. It was written before their RTL; where building the RTL showed the first text wrong, the
 text below is corrected and the correction is listed in "Changes made with the RTL". What is
 built, what was run and what is not built are at the end ("Built and run", "Not built yet"):
-the context store, the engine's session control for unkeyed modes and the dispatcher's slot
-table are built; sessions run in every shipped configuration (there is no parameter that
-turns them off): ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL`` and ``OP_CLEAR`` of unkeyed modes
-without customization run, and so do cSHAKE sessions and ``OP_SQUEEZE`` and
-``FLAG_KEEP_CTX`` of XOF sessions;
-the parts listed in "Not built yet" end with their status there.
+the context store, the engine's session control and the dispatcher's slot table are built;
+sessions run in every shipped configuration (there is no parameter that turns them off):
+``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL`` and ``OP_CLEAR`` of every mode run, cSHAKE sessions
+and the keyed sessions (HMAC, KMAC, KMACXOF) included, and so do ``OP_SQUEEZE`` and
+``FLAG_KEEP_CTX`` of XOF sessions (KMACXOF included); what is not built is listed in "Not
+built yet".
 The software view (opcodes, fields, the checks
 M1 to M3 and C1 to C4, the session state per slot, the ordering rules, the statuses and reset)
 is in :doc:`programming`, "Multi-part sessions";
@@ -53,7 +53,8 @@ File                            Content
                                 core per held slot, each dispatched slot job released exactly
                                 once, park registers set only while empty
 ``rtl/pad/hce_pad_sess.sv``     the engine's session control (see "Changes in the framing,
-                                core and squeeze units")
+                                core and squeeze units"), with ``hce_pad_sess_cnt.sv`` (the
+                                commit's byte count, in chunks)
 ``rtl/disp/hce_disp_slots.sv``  the dispatcher's slot table, park registers and affinity
                                 counters (see "Serialization against jobs in flight")
 ``syn/ctx/``                    synthesis of ``hce_ctx`` alone (``bash syn/ctx/run.sh``)
@@ -553,8 +554,7 @@ Framing unit (:doc:`pad`)
   * ``OP_FINAL`` segments: the replayed partial block and ``MSG``, then those of the one-shot
     job after its message (``RENC`` and ``PAD`` for KMAC; ``PAD``; the HMAC outer pass with
     the key fetched again). ``OP_INIT`` segments: those of the one-shot job up to and
-    including ``MSG``. As built: the unkeyed modes (SHA-2, SHA-3, SHAKE, cSHAKE); KMAC,
-    KMACXOF and HMAC sessions are refused (``ST_BAD_MODE``). A cSHAKE ``OP_INIT`` with N or S
+    including ``MSG`` (keyed sessions: "Keyed sessions" below). A cSHAKE ``OP_INIT`` with N or S
     frames bytepad(encode_string(N) || encode_string(S), rate) as the one-shot job does; the
     framer counts the prefix's bytes apart (``pre_bytes_i``, the segments' byte counts, no
     division) and takes its tail decisions from the message's first byte on, and when the
@@ -616,6 +616,45 @@ Key load count
   reset to 0, wrapping). ``OP_INIT`` stores the count; C3 compares it. From its C3 check to its
   commit a keyed part is a user of its key slot for the key store: a zeroization then waits
   for it or ends it with ``ST_KEY_ZEROIZED``, as for ``OP_MAC``.
+As built
+  * The dispatcher carries ``FLAG_HMAC`` of an ``OP_INIT`` to the engine as ``eng_job_t.hmac``
+    (the descriptor check no longer refuses keyed parts); a later part learns that its session
+    is keyed, and its key slot and load count, from the restore response's header, and the
+    session control hands the framing unit the part's key slot in the header
+    (``eng_job_t.key_slot``) and the key request in ``sess_cfg_t`` (``key``, ``key_hold``,
+    ``key_sess``, ``key_gen``, ``hmac``).
+  * The framing unit sends the part's key request after the hand-over, so after C3, from the
+    same states as an ``OP_MAC`` job (``LS_KREQ``, ``LS_KRSP``): a FETCH for a keyed
+    ``OP_INIT`` and for an HMAC ``OP_FINAL`` (its outer key block), a HOLD for every other part
+    of a keyed session. Every request of a part after its ``OP_INIT`` carries
+    ``key_req_t.sess`` and the session's load count: the key store answers ``ST_KEY_CHANGED``
+    if the slot was loaded or zeroized since the ``OP_INIT`` (a change after the context
+    store's C3) and ``ST_KEY_ZEROIZED`` while a zeroization of the slot is under way, so that
+    the key is never taken from a slot that has changed. A ``ST_OK`` answer makes the engine
+    a user of the key slot until the part's status leaves the engine, after its commit or
+    clear. The framing unit and the squeeze unit apply a zeroization notice to the part as to
+    an ``OP_MAC`` job (:doc:`keys`, "As built"): one that reaches the part before its release
+    point cuts it with ``ST_KEY_ZEROIZED`` and no output; a later one (a part with no core pass:
+    after the end of its pass) waits for the part's end, its commit or clear included.
+  * An ``OP_UPDATE``, ``OP_FINAL`` or ``OP_SQUEEZE`` that ends with ``ST_KEY_CHANGED`` or
+    ``ST_KEY_ZEROIZED`` after a restore that passed asks for a clear: the session ends and its
+    slot is zeroized. The same statuses of an ``OP_INIT`` end it with a release (the slot as it
+    was); any other key status of the part's own request (``ST_KEY_EMPTY``,
+    ``ST_KEY_POLICY``, ``ST_ECC_KEY``) too.
+  * HMAC ``OP_INIT``: the pass frames the key block HKEY (K0 XOR ipad, one whole block) and
+    the message with no padding; the framer counts the key block's bytes with the message's
+    for its tail decisions, so that the tail (to the save buffer) holds message bytes only and
+    the key never enters the slot; the session's byte count starts at the block size. Such a
+    part always has a core pass. HMAC ``OP_FINAL``: its first pass continues the inner hash
+    (restored state, replayed partial block, the padding's length from the count with the key
+    block) and feeds its digest back as the ``OP_MAC`` inner pass does; the outer pass (HKEY
+    with opad, the digest, its own length) starts from the IV.
+  * KMAC and KMACXOF ``OP_INIT``: HDR, HDR2, S, FILL1, KHDR, KEY, FILL2 and the message with no
+    padding and no right_encode(L) (``lane_cfg_t.renc_en``), the two bytepad prefixes counted
+    apart by the framer (``pre_bytes_i``); ``OP_UPDATE`` and ``OP_SQUEEZE`` add no key or
+    encoding segment, ``OP_FINAL`` adds RENC and PAD (0x04).
+  * The key register of the framing unit is cleared at the end of each part; a HOLD's
+    response carries no key byte.
 
 Reliability and scrubbing
 -------------------------
@@ -761,7 +800,41 @@ with the park registers and the affinity counters (read as ``PERF_CTX_MULTI`` an
 ``PERF_CTX_RESIDENT``), the descriptor checks M1 and M2 and the spreading of parts over the
 cores in the dispatcher, one ``hce_ctx`` in eclk at the top level attached to every engine,
 the checkers ``dv/assert/hce_ctx_chk.sv`` and ``dv/assert/hce_disp_slots_chk.sv`` and their
-bind files (listed in ``dv/assert/all.f``).
+bind files (listed in ``dv/assert/all.f``). Keyed sessions: the session control's key
+request fields, the framing unit's keyed parts (``hce_pad_seq``, ``hce_pad_dec``,
+``hce_pad_key``, ``hce_pad_lane``), the key store's session checks (``hce_keys_use``) and the
+dispatcher's ``eng_job_t.hmac``; the engine port checker allows one key request per session
+part.
+
+Run on the revision with keyed sessions, each with ``HCE_SUITE=full HCE_SEED=1
+HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2 -p no:cacheprovider dv/top/test_top.py``
+and the groups' test identifiers, every checker bound, both configurations:
+
+* ``ctx_keyed`` (``HceCtxKeyedTest``): passed. Secure-boot: 64 sessions, 370 parts, 52
+  session outputs equal to the standard library's hmac and the openssl command line, 12 (KMAC
+  keys under 4 bytes) equal to the context model's, every record as the model gives; the key
+  change: ``ST_KEY_CHANGED`` and then ``ST_CTX_INVALID`` on the reloaded key slot's session,
+  the other key slot's session right; 114,259 aclk cycles of the test's 150,000. Datacenter-
+  RoT: 363 parts, 59 outputs against the libraries and 5 against the model, the key change as
+  above, 42,599 aclk cycles.
+* ``ctx_squeeze_keyed`` (``HceCtxSqueezeKmacxofTest``): passed; KMACXOF128/256 sessions with
+  ``FLAG_KEEP_CTX`` and ``OP_SQUEEZE`` parts, the joined pieces equal to one long ``openssl
+  mac`` KMACXOF output: 5 outputs of 4 sessions (Secure-boot), 33 of 32 (Datacenter-RoT).
+* ``ctx_smoke``, ``ctx``, ``ctx_sqz_pos``, ``ctx_abort_keep``, ``ctx_abort_parts``,
+  ``ctx_abort_noblock``, ``ctx_abort_clear``, ``ctx_abort_restore``, ``ctx_abort_commit``,
+  ``ctx_abort_phases``, ``mac``, ``keys`` and ``key_zeroize_window``: passed but for the
+  expected failures (``HceCtxPrefixTest`` on both, ``HceCtxResetTest`` and
+  ``HceCtxAbortNoblockSqueezeTest`` on Datacenter-RoT): 28 passed and 1 expected failure on
+  Secure-boot, 26 and 3 on Datacenter-RoT; ``top_ctx_update_cycles`` (``ctx_smoke``) 1,448
+  aclk cycles with and without affinity at Secure-boot, 1,442 at Datacenter-RoT.
+* ``dv/ctx`` (``-k seed1``: ``test_ctx`` and ``test_disp_slots`` at both sizes, ``test_sess``
+  with 4 and 64 slots, ``test_sess_sqz_pos``, ``test_sess_abort`` with CTRL.ABORT and the
+  queue abort): 9 passed.
+Not run on this revision: seeds 2 and 3, ``ctx_perf``, ``ctx_ecc``, ``ctx_rderr``,
+``ctx_qdisable_noblock`` and the other top-level groups, the engine bench (``dv/engine``), a
+synthesis of the changed framing unit and key store. No test zeroizes or loads a key slot
+while a keyed part runs (only between parts, C3) or aborts a keyed part: the statuses of
+"Keyed sessions", "As built" for those cases are not run.
 
 Run on the revision with the one abort rule of "Abort of a part" (seed 1):
 
@@ -1002,8 +1075,9 @@ yet, and the top-level queue model does not model sessions.
 Not built yet
 -------------
 
-* Keyed sessions (HMAC, KMAC, KMACXOF: the key store's load count is not attached either):
-  ``ST_BAD_MODE``. (``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` and cSHAKE sessions are built.)
+* After the commit of a keyed ``OP_INIT`` or ``OP_UPDATE`` the core still holds the
+  session's inner state until its next pass (there is no path that reads it out); the save
+  buffer is zeroized after the commit and the slot after the session's end.
 * Prefix reads (``SEQ_PRE_CTX``): built in the store and tested there, no sequencer attached.
 * The scrub port, the error reports and the injection levels are not attached to a RAS unit
   at the top level (idle inputs there); the completion's ``detail`` field does not carry the

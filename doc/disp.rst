@@ -29,7 +29,8 @@ input        manager's job port, ahead of the input register, and the job's clas
              another such chain job and never goes as a lone lane job), a part of a
              multi-part session, or another core job; ``FLAG_FENCE``. A SHA-256 plain-form
              ``OP_TREE`` job without ``FLAG_NO_PAIR`` is marked ``eng_job_t.split`` (it runs
-             in both lanes of its core, :doc:`seq`). The checked job record
+             in both lanes of its core, :doc:`seq`); an ``OP_INIT`` with ``FLAG_HMAC`` is
+             marked ``eng_job_t.hmac`` (an HMAC session, :doc:`ctx`). The checked job record
              (``disp_job_t``) is registered in ``hce_reg_slice``, so that the pick reads only
              registered check results; from there it enters the window, or goes straight to
              the issue stage when it may go at once (a part always enters the window first).

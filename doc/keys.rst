@@ -104,7 +104,10 @@ mode bit or no queue bit set is loaded and can never be used (a way to park a sl
 Checks of a FETCH request, in order, from the slot state flops in one registered stage:
 ``valid`` = 0 or ``closing`` = 1: ``ST_KEY_EMPTY``; the request's mode bit 0: ``ST_KEY_POLICY``;
 the request's queue bit 0: ``ST_KEY_POLICY``. A refused request reads no RAM word and returns
-a zero key. A HOLD is checked for ``valid``, ``closing`` and its load count only: the policy
+a zero key. A request of a keyed session part after its OP_INIT (``key_req_t.sess``: every
+HOLD, and the FETCH of an HMAC OP_FINAL) is checked first against the session's load count:
+``closing`` = 1: ``ST_KEY_ZEROIZED``; ``valid`` = 0 or another ``gen``: ``ST_KEY_CHANGED`` (both
+end the session, :doc:`ctx`, "Keyed sessions"). A HOLD is checked for that only: the policy
 cannot change without a load, which advances the count. A request with a slot index at or
 above ``NumKeys`` never reaches the key store (dispatcher check 6, ``ST_BAD_FIELD``).
 
@@ -191,8 +194,9 @@ Request (``key_req_t``, one per engine, valid/ready, from the framing unit)
   Slot, mode, lane, and three fields that ``key_req_t`` gains with the RTL (an edit of
   existing package lines not made here): ``queue`` (the job's queue, for the policy),
   ``kind`` (``key_use_e``: FETCH returns the key; HOLD, for a keyed session part that needs no
-  key bytes, registers the engine as a user and returns none) and ``gen`` (a HOLD's load
-  count from the session's header: another count is ``ST_KEY_CHANGED``). Every OP_MAC job and
+  key bytes, registers the engine as a user and returns none), ``sess`` (a part after its
+  session's OP_INIT) and ``gen`` (with ``sess``, the load count from the session's header:
+  another count is ``ST_KEY_CHANGED``, "Policy"). Every OP_MAC job and
   every keyed OP_INIT sends a FETCH; a keyed OP_UPDATE, OP_SQUEEZE and a KMAC OP_FINAL send a
   HOLD after their check C3; an HMAC OP_FINAL sends a FETCH for the outer key block.
 Service
@@ -405,7 +409,8 @@ Changes the other units need (made with the RTL, in their documents)
     to zero.
   * Core (:doc:`core`): zeroization of the bank, chaining, block buffer and precompute
     registers at the end of a cut pass, and their reset to zero.
-  * Context store (:doc:`ctx`): keyed parts send a HOLD after C3; the key gen read as today.
+  * Context store (:doc:`ctx`): keyed parts send a HOLD after C3 (built, from the framing
+    unit after the restore response); the key gen read as today.
   * CSR block and integration guide: the key range, AxPROT checks, ``key_op_i`` and the done
     report ports, the policy word of this document (the integration guide names bit 24 HMAC
     today); the architecture's crossing table (the key port crosses by the intake register's
@@ -445,6 +450,13 @@ What the RTL does where this document's text above says otherwise, with the reas
   job with ``ST_KEY_ZEROIZED``, ``out_bytes`` 0 and no byte written (during the key request,
   the inner pass, the last key-dependent block, or the output held in the squeeze unit); one
   after it waits for the job, which writes its whole, correct output with ``ST_OK``.
+* Keyed session parts (:doc:`ctx`, "Keyed sessions"). Their user register is set by the
+  part's FETCH or HOLD, after the context store's C3, and ends with the part's status, which
+  leaves the engine after its commit or clear. Their release is the framing unit's and the
+  squeeze unit's as for ``OP_MAC``: for an OP_INIT or OP_UPDATE, which writes no output, the
+  squeeze unit's capture of its last pass (a part with no core pass: the end of its pass), not
+  the start of its commit; a zeroization after it waits for the commit and the part's status,
+  and the session's next part then ends ``ST_KEY_CHANGED``.
 * One user per engine. The user register of an engine is set by a ``ST_OK`` response and
   cleared by the end of that job (its status leaving the engine, matched by job identity). An
   engine whose user register is valid is not granted another key request until then, so a
@@ -528,8 +540,9 @@ cleared, the formerly locked slot loaded again and used); CTRL.ABORT of MAC jobs
 queue, after which a zeroization of their slot reports within 20,000 cycles (no user register
 left set) and keys work again. Not run: a reset of either domain under MAC traffic, an abort
 timed to land exactly while a key request is out (the aborts land at random points), an
-uncorrectable key word (no injection is attached), the scrub port, HOLD requests (no unit
-sends them yet), the key request latency (not measured). KMAC keys of 0 to 3 bytes have no
+uncorrectable key word (no injection is attached), the scrub port, the key request latency
+(not measured). HOLD requests and the session checks of a request are run by the top-level
+groups ``ctx_keyed`` and ``ctx_squeeze_keyed`` (:doc:`ctx`, "Built and run"). KMAC keys of 0 to 3 bytes have no
 independent implementation; the model's own sponge is their reference. Also run after the
 change, both configurations unless noted: the top-level groups ``traffic``, ``errors``,
 ``reset``, ``aclk_reset`` (expected failure, as before), ``eclk_reset``, ``control``,
@@ -584,7 +597,6 @@ Not built yet
 * The core's datapath registers and the squeeze unit's capture register are not reset
   flops: they are cleared in the first cycle after the engine-domain reset (below, "As
   built"), not by the reset itself.
-* The scrubber's write-back, the RAS unit's attachment (scrub, error words, injection) and the
-  context store's HOLD requests.
+* The scrubber's write-back and the RAS unit's attachment (scrub, error words, injection).
 * The Yosys check that the fan-in cone of ``s_axil_rdata_o`` holds no key register: the read
   multiplexer has no such input by construction (``hce_csr_key``), not checked by a tool.

@@ -30,9 +30,12 @@ hce_pad_key.sv         Lane 0's key request and key register with the SEG_KHDR b
                        sequencer).
 hce_pad_sqz_cmd.sv     The squeeze command port: lane choice, held lane and command fields (in
                        the sequencer).
+hce_pad_core_cmd.sv    The core command port: lanes of the command (shared, held), its fields
+                       and a session part's start (in the sequencer).
 hce_pad_dec.sv         Header checks and the pass configuration of one lane (combinational,
                        two instances in the sequencer).
-hce_pad_sess.sv        The engine's session control (:doc:`ctx`, "Framing unit").
+hce_pad_sess.sv        The engine's session control (:doc:`ctx`, "Framing unit"); the commit's
+                       byte count in hce_pad_sess_cnt.sv.
 hce_pad_lane.sv        One lane: segment sequencer, byte sources (stream, key, headers, inner
                        digest), stream tracking, lane status.
 hce_pad_pack.sv        Byte packer: chunks of 0 to 8 bytes in, 64-bit words out (two stages).
@@ -81,7 +84,10 @@ Port group               Contract
                          not-full flag. The whole stream up to ``last`` is always consumed,
                          also when the job fails.
 ``key_req_*``            One request per OP_MAC job (slot, mode, lane 0, the job's identity
-                         ``id`` with its queue for the policy, ``kind`` FETCH, ``gen`` 0);
+                         ``id`` with its queue for the policy, ``kind`` FETCH, ``sess`` 0,
+                         ``gen`` 0) and per part of a keyed session (a FETCH for OP_INIT and
+                         an HMAC OP_FINAL, a HOLD otherwise; after OP_INIT with ``sess`` 1
+                         and the session's load count, :doc:`ctx`, "Keyed sessions");
                          held until taken. The key store matches the job's release (its final
                          squeeze command, ``hce_engine`` ``key_release_o``) and end (its
                          status) by ``id`` (:doc:`keys`, "As built").
@@ -224,6 +230,12 @@ KMAC, KMACXOF (128, 256)           HDR, HDR2, S, FILL1, KHDR, KEY, FILL2, MSG, R
 HMAC inner pass                    HKEY (ipad), MSG, PAD (0x80, zeros, length)
 HMAC outer pass                    HKEY (opad), FB, PAD (0x80, zeros, length)
 Failed or OP_NOP lane              PAD with SHA-256 framing, output suppressed
+Session OP_INIT, OP_UPDATE         the segments above up to MSG (HMAC OP_INIT: HKEY with
+                                   ipad, MSG; OP_UPDATE: MSG), no padding, the bytes past
+                                   the last whole block to the save buffer
+Session OP_FINAL                   MSG (partial block replayed ahead of it), then the
+                                   segments above after MSG (KMAC: RENC, PAD; HMAC: PAD,
+                                   then the outer pass with the key fetched again)
 =================================  ==========================================================
 
 A segment of length 0 is skipped (empty N, S, message or key). The stream segments N, S and
@@ -486,11 +498,11 @@ an expected failure there). Not run: seeds 2 and 3, a synthesis of the changed f
 What is not built
 -----------------
 
-* Multi-part sessions: OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE and OP_CLEAR of the unkeyed
-  modes (cSHAKE included) run through the session control (``hce_pad_sess``, the context
-  store microarchitecture), which restores the byte count and replays the partial block, with
-  ``FLAG_KEEP_CTX``; keyed sessions (HMAC, KMAC, KMACXOF) are not built. Chain and tree jobs do not pass through this unit: the
-  chain and tree sequencer runs them.
+* (Built: multi-part sessions: OP_INIT, OP_UPDATE, OP_FINAL, OP_SQUEEZE and OP_CLEAR of
+  every mode, cSHAKE and the keyed sessions (HMAC, KMAC, KMACXOF) included, run through the
+  session control (``hce_pad_sess``, the context store microarchitecture, "Keyed sessions"),
+  which restores the byte count and replays the partial block, with ``FLAG_KEEP_CTX``.) Chain
+  and tree jobs do not pass through this unit: the chain and tree sequencer runs them.
 * HMAC keys longer than the block: a key slot holds at most 64 bytes, which is never longer
   than a SHA-2 block (64 or 128 bytes), so the hash-the-key step of FIPS 198-1 section 4 never
   applies and is not built (``sqz_cmd_t.feedback`` is used only for the inner digest).

@@ -54,8 +54,11 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   failing word in the record's detail); the dispatcher checks every chain and tree field
   before any read.
 - Context store and multi-part sessions (doc/ctx.rst): 64 (Datacenter-RoT) or 4 (Secure-boot)
-  slots of SECDED SRAM (ASAP7 macros), OP_INIT, OP_UPDATE, OP_FINAL and OP_CLEAR for the
-  unkeyed SHA-2, SHA-3, SHAKE and cSHAKE modes, OP_FINAL with FLAG_KEEP_CTX and any number of
+  slots of SECDED SRAM (ASAP7 macros), OP_INIT, OP_UPDATE, OP_FINAL and OP_CLEAR for every
+  mode: SHA-2, SHA-3, SHAKE, cSHAKE and the keyed sessions HMAC-SHA2, KMAC and KMACXOF (the
+  key fetched at OP_INIT and, for HMAC's outer pass, at OP_FINAL, never stored in the slot;
+  the key slot's load count checked at every later part, ST_KEY_CHANGED, and every keyed part
+  a user of its key slot for zeroization), OP_FINAL with FLAG_KEEP_CTX and any number of
   OP_SQUEEZE parts continuing an XOF from its saved squeeze position (packed output beats from
   any position), restore and commit over the core's restore and state read ports with the
   partial block replayed and the 128-bit byte count loaded, one holder per slot with
@@ -286,16 +289,22 @@ Chain and tree sequencer (doc/seq.rst):
 Context store and sessions (doc/ctx.rst):
 - `top_ctx_update_cycles` is 1,440 aclk cycles with affinity and 1,441 without at
   Datacenter-RoT (no specification limit; the design budget in doc/ctx.rst is 1,435).
-- The slot's byte count of a cSHAKE session leaves out the bytepad prefix (doc/ctx.rst says it
-  includes it); nothing reads it for Keccak modes.
+- The slot's byte count of a cSHAKE, KMAC or KMACXOF session leaves out the bytepad prefixes
+  (doc/ctx.rst says it includes them); nothing reads it for Keccak modes. An HMAC session's
+  count includes its key block, as the inner hash's length field needs.
 - The dispatcher's affinity hint takes an output part with `FLAG_KEEP_CTX` as the end of its
   session, so the next `OP_SQUEEZE` restores from the slot (a lost skip, not a wrong result).
 - A commit still holds the context RAM port while it waits for the core to be idle (bounded
   only because the core is idle at a commit), and no top-level test makes a restore stall
   long enough to give up the port (`c_restore_paused` is hit by the context store bench
   only).
-- `top_ctx_update_cycles` at Secure-boot is 1,445 aclk cycles with and without affinity
-  (`HceCtxSmokeTest`, seed 1).
+- `top_ctx_update_cycles` at Secure-boot is 1,448 aclk cycles with and without affinity
+  (`HceCtxSmokeTest`, seed 1; 1,442 at Datacenter-RoT).
+- Keyed sessions: after the commit of a keyed OP_INIT or OP_UPDATE the core keeps the
+  session's key-dependent inner state until its next pass (no path reads it out; the save
+  buffer and, at the session's end, the slot are zeroized). No test zeroizes or loads a key
+  slot, or aborts, while a keyed part runs: only the key change between parts (C3) is run
+  (doc/ctx.rst, "Keyed sessions").
 - `ctx-abort-noblock-budget`: At Datacenter-RoT `grp_ctx_abort_noblock` needs more aclk
   cycles than its simulation's budget (`SIM_CYCLES` 180,000 for the group's three cases):
   its last case, `HceCtxAbortNoblockSqueezeTest`, starts with 37,228 cycles left and ends by
