@@ -826,7 +826,8 @@ and the groups' test identifiers, every checker bound, both configurations:
   expected failures (``HceCtxPrefixTest`` on both, ``HceCtxResetTest`` and
   ``HceCtxAbortNoblockSqueezeTest`` on Datacenter-RoT): 28 passed and 1 expected failure on
   Secure-boot, 26 and 3 on Datacenter-RoT; ``top_ctx_update_cycles`` (``ctx_smoke``) 1,448
-  aclk cycles with and without affinity at Secure-boot, 1,442 at Datacenter-RoT.
+  aclk cycles with and without affinity at Secure-boot, 1,442 at Datacenter-RoT, the same as
+  on the revision before keyed sessions (``ctx_smoke`` run on both).
 * ``dv/ctx`` (``-k seed1``: ``test_ctx`` and ``test_disp_slots`` at both sizes, ``test_sess``
   with 4 and 64 slots, ``test_sess_sqz_pos``, ``test_sess_abort`` with CTRL.ABORT and the
   queue abort): 9 passed.
