@@ -1,6 +1,5 @@
 // Key store requests (eclk): engine arbiter, policy check, key word reads, the response
 // register and the user register of each engine.
-//
 // Function: grants one engine's key request at a time (hce_arb_rr; an engine whose user
 // register is valid is not granted until that job has ended), checks it against the slot state
 // flops in one registered stage (a session part's request: closing ST_KEY_ZEROIZED, another
