@@ -226,8 +226,9 @@ Port group (per engine n)   Contract
                             address), lowest priority.
 ``ctx_ras_err_*``           ``ctx_err_t`` pulses to the RAS unit: corrected or uncorrectable,
                             RAM word address, and whether a job or the scrubber read it.
-``ras_ctx_inj_single``,     Injection levels to ``hce_secded_ram`` (one or two flipped bits on
-``ras_ctx_inj_double``      the next writes, :doc:`common`).
+``ras_ctx_inj_*``           Injection levels and codeword masks of the RAS unit's injector
+                            (next functional write, next read; :doc:`common`, :doc:`ras`),
+                            and the done pulse ``ctx_ras_inj_done_o``.
 ==========================  ==================================================================
 
 The types are in ``hce_pkg`` ("Context store"). The core ports exist (:doc:`core`); the others
@@ -635,8 +636,14 @@ Reliability and scrubbing
   scrubber is reported and left as it is: the slot's owner learns of it as ``ST_ECC_CTX`` at
   its next part. The scrubber walks slots that are not valid too once the zero fill after
   reset has finished (their words are then codewords of zero).
-* Injection: ``ras_ctx_inj_single`` and ``ras_ctx_inj_double`` flip one or two bits of each
-  word written while they are high; the RAS unit raises them for one commit.
+* Injection: while ``ras_ctx_inj_wr_i`` is high the next functional write (an engine's commit
+  or slot clear, or a scrub write-back) stores its codeword XOR ``ras_ctx_inj_wmask_i``; while
+  ``ras_ctx_inj_rd_i`` is high the next read is decoded XOR ``ras_ctx_inj_rmask_i``; either
+  pulses ``ctx_ras_inj_done_o``, which ends the RAS unit's command. The zero fill after reset
+  never takes a write injection ("Reset"): the store holds the RAM's write level low in every
+  cycle where the fill runs and the port is free (the only cycles in which the fill writes; an
+  engine's RAM operations start the cycle after its grant), a qualifier of three registers, so
+  a command armed during the fill stays armed until a session or the scrubber writes.
 
 Reset
 -----
@@ -649,7 +656,8 @@ served meanwhile. The fill skips the 49 session words of a slot whose valid flag
 commit wrote them after the reset, and writing zeros over them would destroy that session
 (the first text of this section missed this). It still writes words 49 to 63 of such a slot,
 and an ``OP_INIT`` commit writes all 49 session words (see "Commit"), so the scrubber, which
-starts after the fill, only ever reads codewords. The
+starts after the fill, only ever reads codewords. The fill is the RAM's initialization, not a
+functional write: it takes no injection ("Reliability and scrubbing"). The
 dispatcher's slot table and resident registers are reset with ``arst_ni``. The context store
 is reset with the engines, by either domain's reset (``rst_ni`` is the engines' reset, the AND
 of the synchronized ``erst_ni`` and ``arst_ni``), so each domain may be reset alone

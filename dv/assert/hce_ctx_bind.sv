@@ -1,8 +1,8 @@
 // Binds the context store checker to every hce_ctx and the valid/ready checker to each
 // engine's request, response, restore-word and partial-word streams.
 //
-// Function: hce_ctx_chk on the port arbitration, RAM operations, valid flags, held slots and
-// restore word order of hce_ctx (bound by name); hce_hs_chk on four streams of every
+// Function: hce_ctx_chk on the port arbitration, RAM operations, injection, valid flags, held
+// slots and restore word order of hce_ctx (bound by name); hce_hs_chk on four streams of every
 // hce_ctx_eng. Latency and handshakes: none.
 
 bind hce_ctx hce_ctx_chk #(
@@ -24,6 +24,7 @@ bind hce_ctx hce_ctx_chk #(
     .zf_wr_i      (zf_wr),
     .scr_rd_i     (scr_rd),
     .scr_wb_i     (scr_wb),
+    .inj_wr_i     (ctx_inj_wr),
     .flag_set_i   (eng_flag_set),
     .flag_clr_i   (eng_flag_clr),
     .flags_i      (flags_q),

@@ -5,7 +5,8 @@
 // engine, RAM operations, flag updates and the done pulse only from the port holder (from its grant
 // cycle on); per engine, the restore words of a transfer numbered 0, 1, ... with last on word 7
 // (SHA-2) or 24 (Keccak) and no partial word while state words are still owed; an abort of the
-// engine ends its restore (no word of it offered after the abort cycle). Input-only. Latency
+// engine ends its restore (no word of it offered after the abort cycle); no write injection
+// mask at the RAM on a zero fill write. Input-only. Latency
 // and handshakes: none. No property is checked at the first clock edge, where a simulator may see
 // the random initial values before the reset and the inputs are driven.
 
@@ -34,6 +35,7 @@ module hce_ctx_chk #(
     input wire logic zf_wr_i,
     input wire logic scr_rd_i,
     input wire logic scr_wb_i,
+    input wire logic inj_wr_i,  // write injection level at the RAM
     // Valid flag updates
     input wire logic [NumEng-1:0] flag_set_i,
     input wire logic [NumEng-1:0] flag_clr_i,
@@ -66,6 +68,12 @@ module hce_ctx_chk #(
       {eng_rd_i, eng_wr_i, zf_wr_i, scr_rd_i, scr_wb_i}
   ))
   else $error("more than one context store RAM operation in a cycle");
+
+  // The zero fill is the RAM's initialization, not a functional write: it never takes an
+  // injection, which stays armed for the next commit, clear or scrub write-back.
+  a_no_inj_fill :
+  assert property (@(posedge clk_i) disable iff (chk_off) zf_wr_i |-> !inj_wr_i)
+  else $error("context store zero fill write with an injection mask");
 
   a_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(port_gnt_i))

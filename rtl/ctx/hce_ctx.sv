@@ -7,7 +7,8 @@
 // uncorrectable read is reported to the RAS unit. Slots are never readable outside eclk.
 // Latency: a transfer is granted in the cycle its engine asks, on an idle port; the
 // arbiter bounds a transfer's wait to NumEng - 1 others; see hce_ctx_eng per transfer. Zero
-// fill: NumCtx x 64 free cycles after reset. Scrub: 3 cycles, 4 with a write-back.
+// fill: NumCtx x 64 free cycles after reset; a write injection is never applied to a fill write.
+// Scrub: 3 cycles, 4 with a write-back.
 // Handshakes: per engine as hce_ctx_eng; scrub valid/ready; error reports are pulses.
 
 `default_nettype none
@@ -379,9 +380,19 @@ hce_pkg::CTX_WORD_W
   logic [CTX_WORD_W-1:0] ram_wdata;
   logic                  scr_rd;
   logic                  scr_wb;
+  logic                  zf_only;  // the fill is the only source that can write this cycle
+  logic                  ctx_inj_wr;  // write injection level at the RAM
 
   assign scr_rd = scr_take;
   assign scr_wb = (scr_state_q == SCR_WB) && scr_corr_q;
+
+  // A write injection is taken only by a functional write (an engine's commit or slot clear, or
+  // a scrub write-back), never by the zero fill, so a command armed during the fill stays armed
+  // until a session writes. The fill writes only on a free port, where no engine holds it and
+  // no scrub runs; engine operations start the cycle after their grant. The qualifier is
+  // therefore taken from registers only (fill active, holder, scrub state), off the arbiter.
+  assign zf_only = zf_active_q && port_free;
+  assign ctx_inj_wr = ras_ctx_inj_wr_i && !zf_only;
 
   always_comb begin : ram_port_mux
     ram_rd_en    = scr_rd;
@@ -422,7 +433,7 @@ hce_pkg::CTX_WORD_W
       .rd_corr_o  (ram_rd_corr),
       .rd_uncorr_o(ram_rd_uncorr),
       .err_addr_o (ram_rd_addr),
-      .inj_wr_i   (ras_ctx_inj_wr_i),
+      .inj_wr_i   (ctx_inj_wr),
       .inj_wmask_i(ras_ctx_inj_wmask_i),
       .inj_rd_i   (ras_ctx_inj_rd_i),
       .inj_rmask_i(ras_ctx_inj_rmask_i),
