@@ -309,7 +309,11 @@ Reset
 ``erst_ni`` (engine domain): the slot state flops, the user registers and the response
 register reset to zero; the RAM is zero-filled (one write per cycle, 128 cycles at
 Datacenter-RoT, 16 at Secure-boot) before the first operation is taken and before the
-scrubber's walk starts; requests in that time answer ``ST_KEY_EMPTY``. An operation in flight
+scrubber's walk starts; requests in that time answer ``ST_KEY_EMPTY``. The fill is the RAM's
+initialization, not a functional write: the write injection level to the RAM is held low while
+it runs (the fill flag is a register), so an INJ_KEY write command armed meanwhile stays armed
+until the first load, zeroization or scrub write-back (:doc:`ras`, "Injection"); the same holds
+for the fill after a wipe. An operation in flight
 gets its report from the intake, refused with ``KEY_REF_RESET`` ("Operations"). ``arst_ni`` (bus domain
 alone): the intake register, the CSR staging registers and the done report reset; the eclk
 side sees the bus reset as a level through ``hce_sync_2ff`` and zeroizes every slot (each

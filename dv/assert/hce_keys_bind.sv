@@ -27,6 +27,8 @@ bind hce_keys hce_keys_chk #(
     .use_user_valid     (use_user_valid),
     .ram_wr_en          (ram_wr_en),
     .ram_rd_en          (ram_rd_en),
+    .e_ready_q          (e_ready_q),
+    .key_inj_wr         (key_inj_wr),
     .use_rd_req         (use_rd_req),
     .e_start            (e_start),
     .e_op_idle          (e_op_idle),

@@ -4,9 +4,10 @@
 // request (eclk, through hce_hs_chk); at most one engine granted and one response per cycle;
 // the response bus zero outside its pulse and its key zero on every status but ST_OK; no RAM
 // read in a cycle with a RAM write; a key word read only for a fetch that passed its checks;
-// an operation started only while none is in flight; a user register holds its job from its
-// ST_OK response to its end (the zeroize notice only for a user). Cover points: a ST_OK key, a
-// refused request, a zeroize notice, an operation waiting for a user to end.
+// an operation started only while none is in flight; no write injection mask at the RAM on a
+// zero fill write; a user register holds its job from its ST_OK response to its end (the
+// zeroize notice only for a user). Cover points: a ST_OK key, a refused request, a zeroize
+// notice, an operation waiting for a user to end.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -36,6 +37,8 @@ module hce_keys_chk #(
     // RAM port and operations
     input wire logic                              ram_wr_en,            // RAM write
     input wire logic                              ram_rd_en,            // RAM read
+    input wire logic                              e_ready_q,            // zero fill done
+    input wire logic                              key_inj_wr,           // write injection
     input wire logic                              use_rd_req,           // fetch word read
     input wire logic                              e_start,              // operation start
     input wire logic                              e_op_idle,            // no operation
@@ -98,6 +101,9 @@ module hce_keys_chk #(
   a_ram_one_access :
   assert property (@(posedge eclk_i) disable iff (!erst_ni) !(ram_wr_en && ram_rd_en))
   else $error("key RAM read and written in one cycle");
+  a_no_inj_fill :
+  assert property (@(posedge eclk_i) disable iff (!erst_ni) ram_wr_en && !e_ready_q |-> !key_inj_wr)
+  else $error("key store zero fill write with an injection mask");
   a_fetch_read_granted :
   assert property (@(posedge eclk_i) disable iff (!erst_ni) use_rd_req && !ram_wr_en |-> ram_rd_en)
   else $error("key fetch read request not issued on a free RAM port");

@@ -6,7 +6,8 @@
 // against the slot state flops and the key RAM (hce_secded_ram, one port, words {slot, word}),
 // draining the slot's users; hce_keys_use answers the engines' key requests. After the engine
 // reset the RAM is zero-filled (one word a cycle) before the first operation; requests in that
-// time find every slot empty. A reset of the bus domain alone wipes every slot and refills.
+// time find every slot empty, and a write injection is not applied to a fill write. A reset
+// of the bus domain alone wipes every slot and refills.
 // The slot bit maps (valid, locked) reach aclk through hce_sync_2ff.
 // The scrub port reads one word at the lowest priority of the RAM port and reports its SECDED
 // result; a corrected word is written back from a register at the same priority, unless an
@@ -460,6 +461,13 @@ hce_pkg::KEY_WORD_W
   assign ram_rd_en = (use_rd_req && use_rd_gnt) || scrub_fire;
   assign ram_rd_addr = RamAddrW'(use_rd_req ? use_rd_addr : ras_key_scrub_addr_i);
 
+  // A write injection is taken only by a functional write (a load, a zeroization or a scrub
+  // write-back), never by the zero fill: the command stays armed through the fill. The fill
+  // flag is a register, so the qualifier adds one gate to the injection path.
+  logic key_inj_wr;  // write injection level at the RAM
+
+  assign key_inj_wr = ras_key_inj_wr_i && e_ready_q;
+
   // Word addresses {slot, word} are below Depth, so their bits above the RAM address are zero.
   logic unused_addr_high;
   assign unused_addr_high = ^{op_wr_addr, use_rd_addr, ras_key_scrub_addr_i};
@@ -481,7 +489,7 @@ hce_pkg::KEY_WORD_W
       .rd_corr_o  (ram_rd_corr),
       .rd_uncorr_o(ram_rd_uncorr),
       .err_addr_o (ram_rd_addr_ret),
-      .inj_wr_i   (ras_key_inj_wr_i),
+      .inj_wr_i   (key_inj_wr),
       .inj_wmask_i(ras_key_inj_wmask_i),
       .inj_rd_i   (ras_key_inj_rd_i),
       .inj_rmask_i(ras_key_inj_rmask_i),
