@@ -348,9 +348,14 @@ Injection
 SECDED RAMs
   One INJ_* register per RAM (PREFETCH, RDBUF, WRBUF, CTX, KEY, STACK, ERRLOG), fields
   ``ras_inj_t``: ARM, ON_READ, DOUBLE, BIT0, BIT1, and DONE. Writing ARM = 1 arms the
-  injector; the next access of the chosen kind (ON_READ = 0: the next write of any word of the
-  RAM; 1: the next read) is the injected one, after which ARM reads 0 and DONE reads 1 (DONE:
-  write 1 to clear). A write injection stores the codeword with bit BIT0 (and BIT1 when DOUBLE)
+  injector; the next access of the chosen kind (ON_READ = 0: the next functional write of any
+  word of the RAM; 1: the next read) is the injected one, after which ARM reads 0 and DONE
+  reads 1 (DONE: write 1 to clear). The zero fill after reset, the RAM's initialization, is no
+  functional write: the fills of the context store and the key store never take a write
+  injection, and a command armed while one runs stays armed until the RAM's first functional
+  write (a context slot's commit or clear, a key load or zeroization, a scrub write-back), so
+  that software may arm an injection at any time after reset and see it taken by its own
+  traffic. The other SECDED RAMs have no fill. A write injection stores the codeword with bit BIT0 (and BIT1 when DOUBLE)
   inverted; the error stays in the word until it is rewritten or a scrub writes it back. A read
   injection inverts the bits in the word as decoded for that one read; the RAM keeps the right
   word. A write to an INJ register while ARM is 1 is ignored except ARM = 0, which disarms it.
@@ -409,8 +414,9 @@ Resets and the injection commands
   store's zero fill), not on a core's first job. After a reset of the engine domain alone the
   registers keep their state: a command that still reads ARM 1 is sent again once the eclk
   side is up (``hce_ras_cmd_cdc`` sees it up three eclk cycles after its reset, through
-  ``hce_sync_2ff``) and is applied at the next access of its kind after the reset, once, with
-  DONE; one disarmed during the reset is not. The eclk side is seen down by aclk for every reset
+  ``hce_sync_2ff``) and is applied at the next access of its kind after the reset (a write
+  command after the zero fill, as above), once, with DONE; one disarmed during the reset is
+  not. The eclk side is seen down by aclk for every reset
   while an aclk period is shorter than three eclk periods.
 Parity
   One INJ_PAR register per core, fields ``par_inj_t``: ARM, GROUP (``par_grp_e``), KIND
@@ -755,6 +761,16 @@ Use by the queue model
 Verification plan and status
 ----------------------------
 
+Run after the zero fills of the context store and the key store stopped taking write
+injections (seed 1, every bound checker, ``a_no_inj_fill`` of the context store and key store
+checkers included): ``make lint`` and ``make elab``; on Datacenter-RoT the groups ``ras`` and
+``scrub`` passed (``tc_ras_regs`` and ``tc_scrub_eclk_rams`` included: INJ_CTX armed during the
+fill stays armed, and the scrub case's session commit takes it), but for ``tc_ras_summary``
+("Not built yet": ``PERF ras_injections_run 19 cases limit 26``); on Secure-boot ``ras``,
+``scrub``, ``ctx_ecc``, ``tree_ecc``, ``key_scrub``, ``indep_ras`` and ``ras_arm_reset`` passed
+but for ``tc_ras_summary`` and ``tc_indep_ras_inject`` (its RDBUF, WRBUF and error log cases,
+README ``ras-detail-log``). Not run on this version: seeds 2 and 3, the other groups.
+
 Run after the eclk side of the RAS crossings was reset with the engines and the commands were
 sent through ``hce_ras_cmd_cdc`` (seed 1 unless noted, every bound checker): Verilator
 ``-Wall``, slang and ``make elab`` on Secure-boot; the group ``ras_arm_reset`` (INJ_PAR,
@@ -766,9 +782,7 @@ engine-domain reset) passed on Secure-boot seeds 1, 2 and 3 and on Datacenter-Ro
 Secure-boot, and ``ras``, ``indep_ras``, ``indep_ras_axi``, ``errors``, ``memory``,
 ``aclk_reset``, ``eclk_reset``, ``indep_reset``, ``reset_mac_aclk``, ``reset_mac_eclk``,
 ``control``, ``cpl_atomic`` and ``wr_timeout`` on Datacenter-RoT, where ``tc_ras_regs`` also
-failed: it arms INJ_CTX for the next write while the context store's zero fill after reset
-still runs, and a fill write takes it; the revision before this change fails it the same way
-(README, ``ras-regs-ctx-fill``).
+failed (its INJ_CTX taken by the zero fill, which takes no injection now: see the run above).
 
 Run after the context store, node stack and eclk scrubbers were attached and the failed
 record write was built (Secure-boot, seed 1, tests run with expected failures not excused):

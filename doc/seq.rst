@@ -226,7 +226,9 @@ ECC
   ends the tree job with ``ST_ECC_STACK`` and no output, the completion record's detail naming
   the node stack (``RAS_SRC_STACK``), the core and the failing word; other jobs go on. The
   RAM's injection masks come from the RAS unit's injection registers and apply to node writes
-  and pop reads only (not to scrub accesses), so that an armed injection reaches a job.
+  and pop reads only (not to scrub accesses), so that an armed injection reaches a job. The
+  stack has no fill after reset (a pop reads only words its job pushed, the scrubber only live
+  words), so a write injection is taken by the next push at any time after reset.
 RAS ports (``hce_seq_stack``, passed through ``hce_seq`` to ``hce_engine``, eclk)
   ``ras_stk_inj_wr_i``/``ras_stk_inj_wmask_i`` and ``ras_stk_inj_rd_i``/``ras_stk_inj_rmask_i``
   (codeword-wide masks, levels held by the injector until ``stk_ras_inj_done_o``), the scrub
