@@ -449,8 +449,9 @@ bus reset never completes), ``ctx_abort_commit`` (the aborted part never complet
 complete; Secure-boot: the framing unit's checker ``hce_pad_chk`` ``a_valid_held`` fires
 during the first OP_INIT) and ``ctx_squeeze_keyed`` (keyed sessions not built). On the
 revision with the ERESET detail and the key store's scrub write-back (seed 1),
-``reset_mac_eclk`` passes on both configurations and ``scrub`` on Secure-boot; at
-Datacenter-RoT ``scrub``'s context store case fails (README, ``scrub-ctx-fill``).
+``reset_mac_eclk`` passes on both configurations and ``scrub`` on Secure-boot. Once the zero
+fills took no write injection (:doc:`ras`, "Injection"), ``scrub`` passed on both
+configurations (seed 1).
 
 Output status, injections across one-domain resets, parity detail, key port, pairing rounds
 -------------------------------------------------------------------------------------------

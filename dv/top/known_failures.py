@@ -38,12 +38,10 @@ KNOWN_FAILURES = {
     ("ctx_keyed", "HceCtxKeyedTest", None, None): "ctx-keyed",
     ("ctx_squeeze_keyed", "HceCtxSqueezeKmacxofTest", None, None): "ctx-keyed",
     # Key store and CSR periphery
-    ("scrub", "HceScrubEclkRamsTest", DC, None): "scrub-ctx-fill",
     ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
     # RAS unit
     ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",
-    ("ras", "HceRasRegsTest", DC, None): "ras-regs-ctx-fill",
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     # Engine and dispatcher

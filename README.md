@@ -362,20 +362,6 @@ RAS unit (doc/ras.rst):
   beat's read error status to the retire path.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not
   counted in OVF_COUNT.
-- `scrub-ctx-fill`: At Datacenter-RoT the context store case of `HceScrubEclkRamsTest`
-  (`grp_scrub`, seeds 1 and 2, expected failure) arms INJ_CTX for the next write while the
-  context store's zero fill after reset (4,096 eclk cycles) still runs: a fill write takes the
-  flip, and the case, which expects the session's slot to hold it, fails (seed 1: the CTX walk
-  corrects and logs slot 54, word 11; seed 2: no FIXED and CNT_CTX 0, as for a flip in a word
-  49 to 63 of a slot, which neither the walk nor a session reads); its key store and node
-  stack cases pass, and at Secure-boot (256 fill cycles) all three pass (seeds 1 and 2). The RAS specification
-  ("Injection") gives the flip to the next write of any word of the RAM, the fill's included,
-  as for `ras-regs-ctx-fill`.
-- `ras-regs-ctx-fill`: `HceRasRegsTest` (`grp_ras`, Datacenter-RoT, expected failure) arms INJ_CTX
-  for the next write a few hundred aclk cycles after reset, while the context store's zero fill
-  (4,096 eclk cycles at Datacenter-RoT, 256 at Secure-boot) still runs: a fill write takes the
-  injection (DONE 1, ARM 0) where the test expects the register to stay armed. Seen the same on
-  the revision before the RAS crossings were reset with the engines, seed 1.
 - `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected
   failure: read DMA events name no job (Secure-boot seed 1: a descriptor read with SLVERR is
   logged with job_valid 0), and a later case did not finish within the simulation's budget of
