@@ -40,12 +40,10 @@ KNOWN_FAILURES = {
     ("ctx", "HceCtxResetTest", DC, None): "ctx-reset-budget",
     ("ctx_abort_noblock", "HceCtxAbortNoblockSqueezeTest", DC, None): "ctx-abort-noblock-budget",
     # Key store and CSR periphery
-    ("scrub", "HceScrubEclkRamsTest", DC, None): "scrub-ctx-fill",
     ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
     # RAS unit
     ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",
-    ("ras", "HceRasRegsTest", DC, None): "ras-regs-ctx-fill",
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     ("par_idle_half", "HceParIdleHalfTreeLowTest", None, None): "par-idle-half",
