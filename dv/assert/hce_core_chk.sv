@@ -78,6 +78,13 @@ module hce_core_chk (
     input wire logic [1:0] run_lanes_i,  // job lanes still running
     input wire logic run_idle_i,  // no pass runs (sequencer idle)
     input wire logic kill_half_i,  // a lane abort leaves the other lane running
+    // Chaining loads and register parity injection (internal signals, bound by name)
+    input wire logic iv_load_i,  // the chaining registers load an initial value
+    input wire logic [1:0] iv_half_i,  // ... into these halves
+    input wire logic chain_upd_i,  // a chaining update step (running halves)
+    input wire logic [hce_core_pkg::PAR_GROUPS-1:0] par_hit_i,  // a group applies a flip now
+    input wire logic [1:0] zero_half_i,  // these halves are zeroized now (lane abort)
+    input wire logic [1:0] buf_clear_i,  // these halves of the block buffer are cleared now
     // Datapath registers after a zeroization (internal signals, bound by name)
     input wire logic zero_i,  // the bank, chaining and precompute registers are cleared now
     input wire logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] bank_i,
@@ -520,13 +527,74 @@ module hce_core_chk (
   cover property (@(posedge clk_i) disable iff (!rst_ni) ovl_sha_i && (nxt_lanes_i == 2'b10));
 
   // A zeroization leaves no state: in the cycle after the clear the bank, the chaining words
-  // and both precompute registers are zero (no parity injection armed, which may flip a bit
-  // of a written word).
+  // and both precompute registers are zero (a zeroization takes no parity injection: no lane
+  // reads the value it writes).
   a_zeroized :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      zero_i && (par_inj_i == '0) |=>
-      (bank_i == '0) && (chain_i == '0) && (pre_i == '0) && (dpre_i == '0))
+      zero_i |=> (bank_i == '0) && (chain_i == '0) && (pre_i == '0) && (dpre_i == '0))
   else $error("state left in the core after a zeroization");
+
+  // -----------------------------------------------------------------------------------------
+  // Register parity injection (RAS unit specification, "Injection"): a flip is applied only
+  // at a write of a value that the lane owning the chosen half reads. The half is bit 5 of
+  // BIT; it belongs to job lane h in a SHA-224/256 pass, to lane 0 in any other pass.
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned NGrp = hce_core_pkg::PAR_GROUPS;
+  localparam logic [NGrp-1:0] GrpChain = NGrp'(1) << PAR_GRP_CHAIN;
+  // Groups with a parity bit per half in the core whose words belong to the running pass,
+  // and the block buffer (which also collects a waiting pass's block).
+  localparam logic [NGrp-1:0] GrpRun = GrpChain | (NGrp'(1) << PAR_GRP_PRECOMP) |
+                                       (NGrp'(1) << PAR_GRP_CONST);
+  localparam logic [NGrp-1:0] GrpBuf = NGrp'(1) << PAR_GRP_BLKBUF;
+
+  logic [1:0] own_halves;  // halves of the running lanes
+  logic [1:0] start_lanes;  // lanes that start in this cycle (a promoted or joining pass)
+  logic [1:0] own_start;  // halves of the running or starting lanes
+  logic inj_half;  // the half the command names
+  assign own_halves  = run_w32_i ? run_lanes_i : {2{run_lanes_i[0]}};
+  assign start_lanes = ((ovl_sha_i || join_i) ? nxt_lanes_i : 2'b00);
+  assign own_start   = own_halves | (run_w32_i ? start_lanes : {2{start_lanes[0]}});
+  assign inj_half    = par_inj_i.bit_idx[PAR_BIT_W-1];
+
+  // No load writes the chaining half of a lane that does not run (a lane that joins later
+  // takes its own value from the second set).
+  a_iv_load_own_halves :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      iv_load_i |-> (iv_half_i & ~own_halves) == 2'b00)
+  else
+    $error("initial value loaded into halves %b beside running halves %b", iv_half_i, own_halves);
+
+  // The chaining, precompute and constant registers take a flip only while the half's lane
+  // runs or starts, never in a zeroization or a lane's zeroization of that half, nor in an
+  // abort or zeroization cycle (whose writes may go into a value that is then cleared); the
+  // block buffer never into a half it clears.
+  a_par_inj_own_lane :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      (par_hit_i & GrpRun) != '0 |->
+      own_start[inj_half] && !zero_i && !zero_half_i[inj_half] && (abort_i == '0) && !zeroize_i)
+  else
+    $error(
+        "parity injection of groups %b applied to half %0d outside its lane's use (%b)",
+        par_hit_i,
+        inj_half,
+        own_start
+    );
+
+  a_par_inj_buf_not_cleared :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      (par_hit_i & GrpBuf) != '0 |-> !buf_clear_i[inj_half])
+  else $error("block buffer parity injection applied to half %0d as it is cleared", inj_half);
+
+  // The chaining registers take a flip only at a load of that half or an update step of a
+  // running half: never into a held half.
+  a_par_inj_chain_written :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      (par_hit_i & GrpChain) != '0 |->
+      own_halves[inj_half] && ((iv_load_i && iv_half_i[inj_half]) || chain_upd_i))
+  else $error("chaining parity injection applied to half %0d, not loaded or updated", inj_half);
+  c_par_inj_chain_lone_lane :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      ((par_hit_i & GrpChain) != '0) && run_w32_i && (run_lanes_i != 2'b11));
   c_zeroized :
   cover property (@(posedge clk_i) disable iff (!rst_ni) zero_i);
   c_ovl_kec :
