@@ -205,6 +205,7 @@ module hce_core (
   logic [JOB_LANES-1:0] const_bad;
   logic err_valid_q;
   logic [JOB_LANES-1:0] reg_err_q;  // job lanes a registered check ends
+  logic [JOB_LANES-1:0] chain_err;  // job lanes a chaining check of this cycle ends
   logic [MAX_RATE_LANES-1:0][LANE_W-1:0] buf_words;
   logic [CHAIN_WORDS-1:0][LANE_W-1:0] iv_words;
   logic [CHAIN_WORDS-1:0][LANE_W-1:0] set_words;
@@ -411,6 +412,7 @@ module hce_core (
       .pass_err_i       (pass_err_q),
       .par_err_i        (par_err),
       .reg_err_i        (reg_err_q),
+      .chain_err_i      (chain_err),
       .offer_bad_i      (offer_bad),
       .bank_i           (bank),
       .chain_i          (chain),
@@ -616,6 +618,7 @@ module hce_core (
       .pre_bad_i      (pre_bad),
       .const_bad_i    (const_bad),
       .offer_bad_o    (offer_bad),
+      .chain_err_o    (chain_err),
       .reg_err_o      (reg_err_q),
       .err_valid_o    (err_valid_q),
       .par_err_valid_o(core_ras_par_err_valid_o),

@@ -48,6 +48,7 @@ module hce_core_join (
     input wire logic [hce_core_pkg::JOB_LANES-1:0] pass_err_i,  // a check failed in this pass
     input wire logic par_err_i,  // bank lane check of this cycle
     input wire logic [hce_core_pkg::JOB_LANES-1:0] reg_err_i,  // registered checks
+    input wire logic [hce_core_pkg::JOB_LANES-1:0] chain_err_i,  // this cycle's chaining checks
     input wire logic [hce_core_pkg::JOB_LANES-1:0] offer_bad_i,  // offered halves with a bad word
     // State sources
     input wire logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] bank_i,
@@ -150,7 +151,11 @@ module hce_core_join (
   assign start_drop_o = (state_i == ST_SHA_UPD) && sha_start_i && !ovl_sha_i && !bnd_take_o;
 
   // Offered previous state: from an overlapped SHA-2 start to its capture; an abort of its
-  // lane withdraws that half.
+  // lane withdraws that half. Its error flags are complete from its first offer cycle, where
+  // the squeeze unit may capture it: they take the pass's errors, this cycle's bank check and
+  // the registered checks, and the chaining check of this last update step (chain_err_i),
+  // which has read the old H0 and H4 into the final state and reaches reg_err_i only a cycle
+  // later.
   always_comb begin
     off_lanes_d = off_lanes_q & ~own_kill_i & ~(off_fire ? sqz_taken_o : '0);
     off_valid_d = off_valid_o && (off_lanes_d != '0) && !zeroize_i;
@@ -159,12 +164,12 @@ module hce_core_join (
     if (ovl_sha_i) begin
       off_valid_d = 1'b1;
       off_lanes_d = w32_i ? lane_act_i : '1;
-      off_err_d   = pass_err_i | {JOB_LANES{par_err_i}} | reg_err_i;
+      off_err_d   = pass_err_i | {JOB_LANES{par_err_i}} | reg_err_i | chain_err_i;
       iv_pend_d   = nxt_halves_i;
     end else if (off_set_ev_o) begin
       off_valid_d = 1'b1;
       off_lanes_d = fin_lanes_i;
-      off_err_d   = pass_err_i | {JOB_LANES{par_err_i}} | reg_err_i;
+      off_err_d   = pass_err_i | {JOB_LANES{par_err_i}} | reg_err_i | chain_err_i;
     end
     if (jn_o) begin
       iv_pend_d = iv_pend_d | nxt_lanes_i;

@@ -4,13 +4,15 @@
 // block buffer entries, precompute and constant registers, each from registers) and checks
 // them where they are used: the chaining head words at each update step and every word of an
 // offered state (offer_bad_o, to the offer's error flags at once), the taken block's entries,
-// the precompute registers in each round, the constant register at each use. reg_err_o: the
-// job lanes that this cycle's checks end, one cycle later. par_err_*: the first failing word
-// of a pass and job lane (group, lanes, address as the RAS unit's error sources; the bank's
-// lowest failing lane, the chaining word or block entry with bit 4 or 5 for the upper half,
-// pre_q 0 and dpre_q 1, the constant 0 with bit 8), one report per job lane and pass.
-// Latency: reg_err_o, err_valid_o and par_err_* one cycle after the check; offer_bad_o
-// combinational. Handshakes: none.
+// the precompute registers in each round, the constant register at each use. chain_err_o: the
+// job lanes that this cycle's chaining checks end (the last update step's check belongs to the
+// final state offered in the next cycle). reg_err_o: the job lanes that this cycle's checks
+// end, one cycle later. par_err_*: the first failing word of a pass and job lane (group,
+// lanes, address as the RAS unit's error sources; the bank's lowest failing lane, the chaining
+// word or block entry with bit 4 or 5 for the upper half, pre_q 0 and dpre_q 1, the constant
+// 0 with bit 8), one report per job lane and pass.
+// Latency: reg_err_o, err_valid_o and par_err_* one cycle after the check; offer_bad_o and
+// chain_err_o combinational. Handshakes: none.
 
 `default_nettype none
 
@@ -45,6 +47,7 @@ module hce_core_par_chk (
     input wire logic [hce_core_pkg::JOB_LANES-1:0] const_bad_i,
     // Results
     output logic [hce_core_pkg::JOB_LANES-1:0] offer_bad_o,  // offered halves with a bad word
+    output logic [hce_core_pkg::JOB_LANES-1:0] chain_err_o,  // job lanes a chaining check ends
     output logic [hce_core_pkg::JOB_LANES-1:0] reg_err_o,  // job lanes ended (registered)
     output logic err_valid_o,  // a check failed (registered)
     output logic par_err_valid_o,  // pulse: first failing word of a pass and lane
@@ -165,10 +168,11 @@ module hce_core_par_chk (
   end
 
   // Lanes whose error of this cycle ends them (all checked groups but the bank, whose error
-  // is taken at once through bank_err_i).
-  assign reg_err_d = lanes_of(
-      chain_chk[CHAIN_HALF-1] | chain_chk[CHAIN_WORDS-1], w32_i
-  ) | lanes_of(
+  // is taken at once through bank_err_i). The chaining checks' lanes also leave at once: the
+  // check of a lane's last update step is the final state's, which may be offered and
+  // captured in the next cycle, before reg_err_o.
+  assign chain_err_o = lanes_of(chain_chk[CHAIN_HALF-1] | chain_chk[CHAIN_WORDS-1], w32_i);
+  assign reg_err_d = chain_err_o | lanes_of(
       blk_chk_any, take_w32_i
   ) | lanes_of(
       pre_chk, w32_i
