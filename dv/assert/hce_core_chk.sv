@@ -8,7 +8,8 @@
 // rate_lanes of a Keccak block, msg_last only with blk_last, a block load only at a block
 // boundary), lane 1 only in a SHA-224/256 pass; each job lane's final state held and stable until
 // taken (an abort or zeroization may withdraw it), lane 1 only for a SHA-224/256 half; a parity
-// error only after an injection. Written from the port comments and the core specification, not
+// error only after an injection, and a state first offered after a failed chaining check of its
+// lane flagged bad. Written from the port comments and the core specification, not
 // from the core's internals: a lane's words belong to its oldest accepted command whose final block
 // has not been sent; abort_i[l] ends lane l's passes (a whole-core pass is lane 0's). From the pass
 // registers: the waiting configuration written only while empty, the running one only on an idle
@@ -37,6 +38,7 @@ module hce_core_chk (
     input wire logic sqz_more_i,
     input wire logic sqz_w32_i,
     input wire logic sqz_keccak_i,
+    input wire logic [1:0] sqz_err_i,  // parity error of the offered state, per job lane
     input wire logic [hce_pkg::LANE_IDX_W-1:0] sqz_rate_i,
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] sqz_state_i,
     // Midstate and block loads, context restore words
@@ -85,6 +87,8 @@ module hce_core_chk (
     input wire logic [hce_core_pkg::PAR_GROUPS-1:0] par_hit_i,  // a group applies a flip now
     input wire logic [1:0] zero_half_i,  // these halves are zeroized now (lane abort)
     input wire logic [1:0] buf_clear_i,  // these halves of the block buffer are cleared now
+    // Chaining word halves whose data and parity disagree (internal signal, bound by name)
+    input wire logic [hce_core_pkg::CHAIN_WORDS-1:0][1:0] chain_bad_i,
     // Datapath registers after a zeroization (internal signals, bound by name)
     input wire logic zero_i,  // the bank, chaining and precompute registers are cleared now
     input wire logic [hce_pkg::LANES-1:0][hce_pkg::LANE_W-1:0] bank_i,
@@ -592,6 +596,38 @@ module hce_core_chk (
       (par_hit_i & GrpChain) != '0 |->
       own_halves[inj_half] && ((iv_load_i && iv_half_i[inj_half]) || chain_upd_i))
   else $error("chaining parity injection applied to half %0d, not loaded or updated", inj_half);
+  // A chaining check fails where an update step reads a head word (word 3 of either register)
+  // whose halves' data and parity disagree, in a running half; it ends that half's job lane
+  // (RAS unit specification, "Parity of the core's registers"). The last update step's adders
+  // read the old H0 and H4 into the final state, which may be offered and captured in the
+  // next cycle: a state of that lane first offered then carries the error flag (an abort or
+  // zeroization in the check's cycle may withdraw and offer again a state of another job).
+  logic [1:0] chain_fail_halves;  // halves whose head word fails this cycle's check
+  logic [1:0] chain_fail;  // ... their job lanes
+  logic [1:0] chain_fail_q;  // ... in the last cycle, none of their states offered then
+  assign chain_fail_halves = {
+    chain_bad_i[hce_core_pkg::CHAIN_HALF-1][1] || chain_bad_i[hce_core_pkg::CHAIN_WORDS-1][1],
+    chain_bad_i[hce_core_pkg::CHAIN_HALF-1][0] || chain_bad_i[hce_core_pkg::CHAIN_WORDS-1][0]
+  } & own_halves & {2{chain_upd_i}};
+  assign chain_fail = run_w32_i ? chain_fail_halves : {1'b0, chain_fail_halves != 2'b00};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_fail_q <= '0;
+    end else begin
+      chain_fail_q <= chain_fail & ~sqz_valid_i & {2{!kill}};
+    end
+  end
+
+  a_par_chain_offer_flagged :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      (chain_fail_q & sqz_valid_i & ~sqz_err_i) == 2'b00)
+  else
+    $error(
+        "state of job lanes %b offered without its error flag after a failed chaining check",
+        chain_fail_q & sqz_valid_i & ~sqz_err_i
+    );
+  c_par_chain_offer_flagged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (chain_fail_q & sqz_valid_i) != 2'b00);
   c_par_inj_chain_lone_lane :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       ((par_hit_i & GrpChain) != '0) && run_w32_i && (run_lanes_i != 2'b11));
