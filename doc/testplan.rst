@@ -548,14 +548,12 @@ seed 1: ``top_pair_rate_min`` 100 %, 16 of 16 in every round).
 ``par_idle_half`` is written from :doc:`ras` ("Injection", "Parity of the core's registers",
 "Acceptance per injection"), :doc:`core` ("Chaining update": loads are per half),
 :doc:`seq` ("Tree reduction order") and :doc:`disp` ("Pick rules"). Run on this revision
-(seed 1, Secure-boot and Datacenter-RoT; about 16,000 aclk cycles each), every case fails and
-is a strict expected failure: in ``tc_par_idle_half_tree_low`` and ``tc_par_idle_half_join``
-every job meant to take the injection ends ST_OK with the right output, its core's INJ_PAR
-reads DONE 1 and ARM 0, and nothing is logged or counted (``par-idle-half``); in
+(seed 1, Secure-boot and Datacenter-RoT; Secure-boot also seeds 2 and 3):
+``tc_par_idle_half_tree_low`` and ``tc_par_idle_half_join`` pass; in
 ``tc_par_idle_half_tree_high`` the trees end ST_STATE_PARITY with a detail naming BANK with
 address 0, and no log record, PAR_CNT count or RAS_CAUSE.PARITY follows
-(``par-tree-lane1-report``). The SHA-512 job for a command left armed did not run: every tree
-started blocks in lane 1.
+(``par-tree-lane1-report``, a strict expected failure). The SHA-512 job for a command left
+armed did not run: every tree started blocks in lane 1.
 The session cut sweeps were run at seed 1 in both configurations on a design with the faults
 they were written for. ``ctx_abort_keep``: ``tc_ctx_qdisable_keep`` passed (Secure-boot
 163,735 aclk cycles, 33 s of CPU; Datacenter-RoT 59,489); ``tc_ctx_abort_keep_final`` fails:

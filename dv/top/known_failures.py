@@ -52,8 +52,6 @@ KNOWN_FAILURES = {
     ("reset_mac_eclk", "HceResetMacEclkTest", None, None): "ras-ereset",
     ("wr_timeout", "HceWrTimeoutLogTest", None, None): "wr-timeout-log-job",
     ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
-    ("par_idle_half", "HceParIdleHalfTreeLowTest", None, None): "par-idle-half",
-    ("par_idle_half", "HceParIdleHalfJoinTest", None, None): "par-idle-half",
     ("par_idle_half", "HceParIdleHalfTreeHighTest", None, None): "par-tree-lane1-report",
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", DC, None): "pair-reuse-dc-abort",

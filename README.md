@@ -378,13 +378,6 @@ RAS unit (doc/ras.rst):
 - `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) stays an expected failure: DMA events
   name no job, and one of its later cases reached the simulation's wall-clock limit (not
   analysed).
-- `par-idle-half`: A CHAIN parity injection into the half of a lane that is idle is taken
-  by a write that no job reads (the other lane's pass start, which loads both chaining
-  halves, or its chaining update) and is lost when the lane's own pass loads its half: the
-  job ends `ST_OK`, INJ_PAR reads DONE 1 and ARM 0, and no log record, PAR_CNT count or
-  RAS_CAUSE.PARITY follows (`grp_par_idle_half`: `HceParIdleHalfTreeLowTest`, the lower half
-  before a split SHA-256 tree, and `HceParIdleHalfJoinTest`, either half before a SHA-256
-  job that joins a running lane; both configurations, seed 1).
 - `par-tree-lane1-report`: A split SHA-256 tree whose lane 1 fails chaining-register parity
   ends `ST_STATE_PARITY` with a detail naming BANK with address 0, and no error log record,
   PAR_CNT count or RAS_CAUSE.PARITY follows (`HceParIdleHalfTreeHighTest` in
