@@ -213,7 +213,7 @@ summary. Figures below are seed 1.
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error, Secure-boot | 8 / 3 / 0 (9 / 4 / 0 before the Secure-boot prefetch buffer's four reads per descriptor) | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot, seed 1) |
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 97.9 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT, seed 1) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user (operation and report through the word crossing cell) | 26 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT, seed 1) |
-| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, per-lane word readies and offers, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +93.1 ps, from `abort_i` into the parity bits of bank lanes 22, 8 and 0 (75,595 cells, 9,692 um2; hold +77.8 ps); before the register parity injection followed the job lanes: +91.6 ps into the registered parity report (75,910 cells, 9,665 um2; hold +79.2 ps); before the per-lane word readies and offers: +303.4 ps at the parity bit of lane a, 78,875 cells, 9,991 um2 | 0 or more | `make synth-core` |
+| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, per-lane word readies and offers, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +111.7 ps, from `abort_i` into the parity bits of bank lanes 22, 23 and 7 (76,032 cells, 9,733 um2; hold +79.5 ps); before the offered state took its last update step's chaining check: +93.1 ps on the same path class (75,595 cells, 9,692 um2; hold +77.8 ps); before the register parity injection followed the job lanes: +91.6 ps into the registered parity report (75,910 cells, 9,665 um2; hold +79.2 ps); before the per-lane word readies and offers: +303.4 ps at the parity bit of lane a, 78,875 cells, 9,991 um2 | 0 or more | `make synth-core` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT (before the context hold levels were added to the window) | +389.3 / +652.1 ps (49,205 cells, 6,513 um2) and +423.3 / +635.4 ps (83,366 cells, 11,318 um2); before the checks moved ahead of the input register, Secure-boot +282.9 ps | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: cells, flops, area, worst setup slack with port delays (register to register), Secure-boot / Datacenter-RoT, after sizing to bandwidth (before: Secure-boot 49,593 cells, 8,798 flops, 7,233 um2, +502.4 ps (+878.4); Datacenter-RoT 53,554 cells, 6,997 flops, 8,295 um2, -12.9 ps (+291.3), a CSR configuration input to `cq_noroom_q`) | 24,812 cells, 4,119 flops, 3,796 um2 with four `fakeregfile_32x46` tiles, +325.6 ps (+865.7; worst: a CSR configuration input through the dispatch grant to `ras_inj_done_o`) / 53,225 cells, 7,006 flops, 8,258 um2 with twelve tiles, +424.2 ps (+690.3); the Datacenter-RoT datapath is that of before (one read per descriptor), and its worst path before, into the queue's no-room flag, is in logic not changed: the slack moved with the netlist's mapping | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` |
 | Read DMA alone, aclk 500 MHz, slow corner, as above, Datacenter-RoT, after sizing the output FIFOs (before: 90,771 cells, 15,112 flops, 13,875 um2, +169.7 ps (+345.6)); Secure-boot (`OutDepth` stays 5), the same before and after: 23,835 cells, 3,912 flops, 3,693 um2, +380.3 ps (+720.6) | 83,679 cells, 13,807 flops, 12,886 um2, +90.5 ps (+251.8), on the same path as before (a slot's item through the drain grant to `ras_inj_done_o`; unrelated paths moved by as much between the two runs) | 0 or more (aim: +100 ps) | `make synth-bus` |
@@ -397,8 +397,9 @@ Engine and dispatcher:
   sends them as pairs to those cores (up to two jobs per lane, so some wait behind a running
   pair there) while the freed lane stays empty; a pick that prefers a lane empty beside a
   busy one over a pair (tried, not kept) did not change the case.
-- The unified core alone (`make synth-core`) meets eclk with +93.1 ps (+91.6 ps before the
-  register parity injection followed the job lanes), down from +303.4 ps
+- The unified core alone (`make synth-core`) meets eclk with +111.7 ps (+93.1 ps before the
+  offered state took its last update step's chaining check, +91.6 ps before the register
+  parity injection followed the job lanes), down from +303.4 ps
   before the per-lane word readies and offers (below the 5 % margin of +125 ps): the worst
   paths run from `abort_i` (500 ps input delay) through the lane and capture control into
   the parity report and the bank lanes' parity bits; the word ready alone cost about 170 ps
