@@ -397,6 +397,12 @@ Engine and dispatcher:
   sends them as pairs to those cores (up to two jobs per lane, so some wait behind a running
   pair there) while the freed lane stays empty; a pick that prefers a lane empty beside a
   busy one over a pair (tried, not kept) did not change the case.
+- A SHA-2 state offered from the chaining registers while the core goes on (beside a
+  going-on lane, or at an overlapped start) takes every registered parity check of its job
+  lane into its error flag until it is captured, also the checks of a later job in that lane
+  (a joined job's first block, the next pass's rounds): such a check could end the offered,
+  sound job with `ST_STATE_PARITY` beside the failing one. Found by reading the core's offer
+  logic; no test probes it.
 - The unified core alone (`make synth-core`) meets eclk with +111.7 ps (+93.1 ps before the
   offered state took its last update step's chaining check, +91.6 ps before the register
   parity injection followed the job lanes), down from +303.4 ps
