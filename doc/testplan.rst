@@ -579,14 +579,9 @@ seed 1: ``top_pair_rate_min`` 100 %, 16 of 16 in every round).
 ``par_idle_half`` is written from :doc:`ras` ("Injection", "Parity of the core's registers",
 "Acceptance per injection"), :doc:`core` ("Chaining update": loads are per half),
 :doc:`seq` ("Tree reduction order") and :doc:`disp` ("Pick rules"). Run on this revision
-(seed 1, Secure-boot and Datacenter-RoT), ``tc_par_idle_half_tree_high`` passes: each tree
-ends ST_STATE_PARITY with the CHAIN detail of the upper half, one log record and PAR_CNT 1
-(the engine keeps a split tree's lane 1 reports as the tree's, lane 0's). The other two cases
-fail and are strict expected failures: in ``tc_par_idle_half_tree_low`` and
-``tc_par_idle_half_join`` every job meant to take the injection ends ST_OK with the right
-output, its core's INJ_PAR reads DONE 1 and ARM 0, and nothing is logged or counted
-(``par-idle-half``). The SHA-512 job for a command left armed did not run: every tree started
-blocks in lane 1.
+(seed 1, Secure-boot and Datacenter-RoT; Secure-boot also seeds 2 and 3): all three cases
+pass. The SHA-512 job for a command left armed did not run: every tree started blocks in
+lane 1.
 ``pair_lane_fill`` (Datacenter-RoT, seed 1) fails on the present design and is a strict expected
 failure (README known issue ``pair-lane-fill``): rounds 1000 and 1002 give 97.04 and 97.24 eclk
 cycles per block pair per core, the other four 64.93 to 65.07; in the failing rounds two cores

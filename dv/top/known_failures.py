@@ -46,8 +46,6 @@ KNOWN_FAILURES = {
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
-    ("par_idle_half", "HceParIdleHalfTreeLowTest", None, None): "par-idle-half",
-    ("par_idle_half", "HceParIdleHalfJoinTest", None, None): "par-idle-half",
     # Engine and dispatcher
     ("pair_reuse", "HcePairLaneReuseTest", DC, None): "pair-reuse-dc-abort",
     ("pair_lane_fill", "HcePairLaneFillTest", DC, None): "pair-lane-fill",

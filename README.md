@@ -400,13 +400,6 @@ RAS unit (doc/ras.rst):
   failure: read DMA events name no job (Secure-boot seed 1: a descriptor read with SLVERR is
   logged with job_valid 0), and a later case did not finish within the simulation's budget of
   540,000 aclk cycles (not analysed).
-- `par-idle-half`: A CHAIN parity injection into the half of a lane that is idle is taken
-  by a write that no job reads (the other lane's pass start, which loads both chaining
-  halves, or its chaining update) and is lost when the lane's own pass loads its half: the
-  job ends `ST_OK`, INJ_PAR reads DONE 1 and ARM 0, and no log record, PAR_CNT count or
-  RAS_CAUSE.PARITY follows (`grp_par_idle_half`: `HceParIdleHalfTreeLowTest`, the lower half
-  before a split SHA-256 tree, and `HceParIdleHalfJoinTest`, either half before a SHA-256
-  job that joins a running lane; both configurations, seed 1).
 
 Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
@@ -430,6 +423,12 @@ Engine and dispatcher:
   trace of round 1000's engine headers (a probe, not kept): the last two jobs of queue 5 went
   as a pair to core 0, behind two running jobs, 8,582 eclk cycles after the doorbells, and
   lane 1 of cores 2 and 3 ran nothing from 8,636 to the end (17,110).
+- A SHA-2 state offered from the chaining registers while the core goes on (beside a
+  going-on lane, or at an overlapped start) takes every registered parity check of its job
+  lane into its error flag until it is captured, also the checks of a later job in that lane
+  (a joined job's first block, the next pass's rounds): such a check could end the offered,
+  sound job with `ST_STATE_PARITY` beside the failing one. Found by reading the core's offer
+  logic; no test probes it.
 - A queue held at the queue manager (a fenced head with jobs in flight, or a context-stalled
   oldest job) may still have up to five jobs already past the hand-over arrive in the window
   behind the held one; the queue manager's per-slot fence flags carry no SECDED.
