@@ -139,6 +139,7 @@ GROUPS = [
     ("ctx_abort_noblock", BOTH),
     ("ctx_qdisable_noblock", BOTH),
     ("ctx_abort_clear", BOTH),
+    ("ctx_keyed_race", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
