@@ -817,6 +817,16 @@ and the groups' test identifiers, every checker bound, both configurations:
   the other key slot's session right; 114,259 aclk cycles of the test's 150,000. Datacenter-
   RoT: 363 parts, 59 outputs against the libraries and 5 against the model, the key change as
   above, 42,599 aclk cycles.
+* ``ctx_keyed_race`` (``tc_ctx_keyed_race_*``, five cases; ``HCE_SUITE=full``, seeds 1, 2
+  and 3): passed, 15 of 15 in each configuration. A zeroization, a key reload and CTRL.ABORT
+  racing HMAC-SHA-256/512, KMAC128/256 and KMACXOF256 parts at 2 or 3 delays per part at
+  Secure-boot and 1 or 2 at Datacenter-RoT, plus the operation done before the part: the raced
+  parts of seed 1 ended 46 ``ST_OK``, 14 ``ST_KEY_ZEROIZED``, 18 ``ST_KEY_CHANGED``, 6
+  ``ST_KEY_EMPTY`` and 3 ``ST_ABORTED`` at Secure-boot (17, 9, 15, 5 and 4 at
+  Datacenter-RoT), each as the specification allows, no output byte of a part with a key
+  status, every later part, session output and MAC job with another key right; 112,523 aclk
+  cycles for the group at Secure-boot and 62,645 at Datacenter-RoT. A scratch run with four
+  times the delays per part (not in the suite; seeds 1 and 2) also passed.
 * ``ctx_squeeze_keyed`` (``HceCtxSqueezeKmacxofTest``): passed; KMACXOF128/256 sessions with
   ``FLAG_KEEP_CTX`` and ``OP_SQUEEZE`` parts, the joined pieces equal to one long ``openssl
   mac`` KMACXOF output: 5 outputs of 4 sessions (Secure-boot), 33 of 32 (Datacenter-RoT).

@@ -542,8 +542,10 @@ left set) and keys work again. Not run: a reset of either domain under MAC traff
 timed to land exactly while a key request is out (the aborts land at random points), an
 uncorrectable key word (no injection is attached), the scrub port, the key request latency
 (not measured). HOLD requests and the session checks of a request are run by the top-level
-groups ``ctx_keyed`` and ``ctx_squeeze_keyed`` (:doc:`ctx`, "Built and run"). KMAC keys of 0 to 3 bytes have no
-independent implementation; the model's own sponge is their reference. Also run after the
+groups ``ctx_keyed``, ``ctx_squeeze_keyed`` and ``ctx_keyed_race`` (:doc:`ctx`, "Built and
+run"); ``ctx_keyed_race`` also zeroizes and reloads the key slot of HMAC, KMAC and KMACXOF
+sessions at a few delays across each of their parts, and aborts keyed parts. KMAC keys of 0
+to 3 bytes have no independent implementation; the model's own sponge is their reference. Also run after the
 change, both configurations unless noted: the top-level groups ``traffic``, ``errors``,
 ``reset``, ``aclk_reset`` (expected failure, as before), ``eclk_reset``, ``control``,
 ``memory``, ``boundary`` and ``pairing``, ``sweep`` (Secure-boot), ``perf`` and ``pair_perf``

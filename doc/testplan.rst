@@ -352,8 +352,7 @@ injection registers that read 0), without reaching its cycle watchdog; the group
 expected failures (``dv/top/known_failures.py``) until the units land. No test of these groups has
 passed on this design.
 
-Not covered here: an HMAC session as a chain prefix (ST_CTX_INVALID), a key zeroized while a
-keyed part runs (``ST_KEY_ZEROIZED``), a reset of the engine domain alone with sessions open
+Not covered here: an HMAC session as a chain prefix (ST_CTX_INVALID), a reset of the engine domain alone with sessions open
 (the test resets both domains, as :doc:`ctx` requires), SLH-DSA and XMSS known answers
 (FIPS 205 and RFC 8391 print no test vectors), and the pass counters of the sequencer (the
 pairing figures are taken from the core's block starts instead).
@@ -438,11 +437,35 @@ ctx_abort_clear:          CTRL.ABORT swept over an OP_CLEAR of a session in the 
 tc_ctx_abort_clear        ST_OK only with the slot empty (the next OP_SQUEEZE ends
                           ST_CTX_INVALID), ST_ABORTED only with the slot untouched (the
                           OP_SQUEEZE continues the output, hashlib)
+ctx_keyed_race:           a zeroization (key port, every third over the CSR path) of the key
+tc_ctx_keyed_race_*       slot of an HMAC-SHA-256 (OP_INIT, OP_UPDATE, OP_FINAL), HMAC-SHA-512
+                          (OP_FINAL), KMAC128 (OP_INIT, OP_UPDATE, OP_FINAL), KMAC256 (OP_INIT,
+                          OP_FINAL) and KMACXOF256 session (OP_INIT, OP_UPDATE, OP_FINAL with
+                          FLAG_KEEP_CTX, OP_SQUEEZE), done before the part is written
+                          (ST_KEY_CHANGED; ST_KEY_EMPTY for OP_INIT) and at delays from the
+                          doorbell to past the part's record (2 or 3 per part at Secure-boot, 1
+                          or 2 at Datacenter-RoT, from a calibration run in the same
+                          simulation, phase from the seed): ST_OK, ST_KEY_ZEROIZED or
+                          ST_KEY_CHANGED (ST_KEY_EMPTY for OP_INIT) only, no byte at dst unless
+                          ST_OK, the done report after the record of a part that ended ST_OK,
+                          the next part ST_KEY_CHANGED and then ST_CTX_INVALID after a part
+                          that ended ST_OK and left the session open, else ST_CTX_INVALID; a
+                          key reload (LOAD) of the slot between and across HMAC-SHA-256 and
+                          KMAC128 parts, an OP_INIT after it bound to the new key; CTRL.ABORT
+                          across HMAC-SHA-256, KMAC256 and KMACXOF256 parts: ST_ABORTED (fill
+                          pattern or zeros at dst, the part run again with the same key) or
+                          ST_OK, KEY_SLOT_VALID unchanged, then OP_MAC jobs on every core and a
+                          session with another key slot's key right; a session on another key
+                          slot and queue interleaved with zeroization races, every part ST_OK.
+                          Outputs against the queue and context models, the standard library's
+                          hmac and the openssl command line
 ========================  ======================================================================
 
 What was run (this revision, seed 1, both configurations unless named): ``key_points``
 passed (Secure-boot also seeds 2 and 3, Datacenter-RoT seeds 2 and 3); ``scrub_prefetch``
-passed (also seed 2 in both configurations). The others fail on the present design and are expected failures
+passed (also seed 2 in both configurations); ``ctx_keyed_race`` passed (seeds 1, 2 and 3,
+``HCE_SUITE=full``; 112,523 aclk cycles at Secure-boot and 62,645 at Datacenter-RoT, seed 1).
+The others fail on the present design and are expected failures
 (``dv/top/known_failures.py``, with their README known-issues lines): ``reset_mac_eclk`` (RAS_CAUSE.ERESET not set;
 everything else right, Secure-boot seeds 1 to 3), ``reset_mac_aclk`` (a MAC job after the
 bus reset never completes), ``ctx_abort_commit`` (the aborted part never completes),

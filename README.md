@@ -302,9 +302,12 @@ Context store and sessions (doc/ctx.rst):
   (`HceCtxSmokeTest`, seed 1; 1,442 at Datacenter-RoT).
 - Keyed sessions: after the commit of a keyed OP_INIT or OP_UPDATE the core keeps the
   session's key-dependent inner state until its next pass (no path reads it out; the save
-  buffer and, at the session's end, the slot are zeroized). No test zeroizes or loads a key
-  slot, or aborts, while a keyed part runs: only the key change between parts (C3) is run
-  (doc/ctx.rst, "Keyed sessions").
+  buffer and, at the session's end, the slot are zeroized). `grp_ctx_keyed_race` zeroizes,
+  reloads and aborts keyed parts at 2 or 3 delays per part at Secure-boot and 1 or 2 at
+  Datacenter-RoT (seeds 1 to 3), not cycle by cycle; from the top level it cannot tell a part
+  that a zeroization cut as a user of the key slot from one whose key request found the slot
+  closing (both end `ST_KEY_ZEROIZED`), so it checks that the done report follows only the
+  records of raced parts that ended `ST_OK` (doc/ctx.rst, "Keyed sessions").
 - `ctx-abort-noblock-budget`: At Datacenter-RoT `grp_ctx_abort_noblock` needs more aclk
   cycles than its simulation's budget (`SIM_CYCLES` 180,000 for the group's three cases):
   its last case, `HceCtxAbortNoblockSqueezeTest`, starts with 37,228 cycles left and ends by
