@@ -142,6 +142,7 @@ GROUPS = [
     ("ctx_abort_clear", BOTH),
     ("par_idle_half", BOTH),
     ("key_corr", BOTH),
+    ("ctx_keyed_race", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
