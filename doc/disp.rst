@@ -76,7 +76,16 @@ Pairing
   (if any) is the first. Two jobs of one queue therefore pair in submission order, lane 0
   first; jobs of different queues pair whatever their WRR weights. The partner is taken from
   the window only, never from the input register, so an incoming eligible job spends one
-  cycle in the window before it pairs. A pair needs a core with room in both lanes.
+  cycle in the window before it pairs. A pair goes as a pair (``ISS_PAIR``) to a core with both
+  lanes empty. With ``LaneJobs``, where no core is idle, the first job of the pair goes alone
+  as a lane job (``ISS_LANE``) to an empty lane beside a busy one; where there is no such lane
+  either, the pair goes as a pair to a core with room in both lanes; and where no core has room
+  in both lanes, the first goes as a lane job to a lane with room. The partner is then the
+  oldest eligible job and goes, or waits, by the lone wait rules below (at once into another
+  empty lane beside a busy one). So no lane stays empty while a pair waits, and a pair never
+  waits for a core with room in both lanes while a lane has room. A chain pair never splits:
+  it needs a core with room in both lanes. Without ``LaneJobs`` every pair needs a core with
+  room in both lanes.
 
 Lone wait (``PAIR_WAIT_CYCLES`` = 64, ``PAIR_WAIT_FETCH_CYCLES`` = 320 aclk cycles)
   The first eligible job without a partner waits for one, and then goes alone, at the
@@ -116,8 +125,9 @@ Lone wait (``PAIR_WAIT_CYCLES`` = 64, ``PAIR_WAIT_FETCH_CYCLES`` = 320 aclk cycl
 
 Core and lane choice
   Round-robin among cores with both lanes empty, else among cores with room in both lanes
-  (``MaxJobs`` per lane), for a whole-core job or a pair. For a lane job: a lane empty beside
-  a busy one, else an empty lane, else a lane with room. Lane occupancy is counted in the
+  (``MaxJobs`` per lane), for a whole-core job or a pair. For a lane job (a lone job or the
+  first of a pair that goes alone, "Pairing" above): a lane empty beside a busy one, else an
+  empty lane, else a lane with room. Lane occupancy is counted in the
   window from the pick (one lane for a lane job, both for a whole job or a pair) to the
   retire path taking the lane's status (a whole-core job frees both lanes with its lane 0
   status).
@@ -175,8 +185,9 @@ and dual-lane pairing"): it takes a lone ``paired = 1`` header for lane ``l`` an
 lane ``l`` while the other lane runs a job; it takes the next header for a lane as soon as that
 lane's job has ended; it returns per-lane results in that lane's dispatch order, the two lanes
 interleaved job by job in any order. The dispatcher then reuses a freed lane at once: an
-eligible job goes to the empty lane beside a running one, and a job that goes alone goes as a
-lane job so that a later eligible job can join it. The retire path and the checker take
+eligible job goes to the empty lane beside a running one, a pair that finds no idle core sends
+its first job there ("Pick rules", "Pairing"), and a job that goes alone goes as a lane job
+so that a later eligible job can join it. The retire path and the checker take
 returns of the two lanes interleaved job by job.
 
 ``LaneJobs`` is 1 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the

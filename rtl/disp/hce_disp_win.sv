@@ -5,7 +5,9 @@
 // Each cycle the issue stage is empty, the oldest job that may go and has a resource is
 // registered into the issue stage: a failed or empty job (direct), a whole-core job, a pair of
 // two dual-lane jobs (the oldest eligible one in lane 0, a partner from the window in lane 1),
-// or, with LaneJobs, one dual-lane job into one free lane. A job may go when no older job of
+// or, with LaneJobs, one dual-lane job into one lane with room (the first of a pair too, where
+// no core is idle and a lane is empty beside a busy one or no core has room in both lanes:
+// no lane stays empty while a pair waits). A job may go when no older job of
 // its queue is in the window and, with FLAG_FENCE, no job of its queue is in flight; a fenced
 // or waiting job holds only its own queue. The oldest eligible job without a partner waits at
 // most PairWaitCycles, or PairWaitFetchCycles while a descriptor submitted behind it has
@@ -324,11 +326,22 @@ module hce_disp_win #(
     end
   end
 
+  // A pair goes as a pair to a core with both lanes empty. With LaneJobs, where no core is
+  // idle, its first job goes alone as a lane job to an empty lane beside a busy one (the partner
+  // is then the oldest eligible job and follows under the lone wait rules); where no such lane
+  // is either, the pair goes to a core with room in both lanes, and where none has room in both,
+  // the first goes as a lane job to a lane with room. So no lane stays empty while a pair waits.
+  // A chain pair never splits: its jobs run in both lanes of one sequencer. Registered lane
+  // state only, in parallel with the pair search.
+  logic pair_whole;  // a pair that finds a core goes as a pair, else its first as a lane job
+
+  assign pair_whole = !LaneJobs || (core_idle != '0) || ((core_room != '0) && (lane_reuse == '0));
+
   always_comb begin : kinds
     for (int unsigned k = 0; k < NumCand; k++) begin
       if (!cand[k].core_job || cand_busy[k]) begin
         cand_kind[k] = ISS_DIRECT;
-      end else if (first_oh[k] && has_pair) begin
+      end else if (first_oh[k] && has_pair && (pair_whole || cand[k].seq_pair)) begin
         cand_kind[k] = ISS_PAIR;
       end else if (cand[k].pairable && !cand[k].seq_pair && LaneJobs) begin
         cand_kind[k] = ISS_LANE;
@@ -377,7 +390,8 @@ module hce_disp_win #(
 
   // ---------------------------------------------------------------------------------------------
   // Core and lane choice, round-robin: an idle core first for a whole job or a pair; for a lane
-  // job a lane beside a busy one first, then an empty lane, then any lane with room.
+  // job (a lone job or the first of a split pair) a lane beside a busy one first, then an empty
+  // lane, then any lane with room.
   // ---------------------------------------------------------------------------------------------
   logic [NumCores-1:0] core_req;
   logic [NumLanes-1:0] lane_req;
