@@ -7,7 +7,8 @@ completion arbitration), ``hce_disp_win.sv`` (job window, pairing, core and lane
 (descriptor checks), ``hce_disp_retire.sv`` (per-core retire path), ``hce_eng_bridge.sv``
 (per-core clock-domain crossing) and ``hce_beat_dsize.sv`` (bus-to-engine downsizer). All in
 aclk except the eclk side of the bridge. Checkers: ``dv/assert/hce_disp_chk.sv`` (bound to
-``hce_disp``), ``dv/assert/hce_disp_retire_chk.sv`` (bound to every retire path) and
+``hce_disp``), ``dv/assert/hce_disp_win_chk.sv`` (bound to its window),
+``dv/assert/hce_disp_retire_chk.sv`` (bound to every retire path) and
 ``dv/assert/hce_disp_bridge_chk.sv`` (bound to every bridge), all by
 ``dv/assert/hce_disp_bind.sv``.
 
@@ -387,6 +388,14 @@ the queue manager completes exactly once (a bit per queue and low four ``sq_inde
 Cover properties: a pair issued, a lone job sent after its full wait, a paired lane ending in
 error while the other lane holds a job, a paired header into a lane beside a busy one (lane
 reuse; reached only with ``LaneJobs``), one lane aborted alone.
+
+``hce_disp_win_chk`` (bound to the window, ``hce_disp_win``, with ``LaneJobs``): while an
+eligible window job that may go (``OP_HASH`` SHA-224/256 without ``FLAG_NO_PAIR``, no
+``FLAG_FENCE``, no older job of its queue in the window) and a lane empty beside a busy one
+are both there, a dual-lane job is picked within ``Depth`` cycles of a free issue stage (only
+the older window jobs go first); with any empty lane, within ``PAIR_WAIT_FETCH_CYCLES`` +
+``Depth`` such cycles (the longest lone wait for a partner first). Cover property: the first
+job of a pair sent alone as a lane job.
 
 ``hce_disp_retire_chk`` (bound to every retire path): the write command's byte count, the
 full-beat rule and 0 output bytes on error.

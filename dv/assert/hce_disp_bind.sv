@@ -1,5 +1,6 @@
 // Binds the dispatcher checkers: hce_disp_retire_chk to every retire path (one per core),
-// hce_disp_chk to the dispatcher and hce_disp_bridge_chk to every engine bridge.
+// hce_disp_chk to the dispatcher, hce_disp_win_chk to its window and hce_disp_bridge_chk to
+// every engine bridge.
 //
 // Function: attaches the write-port byte count and completion checks to each hce_disp_retire
 // instance, the engine header, lane, read command and exactly-once checks to hce_disp, and the
@@ -51,6 +52,28 @@ bind hce_disp hce_disp_chk #(
     .cpl_id_i       (cpl_id_o),
     .cpl_status_i   (cpl_status_o),
     .lone_timeout_i (lone_timeout)
+);
+
+// The window's lane fill: an empty lane beside a busy one, or any empty lane after the lone
+// wait, takes an eligible job that may go.
+bind hce_disp_win hce_disp_win_chk #(
+    .NumCores           (NumCores),
+    .MaxJobs            (MaxJobs),
+    .PairWaitFetchCycles(PairWaitFetchCycles),
+    .LaneJobs           (LaneJobs),
+    .Depth              (Depth)
+) u_hce_disp_win_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .win_valid_i   (win_valid_q),
+    .win_job_i     (win_q),
+    .occ_i         (occ_q),
+    .iss_valid_i   (iss_valid_q),
+    .pick_iss_i    (pick_iss),
+    .pick_kind_i   (pick_kind),
+    .pick_job_i    (pick_job),
+    .first_picked_i(first_picked),
+    .has_pair_i    (has_pair)
 );
 
 bind hce_eng_bridge hce_disp_bridge_chk u_hce_disp_bridge_chk (
