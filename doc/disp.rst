@@ -466,5 +466,4 @@ built").
 ``pairing``, ``pair_perf`` (``top_pairing_rate`` 100 %, ``top_pairing_rate_mixed`` 61.98 %,
 ``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and
 ``ctx_smoke`` passed, and ``pair_reuse`` failed in its abort case: the freed lane took no
-follower, which seem to have gone as pairs to the three other cores before it freed (not
-analysed to the end; README known issue ``pair-reuse-dc-abort``).
+follower.

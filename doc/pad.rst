@@ -480,8 +480,7 @@ and at a stalled command five times. At the top level, Secure-boot seed 1: ``pai
 passed, with ``c_lone_lane1`` of ``hce_pad_chk`` and of ``hce_core_chk`` hit; Datacenter-RoT seed
 1: ``pairing``, ``pair_perf`` (``top_pairing_rate`` 100 %, ``top_pairing_rate_mixed`` 61.98 %,
 ``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and ``ctx_smoke``
-passed; ``pair_reuse`` failed in its abort case (README known issue ``pair-reuse-dc-abort``,
-an expected failure there). Not run: seeds 2 and 3, a synthesis of the changed framing unit.
+passed; ``pair_reuse`` failed in its abort case. Not run: seeds 2 and 3, a synthesis of the changed framing unit.
 
 What is not built
 -----------------

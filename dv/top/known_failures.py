@@ -52,8 +52,6 @@ KNOWN_FAILURES = {
     ("reset_mac_eclk", "HceResetMacEclkTest", None, None): "ras-ereset",
     ("wr_timeout", "HceWrTimeoutLogTest", None, None): "wr-timeout-log-job",
     ("key_scrub", "HceKeyScrubDetailTest", None, None): "key-detail-addr",
-    # Engine and dispatcher
-    ("pair_reuse", "HcePairLaneReuseTest", DC, None): "pair-reuse-dc-abort",
     # Resets and errors
 }
 

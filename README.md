@@ -384,14 +384,6 @@ Engine and dispatcher:
   descriptor is submitted behind it, whatever that descriptor's mode: the dispatcher does not
   know the mode of a descriptor before its input register (doc/disp.rst, "Lone wait"); the cost
   to a mixed workload's latency was not measured (`HcePairMixedRateTest` prints its rate only).
-- `pair-reuse-dc-abort`: `HcePairLaneReuseTest` (`grp_pair_reuse`) fails at Datacenter-RoT
-  (seed 1) in its abort case alone: the core whose lane the queue disable freed ran no
-  compression with both lanes before the long job ended (the early and poison cases reused
-  the lane 3 and 5 times; Secure-boot passes all three). Not analysed to the end: the eight
-  followers are queued before the lane frees, and with three other cores idle the dispatcher
-  sends them as pairs to those cores (up to two jobs per lane, so some wait behind a running
-  pair there) while the freed lane stays empty; a pick that prefers a lane empty beside a
-  busy one over a pair (tried, not kept) did not change the case.
 - The unified core alone (`make synth-core`) meets eclk with +91.6 ps, down from +303.4 ps
   before the per-lane word readies and offers (below the 5 % margin of +125 ps): the worst
   paths run from `abort_i` (500 ps input delay) through the lane and capture control into
