@@ -392,10 +392,11 @@ reuse; reached only with ``LaneJobs``), one lane aborted alone.
 ``hce_disp_win_chk`` (bound to the window, ``hce_disp_win``, with ``LaneJobs``): while an
 eligible window job that may go (``OP_HASH`` SHA-224/256 without ``FLAG_NO_PAIR``, no
 ``FLAG_FENCE``, no older job of its queue in the window) and a lane empty beside a busy one
-are both there, a dual-lane job is picked within ``Depth`` cycles of a free issue stage (only
-the older window jobs go first); with any empty lane, within ``PAIR_WAIT_FETCH_CYCLES`` +
-``Depth`` such cycles (the longest lone wait for a partner first). Cover property: the first
-job of a pair sent alone as a lane job.
+are both there, a dual-lane job is picked within the window depth (4) of cycles with a free
+issue stage (only the older window jobs go first); with any lane with room (fewer than
+``MaxJobs`` jobs), within ``PAIR_WAIT_FETCH_CYCLES`` + 4 such cycles (the longest lone wait for
+a partner first).
+Cover property: the first job of a pair sent alone as a lane job.
 
 ``hce_disp_retire_chk`` (bound to every retire path): the write command's byte count, the
 full-beat rule and 0 output bytes on error.

@@ -4,10 +4,11 @@
 // FLAG_FENCE, no older job of its queue in the window) could run in any lane. While such a
 // job is in the window and a lane is empty beside a busy one, a dual-lane job (lone, the first
 // of a split pair, or a pair) is picked within Depth cycles of a free issue stage: only older
-// window jobs go before it. While such a job is in the window and any lane is empty, one is
-// picked within PairWaitFetchCycles + Depth such cycles: the longest lone wait for a partner,
-// then the older window jobs. Written from the dispatcher microarchitecture, "Pick rules".
-// Covers: the first job of a pair sent alone as a lane job.
+// window jobs go before it. While such a job is in the window and any lane has room (fewer
+// than MaxJobs jobs), one is picked within PairWaitFetchCycles + Depth such cycles: the longest
+// lone wait for a partner, then the older window jobs (a pair never waits for a core with room
+// in both lanes while a lane has room). Written from the dispatcher microarchitecture, "Pick
+// rules". Covers: the first job of a pair sent alone as a lane job.
 // Input-only; bound by dv/assert/hce_disp_bind.sv. Latency and handshakes: none. No property
 // is checked at the first clock edge, where a simulator may see the random initial values
 // before the reset and the inputs are driven.
@@ -54,23 +55,23 @@ module hce_disp_win_chk #(
   assign chk_off = !rst_ni || !chk_armed;
 
   localparam int unsigned ReuseBound = Depth;
-  localparam int unsigned EmptyBound = PairWaitFetchCycles + Depth;
-  localparam int unsigned CntW = $clog2(EmptyBound + 2);
+  localparam int unsigned RoomBound = PairWaitFetchCycles + Depth;
+  localparam int unsigned CntW = $clog2(RoomBound + 2);
 
-  // Lanes: empty (no job reserved), and empty beside a busy one.
-  logic lane_empty_any;
+  // Lanes: with room (fewer than MaxJobs jobs reserved), and empty beside a busy one.
+  logic lane_room_any;
   logic lane_reuse_any;
 
   always_comb begin : lanes
-    lane_empty_any = 1'b0;
+    lane_room_any  = 1'b0;
     lane_reuse_any = 1'b0;
     for (int unsigned c = 0; c < NumCores; c++) begin
       for (int unsigned l = 0; l < 2; l++) begin
-        if (occ_i[c][l] == '0) begin
-          lane_empty_any = 1'b1;
-          if (occ_i[c][1-l] != '0) begin
-            lane_reuse_any = 1'b1;
-          end
+        if (32'(occ_i[c][l]) < MaxJobs) begin
+          lane_room_any = 1'b1;
+        end
+        if ((occ_i[c][l] == '0) && (occ_i[c][1-l] != '0)) begin
+          lane_reuse_any = 1'b1;
         end
       end
     end
@@ -96,28 +97,28 @@ module hce_disp_win_chk #(
     end
   end
 
-  // Free issue cycles without a dual-lane pick while an eligible job and an empty lane (one
-  // beside a busy lane) are there.
+  // Free issue cycles without a dual-lane pick while an eligible job and a lane empty beside a
+  // busy one (a lane with room) are there.
   logic            lane_pick;
   logic [CntW-1:0] reuse_cnt_q;
-  logic [CntW-1:0] empty_cnt_q;
+  logic [CntW-1:0] room_cnt_q;
 
   assign lane_pick = pick_iss_i && pick_job_i.pairable && !pick_job_i.seq_pair;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : cnt_reg
     if (!rst_ni) begin
       reuse_cnt_q <= '0;
-      empty_cnt_q <= '0;
+      room_cnt_q  <= '0;
     end else begin
       if (!(lane_reuse_any && elig_any) || lane_pick) begin
         reuse_cnt_q <= '0;
       end else if (!iss_valid_i && (reuse_cnt_q != '1)) begin
         reuse_cnt_q <= reuse_cnt_q + CntW'(1);
       end
-      if (!(lane_empty_any && elig_any) || lane_pick) begin
-        empty_cnt_q <= '0;
-      end else if (!iss_valid_i && (empty_cnt_q != '1)) begin
-        empty_cnt_q <= empty_cnt_q + CntW'(1);
+      if (!(lane_room_any && elig_any) || lane_pick) begin
+        room_cnt_q <= '0;
+      end else if (!iss_valid_i && (room_cnt_q != '1)) begin
+        room_cnt_q <= room_cnt_q + CntW'(1);
       end
     end
   end
@@ -128,9 +129,9 @@ module hce_disp_win_chk #(
     else
       $error("disp window: an empty lane beside a busy one waited %0d issue cycles", reuse_cnt_q);
 
-    a_empty_lane_filled :
-    assert property (@(posedge clk_i) disable iff (chk_off) 32'(empty_cnt_q) < EmptyBound)
-    else $error("disp window: an empty lane waited %0d issue cycles", empty_cnt_q);
+    a_lane_room_used :
+    assert property (@(posedge clk_i) disable iff (chk_off) 32'(room_cnt_q) < RoomBound)
+    else $error("disp window: a lane with room waited %0d issue cycles", room_cnt_q);
 
     c_pair_split :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
