@@ -468,3 +468,28 @@ built").
 ``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and
 ``ctx_smoke`` passed, and ``pair_reuse`` failed in its abort case: the freed lane took no
 follower.
+
+Split pair pick (this revision: a pair that finds no idle core sends its first job alone to a
+lane, "Pick rules"), with ``hce_disp_win_chk`` bound, seed 1 unless stated: Datacenter-RoT
+``perf`` (``sha256_64b_latency`` 318, limit 320), ``pair_perf`` (``top_pairing_rate`` 100 %,
+``top_sha256x2_cycles_per_block_pair`` 65.00, ``top_pairing_rate_mixed`` 25.98 %),
+``pair_rate_seeds`` (``top_pair_rate_min`` 100 %), ``chain_perf``
+(``top_chain_16x15_eclk`` 2,425.2), ``seq_perf`` (2,363; ``top_tree_sha256_eclk_per_node``
+38.7), ``tree_perf`` (38.69), ``pair_reuse`` (seeds 1, 2 and 3), ``pairing``, ``basic``,
+``traffic``, ``iso``, ``queue_hold``, ``lane_stall`` (``top_lane_stall_other_busy`` 98.2 %)
+and ``ctx_smoke`` passed; Secure-boot ``pair_reuse``, ``pairing``, ``basic``, ``traffic``,
+``iso`` and ``ctx_smoke`` passed. The mixed workload pairs fewer blocks: on seeds 1 to 4
+25.98, 22.88, 75.29 and 74.29 %, against 51.15, 22.88, 70.98 and 79.64 % on the revision
+before (the first job of a split pair runs beside a job that may end first, and its partner
+may then run alone). Twenty-four 4 KiB SHA-256 jobs, three per queue, written before the eight
+doorbells, 20-cycle memory, run outside the suite on seeds 1 to 16: 65.0 eclk cycles per block
+pair per core on every seed, from each core's first two records to its last; the revision
+before reached 97.5 on seed 8 of seeds 1 to 8, where ``hce_disp_win_chk`` (bound to it for
+that run) stopped the simulation with ``a_lane_room_used`` (a lane with room and an eligible
+job for 324 free issue cycles). ``make synth-disp``: Secure-boot +363.0 ps with
+port delays, +623.0 ps register to register, 50,174 cells, 6,634 um2 (the revision before,
++415.6 / +653.1 ps, 48,124 cells, 6,523 um2); Datacenter-RoT +372.3 / +596.6 ps, 85,898 cells,
+11,523 um2 (before, +270.0 / +546.9 ps, 85,323 cells, 11,497 um2); the worst port path is the
+job port through the descriptor check, the worst register path the fence count through the
+pick. Not run: the other groups, seeds 2 and 3 of the groups other than ``pair_reuse``, a flat
+synthesis of the whole block.
