@@ -77,16 +77,15 @@ Pairing
   (if any) is the first. Two jobs of one queue therefore pair in submission order, lane 0
   first; jobs of different queues pair whatever their WRR weights. The partner is taken from
   the window only, never from the input register, so an incoming eligible job spends one
-  cycle in the window before it pairs. A pair goes as a pair (``ISS_PAIR``) to a core with both
-  lanes empty. With ``LaneJobs``, where no core is idle, the first job of the pair goes alone
-  as a lane job (``ISS_LANE``) to an empty lane beside a busy one; where there is no such lane
-  either, the pair goes as a pair to a core with room in both lanes; and where no core has room
-  in both lanes, the first goes as a lane job to a lane with room. The partner is then the
-  oldest eligible job and goes, or waits, by the lone wait rules below (at once into another
-  empty lane beside a busy one). So no lane stays empty while a pair waits, and a pair never
-  waits for a core with room in both lanes while a lane has room. A chain pair never splits:
-  it needs a core with room in both lanes. Without ``LaneJobs`` every pair needs a core with
-  room in both lanes.
+  cycle in the window before it pairs. A pair goes as a pair (``ISS_PAIR``) to a core with room
+  in both lanes. With ``LaneJobs``, where no core has room in both lanes, a later eligible job
+  that may go (a partner of another queue among them) goes alone as a lane job (``ISS_LANE``)
+  to a lane with room; a partner of the first's queue may not go before the first, so such a
+  pair sends its first job alone as a lane job instead. The partner is then the oldest
+  eligible job and goes, or waits, by the lone wait rules below. So a lane with room never
+  waits for a pair to find a core with room in both lanes. A chain pair never splits: it needs
+  a core with room in both lanes. Without ``LaneJobs`` every pair needs a core with room in
+  both lanes.
 
 Lone wait (``PAIR_WAIT_CYCLES`` = 64, ``PAIR_WAIT_FETCH_CYCLES`` = 320 aclk cycles)
   The first eligible job without a partner waits for one, and then goes alone, at the
@@ -186,10 +185,10 @@ and dual-lane pairing"): it takes a lone ``paired = 1`` header for lane ``l`` an
 lane ``l`` while the other lane runs a job; it takes the next header for a lane as soon as that
 lane's job has ended; it returns per-lane results in that lane's dispatch order, the two lanes
 interleaved job by job in any order. The dispatcher then reuses a freed lane at once: an
-eligible job goes to the empty lane beside a running one, a pair that finds no idle core sends
-its first job there ("Pick rules", "Pairing"), and a job that goes alone goes as a lane job
-so that a later eligible job can join it. The retire path and the checker take
-returns of the two lanes interleaved job by job.
+eligible job goes to the empty lane beside a running one, where no core has room in both lanes
+a job of a waiting pair goes alone to a lane with room ("Pick rules", "Pairing"), and a job
+that goes alone goes as a lane job so that a later eligible job can join it. The retire path
+and the checker take returns of the two lanes interleaved job by job.
 
 ``LaneJobs`` is 1 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the
 engines together: the core takes each lane's block words with a ready per lane, so neither
@@ -469,27 +468,22 @@ built").
 ``ctx_smoke`` passed, and ``pair_reuse`` failed in its abort case: the freed lane took no
 follower.
 
-Split pair pick (this revision: a pair that finds no idle core sends its first job alone to a
-lane, "Pick rules"), with ``hce_disp_win_chk`` bound, seed 1 unless stated: Datacenter-RoT
+Pair pick where no core has room in both lanes (a pair of one queue sends its first job alone
+to a lane with room, "Pick rules"), with ``hce_disp_win_chk`` bound, seed 1: Datacenter-RoT
 ``perf`` (``sha256_64b_latency`` 318, limit 320), ``pair_perf`` (``top_pairing_rate`` 100 %,
-``top_sha256x2_cycles_per_block_pair`` 65.00, ``top_pairing_rate_mixed`` 25.98 %),
-``pair_rate_seeds`` (``top_pair_rate_min`` 100 %), ``chain_perf``
-(``top_chain_16x15_eclk`` 2,425.2), ``seq_perf`` (2,363; ``top_tree_sha256_eclk_per_node``
-38.7), ``tree_perf`` (38.69), ``pair_reuse`` (seeds 1, 2 and 3), ``pairing``, ``basic``,
-``traffic``, ``iso``, ``queue_hold``, ``lane_stall`` (``top_lane_stall_other_busy`` 98.2 %)
-and ``ctx_smoke`` passed; Secure-boot ``pair_reuse``, ``pairing``, ``basic``, ``traffic``,
-``iso`` and ``ctx_smoke`` passed. The mixed workload pairs fewer blocks: on seeds 1 to 4
-25.98, 22.88, 75.29 and 74.29 %, against 51.15, 22.88, 70.98 and 79.64 % on the revision
-before (the first job of a split pair runs beside a job that may end first, and its partner
-may then run alone). Twenty-four 4 KiB SHA-256 jobs, three per queue, written before the eight
-doorbells, 20-cycle memory, run outside the suite on seeds 1 to 16: 65.0 eclk cycles per block
-pair per core on every seed, from each core's first two records to its last; the revision
-before reached 97.5 on seed 8 of seeds 1 to 8, where ``hce_disp_win_chk`` (bound to it for
-that run) stopped the simulation with ``a_lane_room_used`` (a lane with room and an eligible
-job for 324 free issue cycles). ``make synth-disp``: Secure-boot +363.0 ps with
-port delays, +623.0 ps register to register, 50,174 cells, 6,634 um2 (the revision before,
-+415.6 / +653.1 ps, 48,124 cells, 6,523 um2); Datacenter-RoT +372.3 / +596.6 ps, 85,898 cells,
-11,523 um2 (before, +270.0 / +546.9 ps, 85,323 cells, 11,497 um2); the worst port path is the
-job port through the descriptor check, the worst register path the fence count through the
-pick. Not run: the other groups, seeds 2 and 3 of the groups other than ``pair_reuse``, a flat
-synthesis of the whole block.
+``top_sha256x2_cycles_per_block_pair`` 65.00, ``top_pairing_rate_mixed`` 48.99 %,
+``top_pair_mixed_cycles`` 19,070), ``pair_rate_seeds`` (``top_pair_rate_min`` 100 %),
+``chain_perf`` (``top_chain_16x15_eclk`` 2,425.2), ``tree_perf``
+(``top_tree_sha256_eclk_per_node`` 38.69), ``pairing``, ``pair_reuse``, ``basic``,
+``traffic``, ``lane_stall`` (``top_lane_stall_other_busy`` 98.2 %) and ``queue_hold`` passed;
+Secure-boot ``pairing``, ``pair_reuse`` and ``basic`` passed. ``HcePairMixedRateTest`` on seeds
+1 to 8: README, measured results. Twenty-four 4 KiB SHA-256 jobs, three per queue, written
+before the eight doorbells, in six rounds of seeded random buffers and memory timing
+(``HcePairLaneFillTest``, which this tree's suite does not hold; run on a copy with it added):
+64.82 to 65.02 eclk cycles per block pair per core (limit 72). With a pick in which such a pair
+waits for a core with room in both lanes, two rounds reached 97.04 and 97.24, and
+``hce_disp_win_chk`` bound to that pick stopped the first of them with ``a_lane_room_used``
+(a lane with room and an eligible job for 324 free issue cycles). ``make synth-disp``:
+Secure-boot +392.4 ps with port delays, +618.8 ps register to register, 48,358 cells,
+6,566 um2; Datacenter-RoT +371.7 / +563.4 ps, 84,684 cells, 11,411 um2. Not run: the other
+groups, other seeds of these groups, a flat synthesis of the whole block.

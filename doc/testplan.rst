@@ -243,8 +243,8 @@ Pairing rate (limit 90 %), sixteen queued       HcePairRateTest                 
 1 KiB SHA-256 jobs
 Dual-lane SHA-256 cycles per block pair per     HcePairThroughputTest           in suite
 core (limit 72), sixteen 4 KiB jobs
-Pairing rate of random mixed-mode traffic       HcePairMixedRateTest            in suite
-(printed, no limit)
+Pairing rate of random mixed-mode traffic and  HcePairMixedRateTest            in suite
+its elapsed aclk cycles (printed, no limit)
 Simulation speed: aclk cycles per CPU second    HceSimSpeedTest                 in suite
 of the model under hash traffic on every
 queue, checkers bound (printed, no limit)

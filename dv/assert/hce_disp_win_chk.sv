@@ -6,9 +6,9 @@
 // of a split pair, or a pair) is picked within Depth cycles of a free issue stage: only older
 // window jobs go before it. While such a job is in the window and any lane has room (fewer
 // than MaxJobs jobs), one is picked within PairWaitFetchCycles + Depth such cycles: the longest
-// lone wait for a partner, then the older window jobs (a pair never waits for a core with room
-// in both lanes while a lane has room). Written from the dispatcher microarchitecture, "Pick
-// rules". Covers: the first job of a pair sent alone as a lane job.
+// lone wait for a partner, then the older window jobs (a pair that finds no core with room in
+// both lanes sends one of its jobs alone to a lane with room). Written from the dispatcher
+// microarchitecture, "Pick rules". Covers: the first job of a pair sent alone as a lane job.
 // Input-only; bound by dv/assert/hce_disp_bind.sv. Latency and handshakes: none. No property
 // is checked at the first clock edge, where a simulator may see the random initial values
 // before the reset and the inputs are driven.

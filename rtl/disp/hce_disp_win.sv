@@ -5,9 +5,8 @@
 // Each cycle the issue stage is empty, the oldest job that may go and has a resource is
 // registered into the issue stage: a failed or empty job (direct), a whole-core job, a pair of
 // two dual-lane jobs (the oldest eligible one in lane 0, a partner from the window in lane 1),
-// or, with LaneJobs, one dual-lane job into one lane with room (the first of a pair too, where
-// no core is idle and a lane is empty beside a busy one or no core has room in both lanes:
-// no lane stays empty while a pair waits). A job may go when no older job of
+// or, with LaneJobs, one dual-lane job into one lane with room (the first of a pair of one
+// queue too, where no core has room in both lanes). A job may go when no older job of
 // its queue is in the window and, with FLAG_FENCE, no job of its queue is in flight; a fenced
 // or waiting job holds only its own queue. The oldest eligible job without a partner waits at
 // most PairWaitCycles, or PairWaitFetchCycles while a descriptor submitted behind it has
@@ -326,16 +325,26 @@ module hce_disp_win #(
     end
   end
 
-  // A pair goes as a pair to a core with both lanes empty. With LaneJobs, where no core is
-  // idle, its first job goes alone as a lane job to an empty lane beside a busy one (the partner
-  // is then the oldest eligible job and follows under the lone wait rules); where no such lane
-  // is either, the pair goes to a core with room in both lanes, and where none has room in both,
-  // the first goes as a lane job to a lane with room. So no lane stays empty while a pair waits.
-  // A chain pair never splits: its jobs run in both lanes of one sequencer. Registered lane
-  // state only, in parallel with the pair search.
-  logic pair_whole;  // a pair that finds a core goes as a pair, else its first as a lane job
+  // A pair goes as a pair to a core with room in both lanes. With LaneJobs, where no core has
+  // room in both lanes, a partner of another queue may go alone as a lane job (it is a later
+  // candidate that may go), but a partner of the first's queue may not go before the first: such
+  // a pair sends its first job alone as a lane job instead (the partner is then the oldest
+  // eligible job and follows under the lone wait rules). So a lane with room never waits for a
+  // pair to find a core. A chain pair never splits: its jobs run in both lanes of one sequencer.
+  // Registered lane state and the pair search's own queue compares only.
+  logic pair_one_queue;  // the partner is of the first's queue
+  logic pair_whole;  // a pair goes as a pair, else its first as a lane job
 
-  assign pair_whole = !LaneJobs || (core_idle != '0) || ((core_room != '0) && (lane_reuse == '0));
+  always_comb begin : pair_queue
+    pair_one_queue = 1'b0;
+    for (int unsigned k = 0; k < Depth; k++) begin
+      if (second_oh[k] && ((older_same[k] & first_oh) != '0)) begin
+        pair_one_queue = 1'b1;
+      end
+    end
+  end
+
+  assign pair_whole = !LaneJobs || (core_room != '0) || !pair_one_queue;
 
   always_comb begin : kinds
     for (int unsigned k = 0; k < NumCand; k++) begin

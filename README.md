@@ -201,9 +201,9 @@ summary. Figures below are seed 1.
 | Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.0 | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
 | Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT, seed 1) |
-| Pairing rate, random mixed-mode workload (printed, no limit) | 25.98 % (seeds 2 to 4: 22.88 / 75.29 / 74.29 %); on the revision before, where a pair waited for a core with room in both lanes, 51.15 % (22.88 / 70.98 / 79.64 %): a pair's first job sent alone to a lane runs beside a job that may end first, and its partner may then run alone | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT, seed 1; seeds 2 to 4 with `HCE_SUITE=full`) |
+| Pairing rate and aclk cycles from the first submission to the last record, random mixed-mode workload (printed, no limits) | 48.99 %, 19,070 cycles (seeds 1 to 8: 48.99 / 32.35 / 80.00 / 79.29 / 80.33 / 43.46 / 56.89 / 60.11 %; 19,070 / 17,730 / 14,440 / 12,539 / 14,160 / 14,273 / 20,917 / 25,483 cycles, 138,612 in all) | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT, seed 1; seeds 1 to 8 with `HCE_SEED=1,2,3,4,5,6,7,8`) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
-| Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 87.9 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
+| Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 87.7 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,363 / 2,425.2 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1) |
 | Chain pairing rate, the same workload (`top_chain_pairing_rate`, printed, no limit) | 100 % | none | `make test` (dv/top, `HceChainPerfTest`, Datacenter-RoT, seed 1) |
 | One 4,096-leaf SHA-256 tree (n = 16, cached midstate), eclk cycles per node (`top_tree_sha256_eclk_per_node`), leaf pairs in lane 1, nodes above in lane 0 | 38.7 / 38.69 | 40 | `make test` (dv/top, `HceSeqTreePerfTest` / `HceTreePerfTest`, Datacenter-RoT, seed 1, the groups' simulation budget of 230,000 aclk cycles) |
@@ -214,7 +214,7 @@ summary. Figures below are seed 1.
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 97.9 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT, seed 1) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user (operation and report through the word crossing cell) | 26 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT, seed 1) |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, per-lane word readies and offers, second chaining set, register parity, bank parity of the adder lanes stored in their write cycle) | +91.6 ps, from `abort_i` into the registered parity report (75,910 cells, 9,665 um2; hold +79.2 ps; before the per-lane word readies and offers: +303.4 ps at the parity bit of lane a, 78,875 cells, 9,991 um2) | 0 or more | `make synth-core` |
-| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT, this revision (a pair that finds no idle core may send its first job alone to a lane) | +363.0 / +623.0 ps (50,174 cells, 6,634 um2) and +372.3 / +596.6 ps (85,898 cells, 11,523 um2); hold +81.7 / +80.3 ps; worst with port delays: the job port through the descriptor check into the input register; register to register: the per-queue fence count through the pick into the slot table and the window registers. The revision before, synthesized the same way: +415.6 / +653.1 ps (48,124 cells, 6,523 um2) and +270.0 / +546.9 ps (85,323 cells, 11,497 um2) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
+| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT | +392.4 / +618.8 ps (48,358 cells, 6,566 um2) and +371.7 / +563.4 ps (84,684 cells, 11,411 um2); hold +82.3 / +80.3 ps; worst with port delays: the job port through the descriptor check into the input register; register to register: Secure-boot the per-queue job count through the pick into the window registers, Datacenter-RoT a window job through the pick into the window's slot table entries | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: cells, flops, area, worst setup slack with port delays (register to register), Secure-boot / Datacenter-RoT, after sizing to bandwidth (before: Secure-boot 49,593 cells, 8,798 flops, 7,233 um2, +502.4 ps (+878.4); Datacenter-RoT 53,554 cells, 6,997 flops, 8,295 um2, -12.9 ps (+291.3), a CSR configuration input to `cq_noroom_q`) | 24,812 cells, 4,119 flops, 3,796 um2 with four `fakeregfile_32x46` tiles, +325.6 ps (+865.7; worst: a CSR configuration input through the dispatch grant to `ras_inj_done_o`) / 53,225 cells, 7,006 flops, 8,258 um2 with twelve tiles, +424.2 ps (+690.3); the Datacenter-RoT datapath is that of before (one read per descriptor), and its worst path before, into the queue's no-room flag, is in logic not changed: the slack moved with the netlist's mapping | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` |
 | Read DMA alone, aclk 500 MHz, slow corner, as above, Datacenter-RoT, after sizing the output FIFOs (before: 90,771 cells, 15,112 flops, 13,875 um2, +169.7 ps (+345.6)); Secure-boot (`OutDepth` stays 5), the same before and after: 23,835 cells, 3,912 flops, 3,693 um2, +380.3 ps (+720.6) | 83,679 cells, 13,807 flops, 12,886 um2, +90.5 ps (+251.8), on the same path as before (a slot's item through the drain grant to `ras_inj_done_o`; unrelated paths moved by as much between the two runs) | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, aclk 500 MHz, slow corner, as above, Secure-boot, after moving the core burst buffer into macros (before: 39,025 cells, 6,899 flops, 5,413 um2, +878.3 ps (+1,052.2)); Datacenter-RoT (in macros already), the same before and after: 87,484 cells, 14,747 flops, 15,189 um2, +749.2 ps | 26,223 cells, 4,509 flops, 3,851 um2 with two `fakeregfile_32x46` tiles, +832.4 ps (+832.4) | 0 or more (aim: +100 ps) | `make synth-bus` |
@@ -383,7 +383,15 @@ Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
   descriptor is submitted behind it, whatever that descriptor's mode: the dispatcher does not
   know the mode of a descriptor before its input register (doc/disp.rst, "Lone wait"); the cost
-  to a mixed workload's latency was not measured (`HcePairMixedRateTest` prints its rate only).
+  to a mixed workload's latency was not measured (`HcePairMixedRateTest` prints its rate and
+  its elapsed cycles, not the share of the wait).
+- The pick places a lane job without knowing how long the jobs ahead of it in the lane run:
+  where no core has room in both lanes, a job of a waiting pair goes alone to a lane with room,
+  and a long job queued there behind another long one can set the end of a mixed workload.
+  `HcePairMixedRateTest` on seeds 1 to 8 takes 138,612 aclk cycles in all, 5.0 % more than
+  with a pick in which a pair of one queue waits for a core with room in both lanes (132,031),
+  which misses the dual-lane SHA-256 target (97 eclk cycles per block pair per core) where two
+  jobs of one queue wait while lanes beside running jobs stay empty.
 - The unified core alone (`make synth-core`) meets eclk with +91.6 ps, down from +303.4 ps
   before the per-lane word readies and offers (below the 5 % margin of +125 ps): the worst
   paths run from `abort_i` (500 ps input delay) through the lane and capture control into
