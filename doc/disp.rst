@@ -7,7 +7,8 @@ completion arbitration), ``hce_disp_win.sv`` (job window, pairing, core and lane
 (descriptor checks), ``hce_disp_retire.sv`` (per-core retire path), ``hce_eng_bridge.sv``
 (per-core clock-domain crossing) and ``hce_beat_dsize.sv`` (bus-to-engine downsizer). All in
 aclk except the eclk side of the bridge. Checkers: ``dv/assert/hce_disp_chk.sv`` (bound to
-``hce_disp``), ``dv/assert/hce_disp_retire_chk.sv`` (bound to every retire path) and
+``hce_disp``), ``dv/assert/hce_disp_win_chk.sv`` (bound to its window),
+``dv/assert/hce_disp_retire_chk.sv`` (bound to every retire path) and
 ``dv/assert/hce_disp_bridge_chk.sv`` (bound to every bridge), all by
 ``dv/assert/hce_disp_bind.sv``.
 
@@ -77,7 +78,15 @@ Pairing
   (if any) is the first. Two jobs of one queue therefore pair in submission order, lane 0
   first; jobs of different queues pair whatever their WRR weights. The partner is taken from
   the window only, never from the input register, so an incoming eligible job spends one
-  cycle in the window before it pairs. A pair needs a core with room in both lanes.
+  cycle in the window before it pairs. A pair goes as a pair (``ISS_PAIR``) to a core with room
+  in both lanes. With ``LaneJobs``, where no core has room in both lanes, a later eligible job
+  that may go (a partner of another queue among them) goes alone as a lane job (``ISS_LANE``)
+  to a lane with room; a partner of the first's queue may not go before the first, so such a
+  pair sends its first job alone as a lane job instead. The partner is then the oldest
+  eligible job and goes, or waits, by the lone wait rules below. So a lane with room never
+  waits for a pair to find a core with room in both lanes. A chain pair never splits: it needs
+  a core with room in both lanes. Without ``LaneJobs`` every pair needs a core with room in
+  both lanes.
 
 Lone wait (``PAIR_WAIT_CYCLES`` = 64, ``PAIR_WAIT_FETCH_CYCLES`` = 320 aclk cycles)
   The first eligible job without a partner waits for one, and then goes alone, at the
@@ -117,8 +126,9 @@ Lone wait (``PAIR_WAIT_CYCLES`` = 64, ``PAIR_WAIT_FETCH_CYCLES`` = 320 aclk cycl
 
 Core and lane choice
   Round-robin among cores with both lanes empty, else among cores with room in both lanes
-  (``MaxJobs`` per lane), for a whole-core job or a pair. For a lane job: a lane empty beside
-  a busy one, else an empty lane, else a lane with room. Lane occupancy is counted in the
+  (``MaxJobs`` per lane), for a whole-core job or a pair. For a lane job (a lone job or the
+  first of a pair that goes alone, "Pairing" above): a lane empty beside a busy one, else an
+  empty lane, else a lane with room. Lane occupancy is counted in the
   window from the pick (one lane for a lane job, both for a whole job or a pair) to the
   retire path taking the lane's status (a whole-core job frees both lanes with its lane 0
   status).
@@ -176,9 +186,10 @@ and dual-lane pairing"): it takes a lone ``paired = 1`` header for lane ``l`` an
 lane ``l`` while the other lane runs a job; it takes the next header for a lane as soon as that
 lane's job has ended; it returns per-lane results in that lane's dispatch order, the two lanes
 interleaved job by job in any order. The dispatcher then reuses a freed lane at once: an
-eligible job goes to the empty lane beside a running one, and a job that goes alone goes as a
-lane job so that a later eligible job can join it. The retire path and the checker take
-returns of the two lanes interleaved job by job.
+eligible job goes to the empty lane beside a running one, where no core has room in both lanes
+a job of a waiting pair goes alone to a lane with room ("Pick rules", "Pairing"), and a job
+that goes alone goes as a lane job so that a later eligible job can join it. The retire path
+and the checker take returns of the two lanes interleaved job by job.
 
 ``LaneJobs`` is 1 at the top level (``hce_top``, ``EngLaneJobs``), for the dispatcher and the
 engines together: the core takes each lane's block words with a ready per lane, so neither
@@ -392,6 +403,15 @@ Cover properties: a pair issued, a lone job sent after its full wait, a paired l
 error while the other lane holds a job, a paired header into a lane beside a busy one (lane
 reuse; reached only with ``LaneJobs``), one lane aborted alone.
 
+``hce_disp_win_chk`` (bound to the window, ``hce_disp_win``, with ``LaneJobs``): while an
+eligible window job that may go (``OP_HASH`` SHA-224/256 without ``FLAG_NO_PAIR``, no
+``FLAG_FENCE``, no older job of its queue in the window) and a lane empty beside a busy one
+are both there, a dual-lane job is picked within the window depth (4) of cycles with a free
+issue stage (only the older window jobs go first); with any lane with room (fewer than
+``MaxJobs`` jobs), within ``PAIR_WAIT_FETCH_CYCLES`` + 4 such cycles (the longest lone wait for
+a partner first).
+Cover property: the first job of a pair sent alone as a lane job.
+
 ``hce_disp_retire_chk`` (bound to every retire path): the write command's byte count, the
 full-beat rule and 0 output bytes on error.
 
@@ -461,5 +481,24 @@ built").
 ``pairing``, ``pair_perf`` (``top_pairing_rate`` 100 %, ``top_pairing_rate_mixed`` 61.98 %,
 ``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and
 ``ctx_smoke`` passed, and ``pair_reuse`` failed in its abort case: the freed lane took no
-follower, which seem to have gone as pairs to the three other cores before it freed (not
-analysed to the end; README known issue ``pair-reuse-dc-abort``).
+follower.
+
+Pair pick where no core has room in both lanes (a pair of one queue sends its first job alone
+to a lane with room, "Pick rules"), with ``hce_disp_win_chk`` bound, seed 1: Datacenter-RoT
+``perf`` (``sha256_64b_latency`` 318, limit 320), ``pair_perf`` (``top_pairing_rate`` 100 %,
+``top_sha256x2_cycles_per_block_pair`` 65.00, ``top_pairing_rate_mixed`` 48.99 %,
+``top_pair_mixed_cycles`` 19,070), ``pair_rate_seeds`` (``top_pair_rate_min`` 100 %),
+``chain_perf`` (``top_chain_16x15_eclk`` 2,425.2), ``tree_perf``
+(``top_tree_sha256_eclk_per_node`` 38.69), ``pairing``, ``pair_reuse``, ``basic``,
+``traffic``, ``lane_stall`` (``top_lane_stall_other_busy`` 98.2 %) and ``queue_hold`` passed;
+Secure-boot ``pairing``, ``pair_reuse`` and ``basic`` passed. ``HcePairMixedRateTest`` on seeds
+1 to 8: README, measured results. Twenty-four 4 KiB SHA-256 jobs, three per queue, written
+before the eight doorbells, in six rounds of seeded random buffers and memory timing
+(``HcePairLaneFillTest``, which this tree's suite does not hold; run on a copy with it added):
+64.82 to 65.02 eclk cycles per block pair per core (limit 72). With a pick in which such a pair
+waits for a core with room in both lanes, two rounds reached 97.04 and 97.24, and
+``hce_disp_win_chk`` bound to that pick stopped the first of them with ``a_lane_room_used``
+(a lane with room and an eligible job for 324 free issue cycles). ``make synth-disp``:
+Secure-boot +392.4 ps with port delays, +618.8 ps register to register, 48,358 cells,
+6,566 um2; Datacenter-RoT +371.7 / +563.4 ps, 84,684 cells, 11,411 um2. Not run: the other
+groups, other seeds of these groups, a flat synthesis of the whole block.

@@ -248,13 +248,13 @@ Pairing rate (limit 90 %), sixteen queued       HcePairRateTest                 
 1 KiB SHA-256 jobs
 Dual-lane SHA-256 cycles per block pair per     HcePairThroughputTest           in suite
 core (limit 72), sixteen 4 KiB jobs
-Dual-lane SHA-256 cycles per block pair per     HcePairLaneFillTest             expected
-core (limit 72), every lane filled: 24 4 KiB                                    failure
+Dual-lane SHA-256 cycles per block pair per     HcePairLaneFillTest             in suite
+core (limit 72), every lane filled: 24 4 KiB
 jobs on eight queues written before the
 doorbells, six rounds from a reset, each at
 seeded random addresses and memory timing
-Pairing rate of random mixed-mode traffic       HcePairMixedRateTest            in suite
-(printed, no limit)
+Pairing rate of random mixed-mode traffic and  HcePairMixedRateTest            in suite
+its elapsed aclk cycles (printed, no limit)
 Simulation speed: aclk cycles per CPU second    HceSimSpeedTest                 in suite
 of the model under hash traffic on every
 queue, checkers bound (printed, no limit)
@@ -604,10 +604,8 @@ seed 1: ``top_pair_rate_min`` 100 %, 16 of 16 in every round).
 (seed 1, Secure-boot and Datacenter-RoT; Secure-boot also seeds 2 and 3): all three cases
 pass. The SHA-512 job for a command left armed did not run: every tree started blocks in
 lane 1.
-``pair_lane_fill`` (Datacenter-RoT, seed 1) fails on the present design and is a strict expected
-failure (README known issue ``pair-lane-fill``): rounds 1000 and 1002 give 97.04 and 97.24 eclk
-cycles per block pair per core, the other four 64.93 to 65.07; in the failing rounds two cores
-ran 65 one-lane compressions each in the measured interval.
+``pair_lane_fill`` (Datacenter-RoT, seed 1) passes: its six rounds give 64.82 to 65.02 eclk
+cycles per block pair per core (limit 72).
 The session cut sweeps were run at seed 1 in both configurations on a design with the faults
 they were written for. ``ctx_abort_keep``: ``tc_ctx_qdisable_keep`` passed (Secure-boot
 163,735 aclk cycles, 33 s of CPU; Datacenter-RoT 59,489); ``tc_ctx_abort_keep_final`` fails:

@@ -47,8 +47,6 @@ KNOWN_FAILURES = {
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     # Engine and dispatcher
-    ("pair_reuse", "HcePairLaneReuseTest", DC, None): "pair-reuse-dc-abort",
-    ("pair_lane_fill", "HcePairLaneFillTest", DC, None): "pair-lane-fill",
     # Resets and errors
 }
 
