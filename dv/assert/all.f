@@ -16,6 +16,7 @@ dv/assert/hce_seq_stack_chk.sv
 dv/assert/hce_seq_nfifo_chk.sv
 dv/assert/hce_seq_bind.sv
 dv/assert/hce_seq_own_chk.sv
+dv/assert/hce_seq_pair_chk.sv
 dv/assert/hce_seq_own_bind.sv
 dv/assert/hce_rdma_chk.sv
 dv/assert/hce_rdma_bind.sv

@@ -1,7 +1,8 @@
-// Binds the sequencer's ownership checker to every hce_seq instance.
+// Binds the sequencer's ownership and pass pairing checkers to every hce_seq instance.
 //
-// Function: attaches hce_seq_own_chk to the ownership and open-stream logic of hce_seq (a file
-// of its own, so that the node stack's bench, which has no hce_seq, need not compile it).
+// Function: attaches hce_seq_own_chk to the ownership and open-stream logic of hce_seq and
+// hce_seq_pair_chk to the core's command and block ports as the pass pairing drives them (a
+// file of its own, so that the node stack's bench, which has no hce_seq, need not compile it).
 // Latency and handshakes: none.
 
 `default_nettype none
@@ -23,6 +24,20 @@ bind hce_seq hce_seq_own_chk #(
     .core_idle_i    (core_idle_i),
     .sqz_idle_i     (sqz_idle_i),
     .ctl_idle       (&ctl_idle)
+);
+
+bind hce_seq hce_seq_pair_chk u_hce_seq_pair_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .own_seq_q       (own_seq_q),
+    .whole_run       (whole_run),
+    .core_cmd_valid_o(core_cmd_valid_o),
+    .core_cmd_ready_i(core_cmd_ready_i),
+    .core_cmd_o      (core_cmd_o),
+    .core_blk_valid_o(core_blk_valid_o),
+    .core_blk_ready_i(core_blk_ready_i),
+    .core_blk_o      (core_blk_o),
+    .ctl_abort       (ctl_abort)
 );
 
 `default_nettype wire

@@ -546,6 +546,7 @@ module hce_seq (
       .blk_valid_i     (ctl_blk_valid),
       .blk_ready_o     (ctl_blk_ready),
       .blk_i           (ctl_blk),
+      .blk_second_i    (img_blk_idx),
       .mid_valid_i     (ctl_mid_valid),
       .mid_ready_o     (ctl_mid_ready),
       .mid_i           (ctl_mid),

@@ -4,14 +4,17 @@
 // Function: a lane's command goes together with the other lane's as one dual-lane SHA-256
 // command (lanes 2'b11) when both offer one with the same start; a lane goes alone when the
 // other lane offers none and has none coming on its own (cmd_soon_i: no pass in flight and no
-// command due without this lane's), or offers one with another start (lane 0 first). A whole-core job (lane 0 only, lane 1 idle) passes straight
-// through. Midstates follow their commands in order (a two-entry queue of the lane masks of
-// the CINIT_MIDSTATE commands sent): the head command's lanes give one midstate load, taken
-// when each of them offers its midstate. Blocks go together when both lanes offer one in the
-// same cycle, else lane 0's first. The final state goes to the lanes whose halves the core
-// offers (lane 1's half moved to bits 31:0), and the halves taken are those whose lane is
-// ready. Lane 1's words are the lower halves of its step control's block and midstate.
-// Latency: combinational, but for the midstate queue (one register stage per command).
+// command due without this lane's), or offers one with another start (lane 0 first). A
+// whole-core job (lane 0 only, lane 1 idle) passes straight through. Midstates follow their
+// commands in order (a two-entry queue of the lane masks of the CINIT_MIDSTATE commands sent):
+// the head command's lanes give one midstate load, taken when each of them offers its
+// midstate. Blocks go together when both lanes offer one in the same cycle, else lane 0's
+// first; in a dual-lane pass a lane's second block waits for the other lane's first block to
+// be loaded (the pass starts only with both). The final state goes to the lanes whose halves
+// the core offers (lane 1's half moved to bits 31:0), and the halves taken are those whose
+// lane is ready. Lane 1's words are the lower halves of its step control's block and midstate.
+// Latency: combinational, but for the midstate queue and the owed-block flags (one register
+// stage each).
 // Handshakes: valid/ready on every port; a command is sent only while the midstate queue has
 // room.
 
@@ -29,6 +32,7 @@ module hce_seq_pair (
     input wire logic [1:0] blk_valid_i,
     output logic [1:0] blk_ready_o,
     input wire hce_pkg::core_blk_t [1:0] blk_i,
+    input wire logic [1:0] blk_second_i,  // per lane: the offered block is its pass's second
     input wire logic [1:0] mid_valid_i,
     output logic [1:0] mid_ready_o,
     input wire hce_pkg::core_mid_t [1:0] mid_i,
@@ -176,12 +180,43 @@ module hce_seq_pair (
   // ---------------------------------------------------------------------------------------------
   logic [1:0] blk_pick;
   logic [1:0] blk_sel;  // lanes of the block offered (held once offered)
+  logic [1:0] blk_may;  // lanes whose offered block may go now
+  logic [1:0] blk_take;  // lanes whose block the core takes
+  logic [1:0] owed_q;  // lanes of the last dual-lane command whose first block is not loaded
+  logic [1:0] owed_d;
+
+  // A dual-lane pass starts only when the first blocks of both lanes are in the core's buffer,
+  // and a lane's second block waits for its half of the buffer to empty at that start. Offered
+  // (and so held) before the other lane's first block is loaded, it would keep that block out
+  // for good: the lane whose command joined the pass early from its capture state loads its
+  // first block only after that capture, and the other lane may have loaded its first block by
+  // then. A lane that leaves the pass (an abort: no pass of its own in flight or coming) owes
+  // no block.
+  assign blk_take = blk_ready_o & blk_valid_i;
+
+  always_comb begin : owed_next
+    owed_d = owed_q & ~blk_take & cmd_soon_i;
+    if (cmd_fire && !whole_i && (cmd_sel == 2'b11)) begin
+      owed_d = 2'b11;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : owed_reg
+    if (!rst_ni) begin
+      owed_q <= 2'b00;
+    end else begin
+      owed_q <= owed_d;
+    end
+  end
+
+  assign blk_may[0] = blk_valid_i[0] && (whole_i || !(blk_second_i[0] && owed_q[1]));
+  assign blk_may[1] = blk_valid_i[1] && !(blk_second_i[1] && owed_q[0]);
 
   always_comb begin : blk_select
-    if (whole_i || blk_valid_i[0]) begin
-      blk_pick = (!whole_i && blk_valid_i[1]) ? 2'b11 : {1'b0, blk_valid_i[0]};
+    if (whole_i || blk_may[0]) begin
+      blk_pick = (!whole_i && blk_may[1]) ? 2'b11 : {1'b0, blk_may[0]};
     end else begin
-      blk_pick = {blk_valid_i[1], 1'b0};
+      blk_pick = {blk_may[1], 1'b0};
     end
   end
 
