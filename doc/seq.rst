@@ -482,8 +482,9 @@ RTL: ``rtl/seq`` (``hce_seq``, ``hce_seq_ctl``, ``hce_seq_img``, ``hce_seq_patch
 ``hce_seq_hold``, ``hce_seq_pkg``; file list ``rtl/seq/seq.f``), the
 dispatcher's chain and tree check ``rtl/disp/hce_disp_seq_check.sv``, hooks in ``hce_disp``
 (check, view, template read), ``hce_engine`` (the sequencer between the bridge and the core) and
-the package (``eng_job_t.view``). Bound checker: ``dv/assert/hce_seq_chk.sv`` on
-``hce_seq_ctl``.
+the package (``eng_job_t.view``). Bound checkers: ``dv/assert/hce_seq_chk.sv`` on
+``hce_seq_ctl``; ``dv/assert/hce_seq_pair_chk.sv`` on ``hce_seq`` (no block load names a lane's
+second block of a dual-lane pass before the other lane's first block is loaded).
 
 Built as specified above:
 
@@ -524,8 +525,13 @@ Departures from the specification above, each a known issue:
   (``hce_seq_pair``) joins the two lanes' passes: one dual-lane command (lanes ``11``) when both
   lanes offer one with the same start, one midstate load and one block load for both lanes; a
   lane goes alone when the other has no command coming without a capture first (its job has
-  ended, or has not begun), so a lane whose job ends first leaves the other to run alone. Output
-  and status go one job at a time. The pairing rate is measured by the testbench from the
+  ended, or has not begun), so a lane whose job ends first leaves the other to run alone. In a
+  dual-lane pass a lane's second block (a template of two blocks) goes to the core only after
+  the other lane's first block: the core starts the pass with both first blocks, and a lane
+  whose next step's command joined the other lane's first command early, from its capture
+  state, loads its first block only after that capture, when the other lane may already offer
+  its second block, which the core cannot take before the start (held at the port, it would
+  keep the first block out and stop the core). Output and status go one job at a time. The pairing rate is measured by the testbench from the
   core's block takes (``hce_pair_monitor``), not by pass counters in the RTL (not built).
 * A tree job of that form (SHA-256 plain form, ``FLAG_NO_PAIR`` clear, 3 leaves or more;
   ``eng_job_t.split`` from the dispatcher) runs in both lanes, but not as the two parts above:
@@ -719,7 +725,22 @@ passes to the sequencer (the first beat of a tree job offered before the change)
 issue, not fixed (its other tests were stopped unfinished). Not run: groups ``chain``, ``xmss``,
 ``chain_perf`` and ``tree_perf``, and every Secure-boot group.
 
-Runs on the storage of "Storage and area" (this revision, seed 1): ``make lint`` (Verilator
+Runs on the pass pairing's block order (this revision: a lane's second block of a dual-lane
+pass waits for the other lane's first, "Built in this release"), seed 1 unless named:
+Datacenter-RoT: groups ``chain`` (with ``HceChainLaneJoinTest``, also on seed 2),
+``tree_ecc`` (``HceTreeEccTest``: 31 records, 30 ``ST_OK`` and one ``ST_ECC_STACK``, in
+15,877 aclk cycles; also on seed 2), ``tree``, ``seq`` and ``chain_perf``
+(``top_chain_16x15_eclk`` 2,425.2, ``top_chain_pairing_rate`` 100 %) passed but for their
+expected failures (``HceTreeErrorsTest``, ``HceTreeSpillTest``, ``HceTreeAbortTest``,
+``HceChainLmsTest``, ``HceSeqAbortTest``); ``HceTreeRandomTest`` took 99,647 aclk cycles, as
+before. Secure-boot: groups ``chain``, ``tree_ecc`` and ``seq`` passed but for
+``HceChainAbortTest``. The node stack's unit test (``dv/seq``) passed. On the revision before
+it, at Datacenter-RoT seed 1, ``HceChainLaneJoinTest`` ran out of its 60,000 aclk cycles with
+12 of its 16 jobs without a record (each core's long chain, its two-block job and that job's
+partner), and ``hce_seq_pair_chk`` fired in it and in ``HceTreeEccTest``. Not run on it: the
+other groups, seed 3, the engine testbench, ``make synth-seq``.
+
+Runs on the storage of "Storage and area" (seed 1): ``make lint`` (Verilator
 -Wall and slang, both configurations, and the format check) and ``make elab`` (both
 configurations) passed; the node stack's unit test (``dv/seq``, with the popped words taken
 from the new word port) passed. Secure-boot: groups ``seq``, ``chain``, ``tree``,
@@ -730,9 +751,10 @@ their expected failures (12 passed, 6 expected failures). Datacenter-RoT: ``seq_
 ``top_tree_pairing_rate`` 98.88 %) passed with the figures of the revision before; groups
 ``seq``, ``chain``, ``chain_fields`` and ``xmss`` passed but for their expected failures;
 in ``tree`` and ``tree_ecc`` the cases ``HceTreeErrorsTest``, ``HceTreeAbortTest``,
-``HceChainLmsTest`` and ``HceTreeEccTest`` fail, as they do on the revision before this
-storage (the same records; README, known issues ``tree-spill`` and ``seq-chain-hang-dc``).
-Not run on it: the other groups, seeds 2 and 3, the engine testbench.
+``HceChainLmsTest`` and ``HceTreeEccTest`` failed, as they did on the revision before this
+storage (the same records; README, known issue ``tree-spill``; ``HceTreeEccTest``: the block
+order of the pass pairing, below). Not run on it: the other groups, seeds 2 and 3, the engine
+testbench.
 
 Runs on the pairing sequencer (the revision before the storage of "Storage and area", seed 1):
 the model tests (``dv/model/test_seq_model.py``, 104) and the node stack's unit test

@@ -300,6 +300,11 @@ chain: bad               every chain bad-input status of checks 4, 5, 8 and S1 t
 chain: errors            SLVERR and DECERR on prefix, template, first value and output write
 chain: abort             CTRL.ABORT during 255-step SHA-512 and SHA-256 chains: ST_ABORTED,
                          output buffers untouched, the next jobs correct
+chain: lane join         per core a pair of a one-step chain and a chain of 30 to 40 steps, then
+                         a pair whose lane-0 job has a two-block template (56 to 119 bytes),
+                         all SHA-256 without a prefix on one queue: the two-block job starts
+                         beside the running long chain (checked from the engines' headers and
+                         statuses), every record as the model says
 chain_fields             counter widths 1 to 4 at every offset of a full-length template, every
                          mode, two or three steps, a chain index beside it; each job's template
                          drawn until the model's output differs from that of a counter one byte
@@ -619,6 +624,8 @@ FIFO and register slice)              another word still held behind it)
 ``hce_keys_done_chk``                 ``c_key_done`` (a load port done report)
 ``hce_seq_own_chk`` (every core)      ``c_own_change`` (the core passes between the
                                       framing unit and the step control)
+``hce_seq_pair_chk`` (every core)     ``c_second_waits`` (a lane of a dual-lane pass has
+                                      loaded its first block, the other lane not yet)
 ====================================  ===================================================
 
 The top-level runner builds each simulation with ``hce_cover_report.BUILD_ARGS``, runs it
@@ -653,6 +660,10 @@ Checker and property               What it checks
 ``a_pad_valid_held``               taken, across an ownership change of the core too
 ``hce_seq_own_chk``                the core changes owner only in a cycle after every unit
 ``a_own_change_idle``              was idle and no framed stream was open
+``hce_seq_pair_chk``               no block load to the core names a lane's second block of
+``a_second_after_first``           a dual-lane pass while the other lane's first block of it
+                                   is not loaded: the core starts the pass only with both,
+                                   so the held offer could never be taken
 ``hce_seq_stack_chk``              no node push starts without room for the node (overflow),
 ``a_no_overflow``,                 no pop starts below the bottom
 ``a_no_underflow``
@@ -700,6 +711,11 @@ one-bit results)                   descriptor's (hce_qmgr_cpl)                  
                                                                                 fired a cycle
                                                                                 first
 =================================  ===========================================  ===============
+
+``a_second_after_first`` was run against the pass pairing as it was before it held a lane's
+second block back (the same copy procedure, Datacenter-RoT, seed 1): it fired in
+``HceTreeEccTest`` (core 3, at 12,959 ns) and in ``HceChainLaneJoinTest`` (core 0, at
+1,081 ns), the cycle after the first lane's first block was loaded.
 
 The rewritten common-cell checkers were run the same way in their unit benches
 (``dv/common``): the arbiter's grant index inverted in bit 0 (``a_grant`` fired), the credit

@@ -147,15 +147,18 @@ class HceJobGen:
             pre = sm.SEQ_PRE_MEM
         return pre, (self.rng.randbytes(sm.BLOCK_BYTES[mode]) if pre == sm.SEQ_PRE_MEM else b"")
 
-    def random_chain_job(self, mode, xmss=False, steps=None, flags=0, pre_choices=None):
+    def random_chain_job(self, mode, xmss=False, steps=None, flags=0, pre_choices=None,
+                         tmpl_lens=None):
         """A chain job with a random template, field widths and offsets, counter start, chain
-        index, n, step count and prefix, inside every limit of the specification."""
+        index, n, step count and prefix, inside every limit of the specification (tmpl_lens:
+        the (lowest, highest) template length to draw from, within those limits)."""
         rng = self.rng
         lo, hi = sm.N_RANGE[xmss][mode]
         n = rng.randrange(lo, hi + 1)
         ctr_bytes, cidx_bytes = rng.randrange(1, 5), rng.randrange(0, 5)
         need = ctr_bytes + cidx_bytes + (sm.KM_BYTES if xmss else n)
-        tmpl_len = rng.randrange(need, sm.TMPL_MAX[mode] + 1)
+        tmpl_lo, tmpl_hi = tmpl_lens or (need, sm.TMPL_MAX[mode])
+        tmpl_len = rng.randrange(max(need, tmpl_lo), tmpl_hi + 1)
         if steps is None:
             steps = rng.choice([1, 2, 3, 15, rng.randrange(1, 40), rng.randrange(1, 256)])
         if ctr_bytes == 1 and steps > 200:

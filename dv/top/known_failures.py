@@ -30,7 +30,6 @@ KNOWN_FAILURES = {
     ("tree", "HceTreeSpillTest", None, None): "tree-spill",
     ("tree", "HceTreeAbortTest", DC, None): "tree-spill",
     ("tree", "HceChainLmsTest", DC, None): "tree-spill",
-    ("tree_ecc", "HceTreeEccTest", DC, None): "seq-chain-hang-dc",
     ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
     ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
     ("seq", "HceSeqAbortTest", DC, None): "seq-abort",  # DC not run with the new budgets

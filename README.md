@@ -256,11 +256,6 @@ Chain and tree sequencer (doc/seq.rst):
   (seed 1). At Datacenter-RoT seed 1 that tree's wait uses the rest of the group's simulation
   budget of 180,000 aclk cycles, so `HceTreeAbortTest` and `HceChainLmsTest`, which run after
   it in the same simulation, start with one cycle left and fail by the watchdog.
-- `seq-chain-hang-dc`: At Datacenter-RoT seed 1, three SHA-256 chain jobs of `HceTreeEccTest`
-  (`grp_tree_ecc`; on queues 3, 4 and 5, beside hash jobs, other chain jobs and a tree job
-  with a stack injection) get no completion record: no record for 60,000 aclk cycles, their
-  source read at about aclk cycle 5,600 (seen at the same cycles on the revision before the
-  sequencer's storage change). Not analysed.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
 - Chain jobs pair and SHA-256 trees split over both lanes (the targets are met, see the
@@ -273,6 +268,13 @@ Chain and tree sequencer (doc/seq.rst):
   (the block load in the capture cycle and a block start from the second chaining set in
   `ST_LOAD` are not built). The pass counters of the pairing rates are not built: the tests
   measure the rates from the core's block takes.
+- Two paired SHA-256 chain jobs whose step passes start differently (one with a `SEQ_PRE_MEM`
+  prefix, its steps from the midstate, the other without, from the IV) run no dual-lane pass
+  after the prefix pass, and the pass pairing sends lane 0's command first whenever both lanes
+  offer one and holds lane 1's while lane 0 has a pass in flight (doc/seq.rst, "Built in this
+  release"), so lane 1's next step waits until lane 0's job has ended: at Datacenter-RoT
+  seed 1 in `HceTreeEccTest` a lane-1 chain step waited 337 eclk cycles (five of lane 0's
+  passes). No specified limit covers it; no test measures it.
 - The sequencer is larger than the core it drives: 6,463 flops and 16,820 um2 alone
   (`make synth-seq`) against the core's 4,510 flops and 9,907 um2 (`make synth-core`), where the
   aim is at most half the core's flops (doc/seq.rst, "Storage and area"). The template image
