@@ -531,8 +531,9 @@ Departures from the specification above, each a known issue:
   whose next step's command joined the other lane's first command early, from its capture
   state, loads its first block only after that capture, when the other lane may already offer
   its second block, which the core cannot take before the start (held at the port, it would
-  keep the first block out and stop the core). Output and status go one job at a time. The pairing rate is measured by the testbench from the
-  core's block takes (``hce_pair_monitor``), not by pass counters in the RTL (not built).
+  keep the first block out and stop the core). Output and status go one job at a time. The
+  pairing rate is measured by the testbench from the core's block takes (``hce_pair_monitor``),
+  not by pass counters in the RTL (not built).
 * A tree job of that form (SHA-256 plain form, ``FLAG_NO_PAIR`` clear, 3 leaves or more;
   ``eng_job_t.split`` from the dispatcher) runs in both lanes, but not as the two parts above:
   lane 1 hashes the leaf pairs, nodes (1, q), in order, from the leaf buffer, into a node FIFO
@@ -599,20 +600,25 @@ node stack (``hce_seq_stack``)         64 x 72 bits in RAM macros (three        
                                        ``fakeram7_64x25``); control, and the
                                        SECDED RAM's read and injection registers
 step controls (``hce_seq_ctl``)        job record, state, counters, two lanes         464
-pass pairing and ownership             hold and midstate-queue registers, owner        22
-total                                                                               6,405
+pass pairing and ownership             hold, midstate-queue and owed-block             24
+                                       registers, owner
+total                                                                               6,407
 =====================================  ==========================================  ======
 
 The flow's flat netlist (``make synth-seq``, ASAP7, slow corner, eclk 400 MHz, ports at 20 % of
-the period): 6,463 flops, 152,196 cells, 16,820 um2 with the three macros; worst setup slack
-+721.0 ps (port to port, from the header input ``job_i`` to the stack's injection done
-output), +957.3 ps from the core's final-state valid into the image (the capture patch), hold
-+86.6 ps. The flow's netlist of the revision before this storage (two 256-byte images, a
-64-byte value register and midstate per lane, a 64-byte popped-node register and a node FIFO
-of 8 x 32 bytes) had 9,815 flops, 173,040 cells and 19,748 um2, worst setup slack +818.3 ps
-(the core's offered halves into lane 1's image); its generic count per module was 10,525
-flops. The core it drives has 4,510 flops, 78,657
-cells and 9,907 um2 (``make synth-core``, this revision): the sequencer has 1.43 times the
+the period): 6,465 flops, 155,357 cells, 17,289 um2 with the three macros; worst setup slack
++808.9 ps (from lane 0's height register ``z_q`` to the stack's injection done output),
++909.6 ps from the core's offered lanes (``core_sqz_lanes_i``) into the image (the capture
+patch), hold +79.0 ps. Before the pass pairing's block order (two flops and 24 generic cells
+of ``hce_seq_pair``) the same flow gave 6,463 flops, 152,196 cells and 16,820 um2, +721.0 ps
+(port to port, from the header input ``job_i`` to the stack's injection done output) and
++957.3 ps (the core's final-state valid into the image), hold +86.6 ps: the flat mapping
+moved by 3,161 cells and 469 um2 with that change. The flow's netlist of the revision before
+this storage (two 256-byte images, a 64-byte value register and midstate per lane, a 64-byte
+popped-node register and a node FIFO of 8 x 32 bytes) had 9,815 flops, 173,040 cells and
+19,748 um2, worst setup slack +818.3 ps (the core's offered halves into lane 1's image); its
+generic count per module was 10,525 flops. The core it drives has 4,510 flops, 78,657 cells
+and 9,907 um2 (``make synth-core``, this revision): the sequencer has 1.43 times the
 core's flops, not at most half of them. The template image and the midstate registers feed
 the core's one-cycle block and midstate loads, on which the chain step's budget rests
 ("Cycle budgets"); the leaf buffer, the node FIFO and the value registers are registers
@@ -727,18 +733,20 @@ issue, not fixed (its other tests were stopped unfinished). Not run: groups ``ch
 
 Runs on the pass pairing's block order (this revision: a lane's second block of a dual-lane
 pass waits for the other lane's first, "Built in this release"), seed 1 unless named:
-Datacenter-RoT: groups ``chain`` (with ``HceChainLaneJoinTest``, also on seed 2),
-``tree_ecc`` (``HceTreeEccTest``: 31 records, 30 ``ST_OK`` and one ``ST_ECC_STACK``, in
-15,877 aclk cycles; also on seed 2), ``tree``, ``seq`` and ``chain_perf``
+Datacenter-RoT: groups ``chain`` (with ``HceChainLaneJoinTest``: two-block chain jobs
+started beside a running chain in each lane, 9,706 aclk cycles; also on seed 2 in both
+configurations), ``tree_ecc`` (``HceTreeEccTest``: 31 records, 30 ``ST_OK`` and one
+``ST_ECC_STACK``, in 15,877 aclk cycles; also on seed 2), ``tree``, ``seq`` and ``chain_perf``
 (``top_chain_16x15_eclk`` 2,425.2, ``top_chain_pairing_rate`` 100 %) passed but for their
 expected failures (``HceTreeErrorsTest``, ``HceTreeSpillTest``, ``HceTreeAbortTest``,
 ``HceChainLmsTest``, ``HceSeqAbortTest``); ``HceTreeRandomTest`` took 99,647 aclk cycles, as
 before. Secure-boot: groups ``chain``, ``tree_ecc`` and ``seq`` passed but for
 ``HceChainAbortTest``. The node stack's unit test (``dv/seq``) passed. On the revision before
-it, at Datacenter-RoT seed 1, ``HceChainLaneJoinTest`` ran out of its 60,000 aclk cycles with
-12 of its 16 jobs without a record (each core's long chain, its two-block job and that job's
-partner), and ``hce_seq_pair_chk`` fired in it and in ``HceTreeEccTest``. Not run on it: the
-other groups, seed 3, the engine testbench, ``make synth-seq``.
+it, seed 1, ``HceChainLaneJoinTest`` ran out of its 60,000 aclk cycles with 12 of its 16
+jobs without a record at Datacenter-RoT and 3 of 4 at Secure-boot, and ``hce_seq_pair_chk``
+fired in it and in ``HceTreeEccTest`` (Datacenter-RoT). ``make lint``, ``make elab``, the
+engine testbench (``dv/engine/test_engine.py``, 36 tests) and ``make synth-seq`` ("Storage and
+area") were run on it and passed. Not run on it: the other groups, seed 3.
 
 Runs on the storage of "Storage and area" (seed 1): ``make lint`` (Verilator
 -Wall and slang, both configurations, and the format check) and ``make elab`` (both

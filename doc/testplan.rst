@@ -301,10 +301,11 @@ chain: errors            SLVERR and DECERR on prefix, template, first value and 
 chain: abort             CTRL.ABORT during 255-step SHA-512 and SHA-256 chains: ST_ABORTED,
                          output buffers untouched, the next jobs correct
 chain: lane join         per core a pair of a one-step chain and a chain of 30 to 40 steps, then
-                         a pair whose lane-0 job has a two-block template (56 to 119 bytes),
-                         all SHA-256 without a prefix on one queue: the two-block job starts
-                         beside the running long chain (checked from the engines' headers and
-                         statuses), every record as the model says
+                         a pair of chains with two-block templates (56 to 119 bytes; 45 to 55
+                         steps in lane 0, 2 to 4 in lane 1), all SHA-256 without a prefix on
+                         one queue: a two-block job starts beside a running chain in lane 0
+                         and in lane 1 (checked from the engines' headers and statuses), every
+                         record as the model says
 chain_fields             counter widths 1 to 4 at every offset of a full-length template, every
                          mode, two or three steps, a chain index beside it; each job's template
                          drawn until the model's output differs from that of a counter one byte
@@ -714,8 +715,8 @@ one-bit results)                   descriptor's (hce_qmgr_cpl)                  
 
 ``a_second_after_first`` was run against the pass pairing as it was before it held a lane's
 second block back (the same copy procedure, Datacenter-RoT, seed 1): it fired in
-``HceTreeEccTest`` (core 3, at 12,959 ns) and in ``HceChainLaneJoinTest`` (core 0, at
-1,081 ns), the cycle after the first lane's first block was loaded.
+``HceTreeEccTest`` (core 3, at 12,959 ns, the cycle after lane 0's first block was loaded)
+and in ``HceChainLaneJoinTest`` (core 1, at 1,141 ns).
 
 The rewritten common-cell checkers were run the same way in their unit benches
 (``dv/common``): the arbiter's grant index inverted in bit 0 (``a_grant`` fired), the credit

@@ -1,4 +1,4 @@
-"""A chain job with a two-block template starts in a lane beside the other lane's running chain.
+"""Chain jobs with two-block templates start in a lane beside the other lane's running chain.
 
 The dispatcher pairs two SHA-256 plain-form chain jobs into one core, and a core takes a
 second pair behind the first (dispatcher, "Core and lane choice": room in both lanes); the
@@ -7,13 +7,14 @@ the other to go on alone, so the next job of that lane joins the other lane's ru
 (sequencer specification, "In-flight pairing"). A SHA-256 template of 56 to 119 bytes takes
 two blocks, both patched per step ("Chain step pipeline").
 
-On one queue, so that each pair takes its jobs in submission order, lane 0 first: per core
-one pair of a one-step chain (lane 0) and a chain of 30 to 40 steps (lane 1), then per core
-one pair of a chain with a two-block template (lane 0) and a short chain (lane 1); every job
-without a prefix and with FLAG_NO_PAIR clear, so that the lanes' passes start alike. The
-two-block job starts when the one-step job has ended, beside the long chain. Every record and
-output comes from the sequencer model; the test also requires that a two-block job ran in
-lane 0 of a core while a long chain ran in its lane 1 (the case is reached).
+On one queue, so that each pair takes its jobs in submission order, lane 0 first: per core a
+pair of a one-step chain (lane 0) and a chain of 30 to 40 steps (lane 1), then per core a pair
+of a two-block chain of 45 to 55 steps (lane 0) and a short two-block chain (lane 1); every
+job without a prefix and with FLAG_NO_PAIR clear, so that the lanes' passes start alike. The
+long two-block job starts in lane 0 when the one-step job has ended, beside the chain of lane
+1; the short one starts in lane 1 when that chain has ended, beside the long two-block job.
+Every record and output comes from the sequencer model; the test also requires that both
+happened on some core (the case is reached in each lane).
 """
 
 import hce_queue_model as qm
@@ -47,18 +48,26 @@ class HceChainLaneJoinTest(HceSeqTestBase):
             first.append(gen.random_chain_job(MODE, steps=rng.randint(30, 40), pre_choices=none,
                                               tmpl_lens=ONE_BLOCK))
         for _ in range(cfg.num_cores):
+            second.append(gen.random_chain_job(MODE, steps=rng.randint(45, 55),
+                                               pre_choices=none, tmpl_lens=TWO_BLOCKS))
             second.append(gen.random_chain_job(MODE, steps=rng.randint(2, 4), pre_choices=none,
                                                tmpl_lens=TWO_BLOCKS))
-            second.append(gen.random_chain_job(MODE, steps=rng.randint(1, 3), pre_choices=none,
-                                               tmpl_lens=ONE_BLOCK))
         _, exps = await self.submit_all({0: first + second})
-        longs = {e.sq_index for e in exps[1:2 * cfg.num_cores:2]}
-        joins = {e.sq_index for e in exps[2 * cfg.num_cores::2]}
-        joined = [(a, b) for a, b in self.mon.lane_partners()
-                  if a.sq_index in joins and b.sq_index in longs]
-        self.require(joined, "no two-block chain job ran in lane 0 beside a running long chain "
-                     "in lane 1: the case was not reached")
+        count = 2 * cfg.num_cores
+        ones = {e.sq_index for e in exps[1:count:2]}            # lane 1: the one-block chains
+        lane0 = {e.sq_index for e in exps[count::2]}           # two-block jobs of lane 0
+        lane1 = {e.sq_index for e in exps[count + 1::2]}       # two-block jobs of lane 1
+        joined = [0, 0]          # two-block jobs that started beside a running chain, per lane
+        for a, b in self.mon.lane_partners():
+            if a.sq_index in lane0 and b.sq_index in ones:
+                joined[0] += 1
+            elif a.sq_index in lane0 and b.sq_index in lane1:
+                joined[1] += 1
+        for lane in (0, 1):
+            self.require(joined[lane], f"no two-block chain job started in lane {lane} beside a "
+                         f"running chain: the case was not reached")
         self.require(env.cpl_sb.by_status == {qm.ST_OK: len(exps)},
                      f"every chain job ends ST_OK: {env.cpl_sb.summary()}")
-        self.report(f"{self.get_type_name()} ({cfg.name}): {len(joined)} two-block jobs joined "
-                    f"a running chain; {env.cpl_sb.summary()}")
+        self.report(f"{self.get_type_name()} ({cfg.name}): two-block jobs started beside a "
+                    f"running chain: {joined[0]} in lane 0, {joined[1]} in lane 1; "
+                    f"{env.cpl_sb.summary()}")

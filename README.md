@@ -222,7 +222,7 @@ summary. Figures below are seed 1.
 | Completion writer alone, aclk 500 MHz, slow corner, as above, Secure-boot / Datacenter-RoT (not changed; the same before and after) | 8,766 cells, 1,553 flops, 1,195 um2, +1,032.5 ps / 2,569 cells, 451 flops, 362 um2, +1,068.2 ps | 0 or more | `make synth-bus` |
 | Read DMA alone, Datacenter-RoT, aclk 500 MHz, slow corner, ports at 20 % of the period, this revision (output FIFOs sized and the slot free registered): worst setup slack with port delays / register to register | +270.6 / +499.7 ps (83,422 cells, 13,632 flops, 12,868 um2 with six macros; hold +55.3 ps); with the sized FIFOs but before the slot free was registered, +90.5 / +251.8 ps (table row above) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` (`syn/bus/run.sh hce_rdma datacenter_rot`) |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
-| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; flops, cells, area (one template image per core, lane 1's value register sized for SHA-256, popped stack words patched in place, a node FIFO of 16 words; before, the pairing sequencer with two images: 9,815 flops, 173,040 cells, 19,748 um2, +818.3 ps) | +721.0 ps port to port, +957.3 ps from the core's final-state valid into the image; 6,463 flops, 152,196 cells, 16,820 um2 with three `fakeram7_64x25` macros (the core it drives: 4,510 flops, 78,657 cells, 9,907 um2, `make synth-core`) | 0 or more | `make synth-seq` (flops per module in `build/syn_seq/modules.txt`) |
+| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; flops, cells, area (one template image per core, lane 1's value register sized for SHA-256, popped stack words patched in place, a node FIFO of 16 words; before, the pairing sequencer with two images: 9,815 flops, 173,040 cells, 19,748 um2, +818.3 ps) | +808.9 ps register to port, +909.6 ps from the core's offered lanes into the image; 6,465 flops, 155,357 cells, 17,289 um2 with three `fakeram7_64x25` macros (before the pass pairing's block order: +721.0 ps, 6,463 flops, 152,196 cells, 16,820 um2) (the core it drives: 4,510 flops, 78,657 cells, 9,907 um2, `make synth-core`) | 0 or more | `make synth-seq` (flops per module in `build/syn_seq/modules.txt`) |
 | Whole block, Secure-boot, flat synthesis of this revision, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +29 ps (under the +100 ps aim: the queue manager's dispatch pipeline into the dispatcher's input slice) / +322 ps; hold +28 / +47 ps; crossings +1,554 / +520 / +1,355 ps; 502,069 cells, 66,988 um2 (budget 40,000 um2, not met; the core with its framing unit, squeeze unit and sequencer 24,386 flops, 4,770 more than before the independent lanes and the pairing sequencer) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks, of the revision after the session control's chunked count and the bus-side sizing and before the independent lanes and the pairing sequencer: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +134 ps / +490 ps; hold +28 / +47 ps; crossings +1,702 / +562 / +1,355 ps; 428,306 cells, 58,764 um2 (budget 40,000 um2, not met), 9 RAM macro groups (the revision before the chunked count increment: +145 / -24 ps, 466,396 cells, 63,732 um2) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, slow corner, ideal clocks, of the revision before the chunked count increment, the bus-side sizing and the registered slot free | aclk -332 ps (TNS -100,114 ps: the read DMA's slot reservation, now registered), eclk -709 ps (TNS -18,914 ps: the session control's count increment, now chunked); hold +28 / +47 ps; crossings +1,652 / +449 / +1,782 ps; 1,352,054 cells, 194,272 um2, 56 RAM macros (not met; the run exits 1) | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
@@ -275,7 +275,7 @@ Chain and tree sequencer (doc/seq.rst):
   release"), so lane 1's next step waits until lane 0's job has ended: at Datacenter-RoT
   seed 1 in `HceTreeEccTest` a lane-1 chain step waited 337 eclk cycles (five of lane 0's
   passes). No specified limit covers it; no test measures it.
-- The sequencer is larger than the core it drives: 6,463 flops and 16,820 um2 alone
+- The sequencer is larger than the core it drives: 6,465 flops and 17,289 um2 alone
   (`make synth-seq`) against the core's 4,510 flops and 9,907 um2 (`make synth-core`), where the
   aim is at most half the core's flops (doc/seq.rst, "Storage and area"). The template image
   (2,048 flops) and the midstate registers feed the core's one-cycle block and midstate loads;
@@ -477,7 +477,7 @@ Timing, area and flow:
   area budget of 40,000 um2 (not met): the independent lanes and the pairing sequencer added
   4,770 flops to the core (24,386 flops with its framing unit, squeeze unit and sequencer), and
   8,224 um2 against the revision below. The sequencer was reduced since (`make synth-seq`:
-  9,815 to 6,463 flops, 19,748 to 16,820 um2); no flat synthesis of it was run.
+  9,815 to 6,465 flops, 19,748 to 17,289 um2); no flat synthesis of it was run.
 - Flat Secure-boot synthesis (`syn/top/run.sh secure_boot`) of the revision after the session
   control's chunked count increment and the bus-side sizing, and before the independent lanes,
   the pairing sequencer, the CSR split, the asynchronous FIFO's tagged clear and the read DMA's
