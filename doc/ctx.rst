@@ -3,10 +3,9 @@ Context store microarchitecture (rtl/ctx)
 
 This document specifies the context store (``hce_ctx``, eclk, one per block) and the parts of
 the dispatcher, the framing unit, the unified core and the squeeze unit that multi-part sessions
-need. It was written before their RTL; where building the RTL showed the first text wrong, the
-text below is corrected and the correction is listed in "Changes made with the RTL". What is
-built, what was run and what is not built are at the end ("Built and run", "Not built yet"):
-the context store, the engine's session control and the dispatcher's slot table are built;
+need. What is built, how it is verified and what is not built are at the end ("Built",
+"Verification", "Not built yet"): the context store, the engine's session control and the
+dispatcher's slot table are built;
 sessions run in every shipped configuration (there is no parameter that turns them off):
 ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL`` and ``OP_CLEAR`` of every mode run, cSHAKE sessions
 and the keyed sessions (HMAC, KMAC, KMACXOF) included, and so do ``OP_SQUEEZE`` and
@@ -523,8 +522,7 @@ Framing unit (:doc:`pad`)
     store holds with no replay to take it is taken and dropped by the session control.
   * The context store requests leave a register of the session control (``ctx_req_t`` and
     its valid), loaded as the state machine enters the request state, so that the request
-    reaches the store's request register from a flop (the whole-block synthesis of the
-    revision before timed that path at -391 ps). The commit's byte count (``cnt`` +
+    reaches the store's request register from a flop. The commit's byte count (``cnt`` +
     ``msg_len``) has its carry split at bit 32: the low word's add, and the increment (the
     common cells' parallel-prefix incrementer) and all-ones flag of each 32-bit chunk of the
     upper 96 bits, are registered while the header is handed over; after the registers the
@@ -619,7 +617,7 @@ Key load count
   for it or ends it with ``ST_KEY_ZEROIZED``, as for ``OP_MAC``.
 As built
   * The dispatcher carries ``FLAG_HMAC`` of an ``OP_INIT`` to the engine as ``eng_job_t.hmac``
-    (the descriptor check no longer refuses keyed parts); a later part learns that its session
+    (the descriptor check takes keyed parts); a later part learns that its session
     is keyed, and its key slot and load count, from the restore response's header, and the
     session control hands the framing unit the part's key slot in the header
     (``eng_job_t.key_slot``) and the key request in ``sess_cfg_t`` (``key``, ``key_hold``,
@@ -738,14 +736,12 @@ write to wait for)
 Total                                                                    1,435.25     1,435.25
 =====================================================================  ===========  ===========
 
-Measured (``dv/top/tc_ctx_smoke.py``, group ``ctx_smoke``, seed 1) on the revision with
-parts spread over the cores: at Datacenter-RoT 1,441 aclk cycles with affinity and 1,441
-without, against the budget's 1,435.25 (above it by 6 cycles, 0.4 %); at Secure-boot (64-bit
-bus) 1,445 and 1,445; group ``ctx_perf`` (``dv/top/tc_ctx_perf.py``, Datacenter-RoT) 1,440
-and 1,441. The revision before measured 1,440 and 1,440, and 1,444 and 1,444. The read model serves the four bursts of the 1 KiB read one
-after the other, so the later bursts come later than the specification's 20-cycle memory would
-bring them, and the figure is an upper bound. Equal figures with and without affinity are
-what the budget predicts: on an idle engine the restore overlaps the read of the message.
+Measured (README, "Measured results"; ``make test``, group ``ctx_perf``, ``HceCtxPerfTest``,
+Datacenter-RoT, seed 1): 1,441 aclk cycles with affinity and 1,441 without, 6 cycles (0.4 %)
+above the budget. The read model serves the four bursts of the 1 KiB read one after the
+other, so the later bursts come later than the specification's 20-cycle memory would bring
+them, and the figure is an upper bound. Equal figures with and without affinity are what the
+budget predicts: on an idle engine the restore overlaps the read of the message.
 
 The restore starts when the part's header reaches the engine, about 25 aclk cycles before the
 first message word does, so on an idle engine both cases give the same figure: affinity is
@@ -753,14 +749,12 @@ worth 8 eclk of core time per SHA-256 part (25 per Keccak part), which shows in 
 throughput of many sessions, not in this latency. A part's latency is 133 aclk cycles above
 its compressions; a FINAL adds the padding block, the output and its write response.
 
-Changes made with the RTL
--------------------------
-
-The first text of this document was corrected where the RTL showed it wrong or incomplete:
+Responses and resident slots
+----------------------------
 
 * ``ctx_op_e`` is 3 bits wide and has ``CTX_OP_RELEASE``: a part whose restore was answered
-  ``ST_OK`` but whose pass failed (read error, poison, parity, abort) must end without
-  writing the slot, and no other request does that.
+  ``ST_OK`` but whose pass failed (read error, poison, parity, abort) ends without writing
+  the slot, and no other request does that.
 * A restore that fails C1, C3 or an uncorrectable count or later word empties the slot itself
   (valid flag at once, zero writes before the port is released); a failed restore opens no
   part, so the engine sends nothing after it. Every request is answered, a clear and a
@@ -769,39 +763,33 @@ The first text of this document was corrected where the RTL showed it wrong or i
   overwrite sessions committed before it reached them), and an ``OP_INIT`` commit writes all
   49 session words, so that the scrubber never reads a word no one wrote.
 * A commit that writes no state words (the part absorbed no block) leaves the engine's
-  resident slot as it was: setting it would let the next part skip the state words while the
-  core holds another session's state (found by the session bench: a one-byte UPDATE between
-  parts of two sessions on one engine).
-* From the response of a clear (and the zero writes after C1, C3, C4) the engine no longer
-  holds the slot; the zero writes still keep the port.
+  resident slot as it is: setting it would let the next part skip the state words while the
+  core holds another session's state (a one-byte ``OP_UPDATE`` between parts of two sessions
+  on one engine).
+* From the response of a clear (and the zero writes after C1, C3, C4) the engine does not
+  hold the slot; the zero writes still keep the port.
 * The squeeze unit's end offset reaches the store in the commit's header, not on a port of
   its own; a prefix read's chaining words leave on the restore word port.
 * A slot at or past ``NumCtx`` is refused (``ST_CTX_INVALID``, no RAM operation).
 * The other engines' resident slots are cleared from the pulses of the engine that sets or
   clears a valid flag, not from the port holder's: a clear clears its flag in its grant
-  cycle, before the store's holder register names the engine, and the first RTL therefore
-  never told the other engines of a clear (a stale resident slot; found by reading).
+  cycle, before the store's holder register names the engine.
 * A chain or tree pass clears the session control's kept state (it sees every pass command
   the core takes), so a part after a chain or tree job on the engine restores its state words
   (see "Context affinity").
-* Any request with ``state_kept`` = 0 clears the engine's resident slot. The first RTL kept
-  it across a commit that writes no state words, and the session control reports the state
-  kept again after every commit; so a part of another slot that ran a pass between a commit
-  of slot s and a part of s that absorbed no block (an ``OP_SQUEEZE`` of an XOF session,
-  which runs as a failed empty pass) left the engine claiming s while the core held that
-  pass's state, and the next part of s skipped its state words. This was the wrong SHA3-384
-  digest of ``tc_ctx_random`` (Datacenter-RoT, seed 1: the session's FINAL on core 3 after
-  an ``OP_UPDATE`` of 0 bytes behind an ``OP_SQUEEZE`` of slot 55), found when the parts
-  were spread over the cores, which made that order of jobs on one engine likely.
+* Any request with ``state_kept`` = 0 clears the engine's resident slot, and the session
+  control reports the state kept again after every commit. Otherwise a part of another slot
+  that ran a pass between a commit of slot s and a part of s that absorbed no block (an
+  ``OP_SQUEEZE`` of an XOF session, which runs as a failed empty pass) would leave the engine
+  claiming s while the core holds that pass's state.
 * The partial block is replayed on the lane's stream rather than from a byte source inside
   the lane; the framer decides the tail at each block start from a byte count, and a part
-  with no whole block has no squeeze command (the framing unit's port checker was extended
-  for it).
+  with no whole block has no squeeze command (the framing unit's port checker allows it).
 
-Built and run
--------------
+Built
+-----
 
-Built: ``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``, ``hce_ctx_check``, ``hce_ctx_order``,
+``rtl/ctx`` (``hce_ctx``, ``hce_ctx_eng``, ``hce_ctx_check``, ``hce_ctx_order``,
 ``hce_ctx_out``, ``hce_ctx_sbuf``),
 ``rtl/pad/hce_pad_sess.sv`` and the hooks in the framing unit, ``rtl/disp/hce_disp_slots.sv``
 with the park registers and the affinity counters (read as ``PERF_CTX_MULTI`` and
@@ -814,282 +802,55 @@ request fields, the framing unit's keyed parts (``hce_pad_seq``, ``hce_pad_dec``
 dispatcher's ``eng_job_t.hmac``; the engine port checker allows one key request per session
 part.
 
-Run on the revision with keyed sessions, each with ``HCE_SUITE=full HCE_SEED=1
-HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2 -p no:cacheprovider dv/top/test_top.py``
-and the groups' test identifiers, every checker bound, both configurations:
-
-* ``ctx_keyed`` (``HceCtxKeyedTest``): passed. Secure-boot: 64 sessions, 370 parts, 52
-  session outputs equal to the standard library's hmac and the openssl command line, 12 (KMAC
-  keys under 4 bytes) equal to the context model's, every record as the model gives; the key
-  change: ``ST_KEY_CHANGED`` and then ``ST_CTX_INVALID`` on the reloaded key slot's session,
-  the other key slot's session right; 114,259 aclk cycles of the test's 150,000. Datacenter-
-  RoT: 363 parts, 59 outputs against the libraries and 5 against the model, the key change as
-  above, 42,599 aclk cycles.
-* ``ctx_keyed_race`` (``tc_ctx_keyed_race_*``, five cases; ``HCE_SUITE=full``, seeds 1, 2
-  and 3): passed, 15 of 15 in each configuration. A zeroization, a key reload and CTRL.ABORT
-  racing HMAC-SHA-256/512, KMAC128/256 and KMACXOF256 parts at 2 or 3 delays per part at
-  Secure-boot and 1 or 2 at Datacenter-RoT, plus the operation done before the part: the raced
-  parts of seed 1 ended 46 ``ST_OK``, 14 ``ST_KEY_ZEROIZED``, 18 ``ST_KEY_CHANGED``, 6
-  ``ST_KEY_EMPTY`` and 3 ``ST_ABORTED`` at Secure-boot (17, 9, 15, 5 and 4 at
-  Datacenter-RoT), each as the specification allows, no output byte of a part with a key
-  status, every later part, session output and MAC job with another key right; 112,523 aclk
-  cycles for the group at Secure-boot and 62,645 at Datacenter-RoT. A scratch run with four
-  times the delays per part (not in the suite; seeds 1 and 2) also passed.
-* ``ctx_squeeze_keyed`` (``HceCtxSqueezeKmacxofTest``): passed; KMACXOF128/256 sessions with
-  ``FLAG_KEEP_CTX`` and ``OP_SQUEEZE`` parts, the joined pieces equal to one long ``openssl
-  mac`` KMACXOF output: 5 outputs of 4 sessions (Secure-boot), 33 of 32 (Datacenter-RoT).
-* ``ctx_smoke``, ``ctx``, ``ctx_sqz_pos``, ``ctx_abort_keep``, ``ctx_abort_parts``,
-  ``ctx_abort_noblock``, ``ctx_abort_clear``, ``ctx_abort_restore``, ``ctx_abort_commit``,
-  ``ctx_abort_phases``, ``mac``, ``keys`` and ``key_zeroize_window``: passed but for the
-  expected failures (``HceCtxPrefixTest`` on both, ``HceCtxResetTest`` and
-  ``HceCtxAbortNoblockSqueezeTest`` on Datacenter-RoT): 28 passed and 1 expected failure on
-  Secure-boot, 26 and 3 on Datacenter-RoT; ``top_ctx_update_cycles`` (``ctx_smoke``) 1,448
-  aclk cycles with and without affinity at Secure-boot, 1,442 at Datacenter-RoT, the same as
-  on the revision before keyed sessions (``ctx_smoke`` run on both).
-* ``dv/ctx`` (``-k seed1``: ``test_ctx`` and ``test_disp_slots`` at both sizes, ``test_sess``
-  with 4 and 64 slots, ``test_sess_sqz_pos``, ``test_sess_abort`` with CTRL.ABORT and the
-  queue abort): 9 passed.
-Not run on this revision: seeds 2 and 3, ``ctx_perf``, ``ctx_ecc``, ``ctx_rderr``,
-``ctx_qdisable_noblock`` and the other top-level groups, the engine bench (``dv/engine``), a
-synthesis of the changed framing unit and key store. No test zeroizes or loads a key slot
-while a keyed part runs (only between parts, C3) or aborts a keyed part: the statuses of
-"Keyed sessions", "As built" for those cases are not run.
-
-Run on the revision with the one abort rule of "Abort of a part" (seed 1):
-
-* ``dv/ctx`` ``test_sess_abort`` (new, the session bench with 4 slots: CTRL.ABORT in
-  ``sess_abort_tests``, the queue abort of the part's queue in ``sess_qabort_tests``, each
-  pulsed 1 to L + 2 eclk cycles after the part's header handshake, L the part's length in a
-  round without it, with the driver's backpressure the same in every round; OP_UPDATE and
-  OP_INIT with and without a core pass, OP_FINAL with and without ``FLAG_KEEP_CTX``,
-  OP_SQUEEZE with and without it, OP_CLEAR; state kept at every delay, restored at every third):
-  every round ``ST_ABORTED`` with the slot as it was or ``ST_OK`` with the part's effect, no
-  checker firing, 18 of 18 sweeps passed. On the revision before they failed: a wrong
-  OP_FINAL digest after an OP_UPDATE that ended ``ST_OK`` with an abort in its end cycle,
-  ``hce_pad_chk`` ``a_sqz_for_open_lane`` (OP_INIT with no core pass), ``hce_ctx_chk``
-  ``a_state_idx``, ``ST_BAD_FIELD`` after a queue abort, and an OP_CLEAR that ended ``ST_OK``
-  with its slot not cleared. ``test_ctx`` (both sizes), ``test_disp_slots`` (both sizes),
-  ``test_sess`` (4 and 64 slots) and ``test_sess_sqz_pos``: passed.
-* Top level (``dv/top/test_top.py``, every checker bound), Secure-boot: the sweeps
-  ``ctx_abort_keep``, ``ctx_abort_parts`` (with ``HceCtxAbortStreamTest``),
-  ``ctx_abort_noblock``, ``ctx_qdisable_noblock`` and ``ctx_abort_clear`` passed, no failing
-  round (on the revision before they failed: ``ST_OK`` with a zeroized state committed,
-  ``a_state_idx``, ``a_sqz_for_open_lane``, ``ST_BAD_FIELD``, OP_CLEAR statuses that did not
-  match the slot); ``ctx_abort_phases``, ``ctx_abort_restore``, ``ctx_abort_commit``,
-  ``ctx_sqz_pos``, ``ctx``, ``ctx_smoke``, ``ctx_rderr``, ``ctx_ecc`` passed
-  (``HceCtxPrefixTest`` an expected failure). Datacenter-RoT: ``ctx_abort_phases``,
-  ``ctx_abort_restore``, ``ctx_abort_commit``, ``ctx_sqz_pos``, ``ctx_smoke``, ``ctx_rderr``,
-  ``ctx_ecc`` and the sweeps passed, but for ``ctx_abort_noblock``'s last case, which the
-  group's cycle budget does not reach (README known issue ``ctx-abort-noblock-budget``); in
-  ``ctx`` ``HceCtxResetTest`` runs out of its cycle budget, as it does on the revision before
-  (``ctx-reset-budget``).
-* ``dv/engine`` abort groups (``abort``, ``abort_output``, ``abort_stalled``, ``lane_abort``,
-  ``lane_abort_output``, ``lane_abort_whole``): passed. ``make lint-verilator``,
-  ``make lint-slang`` (both configurations), ``make lint-format`` and
-  ``make elab-CONFIG_SECURE_BOOT``: passed.
-
-Run on the revision with the part aborts, the bounded port hold and the split modules
-(``hce_ctx_check``, ``hce_ctx_order``, ``hce_pad_key``, ``hce_pad_sqz_cmd``), seed 1, each with
-``HCE_SEED=1 HCE_BUILD_JOBS=3 .venv/bin/python -m pytest -q -p no:cacheprovider -n 2 dv/top/
-test_top.py -k ...``:
-
-* Secure-boot: ``ctx_abort_phases`` (new: CTRL.ABORT at the restore, the replay, the pass
-  and the commit of an ``OP_UPDATE``, twice each, then one-shot jobs of other modes and the
-  session's last parts): restore, replay and pass ``ST_ABORTED``, commit ``ST_OK``, 48
-  records, every session output and one-shot digest as the libraries give; ``ctx_abort_restore``:
-  four ``ST_ABORTED`` parts and the sessions after them right (on the revision before, the
-  framing unit's checker ``hce_pad_chk a_valid_held`` fired in the first round);
-  ``ctx_abort_commit``, ``ctx_smoke``, ``ctx_ecc``, ``keys``, ``mac``, ``key_points``: passed;
-  ``ctx``: fails as before on the ``FLAG_KEEP_CTX`` output (``tc_ctx_squeeze``'s wrong last
-  bytes, the known issue). The first run of ``ctx_abort_phases`` hung in its first round: a
-  release answered in the first idle cycle after an aborted restore was dropped (the engine
-  still held that restore's request and abort flag); fixed, then passed.
-* Datacenter-RoT: ``ctx_abort_phases``: restore, replay and pass ``ST_ABORTED``, commit
-  ``ST_OK``, 72 records, every output right; ``ctx_abort_restore``: four ``ST_ABORTED`` parts
-  and the sessions after them right (on the revision before: the first round's next
-  ``OP_INIT`` got no record, a hang); ``ctx_perf``: passed, ``top_ctx_update_cycles`` 1,440
-  aclk cycles with affinity and 1,441 without (as before).
-* Seeds 2 and 3: ``ctx_abort_phases`` and ``ctx_abort_restore`` on both configurations and
-  ``key_zeroize_window`` on Secure-boot passed, with the same statuses per phase.
-* Unchanged result on the revision before and this one: ``ctx`` at Secure-boot fails with the
-  same 18 error lines (the ``FLAG_KEEP_CTX`` output), run on both.
-* ``dv/ctx`` (``test_ctx`` at both sizes with the new port-hold checker bound, ``test_disp_slots``
-  at both sizes, ``test_sess`` with 4 and 64 slots), seed 1: 6 passed; ``test_ctx``'s new
-  ``ctx_slow_consumer`` (restores on every engine whose words are taken one cycle in ten, so
-  that the buffer stays full past ``PauseCycles``): 24 restores at 4 engines and 64 slots, 6
-  at 1 engine and 4 slots, every response and word as the slot model gives, the bound's
-  assertion on throughout (the bench writes no cover counts, so the number of pauses was
-  not counted).
-* ``make lint-verilator-CONFIG_SECURE_BOOT``, ``make lint-slang`` (both configurations),
-  ``make lint-format`` and ``make elab-CONFIG_SECURE_BOOT``: passed.
-
-
-the slot table checker), seed 1 unless named; the top-level groups on ``hce_top`` built as
-``dv/top/test_top.py`` builds it (every checker of ``dv/assert/all.f`` bound), with
-``COCOTB_TEST_FILTER=HceCtxRandomTest`` for the random session test alone:
-
-* Secure-boot: ``tc_ctx_random`` (seeds 1, 2 and 3; see "Not built yet" for the parts that
-  end with ``ST_BAD_OPCODE`` or ``ST_BAD_MODE``): 53, 52 and 55 of the 64 session outputs
-  checked against the libraries and equal, the others the unbuilt XOF and cSHAKE parts,
-  every record as the context model predicts except those parts; ``ctx_smoke`` passed
-  (``top_ctx_update_cycles`` 1,445 and 1,445); ``csr_access``, ``basic`` (with the register
-  map test on the two new registers), ``errors`` and ``ctx_rderr`` passed.
-* ``dv/ctx`` (``test_ctx`` at both sizes, ``test_disp_slots`` at both sizes with the new
-  checker and park interface, ``test_sess`` with 4 and 64 slots): passed.
-* Datacenter-RoT: the wrong SHA3-384 digest of ``tc_ctx_random`` seed 1 was reproduced on
-  the revision before with the round-robin usual core (and a probe of every engine's job
-  headers showed the order of jobs in "Changes made with the RTL"). On this revision
-  ``tc_ctx_random`` seed 1: 51 of the 64 session outputs checked and equal (that session
-  among them), the other 13 the unbuilt XOF and cSHAKE parts, every other record as the
-  context model predicts, in 26,315 aclk cycles (68,412 with every part on core 0); seeds 2
-  and 3: 53 and 55 outputs checked and equal, the others (11 and 9) unbuilt parts;
-  ``ctx_perf`` passed (``top_ctx_update_cycles`` 1,440 aclk cycles with affinity, 1,441
-  without; ``PERF_CTX_MULTI`` 4, ``PERF_CTX_RESIDENT`` 2, read through the CSRs);
-  ``ctx_smoke`` passed (1,441 and 1,441); ``csr_access``, ``basic``, ``errors`` and
-  ``ctx_rderr`` passed. Not run on this revision: the other top-level groups (the pairing,
-  traffic and performance groups among them), seeds 2 and 3 of any group but
-  ``tc_ctx_random``.
-* ``verilator --lint-only -Wall`` of the whole top (``make lint-verilator``), both
-  configurations: clean on this revision. Not run: slang, ``make elab``, synthesis.
-
-Runs of the revision before (every part on core 0, no park register, no CSR for the
-counters), kept for the figures they measured:
-
-Run on that revision (sessions in every configuration, the slot table connected, the
-framer's cut session pass), each with ``HCE_BUILD_JOBS=2 .venv/bin/python -m pytest -q -n 2
--p no:cacheprovider dv/top -k ...``, seed 1, both configurations unless named. The runs were
-made with the window's round-robin choice as the table's usual core; the committed RTL gives
-core 0 instead (see "Serialization against jobs in flight" above), and with it, in a copy of the
-tree, ``ctx`` (Datacenter-RoT), ``ctx_perf``, ``ctx_rderr``, ``ctx_smoke`` and ``errors``
-(Datacenter-RoT) were run again, with the same results except where said. Secure-boot has one
-engine, so the two choices are the same there.
-
-* ``errors`` (``tc_malformed`` with parts on empty slots: ``ST_CTX_INVALID`` and
-  ``ST_BAD_MODE`` from the context model; ``tc_axi_errors``; ``tc_halt_restart``),
-  ``ctx_smoke`` and ``ctx_rderr`` (``tc_ctx_rderr``: 24 parts of SHA-256, SHA-512, SHA3-256
-  and SHAKE128 sessions with a faulted source byte, under a block, one block, several blocks
-  and 1 KiB, ``ST_RD_SLVERR`` or ``ST_RD_DECERR``, each session's digest after them against
-  hashlib): all passed. ``tc_ctx_rderr`` was not run on the revision before the framer's fix,
-  so that it fails there is not shown by a run; the fix is for the hang the top-level tests
-  found (a session pass cut short by a read error left the core waiting for the rest of its
-  block).
-* ``ctx_perf`` (Datacenter-RoT), with the round-robin usual core: passed;
-  ``top_ctx_update_cycles`` 1,440 aclk cycles with affinity, 1,439 without; the affinity
-  counters read 4 multi-part jobs dispatched, 2 on their resident core (the UPDATE right
-  after the INIT and the FINAL). With core 0 as built (a copy of the tree with that change,
-  its own build folder): the same figures, 1,440 and 1,439, counters 4 and 2.
-* ``ctx``: ``tc_ctx_two_queues`` passed at both sizes (7 and 8 parts ``ST_CTX_BUSY`` of 14 and
-  15 at Datacenter-RoT, 6 and 7 of 12 and 14 at Secure-boot, every digest checked);
-  ``tc_ctx_random``, ``tc_ctx_squeeze``, ``tc_ctx_bad``, ``tc_ctx_prefix`` and
-  ``tc_ctx_reset`` failed, on the parts not built (``OP_SQUEEZE`` and ``FLAG_KEEP_CTX``:
-  ``ST_BAD_OPCODE``; cSHAKE sessions: ``ST_BAD_MODE``; chain and tree jobs with
-  ``SEQ_PRE_CTX``: no sequencer). With parts spread over the cores (the round-robin usual
-  core), ``tc_ctx_random`` at Datacenter-RoT also had one SHA3-384 session (slot 8, 5,205
-  bytes in 7 parts, an OP_FINAL of 4,480 bytes) whose digest differed from hashlib's, in
-  26,943 aclk cycles; with every part on core 0 (as built) that session is checked, 51 of the
-  64 outputs against the libraries (the other 13 are the parts not built), in 68,412 cycles.
-* ``ctx_ecc`` and ``ctx_keyed``: failed (no RAS injection registers; no key store merged).
-* ``dv/ctx -k "seed1 and test_sess"`` (the engine and context store bench, 4 and 64 slots,
-  with the framer's change): passed.
-* ``make lint`` and ``make elab`` (both configurations): passed.
-
-Run for ``OP_SQUEEZE``, ``FLAG_KEEP_CTX`` and cSHAKE sessions (this revision), seed 1 unless
-named: ``dv/ctx -k "test_sess and secure_boot"`` (4 slots) with its new tests
-``sess_squeeze`` (SHAKE128 and SHAKE256 sessions: a FINAL with ``FLAG_KEEP_CTX``, then SQUEEZE
-parts ending inside a rate block, at its end, one byte past it, at a whole block and blocks
-later, interleaved so that the state is both restored and kept; the pieces against one long
-hashlib squeeze; SQUEEZE after the last part, SQUEEZE of an absorbing session and UPDATE of a
-squeezing one: ``ST_CTX_INVALID``) and ``sess_cshake`` (cSHAKE128/256, N and S empty or not,
-prefixes of one and two blocks and one ending near a block edge, FINAL with and without
-``FLAG_KEEP_CTX`` and a SQUEEZE after it, against the model's cSHAKE): passed; the engine
-testbench groups ``xof``, ``kmac``, ``kmac_implied``, ``keccak_boundaries``, ``fixed_modes``,
-``hmac``, ``random``, ``dual``, ``parity``, ``reg_parity``, ``abort_output`` and
-``lane_abort_output``: passed; the session bench also on seeds 2 and 3; Verilator ``-Wall``
-and slang of ``hce_top`` on both configurations: clean; ``make elab``: passed on both
-configurations. Not run: the
-top-level ``ctx`` and ``ctx_smoke`` groups (their build did not finish within the test's
-30-minute limit on the shared machine), the session bench at 64 slots, a synthesis of the
-changed squeeze unit.
-
-Run on the earlier revision (with the ``Sessions`` parameter), each with the same command
-or ``-n 1``; the virtual environment was a private one, see below:
-
-* ``dv/ctx`` (18 tests: 3 seeds of each of the 6 below), all passing:
-
-  - ``test_ctx`` (Datacenter-RoT 4 engines and 64 slots, Secure-boot 1 engine and 4 slots):
-    ``hce_ctx`` with stand-in core state files and key counts, against a slot model written
-    from this document: directed transfers and the affinity skip; 60 rounds of random parts
-    on every engine with random backpressure (INIT commits, UPDATE, FINAL, SQUEEZE and prefix
-    restores ending in a commit, clear or release, clears, key reloads), every response,
-    state word and partial word compared; ``ST_KEY_CHANGED`` after a key reload (the slot
-    empties); double-bit errors in the header, a count word, a state word and a partial word
-    (the status or the ``ecc_err`` pulse and poison, the slot empty afterwards, another
-    engine's slot unaffected, the RAS reports with the word addresses); a single-bit error
-    corrected on a restore and found, reported and written back by the scrubber; reset with
-    sessions open; a slot past the count refused. The checker is bound throughout; its first
-    runs failed where it and the RTL disagreed on when an engine holds the port (the grant
-    cycle is the holder's) and the slot (not during a clear's trailing zero writes); both
-    rules are now stated above and checked.
-  - ``test_disp_slots`` (both sizes): ``hce_disp_slots``, 6,000 cycles of five random
-    candidates decided by the design and by the reference model's ``HceSlotTable`` with
-    random dispatches, parks and retires, and the two counters.
-  - ``test_sess`` (4 and 64 slots): ``hce_engine`` with an ``hce_ctx`` (``dv/ctx/
-    hce_sess_tb.sv``), every engine and core checker bound: 12 sessions of SHA-224/256/
-    384/512, SHA3-256/512 and SHAKE128/256 interleaved over the slots with one-shot jobs,
-    chunks of 0, 1, block edges and 2 to 5 KiB, every FINAL against hashlib; bad parts
-    (``ST_CTX_INVALID`` on an empty slot, another mode, after a FINAL and after a clear, the
-    stream consumed, the session hit going on).
-
-* ``dv/top -k ctx_smoke`` (``hce_top`` built with ``Sessions`` = 1, both configurations, seed
-  1; 42 records each, 37 ``ST_OK`` and 5 ``ST_CTX_INVALID``): the session of
-  each of SHA-256, SHA-512, SHA3-256 and SHAKE128 (INIT, UPDATEs of 0, 1, block - 4, two
-  blocks and 3,000 bytes, FINAL) writes the hashlib digest; INIT, UPDATE and CLEAR records
-  have ``out_bytes`` 0; UPDATE after a FINAL and after a CLEAR gets ``ST_CTX_INVALID``; every
-  record against the test's expectations and the environment's checks, every bound checker
-  on; and the PERF line (see "Cycle budget").
-* ``dv/top -k "basic_datacenter_rot or perf_datacenter_rot or pair_perf_datacenter_rot"``
-  (default ``hce_top``): passed; ``sha256_64b_latency`` 317 aclk cycles, as before.
-* ``dv/model/test_ctx_model.py``: 85 passed (the package's slot format is unchanged).
-* ``dv/engine`` (seed 1) on this version: ``bad_job``, ``nop_failed``, ``keccak_boundaries``,
-  ``xof``, ``kmac``, ``kmac_implied``, ``hmac``, ``abort``, ``abort_output``,
-  ``abort_stalled``, ``poison``, ``lane_poison``, ``random``, ``b2b_random`` and ``dual``: 15
-  passed; ``fixed_modes`` and ``sha2_boundaries`` passed (3 seeds) on an earlier revision of
-  the hooks; the other engine groups (reset, long, backpressure, parity, the pairing and
-  lane-abort groups, the performance groups) were not run on this version.
-* ``make lint``'s steps (Verilator ``-Wall``, slang, Verible) and ``make elab``'s Yosys check
-  on both configurations (``make elab``'s check also with ``Sessions`` = 1), run by hand
-  with the flattened file list (the shared virtual
-  environment that the Makefile calls was not present; the tests ran in a private one).
-* ``bash syn/ctx/run.sh``: ``hce_ctx`` at Datacenter-RoT alone, ASAP7 slow corner, eclk
-  400 MHz with 20 % port delays: setup met with a worst slack of 1,098 ps (paths from the
-  scrub port's address through the scrub take logic to ``ras_ctx_scrub_ready_o`` and into
-  the RAM's write data; every other path, register to register included, has more), no hold
-  violation; 59,844 cells, 21,735 um2 of which 13,400 um2 are the four ``fakeram7_2048x39``
-  macros. Not part of ``make synth``; run once, on this revision.
+Synthesis (README, "Measured results"; ``make synth-ctx``, ``hce_ctx`` alone at
+Datacenter-RoT, eclk 400 MHz, ASAP7 slow corner): worst setup slack on data paths +900.7 ps,
+hold +67.2 ps, 60,927 cells, 21,896 um2 with four ``fakeram7_2048x39`` macros. That run
+predates the session-abort and port-release logic; ``make synth-ctx`` has not been run on the
+store as it is.
 
 Verification
 ------------
 
-Run: ``dv/model/test_ctx_model.py`` (85 tests, about 10 s), which checks the reference model
-of sessions against one-shot results of hashlib (SHA-2, SHA-3, SHAKE), pycryptodome (cSHAKE,
-KMAC), cryptography (HMAC) and the openssl command line (KMACXOF): every mode and HMAC with
-every SHA-2 mode on random chunkings (0- and 1-byte parts, parts of several KiB), a two-part
-session cut at every byte of two blocks, 64 interleaved sessions at Datacenter-RoT and 4 at
-Secure-boot, the squeeze continuation after FINAL with ``FLAG_KEEP_CTX`` ending inside, at
-the end of and across rate blocks, every descriptor and session check with the slot compared
-word for word before and after, failed parts (read error, abort, parity) that change nothing,
-double-bit errors in the header, count, state and partial words (the part ends, the slot
-empties, other slots finish), errors in words a restore does not read, single-bit
-correction, the key load count (reload and zeroization between parts, zeroization during a
-part), clear, reset, the prefix read of chain jobs, the dispatcher's slot table rules and two
-queues submitting parts of one session, and the slot format against ``hce_pkg`` and this
-document. The model's SHA-2 compression is checked against hashlib. Not run on the model:
-KMAC keys under 4 bytes (no independent implementation takes them); byte counts past 2^32
-(the padding's length field modulo 2^64 is not checked against any library). The RTL's runs
-are in "Built and run" above; the specification's acceptance tests of sessions at the top
-level (64 interleaved sessions on all queues, two queues on one session, the double-bit error
-before a queued restore, every bad-input status, reset with sessions open) are not written
-yet, and the top-level queue model does not model sessions.
+Status: ``make test`` runs every group below at seed 1 (the top-level groups on Secure-boot,
+``ctx_perf`` on Datacenter-RoT); every case passes except those named in
+``dv/top/known_failures.py``: ``HceCtxPrefixTest`` (``seq-xmss-prectx``), and, at
+Datacenter-RoT only, ``HceCtxResetTest`` (``ctx-reset-budget``) and
+``HceCtxAbortNoblockSqueezeTest`` (``ctx-abort-noblock-budget``). Those two Datacenter-RoT
+runs and seeds 2 and 3 belong to ``make test-full``, which has not been run on this design.
+
+* Reference model (``dv/model/test_ctx_model.py``): the model of sessions against one-shot
+  results of hashlib (SHA-2, SHA-3, SHAKE), pycryptodome (cSHAKE, KMAC), cryptography (HMAC)
+  and the openssl command line (KMACXOF): every mode and HMAC with every SHA-2 mode on random
+  chunkings, a two-part session cut at every byte of two blocks, 64 interleaved sessions at
+  Datacenter-RoT and 4 at Secure-boot, the squeeze continuation after ``FLAG_KEEP_CTX``,
+  every descriptor and session check with the slot compared word for word, failed parts
+  that change nothing, double-bit errors in every word kind, single-bit correction, the key
+  load count, clear, reset, the prefix read, the slot table rules, two queues on one session,
+  and the slot format against ``hce_pkg`` and this document.
+* Unit benches (``dv/ctx/test_ctx.py``): ``test_ctx`` (``hce_ctx`` at 4 engines and 64
+  slots and at 1 engine and 4 slots, against a slot model: directed transfers, the affinity
+  skip, random parts on every engine with backpressure, key reloads, double-bit errors in
+  each word kind, scrub correction, reset with sessions open, a slot past the count, and
+  ``ctx_slow_consumer``, which makes a restore give up the port); ``test_disp_slots``
+  (``hce_disp_slots`` against the model's ``HceSlotTable``); ``test_sess`` (``hce_engine``
+  with ``hce_ctx`` at 4 and 64 slots: interleaved sessions of every mode, bad parts, squeeze
+  parts, cSHAKE sessions); ``test_sess_sqz_pos``; ``test_sess_abort`` (aborts of parts in
+  every cycle of their restore, ``dv/ctx/sess_abort_tests.py``, and queue aborts,
+  ``dv/ctx/sess_qabort_tests.py``).
+* Top level (``dv/top``): ``ctx_smoke``, ``ctx`` (``HceCtxRandomTest``: 64 interleaved
+  sessions; ``HceCtxSqueezeTest``, ``HceCtxTwoQueuesTest``, ``HceCtxBadTest``,
+  ``HceCtxPrefixTest``, ``HceCtxResetTest``), ``ctx_perf``, ``ctx_ecc``, ``ctx_rderr``,
+  ``ctx_sqz_pos``, ``ctx_keyed``, ``ctx_keyed_race`` (zeroization, key reload and CTRL.ABORT
+  racing keyed parts at 2 or 3 delays per part at Secure-boot and 1 or 2 at Datacenter-RoT),
+  ``ctx_squeeze_keyed``, and the abort groups ``ctx_abort_restore``, ``ctx_abort_commit``,
+  ``ctx_abort_keep``, ``ctx_abort_parts``, ``ctx_abort_phases``, ``ctx_abort_noblock``,
+  ``ctx_qdisable_noblock`` and ``ctx_abort_clear``.
+
+Not covered: KMAC keys under 4 bytes (no independent implementation takes them; the model is
+the reference); byte counts past 2^32 (the padding's length field modulo 2^64 is checked
+against no library); no top-level test makes a restore stall long enough to give up the port
+(``c_restore_paused`` is hit by ``test_ctx`` only); the keyed races are not swept cycle by
+cycle.
 
 Not built yet
 -------------
@@ -1097,10 +858,9 @@ Not built yet
 * After the commit of a keyed ``OP_INIT`` or ``OP_UPDATE`` the core still holds the
   session's inner state until its next pass (there is no path that reads it out); the save
   buffer is zeroized after the commit and the slot after the session's end.
-* Prefix reads (``SEQ_PRE_CTX``): built in the store and tested there, no sequencer attached.
-* The scrub port, the error reports and the injection levels are not attached to a RAS unit
-  at the top level (idle inputs there); the completion's ``detail`` field does not carry the
-  word address of ``ST_ECC_CTX``.
+* Prefix reads (``SEQ_PRE_CTX``): built in the store and tested by its bench; the sequencer
+  does not use them, and a chain or tree job with ``SEQ_PRE_CTX`` ends with ``ST_BAD_OPCODE``
+  (README, "Known issues", ``seq-xmss-prectx``).
 * The state words of a restore aborted in the cycle they are offered to the core are
   dropped (the core's abort rule); the session bench's abort sweeps
   (``dv/ctx/sess_abort_tests.py``) abort parts in every cycle of their restore, the cycles
