@@ -99,7 +99,8 @@ ends with ST_ABORTED
 Poison in one lane's stream while the other     test_eng_lane_poison            in suite
 completes, back to back, lone paired headers
 Lane reuse: short lane jobs in one lane beside  test_eng_lane_reuse             in suite
-a long one in the other, each ending before it;
+a long one in the other, each ending before
+it;
 random mixes of lone lane jobs, pairs and
 SHA-512, SHA-384, SHA3-256, SHAKE128 and
 HMAC-SHA-256 jobs, with gaps and stalls
@@ -143,7 +144,8 @@ top-level group once, on the configuration and seed that exercise what it tests
 Datacenter-RoT with its reason, or the group runs on Datacenter-RoT only). ``make test-full``
 runs the whole cross: every unit test and every top-level group on each of its configurations
 and every seed of ``hce_sim.CI_SEEDS`` (1, 2 and 3). ``HCE_SEED`` replaces the seeds of
-either run.
+either run. Status: ``make test`` (seed 1) gives 600 passed and 14 expected failures on this
+design; ``make test-full`` has not been run on it.
 
 Each top-level group is one simulation per configuration and seed, and each of its cocotb test
 cases is its own pytest item (the cases are read from the group's ``pyuvm.test()(Class)``
@@ -232,11 +234,11 @@ the others complete (slot reservation)
 Completion ring at its reset size (one entry)   HceIsoCqSize1Test               in suite
 SIZE and ring base writes refused with SLVERR   HceIsoCfgRefusedTest            in suite
 while enabled or busy
-Halt bound of HALT_ON_ERR for a check failure,  HceHaltBoundTest                expected
-a source read error and a descriptor read                                       failure
+Halt bound of HALT_ON_ERR for a check failure,  HceHaltBoundTest                in suite
+a source read error and a descriptor read
 error; no descriptor handed on from the second
-cycle after the error strobe (``a_halt_strobe``
-of ``hce_qmgr_chk``)
+cycle after the error strobe
+(``a_halt_strobe`` of ``hce_qmgr_chk``)
 One record per descriptor over many passes of   HceIsoRingLongTest              in suite
 small rings under random memory timing
 MAC jobs without a key store: every HMAC and    HceMacTest                      in suite
@@ -253,7 +255,7 @@ core (limit 72), every lane filled: 24 4 KiB
 jobs on eight queues written before the
 doorbells, six rounds from a reset, each at
 seeded random addresses and memory timing
-Pairing rate of random mixed-mode traffic and  HcePairMixedRateTest            in suite
+Pairing rate of random mixed-mode traffic and   HcePairMixedRateTest            in suite
 its elapsed aclk cycles (printed, no limit)
 Simulation speed: aclk cycles per CPU second    HceSimSpeedTest                 in suite
 of the model under hash traffic on every
@@ -279,10 +281,14 @@ stack ECC, RFC 8554 known answer; 16 chains of  grp_tree_perf (see "Chain,      
 64 interleaved multi-part sessions; context     grp_ctx, grp_ctx_ecc,           in suite,
 saved after a partial squeeze; a double-bit     grp_ctx_keyed, grp_ctx_perf     expected
 error in a context about to be restored                                         failure
-Keys from the port and the CSRs, key reads      —                               planned
-return zero, zeroization racing a queued job
-Single- and double-bit injection in every RAM   —                               planned
-and lane parity; error log; counters
+Keys from the port and the CSRs, key reads      grp_keys, grp_key_driver,       in suite
+return zero, zeroization racing a queued job    grp_indep_keys,
+                                                grp_indep_zeroize,
+                                                grp_key_zeroize_window
+Single- and double-bit injection in every RAM   grp_ras, grp_ras_floor,         in suite,
+and lane parity; error log; counters            grp_indep_ras,                  expected
+                                                grp_indep_parity,               failure
+                                                grp_parity_detail
 PERF_CTRL.CLEAR in a cycle where a counter      HceCsrPerfClearTest             in suite
 counts (BUSY[0] under a 4 KiB SHA-512 job)
 One flipped key store bit on a load and on a    HceKeyCorrTest (grp_key_corr)   in suite
@@ -294,7 +300,7 @@ Chain, tree and session tests
 -----------------------------
 
 Written from the programming model ("Chain and tree jobs", "Chain and tree checks",
-"Multi-part sessions"), :doc:`seq` and :doc:`ctx`, before their RTL. Records and outputs come
+"Multi-part sessions"), :doc:`seq` and :doc:`ctx`, not from the RTL. Records and outputs come
 from ``dv/top/tc_ctx_model.py``: the queue model with the sequencer model and the context
 model behind it; session outputs are also checked against one long one-shot output of
 hashlib, pycryptodome, the standard library's hmac and the openssl command line
@@ -361,11 +367,15 @@ ctx_keyed                HMAC, KMAC and KMACXOF sessions with keys from the key 
 ctx_perf (DC only)       ``top_ctx_update_cycles`` with and without affinity (printed)
 =======================  ======================================================================
 
-What was run (seed 1): every group above in both configurations on the present design,
-where each test fails as it must (``ST_BAD_OPCODE`` records, the key port that never answers,
-injection registers that read 0), without reaching its cycle watchdog; the groups are
-expected failures (``dv/top/known_failures.py``) until the units land. No test of these groups has
-passed on this design.
+Status: every case passes in ``make test`` but these expected failures
+(``dv/top/known_failures.py``): ``chain`` ``HceChainAbortTest`` and ``tree``
+``HceTreeAbortTest`` at Secure-boot (``seq-abort-headers``), ``chain`` ``HceChainOverlapTest``
+at Secure-boot (``seq-pair-backpressure``), ``tree`` ``HceTreeErrorsTest`` and
+``HceTreeSpillTest`` (``tree-spill``), both ``xmss`` cases and ``ctx`` ``HceCtxPrefixTest``
+(``seq-xmss-prectx``). The entries for Datacenter-RoT alone (``tree`` ``HceTreeAbortTest``
+and ``HceChainLmsTest``, ``tree-spill``; ``tree_ecc`` ``HceTreeEccTest``,
+``seq-chain-hang-dc``; ``ctx`` ``HceCtxResetTest``, ``ctx-reset-budget``) apply to
+``make test-full``, which has not been run on this design.
 
 Not covered here: an HMAC session as a chain prefix (ST_CTX_INVALID), a reset of the engine domain alone with sessions open
 (the test resets both domains, as :doc:`ctx` requires), SLH-DSA and XMSS known answers
@@ -476,19 +486,10 @@ tc_ctx_keyed_race_*       slot of an HMAC-SHA-256 (OP_INIT, OP_UPDATE, OP_FINAL)
                           hmac and the openssl command line
 ========================  ======================================================================
 
-What was run (this revision, seed 1, both configurations unless named): ``key_points``
-passed (Secure-boot also seeds 2 and 3, Datacenter-RoT seeds 2 and 3); ``scrub_prefetch``
-passed (also seed 2 in both configurations); ``ctx_keyed_race`` passed (seeds 1, 2 and 3,
-``HCE_SUITE=full``; 112,523 aclk cycles at Secure-boot and 62,645 at Datacenter-RoT, seed 1). The others fail on the present design and are expected failures
-(``dv/top/known_failures.py``, with their README known-issues lines): ``reset_mac_aclk`` (a MAC job after the
-bus reset never completes), ``ctx_abort_commit`` (the aborted part never completes),
-``ctx_abort_restore`` (Datacenter-RoT: the session's parts after the aborted one never
-complete; Secure-boot: the framing unit's checker ``hce_pad_chk`` ``a_valid_held`` fires
-during the first OP_INIT) and ``ctx_squeeze_keyed`` (keyed sessions not built). On the
-revision with the ERESET detail and the key store's scrub write-back (seed 1),
-``reset_mac_eclk`` passes on both configurations and ``scrub`` on Secure-boot. Once the zero
-fills took no write injection (:doc:`ras`, "Injection"), ``scrub`` passed on both
-configurations (seed 1).
+Status: every case passes in ``make test``. The one expected failure of these groups,
+``ctx_abort_noblock`` ``HceCtxAbortNoblockSqueezeTest`` at Datacenter-RoT
+(``ctx-abort-noblock-budget``), applies to ``make test-full``, which has not been run on this
+design.
 
 Output status, injections across one-domain resets, parity detail, key port, pairing rounds
 -------------------------------------------------------------------------------------------
@@ -581,55 +582,11 @@ tc_pair_lane_fill         its own printed round seed (1000 x HCE_SEED + 0 to 5, 
                           hashlib
 ========================  ======================================================================
 
-What was run (this revision, seed 1): Secure-boot and Datacenter-RoT for every group but
-``pair_rate_seeds`` (Datacenter-RoT only). Every case fails on the present design and is a strict
-expected failure (``dv/top/known_failures.py``, with its README known-issues line): ``rdma_status``
-(``hce_rdma_chk`` ``a_out_poison_status`` fires in all three cases, in the first job after reset
-for ``tc_rdma_status_first``), ``ras_arm_reset`` (after the bus reset ST_STATE_PARITY,
-ST_ECC_STACK, ST_ECC_CTX and ST_ECC_KEY records, counters, RAS_CAUSE and ``irq_err_o`` with every
-injection register reading 0; after the engine reset INJ_PAR keeps ARM and is never applied),
-``parity_detail`` (every detail names BANK with address 0, and the log records carry no job),
-``key_ereset`` (no done report at any point of the grid, ``key_ready_o`` high again 30 to 60 aclk
-cycles after the handshake at Secure-boot, 170 to 200 at Datacenter-RoT) and ``pair_rate_seeds``
-(``top_pair_rate_min`` 87.5 %: 14 of 16 in three of eight rounds). On a scratch copy with the read
-DMA's output status as its specification says, the three ``rdma_status`` cases passed
-(Secure-boot); with every injection disarmed 300 cycles before the bus reset, or no reset pulsed,
-the ``ras_arm_reset`` and ``key_ereset`` checks passed (Secure-boot).
-With the parity detail and the dispatcher's wait for a submitted partner built, ``parity_detail``
-passed (Secure-boot and Datacenter-RoT, seed 1) and ``pair_rate_seeds`` passed (Datacenter-RoT,
-seed 1: ``top_pair_rate_min`` 100 %, 16 of 16 in every round).
-``par_idle_half`` is written from :doc:`ras` ("Injection", "Parity of the core's registers",
-"Acceptance per injection"), :doc:`core` ("Chaining update": loads are per half),
-:doc:`seq` ("Tree reduction order") and :doc:`disp` ("Pick rules"). Run on this revision
-(seed 1, Secure-boot and Datacenter-RoT; Secure-boot also seeds 2 and 3): all three cases
-pass. The SHA-512 job for a command left armed did not run: every tree started blocks in
-lane 1.
-``pair_lane_fill`` (Datacenter-RoT, seed 1) passes: its six rounds give 64.82 to 65.02 eclk
-cycles per block pair per core (limit 72).
-The session cut sweeps were run at seed 1 in both configurations on a design with the faults
-they were written for. ``ctx_abort_keep``: ``tc_ctx_qdisable_keep`` passed (Secure-boot
-163,735 aclk cycles, 33 s of CPU; Datacenter-RoT 59,489); ``tc_ctx_abort_keep_final`` fails:
-an abort in the cycle where the OP_FINAL's ST_OK is decided gives ST_OK with a zeroized state
-in the slot (the OP_SQUEEZE after it writes zeros and then Keccak-f[1600] of the zero state).
-The cases of ``ctx_abort_parts`` fail in the same way on OP_INIT, OP_UPDATE and OP_SQUEEZE, and
-``tc_ctx_abort_stream`` by ``hce_ctx_chk`` ``a_state_idx``; those of
-``ctx_abort_noblock`` by ``hce_pad_chk`` ``a_sqz_for_open_lane`` (OP_UPDATE, OP_INIT), the
-zeroized state (OP_SQUEEZE, Secure-boot) or ``hce_ctx_chk`` ``a_part_after_state``
-(OP_SQUEEZE, Datacenter-RoT); ``ctx_qdisable_noblock`` by ST_BAD_FIELD records;
-``ctx_abort_clear`` by OP_CLEAR records whose status disagrees with the slot. Each of these is
-an expected failure with its README known-issues line (``ctx-abort-keep-end``,
-``ctx-abort-restore-idx``, ``ctx-abort-noblock``, ``ctx-qdisable-status``,
-``ctx-abort-clear``). CPU at Secure-boot per group, as ``make test`` runs them: 63, 36, 37, 34
-and 25 s (a group whose case a checker stops runs fewer rounds).
-
-Run after the read DMA's status from the poisoning bytes, the RAS crossings' eclk side reset with
-the engines and their command sent again after each reset of the eclk side, and the key store's
-``KEY_REF_RESET`` report: ``rdma_status`` and ``ras_arm_reset`` passed on Secure-boot seeds 1, 2
-and 3 and Datacenter-RoT seed 1, and are no longer expected failures. ``key_ereset`` got one
-report (``KEY_REF_RESET``) at every point of its grid, with ``key_ready_o`` low until it, and
-passed its loads and MACs after the reset, in the same runs. Its interrupt check now expects
-the IRQ_STATUS.ERR that each refused report sets through ERR_CAUSE.KEY (key store specification,
-"Operations"); so corrected, it passed on Secure-boot seed 1.
+Status: every case of these groups passes in ``make test`` (``pair_lane_fill`` and
+``pair_rate_seeds`` on Datacenter-RoT, the others on Secure-boot); no case is an expected
+failure. ``par_idle_half`` is also written from :doc:`ras` ("Parity of the core's
+registers", "Acceptance per injection"), :doc:`core` ("Chaining update": loads are per half)
+and :doc:`seq` ("Tree reduction order").
 
 Memory model of the top-level tests
 -----------------------------------
@@ -865,22 +822,18 @@ hce_arb_wrr              N 2 with 8-bit         ``hce_arb_chk`` as for hce_arb_r
                          arbiter), N 3 and      as 1) while it keeps requesting, the grant
                          N 8 with 2-bit         moves on after the last; at most the sum of
                          weights                the other requesters' turns while waiting
-hce_fifo_async           Depth 4 and 8,         both sides' ``hce_fifo_chk`` ``a_level_ok``,  fails
-(hce_fifo_async_formal,  OutReg 0 (the engine   connected as the bind: outside its clear
+hce_fifo_async           Depth 4 and 8,         both sides' ``hce_fifo_chk`` ``a_level_ok``,  see
+(hce_fifo_async_formal,  OutReg 0 (the engine   connected as the bind: outside its clear      below
 multiclock)              bridges' and RAS       sequence, no push while the write side's
                          crossings' FIFOs),     level is Depth, no pop while the read side's
                          Width 1, two free      is zero, each level within Depth
                          clocks, free resets
 =======================  =====================  ============================================  ======
 
-Every task above but hce_fifo_async's was proved by ``make formal`` on an earlier revision,
-which took 59 s of wall time for all 19 (the longest, hce_arb_wrr at N 8, 18 s; hce_arb_rr at
-N 19, then the RAS unit's event arbiter's size, 13 s); hce_arb_rr at N 20 was proved alone
-(``sby`` of that task, abc pdr, 7 s), the other tasks were not run again.
-hce_fifo_async fails at both depths, so the target fails: a write reset that comes while the
-read side still acknowledges an earlier clear, with no read clock edge during the write
-side's short request, leaves the read side ahead of the cleared write pointer (README,
-"Known issues"). Its job is multiclock (each flop on its own free clock) and checks only each
+Result (README, "Measured results"; ``make formal``): 18 of the 19 tasks proved, none failed;
+hce_fifo_async at Depth 4 proved (90 s, the longest), at Depth 8 undecided at the 300 s
+time-out on a loaded machine, so the target fails (README, "Known issues").
+Its job is multiclock (each flop on its own free clock) and checks only each
 side's occupancy, not the data order across the clocks. ``abc pdr`` does
 not decide the weighted arbiter's turn and starvation rules at more than a few requesters
 within the time-out, so ``arb_wrr.sby`` proves them by k-induction (``smtbmc bitwuzla``,
@@ -919,17 +872,18 @@ enumeration constants and three lines whose text occurs more than once in their 
 drawn line got one plausible fault: an inverted condition, a wrong constant or reset value, an
 off-by-one, swapped operands, a dropped term or a dropped check.
 
-Result (``make mutants`` on this revision, all 30 rows, each in its own copy): 24 killed, 2
+Result (README, "Measured results" and "Known issues"; ``make mutants``, all 30 rows, each in
+its own copy): 24 killed, 2
 waived (c05, c10), 4 survived (c02, c06, c07, d02), no error, so the target fails. Of the
 kills, 14 are by a top-level case's check of a record, an output, a register value or a stray
 write, 4 by the engine bench's scoreboard, 3 by a cycle watchdog or the testbench's
 no-completion limit, and 3 by a bound assertion (one in the context store bench).
 
-Survivors of the first run and what was done:
+Rows not killed by the first tests, and the tests that see them:
 
-* New tests, written from the specification: ``HceKeyCorrTest`` (grp_key_corr: a corrected
-  key store word on a load and on a fetch is counted; only ``HceIndepRasInjectTest``, an
-  expected failure, covered it), ``HceCsrPerfClearTest`` (CLEAR wins over an increment in the
+* Cases written for those rows, from the specification: ``HceKeyCorrTest`` (grp_key_corr: a corrected
+  key store word on a load and on a fetch is counted; otherwise only ``HceIndepRasInjectTest``,
+  an expected failure, sees it), ``HceCsrPerfClearTest`` (CLEAR wins over an increment in the
   same cycle), ``HceRingBaseTest`` (ring bases with high address bits set),
   ``HceEclkResetOutputTest`` (an engine reset while an output is open: the lost job's status
   on its own lane), the error log's time stamps bounded by RAS_TIME in ``HceRasLogTest``, the
@@ -939,8 +893,7 @@ Survivors of the first run and what was done:
   (paired short chains under heavy backpressure) was written for c06 and hangs on the product.
 * Other existing cases that see the fault: ``HceChainBadTest`` (a dropped length check),
   ``HceChainRandomTest`` (the prefix block's bytes), ``HceMalformedTest`` (the dispatcher's
-  direct-issue completion), ``HceRasInjectTest`` (the write buffer's poison bit; the first
-  selector named an expected-failure case), the engine bench's abort-output groups (an abort
+  direct-issue completion), ``HceRasInjectTest`` (the write buffer's poison bit), the engine bench's abort-output groups (an abort
   taken before a squeeze request starts).
 * Waived (two): c05, a reset value that no output can show (the error log's head register is
   read only while its valid flag is set, and that flag is set only by the load that writes
