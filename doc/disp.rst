@@ -48,7 +48,7 @@ issue        Engine headers (to the core's bridge) with their retire records; th
              A direct job goes to a two-entry FIFO of completions without a core.
 ===========  ==================================================================================
 
-A job on an idle core leaves the dispatcher two cycles after it arrives, as before (check
+A job on an idle core leaves the dispatcher two cycles after it arrives (check
 into the input register, then pick into the issue register); a part of a multi-part session
 takes one cycle more (it enters the window, where its slot table entry is read, before it may
 go). The issue stage is loaded only while
@@ -329,10 +329,8 @@ returns         8      72     As the lane data: one output beat per eclk cycle; 
                               unit gives at most one beat per cycle.
 ==============  =====  =====  ==================================================================
 
-The storage per bridge is 4 x 146 + 2 x 8 x 71 + 8 x 72 = 2,296 bits, against 4,008 with the
-earlier depths (4, 16, 16); a synthesis of the earlier bridge found about 3,185 um2 with 4,269
-flops of FIFO storage and pointers. The new bridge has been synthesized only inside the
-whole block.
+The storage per bridge is 4 x 146 + 2 x 8 x 71 + 8 x 72 = 2,296 bits. The bridge is
+synthesized only inside the whole block (``make synth``); it has no synthesis of its own.
 
 Reset of one domain alone
 -------------------------
@@ -372,12 +370,11 @@ Checker: ``hce_eng_bridge_rst_chk`` (bound to every ``hce_eng_bridge_rst`` by
 within a lane's jobs, no job counted after the reset edge, a made status only with a job
 identity, beats dropped only for lost streams, busy while a recovery is left.
 
-Run: ``grp_eclk_reset`` and ``grp_aclk_reset`` (``HceEclkResetAloneTest``: every descriptor
-submitted gets exactly one record, ST_ABORTED or ST_OK with the right output, STATUS shows
-idle, then a clean round without another reset; ``HceAclkResetAloneTest``) on seeds 1, 2 and 3
-in both configurations, with every checker bound. Not run: synthesis of this version, a
-reset during the zero fill of an open output (not aimed at; the tests reset at a random
-point of random traffic).
+Tests: ``eclk_reset`` (``HceEclkResetAloneTest``: every descriptor submitted gets exactly one
+record, ST_ABORTED or ST_OK with the right output, STATUS shows idle, then a clean round
+without another reset) and ``aclk_reset`` (``HceAclkResetAloneTest``), every checker bound.
+Not covered: a reset during the zero fill of an open output is not aimed at (the tests reset
+at a random point of random traffic).
 
 ERESET: each made status carries ``eng_sts_t.err_src`` = ERESET, so that the retire path's
 error word (``ras_status_word``) gives the record's ``detail`` source ERESET, class RESET,
@@ -423,82 +420,35 @@ the lane aborts known, and one-cycle pulses on the engine side.
 Verification status
 -------------------
 
-Run on the landed version: ``make lint`` and ``make elab`` (both configurations); ``make test``
-with every checker of ``dv/assert/all.f`` bound, every top-level group in both configurations
-on seeds 1, 2 and 3, including the pairing groups written from the specification (``pairing``:
-poisoned lane, disabled queue, CTRL.ABORT, a spilling lane against shorter and longer partners,
-SHA-224 with SHA-256, FLAG_NO_PAIR, random lengths and gaps, FENCE; ``pair_perf``), all passing:
-``top_pairing_rate`` 100 % (limit 90), ``top_sha256x2_cycles_per_block_pair`` 65.0 eclk cycles
-(limit 72), ``top_pairing_rate_mixed`` 29.0 % (no limit), ``sha256_64b_latency`` 317 aclk
-cycles (limit 320). ``make synth`` times the dispatcher and the bridges inside the flat
-whole-block netlist (aclk worst setup slack +81 ps in Datacenter-RoT). Verilator ``-Wall`` and
-slang on ``hce_disp`` alone with ``LaneJobs = 1``, one core, ``MaxJobs`` 1 and 3. Not run: a
-unit testbench of the dispatcher (there is none), synthesis of the dispatcher or the bridge
-alone.
+There is no unit testbench of the dispatcher; it is tested at the top level with every
+checker of ``dv/assert/all.f`` bound. Every case below passes in ``make test`` (seed 1; the
+groups that run in both configurations on Secure-boot, the others on Datacenter-RoT); none is
+an expected failure. ``make test-full`` has not been run on this design.
 
-Check ahead of the input register, slot entries in the window, registered park choice,
-context hold and four-command lane FIFOs (this revision, seed 1): ``make synth-disp``
-(``syn/disp``: ``hce_disp`` alone, aclk 2.0 ns, 50 ps setup uncertainty, ports at 20 % of the
-period, ASAP7 slow corner) gave at Secure-boot +389.3 ps worst setup slack (the job port's
-400 ps input delay through the descriptor check into the input register) and +652.1 ps from
-register to register (the per-queue fence count through the pick), 49,205 cells, 6,513 um2
-(the version before these changes, synthesized the same way: +282.9 ps, from the input
-register through the check and the pick into the fence counts, 57,437 cells, 7,928 um2); at
-Datacenter-RoT +423.3 ps (the job port into the input register) and +635.4 ps from register
-to register (the fence count through the pick into the slot table entries), 83,366 cells,
-11,318 um2. The version before was not synthesized alone at Datacenter-RoT; a flat synthesis
-of the whole block had found -453 ps there on the slot table paths. Not run: a flat
-synthesis of the whole block with this version (the check now follows the queue manager's
-SECDED decode in one cycle: about 1.1 ns of check logic, measured here after the port's
-400 ps).
-Top-level groups run on Secure-boot: ``basic``, ``pairing``, ``control``, ``iso``, ``halt``
-and ``ctx_smoke`` passed (``top_ctx_update_cycles`` 1,446 with and without affinity: a part
-now enters the window before it goes). On Datacenter-RoT: ``perf`` (``sha256_64b_latency``
-318, limit 320, as before), ``pair_perf`` (``top_pairing_rate`` 100 %,
-``top_sha256x2_cycles_per_block_pair`` 65.0, ``top_pairing_rate_mixed`` 30.0 %), ``lane_stall``
-(a 256 KiB SHAKE128 job on core 0 and 42 short two-command cSHAKE128 jobs: the 41 on other
-cores all completed within the long job's first 4 %, ``top_lane_stall_other_busy`` 97.8 %)
-and ``queue_hold`` (45 records of other queues while the fenced job waited, 48 while the
-session's parts waited), ``pairing``, ``control``, ``halt`` (13 descriptors after a source
-read error, bound 15), ``iso``, ``basic`` and ``ctx_smoke`` (``top_ctx_update_cycles`` 1,442)
-passed. Not run: the two new groups on the version before these
-changes (they are written to fail there: with two command entries the issue stage waits for
-the long read, and the window fills with the fenced queue's followers).
+* ``pairing`` (both configurations): ``HcePairPoisonTest``, ``HcePairDisableTest``,
+  ``HcePairDisableBehindTest`` (a queue disable with a job of another queue behind and in
+  front of the ended job in the same engine lane), ``HcePairAbortTest``,
+  ``HcePairSpillTest``, ``HcePairSha224Test``, ``HcePairNoPairTest``, ``HcePairRandomTest``,
+  ``HceFenceTest``.
+* ``pair_reuse`` (``HcePairLaneReuseTest``: a lane freed early, by an abort or by poison,
+  takes new work beside a running job).
+* Figures (README, "Measured results"; ``make test``, Datacenter-RoT): ``pair_perf``
+  (``HcePairRateTest``, ``HcePairThroughputTest``, ``HcePairMixedRateTest``),
+  ``pair_rate_seeds`` (``HcePairRateSeedsTest``), ``pair_lane_fill``
+  (``HcePairLaneFillTest``), ``perf`` (``HceLatencyTest``, ``HceReadBandwidthTest``),
+  ``lane_stall`` (``HceLaneStallTest``) and ``queue_hold`` (``HceQueueHoldTest``: other
+  queues complete while a fenced job and a session's parts wait).
+* ``control``, ``iso``, ``halt``, ``ctx_smoke``, ``basic`` and ``traffic``, and the reset
+  groups of "Reset of one domain alone".
 
-Queue aborts and ``LaneJobs`` (an earlier revision, seed 1): the ``pairing`` group, with
-``tc_pair_disable_behind`` (a queue disable with a job of another queue behind, and in front
-of, the ended job in the same engine lane), ``control``, ``pair_perf`` and ``perf`` passed in
-the configurations above; ``pair_reuse`` (``tc_pair_lane_reuse``: a lane freed early, by an
-abort or by poison, takes new work beside a running job) is an expected failure with
-``LaneJobs = 0``. A copy with ``LaneJobs = 1`` in the dispatcher and the engines passed the
-``pairing``, ``pair_perf``, ``perf`` and ``pair_reuse`` groups (``control`` not run) (``top_pairing_rate`` 97.06 %,
-``top_sha256x2_cycles_per_block_pair`` 65.25, ``top_pairing_rate_mixed`` 46.28 %,
-``sha256_64b_latency`` 317), but hung in the engine testbench (:doc:`pad`, "What is not
-built").
+Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, aclk 2.0 ns,
+50 ps setup uncertainty, ports at 20 % of the period, ASAP7 slow corner): worst setup slack
+with port delays / register to register +392.4 / +618.8 ps at Secure-boot (48,358 cells,
+6,566 um2) and +371.7 / +563.4 ps at Datacenter-RoT (84,684 cells, 11,411 um2); hold +82.3 /
++80.3 ps. The worst path with port delays runs from the job port through the descriptor check
+into the input register. The check follows the queue manager's SECDED decode in the same aclk
+cycle, for which ``make synth-disp`` stands a 400 ps input delay; no flat synthesis of the
+whole block has timed the joined path (README, "Known issues").
 
-``LaneJobs = 1`` at the top level (this revision, seed 1): Secure-boot ``pair_reuse``,
-``pairing``, ``traffic``, ``basic``, ``mac`` and ``ctx_smoke`` passed; Datacenter-RoT
-``pairing``, ``pair_perf`` (``top_pairing_rate`` 100 %, ``top_pairing_rate_mixed`` 61.98 %,
-``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and
-``ctx_smoke`` passed, and ``pair_reuse`` failed in its abort case: the freed lane took no
-follower.
-
-Pair pick where no core has room in both lanes (a pair of one queue sends its first job alone
-to a lane with room, "Pick rules"), with ``hce_disp_win_chk`` bound, seed 1: Datacenter-RoT
-``perf`` (``sha256_64b_latency`` 318, limit 320), ``pair_perf`` (``top_pairing_rate`` 100 %,
-``top_sha256x2_cycles_per_block_pair`` 65.00, ``top_pairing_rate_mixed`` 48.99 %,
-``top_pair_mixed_cycles`` 19,070), ``pair_rate_seeds`` (``top_pair_rate_min`` 100 %),
-``chain_perf`` (``top_chain_16x15_eclk`` 2,425.2), ``tree_perf``
-(``top_tree_sha256_eclk_per_node`` 38.69), ``pairing``, ``pair_reuse``, ``basic``,
-``traffic``, ``lane_stall`` (``top_lane_stall_other_busy`` 98.2 %) and ``queue_hold`` passed;
-Secure-boot ``pairing``, ``pair_reuse`` and ``basic`` passed. ``HcePairMixedRateTest`` on seeds
-1 to 8: README, measured results. Twenty-four 4 KiB SHA-256 jobs, three per queue, written
-before the eight doorbells, in six rounds of seeded random buffers and memory timing
-(``HcePairLaneFillTest``, which this tree's suite does not hold; run on a copy with it added):
-64.82 to 65.02 eclk cycles per block pair per core (limit 72). With a pick in which such a pair
-waits for a core with room in both lanes, two rounds reached 97.04 and 97.24, and
-``hce_disp_win_chk`` bound to that pick stopped the first of them with ``a_lane_room_used``
-(a lane with room and an eligible job for 324 free issue cycles). ``make synth-disp``:
-Secure-boot +392.4 ps with port delays, +618.8 ps register to register, 48,358 cells,
-6,566 um2; Datacenter-RoT +371.7 / +563.4 ps, 84,684 cells, 11,411 um2. Not run: the other
-groups, other seeds of these groups, a flat synthesis of the whole block.
+Not covered: a unit bench of the pick rules; ``hce_disp_win_chk``'s bound on a lane with
+room is checked in the runs above only.
