@@ -443,7 +443,8 @@ the model.
 As built
 --------
 
-What the RTL does where this document's text above says otherwise, with the reason:
+Details of the RTL, each with its reason; where a section above is less exact, this section
+holds:
 
 * Two notices, two releases. The notice reaches the framing unit until its release of the job
   (the take of the job's final squeeze command, ``hce_engine`` ``key_release_o``) and the
@@ -506,8 +507,9 @@ What the RTL does where this document's text above says otherwise, with the reas
   it holds (a request that an engine's reset withdraws is never seen half-served), clears
   every slot and lock and runs the zero fill again; the intake, in the bus domain, is reset
   too, so an operation in flight gets no report. The wipe on the fall of a bus-domain flop seen through ``hce_sync_2ff`` (every slot
-  cleared, each load count advanced) is still built; with this reset it no longer fires, and
-  it is left as the rule for an integration that resets the key store on ``erst_ni`` alone.
+  cleared, each load count advanced) is built, but with this reset it does not fire (dead
+  logic); it is kept as the rule for an integration that resets the key store on ``erst_ni``
+  alone.
 * The scrub port reads a word at the lowest priority and reports its SECDED result. A
   corrected word waits in a write-back register (address and corrected data) and is written
   in a cycle with no operation write and no fetch; no other scrub read is taken meanwhile.
@@ -532,71 +534,36 @@ What the RTL does where this document's text above says otherwise, with the reas
 Verification plan and status
 ----------------------------
 
-Run on this version (commands in the README): ``make lint`` and ``make elab`` on both
-configurations; the top-level groups ``keys`` (``tc_key_mac.py``, ``tc_key_zeroize.py``,
-``tc_key_admin.py``, ``tc_key_reset.py``, ``tc_key_abort.py``), ``key_driver``
-(``tc_key_driver.py``), ``csr_access``, ``basic`` and ``mac`` in both configurations, seeds 1,
-2 and 3 (the suite's seeds), with every bound checker (``hce_keys_chk`` included; its four
-cover points were hit); the whole engine-level testbench (``dv/engine``, seed 1) after the
-change of ``key_req_t``; ``dv/model/test_key_model.py``.
-What they cover: HMAC with the six SHA-2 modes, KMAC128/256 and KMACXOF128/256 with random
-keys of 0 to 64 bytes, messages, S and output lengths, keys loaded over the port and over the
-CSRs and reloaded, policy refusals by mode and by queue; zeroization at random points of a
-long MAC job and of the jobs queued behind it, over both paths (every raced job ends with
-``ST_OK`` and its whole output, or ``ST_KEY_ZEROIZED`` or ``ST_KEY_EMPTY`` with no byte
-written; a job after the done report ends ``ST_KEY_EMPTY``); refusals by slot, length and
-lock from both paths, revocation of a locked slot over the port, KEY_CMD while BUSY,
-CFG_LOCK.KEY_CSR; every key register read under all eight AxPROT values; a reset of the bus
-domain alone and of the engine domain alone with no job in flight (every slot and lock
-cleared, the formerly locked slot loaded again and used); CTRL.ABORT of MAC jobs on every
-queue, after which a zeroization of their slot reports within 20,000 cycles (no user register
-left set) and keys work again. Not run: a reset of either domain under MAC traffic, an abort
-timed to land exactly while a key request is out (the aborts land at random points), an
-uncorrectable key word (no injection is attached), the scrub port, the key request latency
-(not measured). HOLD requests and the session checks of a request are run by the top-level
-groups ``ctx_keyed``, ``ctx_squeeze_keyed`` and ``ctx_keyed_race`` (:doc:`ctx`, "Built and
-run"); ``ctx_keyed_race`` also zeroizes and reloads the key slot of HMAC, KMAC and KMACXOF
-sessions at a few delays across each of their parts, and aborts keyed parts. KMAC keys of 0
-to 3 bytes have no independent implementation; the model's own sponge is their reference. Also run after the
-change, both configurations unless noted: the top-level groups ``traffic``, ``errors``,
-``reset``, ``aclk_reset`` (expected failure, as before), ``eclk_reset``, ``control``,
-``memory``, ``boundary`` and ``pairing``, ``sweep`` (Secure-boot), ``perf`` and ``pair_perf``
-(Datacenter-RoT; the 64-byte latency stays at 317 aclk cycles); all passed.
+Every test below runs in ``make test`` (seed 1; the top-level groups on Secure-boot) with every
+bound checker (``hce_keys_chk``, ``hce_keys_done_chk`` and ``hce_cdc_hold_chk`` included), and
+every case passes; none is an expected failure. ``make test-full`` has not been run on this
+design.
 
-Run after the zeroization of the engine state (the core's zeroization after a cut job and
-after reset, the squeeze unit's capture clear): ``make lint-verilator`` and ``lint-slang`` on
-both configurations, and the top-level groups ``keys`` (``tc_key_zeroize.py`` ended 9 jobs
-with ``ST_KEY_ZEROIZED``), ``csr_access`` in Datacenter-RoT, seed 1, with the core checker's
-``a_zeroized`` bound; then ``mac``, ``basic``, ``errors``, ``eclk_reset`` and the engine-level tests
-``test_eng_key_errors`` (zeroization mid-job at the engine's ports), ``test_eng_hmac``,
-``test_eng_kmac``, ``test_eng_kmac_implied``, ``test_eng_reset``, the ``test_eng_abort`` tests
-and the SHA-256, SHA-256 pair and SHA-512 throughput tests (65, 65 and 81 eclk cycles, as
-before); passed. Not run after it: Secure-boot, seeds 2 and 3, the other groups and engine
-tests.
+* Reference model: ``dv/model/test_key_model.py``.
+* Engine testbench (``dv/engine``): ``test_eng_key_errors`` (zeroization mid-job at the
+  engine's ports), ``test_eng_hmac``, ``test_eng_kmac``, ``test_eng_kmac_implied``.
+* ``keys`` (``HceKeyMacTest``, ``HceKeyZeroizeTest``, ``HceKeyAdminTest``,
+  ``HceKeyResetTest``, ``HceKeyAbortTest``) and ``key_driver``: HMAC with the six SHA-2
+  modes, KMAC128/256 and KMACXOF128/256 with random keys of 0 to 64 bytes, keys loaded over
+  the port and over the CSRs and reloaded, policy refusals by mode and by queue; zeroization
+  at random points of a long MAC job and of the jobs queued behind it, over both paths (every
+  raced job ends with ``ST_OK`` and its whole output, or ``ST_KEY_ZEROIZED`` or
+  ``ST_KEY_EMPTY`` with no byte written); refusals by slot, length and lock, revocation of a
+  locked slot, KEY_CMD while BUSY, CFG_LOCK.KEY_CSR; every key register read under all eight
+  AxPROT values; a reset of each domain alone with no job in flight; CTRL.ABORT of MAC jobs
+  followed by a zeroization that reports.
+* ``indep_keys``, ``indep_zeroize``, ``key_points`` (``HceKeyZeroizePointsTest``),
+  ``key_zeroize_window``, ``key_drain`` (no record of a job that used the key after the done
+  report), ``key_scrub`` (``HceKeyScrubUncorrTest``, ``HceKeyScrubDetailTest``), ``key_corr``
+  (``HceKeyCorrTest``), ``key_ereset`` (one ``KEY_REF_RESET`` or own report at every point of
+  its grid), ``reset_mac_aclk``, ``reset_mac_eclk``, ``reset_mixed_aclk``,
+  ``reset_mixed_eclk`` (resets under MAC traffic), ``mac`` and ``csr_access``.
+* Keyed sessions (HOLD requests and the session checks): ``ctx_keyed``, ``ctx_squeeze_keyed``
+  and ``ctx_keyed_race`` (:doc:`ctx`, "Verification").
 
-Run after the ``KEY_REF_RESET`` report of an operation in flight at an engine-domain reset
-(seed 1 unless noted, every bound checker, ``hce_keys_done_chk`` with its new properties):
-``dv/model/test_key_model.py``; the group ``key_ereset`` on Secure-boot seeds 1, 2 and 3 and
-Datacenter-RoT: one report at every point of its grid (``KEY_REF_RESET`` at each), with
-``key_ready_o`` low until it, then a load and an HMAC job that match cryptography; its
-interrupt check expects the IRQ_STATUS.ERR that a refused report sets through ERR_CAUSE.KEY. A sweep of the reset from 0 to 33
-aclk cycles after the port's handshake (Secure-boot, a scratch test) gave ``KEY_REF_RESET`` up
-to 22 cycles and the load's own report from 23, one each time, 3 to 4 aclk cycles after the
-reset started; the same over the CSR path left KEY_STATUS with BUSY 0 and REFUSED (reason 6) or
-DONE every time. ``keys``, ``indep_keys``, ``key_points``, ``key_driver``, ``key_drain``,
-``key_zeroize_window``, ``indep_zeroize``, ``key_scrub``, ``reset_mac_aclk``,
-``reset_mac_eclk``, ``reset_mixed_aclk``, ``reset_mixed_eclk``, ``csr_access``, ``basic`` and
-``mac`` passed or failed as listed on Secure-boot; ``keys``, ``indep_keys``, ``key_points``,
-``key_driver`` and ``reset_mac_*`` on Datacenter-RoT.
-
-Run after the crossing through ``hce_cdc_hold`` and the retiring registers (Secure-boot,
-seed 1, every bound checker, ``hce_cdc_hold_chk`` included): the top-level groups ``keys``,
-``key_points``, ``indep_keys``, ``indep_zeroize``, ``key_drain`` (``tc_key_drain.py``: 6 jobs cut
-with ``ST_KEY_ZEROIZED`` while reading their sources, 0 records of a job that used the key
-after the done report), ``reset_mac_aclk``, ``reset_mac_eclk`` (expected failure, ERESET
-only), ``reset_mixed_eclk``, ``reset_mixed_aclk``, ``csr_access`` and ``basic``; passed. The
-Datacenter-RoT runs are listed in the README. ``tc_key_drain.py`` was not run against the
-revision before the retiring registers.
+Not covered: an abort timed to land exactly while a key request is out (the aborts land at
+random points); the key request latency (not measured); KMAC keys of 0 to 3 bytes have no
+independent implementation (the model's own sponge is their reference).
 
 Not built yet
 -------------
@@ -605,7 +572,6 @@ Not built yet
   unit's release and before the first output beat): the squeeze unit clears its capture, but
   the core's final state of the job's last pass stays until the next pass overwrites it. A
   job that the framing unit cuts short is cleared from the core (below, "As built").
-* A reset of the bus domain alone under MAC traffic is not tested.
 * The framing unit's own refusal of a KMAC job with ``n_len`` not zero (the dispatcher's
   check 7 refuses it with ``ST_BAD_FIELD`` before any engine sees it).
 * The core's datapath registers and the squeeze unit's capture register are not reset
