@@ -155,28 +155,6 @@ last beat, and zeroizes the capture halves that belong to lane l (half l of a SH
 state, both halves of any other state for bit 0) at once, or, while a beat read from them is
 offered, as soon as that beat is taken. Requests and captured halves of the other lane go on.
 
-Verification
-------------
-
-Run on this revision: the engine testbench (``dv/engine``, all 19 groups and the three
-performance groups passed: fixed modes, SHA-2 and Keccak boundaries, XOF lengths, KMAC, HMAC,
-random, dual lanes, poison, key errors, abort, abort during output, abort with a stalled
-command or word, backpressure, long messages, reset, bad jobs, parity), Verilator ``-Wall`` and
-slang (``lint/slang.flags``) on both configurations, and the Yosys elaboration check. A probe
-outside the suite aborted one lane of dual-lane pairs (both lanes, at several points) while
-the other lane completed with the right digest; no test of the suite aborts one lane alone.
-Not run: a lane abort while that lane's output stream is open (the close path for one lane is
-reviewed, not verified).
-
-Per-lane request queues (an earlier revision, seed 1): the engine testbench, all groups, and the
-top-level ``pairing``, ``control``, ``pair_perf`` and ``perf`` groups passed with one queue per
-lane and the framing unit's per-lane sequencer (``LaneJobs`` = 0); with ``LaneJobs`` = 1 (a copy)
-the top-level ``pairing``, ``pair_perf``, ``perf`` and ``pair_reuse`` groups passed (not
-``control``), including lane reuse, where the two lanes' requests go out of
-arrival order. Not run: a test that makes a lane-1 state wait behind a lane-0 request on
-purpose (the order case of "Request queues" is reasoned, and covered only by the pairing
-traffic).
-
 Squeeze position
 ----------------
 
@@ -209,48 +187,42 @@ capture holds none of its bytes, is released at once (``skip_blk``) and permuted
 output starts at byte 0 of the next block. A start past the rate (never written by a commit)
 counts as the rate. The first output beat is still the key store's release point.
 
-Squeeze position and the capture module (this revision, seed 1): the engine testbench groups
-``xof``, ``kmac``, ``kmac_implied``, ``keccak_boundaries``, ``fixed_modes``, ``hmac``,
-``random``, ``dual``, ``parity``, ``reg_parity``, ``abort_output`` and ``lane_abort_output``
-passed, and the session bench (``dv/ctx``, ``test_sess``, 4 slots, seeds 1 to 3) with its
-``sess_squeeze`` and ``sess_cshake`` tests (start offsets inside a block and at the rate,
-short beats at block ends). Not run: the other engine groups, the top-level groups, a
-synthesis (the Keccak beat now shifts two capture words by the byte position, a deeper path
-to ``out_o`` than the old lane select).
+Verification
+------------
 
-Packed beats and the carry word (this revision, seed 1): the session bench's
-``sess_sqz_pos_tests`` (``dv/ctx/test_ctx.py::test_sess_sqz_pos``, 4 slots) ran every start
-position of a rate block, 0 to 167 for SHAKE128 and 0 to 135 for SHAKE256 (an ``OP_FINAL``
-with ``FLAG_KEEP_CTX`` of p bytes plus 0 or 1 rate blocks, an ``OP_SQUEEZE`` with the flag
-over one to three more blocks, a last ``OP_SQUEEZE`` without it): all 672 and 544 parts
-matched hashlib and every beat but a part's last carried 8 bytes (10,459 and 7,300 output
-beats, 67,420 and 53,122 cycles), with ``hce_sqz_pack_chk`` bound. On the previous revision
-the same test found 151 and 129 short beats that were not a part's last (the bench joins the
-bytes of its beats, so its outputs matched; the top level's retire path does not). The
-carry word's parity check has no test of its own: no injection reaches the carry word (an
-injected capture word fails at its own capture), so its failure path is reviewed, not run.
-A synthesis of the squeeze unit was not run (the carry select adds a 2:1 word select ahead
-of the byte shifter on the path to ``out_o``).
-At the top level (seed 1, both configurations, ``hce_sqz_pack_chk`` bound through
-``dv/assert/all.f``): the new ``ctx_sqz_pos`` group (``tc_ctx_sqz_pos``: 28 SHAKE128 and
-SHAKE256 sessions from 14 start positions each, 112 parts) passed, all 28 sessions matching
-one hashlib squeeze; on the previous revision 3 of 28 matched on either configuration. In
-the ``ctx`` group, ``tc_ctx_squeeze`` and ``tc_ctx_random`` passed on both configurations
-(on the previous revision both failed on both configurations, seed 1); ``tc_ctx_prefix`` still
-fails (``SEQ_PRE_CTX`` not built). The engine testbench's 34 groups, the core-level groups
-and the session bench's ``test_sess`` (4 slots) passed with it.
+Every test below runs in ``make test`` (seed 1; the top-level groups on Secure-boot) with the
+squeeze unit's checkers (``hce_sqz_pack_chk``, the core checker's per-lane ``a_sqz_held`` and
+``a_sqz_stable``) bound, and every case passes but ``ctx`` ``HceCtxPrefixTest``, an expected
+failure (``seq-xmss-prectx``: ``SEQ_PRE_CTX`` is not built). ``make test-full`` has not been
+run on this design.
 
-Per-lane offers (this revision, seed 1): each lane's state is its own valid/ready, so the
-capture of one SHA-224/256 lane while the other lane's half is full is a plain handshake of
-that lane. The engine testbench's groups and the top-level ``pair_reuse``, ``pairing``,
-``traffic``, ``basic``, ``mac`` and ``ctx_smoke`` groups (both configurations; ``pair_reuse``
-passes at Secure-boot only, :doc:`pad`, "Verification") passed with the core checker's
-per-lane ``a_sqz_held`` and ``a_sqz_stable`` bound.
+* Engine testbench (``dv/engine``): fixed modes, SHA-2 and Keccak boundaries, XOF lengths,
+  KMAC, HMAC, random jobs, dual lanes, poison, key errors, aborts (``test_eng_abort``,
+  ``test_eng_abort_output``, ``test_eng_abort_stalled``, ``test_eng_lane_abort``, and
+  ``test_eng_lane_abort_output``: one lane of a pair aborted while its output is sent, the
+  other lane completing), backpressure, long messages, reset, bad jobs, parity, and the
+  performance groups.
+* Session bench (``dv/ctx/test_ctx.py``): ``test_sess`` (squeeze parts from start offsets
+  inside a block and at the rate, cSHAKE sessions) and ``test_sess_sqz_pos`` (every start
+  position of a SHAKE128 and a SHAKE256 rate block, every beat but a part's last carrying 8
+  bytes, every output against hashlib).
+* Top level: ``ctx_sqz_pos`` (``HceCtxSqzPosTest``: SHAKE128 and SHAKE256 sessions from 14
+  start positions each against one hashlib squeeze), ``ctx`` (``HceCtxSqueezeTest``,
+  ``HceCtxRandomTest``), ``ctx_squeeze_keyed``, ``pairing``, ``pair_reuse``, and for the key
+  store's notice ``keys`` (``HceKeyZeroizeTest``), ``key_points`` and
+  ``key_zeroize_window``.
+
+Not covered: the carry word's parity failure path (no injection reaches the carry word; an
+injected capture word fails at its own capture), so that path is reviewed, not run; a test
+that makes a lane-1 state wait behind a lane-0 request on purpose (the order case of "Request
+queues" is reasoned, and reached only by the pairing traffic). The squeeze unit has no
+synthesis of its own, and no synthesis has been run since the two-word byte shift and the
+carry word select on the path to ``out_o`` were built (README, "Known issues").
 
 Not built yet
 -------------
 
-* Nothing of this unit's specification is missing; see "Verification" for what was not run.
+* Nothing of this unit's specification is missing.
 
 Key store
 ---------
@@ -268,6 +240,5 @@ job's identity, in the cycle the first output beat of a job's request is about t
 (the job's release point for the key store, :doc:`keys`, "As built"). A request that the
 framing unit cut short for a zeroization (``ST_KEY_ZEROIZED``, suppressed) has its capture
 halves cleared as it discards them. The capture register has no reset: the reset leaves every
-half's zeroization pending, so it is cleared in the first cycle after reset. Run: the top-level
-``keys`` group (``tc_key_zeroize.py``) in both configurations; the engine-level testbench ties
-the notice off.
+half's zeroization pending, so it is cleared in the first cycle after reset (tests: see
+"Verification").
