@@ -63,8 +63,8 @@ the depth that follows (``make synth-bus`` measures the result, README's measure
   whole 16-beat burst must fit, and a second one fills while the first is sent, so that a long
   XOF output keeps the W channel busy: 2 x 16 beats. The depth follows from the burst length,
   not from the outstanding count. 32 x 153 bits in Datacenter-RoT (macros, four
-  ``fakeregfile_32x46`` tiles each); 32 x 80 bits in Secure-boot, 2,560 flops before, now in
-  the macros as well (``ForceMacro`` of the RAM wrapper, set by ``hce_wdma_src`` for a buffer
+  ``fakeregfile_32x46`` tiles each); 32 x 80 bits in Secure-boot, in the macros as well
+  (``ForceMacro`` of the RAM wrapper, set by ``hce_wdma_src`` for a buffer
   of 32 beats or more, which fills a tile's 32 words): two tiles per core.
 * Source 0 buffer: four records' beats (above), 4 x 153 or 8 x 80 bits in flops; a macro tile
   would hold 32 words of which 4 or 8 are used, no smaller than the flops.
@@ -79,8 +79,8 @@ the depth that follows (``make synth-bus`` measures the result, README's measure
   0..7 and queue, about 1,050 flops) keeps every record whose first half is written until its
   second half goes; it must cover the records in flight between intake and done, which the
   queue manager's pending FIFO (8) matches. Not resized: its depth follows the records in
-  flight over a write response round trip, which no test of this revision measures against
-  the 2 outstanding writes of Secure-boot.
+  flight over a write response round trip, which no test measures against the 2 outstanding
+  writes of Secure-boot.
 
 Ports and handshakes
 --------------------
@@ -362,29 +362,15 @@ Secure-boot: first write's ``wr_done`` to the second        1 (result FIFO, comm
 command                                                     passed through)
 ==========================================================  ===========================
 
-Measured before the command FIFOs were passed through (one cycle less from the command now)
-and while the first W beat still waited for the AW handshake (one cycle less to the first W
-beat now),
-on ``hce_wdma`` alone (DW = 128, idle unit, ``AWREADY`` and ``WREADY`` high, the B
-response 20 cycles after ``WLAST``; cycle 0 is the command handshake, the source offers a beat
-every cycle):
-
-=================================  ===========  =======  =======  =====  ===  ====
-Command                            last source  AWVALID  first W  WLAST  B    done
-=================================  ===========  =======  =======  =====  ===  ====
-16 bytes at 0x1000 (source 0)      3            7        10       10     31   34
-32 bytes at 0x2000 (source 1)      5            9        11       12     33   36
-64 bytes at 0x3003 (source 1)      9            14       16       20     41   44
-=================================  ===========  =======  =======  =====  ===  ====
-
 The first W beat of a burst whose last beat has only just been written waits for the buffer
-read (RAM, decode, prefetch FIFO): 3 cycles after ``AWVALID`` in the first row, 2 in the
-others. Through the completion writer a record adds no cycle before the command (its command and
-record FIFOs pass a record through while empty; the record comes from the queue manager's
-output register) and one after the done (done register). These figures exceed the architecture
-specification's latency allocation for the write steps ("Cycle budgets": 5 cycles for a 32-byte
-command to AW and W, 21 for the write response, 26 for the completion record); see "Not
-built".
+read (RAM, decode, prefetch FIFO). Through the completion writer a record adds no cycle
+before the command (its command and record FIFOs pass a record through while empty; the
+record comes from the queue manager's output register) and one after the done (done
+register). No make target measures the unit's latency alone; the block's 64-byte SHA-256
+latency is 318 aclk cycles against the limit of 320 (README, "Measured results"; ``make
+test``, ``HceLatencyTest``). The write steps are above the architecture specification's
+latency allocation ("Cycle budgets": 5 cycles for a 32-byte command to AW and W, 21 for the
+write response, 26 for the completion record); see "Not built".
 
 Throughput: one source beat per cycle per source (sources run in parallel); one W beat per
 cycle across bursts and sources, as bursts are buffered and their first beats prefetched
@@ -403,8 +389,14 @@ the W source multiplexer (5-to-1, 145 bits) into the W slice. One path leaves th
 unregistered: ``src_ready_o`` depends on the burst buffer's write condition (plan FIFO head,
 beat count compare, credit and ready FIFO room) through the realigner's two stage enables,
 about a dozen gate levels before it reaches the dispatcher. A register slice at the source
-input would cut it at the cost of one cycle. The unit has not been synthesized on its own; no
-timing figure exists for it yet.
+input would cut it at the cost of one cycle.
+
+Synthesis (README, "Measured results"; ``make synth-bus``, aclk 500 MHz, ASAP7 slow corner,
+ports at 20 % of the period), worst setup slack with port delays (register to register):
+write DMA at Secure-boot +832.4 ps (+832.4), 26,223 cells, 4,509 flops, 3,851 um2 with two
+``fakeregfile_32x46`` tiles; at Datacenter-RoT +749.2 ps, 87,484 cells, 14,747 flops,
+15,189 um2; completion writer at Secure-boot +1,032.5 ps, 8,766 cells, 1,553 flops,
+1,195 um2, and at Datacenter-RoT +1,068.2 ps, 2,569 cells, 451 flops, 362 um2.
 
 Reset
 -----
@@ -460,42 +452,29 @@ bound checkers (``dv/assert/hce_common_bind.sv``).
 Verification status
 -------------------
 
-The unit has no testbench of its own in the suite; it is exercised by the top-level tests
-(``dv/top``), whose builds bind the unit's checkers (``hce_wdma_chk.sv``,
-``hce_cpl_writer_chk.sv``) with the rest of ``dv/assert/all.f``. ``HceWriteStressTest`` (group
-``memory``) returns write responses out of order with up to the outstanding limit in flight
-and with latencies of thousands of cycles on outputs split into short bursts; with the ready
-FIFO's room check removed from a copy of the RTL it fails at the handshake checker of that
-FIFO's write port (Secure-boot, seed 1, on an earlier revision). The latency figures above
-were measured on ``hce_wdma`` alone with a throw-away testbench outside the project.
+The unit has no testbench of its own; it is exercised by the top-level tests (``dv/top``),
+whose builds bind the unit's checkers (``hce_wdma_chk.sv``, ``hce_cpl_writer_chk.sv``) with
+the rest of ``dv/assert/all.f``. Every case below passes in ``make test`` (seed 1, Secure-boot)
+but ``ras`` ``HceRasSummaryTest``, an expected failure (``ras-injection-floor``); ``make
+test-full`` has not been run on this design.
 
-Write-channel order and record atomicity (groups ``aw_wait``, ``aw_wait_memory`` and
-``cpl_atomic``):
+* ``memory``: ``HceWriteStressTest`` (write responses out of order, up to the outstanding
+  limit in flight, latencies of thousands of cycles, outputs split into short bursts) and
+  ``HceBufferOffsetsTest``.
+* Write-channel order: ``aw_wait`` (``HceTrafficAwWaitsWTest``: ``AWREADY`` waits for
+  ``WVALID``; ``HceTrafficWEarlyTest``: W bursts that begin before their AW) and
+  ``aw_wait_memory`` (``HceWriteStressAwWaitsWTest``, ``HceBufferOffsetsWEarlyTest``); the
+  bound checkers hold W bursts begun ahead of their AW to their limit of 2.
+* Record atomicity: ``cpl_atomic`` (``HceCplAtomicTest``: records read at their phase flip,
+  none torn; ``HceCplFailRecoverTest``: failed record writes recovered over more than three
+  passes of a four-record ring).
+* Response time-outs and record errors: ``wr_timeout`` (``HceWrTimeoutCountTest``,
+  ``HceWrTimeoutLogTest``), ``control`` (``HceRecordErrorsTest``), ``ras`` (``HceRasAxiTest``,
+  ``HceRasTimeoutTest``).
+* ``basic``, ``traffic``, ``errors``, ``iso_ring`` and ``perf`` (``HceLatencyTest``).
 
-* With the first W beat still held until the AW handshake, Secure-boot, seed 1:
-  ``HceTrafficAwWaitsWTest`` (``AWREADY`` waits for ``WVALID``) hangs and is ended by the
-  driver's idle limit after 40,301 aclk cycles with no record; ``HceTrafficWEarlyTest`` fails
-  because no W burst began before its AW; ``HceCplAtomicTest`` reads 60 of 64 records torn at
-  their phase flip (the two-beat record with the phase in its first beat).
-* On this revision, seed 1, both configurations: all six tests of the three groups pass
-  (Secure-boot: 64 records read at their phase flip, none torn; Datacenter-RoT: 128, none
-  torn; two failed record writes recovered over more than three passes of a four-record
-  ring). The write model's count of W bursts begun ahead of their AW, taken when it matches a
-  beat and so a cycle or more behind the handshake, reached 1; the bound checkers' lead
-  limit of 2 held. With
-  the recovery's phase rewrite left out, ``HceCplFailRecoverTest`` takes a stale slot as a
-  record twice (the zeros of the first pass on the second, the first pass's record on the
-  third).
-* On this revision, seed 1, both configurations, the groups ``basic``, ``traffic``,
-  ``memory``, ``errors``, ``iso_ring`` and ``control`` (``HceRecordErrorsTest``) pass, and in
-  ``ras`` the record-write failure and time-out tests (``HceRasAxiTest``,
-  ``HceRasTimeoutTest``) pass; ``ras`` passes whole on Secure-boot, and on Datacenter-RoT
-  ``HceRasRegsTest`` (INJ_CTX read-back) and ``HceRasRdTimeoutTest`` (descriptor fetches
-  behind a held read response) fail, as the group's known issue says of the latter.
-  ``HceLatencyTest`` gives ``sha256_64b_latency`` 318 aclk cycles (limit 320), as before.
-
-Not run on this revision: the other groups, seeds 2 and 3, and coverage, formal proofs,
-synthesis and timing of the unit alone.
+Not covered: coverage, formal proofs of the unit's own control, and a measurement of the
+completion writer's hold FIFO against the outstanding writes of Secure-boot.
 
 Not built
 ---------
@@ -514,7 +493,8 @@ Not built
   was not taken.
 * A stale B response after a reset of the block alone is not filtered by ID epoch (see
   "Reset").
-* Latency is above the architecture specification's write allocation (measured above). The
+* Latency is above the architecture specification's write allocation ("Latency and
+  throughput"). The
   cycles that could still go: a bypass of the ready FIFO and of the prefetch for a burst
   written the cycle before (about 3), and one cycle in the response path (B register, retire,
   done FIFO). The command FIFOs are passed through when empty.
