@@ -274,7 +274,7 @@ the completion input (this covers the dispatcher's check failures, write errors 
 The strobes are ORed per queue into one register, so a strobe in cycle t sets HALTED at t + 2
 and the queue's dispatch request is low from t + 2 on: no descriptor is handed on in or after
 the second cycle after the strobe (programming guide, "Halt or continue"). The slot stage also
-sets HALTED for an error completion, as before, and a failed record write sets it at the
+sets HALTED for an error completion, and a failed record write sets it at the
 writer's report. The hand-over point is the buffer read towards the
 dispatcher, not the start on a core: a descriptor already read out of the prefetch buffer (in
 the read pipeline, the job FIFO or the dispatcher) counts as handed on and completes
@@ -306,10 +306,10 @@ compare) into the output register, in parallel with the per-queue slot addresses
 AXI4-Lite channel inputs through the address decode into the register enables of the CSR
 block. No loop searches a RAM, and no divide or modulo operator is used.
 
-Ring entry addresses (``hce_qmgr_ring_addr``, two per queue). The whole-block synthesis found
-the first form of these paths failing at 500 MHz: the ring size decode, the mask and a 64-bit
-add of base and entry offset in one cycle before the queue select and the completion writer's
-address register (46 to 49 cells deep), and the submission fetch address of the same shape.
+Ring entry addresses (``hce_qmgr_ring_addr``, two per queue). The ring size decode, the mask
+and a 64-bit add of base and entry offset in one cycle before the queue select and the
+completion writer's address register (46 to 49 cells deep in the whole-block netlist), and
+the submission fetch address of the same shape, do not fit 500 MHz.
 The entry offset ``index << 6`` (descriptors) or ``index << 4`` (records) reaches only the low
 22 or 20 bits (ring index of 16 bits), so the address is a carry-select adder: the low part is
 one 22- or 20-bit add of the base's low bits and the offset, the high part is either the
@@ -367,79 +367,33 @@ a state the design can be in.
 Verification status
 -------------------
 
-Prefetch buffer sizing (four reads per descriptor in Secure-boot, one scrub result per slot,
-``a_no_landing_on_read``): run at the top level, seed 1, with every checker bound. Secure-boot:
-groups ``basic``, ``traffic``, ``memory``, ``pairing``, ``errors``, ``iso``, ``iso_ring``,
-``halt``, ``ras``, ``scrub_prefetch``, ``cpl_atomic``, ``aw_wait`` and ``wr_timeout`` of
-``make test``, every case passed or failed as listed (``HceRasSummaryTest``,
-``HceWrTimeoutLogTest``). Datacenter-RoT, the same groups and ``perf`` before the checker
-property was added: every case passed or failed as listed except ``HceRasRegsTest`` (README's
-known issues; it fails on the revision before this work too), 64-byte latency 318 aclk
-cycles, read data valid 87.9 %; with the property, ``basic``, ``traffic``, ``perf``,
-``iso_ring``, ``scrub_prefetch`` and the ``ras`` injection and scrub cases passed.
+There is no unit testbench of the queue manager; it is verified at the top level with every
+checker of ``dv/assert/all.f`` bound (``hce_qmgr_chk``, ``hce_qmgr_queue_chk``,
+``hce_qmgr_once_chk`` and the CSR checker included). Every case below passes in ``make
+test`` (seed 1, Secure-boot) but ``ras`` ``HceRasSummaryTest``, an expected failure
+(``ras-injection-floor``); ``make test-full`` has not been run on this design.
 
-Completion slot reservation, error strobes and the one-record checker (this version): run at
-the top level with every checker of ``dv/assert/all.f`` bound (``hce_qmgr_once_chk`` and the
-reservation properties included). Seed 1, both configurations: ``HceIsoCqStallTest`` (an
-undrained completion ring of 3 usable slots on queue 0 stops at exactly 3 records and 3
-descriptors handed on while every other queue completes, twice), ``HceIsoCqSize1Test`` (a
-one-entry completion ring hands on nothing; set up again by a SIZE write it completes),
-``HceIsoCfgRefusedTest`` (SIZE and base writes refused with SLVERR while enabled, and while
-disabled and busy), ``HceIsoRingLongTest`` (500 descriptors on Secure-boot and 480 on
-Datacenter-RoT over rings of 4 entries, every one with exactly one record; longer runs with
-``HCE_RING_JOBS``: 2,000 descriptors in 250 passes on Secure-boot, seed 4, 268,317 aclk
-cycles, and 3,200 descriptors in 100 passes on Datacenter-RoT, seed 5, 104,410 aclk cycles,
-no descriptor completed twice or not at all), and the groups
-``basic`` and ``control`` (on an earlier step of this version). Seeds 1, 2 and 3, both
-configurations: the single-domain reset groups ``grp_aclk_reset`` and ``grp_eclk_reset``.
-``HceHaltBoundTest`` (descriptors of the halting queue completing after the failing one, with
-the programming guide's bound 2 x NumCores + 6): Datacenter-RoT seeds 1 to 3, check failure
-0, source read error 12, 10, 10, descriptor read error 0, bound 14, passed; Secure-boot seed 1,
-check failure 4, source read error 10, descriptor read error 0, bound 8: the read-error round
-fails and the group is an expected failure there. The other groups of ``make test`` were not
-rerun on this version, and this version was not synthesized.
+* ``iso``: ``HceIsoCqStallTest`` (an undrained completion ring on one queue stops at its
+  usable slots while every other queue completes), ``HceIsoCqSize1Test`` (a one-entry
+  completion ring hands on nothing; set up again by a SIZE write it completes),
+  ``HceIsoCfgRefusedTest`` (SIZE and base writes refused with SLVERR while enabled or busy).
+* ``iso_ring``: ``HceIsoRingLongTest`` (hundreds of descriptors over rings of 4 entries,
+  each with exactly one record; longer runs with ``HCE_RING_JOBS``).
+* ``halt``: ``HceHaltRestartTest`` and ``HceHaltBoundTest`` (the halt bound; README,
+  "Measured results").
+* ``basic``, ``traffic``, ``memory``, ``pairing``, ``errors``, ``control``, ``reset``,
+  ``aclk_reset``, ``eclk_reset``, ``ras`` (injection into the prefetch buffer),
+  ``scrub_prefetch``, ``cpl_atomic``, ``aw_wait``, ``wr_timeout``, and ``perf``
+  (``HceLatencyTest``, Datacenter-RoT).
 
-On the landed version, with every checker of ``dv/assert/all.f`` bound: every top-level group
-of ``make test`` in both configurations on seeds 1, 2 and 3 (the expected failures are the
-README's known issues), and the whole-block synthesis of both configurations (``make synth``:
-aclk worst setup slack +81 ps in Datacenter-RoT, +397 ps in Secure-boot).
+Synthesis (README, "Measured results"; ``make synth-bus``, aclk 500 MHz, ASAP7 slow corner,
+ports at 20 % of the period), worst setup slack with port delays (register to register):
+Secure-boot +325.6 ps (+865.7), 24,812 cells, 4,119 flops, 3,796 um2 with four
+``fakeregfile_32x46`` tiles, the worst path from a CSR configuration input through the
+dispatch grant to ``ras_inj_done_o``; Datacenter-RoT +424.2 ps (+690.3), 53,225 cells, 7,006
+flops, 8,258 um2 with twelve tiles.
 
-Synthesis of ``hce_qmgr`` alone on this version (Datacenter-RoT defaults, RAM macros on, stock
-flow, ASAP7 slow corner, 2.0 ns, 50 ps uncertainty, 20 % input and output delays, outside the
-project's make targets): worst slack +331 ps (the prefetch banks' read bypass register); the
-ring address paths are not among the six worst endpoints. On the earlier version the
-whole-block synthesis of Datacenter-RoT had the completion-record address at -631 ps and the
-fetch address at -394 ps.
-
-Run on the earlier version:
-
-* Verilator ``-Wall`` and slang (``lint/slang.flags``) on ``hce_qmgr`` alone at the
-  Datacenter-RoT defaults, at Secure-boot parameters (2 queues, 64-bit) and at one queue, and on
-  the whole design in both configurations (``make lint-verilator lint-slang``): clean.
-* Yosys ``read_slang`` with ``lint/elab_check.ys`` on ``hce_qmgr`` alone (both parameter
-  sets): no latch, loop, undriven or multiply driven net.
-* The top-level groups ``basic``, ``traffic``, ``errors`` and ``reset`` of ``dv/top`` in both
-  configurations, seed 1 (``traffic``, ``errors`` and ``reset`` also seed 7), with ``hce_qmgr_chk``, ``hce_qmgr_queue_chk`` and the CSR checker
-  bound in addition to the top testbench's own checkers: every test passed and no assertion
-  fired (random traffic on every queue at once, ring wrap with a one-slot completion ring and
-  unequal WRR weights, descriptor and data read errors, halt-on-error and restart, reset under
-  traffic). The suite's own file list for ``dv/top`` does not bind these checkers yet; these
-  runs added them. A planted fault (the fetch pointer advanced one entry too far, in a copy of
-  ``hce_qmgr_queue.sv``) stopped the Secure-boot ``basic`` group at the checker's "fetch
-  pointer passed SQ_TAIL" assertion.
-* Synthesis of ``hce_qmgr`` alone at the Datacenter-RoT defaults with the stock OpenROAD flow
-  (ASAP7, slow corner, no wire load, 2.0 ns clock, 20 % input and output delays), outside the
-  project's make targets: no negative slack; worst register-to-register path 1.05 ns (the
-  completion slot check into ``cq_alloc``), worst input-to-register path 1.39 ns of which 0.4 ns
-  is the input delay. 125,024 cells, most of them the prefetch buffer built from flops, because
-  the RAM wrapper's macro option was not enabled for this run.
-* The 64-byte SHA-256 latency test (``dv/top`` group ``perf``, Datacenter-RoT) measured 316 to
-  318 aclk cycles from doorbell to completion record on the builds of this version (limit 320). An earlier build, before the
-  fall-through job FIFO, the per-queue address adds and the single-cycle CSR write (and with
-  an earlier state of the other units), measured 325.
-
-Not run: a unit testbench of the queue manager (there is none; it is verified at the top
-level only), formal proofs, coverage, a layout.
+Not covered: formal proofs of the unit, coverage, a layout.
 
 Known limitations
 -----------------
