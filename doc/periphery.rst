@@ -5,8 +5,7 @@ This document specifies what the CSR block (``hce_csr``, :doc:`csr`) gains aroun
 map of :doc:`registers/registers`: SLVERR responses, access rules by AxPROT, configuration
 locks, the error-cause register behind the error interrupt, interrupt coalescing per completion
 queue, performance counters, an IP identification register, the capability rule, and the
-properties of the SystemRDL source that disagreed with the RTL. It was written before the RTL.
-Built now (``rtl/csr/hce_csr.sv`` with ``hce_csr_rule.sv``, ``hce_csr_key.sv``,
+properties of the SystemRDL source that the RTL needs. Built (``rtl/csr/hce_csr.sv`` with ``hce_csr_rule.sv``, ``hce_csr_key.sv``,
 ``hce_csr_err.sv``, ``hce_csr_coal.sv``, ``hce_csr_perf.sv`` and ``hce_csr_perf_cnt.sv``; in
 ``rtl/csr/hce_regs.rdl`` and the generated register reference): the responses, the access
 rules, CFG_LOCK, the error causes, interrupt coalescing (IRQ_COAL, COAL_CTRL), the performance
@@ -217,42 +216,6 @@ Offset  Register  Bits   Access  Reset  Field
 Offsets 0x040 to 0x0FC, 0x304, 0x334, 0x33C, 0x3E0 to 0x3FC and queue offsets 0x38 to 0x3C
 are reserved (SLVERR).
 
-SystemRDL properties that disagree with the RTL today
------------------------------------------------------
-
-Read in ``rtl/csr/hce_regs.rdl`` and ``rtl/csr/hce_csr.sv`` on this revision:
-
-=====================  ==============================  =======================================
-Register, field        SystemRDL today                 RTL, and the property to write
-=====================  ==============================  =======================================
-IRQ_STATUS.CQ, .ERR    ``hw = na`` with ``hwset``:     the queue manager sets the bits, a
-                       hardware neither reads nor      write of 1 clears them and their value
-                       writes the field                drives the interrupt outputs:
-                                                       ``sw = rw; onwrite = woclr; hwset``
-                                                       with a hardware read (the compiler's
-                                                       check runs with the change)
-IRQ_TEST.CQ, .ERR      ``sw = w; hw = r``, a stored    a one-cycle pulse that sets IRQ_STATUS
-                       field                           and reads 0: add ``singlepulse``
-IRQ_STATUS.ERR desc    set by records only             also by the RAS unit and, when built,
-                                                       by every enabled ERR_CAUSE bit
-Address map desc       every access OKAY, unmapped     SLVERR as above (when built)
-                       reads 0
-SIZE desc              a write while busy changes the  refused with SLVERR (programming model,
-                       sizes                           "Setting a queue up again")
-CQ_HEAD desc           the engine stalls while         no descriptor is handed on while
-                       (CQ_TAIL + 1) mod size equals   written plus reserved slots reach
-                       CQ_HEAD                         2^CQ_LOG2 - 1 (programming model,
-                                                       "Completion ring slots")
-CAP_ALGS.HMAC,         HMAC 1 and the other four 0     all 1: HMAC, dual-lane pairing, chain
-DUAL_LANE, CHAIN,      (the RTL had the same)          and tree jobs and multi-part sessions
-TREE, MULTI_PART                                       run at the top level ("Capability
-                                                       rule"); now in both
-=====================  ==============================  =======================================
-
-With the RTL, ``make lint`` gains a check that ``sw/hce_regs.h`` and
-``doc/registers/registers.rst`` are what ``make regs`` generates from the SystemRDL source (a
-regeneration into ``build/`` and a compare; a difference fails).
-
 As built
 --------
 
@@ -268,17 +231,19 @@ As built
   ERR_CAUSE.RAS by the RAS unit's ``ras_irq_err_o`` pulse (``ras_err_i``: a RAS_CAUSE bit
   that RAS_CAUSE_EN enables). An enabled event sets IRQ_STATUS.ERR through the IRQ_TEST set path of the
   queue manager, one cycle after the event.
-* Interrupt coalescing (``hce_csr_coal``). The queue manager no longer sets IRQ_STATUS.CQ
+* Interrupt coalescing (``hce_csr_coal``). The queue manager does not set IRQ_STATUS.CQ
   itself: it reports each written record to the CSR block (``qmgr_rec_evt_t`` in
   ``qmgr_glb_sts_t``: written, FLAG_IRQ with ``ST_OK``, another status; one record per cycle,
   in the cycle of the completion writer's report) and sets IRQ_STATUS.CQ[q] from the CSR
   block's set pulse (``csr_ctrl_t.irq_cq_set``), which is combinational from the report: the
   count compare is between registers, so only an AND and an OR follow the report, and the bit
-  is set at the edge after the writer's report, as it was before coalescing; the pin follows
+  is set at the edge after the writer's report; the pin follows
   one cycle later. The bounds above count from the record's write response as the queue
   manager sees it, the completion writer's report; that report follows the record's B
-  handshake by 4 cycles (:doc:`wdma`, "Latency"), so from the B handshake IRQ_STATUS.CQ is set
-  5 cycles later for the C-th record (the specification's bound from the report: 2). IRQ_STATUS.ERR is set by the queue manager as before. The tick is a
+  handshake by 4 cycles (:doc:`wdma`, "Latency and throughput"), so from the B handshake
+  IRQ_STATUS.CQ is set 5 cycles later for the C-th record (the specification's bound from the
+  report: 2; README, "Known issues", ``irq-coal-latency``). IRQ_STATUS.ERR is set by the queue
+  manager. The tick is a
   free-running 15-bit divider compared with 2^PRESCALE - 1 and registered. The timer of a
   queue restarts at its first pending record and counts ticks; the bit is set at the tick
   that finds the timer at TIMEOUT or more, that is on the (TIMEOUT + 1)-th tick after the
@@ -312,52 +277,52 @@ As built
 * CAP_FEAT reads 0x1DF: SLVERR, AxPROT, CFG_LOCK, ERR_CAUSE, coalescing, the RAS unit, the
   key CSR path and the load port. CAP_FEAT.PERF reads 0: BYTES[q] is not built. CAP_ALGS.HMAC
   and KEY_STORE read 1 (HMAC and KMAC run at the top level).
-* The SystemRDL entries of the table above are fixed (IRQ_STATUS ``hw = r``, IRQ_TEST
-  single-pulse, the IRQ_STATUS.ERR, address map, SIZE and CQ_HEAD descriptions). ``make lint``
+* The SystemRDL source describes the RTL: IRQ_STATUS.CQ and .ERR ``sw = rw; onwrite = woclr;
+  hwset`` with a hardware read, whose value drives the interrupt outputs; IRQ_TEST single-pulse
+  fields that set IRQ_STATUS and read 0; IRQ_STATUS.ERR set also by the RAS unit and every
+  enabled ERR_CAUSE bit; SLVERR for unmapped addresses; SIZE writes while busy refused with
+  SLVERR (programming model, "Setting a queue up again"); no descriptor handed on while
+  written plus reserved completion slots reach 2^CQ_LOG2 - 1 (programming model, "Completion
+  ring slots"); CAP_ALGS.HMAC, DUAL_LANE, CHAIN, TREE and MULTI_PART 1. ``make lint``
   (``lint-regs``) regenerates ``sw/hce_regs.h`` and ``doc/registers/registers.rst`` into
   ``build/regs`` and fails on a difference.
 
 Verification plan and status
 ----------------------------
 
-Run on this version: ``make lint`` (with ``lint-regs``) and ``make elab``; the top-level groups
-``csr_access`` (``tc_csr_access.py``: every register class under all eight AxPROT values,
-unmapped offsets in every range and of an absent queue, writes to read-only registers,
-ERR_CAUSE, ERR_CAUSE_EN and ERR_ADDR, IP_ID, CAP_FEAT, CFG_LOCK.QCFG and its reset),
-``basic`` (``tc_csr_map.py``: every register of the SystemRDL source out of reset, read-only
-and unmapped addresses answering SLVERR) and ``keys`` (the key range, CFG_LOCK.KEY_CSR) in both
-configurations, seed 1. The checkers ``hce_csr_chk`` and ``hce_top_port_chk`` now allow SLVERR
-and check that a refused read returns 0.
+Every case below runs in ``make test`` (seed 1, Secure-boot) with the checkers
+``hce_csr_chk``, ``hce_top_port_chk`` (SLVERR allowed, a refused read returns 0),
+``hce_csr_coal_chk`` and ``hce_csr_perf_chk`` bound (the last two register their inputs once
+and check the registered copies), and passes, but ``indep_coal`` ``HceIndepCoalTest``, an
+expected failure (``irq-coal-latency``: the uncoalesced interrupt rises 6 aclk cycles after
+the record's write response). ``make lint`` (``lint-regs``) compares the generated register
+header and reference with the SystemRDL source. ``make test-full`` has not been run on this
+design.
 
-Coalescing and counters (``csr_coal``: ``tc_csr_coal.py``; ``csr_perf``: ``tc_csr_perf.py``;
-the checkers ``hce_csr_coal_chk`` and ``hce_csr_perf_chk``, which register their inputs once
-and check the registered copies: Verilator sampled the record reports and the combinational
-set pulse inconsistently when one property read both directly). ``tc_csr_coal.py`` runs one job at
-a time on queue 0 and compares each rise of ``irq_cq_o[0]`` with the last B handshake before
-it, plus the 4 cycles from the B handshake to the completion writer's report (:doc:`wdma`,
-"Latency") and the pin's flop: COUNT 1 and 0 (every FLAG_IRQ record, within 2 cycles of the
-report), COUNT C from the seed (records without FLAG_IRQ in between count nothing), TIMEOUT T
-with PRESCALE from the seed (between T ticks and (T + 1) ticks + 2 cycles after the report),
-a second record that does not restart the timer, an error record that sets the bit at once
-and clears the pending count.
-``tc_csr_perf.py`` runs random traffic on every queue under backpressure and compares JOBS[q]
-with the records of each queue and PAIR_ELIG with the jobs the queue model finds eligible,
-bounds PAIRED, the stall and BUSY counters by the traffic's cycles, checks a pair of two
-SHA-256 jobs, CLEAR, ENABLE = 0 and that BYTES[q] answers SLVERR. ``tc_csr_access.py`` adds the
-rules of COAL_CTRL, IRQ_COAL and PERF_CTRL and their CFG_LOCK.QCFG refusals, ``tc_csr_map.py``
-the new registers of the SystemRDL source. Not checked by a test: the HI shadow with non-zero
-high bits and counter saturation (2^32 events are out of a simulation's reach); STALL_DISP and
-BUSY only by bounds, not by exact counts (the model does not time the dispatcher or the cores).
+* ``csr_access`` (``HceCsrAccessTest``): every register class under all eight AxPROT values,
+  unmapped offsets in every range and of an absent queue, writes to read-only registers,
+  ERR_CAUSE, ERR_CAUSE_EN and ERR_ADDR, IP_ID, CAP_FEAT, CFG_LOCK.QCFG and its reset, and the
+  rules of COAL_CTRL, IRQ_COAL and PERF_CTRL with their CFG_LOCK.QCFG refusals.
+* ``basic`` (``tc_csr_map.py``: every register of the SystemRDL source out of reset, read-only
+  and unmapped addresses answering SLVERR), ``csr_strobes`` (``HceCsrStrobesTest``),
+  ``cap_regs`` (``HceCapRegsTest``) and ``keys`` (the key range, CFG_LOCK.KEY_CSR).
+* ``csr_coal`` (``HceCsrCoalTest``): one job at a time on queue 0, each rise of
+  ``irq_cq_o[0]`` against the last B handshake before it plus the 4 cycles to the writer's
+  report and the pin's flop: COUNT 1 and 0, COUNT C from the seed, TIMEOUT T with PRESCALE
+  from the seed, a second record that does not restart the timer, an error record that sets
+  the bit at once and clears the pending count. ``indep_coal`` (``HceIndepCoalTest``) checks
+  the uncoalesced bound from the write response.
+* ``csr_perf`` (``HceCsrPerfTest``: random traffic on every queue under backpressure, JOBS[q]
+  against the records of each queue, PAIR_ELIG against the jobs the queue model finds
+  eligible, PAIRED, the stall and BUSY counters bounded by the traffic's cycles, a pair of two
+  SHA-256 jobs, CLEAR, ENABLE = 0, BYTES[q] answering SLVERR; ``HceCsrPerfClearTest``: CLEAR in
+  a cycle where a counter counts).
+* ``errors``, ``control`` and ``mac``: records with error statuses and FLAG_IRQ, IRQ_STATUS
+  checked by the driver model.
 
-Run on this version, seed 1 in both configurations: ``make lint`` (with ``lint-regs``),
-``make elab`` and the groups ``csr_coal``, ``csr_perf``, ``csr_access`` and ``basic``, all
-passing; ``csr_perf`` also with seed 2 in Datacenter-RoT (30 of 32 eligible jobs paired);
-``errors``, ``control`` and ``mac`` (records with error statuses and FLAG_IRQ, IRQ_STATUS
-checked by the driver model) with seed 1 in both configurations, passing. Measured with seed 1: from a record's
-B handshake to ``irq_cq_o`` 6 cycles for an immediate set (4 to the writer's report, 1 to
-IRQ_STATUS, 1 to the pin); the random traffic of ``tc_csr_perf.py`` paired 24 of 28 eligible
-jobs in Datacenter-RoT and 10 of 10 in Secure-boot. Not run on this version: the other
-top-level groups (``traffic``, ``pairing``, ``sweep``, the reset groups and the rest).
+Not covered: the HI shadow with non-zero high bits and counter saturation (2^32 events are
+out of a simulation's reach); STALL_DISP and BUSY are checked by bounds only, not by exact
+counts (the model does not time the dispatcher or the cores).
 
 Not built yet
 -------------

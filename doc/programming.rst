@@ -751,7 +751,7 @@ Setting a queue up again
   idle queue restarts its completion ring (CQ_TAIL returns to 0 and the next record has phase
   1). A write of SIZE, SQ_BASE_LO/HI or CQ_BASE_LO/HI while the queue is enabled or busy is
   refused: the register keeps its value, the AXI4-Lite write response is SLVERR, and
-  QERR.CFG_REFUSED is set (write 1 to clear). Every other write answers OKAY as before. (An
+  QERR.CFG_REFUSED is set (write 1 to clear). Every other write answers OKAY. (An
   SQ_HEAD write while enabled or busy stays ignored with OKAY, as the register reference
   says.)
 
