@@ -3,8 +3,8 @@ RAS unit microarchitecture (rtl/ras)
 
 This document specifies the RAS unit (``hce_ras``, aclk, one per block) and what the other
 units owe it: the error events they report, the injection inputs they take, the scrub ports of
-the RAMs that hold data between jobs and the parity added to the core's registers. It was
-written before the RTL. Built on this version (rtl/ras): the event intake, counters, cause
+the RAMs that hold data between jobs and the parity added to the core's registers. Built
+(rtl/ras): the event intake, counters, cause
 register and error interrupt, the error log, the injection registers of every SECDED RAM and
 of every core, the time base and the time-out tick, the register block of the RAS range, and
 the parity crossing of the bank; wired to it: the prefetch buffer, the read buffer, the write
@@ -14,9 +14,7 @@ the scrub sequencer with the prefetch buffer's scrubber (in the queue manager), 
 injection and error crossings of the context store, the key store and every core's node stack
 (one cell, ``hce_ras_ram_cdc``), the scrubbers of those three eclk RAMs (``hce_ras_escrub``),
 and the queue manager's report of a failed completion-record write. Not built: the Gray-coded
-event crossing, the node stack itself (the sequencer's; its RAS ports on the engine are held
-idle in this release); "Not built yet" below lists them with the
-deviations of the built part. The software view (what each error status means, the ``detail``
+event crossing; "Not built yet" below lists it with the deviations of the built part. The software view (what each error status means, the ``detail``
 field, queue isolation, halt, time-outs, the completion-record write failure, reset of one
 domain alone) is in :doc:`programming`, "Errors, isolation and recovery"; this document does
 not repeat it. The reference model is ``dv/model/hce_ras_model.py`` ("Reference model" below).
@@ -755,136 +753,76 @@ tested by ``dv/model/test_ras_model.py``, which also checks the encodings agains
 and the register table above.
 
 Use by the queue model
-  ``hce_queue_model.HceQueueModel`` is not changed here. It is to call the RAS model in three
-  places: ``submit()`` calls ``ras.ledger.submitted(q, index)``; ``predict()`` passes its
-  expectation through ``ras.apply_hits(q, index, exp)``, which replaces the status (status
+  ``hce_queue_model.HceQueueModel`` does not call the RAS model; the top-level tests use the
+  two models side by side (``dv/top/hce_ras_test_base.py``), as ``test_ras_model.py`` does,
+  through this interface: ``ras.ledger.submitted(q, index)`` at a submission;
+  ``ras.apply_hits(q, index, exp)`` on an expectation, which replaces the status (status
   precedence: descriptor, read, engine, write), clears the output and, for a descriptor whose
   bytes are unusable, expects tag and opcode 0, when an error registered with ``ras.hit()``
   (or found by the model's RAM, parity, AXI and reset calls) falls on that descriptor;
-  ``observe()`` calls ``ras.on_record(q, rec, exp)``, which checks the ``detail`` field against
-  ``ras.expected_detail()`` and the zero tag and opcode, and updates the ledger. The bus faults
-  that the queue model predicts from its ``fault`` callback are to be registered with
-  ``ras.axi_error()`` too, so that their ``detail`` is expected. The halt-or-continue policy and
-  the completion slots are modelled per queue by ``ras.queues[q]`` (``QueueRas``), which a test
-  drives from the events it sees. Until then a test uses the two models side by side, as
-  ``test_ras_model.py`` does.
+  ``ras.on_record(q, rec, exp)`` on a record, which checks the ``detail`` field against
+  ``ras.expected_detail()`` and the zero tag and opcode, and updates the ledger;
+  ``ras.axi_error()`` for a bus fault, so that its ``detail`` is expected. The
+  halt-or-continue policy and the completion slots are modelled per queue by
+  ``ras.queues[q]`` (``QueueRas``), which a test drives from the events it sees.
 
 Verification plan and status
 ----------------------------
 
-Run after the zero fills of the context store and the key store stopped taking write
-injections (seed 1, every bound checker, ``a_no_inj_fill`` of the context store and key store
-checkers included): ``make lint`` and ``make elab``; on Datacenter-RoT the groups ``ras`` and
-``scrub`` passed (``tc_ras_regs`` and ``tc_scrub_eclk_rams`` included: INJ_CTX armed during the
-fill stays armed, and the scrub case's session commit takes it), but for ``tc_ras_summary``
-("Not built yet": ``PERF ras_injections_run 19 cases limit 26``); on Secure-boot ``ras``,
-``scrub``, ``ctx_ecc``, ``tree_ecc``, ``key_scrub``, ``indep_ras`` and ``ras_arm_reset`` passed
-but for ``tc_ras_summary`` and ``tc_indep_ras_inject`` (its RDBUF, WRBUF and error log cases,
-README ``ras-detail-log``). Not run on this version: seeds 2 and 3, the other groups.
+Every group below runs in ``make test`` (seed 1, Secure-boot) with every bound checker
+(``hce_ras_chk``, ``hce_ras_cdc_chk``, ``hce_ras_scrub_chk`` and the units' ``a_no_inj_fill``
+included); each test compares with the reference model (``hce_ras_model.injection_plan`` and
+``expect()``) and the queue model. Every case passes but these expected failures
+(``dv/top/known_failures.py``): ``ras`` ``HceRasSummaryTest`` and ``ras_floor``
+``HceRasFloorTest`` (``ras-injection-floor``: ``PERF ras_injections_run`` 19 of 26; the four
+node stack cases of the floor never take their injection command), ``indep_ras``
+``HceIndepRasInjectTest`` (``ras-detail-log``) and ``indep_ras_axi`` ``HceIndepRasAxiTest``
+(``ras-axi-dma-job``). ``make test-full`` has not been run on this design.
 
-Run after the eclk side of the RAS crossings was reset with the engines and the commands were
-sent through ``hce_ras_cmd_cdc`` (seed 1 unless noted, every bound checker): Verilator
-``-Wall``, slang and ``make elab`` on Secure-boot; the group ``ras_arm_reset`` (INJ_PAR,
-INJ_CTX, INJ_KEY and INJ_STACK armed across a bus-domain reset, INJ_PAR across an
-engine-domain reset) passed on Secure-boot seeds 1, 2 and 3 and on Datacenter-RoT; ``ras``,
-``indep_ras``, ``indep_parity``, ``indep_ras_axi``, ``ras_floor``, ``scrub``, ``key_scrub``,
-``tree_ecc``, ``ctx_ecc``, ``errors``, ``memory``, ``aclk_reset``, ``eclk_reset``,
-``indep_reset``, ``reset_mac_aclk`` and ``reset_mac_eclk`` passed or failed as listed on
-Secure-boot, and ``ras``, ``indep_ras``, ``indep_ras_axi``, ``errors``, ``memory``,
-``aclk_reset``, ``eclk_reset``, ``indep_reset``, ``reset_mac_aclk``, ``reset_mac_eclk``,
-``control``, ``cpl_atomic`` and ``wr_timeout`` on Datacenter-RoT, where ``tc_ras_regs`` also
-failed (its INJ_CTX taken by the zero fill, which takes no injection now: see the run above).
+* ``ras`` (``dv/top/grp_ras.py``):
 
-Run after the context store, node stack and eclk scrubbers were attached and the failed
-record write was built (Secure-boot, seed 1, tests run with expected failures not excused):
-Verilator ``-Wall`` and slang on both configurations; the group ``ras`` passed (every test,
-``tc_ras_rd_timeout``, ``tc_ras_axi`` and ``tc_ras_timeout`` with the halt and RESTART after
-a lost record included; ``PERF ras_injections_run 19 cases limit 26``, ``PERF ras_jobs_lost 0
-descriptors limit 0``); ``errors`` passed; ``ctx_ecc``: both injections applied (DONE, the
-counter one more CORR or UNCORR, the poisoned part ``ST_ECC_CTX`` with its detail) and the
-group failed only on its cSHAKE session (``ST_BAD_MODE``, the engine's session control);
-``ras_floor``: the four context store cases applied (the write cases by an OP_INIT's commit,
-the read cases by a scrub read at the smallest interval), the four node stack cases not (no
-stack in this release), so the group fails as expected. Not run: Datacenter-RoT
-(its build did not finish within the session), seeds 2 and 3, the other groups.
+  - ``HceRasRegsTest``: reset values of the register table, RW fields, the RWA rule of the
+    injection registers, reserved offsets;
+  - ``HceRasInjectTest``: PREFETCH, RDBUF, WRBUF and ERRLOG with one and two bits, on the next
+    write and the next read, traffic on every queue after the injection, the halt policy with
+    RESTART on half of the two-bit cases, the continue policy on the others;
+  - ``HceRasParityTest``: BANK with PAR_INJ_CHECK, PAR_INJ_DATA and PAR_INJ_TWO, with
+    ERR_CAUSE.RAS (DONE polled after the jobs, since the core applies a flip at a round);
+  - ``HceRasAxiTest``: SLVERR and DECERR of the descriptor read, the data read, the output
+    write and the completion-record write: status, detail, log record, AXI_CNT, cause;
+  - ``HceRasLogTest``: overflow, sequence numbers, time stamps bounded by RAS_TIME, pop, clear,
+    LOG_CORR and CORR_THRESH;
+  - ``HceRasTimeoutTest``: an output write's B held 3,000 cycles (ST_WR_TIMEOUT, quarantine and
+    its release, the AXI ID not reused) and a completion record's B never given (a failed
+    record write, the slot left quarantined);
+  - ``HceRasRdTimeoutTest``: a data read's R beats held 3,000 cycles with RD_LIMIT = 8 ticks
+    of 16 cycles (ST_RD_TIMEOUT with no output, AXI_RD TIMEOUT, RD_QUAR while the response is
+    out, the ID not reused, every other job ST_OK);
+  - ``HceRasScrubTest``: a one-bit write injection into a descriptor kept idle in the
+    prefetch buffer, found, counted once and written back by the scrubber before its
+    dispatch;
+  - ``HceRasSummaryTest``: the PERF lines ``ras_injections_run`` and ``ras_jobs_lost``
+    (README, "Measured results").
 
-Run on the version before (the read time-outs and the prefetch scrubber): ``make lint`` and
-``make elab`` (both configurations); the top-level group ``ras`` in both configurations on
-seeds 1 to 3, and ``errors``, ``basic`` and ``memory`` in Secure-boot and ``errors`` and
-``basic`` in Datacenter-RoT on seed 1 (all passed). Run
-on the version before (seeds 1 to 3): ``dv/model``, the common-cell tests of
-``hce_secded_ram`` and the groups listed there (``ras_floor``, ``reset``, ``aclk_reset``,
-``eclk_reset``, ``control``, ``traffic``), which were not run again on this version.
-Not run on this version: seeds 2 and 3 of the groups other than ``ras``, the other top-level
-groups and configurations, the
-whole ``make test``, and synthesis of the changed units.
+* ``ras_floor`` (``HceRasFloorTest``: the context store's and the node stack's injection
+  cases), ``indep_ras`` (``HceIndepRasInjectTest``: the key store's one- and two-bit cases
+  with HMAC jobs on the slot, RDBUF, WRBUF, the error log), ``indep_parity``
+  (``HceIndepParityInjectTest``: every other parity group and kind), ``parity_detail``
+  (``HceParityDetailTest``), ``par_idle_half``, ``indep_ras_axi`` (``HceIndepRasAxiTest``),
+  ``ras_arm_reset`` (INJ_PAR, INJ_CTX, INJ_KEY and INJ_STACK armed across a bus-domain reset,
+  INJ_PAR across an engine-domain reset), ``scrub`` (``HceScrubEclkRamsTest``),
+  ``scrub_prefetch`` (``HceScrubPrefetchUncorrTest``), ``key_scrub``, ``key_corr``,
+  ``ctx_ecc`` (``HceCtxEccTest``), ``tree_ecc`` (``HceTreeEccTest``), ``rdma_status``,
+  ``wr_timeout``, ``errors`` and ``memory``.
 
-Run after the core's register parity and the key store were attached (Datacenter-RoT, seed
-1): ``make lint`` and ``make elab`` (both configurations); the group ``ras``, where
-``tc_ras_parity`` (BANK CHECK, DATA and TWO, with ERR_CAUSE.RAS) and ``tc_ras_inject`` passed
-and ``tc_ras_regs`` failed on the reserved offsets of the RAS range, which answer SLVERR where
-the test expects OKAY (the CSR periphery's access rules; this change does not touch them);
-the group ``indep_parity`` (an expected failure): every group with every kind was applied
-(DONE set) and ended one job with ``ST_STATE_PARITY`` and a log record of the group's source,
-and the records' detail named BANK with address 0, and the log records named no job (see
-"Not built yet"); a CONST case armed word 1 to 7, which the one constant register does not
-have (the test now arms word 0). The other tests of ``ras`` passed (``PERF ras_injections_run
-19 cases limit 26``, ``PERF ras_jobs_lost 0 descriptors limit 0``). The group ``indep_ras``
-(an expected failure; the final RTL with the crossing checker ``hce_ras_cdc_chk`` bound, no
-assertion failed): the key store's one-bit case passed (every MAC ``ST_OK``, CNT_KEY.CORR
-rose), the two-bit case on the load's write ended every job of the slot (16) with
-``ST_ECC_KEY`` and detail {KEY, UNCORR, job_valid, queue}, with one log record each naming the
-job's queue and submission index and the word {slot, word}, and failed only because the
-detail's address is 0 (as for RDBUF and WRBUF, "Not built yet"); ``PERF ras_injections_run
-10``, ``PERF ras_jobs_lost 0``. Not run: Secure-boot, seeds 2 and 3 to the end; whether seed 1's
-one-bit key case was on a write or a read is not in its log, so the two-bit case on a fetch's
-read is not known to have run.
-
-The group ``ras`` (``dv/top/grp_ras.py``, the checker ``hce_ras_chk`` bound) runs, each test
-against the reference model (``hce_ras_model.injection_plan`` and ``expect()``) and the queue
-model:
-
-* ``tc_ras_regs``: reset values of the register table, RW fields, the RWA rule of the injection
-  registers, reserved offsets;
-* ``tc_ras_inject``: PREFETCH, RDBUF, WRBUF and ERRLOG with one and two bits, on the next write
-  and the next read (16 cases), traffic on every queue after the injection, the halt policy on
-  half of the two-bit cases with RESTART, the continue policy on the others;
-* ``tc_ras_parity``: BANK with PAR_INJ_CHECK and PAR_INJ_DATA (2 cases);
-* ``tc_ras_axi``: SLVERR and DECERR of the descriptor read, the data read, the output write
-  and the completion-record write (8 cases): status, detail, log record, AXI_CNT, cause;
-* ``tc_ras_log``: overflow with 40 events, sequence numbers, time stamps, pop, clear,
-  LOG_CORR and CORR_THRESH;
-* ``tc_ras_timeout``: an output write's B held 3,000 cycles (ST_WR_TIMEOUT, detail, log,
-  AXI_CNT, cause, quarantine and its release, the AXI ID not reused, traffic after it) and a
-  completion record's B never given (a failed record write, AXI_CPL TIMEOUT, the slot left
-  quarantined, traffic on the remaining slots);
-* ``tc_ras_rd_timeout``: a data read's R beats held 3,000 cycles with RD_LIMIT = 8 ticks of
-  16 cycles (ST_RD_TIMEOUT with no output, detail AXI_RD TIMEOUT with address 0, one log
-  record AXI_RD TIMEOUT naming a read AXI ID, AXI_CNT, RAS_CAUSE.TIMEOUT and not AXI_STUCK,
-  TIMEOUT_STATUS.RD_QUAR 1 while the response is out and 0 after it, the ID not reused (the
-  read memory model's check), every other job of every queue ST_OK, traffic after it);
-* ``tc_ras_scrub``: a one-bit write injection into a descriptor kept idle in the prefetch
-  buffer behind long jobs, INTERVAL = 16, LOG_CORR = 1: SCRUB_STATUS.FIXED[0] and PASS[0]
-  before that descriptor's dispatch, CNT_PREFETCH one CORR, one log record PREFETCH CORR
-  with ``job_valid`` = 0, every job ST_OK, and no second count at the dispatch read (the word
-  was written back);
-* ``tc_ras_summary``: the PERF lines. Measured: ``PERF ras_injections_run 18 cases limit 26``
-  (the limit is missed: the 8 cases short of it need the units listed below) and
-  ``PERF ras_jobs_lost 0 descriptors limit 0``.
-
-The group ``ras_floor`` arms the injection cases of the plan that need a unit not built (the
-context store and node stack) and fails because none of them is applied; it is an expected
-failure in ``dv/top/test_top.py`` until those units exist. The key store's cases (one and two
-bits, on the load's write or a fetch's read, with HMAC jobs on the slot) are in
-``tc_indep_ras_inject`` (group ``indep_ras``); the bank's CHECK, DATA and TWO in
-``tc_ras_parity`` (group ``ras``), where DONE is now polled after the jobs, since the core
-applies a flip at a round; the other parity groups in ``tc_indep_parity_inject`` (group
-``indep_parity``).
+Not covered: a read burst whose beats stop part-way (fill of the remaining beats), a
+descriptor fetch time-out, two time-outs with the quarantine room used up (STUCK), and a
+prefetch write-back dropped by a dispatch read or landing.
 
 Not built yet
 -------------
 
-What this version does not do, and where the built part departs from the sections above:
+What is not built, and where the built part departs from the sections above:
 
 * Scrubbing: built for the prefetch buffer. ``hce_ras_scrub`` (the sequencer above, checked
   by ``hce_ras_scrub_chk``: grant only with a request, request held, grants at least 16
@@ -909,8 +847,8 @@ What this version does not do, and where the built part departs from the section
   uses (0 to 48 of each 64-word stride), a word of a slot an engine holds is not eligible
   (the store reports it for the presented word, so the walk skips it), and the store grants a
   word only when the zero fill has finished and no transfer asks for the port; the key store's and
-  the node stacks' sequencers walk every word and their RAMs decide (the node stack's scrub
-  port is held idle in this release, so its sequencers wait at their first word). Deviation
+  the node stacks' sequencers walk every word and their RAMs decide (a node stack grants a
+  request for a word that is not live with no access). Deviation
   from "Bound on the delay of a job": the context store keeps its port for a scrub's read,
   decode and write-back (3 cycles, 4 with a write-back; context store microarchitecture), so
   a job transfer that asks in those cycles waits up to 4 eclk cycles, not
@@ -925,14 +863,6 @@ What this version does not do, and where the built part departs from the section
   time-out value). A read
   response that never comes leaves its slot quarantined for ever (STUCK once the room is used
   up), as specified.
-* Read time-outs and prefetch scrubbing as built are tested by one case each
-  (``tc_ras_rd_timeout``: a burst held whole; ``tc_ras_scrub``: one single-bit error). Not
-  tested: a burst whose beats stop part-way (fill of the remaining beats), a descriptor fetch
-  time-out, two time-outs with the quarantine room used up (STUCK), a double-bit error found
-  by the scrubber (SCRUB_UNCORR), and a write-back dropped by a dispatch read or landing.
-  Not synthesized: the scrub address multiplexer on the buffer's read port (selected by the
-  dispatch grant) and the read DMA's slot-free path into the client reservation (the freed
-  slot's client is now looked up from the slot) add logic on paths that met aclk before.
 * Engine-side crossings: per core, ``hce_ras_cdc`` carries the INJ_PAR command (the command
   word through ``hce_ras_cmd_cdc`` at each change of ARM and after each reset of the eclk
   side, held as the engine's ``par_inj_t`` level until the disarm word), the engine's done
@@ -975,7 +905,7 @@ What this version does not do, and where the built part departs from the section
   Each core's node stack takes the masks on its node writes and pop reads only, never on the
   scrubber's own accesses (:doc:`seq`, "Node stack").
 * ERR_CAUSE.RAS: set by ``ras_irq_err_o`` (a RAS_CAUSE bit that RAS_CAUSE_EN enables), which
-  also sets IRQ_STATUS.ERR through the queue manager as before.
+  also sets IRQ_STATUS.ERR through the queue manager.
 * Job identity: the prefetch buffer's, the key store's, the context store's, the node
   stacks' and the parity events and the failed record writes name the job (queue,
   ``sq_index``), and so do the write DMA's AXI_WR events (a B error or a time-out of a
