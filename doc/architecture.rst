@@ -6,9 +6,8 @@ in memory and rings a doorbell; the block fetches each descriptor, reads the mes
 AXI4, hashes them on one of up to four unified SHA-2/Keccak cores, writes the digest, tag or XOF
 output to memory and then a completion record into the queue's completion ring.
 
-This document is the specification of the whole first release. It is written before the RTL and
-covers units that are built later; the README's known-issues list says which parts are not built
-yet. The programming model (descriptor and completion layouts, status codes, rings, interrupts,
+This document is the specification of the whole first release; the README's known-issues list
+says which parts are not built. The programming model (descriptor and completion layouts, status codes, rings, interrupts,
 error policy) is in :doc:`programming`, the registers in :doc:`registers/registers`, the
 integration guide in :doc:`integration` and the test plan in :doc:`testplan`. Each unit's
 microarchitecture has its own document.
@@ -324,11 +323,10 @@ aclk cycles after the burst's AR handshake, the B response of every write burst 
 after the handshake of its last W beat, and no other stall (ARREADY, AWREADY, WREADY high, the
 beats of a burst back to back). The latency counts from the AXI4-Lite W handshake of the
 doorbell to the B handshake of the completion record, with every pipeline stage added for
-timing inside it. The split below was traced once, cycle by cycle, with a probe simulation
-outside the suite, with an earlier memory model that answered writes 20 cycles after the AW
-handshake (about 2 cycles less per write); the total is measured by ``make test``
-(``HceLatencyTest``, see the README), which builds the memory above and checks every burst
-against it.
+timing inside it. The split below was traced cycle by cycle by a probe simulation outside the
+suite, whose memory answered writes 20 cycles after the AW handshake (about 2 cycles less per
+write than the memory above); the total is measured by ``make test`` (``HceLatencyTest``;
+README, "Measured results"), which builds the memory above and checks every burst against it.
 
 =============================================================  =======
 Step (unit, stage)                                              Cycles

@@ -535,7 +535,7 @@ hce_clk_gate        gated edge exactly when the enable of the        one
                     cycle before was high, no glitch or short phase
 ==================  ===============================================  =========================
 
-``hce_cdc_hold`` has no bench of its own in ``dv/common`` yet: it runs, with its checker bound,
+``hce_cdc_hold`` has no bench of its own in ``dv/common``: it runs, with its checker bound,
 in the top-level groups that use it (``keys``, ``key_points``, ``key_drain``, ``indep_keys``,
 ``indep_zeroize``, ``ras``, the reset groups), at the fixed clocks of the top-level testbench
 only; other clock ratios and resets at every phase of a transfer are not run.
