@@ -134,11 +134,9 @@ Every word that crosses goes through ``hce_cdc_hold`` (hold register, request to
 ``hce_sync_2ff``, capture in the destination cell, acknowledge back), every stream through
 ``hce_fifo_async``, every event through ``hce_pulse_sync`` and every level through
 ``hce_sync_2ff``; no eclk logic reads an aclk register directly, and no aclk logic an eclk one.
-Three crossings that did so before are now in the cell: the RAS unit's injection fields of the
-eclk RAMs and of the cores' parity (read in eclk on the synchronized ARM), the key store's
-intake register and its valid bit (read raw in eclk) and its done report (read in aclk on the
-synchronized toggle); the scrubbers' INTERVAL, sixteen independent synchronizers taken when two
-samples agreed, is a cell transfer too.
+The word crossing cell carries the RAS unit's injection fields of the eclk RAMs and of the
+cores' parity, the key store's intake register with its valid bit and its done report, and
+the scrubbers' INTERVAL.
 
 Constraints (``syn/top/hce_top.sdc``, written for synthesis and for the layout flow):
 

@@ -3,8 +3,8 @@ Key store microarchitecture (rtl/keys)
 
 This document specifies the key store (``hce_keys``, eclk, one per block), its load port and
 CSR path in aclk, the key path into the engines and zeroization, and what the other units owe
-it. It was written before the RTL; the unit is now built and runs HMAC and KMAC jobs at the
-top level. Where the RTL differs from the text below, "As built" says so and says why; the
+it. The unit is built and runs HMAC and KMAC jobs at the top level. "As built" gives the
+details of the RTL and their reasons, and holds where the text below is less exact; the
 parts not built are listed under "Not built yet". The software view of the statuses is in
 :doc:`programming`; the registers of the key range are listed in "CSR path" below and in
 :doc:`periphery`. The reference model is ``dv/model/hce_key_model.py`` ("Reference model"
@@ -158,7 +158,7 @@ themselves: an operation in flight then gets no report.
 Load port
 ---------
 
-Ports (aclk): ``key_valid_i``, ``key_ready_o``, ``key_op_i`` (``key_op_e``, new),
+Ports (aclk): ``key_valid_i``, ``key_ready_o``, ``key_op_i`` (``key_op_e``),
 ``key_slot_i`` (4 bits), ``key_data_i`` (512 bits, key byte 0 in bits 7:0), ``key_len_i``
 (7 bits), ``key_policy_i`` (32 bits, ``key_policy_t``), and the done report ``key_done_o``
 (pulse) with ``key_done_reason_o`` (``key_refuse_e``) and ``key_done_slot_o``. A transfer is

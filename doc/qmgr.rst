@@ -218,8 +218,8 @@ measured results):
   128-bit bus and per 8 on the 64-bit bus, and its read latency enters the specification's
   64-byte latency (320 ``aclk`` cycles, Datacenter-RoT, 318 measured: no room for another
   cycle). Datacenter-RoT: one read per descriptor, four RAMs of 32 x 137 bits (macros, 12
-  ``fakeregfile_32x46`` tiles). Secure-boot: eight RAMs of 8 x 72 bits (4,608 flops) before;
-  now four reads per descriptor from two RAMs of 32 x 72 bits, which fill a
+  ``fakeregfile_32x46`` tiles). Secure-boot: four reads per descriptor from two RAMs of
+  32 x 72 bits, which fill a
   ``fakeregfile_32x46`` tile's words and go to the macros (four tiles): one descriptor read
   per 4 cycles, twice the landing rate, at three more cycles from grant to job (no latency
   target in Secure-boot).

@@ -24,8 +24,9 @@ structure"; ID rules: chapter "Transaction Identifiers and Ordering"). The SECDE
 cells' (:doc:`common`, "hce_secded_pkg").
 
 Files (``rtl/ras/ras.f``, listed after ``rtl/pkg/pkg.f`` and ``rtl/common/common.f``; the
-scrubber ``hce_ras_scrub.sv`` is built and instantiated for the prefetch buffer only, and
-``hce_ras_cdc.sv`` is built for the bank parity only, see "Not built yet"):
+scrubber ``hce_ras_scrub.sv`` is instantiated for the prefetch buffer and, through
+``hce_ras_escrub``, for the eclk RAMs, and ``hce_ras_cdc.sv`` serves the core parity, see
+"Not built yet"):
 
 =======================  ===================================================================
 File                     Content
@@ -835,9 +836,9 @@ What is not built, and where the built part departs from the sections above:
   word is read out or landed between the scrub read and the write-back, and keeps the
   injector's commands off the scrub accesses. PASS[0] and FIXED[0] are set. The eclk RAMs'
   scrubbers are in ``hce_ras_escrub`` at the top level: ENABLE bits 1 to 3 cross through
-  ``hce_sync_2ff``, INTERVAL through ``hce_sync_2ff`` into a register loaded only when two
-  successive synchronized samples agree (a value caught while its bits change is never used),
-  one sequencer per RAM and per core's node stack, and each PASS pulse returns through
+  ``hce_sync_2ff``, INTERVAL through ``hce_cdc_hold``, sent again at every round trip, so that
+  its eclk register always holds a whole value and takes a new one within two round trips
+  (about 20 aclk cycles), also after an engine-domain reset; one sequencer per RAM and per core's node stack, and each PASS pulse returns through
   ``hce_pulse_sync`` (PASS[3]: a pass of any core's stack). FIXED[1] to FIXED[3] are set by
   the crossing's scrub event of class CORR (those RAMs write a corrected word back, also in
   the rare case where the RAM's rule then drops the write-back). The key store writes a
