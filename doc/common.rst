@@ -483,8 +483,8 @@ hce_fifo_async      order, no loss, no duplication; full and empty   Width 16/24
                     ready again is read. cc_fifo_async_edges: a
                     fixed interleaving of both clocks and resets
                     (write resets on read edges while the read side
-                    acknowledges the clear before), then 40 words in
-                    order with free clocks
+                    acknowledges the clear before), then 40 words
+                    in order with free clocks
 hce_secded_enc/dec  every single-bit error position corrected and    DataWidth 32, 64, 66, 72,
 (cc_secded)         flagged with the right data; every pair of       128, 130, 144
                     positions flagged uncorrectable, never

@@ -15,7 +15,22 @@ aclk except the eclk side of the bridge. Checkers: ``dv/assert/hce_disp_chk.sv``
 Parameters
 ----------
 
-=======================  =======  ===========================================================
+=======================  =======  ==================================================================
+Parameter                Value    Meaning
+=======================  =======  ==================================================================
+``NumCores``             4 / 1    engines (Datacenter-RoT / Secure-boot)
+``NumQueues``            8 / 2    queues: the park registers and the context hold levels
+``MaxJobs``              2        jobs in flight per core lane (header issued, status not yet taken)
+``PairWaitCycles``       64       ``PAIR_WAIT_CYCLES``: longest wait of a lone eligible job with
+                                  nothing submitted behind it, aclk (see "Lone wait")
+``PairWaitFetchCycles``  320      ``PAIR_WAIT_FETCH_CYCLES``: longest wait of a lone eligible job
+                                  in all, aclk
+``LaneJobs``             1        1 when the engine runs a lone paired header in one lane while the
+                                  other lane runs or idles (see "Unpairing"); ``hce_top`` sets 1
+                                  in both configurations, the module's default is 0
+window depth             4        checked jobs held for pairing, fences and busy cores
+=======================  =======  ==================================================================
+
 Dispatcher pipeline
 -------------------
 

@@ -537,7 +537,7 @@ tc_parity_detail          CAPTURE (PAR_INJ_CHECK, word 0, bit 0), one SHA-512 jo
                           one error log record (read through the CSRs) of the job whose word 0
                           equals the detail
 par_idle_half:            INJ_PAR with GROUP CHAIN, KIND PAR_INJ_CHECK into one 32-bit half (one
-tc_par_idle_half_tree_    job lane), 0 to 20 cycles of memory latency, one queue: the lower half
+tc_par_idle_half_tree\_   job lane), 0 to 20 cycles of memory latency, one queue: the lower half
 low, _high                (WORD0 0, BIT 0, then a random word 1 to 7) or the upper half (BIT 32,
                           then a random word) of every core, then one SHA-256 plain-form tree of
                           3 to 8 leaves (random), no prefix, FLAG_NO_PAIR clear:
