@@ -351,11 +351,11 @@ Record beats, AW, write response (write DMA)                        27
 Total                                                              316
 =============================================================  =======
 
-The core's two compressions are half of the total. The remaining margin is small; cuts that
-were identified and not made: starting SHA-256 round 0 on the block's first word instead of its
-eighth (about 9 cycles, core), preparing the completion record while the digest write is in
-flight (about 10 cycles, retire path, queue manager, completion writer, write DMA), and
-pass-through of the read and write DMAs' command FIFOs when empty (about 1 cycle each).
+The core's two compressions are half of the total. The remaining margin is small; cuts not
+made: starting SHA-256 round 0 on the block's first word instead of its eighth (about 9
+cycles, core) and preparing the completion record while the digest write is in flight (about
+10 cycles, retire path, queue manager, completion writer, write DMA). The read and write DMAs'
+command FIFOs pass a command through when empty.
 
 Read bandwidth, four 4 KiB SHAKE256 jobs, 100-cycle memory
   Bytes in flight needed: 100 cycles x 16 bytes = 1,600; the read DMA holds 16 bursts x 256
