@@ -379,8 +379,8 @@ Status: every case passes in ``make test`` but these expected failures
 at Secure-boot (``seq-pair-backpressure``), ``tree`` ``HceTreeErrorsTest`` and
 ``HceTreeSpillTest`` (``tree-spill``), both ``xmss`` cases and ``ctx`` ``HceCtxPrefixTest``
 (``seq-xmss-prectx``). The entries for Datacenter-RoT alone (``tree`` ``HceTreeAbortTest``
-and ``HceChainLmsTest``, ``tree-spill``; ``tree_ecc`` ``HceTreeEccTest``,
-``seq-chain-hang-dc``; ``ctx`` ``HceCtxResetTest``, ``ctx-reset-budget``) apply to
+and ``HceChainLmsTest``, ``tree-spill``; ``ctx`` ``HceCtxResetTest``, ``ctx-reset-budget``)
+apply to
 ``make test-full``, which has not been run on this design.
 
 Not covered here: an HMAC session as a chain prefix (ST_CTX_INVALID), a reset of the engine domain alone with sessions open
