@@ -1,11 +1,12 @@
 """cocotb module: plain-form chain jobs: random jobs, bad inputs, AXI errors, abort, paired
-outputs under write backpressure."""
+outputs under write backpressure, a job that joins the other lane's running chain."""
 
 import pyuvm
 
 from tc_chain_abort import HceChainAbortTest
 from tc_chain_bad import HceChainBadTest
 from tc_chain_errors import HceChainErrorsTest
+from tc_chain_lane_join import HceChainLaneJoinTest
 from tc_chain_overlap import HceChainOverlapTest
 from tc_chain_random import HceChainRandomTest
 
@@ -14,3 +15,4 @@ pyuvm.test()(HceChainBadTest)
 pyuvm.test()(HceChainErrorsTest)
 pyuvm.test()(HceChainAbortTest)
 pyuvm.test()(HceChainOverlapTest)
+pyuvm.test()(HceChainLaneJoinTest)
