@@ -310,6 +310,10 @@ chain: bad               every chain bad-input status of checks 4, 5, 8 and S1 t
 chain: errors            SLVERR and DECERR on prefix, template, first value and output write
 chain: abort             CTRL.ABORT during 255-step SHA-512 and SHA-256 chains: ST_ABORTED,
                          output buffers untouched, the next jobs correct
+chain: overlap           16 SHA-256 chain jobs of 1 to 3 steps per queue, random templates of
+                         one and two blocks, paired in the lanes, memory latency of 20 to 80
+                         cycles per burst, backpressure of probability 0.6 on every AXI
+                         channel: every record and output as the model says
 chain: lane join         per core a pair of a one-step chain and a chain of 30 to 40 steps, then
                          a pair whose lane-0 job has a two-block template (56 to 119 bytes),
                          all SHA-256 without a prefix on one queue: the two-block job starts

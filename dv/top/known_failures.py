@@ -25,7 +25,6 @@ SB = "secure_boot"
 KNOWN_FAILURES = {
     # Chain and tree sequencer
     ("chain", "HceChainAbortTest", SB, None): "seq-abort-headers",
-    ("chain", "HceChainOverlapTest", SB, None): "seq-pair-backpressure",  # DC not run
     ("tree", "HceTreeAbortTest", SB, None): "seq-abort-headers",
     ("tree", "HceTreeErrorsTest", None, None): "tree-spill",
     ("tree", "HceTreeSpillTest", None, None): "tree-spill",

@@ -260,12 +260,6 @@ Chain and tree sequencer (doc/seq.rst):
   it in the same simulation, start with one cycle left and fail by the watchdog.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
-- `seq-pair-backpressure`: Short SHA-256 chain jobs paired in a core's two lanes hang under
-  heavy AXI backpressure: `HceChainOverlapTest` (`grp_chain`, 16 chains of 1 to 3 steps per
-  queue, stalls with probability 0.6 on every channel) gets no record for 60,000 aclk cycles at
-  Secure-boot seed 1 (expected failure; Datacenter-RoT not run). With the same test's stalls
-  at 0.3 seed 1 passed and seed 2 hung; at 0.1 seed 1 passed; SHA-512 chains and one-block
-  SHA-256 hash jobs at 0.6 passed. The cause was not looked for.
 - Chain jobs pair and SHA-256 trees split over both lanes (the targets are met, see the
   measured results), but a split tree runs its leaf pairs in lane 1 and the nodes above them in
   lane 0 instead of the specification's two halves, so the model's tree pairing rate is not
