@@ -885,7 +885,8 @@ Survivors of the first run and what was done:
   CONST parity error's half bit in ``HceParityDetailTest``, and the checker property
   ``a_halt_strobe`` (``hce_qmgr_chk``: no descriptor handed on from the second cycle after a
   dispatcher error strobe, the programming guide's "Halt or continue"). ``HceChainOverlapTest``
-  (paired short chains under heavy backpressure) was written for c06 and hangs on the product.
+  (paired short chains under heavy backpressure) was written for c06; it passes with the
+  fault too (below).
 * Other existing cases that see the fault: ``HceChainBadTest`` (a dropped length check),
   ``HceChainRandomTest`` (the prefix block's bytes), ``HceMalformedTest`` (the dispatcher's
   direct-issue completion), ``HceRasInjectTest`` (the write buffer's poison bit; the first
@@ -901,9 +902,10 @@ Survivors of the first run and what was done:
   allow (the asynchronous FIFO's clear one write cycle longer; an event just after a source
   reset of the pulse synchronizer merged into an earlier transfer, inside the contract's
   window), c07 (the queue halts on the error completion, a cycle or more after the strobe;
-  ``a_halt_strobe`` saw no descriptor handed on in that gap), and c06 (no passing test
-  overlaps the two lanes' outputs; ``HceChainOverlapTest`` does, and hangs on the product:
-  an expected failure).
+  ``a_halt_strobe`` saw no descriptor handed on in that gap), and c06 (no test overlaps the
+  two lanes' outputs: ``HceChainRandomTest`` and ``HceChainOverlapTest`` pass with the fault,
+  and a probe in ``HceChainOverlapTest``, Secure-boot seed 1, saw the two lanes offer output
+  or status in no cycle together).
 
 Checks not run in Verilator
 ---------------------------

@@ -541,8 +541,9 @@ Timing, area and flow:
   strobe a queue halts on the error completion, a cycle or more later; the new checker
   property `a_halt_strobe` saw no descriptor handed on in that gap in `HceHaltBoundTest` or
   `HceHaltRestartTest`), c06 (the sequencer's output lane lock tied off; `HceChainRandomTest`,
-  `HceChainLmsTest` and `HceSeqSmokeTest` pass with it, and `HceChainOverlapTest`, whose
-  paired outputs overlap, hangs on the product: `seq-pair-backpressure`). Waived: c05 and c10
+  `HceChainLmsTest`, `HceSeqSmokeTest` and `HceChainOverlapTest` pass with it: a probe in
+  `HceChainOverlapTest` at Secure-boot seed 1 saw the two lanes offer output or status in no
+  cycle together, so no test reaches the case the lock decides). Waived: c05 and c10
   (reasons in the table; not proved by eqy). The rows in files of the error log, key store,
   framing unit, context store, sequencer and write DMA (c01, c05, c06, c13, c14, d01, d03,
   d06, d11, d13, d15) match their old lines as text and become errors where those lines change.
