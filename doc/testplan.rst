@@ -321,6 +321,10 @@ chain: bad               every chain bad-input status of checks 4, 5, 8 and S1 t
 chain: errors            SLVERR and DECERR on prefix, template, first value and output write
 chain: abort             CTRL.ABORT during 255-step SHA-512 and SHA-256 chains: ST_ABORTED,
                          output buffers untouched, the next jobs correct
+chain: overlap           16 SHA-256 chain jobs of 1 to 3 steps per queue, random templates of
+                         one and two blocks, paired in the lanes, memory latency of 20 to 80
+                         cycles per burst, backpressure of probability 0.6 on every AXI
+                         channel: every record and output as the model says
 chain: lane join         per core a pair of a one-step chain and a chain of 30 to 40 steps, then
                          a pair of chains with two-block templates (56 to 119 bytes; 45 to 55
                          steps in lane 0, 2 to 4 in lane 1), all SHA-256 without a prefix on
@@ -907,7 +911,8 @@ Rows not killed by the first tests, and the tests that see them:
   CONST parity error's half bit in ``HceParityDetailTest``, and the checker property
   ``a_halt_strobe`` (``hce_qmgr_chk``: no descriptor handed on from the second cycle after a
   dispatcher error strobe, the programming guide's "Halt or continue"). ``HceChainOverlapTest``
-  (paired short chains under heavy backpressure) was written for c06 and hangs on the product.
+  (paired short chains under heavy backpressure) was written for c06; it passes with the
+  fault too (below).
 * Other existing cases that see the fault: ``HceChainBadTest`` (a dropped length check),
   ``HceChainRandomTest`` (the prefix block's bytes), ``HceMalformedTest`` (the dispatcher's
   direct-issue completion), ``HceRasInjectTest`` (the write buffer's poison bit), the engine bench's abort-output groups (an abort
@@ -922,9 +927,10 @@ Rows not killed by the first tests, and the tests that see them:
   allow (the asynchronous FIFO's clear one write cycle longer; an event just after a source
   reset of the pulse synchronizer merged into an earlier transfer, inside the contract's
   window), c07 (the queue halts on the error completion, a cycle or more after the strobe;
-  ``a_halt_strobe`` saw no descriptor handed on in that gap), and c06 (no passing test
-  overlaps the two lanes' outputs; ``HceChainOverlapTest`` does, and hangs on the product:
-  an expected failure).
+  ``a_halt_strobe`` saw no descriptor handed on in that gap), and c06 (no test overlaps the
+  two lanes' outputs: ``HceChainRandomTest`` and ``HceChainOverlapTest`` pass with the fault,
+  and a probe in ``HceChainOverlapTest``, Secure-boot seed 1, saw the two lanes offer output
+  or status in no cycle together).
 
 Checks not run in Verilator
 ---------------------------

@@ -263,12 +263,6 @@ Chain and tree sequencer (doc/seq.rst):
   it in the same simulation, start with one cycle left and fail by the watchdog.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end with `ST_BAD_OPCODE` (`grp_xmss`,
   expected failure).
-- `seq-pair-backpressure`: Short SHA-256 chain jobs paired in a core's two lanes hang under
-  heavy AXI backpressure: `HceChainOverlapTest` (`grp_chain`, 16 chains of 1 to 3 steps per
-  queue, stalls with probability 0.6 on every channel) gets no record for 60,000 aclk cycles at
-  Secure-boot seed 1 (expected failure; Datacenter-RoT not run). With the same test's stalls
-  at 0.3 seed 1 passed and seed 2 hung; at 0.1 seed 1 passed; SHA-512 chains and one-block
-  SHA-256 hash jobs at 0.6 passed. The cause was not looked for.
 - Chain jobs pair and SHA-256 trees split over both lanes (the targets are met, see the
   measured results), but a split tree runs its leaf pairs in lane 1 and the nodes above them in
   lane 0 instead of the specification's two halves, so the model's tree pairing rate is not
@@ -547,8 +541,9 @@ Timing, area and flow:
   strobe a queue halts on the error completion, a cycle or more later; the new checker
   property `a_halt_strobe` saw no descriptor handed on in that gap in `HceHaltBoundTest` or
   `HceHaltRestartTest`), c06 (the sequencer's output lane lock tied off; `HceChainRandomTest`,
-  `HceChainLmsTest` and `HceSeqSmokeTest` pass with it, and `HceChainOverlapTest`, whose
-  paired outputs overlap, hangs on the product: `seq-pair-backpressure`). Waived: c05 and c10
+  `HceChainLmsTest`, `HceSeqSmokeTest` and `HceChainOverlapTest` pass with it: a probe in
+  `HceChainOverlapTest` at Secure-boot seed 1 saw the two lanes offer output or status in no
+  cycle together, so no test reaches the case the lock decides). Waived: c05 and c10
   (reasons in the table; not proved by eqy). The rows in files of the error log, key store,
   framing unit, context store, sequencer and write DMA (c01, c05, c06, c13, c14, d01, d03,
   d06, d11, d13, d15) match their old lines as text and become errors where those lines change.
