@@ -219,7 +219,7 @@ summary. Figures below are seed 1.
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error, Secure-boot | 8 / 3 / 0 (9 / 4 / 0 before the Secure-boot prefetch buffer's four reads per descriptor) | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot, seed 1) |
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 97.9 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT, seed 1) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user (operation and report through the word crossing cell) | 26 aclk | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT, seed 1) |
-| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, registered per-lane word readies, per-lane offers, second chaining set, register parity with injections taken only by the chosen half's lane, bank parity of the adder lanes stored in their write cycle) | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16 and up (78,100 cells, 9,877 um2; hold +78.9 ps) | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
+| Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack (per-lane jobs, registered per-lane word readies, per-lane offers, second chaining set, register parity with injections taken only by the chosen half's lane, bank parity of the adder lanes stored in their write cycle) | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8 (78,100 cells, 9,877 um2; hold +78.9 ps) | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register, Secure-boot and Datacenter-RoT | +392.4 / +618.8 ps (48,358 cells, 6,566 um2) and +371.7 / +563.4 ps (84,684 cells, 11,411 um2); hold +82.3 / +80.3 ps; worst with port delays: the job port through the descriptor check into the input register; register to register: Secure-boot the per-queue job count through the pick into the window registers, Datacenter-RoT a window job through the pick into the window's slot table entries | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: cells, flops, area, worst setup slack with port delays (register to register), Secure-boot / Datacenter-RoT, after sizing to bandwidth (before: Secure-boot 49,593 cells, 8,798 flops, 7,233 um2, +502.4 ps (+878.4); Datacenter-RoT 53,554 cells, 6,997 flops, 8,295 um2, -12.9 ps (+291.3), a CSR configuration input to `cq_noroom_q`) | 24,812 cells, 4,119 flops, 3,796 um2 with four `fakeregfile_32x46` tiles, +325.6 ps (+865.7; worst: a CSR configuration input through the dispatch grant to `ras_inj_done_o`) / 53,225 cells, 7,006 flops, 8,258 um2 with twelve tiles, +424.2 ps (+690.3); the Datacenter-RoT datapath is that of before (one read per descriptor), and its worst path before, into the queue's no-room flag, is in logic not changed: the slack moved with the netlist's mapping | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` |
 | Read DMA alone, aclk 500 MHz, slow corner, as above, Datacenter-RoT, after sizing the output FIFOs (before: 90,771 cells, 15,112 flops, 13,875 um2, +169.7 ps (+345.6)); Secure-boot (`OutDepth` stays 5), the same before and after: 23,835 cells, 3,912 flops, 3,693 um2, +380.3 ps (+720.6) | 83,679 cells, 13,807 flops, 12,886 um2, +90.5 ps (+251.8), on the same path as before (a slot's item through the drain grant to `ras_inj_done_o`; unrelated paths moved by as much between the two runs) | 0 or more (aim: +100 ps) | `make synth-bus` |
