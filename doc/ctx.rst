@@ -532,8 +532,9 @@ Framing unit (:doc:`pad`)
     incrementer as a chain). The replay base (the
     restored count less ``part_bytes``) is an 8-bit subtract whose borrow decrements the upper
     120 bits through the same incrementer on their complement. No 128-bit carry chain is left
-    in the session control; the framer's 122-bit word count increments through the
-    incrementer too.
+    in the session control; the framer's 122-bit word count is chunked too (a 6-bit low
+    chunk whose registered carry the upper bits take a cycle later: :doc:`pad`, "Byte packer
+    and framer").
   * The framer's SHA-2 word count (``BASE_W`` = 122 bits, all that reaches the 128-bit length
     field) is loaded at the pass start with the restored byte count minus ``part_bytes``,
     over 8, and counts the pass's words (replayed ones included) on top.

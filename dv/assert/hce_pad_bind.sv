@@ -1,5 +1,5 @@
-// Binds the framing unit's checkers: the port checker to every hce_pad instance and the job
-// sequencer's checker to every hce_pad_seq instance.
+// Binds the framing unit's checkers: the port checker to every hce_pad instance, the job
+// sequencer's checker to every hce_pad_seq instance and the word count rules to every framer.
 //
 // Function: attaches hce_pad_chk to all hce_pad ports and hce_pad_seq_chk to the sequencer's
 // header registers, lane states and command ports. Latency and handshakes: none.
@@ -56,4 +56,24 @@ bind hce_pad_seq hce_pad_seq_chk u_hce_pad_seq_chk (
     .sqz_valid_o     (sqz_valid_o),
     .sqz_ready_i     (sqz_ready_i),
     .sqz_lane        (sqz_sel)
+);
+
+// The block framer's chunked word count: the SHA-2 length field is never offered while the
+// count's upper bits still have a carry to take, and no carry into them is made while one is
+// pending (the low chunk is zero after a carry). Each rule says two flags are never high
+// together, which the common cells' at-most-one-bit checker states.
+bind hce_pad_frame hce_onehot_chk #(
+    .N(2)
+) u_wcnt_len_settled_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .sel_i ({out_valid_o && fr_len_word, fr_wcnt_cy_q})
+);
+
+bind hce_pad_frame hce_onehot_chk #(
+    .N(2)
+) u_wcnt_carry_single_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .sel_i ({fr_wcnt_cy_d, fr_wcnt_cy_q})
 );

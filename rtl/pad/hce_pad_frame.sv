@@ -4,9 +4,9 @@
 // after a fill marker (bytepad), and after the pad marker places the first padding byte right
 // after the last byte, zeros, and either the SHA-2 length field in the last one or two words
 // (FIPS 180-4 section 5.1; a new block when the field does not fit) or the final 1 of pad10*1
-// in bit 7 of the block's last byte (FIPS 202 section 5.1). The length field is the bit count
-// of the pass, built from a registered count of full words and the byte count of the final
-// word, zero-extended to 64 or 128 bits. SHA-2 words are byte-reversed into big-endian order;
+// in bit 7 of the block's last byte (FIPS 202 section 5.1). The length field is the pass's bit
+// count: a registered count of full words (two chunks, the high one a cycle behind) and the
+// final word's bytes, zero-extended to 64 or 128 bits. SHA-2 words are byte-reversed (big-endian);
 // Keccak lanes pass in stream (little-endian) order. A session pass (cfg_i.nopad) has no
 // padding: its whole blocks go to the core, msg_last on the last of them, and the words of
 // the block that pass_bytes_i leaves incomplete go to the tail port (the save buffer); a
@@ -318,32 +318,87 @@ module hce_pad_frame
   end
 
   // SHA-2 length: full words counted one at a time, the final partial word's bytes kept apart.
-  // The word count is BASE_W (122) bits wide: its increment is a parallel-prefix network, not
-  // a carry chain.
-  logic [BASE_W-1:0] fr_wcnt_inc;
+  // The word count (BASE_W, 122 bits) is split: a counted word increments the low chunk
+  // (WcntLoW bits) and, when the low chunk was all ones, sets a carry register; the bits above
+  // take that carry in the next cycle, as two halves with a carry select (the upper half's
+  // increment and the lower half's all-ones flag are built side by side from the registers).
+  // So no single-cycle path runs through more than one half of the upper bits. A carry never
+  // meets another: after a carry the low chunk is zero, so the next counted word does not carry.
+  // The length field is read only in FR_TAIL, at least two cycles after the last counted word:
+  // a full word with the pad marker is followed by FR_PADB, and a last full word without it by
+  // the pad-marked word of 0 to 7 bytes in FR_DATA. So the upper bits have taken the last carry
+  // when the field is read (asserted by checkers bound to the framer). The low chunk is small so
+  // that every pass of more than 2^WcntLoW words makes carries.
+  localparam int unsigned WcntLoW = 6;  // bits of the low chunk: a carry every 64 words
+  localparam int unsigned WcntHiW = BASE_W - WcntLoW;  // bits above the low chunk
+  localparam int unsigned WcntHalfW = WcntHiW / 2;  // bits of each half of them
+
+  if (2 * WcntHalfW != WcntHiW) begin : gen_wcnt_check
+    $error("hce_pad_frame: the word count bits above the low chunk must split into halves");
+  end
+
+  logic [  WcntLoW-1:0] fr_wcnt_lo_inc;  // low chunk plus one
+  logic                 fr_wcnt_lo_ones;  // low chunk all ones: a count carries out of it
+  logic [WcntHalfW-1:0] fr_wcnt_h0_inc;  // lower half of the upper bits plus one
+  logic                 fr_wcnt_h0_ones;  // ... all ones: a carry reaches the upper half
+  logic [WcntHalfW-1:0] fr_wcnt_h1_inc;  // upper half plus one
+  logic [  WcntHiW-1:0] fr_wcnt_hi_inc;  // the bits above the low chunk plus one
+  logic                 fr_wcnt_cy_q;  // the upper bits take the low chunk's carry this cycle
+  logic                 fr_wcnt_cy_d;
 
   hce_inc_prefix #(
-      .Width(BASE_W)
-  ) u_wcnt_inc (
-      .a_i    (fr_wcnt_q),
-      .sum_o  (fr_wcnt_inc),
-      .carry_o()
+      .Width(WcntLoW)
+  ) u_wcnt_lo_inc (
+      .a_i    (fr_wcnt_q[WcntLoW-1:0]),
+      .sum_o  (fr_wcnt_lo_inc),
+      .carry_o(fr_wcnt_lo_ones)
   );
 
+  hce_inc_prefix #(
+      .Width(WcntHalfW)
+  ) u_wcnt_h0_inc (
+      .a_i    (fr_wcnt_q[WcntLoW+:WcntHalfW]),
+      .sum_o  (fr_wcnt_h0_inc),
+      .carry_o(fr_wcnt_h0_ones)
+  );
+
+  hce_inc_prefix #(
+      .Width(WcntHalfW)
+  ) u_wcnt_h1_inc (
+      .a_i    (fr_wcnt_q[BASE_W-1-:WcntHalfW]),
+      .sum_o  (fr_wcnt_h1_inc),
+      // verilator lint_off PINCONNECTEMPTY
+      // carry out unused: the count wraps at 2^BASE_W words, past any pass
+      .carry_o()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign fr_wcnt_hi_inc = {
+    fr_wcnt_h0_ones ? fr_wcnt_h1_inc : fr_wcnt_q[BASE_W-1-:WcntHalfW], fr_wcnt_h0_inc
+  };
+
   always_comb begin
-    fr_wcnt_d  = fr_wcnt_q;
-    fr_tailb_d = fr_tailb_q;
-    fr_cnt_en  = 1'b0;
+    fr_wcnt_d    = fr_wcnt_q;
+    fr_tailb_d   = fr_tailb_q;
+    fr_cnt_en    = 1'b0;
+    fr_wcnt_cy_d = 1'b0;
     if (pass_start_i) begin
       fr_wcnt_d  = cfg_i.len_base;
       fr_tailb_d = '0;
       fr_cnt_en  = 1'b1;
-    end else if (fr_fire && (fr_state_q == FR_DATA)) begin
-      fr_cnt_en = 1'b1;
-      if (pk_cnt_i == CNT_WORD) begin
-        fr_wcnt_d = fr_wcnt_inc;
-      end else begin
-        fr_tailb_d = pk_cnt_i[OFF_W-1:0];
+    end else begin
+      if (fr_wcnt_cy_q) begin
+        fr_wcnt_d[BASE_W-1:WcntLoW] = fr_wcnt_hi_inc;
+        fr_cnt_en                   = 1'b1;
+      end
+      if (fr_fire && (fr_state_q == FR_DATA)) begin
+        fr_cnt_en = 1'b1;
+        if (pk_cnt_i == CNT_WORD) begin
+          fr_wcnt_d[WcntLoW-1:0] = fr_wcnt_lo_inc;
+          fr_wcnt_cy_d           = fr_wcnt_lo_ones;
+        end else begin
+          fr_tailb_d = pk_cnt_i[OFF_W-1:0];
+        end
       end
     end
   end
@@ -375,6 +430,14 @@ module hce_pad_frame
     end else if (fr_cnt_en) begin
       fr_wcnt_q  <= fr_wcnt_d;
       fr_tailb_q <= fr_tailb_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fr_wcnt_cy_q <= 1'b0;
+    end else begin
+      fr_wcnt_cy_q <= fr_wcnt_cy_d;
     end
   end
 
