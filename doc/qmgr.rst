@@ -216,7 +216,7 @@ measured results):
   Datacenter-RoT (8 queues), 512 bytes in Secure-boot (2 queues), plus SECDED check bits. Its
   read port must keep up with the landing rate, one 64-byte descriptor per 4 cycles on the
   128-bit bus and per 8 on the 64-bit bus, and its read latency enters the specification's
-  64-byte latency (320 ``aclk`` cycles, Datacenter-RoT, 318 measured: no room for another
+  64-byte latency (320 ``aclk`` cycles, Datacenter-RoT, 320 measured: no room for another
   cycle). Datacenter-RoT: one read per descriptor, four RAMs of 32 x 137 bits (macros, 12
   ``fakeregfile_32x46`` tiles). Secure-boot: eight RAMs of 8 x 72 bits (4,608 flops) before;
   now four reads per descriptor from two RAMs of 32 x 72 bits, which fill a

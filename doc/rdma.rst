@@ -87,8 +87,10 @@ Structure
 ::
 
    cmd[c] ─► split[c] ──┐ burst requests            R ─► R register (s1) ─► slot table:
-            (2-entry    │                                 write address {RID, beat count}
-             FIFO)      ▼                                            │
+            (4-entry    │                                 write address {RID, beat count}
+             FIFO,      │                                            │
+             request    │                                            │
+             slice)     ▼                                            │
                   issue arbiter (round-robin, ◄── slot credits,      ▼
                   slot reservation)               AXI credits   read buffer (SECDED RAM,
                         │                                       NumSlots x 16 beats,
@@ -113,17 +115,20 @@ Command side, from a command handshake in cycle t:
 =====  ===========================================================================================
 Cycle  Work
 =====  ===========================================================================================
-t      command offered and taken; while the splitter's two-entry FIFO is empty the command
-       passes through it: first burst request, issue arbitration, slot allocation, AR into the
-       register slice (the command is stored only if it needs more bursts or is not granted)
-t+1    ``ARVALID`` (register slice output); the next burst of the command is requested from the
-       progress registers
+t      command offered and taken; while the splitter's command FIFO is empty the command
+       passes through it: its first burst is computed and taken into the splitter's request
+       slice (the command is stored only if it needs more bursts or the slice is full)
+t+1    burst request from the request slice: issue arbitration, slot allocation, AR into the
+       AR register slice; the command's next burst is computed from the progress registers and
+       taken into the request slice
+t+2    ``ARVALID`` (AR register slice output)
 =====  ===========================================================================================
 
-A command that arrives behind another waits in the FIFO and is requested from its head. A
-splitter offers its next burst in the cycle after a grant, so one client can issue a burst per
-cycle; the issue arbiter grants one burst per cycle over all clients. After a burst that ends a
-4 KiB page the next burst of the same command follows two cycles after the grant instead of one:
+A command that arrives behind another waits in the FIFO and is split from its head. The
+request slice (``hce_reg_slice``, two entries) takes a burst in every cycle while its output
+drains, so one client can issue a burst per cycle; the issue arbiter grants one burst per cycle
+over all clients. After a burst that ends a 4 KiB page the next burst of the same command
+follows two cycles after the previous one instead of one:
 the page number of the progress register is incremented in a cycle of its own (one cycle per
 4 KiB of a client's command, a 16-beat burst every 16 cycles being what the bus needs, so the
 read rate does not change).
@@ -168,6 +173,16 @@ carry chain starts at the FIFO head or at the client's command register.
 A 0-byte ``last`` command gives one burst request without AXI traffic (a close) that takes a slot
 so that the job's end passes through the client's slot order like any other burst.
 
+Each burst request (beat address, ``ARLEN``, first byte, last-beat bytes, data, command end,
+close: 76 bits on the 128-bit bus, 75 on the 64-bit bus) is registered in the splitter's
+request slice before the issue stage sees it. The burst arithmetic from the FIFO head (or the
+passed-through command) and the progress registers (the length's zero and window tests, the
+end offset's carry chain, ``ARLEN``) ends in the slice's registers, and the issue arbiter, the
+grant multiplexer, the slot table's burst description and the AR register slice start from
+them; the slice's ready is a flop, so no path runs from the issue grant back into the FIFO or
+the progress registers either. Cost: one cycle from a command to its first request, and two
+slice entries per client (1,386 flops more in Datacenter-RoT, ``make synth-bus``).
+
 Issue, credits and slots
 ------------------------
 
@@ -176,9 +191,8 @@ A burst request of client c is granted when the round-robin issue arbiter picks 
 * the client may take a slot (reservation, below), and
 * for an AXI burst (not a close), an AXI credit is free and the AR register slice has room.
 
-The request terms come from registers (the splitter's FIFO head and progress registers through
-its zero-length check, the reservation and credit counts, the slice's ready), so the request path
-is little more than the arbitration.
+The request terms come from registers (the splitter's request slice, the reservation and credit
+counts, the AR slice's ready), so the request path is little more than the arbitration.
 
 Slots
   Slot s owns read-buffer beats ``16s .. 16s + 15`` and AXI ID s. A granted burst takes the
@@ -329,7 +343,7 @@ measured results):
   for bandwidth: four SHAKE256 cores take 15.5 bytes per cycle together at the architecture's
   cycle budgets, about a quarter of a 128-bit beat each, and the bus gives one beat per cycle
   to all clients. What needs one beat per cycle for a single client is the specification's
-  64-byte latency (320 ``aclk`` cycles, Datacenter-RoT, 318 measured): the descriptor fetch and
+  64-byte latency (320 ``aclk`` cycles, Datacenter-RoT, 320 measured): the descriptor fetch and
   the job's data read are 64 bytes each, and each must drain without a lost cycle. ``N``
   entries let ``N`` items go back to back, so the depth is the beats of a 64-byte read, capped
   at the five entries that keep one beat per cycle for good: 4 on the 128-bit bus (5 before,
@@ -345,13 +359,16 @@ Timing
 
 The paths that set ``aclk`` (2.0 ns) and how they are cut:
 
-* Issue: request terms come from registers through shallow logic (split FIFO head, or the
-  client's command register while the FIFO is empty and passes it through, and progress
-  registers, reservation and credit flags); the 9-way round-robin arbiter, an AND-OR
-  multiplexer of the granted burst into the AR register slice, and the slot allocation enables.
-  The splitter's burst arithmetic is on 8-bit window offsets; the window increment is 4 bits
-  and the page increment has a cycle of its own (above). Cost: one cycle without a request of
-  that client per 4 KiB page crossed; the pass-through saves one cycle per command.
+* Command intake and split: the burst arithmetic runs from the splitter's FIFO head (or the
+  client's command register while the FIFO is empty and passes it through) and progress
+  registers into the splitter's request slice: the length tests, the end offset on 8-bit window
+  offsets and ``ARLEN``; the window increment is 4 bits and the page increment has a cycle of
+  its own (above). Cost: one cycle without a request of that client per 4 KiB page crossed;
+  the pass-through saves one cycle per command and the request slice costs one.
+* Issue: request terms come from registers (the request slices, reservation and credit flags,
+  the AR slice's ready); the 9-way round-robin arbiter, an AND-OR multiplexer of the granted
+  burst into the AR register slice and the slot table's burst description, and the slot
+  allocation enables.
 * Drain: per-slot item flags are compares of registers (no adder); a 16:1 selection by the
   registered head slot, the 9-way arbiter, and one-hot AND-OR terms to the buffer read address,
   the slot counters and the order FIFO pop.
@@ -418,7 +435,15 @@ SECDED RAM).
 What was run
 ------------
 
-On the landed version, with every checker of ``dv/assert/all.f`` bound: every top-level group
+With the splitters' request slices, every checker of ``dv/assert/all.f`` bound: the top-level
+groups perf, pair_perf, basic, traffic, memory, boundary, rdma_status and errors at
+Datacenter-RoT seed 1, and basic, boundary, memory and rdma_status at Secure-boot seed 1, all
+passed (64-byte latency 320 ``aclk`` cycles against the limit of 320; read data valid 87.6 %);
+pair_perf also at seeds 2 and 3; ``make lint`` and ``make elab``; ``make synth-bus`` of the read
+DMA at Datacenter-RoT only (README's measured results). The other groups, the Secure-boot
+synthesis of the read DMA and the whole-block synthesis were not run with them.
+
+On an earlier version, with every checker of ``dv/assert/all.f`` bound: every top-level group
 of ``make test`` in both configurations on seeds 1, 2 and 3 (the expected failures are the
 README's known issues), and the whole-block synthesis of both configurations (``make synth``:
 aclk worst setup slack +81 ps in Datacenter-RoT, +397 ps in Secure-boot).

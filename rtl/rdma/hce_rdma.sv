@@ -200,7 +200,8 @@ module hce_rdma #(
   // -----------------------------------------------------------------------------------------------
   // Burst issue: round-robin between clients with a burst request, while the client may take a
   // slot and, for an AXI burst, an AXI credit is free and the AR slice has room. One burst per
-  // cycle; the request terms come from registers through shallow logic.
+  // cycle; the requests and their payloads come from the splitters' request slices, the other
+  // request terms from registers, so the burst arithmetic is not on this path.
   // -----------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;

@@ -7,13 +7,14 @@
 // at the beat that holds the command's first byte; every later burst starts on a BurstBytes
 // boundary. A command of 0 bytes with last = 0 is dropped; one with last = 1 gives one burst
 // request without AXI traffic (has_data = 0) that closes the client's stream.
-// Latency: a command offered while the FIFO is empty is offered as a burst request in the same
-// cycle (the FIFO is passed through; it is written only if the command outlives that cycle);
-// the next burst of the same command is offered in the cycle after a grant, or two cycles after
-// it when the grant crossed a 4 KiB page (the page number is incremented in a cycle of its own).
+// Latency: a command offered while the FIFO is empty has its first burst computed in the same
+// cycle (the FIFO is passed through; it is written only if the command outlives that cycle) and
+// registered in the request slice: the request is offered in the next cycle. The slice takes
+// the command's next burst in the cycle after, or two cycles after when the burst crossed a
+// 4 KiB page (the page number is incremented in a cycle of its own).
 // Handshakes: cmd_valid_i/cmd_ready_o (valid/ready, CmdDepth-entry FIFO);
-// burst_valid_o/burst_ready_i (the request and its payload stay until burst_ready_i, the issue
-// grant of that cycle).
+// burst_valid_o/burst_ready_i (the request and its payload come from the slice's registers and
+// stay until burst_ready_i, the issue grant of that cycle).
 
 `default_nettype none
 
@@ -44,7 +45,7 @@ module hce_rdma_split #(
     output logic burst_cmd_end_o,  // last burst of the command
     output logic burst_close_o,  // last burst of a cmd.last command
     // Status
-    output logic busy_o  // a command is held
+    output logic busy_o  // a command or a burst request is held
 );
 
   import hce_pkg::*;
@@ -137,15 +138,60 @@ module hce_rdma_split #(
     drop        = head_valid && !started_q && len_zero && !head_cmd.last;
   end
 
+  // One burst request: what the issue stage and the slot table take with a grant.
+  typedef struct packed {
+    logic [ADDR_W-1:BeatIdxW] beat_addr;   // start address in beats
+    logic [LenW-1:0]          len;         // AXI4 ARLEN
+    logic [BeatIdxW-1:0]      first;       // first valid byte of beat 0
+    logic [KeepW-1:0]         last_bytes;  // valid bytes of the last beat
+    logic                     data;        // AXI burst (not a close)
+    logic                     cmd_end;     // last burst of the command
+    logic                     close;       // last burst of a cmd.last command
+  } burst_req_t;
+
+  logic       split_req_valid;  // a burst is computed this cycle
+  logic       req_split_ready;  // the request slice takes it
+  burst_req_t split_req;
+  burst_req_t req_out;
+
   always_comb begin : burst_out
-    burst_valid_o = head_valid && !drop && !page_inc_q;
-    burst_addr_o = {cur_addr[ADDR_W-1:BeatIdxW], {BeatIdxW{1'b0}}};
-    burst_len_o = end_off[WinW-1:BeatIdxW] - win_off[WinW-1:BeatIdxW];
-    burst_first_o = win_off[BeatIdxW-1:0];
-    burst_end_o = KeepW'(end_off[BeatIdxW-1:0]) + KeepW'(1'b1);
-    burst_data_o = !len_zero;
-    burst_cmd_end_o = fits;
-    burst_close_o = fits && head_cmd.last;
+    split_req_valid      = head_valid && !drop && !page_inc_q;
+    split_req.beat_addr  = cur_addr[ADDR_W-1:BeatIdxW];
+    split_req.len        = end_off[WinW-1:BeatIdxW] - win_off[WinW-1:BeatIdxW];
+    split_req.first      = win_off[BeatIdxW-1:0];
+    split_req.last_bytes = KeepW'(end_off[BeatIdxW-1:0]) + KeepW'(1'b1);
+    split_req.data       = !len_zero;
+    split_req.cmd_end    = fits;
+    split_req.close      = fits && head_cmd.last;
+  end
+
+  // Request slice. The burst arithmetic (the length's zero and window tests, the end offset's
+  // carry chain, ARLEN) ends in its registers, and the issue arbiter, the grant multiplexer, the
+  // slot table and the AR slice start from them: the two halves are not one path. Its ready
+  // comes from a flop, so no path runs from the issue grant into the FIFO or the progress
+  // registers either. It takes a burst every cycle while its output drains. Cost: a command's
+  // first request one cycle after the command.
+  hce_reg_slice #(
+      .Width($bits(burst_req_t))
+  ) u_req_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (split_req_valid),
+      .in_ready_o (req_split_ready),
+      .in_data_i  (split_req),
+      .out_valid_o(burst_valid_o),
+      .out_ready_i(burst_ready_i),
+      .out_data_o (req_out)
+  );
+
+  always_comb begin : burst_port
+    burst_addr_o    = {req_out.beat_addr, {BeatIdxW{1'b0}}};
+    burst_len_o     = req_out.len;
+    burst_first_o   = req_out.first;
+    burst_end_o     = req_out.last_bytes;
+    burst_data_o    = req_out.data;
+    burst_cmd_end_o = req_out.cmd_end;
+    burst_close_o   = req_out.close;
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -153,7 +199,7 @@ module hce_rdma_split #(
   // plus one; at the end of a page the page number is incremented in the following cycle, from
   // addr_q alone, while no burst is offered. No wide carry chain starts at the head.
   // -----------------------------------------------------------------------------------------------
-  logic granted;
+  logic granted;  // the request slice takes this burst
   logic page_end;  // this burst's window is the last of its page
 
   // Bytes left after this burst, cur_len - win_left, with win_left at most one window: a
@@ -182,7 +228,7 @@ module hce_rdma_split #(
   assign rem_high     = rem_low[WinW+1] ? len_high_dec : cur_len[LEN_W-1:WinW+1];
 
   always_comb begin : progress_next
-    granted = burst_valid_o && burst_ready_i;
+    granted = split_req_valid && req_split_ready;
     split_head_done = (granted && fits) || drop;
     progress_en = granted || drop;
     started_d = granted && !fits;
@@ -205,8 +251,8 @@ module hce_rdma_split #(
     end
   end
 
-  // Datapath: loaded with every grant that leaves the command unfinished; the page number once
-  // more in the cycle after a grant that ended a page.
+  // Datapath: loaded with every burst taken by the request slice that leaves the command
+  // unfinished; the page number once more in the cycle after a burst that ended a page.
   logic [ADDR_W-1:PageW] page_next;  // addr_q's page number plus one
 
   // A wide "+ 1" maps to a ripple chain in the flat design; the prefix incrementer keeps even
@@ -231,7 +277,7 @@ module hce_rdma_split #(
     end
   end
 
-  assign busy_o = fifo_level != '0;
+  assign busy_o = (fifo_level != '0) || burst_valid_o;
 
 endmodule
 

@@ -198,12 +198,12 @@ summary. Figures below are seed 1.
 | Dual-lane SHA-256, eclk cycles per two 512-bit blocks per core, engine | 65.0 | 72 | `make test` (dv/engine, `test_eng_perf_sha256x2`) |
 | SHAKE256, eclk cycles per 1088-bit block per core | 24.0 | 28 | `make test` (dv/engine, `test_eng_perf_shake256`) |
 | Back-to-back one-block jobs, the engine alone (not measured at the block's ports), eclk cycles per job: SHA-256 / SHA-256 pair / SHA-512 / SHA3-256 | 65 / 65 / 81 / 26 | 68 / 70 / 86 / 28 | `make test` (dv/engine, `test_eng_perf_b2b_*`) |
-| Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.0 | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
+| Dual-lane SHA-256 at the top level, eclk cycles per block pair per core (eight and more concurrent 4 KiB jobs, all queues) | 65.79 (65.0 before the read DMA's request slices, seed 1; seeds 2 and 3: 65.0 and 65.56) | 72 | `make test` (dv/top, `HcePairThroughputTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
 | Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT, seed 1) |
-| Pairing rate, random mixed-mode workload (printed, no limit) | 33.02 % (29.0 % with neither a freed lane taking new jobs nor the wait for a submitted partner; 61.98 % with the first alone) | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT, seed 1) |
-| 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 318 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
-| Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 87.9 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
+| Pairing rate, random mixed-mode workload (printed, no limit) | 26.79 % (51.15 % before the read DMA's request slices; seeds 2 and 3: 38.26 and 58.04 %, before 22.88 and 70.98 %: the figure moves by tens of points with the traffic's timing; on an earlier revision 33.02 %, 29.0 % with neither a freed lane taking new jobs nor the wait for a submitted partner, 61.98 % with the first alone) | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT, seed 1) |
+| 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 320 (318 before the read DMA's request slices: the descriptor fetch and the data read each reach AR one cycle later) | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
+| Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 87.6 % (87.7 % before the read DMA's request slices) | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,363 / 2,425.2 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT, seed 1) |
 | Chain pairing rate, the same workload (`top_chain_pairing_rate`, printed, no limit) | 100 % | none | `make test` (dv/top, `HceChainPerfTest`, Datacenter-RoT, seed 1) |
 | One 4,096-leaf SHA-256 tree (n = 16, cached midstate), eclk cycles per node (`top_tree_sha256_eclk_per_node`), leaf pairs in lane 1, nodes above in lane 0 | 38.7 / 38.69 | 40 | `make test` (dv/top, `HceSeqTreePerfTest` / `HceTreePerfTest`, Datacenter-RoT, seed 1, the groups' simulation budget of 230,000 aclk cycles) |
@@ -219,7 +219,7 @@ summary. Figures below are seed 1.
 | Read DMA alone, aclk 500 MHz, slow corner, as above, Datacenter-RoT, after sizing the output FIFOs (before: 90,771 cells, 15,112 flops, 13,875 um2, +169.7 ps (+345.6)); Secure-boot (`OutDepth` stays 5), the same before and after: 23,835 cells, 3,912 flops, 3,693 um2, +380.3 ps (+720.6) | 83,679 cells, 13,807 flops, 12,886 um2, +90.5 ps (+251.8), on the same path as before (a slot's item through the drain grant to `ras_inj_done_o`; unrelated paths moved by as much between the two runs) | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, aclk 500 MHz, slow corner, as above, Secure-boot, after moving the core burst buffer into macros (before: 39,025 cells, 6,899 flops, 5,413 um2, +878.3 ps (+1,052.2)); Datacenter-RoT (in macros already), the same before and after: 87,484 cells, 14,747 flops, 15,189 um2, +749.2 ps | 26,223 cells, 4,509 flops, 3,851 um2 with two `fakeregfile_32x46` tiles, +832.4 ps (+832.4) | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Completion writer alone, aclk 500 MHz, slow corner, as above, Secure-boot / Datacenter-RoT (not changed; the same before and after) | 8,766 cells, 1,553 flops, 1,195 um2, +1,032.5 ps / 2,569 cells, 451 flops, 362 um2, +1,068.2 ps | 0 or more | `make synth-bus` |
-| Read DMA alone, Datacenter-RoT, aclk 500 MHz, slow corner, ports at 20 % of the period, this revision (output FIFOs sized and the slot free registered): worst setup slack with port delays / register to register | +270.6 / +499.7 ps (83,422 cells, 13,632 flops, 12,868 um2 with six macros; hold +55.3 ps); with the sized FIFOs but before the slot free was registered, +90.5 / +251.8 ps (table row above) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` (`syn/bus/run.sh hce_rdma datacenter_rot`) |
+| Read DMA alone, Datacenter-RoT, aclk 500 MHz, slow corner, ports at 20 % of the period, this revision (output FIFOs sized, the slot free registered, a request slice per splitter): worst setup slack with port delays / register to register | +348.2 / +523.0 ps (88,617 cells, 15,018 flops, 13,711 um2 with six macros; hold +55.3 ps; worst path a slot's read pointer through the drain grant to `ras_inj_done_o`); the command port to the slot table's burst description: +927.1 ps, from the AXI credit count (before the request slices +391.2 ps, from `cmd_i`); the command port through the burst arithmetic into the request slice +556.9 ps. Before the request slices: +270.6 / +499.7 ps (83,422 cells, 13,632 flops, 12,868 um2); with the sized FIFOs but before the slot free was registered, +90.5 / +251.8 ps (table row above) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-bus` (`syn/bus/run.sh hce_rdma datacenter_rot`) |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner: worst setup slack on data paths | +900.7 ps (60,927 cells, 21,896 um2 with four fakeram7_2048x39 macros; hold +67.2 ps), before the session-abort and port-release changes | 0 or more | `make synth-ctx` |
 | Chain and tree sequencer alone, eclk 400 MHz, slow corner: worst setup slack (with the one-cycle block load; before the node stack's RAS ports) | +1,119 ps (89,978 cells, 10,401 um2) | 0 or more | `make synth-seq` |
 | Whole block, Secure-boot, flat synthesis of this revision, slow corner, ideal clocks: worst setup slack aclk / eclk; hold aclk / eclk; crossings (synchronizer, FIFO storage, word crossing hold register) | +29 ps (under the +100 ps aim: the queue manager's dispatch pipeline into the dispatcher's input slice) / +322 ps; hold +28 / +47 ps; crossings +1,554 / +520 / +1,355 ps; 502,069 cells, 66,988 um2 (budget 40,000 um2, not met; the core with its framing unit, squeeze unit and sequencer 24,386 flops, 4,770 more than before the independent lanes and the pairing sequencer) | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
@@ -296,8 +296,8 @@ Context store and sessions (doc/ctx.rst):
   only because the core is idle at a commit), and no top-level test makes a restore stall
   long enough to give up the port (`c_restore_paused` is hit by the context store bench
   only).
-- `top_ctx_update_cycles` at Secure-boot is 1,445 aclk cycles with and without affinity
-  (`HceCtxSmokeTest`, seed 1).
+- `top_ctx_update_cycles` at Secure-boot is 1,450 aclk cycles with and without affinity
+  (`HceCtxSmokeTest`, seed 1; 1,448 before the read DMA's request slices).
 - `ctx-abort-noblock-budget`: At Datacenter-RoT `grp_ctx_abort_noblock` needs more aclk
   cycles than its simulation's budget (`SIM_CYCLES` 180,000 for the group's three cases):
   its last case, `HceCtxAbortNoblockSqueezeTest`, starts with 37,228 cycles left and ends by
@@ -472,14 +472,40 @@ Timing, area and flow:
   `resv_spare_q`) and by 4 ps on the same free into the slot credit counter. Both now start
   from the slot table's registered free (doc/rdma.rst, "Reservation timing"); this is measured
   on the read DMA alone only (`make synth-bus`), where the old reservation path had 650 ps
-  more margin than in the flat netlist. The next read DMA paths of that flat netlist are not
-  changed: the dispatcher's job register through the command port, the splitter's
-  pass-through and burst arithmetic and the issue multiplexer into the slot table's burst
-  description and the AR slice (`u_disp.u_win.iss_job_o` to `u_rdma.u_slots.beats_q`, -236 ps;
-  `len_q` and the AR slice's skid register, -155 ps).
-- The 64-byte latency has 2 cycles of margin (318 of 320; the engine bridge's return slice adds
-  one cycle); the completion record is not prepared while the digest is written. Sending W
-  without waiting for its AW did not shorten it (318 again, Datacenter-RoT seed 1): the first W
+  more margin than in the flat netlist.
+- The flat Datacenter-RoT synthesis (`syn/top/run.sh datacenter_rot`) of the revision before
+  the read DMA's request slices and the framer's chunked word count missed aclk by 171 ps (TNS
+  -12,600 ps) and eclk by 45 ps (TNS -143 ps; hold met): aclk from the dispatcher's job
+  register through the read DMA's command port, the splitter's pass-through and burst
+  arithmetic and the issue multiplexer into the slot table's burst description
+  (`u_disp.u_win.iss_job_o` to `u_rdma.u_slots.beats_q`, -170.8 ps; an earlier netlist also had
+  `len_q` into the AR slice's skid register, -155 ps), eclk in the framer's single-cycle 122-bit
+  word count increment (`fr_wcnt_q`, -44.7 ps). Both are now cut, the first by the splitter's
+  request slice (doc/rdma.rst, "Command split"), the second by the count's 6-bit low chunk and
+  registered carry (doc/pad.rst, "Byte packer and framer"); they are measured on the read DMA
+  alone (`make synth-bus`: the command port to the slot table +391.2 ps before, with the 400 ps
+  port delay; after, the slot table's burst description +927.1 ps from registers and the
+  burst arithmetic into the request slice +556.9 ps from the port) and on a trial synthesis of
+  the framer alone (not a make target; the count's register-to-register slack +1,705 ps before,
+  +1,745 ps after), not by a new flat synthesis. That flat netlist mapped the old command port
+  path 1.8 times slower than the read DMA alone (2,020 ps of logic against 1,139 ps), so the
+  flat margins are smaller than these.
+- The same flat netlist's other eclk misses are in the core and not changed: the chaining
+  update's copy of the SHA-224/256 split flag (`w32_rep_o[4]`, buffered to about 60 loads)
+  through the chaining adders' carry split, the adder mapped as a ripple chain and the half
+  parity tree into a bank lane's parity bit (`u_dp.u_bank.par_q_o[20]`, -40.0 ps); bank lanes
+  through the round's adder and a parity tree mapped as a chain of about 25 XOR gates into
+  `par_q_o[20]` and `par_q_o[16]` (-20.7 and -19.9 ps); the sequencer state into the precompute
+  register's parity (`u_dp.pre_par_q`, -9.4 ps). The core alone meets eclk (`make synth-core`,
+  +91.6 ps): the flat synthesis maps the prefix adders and parity trees as chains. A fix
+  belongs in the chaining update and the round (a copy of the split flag per adder, or the
+  parity of the adder lanes predicted from the operands a cycle ahead); the bank and the
+  datapath multiplexer hold only the parity select after those trees.
+- The 64-byte latency has no margin (320 of 320, Datacenter-RoT seed 1; the engine bridge's
+  return slice adds one cycle, and the read DMA's request slice one cycle to each of the job's
+  two reads, the descriptor fetch and the data); the completion record is not prepared while
+  the digest is written. Sending W
+  without waiting for its AW did not shorten it (318 again before the request slices): the first W
   beat of the digest and of the record waits 3 cycles after AW for the burst buffer's
   prefetch, which a bypass for a burst written the cycle before would save.
 - The engine bridges do not use the asynchronous FIFO's output register.
