@@ -738,11 +738,12 @@ Total                                                                    1,435.2
 =====================================================================  ===========  ===========
 
 Measured (README, "Measured results"; ``make test``, group ``ctx_perf``, ``HceCtxPerfTest``,
-Datacenter-RoT, seed 1): 1,441 aclk cycles with affinity and 1,441 without, 6 cycles (0.4 %)
-above the budget. The read model serves the four bursts of the 1 KiB read one after the
+Datacenter-RoT, seed 1): 1,443 aclk cycles with affinity and 1,444 without, 8 and 9 cycles
+(0.6 %) above the budget. The read model serves the four bursts of the 1 KiB read one after the
 other, so the later bursts come later than the specification's 20-cycle memory would bring
-them, and the figure is an upper bound. Equal figures with and without affinity are what the
-budget predicts: on an idle engine the restore overlaps the read of the message.
+them, and the figure is an upper bound. Figures within a cycle of each other with and without
+affinity are what the budget predicts: on an idle engine the restore overlaps the read of the
+message.
 
 The restore starts when the part's header reaches the engine, about 25 aclk cycles before the
 first message word does, so on an idle engine both cases give the same figure: affinity is
@@ -804,10 +805,9 @@ dispatcher's ``eng_job_t.hmac``; the engine port checker allows one key request 
 part.
 
 Synthesis (README, "Measured results"; ``make synth-ctx``, ``hce_ctx`` alone at
-Datacenter-RoT, eclk 400 MHz, ASAP7 slow corner): worst setup slack on data paths +900.7 ps,
-hold +67.2 ps, 60,927 cells, 21,896 um2 with four ``fakeram7_2048x39`` macros. That run
-predates the session-abort and port-release logic; ``make synth-ctx`` has not been run on the
-store as it is.
+Datacenter-RoT, eclk 400 MHz, ASAP7 slow corner, ports at 20 % of the period): worst setup
+slack on data paths +849.1 ps (port to port), hold +67.2 ps, 62,068 cells, 22,100 um2 with
+four ``fakeram7_2048x39`` macros.
 
 Verification
 ------------

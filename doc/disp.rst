@@ -458,12 +458,12 @@ an expected failure. ``make test-full`` has not been run on this design.
 
 Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, aclk 2.0 ns,
 50 ps setup uncertainty, ports at 20 % of the period, ASAP7 slow corner): worst setup slack
-with port delays / register to register +392.4 / +618.8 ps at Secure-boot (48,358 cells,
-6,566 um2) and +371.7 / +563.4 ps at Datacenter-RoT (84,684 cells, 11,411 um2); hold +82.3 /
-+80.3 ps. The worst path with port delays runs from the job port through the descriptor check
-into the input register. The check follows the queue manager's SECDED decode in the same aclk
-cycle, for which ``make synth-disp`` stands a 400 ps input delay; no flat synthesis of the
-whole block has timed the joined path (README, "Known issues").
+with port delays / register to register +382.6 / +670.2 ps at Secure-boot (49,594 cells,
+6,615 um2) and +368.4 / +597.0 ps at Datacenter-RoT (84,496 cells, 11,505 um2); hold +78.2 ps.
+The worst path with port delays runs from the job port through the descriptor check into the
+input register. The check follows the queue manager's SECDED decode in the same aclk cycle,
+for which ``make synth-disp`` stands a 400 ps input delay; the joined path was timed only by
+the flat Secure-boot synthesis of an earlier revision, at +29 ps (README, "Known issues").
 
 Not covered: a unit bench of the pick rules; ``hce_disp_win_chk``'s bound on a lane with
 room is checked in the runs above only.

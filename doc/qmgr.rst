@@ -388,10 +388,9 @@ test`` (seed 1, Secure-boot) but ``ras`` ``HceRasSummaryTest``, an expected fail
 
 Synthesis (README, "Measured results"; ``make synth-bus``, aclk 500 MHz, ASAP7 slow corner,
 ports at 20 % of the period), worst setup slack with port delays (register to register):
-Secure-boot +325.6 ps (+865.7), 24,812 cells, 4,119 flops, 3,796 um2 with four
-``fakeregfile_32x46`` tiles, the worst path from a CSR configuration input through the
-dispatch grant to ``ras_inj_done_o``; Datacenter-RoT +424.2 ps (+690.3), 53,225 cells, 7,006
-flops, 8,258 um2 with twelve tiles.
+Secure-boot +399.4 ps (+894.1), 24,864 cells, 4,119 flops, 3,796 um2 with four macros;
+Datacenter-RoT +277.5 ps (+598.4), 54,514 cells, 7,006 flops, 8,414 um2 with twelve macros;
+hold +48.4 ps.
 
 Not covered: formal proofs of the unit, coverage, a layout.
 

@@ -610,20 +610,16 @@ total                                                                           
 =====================================  ==========================================  ======
 
 The flow's flat netlist (``make synth-seq``, ASAP7, slow corner, eclk 400 MHz, ports at 20 % of
-the period): 6,465 flops, 155,357 cells, 17,289 um2 with the three macros; worst setup slack
-+808.9 ps (from lane 0's height register ``z_q`` to the stack's injection done output),
-+909.6 ps from the core's offered lanes (``core_sqz_lanes_i``) into the image (the capture
-patch), hold +79.0 ps. Before the pass pairing's block order (two flops and 24 generic cells
-of ``hce_seq_pair``) the same flow gave 6,463 flops, 152,196 cells and 16,820 um2, +721.0 ps
-(port to port, from the header input ``job_i`` to the stack's injection done output) and
-+957.3 ps (the core's final-state valid into the image), hold +86.6 ps: the flat mapping
-moved by 3,161 cells and 469 um2 with that change. The flow's netlist of the revision before
+the period): 6,407 flops, 151,922 cells, 16,948 um2 with the three macros; worst setup slack
++883.7 ps (from lane 0's height register ``z_q`` to the stack's scrub ready output),
++926.2 ps from the core's offer valid (``core_sqz_valid_i``) into the image (the capture
+patch), hold +85.0 ps. The flow's netlist of the revision before
 this storage (two 256-byte images, a 64-byte value register and midstate per lane, a 64-byte
 popped-node register and a node FIFO of 8 x 32 bytes) had 9,815 flops, 173,040 cells and
 19,748 um2, worst setup slack +818.3 ps (the core's offered halves into lane 1's image); its
-generic count per module was 10,525 flops. The core it drives has 4,510 flops, 78,657 cells
-and 9,907 um2 (``make synth-core``, this revision): the sequencer has 1.43 times the
-core's flops, not at most half of them. The template image and the midstate registers feed
+generic count per module was 10,525 flops. The core it drives has 4,510 flops (``make
+synth-core`` on an earlier revision): the sequencer has 1.4 times the core's flops, not at
+most half of them. The template image and the midstate registers feed
 the core's one-cycle block and midstate loads, on which the chain step's budget rests
 ("Cycle budgets"); the leaf buffer, the node FIFO and the value registers are registers
 because the patch reads them in place in one cycle (a RAM behind the wrappers would need

@@ -367,7 +367,7 @@ read (RAM, decode, prefetch FIFO). Through the completion writer a record adds n
 before the command (its command and record FIFOs pass a record through while empty; the
 record comes from the queue manager's output register) and one after the done (done
 register). No make target measures the unit's latency alone; the block's 64-byte SHA-256
-latency is 318 aclk cycles against the limit of 320 (README, "Measured results"; ``make
+latency is 320 aclk cycles against the limit of 320 (README, "Measured results"; ``make
 test``, ``HceLatencyTest``). The write steps are above the architecture specification's
 latency allocation ("Cycle budgets": 5 cycles for a 32-byte command to AW and W, 21 for the
 write response, 26 for the completion record); see "Not built".
@@ -393,10 +393,11 @@ input would cut it at the cost of one cycle.
 
 Synthesis (README, "Measured results"; ``make synth-bus``, aclk 500 MHz, ASAP7 slow corner,
 ports at 20 % of the period), worst setup slack with port delays (register to register):
-write DMA at Secure-boot +832.4 ps (+832.4), 26,223 cells, 4,509 flops, 3,851 um2 with two
-``fakeregfile_32x46`` tiles; at Datacenter-RoT +749.2 ps, 87,484 cells, 14,747 flops,
-15,189 um2; completion writer at Secure-boot +1,032.5 ps, 8,766 cells, 1,553 flops,
-1,195 um2, and at Datacenter-RoT +1,068.2 ps, 2,569 cells, 451 flops, 362 um2.
+write DMA at Secure-boot +867.7 ps (+867.7), 28,136 cells, 4,929 flops, 4,137 um2 with two
+macros; at Datacenter-RoT +726.1 ps (+726.1), 92,659 cells, 15,794 flops, 15,893 um2 with
+twelve macros; completion writer at Secure-boot +1,032.5 ps (+1,364.7), 8,785 cells, 1,553
+flops, 1,196 um2, and at Datacenter-RoT +1,068.2 ps (+1,472.3), 2,588 cells, 451 flops,
+363 um2.
 
 Reset
 -----
