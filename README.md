@@ -462,8 +462,9 @@ Timing, area and flow:
 - The arbiters' contract gives N 1 to 16 (doc/common.rst), but the RAS unit's event arbiter has 20
   requesters at Datacenter-RoT; hce_arb_rr elaborates and is proved at N 20.
 - Of the checker properties, `a_no_starve`, hce_order_chk's `a_count` and hce_credit_chk's reset and
-  saturation steps fail only in the proofs, not in a bench; the node stack's `a_no_underflow` has
-  not been run against a planted fault, and the FIFO assertions have not been seen to fire on one.
+  saturation steps were seen to fire on planted faults only in the proofs, not in a bench; the node
+  stack's `a_no_underflow` has not been run against a planted fault, and the FIFO assertions have
+  not been seen to fire on one.
 - With ccache off `make test` took 20 min 48 s on an earlier revision (the suite's CPU alone needs
   over 16 minutes of 8 cores), over the ten-minute aim; the 2-core figure (aim: 40 minutes) is not
   measured. `make test-full` (about 330 simulations) is not run on this revision, so its
