@@ -278,10 +278,10 @@ Chain and tree sequencer (doc/seq.rst):
   covers it and no test measures it.
 - The sequencer has 6,407 flops (`make synth-seq`), 1.4 times the core's 4,510 (`make synth-core`,
   earlier revision), against the aim of at most half (doc/seq.rst, "Storage and area"): the template
-  image (2,048 flops), the leaf buffer (1,096), the node FIFO (1,042) and the value and midstate registers
-  (1,536) are read whole in one cycle by the loads and the patch, and SECDED RAM in their place
-  needs prefetched word-serial reads and an error path and RAS injection per RAM, none of which is
-  built.
+  image (2,048 flops), the leaf buffer (1,096), the node FIFO (1,042) and the value and midstate
+  registers (1,536) are read whole in one cycle by the loads and the patch, and SECDED RAM in their
+  place needs prefetched word-serial reads and an error path and RAS injection per RAM, none of
+  which is built.
 - The node FIFO holds 8 nodes of 16 bytes but 5 of 24 and 4 of 32 (LMS trees), so a split tree of n
   above 16 bytes pairs less often.
 - A core runs framed jobs or chain and tree jobs, never both at once: ownership changes only when
