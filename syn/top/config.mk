@@ -23,6 +23,10 @@ export VERILOG_TOP_PARAMS = Config $(HCE_CONFIG_PARAM)
 # Every array over 4,096 bits goes to a RAM macro through the RAM wrappers (rtl/common).
 export VERILOG_DEFINES  = -D HCE_ASAP7_MACROS
 export SDC_FILE         = $(HCE_ROOT)/syn/top/hce_top.sdc
+# The mapper's delay target (abc -D): aclk's period, the shorter clock. The flow would take
+# it from the SDC's first period, which this SDC sets through a Tcl variable that the flow's
+# text lookup cannot read (ABC then maps with no delay target).
+export ABC_CLOCK_PERIOD_IN_PS = 2000
 
 # The flow refuses an inferred memory larger than this. The only inferred memory over 4,096
 # bits is the core's read-only constant ROM (256 x 64 bits after address decode), which maps

@@ -4,8 +4,8 @@
 # "Clock-domain crossings" and "Timing constraints".
 current_design hce_top
 
-# The flow reads the first period of this file as the mapper's delay target: aclk, the faster
-# clock, comes first.
+# The mapper's delay target is aclk's period, the shorter one (syn/top/config.mk,
+# ABC_CLOCK_PERIOD_IN_PS).
 set aclk_period 2000
 set eclk_period 2500
 # Uncertainty before clock tree synthesis: source jitter plus an allowance for the skew the
