@@ -796,9 +796,11 @@ node stack cases of the floor never take their injection command), ``indep_ras``
   - ``HceRasTimeoutTest``: an output write's B held 3,000 cycles (ST_WR_TIMEOUT, quarantine and
     its release, the AXI ID not reused) and a completion record's B never given (a failed
     record write, the slot left quarantined);
-  - ``HceRasRdTimeoutTest``: a data read's R beats held 3,000 cycles with RD_LIMIT = 8 ticks
-    of 16 cycles (ST_RD_TIMEOUT with no output, AXI_RD TIMEOUT, RD_QUAR while the response is
-    out, the ID not reused, every other job ST_OK);
+  - ``HceRasRdTimeoutTest``: a data read's R beats held 3,000 cycles with RD_LIMIT ticks of 16
+    cycles, at least 8 and past the latest first beat of a burst that the memory, serving ready
+    bursts oldest first, gives behind 16 beats of every other burst in flight (19 ticks in
+    Datacenter-RoT, 8 in Secure-boot) (ST_RD_TIMEOUT with no output, AXI_RD TIMEOUT, RD_QUAR
+    while the response is out, the ID not reused, every other job ST_OK);
   - ``HceRasScrubTest``: a one-bit write injection into a descriptor kept idle in the
     prefetch buffer, found, counted once and written back by the scrubber before its
     dispatch;

@@ -44,7 +44,6 @@ KNOWN_FAILURES = {
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
-    ("ras", "HceRasRdTimeoutTest", DC, None): "ras-rd-timeout",
     # Engine and dispatcher
     # Resets and errors
 }

@@ -1,8 +1,16 @@
 """Read responses that come late: the read DMA's response time-out.
 
-TIMEOUT_CTRL is set to RD_LIMIT = 8 ticks of 2^4 aclk cycles (112 to 128 cycles after the
-last sign of the burst). The RAS unit microarchitecture ("Response time-outs", "Quarantine")
-and the programming guide ("Errors, isolation and recovery") give what is checked:
+TIMEOUT_CTRL is set to RD_LIMIT ticks of 2^4 aclk cycles. A burst's count starts at its own
+AR handshake and restarts only at its own R beats (RAS unit microarchitecture, "Response
+time-outs"), so a burst whose first beat waits behind other bursts' beats on the R channel
+counts all that time. AXI4 lets a subordinate return bursts of different IDs in any order
+(AMBA AXI and ACE Protocol Specification, "Transaction Identifiers and Ordering"), which
+gives no bound on that wait; this test has the memory serve the ready bursts oldest first, so
+that a burst's first beat comes at most the memory latency plus 16 beats of every other burst
+in flight after its AR handshake, and RD_LIMIT is the smallest limit of at least 8 ticks whose
+time-out (RD_LIMIT - 1 ticks at the least) is two ticks past that bound. The RAS unit
+microarchitecture ("Response time-outs", "Quarantine") and the programming guide ("Errors,
+isolation and recovery") give what is checked:
 
 * the source read of one job on one queue is held for 3,000 cycles: that job ends
   ST_RD_TIMEOUT with 0 output bytes and the detail {AXI_RD, TIMEOUT, queue, job_valid,
@@ -25,9 +33,12 @@ import hce_queue_model as qm
 import hce_ras_model as rm
 from hce_ras_test_base import HceRasTestBase, LOG_SETTLE_CYCLES
 
-RD_LIMIT = 8
+RD_LIMIT_MIN = 8
 WR_LIMIT = 0xFF
 PRESCALE = 4
+BURST_BEATS_MAX = 16       # beats of a read burst at most (read DMA microarchitecture)
+R_PIPE_CYCLES = 2          # memory model: a beat's way from its R source to the handshake
+MARGIN_TICKS = 2
 LATE_CYCLES = 3000
 MAX_READ_ID = 15
 
@@ -92,10 +103,23 @@ class HceRasRdTimeoutTest(HceRasTestBase):
         await env.driver.wait_all()
         self.case_done("timeout_rd_late")
 
+    def _rd_limit(self):
+        """The smallest RD_LIMIT of at least RD_LIMIT_MIN ticks whose earliest time-out comes
+        MARGIN_TICKS ticks after the latest first beat of a burst served oldest first."""
+        env = self.env
+        wait = (env.rd.latency[1] + R_PIPE_CYCLES
+                + (env.cfg.rd_outstanding - 1) * BURST_BEATS_MAX)
+        tick = 1 << PRESCALE
+        return max(RD_LIMIT_MIN, -(-wait // tick) + MARGIN_TICKS + 1)
+
     async def body(self):
         env = self.env
         await self.start()
-        await self.wr("TIMEOUT_CTRL", RD_LIMIT | WR_LIMIT << 8 | PRESCALE << 16)
+        # Ready bursts oldest first: the bound on a burst's first beat that _rd_limit uses.
+        env.rd.reorder = False
+        rd_limit = self._rd_limit()
+        self.report(f"RD_LIMIT {rd_limit} ticks of {1 << PRESCALE} aclk cycles")
+        await self.wr("TIMEOUT_CTRL", rd_limit | WR_LIMIT << 8 | PRESCALE << 16)
         await self._source_late(env.rng.randrange(env.cfg.num_queues))
         await self.wr("TIMEOUT_CTRL", rm.reg_reset(next(f for n, _, f in rm.RAS_REGS
                                                         if n == "TIMEOUT_CTRL")))

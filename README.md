@@ -355,11 +355,6 @@ RAS unit (doc/ras.rst):
   slot and the error address carried to the retire path are not built.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
   OVF_COUNT.
-- `ras-rd-timeout`: `HceRasRdTimeoutTest` (`grp_ras`) fails at Datacenter-RoT seed 1 (`make
-  test-full`): besides the one data read whose response the test withholds (one AXI_RD time-out
-  expected), queue 5's descriptor fetch times out too (an AXI_DESC record, AXI_CNT 2, its two
-  jobs `ST_DESC_TIMEOUT`); seen with the read DMA's request slices, which move every read two
-  cycles; not analysed (the test's stall window or the design's per-burst time-out).
 - `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) fails: read DMA events
   name no job (a descriptor read with SLVERR is logged with job_valid 0), and a later case does not
   finish within the simulation's budget of 540,000 aclk cycles (not analysed).
