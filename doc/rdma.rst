@@ -504,10 +504,6 @@ Not built
 
 * No testbench of the read DMA alone is in the project; the development harness above is not
   part of it. The top-level tests do not bind this unit's checker.
-* Response time-outs are built (next section) for data reads; a descriptor fetch that times
-  out reaches the queue manager as a poisoned beat with ``ST_RD_TIMEOUT``, which its landing
-  code (two bits: OK, SLVERR, DECERR, ECC) takes as ECC, so the descriptor ends
-  ``ST_ECC_RDBUF``, not ``ST_DESC_TIMEOUT``, until the landing code is widened.
 * The RAS events carry no job identity (``job_valid`` = 0) and the completion record's detail of
   a read error has no address (the log record has it).
 * No QoS or priority between clients beyond round-robin; no early ``RREADY`` throttling.
