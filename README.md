@@ -221,7 +221,7 @@ measured again on this revision.
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error | 9 / 3 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot) |
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 95.6 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user | 26 aclk (measured on an earlier revision) | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
-| Top-level model speed, aclk cycles per CPU second with every checker bound (`top_aclk_cycles_per_cpu_s`), Secure-boot / Datacenter-RoT | 9,520 / 612 (Datacenter-RoT measured on an earlier revision) | none | `make test` (dv/top, `HceSimSpeedTest`, Secure-boot; Datacenter-RoT by `make test-full`) |
+| Top-level model speed, aclk cycles per CPU second with every checker bound (`top_aclk_cycles_per_cpu_s`), Secure-boot / Datacenter-RoT | 9,520 / 3,159 | none | `make test` (dv/top, `HceSimSpeedTest`, Secure-boot; Datacenter-RoT by `make test-full`, seed 1) |
 | `.ci/run` on a clean clone, HOME unset, 8 cores shared with two synthesis runs, ccache holding the builds | passed in 5 min 55 s; `make test` 5 min 46 s (603 passed, 12 expected failures) | aim: 10 minutes | `.ci/run` |
 | Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (measured on an earlier revision) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s (measured on an earlier revision) | none | `make lint-verilator` (run with `--stats`) |
@@ -257,7 +257,7 @@ Chain and tree sequencer (doc/seq.rst):
   (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
 - `seq-abort`: `HceSeqAbortTest` (`grp_seq`) is slow, not hung: it passes at Secure-boot, and at
   Datacenter-RoT it needs more aclk cycles than the simulation's budget and ends by the watchdog
-  (run by `make test-full`, not run on this revision).
+  (run by `make test-full`).
 - `seq-abort-headers`: `HceChainAbortTest` (`grp_chain`) and `HceTreeAbortTest` (`grp_tree`) fail at
   Secure-boot: each waits for its SHA-512 and SHA-256 jobs to show their headers at the engines
   before the abort, which one core never does (a SHA-512 chain or tree takes the whole core), and
@@ -466,8 +466,10 @@ Timing, area and flow:
   not been seen to fire on one.
 - With ccache off `make test` took 20 min 48 s on an earlier revision (the suite's CPU alone needs
   over 16 minutes of 8 cores), over the ten-minute aim; the 2-core figure (aim: 40 minutes) is not
-  measured. `make test-full` (about 330 simulations) is not run on this revision, so its
-  expected-failure entries for Datacenter-RoT and seeds 2 and 3 may be incomplete.
+  measured. `make test-full` ran at seed 1 only (`HCE_SEED=1`, both configurations: 736 passed,
+  26 expected failures, and `HceRasRdTimeoutTest` at Datacenter-RoT failed, whose test was
+  corrected since and passes alone); seeds 2 and 3 are not run, so their entries may be
+  incomplete.
 - The boundary acceptance (every length within 9 bytes of every block or rate boundary up to 8 KiB,
   every mode, all queues under backpressure) is enumerated in 277 / 554 slices, but only slice 0
   runs in `make test` and slices 0 to 2 in `make test-full`: the whole set, about 20 CPU-hours, runs
