@@ -9,6 +9,7 @@ dv/assert/hce_engine_int_bind.sv
 dv/assert/hce_core_chk.sv
 dv/assert/hce_core_bind.sv
 dv/assert/hce_pad_chk.sv
+dv/assert/hce_pad_wcnt_chk.sv
 dv/assert/hce_pad_seq_chk.sv
 dv/assert/hce_pad_bind.sv
 dv/assert/hce_seq_chk.sv

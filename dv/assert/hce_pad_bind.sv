@@ -58,22 +58,17 @@ bind hce_pad_seq hce_pad_seq_chk u_hce_pad_seq_chk (
     .sqz_lane        (sqz_sel)
 );
 
-// The block framer's chunked word count: the SHA-2 length field is never offered while the
-// count's upper bits still have a carry to take, and no carry into them is made while one is
-// pending (the low chunk is zero after a carry). Each rule says two flags are never high
-// together, which the common cells' at-most-one-bit checker states.
-bind hce_pad_frame hce_onehot_chk #(
-    .N(2)
-) u_wcnt_len_settled_chk (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .sel_i ({out_valid_o && fr_len_word, fr_wcnt_cy_q})
-);
-
-bind hce_pad_frame hce_onehot_chk #(
-    .N(2)
-) u_wcnt_carry_single_chk (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .sel_i ({fr_wcnt_cy_d, fr_wcnt_cy_q})
+// The block framer's chunked word count: exact in every cycle (hce_pad_wcnt_chk).
+bind hce_pad_frame hce_pad_wcnt_chk #(
+    .CountW(BASE_W),
+    .LoW   (WcntLoW),
+    .Chunks(WcntChunks),
+    .ChunkW(WcntChunkW)
+) u_wcnt_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .load_i (pass_start_i),
+    .word_i (fr_wcnt_word),
+    .count_i(fr_wcnt_q),
+    .ones_i (fr_wcnt_ones_q)
 );

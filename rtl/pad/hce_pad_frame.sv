@@ -5,7 +5,7 @@
 // after the last byte, zeros, and either the SHA-2 length field in the last one or two words
 // (FIPS 180-4 section 5.1; a new block when the field does not fit) or the final 1 of pad10*1
 // in bit 7 of the block's last byte (FIPS 202 section 5.1). The length field is the pass's bit
-// count: a registered count of full words (two chunks, the high one a cycle behind) and the
+// count: a registered count of full words (chunked, exact in every cycle) and the
 // final word's bytes, zero-extended to 64 or 128 bits. SHA-2 words are byte-reversed (big-endian);
 // Keccak lanes pass in stream (little-endian) order. A session pass (cfg_i.nopad) has no
 // padding: its whole blocks go to the core, msg_last on the last of them, and the words of
@@ -318,33 +318,39 @@ module hce_pad_frame
   end
 
   // SHA-2 length: full words counted one at a time, the final partial word's bytes kept apart.
-  // The word count (BASE_W, 122 bits) is split: a counted word increments the low chunk
-  // (WcntLoW bits) and, when the low chunk was all ones, sets a carry register; the bits above
-  // take that carry in the next cycle, as two halves with a carry select (the upper half's
-  // increment and the lower half's all-ones flag are built side by side from the registers).
-  // So no single-cycle path runs through more than one half of the upper bits. A carry never
-  // meets another: after a carry the low chunk is zero, so the next counted word does not carry.
-  // The length field is read only in FR_TAIL, at least two cycles after the last counted word:
-  // a full word with the pad marker is followed by FR_PADB, and a last full word without it by
-  // the pad-marked word of 0 to 7 bytes in FR_DATA. So the upper bits have taken the last carry
-  // when the field is read (asserted by checkers bound to the framer). The low chunk is small so
-  // that every pass of more than 2^WcntLoW words makes carries.
+  // The word count (BASE_W, 122 bits) is a low chunk (WcntLoW bits) and WcntChunks chunks above
+  // it of WcntChunkW bits each, so that no single-cycle path runs through more than one chunk:
+  // a counted word increments the low chunk, and chunk k takes a carry in the same cycle when
+  // the low chunk and every chunk below k are all ones. The chunks' all-ones flags are
+  // registers (fr_wcnt_ones_q), one cycle behind the count, which is exact where they are
+  // used: a carry needs the low chunk all ones, and after a carry the low chunk is zero, so no
+  // carry follows a change of a chunk in the next cycle; after a pass start's load the flags
+  // are taken from the loaded value. The count is therefore exact in every cycle. The low chunk
+  // is small so that passes of more than 2^WcntLoW words make carries in simulation.
   localparam int unsigned WcntLoW = 6;  // bits of the low chunk: a carry every 64 words
-  localparam int unsigned WcntHiW = BASE_W - WcntLoW;  // bits above the low chunk
-  localparam int unsigned WcntHalfW = WcntHiW / 2;  // bits of each half of them
+  localparam int unsigned WcntChunks = 4;  // chunks above the low chunk
+  localparam int unsigned WcntChunkW = (BASE_W - WcntLoW) / WcntChunks;  // bits of each
 
-  if (2 * WcntHalfW != WcntHiW) begin : gen_wcnt_check
-    $error("hce_pad_frame: the word count bits above the low chunk must split into halves");
+  if (WcntLoW + WcntChunks * WcntChunkW != BASE_W) begin : gen_wcnt_check
+    $error("hce_pad_frame: the word count above the low chunk must split into equal chunks");
   end
 
-  logic [  WcntLoW-1:0] fr_wcnt_lo_inc;  // low chunk plus one
-  logic                 fr_wcnt_lo_ones;  // low chunk all ones: a count carries out of it
-  logic [WcntHalfW-1:0] fr_wcnt_h0_inc;  // lower half of the upper bits plus one
-  logic                 fr_wcnt_h0_ones;  // ... all ones: a carry reaches the upper half
-  logic [WcntHalfW-1:0] fr_wcnt_h1_inc;  // upper half plus one
-  logic [  WcntHiW-1:0] fr_wcnt_hi_inc;  // the bits above the low chunk plus one
-  logic                 fr_wcnt_cy_q;  // the upper bits take the low chunk's carry this cycle
-  logic                 fr_wcnt_cy_d;
+  typedef logic [WcntChunks-1:0][WcntChunkW-1:0] wcnt_hi_t;  // the chunks above the low chunk
+  typedef logic [WcntChunks-2:0][WcntChunkW-1:0] wcnt_base_t;  // ... below the top one
+
+  logic fr_wcnt_word;  // a full word is counted this cycle
+  logic [WcntLoW-1:0] fr_wcnt_lo_inc;  // low chunk plus one
+  logic fr_wcnt_lo_ones;  // low chunk all ones
+  wcnt_hi_t fr_wcnt_hi_q;  // the chunks above the low chunk
+  logic [WcntChunks-1:0][WcntChunkW-1:0] fr_wcnt_hi_inc;  // ... each plus one
+  wcnt_base_t fr_wcnt_base_hi;  // ... below the top, as loaded
+  logic [WcntChunks-1:0] fr_wcnt_cy;  // chunks that take a carry this cycle
+  logic [WcntChunks-2:0] fr_wcnt_ones_q;  // chunks below the top all ones, a cycle ago
+  logic [WcntChunks-2:0] fr_wcnt_ones_d;
+
+  assign fr_wcnt_word    = fr_fire && (fr_state_q == FR_DATA) && (pk_cnt_i == CNT_WORD);
+  assign fr_wcnt_hi_q    = wcnt_hi_t'(fr_wcnt_q[BASE_W-1:WcntLoW]);
+  assign fr_wcnt_base_hi = wcnt_base_t'(cfg_i.len_base[BASE_W-WcntChunkW-1:WcntLoW]);
 
   hce_inc_prefix #(
       .Width(WcntLoW)
@@ -354,51 +360,51 @@ module hce_pad_frame
       .carry_o(fr_wcnt_lo_ones)
   );
 
-  hce_inc_prefix #(
-      .Width(WcntHalfW)
-  ) u_wcnt_h0_inc (
-      .a_i    (fr_wcnt_q[WcntLoW+:WcntHalfW]),
-      .sum_o  (fr_wcnt_h0_inc),
-      .carry_o(fr_wcnt_h0_ones)
-  );
+  for (genvar k = 0; k < WcntChunks; k++) begin : gen_wcnt_chunk
+    hce_inc_prefix #(
+        .Width(WcntChunkW)
+    ) u_inc (
+        .a_i    (fr_wcnt_hi_q[k]),
+        .sum_o  (fr_wcnt_hi_inc[k]),
+        // verilator lint_off PINCONNECTEMPTY
+        // carry out: the registered all-ones flag below stands in for it
+        .carry_o()
+        // verilator lint_on PINCONNECTEMPTY
+    );
 
-  hce_inc_prefix #(
-      .Width(WcntHalfW)
-  ) u_wcnt_h1_inc (
-      .a_i    (fr_wcnt_q[BASE_W-1-:WcntHalfW]),
-      .sum_o  (fr_wcnt_h1_inc),
-      // verilator lint_off PINCONNECTEMPTY
-      // carry out unused: the count wraps at 2^BASE_W words, past any pass
-      .carry_o()
-      // verilator lint_on PINCONNECTEMPTY
-  );
+    // Chunk k carries with the low chunk and every chunk below it all ones.
+    if (k == 0) begin : gen_first
+      assign fr_wcnt_cy[k] = fr_wcnt_word && fr_wcnt_lo_ones;
+    end else begin : gen_next
+      assign fr_wcnt_cy[k] = fr_wcnt_word && fr_wcnt_lo_ones && (fr_wcnt_ones_q[k-1:0] == '1);
+    end
 
-  assign fr_wcnt_hi_inc = {
-    fr_wcnt_h0_ones ? fr_wcnt_h1_inc : fr_wcnt_q[BASE_W-1-:WcntHalfW], fr_wcnt_h0_inc
-  };
+    // The top chunk's flag would carry into nothing: the count wraps past any pass.
+    if (k < WcntChunks - 1) begin : gen_ones
+      assign fr_wcnt_ones_d[k] = pass_start_i ? (fr_wcnt_base_hi[k] == '1) :
+                                                (fr_wcnt_hi_q[k] == '1);
+    end
+  end
 
   always_comb begin
-    fr_wcnt_d    = fr_wcnt_q;
-    fr_tailb_d   = fr_tailb_q;
-    fr_cnt_en    = 1'b0;
-    fr_wcnt_cy_d = 1'b0;
+    fr_wcnt_d  = fr_wcnt_q;
+    fr_tailb_d = fr_tailb_q;
+    fr_cnt_en  = 1'b0;
     if (pass_start_i) begin
       fr_wcnt_d  = cfg_i.len_base;
       fr_tailb_d = '0;
       fr_cnt_en  = 1'b1;
-    end else begin
-      if (fr_wcnt_cy_q) begin
-        fr_wcnt_d[BASE_W-1:WcntLoW] = fr_wcnt_hi_inc;
-        fr_cnt_en                   = 1'b1;
-      end
-      if (fr_fire && (fr_state_q == FR_DATA)) begin
-        fr_cnt_en = 1'b1;
-        if (pk_cnt_i == CNT_WORD) begin
-          fr_wcnt_d[WcntLoW-1:0] = fr_wcnt_lo_inc;
-          fr_wcnt_cy_d           = fr_wcnt_lo_ones;
-        end else begin
-          fr_tailb_d = pk_cnt_i[OFF_W-1:0];
+    end else if (fr_fire && (fr_state_q == FR_DATA)) begin
+      fr_cnt_en = 1'b1;
+      if (fr_wcnt_word) begin
+        fr_wcnt_d[WcntLoW-1:0] = fr_wcnt_lo_inc;
+        for (int unsigned k = 0; k < WcntChunks; k++) begin
+          if (fr_wcnt_cy[k]) begin
+            fr_wcnt_d[WcntLoW+k*WcntChunkW+:WcntChunkW] = fr_wcnt_hi_inc[k];
+          end
         end
+      end else begin
+        fr_tailb_d = pk_cnt_i[OFF_W-1:0];
       end
     end
   end
@@ -435,9 +441,9 @@ module hce_pad_frame
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fr_wcnt_cy_q <= 1'b0;
+      fr_wcnt_ones_q <= '0;
     end else begin
-      fr_wcnt_cy_q <= fr_wcnt_cy_d;
+      fr_wcnt_ones_q <= fr_wcnt_ones_d;
     end
   end
 
