@@ -40,8 +40,8 @@ hce_pad_lane.sv        One lane: segment sequencer, byte sources (stream, key, h
                        digest), stream tracking, lane status.
 hce_pad_pack.sv        Byte packer: chunks of 0 to 8 bytes in, 64-bit words out (two stages).
 hce_pad_frame.sv       Block framer: word index, fill, padding byte, length field or final bit
-                       (the 122-bit word count in a 6-bit low chunk and two upper halves
-                       that take its carry a cycle later), SHA-2 byte order.
+                       (the 122-bit word count in a 6-bit low chunk and four 29-bit
+                       chunks, exact every cycle), SHA-2 byte order.
 =====================  =========================================================================
 
 Block diagram
@@ -271,19 +271,17 @@ The length field is the pass's bit count: a count of full words (``BASE_W`` = 12
 that reaches the 128-bit field; a session's ``OP_FINAL`` loads it with the words before the
 pass) and the byte count of the final word, zero-extended to 64 or 128 bits.
 
-The word count is counted in two steps, so that no single-cycle path runs through all its bits:
-a full word increments the low chunk (6 bits) and, when the low chunk was all ones, sets a
-carry register; in the next cycle the upper 116 bits take that carry, as two 58-bit halves
-with a carry select (the upper half's increment and the lower half's all-ones flag are built
-side by side from the registers). A carry never meets another (after a carry the low chunk is
-zero), and the low chunk is small so that every pass of more than 64 words (512 bytes) makes
-carries. The count is read only for the length field, in the framer's tail state, and that is
-at least two cycles after the last counted word: a full word that carries the pad marker is
-followed by the word with the padding byte, and a last full word without it by the
-pad-marked word of 0 to 7 bytes. So a word cannot be counted and its length read in the same
-cycle, and the upper bits have taken the last carry when the field is read. Two bound checkers
-(``hce_onehot_chk`` on pairs of the framer's flags, ``dv/assert/hce_pad_bind.sv``) assert both
-rules: no length word offered while a carry is pending, no carry made while one is pending.
+The word count is a 6-bit low chunk and four 29-bit chunks above it, so that no single-cycle
+path runs through more than one chunk: a counted full word increments the low chunk, and
+chunk k takes a carry in the same cycle when the low chunk and every chunk below k are all
+ones. The chunks' all-ones flags are registers, one cycle behind the count, and exact where
+a carry uses them: a carry needs the low chunk all ones, and after a carry it is zero, so no
+carry follows a change of a chunk in the next cycle; a pass start's load sets the flags from
+the loaded value. The count is therefore exact in every cycle. The low chunk is small so that
+every pass of more than 64 words (512 bytes) makes carries in simulation; carries out of the
+29-bit chunks need 2^35 words and are covered by the checker's rules only
+(``hce_pad_wcnt_chk``, bound in ``dv/assert/hce_pad_bind.sv``: a counted word adds exactly one
+to the whole count; the flags equal the chunks wherever a carry uses them).
 
 Per-lane jobs and dual-lane mode
 --------------------------------
@@ -470,11 +468,10 @@ the lane choice and the offered word come from registers of the two units and no
 from the core's word take (its abort, zeroization and block-load inputs) back into them; no
 path runs from the readies into the lanes, which see only their buffer's not-full flag.
 
-The framer's SHA-2 word count (122 bits) is split into a 6-bit low chunk and two 58-bit halves
-that take the low chunk's registered carry in the next cycle ("Byte packer and framer"): the
-longest count path is one 58-bit increment and a select (the flat synthesis may map a wide
-incrementer as a chain of OR gates, so no increment spans the whole count). This split has not
-been timed by a flat synthesis (``make synth``) yet.
+The framer's SHA-2 word count (122 bits) is a 6-bit low chunk and four 29-bit chunks with
+registered all-ones flags ("Byte packer and framer"): the longest count path is one 29-bit
+increment and its enable (the flat synthesis may map a wide incrementer as a chain of OR
+gates, so no increment spans more than one chunk).
 
 A trial synthesis of ``hce_pad`` alone (stock OpenROAD flow synthesis, ASAP7 RVT, slow corner,
 no wire load, timed with OpenSTA at 2.5 ns with 20 % port delays) gave about 14,100 cells, a
@@ -485,15 +482,9 @@ the stream byte counter; ``dat_ready_o`` leaves 0.5 ns after its inputs). It is 
 Verification
 ------------
 
-With the chunked word count: the engine testbench (every test of ``dv/engine``, seed 1), the
-context store bench (``dv/ctx``), and the top-level groups ctx_smoke and ctx (Secure-boot seed
-1; ctx's ``HceCtxPrefixTest`` is the README's expected failure ``seq-xmss-prectx``) and basic,
-traffic, memory, boundary, errors, perf and pair_perf (Datacenter-RoT seed 1) passed with the
-word count rules bound. A copy with the upper bits' carry dropped failed ``test_eng_random``
-and ``test_eng_long`` (wrong SHA-2 digests of messages over 512 bytes), so those tests reach
-the carry. A trial synthesis of ``hce_pad_frame`` alone (stock flow, ASAP7 slow corner, 2.5 ns,
-20 % port delays; not a make target) gave a worst register-to-register slack of +1,745 ps
-(+1,705 ps before the split; 1,857 cells, 239 um2), both on the word count.
+The word count's low chunk carries in every test of messages over 512 bytes (the engine
+testbench's ``test_eng_random`` and ``test_eng_long`` give wrong SHA-2 digests when a carry is
+dropped), with ``hce_pad_wcnt_chk`` bound.
 
 The unit has no testbench of its own; it is verified in the engine testbench (``dv/engine``,
 DUT ``hce_engine``, see :doc:`testplan`), whose groups cover every mode, every length within 9
