@@ -482,9 +482,9 @@ the stream byte counter; ``dat_ready_o`` leaves 0.5 ns after its inputs). It is 
 Verification
 ------------
 
-The word count's low chunk carries in every test of messages over 512 bytes (the engine
-testbench's ``test_eng_random`` and ``test_eng_long`` give wrong SHA-2 digests when a carry is
-dropped), with ``hce_pad_wcnt_chk`` bound.
+The engine testbench's ``test_eng_random`` and ``test_eng_long`` hash messages over 512
+bytes, so their word counts carry out of the low chunk, with ``hce_pad_wcnt_chk`` bound; no
+mutant of the chunked count was run.
 
 The unit has no testbench of its own; it is verified in the engine testbench (``dv/engine``,
 DUT ``hce_engine``, see :doc:`testplan`), whose groups cover every mode, every length within 9
