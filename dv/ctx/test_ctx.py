@@ -64,7 +64,7 @@ def _sess_sources():
     srcs = hce_sim.read_filelist("rtl/core/engine.f", "rtl/ctx/ctx.f", "dv/assert/assert.f")
     for name in ("hce_engine_port_chk.sv", "hce_sqz_pack_chk.sv", "hce_engine_bind.sv",
                  "hce_core_chk.sv", "hce_core_bind.sv", "hce_pad_chk.sv", "hce_pad_seq_chk.sv",
-                 "hce_pad_bind.sv", "hce_ctx_chk.sv", "hce_ctx_eng_chk.sv",
+                 "hce_pad_wcnt_chk.sv", "hce_pad_bind.sv", "hce_ctx_chk.sv", "hce_ctx_eng_chk.sv",
                  "hce_ctx_bind.sv"):
         srcs.append(str(hce_sim.ROOT / "dv" / "assert" / name))
     srcs.append(str(hce_sim.ROOT / "dv" / "ctx" / "hce_sess_tb.sv"))

@@ -45,6 +45,7 @@ def _sources():
             str(ROOT / "dv" / "assert" / "hce_core_bind.sv"),
             str(ROOT / "dv" / "assert" / "hce_pad_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_pad_seq_chk.sv"),
+            str(ROOT / "dv" / "assert" / "hce_pad_wcnt_chk.sv"),
             str(ROOT / "dv" / "assert" / "hce_pad_bind.sv")]:
         if path not in srcs:
             srcs.append(path)
