@@ -234,8 +234,8 @@ measured again on this revision.
 | Read DMA alone, as above | Secure-boot +481.7 ps (+837.2), hold +48.4 ps, 4,299 flops, 25,526 cells, 3,948 um2 with 2 macros; Datacenter-RoT +348.2 ps (+523.0), hold +55.3 ps, 15,018 flops, 88,617 cells, 13,711 um2 with 6 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, as above | Secure-boot +867.7 ps (+867.7), hold +48.4 ps, 4,929 flops, 28,136 cells, 4,137 um2 with 2 macros; Datacenter-RoT +726.1 ps (+726.1), hold +48.4 ps, 15,794 flops, 92,659 cells, 15,893 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Completion writer alone, as above | Secure-boot +1,032.5 ps (+1,364.7), hold +97.4 ps, 1,553 flops, 8,785 cells, 1,196 um2; Datacenter-RoT +1,068.2 ps (+1,472.3), hold +90.9 ps, 451 flops, 2,588 cells, 363 um2 | 0 or more | `make synth-bus` |
-| Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks (measured on an earlier revision): worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +29 ps (under the +100 ps aim: the queue manager's dispatch pipeline into the dispatcher's input slice) / eclk +322 ps; hold +28 / +47 ps; crossings +1,554 / +520 / +1,355 ps; 502,069 cells, 66,988 um2 (budget 40,000 um2, not met), 12 RAM macros | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
-| Whole block, Datacenter-RoT, flat synthesis, as above (measured on an earlier revision) | aclk -171 ps (TNS -12,600 ps) / eclk -45 ps (TNS -143 ps), not met; hold +28 / +47 ps; crossings +1,650 / +442 / +1,355 ps; 1,648,340 cells, 227,540 um2, 48 RAM macros; about 1 h 22 min | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
+| Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk -7.8 ps (TNS -10 ps: the queue manager's SECDED decode through the dispatcher's descriptor check into its input slice), not met / eclk +446 ps; hold +28 / +47 ps; crossings +1,541 / +471 / +1,374 ps; 490,329 cells, 65,342 um2 (budget 40,000 um2, not met), 12 RAM macros; about 35 minutes | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
+| Whole block, Datacenter-RoT, flat synthesis, as above, of the revision before the framer's four-chunk word count (the rest as this revision) | aclk -136 ps (TNS -175,658 ps: the dispatcher window's candidate registers through the pick into them) / eclk -898 ps (TNS -44,327 ps: the framer's earlier two-half word count, replaced since), not met; hold +28 / +47 ps; crossings +1,631 / +408 / +1,374 ps; 1,596,777 cells, 219,453 um2, 48 RAM macros; about 1 h 20 min | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -412,21 +412,25 @@ Resets and errors:
   Datacenter-RoT (rings of 4 entries, `grp_iso_ring` with `HCE_RING_JOBS`) did not show it.
 
 Timing, area and flow:
-- The flat Datacenter-RoT synthesis of an earlier revision missed aclk by 171 ps (the dispatcher's
-  job register through the read DMA's command split into the slot table) and eclk by 45 ps (the
-  framer's 122-bit word count); the read DMA's request slice and the framer's chunked count cut
-  those paths, measured on the read DMA alone (`make synth-bus`) and on the framer alone by a trial
-  synthesis outside the make targets, not yet by a flat run. The same netlist's core paths into the
-  parity bits of bank lanes 20 and 16 and the precompute register (-40 / -21 / -20 / -9 ps) are not
-  changed: the core alone meets eclk (`make synth-core`), the flat netlist maps its adders and
-  parity trees as chains.
-- The Secure-boot flat synthesis (earlier revision) is 66,988 um2 against the area budget of 40,000
-  um2, and no area budget per unit is written.
-- Flat synthesis of Datacenter-RoT takes about 1 h 22 min (earlier revision), over the one-hour aim
-  per configuration of `make synth`.
-- The dispatcher's descriptor check follows the queue manager's SECDED decode in the same aclk
-  cycle: that path is Secure-boot's worst aclk path in the flat synthesis (+29 ps, earlier
-  revision), under the +100 ps aim; `make synth-disp` stands a 400 ps input delay in for the decode.
+- Flat synthesis (`make synth`) misses aclk in both configurations. Secure-boot, this revision:
+  -7.8 ps (TNS -10 ps) from the queue manager's SECDED decode of a descriptor beat through the
+  dispatcher's descriptor check into its input slice, in one aclk cycle (the same path was
+  +29 ps on an earlier netlist); a register stage there would cost the 64-byte latency a cycle,
+  and that latency is at its limit. Datacenter-RoT, the revision before the framer's four-chunk
+  word count: -136 ps (TNS -175,658 ps) through the dispatcher window's pick, from the window's
+  candidate registers into them, where the dispatcher alone meets +368 ps (`make synth-disp`):
+  the flat netlist maps that logic about 700 ps slower; not analysed further. The read DMA path
+  of an earlier netlist (-171 ps into the slot table) is cut by the splitters' request slices.
+- Flat Datacenter-RoT eclk: the framer's word count, mapped as a chain of OR gates in its
+  earlier forms (-45 ps as one 122-bit prefix increment, -898 ps as two 58-bit halves), is a
+  6-bit low chunk and four 29-bit chunks with registered all-ones flags, which the Secure-boot
+  flat run meets (eclk +446 ps); no Datacenter-RoT flat run of it was made. The core's paths
+  into bank lane parity bits (-40 / -21 / -20 / -9 ps in an earlier Datacenter-RoT netlist) are
+  not changed: the core alone meets eclk (`make synth-core`, +207.5 ps).
+- The Secure-boot flat synthesis is 65,342 um2 against the area budget of 40,000 um2 (not met),
+  and no area budget per unit is written.
+- Flat synthesis of Datacenter-RoT takes about 1 h 20 min, over the one-hour aim per
+  configuration of `make synth`.
 - The 64-byte latency is at its limit (320 of 320 aclk cycles, `make test`): the engine bridge's
   return slice and the read DMA's request slice on each of the job's two reads cost a cycle each,
   the completion record is not prepared while the digest is written, and the first W beat of the
