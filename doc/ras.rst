@@ -818,9 +818,13 @@ node stack cases of the floor never take their injection command), ``indep_ras``
   ``ctx_ecc`` (``HceCtxEccTest``), ``tree_ecc`` (``HceTreeEccTest``), ``rdma_status``,
   ``wr_timeout``, ``errors`` and ``memory``.
 
-Not covered: a read burst whose beats stop part-way (fill of the remaining beats), a
-descriptor fetch time-out, two time-outs with the quarantine room used up (STUCK), and a
-prefetch write-back dropped by a dispatch read or landing.
+* ``rd_quar`` (``HceRdQuarOneTest``, ``HceRdQuarRoomTest``): read bursts that stop after 0 or 1
+  beats (the poisoned fill of the rest, ST_RD_TIMEOUT), one slot and the whole quarantine room
+  of one client quarantined with jobs of other lanes and queues behind them, the late responses
+  dropped (RD_QUAR back to 0).
+
+Not covered: a descriptor fetch time-out, a time-out with the quarantine room used up (STUCK),
+and a prefetch write-back dropped by a dispatch read or landing.
 
 Not built yet
 -------------

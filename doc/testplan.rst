@@ -597,6 +597,41 @@ failure. ``par_idle_half`` is also written from :doc:`ras` ("Parity of the core'
 registers", "Acceptance per injection"), :doc:`core` ("Chaining update": loads are per half)
 and :doc:`seq` ("Tree reduction order").
 
+Read quarantine
+---------------
+
+Written from :doc:`ras` ("Response time-outs", "Quarantine"), :doc:`rdma` ("Reservation",
+"Response time-outs") and the programming model ("Response time-outs"), not from the RTL.
+Expected values come from the queue model, the RAS model's time-out model and hashlib.
+
+========================  ======================================================================
+Group: test               What it runs and checks
+========================  ======================================================================
+rd_quar:                  Both configurations. TIMEOUT_CTRL 0x0004_2828 (PRESCALE 4, RD_LIMIT
+tc_rd_quar_one            40), memory latency 10 to 30 cycles, ready bursts oldest first; queues
+                          0 and 1 with 32-entry rings. Queue 0: a SHA-256 job of 40 to 240
+                          bytes whose burst holding a random source byte returns 0 or 1 beats
+                          and stops, its late response held: ST_RD_TIMEOUT, detail AXI_RD
+                          TIMEOUT, RD_QUAR 1, STUCK 0. Queue 1, one SQ_TAIL write: SHA-512 of
+                          3,000 bytes and two SHA-256 of 2,000 bytes, all ST_OK with their
+                          digests while the slot stays quarantined; then the late response is
+                          released: RD_QUAR 0, one AXI_RD TIMEOUT log record, AXI_CNT, and
+                          random jobs on both queues right
+tc_rd_quar_room           the same set-up on two queues (three at Datacenter-RoT), memory
+                          latency 10 to 100 cycles: one SHA-256 job with NumSlots - NumClients
+                          of its bursts stopped after 0 or 1 beats (7 at Datacenter-RoT, 1 at
+                          Secure-boot: the whole quarantine room, one client): RD_QUAR at the
+                          room, STUCK 0; six batches of jobs behind it (four SHA-256 jobs for
+                          the lanes and a SHA-512 or SHA3-256 job per queue, 1,000 to 3,000
+                          bytes), all ST_OK; the release, one log record per time-out with
+                          different read IDs, jobs after it right
+========================  ======================================================================
+
+Status: on this design every ``rd_quar`` case fails at Secure-boot (seeds 1 to 3) and
+``tc_rd_quar_room`` at Datacenter-RoT (seeds 1 to 4), each ended by its wait's cycle bound with
+the read DMA issuing no AR (``rd-quar-hang``, README's known issues); ``tc_rd_quar_one`` passes
+at Datacenter-RoT (seeds 1 to 3).
+
 Memory model of the top-level tests
 -----------------------------------
 
@@ -611,6 +646,9 @@ buffer without the data. Every channel can stall in runs (READY low on AR, AW an
 gaps on R and B). ``env.set_latency(read=(N, N), write_resp=(N, N))`` with no backpressure is
 the specification's N-cycle memory: first read beat N cycles after the AR handshake, write
 response N cycles after the last W beat, no other stall.
+``hold_responses`` holds the bursts that touch an address range, by a number of cycles or
+until ``clear_holds``; a read hold may first let 0 or more beats through (at most all but the
+last), so that a burst stops part-way.
 
 Boundary lengths: the set that runs
 -----------------------------------

@@ -13,8 +13,10 @@ zero data. Protocol rules the design must keep (INCR bursts, full-width beats, a
 beats, no 4 KiB crossing, IDs 0 to 15, one burst per ID in flight, no more bursts in flight
 than the configuration allows) are checked on every request and recorded as errors.
 hold_responses() delays the bursts that read from a range by a number of cycles, or for ever (a
-response that never comes, for the response time-out tests); a held burst keeps its ID in
-flight, so the ID check above also finds an ID reused before the late response.
+response that never comes, for the response time-out tests); with `beats` given, a held burst
+first returns that many beats (at most all but its last) at its normal latency and holds only
+the rest (a burst that stops part-way). A held burst keeps its ID in flight, so the ID check
+above also finds an ID reused before the late response.
 """
 
 from collections import deque
@@ -60,7 +62,8 @@ class HceTbAxiRead(AxiRamRead):
         self.beat_addrs = deque()
         self._accept_cycles = deque()
         self._new_burst = Event()
-        self.holds = []               # (start, end, cycles or None) of held read ranges
+        self.holds = []               # (start, end, cycles or None, beats) of held ranges
+        self.held_bursts = 0          # bursts accepted that a hold delays
         self._tasks = []
         super().__init__(bus, clock, reset, reset_active_level=False, mem=mem.store)
         self.ar_channel.queue_occupancy_limit = 4
@@ -130,16 +133,25 @@ class HceTbAxiRead(AxiRamRead):
                 listener(addr, (length + 1) * self.byte_lanes - (addr % self.byte_lanes),
                          accepted)
             self.ids_in_flight.add(arid)
-            lat = self.rng.randint(*self.latency) + self._held_cycles(addr, length + 1)
+            ready = accepted + self.rng.randint(*self.latency) - R_PIPE_CYCLES
+            extra, first = self._held(addr, length + 1)
             beat_addr = addr & ~(self.byte_lanes - 1)
-            self.pending.append({"id": arid, "addr": beat_addr, "beats": length + 1, "sent": 0,
-                                 "ready": accepted + lat - R_PIPE_CYCLES})
+            burst = {"id": arid, "addr": beat_addr, "beats": length + 1, "sent": 0,
+                     "ready": ready + extra if first == 0 else ready, "held": extra > 0}
+            if extra:
+                self.held_bursts += 1
+            if first:
+                # Served up to `first` beats, then not ready again until `resume`.
+                burst["stop_at"] = first
+                burst["resume"] = ready + extra
+            self.pending.append(burst)
             self._new_burst.set()
 
-    def hold_responses(self, start, length, cycles=None):
+    def hold_responses(self, start, length, cycles=None, beats=0):
         """Hold the R beats of every burst that reads from [start, start + length) for
-        `cycles` more cycles, or for ever (None)."""
-        self.holds.append((start, start + length, cycles))
+        `cycles` more cycles, or for ever (None); with `beats`, the burst's first beats (at
+        most all but its last) come at the normal latency and only the rest are held."""
+        self.holds.append((start, start + length, cycles, beats))
 
     def clear_holds(self):
         """End every hold: a burst held for ever is served from now on."""
@@ -147,16 +159,27 @@ class HceTbAxiRead(AxiRamRead):
         now = HceTbClock.cycle()
         for b in self.pending:
             b["ready"] = min(b["ready"], now)
+            if "resume" in b:
+                b["resume"] = min(b["resume"], now)
         self._new_burst.set()
 
-    def _held_cycles(self, addr, beats):
+    def held_pending(self):
+        """Bursts that a hold delayed and whose last beat has not been sent yet."""
+        return sum(1 for b in self.pending if b["held"])
+
+    def _held(self, addr, beats):
+        """(extra cycles, beats served before the hold) of a burst; (0, 0) if not held."""
         lo = addr
         hi = (addr & ~(self.byte_lanes - 1)) + beats * self.byte_lanes
         extra = 0
-        for start, end, cycles in self.holds:
+        first = None
+        for start, end, cycles, before in self.holds:
             if start < hi and lo < end:
                 extra = max(extra, HOLD_FOR_EVER if cycles is None else cycles)
-        return extra
+                first = before if first is None else min(first, before)
+        if not extra:
+            return 0, 0
+        return extra, min(first, beats - 1)
 
     def _eligible(self, now):
         seen = set()
@@ -190,7 +213,12 @@ class HceTbAxiRead(AxiRamRead):
                     self.reordered += 1
                 current = pick
             await self._send_beat(current)
-            if current["sent"] == current["beats"]:
+            if current.get("stop_at") == current["sent"]:
+                # A burst that stops part-way: the rest of its beats wait for the hold.
+                del current["stop_at"]
+                current["ready"] = current.pop("resume")
+                current = None
+            elif current["sent"] == current["beats"]:
                 self.pending.remove(current)
                 self.ids_in_flight.discard(current["id"])
                 self.bursts_served += 1

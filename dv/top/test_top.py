@@ -143,6 +143,7 @@ GROUPS = [
     ("par_idle_half", BOTH),
     ("key_corr", BOTH),
     ("ctx_keyed_race", BOTH),
+    ("rd_quar", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
