@@ -597,12 +597,13 @@ failure. ``par_idle_half`` is also written from :doc:`ras` ("Parity of the core'
 registers", "Acceptance per injection"), :doc:`core` ("Chaining update": loads are per half)
 and :doc:`seq` ("Tree reduction order").
 
-Read quarantine
----------------
+Read quarantine and reused job identities
+-----------------------------------------
 
 Written from :doc:`ras` ("Response time-outs", "Quarantine"), :doc:`rdma` ("Reservation",
-"Response time-outs") and the programming model ("Response time-outs"), not from the RTL.
-Expected values come from the queue model, the RAS model's time-out model and hashlib.
+"Response time-outs"), :doc:`keys` ("Users", "Zeroization") and the programming model ("Rings
+and doorbells", "Response time-outs"), not from the RTL. Expected values come from the queue
+model, the RAS model's time-out model, hashlib, cryptography and pycryptodome.
 
 ========================  ======================================================================
 Group: test               What it runs and checks
@@ -625,12 +626,24 @@ tc_rd_quar_room           the same set-up on two queues (three at Datacenter-RoT
                           the lanes and a SHA-512 or SHA3-256 job per queue, 1,000 to 3,000
                           bytes), all ST_OK; the release, one log record per time-out with
                           different read IDs, jobs after it right
+key_retire_reuse:         Datacenter-RoT only (one engine at Secure-boot never runs two jobs of
+tc_key_retire_reuse       one identity at once). A 4-entry ring: an OP_MAC job A whose record's
+                          write response is held 4,000 cycles, three short jobs, long hash jobs
+                          on another queue until one runs on A's engine, and an OP_MAC job B on
+                          A's ring position (the same job identity) whose output response is
+                          held 9,000 cycles; once B's status has left its engine, ZEROIZE of
+                          the key slot: every job that used the key has its record before the
+                          done report; outputs against the queue model and the libraries; the
+                          test fails if no round had B at another engine than A's while A's
+                          record waited
 ========================  ======================================================================
 
 Status: on this design every ``rd_quar`` case fails at Secure-boot (seeds 1 to 3) and
 ``tc_rd_quar_room`` at Datacenter-RoT (seeds 1 to 4), each ended by its wait's cycle bound with
 the read DMA issuing no AR (``rd-quar-hang``, README's known issues); ``tc_rd_quar_one`` passes
-at Datacenter-RoT (seeds 1 to 3).
+at Datacenter-RoT (seeds 1 to 3). ``key_retire_reuse`` fails at seeds 1 to 3
+(``key-retire-reuse``): in three rounds of four at each seed the done report came 5,400 to
+8,600 aclk cycles before B's record.
 
 Memory model of the top-level tests
 -----------------------------------

@@ -279,6 +279,10 @@ class _QueueState:
     halted: bool = False
     last_err_status: int = 0
     outstanding: dict = field(default_factory=dict)   # sq_index -> HceExpected
+    # Descriptors written again at a ring position whose earlier descriptor has no record yet
+    # (the ring position is free once the engine has handed the earlier one on): sq_index ->
+    # [HceExpected] in submission order, behind outstanding[sq_index].
+    reused: dict = field(default_factory=dict)
     irq_pending: bool = False
 
     @property
@@ -325,17 +329,25 @@ class HceQueueModel:
         st = self.queues[q]
         return st.cq_base + CPL_BYTES * (index % st.cq_size)
 
-    def submit(self, q, desc):
-        """Software wrote desc at the queue's tail slot; returns the expectation for it."""
+    def submit(self, q, desc, reuse=False):
+        """Software wrote desc at the queue's tail slot; returns the expectation for it.
+
+        reuse: software found the slot free by SQ_HEAD (the engine has handed its earlier
+        descriptor on), which may still have no record: the two share the job identity
+        (queue, sq_index), and their records are told apart by tag (programming model,
+        "Rings and doorbells"). Without it the slot must have no descriptor in flight."""
         st = self.queues[q]
         index = st.sq_tail
-        if len(st.outstanding) >= st.sq_size - 1:
+        if not reuse and len(st.outstanding) >= st.sq_size - 1:
             raise RuntimeError(f"queue {q}: submission ring full")
-        if index in st.outstanding:
+        if index in st.outstanding and not reuse:
             raise RuntimeError(f"queue {q}: slot {index} still holds a descriptor without a "
                                f"completion record")
         exp = self.predict(q, index, desc)
-        st.outstanding[index] = exp
+        if index in st.outstanding:
+            st.reused.setdefault(index, []).append(exp)
+        else:
+            st.outstanding[index] = exp
         st.sq_tail = (index + 1) % st.sq_size
         return exp
 
@@ -465,6 +477,15 @@ class HceQueueModel:
         if rec.queue != q:
             errors.append(f"queue field {rec.queue}, expected {q}")
         exp = st.outstanding.pop(rec.sq_index, None)
+        later = st.reused.pop(rec.sq_index, [])
+        if later:
+            # Several descriptors in flight with this identity: the record's tag names it.
+            waiting = [exp] + later
+            exp = next((e for e in waiting if e.tag == rec.tag), waiting[0])
+            waiting.remove(exp)
+            st.outstanding[rec.sq_index] = waiting[0]
+            if waiting[1:]:
+                st.reused[rec.sq_index] = waiting[1:]
         if exp is None:
             errors.append(f"sq_index {rec.sq_index} has no outstanding descriptor (duplicate "
                           f"or spurious completion)")
@@ -540,7 +561,7 @@ class HceQueueModel:
         return dict(self.queues[q].outstanding)
 
     def all_done(self):
-        return all(not st.outstanding for st in self.queues)
+        return all(not st.outstanding and not st.reused for st in self.queues)
 
     # ---- halt-on-error and restart ----------------------------------------------------------
     def halt_at(self, q, sq_head):

@@ -70,6 +70,7 @@ class HceDigestScoreboard(uvm_component):
         self.mem = None
         self.keys = {}
         self.jobs = {}
+        self.reused = {}              # (queue, sq_index) -> [(desc, expected)] behind jobs[]
         self.errors = []
         self.checked = 0
         self.unchecked = 0
@@ -86,13 +87,27 @@ class HceDigestScoreboard(uvm_component):
         key = self.keys.get(desc.key_slot) if desc.opcode == _OP_MAC else None
         expected = independent_output(desc.opcode, desc.mode, msg, desc.out_len, n_str, s_str,
                                       key)
-        self.jobs[(q, index)] = (desc, expected)
+        if (q, index) in self.jobs:
+            # The ring position was reused before the earlier job's record (the queue model's
+            # `reuse`): its jobs are told apart by tag.
+            self.reused.setdefault((q, index), []).append((desc, expected))
+        else:
+            self.jobs[(q, index)] = (desc, expected)
 
     def forget_all(self):
         self.jobs.clear()
+        self.reused.clear()
 
     def check(self, q, rec, test_name):
         job = self.jobs.pop((q, rec.sq_index), None)
+        later = self.reused.pop((q, rec.sq_index), [])
+        if later:
+            waiting = [job] + later
+            job = next((j for j in waiting if j[0].tag == rec.tag), waiting[0])
+            waiting.remove(job)
+            self.jobs[(q, rec.sq_index)] = waiting[0]
+            if waiting[1:]:
+                self.reused[(q, rec.sq_index)] = waiting[1:]
         if job is None or rec.status != _ST_OK:
             return
         desc, expected = job

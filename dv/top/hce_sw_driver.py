@@ -67,6 +67,7 @@ class HceSwDriver:
         self.rings = {}
         self.progress = Event()
         self.records = []             # (cycle, queue, HceCompletion)
+        self.dst_keys = {}            # (queue, sq_index, tag) -> output write permission key
         self.errors = []
         self.err_seen = False
         self.test_name = "?"
@@ -120,19 +121,27 @@ class HceSwDriver:
         self.stop_head_updates()
         self.rings = {}
         self.mem.revoke_all()
+        self.dst_keys.clear()
         self.env.digest_sb.forget_all()
         self.err_seen = False
 
     # ---- submission -------------------------------------------------------------------------
-    def write_descriptor(self, q, desc):
-        """Write desc into queue q's next submission slot (no doorbell yet)."""
+    def write_descriptor(self, q, desc, reuse=False):
+        """Write desc into queue q's next submission slot (no doorbell yet). reuse: the slot
+        was found free by SQ_HEAD while its earlier descriptor may have no record yet (the
+        queue model's `reuse`)."""
         st = self.model.queues[q]
         index = st.sq_tail
         self.mem.write(self.model.sq_slot_addr(q, index), desc.pack())
         self.env.digest_sb.register(q, index, desc)
-        exp = self.model.submit(q, desc)
+        exp = self.model.submit(q, desc, reuse=reuse)
         if exp.write_range is not None:
-            self.mem.allow_write(("dst", q, index), exp.write_range[0], exp.write_range[1],
+            key = ("dst", q, index)
+            if reuse and key in self.mem.writable:
+                # The earlier job of this ring position still may write: a key of its own.
+                key = ("dst", q, index, desc.tag)
+            self.dst_keys[(q, index, desc.tag)] = key
+            self.mem.allow_write(key, exp.write_range[0], exp.write_range[1],
                                  f"q{q}[{index}] output")
         return exp
 
@@ -196,7 +205,10 @@ class HceSwDriver:
                                    f"{exp.desc.describe()}: output {got.hex()}, the queue "
                                    f"model expects {exp.output.hex()}")
         self.env.digest_sb.check(q, rec, self.test_name)
-        self.mem.revoke_write(("dst", q, rec.sq_index))
+        key = ("dst", q, rec.sq_index)
+        if exp is not None:
+            key = self.dst_keys.pop((q, rec.sq_index, exp.desc.tag), key)
+        self.mem.revoke_write(key)
         if rec.status != qm.ST_OK:
             self.err_seen = True
         self.records.append((cycle, q, rec))

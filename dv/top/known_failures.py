@@ -39,6 +39,7 @@ KNOWN_FAILURES = {
     ("ctx_abort_noblock", "HceCtxAbortNoblockSqueezeTest", DC, None): "ctx-abort-noblock-budget",
     # Key store and CSR periphery
     ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
+    ("key_retire_reuse", "HceKeyRetireReuseTest", DC, None): "key-retire-reuse",
     # RAS unit
     ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",

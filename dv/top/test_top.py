@@ -144,6 +144,7 @@ GROUPS = [
     ("key_corr", BOTH),
     ("ctx_keyed_race", BOTH),
     ("rd_quar", BOTH),
+    ("key_retire_reuse", (DC,)),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).

@@ -315,9 +315,11 @@ Context store and sessions (doc/ctx.rst):
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until the
   first job's completion record has been written (one user and one retiring register per engine);
-  the cost is not measured. A record whose job identity (queue, sq_index) a later descriptor reuses
-  before it is written (a ring smaller than the jobs in flight) may free the first job's retiring
-  register with the later record.
+  the cost is not measured.
+- `key-retire-reuse`: A zeroization's done report can come before the record of a job that used
+  the key when a later descriptor reuses that job identity (queue, sq_index) of a ring smaller than
+  the jobs in flight before the earlier record is written: the retiring registers are matched by
+  identity alone (`grp_key_retire_reuse`, Datacenter-RoT).
 - The word crossing cell (hce_cdc_hold) has no bench of its own: it runs with its checker in the
   top-level groups at the testbench's two clocks only. In the RAS crossings a disarm followed by a
   new ARM within one round trip arrives in eclk as the new command alone, which could fire
