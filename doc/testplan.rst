@@ -622,10 +622,10 @@ tc_rd_quar_room           the same set-up on two queues (three at Datacenter-RoT
                           latency 10 to 100 cycles: one SHA-256 job with NumSlots - NumClients
                           of its bursts stopped after 0 or 1 beats (7 at Datacenter-RoT, 1 at
                           Secure-boot: the whole quarantine room, one client): RD_QUAR at the
-                          room, STUCK 0; six batches of jobs behind it (four SHA-256 jobs for
-                          the lanes and a SHA-512 or SHA3-256 job per queue, 1,000 to 3,000
-                          bytes), all ST_OK; the release, one log record per time-out with
-                          different read IDs, jobs after it right
+                          room, STUCK 0; six batches (two at Secure-boot) of jobs behind it
+                          (four SHA-256 jobs for the lanes and a SHA-512 or SHA3-256 job per
+                          queue, 1,000 to 3,000 bytes), all ST_OK; the release, one log record
+                          per time-out with different read IDs, jobs after it right
 key_retire_reuse:         Datacenter-RoT only (one engine at Secure-boot never runs two jobs of
 tc_key_retire_reuse       one identity at once). A 4-entry ring: an OP_MAC job A whose record's
                           write response is held 4,000 cycles, three short jobs, long hash jobs

@@ -8,11 +8,12 @@ quarantined" is the first to set STUCK; the read DMA's reservation gives every c
 ("Reservation"). On queues qa, qb (and qc where the configuration has more than two queues),
 32-entry rings, memory latency 10 to 100 cycles:
 
-1. qa: one SHA-256 job (one lane's client) of 2 to 4 bursts more than the room; the bursts of
-   `room` random windows of its source each return 0 or 1 beats and then stop, their late
-   responses held back. The job ends ST_RD_TIMEOUT; TIMEOUT_STATUS.RD_QUAR reads the room and
-   STUCK 0;
-2. behind it, while those slots stay quarantined, six batches one after the other, each of:
+1. qa: one SHA-256 job (one lane's client) of room + 2 to room + 4 bursts' worth of bytes
+   (16 beats each), so room + 2 to room + 5 bursts; the bursts of `room` random windows of its
+   source each return 0 or 1 beats and then stop, their late responses held back. The job
+   ends ST_RD_TIMEOUT; TIMEOUT_STATUS.RD_QUAR reads the room and STUCK 0;
+2. behind it, while those slots stay quarantined, six batches (two at Secure-boot) one after
+   the other, each of:
    on qa and qb four SHA-256 jobs (pairs for the two lanes of a core) and a SHA-512 or
    SHA3-256 job, on qc four SHA-256 jobs and a SHA-512 job, of 1,000 to 3,000 bytes in a
    random order, one SQ_TAIL write per queue. All complete ST_OK with their digests (the
@@ -27,8 +28,11 @@ from tc_rd_quar_base import MAX_IDLE, HceRdQuarBase
 
 BEHIND_LEN = (1000, 3000)
 # Batches of jobs behind the quarantine, each waited for before the next: each batch places
-# jobs on the lanes anew, next to the lane of the quarantined client among them.
-BATCHES = 6
+# jobs on the lanes anew, next to the lane of the quarantined client among them. Secure-boot's
+# one core takes about 15,000 aclk cycles a batch, and its one lane client pair meets the
+# quarantined client in every batch: two batches there.
+BATCHES_MULTI_CORE = 6
+BATCHES_ONE_CORE = 2
 
 
 class HceRdQuarRoomTest(HceRdQuarBase):
@@ -63,7 +67,8 @@ class HceRdQuarRoomTest(HceRdQuarBase):
         self.check_detail(exp, records)
         if env.rd.held_bursts != room:
             self.error(f"{env.rd.held_bursts} bursts held, expected {room}")
-        for batch in range(BATCHES):
+        batches = BATCHES_MULTI_CORE if env.cfg.num_cores > 1 else BATCHES_ONE_CORE
+        for batch in range(batches):
             exps = []
             for i, q in enumerate(queues):
                 third = qm.MODE_SHA512 if i == 2 else \
