@@ -549,10 +549,13 @@ Quarantine
   response arrives (its beats, or its B, are then dropped, and the slot and credit are freed), so a
   late response is never taken for a new burst (AMBA AXI and ACE Protocol Specification, chapter
   "Transaction Identifiers and Ordering"). The read buffer area of a quarantined slot is not used
-  either. At most ``NumSlots - NumClients`` read slots (7 in Datacenter-RoT, 1 in Secure-boot) and
+  either. At most ``NumSlots - NumClients`` read slots (7 in Datacenter-RoT, 1 in Secure-boot; and
+  at most the read DMA's ``NumOutstanding - 1``, which no shipped configuration reaches) and
   ``NumOutstanding - 1`` write slots (7, 1) may be quarantined, so that the read DMA's reservation
-  still gives every client a slot and one write slot stays usable: the block stays usable at lower
-  throughput. A time-out that finds no quarantine room sets RAS_CAUSE.AXI_STUCK and
+  still gives every client a slot and an AXI credit is left, and one write slot stays usable: the
+  block stays usable at lower throughput. The read DMA takes a quarantined slot out of its
+  client's reservation once the slot's items are drained (:doc:`rdma`, "Reservation and
+  quarantine"). A time-out that finds no quarantine room sets RAS_CAUSE.AXI_STUCK and
   TIMEOUT_STATUS.STUCK; the slot is then quarantined anyway and the block may stall; only a reset of
   the bus domain (with the interconnect) clears it. TIMEOUT_STATUS shows the quarantined slot
   counts.

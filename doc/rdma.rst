@@ -215,27 +215,42 @@ ID reuse
   after the buffer read of the old burst's last beat.
 
 Reservation
-  A client that holds no slot may take one whenever a slot is free; a client that holds slots
-  takes another only while more slots are free than there are clients holding none. A register
-  ``resv_spare_q`` keeps "free slots minus clients holding none"; it starts at
-  ``NumSlots - NumClients``, never goes below zero, and moves by at most one per cycle (a take by
-  a client that held slots lowers it; a free that leaves its client with slots raises it; the
-  other cases leave it). So every client can always get a slot. Without this rule a client whose
-  output is stalled could hold every slot while its consumer waits for another client's data (two
-  lanes of one paired core, say), and neither would ever move: a deadlock between credits and
-  slots. With it, a stalled client holds at most ``NumSlots - (NumClients - 1)`` slots and every
-  other client progresses at least one burst at a time.
-
+  A client holds a slot from its issue until the drain takes the slot's last item (a live slot).
+  A client that holds no live slot may take one whenever a slot is free; a client that holds live
+  slots takes another only while more slots are free than there are clients holding none. A
+  register ``resv_spare_q`` keeps "free slots minus clients holding no live slot"; it starts at
+  ``NumSlots - NumClients`` and moves by -2 to +1 per cycle (a returned credit raises it by one; a
+  take by a client that holds live slots lowers it by one, and so does the end of a client's only
+  live slot unless that client takes a slot in the same cycle). So every client can get a slot.
+  Without this rule a client whose output is stalled could hold every slot while its consumer
+  waits for another client's data (two lanes of one paired core, say), and neither would ever
+  move: a deadlock between credits and slots. With it, a stalled client holds at most
+  ``NumSlots - (NumClients - 1)`` slots and every other client progresses at least one burst at a
+  time.
+Reservation and quarantine
+  A timed-out slot ("Response time-outs" below) drains its missing beats as fill items like any
+  live slot. Once drained, a slot that is still quarantined is no longer held by its client: that
+  client holds no live slot if it has no other, and takes a slot as any client holding none does.
+  The slot is out of the pool until its late ``RLAST`` returns its credit. With up to
+  ``NumSlots - NumClients`` slots quarantined (the RAS unit's quarantine room) the pool keeps at
+  least one slot per client. When a slot leaves the pool while ``resv_spare_q`` is zero (the
+  other clients hold every extra slot), ``resv_spare_q`` falls below zero, by at most the slots
+  out of the pool: fewer slots may then be free than clients holding none, and such a client
+  waits for a slot to drain. While it is below zero, no client that holds a live slot takes
+  another, so each slot freed goes to a client holding none (round-robin between them) until the
+  extra slots have drained. The extra slots that stay full are those of a lane whose core waits
+  for the other lane's data; the descriptor fetch's stream is always taken and a lane's stream
+  waits only for its own core, so the slots freed reach the lane that the stalled one waits for.
 Reservation timing
   The slot table's free comes late in its cycle (after the drain's arbiter, the last-item and
-  quarantine selects), so the slot table registers it: the slot's busy flag clears in the cycle
-  of its last drain, and in the next cycle the registered free returns the slot's credit and names
-  the slot (``free_o``, ``free_slot_o``) to the reservation, which looks up the slot's client
-  (the slot's client register is rewritten only at the end of that cycle, if the slot is taken
-  again in it) and moves the held and spare counts. The credits and the counts take each free in
-  the same cycle, so ``resv_spare_q`` equals the free credits minus the clients holding none in
-  every cycle and the rule holds unchanged. Cost: a freed slot counts as a free credit one cycle
-  later than before (it may still be allocated in the next cycle when another credit is free).
+  quarantine selects), so it is registered before it moves a count: the slot's busy flag clears
+  in the cycle of its last drain, and in the next cycle the slot table's registered free returns
+  the slot's credit (``free_o``). In that same next cycle ``resv_end_client_q``, the drain's
+  one-hot free strobe registered (the client whose slot the drain ended, quarantined or not),
+  lowers that client's count. A live slot's credit and its client's count move in the same
+  cycle, so ``resv_spare_q`` equals the free credits minus the clients holding no live slot in
+  every cycle. Cost: a freed slot counts as a free credit one cycle later than it is drained (it
+  may still be allocated in the next cycle when another credit is free).
 
 Reorder by ID
 -------------
@@ -373,9 +388,11 @@ The paths that set ``aclk`` (2.0 ns) and how they are cut:
   registered head slot, the 9-way arbiter, and one-hot AND-OR terms to the buffer read address,
   the slot counters and the order FIFO pop.
 * Reservation and slot credits: the slot free (at the end of the drain path) is registered in
-  the slot table before the credit counter, the client lookup and the held and spare counts
-  (above, "Reservation timing"), so that the slot pointers, the drain arbiter, the free, the
-  lookup and the counts are not one path. Cost: a slot's credit returns one cycle later.
+  the slot table before the credit counter, and the drain's free strobe is registered before
+  the held and spare counts (above, "Reservation timing"), so that the slot pointers, the drain
+  arbiter, the free and the counts are not one path; the spare count's next value is one of
+  four computed from its register, selected by the issue grant. Cost: a slot's credit returns
+  one cycle later.
 * Realignment: split over three registers as above (rotation amount, rotated beat, merged beat).
 * SECDED: the RAM wrapper registers the RAM output and registers the decoded word (read latency
   2); the decode has a cycle of its own.
@@ -417,10 +434,13 @@ Assertions
   slot whose credit returns in that cycle) equal ``NumSlots``, AXI credits plus bursts in flight
   at most ``NumOutstanding``, a burst issued only with a slot credit into a free slot and an AR
   only with an AXI credit, a slot freed only when busy;
-* reservation: held slots per client plus free slots equal ``NumSlots``; free slots at least the
-  clients holding none, and a credit free whenever a client holds none; the spare register
-  equals their difference; a free is one-hot, comes with the credit's return, and is of a client
-  that holds a slot;
+* reservation: live slots held per client equal the slot table's busy slots that do not wait
+  for a quarantine (plus the ends not yet counted); the spare register equals the free slots
+  minus the clients holding no live slot, and is below zero by no more than the slots waiting
+  for a quarantine (plus a credit returning in that cycle); a client holding a live slot takes
+  another only while the spare register is above zero; a client holding no live slot may take a
+  slot whenever one is free; an end is one-hot and of a client that holds a live slot; a cover
+  point of a client holding none taking a slot while a drained slot waits for its quarantine;
 * one-hot selects: issue grant, drain grant, free strobe (and the free strobe is the granted
   client's);
 * the drain's room count (items in flight plus FIFO level at most ``OutDepth``), no write to a
@@ -434,6 +454,18 @@ SECDED RAM).
 
 What was run
 ------------
+
+With the reservation counting live slots and the quarantine room capped by the AXI credits,
+every checker of ``dv/assert/all.f`` bound: the top-level groups ras and wr_timeout in both
+configurations at seed 1 passed (ras's HceRasSummaryTest is an expected failure of the README's
+known issues), and grp_indep_ras_axi failed as its known issue says; a development reproduction
+(not part of the suite) of one quarantined burst at Secure-boot (RD_LIMIT 40 ticks of 16 cycles,
+jobs of 3,000 and 2,000 bytes on the other queue behind it) and of seven quarantined bursts of
+one lane at Datacenter-RoT (jobs on two lanes and on two other queues behind them): on the
+earlier counting both hung (no record for 60,000 cycles), with this one the jobs finished in
+about 5,400 cycles and the quarantine ended with the late responses; ``make lint`` (Verilator,
+slang, format) and ``make synth-bus`` of the read DMA in both configurations (README's measured
+results).
 
 With the splitters' request slices, every checker of ``dv/assert/all.f`` bound: the top-level
 groups perf, pair_perf, basic, traffic, memory, boundary, rdma_status and errors at
@@ -490,13 +522,15 @@ As the RAS unit microarchitecture specifies ("Response time-outs", "Quarantine")
   stream runs to its end as for an error response. Late beats of the burst are not written.
 * The slot stays allocated with its buffer area, AXI ID and AXI credit until the late RLAST
   arrives (quarantine); then it is freed in the next cycle without a drain free (one free per
-  cycle, for the slot credit counter and the client reservation). The reservation counts the
-  quarantined slot as still held by its client, so the rule that gives every client a slot is
-  unchanged.
+  cycle, for the slot credit counter). Once its items are drained, the reservation no longer
+  counts the quarantined slot as held by its client but as out of the pool, so that client can
+  take another slot ("Reservation and quarantine" above).
 * One RAS event per time-out (AXI_DESC or AXI_RD, class TIMEOUT, the AXI ID); the late RLAST
-  reports no AXI error. ``ras_rd_quar_o`` gives TIMEOUT_STATUS.RD_QUAR; a time-out that finds
-  NumSlots - NumClients slots quarantined gives ``ras_stuck_o`` (AXI_STUCK) and is quarantined
-  anyway.
+  reports no AXI error. ``ras_rd_quar_o`` gives TIMEOUT_STATUS.RD_QUAR. The quarantine room is
+  ``NumSlots - NumClients`` slots (7 in Datacenter-RoT, 1 in Secure-boot), and at most
+  ``NumOutstanding - 1`` so that an AXI credit is left (no shipped configuration is limited by
+  that); a time-out that finds the room used up gives ``ras_stuck_o`` (AXI_STUCK) and is
+  quarantined anyway.
 * While a slot is quarantined ``idle_o`` is 0 (a burst is on the bus).
 
 Not built

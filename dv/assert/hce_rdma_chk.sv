@@ -8,7 +8,8 @@
 // last, keep 0 only on a last beat, a last beat only for a job whose last command was taken)
 // and the poison status; inside: one-hot issue, drain and free selects, slot and AXI credits
 // within range and against the slot table, a slot taken only when free and freed only when
-// busy, the slot reservation count, the drain's room count and no FIFO overflow, and idle.
+// busy, the slot reservation counts (live slots per client, spare), a client holding no live
+// slot free to take one, the drain's room count and no FIFO overflow, and idle.
 // The outstanding-burst and ID model is kept here from the ports alone.
 // Input-only. Latency and handshakes: none.
 
@@ -72,10 +73,12 @@ module hce_rdma_chk #(
     input wire logic             [         NumSlots-1:0]                slot_busy,
     input wire logic             [         SlotCntW-1:0]                slot_credit_count,
     input wire logic             [          AxiCntW-1:0]                axi_credit_count,
+    input wire logic             [         NumSlots-1:0]                slot_quar_wait,
     input wire logic             [       NumClients-1:0][ SlotCntW-1:0] resv_held_q,
-    input wire logic             [         SlotCntW-1:0]                resv_spare_q,
+    input wire logic signed      [           SlotCntW:0]                resv_spare_q,
+    input wire logic             [       NumClients-1:0]                resv_iss_ok,
     input wire logic                                                    slots_free,
-    input wire logic             [       NumClients-1:0]                resv_free_client,
+    input wire logic             [       NumClients-1:0]                resv_end_client_q,
     // Internal: drain and packers
     input wire logic             [       NumClients-1:0]                drain_gnt,
     input wire logic                                                    drain_slots_adv,
@@ -336,14 +339,22 @@ module hce_rdma_chk #(
   else $error("free strobe %b not one-hot or not the granted client", drain_free_client);
 
   // -----------------------------------------------------------------------------------------------
-  // Slot reservation: held slots per client add up with the free slots, and the spare count is
-  // the free slots minus the clients holding none (so never below zero): a client holding none
-  // always finds a credit. A free is one-hot, with the credit's return, and of a client that
-  // holds a slot.
+  // Slot reservation. A client holds a live slot from its issue until the drain ends the slot
+  // (resv_end_client_q names that client one cycle later, when its count drops); a drained slot
+  // that waits for its quarantine to end (slot_quar_wait) is nobody's. So the counts add up
+  // with the slot table: live slots held are the busy slots not waiting, plus the ends not yet
+  // counted. The spare count is the free slots minus the clients holding no live slot; it goes
+  // below zero only by the slots taken out of the pool by quarantine (plus a credit returning
+  // in this cycle, which it counts one cycle later); a client holding a live slot takes another
+  // only from the spare; a client holding none may always take a free slot. An end is one-hot
+  // and of a client that holds a live slot.
   // -----------------------------------------------------------------------------------------------
   int unsigned                  chk_held_sum;
-  int unsigned                  chk_held_none;
-  logic        [NumClients-1:0] chk_held_zero;  // client holds no slot
+  int                           chk_held_none;
+  logic        [NumClients-1:0] chk_held_zero;  // client holds no live slot
+  int unsigned                  chk_live_count;  // busy slots not waiting for a quarantine
+  int                           chk_wait_count;  // drained slots waiting for a quarantine
+  int                           chk_spare;
 
   always_comb begin : held_sum
     chk_held_sum  = 0;
@@ -353,35 +364,61 @@ module hce_rdma_chk #(
       chk_held_none += 32'(resv_held_q[c] == '0);
       chk_held_zero[c] = (resv_held_q[c] == '0);
     end
+    chk_live_count = 32'($countones(resv_end_client_q));
+    chk_wait_count = 0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      chk_live_count += 32'(slot_busy[s] && !slot_quar_wait[s]);
+      chk_wait_count += 32'(slot_quar_wait[s]);
+    end
+    chk_spare = 32'(signed'(resv_spare_q));
   end
 
   a_resv_sum :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      chk_held_sum + 32'(slot_credit_count) == NumSlots)
+      chk_held_sum == chk_live_count && ((slot_quar_wait & ~slot_busy) == '0))
   else
     $error(
-        "slots held per client (%0d) and free (%0d) do not add up", chk_held_sum, slot_credit_count
+        "live slots held per client (%0d) disagree with the slot table (%0d)",
+        chk_held_sum,
+        chk_live_count
     );
   a_resv_spare :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      32'(slot_credit_count) >= chk_held_none &&
-      32'(resv_spare_q) == 32'(slot_credit_count) - chk_held_none)
+      chk_spare == 32'(slot_credit_count) - chk_held_none)
   else
     $error(
         "spare slots %0d, free %0d, clients holding none %0d",
-        resv_spare_q,
+        chk_spare,
         slot_credit_count,
         chk_held_none
     );
-  a_resv_none_credit :
+  a_resv_deficit :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      chk_held_none != 0 |-> slot_credit_count != '0)
-  else $error("%0d clients hold no slot and no slot is free", chk_held_none);
-  a_resv_free_held :
+      chk_spare + chk_wait_count + 32'(slots_free) >= 0)
+  else
+    $error("spare slots %0d below minus the %0d slots out of the pool", chk_spare, chk_wait_count);
+  a_resv_take :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      (iss_gnt & ~chk_held_zero) != '0 |-> chk_spare > 0)
+  else $error("client %b holding a live slot took another with no spare slot", iss_gnt);
+  a_resv_end_held :
   assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(
-      resv_free_client
-  ) && ((resv_free_client != '0) == slots_free) && ((resv_free_client & chk_held_zero) == '0))
-  else $error("reservation free of client %b, which holds no slot", resv_free_client);
+      resv_end_client_q
+  ) && ((resv_end_client_q & chk_held_zero) == '0))
+  else $error("slot end of client %b, which holds no live slot", resv_end_client_q);
+  for (genvar c = 0; c < NumClients; c++) begin : gen_resv
+    a_resv_none_issue :
+    assert property (@(posedge clk_i) disable iff (chk_off)
+        chk_held_zero[c] && slot_credit_count != '0 |-> resv_iss_ok[c])
+    else $error("client %0d holds no live slot, a slot is free, and it may not take it", c);
+  end
+  // Cover: a client holding no live slot takes one while a drained slot waits for its
+  // quarantine.
+  c_resv_quar_none :
+  cover property (@(posedge clk_i) disable iff (chk_off)
+      chk_wait_count != 0 && chk_held_none != 0 && iss_gnt_valid &&
+      ((iss_gnt & chk_held_zero) != '0));
+
   // -----------------------------------------------------------------------------------------------
   // Drain room and overflow
   // -----------------------------------------------------------------------------------------------

@@ -2,15 +2,16 @@
 //
 // Function: each client's commands are split into INCR bursts of at most 16 beats that never
 // cross a 4 KiB boundary (hce_rdma_split). The clients share burst issue by round-robin; a burst
-// takes one 16-beat read-buffer slot (a credit; AXI ID = slot; a client holding slots leaves one
-// free for each client holding none) and, unless it is a 0-byte close, one of NumOutstanding AXI
-// credits, returned with its RLAST (hce_rdma_slots). R beats are written into their slot by ID,
-// so responses of different IDs may return in any order. Each client drains its slots in issue
-// order (hce_rdma_drain, which also rotates each beat) into a packer that merges and packs its
-// bytes (hce_rdma_pack). SLVERR, DECERR and uncorrectable read-buffer ECC poison the beats.
+// takes one 16-beat read-buffer slot (a credit; AXI ID = slot; a client holding live slots
+// leaves one free for each client holding none) and, unless it is a 0-byte close, one of
+// NumOutstanding AXI credits, returned with its RLAST (hce_rdma_slots). R beats are written into
+// their slot by ID, so responses of different IDs may return in any order. Each client drains
+// its slots in issue order (hce_rdma_drain, which also rotates each beat) into a packer that
+// merges and packs its bytes (hce_rdma_pack). SLVERR, DECERR and uncorrectable read-buffer
+// words poison the beats.
 // A burst whose response stops for RD_LIMIT time-out ticks times out (hce_rdma_timeout): its
-// missing beats drain as beats poisoned with ST_RD_TIMEOUT, and its slot, AXI ID and AXI credit
-// stay quarantined until the late RLAST, whose beats are dropped.
+// missing beats drain as beats poisoned with ST_RD_TIMEOUT; its slot, AXI ID and AXI credit stay
+// quarantined, out of its client's reservation, until the late RLAST, whose beats are dropped.
 // The buffer has BufBytes / (16 * DataWidth / 8) slots.
 // Latency (aligned data): a command accepted in cycle t gives ARVALID in t + 2; an R beat
 // accepted in cycle u is at out_valid_o in u + 6 (unaligned data with more bytes to come: u + 7).
@@ -280,58 +281,92 @@ module hce_rdma #(
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Slot reservation. A client that holds no slot may take one whenever a slot is free; a client
-  // that holds slots takes another only while more slots are free than clients hold none
-  // (resv_spare_q: free slots minus clients holding none, never below 0). So every client can
-  // always get a slot, even when another client's output is stalled and its slots stay full:
-  // this breaks the deadlock where one lane of a paired core holds every slot while the core
-  // waits for the other lane's data.
-  // Timing: the slot free comes late in its cycle (the drain's grant, the last-item and
-  // quarantine selects), so the slot table registers it (slots_free, slots_free_slot name the
-  // slot freed in the cycle before) and returns its credit from that register; the freed slot's
-  // client is looked up, and the counts move, in that same later cycle. No path runs from the
-  // slot pointers through the drain arbiter, the client lookup and the issue grant into the
-  // counts or the credits in one cycle. The credits and the counts take a free in the same
-  // cycle, so the counts match the credits in every cycle and the rule holds unchanged; a freed
-  // slot counts as free (for every client) one cycle later than it is drained.
+  // Slot reservation. A client holds a slot from its issue until the drain takes the slot's last
+  // item (a live slot). A client that holds no live slot may take one whenever a slot is free; a
+  // client that holds live slots takes another only while more slots are free than clients hold
+  // none (resv_spare_q: free slots minus clients holding no live slot). So every client can get
+  // a slot even when another client's output is stalled and its slots stay full: this breaks
+  // the deadlock where one lane of a paired core holds every slot while the core waits for the
+  // other lane's data.
+  // Quarantine: a timed-out slot drains its missing beats as fill items like any live slot; once
+  // drained, a slot still quarantined is no longer its client's (that client may take a slot as
+  // a client holding none) and is out of the pool until its late RLAST returns its credit. The
+  // pool shrinks then, so the spare count can go below 0 (at most by the slots so taken out):
+  // while it is, no client that holds a live slot takes another, and the slots freed go to the
+  // clients holding none.
+  // Timing: the drain's end of a slot comes late in its cycle (the drain's grant, the last-item
+  // and quarantine selects), so the counts take it from registers: the slot table registers its
+  // free (slots_free: the credit returns), and resv_end_client_q the drained slot's client (the
+  // drain's one-hot free strobe). No path runs from the slot pointers through the drain arbiter
+  // and the issue grant into the counts or the credits in one cycle. A live slot's credit and
+  // its client's count move in the same cycle, so the counts match the credits in every cycle;
+  // a freed slot counts as free (for every client) one cycle later than it is drained.
   // -----------------------------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumClients-1:0]               drain_free_client;  // the drain ended a slot (checker)
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NumClients-1:0]               resv_free_client;  // a slot of this client was freed
-  logic [NumClients-1:0][SlotCntW-1:0] resv_held_q;  // slots held per client
-  logic [NumClients-1:0]               resv_none;  // client holds no slot
-  logic [NumClients-1:0]               resv_one;  // client holds exactly one slot
-  logic [  SlotCntW-1:0]               resv_spare_q;
-  logic [  SlotCntW-1:0]               resv_spare_d;
-  logic                                resv_spare_en;
+  localparam int unsigned SpareW = SlotCntW + 1;  // signed: free slots minus clients holding none
 
-  localparam logic [SlotCntW-1:0] SpareInit = SlotCntW'(NumSlots - NumClients);
+  logic [NumClients-1:0] drain_free_client;  // the drain ended a slot of the client
+  logic [NumClients-1:0] resv_end_client_q;  // that, registered: the count drops
+  logic slots_free;  // a slot's credit returns (freed last cycle)
+  logic [NumClients-1:0][SlotCntW-1:0] resv_held_q;  // live slots held per client
+  logic [NumClients-1:0] resv_none;  // client holds no live slot
+  logic [NumClients-1:0] resv_one;  // client holds exactly one live slot
+  logic signed [SpareW-1:0] resv_spare_q;
+  logic signed [SpareW-1:0] resv_spare_d;
+  logic resv_spare_pos;  // resv_spare_q above 0
+
+  localparam logic signed [SpareW-1:0] SpareInit = SpareW'(NumSlots - NumClients);
 
   always_comb begin : resv_flags
+    resv_spare_pos = (resv_spare_q > 0);
     for (int unsigned c = 0; c < NumClients; c++) begin
       resv_none[c]   = (resv_held_q[c] == '0);
       resv_one[c]    = (resv_held_q[c] == SlotCntW'(1'b1));
-      resv_iss_ok[c] = resv_none[c] ? slots_iss_avail : (resv_spare_q != '0);
+      resv_iss_ok[c] = resv_none[c] ? slots_iss_avail : resv_spare_pos;
     end
   end
 
-  // Spare count: a free raises it unless its client now holds none; a take lowers it unless
-  // its client held none (a take and a free of one client in one cycle cancel).
-  logic resv_spare_up;  // a free that leaves its client with slots
-  logic resv_spare_down;  // a take by a client that holds slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin : resv_end_reg
+    if (!rst_ni) begin
+      resv_end_client_q <= '0;
+    end else begin
+      resv_end_client_q <= drain_free_client;
+    end
+  end
+
+  // Spare count: a returned credit raises it; a take by a client that holds live slots lowers
+  // it, and so does the end of a client's only live slot unless that client takes a slot in
+  // the same cycle. The three come from different sources, so the step is -2 to +1; the
+  // candidates are computed from the register, the late grant only selects one.
+  logic resv_spare_up;  // a slot credit returns
+  logic resv_spare_take;  // a take by a client that holds live slots
+  logic resv_spare_end;  // a client's last live slot ended, and it takes none now
+  logic [1:0] resv_spare_down;  // 0 to 2 steps down
+  logic [2:0] resv_spare_step;  // {up, steps down}
+  logic signed [SpareW-1:0] resv_spare_inc;
+  logic signed [SpareW-1:0] resv_spare_dec;
+  logic signed [SpareW-1:0] resv_spare_dec2;
 
   always_comb begin : resv_spare_next
-    resv_spare_up = (resv_free_client != '0) && ((resv_free_client & ~iss_gnt & resv_one) == '0);
-    resv_spare_down = iss_gnt_valid && ((iss_gnt & ~resv_free_client & resv_none) == '0);
-    resv_spare_en = resv_spare_up != resv_spare_down;
-    resv_spare_d = resv_spare_up ? resv_spare_q + SlotCntW'(1'b1) : resv_spare_q - SlotCntW'(1'b1);
+    resv_spare_up   = slots_free;
+    resv_spare_take = (iss_gnt & ~resv_none) != '0;
+    resv_spare_end  = (resv_end_client_q & resv_one & ~iss_gnt) != '0;
+    resv_spare_down = 2'(resv_spare_take) + 2'(resv_spare_end);
+    resv_spare_step = {resv_spare_up, resv_spare_down};
+    resv_spare_inc  = resv_spare_q + SpareW'(1);
+    resv_spare_dec  = resv_spare_q - SpareW'(1);
+    resv_spare_dec2 = resv_spare_q - SpareW'(2);
+    unique case (resv_spare_step)
+      3'b001, 3'b110: resv_spare_d = resv_spare_dec;
+      3'b010:         resv_spare_d = resv_spare_dec2;
+      3'b100:         resv_spare_d = resv_spare_inc;
+      default:        resv_spare_d = resv_spare_q;
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : resv_spare_reg
     if (!rst_ni) begin
       resv_spare_q <= SpareInit;
-    end else if (resv_spare_en) begin
+    end else if (resv_spare_step != 3'b000) begin
       resv_spare_q <= resv_spare_d;
     end
   end
@@ -341,7 +376,7 @@ module hce_rdma #(
     logic give;
 
     assign take = iss_gnt[c];
-    assign give = resv_free_client[c];
+    assign give = resv_end_client_q[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : held_reg
       if (!rst_ni) begin
@@ -461,8 +496,9 @@ module hce_rdma #(
   logic [NumSlots-1:0] to_slot_tout;  // pulse: the slot's burst timed out
   logic [NumSlots-1:0] to_slot_quar;  // the slot is quarantined
   logic [NumSlots-1:0] slot_item_fill;
-  logic slots_free;  // a slot's credit returns (freed last cycle; its client's count drops)
-  logic [SlotW-1:0] slots_free_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumSlots-1:0] slot_quar_wait;  // drained, out of the pool until its late RLAST (checker)
+  /* verilator lint_on UNUSEDSIGNAL */
 
   hce_rdma_slots #(
       .DataWidth(DataWidth),
@@ -499,8 +535,8 @@ module hce_rdma #(
       .quar_i         (to_slot_quar),
       .item_fill_o    (slot_item_fill),
       .free_o         (slots_free),
-      .free_slot_o    (slots_free_slot),
-      .slot_busy_o    (slot_busy)
+      .slot_busy_o    (slot_busy),
+      .quar_wait_o    (slot_quar_wait)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -738,17 +774,10 @@ module hce_rdma #(
     end
   end
 
-  // The reservation's free (registered in the slot table): its client from the slot's client
-  // register, written at issue and not rewritten before the end of the cycle after the free.
-  always_comb begin : resv_free_lookup
-    for (int unsigned c = 0; c < NumClients; c++) begin
-      resv_free_client[c] = slots_free && (slot_client_q[slots_free_slot] == ClientW'(c));
-    end
-  end
-
   hce_rdma_timeout #(
-      .NumSlots  (NumSlots),
-      .NumClients(NumClients)
+      .NumSlots      (NumSlots),
+      .NumClients    (NumClients),
+      .NumOutstanding(NumOutstanding)
   ) u_timeout (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

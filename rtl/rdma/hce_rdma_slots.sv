@@ -7,16 +7,16 @@
 // job, one flush item. The drain advances a slot by one item per grant; the slot and its credit
 // are freed when its last item is drained (the buffer read of that beat is already issued, and
 // a reused slot is not written before its new burst's AR is sent). The free is registered: its
-// credit returns, and free_o and free_slot_o name it, in the next cycle, so that the credit
-// counter and the reservation counts do not follow the drain's grant path in one cycle.
+// credit returns (free_o) in the next cycle, so that the credit counter and the reservation
+// counts do not follow the drain's grant path in one cycle.
 // Response time-out: from a slot's time-out (tout_i) its beats not received are fill items
 // (item_fill_o: no buffer read, poisoned by the drain) and late beats are not written. A slot
 // still quarantined (quar_i) when its last item drains stays allocated, with its credit, until
-// the quarantine ends; it is then freed in the next cycle without a drain free (one free per
-// cycle, so the credit counter and the client's reservation count see one at a time).
+// the quarantine ends (quar_wait_o); it is then freed in the next cycle without a drain free
+// (one free per cycle, so the credit counter sees one at a time).
 // Latency: an R beat written in cycle t makes its item available in cycle t + 1; a slot freed in
 // cycle t can be allocated in cycle t + 1 (while another credit is free) and its credit counts
-// from cycle t + 2; free_o and free_slot_o show the free in cycle t + 1.
+// from cycle t + 2; free_o shows the free in cycle t + 1.
 // Handshakes: none (alloc_i, rbeat_i and adv_i are one-cycle strobes).
 
 `default_nettype none
@@ -69,9 +69,9 @@ module hce_rdma_slots #(
     input wire logic [NumSlots-1:0] quar_i,  // its late RLAST is not in yet
     output logic [NumSlots-1:0] item_fill_o,  // next item is a beat never received
     output logic free_o,  // a slot was freed last cycle; its credit returns now
-    output logic [SlotW-1:0] free_slot_o,  // that slot
     // Status
-    output logic [NumSlots-1:0] slot_busy_o  // slot allocated
+    output logic [NumSlots-1:0] slot_busy_o,  // slot allocated
+    output logic [NumSlots-1:0] quar_wait_o  // drained; allocated until its quarantine ends
 );
 
   import hce_pkg::*;
@@ -99,7 +99,6 @@ module hce_rdma_slots #(
   logic [NumSlots-1:0]               free_dec;  // one-hot of the slot freed this cycle
   logic                              free_any;
   logic                              free_q;  // free_any, registered: the credit returns
-  logic [   SlotW-1:0]               free_slot_q;  // that slot
 
   always_comb begin : alloc_pick
     alloc_slot_o = '0;
@@ -196,17 +195,8 @@ module hce_rdma_slots #(
     free_any = |free_dec;
   end
 
-  logic [SlotW-1:0] free_slot;
-
-  always_comb begin : free_index
-    free_slot = '0;
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      free_slot |= free_dec[s] ? SlotW'(s) : '0;
-    end
-  end
-
-  // The free, one cycle late: the credit counter and the client's reservation count take it
-  // from these registers (at most one free per cycle, so none is lost).
+  // The free, one cycle late: the credit counter takes it from this register (at most one free
+  // per cycle, so none is lost).
   always_ff @(posedge clk_i or negedge rst_ni) begin : free_reg
     if (!rst_ni) begin
       free_q <= 1'b0;
@@ -215,14 +205,7 @@ module hce_rdma_slots #(
     end
   end
 
-  always_ff @(posedge clk_i) begin : free_slot_reg
-    if (free_any) begin
-      free_slot_q <= free_slot;
-    end
-  end
-
-  assign free_o      = free_q;
-  assign free_slot_o = free_slot_q;
+  assign free_o = free_q;
 
   // -----------------------------------------------------------------------------------------------
   // Registers
@@ -285,6 +268,7 @@ module hce_rdma_slots #(
   end
 
   assign slot_busy_o = busy_q;
+  assign quar_wait_o = held_q;
 
 endmodule
 

@@ -8,8 +8,9 @@
 // slot is quarantined (quar_o[s]) until the late RLAST of its burst arrives, which frees it.
 // While quarantined the slot keeps its AXI ID and its AXI credit, so a late response is never
 // taken for a new burst. At most one slot times out per cycle (the lowest due one; the others
-// stay due). A time-out that finds NumSlots - NumClients slots quarantined already gives
-// stuck_o; the slot is quarantined anyway.
+// stay due). A time-out that finds the quarantine room used up gives stuck_o; the slot is
+// quarantined anyway. The room is NumSlots - NumClients slots, so that the slots left give
+// every client one, and at most NumOutstanding - 1, so that an AXI credit is left.
 // Latency: tout_o one cycle after the count reaches the limit; the event one cycle later.
 // Handshakes: none; every input is a single-cycle strobe or a level.
 
@@ -18,6 +19,7 @@
 module hce_rdma_timeout #(
     parameter int unsigned NumSlots = 16,  // read slots, 1..16
     parameter int unsigned NumClients = 9,  // clients of the read DMA
+    parameter int unsigned NumOutstanding = 16,  // AXI read credits
     // Derived: quarantined-slot count width
     localparam int unsigned QuarW = $clog2(NumSlots + 1)
 ) (
@@ -43,8 +45,11 @@ module hce_rdma_timeout #(
 
   import hce_pkg::*;
 
-  // Quarantine room that leaves every client a slot (doc: "Response time-outs", "Quarantine").
-  localparam int unsigned QuarMax = (NumSlots > NumClients) ? NumSlots - NumClients : 0;
+  // Quarantine room that leaves every client a slot and an AXI credit free (RAS unit
+  // microarchitecture, "Response time-outs", "Quarantine").
+  localparam int unsigned QuarSlots = (NumSlots > NumClients) ? NumSlots - NumClients : 0;
+  localparam int unsigned QuarAxi = (NumOutstanding > 1) ? NumOutstanding - 1 : 0;
+  localparam int unsigned QuarMax = (QuarSlots < QuarAxi) ? QuarSlots : QuarAxi;
 
   if (NumSlots < 1 || NumSlots > 16) begin : gen_bad_slots
     $error("hce_rdma_timeout: NumSlots must be 1 to 16");
