@@ -45,8 +45,6 @@ KNOWN_FAILURES = {
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
-    ("rd_quar", "HceRdQuarOneTest", SB, None): "rd-quar-hang",
-    ("rd_quar", "HceRdQuarRoomTest", None, None): "rd-quar-hang",
     # Engine and dispatcher
     # Resets and errors
 }

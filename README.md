@@ -356,10 +356,6 @@ RAS unit (doc/ras.rst):
   slot and the error address carried to the retire path are not built.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
   OVF_COUNT.
-- `rd-quar-hang`: The read DMA's reservation counts a quarantined read slot as held by its client,
-  so that client gets no new slot while other clients hold the spare ones and wait for its data:
-  one quarantined burst hangs Secure-boot (`grp_rd_quar`, both cases) and seven of one client hang
-  `HceRdQuarRoomTest` at Datacenter-RoT (seeds 1 to 4).
 - `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) fails: read DMA events
   name no job (a descriptor read with SLVERR is logged with job_valid 0), and a later case does not
   finish within the simulation's budget of 540,000 aclk cycles (not analysed).
