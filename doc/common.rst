@@ -505,6 +505,16 @@ hce_fifo_sync       queue model, level, flags, clr_i, throughput;    Depth 2, 3,
 hce_arb_rr          round-robin model, one-hot, no grant without     N 1, 2, 3, 5, 8, 16
                     request, fairness within N acks
 hce_arb_wrr         weighted model, runs of exactly the weight       N 2, 3, 5
+(cc_arb_wrr)        (weights constant between resets).               (WeightW 4, 8, 8)
+                    cc_arb_wrr_weight: weights written during        N 2, 8 with WeightW 8
+                    turns under random requests and acks (the        (the queue arbiter's),
+                    holder's weight lowered below, to and above      N 3 with WeightW 2
+                    the acks it used, raised, set to 0, in an ack
+                    cycle, while it does not request, after its
+                    turn), the grants against the model with the
+                    weight given with each ack; two busy
+                    requesters with a large weight lowered to 2
+                    or 3 after 4 to 8 acks and raised again
 hce_credit_cnt      count and avail against a model, reset mid-run   MaxCredits 1, 5, 16
 hce_reg_slice       order, no loss, registered outputs, one word     Width 1, 37
                     per cycle, random valid/ready

@@ -28,8 +28,9 @@ words flagged uncorrectable
 SECDED RAM injection, failing address  cc_secded_ram                        in suite
 RAM wrappers: read after write, read   cc_ram_1p, cc_ram_2p                 in suite
 data held, same-cycle collision
-Round-robin and weighted arbiters,     cc_arb_rr, cc_arb_wrr                in suite
-grant checker
+Round-robin and weighted arbiters,     cc_arb_rr, cc_arb_wrr,               in suite
+grant checker; weights written during  cc_arb_wrr_weight
+turns under random requests and acks
 Credit counter                         cc_credit_cnt                        in suite
 Register slice under backpressure      cc_reg_slice                         in suite
 Synchronizers, reset synchronizer      cc_sync (hce_sync_tb wrapper)        in suite

@@ -135,6 +135,15 @@ def test_arb_wrr(n, weight_w, seed):
         seed)
 
 
+# Weights written during turns: N 2 and 8 with 8-bit weights are the queue arbiter's at
+# Secure-boot and Datacenter-RoT; N 3 with 2-bit weights reaches weights at and below the acks
+# already used in almost every turn.
+@pytest.mark.parametrize("n,weight_w", [(2, 8), (3, 2), (8, 8)])
+def test_arb_wrr_weight(n, weight_w, seed):
+    run(f"arb_wrr_n{n}_w{weight_w}", "hce_arb_wrr", "cc_arb_wrr_weight",
+        {"N": n, "WeightW": weight_w}, seed)
+
+
 @pytest.mark.parametrize("max_credits", [1, 5, 16])
 def test_credit_cnt(max_credits, seed):
     run(f"credit_cnt_{max_credits}", "hce_credit_cnt", "cc_credit_cnt",
