@@ -149,6 +149,10 @@ ST_OK. Such jobs are dispatched like any other, so each gets a completion. Jobs 
 leave in SQ_HEAD order; jobs of different queues interleave as the arbiter grants. Last
 descriptor beat to job valid is ``2 + PrefetchReads`` cycles (3 or 6); sustained dispatch is 2
 jobs per 3 cycles with one read per descriptor, else one job per ``PrefetchReads`` cycles.
+CTRL.WEIGHT may be written while its queue runs: the arbiter counts the next hand-over against
+the new weight, with the descriptors the queue has already taken in its present turn (common
+cells, "hce_arb_prio, hce_arb_rr, hce_arb_wrr"). Run: group ``queue_weight``
+(``HceQueueWeightTest``).
 
 Held queues
   Two kinds of waiting job are held here, before the hand-over, so that the dispatcher's

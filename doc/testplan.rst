@@ -193,6 +193,9 @@ backpressure, out-of-order read responses
 Every length within 9 bytes of a block or rate  HceBoundaryLengthsTest          in suite
 boundary, block multiples 0, 1 and 2
 Ring wrap and the phase bit                     HceRingWrapTest                 in suite
+QUEUE[0].CTRL.WEIGHT lowered to 2 or 3 after 4  HceQueueWeightTest              in suite
+to 8 of the queue's records and raised again,
+queues 0 and 1 busy with weight 200
 Rings at bases with alternating address bits    HceRingBaseTest                 in suite
 23 to 46, each submission ring wrapping across
 an 8 MiB boundary

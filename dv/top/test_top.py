@@ -126,6 +126,7 @@ GROUPS = [
     ("cpl_atomic", BOTH),
     ("lane_stall", (DC,)),
     ("queue_hold", (DC,)),
+    ("queue_weight", BOTH),
     ("cap_regs", BOTH),
     ("key_drain", BOTH),
     ("reset_mixed_eclk", BOTH),
