@@ -370,7 +370,11 @@ hce_arb_prio, hce_arb_rr, hce_arb_wrr: arbiters
 ``hce_arb_wrr`` (weighted round robin)
   As ``hce_arb_rr``, but the granted requester keeps the grant for up to ``weight_i`` of its
   acks (a weight of 0 counts as 1) while it keeps requesting; then, or as soon as it stops
-  requesting, priority moves on in round-robin order.
+  requesting, priority moves on in round-robin order. ``weight_i`` may change in any cycle
+  (the queue manager's ``WEIGHT`` field is written while its queue runs): each ack is counted
+  against the weight given with it, with the acks the holder already has in its present turn,
+  so a weight lowered to or below those acks ends the turn at the holder's next ack, and a
+  raised weight lengthens the present turn.
 Parameters
   ``N`` (requesters, 1 to 16), ``WeightW`` (``hce_arb_wrr``, at least 1); derived ``IdxW``
   (``hce_pkg::clog2_min1(N)``).
@@ -443,8 +447,11 @@ Bound checkers
   turns of up to the weight in acks while the holder keeps requesting, and moved on after
   the last (``hce_arb_rr`` is bound with weights of 0: turns of one ack); a requester that
   keeps requesting sees at most the sum of the other requesters' turn lengths of acks to
-  others (N - 1 for ``hce_arb_rr``), then the grant. Its turn and wait counts start again
-  when a weight changes.
+  others (N - 1 for ``hce_arb_rr``), then the grant. A weight change: the turn rules follow
+  the arbiter's rule above (each ack counted against the weight given with it, with the acks
+  already in the turn, and the turn's end decided at that ack), so they are checked in every
+  cycle; the wait counts start again at a weight change, and the wait rule is not checked in
+  the cycle of the change, where the new weights meet counts made under the old ones.
 * ``hce_onehot_chk`` on ``hce_secded_ram`` with one port: a read and a write never in one
   cycle.
 * ``hce_cdc_hold_chk`` on ``hce_cdc_hold`` (``hce_cdc_hold_bind.sv``): no word taken while one is

@@ -8,10 +8,13 @@
 // is bound with weights of 0, a turn of one ack), and after the ack that ends its turn the grant
 // goes to another requester whenever one requests; and no starvation: a requester that keeps
 // requesting sees at most the sum of the other requesters' turn lengths of acks given to others
-// (N - 1 for hce_arb_rr), and is granted once it has seen that many. The turn and wait counts
-// start again when a weight changes. Input-only. Latency and handshakes: none. No property is
-// checked at the first clock edge, where a simulator may see the random initial values before
-// the reset and the inputs are driven.
+// (N - 1 for hce_arb_rr), and is granted once it has seen that many. Weights may change in any
+// cycle: each ack is counted against the turn length given with it, with the acks already in
+// the turn, and whether it ends the turn is decided then (a turn whose acks already reach a
+// lowered weight ends at the next ack); the wait counts start again at a weight change, and the
+// wait rule is not checked in the cycle of the change. Input-only. Latency and handshakes: none.
+// No property is checked at the first clock edge, where a simulator may see the random initial
+// values before the reset and the inputs are driven.
 
 `default_nettype none
 
@@ -104,10 +107,12 @@ module hce_arb_chk #(
   logic [N-1:0]              last_req_q;
   logic [N-1:0]              last_gnt_q;
   logic [N-1:0][WeightW-1:0] last_weight_q;
-  logic                      restart;  // reset, or a weight changed: turn and wait counts anew
+  logic                      weight_chg;  // a weight differs from last cycle's
+  logic                      restart;  // reset, or a weight change: the wait counts anew
 
-  assign acked   = ack_i && gnt_valid_i;
-  assign restart = chk_off || (weight_i != last_weight_q);
+  assign acked      = ack_i && gnt_valid_i;
+  assign weight_chg = weight_i != last_weight_q;
+  assign restart    = chk_off || weight_chg;
 
   always @(posedge clk_i) begin
     last_on_q     <= !chk_off;
@@ -117,26 +122,31 @@ module hce_arb_chk #(
     last_weight_q <= weight_i;
   end
 
-  // Present turn: the requester of the last ack, its acks in this turn, and whether it has
-  // kept requesting since that ack.
-  logic               turn_q;  // an ack has been taken since the restart
+  // Present turn: the requester of the last ack, its acks in this turn, whether that ack
+  // ended the turn, and whether its requester has kept requesting since that ack. The end is
+  // decided at the ack, against the turn length given with it; a weight that changes while
+  // the turn is open counts at the next ack (an open turn has fewer acks than the largest
+  // turn length, so the count does not wrap).
+  logic               turn_q;  // an ack has been taken since the reset
   logic [   IdxW-1:0] turn_idx_q;
   logic [WeightW-1:0] turn_acks_q;
+  logic               turn_end_q;  // the last ack ended the turn
   logic               turn_held_q;
   logic [WeightW-1:0] turn_acks;  // the turn's acks after this cycle's ack
   logic [      N-1:0] turn_sel;  // the turn's requester, one-hot
 
-  assign turn_acks = (turn_q && (turn_idx_q == gnt_idx_i) &&
-      (turn_acks_q < turn_len[gnt_idx_i])) ? turn_acks_q + 1'b1 : WeightW'(1);
+  assign turn_acks = (turn_q && (turn_idx_q == gnt_idx_i) && !turn_end_q) ?
+      turn_acks_q + 1'b1 : WeightW'(1);
   assign turn_sel = N'(1) << turn_idx_q;
 
   always @(posedge clk_i) begin
-    if (restart) begin
+    if (chk_off) begin
       turn_q <= 1'b0;
     end else if (acked) begin
       turn_q      <= 1'b1;
       turn_idx_q  <= gnt_idx_i;
       turn_acks_q <= turn_acks;
+      turn_end_q  <= turn_acks >= turn_len[gnt_idx_i];
       turn_held_q <= 1'b1;
     end else if ((req_i & turn_sel) == '0) begin
       turn_held_q <= 1'b0;
@@ -156,7 +166,9 @@ module hce_arb_chk #(
       end
     end
 
-    assign wait_ok[i] = (wait_q[i] < wait_max[i]) ||
+    // Not in the cycle of a weight change, where wait_q[i] still counts acks under the old
+    // weights.
+    assign wait_ok[i] = weight_chg || (wait_q[i] < wait_max[i]) ||
         ((wait_q[i] == wait_max[i]) && (!req_i[i] || gnt_i[i]));
   end
 
@@ -167,12 +179,11 @@ module hce_arb_chk #(
   logic turn_open;
   logic turn_done;
 
-  assign turn_open = turn_q && (turn_acks_q < turn_len[turn_idx_q]) && turn_held_q &&
-      ((req_i & turn_sel) != '0);
-  assign turn_done = turn_q && (turn_acks_q >= turn_len[turn_idx_q]);
-  assign hold_ok = !last_on_q || last_acked_q || (req_i != last_req_q) || (gnt_i == last_gnt_q);
-  assign keep_ok = !turn_open || (gnt_i == turn_sel);
-  assign move_ok = !(turn_done && ((req_i & ~turn_sel) != '0)) || ((gnt_i & turn_sel) == '0);
+  assign turn_open = turn_q && !turn_end_q && turn_held_q && ((req_i & turn_sel) != '0);
+  assign turn_done = turn_q && turn_end_q;
+  assign hold_ok   = !last_on_q || last_acked_q || (req_i != last_req_q) || (gnt_i == last_gnt_q);
+  assign keep_ok   = !turn_open || (gnt_i == turn_sel);
+  assign move_ok   = !(turn_done && ((req_i & ~turn_sel) != '0)) || ((gnt_i & turn_sel) == '0);
 
   a_turn :
   assert property (@(posedge clk_i) disable iff (chk_off) hold_ok && keep_ok && move_ok)

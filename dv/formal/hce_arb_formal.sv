@@ -74,7 +74,8 @@ module hce_arb_formal #(
         .wait_i     (u_arb_chk.wait_q),
         .turn_i     (u_arb_chk.turn_q),
         .turn_idx_i (u_arb_chk.turn_idx_q),
-        .turn_acks_i(u_arb_chk.turn_acks_q)
+        .turn_acks_i(u_arb_chk.turn_acks_q),
+        .turn_end_i (u_arb_chk.turn_end_q)
     );
   end else begin : gen_rr
     hce_arb_rr #(

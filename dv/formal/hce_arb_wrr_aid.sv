@@ -1,16 +1,17 @@
 // Induction aids for the formal proof of hce_arb_wrr (dv/formal/arb_wrr.sby).
 //
 // Function: states, as assertions, the invariants that make the weighted arbiter's turn and
-// starvation rules inductive: the checker is armed after the first cycle and its counts
+// starvation rules inductive: the checker is armed after the first cycle and its wait counts
 // restart only at a reset (the weights are constant); the priority mask is a thermometer code,
-// never zero, whose lowest bit, the holder, has used fewer acks than its turn length; before
-// any ack the mask is all ones and the count zero; while a turn is open the mask starts at the
-// turn's requester with the turn's acks as its count; after a turn ends the mask starts just
-// past its requester (all ones past the last) with a count of zero; and, for each requester,
-// the acks it has waited plus the acks still owed to the requesters from the holder up to it
-// (the holder's unused acks and every full turn in between, in round-robin order) stay within
-// the sum of the other requesters' turn lengths. Reads the arbiter's registers and the bound
-// checker's turn model; the properties themselves are the checker's. Formal proofs only.
+// never zero, whose lowest bit, the holder, has used fewer acks than its turn length; before any
+// ack the mask is all ones and the count zero; the checker's turn ended exactly when its acks
+// reach its turn length; while a turn is open the mask starts at the turn's requester with the
+// turn's acks as its count; after a turn ends the mask starts just past its requester (all ones
+// past the last) with a count of zero; and, for each requester, the acks it has waited plus the
+// acks still owed to the requesters from the holder up to it (the holder's unused acks and every
+// full turn in between, in round-robin order) stay within the sum of the other requesters' turn
+// lengths. Reads the arbiter's registers and the bound checker's turn model; the properties
+// themselves are the checker's. Formal proofs only.
 // Latency: none. Handshakes: none.
 
 `default_nettype none
@@ -22,19 +23,20 @@ module hce_arb_wrr_aid #(
     localparam int unsigned IdxW    = hce_pkg::clog2_min1(N),
     localparam int unsigned WaitW   = WeightW + IdxW + 1
 ) (
-    input wire logic                            clk_i,       // clock
-    input wire logic                            first_i,     // first cycle of the trace
-    input wire logic                            armed_i,     // checker past its first edge
-    input wire logic                            on_i,        // checker on this cycle
-    input wire logic                            restart_i,   // checker: turn and wait counts anew
-    input wire logic [      N-1:0]              mask_i,      // arbiter's priority mask
-    input wire logic [WeightW-1:0]              count_i,     // arbiter's acks in the holder's turn
-    input wire logic [      N-1:0][WeightW-1:0] turn_len_i,  // checker: turn length per requester
-    input wire logic [      N-1:0][  WaitW-1:0] wait_max_i,  // checker: starvation bound
-    input wire logic [      N-1:0][  WaitW-1:0] wait_i,      // checker: acks waited
-    input wire logic                            turn_i,      // checker: an ack since the reset
-    input wire logic [   IdxW-1:0]              turn_idx_i,  // checker: the turn's requester
-    input wire logic [WeightW-1:0]              turn_acks_i  // checker: the turn's acks
+    input wire logic                            clk_i,        // clock
+    input wire logic                            first_i,      // first cycle of the trace
+    input wire logic                            armed_i,      // checker past its first edge
+    input wire logic                            on_i,         // checker on this cycle
+    input wire logic                            restart_i,    // checker: a reset or weight change
+    input wire logic [      N-1:0]              mask_i,       // arbiter's priority mask
+    input wire logic [WeightW-1:0]              count_i,      // arbiter's acks in the holder's turn
+    input wire logic [      N-1:0][WeightW-1:0] turn_len_i,   // checker: turn length per requester
+    input wire logic [      N-1:0][  WaitW-1:0] wait_max_i,   // checker: starvation bound
+    input wire logic [      N-1:0][  WaitW-1:0] wait_i,       // checker: acks waited
+    input wire logic                            turn_i,       // checker: an ack since the reset
+    input wire logic [   IdxW-1:0]              turn_idx_i,   // checker: the turn's requester
+    input wire logic [WeightW-1:0]              turn_acks_i,  // checker: the turn's acks
+    input wire logic                            turn_end_i    // checker: the turn ended
 );
 
   // Holder: the lowest set bit of the mask, and its index.
@@ -62,7 +64,9 @@ module hce_arb_wrr_aid #(
   always_comb begin : turn_check
     if (!turn_i) begin
       turn_ok = (mask_i == '1) && (count_i == '0);
-    end else if (turn_acks_i < turn_len_i[turn_idx_i]) begin
+    end else if (turn_end_i != (turn_acks_i >= turn_len_i[turn_idx_i])) begin
+      turn_ok = 1'b0;
+    end else if (!turn_end_i) begin
       turn_ok = (mask_i == ~((N'(1) << turn_idx_i) - 1'b1)) && (count_i == turn_acks_i);
     end else begin
       turn_ok = (count_i == '0) && (mask_i == ((turn_idx_i == IdxW'(N - 1)) ? '1 :
