@@ -460,8 +460,10 @@ Timing, area and flow:
   no test has both lanes offer in one cycle).
 - `make formal` fails (earlier revision): hce_fifo_async at Depth 8 is not decided within the 300 s
   limit (alone, with a 900 s limit, it was proved in 210 s); hce_arb_wrr is not proved at N 8 with
-  8-bit weights (Datacenter-RoT's queue arbiter), hce_cdc_hold and hce_pulse_sync have no proof, and
-  hce_fifo_async's proof checks each side's occupancy, not the data order across the clocks.
+  8-bit weights (Datacenter-RoT's queue arbiter) and its proof holds the weights constant over a
+  trace (the turn and wait rules across a weight change run in simulation only: `cc_arb_wrr_weight`,
+  group `queue_weight`), hce_cdc_hold and hce_pulse_sync have no proof, and hce_fifo_async's proof
+  checks each side's occupancy, not the data order across the clocks.
 - The arbiters' contract gives N 1 to 16 (doc/common.rst), but the RAS unit's event arbiter has 20
   requesters at Datacenter-RoT; hce_arb_rr elaborates and is proved at N 20.
 - Of the checker properties, `a_no_starve`, hce_order_chk's `a_count` and hce_credit_chk's reset and
