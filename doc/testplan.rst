@@ -28,8 +28,9 @@ words flagged uncorrectable
 SECDED RAM injection, failing address  cc_secded_ram                        in suite
 RAM wrappers: read after write, read   cc_ram_1p, cc_ram_2p                 in suite
 data held, same-cycle collision
-Round-robin and weighted arbiters,     cc_arb_rr, cc_arb_wrr                in suite
-grant checker
+Round-robin and weighted arbiters,     cc_arb_rr, cc_arb_wrr,               in suite
+grant checker; weights written during  cc_arb_wrr_weight
+turns under random requests and acks
 Credit counter                         cc_credit_cnt                        in suite
 Register slice under backpressure      cc_reg_slice                         in suite
 Synchronizers, reset synchronizer      cc_sync (hce_sync_tb wrapper)        in suite
@@ -192,6 +193,9 @@ backpressure, out-of-order read responses
 Every length within 9 bytes of a block or rate  HceBoundaryLengthsTest          in suite
 boundary, block multiples 0, 1 and 2
 Ring wrap and the phase bit                     HceRingWrapTest                 in suite
+QUEUE[0].CTRL.WEIGHT lowered to 2 or 3 after 4  HceQueueWeightTest              in suite
+to 8 of the queue's records and raised again,
+queues 0 and 1 busy with weight 200
 Rings at bases with alternating address bits    HceRingBaseTest                 in suite
 23 to 46, each submission ring wrapping across
 an 8 MiB boundary
