@@ -107,8 +107,10 @@ Key operation            a to e     ``hce_cdc_hold``                        max 
                                                                             inputs
 Key done report          e to a     ``hce_cdc_hold``                        as above
                                     (``u_keys.u_done_hold``)
-Completion records to    a to e     ``hce_fifo_async`` depth 8              as the FIFOs above
-the key store                       (``u_keys.u_rec_cdc``)
+Accepted completions to  a to e     ``hce_fifo_async`` depth 8              as the FIFOs above
+the key store                       (``u_keys.u_acc_cdc``)
+Done record count to     a to e     ``hce_sync_2ff``, Gray-coded            max delay on the
+the key store                       (``u_keys.u_done_sync``)                synchronizer inputs
 Key engine-ready level,  e to a,    ``hce_sync_2ff``                        max delay on the
 slot bit maps, bus       a to e                                             synchronizer inputs
 alive level

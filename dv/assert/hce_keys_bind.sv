@@ -6,7 +6,9 @@
 `default_nettype none
 
 bind hce_keys hce_keys_chk #(
-    .NumCores(NumCores)
+    .NumCores (NumCores),
+    .RetPerEng(RetPerEng),
+    .RecTagW  (RecTagW)
 ) u_hce_keys_chk (
     .aclk_i             (aclk_i),
     .arst_ni            (arst_ni),
@@ -32,7 +34,18 @@ bind hce_keys hce_keys_chk #(
     .use_rd_req         (use_rd_req),
     .e_start            (e_start),
     .e_op_idle          (e_op_idle),
-    .op_drain           (e_op_drain)
+    .op_drain           (e_op_drain),
+    .cpl_accept_i       (cpl_accept_i),
+    .cpl_accept_id_i    (cpl_accept_id_i),
+    .rec_done_i         (rec_done_i),
+    .e_acc_valid        (e_acc_valid),
+    .e_acc_id           (e_acc.id),
+    .e_wipe             (e_wipe),
+    .use_user_id        (use_user_id),
+    .use_ret_valid      (use_ret_valid),
+    .use_ret_id         (use_ret_id),
+    .use_ret_match      (use_ret_match),
+    .use_ret_num        (use_ret_num)
 );
 
 bind hce_keys_intake hce_keys_done_chk u_hce_keys_done_chk (

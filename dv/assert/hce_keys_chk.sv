@@ -6,43 +6,63 @@
 // read in a cycle with a RAM write; a key word read only for a fetch that passed its checks;
 // an operation started only while none is in flight; no write injection mask at the RAM on a
 // zero fill write; a user register holds its job from its ST_OK response to its end (the
-// zeroize notice only for a user). Cover points: a ST_OK key, a refused request, a zeroize
-// notice, an operation waiting for a user to end.
+// zeroize notice only for a user); no accepted completion names a job that is still a user
+// (job identities unique among the jobs in flight, and the acceptance stream ahead of them); a
+// retiring register is freed only by the record of the job that filled it: the record
+// numbered in it carries the job's identity, was accepted after the job's end and has had its
+// done report (a model of the record numbers kept here from the aclk ports). Cover points: a
+// ST_OK key, a refused request, a zeroize notice, an operation waiting for a user to end, a
+// retiring register freed.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
 
 module hce_keys_chk #(
-    parameter int unsigned NumCores = 4  // engines
+    parameter int unsigned NumCores = 4,  // engines
+    parameter int unsigned RetPerEng = 2,  // retiring registers per engine
+    parameter int unsigned RecTagW = 6,  // record number bits
+    localparam int unsigned NumRet = NumCores * RetPerEng
 ) (
-    input wire logic                              aclk_i,               // bus clock
-    input wire logic                              arst_ni,              // bus reset
-    input wire logic                              eclk_i,               // engine clock
-    input wire logic                              erst_ni,              // engine reset
+    input wire logic aclk_i,  // bus clock
+    input wire logic arst_ni,  // bus reset
+    input wire logic eclk_i,  // engine clock
+    input wire logic erst_ni,  // engine reset
     // Load port and CSR path
-    input wire logic                              key_valid_i,          // port valid
-    input wire logic                              key_ready_o,          // port ready
-    input wire hce_pkg::key_load_t                a_port_load,          // port payload
-    input wire logic                              csr_key_valid_i,      // CSR valid
-    input wire logic                              csr_key_ready_o,      // CSR ready
-    input wire hce_pkg::key_load_t                csr_key_i,            // CSR payload
+    input wire logic key_valid_i,  // port valid
+    input wire logic key_ready_o,  // port ready
+    input wire hce_pkg::key_load_t a_port_load,  // port payload
+    input wire logic csr_key_valid_i,  // CSR valid
+    input wire logic csr_key_ready_o,  // CSR ready
+    input wire hce_pkg::key_load_t csr_key_i,  // CSR payload
     // Engines
-    input wire logic               [NumCores-1:0] eng_key_req_valid_i,  // requests
-    input wire logic               [NumCores-1:0] key_eng_req_ready_o,  // grants
-    input wire hce_pkg::key_req_t  [NumCores-1:0] eng_key_req_i,        // request payloads
-    input wire logic               [NumCores-1:0] key_eng_rsp_valid_o,  // responses
-    input wire hce_pkg::key_rsp_t                 key_eng_rsp_o,        // response bus
-    input wire logic               [NumCores-1:0] key_eng_zeroize_o,    // notices
-    input wire logic               [NumCores-1:0] use_user_valid,       // user registers
+    input wire logic [NumCores-1:0] eng_key_req_valid_i,  // requests
+    input wire logic [NumCores-1:0] key_eng_req_ready_o,  // grants
+    input wire hce_pkg::key_req_t [NumCores-1:0] eng_key_req_i,  // request payloads
+    input wire logic [NumCores-1:0] key_eng_rsp_valid_o,  // responses
+    input wire hce_pkg::key_rsp_t key_eng_rsp_o,  // response bus
+    input wire logic [NumCores-1:0] key_eng_zeroize_o,  // notices
+    input wire logic [NumCores-1:0] use_user_valid,  // user registers
     // RAM port and operations
-    input wire logic                              ram_wr_en,            // RAM write
-    input wire logic                              ram_rd_en,            // RAM read
-    input wire logic                              e_ready_q,            // zero fill done
-    input wire logic                              key_inj_wr,           // write injection
-    input wire logic                              use_rd_req,           // fetch word read
-    input wire logic                              e_start,              // operation start
-    input wire logic                              e_op_idle,            // no operation
-    input wire logic                              op_drain              // waiting for users
+    input wire logic ram_wr_en,  // RAM write
+    input wire logic ram_rd_en,  // RAM read
+    input wire logic e_ready_q,  // zero fill done
+    input wire logic key_inj_wr,  // write injection
+    input wire logic use_rd_req,  // fetch word read
+    input wire logic e_start,  // operation start
+    input wire logic e_op_idle,  // no operation
+    input wire logic op_drain,  // waiting for users
+    // Records (aclk ports) and the user and retiring registers (eclk)
+    input wire logic cpl_accept_i,  // completion accepted
+    input wire hce_pkg::job_id_t cpl_accept_id_i,  // its job
+    input wire logic rec_done_i,  // record done
+    input wire logic e_acc_valid,  // acceptance in eclk
+    input wire hce_pkg::job_id_t e_acc_id,  // its job
+    input wire logic e_wipe,  // bus-reset wipe
+    input wire hce_pkg::job_id_t [NumCores-1:0] use_user_id,  // users' jobs
+    input wire logic [NumRet-1:0] use_ret_valid,  // retiring registers
+    input wire hce_pkg::job_id_t [NumRet-1:0] use_ret_id,  // their jobs
+    input wire logic [NumRet-1:0] use_ret_match,  // record number known
+    input wire logic [NumRet-1:0][RecTagW-1:0] use_ret_num  // the record's number
 );
 
   import hce_pkg::*;
@@ -83,6 +103,98 @@ module hce_keys_chk #(
         key_eng_zeroize_o[e] |-> use_user_valid[e])
     else $error("zeroize notice to engine %0d, which is no user", e);
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Record numbers, modelled from the aclk ports: the n-th accepted completion is record n, its
+  // identity kept in a table of the last 2^RecTagW; the done reports count in the same order.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned NumRecs = 2 ** RecTagW;
+  localparam logic [RecTagW-1:0] HalfRange = RecTagW'(NumRecs / 2);
+
+  logic    [RecTagW-1:0] chk_acc_q;  // records accepted
+  logic    [RecTagW-1:0] chk_done_q;  // records done
+  job_id_t               chk_id_q                       [NumRecs];
+
+  always_ff @(posedge aclk_i or negedge arst_ni) begin : rec_model
+    if (!arst_ni) begin
+      chk_acc_q  <= '0;
+      chk_done_q <= '0;
+    end else begin
+      if (cpl_accept_i) begin
+        chk_acc_q <= chk_acc_q + 1'b1;
+        chk_id_q[chk_acc_q] <= cpl_accept_id_i;
+      end
+      if (rec_done_i) begin
+        chk_done_q <= chk_done_q + 1'b1;
+      end
+    end
+  end
+
+  logic wipe_q;  // the wipe one eclk cycle ago
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin : wipe_reg
+    if (!erst_ni) begin
+      wipe_q <= 1'b0;
+    end else begin
+      wipe_q <= e_wipe;
+    end
+  end
+
+  for (genvar r = 0; r < NumRet; r++) begin : gen_ret
+    logic               valid_q;  // the register's valid bit one cycle ago
+    logic               match_q;  // ... and its match bit
+    logic [RecTagW-1:0] snap_q;  // records accepted when the register was filled
+    logic [RecTagW-1:0] after_set;  // the record's number past that count
+    logic [RecTagW-1:0] done_past;  // records done past the record's number
+    logic               freed;  // the register was freed by a record (not by the wipe)
+    logic               own_ok;
+
+    always_ff @(posedge eclk_i or negedge erst_ni) begin : ret_snap
+      if (!erst_ni) begin
+        valid_q <= 1'b0;
+        match_q <= 1'b0;
+        snap_q  <= '0;
+      end else begin
+        valid_q <= use_ret_valid[r];
+        match_q <= use_ret_match[r];
+        if (use_ret_valid[r] && !valid_q) begin
+          snap_q <= chk_acc_q;
+        end
+      end
+    end
+
+    // The job's number, identity and slot stay in the register after it is freed.
+    assign freed = valid_q && !use_ret_valid[r] && !wipe_q;
+    assign after_set = use_ret_num[r] - snap_q;
+    assign done_past = chk_done_q - use_ret_num[r] - 1'b1;
+    assign own_ok = match_q && (chk_id_q[use_ret_num[r]] == use_ret_id[r]) &&
+                    (after_set < HalfRange) && (done_past < HalfRange);
+
+    a_ret_own_record :
+    assert property (@(posedge eclk_i) disable iff (!erst_ni || !arst_ni) freed |-> own_ok)
+    else $error("retiring register %0d freed by a record other than its job's", r);
+
+    c_ret_freed :
+    cover property (@(posedge eclk_i) disable iff (!erst_ni || !arst_ni) freed);
+  end
+
+  for (genvar e = 0; e < NumCores; e++) begin : gen_user_chk
+    a_acc_not_user :
+    assert property (@(posedge eclk_i) disable iff (!erst_ni || !arst_ni)
+        e_acc_valid && use_user_valid[e] |-> e_acc_id != use_user_id[e])
+    else $error("an accepted completion names engine %0d's key user, still in its engine", e);
+
+    // Only the user fills one of its engine's retiring registers, and it was granted with one
+    // free: it always finds one at its end.
+    a_user_ret_room :
+    assert property (@(posedge eclk_i) disable iff (!erst_ni)
+        use_user_valid[e] |-> !(&use_ret_valid[e*RetPerEng+:RetPerEng]))
+    else $error("engine %0d has a key user and no free retiring register", e);
+  end
+
+  c_ret_second :
+  cover property (@(posedge eclk_i) disable iff (!erst_ni)
+      (RetPerEng > 1) && (&use_ret_valid[RetPerEng-1:0]));
 
   a_grant_onehot :
   assert property (@(posedge eclk_i) disable iff (!erst_ni) $onehot0(key_eng_req_ready_o))

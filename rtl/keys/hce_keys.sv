@@ -8,7 +8,9 @@
 // reset the RAM is zero-filled (one word a cycle) before the first operation; requests in that
 // time find every slot empty, and a write injection is not applied to a fill write. A reset
 // of the bus domain alone wipes every slot and refills.
-// The slot bit maps (valid, locked) reach aclk through hce_sync_2ff.
+// The slot bit maps (valid, locked) reach aclk through hce_sync_2ff. Each completion the
+// queue manager accepts reaches eclk numbered in record order, and so does the count of done
+// records, so that a retiring register is freed by its own job's record.
 // The scrub port reads one word at the lowest priority of the RAM port and reports its SECDED
 // result; a corrected word is written back from a register at the same priority, unless an
 // operation on its slot started or wrote the slot since the read.
@@ -23,7 +25,8 @@ module hce_keys #(
     parameter int unsigned NumKeys   = 16,  // key slots, 1 to 16
     parameter int unsigned NumCores  = 4,   // engines
     parameter int unsigned NumQueues = 8,   // queues
-    parameter int unsigned RecPend   = 10   // records between issue and done report, at most
+    parameter int unsigned RetPerEng = 2,   // retiring registers per engine, 1 to 3
+    parameter int unsigned RecPend   = 13   // records between acceptance and done report, at most
 ) (
     input wire logic aclk_i,  // bus clock
     input wire logic arst_ni,  // synchronized
@@ -48,10 +51,10 @@ module hce_keys #(
     output hce_pkg::key_done_t key_csr_done_rpt_o,
     output logic [hce_pkg::MAX_KEYS-1:0] key_slot_valid_o,
     output logic [hce_pkg::MAX_KEYS-1:0] key_slot_locked_o,
-    // Completion records (aclk): a record taken by the completion writer with its job, and each
-    // record's done report (after its write response), in the same order
-    input wire logic rec_issue_i,  // pulse
-    input wire hce_pkg::job_id_t rec_issue_id_i,
+    // Completion records (aclk): a job's completion accepted by the queue manager with its job,
+    // and each record's done report (after its write response), in the same order
+    input wire logic cpl_accept_i,  // pulse
+    input wire hce_pkg::job_id_t cpl_accept_id_i,
     input wire logic rec_done_i,  // pulse
     // Engines (eclk)
     input wire logic [NumCores-1:0] eng_key_req_valid_i,
@@ -102,9 +105,15 @@ hce_pkg::KEY_WORD_W
   if (NumKeys < 1 || NumKeys > MAX_KEYS) begin : gen_keys_check
     $error("hce_keys: NumKeys must be 1 to 16");
   end
-  if (RecPend < 2) begin : gen_rec_pend_check
-    $error("hce_keys: RecPend must be at least 2, got %0d", RecPend);
+  if (RecPend < 2 || RecPend > 64) begin : gen_rec_pend_check
+    $error("hce_keys: RecPend must be 2 to 64, got %0d", RecPend);
   end
+
+  // Record numbers: twice the records between a completion's acceptance and its done report,
+  // so that the numbers of the records in flight and of the last one done are told apart
+  // modulo 2^RecTagW.
+  localparam int unsigned RecTagW = $clog2(RecPend) + 2;
+  localparam int unsigned NumRet = NumCores * RetPerEng;  // retiring registers
 
   // ---------------------------------------------------------------------------------------------
   // aclk: intake and the crossing's bus side
@@ -280,93 +289,163 @@ hce_pkg::KEY_WORD_W
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Records written: the identity of each record taken by the completion writer waits here
-  // until its done report, then crosses to eclk, where it frees the retiring register of its
-  // job. The crossing FIFO is drained every eclk cycle, faster than records come (at most one
-  // every two aclk cycles), so it is full only during the clear sequence of an engine-domain
-  // reset, which also resets the retiring registers: a record then dropped is not needed.
+  // Records: every completion the queue manager accepts gets the next record number, in the
+  // order of the records (the queue manager writes one record per accepted completion, in
+  // acceptance order, and the completion writer reports them done in that order). The
+  // acceptance is registered and crosses to eclk with its job's identity and number through
+  // hce_fifo_async, read every eclk cycle; the count of done reports crosses Gray-coded through
+  // hce_sync_2ff (one bit changes per aclk cycle, as a FIFO pointer). In eclk a retiring
+  // register takes the number of the first accepted completion with its job's identity after
+  // the job's end and is freed once the done count has passed that number.
+  // Ordering: a job is handed on only after the completion of the earlier job at its ring
+  // position has been accepted (the queue manager's job window), so every earlier record with
+  // the same identity was accepted before the job's header left the bus side; its acceptance
+  // crosses through a FIFO of the same cell as the header and arrives in eclk first, before
+  // the job can become a user. The first acceptance with that identity seen after the job's
+  // end is therefore the job's own. The done count lags acceptances by at most RecPend.
+  // Rate: the completion writer takes at most one record every two aclk cycles, so
+  // acceptances come on average below one per eclk cycle, back to back only while the queue
+  // manager's completion path (three records) fills: the FIFO fills only during the clear
+  // sequence of an engine-domain reset, which also resets the retiring registers.
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned RecCdcDepth = 8;
+  localparam int unsigned RecAccDepth = 8;
 
-  logic    a_rec_valid;
-  job_id_t a_rec_id;
-  logic    a_rec_cdc_ready;
-  logic    e_rec_valid;
-  job_id_t e_rec_id;
+  typedef struct packed {
+    job_id_t            id;
+    logic [RecTagW-1:0] num;
+  } rec_acc_t;
 
-  hce_fifo_sync #(
-      .Width($bits(job_id_t)),
-      .Depth(RecPend)
-  ) u_rec_fifo (
-      .clk_i     (aclk_i),
-      .rst_ni    (arst_ni),
-      .clr_i     (1'b0),
-      .wr_valid_i(rec_issue_i),
-      .wr_ready_o(),
-      .wr_data_i (rec_issue_id_i),
-      .rd_valid_o(a_rec_valid),
-      .rd_ready_i(rec_done_i),
-      .rd_data_o (a_rec_id),
-      .level_o   ()
-  );
+  logic                   a_acc_valid_q;  // registered acceptance
+  job_id_t                a_acc_id_q;
+  logic                   a_done_valid_q;  // registered done report
+  logic     [RecTagW-1:0] a_acc_num_q;  // number of the next accepted completion
+  logic     [RecTagW-1:0] a_done_cnt_q;  // done reports, modulo 2^RecTagW
+  logic     [RecTagW-1:0] a_done_cnt_d;
+  logic     [RecTagW-1:0] a_done_gray_q;  // the same count, Gray-coded, for the crossing
+  rec_acc_t               a_acc;
+  logic                   a_acc_cdc_ready;
+  logic                   e_acc_valid;
+  rec_acc_t               e_acc;
+  logic     [RecTagW-1:0] e_done_gray;
+  logic     [RecTagW-1:0] e_done_cnt;  // records done, as far as eclk has seen
+
+  always_ff @(posedge aclk_i or negedge arst_ni) begin
+    if (!arst_ni) begin
+      a_acc_valid_q  <= 1'b0;
+      a_done_valid_q <= 1'b0;
+    end else begin
+      a_acc_valid_q  <= cpl_accept_i;
+      a_done_valid_q <= rec_done_i;
+    end
+  end
+
+  always_ff @(posedge aclk_i or negedge arst_ni) begin
+    if (!arst_ni) begin
+      a_acc_id_q <= '0;
+    end else if (cpl_accept_i) begin
+      a_acc_id_q <= cpl_accept_id_i;
+    end
+  end
+
+  assign a_done_cnt_d = a_done_cnt_q + RecTagW'(a_done_valid_q);
+
+  always_ff @(posedge aclk_i or negedge arst_ni) begin
+    if (!arst_ni) begin
+      a_acc_num_q   <= '0;
+      a_done_cnt_q  <= '0;
+      a_done_gray_q <= '0;
+    end else begin
+      if (a_acc_valid_q) begin
+        a_acc_num_q <= a_acc_num_q + 1'b1;
+      end
+      a_done_cnt_q  <= a_done_cnt_d;
+      a_done_gray_q <= a_done_cnt_d ^ (a_done_cnt_d >> 1);
+    end
+  end
+
+  assign a_acc.id  = a_acc_id_q;
+  assign a_acc.num = a_acc_num_q;
 
   hce_fifo_async #(
-      .Width ($bits(job_id_t)),
-      .Depth (RecCdcDepth),
+      .Width ($bits(rec_acc_t)),
+      .Depth (RecAccDepth),
       .OutReg(1'b0)
-  ) u_rec_cdc (
+  ) u_acc_cdc (
       .wr_clk_i  (aclk_i),
       .wr_rst_ni (arst_ni),
-      .wr_valid_i(rec_done_i && a_rec_valid && a_rec_cdc_ready),
-      .wr_ready_o(a_rec_cdc_ready),
-      .wr_data_i (a_rec_id),
+      .wr_valid_i(a_acc_valid_q && a_acc_cdc_ready),
+      .wr_ready_o(a_acc_cdc_ready),
+      .wr_data_i (a_acc),
       .rd_clk_i  (eclk_i),
       .rd_rst_ni (erst_ni),
-      .rd_valid_o(e_rec_valid),
+      .rd_valid_o(e_acc_valid),
       .rd_ready_i(1'b1),
-      .rd_data_o (e_rec_id)
+      .rd_data_o (e_acc)
   );
+
+  hce_sync_2ff #(
+      .Width(RecTagW)
+  ) u_done_sync (
+      .clk_i (eclk_i),
+      .rst_ni(erst_ni),
+      .d_i   (a_done_gray_q),
+      .q_o   (e_done_gray)
+  );
+
+  always_comb begin : done_gray2bin
+    e_done_cnt[RecTagW-1] = e_done_gray[RecTagW-1];
+    for (int i = int'(RecTagW) - 2; i >= 0; i--) begin
+      e_done_cnt[i] = e_done_cnt[i+1] ^ e_done_gray[i];
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Operations and requests
   // ---------------------------------------------------------------------------------------------
-  key_meta_t [   NumKeys-1:0]                 e_meta;
-  logic                                       op_wr_en;
-  logic      [KEY_ADDR_W-1:0]                 op_wr_addr;
-  logic      [KEY_WORD_W-1:0]                 op_wr_data;
-  logic                                       use_busy;
-  logic      [  NumCores-1:0]                 use_ret_valid;
-  logic      [  NumCores-1:0][KEY_SLOT_W-1:0] use_ret_slot;
-  logic      [2*NumCores-1:0]                 op_user_valid;  // user, then retiring registers
-  logic      [2*NumCores-1:0][KEY_SLOT_W-1:0] op_user_slot;
-  logic      [KEY_SLOT_W-1:0]                 use_slot;
-  logic      [  NumCores-1:0]                 use_user_valid;
-  logic      [  NumCores-1:0][KEY_SLOT_W-1:0] use_user_slot;
-  logic                                       use_rd_req;
-  logic      [KEY_ADDR_W-1:0]                 use_rd_addr;
-  logic                                       use_rd_gnt;
-  logic                                       ram_rd_valid;
-  logic      [KEY_WORD_W-1:0]                 ram_rd_data;
-  logic                                       ram_rd_corr;
-  logic                                       ram_rd_uncorr;
-  logic      [  RamAddrW-1:0]                 ram_rd_addr_ret;
-  logic                                       use_err_valid;
-  key_err_t                                   use_err;
-  logic      [   QUEUE_W-1:0]                 use_err_queue;
-  logic      [RING_IDX_W-1:0]                 use_err_index;
+  key_meta_t [        NumKeys-1:0]                 e_meta;
+  logic                                            op_wr_en;
+  logic      [     KEY_ADDR_W-1:0]                 op_wr_addr;
+  logic      [     KEY_WORD_W-1:0]                 op_wr_data;
+  logic                                            use_busy;
+  logic      [         NumRet-1:0]                 use_ret_valid;
+  logic      [         NumRet-1:0][KEY_SLOT_W-1:0] use_ret_slot;
+  job_id_t   [         NumRet-1:0]                 use_ret_id;
+  logic      [         NumRet-1:0]                 use_ret_match;
+  logic      [         NumRet-1:0][   RecTagW-1:0] use_ret_num;
+  job_id_t   [       NumCores-1:0]                 use_user_id;
+  // User registers, then retiring registers.
+  logic      [NumCores+NumRet-1:0]                 op_user_valid;
+  logic      [NumCores+NumRet-1:0][KEY_SLOT_W-1:0] op_user_slot;
+  logic      [     KEY_SLOT_W-1:0]                 use_slot;
+  logic      [       NumCores-1:0]                 use_user_valid;
+  logic      [       NumCores-1:0][KEY_SLOT_W-1:0] use_user_slot;
+  logic                                            use_rd_req;
+  logic      [     KEY_ADDR_W-1:0]                 use_rd_addr;
+  logic                                            use_rd_gnt;
+  logic                                            ram_rd_valid;
+  logic      [     KEY_WORD_W-1:0]                 ram_rd_data;
+  logic                                            ram_rd_corr;
+  logic                                            ram_rd_uncorr;
+  logic      [       RamAddrW-1:0]                 ram_rd_addr_ret;
+  logic                                            use_err_valid;
+  key_err_t                                        use_err;
+  logic      [        QUEUE_W-1:0]                 use_err_queue;
+  logic      [     RING_IDX_W-1:0]                 use_err_index;
 
   always_comb begin : op_user_regs
     for (int unsigned e = 0; e < NumCores; e++) begin
-      op_user_valid[e]          = use_user_valid[e];
-      op_user_slot[e]           = use_user_slot[e];
-      op_user_valid[NumCores+e] = use_ret_valid[e];
-      op_user_slot[NumCores+e]  = use_ret_slot[e];
+      op_user_valid[e] = use_user_valid[e];
+      op_user_slot[e]  = use_user_slot[e];
+    end
+    for (int unsigned r = 0; r < NumRet; r++) begin
+      op_user_valid[NumCores+r] = use_ret_valid[r];
+      op_user_slot[NumCores+r]  = use_ret_slot[r];
     end
   end
 
   hce_keys_op #(
       .NumKeys  (NumKeys),
-      .NumUsers (2 * NumCores),
+      .NumUsers (NumCores + NumRet),
       .NumQueues(NumQueues)
   ) u_op (
       .clk_i       (eclk_i),
@@ -400,8 +479,10 @@ hce_pkg::KEY_WORD_W
   logic [KEY_WORD_W-1:0] ram_wr_data;
 
   hce_keys_use #(
-      .NumKeys (NumKeys),
-      .NumCores(NumCores)
+      .NumKeys  (NumKeys),
+      .NumCores (NumCores),
+      .RetPerEng(RetPerEng),
+      .RecTagW  (RecTagW)
   ) u_use (
       .clk_i         (eclk_i),
       .rst_ni        (erst_ni),
@@ -421,8 +502,10 @@ hce_pkg::KEY_WORD_W
       .release_id_i  (eng_key_release_id_i),
       .end_i         (eng_key_end_i),
       .end_id_i      (eng_key_end_id_i),
-      .rec_valid_i   (e_rec_valid),
-      .rec_id_i      (e_rec_id),
+      .acc_valid_i   (e_acc_valid),
+      .acc_id_i      (e_acc.id),
+      .acc_num_i     (e_acc.num),
+      .done_cnt_i    (e_done_cnt),
       .meta_i        (e_meta),
       .rd_req_o      (use_rd_req),
       .rd_addr_o     (use_rd_addr),
@@ -438,6 +521,10 @@ hce_pkg::KEY_WORD_W
       .user_slot_o   (use_user_slot),
       .retire_valid_o(use_ret_valid),
       .retire_slot_o (use_ret_slot),
+      .retire_id_o   (use_ret_id),
+      .retire_match_o(use_ret_match),
+      .retire_num_o  (use_ret_num),
+      .user_id_o     (use_user_id),
       .err_valid_o   (use_err_valid),
       .err_o         (use_err),
       .err_queue_o   (use_err_queue),
@@ -613,9 +700,10 @@ hce_pkg::KEY_WORD_W
     end
   end
 
-  // The drain state is read by the bound checker only (a cover point of an operation waiting).
+  // The drain state, the job identities and the record numbers of the user and retiring
+  // registers are read by the bound checker only.
   logic unused_op_drain;
-  assign unused_op_drain = e_op_drain;
+  assign unused_op_drain = ^{e_op_drain, use_ret_id, use_ret_match, use_ret_num, use_user_id};
 
   assign key_ctx_gen_o = (32'(ctx_key_gen_slot_i) < NumKeys) ? e_meta[ctx_key_gen_slot_i].gen : '0;
 

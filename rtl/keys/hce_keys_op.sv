@@ -20,7 +20,7 @@
 
 module hce_keys_op #(
     parameter int unsigned NumKeys   = 16,  // key slots, 1 to 16
-    parameter int unsigned NumUsers  = 8,   // user and retiring registers (two per engine)
+    parameter int unsigned NumUsers  = 12,  // user and retiring registers of every engine
     parameter int unsigned NumQueues = 8    // queues: policy bits of absent queues stored as 0
 ) (
     input wire logic clk_i,  // eclk
@@ -56,8 +56,8 @@ module hce_keys_op #(
   if (NumKeys < 1 || NumKeys > MAX_KEYS) begin : gen_keys_check
     $error("hce_keys_op: NumKeys must be 1 to 16");
   end
-  if (NumUsers < 1 || NumUsers > 2 * MAX_CORES) begin : gen_users_check
-    $error("hce_keys_op: NumUsers must be 1 to %0d, got %0d", 2 * MAX_CORES, NumUsers);
+  if (NumUsers < 1 || NumUsers > 4 * MAX_CORES) begin : gen_users_check
+    $error("hce_keys_op: NumUsers must be 1 to %0d, got %0d", 4 * MAX_CORES, NumUsers);
   end
   if (NumQueues < 1 || NumQueues > MAX_QUEUES) begin : gen_queues_check
     $error("hce_keys_op: NumQueues must be 1 to 8");

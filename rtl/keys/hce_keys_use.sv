@@ -1,19 +1,17 @@
 // Key store requests (eclk): engine arbiter, policy check, key word reads, the response
-// register and the user register of each engine.
-// Function: grants one engine's key request at a time (hce_arb_rr; an engine whose user
-// register is valid is not granted until that job has ended), checks it against the slot state
-// flops in one registered stage (a session part's request: closing ST_KEY_ZEROIZED, another
-// load count ST_KEY_CHANGED; empty or closing: ST_KEY_EMPTY; a FETCH whose mode bit or queue bit
-// of the policy is 0: ST_KEY_POLICY), reads the ceil(len / 8) words of a FETCH that passed into
-// the response register (an uncorrectable word: ST_ECC_KEY and a zero key), and answers with
-// one rsp_valid_o pulse; a refused request reads no word. A ST_OK answer makes the engine a user
-// of the slot: its user register holds the slot and the job until the job's end (end_i with the
-// job's identity), then its retiring register until the job's record is written (rec_valid_i
-// with its identity; until then the job may still read its source in the bus side); the engine
-// is granted its next request once both are free. The job's release (release_i, its final
-// squeeze command) ends the framing unit's zeroize notice, its release point (its first output
-// beat) the squeeze unit's. A notice is high while the slot is closing and the user is not yet
-// released for that unit.
+// register, and each engine's user register and retiring registers.
+// Function: grants one engine's key request at a time (hce_arb_rr; an engine waits while its
+// user register is valid or all its retiring registers are taken), checks it against the slot
+// state flops in one registered stage (a session part's request: closing ST_KEY_ZEROIZED,
+// another load count ST_KEY_CHANGED; empty or closing: ST_KEY_EMPTY; a FETCH whose mode or
+// queue bit of the policy is 0: ST_KEY_POLICY), reads the ceil(len / 8) words of a FETCH that
+// passed into the response register (an uncorrectable word: ST_ECC_KEY, a zero key) and
+// answers with one rsp_valid_o pulse; a refused request reads no word. A ST_OK answer makes
+// the engine a user: its user register holds the slot and job until the job's end (end_i with
+// its identity), then a retiring register until its record is written (the first accepted
+// completion, acc_*_i, with its identity after its end names the record; done_cnt_i frees it).
+// The release (release_i) ends the framing unit's zeroize notice, the release point (out_i)
+// the squeeze unit's; a notice is high while the slot is closing and the user not released.
 // Latency: request handshake to response: check 1, then per word one read (when the RAM port is
 // free) and 2 cycles of RAM and decode, response 1: at most 12 cycles on a free port.
 // Handshakes: req_valid_i/req_ready_o valid/ready per engine; rsp_valid_o a pulse, key_rsp_o
@@ -22,8 +20,12 @@
 `default_nettype none
 
 module hce_keys_use #(
-    parameter int unsigned NumKeys  = 16,  // key slots, 1 to 16
-    parameter int unsigned NumCores = 4    // engines
+    parameter int unsigned NumKeys = 16,  // key slots, 1 to 16
+    parameter int unsigned NumCores = 4,  // engines
+    parameter int unsigned RetPerEng = 2,  // retiring registers per engine, 1 to 3
+    parameter int unsigned RecTagW = 6,  // record number bits
+    // Derived: retiring registers, engine e's at e * RetPerEng to e * RetPerEng + RetPerEng - 1
+    localparam int unsigned NumRet = NumCores * RetPerEng
 ) (
     input wire logic clk_i,  // eclk
     input wire logic rst_ni,  // eclk reset
@@ -44,10 +46,12 @@ module hce_keys_use #(
     input wire hce_pkg::job_id_t [NumCores-1:0] out_id_i,
     input wire logic [NumCores-1:0] end_i,  // pulses
     input wire hce_pkg::job_id_t [NumCores-1:0] end_id_i,
-    // Records written (pulse with the job's identity): a job that left its engine has left
-    // the block
-    input wire logic rec_valid_i,
-    input wire hce_pkg::job_id_t rec_id_i,
+    // Records, numbered in record order: a completion accepted by the queue manager (pulse
+    // with its job's identity and number) and the count of records done (modulo 2^RecTagW)
+    input wire logic acc_valid_i,
+    input wire hce_pkg::job_id_t acc_id_i,
+    input wire logic [RecTagW-1:0] acc_num_i,
+    input wire logic [RecTagW-1:0] done_cnt_i,
     // Slot state
     input wire hce_pkg::key_meta_t [NumKeys-1:0] meta_i,
     // RAM reads
@@ -65,8 +69,12 @@ module hce_keys_use #(
     // User registers
     output logic [NumCores-1:0] user_valid_o,
     output logic [NumCores-1:0][hce_pkg::KEY_SLOT_W-1:0] user_slot_o,
-    output logic [NumCores-1:0] retire_valid_o,  // retiring registers: ended, record not yet
-    output logic [NumCores-1:0][hce_pkg::KEY_SLOT_W-1:0] retire_slot_o,
+    output logic [NumRet-1:0] retire_valid_o,  // retiring registers: ended, record not yet
+    output logic [NumRet-1:0][hce_pkg::KEY_SLOT_W-1:0] retire_slot_o,
+    output hce_pkg::job_id_t [NumRet-1:0] retire_id_o,  // for the bound checker
+    output logic [NumRet-1:0] retire_match_o,  // its record's number is known
+    output logic [NumRet-1:0][RecTagW-1:0] retire_num_o,  // that number
+    output hce_pkg::job_id_t [NumCores-1:0] user_id_o,  // for the bound checker
     // Error report of a fetch read
     output logic err_valid_o,  // pulse
     output hce_pkg::key_err_t err_o,
@@ -84,6 +92,12 @@ module hce_keys_use #(
   end
   if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_cores_check
     $error("hce_keys_use: NumCores must be 1 to 4");
+  end
+  if (RetPerEng < 1 || RetPerEng > 3) begin : gen_ret_check
+    $error("hce_keys_use: RetPerEng must be 1 to 3, got %0d", RetPerEng);
+  end
+  if (RecTagW < 2) begin : gen_tag_check
+    $error("hce_keys_use: RecTagW must be at least 2");
   end
 
   // Request states.
@@ -124,15 +138,27 @@ module hce_keys_use #(
   job_id_t [NumCores-1:0] user_id_q;
   // Retiring registers: a user whose job has left the engine and whose record is not yet
   // written (the job may still be draining its source stream in the bus side).
-  logic [NumCores-1:0] ret_valid_q;
-  logic [NumCores-1:0][KEY_SLOT_W-1:0] ret_slot_q;
-  job_id_t [NumCores-1:0] ret_id_q;
+  logic [NumRet-1:0] ret_valid_q;
+  logic [NumRet-1:0][KEY_SLOT_W-1:0] ret_slot_q;
+  job_id_t [NumRet-1:0] ret_id_q;
+  logic [NumRet-1:0] ret_match_q;  // the job's completion was accepted: its number is known
+  logic [NumRet-1:0][RecTagW-1:0] ret_num_q;  // the number of the job's record
+  logic [NumCores-1:0] ret_room;  // the engine has a free retiring register
+  logic [NumRet-1:0] ret_fill;  // the register takes its engine's user as that job ends
+  logic [NumCores-1:0] user_end;  // the user's job ends: its status leaves the engine
+
+  // A retiring register is freed once the count of records done has passed its record's
+  // number: the count less one less the number, modulo 2^RecTagW, is below half the range
+  // (records are done in number order, at most half the range behind the accepted ones). A
+  // count that passes the number before the acceptance is seen is caught up by the same
+  // compare.
 
   // ---------------------------------------------------------------------------------------------
-  // Arbiter: engines with a user register still valid wait for that job's end, and for its
-  // record, so that each engine has one user and one retiring register
+  // Arbiter: an engine whose user register is valid waits for that job's end, and one whose
+  // retiring registers are all taken waits for a record, so that the user always finds a free
+  // retiring register at its end (only that user fills one of its engine's)
   // ---------------------------------------------------------------------------------------------
-  assign us_req_elig = req_valid_i & ~user_valid_q & ~ret_valid_q;
+  assign us_req_elig = req_valid_i & ~user_valid_q & ret_room;
 
   hce_arb_rr #(
       .N(NumCores)
@@ -338,6 +364,7 @@ module hce_keys_use #(
     assign rel_user = user_valid_q[e] && release_i[e] && (release_id_i[e] == user_id_q[e]);
     assign out_user = user_valid_q[e] && out_i[e] && (out_id_i[e] == user_id_q[e]);
     assign end_user = user_valid_q[e] && end_i[e] && (end_id_i[e] == user_id_q[e]);
+    assign user_end[e] = end_user;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -371,28 +398,6 @@ module hce_keys_use #(
       end
     end
 
-    // Retiring register: from the job's end in the engine until its record is written. The
-    // record of a job comes after its status has crossed to the bus side, so after its end.
-    logic ret_done;
-
-    assign ret_done = ret_valid_q[e] && rec_valid_i && (rec_id_i == ret_id_q[e]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ret_valid_q[e] <= 1'b0;
-        ret_slot_q[e]  <= '0;
-        ret_id_q[e]    <= '0;
-      end else if (wipe_i) begin
-        ret_valid_q[e] <= 1'b0;
-      end else if (end_user) begin
-        ret_valid_q[e] <= 1'b1;
-        ret_slot_q[e]  <= user_slot_q[e];
-        ret_id_q[e]    <= user_id_q[e];
-      end else if (ret_done) begin
-        ret_valid_q[e] <= 1'b0;
-      end
-    end
-
     // The framing unit's notice lasts until its release of the job (the final squeeze
     // command), the squeeze unit's until the job's release point (its first output beat).
     assign closing = user_valid_q[e] && (32'(user_slot_q[e]) < NumKeys) &&
@@ -402,12 +407,84 @@ module hce_keys_use #(
     assign zeroize_id_o[e] = user_id_q[e];
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Retiring registers: from a user's end in its engine until its record is written. The job's
+  // completion is accepted after its status has crossed to the bus side, so after its end; an
+  // earlier job with the same identity had its completion accepted before this job was handed
+  // on, and that acceptance arrived here before this job became a user. So the first acceptance
+  // with the job's identity after its end is its own record's (identities are unique among the
+  // jobs in flight: at most one register matches).
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin : ret_fill_pick
+    ret_fill = '0;
+    ret_room = '0;
+    for (int unsigned e = 0; e < NumCores; e++) begin
+      for (int unsigned k = 0; k < RetPerEng; k++) begin
+        if (!ret_valid_q[e*RetPerEng+k]) begin
+          ret_fill[e*RetPerEng+k] = user_end[e] && !ret_room[e];
+          ret_room[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumRet; r++) begin : gen_ret
+    localparam int unsigned Eng = r / RetPerEng;
+    logic               ret_acc;  // this cycle's acceptance is the job's
+    logic [RecTagW-1:0] ret_lag;  // records done past the job's record, less one, modulo
+    logic               ret_done;
+
+    assign ret_acc  = ret_valid_q[r] && !ret_match_q[r] && acc_valid_i && (acc_id_i == ret_id_q[r]);
+    assign ret_lag  = done_cnt_i - ret_num_q[r] - 1'b1;
+    assign ret_done = ret_valid_q[r] && ret_match_q[r] && !ret_lag[RecTagW-1];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ret_valid_q[r] <= 1'b0;
+        ret_match_q[r] <= 1'b0;
+      end else if (wipe_i) begin
+        ret_valid_q[r] <= 1'b0;
+        ret_match_q[r] <= 1'b0;
+      end else if (ret_fill[r]) begin
+        ret_valid_q[r] <= 1'b1;
+        ret_match_q[r] <= 1'b0;
+      end else if (ret_acc) begin
+        ret_match_q[r] <= 1'b1;
+      end else if (ret_done) begin
+        ret_valid_q[r] <= 1'b0;
+        ret_match_q[r] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ret_slot_q[r] <= '0;
+        ret_id_q[r]   <= '0;
+      end else if (ret_fill[r]) begin
+        ret_slot_q[r] <= user_slot_q[Eng];
+        ret_id_q[r]   <= user_id_q[Eng];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ret_num_q[r] <= '0;
+      end else if (ret_acc) begin
+        ret_num_q[r] <= acc_num_i;
+      end
+    end
+  end
+
   assign busy_o         = (us_state_q != US_IDLE);
   assign slot_o         = us_req_q.slot;
   assign user_valid_o   = user_valid_q;
   assign user_slot_o    = user_slot_q;
   assign retire_valid_o = ret_valid_q;
   assign retire_slot_o  = ret_slot_q;
+  assign retire_id_o    = ret_id_q;
+  assign retire_match_o = ret_match_q;
+  assign retire_num_o   = ret_num_q;
+  assign user_id_o      = user_id_q;
 
 endmodule
 

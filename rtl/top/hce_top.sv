@@ -1095,15 +1095,17 @@ module hce_top #(
   logic     [RING_IDX_W-1:0] key_ras_err_index;  // fetch's submission index of an error
   logic                      key_ras_drop;  // a key store report lost at a full crossing
 
-  // The key store follows every completion record from the completion writer's input to its
-  // done report (the completion writer's pending FIFO and its two-entry done slice). Its eclk
+  // The key store numbers every completion the queue manager accepts and every record's done
+  // report; between the two are at most the queue manager's completion path (its input slice
+  // and output register, three records), the completion writer's pending FIFO and its
+  // two-entry done slice. Its eclk
   // side is reset with the engines (either domain's reset), so that the engines' key requests,
   // the user and retiring registers and the slots restart with the engines that use them.
   hce_keys #(
       .NumKeys  (Cfg.num_keys),
       .NumCores (NumCores),
       .NumQueues(NumQueues),
-      .RecPend  (CplPendDepth + 2)
+      .RecPend  (CplPendDepth + 5)
   ) u_keys (
       .aclk_i               (aclk_i),
       .arst_ni              (a_rst_n),
@@ -1126,8 +1128,8 @@ module hce_top #(
       .key_csr_done_rpt_o   (key_csr_done_rpt),
       .key_slot_valid_o     (key_slot_valid),
       .key_slot_locked_o    (key_slot_locked),
-      .rec_issue_i          (cplw_valid && cplw_ready),
-      .rec_issue_id_i       ('{queue: cplw_queue, sq_index: cplw_cpl.sq_index}),
+      .cpl_accept_i         (cpl_valid && cpl_ready),
+      .cpl_accept_id_i      (cpl_id),
       .rec_done_i           (cplw_done_valid && cplw_done_ready),
       .eng_key_req_valid_i  (e_key_req_valid),
       .key_eng_req_ready_o  (e_key_req_ready),
