@@ -143,6 +143,8 @@ GROUPS = [
     ("par_idle_half", BOTH),
     ("key_corr", BOTH),
     ("ctx_keyed_race", BOTH),
+    ("key_ident_reuse", BOTH),
+    ("key_mac_b2b", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
