@@ -27,13 +27,15 @@ File                    Content
 ``hce_keys_intake.sv``  aclk: intake register, port and CSR path arbiter, the request
                         crossing and the done report back
 ``hce_keys_use.sv``     key requests: engine arbiter, policy check, word reads, response
-                        register
+                        register; the user and retiring registers
 ``hce_keys_op.sv``      operations: close, zero writes, drain of the users, slot update,
                         the zero fill after reset
 ``hce_keys_chk.sv``     checker (``dv/assert/hce_keys_bind.sv``): handshakes, one operation
                         at a time, no RAM read for a refused request, a closing slot
                         answers ``ST_KEY_EMPTY``, a user's notice held until its end, the
-                        response register zero outside its pulse
+                        response register zero outside its pulse, no accepted completion
+                        naming a user, a free retiring register for every user, a retiring
+                        register freed only by the record of the job that filled it
 ======================  ====================================================================
 
 Place in the design
@@ -49,7 +51,7 @@ Place in the design
         └── req toggle (hce_sync_2ff) ───────────────╪─►│ hce_keys
             data: quasi-static, captured in eclk     |  │  slot state flops (key_meta_t)
             ack toggle ◄─────────────────────────────╪──│  SECDED RAM {slot, word}
-                                                     |  │  user register per engine
+                                                     |  │  user, retiring registers
   RAS unit ◄── key_err_t (event crossing) ◄──────────╪──│  scrub port ◄── eclk scrubber
   CSR read: KEY_SLOT_VALID, KEY_SLOT_LOCKED ◄────────╪──│  (bit maps, hce_sync_2ff)
                                                      |  │
@@ -212,16 +214,29 @@ Service
 Users
   One user register per engine (valid, slot, released), set in the cycle of a ``ST_OK``
   response, cleared by the engine's end pulse (``eng_key_end``: the job's status has left the
-  engine, or its abort is done). The job then moves to the engine's retiring register (slot
-  and job identity), which holds it until the job's completion record is written: a job cut by
-  a zeroization leaves the engine long before its record, while the read DMA still reads its
-  source for thousands of cycles. The identity of every record the completion writer takes
-  waits in a FIFO in aclk (``u_rec_fifo``, in record order) until that record's done report
-  (after its BRESP), then crosses to eclk (``u_rec_cdc``, an asynchronous FIFO read every eclk
-  cycle) and frees the retiring register that holds that job. An engine is granted a key
-  request only while both its registers are free. A MAC job never runs paired, so one pair of
-  registers per engine is enough. "The users of slot s" is the compare of the 2 x NumCores
-  registers against s, never a search.
+  engine, or its abort is done). The job then moves to a free one of the engine's
+  ``RetPerEng`` retiring registers (2; slot, job identity and record number), which holds it
+  until the job's completion record is written: a job cut by a zeroization leaves the engine
+  long before its record, while the read DMA still reads its source for thousands of cycles.
+  Every completion that the queue manager accepts gets the next record number: the queue
+  manager writes one record per accepted completion, in acceptance order, and the completion
+  writer reports the records done (after their BRESP) in that order. The acceptance crosses to
+  eclk with the job's identity and its number (``u_acc_cdc``, an asynchronous FIFO read every
+  eclk cycle), the count of done reports Gray-coded through ``hce_sync_2ff``
+  (``u_done_sync``). A retiring register takes the number of the first accepted completion
+  with its job's identity after the job's end and is freed once the done count has passed
+  that number (compared modulo 2^RecTagW, at least twice the records that can be between an
+  acceptance and its done report). That completion is the job's own: job identities are
+  unique among the jobs in flight (the queue manager hands a descriptor on only after the
+  completion of the earlier job at its ring position has been accepted, :doc:`qmgr`,
+  "Per-queue state"), and the acceptance of that earlier job crosses to eclk ahead of the
+  later job's header, so it is seen before the later job becomes a user. An earlier record
+  with the same identity whose write is still outstanding therefore never frees the later
+  job's register. An engine is granted a key
+  request only while its user register and one of its retiring registers are free, so a user
+  always finds a free retiring register at its end. A MAC job never runs paired, so one user
+  register per engine is enough. "The users of slot s" is the compare of the NumCores x
+  (1 + RetPerEng) registers against s, never a search.
 Release point
   The cycle the squeeze unit offers the first output beat of the job, an HMAC job's inner
   digest fed back to the framing unit not counting as output (``eng_key_release``, pulse;
@@ -401,6 +416,9 @@ aclk):
   engine.
 * ``ctx_key_gen_slot``, ``key_ctx_gen`` (``key_gen_t``): the load count read of the context
   store (:doc:`ctx`).
+* ``cpl_accept_i`` with ``cpl_accept_id_i`` (aclk, the queue manager's acceptance of a
+  completion from the dispatcher, with its job) and ``rec_done_i`` (aclk, the completion
+  writer's done report of a record, after its BRESP), in the same order ("Users").
 * ``ras_key_scrub_*``, ``key_ras_err_*`` (``key_err_t``, the fetch's queue and submission
   index ``key_ras_err_index_o``), ``ras_key_inj_*`` (:doc:`ras`; crossed by
   ``hce_ras_ram_cdc`` at the top level, the scrub port driven by the RAS unit's eclk scrubber).
@@ -469,11 +487,20 @@ holds:
   cleared by the end of that job (its status leaving the engine, matched by job identity). An
   engine whose user register is valid is not granted another key request until then, so a
   second MAC job on the same engine waits in its key request for the first to finish its
-  output. This keeps one register per engine exact when the framing unit starts the next job
-  while the previous one is still in the core or the squeeze unit; it costs the overlap of two
-  back-to-back MAC jobs on one engine. No deadlock follows: the waiting request holds nothing
-  the first job needs (its passes are all issued, and its output path never waits for the key
+  output; it waits for the first job's record only while both retiring registers of the
+  engine are taken by jobs whose records are not yet written. This keeps one user register
+  per engine exact when the framing unit starts the next job while the previous one is still
+  in the core or the squeeze unit; it costs the overlap of the next job's key request and
+  first block with the previous job's outer pass and output (measured: ``key_mac_b2b``,
+  "Verification plan and status"). No deadlock follows: the waiting request holds nothing the
+  first job needs (its passes are all issued, and its output path never waits for the key
   store).
+* Job identities at the engines are unique: the queue manager hands a descriptor on only
+  after the completion of the earlier job at its ring position has been accepted, so an
+  earlier job with the same (queue, ``sq_index``) has left every engine before the later one
+  is handed on. The release, release point and end pulses, and the squeeze unit's notice,
+  are therefore matched by identity alone; only a record's write may still be outstanding
+  when the identity comes back ("Users").
 * LOAD writes the eight words of the new key (bytes at and above the length zero) in place of
   the eight zero writes followed by the eight key writes: every word of the slot is written
   either way, before the drain.
@@ -491,11 +518,21 @@ holds:
   intake saw the level low is the one given, so there is one report either way.
 * ZEROIZE and LOAD wait, in their drain, for the retiring registers too ("Users"), so the done
   report comes after the completion records of every job that held the key: the report means
-  that no job that used the slot is left in the block. It costs a MAC job that follows another
-  on the same engine its key request's wait for the first job's record (the record write after
-  the first job's status; not measured). A record whose job identity is reused by a later
-  descriptor of a ring smaller than the jobs in flight may free the retiring register of the
-  earlier job with the later job's record.
+  that no job that used the slot is left in the block. Two retiring registers per engine: a
+  MAC job's record is written about a hundred aclk cycles after its end (its output's and its
+  record's write responses, with 20-cycle memory) while the next MAC job on that engine, which
+  cannot end before it has run its passes (five blocks, about 400 aclk cycles, for a short
+  HMAC-SHA-256 job), is the only other job that can fill one; so with two, the record of one
+  job is written while the next runs, and a third would be filled only where a record takes
+  longer than a whole MAC job. In the key store's groups (seed 1, both configurations) both
+  registers of an engine were taken at once only by the short parts of keyed sessions
+  (``ctx_keyed``), never in ``key_mac_b2b``. A job cut by a zeroization, whose record waits for
+  the read DMA to drain its source, can hold a register for thousands of cycles; the engine's
+  next key request then waits once both are taken. Flop bits of ``hce_keys`` (Yosys ``proc``
+  and ``flatten`` of the unit alone, the key RAM array excluded; no make target synthesizes
+  the key store alone): Secure-boot 2,721, Datacenter-RoT 3,813; with ``RetPerEng`` = 1,
+  2,690 and 3,689. Each retiring register is 31 bits (valid, number known, slot, identity,
+  record number).
 * The load port's reason output is named ``key_done_code_o`` (``key_refuse_e``), the CSR
   block's inputs ``key_csr_rpt_i``, ``key_valid_map_i`` and ``key_lock_map_i``.
 * The CSR path refuses KEY_DATA, KEY_LEN and KEY_POLICY writes with SLVERR while its own
@@ -560,6 +597,17 @@ design.
   ``reset_mixed_eclk`` (resets under MAC traffic), ``mac`` and ``csr_access``.
 * Keyed sessions (HOLD requests and the session checks): ``ctx_keyed``, ``ctx_squeeze_keyed``
   and ``ctx_keyed_race`` (:doc:`ctx`, "Verification").
+* ``key_ident_reuse`` (``HceKeyIdentReuseTest``): a two-entry submission ring and write
+  responses 3,000 aclk cycles late, so that an HMAC job at ring index 0 runs and ends while
+  the record of the earlier job at index 0 still waits for its write response; a zeroization
+  after the HMAC job's MAC is in memory must report after that job's record, which the
+  earlier job's record, done first with the same identity, must not stand for ("Users").
+* ``key_mac_b2b`` (``HceKeyMacB2bTest``): 16 HMAC-SHA-256 jobs of 64 bytes with one key on one
+  queue, one doorbell, 20-cycle memory; ``top_mac_b2b_cycles``, aclk cycles from the doorbell
+  to the last record: Secure-boot 7,210 (450.6 a job; the core alone needs about 406, five
+  blocks of 65 eclk cycles), Datacenter-RoT 1,908 (the jobs spread over the four engines).
+  With ``RetPerEng`` = 1, where each job's key request waits for the previous job's record
+  on its engine, Secure-boot takes about 8,800.
 
 Not covered: an abort timed to land exactly while a key request is out (the aborts land at
 random points); the key request latency (not measured); KMAC keys of 0 to 3 bytes have no

@@ -570,6 +570,17 @@ tc_key_ereset             low 0 to 11 aclk cycles after the handshake for 5 to 2
                           ``key_done_o`` for the operation within 2,000 cycles (none more in
                           the next 300), ``key_ready_o`` low until it; after the zero fill a
                           new LOAD is taken and an HMAC job on the slot matches cryptography
+key_ident_reuse:          queue 0 with a two-entry submission ring, every write response 3,000
+tc_key_ident_reuse        aclk cycles after its last W beat: a SHA-256 job P at ring index 0,
+                          an OP_NOP at 1 and an HMAC-SHA-256 job A at index 0 again (handed on
+                          once P has completed, before P's record is written); A's key slot
+                          zeroized once A's MAC is in memory: A's record must be in memory
+                          before ``key_done_o`` (key store microarchitecture, "Users"); P's
+                          digest against hashlib, A's MAC against hmac
+key_mac_b2b:              16 HMAC-SHA-256 jobs of 64 bytes with one key on queue 0, one
+tc_key_mac_b2b            doorbell, 20-cycle memory: aclk cycles from the doorbell to the last
+                          record, printed as ``top_mac_b2b_cycles`` (no limit); every MAC
+                          against hmac through the digest scoreboard
 pair_rate_seeds:          Datacenter-RoT only: idle block, 20-cycle memory, queue 0 with a
 tc_pair_rate_seeds        32-entry ring, sixteen 1 KiB SHA-256 jobs at seeded random addresses
                           published with one SQ_TAIL write, eight rounds in one simulation:

@@ -220,6 +220,7 @@ measured again on this revision.
 | RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot, expected failure) |
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error | 9 / 3 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot) |
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 95.6 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT) |
+| 16 back-to-back HMAC-SHA-256 jobs of 64 bytes on one queue, one doorbell, 20-cycle memory, aclk cycles from the doorbell to the last record (`top_mac_b2b_cycles`), Secure-boot / Datacenter-RoT | 7,210 / 1,908 | none | `make test` (dv/top, `HceKeyMacB2bTest`, Secure-boot; Datacenter-RoT by `make test-full`) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user | 26 aclk (measured on an earlier revision) | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
 | Top-level model speed, aclk cycles per CPU second with every checker bound (`top_aclk_cycles_per_cpu_s`), Secure-boot / Datacenter-RoT | 9,520 / 3,159 | none | `make test` (dv/top, `HceSimSpeedTest`, Secure-boot; Datacenter-RoT by `make test-full`, seed 1) |
 | `.ci/run` on a clean clone, HOME unset, 8 cores shared with two synthesis runs, ccache holding the builds | passed in 7 min 31 s; `make test` 7 min 20 s (603 passed, 12 expected failures) | aim: 10 minutes | `.ci/run` |
@@ -313,11 +314,10 @@ Context store and sessions (doc/ctx.rst):
   by `make test-full`).
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
-- Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until the
-  first job's completion record has been written (one user and one retiring register per engine);
-  the cost is not measured. A record whose job identity (queue, sq_index) a later descriptor reuses
-  before it is written (a ring smaller than the jobs in flight) may free the first job's retiring
-  register with the later record.
+- A MAC job's key request waits until the previous MAC job on its engine has left the engine (one
+  user register per engine), so its key fetch and first block do not overlap the previous job's
+  outer pass and output: `top_mac_b2b_cycles` (16 HMAC-SHA-256 jobs of 64 bytes, one queue) is
+  7,210 aclk cycles at Secure-boot, 450.6 a job against about 406 of core time (doc/keys.rst).
 - The word crossing cell (hce_cdc_hold) has no bench of its own: it runs with its checker in the
   top-level groups at the testbench's two clocks only. In the RAS crossings a disarm followed by a
   new ARM within one round trip arrives in eclk as the new command alone, which could fire
