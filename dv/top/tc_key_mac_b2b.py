@@ -8,10 +8,11 @@ the memory answers every read burst and every write response MEMORY_CYCLES aclk 
 and nothing else stalls. The figure is the number of aclk cycles from the doorbell's SQ_TAIL
 write to the last record in memory, reported as
 `PERF top_mac_b2b_cycles <cycles> aclk_cycles limit none` (no specification limit). At
-Secure-boot every job runs on the one engine, so a job's key request waits only where that
-engine's retiring registers are all taken by jobs whose records are not yet written; at
-Datacenter-RoT the jobs spread over the four engines. Every MAC is checked against the standard
-library's hmac by the digest scoreboard and the queue model.
+Secure-boot every job runs on the one engine: a job's key request waits until the previous
+job has left the engine (one user register), and for a record only where both of the
+engine's retiring registers hold jobs whose records are not yet written; at Datacenter-RoT the
+jobs spread over the four engines. Every MAC is checked against the standard library's hmac by
+the digest scoreboard and the queue model.
 """
 
 import hce_key_model as km
