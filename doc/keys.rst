@@ -597,7 +597,8 @@ design.
   ``reset_mixed_eclk`` (resets under MAC traffic), ``mac`` and ``csr_access``.
 * Keyed sessions (HOLD requests and the session checks): ``ctx_keyed``, ``ctx_squeeze_keyed``
   and ``ctx_keyed_race`` (:doc:`ctx`, "Verification").
-* ``key_ident_reuse`` (``HceKeyIdentReuseTest``): a two-entry submission ring and write
+* ``key_ident_reuse`` (``HceKeyIdentReuseTest``, ``HceKeyIdentReuseRoundsTest``, the second
+  in six rounds with drawn latencies and jobs): a two-entry submission ring and write
   responses 3,000 aclk cycles late, so that an HMAC job at ring index 0 runs and ends while
   the record of the earlier job at index 0 still waits for its write response; a zeroization
   after the HMAC job's MAC is in memory must report after that job's record, which the
