@@ -577,8 +577,8 @@ tc_key_ident_reuse        aclk cycles after its last W beat: a SHA-256 job P at 
                           zeroized once A's MAC is in memory: A's record must be in memory
                           before ``key_done_o`` (key store microarchitecture, "Users"); P's
                           digest against hashlib, A's MAC against hmac
-tc_key_ident_reuse_rounds six rounds on the same two-entry ring, each with a write response
-                          latency of 300, 1,200 or 3,000 cycles: P a SHA-256 hash or an
+tc_key_ident_reuse\_      six rounds on the same two-entry ring, each with a write response
+rounds                    latency of 300, 1,200 or 3,000 cycles: P a SHA-256 hash or an
                           HMAC-SHA-256 job on slot 0, X an OP_NOP or a SHA3-256 hash, A an
                           HMAC-SHA-256 job at P's ring position; after A's MAC is in memory
                           the slot is zeroized (every MAC job of the round must have its
