@@ -146,6 +146,8 @@ GROUPS = [
     ("ctx_keyed_race", BOTH),
     ("rd_quar", BOTH),
     ("key_retire_reuse", (DC,)),
+    ("key_ident_reuse", BOTH),
+    ("key_mac_b2b", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
