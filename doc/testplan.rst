@@ -285,10 +285,9 @@ Keys from the port and the CSRs, key reads      grp_keys, grp_key_driver,       
 return zero, zeroization racing a queued job    grp_indep_keys,
                                                 grp_indep_zeroize,
                                                 grp_key_zeroize_window
-Single- and double-bit injection in every RAM   grp_ras, grp_ras_floor,         in suite,
-and lane parity; error log; counters            grp_indep_ras,                  expected
-                                                grp_indep_parity,               failure
-                                                grp_parity_detail
+Single- and double-bit injection in every RAM   grp_ras, grp_indep_ras,         in suite,
+and lane parity; error log; counters            grp_indep_parity,               expected
+                                                grp_parity_detail               failure
 PERF_CTRL.CLEAR in a cycle where a counter      HceCsrPerfClearTest             in suite
 counts (BUSY[0] under a 4 KiB SHA-512 job)
 One flipped key store bit on a load and on a    HceKeyCorrTest (grp_key_corr)   in suite

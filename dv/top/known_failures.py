@@ -40,8 +40,6 @@ KNOWN_FAILURES = {
     # Key store and CSR periphery
     ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
     # RAS unit
-    ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",
-    ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     # Engine and dispatcher

@@ -5,10 +5,11 @@ completion records they saw (a record lost to a failed record write counts as se
 CQ_TAIL has passed it); any other value fails. `PERF ras_injections_run <n> cases limit <m>`:
 the injection cases that ran here with their acceptance checked (the bus-error, log and
 time-out cases are not injections and do not count); the limit is the reference model's floor,
-two per protected RAM and two per parity group. The key store's cases and the parity groups
-other than the bank run in the independent RAS groups (indep_ras, indep_parity), the context
-store's and node stack's in the injection-floor group (grp_ras_floor), which fails until they
-are built, so this line reports the count and does not fail on it.
+two per protected RAM and two per parity group, as a count of cases. This group runs four cases
+(one and two bits, next write and next read) of every SECDED RAM but the key store
+(HceRasInjectTest: the aclk RAMs; HceRasFloorTest: the context store and the node stack) and
+the bank's three parity kinds; the key store's cases and the other parity groups run in the
+independent RAS groups (indep_ras, indep_parity) and are not counted here.
 """
 
 import hce_ras_model as rm

@@ -78,7 +78,6 @@ GROUPS = [
     ("pair_lane_fill", (DC,)),
     ("pair_reuse", BOTH),
     ("ras", BOTH),
-    ("ras_floor", (SB,)),
     ("iso", BOTH),
     ("halt", BOTH),
     ("iso_ring", BOTH),

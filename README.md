@@ -217,7 +217,7 @@ measured again on this revision.
 | One 4,096-leaf SHA-256 tree (n = 16, cached midstate), eclk cycles per node (`top_tree_sha256_eclk_per_node`), leaf pairs in lane 1, nodes above in lane 0 | 38.7 / 38.69 | 40 | `make test` (dv/top, `HceSeqTreePerfTest` / `HceTreePerfTest`, Datacenter-RoT, the groups' simulation budget of 230,000 aclk cycles) |
 | Tree pairing rate, the same tree (`top_tree_pairing_rate`) | 98.88 % | none | `make test` (dv/top, `HceTreePerfTest`, Datacenter-RoT) |
 | 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | Datacenter-RoT 1,443 / 1,444; Secure-boot 1,450 / 1,450 | none (design budget 1,435, doc/ctx.rst) | `make test` (dv/top, `HceCtxPerfTest`, Datacenter-RoT; `HceCtxSmokeTest`, Secure-boot) |
-| RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot, expected failure) |
+| RAS injection cases run in `grp_ras` (`ras_injections_run`: four per SECDED RAM but the key store, the bank's three parity kinds; the key store and the other parity groups run in `grp_indep_ras` and `grp_indep_parity`) / descriptors without a completion record (`ras_jobs_lost`) | 27 / 0 (both configurations, seed 1) | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot) |
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error | 9 / 3 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot) |
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 95.6 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user | 26 aclk (measured on an earlier revision) | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
@@ -340,9 +340,6 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   cycles are in the write DMA's and completion writer's report path.
 
 RAS unit (doc/ras.rst):
-- `ras-injection-floor`: `ras_injections_run` is 19 against 26 (`HceRasSummaryTest`, `grp_ras`), and
-  `HceRasFloorTest` (`grp_ras_floor`) fails: its four node stack cases never take their injection
-  command.
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer may
   wait up to 4 eclk cycles for it, against the specification's bound of 1.
 - One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both take it
