@@ -362,8 +362,9 @@ Where "the next access" is
   The RAMs with several instances or banks take one command: PREFETCH applies it to every bank of
   the next descriptor landing (a write) or dispatch read (a read), so one injection puts the same
   flip in every bank word of one descriptor; WRBUF to the next write (or read) of any source's burst
-  buffer; STACK to the next write (or read) of any core's stack; ERRLOG to the next record written
-  (or read into the head register). The banks of a descriptor are read together and report once,
+  buffer; STACK to the next node write (or pop read) of any core's stack, the lowest-numbered
+  core's where several cores make one in the same cycle; ERRLOG to the next record written (or
+  read into the head register). The banks of a descriptor are read together and report once,
   with the first failing bank in bits 15:12 of the address: one event, and one count, per descriptor
   read.
 Bit positions
@@ -774,11 +775,9 @@ Every group below runs in ``make test`` (seed 1, Secure-boot) with every bound c
 (``hce_ras_chk``, ``hce_ras_cdc_chk``, ``hce_ras_scrub_chk`` and the units' ``a_no_inj_fill``
 included); each test compares with the reference model (``hce_ras_model.injection_plan`` and
 ``expect()``) and the queue model. Every case passes but these expected failures
-(``dv/top/known_failures.py``): ``ras`` ``HceRasSummaryTest`` and ``ras_floor``
-``HceRasFloorTest`` (``ras-injection-floor``: ``PERF ras_injections_run`` 19 of 26; the four
-node stack cases of the floor never take their injection command), ``indep_ras``
-``HceIndepRasInjectTest`` (``ras-detail-log``) and ``indep_ras_axi`` ``HceIndepRasAxiTest``
-(``ras-axi-dma-job``). ``make test-full`` has not been run on this design.
+(``dv/top/known_failures.py``): ``indep_ras`` ``HceIndepRasInjectTest`` (``ras-detail-log``)
+and ``indep_ras_axi`` ``HceIndepRasAxiTest`` (``ras-axi-dma-job``). ``make test-full`` has not
+been run on this design; ``ras`` has been run at seed 1 in both configurations.
 
 * ``ras`` (``dv/top/grp_ras.py``):
 
@@ -804,11 +803,18 @@ node stack cases of the floor never take their injection command), ``indep_ras``
   - ``HceRasScrubTest``: a one-bit write injection into a descriptor kept idle in the
     prefetch buffer, found, counted once and written back by the scrubber before its
     dispatch;
-  - ``HceRasSummaryTest``: the PERF lines ``ras_injections_run`` and ``ras_jobs_lost``
-    (README, "Measured results").
+  - ``HceRasFloorTest``: CTX and STACK with one and two bits, on the next write and the next
+    read. A context store case runs an ``OP_INIT`` (write) or the scrubbers at the smallest
+    interval (read) and passes when DONE is set with every job ``ST_OK``. A node stack case
+    runs one SHA-256 tree job (16 to 64 leaves) with every scrubber off among hash jobs on
+    every queue, and checks the acceptance above: one bit, the tree job's root right and one
+    CORR; two bits, the tree job ``ST_ECC_STACK`` with the detail and one log record naming
+    the node stack, the queue and the job, one UNCORR and RAS_CAUSE.UNCORR;
+  - ``HceRasSummaryTest``: the PERF lines ``ras_injections_run`` (the cases of this group: four
+    per SECDED RAM but the key store, and the bank's three parity kinds, 27 against the floor
+    of 26) and ``ras_jobs_lost`` (README, "Measured results").
 
-* ``ras_floor`` (``HceRasFloorTest``: the context store's and the node stack's injection
-  cases), ``indep_ras`` (``HceIndepRasInjectTest``: the key store's one- and two-bit cases
+* ``indep_ras`` (``HceIndepRasInjectTest``: the key store's one- and two-bit cases
   with HMAC jobs on the slot, RDBUF, WRBUF, the error log), ``indep_parity``
   (``HceIndepParityInjectTest``: every other parity group and kind), ``parity_detail``
   (``HceParityDetailTest``), ``par_idle_half``, ``indep_ras_axi`` (``HceIndepRasAxiTest``),
@@ -817,6 +823,13 @@ node stack cases of the floor never take their injection command), ``indep_ras``
   ``scrub_prefetch`` (``HceScrubPrefetchUncorrTest``), ``key_scrub``, ``key_corr``,
   ``ctx_ecc`` (``HceCtxEccTest``), ``tree_ecc`` (``HceTreeEccTest``), ``rdma_status``,
   ``wr_timeout``, ``errors`` and ``memory``.
+
+* ``dv/ras/test_ras_ram_cdc.py``: ``hce_ras_ram_cdc`` alone with four ports (the node
+  stacks' cell at Datacenter-RoT) and its checker: the enable of the armed kind with its
+  decoded mask, the lowest-numbered of the ports accessing in one cycle taking the command for
+  every pattern of two to four ports and at random access rates, nothing taken after it, one
+  done pulse in aclk, and a disarmed command taking none (seeds 1 to 3 run). A copy of the
+  cell that enables every port fails it (the bench and ``a_one_ram``).
 
 Not covered: a read burst whose beats stop part-way (fill of the remaining beats), a
 descriptor fetch time-out, two time-outs with the quarantine room used up (STUCK), and a
@@ -897,10 +910,13 @@ What is not built, and where the built part departs from the sections above:
 * The eclk RAMs: INJ_KEY, INJ_CTX and INJ_STACK each cross through one ``hce_ras_ram_cdc``
   (the cell described above for the key store, parameterized by codeword and address width,
   number of RAMs and source). The node stack cell serves every core: one command, its write or
-  read enable shown to every core's stack and dropped at the first masked access of any core
-  (two cores masked in the same cycle both take it, one DONE); each core's report waits in a
-  one-entry register of its port and the ports enter the crossing FIFO in round-robin order,
-  the core in bits 17:16 of the event. A report that finds its port register full is dropped
+  read enable given to every core's stack and dropped at the first masked access of any core.
+  Each stack tells the cell in which cycles it makes a node write or a pop read
+  (``stk_ras_inj_wr_acc_o``, ``stk_ras_inj_rd_acc_o``, decoded from its operation state); in a
+  cycle where several cores make one, only the lowest-numbered of them is enabled, so exactly
+  one access takes the command (checked by ``hce_ras_cdc_chk`` ``a_one_ram``). Each core's
+  report waits in a one-entry register of its port and the ports enter the crossing FIFO in
+  round-robin order, the core in bits 17:16 of the event. A report that finds its port register full is dropped
   (not counted in OVF_COUNT). A context store report of an engine's read names the job in that
   engine's lane 0 (the last lane-0 header the engine took, which is the running job while a
   lane takes its next header only after its job ended); a scrub's names none. A node stack

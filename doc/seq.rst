@@ -239,7 +239,10 @@ ECC
   words), so a write injection is taken by the next push at any time after reset.
 RAS ports (``hce_seq_stack``, passed through ``hce_seq`` to ``hce_engine``, eclk)
   ``ras_stk_inj_wr_i``/``ras_stk_inj_wmask_i`` and ``ras_stk_inj_rd_i``/``ras_stk_inj_rmask_i``
-  (codeword-wide masks, levels held by the injector until ``stk_ras_inj_done_o``), the scrub
+  (codeword-wide masks, levels held by the injector until ``stk_ras_inj_done_o``), the access
+  strobes ``stk_ras_inj_wr_acc_o`` and ``stk_ras_inj_rd_acc_o`` (a node write, a pop read in
+  this cycle: the accesses that take a mask, decoded from the operation state, so that the RAS
+  unit enables only one core's stack in a cycle where several access), the scrub
   request ``ras_stk_scrub_valid_i``/``ras_stk_scrub_ready_o`` with ``ras_stk_scrub_addr_i``,
   and the error report ``stk_ras_err_valid_o`` with ``stk_ras_err_o`` (``hce_pkg::stk_err_t``:
   corrected, uncorrectable, found by the scrubber, word address), one registered pulse per
@@ -567,12 +570,14 @@ Departures from the specification above, each a known issue:
   push between its passes.
 * Spill and refill through the DMAs, the refill read client and the spill write path are not
   built.
-* The stack's RAS ports (injection masks, scrub requests, error reports; "Node stack", RAS
-  ports and Scrubbing above) are built on ``hce_engine``, and ``ST_ECC_STACK`` carries the
-  failing word into the completion record's detail (``eng_sts_t.err_addr``). The RAS unit's
-  crossing of INJ_STACK, the stack scrubber's walk and the reports to the counters and the
-  log are not built: ``hce_top`` holds the engines' stack inputs idle and leaves their outputs
-  open, so at the top level no injection reaches the stack and nothing is counted.
+* The stack's RAS ports (injection masks and access strobes, scrub requests, error reports;
+  "Node stack", RAS ports and Scrubbing above) are built on ``hce_engine``, and
+  ``ST_ECC_STACK`` carries the failing word into the completion record's detail
+  (``eng_sts_t.err_addr``). At the top level INJ_STACK crosses to every core's stack through
+  one ``hce_ras_ram_cdc`` (the lowest-numbered core of those making a node write or pop read
+  in a cycle takes it), the stack scrubber's walk runs in ``hce_ras_escrub``, and each core's
+  reports reach CNT_STACK and the error log as STACK events with the core and the job in its
+  lane 0 (:doc:`ras`, "Not built yet").
 * A core runs either framed jobs or sequencer jobs: the sequencer takes the core only when the
   framing unit, the core and the squeeze unit are idle and every framed job's stream has been
   taken to its last beat (headers handed to the framing side counted against last beats, per
@@ -796,9 +801,19 @@ framing unit's checker did not fire) and ``tc_tree_bad`` (seed 2) passed; group 
 passed (seed 1). ``tc_seq_abort``, ``tc_tree_errors``, ``tc_tree_spill``, group ``tree_ecc``,
 the other groups and every Secure-boot group were not run on it.
 
-Not run: spill and refill (not built), double-bit errors in the stack at the top level (the
-RAS unit's injection does not reach the stack: ``hce_top`` holds the engines' stack inputs
-idle), the pairing rates (not built), and a unit testbench of the sequencer. The node stack
-alone has one (``dv/seq/test_seq_stack.py``: pushes and pops of every W under random scrub
-requests, single- and double-bit write injections, double-bit read injections, the error
-reports and the failing word).
+Runs on the node stack's injection access strobes (this revision, seed 1, both
+configurations): groups ``ras`` (with ``HceRasFloorTest``), ``tree_ecc``, ``scrub`` and
+``ras_arm_reset`` passed, ``indep_ras`` failed only as its expected failure; the node stack's
+unit test (``dv/seq``) passed on seeds 1, 2 and 3; ``make lint-verilator``, ``lint-slang``,
+``lint-format`` and ``make elab`` passed. Not run on it: the other groups, seeds 2 and 3 at the
+top level, ``make synth-seq``.
+
+Not run: spill and refill (not built), the pairing rates (not built), and a unit testbench of
+the sequencer. The node stack alone has one (``dv/seq/test_seq_stack.py``: pushes and pops of
+every W under random scrub requests, single- and double-bit write injections, double-bit read
+injections, the error reports and the failing word). INJ_STACK at the top level:
+``HceTreeEccTest`` (group ``tree_ecc``: read injections of one and two bits into a tree job),
+``HceRasFloorTest`` (group ``ras``: one and two bits on the next node write and the next pop
+read, with the RAS unit's acceptance per injection), ``HceScrubEclkRamsTest`` (group
+``scrub``: a pushed word fixed by the stack's walk) and ``HceRasArmResetRamTest`` (group
+``ras_arm_reset``: INJ_STACK armed across a bus-domain reset).

@@ -135,6 +135,22 @@ scrubber's uncorrectable word does not; the
 read mask never lands on a scrub read
 ==============================================  ==============================  ========
 
+RAM injection crossing (``dv/ras``, DUT ``hce_ras_ram_cdc``, four ports)
+------------------------------------------------------------------------
+
+==============================================  ==============================  ========
+Feature or corner case                          Test                            State
+==============================================  ==============================  ========
+One injection command, one access: the          test_ras_ram_cdc                in suite
+enable of its kind and its mask (positions      (ram_cdc_one_access)
+past the codeword flip nothing); of ports
+accessing in one cycle only the
+lowest-numbered takes it, for every pattern
+of two to four ports and at random rates;
+nothing taken after it, one done pulse in
+aclk; a disarmed command takes none
+==============================================  ==============================  ========
+
 Test runs
 ---------
 

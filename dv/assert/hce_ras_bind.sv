@@ -44,7 +44,8 @@ bind hce_ras_cdc hce_ras_cdc_chk #(
     .e_cmd_i     (32'(e_cmd_q)),
     .e_inj_wr_i  (1'b0),
     .e_inj_rd_i  (1'b0),
-    .e_inj_done_i(e_done_i)
+    .e_inj_done_i(e_done_i),
+    .e_inj_many_i(1'b0)
 );
 
 bind hce_ras_ram_cdc hce_ras_cdc_chk #(
@@ -59,9 +60,10 @@ bind hce_ras_ram_cdc hce_ras_cdc_chk #(
     .erst_ni     (erst_ni),
     .e_armed_i   (e_pend_q),
     .e_cmd_i     (32'({e_on_read_q, e_mask_q[23:0]})),
-    .e_inj_wr_i  (e_inj_wr_o),
-    .e_inj_rd_i  (e_inj_rd_o),
-    .e_inj_done_i(e_inj_done_i != '0)
+    .e_inj_wr_i  (e_inj_wr_o != '0),
+    .e_inj_rd_i  (e_inj_rd_o != '0),
+    .e_inj_done_i(e_inj_done_i != '0),
+    .e_inj_many_i(!$onehot0(e_inj_done_i))
 );
 
 `default_nettype wire

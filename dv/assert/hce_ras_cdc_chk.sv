@@ -2,9 +2,9 @@
 //
 // Function: eclk side: the injection command held by the crossing does not change while it is
 // armed; at most one of the write and read injection enables is high; an enable falls the
-// cycle after the access it injected (one access per command). aclk side: every event is of
-// the crossing's sources and classes (PARITY of a register group, or
-// the RAM's source with CORR or UNCORR).
+// cycle after the access it injected and no two RAMs take one command in one cycle (one access
+// per command). aclk side: every event is of the crossing's sources and classes (PARITY of a
+// register group, or the RAM's source with CORR or UNCORR).
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -23,12 +23,14 @@ module hce_ras_cdc_chk #(
     input wire logic                [31:0] e_cmd_i,       // command fields held (zero-extended)
     input wire logic                       e_inj_wr_i,    // write injection enable
     input wire logic                       e_inj_rd_i,    // read injection enable
-    input wire logic                       e_inj_done_i   // the injected access
+    input wire logic                       e_inj_done_i,  // the injected access
+    input wire logic                       e_inj_many_i   // two or more RAMs injected at once
 );
 
   import hce_pkg::*;
 
-  // The checks start with the first reset of each domain.
+  // The checks start with the first reset of each domain: its falling edge, or a clock edge
+  // while it is low (a reset held low from time 0 has no falling edge).
   logic a_rst_seen;
   logic e_rst_seen;
   logic a_off;
@@ -36,8 +38,8 @@ module hce_ras_cdc_chk #(
 
   initial a_rst_seen = 1'b0;
   initial e_rst_seen = 1'b0;
-  always @(negedge arst_ni) a_rst_seen <= 1'b1;
-  always @(negedge erst_ni) e_rst_seen <= 1'b1;
+  always @(posedge aclk_i or negedge arst_ni) if (!arst_ni) a_rst_seen <= 1'b1;
+  always @(posedge eclk_i or negedge erst_ni) if (!erst_ni) e_rst_seen <= 1'b1;
   assign a_off = !arst_ni || !a_rst_seen;
   assign e_off = !erst_ni || !e_rst_seen;
 
@@ -57,6 +59,10 @@ module hce_ras_cdc_chk #(
   assert property (@(posedge eclk_i) disable iff (e_off)
       (e_inj_wr_i || e_inj_rd_i) && e_inj_done_i |=> !e_inj_wr_i && !e_inj_rd_i)
   else $error("injection enable still high after its access");
+
+  a_one_ram :
+  assert property (@(posedge eclk_i) disable iff (e_off) !e_inj_many_i)
+  else $error("one injection command taken by two RAMs in one cycle");
 
   if (IsRam) begin : gen_ram
     a_ev_kind :

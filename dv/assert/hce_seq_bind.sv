@@ -55,6 +55,8 @@ bind hce_seq_stack hce_seq_stack_chk u_hce_seq_stack_chk (
     .ras_stk_inj_wr_i     (ras_stk_inj_wr_i),
     .ras_stk_inj_rd_i     (ras_stk_inj_rd_i),
     .stk_ras_inj_done_o   (stk_ras_inj_done_o),
+    .stk_ras_inj_wr_acc_o (stk_ras_inj_wr_acc_o),
+    .stk_ras_inj_rd_acc_o (stk_ras_inj_rd_acc_o),
     .ras_stk_scrub_valid_i(ras_stk_scrub_valid_i),
     .ras_stk_scrub_ready_o(ras_stk_scrub_ready_o),
     .ras_stk_scrub_addr_i (ras_stk_scrub_addr_i),

@@ -6,9 +6,10 @@
 // held until granted with its address stable (the RAS unit's side of the handshake), a grant only
 // with a request, a write-back only after a corrected scrub read, the scrub read decoded two cycles
 // after its grant; the error report one-hot (corrected or uncorrectable); the injection done pulse
-// only while a mask is applied. Input-only. Latency and handshakes: none. No property is checked at
-// the first clock edge, where a simulator may see the random initial values before the reset and
-// the inputs are driven.
+// only while a mask is applied, at an access that the access strobes announce (a node write or
+// pop read, never a scrub access). Input-only. Latency and handshakes: none. No property is
+// checked at the first clock edge, where a simulator may see the random initial values before
+// the reset and the inputs are driven.
 
 `default_nettype none
 
@@ -35,6 +36,8 @@ module hce_seq_stack_chk (
     input wire logic ras_stk_inj_wr_i,
     input wire logic ras_stk_inj_rd_i,
     input wire logic stk_ras_inj_done_o,
+    input wire logic stk_ras_inj_wr_acc_o,
+    input wire logic stk_ras_inj_rd_acc_o,
     input wire logic ras_stk_scrub_valid_i,
     input wire logic ras_stk_scrub_ready_o,
     input wire logic [hce_pkg::STK_ADDR_W-1:0] ras_stk_scrub_addr_i,
@@ -120,6 +123,18 @@ module hce_seq_stack_chk (
   assert property (@(posedge clk_i) disable iff (chk_off)
                    stk_ras_inj_done_o |-> (ras_stk_inj_wr_i || ras_stk_inj_rd_i))
   else $error("node stack injection done with no injection mask applied");
+
+  // The RAS unit enables one core's stack by these strobes: a masked access that they did not
+  // announce could be taken by two cores in one cycle.
+  a_inj_done_announced :
+  assert property (@(posedge clk_i) disable iff (chk_off) stk_ras_inj_done_o |->
+      (ras_stk_inj_wr_i && stk_ras_inj_wr_acc_o) || (ras_stk_inj_rd_i && stk_ras_inj_rd_acc_o))
+  else $error("node stack injection taken at an access its strobes did not announce");
+
+  a_inj_acc_ops :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      stk_ras_inj_wr_acc_o == op_wr_i && stk_ras_inj_rd_acc_o == op_rd_i)
+  else $error("node stack access strobes differ from the node write and pop read");
 
 endmodule
 

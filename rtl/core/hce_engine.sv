@@ -102,6 +102,8 @@ module hce_engine #(
     input wire logic ras_stk_inj_rd_i,  // XOR ras_stk_inj_rmask_i into read codewords
     input wire logic [hce_pkg::STK_CODE_W-1:0] ras_stk_inj_rmask_i,
     output logic stk_ras_inj_done_o,  // pulse: a masked write or read
+    output logic stk_ras_inj_wr_acc_o,  // a node write in this cycle (it takes the write mask)
+    output logic stk_ras_inj_rd_acc_o,  // a pop read in this cycle (it takes the read mask)
     input wire logic ras_stk_scrub_valid_i,  // scrub one word (read, correct, write back)
     output logic ras_stk_scrub_ready_o,
     input wire logic [hce_pkg::STK_ADDR_W-1:0] ras_stk_scrub_addr_i,
@@ -385,6 +387,8 @@ module hce_engine #(
       .ras_stk_inj_rd_i     (ras_stk_inj_rd_i),
       .ras_stk_inj_rmask_i  (ras_stk_inj_rmask_i),
       .stk_ras_inj_done_o   (stk_ras_inj_done_o),
+      .stk_ras_inj_wr_acc_o (stk_ras_inj_wr_acc_o),
+      .stk_ras_inj_rd_acc_o (stk_ras_inj_rd_acc_o),
       .ras_stk_scrub_valid_i(ras_stk_scrub_valid_i),
       .ras_stk_scrub_ready_o(ras_stk_scrub_ready_o),
       .ras_stk_scrub_addr_i (ras_stk_scrub_addr_i),

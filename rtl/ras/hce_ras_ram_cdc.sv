@@ -5,15 +5,16 @@
 // through hce_ras_cmd_cdc (a word at each change of ARM and after each reset of the eclk
 // side); an armed word decodes the codeword mask from BIT0, BIT1 and DOUBLE into a register (a
 // position at or above CodeW flips nothing) and holds the write or read enable (ON_READ) until
-// one of the NumPorts RAMs reports a masked access or a disarm word arrives, so one access is
-// injected (two RAMs masked in one cycle both take it); a reset of the eclk side clears it.
-// That done pulse returns through hce_pulse_sync. Each port's error report (corrected or
-// uncorrectable, scrub, word address, the reading job's queue and submission index) waits in a
-// one-entry register of its port; one port's report per cycle, in round-robin order, enters an
-// asynchronous FIFO of depth 4 and becomes, in aclk, one event of source Src, class CORR or
-// UNCORR, with the word address and, for NumPorts > 1, the port (core) in the core field. A
-// job's read names the job (job_valid); a scrub's or an unattributed read's does not. A report
-// that finds its port register full is dropped (e_drop_o, a status pulse).
+// one of the NumPorts RAMs reports a masked access or a disarm word arrives; in a cycle where
+// several ports access (e_inj_*_acc_i) only the lowest-numbered one is enabled, so exactly one
+// access is injected; a reset of the eclk side clears it. The done pulse returns through
+// hce_pulse_sync. Each port's error report (corrected or uncorrectable, scrub, word address,
+// the reading job's queue and submission index) waits in a one-entry register of its port; one
+// port's report per cycle, in round-robin order, enters an asynchronous FIFO of depth 4 and
+// becomes, in aclk, one event of source Src, class CORR or UNCORR, with the word address and,
+// for NumPorts > 1, the port (core) in the core field. A job's read names the job (job_valid);
+// a scrub's or an unattributed read's does not. A report that finds its port register full is
+// dropped (e_drop_o, a status pulse).
 // Latency: ARM to the enable 4 to 5 eclk cycles; done to aclk 2 to 3 aclk cycles after the eclk
 // pulse; a report to its event 6 to 7 aclk cycles with no other port waiting.
 // Handshakes: none; levels and single-cycle strobes.
@@ -33,12 +34,14 @@ module hce_ras_ram_cdc #(
     output logic                                                           a_inj_done_o,
     output logic                                                           a_ev_valid_o,
     output hce_pkg::ras_event_t                                            a_ev_o,
-    // Engine domain: injection enables and masks (the same to every port)
+    // Engine domain: injection enables per port, masks (the same to every port)
     input  wire logic                                                      eclk_i,
     input  wire logic                                                      erst_ni,
-    output logic                                                           e_inj_wr_o,
+    input  wire logic              [NumPorts-1:0]                          e_inj_wr_acc_i,
+    input  wire logic              [NumPorts-1:0]                          e_inj_rd_acc_i,
+    output logic                   [NumPorts-1:0]                          e_inj_wr_o,
     output logic                   [   CodeW-1:0]                          e_inj_wmask_o,
-    output logic                                                           e_inj_rd_o,
+    output logic                   [NumPorts-1:0]                          e_inj_rd_o,
     output logic                   [   CodeW-1:0]                          e_inj_rmask_o,
     input  wire logic              [NumPorts-1:0]                          e_inj_done_i,
     // Engine domain: one error report per port (pulse with its fields)
@@ -139,8 +142,23 @@ module hce_ras_ram_cdc #(
     end
   end
 
-  assign e_inj_wr_o    = e_pend_q && !e_on_read_q;
-  assign e_inj_rd_o    = e_pend_q && e_on_read_q;
+  // Port selection: e_inj_*_acc_i[p] says that port p makes, in this cycle, an access of the
+  // kind that takes a mask. The enable goes to every port that makes none and to the
+  // lowest-numbered one that makes one, so two ports never take one command in one cycle. The
+  // access strobes come from the ports' registered state, so the path is a prefix OR.
+  logic [NumPorts:0] e_wr_acc_below;  // a lower-numbered port writes in this cycle
+  logic [NumPorts:0] e_rd_acc_below;  // a lower-numbered port reads in this cycle
+
+  assign e_wr_acc_below[0] = 1'b0;
+  assign e_rd_acc_below[0] = 1'b0;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_inj_port
+    assign e_wr_acc_below[p+1] = e_wr_acc_below[p] || e_inj_wr_acc_i[p];
+    assign e_rd_acc_below[p+1] = e_rd_acc_below[p] || e_inj_rd_acc_i[p];
+    assign e_inj_wr_o[p]       = e_pend_q && !e_on_read_q && !e_wr_acc_below[p];
+    assign e_inj_rd_o[p]       = e_pend_q && e_on_read_q && !e_rd_acc_below[p];
+  end
+
   assign e_inj_wmask_o = e_mask_q;
   assign e_inj_rmask_o = e_mask_q;
 
@@ -259,10 +277,11 @@ module hce_ras_ram_cdc #(
 
   assign a_ev_valid_o = a_rep_valid;
 
-  // The held reports wait for room (e_push needs it), so the FIFO's own drop never fires.
+  // The held reports wait for room (e_push needs it), so the FIFO's own drop never fires; the
+  // last prefix OR bits select no port.
   logic unused_ev;
 
-  assign unused_ev = e_fifo_drop;
+  assign unused_ev = ^{e_fifo_drop, e_wr_acc_below[NumPorts], e_rd_acc_below[NumPorts]};
 
 endmodule
 

@@ -15,8 +15,9 @@
 // Latency: a push takes W cycles, a pop W + 2 (the RAM read and the decode register), each up
 // to 4 cycles later behind a scrub; a scrub holds the port 3 cycles (4 with a write-back).
 // Handshakes: push_i and pop_i are one-cycle pulses while busy_o is low; valid/ready on the
-// scrub request; the injection inputs are levels held until stk_ras_inj_done_o; the error
-// report is a registered pulse, one cycle after the decode.
+// scrub request; the injection inputs are levels, taken by a cycle's node write or pop read
+// (stk_ras_inj_wr_acc_o, _rd_acc_o) and held until stk_ras_inj_done_o; the error report is a
+// registered pulse, one cycle after the decode.
 
 `default_nettype none
 
@@ -43,6 +44,8 @@ module hce_seq_stack (
     input wire logic ras_stk_inj_rd_i,  // XOR ras_stk_inj_rmask_i into read codewords
     input wire logic [hce_pkg::STK_CODE_W-1:0] ras_stk_inj_rmask_i,
     output logic stk_ras_inj_done_o,  // pulse: a masked write or read
+    output logic stk_ras_inj_wr_acc_o,  // a node write in this cycle (it takes the write mask)
+    output logic stk_ras_inj_rd_acc_o,  // a pop read in this cycle (it takes the read mask)
     input wire logic ras_stk_scrub_valid_i,  // scrub one word (read, correct, write back)
     output logic ras_stk_scrub_ready_o,
     input wire logic [hce_pkg::STK_ADDR_W-1:0] ras_stk_scrub_addr_i,
@@ -291,6 +294,10 @@ module hce_seq_stack (
   );
 
   assign stk_ras_inj_done_o = inj_wdone || inj_rdone;
+  // The accesses that take a mask when it is enabled, decoded from the operation state only
+  // (never a scrub access), so the RAS unit can enable one core's stack among several.
+  assign stk_ras_inj_wr_acc_o = op_wr;
+  assign stk_ras_inj_rd_acc_o = op_rd;
 
   // A pop's responses, in order: the scrubber never reads while a pop runs.
   assign left_valid_o = rd_valid && (state_q == K_POP);

@@ -855,11 +855,13 @@ module hce_top #(
   job_id_t  [NumCores-1:0]             e_lane0_id;
   // Node stack of each core: injection, scrub port and error reports (eclk)
   localparam int unsigned StkCodeW = STK_WORD_W + secded_check_bits(STK_WORD_W);
-  logic                                      e_stk_inj_wr;
+  logic     [  NumCores-1:0]                 e_stk_inj_wr;  // per core: one core's access
   logic     [  StkCodeW-1:0]                 e_stk_inj_wmask;
-  logic                                      e_stk_inj_rd;
+  logic     [  NumCores-1:0]                 e_stk_inj_rd;
   logic     [  StkCodeW-1:0]                 e_stk_inj_rmask;
   logic     [  NumCores-1:0]                 e_stk_inj_done;
+  logic     [  NumCores-1:0]                 e_stk_inj_wr_acc;  // node write in this cycle
+  logic     [  NumCores-1:0]                 e_stk_inj_rd_acc;  // pop read in this cycle
   logic     [  NumCores-1:0]                 e_stk_scrub_ready;
   logic     [  NumCores-1:0]                 e_stk_scrub_req;
   logic     [  NumCores-1:0][STK_ADDR_W-1:0] e_stk_scrub_addr;
@@ -1005,11 +1007,13 @@ module hce_top #(
         .par_err_valid_o      (e_par_err_valid),
         .par_err_o            (e_par_err),
         // Node stack: RAS injection, scrub requests and error reports
-        .ras_stk_inj_wr_i     (e_stk_inj_wr),
+        .ras_stk_inj_wr_i     (e_stk_inj_wr[c]),
         .ras_stk_inj_wmask_i  (e_stk_inj_wmask),
-        .ras_stk_inj_rd_i     (e_stk_inj_rd),
+        .ras_stk_inj_rd_i     (e_stk_inj_rd[c]),
         .ras_stk_inj_rmask_i  (e_stk_inj_rmask),
         .stk_ras_inj_done_o   (e_stk_inj_done[c]),
+        .stk_ras_inj_wr_acc_o (e_stk_inj_wr_acc[c]),
+        .stk_ras_inj_rd_acc_o (e_stk_inj_rd_acc[c]),
         .ras_stk_scrub_valid_i(e_stk_scrub_req[c]),
         .ras_stk_scrub_ready_o(e_stk_scrub_ready[c]),
         .ras_stk_scrub_addr_i (e_stk_scrub_addr[c]),
@@ -1163,7 +1167,8 @@ module hce_top #(
       .key_ras_inj_done_o   (e_key_inj_done)
   );
 
-  // Key store injection command in and error events out, across the clock boundary.
+  // Key store injection command in and error events out, across the clock boundary (one port:
+  // its access strobes are tied high, the enable needs no selection).
   hce_ras_ram_cdc #(
       .CodeW   (KeyCodeW),
       .AddrW   (KEY_ADDR_W),
@@ -1178,6 +1183,8 @@ module hce_top #(
       .a_ev_o        (ras_ev[EvKey]),
       .eclk_i        (eclk_i),
       .erst_ni       (eng_rst_n),
+      .e_inj_wr_acc_i(1'b1),
+      .e_inj_rd_acc_i(1'b1),
       .e_inj_wr_o    (e_key_inj_wr),
       .e_inj_wmask_o (e_key_inj_wmask),
       .e_inj_rd_o    (e_key_inj_rd),
@@ -1348,8 +1355,8 @@ module hce_top #(
       .ctx_zero_done_o      (ctx_zero_done)
   );
 
-  // Context store injection command in and error events out, across the clock boundary; a
-  // report of an engine's read names the job in that engine's lane 0.
+  // Context store injection command in and error events out, across the clock boundary (one
+  // port, as the key store's); a report of an engine's read names the job in that engine's lane 0.
   hce_ras_ram_cdc #(
       .CodeW   (CtxCodeW),
       .AddrW   (CTX_ADDR_W),
@@ -1364,6 +1371,8 @@ module hce_top #(
       .a_ev_o        (ras_ev[EvCtx]),
       .eclk_i        (eclk_i),
       .erst_ni       (eng_rst_n),
+      .e_inj_wr_acc_i(1'b1),
+      .e_inj_rd_acc_i(1'b1),
       .e_inj_wr_o    (e_ctx_inj_wr),
       .e_inj_wmask_o (e_ctx_inj_wmask),
       .e_inj_rd_o    (e_ctx_inj_rd),
@@ -1379,8 +1388,6 @@ module hce_top #(
       .e_drop_o      (ctx_ras_drop)
   );
 
-  // Node stack injection command to every core and their error events out: one command, taken
-  // by the first stack access of any core; a report names its core and the job in lane 0.
   // Scrubbers of the engine-clock RAMs. A corrected word found by a scrub read is written back
   // by its RAM (unless the RAM's rule drops it: a transfer or operation on its slot since the
   // read), so FIXED is set by the crossing's scrub event of class CORR.
@@ -1415,6 +1422,9 @@ module hce_top #(
   assign scrub_ras_fixed[RAS_SCRUB_STACK] = ras_ev_valid[EvStack] && ras_ev[EvStack].scrub &&
       (ras_ev[EvStack].err.cls == RAS_CLASS_CORR);
 
+  // Node stack injection command to every core and their error events out: one command, taken
+  // by the first node write or pop read of any core (the lowest-numbered core of those that
+  // access in that cycle); a report names its core and the job in lane 0.
   logic [NumCores-1:0]                 e_stk_err_uncorr;
   logic [NumCores-1:0]                 e_stk_err_scrub;
   logic [NumCores-1:0][STK_ADDR_W-1:0] e_stk_err_addr;
@@ -1444,6 +1454,8 @@ module hce_top #(
       .a_ev_o        (ras_ev[EvStack]),
       .eclk_i        (eclk_i),
       .erst_ni       (eng_rst_n),
+      .e_inj_wr_acc_i(e_stk_inj_wr_acc),
+      .e_inj_rd_acc_i(e_stk_inj_rd_acc),
       .e_inj_wr_o    (e_stk_inj_wr),
       .e_inj_wmask_o (e_stk_inj_wmask),
       .e_inj_rd_o    (e_stk_inj_rd),

@@ -342,8 +342,6 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 RAS unit (doc/ras.rst):
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer may
   wait up to 4 eclk cycles for it, against the specification's bound of 1.
-- One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both take it
-  and set DONE once.
 - `ras-detail-log`: A record's detail word and its error-log record differ for read DMA and buffer
   events (`grp_indep_ras`: the RDBUF and WRBUF two-bit cases and the error log case): the read DMA
   does not know a beat's job and the write DMA's buffer events name none, so the log lacks the job's
