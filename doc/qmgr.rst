@@ -370,8 +370,7 @@ Verification status
 There is no unit testbench of the queue manager; it is verified at the top level with every
 checker of ``dv/assert/all.f`` bound (``hce_qmgr_chk``, ``hce_qmgr_queue_chk``,
 ``hce_qmgr_once_chk`` and the CSR checker included). Every case below passes in ``make
-test`` (seed 1, Secure-boot) but ``ras`` ``HceRasSummaryTest``, an expected failure
-(``ras-injection-floor``); ``make test-full`` has not been run on this design.
+test`` (seed 1, Secure-boot); ``make test-full`` has not been run on this design.
 
 * ``iso``: ``HceIsoCqStallTest`` (an undrained completion ring on one queue stops at its
   usable slots while every other queue completes), ``HceIsoCqSize1Test`` (a one-entry

@@ -455,9 +455,8 @@ Verification status
 
 The unit has no testbench of its own; it is exercised by the top-level tests (``dv/top``),
 whose builds bind the unit's checkers (``hce_wdma_chk.sv``, ``hce_cpl_writer_chk.sv``) with
-the rest of ``dv/assert/all.f``. Every case below passes in ``make test`` (seed 1, Secure-boot)
-but ``ras`` ``HceRasSummaryTest``, an expected failure (``ras-injection-floor``); ``make
-test-full`` has not been run on this design.
+the rest of ``dv/assert/all.f``. Every case below passes in ``make test`` (seed 1, Secure-boot);
+``make test-full`` has not been run on this design.
 
 * ``memory``: ``HceWriteStressTest`` (write responses out of order, up to the outstanding
   limit in flight, latencies of thousands of cycles, outputs split into short bursts) and
