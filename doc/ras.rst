@@ -777,7 +777,7 @@ included); each test compares with the reference model (``hce_ras_model.injectio
 ``expect()``) and the queue model. Every case passes but these expected failures
 (``dv/top/known_failures.py``): ``indep_ras`` ``HceIndepRasInjectTest`` (``ras-detail-log``)
 and ``indep_ras_axi`` ``HceIndepRasAxiTest`` (``ras-axi-dma-job``). ``make test-full`` has not
-been run on this design; ``ras`` has been run at seed 1 in both configurations.
+been run on this design; ``ras`` has been run on seeds 1, 2 and 3 in both configurations.
 
 * ``ras`` (``dv/top/grp_ras.py``):
 

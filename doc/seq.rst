@@ -801,12 +801,13 @@ framing unit's checker did not fire) and ``tc_tree_bad`` (seed 2) passed; group 
 passed (seed 1). ``tc_seq_abort``, ``tc_tree_errors``, ``tc_tree_spill``, group ``tree_ecc``,
 the other groups and every Secure-boot group were not run on it.
 
-Runs on the node stack's injection access strobes (this revision, seed 1, both
-configurations): groups ``ras`` (with ``HceRasFloorTest``), ``tree_ecc``, ``scrub`` and
-``ras_arm_reset`` passed, ``indep_ras`` failed only as its expected failure; the node stack's
-unit test (``dv/seq``) passed on seeds 1, 2 and 3; ``make lint-verilator``, ``lint-slang``,
-``lint-format`` and ``make elab`` passed. Not run on it: the other groups, seeds 2 and 3 at the
-top level, ``make synth-seq``.
+Runs on the node stack's injection access strobes (this revision, both configurations):
+groups ``ras`` (with ``HceRasFloorTest``) and ``tree_ecc`` passed on seeds 1, 2 and 3,
+``scrub`` and ``ras_arm_reset`` on seed 1, and ``indep_ras`` (seed 1) failed only as its
+expected failure; the node stack's unit test (``dv/seq``) and the crossing cell's
+(``dv/ras``) passed on seeds 1, 2 and 3, the engine testbench (``dv/engine``) on seed 1;
+``make lint-verilator``, ``lint-slang``, ``lint-format`` and ``make elab`` passed. Not run on
+it: the other groups, ``make synth-seq``.
 
 Not run: spill and refill (not built), the pairing rates (not built), and a unit testbench of
 the sequencer. The node stack alone has one (``dv/seq/test_seq_stack.py``: pushes and pops of

@@ -30,6 +30,7 @@ PAR_WORD1_LSB = 24
 LOG_VALID = 1 << 8
 LOG_HEAD_UNCORR = 1 << 9
 LOG_OVERFLOW = 1 << 10
+ERR_WORD_RESERVED = 3 << 22    # error word bits 23:22 (RAS unit, "Error word and record")
 CTRL_LOG_CORR = 1 << 0
 CTRL_CNT_CLEAR = 1 << 1
 CTRL_LOG_CLEAR = 1 << 2
@@ -78,7 +79,13 @@ class HceRasTestBase(HceBaseTest):
                     continue
                 break
             words = [await self.rd(f"ERRLOG_HEAD{i}") for i in range(3)]
-            out.append((rm.LogRecord.from_words(*words), bool(status & LOG_HEAD_UNCORR)))
+            uncorr = bool(status & LOG_HEAD_UNCORR)
+            if uncorr:
+                # A record read with an uncorrectable error is not the record written (its
+                # flipped bits may be the error word's reserved bits 23:22, which LogRecord
+                # requires to be 0); the tests check only HEAD_UNCORR of such a record.
+                words[0] &= ~ERR_WORD_RESERVED
+            out.append((rm.LogRecord.from_words(*words), uncorr))
             await self.wr("ERRLOG_POP", 1)
         return out
 
