@@ -615,10 +615,9 @@ total                                                                           
 =====================================  ==========================================  ======
 
 The flow's flat netlist (``make synth-seq``, ASAP7, slow corner, eclk 400 MHz, ports at 20 % of
-the period): 6,407 flops, 151,922 cells, 16,948 um2 with the three macros; worst setup slack
-+883.7 ps (from lane 0's height register ``z_q`` to the stack's scrub ready output),
-+926.2 ps from the core's offer valid (``core_sqz_valid_i``) into the image (the capture
-patch), hold +85.0 ps. The flow's netlist of the revision before
+the period): 6,407 flops, 157,469 cells, 17,494 um2 with the three macros; worst setup slack
++921.6 ps (the core's offered lanes, ``core_sqz_lanes_i``, into the image: the capture
+patch), hold +89.8 ps. The flow's netlist of the revision before
 this storage (two 256-byte images, a 64-byte value register and midstate per lane, a 64-byte
 popped-node register and a node FIFO of 8 x 32 bytes) had 9,815 flops, 173,040 cells and
 19,748 um2, worst setup slack +818.3 ps (the core's offered halves into lane 1's image); its
@@ -806,8 +805,8 @@ groups ``ras`` (with ``HceRasFloorTest``) and ``tree_ecc`` passed on seeds 1, 2 
 ``scrub`` and ``ras_arm_reset`` on seed 1, and ``indep_ras`` (seed 1) failed only as its
 expected failure; the node stack's unit test (``dv/seq``) and the crossing cell's
 (``dv/ras``) passed on seeds 1, 2 and 3, the engine testbench (``dv/engine``) on seed 1;
-``make lint-verilator``, ``lint-slang``, ``lint-format`` and ``make elab`` passed. Not run on
-it: the other groups, ``make synth-seq``.
+``make lint-verilator``, ``lint-slang``, ``lint-format`` and ``make elab`` passed, and ``make
+synth-seq`` gave the figures of "Storage and area". Not run on it: the other groups.
 
 Not run: spill and refill (not built), the pairing rates (not built), and a unit testbench of
 the sequencer. The node stack alone has one (``dv/seq/test_seq_stack.py``: pushes and pops of

@@ -227,7 +227,7 @@ measured again on this revision.
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s (measured on an earlier revision) | none | `make lint-verilator` (run with `--stats`) |
 | SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr, hce_fifo_async), each at two or three parameter sets (doc/testplan.rst, "Formal proofs") | 18 of 19 proved, none failed, hce_fifo_async at Depth 8 undecided at the 300 s limit, so the target fails (measured on an earlier revision) | every set proved (not met) | `make formal` |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack; hold; cells, area | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8; hold +78.9 ps; 78,100 cells, 9,877 um2 | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
-| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +883.7 ps (lane 0's `z_q` to `ras_stk_scrub_ready_o`), +926.2 ps from `core_sqz_valid_i` into the template image; hold +85.0 ps; 6,407 flops (per module in `build/syn_seq/modules.txt`), 151,922 cells, 16,948 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
+| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +921.6 ps (`core_sqz_lanes_i` into the template image); hold +89.8 ps; 6,407 flops (per module in `build/syn_seq/modules.txt`), 157,469 cells, 17,494 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +382.6 / +670.2 ps, 49,594 cells, 6,615 um2; Datacenter-RoT +368.4 / +597.0 ps, 84,496 cells, 11,505 um2; hold +78.2 ps in both; worst with port delays: the job port through the descriptor check into the input slice; register to register: Secure-boot the per-queue job count into the window's candidates, Datacenter-RoT a window candidate into the per-queue job count | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +399.4 ps (+894.1), hold +48.4 ps, 4,119 flops, 24,864 cells, 3,796 um2 with 4 macros; Datacenter-RoT +277.5 ps (+598.4), hold +48.4 ps, 7,006 flops, 54,514 cells, 8,414 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
