@@ -349,6 +349,10 @@ RAS unit (doc/ras.rst):
   slot and the error address carried to the retire path are not built.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
   OVF_COUNT.
+- The checkers `hce_ras_chk`, `hce_ras_scrub_chk`, `hce_rdma_chk` and `hce_cdc_hold_chk` start at
+  their reset's falling edge only, so where that reset is low from time 0 (a synchronized reset
+  whose flop starts at 0) they check nothing in that simulation (found by reasoning, not probed;
+  `hce_ras_cdc_chk` also starts at a clock edge in reset).
 - `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) fails: read DMA events
   name no job (a descriptor read with SLVERR is logged with job_valid 0), and a later case does not
   finish within the simulation's budget of 540,000 aclk cycles (not analysed).
