@@ -136,6 +136,22 @@ scrubber's uncorrectable word does not; the
 read mask never lands on a scrub read
 ==============================================  ==============================  ========
 
+RAM injection crossing (``dv/ras``, DUT ``hce_ras_ram_cdc``, four ports)
+------------------------------------------------------------------------
+
+==============================================  ==============================  ========
+Feature or corner case                          Test                            State
+==============================================  ==============================  ========
+One injection command, one access: the          test_ras_ram_cdc                in suite
+enable of its kind and its mask (positions      (ram_cdc_one_access)
+past the codeword flip nothing); of ports
+accessing in one cycle only the
+lowest-numbered takes it, for every pattern
+of two to four ports and at random rates;
+nothing taken after it, one done pulse in
+aclk; a disarmed command takes none
+==============================================  ==============================  ========
+
 Test runs
 ---------
 
@@ -289,10 +305,9 @@ Keys from the port and the CSRs, key reads      grp_keys, grp_key_driver,       
 return zero, zeroization racing a queued job    grp_indep_keys,
                                                 grp_indep_zeroize,
                                                 grp_key_zeroize_window
-Single- and double-bit injection in every RAM   grp_ras, grp_ras_floor,         in suite,
-and lane parity; error log; counters            grp_indep_ras,                  expected
-                                                grp_indep_parity,               failure
-                                                grp_parity_detail
+Single- and double-bit injection in every RAM   grp_ras, grp_indep_ras,         in suite,
+and lane parity; error log; counters            grp_indep_parity,               expected
+                                                grp_parity_detail               failure
 PERF_CTRL.CLEAR in a cycle where a counter      HceCsrPerfClearTest             in suite
 counts (BUSY[0] under a 4 KiB SHA-512 job)
 One flipped key store bit on a load and on a    HceKeyCorrTest (grp_key_corr)   in suite

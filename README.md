@@ -217,7 +217,7 @@ measured again on this revision.
 | One 4,096-leaf SHA-256 tree (n = 16, cached midstate), eclk cycles per node (`top_tree_sha256_eclk_per_node`), leaf pairs in lane 1, nodes above in lane 0 | 38.7 / 38.69 | 40 | `make test` (dv/top, `HceSeqTreePerfTest` / `HceTreePerfTest`, Datacenter-RoT, the groups' simulation budget of 230,000 aclk cycles) |
 | Tree pairing rate, the same tree (`top_tree_pairing_rate`) | 98.88 % | none | `make test` (dv/top, `HceTreePerfTest`, Datacenter-RoT) |
 | 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | Datacenter-RoT 1,443 / 1,444; Secure-boot 1,450 / 1,450 | none (design budget 1,435, doc/ctx.rst) | `make test` (dv/top, `HceCtxPerfTest`, Datacenter-RoT; `HceCtxSmokeTest`, Secure-boot) |
-| RAS injection cases run (`ras_injections_run`) / descriptors without a completion record (`ras_jobs_lost`) | 19 (not met) / 0 | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot, expected failure) |
+| RAS injection cases run in `grp_ras` (`ras_injections_run`: four per SECDED RAM but the key store, the bank's three parity kinds; the key store and the other parity groups run in `grp_indep_ras` and `grp_indep_parity`) / descriptors without a completion record (`ras_jobs_lost`) | 27 / 0 (both configurations, seed 1) | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot) |
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error | 9 / 3 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot) |
 | Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 95.6 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT) |
 | 16 back-to-back HMAC-SHA-256 jobs of 64 bytes on one queue, one doorbell, 20-cycle memory, aclk cycles from the doorbell to the last record (`top_mac_b2b_cycles`), Secure-boot / Datacenter-RoT | 7,210 / 1,908 | none | `make test` (dv/top, `HceKeyMacB2bTest`, Secure-boot; Datacenter-RoT by `make test-full`) |
@@ -228,7 +228,7 @@ measured again on this revision.
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s (measured on an earlier revision) | none | `make lint-verilator` (run with `--stats`) |
 | SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr, hce_fifo_async), each at two or three parameter sets (doc/testplan.rst, "Formal proofs") | 18 of 19 proved, none failed, hce_fifo_async at Depth 8 undecided at the 300 s limit, so the target fails (measured on an earlier revision) | every set proved (not met) | `make formal` |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack; hold; cells, area | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8; hold +78.9 ps; 78,100 cells, 9,877 um2 | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
-| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +883.7 ps (lane 0's `z_q` to `ras_stk_scrub_ready_o`), +926.2 ps from `core_sqz_valid_i` into the template image; hold +85.0 ps; 6,407 flops (per module in `build/syn_seq/modules.txt`), 151,922 cells, 16,948 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
+| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +921.6 ps (`core_sqz_lanes_i` into the template image); hold +89.8 ps; 6,407 flops (per module in `build/syn_seq/modules.txt`), 157,469 cells, 17,494 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +382.6 / +670.2 ps, 49,594 cells, 6,615 um2; Datacenter-RoT +368.4 / +597.0 ps, 84,496 cells, 11,505 um2; hold +78.2 ps in both; worst with port delays: the job port through the descriptor check into the input slice; register to register: Secure-boot the per-queue job count into the window's candidates, Datacenter-RoT a window candidate into the per-queue job count | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +399.4 ps (+894.1), hold +48.4 ps, 4,119 flops, 24,864 cells, 3,796 um2 with 4 macros; Datacenter-RoT +277.5 ps (+598.4), hold +48.4 ps, 7,006 flops, 54,514 cells, 8,414 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
@@ -340,13 +340,8 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   cycles are in the write DMA's and completion writer's report path.
 
 RAS unit (doc/ras.rst):
-- `ras-injection-floor`: `ras_injections_run` is 19 against 26 (`HceRasSummaryTest`, `grp_ras`), and
-  `HceRasFloorTest` (`grp_ras_floor`) fails: its four node stack cases never take their injection
-  command.
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer may
   wait up to 4 eclk cycles for it, against the specification's bound of 1.
-- One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both take it
-  and set DONE once.
 - `ras-detail-log`: A record's detail word and its error-log record differ for read DMA and buffer
   events (`grp_indep_ras`: the RDBUF and WRBUF two-bit cases and the error log case): the read DMA
   does not know a beat's job and the write DMA's buffer events name none, so the log lacks the job's
@@ -354,6 +349,10 @@ RAS unit (doc/ras.rst):
   slot and the error address carried to the retire path are not built.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
   OVF_COUNT.
+- The checkers `hce_ras_chk`, `hce_ras_scrub_chk`, `hce_rdma_chk` and `hce_cdc_hold_chk` start at
+  their reset's falling edge only, so where that reset is low from time 0 (a synchronized reset
+  whose flop starts at 0) they check nothing in that simulation (found by reasoning, not probed;
+  `hce_ras_cdc_chk` also starts at a clock edge in reset).
 - `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) fails: read DMA events
   name no job (a descriptor read with SLVERR is logged with job_valid 0), and a later case does not
   finish within the simulation's budget of 540,000 aclk cycles (not analysed).
