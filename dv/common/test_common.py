@@ -153,7 +153,7 @@ def test_sync(width, reset_value, seed):
 
 
 @pytest.mark.parametrize("module", ["cc_pulse_sync", "cc_pulse_sync_burst",
-                                    "cc_pulse_sync_reset"])
+                                    "cc_pulse_sync_reset", "cc_pulse_sync_src_wait"])
 def test_pulse_sync(module, seed):
     run("pulse_sync", "hce_pulse_sync", module, {}, seed)
 

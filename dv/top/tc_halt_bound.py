@@ -46,6 +46,9 @@ class HceHaltBoundTest(HceBaseTest):
         return env.gen.hash_job(env.rng.choice((qm.MODE_SHA256, qm.MODE_SHA3_256,
                                                 qm.MODE_SHA224)), env.rng.randint(0, 300))
 
+    def _arm(self, run):
+        """Set up more of a round's conditions once its descriptors are made (none here)."""
+
     async def _wait_halted(self):
         env = self.env
         for _ in range(2000):
@@ -73,6 +76,7 @@ class HceHaltBoundTest(HceBaseTest):
                               False)
         else:
             env.mem.add_fault(model.sq_slot_addr(0, fail), qm.DESC_BYTES, AXI_SLVERR, False)
+        self._arm(run)
         order = []
         listener = (lambda q, rec, cycle: order.append(rec.sq_index) if q == 0 else None)
         drv.record_listeners.append(listener)
