@@ -530,7 +530,11 @@ hce_pulse_sync      one pulse of one cycle per event spaced a        ten clock r
                     which must then be shown); events are sent
                     both within and after that window, and the
                     excepted ones are counted and reported
-                    (cc_pulse_sync_reset)
+                    (cc_pulse_sync_reset); after a source reset
+                    alone with the cell idle, an event taken on
+                    the first or second source edge is shown 2 to
+                    4 destination edges after the third, none
+                    earlier (cc_pulse_sync_src_wait)
 hce_clk_gate        gated edge exactly when the enable of the        one
                     cycle before was high, no glitch or short phase
 ==================  ===============================================  =========================

@@ -380,7 +380,8 @@ test`` (seed 1, Secure-boot) but ``ras`` ``HceRasSummaryTest``, an expected fail
 * ``iso_ring``: ``HceIsoRingLongTest`` (hundreds of descriptors over rings of 4 entries,
   each with exactly one record; longer runs with ``HCE_RING_JOBS``).
 * ``halt``: ``HceHaltRestartTest`` and ``HceHaltBoundTest`` (the halt bound; README,
-  "Measured results").
+  "Measured results"), ``HceHaltStrobeTest`` (HALTED on the dispatcher's early strobe, before
+  the error's completion, which waits behind a held write response).
 * ``basic``, ``traffic``, ``memory``, ``pairing``, ``errors``, ``control``, ``reset``,
   ``aclk_reset``, ``eclk_reset``, ``ras`` (injection into the prefetch buffer),
   ``scrub_prefetch``, ``cpl_atomic``, ``aw_wait``, ``wr_timeout``, and ``perf``

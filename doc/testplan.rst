@@ -34,8 +34,10 @@ Credit counter                         cc_credit_cnt                        in s
 Register slice under backpressure      cc_reg_slice                         in suite
 Synchronizers, reset synchronizer      cc_sync (hce_sync_tb wrapper)        in suite
 Pulse synchronizer: spaced events and  cc_pulse_sync, cc_pulse_sync_burst,  in suite
-latency, merged bursts with no event   cc_pulse_sync_reset
-lost, reset of either domain alone
+latency, merged bursts with no event   cc_pulse_sync_reset,
+lost, reset of either domain alone,    cc_pulse_sync_src_wait
+the source's two-cycle wait after its
+reset
 Clock gate                             cc_clk_gate                          in suite
 =====================================  ===================================  ========
 
@@ -239,6 +241,10 @@ a source read error and a descriptor read
 error; no descriptor handed on from the second
 cycle after the error strobe
 (``a_halt_strobe`` of ``hce_qmgr_chk``)
+HALTED on the retire path's error strobe of a   HceHaltStrobeTest               in suite
+source read error, read while the completion
+waits behind the previous job's held write
+response
 One record per descriptor over many passes of   HceIsoRingLongTest              in suite
 small rings under random memory timing
 MAC jobs without a key store: every HMAC and    HceMacTest                      in suite
@@ -325,6 +331,11 @@ chain: overlap           16 SHA-256 chain jobs of 1 to 3 steps per queue, random
                          one and two blocks, paired in the lanes, memory latency of 20 to 80
                          cycles per burst, backpressure of probability 0.6 on every AXI
                          channel: every record and output as the model says
+chain: output lock       48 SHA-256 chain jobs of 1 to 3 steps shared out over the queues,
+                         paired in the lanes, the W channel stalled most of the time (about one
+                         beat in 150 cycles), so that one lane's job ends while the other's
+                         output is still going: every record and output as the model says, no
+                         beat changed while stalled at the bridge's return FIFO
 chain: lane join         per core a pair of a one-step chain and a chain of 30 to 40 steps, then
                          a pair of chains with two-block templates (56 to 119 bytes; 45 to 55
                          steps in lane 0, 2 to 4 in lane 1), all SHA-256 without a prefix on
@@ -892,44 +903,68 @@ enumeration constants and three lines whose text occurs more than once in their 
 drawn line got one plausible fault: an inverted condition, a wrong constant or reset value, an
 off-by-one, swapped operands, a dropped term or a dropped check.
 
-Result (README, "Measured results" and "Known issues"; ``make mutants``, all 30 rows, each in
-its own copy): 24 killed, 2
-waived (c05, c10), 4 survived (c02, c06, c07, d02), no error, so the target fails. Of the
-kills, 14 are by a top-level case's check of a record, an output, a register value or a stray
-write, 4 by the engine bench's scoreboard, 3 by a cycle watchdog or the testbench's
-no-completion limit, and 3 by a bound assertion (one in the context store bench).
+Result (README, "Measured results" and "Known issues"). The last run of all 30 rows, each in
+its own copy, was on an earlier revision: 24 killed, 2 waived (c05, c10), 4 survived (c02,
+c06, c07, d02), no error. Of those kills, 14 are by a top-level case's check of a record, an
+output, a register value or a stray write, 4 by the engine bench's scoreboard, 3 by a cycle
+watchdog or the testbench's no-completion limit, and 3 by a bound assertion (one in the
+context store bench). On this revision the four survivors were run again, one row at a time
+(``make mutants MUTANTS=<id>``, Secure-boot seed 1 for the top-level rows): c06, c07 and d02
+are killed by the cases written for them (below), and c02 survives, so the target still
+fails. The other 26 rows were not run again on this revision.
 
 Rows not killed by the first tests, and the tests that see them:
 
-* Cases written for those rows, from the specification: ``HceKeyCorrTest`` (grp_key_corr: a corrected
-  key store word on a load and on a fetch is counted; otherwise only ``HceIndepRasInjectTest``,
-  an expected failure, sees it), ``HceCsrPerfClearTest`` (CLEAR wins over an increment in the
-  same cycle), ``HceRingBaseTest`` (ring bases with high address bits set),
+* Cases written for those rows, from the specification: ``HceKeyCorrTest`` (grp_key_corr: a
+  corrected key store word on a load and on a fetch is counted; otherwise only
+  ``HceIndepRasInjectTest``, an expected failure, sees it), ``HceCsrPerfClearTest`` (CLEAR wins
+  over an increment in the same cycle), ``HceRingBaseTest`` (ring bases with high address bits set),
   ``HceEclkResetOutputTest`` (an engine reset while an output is open: the lost job's status
   on its own lane), the error log's time stamps bounded by RAS_TIME in ``HceRasLogTest``, the
   CONST parity error's half bit in ``HceParityDetailTest``, and the checker property
   ``a_halt_strobe`` (``hce_qmgr_chk``: no descriptor handed on from the second cycle after a
-  dispatcher error strobe, the programming guide's "Halt or continue"). ``HceChainOverlapTest``
-  (paired short chains under heavy backpressure) was written for c06; it passes with the
-  fault too (below).
+  dispatcher error strobe, the programming guide's "Halt or continue").
+* For c07, ``HceHaltStrobeTest`` (grp_halt): a source read error in a run of SHA3-256 jobs on
+  queue 0, the write response of the previous job's output held back by 3,000 cycles, so that
+  the failing job's completion waits behind it in the retire path's wait FIFO while its status
+  has been taken; QSTATUS.HALTED must read 1 before that response is sent. The fault is killed
+  by ``a_halt_strobe`` (a descriptor handed on in the gap).
+* For c06, ``HceChainOutputLockTest`` (grp_chain): paired SHA-256 chains of 1 to 3 steps with
+  the W channel draining about one beat in 150 cycles, so that one lane's job ends while the
+  other lane's output is still going. The fault is killed by the handshake checker of the
+  bridge's return FIFO (a beat changed while stalled). ``HceChainOverlapTest`` (paired short
+  chains under backpressure of probability 0.6 on every channel) was written for c06 first and
+  passes with the fault: there the write side keeps up (a probe on an earlier revision,
+  Secure-boot seed 1, saw the two lanes offer output or status in no cycle together).
+* For d02, ``cc_pulse_sync_src_wait`` (dv/common): after a source reset alone with the cell
+  idle, an event taken on the first or second source edge must be shown 2 to 4 destination
+  edges after the third (the contract: the source waits two of its cycles for a sampled
+  acknowledge, and a pulse comes 2 to 3 destination cycles after the edge that starts a
+  transfer). With the fault the transfer starts on the second edge, and at the slow-source
+  ratios the pulse comes before the third.
 * Other existing cases that see the fault: ``HceChainBadTest`` (a dropped length check),
   ``HceChainRandomTest`` (the prefix block's bytes), ``HceMalformedTest`` (the dispatcher's
-  direct-issue completion), ``HceRasInjectTest`` (the write buffer's poison bit), the engine bench's abort-output groups (an abort
-  taken before a squeeze request starts).
+  direct-issue completion), ``HceRasInjectTest`` (the write buffer's poison bit), the engine
+  bench's abort-output groups (an abort taken before a squeeze request starts).
 * Waived (two): c05, a reset value that no output can show (the error log's head register is
   read only while its valid flag is set, and that flag is set only by the load that writes
-  it), and c10, RREADY in the first cycle after reset, when AXI4 allows no RVALID. Neither was
-  proved by a tool: eqy on hce_ras_log did not decide c05 (one partition per bit ran too long
-  and was stopped; the merged partition step crashed), and c10 holds only under an
-  assumption on the subordinate (no RVALID without an AR), which eqy does not take.
-* Survived (four; README, "Known issues"): c02 and d02, whose effect the cells' contracts
-  allow (the asynchronous FIFO's clear one write cycle longer; an event just after a source
-  reset of the pulse synchronizer merged into an earlier transfer, inside the contract's
-  window), c07 (the queue halts on the error completion, a cycle or more after the strobe;
-  ``a_halt_strobe`` saw no descriptor handed on in that gap), and c06 (no test overlaps the
-  two lanes' outputs: ``HceChainRandomTest`` and ``HceChainOverlapTest`` pass with the fault,
-  and a probe in ``HceChainOverlapTest``, Secure-boot seed 1, saw the two lanes offer output
-  or status in no cycle together).
+  it), and c10, RREADY in the first cycle after reset, when AXI4 allows no RVALID. Neither is
+  proved by a tool. eqy on hce_ras_log does not decide c05: with the SECDED RAM in the design
+  it made one partition per bit and was stopped; with the RAM as a black box, the reset state
+  as both designs' initial state and the head register and its valid flag unmatched, the head
+  output's partition fails its induction step from a state with the valid flag unknown (X),
+  which reset never reaches. c10 holds only under an assumption on the subordinate (no RVALID
+  without an AR), which eqy does not take.
+* Survived (one; README, "Known issues"): c02. A clear request of the read side seen in the
+  write side's settle state is taken one write cycle later, from the run state, where
+  ``wr_ready_o`` is already low while the request is seen, so the clear ends one write cycle
+  later; where the request has fallen again by then (a short read reset whose read side took
+  the request the write side had just finished), the repeated clear is skipped, both pointers
+  having been cleared by that request. Either way no word written once the FIFO is ready again
+  is lost or repeated (both shown by reading the RTL, not by a tool), and the contract gives a
+  clear "a few cycles of each clock per phase", so no test written from it can tell the two
+  apart; the fault is not equivalent cycle for cycle, so no equivalence checker can prove it,
+  and the two waivers are taken.
 
 Checks not run in Verilator
 ---------------------------

@@ -453,11 +453,12 @@ Timing, area and flow:
 - `make pnr`, the synthesized-netlist simulation and the coverage target do not exist.
 - No X or Z check runs: Verilator is two-state, and the control-output X check belongs to the Icarus
   simulation of the synthesized netlist, which is not built.
-- `make mutants` fails (earlier revision): 24 of 30 killed, 2 waived (c05, c10; not proved by eqy),
-  4 survived: c02 and d02 (the asynchronous FIFO's clear request and the pulse synchronizer's
-  acknowledge after a reset, within what their contracts allow), c07 (the dispatcher's early error
-  strobe; no test sees a descriptor handed on in the gap) and c06 (the sequencer's output lane lock;
-  no test has both lanes offer in one cycle).
+- `make mutants` fails: c02 survives (the asynchronous FIFO's clear request seen in the settle
+  state taken one write cycle later; the contract allows it, no test can tell, it is not
+  equivalent cycle for cycle, and c05 and c10 hold the two waivers, neither proved by eqy). On
+  this revision only the four earlier survivors were run: c06, c07 and d02 are killed by
+  `HceChainOutputLockTest`, `HceHaltStrobeTest` and `cc_pulse_sync_src_wait`; the other 26
+  rows' outcomes (24 killed, 2 waived) are from an earlier revision's full run.
 - `make formal` fails (earlier revision): hce_fifo_async at Depth 8 is not decided within the 300 s
   limit (alone, with a 900 s limit, it was proved in 210 s); hce_arb_wrr is not proved at N 8 with
   8-bit weights (Datacenter-RoT's queue arbiter), hce_cdc_hold and hce_pulse_sync have no proof, and
