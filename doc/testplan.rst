@@ -331,11 +331,12 @@ chain: overlap           16 SHA-256 chain jobs of 1 to 3 steps per queue, random
                          one and two blocks, paired in the lanes, memory latency of 20 to 80
                          cycles per burst, backpressure of probability 0.6 on every AXI
                          channel: every record and output as the model says
-chain: output lock       48 SHA-256 chain jobs of 1 to 3 steps shared out over the queues,
-                         paired in the lanes, the W channel stalled most of the time (about one
-                         beat in 150 cycles), so that one lane's job ends while the other's
-                         output is still going: every record and output as the model says, no
-                         beat changed while stalled at the bridge's return FIFO
+chain: output lock       48 SHA-256 chain jobs (24 in Datacenter-RoT) of 1 to 3 steps shared
+                         out over the queues, paired in the lanes, the W channel stalled most of
+                         the time (about one beat in 150 cycles), so that one lane's job ends
+                         while the other's output is still going: every record and output as
+                         the model says, no beat changed while stalled at the bridge's return
+                         FIFO
 chain: lane join         per core a pair of a one-step chain and a chain of 30 to 40 steps, then
                          a pair of chains with two-block templates (56 to 119 bytes; 45 to 55
                          steps in lane 0, 2 to 4 in lane 1), all SHA-256 without a prefix on
