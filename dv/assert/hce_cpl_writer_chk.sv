@@ -136,9 +136,11 @@ module hce_cpl_writer_chk #(
     assert property (@(posedge clk_i) disable iff (chk_off)
       wr_done_valid_i && wr_done_ready_o |-> (wdone_q != cmds_q))
     else $error("write done taken for a record whose command was not issued");
+    // The done comes with its write done (the writer has no output register) or after it.
     a_done_after_wdone :
     assert property (@(posedge clk_i) disable iff (chk_off)
-      done_valid_o |-> (st_wr_q != st_rd_q) && (done_status_o == st_q[st_rd_q[QW-1:0]]))
+      done_valid_o |-> ((st_wr_q != st_rd_q) && (done_status_o == st_q[st_rd_q[QW-1:0]])) ||
+                       ((st_wr_q == st_rd_q) && wdone_hs && (done_status_o == wr_done_i.status)))
     else $error("record done before its write done, or with another status");
     a_pending :
     assert property (@(posedge clk_i) disable iff (chk_off) (taken_q - wdone_q) <= CntW'(PendDepth))
@@ -177,6 +179,7 @@ module hce_cpl_writer_chk #(
     logic cmd_bad;
     logic phase_early;
     logic done_bad;
+    logic phase_now;  // the record's phase part's write done is taken in this cycle
     status_e exp_status;
 
     assign cmd_n = rest_cmd_q + phase_cmd_q;
@@ -200,9 +203,13 @@ module hce_cpl_writer_chk #(
         cmd_bad = (wr_cmd_o.source != '0) || (wr_cmd_o.addr != rec_addr) ||
                   (wr_cmd_o.len != ((rec_rest_st == ST_OK) ? LEN_W'(EBEAT_BYTES) : '0));
       end
+      // The done comes with its phase part's write done (the writer has no output register) or
+      // after it.
+      phase_now = (done_q == phase_done_q);
       exp_status = (rest_st_q[done_q[QW-1:0]] != ST_OK) ? rest_st_q[done_q[QW-1:0]] :
-                                                          phase_st_q[done_q[QW-1:0]];
-      done_bad = done_valid_o && ((done_q == phase_done_q) || (done_status_o != exp_status));
+                   phase_now ? wr_done_i.status : phase_st_q[done_q[QW-1:0]];
+      done_bad = done_valid_o && ((phase_now && !(wdone_hs && wdone_phase)) ||
+                                  (done_status_o != exp_status));
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : counts

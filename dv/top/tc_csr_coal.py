@@ -6,9 +6,9 @@ IRQ_ENABLE.CQ[q], one aclk cycle behind IRQ_STATUS). The test watches the pin an
 write-response channel; each job runs alone, so the last write response before a record's
 interrupt is that record's. The bounds count from the record's write response as the queue
 manager sees it, the completion writer's report that the record is written, which follows
-the B handshake by 4 cycles (write DMA microarchitecture, "Latency": B handshake to done 3,
-wr_done to the completion writer's done 1). A pin rise is compared with the specification's
-bounds plus those 4 cycles and the one cycle of the output flop:
+the B handshake by 1 cycle (write DMA microarchitecture, "Latency and throughput": B
+handshake to done 1, wr_done to the completion writer's done 0). A pin rise is compared with
+the specification's bounds plus that cycle and the one cycle of the output flop:
 
 * Out of reset (COUNT 1, TIMEOUT 0) every record with FLAG_IRQ sets the bit within 2 cycles
   of its write response; a record without FLAG_IRQ sets nothing.
@@ -36,7 +36,7 @@ COAL_CTRL = 0x02C
 IRQ_COAL = 0x34
 STATUS_SLACK = 2       # cycles from the write response to IRQ_STATUS (specification)
 PIN_DELAY = 1          # IRQ_STATUS to irq_cq[q] (queue manager specification, "Interrupts")
-REPORT_DELAY = 4       # B handshake to the completion writer's report (write DMA, "Latency")
+REPORT_DELAY = 1       # B handshake to the completion writer's report (write DMA, "Latency")
 BAD_MODE = 6           # a mode_e value no engine implements: ST_BAD_MODE
 
 

@@ -11,10 +11,11 @@
 // failed (the first write error: ST_WR_SLVERR, ST_WR_DECERR, ST_WR_TIMEOUT, ST_ECC_WRBUF). Up
 // to PendDepth records are between intake and their done.
 // Latency: the first write command and source beat in the cycle the record is taken (FIFOs
-// pass them through while empty); done_valid_o one cycle after the last write's done; phase
-// last, the second command one cycle after the first write's done. Throughput: one record
-// every two cycles (two source beats, or two commands). Handshakes: cpl, wr_cmd, wr_src,
-// wr_done and done are valid/ready; cpl_ready_o depends on registers only.
+// pass them through while empty); done_valid_o in the cycle of the last write's done (an AND
+// of FIFO flags: the write DMA's done comes from its done FIFO); phase last, the second
+// command one cycle after the first write's done. Throughput: one record every two cycles
+// (two source beats, or two commands). Handshakes: cpl, wr_cmd, wr_src, wr_done and done are
+// valid/ready; cpl_ready_o depends on registers only; wr_done_ready_o follows done_ready_i.
 
 `default_nettype none
 
@@ -56,7 +57,6 @@ module hce_cpl_writer #(
   import hce_pkg::*;
 
   localparam int unsigned CmdW = $bits(wr_cmd_t);
-  localparam int unsigned DoneW = QUEUE_W + STATUS_W;
   localparam logic [EKEEP_CNT_W-1:0] BEAT_KEEP = EKEEP_CNT_W'(EBEAT_BYTES);
   // The record is wider than a bus beat: write it phase last.
   localparam bit PhaseLast = (DataWidth < CPL_W);
@@ -71,7 +71,7 @@ module hce_cpl_writer #(
     $error("hce_cpl_writer: the completion record must be two source beats");
   end
 
-  // Record done into the output register: valid, ready, queue and status.
+  // Record done to the queue manager: valid, ready, queue and status.
   logic                  out_valid;
   logic                  out_ready;
   logic    [QUEUE_W-1:0] out_queue;
@@ -394,25 +394,14 @@ module hce_cpl_writer #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Done output
+  // Done output: no register. The record's report reaches the queue manager in the cycle after
+  // its last write response, so that the interrupt it sets rises within the periphery
+  // specification's bound; the queue manager always takes it.
   // ---------------------------------------------------------------------------------------------
-  logic [DoneW-1:0] done_word;
-
-  hce_reg_slice #(
-      .Width(DoneW)
-  ) u_done_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (out_valid),
-      .in_ready_o (out_ready),
-      .in_data_i  ({out_queue, out_status}),
-      .out_valid_o(done_valid_o),
-      .out_ready_i(done_ready_i),
-      .out_data_o (done_word)
-  );
-
-  assign done_queue_o  = done_word[DoneW-1:STATUS_W];
-  assign done_status_o = status_e'(done_word[STATUS_W-1:0]);
+  assign done_valid_o  = out_valid;
+  assign out_ready     = done_ready_i;
+  assign done_queue_o  = out_queue;
+  assign done_status_o = out_status;
 
 endmodule
 

@@ -11,8 +11,9 @@
 // Slots never wait for a done consumer: a source may start the last burst of a command (or
 // retire a zero-byte command) only while it holds a done credit (done_room_o), so its done
 // FIFO always has room when a command ends.
-// Latency: done_valid_o 3 cycles after the B handshake of the command's last outstanding
-// burst (input register, retire, done FIFO). A burst whose B does not come within the time-out
+// Latency: done_valid_o 1 cycle after the B handshake of the command's last outstanding burst:
+// the B is matched to its slot and to each order FIFO head in its handshake cycle, and the
+// done FIFO is written at that edge. A burst whose B does not come within the time-out
 // (hce_wdma_timeout) retires with ST_WR_TIMEOUT and keeps its slot until the late B.
 // Handshakes: done is valid/ready; B is always taken; alloc, zero and ecc are strobes.
 
@@ -79,26 +80,12 @@ module hce_wdma_resp #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // B input register: the response is recorded in its slot the cycle after the handshake.
+  // B response: taken at the port (BREADY is always high) and recorded at the edge of its
+  // handshake. Its slot and the order FIFO heads that wait for it see it in the handshake
+  // cycle, so the head retires at that edge and its done is valid the cycle after. From the
+  // port: the 6-bit BID compare per slot, the head's slot select, the pop, and the registers
+  // they enable (slot table, order FIFO pointers, done FIFO, first-error registers).
   // ---------------------------------------------------------------------------------------------
-  logic                b_valid_q;
-  logic [AXI_ID_W-1:0] b_id_q;
-  logic [         1:0] b_resp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-    end else begin
-      b_valid_q <= b_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_valid_i) begin
-      b_id_q   <= b_id_i;
-      b_resp_q <= b_resp_i;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Slot table
@@ -134,7 +121,7 @@ module hce_wdma_resp #(
   always_comb begin : slot_events
     for (int unsigned k = 0; k < NumOutstanding; k++) begin
       slot_alloc[k] = alloc_any && (slot_idx_o == SlotW'(k));
-      slot_b[k] = b_valid_q && slot_busy_q[k] && (b_id_q == (WR_ID_BASE + AXI_ID_W'(k)));
+      slot_b[k] = b_valid_i && slot_busy_q[k] && (b_id_i == (WR_ID_BASE + AXI_ID_W'(k)));
       slot_ecc[k] = ecc_i && (ecc_slot_i == SlotW'(k));
     end
   end
@@ -208,7 +195,7 @@ module hce_wdma_resp #(
   always_ff @(posedge clk_i) begin : slot_resp_reg
     for (int unsigned k = 0; k < NumOutstanding; k++) begin
       if (slot_b[k]) begin
-        slot_resp_q[k] <= b_resp_q;
+        slot_resp_q[k] <= b_resp_i;
       end
       if (slot_alloc[k]) begin
         slot_cpl_q[k] <= alloc_i[0];
@@ -230,7 +217,7 @@ module hce_wdma_resp #(
     b_job = '0;
     for (int unsigned k = 0; k < NumOutstanding; k++) begin
       if (slot_b[k]) begin
-        b_err = b_resp_q[1];
+        b_err = b_resp_i[1];
         b_cpl = slot_cpl_q[k];
         b_job = slot_job_q[k];
       end
@@ -246,8 +233,8 @@ module hce_wdma_resp #(
       if (b_err) begin
         b_ev_o               <= '0;
         b_ev_o.err.src       <= b_cpl ? RAS_SRC_AXI_CPL : RAS_SRC_AXI_WR;
-        b_ev_o.err.cls       <= (b_resp_q == RESP_DECERR) ? RAS_CLASS_DECERR : RAS_CLASS_SLVERR;
-        b_ev_o.err.addr      <= RAS_ADDR_W'(b_id_q);
+        b_ev_o.err.cls       <= (b_resp_i == RESP_DECERR) ? RAS_CLASS_DECERR : RAS_CLASS_SLVERR;
+        b_ev_o.err.addr      <= RAS_ADDR_W'(b_id_i);
         b_ev_o.err.job_valid <= !b_cpl;
         b_ev_o.err.queue     <= b_cpl ? '0 : b_job.queue;
         b_ev_o.sq_index      <= b_cpl ? '0 : b_job.sq_index;
@@ -313,7 +300,8 @@ module hce_wdma_resp #(
     assign hd_last = ord_rdata[OrdW-2];
     assign hd_slot = ord_rdata[SlotW-1:0];
 
-    // Head burst's slot: B received, buffer error, response code.
+    // Head burst's slot: B received (before, or in this cycle from the port), buffer error,
+    // response code.
     always_comb begin : head_lookup
       hd_bdone = 1'b0;
       hd_tout  = 1'b0;
@@ -321,10 +309,10 @@ module hce_wdma_resp #(
       hd_resp  = RESP_OKAY;
       for (int unsigned k = 0; k < NumOutstanding; k++) begin
         if (hd_slot == SlotW'(k)) begin
-          hd_bdone = slot_bdone_q[k] || slot_tout[k];
+          hd_bdone = slot_bdone_q[k] || slot_b[k] || slot_tout[k];
           hd_tout  = slot_tout[k];
           hd_ecc   = slot_ecc_q[k];
-          hd_resp  = slot_resp_q[k];
+          hd_resp  = slot_b[k] ? b_resp_i : slot_resp_q[k];
         end
       end
     end
@@ -435,7 +423,7 @@ module hce_wdma_resp #(
   end
 
   // A quarantined slot still has a burst on the bus: the unit is not idle until its late B.
-  assign idle_o = (slot_busy_q == '0) && !b_valid_q;
+  assign idle_o = (slot_busy_q == '0);
 
 endmodule
 

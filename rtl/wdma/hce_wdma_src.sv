@@ -9,8 +9,9 @@
 // source's bursts in that source's order, so the head of the FIFO is always the next beat the
 // W channel wants from this source. Buffer space is counted in beats by a credit counter: a
 // credit is taken per beat written and returned per beat read.
-// Latency: a beat is in the buffer 3 cycles after its last source byte and at out_valid_o 3
-// cycles after that. Throughput: one bus beat per cycle out; one source beat per cycle in.
+// Latency: a beat is in the buffer 3 cycles after its last source byte and at out_valid_o 2
+// cycles after that (RAM read, then decode register; the prefetch FIFO passes a decoded beat
+// through while empty). Throughput: one bus beat per cycle out; one source beat per cycle in.
 // Handshakes: cmd, src, rdy and out are valid/ready; rdy_pop_i takes the offered burst.
 
 `default_nettype none
@@ -71,7 +72,9 @@ module hce_wdma_src #(
   localparam int unsigned BufAddrW = $clog2(BufBeats);  // buffer address bits
   localparam int unsigned BufCntW = $clog2(BufBeats + 1);  // buffer beat count bits
   localparam int unsigned WordW = DataWidth + BeatBytes;  // buffer word: strobes and data
-  localparam int unsigned OutDepth = 4;  // prefetch FIFO: read latency + 2
+  // Prefetch FIFO: a beat is counted from its read until it leaves, the RAM's two cycles of read
+  // latency and the cycle it is taken, so three entries keep one beat per cycle.
+  localparam int unsigned OutDepth = 3;
   localparam int unsigned OutW = WordW + 1;  // prefetch word: uncorr, word
   localparam int unsigned OccW = $clog2(OutDepth + 1);
   localparam int unsigned JobW = $bits(hce_pkg::job_id_t);
@@ -366,9 +369,13 @@ module hce_wdma_src #(
   assign ras_inj_done_o = ram_inj_wr_done || ram_inj_rd_done;
 
   // The prefetch FIFO never refuses a word: occ_q counts its free entries ahead of the reads.
+  // While empty it passes the decoded word through (from the RAM's decode register), so the
+  // first beat of a burst written just before its grant is at the W channel in the cycle it
+  // is decoded.
   hce_fifo_sync #(
-      .Width(OutW),
-      .Depth(OutDepth)
+      .Width      (OutW),
+      .Depth      (OutDepth),
+      .FallThrough(1'b1)
   ) u_out_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
