@@ -10,10 +10,12 @@
 // source in command order after their B response and reports one done per command with its
 // first error (ST_WR_SLVERR, ST_WR_DECERR, ST_ECC_WRBUF). A beat with an uncorrectable buffer
 // error is sent with WSTRB = 0. Zero-byte commands finish in order with no AXI traffic.
-// Latency: AWVALID 4 cycles after the handshake of the source beat that completes a burst and
-// 1 after the grant; the first WVALID 2 after the grant whatever AWREADY does (W queue, W
-// register), 3 when the burst's last beat was written just before the grant (the source
-// prefetches its beats ahead of the grant). Throughput: one W beat per cycle.
+// Latency: AWVALID 4 cycles after the handshake of the source beat that completes a burst (3
+// for source 0, whose beats are packed, not realigned) and 1 after the grant; the first WVALID
+// 2 after the grant whatever AWREADY does (W queue, W register), 3 when the burst's last beat
+// was written just before the grant (the source prefetches its beats ahead of the grant);
+// done 1 cycle after the B handshake of the command's last burst. Throughput: one W beat per
+// cycle.
 // Handshakes: cmd, src, done and all AXI channels are valid/ready; AW and W come from
 // registers (hce_reg_slice); B is always taken.
 
@@ -152,7 +154,8 @@ module hce_wdma #(
     hce_wdma_src #(
         .DataWidth    (DataWidth),
         .BufBeats     ((s == 0) ? CplBufBeats : CoreBufBeats),
-        .MaxBurstBeats((s == 0) ? CplBeats : BURST_BEATS)
+        .MaxBurstBeats((s == 0) ? CplBeats : BURST_BEATS),
+        .FullBeats    (s == 0)
     ) u_src (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

@@ -20,6 +20,9 @@ module hce_wdma_src #(
     parameter int unsigned DataWidth = 128,  // AXI data bits, 64 or 128
     parameter int unsigned BufBeats = 32,  // burst data buffer beats, a power of two
     parameter int unsigned MaxBurstBeats = 16,  // longest burst of this source's commands
+    // 1: every command starts on a bus beat boundary, so its beats are packed (hce_wdma_pack)
+    // rather than realigned (hce_wdma_align), one cycle sooner
+    parameter bit FullBeats = 1'b0,
     // Derived: buffer codeword bits (data and strobes, then the check bits)
     localparam int unsigned CodeW = DataWidth + DataWidth / 8 + hce_pkg::secded_check_bits(
         DataWidth + DataWidth / 8
@@ -201,26 +204,49 @@ module hce_wdma_src #(
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  hce_wdma_align #(
-      .DataWidth(DataWidth)
-  ) u_align (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cmd_valid_i(aln_cmd_valid),
-      .cmd_ready_o(aln_cmd_ready),
-      .cmd_lane_i (aln_cmd_data[LaneW-1:0]),
-      .cmd_zero_i (aln_cmd_data[LaneW]),
-      .src_valid_i(src_valid_i),
-      .src_ready_o(src_ready_o),
-      .src_data_i (src_data_i),
-      .src_keep_i (src_keep_i),
-      .src_last_i (src_last_i),
-      .out_valid_o(beat_valid),
-      .out_ready_i(beat_ready),
-      .out_data_o (beat_data),
-      .out_strb_o (beat_strb),
-      .idle_o     (align_idle)
-  );
+  if (FullBeats) begin : gen_pack
+    hce_wdma_pack #(
+        .DataWidth(DataWidth)
+    ) u_pack (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .cmd_valid_i(aln_cmd_valid),
+        .cmd_ready_o(aln_cmd_ready),
+        .cmd_lane_i (aln_cmd_data[LaneW-1:0]),
+        .cmd_zero_i (aln_cmd_data[LaneW]),
+        .src_valid_i(src_valid_i),
+        .src_ready_o(src_ready_o),
+        .src_data_i (src_data_i),
+        .src_keep_i (src_keep_i),
+        .src_last_i (src_last_i),
+        .out_valid_o(beat_valid),
+        .out_ready_i(beat_ready),
+        .out_data_o (beat_data),
+        .out_strb_o (beat_strb),
+        .idle_o     (align_idle)
+    );
+  end else begin : gen_align
+    hce_wdma_align #(
+        .DataWidth(DataWidth)
+    ) u_align (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .cmd_valid_i(aln_cmd_valid),
+        .cmd_ready_o(aln_cmd_ready),
+        .cmd_lane_i (aln_cmd_data[LaneW-1:0]),
+        .cmd_zero_i (aln_cmd_data[LaneW]),
+        .src_valid_i(src_valid_i),
+        .src_ready_o(src_ready_o),
+        .src_data_i (src_data_i),
+        .src_keep_i (src_keep_i),
+        .src_last_i (src_last_i),
+        .out_valid_o(beat_valid),
+        .out_ready_i(beat_ready),
+        .out_data_o (beat_data),
+        .out_strb_o (beat_strb),
+        .idle_o     (align_idle)
+    );
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Buffer write: one beat per cycle against buffer credits; a burst is ready after its last
