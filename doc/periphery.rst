@@ -238,12 +238,15 @@ As built
   block's set pulse (``csr_ctrl_t.irq_cq_set``), which is combinational from the report: the
   count compare is between registers, so only an AND and an OR follow the report, and the bit
   is set at the edge after the writer's report; the pin follows
-  one cycle later. The bounds above count from the record's write response as the queue
-  manager sees it, the completion writer's report; that report follows the record's B
-  handshake by 4 cycles (:doc:`wdma`, "Latency and throughput"), so from the B handshake
-  IRQ_STATUS.CQ is set 5 cycles later for the C-th record (the specification's bound from the
-  report: 2; README, "Known issues", ``irq-coal-latency``). IRQ_STATUS.ERR is set by the queue
-  manager. The tick is a
+  one cycle later. The writer's report is valid in the cycle after the record's B handshake
+  (:doc:`wdma`, "Latency and throughput": the write DMA matches the B in its handshake cycle
+  and its done FIFO holds the done at that edge; the writer adds no register), so IRQ_STATUS.CQ
+  is set, for the C-th record or an error record, at the clock edge after the one that takes
+  the B, and ``irq_cq_o`` rises at the edge after that: within the 2 cycles of the bounds above
+  and the pin's one. Records are reported one per cycle in record order:
+  a record whose write response came before an older record's is reported in the cycles after
+  that older record's report, one record per cycle (README, "Known issues"). IRQ_STATUS.ERR is
+  set by the queue manager. The tick is a
   free-running 15-bit divider compared with 2^PRESCALE - 1 and registered. The timer of a
   queue restarts at its first pending record and counts ticks; the bit is set at the tick
   that finds the timer at TIMEOUT or more, that is on the (TIMEOUT + 1)-th tick after the
@@ -293,9 +296,7 @@ Verification plan and status
 Every case below runs in ``make test`` (seed 1, Secure-boot) with the checkers
 ``hce_csr_chk``, ``hce_top_port_chk`` (SLVERR allowed, a refused read returns 0),
 ``hce_csr_coal_chk`` and ``hce_csr_perf_chk`` bound (the last two register their inputs once
-and check the registered copies), and passes, but ``indep_coal`` ``HceIndepCoalTest``, an
-expected failure (``irq-coal-latency``: the uncoalesced interrupt rises 6 aclk cycles after
-the record's write response). ``make lint`` (``lint-regs``) compares the generated register
+and check the registered copies), and passes. ``make lint`` (``lint-regs``) compares the generated register
 header and reference with the SystemRDL source. ``make test-full`` has not been run on this
 design.
 
@@ -307,11 +308,12 @@ design.
   and unmapped addresses answering SLVERR), ``csr_strobes`` (``HceCsrStrobesTest``),
   ``cap_regs`` (``HceCapRegsTest``) and ``keys`` (the key range, CFG_LOCK.KEY_CSR).
 * ``csr_coal`` (``HceCsrCoalTest``): one job at a time on queue 0, each rise of
-  ``irq_cq_o[0]`` against the last B handshake before it plus the 4 cycles to the writer's
+  ``irq_cq_o[0]`` against the last B handshake before it plus the cycle to the writer's
   report and the pin's flop: COUNT 1 and 0, COUNT C from the seed, TIMEOUT T with PRESCALE
   from the seed, a second record that does not restart the timer, an error record that sets
-  the bit at once and clears the pending count. ``indep_coal`` (``HceIndepCoalTest``) checks
-  the uncoalesced bound from the write response.
+  the bit at once and clears the pending count. ``indep_coal`` (``HceIndepCoalTest``, written from
+  this specification) checks the count, time-out and error bounds from the write response,
+  2 cycles plus the pin's flop, at both configurations.
 * ``csr_perf`` (``HceCsrPerfTest``: random traffic on every queue under backpressure, JOBS[q]
   against the records of each queue, PAIR_ELIG against the jobs the queue model finds
   eligible, PAIRED, the stall and BUSY counters bounded by the traffic's cycles, a pair of two

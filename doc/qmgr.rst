@@ -294,7 +294,11 @@ IRQ_STATUS (8 queue bits and the error bit) is set by the writer's reports and b
 writes and cleared by IRQ_STATUS writes of 1; a set and a clear in the same cycle leave the bit
 set. Bits of absent queues read 0. Each output is a flop loaded with IRQ_STATUS AND
 IRQ_ENABLE, so the interrupt lines never glitch; they follow a change of either one cycle
-later.
+later. The writer's report of a record comes in the cycle after the record's write response
+(:doc:`wdma`, "Latency and throughput") and passes only gates in the queue manager and the
+coalescing logic (:doc:`periphery`, "As built") before IRQ_STATUS, so IRQ_STATUS.CQ[q] is set
+at the clock edge after the one that takes the write response and ``irq_cq_o[q]`` rises one
+cycle later.
 
 Timing
 ------

@@ -12,7 +12,8 @@ path. Both run on ``aclk`` (500 MHz).
 Files: ``rtl/wdma/hce_wdma_pkg.sv`` (burst plan entry, AXI encodings, limits),
 ``hce_wdma.sv`` (top: arbitration, AW, W, idle), ``hce_wdma_src.sv`` (one per source: command
 FIFOs, burst buffer), ``hce_wdma_split.sv`` (burst splitter), ``hce_wdma_align.sv``
-(realigner), ``hce_wdma_resp.sv`` (slots, write responses, done), ``hce_cpl_writer.sv``. File
+(realigner), ``hce_wdma_pack.sv`` (source 0's packer, in place of the realigner),
+``hce_wdma_resp.sv`` (slots, write responses, done), ``hce_cpl_writer.sv``. File
 list ``rtl/wdma/wdma.f``; it needs ``rtl/pkg/hce_pkg.sv`` and the common cells first.
 Checkers: ``dv/assert/hce_wdma_chk.sv`` (bound to ``hce_wdma``) and
 ``dv/assert/hce_cpl_writer_chk.sv`` plus one ``hce_hs_chk`` per interface (bound to
@@ -31,7 +32,7 @@ between intake and the write DMA's done.
 
 Internal constants (``hce_wdma_pkg`` and the modules): 16 beats per burst at most, write IDs
 ``0x20 + slot``, a burst buffer per source (below), a 4-entry ready FIFO of buffered bursts
-per source, a 4-beat prefetch FIFO per source, an order FIFO of ``NumOutstanding + 2``
+per source, a 3-beat prefetch FIFO per source, an order FIFO of ``NumOutstanding + 2``
 entries and a done FIFO of 4 entries per source.
 
 Burst buffer sizes (``hce_wdma_src`` parameters ``BufBeats`` and ``MaxBurstBeats``, set per
@@ -68,9 +69,10 @@ the depth that follows (``make synth-bus`` measures the result, README's measure
   of 32 beats or more, which fills a tile's 32 words): two tiles per core.
 * Source 0 buffer: four records' beats (above), 4 x 153 or 8 x 80 bits in flops; a macro tile
   would hold 32 words of which 4 or 8 are used, no smaller than the flops.
-* Prefetch FIFO per source (4 x 145 or 4 x 73 bits): a beat is counted from its buffer read
-  until it leaves the FIFO, three cycles (RAM, decode, FIFO output), so four entries keep one
-  W beat per cycle, which a burst's gapless W beats need; fewer would put gaps into WVALID.
+* Prefetch FIFO per source (3 x 145 or 3 x 73 bits): a beat is counted from its buffer read
+  until it leaves the FIFO, the RAM's two cycles (read, decode register) and the cycle it is
+  taken (the FIFO passes a decoded word through while empty), so three entries keep one W beat
+  per cycle, which a burst's gapless W beats need; fewer would put gaps into WVALID.
 * Ready FIFO per source (4 buffered bursts) and the command FIFOs (2 commands of address and
   length): the ready FIFO lets short bursts (records, digests) queue behind each other while
   earlier ones wait for their grant; the command FIFOs are the common FIFO's smallest depth.
@@ -165,6 +167,7 @@ Structure
          +--> lane FIFO --+                          |
                           v                          v
    src ----> align s1 --> align s2 --> buffer write (SECDED RAM, 32 beats)
+             (source 0: pack) ------->
                                          |        |
                                          |        +--> ready FIFO ---> round-robin grant
                                          |                             + slot + done credit
@@ -174,7 +177,7 @@ Structure
                                                                     |
                                                                     +--> W reg --> W
 
-   B --> B reg --> slot table --> order FIFO per source --> first error --> done FIFO --> done[s]
+   B --> slot match, order FIFO heads, first error --> slot table, done FIFO --> done[s]
 
 Per source (``hce_wdma_src``)
   A command is written into two 2-entry FIFOs: the splitter's (address and length) and the
@@ -183,7 +186,7 @@ Per source (``hce_wdma_src``)
   in the cycle it is taken, and it is stored only if its consumer is busy. The splitter writes one
   plan entry per
   burst into a 2-entry plan FIFO. The realigner turns the byte stream into bus beats with
-  strobes. Beats are written into the SECDED burst buffer (``hce_secded_ram``, two-port, 32
+  strobes; source 0, whose commands start on a bus beat, has a packer instead ("Alignment"). Beats are written into the SECDED burst buffer (``hce_secded_ram``, two-port, 32
   words of data and strobes) against a beat credit counter (``hce_credit_cnt``); when the last
   beat of the plan's head burst is written, the burst enters the ready FIFO, and only then is
   it offered to the arbiter. Beats are read back in write order, ahead of any grant, into the
@@ -260,12 +263,22 @@ be a long path at 2.0 ns; split this way, stage 1 is a keep decode and four mult
 levels and stage 2 one multiplexer level, each into registers. The realigner accepts one
 source beat per cycle. Lanes without a strobe carry known (cleared or stale source) bytes.
 
+Source 0 (``hce_wdma_pack``, ``hce_wdma_src`` parameter ``FullBeats``): every command of the
+completion writer starts on a bus beat (``a_cpl_cmd_shape``), so byte i goes to lane
+i mod ``BeatBytes`` and no rotate or merge is needed. Source beats fill the bus beat from lane
+0 up (two per beat in Datacenter-RoT, one in Secure-boot); the one that fills it or ends the
+command loads the output register with the beats held before it, its strobes from the keep
+counts. A record's bus beat is in the buffer one cycle after its last source beat instead of
+two, and the packer has no rotate multiplexers.
+
 Response tracking
 -----------------
 
-* ``BRESP``, ``BID`` and ``BVALID`` are registered at the port (``BREADY`` is always high). A
-  response marks its slot done and stores the code; a response for a slot that is not in
-  flight (one left from before a reset) is ignored, and the checker flags it.
+* ``BRESP``, ``BID`` and ``BVALID`` are used in their handshake cycle (``BREADY`` is always
+  high): the BID is compared with each busy slot's ID, the response marks its slot done and
+  stores the code at the handshake edge, and an order FIFO head that waits for that slot
+  retires at the same edge, so its done is valid in the next cycle. A response for a slot that
+  is not in flight (one left from before a reset) is ignored, and the checker flags it.
 * Each slot also records whether any of its W beats left the buffer with an uncorrectable
   SECDED error. Such a beat is sent with ``WSTRB`` = 0, so memory keeps its old bytes.
 * Each source has an order FIFO of its granted bursts (slot and a last-of-command flag) and
@@ -349,28 +362,36 @@ Step                                                        aclk cycles
 Command taken to the splitter's first plan entry            1 (splitter; the command FIFO
                                                             is passed through while empty)
 Source beat taken to the buffer write                       2 (realigner stages)
+Source 0: last source beat taken to the buffer write        1 (packer)
 Last beat of a burst written to AWVALID                     2 (ready FIFO, grant into AW
                                                             register)
 Grant to ``AWVALID``                                        1 (AW register)
 Grant to the first ``WVALID``, whatever AWREADY does        2 (W queue, W register); 3
-                                                            when the buffer read is still
-                                                            on its way
-B handshake to ``done_valid_o``                             3 (B register, retire, done FIFO)
-``wr_done`` to the completion writer's done                 1 (of the record's last write)
+                                                            when the beat was written in the
+                                                            cycle before the grant (buffer
+                                                            read and decode)
+B handshake to ``done_valid_o``                             1 (slot match and retire in the
+                                                            handshake cycle, done FIFO)
+``wr_done`` to the completion writer's done                 0 (of the record's last write)
 Record taken to source 0's command (completion writer)      0 (pass-through)
 Secure-boot: first write's ``wr_done`` to the second        1 (result FIFO, command FIFO
 command                                                     passed through)
 ==========================================================  ===========================
 
 The first W beat of a burst whose last beat has only just been written waits for the buffer
-read (RAM, decode, prefetch FIFO). Through the completion writer a record adds no cycle
-before the command (its command and record FIFOs pass a record through while empty; the
-record comes from the queue manager's output register) and one after the done (done
-register). No make target measures the unit's latency alone; the block's 64-byte SHA-256
-latency is 320 aclk cycles against the limit of 320 (README, "Measured results"; ``make
-test``, ``HceLatencyTest``). The write steps are above the architecture specification's
-latency allocation ("Cycle budgets": 5 cycles for a 32-byte command to AW and W, 21 for the
-write response, 26 for the completion record); see "Not built".
+read (RAM read and decode; the prefetch FIFO passes the decoded beat through while empty).
+Through the completion writer a record adds no cycle before the command (its command and
+record FIFOs pass a record through while empty; the record comes from the queue manager's
+output register) and none after the done: its report to the queue manager is valid in the
+cycle after the record's last write response, so that IRQ_STATUS.CQ is set at the next edge
+and the interrupt line one cycle later, within the CSR periphery specification's bound
+("Interrupt coalescing"). No make target measures the unit's latency alone; the block's
+64-byte SHA-256 latency is 315 aclk cycles against the limit of 320 (README, "Measured
+results"; ``make test``, ``HceLatencyTest``, whose handshake log shows the digest's last W
+beat 2 cycles after its AW, its B 20 cycles later, the record's AW 8 cycles after that B and
+the record's W beat 2 cycles after its AW). The write steps are above the architecture
+specification's latency allocation ("Cycle budgets": 5 cycles for a 32-byte command to AW and
+W, 21 for the write response, 26 for the completion record); see "Not built".
 
 Throughput: one source beat per cycle per source (sources run in parallel); one W beat per
 cycle across bursts and sources, as bursts are buffered and their first beats prefetched
@@ -379,13 +400,22 @@ before the grant; one grant per cycle; up to ``NumOutstanding`` bursts in flight
 Timing at 2.0 ns
 ----------------
 
-Every output of the unit to AXI comes from a register (AW and W slices; ``BREADY`` constant),
-every AXI input is registered (B) or goes to one register slice's enable (``AWREADY``,
-``WREADY``). The deepest paths by construction: the grant (ready FIFO head, request, the
+Every output of the unit to AXI comes from a register (AW and W slices; ``BREADY`` constant).
+``AWREADY`` and ``WREADY`` go to one register slice's enable each. The B channel goes into
+registers through the response match: a 6-bit compare of the BID per slot, each order FIFO
+head's 8-to-1 slot select of that match, the head's pop and the enables it drives (order FIFO
+pointers, first-error registers, done FIFO, slot table), the response code through the
+head's first-error select into the done FIFO, and the time-out pick's due flags; no path goes
+from a B input to an output. The write DMA's done to the completion writer comes from the done
+FIFO's registers, and the writer's report to the queue manager is an AND of FIFO flags, so the
+interrupt path from the write response to IRQ_STATUS is that one register (the done FIFO) and
+a few gates in each of the writer, the queue manager and the coalescing logic. The deepest
+paths by construction: the grant (ready FIFO head, request, the
 round-robin arbiter's two lowest-set-bit isolations, slot availability, then the one-hot
 multiplexer into the AW slice, W queue and order FIFO); the realigner's stage 1 (above); the
 buffer's SECDED encode on the write and decode on the read (a separate cycle after the RAM);
-the W source multiplexer (5-to-1, 145 bits) into the W slice. One path leaves the unit
+the W source multiplexer (5-to-1, 145 bits) from the decode register, through the prefetch
+FIFO's pass-through multiplexer, into the W slice. One path leaves the unit
 unregistered: ``src_ready_o`` depends on the burst buffer's write condition (plan FIFO head,
 beat count compare, credit and ready FIFO room) through the realigner's two stage enables,
 about a dozen gate levels before it reaches the dispatcher. A register slice at the source
@@ -393,11 +423,12 @@ input would cut it at the cost of one cycle.
 
 Synthesis (README, "Measured results"; ``make synth-bus``, aclk 500 MHz, ASAP7 slow corner,
 ports at 20 % of the period), worst setup slack with port delays (register to register):
-write DMA at Secure-boot +867.7 ps (+867.7), 28,136 cells, 4,929 flops, 4,137 um2 with two
-macros; at Datacenter-RoT +726.1 ps (+726.1), 92,659 cells, 15,794 flops, 15,893 um2 with
-twelve macros; completion writer at Secure-boot +1,032.5 ps (+1,364.7), 8,785 cells, 1,553
-flops, 1,196 um2, and at Datacenter-RoT +1,068.2 ps (+1,472.3), 2,588 cells, 451 flops,
-363 um2.
+write DMA at Secure-boot +831.1 ps (+877.6), 26,054 cells, 4,610 flops, 3,870 um2 with two
+macros; at Datacenter-RoT +652.7 ps (+719.9), 87,261 cells, 14,814 flops, 15,291 um2 with
+twelve macros, the worst path with port delays from ``m_axi_bvalid_i`` through the response
+match and source 0's first-error select into its done FIFO; completion writer at Secure-boot
++1,002.0 ps (+1,386.4), 8,263 cells, 1,529 flops, 1,159 um2, and at Datacenter-RoT
++1,068.2 ps (+1,508.6), 2,499 cells, 427 flops, 349 um2.
 
 Reset
 -----
@@ -495,10 +526,10 @@ Not built
 * A stale B response after a reset of the block alone is not filtered by ID epoch (see
   "Reset").
 * Latency is above the architecture specification's write allocation ("Latency and
-  throughput"). The
-  cycles that could still go: a bypass of the ready FIFO and of the prefetch for a burst
-  written the cycle before (about 3), and one cycle in the response path (B register, retire,
-  done FIFO). The command FIFOs are passed through when empty.
+  throughput"). The cycles that could still go: a bypass of the buffer RAM for a beat written
+  in the cycle before its read (about 2: the RAM read and the decode register, which the
+  SECDED protection and the RAS injection of the buffer would then have to cover on the
+  bypass). The command FIFOs are passed through when empty, and so is the prefetch FIFO.
 * The completion record is not prepared while its job's data is written: its command reaches
   source 0 only after the dispatcher has taken the data's done (see "Completion ordering").
   Preparing it earlier needs the dispatcher to offer the completion when the job's output

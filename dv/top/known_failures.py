@@ -38,7 +38,6 @@ KNOWN_FAILURES = {
     ("ctx", "HceCtxResetTest", DC, None): "ctx-reset-budget",
     ("ctx_abort_noblock", "HceCtxAbortNoblockSqueezeTest", DC, None): "ctx-abort-noblock-budget",
     # Key store and CSR periphery
-    ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
     # RAS unit
     ("ras", "HceRasSummaryTest", None, None): "ras-injection-floor",
     ("ras_floor", "HceRasFloorTest", None, None): "ras-injection-floor",

@@ -107,8 +107,10 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   sent without waiting for its AW handshake (AXI4), and a completion writer that writes each
   record after the write responses of its data, as one beat on the 128-bit bus and phase last
   (bytes 8..15, then after their write response bytes 0..7) on the 64-bit bus, so that
-  software polling the phase never reads a half-written record (doc/wdma.rst); engine bridges of asynchronous FIFOs that end every job in flight with
-  ST_ABORTED on a reset of the engine domain alone (doc/disp.rst).
+  software polling the phase never reads a half-written record, and reports each record to the
+  queue manager in the cycle after its write response (doc/wdma.rst); engine bridges of
+  asynchronous FIFOs that end every job in flight with ST_ABORTED on a reset of the engine
+  domain alone (doc/disp.rst).
 - CSR block and periphery (doc/csr.rst, doc/periphery.rst, doc/registers/registers.rst): SLVERR
   on unmapped, read-only and refused accesses, AxPROT rules, CFG_LOCK, ERR_CAUSE behind the
   error interrupt (ERR_CAUSE.CPL and KEY_USE set when the record's write completes), refused
@@ -210,7 +212,7 @@ measured again on this revision.
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
 | Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT) |
 | Pairing rate and aclk cycles from the first submission to the last record, random mixed-mode workload (`top_pairing_rate_mixed`, `top_pair_mixed_cycles`) | 26.79 %, 20,150 cycles | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT) |
-| 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 320 (no margin) | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
+| 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 315 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 87.6 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,375 / 2,424.4 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT) |
 | Chain pairing rate, the same workload (`top_chain_pairing_rate`) | 100 % | none | `make test` (dv/top, `HceChainPerfTest`, Datacenter-RoT) |
@@ -232,8 +234,8 @@ measured again on this revision.
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +382.6 / +670.2 ps, 49,594 cells, 6,615 um2; Datacenter-RoT +368.4 / +597.0 ps, 84,496 cells, 11,505 um2; hold +78.2 ps in both; worst with port delays: the job port through the descriptor check into the input slice; register to register: Secure-boot the per-queue job count into the window's candidates, Datacenter-RoT a window candidate into the per-queue job count | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +399.4 ps (+894.1), hold +48.4 ps, 4,119 flops, 24,864 cells, 3,796 um2 with 4 macros; Datacenter-RoT +277.5 ps (+598.4), hold +48.4 ps, 7,006 flops, 54,514 cells, 8,414 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Read DMA alone, as above | Secure-boot +481.7 ps (+837.2), hold +48.4 ps, 4,299 flops, 25,526 cells, 3,948 um2 with 2 macros; Datacenter-RoT +348.2 ps (+523.0), hold +55.3 ps, 15,018 flops, 88,617 cells, 13,711 um2 with 6 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
-| Write DMA alone, as above | Secure-boot +867.7 ps (+867.7), hold +48.4 ps, 4,929 flops, 28,136 cells, 4,137 um2 with 2 macros; Datacenter-RoT +726.1 ps (+726.1), hold +48.4 ps, 15,794 flops, 92,659 cells, 15,893 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
-| Completion writer alone, as above | Secure-boot +1,032.5 ps (+1,364.7), hold +97.4 ps, 1,553 flops, 8,785 cells, 1,196 um2; Datacenter-RoT +1,068.2 ps (+1,472.3), hold +90.9 ps, 451 flops, 2,588 cells, 363 um2 | 0 or more | `make synth-bus` |
+| Write DMA alone, as above | Secure-boot +831.1 ps (+877.6), hold +48.3 ps, 4,610 flops, 26,054 cells, 3,870 um2 with 2 macros; Datacenter-RoT +652.7 ps (+719.9; the worst with port delays from `m_axi_bvalid_i` through the response match into source 0's done FIFO), hold +48.3 ps, 14,814 flops, 87,261 cells, 15,291 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
+| Completion writer alone, as above | Secure-boot +1,002.0 ps (+1,386.4), hold +103.9 ps, 1,529 flops, 8,263 cells, 1,159 um2; Datacenter-RoT +1,068.2 ps (+1,508.6), hold +104.0 ps, 427 flops, 2,499 cells, 349 um2 | 0 or more | `make synth-bus` |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk -7.8 ps (TNS -10 ps: the queue manager's SECDED decode through the dispatcher's descriptor check into its input slice), not met / eclk +446 ps; hold +28 / +47 ps; crossings +1,541 / +471 / +1,374 ps; 490,329 cells, 65,342 um2 (budget 40,000 um2, not met), 12 RAM macros; about 35 minutes | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, as above, of the revision before the framer's four-chunk word count (the rest as this revision) | aclk -136 ps (TNS -175,658 ps: the dispatcher window's candidate registers through the pick into them) / eclk -898 ps (TNS -44,327 ps: the framer's earlier two-half word count, replaced since), not met; hold +28 / +47 ps; crossings +1,631 / +408 / +1,374 ps; 1,596,777 cells, 219,453 um2, 48 RAM macros; about 1 h 20 min | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 
@@ -335,9 +337,11 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   CAP_FEAT.PERF reads 0); STALL_DISP also counts cycles where a job waits for a partner or a fence;
   the counters' HI words and saturation are not exercised; PERF_CTRL does not stop or clear the
   dispatcher's two affinity counters.
-- `irq-coal-latency`: An uncoalesced completion interrupt rises 6 aclk cycles after the record's
-  write response, against the 2 (+1) of the periphery specification (`grp_indep_coal`): four of the
-  cycles are in the write DMA's and completion writer's report path.
+- Records are reported to the queue manager one per cycle, in order: where several records' write
+  responses are in before the oldest one's (responses out of order), the k-th record behind it is
+  reported k - 1 cycles after that response, so its interrupt can miss the periphery
+  specification's 2-cycle bound by as many cycles (found by reading the write DMA's retire logic;
+  no test has records' write responses out of order while their interrupts are timed).
 
 RAS unit (doc/ras.rst):
 - `ras-injection-floor`: `ras_injections_run` is 19 against 26 (`HceRasSummaryTest`, `grp_ras`), and
@@ -415,8 +419,8 @@ Timing, area and flow:
 - Flat synthesis (`make synth`) misses aclk in both configurations. Secure-boot, this revision:
   -7.8 ps (TNS -10 ps) from the queue manager's SECDED decode of a descriptor beat through the
   dispatcher's descriptor check into its input slice, in one aclk cycle (the same path was
-  +29 ps on an earlier netlist); a register stage there would cost the 64-byte latency a cycle,
-  and that latency is at its limit. Datacenter-RoT, the revision before the framer's four-chunk
+  +29 ps on an earlier netlist); a register stage there would cost the 64-byte latency a cycle
+  (315 of 320 aclk cycles). Datacenter-RoT, the revision before the framer's four-chunk
   word count: -136 ps (TNS -175,658 ps) through the dispatcher window's pick, from the window's
   candidate registers into them, where the dispatcher alone meets +368 ps (`make synth-disp`):
   the flat netlist maps that logic about 700 ps slower; not analysed further. The read DMA path
@@ -431,19 +435,20 @@ Timing, area and flow:
   and no area budget per unit is written.
 - Flat synthesis of Datacenter-RoT takes about 1 h 20 min, over the one-hour aim per
   configuration of `make synth`.
-- The 64-byte latency is at its limit (320 of 320 aclk cycles, `make test`): the engine bridge's
-  return slice and the read DMA's request slice on each of the job's two reads cost a cycle each,
-  the completion record is not prepared while the digest is written, and the first W beat of the
-  digest and of the record waits 3 cycles after AW for the burst buffer's prefetch.
+- The 64-byte latency has 5 cycles of margin (315 of 320 aclk cycles, `make test`): the engine
+  bridge's return slice and the read DMA's request slice on each of the job's two reads cost a
+  cycle each, the completion record is not prepared while the digest is written, and the last W
+  beat of the digest and the record's W beat wait 2 cycles after their AW for the burst buffer's
+  read and decode (doc/wdma.rst, "Not built").
 - The read DMA's request slices cost 387 flops at Secure-boot and 1,386 at Datacenter-RoT, and the
   write DMA's job identity per burst slot about 1,050 flops at Datacenter-RoT (`make synth-bus`).
 - Bus-side storage is sized as in doc/qmgr.rst, doc/wdma.rst and doc/rdma.rst ("Sizing"); flop
   counts from an earlier `make synth-bus`: the read DMA's per-client command FIFOs (395 flops each,
-  nine clients at Datacenter-RoT), the write DMA's per-source prefetch FIFOs (587 each), the queue
-  manager's two-entry job FIFO (about 1,060) and the completion writer's Secure-boot hold FIFO (8
-  records, about 1,050, its need against 2 outstanding writes not measured); a SECDED RAM in macros
-  keeps about three codewords of flops beside its tiles (779 beside each Datacenter-RoT core write
-  buffer).
+  nine clients at Datacenter-RoT), the write DMA's per-source prefetch FIFOs (three entries, about
+  440 each), the queue manager's two-entry job FIFO (about 1,060) and the completion writer's
+  Secure-boot hold FIFO (8 records, about 1,050, its need against 2 outstanding writes not
+  measured); a SECDED RAM in macros keeps about three codewords of flops beside its tiles (779
+  beside each Datacenter-RoT core write buffer).
 - The engine bridges do not use the asynchronous FIFO's output register.
 - Secure-boot reads each prefetched descriptor in four cycles from two macro RAMs: a job is offered
   5 cycles after its grant and the slot is freed at the grant, three cycles before its last read
