@@ -6,8 +6,8 @@
 // only. Phase last (DataWidth 64): per record a rest command (8 bytes at the address + 8) in
 // record order, and a phase command (at the address, 8 bytes, or none after a failed rest)
 // only after the rest's write done (a_phase_after_rest), one full last beat per command. Both:
-// a write done only for an issued command; the done to the queue manager only after the
-// record's last write done, in order, with the first failing status; at most PendDepth records
+// a write done only for an issued command; the done to the queue manager only with or after
+// the record's last write done, in order, with the first failing status; at most PendDepth records
 // between intake and done. No property is checked at the first clock edge, where a simulator may
 // see the random initial values before the reset.
 // Input-only. Latency and handshakes: none.

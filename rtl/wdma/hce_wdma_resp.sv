@@ -80,14 +80,6 @@ module hce_wdma_resp #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // B response: taken at the port (BREADY is always high) and recorded at the edge of its
-  // handshake. Its slot and the order FIFO heads that wait for it see it in the handshake
-  // cycle, so the head retires at that edge and its done is valid the cycle after. From the
-  // port: the 6-bit BID compare per slot, the head's slot select, the pop, and the registers
-  // they enable (slot table, order FIFO pointers, done FIFO, first-error registers).
-  // ---------------------------------------------------------------------------------------------
-
-  // ---------------------------------------------------------------------------------------------
   // Slot table
   // ---------------------------------------------------------------------------------------------
   logic [NumOutstanding-1:0] slot_busy_q;  // burst in flight
@@ -116,8 +108,13 @@ module hce_wdma_resp #(
     end
   end
 
-  // Slot events. A B response for a slot that is not in flight (one left over from before a
-  // reset) is ignored; the bound checker flags it.
+  // Slot events. The B response is taken at the port (BREADY is always high) and recorded at
+  // the edge of its handshake; its slot and the order FIFO heads that wait for it see it in the
+  // handshake cycle, so a head retires at that edge and its done is valid the cycle after. From
+  // the port: the 6-bit BID compare per slot, each head's slot select, the pop, and the
+  // registers they enable (slot table, order FIFO pointers, done FIFO, first-error registers).
+  // A B response for a slot that is not in flight (one left over from before a reset) is
+  // ignored; the bound checker flags it.
   always_comb begin : slot_events
     for (int unsigned k = 0; k < NumOutstanding; k++) begin
       slot_alloc[k] = alloc_any && (slot_idx_o == SlotW'(k));

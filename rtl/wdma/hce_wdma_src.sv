@@ -9,9 +9,10 @@
 // source's bursts in that source's order, so the head of the FIFO is always the next beat the
 // W channel wants from this source. Buffer space is counted in beats by a credit counter: a
 // credit is taken per beat written and returned per beat read.
-// Latency: a beat is in the buffer 3 cycles after its last source byte and at out_valid_o 2
-// cycles after that (RAM read, then decode register; the prefetch FIFO passes a decoded beat
-// through while empty). Throughput: one bus beat per cycle out; one source beat per cycle in.
+// Latency: a beat is in the buffer 3 cycles after its last source byte (2 with FullBeats) and
+// at out_valid_o 2 cycles after that (RAM read, then decode register; the prefetch FIFO
+// passes a decoded beat through while empty). Throughput: one bus beat per cycle out; one
+// source beat per cycle in.
 // Handshakes: cmd, src, rdy and out are valid/ready; rdy_pop_i takes the offered burst.
 
 `default_nettype none
