@@ -167,7 +167,7 @@ Structure
          +--> lane FIFO --+                          |
                           v                          v
    src ----> align s1 --> align s2 --> buffer write (SECDED RAM, 32 beats)
-             (source 0: pack) ------->
+      (source 0: pack ------------->)
                                          |        |
                                          |        +--> ready FIFO ---> round-robin grant
                                          |                             + slot + done credit
@@ -183,10 +183,10 @@ Per source (``hce_wdma_src``)
   A command is written into two 2-entry FIFOs: the splitter's (address and length) and the
   realigner's (start lane and a zero-length flag). Both pass a command through while they are
   empty (``hce_fifo_sync`` with ``FallThrough``): an idle splitter or realigner starts on it
-  in the cycle it is taken, and it is stored only if its consumer is busy. The splitter writes one
-  plan entry per
-  burst into a 2-entry plan FIFO. The realigner turns the byte stream into bus beats with
-  strobes; source 0, whose commands start on a bus beat, has a packer instead ("Alignment"). Beats are written into the SECDED burst buffer (``hce_secded_ram``, two-port, 32
+  in the cycle it is taken, and it is stored only if its consumer is busy. The splitter writes
+  one plan entry per burst into a 2-entry plan FIFO. The realigner turns the byte stream into
+  bus beats with strobes; source 0, whose commands start on a bus beat, has a packer instead
+  ("Alignment"). Beats are written into the SECDED burst buffer (``hce_secded_ram``, two-port, 32
   words of data and strobes) against a beat credit counter (``hce_credit_cnt``); when the last
   beat of the plan's head burst is written, the burst enters the ready FIFO, and only then is
   it offered to the arbiter. Beats are read back in write order, ahead of any grant, into the
