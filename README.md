@@ -339,9 +339,9 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   dispatcher's two affinity counters.
 - Records are reported to the queue manager one per cycle, in order: where several records' write
   responses are in before the oldest one's (responses out of order), the k-th record behind it is
-  reported k - 1 cycles after that response, so its interrupt can miss the periphery
-  specification's 2-cycle bound by as many cycles (found by reading the write DMA's retire logic;
-  no test has records' write responses out of order while their interrupts are timed).
+  reported k cycles after it, so that record's interrupt can miss the periphery specification's
+  2-cycle bound by k cycles (found by reading the write DMA's retire logic; no test has records'
+  write responses out of order while their interrupts are timed).
 
 RAS unit (doc/ras.rst):
 - `ras-injection-floor`: `ras_injections_run` is 19 against 26 (`HceRasSummaryTest`, `grp_ras`), and
