@@ -9,8 +9,10 @@
 // source's bursts in that source's order, so the head of the FIFO is always the next beat the
 // W channel wants from this source. Buffer space is counted in beats by a credit counter: a
 // credit is taken per beat written and returned per beat read.
-// Latency: a beat is in the buffer 3 cycles after its last source byte and at out_valid_o 3
-// cycles after that. Throughput: one bus beat per cycle out; one source beat per cycle in.
+// Latency: a beat is in the buffer 3 cycles after its last source byte (2 with FullBeats) and
+// at out_valid_o 2 cycles after that (RAM read, then decode register; the prefetch FIFO
+// passes a decoded beat through while empty). Throughput: one bus beat per cycle out; one
+// source beat per cycle in.
 // Handshakes: cmd, src, rdy and out are valid/ready; rdy_pop_i takes the offered burst.
 
 `default_nettype none
@@ -19,6 +21,9 @@ module hce_wdma_src #(
     parameter int unsigned DataWidth = 128,  // AXI data bits, 64 or 128
     parameter int unsigned BufBeats = 32,  // burst data buffer beats, a power of two
     parameter int unsigned MaxBurstBeats = 16,  // longest burst of this source's commands
+    // 1: every command starts on a bus beat boundary, so its beats are packed (hce_wdma_pack)
+    // rather than realigned (hce_wdma_align), one cycle sooner
+    parameter bit FullBeats = 1'b0,
     // Derived: buffer codeword bits (data and strobes, then the check bits)
     localparam int unsigned CodeW = DataWidth + DataWidth / 8 + hce_pkg::secded_check_bits(
         DataWidth + DataWidth / 8
@@ -71,7 +76,9 @@ module hce_wdma_src #(
   localparam int unsigned BufAddrW = $clog2(BufBeats);  // buffer address bits
   localparam int unsigned BufCntW = $clog2(BufBeats + 1);  // buffer beat count bits
   localparam int unsigned WordW = DataWidth + BeatBytes;  // buffer word: strobes and data
-  localparam int unsigned OutDepth = 4;  // prefetch FIFO: read latency + 2
+  // Prefetch FIFO: a beat is counted from its read until it leaves, the RAM's two cycles of read
+  // latency and the cycle it is taken, so three entries keep one beat per cycle.
+  localparam int unsigned OutDepth = 3;
   localparam int unsigned OutW = WordW + 1;  // prefetch word: uncorr, word
   localparam int unsigned OccW = $clog2(OutDepth + 1);
   localparam int unsigned JobW = $bits(hce_pkg::job_id_t);
@@ -198,26 +205,49 @@ module hce_wdma_src #(
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  hce_wdma_align #(
-      .DataWidth(DataWidth)
-  ) u_align (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cmd_valid_i(aln_cmd_valid),
-      .cmd_ready_o(aln_cmd_ready),
-      .cmd_lane_i (aln_cmd_data[LaneW-1:0]),
-      .cmd_zero_i (aln_cmd_data[LaneW]),
-      .src_valid_i(src_valid_i),
-      .src_ready_o(src_ready_o),
-      .src_data_i (src_data_i),
-      .src_keep_i (src_keep_i),
-      .src_last_i (src_last_i),
-      .out_valid_o(beat_valid),
-      .out_ready_i(beat_ready),
-      .out_data_o (beat_data),
-      .out_strb_o (beat_strb),
-      .idle_o     (align_idle)
-  );
+  if (FullBeats) begin : gen_pack
+    hce_wdma_pack #(
+        .DataWidth(DataWidth)
+    ) u_pack (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .cmd_valid_i(aln_cmd_valid),
+        .cmd_ready_o(aln_cmd_ready),
+        .cmd_lane_i (aln_cmd_data[LaneW-1:0]),
+        .cmd_zero_i (aln_cmd_data[LaneW]),
+        .src_valid_i(src_valid_i),
+        .src_ready_o(src_ready_o),
+        .src_data_i (src_data_i),
+        .src_keep_i (src_keep_i),
+        .src_last_i (src_last_i),
+        .out_valid_o(beat_valid),
+        .out_ready_i(beat_ready),
+        .out_data_o (beat_data),
+        .out_strb_o (beat_strb),
+        .idle_o     (align_idle)
+    );
+  end else begin : gen_align
+    hce_wdma_align #(
+        .DataWidth(DataWidth)
+    ) u_align (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .cmd_valid_i(aln_cmd_valid),
+        .cmd_ready_o(aln_cmd_ready),
+        .cmd_lane_i (aln_cmd_data[LaneW-1:0]),
+        .cmd_zero_i (aln_cmd_data[LaneW]),
+        .src_valid_i(src_valid_i),
+        .src_ready_o(src_ready_o),
+        .src_data_i (src_data_i),
+        .src_keep_i (src_keep_i),
+        .src_last_i (src_last_i),
+        .out_valid_o(beat_valid),
+        .out_ready_i(beat_ready),
+        .out_data_o (beat_data),
+        .out_strb_o (beat_strb),
+        .idle_o     (align_idle)
+    );
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Buffer write: one beat per cycle against buffer credits; a burst is ready after its last
@@ -366,9 +396,13 @@ module hce_wdma_src #(
   assign ras_inj_done_o = ram_inj_wr_done || ram_inj_rd_done;
 
   // The prefetch FIFO never refuses a word: occ_q counts its free entries ahead of the reads.
+  // While empty it passes the decoded word through (from the RAM's decode register), so the
+  // first beat of a burst written just before its grant is at the W channel in the cycle it
+  // is decoded.
   hce_fifo_sync #(
-      .Width(OutW),
-      .Depth(OutDepth)
+      .Width      (OutW),
+      .Depth      (OutDepth),
+      .FallThrough(1'b1)
   ) u_out_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
