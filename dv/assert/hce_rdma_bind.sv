@@ -25,6 +25,7 @@ bind hce_rdma hce_rdma_chk #(
     .out_last_o          (out_last_o),
     .out_poison_o        (out_poison_o),
     .out_status_o        (out_status_o),
+    .out_err_addr_o      (out_err_addr_o),
     .m_axi_arid_o        (m_axi_arid_o),
     .m_axi_araddr_o      (m_axi_araddr_o),
     .m_axi_arlen_o       (m_axi_arlen_o),

@@ -29,66 +29,67 @@ module hce_rdma_chk #(
     localparam int unsigned AxiCntW = $clog2(NumOutstanding + 1),
     localparam int unsigned LevelW = $clog2(OutDepth + 1)
 ) (
-    input wire logic                                                    clk_i,
-    input wire logic                                                    rst_ni,
+    input wire logic clk_i,
+    input wire logic rst_ni,
     // Commands
-    input wire logic             [       NumClients-1:0]                cmd_valid_i,
-    input wire logic             [       NumClients-1:0]                cmd_ready_o,
-    input wire hce_pkg::rd_cmd_t [       NumClients-1:0]                cmd_i,
+    input wire logic [NumClients-1:0] cmd_valid_i,
+    input wire logic [NumClients-1:0] cmd_ready_o,
+    input wire hce_pkg::rd_cmd_t [NumClients-1:0] cmd_i,
     // Output streams
-    input wire logic             [       NumClients-1:0]                out_valid_o,
-    input wire logic             [       NumClients-1:0]                out_ready_i,
-    input wire logic             [       NumClients-1:0][DataWidth-1:0] out_data_o,
-    input wire logic             [       NumClients-1:0][    KeepW-1:0] out_keep_o,
-    input wire logic             [       NumClients-1:0]                out_last_o,
-    input wire logic             [       NumClients-1:0]                out_poison_o,
-    input wire hce_pkg::status_e [       NumClients-1:0]                out_status_o,
+    input wire logic [NumClients-1:0] out_valid_o,
+    input wire logic [NumClients-1:0] out_ready_i,
+    input wire logic [NumClients-1:0][DataWidth-1:0] out_data_o,
+    input wire logic [NumClients-1:0][KeepW-1:0] out_keep_o,
+    input wire logic [NumClients-1:0] out_last_o,
+    input wire logic [NumClients-1:0] out_poison_o,
+    input wire hce_pkg::status_e [NumClients-1:0] out_status_o,
+    input wire logic [NumClients-1:0][hce_pkg::RD_ERR_ADDR_W-1:0] out_err_addr_o,
     // AXI4 AR and R
-    input wire logic             [hce_pkg::AXI_ID_W-1:0]                m_axi_arid_o,
-    input wire logic             [  hce_pkg::ADDR_W-1:0]                m_axi_araddr_o,
-    input wire logic             [                  7:0]                m_axi_arlen_o,
-    input wire logic             [                  2:0]                m_axi_arsize_o,
-    input wire logic             [                  1:0]                m_axi_arburst_o,
-    input wire logic                                                    m_axi_arlock_o,
-    input wire logic             [                  3:0]                m_axi_arcache_o,
-    input wire logic             [                  2:0]                m_axi_arprot_o,
-    input wire logic             [                  3:0]                m_axi_arqos_o,
-    input wire logic             [                  3:0]                m_axi_arregion_o,
-    input wire logic                                                    m_axi_arvalid_o,
-    input wire logic                                                    m_axi_arready_i,
-    input wire logic             [hce_pkg::AXI_ID_W-1:0]                m_axi_rid_i,
-    input wire logic             [        DataWidth-1:0]                m_axi_rdata_i,
-    input wire logic             [                  1:0]                m_axi_rresp_i,
-    input wire logic                                                    m_axi_rlast_i,
-    input wire logic                                                    m_axi_rvalid_i,
-    input wire logic                                                    m_axi_rready_o,
-    input wire logic                                                    rbuf_rd_corr,
-    input wire logic                                                    rbuf_rd_uncorr,
-    input wire logic                                                    idle_o,
+    input wire logic [hce_pkg::AXI_ID_W-1:0] m_axi_arid_o,
+    input wire logic [hce_pkg::ADDR_W-1:0] m_axi_araddr_o,
+    input wire logic [7:0] m_axi_arlen_o,
+    input wire logic [2:0] m_axi_arsize_o,
+    input wire logic [1:0] m_axi_arburst_o,
+    input wire logic m_axi_arlock_o,
+    input wire logic [3:0] m_axi_arcache_o,
+    input wire logic [2:0] m_axi_arprot_o,
+    input wire logic [3:0] m_axi_arqos_o,
+    input wire logic [3:0] m_axi_arregion_o,
+    input wire logic m_axi_arvalid_o,
+    input wire logic m_axi_arready_i,
+    input wire logic [hce_pkg::AXI_ID_W-1:0] m_axi_rid_i,
+    input wire logic [DataWidth-1:0] m_axi_rdata_i,
+    input wire logic [1:0] m_axi_rresp_i,
+    input wire logic m_axi_rlast_i,
+    input wire logic m_axi_rvalid_i,
+    input wire logic m_axi_rready_o,
+    input wire logic rbuf_rd_corr,
+    input wire logic rbuf_rd_uncorr,
+    input wire logic idle_o,
     // Internal: issue, slot table and credits
-    input wire logic             [       NumClients-1:0]                iss_gnt,
-    input wire logic                                                    iss_gnt_valid,
-    input wire logic                                                    iss_ar_valid,
-    input wire logic             [            SlotW-1:0]                slots_iss_slot,
-    input wire logic             [         NumSlots-1:0]                slot_busy,
-    input wire logic             [         SlotCntW-1:0]                slot_credit_count,
-    input wire logic             [          AxiCntW-1:0]                axi_credit_count,
-    input wire logic             [         NumSlots-1:0]                slot_quar_wait,
-    input wire logic             [       NumClients-1:0][ SlotCntW-1:0] resv_held_q,
-    input wire logic signed      [           SlotCntW:0]                resv_spare_q,
-    input wire logic             [       NumClients-1:0]                resv_iss_ok,
-    input wire logic                                                    slots_free,
-    input wire logic             [       NumClients-1:0]                resv_end_client_q,
+    input wire logic [NumClients-1:0] iss_gnt,
+    input wire logic iss_gnt_valid,
+    input wire logic iss_ar_valid,
+    input wire logic [SlotW-1:0] slots_iss_slot,
+    input wire logic [NumSlots-1:0] slot_busy,
+    input wire logic [SlotCntW-1:0] slot_credit_count,
+    input wire logic [AxiCntW-1:0] axi_credit_count,
+    input wire logic [NumSlots-1:0] slot_quar_wait,
+    input wire logic [NumClients-1:0][SlotCntW-1:0] resv_held_q,
+    input wire logic signed [SlotCntW:0] resv_spare_q,
+    input wire logic [NumClients-1:0] resv_iss_ok,
+    input wire logic slots_free,
+    input wire logic [NumClients-1:0] resv_end_client_q,
     // Internal: drain and packers
-    input wire logic             [       NumClients-1:0]                drain_gnt,
-    input wire logic                                                    drain_slots_adv,
-    input wire logic             [            SlotW-1:0]                drain_slots_adv_slot,
-    input wire logic                                                    drain_slots_adv_last,
-    input wire logic             [       NumClients-1:0]                drain_free_client,
-    input wire logic             [       NumClients-1:0][InflightW-1:0] drain_inflight,
-    input wire logic             [       NumClients-1:0][   LevelW-1:0] pack_drain_level,
-    input wire logic                                                    drain_order_overflow,
-    input wire logic             [       NumClients-1:0]                pack_overflow
+    input wire logic [NumClients-1:0] drain_gnt,
+    input wire logic drain_slots_adv,
+    input wire logic [SlotW-1:0] drain_slots_adv_slot,
+    input wire logic drain_slots_adv_last,
+    input wire logic [NumClients-1:0] drain_free_client,
+    input wire logic [NumClients-1:0][InflightW-1:0] drain_inflight,
+    input wire logic [NumClients-1:0][LevelW-1:0] pack_drain_level,
+    input wire logic drain_order_overflow,
+    input wire logic [NumClients-1:0] pack_overflow
 );
 
   import hce_pkg::*;
@@ -102,7 +103,7 @@ module hce_rdma_chk #(
   localparam logic [1:0] BurstIncr = 2'b01;  // ARBURST INCR
   localparam int unsigned ArW = AXI_ID_W + ADDR_W + 8 + 3 + 2 + 1 + 4 + 3 + 4 + 4;
   localparam int unsigned RW = AXI_ID_W + DataWidth + 2 + 1;
-  localparam int unsigned OutW = DataWidth + KeepW + 1 + 1 + $bits(status_e);
+  localparam int unsigned OutW = DataWidth + KeepW + 1 + 1 + $bits(status_e) + RD_ERR_ADDR_W;
 
   // The checks start with the first reset: before it, the model state below is not defined.
   logic rst_seen;
@@ -171,11 +172,18 @@ module hce_rdma_chk #(
     hce_hs_chk #(
         .Width(OutW)
     ) u_out_hs_chk (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
         .valid_i(out_valid_o[c]),
         .ready_i(out_ready_i[c]),
-        .data_i ({out_data_o[c], out_keep_o[c], out_last_o[c], out_poison_o[c], out_status_o[c]})
+        .data_i({
+          out_data_o[c],
+          out_keep_o[c],
+          out_last_o[c],
+          out_poison_o[c],
+          out_status_o[c],
+          out_err_addr_o[c]
+        })
     );
 
     // Packed stream: every beat but a job's last is full; keep 0 only on a last beat.

@@ -2,7 +2,8 @@
 //
 // Function: splits each DataWidth-bit packed beat (bytes 0..keep-1 valid) into DataWidth/64
 // engine beats, dropping empty trailing halves; poison and last follow their bytes. Records
-// the first error status of each job's stream (up to the beat with last) for the dispatcher.
+// the first error status of each job's stream (up to the beat with last), with that beat's
+// failing address, for the dispatcher.
 // Latency: 0 cycles (combinational split, the engine-side FIFO registers it).
 // Handshakes: in_valid_i/in_ready_o and out_valid_o/out_ready_i, valid/ready; err_* is the
 // per-job read status (valid/ready, one per stream last).
@@ -22,6 +23,7 @@ module hce_beat_dsize #(
     input wire logic in_last_i,
     input wire logic in_poison_i,
     input wire hce_pkg::status_e in_status_i,  // read status with poison
+    input wire logic [hce_pkg::RD_ERR_ADDR_W-1:0] in_err_addr_i,  // its failing address
     input wire logic lane_i,  // lane tag for the engine beat
     // 64-bit engine stream
     output logic out_valid_o,
@@ -30,7 +32,8 @@ module hce_beat_dsize #(
     // First read error of each finished job stream (ST_OK if none)
     output logic err_valid_o,
     input wire logic err_ready_i,
-    output hce_pkg::status_e err_status_o
+    output hce_pkg::status_e err_status_o,
+    output logic [hce_pkg::RD_ERR_ADDR_W-1:0] err_addr_o
 );
 
   import hce_pkg::*;
@@ -43,16 +46,17 @@ module hce_beat_dsize #(
     $error("hce_beat_dsize: DataWidth must be 64 or 128, got %0d", DataWidth);
   end
 
-  logic    [PartW-1:0] part_q;  // part of the input beat sent next
-  logic    [PartW-1:0] part_last;  // last part that holds bytes (or part 0 for an empty beat)
-  logic                part_final;  // the part sent now is the input beat's last
+  logic [PartW-1:0] part_q;  // part of the input beat sent next
+  logic [PartW-1:0] part_last;  // last part that holds bytes (or part 0 for an empty beat)
+  logic part_final;  // the part sent now is the input beat's last
   /* verilator lint_off UNUSEDSIGNAL */  // the count of a part never exceeds 8
-  logic    [KeepW-1:0] part_keep;  // bytes in the part sent now
+  logic [KeepW-1:0] part_keep;  // bytes in the part sent now
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                err_seen_q;  // an error was seen in the present job stream
-  status_e             err_first_q;  // the first one
-  logic                in_fire;
-  logic                out_fire;
+  logic err_seen_q;  // an error was seen in the present job stream
+  status_e err_first_q;  // the first one
+  logic [RD_ERR_ADDR_W-1:0] err_first_addr_q;  // its failing address
+  logic in_fire;
+  logic out_fire;
 
   // Part selection: part p carries bytes 8p .. 8p+7 of the input beat.
   always_comb begin
@@ -116,13 +120,28 @@ module hce_beat_dsize #(
     end
   end
 
-  status_e                       err_push_status;
-  logic    [$bits(status_e)-1:0] err_pop_bits;
+  always_ff @(posedge clk_i) begin : err_addr_reg
+    if (in_fire && in_poison_i && !err_seen_q) begin
+      err_first_addr_q <= in_err_addr_i;
+    end
+  end
 
-  assign err_push_status = err_seen_q ? err_first_q : (in_poison_i ? in_status_i : ST_OK);
+  typedef struct packed {
+    status_e                  status;
+    logic [RD_ERR_ADDR_W-1:0] addr;
+  } err_rec_t;
+
+  err_rec_t                        err_push;
+  logic     [$bits(err_rec_t)-1:0] err_pop_bits;
+  err_rec_t                        err_pop;
+
+  always_comb begin : err_push_build
+    err_push.status = err_seen_q ? err_first_q : (in_poison_i ? in_status_i : ST_OK);
+    err_push.addr   = err_seen_q ? err_first_addr_q : (in_poison_i ? in_err_addr_i : '0);
+  end
 
   hce_fifo_sync #(
-      .Width($bits(status_e)),
+      .Width($bits(err_rec_t)),
       .Depth(2)
   ) u_err_fifo (
       .clk_i     (clk_i),
@@ -130,14 +149,16 @@ module hce_beat_dsize #(
       .clr_i     (1'b0),
       .wr_valid_i(in_fire && in_last_i),
       .wr_ready_o(err_push_ready),
-      .wr_data_i (err_push_status),
+      .wr_data_i (err_push),
       .rd_valid_o(err_valid_o),
       .rd_ready_i(err_ready_i),
       .rd_data_o (err_pop_bits),
       .level_o   ()
   );
 
-  assign err_status_o = status_e'(err_pop_bits);
+  assign err_pop      = err_rec_t'(err_pop_bits);
+  assign err_status_o = err_pop.status;
+  assign err_addr_o   = err_pop.addr;
 
 endmodule
 

@@ -47,6 +47,7 @@ module hce_disp #(
     input wire logic [NumCores-1:0][1:0] rderr_valid_i,  // first read error per job and lane
     output logic [NumCores-1:0][1:0] rderr_ready_o,
     input wire hce_pkg::status_e [NumCores-1:0][1:0] rderr_status_i,
+    input wire logic [NumCores-1:0][1:0][hce_pkg::RD_ERR_ADDR_W-1:0] rderr_addr_i,  // its address
     // Engine aborts, one pulse per core lane (CTRL.ABORT) and per core and queue (disable)
     output logic [NumCores-1:0][1:0] eng_abort_o,
     output logic [NumCores-1:0][hce_pkg::MAX_QUEUES-1:0] eng_qabort_o,
@@ -378,8 +379,10 @@ module hce_disp #(
     assign send_cust[l] = (rd_job[l].cust_len != '0) && !sent_cust_q[l];
 
     always_comb begin : rd_build
-      rd_cmd_o[l]        = '0;
-      rd_cmd_o[l].client = 4'(RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * 32'(iss_core) + l);
+      rd_cmd_o[l]           = '0;
+      rd_cmd_o[l].client    = 4'(RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * 32'(iss_core) + l);
+      rd_cmd_o[l].job_valid = 1'b1;
+      rd_cmd_o[l].job       = rd_job[l].id;
       if (send_cust[l]) begin
         rd_cmd_o[l].addr = rd_job[l].cust_addr;
         rd_cmd_o[l].len  = LEN_W'(rd_job[l].cust_len);
@@ -487,6 +490,7 @@ module hce_disp #(
         .rderr_valid_i  (rderr_valid_i[c]),
         .rderr_ready_o  (rderr_ready_o[c]),
         .rderr_status_i (rderr_status_i[c]),
+        .rderr_addr_i   (rderr_addr_i[c]),
         .wr_cmd_valid_o (wr_cmd_valid_o[c]),
         .wr_cmd_ready_i (wr_cmd_ready_i[c]),
         .wr_cmd_o       (wr_cmd_o[c]),

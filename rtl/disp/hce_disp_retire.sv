@@ -41,6 +41,7 @@ module hce_disp_retire #(
     input wire logic [1:0] rderr_valid_i,
     output logic [1:0] rderr_ready_o,
     input wire hce_pkg::status_e [1:0] rderr_status_i,
+    input wire logic [1:0][hce_pkg::RD_ERR_ADDR_W-1:0] rderr_addr_i,  // its failing address
     // Write DMA source port of this core
     output logic wr_cmd_valid_o,
     input wire logic wr_cmd_ready_i,
@@ -76,6 +77,9 @@ module hce_disp_retire #(
   end
   if (ENG_ERR_SRC_W != RAS_SRC_W) begin : gen_src_check
     $error("hce_disp_retire: eng_sts_t.err_src must be as wide as ras_src_e");
+  end
+  if (RD_ERR_ADDR_W > ENG_ERR_ADDR_W) begin : gen_rd_addr_check
+    $error("hce_disp_retire: a read error address must fit the status's err_addr");
   end
 
   // Job record kept from dispatch to completion.
@@ -313,7 +317,8 @@ module hce_disp_retire #(
     wait_push.err_src   = '0;
     wait_push.err_addr  = '0;
     if (rderr_status_i[sts_lane] != ST_OK) begin
-      wait_push.status = rderr_status_i[sts_lane];
+      wait_push.status   = rderr_status_i[sts_lane];
+      wait_push.err_addr = ENG_ERR_ADDR_W'(rderr_addr_i[sts_lane]);
     end else begin
       wait_push.status   = sts_i.status;
       wait_push.err_src  = sts_i.err_src;
@@ -377,7 +382,8 @@ module hce_disp_retire #(
   // ST_STATE_PARITY the parity group's source and first failing word (the engine's
   // eng_sts_t.err_src and err_addr), and the ST_ABORTED status that the bridge makes for a
   // job lost to a reset of the engine domain alone (err_src ERESET) names ERESET and the core;
-  // read and other engine errors carry no address here (the error log record has it).
+  // a read error names the failing read-buffer word or AXI ID (the stream's first poisoned
+  // beat, rderr_addr_i); other engine errors carry no address here (the log record has it).
   ras_src_e wait_src;  // the waiting job's parity source
 
   assign wait_src = ras_src_e'(wait_head.err_src);

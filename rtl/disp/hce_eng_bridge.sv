@@ -36,9 +36,11 @@ module hce_eng_bridge #(
     input wire logic [1:0] a_dat_last_i,
     input wire logic [1:0] a_dat_poison_i,
     input wire hce_pkg::status_e [1:0] a_dat_status_i,
+    input wire logic [1:0][hce_pkg::RD_ERR_ADDR_W-1:0] a_dat_err_addr_i,  // failing address
     output logic [1:0] a_rderr_valid_o,  // first read error per job
     input wire logic [1:0] a_rderr_ready_i,
     output hce_pkg::status_e [1:0] a_rderr_status_o,
+    output logic [1:0][hce_pkg::RD_ERR_ADDR_W-1:0] a_rderr_addr_o,
     output logic a_out_valid_o,  // engine output beats
     input wire logic a_out_ready_i,
     output hce_pkg::ebeat_t a_out_beat_o,
@@ -121,22 +123,24 @@ module hce_eng_bridge #(
     hce_beat_dsize #(
         .DataWidth(DataWidth)
     ) u_dsize (
-        .clk_i       (aclk_i),
-        .rst_ni      (arst_ni),
-        .in_valid_i  (a_dat_valid_i[lane]),
-        .in_ready_o  (a_dat_ready_o[lane]),
-        .in_data_i   (a_dat_data_i[lane]),
-        .in_keep_i   (a_dat_keep_i[lane]),
-        .in_last_i   (a_dat_last_i[lane]),
-        .in_poison_i (a_dat_poison_i[lane]),
-        .in_status_i (a_dat_status_i[lane]),
-        .lane_i      (lane[0]),
-        .out_valid_o (a_dsz_valid[lane]),
-        .out_ready_i (a_dsz_ready[lane]),
-        .out_beat_o  (dsz_beat),
-        .err_valid_o (a_rderr_valid_o[lane]),
-        .err_ready_i (a_rderr_ready_i[lane]),
-        .err_status_o(a_rderr_status_o[lane])
+        .clk_i        (aclk_i),
+        .rst_ni       (arst_ni),
+        .in_valid_i   (a_dat_valid_i[lane]),
+        .in_ready_o   (a_dat_ready_o[lane]),
+        .in_data_i    (a_dat_data_i[lane]),
+        .in_keep_i    (a_dat_keep_i[lane]),
+        .in_last_i    (a_dat_last_i[lane]),
+        .in_poison_i  (a_dat_poison_i[lane]),
+        .in_status_i  (a_dat_status_i[lane]),
+        .in_err_addr_i(a_dat_err_addr_i[lane]),
+        .lane_i       (lane[0]),
+        .out_valid_o  (a_dsz_valid[lane]),
+        .out_ready_i  (a_dsz_ready[lane]),
+        .out_beat_o   (dsz_beat),
+        .err_valid_o  (a_rderr_valid_o[lane]),
+        .err_ready_i  (a_rderr_ready_i[lane]),
+        .err_status_o (a_rderr_status_o[lane]),
+        .err_addr_o   (a_rderr_addr_o[lane])
     );
 
     hce_fifo_async #(

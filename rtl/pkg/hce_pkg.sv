@@ -477,12 +477,21 @@ package hce_pkg;
 
   // Read command: one contiguous byte range, any alignment, delivered to client `client` as a
   // packed byte stream. last marks the final range of a client's job (the stream's last beat).
+  // job names the job the bytes are for, for the read DMA's error events (job_valid = 0: none);
+  // a descriptor fetch names its first descriptor (the fetch reads consecutive ring entries).
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [LEN_W-1:0]  len;
-    logic [3:0]        client;  // 0 = descriptor fetch, 1 + 2n + l = core n, lane l
+    logic [3:0]        client;     // 0 = descriptor fetch, 1 + 2n + l = core n, lane l
     logic              last;
+    logic              job_valid;
+    job_id_t           job;
   } rd_cmd_t;
+
+  // Failing address of a read error beat, as the RAS error word gives it: {slot, beat} of the
+  // read-buffer word for ST_ECC_RDBUF, else the AXI ID (the slot). It travels with the poisoned
+  // beat to the job's status (the completion record's detail).
+  localparam int unsigned RD_ERR_ADDR_W = 8;
 
   // Write command: one contiguous byte range, any alignment, taken from write source `source`
   // (core n, or the completion writer). The write DMA reports done after every BRESP. job

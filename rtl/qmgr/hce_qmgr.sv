@@ -248,6 +248,7 @@ module hce_qmgr #(
       .fetch_cnt_i     (q_fetch_cnt),
       .fetch_ok_i      (q_fetch_ok),
       .fetch_addr_i    (q_fetch_addr),
+      .fetch_idx_i     (q_fetch_idx),
       .fetch_issue_o   (q_fetch_issue),
       .fetch_done_o    (q_fetch_done),
       .land_slot_i     (q_land_slot),

@@ -33,6 +33,7 @@ module hce_qmgr_fetch #(
     input wire logic [NumQueues-1:0][CNT_W-1:0] fetch_cnt_i,  // 0 = none
     input wire logic [NumQueues-1:0] fetch_ok_i,  // may issue
     input wire logic [NumQueues-1:0][hce_pkg::ADDR_W-1:0] fetch_addr_i,  // first address
+    input wire logic [NumQueues-1:0][hce_pkg::RING_IDX_W-1:0] fetch_idx_i,  // first ring index
     output logic [NumQueues-1:0] fetch_issue_o,  // one-hot
     output logic [NumQueues-1:0] fetch_done_o,  // cmd returned
     input wire logic [NumQueues-1:0][SLOT_W-1:0] land_slot_i,  // next slot
@@ -110,16 +111,19 @@ module hce_qmgr_fetch #(
   assign fetch_issue_o = f1_fire ? arb_gnt : '0;
 
   // Selected queue's fields, as AND-OR multiplexers on the one-hot grant.
-  logic [ CNT_W-1:0] f1_cnt;
-  logic [ADDR_W-1:0] f1_addr;
+  logic [     CNT_W-1:0] f1_cnt;
+  logic [    ADDR_W-1:0] f1_addr;
+  logic [RING_IDX_W-1:0] f1_idx;
 
   always_comb begin : fetch_sel
     f1_cnt  = '0;
     f1_addr = '0;
+    f1_idx  = '0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       if (arb_gnt[q]) begin
         f1_cnt  = f1_cnt | fetch_cnt_i[q];
         f1_addr = f1_addr | fetch_addr_i[q];
+        f1_idx  = f1_idx | fetch_idx_i[q];
       end
     end
   end
@@ -134,11 +138,15 @@ module hce_qmgr_fetch #(
   assign cmd_free = !cmd_valid_q || rdma_cmd_ready_i;
 
   always_comb begin : cmd_build
-    cmd_d        = '0;
-    cmd_d.addr   = f1_addr;
-    cmd_d.len    = LEN_W'(f1_cnt) << DESC_SHIFT;
-    cmd_d.client = 4'd0;
-    cmd_d.last   = 1'b1;
+    cmd_d              = '0;
+    cmd_d.addr         = f1_addr;
+    cmd_d.len          = LEN_W'(f1_cnt) << DESC_SHIFT;
+    cmd_d.client       = 4'd0;
+    cmd_d.last         = 1'b1;
+    // The job of the read DMA's error events: the queue and its first descriptor.
+    cmd_d.job_valid    = 1'b1;
+    cmd_d.job.queue    = QUEUE_W'(arb_gnt_idx);
+    cmd_d.job.sq_index = f1_idx;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : cmd_ctrl_regs

@@ -12,6 +12,7 @@
 // A burst whose response stops for RD_LIMIT time-out ticks times out (hce_rdma_timeout): its
 // missing beats drain as beats poisoned with ST_RD_TIMEOUT; its slot, AXI ID and AXI credit stay
 // quarantined, out of its client's reservation, until the late RLAST, whose beats are dropped.
+// Each slot keeps its burst's job, which the RAS events name; poisoned beats carry their address.
 // The buffer has BufBytes / (16 * DataWidth / 8) slots.
 // Latency (aligned data): a command accepted in cycle t gives ARVALID in t + 2; an R beat
 // accepted in cycle u is at out_valid_o in u + 6 (unaligned data with more bytes to come: u + 7).
@@ -44,6 +45,7 @@ module hce_rdma #(
     output logic [NumClients-1:0] out_last_o,  // last beat of a job
     output logic [NumClients-1:0] out_poison_o,  // bytes of a failed read
     output hce_pkg::status_e [NumClients-1:0] out_status_o,  // why poisoned, else ST_OK
+    output logic [NumClients-1:0][hce_pkg::RD_ERR_ADDR_W-1:0] out_err_addr_o,  // its address
     // AXI4 read address channel
     output logic [hce_pkg::AXI_ID_W-1:0] m_axi_arid_o,
     output logic [hce_pkg::ADDR_W-1:0] m_axi_araddr_o,
@@ -164,37 +166,42 @@ module hce_rdma #(
   // -----------------------------------------------------------------------------------------------
   // Command splitters, one per client
   // -----------------------------------------------------------------------------------------------
-  logic [NumClients-1:0]               split_iss_valid;
-  logic [NumClients-1:0]               iss_split_ready;
-  logic [NumClients-1:0][  ADDR_W-1:0] split_iss_addr;
-  logic [NumClients-1:0][    LenW-1:0] split_iss_len;
-  logic [NumClients-1:0][BeatIdxW-1:0] split_iss_first;
-  logic [NumClients-1:0][   KeepW-1:0] split_iss_end;
-  logic [NumClients-1:0]               split_iss_data;
-  logic [NumClients-1:0]               split_iss_cmd_end;
-  logic [NumClients-1:0]               split_iss_close;
-  logic [NumClients-1:0]               split_busy;
+  logic    [NumClients-1:0]               split_iss_valid;
+  logic    [NumClients-1:0]               iss_split_ready;
+  logic    [NumClients-1:0][  ADDR_W-1:0] split_iss_addr;
+  logic    [NumClients-1:0][    LenW-1:0] split_iss_len;
+  logic    [NumClients-1:0][BeatIdxW-1:0] split_iss_first;
+  logic    [NumClients-1:0][   KeepW-1:0] split_iss_end;
+  logic    [NumClients-1:0]               split_iss_data;
+  logic    [NumClients-1:0]               split_iss_cmd_end;
+  logic    [NumClients-1:0]               split_iss_close;
+  logic    [NumClients-1:0]               split_iss_job_valid;
+  job_id_t [NumClients-1:0]               split_iss_job;
+  logic    [NumClients-1:0]               split_busy;
 
   for (genvar c = 0; c < NumClients; c++) begin : gen_split
     hce_rdma_split #(
         .DataWidth (DataWidth),
-        .BurstBeats(BurstBeats)
+        .BurstBeats(BurstBeats),
+        .DescIndex (c == RD_CLIENT_DESC)
     ) u_split (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .cmd_valid_i    (cmd_valid_i[c]),
-        .cmd_ready_o    (cmd_ready_o[c]),
-        .cmd_i          (cmd_i[c]),
-        .burst_valid_o  (split_iss_valid[c]),
-        .burst_ready_i  (iss_split_ready[c]),
-        .burst_addr_o   (split_iss_addr[c]),
-        .burst_len_o    (split_iss_len[c]),
-        .burst_first_o  (split_iss_first[c]),
-        .burst_end_o    (split_iss_end[c]),
-        .burst_data_o   (split_iss_data[c]),
-        .burst_cmd_end_o(split_iss_cmd_end[c]),
-        .burst_close_o  (split_iss_close[c]),
-        .busy_o         (split_busy[c])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .cmd_valid_i      (cmd_valid_i[c]),
+        .cmd_ready_o      (cmd_ready_o[c]),
+        .cmd_i            (cmd_i[c]),
+        .burst_valid_o    (split_iss_valid[c]),
+        .burst_ready_i    (iss_split_ready[c]),
+        .burst_addr_o     (split_iss_addr[c]),
+        .burst_len_o      (split_iss_len[c]),
+        .burst_first_o    (split_iss_first[c]),
+        .burst_end_o      (split_iss_end[c]),
+        .burst_data_o     (split_iss_data[c]),
+        .burst_cmd_end_o  (split_iss_cmd_end[c]),
+        .burst_close_o    (split_iss_close[c]),
+        .burst_job_valid_o(split_iss_job_valid[c]),
+        .burst_job_o      (split_iss_job[c]),
+        .busy_o           (split_busy[c])
     );
   end
 
@@ -246,27 +253,32 @@ module hce_rdma #(
   end
 
   // Granted burst (AND-OR multiplexer on the one-hot grant).
-  logic [  ADDR_W-1:0] iss_addr;
-  logic [    LenW-1:0] iss_len;
-  logic [BeatIdxW-1:0] iss_first;
-  logic [   KeepW-1:0] iss_end;
-  logic                iss_data;
-  logic                iss_cmd_end;
-  logic                iss_close;
-  logic                iss_ar_valid;
-  ar_t                 iss_ar;
+  logic    [  ADDR_W-1:0] iss_addr;
+  logic    [    LenW-1:0] iss_len;
+  logic    [BeatIdxW-1:0] iss_first;
+  logic    [   KeepW-1:0] iss_end;
+  logic                   iss_data;
+  logic                   iss_cmd_end;
+  logic                   iss_close;
+  logic                   iss_job_valid;
+  job_id_t                iss_job;
+  logic                   iss_ar_valid;
+  ar_t                    iss_ar;
 
   always_comb begin : iss_mux
     iss_addr  = '0;
     iss_len   = '0;
     iss_first = '0;
     iss_end   = '0;
+    iss_job   = '0;
     for (int unsigned c = 0; c < NumClients; c++) begin
       iss_addr |= iss_gnt[c] ? split_iss_addr[c] : '0;
       iss_len |= iss_gnt[c] ? split_iss_len[c] : '0;
       iss_first |= iss_gnt[c] ? split_iss_first[c] : '0;
       iss_end |= iss_gnt[c] ? split_iss_end[c] : '0;
+      iss_job = job_id_t'(iss_job | (iss_gnt[c] ? split_iss_job[c] : job_id_t'('0)));
     end
+    iss_job_valid = |(iss_gnt & split_iss_job_valid);
     iss_data    = |(iss_gnt & split_iss_data);
     iss_cmd_end = |(iss_gnt & split_iss_cmd_end);
     iss_close   = |(iss_gnt & split_iss_close);
@@ -496,6 +508,7 @@ module hce_rdma #(
   logic [NumSlots-1:0] to_slot_tout;  // pulse: the slot's burst timed out
   logic [NumSlots-1:0] to_slot_quar;  // the slot is quarantined
   logic [NumSlots-1:0] slot_item_fill;
+  logic [NumSlots-1:0][$clog2(BurstBeats+1)-1:0] slot_rcv;  // beats received per slot
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumSlots-1:0] slot_quar_wait;  // drained, out of the pool until its late RLAST (checker)
   /* verilator lint_on UNUSEDSIGNAL */
@@ -536,7 +549,8 @@ module hce_rdma #(
       .item_fill_o    (slot_item_fill),
       .free_o         (slots_free),
       .slot_busy_o    (slot_busy),
-      .quar_wait_o    (slot_quar_wait)
+      .quar_wait_o    (slot_quar_wait),
+      .rcv_o          (slot_rcv)
   );
 
   // -----------------------------------------------------------------------------------------------
@@ -582,23 +596,24 @@ module hce_rdma #(
   // -----------------------------------------------------------------------------------------------
   // Drain and packers
   // -----------------------------------------------------------------------------------------------
-  logic    [NumClients-1:0][   LevelW-1:0] pack_drain_level;
-  logic    [NumClients-1:0]                drain_pack_item;
-  logic                                    drain_pack_data;
-  logic    [     KeepW-1:0]                drain_pack_bytes;
-  logic                                    drain_pack_cmd_end;
-  logic                                    drain_pack_fin;
-  logic    [ DataWidth-1:0]                drain_pack_rot;
-  logic                                    drain_pack_poison;
-  status_e                                 drain_pack_status;
-  logic                                    drain_busy;
-  logic    [NumClients-1:0]                pack_busy;
+  logic    [   NumClients-1:0][   LevelW-1:0] pack_drain_level;
+  logic    [   NumClients-1:0]                drain_pack_item;
+  logic                                       drain_pack_data;
+  logic    [        KeepW-1:0]                drain_pack_bytes;
+  logic                                       drain_pack_cmd_end;
+  logic                                       drain_pack_fin;
+  logic    [    DataWidth-1:0]                drain_pack_rot;
+  logic                                       drain_pack_poison;
+  status_e                                    drain_pack_status;
+  logic    [RD_ERR_ADDR_W-1:0]                drain_pack_err_addr;
+  logic                                       drain_busy;
+  logic    [   NumClients-1:0]                pack_busy;
   // Status for the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic    [NumClients-1:0]                drain_gnt;  // drain grant, one-hot or zero
-  logic    [NumClients-1:0][InflightW-1:0] drain_inflight;  // items granted, not at the packer
-  logic                                    drain_order_overflow;
-  logic    [NumClients-1:0]                pack_overflow;
+  logic    [   NumClients-1:0]                drain_gnt;  // drain grant, one-hot or zero
+  logic    [   NumClients-1:0][InflightW-1:0] drain_inflight;  // items granted, not at the packer
+  logic                                       drain_order_overflow;
+  logic    [   NumClients-1:0]                pack_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hce_rdma_drain #(
@@ -639,6 +654,7 @@ module hce_rdma #(
       .pack_rot_o      (drain_pack_rot),
       .pack_poison_o   (drain_pack_poison),
       .pack_status_o   (drain_pack_status),
+      .pack_err_addr_o (drain_pack_err_addr),
       .drain_gnt_o     (drain_gnt),
       .inflight_o      (drain_inflight),
       .order_overflow_o(drain_order_overflow),
@@ -650,26 +666,28 @@ module hce_rdma #(
         .DataWidth(DataWidth),
         .OutDepth (OutDepth)
     ) u_pack (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .item_i      (drain_pack_item[c]),
-        .data_i      (drain_pack_data),
-        .bytes_i     (drain_pack_bytes),
-        .cmd_end_i   (drain_pack_cmd_end),
-        .fin_i       (drain_pack_fin),
-        .rot_i       (drain_pack_rot),
-        .poison_i    (drain_pack_poison),
-        .status_i    (drain_pack_status),
-        .level_o     (pack_drain_level[c]),
-        .out_valid_o (out_valid_o[c]),
-        .out_ready_i (out_ready_i[c]),
-        .out_data_o  (out_data_o[c]),
-        .out_keep_o  (out_keep_o[c]),
-        .out_last_o  (out_last_o[c]),
-        .out_poison_o(out_poison_o[c]),
-        .out_status_o(out_status_o[c]),
-        .overflow_o  (pack_overflow[c]),
-        .busy_o      (pack_busy[c])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .item_i        (drain_pack_item[c]),
+        .data_i        (drain_pack_data),
+        .bytes_i       (drain_pack_bytes),
+        .cmd_end_i     (drain_pack_cmd_end),
+        .fin_i         (drain_pack_fin),
+        .rot_i         (drain_pack_rot),
+        .poison_i      (drain_pack_poison),
+        .status_i      (drain_pack_status),
+        .err_addr_i    (drain_pack_err_addr),
+        .level_o       (pack_drain_level[c]),
+        .out_valid_o   (out_valid_o[c]),
+        .out_ready_i   (out_ready_i[c]),
+        .out_data_o    (out_data_o[c]),
+        .out_keep_o    (out_keep_o[c]),
+        .out_last_o    (out_last_o[c]),
+        .out_poison_o  (out_poison_o[c]),
+        .out_status_o  (out_status_o[c]),
+        .out_err_addr_o(out_err_addr_o[c]),
+        .overflow_o    (pack_overflow[c]),
+        .busy_o        (pack_busy[c])
     );
   end
 
@@ -678,24 +696,54 @@ module hce_rdma #(
   // at its {slot, beat}. AXI: one event per burst whose beats had an error response, at its
   // RLAST, with the class of the first error beat; a burst of the descriptor fetch (client 0)
   // is an AXI_DESC error, any other an AXI_RD error; the address is the AXI ID (the slot).
-  // Neither knows the job: job_valid is 0 and the completion record names the job.
+  // Each names the job of the slot's burst (its command's job, kept per slot from the issue);
+  // for the descriptor fetch, the descriptor that holds the beat: the burst's first descriptor
+  // plus the beat's descriptors into the burst (the first error beat's for an AXI error, the
+  // first missing beat's for a time-out).
   // -----------------------------------------------------------------------------------------------
-  logic [NumSlots-1:0][ClientW-1:0] slot_client_q;  // client of each slot's burst
-  logic [NumSlots-1:0]              slot_rerr_q;  // an error beat of the burst was received
-  logic [NumSlots-1:0][  RespW-1:0] slot_rresp_q;  // its response
-  logic                             r_err_s1;
-  logic [   SlotW-1:0]              r_slot_s1;
-  logic                             r_burst_err;  // this RLAST ends a burst with an error
-  logic [   RespW-1:0]              r_burst_resp;
-  logic [ ClientW-1:0]              r_burst_client;
+  localparam int unsigned DescBeatShift = $clog2(DESC_BYTES / BeatBytes);  // beats per descriptor
+
+  // The job of a slot's burst, from its command.
+  typedef struct packed {
+    logic    valid;
+    job_id_t job;
+  } slot_job_t;
+
+  // The job that beat `beat` of a burst serves: a descriptor fetch's burst reads consecutive
+  // descriptors from the one its job names.
+  function automatic slot_job_t beat_job(slot_job_t tag, logic desc, logic [LenW-1:0] beat);
+    slot_job_t j;
+    j = tag;
+    if (desc) begin
+      j.job.sq_index = tag.job.sq_index + RING_IDX_W'(beat >> DescBeatShift);
+    end
+    return j;
+  endfunction
+
+  logic      [NumSlots-1:0][ClientW-1:0] slot_client_q;  // client of each slot's burst
+  logic      [NumSlots-1:0]              to_desc;  // the slot's burst is a descriptor fetch
+  slot_job_t [NumSlots-1:0]              slot_job_q;  // job of each slot's burst
+  logic      [NumSlots-1:0]              slot_rerr_q;  // an error beat of the burst was received
+  logic      [NumSlots-1:0][  RespW-1:0] slot_rresp_q;  // its response
+  logic      [NumSlots-1:0][   LenW-1:0] slot_rbeat_q;  // its beat
+  logic                                  r_err_s1;
+  logic      [   SlotW-1:0]              r_slot_s1;
+  logic      [    LenW-1:0]              r_beat_s1;  // beat of the R beat in its burst
+  logic                                  r_burst_err;  // this RLAST ends a burst with an error
+  logic      [   RespW-1:0]              r_burst_resp;
+  logic      [ ClientW-1:0]              r_burst_client;
+  slot_job_t                             r_burst_job;
 
   assign r_err_s1  = r_valid_s1 && r_resp_s1[1];
   assign r_slot_s1 = SlotW'(r_id_s1);
+  assign r_beat_s1 = slot_rcv[r_slot_s1][LenW-1:0];
 
   for (genvar k = 0; k < NumSlots; k++) begin : gen_slot_err
     always_ff @(posedge clk_i) begin : slot_client_reg
       if (iss_gnt_valid && slots_iss_slot == SlotW'(unsigned'(k))) begin
-        slot_client_q[k] <= iss_gnt_idx;
+        slot_client_q[k]    <= iss_gnt_idx;
+        slot_job_q[k].valid <= iss_job_valid;
+        slot_job_q[k].job   <= iss_job;
       end
     end
 
@@ -703,12 +751,14 @@ module hce_rdma #(
       if (!rst_ni) begin
         slot_rerr_q[k]  <= 1'b0;
         slot_rresp_q[k] <= '0;
+        slot_rbeat_q[k] <= '0;
       end else if (r_valid_s1 && r_slot_s1 == SlotW'(unsigned'(k))) begin
         if (r_last_s1) begin
           slot_rerr_q[k] <= 1'b0;
         end else if (r_err_s1 && !slot_rerr_q[k]) begin
           slot_rerr_q[k]  <= 1'b1;
           slot_rresp_q[k] <= r_resp_s1;
+          slot_rbeat_q[k] <= r_beat_s1;
         end
       end
     end
@@ -720,10 +770,49 @@ module hce_rdma #(
     r_burst_client = slot_client_q[r_slot_s1];
     r_burst_err    = r_valid_s1 && r_last_s1 && (slot_rerr_q[r_slot_s1] || r_err_s1) &&
                      !to_slot_quar[r_slot_s1];
+    r_burst_job = beat_job(
+      slot_job_q[r_slot_s1],
+      to_desc[r_slot_s1],
+      slot_rerr_q[r_slot_s1] ? slot_rbeat_q[r_slot_s1] : r_beat_s1
+    );
     if (!slot_rerr_q[r_slot_s1]) begin
       r_burst_resp = r_resp_s1;
     end
   end
+
+  // Read buffer events: the job of the slot read, taken with the read (stage 0) and carried to
+  // the decoded word (RAM read latency 2), since the slot may be freed at that read and taken
+  // by a new burst before the word is decoded.
+  logic      [SlotW-1:0] rd_slot_s0;
+  slot_job_t             rd_job_s1;
+  slot_job_t             rd_job_s2;
+  logic                  rd_desc_s1;
+  logic                  rd_desc_s2;
+  logic                  rd_en_s1;  // a buffer read was issued in the cycle before
+  slot_job_t             rbuf_ev_job;
+
+  assign rd_slot_s0 = SlotW'(drain_rbuf_rd_addr >> LenW);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rd_en_reg
+    if (!rst_ni) begin
+      rd_en_s1 <= 1'b0;
+    end else begin
+      rd_en_s1 <= drain_rbuf_rd_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : rd_job_regs
+    if (drain_rbuf_rd_en) begin
+      rd_job_s1  <= slot_job_q[rd_slot_s0];
+      rd_desc_s1 <= to_desc[rd_slot_s0];
+    end
+    if (rd_en_s1) begin
+      rd_job_s2  <= rd_job_s1;
+      rd_desc_s2 <= rd_desc_s1;
+    end
+  end
+
+  assign rbuf_ev_job = beat_job(rd_job_s2, rd_desc_s2, rbuf_err_addr[LenW-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ras_valid_regs
     if (!rst_ni) begin
@@ -741,10 +830,13 @@ module hce_rdma #(
       ras_axi_ev_o <= '0;
     end else begin
       if (rbuf_rd_valid) begin
-        ras_buf_ev_o          <= '0;
-        ras_buf_ev_o.err.src  <= RAS_SRC_RDBUF;
-        ras_buf_ev_o.err.cls  <= rbuf_rd_uncorr ? RAS_CLASS_UNCORR : RAS_CLASS_CORR;
-        ras_buf_ev_o.err.addr <= RAS_ADDR_W'(rbuf_err_addr);
+        ras_buf_ev_o               <= '0;
+        ras_buf_ev_o.err.src       <= RAS_SRC_RDBUF;
+        ras_buf_ev_o.err.cls       <= rbuf_rd_uncorr ? RAS_CLASS_UNCORR : RAS_CLASS_CORR;
+        ras_buf_ev_o.err.addr      <= RAS_ADDR_W'(rbuf_err_addr);
+        ras_buf_ev_o.err.job_valid <= rbuf_ev_job.valid;
+        ras_buf_ev_o.err.queue     <= rbuf_ev_job.job.queue;
+        ras_buf_ev_o.sq_index      <= rbuf_ev_job.job.sq_index;
       end
       if (r_burst_err) begin
         ras_axi_ev_o <= '0;
@@ -752,6 +844,9 @@ module hce_rdma #(
                                  RAS_SRC_AXI_DESC : RAS_SRC_AXI_RD;
         ras_axi_ev_o.err.cls <= (r_burst_resp == RESP_DECERR) ? RAS_CLASS_DECERR : RAS_CLASS_SLVERR;
         ras_axi_ev_o.err.addr <= RAS_ADDR_W'(r_id_s1);
+        ras_axi_ev_o.err.job_valid <= r_burst_job.valid;
+        ras_axi_ev_o.err.queue <= r_burst_job.job.queue;
+        ras_axi_ev_o.sq_index <= r_burst_job.job.sq_index;
       end
     end
   end
@@ -760,10 +855,10 @@ module hce_rdma #(
   // Response time-outs. A slot's counter runs from its AR handshake and restarts at each of its R
   // beats (registered R stage); the slot's client names the event's source.
   // -----------------------------------------------------------------------------------------------
-  logic [NumSlots-1:0] to_ar;
-  logic [NumSlots-1:0] to_desc;
-  logic [NumSlots-1:0] to_rbeat;
-  logic [NumSlots-1:0] to_rlast;
+  logic       [NumSlots-1:0] to_ar;
+  logic       [NumSlots-1:0] to_rbeat;
+  ras_event_t                to_ev;  // the time-out's event, without its job
+  logic       [NumSlots-1:0] to_rlast;
 
   always_comb begin : to_slot_events
     for (int unsigned k = 0; k < NumSlots; k++) begin
@@ -792,8 +887,40 @@ module hce_rdma #(
       .quar_count_o(ras_rd_quar_o),
       .stuck_o     (ras_stuck_o),
       .ev_valid_o  (ras_to_valid_o),
-      .ev_o        (ras_to_ev_o)
+      .ev_o        (to_ev)
   );
+
+  // The time-out event names the timed-out burst's job, taken at the time-out (the event is
+  // registered in that same edge): for the descriptor fetch, the descriptor of the first beat
+  // not received. A timed-out slot writes no more beats, so its count stays put.
+  slot_job_t            to_job_s0;
+  slot_job_t            to_job_q;
+  logic      [LenW-1:0] to_beat_s0;
+  logic                 to_desc_s0;
+
+  always_comb begin : to_job_sel
+    to_job_s0  = '0;
+    to_beat_s0 = '0;
+    to_desc_s0 = 1'b0;
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      to_job_s0 = slot_job_t'(to_job_s0 | (to_slot_tout[k] ? slot_job_q[k] : slot_job_t'('0)));
+      to_beat_s0 |= to_slot_tout[k] ? slot_rcv[k][LenW-1:0] : '0;
+      to_desc_s0 |= to_slot_tout[k] && to_desc[k];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : to_job_reg
+    if (to_slot_tout != '0) begin
+      to_job_q <= beat_job(to_job_s0, to_desc_s0, to_beat_s0);
+    end
+  end
+
+  always_comb begin : to_event
+    ras_to_ev_o               = to_ev;
+    ras_to_ev_o.err.job_valid = to_job_q.valid;
+    ras_to_ev_o.err.queue     = to_job_q.job.queue;
+    ras_to_ev_o.sq_index      = to_job_q.job.sq_index;
+  end
 
   // Idle: no command held, every slot and AXI credit returned, nothing in the read pipeline,
   // no byte held or queued in a packer.

@@ -10,7 +10,8 @@
 // a per-client fill count, advanced by every item's byte count, predicts where the packer's
 // fill position will be when the item reaches it. Stage 2 rotates the decoded beat so that its
 // first valid byte lands at that position and derives poison (the uncorrectable-ECC flag of the
-// buffer word, else the stored RRESP); stage 3 registers both for the packer, so the variable
+// buffer word, else the stored RRESP) with its failing address ({slot, beat} of a buffer error,
+// else the slot, the AXI ID); stage 3 registers them for the packer, so the variable
 // shift and the packer's byte merge sit in different cycles. A fill item (a beat of a timed-out
 // burst that never arrived) reads no buffer word and is poisoned with ST_RD_TIMEOUT.
 // Latency: an item granted in cycle t reaches its client's packer in cycle t + 3.
@@ -72,6 +73,7 @@ module hce_rdma_drain #(
     output logic [DataWidth-1:0] pack_rot_o,  // rotated beat
     output logic pack_poison_o,  // beat is poisoned
     output hce_pkg::status_e pack_status_o,  // why, with poison
+    output logic [hce_pkg::RD_ERR_ADDR_W-1:0] pack_err_addr_o,  // failing address, with poison
     // Status
     output logic [NumClients-1:0] drain_gnt_o,  // drain grant, one-hot
     output logic [NumClients-1:0][InflightW-1:0] inflight_o,  // items in stages 1..3
@@ -235,6 +237,8 @@ module hce_rdma_drain #(
     logic               cmd_end;
     logic               fin;
     logic               fill;
+    logic [SlotW-1:0]   slot;
+    logic [BeatW-1:0]   beat;
   } pitem_t;
 
   typedef struct packed {
@@ -261,6 +265,8 @@ module hce_rdma_drain #(
     item_s0.pitem.cmd_end = item_cmd_end_i[gnt_slot];
     item_s0.pitem.fin     = item_fin_i[gnt_slot];
     item_s0.pitem.fill    = gnt_fill;
+    item_s0.pitem.slot    = gnt_slot;
+    item_s0.pitem.beat    = gnt_beat;
     item_s0.lo            = item_lo_i[gnt_slot];
   end
 
@@ -352,11 +358,12 @@ module hce_rdma_drain #(
   // -----------------------------------------------------------------------------------------------
   // Stage 2: rotate the decoded beat by the registered amount; poison from ECC, then RRESP.
   // -----------------------------------------------------------------------------------------------
-  logic    [DataWidth-1:0] rot_in;
-  logic    [    RespW-1:0] rot_resp;
-  logic    [DataWidth-1:0] rot_s2;
-  logic                    poison_s2;
-  status_e                 status_s2;
+  logic    [    DataWidth-1:0] rot_in;
+  logic    [        RespW-1:0] rot_resp;
+  logic    [    DataWidth-1:0] rot_s2;
+  logic                        poison_s2;
+  status_e                     status_s2;
+  logic    [RD_ERR_ADDR_W-1:0] err_addr_s2;
 
   always_comb begin : rotate
     rot_in   = rbuf_rd_data_i[DataWidth-1:0];
@@ -366,7 +373,16 @@ module hce_rdma_drain #(
     end
   end
 
+  // The failing address as the RAS error word gives it: {slot, beat} of an uncorrectable word,
+  // else the AXI ID (the slot).
+  logic [SlotW+BeatW-1:0] word_addr_s2;
+
   always_comb begin : poison
+    word_addr_s2 = {item_s2.slot, item_s2.beat};
+    err_addr_s2  = RD_ERR_ADDR_W'(item_s2.slot);
+    if (rbuf_rd_uncorr_i && !item_s2.fill) begin
+      err_addr_s2 = RD_ERR_ADDR_W'(word_addr_s2);
+    end
     poison_s2 = 1'b0;
     status_s2 = ST_OK;
     if (item_s2.data && item_s2.fill) begin
@@ -389,15 +405,17 @@ module hce_rdma_drain #(
   // -----------------------------------------------------------------------------------------------
   // Stage 3: registered beat to the packers
   // -----------------------------------------------------------------------------------------------
-  logic    [DataWidth-1:0] rot_s3;
-  logic                    poison_s3;
-  status_e                 status_s3;
+  logic    [    DataWidth-1:0] rot_s3;
+  logic                        poison_s3;
+  status_e                     status_s3;
+  logic    [RD_ERR_ADDR_W-1:0] err_addr_s3;
 
   always_ff @(posedge clk_i) begin : beat_s3_reg
     if (valid_s2) begin
-      rot_s3    <= rot_s2;
-      poison_s3 <= poison_s2;
-      status_s3 <= status_s2;
+      rot_s3      <= rot_s2;
+      poison_s3   <= poison_s2;
+      status_s3   <= status_s2;
+      err_addr_s3 <= err_addr_s2;
     end
   end
 
@@ -405,13 +423,14 @@ module hce_rdma_drain #(
     for (int unsigned c = 0; c < NumClients; c++) begin
       pack_item_o[c] = valid_s3 && (item_s3.client == ClientW'(unsigned'(c)));
     end
-    pack_data_o    = item_s3.data;
-    pack_bytes_o   = item_s3.bytes;
-    pack_cmd_end_o = item_s3.cmd_end;
-    pack_fin_o     = item_s3.fin;
-    pack_rot_o     = rot_s3;
-    pack_poison_o  = poison_s3;
-    pack_status_o  = status_s3;
+    pack_data_o     = item_s3.data;
+    pack_bytes_o    = item_s3.bytes;
+    pack_cmd_end_o  = item_s3.cmd_end;
+    pack_fin_o      = item_s3.fin;
+    pack_rot_o      = rot_s3;
+    pack_poison_o   = poison_s3;
+    pack_status_o   = status_s3;
+    pack_err_addr_o = err_addr_s3;
   end
 
   assign busy_o = (|order_held) || valid_s1 || valid_s2 || valid_s3;

@@ -71,7 +71,8 @@ module hce_rdma_slots #(
     output logic free_o,  // a slot was freed last cycle; its credit returns now
     // Status
     output logic [NumSlots-1:0] slot_busy_o,  // slot allocated
-    output logic [NumSlots-1:0] quar_wait_o  // drained; allocated until its quarantine ends
+    output logic [NumSlots-1:0] quar_wait_o,  // drained; allocated until its quarantine ends
+    output logic [NumSlots-1:0][CntW-1:0] rcv_o  // beats received (written)
 );
 
   import hce_pkg::*;
@@ -269,6 +270,7 @@ module hce_rdma_slots #(
 
   assign slot_busy_o = busy_q;
   assign quar_wait_o = held_q;
+  assign rcv_o       = rcv_q;
 
 endmodule
 

@@ -6,7 +6,9 @@
 // (AMBA AXI and ACE Protocol Specification, section A3.4.1). The first burst of a command starts
 // at the beat that holds the command's first byte; every later burst starts on a BurstBytes
 // boundary. A command of 0 bytes with last = 0 is dropped; one with last = 1 gives one burst
-// request without AXI traffic (has_data = 0) that closes the client's stream.
+// request without AXI traffic (has_data = 0) that closes the client's stream. Each request
+// names the command's job; with DescIndex (the descriptor fetch, whose command reads consecutive
+// 64-byte ring entries) its sq_index is that of the descriptor the burst starts in.
 // Latency: a command offered while the FIFO is empty has its first burst computed in the same
 // cycle (the FIFO is passed through; it is written only if the command outlives that cycle) and
 // registered in the request slice: the request is offered in the next cycle. The slice takes
@@ -22,6 +24,7 @@ module hce_rdma_split #(
     parameter  int unsigned DataWidth  = 128,                    // AXI data bits, 64 or 128
     parameter  int unsigned BurstBeats = 16,                     // beats per full burst
     parameter  int unsigned CmdDepth   = 4,                      // command FIFO entries
+    parameter  bit          DescIndex  = 1'b0,                   // commands read descriptors
     // Derived widths, not to be overridden
     localparam int unsigned BeatBytes  = DataWidth / 8,
     localparam int unsigned BeatIdxW   = $clog2(BeatBytes),
@@ -44,6 +47,8 @@ module hce_rdma_split #(
     output logic burst_data_o,  // 1: AXI burst; 0: 0-byte close
     output logic burst_cmd_end_o,  // last burst of the command
     output logic burst_close_o,  // last burst of a cmd.last command
+    output logic burst_job_valid_o,  // the command names a job
+    output hce_pkg::job_id_t burst_job_o,  // that job (DescIndex: the burst's first descriptor)
     // Status
     output logic busy_o  // a command or a burst request is held
 );
@@ -53,6 +58,8 @@ module hce_rdma_split #(
   localparam int unsigned BurstBytes = BurstBeats * BeatBytes;
   localparam int unsigned WinW = $clog2(BurstBytes);  // byte offset within a window
   localparam int unsigned PageW = 12;  // byte offset within a 4 KiB page
+  localparam int unsigned DescShift = $clog2(DESC_BYTES);  // descriptor bytes, log2
+  localparam int unsigned DescOffW = PageW - DescShift;  // descriptor offset within 4 KiB
   // A core lane client holds at most MaxJobs (2) jobs reserved by the dispatcher, each with at
   // most two commands (N and S, then the message): four entries take every command of a lane's
   // jobs, so the dispatcher's shared issue stage never waits on a lane busy with a long read.
@@ -63,6 +70,9 @@ module hce_rdma_split #(
   end
   if (WinW >= PageW) begin : gen_win_check
     $error("hce_rdma_split: BurstBeats x DataWidth/8 must be less than 4 KiB");
+  end
+  if (DescIndex && WinW < DescShift) begin : gen_desc_check
+    $error("hce_rdma_split: a burst window must hold whole descriptors");
   end
 
   // -----------------------------------------------------------------------------------------------
@@ -147,7 +157,27 @@ module hce_rdma_split #(
     logic                     data;        // AXI burst (not a close)
     logic                     cmd_end;     // last burst of the command
     logic                     close;       // last burst of a cmd.last command
+    logic                     job_valid;   // the command names a job
+    job_id_t                  job;         // that job
   } burst_req_t;
+
+  // Descriptor fetch: a started command's next burst starts on a window boundary, so a whole
+  // number of descriptors past the command's first (a descriptor fetch reads less than 4 KiB,
+  // so the offset within the page is the offset within the command). Registers only: the
+  // offset is 0 while the command is not started (and possibly passed through).
+  logic [RING_IDX_W-1:0] desc_first;  // sq_index of the descriptor this burst starts in
+  logic [  DescOffW-1:0] desc_off;
+
+  always_comb begin : desc_index
+    desc_off   = '0;
+    desc_first = head_cmd.job.sq_index;
+    if (DescIndex) begin
+      if (started_q) begin
+        desc_off = addr_q[PageW-1:DescShift] - head_cmd.addr[PageW-1:DescShift];
+      end
+      desc_first = head_cmd.job.sq_index + RING_IDX_W'(desc_off);
+    end
+  end
 
   logic       split_req_valid;  // a burst is computed this cycle
   logic       req_split_ready;  // the request slice takes it
@@ -155,14 +185,17 @@ module hce_rdma_split #(
   burst_req_t req_out;
 
   always_comb begin : burst_out
-    split_req_valid      = head_valid && !drop && !page_inc_q;
-    split_req.beat_addr  = cur_addr[ADDR_W-1:BeatIdxW];
-    split_req.len        = end_off[WinW-1:BeatIdxW] - win_off[WinW-1:BeatIdxW];
-    split_req.first      = win_off[BeatIdxW-1:0];
-    split_req.last_bytes = KeepW'(end_off[BeatIdxW-1:0]) + KeepW'(1'b1);
-    split_req.data       = !len_zero;
-    split_req.cmd_end    = fits;
-    split_req.close      = fits && head_cmd.last;
+    split_req_valid        = head_valid && !drop && !page_inc_q;
+    split_req.beat_addr    = cur_addr[ADDR_W-1:BeatIdxW];
+    split_req.len          = end_off[WinW-1:BeatIdxW] - win_off[WinW-1:BeatIdxW];
+    split_req.first        = win_off[BeatIdxW-1:0];
+    split_req.last_bytes   = KeepW'(end_off[BeatIdxW-1:0]) + KeepW'(1'b1);
+    split_req.data         = !len_zero;
+    split_req.cmd_end      = fits;
+    split_req.close        = fits && head_cmd.last;
+    split_req.job_valid    = head_cmd.job_valid;
+    split_req.job.queue    = head_cmd.job.queue;
+    split_req.job.sq_index = desc_first;
   end
 
   // Request slice. The burst arithmetic (the length's zero and window tests, the end offset's
@@ -185,13 +218,15 @@ module hce_rdma_split #(
   );
 
   always_comb begin : burst_port
-    burst_addr_o    = {req_out.beat_addr, {BeatIdxW{1'b0}}};
-    burst_len_o     = req_out.len;
-    burst_first_o   = req_out.first;
-    burst_end_o     = req_out.last_bytes;
-    burst_data_o    = req_out.data;
-    burst_cmd_end_o = req_out.cmd_end;
-    burst_close_o   = req_out.close;
+    burst_addr_o      = {req_out.beat_addr, {BeatIdxW{1'b0}}};
+    burst_len_o       = req_out.len;
+    burst_first_o     = req_out.first;
+    burst_end_o       = req_out.last_bytes;
+    burst_data_o      = req_out.data;
+    burst_cmd_end_o   = req_out.cmd_end;
+    burst_close_o     = req_out.close;
+    burst_job_valid_o = req_out.job_valid;
+    burst_job_o       = req_out.job;
   end
 
   // -----------------------------------------------------------------------------------------------

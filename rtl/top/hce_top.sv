@@ -380,17 +380,22 @@ module hce_top #(
   // ---------------------------------------------------------------------------------------------
   // Read DMA: client 0 descriptor fetch, client 1 + 2c + l core c lane l
   // ---------------------------------------------------------------------------------------------
-  logic    [NumClients-1:0]                rd_cmd_valid;
-  logic    [NumClients-1:0]                rd_cmd_ready;
-  rd_cmd_t [NumClients-1:0]                rd_cmd;
-  logic    [NumClients-1:0]                rd_out_valid;
-  logic    [NumClients-1:0]                rd_out_ready;
-  logic    [NumClients-1:0][DataWidth-1:0] rd_out_data;
-  logic    [NumClients-1:0][    KeepW-1:0] rd_out_keep;
-  logic    [NumClients-1:0]                rd_out_last;
-  logic    [NumClients-1:0]                rd_out_poison;
-  status_e [NumClients-1:0]                rd_out_status;
-  logic                                    rdma_idle;
+  logic    [NumClients-1:0]                    rd_cmd_valid;
+  logic    [NumClients-1:0]                    rd_cmd_ready;
+  rd_cmd_t [NumClients-1:0]                    rd_cmd;
+  logic    [NumClients-1:0]                    rd_out_valid;
+  logic    [NumClients-1:0]                    rd_out_ready;
+  logic    [NumClients-1:0][    DataWidth-1:0] rd_out_data;
+  logic    [NumClients-1:0][        KeepW-1:0] rd_out_keep;
+  logic    [NumClients-1:0]                    rd_out_last;
+  logic    [NumClients-1:0]                    rd_out_poison;
+  status_e [NumClients-1:0]                    rd_out_status;
+  // Failing address of a poisoned beat (the descriptor fetch's is not used: the queue
+  // manager's detail of a descriptor read error carries no address)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [NumClients-1:0][RD_ERR_ADDR_W-1:0] rd_out_err_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        rdma_idle;
 
   hce_rdma #(
       .DataWidth     (DataWidth),
@@ -410,6 +415,7 @@ module hce_top #(
       .out_last_o      (rd_out_last),
       .out_poison_o    (rd_out_poison),
       .out_status_o    (rd_out_status),
+      .out_err_addr_o  (rd_out_err_addr),
       .m_axi_arid_o    (m_axi_arid_o),
       .m_axi_araddr_o  (m_axi_araddr_o),
       .m_axi_arlen_o   (m_axi_arlen_o),
@@ -684,31 +690,32 @@ module hce_top #(
   // ---------------------------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------------------------
-  logic     [  NumCores-1:0]      br_job_valid;
-  logic     [  NumCores-1:0]      br_job_ready;
-  eng_job_t                       br_job;
-  logic     [  NumCores-1:0]      br_out_valid;
-  logic     [  NumCores-1:0]      br_out_ready;
-  ebeat_t   [  NumCores-1:0]      br_out;
-  logic     [  NumCores-1:0]      br_sts_valid;
-  logic     [  NumCores-1:0]      br_sts_ready;
-  eng_sts_t [  NumCores-1:0]      br_sts;
-  logic     [  NumCores-1:0][1:0] br_rderr_valid;
-  logic     [  NumCores-1:0][1:0] br_rderr_ready;
-  status_e  [  NumCores-1:0][1:0] br_rderr_status;
-  logic     [  NumCores-1:0]      br_idle;
-  logic     [  NumCores-1:0]      br_up;  // engine seen idle since the aclk reset
-  logic     [  NumCores-1:0][1:0] br_abort;
-  logic     [  NumCores-1:0][1:0] disp_rd_valid;
-  logic     [  NumCores-1:0][1:0] disp_rd_ready;
-  rd_cmd_t  [           1:0]      disp_rd_cmd;
-  logic                           disp_idle;
+  logic [NumCores-1:0] br_job_valid;
+  logic [NumCores-1:0] br_job_ready;
+  eng_job_t br_job;
+  logic [NumCores-1:0] br_out_valid;
+  logic [NumCores-1:0] br_out_ready;
+  ebeat_t [NumCores-1:0] br_out;
+  logic [NumCores-1:0] br_sts_valid;
+  logic [NumCores-1:0] br_sts_ready;
+  eng_sts_t [NumCores-1:0] br_sts;
+  logic [NumCores-1:0][1:0] br_rderr_valid;
+  logic [NumCores-1:0][1:0] br_rderr_ready;
+  status_e [NumCores-1:0][1:0] br_rderr_status;
+  logic [NumCores-1:0][1:0][RD_ERR_ADDR_W-1:0] br_rderr_addr;
+  logic [NumCores-1:0] br_idle;
+  logic [NumCores-1:0] br_up;  // engine seen idle since the aclk reset
+  logic [NumCores-1:0][1:0] br_abort;
+  logic [NumCores-1:0][1:0] disp_rd_valid;
+  logic [NumCores-1:0][1:0] disp_rd_ready;
+  rd_cmd_t [1:0] disp_rd_cmd;
+  logic disp_idle;
 
   // A queue is disabled when its CTRL.ENABLE falls: the dispatcher sends a queue abort to the
   // cores that hold its jobs, which end that queue's jobs only. Jobs of the queue not yet on a
   // core complete normally, as the queue manager's hand-over rule says.
-  logic     [ NumQueues-1:0]      q_enable_q;
-  logic     [MAX_QUEUES-1:0]      q_disable;
+  logic [NumQueues-1:0] q_enable_q;
+  logic [MAX_QUEUES-1:0] q_disable;
 
   for (genvar q = 0; q < MAX_QUEUES; q++) begin : gen_q_enable
     if (q < NumQueues) begin : gen_present
@@ -754,6 +761,7 @@ module hce_top #(
       .rderr_valid_i     (br_rderr_valid),
       .rderr_ready_o     (br_rderr_ready),
       .rderr_status_i    (br_rderr_status),
+      .rderr_addr_i      (br_rderr_addr),
       .eng_abort_o       (br_abort),
       .eng_qabort_o      (br_qabort),
       .rd_cmd_valid_o    (disp_rd_valid),
@@ -926,9 +934,11 @@ module hce_top #(
         .a_dat_last_i    ({rd_out_last[Lane1Client], rd_out_last[Lane0Client]}),
         .a_dat_poison_i  ({rd_out_poison[Lane1Client], rd_out_poison[Lane0Client]}),
         .a_dat_status_i  ({rd_out_status[Lane1Client], rd_out_status[Lane0Client]}),
+        .a_dat_err_addr_i({rd_out_err_addr[Lane1Client], rd_out_err_addr[Lane0Client]}),
         .a_rderr_valid_o (br_rderr_valid[c]),
         .a_rderr_ready_i (br_rderr_ready[c]),
         .a_rderr_status_o(br_rderr_status[c]),
+        .a_rderr_addr_o  (br_rderr_addr[c]),
         .a_out_valid_o   (br_out_valid[c]),
         .a_out_ready_i   (br_out_ready[c]),
         .a_out_beat_o    (br_out[c]),
