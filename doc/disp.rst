@@ -241,8 +241,10 @@ whose status has been taken:
 * The status of lane ``l`` pops lane ``l``'s oldest record and that lane's first read error
   (recorded by the lane's downsizer at the stream's last beat), frees one job of lane ``l``
   for the window's occupancy count and moves the job to the wait FIFO. The status is the read
-  error if there was one (the engine reports a poisoned stream only as a read error), else the
-  engine's status.
+  error if there was one (the engine reports a poisoned stream only as a read error), with the
+  failing address of the stream's first poisoned beat in the detail (:doc:`rdma`, "RAS
+  events"), else the engine's status. Each lane read command names its job (``rd_cmd_t.job``)
+  for the read DMA's error events.
 * A job that wrote output waits in the wait FIFO for the write DMA's done (all BRESPs of the
   command); a write error replaces an OK status. Then the completion is offered. Jobs enter
   the wait FIFO in write command order, which is the order of the write DONEs.

@@ -118,7 +118,8 @@ and in the cycle after the queue issued a command (the registered count would be
 ``hce_qmgr_fetch`` picks a queue with a non-zero count by round robin (``hce_arb_rr``), pushes
 the queue number into the tracking FIFO, advances the queue's fetch pointer and loads the
 command register: one ``rd_cmd_t`` of 64 to 256 bytes for up to 4 descriptors contiguous in
-the ring. The address ``sq_base + 64 * index`` of every queue is computed from registers (the
+the ring, naming its queue and first ring index as its job (``rd_cmd_t.job``) for the read
+DMA's error events. The address ``sq_base + 64 * index`` of every queue is computed from registers (the
 CSR base and the queue's fetch pointer) in parallel with the arbitration, so the grant only
 selects a finished address (``hce_qmgr_ring_addr``, "Timing" below). SQ_TAIL register to command valid is 2 cycles (count register,
 command register); the AXI4-Lite W handshake of the doorbell to the SQ_TAIL register is 1

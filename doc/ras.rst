@@ -915,16 +915,20 @@ What is not built, and where the built part departs from the sections above:
 * Job identity: the prefetch buffer's, the key store's, the context store's, the node
   stacks' and the parity events and the failed record writes name the job (queue,
   ``sq_index``), and so do the write DMA's AXI_WR events (a B error or a time-out of a
-  core's output burst: the job travels with the write command into the burst's slot); the
-  read DMA does not know the job of a beat, so RDBUF, WRBUF (but a record's), AXI_DESC and
-  AXI_RD events have ``job_valid`` = 0. The completion record's detail names the job but
-  carries an address only for a write error (the failing burst's AWID), for ``ST_ECC_KEY``
-  (the fetch's first uncorrectable word {slot, word}: the key store gives it with the
-  response, and the engine bridge puts it into the lane's status, ``eng_sts_t.err_addr``), for
-  ``ST_ECC_STACK`` (the failing node stack word, carried in ``eng_sts_t.err_addr``) and for
-  ``ST_STATE_PARITY`` (the parity word, with the group's source in ``eng_sts_t.err_src``);
-  the descriptor and read errors give address 0 in the detail, and the log record has the
-  address.
+  core's output burst: the job travels with the write command into the burst's slot) and the
+  read DMA's RDBUF, AXI_DESC and AXI_RD events (the job travels with the read command into
+  the burst's slot; a descriptor fetch names the descriptor that holds the failing beat,
+  :doc:`rdma`, "RAS events"); WRBUF events (but a record's) have ``job_valid`` = 0. The
+  completion record's detail names the job but carries an address only for a write error (the
+  failing burst's AWID), for a core lane's read error (the AXI ID, or {slot, beat} for
+  ``ST_ECC_RDBUF``: the first poisoned beat of the stream carries it, and the engine bridge
+  gives it with the stream's read status), for ``ST_ECC_KEY`` (the fetch's first
+  uncorrectable word {slot, word}: the key store gives it with the response, and the engine
+  bridge puts it into the lane's status, ``eng_sts_t.err_addr``), for ``ST_ECC_STACK`` (the
+  failing node stack word, carried in ``eng_sts_t.err_addr``) and for ``ST_STATE_PARITY``
+  (the parity word, with the group's source in ``eng_sts_t.err_src``); the descriptor errors
+  (a descriptor fetch's read error and ``ST_ECC_DESC``) give address 0 in the detail, and the
+  log record has the address.
 * AXI_CNT counts one per burst with an error response, not one per beat. A failed record write
   is logged and counted once, from the queue manager's failure report (its completion slot in
   bits 15:0, the job's queue and ``sq_index``; source AXI_CPL with the response's class, or

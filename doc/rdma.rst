@@ -42,19 +42,25 @@ Ports and handshakes
 
 Commands, one port per client (``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``)
   Valid/ready; ``cmd_i`` is ``hce_pkg::rd_cmd_t``: a byte address of any alignment, a byte
-  length (0 allowed), and ``last``, which ends the client's job. The port index is the client
-  (0 descriptor fetch, 1 + 2c + l core c lane l); the ``client`` field is not used. A client
+  length (0 allowed), ``last``, which ends the client's job, and the job the bytes are for
+  (``job_valid``, ``job``: queue and ``sq_index``; for the descriptor fetch, the first
+  descriptor of the command), which names the job in the RAS events. The port index is the
+  client (0 descriptor fetch, 1 + 2c + l core c lane l); the ``client`` field is not used. A client
   may give several commands per job; their bytes are packed into one stream without gaps.
   A 0-byte command with ``last = 0`` is dropped; with ``last = 1`` it ends the job.
 
 Output streams, one per client (``out_*``)
   ``out_valid_o``, ``out_ready_i``, ``out_data_o``, ``out_keep_o``, ``out_last_o``,
-  ``out_poison_o``, ``out_status_o``. Valid/ready, payload stable while stalled. Bytes
+  ``out_poison_o``, ``out_status_o``, ``out_err_addr_o``. Valid/ready, payload stable while
+  stalled. Bytes
   ``0 .. keep-1`` of ``out_data_o`` are valid, byte 0 in bits 7:0. Every beat but a job's last
   is full (``keep = DataWidth / 8``); the last beat has 1 to ``DataWidth / 8`` bytes, or 0 for a
   job of no bytes at all. ``out_poison_o`` marks a beat
   with at least one byte from a failed read; ``out_status_o`` then says why
-  (``ST_RD_SLVERR``, ``ST_RD_DECERR``, ``ST_ECC_RDBUF``), else it is ``ST_OK``. Streams are
+  (``ST_RD_SLVERR``, ``ST_RD_DECERR``, ``ST_ECC_RDBUF``, ``ST_RD_TIMEOUT``), else it is
+  ``ST_OK``; ``out_err_addr_o`` (``RD_ERR_ADDR_W`` bits) gives the failing address of those
+  poisoned bytes as the RAS error word gives it: {slot, beat} of the buffer word for
+  ``ST_ECC_RDBUF``, else the AXI ID. Streams are
   independent: one client's stalled output never stops another's.
 
 AXI4 AR and R (``m_axi_ar*``, ``m_axi_r*``)
@@ -75,8 +81,7 @@ RAS (``ras_inj_wr_i``, ``ras_inj_wmask_i``, ``ras_inj_rd_i``, ``ras_inj_rmask_i`
   event per burst whose beats had an error response, at its RLAST, with the class of the first
   error beat (SLVERR or DECERR), source AXI_DESC for a burst of the descriptor fetch (client 0,
   from a per-slot client register written at issue) and AXI_RD otherwise, address the AXI ID.
-  The read DMA does not know the job of a beat: both events have ``job_valid`` = 0, and the
-  job's completion record carries its own detail.
+  Both, and the time-out event below, name the job of the burst ("RAS events").
 
 ``idle_o``
   No command held, every slot and AXI credit free, nothing in the read pipeline or a packer.
@@ -319,6 +324,40 @@ consumer sees the whole length and ends the job with the status. A burst with an
 still returns all its beats, so slots and credits are freed as usual; the read DMA never hangs on
 an error. Corrected words give a CORR event and the data is used.
 
+RAS events
+----------
+
+Each slot keeps the job of its burst (``job_valid``, queue, ``sq_index``: 20 bits), written at
+issue from the burst request, which carries its command's job from the splitter's command
+FIFO through its request slice. The read buffer event (RDBUF, at the decoded word), the AXI
+event (AXI_DESC or AXI_RD, at the burst's RLAST) and the time-out event (at the time-out)
+name that job: ``job_valid``, ``queue`` in the error word and ``sq_index`` in the event. The
+read buffer event takes the job with the buffer read (stage 0) and carries it two cycles to
+the decoded word, since the slot may be freed by that read and taken by a new burst before
+the word is decoded. The descriptor fetch reads consecutive 64-byte ring entries in one
+command, so its events name the descriptor that holds the failing beat: the command names its
+first descriptor, the splitter gives each burst the descriptor it starts in (the command's
+plus the burst's 64-byte offset in the command, from registers: the page offset of the
+progress register minus the command's), and the event adds the beat's descriptors into the
+burst: the first error beat's for an AXI error (its beat index is kept per slot), the first
+missing beat's for a time-out (the slot's received count, which a timed-out slot no longer
+moves), the word's beat for RDBUF. A descriptor fetch command is below 4 KiB (at most the
+prefetch depth of descriptors), so the page offset is the command offset.
+
+Each poisoned item also carries its failing address (``RD_ERR_ADDR_W`` = 8 bits) from stage 2
+to the packer, which keeps the address of the first poisoned bytes of each output beat with
+its status (the held bytes' first); ``out_err_addr_o`` gives it. The engine bridge keeps the
+first poisoned beat's address of each job's stream with its read status, and the dispatcher's
+retire path puts it into the completion record's detail (:doc:`ras`, "Job identity"). The
+queue manager does not use it: a descriptor read error's detail has address 0.
+
+Cost: the job in each command FIFO entry (4 per client) and request slice entry (2 per client),
+the job per slot, the time-out and read buffer event registers, and the failing address
+through stages 2 and 3, the hold register and the output FIFO of each packer. ``make
+synth-bus``: Datacenter-RoT 16,942 flops and 15,163 um2 against 15,024 and 13,687 without them
+(+1,918 flops, about 1,080 of them in the command FIFOs and request slices, 320 in the slots,
+360 in the packers); Secure-boot 5,009 flops against 4,301.
+
 Bandwidth for the 75% target
 ----------------------------
 
@@ -455,6 +494,18 @@ SECDED RAM).
 What was run
 ------------
 
+With the job identity and the failing address: the top-level groups ras, indep_ras and
+indep_ras_axi in both configurations at seed 1, every checker bound. indep_ras_axi's bus error
+cases of every phase and its failed record writes pass, and its time-out case fails (README's
+known issue ``ras-axi-dma-job``); indep_ras's RDBUF, ERRLOG, PREFETCH and KEY cases pass and its
+WRBUF two-bit case fails (``ras-detail-log``). In ras, HceRasInjectTest (its error log cases),
+HceRasAxiTest (its data read cases) and HceRasRdTimeoutTest fail: they expect what this unit
+and :doc:`ras` ("Job identity") said before, an AXI_RD log record without its job and a read
+error's detail with address 0. Verilator and slang lint and the format check (``make
+lint-verilator lint-slang lint-format``), ``make elab`` and ``make synth-bus`` of the read DMA
+in both configurations (Datacenter-RoT setup +348.9 ps, register to register +589.5 ps;
+Secure-boot +491.0 ps, +828.8 ps).
+
 With the reservation counting live slots and the quarantine room capped by the AXI credits,
 every checker of ``dv/assert/all.f`` bound: the top-level groups ras and wr_timeout in both
 configurations at seed 1 passed (ras's HceRasSummaryTest is an expected failure of the README's
@@ -463,9 +514,9 @@ known issues), and grp_indep_ras_axi failed as its known issue says; a developme
 jobs of 3,000 and 2,000 bytes on the other queue behind it) and of seven quarantined bursts of
 one lane at Datacenter-RoT (jobs on two lanes and on two other queues behind them): on the
 earlier counting both hung (no record for 60,000 cycles), with this one the jobs finished in
-about 5,400 cycles and the quarantine ended with the late responses; ``make lint`` (Verilator,
-slang, format) and ``make synth-bus`` of the read DMA in both configurations (README's measured
-results).
+about 5,400 cycles and the quarantine ended with the late responses; Verilator and slang lint,
+the format check, ``make elab`` and ``make synth-bus`` of the read DMA in both configurations
+(Datacenter-RoT setup +278.9 ps, 15,024 flops; Secure-boot +558.5 ps, 4,301 flops).
 
 With the splitters' request slices, every checker of ``dv/assert/all.f`` bound: the top-level
 groups perf, pair_perf, basic, traffic, memory, boundary, rdma_status and errors at
@@ -525,7 +576,8 @@ As the RAS unit microarchitecture specifies ("Response time-outs", "Quarantine")
   cycle, for the slot credit counter). Once its items are drained, the reservation no longer
   counts the quarantined slot as held by its client but as out of the pool, so that client can
   take another slot ("Reservation and quarantine" above).
-* One RAS event per time-out (AXI_DESC or AXI_RD, class TIMEOUT, the AXI ID); the late RLAST
+* One RAS event per time-out (AXI_DESC or AXI_RD, class TIMEOUT, the AXI ID, the burst's job:
+  "RAS events" above); the late RLAST
   reports no AXI error. ``ras_rd_quar_o`` gives TIMEOUT_STATUS.RD_QUAR. The quarantine room is
   ``NumSlots - NumClients`` slots (7 in Datacenter-RoT, 1 in Secure-boot), and at most
   ``NumOutstanding - 1`` so that an AXI credit is left (no shipped configuration is limited by
@@ -538,7 +590,7 @@ Not built
 
 * No testbench of the read DMA alone is in the project; the development harness above is not
   part of it. The top-level tests do not bind this unit's checker.
-* The RAS events carry no job identity (``job_valid`` = 0) and the completion record's detail of
-  a read error has no address (the log record has it).
+* The descriptor fetch's failing address is not carried to the completion record (the queue
+  manager's detail of a descriptor read error has address 0; the log record has it).
 * No QoS or priority between clients beyond round-robin; no early ``RREADY`` throttling.
 * The read DMA does not defend against R beats of bursts issued before a reset (see above).

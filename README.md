@@ -347,16 +347,20 @@ RAS unit (doc/ras.rst):
   wait up to 4 eclk cycles for it, against the specification's bound of 1.
 - One INJ_STACK command serves every core: two cores' masked accesses in the same cycle both take it
   and set DONE once.
-- `ras-detail-log`: A record's detail word and its error-log record differ for read DMA and buffer
-  events (`grp_indep_ras`: the RDBUF and WRBUF two-bit cases and the error log case): the read DMA
-  does not know a beat's job and the write DMA's buffer events name none, so the log lacks the job's
-  queue and submission index, and a read error's detail has address 0; a job register per read burst
-  slot and the error address carried to the retire path are not built.
+- `ras-detail-log`: A record's detail word and its error-log record differ for write-buffer events
+  (`grp_indep_ras`: the WRBUF two-bit case): the write DMA's buffer events name no job, so the log
+  lacks the job's queue and submission index. A descriptor fetch's read error (and its
+  ST_ECC_RDBUF) has address 0 in the detail while its log record has the AXI ID or {slot, beat}:
+  the queue manager does not carry the read DMA's failing address to the completion.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
   OVF_COUNT.
-- `ras-axi-dma-job`: `grp_indep_ras_axi` (failed record writes, time-outs) fails: read DMA events
-  name no job (a descriptor read with SLVERR is logged with job_valid 0), and a later case does not
-  finish within the simulation's budget of 540,000 aclk cycles (not analysed).
+- `ras-axi-dma-job`: `grp_indep_ras_axi` fails in its time-out case, a test problem: to hold the
+  second AR (the data read) it sets the read memory's latency when it sees the first AR handshake,
+  but the memory model draws a burst's latency only when it takes that AR from its channel, later
+  in the same cycle, so the descriptor fetch is held instead; the job ends ST_DESC_TIMEOUT, no data
+  read follows, and the test waits for a second AR until the simulation's budget (180,000 or
+  540,000 aclk cycles; no job outstanding). Its descriptor error cases pass only because the fetch
+  took AXI ID 0, which the detail's address 0 matches (`ras-detail-log`).
 
 Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
