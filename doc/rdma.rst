@@ -179,7 +179,8 @@ A 0-byte ``last`` command gives one burst request without AXI traffic (a close) 
 so that the job's end passes through the client's slot order like any other burst.
 
 Each burst request (beat address, ``ARLEN``, first byte, last-beat bytes, data, command end,
-close: 76 bits on the 128-bit bus, 75 on the 64-bit bus) is registered in the splitter's
+close and the command's job: 96 bits on the 128-bit bus, 95 on the 64-bit bus) is registered in
+the splitter's
 request slice before the issue stage sees it. The burst arithmetic from the FIFO head (or the
 passed-through command) and the progress registers (the length's zero and window tests, the
 end offset's carry chain, ``ARLEN``) ends in the slice's registers, and the issue arbiter, the
@@ -390,10 +391,10 @@ measured results):
   Secure-boot): 16 beats per outstanding burst (16 or 2 outstanding reads); in Datacenter-RoT
   the 100-cycle memory of the bandwidth target needs about 7.6 slots busy ("Bandwidth for the
   75% target" above). Already in the macros (``fakeregfile`` tiles) in both configurations.
-* Output FIFO per client (``OutDepth`` entries of a beat, its byte count, last, poison and
-  status: 141 bits in Datacenter-RoT, 77 in Secure-boot; nine clients in Datacenter-RoT,
-  three in Secure-boot): the drain cannot stall, so it grants an item only against room, and
-  an item holds its room four cycles. A consumer needs at most a fraction of a beat per cycle
+* Output FIFO per client (``OutDepth`` entries of a beat, its byte count, last, poison, status
+  and failing address: 149 bits in Datacenter-RoT, 85 in Secure-boot; nine clients in
+  Datacenter-RoT, three in Secure-boot): the drain cannot stall, so it grants an item only
+  against room, and an item holds its room four cycles. A consumer needs at most a fraction of a beat per cycle
   for bandwidth: four SHAKE256 cores take 15.5 bytes per cycle together at the architecture's
   cycle budgets, about a quarter of a 128-bit beat each, and the bus gives one beat per cycle
   to all clients. What needs one beat per cycle for a single client is the specification's
@@ -403,8 +404,9 @@ measured results):
   at the five entries that keep one beat per cycle for good: 4 on the 128-bit bus (5 before,
   about 1,270 flops less over nine clients), 5 on the 64-bit bus (8 beats). Longer streams at
   Datacenter-RoT drain at 4 beats in 5 cycles per client, above every consumer's rate.
-* Per-client slot order FIFO (``NumSlots`` slot numbers) and command FIFOs (4 commands): under
-  256 flops per client, and set by the outstanding reads and the dispatcher's two jobs per lane.
+* Per-client slot order FIFO (``NumSlots`` slot numbers, under 256 flops) and command FIFO (4
+  commands of 121 bits with their job, 484 flops per client): set by the outstanding reads and
+  the dispatcher's two jobs per lane of two commands each.
 * The packer's hold register (one beat per client) is in ``hce_rdma_pack`` and follows from the
   packing, not from bandwidth.
 
