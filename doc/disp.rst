@@ -5,8 +5,10 @@ Files: ``rtl/disp/hce_disp.sv`` (dispatcher: input register, check, issue stage,
 completion arbitration), ``hce_disp_win.sv`` (job window, pairing, core and lane choice),
 ``hce_disp_pkg.sv`` (the checked job record and the issue kinds), ``hce_desc_check.sv``
 (descriptor checks), ``hce_disp_retire.sv`` (per-core retire path), ``hce_eng_bridge.sv``
-(per-core clock-domain crossing) and ``hce_beat_dsize.sv`` (bus-to-engine downsizer). All in
-aclk except the eclk side of the bridge. Checkers: ``dv/assert/hce_disp_chk.sv`` (bound to
+(per-core clock-domain crossing), ``hce_beat_dsize.sv`` (bus-to-engine downsizer) and
+``hce_disp_spill.sv`` (per-core node stack spill and refill crossings and refill reads,
+instantiated by ``hce_top`` beside the bridge). All in aclk except the eclk sides of the bridge
+and of the spill paths. Checkers: ``dv/assert/hce_disp_chk.sv`` (bound to
 ``hce_disp``), ``dv/assert/hce_disp_win_chk.sv`` (bound to its window),
 ``dv/assert/hce_disp_retire_chk.sv`` (bound to every retire path) and
 ``dv/assert/hce_disp_bridge_chk.sv`` (bound to every bridge), all by
@@ -146,7 +148,10 @@ Core and lane choice
   empty lane, else a lane with room. Lane occupancy is counted in the
   window from the pick (one lane for a lane job, both for a whole job or a pair) to the
   retire path taking the lane's status (a whole-core job frees both lanes with its lane 0
-  status).
+  status). A tree job whose node stack may spill (its check found a spill area needed,
+  ``disp_job_t.spill``) holds its core from its pick to its status (``spill_hold``): the
+  core has no room for any other job meanwhile, because the tree's refill reads use the core's
+  lane 1 read client (:doc:`seq`, "Spill and refill interfaces").
 
 Check and pick timing
   The pick reads registers only: the window entries and the input register (checked records:
@@ -246,6 +251,14 @@ whose status has been taken:
 * A job that wrote output waits in the wait FIFO for the write DMA's done (all BRESPs of the
   command); a write error replaces an OK status. Then the completion is offered. Jobs enter
   the wait FIFO in write command order, which is the order of the write DONEs.
+* A tree job's node stack spills (:doc:`seq`, "Spill and refill interfaces") come from the
+  core's ``hce_disp_spill`` with their write address: each node is a write command of its own
+  on the same source (8W bytes, W full beats), never inside an output's beats and no output
+  inside its beats (a spill goes first when both are offered; an offered command is held). A
+  FIFO of 8 command kinds (spill or output) in issue order sorts the write DMA's dones: a
+  spill's done goes back to the engine as a status (the sequencer ends the job with a failed
+  spill's ``ST_WR_*`` and holds the job's status until every spill has its done), an output's
+  to the wait FIFO as above.
 
 The write DMA command always carries the job's output length, and exactly that many bytes
 follow it. The retire path counts the bytes left in a register, with two registered flags (8 or
@@ -458,8 +471,10 @@ an expected failure. ``make test-full`` has not been run on this design.
 
 Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, aclk 2.0 ns,
 50 ps setup uncertainty, ports at 20 % of the period, ASAP7 slow corner): worst setup slack
-with port delays / register to register +382.6 / +670.2 ps at Secure-boot (49,594 cells,
-6,615 um2) and +368.4 / +597.0 ps at Datacenter-RoT (84,496 cells, 11,505 um2); hold +78.2 ps.
+with port delays / register to register +373.1 / +656.0 ps at Secure-boot (49,796 cells,
+6,629 um2) and +357.1 / +551.9 ps at Datacenter-RoT (86,659 cells, 11,628 um2); hold +78.6 and
++79.9 ps; with the retire paths' spill writes and the window's spill hold (before them: +382.6
+/ +670.2 ps, 49,594 cells, 6,615 um2; +368.4 / +597.0 ps, 84,496 cells, 11,505 um2).
 The worst path with port delays runs from the job port through the descriptor check into the
 input register. The check follows the queue manager's SECDED decode in the same aclk cycle,
 for which ``make synth-disp`` stands a 400 ps input delay; the joined path was timed only by

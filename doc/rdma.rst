@@ -43,7 +43,9 @@ Ports and handshakes
 Commands, one port per client (``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``)
   Valid/ready; ``cmd_i`` is ``hce_pkg::rd_cmd_t``: a byte address of any alignment, a byte
   length (0 allowed), and ``last``, which ends the client's job. The port index is the client
-  (0 descriptor fetch, 1 + 2c + l core c lane l); the ``client`` field is not used. A client
+  (0 descriptor fetch, 1 + 2c + l core c lane l; core c's lane 1 client also carries the
+  node stack refills of a tree job that holds the core, :doc:`seq`, "Spill and refill
+  interfaces"); the ``client`` field is not used. A client
   may give several commands per job; their bytes are packed into one stream without gaps.
   A 0-byte command with ``last = 0`` is dropped; with ``last = 1`` it ends the job.
 

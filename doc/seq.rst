@@ -222,6 +222,68 @@ Window, spill and refill
   in SHA-256 (split, D = 10, C = 8: two nodes per part) and 1,024 to 4,096 leaves of 64 bytes
   in SHA-512 (D = 9 to 11, C = 8), among others.
 
+Spill and refill interfaces (design; what is built is in "Built in this release")
+  Window registers (``hce_seq_stack``): the depth d in nodes, the word address of slot d mod C
+  (advanced by W, wrapped at C x W: no modulo), the offset (d - C) x 8W (advanced by 8W), and C
+  from a table of W (64, 32, 21, 16, 12, 10, 9, 8 for W = 1 to 8). As built, a split tree's
+  lane 0 keeps its nodes of height 2 and up on all 64 words ("Built in this release": C =
+  floor(64 / W), at least 16 for n up to 32, against a depth of at most H - 2 = 10), so it never
+  spills and does not use the area the programming model asks of it; an unsplit tree's stack
+  is the part stack above, in all 64 words.
+  Spill: a push at d >= C reads the W words of slot d mod C one at a time (a RAM read, the word
+  then held in the RAM wrapper's output register until taken) and sends them on the stack's
+  spill port (``hce_pkg::spill_beat_t``: the area offset, one word, ``last`` on word W - 1),
+  then writes the new node. An uncorrectable word read by a spill ends the job with
+  ``ST_ECC_STACK``, as a pop's does.
+  Spill done: one status per spill write, in issue order (``spill_done_valid_i``,
+  ``hce_pkg::status_e``: the write DMA's done of the spill's command); the stack counts the
+  spills in flight, and the first failing done sets its error with that status (``ST_WR_*``).
+  Refill: a pop that leaves d' >= C queues a refill of position d' - C (offset (d' - C) x 8W,
+  into the slot the pop freed). The request (``hce_pkg::rf_req_t``: offset, bytes) goes out
+  only while no spill is in flight: the spill of the same position has had its write response.
+  The data (``hce_pkg::rf_beat_t``: a word, ``last``, ``poison``, ``status``) lands in request
+  order, W words into the slot; a poisoned word sets the error with its status (``ST_RD_*``).
+  Waits: a pop waits while its node has still to land; a push at d >= C waits until every
+  refill has landed (its spill reads the slot of the lowest position). After an error or an
+  abort no new spill or refill is started and refills not yet requested are dropped; a spill
+  that has begun sends all its words. The stack's ``quiet_o`` (no spill in flight or running,
+  no refill outstanding) holds the job's status back, so that no spill done or refill word of
+  a job reaches the next.
+  Crossings, per core (``hce_disp_spill``, beside the engine bridge, each an
+  ``hce_fifo_async`` of 4 words, the cell's smallest depth): spill words (eclk to aclk), spill
+  write responses (aclk to eclk, a status each), refill requests (eclk to aclk) and refill
+  words (aclk to eclk). The spill words need no order with the bridge's returns: the job's
+  status leaves the engine only after every spill write's response.
+  Dispatcher, aclk: ``hce_disp_spill`` keeps the spill area's base (``spill_addr`` of the tree
+  header that enters the core's bridge) and registers each spill word with its write address,
+  base + offset. The retire path turns a node's first word into a write DMA command of 8W
+  bytes on the core's write source (never inside an output's words, nor an output inside a
+  spill's) and forwards the words; a FIFO of the kinds of the write commands (spill or
+  output), in issue order, sorts the write DMA's dones (in command order per source): a
+  spill's goes to the spill done crossing, an output's to the completion as before. The
+  refill unit makes each request a read command of 8W bytes at base + offset, ``last`` set,
+  and cuts the stream into 64-bit words with the read DMA's poison and status.
+  Read client: the refill reads use the core's lane 1 read client, not a client of their own.
+  One more client per core would make ``NumClients`` 13 at Datacenter-RoT and 4 at
+  Secure-boot: the read DMA's parameter check allows 9, and its reservation keeps a slot for
+  every client that holds none (:doc:`rdma`, "Reservation", "Response time-outs"), so its
+  spare slots, which are also the quarantine's room (NumSlots - NumClients), would fall from 7
+  to 3 at Datacenter-RoT (four busy lane clients then have 7 slots, below the 7.6 of
+  "Bandwidth for the 75% target") and from 1 to 0 at Secure-boot (every response time-out
+  would report AXI_STUCK, and a client that holds a slot could not take a second: one burst in
+  flight per lane stream instead of two). A tree job that may spill (``spill_len`` needed
+  above 0, ``disp_job_t.spill`` from the dispatcher's check) runs in lane 0 and does not use
+  lane 1's stream; the dispatcher's window issues no other job to its core from its pick to
+  its status (``hce_disp_win``, ``spill_hold``), so no other job's read is on that client
+  meanwhile, and earlier jobs' lane 1 streams have ended before the sequencer takes the core.
+  The refill unit (``hce_disp_spill``) drives the client's commands and takes its stream from a
+  refill command to that read's last beat (``a_rd_mode_o``, which steers the client between
+  the bridge and the refill unit in ``hce_top``); the words cross to the engine on a crossing
+  of their own, so the bridge's lane 1 stream, its read-error FIFO and its reset accounting
+  never see a refill. The cost is that such a tree's core takes no next job while the tree
+  runs (its reads are not prefetched behind it); a tree that spills runs for hundreds of
+  thousands of cycles, against a next job's read of a few hundred.
+
 Bandwidth
   A pass needs at most one pop and one push per lane, W words each (16 words per pass at
   most: two lanes of W = 4, or one lane of W = 8) of a single-port RAM, within the 64 or 80
@@ -517,10 +579,7 @@ Departures from the specification above, each a known issue:
   failing job issues no read at all ("before it reads or writes anything"); the sequencer
   trusts the fields it gets. The check is combinational in that stage and has not been timed.
 * Not built, ended with ``ST_BAD_OPCODE`` after all checks pass (the rule of dispatcher check 3
-  for parts not built): the XMSS form, ``SEQ_PRE_CTX`` (no context store on this branch), and a
-  tree job whose one-part stack would not fit the core's 64 stack words (no spill and refill:
-  SHA-512 and SHAKE256 trees of n above 40 bytes with enough leaves, for example 1,024 leaves
-  of 64 bytes).
+  for parts not built): the XMSS form and ``SEQ_PRE_CTX`` (no context store on this branch).
 * Pairing of chain jobs is built as specified: the dispatcher pairs two SHA-256 plain-form
   chain jobs without ``FLAG_NO_PAIR`` (``hce_disp_pkg::disp_job_t.seq_pair``: a chain job
   pairs only with another chain job, never as a lone lane job beside a framed job) and sends
@@ -565,8 +624,15 @@ Departures from the specification above, each a known issue:
   core's offered state (``SRC_CAP``), and the block is loaded in the next cycle. A tree node
   takes its command in its last patch cycle, one patch cycle per child and the stack's pop or
   push between its passes.
-* Spill and refill through the DMAs, the refill read client and the spill write path are not
-  built.
+* Spill and refill are built as "Spill and refill interfaces" above says: the window in
+  ``hce_seq_stack``, the crossings and the refill unit in ``hce_disp_spill``, the spill writes
+  in ``hce_disp_retire``, and the refill reads on the core's lane 1 read client under the
+  window's hold of a spilling tree's core (``hce_disp_win``), not on a client of their own. A
+  split tree's lane 0, as built, never spills (its stack needs at most 10 of the 16 or more
+  nodes the 64 words hold); the programming model's area for it is not used. A reset of the
+  engine domain alone while a spilling tree runs is not handled by the spill paths: a spill
+  word or response, or a refill word, in a crossing at that time can reach the next job, or
+  hold the core's write source (a known issue).
 * The stack's RAS ports (injection masks, scrub requests, error reports; "Node stack", RAS
   ports and Scrubbing above) are built on ``hce_engine``, and ``ST_ECC_STACK`` carries the
   failing word into the completion record's detail (``eng_sts_t.err_addr``). The RAS unit's
@@ -600,20 +666,24 @@ value and midstate, lane 0             64 bytes and 8 x 64 bits                 
 value and midstate, lane 1             32 bytes and 8 x 32 bits (SHA-256)             512
 leaf buffer (``hce_seq_leaf``)         136 bytes and the fill                       1,096
 node FIFO (``hce_seq_nfifo``)          16 x 64 bits, pointers and counts            1,042
-node stack (``hce_seq_stack``)         64 x 72 bits in RAM macros (three              197
-                                       ``fakeram7_64x25``); control, and the
-                                       SECDED RAM's read and injection registers
-step controls (``hce_seq_ctl``)        job record, state, counters, two lanes         464
+node stack (``hce_seq_stack``)         64 x 72 bits in RAM macros (three              278
+                                       ``fakeram7_64x25``); control, the window's
+                                       depth, slot pointers, offsets and spill and
+                                       refill counts, and the SECDED RAM's read and
+                                       injection registers
+step controls (``hce_seq_ctl``)        job record, state, counters, two lanes         468
 pass pairing and ownership             hold, midstate-queue and owed-block             24
                                        registers, owner
-total                                                                               6,407
+total                                                                               6,492
 =====================================  ==========================================  ======
 
 The flow's flat netlist (``make synth-seq``, ASAP7, slow corner, eclk 400 MHz, ports at 20 % of
-the period): 6,407 flops, 151,922 cells, 16,948 um2 with the three macros; worst setup slack
-+883.7 ps (from lane 0's height register ``z_q`` to the stack's scrub ready output),
-+926.2 ps from the core's offer valid (``core_sqz_valid_i``) into the image (the capture
-patch), hold +85.0 ps. The flow's netlist of the revision before
+the period): 6,545 flops, 155,421 cells, 17,295 um2 with the three macros; worst setup slack
++949.2 ps (from the core's offered lanes, ``core_sqz_lanes_i``, into the image: the capture
+patch; the window, spill and refill logic is not among the worst paths), hold +85.1 ps. Before
+the spill and refill window the stack had 197 flops and the flow's netlist 151,922 cells and
+16,948 um2, worst setup slack +883.7 ps (from lane 0's height register ``z_q`` to the stack's
+scrub ready output). The flow's netlist of the revision before
 this storage (two 256-byte images, a 64-byte value register and midstate per lane, a 64-byte
 popped-node register and a node FIFO of 8 x 32 bytes) had 9,815 flops, 173,040 cells and
 19,748 um2, worst setup slack +818.3 ps (the core's offered halves into lane 1's image); its
@@ -796,9 +866,12 @@ framing unit's checker did not fire) and ``tc_tree_bad`` (seed 2) passed; group 
 passed (seed 1). ``tc_seq_abort``, ``tc_tree_errors``, ``tc_tree_spill``, group ``tree_ecc``,
 the other groups and every Secure-boot group were not run on it.
 
-Not run: spill and refill (not built), double-bit errors in the stack at the top level (the
-RAS unit's injection does not reach the stack: ``hce_top`` holds the engines' stack inputs
-idle), the pairing rates (not built), and a unit testbench of the sequencer. The node stack
-alone has one (``dv/seq/test_seq_stack.py``: pushes and pops of every W under random scrub
-requests, single- and double-bit write injections, double-bit read injections, the error
-reports and the failing word).
+Not run: double-bit errors in the stack at the top level (the RAS unit's injection does not
+reach the stack: ``hce_top`` holds the engines' stack inputs idle), the pairing rates (not
+built), and a unit testbench of the sequencer. The node stack alone has one
+(``dv/seq/test_seq_stack.py``: pushes and pops of every W under random scrub requests,
+single- and double-bit write injections, double-bit read injections, the error reports and
+the failing word; spill and refill past the capacity for W = 3 to 8 against a spill area
+model with random backpressure and latencies, every spill's offset and words, every refill's
+offset and the order of requests after responses, and failing spill responses and poisoned
+refill words, each ending with its status and no later refill request).

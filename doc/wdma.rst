@@ -7,7 +7,8 @@ realigns the bytes onto the bus with ``WSTRB``, keeps up to ``NumOutstanding`` b
 flight and reports one done per command, with its first error, after every write response of
 the command. Source 0 is the completion writer (``hce_cpl_writer``), which writes the 16-byte
 completion records; source 1 + c is the output of core c, driven by the dispatcher's retire
-path. Both run on ``aclk`` (500 MHz).
+path (the jobs' outputs and a tree job's node stack spills, each a command of its own). Both
+run on ``aclk`` (500 MHz).
 
 Files: ``rtl/wdma/hce_wdma_pkg.sv`` (burst plan entry, AXI encodings, limits),
 ``hce_wdma.sv`` (top: arbitration, AW, W, idle), ``hce_wdma_src.sv`` (one per source: command

@@ -1,10 +1,28 @@
 // Binds the dispatcher checkers: hce_disp_retire_chk to every retire path (one per core),
-// hce_disp_chk to the dispatcher, hce_disp_win_chk to its window and hce_disp_bridge_chk to
-// every engine bridge.
+// hce_disp_chk to the dispatcher, hce_disp_win_chk to its window, hce_disp_bridge_chk to
+// every engine bridge and hce_disp_spill_chk to every core's spill and refill paths.
 //
 // Function: attaches the write-port byte count and completion checks to each hce_disp_retire
 // instance, the engine header, lane, read command and exactly-once checks to hce_disp, and the
 // handshake, lane and abort checks to each hce_eng_bridge. Latency and handshakes: none.
+
+bind hce_disp_spill hce_disp_spill_chk #(
+    .DataWidth(DataWidth)
+) u_hce_disp_spill_chk (
+    .aclk_i          (aclk_i),
+    .arst_ni         (arst_ni),
+    .a_spill_valid_o (a_spill_valid_o),
+    .a_spill_ready_i (a_spill_ready_i),
+    .a_spill_addr_o  (a_spill_addr_o),
+    .a_spill_o       (a_spill_o),
+    .a_rd_cmd_valid_o(a_rd_cmd_valid_o),
+    .a_rd_cmd_ready_i(a_rd_cmd_ready_i),
+    .a_rd_cmd_o      (a_rd_cmd_o),
+    .a_rd_valid_i    (a_rd_valid_i),
+    .a_rd_ready_o    (a_rd_ready_o),
+    .a_rd_last_i     (a_rd_last_i),
+    .out_q           (out_q)
+);
 
 bind hce_disp_retire hce_disp_retire_chk u_hce_disp_retire_chk (
     .clk_i          (clk_i),
@@ -68,6 +86,7 @@ bind hce_disp_win hce_disp_win_chk #(
     .win_valid_i   (win_valid_q),
     .win_job_i     (win_q),
     .occ_i         (occ_q),
+    .hold_i        (spill_hold),
     .iss_valid_i   (iss_valid_q),
     .pick_iss_i    (pick_iss),
     .pick_kind_i   (pick_kind),

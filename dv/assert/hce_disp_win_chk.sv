@@ -5,7 +5,8 @@
 // job is in the window and a lane is empty beside a busy one, a dual-lane job (lone, the first
 // of a split pair, or a pair) is picked within Depth cycles of a free issue stage: only older
 // window jobs go before it. While such a job is in the window and any lane has room (fewer
-// than MaxJobs jobs), one is picked within PairWaitFetchCycles + Depth such cycles: the longest
+// than MaxJobs jobs, on a core that no tree job which may spill holds), one is picked within
+// PairWaitFetchCycles + Depth such cycles: the longest
 // lone wait for a partner, then the older window jobs (a pair that finds no core with room in
 // both lanes sends one of its jobs alone to a lane with room). Written from the dispatcher
 // microarchitecture, "Pick rules". Covers: the first job of a pair sent alone as a lane job.
@@ -29,6 +30,7 @@ module hce_disp_win_chk #(
     input wire logic [Depth-1:0] win_valid_i,
     input wire hce_disp_pkg::disp_job_t [Depth-1:0] win_job_i,
     input wire logic [NumCores-1:0][1:0][OccW-1:0] occ_i,
+    input wire logic [NumCores-1:0] hold_i,  // a tree job that may spill holds the core
     // Issue stage and pick
     input wire logic iss_valid_i,  // the issue stage is full (no pick)
     input wire logic pick_iss_i,  // a job is picked into the issue stage
@@ -58,7 +60,8 @@ module hce_disp_win_chk #(
   localparam int unsigned RoomBound = PairWaitFetchCycles + Depth;
   localparam int unsigned CntW = $clog2(RoomBound + 2);
 
-  // Lanes: with room (fewer than MaxJobs jobs reserved), and empty beside a busy one.
+  // Lanes: with room (fewer than MaxJobs jobs reserved), and empty beside a busy one; a core
+  // held by a tree job that may spill has no room ("Core and lane choice").
   logic lane_room_any;
   logic lane_reuse_any;
 
@@ -67,10 +70,10 @@ module hce_disp_win_chk #(
     lane_reuse_any = 1'b0;
     for (int unsigned c = 0; c < NumCores; c++) begin
       for (int unsigned l = 0; l < 2; l++) begin
-        if (32'(occ_i[c][l]) < MaxJobs) begin
+        if ((32'(occ_i[c][l]) < MaxJobs) && !hold_i[c]) begin
           lane_room_any = 1'b1;
         end
-        if ((occ_i[c][l] == '0) && (occ_i[c][1-l] != '0)) begin
+        if ((occ_i[c][l] == '0) && (occ_i[c][1-l] != '0) && !hold_i[c]) begin
           lane_reuse_any = 1'b1;
         end
       end

@@ -1,7 +1,10 @@
 // Node stack checker, bound to every hce_seq_stack.
 //
 // Function: the step control's push and pop pulses only while the stack is not busy and never
-// together; no push on a stack without room for the node and no pop below the bottom; at most one
+// together; no push on a stack without room for the node unless it spills, and no pop below the
+// bottom; the spill, refill request and refill data handshakes (payload held), refill words only
+// for a requested refill, a spill done only for a spill in flight, a refill request only with no
+// spill in flight, a spill only with no refill outstanding; at most one
 // RAM operation per cycle (node write, node read, scrub read, scrub write-back); the scrub request
 // held until granted with its address stable (the RAS unit's side of the handshake), a grant only
 // with a request, a write-back only after a corrected scrub read, the scrub read decoded two cycles
@@ -23,6 +26,23 @@ module hce_seq_stack_chk (
     input wire logic pop_go_i,  // a pop starts
     input wire logic [3:0] words_i,  // W, words of a node
     input wire logic [hce_pkg::STK_ADDR_W:0] sp_i,  // stack words in use
+    input wire logic deep_i,  // the depth has reached the RAM's capacity: a push spills
+    input wire logic [4:0] dep_i,  // depth in nodes
+    // Spill and refill
+    input wire logic spill_valid_o,
+    input wire logic spill_ready_i,
+    input wire hce_pkg::spill_beat_t spill_o,
+    input wire logic spill_start_i,  // a spill's first word is sent
+    input wire logic spill_done_valid_i,
+    input wire logic [4:0] infl_i,  // spill writes without a response
+    input wire logic rf_req_valid_o,
+    input wire logic rf_req_ready_i,
+    input wire hce_pkg::rf_req_t rf_req_o,
+    input wire logic rf_dat_valid_i,
+    input wire logic rf_dat_ready_o,
+    input wire hce_pkg::rf_beat_t rf_dat_i,
+    input wire logic [4:0] pend_i,  // refills queued and not landed
+    input wire logic [4:0] unreq_i,  // of those, not yet requested
     // RAM operations of both sources
     input wire logic op_wr_i,
     input wire logic op_rd_i,
@@ -64,16 +84,67 @@ module hce_seq_stack_chk (
   assert property (@(posedge clk_i) disable iff (chk_off) !(push_i && pop_i))
   else $error("node stack push and pop in one cycle");
 
-  // The step control refuses a tree whose nodes would not fit (ST_BAD_OPCODE): no push starts
-  // on a stack without room for the node, and no pop below the bottom.
+  // A push below the capacity finds room for its node (a deeper one spills first); no pop below
+  // the bottom.
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (chk_off)
-      push_go_i |-> 32'(sp_i) + 32'(words_i) <= hce_pkg::STK_WORDS)
+      push_go_i && !deep_i |-> 32'(sp_i) + 32'(words_i) <= hce_pkg::STK_WORDS)
   else $error("node stack push on a full stack: %0d words in use, node of %0d", sp_i, words_i);
 
   a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (chk_off) pop_go_i |-> 32'(sp_i) >= 32'(words_i))
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      pop_go_i |-> (dep_i != '0) && (32'(sp_i) >= 32'(words_i)))
   else $error("node stack pop below the bottom: %0d words in use, node of %0d", sp_i, words_i);
+
+  hce_hs_chk #(
+      .Width($bits(hce_pkg::spill_beat_t))
+  ) u_spill_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(spill_valid_o),
+      .ready_i(spill_ready_i),
+      .data_i (spill_o)
+  );
+
+  hce_hs_chk #(
+      .Width($bits(hce_pkg::rf_req_t))
+  ) u_rf_req_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rf_req_valid_o),
+      .ready_i(rf_req_ready_i),
+      .data_i (rf_req_o)
+  );
+
+  hce_hs_chk #(
+      .Width($bits(hce_pkg::rf_beat_t))
+  ) u_rf_dat_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rf_dat_valid_i),
+      .ready_i(rf_dat_ready_o),
+      .data_i (rf_dat_i)
+  );
+
+  // Ordering of spills and refills (sequencer document, "Spill and refill interfaces"): a
+  // refill is requested only when every spill has its response, so it never overtakes the write
+  // of its node; a spill starts only when no refill is outstanding, so it never reads a slot
+  // whose node has still to land.
+  a_rf_req_after_spills :
+  assert property (@(posedge clk_i) disable iff (chk_off) rf_req_valid_o |-> (infl_i == '0))
+  else $error("node stack refill requested with %0d spill writes in flight", infl_i);
+
+  a_spill_no_refill :
+  assert property (@(posedge clk_i) disable iff (chk_off) spill_start_i |-> (pend_i == '0))
+  else $error("node stack spill with %0d refills outstanding", pend_i);
+
+  a_rf_dat_requested :
+  assert property (@(posedge clk_i) disable iff (chk_off) rf_dat_valid_i |-> (pend_i != unreq_i))
+  else $error("node stack refill word with no refill requested");
+
+  a_spill_done_inflight :
+  assert property (@(posedge clk_i) disable iff (chk_off) spill_done_valid_i |-> (infl_i != '0))
+  else $error("node stack spill done with no spill write in flight");
 
   a_one_ram_op :
   assert property (@(posedge clk_i) disable iff (chk_off) $onehot0(

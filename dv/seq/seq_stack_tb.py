@@ -16,7 +16,16 @@ microarchitecture, sections "Scrubbing" and "Injection"; the stack's port contra
 * a double-bit read injection applies to the next pop read (not to a scrub read): that pop
   sets ecc_err_o, and the stored word stays right (a later pop of it after a new push is
   clean);
-* stk_ras_inj_done_o pulses once per injection.
+* stk_ras_inj_done_o pulses once per injection;
+* spill and refill (sequencer document, "Window, spill and refill" and "Spill and refill
+  interfaces"): with C = floor(64 / W) nodes in the RAM, a push at depth d >= C sends the node
+  at position d - C with offset (d - C) x 8W, its W words in memory order, and a pop that leaves
+  d' >= C requests position d' - C back (offset (d' - C) x 8W, 8W bytes) only when every spill
+  has its response; pops return the pushed nodes byte for byte through any number of spills and
+  refills under random spill backpressure, response and refill latency;
+* the first failing spill response (ST_WR_*) or poisoned refill word (ST_RD_*) sets xfer_err_o
+  with its status, no spill or refill request follows it, and quiet_o rises once every spill
+  has its response and every requested refill has landed.
 
 Expected values come from the model in this file (a list of nodes per job), never from the
 design. Every run prints its seed (hce_sim) and has a cycle watchdog.
@@ -51,13 +60,16 @@ class StackTb:
         self.scrub_focus = []  # addresses the scrubber picks half the time, when set
         self.cycle = 0
         self.left = [None] * 8  # the words of the running pop, by index in the node
+        self.idle_wait = 64  # cycles a push or pop may keep the stack busy
 
     async def start(self):
         dut = self.dut
         for sig in (dut.clear_i, dut.words_i, dut.push_i, dut.push_val_i, dut.pop_i,
                     dut.ras_stk_inj_wr_i, dut.ras_stk_inj_wmask_i, dut.ras_stk_inj_rd_i,
                     dut.ras_stk_inj_rmask_i, dut.ras_stk_scrub_valid_i,
-                    dut.ras_stk_scrub_addr_i):
+                    dut.ras_stk_scrub_addr_i, dut.stop_i, dut.spill_ready_i,
+                    dut.spill_done_valid_i, dut.spill_done_sts_i, dut.rf_req_ready_i,
+                    dut.rf_dat_valid_i, dut.rf_dat_i):
             sig.value = 0
         dut.rst_ni.value = 0
         cocotb.start_soon(Clock(dut.clk_i, 2500, unit="ps").start())
@@ -125,12 +137,12 @@ class StackTb:
 
     async def _wait_idle(self):
         dut = self.dut
-        for _ in range(64):
+        for _ in range(self.idle_wait):
             await RisingEdge(dut.clk_i)
             await ReadOnly()
             if not int(dut.busy_o.value):
                 return
-        raise AssertionError("stack busy for 64 cycles")
+        raise AssertionError(f"stack busy for {self.idle_wait} cycles")
 
     async def push(self, node):
         dut = self.dut
@@ -307,3 +319,256 @@ async def stack_inject(dut):
     dut._log.warning("stack_inject: 24 injections, %d scrub grants, %d scrub write-backs, %d "
                      "uncorrectable words found by the scrubber", tb.scrub_grants, scrub_fixed,
                      scrub_uncorr)
+
+
+# ---- spill and refill ----------------------------------------------------------------------
+ST_OK = 0x00
+ST_RD_SLVERR = 0x03
+ST_RD_DECERR = 0x04
+ST_WR_SLVERR = 0x05
+ST_WR_DECERR = 0x06
+SPILL_OFF_BITS = 16
+RF_LEN_BITS = 7
+
+
+def capacity(words):
+    """C: the nodes of W words that the 64 stack words hold (sequencer document)."""
+    return STACK_WORDS // words
+
+
+class SpillMemory:
+    """The spill area behind the stack's spill and refill ports: takes spill words with random
+    backpressure, answers each spill write after a random latency, in issue order (the write
+    DMA's dones), serves each refill request after a random latency from what was written, in
+    request order. Faults: the spill with a given index answers a status; the refill with a
+    given index returns its words poisoned with a status."""
+
+    def __init__(self, tb, words):
+        self.tb = tb
+        self.words = words
+        self.area = {}           # offset -> the node's bytes
+        self.spills = []         # (offset, bytes) in issue order
+        self.refills = []        # offset of each request, in order
+        self.done_due = []       # cycles at which each outstanding spill answers
+        self.spill_fault = None  # (index, status)
+        self.refill_fault = None
+        self.dones = 0
+        self.cur = []            # words of the spill being received
+        self.cur_off = None
+        self.running = True
+        self.fail_cycle = None   # when the first failure reached the stack
+
+    def start(self):
+        cocotb.start_soon(self._spill_port())
+        cocotb.start_soon(self._done_port())
+        cocotb.start_soon(self._refill_port())
+
+    async def _spill_port(self):
+        dut = self.tb.dut
+        rng = self.tb.rng
+        while self.running:
+            await FallingEdge(dut.clk_i)
+            dut.spill_ready_i.value = 1 if rng.random() < 0.6 else 0
+            await ReadOnly()
+            if int(dut.spill_valid_o.value) and int(dut.spill_ready_i.value):
+                beat = int(dut.spill_o.value)
+                off = beat >> 72
+                assert (beat >> 65) & 0x7F == 8 * self.words, "spill word with a wrong length"
+                data = (beat >> 1) & ((1 << 64) - 1)
+                last = beat & 1
+                if not self.cur:
+                    self.cur_off = off
+                assert off == self.cur_off, f"spill word offset {off}, node's {self.cur_off}"
+                self.cur.append(data)
+                if last:
+                    assert len(self.cur) == self.words, (
+                        f"spill of {len(self.cur)} words, W = {self.words}")
+                    node = b"".join(w.to_bytes(8, "little") for w in self.cur)
+                    self.spills.append((self.cur_off, node))
+                    self.area[self.cur_off] = node
+                    self.done_due.append(self.tb.cycle + rng.randint(1, 60))
+                    self.cur = []
+
+    async def _done_port(self):
+        dut = self.tb.dut
+        while self.running:
+            await FallingEdge(dut.clk_i)
+            dut.spill_done_valid_i.value = 0
+            if self.done_due and self.tb.cycle >= self.done_due[0]:
+                self.done_due.pop(0)
+                sts = ST_OK
+                if self.spill_fault and self.spill_fault[0] == self.dones:
+                    sts = self.spill_fault[1]
+                    self.fail_cycle = self.tb.cycle
+                self.dones += 1
+                dut.spill_done_sts_i.value = sts
+                dut.spill_done_valid_i.value = 1
+
+    async def _refill_port(self):
+        dut = self.tb.dut
+        rng = self.tb.rng
+        while self.running:
+            await FallingEdge(dut.clk_i)
+            dut.rf_req_ready_i.value = 1 if rng.random() < 0.5 else 0
+            await ReadOnly()
+            if not (int(dut.rf_req_valid_o.value) and int(dut.rf_req_ready_i.value)):
+                continue
+            req = int(dut.rf_req_o.value)
+            off, length = req >> RF_LEN_BITS, req & ((1 << RF_LEN_BITS) - 1)
+            assert length == 8 * self.words, f"refill of {length} bytes, W = {self.words}"
+            assert self.fail_cycle is None or self.tb.cycle <= self.fail_cycle + 1, (
+                f"refill of offset {off} requested {self.tb.cycle - self.fail_cycle} cycles "
+                f"after a failed transfer")
+            assert not self.done_due, (f"refill of offset {off} requested with "
+                                       f"{len(self.done_due)} spill writes unanswered")
+            assert off in self.area, f"refill of offset {off}, never spilled"
+            index = len(self.refills)
+            self.refills.append(off)
+            node = self.area[off]
+            fault = self.refill_fault if (self.refill_fault and
+                                          self.refill_fault[0] == index) else None
+            cocotb.start_soon(self._serve(node, fault, rng.randint(2, 80), index))
+
+    async def _serve(self, node, fault, delay, index):
+        dut = self.tb.dut
+        rng = self.tb.rng
+        # Refills are served in request order: wait for the ones before.
+        while getattr(self, "served", 0) != index:
+            await RisingEdge(dut.clk_i)
+        await ClockCycles(dut.clk_i, delay)
+        for w in range(self.words):
+            while rng.random() < 0.3:
+                await FallingEdge(dut.clk_i)
+            await FallingEdge(dut.clk_i)
+            word = int.from_bytes(node[8 * w:8 * w + 8], "little")
+            poison = 1 if fault else 0
+            sts = fault[1] if fault else ST_OK
+            last = 1 if w == self.words - 1 else 0
+            dut.rf_dat_i.value = (word << 10) | (last << 9) | (poison << 8) | sts
+            dut.rf_dat_valid_i.value = 1
+            while True:
+                await ReadOnly()
+                taken = int(dut.rf_dat_ready_o.value)
+                await FallingEdge(dut.clk_i)
+                if taken:
+                    if fault and self.fail_cycle is None:
+                        self.fail_cycle = self.tb.cycle
+                    break
+            dut.rf_dat_valid_i.value = 0
+        self.served = index + 1
+
+
+async def spill_job(tb, words, ops, fault=None):
+    """One job of random pushes and pops reaching past C; returns the memory model."""
+    dut = tb.dut
+    rng = tb.rng
+    cap = capacity(words)
+    await tb.clear(words)
+    mem = SpillMemory(tb, words)
+    if fault:
+        kind, index, sts = fault
+        if kind == "spill":
+            mem.spill_fault = (index, sts)
+        else:
+            mem.refill_fault = (index, sts)
+    mem.start()
+    model = []
+    exp_spills = []
+    exp_refills = []
+    depth_max = min(cap + rng.randint(2, 6), 30)
+    err = False
+    for _ in range(ops):
+        if int(dut.xfer_err_o.value):
+            err = True
+            break
+        go_up = len(model) < depth_max and (not model or rng.random() < 0.55)
+        if go_up:
+            node = node_bytes(rng, words)
+            if len(model) >= cap:
+                exp_spills.append(((len(model) - cap) * 8 * words, model[len(model) - cap]))
+            await tb.push(node)
+            model.append(node)
+        else:
+            got = await tb.pop(words)
+            exp = model.pop()
+            if int(dut.xfer_err_o.value):
+                err = True
+                break
+            assert got == exp, (f"W {words}: popped {got.hex()} at depth {len(model) + 1}, "
+                                f"expected {exp.hex()}")
+            if len(model) >= cap:
+                exp_refills.append((len(model) - cap) * 8 * words)
+        if rng.random() < 0.3:
+            await ClockCycles(dut.clk_i, rng.randint(1, 30))
+    # The stack goes quiet: every spill answered, every requested refill landed.
+    for _ in range(2000):
+        await RisingEdge(dut.clk_i)
+        if int(dut.xfer_err_o.value):
+            dut.stop_i.value = 1
+        await ReadOnly()
+        if int(dut.quiet_o.value) and not mem.done_due and (
+                len(mem.refills) == getattr(mem, "served", 0)):
+            break
+    else:
+        raise AssertionError(f"W {words}: the stack did not go quiet")
+    await ClockCycles(dut.clk_i, 20)
+    mem.running = False
+    await ClockCycles(dut.clk_i, 2)
+    await FallingEdge(dut.clk_i)
+    dut.stop_i.value = 0
+    for sig in (dut.spill_ready_i, dut.spill_done_valid_i, dut.rf_req_ready_i,
+                dut.rf_dat_valid_i):
+        sig.value = 0
+    return mem, exp_spills, exp_refills, err
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def stack_spill(dut):
+    """Pushes and pops past the RAM's capacity for W = 3 to 8, under scrubbing: every spill's
+    offset and words, every refill's offset, and every popped node."""
+    tb = StackTb(dut)
+    rng = tb.rng
+    tb.idle_wait = 2_000
+    await tb.start()
+    total_spills = total_refills = 0
+    for job in range(12):
+        words = 3 + job % 6
+        mem, exp_spills, exp_refills, err = await spill_job(tb, words, rng.randint(60, 160))
+        assert not err, f"job {job}: xfer_err_o set with no fault"
+        assert mem.spills == exp_spills, (
+            f"job {job} W {words}: spills {[(o, n.hex()) for o, n in mem.spills]}, expected "
+            f"{[(o, n.hex()) for o, n in exp_spills]}")
+        assert mem.refills == exp_refills, (f"job {job} W {words}: refills {mem.refills}, "
+                                            f"expected {exp_refills}")
+        assert not int(dut.ecc_err_o.value), f"job {job}: ecc_err_o set with no injection"
+        total_spills += len(mem.spills)
+        total_refills += len(mem.refills)
+    assert total_spills > 20 and total_refills > 20, (
+        f"{total_spills} spills and {total_refills} refills: spill and refill not exercised")
+    assert not tb.reports, f"error reports with no injection: {tb.reports}"
+    dut._log.warning("stack_spill: %d spills, %d refills, %d scrub grants", total_spills,
+                     total_refills, tb.scrub_grants)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def stack_spill_errors(dut):
+    """A failing spill response or a poisoned refill: xfer_err_o with that status, no spill or
+    refill request after it, and the stack goes quiet."""
+    tb = StackTb(dut)
+    rng = tb.rng
+    tb.idle_wait = 2_000
+    await tb.start()
+    for case in range(8):
+        kind = ("spill", "refill")[case % 2]
+        sts = ((ST_WR_SLVERR, ST_WR_DECERR) if kind == "spill" else
+               (ST_RD_SLVERR, ST_RD_DECERR))[(case >> 1) % 2]
+        words = rng.randint(6, 8)
+        mem, _, _, err = await spill_job(tb, words, 400, fault=(kind, rng.randint(0, 2), sts))
+        assert err and int(dut.xfer_err_o.value), (f"case {case} {kind}: xfer_err_o not set "
+                                                   f"({len(mem.spills)} spills, "
+                                                   f"{len(mem.refills)} refills)")
+        got = int(dut.xfer_sts_o.value)
+        assert got == sts, f"case {case} {kind}: status 0x{got:02x}, expected 0x{sts:02x}"
+        # SpillMemory fails a refill requested after the failure reached the stack.
+        assert mem.fail_cycle is not None, f"case {case} {kind}: the fault was not reached"
+    dut._log.warning("stack_spill_errors: 8 failing transfers")

@@ -106,7 +106,19 @@ module hce_engine #(
     output logic ras_stk_scrub_ready_o,
     input wire logic [hce_pkg::STK_ADDR_W-1:0] ras_stk_scrub_addr_i,
     output logic stk_ras_err_valid_o,  // pulse per corrected or uncorrectable read
-    output hce_pkg::stk_err_t stk_ras_err_o
+    output hce_pkg::stk_err_t stk_ras_err_o,
+    // Node stack spill and refill of a tree job (eclk; to and from the dispatcher's crossings)
+    output logic spill_valid_o,
+    input wire logic spill_ready_i,
+    output hce_pkg::spill_beat_t spill_o,
+    input wire logic spill_done_valid_i,  // pulse: a spill write's response, in issue order
+    input wire hce_pkg::status_e spill_done_sts_i,
+    output logic rf_req_valid_o,
+    input wire logic rf_req_ready_i,
+    output hce_pkg::rf_req_t rf_req_o,
+    input wire logic rf_dat_valid_i,
+    output logic rf_dat_ready_o,
+    input wire hce_pkg::rf_beat_t rf_dat_i
 );
 
   import hce_pkg::*;
@@ -389,7 +401,18 @@ module hce_engine #(
       .ras_stk_scrub_ready_o(ras_stk_scrub_ready_o),
       .ras_stk_scrub_addr_i (ras_stk_scrub_addr_i),
       .stk_ras_err_valid_o  (stk_ras_err_valid_o),
-      .stk_ras_err_o        (stk_ras_err_o)
+      .stk_ras_err_o        (stk_ras_err_o),
+      .spill_valid_o        (spill_valid_o),
+      .spill_ready_i        (spill_ready_i),
+      .spill_o              (spill_o),
+      .spill_done_valid_i   (spill_done_valid_i),
+      .spill_done_sts_i     (spill_done_sts_i),
+      .rf_req_valid_o       (rf_req_valid_o),
+      .rf_req_ready_i       (rf_req_ready_i),
+      .rf_req_o             (rf_req_o),
+      .rf_dat_valid_i       (rf_dat_valid_i),
+      .rf_dat_ready_o       (rf_dat_ready_o),
+      .rf_dat_i             (rf_dat_i)
   );
 
   // ---------------------------------------------------------------------------------------------

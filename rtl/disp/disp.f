@@ -9,3 +9,4 @@ rtl/disp/hce_disp.sv
 rtl/disp/hce_beat_dsize.sv
 rtl/disp/hce_eng_bridge_rst.sv
 rtl/disp/hce_eng_bridge.sv
+rtl/disp/hce_disp_spill.sv

@@ -66,6 +66,14 @@ module hce_disp #(
     input wire logic [NumCores-1:0] wr_done_valid_i,
     output logic [NumCores-1:0] wr_done_ready_o,
     input wire hce_pkg::wr_done_t [NumCores-1:0] wr_done_i,
+    // Node stack spill words of each core's tree job (hce_disp_spill) and their responses
+    input wire logic [NumCores-1:0] spill_valid_i,
+    output logic [NumCores-1:0] spill_ready_o,
+    input wire logic [NumCores-1:0][hce_pkg::ADDR_W-1:0] spill_addr_i,
+    input wire hce_pkg::spill_beat_t [NumCores-1:0] spill_i,
+    output logic [NumCores-1:0] spill_done_valid_o,
+    input wire logic [NumCores-1:0] spill_done_ready_i,
+    output hce_pkg::status_e [NumCores-1:0] spill_done_sts_o,
     // Completions to the queue manager
     output logic cpl_valid_o,
     input wire logic cpl_ready_i,
@@ -153,6 +161,7 @@ module hce_disp #(
   status_e             seq_status;
   logic    [     16:0] seq_tmpl_len;
   logic    [LEN_W-1:0] seq_out_len;
+  logic                seq_spill;
 
   assign job_seq = (opcode_e'(job_i.desc.opcode) == OP_CHAIN) ||
                    (opcode_e'(job_i.desc.opcode) == OP_TREE);
@@ -169,7 +178,8 @@ module hce_disp #(
       .job_i        (job_i),
       .status_o     (seq_status),
       .tmpl_rd_len_o(seq_tmpl_len),
-      .out_len_o    (seq_out_len)
+      .out_len_o    (seq_out_len),
+      .spill_o      (seq_spill)
   );
 
   always_comb begin : entry_build
@@ -205,6 +215,7 @@ module hce_disp #(
       job_ent.out_len  = seq_out_len;
       job_ent.cust_len = seq_tmpl_len;
       job_ent.view     = job_i.desc.spec;
+      job_ent.spill    = seq_spill && (seq_status == ST_OK);
     end
     // A SHA-256 plain-form chain job pairs with another one in one core's two lanes; a tree
     // job of that form runs in both lanes of its core (a whole-core job).
@@ -467,49 +478,56 @@ module hce_disp #(
     hce_disp_retire #(
         .MaxJobs(MaxJobs)
     ) u_retire (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .job_valid_i    (job_to_retire),
-        .job_ready_o    (job_ready),
-        .job_lane_i     (hdr_lane),
-        .job_whole_i    (iss_kind == ISS_WHOLE),
-        .job_id_i       (hdr_job.id),
-        .job_tag_i      (hdr_job.tag),
-        .job_opcode_i   (hdr_job.opcode),
-        .job_dst_i      (hdr_job.dst_addr),
-        .job_out_len_i  (hdr_job.out_len),
-        .out_valid_i    (eng_out_valid_i[c]),
-        .out_ready_o    (eng_out_ready_o[c]),
-        .out_beat_i     (eng_out_i[c]),
-        .sts_valid_i    (eng_sts_valid_i[c]),
-        .sts_ready_o    (eng_sts_ready_o[c]),
-        .sts_i          (eng_sts_i[c]),
-        .rderr_valid_i  (rderr_valid_i[c]),
-        .rderr_ready_o  (rderr_ready_o[c]),
-        .rderr_status_i (rderr_status_i[c]),
-        .wr_cmd_valid_o (wr_cmd_valid_o[c]),
-        .wr_cmd_ready_i (wr_cmd_ready_i[c]),
-        .wr_cmd_o       (wr_cmd_o[c]),
-        .wr_src_valid_o (wr_src_valid_o[c]),
-        .wr_src_ready_i (wr_src_ready_i[c]),
-        .wr_src_data_o  (wr_src_data_o[c]),
-        .wr_src_keep_o  (wr_src_keep_o[c]),
-        .wr_src_last_o  (wr_src_last_o[c]),
-        .wr_done_valid_i(wr_done_valid_i[c]),
-        .wr_done_ready_o(wr_done_ready_o[c]),
-        .wr_done_i      (wr_done_i[c]),
-        .cpl_valid_o    (src_cpl_valid[c]),
-        .cpl_ready_i    (src_cpl_ready[c]),
-        .cpl_id_o       (src_cpl[c].id),
-        .cpl_status_o   (src_cpl[c].status),
-        .cpl_out_bytes_o(src_cpl[c].out_bytes),
-        .cpl_tag_o      (src_cpl[c].tag),
-        .cpl_opcode_o   (src_cpl[c].opcode),
-        .cpl_detail_o   (src_cpl[c].detail),
-        .lane_free_o    (ret_lane_free[c]),
-        .whole_free_o   (ret_whole_free[c]),
-        .lane_queues_o  (lane_queues[c]),
-        .busy_o         (core_busy[c])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .job_valid_i       (job_to_retire),
+        .job_ready_o       (job_ready),
+        .job_lane_i        (hdr_lane),
+        .job_whole_i       (iss_kind == ISS_WHOLE),
+        .job_id_i          (hdr_job.id),
+        .job_tag_i         (hdr_job.tag),
+        .job_opcode_i      (hdr_job.opcode),
+        .job_dst_i         (hdr_job.dst_addr),
+        .job_out_len_i     (hdr_job.out_len),
+        .out_valid_i       (eng_out_valid_i[c]),
+        .out_ready_o       (eng_out_ready_o[c]),
+        .out_beat_i        (eng_out_i[c]),
+        .sts_valid_i       (eng_sts_valid_i[c]),
+        .sts_ready_o       (eng_sts_ready_o[c]),
+        .sts_i             (eng_sts_i[c]),
+        .rderr_valid_i     (rderr_valid_i[c]),
+        .rderr_ready_o     (rderr_ready_o[c]),
+        .rderr_status_i    (rderr_status_i[c]),
+        .wr_cmd_valid_o    (wr_cmd_valid_o[c]),
+        .wr_cmd_ready_i    (wr_cmd_ready_i[c]),
+        .wr_cmd_o          (wr_cmd_o[c]),
+        .wr_src_valid_o    (wr_src_valid_o[c]),
+        .wr_src_ready_i    (wr_src_ready_i[c]),
+        .wr_src_data_o     (wr_src_data_o[c]),
+        .wr_src_keep_o     (wr_src_keep_o[c]),
+        .wr_src_last_o     (wr_src_last_o[c]),
+        .wr_done_valid_i   (wr_done_valid_i[c]),
+        .wr_done_ready_o   (wr_done_ready_o[c]),
+        .wr_done_i         (wr_done_i[c]),
+        .spill_valid_i     (spill_valid_i[c]),
+        .spill_ready_o     (spill_ready_o[c]),
+        .spill_addr_i      (spill_addr_i[c]),
+        .spill_i           (spill_i[c]),
+        .spill_done_valid_o(spill_done_valid_o[c]),
+        .spill_done_ready_i(spill_done_ready_i[c]),
+        .spill_done_sts_o  (spill_done_sts_o[c]),
+        .cpl_valid_o       (src_cpl_valid[c]),
+        .cpl_ready_i       (src_cpl_ready[c]),
+        .cpl_id_o          (src_cpl[c].id),
+        .cpl_status_o      (src_cpl[c].status),
+        .cpl_out_bytes_o   (src_cpl[c].out_bytes),
+        .cpl_tag_o         (src_cpl[c].tag),
+        .cpl_opcode_o      (src_cpl[c].opcode),
+        .cpl_detail_o      (src_cpl[c].detail),
+        .lane_free_o       (ret_lane_free[c]),
+        .whole_free_o      (ret_whole_free[c]),
+        .lane_queues_o     (lane_queues[c]),
+        .busy_o            (core_busy[c])
     );
 
     // CTRL.ABORT aborts every lane. A queue disable is a queue abort to the cores that hold a

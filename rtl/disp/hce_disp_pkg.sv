@@ -37,6 +37,7 @@ package hce_disp_pkg;
     logic [15:0]           s_len;      // 0 unless a customization mode
     logic [16:0]           cust_len;   // n_len + s_len (chain: prefix and template bytes)
     logic [255:0]          view;       // OP_CHAIN, OP_TREE: descriptor bytes 32..63, else 0
+    logic                  spill;      // OP_TREE whose node stack may spill: holds its core
   } disp_job_t;
 
   // Parts of multi-part sessions: the opcodes that use the job's context slot.

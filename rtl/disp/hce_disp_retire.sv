@@ -9,7 +9,9 @@
 // A status that arrives before all of the job's output bytes, or an output stream that the
 // engine closes short (both after an abort during the output), makes this unit fill the rest
 // of the destination with zero bytes, so the write DMA command always gets its length and no
-// stale engine data is written; engine bytes past the output length are dropped.
+// stale engine data is written; engine bytes past the output length are dropped. A tree job's
+// node stack spills are write commands of their own on the same source, between outputs; the
+// write DMA's dones are sorted by the kinds of the commands in issue order.
 // Latency: 1 cycle from the status (or the write done) to the completion request.
 // Handshakes: valid/ready on every port.
 
@@ -53,6 +55,14 @@ module hce_disp_retire #(
     input wire logic wr_done_valid_i,
     output logic wr_done_ready_o,
     input wire hce_pkg::wr_done_t wr_done_i,
+    // Node stack spill words of the core's tree job (hce_disp_spill), and their responses
+    input wire logic spill_valid_i,
+    output logic spill_ready_o,
+    input wire logic [hce_pkg::ADDR_W-1:0] spill_addr_i,  // the node's write address
+    input wire hce_pkg::spill_beat_t spill_i,
+    output logic spill_done_valid_o,  // a spill write's response, in issue order
+    input wire logic spill_done_ready_i,
+    output hce_pkg::status_e spill_done_sts_o,
     // Completion request
     output logic cpl_valid_o,
     input wire logic cpl_ready_i,
@@ -103,6 +113,9 @@ module hce_disp_retire #(
   localparam int unsigned CntW = $clog2(MaxJobs + 1);
   localparam logic [PtrW-1:0] PTR_LAST = PtrW'(MaxJobs - 1);
   localparam logic [CntW-1:0] CNT_MAX = CntW'(MaxJobs);
+  // Write commands in flight on the source: outputs of the jobs in flight and the spills of a
+  // tree job (a refill waits for every spill's response, so few are in flight at once).
+  localparam int unsigned KindDepth = 8;
 
   // ---------------------------------------------------------------------------------------------
   // Jobs in flight per lane, oldest at the head. A small circular buffer rather than a FIFO
@@ -214,20 +227,78 @@ module hce_disp_retire #(
   logic                       beat_drop;  // engine beat past the job's output length
   logic     [EBEAT_BYTES-1:0] beat_mask;  // bytes of the engine beat that hold output
 
-  assign out_lane        = wr_issued_q ? wr_lane_q : out_beat_i.lane;
-  assign out_rec         = rec_head[out_lane];
+  assign out_lane = wr_issued_q ? wr_lane_q : out_beat_i.lane;
+  assign out_rec  = rec_head[out_lane];
 
-  assign wr_cmd_valid_o  = out_valid_i && rec_valid[out_beat_i.lane] && !wr_issued_q;
-  assign wr_cmd_o.addr   = out_rec.dst;
-  assign wr_cmd_o.len    = out_rec.out_len;
+  // Spill writes: a command per node, its words after it, never inside an output's words
+  // (nor an output inside a spill's); the kinds of the commands in flight sort the dones.
+  logic spl_open_q;  // a spill command was accepted and its last word not yet sent
+  logic spl_cmd_valid;
+  logic spl_cmd_fire;
+  logic out_cmd_raw;  // the output wants its command
+  logic out_cmd_valid;
+  logic kind_room;  // the kind FIFO takes a command
+  logic kind_valid;
+  logic kind_spill;  // the oldest command in flight is a spill
+  logic done_spill;  // the write DMA's done at the head is a spill's
+
+  logic out_offer_q;  // the output's command is offered and not taken: a spill waits for it
+
+  // A spill goes first when both want the port; an offered command is held until taken.
+  assign out_cmd_raw = out_valid_i && rec_valid[out_beat_i.lane] && !wr_issued_q;
+  assign out_cmd_valid = out_cmd_raw && !spl_open_q && kind_room && (!spill_valid_i || out_offer_q);
+  assign spl_cmd_valid = spill_valid_i && !spl_open_q && !src_open && !out_offer_q && kind_room;
+  assign wr_cmd_valid_o = out_cmd_valid || spl_cmd_valid;
+  assign wr_cmd_o.addr = spl_cmd_valid ? spill_addr_i : out_rec.dst;
+  assign wr_cmd_o.len = spl_cmd_valid ? LEN_W'(spill_i.len) : out_rec.out_len;
   assign wr_cmd_o.source = '0;  // the write DMA port decides the source
-  assign wr_cmd_o.job    = out_rec.id;
-  assign wr_cmd_fire     = wr_cmd_valid_o && wr_cmd_ready_i;
+  // A spill is of the lane 0 job at the head: the core's running tree job.
+  assign wr_cmd_o.job = spl_cmd_valid ? rec_head[0].id : out_rec.id;
+  assign wr_cmd_fire = out_cmd_valid && wr_cmd_ready_i;
+  assign spl_cmd_fire = spl_cmd_valid && wr_cmd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : out_offer_reg
+    if (!rst_ni) begin
+      out_offer_q <= 1'b0;
+    end else begin
+      out_offer_q <= out_cmd_valid && !wr_cmd_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : spill_open_reg
+    if (!rst_ni) begin
+      spl_open_q <= 1'b0;
+    end else if (spl_cmd_fire) begin
+      spl_open_q <= 1'b1;
+    end else if (spill_valid_i && spill_ready_o && spill_i.last) begin
+      spl_open_q <= 1'b0;
+    end
+  end
+
+  hce_fifo_sync #(
+      .Width(1),
+      .Depth(KindDepth)
+  ) u_kind_fifo (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clr_i     (1'b0),
+      .wr_valid_i(wr_cmd_valid_o && wr_cmd_ready_i),
+      .wr_ready_o(kind_room),
+      .wr_data_i (spl_cmd_valid),
+      .rd_valid_o(kind_valid),
+      .rd_ready_i(wr_done_valid_i && wr_done_ready_o),
+      .rd_data_o (kind_spill),
+      .level_o   ()
+  );
+
+  assign done_spill         = kind_valid && kind_spill;
+  assign spill_done_valid_o = wr_done_valid_i && done_spill;
+  assign spill_done_sts_o   = wr_done_i.status;
 
   // Zero fill runs when the engine's status came before the job's last byte (an abort during
   // the output) or the engine closed its stream short.
-  assign src_open        = wr_issued_q && !wr_ended_q;
-  assign fill            = !out_valid_i;
+  assign src_open           = wr_issued_q && !wr_ended_q;
+  assign fill               = !out_valid_i;
 
   always_comb begin : beat_bytes
     for (int unsigned b = 0; b < EBEAT_BYTES; b++) begin
@@ -237,21 +308,30 @@ module hce_disp_retire #(
 
   always_comb begin : src_data
     wr_src_data_o = '0;
-    if (!fill) begin
+    if (spl_open_q) begin
+      wr_src_data_o = spill_i.data;
+    end else if (!fill) begin
       for (int unsigned b = 0; b < EBEAT_BYTES; b++) begin
         wr_src_data_o[8*b+:8] = beat_mask[b] ? out_beat_i.data[8*b+:8] : 8'h00;
       end
     end
   end
 
-  assign wr_src_valid_o = src_open && (out_valid_i || sts_valid_i || wr_trunc_q);
-  assign wr_src_keep_o  = wr_left_le1_q ? wr_left_q[EKEEP_CNT_W-1:0] : KEEP_FULL;
-  assign wr_src_last_o  = wr_left_le1_q;
+  logic out_src_valid;
+  logic out_src_last;
 
-  assign src_fire       = wr_src_valid_o && wr_src_ready_i;
-  assign beat_fire      = src_fire && !fill;
-  assign beat_drop      = out_valid_i && wr_issued_q && wr_ended_q;
-  assign out_ready_o    = beat_fire || beat_drop;
+  assign out_src_valid = src_open && (out_valid_i || sts_valid_i || wr_trunc_q);
+  assign out_src_last = wr_left_le1_q;
+  assign wr_src_valid_o = spl_open_q ? spill_valid_i : out_src_valid;
+  assign wr_src_keep_o  = spl_open_q ? KEEP_FULL :
+                          (wr_left_le1_q ? wr_left_q[EKEEP_CNT_W-1:0] : KEEP_FULL);
+  assign wr_src_last_o = spl_open_q ? spill_i.last : out_src_last;
+  assign spill_ready_o = spl_open_q && wr_src_ready_i;
+
+  assign src_fire = out_src_valid && wr_src_ready_i && !spl_open_q;
+  assign beat_fire = src_fire && !fill;
+  assign beat_drop = out_valid_i && wr_issued_q && wr_ended_q;
+  assign out_ready_o = beat_fire || beat_drop;
 
   logic sts_pop;  // the status at the head is taken
 
@@ -270,7 +350,7 @@ module hce_disp_retire #(
         wr_issued_q <= 1'b1;
         wr_lane_q   <= out_beat_i.lane;
       end
-      if (src_fire && wr_src_last_o) begin
+      if (src_fire && out_src_last) begin
         wr_ended_q <= 1'b1;
       end
       if (beat_fire && out_beat_i.last && !wr_left_le1_q) begin
@@ -285,7 +365,7 @@ module hce_disp_retire #(
       wr_left_q     <= out_rec.out_len;
       wr_left_le1_q <= out_rec.out_len <= LEN_BEAT;
       wr_left_le2_q <= out_rec.out_len <= LEN_TWO_BEATS;
-    end else if (src_fire && !wr_src_last_o) begin
+    end else if (src_fire && !out_src_last) begin
       wr_left_q     <= wr_left_q - LEN_BEAT;
       wr_left_le1_q <= wr_left_le2_q;
       wr_left_le2_q <= wr_left_q <= LEN_THREE_BEATS;
@@ -356,10 +436,10 @@ module hce_disp_retire #(
   // ---------------------------------------------------------------------------------------------
   logic wait_ready_to_go;
 
-  assign wait_ready_to_go = wait_valid && (!wait_head.wrote || wr_done_valid_i);
+  assign wait_ready_to_go = wait_valid && (!wait_head.wrote || (wr_done_valid_i && !done_spill));
   assign cpl_valid_o      = wait_ready_to_go;
   assign wait_pop         = wait_ready_to_go && cpl_ready_i;
-  assign wr_done_ready_o  = wait_pop && wait_head.wrote;
+  assign wr_done_ready_o  = done_spill ? spill_done_ready_i : (wait_pop && wait_head.wrote);
 
   always_comb begin : cpl_fields
     cpl_id_o     = wait_head.rec.id;
@@ -407,7 +487,7 @@ module hce_disp_retire #(
   // reference), the whole bit of a waiting job, and the write source (the port decides it).
   logic unused_fields;
 
-  assign unused_fields = ^{out_beat_i.poison, sts_i.id, sts_i.out_bytes,
+  assign unused_fields = ^{out_beat_i.poison, sts_i.id, sts_i.out_bytes, spill_i.off,
                            wait_head.rec.whole, wait_head.rec.dst, wait_head.rec.out_len,
                            wr_done_i.source};
 

@@ -5,8 +5,8 @@
 // sequencer's checks S1 to S4 of the programming model ("Chain and tree checks"), in that order;
 // the first failure is the status. Done in the dispatcher, so that a job that fails them issues
 // no read and writes nothing. A job that passes them but needs a part not built in this release
-// ends with ST_BAD_OPCODE: the XMSS form, the context prefix, and a tree whose node stack would
-// spill (the sequencer runs every tree in one part, on the whole stack of its core).
+// ends with ST_BAD_OPCODE: the XMSS form and the context prefix. A tree whose spill area the
+// programming model asks for (R x parts above 0) is marked: its node stack may spill.
 // Read plan of a passing job: prefix (SEQ_PRE_MEM) and template as one read at tmpl_addr, then
 // the source (the first chain value, or the leaves); output n bytes.
 // Latency: combinational (between the dispatcher's input register and its window).
@@ -21,7 +21,8 @@ module hce_disp_seq_check #(
     input wire hce_pkg::job_t job_i,  // job from the queue manager, OP_CHAIN or OP_TREE
     output hce_pkg::status_e status_o,  // ST_OK or the first failed check
     output logic [16:0] tmpl_rd_len_o,  // prefix and template bytes read at tmpl_addr
-    output logic [hce_pkg::LEN_W-1:0] out_len_o  // bytes the job writes: n
+    output logic [hce_pkg::LEN_W-1:0] out_len_o,  // bytes the job writes: n
+    output logic spill_o  // a tree that needs a spill area: its stack may spill
 );
 
   import hce_pkg::*;
@@ -150,8 +151,8 @@ module hce_disp_seq_check #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Tree: height H = ceil(log2 N), the stack depth D and capacity C per part, the spill area
-  // the programming model asks for (S4), and the stack the one-part run needs.
+  // Tree: height H = ceil(log2 N), the stack depth D and capacity C per part, and the spill
+  // area the programming model asks for (S4).
   // ---------------------------------------------------------------------------------------------
   logic [ 3:0] tree_h;
   logic [ 3:0] words;  // W = ceil(n / 8)
@@ -159,7 +160,6 @@ module hce_disp_seq_check #(
   logic [ 3:0] depth_max;  // D, at least 0
   logic [ 6:0] cap_nodes;  // C = floor(M / W)
   logic [15:0] spill_need;  // R x parts
-  logic        stack_fits;  // the one-part run: (H - 1) x W words at most StackWords
   logic [12:0] leaves_m1;
 
   assign leaves_m1 = 13'(tre.leaf_count - 16'd1);
@@ -196,8 +196,6 @@ module hce_disp_seq_check #(
       spill_need = {spill_need[14:0], 1'b0};
     end
   end
-
-  assign stack_fits = (10'(tree_h) - 10'd1) * 10'(words) <= 10'(StackWords);
 
   // ---------------------------------------------------------------------------------------------
   // Checks in the order of the programming model; the first failure decides.
@@ -261,7 +259,7 @@ module hce_disp_seq_check #(
       status_o = ST_BAD_FIELD;
     end else if (tree && (tre.spill_len < spill_need)) begin
       status_o = ST_BAD_SPILL;
-    end else if (chn.ctl.xmss || (chn.ctl.pre_src == SEQ_PRE_CTX) || (tree && !stack_fits)) begin
+    end else if (chn.ctl.xmss || (chn.ctl.pre_src == SEQ_PRE_CTX)) begin
       status_o = ST_BAD_OPCODE;  // not built in this release
     end
   end
@@ -273,6 +271,10 @@ module hce_disp_seq_check #(
 
   assign tmpl_rd_len_o = 17'(pre_bytes) + 17'(chn.tmpl_len);
   assign out_len_o     = LEN_W'(chn.n_bytes);
+  // The sequencer's stack needs no more than the programming model's area: an unsplit tree's
+  // stack is the part stack of the formula, a split tree's lane 0 needs less ("Built in this
+  // release" of the sequencer document).
+  assign spill_o       = tree && (spill_need != '0);
 
 endmodule
 

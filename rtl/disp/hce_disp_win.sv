@@ -114,12 +114,15 @@ module hce_disp_win #(
   logic      [  NumLanes-1:0]                      lane_free;  // lane empty
   logic      [  NumLanes-1:0]                      lane_room;  // lane below MaxJobs
   logic      [  NumLanes-1:0]                      lane_reuse;  // lane empty, the other lane busy
+  // A tree job whose node stack may spill holds its core until its status: its refill reads
+  // use the core's lane 1 read client (hce_disp_spill), which no later job's reads may share.
+  logic      [  NumCores-1:0]                      spill_hold;  // a register compare
 
   always_comb begin : lane_state
     for (int unsigned c = 0; c < NumCores; c++) begin
       for (int unsigned l = 0; l < 2; l++) begin
         lane_free[2*c+l] = occ_q[c][l] == '0;
-        lane_room[2*c+l] = occ_q[c][l] != OCC_MAX;
+        lane_room[2*c+l] = (occ_q[c][l] != OCC_MAX) && !spill_hold[c];
       end
       for (int unsigned l = 0; l < 2; l++) begin
         lane_reuse[2*c+l] = lane_free[2*c+l] && !lane_free[2*c+1-l];
@@ -476,6 +479,26 @@ module hce_disp_win #(
 
   assign slot_disp = pick_iss && ((pick_kind == ISS_WHOLE) || (pick_kind == ISS_PAIR) ||
       ((pick_kind == ISS_LANE) && !pick_lane));
+
+  // The hold ends with the tree's own status: the lane 0 frees of the jobs picked before it
+  // on its core come first (a lane's statuses leave in pick order), and are counted down. A
+  // tree that failed its checks completes without a core and holds none.
+  for (genvar c = 0; c < NumCores; c++) begin : gen_spill_hold
+    logic [OccW:0] hold_wait_q;  // lane 0 frees of the core until the spilling tree's own
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : spill_hold_reg
+      if (!rst_ni) begin
+        hold_wait_q <= '0;
+      end else if (pick_iss && (pick_kind == ISS_WHOLE) && cand[sel_idx].spill &&
+                   (pick_core == CoreW'(unsigned'(c)))) begin
+        hold_wait_q <= (OccW + 1)'(occ_q[c][0]) + (OccW + 1)'(1) - (OccW + 1)'(lane_free_i[c][0]);
+      end else if ((hold_wait_q != '0) && lane_free_i[c][0]) begin
+        hold_wait_q <= hold_wait_q - (OccW + 1)'(1);
+      end
+    end
+
+    assign spill_hold[c] = hold_wait_q != '0;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Slot table entries kept by the window jobs: each job's entry is read from the table once,

@@ -704,6 +704,34 @@ package hce_pkg;
     logic [STK_ADDR_W-1:0] addr;    // RAM word address
   } stk_err_t;
 
+  // Spill and refill of a tree job's node stack: a node of W words goes to the job's spill area
+  // at a byte offset and comes back from it (chain and tree sequencer microarchitecture,
+  // "Window, spill and refill" and "Spill and refill interfaces").
+  localparam int unsigned SPILL_OFF_W = 16;  // byte offset in the spill area (spill_len bits)
+  localparam int unsigned SPILL_LEN_W = 7;  // bytes of one node, 8 x W: 16 to 64
+
+  // One word of a spilled node, word 0 first; every word carries the node's offset and size.
+  typedef struct packed {
+    logic [SPILL_OFF_W-1:0] off;
+    logic [SPILL_LEN_W-1:0] len;   // bytes of the node, 8 x W
+    logic [STK_WORD_W-1:0]  data;  // bytes in memory order from bits 7:0
+    logic                   last;  // the node's last word
+  } spill_beat_t;
+
+  // Refill request: the node at `off` of the spill area, `len` bytes.
+  typedef struct packed {
+    logic [SPILL_OFF_W-1:0] off;
+    logic [SPILL_LEN_W-1:0] len;
+  } rf_req_t;
+
+  // One word of a refilled node, as the read DMA returned it.
+  typedef struct packed {
+    logic [STK_WORD_W-1:0] data;
+    logic                  last;    // the node's last word
+    logic                  poison;  // from a failed read
+    status_e               status;  // why poisoned (ST_RD_*), else ST_OK
+  } rf_beat_t;
+
   // ---------------------------------------------------------------------------------------------
   // CSR periphery (aclk): access rules, configuration locks and the causes behind the error
   // interrupt. CSR periphery specification, sections "Access rules", "Configuration locks"

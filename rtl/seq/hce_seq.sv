@@ -97,7 +97,19 @@ module hce_seq (
     output logic ras_stk_scrub_ready_o,
     input wire logic [hce_pkg::STK_ADDR_W-1:0] ras_stk_scrub_addr_i,
     output logic stk_ras_err_valid_o,  // pulse per corrected or uncorrectable read
-    output hce_pkg::stk_err_t stk_ras_err_o
+    output hce_pkg::stk_err_t stk_ras_err_o,
+    // Node stack spill and refill, to and from the job's spill area
+    output logic spill_valid_o,
+    input wire logic spill_ready_i,
+    output hce_pkg::spill_beat_t spill_o,
+    input wire logic spill_done_valid_i,  // pulse: a spill write's response, in issue order
+    input wire hce_pkg::status_e spill_done_sts_i,
+    output logic rf_req_valid_o,
+    input wire logic rf_req_ready_i,
+    output hce_pkg::rf_req_t rf_req_o,
+    input wire logic rf_dat_valid_i,
+    output logic rf_dat_ready_o,
+    input wire hce_pkg::rf_beat_t rf_dat_i
 );
 
   import hce_pkg::*;
@@ -269,6 +281,9 @@ module hce_seq (
   logic      [               7:0]                                    leaf_fill;
   logic                                                              stk_busy;
   logic                                                              stk_ecc_err;
+  logic                                                              stk_xfer_err;
+  status_e                                                           stk_xfer_sts;
+  logic                                                              stk_quiet;
   logic      [    STK_ADDR_W-1:0]                                    stk_err_addr;
   logic                                                              stk_left_valid;
   logic      [               2:0]                                    stk_left_idx;
@@ -384,6 +399,9 @@ module hce_seq (
         .stk_pop_o      (stk_pop[l]),
         .stk_busy_i     (Lane0 ? stk_busy : 1'b0),
         .stk_ecc_err_i  (Lane0 ? stk_ecc_err : 1'b0),
+        .stk_xfer_err_i (Lane0 ? stk_xfer_err : 1'b0),
+        .stk_xfer_sts_i (stk_xfer_sts),
+        .stk_quiet_i    (Lane0 ? stk_quiet : 1'b1),
         .abort_i        (ctl_abort[l]),
         .idle_o         (ctl_idle[l]),
         .cmd_soon_o     (ctl_soon[l]),
@@ -498,6 +516,21 @@ module hce_seq (
       .left_word_o          (stk_left_word),
       .ecc_err_o            (stk_ecc_err),
       .err_addr_o           (stk_err_addr),
+      .stop_i               (ctl_stop[0]),
+      .spill_valid_o        (spill_valid_o),
+      .spill_ready_i        (spill_ready_i),
+      .spill_o              (spill_o),
+      .spill_done_valid_i   (spill_done_valid_i),
+      .spill_done_sts_i     (spill_done_sts_i),
+      .rf_req_valid_o       (rf_req_valid_o),
+      .rf_req_ready_i       (rf_req_ready_i),
+      .rf_req_o             (rf_req_o),
+      .rf_dat_valid_i       (rf_dat_valid_i),
+      .rf_dat_ready_o       (rf_dat_ready_o),
+      .rf_dat_i             (rf_dat_i),
+      .xfer_err_o           (stk_xfer_err),
+      .xfer_sts_o           (stk_xfer_sts),
+      .quiet_o              (stk_quiet),
       .ras_stk_inj_wr_i     (ras_stk_inj_wr_i),
       .ras_stk_inj_wmask_i  (ras_stk_inj_wmask_i),
       .ras_stk_inj_rd_i     (ras_stk_inj_rd_i),

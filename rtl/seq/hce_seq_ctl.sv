@@ -1,6 +1,5 @@
 // Step control of the chain and tree sequencer: one chain or tree job at a time in one job lane
 // (lane 0: any job; lane 1: a pair's second SHA-256 chain job, or a split tree's leaf pairs).
-//
 // Function: decodes a job's header; takes its stream (SEQ_PRE_MEM prefix block, template, then
 // the first chain value or the leaves) into the image, the value register or the leaf buffer;
 // runs the prefix pass once and keeps its chaining value; finalizes the image. Chain: per step
@@ -9,8 +8,9 @@
 // a leaf pair or a carried last leaf, then per node a pop of the left sibling or a push, each
 // node's height and index patched. Split tree (Lane1): lane 1 hashes the leaf pairs into the
 // node FIFO, lane 0 reduces the FIFO's nodes from height 2 up. The n-byte result goes out with
-// one status. A poisoned beat, a parity error, an uncorrectable stack word or an abort ends the
-// job with no output once no pass is in flight and its stream has been taken to its end.
+// one status. A poisoned beat, a parity error, an uncorrectable stack word, a failed spill or
+// refill of the stack or an abort ends the job with no output once no pass is in flight and
+// its stream has been taken to its end; the status waits for the stack to be quiet.
 // Latency per chain step: the next step's command and midstate go to the core during the
 // compression; the capture cycle patches the next block from the core's state; the block load
 // follows: 4 cycles above the 64 rounds with the core's start (sequencer document, "Cycle
@@ -89,6 +89,9 @@ module hce_seq_ctl #(
     output logic stk_pop_o,
     input wire logic stk_busy_i,
     input wire logic stk_ecc_err_i,
+    input wire logic stk_xfer_err_i,  // a spill write or refill read failed
+    input wire hce_pkg::status_e stk_xfer_sts_i,  // its status
+    input wire logic stk_quiet_i,  // no spill or refill of the job is outstanding
     // Control
     input wire logic abort_i,  // pulse: end the job of lane 0
     output logic idle_o,  // no job
@@ -303,7 +306,9 @@ module hce_seq_ctl #(
   assign out_valid_o = state_q == S_OUT;
   assign out_fire = out_valid_o && out_ready_i;
   // A split tree's status waits for lane 1 to end its part.
-  assign sts_valid_o = (state_q == S_STS) && (!nodes_b || peer_idle_i);
+  // ... and for every spill write's response and refill of the job (the stack's counts are per
+  // job, and the completion record follows every write of the job).
+  assign sts_valid_o = (state_q == S_STS) && (!nodes_b || peer_idle_i) && stk_quiet_i;
   assign sts_fire = sts_valid_o && sts_ready_i;
   assign idle_o = state_q == S_IDLE;
   assign whole_o = (job_q.tree && !job_q.split) || (job_q.fn != SFN_SHA256);
@@ -344,7 +349,7 @@ module hce_seq_ctl #(
                       (leaf_fill_i >= (leaf_pair ? {job_q.n_bytes[6:0], 1'b0} : job_q.n_bytes));
   assign level_count = LEAF_W'(((LEAF_W + 1)'(job_q.leaf_count) +
                                 ((LEAF_W + 1)'(1) << z_q) - 1'b1) >> z_q);
-  assign safe_stop = err_q || stk_ecc_err_i || (nodes_b && part_err_i);
+  assign safe_stop = err_q || stk_ecc_err_i || stk_xfer_err_i || (nodes_b && part_err_i);
 
   // ---------------------------------------------------------------------------------------------
   // Next state
@@ -456,7 +461,7 @@ module hce_seq_ctl #(
         end
         S_POP: begin
           if (!stk_busy_i) begin
-            state_d = stk_ecc_err_i ? S_DRAIN : S_PATCH;
+            state_d = (stk_ecc_err_i || stk_xfer_err_i) ? S_DRAIN : S_PATCH;
           end
         end
         S_PUSH: begin
@@ -530,6 +535,9 @@ module hce_seq_ctl #(
         err_q <= 1'b1;
       end else if (stk_ecc_err_i) begin
         sts_q <= ST_ECC_STACK;
+        err_q <= 1'b1;
+      end else if (stk_xfer_err_i) begin
+        sts_q <= stk_xfer_sts_i;
         err_q <= 1'b1;
       end else if (nodes_b && part_err_i) begin
         sts_q <= ST_STATE_PARITY;

@@ -725,7 +725,17 @@ module hce_top #(
     end
   end
 
-  logic [NumCores-1:0][MAX_QUEUES-1:0] br_qabort;  // queue aborts, per core
+  logic        [NumCores-1:0][MAX_QUEUES-1:0] br_qabort;  // queue aborts, per core
+
+  // Node stack spill words and their responses between the cores' spill paths and the retire
+  // paths (hce_disp_spill, hce_disp_retire).
+  logic        [NumCores-1:0]                 sp_valid;
+  logic        [NumCores-1:0]                 sp_ready;
+  logic        [NumCores-1:0][    ADDR_W-1:0] sp_addr;
+  spill_beat_t [NumCores-1:0]                 sp_beat;
+  logic        [NumCores-1:0]                 sp_done_valid;
+  logic        [NumCores-1:0]                 sp_done_ready;
+  status_e     [NumCores-1:0]                 sp_done_sts;
 
   hce_disp #(
       .NumCores           (NumCores),
@@ -770,6 +780,13 @@ module hce_top #(
       .wr_done_valid_i   (wr_done_valid[NumSources-1:1]),
       .wr_done_ready_o   (wr_done_ready[NumSources-1:1]),
       .wr_done_i         (wr_done[NumSources-1:1]),
+      .spill_valid_i     (sp_valid),
+      .spill_ready_o     (sp_ready),
+      .spill_addr_i      (sp_addr),
+      .spill_i           (sp_beat),
+      .spill_done_valid_o(sp_done_valid),
+      .spill_done_ready_i(sp_done_ready),
+      .spill_done_sts_o  (sp_done_sts),
       .cpl_valid_o       (cpl_valid),
       .cpl_ready_i       (cpl_ready),
       .cpl_id_o          (cpl_id),
@@ -896,14 +913,77 @@ module hce_top #(
     lane_par_err_t       e_par_err;
     logic                e_parity_err;  // any failing check (covered by e_par_err)
 
+    // Node stack spill and refill of the core's tree job (eclk side, engine ports)
+    logic                e_spill_valid;
+    logic                e_spill_ready;
+    spill_beat_t         e_spill;
+    logic                e_spill_done_valid;
+    status_e             e_spill_done_sts;
+    logic                e_rf_req_valid;
+    logic                e_rf_req_ready;
+    rf_req_t             e_rf_req;
+    logic                e_rf_dat_valid;
+    logic                e_rf_dat_ready;
+    rf_beat_t            e_rf_dat;
+    // Refill reads on the lane 1 client (aclk)
+    logic                rf_cmd_valid;
+    rd_cmd_t             rf_cmd;
+    logic                rf_mode;  // the lane 1 client's stream is the refills'
+    logic                rf_rd_ready;
+    logic                br_dat1_ready;  // the bridge's lane 1 input
+
     // Read commands of both lanes come from the dispatcher: lane 0 for whole-core jobs and the
-    // lower lane of a pair, lane 1 for the upper lane.
+    // lower lane of a pair, lane 1 for the upper lane. A tree job that may spill holds its core
+    // (the dispatcher issues no other job to it until it ends), and its refill reads take the
+    // lane 1 client meanwhile: its commands, and its stream while a refill read is outstanding.
     assign rd_cmd_valid[Lane0Client] = disp_rd_valid[c][0];
     assign disp_rd_ready[c][0]       = rd_cmd_ready[Lane0Client];
     assign rd_cmd[Lane0Client]       = disp_rd_cmd[0];
-    assign rd_cmd_valid[Lane1Client] = disp_rd_valid[c][1];
-    assign disp_rd_ready[c][1]       = rd_cmd_ready[Lane1Client];
-    assign rd_cmd[Lane1Client]       = disp_rd_cmd[1];
+    assign rd_cmd_valid[Lane1Client] = rf_cmd_valid || disp_rd_valid[c][1];
+    assign disp_rd_ready[c][1]       = rd_cmd_ready[Lane1Client] && !rf_cmd_valid;
+    assign rd_cmd[Lane1Client]       = rf_cmd_valid ? rf_cmd : disp_rd_cmd[1];
+    assign rd_out_ready[Lane1Client] = rf_mode ? rf_rd_ready : br_dat1_ready;
+
+    hce_disp_spill #(
+        .DataWidth(DataWidth),
+        .CoreIndex(c)
+    ) u_spill (
+        .aclk_i              (aclk_i),
+        .arst_ni             (a_rst_n),
+        .a_job_fire_i        (br_job_valid[c] && br_job_ready[c]),
+        .a_job_i             (br_job),
+        .a_spill_valid_o     (sp_valid[c]),
+        .a_spill_ready_i     (sp_ready[c]),
+        .a_spill_addr_o      (sp_addr[c]),
+        .a_spill_o           (sp_beat[c]),
+        .a_spill_done_valid_i(sp_done_valid[c]),
+        .a_spill_done_ready_o(sp_done_ready[c]),
+        .a_spill_done_sts_i  (sp_done_sts[c]),
+        .a_rd_cmd_valid_o    (rf_cmd_valid),
+        .a_rd_cmd_ready_i    (rd_cmd_ready[Lane1Client]),
+        .a_rd_cmd_o          (rf_cmd),
+        .a_rd_mode_o         (rf_mode),
+        .a_rd_valid_i        (rd_out_valid[Lane1Client] && rf_mode),
+        .a_rd_ready_o        (rf_rd_ready),
+        .a_rd_data_i         (rd_out_data[Lane1Client]),
+        .a_rd_keep_i         (rd_out_keep[Lane1Client]),
+        .a_rd_last_i         (rd_out_last[Lane1Client]),
+        .a_rd_poison_i       (rd_out_poison[Lane1Client]),
+        .a_rd_status_i       (rd_out_status[Lane1Client]),
+        .eclk_i              (eclk_i),
+        .erst_ni             (eng_rst_n),
+        .e_spill_valid_i     (e_spill_valid),
+        .e_spill_ready_o     (e_spill_ready),
+        .e_spill_i           (e_spill),
+        .e_spill_done_valid_o(e_spill_done_valid),
+        .e_spill_done_sts_o  (e_spill_done_sts),
+        .e_rf_req_valid_i    (e_rf_req_valid),
+        .e_rf_req_ready_o    (e_rf_req_ready),
+        .e_rf_req_i          (e_rf_req),
+        .e_rf_dat_valid_o    (e_rf_dat_valid),
+        .e_rf_dat_ready_i    (e_rf_dat_ready),
+        .e_rf_dat_o          (e_rf_dat)
+    );
 
     logic [MAX_QUEUES-1:0] e_qabort;  // queue aborts to the engine
 
@@ -919,8 +999,8 @@ module hce_top #(
         .a_job_valid_i   (br_job_valid[c]),
         .a_job_ready_o   (br_job_ready[c]),
         .a_job_i         (br_job),
-        .a_dat_valid_i   ({rd_out_valid[Lane1Client], rd_out_valid[Lane0Client]}),
-        .a_dat_ready_o   ({rd_out_ready[Lane1Client], rd_out_ready[Lane0Client]}),
+        .a_dat_valid_i   ({rd_out_valid[Lane1Client] && !rf_mode, rd_out_valid[Lane0Client]}),
+        .a_dat_ready_o   ({br_dat1_ready, rd_out_ready[Lane0Client]}),
         .a_dat_data_i    ({rd_out_data[Lane1Client], rd_out_data[Lane0Client]}),
         .a_dat_keep_i    ({rd_out_keep[Lane1Client], rd_out_keep[Lane0Client]}),
         .a_dat_last_i    ({rd_out_last[Lane1Client], rd_out_last[Lane0Client]}),
@@ -1015,6 +1095,18 @@ module hce_top #(
         .ras_stk_scrub_addr_i (e_stk_scrub_addr[c]),
         .stk_ras_err_valid_o  (e_stk_err_valid[c]),
         .stk_ras_err_o        (e_stk_err[c]),
+        // Node stack spill and refill
+        .spill_valid_o        (e_spill_valid),
+        .spill_ready_i        (e_spill_ready),
+        .spill_o              (e_spill),
+        .spill_done_valid_i   (e_spill_done_valid),
+        .spill_done_sts_i     (e_spill_done_sts),
+        .rf_req_valid_o       (e_rf_req_valid),
+        .rf_req_ready_i       (e_rf_req_ready),
+        .rf_req_o             (e_rf_req),
+        .rf_dat_valid_i       (e_rf_dat_valid),
+        .rf_dat_ready_o       (e_rf_dat_ready),
+        .rf_dat_i             (e_rf_dat),
         .ctx_req_valid_o      (ctx_req_valid[c]),
         .ctx_req_ready_i      (ctx_req_ready[c]),
         .ctx_req_o            (ctx_req[c]),
