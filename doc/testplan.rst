@@ -379,8 +379,8 @@ ctx_perf (DC only)       ``top_ctx_update_cycles`` with and without affinity (pr
 
 Status: every case passes in ``make test`` but these expected failures
 (``dv/top/known_failures.py``): ``chain`` ``HceChainAbortTest`` and ``tree``
-``HceTreeAbortTest`` at Secure-boot (``seq-abort-headers``), ``tree`` ``HceTreeErrorsTest`` and
-``HceTreeSpillTest`` (``tree-spill``), both ``xmss`` cases and ``ctx`` ``HceCtxPrefixTest``
+``HceTreeAbortTest`` at Secure-boot (``seq-abort-headers``), ``tree`` ``HceTreeSpillTest``
+(``tree-spill``), both ``xmss`` cases and ``ctx`` ``HceCtxPrefixTest``
 (``seq-xmss-prectx``). The entries for Datacenter-RoT alone (``tree`` ``HceTreeAbortTest``
 and ``HceChainLmsTest``, ``tree-spill``; ``ctx`` ``HceCtxResetTest``, ``ctx-reset-budget``)
 apply to

@@ -26,7 +26,6 @@ KNOWN_FAILURES = {
     # Chain and tree sequencer
     ("chain", "HceChainAbortTest", SB, None): "seq-abort-headers",
     ("tree", "HceTreeAbortTest", SB, None): "seq-abort-headers",
-    ("tree", "HceTreeErrorsTest", None, None): "tree-spill",
     ("tree", "HceTreeSpillTest", None, None): "tree-spill",
     ("tree", "HceTreeAbortTest", DC, None): "tree-spill",
     ("tree", "HceChainLmsTest", DC, None): "tree-spill",
@@ -51,6 +50,7 @@ KNOWN_FAILURES = {
 # Tagged known-issues lines that describe no failing test case (a limit without a test, a
 # feature or figure that no case checks): tag -> why no case names it.
 NOT_TEST_FAILURES = {
+    "tree-spill-ereset": "no case resets the engine domain alone while a tree job spills",
 }
 
 

@@ -117,9 +117,13 @@ class HceSeqTestBase(HcePairTestBase):
             self.spill_writes.setdefault(base, set()).update(range(addr, addr + length))
 
     def _on_read(self, addr, length, cycle):
-        base = self._area_of(addr)
-        if base is not None:
-            self.spill_reads.setdefault(base, []).append((addr, length))
+        # A read burst starts at the beat that holds its first byte (read DMA, "Command split"),
+        # which may lie below an area that starts inside a beat: the bytes of the burst inside
+        # an area are that area's reads.
+        for base, (area_len, _, _) in self.spill_areas.items():
+            lo, hi = max(addr, base), min(addr + length, base + area_len)
+            if lo < hi:
+                self.spill_reads.setdefault(base, []).append((lo, hi - lo))
 
     def check_spill(self, exp):
         """The spill writes and refill reads of a tree job that ended ST_OK match the model's

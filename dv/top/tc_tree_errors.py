@@ -18,6 +18,12 @@ from tc_chain_errors import HceChainErrorsTest
 class HceTreeErrorsTest(HceChainErrorsTest):
     """Bus errors on template, leaf, spill, refill and output traffic of trees."""
 
+    # Four trees of 1,024 leaves reach their first spill only a few nodes before their end
+    # (the stack is 9 deep at most and holds 8), so each runs about 1,020 SHAKE256 nodes: at
+    # the specification's SHAKE256 limit of 28 eclk cycles per rate block that is about 36,000
+    # aclk cycles a tree on one core, more than the chain cases' budget.
+    max_cycles = 320_000
+
     def error_cases(self):
         env = self.env
         cfg = env.cfg

@@ -156,10 +156,10 @@ QUICK = {
 # wall-clock limit (hce_sim.SIM_TIMEOUT, 600 s). Rates measured per case, in aclk cycles per
 # CPU second, with the machine loaded four to seven times over: Datacenter-RoT 393 to 534
 # (median 447), Secure-boot 933 to 2,449 (median 1,607); the budgets take 400 s and 336 s at
-# the medians, 458 s and 579 s at the lowest rates. The largest Secure-boot group needs about
-# 470,000 cycles (grp_tree with its spill case's 200,000-cycle hang); the measured
-# Datacenter-RoT groups of `make test` need at most about 35,000, and the two tree performance
-# cases have not been seen to finish within it. HCE_SIM_CYCLES overrides it.
+# the medians, 458 s and 579 s at the lowest rates. The largest Secure-boot group needed about
+# 470,000 cycles (grp_tree before its spill cases ran their trees; it has its own budget below);
+# the measured Datacenter-RoT groups of `make test` need at most about 35,000, and the two tree
+# performance cases have not been seen to finish within it. HCE_SIM_CYCLES overrides it.
 SIM_CYCLES = {DC: 180_000, SB: 540_000}
 # Groups whose simulation needs more: group -> {configuration: budget}. The 4,096-leaf SHA-256
 # tree of the tree performance cases takes 204,750 aclk cycles at the limit of 40 eclk cycles
@@ -168,6 +168,10 @@ SIM_CYCLES = {DC: 180_000, SB: 540_000}
 SIM_CYCLES_GROUP = {
     "seq_perf": {DC: 230_000},
     "tree_perf": {DC: 230_000},
+    # The spill and refill cases run their trees of 1,024 leaves to the end on Secure-boot's one
+    # core (HceTreeErrorsTest about 210,000 aclk cycles, the spill case's wait 200,000 more), so
+    # the group's other cases need about 160,000 after them: 600,000 in all, measured on seed 1.
+    "tree": {SB: 800_000},
 }
 
 SUITE = os.environ.get("HCE_SUITE", "test").strip() or "test"

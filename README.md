@@ -52,8 +52,10 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   midstate loaded into the core in one cycle at every step, each padded block loaded into the
   core's block buffer in one cycle, a SECDED node stack with the RAS unit's injection,
   scrubbing and error reports (a double-bit error ends that tree job with ST_ECC_STACK and the
-  failing word in the record's detail); the dispatcher checks every chain and tree field
-  before any read.
+  failing word in the record's detail), which spills the nodes past its 64 words to the job's
+  spill area through the write DMA and refills them through the core's lane 1 read client (a
+  failed spill write or refill read ends the job with its status); the dispatcher checks every
+  chain and tree field before any read.
 - Context store and multi-part sessions (doc/ctx.rst): 64 (Datacenter-RoT) or 4 (Secure-boot)
   slots of SECDED SRAM (ASAP7 macros), OP_INIT, OP_UPDATE, OP_FINAL and OP_CLEAR for every
   mode: SHA-2, SHA-3, SHAKE, cSHAKE and the keyed sessions HMAC-SHA2, KMAC and KMACXOF (the
@@ -227,9 +229,9 @@ measured again on this revision.
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s (measured on an earlier revision) | none | `make lint-verilator` (run with `--stats`) |
 | SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr, hce_fifo_async), each at two or three parameter sets (doc/testplan.rst, "Formal proofs") | 18 of 19 proved, none failed, hce_fifo_async at Depth 8 undecided at the 300 s limit, so the target fails (measured on an earlier revision) | every set proved (not met) | `make formal` |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack; hold; cells, area | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8; hold +78.9 ps; 78,100 cells, 9,877 um2 | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
-| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +883.7 ps (lane 0's `z_q` to `ras_stk_scrub_ready_o`), +926.2 ps from `core_sqz_valid_i` into the template image; hold +85.0 ps; 6,407 flops (per module in `build/syn_seq/modules.txt`), 151,922 cells, 16,948 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
+| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +949.2 ps (`core_sqz_lanes_i` into the template image); hold +85.1 ps; 6,545 flops (6,492 per module in `build/syn_seq/modules.txt`), 155,421 cells, 17,295 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
-| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +382.6 / +670.2 ps, 49,594 cells, 6,615 um2; Datacenter-RoT +368.4 / +597.0 ps, 84,496 cells, 11,505 um2; hold +78.2 ps in both; worst with port delays: the job port through the descriptor check into the input slice; register to register: Secure-boot the per-queue job count into the window's candidates, Datacenter-RoT a window candidate into the per-queue job count | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
+| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +373.1 / +656.0 ps, 49,796 cells, 6,629 um2; Datacenter-RoT +357.1 / +551.9 ps, 86,659 cells, 11,628 um2; hold +78.6 and +79.9 ps; worst with port delays: the job port through the descriptor check into the input slice; register to register: Secure-boot the per-queue job count into the window's candidates, Datacenter-RoT a window candidate into the per-queue job count | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +399.4 ps (+894.1), hold +48.4 ps, 4,119 flops, 24,864 cells, 3,796 um2 with 4 macros; Datacenter-RoT +277.5 ps (+598.4), hold +48.4 ps, 7,006 flops, 54,514 cells, 8,414 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Read DMA alone, as above | Secure-boot +481.7 ps (+837.2), hold +48.4 ps, 4,299 flops, 25,526 cells, 3,948 um2 with 2 macros; Datacenter-RoT +348.2 ps (+523.0), hold +55.3 ps, 15,018 flops, 88,617 cells, 13,711 um2 with 6 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, as above | Secure-boot +867.7 ps (+867.7), hold +48.4 ps, 4,929 flops, 28,136 cells, 4,137 um2 with 2 macros; Datacenter-RoT +726.1 ps (+726.1), hold +48.4 ps, 15,794 flops, 92,659 cells, 15,893 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
@@ -248,11 +250,18 @@ listed, hit or not hit, in `build/cover_report.txt` after `make test`.
 One line and a reason each. Work lands with these; a release has none of them.
 
 Chain and tree sequencer (doc/seq.rst):
-- `tree-spill`: Node stack spill and refill are not built: a tree whose stack does not fit the
-  core's 64 stack words ends `ST_BAD_OPCODE` (`grp_tree`: `HceTreeErrorsTest`'s 4,096-leaf SHAKE256
-  trees) or gets no record (`HceTreeSpillTest`'s SHA-256 tree, whose wait at Datacenter-RoT uses the
-  rest of the group's budget, so that `HceTreeAbortTest` and `HceChainLmsTest` after it end by the
-  watchdog).
+- `tree-spill`: `HceTreeSpillTest` (`grp_tree`) fails on its SHA-256 tree of 4,096 leaves of 32
+  bytes: it expects the spill transfers of the two-part schedule, but the split schedule as built
+  keeps lane 0's nodes in all 64 stack words and never spills (doc/seq.rst, "Built in this
+  release"); that tree also needs about 413,000 aclk cycles at Secure-boot, more than the case's
+  200,000 without a record, so its SHA-512 and SHAKE256 trees (which, run alone, spill and refill
+  as the model says) are not reached. At Datacenter-RoT the group's 180,000 aclk cycles are spent
+  before it (`HceTreeRandomTest`, `HceTreeBadTest` and `HceTreeErrorsTest` take about 176,000),
+  so `HceTreeAbortTest` (whose spilling SHA-512 tree alone needs more) and `HceChainLmsTest`
+  after it end by the watchdog.
+- `tree-spill-ereset`: A reset of the engine domain alone while a tree job spills or refills is
+  not handled by the spill paths (`hce_disp_spill`): a spill word, spill response or refill word
+  in a crossing at that moment can reach the next tree job or hold the core's write source.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end `ST_BAD_OPCODE`
   (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
 - `seq-abort`: `HceSeqAbortTest` (`grp_seq`) is slow, not hung: it passes at Secure-boot, and at
@@ -275,7 +284,7 @@ Chain and tree sequencer (doc/seq.rst):
   command while lane 0 has a pass in flight (doc/seq.rst, "Built in this release"): a lane-1 step
   waited 337 eclk cycles in `HceTreeEccTest` (Datacenter-RoT, earlier revision); no specified limit
   covers it and no test measures it.
-- The sequencer has 6,407 flops (`make synth-seq`), 1.4 times the core's 4,510 (`make synth-core`,
+- The sequencer has 6,492 flops (`make synth-seq`), 1.4 times the core's 4,510 (`make synth-core`,
   earlier revision), against the aim of at most half (doc/seq.rst, "Storage and area"): the template
   image (2,048 flops), the leaf buffer (1,096), the node FIFO (1,042) and the value and midstate
   registers (1,536) are read whole in one cycle by the loads and the patch, and SECDED RAM in their
