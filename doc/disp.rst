@@ -474,7 +474,10 @@ Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, 
 with port delays / register to register +373.1 / +656.0 ps at Secure-boot (49,796 cells,
 6,629 um2) and +357.1 / +551.9 ps at Datacenter-RoT (86,659 cells, 11,628 um2); hold +78.6 and
 +79.9 ps; with the retire paths' spill writes and the window's spill hold (before them: +382.6
-/ +670.2 ps, 49,594 cells, 6,615 um2; +368.4 / +597.0 ps, 84,496 cells, 11,505 um2).
+/ +670.2 ps, 49,594 cells, 6,615 um2; +368.4 / +597.0 ps, 84,496 cells, 11,505 um2). The
+spill paths (``hce_disp_spill``, instantiated in ``hce_top``) are not in that synthesis: 1,474
+flops per core in Yosys's generic cells (the two register slices 510, the four crossings about
+890), not timed alone; the flat synthesis of ``hce_top`` was not run on them.
 The worst path with port delays runs from the job port through the descriptor check into the
 input register. The check follows the queue manager's SECDED decode in the same aclk cycle,
 for which ``make synth-disp`` stands a 400 ps input delay; the joined path was timed only by
