@@ -801,6 +801,21 @@ passes to the sequencer (the first beat of a tree job offered before the change)
 issue, not fixed (its other tests were stopped unfinished). Not run: groups ``chain``, ``xmss``,
 ``chain_perf`` and ``tree_perf``, and every Secure-boot group.
 
+Runs on the spill and refill (this revision; seed 1 unless named): the node stack's unit test
+(``dv/seq``, seeds 1 to 3) passed; ``make lint`` (Verilator and slang, both configurations, the
+format check) and ``make elab`` (both configurations) passed; the engine testbench
+(``dv/engine/test_engine.py``, 36 tests) passed. Secure-boot: groups ``tree``, ``seq`` and
+``chain`` passed but for their expected failures (12 passed, 3 expected failures:
+``HceTreeSpillTest``, ``HceTreeAbortTest``, ``HceChainAbortTest``), ``tree`` also on seed 2;
+``HceTreeErrorsTest`` gave every spill and refill error's status (11 records, 209,815 aclk
+cycles); groups ``basic``, ``errors``, ``pairing``, ``memory`` and ``rdma_status`` passed.
+Datacenter-RoT (``make test-full``'s runs): group ``tree`` passed but for its expected failures
+(``HceTreeErrorsTest`` 23 records in 69,839 aclk cycles), and groups ``basic``, ``errors`` and
+``pairing`` passed. ``HceTreeSpillTest``'s SHA-512 and SHAKE256 trees of 1,024 leaves of 64
+bytes, run alone at Secure-boot (the case without its SHA-256 tree, with larger budgets; not a
+case of the suite), completed as the model says, their spill writes the model's bytes and
+their refill reads covering them. Not run: the other groups, seed 3, the flat synthesis.
+
 Runs on the pass pairing's block order (this revision: a lane's second block of a dual-lane
 pass waits for the other lane's first, "Built in this release"), seed 1 unless named:
 Datacenter-RoT: groups ``chain`` (with ``HceChainLaneJoinTest``: two-block chain jobs
