@@ -45,7 +45,9 @@ Commands, one port per client (``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``)
   length (0 allowed), ``last``, which ends the client's job, and the job the bytes are for
   (``job_valid``, ``job``: queue and ``sq_index``; for the descriptor fetch, the first
   descriptor of the command), which names the job in the RAS events. The port index is the
-  client (0 descriptor fetch, 1 + 2c + l core c lane l); the ``client`` field is not used. A client
+  client (0 descriptor fetch, 1 + 2c + l core c lane l; core c's lane 1 client also carries the
+  node stack refills of a tree job that holds the core, :doc:`seq`, "Spill and refill
+  interfaces"); the ``client`` field is not used. A client
   may give several commands per job; their bytes are packed into one stream without gaps.
   A 0-byte command with ``last = 0`` is dropped; with ``last = 1`` it ends the job.
 
