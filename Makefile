@@ -16,6 +16,9 @@
 #                cell and parameter set; fails on any proof that fails or is not decided
 #   make mutants  the planted one-line RTL faults of dv/mutants/mutants.tsv, each on a copy in
 #                build/mutants/<id>/ against its test; fails unless each is killed or waived
+#   make netlist-sim  the Secure-boot netlist of make synth in Icarus (cocotb): control outputs
+#                known after reset from X, one 64-byte SHA-256 job (dv/netlist); NETLIST=<path>
+#                names another netlist
 
 SHELL    := /bin/bash
 ROOT     := $(abspath .)
@@ -28,7 +31,7 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab formal mutants synth synth-core synth-ctx synth-seq synth-disp synth-bus \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab formal mutants synth netlist-sim synth-core synth-ctx synth-seq synth-disp synth-bus \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -113,6 +116,13 @@ SYN_CONFIGS := datacenter_rot secure_boot
 
 synth:
 	@for cfg in $(SYN_CONFIGS); do bash syn/top/run.sh $$cfg || exit 1; done
+
+# The Secure-boot netlist that `make synth` writes, simulated gate by gate in Icarus; the target
+# fails when the netlist is missing (make synth first).
+NETLIST ?= $(BUILD)/syn_top/secure_boot/results/asap7/hce_top_secure_boot/base/1_2_yosys.v
+
+netlist-sim: venv
+	@$(PY) dv/netlist/run_netlist.py $(NETLIST)
 
 synth-core:
 	bash syn/core/run.sh
