@@ -936,6 +936,51 @@ Checks not run in Verilator
 
 Verilator is two-state: an X or Z never reaches a checker, so ``$isunknown`` can never fail in
 it. The checkers therefore carry no X or Z property. The sign-off check that the block leaves
-reset with every control output known (valid, ready, interrupt and idle outputs) is done on the
-synthesized netlist, started from X in Icarus (four-state): that simulation is not built yet
-(README, "Known issues"), so no X check runs today.
+reset with every control output known is done on the synthesized netlist, started from X in
+Icarus (four-state): "Synthesized netlist" below.
+
+Synthesized netlist (``dv/netlist``, ``make netlist-sim``)
+----------------------------------------------------------
+
+``make netlist-sim`` simulates the Secure-boot netlist that ``make synth`` writes (the flow's
+``1_2_yosys.v`` in ``build/syn_top/secure_boot/``; ``NETLIST=<path>`` names another) in Icarus
+13, gate by gate, with the ASAP7 standard-cell models of the flow's platform (the RVT files and
+``empty.v``) and the behavioural RAM macro models of ``dv/macros`` for the macro instances. The
+cells have no delays (the models' timing checks do not run in Icarus): it checks function and X
+behaviour, not timing. cocotb drives it with the top-level environment of ``dv/top`` (the
+memory model on cocotbext-axi, AxiLiteMaster, the software driver, both scoreboards, the cycle
+watchdog); the bound checkers are not in the netlist, and Icarus does not take ``bind``. It is
+not part of CI and runs after ``make synth``. A missing netlist or cell model, a failed build,
+a test that fails or a test that does not run fails the target. Each test runs in a
+simulation of its own:
+
+=========================  ======================================================================
+Test (class)               What it runs and checks
+=========================  ======================================================================
+HceNetlistResetTest        Every flop, RAM macro word and net X at time 0; both reset ports low
+                           for 16 aclk cycles with both clocks running, erst_ni released, arst_ni
+                           3 aclk cycles later; then 400 aclk cycles idle. From the release on,
+                           at every aclk falling edge: the control outputs (AXI4 awvalid,
+                           wvalid, bready, arvalid, rready; AXI4-Lite awready, wready, bvalid,
+                           arready, rvalid; ``key_ready_o``, ``key_done_o``, ``irq_cq_o``,
+                           ``irq_err_o``) are 0 or 1, and the fields a valid qualifies are known
+                           while it is high (every AW and AR field; wstrb, wlast and the strobed
+                           bytes of wdata; bresp; rdata and rresp; ``key_done_code_o`` and
+                           ``key_done_slot_o``). A data output may be X while its valid is low.
+HceNetlistSha256Test       Every flop without a reset first given a random 0 or 1 (seeded from
+                           ``HCE_SEED``; RAM macro words stay X), then the reset above and one
+                           64-byte SHA-256 job on queue 0 with FLAG_IRQ: CSR set-up, ring and
+                           descriptor in memory, doorbell, digest checked against hashlib, record
+                           against the queue model, the queue interrupt and IRQ_STATUS; the
+                           control-output check above runs through it
+=========================  ======================================================================
+
+The random values stand for the value a powered-up flop holds, as ``--x-initial unique`` does in
+the Verilator simulations. From the all-X start the job cannot run: the read DMA splitter's
+progress register ``addr_q`` (no reset, a datapath register) is X until its first load, and the
+netlist computes that load through cells that read ``addr_q`` on several paths (the page
+incrementer merged with the hold multiplexer), which cancel for a 0 or 1 but give X for an X, so
+the job's second read burst leaves with X in ``m_axi_araddr_o`` while ``m_axi_arvalid_o`` is
+high (README, "Known issues"); a probe that ran the job test without the random values saw the
+check report that X, and the memory model end the test at the handshake. Status: both pass on the netlist of this revision (seed 1; the
+README's measured results give the times).

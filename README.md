@@ -166,12 +166,16 @@ make synth    # OpenROAD flow synthesis of the whole block, both configurations,
               # sequencer, the dispatcher and the bus-side units alone
 make mutants  # the 30 deliberate one-line RTL faults of dv/mutants/mutants.tsv, each planted in
               # a copy under build/mutants/ and run against its test (not part of CI)
+make netlist-sim  # after make synth: the Secure-boot netlist in Icarus with cocotb (dv/netlist):
+              # control outputs known after reset from X, one 64-byte SHA-256 job (not part of
+              # CI; NETLIST=<path> names another netlist)
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
 where it is installed (the builds use it when it is on PATH and compile without it otherwise;
 `HCE_CCACHE=0` turns it off; .ci/run installs it with apt-get when missing); the OpenROAD
-flow scripts with the ASAP7 platform (`$FLOW_HOME`) for `make synth`. The pinned Python packages
+flow scripts with the ASAP7 platform (`$FLOW_HOME`) for `make synth`, and Icarus Verilog 13 with
+the platform's cell models for `make netlist-sim`. The pinned Python packages
 are in dv/requirements.txt. `make test` runs all tests in parallel, one pytest-xdist worker per
 core (`HCE_JOBS`), with `HCE_BUILD_DIR` (default `build/`) holding one build folder per DUT and
 configuration, shared by its simulations, and ccache's folder in `$TMPDIR/hce-ccache`
@@ -235,6 +239,7 @@ measured again on this revision.
 | Write DMA alone, as above | Secure-boot +867.7 ps (+867.7), hold +48.4 ps, 4,929 flops, 28,136 cells, 4,137 um2 with 2 macros; Datacenter-RoT +726.1 ps (+726.1), hold +48.4 ps, 15,794 flops, 92,659 cells, 15,893 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Completion writer alone, as above | Secure-boot +1,032.5 ps (+1,364.7), hold +97.4 ps, 1,553 flops, 8,785 cells, 1,196 um2; Datacenter-RoT +1,068.2 ps (+1,472.3), hold +90.9 ps, 451 flops, 2,588 cells, 363 um2 | 0 or more | `make synth-bus` |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk -7.8 ps (TNS -10 ps: the queue manager's SECDED decode through the dispatcher's descriptor check into its input slice), not met / eclk +446 ps; hold +28 / +47 ps; crossings +1,541 / +471 / +1,374 ps; 490,329 cells, 65,342 um2 (budget 40,000 um2, not met), 12 RAM macros; about 35 minutes | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
+| Secure-boot synthesized netlist (490,329 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (365 aclk cycles); 9 min 42 s in all (compile 41 s, 5.3 GB; 287 s and 255 s per simulation, 6 aclk cycles per CPU second) | none | `make netlist-sim` (netlist of this revision's `make synth`) |
 | Whole block, Datacenter-RoT, flat synthesis, as above, of the revision before the framer's four-chunk word count (the rest as this revision) | aclk -136 ps (TNS -175,658 ps: the dispatcher window's candidate registers through the pick into them) / eclk -898 ps (TNS -44,327 ps: the framer's earlier two-half word count, replaced since), not met; hold +28 / +47 ps; crossings +1,631 / +408 / +1,374 ps; 1,596,777 cells, 219,453 um2, 48 RAM macros; about 1 h 20 min | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
@@ -450,9 +455,15 @@ Timing, area and flow:
   (the checker's `a_no_landing_on_read` watches for a landing into it); no Secure-boot latency
   figure is measured.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
-- `make pnr`, the synthesized-netlist simulation and the coverage target do not exist.
-- No X or Z check runs: Verilator is two-state, and the control-output X check belongs to the Icarus
-  simulation of the synthesized netlist, which is not built.
+- `make pnr` and the coverage target do not exist.
+- `netlist-x-start`: From the all-X start the Secure-boot netlist cannot run a job: the read DMA
+  splitter's `addr_q` (hce_rdma_split, a datapath register without reset) is loaded through cells
+  that also read it on paths that cancel only for a 0 or 1, so the job's second read burst leaves
+  with X in `m_axi_araddr_o` bits 16, 22, 24, 27 and 62 while `m_axi_arvalid_o` is high (seed 1);
+  `make netlist-sim` gives the flops without reset random values before its job test. A reset on
+  `addr_q` would remove it; other registers without reset have not been searched for the same.
+- `make netlist-sim` runs the Secure-boot netlist only, on zero-delay cell models (function and X
+  behaviour, not timing), one job, and about 6 aclk cycles per CPU second.
 - `make mutants` fails (earlier revision): 24 of 30 killed, 2 waived (c05, c10; not proved by eqy),
   4 survived: c02 and d02 (the asynchronous FIFO's clear request and the pulse synchronizer's
   acknowledge after a reset, within what their contracts allow), c07 (the dispatcher's early error
