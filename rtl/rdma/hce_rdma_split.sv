@@ -286,8 +286,11 @@ module hce_rdma_split #(
     end
   end
 
-  // Datapath: loaded with every burst taken by the request slice that leaves the command
-  // unfinished; the page number once more in the cycle after a burst that ended a page.
+  // Loaded with every burst taken by the request slice that leaves the command unfinished; the
+  // page number once more in the cycle after a burst that ended a page. Reset although only
+  // read while started_q is set: the address mux is mapped to cells that read addr_q on paths
+  // that cancel only for a known value, so an unknown addr_q reaches ARADDR in a gate-level
+  // simulation from an unknown start.
   logic [ADDR_W-1:PageW] page_next;  // addr_q's page number plus one
 
   // A wide "+ 1" maps to a ripple chain in the flat design; the prefix incrementer keeps even
@@ -303,8 +306,11 @@ module hce_rdma_split #(
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  always_ff @(posedge clk_i) begin : progress_reg
-    if (started_d) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin : progress_reg
+    if (!rst_ni) begin
+      addr_q <= '0;
+      rem_q  <= '0;
+    end else if (started_d) begin
       addr_q <= addr_d;
       rem_q  <= rem_d;
     end else if (page_inc_q) begin

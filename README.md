@@ -473,12 +473,13 @@ Timing, area and flow:
   figure is measured.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr` and the coverage target do not exist.
-- `netlist-x-start`: From the all-X start the Secure-boot netlist cannot run a job: the read DMA
-  splitter's `addr_q` (hce_rdma_split, a datapath register without reset) is loaded through cells
-  that also read it on paths that cancel only for a 0 or 1, so the job's second read burst leaves
-  with X in `m_axi_araddr_o` bits 16, 22, 24, 27 and 62 while `m_axi_arvalid_o` is high (seed 1);
-  `make netlist-sim` gives the flops without reset random values before its job test. A reset on
-  `addr_q` would remove it; other registers without reset have not been searched for the same.
+- `netlist-x-start`: From the all-X start the Secure-boot netlist of an earlier revision could not
+  run a job: the read DMA splitter's `addr_q` (hce_rdma_split, then without reset) is loaded
+  through cells that also read it on paths that cancel only for a 0 or 1, so the job's second read
+  burst left with X in `m_axi_araddr_o` while `m_axi_arvalid_o` was high (seed 1). `addr_q` and
+  `rem_q` now have a reset; no job has been run from the all-X start since, `make netlist-sim`'s
+  job test gives the flops without reset random values first, and other registers without reset
+  have not been searched for the same.
 - `make netlist-sim` runs the Secure-boot netlist only, on zero-delay cell models (function and X
   behaviour, not timing), one job, and about 6 aclk cycles per CPU second.
 - `make mutants` fails: c02 survives (the asynchronous FIFO's clear request seen in the settle
