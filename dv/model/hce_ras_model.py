@@ -111,6 +111,7 @@ PAR_INJ_CHECK = 0
 PAR_INJ_DATA = 1
 PAR_INJ_TWO = 2
 
+ADDR_MASK = (1 << 16) - 1     # error word bits 15:0, the address
 RAS_CNT_MAX = (1 << 16) - 1
 RAS_TS_MASK = (1 << 32) - 1
 RAS_SEQ_MASK = (1 << 16) - 1
@@ -1233,9 +1234,15 @@ class HceRasModel:
                        irq=True)
 
     def expected_detail(self, q, sq_index, status):
+        """The record's detail for status: the error word of the job's first error. A
+        descriptor whose bytes are unusable (a descriptor fetch's read error or ST_ECC_DESC)
+        has address 0 in the detail, while its log record has the address (RAS unit
+        microarchitecture, "Job identity")."""
         got = self.expected_error(q, sq_index)
         if got is None or got[0] != status:
             return 0
+        if (q, sq_index) in self.desc_lost:
+            return got[1] & ~ADDR_MASK
         return got[1]
 
     def on_record(self, q, rec, exp):

@@ -561,6 +561,23 @@ def test_quarantine_limits(cfg, rd_max, wr_max):
     assert ras.read_reg("AXI_CNT") >> 16 == rd_max + 2
 
 
+def test_bus_error_detail_and_log_address():
+    """A bus error names its job in the detail and the log record; the log record has the
+    failing burst's AXI ID, and so has the detail of a data read, while a descriptor fetch's
+    detail has address 0 (RAS unit microarchitecture, "Job identity")."""
+    ras = rm.HceRasModel(DC)
+    rd = ras.axi_error(rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_SLVERR, (2, 7), axi_id=5)
+    desc = ras.axi_error(rm.RAS_SRC_AXI_DESC, rm.RAS_CLASS_DECERR, (3, 9), axi_id=6)
+    assert ras.expected_detail(2, 7, rm.ST_RD_SLVERR) == \
+        rm.ErrWord(rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_SLVERR, 0, 2, True, 5).pack()
+    assert ras.expected_detail(3, 9, rm.ST_DESC_DECERR) == \
+        rm.ErrWord(rm.RAS_SRC_AXI_DESC, rm.RAS_CLASS_DECERR, 0, 3, True, 0).pack()
+    ras.drain_log()
+    logged = [(r.err, r.sq_index) for r, _ in ras.log.records]
+    assert sorted(logged, key=lambda e: e[1]) == [(rd, 7), (desc, 9)]
+    assert desc.addr == 6 and desc.job_valid and desc.queue == 3
+
+
 # ------------------------------------------------------------------------------------------
 # Queue isolation, halt, refused writes, failed records
 # ------------------------------------------------------------------------------------------

@@ -16,7 +16,9 @@ hold_responses() delays the bursts that read from a range by a number of cycles,
 response that never comes, for the response time-out tests); with `beats` given, a held burst
 first returns that many beats (at most all but its last) at its normal latency and holds only
 the rest (a burst that stops part-way). A held burst keeps its ID in flight, so the ID check
-above also finds an ID reused before the late response.
+above also finds an ID reused before the late response. error_beats and held_ids note the AXI
+ID of every beat answered with an error and of every held burst, as the bus carried them, so
+that a test can expect the failing burst's AXI ID without asking the design.
 """
 
 from collections import deque
@@ -64,6 +66,8 @@ class HceTbAxiRead(AxiRamRead):
         self._new_burst = Event()
         self.holds = []               # (start, end, cycles or None, beats) of held ranges
         self.held_bursts = 0          # bursts accepted that a hold delays
+        self.error_beats = []         # (RID, beat address, RRESP) of each beat with an error
+        self.held_ids = []            # (ARID, ARADDR) of each burst that a hold delays
         self._tasks = []
         super().__init__(bus, clock, reset, reset_active_level=False, mem=mem.store)
         self.ar_channel.queue_occupancy_limit = 4
@@ -140,6 +144,7 @@ class HceTbAxiRead(AxiRamRead):
                      "ready": ready + extra if first == 0 else ready, "held": extra > 0}
             if extra:
                 self.held_bursts += 1
+                self.held_ids.append((arid, addr))
             if first:
                 # Served up to `first` beats, then not ready again until `resume`.
                 burst["stop_at"] = first
@@ -237,6 +242,7 @@ class HceTbAxiRead(AxiRamRead):
         except HceTbBusError as err:
             r.rresp = err.resp
             r.rdata = 0
+            self.error_beats.append((b["id"], addr, err.resp))
         if self.log_beats:
             self.beat_addrs.append(addr)
         await self.r_channel.send(r)
