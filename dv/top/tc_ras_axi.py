@@ -5,13 +5,16 @@ Each case runs one job on its queue (the memory model answers the chosen range w
 response; the queue model predicts the status), with random traffic on the other queues. The
 acceptance (RAS unit microarchitecture, "Error sources" and "Error word and record"):
 
-* the job's record has the phase's status and the detail {source, class, queue, job_valid}
-  (a write error also names the failing burst's AXI ID, 0x20 + slot); a failed record write
+* the job's record has the phase's status and the detail {source, class, queue, job_valid,
+  address} that the RAS model gives (RAS unit microarchitecture, "Job identity"): the address
+  is 0 for a descriptor read, the failing burst's AXI ID for a data read (the RID of the beats
+  the memory answered with the error) and for a write (0x20 + slot); a failed record write
   leaves the ring as the programming model says (CQ_TAIL passes the lost record) and halts the
   queue with LAST_ERR ST_CPL_SLVERR or ST_CPL_DECERR, which RESTART resumes;
-* one log record with the phase's source (AXI_DESC, AXI_RD, AXI_WR, AXI_CPL), the class and the
-  burst's AXI ID; AXI_CNT counts one response; RAS_CAUSE.AXI (and CPL_FAIL for a record write)
-  is set; every other job ends ST_OK.
+* one log record, the model's: the phase's source (AXI_DESC, AXI_RD, AXI_WR, AXI_CPL), the
+  class, the job's queue and sq_index, and the burst's AXI ID (the completion slot for a record
+  write); AXI_CNT counts one response; RAS_CAUSE.AXI (and CPL_FAIL for a record write) is set;
+  every other job ends ST_OK.
 """
 
 import cocotb
@@ -61,6 +64,7 @@ class HceRasAxiTest(HceRasTestBase):
         else:
             env.mem.add_fault(model.cq_slot_addr(q, st.cq_written), qm.CPL_BYTES, resp, True)
         written = st.cq_written
+        env.rd.error_beats.clear()
         exp = (await self.submit(q, [desc]))[0]
         others = {qq: [env.gen.random_hash_job(qm.HASH_MODES, max_len=800) for _ in range(2)]
                   for qq in range(env.cfg.num_queues) if qq != q}
@@ -84,22 +88,35 @@ class HceRasAxiTest(HceRasTestBase):
                not (qq == q and r.sq_index == exp.sq_index)]
         if bad:
             self.error(f"{name}: other jobs failed: {bad}")
-        if phase != "cpl":
-            if len(mine) != 1:
-                self.error(f"{name}: {len(mine)} records for the job")
-            else:
-                rec = mine[0]
-                got = rm.ErrWord.unpack(rec.detail) if rec.detail >> 22 & 3 == 0 else None
-                addr = got.addr if got is not None and phase == "wr" else 0
-                want = rm.ErrWord(src, cls, 0, q, True, addr)
-                self.expect_eq(f"{name}: detail of {rec.describe()}", rec.detail, want.pack())
-                if phase == "wr" and not WR_ID_BASE <= addr < WR_ID_BASE + env.cfg.wr_outstanding:
-                    self.error(f"{name}: detail AXI ID 0x{addr:x} is not a write slot's")
+        # The failing burst's AXI ID as the bus carried it: the RID of the read beats that the
+        # memory answered with the error; for a write, the detail's AWID, checked to be a
+        # write slot's (the write memory does not note its IDs).
+        rd_ids = sorted({rid for rid, _, _ in env.rd.error_beats})
+        if phase in ("desc", "rd") and len(rd_ids) != 1:
+            self.error(f"{name}: read error beats of AXI IDs {rd_ids}, expected one burst's")
+        axi_id = rd_ids[0] if phase in ("desc", "rd") and rd_ids else 0
+        if phase != "cpl" and len(mine) != 1:
+            self.error(f"{name}: {len(mine)} records for the job")
+        elif phase == "wr":
+            got = rm.ErrWord.unpack(mine[0].detail) if mine[0].detail >> 22 & 3 == 0 else None
+            axi_id = got.addr if got is not None else 0
+            if not WR_ID_BASE <= axi_id < WR_ID_BASE + env.cfg.wr_outstanding:
+                self.error(f"{name}: detail AXI ID 0x{axi_id:x} is not a write slot's")
+        ras = rm.HceRasModel(env.cfg)
+        ras.axi_error(src, cls, (q, exp.sq_index), axi_id=axi_id,
+                      cpl_slot=written % st.cq_size)
+        if phase != "cpl" and len(mine) == 1:
+            rec = mine[0]
+            status, _ = ras.expected_error(q, exp.sq_index)
+            want = ras.expected_detail(q, exp.sq_index, status)
+            self.expect_eq(f"{name}: detail of {rec.describe()}", rec.detail, want)
+        ras.drain_log()
+        want_log = [(r.err, r.sq_index) for r, _ in ras.log.records]
         log = await self.read_log()
-        got = [(r.err.src, r.err.cls) for r, _ in log]
-        if got != [(src, cls)]:
-            self.error(f"{name}: log {[r.err.describe() for r, _ in log]}, expected one "
-                       f"{rm.SRC_NAMES[src]} record of class {cls}")
+        got = [(r.err, r.sq_index) for r, _ in log]
+        if got != want_log:
+            self.error(f"{name}: log {[(e.describe(), i) for e, i in got]}, expected "
+                       f"{[(e.describe(), i) for e, i in want_log]}")
         axi = await self.rd("AXI_CNT")
         self.expect_eq(f"{name}: AXI_CNT", axi, 1)
         cause = await self.rd("RAS_CAUSE")

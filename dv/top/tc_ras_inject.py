@@ -14,9 +14,13 @@ log record of its bus error (error log). Traffic on every queue starts once DONE
   counts one;
 * two bits: the target job alone ends with the RAM's ST_ECC_* status, its detail is the error
   word (source, class, queue, job_valid; a descriptor error has tag and opcode 0), UNCORR counts
-  one, one log record names the RAM (and, for the prefetch buffer, the job and its buffer
-  word), RAS_CAUSE.UNCORR and IRQ_STATUS.ERR are set; for the error log, HEAD_UNCORR,
-  CNT_ERRLOG.UNCORR and RAS_CAUSE.LOG_ECC, and no job is affected;
+  one, one log record names the RAM (and, for the prefetch buffer and the read buffer, the
+  job; for the prefetch buffer also its buffer word), RAS_CAUSE.UNCORR and IRQ_STATUS.ERR are
+  set; for the error log, HEAD_UNCORR, CNT_ERRLOG.UNCORR and RAS_CAUSE.LOG_ECC, and no job is
+  affected;
+* for the error log with one bit, the corrected record is the bus error's as the RAS model
+  logs it: AXI_RD SLVERR naming the job (queue, sq_index) and the AXI ID of the burst that the
+  memory answered with SLVERR (RAS unit microarchitecture, "Job identity");
 * with HALT_ON_ERR the target queue halts after the failing job, completes nothing more until
   RESTART and then the held descriptors.
 """
@@ -107,6 +111,7 @@ class HceRasInjectTest(HceRasTestBase):
         before = await self.counters()
         records = []
         env.driver.record_listeners.append(lambda qq, rec, cyc: records.append((qq, rec)))
+        env.rd.error_beats.clear()
         reg = await self.arm_ram(case.src, self._positions(case), case.on_read)
         exp = (await self.submit(q, [self._target(case, q)]))[0]
         if exp_case.failed_jobs:
@@ -160,7 +165,8 @@ class HceRasInjectTest(HceRasTestBase):
         if exp_case.failed_jobs and failed:
             rec = failed[0][1]
             # The address the specification gives (RAS unit microarchitecture, "Error word
-            # and record"): 0 for the read side; for the write buffer beat 0 (the injection
+            # and record", "Job identity"): 0 for a descriptor error (a prefetch buffer word,
+            # a beat of the descriptor fetch); for the write buffer beat 0 (the injection
             # hits the first beat written) of source 1 + core, the core being any of the
             # configuration's (one in Secure-boot).
             addrs = [0]
@@ -185,6 +191,10 @@ class HceRasInjectTest(HceRasTestBase):
             if (err.src, err.cls) != (case.src, rm.RAS_CLASS_UNCORR) or uncorr:
                 self.error(f"{name}: log record {err.describe()}, expected "
                            f"{rm.SRC_NAMES[case.src]} UNCORR")
+            if case.src == rm.RAS_SRC_RDBUF and (not err.job_valid or err.queue != q or
+                                                 rec.sq_index != exp.sq_index):
+                self.error(f"{name}: log record {err.describe()} sq_index {rec.sq_index}: "
+                           f"expected queue {q}, sq_index {exp.sq_index}")
             if case.src == rm.RAS_SRC_PREFETCH:
                 if not err.job_valid or err.queue != q or rec.sq_index != exp.sq_index or \
                         (err.addr & 0xFFF) >> 2 != q:
@@ -210,10 +220,21 @@ class HceRasInjectTest(HceRasTestBase):
             if not cause & rm.CAUSE["LOG_ECC"]:
                 self.error(f"{name}: RAS_CAUSE 0x{cause:03x}: LOG_ECC not set")
             return
-        want = rm.ErrWord(rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_SLVERR, 0, 0, False, rec.err.addr)
-        if uncorr or rec.err != want:
-            self.error(f"{name}: corrected record {rec.err.describe()} (HEAD_UNCORR "
-                       f"{int(uncorr)}), expected {want.describe()}")
+        # The bus error's record, as the RAS model logs it: AXI_RD naming the job (RAS unit
+        # microarchitecture, "Job identity") and the AXI ID of the burst whose beat the memory
+        # answered with SLVERR.
+        rd_ids = sorted({rid for rid, _, _ in self.env.rd.error_beats})
+        if len(rd_ids) != 1:
+            self.error(f"{name}: read error beats of AXI IDs {rd_ids}, expected one burst's")
+        ras = rm.HceRasModel(self.env.cfg)
+        ras.axi_error(rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_SLVERR, (q, exp.sq_index),
+                      axi_id=rd_ids[0] if rd_ids else 0)
+        ras.drain_log()
+        want, _ = ras.log.records[0]
+        if uncorr or (rec.err, rec.sq_index) != (want.err, want.sq_index):
+            self.error(f"{name}: corrected record {rec.err.describe()} sq_index "
+                       f"{rec.sq_index} (HEAD_UNCORR {int(uncorr)}), expected "
+                       f"{want.err.describe()} sq_index {want.sq_index}")
 
     async def body(self):
         env = self.env

@@ -13,11 +13,13 @@ microarchitecture ("Response time-outs", "Quarantine") and the programming guide
 isolation and recovery") give what is checked:
 
 * the source read of one job on one queue is held for 3,000 cycles: that job ends
-  ST_RD_TIMEOUT with 0 output bytes and the detail {AXI_RD, TIMEOUT, queue, job_valid,
-  address 0} (the read errors give address 0 in the detail); every other job, on every
-  queue, submitted while the response is held, ends ST_OK with its digest;
-* one log record AXI_RD TIMEOUT whose address is a read AXI ID (0 to 15); AXI_CNT counts one
-  time-out; RAS_CAUSE.TIMEOUT is set and STUCK is not;
+  ST_RD_TIMEOUT with 0 output bytes and the detail that the RAS model gives, {AXI_RD, TIMEOUT,
+  queue, job_valid, the held burst's AXI ID} (RAS unit microarchitecture, "Job identity": a
+  core lane's read error carries the AXI ID; the ID is the ARID of the burst that the memory
+  held); every other job, on every queue, submitted while the response is held, ends ST_OK
+  with its digest;
+* one log record, the model's: AXI_RD TIMEOUT naming the job (queue, sq_index) and the held
+  burst's AXI ID; AXI_CNT counts one time-out; RAS_CAUSE.TIMEOUT is set and STUCK is not;
 * TIMEOUT_STATUS.RD_QUAR is 1 while the late response is out and 0 after it arrives; the
   read memory model finds no AXI ID reused while its burst is in flight;
 * the block runs traffic on every queue after the late response.
@@ -61,6 +63,7 @@ class HceRasRdTimeoutTest(HceRasTestBase):
         # at most 40 bytes at a 256-byte boundary is one burst in both configurations.
         desc = env.gen.hash_job(qm.MODE_SHA256, env.rng.randint(1, 40), src_offset=0,
                                 src_align=256)
+        env.rd.held_ids.clear()
         env.rd.hold_responses(desc.src_addr, desc.src_len, LATE_CYCLES)
         exp = (await self.submit(q, [desc]))[0]
         exp.status = qm.ST_RD_TIMEOUT
@@ -79,20 +82,26 @@ class HceRasRdTimeoutTest(HceRasTestBase):
         await ClockCycles(env.clk, 100)
         quar, _ = await self._timeout_status()
         self.expect_eq("RD_QUAR after the late response", quar, 0)
+        held = [arid for arid, _ in env.rd.held_ids]
+        if len(held) != 1 or held[0] > MAX_READ_ID:
+            self.error(f"held bursts of AXI IDs {held}, expected one read burst")
+        ras = rm.HceRasModel(env.cfg)
+        ras.axi_error(rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_TIMEOUT, (q, exp.sq_index),
+                      axi_id=held[0] if held else 0)
         mine = [r for qq, r in records if qq == q and r.sq_index == exp.sq_index]
         if len(mine) != 1:
             self.error(f"q={q} index {exp.sq_index}: {len(mine)} records, expected 1")
         else:
-            want = rm.ErrWord(rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_TIMEOUT, 0, q, True, 0)
-            self.expect_eq(f"detail of {mine[0].describe()}", mine[0].detail, want.pack())
+            want = ras.expected_detail(q, exp.sq_index, qm.ST_RD_TIMEOUT)
+            self.expect_eq(f"detail of {mine[0].describe()}", mine[0].detail, want)
         await ClockCycles(env.clk, LOG_SETTLE_CYCLES)
+        ras.drain_log()
+        want_log = [(r.err, r.sq_index) for r, _ in ras.log.records]
         log = await self.read_log()
-        got = [(r.err.src, r.err.cls) for r, _ in log]
-        if got != [(rm.RAS_SRC_AXI_RD, rm.RAS_CLASS_TIMEOUT)]:
-            self.error(f"log {[r.err.describe() for r, _ in log]}, expected one AXI_RD "
-                       f"TIMEOUT record")
-        elif log[0][0].err.addr > MAX_READ_ID:
-            self.error(f"log address 0x{log[0][0].err.addr:x} is not a read AXI ID")
+        got = [(r.err, r.sq_index) for r, _ in log]
+        if got != want_log:
+            self.error(f"log {[(e.describe(), i) for e, i in got]}, expected "
+                       f"{[(e.describe(), i) for e, i in want_log]}")
         self.expect_eq("AXI_CNT", await self.rd("AXI_CNT"), 1 << 16)
         cause = await self.rd("RAS_CAUSE")
         if not cause & rm.CAUSE["TIMEOUT"]:
