@@ -777,10 +777,10 @@ Verification plan and status
 Every group below runs in ``make test`` (seed 1, Secure-boot) with every bound checker
 (``hce_ras_chk``, ``hce_ras_cdc_chk``, ``hce_ras_scrub_chk`` and the units' ``a_no_inj_fill``
 included); each test compares with the reference model (``hce_ras_model.injection_plan`` and
-``expect()``) and the queue model. Every case passes but these expected failures
-(``dv/top/known_failures.py``): ``indep_ras`` ``HceIndepRasInjectTest`` (``ras-detail-log``)
-and ``indep_ras_axi`` ``HceIndepRasAxiTest`` (``ras-axi-dma-job``). ``make test-full`` has not
-been run on this design; ``ras`` has been run on seeds 1, 2 and 3 in both configurations.
+``expect()``) and the queue model. Every case passes but this expected failure
+(``dv/top/known_failures.py``): ``indep_ras`` ``HceIndepRasInjectTest`` (``ras-detail-log``).
+``make test-full`` has not been run on this design; ``ras`` has been run on seeds 1, 2 and 3 in
+both configurations.
 
 * ``ras`` (``dv/top/grp_ras.py``):
 
@@ -792,7 +792,10 @@ been run on this design; ``ras`` has been run on seeds 1, 2 and 3 in both config
   - ``HceRasParityTest``: BANK with PAR_INJ_CHECK, PAR_INJ_DATA and PAR_INJ_TWO, with
     ERR_CAUSE.RAS (DONE polled after the jobs, since the core applies a flip at a round);
   - ``HceRasAxiTest``: SLVERR and DECERR of the descriptor read, the data read, the output
-    write and the completion-record write: status, detail, log record, AXI_CNT, cause;
+    write and the completion-record write: status, detail, log record, AXI_CNT, cause; the
+    detail and the log record as the model gives them ("Job identity": the job in both, the
+    failing burst's AXI ID, seen on the bus, in the log and in a data read's detail, address 0
+    in a descriptor read's detail);
   - ``HceRasLogTest``: overflow, sequence numbers, time stamps bounded by RAS_TIME, pop, clear,
     LOG_CORR and CORR_THRESH;
   - ``HceRasTimeoutTest``: an output write's B held 3,000 cycles (ST_WR_TIMEOUT, quarantine and
@@ -801,8 +804,9 @@ been run on this design; ``ras`` has been run on seeds 1, 2 and 3 in both config
   - ``HceRasRdTimeoutTest``: a data read's R beats held 3,000 cycles with RD_LIMIT ticks of 16
     cycles, at least 8 and past the latest first beat of a burst that the memory, serving ready
     bursts oldest first, gives behind 16 beats of every other burst in flight (19 ticks in
-    Datacenter-RoT, 8 in Secure-boot) (ST_RD_TIMEOUT with no output, AXI_RD TIMEOUT, RD_QUAR
-    while the response is out, the ID not reused, every other job ST_OK);
+    Datacenter-RoT, 8 in Secure-boot) (ST_RD_TIMEOUT with no output, the detail and the
+    AXI_RD TIMEOUT log record naming the job and the held burst's AXI ID, RD_QUAR while the
+    response is out, the ID not reused, every other job ST_OK);
   - ``HceRasScrubTest``: a one-bit write injection into a descriptor kept idle in the
     prefetch buffer, found, counted once and written back by the scrubber before its
     dispatch;

@@ -497,15 +497,15 @@ What was run
 ------------
 
 With the job identity and the failing address: the top-level groups ras, indep_ras and
-indep_ras_axi in both configurations at seed 1, every checker bound. indep_ras_axi's bus error
-cases of every phase and its failed record writes pass, and its time-out case fails (README's
-known issue ``ras-axi-dma-job``); indep_ras's RDBUF, ERRLOG, PREFETCH and KEY cases pass and its
-WRBUF two-bit case fails (``ras-detail-log``). In ras, HceRasInjectTest (its error log cases),
-HceRasAxiTest (its data read cases) and HceRasRdTimeoutTest fail: they expect what this unit
-and :doc:`ras` ("Job identity") said before, an AXI_RD log record without its job and a read
-error's detail with address 0. Verilator and slang lint and the format check (``make
-lint-verilator lint-slang lint-format``), ``make elab`` and ``make synth-bus`` of the read DMA
-in both configurations (Datacenter-RoT setup +348.9 ps, register to register +589.5 ps;
+indep_ras_axi in both configurations at seeds 1 and 2, every checker bound, with the tests
+expecting what :doc:`ras` ("Job identity") gives: the job in every AXI_DESC, AXI_RD and RDBUF
+log record, the failing burst's AXI ID (the ID that the memory model saw on the bus) in the log
+record and in a data read's detail, address 0 in a descriptor read's detail (indep_ras_axi
+also with the fetch taking AXI ID 1 while another burst holds ID 0). Every case of ras and
+indep_ras_axi passes; indep_ras's RDBUF, ERRLOG, PREFETCH and KEY cases pass and its WRBUF
+two-bit case fails (README's known issue ``ras-detail-log``). Verilator and slang lint and the
+format check (``make lint-verilator lint-slang lint-format``), ``make elab`` and ``make
+synth-bus`` of the read DMA in both configurations (Datacenter-RoT setup +348.9 ps, register to register +589.5 ps;
 Secure-boot +491.0 ps, +828.8 ps).
 
 With the reservation counting live slots and the quarantine room capped by the AXI credits,

@@ -40,7 +40,6 @@ KNOWN_FAILURES = {
     # Key store and CSR periphery
     # RAS unit
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
-    ("indep_ras_axi", "HceIndepRasAxiTest", None, None): "ras-axi-dma-job",
     # Engine and dispatcher
     # Resets and errors
 }

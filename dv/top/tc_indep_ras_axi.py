@@ -6,18 +6,25 @@ time-outs").
 1. Bus errors under traffic on every queue, each queue halting or going on: SLVERR and DECERR
    on a descriptor read, a data read and a data write of one random job; that job ends with
    its ST_DESC_*, ST_RD_* or ST_WR_* status, out_bytes 0, detail naming AXI_DESC, AXI_RD or
-   AXI_WR with class SLVERR or DECERR and its queue, and one error log record; every other job
-   ends ST_OK; AXI_CNT counts.
+   AXI_WR with class SLVERR or DECERR and its queue, and one error log record with that word
+   and its sq_index; every other job ends ST_OK; AXI_CNT counts. The failing read burst's AXI
+   ID is the RID of the beats that the memory answered with the error: the log record has it,
+   and so has the detail of a data read, while a descriptor read's detail has address 0 (RAS
+   unit microarchitecture, "Job identity"), whichever ID the fetch took; in the descriptor
+   read's DECERR case another job's source read is held in flight while the victim's fetch is
+   issued, so that the fetch takes another ID than on an idle bus.
 2. Completion-record write SLVERR and DECERR: the job's record is lost, CQ_TAIL advances past
    its slot, the queue halts whatever HALT_ON_ERR says with LAST_ERR ST_CPL_SLVERR or
    ST_CPL_DECERR, QERR.CPL_FAIL and CPL_FAIL_IDX name the slot and the sq_index, an error log
    record names source AXI_CPL, the slot and the sq_index; RESTART clears QERR and the queue
    goes on; the other queues never stop.
 3. Time-outs (TIMEOUT_CTRL: a tick per cycle, limits of 64 ticks): a descriptor fetch, a data
-   read and a data write whose response is held 400 cycles end ST_DESC_TIMEOUT,
-   ST_RD_TIMEOUT and ST_WR_TIMEOUT with class TIMEOUT; the late response is dropped, the
-   quarantine counts return to 0, AXI_CNT counts the time-outs, and traffic on every queue
-   then runs clean.
+   read and a data write whose response is held 400 cycles (the memory holds the bursts that
+   read the job's descriptor slot or its source, or write its output) end ST_DESC_TIMEOUT,
+   ST_RD_TIMEOUT and ST_WR_TIMEOUT with class TIMEOUT, the read cases with the held burst's
+   AXI ID in the log record (and in the detail of the data read); the late response is
+   dropped, the quarantine counts return to 0, AXI_CNT counts the time-outs, and traffic on
+   every queue then runs clean.
 4. The log overflowing: 40 jobs with a data read error and nobody popping the log; LEVEL reads
    32, OVERFLOW 1 and 32 + OVF_COUNT the events; the seq fields count up; LOG_CLEAR empties
    it.
@@ -25,7 +32,7 @@ Reports ras_jobs_lost.
 """
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 import hce_queue_model as qm
 from hce_tb_memory import AXI_DECERR, AXI_SLVERR
@@ -33,6 +40,8 @@ from hce_tb_regs import HceRegs
 import tc_indep_ras_base as rb
 from tc_indep_ras_base import HceIndepRasBase
 
+TIMEOUT_HOLD_CYCLES = 400   # a held response's delay: past the 64-tick limits
+BUSY_HOLD_CYCLES = 1000     # a held source read that keeps its AXI ID in flight
 _PHASE = {"desc": ("AXI_DESC", qm.ST_DESC_SLVERR, qm.ST_DESC_DECERR),
           "rd": ("AXI_RD", qm.ST_RD_SLVERR, qm.ST_RD_DECERR),
           "wr": ("AXI_WR", qm.ST_WR_SLVERR, qm.ST_WR_DECERR)}
@@ -82,6 +91,9 @@ class HceIndepRasAxiTest(HceIndepRasBase):
         _, cnt0 = await self.raw_read(rb.AXI_CNT)
         vq = rng.randrange(env.cfg.num_queues)
         victim = self._job()
+        busy_id = None
+        if phase == "desc" and resp == AXI_DECERR:
+            busy_id = await self._busy_read_id(vq)
         if phase == "desc":
             env.mem.add_fault(model.sq_slot_addr(vq, model.queues[vq].sq_tail), qm.DESC_BYTES,
                               resp, False)
@@ -89,17 +101,27 @@ class HceIndepRasAxiTest(HceIndepRasBase):
             env.mem.add_fault(victim.src_addr + rng.randrange(victim.src_len), 1, resp, False)
         else:
             env.mem.add_fault(victim.dst_addr, 1, resp, True)
+        env.rd.error_beats.clear()
         exps = await env.driver.submit(vq, [victim])
         self.submitted += 1
         self.case_jobs[(vq, exps[0].sq_index)] = victim
         await self.submit_case(2, self._job, alt_status=())
         fails = await self.finish_case(halt)
         env.mem.clear_faults()
+        env.rd.clear_holds()
         log = await self.read_log()
         src, st_slv, st_dec = _PHASE[phase]
         status = st_dec if resp == AXI_DECERR else st_slv
         cls = rb.CLS_DECERR if resp == AXI_DECERR else rb.CLS_SLVERR
-        self.check_failure(what, fails, (status,), rb.SRC[src], cls, log=log)
+        words = None
+        if phase != "wr":
+            ids = sorted({rid for rid, _, _ in env.rd.error_beats})
+            if len(ids) != 1:
+                self.error(f"{what}: read error beats of AXI IDs {ids}, expected one burst's")
+            busy = "" if busy_id is None else f" (AXI ID {busy_id} held in flight)"
+            self.report(f"{what}: the failing read burst had AXI ID {ids}{busy}")
+            words = self._read_words(phase, rb.SRC[src], cls, vq, exps[0].sq_index, ids)
+        self.check_failure(what, fails, (status,), rb.SRC[src], cls, log=log, words=words)
         _, cnt1 = await self.raw_read(rb.AXI_CNT)
         if (cnt1 & 0xFFFF) <= (cnt0 & 0xFFFF):
             self.error(f"{what}: AXI_CNT did not count ({cnt0:08x} -> {cnt1:08x})")
@@ -179,54 +201,77 @@ class HceIndepRasAxiTest(HceIndepRasBase):
         if qerr & 1 or (qerr >> 8) & 0xFF:
             self.error(f"{what}: QERR 0x{qerr:x} after RESTART")
 
-    async def _hold(self, chan, nth, cycles):
-        """Give the nth (from 1) handshake on channel chan ("ar" or "aw") `cycles` latency."""
+    async def _busy_read_id(self, vq):
+        """One job on another queue whose source read the memory holds BUSY_HOLD_CYCLES:
+        returns its AXI ID once its AR is taken. That ID stays in flight while the victim's
+        descriptor fetch is issued, so the fetch takes another ID than the one an idle bus
+        gives it, and the descriptor case's detail address 0 is not the fetch's ID."""
         env = self.env
-        dut = env.dut
-        seen = 0
-        valid = getattr(dut, f"m_axi_{chan}valid_o")
-        ready = getattr(dut, f"m_axi_{chan}ready_i")
-        normal = env.rd.latency if chan == "ar" else env.wr.latency
-        while True:
-            if seen == nth - 1:
-                if chan == "ar":
-                    env.rd.latency = (cycles, cycles)
-                else:
-                    env.wr.latency = (cycles, cycles)
-            await RisingEdge(env.clk)
-            if int(valid.value) and int(ready.value):
-                seen += 1
-                if seen == nth:
-                    break
-        # The write model draws the latency at the last W beat: keep it until then.
-        await ClockCycles(env.clk, 24)
-        if chan == "ar":
-            env.rd.latency = normal
-        else:
-            env.wr.latency = normal
+        q = (vq + 1) % env.cfg.num_queues
+        desc = env.gen.hash_job(qm.MODE_SHA256, 40, src_offset=0, src_align=256)
+        env.rd.held_ids.clear()
+        env.rd.hold_responses(desc.src_addr, desc.src_len, BUSY_HOLD_CYCLES)
+        exps = await env.driver.submit(q, [desc])
+        self.submitted += 1
+        self.case_jobs[(q, exps[0].sq_index)] = desc
+        for _ in range(BUSY_HOLD_CYCLES // 10):
+            if env.rd.held_ids:
+                return env.rd.held_ids[0][0]
+            await ClockCycles(env.clk, 10)
+        self.error(f"q={q}: no read of the held source within {BUSY_HOLD_CYCLES} cycles")
+        return None
+
+    @staticmethod
+    def _read_words(phase, src, cls, q, sq_index, ids):
+        """{(queue, sq_index): (detail, log word 0)} of a read error of the job: the log has
+        the failing burst's AXI ID, the detail too but for a descriptor read (address 0)."""
+        axi_id = ids[0] if ids else 0
+        log_word = rb.error_word(src, cls, q, axi_id)
+        detail = rb.error_word(src, cls, q, 0) if phase == "desc" else log_word
+        return {(q, sq_index): (detail, log_word)}
 
     async def _timeouts(self):
         env = self.env
+        model = env.model
         await self.set_policy(False)
         await self.raw_write(rb.TIMEOUT_CTRL, 64 | (64 << 8) | (0 << 16))
         _, cnt0 = await self.raw_read(rb.AXI_CNT)
-        for chan, nth, status in (("ar", 1, qm.ST_DESC_TIMEOUT), ("ar", 2, qm.ST_RD_TIMEOUT),
-                                  ("aw", 1, qm.ST_WR_TIMEOUT)):
+        for phase, status in (("desc", qm.ST_DESC_TIMEOUT), ("rd", qm.ST_RD_TIMEOUT),
+                              ("wr", qm.ST_WR_TIMEOUT)):
             q = env.rng.randrange(env.cfg.num_queues)
-            hold = cocotb.start_soon(self._hold(chan, nth, 400))
-            desc = env.gen.hash_job(qm.MODE_SHA256, 40)
+            # A burst never crosses a 16-beat boundary (read DMA microarchitecture): a message
+            # of 40 bytes at a 256-byte boundary is one burst in both configurations.
+            desc = env.gen.hash_job(qm.MODE_SHA256, 40, src_offset=0, src_align=256)
+            # The memory holds, by address, the one burst of the phase: the fetch of the job's
+            # descriptor slot, the read of its source or the write of its output.
+            env.rd.held_ids.clear()
+            if phase == "desc":
+                env.rd.hold_responses(model.sq_slot_addr(q, model.queues[q].sq_tail),
+                                      qm.DESC_BYTES, TIMEOUT_HOLD_CYCLES)
+            elif phase == "rd":
+                env.rd.hold_responses(desc.src_addr, desc.src_len, TIMEOUT_HOLD_CYCLES)
+            else:
+                env.wr.hold_responses(desc.dst_addr, 1, TIMEOUT_HOLD_CYCLES)
             exps = await env.driver.submit(q, [desc])
             self.submitted += 1
             exps[0].alt_status = (status,)
             self.case_jobs[(q, exps[0].sq_index)] = desc
             fails = await self.finish_case(False)
-            await hold
-            await ClockCycles(env.clk, 600)
+            await ClockCycles(env.clk, TIMEOUT_HOLD_CYCLES + 200)
+            env.rd.clear_holds()
+            env.wr.clear_holds()
             log = await self.read_log()
-            src = {qm.ST_DESC_TIMEOUT: "AXI_DESC", qm.ST_RD_TIMEOUT: "AXI_RD",
-                   qm.ST_WR_TIMEOUT: "AXI_WR"}[status]
+            src = {"desc": "AXI_DESC", "rd": "AXI_RD", "wr": "AXI_WR"}[phase]
+            words = None
+            if phase != "wr":
+                ids = [arid for arid, _ in env.rd.held_ids]
+                if len(ids) != 1:
+                    self.error(f"time-out {src}: held read bursts of AXI IDs {ids}, expected "
+                               f"one")
+                words = self._read_words(phase, rb.SRC[src], rb.CLS_TIMEOUT, q,
+                                         exps[0].sq_index, ids)
             self.check_failure(f"time-out {src}", fails, (status,), rb.SRC[src],
-                               rb.CLS_TIMEOUT, log=log)
+                               rb.CLS_TIMEOUT, log=log, words=words)
             _, tst = await self.raw_read(rb.TIMEOUT_CTRL + 4)
             if tst & 0x1F1F:
                 self.error(f"time-out {src}: TIMEOUT_STATUS 0x{tst:x} after the late response")

@@ -54,6 +54,11 @@ _DESC_LOST = (qm.ST_DESC_SLVERR, qm.ST_DESC_DECERR, qm.ST_DESC_TIMEOUT, qm.ST_EC
               qm.ST_ECC_RDBUF)
 
 
+def error_word(src, cls, queue, addr, core=0, job_valid=True):
+    """The error word of those fields (RAS unit microarchitecture, "Error word and record")."""
+    return src << 27 | cls << 24 | queue << 19 | int(job_valid) << 18 | core << 16 | addr
+
+
 def word_fields(word):
     """The error word's fields (RAS unit microarchitecture, "Error word and record")."""
     return {"addr": word & 0xFFFF, "core": (word >> 16) & 3, "job_valid": (word >> 18) & 1,
@@ -280,10 +285,14 @@ class HceIndepRasBase(HceIndepBase):
             await self.raw_write(ERRLOG_STATUS, LOG_OVERFLOW)
         return recs
 
-    def check_failure(self, what, fails, statuses, src, cls, counts=(1, 1), log=None):
+    def check_failure(self, what, fails, statuses, src, cls, counts=(1, 1), log=None,
+                      words=None):
         """The case's failing records: their number within counts, each status in statuses,
         detail naming src, cls, job_valid and the job's queue, and a log record each (unless
-        ERRLOG_STATUS.OVERFLOW was set: the programming model's "Error word" allows it)."""
+        ERRLOG_STATUS.OVERFLOW was set: the programming model's "Error word" allows it) with
+        the detail's error word and the job's sq_index. words: {(queue, sq_index): (detail,
+        log word 0)} of records whose whole detail and log word the case knows; the two
+        differ where the log has an address that the detail has not (a descriptor error)."""
         if not counts[0] <= len(fails) <= counts[1]:
             self.error(f"{what}: {len(fails)} failing records "
                        f"{[(q, hex(r.status)) for q, r in fails]}, expected {counts[0]} to "
@@ -297,11 +306,16 @@ class HceIndepRasBase(HceIndepBase):
                            f"detail 0x{rec.detail:08x} ({f}) out_bytes {rec.out_bytes}; "
                            f"expected status {[hex(s) for s in statuses]} source {src} "
                            f"class {cls} queue {q}")
+            want_detail, want_log = (words or {}).get((q, rec.sq_index),
+                                                      (rec.detail, rec.detail))
+            if rec.detail != want_detail:
+                self.error(f"{what}: q={q} sq_index={rec.sq_index} detail 0x{rec.detail:08x}, "
+                           f"expected 0x{want_detail:08x}")
             if log is not None:
-                match = [e for e in logged if e[0] == rec.detail and e[1] & 0xFFFF ==
+                match = [e for e in logged if e[0] == want_log and e[1] & 0xFFFF ==
                          rec.sq_index]
                 if not match and not self.log_overflow:
                     self.error(f"{what}: no error log record for q={q} sq_index="
-                               f"{rec.sq_index} detail 0x{rec.detail:08x} (log {logged})")
-                else:
+                               f"{rec.sq_index} word 0x{want_log:08x} (log {logged})")
+                elif match:
                     logged.remove(match[0])

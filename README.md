@@ -357,13 +357,6 @@ RAS unit (doc/ras.rst):
   their reset's falling edge only, so where that reset is low from time 0 (a synchronized reset
   whose flop starts at 0) they check nothing in that simulation (found by reasoning, not probed;
   `hce_ras_cdc_chk` also starts at a clock edge in reset).
-- `ras-axi-dma-job`: `grp_indep_ras_axi` fails in its time-out case, a test problem: to hold the
-  second AR (the data read) it sets the read memory's latency when it sees the first AR handshake,
-  but the memory model draws a burst's latency only when it takes that AR from its channel, later
-  in the same cycle, so the descriptor fetch is held instead; the job ends ST_DESC_TIMEOUT, no data
-  read follows, and the test waits for a second AR until the simulation's budget (180,000 or
-  540,000 aclk cycles; no job outstanding). Its descriptor error cases pass only because the fetch
-  took AXI ID 0, which the detail's address 0 matches (`ras-detail-log`).
 
 Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
