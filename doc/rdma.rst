@@ -497,7 +497,7 @@ What was run
 ------------
 
 With the job identity and the failing address: the top-level groups ras, indep_ras and
-indep_ras_axi in both configurations at seeds 1 and 2, every checker bound, with the tests
+indep_ras_axi in both configurations at seeds 1, 2 and 3, every checker bound, with the tests
 expecting what :doc:`ras` ("Job identity") gives: the job in every AXI_DESC, AXI_RD and RDBUF
 log record, the failing burst's AXI ID (the ID that the memory model saw on the bus) in the log
 record and in a data read's detail, address 0 in a descriptor read's detail (indep_ras_axi
