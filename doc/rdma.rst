@@ -505,8 +505,8 @@ also with the fetch taking AXI ID 1 while another burst holds ID 0). Every case 
 indep_ras_axi passes; indep_ras's RDBUF, ERRLOG, PREFETCH and KEY cases pass and its WRBUF
 two-bit case fails (README's known issue ``ras-detail-log``). Verilator and slang lint and the
 format check (``make lint-verilator lint-slang lint-format``), ``make elab`` and ``make
-synth-bus`` of the read DMA in both configurations (Datacenter-RoT setup +348.9 ps, register to register +589.5 ps;
-Secure-boot +491.0 ps, +828.8 ps).
+synth-bus`` of the read DMA in both configurations (Datacenter-RoT setup +348.9 ps, register
+to register +589.5 ps; Secure-boot +491.0 ps, +828.8 ps).
 
 With the reservation counting live slots and the quarantine room capped by the AXI credits,
 every checker of ``dv/assert/all.f`` bound: the top-level groups ras and wr_timeout in both
