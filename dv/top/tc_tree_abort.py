@@ -1,9 +1,10 @@
 """CTRL.ABORT in the middle of tree jobs.
 
-As tc_chain_abort, with a SHA-256 tree of 1,024 leaves of 16 bytes (1,023 nodes, split over
-the two lanes of a core) and a SHA-512 tree of 1,024 leaves of 64 bytes, which spills and
-refills (its spill writes already issued complete into the scratch area, which stays
-writable): both end ST_ABORTED with no output, and the same jobs run correctly afterwards.
+As tc_chain_abort (both jobs aborted together where each has a core, one after the other on
+one core), with a SHA-256 tree of 1,024 leaves of 16 bytes (1,023 nodes, split over the two
+lanes of a core) and a SHA-512 tree of 1,024 leaves of 64 bytes, which spills and refills (its
+spill writes already issued complete into the scratch area, which stays writable): both end
+ST_ABORTED with no output, and the same jobs run correctly afterwards.
 """
 
 import hce_queue_model as qm
@@ -13,6 +14,13 @@ from tc_chain_abort import HceChainAbortTest
 
 class HceTreeAbortTest(HceChainAbortTest):
     """Abort mid-tree; the engine goes on."""
+
+    # aclk cycles the run after the abort may go without a record: at most the run of its
+    # SHA-512 tree, 1,023 nodes of at most two blocks (a two-block template), each node
+    # 2 x 88 eclk cycles (the specification's SHA-512 block figure) and 12 for its pass
+    # (sequencer microarchitecture, "Cycle budgets": a split-tree pass is about 76 cycles for
+    # 64 rounds), 192,324 eclk or 240,405 aclk cycles; a quarter more.
+    rerun_idle = 300_000
 
     def _jobs(self):
         gen = self.env.gen
