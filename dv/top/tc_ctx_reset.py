@@ -15,12 +15,25 @@ from tc_ctx_base import HceCtxTestBase
 
 MODES = qm.SHA2_MODES + qm.SHA3_MODES + qm.SHAKE_MODES + qm.CSHAKE_MODES
 KEEP = 1 << qm.FLAG_KEEP_CTX
+# Cycle budget, sized to the work: at most 8 parts per slot (OP_INIT, OP_UPDATE and OP_FINAL
+# before the reset, OP_UPDATE, OP_FINAL and OP_SQUEEZE after it, OP_INIT and OP_FINAL of the
+# new session), spread over the cores, each allowed PART_CYCLES aclk cycles: the longest part
+# here, an OP_UPDATE of 300 bytes behind 63 held ones (5 SHA-256 compressions of 65 eclk, 406
+# aclk), takes 133 aclk cycles above its compressions (context store microarchitecture,
+# "Cycle budget: top_ctx_update_cycles"), 539 in all, and the rest is margin. Secure-boot:
+# 4 slots on 1 core, 20,000 cycles (4,708 measured at seed 1); Datacenter-RoT: 64 slots on 4
+# cores, 80,000 (24,030 measured at seed 1).
+PARTS_PER_SLOT = 8
+PART_CYCLES = 625
 
 
 class HceCtxResetTest(HceCtxTestBase):
     """Slots empty after reset."""
 
-    max_cycles = 20_000
+    @property
+    def max_cycles(self):
+        cfg = self.env.cfg
+        return PART_CYCLES * PARTS_PER_SLOT * cfg.num_ctx // cfg.num_cores
 
     async def seq_body(self):
         env = self.env
