@@ -83,6 +83,7 @@ GROUPS = [
     ("halt", BOTH),
     ("iso_ring", BOTH),
     ("seq", BOTH),
+    ("seq_abort", BOTH),
     ("seq_perf", (DC,)),
     ("basic", BOTH),
     ("ctx_smoke", BOTH),
@@ -138,6 +139,8 @@ GROUPS = [
     ("ctx_abort_keep", BOTH),
     ("ctx_abort_parts", BOTH),
     ("ctx_abort_noblock", BOTH),
+    ("ctx_abort_noblock_init", BOTH),
+    ("ctx_abort_noblock_squeeze", BOTH),
     ("ctx_qdisable_noblock", BOTH),
     ("ctx_abort_clear", BOTH),
     ("par_idle_half", BOTH),
@@ -164,10 +167,17 @@ SIM_CYCLES = {DC: 180_000, SB: 540_000}
 # Groups whose simulation needs more: group -> {configuration: budget}. The 4,096-leaf SHA-256
 # tree of the tree performance cases takes 204,750 aclk cycles at the limit of 40 eclk cycles
 # per node (197,963 measured), so their budget is that and a margin for the set-up; at the
-# median rate above it is 515 s, inside the wall-clock limit.
+# median rate above it is 515 s, inside the wall-clock limit. HceSeqAbortTest (a group of its
+# own) puts two long chain or tree jobs on every queue in each of its two rounds, so each core
+# has the work of Secure-boot's one core (four long jobs a round) and the round ends with the
+# slowest of the four: it took 219,988, 323,925 and 365,665 aclk cycles at seeds 1 to 3
+# (Secure-boot: 172,819 at seed 1), so its budget is the largest and a fifth more; at the
+# slowest rate measured for it (797 aclk cycles per wall-clock second, load average 16 on 8
+# cores) that is 552 s.
 SIM_CYCLES_GROUP = {
     "seq_perf": {DC: 230_000},
     "tree_perf": {DC: 230_000},
+    "seq_abort": {DC: 440_000},
 }
 
 SUITE = os.environ.get("HCE_SUITE", "test").strip() or "test"
