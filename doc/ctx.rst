@@ -814,10 +814,11 @@ Verification
 
 Status: ``make test`` runs every group below at seed 1 (the top-level groups on Secure-boot,
 ``ctx_perf`` on Datacenter-RoT); every case passes except those named in
-``dv/top/known_failures.py``: ``HceCtxPrefixTest`` (``seq-xmss-prectx``), and, at
-Datacenter-RoT only, ``HceCtxResetTest`` (``ctx-reset-budget``) and
-``HceCtxAbortNoblockSqueezeTest`` (``ctx-abort-noblock-budget``). Those two Datacenter-RoT
-runs and seeds 2 and 3 belong to ``make test-full``, which has not been run on this design.
+``dv/top/known_failures.py``: ``HceCtxPrefixTest`` (``seq-xmss-prectx``). Of
+``make test-full`` (both configurations, seeds 1 to 3), groups ``ctx``,
+``ctx_abort_noblock``, ``ctx_abort_noblock_init`` and ``ctx_abort_noblock_squeeze`` were run
+at seed 1 on both configurations and passed but for that case; the rest of it has not been
+run on this design.
 
 * Reference model (``dv/model/test_ctx_model.py``): the model of sessions against one-shot
   results of hashlib (SHA-2, SHA-3, SHAKE), pycryptodome (cSHAKE, KMAC), cryptography (HMAC)
@@ -845,7 +846,8 @@ runs and seeds 2 and 3 belong to ``make test-full``, which has not been run on t
   racing keyed parts at 2 or 3 delays per part at Secure-boot and 1 or 2 at Datacenter-RoT),
   ``ctx_squeeze_keyed``, and the abort groups ``ctx_abort_restore``, ``ctx_abort_commit``,
   ``ctx_abort_keep``, ``ctx_abort_parts``, ``ctx_abort_phases``, ``ctx_abort_noblock``,
-  ``ctx_qdisable_noblock`` and ``ctx_abort_clear``.
+  ``ctx_abort_noblock_init``, ``ctx_abort_noblock_squeeze``, ``ctx_qdisable_noblock`` and
+  ``ctx_abort_clear``.
 
 Not covered: KMAC keys under 4 bytes (no independent implementation takes them; the model is
 the reference); byte counts past 2^32 (the padding's length field modulo 2^64 is checked

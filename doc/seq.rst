@@ -657,8 +657,9 @@ order, the bus-error order, the hash and block counts and the pairing rate of a 
   configurations with the area exactly the needed size (one byte less is ``ST_BAD_SPILL``); a
   bus error on each kind of traffic.
 
-Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and group
-``seq_perf`` in Datacenter-RoT; expected values from ``dv/model/hce_seq_model.py``):
+Top-level tests of the RTL (``dv/top``, groups ``seq`` and ``seq_abort`` in both
+configurations and group ``seq_perf`` in Datacenter-RoT; expected values from
+``dv/model/hce_seq_model.py``):
 
 * ``tc_seq_smoke.py``: random plain-form chain jobs (SHA-256, SHA-512, SHAKE256; random n,
   template lengths of one and two blocks, field widths, offsets and counter starts; 1 to 12
@@ -671,9 +672,9 @@ Top-level tests of the RTL (``dv/top``, group ``seq`` in both configurations and
 * ``tc_seq_errors.py``: SLVERR and DECERR on the prefix block, the template, the first chain
   value, a leaf and the output write of chain and tree jobs, each among good jobs, with random
   memory latency and backpressure.
-* ``tc_seq_abort.py``: ``CTRL.ABORT`` while chains of 100 to 255 steps and trees of 200 to
-  600 leaves run on every queue: every aborted job writes nothing, the others and the jobs
-  after the abort complete as the model says.
+* ``tc_seq_abort.py`` (group ``seq_abort``, a simulation of its own): ``CTRL.ABORT`` while
+  chains of 100 to 255 steps and trees of 200 to 600 leaves run on every queue: every aborted
+  job writes nothing, the others and the jobs after the abort complete as the model says.
 * ``tc_seq_chain_perf.py`` (``top_chain_16x15_eclk``) and ``tc_seq_tree_perf.py``
   (``top_tree_sha256_eclk_per_node``): both miss their limits; the group is an expected
   failure in ``dv/top/test_top.py``. Measured (seeds 1 to 3): ``top_chain_16x15_eclk`` 5,141

@@ -319,8 +319,10 @@ chain: bad               every chain bad-input status of checks 4, 5, 8 and S1 t
                          each status typed from the specification and compared with the
                          model), no output
 chain: errors            SLVERR and DECERR on prefix, template, first value and output write
-chain: abort             CTRL.ABORT during 255-step SHA-512 and SHA-256 chains: ST_ABORTED,
-                         output buffers untouched, the next jobs correct
+chain: abort             CTRL.ABORT during 255-step SHA-512 and SHA-256 chains (both at once
+                         where each has a core, one after the other on Secure-boot's one
+                         core), each still running at the abort: ST_ABORTED, output buffers
+                         untouched, the next jobs correct
 chain: overlap           16 SHA-256 chain jobs of 1 to 3 steps per queue, random templates of
                          one and two blocks, paired in the lanes, memory latency of 20 to 80
                          cycles per burst, backpressure of probability 0.6 on every AXI
@@ -347,7 +349,7 @@ tree: errors             DECERR on the template, SLVERR on a leaf, SLVERR and DE
 tree: spill              4,096 x 32 bytes SHA-256 (split), 1,024 x 64 SHA-512, 1,024 x 64
                          SHAKE256: spill writes byte for byte, refill reads covering the model's
 tree: abort              CTRL.ABORT during a 1,024-leaf SHA-256 tree and a spilling 1,024-leaf
-                         SHA-512 tree
+                         SHA-512 tree, timed as in chain: abort
 tree: LMS                RFC 8554 Appendix F Test Case 2 (second-level key): LM-OTS chains of
                          leaf 0 on the engine (two per core), against hashlib; the 32-leaf tree
                          on the engine gives T[1]
@@ -378,13 +380,10 @@ ctx_perf (DC only)       ``top_ctx_update_cycles`` with and without affinity (pr
 =======================  ======================================================================
 
 Status: every case passes in ``make test`` but these expected failures
-(``dv/top/known_failures.py``): ``chain`` ``HceChainAbortTest`` and ``tree``
-``HceTreeAbortTest`` at Secure-boot (``seq-abort-headers``), ``tree`` ``HceTreeErrorsTest`` and
-``HceTreeSpillTest`` (``tree-spill``), both ``xmss`` cases and ``ctx`` ``HceCtxPrefixTest``
-(``seq-xmss-prectx``). The entries for Datacenter-RoT alone (``tree`` ``HceTreeAbortTest``
-and ``HceChainLmsTest``, ``tree-spill``; ``ctx`` ``HceCtxResetTest``, ``ctx-reset-budget``)
-apply to
-``make test-full``, which has not been run on this design.
+(``dv/top/known_failures.py``): ``tree`` ``HceTreeErrorsTest``, ``HceTreeSpillTest`` and
+``HceTreeAbortTest`` (``tree-spill``), both ``xmss`` cases and ``ctx`` ``HceCtxPrefixTest``
+(``seq-xmss-prectx``). The entry for Datacenter-RoT alone (``tree`` ``HceChainLmsTest``,
+``tree-spill``) applies to ``make test-full``, which has not been run whole on this design.
 
 Not covered here: an HMAC session as a chain prefix (ST_CTX_INVALID), a reset of the engine domain alone with sessions open
 (the test resets both domains, as :doc:`ctx` requires), SLH-DSA and XMSS known answers
@@ -458,11 +457,11 @@ tc_ctx_abort_parts,       OP_FINAL without FLAG_KEEP_CTX that run a core pass, a
 tc_ctx_abort_squeeze,     with and without the flag across a rate block; over the restore of
 tc_ctx_abort_stream       OP_UPDATE and OP_SQUEEZE parts while the state words stream to the
                           core, also with the session's next part right behind an aborted one
-ctx_abort_noblock:        CTRL.ABORT swept over OP_UPDATE, OP_INIT and OP_SQUEEZE parts that run
-tc_ctx_abort_noblock_*    no core pass, from the descriptor fetch to past the record (restore,
-                          replay, hand-over, end), each followed by one one-shot job per core and
-                          one more and further parts of the session, every output against
-                          hashlib, the bound checkers on
+ctx_abort_noblock,        CTRL.ABORT swept over OP_UPDATE, OP_INIT and OP_SQUEEZE parts that run
+ctx_abort_noblock_init,   no core pass (one group each), from the descriptor fetch to past the
+ctx_abort_noblock_        record (restore, replay, hand-over, end), each followed by one
+squeeze:                  one-shot job per core and one more and further parts of the session,
+tc_ctx_abort_noblock_*    every output against hashlib, the bound checkers on
 ctx_qdisable_noblock:     queue disable (QCTRL.ENABLE 0, then 1 once QSTATUS.BUSY reads 0) swept
 tc_ctx_qdisable_noblock   over an OP_UPDATE that absorbs no whole block (SHAKE128, SHA-256):
                           ST_ABORTED or ST_OK, never ST_BAD_FIELD; the session's later parts
@@ -495,10 +494,8 @@ tc_ctx_keyed_race_*       slot of an HMAC-SHA-256 (OP_INIT, OP_UPDATE, OP_FINAL)
                           hmac and the openssl command line
 ========================  ======================================================================
 
-Status: every case passes in ``make test``. The one expected failure of these groups,
-``ctx_abort_noblock`` ``HceCtxAbortNoblockSqueezeTest`` at Datacenter-RoT
-(``ctx-abort-noblock-budget``), applies to ``make test-full``, which has not been run on this
-design.
+Status: every case passes in ``make test``; the ``ctx_abort_noblock`` groups also passed at
+Datacenter-RoT (seed 1). ``make test-full`` has not been run whole on this design.
 
 Output status, injections across one-domain resets, parity detail, key port, pairing rounds
 -------------------------------------------------------------------------------------------

@@ -24,19 +24,14 @@ SB = "secure_boot"
 # from an earlier run's report that this table's last run did not make.
 KNOWN_FAILURES = {
     # Chain and tree sequencer
-    ("chain", "HceChainAbortTest", SB, None): "seq-abort-headers",
-    ("tree", "HceTreeAbortTest", SB, None): "seq-abort-headers",
     ("tree", "HceTreeErrorsTest", None, None): "tree-spill",
     ("tree", "HceTreeSpillTest", None, None): "tree-spill",
-    ("tree", "HceTreeAbortTest", DC, None): "tree-spill",
+    ("tree", "HceTreeAbortTest", None, None): "tree-spill",
     ("tree", "HceChainLmsTest", DC, None): "tree-spill",
     ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
     ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
-    ("seq", "HceSeqAbortTest", DC, None): "seq-abort",  # DC not run with the new budgets
     # Context store and sessions
     ("ctx", "HceCtxPrefixTest", None, None): "seq-xmss-prectx",
-    ("ctx", "HceCtxResetTest", DC, None): "ctx-reset-budget",
-    ("ctx_abort_noblock", "HceCtxAbortNoblockSqueezeTest", DC, None): "ctx-abort-noblock-budget",
     # Key store and CSR periphery
     ("indep_coal", "HceIndepCoalTest", None, None): "irq-coal-latency",
     # RAS unit

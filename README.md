@@ -250,18 +250,12 @@ One line and a reason each. Work lands with these; a release has none of them.
 Chain and tree sequencer (doc/seq.rst):
 - `tree-spill`: Node stack spill and refill are not built: a tree whose stack does not fit the
   core's 64 stack words ends `ST_BAD_OPCODE` (`grp_tree`: `HceTreeErrorsTest`'s 4,096-leaf SHAKE256
-  trees) or gets no record (`HceTreeSpillTest`'s SHA-256 tree, whose wait at Datacenter-RoT uses the
-  rest of the group's budget, so that `HceTreeAbortTest` and `HceChainLmsTest` after it end by the
-  watchdog).
+  trees, and at Secure-boot `HceTreeAbortTest`'s SHA-512 tree of 1,024 leaves of 64 bytes, which
+  so never shows its header for the abort) or gets no record (`HceTreeSpillTest`'s SHA-256 tree,
+  whose wait at Datacenter-RoT uses the rest of the group's budget, so that `HceTreeAbortTest` and
+  `HceChainLmsTest` after it end by the watchdog).
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end `ST_BAD_OPCODE`
   (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
-- `seq-abort`: `HceSeqAbortTest` (`grp_seq`) is slow, not hung: it passes at Secure-boot, and at
-  Datacenter-RoT it needs more aclk cycles than the simulation's budget and ends by the watchdog
-  (run by `make test-full`).
-- `seq-abort-headers`: `HceChainAbortTest` (`grp_chain`) and `HceTreeAbortTest` (`grp_tree`) fail at
-  Secure-boot: each waits for its SHA-512 and SHA-256 jobs to show their headers at the engines
-  before the abort, which one core never does (a SHA-512 chain or tree takes the whole core), and
-  ends after 20,000 aclk cycles.
 - A split SHA-256 tree runs its leaf pairs in lane 1 and the nodes above in lane 0, not the
   specification's two halves, so the model's tree pairing rate is not the RTL's; the 4,096-leaf tree
   cases need about 198,000 aclk cycles (earlier revision), so `grp_seq_perf` and `grp_tree_perf`
@@ -305,12 +299,6 @@ Context store and sessions (doc/ctx.rst):
   and abort at a few delays per part, not cycle by cycle, and cannot tell a part cut as a key user
   from one whose key request found the slot closing (both end `ST_KEY_ZEROIZED`; doc/ctx.rst, "Keyed
   sessions").
-- `ctx-abort-noblock-budget`: At Datacenter-RoT `grp_ctx_abort_noblock` needs more aclk cycles than
-  its budget of 180,000 for its three cases, so its last case, `HceCtxAbortNoblockSqueezeTest`, ends
-  by the watchdog (run by `make test-full`); at Secure-boot the group passes.
-- `ctx-reset-budget`: `HceCtxResetTest` (`grp_ctx`) does not finish within its budget of 20,000 aclk
-  cycles at Datacenter-RoT (64 slots: jobs still running when the watchdog ends it, not a hang; run
-  by `make test-full`).
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - Back-to-back MAC jobs on one engine do not overlap: the second job's key request waits until the
