@@ -172,8 +172,9 @@ SIM_CYCLES = {DC: 180_000, SB: 540_000}
 # has the work of Secure-boot's one core (four long jobs a round) and the round ends with the
 # slowest of the four: it took 219,988, 323,925 and 365,665 aclk cycles at seeds 1 to 3
 # (Secure-boot: 172,819 at seed 1), so its budget is the largest and a fifth more; at the
-# slowest rate measured for it (797 aclk cycles per wall-clock second, load average 16 on 8
-# cores) that is 552 s.
+# slowest rate measured for it, 1,428 aclk cycles per CPU second, that is 308 s of CPU time
+# (its wall-clock time was 2.0 to 2.4 times its CPU time at a load average of 15 on 8 cores,
+# where a run near the budget would reach the wall-clock limit first: README, known issues).
 SIM_CYCLES_GROUP = {
     "seq_perf": {DC: 230_000},
     "tree_perf": {DC: 230_000},

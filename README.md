@@ -250,12 +250,16 @@ One line and a reason each. Work lands with these; a release has none of them.
 Chain and tree sequencer (doc/seq.rst):
 - `tree-spill`: Node stack spill and refill are not built: a tree whose stack does not fit the
   core's 64 stack words ends `ST_BAD_OPCODE` (`grp_tree`: `HceTreeErrorsTest`'s 4,096-leaf SHAKE256
-  trees, and at Secure-boot `HceTreeAbortTest`'s SHA-512 tree of 1,024 leaves of 64 bytes, which
-  so never shows its header for the abort) or gets no record (`HceTreeSpillTest`'s SHA-256 tree,
-  whose wait at Datacenter-RoT uses the rest of the group's budget, so that `HceTreeAbortTest` and
-  `HceChainLmsTest` after it end by the watchdog).
+  trees; at Secure-boot `HceTreeAbortTest`'s SHA-512 tree of 1,024 leaves of 64 bytes, before its
+  abort) or gets no record (`HceTreeSpillTest`'s SHA-256 tree, whose wait at Datacenter-RoT uses
+  the rest of the group's budget, so that `HceTreeAbortTest` and `HceChainLmsTest` after it end by
+  the watchdog).
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end `ST_BAD_OPCODE`
   (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
+- `HceSeqAbortTest` (`grp_seq_abort`) needs 219,988 to 365,665 aclk cycles at Datacenter-RoT (seeds
+  1 to 3, budget 440,000): two long jobs on every queue in each of two rounds give each core the work
+  of Secure-boot's one core, and at a load average of 15 on 8 cores it ran 599 aclk cycles per
+  wall-clock second, at which its seed 3 would reach the simulation's wall-clock limit of 600 s.
 - A split SHA-256 tree runs its leaf pairs in lane 1 and the nodes above in lane 0, not the
   specification's two halves, so the model's tree pairing rate is not the RTL's; the 4,096-leaf tree
   cases need about 198,000 aclk cycles (earlier revision), so `grp_seq_perf` and `grp_tree_perf`
