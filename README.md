@@ -272,13 +272,10 @@ Chain and tree sequencer (doc/seq.rst):
   in a crossing at that moment can reach the next tree job or hold the core's write source.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end `ST_BAD_OPCODE`
   (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
-- `seq-abort`: `HceSeqAbortTest` (`grp_seq`) is slow, not hung: it passes at Secure-boot, and at
-  Datacenter-RoT it needs more aclk cycles than the simulation's budget and ends by the watchdog
-  (run by `make test-full`).
-- `seq-abort-headers`: `HceChainAbortTest` (`grp_chain`) and `HceTreeAbortTest` (`grp_tree`) fail at
-  Secure-boot: each waits for its SHA-512 and SHA-256 jobs to show their headers at the engines
-  before the abort, which one core never does (a SHA-512 chain or tree takes the whole core), and
-  ends after 20,000 aclk cycles.
+- `HceSeqAbortTest` (`grp_seq_abort`) needs 219,988 to 365,665 aclk cycles at Datacenter-RoT (seeds
+  1 to 3, budget 440,000): two long jobs on every queue in each of two rounds give each core the work
+  of Secure-boot's one core, and at a load average of 15 on 8 cores it ran 599 aclk cycles per
+  wall-clock second, at which its seed 3 would reach the simulation's wall-clock limit of 600 s.
 - A split SHA-256 tree runs its leaf pairs in lane 1 and the nodes above in lane 0, not the
   specification's two halves, so the model's tree pairing rate is not the RTL's; the 4,096-leaf tree
   cases need about 198,000 aclk cycles (earlier revision), so `grp_seq_perf` and `grp_tree_perf`
@@ -322,12 +319,6 @@ Context store and sessions (doc/ctx.rst):
   and abort at a few delays per part, not cycle by cycle, and cannot tell a part cut as a key user
   from one whose key request found the slot closing (both end `ST_KEY_ZEROIZED`; doc/ctx.rst, "Keyed
   sessions").
-- `ctx-abort-noblock-budget`: At Datacenter-RoT `grp_ctx_abort_noblock` needs more aclk cycles than
-  its budget of 180,000 for its three cases, so its last case, `HceCtxAbortNoblockSqueezeTest`, ends
-  by the watchdog (run by `make test-full`); at Secure-boot the group passes.
-- `ctx-reset-budget`: `HceCtxResetTest` (`grp_ctx`) does not finish within its budget of 20,000 aclk
-  cycles at Datacenter-RoT (64 slots: jobs still running when the watchdog ends it, not a hang; run
-  by `make test-full`).
 
 Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - A MAC job's key request waits until the previous MAC job on its engine has left the engine (one
