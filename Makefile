@@ -14,6 +14,9 @@
 #                (aclk 500 MHz, both configurations)
 #   make formal  SymbiYosys proofs of the small control cells (dv/formal), one line per
 #                cell and parameter set; fails on any proof that fails or is not decided
+#   make coverage  the `make test` suite in the coverage build (build/coverage), then the RTL's
+#                line and branch coverage per unit and in total and the test plan's cover
+#                points; fails under 90 % of lines or branches or on a cover point not hit
 #   make mutants  the planted one-line RTL faults of dv/mutants/mutants.tsv, each on a copy in
 #                build/mutants/<id>/ against its test; fails unless each is killed or waived
 
@@ -28,7 +31,8 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full elab formal mutants synth synth-core synth-ctx synth-seq synth-disp synth-bus \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full coverage \
+  elab formal mutants synth synth-core synth-ctx synth-seq synth-disp synth-bus \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -89,6 +93,21 @@ test: venv
 
 test-full: venv
 	HCE_SUITE=full $(PYTEST) dv
+
+# The suite under HCE_COVERAGE=1 (dv/hce_sim.py), after the count files of an earlier run are
+# removed; the report is made whatever the tests gave, and the target fails if either failed.
+# COVERAGE_TESTS picks pytest arguments other than the whole suite (a subset's figures are a
+# subset's).
+COVERAGE_TESTS ?= dv
+
+coverage: venv
+	@mkdir -p $(BUILD)/coverage
+	@find $(BUILD)/coverage -name '*.dat' -delete
+	@test_rc=0; HCE_COVERAGE=1 HCE_BUILD_DIR=$(BUILD)/coverage \
+	  $(PYTEST) $(COVERAGE_TESTS) || test_rc=$$?; \
+	  report_rc=0; $(PY) dv/coverage/hce_coverage.py $(BUILD)/coverage || report_rc=$$?; \
+	  echo "coverage: tests exit $$test_rc, report exit $$report_rc"; \
+	  [ $$test_rc -eq 0 ] && [ $$report_rc -eq 0 ]
 
 elab: $(addprefix elab-,$(CONFIGS))
 

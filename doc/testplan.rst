@@ -669,14 +669,38 @@ FIFO and register slice)              another word still held behind it)
                                       loaded its first block, the other lane not yet)
 ====================================  ===================================================
 
-The top-level runner builds each simulation with ``hce_cover_report.BUILD_ARGS``, runs it
-with ``hce_cover_report.plusargs(group)`` (one count file per simulation) and
-``hce_cover_report.TEST_ARGS`` (counts per instance). ``dv/top/hce_cover_report.py`` merges
-the counts of every top-level simulation with
-``verilator_coverage`` and writes ``cover_report.txt`` in the build folder, one line per cover
-point and instance, HIT or NOT HIT; ``dv/top/conftest.py`` writes it at the end of every
-session that ran a top-level simulation, and fails the session if no counts exist. The
-coverage target is not set yet: a point not hit is listed, not a failure.
+The top-level runner builds each simulation with ``hce_cover_report.BUILD_ARGS`` (cover
+properties, counted per instance) and runs it with ``hce_cover_report.plusargs(group)`` (one
+count file per simulation). ``dv/top/hce_cover_report.py`` merges the counts of every
+top-level simulation with ``verilator_coverage`` and writes ``cover_report.txt`` in the build
+folder, one line per cover point and instance, HIT or NOT HIT; ``dv/conftest.py`` writes it at
+the end of every session that ran a top-level simulation, and fails the session if no counts
+exist. In ``make test`` a point not hit is listed, not a failure; ``make coverage`` fails on a
+point of the table above that no instance hit (see "Code coverage").
+
+Code coverage
+-------------
+
+``make coverage`` runs the ``make test`` suite in the coverage build, then reports. With
+``HCE_COVERAGE=1``, ``dv/hce_sim.py`` builds every model under ``build/coverage`` with
+Verilator's ``--coverage-line`` and ``--coverage-user``, and every simulation writes its own
+count file in its run folder (the cases rerun after a simulation a checker stopped write
+another). ``dv/coverage/exclusions.vlt``, a Verilator control file read before the sources,
+turns line coverage off under ``dv/`` (checkers, test wrappers, RAM models), so that only the
+RTL is measured, and names each excluded RTL file or region with its reason on its line.
+``dv/coverage/hce_coverage.py`` merges the count files (``verilator_coverage --write``), writes
+the line points and the branch points as lcov trace files (``--write-info`` with ``--filter-type
+line``, then ``branch``: unfiltered, cover points would count as branches), adds them with
+``lcov`` and summarizes them per unit folder (``rtl/<unit>``) and in total in
+``build/coverage/report/coverage_report.txt``, with an HTML view by ``genhtml`` beside it. A
+line is a source line of a line or branch point (a statement block, a case item, an if or else
+arm, a ``?:`` arm), a branch an if/else or ``?:`` arm. The report lists the exclusions and every
+cover point of the table above with the number of its instances hit. The target fails when the
+lines or the branches in total are under 90 %, when no instance hit a point of the table, when a
+step cannot run, or when the tests fail. ``COVERAGE_TESTS`` replaces the suite's pytest
+arguments for a partial run, whose figures are that subset's. lcov and genhtml come from the
+distribution's ``lcov`` package. Coverage is not part of the per-landing CI. The figures
+measured are in the README.
 
 Bound checkers
 --------------

@@ -38,9 +38,20 @@ import xml.etree.ElementTree as ET
 import hce_sampled_check
 
 ROOT = Path(__file__).resolve().parent.parent
+# HCE_COVERAGE=1: the coverage build of `make coverage`. Every model is built with Verilator's
+# line and branch coverage (--coverage-line) and the checkers' cover points (--coverage-user),
+# under the control file COVERAGE_VLT, which turns line coverage off outside the RTL (checkers,
+# test wrappers, RAM models) and lists the RTL's exclusions, each with its reason. Its builds
+# go to build/coverage, apart from the plain builds, and every simulation writes its own count
+# file (coverage.dat in its run folder, one per attempt).
+COVERAGE = os.environ.get("HCE_COVERAGE", "").strip() not in ("", "0")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_VLT = ROOT / "dv" / "coverage" / "exclusions.vlt"
+COVERAGE_FILE = "+verilator+coverage+file+"
 # HCE_BUILD_DIR moves every build (one folder per DUT and configuration) elsewhere, so that two
 # runs of the suite on one checkout do not share build folders.
-BUILD = Path(os.environ.get("HCE_BUILD_DIR", str(ROOT / "build"))).resolve()
+BUILD = Path(os.environ.get("HCE_BUILD_DIR", str(ROOT / "build" / "coverage" if COVERAGE
+                                                 else ROOT / "build"))).resolve()
 # Compiler jobs at once: one per core, shared by all builds of a pytest session through one
 # GNU make jobserver (start_jobserver; HCE_JOBSERVER names its FIFO), so that parallel builds
 # do not oversubscribe the cores; a build outside a session has these jobs alone.
@@ -244,18 +255,19 @@ def build(name, toplevel, sources, parameters=None, defines=None, build_args=Non
            "--vpi", "--prefix", "Vtop", "-o", toplevel,
            "-LDFLAGS", f"-Wl,-rpath,{config.libs_dir} -L{config.libs_dir} "
            "-lcocotbvpi_verilator"]
-    cmd += COMMON_ARGS + list(build_args or [])
+    cmd += COMMON_ARGS + list(build_args or []) + (COVERAGE_ARGS if COVERAGE else [])
     cmd += ["--timescale", "1ns/1ps", f"-I{_rel(ROOT / 'rtl' / 'pkg')}"]
     cmd += [f"-D{k}={v}" for k, v in (defines or {}).items()]
     cmd += [f"-G{k}={v}" for k, v in (parameters or {}).items()]
-    cmd += [_rel(vlt), _rel(SPLIT_VLT)]
+    cmd += [_rel(vlt), _rel(SPLIT_VLT)] + ([_rel(COVERAGE_VLT)] if COVERAGE else [])
     cmd += [str(config.share_dir / "lib" / "verilator" / "verilator.cpp")]
     cmd += [_rel(s) for s in sources]
     make = ["make", "-s", "-C", str(build_dir), "-f", "Vtop.mk", "VM_TRACE=0",
             f"OBJCACHE={'ccache' if HAVE_CCACHE else ''}", f"OPT_FAST={OPT_FAST}"]
     vlt_text = _public_vlt(toplevel, public)
     digest = hashlib.sha256(json.dumps([cmd, make, vlt_text]).encode())
-    for path in list(sources) + sorted((ROOT / "rtl" / "pkg").glob("*.sv*")) + [SPLIT_VLT]:
+    controls = [SPLIT_VLT] + ([COVERAGE_VLT] if COVERAGE else [])
+    for path in list(sources) + sorted((ROOT / "rtl" / "pkg").glob("*.sv*")) + controls:
         digest.update(Path(path).read_bytes())
     stamp = build_dir / "build.stamp"
     with open(BUILD / f"{name.replace('/', '_')}.lock", "w") as lock:
@@ -359,6 +371,14 @@ def _simulate(build_dir, run_folder, toplevel, test_module, seed, sim_seed, plus
     env = _sim_env(toplevel, test_module, seed, sim_seed, test_filter, results, extra_env)
     cmd = [str(build_dir / toplevel), "+verilator+rand+reset+2", f"+verilator+seed+{sim_seed}"]
     cmd += list(plusargs or [])
+    # Coverage counts: the file the plusargs name (the last one counts), else coverage.dat in
+    # the coverage build; an attempt after the first writes a file of its own beside it.
+    counts = [arg[len(COVERAGE_FILE):] for arg in cmd if arg.startswith(COVERAGE_FILE)]
+    counts = counts[-1:] or (["coverage.dat"] if COVERAGE else [])
+    if counts and attempt > 1:
+        cmd.append(f"{COVERAGE_FILE}{Path(counts[0]).stem}_a{attempt}.dat")
+    elif counts:
+        cmd.append(COVERAGE_FILE + counts[0])
     log.write_text("")
     _, timed_out = _call(cmd, run_folder, log, env, SIM_TIMEOUT)
     text = log.read_text(errors="replace")
