@@ -683,23 +683,25 @@ Code coverage
 
 ``make coverage`` runs the ``make test`` suite in the coverage build, then reports. With
 ``HCE_COVERAGE=1``, ``dv/hce_sim.py`` builds every model under ``build/coverage`` with
-Verilator's ``--coverage-line`` and ``--coverage-user``, and every simulation writes its own
-count file in its run folder (the cases rerun after a simulation a checker stopped write
-another). ``dv/coverage/exclusions.vlt``, a Verilator control file read before the sources,
-turns line coverage off under ``dv/`` (checkers, test wrappers, RAM models), so that only the
-RTL is measured, and names each excluded RTL file or region with its reason on its line.
-``dv/coverage/hce_coverage.py`` merges the count files (``verilator_coverage --write``), writes
-the line points and the branch points as lcov trace files (``--write-info`` with ``--filter-type
-line``, then ``branch``: unfiltered, cover points would count as branches), adds them with
-``lcov`` and summarizes them per unit folder (``rtl/<unit>``) and in total in
-``build/coverage/report/coverage_report.txt``, with an HTML view by ``genhtml`` beside it. A
-line is a source line of a line or branch point (a statement block, a case item, an if or else
-arm, a ``?:`` arm), a branch an if/else or ``?:`` arm. The report lists the exclusions and every
-cover point of the table above with the number of its instances hit. The target fails when the
-lines or the branches in total are under 90 %, when no instance hit a point of the table, when a
-step cannot run, or when the tests fail. ``COVERAGE_TESTS`` replaces the suite's pytest
-arguments for a partial run, whose figures are that subset's. lcov and genhtml come from the
-distribution's ``lcov`` package. Coverage is not part of the per-landing CI. The figures
+Verilator's ``--coverage-line`` and ``--coverage-user``, counted per module over its instances,
+and every simulation writes its own count file in its run folder (the cases rerun after a
+simulation that a checker stopped write another). ``dv/coverage/exclusions.vlt``, a Verilator
+control file read before the sources, turns line coverage off under ``dv/`` (checkers, test
+wrappers, RAM models), so that only the RTL is measured, and names each excluded RTL file or
+region with its reason on its line: constant functions evaluated only at elaboration, and state
+machine defaults that no reachable state takes. ``dv/coverage/hce_coverage.py`` merges the count
+files (``verilator_coverage --write``), keeps the line points and the branch points apart
+(``--filter-type``) and takes ``verilator_coverage --report summary,hier``'s figures of each:
+the total, and per design unit (a module or a parameter set of it), summed per unit folder
+(``rtl/<unit>``, the folder of the module's file). A line point is a statement block or a case
+item, a branch point an if or else arm or a ``?:`` arm. The report,
+``build/coverage/report/coverage_report.txt``, gives lines and branches per unit and in total,
+the exclusions, and every cover point of the table above with the number of cover-report entries
+that hit it; ``verilator_coverage --annotate`` marks the uncovered lines of every source with a
+point not hit in ``build/coverage/report/annotated``. The target fails when the lines or the
+branches in total are under 90 %, when a point of the table was not hit, when a step cannot run,
+or when the tests fail. ``COVERAGE_TESTS`` replaces the suite's pytest arguments for a partial
+run, whose figures are that subset's. Coverage is not part of the per-landing CI. The figures
 measured are in the README.
 
 Bound checkers

@@ -40,7 +40,8 @@ import hce_sampled_check
 ROOT = Path(__file__).resolve().parent.parent
 # HCE_COVERAGE=1: the coverage build of `make coverage`. Every model is built with Verilator's
 # line and branch coverage (--coverage-line) and the checkers' cover points (--coverage-user),
-# under the control file COVERAGE_VLT, which turns line coverage off outside the RTL (checkers,
+# counted per module over its instances (a build's --coverage-per-instance is dropped), under
+# the control file COVERAGE_VLT, which turns line coverage off outside the RTL (checkers,
 # test wrappers, RAM models) and lists the RTL's exclusions, each with its reason. Its builds
 # go to build/coverage, apart from the plain builds, and every simulation writes its own count
 # file (coverage.dat in its run folder, one per attempt).
@@ -255,7 +256,11 @@ def build(name, toplevel, sources, parameters=None, defines=None, build_args=Non
            "--vpi", "--prefix", "Vtop", "-o", toplevel,
            "-LDFLAGS", f"-Wl,-rpath,{config.libs_dir} -L{config.libs_dir} "
            "-lcocotbvpi_verilator"]
-    cmd += COMMON_ARGS + list(build_args or []) + (COVERAGE_ARGS if COVERAGE else [])
+    args = list(build_args or [])
+    if COVERAGE:
+        # Code coverage counts a module's points over all of its instances.
+        args = [a for a in args if a != "--coverage-per-instance"] + COVERAGE_ARGS
+    cmd += COMMON_ARGS + args
     cmd += ["--timescale", "1ns/1ps", f"-I{_rel(ROOT / 'rtl' / 'pkg')}"]
     cmd += [f"-D{k}={v}" for k, v in (defines or {}).items()]
     cmd += [f"-G{k}={v}" for k, v in (parameters or {}).items()]

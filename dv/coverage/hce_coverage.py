@@ -1,17 +1,20 @@
 """Report of `make coverage`: the RTL's line and branch coverage and the test plan's cover points.
 
 Run after the test suite under the coverage build (HCE_COVERAGE=1, dv/hce_sim.py). It merges
-every simulation's count file under the build folder with verilator_coverage, writes lcov
-trace files of its line points and its branch points (--filter-type, so that toggle and cover
-points are not counted as branches) and adds them into one, summarizes it with lcov per unit
-folder (rtl/<unit>) and in total, and writes an HTML view with genhtml. Lines are the lines of
-Verilator's line and branch points, branches the arms of its branch points (if/else, ?:).
-Exclusions are dv/coverage/exclusions.vlt, applied in the build (a coverage_off without its
-reason fails here). Cover points: every checker and label of the test plan's "Cover points"
-table, hit when some instance of that checker hit it in the checkers' cover report
-(dv/top/hce_cover_report.py, written by the same session).
+every simulation's count file under the build folder with verilator_coverage, keeps its line
+points and its branch points apart (--filter-type; together with the cover points, these would
+count as one), and takes verilator_coverage's own figures of each (--report summary,hier): the
+total, and per design unit (a module, or a parameter set of it), summed here per unit folder
+(rtl/<unit>, the folder of the module's file). A line point is a statement block or a case
+item, a branch point an if or else arm or a ?: arm; counts are per module, summed over its
+instances. verilator_coverage --annotate writes the sources of every file with a point not
+hit, each uncovered line marked with '%'. Exclusions are dv/coverage/exclusions.vlt, applied
+in the build (an exclusion without its reason fails here). Cover points: every checker and
+label of the test plan's "Cover points" table, hit when some entry of that checker hit it in
+the checkers' cover report (dv/top/hce_cover_report.py, written by the same session).
 Fails when total line or branch coverage is under LIMIT, a listed cover point is not hit, or
-any step cannot run (no count file, a missing tool, an unparsed summary or report).
+any step cannot run (no count file, a missing tool, an unparsed figure, a design unit with no
+RTL file, unit sums that differ from the total).
 Run: .venv/bin/python dv/coverage/hce_coverage.py [build folder, default build/coverage]
 """
 
@@ -25,28 +28,45 @@ ROOT = Path(__file__).resolve().parents[2]
 LIMIT = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.vlt"
 TESTPLAN = ROOT / "doc" / "testplan.rst"
-LCOV_RC = ["--rc", "branch_coverage=1"]
-KINDS = {"lines": "line", "branches": "branch"}
-SUMMARY_RE = re.compile(r"^\s*(lines|branches)\.+: (?:([\d.]+)% \((\d+) of (\d+)|no data found)",
-                        re.M)
+KINDS = ("line", "branch")
+# verilator_coverage --report: "  <kind> : 82.4% (2436/2958)" under "Coverage Summary:", and
+# "  <design unit>" then "    <kind> : ..." under "Design Unit Coverage Summary:".
+FIGURE_RE = re.compile(r"^\s+(\w+)\s*: +[\d.]+% \(\s*(\d+)/\s*(\d+)\)$")
 COVER_RE = re.compile(r"^(HIT|NOT HIT)\s+\d+\s+(\S.*)\s+\((c_\w+), (\w+)\.sv:\d+\)$")
 
 
 def run(cmd):
-    """Run a tool from the repository root (the trace files name sources relative to it)."""
+    """Run a tool from the repository root (the count files name sources relative to it)."""
     done = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if done.returncode != 0:
         raise RuntimeError(f"{' '.join(cmd[:3])} ... failed:\n{done.stdout}{done.stderr}")
     return done.stdout
 
 
-def summary(info):
-    """{'lines': (hit, total), 'branches': (hit, total)} of an lcov trace file."""
-    found = {m.group(1): (int(m.group(3) or 0), int(m.group(4) or 0))
-             for m in SUMMARY_RE.finditer(run(["lcov", "--summary", str(info)] + LCOV_RC))}
-    if set(found) != {"lines", "branches"}:
-        raise RuntimeError(f"lcov --summary {info}: no lines or branches figure")
-    return found
+def figures(dat, kind, modules):
+    """(total, {unit: [hit, points]}) of one kind's count file, from verilator_coverage."""
+    text = run(["verilator_coverage", "--report", "summary,hier", "--levels", "0", str(dat)])
+    total, units, unit, part = None, {}, None, None
+    for line in text.splitlines():
+        if line.endswith("Summary:"):
+            part = line
+            continue
+        match = FIGURE_RE.match(line)
+        if part == "Coverage Summary:" and match and match.group(1) == kind:
+            total = [int(match.group(2)), int(match.group(3))]
+        elif part == "Design Unit Coverage Summary:" and not line.startswith("    "):
+            module = line.strip().split("__")[0]
+            if module not in modules:
+                raise RuntimeError(f"design unit {line.strip()}: no rtl/*/{module}.sv")
+            unit = units.setdefault(modules[module], [0, 0])
+        elif part == "Design Unit Coverage Summary:" and match and match.group(1) == kind:
+            unit[0] += int(match.group(2))
+            unit[1] += int(match.group(3))
+    if total is None:
+        raise RuntimeError(f"verilator_coverage --report {dat}: no {kind} figure")
+    if [sum(u[0] for u in units.values()), sum(u[1] for u in units.values())] != total:
+        raise RuntimeError(f"{dat}: the design units' {kind} points do not add up to the total")
+    return total, units
 
 
 def rate(hit, total):
@@ -54,13 +74,24 @@ def rate(hit, total):
 
 
 def exclusions():
-    """[(text, reason)] of the coverage_off lines; raises on one without a reason."""
+    """[(text, reason)] of the coverage_off lines. Raises on one without a reason, and on a
+    region (-lines) whose reason does not start with a quoted piece of its first source line
+    that is still there, so that an edit that moves the lines does not move the exclusion."""
     out = []
     for num, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if line.startswith("coverage_off"):
             text, _, reason = line.partition("//")
+            where = f"{EXCLUSIONS.name}:{num}"
             if not reason.strip():
-                raise RuntimeError(f"{EXCLUSIONS.name}:{num}: exclusion without a reason")
+                raise RuntimeError(f"{where}: exclusion without a reason")
+            region = re.search(r'-file "([^"]+)" -lines (\d+)', text)
+            if region:
+                quote = re.match(r'\s*"([^"]+)"', reason)
+                source = (ROOT / region.group(1)).read_text().splitlines()
+                first = int(region.group(2))
+                if not quote or first > len(source) or quote.group(1) not in source[first - 1]:
+                    raise RuntimeError(f"{where}: {region.group(1)} line {first} does not hold "
+                                       "the quoted text its reason starts with")
             out.append((text.strip(), reason.strip()))
     return out
 
@@ -101,7 +132,7 @@ def cover_points(build):
     for point in plan_points():
         hit, total = seen.get(point, (0, 0))
         lines.append(f"  {'hit    ' if hit else 'NOT HIT'} {point[0]}.{point[1]}: "
-                     f"{hit} of {total} instances")
+                     f"{hit} of {total}")
         if not hit:
             missing.append(f"cover point not hit: {point[0]}.{point[1]}"
                            + ("" if total else " (not in the cover report)"))
@@ -109,9 +140,8 @@ def cover_points(build):
 
 
 def main(build):
-    for tool in ("verilator_coverage", "lcov", "genhtml"):
-        if shutil.which(tool) is None:
-            raise RuntimeError(f"{tool} is not on PATH (lcov and genhtml: apt-get install lcov)")
+    if shutil.which("verilator_coverage") is None:
+        raise RuntimeError("verilator_coverage is not on PATH")
     excluded = exclusions()
     out = build / "report"
     # Count files are in the simulations' run folders (<module>_s<seed>), not in the builds.
@@ -123,36 +153,31 @@ def main(build):
     out.mkdir(parents=True)
     merged = out / "merged.dat"
     run(["verilator_coverage", "--write", str(merged)] + [str(p) for p in counts])
-    for kind in ("line", "branch"):
-        run(["verilator_coverage", "--filter-type", kind, "--write-info",
-             str(out / f"{kind}.info"), str(merged)])
-    total = out / "rtl.info"
-    run(["lcov", "-q", "-a", str(out / "line.info"), "-a", str(out / "branch.info"),
-         "-o", str(total)] + LCOV_RC)
-    run(["genhtml", "-q", "--branch-coverage", "-o", str(out / "html"), str(total)])
-    units = sorted({Path(line[3:]).parts[1] for line in total.read_text().splitlines()
-                    if line.startswith("SF:rtl/")})
-    lines = [f"RTL coverage from {len(counts)} count files under {build} (limit {LIMIT:.0f} % "
-             f"of lines and of branches; HTML view in {out / 'html'}).", "",
+    modules = {path.stem: path.parent.name for path in (ROOT / "rtl").glob("*/*.sv")}
+    got = {}
+    for kind in KINDS:
+        run(["verilator_coverage", "--filter-type", kind, "--write", str(out / f"{kind}.dat"),
+             str(merged)])
+        got[kind] = figures(out / f"{kind}.dat", kind, modules)
+    run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
+         str(out / "line.dat"), str(out / "branch.dat")])
+    lines = [f"RTL coverage from {len(counts)} count files under {build}: Verilator's line and "
+             f"branch points hit, limit {LIMIT:.0f} % of each; sources with points not hit "
+             f"annotated in {out / 'annotated'}.", "",
              f"{'unit':<16}{'lines':>22}{'branches':>22}"]
-    for unit in units + ["total"]:
-        info = total
-        if unit != "total":
-            info = out / f"{unit}.info"
-            run(["lcov", "-q", "--extract", str(total), f"rtl/{unit}/*", "-o", str(info)]
-                + LCOV_RC)
-        got = summary(info)
-        cells = [f"{rate(*got[k]):6.1f} % ({got[k][0]:>5}/{got[k][1]:>5})"
-                 for k in KINDS]
-        low = any(rate(*got[k]) < LIMIT for k in got)
-        lines.append(f"{unit:<16}{cells[0]:>22}{cells[1]:>22}{'  under the limit' if low else ''}")
-    short = [k for k in KINDS if rate(*got[k]) < LIMIT]
+    names = sorted(set(got["line"][1]) | set(got["branch"][1]))
+    for unit in names + ["total"]:
+        pair = [got[k][0] if unit == "total" else got[k][1].get(unit, [0, 0]) for k in KINDS]
+        cells = [f"{rate(*c):6.1f} % ({c[0]:>5}/{c[1]:>5})" for c in pair]
+        low = "  under the limit" if any(rate(*c) < LIMIT for c in pair) else ""
+        lines.append(f"{unit:<16}{cells[0]:>22}{cells[1]:>22}{low}")
+    short = [k for k in KINDS if rate(*got[k][0]) < LIMIT]
     lines += ["", f"Exclusions ({EXCLUSIONS.relative_to(ROOT)}):"]
     lines += [f"  {text}: {reason}" for text, reason in excluded]
     points, missing = cover_points(build)
-    lines += ["", "Cover points of the test plan (hit in at least one instance):"] + points
-    lines += [""]
-    lines += [f"FAIL: {KINDS[k]} coverage {rate(*got[k]):.1f} % is under {LIMIT:.0f} %"
+    lines += ["", "Cover points of the test plan (entries of the cover report that hit it):"]
+    lines += points + [""]
+    lines += [f"FAIL: {k} coverage {rate(*got[k][0]):.1f} % is under {LIMIT:.0f} %"
               for k in short]
     lines += [f"FAIL: {p}" for p in missing]
     if not short and not missing:
