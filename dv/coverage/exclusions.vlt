@@ -10,8 +10,8 @@
 // cover points, not by line coverage.
 coverage_off -file "dv/*"  // testbench and checker code, not the design
 
-// Constant functions, called only in localparam initializers and evaluated at elaboration:
-// Verilator instruments their bodies, which never run in simulation.
+// Constant functions, called only in localparam initializers and evaluated at elaboration;
+// their bodies are instrumented all the same and never run in simulation.
 coverage_off -file "rtl/common/hce_ram_1p_tiles.sv" -lines 88-111  // "tiles_of": and pick_macro
 coverage_off -file "rtl/common/hce_ram_2p_tiles.sv" -lines 43-66  // "tiles_of": and pick_macro
 coverage_off -file "rtl/core/hce_keccak_round.sv" -lines 25-40  // "rho_offsets": table RHO
