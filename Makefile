@@ -31,8 +31,8 @@ TOP      := hce_top
 TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
-.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full coverage \
-  elab formal mutants synth synth-core synth-ctx synth-seq synth-disp synth-bus \
+.PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full \
+  coverage elab formal mutants synth synth-core synth-ctx synth-seq synth-disp synth-bus \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab

@@ -166,6 +166,9 @@ make synth    # OpenROAD flow synthesis of the whole block, both configurations,
               # sequencer, the dispatcher and the bus-side units alone
 make mutants  # the 30 deliberate one-line RTL faults of dv/mutants/mutants.tsv, each planted in
               # a copy under build/mutants/ and run against its test (not part of CI)
+make coverage # the make test suite in the coverage build (build/coverage): the RTL's line and
+              # branch coverage per unit and in total, the test plan's cover points; fails
+              # under 90 % or on a point not hit (not part of CI; COVERAGE_TESTS for a subset)
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
@@ -241,7 +244,9 @@ The latency is counted from the doorbell's AXI4-Lite W handshake to the write re
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
 recovery of the two synchronized resets is printed apart (`RECOVERY` lines) and left to the
 layout flow (doc/integration.rst, "Reset tree"). The cover points of the bound checkers are
-listed, hit or not hit, in `build/cover_report.txt` after `make test`.
+listed, hit or not hit, in `build/cover_report.txt` after `make test`; `make coverage` fails
+on a cover point of the test plan's table that it did not hit (doc/testplan.rst, "Code
+coverage").
 
 ## Known issues
 
@@ -450,7 +455,8 @@ Timing, area and flow:
   (the checker's `a_no_landing_on_read` watches for a landing into it); no Secure-boot latency
   figure is measured.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
-- `make pnr`, the synthesized-netlist simulation and the coverage target do not exist.
+- `make pnr` and the synthesized-netlist simulation do not exist.
+COVERAGE_ISSUE
 - No X or Z check runs: Verilator is two-state, and the control-output X check belongs to the Icarus
   simulation of the synthesized netlist, which is not built.
 - `make mutants` fails (earlier revision): 24 of 30 killed, 2 waived (c05, c10; not proved by eqy),
