@@ -693,8 +693,9 @@ machine defaults that no reachable state takes. ``dv/coverage/hce_coverage.py`` 
 files (``verilator_coverage --write``), keeps the line points and the branch points apart
 (``--filter-type``) and takes ``verilator_coverage --report summary,hier``'s figures of each:
 the total, and per design unit (a module or a parameter set of it), summed per unit folder
-(``rtl/<unit>``, the folder of the module's file). A line point is a statement block or a case
-item, a branch point an if or else arm or a ``?:`` arm. The report,
+(``rtl/<unit>``, the folder of the module's file). verilator_coverage keys a point by its
+hierarchy, so a module built in a unit bench and in the top is counted in each. A line point is
+a statement block or a case item, a branch point an if or else arm or a ``?:`` arm. The report,
 ``build/coverage/report/coverage_report.txt``, gives lines and branches per unit and in total,
 the exclusions, and every cover point of the table above with the number of cover-report entries
 that hit it; ``verilator_coverage --annotate`` marks the uncovered lines of every source with a
