@@ -94,8 +94,8 @@ test: venv
 test-full: venv
 	HCE_SUITE=full $(PYTEST) dv
 
-# The suite under HCE_COVERAGE=1 (dv/hce_sim.py), after the count files of an earlier run are
-# removed; the report is made whatever the tests gave, and the target fails if either failed.
+# The suite under HCE_COVERAGE=1 (dv/hce_sim.py), after the count files and cover report of an
+# earlier run are removed; the report is made whatever the tests gave, and the target fails if either failed.
 # COVERAGE_TESTS picks pytest arguments other than the whole suite (a subset's figures are a
 # subset's).
 COVERAGE_TESTS ?= dv
@@ -103,6 +103,7 @@ COVERAGE_TESTS ?= dv
 coverage: venv
 	@mkdir -p $(BUILD)/coverage
 	@find $(BUILD)/coverage -name '*.dat' -delete
+	@rm -f $(BUILD)/coverage/cover_report.txt
 	@test_rc=0; HCE_COVERAGE=1 HCE_BUILD_DIR=$(BUILD)/coverage \
 	  $(PYTEST) $(COVERAGE_TESTS) || test_rc=$$?; \
 	  report_rc=0; $(PY) dv/coverage/hce_coverage.py $(BUILD)/coverage || report_rc=$$?; \
