@@ -95,9 +95,9 @@ test-full: venv
 	HCE_SUITE=full $(PYTEST) dv
 
 # The suite under HCE_COVERAGE=1 (dv/hce_sim.py), after the count files and cover report of an
-# earlier run are removed; the report is made whatever the tests gave, and the target fails if either failed.
-# COVERAGE_TESTS picks pytest arguments other than the whole suite (a subset's figures are a
-# subset's).
+# earlier run are removed; the report is made whatever the tests gave, and the target fails if
+# either failed. COVERAGE_TESTS picks pytest arguments other than the whole suite (a subset's
+# figures are a subset's).
 COVERAGE_TESTS ?= dv
 
 coverage: venv
