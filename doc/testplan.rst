@@ -766,14 +766,41 @@ FIFO and register slice)              another word still held behind it)
                                       loaded its first block, the other lane not yet)
 ====================================  ===================================================
 
-The top-level runner builds each simulation with ``hce_cover_report.BUILD_ARGS``, runs it
-with ``hce_cover_report.plusargs(group)`` (one count file per simulation) and
-``hce_cover_report.TEST_ARGS`` (counts per instance). ``dv/top/hce_cover_report.py`` merges
-the counts of every top-level simulation with
-``verilator_coverage`` and writes ``cover_report.txt`` in the build folder, one line per cover
-point and instance, HIT or NOT HIT; ``dv/top/conftest.py`` writes it at the end of every
-session that ran a top-level simulation, and fails the session if no counts exist. The
-coverage target is not set yet: a point not hit is listed, not a failure.
+The top-level runner builds each simulation with ``hce_cover_report.BUILD_ARGS`` (cover
+properties, counted per instance) and runs it with ``hce_cover_report.plusargs(group)`` (one
+count file per simulation). ``dv/top/hce_cover_report.py`` merges the counts of every
+top-level simulation with ``verilator_coverage`` and writes ``cover_report.txt`` in the build
+folder, one line per cover point and instance, HIT or NOT HIT; ``dv/conftest.py`` writes it at
+the end of every session that ran a top-level simulation, and fails the session if no counts
+exist. In ``make test`` a point not hit is listed, not a failure; ``make coverage`` fails on a
+point of the table above that no instance hit (see "Code coverage").
+
+Code coverage
+-------------
+
+``make coverage`` runs the ``make test`` suite in the coverage build, then reports. With
+``HCE_COVERAGE=1``, ``dv/hce_sim.py`` builds every model under ``build/coverage`` with
+Verilator's ``--coverage-line`` and ``--coverage-user``, counted per module over its instances,
+and every simulation writes its own count file in its run folder (the cases rerun after a
+simulation that a checker stopped write another). ``dv/coverage/exclusions.vlt``, a Verilator
+control file read before the sources, turns line coverage off under ``dv/`` (checkers, test
+wrappers, RAM models), so that only the RTL is measured, and names each excluded RTL file or
+region with its reason on its line: constant functions evaluated only at elaboration, and state
+machine defaults that no reachable state takes. ``dv/coverage/hce_coverage.py`` merges the count
+files (``verilator_coverage --write``), keeps the line points and the branch points apart
+(``--filter-type``) and takes ``verilator_coverage --report summary,hier``'s figures of each:
+the total, and per design unit (a module or a parameter set of it), summed per unit folder
+(``rtl/<unit>``, the folder of the module's file). verilator_coverage keys a point by its
+hierarchy, so a module built in a unit bench and in the top is counted in each. A line point is
+a statement block or a case item, a branch point an if or else arm or a ``?:`` arm. The report,
+``build/coverage/report/coverage_report.txt``, gives lines and branches per unit and in total,
+the exclusions, and every cover point of the table above with the number of cover-report entries
+that hit it; ``verilator_coverage --annotate`` marks the uncovered lines of every source with a
+point not hit in ``build/coverage/report/annotated``. The target fails when the lines or the
+branches in total are under 90 %, when a point of the table was not hit, when a step cannot run,
+or when the tests fail. ``COVERAGE_TESTS`` replaces the suite's pytest arguments for a partial
+run, whose figures are that subset's. Coverage is not part of the per-landing CI. The figures
+measured are in the README.
 
 Bound checkers
 --------------

@@ -173,6 +173,9 @@ make mutants  # the 30 deliberate one-line RTL faults of dv/mutants/mutants.tsv,
 make netlist-sim  # after make synth: the Secure-boot netlist in Icarus with cocotb (dv/netlist):
               # control outputs known after reset from X, one 64-byte SHA-256 job (not part of
               # CI; NETLIST=<path> names another netlist)
+make coverage # the make test suite in the coverage build (build/coverage): the RTL's line and
+              # branch coverage per unit and in total, the test plan's cover points; fails
+              # under 90 % or on a point not hit (not part of CI; COVERAGE_TESTS for a subset)
 ```
 
 Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, gcc, Python 3.11, and ccache
@@ -231,6 +234,7 @@ measured again on this revision.
 | 16 back-to-back HMAC-SHA-256 jobs of 64 bytes on one queue, one doorbell, 20-cycle memory, aclk cycles from the doorbell to the last record (`top_mac_b2b_cycles`), Secure-boot / Datacenter-RoT | 7,210 / 1,908 | none | `make test` (dv/top, `HceKeyMacB2bTest`, Secure-boot; Datacenter-RoT by `make test-full`) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user | 26 aclk (measured on an earlier revision) | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
 | Top-level model speed, aclk cycles per CPU second with every checker bound (`top_aclk_cycles_per_cpu_s`), Secure-boot / Datacenter-RoT | 9,520 / 3,159 | none | `make test` (dv/top, `HceSimSpeedTest`, Secure-boot; Datacenter-RoT by `make test-full`, seed 1) |
+| RTL line / branch coverage (Verilator's line and branch points per design unit and bench, doc/testplan.rst, "Code coverage"), partial run: the unit tests of dv/common, dv/seq, dv/ctx (less its `sess_qabort_tests` simulation) and dv/engine and 19 of the Secure-boot top-level groups (`boundary`, `control`, `csr_access`, `csr_coal`, `csr_perf`, `eclk_reset`, `errors`, `halt`, `iso`, `key_driver`, `keys`, `mac`, `memory`, `pair_reuse`, `pairing`, `ras_floor`, `reset`, `sweep`, `traffic`), seed 1, stopped at a 30-minute limit (155 items passed, 1 expected failure, none failed); the whole suite was not run | 86.0 % (4,812 of 5,596) / 82.1 % (6,799 of 8,284); lowest units seq 59.5 / 48.4 %, top 66.7 / 91.7 %, ras 90.2 / 78.3 %, common 88.4 / 93.8 %; 23 of the test plan's 25 cover points hit (not `c_own_change`, `c_second_waits`) | 90 % / 90 %, every point hit (not met on this partial run) | `make coverage` (`COVERAGE_TESTS` for the subset) |
 | `.ci/run` on a clean clone, HOME unset, 8 cores shared with two synthesis runs, ccache holding the builds | passed in 7 min 31 s; `make test` 7 min 20 s (603 passed, 12 expected failures) | aim: 10 minutes | `.ci/run` |
 | Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (measured on an earlier revision) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s (measured on an earlier revision) | none | `make lint-verilator` (run with `--stats`) |
@@ -251,7 +255,9 @@ The latency is counted from the doorbell's AXI4-Lite W handshake to the write re
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
 recovery of the two synchronized resets is printed apart (`RECOVERY` lines) and left to the
 layout flow (doc/integration.rst, "Reset tree"). The cover points of the bound checkers are
-listed, hit or not hit, in `build/cover_report.txt` after `make test`.
+listed, hit or not hit, in `build/cover_report.txt` after `make test`; `make coverage` fails
+on a cover point of the test plan's table that it did not hit (doc/testplan.rst, "Code
+coverage").
 
 ## Known issues
 
@@ -456,7 +462,7 @@ Timing, area and flow:
   (the checker's `a_no_landing_on_read` watches for a landing into it); no Secure-boot latency
   figure is measured.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
-- `make pnr` and the coverage target do not exist.
+- `make pnr` does not exist.
 - `netlist-x-start`: From the all-X start the Secure-boot netlist of an earlier revision could not
   run a job: the read DMA splitter's `addr_q` (hce_rdma_split, then without reset) is loaded
   through cells that also read it on paths that cancel only for a 0 or 1, so the job's second read
@@ -472,6 +478,17 @@ Timing, area and flow:
   this revision only the four earlier survivors were run: c06, c07 and d02 are killed by
   `HceChainOutputLockTest`, `HceHaltStrobeTest` and `cc_pulse_sync_src_wait`; the other 26
   rows' outcomes (24 killed, 2 waived) are from an earlier revision's full run.
+- `make coverage` has not been run over the whole suite. On a partial run (measured results) lines
+  are 86.0 % and branches 82.1 %, under the 90 % target, and `c_own_change` and `c_second_waits`
+  were not hit; the chain and tree groups, the RAS groups and the Datacenter-RoT groups did not run
+  in it. Not hit there: the sequencer's chain and tree paths (hce_seq_ctl, hce_seq_val,
+  hce_seq_patch, hce_seq_nfifo), the RAS log's clear and read-pointer paths and the RAS control
+  writes (hce_ras_log, hce_ras), the key use checks of a closing session and of a policy refusal
+  (hce_keys_use), the write DMA's time-out and quarantine (hce_wdma_timeout), the queue manager's
+  ECC landing status and write-back (hce_qmgr_disp) and the core's chaining-register writes
+  (hce_core_chain). Points are counted per design unit and bench: verilator_coverage keys a point by
+  its hierarchy, so a module built in a unit bench and in the top is counted in each, and a
+  sequencer idle in the engine and session benches counts as not hit there.
 - `make formal` fails (earlier revision): hce_fifo_async at Depth 8 is not decided within the 300 s
   limit (alone, with a 900 s limit, it was proved in 210 s); hce_arb_wrr is not proved at N 8 with
   8-bit weights (Datacenter-RoT's queue arbiter) and its proof holds the weights constant over a
