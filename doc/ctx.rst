@@ -529,12 +529,21 @@ Framing unit (:doc:`pad`)
     carry into each chunk (the flags of the chunks below it) selects the incremented chunk or
     the count's own, and the commit takes the incremented or the plain upper word. No path
     crosses more than 32 bits of the count in one cycle (the flat synthesis may map a wide
-    incrementer as a chain). The replay base (the
-    restored count less ``part_bytes``) is an 8-bit subtract whose borrow decrements the upper
-    120 bits through the same incrementer on their complement. No 128-bit carry chain is left
-    in the session control; the framer's 122-bit word count is chunked too (a 6-bit low
-    chunk whose registered carry the upper bits take a cycle later: :doc:`pad`, "Byte packer
-    and framer").
+    incrementer as a chain).
+  * The restore response leaves the context store's register, and no carry from it runs
+    wider than a byte and a bit in its cycle. The pass's message length (``part_bytes`` +
+    ``msg_len``) is the low byte's add, whose carry selects the upper 24 bits of ``msg_len``
+    incremented (from the part's header register) or its own; the test for no core pass
+    compares ``msg_len`` with the block size less ``part_bytes`` (a 10-bit subtract). The
+    length base (the restored count less ``part_bytes``) registers, with the count, the low
+    byte's subtract and its borrow and the all-zero flags of the 30-bit chunks of the upper
+    120 bits; at the header's hand-over, the next cycle, the borrow into each chunk (the
+    borrow and the flags below it) selects the chunk's decrement (the same incrementer on its
+    complement) or the chunk, and the framing unit takes the result into its register. No
+    path crosses more than one chunk in a cycle, and the hand-over is the cycle after the
+    response. No 128-bit carry chain is left in the session control; the framer's 122-bit
+    word count is chunked too (a 6-bit low chunk whose registered carry the upper bits take a
+    cycle later: :doc:`pad`, "Byte packer and framer").
   * The framer's SHA-2 word count (``BASE_W`` = 122 bits, all that reaches the 128-bit length
     field) is loaded at the pass start with the restored byte count minus ``part_bytes``,
     over 8, and counts the pass's words (replayed ones included) on top.

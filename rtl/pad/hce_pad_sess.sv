@@ -96,6 +96,7 @@ module hce_pad_sess
   ctx_hdr_t hdr_q;  // the slot's header (restore), or the new session's
   logic [CTX_CNT_W-1:0] cnt_q;  // the slot's byte count
   sess_cfg_t cfg_q;  // pass control handed with the header
+  logic [BASE_W-1:0] hand_len_base;  // its length base, composed at the hand-over
   logic own_q;  // the part keeps its status (commit, clear or release after the pass)
   status_e fail_q;  // status of a part whose end its response decided (else ST_OK)
   logic ecc_q;  // an uncorrectable restore word was passed on
@@ -140,6 +141,7 @@ module hce_pad_sess
       pad_job_valid_o = 1'b1;
       pad_job_o       = job_q;
       sess_o          = cfg_q;
+      sess_o.len_base = hand_len_base;
       // A part after its OP_INIT uses the key slot its session is bound to.
       if (part_restore) begin
         pad_job_o.key_slot = hdr_q.key_slot;
@@ -154,37 +156,98 @@ module hce_pad_sess
   // ---------------------------------------------------------------------------------------------
   // Restore response: the pass control of the part
   // ---------------------------------------------------------------------------------------------
+  // The response comes from the context store's register, and no carry from it runs wider than
+  // a byte and a bit in the response cycle: the flat synthesis may map a wide increment,
+  // decrement or compare as a chain, whatever structure the source gives it.
   localparam int unsigned CNT_HI_W = CTX_CNT_W - CTX_OFF_W;  // count bits above the partial block
+  localparam int unsigned BASE_CHUNK_W = 30;  // bits per chunk of the base's decrement
+  localparam int unsigned BASE_CHUNKS = CNT_HI_W / BASE_CHUNK_W;
+  localparam int unsigned MSG_HI_W = hce_pkg::LEN_W - CTX_OFF_W;  // length bits above a byte
 
-  logic      [hce_pkg::LEN_W:0] rsp_total;  // replayed and new bytes of the pass
-  logic      [             8:0] rsp_blk;
-  logic      [   CTX_CNT_W-1:0] rsp_base;  // bytes before the replayed partial block
-  sess_cfg_t                    rsp_cfg;
+  sess_cfg_t rsp_cfg;
 
-  assign rsp_blk = {1'b0, mode_block_bytes(job_q.mode)};
-  assign rsp_total = (hce_pkg::LEN_W + 1)'(ctx_rsp_i.hdr.part_bytes) +
-      (hce_pkg::LEN_W + 1)'(job_q.msg_len);
+  if ((BASE_CHUNKS < 2) || (BASE_CHUNKS * BASE_CHUNK_W != CNT_HI_W)) begin : gen_base_check
+    $error("hce_pad_sess: the count bits above the partial block must be whole chunks");
+  end
 
-  // The base is the count less the partial block's bytes (under 256): an 8-bit subtract, whose
-  // borrow decrements the upper 120 bits through a parallel-prefix incrementer on their
-  // complement (x - 1 = ~(~x + 1)), so that no 128-bit carry chain is on the response path.
-  logic [ CTX_OFF_W:0] base_lo;  // low byte less part_bytes, with the borrow
-  logic [CNT_HI_W-1:0] base_hi_inv_inc;
-  logic [CNT_HI_W-1:0] base_hi;
+  // The pass's message length, part_bytes + msg_len: the low byte's add from the response, whose
+  // carry selects the upper bits of msg_len incremented (from job_q, stable since the take) or
+  // not.
+  logic [ CTX_OFF_W:0] rsp_len_lo;  // low byte of the length, with its carry
+  logic [MSG_HI_W-1:0] job_len_hi_inc;  // msg_len's upper bits plus one
 
-  assign base_lo = {1'b0, ctx_rsp_i.byte_cnt[CTX_OFF_W-1:0]} - {1'b0, ctx_rsp_i.hdr.part_bytes};
+  assign rsp_len_lo = {1'b0, job_q.msg_len[CTX_OFF_W-1:0]} + {1'b0, ctx_rsp_i.hdr.part_bytes};
 
   hce_inc_prefix #(
-      .Width(CNT_HI_W)
-  ) u_base_dec (
-      .a_i    (~ctx_rsp_i.byte_cnt[CTX_CNT_W-1:CTX_OFF_W]),
-      .sum_o  (base_hi_inv_inc),
+      .Width(MSG_HI_W)
+  ) u_len_inc (
+      .a_i    (job_q.msg_len[hce_pkg::LEN_W-1:CTX_OFF_W]),
+      .sum_o  (job_len_hi_inc),
+      // verilator lint_off PINCONNECTEMPTY
+      // carry out: the length wraps as the 32-bit field does
       .carry_o()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign base_hi = base_lo[CTX_OFF_W] ? ~base_hi_inv_inc :
-      ctx_rsp_i.byte_cnt[CTX_CNT_W-1:CTX_OFF_W];
-  assign rsp_base = {base_hi, base_lo[CTX_OFF_W-1:0]};
+  // No core pass: part_bytes + msg_len under the block, that is msg_len under the block less
+  // part_bytes (a 10-bit subtract from the response; none when part_bytes is a block or more).
+  logic [CTX_OFF_W+1:0] job_blk;  // block bytes of the part's mode
+  logic [CTX_OFF_W+1:0] rsp_room;  // block bytes less part_bytes, negative in the top bit
+  logic                 job_len_hi_zero;  // msg_len is under 2^(CTX_OFF_W + 1)
+
+  assign job_blk = (CTX_OFF_W + 2)'(mode_block_bytes(job_q.mode));
+  assign rsp_room = job_blk - (CTX_OFF_W + 2)'(ctx_rsp_i.hdr.part_bytes);
+  assign job_len_hi_zero = (job_q.msg_len[hce_pkg::LEN_W-1:CTX_OFF_W+1] == '0);
+
+  // The length base is the count less part_bytes (under 256), over 8. In the response cycle the
+  // low byte's subtract and its borrow, and each BASE_CHUNK_W-bit chunk of the count's upper
+  // bits' all-zero flag are registered (the count itself is cnt_q); after the registers the
+  // borrow into a chunk (the borrow and the flags of the chunks below it) selects the chunk's
+  // decrement (x - 1 = ~(~x + 1), the common cells' parallel-prefix incrementer) or the chunk.
+  // So no path crosses more than one chunk in a cycle. cnt_q, base_lo_q and base_zero_q are
+  // loaded together and held until the hand-over, where the framing unit takes the base.
+  logic [    CTX_OFF_W:0]                   base_lo_q;  // low byte less part_bytes, borrow on top
+  logic [BASE_CHUNKS-2:0]                   base_zero_q;  // count chunks below the top all zero
+  logic                                     base_en_q;  // the base is the restore's (else 0)
+  logic [BASE_CHUNKS-1:0][BASE_CHUNK_W-1:0] base_chunk;  // cnt_q's upper bits, per chunk
+  logic [BASE_CHUNKS-1:0][BASE_CHUNK_W-1:0] base_chunk_inv_inc;
+  logic [BASE_CHUNKS-1:0]                   base_chunk_bw;  // borrow into each chunk
+  logic [   CNT_HI_W-1:0]                   base_hi;
+  logic [  CTX_CNT_W-1:0]                   hand_base;  // the count less part_bytes
+
+  for (genvar k = 0; k < BASE_CHUNKS; k++) begin : gen_base_chunk
+    assign base_chunk[k] = cnt_q[CTX_OFF_W+k*BASE_CHUNK_W+:BASE_CHUNK_W];
+
+    hce_inc_prefix #(
+        .Width(BASE_CHUNK_W)
+    ) u_base_dec (
+        .a_i    (~base_chunk[k]),
+        .sum_o  (base_chunk_inv_inc[k]),
+        // verilator lint_off PINCONNECTEMPTY
+        // carry out: the registered all-zero flag stands in for it
+        .carry_o()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    if (k == 0) begin : gen_bw_first
+      assign base_chunk_bw[k] = base_lo_q[CTX_OFF_W];
+    end else begin : gen_bw_next
+      assign base_chunk_bw[k] = base_chunk_bw[k-1] && base_zero_q[k-1];
+    end
+
+    assign base_hi[k*BASE_CHUNK_W+:BASE_CHUNK_W] = base_chunk_bw[k] ? ~base_chunk_inv_inc[k] :
+        base_chunk[k];
+  end
+
+  assign hand_base = {base_hi, base_lo_q[CTX_OFF_W-1:0]};
+  assign hand_len_base = base_en_q ? hand_base[BASE_W+2:3] : '0;
+
+  // The top chunk's bits above the base and the low byte's three bits below a word never reach
+  // the length field.
+  logic unused_base;
+
+  assign unused_base = ^{hand_base[CTX_CNT_W-1:BASE_W+3], hand_base[2:0]};
+
   // The modes this engine runs sessions of (the framing unit's check for parts): a part of
   // another mode runs its failed empty pass there, so it is never planned without one.
   logic mode_ok;
@@ -218,10 +281,14 @@ module hce_pad_sess
     rsp_cfg.sqz = (job_q.opcode == OP_SQUEEZE);
     rsp_cfg.sqz_off = ctx_rsp_i.hdr.sqz_off;
     rsp_cfg.cust = mode_has_cust(job_q.mode) && !ctx_rsp_i.hdr.no_cust;
-    rsp_cfg.nocore   = (job_q.opcode == OP_UPDATE) && (ctx_rsp_i.status == ST_OK) && mode_ok &&
-        (rsp_total < (hce_pkg::LEN_W + 1)'(rsp_blk));
-    rsp_cfg.msg_len = hce_pkg::LEN_W'(rsp_total);
-    rsp_cfg.len_base = BASE_W'(rsp_base >> 3);
+    rsp_cfg.nocore = (job_q.opcode == OP_UPDATE) && (ctx_rsp_i.status == ST_OK) && mode_ok &&
+        !rsp_room[CTX_OFF_W+1] && job_len_hi_zero &&
+        (job_q.msg_len[CTX_OFF_W:0] < rsp_room[CTX_OFF_W:0]);
+    rsp_cfg.msg_len = {
+      rsp_len_lo[CTX_OFF_W] ? job_len_hi_inc : job_q.msg_len[hce_pkg::LEN_W-1:CTX_OFF_W],
+      rsp_len_lo[CTX_OFF_W-1:0]
+    };
+    // len_base stays zero here: the hand-over composes it (hand_len_base).
     rsp_cfg.err = ctx_rsp_i.status;
     // A part of a keyed session registers as a user of its key slot (a HOLD, bound to the
     // session's load count) before its pass; an HMAC OP_FINAL fetches the key for the outer
@@ -436,6 +503,24 @@ module hce_pad_sess
         hdr_q  <= ctx_rsp_i.hdr;
         cnt_q  <= ctx_rsp_i.byte_cnt;
         fail_q <= ctx_rsp_i.status;
+      end
+    end
+  end
+
+  // The length base's registered parts, loaded with cnt_q from a restore response (an INIT, an
+  // aborted part and a clear hand over a zero base).
+  always_ff @(posedge clk_i or negedge rst_ni) begin : base_reg
+    if (!rst_ni) begin
+      base_en_q   <= 1'b0;
+      base_lo_q   <= '0;
+      base_zero_q <= '0;
+    end else if (((st_q == P_WAIT) && eng_idle_i) || ab_req || ab_rsp) begin
+      base_en_q <= 1'b0;
+    end else if ((st_q == P_RSP) && rsp_fire) begin
+      base_en_q <= (job_q.opcode != OP_CLEAR);
+      base_lo_q <= {1'b0, ctx_rsp_i.byte_cnt[CTX_OFF_W-1:0]} - {1'b0, ctx_rsp_i.hdr.part_bytes};
+      for (int unsigned k = 0; k < BASE_CHUNKS - 1; k++) begin
+        base_zero_q[k] <= (ctx_rsp_i.byte_cnt[CTX_OFF_W+k*BASE_CHUNK_W+:BASE_CHUNK_W] == '0);
       end
     end
   end
