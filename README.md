@@ -427,6 +427,14 @@ Timing, area and flow:
   flat run meets (eclk +446 ps); no Datacenter-RoT flat run of it was made. The core's paths
   into bank lane parity bits (-40 / -21 / -20 / -9 ps in an earlier Datacenter-RoT netlist) are
   not changed: the core alone meets eclk (`make synth-core`, +207.5 ps).
+- Flat Datacenter-RoT eclk, session control: an earlier revision missed by 322.3 ps (TNS
+  -5,525 ps) from the context store's response register into the pass control, the length
+  base's 120-bit decrement mapped as a chain of AND gates. The response's cycle now carries
+  nothing wider than a byte and a bit, and the base is composed at the hand-over one 30-bit
+  chunk per path. Measured on the session control alone by a trial synthesis outside the make
+  targets, with every carry written as a ripple chain and a structure-keeping mapping: the
+  response's worst path -628.5 ps before, +1,676.7 ps after (stock unit flow: +1,666.0 /
+  +1,843.2 ps); no flat run of it was made.
 - The Secure-boot flat synthesis is 65,342 um2 against the area budget of 40,000 um2 (not met),
   and no area budget per unit is written.
 - Flat synthesis of Datacenter-RoT takes about 1 h 20 min, over the one-hour aim per
