@@ -200,12 +200,12 @@ module hce_pad_sess
   assign job_len_hi_zero = (job_q.msg_len[hce_pkg::LEN_W-1:CTX_OFF_W+1] == '0);
 
   // The length base is the count less part_bytes (under 256), over 8. In the response cycle the
-  // low byte's subtract and its borrow, and each BASE_CHUNK_W-bit chunk of the count's upper
-  // bits' all-zero flag are registered (the count itself is cnt_q); after the registers the
+  // low byte's subtract with its borrow and the all-zero flag of each BASE_CHUNK_W-bit chunk of
+  // the count's upper bits are registered (the count itself is cnt_q); after the registers the
   // borrow into a chunk (the borrow and the flags of the chunks below it) selects the chunk's
   // decrement (x - 1 = ~(~x + 1), the common cells' parallel-prefix incrementer) or the chunk.
   // So no path crosses more than one chunk in a cycle. cnt_q, base_lo_q and base_zero_q are
-  // loaded together and held until the hand-over, where the framing unit takes the base.
+  // loaded together and held until the hand-over, where the framing unit registers the base.
   logic [    CTX_OFF_W:0]                   base_lo_q;  // low byte less part_bytes, borrow on top
   logic [BASE_CHUNKS-2:0]                   base_zero_q;  // count chunks below the top all zero
   logic                                     base_en_q;  // the base is the restore's (else 0)
