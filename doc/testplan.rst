@@ -300,7 +300,7 @@ FLAG_NO_PAIR honoured (header paired bit, lane  HcePairNoPairTest               
 mask)
 FENCE holds only its queue while other queues   HceFenceTest                    in suite
 complete
-Chain and tree jobs against the model, bad      grp_chain, grp_tree, grp_xmss,  in suite,
+Chain and tree jobs against the model, bad      grp_chain, grp_tree*, grp_xmss,  in suite,
 inputs, AXI errors, abort, spill and refill,    grp_tree_ecc, grp_chain_perf,   expected
 stack ECC, RFC 8554 known answer; 16 chains of  grp_tree_perf (see "Chain,      failure
 15 steps in 2,500 eclk cycles                   tree and session tests" below)
@@ -375,13 +375,13 @@ tree: random             random plain-form trees of 2 to 300 leaves, every mode,
                          FLAG_NO_PAIR, exact spill areas; spill traffic against the model
 tree: bad                every tree bad-input status of checks 4, 5 and S1 to S4 (22 cases),
                          no output and no spill write
-tree: errors             DECERR on the template, SLVERR on a leaf, SLVERR and DECERR on a spill
+tree_spill: errors       DECERR on the template, SLVERR on a leaf, SLVERR and DECERR on a spill
                          write and on a refill read, DECERR on the output write
-tree: spill              4,096 x 32 bytes SHA-256 (split), 1,024 x 64 SHA-512, 1,024 x 64
+tree_spill: spill        4,096 x 32 bytes SHA-256 (split), 1,024 x 64 SHA-512, 1,024 x 64
                          SHAKE256: spill writes byte for byte, refill reads covering the model's
-tree: abort              CTRL.ABORT during a 1,024-leaf SHA-256 tree and a spilling 1,024-leaf
+tree_abort               CTRL.ABORT during a 1,024-leaf SHA-256 tree and a spilling 1,024-leaf
                          SHA-512 tree, timed as in chain: abort
-tree: LMS                RFC 8554 Appendix F Test Case 2 (second-level key): LM-OTS chains of
+tree_lms                 RFC 8554 Appendix F Test Case 2 (second-level key): LM-OTS chains of
                          leaf 0 on the engine (two per core), against hashlib; the 32-leaf tree
                          on the engine gives T[1]
 xmss                     random XMSS-form chain and tree jobs, every mode

@@ -24,9 +24,7 @@ SB = "secure_boot"
 # from an earlier run's report that this table's last run did not make.
 KNOWN_FAILURES = {
     # Chain and tree sequencer
-    ("tree", "HceTreeSpillTest", None, None): "tree-spill",
-    ("tree", "HceTreeAbortTest", None, None): "tree-spill",
-    ("tree", "HceChainLmsTest", DC, None): "tree-spill",
+    ("tree_spill", "HceTreeSpillTest", None, None): "tree-spill",
     ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
     ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
     # Context store and sessions

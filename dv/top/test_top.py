@@ -88,6 +88,9 @@ GROUPS = [
     ("ctx_smoke", BOTH),
     ("chain", BOTH),
     ("tree", BOTH),
+    ("tree_spill", BOTH),
+    ("tree_abort", BOTH),
+    ("tree_lms", BOTH),
     ("xmss", BOTH),
     ("tree_ecc", BOTH),
     ("ctx", BOTH),
@@ -164,7 +167,7 @@ QUICK = {
 # CPU second, with the machine loaded four to seven times over: Datacenter-RoT 393 to 534
 # (median 447), Secure-boot 933 to 2,449 (median 1,607); the budgets take 400 s and 336 s at
 # the medians, 458 s and 579 s at the lowest rates. The largest Secure-boot group needed about
-# 470,000 cycles (grp_tree before its spill cases ran their trees; it has its own budget below);
+# 470,000 cycles (grp_tree before its spill cases ran their trees, now grp_tree_spill);
 # the measured Datacenter-RoT groups of `make test` need at most about 35,000, and the two tree
 # performance cases have not been seen to finish within it. HCE_SIM_CYCLES overrides it.
 SIM_CYCLES = {DC: 180_000, SB: 540_000}
@@ -182,10 +185,11 @@ SIM_CYCLES = {DC: 180_000, SB: 540_000}
 SIM_CYCLES_GROUP = {
     "seq_perf": {DC: 230_000},
     "tree_perf": {DC: 230_000},
-    # The spill and refill cases run their trees of 1,024 leaves to the end on Secure-boot's one
-    # core (HceTreeErrorsTest about 210,000 aclk cycles, the spill case's wait 200,000 more), so
-    # the group's other cases need about 160,000 after them: 600,000 in all, measured on seed 1.
-    "tree": {SB: 800_000},
+    # HceTreeAbortTest runs its jobs again after the abort; at Datacenter-RoT its SHA-512 tree
+    # of 1,023 nodes takes at most 240,405 aclk cycles at the specification's SHA-512 rate
+    # (tc_tree_abort), and the abort phase about 56,000 (HceChainAbortTest, 55,743 measured):
+    # about 300,000, and a fifth more.
+    "tree_abort": {DC: 360_000},
     "seq_abort": {DC: 440_000},
 }
 

@@ -264,15 +264,12 @@ coverage").
 One line and a reason each. Work lands with these; a release has none of them.
 
 Chain and tree sequencer (doc/seq.rst):
-- `tree-spill`: `HceTreeSpillTest` (`grp_tree`) fails on its SHA-256 tree of 4,096 leaves of 32
-  bytes: it expects the spill transfers of the two-part schedule, but the split schedule as built
+- `tree-spill`: `HceTreeSpillTest` (`grp_tree_spill`) fails on its SHA-256 tree of 4,096 leaves of
+  32 bytes: it expects the spill transfers of the two-part schedule, but the split schedule as built
   keeps lane 0's nodes in all 64 stack words and never spills (doc/seq.rst, "Built in this
   release"); that tree also needs about 413,000 aclk cycles at Secure-boot, more than the case's
   200,000 without a record, so its SHA-512 and SHAKE256 trees (which, run alone, spill and refill
-  as the model says) are not reached. At Datacenter-RoT the group's 180,000 aclk cycles are spent
-  before it (`HceTreeRandomTest`, `HceTreeBadTest` and `HceTreeErrorsTest` take about 176,000),
-  so `HceTreeAbortTest` (whose spilling SHA-512 tree alone needs more) and `HceChainLmsTest`
-  after it end by the watchdog.
+  as the model says) are not reached.
 - `tree-spill-ereset`: A reset of the engine domain alone while a tree job spills or refills is
   not handled by the spill paths (`hce_disp_spill`): a spill word, spill response or refill word
   in a crossing at that moment can reach the next tree job or hold the core's write source.
