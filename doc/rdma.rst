@@ -7,12 +7,13 @@ read-buffer credits, accepts read data of different IDs in any order, realigns b
 sources and carries SLVERR, DECERR and uncorrectable read-buffer errors as poison with the data.
 It runs on ``aclk`` (500 MHz in the reference flow).
 
-Files: ``rtl/rdma/hce_rdma.sv`` (top: issue, reservation, AR and R registers, AXI credits, read
-buffer), ``hce_rdma_split.sv`` (one command splitter per client), ``hce_rdma_slots.sv`` (slot
-table), ``hce_rdma_timeout.sv`` (response time-out counters and quarantine),
-``hce_rdma_drain.sv`` (per-client slot order, buffer read, rotation, poison) and
-``hce_rdma_pack.sv`` (one packer and output FIFO per client). File list ``rtl/rdma/rdma.f``; it
-needs ``rtl/pkg/hce_pkg.sv`` and the common cells first. Checker:
+Files: ``rtl/rdma/hce_rdma.sv`` (top: issue, AR and R registers, AXI credits, read buffer),
+``hce_rdma_split.sv`` (one command splitter per client), ``hce_rdma_slots.sv`` (slot table),
+``hce_rdma_resv.sv`` (slot reservation: live slots per client, spare count, issue permission),
+``hce_rdma_timeout.sv`` (response time-out counters and quarantine), ``hce_rdma_jobs.sv`` (job and
+first error beat per slot, the RAS events), ``hce_rdma_drain.sv`` (per-client slot order, buffer
+read, rotation, poison) and ``hce_rdma_pack.sv`` (one packer and output FIFO per client). File
+list ``rtl/rdma/rdma.f``; it needs ``rtl/pkg/hce_pkg.sv`` and the common cells first. Checker:
 ``dv/assert/hce_rdma_chk.sv``, bound by ``dv/assert/hce_rdma_bind.sv``.
 
 Parameters
@@ -113,6 +114,12 @@ Structure
                                          byte rotation, poison (s2) ◄─ decoded word
                                                        ▼
                                          beat register (s3) ─► pack[c] ─► out FIFO[c] ─► out[c]
+
+Beside this path, the slot reservation (``hce_rdma_resv``) counts the live slots per client from
+the issue grant and the drain's free strobe and gives the issue arbiter each client's permission;
+the response time-outs (``hce_rdma_timeout``) and the slot jobs (``hce_rdma_jobs``) read the
+issue, the AR handshake, the R register, the slot table and the buffer read, and drive the RAS
+outputs and the slot table's time-out and quarantine inputs.
 
 Pipeline and latency
 --------------------
@@ -223,26 +230,26 @@ ID reuse
   after the buffer read of the old burst's last beat.
 
 Reservation
-  A client holds a slot from its issue until the drain takes the slot's last item (a live slot).
-  A client that holds no live slot may take one whenever a slot is free; a client that holds live
-  slots takes another only while more slots are free than there are clients holding none. A
-  register ``resv_spare_q`` keeps "free slots minus clients holding no live slot"; it starts at
-  ``NumSlots - NumClients`` and moves by -2 to +1 per cycle (a returned credit raises it by one; a
-  take by a client that holds live slots lowers it by one, and so does the end of a client's only
-  live slot unless that client takes a slot in the same cycle). So every client can get a slot.
-  Without this rule a client whose output is stalled could hold every slot while its consumer
-  waits for another client's data (two lanes of one paired core, say), and neither would ever
-  move: a deadlock between credits and slots. With it, a stalled client holds at most
-  ``NumSlots - (NumClients - 1)`` slots and every other client progresses at least one burst at a
-  time.
+  A client holds a slot from its issue until the drain takes the slot's last item (a live slot;
+  the counts are kept in ``hce_rdma_resv``). A client that holds no live slot may take one
+  whenever a slot is free; a client that holds live slots takes another only while more slots are
+  free than there are clients holding none. A register ``spare_q`` keeps "free slots minus clients
+  holding no live slot"; it starts at ``NumSlots - NumClients`` and moves by -2 to +1 per cycle (a
+  returned credit raises it by one; a take by a client that holds live slots lowers it by one, and
+  so does the end of a client's only live slot unless that client takes a slot in the same cycle).
+  So every client can get a slot. Without this rule a client whose output is stalled could hold
+  every slot while its consumer waits for another client's data (two lanes of one paired core,
+  say), and neither would ever move: a deadlock between credits and slots. With it, a stalled
+  client holds at most ``NumSlots - (NumClients - 1)`` slots and every other client progresses at
+  least one burst at a time.
 Reservation and quarantine
   A timed-out slot ("Response time-outs" below) drains its missing beats as fill items like any
   live slot. Once drained, a slot that is still quarantined is no longer held by its client: that
   client holds no live slot if it has no other, and takes a slot as any client holding none does.
   The slot is out of the pool until its late ``RLAST`` returns its credit. With up to
   ``NumSlots - NumClients`` slots quarantined (the RAS unit's quarantine room) the pool keeps at
-  least one slot per client. When a slot leaves the pool while ``resv_spare_q`` is zero (the
-  other clients hold every extra slot), ``resv_spare_q`` falls below zero, by at most the slots
+  least one slot per client. When a slot leaves the pool while ``spare_q`` is zero (the
+  other clients hold every extra slot), ``spare_q`` falls below zero, by at most the slots
   out of the pool: fewer slots may then be free than clients holding none, and such a client
   waits for a slot to drain. While it is below zero, no client that holds a live slot takes
   another, so each slot freed goes to a client holding none (round-robin between them) until the
@@ -253,10 +260,10 @@ Reservation timing
   The slot table's free comes late in its cycle (after the drain's arbiter, the last-item and
   quarantine selects), so it is registered before it moves a count: the slot's busy flag clears
   in the cycle of its last drain, and in the next cycle the slot table's registered free returns
-  the slot's credit (``free_o``). In that same next cycle ``resv_end_client_q``, the drain's
+  the slot's credit (``free_o``). In that same next cycle ``end_client_q``, the drain's
   one-hot free strobe registered (the client whose slot the drain ended, quarantined or not),
   lowers that client's count. A live slot's credit and its client's count move in the same
-  cycle, so ``resv_spare_q`` equals the free credits minus the clients holding no live slot in
+  cycle, so ``spare_q`` equals the free credits minus the clients holding no live slot in
   every cycle. Cost: a freed slot counts as a free credit one cycle later than it is drained (it
   may still be allocated in the next cycle when another credit is free).
 
@@ -330,22 +337,22 @@ an error. Corrected words give a CORR event and the data is used.
 RAS events
 ----------
 
-Each slot keeps the job of its burst (``job_valid``, queue, ``sq_index``: 20 bits), written at
-issue from the burst request, which carries its command's job from the splitter's command
-FIFO through its request slice. The read buffer event (RDBUF, at the decoded word), the AXI
-event (AXI_DESC or AXI_RD, at the burst's RLAST) and the time-out event (at the time-out)
-name that job: ``job_valid``, ``queue`` in the error word and ``sq_index`` in the event. The
-read buffer event takes the job with the buffer read (stage 0) and carries it two cycles to
-the decoded word, since the slot may be freed by that read and taken by a new burst before
-the word is decoded. The descriptor fetch reads consecutive 64-byte ring entries in one
-command, so its events name the descriptor that holds the failing beat: the command names its
-first descriptor, the splitter gives each burst the descriptor it starts in (the command's
-plus the burst's 64-byte offset in the command, from registers: the page offset of the
-progress register minus the command's), and the event adds the beat's descriptors into the
-burst: the first error beat's for an AXI error (its beat index is kept per slot), the first
-missing beat's for a time-out (the slot's received count, which a timed-out slot no longer
-moves), the word's beat for RDBUF. A descriptor fetch command is below 4 KiB (at most the
-prefetch depth of descriptors), so the page offset is the command offset.
+``hce_rdma_jobs`` keeps for each slot the job of its burst (``job_valid``, queue, ``sq_index``: 20
+bits), written at issue from the burst request, which carries its command's job from the
+splitter's command FIFO through its request slice. The read buffer event (RDBUF, at the decoded
+word), the AXI event (AXI_DESC or AXI_RD, at the burst's RLAST) and the time-out event (at the
+time-out) name that job: ``job_valid``, ``queue`` in the error word and ``sq_index`` in the event.
+The read buffer event takes the job with the buffer read (stage 0) and carries it two cycles to
+the decoded word, since the slot may be freed by that read and taken by a new burst before the
+word is decoded. The descriptor fetch reads consecutive 64-byte ring entries in one command, so
+its events name the descriptor that holds the failing beat: the command names its first
+descriptor, the splitter gives each burst the descriptor it starts in (the command's plus the
+burst's 64-byte offset in the command, from registers: the page offset of the progress register
+minus the command's), and the event adds the beat's descriptors into the burst: the first error
+beat's for an AXI error (its beat index is kept per slot), the first missing beat's for a time-out
+(the slot's received count, which a timed-out slot no longer moves), the word's beat for RDBUF. A
+descriptor fetch command is below 4 KiB (at most the prefetch depth of descriptors), so the page
+offset is the command offset.
 
 Each poisoned item also carries its failing address (``RD_ERR_ADDR_W`` = 8 bits) from stage 2
 to the packer, which keeps the address of the first poisoned bytes of each output beat with

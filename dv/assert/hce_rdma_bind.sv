@@ -1,7 +1,8 @@
 // Binds the read DMA checker to every hce_rdma instance.
 //
 // Function: one hce_rdma_chk per hce_rdma, connected by name to its ports and to its internal
-// issue, slot, reservation, drain and packer status. Latency and handshakes: none.
+// issue, slot, drain and packer status and, inside u_resv (hce_rdma_resv), to the reservation
+// counts. Latency and handshakes: none.
 
 `default_nettype none
 
@@ -55,11 +56,11 @@ bind hce_rdma hce_rdma_chk #(
     .slot_credit_count   (slot_credit_count),
     .axi_credit_count    (axi_credit_count),
     .slot_quar_wait      (slot_quar_wait),
-    .resv_held_q         (resv_held_q),
-    .resv_spare_q        (resv_spare_q),
+    .resv_held_q         (u_resv.held_q),
+    .resv_spare_q        (u_resv.spare_q),
     .resv_iss_ok         (resv_iss_ok),
     .slots_free          (slots_free),
-    .resv_end_client_q   (resv_end_client_q),
+    .resv_end_client_q   (u_resv.end_client_q),
     .drain_gnt           (drain_gnt),
     .drain_slots_adv     (drain_slots_adv),
     .drain_slots_adv_slot(drain_slots_adv_slot),

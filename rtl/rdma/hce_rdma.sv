@@ -3,8 +3,8 @@
 // Function: each client's commands are split into INCR bursts of at most 16 beats that never
 // cross a 4 KiB boundary (hce_rdma_split). The clients share burst issue by round-robin; a burst
 // takes one 16-beat read-buffer slot (a credit; AXI ID = slot; a client holding live slots
-// leaves one free for each client holding none) and, unless it is a 0-byte close, one of
-// NumOutstanding AXI credits, returned with its RLAST (hce_rdma_slots). R beats are written into
+// leaves one free for each client holding none: hce_rdma_resv) and, unless it is a 0-byte close,
+// one of NumOutstanding AXI credits, returned with its RLAST (hce_rdma_slots). R beats go into
 // their slot by ID, so responses of different IDs may return in any order. Each client drains
 // its slots in issue order (hce_rdma_drain, which also rotates each beat) into a packer that
 // merges and packs its bytes (hce_rdma_pack). SLVERR, DECERR and uncorrectable read-buffer
@@ -12,8 +12,8 @@
 // A burst whose response stops for RD_LIMIT time-out ticks times out (hce_rdma_timeout): its
 // missing beats drain as beats poisoned with ST_RD_TIMEOUT; its slot, AXI ID and AXI credit stay
 // quarantined, out of its client's reservation, until the late RLAST, whose beats are dropped.
-// Each slot keeps its burst's job, which the RAS events name; poisoned beats carry their address.
-// The buffer has BufBytes / (16 * DataWidth / 8) slots.
+// Each slot keeps its burst's job, which the RAS events name (hce_rdma_jobs); poisoned beats carry
+// their address. The buffer has BufBytes / (16 * DataWidth / 8) slots.
 // Latency (aligned data): a command accepted in cycle t gives ARVALID in t + 2; an R beat
 // accepted in cycle u is at out_valid_o in u + 6 (unaligned data with more bytes to come: u + 7).
 // Handshakes: valid/ready on commands, output streams and both AXI channels; ARVALID and the
@@ -115,14 +115,12 @@ module hce_rdma #(
   localparam int unsigned OutDepth = (ShortBeats < DrainLoop + 1) ? ShortBeats : DrainLoop + 1;
   localparam int unsigned LevelW = $clog2(OutDepth + 1);
   localparam int unsigned InflightW = 2;
-  localparam int unsigned SlotCntW = $clog2(NumSlots + 1);
 
   // AXI4 encodings (AMBA AXI and ACE Protocol Specification, sections A3.4.1 and A4.4).
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0010;
   localparam logic [3:0] QOS_NONE = 4'b0000;  // no QoS identifier
   localparam logic [3:0] REGION_NONE = 4'b0000;  // no region identifier
-  localparam logic [1:0] RESP_DECERR = 2'b11;  // RRESP (section A3.4.4)
 
   // -----------------------------------------------------------------------------------------------
   // Elaboration checks
@@ -293,112 +291,26 @@ module hce_rdma #(
   end
 
   // -----------------------------------------------------------------------------------------------
-  // Slot reservation. A client holds a slot from its issue until the drain takes the slot's last
-  // item (a live slot). A client that holds no live slot may take one whenever a slot is free; a
-  // client that holds live slots takes another only while more slots are free than clients hold
-  // none (resv_spare_q: free slots minus clients holding no live slot). So every client can get
-  // a slot even when another client's output is stalled and its slots stay full: this breaks
-  // the deadlock where one lane of a paired core holds every slot while the core waits for the
-  // other lane's data.
-  // Quarantine: a timed-out slot drains its missing beats as fill items like any live slot; once
-  // drained, a slot still quarantined is no longer its client's (that client may take a slot as
-  // a client holding none) and is out of the pool until its late RLAST returns its credit. The
-  // pool shrinks then, so the spare count can go below 0 (at most by the slots so taken out):
-  // while it is, no client that holds a live slot takes another, and the slots freed go to the
-  // clients holding none.
-  // Timing: the drain's end of a slot comes late in its cycle (the drain's grant, the last-item
-  // and quarantine selects), so the counts take it from registers: the slot table registers its
-  // free (slots_free: the credit returns), and resv_end_client_q the drained slot's client (the
-  // drain's one-hot free strobe). No path runs from the slot pointers through the drain arbiter
-  // and the issue grant into the counts or the credits in one cycle. A live slot's credit and
-  // its client's count move in the same cycle, so the counts match the credits in every cycle;
-  // a freed slot counts as free (for every client) one cycle later than it is drained.
+  // Slot reservation (hce_rdma_resv): a client holding no live slot may take a slot whenever one
+  // is free, a client holding live slots only while more slots are free than clients hold none.
+  // The drain's end of a slot and the slot table's free come from registers, so no path runs from
+  // the drain arbiter through the issue grant into the counts in one cycle.
   // -----------------------------------------------------------------------------------------------
-  localparam int unsigned SpareW = SlotCntW + 1;  // signed: free slots minus clients holding none
-
   logic [NumClients-1:0] drain_free_client;  // the drain ended a slot of the client
-  logic [NumClients-1:0] resv_end_client_q;  // that, registered: the count drops
-  logic slots_free;  // a slot's credit returns (freed last cycle)
-  logic [NumClients-1:0][SlotCntW-1:0] resv_held_q;  // live slots held per client
-  logic [NumClients-1:0] resv_none;  // client holds no live slot
-  logic [NumClients-1:0] resv_one;  // client holds exactly one live slot
-  logic signed [SpareW-1:0] resv_spare_q;
-  logic signed [SpareW-1:0] resv_spare_d;
-  logic resv_spare_pos;  // resv_spare_q above 0
+  logic                  slots_free;  // a slot's credit returns (freed last cycle)
 
-  localparam logic signed [SpareW-1:0] SpareInit = SpareW'(NumSlots - NumClients);
-
-  always_comb begin : resv_flags
-    resv_spare_pos = (resv_spare_q > 0);
-    for (int unsigned c = 0; c < NumClients; c++) begin
-      resv_none[c]   = (resv_held_q[c] == '0);
-      resv_one[c]    = (resv_held_q[c] == SlotCntW'(1'b1));
-      resv_iss_ok[c] = resv_none[c] ? slots_iss_avail : resv_spare_pos;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : resv_end_reg
-    if (!rst_ni) begin
-      resv_end_client_q <= '0;
-    end else begin
-      resv_end_client_q <= drain_free_client;
-    end
-  end
-
-  // Spare count: a returned credit raises it; a take by a client that holds live slots lowers
-  // it, and so does the end of a client's only live slot unless that client takes a slot in
-  // the same cycle. The three come from different sources, so the step is -2 to +1; the
-  // candidates are computed from the register, the late grant only selects one.
-  logic resv_spare_up;  // a slot credit returns
-  logic resv_spare_take;  // a take by a client that holds live slots
-  logic resv_spare_end;  // a client's last live slot ended, and it takes none now
-  logic [1:0] resv_spare_down;  // 0 to 2 steps down
-  logic [2:0] resv_spare_step;  // {up, steps down}
-  logic signed [SpareW-1:0] resv_spare_inc;
-  logic signed [SpareW-1:0] resv_spare_dec;
-  logic signed [SpareW-1:0] resv_spare_dec2;
-
-  always_comb begin : resv_spare_next
-    resv_spare_up   = slots_free;
-    resv_spare_take = (iss_gnt & ~resv_none) != '0;
-    resv_spare_end  = (resv_end_client_q & resv_one & ~iss_gnt) != '0;
-    resv_spare_down = 2'(resv_spare_take) + 2'(resv_spare_end);
-    resv_spare_step = {resv_spare_up, resv_spare_down};
-    resv_spare_inc  = resv_spare_q + SpareW'(1);
-    resv_spare_dec  = resv_spare_q - SpareW'(1);
-    resv_spare_dec2 = resv_spare_q - SpareW'(2);
-    unique case (resv_spare_step)
-      3'b001, 3'b110: resv_spare_d = resv_spare_dec;
-      3'b010:         resv_spare_d = resv_spare_dec2;
-      3'b100:         resv_spare_d = resv_spare_inc;
-      default:        resv_spare_d = resv_spare_q;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : resv_spare_reg
-    if (!rst_ni) begin
-      resv_spare_q <= SpareInit;
-    end else if (resv_spare_step != 3'b000) begin
-      resv_spare_q <= resv_spare_d;
-    end
-  end
-
-  for (genvar c = 0; c < NumClients; c++) begin : gen_resv_held
-    logic take;
-    logic give;
-
-    assign take = iss_gnt[c];
-    assign give = resv_end_client_q[c];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin : held_reg
-      if (!rst_ni) begin
-        resv_held_q[c] <= '0;
-      end else if (take != give) begin
-        resv_held_q[c] <= take ? resv_held_q[c] + SlotCntW'(1'b1)
-                               : resv_held_q[c] - SlotCntW'(1'b1);
-      end
-    end
-  end
+  hce_rdma_resv #(
+      .NumSlots  (NumSlots),
+      .NumClients(NumClients)
+  ) u_resv (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .slot_avail_i(slots_iss_avail),
+      .slot_free_i (slots_free),
+      .iss_gnt_i   (iss_gnt),
+      .iss_ok_o    (resv_iss_ok),
+      .end_client_i(drain_free_client)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // AR channel register slice
@@ -692,178 +604,58 @@ module hce_rdma #(
   end
 
   // -----------------------------------------------------------------------------------------------
-  // RAS events (registered). Read buffer: each drained beat that corrected or could not correct,
-  // at its {slot, beat}. AXI: one event per burst whose beats had an error response, at its
-  // RLAST, with the class of the first error beat; a burst of the descriptor fetch (client 0)
-  // is an AXI_DESC error, any other an AXI_RD error; the address is the AXI ID (the slot).
-  // Each names the job of the slot's burst (its command's job, kept per slot from the issue);
-  // for the descriptor fetch, the descriptor that holds the beat: the burst's first descriptor
-  // plus the beat's descriptors into the burst (the first error beat's for an AXI error, the
-  // first missing beat's for a time-out).
+  // Slot jobs and RAS events (hce_rdma_jobs, registered): read buffer corrected or uncorrectable
+  // words, bursts that ended with an error response, and the job of a time-out event. Each names
+  // the job of the slot's burst, kept per slot from the issue.
   // -----------------------------------------------------------------------------------------------
-  localparam int unsigned DescBeatShift = $clog2(DESC_BYTES / BeatBytes);  // beats per descriptor
+  logic       [NumSlots-1:0] jobs_to_desc;  // the slot's burst is a descriptor fetch
+  ras_event_t                to_ev;  // the time-out's event, without its job
 
-  // The job of a slot's burst, from its command.
-  typedef struct packed {
-    logic    valid;
-    job_id_t job;
-  } slot_job_t;
-
-  // The job that beat `beat` of a burst serves: a descriptor fetch's burst reads consecutive
-  // descriptors from the one its job names.
-  function automatic slot_job_t beat_job(slot_job_t tag, logic desc, logic [LenW-1:0] beat);
-    slot_job_t j;
-    j = tag;
-    if (desc) begin
-      j.job.sq_index = tag.job.sq_index + RING_IDX_W'(beat >> DescBeatShift);
-    end
-    return j;
-  endfunction
-
-  logic      [NumSlots-1:0][ClientW-1:0] slot_client_q;  // client of each slot's burst
-  logic      [NumSlots-1:0]              to_desc;  // the slot's burst is a descriptor fetch
-  slot_job_t [NumSlots-1:0]              slot_job_q;  // job of each slot's burst
-  logic      [NumSlots-1:0]              slot_rerr_q;  // an error beat of the burst was received
-  logic      [NumSlots-1:0][  RespW-1:0] slot_rresp_q;  // its response
-  logic      [NumSlots-1:0][   LenW-1:0] slot_rbeat_q;  // its beat
-  logic                                  r_err_s1;
-  logic      [   SlotW-1:0]              r_slot_s1;
-  logic      [    LenW-1:0]              r_beat_s1;  // beat of the R beat in its burst
-  logic                                  r_burst_err;  // this RLAST ends a burst with an error
-  logic      [   RespW-1:0]              r_burst_resp;
-  logic      [ ClientW-1:0]              r_burst_client;
-  slot_job_t                             r_burst_job;
-
-  assign r_err_s1  = r_valid_s1 && r_resp_s1[1];
-  assign r_slot_s1 = SlotW'(r_id_s1);
-  assign r_beat_s1 = slot_rcv[r_slot_s1][LenW-1:0];
-
-  for (genvar k = 0; k < NumSlots; k++) begin : gen_slot_err
-    always_ff @(posedge clk_i) begin : slot_client_reg
-      if (iss_gnt_valid && slots_iss_slot == SlotW'(unsigned'(k))) begin
-        slot_client_q[k]    <= iss_gnt_idx;
-        slot_job_q[k].valid <= iss_job_valid;
-        slot_job_q[k].job   <= iss_job;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin : slot_err_regs
-      if (!rst_ni) begin
-        slot_rerr_q[k]  <= 1'b0;
-        slot_rresp_q[k] <= '0;
-        slot_rbeat_q[k] <= '0;
-      end else if (r_valid_s1 && r_slot_s1 == SlotW'(unsigned'(k))) begin
-        if (r_last_s1) begin
-          slot_rerr_q[k] <= 1'b0;
-        end else if (r_err_s1 && !slot_rerr_q[k]) begin
-          slot_rerr_q[k]  <= 1'b1;
-          slot_rresp_q[k] <= r_resp_s1;
-          slot_rbeat_q[k] <= r_beat_s1;
-        end
-      end
-    end
-  end
-
-  // The late RLAST of a timed-out burst reports nothing: its time-out was the event.
-  always_comb begin : r_burst_end
-    r_burst_resp = slot_rresp_q[r_slot_s1];
-    r_burst_client = slot_client_q[r_slot_s1];
-    r_burst_err    = r_valid_s1 && r_last_s1 && (slot_rerr_q[r_slot_s1] || r_err_s1) &&
-                     !to_slot_quar[r_slot_s1];
-    r_burst_job = beat_job(
-      slot_job_q[r_slot_s1],
-      to_desc[r_slot_s1],
-      slot_rerr_q[r_slot_s1] ? slot_rbeat_q[r_slot_s1] : r_beat_s1
-    );
-    if (!slot_rerr_q[r_slot_s1]) begin
-      r_burst_resp = r_resp_s1;
-    end
-  end
-
-  // Read buffer events: the job of the slot read, taken with the read (stage 0) and carried to
-  // the decoded word (RAM read latency 2), since the slot may be freed at that read and taken
-  // by a new burst before the word is decoded.
-  logic      [SlotW-1:0] rd_slot_s0;
-  slot_job_t             rd_job_s1;
-  slot_job_t             rd_job_s2;
-  logic                  rd_desc_s1;
-  logic                  rd_desc_s2;
-  logic                  rd_en_s1;  // a buffer read was issued in the cycle before
-  slot_job_t             rbuf_ev_job;
-
-  assign rd_slot_s0 = SlotW'(drain_rbuf_rd_addr >> LenW);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : rd_en_reg
-    if (!rst_ni) begin
-      rd_en_s1 <= 1'b0;
-    end else begin
-      rd_en_s1 <= drain_rbuf_rd_en;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : rd_job_regs
-    if (drain_rbuf_rd_en) begin
-      rd_job_s1  <= slot_job_q[rd_slot_s0];
-      rd_desc_s1 <= to_desc[rd_slot_s0];
-    end
-    if (rd_en_s1) begin
-      rd_job_s2  <= rd_job_s1;
-      rd_desc_s2 <= rd_desc_s1;
-    end
-  end
-
-  assign rbuf_ev_job = beat_job(rd_job_s2, rd_desc_s2, rbuf_err_addr[LenW-1:0]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : ras_valid_regs
-    if (!rst_ni) begin
-      ras_buf_valid_o <= 1'b0;
-      ras_axi_valid_o <= 1'b0;
-    end else begin
-      ras_buf_valid_o <= rbuf_rd_valid && (rbuf_rd_corr || rbuf_rd_uncorr);
-      ras_axi_valid_o <= r_burst_err;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin : ras_event_regs
-    if (!rst_ni) begin
-      ras_buf_ev_o <= '0;
-      ras_axi_ev_o <= '0;
-    end else begin
-      if (rbuf_rd_valid) begin
-        ras_buf_ev_o               <= '0;
-        ras_buf_ev_o.err.src       <= RAS_SRC_RDBUF;
-        ras_buf_ev_o.err.cls       <= rbuf_rd_uncorr ? RAS_CLASS_UNCORR : RAS_CLASS_CORR;
-        ras_buf_ev_o.err.addr      <= RAS_ADDR_W'(rbuf_err_addr);
-        ras_buf_ev_o.err.job_valid <= rbuf_ev_job.valid;
-        ras_buf_ev_o.err.queue     <= rbuf_ev_job.job.queue;
-        ras_buf_ev_o.sq_index      <= rbuf_ev_job.job.sq_index;
-      end
-      if (r_burst_err) begin
-        ras_axi_ev_o <= '0;
-        ras_axi_ev_o.err.src  <= (r_burst_client == ClientW'(RD_CLIENT_DESC)) ?
-                                 RAS_SRC_AXI_DESC : RAS_SRC_AXI_RD;
-        ras_axi_ev_o.err.cls <= (r_burst_resp == RESP_DECERR) ? RAS_CLASS_DECERR : RAS_CLASS_SLVERR;
-        ras_axi_ev_o.err.addr <= RAS_ADDR_W'(r_id_s1);
-        ras_axi_ev_o.err.job_valid <= r_burst_job.valid;
-        ras_axi_ev_o.err.queue <= r_burst_job.job.queue;
-        ras_axi_ev_o.sq_index <= r_burst_job.job.sq_index;
-      end
-    end
-  end
+  hce_rdma_jobs #(
+      .DataWidth (DataWidth),
+      .NumSlots  (NumSlots),
+      .NumClients(NumClients)
+  ) u_jobs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .iss_valid_i    (iss_gnt_valid),
+      .iss_slot_i     (slots_iss_slot),
+      .iss_client_i   (iss_gnt_idx),
+      .iss_job_valid_i(iss_job_valid),
+      .iss_job_i      (iss_job),
+      .r_valid_i      (r_valid_s1),
+      .r_id_i         (r_id_s1),
+      .r_resp_i       (r_resp_s1),
+      .r_last_i       (r_last_s1),
+      .rcv_i          (slot_rcv),
+      .tout_i         (to_slot_tout),
+      .quar_i         (to_slot_quar),
+      .desc_o         (jobs_to_desc),
+      .rd_en_i        (drain_rbuf_rd_en),
+      .rd_addr_i      (drain_rbuf_rd_addr),
+      .rbuf_valid_i   (rbuf_rd_valid),
+      .rbuf_corr_i    (rbuf_rd_corr),
+      .rbuf_uncorr_i  (rbuf_rd_uncorr),
+      .rbuf_err_addr_i(rbuf_err_addr),
+      .buf_valid_o    (ras_buf_valid_o),
+      .buf_ev_o       (ras_buf_ev_o),
+      .axi_valid_o    (ras_axi_valid_o),
+      .axi_ev_o       (ras_axi_ev_o),
+      .to_ev_i        (to_ev),
+      .to_ev_o        (ras_to_ev_o)
+  );
 
   // -----------------------------------------------------------------------------------------------
   // Response time-outs. A slot's counter runs from its AR handshake and restarts at each of its R
   // beats (registered R stage); the slot's client names the event's source.
   // -----------------------------------------------------------------------------------------------
-  logic       [NumSlots-1:0] to_ar;
-  logic       [NumSlots-1:0] to_rbeat;
-  ras_event_t                to_ev;  // the time-out's event, without its job
-  logic       [NumSlots-1:0] to_rlast;
+  logic [NumSlots-1:0] to_ar;
+  logic [NumSlots-1:0] to_rbeat;
+  logic [NumSlots-1:0] to_rlast;
 
   always_comb begin : to_slot_events
     for (int unsigned k = 0; k < NumSlots; k++) begin
       to_ar[k]    = m_axi_arvalid_o && m_axi_arready_i && (ar_q.id == AXI_ID_W'(k));
-      to_desc[k]  = (slot_client_q[k] == ClientW'(RD_CLIENT_DESC));
       to_rbeat[k] = r_valid_s1 && (r_id_s1 == AXI_ID_W'(k));
       to_rlast[k] = to_rbeat[k] && r_last_s1;
     end
@@ -879,7 +671,7 @@ module hce_rdma #(
       .tick_i      (ras_to_tick_i),
       .limit_i     (ras_rd_limit_i),
       .ar_i        (to_ar),
-      .desc_i      (to_desc),
+      .desc_i      (jobs_to_desc),
       .rbeat_i     (to_rbeat),
       .rlast_i     (to_rlast),
       .tout_o      (to_slot_tout),
@@ -889,38 +681,6 @@ module hce_rdma #(
       .ev_valid_o  (ras_to_valid_o),
       .ev_o        (to_ev)
   );
-
-  // The time-out event names the timed-out burst's job, taken at the time-out (the event is
-  // registered in that same edge): for the descriptor fetch, the descriptor of the first beat
-  // not received. A timed-out slot writes no more beats, so its count stays put.
-  slot_job_t            to_job_s0;
-  slot_job_t            to_job_q;
-  logic      [LenW-1:0] to_beat_s0;
-  logic                 to_desc_s0;
-
-  always_comb begin : to_job_sel
-    to_job_s0  = '0;
-    to_beat_s0 = '0;
-    to_desc_s0 = 1'b0;
-    for (int unsigned k = 0; k < NumSlots; k++) begin
-      to_job_s0 = slot_job_t'(to_job_s0 | (to_slot_tout[k] ? slot_job_q[k] : slot_job_t'('0)));
-      to_beat_s0 |= to_slot_tout[k] ? slot_rcv[k][LenW-1:0] : '0;
-      to_desc_s0 |= to_slot_tout[k] && to_desc[k];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin : to_job_reg
-    if (to_slot_tout != '0) begin
-      to_job_q <= beat_job(to_job_s0, to_desc_s0, to_beat_s0);
-    end
-  end
-
-  always_comb begin : to_event
-    ras_to_ev_o               = to_ev;
-    ras_to_ev_o.err.job_valid = to_job_q.valid;
-    ras_to_ev_o.err.queue     = to_job_q.job.queue;
-    ras_to_ev_o.sq_index      = to_job_q.job.sq_index;
-  end
 
   // Idle: no command held, every slot and AXI credit returned, nothing in the read pipeline,
   // no byte held or queued in a packer.
