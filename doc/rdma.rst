@@ -505,6 +505,20 @@ SECDED RAM).
 What was run
 ------------
 
+With the slot reservation (``hce_rdma_resv``) and the slot jobs and RAS events
+(``hce_rdma_jobs``) in modules of their own: Yosys ``equiv_make``, ``equiv_simple`` and
+``equiv_induct`` on the flattened ``hce_rdma`` against the version before the split, at the
+Datacenter-RoT and Secure-boot parameters, with the two-port RAM (``hce_ram_2p``) cut out as
+ports and the asynchronous resets made synchronous in both, proved every output, register and
+RAM port equal (940 and 319 register cells on each side). Every checker bound, the top-level
+groups rd_quar, ras, indep_ras_axi, memory and basic at Secure-boot and rd_quar and basic at
+Datacenter-RoT, seed 1: all 25 cases passed. Verilator and slang lint, the format check and
+``make elab`` in both configurations. ``make synth-bus`` of the read DMA, the version before the
+split in brackets (same flow, same day): Datacenter-RoT setup +266.4 ps (+230.8), register to
+register +438.8 ps (+297.3), 16,942 flops (16,942); Secure-boot +388.0 ps (+540.8), +683.8 ps
+(+779.4), 5,009 flops (5,009). In all four runs the worst path runs from the slot table through
+the drain's buffer read to ``ras_inj_done_o``, outside the modules moved.
+
 With the job identity and the failing address: the top-level groups ras, indep_ras and
 indep_ras_axi in both configurations at seeds 1, 2 and 3, every checker bound, with the tests
 expecting what :doc:`ras` ("Job identity") gives: the job in every AXI_DESC, AXI_RD and RDBUF
@@ -600,7 +614,7 @@ Not built
 ---------
 
 * No testbench of the read DMA alone is in the project; the development harness above is not
-  part of it. The top-level tests do not bind this unit's checker.
+  part of it. The top-level tests bind this unit's checker with every other one.
 * The descriptor fetch's failing address is not carried to the completion record (the queue
   manager's detail of a descriptor read error has address 0; the log record has it).
 * No QoS or priority between clients beyond round-robin; no early ``RREADY`` throttling.
