@@ -244,7 +244,7 @@ measured again on this revision.
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +373.1 / +656.0 ps, 49,796 cells, 6,629 um2; Datacenter-RoT +357.1 / +551.9 ps, 86,659 cells, 11,628 um2; hold +78.6 and +79.9 ps; worst with port delays: the job port through the descriptor check into the input slice; register to register: Secure-boot the per-queue job count into the window's candidates, Datacenter-RoT a window candidate into the per-queue job count | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +399.4 ps (+894.1), hold +48.4 ps, 4,119 flops, 24,864 cells, 3,796 um2 with 4 macros; Datacenter-RoT +277.5 ps (+598.4), hold +48.4 ps, 7,006 flops, 54,514 cells, 8,414 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
-| Read DMA alone, as above | Secure-boot +481.7 ps (+837.2), hold +48.4 ps, 4,299 flops, 25,526 cells, 3,948 um2 with 2 macros; Datacenter-RoT +348.2 ps (+523.0), hold +55.3 ps, 15,018 flops, 88,617 cells, 13,711 um2 with 6 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
+| Read DMA alone, as above (area not read on this revision) | Secure-boot +388.0 ps (+683.8), hold +48.3 ps, 5,009 flops, 28,897 cells, 2 macros; Datacenter-RoT +266.4 ps (+438.8), hold +55.3 ps, 16,942 flops, 99,502 cells, 6 macros; the worst path in both from a slot-table register through the drain's buffer read to `ras_inj_done_o` | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, as above | Secure-boot +831.1 ps (+877.6), hold +48.3 ps, 4,610 flops, 26,054 cells, 3,870 um2 with 2 macros; Datacenter-RoT +652.7 ps (+719.9; the worst with port delays from `m_axi_bvalid_i` through the response match into source 0's done FIFO), hold +48.3 ps, 14,814 flops, 87,261 cells, 15,291 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Completion writer alone, as above | Secure-boot +1,002.0 ps (+1,386.4), hold +103.9 ps, 1,529 flops, 8,263 cells, 1,159 um2; Datacenter-RoT +1,068.2 ps (+1,508.6), hold +104.0 ps, 427 flops, 2,499 cells, 349 um2 | 0 or more | `make synth-bus` |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk -7.8 ps (TNS -10 ps: the queue manager's SECDED decode through the dispatcher's descriptor check into its input slice), not met / eclk +446 ps; hold +28 / +47 ps; crossings +1,541 / +471 / +1,374 ps; 490,329 cells, 65,342 um2 (budget 40,000 um2, not met), 12 RAM macros; about 35 minutes | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
