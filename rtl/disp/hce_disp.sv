@@ -213,6 +213,15 @@ module hce_disp #(
       job_ent.seq_pair = 1'b1;
       job_ent.pairable = opcode_e'(job_i.desc.opcode) == OP_CHAIN;
     end
+    // A job that arrives with an error status (a descriptor read or prefetch buffer error)
+    // keeps only its identity and status: its descriptor is not usable, and its record has tag
+    // and opcode 0. The status selects this last, so the check above runs on the descriptor
+    // as read, in parallel with the queue manager's error flags.
+    if (job_i.status != ST_OK) begin
+      job_ent        = '0;
+      job_ent.id     = job_i.id;
+      job_ent.status = job_i.status;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------

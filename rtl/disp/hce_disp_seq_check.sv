@@ -151,66 +151,77 @@ module hce_disp_seq_check #(
 
   // ---------------------------------------------------------------------------------------------
   // Tree: height H = ceil(log2 N), the stack depth D and capacity C per part, the spill area
-  // the programming model asks for (S4), and the stack the one-part run needs.
+  // the programming model asks for (S4), and the stack the one-part run needs. H and W are
+  // one-hot codes from compares of N and n with constants, and each (H, W, parts) case has its
+  // spill size and stack need as elaboration constants, so that no subtract, priority encoder
+  // or multiply lies between the descriptor and the status. The codes cover N of 2 to
+  // MaxLeaves and n of 1 to 64; any other N or n fails S1 or S2 first.
   // ---------------------------------------------------------------------------------------------
-  logic [ 3:0] tree_h;
-  logic [ 3:0] words;  // W = ceil(n / 8)
-  logic        split;  // two parts: SHA-256 plain form without FLAG_NO_PAIR
-  logic [ 3:0] depth_max;  // D, at least 0
-  logic [ 6:0] cap_nodes;  // C = floor(M / W)
-  logic [15:0] spill_need;  // R x parts
-  logic        stack_fits;  // the one-part run: (H - 1) x W words at most StackWords
-  logic [12:0] leaves_m1;
+  localparam int unsigned MaxHeight = $clog2(MaxLeaves);  // H of MaxLeaves leaves
+  localparam int unsigned MaxWords = 8;  // W of the longest n, 64 bytes
 
-  assign leaves_m1 = 13'(tre.leaf_count - 16'd1);
+  logic [MaxHeight:0] leaves_gt;  // leaves_gt[k]: N > 2^k
+  logic [MaxHeight:1] height_oh;  // H = h
+  logic [ MaxWords:1] words_oh;  // W = ceil(n / 8) = w
+  logic               split;  // two parts: SHA-256 plain form without FLAG_NO_PAIR
+  logic               spill_short;  // the spill area is below the size S4 asks for
+  logic               stack_fits;  // the one-part run: (H - 1) x W words at most StackWords
 
-  always_comb begin : height_encode
-    tree_h = '0;
-    for (int unsigned b = 0; b < 13; b++) begin
-      if (leaves_m1[b]) begin
-        tree_h = 4'(b + 1);
-      end
-    end
+  for (genvar k = 0; k <= MaxHeight; k++) begin : gen_leaves_gt
+    assign leaves_gt[k] = tre.leaf_count > 16'(unsigned'(2 ** k));
   end
 
-  assign words = 4'(5'(tre.n_bytes[6:3]) + 5'(tre.n_bytes[2:0] != '0));
+  for (genvar h = 1; h <= MaxHeight; h++) begin : gen_height
+    assign height_oh[h] = leaves_gt[h-1] && !leaves_gt[h];
+  end
+
+  for (genvar w = 1; w <= MaxWords; w++) begin : gen_words
+    assign words_oh[w] = (tre.n_bytes > 8'(unsigned'(8 * (w - 1)))) &&
+                         (tre.n_bytes <= 8'(unsigned'(8 * w)));
+  end
+
   assign split = (mode == MODE_SHA256) && !tre.ctl.xmss && !desc.flags[FLAG_NO_PAIR];
-  assign depth_max = split ? ((tree_h > 4'd2) ? (tree_h - 4'd2) : 4'd0) :
-                             ((tree_h > 4'd1) ? (tree_h - 4'd1) : 4'd0);
 
-  // floor(M / W) by table, M = StackWords (one part) or StackWords / 2 (two parts).
-  always_comb begin : capacity_table
-    cap_nodes = 7'((split ? (StackWords / 2) : StackWords) / 8);
-    for (int unsigned w = 1; w <= 8; w++) begin
-      if (words == 4'(w)) begin
-        cap_nodes = 7'((split ? (StackWords / 2) : StackWords) / w);
+  // Per case: D = max(H - 1, 0) with one part, max(H - 2, 0) with two; C = floor(M / W) with
+  // M = StackWords, or StackWords / 2 per part; the spill area max(D - C, 0) x W x 8 bytes per
+  // part.
+  logic [MaxHeight:1][MaxWords:1][1:0] spill_short_case;
+  logic [MaxHeight:1][MaxWords:1]      stack_over_case;
+
+  for (genvar h = 1; h <= MaxHeight; h++) begin : gen_case_h
+    for (genvar w = 1; w <= MaxWords; w++) begin : gen_case_w
+      localparam int unsigned StackNeed = (h - 1) * w;
+      for (genvar p = 1; p <= 2; p++) begin : gen_case_parts
+        localparam int unsigned CaseDepth = (h > p) ? (h - p) : 0;
+        localparam int unsigned CaseCap = (StackWords / p) / w;
+        localparam int unsigned CaseOver = (CaseDepth > CaseCap) ? (CaseDepth - CaseCap) : 0;
+        localparam int unsigned CaseNeed = CaseOver * w * 8 * p;
+        if (CaseNeed > 0) begin : gen_need
+          assign spill_short_case[h][w][p-1] = height_oh[h] && words_oh[w] &&
+              (split == (p == 2)) && (tre.spill_len < 16'(CaseNeed));
+        end else begin : gen_no_need
+          assign spill_short_case[h][w][p-1] = 1'b0;
+        end
       end
+      assign stack_over_case[h][w] = height_oh[h] && words_oh[w] && (StackNeed > StackWords);
     end
   end
 
-  always_comb begin : spill_size
-    logic [6:0] over;
-    over = (7'(depth_max) > cap_nodes) ? (7'(depth_max) - cap_nodes) : 7'd0;
-    spill_need = 16'(over) * {9'd0, words, 3'b000};
-    if (split) begin
-      spill_need = {spill_need[14:0], 1'b0};
-    end
-  end
-
-  assign stack_fits = (10'(tree_h) - 10'd1) * 10'(words) <= 10'(StackWords);
+  assign spill_short = spill_short_case != '0;
+  assign stack_fits  = stack_over_case == '0;
 
   // ---------------------------------------------------------------------------------------------
   // Checks in the order of the programming model; the first failure decides.
   // ---------------------------------------------------------------------------------------------
-  logic        s1_field;  // S1
-  logic        s2_length;  // S2
-  logic        s3_field;  // S3
-  logic        ctx_bad;
-  logic        rsvd_bad;  // reserved bytes and bits of the view
-  logic        count_bad;  // step count or leaf count
-  logic        unused_bad;  // an unused number field's offset (or chain index value) not 0
-  logic        xmss_off_bad;  // XMSS form: a chain value or child offset not 0
-  logic [19:0] src_need;  // slen: n (chain) or N x n (tree)
+  logic s1_field;  // S1
+  logic s2_length;  // S2
+  logic s3_field;  // S3
+  logic ctx_bad;
+  logic rsvd_bad;  // reserved bytes and bits of the view
+  logic count_bad;  // step count or leaf count
+  logic unused_bad;  // an unused number field's offset (or chain index value) not 0
+  logic xmss_off_bad;  // XMSS form: a chain value or child offset not 0
+  logic src_len_ok;  // slen is n (chain) or N x n (tree)
 
   assign ctx_bad = (chn.ctl.pre_src == SEQ_PRE_CTX) ? (32'(desc.ctx_slot) >= NumCtx) :
                                                       (desc.ctx_slot != '0);
@@ -225,10 +236,44 @@ module hce_disp_seq_check #(
                     ctx_bad || (!sha2 && (chn.ctl.pre_src != SEQ_PRE_NONE)) ||
                     (sha2 && chn.ctl.xmss && (chn.ctl.pre_src == SEQ_PRE_NONE)) || count_bad;
 
-  assign src_need = tree ? (20'(tre.leaf_count[12:0]) * 20'(tre.n_bytes)) : 20'(chn.n_bytes);
+  // A tree's slen is compared with N x n without a multiplier or a carry chain: the partial
+  // products N x 2^i of the bits of n (n below 128: a longer n fails S2 by its range, as does N
+  // past MaxLeaves S1) and ~slen are reduced by carry-save adders to two words whose sum is all
+  // ones exactly when slen equals the product, that is when one word is the other inverted.
+  localparam int unsigned ProdTerms = 7;  // bits of n that can pass S2
 
-  assign s2_length = (chn.n_bytes < n_min) || (chn.n_bytes > n_max) ||
-                     (desc.src_len != LEN_W'(src_need)) ||
+  function automatic logic [1:0][LEN_W-1:0] csa(logic [LEN_W-1:0] a, logic [LEN_W-1:0] b,
+                                                logic [LEN_W-1:0] c);
+    logic [1:0][LEN_W-1:0] r;
+    r[0] = a ^ b ^ c;
+    r[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return r;
+  endfunction
+
+  logic [ProdTerms-1:0][LEN_W-1:0] prod_term;  // N x n_i x 2^i
+  logic [          1:0][LEN_W-1:0] prod_l1a;  // carry-save levels
+  logic [          1:0][LEN_W-1:0] prod_l1b;
+  logic [          1:0][LEN_W-1:0] prod_l2a;
+  logic [          1:0][LEN_W-1:0] prod_l2b;
+  logic [          1:0][LEN_W-1:0] prod_l3;
+  logic [          1:0][LEN_W-1:0] prod_l4;
+  logic                            tree_len_ok;
+
+  for (genvar i = 0; i < ProdTerms; i++) begin : gen_prod_term
+    assign prod_term[i] = tre.n_bytes[i] ? (LEN_W'(tre.leaf_count[12:0]) << i) : '0;
+  end
+
+  assign prod_l1a = csa(prod_term[0], prod_term[1], prod_term[2]);
+  assign prod_l1b = csa(prod_term[3], prod_term[4], prod_term[5]);
+  assign prod_l2a = csa(prod_l1a[0], prod_l1a[1], prod_l1b[0]);
+  assign prod_l2b = csa(prod_l1b[1], prod_term[6], ~desc.src_len);
+  assign prod_l3 = csa(prod_l2a[0], prod_l2a[1], prod_l2b[0]);
+  assign prod_l4 = csa(prod_l3[0], prod_l3[1], prod_l2b[1]);
+  assign tree_len_ok = (prod_l4[0] ^ prod_l4[1]) == '1;
+
+  assign src_len_ok = tree ? tree_len_ok : (desc.src_len == LEN_W'(chn.n_bytes));
+
+  assign s2_length = (chn.n_bytes < n_min) || (chn.n_bytes > n_max) || !src_len_ok ||
                      ((desc.out_len != '0) && (desc.out_len != LEN_W'(chn.n_bytes)));
 
   assign unused_bad = tree ? (((tre.widths.ctr_bytes == '0) && (tre.hgt_off != '0)) ||
@@ -259,7 +304,7 @@ module hce_disp_seq_check #(
       status_o = ST_BAD_LENGTH;
     end else if (s3_field) begin
       status_o = ST_BAD_FIELD;
-    end else if (tree && (tre.spill_len < spill_need)) begin
+    end else if (tree && spill_short) begin
       status_o = ST_BAD_SPILL;
     end else if (chn.ctl.xmss || (chn.ctl.pre_src == SEQ_PRE_CTX) || (tree && !stack_fits)) begin
       status_o = ST_BAD_OPCODE;  // not built in this release

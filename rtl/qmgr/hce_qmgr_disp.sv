@@ -5,7 +5,8 @@
 // RAMs one beat wide, read together ReadsPerDesc times, words 0 first) and the job
 // (descriptor, queue, sq_index, status) is offered to the dispatcher through a two-entry
 // output FIFO. The status is the descriptor read error of the slot if any, else ST_ECC_DESC on
-// an uncorrectable buffer error, else ST_OK. The job's FLAG_IRQ is returned to its queue.
+// an uncorrectable buffer error, else ST_OK; with another status the descriptor, sent as read, is
+// not to be used. The job's FLAG_IRQ is returned to its queue.
 // Latency: grant to job_valid_o ReadsPerDesc + 1 cycles (the buffer reads; the FIFO falls
 // through when empty). A read is issued only while the FIFO and the read pipeline together hold
 // fewer than JobFifoDepth jobs, so the FIFO never overflows; jobs of one queue leave in SQ_HEAD
@@ -457,12 +458,15 @@ module hce_qmgr_disp #(
   job_t d2_job;
   logic d2_desc_bad;  // no field of the descriptor is usable
 
-  // A descriptor that landed with a read error, or with an uncorrectable buffer word, is
-  // zeroed: its fields are never used, and its record has tag and opcode 0.
+  // A descriptor that landed with a read error, or with an uncorrectable buffer word, has a
+  // status other than ST_OK, and none of its fields is used: the dispatcher keeps only its
+  // identity and status (its record has tag and opcode 0). The descriptor goes out as read,
+  // not zeroed here, so that the dispatcher's check of the fields does not wait for the error
+  // flags: the status alone selects what the dispatcher keeps.
   assign d2_desc_bad = (beat_uncorr != '0) || (d2_sts_q != QM_LAND_OK);
 
   always_comb begin : job_build
-    d2_job.desc                 = d2_desc_bad ? '0 : desc_t'(beat_data);
+    d2_job.desc                 = desc_t'(beat_data);
     d2_job.id.queue             = '0;
     d2_job.id.queue[QIDX_W-1:0] = d2_q_q;
     d2_job.id.sq_index          = d2_idx_q;
@@ -549,7 +553,7 @@ module hce_qmgr_disp #(
   end
 
   assign disp_flag_idx_o = d2_idx_q[JOB_W-1:0];
-  assign disp_flag_irq_o = d2_job.desc.flags[FLAG_IRQ];
+  assign disp_flag_irq_o = !d2_desc_bad && d2_job.desc.flags[FLAG_IRQ];
 
   // ---------------------------------------------------------------------------------------------
   // Prefetch buffer scrubbing (RAS unit microarchitecture, "Scrubbing")
