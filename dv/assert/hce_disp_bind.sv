@@ -71,7 +71,7 @@ bind hce_disp_win hce_disp_win_chk #(
     .iss_valid_i   (iss_valid_q),
     .pick_iss_i    (pick_iss),
     .pick_kind_i   (pick_kind),
-    .pick_job_i    (pick_job),
+    .pick_job_i    (cand[sel_idx]),
     .first_picked_i(first_picked),
     .has_pair_i    (has_pair)
 );

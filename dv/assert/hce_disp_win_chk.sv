@@ -8,7 +8,8 @@
 // than MaxJobs jobs), one is picked within PairWaitFetchCycles + Depth such cycles: the longest
 // lone wait for a partner, then the older window jobs (a pair that finds no core with room in
 // both lanes sends one of its jobs alone to a lane with room). Written from the dispatcher
-// microarchitecture, "Pick rules". Covers: the first job of a pair sent alone as a lane job.
+// microarchitecture, "Pick rules". Also: every window job's cust_rd is its cust_len not zero.
+// Covers: the first job of a pair sent alone as a lane job.
 // Input-only; bound by dv/assert/hce_disp_bind.sv. Latency and handshakes: none. No property
 // is checked at the first clock edge, where a simulator may see the random initial values
 // before the reset and the inputs are driven.
@@ -122,6 +123,23 @@ module hce_disp_win_chk #(
       end
     end
   end
+
+  // Every window job's read flag is its N/S (or template) length not zero: the issue stage
+  // reads the flag, not the length.
+  logic cust_rd_bad;
+
+  always_comb begin : cust_rd_check
+    cust_rd_bad = 1'b0;
+    for (int unsigned k = 0; k < Depth; k++) begin
+      if (win_valid_i[k] && (win_job_i[k].cust_rd != (win_job_i[k].cust_len != '0))) begin
+        cust_rd_bad = 1'b1;
+      end
+    end
+  end
+
+  a_cust_rd :
+  assert property (@(posedge clk_i) disable iff (chk_off) !cust_rd_bad)
+  else $error("disp window: a job's cust_rd does not match its cust_len");
 
   if (LaneJobs) begin : gen_lane_fill
     a_reuse_lane_filled :

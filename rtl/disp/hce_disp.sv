@@ -1,15 +1,15 @@
 // Dispatcher: assigns checked jobs to core lanes, pairs dual-lane jobs and collects their
 // completions (aclk).
 //
-// Function: takes jobs from the queue manager in order, checks their descriptors
-// (hce_desc_check, ahead of the input register) into a window of checked jobs (hce_disp_win), which picks the next issue:
-// a failed or empty job completes at once; a whole-core job goes to a core with room; two
-// eligible SHA-224/256 hash jobs go as a pair into one core's lanes; a lone eligible job waits
-// a bounded time for a partner. The issue stage sends the engine header(s) to the core's bridge,
-// the read commands of each job's N/S strings and message to the read DMA client of its lane,
-// and the job records to the core's retire path (hce_disp_retire). Completions of all cores
-// and of the direct path are arbitrated round-robin to the queue manager. CTRL.ABORT aborts
-// every lane; a queue disable goes, as a queue abort, to the cores that hold a job of it.
+// Function: takes jobs from the queue manager in order, checks their descriptors (hce_desc_check,
+// ahead of the input register) into a window of checked jobs (hce_disp_win), which picks the next
+// issue: a failed or empty job completes at once; a whole-core job goes to a core with room; two
+// eligible SHA-224/256 hash jobs go as a pair into one core's lanes; a lone eligible job waits a
+// bounded time for a partner. The issue stage sends the engine header(s) to the core's bridge, the
+// read commands of each job's N/S strings and message to the read DMA client of its lane, and the
+// job records to the core's retire path (hce_disp_retire). Completions of all cores and of the
+// direct path are arbitrated round-robin to the queue manager. CTRL.ABORT aborts every lane; a
+// queue disable goes, as a queue abort, to the cores that hold a job of it.
 // Latency: job in to engine header and read command out 2 cycles on a free core (check and
 // input register, then window pick and issue register); completion request to cpl_valid_o
 // 0 cycles: cpl_ready_i must come from a register (the queue manager's completion input slice).
@@ -121,8 +121,9 @@ module hce_disp #(
   // ---------------------------------------------------------------------------------------------
   // Check: the descriptor check and class of the offered job, ahead of the input register, so
   // that the window's pick reads only registered check results. The queue manager's job port
-  // is its FIFO output or, with the FIFO empty, its buffer read's SECDED decode; the check
-  // (about eight gate levels) follows that decode in the same cycle.
+  // is its FIFO output or, with the FIFO empty, its prefetch buffer's read registers through
+  // the FIFO's bypass multiplexer; the check follows in the same cycle. The descriptor comes
+  // as read also with an error status, which selects the record's fields last (entry_build).
   // ---------------------------------------------------------------------------------------------
   status_e                chk_status;
   logic                   chk_needs_core;
@@ -194,6 +195,7 @@ module hce_disp #(
     job_ent.tag = job_i.desc.tag;
     job_ent.cust_addr = job_cust.cust_addr;
     job_ent.cust_len = chk_cust_len;
+    job_ent.cust_rd = mode_has_cust(job_mode) && ((job_cust.n_len != '0) || (job_cust.s_len != '0));
     if (mode_has_cust(job_mode)) begin
       job_ent.n_len = job_cust.n_len;
       job_ent.s_len = job_cust.s_len;
@@ -204,6 +206,7 @@ module hce_disp #(
       job_ent.part     = 1'b0;
       job_ent.out_len  = seq_out_len;
       job_ent.cust_len = seq_tmpl_len;
+      job_ent.cust_rd  = seq_tmpl_len != '0;
       job_ent.view     = job_i.desc.spec;
     end
     // A SHA-256 plain-form chain job pairs with another one in one core's two lanes; a tree
@@ -384,7 +387,9 @@ module hce_disp #(
   assign hdr_fire        = (eng_job_valid_o & eng_job_ready_i) != '0;
 
   for (genvar l = 0; l < 2; l++) begin : gen_rd
-    assign send_cust[l] = (rd_job[l].cust_len != '0) && !sent_cust_q[l];
+    // cust_rd is cust_len != 0, kept with the record so that the issue stage's first cycle
+    // (the record read where the picked job is) has no wide compare in front of the selects.
+    assign send_cust[l] = rd_job[l].cust_rd && !sent_cust_q[l];
 
     always_comb begin : rd_build
       rd_cmd_o[l]        = '0;

@@ -36,6 +36,7 @@ package hce_disp_pkg;
     logic [15:0]           n_len;      // 0 unless a customization mode
     logic [15:0]           s_len;      // 0 unless a customization mode
     logic [16:0]           cust_len;   // n_len + s_len (chain: prefix and template bytes)
+    logic                  cust_rd;    // cust_len is not 0: a read precedes the message
     logic [255:0]          view;       // OP_CHAIN, OP_TREE: descriptor bytes 32..63, else 0
   } disp_job_t;
 

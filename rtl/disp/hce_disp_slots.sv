@@ -6,8 +6,9 @@
 // (lane 0, MaxJobs deep) and the resident slot. For each pick candidate that uses a slot it
 // decides, from its copy of that slot's entry (kept by the window) alone: RUN on a core
 // (behind the holder on its core, on the idle resident core, or on the usual choice), BUSY
-// (held by another queue: ST_CTX_BUSY), PARK (wait in the queue's park register) or STALL. Counts the multi-part jobs
-// dispatched and those sent to their resident core (32 bits, saturating).
+// (held by another queue: ST_CTX_BUSY), PARK (wait in the queue's park register) or STALL.
+// Counts the multi-part jobs dispatched and those sent to their resident core (32 bits,
+// saturating).
 // Latency: decisions are combinational from registers; updates take effect on the next edge;
 // the counters count one cycle after the dispatch.
 // Handshakes: dispatch, park and retire are pulses; a retire names its core's oldest lane-0

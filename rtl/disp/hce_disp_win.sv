@@ -1,18 +1,18 @@
 // Dispatcher job window and pick: holds checked jobs, pairs dual-lane jobs, keeps per-queue
 // order and fences, and reserves core lanes (aclk).
 //
-// Function: a window of Depth checked jobs, oldest first (collapsing), plus the incoming job.
-// Each cycle the issue stage is empty, the oldest job that may go and has a resource is
-// registered into the issue stage: a failed or empty job (direct), a whole-core job, a pair of
-// two dual-lane jobs (the oldest eligible one in lane 0, a partner from the window in lane 1),
-// or, with LaneJobs, one dual-lane job into one lane with room (the first of a pair of one
-// queue too, where no core has room in both lanes). A job may go when no older job of
-// its queue is in the window and, with FLAG_FENCE, no job of its queue is in flight; a fenced
-// or waiting job holds only its own queue. The oldest eligible job without a partner waits at
-// most PairWaitCycles, or PairWaitFetchCycles while a descriptor submitted behind it has
-// not reached the window, and not at all while a core (a lane, with LaneJobs) is free and no
-// other job is behind it. Lanes are reserved at the pick, so a pick never sees a stale lane.
-// A queue whose oldest job waits for its context slot raises its hold level to the queue manager.
+// Function: a window of Depth checked jobs, oldest first (the gaps left by a pick closed in the
+// next cycle), plus the incoming job. Each cycle the issue stage is empty, the oldest job that
+// may go and has a resource is registered into the issue stage: a failed or empty job (direct),
+// a whole-core job, a pair of two dual-lane jobs (the oldest eligible one in lane 0, a partner from
+// the window in lane 1), or, with LaneJobs, one dual-lane job into one lane with room (the first of
+// a pair of one queue too, where no core has room in both lanes). A job may go when no older job of
+// its queue is in the window and, with FLAG_FENCE, no job of its queue is in flight; a fenced or
+// waiting job holds only its own queue. The oldest eligible job without a partner waits at most
+// PairWaitCycles, or PairWaitFetchCycles while a descriptor submitted behind it has not reached the
+// window, and not at all while a core (a lane, with LaneJobs) is free and no other job is behind
+// it. Lanes are reserved at the pick, so a pick never sees a stale lane. A queue whose oldest job
+// waits for its context slot raises its hold level to the queue manager.
 // Latency: incoming job to issue stage 1 cycle when it goes at once.
 // Handshakes: in_valid_i/in_ready_o valid/ready (in_ready_o from a register); the issue stage
 // is a register loaded only while empty and emptied by iss_done_i.
@@ -103,6 +103,7 @@ module hce_disp_win #(
   logic      [     Depth-1:0]                      win_valid_q;  // entries 0 .. n-1 valid
   logic      [  NumCores-1:0][      1:0][OccW-1:0] occ_q;  // jobs reserved per lane
   logic      [MAX_QUEUES-1:0][QCntW-1:0]           qjobs_q;  // picked, not yet completed
+  logic      [MAX_QUEUES-1:0]                      qjobs_none_q;  // qjobs_q is 0
   logic      [     WaitW-1:0]                      wait_q;  // cycles the oldest lone job waited
   logic                                            iss_valid_q;
 
@@ -215,13 +216,13 @@ module hce_disp_win #(
       end
       // A fenced job also waits for its queue's parked job (it depends on every earlier job).
       cand_go[k] = cand_valid[k] && (older_same[k] == '0) &&
-                   (!cand[k].fence || ((qjobs_q[cand[k].id.queue] == '0) &&
+                   (!cand[k].fence || (qjobs_none_q[cand[k].id.queue] &&
                                        !park_valid[pqidx(cand[k].id.queue)]));
     end
     // The parked job is older than every job of its queue in the window: it took the queue's
     // order when it parked.
     cand_go[ParkCand] = cand_valid[ParkCand] &&
-        (!cand[ParkCand].fence || (qjobs_q[cand[ParkCand].id.queue] == '0));
+        (!cand[ParkCand].fence || qjobs_none_q[cand[ParkCand].id.queue]);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -290,38 +291,44 @@ module hce_disp_win #(
   // ---------------------------------------------------------------------------------------------
   // Selection: the oldest candidate that may go, is not waiting and has its resource
   // ---------------------------------------------------------------------------------------------
-  iss_kind_e     [ NumCand-1:0]              cand_kind;
-  logic          [ NumCand-1:0]              cand_sel;
-  logic          [ NumCand-1:0]              sel_oh;
-  logic          [   CandW-1:0]              sel_idx;
-  logic                                      sel_valid;
-  logic                                      pick;  // a candidate is taken this cycle
-  logic                                      pick_iss;  // ... into the issue stage
-  logic                                      pick_park;  // ... into its queue's park register
-  iss_kind_e                                 pick_kind;
+  iss_kind_e [NumCand-1:0] cand_kind;
+  logic [NumCand-1:0] cand_sel;
+  logic [NumCand-1:0] sel_oh;
+  logic [CandW-1:0] sel_idx;
+  logic sel_valid;
+  logic pick;  // a candidate is taken this cycle
+  logic pick_iss;  // ... into the issue stage
+  logic pick_park;  // ... into its queue's park register
+  iss_kind_e pick_kind;
 
   // Parts of multi-part sessions: the slot table (hce_disp_slots) decides each part's core
   // (behind the slot's holder, the idle resident core, or the usual round-robin core), whether
   // it ends at once with ST_CTX_BUSY (held by another queue), parks (its slot is held by an
   // earlier job of its queue that it cannot follow) or waits where it is (its queue's park
   // register is taken, or it uses the parked job's slot).
-  logic          [ NumCand-1:0]              cand_part;
-  ctx_slot_act_e [ NumCand-1:0]              slot_act;
-  logic          [ NumCand-1:0][  CoreW-1:0] slot_core;
-  logic          [ NumCand-1:0]              cand_busy;  // ends with ST_CTX_BUSY, no core
-  logic          [ NumCand-1:0]              cand_run;  // may go to slot_core
-  logic          [ NumCand-1:0]              cand_park;  // may move to its park register
-  logic                                      slot_disp;  // a lane 0 or whole-core job is picked
-  logic          [ NumCand-1:0][  CTX_W-1:0] cand_slots;
-  logic          [ NumCand-1:0][QUEUE_W-1:0] cand_queues;
-  logic          [NumCores-1:0]              ret_lane0_free;
+  logic [NumCand-1:0] cand_part;
+  ctx_slot_act_e [NumCand-1:0] slot_act;
+  logic [NumCand-1:0][CoreW-1:0] slot_core;
+  logic [NumCand-1:0] cand_busy;  // ends with ST_CTX_BUSY, no core
+  logic [NumCand-1:0] cand_run;  // may go to slot_core
+  logic [NumCand-1:0] cand_park;  // may move to its park register
+  logic slot_disp;  // a lane 0 or whole-core job is picked
+  logic [NumCand-1:0][CTX_W-1:0] cand_slots;
+  logic [NumCand-1:0][QUEUE_W-1:0] cand_queues;
+  logic [NumCores-1:0] ret_lane0_free;
+
+  // A part in the input register never goes from there (it enters the window first, where its
+  // slot entry is read), so the incoming candidate's slot decisions are 0 and the slot table
+  // does not decide for it: no path from the input register through the table into the pick.
+  logic [NumCand-1:0] cand_slot_use;  // candidates the slot table decides for
 
   always_comb begin : parts
     for (int unsigned k = 0; k < NumCand; k++) begin
-      cand_part[k] = cand[k].part;
-      cand_busy[k] = cand_part[k] && (slot_act[k] == CTX_ACT_BUSY);
-      cand_run[k]  = cand_part[k] && (slot_act[k] == CTX_ACT_RUN);
-      cand_park[k] = cand_part[k] && (slot_act[k] == CTX_ACT_PARK) && (k != ParkCand);
+      cand_part[k]     = cand[k].part;
+      cand_slot_use[k] = cand_part[k] && (k != Depth);
+      cand_busy[k]     = cand_slot_use[k] && (slot_act[k] == CTX_ACT_BUSY);
+      cand_run[k]      = cand_slot_use[k] && (slot_act[k] == CTX_ACT_RUN);
+      cand_park[k]     = cand_slot_use[k] && (slot_act[k] == CTX_ACT_PARK) && (k != ParkCand);
     end
   end
 
@@ -562,7 +569,7 @@ module hce_disp_win #(
   ) u_slots (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .cand_uses_i     (cand_part),
+      .cand_uses_i     (cand_slot_use),
       .cand_slot_i     (cand_slots),
       .cand_ent_i      (cand_sent),
       .cand_queue_i    (cand_queues),
@@ -598,23 +605,6 @@ module hce_disp_win #(
       .cnt_resident_o  (ctx_resident_o)
   );
 
-  // The parked job's fields. A part carries no chain or tree view, so that field is not
-  // stored (its flops are constant).
-  disp_job_t park_job_in;
-
-  always_comb begin : park_job_fields
-    park_job_in      = cand[sel_idx];
-    park_job_in.view = '0;
-  end
-
-  for (genvar q = 0; q < NumQueues; q++) begin : gen_park_job
-    always_ff @(posedge clk_i) begin : park_job_reg
-      if (pick_park && (pqidx(cand[sel_idx].id.queue) == PQIdxW'(unsigned'(q)))) begin
-        park_job_q[q] <= park_job_in;
-      end
-    end
-  end
-
   always_comb begin : slot_fields
     for (int unsigned k = 0; k < NumCand; k++) begin
       cand_slots[k]  = cand[k].ctx_slot;
@@ -625,25 +615,100 @@ module hce_disp_win #(
     end
   end
 
-  // The picked job as issued: a part refused by the slot table leaves as a direct job.
-  disp_job_t pick_job;
+  // ---------------------------------------------------------------------------------------------
+  // Job records of the issue stage and the park registers, a cycle after the pick. The pick
+  // registers where its jobs' records are in the next cycle: a window job at the position it
+  // moves to (the window closes the gaps of the cycle before, "Window update" below), the
+  // incoming job at the position its record is written to behind them, a parked job in its park
+  // register; each stays there for that cycle (a picked window job is a gap until the cycle
+  // after). In that cycle the issue stage's records are read there through a multiplexer of
+  // registers with a registered select, and registered with it; a parking job's record is
+  // written into its queue's park register, which is not read before the next cycle (the park
+  // choice sees the register full only then). So no wide register waits for the pick.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned JobW = $bits(disp_job_t);
 
-  always_comb begin : pick_status
-    pick_job = cand[sel_idx];
-    if (cand_busy[sel_idx]) begin
-      pick_job.status   = ST_CTX_BUSY;
-      pick_job.core_job = 1'b0;
+  logic      [    Depth-1:0] rec0_pos_d;  // next cycle's window position of the lane 0 (only) job
+  logic      [    Depth-1:0] rec1_pos_d;  // ... of a pair's lane 1 job
+  logic      [    Depth-1:0] rec0_pos_q;
+  logic      [    Depth-1:0] rec1_pos_q;
+  logic      [NumQueues-1:0] rec0_park_q;  // one-hot: the lane 0 job is this queue's parked job
+  logic                      rec0_busy_q;  // it was refused by the slot table: ST_CTX_BUSY
+  logic      [   PQIdxW-1:0] park_load_pq_q;  // park register that the job picked to park goes to
+  logic                      iss_first_q;  // the issue stage was loaded at the last edge
+  logic                      park_load_q;  // a job was picked to park at the last edge
+  logic      [     JobW-1:0] rec0_bits;
+  logic      [     JobW-1:0] rec1_bits;
+  disp_job_t                 rec0_now;  // the picked records, read where they are
+  disp_job_t                 rec1_now;
+  disp_job_t [          1:0] iss_job_q;
+  logic      [  QUEUE_W-1:0] second_queue;  // queue of a pair's lane 1 job
+
+  // Positions after the window's move at this edge: the n-th valid entry goes to position n and
+  // the incoming job's record behind the last one (as win_next does).
+  always_comb begin : rec_pos_next
+    int unsigned n;
+    rec0_pos_d = '0;
+    rec1_pos_d = '0;
+    n          = 0;
+    for (int unsigned k = 0; k < Depth; k++) begin
+      if (win_valid_q[k]) begin
+        rec0_pos_d[n] = sel_oh[k];
+        rec1_pos_d[n] = second_oh[k];
+        n++;
+      end
+    end
+    if (n < Depth) begin
+      rec0_pos_d[n] = sel_oh[Depth];
     end
   end
 
-  disp_job_t second_job;
-
-  always_comb begin : second_mux
-    second_job = '0;
+  always_comb begin : second_queue_sel
+    second_queue = '0;
     for (int unsigned k = 0; k < Depth; k++) begin
       if (second_oh[k]) begin
-        second_job = win_q[k];
+        second_queue = cand[k].id.queue;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : rec_ctrl_regs
+    if (!rst_ni) begin
+      iss_first_q <= 1'b0;
+      park_load_q <= 1'b0;
+    end else begin
+      iss_first_q <= pick_iss;
+      park_load_q <= pick_park;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : rec_sel_regs
+    if (pick) begin
+      rec0_pos_q     <= rec0_pos_d;
+      rec1_pos_q     <= rec1_pos_d;
+      rec0_park_q    <= sel_oh[ParkCand] ? (NumQueues'(1) << park_idx_q) : '0;
+      rec0_busy_q    <= cand_busy[sel_idx];
+      park_load_pq_q <= pqidx(cand[sel_idx].id.queue);
+    end
+  end
+
+  // One-hot (or zero) selects: AND-OR multiplexers of the window positions and the park register.
+  always_comb begin : rec_read
+    rec0_bits = '0;
+    rec1_bits = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      rec0_bits = rec0_bits | ({JobW{rec0_park_q[q]}} & JobW'(park_job_q[q]));
+    end
+    for (int unsigned p = 0; p < Depth; p++) begin
+      rec0_bits = rec0_bits | ({JobW{rec0_pos_q[p]}} & JobW'(win_q[p]));
+      rec1_bits = rec1_bits | ({JobW{rec1_pos_q[p]}} & JobW'(win_q[p]));
+    end
+    rec0_now = disp_job_t'(rec0_bits);
+    rec1_now = disp_job_t'(rec1_bits);
+    // A part refused by the slot table leaves as a direct job.
+    if (rec0_busy_q) begin
+      rec0_now.status   = ST_CTX_BUSY;
+      rec0_now.core_job = 1'b0;
     end
   end
 
@@ -657,34 +722,71 @@ module hce_disp_win #(
 
   always_ff @(posedge clk_i) begin : iss_regs
     if (pick_iss) begin
-      iss_kind_o   <= pick_kind;
-      iss_core_o   <= pick_core;
-      iss_lane_o   <= pick_lane;
-      iss_job_o[0] <= pick_job;
-      iss_job_o[1] <= second_job;
+      iss_kind_o <= pick_kind;
+      iss_core_o <= pick_core;
+      iss_lane_o <= pick_lane;
     end
   end
 
-  assign iss_valid_o = iss_valid_q;
+  always_ff @(posedge clk_i) begin : iss_job_regs
+    if (iss_first_q) begin
+      iss_job_q[0] <= rec0_now;
+      iss_job_q[1] <= rec1_now;
+    end
+  end
+
+  // In the issue stage's first cycle its records come from where the picked jobs are, after
+  // that from its own registers.
+  assign iss_job_o[0] = iss_first_q ? rec0_now : iss_job_q[0];
+  assign iss_job_o[1] = iss_first_q ? rec1_now : iss_job_q[1];
+  assign iss_valid_o  = iss_valid_q;
+
+  // A part carries no chain or tree view, so that field of a park register is not stored (its
+  // flops are constant). A parked job is always a window job (a part goes from the window
+  // only), so its record is at rec0_pos_q.
+  disp_job_t park_job_in;
+
+  always_comb begin : park_job_fields
+    park_job_in      = rec0_now;
+    park_job_in.view = '0;
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_park_job
+    always_ff @(posedge clk_i) begin : park_job_reg
+      if (park_load_q && (park_load_pq_q == PQIdxW'(unsigned'(q)))) begin
+        park_job_q[q] <= park_job_in;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
-  // Window update: entries left after the pick move down in order, the incoming job is added
-  // behind them unless it went at once. in_ready_o (window not full) comes from a register.
+  // Window update. The pick clears the valid bits of the entries it takes and leaves their
+  // payload in place as holes; in the next cycle every valid entry moves down over the holes,
+  // in order, and the incoming job's payload is written behind them. So the payload registers'
+  // multiplexers and enables follow the registered valid bits and the input register only, and
+  // the pick drives only the valid bits and the slot entries (narrow), never the wide payload.
+  // A hole lasts one cycle and never reorders jobs: the pick reads the entries by position,
+  // oldest first, and skips invalid ones, so it sees the same jobs in the same order as with a
+  // window moved at the pick. in_ready_o (a position free) comes from the valid register.
   // ---------------------------------------------------------------------------------------------
   logic      [Depth-1:0] win_rm;  // entries leaving
-  logic                  in_take;  // the incoming job enters the window
+  logic                  in_push;  // the incoming job's payload is written behind the entries
+  logic                  in_take;  // ... and it enters the window (it did not go at once)
+  logic                  win_move;  // the window holds a job or takes one
   disp_job_t [Depth-1:0] win_d;
   logic      [Depth-1:0] win_valid_d;
-  logic                  win_en;
 
-  assign in_ready_o = !win_valid_q[Depth-1];
+  assign in_ready_o = !(&win_valid_q);
   assign win_rm = pick ? (sel_oh[Depth-1:0] | ((pick_kind == ISS_PAIR) ? second_oh[Depth-1:0] :
                                                                           '0)) : '0;
-  assign in_take = in_valid_i && in_ready_o && !(pick && sel_oh[Depth]);
-  assign win_en = (win_rm != '0) || in_take;
+  assign in_push = in_valid_i && in_ready_o;
+  assign in_take = in_push && !(pick && sel_oh[Depth]);
+  assign win_move = (win_valid_q != '0) || in_push;
 
   slot_ent_t [Depth-1:0] win_sent_d;
 
+  // Positions from the registered valid bits: the n-th valid entry moves to position n, and the
+  // incoming job goes to the position after the last one (free: in_ready_o).
   always_comb begin : win_next
     int unsigned n;
     win_d       = win_q;
@@ -692,30 +794,30 @@ module hce_disp_win #(
     win_valid_d = '0;
     n           = 0;
     for (int unsigned k = 0; k < Depth; k++) begin
-      if (win_valid_q[k] && !win_rm[k]) begin
+      if (win_valid_q[k]) begin
         win_d[n]       = win_q[k];
         win_sent_d[n]  = sent_next(win_sent_q[k], win_q[k].ctx_slot, tab_evt);
-        win_valid_d[n] = 1'b1;
+        win_valid_d[n] = !win_rm[k];
         n++;
       end
     end
-    if (in_take && n < Depth) begin
+    if (in_push && n < Depth) begin
       win_d[n]       = in_job_i;
       win_sent_d[n]  = sent_next(in_look_ent, in_job_i.ctx_slot, tab_evt);
-      win_valid_d[n] = 1'b1;
+      win_valid_d[n] = in_take;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : win_valid_reg
     if (!rst_ni) begin
       win_valid_q <= '0;
-    end else if (win_en) begin
+    end else if (win_move) begin
       win_valid_q <= win_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin : win_regs
-    if (win_en) begin
+    if (win_move) begin
       win_q <= win_d;
     end
   end
@@ -723,7 +825,7 @@ module hce_disp_win #(
   // The slot entries follow the table in every cycle that the window holds a job, not only
   // when the window moves.
   always_ff @(posedge clk_i) begin : win_sent_regs
-    if ((win_valid_q != '0) || in_take) begin
+    if (win_move) begin
       win_sent_q <= win_sent_d;
     end
   end
@@ -789,17 +891,27 @@ module hce_disp_win #(
       if (pick_iss && cand[sel_idx].id.queue == QUEUE_W'(unsigned'(q))) begin
         inc = 2'd1;
       end
-      if (pick_iss && pick_kind == ISS_PAIR && second_job.id.queue == QUEUE_W'(unsigned'(q))) begin
+      if (pick_iss && pick_kind == ISS_PAIR && second_queue == QUEUE_W'(unsigned'(q))) begin
         inc = inc + 2'd1;
       end
       dec = cpl_fire_i && (cpl_queue_i == QUEUE_W'(unsigned'(q)));
     end
 
+    // The count's zero flag is a register of its own, so that the fence test of the pick reads
+    // one bit per queue: the next count is 0 when the count is 0 and the increments equal the
+    // decrement, or it is 1 and a completion alone leaves (compares of the register, then the
+    // late events).
+    logic qjobs_one;
+
+    assign qjobs_one = qjobs_q[q] == QCntW'(1'b1);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin : qjobs_reg
       if (!rst_ni) begin
-        qjobs_q[q] <= '0;
+        qjobs_q[q]    <= '0;
+        qjobs_none_q[q] <= 1'b1;
       end else if (inc != {1'b0, dec}) begin
-        qjobs_q[q] <= qjobs_q[q] + QCntW'(inc) - QCntW'(dec);
+        qjobs_q[q]    <= qjobs_q[q] + QCntW'(inc) - QCntW'(dec);
+        qjobs_none_q[q] <= qjobs_one && (inc == 2'd0) && dec;
       end
     end
   end
