@@ -50,8 +50,8 @@ input        manager's job port, ahead of the input register, and the job's clas
              (``disp_job_t``) is registered in ``hce_reg_slice``, so that the pick reads only
              registered check results; from there it enters the window, or goes straight to
              the issue stage when it may go at once (a part always enters the window first).
-window,      Four checked jobs, oldest first (a collapsing register array), plus the incoming
-pick         job. In each cycle that the issue stage is empty, the oldest candidate that may go,
+window,      Four checked jobs, oldest first (a register array that closes its gaps a cycle
+pick         after the pick, "Check and pick timing"), plus the incoming job. In each cycle that the issue stage is empty, the oldest candidate that may go,
              is not waiting for a partner and has its resource is registered into the issue
              stage with its issue kind, core and lane (rules below). Lanes are reserved in
              this cycle, so the next pick sees them taken.
@@ -149,15 +149,49 @@ Core and lane choice
   status).
 
 Check and pick timing
-  The pick reads registers only: the window entries and the input register (checked records:
-  the check, about eight gate levels of a 160-bit reserved-field OR, a 32-bit length compare
-  and the mode decode, runs ahead of the input register, after the queue manager's SECDED
-  decode), lane occupancy counters, per-queue counts, the registered park choice and each
-  candidate's copy of its slot table entry. Selection: 6 x 6 queue compares of 3 bits, a
-  six-way priority choice, two round-robin arbiters over the registered lane state (4 and 8
-  inputs, computed in parallel with the selection), then the issue register, the slot table
-  update and the window's collapse multiplexers. The issue stage is loaded only while empty,
-  so no ready from the bridges or the read DMA enters the pick.
+  The pick reads registers only: the window entries and the input register (checked records),
+  lane occupancy counters, per-queue counts and their zero flags (one register bit per queue
+  for the fence test), the registered park choice and each candidate's copy of its slot table
+  entry. Selection: 6 x 6 queue compares of 3 bits, a six-way priority choice, two round-robin
+  arbiters over the registered lane state (4 and 8 inputs, computed in parallel with the
+  selection), then the issue stage's kind, core, lane and record selects, the slot table
+  update and the window's valid bits. The issue stage is loaded only while empty, so no ready
+  from the bridges or the read DMA enters the pick.
+
+  The pick drives no wide register's enable and no window move. The window's job records
+  (about 620 bits each) do not move at the pick: the pick clears the valid bits of the jobs it
+  takes, and in the next cycle the valid jobs move down over those gaps, in order, with the
+  incoming job written behind them, so the records' multiplexers and enables follow the
+  registered valid bits and the input register only. A gap lasts one cycle and changes no
+  decision: the pick takes candidates by position, oldest first, skipping invalid ones, and a
+  job is taken whenever a position is free (``in_ready_o`` is "not every valid bit set").
+
+  Nor do the issue stage's job records and the park registers wait for the pick. The pick
+  registers where its jobs' records are in the next cycle (a window job at the position it
+  moves to, the incoming job at the position its record is written to, a parked job in its park
+  register: a few one-hot bits), and each record stays there for that cycle. In the issue
+  stage's first cycle its records are read there through an AND-OR multiplexer of registers
+  with a registered one-hot select, and are registered from it for the cycles after; a parking
+  job's record is written into its park register in that cycle, before the park choice can see
+  the register full. The headers and read commands therefore leave in the same cycles as with
+  records registered at the pick. The N/S read flag (``cust_rd``, ``cust_len`` not 0) is kept
+  with the record, so that the first cycle's read command select needs no 17-bit compare.
+
+  The check runs ahead of the input register, in the cycle in which the queue manager offers
+  the job from its prefetch buffer's read registers (or its job FIFO): that cycle holds the
+  queue manager's FIFO bypass multiplexer, the check and the input register's multiplexer.
+  The check reads the descriptor as read, not zeroed on an error: a job that arrives with an
+  error status (a descriptor read error or an uncorrectable prefetch buffer word) keeps only
+  its identity and status, a selection made last by that status, so the check does not wait
+  for the buffer's error flags. The tree checks (S2 and S4 of the programming model) are
+  written without a subtract, priority encoder, multiplier or carry chain: the height
+  ``ceil(log2 N)`` and the words per node ``ceil(n / 8)`` are one-hot codes from compares of
+  N and n with constants; each (height, words, parts) case has its spill size and stack need
+  as elaboration constants, so S4 is a compare of ``spill_len`` with a constant per case; and
+  ``slen = N x n`` is decided by carry-save adders that reduce the partial products of N by
+  the bits of n and the inverted ``slen`` to two words, equal exactly when one is the other
+  inverted. The rewritten chain and tree check was proved equal to the arithmetic form on
+  every output with a Yosys SAT miter (``miter -equiv``, ``sat -prove``), once, not in CI.
 
 Slot table entries in the window
   A part decides from its slot's table entry (parts in flight, holder queue and core). The
@@ -458,12 +492,18 @@ an expected failure. ``make test-full`` has not been run on this design.
 
 Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, aclk 2.0 ns,
 50 ps setup uncertainty, ports at 20 % of the period, ASAP7 slow corner): worst setup slack
-with port delays / register to register +382.6 / +670.2 ps at Secure-boot (49,594 cells,
-6,615 um2) and +368.4 / +597.0 ps at Datacenter-RoT (84,496 cells, 11,505 um2); hold +78.2 ps.
-The worst path with port delays runs from the job port through the descriptor check into the
-input register. The check follows the queue manager's SECDED decode in the same aclk cycle,
-for which ``make synth-disp`` stands a 400 ps input delay; the joined path was timed only by
-the flat Secure-boot synthesis of an earlier revision, at +29 ps (README, "Known issues").
+with port delays / register to register +547.4 / +689.3 ps at Secure-boot (44,284 cells,
+6,155 um2) and +489.1 / +628.0 ps at Datacenter-RoT (78,420 cells, 10,953 um2); hold +79.9 /
++78.2 ps. With port delays the worst paths are the queue manager's job valid through the pick
+(Secure-boot) and a write DMA done through the completion arbitration to the completion port
+(Datacenter-RoT, port to port); the job port through the descriptor check into the input
+register has +596.7 / +513.7 ps. Register to register the worst paths run from a window job's
+queue through the pick into the per-queue job counts (Secure-boot) or the window's slot entry
+copies (Datacenter-RoT); the window, issue stage and park records, which no longer wait for the
+pick, have more than +1,300 ps at Datacenter-RoT. The unit run stands a 400 ps input delay for
+the queue manager's part of the check cycle; the joined path is timed by the flat synthesis
+(README, "Measured results": +192 ps at Secure-boot, on the revision before the window's
+records moved a cycle after the pick).
 
 Not covered: a unit bench of the pick rules; ``hce_disp_win_chk``'s bound on a lane with
 room is checked in the runs above only.

@@ -192,18 +192,20 @@ grant (fetch count and command registers, the read DMA's AR and R paths). The in
 goes to every RAM: a write injection stays armed until the last beat of a landing is written,
 so it flips the same bits in every beat of one descriptor; a read injection stays armed until
 the last read of a dispatch, so it flips every beat read out for one job. An uncorrectable
-word in any beat makes the job ``ST_ECC_DESC`` with the descriptor zeroed (tag and opcode 0,
-no field used). One RAS event per descriptor read out (all of its reads together) and one per
-scrubbed slot; the address is the slot with the first failing beat in bits 15:12. The
-scrubber walks the slots (``4 * NumQueues``); a visit to a landed slot reads its
-``PrefetchReads`` words one at a time, each in a cycle with no dispatch read and with no other
-scrub read in flight, so the scrubber never delays a descriptor. The words are kept as read
-(the write-back register holds a whole slot) with their error flags; with the last word the
-slot's result is reported, and a slot with a corrected beat and no uncorrectable one is written
-back word by word in cycles with no landing write. The write-back is dropped when the slot is
-read out or landed between the visit's first read and the write-back's last word. In
-Secure-boot a visit takes 4 reads three cycles apart and up to 4 write-back cycles before the
-INTERVAL wait.
+word in any beat makes the job ``ST_ECC_DESC``. A job with any error status goes out with its
+descriptor as read, not zeroed, so that the dispatcher's check of the fields does not wait for
+the error flags; the dispatcher keeps only such a job's identity and status (no field used, tag
+and opcode 0 in the record), and its FLAG_IRQ is returned to the queue as 0. One RAS event per
+descriptor read out (all of its reads together) and one per scrubbed slot; the address is the
+slot with the first failing beat in bits 15:12. The scrubber walks the slots
+(``4 * NumQueues``); a visit to a landed slot reads its ``PrefetchReads`` words one at a time,
+each in a cycle with no dispatch read and with no other scrub read in flight, so the scrubber
+never delays a descriptor. The words are kept as read (the write-back register holds a whole
+slot) with their error flags; with the last word the slot's result is reported, and a slot with
+a corrected beat and no uncorrectable one is written back word by word in cycles with no
+landing write. The write-back is dropped when the slot is read out or landed between the
+visit's first read and the write-back's last word. In Secure-boot a visit takes 4 reads three
+cycles apart and up to 4 write-back cycles before the INTERVAL wait.
 
 Sizing
 ------
@@ -306,6 +308,12 @@ compare) into the output register, in parallel with the per-queue slot addresses
 AXI4-Lite channel inputs through the address decode into the register enables of the CSR
 block. No loop searches a RAM, and no divide or modulo operator is used.
 
+The job port is not registered here: the dispatcher's check and input register follow in the
+same cycle (:doc:`disp`, "Check and pick timing"). Its descriptor leaves the prefetch buffer's
+read registers (and the collect registers) through the job FIFO's bypass multiplexer only; the
+uncorrectable flags reach only the status (a few gates), never the descriptor, so the
+dispatcher's check starts from registers.
+
 Ring entry addresses (``hce_qmgr_ring_addr``, two per queue). The ring size decode, the mask
 and a 64-bit add of base and entry offset in one cycle before the queue select and the
 completion writer's address register (46 to 49 cells deep in the whole-block netlist), and
@@ -388,9 +396,13 @@ test`` (seed 1, Secure-boot) but ``ras`` ``HceRasSummaryTest``, an expected fail
 
 Synthesis (README, "Measured results"; ``make synth-bus``, aclk 500 MHz, ASAP7 slow corner,
 ports at 20 % of the period), worst setup slack with port delays (register to register):
-Secure-boot +399.4 ps (+894.1), 24,864 cells, 4,119 flops, 3,796 um2 with four macros;
-Datacenter-RoT +277.5 ps (+598.4), 54,514 cells, 7,006 flops, 8,414 um2 with twelve macros;
-hold +48.4 ps.
+Secure-boot +568.7 ps (+811.1), 24,354 cells, 4,119 flops, 3,788 um2 with four macros;
+Datacenter-RoT +209.2 ps (+755.7), 51,287 cells, 7,006 flops, 8,047 um2 with twelve macros;
+hold +48.4 ps. The worst path with port delays is a queue configuration input through the
+dispatch grant to ``ras_inj_done_o`` (port to port, 800 ps of port delays) at Datacenter-RoT and
+a queue configuration input into a queue's fetch count at Secure-boot. The job port's worst
+path has +1,191.6 ps at Datacenter-RoT (the job FIFO's level through its bypass multiplexer)
+and +1,184.6 ps at Secure-boot (an uncorrectable flag through the status).
 
 Not covered: formal proofs of the unit, coverage, a layout.
 
