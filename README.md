@@ -93,8 +93,9 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   may be its partner, and not while a core is idle with nothing behind it), keeps each
   queue's order, carries lane 1's read commands, read errors and returns, and ends only the
   jobs of a disabled queue. Descriptor checks run ahead of its input register, each window
-  job keeps its own copy of its context slot's entry, and the park choice is registered. The
-  queue manager holds a queue whose head is fenced while it has jobs in flight, or whose
+  job keeps its own copy of its context slot's entry, the park choice is registered, and the
+  job records of the window, the issue stage and the park registers move a cycle after the
+  pick. The queue manager holds a queue whose head is fenced while it has jobs in flight, or whose
   oldest window job waits for its context slot, so that the window holds jobs that can run;
   each read client takes the commands of two jobs, so that a busy lane never stops issue to
   the others.
@@ -229,12 +230,12 @@ measured again on this revision.
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack; hold; cells, area | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8; hold +78.9 ps; 78,100 cells, 9,877 um2 | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
 | Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +883.7 ps (lane 0's `z_q` to `ras_stk_scrub_ready_o`), +926.2 ps from `core_sqz_valid_i` into the template image; hold +85.0 ps; 6,407 flops (per module in `build/syn_seq/modules.txt`), 151,922 cells, 16,948 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
-| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +382.6 / +670.2 ps, 49,594 cells, 6,615 um2; Datacenter-RoT +368.4 / +597.0 ps, 84,496 cells, 11,505 um2; hold +78.2 ps in both; worst with port delays: the job port through the descriptor check into the input slice; register to register: Secure-boot the per-queue job count into the window's candidates, Datacenter-RoT a window candidate into the per-queue job count | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
-| Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +399.4 ps (+894.1), hold +48.4 ps, 4,119 flops, 24,864 cells, 3,796 um2 with 4 macros; Datacenter-RoT +277.5 ps (+598.4), hold +48.4 ps, 7,006 flops, 54,514 cells, 8,414 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
+| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +547.4 / +689.3 ps, 44,284 cells, 6,155 um2; Datacenter-RoT +489.1 / +628.0 ps, 78,420 cells, 10,953 um2; hold +79.9 / +78.2 ps; worst with port delays: Secure-boot the queue manager's job valid through the pick into the per-queue job counts, Datacenter-RoT a write DMA done through the completion arbitration to the completion port (port to port); the job port through the descriptor check into the input slice +596.7 / +513.7 ps; register to register: a window job's queue through the pick into the per-queue job counts (Secure-boot) or the window's slot entry copies (Datacenter-RoT) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
+| Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +568.7 ps (+811.1), hold +48.4 ps, 4,119 flops, 24,354 cells, 3,788 um2 with 4 macros; Datacenter-RoT +209.2 ps (+755.7), hold +48.4 ps, 7,006 flops, 51,287 cells, 8,047 um2 with 12 macros; worst with port delays at Datacenter-RoT: a queue configuration input through the dispatch grant to the injection done output (port to port); the job port +1,184.6 / +1,191.6 ps | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Read DMA alone, as above | Secure-boot +481.7 ps (+837.2), hold +48.4 ps, 4,299 flops, 25,526 cells, 3,948 um2 with 2 macros; Datacenter-RoT +348.2 ps (+523.0), hold +55.3 ps, 15,018 flops, 88,617 cells, 13,711 um2 with 6 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, as above | Secure-boot +867.7 ps (+867.7), hold +48.4 ps, 4,929 flops, 28,136 cells, 4,137 um2 with 2 macros; Datacenter-RoT +726.1 ps (+726.1), hold +48.4 ps, 15,794 flops, 92,659 cells, 15,893 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Completion writer alone, as above | Secure-boot +1,032.5 ps (+1,364.7), hold +97.4 ps, 1,553 flops, 8,785 cells, 1,196 um2; Datacenter-RoT +1,068.2 ps (+1,472.3), hold +90.9 ps, 451 flops, 2,588 cells, 363 um2 | 0 or more | `make synth-bus` |
-| Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk -7.8 ps (TNS -10 ps: the queue manager's SECDED decode through the dispatcher's descriptor check into its input slice), not met / eclk +446 ps; hold +28 / +47 ps; crossings +1,541 / +471 / +1,374 ps; 490,329 cells, 65,342 um2 (budget 40,000 um2, not met), 12 RAM macros; about 35 minutes | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
+| Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area; of the revision before the dispatcher window's records moved a cycle after the pick (the rest as this revision) | aclk +116 ps (the dispatcher window's per-queue job count through the pick into the window's records; the queue manager's job port through the descriptor check into the dispatcher's input slice +192 ps) / eclk +479 ps; hold +28 / +47 ps; crossings +1,546 / +578 / +1,374 ps; 488,088 cells, 65,248 um2 (budget 40,000 um2, not met), 12 RAM macros; about 55 minutes | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Whole block, Datacenter-RoT, flat synthesis, as above, of the revision before the framer's four-chunk word count (the rest as this revision) | aclk -136 ps (TNS -175,658 ps: the dispatcher window's candidate registers through the pick into them) / eclk -898 ps (TNS -44,327 ps: the framer's earlier two-half word count, replaced since), not met; hold +28 / +47 ps; crossings +1,631 / +408 / +1,374 ps; 1,596,777 cells, 219,453 um2, 48 RAM macros; about 1 h 20 min | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
@@ -412,15 +413,15 @@ Resets and errors:
   Datacenter-RoT (rings of 4 entries, `grp_iso_ring` with `HCE_RING_JOBS`) did not show it.
 
 Timing, area and flow:
-- Flat synthesis (`make synth`) misses aclk in both configurations. Secure-boot, this revision:
-  -7.8 ps (TNS -10 ps) from the queue manager's SECDED decode of a descriptor beat through the
-  dispatcher's descriptor check into its input slice, in one aclk cycle (the same path was
-  +29 ps on an earlier netlist); a register stage there would cost the 64-byte latency a cycle,
-  and that latency is at its limit. Datacenter-RoT, the revision before the framer's four-chunk
-  word count: -136 ps (TNS -175,658 ps) through the dispatcher window's pick, from the window's
-  candidate registers into them, where the dispatcher alone meets +368 ps (`make synth-disp`):
-  the flat netlist maps that logic about 700 ps slower; not analysed further. The read DMA path
-  of an earlier netlist (-171 ps into the slot table) is cut by the splitters' request slices.
+- Flat synthesis (`make synth`) of Datacenter-RoT, the revision before the framer's four-chunk
+  word count: aclk -136 ps (TNS -175,658 ps) through the dispatcher window's pick, from the
+  window's job records into them, where the dispatcher alone met +368 ps (`make synth-disp`).
+  The window's, the issue stage's and the park registers' records no longer wait for the pick
+  (doc/disp.rst, "Check and pick timing"; more than +1,300 ps in `make synth-disp`); no flat
+  Datacenter-RoT run of this revision has finished, so the block's worst aclk path there is not
+  known. Secure-boot meets aclk (+116 ps, on the revision before that change, through the same
+  pick into the window's records). The read DMA path of an earlier netlist (-171 ps into the
+  slot table) is cut by the splitters' request slices.
 - Flat Datacenter-RoT eclk: the framer's word count, mapped as a chain of OR gates in its
   earlier forms (-45 ps as one 122-bit prefix increment, -898 ps as two 58-bit halves), is a
   6-bit low chunk and four 29-bit chunks with registered all-ones flags, which the Secure-boot
