@@ -511,11 +511,14 @@ module hce_disp_win #(
   tab_evt_t tab_evt;
 
   // The table's update of one slot's entry for this cycle's events (as hce_disp_slots does).
-  function automatic slot_ent_t sent_next(slot_ent_t ent, logic [CTX_W-1:0] slot, tab_evt_t evt);
+  // inc: the dispatched part uses this slot (evt.inc and evt.inc_slot == slot, given by the
+  // caller, see slot_hit).
+  /* verilator lint_off UNUSEDSIGNAL */  // evt.inc and evt.inc_slot come in as inc
+  function automatic slot_ent_t sent_next(slot_ent_t ent, logic [CTX_W-1:0] slot, logic inc,
+                                          tab_evt_t evt);
+    /* verilator lint_on UNUSEDSIGNAL */
     slot_ent_t nxt;
-    logic      inc;
     logic      dec;
-    inc = evt.inc && (evt.inc_slot == slot);
     dec = 1'b0;
     for (int unsigned c = 0; c < NumCores; c++) begin
       if (evt.dec[c] && (evt.dec_slot[c] == slot)) begin
@@ -556,9 +559,39 @@ module hce_disp_win #(
 
   assign look_slots[0] = in_job_i.ctx_slot;
   assign look_slots[1] = park_slot[park_idx_d];
-  assign in_look_ent   = look_ents[0];
+  assign in_look_ent = look_ents[0];
   assign park_look_ent = look_ents[1];
-  assign park_sent_d   = sent_next(park_look_ent, park_slot[park_idx_d], tab_evt);
+  assign park_sent_d = sent_next(
+      park_look_ent,
+      park_slot[park_idx_d],
+      tab_evt.inc && (tab_evt.inc_slot == park_slot[park_idx_d]),
+      tab_evt
+  );
+
+  // The increment of each window job's entry and of the incoming job's: the slot compares are
+  // made between registers, every candidate against every window job and the incoming job, in
+  // parallel with the pick, which then only selects them (no slot multiplexer and compare
+  // behind the pick).
+  logic [NumCand-1:0][Depth:0] slot_same;  // [k][j]: candidate k uses the slot of window job j
+  logic [    Depth:0]          slot_hit;  // the part dispatched now uses window job j's slot
+
+  always_comb begin : slot_compare
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      for (int unsigned j = 0; j < Depth; j++) begin
+        slot_same[k][j] = cand[k].ctx_slot == win_q[j].ctx_slot;
+      end
+      slot_same[k][Depth] = cand[k].ctx_slot == in_job_i.ctx_slot;
+    end
+    for (int unsigned j = 0; j <= Depth; j++) begin
+      slot_hit[j] = 1'b0;
+      for (int unsigned k = 0; k < NumCand; k++) begin
+        if (sel_oh[k] && cand_part[k] && slot_same[k][j]) begin
+          slot_hit[j] = 1'b1;
+        end
+      end
+      slot_hit[j] = slot_hit[j] && slot_disp;
+    end
+  end
 
   hce_disp_slots #(
       .NumCores (NumCores),
@@ -796,14 +829,14 @@ module hce_disp_win #(
     for (int unsigned k = 0; k < Depth; k++) begin
       if (win_valid_q[k]) begin
         win_d[n]       = win_q[k];
-        win_sent_d[n]  = sent_next(win_sent_q[k], win_q[k].ctx_slot, tab_evt);
+        win_sent_d[n]  = sent_next(win_sent_q[k], win_q[k].ctx_slot, slot_hit[k], tab_evt);
         win_valid_d[n] = !win_rm[k];
         n++;
       end
     end
     if (in_push && n < Depth) begin
       win_d[n]       = in_job_i;
-      win_sent_d[n]  = sent_next(in_look_ent, in_job_i.ctx_slot, tab_evt);
+      win_sent_d[n]  = sent_next(in_look_ent, in_job_i.ctx_slot, slot_hit[Depth], tab_evt);
       win_valid_d[n] = in_take;
     end
   end
