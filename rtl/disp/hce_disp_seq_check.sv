@@ -165,6 +165,7 @@ module hce_disp_seq_check #(
   logic [ MaxWords:1] words_oh;  // W = ceil(n / 8) = w
   logic               split;  // two parts: SHA-256 plain form without FLAG_NO_PAIR
   logic               spill_short;  // the spill area is below the size S4 asks for
+  logic               spill_needed;  // the tree's case needs a spill area (R not 0)
 
   for (genvar k = 0; k <= MaxHeight; k++) begin : gen_leaves_gt
     assign leaves_gt[k] = tre.leaf_count > 16'(unsigned'(2 ** k));
@@ -185,6 +186,7 @@ module hce_disp_seq_check #(
   // M = StackWords, or StackWords / 2 per part; the spill area max(D - C, 0) x W x 8 bytes per
   // part.
   logic [MaxHeight:1][MaxWords:1][1:0] spill_short_case;
+  logic [MaxHeight:1][MaxWords:1][1:0] spill_need_case;
 
   for (genvar h = 1; h <= MaxHeight; h++) begin : gen_case_h
     for (genvar w = 1; w <= MaxWords; w++) begin : gen_case_w
@@ -194,16 +196,19 @@ module hce_disp_seq_check #(
         localparam int unsigned CaseOver = (CaseDepth > CaseCap) ? (CaseDepth - CaseCap) : 0;
         localparam int unsigned CaseNeed = CaseOver * w * 8 * p;
         if (CaseNeed > 0) begin : gen_need
-          assign spill_short_case[h][w][p-1] = height_oh[h] && words_oh[w] &&
-              (split == (p == 2)) && (tre.spill_len < 16'(CaseNeed));
+          assign spill_need_case[h][w][p-1] = height_oh[h] && words_oh[w] && (split == (p == 2));
+          assign spill_short_case[h][w][p-1] = spill_need_case[h][w][p-1] &&
+              (tre.spill_len < 16'(CaseNeed));
         end else begin : gen_no_need
+          assign spill_need_case[h][w][p-1]  = 1'b0;
           assign spill_short_case[h][w][p-1] = 1'b0;
         end
       end
     end
   end
 
-  assign spill_short = spill_short_case != '0;
+  assign spill_short  = spill_short_case != '0;
+  assign spill_needed = spill_need_case != '0;
 
   // ---------------------------------------------------------------------------------------------
   // Checks in the order of the programming model; the first failure decides.
@@ -316,7 +321,7 @@ module hce_disp_seq_check #(
   // The sequencer's stack needs no more than the programming model's area: an unsplit tree's
   // stack is the part stack of the formula, a split tree's lane 0 needs less ("Built in this
   // release" of the sequencer document).
-  assign spill_o       = tree && (spill_need != '0);
+  assign spill_o       = tree && spill_needed;
 
 endmodule
 
