@@ -161,8 +161,11 @@ module hce_disp_seq_check #(
   localparam int unsigned MaxWords = 8;  // W of the longest n, 64 bytes
 
   logic [MaxHeight:0] leaves_gt;  // leaves_gt[k]: N > 2^k
+  // The codes of heights and widths whose cases need no spill area at any parts are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [MaxHeight:1] height_oh;  // H = h
   logic [ MaxWords:1] words_oh;  // W = ceil(n / 8) = w
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               split;  // two parts: SHA-256 plain form without FLAG_NO_PAIR
   logic               spill_short;  // the spill area is below the size S4 asks for
   logic               spill_needed;  // the tree's case needs a spill area (R not 0)
