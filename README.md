@@ -531,5 +531,7 @@ Timing, area and flow:
   writer's two record forms repeat their command FIFO and done logic, the session abort phases test
   repeats the part abort test's session checks, the per-slot tick counters of hce_rdma_timeout and
   hce_wdma_timeout, the reset-arming block of the coalescing and performance-counter checkers, the
-  scrub read-correct-write-back of the context store and node stack; the queue manager's `cq_full_o`
-  is unused.
+  scrub read-correct-write-back of the context store and node stack, the write DMA source's two
+  instances of its packer and realigner (one interface, chosen by `FullBeats`), the halt strobe
+  test's job set-up (tc_halt_strobe, from tc_halt_bound's), the engine's and the sequencer's
+  node stack port lists; the queue manager's `cq_full_o` is unused.
