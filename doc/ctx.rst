@@ -747,8 +747,8 @@ Total                                                                    1,435.2
 =====================================================================  ===========  ===========
 
 Measured (README, "Measured results"; ``make test``, group ``ctx_perf``, ``HceCtxPerfTest``,
-Datacenter-RoT, seed 1): 1,443 aclk cycles with affinity and 1,444 without, 8 and 9 cycles
-(0.6 %) above the budget. The read model serves the four bursts of the 1 KiB read one after the
+Datacenter-RoT, seed 1): 1,441 aclk cycles with affinity and without, 6 cycles (0.4 %) above
+the budget. The read model serves the four bursts of the 1 KiB read one after the
 other, so the later bursts come later than the specification's 20-cycle memory would bring
 them, and the figure is an upper bound. Figures within a cycle of each other with and without
 affinity are what the budget predicts: on an idle engine the restore overlaps the read of the
