@@ -163,8 +163,8 @@ top-level group once, on the configuration and seed that exercise what it tests
 Datacenter-RoT with its reason, or the group runs on Datacenter-RoT only). ``make test-full``
 runs the whole cross: every unit test and every top-level group on each of its configurations
 and every seed of ``hce_sim.CI_SEEDS`` (1, 2 and 3). ``HCE_SEED`` replaces the seeds of
-either run. Status: ``make test`` (seed 1) gives 600 passed and 14 expected failures on this
-design; ``make test-full`` has not been run on it.
+either run. Status: ``make test`` (seed 1) gives 625 passed and 5 expected failures on this design;
+``make test-full`` has not been run on it.
 
 Each top-level group is one simulation per configuration and seed, and each of its cocotb test
 cases is its own pytest item (the cases are read from the group's ``pyuvm.test()(Class)``
