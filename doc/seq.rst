@@ -578,10 +578,10 @@ Built as specified above:
 Departures from the specification above, each a known issue:
 
 * Where the checks run: S1 to S4 are checked in the dispatcher (aclk, ``hce_disp_seq_check``,
-  between its input register and its window), not in a check stage of the sequencer, so that a
-  failing job issues no read at all ("before it reads or writes anything"); the sequencer
-  trusts the fields it gets. The check is combinational in that stage, timed with the dispatcher (:doc:`disp`, "Check and
-  pick timing").
+  ahead of its input register), not in a check stage of the sequencer, so that a failing job
+  issues no read at all ("before it reads or writes anything"); the sequencer trusts the fields
+  it gets. The check is combinational in that cycle and timed with the dispatcher
+  (:doc:`disp`, "Check and pick timing").
 * Not built, ended with ``ST_BAD_OPCODE`` after all checks pass (the rule of dispatcher check 3
   for parts not built): the XMSS form and ``SEQ_PRE_CTX`` (no context store on this branch).
 * Pairing of chain jobs is built as specified: the dispatcher pairs two SHA-256 plain-form
