@@ -249,7 +249,7 @@ measured again on this revision.
 | Write DMA alone, as above | Secure-boot +831.1 ps (+877.6), hold +48.3 ps, 4,610 flops, 26,054 cells, 3,870 um2 with 2 macros; Datacenter-RoT +652.7 ps (+719.9; the worst with port delays from `m_axi_bvalid_i` through the response match into source 0's done FIFO), hold +48.3 ps, 14,814 flops, 87,261 cells, 15,291 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Completion writer alone, as above | Secure-boot +1,002.0 ps (+1,386.4), hold +103.9 ps, 1,529 flops, 8,263 cells, 1,159 um2; Datacenter-RoT +1,068.2 ps (+1,508.6), hold +104.0 ps, 427 flops, 2,499 cells, 349 um2 | 0 or more | `make synth-bus` |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +100.3 ps (the dispatcher window's candidate records into its sent flags; the queue manager's job port through the descriptor check into the dispatcher's input slice is not among the worst paths) / eclk +438 ps; hold +28 / +47 ps; crossings +1,533 / +484 / +1,387 ps; 496,124 cells, 66,602 um2 (budget 40,000 um2, not met), 12 RAM macros; about 45 minutes on 8 cores shared with a second synthesis and the tests | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
-| Secure-boot synthesized netlist (490,329 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (365 aclk cycles); 9 min 42 s in all (compile 41 s, 5.3 GB; 287 s and 255 s per simulation, 6 aclk cycles per CPU second) | none | `make netlist-sim` (netlist of this revision's `make synth`) |
+| Secure-boot synthesized netlist (496,124 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (357 aclk cycles); about 10 minutes in all (compile 44 s; 287 s and 297 s per simulation, 5 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
 | Whole block, Datacenter-RoT, flat synthesis, as above, of the revision before the framer's four-chunk word count (the rest as this revision) | aclk -136 ps (TNS -175,658 ps: the dispatcher window's candidate registers through the pick into them) / eclk -898 ps (TNS -44,327 ps: the framer's earlier two-half word count, replaced since), not met; hold +28 / +47 ps; crossings +1,631 / +408 / +1,374 ps; 1,596,777 cells, 219,453 um2, 48 RAM macros; about 1 h 20 min | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
