@@ -38,6 +38,8 @@ bind hce_keys hce_keys_chk #(
     .cpl_accept_i       (cpl_accept_i),
     .cpl_accept_id_i    (cpl_accept_id_i),
     .rec_done_i         (rec_done_i),
+    .a_acc_valid        (a_acc_valid_q),
+    .a_acc_ready        (a_acc_cdc_ready),
     .e_acc_valid        (e_acc_valid),
     .e_acc_id           (e_acc.id),
     .e_wipe             (e_wipe),
