@@ -40,6 +40,7 @@ bind hce_keys hce_keys_chk #(
     .rec_done_i         (rec_done_i),
     .a_acc_valid        (a_acc_valid_q),
     .a_acc_ready        (a_acc_cdc_ready),
+    .a_acc_run          ((u_acc_cdc.wr_state_q == u_acc_cdc.W_RUN) && !u_acc_cdc.wr_rd_req_sync),
     .e_acc_valid        (e_acc_valid),
     .e_acc_id           (e_acc.id),
     .e_wipe             (e_wipe),
