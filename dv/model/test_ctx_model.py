@@ -516,7 +516,9 @@ def test_double_bit_error_ends_only_that_part(word, rng):
 
 
 def _start(model, slot, mode, rng, n=None):
-    n = rng.randint(65, 200) if n is None else n
+    # A session of more than one block with a partial block left (the slot's partial words used).
+    if n is None:
+        n = rng.choice([k for k in range(65, 201) if k % cm.block_bytes(mode) != 0])
     msg = bytes(rng.getrandbits(8) for _ in range(n))
     assert model.run(desc(cm.OP_INIT, mode, slot, n), msg).status == cm.ST_OK
     assert n % cm.block_bytes(mode) != 0 or n == 0
