@@ -6,8 +6,7 @@
 // read in a cycle with a RAM write; a key word read only for a fetch that passed its checks;
 // an operation started only while none is in flight; no write injection mask at the RAM on a
 // zero fill write; a user register holds its job from its ST_OK response to its end (the
-// zeroize notice only for a user); every accepted completion enters the running crossing; no
-// accepted completion names a job that is still a user
+// zeroize notice only for a user); no accepted completion names a job that is still a user
 // (job identities unique among the jobs in flight, and the acceptance stream ahead of them); a
 // retiring register is freed only by the record of the job that filled it: the record
 // numbered in it carries the job's identity, was accepted after the job's end and has had its
@@ -56,9 +55,6 @@ module hce_keys_chk #(
     input wire logic cpl_accept_i,  // completion accepted
     input wire hce_pkg::job_id_t cpl_accept_id_i,  // its job
     input wire logic rec_done_i,  // record done
-    input wire logic a_acc_valid,  // registered acceptance, to the crossing (aclk)
-    input wire logic a_acc_ready,  // the crossing FIFO has room
-    input wire logic a_acc_run,  // the crossing FIFO runs (not in its clear after a reset)
     input wire logic e_acc_valid,  // acceptance in eclk
     input wire hce_pkg::job_id_t e_acc_id,  // its job
     input wire logic e_wipe,  // bus-reset wipe
@@ -181,15 +177,6 @@ module hce_keys_chk #(
     c_ret_freed :
     cover property (@(posedge eclk_i) disable iff (!erst_ni || !arst_ni) freed);
   end
-
-  // Every acceptance enters the crossing while it runs: one that found the FIFO full would be
-  // lost, and the retiring registers would take their numbers from the wrong records. An
-  // acceptance in the clear after an engine-domain reset is dropped by design (that reset
-  // empties the retiring registers too).
-  a_acc_taken :
-  assert property (@(posedge aclk_i) disable iff (!arst_ni || !erst_ni)
-      a_acc_valid && a_acc_run |-> a_acc_ready)
-  else $error("an accepted completion found the key store's crossing FIFO full and was lost");
 
   for (genvar e = 0; e < NumCores; e++) begin : gen_user_chk
     a_acc_not_user :

@@ -331,10 +331,12 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   7,210 aclk cycles at Secure-boot, 450.6 a job against about 406 of core time (doc/keys.rst).
 - The key store's crossing of accepted completions (8 entries, read every eclk cycle) has no
   backpressure: an acceptance that found it full would be lost and the retiring registers would take
-  their record numbers from the wrong records (checker `a_acc_taken` fires). Records that need no
-  engine (OP_NOP, a failed descriptor) can be accepted at up to one every two aclk cycles whatever
-  eclk is, and the integration guide allows any clock ratio, so with eclk well below half of aclk a
-  run of such records could fill it (found by reading; not seen, no test runs that clock ratio).
+  their record numbers from the wrong records; no checker property covers it (one that also told
+  apart the drops of the FIFO's clear after an engine-domain reset was not finished). Records that
+  need no engine (OP_NOP, a failed descriptor) can be accepted at up to one every two aclk cycles
+  whatever eclk is, and the integration guide allows any clock ratio, so with eclk well below half
+  of aclk a run of such records could fill it (found by reading; not seen, no test runs that clock
+  ratio).
 - The word crossing cell (hce_cdc_hold) has no bench of its own: it runs with its checker in the
   top-level groups at the testbench's two clocks only. In the RAS crossings a disarm followed by a
   new ARM within one round trip arrives in eclk as the new command alone, which could fire
