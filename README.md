@@ -517,10 +517,12 @@ Timing, area and flow:
   not been seen to fire on one.
 - With ccache off `make test` took 20 min 48 s on an earlier revision (the suite's CPU alone needs
   over 16 minutes of 8 cores), over the ten-minute aim; the 2-core figure (aim: 40 minutes) is not
-  measured. `make test-full` ran at seed 1 only (`HCE_SEED=1`, both configurations: 736 passed,
-  26 expected failures, and `HceRasRdTimeoutTest` at Datacenter-RoT failed, whose test was
-  corrected since and passes alone); seeds 2 and 3 are not run, so their entries may be
-  incomplete.
+  measured. `make test-full` ran at seed 2 on this revision less its last test changes
+  (`HCE_SEED=2`, both configurations: 773 passed, 10 expected failures, 4 failed: three
+  engine-reset cases by a key store checker property added during the integration and withdrawn,
+  which pass at seed 2 without it, and a context model test whose generator drew a length its own
+  check refuses, mended and passing at seeds 1 to 5); seed 1 of `make test-full` ran on an earlier
+  revision only and seed 3 is not run, so their entries may be incomplete.
 - The boundary acceptance (every length within 9 bytes of every block or rate boundary up to 8 KiB,
   every mode, all queues under backpressure) is enumerated in 277 / 554 slices, but only slice 0
   runs in `make test` and slices 0 to 2 in `make test-full`: the whole set, about 20 CPU-hours, runs
