@@ -517,11 +517,11 @@ queue through the pick into the per-queue job counts (Secure-boot) or the window
 copies (Datacenter-RoT); the window, issue stage and park records, which no longer wait for the
 pick, have more than +1,300 ps at Datacenter-RoT. The unit run stands a 400 ps input delay for
 the queue manager's part of the check cycle; the joined path is timed by the flat synthesis
-(README, "Measured results": +192 ps at Secure-boot, on the revision before the window's
-records moved a cycle after the pick). The spill
-paths (``hce_disp_spill``, instantiated in ``hce_top``) are not in that synthesis: 1,474
-flops per core in Yosys's generic cells (the two register slices 510, the four crossings about
-890), not timed alone; the flat synthesis of ``hce_top`` was not run on them.
+(README, "Measured results"): it meets at Secure-boot and misses by 113.5 ps at Datacenter-RoT,
+where it starts at the queue manager's job FIFO read pointer. The spill paths
+(``hce_disp_spill``, instantiated in ``hce_top``) are not in the unit synthesis: 1,474 flops per
+core in Yosys's generic cells (the two register slices 510, the four crossings about 890),
+timed only in the flat synthesis, where none of their paths is among the failing ones.
 
 Not covered: a unit bench of the pick rules; ``hce_disp_win_chk``'s bound on a lane with
 room is checked in the runs above only.

@@ -250,7 +250,7 @@ measured again on this revision.
 | Completion writer alone, as above | Secure-boot +1,002.0 ps (+1,386.4), hold +103.9 ps, 1,529 flops, 8,263 cells, 1,159 um2; Datacenter-RoT +1,068.2 ps (+1,508.6), hold +104.0 ps, 427 flops, 2,499 cells, 349 um2 | 0 or more | `make synth-bus` |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +100.3 ps (the dispatcher window's candidate records into its sent flags; the queue manager's job port through the descriptor check into the dispatcher's input slice is not among the worst paths) / eclk +438 ps; hold +28 / +47 ps; crossings +1,533 / +484 / +1,387 ps; 496,124 cells, 66,602 um2 (budget 40,000 um2, not met), 12 RAM macros; about 45 minutes on 8 cores shared with a second synthesis and the tests | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Secure-boot synthesized netlist (496,124 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (357 aclk cycles); about 10 minutes in all (compile 44 s; 287 s and 297 s per simulation, 5 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
-| Whole block, Datacenter-RoT, flat synthesis, as above, of the revision before the framer's four-chunk word count (the rest as this revision) | aclk -136 ps (TNS -175,658 ps: the dispatcher window's candidate registers through the pick into them) / eclk -898 ps (TNS -44,327 ps: the framer's earlier two-half word count, replaced since), not met; hold +28 / +47 ps; crossings +1,631 / +408 / +1,374 ps; 1,596,777 cells, 219,453 um2, 48 RAM macros; about 1 h 20 min | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
+| Whole block, Datacenter-RoT, flat synthesis, as above | aclk -113.5 ps (TNS -17,310 ps: the queue manager's job FIFO read pointer through its bypass multiplexer and the descriptor check into the dispatcher's input slice; then -89.0 ps from a window candidate through the pick into the slot table) / eclk -71.3 ps (TNS -260 ps: the core's chaining and pass registers into bank lane parity bits), not met; hold +28 / +47 ps; crossings +1,538 / +447 / +1,397 ps; 1,634,602 cells, 225,176 um2, 48 RAM macros; about 2 h 17 min on 8 cores shared with the tests | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -429,33 +429,25 @@ Resets and errors:
   Datacenter-RoT (rings of 4 entries, `grp_iso_ring` with `HCE_RING_JOBS`) did not show it.
 
 Timing, area and flow:
-- Flat synthesis (`make synth`) of Datacenter-RoT, the revision before the framer's four-chunk
-  word count: aclk -136 ps (TNS -175,658 ps) through the dispatcher window's pick, from the
-  window's job records into them, where the dispatcher alone met +368 ps (`make synth-disp`).
-  The window's, the issue stage's and the park registers' records no longer wait for the pick
-  (doc/disp.rst, "Check and pick timing"; more than +1,300 ps in `make synth-disp`); no flat
-  Datacenter-RoT run of this revision has finished, so the block's worst aclk path there is not
-  known. Secure-boot meets aclk (+116 ps, on the revision before that change, through the same
-  pick into the window's records). The read DMA path of an earlier netlist (-171 ps into the
-  slot table) is cut by the splitters' request slices.
-- Flat Datacenter-RoT eclk: the framer's word count, mapped as a chain of OR gates in its
-  earlier forms (-45 ps as one 122-bit prefix increment, -898 ps as two 58-bit halves), is a
-  6-bit low chunk and four 29-bit chunks with registered all-ones flags, which the Secure-boot
-  flat run meets (eclk +446 ps); no Datacenter-RoT flat run of it was made. The core's paths
-  into bank lane parity bits (-40 / -21 / -20 / -9 ps in an earlier Datacenter-RoT netlist) are
-  not changed: the core alone meets eclk (`make synth-core`, +207.5 ps).
-- Flat Datacenter-RoT eclk, session control: an earlier revision missed by 322.3 ps (TNS
-  -5,525 ps) from the context store's response register into the pass control, the length
-  base's 120-bit decrement mapped as a chain of AND gates. The response's cycle now carries
-  nothing wider than a byte and a bit, and the base is composed at the hand-over one 30-bit
-  chunk per path. Measured on the session control alone by a trial synthesis outside the make
-  targets, with every carry written as a ripple chain and a structure-keeping mapping: the
-  response's worst path -628.5 ps before, +1,676.7 ps after (stock unit flow: +1,666.0 /
-  +1,843.2 ps); no flat run of it was made.
+- Flat synthesis (`make synth`) of Datacenter-RoT misses aclk by 113.5 ps (TNS -17,310 ps; this
+  revision): the queue manager's job FIFO read pointer through the FIFO's bypass multiplexer, the
+  descriptor check and the input slice's multiplexer, in one aclk cycle (the check no longer waits
+  for the prefetch buffer's error flags, and Secure-boot meets +100.3 ps); then the window's pick
+  into the slot table (-89.0 ps; -136 ps into the window's records on an earlier revision, which
+  no longer wait for the pick). A register stage before the check would cost the 64-byte latency a
+  cycle (315 of 320 now); not made. The read DMA path of an earlier netlist (-171 ps into the slot
+  table) is cut by the splitters' request slices.
+- Flat Datacenter-RoT eclk misses by 71.3 ps (TNS -260 ps, this revision): the core's paths from
+  the chaining registers and the pass's word-size register into bank lane parity bits and the
+  chaining registers' parity (-71.3 / -53.0 / -49.0 / -40.0 / -23.8 ps; -40 / -21 / -20 / -9 ps
+  in an earlier netlist), where the core alone meets eclk (`make synth-core`, +207.5 ps on an
+  earlier revision). The framer's word count (four 29-bit chunks with registered all-ones flags)
+  and the session control's length base (30-bit chunks composed at the hand-over), which missed
+  by 898 ps and 322.3 ps in earlier Datacenter-RoT netlists, are not among the failing paths.
 - The Secure-boot flat synthesis is 66,602 um2 against the area budget of 40,000 um2 (not met),
   and no area budget per unit is written.
-- Flat synthesis of Datacenter-RoT takes about 1 h 20 min, over the one-hour aim per
-  configuration of `make synth`.
+- Flat synthesis of Datacenter-RoT takes 1 h 20 min to 2 h 17 min (machine load), over the
+  one-hour aim per configuration of `make synth`.
 - The 64-byte latency has 5 cycles of margin (315 of 320 aclk cycles, `make test`): the engine
   bridge's return slice and the read DMA's request slice on each of the job's two reads cost a
   cycle each, the completion record is not prepared while the digest is written, and the last W
