@@ -521,7 +521,7 @@ the queue manager's part of the check cycle; the joined path is timed by the fla
 where it starts at the queue manager's job FIFO read pointer. The spill paths
 (``hce_disp_spill``, instantiated in ``hce_top``) are not in the unit synthesis: 1,474 flops per
 core in Yosys's generic cells (the two register slices 510, the four crossings about 890),
-timed only in the flat synthesis, where none of their paths is among the failing ones.
+timed only in the flat synthesis, whose reported worst paths do not include them.
 
 Not covered: a unit bench of the pick rules; ``hce_disp_win_chk``'s bound on a lane with
 room is checked in the runs above only.
