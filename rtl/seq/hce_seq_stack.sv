@@ -157,6 +157,7 @@ module hce_seq_stack (
   logic       [  STACK_ADDR_W:0]             top_up;  // top_q + W, before the wrap
   logic       [STACK_ADDR_W-1:0]             top_next;  // slot after top_q
   logic       [STACK_ADDR_W-1:0]             top_prev;  // slot before top_q
+  logic       [STACK_ADDR_W-1:0]             last_slot;  // first word of slot C - 1
   logic       [ SPILL_OFF_W-1:0]             node_bytes;  // 8W
   logic                                      deep;  // d >= C: a push spills
   logic                                      deep_pop;  // d > C: a pop queues a refill
@@ -181,8 +182,8 @@ module hce_seq_stack (
 
   assign top_up = (STACK_ADDR_W + 1)'(top_q) + (STACK_ADDR_W + 1)'(words_i);
   assign top_next = (top_up == cap_words) ? '0 : STACK_ADDR_W'(top_up);
-  assign top_prev   = (top_q == '0) ? STACK_ADDR_W'(cap_words - (STACK_ADDR_W + 1)'(words_i)) :
-                                      (top_q - STACK_ADDR_W'(words_i));
+  assign last_slot = STACK_ADDR_W'(cap_words - (STACK_ADDR_W + 1)'(words_i));
+  assign top_prev = (top_q == '0) ? last_slot : (top_q - STACK_ADDR_W'(words_i));
   assign node_bytes = SPILL_OFF_W'({words_i, 3'b000});
   assign deep = CapW'(dep_q) >= cap;
   assign deep_pop = CapW'(dep_q) > cap;
@@ -205,8 +206,10 @@ module hce_seq_stack (
   logic pop_block;  // the pop's node has still to land
   logic push_block;  // the push must spill the lowest position, which has still to land
   logic halt;  // no new spill or refill: the job failed or was aborted
+  logic [STACK_ADDR_W-1:0] land_prev;  // slot before land_q: the next refill lands there
 
   assign halt           = stop_i || xerr_q || ecc_q;
+  assign land_prev      = (land_q == '0) ? last_slot : (land_q - STACK_ADDR_W'(words_i));
   assign need           = pop_go && deep_pop && !halt;
   assign pop_block      = (pend_q != '0) && ((dep_q - DepW'(1)) <= land_pos_q);
   assign push_block     = deep && (pend_q != '0);
@@ -234,8 +237,7 @@ module hce_seq_stack (
       pend_q  <= pend_q - unreq_q - PendW'(land_end);
       unreq_q <= '0;
       if (land_end) begin
-        land_q     <= (land_q == '0) ? STACK_ADDR_W'(cap_words - (STACK_ADDR_W + 1)'(words_i)) :
-                                       (land_q - STACK_ADDR_W'(words_i));
+        land_q     <= land_prev;
         land_pos_q <= land_pos_q - DepW'(1);
       end
     end else begin
@@ -251,8 +253,7 @@ module hce_seq_stack (
         land_q     <= top_prev;
         land_pos_q <= DepW'(CapW'(dep_q) - CapW'(1) - cap);
       end else if (land_end) begin
-        land_q     <= (land_q == '0) ? STACK_ADDR_W'(cap_words - (STACK_ADDR_W + 1)'(words_i)) :
-                                       (land_q - STACK_ADDR_W'(words_i));
+        land_q     <= land_prev;
         land_pos_q <= land_pos_q - DepW'(1);
       end
     end
