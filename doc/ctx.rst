@@ -48,9 +48,11 @@ File                            Content
                                 streams
 ``hce_disp_slots_chk.sv``       checker of the dispatcher's slot table
                                 (``dv/assert/hce_disp_slots_bind.sv``): its own count of the
-                                jobs in flight per slot against the table's, one queue and one
-                                core per held slot, each dispatched slot job released exactly
-                                once, park registers set only while empty
+                                jobs in flight per slot against the table's (with its pending
+                                increment), one queue and one core per held slot, each
+                                dispatched slot job released exactly once, no slot decision
+                                while an increment is pending, park registers set only while
+                                empty
 ``rtl/pad/hce_pad_sess.sv``     the engine's session control (see "Changes in the framing,
                                 core and squeeze units"), with ``hce_pad_sess_cnt.sv`` (the
                                 commit's byte count, in chunks)
@@ -414,7 +416,8 @@ resident slots with the two counters of "Context affinity". It decides ``NumCand
 candidates at once (``ctx_slot_act_e``: run on a core, ``ST_CTX_BUSY``, park, stall), each from
 its slot's entry, its queue's park register and four compares with the resident slots; a
 dispatch, a park and a retire per core update it on the next edge (a retire and a dispatch of
-the same cycle act in that order).
+the same cycle act in that order), except the dispatch's increment of the held count, which is
+registered and applied one edge later (:doc:`disp`, "Slot table entries in the window").
 
 As built, ``hce_disp_win`` instantiates ``hce_disp_slots`` and decides every part (a core job
 of ``OP_INIT``, ``OP_UPDATE``, ``OP_FINAL``, ``OP_SQUEEZE`` or ``OP_CLEAR``) from it, all pick

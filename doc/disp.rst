@@ -159,9 +159,13 @@ Check and pick timing
   for the fence test), the registered park choice and each candidate's copy of its slot table
   entry. Selection: 6 x 6 queue compares of 3 bits, a six-way priority choice, two round-robin
   arbiters over the registered lane state (4 and 8 inputs, computed in parallel with the
-  selection), then the issue stage's kind, core, lane and record selects, the slot table
-  update and the window's valid bits. The issue stage is loaded only while empty, so no ready
-  from the bridges or the read DMA enters the pick.
+  selection), then the selected candidate's kind, core, slot and queue through AND-OR
+  multiplexers of the one-hot selection (its queue as a one-hot code decoded from the records
+  beforehand, so that no binary index is encoded and decoded after the selection), the issue
+  stage's registers, the lane, per-queue and per-core counts and the window's valid bits. The
+  slot table's increment for a dispatched part is registered and applied a cycle later ("Slot
+  table entries in the window"). The issue stage is loaded only while empty, so no ready from
+  the bridges or the read DMA enters the pick.
 
   The pick drives no wide register's enable and no window move. The window's job records
   (about 620 bits each) do not move at the pick: the pick clears the valid bits of the jobs it
@@ -205,8 +209,22 @@ Slot table entries in the window
   therefore keeps a copy of its slot's entry (``slot_ent_t``), read from the table once as it
   enters the window and then updated in every cycle with the table's own events (the dispatch
   of a part of that slot, the retire of a core's oldest lane-0 part of that slot: a 6-bit
-  compare each), so that it always equals the table's entry. A part in the input register
-  therefore never goes at once: it enters the window first.
+  compare each), so that it equals the table's entry whenever a pick reads it. A part in the
+  input register therefore never goes at once: it enters the window first.
+
+  The increment of a dispatched part is registered in ``hce_disp_slots`` (the pending
+  increment: slot, queue and core) and applied at the next edge, to the table and to every
+  copy alike, so that the pick reaches seven flops instead of the slot decode and enables of
+  all ``NumCtx`` entries, and no copy waits for the pick. In that cycle the table and the
+  copies lag the dispatch, and nothing decides from them: the dispatch has loaded the issue
+  stage, so the window picks nothing in that cycle. A job entering the window then, and the
+  park choice, add the pending increment to the entry they read, as they add the cycle's
+  decrements, and a park register's free flag is clear while the pending increment is of its
+  slot; so every pick sees the entries that a table updated at the pick would hold. A retire
+  of the dispatched part cannot arrive in that cycle (its header has not left the issue
+  stage), and would still count right (the entry takes both at one edge).
+  ``hce_disp_slots_chk`` counts the pending increment with the table's held count and fails a
+  dispatch or park of a slot job while an increment is pending.
 
 Park choice
   The parked candidate (the lowest queue whose parked job's slot is free) is chosen from the
@@ -222,7 +240,9 @@ Context hold
   (``ctx_hold_o``, registered, one bit per queue). The queue manager then hands on no more
   jobs of that queue (:doc:`qmgr`, "Held queues"), so that its followers do not fill the
   window; a ``FLAG_FENCE`` descriptor is held there too until no job of its queue is in
-  flight. The window's own fence rule stays as a second line.
+  flight. The window's own fence rule stays as a second line. The levels keep their value in
+  the cycle in which a dispatched part's increment is pending (the slot entry copies lag it
+  then), so a hold that a dispatch raises or drops shows one cycle later.
 
 Unpairing
 ---------
@@ -507,15 +527,17 @@ an expected failure. ``make test-full`` has not been run on this design.
 
 Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, aclk 2.0 ns,
 50 ps setup uncertainty, ports at 20 % of the period, ASAP7 slow corner): worst setup slack
-with port delays / register to register +547.4 / +689.3 ps at Secure-boot (44,284 cells,
-6,155 um2) and +489.1 / +628.0 ps at Datacenter-RoT (78,420 cells, 10,953 um2); hold +79.9 /
-+78.2 ps. With port delays the worst paths are the queue manager's job valid through the pick
-(Secure-boot) and a write DMA done through the completion arbitration to the completion port
-(Datacenter-RoT, port to port); the job port through the descriptor check into the input
-register has +596.7 / +513.7 ps. Register to register the worst paths run from a window job's
-queue through the pick into the per-queue job counts (Secure-boot) or the window's slot entry
-copies (Datacenter-RoT); the window, issue stage and park records, which no longer wait for the
-pick, have more than +1,300 ps at Datacenter-RoT. The unit run stands a 400 ps input delay for
+with port delays / register to register +657.8 / +898.5 ps at Secure-boot (45,489 cells,
+6,323 um2) and +489.7 / +795.8 ps at Datacenter-RoT (81,260 cells, 11,220 um2); hold +77.4 /
++78.2 ps. With port delays the worst paths are the job port through the descriptor check into
+the input register (Secure-boot) and a write DMA done through the completion arbitration to the
+completion port (Datacenter-RoT, port to port); the job port into the input register has
++657.8 / +616.5 ps. Register to register the worst paths run from a window job through the pick
+into the slot table's per-core registers (resident slots, lane-0 jobs), the per-queue job counts
+and the lane counts (Datacenter-RoT: +795.8 to +807.4 ps); the slot table's entries, which take
+a dispatch's increment from a register, have +1,155.4 ps, the window's slot entry copies
++836.5 ps (the park choice's table read), and the window, issue stage and park records, which
+do not wait for the pick, more than +1,300 ps at Datacenter-RoT. The unit run stands a 400 ps input delay for
 the queue manager's part of the check cycle; the joined path is timed by the flat synthesis
 (README, "Measured results"): it meets at Secure-boot and misses by 113.5 ps at Datacenter-RoT,
 where it starts at the queue manager's job FIFO read pointer. The spill paths

@@ -16,6 +16,8 @@ bind hce_disp_slots hce_disp_slots_chk #(
     .disp_slot_i     (disp_slot_i),
     .disp_queue_i    (disp_queue_i),
     .disp_core_i     (disp_core_i),
+    .pend_valid_i    (inc_valid_q),
+    .pend_slot_i     (inc_slot_q),
     .ret_valid_i     (ret_valid_i),
     .tab_i           (tab_q),
     .park_valid_i    (park_valid_q),

@@ -2,10 +2,12 @@
 //
 // Function: keeps its own count of the jobs in flight per slot (a dispatch of a slot job adds one;
 // the retire of a core's oldest lane-0 job, tracked here in a FIFO per core of its own, takes one
-// from that job's slot) and checks the table against it: the held count equals the count; a slot's
-// jobs in flight are all of one queue and on one core, so no two engines or queues ever hold one
-// slot; a retire releases a held slot, and each dispatched slot job is released exactly once (the
-// count never goes below zero and never past MaxJobs). A park register is set only while empty and
+// from that job's slot) and checks the table against it: the table takes a dispatch's increment
+// one edge late, so its held count plus the pending increment equals the count; a slot's jobs in
+// flight are all of one queue and on one core, so no two engines or queues ever hold one slot; a
+// retire releases a held slot, and each dispatched slot job is released exactly once (the count
+// never goes below zero and never past MaxJobs); no dispatch or park of a slot job (no slot
+// decision) is made while an increment is pending. A park register is set only while empty and
 // cleared only while set. Input-only. Latency and handshakes: none. No property is checked at the
 // first clock edge, where a simulator may see the random initial values before the reset and the
 // inputs are driven.
@@ -29,6 +31,9 @@ module hce_disp_slots_chk #(
     input wire logic [hce_pkg::CTX_W-1:0] disp_slot_i,
     input wire logic [hce_pkg::QUEUE_W-1:0] disp_queue_i,
     input wire logic [CoreW-1:0] disp_core_i,
+    // The table's pending increment (the last cycle's dispatch of a slot job)
+    input wire logic pend_valid_i,
+    input wire logic [hce_pkg::CTX_W-1:0] pend_slot_i,
     // Retire of each core's oldest lane-0 job
     input wire logic [NumCores-1:0] ret_valid_i,
     // The table: per slot {held, queue, core}
@@ -122,7 +127,10 @@ module hce_disp_slots_chk #(
     logic [hce_pkg::QUEUE_W-1:0] tab_queue;
     logic [CoreW-1:0] tab_core;
 
+    logic pend_hit;  // the table's pending increment is of this slot
+
     assign inc = disp_valid_i && disp_uses_i && (32'(disp_slot_i) == s);
+    assign pend_hit = pend_valid_i && (32'(pend_slot_i) == s);
     assign {held, tab_queue, tab_core} = tab_i[s];
 
     always_comb begin : dec_count
@@ -171,14 +179,21 @@ module hce_disp_slots_chk #(
       );
 
     a_held_count :
-    assert property (@(posedge clk_i) disable iff (chk_off) 32'(held) == 32'(cnt_q))
+    assert property (@(posedge clk_i) disable iff (chk_off) 32'(held) + 32'(pend_hit) == 32'(cnt_q))
     else $error("slot table: slot %0d held count %0d, %0d jobs in flight", s, held, cnt_q);
 
     a_held_owner :
     assert property (@(posedge clk_i) disable iff (chk_off)
-        (cnt_q != '0) |-> (tab_queue == queue_q) && (tab_core == core_q))
+        (32'(cnt_q) > 32'(pend_hit)) |-> (tab_queue == queue_q) && (tab_core == core_q))
     else $error("slot table: slot %0d entry names another queue or core than its holders", s);
   end
+
+  // The table and the window's copies of its entries lag a dispatch by one cycle, in which no
+  // slot decision may be taken: the dispatch has loaded the issue stage, so nothing is picked.
+  a_pend_no_pick :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+      pend_valid_i |-> !(disp_valid_i && disp_uses_i) && !park_set_i)
+  else $error("slot table: a slot job dispatched or parked while an increment is pending");
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_park
     a_park_set_empty :

@@ -9,8 +9,9 @@
 // (held by another queue: ST_CTX_BUSY), PARK (wait in the queue's park register) or STALL.
 // Counts the multi-part jobs dispatched and those sent to their resident core (32 bits,
 // saturating).
-// Latency: decisions are combinational from registers; updates take effect on the next edge;
-// the counters count one cycle after the dispatch.
+// Latency: decisions are combinational from registers; a dispatch's table increment is
+// registered and applied one edge later (the cycle after a dispatch has no pick), the lane-0
+// jobs, residency and retire decrements on the next edge; the counters count one cycle late.
 // Handshakes: dispatch, park and retire are pulses; a retire names its core's oldest lane-0
 // job.
 
@@ -41,6 +42,12 @@ module hce_disp_slots #(
     // This cycle's table decrements, one per core: the retired part's slot
     output logic [NumCores-1:0] dec_valid_o,
     output logic [NumCores-1:0][hce_pkg::CTX_W-1:0] dec_slot_o,
+    // The pending table increment: the part dispatched in the last cycle, applied to the table
+    // at the end of this cycle (a register)
+    output logic inc_valid_o,
+    output logic [hce_pkg::CTX_W-1:0] inc_slot_o,
+    output logic [hce_pkg::QUEUE_W-1:0] inc_queue_o,
+    output logic [CoreW-1:0] inc_core_o,
     // Cores: idle (no job in flight on either lane), lane 0 below MaxJobs, the usual choice
     input wire logic [NumCores-1:0] core_idle_i,
     input wire logic [NumCores-1:0] core_room_i,
@@ -224,10 +231,47 @@ module hce_disp_slots #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Slot entries: one increment (dispatch) and at most one decrement (the retire of the
-  // holder core's oldest job) per slot and cycle
+  // Slot entries: one increment (a dispatch, a cycle late) and at most one decrement (the retire
+  // of the holder core's oldest job) per slot and cycle
   // ---------------------------------------------------------------------------------------------
+  // The dispatch's increment is registered here and applied at the next edge, so that the pick
+  // (the dispatched slot, queue and core, selected at the end of the pick) reaches 7 flops
+  // instead of the decode and enables of all NumCtx entries. The table lags its holders by that
+  // one cycle only, and nothing decides from it then: the dispatch has loaded the issue stage,
+  // so the window picks nothing in the next cycle (the window's copies lag the same cycle and
+  // apply the same increment); the two table reads take the pending increment from
+  // inc_*_o in the window, and the park registers' free flags here. A retire of the dispatched
+  // part itself cannot come in that cycle (its header has not left the issue stage), and would
+  // still count right: the entry takes the increment and the decrement at one edge.
+  logic                inc_valid_q;
+  logic [   CTX_W-1:0] inc_slot_q;
+  logic [ QUEUE_W-1:0] inc_queue_q;
+  logic [   CoreW-1:0] inc_core_q;
+  logic                disp_inc;  // a part is dispatched this cycle
   logic [NumCores-1:0] ret_uses;
+
+  assign disp_inc = disp_valid_i && disp_uses_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : inc_valid_reg
+    if (!rst_ni) begin
+      inc_valid_q <= 1'b0;
+    end else begin
+      inc_valid_q <= disp_inc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : inc_data_reg
+    if (disp_inc) begin
+      inc_slot_q  <= disp_slot_i;
+      inc_queue_q <= disp_queue_i;
+      inc_core_q  <= disp_core_i;
+    end
+  end
+
+  assign inc_valid_o = inc_valid_q;
+  assign inc_slot_o  = inc_slot_q;
+  assign inc_queue_o = inc_queue_q;
+  assign inc_core_o  = inc_core_q;
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_ret
     assign ret_uses[c]    = ret_valid_i[c] && (cj_cnt_q[c] != '0) && cj_q[c][0].uses;
@@ -240,7 +284,7 @@ module hce_disp_slots #(
     logic     dec;
     tab_ent_t ent_d;
 
-    assign inc = disp_valid_i && disp_uses_i && (32'(sidx(disp_slot_i)) == s);
+    assign inc = inc_valid_q && (32'(sidx(inc_slot_q)) == s);
 
     always_comb begin : dec_of
       dec = 1'b0;
@@ -251,13 +295,15 @@ module hce_disp_slots #(
       end
     end
 
+    // A holder that retires at the edge before the increment leaves the entry at 0, and the
+    // increment then writes its queue again: a part runs only behind holders of its own queue.
     always_comb begin : ent_next
       ent_d      = tab_q[s];
       ent_d.held = tab_q[s].held + HeldW'(inc) - HeldW'(dec);
       if (inc) begin
-        ent_d.hold_core = disp_core_i;
+        ent_d.hold_core = inc_core_q;
         if (tab_q[s].held == '0) begin
-          ent_d.hold_queue = disp_queue_i;
+          ent_d.hold_queue = inc_queue_q;
         end
       end
     end
@@ -333,7 +379,7 @@ module hce_disp_slots #(
   // ---------------------------------------------------------------------------------------------
   // Park registers: set by a job that parks, cleared when the parked job leaves (to a core or
   // as a direct completion). A parked job may leave once its slot's held count is 0: one table
-  // read per queue.
+  // read per queue, and not while the pending increment is of its slot.
   // ---------------------------------------------------------------------------------------------
   for (genvar q = 0; q < NumQueues; q++) begin : gen_park
     logic set;
@@ -341,7 +387,13 @@ module hce_disp_slots #(
 
     assign set = park_set_i && (32'(park_queue_i) == q);
     assign clr = park_clr_i && (32'(park_clr_queue_i) == q);
-    assign park_free_o[q] = park_valid_q[q] && (tab_q[sidx(park_slot_q[q])].held == '0);
+    assign park_free_o[q] = park_valid_q[q] && (tab_q[sidx(
+        park_slot_q[q]
+    )].held == '0) && !(inc_valid_q && (sidx(
+        inc_slot_q
+    ) == sidx(
+        park_slot_q[q]
+    )));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : park_reg
       if (!rst_ni) begin

@@ -12,7 +12,8 @@
 // PairWaitCycles, or PairWaitFetchCycles while a descriptor submitted behind it has not reached the
 // window, and not at all while a core (a lane, with LaneJobs) is free and no other job is behind
 // it. Lanes are reserved at the pick, so a pick never sees a stale lane. A queue whose oldest job
-// waits for its context slot raises its hold level to the queue manager.
+// waits for its context slot raises its hold level to the queue manager. A dispatched part's slot
+// table increment is applied from a register a cycle later, in which no pick is made.
 // Latency: incoming job to issue stage 1 cycle when it goes at once.
 // Handshakes: in_valid_i/in_ready_o valid/ready (in_ready_o from a register); the issue stage
 // is a register loaded only while empty and emptied by iss_done_i.
@@ -297,7 +298,9 @@ module hce_disp_win #(
   iss_kind_e [NumCand-1:0] cand_kind;
   logic [NumCand-1:0] cand_sel;
   logic [NumCand-1:0] sel_oh;
+  /* verilator lint_off UNUSEDSIGNAL */  // the bound checker reads the picked job by index
   logic [CandW-1:0] sel_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic sel_valid;
   logic pick;  // a candidate is taken this cycle
   logic pick_iss;  // ... into the issue stage
@@ -402,10 +405,57 @@ module hce_disp_win #(
     sel_valid = found;
   end
 
+  // The selected candidate's fields are read through AND-OR multiplexers of the one-hot
+  // selection, and its queue as a one-hot code decoded from the registers beforehand, so that no
+  // binary index is encoded and decoded after the selection (sel_idx is for the checker).
+  logic                                  sel_park;  // it moves to its park register
+  logic                                  sel_part;  // it is a part
+  logic                                  sel_busy;  // it ends with ST_CTX_BUSY
+  logic                                  sel_spill;  // a tree job whose node stack may spill
+  logic [           1:0]                 sel_kind_bits;
+  logic [     CoreW-1:0]                 sel_slot_core;
+  logic [     CTX_W-1:0]                 sel_slot;
+  logic [   QUEUE_W-1:0]                 sel_queue;
+  logic [MAX_QUEUES-1:0]                 sel_queue_oh;
+  logic [   NumCand-1:0][MAX_QUEUES-1:0] cand_queue_oh;  // decoded from the records
+
+  always_comb begin : cand_queue_dec
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      for (int unsigned q = 0; q < MAX_QUEUES; q++) begin
+        cand_queue_oh[k][q] = cand[k].id.queue == QUEUE_W'(q);
+      end
+    end
+  end
+
+  always_comb begin : sel_read
+    sel_park      = 1'b0;
+    sel_part      = 1'b0;
+    sel_busy      = 1'b0;
+    sel_spill     = 1'b0;
+    sel_kind_bits = '0;
+    sel_slot_core = '0;
+    sel_slot      = '0;
+    sel_queue     = '0;
+    sel_queue_oh  = '0;
+    for (int unsigned k = 0; k < NumCand; k++) begin
+      if (sel_oh[k]) begin
+        sel_park      = sel_park | cand_park[k];
+        sel_part      = sel_part | cand_part[k];
+        sel_busy      = sel_busy | cand_busy[k];
+        sel_spill     = sel_spill | cand[k].spill;
+        sel_kind_bits = sel_kind_bits | 2'(cand_kind[k]);
+        sel_slot_core = sel_slot_core | slot_core[k];
+        sel_slot      = sel_slot | cand[k].ctx_slot;
+        sel_queue     = sel_queue | cand[k].id.queue;
+        sel_queue_oh  = sel_queue_oh | cand_queue_oh[k];
+      end
+    end
+  end
+
   assign pick      = sel_valid && !iss_valid_q;
-  assign pick_park = pick && cand_park[sel_idx];
-  assign pick_iss  = pick && !cand_park[sel_idx];
-  assign pick_kind = cand_kind[sel_idx];
+  assign pick_park = pick && sel_park;
+  assign pick_iss  = pick && !sel_park;
+  assign pick_kind = iss_kind_e'(sel_kind_bits);
 
   // ---------------------------------------------------------------------------------------------
   // Core and lane choice, round-robin: an idle core first for a whole job or a pair; for a lane
@@ -479,7 +529,7 @@ module hce_disp_win #(
       pick_core = CoreW'(lane_idx_ext[LaneIdxW:1]);
       pick_lane = lane_idx[0];
     end else begin
-      pick_core = cand_part[sel_idx] ? slot_core[sel_idx] : core_idx;
+      pick_core = sel_part ? sel_slot_core : core_idx;
       pick_lane = 1'b0;
     end
   end
@@ -496,7 +546,7 @@ module hce_disp_win #(
     always_ff @(posedge clk_i or negedge rst_ni) begin : spill_hold_reg
       if (!rst_ni) begin
         hold_wait_q <= '0;
-      end else if (pick_iss && (pick_kind == ISS_WHOLE) && cand[sel_idx].spill &&
+      end else if (pick_iss && (pick_kind == ISS_WHOLE) && sel_spill &&
                    (pick_core == CoreW'(unsigned'(c)))) begin
         hold_wait_q <= (OccW + 1)'(occ_q[c][0]) + (OccW + 1)'(1) - (OccW + 1)'(lane_free_i[c][0]);
       end else if ((hold_wait_q != '0) && lane_free_i[c][0]) begin
@@ -511,17 +561,27 @@ module hce_disp_win #(
   // Slot table entries kept by the window jobs: each job's entry is read from the table once,
   // as it enters the window (or, for the parked candidate, at the registered park choice), and
   // then follows the table's own increments (a dispatch of its slot) and decrements (a retire
-  // of a job of its slot), so that it always equals the table's entry for its slot and the
-  // pick reads no table entry through a slot-number multiplexer.
+  // of a job of its slot), so that it equals the table's entry for its slot and the pick reads
+  // no table entry through a slot-number multiplexer.
+  //
+  // The increment of a dispatched part is the table's pending increment (hce_disp_slots): it is
+  // applied to the table and to the copies at the edge after the dispatch, from registers, so no
+  // copy and no table entry waits for the pick. The dispatch has loaded the issue stage, so no
+  // pick is made in the cycle in which the copies lag; a job entering the window then, and the
+  // park choice, read the table and add the pending increment as they add the decrements.
   // ---------------------------------------------------------------------------------------------
   slot_ent_t [   Depth-1:0]            win_sent_q;  // entry of each window job's slot
   slot_ent_t [ NumCand-1:0]            cand_sent;
   slot_ent_t                           in_look_ent;  // the incoming job's slot entry
   logic      [NumCores-1:0]            tab_dec_valid;  // a table decrement, per core
   logic      [NumCores-1:0][CTX_W-1:0] tab_dec_slot;  // of this slot
+  logic                                tab_inc_valid;  // the pending increment
+  logic      [   CTX_W-1:0]            tab_inc_slot;
+  logic      [ QUEUE_W-1:0]            tab_inc_queue;
+  logic      [   CoreW-1:0]            tab_inc_core;
 
-  // This cycle's table events: the dispatch of a part (one increment) and the retires of the
-  // cores' oldest lane-0 parts (one decrement each).
+  // This cycle's table events: the pending increment (a part dispatched in the last cycle) and
+  // the retires of the cores' oldest lane-0 parts (one decrement each).
   typedef struct packed {
     logic                           inc;
     logic [CTX_W-1:0]               inc_slot;
@@ -560,10 +620,10 @@ module hce_disp_win #(
   endfunction
 
   always_comb begin : tab_events
-    tab_evt.inc       = slot_disp && cand_part[sel_idx];
-    tab_evt.inc_slot  = cand[sel_idx].ctx_slot;
-    tab_evt.inc_queue = cand[sel_idx].id.queue;
-    tab_evt.inc_core  = CORE_W'(pick_core);
+    tab_evt.inc       = tab_inc_valid;
+    tab_evt.inc_slot  = tab_inc_slot;
+    tab_evt.inc_queue = tab_inc_queue;
+    tab_evt.inc_core  = CORE_W'(tab_inc_core);
     tab_evt.dec       = tab_dec_valid;
     tab_evt.dec_slot  = tab_dec_slot;
   end
@@ -591,29 +651,15 @@ module hce_disp_win #(
       tab_evt
   );
 
-  // The increment of each window job's entry and of the incoming job's: the slot compares are
-  // made between registers, every candidate against every window job and the incoming job, in
-  // parallel with the pick, which then only selects them (no slot multiplexer and compare
-  // behind the pick).
-  logic [NumCand-1:0][Depth:0] slot_same;  // [k][j]: candidate k uses the slot of window job j
-  logic [    Depth:0]          slot_hit;  // the part dispatched now uses window job j's slot
+  // The pending increment hits a window job's entry or the incoming job's: a compare of
+  // registers.
+  logic [Depth:0] slot_hit;  // [j]: the pending increment is of window job j's slot
 
   always_comb begin : slot_compare
-    for (int unsigned k = 0; k < NumCand; k++) begin
-      for (int unsigned j = 0; j < Depth; j++) begin
-        slot_same[k][j] = cand[k].ctx_slot == win_q[j].ctx_slot;
-      end
-      slot_same[k][Depth] = cand[k].ctx_slot == in_job_i.ctx_slot;
+    for (int unsigned j = 0; j < Depth; j++) begin
+      slot_hit[j] = tab_inc_valid && (win_q[j].ctx_slot == tab_inc_slot);
     end
-    for (int unsigned j = 0; j <= Depth; j++) begin
-      slot_hit[j] = 1'b0;
-      for (int unsigned k = 0; k < NumCand; k++) begin
-        if (sel_oh[k] && cand_part[k] && slot_same[k][j]) begin
-          slot_hit[j] = 1'b1;
-        end
-      end
-      slot_hit[j] = slot_hit[j] && slot_disp;
-    end
+    slot_hit[Depth] = tab_inc_valid && (in_job_i.ctx_slot == tab_inc_slot);
   end
 
   hce_disp_slots #(
@@ -640,19 +686,23 @@ module hce_disp_win #(
       .look_ent_o      (look_ents),
       .dec_valid_o     (tab_dec_valid),
       .dec_slot_o      (tab_dec_slot),
+      .inc_valid_o     (tab_inc_valid),
+      .inc_slot_o      (tab_inc_slot),
+      .inc_queue_o     (tab_inc_queue),
+      .inc_core_o      (tab_inc_core),
       .park_valid_o    (park_valid),
       .park_slot_o     (park_slot),
       .park_free_o     (park_free),
       .park_set_i      (pick_park),
-      .park_queue_i    (cand[sel_idx].id.queue),
-      .park_slot_i     (cand[sel_idx].ctx_slot),
-      .park_clr_i      (pick && (sel_idx == CandW'(ParkCand))),
+      .park_queue_i    (sel_queue),
+      .park_slot_i     (sel_slot),
+      .park_clr_i      (pick && sel_oh[ParkCand]),
       .park_clr_queue_i(cand[ParkCand].id.queue),
       .disp_valid_i    (slot_disp),
-      .disp_uses_i     (cand_part[sel_idx]),
-      .disp_multi_i    (cand_part[sel_idx]),
-      .disp_slot_i     (cand[sel_idx].ctx_slot),
-      .disp_queue_i    (cand[sel_idx].id.queue),
+      .disp_uses_i     (sel_part),
+      .disp_multi_i    (sel_part),
+      .disp_slot_i     (sel_slot),
+      .disp_queue_i    (sel_queue),
       .disp_core_i     (pick_core),
       .ret_valid_i     (ret_lane0_free),
       .ret_ok_i        (ret_ok_i),
@@ -684,21 +734,21 @@ module hce_disp_win #(
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned JobW = $bits(disp_job_t);
 
-  logic      [    Depth-1:0] rec0_pos_d;  // next cycle's window position of the lane 0 (only) job
-  logic      [    Depth-1:0] rec1_pos_d;  // ... of a pair's lane 1 job
-  logic      [    Depth-1:0] rec0_pos_q;
-  logic      [    Depth-1:0] rec1_pos_q;
-  logic      [NumQueues-1:0] rec0_park_q;  // one-hot: the lane 0 job is this queue's parked job
-  logic                      rec0_busy_q;  // it was refused by the slot table: ST_CTX_BUSY
-  logic      [   PQIdxW-1:0] park_load_pq_q;  // park register that the job picked to park goes to
-  logic                      iss_first_q;  // the issue stage was loaded at the last edge
-  logic                      park_load_q;  // a job was picked to park at the last edge
-  logic      [     JobW-1:0] rec0_bits;
-  logic      [     JobW-1:0] rec1_bits;
-  disp_job_t                 rec0_now;  // the picked records, read where they are
-  disp_job_t                 rec1_now;
-  disp_job_t [          1:0] iss_job_q;
-  logic      [  QUEUE_W-1:0] second_queue;  // queue of a pair's lane 1 job
+  logic      [     Depth-1:0] rec0_pos_d;  // next cycle's window position of the lane 0 (only) job
+  logic      [     Depth-1:0] rec1_pos_d;  // ... of a pair's lane 1 job
+  logic      [     Depth-1:0] rec0_pos_q;
+  logic      [     Depth-1:0] rec1_pos_q;
+  logic      [ NumQueues-1:0] rec0_park_q;  // one-hot: the lane 0 job is this queue's parked job
+  logic                       rec0_busy_q;  // it was refused by the slot table: ST_CTX_BUSY
+  logic      [    PQIdxW-1:0] park_load_pq_q;  // park register that the job picked to park goes to
+  logic                       iss_first_q;  // the issue stage was loaded at the last edge
+  logic                       park_load_q;  // a job was picked to park at the last edge
+  logic      [      JobW-1:0] rec0_bits;
+  logic      [      JobW-1:0] rec1_bits;
+  disp_job_t                  rec0_now;  // the picked records, read where they are
+  disp_job_t                  rec1_now;
+  disp_job_t [           1:0] iss_job_q;
+  logic      [MAX_QUEUES-1:0] second_queue_oh;  // queue of a pair's lane 1 job, one-hot
 
   // Positions after the window's move at this edge: the n-th valid entry goes to position n and
   // the incoming job's record behind the last one (as win_next does).
@@ -720,10 +770,10 @@ module hce_disp_win #(
   end
 
   always_comb begin : second_queue_sel
-    second_queue = '0;
+    second_queue_oh = '0;
     for (int unsigned k = 0; k < Depth; k++) begin
       if (second_oh[k]) begin
-        second_queue = cand[k].id.queue;
+        second_queue_oh = second_queue_oh | cand_queue_oh[k];
       end
     end
   end
@@ -743,8 +793,8 @@ module hce_disp_win #(
       rec0_pos_q     <= rec0_pos_d;
       rec1_pos_q     <= rec1_pos_d;
       rec0_park_q    <= sel_oh[ParkCand] ? (NumQueues'(1) << park_idx_q) : '0;
-      rec0_busy_q    <= cand_busy[sel_idx];
-      park_load_pq_q <= pqidx(cand[sel_idx].id.queue);
+      rec0_busy_q    <= sel_busy;
+      park_load_pq_q <= pqidx(sel_queue);
     end
   end
 
@@ -944,10 +994,10 @@ module hce_disp_win #(
 
     always_comb begin : qjobs_events
       inc = 2'd0;
-      if (pick_iss && cand[sel_idx].id.queue == QUEUE_W'(unsigned'(q))) begin
+      if (pick_iss && sel_queue_oh[q]) begin
         inc = 2'd1;
       end
-      if (pick_iss && pick_kind == ISS_PAIR && second_queue == QUEUE_W'(unsigned'(q))) begin
+      if (pick_iss && pick_kind == ISS_PAIR && second_queue_oh[q]) begin
         inc = inc + 2'd1;
       end
       dec = cpl_fire_i && (cpl_queue_i == QUEUE_W'(unsigned'(q)));
@@ -997,10 +1047,13 @@ module hce_disp_win #(
     end
   end
 
+  // The levels keep their value in the cycle in which a dispatched part's increment is pending
+  // (the copies lag it by that cycle), so a hold that a dispatch raises or drops shows a cycle
+  // later.
   always_ff @(posedge clk_i or negedge rst_ni) begin : ctx_hold_reg
     if (!rst_ni) begin
       ctx_hold_q <= '0;
-    end else begin
+    end else if (!tab_inc_valid) begin
       ctx_hold_q <= ctx_hold_d;
     end
   end
