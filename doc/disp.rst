@@ -184,19 +184,36 @@ Check and pick timing
 
   The check runs ahead of the input register, in the cycle in which the queue manager offers
   the job from its prefetch buffer's read registers (or its job FIFO): that cycle holds the
-  queue manager's FIFO bypass multiplexer, the check and the input register's multiplexer.
-  The check reads the descriptor as read, not zeroed on an error: a job that arrives with an
-  error status (a descriptor read error or an uncorrectable prefetch buffer word) keeps only
-  its identity and status, a selection made last by that status, so the check does not wait
-  for the buffer's error flags. The tree checks (S2 and S4 of the programming model) are
-  written without a subtract, priority encoder, multiplier or carry chain: the height
-  ``ceil(log2 N)`` and the words per node ``ceil(n / 8)`` are one-hot codes from compares of
-  N and n with constants; each (height, words, parts) case has its spill size and stack need
-  as elaboration constants, so S4 is a compare of ``spill_len`` with a constant per case; and
-  ``slen = N x n`` is decided by carry-save adders that reduce the partial products of N by
-  the bits of n and the inverted ``slen`` to two words, equal exactly when one is the other
-  inverted. The rewritten chain and tree check was proved equal to the arithmetic form on
-  every output with a Yosys SAT miter (``miter -equiv``, ``sat -prove``), once, not in CI.
+  queue manager's FIFO read and bypass multiplexers, the check and the input register's
+  multiplexer. The check is not given a register stage of its own: a register before or
+  after it would add an aclk cycle to the 64-byte latency, and taking that cycle back means
+  computing the check in the queue manager, whose parameters do not include the key and
+  context slot counts that checks 5, M1 and S1 compare with. The check is instead written to
+  be shallow. Each check's failure is formed in parallel; the status is the priority choice
+  among them, and whether the job passed (``needs_core_o``, ``ok_o``) is their NOR, formed
+  beside that choice, so that the class bits the pick reads (core job, pairable, chain pair,
+  part, spill) wait for no status. The check reads the descriptor as read, not zeroed on an
+  error: a job that arrives with an error status (a descriptor read error or an uncorrectable
+  prefetch buffer word) keeps only its identity and status, a selection made last by that
+  status, so the check does not wait for the buffer's error flags. The tree checks (S2 and S4
+  of the programming model) are written without a subtract, priority encoder, multiplier or
+  carry chain: the height ``ceil(log2 N)`` and the words per node ``ceil(n / 8)`` are one-hot
+  codes from compares of N and n with constants; each (height, words, parts) case has its
+  spill size and stack need as elaboration constants, so S4 is a compare of ``spill_len``
+  with a constant per case; and ``slen = N x n`` is decided by carry-save adders that reduce
+  the partial products of N by the bits of n and the inverted ``slen`` to two words, equal
+  exactly when one is the other inverted. The number field fits of S3 are decided from split
+  sums: the chain's last counter ``start_ctr + step_count - 1`` from the carry out of its low
+  byte (a step count of 1 to 255 carries at most 1) and the high byte, the tree's largest
+  node index ``(B >> 1) + floor(N / 2) - 1`` from the carry out of the low 12 bits
+  (``floor(N / 2)`` is at most 2,048 for N up to 4,096) and the high 19 bits, so the only
+  carry chains are 9 and 13 bits long. In Yosys's generic two-input gates the deepest path
+  from the job port to the checked record is 31 to 33 gates (44 with the class bits taken
+  from the ordered status and the fits from full-width sums). The carry-save and one-hot
+  forms of S2 and S4 were proved equal to the arithmetic form, and the parallel failures and
+  split sums equal to the ordered, full-width form (both check modules on every output, and
+  the checked record of ``entry_build``, for every job at the key and context slot counts of
+  both configurations), each with a Yosys SAT proof (``sat -prove``), once, not in CI.
 
 Slot table entries in the window
   A part decides from its slot's table entry (parts in flight, holder queue and core). The

@@ -3,7 +3,10 @@
 // Function: checks opcode, mode, key slot, reserved fields and output length against the
 // programming model (architecture specification, "Descriptor checks", in the order listed
 // there), then the multi-part checks M1 and M2 ("Multi-part sessions"), and computes the
-// job's effective output length and customization-string length.
+// job's effective output length and customization-string length. needs_core_o is the NOR of
+// all failures, formed beside the priority choice of the status, so that the dispatcher's class
+// bits wait for no status: the check shares one aclk cycle with the queue manager's job FIFO
+// and bypass multiplexers and the dispatcher's input register.
 // Latency: combinational. Handshakes: none.
 
 `default_nettype none
@@ -85,39 +88,56 @@ module hce_desc_check #(
   // Fixed-output modes take at most the digest size (a shorter length truncates).
   assign fixed_out = !mode_is_xof(mode) && !mode_is_kmac(mode);
 
-  // Checks in specification order; the first failure decides the status.
-  always_comb begin
-    status_o     = ST_OK;
-    needs_core_o = 1'b0;
+  // Checks in specification order; the first failure decides the status. Whether the job runs
+  // on a core is the NOR of all failures, in parallel with the priority choice, so that the
+  // dispatcher's class bits do not wait for the status.
+  logic fail_opcode;
+  logic fail_mode;
+  logic fail_field;  // reserved fields, the OP_MAC key slot, the customization view
+  logic fail_length;  // a fixed-output length past the digest
+  logic fail_m1;
+  logic fail_m2;
+
+  assign fail_opcode = (opcode != OP_HASH) && (opcode != OP_MAC) && !part;
+  assign fail_mode = !mode_ok;
+  assign fail_field = (desc.rsvd4 != '0) || (desc.flags[7:5] != '0) ||
+      (desc.flags[FLAG_HMAC] && (opcode != OP_INIT)) ||
+      ((opcode == OP_MAC) && (32'(desc.key_slot) >= NumKeys)) ||
+      ((opcode != OP_CLEAR) && mode_has_cust(
+          mode
+      ) && (cust.rsvd != '0)) || ((opcode != OP_CLEAR) && mode_is_kmac(
+          mode
+      ) && (cust.n_len != '0));  // N is "KMAC"
+  assign fail_length = (opcode != OP_CLEAR) && fixed_out &&
+      (desc.out_len > LEN_W'(mode_digest_bytes(
+      mode
+  )));
+  assign fail_m1 = part && m1_bad;
+  assign fail_m2 = part && m2_bad;
+
+  always_comb begin : check_order
+    status_o = ST_OK;
     if (job_i.status != ST_OK) begin
       status_o = job_i.status;
     end else if (opcode == OP_NOP) begin
       status_o = ST_OK;
-    end else if (opcode != OP_HASH && opcode != OP_MAC && !part) begin
+    end else if (fail_opcode) begin
       status_o = ST_BAD_OPCODE;
-    end else if (!mode_ok) begin
+    end else if (fail_mode) begin
       status_o = ST_BAD_MODE;
-    end else if (desc.rsvd4 != '0 || desc.flags[7:5] != '0 ||
-                 (desc.flags[FLAG_HMAC] && (opcode != OP_INIT))) begin
+    end else if (fail_field) begin
       status_o = ST_BAD_FIELD;
-    end else if (opcode == OP_MAC && 32'(desc.key_slot) >= NumKeys) begin
-      status_o = ST_BAD_FIELD;
-    end else if ((opcode != OP_CLEAR) && mode_has_cust(mode) && cust.rsvd != '0) begin
-      status_o = ST_BAD_FIELD;
-    end else if ((opcode != OP_CLEAR) && mode_is_kmac(mode) && cust.n_len != '0) begin
-      status_o = ST_BAD_FIELD;  // KMAC's function name is fixed ("KMAC")
-    end else if ((opcode != OP_CLEAR) && fixed_out && desc.out_len > LEN_W'(mode_digest_bytes(
-            mode
-        ))) begin
+    end else if (fail_length) begin
       status_o = ST_BAD_LENGTH;
-    end else if (part && m1_bad) begin
+    end else if (fail_m1) begin
       status_o = ST_BAD_FIELD;
-    end else if (part && m2_bad) begin
+    end else if (fail_m2) begin
       status_o = ST_BAD_LENGTH;
-    end else begin
-      needs_core_o = 1'b1;
     end
   end
+
+  assign needs_core_o = (job_i.status == ST_OK) && (opcode != OP_NOP) &&
+      !(fail_opcode || fail_mode || fail_field || fail_length || fail_m1 || fail_m2);
 
   // The job's identity is not checked here.
   logic unused_id;

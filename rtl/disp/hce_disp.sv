@@ -161,6 +161,7 @@ module hce_disp #(
   // Chain and tree jobs: their own check, and the template read in place of N and S.
   logic                job_seq;
   status_e             seq_status;
+  logic                seq_ok;
   logic    [     16:0] seq_tmpl_len;
   logic    [LEN_W-1:0] seq_out_len;
   logic                seq_spill;
@@ -179,6 +180,7 @@ module hce_disp #(
   ) u_seq_check (
       .job_i        (job_i),
       .status_o     (seq_status),
+      .ok_o         (seq_ok),
       .tmpl_rd_len_o(seq_tmpl_len),
       .out_len_o    (seq_out_len),
       .spill_o      (seq_spill)
@@ -213,17 +215,17 @@ module hce_disp #(
     end
     if (job_seq) begin
       job_ent.status   = seq_status;
-      job_ent.core_job = seq_status == ST_OK;
+      job_ent.core_job = seq_ok;
       job_ent.part     = 1'b0;
       job_ent.out_len  = seq_out_len;
       job_ent.cust_len = seq_tmpl_len;
       job_ent.cust_rd  = seq_tmpl_len != '0;
       job_ent.view     = job_i.desc.spec;
-      job_ent.spill    = seq_spill && (seq_status == ST_OK);
+      job_ent.spill    = seq_spill && seq_ok;
     end
     // A SHA-256 plain-form chain job pairs with another one in one core's two lanes; a tree
     // job of that form runs in both lanes of its core (a whole-core job).
-    if (job_seq && (seq_status == ST_OK) && (job_mode == MODE_SHA256) && !seq_view.ctl.xmss &&
+    if (job_seq && seq_ok && (job_mode == MODE_SHA256) && !seq_view.ctl.xmss &&
         !job_i.desc.flags[FLAG_NO_PAIR]) begin
       job_ent.seq_pair = 1'b1;
       job_ent.pairable = opcode_e'(job_i.desc.opcode) == OP_CHAIN;

@@ -8,9 +8,12 @@
 // ends with ST_BAD_OPCODE: the XMSS form and the context prefix. A tree whose spill area the
 // programming model asks for (R x parts above 0) is marked: its node stack may spill.
 // Read plan of a passing job: prefix (SEQ_PRE_MEM) and template as one read at tmpl_addr, then
-// the source (the first chain value, or the leaves); output n bytes.
-// Latency: combinational (between the dispatcher's input register and its window).
-// Handshakes: none.
+// the source (the first chain value, or the leaves); output n bytes. ok_o (no failure) is the
+// NOR of the failures beside the status's priority choice, and the fit of the counter and node
+// index is decided from split sums, so that the deepest path from the descriptor is one short
+// carry chain and a few gates.
+// Latency: combinational, ahead of the dispatcher's input register, in the cycle in which the
+// queue manager offers the job. Handshakes: none.
 
 `default_nettype none
 
@@ -20,6 +23,7 @@ module hce_disp_seq_check #(
 ) (
     input wire hce_pkg::job_t job_i,  // job from the queue manager, OP_CHAIN or OP_TREE
     output hce_pkg::status_e status_o,  // ST_OK or the first failed check
+    output logic ok_o,  // status_o is ST_OK, from the failures in parallel
     output logic [16:0] tmpl_rd_len_o,  // prefix and template bytes read at tmpl_addr
     output logic [hce_pkg::LEN_W-1:0] out_len_o,  // bytes the job writes: n
     output logic spill_o  // a tree that needs a spill area: its stack may spill
@@ -125,29 +129,53 @@ module hce_disp_seq_check #(
   end
 
   // Number fields fit their widths (widths above 4 fail before these are used): the chain's
-  // last counter and its chain index, the tree's largest node index (B >> 1) + floor(N / 2) - 1.
-  logic [17:0] ctr_last;
-  logic [32:0] idx_last;
+  // last counter start_ctr + step_count - 1 and its chain index, the tree's largest node index
+  // (B >> 1) + floor(N / 2) - 1. Each sum is split at a byte or 12-bit boundary, so that the
+  // only carry chain is that of the low part: a step count of 1 to 255 (0 fails S1 first)
+  // carries at most 1 out of the counter's low byte, and floor(N / 2) of 1 to 2048 (N of 2 to
+  // 4096, S1) at most 1 out of the node index base's low 12 bits. The high part fits exactly
+  // when it is below its limit less that carry.
+  localparam int unsigned IdxLowBits = 12;  // floor(N / 2) of MaxLeaves leaves fits in 12 bits
+
+  logic        ctr_carry;  // start_ctr[7:0] + step_count - 1 carries into start_ctr[15:8]
+  logic [30:0] idx_half;  // idx_base >> 1
+  /* verilator lint_off UNUSEDSIGNAL */  // its low byte is below every limit
+  logic [12:0] idx_low;  // (idx_base >> 1)[11:0] + floor(N / 2) - 1
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        idx_carry;  // it carries into (idx_base >> 1)[30:12]
+  logic [18:0] idx_high;  // (idx_base >> 1)[30:12]
   logic        ctr_fits;
   logic        idx_fits;
 
-  assign ctr_last = 18'(chn.start_ctr) + 18'(chn.step_count) - 18'd1;
-  assign idx_last = tree ? (33'(tre.idx_base >> 1) + 33'(tre.leaf_count >> 1) - 33'd1) :
-                           33'(chn.cidx_val);
+  assign ctr_carry = (9'(chn.start_ctr[7:0]) + 9'(chn.step_count)) > 9'd256;
+  assign idx_half  = tre.idx_base[31:1];
+  assign idx_low   = 13'(idx_half[IdxLowBits-1:0]) + 13'(tre.leaf_count[12:1]) - 13'd1;
+  assign idx_carry = idx_low[IdxLowBits];
+  assign idx_high  = idx_half[30:IdxLowBits];
 
   always_comb begin : fit_check
     unique case (chn.widths.ctr_bytes)
-      3'd1: ctr_fits = tree || (ctr_last < 18'h100);
-      3'd2: ctr_fits = tree || (ctr_last < 18'h10000);
+      3'd1: ctr_fits = tree || ((chn.start_ctr[15:8] == '0) && !ctr_carry);
+      3'd2: ctr_fits = tree || !((chn.start_ctr[15:8] == '1) && ctr_carry);
       default: ctr_fits = 1'b1;
     endcase
-    unique case (chn.widths.idx_bytes)
-      3'd0: idx_fits = tree || (chn.cidx_val == '0);
-      3'd1: idx_fits = idx_last < 33'h100;
-      3'd2: idx_fits = idx_last < 33'h10000;
-      3'd3: idx_fits = idx_last < 33'h1000000;
-      default: idx_fits = idx_last < 33'h100000000;
-    endcase
+    if (!tree) begin
+      unique case (chn.widths.idx_bytes)
+        3'd0: idx_fits = chn.cidx_val == '0;
+        3'd1: idx_fits = chn.cidx_val[31:8] == '0;
+        3'd2: idx_fits = chn.cidx_val[31:16] == '0;
+        3'd3: idx_fits = chn.cidx_val[31:24] == '0;
+        default: idx_fits = 1'b1;
+      endcase
+    end else begin
+      unique case (chn.widths.idx_bytes)
+        3'd0: idx_fits = 1'b1;
+        3'd1: idx_fits = (idx_high == '0) && !idx_carry && (idx_low[11:8] == '0);
+        3'd2: idx_fits = (idx_high[18:4] == '0) && !((idx_high[3:0] == '1) && idx_carry);
+        3'd3: idx_fits = (idx_high[18:12] == '0) && !((idx_high[11:0] == '1) && idx_carry);
+        default: idx_fits = 1'b1;  // below 2^31 + 2^11
+      endcase
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -291,15 +319,30 @@ module hce_disp_seq_check #(
                     (32'(chn.widths.idx_bytes) > FieldMaxBytes) || unused_bad || xmss_off_bad ||
                     fld_past || fld_overlap || !ctr_fits || !idx_fits;
 
+  // Failures in the order of the programming model; the first one decides the status. Whether
+  // any failed is their OR, in parallel with the priority choice, for the dispatcher's class
+  // bits (core job, pairing, spill), which need no status.
+  logic fail_mode;
+  logic fail_rsvd;
+  logic fail_out_len;
+  logic fail_spill;
+  logic not_built;
+
+  assign fail_mode    = !mode_ok;
+  assign fail_rsvd    = (desc.rsvd4 != '0) || (desc.flags[7:4] != '0);
+  assign fail_out_len = sha2 && (desc.out_len > LEN_W'(mode_digest_bytes(mode)));
+  assign fail_spill   = tree && spill_short;
+  assign not_built    = chn.ctl.xmss || (chn.ctl.pre_src == SEQ_PRE_CTX);
+
   always_comb begin : check_order
     status_o = ST_OK;
     if (job_i.status != ST_OK) begin
       status_o = job_i.status;
-    end else if (!mode_ok) begin
+    end else if (fail_mode) begin
       status_o = ST_BAD_MODE;
-    end else if ((desc.rsvd4 != '0) || (desc.flags[7:4] != '0)) begin
+    end else if (fail_rsvd) begin
       status_o = ST_BAD_FIELD;
-    end else if (sha2 && (desc.out_len > LEN_W'(mode_digest_bytes(mode)))) begin
+    end else if (fail_out_len) begin
       status_o = ST_BAD_LENGTH;
     end else if (s1_field) begin
       status_o = ST_BAD_FIELD;
@@ -307,12 +350,15 @@ module hce_disp_seq_check #(
       status_o = ST_BAD_LENGTH;
     end else if (s3_field) begin
       status_o = ST_BAD_FIELD;
-    end else if (tree && spill_short) begin
+    end else if (fail_spill) begin
       status_o = ST_BAD_SPILL;
-    end else if (chn.ctl.xmss || (chn.ctl.pre_src == SEQ_PRE_CTX)) begin
+    end else if (not_built) begin
       status_o = ST_BAD_OPCODE;  // not built in this release
     end
   end
+
+  assign ok_o = (job_i.status == ST_OK) && !(fail_mode || fail_rsvd || fail_out_len || s1_field ||
+                                             s2_length || s3_field || fail_spill || not_built);
 
   // The identity is not checked here.
   logic unused_id;
