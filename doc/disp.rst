@@ -522,23 +522,24 @@ an expected failure. ``make test-full`` has not been run on this design.
 * ``control``, ``iso``, ``halt``, ``ctx_smoke``, ``basic`` and ``traffic``, and the reset
   groups of "Reset of one domain alone".
 
-Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, aclk 2.0 ns,
-50 ps setup uncertainty, ports at 20 % of the period, ASAP7 slow corner): worst setup slack
-with port delays / register to register +547.4 / +689.3 ps at Secure-boot (44,284 cells,
-6,155 um2) and +489.1 / +628.0 ps at Datacenter-RoT (78,420 cells, 10,953 um2); hold +79.9 /
-+78.2 ps. With port delays the worst paths are the queue manager's job valid through the pick
-(Secure-boot) and a write DMA done through the completion arbitration to the completion port
-(Datacenter-RoT, port to port); the job port through the descriptor check into the input
-register has +596.7 / +513.7 ps. Register to register the worst paths run from a window job's
-queue through the pick into the per-queue job counts (Secure-boot) or the window's slot entry
-copies (Datacenter-RoT); the window, issue stage and park records, which no longer wait for the
-pick, have more than +1,300 ps at Datacenter-RoT. The unit run stands a 400 ps input delay for
-the queue manager's part of the check cycle; the joined path is timed by the flat synthesis
-(README, "Measured results"): it meets at Secure-boot and misses by 113.5 ps at Datacenter-RoT,
-where it starts at the queue manager's job FIFO read pointer. The spill paths
-(``hce_disp_spill``, instantiated in ``hce_top``) are not in the unit synthesis: 1,474 flops per
-core in Yosys's generic cells (the two register slices 510, the four crossings about 890),
-timed only in the flat synthesis, whose reported worst paths do not include them.
+Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, aclk 2.0 ns, 50 ps
+setup uncertainty, ports at 20 % of the period, ASAP7 slow corner): worst setup slack with port
+delays / register to register +560.5 / +774.7 ps at Secure-boot (45,875 cells, 6,311 um2) and +550.9
+/ +649.3 ps at Datacenter-RoT (80,420 cells, 11,120 um2); hold +79.9 / +78.2 ps. With port delays
+the worst paths are a write DMA done through the completion arbitration to the completion port (both
+configurations, port to port); the job port through the descriptor check into the input register has
++596.1 / +612.7 ps (+596.2 ps at Datacenter-RoT with the check's ordered form: the unit's mapping of
+the check is 22 to 23 cells deep in either form, against the 48 of the flat netlist). Register to
+register the worst paths run from a window job's record through the pick into the per-queue job
+counts; the window, issue stage and park records, which no longer wait for the pick, have more than
++1,300 ps at Datacenter-RoT. The unit run stands a 400 ps input delay for the queue manager's part
+of the check cycle; the joined path is timed by the flat synthesis (README, "Measured results"),
+which has not been run on the check's present form: with the ordered form it met at Secure-boot and
+missed by 113.5 ps at Datacenter-RoT, from the queue manager's job FIFO read pointer into the input
+register's pairable bit. The spill paths (``hce_disp_spill``, instantiated in ``hce_top``) are not
+in the unit synthesis: 1,474 flops per core in Yosys's generic cells (the two register slices 510,
+the four crossings about 890), timed only in the flat synthesis, whose reported worst paths do not
+include them.
 
 Not covered: a unit bench of the pick rules; ``hce_disp_win_chk``'s bound on a lane with
 room is checked in the runs above only.
