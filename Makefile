@@ -11,7 +11,7 @@
 #                synth-seq for the context store and the chain and tree sequencer alone;
 #                synth-disp for the dispatcher alone (aclk 500 MHz, both configurations)
 #   make synth-bus  the queue manager, read DMA, write DMA and completion writer alone
-#                (aclk 500 MHz, both configurations)
+#                (aclk 500 MHz, both configurations); synth-ras the RAS unit alone (the same)
 #   make formal  SymbiYosys proofs of the small control cells (dv/formal), one line per
 #                cell and parameter set; fails on any proof that fails or is not decided
 #   make coverage  the `make test` suite in the coverage build (build/coverage), then the RTL's
@@ -36,7 +36,7 @@ export TMPDIR := /tmp
 
 .PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full \
   coverage elab formal mutants synth netlist-sim synth-core synth-ctx synth-seq synth-disp synth-bus \
-  regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
+  synth-ras regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
 
@@ -165,6 +165,10 @@ synth-bus:
 	@bad=0; for u in $(BUS_UNITS); do for cfg in $(SYN_CONFIGS); do \
 	  bash syn/bus/run.sh $$u $$cfg || { echo "synth-bus: $$u $$cfg failed"; bad=1; }; \
 	done; done; exit $$bad
+
+# The RAS unit alone (aclk 500 MHz, the bus-side units' flow), one run per configuration.
+synth-ras:
+	@for cfg in $(SYN_CONFIGS); do bash syn/bus/run.sh hce_ras $$cfg || exit 1; done
 
 REGS_OUT ?= .
 regs: venv

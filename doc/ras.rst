@@ -212,8 +212,9 @@ Error log
 
 Storage
   ``RAS_LOG_DEPTH`` = 32 records in one ``hce_secded_ram`` (two ports, 96 data bits, 8 check
-  bits: 104-bit codewords, 3,328 bits, a behavioural array under the macro threshold). Write
-  pointer, read pointer and level are registers; the log is a FIFO in the RAM.
+  bits: 104-bit codewords, 3,328 bits): in RAM macros at Secure-boot (``LogMacro``), a
+  behavioural array under the macro threshold, and so flops, at Datacenter-RoT ("Sizing"
+  below). Write pointer, read pointer and level are registers; the log is a FIFO in the RAM.
 Write
   The arbiter's event is written at the write pointer with ``seq`` and the time stamp of that
   cycle, unless the log holds 32 records: then it is dropped, ERRLOG_STATUS.OVERFLOW is set and
@@ -237,6 +238,35 @@ The log's own errors
 Reset
   ``arst_ni`` empties the log (pointers, level, head register, OVERFLOW, OVF_COUNT, ``seq``).
   The log does not survive a reset of the bus domain; an eclk reset alone does not touch it.
+
+Sizing
+------
+
+What each storage structure of more than about 256 flops must cover, and what it is built
+from (``make synth-ras`` measures the unit alone, ports at 20 % of the period):
+
+* Error log (32 records of 104 bits, 3,328 bits): its depth is the software view of the log
+  (ERRLOG_STATUS level, when OVERFLOW is set, the tests that fill it), not a bus rate, so it is
+  the same in both configurations. In flops it costs 3,328 storage flops with a write enable
+  each and a 32-to-1 read multiplexer of 104 bits, about 3,100 flops and 1,790 um2 more than
+  in RAM macros. ``hce_ras`` therefore sets the RAM wrapper's ``ForceMacro`` through its
+  ``LogMacro`` parameter (``hce_top``: Secure-boot). The wrapper picks two
+  ``fakeregfile_64x64`` tiles (one row, 2 x 64 >= 104 bits; its per-tile placement allowance
+  makes two of these cheaper than three ``fakeregfile_32x46``) and keeps its write buffer and
+  read registers beside them (about three codewords of flops). Nothing else changes: the
+  wrapper's read latency is the same one cycle, and the encoder, the injection masks, the
+  decoder and its output register are ``hce_secded_ram``'s, outside the RAM, so a record's
+  SECDED correction, its HEAD_UNCORR and the INJ_ERRLOG injection on the next write or read
+  behave as above. Simulation runs the behavioural array in both configurations (the macro
+  variant of the wrappers is simulated by the common-cell RAM tests). Secure-boot, ``make
+  synth-ras``: 6,809 flops and 5,566.3 um2 in flops; 3,699 flops and 3,778.6 um2 with the two
+  macros (458.6 um2 of it); worst setup slack +418.8 and +560.6 ps, hold +66.9 and +48.3 ps.
+  Datacenter-RoT keeps the flops, as its figures were measured.
+* Event input registers (one ``ras_event_t`` of 49 bits per port) and the two-entry event
+  FIFO per port (98 bits): 14 ports at Secure-boot (686 and 1,372 flops), 20 at
+  Datacenter-RoT. "Event intake" above specifies both; not resized.
+* Counters (16 registers of 16 bits) and the injection registers: one per RAM and per core,
+  as the register table gives them.
 
 Counters
 --------

@@ -22,7 +22,8 @@ module hce_ras #(
     parameter int unsigned NumEv         = 9,    // aclk event input ports
     parameter int unsigned PrefetchCodeW = 137,  // prefetch buffer codeword bits
     parameter int unsigned RdbufCodeW    = 139,  // read buffer codeword bits
-    parameter int unsigned WrbufCodeW    = 80    // write DMA burst buffer codeword bits
+    parameter int unsigned WrbufCodeW    = 80,   // write DMA burst buffer codeword bits
+    parameter bit          LogMacro      = 1'b0  // 1: the error log's records in RAM macros
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // aclk reset
@@ -391,7 +392,8 @@ module hce_ras #(
   logic                                       log_inj_done;
 
   hce_ras_log #(
-      .ExtDropW(DropW)
+      .ExtDropW(DropW),
+      .RamMacro(LogMacro)
   ) u_log (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

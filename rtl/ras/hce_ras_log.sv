@@ -16,6 +16,7 @@
 
 module hce_ras_log #(
     parameter int unsigned ExtDropW = 4,  // width of the source-FIFO drop count
+    parameter bit RamMacro = 1'b0,  // 1: the record RAM in macros (ForceMacro of the wrapper)
     // Derived: codeword width of one record
     localparam int unsigned CodeW = $bits(
         hce_pkg::ras_log_rec_t
@@ -111,9 +112,10 @@ module hce_ras_log #(
   assign head_load = rd_valid && !rd_drop_q && !clear_i;
 
   hce_secded_ram #(
-      .Depth    (Depth),
-      .DataWidth(RecW),
-      .TwoPort  (1)
+      .Depth     (Depth),
+      .DataWidth (RecW),
+      .TwoPort   (1),
+      .ForceMacro(RamMacro)
   ) u_ram (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

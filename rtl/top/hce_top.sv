@@ -116,6 +116,9 @@ module hce_top #(
   // the macros, at three more cycles from grant to job (queue manager document, "Sizing").
   localparam int unsigned PrefetchReads = (DataWidth == 64) ? 4 : 1;
   localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
+  // Error log records in RAM macros at Secure-boot (RAS unit document, "Error log"); the
+  // Datacenter-RoT log stays in flops as measured.
+  localparam bit RasLogMacro = (Config == CONFIG_SECURE_BOOT);
   localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core lane (dispatcher, retire)
   localparam int unsigned PairWaitCycles = 64;  // longest wait of a lone dual-lane job
   localparam int unsigned PairWaitFetchCycles = 320;  // ... with a descriptor submitted
@@ -1336,7 +1339,8 @@ module hce_top #(
       .NumEv        (NumEv),
       .PrefetchCodeW(PrefetchCodeW),
       .RdbufCodeW   (RdbufCodeW),
-      .WrbufCodeW   (WrbufCodeW)
+      .WrbufCodeW   (WrbufCodeW),
+      .LogMacro     (RasLogMacro)
   ) u_ras (
       .clk_i                 (aclk_i),
       .rst_ni                (a_rst_n),

@@ -1,8 +1,8 @@
-# OpenROAD flow settings: one bus-side unit alone (the queue manager hce_qmgr, the read DMA
-# hce_rdma, the write DMA hce_wdma or the completion writer hce_cpl_writer), ASAP7, aclk
-# 500 MHz, with the RAM macros. HCE_UNIT names the module and HCE_CONFIG (datacenter_rot or
-# secure_boot) the parameters hce_top passes down; the work folder is
-# build/syn_bus/<unit>_<config>/. Used by syn/bus/run.sh (make synth-bus).
+# OpenROAD flow settings: one aclk unit alone (the queue manager hce_qmgr, the read DMA
+# hce_rdma, the write DMA hce_wdma, the completion writer hce_cpl_writer or the RAS unit
+# hce_ras), ASAP7, aclk 500 MHz, with the RAM macros. HCE_UNIT names the module and HCE_CONFIG
+# (datacenter_rot or secure_boot) the parameters hce_top passes down; the work folder is
+# build/syn_bus/<unit>_<config>/. Used by syn/bus/run.sh (make synth-bus, make synth-ras).
 HCE_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 HCE_CONFIG ?= datacenter_rot
 HCE_UNIT ?= hce_qmgr
@@ -13,16 +13,20 @@ HCE_PARAMS_hce_qmgr       := NumQueues 8 DataWidth 128 PrefetchDepth 4 PrefetchR
 HCE_PARAMS_hce_rdma       := DataWidth 128 NumOutstanding 16 BufBytes 4096 NumClients 9
 HCE_PARAMS_hce_wdma       := DataWidth 128 NumOutstanding 8 NumSources 5
 HCE_PARAMS_hce_cpl_writer := PendDepth 8 DataWidth 128
+HCE_PARAMS_hce_ras        := NumCores 4 NumEv 20 PrefetchCodeW 137 RdbufCodeW 139 \
+                             WrbufCodeW 153
 else ifeq ($(HCE_CONFIG),secure_boot)
 HCE_PARAMS_hce_qmgr       := NumQueues 2 DataWidth 64 PrefetchDepth 4 PrefetchReads 4
 HCE_PARAMS_hce_rdma       := DataWidth 64 NumOutstanding 2 BufBytes 512 NumClients 3
 HCE_PARAMS_hce_wdma       := DataWidth 64 NumOutstanding 2 NumSources 2
 HCE_PARAMS_hce_cpl_writer := PendDepth 8 DataWidth 64
+HCE_PARAMS_hce_ras        := NumCores 1 NumEv 14 PrefetchCodeW 72 RdbufCodeW 74 \
+                             WrbufCodeW 80 LogMacro 1
 else
 $(error HCE_CONFIG must be datacenter_rot or secure_boot)
 endif
 ifeq ($(HCE_PARAMS_$(HCE_UNIT)),)
-$(error HCE_UNIT must be hce_qmgr, hce_rdma, hce_wdma or hce_cpl_writer)
+$(error HCE_UNIT must be hce_qmgr, hce_rdma, hce_wdma, hce_cpl_writer or hce_ras)
 endif
 
 # Source lists: the package, the common cells, then the unit's folder (the queue manager also
@@ -34,6 +38,7 @@ HCE_SRC_hce_rdma       := rtl/ras/hce_ras_to_pick.sv \
 HCE_SRC_hce_wdma       := rtl/ras/hce_ras_to_pick.sv \
                           $(shell grep -v '^\#' $(HCE_ROOT)/rtl/wdma/wdma.f)
 HCE_SRC_hce_cpl_writer := $(HCE_SRC_hce_wdma)
+HCE_SRC_hce_ras        := $(shell grep -v '^\#' $(HCE_ROOT)/rtl/ras/ras.f)
 
 export DESIGN_NAME      = $(HCE_UNIT)
 export DESIGN_NICKNAME  = $(HCE_UNIT)_$(HCE_CONFIG)

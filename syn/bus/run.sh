@@ -1,7 +1,7 @@
 #!/bin/bash
-# Synthesize one bus-side unit of one configuration with the stock OpenROAD flow (ASAP7,
+# Synthesize one aclk unit of one configuration with the stock OpenROAD flow (ASAP7,
 # aclk 500 MHz, syn/bus/config.mk), then time the netlist at the slow corner with OpenSTA
-# (syn/bus/sta.tcl). Usage: syn/bus/run.sh hce_qmgr|hce_rdma|hce_wdma|hce_cpl_writer
+# (syn/bus/sta.tcl). Usage: syn/bus/run.sh hce_qmgr|hce_rdma|hce_wdma|hce_cpl_writer|hce_ras
 # datacenter_rot|secure_boot. Output: build/syn_bus/<unit>_<config>/sta.log. Exit status 1
 # when the flow fails, a report line is missing or the setup or hold slack is negative.
 set -euo pipefail
