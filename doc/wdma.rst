@@ -28,8 +28,8 @@ Parameters
 the completion writer and 1 to 4 cores), ``AxProt`` (``AWPROT``, default 010). Each is checked
 at elaboration, as is the width of the ``source`` field of ``wr_done_t``.
 
-``hce_cpl_writer``: ``PendDepth`` (2 or more; 8 at the top level), the number of records
-between intake and the write DMA's done.
+``hce_cpl_writer``: ``PendDepth`` (2 or more; at the top level 8 in Datacenter-RoT and 4 in
+Secure-boot, "Sizing"), the number of records between intake and the write DMA's done.
 
 Internal constants (``hce_wdma_pkg`` and the modules): 16 beats per burst at most, write IDs
 ``0x20 + slot``, a burst buffer per source (below), a 4-entry ready FIFO of buffered bursts
@@ -78,12 +78,25 @@ the depth that follows (``make synth-bus`` measures the result, README's measure
   length): the ready FIFO lets short bursts (records, digests) queue behind each other while
   earlier ones wait for their grant; the command FIFOs are the common FIFO's smallest depth.
 * Order FIFO (``NumOutstanding + 2`` entries) and the slot table: the outstanding writes.
-* Completion writer: its hold FIFO (Secure-boot: ``PendDepth`` = 8 records' address, bytes
-  0..7 and queue, about 1,050 flops) keeps every record whose first half is written until its
-  second half goes; it must cover the records in flight between intake and done, which the
-  queue manager's pending FIFO (8) matches. Not resized: its depth follows the records in
-  flight over a write response round trip, which no test measures against the 2 outstanding
-  writes of Secure-boot.
+* Completion writer, Secure-boot: its hold FIFO (``PendDepth`` records' address, bytes 0..7
+  and queue, 131 bits each) and the result, phase and kind FIFOs beside it (8 + 11 + 2 bits a
+  record) keep every record from intake until its second half's done. Each record has one
+  write in flight at a time, first bytes 8..15 and then, after that write's response, bytes
+  0..7, so the records alone fill both of the write DMA's 2 slots only while at least
+  2 x (2 T + I + P) / (2 T) records are live, where T is a write's slot time (AW to B), I the
+  cycles from intake to the first half's AW and P those from its B to the second half's AW
+  ("Latency and throughput": I = 3, the splitter and the packer into the buffer, then the
+  ready FIFO and the grant; P = 5, the done FIFO and the result FIFO, then the same 3). That
+  is 2 + 8 / T records: 4 for T = 4 cycles, 2.36 at the 20-cycle memory of the latency
+  figure (T about 22). The shortest T is 3 (the grant, the W beat 2 cycles later, a response
+  in the next cycle), where 4 records give 4 / 4.67 = 86 % of the bus's record rate.
+  ``PendDepth`` is therefore ``2 x NumOutstanding`` = 4 at Secure-boot (``hce_top``): with
+  more, the extra records only wait for a slot inside the write DMA, and the record rate stays
+  the bus's, one record per T. ``make synth-bus`` at Secure-boot: 1,529 flops and 1,159.0 um2
+  at 8 records, 908 flops and 685.2 um2 at 4 (setup +1,002.0 and +1,030.0 ps, hold +103.9 and
+  +100.8 ps). Datacenter-RoT writes a record as one beat and keeps only its queue per record
+  (``PendDepth`` = 8, 3 bits each). The queue manager's own pending FIFO (8) stays; with the
+  writer full it simply holds its next record.
 
 Ports and handshakes
 --------------------

@@ -115,7 +115,10 @@ module hce_top #(
   // of 32 words are macros already; four on the 64-bit bus, so that two RAMs of 32 words fit
   // the macros, at three more cycles from grant to job (queue manager document, "Sizing").
   localparam int unsigned PrefetchReads = (DataWidth == 64) ? 4 : 1;
-  localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
+  // Completion records between intake and their last write's done: on the 64-bit bus (two
+  // writes per record) twice the outstanding writes, which keeps every write slot busy with
+  // records (write DMA document, "Sizing"); 8 on the 128-bit bus.
+  localparam int unsigned CplPendDepth = (DataWidth == 64) ? 2 * Cfg.wr_outstanding : 8;
   // Error log records in RAM macros at Secure-boot (RAS unit document, "Error log"); the
   // Datacenter-RoT log stays in flops as measured.
   localparam bit RasLogMacro = (Config == CONFIG_SECURE_BOOT);

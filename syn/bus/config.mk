@@ -19,7 +19,7 @@ else ifeq ($(HCE_CONFIG),secure_boot)
 HCE_PARAMS_hce_qmgr       := NumQueues 2 DataWidth 64 PrefetchDepth 4 PrefetchReads 4
 HCE_PARAMS_hce_rdma       := DataWidth 64 NumOutstanding 2 BufBytes 512 NumClients 3
 HCE_PARAMS_hce_wdma       := DataWidth 64 NumOutstanding 2 NumSources 2
-HCE_PARAMS_hce_cpl_writer := PendDepth 8 DataWidth 64
+HCE_PARAMS_hce_cpl_writer := PendDepth 4 DataWidth 64
 HCE_PARAMS_hce_ras        := NumCores 1 NumEv 14 PrefetchCodeW 72 RdbufCodeW 74 \
                              WrbufCodeW 80 LogMacro 1
 else
