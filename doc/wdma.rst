@@ -44,14 +44,15 @@ source by ``hce_wdma``):
   Datacenter-RoT, 32 x 72 plus check bits in Secure-boot.
 * Source 0, the completion writer: its only commands are a 16-byte record at a 16-byte aligned
   address (Datacenter-RoT: one 1-beat burst) or one 8-byte half of a record at an 8-byte
-  aligned address (Secure-boot, "Record atomicity": two 1-beat bursts per record). The buffer
-  holds four records' beats (4 or 8): the completion writer has at most ``PendDepth`` records
-  between intake and done, and a beat leaves the buffer when it is sent, about 2 cycles after
-  its grant, so four buffered records let records go out back to back. Before this sizing source 0
-  had the 32-beat buffer of a core source: 28 or
-  24 beats (about 4,000 or 2,000 flops with check bits) were never used. The bound checker
-  (``a_cpl_cmd_shape``) fails a source-0 command that is not inside one aligned record slot,
-  since the buffer could not hold a longer burst.
+  aligned address (Secure-boot, "Record atomicity": two 1-beat bursts per record). A record
+  has one burst in the write DMA at a time: at Secure-boot its second half is written only
+  after the first half's response, when the first half's beat has left the buffer. The buffer
+  holds four records' bursts, 4 beats in both configurations: the completion writer has at
+  most ``PendDepth`` records between intake and done (8 and 4), and a beat leaves the buffer
+  when it is read into the prefetch FIFO, at the latest about 2 cycles after its grant, so four
+  buffered records let records go out back to back; at Secure-boot every record in flight has
+  room for its burst. The bound checker (``a_cpl_cmd_shape``) fails a source-0 command that is
+  not inside one aligned record slot, since the buffer could not hold a longer burst.
 
 Sizing
 ------
@@ -68,8 +69,11 @@ the depth that follows (``make synth-bus`` measures the result, README's measure
   ``fakeregfile_32x46`` tiles each); 32 x 80 bits in Secure-boot, in the macros as well
   (``ForceMacro`` of the RAM wrapper, set by ``hce_wdma_src`` for a buffer
   of 32 beats or more, which fills a tile's 32 words): two tiles per core.
-* Source 0 buffer: four records' beats (above), 4 x 153 or 8 x 80 bits in flops; a macro tile
-  would hold 32 words of which 4 or 8 are used, no smaller than the flops.
+* Source 0 buffer: four records' bursts (above), 4 x 153 or 4 x 80 bits in flops; a macro
+  tile would hold 32 words of which 4 are used, no smaller than the flops. ``make synth-bus``
+  at Secure-boot, 8 beats (two per record, more than a record ever has in the buffer) and 4:
+  4,610 and 4,283 flops, 3,870.1 and 3,627.2 um2; setup +831.1 and +856.2 ps, register to
+  register +877.6 and +862.3 ps, hold +48.3 ps in both.
 * Prefetch FIFO per source (3 x 145 or 3 x 73 bits): a beat is counted from its buffer read
   until it leaves the FIFO, the RAM's two cycles (read, decode register) and the cycle it is
   taken (the FIFO passes a decoded word through while empty), so three entries keep one W beat

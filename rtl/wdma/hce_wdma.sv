@@ -102,12 +102,14 @@ module hce_wdma #(
   localparam int unsigned SlotW = $clog2(NumOutstanding + 1);  // slot index bits
   localparam int unsigned SrcW = clog2_min1(NumSources);  // source index bits
   // Burst buffer per source. A core's output may be long (XOF): two full bursts, one filling
-  // while the other is sent. Source 0 carries only completion records, one 16-byte command at a
-  // 16-byte aligned address each, so one burst of CplBeats beats: four records' worth keeps
-  // records back to back while earlier ones wait for their AW and W.
+  // while the other is sent. Source 0 carries only completion records, each in the write DMA as
+  // one one-beat burst at a time: the whole record on the 128-bit bus; on the 64-bit bus one
+  // 8-byte half, the second written only after the first's response, when the first's beat
+  // has left the buffer. Four beats hold four records' bursts, which keeps records back to back
+  // while earlier ones wait for their AW and W (write DMA document, "Sizing").
   localparam int unsigned CoreBufBeats = 2 * BURST_BEATS;
   localparam int unsigned CplBeats = CPL_BYTES / BeatBytes;  // 1 (128-bit bus) or 2 (64-bit)
-  localparam int unsigned CplBufBeats = 4 * CplBeats;
+  localparam int unsigned CplBufBeats = 4;
   localparam int unsigned AwW = AXI_ID_W + ADDR_W + BURST_LEN_W;
   localparam int unsigned WqW = SrcW + SlotW + BURST_LEN_W;  // {source, slot, len_m1}
   localparam int unsigned WW = DataWidth + BeatBytes + 1;  // {last, strb, data}
