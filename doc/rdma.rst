@@ -413,9 +413,19 @@ measured results):
   at the five entries that keep one beat per cycle for good: 4 on the 128-bit bus (5 before,
   about 1,270 flops less over nine clients), 5 on the 64-bit bus (8 beats). Longer streams at
   Datacenter-RoT drain at 4 beats in 5 cycles per client, above every consumer's rate.
-* Per-client slot order FIFO (``NumSlots`` slot numbers, under 256 flops) and command FIFO (4
-  commands of 121 bits with their job, 484 flops per client): set by the outstanding reads and
-  the dispatcher's two jobs per lane of two commands each.
+* Per-client slot order FIFO (``NumSlots`` slot numbers, under 256 flops).
+* Command FIFO per client (commands of 117 bits with their job, in ``hce_rdma_split``): a core
+  lane client takes every command of the dispatcher's two jobs per lane of two commands each,
+  4 entries (468 flops), so that the dispatcher's shared issue stage never waits on a lane busy
+  with a long read. The descriptor fetch (client 0) sends one command of 1 to 4 descriptors
+  (64 to 256 bytes, at least one burst) at a time from the queue manager's command register,
+  and its commands wait only for AXI credits: with ``NumOutstanding`` bursts in flight at most,
+  a command queued behind ``NumOutstanding`` others waits a read round trip (20 cycles and
+  more), in which the queue manager's register refills the FIFO many times over, so
+  ``NumOutstanding`` entries (2 to 4) lose no burst: 4 in Datacenter-RoT, 2 in Secure-boot.
+  ``make synth-bus`` at Secure-boot, 4 and 2 entries for client 0: 5,009 and 4,772 flops,
+  4,445.4 and 4,323.1 um2; setup +388.0 and +530.8 ps, register to register +683.8 and
+  +791.7 ps, hold +48.3 and +48.4 ps.
 * The packer's hold register (one beat per client) is in ``hce_rdma_pack`` and follows from the
   packing, not from bandwidth.
 

@@ -111,6 +111,14 @@ module hce_rdma #(
   // bus. No client needs more than 4 beats in 5 cycles for bandwidth (read DMA document,
   // "Sizing").
   localparam int unsigned DrainLoop = 4;
+  // Command FIFO entries per client (hce_rdma_split). A core lane client takes every command of
+  // its dispatcher's two jobs (4). The descriptor fetch's commands wait only for AXI credits:
+  // each holds at least one burst and at most NumOutstanding bursts are in flight, so more
+  // than NumOutstanding queued commands only wait a round trip, behind the queue manager's own
+  // command register: NumOutstanding entries, 2 to 4 (read DMA document, "Sizing").
+  localparam int unsigned LaneCmdDepth = 4;
+  localparam int unsigned DescCmdDepth = (NumOutstanding < 2) ? 2 :
+                                         (NumOutstanding > 4) ? 4 : NumOutstanding;
   localparam int unsigned ShortBeats = 64 / BeatBytes;  // beats of a 64-byte transfer
   localparam int unsigned OutDepth = (ShortBeats < DrainLoop + 1) ? ShortBeats : DrainLoop + 1;
   localparam int unsigned LevelW = $clog2(OutDepth + 1);
@@ -181,6 +189,7 @@ module hce_rdma #(
     hce_rdma_split #(
         .DataWidth (DataWidth),
         .BurstBeats(BurstBeats),
+        .CmdDepth  ((c == RD_CLIENT_DESC) ? DescCmdDepth : LaneCmdDepth),
         .DescIndex (c == RD_CLIENT_DESC)
     ) u_split (
         .clk_i            (clk_i),
