@@ -261,7 +261,11 @@ from (``make synth-ras`` measures the unit alone, ports at 20 % of the period):
   variant of the wrappers is simulated by the common-cell RAM tests). Secure-boot, ``make
   synth-ras``: 6,809 flops and 5,566.3 um2 in flops; 3,699 flops and 3,778.6 um2 with the two
   macros (458.6 um2 of it); worst setup slack +418.8 and +560.6 ps, hold +66.9 and +48.3 ps.
-  Datacenter-RoT keeps the flops, as its figures were measured.
+  Datacenter-RoT keeps the flops, as its figures were measured. Run with the macros: the
+  common cells' SECDED RAM and two-port RAM tests on the macro models at the log's geometry
+  (32 x 96 data bits, ``ForceMacro``; not part of the suite), and the top-level groups ras,
+  indep_ras, indep_ras_axi, indep_parity and ras_arm_reset at Secure-boot seed 1 (15 passed,
+  the expected failure of ``ras-detail-log``), which simulate the behavioural array.
 * Event input registers (one ``ras_event_t`` of 49 bits per port) and the two-entry event
   FIFO per port (98 bits): 14 ports at Secure-boot (686 and 1,372 flops), 20 at
   Datacenter-RoT. "Event intake" above specifies both; not resized.

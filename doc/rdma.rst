@@ -425,7 +425,10 @@ measured results):
   ``NumOutstanding`` entries (2 to 4) lose no burst: 4 in Datacenter-RoT, 2 in Secure-boot.
   ``make synth-bus`` at Secure-boot, 4 and 2 entries for client 0: 5,009 and 4,772 flops,
   4,445.4 and 4,323.1 um2; setup +388.0 and +530.8 ps, register to register +683.8 and
-  +791.7 ps, hold +48.3 and +48.4 ps.
+  +791.7 ps, hold +48.3 and +48.4 ps. Run with it, with the write DMA's Secure-boot sizing
+  (write DMA document, "Sizing"): the top-level groups memory, basic, errors, rd_quar,
+  rdma_status, aw_wait, halt and the RAS groups at Secure-boot seed 1, every case passed but
+  the expected failure of ``ras-detail-log``, the halt bound unchanged (0 / 3 / 10).
 * The packer's hold register (one beat per client) is in ``hce_rdma_pack`` and follows from the
   packing, not from bandwidth.
 

@@ -49,8 +49,8 @@ source by ``hce_wdma``):
   after the first half's response, when the first half's beat has left the buffer. The buffer
   holds four records' bursts, 4 beats in both configurations: the completion writer has at
   most ``PendDepth`` records between intake and done (8 and 4), and a beat leaves the buffer
-  when it is read into the prefetch FIFO, at the latest about 2 cycles after its grant, so four
-  buffered records let records go out back to back; at Secure-boot every record in flight has
+  when it is read into the prefetch FIFO (3 entries, the next beats to send), so four buffered
+  records let records go out back to back; at Secure-boot every record in flight has
   room for its burst. The bound checker (``a_cpl_cmd_shape``) fails a source-0 command that is
   not inside one aligned record slot, since the buffer could not hold a longer burst.
 
@@ -98,7 +98,12 @@ the depth that follows (``make synth-bus`` measures the result, README's measure
   more, the extra records only wait for a slot inside the write DMA, and the record rate stays
   the bus's, one record per T. ``make synth-bus`` at Secure-boot: 1,529 flops and 1,159.0 um2
   at 8 records, 908 flops and 685.2 um2 at 4 (setup +1,002.0 and +1,030.0 ps, hold +103.9 and
-  +100.8 ps). Datacenter-RoT writes a record as one beat and keeps only its queue per record
+  +100.8 ps). Run with four records and the 4-beat source 0 buffer below: the top-level groups
+  memory, basic, errors, rd_quar, rdma_status, aw_wait, aw_wait_memory, cpl_atomic, halt,
+  wr_timeout, ctx_smoke, key_mac_b2b and the RAS groups at Secure-boot seed 1 (every case
+  passed but the expected failure of ``ras-detail-log``), with the halt bound (0 / 3 / 10
+  descriptors), the 1 KiB session update (1,448 cycles) and the 16 back-to-back MACs (7,202
+  cycles) as before. Datacenter-RoT writes a record as one beat and keeps only its queue per record
   (``PendDepth`` = 8, 3 bits each). The queue manager's own pending FIFO (8) stays; with the
   writer full it simply holds its next record.
 

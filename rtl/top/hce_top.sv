@@ -119,7 +119,7 @@ module hce_top #(
   // writes per record) twice the outstanding writes, which keeps every write slot busy with
   // records (write DMA document, "Sizing"); 8 on the 128-bit bus.
   localparam int unsigned CplPendDepth = (DataWidth == 64) ? 2 * Cfg.wr_outstanding : 8;
-  // Error log records in RAM macros at Secure-boot (RAS unit document, "Error log"); the
+  // Error log records in RAM macros at Secure-boot (RAS unit document, "Sizing"); the
   // Datacenter-RoT log stays in flops as measured.
   localparam bit RasLogMacro = (Config == CONFIG_SECURE_BOOT);
   localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core lane (dispatcher, retire)
