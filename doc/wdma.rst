@@ -28,8 +28,8 @@ Parameters
 the completion writer and 1 to 4 cores), ``AxProt`` (``AWPROT``, default 010). Each is checked
 at elaboration, as is the width of the ``source`` field of ``wr_done_t``.
 
-``hce_cpl_writer``: ``PendDepth`` (2 or more; 8 at the top level), the number of records
-between intake and the write DMA's done.
+``hce_cpl_writer``: ``PendDepth`` (2 or more; at the top level 8 in Datacenter-RoT and 4 in
+Secure-boot, "Sizing"), the number of records between intake and the write DMA's done.
 
 Internal constants (``hce_wdma_pkg`` and the modules): 16 beats per burst at most, write IDs
 ``0x20 + slot``, a burst buffer per source (below), a 4-entry ready FIFO of buffered bursts
@@ -44,14 +44,15 @@ source by ``hce_wdma``):
   Datacenter-RoT, 32 x 72 plus check bits in Secure-boot.
 * Source 0, the completion writer: its only commands are a 16-byte record at a 16-byte aligned
   address (Datacenter-RoT: one 1-beat burst) or one 8-byte half of a record at an 8-byte
-  aligned address (Secure-boot, "Record atomicity": two 1-beat bursts per record). The buffer
-  holds four records' beats (4 or 8): the completion writer has at most ``PendDepth`` records
-  between intake and done, and a beat leaves the buffer when it is sent, about 2 cycles after
-  its grant, so four buffered records let records go out back to back. Before this sizing source 0
-  had the 32-beat buffer of a core source: 28 or
-  24 beats (about 4,000 or 2,000 flops with check bits) were never used. The bound checker
-  (``a_cpl_cmd_shape``) fails a source-0 command that is not inside one aligned record slot,
-  since the buffer could not hold a longer burst.
+  aligned address (Secure-boot, "Record atomicity": two 1-beat bursts per record). A record
+  has one burst in the write DMA at a time: at Secure-boot its second half is written only
+  after the first half's response, when the first half's beat has left the buffer. The buffer
+  holds four records' bursts, 4 beats in both configurations: the completion writer has at
+  most ``PendDepth`` records between intake and done (8 and 4), and a beat leaves the buffer
+  when it is read into the prefetch FIFO (3 entries, the next beats to send), so four buffered
+  records let records go out back to back; at Secure-boot every record in flight has
+  room for its burst. The bound checker (``a_cpl_cmd_shape``) fails a source-0 command that is
+  not inside one aligned record slot, since the buffer could not hold a longer burst.
 
 Sizing
 ------
@@ -68,8 +69,11 @@ the depth that follows (``make synth-bus`` measures the result, README's measure
   ``fakeregfile_32x46`` tiles each); 32 x 80 bits in Secure-boot, in the macros as well
   (``ForceMacro`` of the RAM wrapper, set by ``hce_wdma_src`` for a buffer
   of 32 beats or more, which fills a tile's 32 words): two tiles per core.
-* Source 0 buffer: four records' beats (above), 4 x 153 or 8 x 80 bits in flops; a macro tile
-  would hold 32 words of which 4 or 8 are used, no smaller than the flops.
+* Source 0 buffer: four records' bursts (above), 4 x 153 or 4 x 80 bits in flops; a macro
+  tile would hold 32 words of which 4 are used, no smaller than the flops. ``make synth-bus``
+  at Secure-boot, 8 beats (two per record, more than a record ever has in the buffer) and 4:
+  4,610 and 4,283 flops, 3,870.1 and 3,627.2 um2; setup +831.1 and +856.2 ps, register to
+  register +877.6 and +862.3 ps, hold +48.3 ps in both.
 * Prefetch FIFO per source (3 x 145 or 3 x 73 bits): a beat is counted from its buffer read
   until it leaves the FIFO, the RAM's two cycles (read, decode register) and the cycle it is
   taken (the FIFO passes a decoded word through while empty), so three entries keep one W beat
@@ -78,12 +82,30 @@ the depth that follows (``make synth-bus`` measures the result, README's measure
   length): the ready FIFO lets short bursts (records, digests) queue behind each other while
   earlier ones wait for their grant; the command FIFOs are the common FIFO's smallest depth.
 * Order FIFO (``NumOutstanding + 2`` entries) and the slot table: the outstanding writes.
-* Completion writer: its hold FIFO (Secure-boot: ``PendDepth`` = 8 records' address, bytes
-  0..7 and queue, about 1,050 flops) keeps every record whose first half is written until its
-  second half goes; it must cover the records in flight between intake and done, which the
-  queue manager's pending FIFO (8) matches. Not resized: its depth follows the records in
-  flight over a write response round trip, which no test measures against the 2 outstanding
-  writes of Secure-boot.
+* Completion writer, Secure-boot: its hold FIFO (``PendDepth`` records' address, bytes 0..7
+  and queue, 131 bits each) and the result, phase and kind FIFOs beside it (8 + 11 + 2 bits a
+  record) keep every record from intake until its second half's done. Each record has one
+  write in flight at a time, first bytes 8..15 and then, after that write's response, bytes
+  0..7, so the records alone fill both of the write DMA's 2 slots only while at least
+  2 x (2 T + I + P) / (2 T) records are live, where T is a write's slot time (AW to B), I the
+  cycles from intake to the first half's AW and P those from its B to the second half's AW
+  ("Latency and throughput": I = 3, the splitter and the packer into the buffer, then the
+  ready FIFO and the grant; P = 5, the done FIFO and the result FIFO, then the same 3). That
+  is 2 + 8 / T records: 4 for T = 4 cycles, 2.36 at the 20-cycle memory of the latency
+  figure (T about 22). The shortest T is 3 (the grant, the W beat 2 cycles later, a response
+  in the next cycle), where 4 records give 4 / 4.67 = 86 % of the bus's record rate.
+  ``PendDepth`` is therefore ``2 x NumOutstanding`` = 4 at Secure-boot (``hce_top``): with
+  more, the extra records only wait for a slot inside the write DMA, and the record rate stays
+  the bus's, one record per T. ``make synth-bus`` at Secure-boot: 1,529 flops and 1,159.0 um2
+  at 8 records, 908 flops and 685.2 um2 at 4 (setup +1,002.0 and +1,030.0 ps, hold +103.9 and
+  +100.8 ps). Run with four records and the 4-beat source 0 buffer below: the top-level groups
+  memory, basic, errors, rd_quar, rdma_status, aw_wait, aw_wait_memory, cpl_atomic, halt,
+  wr_timeout, ctx_smoke, key_mac_b2b and the RAS groups at Secure-boot seed 1 (every case
+  passed but the expected failure of ``ras-detail-log``), with the halt bound (0 / 3 / 10
+  descriptors), the 1 KiB session update (1,448 cycles) and the 16 back-to-back MACs (7,202
+  cycles) as before. Datacenter-RoT writes a record as one beat and keeps only its queue per record
+  (``PendDepth`` = 8, 3 bits each). The queue manager's own pending FIFO (8) stays; with the
+  writer full it simply holds its next record.
 
 Ports and handshakes
 --------------------

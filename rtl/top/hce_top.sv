@@ -115,7 +115,13 @@ module hce_top #(
   // of 32 words are macros already; four on the 64-bit bus, so that two RAMs of 32 words fit
   // the macros, at three more cycles from grant to job (queue manager document, "Sizing").
   localparam int unsigned PrefetchReads = (DataWidth == 64) ? 4 : 1;
-  localparam int unsigned CplPendDepth = 8;  // completion records waiting for their write
+  // Completion records between intake and their last write's done: on the 64-bit bus (two
+  // writes per record) twice the outstanding writes, which keeps every write slot busy with
+  // records (write DMA document, "Sizing"); 8 on the 128-bit bus.
+  localparam int unsigned CplPendDepth = (DataWidth == 64) ? 2 * Cfg.wr_outstanding : 8;
+  // Error log records in RAM macros at Secure-boot (RAS unit document, "Sizing"); the
+  // Datacenter-RoT log stays in flops as measured.
+  localparam bit RasLogMacro = (Config == CONFIG_SECURE_BOOT);
   localparam int unsigned CoreMaxJobs = 2;  // jobs in flight per core lane (dispatcher, retire)
   localparam int unsigned PairWaitCycles = 64;  // longest wait of a lone dual-lane job
   localparam int unsigned PairWaitFetchCycles = 320;  // ... with a descriptor submitted
@@ -1336,7 +1342,8 @@ module hce_top #(
       .NumEv        (NumEv),
       .PrefetchCodeW(PrefetchCodeW),
       .RdbufCodeW   (RdbufCodeW),
-      .WrbufCodeW   (WrbufCodeW)
+      .WrbufCodeW   (WrbufCodeW),
+      .LogMacro     (RasLogMacro)
   ) u_ras (
       .clk_i                 (aclk_i),
       .rst_ni                (a_rst_n),
