@@ -1,8 +1,12 @@
 """Clock generation for hce_top, the aclk cycle count that every timed check uses, and a cheap
 wait for a number of clock cycles.
 
-aclk runs at 500 MHz (2 ns) and eclk at 400 MHz (2.5 ns), the specification's clocks. The
-aclk cycle number is derived from simulation time, so no coroutine has to count edges.
+aclk runs at 500 MHz (2 ns) and eclk at 400 MHz (2.5 ns), the specification's clocks, except
+in the groups of GROUP_CLOCKS, which run other periods that the integration guide allows ("Clocks
+and resets": any ratio of the two frequencies, each clock at most at its rated one). The group is
+the cocotb module the simulation runs, so every module that imports the periods below sees the
+same clocks. The aclk cycle number is derived from simulation time, so no coroutine has to count
+edges.
 
 cocotb's ClockCycles wakes its coroutine at every edge it counts, which costs a Python call per
 cycle for every waiter (the cycle watchdog, idle time-outs, memory latencies). HceClockCycles
@@ -12,12 +16,20 @@ running one that start() set going, and checks at both edges that the clock kept
 and phase; on any other signal it counts edges as ClockCycles does.
 """
 
+import os
+
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-ACLK_PERIOD_PS = 2000
-ECLK_PERIOD_PS = 2500
+# Group module -> (aclk period, eclk period) in ps, for the groups that do not run the
+# specification's clocks. grp_key_slow_eclk: eclk 16 times slower than aclk (31.25 MHz), well
+# below the rate at which records that need no engine can be accepted (see tc_key_slow_eclk).
+GROUP_CLOCKS = {
+    "grp_key_slow_eclk": (2000, 32000),
+}
+GROUP = os.environ.get("COCOTB_TEST_MODULES", "").split(",")[0]
+ACLK_PERIOD_PS, ECLK_PERIOD_PS = GROUP_CLOCKS.get(GROUP, (2000, 2500))
 # Waits of this many edges or fewer count edges one by one (no saving from the timer).
 SHORT_WAIT_EDGES = 3
 

@@ -30,6 +30,7 @@ KNOWN_FAILURES = {
     # Context store and sessions
     ("ctx", "HceCtxPrefixTest", None, None): "seq-xmss-prectx",
     # Key store and CSR periphery
+    ("key_slow_eclk", "HceKeySlowEclkTest", None, None): "key-accept-loss",
     # RAS unit
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     # Engine and dispatcher

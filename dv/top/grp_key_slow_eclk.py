@@ -1,0 +1,8 @@
+"""cocotb module: the key store with eclk 16 times slower than aclk: records that need no engine
+accepted faster than eclk, MAC jobs on two key slots and zeroizations racing queued MAC jobs."""
+
+import pyuvm
+
+from tc_key_slow_eclk import HceKeySlowEclkTest
+
+pyuvm.test()(HceKeySlowEclkTest)
