@@ -10,21 +10,23 @@ are accepted in each eclk cycle; the key store still takes every accepted comple
 retire its users (key store microarchitecture, "Users"). The case reports the highest number of
 records written to the rings in a window of 16 eclk cycles.
 
-Each round loads slots A and B (alternately over the load port and the CSR path) with random
-keys, gives one or two queues (the flood queues) long runs of such records and the others runs
-mixed with OP_MAC jobs (HMAC-SHA-256, KMAC128, KMAC256; short messages), on slot A or B, and
-zeroizes the round's victim slot over the load port at the first AW of a MAC job's output on it
-after a random number of them: that job has passed its release point ("Zeroization") and must end
-ST_OK with its whole, correct MAC. More runs follow the zeroization's done report. Checks:
+Each round loads slots 0 and 1 (alternately over the load port and the CSR path) with random
+keys of 4 to 64 bytes, gives half the queues (one at Secure-boot: the flood queues) long runs of
+such records and the others runs mixed with OP_MAC jobs (HMAC-SHA-256, KMAC128, KMAC256; short
+messages) on slot 0 or 1, and zeroizes the round's victim slot over the load port at the AW of
+the output of its 1st to 4th MAC job (seeded): that job has passed its release point (key store
+microarchitecture, "Zeroization") and must end ST_OK with its whole, correct MAC. More runs, with
+a MAC job on the victim on every queue, follow the zeroization's done report. Checks:
 - every completion record against the queue model (the completion scoreboard), every ST_OK MAC
   against cryptography (HMAC, FIPS 198-1) or the openssl command line (KMAC, NIST SP 800-185
-  section 4), as well as the digest scoreboard's hashlib and pycryptodome;
+  section 4), as well as the digest scoreboard's (the standard library's hmac, pycryptodome);
 - a MAC job on the victim written before the done report ends ST_OK with its correct MAC or
   ST_KEY_ZEROIZED or ST_KEY_EMPTY with out_bytes 0 and nothing written into its output buffer;
   one that used the key (ST_OK or ST_KEY_ZEROIZED) has its record written before key_done_o
-  (zeroization waits for the slot's users to drain: requirements, key store);
-- a MAC job on the victim written after the done report ends ST_KEY_EMPTY and writes nothing
-  (programming guide, "Keys and MAC jobs"); the test fails unless there was one in each round;
+  (a zeroization waits for the slot's users to drain: key store microarchitecture,
+  "Operations", "Zeroization");
+- a MAC job on the victim written after the done report (one per queue and round) ends
+  ST_KEY_EMPTY and writes nothing (programming guide, "Keys and MAC jobs");
 - every zeroization and load gets its done report, KEY_SLOT_VALID follows them, and every
   descriptor gets its record (the cycle watchdog and the driver's idle limit: no hang).
 """
@@ -72,8 +74,9 @@ class HceKeySlowEclkTest(HceKeyTestBase):
     max_cycles = 500_000
     rounds = 3
     # Share of MAC jobs in the runs of the mixed queues: about 10 MAC jobs per core and round
-    # (each of a few thousand aclk cycles at this eclk).
-    mixed_mac = {"secure_boot": 0.35, "datacenter_rot": 0.25}
+    # (each of 1,500 to 6,000 aclk cycles at this eclk), so that the case ends within the
+    # simulation budget of its configuration with a margin.
+    mixed_mac = {"secure_boot": 0.35, "datacenter_rot": 0.15}
 
     # ---- descriptors ------------------------------------------------------------------------
     def no_engine_desc(self):
@@ -264,7 +267,7 @@ class HceKeySlowEclkTest(HceKeyTestBase):
             # ---- later users of the victim, behind more records that need no engine ----
             late = []
             for q in queues:
-                extra = self.run_list(rng.randint(20, 40), 0.2, slots)
+                extra = self.run_list(rng.randint(20, 40), 0.05, slots)
                 extra.insert(rng.randint(0, len(extra)), self.mac_job(victim))
                 late.append(q)
                 tasks.append(cocotb.start_soon(self.submitter(q, extra)))
@@ -300,7 +303,8 @@ class HceKeySlowEclkTest(HceKeyTestBase):
                               f"zeroized slot were not run")
         self.report(f"{name} ({cfg.name}): {counts['no_engine']} records that need no engine, "
                     f"{counts['mac_ok']} MAC jobs ST_OK ({counts['checked']} checked against "
-                    f"cryptography/openssl), {counts['raced']} raced, peak "
+                    f"cryptography/openssl), {counts['raced']} raced, {counts['late_users']} "
+                    f"after a zeroization's done report, peak "
                     f"{rate['peak']} records in {RATE_WINDOW_ECLK} eclk cycles; "
                     f"{env.cpl_sb.summary()}")
 
