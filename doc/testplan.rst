@@ -691,6 +691,64 @@ at Datacenter-RoT (seeds 1 to 3). ``key_retire_reuse`` fails at seeds 1 to 3
 (``key-retire-reuse``): in three rounds of four at each seed the done report came 5,400 to
 8,600 aclk cycles before B's record.
 
+Clock ratio and engine-domain reset during a spill
+--------------------------------------------------
+
+Written from the integration guide ("Clocks and resets": any ratio of the two clocks; either
+reset alone under traffic), the programming model ("Descriptor checks", "Keys and MAC jobs",
+"Reset of one domain alone", "Chain and tree jobs"), :doc:`keys` ("Users", "Zeroization"),
+:doc:`seq` ("Node stack") and :doc:`ras` ("Error word and record"), not from the RTL. Expected
+values come from the queue and sequencer models, hashlib, cryptography and the openssl command
+line.
+
+========================  ======================================================================
+Group: test               What it runs and checks
+========================  ======================================================================
+key_slow_eclk:            Both configurations, eclk 16 times slower than aclk (32,000 ps against
+tc_key_slow_eclk          2,000 ps, ``GROUP_CLOCKS`` in ``dv/top/hce_tb_clock.py``; every other
+                          group runs 2,000 and 2,500 ps), 0 to 4 cycles of memory latency, every
+                          queue with 64-entry rings. Three rounds: slots 0 and 1 loaded (port
+                          and CSR path in turn; KEY_SLOT_VALID 0b11), half the queues (one at
+                          Secure-boot) given 90 to 150 records that need no engine (OP_NOP and
+                          descriptors failing checks 3 to 8) with 3 % MAC jobs, the others 24
+                          to 40 with 35 % (15 % at Datacenter-RoT) HMAC-SHA-256, KMAC128 and
+                          KMAC256 jobs on slot 0 or 1; at the AW of the output of the 1st to
+                          4th MAC job on the round's slot, ZEROIZE of it over the port. That job
+                          must end ST_OK with its MAC; every job on the slot written before
+                          ``key_done_o`` ends ST_OK (its MAC right), ST_KEY_ZEROIZED or
+                          ST_KEY_EMPTY (out_bytes 0, its buffer untouched), and one that used
+                          the key has its record written before ``key_done_o``; MAC jobs on the
+                          slot written after it end ST_KEY_EMPTY and write nothing; every record
+                          against the queue model, every ST_OK MAC against cryptography (HMAC)
+                          or ``openssl mac`` (KMAC); every operation reported done; no hang. The
+                          peak of records written in 16 eclk cycles is printed
+tree_spill_ereset:        Both configurations. A SHAKE256 tree of 1,024 leaves of 64 bytes on
+tc_tree_spill_ereset\_    queue 0 (the model spills one node at pass 1,013 of 1,023 and refills
+write, _read              it at the next) and a hash job on every other queue, 0 to 20 cycles of
+                          memory latency, 5 % backpressure; erst_ni alone for 4 to 40 eclk
+                          cycles 0 to 32 aclk cycles (seeded) after the AW of the spill write
+                          (``_write``) or the AR of the refill read (``_read``). The tree ends
+                          ST_ABORTED, out_bytes 0, detail ERESET, RESET, job_valid, queue 0 and
+                          its core, its output untouched or zeros, no write into its spill
+                          area with its AW after its record; RAS_CAUSE.ERESET. Then on queue 0
+                          one spilling tree per core (so one on the interrupted tree's core), a
+                          small SHA-256 tree and hash jobs, a hash job on every other queue:
+                          records, roots and digests against the models and hashlib, spill
+                          writes and refill reads against the model's transfers, no write into
+                          a later job's buffers with its AW before its header reached an engine;
+                          no hang. Two rounds a case at Secure-boot, one at Datacenter-RoT
+========================  ======================================================================
+
+Status: on this design ``key_slow_eclk`` fails at both configurations, seeds 1 to 3
+(``key-accept-loss``, README's known issues): ``hce_keys_chk`` ``a_ret_own_record`` stops it in
+its first round, 2,765 to 6,685 aclk cycles in. Its case was also run at the default clocks (not
+part of the suite): it passed at both configurations, seeds 1 to 3. ``tree_spill_ereset`` fails
+in 10 of its 12 runs (``tree-spill-ereset``): ``hce_seq_stack_chk`` ``a_spill_done_inflight`` or
+``a_rf_dat_requested`` stops it, or at Secure-boot the next job on the core gets no record; the
+write case at Datacenter-RoT seed 3 and the read case at Datacenter-RoT seed 1 (both with the
+reset 20 cycles after the transfer) pass. A reset in the middle of the same tree with no spill
+in flight (not part of the suite) passed every check of the group at both configurations, seed 1.
+
 Memory model of the top-level tests
 -----------------------------------
 

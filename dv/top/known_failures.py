@@ -25,6 +25,16 @@ SB = "secure_boot"
 KNOWN_FAILURES = {
     # Chain and tree sequencer
     ("tree_spill", "HceTreeSpillTest", None, None): "tree-spill",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", SB, 1): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", SB, 2): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", SB, 3): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", DC, 1): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", DC, 2): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", SB, 1): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", SB, 2): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", SB, 3): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", DC, 2): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", DC, 3): "tree-spill-ereset",
     ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
     ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
     # Context store and sessions
@@ -40,7 +50,6 @@ KNOWN_FAILURES = {
 # Tagged known-issues lines that describe no failing test case (a limit without a test, a
 # feature or figure that no case checks): tag -> why no case names it.
 NOT_TEST_FAILURES = {
-    "tree-spill-ereset": "no case resets the engine domain alone while a tree job spills",
     "netlist-x-start": "the synthesized netlist's behaviour from the all-X start in Icarus, found "
                        "with make netlist-sim (not a pytest case), whose job test starts from "
                        "random flop values instead",

@@ -154,6 +154,7 @@ GROUPS = [
     ("key_ident_reuse", BOTH),
     ("key_mac_b2b", BOTH),
     ("key_slow_eclk", BOTH),
+    ("tree_spill_ereset", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
@@ -192,6 +193,17 @@ SIM_CYCLES_GROUP = {
     # about 300,000, and a fifth more.
     "tree_abort": {DC: 360_000},
     "seq_abort": {DC: 440_000},
+    # grp_key_slow_eclk runs eclk 16 times slower than aclk (hce_tb_clock.GROUP_CLOCKS), so its
+    # MAC jobs take 16 times as many aclk cycles: at the default clocks its case needs 16,048 to
+    # 17,645 aclk cycles at Datacenter-RoT (seeds 1 to 3) and 12,523 to 14,105 at Secure-boot,
+    # and 154,582 at Secure-boot at its own clocks (seed 1, larger runs of MAC jobs, the keys
+    # checker's stops ignored), about ten times as many. The slow eclk makes a cycle cheap: 2,809
+    # to 3,046 aclk cycles per CPU second at Datacenter-RoT, 8,213 to 9,361 at Secure-boot.
+    "key_slow_eclk": {DC: 400_000},
+    # HceTreeSpillEreset*Test: each round runs a SHAKE256 tree of 1,023 nodes to its spill (about
+    # 50,000 aclk cycles) and, after the reset, one such tree per core (about 57,000 at
+    # Datacenter-RoT); one round per case at Datacenter-RoT: about 215,000, and a fifth more.
+    "tree_spill_ereset": {DC: 260_000},
 }
 
 SUITE = os.environ.get("HCE_SUITE", "test").strip() or "test"

@@ -274,6 +274,12 @@ Chain and tree sequencer (doc/seq.rst):
 - `tree-spill-ereset`: A reset of the engine domain alone while a tree job spills or refills is
   not handled by the spill paths (`hce_disp_spill`): a spill word, spill response or refill word
   in a crossing at that moment can reach the next tree job or hold the core's write source.
+  `grp_tree_spill_ereset` (erst_ni low 0 to 32 aclk cycles after the spill write's AW or the
+  refill read's AR of a 1,024-leaf SHAKE256 tree) fails in 10 of its 12 runs (both
+  configurations, seeds 1 to 3): `hce_seq_stack_chk` stops it on `a_spill_done_inflight` (a spill
+  done with no spill write in flight) or `a_rf_dat_requested` (a refill word with no refill
+  requested), or, at Secure-boot 1 or 3 cycles after the spill's AW, the next job on the core
+  never gets its record; the two runs that pass reset 20 cycles after the transfer.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end `ST_BAD_OPCODE`
   (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
 - `HceSeqAbortTest` (`grp_seq_abort`) needs 219,988 to 365,665 aclk cycles at Datacenter-RoT (seeds
