@@ -44,8 +44,10 @@ CLS_RESET = 7
 DELAYS = (0, 1, 2, 3, 5, 8, 12, 20, 32)
 # aclk cycles a wait for records may go without one: a tree of 1,023 SHAKE256 nodes, each one
 # permutation (about 28 eclk cycles, the specification's SHAKE256 block figure) and its pass,
-# at most about 40 eclk cycles a node: 40,920 eclk or 51,150 aclk cycles; a fifth more.
-TREE_IDLE = 62_000
+# at most about 40 eclk cycles a node: 40,920 eclk or 51,150 aclk cycles (about 50,000
+# measured), and after the reset one such tree on every core at once with the jobs behind them
+# waiting (about 55,000 measured at Datacenter-RoT): twice the first figure.
+TREE_IDLE = 100_000
 
 
 class HceTreeSpillEresetBase(HceSeqTestBase):
