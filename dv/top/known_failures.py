@@ -25,11 +25,22 @@ SB = "secure_boot"
 KNOWN_FAILURES = {
     # Chain and tree sequencer
     ("tree_spill", "HceTreeSpillTest", None, None): "tree-spill",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", SB, 1): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", SB, 2): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", SB, 3): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", DC, 1): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", DC, 2): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", SB, 1): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", SB, 2): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", SB, 3): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", DC, 2): "tree-spill-ereset",
+    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", DC, 3): "tree-spill-ereset",
     ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
     ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
     # Context store and sessions
     ("ctx", "HceCtxPrefixTest", None, None): "seq-xmss-prectx",
     # Key store and CSR periphery
+    ("key_slow_eclk", "HceKeySlowEclkTest", None, None): "key-accept-loss",
     # RAS unit
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     # Engine and dispatcher
@@ -39,7 +50,6 @@ KNOWN_FAILURES = {
 # Tagged known-issues lines that describe no failing test case (a limit without a test, a
 # feature or figure that no case checks): tag -> why no case names it.
 NOT_TEST_FAILURES = {
-    "tree-spill-ereset": "no case resets the engine domain alone while a tree job spills",
     "netlist-x-start": "the synthesized netlist's behaviour from the all-X start in Icarus, found "
                        "with make netlist-sim (not a pytest case), whose job test starts from "
                        "random flop values instead",

@@ -274,6 +274,12 @@ Chain and tree sequencer (doc/seq.rst):
 - `tree-spill-ereset`: A reset of the engine domain alone while a tree job spills or refills is
   not handled by the spill paths (`hce_disp_spill`): a spill word, spill response or refill word
   in a crossing at that moment can reach the next tree job or hold the core's write source.
+  `grp_tree_spill_ereset` (erst_ni low 0 to 32 aclk cycles after the spill write's AW or the
+  refill read's AR of a 1,024-leaf SHAKE256 tree) fails in 10 of its 12 runs (both
+  configurations, seeds 1 to 3): `hce_seq_stack_chk` stops it on `a_spill_done_inflight` (a spill
+  done with no spill write in flight) or `a_rf_dat_requested` (a refill word with no refill
+  requested), or, at Secure-boot 1 or 3 cycles after the spill's AW, the next job on the core
+  never gets its record; the two runs that pass reset 20 cycles after the transfer.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end `ST_BAD_OPCODE`
   (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
 - `HceSeqAbortTest` (`grp_seq_abort`) needs 219,988 to 365,665 aclk cycles at Datacenter-RoT (seeds
@@ -329,14 +335,13 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   user register per engine), so its key fetch and first block do not overlap the previous job's
   outer pass and output: `top_mac_b2b_cycles` (16 HMAC-SHA-256 jobs of 64 bytes, one queue) is
   7,210 aclk cycles at Secure-boot, 450.6 a job against about 406 of core time (doc/keys.rst).
-- The key store's crossing of accepted completions (8 entries, read every eclk cycle) has no
-  backpressure: an acceptance that found it full would be lost and the retiring registers would take
-  their record numbers from the wrong records; no checker property covers it (one that also told
-  apart the drops of the FIFO's clear after an engine-domain reset was not finished). Records that
-  need no engine (OP_NOP, a failed descriptor) can be accepted at up to one every two aclk cycles
-  whatever eclk is, and the integration guide allows any clock ratio, so with eclk well below half
-  of aclk a run of such records could fill it (found by reading; not seen, no test runs that clock
-  ratio).
+- `key-accept-loss`: The key store's crossing of accepted completions (8 entries, read every eclk
+  cycle) has no backpressure: records that need no engine (OP_NOP, a failed descriptor) are
+  accepted at the pace of the descriptor reads whatever eclk is, an acceptance that finds the
+  crossing full is lost, and the retiring registers take their record numbers from the wrong
+  records. `HceKeySlowEclkTest` (`grp_key_slow_eclk`, eclk 16 times slower than aclk, which the
+  integration guide allows) stops in its first round on `hce_keys_chk a_ret_own_record` ("retiring
+  register freed by a record other than its job's") at both configurations, seeds 1 to 3.
 - The word crossing cell (hce_cdc_hold) has no bench of its own: it runs with its checker in the
   top-level groups at the testbench's two clocks only. In the RAS crossings a disarm followed by a
   new ARM within one round trip arrives in eclk as the new command alone, which could fire
