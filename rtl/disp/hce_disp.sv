@@ -1,31 +1,35 @@
 // Dispatcher: assigns checked jobs to core lanes, pairs dual-lane jobs and collects their
 // completions (aclk).
 //
-// Function: takes jobs from the queue manager in order, checks their descriptors (hce_desc_check,
-// ahead of the input register) into a window of checked jobs (hce_disp_win), which picks the next
-// issue: a failed or empty job completes at once; a whole-core job goes to a core with room; two
-// eligible SHA-224/256 hash jobs go as a pair into one core's lanes; a lone eligible job waits a
-// bounded time for a partner. The issue stage sends the engine header(s) to the core's bridge, the
-// read commands of each job's N/S strings and message to the read DMA client of its lane, and the
-// job records to the core's retire path (hce_disp_retire). Completions of all cores and of the
-// direct path are arbitrated round-robin to the queue manager. CTRL.ABORT aborts every lane; a
-// queue disable goes, as a queue abort, to the cores that hold a job of it.
-// Latency: job in to engine header and read command out 2 cycles on a free core (check and
-// input register, then window pick and issue register); completion request to cpl_valid_o
-// 0 cycles: cpl_ready_i must come from a register (the queue manager's completion input slice).
-// Handshakes: valid/ready on every port; abort_i, queue_disable_i and eng_abort_o are pulses.
+// Function: takes jobs from the queue manager in order (with InStages = 1 through an input stage,
+// hce_reg_slice), checks their descriptors (hce_desc_check, ahead of the input register) into a
+// window of checked jobs (hce_disp_win), which picks the next issue: a failed or empty job
+// completes at once; a whole-core job goes to a core with room; two eligible SHA-224/256 hash
+// jobs go as a pair into one core's lanes; a lone eligible job waits a bounded time for a
+// partner. The issue stage sends the engine header(s) to the core's bridge, the read commands of
+// each job's N/S strings and message to the read DMA client of its lane, and the job records to
+// the core's retire path (hce_disp_retire). Completions of all cores and of the direct path are
+// arbitrated round-robin to the queue manager. CTRL.ABORT aborts every lane; a queue disable
+// goes, as a queue abort, to the cores that hold a job of it.
+// Latency: job in to engine header and read command out 2 + InStages cycles on a free core
+// (input stage; check and input register; window pick and issue register); completion request
+// to cpl_valid_o 0 cycles: cpl_ready_i must come from a register (the queue manager's
+// completion input slice).
+// Handshakes: valid/ready on every port (job_ready_o from a flop); abort_i, queue_disable_i and
+// eng_abort_o are pulses.
 
 `default_nettype none
 
 module hce_disp #(
-    parameter int unsigned NumCores            = 4,    // engines, 1..4
-    parameter int unsigned NumQueues           = 8,    // queues, 1..8 (park registers)
-    parameter int unsigned NumKeys             = 16,   // key slots, for the descriptor check
-    parameter int unsigned NumCtx              = 64,   // context slots, for the checks M1 and S4
-    parameter int unsigned MaxJobs             = 2,    // jobs in flight per core lane
-    parameter int unsigned PairWaitCycles      = 64,   // PAIR_WAIT_CYCLES (doc/disp.rst)
+    parameter int unsigned NumCores = 4,  // engines, 1..4
+    parameter int unsigned NumQueues = 8,  // queues, 1..8 (park registers)
+    parameter int unsigned NumKeys = 16,  // key slots, for the descriptor check
+    parameter int unsigned NumCtx = 64,  // context slots, for the checks M1 and S4
+    parameter int unsigned MaxJobs = 2,  // jobs in flight per core lane
+    parameter int unsigned PairWaitCycles = 64,  // PAIR_WAIT_CYCLES (doc/disp.rst)
     parameter int unsigned PairWaitFetchCycles = 320,  // PAIR_WAIT_FETCH_CYCLES
-    parameter bit          LaneJobs            = 1'b0  // the engine runs a lone paired header
+    parameter bit LaneJobs = 1'b0,  // the engine runs a lone paired header
+    parameter int unsigned InStages = 0  // register stages ahead of the check, 0 or 1
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // aclk reset, active low
@@ -116,6 +120,9 @@ module hce_disp #(
   if (MaxJobs < 1 || MaxJobs > 4) begin : gen_jobs_check
     $error("hce_disp: MaxJobs must be 1 to 4, got %0d", MaxJobs);
   end
+  if (InStages > 1) begin : gen_in_stages_check
+    $error("hce_disp: InStages must be 0 or 1, got %0d", InStages);
+  end
 
   // Completion request of one source.
   typedef struct packed {
@@ -128,11 +135,49 @@ module hce_disp #(
   } cpl_req_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Check: the descriptor check and class of the offered job, ahead of the input register, so
-  // that the window's pick reads only registered check results. The queue manager's job port
-  // is its FIFO output or, with the FIFO empty, its prefetch buffer's read registers through
-  // the FIFO's bypass multiplexer; the check follows in the same cycle. The descriptor comes
-  // as read also with an error status, which selects the record's fields last (entry_build).
+  // Input stage (InStages = 1): the job as offered, registered in a register slice, so that the
+  // check starts from flops. The queue manager's job port is its FIFO output or, with the FIFO
+  // empty, its prefetch buffer's read registers through the FIFO's bypass multiplexer; that
+  // path then ends at the stage, and the check has a cycle of its own into the input register.
+  // The slice takes a job in every cycle in which it holds fewer than two (job_ready_o from a
+  // flop), so the stage adds one cycle of latency and no bubble. A job in the stage has been
+  // handed on by the queue manager and counts as behind the window's jobs (more_i) and in
+  // idle_o; for every other rule it is a job not yet in the window, as one in the input
+  // register is. With InStages = 0 the check runs on the job port, in the queue manager's
+  // offer cycle.
+  // ---------------------------------------------------------------------------------------------
+  logic stg_valid;  // the job the check reads is there
+  logic stg_ready;  // the input register takes it
+  job_t stg_job;
+  logic stg_held;  // the input stage holds a job (InStages = 1 only)
+
+  if (InStages == 1) begin : gen_in_stage
+    hce_reg_slice #(
+        .Width($bits(job_t))
+    ) u_stage_slice (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (job_valid_i),
+        .in_ready_o (job_ready_o),
+        .in_data_i  (job_i),
+        .out_valid_o(stg_valid),
+        .out_ready_i(stg_ready),
+        .out_data_o (stg_job)
+    );
+
+    assign stg_held = stg_valid;
+  end else begin : gen_no_in_stage
+    assign stg_valid   = job_valid_i;
+    assign job_ready_o = stg_ready;
+    assign stg_job     = job_i;
+    assign stg_held    = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Check: the descriptor check and class of the job the input stage holds (InStages = 1) or the
+  // queue manager offers (InStages = 0), ahead of the input register, so that the window's pick
+  // reads only registered check results. The descriptor comes as read also with an error
+  // status, which selects the record's fields last (entry_build).
   // ---------------------------------------------------------------------------------------------
   status_e                chk_status;
   logic                   chk_needs_core;
@@ -148,15 +193,15 @@ module hce_disp #(
       .NumKeys(NumKeys),
       .NumCtx (NumCtx)
   ) u_check (
-      .job_i       (job_i),
+      .job_i       (stg_job),
       .status_o    (chk_status),
       .needs_core_o(chk_needs_core),
       .out_len_o   (chk_out_len),
       .cust_len_o  (chk_cust_len)
   );
 
-  assign job_cust = desc_cust_t'(job_i.desc.spec);
-  assign job_mode = mode_e'(job_i.desc.mode);
+  assign job_cust = desc_cust_t'(stg_job.desc.spec);
+  assign job_mode = mode_e'(stg_job.desc.mode);
 
   // Chain and tree jobs: their own check, and the template read in place of N and S.
   logic                job_seq;
@@ -166,19 +211,19 @@ module hce_disp #(
   logic    [LEN_W-1:0] seq_out_len;
   logic                seq_spill;
 
-  assign job_seq = (opcode_e'(job_i.desc.opcode) == OP_CHAIN) ||
-                   (opcode_e'(job_i.desc.opcode) == OP_TREE);
+  assign job_seq = (opcode_e'(stg_job.desc.opcode) == OP_CHAIN) ||
+                   (opcode_e'(stg_job.desc.opcode) == OP_TREE);
 
   /* verilator lint_off UNUSEDSIGNAL */  // its ctl.xmss bit alone is read here
   desc_chain_t seq_view;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign seq_view = desc_chain_t'(job_i.desc.spec);
+  assign seq_view = desc_chain_t'(stg_job.desc.spec);
 
   hce_disp_seq_check #(
       .NumCtx(NumCtx)
   ) u_seq_check (
-      .job_i        (job_i),
+      .job_i        (stg_job),
       .status_o     (seq_status),
       .ok_o         (seq_ok),
       .tmpl_rd_len_o(seq_tmpl_len),
@@ -188,24 +233,24 @@ module hce_disp #(
 
   always_comb begin : entry_build
     job_ent = '0;
-    job_ent.id = job_i.id;
+    job_ent.id = stg_job.id;
     job_ent.status = chk_status;
     job_ent.core_job = chk_needs_core;
-    job_ent.pairable  = chk_needs_core && (opcode_e'(job_i.desc.opcode) == OP_HASH) &&
-                        mode_is_sha256_family(job_mode) && !job_i.desc.flags[FLAG_NO_PAIR];
-    job_ent.part = chk_needs_core && opcode_is_part(opcode_e'(job_i.desc.opcode));
-    job_ent.fence = job_i.desc.flags[FLAG_FENCE];
-    job_ent.keep_ctx = job_i.desc.flags[FLAG_KEEP_CTX];
-    job_ent.hmac = job_i.desc.flags[FLAG_HMAC] && (opcode_e'(job_i.desc.opcode) == OP_INIT);
-    job_ent.opcode = job_i.desc.opcode;
-    job_ent.mode = job_i.desc.mode;
-    job_ent.key_slot = job_i.desc.key_slot[KEY_SLOT_W-1:0];
-    job_ent.ctx_slot = job_i.desc.ctx_slot[CTX_W-1:0];
-    job_ent.src_addr = job_i.desc.src_addr;
-    job_ent.src_len = job_i.desc.src_len;
-    job_ent.dst_addr = job_i.desc.dst_addr;
+    job_ent.pairable  = chk_needs_core && (opcode_e'(stg_job.desc.opcode) == OP_HASH) &&
+                        mode_is_sha256_family(job_mode) && !stg_job.desc.flags[FLAG_NO_PAIR];
+    job_ent.part = chk_needs_core && opcode_is_part(opcode_e'(stg_job.desc.opcode));
+    job_ent.fence = stg_job.desc.flags[FLAG_FENCE];
+    job_ent.keep_ctx = stg_job.desc.flags[FLAG_KEEP_CTX];
+    job_ent.hmac = stg_job.desc.flags[FLAG_HMAC] && (opcode_e'(stg_job.desc.opcode) == OP_INIT);
+    job_ent.opcode = stg_job.desc.opcode;
+    job_ent.mode = stg_job.desc.mode;
+    job_ent.key_slot = stg_job.desc.key_slot[KEY_SLOT_W-1:0];
+    job_ent.ctx_slot = stg_job.desc.ctx_slot[CTX_W-1:0];
+    job_ent.src_addr = stg_job.desc.src_addr;
+    job_ent.src_len = stg_job.desc.src_len;
+    job_ent.dst_addr = stg_job.desc.dst_addr;
     job_ent.out_len = chk_out_len;
-    job_ent.tag = job_i.desc.tag;
+    job_ent.tag = stg_job.desc.tag;
     job_ent.cust_addr = job_cust.cust_addr;
     job_ent.cust_len = chk_cust_len;
     job_ent.cust_rd = mode_has_cust(job_mode) && ((job_cust.n_len != '0) || (job_cust.s_len != '0));
@@ -220,42 +265,44 @@ module hce_disp #(
       job_ent.out_len  = seq_out_len;
       job_ent.cust_len = seq_tmpl_len;
       job_ent.cust_rd  = seq_tmpl_len != '0;
-      job_ent.view     = job_i.desc.spec;
+      job_ent.view     = stg_job.desc.spec;
       job_ent.spill    = seq_spill && seq_ok;
     end
     // A SHA-256 plain-form chain job pairs with another one in one core's two lanes; a tree
     // job of that form runs in both lanes of its core (a whole-core job).
     if (job_seq && seq_ok && (job_mode == MODE_SHA256) && !seq_view.ctl.xmss &&
-        !job_i.desc.flags[FLAG_NO_PAIR]) begin
+        !stg_job.desc.flags[FLAG_NO_PAIR]) begin
       job_ent.seq_pair = 1'b1;
-      job_ent.pairable = opcode_e'(job_i.desc.opcode) == OP_CHAIN;
+      job_ent.pairable = opcode_e'(stg_job.desc.opcode) == OP_CHAIN;
     end
     // A job that arrives with an error status (a descriptor read or prefetch buffer error)
     // keeps only its identity and status: its descriptor is not usable, and its record has tag
     // and opcode 0. The status selects this last, so the check above runs on the descriptor
     // as read, in parallel with the queue manager's error flags.
-    if (job_i.status != ST_OK) begin
+    if (stg_job.status != ST_OK) begin
       job_ent        = '0;
-      job_ent.id     = job_i.id;
-      job_ent.status = job_i.status;
+      job_ent.id     = stg_job.id;
+      job_ent.status = stg_job.status;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Input register: the checked job record. Cuts the path from the queue manager's prefetch
-  // buffer read, SECDED decode and the check to the window's pick.
+  // Input register: the checked job record. Cuts the path from the check to the window's pick.
   // ---------------------------------------------------------------------------------------------
   logic      in_valid;
   logic      in_ready;
   disp_job_t in_ent;
+  logic      in_busy;  // a job in the input stage or the input register
+
+  assign in_busy = stg_held || in_valid;
 
   hce_reg_slice #(
       .Width($bits(disp_job_t))
   ) u_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (job_valid_i),
-      .in_ready_o (job_ready_o),
+      .in_valid_i (stg_valid),
+      .in_ready_o (stg_ready),
       .in_data_i  (job_ent),
       .out_valid_o(in_valid),
       .out_ready_i(in_ready),
@@ -298,7 +345,7 @@ module hce_disp #(
       .in_valid_i    (in_valid),
       .in_ready_o    (in_ready),
       .in_job_i      (in_ent),
-      .more_i        (job_valid_i || ring_more_i),
+      .more_i        (stg_held || job_valid_i || ring_more_i),
       .iss_valid_o   (iss_valid),
       .iss_done_i    (iss_done),
       .iss_kind_o    (iss_kind),
@@ -659,7 +706,7 @@ module hce_disp #(
   assign cpl_opcode_o    = cpl_out.opcode;
   assign cpl_detail_o    = cpl_out.detail;
 
-  assign idle_o          = !in_valid && win_idle && (core_busy == '0) && (src_cpl_valid == '0);
+  assign idle_o          = !in_busy && win_idle && (core_busy == '0) && (src_cpl_valid == '0);
 
   // ERESET events: a job that the bridge took as lost to a reset of the engine domain alone
   // has its error word in the detail (ras_status_word); its completion, one per cycle at most,

@@ -123,6 +123,11 @@ module hce_top #(
   // lane's job (LaneJobs): the core takes each lane's block words apart (a word ready per lane),
   // and the dispatcher offers one dual-lane job into one free lane.
   localparam bit EngLaneJobs = 1'b1;
+  // Register stages on the dispatcher's job port ahead of its descriptor check (dispatcher
+  // microarchitecture, "Dispatcher pipeline"): one at Datacenter-RoT, where the queue manager's
+  // job FIFO read and the check do not fit one aclk cycle in the whole-block netlist; none at
+  // Secure-boot, where they fit and the stage's flops would only add area.
+  localparam int unsigned DispInStages = (Config == CONFIG_DATACENTER_ROT) ? 1 : 0;
   // Bridge FIFO depths: 2 x CoreMaxJobs headers, and the crossing round trip at one engine
   // beat per eclk cycle for data and returns (doc/disp.rst, "Engine bridge").
   localparam int unsigned BridgeJobDepth = 4;  // job headers per header crossing FIFO
@@ -752,7 +757,8 @@ module hce_top #(
       .MaxJobs            (CoreMaxJobs),
       .PairWaitCycles     (PairWaitCycles),
       .PairWaitFetchCycles(PairWaitFetchCycles),
-      .LaneJobs           (EngLaneJobs)
+      .LaneJobs           (EngLaneJobs),
+      .InStages           (DispInStages)
   ) u_disp (
       .clk_i             (aclk_i),
       .rst_ni            (a_rst_n),

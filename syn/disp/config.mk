@@ -5,7 +5,7 @@ HCE_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 HCE_CONFIG ?= datacenter_rot
 
 ifeq ($(HCE_CONFIG),datacenter_rot)
-HCE_DISP_PARAMS := NumCores 4 NumQueues 8 NumKeys 16 NumCtx 64
+HCE_DISP_PARAMS := NumCores 4 NumQueues 8 NumKeys 16 NumCtx 64 InStages 1
 else ifeq ($(HCE_CONFIG),secure_boot)
 HCE_DISP_PARAMS := NumCores 1 NumQueues 2 NumKeys 2 NumCtx 4
 else
