@@ -3,8 +3,9 @@
 // every engine bridge and hce_disp_spill_chk to every core's spill and refill paths.
 //
 // Function: attaches the write-port byte count and completion checks to each hce_disp_retire
-// instance, the engine header, lane, read command and exactly-once checks to hce_disp, and the
-// handshake, lane and abort checks to each hce_eng_bridge. Latency and handshakes: none.
+// instance, the engine header, lane, read command, exactly-once and input stage checks to
+// hce_disp, and the handshake, lane and abort checks to each hce_eng_bridge. Latency and
+// handshakes: none.
 
 bind hce_disp_spill hce_disp_spill_chk #(
     .DataWidth(DataWidth)
@@ -44,13 +45,17 @@ bind hce_disp_retire hce_disp_retire_chk u_hce_disp_retire_chk (
 bind hce_disp hce_disp_chk #(
     .NumCores(NumCores),
     .MaxJobs (MaxJobs),
-    .LaneJobs(LaneJobs)
+    .LaneJobs(LaneJobs),
+    .InStages(InStages)
 ) u_hce_disp_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .job_valid_i    (job_valid_i),
     .job_ready_i    (job_ready_o),
     .job_i          (job_i),
+    .stg_valid_i    (stg_valid),
+    .stg_ready_i    (stg_ready),
+    .stg_job_i      (stg_job),
     .eng_job_valid_i(eng_job_valid_o),
     .eng_job_ready_i(eng_job_ready_i),
     .eng_job_i      (eng_job_o),

@@ -8,7 +8,9 @@
 // jobs between header and status, every status and output beat for a lane that holds a job,
 // and every status carrying the identity of its lane's oldest job (so a lane's result never
 // mixes with its former partner's); every job taken from the queue manager completes exactly
-// once.
+// once; with InStages = 1, the input stage passes every job taken to the input register once,
+// in order and unchanged, holds at most two, shows valid exactly while it holds one, and takes
+// a job whenever it holds fewer than two (full throughput).
 // Covers: a pair issued, a lone job sent after its wait, a lane ended in error while its
 // partner runs, a lane reused beside a running job, a queue abort of a core running two
 // lanes. CTRL.ABORT ends both lanes of a core, never one. Written from the
@@ -20,7 +22,8 @@
 module hce_disp_chk #(
     parameter int unsigned NumCores = 4,
     parameter int unsigned MaxJobs  = 2,
-    parameter bit          LaneJobs = 1'b0
+    parameter bit          LaneJobs = 1'b0,
+    parameter int unsigned InStages = 0      // register stages ahead of the check, 0 or 1
 ) (
     input wire logic clk_i,  // aclk
     input wire logic rst_ni,  // reset, active low
@@ -28,6 +31,11 @@ module hce_disp_chk #(
     input wire logic job_valid_i,
     input wire logic job_ready_i,
     input wire hce_pkg::job_t job_i,
+    // Jobs from the input stage to the check and the input register (the job port itself
+    // with InStages = 0)
+    input wire logic stg_valid_i,
+    input wire logic stg_ready_i,
+    input wire hce_pkg::job_t stg_job_i,
     // Engine headers
     input wire logic [NumCores-1:0] eng_job_valid_i,
     input wire logic [NumCores-1:0] eng_job_ready_i,
@@ -315,6 +323,82 @@ module hce_disp_chk #(
         cpl_id_i.queue,
         cpl_id_i.sq_index
     );
+
+  // ---------------------------------------------------------------------------------------------
+  // Input stage: a model of the slice's two entries (output and skid register), filled from
+  // the job port and emptied at the input register. A job lost, duplicated, reordered or
+  // changed in the stage fails a_stage_order or a_stage_valid at the latest when the next
+  // job leaves it.
+  // ---------------------------------------------------------------------------------------------
+  if (InStages == 1) begin : gen_stage_chk
+    localparam int unsigned StageDepth = 2;
+
+    job_t [StageDepth-1:0] stg_mdl_q;  // jobs in the stage, oldest first
+    logic [           1:0] stg_cnt_q;  // how many
+    logic                  stg_out_fire;
+    logic [           1:0] stg_wr_idx;  // model entry of a job taken now
+
+    assign stg_out_fire = stg_valid_i && stg_ready_i;
+    assign stg_wr_idx   = stg_cnt_q - 2'(stg_out_fire);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stg_cnt_q <= '0;
+      end else begin
+        stg_cnt_q <= stg_cnt_q + 2'(in_fire) - 2'(stg_out_fire);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (stg_out_fire) begin
+        stg_mdl_q[0] <= stg_mdl_q[1];
+      end
+      if (in_fire && (stg_wr_idx < 2'(StageDepth))) begin
+        stg_mdl_q[stg_wr_idx[0]] <= job_i;
+      end
+    end
+
+    hce_hs_chk #(
+        .Width($bits(job_t))
+    ) u_stage_hs_chk (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(stg_valid_i),
+        .ready_i(stg_ready_i),
+        .data_i (stg_job_i)
+    );
+
+    a_stage_valid :
+    assert property (@(posedge clk_i) disable iff (chk_off) stg_valid_i == (stg_cnt_q != '0))
+    else
+      $error("input stage valid %0b with %0d jobs taken and not passed on", stg_valid_i, stg_cnt_q);
+
+    a_stage_room :
+    assert property (@(posedge clk_i) disable iff (chk_off) in_fire |-> stg_cnt_q < 2'(StageDepth))
+    else $error("job %0d/%0d taken into a full input stage", job_i.id.queue, job_i.id.sq_index);
+
+    a_stage_rate :
+    assert property (@(posedge clk_i) disable iff (chk_off)
+        stg_cnt_q < 2'(StageDepth) |-> job_ready_i)
+    else $error("input stage with room for a job does not take one");
+
+    a_stage_order :
+    assert property (@(posedge clk_i) disable iff (chk_off)
+        stg_out_fire |-> stg_job_i == stg_mdl_q[0])
+    else
+      $error(
+          "input stage passed job %0d/%0d, expected %0d/%0d (or its fields changed)",
+          stg_job_i.id.queue,
+          stg_job_i.id.sq_index,
+          stg_mdl_q[0].id.queue,
+          stg_mdl_q[0].id.sq_index
+      );
+  end else begin : gen_no_stage_chk
+    // The stage's side is the job port itself.
+    logic unused_stage;
+
+    assign unused_stage = ^{stg_valid_i, stg_ready_i, stg_job_i};
+  end
 
   // Fields not checked here.
   logic unused_fields;
