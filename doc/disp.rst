@@ -1,9 +1,9 @@
 Dispatcher and engine bridge microarchitecture
 ==============================================
 
-Files: ``rtl/disp/hce_disp.sv`` (dispatcher: input register, check, issue stage, lane aborts,
-completion arbitration), ``hce_disp_win.sv`` (job window, pairing, core and lane choice),
-``hce_disp_pkg.sv`` (the checked job record and the issue kinds), ``hce_desc_check.sv``
+Files: ``rtl/disp/hce_disp.sv`` (dispatcher: input stage, check, input register, issue stage,
+lane aborts, completion arbitration), ``hce_disp_win.sv`` (job window, pairing, core and lane
+choice), ``hce_disp_pkg.sv`` (the checked job record and the issue kinds), ``hce_desc_check.sv``
 (descriptor checks), ``hce_disp_retire.sv`` (per-core retire path), ``hce_eng_bridge.sv``
 (per-core clock-domain crossing), ``hce_beat_dsize.sv`` (bus-to-engine downsizer) and
 ``hce_disp_spill.sv`` (per-core node stack spill and refill crossings and refill reads,
@@ -30,6 +30,9 @@ Parameter                Value    Meaning
 ``LaneJobs``             1        1 when the engine runs a lone paired header in one lane while the
                                   other lane runs or idles (see "Unpairing"); ``hce_top`` sets 1
                                   in both configurations, the module's default is 0
+``InStages``             1 / 0    register stages on the job port ahead of the check (the input
+                                  stage, "Dispatcher pipeline"), 0 or 1; ``hce_top`` sets 1 at
+                                  Datacenter-RoT and 0 at Secure-boot, the module's default is 0
 window depth             4        checked jobs held for pairing, fences and busy cores
 =======================  =======  ==================================================================
 
@@ -39,11 +42,16 @@ Dispatcher pipeline
 ===========  ==================================================================================
 Stage        Work
 ===========  ==================================================================================
-check,       ``hce_desc_check`` and ``hce_disp_seq_check`` (combinational) on the queue
-input        manager's job port, ahead of the input register, and the job's class: direct (a
-             failed check, a descriptor error, ``OP_NOP``), eligible for pairing (``OP_HASH``,
-             SHA-224 or SHA-256, ``FLAG_NO_PAIR`` clear, checks passed; or ``OP_CHAIN``,
-             SHA-256 plain form, ``FLAG_NO_PAIR`` clear, checks passed, which pairs only with
+input stage  With ``InStages`` = 1 (Datacenter-RoT): the job as the queue manager offers it
+             (``job_t``) lands in a register slice (``hce_reg_slice``, two entries, valid and
+             ready from flops), one job per cycle with no bubble, and the check reads it there.
+             With ``InStages`` = 0 (Secure-boot) there is no stage and the check reads the job
+             port.
+check,       ``hce_desc_check`` and ``hce_disp_seq_check`` (combinational) on the input
+input        stage's job (or the job port), ahead of the input register, and the job's class:
+             direct (a failed check, a descriptor error, ``OP_NOP``), eligible for pairing
+             (``OP_HASH``, SHA-224 or SHA-256, ``FLAG_NO_PAIR`` clear, checks passed; or
+             ``OP_CHAIN``, SHA-256 plain form, ``FLAG_NO_PAIR`` clear, checks passed, which pairs only with
              another such chain job and never goes as a lone lane job), a part of a
              multi-part session, or another core job; ``FLAG_FENCE``. A SHA-256 plain-form
              ``OP_TREE`` job without ``FLAG_NO_PAIR`` is marked ``eng_job_t.split`` (it runs
@@ -65,12 +73,28 @@ issue        Engine headers (to the core's bridge) with their retire records; th
              A direct job goes to a two-entry FIFO of completions without a core.
 ===========  ==================================================================================
 
-A job on an idle core leaves the dispatcher two cycles after it arrives (check
-into the input register, then pick into the issue register); a part of a multi-part session
+A job on an idle core leaves the dispatcher 2 + ``InStages`` cycles after it arrives: three at
+Datacenter-RoT (into the input stage, check into the input register, then pick into the issue
+register), two at Secure-boot; a part of a multi-part session
 takes one cycle more (it enters the window, where its slot table entry is read, before it may
 go). The issue stage is loaded only while
 empty, so it takes a whole-core or lane job every two cycles and a pair every three, against
 a core time of at least 68 eclk cycles (85 aclk) per job.
+
+Input stage and input register
+  The input register holds the checked record (``disp_job_t``) that the window and the pick
+  read. The input stage, where there is one, holds up to two jobs as offered, not yet
+  checked, in arrival order; it never reorders, drops or repeats a job. Both count as behind
+  the window's jobs for the lone wait (the window's ``more_i``: a job in the input stage, the
+  queue manager's offer or a submitted descriptor; and the input register's valid), and
+  ``idle_o`` is low while either holds a job. For every other rule a job in the input stage is
+  a job not yet in the window, as one in the input register is: the queue manager has handed
+  it on (its hand-over is the job port's handshake, so its in-flight count, fence hold and
+  halt rule count it from there, :doc:`qmgr`, "Halt, disable and restart"); a queue disable,
+  ``CTRL.ABORT`` and a halt do not end it, and it is checked, picked, issued and completed
+  normally ("Abort and queue abort"); the context hold level and the window's order and
+  fence rules apply to it once it is in the window. The queue manager's job FIFO stops only
+  on the stage's registered ready.
 
 Issue kinds
   ``ISS_DIRECT`` (completion without a core); ``ISS_WHOLE`` (``paired = 0``, lane 0, both lanes
@@ -110,20 +134,19 @@ Lone wait (``PAIR_WAIT_CYCLES`` = 64, ``PAIR_WAIT_FETCH_CYCLES`` = 320 aclk cycl
   earliest of:
 
   * 64 cycles of waiting (counted while it is the first eligible job without a partner) in a
-    cycle with no other work behind it (no job in the input register, none offered by the
-    queue manager, and no descriptor submitted to an enabled, not halted queue and not yet
-    handed on: the flag of the second rule), or 320 cycles of waiting in any case. A partner already submitted may
-    still be in its descriptor fetch, which queues behind the read DMA's data bursts (16
-    bursts of 16 beats at Datacenter-RoT, 256 R beats, and the fetch's own round trip of
-    about 40 cycles with 20-cycle memory): the job waits for it up to 320 cycles. The
+    cycle with no other work behind it (no job in the input stage or the input register, none
+    offered by the queue manager, and no descriptor submitted to an enabled, not halted queue
+    and not yet handed on: the flag of the second rule), or 320 cycles of waiting in any case.
+    A partner already submitted may still be in its descriptor fetch, which queues behind the read
+    DMA's data bursts (16 bursts of 16 beats at Datacenter-RoT, 256 R beats, and the fetch's own
+    round trip of about 40 cycles with 20-cycle memory): the job waits for it up to 320 cycles. The
     dispatcher does not know the mode of a descriptor before it reaches its input register,
     so any submitted descriptor extends the wait, whether or not it is an eligible partner;
   * a core with both lanes empty (with ``LaneJobs``: any empty lane) while no other work is
-    behind the job: no other job in the window or the input register, none offered by the
-    queue manager, and no descriptor submitted to an enabled, not halted queue and not yet
-    handed on (SQ_TAIL != SQ_HEAD within the ring) or handed on and still read from the
-    prefetch buffer (four reads a descriptor at Secure-boot), a registered flag from the queue
-    manager. A
+    behind the job: no other job in the window, the input stage or the input register, none offered
+    by the queue manager, and no descriptor submitted to an enabled, not halted queue and not yet
+    handed on (SQ_TAIL != SQ_HEAD within the ring) or handed on and still read from the prefetch
+    buffer (four reads a descriptor at Secure-boot), a registered flag from the queue manager. A
     core is never left idle by a wait when there is no other work, and a job whose partner
     has already been submitted waits for it;
   * with ``LaneJobs``, an empty lane beside a busy one: the job then runs beside the job in
@@ -182,13 +205,17 @@ Check and pick timing
   records registered at the pick. The N/S read flag (``cust_rd``, ``cust_len`` not 0) is kept
   with the record, so that the first cycle's read command select needs no 17-bit compare.
 
-  The check runs ahead of the input register, in the cycle in which the queue manager offers
-  the job from its prefetch buffer's read registers (or its job FIFO): that cycle holds the
-  queue manager's FIFO read and bypass multiplexers, the check and the input register's
-  multiplexer. The check is not given a register stage of its own: a register before or
-  after it would add an aclk cycle to the 64-byte latency, and taking that cycle back means
-  computing the check in the queue manager, whose parameters do not include the key and
-  context slot counts that checks 5, M1 and S1 compare with. The check is instead written to
+  At Datacenter-RoT (``InStages`` = 1) the check runs from the input stage's registers into the
+  input register, a cycle of its own: in the whole-block netlist the queue manager's job FIFO read
+  pointer, its read and bypass multiplexers and their buffering (about 300 ps) and the check (48
+  cell levels in its ordered form) into the input register missed aclk by 113.5 ps. The job port
+  then ends at the stage's slice. The stage costs one aclk cycle of the 64-byte latency (316 of the
+  specification's 320) and two ``job_t`` registers (output and skid, 1,078 flops). At Secure-boot
+  (``InStages`` = 0) the check runs in the cycle in which the queue manager offers the job from its
+  prefetch buffer's read registers (or its job FIFO): that cycle holds the FIFO's read and bypass
+  multiplexers, the check and the input register's multiplexer, which met aclk in the whole-block
+  netlist with the check's ordered form, and the stage's flops would add to an area over its budget.
+  In both configurations the check is written to
   be shallow. Each check's failure is formed in parallel; the status is the priority choice
   among them, and whether the job passed (``needs_core_o``, ``ok_o``) is their NOR, formed
   beside that choice, so that the class bits the pick reads (core job, pairable, chain pair,
@@ -348,11 +375,11 @@ front of or behind one in the same lane is never ended by it (:doc:`pad`, "Abort
 whose header is still in the bridge's header FIFO when the pulse arrives, or whose squeeze
 command has been offered, completes normally.
 
-The queue manager's rules stay as they were: every job handed to the dispatcher still gets its
-completion record; an aborted job completes with ``ST_ABORTED`` (or its earlier error) and 0
-output bytes, its output zero-filled if it had started; jobs of the disabled queue still in the
-dispatcher's window, or picked later, are issued and complete normally (the queue manager's
-hand-over point is the buffer read, before the dispatcher).
+The queue manager's rules hold: every job handed to the dispatcher gets its completion record;
+an aborted job completes with ``ST_ABORTED`` (or its earlier error) and 0 output bytes, its
+output zero-filled if it had started; jobs of the disabled queue still in the dispatcher's
+input stage, input register or window, or picked later, are issued and complete normally (the
+queue manager's hand-over point is the buffer read, before the dispatcher).
 
 Ordering and hazards
 --------------------
@@ -476,7 +503,12 @@ followed by its lane 1 header as the next header of that core, and no lane 1 hea
 otherwise; per core lane at most ``MaxJobs`` jobs between header and status, no status or
 output beat for a lane without a job, and every status with the identity of its lane's oldest
 job (an unpaired lane's result never mixes with its former partner's); every job taken from
-the queue manager completes exactly once (a bit per queue and low four ``sq_index`` bits).
+the queue manager completes exactly once (a bit per queue and low four ``sq_index`` bits);
+with ``InStages`` = 1, against a model of the input stage's two entries, every job taken at the
+job port reaches the input register once, in order and unchanged (``a_stage_order``), the stage
+shows valid exactly while it holds a job (``a_stage_valid``), never takes a third
+(``a_stage_room``) and takes a job whenever it holds fewer than two (``a_stage_rate``), with the
+valid/ready rules on its output.
 Cover properties: a pair issued, a lone job sent after its full wait, a paired lane ending in
 error while the other lane holds a job, a paired header into a lane beside a busy one (lane
 reuse; reached only with ``LaneJobs``), one lane aborted alone.
@@ -523,21 +555,23 @@ an expected failure. ``make test-full`` has not been run on this design.
   groups of "Reset of one domain alone".
 
 Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, aclk 2.0 ns, 50 ps
-setup uncertainty, ports at 20 % of the period, ASAP7 slow corner): worst setup slack with port
-delays / register to register +560.5 / +774.7 ps at Secure-boot (45,875 cells, 6,311 um2) and +550.9
-/ +649.3 ps at Datacenter-RoT (80,420 cells, 11,120 um2); hold +79.9 / +78.2 ps. With port delays
-the worst paths are a write DMA done through the completion arbitration to the completion port (both
-configurations, port to port); the job port through the descriptor check into the input register has
-+596.1 / +612.7 ps (+596.2 ps at Datacenter-RoT with the check's ordered form: the unit's mapping of
-the check is 22 to 23 cells deep in either form, against the 48 of the flat netlist). Register to
-register the worst paths run from a window job's record through the pick into the per-queue job
-counts; the window, issue stage and park records, which no longer wait for the pick, have more than
-+1,300 ps at Datacenter-RoT. The unit run stands a 400 ps input delay for the queue manager's part
-of the check cycle; the joined path is timed by the flat synthesis (README, "Measured results"),
-which has not been run on the check's present form: with the ordered form it met at Secure-boot and
-missed by 113.5 ps at Datacenter-RoT, from the queue manager's job FIFO read pointer into the input
-register's pairable bit. The spill paths (``hce_disp_spill``, instantiated in ``hce_top``) are not
-in the unit synthesis: 1,474 flops per core in Yosys's generic cells (the two register slices 510,
+setup uncertainty, ports at 20 % of the period, ASAP7 slow corner, ``InStages`` as ``hce_top``
+sets it): worst setup slack with port delays / register to register +571.0 / +737.7 ps at
+Secure-boot (45,001 cells, 6,277 um2) and +468.4 / +730.1 ps at Datacenter-RoT (83,579 cells,
+11,763 um2; the input stage's 1,078 flops among them); hold +82.7 / +78.2 ps. With port delays
+the worst paths are the job valid through the pick into the per-queue job counts (Secure-boot)
+and a write DMA done through the completion arbitration to the completion port (Datacenter-RoT,
+port to port). The job port through the descriptor check into the input register has +607.3 ps
+at Secure-boot; at Datacenter-RoT the job port reaches only the input stage (+1,273.5 ps) and
+the check runs from the stage into the input register (+855.1 ps, register to register), and no
+path leads from the job port into the input register. Register to register the worst paths run
+from a window job's record through the pick into the per-queue job counts (Secure-boot) or the
+slot table (Datacenter-RoT). The unit run stands a 400 ps input delay for the queue manager's
+part of the job port's cycle; the joined path is timed by the flat synthesis (README, "Measured
+results"), which has not been run with the input stage or the check's parallel form: with
+neither it met at Secure-boot and missed by 113.5 ps at Datacenter-RoT, from the queue
+manager's job FIFO read pointer into the input register's pairable bit. The spill paths
+(``hce_disp_spill``, instantiated in ``hce_top``) are not in the unit synthesis: 1,474 flops per core in Yosys's generic cells (the two register slices 510,
 the four crossings about 890), timed only in the flat synthesis, whose reported worst paths do not
 include them.
 

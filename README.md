@@ -94,7 +94,8 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   most 64 aclk cycles with nothing submitted behind it and 320 while a submitted descriptor
   may be its partner, and not while a core is idle with nothing behind it), keeps each
   queue's order, carries lane 1's read commands, read errors and returns, and ends only the
-  jobs of a disabled queue. Descriptor checks run ahead of its input register, each window
+  jobs of a disabled queue. Descriptor checks run ahead of its input register (at
+  Datacenter-RoT from an input stage that registers the job port), each window
   job keeps its own copy of its context slot's entry, the park choice is registered, and the
   job records of the window, the issue stage and the park registers move a cycle after the
   pick. The queue manager holds a queue whose head is fenced while it has jobs in flight, or whose
@@ -222,7 +223,7 @@ measured again on this revision.
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
 | Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT) |
 | Pairing rate and aclk cycles from the first submission to the last record, random mixed-mode workload (`top_pairing_rate_mixed`, `top_pair_mixed_cycles`) | 33.29 %, 20,898 cycles | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT) |
-| 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 315 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
+| 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 316 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 87.6 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,371 / 2,420.4 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT) |
 | Chain pairing rate, the same workload (`top_chain_pairing_rate`) | 100 % | none | `make test` (dv/top, `HceChainPerfTest`, Datacenter-RoT) |
@@ -243,7 +244,7 @@ measured again on this revision.
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack; hold; cells, area | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8; hold +78.9 ps; 78,100 cells, 9,877 um2 | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
 | Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +949.2 ps (`core_sqz_lanes_i` into the template image); hold +85.1 ps; 6,545 flops (6,492 per module in `build/syn_seq/modules.txt`), 155,421 cells, 17,295 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
-| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +547.4 / +689.3 ps, 44,284 cells, 6,155 um2; Datacenter-RoT +489.1 / +628.0 ps, 78,420 cells, 10,953 um2; hold +79.9 / +78.2 ps; worst with port delays: Secure-boot the queue manager's job valid through the pick into the per-queue job counts, Datacenter-RoT a write DMA done through the completion arbitration to the completion port (port to port); the job port through the descriptor check into the input slice +596.7 / +513.7 ps; register to register: a window job's queue through the pick into the per-queue job counts (Secure-boot) or the window's slot entry copies (Datacenter-RoT) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
+| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +571.0 / +737.7 ps, 45,001 cells, 6,277 um2; Datacenter-RoT +468.4 / +730.1 ps, 83,579 cells, 11,763 um2; hold +82.7 / +78.2 ps; worst with port delays: Secure-boot the queue manager's job valid through the pick into the per-queue job counts, Datacenter-RoT a write DMA done through the completion arbitration to the completion port (port to port); Secure-boot's job port through the descriptor check into the input slice +607.3 ps; Datacenter-RoT's job port into the input stage +1,273.5 ps and the stage through the check into the input slice +855.1 ps (register to register); register to register: a window job's record through the pick into the per-queue job counts (Secure-boot) or the slot table (Datacenter-RoT) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +568.7 ps (+811.1), hold +48.4 ps, 4,119 flops, 24,354 cells, 3,788 um2 with 4 macros; Datacenter-RoT +209.2 ps (+755.7), hold +48.4 ps, 7,006 flops, 51,287 cells, 8,047 um2 with 12 macros; worst with port delays at Datacenter-RoT: a queue configuration input through the dispatch grant to the injection done output (port to port); the job port +1,184.6 / +1,191.6 ps | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Read DMA alone, as above (area not read on this revision) | Secure-boot +388.0 ps (+683.8), hold +48.3 ps, 5,009 flops, 28,897 cells, 2 macros; Datacenter-RoT +266.4 ps (+438.8), hold +55.3 ps, 16,942 flops, 99,502 cells, 6 macros; the worst path in both from a slot-table register through the drain's buffer read to `ras_inj_done_o` | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, as above | Secure-boot +831.1 ps (+877.6), hold +48.3 ps, 4,610 flops, 26,054 cells, 3,870 um2 with 2 macros; Datacenter-RoT +652.7 ps (+719.9; the worst with port delays from `m_axi_bvalid_i` through the response match into source 0's done FIFO), hold +48.3 ps, 14,814 flops, 87,261 cells, 15,291 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
@@ -429,13 +430,15 @@ Resets and errors:
   Datacenter-RoT (rings of 4 entries, `grp_iso_ring` with `HCE_RING_JOBS`) did not show it.
 
 Timing, area and flow:
-- Flat synthesis (`make synth`) of Datacenter-RoT misses aclk by 113.5 ps (TNS -17,310 ps; this
-  revision): the queue manager's job FIFO read pointer through the FIFO's bypass multiplexer, the
+- Flat synthesis (`make synth`) of Datacenter-RoT misses aclk by 113.5 ps (TNS -17,310 ps; in a
+  netlist without the dispatcher's input stage and with the check's ordered form): the queue
+  manager's job FIFO read pointer through the FIFO's bypass multiplexer, the
   descriptor check and the input slice's multiplexer, in one aclk cycle (the check no longer waits
   for the prefetch buffer's error flags, and Secure-boot meets +100.3 ps); then the window's pick
   into the slot table (-89.0 ps; -136 ps into the window's records on an earlier revision, which
-  no longer wait for the pick). A register stage before the check would cost the 64-byte latency a
-  cycle (315 of 320 now); not made. The read DMA path of an earlier netlist (-171 ps into the slot
+  no longer wait for the pick). Datacenter-RoT registers the job port in the dispatcher's
+  input stage ahead of the check (one cycle of the 64-byte latency); the flat synthesis has not
+  been run with it. The read DMA path of an earlier netlist (-171 ps into the slot
   table) is cut by the splitters' request slices.
 - Flat Datacenter-RoT eclk misses by 71.3 ps (TNS -260 ps, this revision): the core's paths from
   the chaining registers and the pass's word-size register into bank lane parity bits and the
@@ -448,8 +451,8 @@ Timing, area and flow:
   and no area budget per unit is written.
 - Flat synthesis of Datacenter-RoT takes 1 h 20 min to 2 h 17 min (machine load), over the
   one-hour aim per configuration of `make synth`.
-- The 64-byte latency has 5 cycles of margin (315 of 320 aclk cycles, `make test`): the engine
-  bridge's return slice and the read DMA's request slice on each of the job's two reads cost a
+- The 64-byte latency has 4 cycles of margin (316 of 320 aclk cycles, `make test`): the
+  dispatcher's input stage, the engine bridge's return slice and the read DMA's request slice on each of the job's two reads cost a
   cycle each, the completion record is not prepared while the digest is written, and the last W
   beat of the digest and the record's W beat wait 2 cycles after their AW for the burst buffer's
   read and decode (doc/wdma.rst, "Not built").
