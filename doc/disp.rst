@@ -31,8 +31,10 @@ Parameter                Value    Meaning
                                   other lane runs or idles (see "Unpairing"); ``hce_top`` sets 1
                                   in both configurations, the module's default is 0
 ``InStages``             1 / 0    register stages on the job port ahead of the check (the input
-                                  stage, "Dispatcher pipeline"), 0 or 1; ``hce_top`` sets 1 at
-                                  Datacenter-RoT and 0 at Secure-boot, the module's default is 0
+                                  stage, "Dispatcher pipeline"), 0 or 1; ``hce_top`` sets 1
+                                  where the queue manager reads a descriptor in one buffer read
+                                  (128-bit bus, Datacenter-RoT) and 0 where it collects it over
+                                  four (64-bit bus, Secure-boot); the module's default is 0
 window depth             4        checked jobs held for pairing, fences and busy cores
 =======================  =======  ==================================================================
 

@@ -13,10 +13,10 @@
 // Parity (group CHAIN, words 0..3 chain_a, 4..7 chain_e): one even-parity bit per word half,
 // moved with a word that shifts, generated from the written value for loads and predicted for
 // the adder's sum from the operands' parity and the carries' (the carry term is added after
-// every select, so no parity tree follows the carry chain); bad_o names the word halves whose data and parity disagree (registers only). inj_i
-// applies a pending injection at the next write of its word half by a load, a written word or
-// an update step in a half whose job lane runs (half_act_i): never into a held half or a
-// zeroized one, whose value no lane reads.
+// every select, so no parity tree follows the carry chain); bad_o names the word halves whose data
+// and parity disagree (registers only). inj_i applies a pending injection at the next write of its
+// word half by a load, a written word or an update step in a half whose job lane runs (half_act_i):
+// never into a held half or a zeroized one, whose value no lane reads.
 // Latency: one cycle per step; sum_a_o/sum_e_o are combinational. Handshakes: none.
 
 `default_nettype none

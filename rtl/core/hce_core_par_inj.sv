@@ -4,9 +4,10 @@
 // and hands the chosen group its pending flips (hce_core_pkg::par_arm_t): word0's, and
 // word1's for PAR_INJ_TWO. A group applies a flip at the next write of that word whose value
 // a job lane reads (for the groups with a parity bit per half: of the half that bit 5 of
-// bit_idx names, by the job lane that owns it) and reports it (hit0_i, hit1_i); done_o pulses when every flip of the command has been applied. A word
-// outside the group is never written, so that command never completes (the RAS unit
-// disarms it). A new command is taken only after ARM has fallen.
+// bit_idx names, by the job lane that owns it) and reports it (hit0_i, hit1_i); done_o pulses when
+// every flip of the command has been applied. A word outside the group is never written, so that
+// command never completes (the RAS unit disarms it). A new command is taken only after ARM has
+// fallen.
 // Latency: arm_o from the cycle after ARM rises; done_o the cycle after the last flip (a
 // register, so that no port input reaches the done output through a group's write enables).
 // Handshakes: none (level in, pulse out).

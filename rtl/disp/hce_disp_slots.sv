@@ -234,15 +234,15 @@ module hce_disp_slots #(
   // Slot entries: one increment (a dispatch, a cycle late) and at most one decrement (the retire
   // of the holder core's oldest job) per slot and cycle
   // ---------------------------------------------------------------------------------------------
-  // The dispatch's increment is registered here and applied at the next edge, so that the pick
-  // (the dispatched slot, queue and core, selected at the end of the pick) reaches 7 flops
-  // instead of the decode and enables of all NumCtx entries. The table lags its holders by that
-  // one cycle only, and nothing decides from it then: the dispatch has loaded the issue stage,
-  // so the window picks nothing in the next cycle (the window's copies lag the same cycle and
-  // apply the same increment); the two table reads take the pending increment from
-  // inc_*_o in the window, and the park registers' free flags here. A retire of the dispatched
-  // part itself cannot come in that cycle (its header has not left the issue stage), and would
-  // still count right: the entry takes the increment and the decrement at one edge.
+  // The dispatch's increment is registered here and applied at the next edge, so that the pick (the
+  // dispatched slot, queue and core, selected at the end of the pick) reaches one register of them
+  // instead of the decode and enables of all NumCtx entries. The table lags its holders by that one
+  // cycle only, and nothing decides from it then: the dispatch has loaded the issue stage, so the
+  // window picks nothing in the next cycle (the window's copies lag the same cycle and apply the
+  // same increment); the two table reads take the pending increment from inc_*_o in the window, and
+  // the park registers' free flags here. A retire of the dispatched part itself cannot come in that
+  // cycle (its header has not left the issue stage), and would still count right: the entry takes
+  // the increment and the decrement at one edge.
   logic                inc_valid_q;
   logic [   CTX_W-1:0] inc_slot_q;
   logic [ QUEUE_W-1:0] inc_queue_q;
@@ -387,13 +387,12 @@ module hce_disp_slots #(
 
     assign set = park_set_i && (32'(park_queue_i) == q);
     assign clr = park_clr_i && (32'(park_clr_queue_i) == q);
-    assign park_free_o[q] = park_valid_q[q] && (tab_q[sidx(
-        park_slot_q[q]
-    )].held == '0) && !(inc_valid_q && (sidx(
-        inc_slot_q
-    ) == sidx(
-        park_slot_q[q]
-    )));
+    logic slot_idle;  // the parked job's slot has no holder
+    logic inc_pending;  // the pending increment is of the parked job's slot
+
+    assign slot_idle = (tab_q[sidx(park_slot_q[q])].held == '0);
+    assign inc_pending = inc_valid_q && (sidx(inc_slot_q) == sidx(park_slot_q[q]));
+    assign park_free_o[q] = park_valid_q[q] && slot_idle && !inc_pending;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin : park_reg
       if (!rst_ni) begin

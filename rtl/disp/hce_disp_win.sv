@@ -77,6 +77,7 @@ module hce_disp_win #(
   localparam logic [OccW-1:0] OCC_MAX = OccW'(MaxJobs);
   localparam logic [WaitW-1:0] WAIT_MAX = WaitW'(PairWaitCycles);
   localparam logic [WaitW-1:0] WAIT_FETCH_MAX = WaitW'(PairWaitFetchCycles);
+  localparam int unsigned KindW = $bits(iss_kind_e);  // issue kind code
 
   if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_cores_check
     $error("hce_disp_win: NumCores must be 1 to %0d, got %0d", MAX_CORES, NumCores);
@@ -412,7 +413,7 @@ module hce_disp_win #(
   logic                                  sel_part;  // it is a part
   logic                                  sel_busy;  // it ends with ST_CTX_BUSY
   logic                                  sel_spill;  // a tree job whose node stack may spill
-  logic [           1:0]                 sel_kind_bits;
+  logic [     KindW-1:0]                 sel_kind_bits;
   logic [     CoreW-1:0]                 sel_slot_core;
   logic [     CTX_W-1:0]                 sel_slot;
   logic [   QUEUE_W-1:0]                 sel_queue;
@@ -443,7 +444,7 @@ module hce_disp_win #(
         sel_part      = sel_part | cand_part[k];
         sel_busy      = sel_busy | cand_busy[k];
         sel_spill     = sel_spill | cand[k].spill;
-        sel_kind_bits = sel_kind_bits | 2'(cand_kind[k]);
+        sel_kind_bits = sel_kind_bits | KindW'(cand_kind[k]);
         sel_slot_core = sel_slot_core | slot_core[k];
         sel_slot      = sel_slot | cand[k].ctx_slot;
         sel_queue     = sel_queue | cand[k].id.queue;

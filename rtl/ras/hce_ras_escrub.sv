@@ -11,7 +11,8 @@
 // aclk through hce_pulse_sync (one per RAM; the node stacks' passes are ORed, PASS[STACK]
 // meaning a pass of any core's stack).
 // Latency: ENABLE reaches the sequencers 3 to 4 eclk cycles after it changes in aclk, INTERVAL
-// at most two round trips of hce_cdc_hold (about 20 aclk cycles); a pass pulse reaches aclk 2 to 3 aclk cycles after it happens.
+// at most two round trips of hce_cdc_hold (about 20 aclk cycles); a pass pulse reaches aclk 2 to 3
+// aclk cycles after it happens.
 // Handshakes: per RAM, req/gnt as valid/ready (request held with a stable address until the
 // grant; a RAM's ready may be high without a request, and counts only with one).
 

@@ -130,10 +130,12 @@ module hce_top #(
   // and the dispatcher offers one dual-lane job into one free lane.
   localparam bit EngLaneJobs = 1'b1;
   // Register stages on the dispatcher's job port ahead of its descriptor check (dispatcher
-  // microarchitecture, "Dispatcher pipeline"): one at Datacenter-RoT, where the queue manager's
-  // job FIFO read and the check do not fit one aclk cycle in the whole-block netlist; none at
-  // Secure-boot, where they fit and the stage's flops would only add area.
-  localparam int unsigned DispInStages = (Config == CONFIG_DATACENTER_ROT) ? 1 : 0;
+  // microarchitecture, "Dispatcher pipeline"): one where the queue manager reads a descriptor
+  // in one buffer read and offers it through its job FIFO's bypass in the same cycle (the
+  // 128-bit bus: Datacenter-RoT), where that read and the check do not fit one aclk cycle in
+  // the whole-block netlist; none where the descriptor is collected over four reads into
+  // registers (the 64-bit bus: Secure-boot), where they fit and the stage would only add area.
+  localparam int unsigned DispInStages = (PrefetchReads == 1) ? 1 : 0;
   // Bridge FIFO depths: 2 x CoreMaxJobs headers, and the crossing round trip at one engine
   // beat per eclk cycle for data and returns (doc/disp.rst, "Engine bridge").
   localparam int unsigned BridgeJobDepth = 4;  // job headers per header crossing FIFO
