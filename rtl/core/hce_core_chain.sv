@@ -71,7 +71,10 @@ module hce_core_chain (
   assign add_a     = var_a_i & half_mask;
   assign add_e     = var_e_i & half_mask;
 
-  hce_add_prefix u_add_a (
+  hce_add_prefix #(
+      .Width   (hce_pkg::LANE_W),
+      .SplitBit(hce_core_pkg::HALF_W)
+  ) u_add_a (
       .a_i     (chain_a_o[NH-1]),
       .b_i     (add_a),
       .split_i (w32_i),
@@ -79,7 +82,10 @@ module hce_core_chain (
       .cy_par_o(cy_par_a)
   );
 
-  hce_add_prefix u_add_e (
+  hce_add_prefix #(
+      .Width   (hce_pkg::LANE_W),
+      .SplitBit(hce_core_pkg::HALF_W)
+  ) u_add_e (
       .a_i     (chain_e_o[NH-1]),
       .b_i     (add_e),
       .split_i (w32_i),
@@ -89,6 +95,9 @@ module hce_core_chain (
 
   assign sum_par_a_o = hce_core_pkg::sum_par(chain_a_o[NH-1], add_a, cy_par_a);
   assign sum_par_e_o = hce_core_pkg::sum_par(chain_e_o[NH-1], add_e, cy_par_e);
+
+  // The update arm of the next-value block below, in its priority (zero, IV load, write,
+  // update): the two must change together.
   assign upd_sum     = upd_i && !zero_i && (iv_load_i == '0) && !wr_i;
 
   // Next value of both shift registers, but for the update's sums: word 0 of an updating half

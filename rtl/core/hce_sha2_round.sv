@@ -89,7 +89,10 @@ module hce_sha2_round (
       .carry_o(e_cy)
   );
 
-  hce_add_prefix u_add_e (
+  hce_add_prefix #(
+      .Width   (hce_pkg::LANE_W),
+      .SplitBit(hce_core_pkg::HALF_W)
+  ) u_add_e (
       .a_i     (e_sum),
       .b_i     (e_cy),
       .split_i (w32_add_i),
@@ -127,7 +130,10 @@ module hce_sha2_round (
       .carry_o(l3_cy)
   );
 
-  hce_add_prefix u_add_a (
+  hce_add_prefix #(
+      .Width   (hce_pkg::LANE_W),
+      .SplitBit(hce_core_pkg::HALF_W)
+  ) u_add_a (
       .a_i     (l3_sum),
       .b_i     (l3_cy),
       .split_i (w32_add_i),

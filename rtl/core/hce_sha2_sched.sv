@@ -96,7 +96,10 @@ module hce_sha2_sched (
       .carry_o(ws2_cy)
   );
 
-  hce_add_prefix u_add_w (
+  hce_add_prefix #(
+      .Width   (hce_pkg::LANE_W),
+      .SplitBit(hce_core_pkg::HALF_W)
+  ) u_add_w (
       .a_i     (ws2_sum),
       .b_i     (ws2_cy),
       .split_i (w32_add_i),
@@ -116,7 +119,10 @@ module hce_sha2_sched (
       .carry_o(hkw_cy)
   );
 
-  hce_add_prefix u_add_pre (
+  hce_add_prefix #(
+      .Width   (hce_pkg::LANE_W),
+      .SplitBit(hce_core_pkg::HALF_W)
+  ) u_add_pre (
       .a_i     (hkw_sum),
       .b_i     (hkw_cy),
       .split_i (w32_add_i),
@@ -135,7 +141,10 @@ module hce_sha2_sched (
       .carry_o(d_cy)
   );
 
-  hce_add_prefix u_add_dpre (
+  hce_add_prefix #(
+      .Width   (hce_pkg::LANE_W),
+      .SplitBit(hce_core_pkg::HALF_W)
+  ) u_add_dpre (
       .a_i     (d_sum),
       .b_i     (d_cy),
       .split_i (w32_add_i),
