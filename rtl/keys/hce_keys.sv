@@ -7,17 +7,17 @@
 // draining the slot's users; hce_keys_use answers the engines' key requests. After the engine
 // reset the RAM is zero-filled (one word a cycle) before the first operation; requests in that
 // time find every slot empty, and a write injection is not applied to a fill write. A reset
-// of the bus domain alone wipes every slot and refills.
-// The slot bit maps (valid, locked) reach aclk through hce_sync_2ff. Each completion the
-// queue manager accepts reaches eclk numbered in record order, and so does the count of done
-// records, so that a retiring register is freed by its own job's record.
-// The scrub port reads one word at the lowest priority of the RAM port and reports its SECDED
-// result; a corrected word is written back from a register at the same priority, unless an
-// operation on its slot started or wrote the slot since the read.
+// of the bus domain alone wipes every slot and refills. The slot bit maps (valid, locked)
+// reach aclk through hce_sync_2ff. Each completion the queue manager accepts reaches eclk
+// numbered in record order, and so does the count of done records, so that a retiring
+// register is freed by its own job's record. The scrub port reads one word at the lowest
+// priority of the RAM port and reports its SECDED result; a corrected word is written back
+// from a register at the same priority, unless an operation on its slot started or wrote it.
 // Latency: see hce_keys_op (operations) and hce_keys_use (requests); the port's done report
 // about 4 aclk cycles after the operation's end in eclk.
 // Handshakes: key_valid_i/key_ready_o, csr_key_valid_i/csr_key_ready_o, eng_key_req and
-// ras_key_scrub valid/ready; responses, done reports and error reports are pulses.
+// ras_key_scrub valid/ready; cpl_accept_i a pulse only while cpl_accept_ready_o is high (no
+// acceptance is lost); responses, done reports and error reports are pulses.
 
 `default_nettype none
 
@@ -52,9 +52,12 @@ module hce_keys #(
     output logic [hce_pkg::MAX_KEYS-1:0] key_slot_valid_o,
     output logic [hce_pkg::MAX_KEYS-1:0] key_slot_locked_o,
     // Completion records (aclk): a job's completion accepted by the queue manager with its job,
-    // and each record's done report (after its write response), in the same order
+    // and each record's done report (after its write response), in the same order. The queue
+    // manager accepts only while cpl_accept_ready_o is high: a register that falls only in the
+    // cycle after an acceptance.
     input wire logic cpl_accept_i,  // pulse
     input wire hce_pkg::job_id_t cpl_accept_id_i,
+    output logic cpl_accept_ready_o,  // the acceptance crossing has room
     input wire logic rec_done_i,  // pulse
     // Engines (eclk)
     input wire logic [NumCores-1:0] eng_key_req_valid_i,
@@ -292,36 +295,51 @@ hce_pkg::KEY_WORD_W
   // Records: every completion the queue manager accepts gets the next record number, in the
   // order of the records (the queue manager writes one record per accepted completion, in
   // acceptance order, and the completion writer reports them done in that order). The
-  // acceptance is registered and crosses to eclk with its job's identity and number through
-  // hce_fifo_async, read every eclk cycle; the count of done reports crosses Gray-coded through
-  // hce_sync_2ff (one bit changes per aclk cycle, as a FIFO pointer). In eclk a retiring
-  // register takes the number of the first accepted completion with its job's identity after
-  // the job's end and is freed once the done count has passed that number.
+  // acceptance, with its job's identity and number, enters a register slice and crosses to
+  // eclk through hce_fifo_async, read every eclk cycle; the count of done reports crosses
+  // Gray-coded through hce_sync_2ff (one bit changes per aclk cycle, as a FIFO pointer). In
+  // eclk a retiring register takes the number of the first accepted completion with its job's
+  // identity after the job's end and is freed once the done count has passed that number.
+  // Backpressure: the slice's ready (its skid register empty, a flop) is cpl_accept_ready_o,
+  // and the queue manager accepts only while it is high. It falls only in the cycle after an
+  // acceptance that the slice could not pass on, and the slice holds its words until the FIFO
+  // takes them, so no acceptance is lost whatever the clock ratio, and none while the FIFO is
+  // in its clear after a reset (the slice then holds two and the queue manager waits). The
+  // clear drops the words already in the FIFO, together with the retiring registers that the
+  // same reset empties. Records are taken at most one every two aclk cycles (the completion
+  // writer): with eclk at half of aclk or above, the 8 words cover the pointer round trip and
+  // ready stays high; below that, acceptances follow the eclk rate.
   // Ordering: a job is handed on only after the completion of the earlier job at its ring
   // position has been accepted (the queue manager's job window), so every earlier record with
-  // the same identity was accepted before the job's header left the bus side; its acceptance
-  // crosses through a FIFO of the same cell as the header and arrives in eclk first, before
-  // the job can become a user. The first acceptance with that identity seen after the job's
-  // end is therefore the job's own. The done count lags acceptances by at most RecPend.
-  // Rate: the completion writer takes at most one record every two aclk cycles, so
-  // acceptances come on average below one per eclk cycle, back to back only while the queue
-  // manager's completion path (three records) fills: the FIFO fills only during the clear
-  // sequence of an engine-domain reset, which also resets the retiring registers.
+  // the same identity was accepted before the job's header left the bus side. At most
+  // RecAccDepth + 1 words are ahead of that acceptance in the crossing, read one per eclk
+  // cycle, while the job's header crosses a FIFO of the same cell and the job then fetches its
+  // key and runs its passes, so the acceptance arrives in eclk before the job's end (a job
+  // aborted right after its key response, with the crossing full and eclk far below aclk, is
+  // the exception: see the key store document). The first acceptance with that identity seen
+  // after the job's end is therefore the job's own.
+  // The done count lags acceptances by at most RecPend and, when an acceptance is read in eclk,
+  // leads it by at most the words held behind it: both within half the range of the numbers.
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned RecAccDepth = 8;
+  localparam int unsigned RecAccSlice = 2;  // words of the register slice ahead of the FIFO
+
+  if (RecAccDepth + RecAccSlice > 2 ** (RecTagW - 1)) begin : gen_rec_lead_check
+    $error("hce_keys: the acceptances held in the crossing exceed half the record numbers");
+  end
 
   typedef struct packed {
     job_id_t            id;
     logic [RecTagW-1:0] num;
   } rec_acc_t;
 
-  logic                   a_acc_valid_q;  // registered acceptance
-  job_id_t                a_acc_id_q;
   logic                   a_done_valid_q;  // registered done report
   logic     [RecTagW-1:0] a_acc_num_q;  // number of the next accepted completion
   logic     [RecTagW-1:0] a_done_cnt_q;  // done reports, modulo 2^RecTagW
   logic     [RecTagW-1:0] a_done_cnt_d;
   logic     [RecTagW-1:0] a_done_gray_q;  // the same count, Gray-coded, for the crossing
+  rec_acc_t               a_acc_in;  // the acceptance with its number, into the slice
+  logic                   a_acc_valid;  // the slice's oldest word, to the FIFO
   rec_acc_t               a_acc;
   logic                   a_acc_cdc_ready;
   logic                   e_acc_valid;
@@ -331,19 +349,9 @@ hce_pkg::KEY_WORD_W
 
   always_ff @(posedge aclk_i or negedge arst_ni) begin
     if (!arst_ni) begin
-      a_acc_valid_q  <= 1'b0;
       a_done_valid_q <= 1'b0;
     end else begin
-      a_acc_valid_q  <= cpl_accept_i;
       a_done_valid_q <= rec_done_i;
-    end
-  end
-
-  always_ff @(posedge aclk_i or negedge arst_ni) begin
-    if (!arst_ni) begin
-      a_acc_id_q <= '0;
-    end else if (cpl_accept_i) begin
-      a_acc_id_q <= cpl_accept_id_i;
     end
   end
 
@@ -355,7 +363,7 @@ hce_pkg::KEY_WORD_W
       a_done_cnt_q  <= '0;
       a_done_gray_q <= '0;
     end else begin
-      if (a_acc_valid_q) begin
+      if (cpl_accept_i) begin
         a_acc_num_q <= a_acc_num_q + 1'b1;
       end
       a_done_cnt_q  <= a_done_cnt_d;
@@ -363,8 +371,21 @@ hce_pkg::KEY_WORD_W
     end
   end
 
-  assign a_acc.id  = a_acc_id_q;
-  assign a_acc.num = a_acc_num_q;
+  assign a_acc_in.id  = cpl_accept_id_i;
+  assign a_acc_in.num = a_acc_num_q;
+
+  hce_reg_slice #(
+      .Width($bits(rec_acc_t))
+  ) u_acc_slice (
+      .clk_i      (aclk_i),
+      .rst_ni     (arst_ni),
+      .in_valid_i (cpl_accept_i),
+      .in_ready_o (cpl_accept_ready_o),
+      .in_data_i  (a_acc_in),
+      .out_valid_o(a_acc_valid),
+      .out_ready_i(a_acc_cdc_ready),
+      .out_data_o (a_acc)
+  );
 
   hce_fifo_async #(
       .Width ($bits(rec_acc_t)),
@@ -373,7 +394,7 @@ hce_pkg::KEY_WORD_W
   ) u_acc_cdc (
       .wr_clk_i  (aclk_i),
       .wr_rst_ni (arst_ni),
-      .wr_valid_i(a_acc_valid_q && a_acc_cdc_ready),
+      .wr_valid_i(a_acc_valid),
       .wr_ready_o(a_acc_cdc_ready),
       .wr_data_i (a_acc),
       .rd_clk_i  (eclk_i),

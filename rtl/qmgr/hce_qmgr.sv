@@ -59,6 +59,8 @@ module hce_qmgr #(
     input wire logic [15:0] cpl_tag_i,  // descriptor tag
     input wire logic [7:0] cpl_opcode_i,  // opcode
     input wire logic [31:0] cpl_detail_i,  // error detail
+    // Key store: its crossing of accepted completions has room (registered there)
+    input wire logic key_acc_ready_i,  // a completion may be accepted
     // Early error strobes: an engine or read error of a job of queue q decided in this cycle
     input wire logic [NumQueues-1:0] err_strobe_i,  // per queue
     // Dispatcher hold levels: queue q's oldest job there waits for its context slot
@@ -340,6 +342,7 @@ module hce_qmgr #(
       .cpl_tag_i         (cpl_tag_i),
       .cpl_opcode_i      (cpl_opcode_i),
       .cpl_detail_i      (cpl_detail_i),
+      .key_acc_ready_i   (key_acc_ready_i),
       .cq_phase_i        (q_cq_phase),
       .cq_addr_i         (q_cq_addr),
       .cq_alloc_i        (q_cq_alloc),

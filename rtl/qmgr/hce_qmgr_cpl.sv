@@ -12,7 +12,8 @@
 // waits for software to consume records: a full completion ring stops only its own queue.
 // Latency: cpl_valid_i to cplw_valid_o 2 cycles (input slice, then the slot stage with the
 // slot address computed per queue from registers, into the output register).
-// Handshakes: cpl and cplw valid/ready (valid held until ready); the writer's done is always
+// Handshakes: cpl and cplw valid/ready (valid held until ready); cpl_ready_o is low while the
+// key store's acceptance crossing has no room (key_acc_ready_i); the writer's done is always
 // accepted.
 
 `default_nettype none
@@ -34,6 +35,9 @@ module hce_qmgr_cpl #(
     input wire logic [15:0] cpl_tag_i,  // tag
     input wire logic [7:0] cpl_opcode_i,  // opcode
     input wire logic [31:0] cpl_detail_i,  // detail
+    // Key store: its crossing of accepted completions has room (a flop there that falls only
+    // in the cycle after an acceptance)
+    input wire logic key_acc_ready_i,  // a completion may be accepted
     // Per-queue completion ring state
     input wire logic [NumQueues-1:0] cq_phase_i,  // its phase
     input wire logic [NumQueues-1:0][hce_pkg::ADDR_W-1:0] cq_addr_i,  // next slot's address
@@ -107,6 +111,14 @@ module hce_qmgr_cpl #(
   cpl_in_t s1_cpl;
   logic    s1_valid;
   logic    s1_ready;
+  logic    cpl_in_valid;  // a completion offered and the key store has room for its acceptance
+  logic    cpl_in_ready;  // the slice can take a completion
+
+  // A completion is accepted only while the key store can take the acceptance, so that none
+  // is lost in its crossing. key_acc_ready_i falls only after an acceptance, so the valid that
+  // the slice sees stays high, once high, until the slice takes the completion.
+  assign cpl_in_valid = cpl_valid_i && key_acc_ready_i;
+  assign cpl_ready_o  = cpl_in_ready && key_acc_ready_i;
 
   always_comb begin : cpl_pack
     cpl_in.id        = cpl_id_i;
@@ -122,8 +134,8 @@ module hce_qmgr_cpl #(
   ) u_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cpl_valid_i),
-      .in_ready_o (cpl_ready_o),
+      .in_valid_i (cpl_in_valid),
+      .in_ready_o (cpl_in_ready),
       .in_data_i  (cpl_in),
       .out_valid_o(s1_valid),
       .out_ready_i(s1_ready),

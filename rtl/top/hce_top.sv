@@ -573,6 +573,7 @@ module hce_top #(
   logic                  cpl_valid;
   logic                  cpl_ready;
   job_id_t               cpl_id;
+  logic                  key_acc_ready;  // the key store can take a completion's acceptance
   status_e               cpl_status;
   logic    [  LEN_W-1:0] cpl_out_bytes;
   logic    [  TAG_W-1:0] cpl_tag;
@@ -624,6 +625,7 @@ module hce_top #(
       .cpl_tag_i           (cpl_tag),
       .cpl_opcode_i        (cpl_opcode),
       .cpl_detail_i        (cpl_detail),
+      .key_acc_ready_i     (key_acc_ready),
       .err_strobe_i        (q_err_strobe),
       .disp_hold_i         (disp_ctx_hold),
       .cplw_valid_o        (cplw_valid),
@@ -1204,7 +1206,9 @@ module hce_top #(
   // The key store numbers every completion the queue manager accepts and every record's done
   // report; between the two are at most the queue manager's completion path (its input slice
   // and output register, three records), the completion writer's pending FIFO and its
-  // two-entry done slice. Its eclk
+  // two-entry done slice. The queue manager accepts a completion only while the key store's
+  // crossing of acceptances has room (key_acc_ready, a flop in the key store), so that the
+  // dispatcher's completion ready stays an AND of two flops. Its eclk
   // side is reset with the engines (either domain's reset), so that the engines' key requests,
   // the user and retiring registers and the slots restart with the engines that use them.
   hce_keys #(
@@ -1236,6 +1240,7 @@ module hce_top #(
       .key_slot_locked_o    (key_slot_locked),
       .cpl_accept_i         (cpl_valid && cpl_ready),
       .cpl_accept_id_i      (cpl_id),
+      .cpl_accept_ready_o   (key_acc_ready),
       .rec_done_i           (cplw_done_valid && cplw_done_ready),
       .eng_key_req_valid_i  (e_key_req_valid),
       .key_eng_req_ready_o  (e_key_req_ready),
