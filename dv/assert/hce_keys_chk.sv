@@ -6,13 +6,15 @@
 // read in a cycle with a RAM write; a key word read only for a fetch that passed its checks;
 // an operation started only while none is in flight; no write injection mask at the RAM on a
 // zero fill write; a user register holds its job from its ST_OK response to its end (the
-// zeroize notice only for a user); no accepted completion names a job that is still a user
+// zeroize notice only for a user); no completion accepted while the acceptance crossing has
+// no room, and every acceptance reaches eclk, in order (its number follows the last one read
+// since the engine-domain reset); no accepted completion names a job that is still a user
 // (job identities unique among the jobs in flight, and the acceptance stream ahead of them); a
 // retiring register is freed only by the record of the job that filled it: the record
 // numbered in it carries the job's identity, was accepted after the job's end and has had its
 // done report (a model of the record numbers kept here from the aclk ports). Cover points: a
 // ST_OK key, a refused request, a zeroize notice, an operation waiting for a user to end, a
-// retiring register freed.
+// retiring register freed, the acceptance crossing holding the queue manager back.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -54,9 +56,11 @@ module hce_keys_chk #(
     // Records (aclk ports) and the user and retiring registers (eclk)
     input wire logic cpl_accept_i,  // completion accepted
     input wire hce_pkg::job_id_t cpl_accept_id_i,  // its job
+    input wire logic cpl_accept_ready_o,  // the acceptance crossing has room
     input wire logic rec_done_i,  // record done
     input wire logic e_acc_valid,  // acceptance in eclk
     input wire hce_pkg::job_id_t e_acc_id,  // its job
+    input wire logic [RecTagW-1:0] e_acc_num,  // its record number
     input wire logic e_wipe,  // bus-reset wipe
     input wire hce_pkg::job_id_t [NumCores-1:0] use_user_id,  // users' jobs
     input wire logic [NumRet-1:0] use_ret_valid,  // retiring registers
@@ -139,6 +143,47 @@ module hce_keys_chk #(
       wipe_q <= e_wipe;
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // No acceptance lost. At the aclk port: none while the crossing has no room. End to end:
+  // the numbers read in eclk follow on from one another. The FIFO's clear after a reset of
+  // either domain drops the words it holds (the same reset empties the retiring registers that
+  // could use them), so the check is armed by the first word read after each engine-domain
+  // reset, which a bus-domain reset also gives (the key store's eclk side takes both).
+  // ---------------------------------------------------------------------------------------------
+  logic               acc_armed_q;  // a word was read since the engine-domain reset
+  logic [RecTagW-1:0] acc_last_q;  // the number of the last word read
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin : acc_order_reg
+    if (!erst_ni) begin
+      acc_armed_q <= 1'b0;
+      acc_last_q  <= '0;
+    end else if (e_acc_valid) begin
+      acc_armed_q <= 1'b1;
+      acc_last_q  <= e_acc_num;
+    end
+  end
+
+  a_acc_room :
+  assert property (@(posedge aclk_i) disable iff (!arst_ni) cpl_accept_i |-> cpl_accept_ready_o)
+  else $error("a completion was accepted while the key store's acceptance crossing was full");
+
+  a_acc_in_order :
+  assert property (@(posedge eclk_i) disable iff (!erst_ni)
+      e_acc_valid && acc_armed_q |-> e_acc_num == acc_last_q + 1'b1)
+  else
+    $error(
+        "accepted completion lost before the key store's eclk side: record %0d read after %0d",
+        $sampled(
+            e_acc_num
+        ),
+        $sampled(
+            acc_last_q
+        )
+    );
+
+  c_acc_held :
+  cover property (@(posedge aclk_i) disable iff (!arst_ni) !cpl_accept_ready_o);
 
   for (genvar r = 0; r < NumRet; r++) begin : gen_ret
     logic               valid_q;  // the register's valid bit one cycle ago
