@@ -23,7 +23,12 @@ Clocks and resets
   an aclk reset alone also resets the engines, the context store (every session slot empty),
   the key store's engine side (every key slot empty) and the eclk side of the RAS crossings (no
   injection armed before the reset reaches an engine after it), and forgets every ring, as a
-  block reset does.
+  block reset does. Every completion record needs the engine clock: its acceptance crosses into
+  the key store's engine side, and the queue manager accepts no completion while that crossing
+  is full (:doc:`keys`, "Acceptance crossing"). With eclk below half of aclk, records are
+  accepted at about one per eclk cycle, those of jobs that need no engine included; while the
+  engine domain is in reset, only the first few are accepted until a few cycles after its
+  release.
 
 AXI4 manager (``m_axi_*``)
   All five channels with their full signal sets: AW (``awid`` 6 bits, ``awaddr`` 64, ``awlen``
@@ -108,7 +113,9 @@ Key operation            a to e     ``hce_cdc_hold``                        max 
 Key done report          e to a     ``hce_cdc_hold``                        as above
                                     (``u_keys.u_done_hold``)
 Accepted completions to  a to e     ``hce_fifo_async`` depth 8              as the FIFOs above
-the key store                       (``u_keys.u_acc_cdc``)
+the key store                       (``u_keys.u_acc_cdc``), behind a
+                                    register slice in aclk; it holds the
+                                    queue manager's acceptance back
 Done record count to     a to e     ``hce_sync_2ff``, Gray-coded            max delay on the
 the key store                       (``u_keys.u_done_sync``)                synchronizer inputs
 Key engine-ready level,  e to a,    ``hce_sync_2ff``                        max delay on the

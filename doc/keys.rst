@@ -33,9 +33,11 @@ File                    Content
 ``hce_keys_chk.sv``     checker (``dv/assert/hce_keys_bind.sv``): handshakes, one operation
                         at a time, no RAM read for a refused request, a closing slot
                         answers ``ST_KEY_EMPTY``, a user's notice held until its end, the
-                        response register zero outside its pulse, no accepted completion
-                        naming a user, a free retiring register for every user, a retiring
-                        register freed only by the record of the job that filled it
+                        response register zero outside its pulse, no completion accepted
+                        without room in the acceptance crossing and every acceptance read
+                        in eclk in order, no accepted completion naming a user, a free
+                        retiring register for every user, a retiring register freed only
+                        by the record of the job that filled it
 ======================  ====================================================================
 
 Place in the design
@@ -214,29 +216,62 @@ Service
 Users
   One user register per engine (valid, slot, released), set in the cycle of a ``ST_OK``
   response, cleared by the engine's end pulse (``eng_key_end``: the job's status has left the
-  engine, or its abort is done). The job then moves to a free one of the engine's
-  ``RetPerEng`` retiring registers (2; slot, job identity and record number), which holds it
-  until the job's completion record is written: a job cut by a zeroization leaves the engine
-  long before its record, while the read DMA still reads its source for thousands of cycles.
-  Every completion that the queue manager accepts gets the next record number: the queue
-  manager writes one record per accepted completion, in acceptance order, and the completion
-  writer reports the records done (after their BRESP) in that order. The acceptance crosses to
-  eclk with the job's identity and its number (``u_acc_cdc``, an asynchronous FIFO read every
-  eclk cycle), the count of done reports Gray-coded through ``hce_sync_2ff``
-  (``u_done_sync``). A retiring register takes the number of the first accepted completion
-  with its job's identity after the job's end and is freed once the done count has passed
-  that number (compared modulo 2^RecTagW, at least twice the records that can be between an
-  acceptance and its done report). That completion is the job's own: job identities are
-  unique among the jobs in flight (the queue manager hands a descriptor on only after the
-  completion of the earlier job at its ring position has been accepted, :doc:`qmgr`,
-  "Per-queue state"), and the acceptance of that earlier job crosses to eclk ahead of the
-  later job's header, so it is seen before the later job becomes a user. An earlier record
-  with the same identity whose write is still outstanding therefore never frees the later
-  job's register. An engine is granted a key
-  request only while its user register and one of its retiring registers are free, so a user
-  always finds a free retiring register at its end. A MAC job never runs paired, so one user
-  register per engine is enough. "The users of slot s" is the compare of the NumCores x
-  (1 + RetPerEng) registers against s, never a search.
+  engine, or its abort is done). The job then moves to a free one of the engine's ``RetPerEng``
+  retiring registers (2; slot, job identity and record number), which holds it until the job's
+  completion record is written: a job cut by a zeroization leaves the engine long before its
+  record, while the read DMA still reads its source for thousands of cycles. Every completion
+  that the queue manager accepts gets the next record number: the queue manager writes one
+  record per accepted completion, in acceptance order, and the completion writer reports the
+  records done (after their BRESP) in that order. The acceptance crosses to eclk with the job's
+  identity and its number (the register slice ``u_acc_slice``, then ``u_acc_cdc``, an
+  asynchronous FIFO of 8 words read every eclk cycle), the count of done reports Gray-coded
+  through ``hce_sync_2ff`` (``u_done_sync``). The queue manager accepts a completion only while
+  the slice has room (``cpl_accept_ready_o``, "Acceptance crossing" below), so no acceptance is
+  lost at any clock ratio. A retiring register takes the number of the first accepted completion
+  with its job's identity after the job's end and is freed once the done count has passed that
+  number (compared modulo 2^RecTagW, at least twice the records that can be between an
+  acceptance and its done report). That completion is the job's own: job identities are unique
+  among the jobs in flight (the queue manager hands a descriptor on only after the completion of
+  the earlier job at its ring position has been accepted, :doc:`qmgr`, "Per-queue state"), and
+  the acceptance of that earlier job crosses to eclk ahead of the later job's header, so it is
+  seen before the later job's end ("Acceptance crossing" below gives the bound and the one case
+  it leaves open). An earlier record with the same identity whose write is still outstanding
+  therefore never frees the later job's register. An engine is granted a key request only while
+  its user register and one of its retiring registers are free, so a user always finds a free
+  retiring register at its end. A MAC job never runs paired, so one user register per engine is
+  enough. "The users of slot s" is the compare of the NumCores x (1 + RetPerEng) registers
+  against s, never a search.
+Acceptance crossing
+  Each acceptance, with its job's identity and the next record number, enters a two-word
+  register slice in aclk (``hce_reg_slice``), which passes it on when the FIFO has room. The
+  slice's ready, a flop (its skid register empty), is ``cpl_accept_ready_o``, and the queue
+  manager accepts a completion only while it is high (:doc:`qmgr`, "Completion path and
+  ordering"). It falls only in the cycle after an acceptance that the slice could not pass on,
+  so no acceptance is ever offered without room, and the dispatcher's completion ready stays
+  the AND of two flops (the queue manager's input slice and this one). The FIFO takes a word
+  per aclk cycle and gives one per eclk cycle; the queue manager takes at most one record every
+  two aclk cycles (the completion writer's rate) after a burst of three. A word holds its
+  place for the FIFO's pointer round trip, about 4 eclk and 3 aclk cycles, so with eclk at half
+  of aclk or above the 8 words and the slice hold what arrives meanwhile and the ready stays
+  high; below that, records are accepted at the eclk rate (about one per eclk cycle), the
+  records of jobs that need no engine (OP_NOP, a failed descriptor) included.
+  Reset: a reset of either domain clears the FIFO (``hce_fifo_async``, four-phase clear) and
+  drops the words it holds; the same reset empties the retiring registers that could have
+  named them (the key store's eclk side takes the engines' reset, which either domain's reset
+  gives). The slice is not cleared by an engine-domain reset: it holds up to two acceptances
+  until the clear ends, a few cycles of each clock after the reset's release, and the queue
+  manager waits meanwhile, so the completions of the jobs that the reset ended are accepted
+  once eclk runs again.
+  Order: when an acceptance is read in eclk at most RecAccDepth + 1 = 9 words were ahead of it,
+  read one per eclk cycle after 4 to 5 cycles of FIFO latency. The later job at the same ring
+  position is handed on after that acceptance, its header crosses a FIFO of the same cell, and
+  it fetches its key (5 eclk cycles at least) and runs its passes before its end, which
+  therefore comes after the earlier acceptance. Left open: a job aborted (CTRL.ABORT, a queue
+  disable) in the few cycles after its key response, with eclk far below aclk and the crossing
+  full behind the earlier job's acceptance, can end first; its retiring register would take the
+  earlier job's number and be freed by that record, so a zeroization of its slot could report
+  before the aborted job's record (the job writes no output). Not seen; no test times an abort
+  so.
 Release point
   The cycle the squeeze unit offers the first output beat of the job, an HMAC job's inner
   digest fed back to the framing unit not counting as output (``eng_key_release``, pulse;
@@ -417,8 +452,10 @@ aclk):
 * ``ctx_key_gen_slot``, ``key_ctx_gen`` (``key_gen_t``): the load count read of the context
   store (:doc:`ctx`).
 * ``cpl_accept_i`` with ``cpl_accept_id_i`` (aclk, the queue manager's acceptance of a
-  completion from the dispatcher, with its job) and ``rec_done_i`` (aclk, the completion
-  writer's done report of a record, after its BRESP), in the same order ("Users").
+  completion from the dispatcher, with its job), taken only while ``cpl_accept_ready_o`` is
+  high (the queue manager's ``key_acc_ready_i``), and ``rec_done_i`` (aclk, the completion
+  writer's done report of a record, after its BRESP), in the same order ("Users", "Acceptance
+  crossing").
 * ``ras_key_scrub_*``, ``key_ras_err_*`` (``key_err_t``, the fetch's queue and submission
   index ``key_ras_err_index_o``), ``ras_key_inj_*`` (:doc:`ras`; crossed by
   ``hce_ras_ram_cdc`` at the top level, the scrub port driven by the RAS unit's eclk scrubber).
@@ -610,9 +647,17 @@ design.
   With ``RetPerEng`` = 1, where each job's key request waits for the previous job's record
   on its engine, Secure-boot takes about 8,800.
 
+The key store's checker watches the acceptance crossing in every group: ``a_acc_room`` (no
+completion accepted while ``cpl_accept_ready_o`` is low) and ``a_acc_in_order`` (every record
+number read in eclk follows the one before, armed by the first word read after each reset of
+the engine domain, so that the words the FIFO's clear drops with that reset are not taken for
+a loss); the cover point ``c_acc_held`` marks the crossing holding the queue manager back.
+
 Not covered: an abort timed to land exactly while a key request is out (the aborts land at
 random points); the key request latency (not measured); KMAC keys of 0 to 3 bytes have no
-independent implementation (the model's own sponge is their reference).
+independent implementation (the model's own sponge is their reference); the acceptance
+crossing with eclk below half of aclk, where it holds the queue manager back (the top-level
+groups of this list run the specification's clocks).
 
 Not built yet
 -------------

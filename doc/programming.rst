@@ -822,7 +822,9 @@ Reset of one domain alone
     wait and run after the reset. The queue policy applies to the aborted jobs. The engine
     domain's state is lost: every context slot is empty (sessions end; :doc:`ctx`, "Reset")
     and every key slot is empty (keys must be loaded again). The queues, rings, registers and
-    the error log keep their state; RAS_CAUSE.ERESET is set.
+    the error log keep their state; RAS_CAUSE.ERESET is set. While the engine domain is held in
+    reset only the first few completion records are written, the aborted jobs' included; the
+    rest follow a few cycles after its release (:doc:`keys`, "Acceptance crossing").
   * Bus domain (``arst_ni``): the queues, rings, registers, interrupt status and the error log
     are reset, as after a block reset, and every engine is held aborted until the bus side is
     out of reset and the crossings are empty, so no job that started before the reset writes

@@ -45,6 +45,8 @@ Interfaces
   CTRL.ENABLE set) holds a submitted descriptor not yet handed on (SQ_TAIL and SQ_HEAD differ
   within the ring) and has a completion slot to reserve; the dispatcher's pairing wait reads
   it.
+* Key store: ``key_acc_ready_i`` (registered in the key store): a completion may be accepted
+  ("Completion path and ordering").
 * Completion writer: ``cplw_valid_o``/``cplw_ready_i`` with ``cplw_addr_o``, ``cplw_cpl_o``
   (``cpl_t``) and ``cplw_queue_o``; its reports ``cplw_done_*`` (always accepted).
 * RAS: the INJ_PREFETCH command (``ras_inj_wr_i``/``ras_inj_wmask_i``,
@@ -247,7 +249,14 @@ measured results):
 Completion path and ordering
 ----------------------------
 
-Completions pass an input register slice (``hce_reg_slice``: ``cpl_ready_o`` is registered).
+Completions pass an input register slice (``hce_reg_slice``). A completion is accepted only
+while the key store can take the acceptance into its crossing to eclk (``key_acc_ready_i``,
+:doc:`keys`, "Users"): the slice sees the completion's valid and gives ``cpl_ready_o`` only
+with it, so ``cpl_ready_o`` is the AND of the slice's ready and the key store's, both flops.
+The key store's ready falls only in the cycle after an acceptance, so the valid the slice sees
+stays high until taken. It is low only while the key store's crossing is backed up: below an
+eclk of half the aclk, with records at the completion writer's rate, and during its clear
+after a reset of the engine domain.
 The slot stage takes the queue's ``cq_alloc`` (a slot the job reserved when it was handed on)
 unless the records-awaiting-write FIFO is full, which waits only for the completion writer,
 never for software. The stage clears the job's window bit, reads its FLAG_IRQ, sets

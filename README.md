@@ -329,14 +329,12 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   user register per engine), so its key fetch and first block do not overlap the previous job's
   outer pass and output: `top_mac_b2b_cycles` (16 HMAC-SHA-256 jobs of 64 bytes, one queue) is
   7,210 aclk cycles at Secure-boot, 450.6 a job against about 406 of core time (doc/keys.rst).
-- The key store's crossing of accepted completions (8 entries, read every eclk cycle) has no
-  backpressure: an acceptance that found it full would be lost and the retiring registers would take
-  their record numbers from the wrong records; no checker property covers it (one that also told
-  apart the drops of the FIFO's clear after an engine-domain reset was not finished). Records that
-  need no engine (OP_NOP, a failed descriptor) can be accepted at up to one every two aclk cycles
-  whatever eclk is, and the integration guide allows any clock ratio, so with eclk well below half
-  of aclk a run of such records could fill it (found by reading; not seen, no test runs that clock
-  ratio).
+- At an eclk far below aclk, a MAC job aborted in the few cycles after its key response, with the
+  key store's acceptance crossing full behind the acceptance of the earlier job at its ring
+  position, could end before that acceptance reaches eclk; its retiring register would then take
+  the earlier job's record number, and a zeroization of its slot could report before the aborted
+  job's record (the job writes no output; found by reasoning, not seen: no test times an abort so;
+  doc/keys.rst, "Acceptance crossing").
 - The word crossing cell (hce_cdc_hold) has no bench of its own: it runs with its checker in the
   top-level groups at the testbench's two clocks only. In the RAS crossings a disarm followed by a
   new ARM within one round trip arrives in eclk as the new command alone, which could fire
