@@ -188,7 +188,7 @@ module hce_keys_chk #(
   for (genvar r = 0; r < NumRet; r++) begin : gen_ret
     logic               valid_q;  // the register's valid bit one cycle ago
     logic               match_q;  // ... and its match bit
-    logic [RecTagW-1:0] snap_q;  // records accepted when the register was filled
+    logic [RecTagW-1:0] snap_q;  // records accepted at the edge that filled the register
     logic [RecTagW-1:0] after_set;  // the record's number past that count
     logic [RecTagW-1:0] done_past;  // records done past the record's number
     logic               freed;  // the register was freed by a record (not by the wipe)
@@ -202,7 +202,10 @@ module hce_keys_chk #(
       end else begin
         valid_q <= use_ret_valid[r];
         match_q <= use_ret_match[r];
-        if (use_ret_valid[r] && !valid_q) begin
+        // Taken at every edge while the register is free, so the last one is the edge that
+        // fills it: an edge later the job's own completion may already be accepted (its status
+        // is in the crossing at its end, and at a slow eclk an eclk cycle is many aclk ones).
+        if (!use_ret_valid[r]) begin
           snap_q <= chk_acc_q;
         end
       end
