@@ -254,14 +254,17 @@ Acceptance crossing
   place for the FIFO's pointer round trip, about 4 eclk and 3 aclk cycles, so with eclk at half
   of aclk or above the 8 words and the slice hold what arrives meanwhile and the ready stays
   high; below that, records are accepted at the eclk rate (about one per eclk cycle), the
-  records of jobs that need no engine (OP_NOP, a failed descriptor) included.
+  records of jobs that need no engine (OP_NOP, a failed descriptor) included. In the key
+  store's groups below (seed 1, both configurations, the specification's clocks) the ready
+  never fell (cover point ``c_acc_held`` not hit).
   Reset: a reset of either domain clears the FIFO (``hce_fifo_async``, four-phase clear) and
   drops the words it holds; the same reset empties the retiring registers that could have
   named them (the key store's eclk side takes the engines' reset, which either domain's reset
   gives). The slice is not cleared by an engine-domain reset: it holds up to two acceptances
   until the clear ends, a few cycles of each clock after the reset's release, and the queue
   manager waits meanwhile, so the completions of the jobs that the reset ended are accepted
-  once eclk runs again.
+  once eclk runs again (``indep_reset``, Secure-boot, seed 1: the ready low for 34 aclk cycles
+  around its engine-domain resets, every record written, none lost).
   Order: when an acceptance is read in eclk at most RecAccDepth + 1 = 9 words were ahead of it,
   read one per eclk cycle after 4 to 5 cycles of FIFO latency. The later job at the same ring
   position is handed on after that acceptance, its header crosses a FIFO of the same cell, and
