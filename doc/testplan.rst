@@ -739,15 +739,10 @@ write, _read              it at the next) and a hash job on every other queue, 0
                           no hang. Two rounds a case at Secure-boot, one at Datacenter-RoT
 ========================  ======================================================================
 
-Status: on this design ``key_slow_eclk`` fails at both configurations, seeds 1 to 3
-(``key-accept-loss``, README's known issues): ``hce_keys_chk`` ``a_ret_own_record`` stops it in
-its first round, 2,765 to 6,685 aclk cycles in. Its case was also run at the default clocks (not
-part of the suite): it passed at both configurations, seeds 1 to 3. ``tree_spill_ereset`` fails
-in 10 of its 12 runs (``tree-spill-ereset``): ``hce_seq_stack_chk`` ``a_spill_done_inflight`` or
-``a_rf_dat_requested`` stops it, or at Secure-boot the next job on the core gets no record; the
-write case at Datacenter-RoT seed 3 and the read case at Datacenter-RoT seed 1 (both with the
-reset 20 cycles after the transfer) pass. A reset in the middle of the same tree with no spill
-in flight (not part of the suite) passed every check of the group at both configurations, seed 1.
+Status: ``key_slow_eclk`` passes at both configurations, seeds 1 to 3, with the key store's
+acceptance backpressure (:doc:`keys`, "Acceptance crossing"); before it, all six runs failed, an
+acceptance finding the crossing full 2,800 to 25,000 aclk cycles in. ``tree_spill_ereset``:
+TREE_SPILL_ERESET_STATUS
 
 Memory model of the top-level tests
 -----------------------------------
