@@ -13,8 +13,9 @@ Clocks and resets
   ``aclk_i`` bus clock (500 MHz in the reference flow), ``arst_ni`` its active-low
   asynchronous reset; ``eclk_i`` engine clock (400 MHz), ``erst_ni`` its active-low asynchronous
   reset. ``aclk_i`` and ``eclk_i`` are asynchronous: any ratio of their frequencies is allowed,
-  each clock at most at its rated frequency (the top-level tests run 500 and 400 MHz only, the
-  asynchronous FIFO and pulse synchronizer benches other ratios too: :doc:`common`).
+  each clock at most at its rated frequency (the top-level tests run 500 and 400 MHz, and
+  ``key_slow_eclk`` eclk at 1/16 of aclk; the asynchronous FIFO and pulse synchronizer benches
+  other ratios too: :doc:`common`).
   Each reset is synchronized inside the block (asynchronous assertion, synchronous
   deassertion); they may be asserted and released in any order. Either may be asserted alone
   under traffic (programming guide, "Reset of one domain alone"): after an engine reset alone

@@ -173,7 +173,8 @@ Held queues
   * Context hold: the dispatcher's registered hold level per queue (``ctx_hold_o``, set while
     the queue's oldest window job is a part that waits for its context slot) masks the
     queue's request. Jobs already in the read pipeline, the job FIFO and the dispatcher's
-    input register (up to five) still arrive behind it.
+    input register (up to five), and at Datacenter-RoT its input stage (two more), still
+    arrive behind it.
 
   Both mask the queue's own dispatch request in ``hce_qmgr_queue`` (the head's fence bit comes
   from ``hce_qmgr_disp`` through a 4:1 multiplexer on SQ_HEAD's slot index, from registers),
@@ -326,8 +327,9 @@ compare) into the output register, in parallel with the per-queue slot addresses
 AXI4-Lite channel inputs through the address decode into the register enables of the CSR
 block. No loop searches a RAM, and no divide or modulo operator is used.
 
-The job port is not registered here: the dispatcher's check and input register follow in the
-same cycle (:doc:`disp`, "Check and pick timing"). Its descriptor leaves the prefetch buffer's
+The job port is not registered here: at Secure-boot the dispatcher's check and input register
+follow in the same cycle; at Datacenter-RoT the port ends at the dispatcher's input stage, and
+the check has a cycle of its own (:doc:`disp`, "Check and pick timing"). Its descriptor leaves the prefetch buffer's
 read registers (and the collect registers) through the job FIFO's bypass multiplexer only; the
 uncorrectable flags reach only the status (a few gates), never the descriptor, so the
 dispatcher's check starts from registers.

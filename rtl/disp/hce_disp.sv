@@ -13,8 +13,8 @@
 // goes, as a queue abort, to the cores that hold a job of it.
 // Latency: job in to engine header and read command out 2 + InStages cycles on a free core
 // (input stage; check and input register; window pick and issue register); completion request
-// to cpl_valid_o 0 cycles: cpl_ready_i must come from a register (the queue manager's
-// completion input slice).
+// to cpl_valid_o 0 cycles: cpl_ready_i must come from registers (the queue manager's
+// completion input slice and the key store's acceptance slice, ANDed).
 // Handshakes: valid/ready on every port (job_ready_o from a flop); abort_i, queue_disable_i and
 // eng_abort_o are pulses.
 

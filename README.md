@@ -343,7 +343,8 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   job's record (the job writes no output; found by reasoning, not seen: no test times an abort so;
   doc/keys.rst, "Acceptance crossing").
 - The word crossing cell (hce_cdc_hold) has no bench of its own: it runs with its checker in the
-  top-level groups at the testbench's two clocks only. In the RAS crossings a disarm followed by a
+  top-level groups at the testbench's clocks (500 and 400 MHz; `grp_key_slow_eclk` runs eclk 16
+  times slower than aclk). In the RAS crossings a disarm followed by a
   new ARM within one round trip arrives in eclk as the new command alone, which could fire
   `hce_ras_cdc_chk a_cmd_stable` (not seen, not analysed).
 - The key store's eclk side takes the engines' reset, so its bus-reset wipe of the engine user
@@ -394,8 +395,8 @@ Engine and dispatcher:
   job in that lane, so such a check could end the sound offered job with `ST_STATE_PARITY` (found by
   reading the core's offer logic; no test probes it).
 - A queue held at the queue manager (a fenced head with jobs in flight, or a context-stalled oldest
-  job) may still have up to five jobs already past the hand-over arrive in the window behind the
-  held one; the queue manager's per-slot fence flags carry no SECDED.
+  job) may still have up to five jobs (seven at Datacenter-RoT, with the dispatcher's input stage)
+  already past the hand-over arrive in the window behind the held one; the queue manager's per-slot fence flags carry no SECDED.
 - A queue disable does not end a job whose header is still in the bridge's FIFO or whose squeeze
   command has been offered; such a job completes normally.
 - Parity reporting (found by reading the RTL, not seen in a test): a core report of a framed job
