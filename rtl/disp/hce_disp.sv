@@ -75,6 +75,7 @@ module hce_disp #(
     output logic [NumCores-1:0] spill_done_valid_o,
     input wire logic [NumCores-1:0] spill_done_ready_i,
     output hce_pkg::status_e [NumCores-1:0] spill_done_sts_o,
+    input wire logic [NumCores-1:0] spill_busy_i,  // spill paths recovering from an eclk reset
     // Completions to the queue manager
     output logic cpl_valid_o,
     input wire logic cpl_ready_i,
@@ -534,6 +535,7 @@ module hce_disp #(
         .spill_done_valid_o(spill_done_valid_o[c]),
         .spill_done_ready_i(spill_done_ready_i[c]),
         .spill_done_sts_o  (spill_done_sts_o[c]),
+        .spill_busy_i      (spill_busy_i[c]),
         .cpl_valid_o       (src_cpl_valid[c]),
         .cpl_ready_i       (src_cpl_ready[c]),
         .cpl_id_o          (src_cpl[c].id),

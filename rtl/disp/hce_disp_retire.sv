@@ -11,7 +11,9 @@
 // of the destination with zero bytes, so the write DMA command always gets its length and no
 // stale engine data is written; engine bytes past the output length are dropped. A tree job's
 // node stack spills are write commands of their own on the same source, between outputs; the
-// write DMA's dones are sorted by the kinds of the commands in issue order.
+// write DMA's dones are sorted by the kinds of the commands in issue order. While the spill
+// paths recover from an eclk reset (spill_busy_i) a lane 0 status waits, so that the tree job
+// that reset ended completes after the responses of its spill writes.
 // Latency: 1 cycle from the status (or the write done) to the completion request.
 // Handshakes: valid/ready on every port.
 
@@ -64,6 +66,7 @@ module hce_disp_retire #(
     output logic spill_done_valid_o,  // a spill write's response, in issue order
     input wire logic spill_done_ready_i,
     output hce_pkg::status_e spill_done_sts_o,
+    input wire logic spill_busy_i,  // the spill paths recover from an eclk reset (from flops)
     // Completion request
     output logic cpl_valid_o,
     input wire logic cpl_ready_i,
@@ -406,8 +409,16 @@ module hce_disp_retire #(
     end
   end
 
+  // A spilling tree job runs in lane 0 and holds its core, so after an eclk reset its status
+  // (the bridge's ST_ABORTED) waits for the spill paths: the responses of its spill writes,
+  // which the write DMA returns after every output done issued before them, and the streams
+  // of its refill reads. Never while an output is open: its write command may be ahead of a
+  // spill's on the source, and its done needs the status.
+  logic sts_spill_wait;
+
+  assign sts_spill_wait = spill_busy_i && (sts_lane == 1'b0) && !wr_issued_q;
   assign sts_pop = sts_valid_i && rec_valid[sts_lane] && rderr_valid_i[sts_lane] &&
-                   wait_push_ready && (!wr_issued_q || wr_ended_q);
+                   wait_push_ready && (!wr_issued_q || wr_ended_q) && !sts_spill_wait;
   assign sts_ready_o = sts_pop;
 
   for (genvar l = 0; l < 2; l++) begin : gen_pop

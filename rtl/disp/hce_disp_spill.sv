@@ -5,10 +5,13 @@
 // address base + offset; spill write responses cross back in issue order. Refill requests cross
 // eclk to aclk and become read commands of 8W bytes at base + offset, last set, on the core's
 // lane 1 read client; while a refill read is outstanding that client's stream is this unit's
-// (a_rd_mode_o: hce_top steers the client's commands and stream), cut into 64-bit words that
-// cross to the engine with the read DMA's poison and status. The dispatcher issues no other job
-// to a core whose tree job may spill until it ends (hce_disp_win), so no other job's read is on
-// that client meanwhile; the stack requests a refill only when no spill write is in flight.
+// (a_rd_mode_o: hce_top steers it), cut into 64-bit words that cross to the engine with the
+// read DMA's poison and status. The dispatcher issues no other job to the core of a tree job
+// that may spill until it ends (hce_disp_win). A reset of the eclk side alone (erst_ni) is
+// seen in aclk as a level, as in hce_eng_bridge_rst; at its edge a node sent in part is
+// completed with zero words, the responses of every spill write issued before it and the
+// streams of every refill read issued or queued before it are taken and dropped, and
+// a_busy_o holds the tree job's status in the retire path until they are.
 // Latency: each crossing about 2 cycles of the writing clock plus 3 of the reading clock; one
 // aclk register for the spill write address and one for the refill read command.
 // Handshakes: valid/ready on every stream; the engine takes every spill done at once.
@@ -44,6 +47,7 @@ module hce_disp_spill #(
     input wire logic a_rd_last_i,
     input wire logic a_rd_poison_i,
     input wire hce_pkg::status_e a_rd_status_i,
+    output logic a_busy_o,  // recovery from an eclk reset: spill writes or refill reads left
     // eclk side, to and from the engine's node stack
     input wire logic eclk_i,
     input wire logic erst_ni,
@@ -67,6 +71,11 @@ module hce_disp_spill #(
   localparam int unsigned OutW = 5;  // refill reads outstanding: at most the stack's queue
   localparam int unsigned Lane1Client = RD_CLIENT_CORE0 + RD_CLIENTS_PER_CORE * CoreIndex + 1;
   localparam int unsigned CrossDepth = 4;  // hce_fifo_async's smallest depth
+  // Spill nodes without a response: at most the retire path's write commands in flight (8)
+  // and the node in the write address register.
+  localparam int unsigned NodeW = 4;
+  localparam int unsigned WordW = 3;  // word of a node: at most 8 words (64 bytes)
+  localparam int unsigned CmdW = 2;  // refill commands in the read command register: 0 to 2
 
   if (DataWidth != 64 && DataWidth != 128) begin : gen_width_check
     $error("hce_disp_spill: DataWidth must be 64 or 128, got %0d", DataWidth);
@@ -74,10 +83,14 @@ module hce_disp_spill #(
   if (CoreIndex >= MAX_CORES) begin : gen_core_check
     $error("hce_disp_spill: CoreIndex out of range");
   end
+  if ((1 << WordW) * STK_WORD_W / 8 < (1 << SPILL_LEN_W) / 2) begin : gen_word_check
+    $error("hce_disp_spill: WordW does not count the words of the largest node");
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Spill area base: the tree header's spill_addr. Only the core's one tree job at a time uses
-  // it: a header of another opcode may follow it into the bridge only after it ends.
+  // it: a header of another opcode may follow it into the bridge only after it ends, and after
+  // an eclk reset only once a_busy_o is low (the zero words below still use it).
   // ---------------------------------------------------------------------------------------------
   logic       [ADDR_W-1:0] base_q;
   /* verilator lint_off UNUSEDSIGNAL */  // spill_addr alone
@@ -93,12 +106,82 @@ module hce_disp_spill #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Spill words, eclk to aclk, then the write address register
+  // Reset level of the eclk side, crossed to aclk and acknowledged (four-phase, as in
+  // hce_eng_bridge_rst). While the level is high nothing is read from or written into a
+  // crossing FIFO, so that the FIFOs' own clear sequences (hce_fifo_async, which see the reset
+  // through synchronizers from flops reset together with this level) and this unit's counts
+  // see the same boundary: what left a FIFO before the level is of the job before the reset.
   // ---------------------------------------------------------------------------------------------
-  logic        a_sfifo_valid;
-  logic        a_sfifo_ready;
-  spill_beat_t a_sfifo;
-  logic        a_sreg_in_ready;
+  logic e_rst_seen_q;  // eclk: set by the reset, cleared once aclk acknowledged it
+  logic e_ack_sync;
+  logic a_rst_seen_sync;
+  logic a_ack_q;  // aclk: the level as seen one cycle ago
+  logic a_hold;  // aclk: nothing crosses
+  logic a_lost;  // aclk: rising edge of the level: everything in flight is of a lost job
+
+  always_ff @(posedge eclk_i or negedge erst_ni) begin : e_seen_reg
+    if (!erst_ni) begin
+      e_rst_seen_q <= 1'b1;
+    end else if (e_ack_sync) begin
+      e_rst_seen_q <= 1'b0;
+    end
+  end
+
+  hce_sync_2ff #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_ack_sync (
+      .clk_i (eclk_i),
+      .rst_ni(erst_ni),
+      .d_i   (a_ack_q),
+      .q_o   (e_ack_sync)
+  );
+
+  hce_sync_2ff #(
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_seen_sync (
+      .clk_i (aclk_i),
+      .rst_ni(arst_ni),
+      .d_i   (e_rst_seen_q),
+      .q_o   (a_rst_seen_sync)
+  );
+
+  always_ff @(posedge aclk_i or negedge arst_ni) begin : a_ack_reg
+    if (!arst_ni) begin
+      a_ack_q <= 1'b0;
+    end else begin
+      a_ack_q <= a_rst_seen_sync;
+    end
+  end
+
+  assign a_hold = a_rst_seen_sync;
+  assign a_lost = a_rst_seen_sync && !a_ack_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Spill words, eclk to aclk, then the write address register. Towards the register, valid is
+  // offered only with its ready (a flop), so no word is left offered when the level rises.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    spill_beat_t       beat;
+  } spill_out_t;
+
+  logic                    a_sfifo_valid;
+  logic                    a_sfifo_ready;
+  spill_beat_t             a_sfifo;
+  logic                    a_sreg_in_valid;
+  logic                    a_sreg_in_ready;
+  spill_beat_t             a_sreg_beat;  // the word into the register: the FIFO's or a zero word
+  spill_out_t              a_sreg_in;
+  spill_out_t              a_sreg_out;
+  logic                    a_sword_fire;  // a word enters the register
+  logic                    a_node_start;  // ... and it is a node's first
+  logic                    node_open_q;  // a node's first word went in and its last has not
+  logic        [WordW-1:0] node_word_q;  // words of the open node that went in
+  spill_beat_t             node_q;  // the open node's last word in: its offset and size
+  logic                    fill_q;  // completing the open node with zero words
+  spill_beat_t             fill_beat;
 
   hce_fifo_async #(
       .Width($bits(spill_beat_t)),
@@ -116,24 +199,53 @@ module hce_disp_spill #(
       .rd_data_o (a_sfifo)
   );
 
-  typedef struct packed {
-    logic [ADDR_W-1:0] addr;
-    spill_beat_t       beat;
-  } spill_out_t;
+  // A zero word of the open node: its offset and size, last on word W - 1 (W = len / 8).
+  always_comb begin : fill_build
+    fill_beat      = node_q;
+    fill_beat.data = '0;
+    fill_beat.last = (SPILL_LEN_W'(node_word_q) + SPILL_LEN_W'(1)) == (node_q.len >> 3);
+  end
 
-  spill_out_t a_sreg_in;
-  spill_out_t a_sreg_out;
+  assign a_sfifo_ready   = a_sreg_in_ready && !a_hold && !fill_q;
+  assign a_sreg_in_valid = a_sreg_in_ready && (fill_q || (a_sfifo_valid && !a_hold));
+  assign a_sreg_beat     = fill_q ? fill_beat : a_sfifo;
+  assign a_sreg_in.addr  = base_q + ADDR_W'(a_sreg_beat.off);
+  assign a_sreg_in.beat  = a_sreg_beat;
+  assign a_sword_fire    = a_sreg_in_valid;  // valid only with ready
+  assign a_node_start    = a_sword_fire && !node_open_q;
 
-  assign a_sreg_in.addr = base_q + ADDR_W'(a_sfifo.off);
-  assign a_sreg_in.beat = a_sfifo;
-  assign a_sfifo_ready  = a_sreg_in_ready;
+  // The node at the register's input: a node that was part way in at the reset edge is
+  // completed, so the retire path's write command gets its 8W bytes and WLAST.
+  always_ff @(posedge aclk_i or negedge arst_ni) begin : node_reg
+    if (!arst_ni) begin
+      node_open_q <= 1'b0;
+      node_word_q <= '0;
+      fill_q      <= 1'b0;
+    end else begin
+      if (a_sword_fire) begin
+        node_open_q <= !a_sreg_beat.last;
+        node_word_q <= a_sreg_beat.last ? '0 : node_word_q + WordW'(1);
+      end
+      if (a_sword_fire && a_sreg_beat.last) begin
+        fill_q <= 1'b0;
+      end else if (a_lost && node_open_q) begin
+        fill_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge aclk_i) begin : node_data_reg
+    if (a_sword_fire) begin
+      node_q <= a_sreg_beat;
+    end
+  end
 
   hce_reg_slice #(
       .Width($bits(spill_out_t))
   ) u_spill_slice (
       .clk_i      (aclk_i),
       .rst_ni     (arst_ni),
-      .in_valid_i (a_sfifo_valid),
+      .in_valid_i (a_sreg_in_valid),
       .in_ready_o (a_sreg_in_ready),
       .in_data_i  (a_sreg_in),
       .out_valid_o(a_spill_valid_o),
@@ -145,10 +257,39 @@ module hce_disp_spill #(
   assign a_spill_o      = a_sreg_out.beat;
 
   // ---------------------------------------------------------------------------------------------
-  // Spill write responses, aclk to eclk: the engine takes each at once.
+  // Spill write responses, aclk to eclk: the engine takes each at once. Nodes that went to the
+  // retire path are counted until their response; at the reset edge all of them are of the
+  // lost job, and their responses (in issue order, before any later node's) are dropped.
   // ---------------------------------------------------------------------------------------------
+  logic                       a_dfifo_valid;
+  logic                       a_dfifo_ready;
   logic                       e_done_valid;
   logic [$bits(status_e)-1:0] e_done_sts;
+  logic [          NodeW-1:0] nodes_q;  // nodes without a response taken
+  logic [          NodeW-1:0] nodes_d;
+  logic [          NodeW-1:0] stale_q;  // of those, the oldest ones: a lost job's
+  logic                       a_done_drop;  // the response is a lost job's
+  logic                       a_done_take;
+
+  assign a_done_drop          = stale_q != '0;
+  assign a_spill_done_ready_o = a_done_drop || (a_dfifo_ready && !a_hold);
+  assign a_dfifo_valid        = a_spill_done_valid_i && !a_done_drop && !a_hold && a_dfifo_ready;
+  assign a_done_take          = a_spill_done_valid_i && a_spill_done_ready_o;
+  assign nodes_d              = nodes_q + NodeW'(a_node_start) - NodeW'(a_done_take);
+
+  always_ff @(posedge aclk_i or negedge arst_ni) begin : done_count_reg
+    if (!arst_ni) begin
+      nodes_q <= '0;
+      stale_q <= '0;
+    end else begin
+      nodes_q <= nodes_d;
+      if (a_lost) begin
+        stale_q <= nodes_d;
+      end else if (a_done_take && a_done_drop) begin
+        stale_q <= stale_q - NodeW'(1);
+      end
+    end
+  end
 
   hce_fifo_async #(
       .Width($bits(status_e)),
@@ -156,8 +297,8 @@ module hce_disp_spill #(
   ) u_done_fifo (
       .wr_clk_i  (aclk_i),
       .wr_rst_ni (arst_ni),
-      .wr_valid_i(a_spill_done_valid_i),
-      .wr_ready_o(a_spill_done_ready_o),
+      .wr_valid_i(a_dfifo_valid),
+      .wr_ready_o(a_dfifo_ready),
       .wr_data_i (a_spill_done_sts_i),
       .rd_clk_i  (eclk_i),
       .rd_rst_ni (erst_ni),
@@ -170,13 +311,17 @@ module hce_disp_spill #(
   assign e_spill_done_sts_o   = status_e'(e_done_sts);
 
   // ---------------------------------------------------------------------------------------------
-  // Refill requests, eclk to aclk, then the read command register
+  // Refill requests, eclk to aclk, then the read command register (which issues whatever it
+  // holds: a command is never withdrawn; the stream of one queued before the reset is dropped)
   // ---------------------------------------------------------------------------------------------
-  logic    a_req_valid;
-  logic    a_req_ready;
-  rf_req_t a_req;
-  rd_cmd_t a_cmd_in;
-  logic    a_cmd_fire;
+  logic               a_req_valid;
+  logic               a_req_ready;
+  rf_req_t            a_req;
+  rd_cmd_t            a_cmd_in;
+  logic               a_cmd_in_valid;
+  logic               a_cmd_in_ready;
+  logic               a_cmd_fire;
+  logic    [CmdW-1:0] cmd_q;  // commands in the register
 
   hce_fifo_async #(
       .Width($bits(rf_req_t)),
@@ -202,13 +347,16 @@ module hce_disp_spill #(
     a_cmd_in.last   = 1'b1;
   end
 
+  assign a_req_ready    = a_cmd_in_ready && !a_hold;
+  assign a_cmd_in_valid = a_req_valid && a_req_ready;
+
   hce_reg_slice #(
       .Width($bits(rd_cmd_t))
   ) u_cmd_slice (
       .clk_i      (aclk_i),
       .rst_ni     (arst_ni),
-      .in_valid_i (a_req_valid),
-      .in_ready_o (a_req_ready),
+      .in_valid_i (a_cmd_in_valid),
+      .in_ready_o (a_cmd_in_ready),
       .in_data_i  (a_cmd_in),
       .out_valid_o(a_rd_cmd_valid_o),
       .out_ready_i(a_rd_cmd_ready_i),
@@ -217,15 +365,28 @@ module hce_disp_spill #(
 
   assign a_cmd_fire = a_rd_cmd_valid_o && a_rd_cmd_ready_i;
 
+  always_ff @(posedge aclk_i or negedge arst_ni) begin : cmd_count_reg
+    if (!arst_ni) begin
+      cmd_q <= '0;
+    end else begin
+      cmd_q <= cmd_q + CmdW'(a_cmd_in_valid) - CmdW'(a_cmd_fire);
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Refill streams: outstanding from the command to its last beat; each beat cut into words.
+  // At the reset edge every read issued or queued is a lost job's: its stream (the oldest on
+  // the client, in command order) is taken whole and dropped, beat by beat.
   // ---------------------------------------------------------------------------------------------
   logic     [ OutW-1:0] out_q;  // refill reads whose last beat has not been taken
+  logic     [ OutW-1:0] drop_q;  // of those and of the queued commands, the lost job's
+  logic                 a_wfifo_valid;
   logic                 a_wfifo_ready;
   logic                 a_word_valid;
   logic                 a_word_last;  // the beat's last word
   logic     [HalfW-1:0] half_q;  // word of the beat being sent
   rf_beat_t             a_word;
+  logic                 a_rd_drop;  // the stream at the head is a lost job's
   logic                 a_beat_end;  // the stream's last beat is taken
 
   assign a_rd_mode_o = out_q != '0;
@@ -241,9 +402,12 @@ module hce_disp_spill #(
     assign unused_keep = ^a_rd_keep_i;
   end
 
-  assign a_word_valid = a_rd_valid_i && (out_q != '0);
-  assign a_rd_ready_o = a_word_valid && a_wfifo_ready && a_word_last;
-  assign a_beat_end   = a_rd_ready_o && a_rd_last_i;
+  assign a_rd_drop = drop_q != '0;
+  assign a_word_valid = a_rd_valid_i && (out_q != '0) && !a_rd_drop && !a_hold;
+  assign a_wfifo_valid = a_word_valid && a_wfifo_ready;
+  assign a_rd_ready_o  = a_rd_drop ? (a_rd_valid_i && (out_q != '0)) :
+                                     (a_wfifo_valid && a_word_last);
+  assign a_beat_end = a_rd_ready_o && a_rd_last_i;
 
   always_comb begin : word_build
     a_word        = '0;
@@ -256,10 +420,18 @@ module hce_disp_spill #(
   always_ff @(posedge aclk_i or negedge arst_ni) begin : refill_reg
     if (!arst_ni) begin
       out_q  <= '0;
+      drop_q <= '0;
       half_q <= '0;
     end else begin
       out_q <= out_q + OutW'(a_cmd_fire) - OutW'(a_beat_end);
-      if (a_word_valid && a_wfifo_ready) begin
+      if (a_lost) begin
+        drop_q <= out_q + OutW'(cmd_q) - OutW'(a_beat_end);
+      end else if (a_beat_end && a_rd_drop) begin
+        drop_q <= drop_q - OutW'(1);
+      end
+      if (a_lost) begin
+        half_q <= '0;
+      end else if (a_wfifo_valid) begin
         half_q <= a_word_last ? '0 : half_q + HalfW'(1);
       end
     end
@@ -271,7 +443,7 @@ module hce_disp_spill #(
   ) u_word_fifo (
       .wr_clk_i  (aclk_i),
       .wr_rst_ni (arst_ni),
-      .wr_valid_i(a_word_valid),
+      .wr_valid_i(a_wfifo_valid),
       .wr_ready_o(a_wfifo_ready),
       .wr_data_i (a_word),
       .rd_clk_i  (eclk_i),
@@ -280,6 +452,15 @@ module hce_disp_spill #(
       .rd_ready_i(e_rf_dat_ready_i),
       .rd_data_o (e_rf_dat_o)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Recovery in progress: a node being completed, responses or streams to drop. All three are
+  // set at the reset edge, at most one cycle after the bridge's (its synchronizer samples the
+  // same reset), and its ST_ABORTED status reaches the retire path two cycles after its edge.
+  // The recovery does not wait for the level to fall: zero words, dropped responses and
+  // dropped beats go on while the reset is held.
+  // ---------------------------------------------------------------------------------------------
+  assign a_busy_o = fill_q || (stale_q != '0) || (drop_q != '0);
 
 endmodule
 

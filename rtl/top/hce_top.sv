@@ -743,6 +743,7 @@ module hce_top #(
   logic        [NumCores-1:0]                 sp_done_valid;
   logic        [NumCores-1:0]                 sp_done_ready;
   status_e     [NumCores-1:0]                 sp_done_sts;
+  logic        [NumCores-1:0]                 sp_busy;  // recovering from an eclk reset
 
   hce_disp #(
       .NumCores           (NumCores),
@@ -795,6 +796,7 @@ module hce_top #(
       .spill_done_valid_o(sp_done_valid),
       .spill_done_ready_i(sp_done_ready),
       .spill_done_sts_o  (sp_done_sts),
+      .spill_busy_i      (sp_busy),
       .cpl_valid_o       (cpl_valid),
       .cpl_ready_i       (cpl_ready),
       .cpl_id_o          (cpl_id),
@@ -980,6 +982,7 @@ module hce_top #(
         .a_rd_last_i         (rd_out_last[Lane1Client]),
         .a_rd_poison_i       (rd_out_poison[Lane1Client]),
         .a_rd_status_i       (rd_out_status[Lane1Client]),
+        .a_busy_o            (sp_busy[c]),
         .eclk_i              (eclk_i),
         .erst_ni             (eng_rst_n),
         .e_spill_valid_i     (e_spill_valid),
