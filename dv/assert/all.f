@@ -33,6 +33,7 @@ dv/assert/hce_csr_perf_chk.sv
 dv/assert/hce_csr_bind.sv
 dv/assert/hce_disp_retire_chk.sv
 dv/assert/hce_disp_spill_chk.sv
+dv/assert/hce_disp_spill_rst_chk.sv
 dv/assert/hce_disp_chk.sv
 dv/assert/hce_disp_win_chk.sv
 dv/assert/hce_disp_bridge_chk.sv

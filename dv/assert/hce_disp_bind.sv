@@ -1,6 +1,7 @@
 // Binds the dispatcher checkers: hce_disp_retire_chk to every retire path (one per core),
 // hce_disp_chk to the dispatcher, hce_disp_win_chk to its window, hce_disp_bridge_chk to
-// every engine bridge and hce_disp_spill_chk to every core's spill and refill paths.
+// every engine bridge, and hce_disp_spill_chk and hce_disp_spill_rst_chk (transfers of one
+// job never reach another across an eclk reset) to every core's spill and refill paths.
 //
 // Function: attaches the write-port byte count and completion checks to each hce_disp_retire
 // instance, the engine header, lane, read command and exactly-once checks to hce_disp, and the
@@ -153,4 +154,34 @@ bind hce_eng_bridge_rst hce_eng_bridge_rst_chk #(
     .id_valid_i   (id_valid),
     .beat_drop_i  (beat_drop),
     .busy_i       (a_busy_o)
+);
+
+bind hce_disp_spill hce_disp_spill_rst_chk u_hce_disp_spill_rst_chk (
+    .aclk_i         (aclk_i),
+    .arst_ni        (arst_ni),
+    .hold_i         (a_hold),
+    .lost_i         (a_lost),
+    .job_tree_i     (a_job_fire_i && (a_job_i.opcode == hce_pkg::OP_TREE)),
+    .job_id_i       (a_job_i.id),
+    .node_start_i   (a_node_start),
+    .sfifo_take_i   (a_sfifo_valid && a_sfifo_ready),
+    .fill_i         (fill_q),
+    .done_take_i    (a_done_take),
+    .done_fwd_i     (a_dfifo_valid && a_dfifo_ready),
+    .req_take_i     (a_cmd_in_valid),
+    .rd_take_i      (a_rd_valid_i && a_rd_ready_o),
+    .rd_last_i      (a_rd_last_i),
+    .word_push_i    (a_wfifo_valid),
+    .busy_i         (a_busy_o),
+    .eclk_i         (eclk_i),
+    .erst_ni        (erst_ni),
+    .e_spill_valid_i(e_spill_valid_i),
+    .e_spill_ready_i(e_spill_ready_o),
+    .e_spill_last_i (e_spill_i.last),
+    .e_done_valid_i (e_spill_done_valid_o),
+    .e_req_valid_i  (e_rf_req_valid_i),
+    .e_req_ready_i  (e_rf_req_ready_o),
+    .e_dat_valid_i  (e_rf_dat_valid_o),
+    .e_dat_ready_i  (e_rf_dat_ready_i),
+    .e_dat_last_i   (e_rf_dat_o.last)
 );
