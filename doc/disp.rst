@@ -10,9 +10,10 @@ completion arbitration), ``hce_disp_win.sv`` (job window, pairing, core and lane
 instantiated by ``hce_top`` beside the bridge). All in aclk except the eclk sides of the bridge
 and of the spill paths. Checkers: ``dv/assert/hce_disp_chk.sv`` (bound to
 ``hce_disp``), ``dv/assert/hce_disp_win_chk.sv`` (bound to its window),
-``dv/assert/hce_disp_retire_chk.sv`` (bound to every retire path) and
-``dv/assert/hce_disp_bridge_chk.sv`` (bound to every bridge), all by
-``dv/assert/hce_disp_bind.sv``.
+``dv/assert/hce_disp_retire_chk.sv`` (bound to every retire path),
+``dv/assert/hce_disp_bridge_chk.sv`` (bound to every bridge) and
+``dv/assert/hce_disp_spill_chk.sv`` and ``hce_disp_spill_rst_chk.sv`` (bound to every
+core's spill paths), all by ``dv/assert/hce_disp_bind.sv``.
 
 Parameters
 ----------
@@ -428,11 +429,55 @@ before a reset of the bus domain alone write memory after it.
   most one aclk cycle apart, so the lost set is exactly the set the FIFOs clear. Returns pass
   a register slice (one aclk cycle), so a return already offered to the retire path is never
   withdrawn by a FIFO clear. The bridge's idle output is low while a recovery is in progress.
+* Spill paths at an engine reset alone (``hce_disp_spill``, one per core; :doc:`seq`, "Spill
+  and refill interfaces"): the same level, from a flop of its own reset by the eclk side's
+  reset, crossed to aclk and acknowledged back. While it is high nothing is read from the
+  spill word or refill request crossings and nothing is written into the spill response or
+  refill word crossings, so that what left a crossing before the level is of the job the
+  reset ended and the FIFOs' own clears drop the rest. At its rising edge:
+
+  - a spill node whose first words went to the retire path and whose last did not is
+    completed with zero words (its offset and size, ``last`` on word W - 1): the write DMA
+    command the retire path issued for it gets its 8W bytes, every beat and WLAST, and no
+    burst is left part written on the bus;
+  - every spill node sent to the retire path (counted from its first word to its write
+    response) is the lost job's: the write DMA finishes each write and returns its response,
+    and the unit takes and drops that many responses, the oldest in issue order, instead of
+    writing them into the crossing to the engine;
+  - every refill read issued or in the read command register (which issues what it holds: a
+    command is never withdrawn) is the lost job's: the unit takes its stream on the lane 1
+    client, in command order, to its last beat and drops it, and the half-sent beat of a
+    128-bit stream is dropped whole.
+
+  These go on while the reset is held. Until they are done ``a_busy_o`` is high, and the
+  core's retire path does not take a lane 0 status (the bridge's ``ST_ABORTED`` of the tree
+  job, which holds its core from its pick to its status, ``spill_hold``): the job's record,
+  ``ST_ABORTED`` with ``detail`` ERESET and 0 output bytes, is written after the responses of
+  all of its spill writes, and no other job is issued to the core, nor reads on its lane 1
+  client, before the refill streams are drained. The retire path does not hold a status while
+  an output is open (its done needs that status, and its write command may be ahead of a
+  spill's on the source); a tree's spill words all leave the engine before the compression
+  of its root starts, and the retire path takes a spill offered together with an output
+  first, so the spill commands of a tree are ahead of its output's on the source and their
+  responses come first. The busy flags are set at the edge, at most one aclk cycle after
+  the bridge's (the synchronizers sample the same reset) and before its made status reaches
+  the retire path (two cycles after its edge). The tree header's ``spill_addr`` stays in the
+  unit until the next tree header, which comes after the record, so the zero words of a
+  completed node go to the lost job's area.
 
 Checker: ``hce_eng_bridge_rst_chk`` (bound to every ``hce_eng_bridge_rst`` by
 ``dv/assert/hce_disp_bind.sv``): nothing crosses while the level is held, the per-lane counts
 within a lane's jobs, no job counted after the reset edge, a made status only with a job
 identity, beats dropped only for lost streams, busy while a recovery is left.
+``hce_disp_spill_rst_chk`` (bound to every ``hce_disp_spill`` by the same file) gives each
+spill node and refill read an identity when it enters aclk (the core's last tree header's job
+identity and the count of engine resets before it) and keeps them in issue order: a spill
+response crosses to the engine, and a refill word is written into its crossing, only for a
+transfer of the current job and reset count, and one is dropped only for a transfer from
+before the last reset; nothing crosses while the level is held; busy while a transfer from
+before the reset or a zero-word completion is left; and, counted in eclk from the engine's
+own reset, a spill response reaches the engine only while a node it sent has none, and a
+refill word only while a refill it requested has not landed.
 
 Tests: ``eclk_reset`` (``HceEclkResetAloneTest``: every descriptor submitted gets exactly one
 record, ST_ABORTED or ST_OK with the right output, STATUS shows idle, then a clean round

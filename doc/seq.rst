@@ -432,6 +432,13 @@ Errors and abort
 * Abort (per lane, as for any job): the sequencer stops, drains the job's lane streams,
   discards the stack (its RAM words are overwritten by the next job), sends no output and ends
   the job with ``ST_ABORTED``. Spill writes already issued complete into the scratch area.
+* Reset of the engine domain alone (the programming model's "Reset of one domain alone"): the
+  stack is reset with the engine, and the job ends ``ST_ABORTED``, ``detail`` ERESET, no
+  output, as every job in an engine. Spill writes already issued complete into the scratch
+  area (a node whose words were part way across is completed with zero words), their
+  responses and the data of refill reads in flight are dropped on the bus side and never
+  reach the next job, and the record is written after the last of those responses
+  (``hce_disp_spill``; :doc:`disp`, "Reset of one domain alone").
 * In every error case nothing is written at ``dst`` and ``out_bytes`` is 0.
 
 Descriptor settings per scheme
@@ -633,10 +640,10 @@ Departures from the specification above, each a known issue:
   in ``hce_disp_retire``, and the refill reads on the core's lane 1 read client under the
   window's hold of a spilling tree's core (``hce_disp_win``), not on a client of their own. A
   split tree's lane 0, as built, never spills (its stack needs at most 10 of the 16 or more
-  nodes the 64 words hold); the programming model's area for it is not used. A reset of the
-  engine domain alone while a spilling tree runs is not handled by the spill paths: a spill
-  word or response, or a refill word, in a crossing at that time can reach the next job, or
-  hold the core's write source (a known issue).
+  nodes the 64 words hold); the programming model's area for it is not used. At a reset of
+  the engine domain alone the spill paths complete a node sent in part with zero words, drop
+  the responses of the lost job's spill writes and the streams of its refill reads, and hold
+  its record until they have (:doc:`disp`, "Reset of one domain alone").
 * The stack's RAS ports (injection masks and access strobes, scrub requests, error reports;
   "Node stack", RAS ports and Scrubbing above) are built on ``hce_engine``, and
   ``ST_ECC_STACK`` carries the failing word into the completion record's detail
