@@ -39,7 +39,6 @@ KNOWN_FAILURES = {
 # Tagged known-issues lines that describe no failing test case (a limit without a test, a
 # feature or figure that no case checks): tag -> why no case names it.
 NOT_TEST_FAILURES = {
-    "tree-spill-ereset": "no case resets the engine domain alone while a tree job spills",
     "netlist-x-start": "the synthesized netlist's behaviour from the all-X start in Icarus, found "
                        "with make netlist-sim (not a pytest case), whose job test starts from "
                        "random flop values instead",

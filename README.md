@@ -271,9 +271,6 @@ Chain and tree sequencer (doc/seq.rst):
   release"); that tree also needs about 413,000 aclk cycles at Secure-boot, more than the case's
   200,000 without a record, so its SHA-512 and SHAKE256 trees (which, run alone, spill and refill
   as the model says) are not reached.
-- `tree-spill-ereset`: A reset of the engine domain alone while a tree job spills or refills is
-  not handled by the spill paths (`hce_disp_spill`): a spill word, spill response or refill word
-  in a crossing at that moment can reach the next tree job or hold the core's write source.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end `ST_BAD_OPCODE`
   (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
 - `HceSeqAbortTest` (`grp_seq_abort`) needs 219,988 to 365,665 aclk cycles at Datacenter-RoT (seeds
