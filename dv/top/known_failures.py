@@ -25,16 +25,6 @@ SB = "secure_boot"
 KNOWN_FAILURES = {
     # Chain and tree sequencer
     ("tree_spill", "HceTreeSpillTest", None, None): "tree-spill",
-    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", SB, 1): "tree-spill-ereset",
-    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", SB, 2): "tree-spill-ereset",
-    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", SB, 3): "tree-spill-ereset",
-    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", DC, 1): "tree-spill-ereset",
-    ("tree_spill_ereset", "HceTreeSpillEresetWriteTest", DC, 2): "tree-spill-ereset",
-    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", SB, 1): "tree-spill-ereset",
-    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", SB, 2): "tree-spill-ereset",
-    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", SB, 3): "tree-spill-ereset",
-    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", DC, 2): "tree-spill-ereset",
-    ("tree_spill_ereset", "HceTreeSpillEresetReadTest", DC, 3): "tree-spill-ereset",
     ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
     ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
     # Context store and sessions

@@ -758,6 +758,7 @@ module hce_top #(
   logic        [NumCores-1:0]                 sp_done_valid;
   logic        [NumCores-1:0]                 sp_done_ready;
   status_e     [NumCores-1:0]                 sp_done_sts;
+  logic        [NumCores-1:0]                 sp_busy;  // recovering from an eclk reset
 
   hce_disp #(
       .NumCores           (NumCores),
@@ -811,6 +812,7 @@ module hce_top #(
       .spill_done_valid_o(sp_done_valid),
       .spill_done_ready_i(sp_done_ready),
       .spill_done_sts_o  (sp_done_sts),
+      .spill_busy_i      (sp_busy),
       .cpl_valid_o       (cpl_valid),
       .cpl_ready_i       (cpl_ready),
       .cpl_id_o          (cpl_id),
@@ -996,6 +998,7 @@ module hce_top #(
         .a_rd_last_i         (rd_out_last[Lane1Client]),
         .a_rd_poison_i       (rd_out_poison[Lane1Client]),
         .a_rd_status_i       (rd_out_status[Lane1Client]),
+        .a_busy_o            (sp_busy[c]),
         .eclk_i              (eclk_i),
         .erst_ni             (eng_rst_n),
         .e_spill_valid_i     (e_spill_valid),
