@@ -741,11 +741,11 @@ write, _read              it at the next) and a hash job on every other queue, 0
 
 Status: ``key_slow_eclk`` passes at both configurations, seeds 1 to 3, with the key store's
 acceptance backpressure (:doc:`keys`, "Acceptance crossing"); before it, all six runs failed, an
-acceptance finding the crossing full 2,800 to 25,000 aclk cycles in. ``tree_spill_ereset`` passes at both configurations, seeds 1 to 3, with the spill paths'
-handling of an engine-domain reset (:doc:`disp`, "Reset of one domain alone"); before it, 10 of
-the 12 runs failed (``hce_seq_stack_chk`` ``a_spill_done_inflight`` or ``a_rf_dat_requested``, or
-at Secure-boot no record for the next job on the core), and the two that passed reset 20 cycles
-after the transfer.
+acceptance finding the crossing full 2,800 to 25,000 aclk cycles in. ``tree_spill_ereset`` passes
+at both configurations, seeds 1 to 3, with the spill paths' handling of an engine-domain reset
+(:doc:`disp`, "Reset of one domain alone"); before it, 10 of the 12 runs failed
+(``hce_seq_stack_chk`` ``a_spill_done_inflight`` or ``a_rf_dat_requested``, or at Secure-boot no
+record for the next job on the core), and the two that passed reset 20 cycles after the transfer.
 
 Memory model of the top-level tests
 -----------------------------------

@@ -272,6 +272,11 @@ Chain and tree sequencer (doc/seq.rst):
   release"); that tree also needs about 413,000 aclk cycles at Secure-boot, more than the case's
   200,000 without a record, so its SHA-512 and SHAKE256 trees (which, run alone, spill and refill
   as the model says) are not reached.
+- `grp_tree_spill_ereset` needs 103,000 to 108,000 aclk cycles per case at Datacenter-RoT (seeds 1
+  to 3, budget 260,000) and 207,000 to 215,000 at Secure-boot: each case runs a 1,023-node tree to
+  its spill and, after the reset, one such tree per core. At a load average of 20 on 8 cores,
+  Datacenter-RoT runs of it reached the simulation's wall-clock limit of 600 s (they passed with
+  `HCE_SIM_TIMEOUT=1700`); `make test` runs it at Secure-boot only.
 - `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end `ST_BAD_OPCODE`
   (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
 - `HceSeqAbortTest` (`grp_seq_abort`) needs 219,988 to 365,665 aclk cycles at Datacenter-RoT (seeds
