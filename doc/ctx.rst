@@ -805,8 +805,12 @@ Built
 ``rtl/pad/hce_pad_sess.sv`` and the hooks in the framing unit, ``rtl/disp/hce_disp_slots.sv``
 with the park registers and the affinity counters (read as ``PERF_CTX_MULTI`` and
 ``PERF_CTX_RESIDENT``), the descriptor checks M1 and M2 and the spreading of parts over the
-cores in the dispatcher, one ``hce_ctx`` in eclk at the top level attached to every engine,
-the checkers ``dv/assert/hce_ctx_chk.sv`` and ``dv/assert/hce_disp_slots_chk.sv`` and their
+cores in the dispatcher, the prefix read of chain and tree jobs with ``SEQ_PRE_CTX`` (sent by
+the chain and tree sequencer on its engine's port, which ``hce_engine`` gives to the sequencer
+while it owns the core, the chaining words steered to its midstate register; such a job is a
+slot user of the dispatcher's slot table, not a multi-part job for the affinity counters:
+:doc:`seq`, "Built in this release"), one ``hce_ctx`` in eclk at the top level attached to
+every engine, the checkers ``dv/assert/hce_ctx_chk.sv`` and ``dv/assert/hce_disp_slots_chk.sv`` and their
 bind files (listed in ``dv/assert/all.f``). Keyed sessions: the session control's key
 request fields, the framing unit's keyed parts (``hce_pad_seq``, ``hce_pad_dec``,
 ``hce_pad_key``, ``hce_pad_lane``), the key store's session checks (``hce_keys_use``) and the
@@ -822,12 +826,10 @@ Verification
 ------------
 
 Status: ``make test`` runs every group below at seed 1 (the top-level groups on Secure-boot,
-``ctx_perf`` on Datacenter-RoT); every case passes except those named in
-``dv/top/known_failures.py``: ``HceCtxPrefixTest`` (``seq-xmss-prectx``). Of
-``make test-full`` (both configurations, seeds 1 to 3), groups ``ctx``,
-``ctx_abort_noblock``, ``ctx_abort_noblock_init`` and ``ctx_abort_noblock_squeeze`` were run
-at seed 1 on both configurations and passed but for that case; the rest of it has not been
-run on this design.
+``ctx_perf`` on Datacenter-RoT); every case passes, ``HceCtxPrefixTest`` (the prefix read of
+chain and tree jobs) included. Of ``make test-full`` (both configurations, seeds 1 to 3),
+group ``ctx`` was run at seed 1 with the prefix read built (:doc:`seq`, "Verification of the
+specification"); the rest of it has not been run on this design.
 
 * Reference model (``dv/model/test_ctx_model.py``): the model of sessions against one-shot
   results of hashlib (SHA-2, SHA-3, SHAKE), pycryptodome (cSHAKE, KMAC), cryptography (HMAC)
@@ -870,9 +872,6 @@ Not built yet
 * After the commit of a keyed ``OP_INIT`` or ``OP_UPDATE`` the core still holds the
   session's inner state until its next pass (there is no path that reads it out); the save
   buffer is zeroized after the commit and the slot after the session's end.
-* Prefix reads (``SEQ_PRE_CTX``): built in the store and tested by its bench; the sequencer
-  does not use them, and a chain or tree job with ``SEQ_PRE_CTX`` ends with ``ST_BAD_OPCODE``
-  (README, "Known issues", ``seq-xmss-prectx``).
 * The state words of a restore aborted in the cycle they are offered to the core are
   dropped (the core's abort rule); the session bench's abort sweeps
   (``dv/ctx/sess_abort_tests.py``) abort parts in every cycle of their restore, the cycles

@@ -222,7 +222,11 @@ Context hold
   (``ctx_hold_o``, registered, one bit per queue). The queue manager then hands on no more
   jobs of that queue (:doc:`qmgr`, "Held queues"), so that its followers do not fill the
   window; a ``FLAG_FENCE`` descriptor is held there too until no job of its queue is in
-  flight. The window's own fence rule stays as a second line.
+  flight. The window's own fence rule stays as a second line. A chain or tree job with
+  ``SEQ_PRE_CTX`` is a slot user of the table like a part (it is not counted as a multi-part
+  job by the affinity counters) but never parks, a park register holding no chain or tree
+  view: where a part would park it waits in the window as the queue's oldest job and raises
+  the hold level, as a stalled part does.
 
 Unpairing
 ---------

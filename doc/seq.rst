@@ -547,8 +547,8 @@ Built in this release
 ---------------------
 
 RTL: ``rtl/seq`` (``hce_seq``, ``hce_seq_ctl``, ``hce_seq_img``, ``hce_seq_patch``,
-``hce_seq_val``, ``hce_seq_leaf``, ``hce_seq_nfifo``, ``hce_seq_stack``, ``hce_seq_pair``,
-``hce_seq_hold``, ``hce_seq_pkg``; file list ``rtl/seq/seq.f``), the
+``hce_seq_val``, ``hce_seq_leaf``, ``hce_seq_nfifo``, ``hce_seq_xmsg``, ``hce_seq_stack``,
+``hce_seq_pair``, ``hce_seq_hold``, ``hce_seq_pkg``; file list ``rtl/seq/seq.f``), the
 dispatcher's chain and tree check ``rtl/disp/hce_disp_seq_check.sv``, hooks in ``hce_disp``
 (check, view, template read), ``hce_engine`` (the sequencer between the bridge and the core) and
 the package (``eng_job_t.view``). Bound checkers: ``dv/assert/hce_seq_chk.sv`` on
@@ -558,8 +558,38 @@ second block of a dual-lane pass before the other lane's first block is loaded).
 Built as specified above:
 
 * Chain jobs in the plain form, SHA-256, SHA-512 and SHAKE256, every n of the plain form,
-  one- and two-block templates, ``SEQ_PRE_NONE`` and ``SEQ_PRE_MEM`` (the prefix block
-  compressed once per job, its chaining value kept and loaded at every step).
+  one- and two-block templates, ``SEQ_PRE_NONE``, ``SEQ_PRE_MEM`` (the prefix block
+  compressed once per job, its chaining value kept and loaded at every step) and
+  ``SEQ_PRE_CTX`` (below).
+* ``SEQ_PRE_CTX`` ("Midstate reuse"): at job start lane 0's step control sends the context
+  store a prefix read of slot ``ctx`` (``CTX_OP_PREFIX``, on the engine's context store port,
+  which the engine gives to the sequencer while the sequencer owns the core: the store's one
+  reader per engine, its restore word port steered to the midstate register); the store
+  checks the slot's mode, state, an unkeyed session of whole blocks, not at the IV
+  (:doc:`ctx`, "Prefix read"), and a failure ends the job with the response's status
+  (``ST_CTX_INVALID``, or ``ST_ECC_CTX``, also for an uncorrectable chaining word) before any
+  pass, its stream taken to its end. The eight chaining words go into the midstate register;
+  the padding's length field is the slot's byte count plus the template, in bits (128 bits,
+  added one 32-bit chunk a cycle while the words arrive), written by the finalize into the
+  last 8 or 16 bytes of the last block. The request is held until the store takes it, also
+  after an abort, and the status waits for it. The dispatcher serializes such a job against
+  the slot's parts in flight through the slot table (:doc:`ctx`, "Serialization against jobs
+  in flight": it is a slot user, not a multi-part job for the affinity counters), and runs it
+  in lane 0 alone: it is never paired (a departure, below).
+* The XMSS form (programming model, "Forms"), chain and tree jobs of SHA-256 (n = 32),
+  SHA-512 (n = 64) and SHAKE256 (n = 16 to 32), one call after another in lane 0 (a whole-core
+  job): per step a PRF pass with the key-and-mask word 0 (KEY into the key register of
+  ``hce_seq_xmsg``), one with word 1 (BM XORed into the value register, which holds X_k moved
+  to byte 0 after the stream), then F from the IV; per node three PRF passes (KEY; BM0 XORed
+  into the left-child register, which takes a leaf pair's left leaf or a popped node's words
+  instead of the image; BM1 XORed into the value register, the right child) and H. The PRF
+  passes hash the image (the template with its padding, from the midstate for SHA-2, from the
+  all-zero state for SHAKE256), the key-and-mask word patched with the counter or the height
+  and index for word 0 and alone (``S_KM``) for words 1 and 2. F and H take their blocks from
+  ``hce_seq_xmsg``: SHA-2 toByte(t, n) || KEY, then the masked value with its padding (F) or
+  the two masked children (H), then the padding block (H), fixed wiring because n is half a
+  block; SHAKE256 one rate block with KEY, the masked inputs and the suffix at n, 2n, 3n (and
+  4n) through byte shifters. No XMSS-form pass takes an early command.
 * Tree jobs in the plain form, the same modes and prefixes, 2 to 4,096 leaves: the leaves
   streamed into a leaf buffer while nodes are hashed, the post-order reduction with the carry
   of an odd level's last node, the height (or the children's height) and the node index
@@ -582,8 +612,17 @@ Departures from the specification above, each a known issue:
   issues no read at all ("before it reads or writes anything"); the sequencer trusts the fields
   it gets. The check is combinational in that cycle and timed with the dispatcher
   (:doc:`disp`, "Check and pick timing").
-* Not built, ended with ``ST_BAD_OPCODE`` after all checks pass (the rule of dispatcher check 3
-  for parts not built): the XMSS form and ``SEQ_PRE_CTX`` (no context store on this branch).
+* The XMSS form in SHA-256 runs in lane 0 alone, its calls one after another as in SHA-512
+  (two PRF passes of one or two blocks and an F pass of two blocks per step; three PRF
+  passes and an H pass of three blocks per node), not with the PRF calls of the next step or
+  node in lane 1 beside F or H in lane 0 ("XMSS form", "In-flight pairing"): a step costs
+  about four SHA-256 compressions of time instead of two dual-lane passes. No specified
+  limit covers it and no test measures it.
+* A SHA-256 plain-form chain job with ``SEQ_PRE_CTX`` is not paired (the dispatcher's
+  ``seq_pair`` is clear for it) and a tree job of that form is not split: lane 1 has no
+  prefix read of its own, and a paired header would reach a core that the slot table did not
+  choose. Such a tree's stack is one part's (64 words), so its spill need is never above the
+  check's.
 * Pairing of chain jobs is built as specified: the dispatcher pairs two SHA-256 plain-form
   chain jobs without ``FLAG_NO_PAIR`` (``hce_disp_pkg::disp_job_t.seq_pair``: a chain job
   pairs only with another chain job, never as a lone lane job beside a framed job) and sends
@@ -677,16 +716,20 @@ node stack (``hce_seq_stack``)         64 x 72 bits in RAM macros (three        
                                        depth, slot pointers, offsets and spill and
                                        refill counts, and the SECDED RAM's read and
                                        injection registers
-step controls (``hce_seq_ctl``)        job record, state, counters, two lanes         468
+XMSS form (``hce_seq_xmsg``)           key and left-child registers, 64 bytes each   1,024
+step controls (``hce_seq_ctl``)        job record, state, counters, the padding's     772
+                                       length (128 bits), the prefix read and XMSS
+                                       pass state, two lanes
 pass pairing and ownership             hold, midstate-queue and owed-block             24
                                        registers, owner
-total                                                                               6,492
+total                                                                               7,820
 =====================================  ==========================================  ======
 
 The flow's flat netlist (``make synth-seq``, ASAP7, slow corner, eclk 400 MHz, ports at 20 % of
-the period): 6,545 flops, 155,421 cells, 17,295 um2 with the three macros; worst setup slack
-+949.2 ps (from the core's offered lanes, ``core_sqz_lanes_i``, into the image: the capture
-patch; the window, spill and refill logic is not among the worst paths), hold +85.1 ps. Before
+the period): 7,864 flops, 190,486 cells, 21,292 um2 with the three macros; worst setup slack
++874.4 ps (from lane 0's job record through the F and H block select, ``hce_seq_xmsg``, to the
+core's block port, as are the next two reported, +882.2 and +883.0 ps), hold
++83.1 ps. Before
 the spill and refill window the stack had 197 flops and the flow's netlist 151,922 cells and
 16,948 um2, worst setup slack +883.7 ps (from lane 0's height register ``z_q`` to the stack's
 scrub ready output). The flow's netlist of the revision before
@@ -694,7 +737,7 @@ this storage (two 256-byte images, a 64-byte value register and midstate per lan
 popped-node register and a node FIFO of 8 x 32 bytes) had 9,815 flops, 173,040 cells and
 19,748 um2, worst setup slack +818.3 ps (the core's offered halves into lane 1's image); its
 generic count per module was 10,525 flops. The core it drives has 4,510 flops (``make
-synth-core`` on an earlier revision): the sequencer has 1.4 times the core's flops, not at
+synth-core`` on an earlier revision): the sequencer has 1.7 times the core's flops, not at
 most half of them. The template image and the midstate registers feed
 the core's one-cycle block and midstate loads, on which the chain step's budget rests
 ("Cycle budgets"); the leaf buffer, the node FIFO and the value registers are registers

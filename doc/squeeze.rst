@@ -192,8 +192,7 @@ Verification
 
 Every test below runs in ``make test`` (seed 1; the top-level groups on Secure-boot) with the
 squeeze unit's checkers (``hce_sqz_pack_chk``, the core checker's per-lane ``a_sqz_held`` and
-``a_sqz_stable``) bound, and every case passes but ``ctx`` ``HceCtxPrefixTest``, an expected
-failure (``seq-xmss-prectx``: ``SEQ_PRE_CTX`` is not built). ``make test-full`` has not been
+``a_sqz_stable``) bound, and every case passes. ``make test-full`` has not been
 run on this design.
 
 * Engine testbench (``dv/engine``): fixed modes, SHA-2 and Keccak boundaries, XOF lengths,

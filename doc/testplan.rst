@@ -412,7 +412,8 @@ ctx_perf (DC only)       ``top_ctx_update_cycles`` with and without affinity (pr
 
 Status: every case passes in ``make test`` but these expected failures
 (``dv/top/known_failures.py``): ``tree`` ``HceTreeSpillTest`` and ``HceTreeAbortTest``
-(``tree-spill``), both ``xmss`` cases and ``ctx`` ``HceCtxPrefixTest`` (``seq-xmss-prectx``). The
+(``tree-spill``) and both ``xmss`` cases (``xmss-test-budget``: they stop at their idle watchdog;
+the records before it match the model). The
 entry for Datacenter-RoT alone (``tree`` ``HceChainLmsTest``, ``tree-spill``) applies to ``make
 test-full``, which has not been run whole on this design.
 

@@ -25,10 +25,9 @@ SB = "secure_boot"
 KNOWN_FAILURES = {
     # Chain and tree sequencer
     ("tree_spill", "HceTreeSpillTest", None, None): "tree-spill",
-    ("xmss", "HceChainXmssTest", None, None): "seq-xmss-prectx",
-    ("xmss", "HceTreeXmssTest", None, None): "seq-xmss-prectx",
+    ("xmss", "HceChainXmssTest", None, None): "xmss-test-budget",
+    ("xmss", "HceTreeXmssTest", None, None): "xmss-test-budget",
     # Context store and sessions
-    ("ctx", "HceCtxPrefixTest", None, None): "seq-xmss-prectx",
     # Key store and CSR periphery
     # RAS unit
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",

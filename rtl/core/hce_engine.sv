@@ -5,9 +5,9 @@
 // blocks in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one
 // completion status per job lane. Chain and tree jobs run in the chain and tree sequencer
 // (hce_seq) between the bridge and the core, which lets every other job pass by and drives the
-// core's one-cycle midstate and block loads. hce_pad_sess, behind it, runs
-// the parts of multi-part sessions with the context store outside the engine (its ports
-// below). abort_i[l] ends job lane l (a whole-core job is lane 0's) in every unit and
+// core's one-cycle midstate and block loads. hce_pad_sess, behind it, runs the parts of
+// multi-part sessions with the context store outside the engine (its ports below), which the
+// sequencer uses instead while it owns the core (prefix reads of SEQ_PRE_CTX). abort_i[l] ends job lane l (a whole-core job is lane 0's) in every unit and
 // zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
 // qabort_i[q] ends only queue q's jobs still in the framing unit (their passes cut short).
 // Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
@@ -281,6 +281,16 @@ module hce_engine #(
   ebeat_t                 [1:0] sess_dat;
   logic                         sess_idle;
   logic                         sess_sts_valid;  // statuses after the session control
+  logic                         sess_ctx_req_valid;
+  ctx_req_t                     sess_ctx_req;
+  logic                         sess_ctx_rsp_ready;
+  logic                         seq_own;  // the sequencer owns the core and the store's ports
+  logic                         seq_ctx_req_valid;
+  ctx_req_t                     seq_ctx_req;
+  logic                         seq_ctx_rsp_ready;
+  logic                         seq_ctx_word_ready;
+  logic                         core_ctx_valid;  // restore words into the core
+  logic                         core_ctx_ready;
   logic                         sess_sts_ready;
   eng_sts_t                     sess_sts;
 
@@ -317,16 +327,29 @@ module hce_engine #(
       .eng_idle_i      (pad_idle && core_idle && sqz_idle),
       .abort_i         (abort_i[0]),
       .core_cmd_fire_i (core_cmd_valid && core_cmd_ready),
-      .ctx_req_valid_o (ctx_req_valid_o),
-      .ctx_req_ready_i (ctx_req_ready_i),
-      .ctx_req_o       (ctx_req_o),
-      .ctx_rsp_valid_i (ctx_rsp_valid_i),
-      .ctx_rsp_ready_o (ctx_rsp_ready_o),
+      .ctx_req_valid_o (sess_ctx_req_valid),
+      .ctx_req_ready_i (ctx_req_ready_i && !seq_own),
+      .ctx_req_o       (sess_ctx_req),
+      .ctx_rsp_valid_i (ctx_rsp_valid_i && !seq_own),
+      .ctx_rsp_ready_o (sess_ctx_rsp_ready),
       .ctx_rsp_i       (ctx_rsp_i),
-      .ctx_ecc_i       (ctx_ecc_i),
+      .ctx_ecc_i       (ctx_ecc_i && !seq_own),
       .commit_o        (sess_commit),
       .idle_o          (sess_idle)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Context store ports: the session control's while the framing unit owns the core, the
+  // sequencer's (the prefix read of a SEQ_PRE_CTX job) while the sequencer owns it, restore
+  // words then steered to the sequencer's midstate register instead of the core. The ownership
+  // changes only with the session control idle (no request, response or restore word of a
+  // part outstanding) and the step controls idle, whose prefix reads have ended by then.
+  // ---------------------------------------------------------------------------------------------
+  assign ctx_req_valid_o      = seq_own ? seq_ctx_req_valid : sess_ctx_req_valid;
+  assign ctx_req_o            = seq_own ? seq_ctx_req : sess_ctx_req;
+  assign ctx_rsp_ready_o      = seq_own ? seq_ctx_rsp_ready : sess_ctx_rsp_ready;
+  assign core_ctx_valid       = ctx_core_valid_i && !seq_own;
+  assign ctx_core_ready_o     = seq_own ? seq_ctx_word_ready : core_ctx_ready;
 
   // Lane 1 never carries a part: its stream goes straight to the framing unit.
   assign sess_dat_valid[1]    = seq_pad_dat_valid[1];
@@ -416,7 +439,18 @@ module hce_engine #(
       .rf_req_o             (rf_req_o),
       .rf_dat_valid_i       (rf_dat_valid_i),
       .rf_dat_ready_o       (rf_dat_ready_o),
-      .rf_dat_i             (rf_dat_i)
+      .rf_dat_i             (rf_dat_i),
+      .own_o                (seq_own),
+      .ctx_req_valid_o      (seq_ctx_req_valid),
+      .ctx_req_ready_i      (ctx_req_ready_i && seq_own),
+      .ctx_req_o            (seq_ctx_req),
+      .ctx_rsp_valid_i      (ctx_rsp_valid_i && seq_own),
+      .ctx_rsp_ready_o      (seq_ctx_rsp_ready),
+      .ctx_rsp_i            (ctx_rsp_i),
+      .ctx_word_valid_i     (ctx_core_valid_i && seq_own),
+      .ctx_word_ready_o     (seq_ctx_word_ready),
+      .ctx_word_i           (ctx_core_word_i),
+      .ctx_ecc_i            (ctx_ecc_i && seq_own)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -500,8 +534,8 @@ module hce_engine #(
       .blk_core_valid_i        (seq_core_blk_valid),
       .blk_core_ready_o        (seq_core_blk_ready),
       .blk_core_i              (seq_core_blk),
-      .ctx_core_valid_i        (ctx_core_valid_i),
-      .ctx_core_ready_o        (ctx_core_ready_o),
+      .ctx_core_valid_i        (core_ctx_valid),
+      .ctx_core_ready_o        (core_ctx_ready),
       .ctx_core_word_i         (ctx_core_word_i),
       .ctx_core_rd_idx_i       (ctx_rd_idx_i),
       .core_ctx_rd_data_o      (ctx_rd_data_o),

@@ -168,7 +168,7 @@ module hce_disp #(
   assign job_seq = (opcode_e'(job_i.desc.opcode) == OP_CHAIN) ||
                    (opcode_e'(job_i.desc.opcode) == OP_TREE);
 
-  /* verilator lint_off UNUSEDSIGNAL */  // its ctl.xmss bit alone is read here
+  /* verilator lint_off UNUSEDSIGNAL */  // its ctl.xmss and ctl.pre_src fields alone are read here
   desc_chain_t seq_view;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -214,7 +214,10 @@ module hce_disp #(
     if (job_seq) begin
       job_ent.status   = seq_status;
       job_ent.core_job = seq_status == ST_OK;
-      job_ent.part     = 1'b0;
+      // A SEQ_PRE_CTX job reads its slot's chaining value: the slot table serializes it
+      // against the slot's parts in flight as it does a part (context store
+      // microarchitecture, "Serialization against jobs in flight").
+      job_ent.part     = (seq_status == ST_OK) && (seq_view.ctl.pre_src == SEQ_PRE_CTX);
       job_ent.out_len  = seq_out_len;
       job_ent.cust_len = seq_tmpl_len;
       job_ent.cust_rd  = seq_tmpl_len != '0;
@@ -222,9 +225,10 @@ module hce_disp #(
       job_ent.spill    = seq_spill && (seq_status == ST_OK);
     end
     // A SHA-256 plain-form chain job pairs with another one in one core's two lanes; a tree
-    // job of that form runs in both lanes of its core (a whole-core job).
+    // job of that form runs in both lanes of its core (a whole-core job). A SEQ_PRE_CTX job
+    // runs in lane 0 alone, on the core the slot table names.
     if (job_seq && (seq_status == ST_OK) && (job_mode == MODE_SHA256) && !seq_view.ctl.xmss &&
-        !job_i.desc.flags[FLAG_NO_PAIR]) begin
+        (seq_view.ctl.pre_src != SEQ_PRE_CTX) && !job_i.desc.flags[FLAG_NO_PAIR]) begin
       job_ent.seq_pair = 1'b1;
       job_ent.pairable = opcode_e'(job_i.desc.opcode) == OP_CHAIN;
     end

@@ -4,9 +4,8 @@
 // Function: the dispatcher's checks 4, 5 and 8 for the chain and tree modes, then the
 // sequencer's checks S1 to S4 of the programming model ("Chain and tree checks"), in that order;
 // the first failure is the status. Done in the dispatcher, so that a job that fails them issues
-// no read and writes nothing. A job that passes them but needs a part not built in this release
-// ends with ST_BAD_OPCODE: the XMSS form and the context prefix. A tree whose spill area the
-// programming model asks for (R x parts above 0) is marked: its node stack may spill.
+// no read and writes nothing. A tree whose spill area the programming model asks for (R x
+// parts above 0) is marked: its node stack may spill.
 // Read plan of a passing job: prefix (SEQ_PRE_MEM) and template as one read at tmpl_addr, then
 // the source (the first chain value, or the leaves); output n bytes.
 // Latency: combinational (between the dispatcher's input register and its window).
@@ -309,8 +308,6 @@ module hce_disp_seq_check #(
       status_o = ST_BAD_FIELD;
     end else if (tree && spill_short) begin
       status_o = ST_BAD_SPILL;
-    end else if (chn.ctl.xmss || (chn.ctl.pre_src == SEQ_PRE_CTX)) begin
-      status_o = ST_BAD_OPCODE;  // not built in this release
     end
   end
 

@@ -324,14 +324,23 @@ module hce_disp_win #(
   // slot entry is read), so the incoming candidate's slot decisions are 0 and the slot table
   // does not decide for it: no path from the input register through the table into the pick.
   logic [NumCand-1:0] cand_slot_use;  // candidates the slot table decides for
+  // A slot user that is not a session part is a chain or tree job with SEQ_PRE_CTX: it never
+  // parks (a park register holds no chain or tree view); where a part would park it waits
+  // where it is, as a stalled part does, and holds its queue.
+  logic [NumCand-1:0] cand_sess;  // a session part
+  logic [NumCand-1:0] cand_stall;  // a slot user that waits where it is
 
   always_comb begin : parts
     for (int unsigned k = 0; k < NumCand; k++) begin
-      cand_part[k]     = cand[k].part;
+      cand_part[k] = cand[k].part;
       cand_slot_use[k] = cand_part[k] && (k != Depth);
-      cand_busy[k]     = cand_slot_use[k] && (slot_act[k] == CTX_ACT_BUSY);
-      cand_run[k]      = cand_slot_use[k] && (slot_act[k] == CTX_ACT_RUN);
-      cand_park[k]     = cand_slot_use[k] && (slot_act[k] == CTX_ACT_PARK) && (k != ParkCand);
+      cand_busy[k] = cand_slot_use[k] && (slot_act[k] == CTX_ACT_BUSY);
+      cand_run[k] = cand_slot_use[k] && (slot_act[k] == CTX_ACT_RUN);
+      cand_sess[k] = opcode_is_part(opcode_e'(cand[k].opcode));
+      cand_park[k]     = cand_slot_use[k] && (slot_act[k] == CTX_ACT_PARK) && (k != ParkCand) &&
+                         cand_sess[k];
+      cand_stall[k]    = cand_part[k] && ((slot_act[k] == CTX_ACT_STALL) ||
+                                          ((slot_act[k] == CTX_ACT_PARK) && !cand_sess[k]));
     end
   end
 
@@ -650,7 +659,7 @@ module hce_disp_win #(
       .park_clr_queue_i(cand[ParkCand].id.queue),
       .disp_valid_i    (slot_disp),
       .disp_uses_i     (cand_part[sel_idx]),
-      .disp_multi_i    (cand_part[sel_idx]),
+      .disp_multi_i    (cand_part[sel_idx] && cand_sess[sel_idx]),
       .disp_slot_i     (cand[sel_idx].ctx_slot),
       .disp_queue_i    (cand[sel_idx].id.queue),
       .disp_core_i     (pick_core),
@@ -991,7 +1000,7 @@ module hce_disp_win #(
       logic              slot_wait;
       q         = pqidx(cand[k].id.queue);
       slot_wait = (cand_sent[k].held != '0) || park_valid[q];
-      if (cand_go[k] && cand_part[k] && (slot_act[k] == CTX_ACT_STALL) && slot_wait) begin
+      if (cand_go[k] && cand_stall[k] && slot_wait) begin
         ctx_hold_d[q] = 1'b1;
       end
     end

@@ -1,18 +1,18 @@
 // Chain and tree sequencer of one core (eclk): runs OP_CHAIN and OP_TREE jobs on the core,
 // and lets every other job pass by to the framing and squeeze units.
-//
 // Function: sits between the engine bridge and the core. Job headers go in order either to a
 // step control (hce_seq_ctl; lane 1's takes the second SHA-256 chain job of a pair, lane 0's
-// every other chain or tree job) or to the framing unit; the lane streams, the core's ports
-// and the engine's output and status streams follow the unit that owns the core. Ownership
-// changes only when the framing unit, the core, the squeeze unit and both step controls are
-// idle and no framed job's stream is open, so a chain job never shares the core with a framed
-// job. The pass pairing (hce_seq_pair) joins the two lanes' passes into dual-lane passes. One
-// template image per core (hce_seq_img: a share per SHA-256 lane, or all of it for a SHA-512 or
-// SHAKE256 job), value registers per lane (hce_seq_val; lane 1's sized for SHA-256); the leaf
-// buffer (hce_seq_leaf) and the node stack (hce_seq_stack, its popped words patched straight
-// into the image) serve the tree jobs. Output and status go one job at a time, from its first
-// beat to its status.
+// every other chain or tree job) or to the framing unit; the lane streams, the core's ports,
+// the context store's port (lane 0's prefix reads) and the engine's output and status streams
+// follow the unit that owns the core. Ownership changes only when the framing unit, the core,
+// the squeeze unit and both step controls are idle and no framed job's stream is open, so a
+// chain job never shares the core with a framed job. The pass pairing (hce_seq_pair) joins the
+// two lanes' passes into dual-lane passes. One template image per core (hce_seq_img: a share
+// per SHA-256 lane, or all of it for a SHA-512 or SHAKE256 job), value registers per lane
+// (hce_seq_val; lane 1's sized for SHA-256); the leaf buffer (hce_seq_leaf) and the node stack
+// (hce_seq_stack, its popped words patched straight into the image) serve the tree jobs, the
+// key and left-child registers and the F and H blocks (hce_seq_xmsg) the XMSS form. Output and
+// status go one job at a time, from its first beat to its status.
 // Latency: no added cycle on the framed path (multiplexers only); an ownership change takes
 // one cycle after the engine is idle. Chain step latency: see hce_seq_ctl.
 // Handshakes: valid/ready on every stream; abort_i per lane, a pulse, to both owners.
@@ -111,7 +111,21 @@ module hce_seq (
     output hce_pkg::rf_req_t rf_req_o,
     input wire logic rf_dat_valid_i,
     output logic rf_dat_ready_o,
-    input wire hce_pkg::rf_beat_t rf_dat_i
+    input wire hce_pkg::rf_beat_t rf_dat_i,
+    // Context store: the prefix read of a SEQ_PRE_CTX job (lane 0), its response, the slot's
+    // chaining words and their uncorrectable-word pulse; the engine steers the store's ports
+    // here while own_o is high
+    output logic own_o,  // the step controls own the core and the context store's ports
+    output logic ctx_req_valid_o,
+    input wire logic ctx_req_ready_i,
+    output hce_pkg::ctx_req_t ctx_req_o,
+    input wire logic ctx_rsp_valid_i,
+    output logic ctx_rsp_ready_o,
+    input wire hce_pkg::ctx_rsp_t ctx_rsp_i,
+    input wire logic ctx_word_valid_i,
+    output logic ctx_word_ready_o,
+    input wire hce_core_pkg::core_state_word_t ctx_word_i,
+    input wire logic ctx_ecc_i
 );
 
   import hce_pkg::*;
@@ -197,26 +211,30 @@ module hce_seq (
   // other chain or tree job. A whole-core job (a tree, or a SHA-512 or SHAKE256 chain) starts
   // only with lane 1 idle, and lane 1 starts no job beside one.
   // ---------------------------------------------------------------------------------------------
-  logic [1:0] ctl_job_valid;
-  logic [1:0] ctl_job_ready;
-  logic [1:0] ctl_whole;
-  logic [1:0] ctl_soon;
-  logic [1:0] ctl_stop;
-  logic [1:0] ctl_copy;
-  logic [1:0] ctl_fifo_push;
-  logic [1:0] ctl_part_err;
-  logic [1:0] hdr_route;  // the header's lane, one-hot
-  logic [1:0] hdr_ok;  // its lane may take it
-  logic       hdr_whole;
-  logic       hdr_split;
-  logic       hdr_take;  // every lane the header goes to takes it
-  logic       whole_run;  // lane 0 runs a whole-core job
-  logic       split_run;  // lane 0 runs a split tree job
+  logic        [1:0] ctl_job_valid;
+  logic        [1:0] ctl_job_ready;
+  logic        [1:0] ctl_whole;
+  logic        [1:0] ctl_soon;
+  logic        [1:0] ctl_stop;
+  logic        [1:0] ctl_copy;
+  logic        [1:0] ctl_fifo_push;
+  logic        [1:0] ctl_part_err;
+  logic        [1:0] hdr_route;  // the header's lane, one-hot
+  logic        [1:0] hdr_ok;  // its lane may take it
+  logic              hdr_whole;
+  logic              hdr_split;
+  /* verilator lint_off UNUSEDSIGNAL */  // the form bit alone is read here
+  desc_chain_t       hdr_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              hdr_take;  // every lane the header goes to takes it
+  logic              whole_run;  // lane 0 runs a whole-core job
+  logic              split_run;  // lane 0 runs a split tree job
 
   // A split tree's header goes to both lanes at once.
   assign hdr_split = tree_splits(job_i);
   assign hdr_route = hdr_split ? 2'b11 : ((job_i.paired && job_i.lane) ? 2'b10 : 2'b01);
-  assign hdr_whole = (job_i.opcode == OP_TREE) || (job_i.mode != MODE_SHA256);
+  assign hdr_view = desc_chain_t'(job_i.view);
+  assign hdr_whole = (job_i.opcode == OP_TREE) || (job_i.mode != MODE_SHA256) || hdr_view.ctl.xmss;
   assign whole_run = !ctl_idle[0] && ctl_whole[0];
   assign hdr_ok[0] = !hdr_whole || ctl_idle[1];
   assign hdr_ok[1] = !whole_run && !split_run;
@@ -260,6 +278,21 @@ module hce_seq (
   logic      [               1:0]                                    val_shift;
   logic      [               1:0]                                    val_cap;
   logic      [               1:0]                                    val_mid_cap;
+  logic      [               1:0]                                    val_mid_wr;
+  logic      [               1:0]                                    val_xor;
+  logic      [               1:0]                                    val_align;
+  logic      [               1:0][      EKEEP_CNT_W-1:0]             val_align_keep;
+  logic      [               1:0][                  1:0]             img_km;
+  logic      [               1:0][   MAX_RATE_LANES-1:0][LANE_W-1:0] xm_blk;
+  logic      [               1:0][                  1:0]             xm_blk_idx;
+  logic      [               1:0]                                    xm_key_cap;
+  logic      [               1:0]                                    xm_lft_load;
+  logic      [               1:0]                                    xm_lft_xor;
+  logic      [               1:0][      LEN_FIELD_W-1:0]             img_len;
+  logic      [               1:0]                                    ctl_ctx_req_valid;
+  ctx_req_t  [               1:0]                                    ctl_ctx_req;
+  logic      [               1:0]                                    ctl_ctx_rsp_ready;
+  logic      [               1:0]                                    ctl_ctx_word_ready;
   logic      [               1:0][$clog2(VAL_BEATS)-1:0]             val_beat;
   logic      [               1:0][          EBEAT_W-1:0]             val_beat_data;
   logic      [               1:0][        MID_WORDS-1:0][LANE_W-1:0] val_mid;
@@ -344,80 +377,101 @@ module hce_seq (
     hce_seq_ctl #(
         .Lane1(!Lane0)
     ) u_ctl (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .job_valid_i    (ctl_job_valid[l]),
-        .job_ready_o    (ctl_job_ready[l]),
-        .job_i          (job_i),
-        .dat_valid_i    (dat_valid_i[l] && own_seq_q),
-        .dat_ready_o    (ctl_dat_ready[l]),
-        .dat_i          (dat_i[l]),
-        .cmd_valid_o    (ctl_cmd_valid[l]),
-        .cmd_ready_i    (ctl_cmd_ready[l]),
-        .cmd_o          (ctl_cmd[l]),
-        .blk_valid_o    (ctl_blk_valid[l]),
-        .blk_ready_i    (ctl_blk_ready[l]),
-        .blk_o          (ctl_blk[l]),
-        .mid_valid_o    (ctl_mid_valid[l]),
-        .mid_ready_i    (ctl_mid_ready[l]),
-        .mid_o          (ctl_mid[l]),
-        .sqz_valid_i    (ctl_sqz_valid[l]),
-        .sqz_ready_o    (ctl_sqz_ready[l]),
-        .sqz_err_i      (ctl_sqz_err[l]),
-        .out_valid_o    (ctl_out_valid[l]),
-        .out_ready_i    (ctl_out_ready[l]),
-        .out_o          (ctl_out[l]),
-        .sts_valid_o    (ctl_sts_valid[l]),
-        .sts_ready_i    (ctl_sts_ready[l]),
-        .sts_o          (ctl_sts[l]),
-        .job_o          (seq_job[l]),
-        .img_wr_o       (img_wr[l]),
-        .img_wr_word_o  (img_wr_word[l]),
-        .img_fin_o      (img_fin[l]),
-        .img_patch_o    (img_patch[l]),
-        .img_ctr_o      (img_ctr[l]),
-        .img_idx_o      (img_idx[l]),
-        .img_val_off_o  (img_val_off[l]),
-        .img_rot_o      (img_rot[l]),
-        .img_src_o      (img_src[l]),
-        .img_blk_idx_o  (img_blk_idx[l]),
-        .img_blk_i      (img_blk[l]),
-        .val_shift_o    (val_shift[l]),
-        .val_cap_o      (val_cap[l]),
-        .val_mid_cap_o  (val_mid_cap[l]),
-        .val_load_o     (val_load[l]),
-        .val_beat_o     (val_beat[l]),
-        .val_beat_data_i(val_beat_data[l]),
-        .val_mid_i      (val_mid[l]),
-        .leaf_clear_o   (leaf_clear[l]),
-        .leaf_push_o    (leaf_push[l]),
-        .leaf_skip_o    (leaf_skip[l]),
-        .leaf_room_i    (Lane0 ? leaf_room : 1'b0),
-        .leaf_pop_o     (leaf_pop[l]),
-        .leaf_pop_two_o (leaf_pop_two[l]),
-        .leaf_fill_i    (leaf_fill),
-        .stk_clear_o    (stk_clear[l]),
-        .stk_push_o     (stk_push[l]),
-        .stk_pop_o      (stk_pop[l]),
-        .stk_busy_i     (Lane0 ? stk_busy : 1'b0),
-        .stk_ecc_err_i  (Lane0 ? stk_ecc_err : 1'b0),
-        .stk_xfer_err_i (Lane0 ? stk_xfer_err : 1'b0),
-        .stk_xfer_sts_i (stk_xfer_sts),
-        .stk_quiet_i    (Lane0 ? stk_quiet : 1'b1),
-        .abort_i        (ctl_abort[l]),
-        .idle_o         (ctl_idle[l]),
-        .cmd_soon_o     (ctl_soon[l]),
-        .whole_o        (ctl_whole[l]),
-        .stop_o         (ctl_stop[l]),
-        .peer_stop_i    (ctl_stop[0]),
-        .peer_fin_i     (fin0_q),
-        .copy_o         (ctl_copy[l]),
-        .fifo_count_i   (fifo_count),
-        .fifo_room_i    (fifo_room),
-        .fifo_push_o    (ctl_fifo_push[l]),
-        .part_err_o     (ctl_part_err[l]),
-        .part_err_i     (ctl_part_err[1]),
-        .peer_idle_i    (ctl_idle[1])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .job_valid_i     (ctl_job_valid[l]),
+        .job_ready_o     (ctl_job_ready[l]),
+        .job_i           (job_i),
+        .dat_valid_i     (dat_valid_i[l] && own_seq_q),
+        .dat_ready_o     (ctl_dat_ready[l]),
+        .dat_i           (dat_i[l]),
+        .cmd_valid_o     (ctl_cmd_valid[l]),
+        .cmd_ready_i     (ctl_cmd_ready[l]),
+        .cmd_o           (ctl_cmd[l]),
+        .blk_valid_o     (ctl_blk_valid[l]),
+        .blk_ready_i     (ctl_blk_ready[l]),
+        .blk_o           (ctl_blk[l]),
+        .mid_valid_o     (ctl_mid_valid[l]),
+        .mid_ready_i     (ctl_mid_ready[l]),
+        .mid_o           (ctl_mid[l]),
+        .sqz_valid_i     (ctl_sqz_valid[l]),
+        .sqz_ready_o     (ctl_sqz_ready[l]),
+        .sqz_err_i       (ctl_sqz_err[l]),
+        .out_valid_o     (ctl_out_valid[l]),
+        .out_ready_i     (ctl_out_ready[l]),
+        .out_o           (ctl_out[l]),
+        .sts_valid_o     (ctl_sts_valid[l]),
+        .sts_ready_i     (ctl_sts_ready[l]),
+        .sts_o           (ctl_sts[l]),
+        .job_o           (seq_job[l]),
+        .img_wr_o        (img_wr[l]),
+        .img_wr_word_o   (img_wr_word[l]),
+        .img_fin_o       (img_fin[l]),
+        .img_patch_o     (img_patch[l]),
+        .img_ctr_o       (img_ctr[l]),
+        .img_idx_o       (img_idx[l]),
+        .img_val_off_o   (img_val_off[l]),
+        .img_rot_o       (img_rot[l]),
+        .img_src_o       (img_src[l]),
+        .img_blk_idx_o   (img_blk_idx[l]),
+        .img_blk_i       (img_blk[l]),
+        .img_len_o       (img_len[l]),
+        .img_km_o        (img_km[l]),
+        .xm_blk_i        (xm_blk[l]),
+        .xm_blk_idx_o    (xm_blk_idx[l]),
+        .xm_key_cap_o    (xm_key_cap[l]),
+        .xm_lft_load_o   (xm_lft_load[l]),
+        .xm_lft_xor_o    (xm_lft_xor[l]),
+        .val_xor_o       (val_xor[l]),
+        .val_align_o     (val_align[l]),
+        .val_align_keep_o(val_align_keep[l]),
+        .val_shift_o     (val_shift[l]),
+        .val_cap_o       (val_cap[l]),
+        .val_mid_cap_o   (val_mid_cap[l]),
+        .val_mid_wr_o    (val_mid_wr[l]),
+        .val_load_o      (val_load[l]),
+        .val_beat_o      (val_beat[l]),
+        .val_beat_data_i (val_beat_data[l]),
+        .val_mid_i       (val_mid[l]),
+        .leaf_clear_o    (leaf_clear[l]),
+        .leaf_push_o     (leaf_push[l]),
+        .leaf_skip_o     (leaf_skip[l]),
+        .leaf_room_i     (Lane0 ? leaf_room : 1'b0),
+        .leaf_pop_o      (leaf_pop[l]),
+        .leaf_pop_two_o  (leaf_pop_two[l]),
+        .leaf_fill_i     (leaf_fill),
+        .stk_clear_o     (stk_clear[l]),
+        .stk_push_o      (stk_push[l]),
+        .stk_pop_o       (stk_pop[l]),
+        .stk_busy_i      (Lane0 ? stk_busy : 1'b0),
+        .stk_ecc_err_i   (Lane0 ? stk_ecc_err : 1'b0),
+        .stk_xfer_err_i  (Lane0 ? stk_xfer_err : 1'b0),
+        .stk_xfer_sts_i  (stk_xfer_sts),
+        .stk_quiet_i     (Lane0 ? stk_quiet : 1'b1),
+        .abort_i         (ctl_abort[l]),
+        .idle_o          (ctl_idle[l]),
+        .cmd_soon_o      (ctl_soon[l]),
+        .whole_o         (ctl_whole[l]),
+        .stop_o          (ctl_stop[l]),
+        .peer_stop_i     (ctl_stop[0]),
+        .peer_fin_i      (fin0_q),
+        .copy_o          (ctl_copy[l]),
+        .fifo_count_i    (fifo_count),
+        .fifo_room_i     (fifo_room),
+        .fifo_push_o     (ctl_fifo_push[l]),
+        .part_err_o      (ctl_part_err[l]),
+        .part_err_i      (ctl_part_err[1]),
+        .peer_idle_i     (ctl_idle[1]),
+        .ctx_req_valid_o (ctl_ctx_req_valid[l]),
+        .ctx_req_ready_i (Lane0 && ctx_req_ready_i),
+        .ctx_req_o       (ctl_ctx_req[l]),
+        .ctx_rsp_valid_i (Lane0 && ctx_rsp_valid_i),
+        .ctx_rsp_ready_o (ctl_ctx_rsp_ready[l]),
+        .ctx_rsp_i       (ctx_rsp_i),
+        .ctx_word_valid_i(Lane0 && ctx_word_valid_i),
+        .ctx_word_ready_o(ctl_ctx_word_ready[l]),
+        .ctx_word_i      (ctx_word_i),
+        .ctx_ecc_i       (Lane0 && ctx_ecc_i)
     );
 
     hce_seq_val #(
@@ -425,13 +479,16 @@ module hce_seq (
     ) u_val (
         .clk_i         (clk_i),
         .fn_i          (seq_job[l].fn),
-        .shift_i       (val_shift[l]),
-        .shift_data_i  (dat_i[l].data),
-        .shift_keep_i  (dat_i[l].keep),
+        .shift_i       (val_shift[l] || val_align[l]),
+        .shift_data_i  (val_align[l] ? '0 : dat_i[l].data),
+        .shift_keep_i  (val_align[l] ? val_align_keep[l] : dat_i[l].keep),
         .cap_i         (val_cap[l]),
+        .xor_i         (val_xor[l]),
         .mid_cap_i     (val_mid_cap[l]),
         .mid_load_i    (ctl_copy[l]),
         .mid_load_val_i(val_mid[0]),
+        .mid_wr_i      (val_mid_wr[l]),
+        .mid_wr_word_i (ctx_word_i),
         .load_i        (val_load[l]),
         .load_val_i    (load_bytes[l]),
         .state_i       (lane_state[l]),
@@ -457,18 +514,41 @@ module hce_seq (
       .wr_word_i   (img_wr_word),
       .wr_data_i   ({dat_i[1].data, dat_i[0].data}),
       .fin_i       (img_fin),
+      .len_i       (img_len),
       .patch_i     (img_patch),
       .ctr_i       (img_ctr),
       .idx_i       (img_idx),
+      .km_i        (img_km),
       .val_off_i   (img_val_off),
       .rot_i       (img_rot),
       .val_i       (img_src_bytes),
-      .wpatch_i    (stk_left_valid),
+      .wpatch_i    (stk_left_valid && !seq_job[0].xmss),
       .wpatch_idx_i(stk_left_idx),
       .copy_i      (ctl_copy[1]),
       .blk_idx_i   (img_blk_idx),
       .blk_o       (img_blk)
   );
+
+  // XMSS form, lane 0: the key and left-child registers and the F and H blocks. A node popped
+  // from the stack goes word by word into the left-child register instead of the image.
+  hce_seq_xmsg u_xmsg (
+      .clk_i        (clk_i),
+      .job_i        (seq_job[0]),
+      .key_cap_i    (xm_key_cap[0]),
+      .lft_load_i   (xm_lft_load[0]),
+      .lft_wr_i     (stk_left_valid && seq_job[0].xmss),
+      .lft_wr_idx_i (stk_left_idx),
+      .lft_wr_word_i(stk_left_word),
+      .lft_xor_i    (xm_lft_xor[0]),
+      .cap_i        (val_cap_bytes[0]),
+      .load_i       (load_bytes[0]),
+      .val_i        (val_bytes[0]),
+      .blk_idx_i    (xm_blk_idx[0]),
+      .blk_o        (xm_blk[0])
+  );
+
+  // Job lane 1 runs no XMSS-form job.
+  assign xm_blk[1]  = '0;
 
   assign fifo_push1 = ctl_fifo_push[1];
 
@@ -680,12 +760,21 @@ module hce_seq (
 
   assign idle_o                = ctl_idle == 2'b11;
 
+  // Prefix reads are lane 0's: lane 1 runs no SEQ_PRE_CTX job (the dispatcher pairs none).
+  assign own_o                 = own_seq_q;
+  assign ctx_req_valid_o       = ctl_ctx_req_valid[0];
+  assign ctx_req_o             = ctl_ctx_req[0];
+  assign ctx_rsp_ready_o       = ctl_ctx_rsp_ready[0];
+  assign ctx_word_ready_o      = ctl_ctx_word_ready[0];
+
   // Lane 1 runs chain jobs only: its tree strobes and the leaf source of its image stay unused.
   logic unused_lane1;
 
   assign unused_lane1 = ^{leaf_clear[1], leaf_push[1], leaf_skip[1], stk_clear[1], stk_push[1],
                           stk_pop[1], ctl_whole[1], dat_i[1].lane, ctl_stop[1], ctl_copy[0],
-                          ctl_fifo_push[0], ctl_part_err[0]};
+                          ctl_fifo_push[0], ctl_part_err[0], ctl_ctx_req_valid[1], ctl_ctx_req[1],
+                          ctl_ctx_rsp_ready[1], ctl_ctx_word_ready[1],
+                          xm_blk_idx[1], xm_key_cap[1], xm_lft_load[1], xm_lft_xor[1]};
 
 endmodule
 

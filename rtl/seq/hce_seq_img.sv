@@ -25,12 +25,14 @@ module hce_seq_img (
     input wire logic [1:0] wr_i,
     input wire logic [1:0][hce_seq_pkg::IMG_WORD_W-1:0] wr_word_i,
     input wire logic [1:0][hce_pkg::EBEAT_W-1:0] wr_data_i,  // byte 0 in bits 7:0
-    // Per lane: finalize
+    // Per lane: finalize, with the message bits of the padding's length field
     input wire logic [1:0] fin_i,
+    input wire logic [1:0][hce_seq_pkg::LEN_FIELD_W-1:0] len_i,
     // Per lane: patch of the two number fields and one value field
     input wire logic [1:0] patch_i,
     input wire logic [1:0][31:0] ctr_i,  // step counter or height, at ctr_off
     input wire logic [1:0][31:0] idx_i,  // chain or node index, at cidx_off
+    input wire logic [1:0][1:0] km_i,  // XMSS form: key-and-mask word
     input wire logic [1:0][7:0] val_off_i,  // value field: n bytes from here
     input wire logic [1:0][7:0] rot_i,  // brings the value's first byte to val_off_i
     input wire logic [1:0][hce_seq_pkg::IMG_BYTES-1:0][7:0] val_i,  // value source bytes
@@ -80,9 +82,11 @@ module hce_seq_img (
       .wr_word_i   (wr_word_i[0]),
       .wr_data_i   (wr_data_i[0]),
       .fin_i       (fin_i[0]),
+      .len_i       (len_i[0]),
       .patch_i     (patch_i[0]),
       .ctr_i       (ctr_i[0]),
       .idx_i       (idx_i[0]),
+      .km_i        (km_i[0]),
       .val_off_i   (val_off_i[0]),
       .rot_i       (rot_i[0]),
       .val_i       (val_i[0]),
@@ -109,9 +113,11 @@ module hce_seq_img (
       .wr_word_i   (wr_word_i[1][ShareWordW-1:0]),
       .wr_data_i   (wr_data_i[1]),
       .fin_i       (fin_i[1]),
+      .len_i       (len_i[1]),
       .patch_i     (patch_i[1]),
       .ctr_i       (ctr_i[1]),
       .idx_i       (idx_i[1]),
+      .km_i        (km_i[1]),
       .val_off_i   (val_off_i[1]),
       .rot_i       (rot_i[1][ShareRotW-1:0]),
       .val_i       (val_i[1][ShareBytes-1:0]),

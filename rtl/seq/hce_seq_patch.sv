@@ -7,7 +7,8 @@
 // section 5.1, or the SHAKE256 suffix and pad10*1 of FIPS 202 sections 5.1 and 6.2), a patch
 // (two number fields, step counter or height and chain or node index, big-endian, 0 to 4 bytes,
 // through 4:1 byte selects; one n-byte value, chain value or left or right child, from the
-// source bytes through a byte rotator, its amount and its field given per patch), a word patch
+// source bytes through a byte rotator, its amount and its field given per patch; in the XMSS
+// form the key-and-mask word, the template's last four bytes, instead of the value), a word patch
 // (word k of a value, in source bytes 0 to 7, rotated by 8k more into bytes 8k to 8k + 7 of the
 // value field: a node popped from the stack, one word a cycle) or a load of
 // a whole share (lane 1 of a tree split over both lanes takes lane 0's). Reads one whole block
@@ -38,10 +39,12 @@ module hce_seq_patch #(
     input wire logic [hce_pkg::EBEAT_W-1:0] wr_data_i,  // byte 0 in bits 7:0
     // Finalize: padding and length
     input wire logic fin_i,
+    input wire logic [hce_seq_pkg::LEN_FIELD_W-1:0] len_i,  // message bits: prefix and template
     // Patch: the two number fields and one value field
     input wire logic patch_i,
     input wire logic [31:0] ctr_i,  // step counter or height, at ctr_off
     input wire logic [31:0] idx_i,  // chain or node index, at cidx_off
+    input wire logic [1:0] km_i,  // XMSS form: key-and-mask word, the template's last 4 bytes
     input wire logic [7:0] val_off_i,  // value field: n bytes from here
     input wire logic [RotStages-1:0] rot_i,  // brings the value's first byte to val_off_i
     input wire logic [Bytes-1:0][7:0] val_i,  // value source bytes
@@ -65,30 +68,30 @@ module hce_seq_patch #(
 
   // ---------------------------------------------------------------------------------------------
   // Finalize values. SHA-2: 0x80 after the template, zeros, and the message length in bits
-  // (prefix plus template, below 2^16) in the last two bytes of the last block. SHAKE256: the
-  // suffix byte 0x1F after the template and 0x80 in the rate block's last byte (0x9F if the two
-  // coincide).
+  // (prefix plus template, len_i) in the last 8 (SHA-256) or 16 (SHA-512) bytes of the last
+  // block, big-endian. SHAKE256: the suffix byte 0x1F after the template and 0x80 in the rate
+  // block's last byte (0x9F if the two coincide).
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned ShakeLastByte = KECCAK_RATE_SHAKE256 * 8 - 1;
 
-  logic [15:0] len_bits;
-  logic [ 8:0] end_byte;  // one past the last byte of the last block (SHA-2)
-  logic [ 8:0] tmpl_end;  // one past the template
-  logic [ 8:0] cidx_end;
-  logic [ 8:0] ctr_end;
-  logic [ 8:0] val_end;
-  logic [ 8:0] val_beg;
-  logic [ 8:0] win_beg;  // word patch: the word's first byte
-  logic [ 8:0] win_end;
-  logic        shake;  // the share holds a SHAKE256 rate block
+  logic [8:0] len_beg;  // the length field's first byte (SHA-2)
+  logic [8:0] end_byte;  // one past the last byte of the last block (SHA-2)
+  logic [8:0] tmpl_end;  // one past the template
+  logic [8:0] cidx_end;
+  logic [8:0] ctr_end;
+  logic [8:0] val_end;
+  logic [8:0] val_beg;
+  logic [8:0] win_beg;  // word patch: the word's first byte
+  logic [8:0] win_end;
+  logic       shake;  // the share holds a SHAKE256 rate block
 
-  assign len_bits = {4'b0000, 9'(job_i.pre_bytes) + 9'(job_i.tmpl_len), 3'b000};
   always_comb begin
     unique case (job_i.fn)
       SFN_SHA512: end_byte = job_i.two_blocks ? 9'd256 : 9'd128;
       default: end_byte = job_i.two_blocks ? 9'd128 : 9'd64;
     endcase
   end
+  assign len_beg  = end_byte - ((job_i.fn == SFN_SHA512) ? 9'd16 : 9'd8);
   assign shake    = Wide && (job_i.fn == SFN_SHAKE256);
   assign tmpl_end = 9'(job_i.tmpl_len);
   assign cidx_end = 9'(job_i.cidx_off) + 9'(job_i.cidx_bytes);
@@ -110,6 +113,10 @@ module hce_seq_patch #(
   logic [Bytes-1:0] cidx_in;  // the chain or node index field
   logic [Bytes-1:0] val_in;  // the value field
   logic [Bytes-1:0] win_in;  // the word patch's bytes of the value field
+  logic [Bytes-1:0] len_in;  // the length field
+  logic [Bytes-1:0] km_in;  // XMSS form: the key-and-mask word
+  logic [Bytes-1:0] km_last;  // ... its last byte
+  logic [Bytes-1:0] pval_in;  // the patched value field (none in the XMSS form)
 
   assign tmpl_past = from_byte(tmpl_end + 9'd1);
   assign tmpl_at   = from_byte(tmpl_end) & ~tmpl_past;
@@ -117,6 +124,16 @@ module hce_seq_patch #(
   assign cidx_in   = from_byte(9'(job_i.cidx_off)) & ~from_byte(cidx_end);
   assign val_in    = from_byte(val_beg) & ~from_byte(val_end);
   assign win_in    = from_byte(win_beg) & ~from_byte(win_end) & val_in;
+  assign len_in    = from_byte(len_beg) & ~from_byte(end_byte);
+  assign km_in     = job_i.xmss ? (from_byte(tmpl_end - 9'd4) & ~from_byte(tmpl_end)) : '0;
+  assign km_last   = from_byte(tmpl_end - 9'd1) & ~from_byte(tmpl_end);
+  assign pval_in   = job_i.xmss ? '0 : val_in;
+
+  // Byte of the length field that lands at byte i: counted from the field's end.
+  function automatic logic [7:0] len_byte(logic [hce_seq_pkg::LEN_FIELD_W-1:0] len,
+                                          logic [3:0] from_end);
+    return len[8*from_end+:8];
+  endfunction
 
   // Big-endian byte of a 1- to 4-byte field: byte d of the field (d = i - off) is value byte
   // width - 1 - d, counted from the least significant.
@@ -165,10 +182,8 @@ module hce_seq_patch #(
         end else begin
           if (tmpl_at[i]) begin
             img_d_o[i] = 8'h80;
-          end else if (9'(i) == end_byte - 9'd2) begin
-            img_d_o[i] = len_bits[15:8];
-          end else if (9'(i) == end_byte - 9'd1) begin
-            img_d_o[i] = len_bits[7:0];
+          end else if (len_in[i]) begin
+            img_d_o[i] = len_byte(len_i, 4'(end_byte - 9'd1 - 9'(i)));
           end else if (tmpl_past[i]) begin
             img_d_o[i] = 8'h00;
           end
@@ -178,7 +193,9 @@ module hce_seq_patch #(
           img_d_o[i] = field_byte(ctr_i, job_i.ctr_bytes, 2'(i) - job_i.ctr_off[1:0]);
         end else if (cidx_in[i]) begin
           img_d_o[i] = field_byte(idx_i, job_i.cidx_bytes, 2'(i) - job_i.cidx_off[1:0]);
-        end else if (val_in[i]) begin
+        end else if (km_in[i]) begin
+          img_d_o[i] = km_last[i] ? {6'd0, km_i} : 8'h00;
+        end else if (pval_in[i]) begin
           img_d_o[i] = rot_stage[RotStages][i];
         end
       end else if (wpatch_i) begin

@@ -28,6 +28,9 @@ package hce_seq_pkg;
   localparam int unsigned NODE_BYTES = 32;  // a SHA-256 node: the node FIFO's largest
   localparam int unsigned NODE_FIFO_WORDS = 16;  // node FIFO of a split tree: 64-bit words
   localparam int unsigned MIN_SPLIT_LEAVES = 3;  // a split tree's lane 0 reduces two or more
+  localparam int unsigned LEN_FIELD_W = 128;  // SHA-2 length field: message bits
+  localparam int unsigned LEN_CHUNK_W = 32;  // the length's add runs one chunk a cycle
+  localparam int unsigned LEN_CHUNKS = LEN_FIELD_W / LEN_CHUNK_W;
 
   // Hash function of a chain or tree job.
   typedef enum logic [1:0] {
@@ -53,7 +56,10 @@ package hce_seq_pkg;
     logic               tree;        // OP_TREE
     seq_fn_e            fn;
     logic               pre;         // SEQ_PRE_MEM: the first block of the stream is the prefix
-    logic [7:0]         pre_bytes;   // 0, 64 or 128
+    logic               pre_ctx;     // SEQ_PRE_CTX: the midstate is the chaining value of a slot
+    logic               mid;         // SEQ_PRE_MEM or SEQ_PRE_CTX: passes start from the midstate
+    logic [CTX_W-1:0]   ctx_slot;    // SEQ_PRE_CTX: the context slot
+    logic [7:0]         pre_bytes;   // prefix bytes in the stream: 0, 64 or 128
     logic [7:0]         tmpl_len;
     logic [7:0]         n_bytes;
     logic [7:0]         cv_off;      // chain value; tree: left child
@@ -71,6 +77,7 @@ package hce_seq_pkg;
     logic [3:0]         words;       // tree: stack words of a node, ceil(n / 8)
     logic               two_blocks;  // SHA-2: the padded template takes two blocks
     logic               split;       // tree: lane 1 hashes the leaf pairs, lane 0 the rest
+    logic               xmss;        // XMSS form: PRF calls, then F or H from the IV
   } seq_job_t;
 
   // A SHA-256 plain-form tree job that the dispatcher marked splittable (FLAG_NO_PAIR clear)

@@ -8,7 +8,8 @@
 // of a tree job. It gives its bytes to the template image and one output beat at a time. The
 // midstate register keeps the prefix pass's chaining words (as the core offers them) and
 // presents them whole to the core's one-cycle midstate port (or takes another lane's midstate
-// register, lane 1 of a split tree). cap_o gives the offered state in
+// register, lane 1 of a split tree), or the chaining words of a context slot one at a time
+// (SEQ_PRE_CTX: SHA-256 words in bits 31:0). cap_o gives the offered state in
 // digest order in the capture cycle (the step control's capture patch). A SHA-256-only
 // instance (Sha256Only, job lane 1) keeps 32 value bytes and the low 32-bit half of each
 // midstate word; its other bytes and halves read as zero.
@@ -31,9 +32,12 @@ module hce_seq_val #(
     input wire logic [hce_pkg::EKEEP_CNT_W-1:0] shift_keep_i,  // 0 to 8 bytes
     // Final state of a pass
     input wire logic cap_i,  // into the chain value register
+    input wire logic xor_i,  // XMSS form: XORed into the chain value register (a bitmask)
     input wire logic mid_cap_i,  // into the midstate register
     input wire logic mid_load_i,  // mid_load_val_i into the midstate register
     input wire logic [hce_seq_pkg::MID_WORDS-1:0][hce_pkg::LANE_W-1:0] mid_load_val_i,
+    input wire logic mid_wr_i,  // one chaining word of a context slot into the midstate register
+    input wire hce_core_pkg::core_state_word_t mid_wr_word_i,
     input wire logic load_i,  // a value (a carried leaf) into the value register
     input wire logic [hce_seq_pkg::VAL_BYTES-1:0][7:0] load_val_i,
     input wire logic [hce_pkg::MAX_RATE_LANES-1:0][hce_pkg::LANE_W-1:0] state_i,
@@ -76,6 +80,8 @@ module hce_seq_val #(
     val_d = val_q;
     if (cap_i) begin
       val_d = cap_bytes[Bytes-1:0];
+    end else if (xor_i) begin
+      val_d = val_q ^ cap_bytes[Bytes-1:0];
     end else if (load_i) begin
       val_d = load_val_i[Bytes-1:0];
     end else if (shift_i) begin
@@ -94,7 +100,7 @@ module hce_seq_val #(
   end
 
   always_ff @(posedge clk_i) begin : value_reg
-    if (cap_i || load_i || shift_i) begin
+    if (cap_i || xor_i || load_i || shift_i) begin
       val_q <= val_d;
     end
   end
@@ -105,6 +111,8 @@ module hce_seq_val #(
         mid_q[w] <= state_i[w][MidW-1:0];
       end else if (mid_load_i) begin
         mid_q[w] <= mid_load_val_i[w][MidW-1:0];
+      end else if (mid_wr_i && (mid_wr_word_i.idx == LANE_IDX_W'(w))) begin
+        mid_q[w] <= mid_wr_word_i.data[MidW-1:0];
       end
     end
   end
@@ -121,12 +129,17 @@ module hce_seq_val #(
   assign beat_data_o = EBEAT_W'(val_o[EBEAT_BYTES*beat_idx_i+:EBEAT_BYTES]);
   assign cap_o       = cap_bytes;
 
+  // The word's last flag is the step control's.
+  logic unused_word;
+
+  assign unused_word = mid_wr_word_i.last;
+
   // A SHA-256-only instance drops the value bytes and midstate halves it never holds.
   if (Sha256Only) begin : gen_unused
     logic unused_val;
 
     always_comb begin : unused_bits
-      unused_val = ^load_val_i[VAL_BYTES-1:Bytes];
+      unused_val = ^{load_val_i[VAL_BYTES-1:Bytes], mid_wr_word_i.data[LANE_W-1:MidW]};
       for (int unsigned w = 0; w < MID_WORDS; w++) begin
         unused_val = unused_val ^ (^mid_load_val_i[w][LANE_W-1:MidW]);
       end

@@ -7,6 +7,7 @@ rtl/seq/hce_seq_val.sv
 rtl/seq/hce_seq_leaf.sv
 rtl/seq/hce_seq_stack.sv
 rtl/seq/hce_seq_nfifo.sv
+rtl/seq/hce_seq_xmsg.sv
 rtl/seq/hce_seq_ctl.sv
 rtl/seq/hce_seq_hold.sv
 rtl/seq/hce_seq_pair.sv

@@ -46,9 +46,11 @@ Built, and run end to end by `make test` (see "Known issues" for what is not bui
   it stopped, per-lane zeroization, key zeroization before the first output beat (the capture
   of a cut job is cleared).
 - Chain and tree sequencer (doc/seq.rst), one per core: OP_CHAIN (1 to 255 steps) and OP_TREE
-  (2 to 4,096 leaves, node height and index patched) in the plain form for SHA-256, SHA-512 and
-  SHAKE256, a one-block template patched per step (one template image per core, a share for
-  each SHA-256 lane), a prefix block compressed once and its
+  (2 to 4,096 leaves, node height and index patched) in the plain and XMSS forms for SHA-256,
+  SHA-512 and SHAKE256 (the XMSS form's PRF calls and F or H one after another in lane 0), a
+  one-block template patched per step (one template image per core, a share for each SHA-256
+  lane), a prefix block compressed once, or the chaining value of a saved session read from
+  the context store (SEQ_PRE_CTX), its
   midstate loaded into the core in one cycle at every step, each padded block loaded into the
   core's block buffer in one cycle, a SECDED node stack with the RAS unit's injection,
   scrubbing and error reports (a double-bit error ends that tree job with ST_ECC_STACK and the
@@ -241,7 +243,7 @@ measured again on this revision.
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s (measured on an earlier revision) | none | `make lint-verilator` (run with `--stats`) |
 | SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr, hce_fifo_async), each at two or three parameter sets (doc/testplan.rst, "Formal proofs") | 18 of 19 proved, none failed, hce_fifo_async at Depth 8 undecided at the 300 s limit, so the target fails (measured on an earlier revision) | every set proved (not met) | `make formal` |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack; hold; cells, area | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8; hold +78.9 ps; 78,100 cells, 9,877 um2 | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
-| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +949.2 ps (`core_sqz_lanes_i` into the template image); hold +85.1 ps; 6,545 flops (6,492 per module in `build/syn_seq/modules.txt`), 155,421 cells, 17,295 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
+| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +874.4 ps (lane 0's job record through the XMSS-form block select to the core's block port, `core_blk_o`); hold +83.1 ps; 7,864 flops (7,820 per module in `build/syn_seq/modules.txt`), 190,486 cells, 21,292 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +547.4 / +689.3 ps, 44,284 cells, 6,155 um2; Datacenter-RoT +489.1 / +628.0 ps, 78,420 cells, 10,953 um2; hold +79.9 / +78.2 ps; worst with port delays: Secure-boot the queue manager's job valid through the pick into the per-queue job counts, Datacenter-RoT a write DMA done through the completion arbitration to the completion port (port to port); the job port through the descriptor check into the input slice +596.7 / +513.7 ps; register to register: a window job's queue through the pick into the per-queue job counts (Secure-boot) or the window's slot entry copies (Datacenter-RoT) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +568.7 ps (+811.1), hold +48.4 ps, 4,119 flops, 24,354 cells, 3,788 um2 with 4 macros; Datacenter-RoT +209.2 ps (+755.7), hold +48.4 ps, 7,006 flops, 51,287 cells, 8,047 um2 with 12 macros; worst with port delays at Datacenter-RoT: a queue configuration input through the dispatch grant to the injection done output (port to port); the job port +1,184.6 / +1,191.6 ps | 0 or more (aim: +100 ps) | `make synth-bus` |
@@ -274,8 +276,21 @@ Chain and tree sequencer (doc/seq.rst):
 - `tree-spill-ereset`: A reset of the engine domain alone while a tree job spills or refills is
   not handled by the spill paths (`hce_disp_spill`): a spill word, spill response or refill word
   in a crossing at that moment can reach the next tree job or hold the core's write source.
-- `seq-xmss-prectx`: The XMSS form and `SEQ_PRE_CTX` are not built and end `ST_BAD_OPCODE`
-  (`grp_xmss`; `HceCtxPrefixTest` in `grp_ctx`).
+- `xmss-test-budget`: `HceChainXmssTest` and `HceTreeXmssTest` (`grp_xmss`) stop at their idle
+  watchdog of 60,000 aclk cycles without a record: their random jobs (chains of up to 255 steps
+  with templates of up to two blocks, trees of up to a few hundred leaves, on Secure-boot's one
+  core) need longer at the XMSS form's cost, two PRF calls and F per step and three and H per
+  node (a 188-step SHA-256 chain with a 104-byte template took 404 eclk cycles a step, about
+  95,000 aclk cycles), and the groups' budgets hold fewer such jobs than the tests submit; every
+  record completed before the watchdog matched the model (chains of all three modes, trees of
+  all three; doc/seq.rst, "Built in this release").
+- The XMSS form in SHA-256 runs its calls one after another in lane 0, not the next step's PRF
+  calls in lane 1 beside F in lane 0 (doc/seq.rst, "XMSS form"): about four SHA-256 compressions
+  of time a step (six with a two-block template) instead of two dual-lane passes; no specified
+  limit covers it.
+- A SHA-256 plain-form chain or tree job with `SEQ_PRE_CTX` is neither paired nor split (lane 0
+  alone), and waits in the dispatcher's window instead of a park register where a part of its
+  queue would park (doc/seq.rst, "Built in this release"); no specified limit covers it.
 - `HceSeqAbortTest` (`grp_seq_abort`) needs 219,988 to 365,665 aclk cycles at Datacenter-RoT (seeds
   1 to 3, budget 440,000): two long jobs on every queue in each of two rounds give each core the work
   of Secure-boot's one core, and at a load average of 15 on 8 cores it ran 599 aclk cycles per
@@ -293,12 +308,12 @@ Chain and tree sequencer (doc/seq.rst):
   command while lane 0 has a pass in flight (doc/seq.rst, "Built in this release"): a lane-1 step
   waited 337 eclk cycles in `HceTreeEccTest` (Datacenter-RoT, earlier revision); no specified limit
   covers it and no test measures it.
-- The sequencer has 6,492 flops (`make synth-seq`), 1.4 times the core's 4,510 (`make synth-core`,
+- The sequencer has 7,820 flops (`make synth-seq`), 1.7 times the core's 4,510 (`make synth-core`,
   earlier revision), against the aim of at most half (doc/seq.rst, "Storage and area"): the template
-  image (2,048 flops), the leaf buffer (1,096), the node FIFO (1,042) and the value and midstate
-  registers (1,536) are read whole in one cycle by the loads and the patch, and SECDED RAM in their
-  place needs prefetched word-serial reads and an error path and RAS injection per RAM, none of
-  which is built.
+  image (2,048 flops), the leaf buffer (1,096), the node FIFO (1,042), the value and midstate
+  registers (1,536) and the XMSS form's key and left-child registers (1,024) are read whole in one
+  cycle by the loads and the patch, and SECDED RAM in their place needs prefetched word-serial
+  reads and an error path and RAS injection per RAM, none of which is built.
 - The node FIFO holds 8 nodes of 16 bytes but 5 of 24 and 4 of 32 (LMS trees), so a split tree of n
   above 16 bytes pairs less often.
 - A core runs framed jobs or chain and tree jobs, never both at once: ownership changes only when
