@@ -939,6 +939,26 @@ expected failure; the node stack's unit test (``dv/seq``) and the crossing cell'
 ``make lint-verilator``, ``lint-slang``, ``lint-format`` and ``make elab`` passed, and ``make
 synth-seq`` gave the figures of "Storage and area". Not run on it: the other groups.
 
+Runs on the prefix read and the XMSS form (this revision, seed 1): ``make lint`` (Verilator
+-Wall and slang, both configurations, and the format check), ``make elab`` (both
+configurations) and the node stack's unit test (``dv/seq``) passed; ``make synth-seq`` gave the
+figures of "Storage and area". Secure-boot: groups ``seq``, ``chain``, ``chain_fields`` (slice 0),
+``tree`` and ``ctx_smoke`` passed; group ``ctx`` (its six cases, ``HceCtxPrefixTest`` included) passed; in group ``xmss`` both cases stop at
+their idle watchdog (README, known issue ``xmss-test-budget``), after records that matched the
+model: chains of 4 SHA-256, 4 SHA-512 and 3 SHAKE256 jobs, trees of 2, 2 and 3. Datacenter-RoT: ``chain_perf`` (``top_chain_16x15_eclk`` 2,420.4,
+``top_chain_pairing_rate`` 100 %), ``seq`` and ``ctx_smoke`` passed, ``seq_perf``'s
+``HceSeqChainPerfTest`` gave 2,371; ``xmss``'s ``HceChainXmssTest`` passed (40 chain jobs of 383
+steps in all, 48 records, every one as the model says) and ``HceTreeXmssTest`` stopped at its
+watchdog as on Secure-boot; ``chain``, ``tree``, ``chain_fields`` (slice 0), ``ctx`` (its six
+cases) and ``tree_perf`` (``top_tree_sha256_eclk_per_node`` 38.69, ``top_tree_pairing_rate``
+98.88 %) passed, and ``seq_perf`` passed in a run of its own (``top_chain_16x15_eclk`` 2,371,
+``top_tree_sha256_eclk_per_node`` 38.7). The simulations ran on a machine loaded to a load average
+of 25 on 8 cores, about a quarter of their CPU time in wall-clock time, so groups were run with
+``HCE_SIM_TIMEOUT`` raised (the wall-clock limit, not a cycle budget); ``seq_perf``'s
+``HceSeqTreePerfTest`` and the later cases of ``chain`` and ``tree`` reached the default limit
+of 600 s in a first run. Not run on this revision: seeds 2 and 3, the other groups, the engine
+testbench.
+
 Not run: the pairing rates (not built), and a unit testbench of
 the sequencer. The node stack alone has one (``dv/seq/test_seq_stack.py``: pushes and pops of
 every W under random scrub requests, single- and double-bit write injections, double-bit read

@@ -276,14 +276,14 @@ Chain and tree sequencer (doc/seq.rst):
 - `tree-spill-ereset`: A reset of the engine domain alone while a tree job spills or refills is
   not handled by the spill paths (`hce_disp_spill`): a spill word, spill response or refill word
   in a crossing at that moment can reach the next tree job or hold the core's write source.
-- `xmss-test-budget`: `HceChainXmssTest` and `HceTreeXmssTest` (`grp_xmss`) stop at their idle
-  watchdog of 60,000 aclk cycles without a record: their random jobs (chains of up to 255 steps
-  with templates of up to two blocks, trees of up to a few hundred leaves, on Secure-boot's one
-  core) need longer at the XMSS form's cost, two PRF calls and F per step and three and H per
-  node (a 188-step SHA-256 chain with a 104-byte template took 404 eclk cycles a step, about
-  95,000 aclk cycles), and the groups' budgets hold fewer such jobs than the tests submit; every
-  record completed before the watchdog matched the model (chains of all three modes, trees of
-  all three; doc/seq.rst, "Built in this release").
+- `xmss-test-budget`: `HceTreeXmssTest` (`grp_xmss`, both configurations) and `HceChainXmssTest`
+  (Secure-boot) stop at their idle watchdog of 60,000 aclk cycles without a record: some of their
+  random jobs (chains of up to 255 steps with templates of up to two blocks, SHA-512 trees of 100
+  leaves and more) need longer at the XMSS form's cost, two PRF calls and F per step and three
+  and H per node, one after another (a 188-step SHA-256 chain with a 104-byte template took 404
+  eclk cycles a step, about 95,000 aclk cycles); every record completed before the watchdog
+  matched the model, chains and trees of all three modes (doc/seq.rst, "Verification of the
+  specification").
 - The XMSS form in SHA-256 runs its calls one after another in lane 0, not the next step's PRF
   calls in lane 1 beside F in lane 0 (doc/seq.rst, "XMSS form"): about four SHA-256 compressions
   of time a step (six with a two-block template) instead of two dual-lane passes; no specified
