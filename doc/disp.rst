@@ -289,7 +289,11 @@ Context hold
   window; a ``FLAG_FENCE`` descriptor is held there too until no job of its queue is in
   flight. The window's own fence rule stays as a second line. The levels keep their value in
   the cycle in which a dispatched part's increment is pending (the slot entry copies lag it
-  then), so a hold that a dispatch raises or drops shows one cycle later.
+  then), so a hold that a dispatch raises or drops shows one cycle later. A chain or tree job
+  with ``SEQ_PRE_CTX`` is a slot user of the table like a part (its record's ``seq_ctx`` bit;
+  it is not counted as a multi-part job by the affinity counters) but never parks, a park
+  register holding no chain or tree view: where a part would park it waits in the window as the
+  queue's oldest job and raises the hold level, as a stalled part does.
 
 Unpairing
 ---------

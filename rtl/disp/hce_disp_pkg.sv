@@ -19,7 +19,8 @@ package hce_disp_pkg;
     logic                  core_job;   // it runs on a core (checks passed, not OP_NOP)
     logic                  pairable;   // core job, OP_HASH, SHA-224/256, FLAG_NO_PAIR clear
     logic                  seq_pair;   // SHA-256 plain chain or tree, no FLAG_NO_PAIR (see disp)
-    logic                  part;       // core job, a part of a multi-part session (ctx_slot)
+    logic                  part;       // core job that uses its context slot (ctx_slot)
+    logic                  seq_ctx;    // ... a chain or tree job with SEQ_PRE_CTX, not a part
     logic                  fence;      // FLAG_FENCE
     logic                  keep_ctx;   // FLAG_KEEP_CTX
     logic                  hmac;       // FLAG_HMAC of an OP_INIT: an HMAC session

@@ -4,9 +4,8 @@
 // Function: the dispatcher's checks 4, 5 and 8 for the chain and tree modes, then the
 // sequencer's checks S1 to S4 of the programming model ("Chain and tree checks"), in that order;
 // the first failure is the status. Done in the dispatcher, so that a job that fails them issues
-// no read and writes nothing. A job that passes them but needs a part not built in this release
-// ends with ST_BAD_OPCODE: the XMSS form and the context prefix. A tree whose spill area the
-// programming model asks for (R x parts above 0) is marked: its node stack may spill.
+// no read and writes nothing. A tree whose spill area the programming model asks for (R x
+// parts above 0) is marked: its node stack may spill.
 // Read plan of a passing job: prefix (SEQ_PRE_MEM) and template as one read at tmpl_addr, then
 // the source (the first chain value, or the leaves); output n bytes. ok_o (no failure) is the
 // NOR of the failures beside the status's priority choice, and the fit of the counter and node
@@ -326,13 +325,11 @@ module hce_disp_seq_check #(
   logic fail_rsvd;
   logic fail_out_len;
   logic fail_spill;
-  logic not_built;
 
   assign fail_mode    = !mode_ok;
   assign fail_rsvd    = (desc.rsvd4 != '0) || (desc.flags[7:4] != '0);
   assign fail_out_len = sha2 && (desc.out_len > LEN_W'(mode_digest_bytes(mode)));
   assign fail_spill   = tree && spill_short;
-  assign not_built    = chn.ctl.xmss || (chn.ctl.pre_src == SEQ_PRE_CTX);
 
   always_comb begin : check_order
     status_o = ST_OK;
@@ -352,13 +349,11 @@ module hce_disp_seq_check #(
       status_o = ST_BAD_FIELD;
     end else if (fail_spill) begin
       status_o = ST_BAD_SPILL;
-    end else if (not_built) begin
-      status_o = ST_BAD_OPCODE;  // not built in this release
     end
   end
 
   assign ok_o = (job_i.status == ST_OK) && !(fail_mode || fail_rsvd || fail_out_len || s1_field ||
-                                             s2_length || s3_field || fail_spill || not_built);
+                                             s2_length || s3_field || fail_spill);
 
   // The identity is not checked here.
   logic unused_id;

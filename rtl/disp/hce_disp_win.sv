@@ -328,14 +328,21 @@ module hce_disp_win #(
   // slot entry is read), so the incoming candidate's slot decisions are 0 and the slot table
   // does not decide for it: no path from the input register through the table into the pick.
   logic [NumCand-1:0] cand_slot_use;  // candidates the slot table decides for
+  // A slot user that is not a session part is a chain or tree job with SEQ_PRE_CTX (its record's
+  // seq_ctx bit): it never parks (a park register holds no chain or tree view); where a part
+  // would park it waits where it is, as a stalled part does, and holds its queue.
+  logic [NumCand-1:0] cand_stall;  // a slot user that waits where it is
 
   always_comb begin : parts
     for (int unsigned k = 0; k < NumCand; k++) begin
-      cand_part[k]     = cand[k].part;
+      cand_part[k] = cand[k].part;
       cand_slot_use[k] = cand_part[k] && (k != Depth);
-      cand_busy[k]     = cand_slot_use[k] && (slot_act[k] == CTX_ACT_BUSY);
-      cand_run[k]      = cand_slot_use[k] && (slot_act[k] == CTX_ACT_RUN);
-      cand_park[k]     = cand_slot_use[k] && (slot_act[k] == CTX_ACT_PARK) && (k != ParkCand);
+      cand_busy[k] = cand_slot_use[k] && (slot_act[k] == CTX_ACT_BUSY);
+      cand_run[k] = cand_slot_use[k] && (slot_act[k] == CTX_ACT_RUN);
+      cand_park[k]     = cand_slot_use[k] && (slot_act[k] == CTX_ACT_PARK) && (k != ParkCand) &&
+                         !cand[k].seq_ctx;
+      cand_stall[k]    = cand_part[k] && ((slot_act[k] == CTX_ACT_STALL) ||
+                                          ((slot_act[k] == CTX_ACT_PARK) && cand[k].seq_ctx));
     end
   end
 
@@ -411,6 +418,7 @@ module hce_disp_win #(
   // binary index is encoded and decoded after the selection (sel_idx is for the checker).
   logic                                  sel_park;  // it moves to its park register
   logic                                  sel_part;  // it is a part
+  logic                                  sel_seq_ctx;  // ... a chain or tree job's prefix read
   logic                                  sel_busy;  // it ends with ST_CTX_BUSY
   logic                                  sel_spill;  // a tree job whose node stack may spill
   logic [     KindW-1:0]                 sel_kind_bits;
@@ -431,6 +439,7 @@ module hce_disp_win #(
   always_comb begin : sel_read
     sel_park      = 1'b0;
     sel_part      = 1'b0;
+    sel_seq_ctx   = 1'b0;
     sel_busy      = 1'b0;
     sel_spill     = 1'b0;
     sel_kind_bits = '0;
@@ -442,6 +451,7 @@ module hce_disp_win #(
       if (sel_oh[k]) begin
         sel_park      = sel_park | cand_park[k];
         sel_part      = sel_part | cand_part[k];
+        sel_seq_ctx   = sel_seq_ctx | cand[k].seq_ctx;
         sel_busy      = sel_busy | cand_busy[k];
         sel_spill     = sel_spill | cand[k].spill;
         sel_kind_bits = sel_kind_bits | KindW'(cand_kind[k]);
@@ -701,7 +711,7 @@ module hce_disp_win #(
       .park_clr_queue_i(cand[ParkCand].id.queue),
       .disp_valid_i    (slot_disp),
       .disp_uses_i     (sel_part),
-      .disp_multi_i    (sel_part),
+      .disp_multi_i    (sel_part && !sel_seq_ctx),
       .disp_slot_i     (sel_slot),
       .disp_queue_i    (sel_queue),
       .disp_core_i     (pick_core),
@@ -1042,7 +1052,7 @@ module hce_disp_win #(
       logic              slot_wait;
       q         = pqidx(cand[k].id.queue);
       slot_wait = (cand_sent[k].held != '0) || park_valid[q];
-      if (cand_go[k] && cand_part[k] && (slot_act[k] == CTX_ACT_STALL) && slot_wait) begin
+      if (cand_go[k] && cand_stall[k] && slot_wait) begin
         ctx_hold_d[q] = 1'b1;
       end
     end
