@@ -1,15 +1,15 @@
 // Binds the protocol checkers to every common cell (to the module, so to every instance).
 // The binds sit at compilation-unit level, so they apply whatever the top module is.
 //
-// Function: valid/ready checks on every handshake port (hce_hs_chk), occupancy checks on the
-// FIFOs, word count and order checks on the synchronous FIFO and the register slice
-// (hce_order_chk), credit checks on the credit counter, one-hot and grant checks on the arbiters and a
-// one-hot check on the one-port SECDED RAM's port use. A handshake checker is held in reset
-// while the cell flushes (clr_i, or an asynchronous FIFO side while its clear sequence runs),
-// because a flush drops a valid word on purpose. On the asynchronous FIFO's write side the
-// checker reset is wr_req, which a write reset sets at once and which stays set until the
-// clear sequence ends, so a write reset pulse shorter than a clock period still disables the
-// check of the producer that it reset. Latency and handshakes: none.
+// Function: valid/ready checks on every handshake port (hce_hs_chk), occupancy checks on the FIFOs,
+// word count and order checks on the synchronous FIFO and the register slice (hce_order_chk),
+// credit checks on the credit counter, one-hot and grant checks on the arbiters and a one-hot check
+// on the one-port SECDED RAM's port use. A handshake checker is held in reset while the cell
+// flushes (clr_i, or an asynchronous FIFO side while its clear sequence runs), because a flush
+// drops a valid word on purpose. On the asynchronous FIFO's write side the checker reset is wr_req,
+// which a write reset sets at once and which stays set until the clear sequence ends, so a write
+// reset pulse shorter than a clock period still disables the check of the producer that it reset.
+// Latency and handshakes: none.
 
 `default_nettype none
 

@@ -64,7 +64,8 @@ module hce_csr_coal_chk #(
   else $error("hce_csr_coal_chk: more than one record report in a cycle");
 
   a_error_at_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !chk_armed) live_q |-> ((set_q & err_q) == err_q))
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !chk_armed)
+      live_q |-> ((set_q & err_q) == err_q))
   else $error("hce_csr_coal_chk: an error record did not set its interrupt at once");
 
   a_set_has_cause :

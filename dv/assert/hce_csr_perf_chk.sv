@@ -58,7 +58,8 @@ module hce_csr_perf_chk #(
 
   for (genvar i = 0; i < NumCnt; i++) begin : gen_inc
     a_inc_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !chk_armed) live_q |-> (inc_q[i] != 2'd3))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !chk_armed)
+        live_q |-> (inc_q[i] != 2'd3))
     else $error("hce_csr_perf_chk: counter %0d offered three events", i);
   end
 

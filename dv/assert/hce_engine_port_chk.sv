@@ -283,14 +283,16 @@ module hce_engine_port_chk #(
   else $error("output of lane %0d inside the output of lane %0d", out_o.lane, out_lane_q);
 
   a_out_for_open_lane :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) out_valid_o |-> open_q[out_o.lane] != '0)
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      out_valid_o |-> open_q[out_o.lane] != '0)
   else $error("output on lane %0d with no accepted job lane open", out_o.lane);
 
   // -----------------------------------------------------------------------------------------
   // Status
   // -----------------------------------------------------------------------------------------
   a_sts_for_open_lane :
-  assert property (@(posedge clk_i) disable iff (!chk_rst_n) sts_valid_o |-> open_q[sts_o.lane] != '0)
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      sts_valid_o |-> open_q[sts_o.lane] != '0)
   else $error("status on lane %0d with no accepted job lane open", sts_o.lane);
 
   a_sts_after_output :

@@ -1,15 +1,16 @@
 // Hash engine of one core: framing unit, unified hash core and squeeze unit.
 //
 // Function: takes job headers and message streams (one per dual-lane job lane), frames and pads
-// them in hce_pad (which also requests keys and splits MACs into passes), hashes the padded
-// blocks in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one
-// completion status per job lane. Chain and tree jobs run in the chain and tree sequencer
-// (hce_seq) between the bridge and the core, which lets every other job pass by and drives the
-// core's one-cycle midstate and block loads. hce_pad_sess, behind it, runs the parts of
-// multi-part sessions with the context store outside the engine (its ports below), which the
-// sequencer uses instead while it owns the core (prefix reads of SEQ_PRE_CTX). abort_i[l] ends job lane l (a whole-core job is lane 0's) in every unit and
-// zeroizes that lane's state in the core and the squeeze unit; the other lane goes on.
-// qabort_i[q] ends only queue q's jobs still in the framing unit (their passes cut short).
+// them in hce_pad (which also requests keys and splits MACs into passes), hashes the padded blocks
+// in hce_core and sends digests, tags and XOF bytes from hce_squeeze, followed by one completion
+// status per job lane. Chain and tree jobs run in the chain and tree sequencer (hce_seq) between
+// the bridge and the core, which lets every other job pass by and drives the core's one-cycle
+// midstate and block loads. hce_pad_sess, behind it, runs the parts of multi-part sessions with the
+// context store outside the engine (its ports below), which the sequencer uses instead while it
+// owns the core (prefix reads of SEQ_PRE_CTX). abort_i[l] ends job lane l (a whole-core job is lane
+// 0's) in every unit and zeroizes that lane's state in the core and the squeeze unit; the other
+// lane goes on. qabort_i[q] ends only queue q's jobs still in the framing unit (their passes cut
+// short).
 // Latency: first message beat to last output beat of a 64-byte job, measured without stalls:
 // SHA-256 149 cycles (two blocks of 65), SHA-512 112 (one block of 81), SHA3-256 51.
 // Handshakes: valid/ready on every stream (see the port comments); abort_i is a pulse.

@@ -155,7 +155,9 @@ module hce_seq_patch #(
 
   for (genvar s = 0; s < RotStages; s++) begin : gen_rot
     for (genvar i = 0; i < Bytes; i++) begin : gen_byte
-      assign rot_stage[s+1][i] = rot_amt[s] ? rot_stage[s][(i+Bytes-(1<<s))%Bytes] : rot_stage[s][i];
+      localparam int unsigned From = (i + Bytes - (1 << s)) % Bytes;  // elaboration constant
+
+      assign rot_stage[s+1][i] = rot_amt[s] ? rot_stage[s][From] : rot_stage[s][i];
     end
   end
 
