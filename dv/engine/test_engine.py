@@ -100,6 +100,7 @@ GROUPS = [
     ("test_eng_lane_abort_output", 57),
     ("test_eng_reg_parity", 58),
     ("test_eng_lane_reuse", 60),
+    ("test_eng_add_par_inject", 73),
 ]
 
 PERF_GROUPS = [
