@@ -631,6 +631,23 @@ key_mac_b2b:              16 HMAC-SHA-256 jobs of 64 bytes with one key on queue
 tc_key_mac_b2b            doorbell, 20-cycle memory: aclk cycles from the doorbell to the last
                           record, printed as ``top_mac_b2b_cycles`` (no limit); every MAC
                           against hmac through the digest scoreboard
+ctx_interleave_cut:       rounds over a pool of context slots (12 at Datacenter-RoT, all 4 at
+tc_ctx_interleave_cut     Secure-boot), each slot holding one session at a time of a random
+                          SHA-2, SHA-3, SHAKE or cSHAKE mode on a random queue (the next session
+                          on a slot drawn again, so slots move between queues): plain rounds
+                          with one to four parts per session back to back (OP_INIT, OP_UPDATE,
+                          OP_FINAL with and without FLAG_KEEP_CTX, OP_SQUEEZE; a new session on
+                          the same slot and queue right behind one that ends), queue-disable
+                          rounds (QCTRL.ENABLE 0 at a seeded cycle after the doorbells, 1 once
+                          QSTATUS.BUSY reads 0; that queue's sessions one part each) and
+                          CTRL.ABORT rounds (at a seeded cycle; one part per session); 0-byte
+                          OP_UPDATE probes from two queues at once on slots idle in the round
+                          (the model's status or ST_CTX_BUSY). Parts of 0 bytes to a block and a
+                          byte over (in cut rounds half of them one to four blocks); 30 rounds at
+                          Datacenter-RoT, 36 at Secure-boot, a third of each kind, then closing
+                          rounds. Every record against the context model (a part that may
+                          meet the cut may end ST_ABORTED, its slot put back), every ended
+                          session against one long one-shot output (hashlib, pycryptodome)
 pair_rate_seeds:          Datacenter-RoT only: idle block, 20-cycle memory, queue 0 with a
 tc_pair_rate_seeds        32-entry ring, sixteen 1 KiB SHA-256 jobs at seeded random addresses
                           published with one SQ_TAIL write, eight rounds in one simulation:

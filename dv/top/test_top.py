@@ -153,6 +153,7 @@ GROUPS = [
     ("key_retire_reuse", (DC,)),
     ("key_ident_reuse", BOTH),
     ("key_mac_b2b", BOTH),
+    ("ctx_interleave_cut", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
