@@ -155,6 +155,7 @@ GROUPS = [
     ("key_mac_b2b", BOTH),
     ("key_slow_eclk", BOTH),
     ("tree_spill_ereset", BOTH),
+    ("ctx_interleave_cut", BOTH),
 ]
 # Groups built with other top-level parameters, in a build of their own: group -> (build name
 # suffix, parameters).
