@@ -12,6 +12,8 @@
 #                synth-disp for the dispatcher alone (aclk 500 MHz, both configurations)
 #   make synth-bus  the queue manager, read DMA, write DMA and completion writer alone
 #                (aclk 500 MHz, both configurations)
+#   make synth-eng  the framing unit, its session control and the squeeze unit alone
+#                (eclk 400 MHz; the engine sets the same parameters in both configurations)
 #   make formal  SymbiYosys proofs of the small control cells (dv/formal), one line per
 #                cell and parameter set; fails on any proof that fails or is not decided
 #   make coverage  the `make test` suite in the coverage build (build/coverage), then the RTL's
@@ -36,6 +38,7 @@ export TMPDIR := /tmp
 
 .PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full \
   coverage elab formal mutants synth netlist-sim synth-core synth-ctx synth-seq synth-disp synth-bus \
+  synth-eng \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -165,6 +168,15 @@ synth-bus:
 	@bad=0; for u in $(BUS_UNITS); do for cfg in $(SYN_CONFIGS); do \
 	  bash syn/bus/run.sh $$u $$cfg || { echo "synth-bus: $$u $$cfg failed"; bad=1; }; \
 	done; done; exit $$bad
+
+# The engine-side units alone (eclk 400 MHz), one run per unit; every run is made, and the
+# target fails if any of them failed.
+ENG_UNITS := hce_pad hce_pad_sess hce_squeeze
+
+synth-eng:
+	@bad=0; for u in $(ENG_UNITS); do \
+	  bash syn/eng/run.sh $$u || { echo "synth-eng: $$u failed"; bad=1; }; \
+	done; exit $$bad
 
 REGS_OUT ?= .
 regs: venv
