@@ -473,11 +473,59 @@ registered all-ones flags ("Byte packer and framer"): the longest count path is 
 increment and its enable (the flat synthesis may map a wide incrementer as a chain of OR
 gates, so no increment spans more than one chunk).
 
-A trial synthesis of ``hce_pad`` alone (stock OpenROAD flow synthesis, ASAP7 RVT, slow corner,
-no wire load, timed with OpenSTA at 2.5 ns with 20 % port delays) gave about 14,100 cells, a
-worst register-to-register path of 0.85 ns and a worst path from a port of 1.2 ns (both end at
-the stream byte counter; ``dat_ready_o`` leaves 0.5 ns after its inputs). It is not part of
-``make synth``; it was run once, on this revision.
+The lanes' pass configuration comes from the two header decoders, not from a register (see
+"Sizing"): the decoders' checks and encoders lie ahead of the lanes' segment, count and packer
+registers. ``make synth-eng`` synthesizes ``hce_pad`` alone (stock OpenROAD flow synthesis,
+ASAP7 RVT, slow corner, no wire load, timed with OpenSTA at 2.5 ns with 20 % port delays,
+``syn/eng``): worst register-to-register slack 1,361 ps, worst setup slack from a port 878 ps,
+worst hold slack 77 ps (figures of "Sizing").
+
+Sizing
+------
+
+The unit's registers as ``make synth-eng`` maps them (``hce_pad`` alone; flops counted by
+register in the flow's netlist), for the one engine of Secure-boot and each engine of
+Datacenter-RoT (the engine has the same parameters in both):
+
+=======================================  =======  ==========================================
+Register                                  Flops    What sets its size
+=======================================  =======  ==========================================
+Key register, SEG_KHDR bytes, length      538      one key slot (``KEY_W`` = 512 bits), used
+                                                   by both HMAC passes and by KMAC
+Header registers (two lanes)              272      the fields of ``eng_job_t`` that the unit
+                                                   reads, 136 bits (the chain and tree view
+                                                   is not read and synthesis removes it)
+Job registers (two lanes)                 272      the same fields, for the running job
+Session register (lane 0)                 197      ``sess_cfg_t`` of the running part
+Packers (two lanes)                       396      16 held bytes and one chunk each: 8 bytes
+                                                   per cycle at any alignment
+Output buffers (two lanes)                264      two 66-bit words each: one word per cycle
+                                                   with the core's registered ready
+Inner digest slice                        138      a full register slice of one beat
+Word counts (two lanes)                   244      122 bits each (FIPS 180-4 section 5.1.2)
+Stream and session counters, states       280
+=======================================  =======  ==========================================
+
+In all 2,601 flops, 18,585 cells and 2,521 um2. One register of the unit as first built was
+not needed, and is gone; it was cut with no change of any cycle count, and the engine's perf
+groups measure the same figures (see "Verification"):
+
+* The pass configuration register (``lane_cfg_t`` per lane, 487 flops): it held the decoders'
+  output, whose inputs (the lane's job register, lane 0's session register and the HMAC
+  outer-pass flag ``sq_outer_q``) do not change from the lane's first pass start to its job's
+  end. The job and session registers load when the lane takes its header, in ``LS_IDLE``; the
+  register was loaded in ``LS_DEC`` and again in the cycle the inner pass's feedback command is
+  taken, which is the cycle ``sq_outer_q`` is set. The lanes read the configuration from their
+  pass start on (a job start, in ``LS_DEC``, only clears a lane's segment, counters and
+  status), and the core command reads the block size in ``LS_CMD``, so the decoders' output is
+  the register's value wherever it is read. Cost: the decoders ahead of the lanes' registers,
+  register-to-register slack 1,488 ps before, 1,361 ps after.
+Before this cut the same run gave 3,088 flops, 19,829 cells and 2,774 um2, worst slacks
+1,488 ps (register to register) and 928 ps (from a port). Left as they are: the key register
+(a job reads its key in both HMAC passes and in the KMAC key block, and it is cleared at the
+job's end), the header registers (a lane takes its next header while its job runs, so a
+lane-0 header does not hold a lane-1 header at the shared port), the output buffers and the
+packers (their depth is what one word per cycle at any byte alignment needs).
 
 Verification
 ------------
@@ -522,6 +570,15 @@ passed, with ``c_lone_lane1`` of ``hce_pad_chk`` and of ``hce_core_chk`` hit; Da
 1: ``pairing``, ``pair_perf`` (``top_pairing_rate`` 100 %, ``top_pairing_rate_mixed`` 61.98 %,
 ``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and ``ctx_smoke``
 passed. Not run: seeds 2 and 3, a synthesis of the changed framing unit.
+
+The pass configuration without a register (seed 1, on the design with it and lane 1's
+narrower word count): the engine testbench, all 41 groups (``HCE_JOBS=2 ... pytest -n 2
+dv/engine``, the core-level groups included), passed with every PERF line as before (81.0,
+65.0, 24.0; back to back 65, 65, 81, 26); at the top level, Secure-boot seed 1, ``basic``,
+``boundary``, ``sweep``, ``mac``, ``ctx_smoke``, ``ctx_sqz_pos``, ``keys``, ``traffic`` and
+``memory`` passed (18 cases; ``top_ctx_update_cycles`` 1,448 as before). The session
+bench (``dv/ctx/test_ctx.py``, its 9 cases: sessions, squeeze positions, aborts) passed.
+Not run: seeds 2 and 3, Datacenter-RoT at the top level, the flat synthesis, the mutants.
 
 What is not built
 -----------------

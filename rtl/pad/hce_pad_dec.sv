@@ -8,7 +8,8 @@
 // block and the fed-back inner digest instead of the message). A lane with nothing to do (a
 // failed check, OP_NOP) gets the empty message with SHA-256 framing: one block. A part of
 // a multi-part session (sess_i) takes its message length, padding and length base from it.
-// Latency: combinational; the job sequencer registers the result.
+// Latency: combinational; its configuration drives the lane straight from the sequencer's job
+// and session registers.
 // Handshakes: none.
 
 `default_nettype none

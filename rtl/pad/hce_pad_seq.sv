@@ -166,10 +166,8 @@ module hce_pad_seq
   /* verilator lint_off UNUSEDSIGNAL */
   logic               [NLANES-1:0] sq_dec_hmac;
   /* verilator lint_on UNUSEDSIGNAL */
-  lane_cfg_t          [NLANES-1:0] sq_dec_cfg;
+  lane_cfg_t          [NLANES-1:0] sq_dec_cfg;  // the lanes' pass configuration
   hce_pkg::core_alg_e [NLANES-1:0] sq_dec_alg;
-  logic                            sq_dec_outer;  // lane 0's configuration is the outer pass
-  lane_cfg_t          [NLANES-1:0] sq_cfg_q;
   hce_pkg::core_alg_e [NLANES-1:0] sq_alg_q;
   logic               [NLANES-1:0] sq_nop_q;
   logic               [NLANES-1:0] sq_cfg_en;
@@ -300,13 +298,19 @@ module hce_pad_seq
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Header checks and pass configuration, one lane each
+  // Header checks and pass configuration, one lane each. The configuration goes to the lanes
+  // straight from the decoder: its inputs (the job and session registers, loaded when the lane
+  // takes its header, and sq_outer_q, set when the inner pass's feedback command is taken) are
+  // stable from the lane's first pass start to its job's end, so a register of the decoder's
+  // output would only repeat them. The lanes read the configuration from their pass start on
+  // (a job start, LS_DEC, only clears them), and the core command reads the block size in
+  // LS_CMD.
   // ---------------------------------------------------------------------------------------------
   for (genvar l = 0; l < NLANES; l++) begin : gen_dec
     hce_pad_dec u_dec (
         .job_i   (sq_job_q[l]),
         .dual_i  (sq_job_q[l].paired),
-        .outer_i ((l == 0) && sq_dec_outer),
+        .outer_i ((l == 0) && sq_outer_q),
         .sess_i  ((l == 0) ? sq_sess_q : '0),
         .status_o(sq_dec_st[l]),
         .nop_o   (sq_dec_nop[l]),
@@ -318,8 +322,6 @@ module hce_pad_seq
 
   // The key is in use from its request to the last word of the last pass.
   assign sq_key_use = (sq_state_q[0] >= LS_KREQ) && (sq_state_q[0] <= LS_SQZ);
-  // The outer pass's configuration is loaded when the inner pass's squeeze command leaves.
-  assign sq_dec_outer = sq_outer_q || (sq_state_q[0] == LS_SQZ);
   assign sq_sqz_fb    = sq_dec_hmac[0] && sq_mac && !sq_outer_q && !sq_abort_q[0] &&
                         (status_i[0] == hce_pkg::ST_OK);
   assign sq_fb_issue = sqz_fire[0] && sq_sqz_fb;
@@ -479,7 +481,8 @@ module hce_pad_seq
     end
   end
 
-  // Configuration registers: loaded for the first pass and again for the HMAC outer pass.
+  // Core function and OP_NOP registers: loaded for the first pass and again for the HMAC outer
+  // pass (neither depends on the pass).
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
       sq_cfg_en[l] = (sq_state_q[l] == LS_DEC) || ((l == 0) && sq_fb_issue);
@@ -574,7 +577,7 @@ module hce_pad_seq
     for (int unsigned l = 0; l < NLANES; l++) begin
       cmd_state[l]     = (sq_state_q[l] == LS_CMD);
       cmd_dec[l]       = (sq_state_q[l] == LS_DEC) || (sq_state_q[l] == LS_PASS);
-      cmd_blk_words[l] = sq_cfg_q[l].frm.blk_words;
+      cmd_blk_words[l] = sq_dec_cfg[l].frm.blk_words;
     end
   end
 
@@ -617,7 +620,7 @@ module hce_pad_seq
     end
   end
   assign job_run_o = sq_busy;
-  assign cfg_o = sq_cfg_q;
+  assign cfg_o = sq_dec_cfg;
   assign fb_pending_o = sq_fbp_q;
   assign idle_o = (sq_state_q[0] == LS_IDLE) && (sq_state_q[1] == LS_IDLE) && (hd_valid_q == '0);
 
@@ -740,11 +743,9 @@ module hce_pad_seq
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sq_cfg_q[l] <= '0;
         sq_alg_q[l] <= hce_pkg::CALG_SHA256;
         sq_nop_q[l] <= 1'b0;
       end else if (sq_cfg_en[l]) begin
-        sq_cfg_q[l] <= sq_dec_cfg[l];
         sq_alg_q[l] <= sq_dec_alg[l];
         sq_nop_q[l] <= sq_dec_nop[l];
       end
