@@ -40,8 +40,8 @@ hce_pad_lane.sv        One lane: segment sequencer, byte sources (stream, key, h
                        digest), stream tracking, lane status.
 hce_pad_pack.sv        Byte packer: chunks of 0 to 8 bytes in, 64-bit words out (two stages).
 hce_pad_frame.sv       Block framer: word index, fill, padding byte, length field or final bit
-                       (the 122-bit word count in a 6-bit low chunk and four 29-bit
-                       chunks, exact every cycle), SHA-2 byte order.
+                       (the word count in a 6-bit low chunk and 29-bit chunks, four in
+                       lane 0 and one in lane 1, exact every cycle), SHA-2 byte order.
 =====================  =========================================================================
 
 Block diagram
@@ -271,7 +271,8 @@ The length field is the pass's bit count: a count of full words (``BASE_W`` = 12
 that reaches the 128-bit field; a session's ``OP_FINAL`` loads it with the words before the
 pass) and the byte count of the final word, zero-extended to 64 or 128 bits.
 
-The word count is a 6-bit low chunk and four 29-bit chunks above it, so that no single-cycle
+The word count is a 6-bit low chunk and 29-bit chunks above it (``CountChunks``: four in lane
+0, 122 bits; one in lane 1, 35 bits, see "Sizing"), so that no single-cycle
 path runs through more than one chunk: a counted full word increments the low chunk, and
 chunk k takes a carry in the same cycle when the low chunk and every chunk below k are all
 ones. The chunks' all-ones flags are registers, one cycle behind the count, and exact where
@@ -281,7 +282,8 @@ the loaded value. The count is therefore exact in every cycle. The low chunk is 
 every pass of more than 64 words (512 bytes) makes carries in simulation; carries out of the
 29-bit chunks need 2^35 words and are covered by the checker's rules only
 (``hce_pad_wcnt_chk``, bound in ``dv/assert/hce_pad_bind.sv``: a counted word adds exactly one
-to the whole count; the flags equal the chunks wherever a carry uses them).
+to the whole count; the flags equal the chunks wherever a carry uses them; the count never
+wraps; a pass start never loads a length base with bits above the count).
 
 Per-lane jobs and dual-lane mode
 --------------------------------
@@ -468,7 +470,7 @@ the lane choice and the offered word come from registers of the two units and no
 from the core's word take (its abort, zeroization and block-load inputs) back into them; no
 path runs from the readies into the lanes, which see only their buffer's not-full flag.
 
-The framer's SHA-2 word count (122 bits) is a 6-bit low chunk and four 29-bit chunks with
+The framer's SHA-2 word count (122 bits in lane 0) is a 6-bit low chunk and 29-bit chunks with
 registered all-ones flags ("Byte packer and framer"): the longest count path is one 29-bit
 increment and its enable (the flat synthesis may map a wide incrementer as a chain of OR
 gates, so no increment spans more than one chunk).
@@ -477,7 +479,7 @@ The lanes' pass configuration comes from the two header decoders, not from a reg
 "Sizing"): the decoders' checks and encoders lie ahead of the lanes' segment, count and packer
 registers. ``make synth-eng`` synthesizes ``hce_pad`` alone (stock OpenROAD flow synthesis,
 ASAP7 RVT, slow corner, no wire load, timed with OpenSTA at 2.5 ns with 20 % port delays,
-``syn/eng``): worst register-to-register slack 1,361 ps, worst setup slack from a port 878 ps,
+``syn/eng``): worst register-to-register slack 1,336 ps, worst setup slack from a port 906 ps,
 worst hold slack 77 ps (figures of "Sizing").
 
 Sizing
@@ -502,13 +504,13 @@ Packers (two lanes)                       396      16 held bytes and one chunk e
 Output buffers (two lanes)                264      two 66-bit words each: one word per cycle
                                                    with the core's registered ready
 Inner digest slice                        138      a full register slice of one beat
-Word counts (two lanes)                   244      122 bits each (FIPS 180-4 section 5.1.2)
-Stream and session counters, states       280
+Word counts (lane 0, lane 1)              157      122 and 35 bits (below)
+Stream and session counters, states       277
 =======================================  =======  ==========================================
 
-In all 2,601 flops, 18,585 cells and 2,521 um2. One register of the unit as first built was
-not needed, and is gone; it was cut with no change of any cycle count, and the engine's perf
-groups measure the same figures (see "Verification"):
+In all 2,511 flops, 18,091 cells and 2,433 um2. Two registers of the unit as first built were
+not needed, and are gone; each was cut with no change of any cycle count, and the engine's
+perf groups measure the same figures (see "Verification"):
 
 * The pass configuration register (``lane_cfg_t`` per lane, 487 flops): it held the decoders'
   output, whose inputs (the lane's job register, lane 0's session register and the HMAC
@@ -520,7 +522,16 @@ groups measure the same figures (see "Verification"):
   status), and the core command reads the block size in ``LS_CMD``, so the decoders' output is
   the register's value wherever it is read. Cost: the decoders ahead of the lanes' registers,
   register-to-register slack 1,488 ps before, 1,361 ps after.
-Before this cut the same run gave 3,088 flops, 19,829 cells and 2,774 um2, worst slacks
+* Lane 1's word count, 122 bits wide like lane 0's (87 flops and three 29-bit incrementers):
+  lane 1 runs only one-shot SHA-224/256 jobs of a dual pair, with no session length base and
+  no HMAC key block, so a pass has fewer than 2^32 message bytes (``LEN_W``) and fewer than
+  2^29 full words, which a 35-bit count (the low chunk and one chunk) holds with 6 bits to
+  spare; lane 0 keeps all 122 bits, which a session's ``OP_FINAL`` loads with the words of its
+  earlier parts (FIPS 180-4 section 5.1.2: a 128-bit length). ``hce_pad_wcnt_chk`` asserts
+  both bounds in every lane: no count wraps, and no pass start loads a length base with bits
+  above its count.
+
+Before these cuts the same run gave 3,088 flops, 19,829 cells and 2,774 um2, worst slacks
 1,488 ps (register to register) and 928 ps (from a port). Left as they are: the key register
 (a job reads its key in both HMAC passes and in the KMAC key block, and it is cleared at the
 job's end), the header registers (a lane takes its next header while its job runs, so a
@@ -571,8 +582,8 @@ passed, with ``c_lone_lane1`` of ``hce_pad_chk`` and of ``hce_core_chk`` hit; Da
 ``top_sha256x2_cycles_per_block_pair`` 65.00), ``traffic``, ``basic``, ``mac`` and ``ctx_smoke``
 passed. Not run: seeds 2 and 3, a synthesis of the changed framing unit.
 
-The pass configuration without a register (seed 1, on the design with it and lane 1's
-narrower word count): the engine testbench, all 41 groups (``HCE_JOBS=2 ... pytest -n 2
+The pass configuration without a register and lane 1's 35-bit word count (seed 1, on the
+design with both): the engine testbench, all 41 groups (``HCE_JOBS=2 ... pytest -n 2
 dv/engine``, the core-level groups included), passed with every PERF line as before (81.0,
 65.0, 24.0; back to back 65, 65, 81, 26); at the top level, Secure-boot seed 1, ``basic``,
 ``boundary``, ``sweep``, ``mac``, ``ctx_smoke``, ``ctx_sqz_pos``, ``keys``, ``traffic`` and

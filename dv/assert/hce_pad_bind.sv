@@ -60,15 +60,17 @@ bind hce_pad_seq hce_pad_seq_chk u_hce_pad_seq_chk (
 
 // The block framer's chunked word count: exact in every cycle (hce_pad_wcnt_chk).
 bind hce_pad_frame hce_pad_wcnt_chk #(
-    .CountW(BASE_W),
+    .CountW(WcntCountW),
     .LoW   (WcntLoW),
     .Chunks(WcntChunks),
-    .ChunkW(WcntChunkW)
+    .ChunkW(WcntChunkW),
+    .BaseW (BASE_W)
 ) u_wcnt_chk (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
     .load_i (pass_start_i),
     .word_i (fr_wcnt_word),
     .count_i(fr_wcnt_q),
-    .ones_i (fr_wcnt_ones_q)
+    .ones_i (fr_wcnt_ones_q),
+    .base_i (cfg_i.len_base)
 );

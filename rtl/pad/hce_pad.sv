@@ -76,6 +76,13 @@ module hce_pad
   localparam int unsigned BEAT_W = $bits(hce_pkg::ebeat_t);
   localparam int unsigned BLKWORD_W = $bits(hce_pkg::blk_word_t);
   localparam int unsigned OUT_DEPTH = 2;  // output buffer words: one word per cycle
+  // SHA-2 word count chunks of each lane's framer (29 bits each above 6 low bits). Lane 0 runs
+  // sessions, whose length base makes the whole 122-bit count (FIPS 180-4 section 5.1.2).
+  // Lane 1 runs only one-shot SHA-224/256 jobs of a dual pair, no session and no HMAC key
+  // block: its passes have fewer than 2^LEN_W bytes, under 2^(LEN_W-3) + 1 words, which one
+  // chunk holds (35 bits).
+  localparam int unsigned LANE0_CNT_CHUNKS = 4;
+  localparam int unsigned LANE1_CNT_CHUNKS = 1;
 
   // Input slices to the lanes
   logic [NLANES-1:0] in_ln_valid;
@@ -247,7 +254,9 @@ module hce_pad
   logic [NLANES-1:0][ CNT_W-1:0] ln_tail_cnt;
 
   for (genvar l = 0; l < NLANES; l++) begin : gen_lane
-    hce_pad_lane u_lane (
+    hce_pad_lane #(
+        .CountChunks((l == 0) ? LANE0_CNT_CHUNKS : LANE1_CNT_CHUNKS)
+    ) u_lane (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .job_start_i   (sq_job_start[l]),

@@ -23,7 +23,11 @@
 
 module hce_pad_frame
   import hce_pad_pkg::*;
-(
+#(
+    // 29-bit chunks of the SHA-2 word count above its low 6 bits: 4 for the whole 122-bit
+    // count of a session, fewer where no pass has a length base (see "SHA-2 length" below)
+    parameter int unsigned CountChunks = 4
+) (
     input  wire logic                    clk_i,           // eclk
     input  wire logic                    rst_ni,          // eclk reset, active low
     input  wire logic                    clr_i,           // abort: back to idle, nothing sent
@@ -60,29 +64,44 @@ module hce_pad_frame
     FR_DONE  = 3'd5   // final word sent
   } fr_state_e;
 
-  fr_state_e                fr_state_q;
-  fr_state_e                fr_state_d;
-  logic      [  BLKW_W-1:0] fr_widx_q;  // word index in the block
-  logic      [  BLKW_W-1:0] fr_widx_d;
-  logic                     fr_final_q;  // the block in FR_TAIL is the pass's final block
-  logic                     fr_final_d;
-  logic      [  BASE_W-1:0] fr_wcnt_q;  // full words of the session (SHA-2 length)
-  logic      [  BASE_W-1:0] fr_wcnt_d;
-  logic      [   OFF_W-1:0] fr_tailb_q;  // bytes of the final partial word (SHA-2 length)
-  logic      [   OFF_W-1:0] fr_tailb_d;
-  logic                     fr_cnt_en;
+  // SHA-2 word count: a low chunk and CountChunks chunks above it (see "SHA-2 length").
+  localparam int unsigned WcntLoW = 6;  // bits of the low chunk: a carry every 64 words
+  localparam int unsigned WcntMaxChunks = 4;  // chunks of the whole 122-bit count
+  localparam int unsigned WcntChunkW = (BASE_W - WcntLoW) / WcntMaxChunks;  // bits of each
+  localparam int unsigned WcntChunks = CountChunks;  // chunks above the low chunk
+  localparam int unsigned WcntCountW = WcntLoW + WcntChunks * WcntChunkW;  // count bits
+  localparam int unsigned WcntOnesW = (WcntChunks > 1) ? WcntChunks - 1 : 1;
 
-  logic                     fr_fire;  // output word taken
-  logic                     fr_blk_end;  // this word is the block's last
-  logic      [  BLKW_W-1:0] fr_len_words;  // words of the length field (0 for Keccak)
-  logic                     fr_fits;  // a padding byte at this index leaves room for the length
-  logic      [  WORD_W-1:0] fr_word;  // word in stream order
-  logic                     fr_padb_here;  // this word carries the padding byte
-  logic      [   OFF_W-1:0] fr_padb_pos;  // its byte position
-  logic                     fr_final_word;  // this word carries msg_last
-  logic                     fr_len_word;  // this word is a length word (already big-endian)
-  logic      [LEN128_W-1:0] fr_bit_len;  // length field of the pass, in bits
-  logic      [  BLKW_W-1:0] fr_last_idx;  // index of the block's last word
+  if (WcntLoW + WcntMaxChunks * WcntChunkW != BASE_W) begin : gen_wcnt_check
+    $error("hce_pad_frame: the word count above the low chunk must split into equal chunks");
+  end
+  if (CountChunks < 1 || CountChunks > WcntMaxChunks) begin : gen_chunks_check
+    $error("hce_pad_frame: CountChunks must be 1 to %0d, got %0d", WcntMaxChunks, CountChunks);
+  end
+
+  fr_state_e                  fr_state_q;
+  fr_state_e                  fr_state_d;
+  logic      [    BLKW_W-1:0] fr_widx_q;  // word index in the block
+  logic      [    BLKW_W-1:0] fr_widx_d;
+  logic                       fr_final_q;  // the block in FR_TAIL is the pass's final block
+  logic                       fr_final_d;
+  logic      [WcntCountW-1:0] fr_wcnt_q;  // full words of the session (SHA-2 length)
+  logic      [WcntCountW-1:0] fr_wcnt_d;
+  logic      [     OFF_W-1:0] fr_tailb_q;  // bytes of the final partial word (SHA-2 length)
+  logic      [     OFF_W-1:0] fr_tailb_d;
+  logic                       fr_cnt_en;
+
+  logic                       fr_fire;  // output word taken
+  logic                       fr_blk_end;  // this word is the block's last
+  logic      [    BLKW_W-1:0] fr_len_words;  // words of the length field (0 for Keccak)
+  logic                       fr_fits;  // a padding byte at this index leaves room for the length
+  logic      [    WORD_W-1:0] fr_word;  // word in stream order
+  logic                       fr_padb_here;  // this word carries the padding byte
+  logic      [     OFF_W-1:0] fr_padb_pos;  // its byte position
+  logic                       fr_final_word;  // this word carries msg_last
+  logic                       fr_len_word;  // this word is a length word (already big-endian)
+  logic      [  LEN128_W-1:0] fr_bit_len;  // length field of the pass, in bits
+  logic      [    BLKW_W-1:0] fr_last_idx;  // index of the block's last word
 
   assign fr_last_idx  = cfg_i.blk_words - BLKW_ONE;
   assign fr_blk_end   = (fr_widx_q == fr_last_idx);
@@ -318,25 +337,21 @@ module hce_pad_frame
   end
 
   // SHA-2 length: full words counted one at a time, the final partial word's bytes kept apart.
-  // The word count (BASE_W, 122 bits) is a low chunk (WcntLoW bits) and WcntChunks chunks above
-  // it of WcntChunkW bits each, so that no single-cycle path runs through more than one chunk:
-  // a counted word increments the low chunk, and chunk k takes a carry in the same cycle when
-  // the low chunk and every chunk below k are all ones. The chunks' all-ones flags are
-  // registers (fr_wcnt_ones_q), one cycle behind the count, which is exact where they are
-  // used: a carry needs the low chunk all ones, and after a carry the low chunk is zero, so no
-  // carry follows a change of a chunk in the next cycle; after a pass start's load the flags
-  // are taken from the loaded value. The count is therefore exact in every cycle. The low chunk
-  // is small so that passes of more than 2^WcntLoW words make carries in simulation.
-  localparam int unsigned WcntLoW = 6;  // bits of the low chunk: a carry every 64 words
-  localparam int unsigned WcntChunks = 4;  // chunks above the low chunk
-  localparam int unsigned WcntChunkW = (BASE_W - WcntLoW) / WcntChunks;  // bits of each
-
-  if (WcntLoW + WcntChunks * WcntChunkW != BASE_W) begin : gen_wcnt_check
-    $error("hce_pad_frame: the word count above the low chunk must split into equal chunks");
-  end
-
+  // The word count (WcntCountW bits: 122 for CountChunks = 4) is a low chunk (WcntLoW bits) and
+  // WcntChunks chunks above it of WcntChunkW bits each, so that no single-cycle path runs
+  // through more than one chunk: a counted word increments the low chunk, and chunk k takes a
+  // carry in the same cycle when the low chunk and every chunk below k are all ones. The
+  // chunks' all-ones flags are registers (fr_wcnt_ones_q), one cycle behind the count, which is
+  // exact where they are used: a carry needs the low chunk all ones, and after a carry the low
+  // chunk is zero, so no carry follows a change of a chunk in the next cycle; after a pass
+  // start's load the flags are taken from the loaded value. The count is therefore exact in
+  // every cycle. The low chunk is small so that passes of more than 2^WcntLoW words make
+  // carries in simulation. A count narrower than BASE_W loads the low bits of the length base:
+  // it serves a lane whose passes have none and whose pass bytes, below 2^LEN_W, fit in its
+  // words (hce_pad_wcnt_chk asserts both: the base's bits above the count are zero at each
+  // load, and the count never wraps).
   typedef logic [WcntChunks-1:0][WcntChunkW-1:0] wcnt_hi_t;  // the chunks above the low chunk
-  typedef logic [WcntChunks-2:0][WcntChunkW-1:0] wcnt_base_t;  // ... below the top one
+  typedef logic [WcntOnesW-1:0][WcntChunkW-1:0] wcnt_base_t;  // ... below the top one
 
   logic fr_wcnt_word;  // a full word is counted this cycle
   logic [WcntLoW-1:0] fr_wcnt_lo_inc;  // low chunk plus one
@@ -345,12 +360,27 @@ module hce_pad_frame
   logic [WcntChunks-1:0][WcntChunkW-1:0] fr_wcnt_hi_inc;  // ... each plus one
   wcnt_base_t fr_wcnt_base_hi;  // ... below the top, as loaded
   logic [WcntChunks-1:0] fr_wcnt_cy;  // chunks that take a carry this cycle
-  logic [WcntChunks-2:0] fr_wcnt_ones_q;  // chunks below the top all ones, a cycle ago
-  logic [WcntChunks-2:0] fr_wcnt_ones_d;
+  logic [WcntOnesW-1:0] fr_wcnt_ones_q;  // chunks below the top all ones, a cycle ago
+  logic [WcntOnesW-1:0] fr_wcnt_ones_d;
 
-  assign fr_wcnt_word    = fr_fire && (fr_state_q == FR_DATA) && (pk_cnt_i == CNT_WORD);
-  assign fr_wcnt_hi_q    = wcnt_hi_t'(fr_wcnt_q[BASE_W-1:WcntLoW]);
-  assign fr_wcnt_base_hi = wcnt_base_t'(cfg_i.len_base[BASE_W-WcntChunkW-1:WcntLoW]);
+  assign fr_wcnt_word = fr_fire && (fr_state_q == FR_DATA) && (pk_cnt_i == CNT_WORD);
+  assign fr_wcnt_hi_q = wcnt_hi_t'(fr_wcnt_q[WcntCountW-1:WcntLoW]);
+
+  // A one-chunk count has no chunk below the top: no flag, and no base bits for one.
+  if (WcntChunks > 1) begin : gen_base_hi
+    assign fr_wcnt_base_hi = wcnt_base_t'(cfg_i.len_base[WcntCountW-WcntChunkW-1:WcntLoW]);
+  end else begin : gen_no_base_hi
+    logic unused_ones;
+    assign fr_wcnt_base_hi = '0;
+    assign fr_wcnt_ones_d  = '0;
+    assign unused_ones     = ^{fr_wcnt_base_hi, fr_wcnt_ones_q};
+  end
+
+  // The length base's bits above a narrower count are zero (hce_pad_wcnt_chk asserts it).
+  if (WcntCountW < BASE_W) begin : gen_base_unused
+    logic unused_base_hi;
+    assign unused_base_hi = ^cfg_i.len_base[BASE_W-1:WcntCountW];
+  end
 
   hce_inc_prefix #(
       .Width(WcntLoW)
@@ -391,7 +421,7 @@ module hce_pad_frame
     fr_tailb_d = fr_tailb_q;
     fr_cnt_en  = 1'b0;
     if (pass_start_i) begin
-      fr_wcnt_d  = cfg_i.len_base;
+      fr_wcnt_d  = WcntCountW'(cfg_i.len_base);
       fr_tailb_d = '0;
       fr_cnt_en  = 1'b1;
     end else if (fr_fire && (fr_state_q == FR_DATA)) begin

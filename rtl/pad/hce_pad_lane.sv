@@ -21,7 +21,9 @@
 
 module hce_pad_lane
   import hce_pad_pkg::*;
-(
+#(
+    parameter int unsigned CountChunks = 4  // SHA-2 word count chunks (hce_pad_frame)
+) (
     input  wire logic                             clk_i,           // eclk
     input  wire logic                             rst_ni,          // eclk reset, active low
     // Job sequencer
@@ -447,7 +449,9 @@ module hce_pad_lane
   assign ln_pass_bytes = cfg_i.hkey ?
       (cfg_i.msg_len + LEN_W'({cfg_i.frm.blk_words, 3'b000})) : cfg_i.msg_len;
 
-  hce_pad_frame u_frame (
+  hce_pad_frame #(
+      .CountChunks(CountChunks)
+  ) u_frame (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clr_i         (kill_i),
