@@ -216,8 +216,48 @@ Not covered: the carry word's parity failure path (no injection reaches the carr
 injected capture word fails at its own capture), so that path is reviewed, not run; a test
 that makes a lane-1 state wait behind a lane-0 request on purpose (the order case of "Request
 queues" is reasoned, and reached only by the pairing traffic). The squeeze unit has no
-synthesis of its own, and no synthesis has been run since the two-word byte shift and the
-carry word select on the path to ``out_o`` were built (README, "Known issues").
+synthesis of its own in ``make synth-eng`` (see "Sizing"), which times the two-word byte shift
+and the carry word select on the path to ``out_o`` with the rest of the unit; the flat
+synthesis of the block has not been run since they were built.
+
+Sizing
+------
+
+The unit's registers as ``make synth-eng`` maps them (``hce_squeeze`` alone, stock OpenROAD flow
+synthesis, ASAP7 RVT, slow corner, no wire load, 2.5 ns with 20 % port delays, ``syn/eng``;
+flops counted by register in the flow's netlist); the engine sets the same parameters in both
+configurations:
+
+==========================================  =======  =======================================
+Register                                     Flops    What sets its size
+==========================================  =======  =======================================
+Capture words, parity, carry word            1,452    21 words of 64 bits (the SHAKE128 and
+                                                      cSHAKE128 rate, 168 bytes), a parity
+                                                      bit per half, the carry word
+Request queues (``CmdDepth`` = 4 per lane)   608      ``sqz_cmd_t`` entries, 78 bits in lane
+                                                      0 (with the stamp), 74 in lane 1
+Current request, byte counts, positions      162      ``out_len`` of any XOF length (32
+                                                      bits) three times: still to send, not
+                                                      yet captured, sent
+Key store notice and release                 40       two job identities
+States, flags, queue pointers and counts     54
+==========================================  =======  =======================================
+
+In all 2,316 flops, 25,844 cells and 3,265 um2; worst slacks 1,609 ps register to register,
+853 ps from a port, 78 ps hold.
+
+The capture register is what lets the core permute again, or start its next pass, in the
+capture cycle (24 cycles per squeeze block); it is not cut. The request queues are deeper than
+the rate of requests needs without output backpressure: a lane's request arrives once per pass
+that produces bytes (one per 24 cycles or more), after the pass's last word has left the
+framing lane, and the current request ends within 10 cycles of its capture (at most 8 beats of
+a fixed digest and its status), so a lane queue then holds the request of the pass that the
+core runs and that of the block the core has buffered. Two entries per lane (302 flops, 2,000
+flops and 3,021 um2 for the unit) were tried: the engine's perf groups gave the same cycle
+figures, but ``test_eng_abort_stalled`` failed, whose stall cases rely on the queues holding
+every request that a stalled output backs up, so that the pipeline backs up to the core
+command port; with two entries the framing unit stops at its squeeze command port first. The
+queues stay at 4 entries.
 
 Not built yet
 -------------
