@@ -89,11 +89,13 @@ def test_sess_sqz_pos(seed):
                 extra_env={"HCE_P_NumCtx": "4", "COCOTB_LOG_LEVEL": "WARNING"})
 
 
-@pytest.mark.parametrize("module", ["sess_abort_tests", "sess_qabort_tests"],
-                         ids=["abort", "qabort"])
+@pytest.mark.parametrize("module", ["sess_abort_tests", "sess_qabort_tests",
+                                    "sess_abort_invalid_tests"],
+                         ids=["abort", "qabort", "abort_invalid"])
 def test_sess_abort(module, seed):
     """CTRL.ABORT (sess_abort_tests) and queue aborts (sess_qabort_tests) swept cycle by cycle
-    over every kind of session part, on the session bench with 4 slots."""
+    over every kind of session part, and CTRL.ABORT over a part whose restore fails
+    (sess_abort_invalid_tests), on the session bench with 4 slots."""
     params = {"NumCtx": 4}
     hce_sim.run("ctx/sess_s4", "hce_sess_tb", _sess_sources(), module,
                 parameters=params, seed=seed,
