@@ -183,10 +183,10 @@ SHA-2 or SHA-3 mode (hash or HMAC) is ``ST_BAD_LENGTH``. KMAC and the XOFs take 
 length (NIST SP 800-185 section 4.3); KMAC's L is 8 times the output length, KMACXOF's L is 0.
 cSHAKE with N and S both empty is SHAKE (NIST SP 800-185 section 3.3).
 
-A job lane that fails before its pass (a check, OP_NOP, a key error, an abort before the
-pass) still runs one pass of the empty message with SHA-256 framing (one block) and gets a
-squeeze command with ``suppress`` = 1 and its status, so that every job lane ends with exactly
-one non-feedback squeeze command and one engine status.
+A job lane that fails before its pass (a check, OP_NOP, a key error) still runs one pass of
+the empty message with SHA-256 framing (one block) and gets a squeeze command with
+``suppress`` = 1 and its status, so that every job lane ends with exactly one non-feedback
+squeeze command and one engine status. An aborted job lane has no pass at all (see "Abort").
 
 Segment sequence of a pass
 --------------------------
@@ -389,6 +389,16 @@ Abort
   fed, and the core waited for its block forever (the next part then waited for an idle
   engine, and a later one-shot job ran with the waiting pass's configuration).
 
+  An aborted job lane gets no pass start, whatever its status. This matters for a header
+  taken in its abort's own cycle (a session part handed over in the cycle CTRL.ABORT comes,
+  or a header taken from the port then): the lane had no job in that cycle, so it is not
+  cleared, and where the job's checks failed its status is that error (``ST_CTX_INVALID``
+  for a part whose restore failed), not ``ST_ABORTED``. The job still ends as an
+  aborted one, with no core command and no word, its squeeze command (or, for a session part,
+  the session control's status) carrying that status, and the unit idle once the stream is
+  drained. A pass started there would put its pad block into an output buffer that no core
+  command opens, and the unit would never be idle again.
+
   A session part with no core pass (``sess_cfg_t.nocore``: it absorbs no whole block) has no
   core command and no squeeze command, aborted or not: an aborted one, like a finished one,
   goes from its pass to LS_END, drains its stream up to ``last`` and ends; the session
@@ -565,7 +575,15 @@ header registers (never loaded while full), that a lane takes a header only whil
 never holds two jobs), that a whole-core job never runs beside a lane-1 job, and the command
 ports' lane rules; ``hce_pad_chk`` checks that every squeeze command names its lane's oldest
 open job (a lane's result never mixes with the other lane's), that a queue abort input is
-known and that a squeeze command with ``ST_ABORTED`` is suppressed.
+known, that a squeeze command with ``ST_ABORTED`` is suppressed, and that ``idle_o`` is high
+within 64 cycles once the sequencer holds no job and no header and no pass's final word is
+owed (``a_idle_when_empty``).
+
+The session bench (``dv/ctx``, ``sess_abort_invalid_tests``) sweeps CTRL.ABORT over every
+cycle of an OP_UPDATE and of an OP_FINAL on an empty slot, from the header handshake to past
+the part's status, the hand-over cycle included; the part must end ``ST_CTX_INVALID`` or
+``ST_ABORTED``, and the next parts on the slot, a new session and a one-shot job of another
+mode must complete with hashlib's digests.
 
 Per-lane output buffers and ``LaneJobs`` = 1 (seed 1, before the core's word readies became
 registers): the engine testbench,

@@ -611,12 +611,16 @@ module hce_pad_seq
   assign aborted_o = sq_abort_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Lane controls
+  // Lane controls. An aborted job has no pass: its lane gets no pass start. A job whose header
+  // is taken in its abort's cycle is not killed in the lane (the lane had no job yet), and its
+  // lane status is its check's error where the check failed (a failed restore is
+  // ST_CTX_INVALID), not ST_ABORTED; a pass started there would send its pad block to an
+  // output buffer that no core command ever opens, and the lane would never be idle again.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned l = 0; l < NLANES; l++) begin
       job_start_o[l]  = (sq_state_q[l] == LS_DEC);
-      pass_start_o[l] = (sq_state_q[l] == LS_PASS);
+      pass_start_o[l] = (sq_state_q[l] == LS_PASS) && !sq_abort_q[l];
     end
   end
   assign job_run_o = sq_busy;
