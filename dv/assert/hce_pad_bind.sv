@@ -34,7 +34,8 @@ bind hce_pad hce_pad_chk u_hce_pad_chk (
     .sqz_pad_fb_i         (sqz_pad_fb_i),
     .abort_i              (abort_i),
     .qabort_i             (qabort_i),
-    .idle_o               (idle_o)
+    .idle_o               (idle_o),
+    .seq_idle_i           (sq_idle)
 );
 
 // The job sequencer's internal checker: header registers, lane jobs, shared command ports.

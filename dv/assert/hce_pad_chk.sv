@@ -11,7 +11,8 @@
 // and none owed while idle_o is high (two cycles after a header excepted); a feedback command only
 // for lane 0 of an open job. No block word offered without an accepted pass command whose final
 // words (one per lane of the pass, msg_last; none for a pass with no block) have not all been
-// taken; an abort ends every pass; idle_o never high while final words are owed; a word offered
+// taken; an abort ends every pass; idle_o never high while final words are owed, and high
+// within a bound once no job, header or final word is left (the sequencer's idle); a word offered
 // only while the core's ready of its lane (a core register) is high, and taken. Written from
 // the port comments of hce_pad and the shared package. Input-only; bound by
 // dv/assert/hce_pad_bind.sv. A squeeze command with ST_ABORTED suppressed. Latency,
@@ -57,7 +58,8 @@ module hce_pad_chk (
     // Control
     input wire logic [1:0] abort_i,  // abort pulse per lane
     input wire logic [hce_pkg::MAX_QUEUES-1:0] qabort_i,  // queue abort pulse per queue
-    input wire logic idle_o  // framing unit idle
+    input wire logic idle_o,  // framing unit idle
+    input wire logic seq_idle_i  // job sequencer idle: no job running, no header held
 );
 
   import hce_pkg::*;
@@ -83,6 +85,9 @@ module hce_pad_chk (
   localparam int unsigned NumLanes = 2;  // job lanes of one engine
   localparam int unsigned OwedW = 3;  // final words owed: two passes of two lanes at most
   localparam int unsigned IdleLagCycles = 2;  // cycles after a header that idle_o may lag
+  // Cycles that idle_o may stay low with no job, no header and no final word owed.
+  localparam int unsigned IdleBoundCycles = 64;
+  localparam int unsigned IdleCntW = $clog2(IdleBoundCycles + 1);
 
   // -----------------------------------------------------------------------------------------
   // Handshakes
@@ -347,6 +352,30 @@ module hce_pad_chk (
   else
     $error(
         "idle_o high while a pass's final words are owed (%0d, %0d)", fin_owed_q[0], fin_owed_q[1]
+    );
+
+  // With no job, no header and no final word owed, nothing is left for the unit to send or
+  // wait for: whatever keeps idle_o low then (a lane segment or packer byte left by a pass
+  // that never ran) would keep it low for ever, and the engine waits for idle_o before a
+  // session part.
+  logic [IdleCntW-1:0] idle_wait_q;  // cycles of not idle with nothing in the unit
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_wait_q <= '0;
+    end else if (idle_o || !seq_idle_i || (fin_owed_q[0] != '0) || (fin_owed_q[1] != '0)) begin
+      idle_wait_q <= '0;
+    end else if (idle_wait_q != IdleCntW'(IdleBoundCycles)) begin
+      idle_wait_q <= idle_wait_q + 1'b1;
+    end
+  end
+
+  a_idle_when_empty :
+  assert property (@(posedge clk_i) disable iff (!chk_rst_n)
+      idle_wait_q != IdleCntW'(IdleBoundCycles))
+  else
+    $error(
+        "idle_o low for %0d cycles with no job, no header and no final word owed", IdleBoundCycles
     );
 
   // Covers of the per-lane job cases.
