@@ -32,7 +32,6 @@ KNOWN_FAILURES = {
     # RAS unit
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
     # Engine and dispatcher
-    ("ctx_interleave_cut", "HceCtxInterleaveCutTest", DC, 3): "abort-part-hang",
     # Resets and errors
 }
 

@@ -393,13 +393,6 @@ RAS unit (doc/ras.rst):
   `hce_ras_cdc_chk` also starts at a clock edge in reset).
 
 Engine and dispatcher:
-- `abort-part-hang`: `HceCtxInterleaveCutTest` (`grp_ctx_interleave_cut`) hangs at Datacenter-RoT,
-  HCE_SEED=3: a CTRL.ABORT 28 aclk cycles after a round's doorbells (aclk 5466) reaches core 0
-  as it ends q0[1] with `ST_CTX_INVALID` (eclk 4384); core 0 then takes q3[7] (`OP_INIT`,
-  SHA-512/224, 457 bytes, slot 4; eclk 4424), whose source is read but which returns no status,
-  and q5[20] (`OP_FINAL`, slot 7) never reaches an engine: no record for 60,000 aclk cycles. The
-  same hang comes with the slot table's increment applied at the pick (the dispatcher window and
-  slot table before it was registered), so that change is not its cause; cause not found.
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
   descriptor is submitted behind it, whatever its mode, because the dispatcher does not know a
   descriptor's mode before its input register (doc/disp.rst, "Lone wait"); the cost to a mixed
