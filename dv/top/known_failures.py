@@ -25,8 +25,6 @@ SB = "secure_boot"
 KNOWN_FAILURES = {
     # Chain and tree sequencer
     ("tree_spill", "HceTreeSpillTest", None, None): "tree-spill",
-    ("xmss", "HceChainXmssTest", SB, None): "xmss-test-budget",
-    ("xmss", "HceTreeXmssTest", None, None): "xmss-test-budget",
     # Context store and sessions
     # Key store and CSR periphery
     # RAS unit

@@ -74,15 +74,15 @@ def xmss_allowance(test, jobs):
     Idle allowance: between two records at most the longest job runs (each busy core finishes
     its job within that job's work): the plain form's allowance and the longest XMSS-form
     job's specified work with the margin. Case: greedy list scheduling on C cores ends within
-    (total work) / C + (longest job), with the margin, the plain form's allowance for the
-    rest."""
+    (total work - longest job) / C + (longest job), with the margin, and the plain form's
+    allowance for the rest."""
     gen = test.env.gen
     work = [xmss_job_aclk(gen.seq_view(d)) for descs in jobs.values() for d in descs
             if d.opcode in (qm.OP_CHAIN, qm.OP_TREE)]
     longest = max(work, default=0)
     idle = IDLE_BASE_ACLK + int(MARGIN * longest)
     cores = test.env.cfg.num_cores
-    case = IDLE_BASE_ACLK + int(MARGIN * (sum(work) / cores + longest))
+    case = IDLE_BASE_ACLK + int(MARGIN * ((sum(work) - longest) / cores + longest))
     test.report(f"{test.get_type_name()} ({test.env.cfg.name}): specified work of "
                 f"{len(work)} XMSS-form jobs {sum(work)} aclk cycles, longest {longest}; idle "
                 f"allowance {idle}, case bound {case} of its budget {test.max_cycles}")
@@ -95,7 +95,7 @@ def xmss_allowance(test, jobs):
 class HceChainXmssTest(HceChainRandomTest):
     """Random XMSS-form chain jobs, every mode, every queue."""
 
-    max_cycles = 600_000
+    max_cycles = 800_000
     forms = [(mode, True) for mode in sm.SEQ_MODES]
 
     async def submit_all(self, jobs, max_idle=None):

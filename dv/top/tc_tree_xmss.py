@@ -17,7 +17,7 @@ from tc_tree_random import HceTreeRandomTest
 class HceTreeXmssTest(HceTreeRandomTest):
     """Random XMSS-form tree jobs, every mode, every queue."""
 
-    max_cycles = 1_400_000
+    max_cycles = 1_800_000
     forms = [(mode, True) for mode in sm.SEQ_MODES]
 
     async def submit_all(self, jobs, max_idle=None):

@@ -204,13 +204,17 @@ SIM_CYCLES_GROUP = {
     # 50,000 aclk cycles) and, after the reset, one such tree per core (about 57,000 at
     # Datacenter-RoT); one round per case at Datacenter-RoT: about 215,000, and a fifth more.
     "tree_spill_ereset": {DC: 260_000},
-    # grp_xmss: its cases' own budgets together, 600,000 (HceChainXmssTest) and 1,400,000
+    # grp_xmss: its cases' own budgets together, 800,000 (HceChainXmssTest) and 1,800,000
     # (HceTreeXmssTest); each case checks its jobs' specified work against its budget before it
     # submits (tc_chain_xmss). At the XMSS form's cost (three PRF calls and H per node, up to
     # nine SHA-512 blocks of 88 eclk cycles) a 300-leaf SHA-512 tree alone is 236,808 eclk,
-    # 296,010 aclk cycles; Secure-boot's one core runs 16 trees of 2 to 300 leaves. At the
-    # median rates above this is more than the wall-clock limit holds (README, known issues).
-    "xmss": {DC: 2_000_000, SB: 2_000_000},
+    # 296,010 aclk cycles, and Secure-boot's one core runs 16 trees of 2 to 300 leaves: the
+    # largest case bound seen (seeds 1 to 3) is 1,373,550 (Secure-boot's trees at seed 3,
+    # 1,050,840 of specified work). Measured, chain and tree case together (seeds 1 to 3):
+    # Datacenter-RoT 483,822 to 730,949 aclk cycles at 1,174 to 2,083 aclk cycles per CPU
+    # second, Secure-boot 921,878 and more at about 4,800: more than the wall-clock limit holds
+    # on a loaded machine (README, known issues).
+    "xmss": {DC: 2_600_000, SB: 2_600_000},
 }
 
 SUITE = os.environ.get("HCE_SUITE", "test").strip() or "test"
