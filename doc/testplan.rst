@@ -384,7 +384,10 @@ tree_abort               CTRL.ABORT during a 1,024-leaf SHA-256 tree and a spill
 tree_lms                 RFC 8554 Appendix F Test Case 2 (second-level key): LM-OTS chains of
                          leaf 0 on the engine (two per core), against hashlib; the 32-leaf tree
                          on the engine gives T[1]
-xmss                     random XMSS-form chain and tree jobs, every mode
+xmss                     random XMSS-form chain and tree jobs, every mode; the idle allowance
+                         and the case budget from the jobs' specified work (PRF, F and H blocks
+                         at the specification's per-block limits, SHA-256 at its sequential
+                         cost, a quarter margin)
 tree_ecc                 INJ_STACK single-bit (corrected, counted) and double-bit (ST_ECC_STACK,
                          detail word, counted) on the next stack read
 chain_perf (DC only)     ``top_chain_16x15_eclk`` (limit 2,500), ``top_chain_pairing_rate``
@@ -412,8 +415,7 @@ ctx_perf (DC only)       ``top_ctx_update_cycles`` with and without affinity (pr
 
 Status: every case passes in ``make test`` but these expected failures
 (``dv/top/known_failures.py``): ``tree`` ``HceTreeSpillTest`` and ``HceTreeAbortTest``
-(``tree-spill``) and both ``xmss`` cases (``xmss-test-budget``: they stop at their idle watchdog;
-the records before it match the model). The
+(``tree-spill``). The
 entry for Datacenter-RoT alone (``tree`` ``HceChainLmsTest``, ``tree-spill``) applies to ``make
 test-full``, which has not been run whole on this design.
 

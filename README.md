@@ -279,14 +279,13 @@ Chain and tree sequencer (doc/seq.rst):
   its spill and, after the reset, one such tree per core. At a load average of 20 on 8 cores,
   Datacenter-RoT runs of it reached the simulation's wall-clock limit of 600 s (they passed with
   `HCE_SIM_TIMEOUT=1700`); `make test` runs it at Secure-boot only.
-- `xmss-test-budget`: `HceTreeXmssTest` (`grp_xmss`, both configurations) and `HceChainXmssTest`
-  (Secure-boot) stop at their idle watchdog of 60,000 aclk cycles without a record: some of their
-  random jobs (chains of up to 255 steps with templates of up to two blocks, SHA-512 trees of 100
-  leaves and more) need longer at the XMSS form's cost, two PRF calls and F per step and three
-  and H per node, one after another (a 188-step SHA-256 chain with a 104-byte template took 404
-  eclk cycles a step, about 95,000 aclk cycles); every record completed before the watchdog
-  matched the model, chains and trees of all three modes (doc/seq.rst, "Verification of the
-  specification").
+- `grp_xmss` derives each case's idle allowance and budget from its jobs' specified work and
+  needs 483,822 to 730,949 aclk cycles at Datacenter-RoT (seeds 1 to 3) and 921,878 at
+  Secure-boot (seed 1; 16 XMSS-form trees on one core). At a load average of 22 on 8 cores the
+  Datacenter-RoT tree case took 720 to 740 s of wall-clock time (325 s CPU) at seeds 1 and 2,
+  and Secure-boot's seed-3 chain case 271 s (87 s CPU), over or near the simulation's wall-clock
+  limit of 600 s (the runs passed with `HCE_SIM_TIMEOUT=3000`); `make test` runs the group at
+  Secure-boot seed 1 only.
 - The XMSS form in SHA-256 runs its calls one after another in lane 0, not the next step's PRF
   calls in lane 1 beside F in lane 0 (doc/seq.rst, "XMSS form"): about four SHA-256 compressions
   of time a step (six with a two-block template) instead of two dual-lane passes; no specified
