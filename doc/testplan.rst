@@ -78,20 +78,12 @@ Output held off and input paused for up to      test_eng_backpressure           
 State-lane parity flip mid-job:                 test_eng_parity                 in suite
 ST_STATE_PARITY, no output
 Injections into the registers whose parity is   test_eng_add_par_inject         in suite
-predicted from an adder (bank lanes 15, a, e
+generated from an adder (bank lanes 15, a, e
 by ras_inj and group BANK; CHAIN words 0 and
 4; PRECOMP words 0 and 1; a parity and a data
 bit) in SHA-512 and a SHA-256 pair (one half
 ends one lane): ST_STATE_PARITY, the jobs
 after it correct
-Predicted adder-sum parity: the wrapper         test_add_parity                 in suite
-``hce_add_par_formal`` in Verilator (adder
-sum against a + b, predicted half parities
-against the sum's, in 64-bit and split mode;
-the round's, schedule's and chaining sums'
-predictions by its assertions; the chaining
-registers' parity under random operations
-and injections), corner and random operands
 Reset in the middle of a block                  test_eng_reset                  in suite
 Unbuilt opcodes and bad modes end with a        test_eng_bad_job                in suite
 status, input consumed
@@ -1057,17 +1049,6 @@ hce_arb_wrr              N 2 with 8-bit         ``hce_arb_chk`` as for hce_arb_r
                          arbiter), N 3 and      as 1) while it keeps requesting, the grant
                          N 8 with 2-bit         moves on after the last; at most the sum of
                          weights                the other requesters' turns while waiting
-Predicted adder-sum      adders (one cycle of   each predicted half parity (operand term      proved
-parity                   bounded model          XOR carry term) of ``hce_add_prefix``,
-(hce_add_par_formal)     checking decides       ``hce_sha2_round`` (a, e),
-                         these combinational    ``hce_sha2_sched`` (W, pre, dpre) and
-                         properties), chain     ``hce_core_chain`` (both sums) equals the
-                         (k-induction, depth    parity of that half of the sum, 64-bit and
-                         3)                     split; the sum is a + b per part; chain: the
-                                                chaining registers' parity agrees with their
-                                                data from a zeroization on without an
-                                                injection, and an injected flip makes its
-                                                word half disagree
 hce_fifo_async           Depth 4 and 8,         both sides' ``hce_fifo_chk`` ``a_level_ok``,  see
 (hce_fifo_async_formal,  OutReg 0 (the engine   connected as the bind: outside its clear      below
 multiclock)              bridges' and RAS       sequence, no push while the write side's
@@ -1075,12 +1056,6 @@ multiclock)              bridges' and RAS       sequence, no push while the writ
                          Width 1, two free      is zero, each level within Depth
                          clocks, free resets
 =======================  =====================  ============================================  ======
-
-The predicted adder-sum parity job (``add_par.sby``) has a time-out of 900 s: its chain task
-(k-induction, ``smtbmc bitwuzla``) took 400 s and 661 s and its adders task 140 s and 311 s at a
-load average of about 20 on 8 cores; ``abc pdr`` left two of the round's outputs undecided at
-600 s. Both tasks proved, run alone with ``sby`` (``make formal`` as a whole not run with
-them). The same wrapper runs in Verilator in ``test_add_parity``.
 
 Result (README, "Measured results"; ``make formal``): 18 of the 19 tasks proved, none failed;
 hce_fifo_async at Depth 4 proved (90 s, the longest), at Depth 8 undecided at the 300 s

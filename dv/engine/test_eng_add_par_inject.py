@@ -1,8 +1,8 @@
-"""Engine test: parity injections into the registers whose parity is predicted from an
-adder's operands and carries (core microarchitecture, "Parity" and the register parity
+"""Engine test: parity injections into the registers whose parity is generated from a
+carry-propagate adder's output (core microarchitecture, "Parity" and the register parity
 table), in 64-bit and split (dual-lane) mode.
 
-The predicted parity of an adder's sum is stored in state bank lanes a (16), e (20) and 15,
+The parity of an adder's sum is stored in state bank lanes a (16), e (20) and 15,
 in chaining word 0 of each shift register (words 0 and 4 of group CHAIN) and in the two
 precompute registers (group PRECOMP). Per the RAS unit specification ("Injection",
 "Acceptance per injection"), an injection into each of them must still end the job lanes

@@ -5,10 +5,7 @@
 // SplitBit-1 into bit SplitBit, so the adder works as two independent adders of SplitBit and
 // Width - SplitBit bits (dual-lane SHA-224/256). The split is made by killing the generate and
 // propagate of bit SplitBit-1 at the prefix input; that bit's own sum still uses its
-// propagate. cy_par_o is the parity of the carries into each part (bits below SplitBit, bits
-// at and above it): since sum bit i is a_i ^ b_i ^ carry i, a user predicts the parity of a
-// part of the sum as parity(a) ^ parity(b) ^ cy_par_o and XORs the carry parity in last:
-// the operand parities and every select are then off the path behind the carries.
+// propagate.
 // Latency: combinational. Handshakes: none.
 
 `default_nettype none
@@ -20,8 +17,7 @@ module hce_add_prefix #(
     input  wire logic [Width-1:0] a_i,      // first operand
     input  wire logic [Width-1:0] b_i,      // second operand
     input  wire logic             split_i,  // 1: no carry from bit SplitBit-1 into SplitBit
-    output logic      [Width-1:0] sum_o,    // sum, per part when split
-    output logic      [      1:0] cy_par_o  // parity of the carries into {upper, lower} part
+    output logic      [Width-1:0] sum_o     // sum, per part when split
 );
 
   localparam int unsigned Levels = $clog2(Width);
@@ -67,7 +63,6 @@ module hce_add_prefix #(
   // Carry into bit i is the group generate of bits i-1..0; no carry into bit 0.
   assign carry_in = {grp_gen[Levels][Width-2:0], 1'b0};
   assign sum_o    = bit_prop ^ carry_in;
-  assign cy_par_o = {^carry_in[Width-1:SplitBit], ^carry_in[SplitBit-1:0]};
 
 endmodule
 

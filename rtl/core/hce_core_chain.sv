@@ -11,12 +11,11 @@
 // digest in home order (half_act_i). iv_load_i loads the halves it names; wr_i writes one
 // word; zero_half_i clears the halves it names, beside whatever the other half takes.
 // Parity (group CHAIN, words 0..3 chain_a, 4..7 chain_e): one even-parity bit per word half,
-// moved with a word that shifts, generated from the written value for loads and predicted for
-// the adder's sum from the operands' parity and the carries' (the carry term is added after
-// every select, so no parity tree follows the carry chain); bad_o names the word halves whose data
-// and parity disagree (registers only). inj_i applies a pending injection at the next write of its
-// word half by a load, a written word or an update step in a half whose job lane runs (half_act_i):
-// never into a held half or a zeroized one, whose value no lane reads.
+// moved with a word that shifts, generated from the written value for the adder's sum and for
+// loads; bad_o names the word halves whose data and parity disagree (registers only). inj_i
+// applies a pending injection at the next write of its word half by a load, a written word or
+// an update step in a half whose job lane runs (half_act_i): never into a held half or a
+// zeroized one, whose value no lane reads.
 // Latency: one cycle per step; sum_a_o/sum_e_o are combinational. Handshakes: none.
 
 `default_nettype none
@@ -41,8 +40,6 @@ module hce_core_chain (
     output logic [hce_core_pkg::CHAIN_HALF-1:0][hce_pkg::LANE_W-1:0] chain_e_o,  // H4..H7 side
     output logic [hce_pkg::LANE_W-1:0] sum_a_o,  // head of chain_a + a
     output logic [hce_pkg::LANE_W-1:0] sum_e_o,  // head of chain_e + e
-    output hce_core_pkg::sum_par_t sum_par_a_o,  // half parities of sum_a_o, two terms
-    output hce_core_pkg::sum_par_t sum_par_e_o,  // ... of sum_e_o
     // Parity
     input wire hce_core_pkg::par_arm_t inj_i,  // pending injection
     output logic inj_hit0_o,
@@ -62,9 +59,6 @@ module hce_core_chain (
   logic                 chain_en;
   logic [ W-1:0]        keep_mask;  // zero in the halves being zeroized
   logic [ W-1:0]        iv_mask;  // ones in the halves being loaded
-  logic [   1:0]        cy_par_a;  // parity of each adder's carries, per half
-  logic [   1:0]        cy_par_e;
-  logic                 upd_sum;  // the update step writes its sums into word 0
 
   assign half_mask = {{HW{half_act_i[1]}}, {HW{half_act_i[0]}}};
   assign iv_mask   = {{HW{iv_load_i[1]}}, {HW{iv_load_i[0]}}};
@@ -75,33 +69,23 @@ module hce_core_chain (
       .Width   (hce_pkg::LANE_W),
       .SplitBit(hce_core_pkg::HALF_W)
   ) u_add_a (
-      .a_i     (chain_a_o[NH-1]),
-      .b_i     (add_a),
-      .split_i (w32_i),
-      .sum_o   (sum_a_o),
-      .cy_par_o(cy_par_a)
+      .a_i    (chain_a_o[NH-1]),
+      .b_i    (add_a),
+      .split_i(w32_i),
+      .sum_o  (sum_a_o)
   );
 
   hce_add_prefix #(
       .Width   (hce_pkg::LANE_W),
       .SplitBit(hce_core_pkg::HALF_W)
   ) u_add_e (
-      .a_i     (chain_e_o[NH-1]),
-      .b_i     (add_e),
-      .split_i (w32_i),
-      .sum_o   (sum_e_o),
-      .cy_par_o(cy_par_e)
+      .a_i    (chain_e_o[NH-1]),
+      .b_i    (add_e),
+      .split_i(w32_i),
+      .sum_o  (sum_e_o)
   );
 
-  assign sum_par_a_o = hce_core_pkg::sum_par(chain_a_o[NH-1], add_a, cy_par_a);
-  assign sum_par_e_o = hce_core_pkg::sum_par(chain_e_o[NH-1], add_e, cy_par_e);
-
-  // The update arm of the next-value block below, in its priority (zero, IV load, write,
-  // update): the two must change together.
-  assign upd_sum     = upd_i && !zero_i && (iv_load_i == '0) && !wr_i;
-
-  // Next value of both shift registers, but for the update's sums: word 0 of an updating half
-  // is zero here and takes its sum below (its parity is predicted apart from the data's).
+  // Next value of both shift registers.
   always_comb begin
     next_a = chain_a_o;
     next_e = chain_e_o;
@@ -122,8 +106,8 @@ module hce_core_chain (
     end else if (upd_i) begin
       // Only the halves that update move: a finished lane's half stays in home order (its
       // state may be offered while the other lane goes on).
-      next_a[0] = chain_a_o[0] & ~half_mask;
-      next_e[0] = chain_e_o[0] & ~half_mask;
+      next_a[0] = (sum_a_o & half_mask) | (chain_a_o[0] & ~half_mask);
+      next_e[0] = (sum_e_o & half_mask) | (chain_e_o[0] & ~half_mask);
       for (int unsigned k = 1; k < NH; k++) begin
         next_a[k] = (chain_a_o[k-1] & half_mask) | (chain_a_o[k] & ~half_mask);
         next_e[k] = (chain_e_o[k-1] & half_mask) | (chain_e_o[k] & ~half_mask);
@@ -134,9 +118,8 @@ module hce_core_chain (
   assign keep_mask = ~{{HW{zero_half_i[1]}}, {HW{zero_half_i[0]}}};
   assign chain_en  = zero_i | (iv_load_i != '0) | wr_i | upd_i | (zero_half_i != '0);
 
-  // Parity of the next value: a word that moves takes its parity along; loads and
-  // zeroization generate it from the value written, the update's sum from its operands and
-  // carries.
+  // Parity of the next value: a word that moves takes its parity along; the sum, loads and
+  // zeroization generate it from the value written.
   localparam int unsigned NL = hce_core_pkg::JOB_LANES;
   logic [NH-1:0][NL-1:0] par_a_q;
   logic [NH-1:0][NL-1:0] par_e_q;
@@ -149,18 +132,6 @@ module hce_core_chain (
   logic [NH-1:0][NL-1:0] par_e_gen;
   logic [NH-1:0][NL-1:0] par_a_mv;  // parity of the word below
   logic [NH-1:0][NL-1:0] par_e_mv;
-  logic [ W-1:0]         sum_wr_a;  // the update's sums, in the halves that take them
-  logic [ W-1:0]         sum_wr_e;
-  logic [NL-1:0]         sum_gen;  // halves of word 0 that take a sum (their parity generated)
-  logic [NL-1:0]         sum_cy_a;  // carry terms of those halves' parity, added last
-  logic [NL-1:0]         sum_cy_e;
-
-  assign sum_wr_a = {W{upd_sum}} & half_mask & sum_a_o;
-  assign sum_wr_e = {W{upd_sum}} & half_mask & sum_e_o;
-  assign sum_gen  = {NL{upd_sum}} & half_act_i & ~zero_half_i;
-  assign sum_cy_a = sum_gen & sum_par_a_o.cy;
-  assign sum_cy_e = sum_gen & sum_par_e_o.cy;
-
   always_comb begin
     for (int unsigned k = 0; k < NH; k++) begin
       par_a_gen[k] = hce_core_pkg::par_halves(next_a[k] & keep_mask);
@@ -168,8 +139,6 @@ module hce_core_chain (
       par_a_mv[k]  = (k == 0) ? par_a_q[0] : par_a_q[k-1];
       par_e_mv[k]  = (k == 0) ? par_e_q[0] : par_e_q[k-1];
     end
-    par_a_gen[0] = par_a_gen[0] ^ (sum_gen & sum_par_a_o.op);
-    par_e_gen[0] = par_e_gen[0] ^ (sum_gen & sum_par_e_o.op);
   end
 
   always_comb begin
@@ -207,23 +176,6 @@ module hce_core_chain (
     end
   end
 
-  // Word 0 takes the sums. A half that takes one selects par_a_gen above, so the carry term
-  // completes its parity at the register, after every select.
-  logic [NH-1:0][ W-1:0] word_a;  // next values with the sums
-  logic [NH-1:0][ W-1:0] word_e;
-  logic [NH-1:0][NL-1:0] par_a_cy;  // carry terms of the parity, word 0 only
-  logic [NH-1:0][NL-1:0] par_e_cy;
-  always_comb begin
-    word_a      = next_a;
-    word_e      = next_e;
-    word_a[0]   = next_a[0] | sum_wr_a;
-    word_e[0]   = next_e[0] | sum_wr_e;
-    par_a_cy    = '0;
-    par_e_cy    = '0;
-    par_a_cy[0] = sum_cy_a;
-    par_e_cy[0] = sum_cy_e;
-  end
-
   // Word halves that take a pending injection: written with a value that their running job
   // lane reads (a load, a written word, an update step), not zeroized.
   hce_core_pkg::par_hit_t [hce_core_pkg::CHAIN_WORDS-1:0] inj;
@@ -247,10 +199,10 @@ module hce_core_chain (
   always_ff @(posedge clk_i) begin
     if (chain_en) begin
       for (int unsigned k = 0; k < NH; k++) begin
-        chain_a_o[k] <= (word_a[k] & keep_mask) ^ inj[k].mask;
-        chain_e_o[k] <= (word_e[k] & keep_mask) ^ inj[NH+k].mask;
-        par_a_q[k]   <= par_a_d[k] ^ par_a_cy[k] ^ inj[k].pflip;
-        par_e_q[k]   <= par_e_d[k] ^ par_e_cy[k] ^ inj[NH+k].pflip;
+        chain_a_o[k] <= (next_a[k] & keep_mask) ^ inj[k].mask;
+        chain_e_o[k] <= (next_e[k] & keep_mask) ^ inj[NH+k].mask;
+        par_a_q[k]   <= par_a_d[k] ^ inj[k].pflip;
+        par_e_q[k]   <= par_e_d[k] ^ inj[NH+k].pflip;
       end
     end
   end

@@ -78,60 +78,48 @@ module hce_core_dp (
       (LANES'((1 << (NH - 1)) - 1) << (LANE_A + 1)) |
       (LANES'((1 << (NH - 1)) - 1) << (LANE_E + 1));
 
-  logic     [      LANES-1:0][W-1:0] bank_q;
-  logic     [      LANES-1:0]        par_q;
-  logic     [      LANES-1:0]        lane_we;
-  logic     [      LANES-1:0][W-1:0] lane_d;
-  logic     [      LANES-1:0]        op_we;  // lanes written by this cycle's operation
-  logic     [      LANES-1:0]        hold_sel;  // a half zeroization keeps the lane's other half
-  logic     [          W-1:0]        keep_mask;  // zero in the halves being zeroized
-  logic                              zero_any;
-  logic     [      LANES-1:0]        par_gen;  // lane parity generated from the written data
-  logic     [      LANES-1:0]        par_wr;  // parity of each lane's written data
-  logic     [      LANES-1:0][W-1:0] sha_load;  // SHA-2 block start values
-  logic     [      LANES-1:0][W-1:0] sha_rnd;  // SHA-2 round values
-  logic     [      LANES-1:0]        sha_rnd_par;  // parity of the moved SHA-2 lanes
-  logic     [      LANES-1:0]        wr_sel;  // Keccak restore lane
-  logic     [      LANES-1:0][W-1:0] kec_in;  // Keccak round input (bank, or bank xor block)
-  logic     [      LANES-1:0][W-1:0] kec_out;
-  logic     [          W-1:0]        load_mask;  // halves loaded by a block start
-  logic     [          W-1:0]        a_new;
-  logic     [          W-1:0]        e_new;
-  logic     [          W-1:0]        w_new;
-  logic     [          W-1:0]        pre_q;  // h + K + W of the current round
-  logic     [          W-1:0]        dpre_q;  // d + h + K + W of the current round
-  logic     [          W-1:0]        pre_d;
-  logic     [          W-1:0]        dpre_d;
-  logic     [          W-1:0]        pre_w;  // precompute operands
-  logic     [          W-1:0]        pre_h;
-  logic     [          W-1:0]        pre_dv;
-  logic                              pre_en;
-  logic     [         NH-1:0][W-1:0] chain_a;
-  logic     [         NH-1:0][W-1:0] chain_e;
-  logic     [          W-1:0]        sum_a;
-  logic     [          W-1:0]        sum_e;
-  logic     [CHAIN_WORDS-1:0][W-1:0] start_vars;  // a..h loaded by sha_start
-  logic     [CHAIN_WORDS-1:0][W-1:0] start_old;  // ... from the chaining registers
-  logic     [          W-1:0]        set_mask;  // ones in the halves that start from the set
-  logic     [          W-1:0]        pre_h_old;  // precompute operands from the chaining registers
-  logic     [          W-1:0]        pre_d_old;
-  logic     [CHAIN_WORDS-1:0][W-1:0] chain_iv;  // what iv_load writes
+  logic [      LANES-1:0][W-1:0] bank_q;
+  logic [      LANES-1:0]        par_q;
+  logic [      LANES-1:0]        lane_we;
+  logic [      LANES-1:0][W-1:0] lane_d;
+  logic [      LANES-1:0]        op_we;  // lanes written by this cycle's operation
+  logic [      LANES-1:0]        hold_sel;  // a half zeroization keeps the lane's other half
+  logic [          W-1:0]        keep_mask;  // zero in the halves being zeroized
+  logic                          zero_any;
+  logic [      LANES-1:0]        par_gen;  // lane parity generated from the written data
+  logic [      LANES-1:0]        par_wr;  // parity of each lane's written data
+  logic [      LANES-1:0][W-1:0] sha_load;  // SHA-2 block start values
+  logic [      LANES-1:0][W-1:0] sha_rnd;  // SHA-2 round values
+  logic [      LANES-1:0]        sha_rnd_par;  // parity of the moved SHA-2 lanes
+  logic [      LANES-1:0]        wr_sel;  // Keccak restore lane
+  logic [      LANES-1:0][W-1:0] kec_in;  // Keccak round input (bank, or bank xor block)
+  logic [      LANES-1:0][W-1:0] kec_out;
+  logic [          W-1:0]        load_mask;  // halves loaded by a block start
+  logic [          W-1:0]        a_new;
+  logic [          W-1:0]        e_new;
+  logic [          W-1:0]        w_new;
+  logic [          W-1:0]        pre_q;  // h + K + W of the current round
+  logic [          W-1:0]        dpre_q;  // d + h + K + W of the current round
+  logic [          W-1:0]        pre_d;
+  logic [          W-1:0]        dpre_d;
+  logic [          W-1:0]        pre_w;  // precompute operands
+  logic [          W-1:0]        pre_h;
+  logic [          W-1:0]        pre_dv;
+  logic                          pre_en;
+  logic [         NH-1:0][W-1:0] chain_a;
+  logic [         NH-1:0][W-1:0] chain_e;
+  logic [          W-1:0]        sum_a;
+  logic [          W-1:0]        sum_e;
+  logic [CHAIN_WORDS-1:0][W-1:0] start_vars;  // a..h loaded by sha_start
+  logic [CHAIN_WORDS-1:0][W-1:0] start_old;  // ... from the chaining registers
+  logic [          W-1:0]        set_mask;  // ones in the halves that start from the set
+  logic [          W-1:0]        pre_h_old;  // precompute operands from the chaining registers
+  logic [          W-1:0]        pre_d_old;
+  logic [CHAIN_WORDS-1:0][W-1:0] chain_iv;  // what iv_load writes
 
-  logic     [  JOB_LANES-1:0]        keep_half;  // halves that are not being zeroized
-  logic     [  JOB_LANES-1:0]        start_par_a;  // half parities of a at a block start
-  logic     [  JOB_LANES-1:0]        start_par_e;  // ... of e
-  logic     [  JOB_LANES-1:0]        start_cy_a;  // their carry terms (chaining update's sums)
-  logic     [  JOB_LANES-1:0]        start_cy_e;
-
-  // Half parities of the adder outputs as operand and carry terms (hce_core_pkg::sum_par_t).
-  sum_par_t                          a_par;
-  sum_par_t                          e_par;
-  sum_par_t                          w_par;
-  sum_par_t                          pre_spar;
-  sum_par_t                          dpre_spar;
-  sum_par_t                          sum_par_a;
-  sum_par_t                          sum_par_e;
-  logic     [      LANES-1:0]        par_late;  // carry terms of the lanes' parity, added last
+  logic [  JOB_LANES-1:0]        keep_half;  // halves that are not being zeroized
+  logic [  JOB_LANES-1:0]        start_par_a;  // half parities of a at a block start
+  logic [  JOB_LANES-1:0]        start_par_e;  // ... of e
 
   assign load_mask = {{HALF_W{load_half_i[1]}}, {HALF_W{load_half_i[0]}}};
   assign keep_mask = ~{{HALF_W{zero_half_i[1]}}, {HALF_W{zero_half_i[0]}}};
@@ -172,9 +160,7 @@ module hce_core_dp (
       .w32_sig_i(w32_rep_i[W32_RND_SIG]),
       .w32_add_i(w32_rep_i[W32_RND_ADD]),
       .a_o   (a_new),
-      .e_o   (e_new),
-      .a_par_o(a_par),
-      .e_par_o(e_par)
+      .e_o   (e_new)
   );
 
   // Precompute operands: from the buffer and chaining registers at a block start, else from
@@ -194,30 +180,26 @@ module hce_core_dp (
   end
 
   hce_sha2_sched u_sched (
-      .w0_i      (bank_q[0]),
-      .w1_i      (bank_q[1]),
-      .w9_i      (bank_q[9]),
-      .w14_i     (bank_q[14]),
-      .pre_w_i   (pre_w),
-      .pre_h_i   (pre_h),
-      .pre_d_i   (pre_dv),
-      .k_i       (const_i),
-      .w32_sig_i (w32_rep_i[W32_SCH_SIG]),
-      .w32_add_i (w32_rep_i[W32_SCH_ADD]),
-      .w_new_o   (w_new),
-      .pre_o     (pre_d),
-      .dpre_o    (dpre_d),
-      .w_par_o   (w_par),
-      .pre_par_o (pre_spar),
-      .dpre_par_o(dpre_spar)
+      .w0_i     (bank_q[0]),
+      .w1_i     (bank_q[1]),
+      .w9_i     (bank_q[9]),
+      .w14_i    (bank_q[14]),
+      .pre_w_i  (pre_w),
+      .pre_h_i  (pre_h),
+      .pre_d_i  (pre_dv),
+      .k_i      (const_i),
+      .w32_sig_i(w32_rep_i[W32_SCH_SIG]),
+      .w32_add_i(w32_rep_i[W32_SCH_ADD]),
+      .w_new_o  (w_new),
+      .pre_o    (pre_d),
+      .dpre_o   (dpre_d)
   );
 
   assign pre_en = ctl_i.sha_start | ctl_i.sha_round | zero_any;
 
   // Outside a block start or round the precompute registers are not read before the next
   // block start writes them, so a half zeroization may load the masked precompute output.
-  // Each half has a parity bit predicted from the adder's operands and carries (group
-  // PRECOMP); the carry term is added last.
+  // Each half has a parity bit generated from the adder's output (group PRECOMP).
   par_hit_t inj_pre;
   par_hit_t inj_dpre;
   logic [1:0][JOB_LANES-1:0] pre_par_q;
@@ -234,8 +216,8 @@ module hce_core_dp (
     if (pre_en) begin
       pre_q        <= (pre_d & keep_mask) ^ inj_pre.mask;
       dpre_q       <= (dpre_d & keep_mask) ^ inj_dpre.mask;
-      pre_par_q[0] <= ((pre_spar.op & keep_half) ^ inj_pre.pflip) ^ (pre_spar.cy & keep_half);
-      pre_par_q[1] <= ((dpre_spar.op & keep_half) ^ inj_dpre.pflip) ^ (dpre_spar.cy & keep_half);
+      pre_par_q[0] <= par_halves(pre_d & keep_mask) ^ inj_pre.pflip;
+      pre_par_q[1] <= par_halves(dpre_d & keep_mask) ^ inj_dpre.pflip;
     end
   end
 
@@ -263,8 +245,6 @@ module hce_core_dp (
       .chain_e_o  (chain_e),
       .sum_a_o    (sum_a),
       .sum_e_o    (sum_e),
-      .sum_par_a_o(sum_par_a),
-      .sum_par_e_o(sum_par_e),
       .inj_i      (inj_chain_i),
       .inj_hit0_o (chain_hit_o[0]),
       .inj_hit1_o (chain_hit_o[1]),
@@ -365,23 +345,15 @@ module hce_core_dp (
       logic [JOB_LANES-1:0] wr_par;  // restore word
       logic [JOB_LANES-1:0] hold_par;  // the lane itself (half zeroization)
       logic [JOB_LANES-1:0] src_par;  // selected source, per half
-      logic [JOB_LANES-1:0] rnd_cy;  // carry terms of the round's and the block start's
-      logic [JOB_LANES-1:0] load_cy;  // sums, added after the selects
       if (I == LANE_A) begin : gen_a
-        assign rnd_par  = a_par.op;
-        assign rnd_cy   = a_par.cy;
+        assign rnd_par  = par_halves(a_new);
         assign load_par = start_par_a;
-        assign load_cy  = start_cy_a;
       end else if (I == LANE_E) begin : gen_e
-        assign rnd_par  = e_par.op;
-        assign rnd_cy   = e_par.cy;
+        assign rnd_par  = par_halves(e_new);
         assign load_par = start_par_e;
-        assign load_cy  = start_cy_e;
       end else begin : gen_w
-        assign rnd_par  = w_par.op;
-        assign rnd_cy   = w_par.cy;
+        assign rnd_par  = par_halves(w_new);
         assign load_par = par_halves(sha_load[I]);
-        assign load_cy  = '0;
       end
       assign kec_par = par_halves(kec_out[I]);
       assign wr_par = par_halves(wr_data_i);
@@ -392,11 +364,8 @@ module hce_core_dp (
                          ({JOB_LANES{wr_sel[I]}} & wr_par) |
                          ({JOB_LANES{hold_sel[I]}} & hold_par);
       assign par_wr[I] = ^(src_par & keep_half);
-      assign par_late[I] = ^((({JOB_LANES{ctl_i.sha_start}} & load_cy) |
-                              ({JOB_LANES{ctl_i.sha_round}} & rnd_cy)) & keep_half);
     end else begin : gen_data_par
-      assign par_wr[I]   = ^lane_d[I];
-      assign par_late[I] = 1'b0;
+      assign par_wr[I] = ^lane_d[I];
     end
   end
 
@@ -406,28 +375,25 @@ module hce_core_dp (
   logic [JOB_LANES-1:0] old_par_a;
   logic [JOB_LANES-1:0] old_par_e;
 
-  assign old_par_a   = ctl_i.start_next ? sum_par_a.op : par_halves(chain_a[0]);
-  assign old_par_e   = ctl_i.start_next ? sum_par_e.op : par_halves(chain_e[0]);
+  assign old_par_a   = ctl_i.start_next ? par_halves(sum_a) : par_halves(chain_a[0]);
+  assign old_par_e   = ctl_i.start_next ? par_halves(sum_e) : par_halves(chain_e[0]);
   assign start_par_a = (par_halves(set_i[0]) & set_half_i) | (old_par_a & ~set_half_i);
   assign start_par_e = (par_halves(set_i[NH]) & set_half_i) | (old_par_e & ~set_half_i);
-  assign start_cy_a  = ctl_i.start_next ? (sum_par_a.cy & ~set_half_i) : '0;
-  assign start_cy_e  = ctl_i.start_next ? (sum_par_e.cy & ~set_half_i) : '0;
 
   hce_core_bank u_bank (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .lane_we_i (lane_we),
-      .lane_d_i  (lane_d),
-      .par_wr_i  (par_wr),
-      .par_late_i(par_late),
-      .par_gen_i (par_gen),
-      .par_d_i   (sha_rnd_par),
-      .flip_i    (flip_i),
-      .lane_q_o  (bank_q),
-      .par_q_o   (par_q),
-      .chk_en_i  (chk_en_i),
-      .err_o     (par_err_o),
-      .bad_o     (lane_bad_o)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .lane_we_i(lane_we),
+      .lane_d_i (lane_d),
+      .par_wr_i (par_wr),
+      .par_gen_i(par_gen),
+      .par_d_i  (sha_rnd_par),
+      .flip_i   (flip_i),
+      .lane_q_o (bank_q),
+      .par_q_o  (par_q),
+      .chk_en_i (chk_en_i),
+      .err_o    (par_err_o),
+      .bad_o    (lane_bad_o)
   );
 
   assign bank_o = bank_q;

@@ -120,24 +120,6 @@ package hce_core_pkg;
     return {^x[LANE_W-1:HALF_W], ^x[HALF_W-1:0]};
   endfunction
 
-  // Parity of each half of a sum a + b from hce_add_prefix, in two terms, since sum bit i is
-  // a_i ^ b_i ^ carry i: the operands' parity, known early, and the carries' parity
-  // (cy_par_o), known one XOR level after the last carry. The half's parity is op ^ cy; a
-  // user XORs cy in after every select, so that no parity tree or select follows the carry
-  // chain. It equals par_halves of the sum for any operand values.
-  typedef struct packed {
-    logic [JOB_LANES-1:0] op;  // parity of the operands' halves
-    logic [JOB_LANES-1:0] cy;  // parity of the carries into the halves
-  } sum_par_t;
-
-  function automatic sum_par_t sum_par(logic [LANE_W-1:0] a, logic [LANE_W-1:0] b,
-                                       logic [JOB_LANES-1:0] cy);
-    sum_par_t r;
-    r.op = par_halves(a) ^ par_halves(b);
-    r.cy = cy;
-    return r;
-  endfunction
-
   // What the block buffer collects (hce_core_seq): the running pass's blocks until its final
   // blocks have all been taken, then the waiting pass's first block in its format; a job lane
   // of a waiting SHA-224/256 pass also collects beside a running SHA-224/256 pass once that

@@ -7,28 +7,24 @@
 //   a_new = pre + Sigma1(e) + Ch(e, f, g) + Sigma0(a) + Maj(a, b, c) (three 3:2 levels + one add)
 // so each output costs exactly one carry-propagate add. In SHA-224/256 (w32_sig_i and w32_add_i,
 // two copies of one flag) the Sigma functions act on each 32-bit half and every carry stops at
-// bit 32. a_par_o and e_par_o give the outputs' half parities as an operand term and a carry
-// term (hce_core_pkg::sum_par_t), so that a parity bit need not wait for a tree over a_o or e_o.
+// bit 32.
 // Latency: combinational. Handshakes: none.
 
 `default_nettype none
 
 module hce_sha2_round (
-    input wire logic [hce_pkg::LANE_W-1:0] a_i,  // working variable a
-    input wire logic [hce_pkg::LANE_W-1:0] b_i,  // working variable b
-    input wire logic [hce_pkg::LANE_W-1:0] c_i,  // working variable c
-    input wire logic [hce_pkg::LANE_W-1:0] e_i,  // working variable e
-    input wire logic [hce_pkg::LANE_W-1:0] f_i,  // working variable f
-    input wire logic [hce_pkg::LANE_W-1:0] g_i,  // working variable g
-    input wire logic [hce_pkg::LANE_W-1:0] pre_i,  // h + K(t) + W(t)
-    input wire logic [hce_pkg::LANE_W-1:0] dpre_i,  // d + h + K(t) + W(t)
-    input wire logic w32_sig_i,  // 1: 32-bit Sigma/sigma functions
-    input wire logic w32_add_i,  // 1: carries split at bit 32
-    output logic [hce_pkg::LANE_W-1:0] a_o,  // new a = T1 + T2
-    output logic [hce_pkg::LANE_W-1:0] e_o,  // new e = d + T1
-    // Half parities of a and e, operand and carry terms (hce_core_pkg::sum_par_t)
-    output hce_core_pkg::sum_par_t a_par_o,
-    output hce_core_pkg::sum_par_t e_par_o
+    input  wire logic [hce_pkg::LANE_W-1:0] a_i,        // working variable a
+    input  wire logic [hce_pkg::LANE_W-1:0] b_i,        // working variable b
+    input  wire logic [hce_pkg::LANE_W-1:0] c_i,        // working variable c
+    input  wire logic [hce_pkg::LANE_W-1:0] e_i,        // working variable e
+    input  wire logic [hce_pkg::LANE_W-1:0] f_i,        // working variable f
+    input  wire logic [hce_pkg::LANE_W-1:0] g_i,        // working variable g
+    input  wire logic [hce_pkg::LANE_W-1:0] pre_i,      // h + K(t) + W(t)
+    input  wire logic [hce_pkg::LANE_W-1:0] dpre_i,     // d + h + K(t) + W(t)
+    input  wire logic                       w32_sig_i,  // 1: 32-bit Sigma/sigma functions
+    input  wire logic                       w32_add_i,  // 1: carries split at bit 32
+    output logic      [hce_pkg::LANE_W-1:0] a_o,        // new a = T1 + T2
+    output logic      [hce_pkg::LANE_W-1:0] e_o         // new e = d + T1
 );
 
   localparam int unsigned W = hce_pkg::LANE_W;
@@ -71,8 +67,6 @@ module hce_sha2_round (
   logic [W-1:0] l2_cy;
   logic [W-1:0] l3_sum;  // a path, level 3: merge of the carries
   logic [W-1:0] l3_cy;
-  logic [  1:0] a_cy_par;  // parity of the carries of each adder, per half
-  logic [  1:0] e_cy_par;
 
   assign sig1_e   = big_sigma1(e_i, w32_sig_i);
   assign sig0_a   = big_sigma0(a_i, w32_sig_i);
@@ -93,14 +87,11 @@ module hce_sha2_round (
       .Width   (hce_pkg::LANE_W),
       .SplitBit(hce_core_pkg::HALF_W)
   ) u_add_e (
-      .a_i     (e_sum),
-      .b_i     (e_cy),
-      .split_i (w32_add_i),
-      .sum_o   (e_o),
-      .cy_par_o(e_cy_par)
+      .a_i    (e_sum),
+      .b_i    (e_cy),
+      .split_i(w32_add_i),
+      .sum_o  (e_o)
   );
-
-  assign e_par_o = hce_core_pkg::sum_par(e_sum, e_cy, e_cy_par);
 
   // a path: five operands reduced to two in three 3:2 levels.
   hce_csa u_csa_t1 (
@@ -134,14 +125,11 @@ module hce_sha2_round (
       .Width   (hce_pkg::LANE_W),
       .SplitBit(hce_core_pkg::HALF_W)
   ) u_add_a (
-      .a_i     (l3_sum),
-      .b_i     (l3_cy),
-      .split_i (w32_add_i),
-      .sum_o   (a_o),
-      .cy_par_o(a_cy_par)
+      .a_i    (l3_sum),
+      .b_i    (l3_cy),
+      .split_i(w32_add_i),
+      .sum_o  (a_o)
   );
-
-  assign a_par_o = hce_core_pkg::sum_par(l3_sum, l3_cy, a_cy_par);
 
 endmodule
 

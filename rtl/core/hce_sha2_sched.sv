@@ -5,31 +5,25 @@
 // pre_o = h_next + K + W and dpre_o = d_next + h_next + K + W are the round operands of the
 // next round (one and two 3:2 levels, one add each), so the round itself adds only what depends
 // on the current state. In SHA-224/256 (w32_sig_i and w32_add_i, two copies of one flag) the
-// sigma functions act on each half and every carry stops at bit 32. w_par_o, pre_par_o and
-// dpre_par_o give the sums' half parities as an operand term and a carry term
-// (hce_core_pkg::sum_par_t), so that a parity bit need not wait for a tree over the sum.
+// sigma functions act on each half and every carry stops at bit 32.
 // Latency: combinational. Handshakes: none.
 
 `default_nettype none
 
 module hce_sha2_sched (
-    input wire logic [hce_pkg::LANE_W-1:0] w0_i,  // W(t), window lane 0
-    input wire logic [hce_pkg::LANE_W-1:0] w1_i,  // W(t+1), window lane 1
-    input wire logic [hce_pkg::LANE_W-1:0] w9_i,  // W(t+9), window lane 9
-    input wire logic [hce_pkg::LANE_W-1:0] w14_i,  // W(t+14), window lane 14
-    input wire logic [hce_pkg::LANE_W-1:0] pre_w_i,  // W of the next round
-    input wire logic [hce_pkg::LANE_W-1:0] pre_h_i,  // h of the next round
-    input wire logic [hce_pkg::LANE_W-1:0] pre_d_i,  // d of the next round
-    input wire logic [hce_pkg::LANE_W-1:0] k_i,  // K of the next round
-    input wire logic w32_sig_i,  // 1: 32-bit Sigma/sigma functions
-    input wire logic w32_add_i,  // 1: carries split at bit 32
-    output logic [hce_pkg::LANE_W-1:0] w_new_o,  // W(t+16)
-    output logic [hce_pkg::LANE_W-1:0] pre_o,  // h + K + W of the next round
-    output logic [hce_pkg::LANE_W-1:0] dpre_o,  // d + h + K + W of the next round
-    // Half parities of the three sums, operand and carry terms (hce_core_pkg::sum_par_t)
-    output hce_core_pkg::sum_par_t w_par_o,
-    output hce_core_pkg::sum_par_t pre_par_o,
-    output hce_core_pkg::sum_par_t dpre_par_o
+    input  wire logic [hce_pkg::LANE_W-1:0] w0_i,       // W(t), window lane 0
+    input  wire logic [hce_pkg::LANE_W-1:0] w1_i,       // W(t+1), window lane 1
+    input  wire logic [hce_pkg::LANE_W-1:0] w9_i,       // W(t+9), window lane 9
+    input  wire logic [hce_pkg::LANE_W-1:0] w14_i,      // W(t+14), window lane 14
+    input  wire logic [hce_pkg::LANE_W-1:0] pre_w_i,    // W of the next round
+    input  wire logic [hce_pkg::LANE_W-1:0] pre_h_i,    // h of the next round
+    input  wire logic [hce_pkg::LANE_W-1:0] pre_d_i,    // d of the next round
+    input  wire logic [hce_pkg::LANE_W-1:0] k_i,        // K of the next round
+    input  wire logic                       w32_sig_i,  // 1: 32-bit Sigma/sigma functions
+    input  wire logic                       w32_add_i,  // 1: carries split at bit 32
+    output logic      [hce_pkg::LANE_W-1:0] w_new_o,    // W(t+16)
+    output logic      [hce_pkg::LANE_W-1:0] pre_o,      // h + K + W of the next round
+    output logic      [hce_pkg::LANE_W-1:0] dpre_o      // d + h + K + W of the next round
 );
 
   localparam int unsigned W = hce_pkg::LANE_W;
@@ -70,9 +64,6 @@ module hce_sha2_sched (
   logic [W-1:0] hkw_cy;
   logic [W-1:0] d_sum;  // d + h + K + W, level 2
   logic [W-1:0] d_cy;
-  logic [  1:0] w_cy_par;  // parity of the carries of each adder, per half
-  logic [  1:0] pre_cy_par;
-  logic [  1:0] dpre_cy_par;
 
   assign s1_w14 = small_sigma1(w14_i, w32_sig_i);
   assign s0_w1  = small_sigma0(w1_i, w32_sig_i);
@@ -100,14 +91,11 @@ module hce_sha2_sched (
       .Width   (hce_pkg::LANE_W),
       .SplitBit(hce_core_pkg::HALF_W)
   ) u_add_w (
-      .a_i     (ws2_sum),
-      .b_i     (ws2_cy),
-      .split_i (w32_add_i),
-      .sum_o   (w_new_o),
-      .cy_par_o(w_cy_par)
+      .a_i    (ws2_sum),
+      .b_i    (ws2_cy),
+      .split_i(w32_add_i),
+      .sum_o  (w_new_o)
   );
-
-  assign w_par_o = hce_core_pkg::sum_par(ws2_sum, ws2_cy, w_cy_par);
 
   // Precompute h + K + W and d + h + K + W of the next round.
   hce_csa u_csa_hkw (
@@ -123,14 +111,11 @@ module hce_sha2_sched (
       .Width   (hce_pkg::LANE_W),
       .SplitBit(hce_core_pkg::HALF_W)
   ) u_add_pre (
-      .a_i     (hkw_sum),
-      .b_i     (hkw_cy),
-      .split_i (w32_add_i),
-      .sum_o   (pre_o),
-      .cy_par_o(pre_cy_par)
+      .a_i    (hkw_sum),
+      .b_i    (hkw_cy),
+      .split_i(w32_add_i),
+      .sum_o  (pre_o)
   );
-
-  assign pre_par_o = hce_core_pkg::sum_par(hkw_sum, hkw_cy, pre_cy_par);
 
   hce_csa u_csa_d (
       .x_i    (hkw_sum),
@@ -145,14 +130,11 @@ module hce_sha2_sched (
       .Width   (hce_pkg::LANE_W),
       .SplitBit(hce_core_pkg::HALF_W)
   ) u_add_dpre (
-      .a_i     (d_sum),
-      .b_i     (d_cy),
-      .split_i (w32_add_i),
-      .sum_o   (dpre_o),
-      .cy_par_o(dpre_cy_par)
+      .a_i    (d_sum),
+      .b_i    (d_cy),
+      .split_i(w32_add_i),
+      .sum_o  (dpre_o)
   );
-
-  assign dpre_par_o = hce_core_pkg::sum_par(d_sum, d_cy, dpre_cy_par);
 
 endmodule
 
