@@ -527,17 +527,16 @@ class HceQueueModel:
     def record_lost(self, q, index, write_status):
         """The record of descriptor `index` was not written: its write answered with an error.
 
-        The programming model's queue manager still advances CQ_TAIL, so the slot and phase
-        move on; the record's write status sets IRQ_STATUS.CQ[q] and ERR, LAST_ERR, and the
-        halt when HALT_ON_ERR is set. Returns the descriptor's expectation.
+        Programming guide, "Failed completion record": CQ_TAIL still advances, so the slot and
+        phase move on; the failure sets IRQ_STATUS.CQ[q] and ERR and LAST_ERR, and halts the
+        queue whatever HALT_ON_ERR says. Returns the descriptor's expectation.
         """
         st = self.queues[q]
         st.cq_written += 1
         exp = st.outstanding.pop(index)
         st.irq_pending = True
         st.last_err_status = write_status
-        if st.halt_on_err:
-            st.halted = True
+        st.halted = True
         return exp
 
     def halt_point(self, q, first):

@@ -491,3 +491,22 @@ def test_qm_error_irq_halt_and_restart():
     assert [e.sq_index for e in held] == [3, 4] and set(st.outstanding) == {0, 2}
     model.restart(0, held)
     assert not st.halted and set(st.outstanding) == {0, 2, 3, 4}
+
+
+@pytest.mark.parametrize("halt_on_err", [False, True])
+def test_qm_record_lost_halts(halt_on_err):
+    """Programming guide, "Failed completion record": a failed record write halts its queue
+    whatever HALT_ON_ERR says, sets LAST_ERR and the queue's interrupt, and CQ_TAIL moves on."""
+    model, mem = _qm()
+    model.configure_queue(0, 0x10000, 3, 0x20000, 3, halt_on_err=halt_on_err)
+    st = model.queues[0]
+    for _ in range(3):
+        model.submit(0, _qm_desc(mem))
+    exp = model.record_lost(0, 0, qm.ST_CPL_SLVERR)
+    assert exp.sq_index == 0 and st.cq_written == 1
+    assert st.halted, f"HALT_ON_ERR={int(halt_on_err)}: queue not halted by a lost record"
+    assert st.irq_pending and st.last_err_status == qm.ST_CPL_SLVERR
+    held = model.halt_at(0, 1)
+    assert [e.sq_index for e in held] == [1, 2] and not st.outstanding
+    model.restart(0, held)
+    assert not st.halted and set(st.outstanding) == {1, 2}

@@ -433,8 +433,6 @@ Resets and errors:
 - A write burst's response time-out counts from its WLAST, which may lead its AW handshake: a
   subordinate that takes the W data and then holds AWREADY low for the whole time-out also times the
   burst out (doc/wdma.rst).
-- The queue model's `record_lost` (dv/model) halts the queue only under HALT_ON_ERR, where the
-  programming guide halts it on every failed record write; no check depends on it.
 - A read or write response from before a reset of the block that arrives after it can be taken for a
   new burst with the same ID: the interconnect must be reset with the block (doc/integration.rst).
 - Pulse synchronizer: an event in the first 2 + 3 x (destination period / source period) source
