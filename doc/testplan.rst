@@ -992,11 +992,40 @@ they follow three rules, and the build enforces the first:
   fails every simulation build whose model holds a ``$sampled`` copy over 4 KiB.
 * ``disable iff`` reads a checker-local flop, off at the first clock edge (where the random
   initial values may meet a clock edge before the reset), never ``$time``, which costs a
-  run-time call per directive and evaluation.
+  run-time call per directive and evaluation. Where a checker's state is defined only after a
+  reset, the flop is set at the reset's falling edge or at a clock edge while the reset is low,
+  never at the falling edge alone: a synchronized reset whose flop starts at 0 is low from time
+  0 and, in two-state simulation, never falls, so a checker armed by the falling edge alone
+  checks nothing in that simulation (see "Checker start" below).
 * Few, wide directives: Verilator checks the assertion enable twice per directive and
   evaluation. ``hce_hs_chk``, bound to several hundred interfaces, has one assertion
   (``a_valid_held``: valid held and payload stable while valid and not ready; its message
   names the rule that failed) and its two cover points.
+
+Checker start. ``hce_ras_chk``, ``hce_ras_scrub_chk``, ``hce_rdma_chk`` and
+``hce_cdc_hold_chk`` were armed at their reset's falling edge alone. Where that reset was low
+from time 0 (the random initial state decides it per reset flop and seed) they checked nothing
+until a reset fell later in the simulation: at the top level every case starts with a reset
+(``power_on``), so the first case of each simulation went unchecked (found by reading the
+testbench, not measured for later cases), and a unit bench with one reset went unchecked
+throughout. They are now armed at the falling edge or at a clock edge
+while the reset is low. ``hce_ras_cdc_chk`` and the queue manager's, CSR block's, framing
+unit's, sequencer's, engine port's, engine bridge reset and top-port checkers were already
+armed at a clock edge while their reset is low; the other checkers are armed at their first
+clock edge, reset or not. Measured with a liveness counter and a planted fault, each in a
+copy of the design outside the repository, seed 1:
+
+* ``dv/ras`` (``hce_ras_ram_cdc``): with the falling edge alone, the destination side of
+  ``hce_cdc_hold_chk`` on the command crossing checked 0 eclk cycles, and a planted fault (a word
+  pulse two edges after the destination's reset, with no word held) passed. With the new arming
+  that side checked 14,099 cycles, and ``a_dst_from_word`` fired on the fault at 23 ns.
+* Top level, Secure-boot, ``ras`` ``HceRasRegsTest`` run alone: with the falling edge alone, the
+  three eclk scrub sequencer checkers (context store, key store, node stack) and the destination
+  side of the SCRUB_CTRL INTERVAL crossing checked 0 cycles; ``hce_ras_chk``, ``hce_rdma_chk``
+  and the prefetch buffer's scrub checker checked 819 aclk cycles only because the random
+  initial value of their synchronized reset flop was 1 in that seed. The same fault, on the
+  INTERVAL crossing alone (whose word pulse output is unconnected), passed. With the new
+  arming those checkers checked 656 to 657 eclk cycles, and ``a_dst_from_word`` fired at 46 ns.
 
 Formal proofs
 -------------

@@ -27,19 +27,27 @@ module hce_cdc_hold_chk #(
     input wire logic [Width-1:0] dst_data_i     // its data
 );
 
-  // The checks start with the first reset of each domain (no check on the random initial
-  // state before it).
-  logic src_rst_seen;
-  logic dst_rst_seen;
+  // The checks of each side start at the first reset of its domain, armed at its falling edge
+  // or at a clock edge of the domain while it is low: a reset low from time 0 (a synchronized
+  // reset whose flop starts at 0) has no falling edge, and before the first reset the state is
+  // random. The initial values are the point: no reset can be trusted before the first one.
+  /* verilator lint_off PROCASSINIT */
+  bit   src_armed = 1'b0;
+  bit   dst_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
   logic src_off;
   logic dst_off;
 
-  initial src_rst_seen = 1'b0;
-  initial dst_rst_seen = 1'b0;
-  always @(negedge src_rst_ni) src_rst_seen <= 1'b1;
-  always @(negedge dst_rst_ni) dst_rst_seen <= 1'b1;
-  assign src_off = !src_rst_ni || !src_rst_seen;
-  assign dst_off = !dst_rst_ni || !dst_rst_seen || src_off;
+  always @(posedge src_clk_i or negedge src_rst_ni) begin
+    if (!src_rst_ni) src_armed <= 1'b1;
+  end
+
+  always @(posedge dst_clk_i or negedge dst_rst_ni) begin
+    if (!dst_rst_ni) dst_armed <= 1'b1;
+  end
+
+  assign src_off = !src_rst_ni || !src_armed;
+  assign dst_off = !dst_rst_ni || !dst_armed || src_off;
 
   a_no_take_in_flight :
   assert property (@(posedge src_clk_i) disable iff (src_off) src_take_i |-> !src_pend_i)

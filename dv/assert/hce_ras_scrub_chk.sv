@@ -24,12 +24,20 @@ module hce_ras_scrub_chk #(
 
   localparam int unsigned MinSpacing = 16;  // INTERVAL values 1 to 15 count as 16
 
-  logic rst_seen;
+  // The checks start at the first reset, armed at its falling edge or at a clock edge while it
+  // is low: a reset low from time 0 (a synchronized reset whose flop starts at 0) has no falling
+  // edge, and before the first reset the sequencer's state is not defined. The initial value is the
+  // point: no reset can be trusted before the first one.
+  /* verilator lint_off PROCASSINIT */
+  bit   chk_armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
   logic chk_off;
 
-  initial rst_seen = 1'b0;
-  always @(negedge rst_ni) rst_seen <= 1'b1;
-  assign chk_off = !rst_ni || !rst_seen;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) chk_armed <= 1'b1;
+  end
+
+  assign chk_off = !rst_ni || !chk_armed;
 
   a_gnt_with_req :
   assert property (@(posedge clk_i) disable iff (chk_off) gnt_i |-> req_o)

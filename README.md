@@ -386,10 +386,6 @@ RAS unit (doc/ras.rst):
   the queue manager does not carry the read DMA's failing address to the completion.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
   OVF_COUNT.
-- The checkers `hce_ras_chk`, `hce_ras_scrub_chk`, `hce_rdma_chk` and `hce_cdc_hold_chk` start at
-  their reset's falling edge only, so where that reset is low from time 0 (a synchronized reset
-  whose flop starts at 0) they check nothing in that simulation (found by reasoning, not probed;
-  `hce_ras_cdc_chk` also starts at a clock edge in reset).
 
 Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
