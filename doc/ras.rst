@@ -814,7 +814,8 @@ included); each test compares with the reference model (``hce_ras_model.injectio
 ``expect()``) and the queue model. Every case passes but this expected failure
 (``dv/top/known_failures.py``): ``indep_ras`` ``HceIndepRasInjectTest`` (``ras-detail-log``).
 ``make test-full`` has not been run on this design; ``ras`` has been run on seeds 1, 2 and 3 in
-both configurations.
+both configurations on an earlier revision. On this revision, Datacenter-RoT seed 1,
+``HceRasScrubTest`` fails (README known issues, ``ras-scrub-dc``) and the other nine cases pass.
 
 * ``ras`` (``dv/top/grp_ras.py``):
 

@@ -386,6 +386,12 @@ RAS unit (doc/ras.rst):
   the queue manager does not carry the read DMA's failing address to the completion.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
   OVF_COUNT.
+- `ras-scrub-dc`: `ras` `HceRasScrubTest` fails on Datacenter-RoT seed 1 (a run of
+  `make test-full` only; `make test` runs it on Secure-boot, where it passes): SCRUB_STATUS shows
+  PASS but not FIXED for the prefetch buffer, and the injected word's one CORR record names a job
+  (core 0, queue 7, address 0x1c) where the test expects job_valid 0, so the dispatch read found
+  the word before the scrubber did. No bound checker fires in that run; the cause is not
+  investigated.
 
 Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
