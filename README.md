@@ -386,10 +386,12 @@ RAS unit (doc/ras.rst):
   the queue manager does not carry the read DMA's failing address to the completion.
 - An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
   OVF_COUNT.
-- The checkers `hce_ras_chk`, `hce_ras_scrub_chk`, `hce_rdma_chk` and `hce_cdc_hold_chk` start at
-  their reset's falling edge only, so where that reset is low from time 0 (a synchronized reset
-  whose flop starts at 0) they check nothing in that simulation (found by reasoning, not probed;
-  `hce_ras_cdc_chk` also starts at a clock edge in reset).
+- `ras-scrub-dc`: `ras` `HceRasScrubTest` fails on Datacenter-RoT seed 1 (a run of
+  `make test-full` only; `make test` runs it on Secure-boot, where it passes): SCRUB_STATUS shows
+  PASS but not FIXED for the prefetch buffer, and the injected word's one CORR record names a job
+  (core 0, queue 7, address 0x1c) where the test expects job_valid 0, so the dispatch read found
+  the word before the scrubber did. No bound checker fires in that run; the cause is not
+  investigated.
 
 Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
@@ -433,8 +435,6 @@ Resets and errors:
 - A write burst's response time-out counts from its WLAST, which may lead its AW handshake: a
   subordinate that takes the W data and then holds AWREADY low for the whole time-out also times the
   burst out (doc/wdma.rst).
-- The queue model's `record_lost` (dv/model) halts the queue only under HALT_ON_ERR, where the
-  programming guide halts it on every failed record write; no check depends on it.
 - A read or write response from before a reset of the block that arrives after it can be taken for a
   new burst with the same ID: the interconnect must be reset with the block (doc/integration.rst).
 - Pulse synchronizer: an event in the first 2 + 3 x (destination period / source period) source
