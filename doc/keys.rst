@@ -273,8 +273,14 @@ Acceptance crossing
   disable) in the few cycles after its key response, with eclk far below aclk and the crossing
   full behind the earlier job's acceptance, can end first; its retiring register would take the
   earlier job's number and be freed by that record, so a zeroization of its slot could report
-  before the aborted job's record (the job writes no output). Not seen; no test times an abort
-  so.
+  before the aborted job's record (the job writes no output). Not seen: ``key_slow_eclk``
+  (``HceKeyAbortAcceptTest``, both configurations, seed 1) sweeps CTRL.ABORT over the cycles
+  around such a job's key request and response with the crossing full, and passes; there the
+  job was handed on 11 to 16 eclk cycles after the earlier job's output response, after that
+  job's record was written. From outside, an abort that the race hit would look like one before
+  the key request (the done report before the aborted job's record), so in those cycles the
+  checker's ``a_ret_own_record`` and ``a_acc_not_user`` are the check, and the race is not
+  excluded.
 Release point
   The cycle the squeeze unit offers the first output beat of the job, an HMAC job's inner
   digest fed back to the framing unit not counting as output (``eng_key_release``, pulse;
@@ -649,6 +655,14 @@ design.
   blocks of 65 eclk cycles), Datacenter-RoT 1,908 (the jobs spread over the four engines).
   With ``RetPerEng`` = 1, where each job's key request waits for the previous job's record
   on its engine, Secure-boot takes about 8,800.
+* ``key_slow_eclk`` (``HceKeySlowEclkTest``, ``HceKeyAbortAcceptTest``), eclk 16 times slower
+  than aclk: records that need no engine faster than eclk, zeroizations racing queued MAC jobs;
+  and CTRL.ABORT of a MAC job at its predecessor's ring position, written every 4 aclk cycles
+  through the first 4 eclk cycles after the job's source read, then once per eclk cycle to 17,
+  then every aclk cycle up to the first delay at which the job held its key (32 aclk cycles at
+  Secure-boot, seed 1), with the acceptance crossing full and a zeroization of its slot after
+  each abort: every record names its job, the aborted job writes nothing, and the done report
+  comes after its record wherever it held its key (:doc:`testplan`).
 
 The key store's checker watches the acceptance crossing in every group: ``a_acc_room`` (no
 completion accepted while ``cpl_accept_ready_o`` is low) and ``a_acc_in_order`` (every record
@@ -656,11 +670,10 @@ number read in eclk follows the one before, armed by the first word read after e
 the engine domain, so that the words the FIFO's clear drops with that reset are not taken for
 a loss); the cover point ``c_acc_held`` marks the crossing holding the queue manager back.
 
-Not covered: an abort timed to land exactly while a key request is out (the aborts land at
-random points); the key request latency (not measured); KMAC keys of 0 to 3 bytes have no
-independent implementation (the model's own sponge is their reference); the acceptance
-crossing with eclk below half of aclk, where it holds the queue manager back (the top-level
-groups of this list run the specification's clocks).
+Not covered: an abort timed to land while a key request is out at the specification's clocks
+(``key_slow_eclk`` times it at eclk 16 times slower than aclk only); the key request latency
+(not measured); KMAC keys of 0 to 3 bytes have no independent implementation (the model's own
+sponge is their reference).
 
 Not built yet
 -------------

@@ -757,6 +757,31 @@ tc_key_slow_eclk          2,000 ps, ``GROUP_CLOCKS`` in ``dv/top/hce_tb_clock.py
                           against the queue model, every ST_OK MAC against cryptography (HMAC)
                           or ``openssl mac`` (KMAC); every operation reported done; no hang. The
                           peak of records written in 16 eclk cycles is printed
+key_slow_eclk:            Both configurations, the group's clocks, 0 to 4 cycles of memory
+tc_key_abort_accept       latency. Queue 0 has a two-entry submission ring; up to three other
+                          queues carry a flood of OP_NOP and ST_BAD_OPCODE descriptors, so the
+                          key store's acceptance crossing is full (at least 24 flood records in
+                          the 32 eclk cycles before each source read timed, the crossing's one
+                          per eclk cycle). Per abort delay, on queue 0: E (KMAC128 or KMAC256 on
+                          slot B), X (OP_NOP), then J at E's ring position (HMAC-SHA-256,
+                          KMAC128 or KMAC256 on slot A, its record's write response held 1,200
+                          cycles); CTRL.ABORT written that many aclk cycles after J's source
+                          read (every 4 cycles through 4 eclk cycles, then one per eclk cycle
+                          to 17 at a stepping phase, then every cycle between the last delay
+                          without J holding its key and the first with: 33 delays at seed 1),
+                          then ZEROIZE of slot A over the port. E, X and J each have one
+                          record naming them (queue, sq_index, tag); E ends ST_OK with
+                          openssl's KMAC, its output response before J's source read; J ends
+                          ST_ABORTED, out_bytes 0, its buffer untouched (or, aborted before
+                          reaching an engine, ST_OK with its MAC from cryptography or openssl,
+                          ST_KEY_ZEROIZED or ST_KEY_EMPTY with nothing written); the done report after J's record where J used
+                          the key (ST_OK, ST_KEY_ZEROIZED, or aborted 28 eclk cycles or more
+                          after its source read); every delay 32 aclk cycles past the first one
+                          with J a key user finds J a key user; the sweep has delays on both
+                          sides. Between J's request and its key response the outcome seen from
+                          outside is the same for J without its key and for the known race
+                          (README, known issues): there the key store's checker
+                          (``a_ret_own_record``, ``a_acc_not_user``) is the check
 tree_spill_ereset:        Both configurations. A SHAKE256 tree of 1,024 leaves of 64 bytes on
 tc_tree_spill_ereset\_    queue 0 (the model spills one node at pass 1,013 of 1,023 and refills
 write, _read              it at the next) and a hash job on every other queue, 0 to 20 cycles of
@@ -774,7 +799,13 @@ write, _read              it at the next) and a hash job on every other queue, 0
                           no hang. Two rounds a case at Secure-boot, one at Datacenter-RoT
 ========================  ======================================================================
 
-Status: ``key_slow_eclk`` passes at both configurations, seeds 1 to 3, with the key store's
+Status: ``key_slow_eclk`` ``HceKeyAbortAcceptTest`` passes at both configurations, seed 1 (not
+run at seeds 2 and 3): J was first found holding its key 32 aclk cycles after its source read at
+Secure-boot and 34 at Datacenter-RoT, J's source read came 179 to 255 aclk cycles after E's output
+response and 128 to 205 after E's record, 31 or 32 flood records were written in each 32 eclk
+cycles before it, and no done report came before the record of a J that held its key; it does
+not show the race of the README's known issue absent (see the row). ``HceKeySlowEclkTest``
+passes at both configurations, seeds 1 to 3, with the key store's
 acceptance backpressure (:doc:`keys`, "Acceptance crossing"); before it, all six runs failed, an
 acceptance finding the crossing full 2,800 to 25,000 aclk cycles in. ``tree_spill_ereset`` passes
 at both configurations, seeds 1 to 3, with the spill paths' handling of an engine-domain reset

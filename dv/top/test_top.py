@@ -200,7 +200,12 @@ SIM_CYCLES_GROUP = {
     # and 154,582 at Secure-boot at its own clocks (seed 1, larger runs of MAC jobs, the keys
     # checker's stops ignored), about ten times as many. The slow eclk makes a cycle cheap: 2,809
     # to 3,046 aclk cycles per CPU second at Datacenter-RoT, 8,213 to 9,361 at Secure-boot.
-    "key_slow_eclk": {DC: 400_000},
+    # HceKeyAbortAcceptTest adds about 5,000 to 7,600 aclk cycles per abort delay (a KMAC job, an
+    # aborted MAC job whose record's write response is held 1,200 cycles, a zeroization and a
+    # load), 33 delays: seed 1, 249,925 at Datacenter-RoT (the group 343,291, 482 s of wall-clock
+    # time at a load average near 30 on 8 cores) and 162,638 at Secure-boot (the group 285,396,
+    # inside the default budget).
+    "key_slow_eclk": {DC: 500_000},
     # HceTreeSpillEreset*Test: each round runs a SHAKE256 tree of 1,023 nodes to its spill (about
     # 50,000 aclk cycles) and, after the reset, one such tree per core (about 57,000 at
     # Datacenter-RoT); one round per case at Datacenter-RoT: about 215,000, and a fifth more.

@@ -350,8 +350,15 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
   key store's acceptance crossing full behind the acceptance of the earlier job at its ring
   position, could end before that acceptance reaches eclk; its retiring register would then take
   the earlier job's record number, and a zeroization of its slot could report before the aborted
-  job's record (the job writes no output; found by reasoning, not seen: no test times an abort so;
-  doc/keys.rst, "Acceptance crossing").
+  job's record (the job writes no output; found by reasoning, not seen; doc/keys.rst,
+  "Acceptance crossing"). `key_slow_eclk` `HceKeyAbortAcceptTest` sweeps CTRL.ABORT over those
+  cycles (33 delays from the job's source read, the crossing full, a zeroization after each
+  abort) and passes at Secure-boot and Datacenter-RoT, seed 1, without seeing it: every record
+  names its job, the aborted job writes nothing, the done report comes after its record wherever
+  it held its key, and the key store's checker saw no retiring register freed by another job's
+  record. The race remains open: the job was handed on 11 to 16 eclk cycles after the earlier
+  job's output response, after that job's record, and from outside an abort that the race hits
+  looks like one before the key request.
 - The word crossing cell (hce_cdc_hold) has no bench of its own: it runs with its checker in the
   top-level groups at the testbench's clocks (500 and 400 MHz; `grp_key_slow_eclk` runs eclk 16
   times slower than aclk). In the RAS crossings a disarm followed by a
