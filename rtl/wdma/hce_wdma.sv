@@ -112,7 +112,7 @@ module hce_wdma #(
   localparam int unsigned CplBufBeats = 4;
   localparam int unsigned AwW = AXI_ID_W + ADDR_W + BURST_LEN_W;
   localparam int unsigned WqW = SrcW + SlotW + BURST_LEN_W;  // {source, slot, len_m1}
-  localparam int unsigned WW = DataWidth + BeatBytes + 1;  // {last, strb, data}
+  localparam int unsigned WW = SlotW + DataWidth + BeatBytes + 1;  // {slot, last, strb, data}
 
   if (DataWidth != 64 && DataWidth != 128) begin : gen_bad_width
     $error("hce_wdma: DataWidth must be 64 or 128");
@@ -122,6 +122,9 @@ module hce_wdma #(
   end
   if (NumSources < 2 || NumSources > 1 + MAX_CORES) begin : gen_bad_sources
     $error("hce_wdma: NumSources must be 2 to 5 (the completion writer and 1 to 4 cores)");
+  end
+  if (WR_ID_BASE[SlotW-1:0] != '0) begin : gen_bad_id_base
+    $error("hce_wdma: WR_ID_BASE must have its slot bits zero (AWID = base + slot)");
   end
   if (unsigned'($bits(done_o[0].source)) != SRC_ID_W) begin : gen_bad_source_field
     $error("hce_wdma: the source field of wr_done_t must be SRC_ID_W bits");
@@ -313,6 +316,7 @@ module hce_wdma #(
   logic [  BeatBytes-1:0] w_strb;
   logic                   w_uncorr;
   logic [         WW-1:0] w_word;
+  logic [      SlotW-1:0] w_bus_slot;  // slot of the beat on the bus
 
   hce_fifo_sync #(
       .Width(WqW),
@@ -375,6 +379,7 @@ module hce_wdma #(
   end
 
   // An uncorrectable beat is written with no byte lane enabled, so memory keeps its old data.
+  // The burst's slot rides with each beat, for the time-out's WLAST handshake.
   hce_reg_slice #(
       .Width(WW)
   ) u_w_slice (
@@ -382,23 +387,33 @@ module hce_wdma #(
       .rst_ni     (rst_ni),
       .in_valid_i (w_in_valid),
       .in_ready_o (w_in_ready),
-      .in_data_i  ({w_last, (w_uncorr ? {BeatBytes{1'b0}} : w_strb), w_data}),
+      .in_data_i  ({wq_slot, w_last, (w_uncorr ? {BeatBytes{1'b0}} : w_strb), w_data}),
       .out_valid_o(m_axi_wvalid_o),
       .out_ready_i(m_axi_wready_i),
       .out_data_o (w_word)
   );
 
-  assign {m_axi_wlast_o, m_axi_wstrb_o, m_axi_wdata_o} = w_word;
+  assign {w_bus_slot, m_axi_wlast_o, m_axi_wstrb_o, m_axi_wdata_o} = w_word;
 
   // ---------------------------------------------------------------------------------------------
   // Responses and done
   // ---------------------------------------------------------------------------------------------
   logic resp_idle;
+  logic bus_aw;  // AW handshake
+  logic [SlotW-1:0] bus_aw_slot;
+  logic bus_wlast;  // WLAST handshake
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumOutstanding-1:0] resp_slot_tout;  // slots whose B timed out (bound checker only)
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign m_axi_bready_o = 1'b1;
+
+  // The time-out of a burst starts from the bus handshakes, not from the W slice's input: the
+  // subordinate may hold AWREADY low after taking the W data (see "W channel" above), and its B
+  // waits for both handshakes. AWID = WR_ID_BASE + slot with the slot bits of the base zero.
+  assign bus_aw = m_axi_awvalid_o && m_axi_awready_i;
+  assign bus_aw_slot = aw_id[SlotW-1:0];
+  assign bus_wlast = m_axi_wvalid_o && m_axi_wready_i && m_axi_wlast_o;
 
   hce_wdma_resp #(
       .NumOutstanding(NumOutstanding),
@@ -426,8 +441,10 @@ module hce_wdma #(
       .b_ev_o       (ras_b_ev_o),
       .to_tick_i    (ras_to_tick_i),
       .to_limit_i   (ras_wr_limit_i),
-      .wlast_i      (w_take && w_last),
-      .wlast_slot_i (wq_slot),
+      .aw_i         (bus_aw),
+      .aw_slot_i    (bus_aw_slot),
+      .wlast_i      (bus_wlast),
+      .wlast_slot_i (w_bus_slot),
       .to_quar_o    (ras_wr_quar_o),
       .to_stuck_o   (ras_stuck_o),
       .to_ev_valid_o(ras_to_valid_o),

@@ -48,10 +48,13 @@ module hce_wdma_resp #(
     output hce_pkg::wr_done_t [NumSources-1:0] done_o,  // source, status, error address
     output logic b_ev_valid_o,  // pulse: a B response with SLVERR or DECERR (RAS event)
     output hce_pkg::ras_event_t b_ev_o,  // AXI_CPL for the completion writer, else AXI_WR
-    // Response time-outs (hce_wdma_timeout): tick and limit, WLAST of a slot, quarantine
+    // Response time-outs (hce_wdma_timeout): tick and limit, the bus's AW and WLAST
+    // handshakes of a slot, quarantine
     input wire logic to_tick_i,  // RAS unit time-out tick
     input wire logic [hce_pkg::RAS_TO_LIMIT_W-1:0] to_limit_i,  // WR_LIMIT (0: off)
-    input wire logic wlast_i,  // a burst's WLAST was sent
+    input wire logic aw_i,  // AW handshake
+    input wire logic [$clog2(NumOutstanding+1)-1:0] aw_slot_i,  // its slot
+    input wire logic wlast_i,  // WLAST handshake
     input wire logic [$clog2(NumOutstanding+1)-1:0] wlast_slot_i,  // its slot
     output logic [$clog2(NumOutstanding+1)-1:0] to_quar_o,  // slots quarantined
     output logic to_stuck_o,  // pulse: a time-out found no quarantine room
@@ -127,11 +130,13 @@ module hce_wdma_resp #(
   // busy, quarantined, until its late B arrives: its AXI ID is not reused before that.
   logic [NumOutstanding-1:0] slot_tout;
   logic [NumOutstanding-1:0] slot_quar;
+  logic [NumOutstanding-1:0] slot_aw;
   logic [NumOutstanding-1:0] slot_wlast;
   logic [NumOutstanding-1:0] slot_release;  // busy ends: retired, or a quarantine's late B
 
   always_comb begin : slot_time_events
     for (int unsigned k = 0; k < NumOutstanding; k++) begin
+      slot_aw[k] = aw_i && (aw_slot_i == SlotW'(k));
       slot_wlast[k] = wlast_i && (wlast_slot_i == SlotW'(k));
       slot_release[k] = (slot_free[k] && (!slot_tout[k] || slot_bdone_q[k] || slot_b[k])) ||
                         (slot_quar[k] && slot_b[k]);
@@ -150,6 +155,7 @@ module hce_wdma_resp #(
       .alloc_i     (slot_alloc),
       .cpl_i       (slot_cpl_q),
       .job_i       (slot_job_q),
+      .aw_i        (slot_aw),
       .wlast_i     (slot_wlast),
       .b_i         (slot_b),
       .bdone_i     (slot_bdone_q),
