@@ -45,6 +45,8 @@ bind hce_wdma hce_wdma_chk #(
     .m_axi_bresp_i   (m_axi_bresp_i),
     .m_axi_bvalid_i  (m_axi_bvalid_i),
     .m_axi_bready_o  (m_axi_bready_o),
+    .ras_to_tick_i   (ras_to_tick_i),
+    .ras_wr_limit_i  (ras_wr_limit_i),
     .idle_o          (idle_o),
     .slot_tout_i     (resp_slot_tout),
     .gnt_src_i       (gnt_src),

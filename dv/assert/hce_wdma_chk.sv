@@ -8,8 +8,10 @@
 // bursts ahead of its AW handshake; done only for an accepted command, and only once the
 // command's last burst has been granted and every burst of it has its B response (the
 // property the completion record's ordering rests on: the record is written only after the
-// done of its job's data); idle_o only with nothing in flight; control outputs known out of
-// reset. No property is checked at time 0, where a clock edge may meet the random initial
+// done of its job's data); a response time-out of a burst only once its AW and WLAST
+// handshakes have both happened, with WR_LIMIT + 1 time-out ticks after the later of the two
+// and no B, and no later than the cycle after the pick could take it; idle_o only with nothing
+// in flight. No property is checked at time 0, where a clock edge may meet the random initial
 // values before the reset. The grant ports are the write DMA's internal grant strobes,
 // connected by the bind file. Input-only. Latency and handshakes: none.
 
@@ -60,6 +62,9 @@ module hce_wdma_chk #(
     input wire logic [1:0] m_axi_bresp_i,  // BRESP
     input wire logic m_axi_bvalid_i,  // BVALID
     input wire logic m_axi_bready_o,  // BREADY
+    // RAS time-out tick and WR_LIMIT
+    input wire logic ras_to_tick_i,  // time-out tick
+    input wire logic [hce_pkg::RAS_TO_LIMIT_W-1:0] ras_wr_limit_i,  // WR_LIMIT (0: off)
     // Status
     input wire logic idle_o,  // idle
     // Internal: slots whose B timed out (their done does not wait for the B)
@@ -376,6 +381,120 @@ module hce_wdma_chk #(
   assert property (@(posedge clk_i) disable iff (chk_off)
       (aw_ahead < signed'(CntW'(QDepth))) && (aw_ahead > -signed'(CntW'(QDepth))))
   else $error("checker queue overflow: AW and W more than %0d bursts apart", QDepth);
+
+  // -------------------------------------------------------------------------------------------
+  // Response time-out start: the later of the AW and the WLAST handshake
+  // -------------------------------------------------------------------------------------------
+  // A subordinate may wait for both the AW and the last W handshake before BVALID (AMBA AXI
+  // and ACE Protocol Specification, section A3.3.1), so a burst's time-out counts from the
+  // later of the two (write DMA document, "hce_wdma_timeout"). The burst whose later handshake
+  // happens now: an AW whose W burst ended earlier or ends now takes its own ID; a WLAST whose
+  // AW came earlier takes the ID that AW stored. The first tick after the start only arms the
+  // count, so a time-out needs WR_LIMIT + 1 ticks in the cycles after the start. A slot whose
+  // count is complete, with no B, is due in the write DMA, and the pick takes one due slot per
+  // cycle: so some slot times out in the next cycle.
+  localparam int unsigned TickCntW = hce_pkg::RAS_TO_LIMIT_W + 1;  // counts to WR_LIMIT + 1
+  localparam logic [TickCntW-1:0] TickCntMax = '1;
+  logic [AXI_ID_W-1:0] aw_id_q[QDepth];  // AWID of each AW handshake, in AW order
+  logic to_start;  // a burst's later handshake now
+  logic [AXI_ID_W-1:0] to_start_id;
+  logic [TickCntW-1:0] to_need;  // ticks a time-out needs after the start
+  logic [NumOutstanding-1:0] to_rise;  // a slot times out now
+
+  always_comb begin : to_start_pick
+    to_start = 1'b0;
+    to_start_id = m_axi_awid_o;
+    if (aw_late || (aw_same && w_wlast)) begin
+      to_start = 1'b1;
+    end else if (w_wlast && aw_known) begin
+      to_start = 1'b1;
+      to_start_id = aw_id_q[wl_n_q[QW-1:0]];
+    end
+  end
+
+  assign to_need = TickCntW'(ras_wr_limit_i) + TickCntW'(1);
+
+  // WR_LIMIT of the previous cycle: a change while a burst counts leaves its due check off.
+  logic [hce_pkg::RAS_TO_LIMIT_W-1:0] limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : to_limit_reg
+    if (!rst_ni) begin
+      limit_q <= '0;
+    end else begin
+      limit_q <= ras_wr_limit_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin : to_aw_ids
+    if (aw_hs) begin
+      aw_id_q[aw_n_q[QW-1:0]] <= m_axi_awid_o;
+    end
+  end
+
+  for (genvar k = 0; k < NumOutstanding; k++) begin : gen_to_start
+    localparam logic [AXI_ID_W-1:0] SlotId = IdBase + AXI_ID_W'(k);
+    logic                started_q;  // both handshakes of the slot's burst happened
+    logic                b_seen_q;  // its B came
+    logic                limit_moved_q;  // WR_LIMIT changed since the start
+    logic [TickCntW-1:0] ticks_q;  // ticks after the start, saturating
+    logic                tout_prev_q;
+    logic                count_done;  // WR_LIMIT + 1 ticks after the start
+    logic                may_tout_q;  // the count was done in the previous cycle
+    logic                must_tout_q;  // ... with no B, no time-out and WR_LIMIT steady
+    logic                new_burst;  // the slot's next burst: its AW handshake
+    logic                start;
+    logic                b_now;
+
+    assign new_burst = aw_hs && (m_axi_awid_o == SlotId);
+    assign start = to_start && (to_start_id == SlotId);
+    assign b_now = b_hs && (m_axi_bid_i == SlotId);
+    assign count_done = started_q && (ras_wr_limit_i != '0) && (ticks_q >= to_need);
+    assign to_rise[k] = slot_tout_i[k] && !tout_prev_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin : to_slot_regs
+      if (!rst_ni) begin
+        started_q     <= 1'b0;
+        b_seen_q      <= 1'b0;
+        limit_moved_q <= 1'b0;
+        ticks_q       <= '0;
+        tout_prev_q   <= 1'b0;
+        may_tout_q    <= 1'b0;
+        must_tout_q   <= 1'b0;
+      end else begin
+        tout_prev_q <= slot_tout_i[k];
+        may_tout_q  <= count_done;
+        must_tout_q <= count_done && !b_seen_q && !b_now && !slot_tout_i[k] && !limit_moved_q;
+        if (start || new_burst) begin
+          started_q     <= start;
+          b_seen_q      <= 1'b0;
+          limit_moved_q <= 1'b0;
+          ticks_q       <= '0;
+        end else begin
+          if (b_now) begin
+            b_seen_q <= 1'b1;
+          end
+          if (started_q && (ras_wr_limit_i != limit_q)) begin
+            limit_moved_q <= 1'b1;
+          end
+          if (started_q && ras_to_tick_i && (ticks_q != TickCntMax)) begin
+            ticks_q <= ticks_q + TickCntW'(1);
+          end
+        end
+      end
+    end
+
+    a_wr_to_start :
+    assert property (@(posedge clk_i) disable iff (chk_off) to_rise[k] |-> may_tout_q && !b_seen_q)
+    else $error("write slot %0d timed out before WR_LIMIT + 1 ticks after AW and WLAST", k);
+    a_wr_to_due :
+    assert property (@(posedge clk_i) disable iff (chk_off) must_tout_q |-> (to_rise != '0))
+    else $error("write slot %0d due (WR_LIMIT + 1 ticks, no B) and no slot timed out", k);
+  end
+
+  c_wr_to_aw_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) to_start && aw_late);
+  c_wr_to_rise :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) to_rise != '0);
 
   // -------------------------------------------------------------------------------------------
   // Done after every B response of the command
