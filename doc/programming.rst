@@ -805,9 +805,10 @@ Response time-outs
   TIMEOUT_CTRL sets a read and a write time-out in ticks of 2^PRESCALE aclk cycles (reset:
   255 ticks of 4,096 cycles, about 2.1 ms at 500 MHz; 0 disables). A read burst whose next
   beat has not arrived within the read time-out, or a write burst whose write response has not
-  arrived within the write time-out after its last data beat, ends the jobs it served with
-  ``ST_RD_TIMEOUT``, ``ST_DESC_TIMEOUT`` or ``ST_WR_TIMEOUT`` (a completion record: "Failed
-  completion record"), and the queue policy applies. The burst's AXI ID is quarantined until
+  arrived within the write time-out after both its address and its last data beat were
+  accepted, ends the jobs it served with ``ST_RD_TIMEOUT``, ``ST_DESC_TIMEOUT`` or
+  ``ST_WR_TIMEOUT`` (a completion record: "Failed completion record"), and the queue policy
+  applies. The burst's AXI ID is quarantined until
   the late response arrives, when it is dropped; the block goes on with the other IDs, so it
   stays usable as long as no more than 7 read and 7 write bursts (1 and 1 at Secure-boot) are
   quarantined at once. Beyond that RAS_CAUSE.AXI_STUCK is set and only a reset of the bus

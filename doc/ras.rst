@@ -575,8 +575,13 @@ Read DMA
   runs to its end as for an error response, and the slot is quarantined. The delay between a
   missing beat and the time-out is between RD_LIMIT - 1 and RD_LIMIT ticks.
 Write DMA
-  Each write slot counts ticks from its WLAST handshake; at WR_LIMIT without a B response the
-  slot times out: the command's outcome is ``ST_WR_TIMEOUT`` (a completion record:
+  Each write slot counts ticks from the later of its AW handshake and its WLAST handshake on
+  the bus: AXI4 lets the subordinate wait for both before ``BVALID`` (AMBA AXI and ACE Protocol
+  Specification, section A3.3.1), and the write DMA sends W ahead of AW, so an interconnect may
+  take the W data and hold ``AWREADY`` low for a long time without the burst being late. The
+  first tick after the later handshake only arms the count; at WR_LIMIT counted ticks without
+  a B response (between WR_LIMIT and WR_LIMIT + 1 ticks after the later handshake) the slot
+  times out: the command's outcome is ``ST_WR_TIMEOUT`` (a completion record:
   ``ST_CPL_TIMEOUT`` for the queue, :doc:`programming`), its done is given when the command's
   other bursts have retired, and the slot is quarantined.
 Quarantine

@@ -154,17 +154,24 @@ the producer holds valid and the payload until it does. Ports are grouped as fol
   (a quarantined slot's burst still counts: it is on the bus).
 
 ``hce_wdma_timeout`` (response time-outs, RAS unit microarchitecture "Response time-outs")
-  Per slot an 8-bit tick counter, cleared at allocation and at the slot's WLAST (taken at the
-  W register slice's input, one or two cycles ahead of the bus handshake), counting ticks until
-  the B. The WLAST may lead the burst's AW handshake: a subordinate that holds ``AWREADY`` low
-  for the whole time-out after taking the W data also times the burst out. At WR_LIMIT ticks without
-  a B the slot times out (the lowest due slot in a cycle; the
-  others stay due): the response tracking retires it as if its B had come, with
+  Per slot an AW flag and a WLAST flag, set by the burst's AW and WLAST handshakes on the bus
+  (``AWVALID`` and ``AWREADY`` with the slot from ``AWID``; ``WVALID``, ``WREADY`` and
+  ``WLAST`` with the slot that the W register slice carries with each beat) and cleared at
+  allocation, and an 8-bit tick counter, cleared at allocation. AXI4 lets the subordinate wait
+  for both the AW and the last W handshake before ``BVALID`` (AMBA AXI and ACE Protocol
+  Specification, section A3.3.1), and W runs ahead of AW here ("W channel"), so the slot waits
+  for its B only once both flags are set: counting starts in the cycle after the later of the
+  two handshakes, and a subordinate that takes the W data and holds ``AWREADY`` low does not
+  time the burst out. The first tick after that only arms the counter; each later tick counts
+  until the B. At WR_LIMIT counted ticks without a B the slot times out (the lowest due slot in
+  a cycle; the others stay due): the response tracking retires it as if its B had come, with
   ``ST_WR_TIMEOUT`` (a completion record's write ends as a failed record write), and the
   event goes to the RAS unit. A slot that retires with its B still missing is quarantined: it
   stays busy, so its AXI ID is not used again, until the late B arrives, whose response is
-  dropped and which frees the slot. The delay from the WLAST to the time-out is between
-  WR_LIMIT and WR_LIMIT + 1 ticks.
+  dropped and which frees the slot. The delay from the later of the AW and WLAST handshakes to
+  the time-out (``tout_o``, the slot's retire flag) is between WR_LIMIT and WR_LIMIT + 1
+  ticks: WR_LIMIT x 2^PRESCALE + 3 to (WR_LIMIT + 1) x 2^PRESCALE + 2 aclk cycles when no other
+  slot is due in the same cycles, one cycle more per lower slot taken first.
 
 ``hce_cpl_writer``
 
@@ -424,7 +431,8 @@ Timing at 2.0 ns
 ----------------
 
 Every output of the unit to AXI comes from a register (AW and W slices; ``BREADY`` constant).
-``AWREADY`` and ``WREADY`` go to one register slice's enable each. The B channel goes into
+``AWREADY`` and ``WREADY`` go to one register slice's enable each and, through a slot decode
+of the slice output's registered ``AWID`` or slot, to the time-out's AW and WLAST flags. The B channel goes into
 registers through the response match: a 6-bit compare of the BID per slot, each order FIFO
 head's 8-to-1 slot select of that match, the head's pop and the enables it drives (order FIFO
 pointers, first-error registers, done FIFO, slot table), the response code through the
@@ -446,10 +454,12 @@ input would cut it at the cost of one cycle.
 
 Synthesis (README, "Measured results"; ``make synth-bus``, aclk 500 MHz, ASAP7 slow corner,
 ports at 20 % of the period), worst setup slack with port delays (register to register):
-write DMA at Secure-boot +831.1 ps (+877.6), 26,054 cells, 4,610 flops, 3,870 um2 with two
-macros; at Datacenter-RoT +652.7 ps (+719.9), 87,261 cells, 14,814 flops, 15,291 um2 with
-twelve macros, the worst path with port delays from ``m_axi_bvalid_i`` through the response
-match and source 0's first-error select into its done FIFO; completion writer at Secure-boot
+write DMA (``bash syn/bus/run.sh hce_wdma <config>``, one of the runs of ``make synth-bus``)
+at Secure-boot +864.5 ps (+864.5), 24,201 cells, 4,289 flops, 3,627 um2 with two macros; at
+Datacenter-RoT +732.3 ps (+732.3), 86,379 cells, 14,836 flops, 15,155 um2 with twelve macros,
+the worst path in both a source's buffer RAM macro through the SECDED decode into its
+uncorrectable flag; hold +48.3 ps in both. Completion writer (not rerun with the write DMA's
+last change) at Secure-boot
 +1,002.0 ps (+1,386.4), 8,263 cells, 1,529 flops, 1,159 um2, and at Datacenter-RoT
 +1,068.2 ps (+1,508.6), 2,499 cells, 427 flops, 349 um2.
 
@@ -491,6 +501,14 @@ unit by the bind file):
   (``a_done_after_b``); a burst whose B timed out counts as answered (its ID stays in flight,
   quarantined, until the late B). The done status is a write status, ``ST_WR_TIMEOUT``
   included (``a_done_status``).
+* Time-out start: each slot is followed from the later of its AW and WLAST handshakes (the ID
+  of a WLAST from the AW order), counting ticks after it. A slot times out only with
+  WR_LIMIT + 1 ticks after that start by the cycle before and no B of its burst
+  (``a_wr_to_start``); a slot whose count is complete, with no B, no time-out yet and WR_LIMIT
+  unchanged since its start, makes some slot time out in the next cycle, the pick taking one
+  due slot per cycle (``a_wr_to_due``). Cover points ``c_wr_to_aw_late`` (an AW handshake that
+  is the later one) and ``c_wr_to_rise`` (a time-out). Run in ``wr_timeout``, ``ras``
+  (``HceRasTimeoutTest``), ``aw_wait`` and ``aw_wait_memory`` at Secure-boot, seed 1.
 * Grant strobes one-hot; ``idle_o`` only with nothing in flight.
 
 ``hce_cpl_writer_chk``: in Datacenter-RoT one command per record, 16 bytes at the record's

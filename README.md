@@ -249,7 +249,7 @@ measured again on this revision.
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +571.0 / +737.7 ps, 45,001 cells, 6,277 um2; Datacenter-RoT +468.4 / +730.1 ps, 83,579 cells, 11,763 um2; hold +82.7 / +78.2 ps; worst with port delays: Secure-boot the queue manager's job valid through the pick into the per-queue job counts, Datacenter-RoT a write DMA done through the completion arbitration to the completion port (port to port); Secure-boot's job port through the descriptor check into the input slice +607.3 ps; Datacenter-RoT's job port into the input stage +1,273.5 ps and the stage through the check into the input slice +855.1 ps (register to register); register to register: a window job's record through the pick into the per-queue job counts (Secure-boot) or the slot table (Datacenter-RoT) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +568.7 ps (+811.1), hold +48.4 ps, 4,119 flops, 24,354 cells, 3,788 um2 with 4 macros; Datacenter-RoT +209.2 ps (+755.7), hold +48.4 ps, 7,006 flops, 51,287 cells, 8,047 um2 with 12 macros; worst with port delays at Datacenter-RoT: a queue configuration input through the dispatch grant to the injection done output (port to port); the job port +1,184.6 / +1,191.6 ps | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Read DMA alone, as above (area not read on this revision) | Secure-boot +388.0 ps (+683.8), hold +48.3 ps, 5,009 flops, 28,897 cells, 2 macros; Datacenter-RoT +266.4 ps (+438.8), hold +55.3 ps, 16,942 flops, 99,502 cells, 6 macros; the worst path in both from a slot-table register through the drain's buffer read to `ras_inj_done_o` | 0 or more (aim: +100 ps) | `make synth-bus` |
-| Write DMA alone, as above | Secure-boot +831.1 ps (+877.6), hold +48.3 ps, 4,610 flops, 26,054 cells, 3,870 um2 with 2 macros; Datacenter-RoT +652.7 ps (+719.9; the worst with port delays from `m_axi_bvalid_i` through the response match into source 0's done FIFO), hold +48.3 ps, 14,814 flops, 87,261 cells, 15,291 um2 with 12 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
+| Write DMA alone, as above | Secure-boot +864.5 ps (+864.5), hold +48.3 ps, 4,289 flops, 24,201 cells, 3,627 um2 with 2 macros; Datacenter-RoT +732.3 ps (+732.3), hold +48.3 ps, 14,836 flops, 86,379 cells, 15,155 um2 with 12 macros; the worst path in both a source's buffer RAM macro through the SECDED decode into its uncorrectable flag | 0 or more (aim: +100 ps) | `make synth-bus` (`syn/bus/run.sh hce_wdma <config>`) |
 | Completion writer alone, as above | Secure-boot +1,002.0 ps (+1,386.4), hold +103.9 ps, 1,529 flops, 8,263 cells, 1,159 um2; Datacenter-RoT +1,068.2 ps (+1,508.6), hold +104.0 ps, 427 flops, 2,499 cells, 349 um2 | 0 or more | `make synth-bus` |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +100.3 ps (the dispatcher window's candidate records into its sent flags; the queue manager's job port through the descriptor check into the dispatcher's input slice is not among the worst paths) / eclk +438 ps; hold +28 / +47 ps; crossings +1,533 / +484 / +1,387 ps; 496,124 cells, 66,602 um2 (budget 40,000 um2, not met), 12 RAM macros; about 45 minutes on 8 cores shared with a second synthesis and the tests | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Secure-boot synthesized netlist (496,124 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (357 aclk cycles); about 10 minutes in all (compile 44 s; 287 s and 297 s per simulation, 5 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
@@ -430,9 +430,10 @@ Resets and errors:
 - The halt bound is the structure's (the job window less one: min(16, SQ entries) - 1 descriptors of
   a halting queue may complete after the failing one, programming guide), not a tighter one: a
   source read error strobes the halt at the engine's status of the job, after its whole stream.
-- A write burst's response time-out counts from its WLAST, which may lead its AW handshake: a
-  subordinate that takes the W data and then holds AWREADY low for the whole time-out also times the
-  burst out (doc/wdma.rst).
+- The RAS model's write time-out window (`TimeoutModel.window`, dv/model) is WR_LIMIT - 1 to
+  WR_LIMIT ticks, but the write DMA times out between WR_LIMIT and WR_LIMIT + 1 ticks after the
+  later of a burst's AW and WLAST handshakes (write DMA document, "hce_wdma_timeout"; RAS unit
+  microarchitecture, "Response time-outs"); no test uses the model's write window yet.
 - The queue model's `record_lost` (dv/model) halts the queue only under HALT_ON_ERR, where the
   programming guide halts it on every failed record write; no check depends on it.
 - A read or write response from before a reset of the block that arrives after it can be taken for a
