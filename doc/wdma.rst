@@ -551,8 +551,6 @@ completion writer's hold FIFO against the outstanding writes of Secure-boot.
 Not built
 ---------
 
-* Response time-outs: built for writes only (``hce_wdma_timeout``, below); the read DMA's are
-  not.
 * The AXI_CPL event names the burst's AXI ID, not the completion slot that the RAS unit
   document gives, and no job (the queue manager's report of the failed record names it); the
   buffer (WRBUF) events carry no job identity (``job_valid`` = 0).
