@@ -694,11 +694,18 @@ class TimeoutModel:
         return self.cfg.wr_outstanding - 1
 
     def window(self, is_write):
-        """(least, most) aclk cycles from the last progress to the time-out; None if off."""
+        """(least, most) aclk cycles from the last progress to the time-out; None if off.
+
+        A read burst times out between RD_LIMIT - 1 and RD_LIMIT ticks after its last beat; a
+        write burst between WR_LIMIT and WR_LIMIT + 1 ticks after the later of its AW and WLAST
+        handshakes, whose first tick only arms the count (RAS unit microarchitecture,
+        "Response time-outs")."""
         limit = self.wr_limit if is_write else self.rd_limit
         if limit == 0:
             return None
         tick = 1 << self.prescale
+        if is_write:
+            return (limit * tick, (limit + 1) * tick)
         return ((limit - 1) * tick, limit * tick)
 
     def times_out(self, silent_cycles, is_write):

@@ -538,6 +538,7 @@ def test_timeout_window_and_reset_values():
     assert ras.read_reg("TIMEOUT_CTRL") == 0xFF | 0xFF << 8 | 0xC << 16
     t = ras.timeouts
     assert t.window(False) == (254 * 4096, 255 * 4096)      # about 2.1 ms at 500 MHz
+    assert t.window(True) == (255 * 4096, 256 * 4096)       # from the later of AW and WLAST
     ras.write_reg("TIMEOUT_CTRL", 10 | 0 << 8 | 4 << 16)
     assert t.window(False) == (144, 160) and t.window(True) is None
     assert t.times_out(143, False) == "no" and t.times_out(150, False) == "maybe"
