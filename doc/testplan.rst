@@ -258,6 +258,22 @@ several at once: status, detail, log, AXI_CNT
 counts, WR_QUAR, traffic around them
 The same, each log record naming its job        HceWrTimeoutLogTest             in suite
 (job_valid, queue, sq_index)
+Write time-out counted from the later of a      HceWrTimeoutAwLateTest          in suite
+burst's AW and last W handshakes: W taken at
+once, AWREADY held until 640 cycles after the
+last W beat (twice the longest time-out),
+OKAY at once; a digest, a SHAKE256 output of
+several bursts and a completion record: ST_OK,
+hashlib output, no RAS time-out event
+Control: AW taken at once, B held past the      HceWrTimeoutBLateTest           in suite
+time-out: ST_WR_TIMEOUT (detail, log,
+AXI_CNT, WR_QUAR) and a failed record write
+(halt, LAST_ERR, QERR, CPL_FAIL_IDX, log,
+RESTART), irq_err_o rising WR_LIMIT to
+WR_LIMIT + 1 ticks after the later handshake
+The control with each AW held two ticks after   HceWrTimeoutAwPartTest          in suite
+its last W beat: the time-out counts from the
+AW handshake
 CTRL.ABORT under traffic: ST_ABORTED, zero      HceAbortTest                    in suite
 fill, queues continue
 SLVERR and DECERR on a completion-record write  HceRecordErrorsTest             in suite
