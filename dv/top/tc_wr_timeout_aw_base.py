@@ -139,6 +139,13 @@ class HceWrTimeoutAwBase(HceRasTestBase):
             self.error(f"{name}: {desc.describe()}: output {got.hex()}, hashlib gives "
                        f"{want.hex()}")
 
+    async def ras_time_offset(self):
+        """(lo, hi): an HceTbClock cycle is RAS_TIME plus an offset in [lo, hi] (the read's
+        span), for the error log's time stamps."""
+        before = HceTbClock.cycle()
+        value = await self.rd("RAS_TIME")
+        return before - value, HceTbClock.cycle() - value
+
     async def quar(self):
         return (await self.rd("TIMEOUT_STATUS") >> 8) & 0x1F
 
@@ -153,10 +160,11 @@ class HceWrTimeoutAwBase(HceRasTestBase):
             return None, None
         return burst, max(burst[3], burst[4])
 
-    def check_moment(self, name, later, after_cycle):
+    def check_moment(self, name, later, after_cycle, upper=True):
         """The first rise of irq_err_o after `after_cycle` is the time-out: WR_LIMIT to
         WR_LIMIT + 1 ticks after the later handshake, with the count's early start and the
-        interrupt's registers allowed. Returns the delay or None."""
+        interrupt's registers allowed; with upper False only the lower bound is checked.
+        Returns the delay or None."""
         rises = [c for c in self.irq_rises if c >= after_cycle]
         if not rises:
             self.error(f"{name}: irq_err_o never rose: no time-out seen")
@@ -164,10 +172,11 @@ class HceWrTimeoutAwBase(HceRasTestBase):
         delay = rises[0] - later
         lo = TIMEOUT_MIN - COUNT_EARLY_CYCLES
         hi = TIMEOUT_MAX + IRQ_PATH_CYCLES
-        if not lo <= delay <= hi:
+        if delay < lo or (upper and delay > hi):
+            window = f"{lo} to {hi}" if upper else f"at least {lo}"
             self.error(f"{name}: time-out (irq_err_o rise at aclk cycle {rises[0]}) {delay} "
                        f"cycles after the burst's later handshake (cycle {later}), expected "
-                       f"{WR_LIMIT} to {WR_LIMIT + 1} ticks: {lo} to {hi} cycles with the "
+                       f"{WR_LIMIT} to {WR_LIMIT + 1} ticks: {window} cycles with the "
                        f"count's early start and the interrupt path")
         return delay
 

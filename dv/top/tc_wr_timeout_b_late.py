@@ -16,6 +16,11 @@ base's allowances). Two rounds, each one job on a random queue with nothing else
   output is in memory (hashlib), the queue halts with LAST_ERR ST_CPL_TIMEOUT, QERR.CPL_FAIL
   with CPL_FAIL_CNT 1, CPL_FAIL_IDX naming the slot and sq_index, the RAS model's AXI_CPL
   TIMEOUT record, RAS_CAUSE TIMEOUT and CPL_FAIL; RESTART lets the queue run a job again.
+  irq_err_o must rise no earlier than WR_LIMIT ticks after the later handshake; its upper
+  bound is not checked (the failed record's report path to the RAS unit has no specified
+  latency).
+
+Each round also reports where its error log record was written (RAS_TIME stamp), no limit.
 
 AW_WAIT_CYCLES is 0 here (AW taken as it comes); HceWrTimeoutAwPartTest sets it to hold the
 AW for part of the time-out after the W.
@@ -51,11 +56,12 @@ class HceWrTimeoutBLateTest(HceWrTimeoutAwBase):
         await ClockCycles(self.env.clk, 100)
         self.expect_eq(f"{name}: TIMEOUT_STATUS.WR_QUAR after the late B", await self.quar(), 0)
 
-    def _moment(self, name, start, length, since):
+    def _moment(self, name, start, length, since, upper=True):
         burst, later = self.later_handshake(name, start, length)
+        self.later = later
         if burst is None:
             return None, None
-        delay = self.check_moment(name, later, since)
+        delay = self.check_moment(name, later, since, upper)
         if self.AW_WAIT_CYCLES and burst[3] - burst[4] < self.AW_WAIT_CYCLES:
             self.error(f"{name}: AW taken {burst[3] - burst[4]} cycles after the last W beat, "
                        f"expected at least {self.AW_WAIT_CYCLES}: the case did not happen")
@@ -65,7 +71,14 @@ class HceWrTimeoutBLateTest(HceWrTimeoutAwBase):
         await ClockCycles(self.env.clk, LOG_SETTLE_CYCLES)
         ras.drain_log()
         want = [(r.err, r.sq_index) for r, _ in ras.log.records]
-        got = [(r.err, r.sq_index) for r, _ in await self.read_log()]
+        lo, hi = await self.ras_time_offset()
+        log = await self.read_log()
+        got = [(r.err, r.sq_index) for r, _ in log]
+        if log and self.later is not None:
+            # Where the time-out's log record was written, for the report (no limit).
+            stamp = log[0][0].time_stamp
+            self.report(f"{name}: error log record written {stamp + lo - self.later} to "
+                        f"{stamp + hi - self.later} cycles after the later handshake")
         if got != want:
             self.error(f"{name}: log {[(e.describe(), i) for e, i in got]}, expected "
                        f"{[(e.describe(), i) for e, i in want]}")
@@ -124,7 +137,11 @@ class HceWrTimeoutBLateTest(HceWrTimeoutAwBase):
         env.driver.skip_record(q)
         self.record_lost()
         self.check_output(name, desc, want)
-        _, seen = self._moment(name, slot_addr, qm.CPL_BYTES, since)
+        # A failed record reaches the RAS unit as the queue manager's report, which names the
+        # completion slot (RAS unit microarchitecture, "Error sources", AXI_CPL), after the
+        # write DMA's done and the completion writer: a path whose latency the specification
+        # does not give, so only the time-out's lower bound is checked at irq_err_o here.
+        _, seen = self._moment(name, slot_addr, qm.CPL_BYTES, since, upper=False)
         await ClockCycles(env.clk, 50)
         qerr = await env.csr.qread(q, QERR)
         idx = await env.csr.qread(q, CPL_FAIL_IDX)
@@ -154,6 +171,7 @@ class HceWrTimeoutBLateTest(HceWrTimeoutAwBase):
     async def body(self):
         env = self.env
         await self.setup()
+        self.later = None
         await self._output()
         await self._record()
         await self.finish()
