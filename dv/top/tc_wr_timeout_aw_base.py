@@ -7,8 +7,8 @@ the two handshakes. The write time-out is therefore counted from the later of a 
 handshake and its last W handshake, and fires WR_LIMIT to WR_LIMIT + 1 ticks after it without
 a B (RAS unit microarchitecture, "Response time-outs"; write DMA microarchitecture,
 "hce_wdma_timeout"; register reference, TIMEOUT_CTRL). The cases run one job at a time on a
-random queue, with nothing else on the bus, behind HceTbAwHold (tc_wr_timeout's memory front
-end: AWREADY held per burst address range, handshake cycles of every burst).
+random queue, with nothing else on the bus, behind the memory front end HceTbAwHold
+(hce_tb_aw_hold.py: AWREADY held per burst address range, handshake cycles of every burst).
 
 TIMEOUT_CTRL: PRESCALE 6 (a tick every 64 aclk cycles), WR_LIMIT 4, RD_LIMIT 0 (off): a burst
 times out 256 to 320 aclk cycles after its later handshake. The moment of a time-out is the
@@ -35,13 +35,12 @@ WR_LIMIT = 4
 TICK_CYCLES = 1 << PRESCALE
 TIMEOUT_MIN = WR_LIMIT * TICK_CYCLES
 TIMEOUT_MAX = (WR_LIMIT + 1) * TICK_CYCLES
-# The write DMA takes a burst's WLAST at its W register slice's input, one or two cycles ahead
-# of the bus handshake (write DMA microarchitecture, "hce_wdma_timeout").
-COUNT_EARLY_CYCLES = 2
-# Registers from a slot's time-out to irq_err_o: the write DMA's time-out pick and event
-# register, the RAS unit's event input register, RAS_CAUSE with IRQ_STATUS.ERR (set in the
-# cycle after the event is registered) and the irq_err_o register (RAS unit
-# microarchitecture, "Event intake" and "Interrupt"; programming guide, "Interrupts").
+# aclk cycles past WR_LIMIT + 1 ticks from the later handshake to irq_err_o: the write DMA's
+# time-out comes at most 2 cycles after (WR_LIMIT + 1) x 2^PRESCALE (write DMA
+# microarchitecture, "hce_wdma_timeout", with no other slot due), then the RAS unit's event
+# input register, RAS_CAUSE with IRQ_STATUS.ERR (set in the cycle after the event is
+# registered) and the irq_err_o register (RAS unit microarchitecture, "Event intake" and
+# "Interrupt"; programming guide, "Interrupts").
 IRQ_PATH_CYCLES = 5
 # An AW held this long after its burst's last W beat is held past any time-out.
 AW_LATE_CYCLES = 2 * TIMEOUT_MAX
@@ -162,22 +161,22 @@ class HceWrTimeoutAwBase(HceRasTestBase):
 
     def check_moment(self, name, later, after_cycle, upper=True):
         """The first rise of irq_err_o after `after_cycle` is the time-out: WR_LIMIT to
-        WR_LIMIT + 1 ticks after the later handshake, with the count's early start and the
-        interrupt's registers allowed; with upper False only the lower bound is checked.
-        Returns the delay or None."""
+        WR_LIMIT + 1 ticks after the later handshake, the interrupt's path allowed past the
+        upper bound; with upper False only the lower bound is checked. Returns the delay or
+        None."""
         rises = [c for c in self.irq_rises if c >= after_cycle]
         if not rises:
             self.error(f"{name}: irq_err_o never rose: no time-out seen")
             return None
         delay = rises[0] - later
-        lo = TIMEOUT_MIN - COUNT_EARLY_CYCLES
+        lo = TIMEOUT_MIN
         hi = TIMEOUT_MAX + IRQ_PATH_CYCLES
         if delay < lo or (upper and delay > hi):
             window = f"{lo} to {hi}" if upper else f"at least {lo}"
             self.error(f"{name}: time-out (irq_err_o rise at aclk cycle {rises[0]}) {delay} "
                        f"cycles after the burst's later handshake (cycle {later}), expected "
                        f"{WR_LIMIT} to {WR_LIMIT + 1} ticks: {window} cycles with the "
-                       f"count's early start and the interrupt path")
+                       f"interrupt path")
         return delay
 
     async def check_no_timeout(self, name, q):
