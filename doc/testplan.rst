@@ -269,8 +269,10 @@ Control: AW taken at once, B held past the      HceWrTimeoutBLateTest           
 time-out: ST_WR_TIMEOUT (detail, log,
 AXI_CNT, WR_QUAR) and a failed record write
 (halt, LAST_ERR, QERR, CPL_FAIL_IDX, log,
-RESTART), irq_err_o rising WR_LIMIT to
+RESTART); irq_err_o rising WR_LIMIT to
 WR_LIMIT + 1 ticks after the later handshake
+for the output burst, no earlier than WR_LIMIT
+ticks for the record
 The control with each AW held two ticks after   HceWrTimeoutAwPartTest          in suite
 its last W beat: the time-out counts from the
 AW handshake
