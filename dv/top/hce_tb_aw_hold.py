@@ -24,37 +24,10 @@ import cocotb
 from cocotb.triggers import Event, FallingEdge
 
 from hce_tb_clock import HceTbClock
+from hce_tb_gated_ready import HceTbGatedReady
 
 # aclk cycles an AW is held waiting for its burst's W to complete before the front end gives up.
 W_WAIT_MAX = 4000
-
-
-class _GatedReady:
-    """AWREADY as the AW sink sees it: a read gives the port's value, a write is the sink's
-    wish, which reaches the port ANDed with the front end's gate."""
-
-    def __init__(self, signal):
-        self.signal = signal
-        self.want = False
-        self.open = True
-
-    @property
-    def value(self):
-        return self.signal.value
-
-    @value.setter
-    def value(self, val):
-        self.want = bool(val)
-        self.signal.value = int(self.want and self.open)
-
-    def setimmediatevalue(self, val):
-        self.want = bool(val)
-        self.signal.setimmediatevalue(int(self.want and self.open))
-
-    def gate(self, is_open):
-        if is_open != self.open:
-            self.open = is_open
-            self.signal.value = int(self.want and is_open)
 
 
 class HceTbAwHold:
@@ -72,7 +45,7 @@ class HceTbAwHold:
         self._armed = Event()
         channel = wr.aw_channel
         self._bus = channel.bus
-        self._ready = _GatedReady(channel.ready)
+        self._ready = HceTbGatedReady(channel.ready)
         channel.ready = self._ready
         # Each sink samples its bus once per handshake, in the cycle of the handshake.
         sample_aw = self._bus.sample
