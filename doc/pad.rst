@@ -199,15 +199,15 @@ Segment    Bytes
 =========  ================================================================================
 HKEY       K0 XOR ipad (inner pass) or K0 XOR opad (outer pass), one whole block, 8 bytes a
            cycle from the key register (K0 is the key zero-padded to the block).
-HDR        left_encode(rate) || left_encode(8 |N|); for KMAC with N not on the stream,
+HDR        left_encode(rate) || left_encode(8 * len(N)); for KMAC with N not on the stream,
            left_encode(rate) || left_encode(32) || "KMAC" (8 bytes, one chunk).
-N          |N| bytes from the stream.
-HDR2       left_encode(8 |S|).
-S          |S| bytes from the stream.
+N          len(N) bytes from the stream.
+HDR2       left_encode(8 * len(S)).
+S          len(S) bytes from the stream.
 FILL1      Fill marker: zeros to the end of the block (bytepad of encode_string(N) ||
            encode_string(S)).
-KHDR       left_encode(rate) || left_encode(8 |K|).
-KEY        |K| key bytes, 8 a cycle.
+KHDR       left_encode(rate) || left_encode(8 * len(K)).
+KEY        len(K) key bytes, 8 a cycle.
 FILL2      Fill marker: zeros to the end of the block (bytepad of encode_string(K)).
 MSG        The message from the stream.
 FB         The inner digest from the squeeze unit (HMAC outer pass).

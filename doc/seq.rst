@@ -719,24 +719,24 @@ value and midstate, lane 1             32 bytes and 8 x 32 bits (SHA-256)       
 leaf buffer (``hce_seq_leaf``)         136 bytes and the fill                       1,096
 node FIFO (``hce_seq_nfifo``)          16 x 64 bits, pointers and counts            1,042
 node stack (``hce_seq_stack``)         64 x 72 bits in RAM macros (three              278
-                                       ``fakeram7_64x25``); control, the window's
-                                       depth, slot pointers, offsets and spill and
-                                       refill counts, and the SECDED RAM's read and
-                                       injection registers
-XMSS form (``hce_seq_xmsg``)           key and left-child registers, 64 bytes each   1,024
-step controls (``hce_seq_ctl``)        job record, state, counters, the padding's     772
-                                       length (128 bits), the prefix read and XMSS
-                                       pass state, two lanes
+                                       ``fakeram7_64x25``); control, the
+                                       window's depth, slot pointers, offsets
+                                       and spill and refill counts, and the
+                                       SECDED RAM's read and injection registers
+XMSS form (``hce_seq_xmsg``)           key and left-child registers, 64 bytes        1,024
+                                       each
+step controls (``hce_seq_ctl``)        job record, state, counters, the             772
+                                       padding's length (128 bits), the prefix
+                                       read and XMSS pass state, two lanes
 pass pairing and ownership             hold, midstate-queue and owed-block             24
                                        registers, owner
 total                                                                               7,820
 =====================================  ==========================================  ======
 
 The flow's flat netlist (``make synth-seq``, ASAP7, slow corner, eclk 400 MHz, ports at 20 % of
-the period): 7,864 flops, 190,486 cells, 21,292 um2 with the three macros; worst setup slack
-+874.4 ps (from lane 0's job record through the F and H block select, ``hce_seq_xmsg``, to the
-core's block port, as are the next two reported, +882.2 and +883.0 ps), hold
-+83.1 ps. Before
+the period): 7,864 flops, 189,097 cells, 20,885 um2 with the three macros; worst setup slack
++876.2 ps (from the core's squeeze valid, an input with its 20 % delay, into the template
+image), then +886.7 ps (lane 0's job record to the core's command port); hold +86.7 ps. Before
 the spill and refill window the stack had 197 flops and the flow's netlist 151,922 cells and
 16,948 um2, worst setup slack +883.7 ps (from lane 0's height register ``z_q`` to the stack's
 scrub ready output). The flow's netlist of the revision before

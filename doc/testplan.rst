@@ -325,10 +325,11 @@ FLAG_NO_PAIR honoured (header paired bit, lane  HcePairNoPairTest               
 mask)
 FENCE holds only its queue while other queues   HceFenceTest                    in suite
 complete
-Chain and tree jobs against the model, bad      grp_chain, grp_tree*, grp_xmss,  in suite,
-inputs, AXI errors, abort, spill and refill,    grp_tree_ecc, grp_chain_perf,   expected
-stack ECC, RFC 8554 known answer; 16 chains of  grp_tree_perf (see "Chain,      failure
-15 steps in 2,500 eclk cycles                   tree and session tests" below)
+Chain and tree jobs against the model, bad      grp_chain, grp_tree*,           in suite,
+inputs, AXI errors, abort, spill and refill,    grp_xmss, grp_tree_ecc,         expected
+stack ECC, RFC 8554 known answer; 16 chains of  grp_chain_perf, grp_tree_perf   failure
+15 steps in 2,500 eclk cycles                   (see "Chain, tree and session
+                                                tests" below)
 64 interleaved multi-part sessions; context     grp_ctx, grp_ctx_ecc,           in suite,
 saved after a partial squeeze; a double-bit     grp_ctx_keyed, grp_ctx_perf     expected
 error in a context about to be restored                                         failure
@@ -518,7 +519,7 @@ tc_ctx_abort_stream       OP_UPDATE and OP_SQUEEZE parts while the state words s
                           core, also with the session's next part right behind an aborted one
 ctx_abort_noblock,        CTRL.ABORT swept over OP_UPDATE, OP_INIT and OP_SQUEEZE parts that run
 ctx_abort_noblock_init,   no core pass (one group each), from the descriptor fetch to past the
-ctx_abort_noblock_        record (restore, replay, hand-over, end), each followed by one
+ctx_abort_noblock\_       record (restore, replay, hand-over, end), each followed by one
 squeeze:                  one-shot job per core and one more and further parts of the session,
 tc_ctx_abort_noblock_*    every output against hashlib, the bound checkers on
 ctx_qdisable_noblock:     queue disable (QCTRL.ENABLE 0, then 1 once QSTATUS.BUSY reads 0) swept

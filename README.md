@@ -244,7 +244,7 @@ measured again on this revision.
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s (measured on an earlier revision) | none | `make lint-verilator` (run with `--stats`) |
 | SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr, hce_fifo_async), each at two or three parameter sets (doc/testplan.rst, "Formal proofs") | 18 of 19 proved, none failed, hce_fifo_async at Depth 8 undecided at the 300 s limit, so the target fails (measured on an earlier revision) | every set proved (not met) | `make formal` |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack; hold; cells, area | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8; hold +78.9 ps; 78,100 cells, 9,877 um2 | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
-| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +874.4 ps (lane 0's job record through the XMSS-form block select to the core's block port, `core_blk_o`); hold +83.1 ps; 7,864 flops (7,820 per module in `build/syn_seq/modules.txt`), 190,486 cells, 21,292 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
+| Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +876.2 ps (the core's squeeze valid, an input, into the template image; lane 0's job record to the core's command port +886.7 ps); hold +86.7 ps; 7,864 flops (7,820 per module in `build/syn_seq/modules.txt`), 189,097 cells, 20,885 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
 | Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +571.0 / +737.7 ps, 45,001 cells, 6,277 um2; Datacenter-RoT +468.4 / +730.1 ps, 83,579 cells, 11,763 um2; hold +82.7 / +78.2 ps; worst with port delays: Secure-boot the queue manager's job valid through the pick into the per-queue job counts, Datacenter-RoT a write DMA done through the completion arbitration to the completion port (port to port); Secure-boot's job port through the descriptor check into the input slice +607.3 ps; Datacenter-RoT's job port into the input stage +1,273.5 ps and the stage through the check into the input slice +855.1 ps (register to register); register to register: a window job's record through the pick into the per-queue job counts (Secure-boot) or the slot table (Datacenter-RoT) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
 | Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +568.7 ps (+811.1), hold +48.4 ps, 4,119 flops, 24,354 cells, 3,788 um2 with 4 macros; Datacenter-RoT +209.2 ps (+755.7), hold +48.4 ps, 7,006 flops, 51,287 cells, 8,047 um2 with 12 macros; worst with port delays at Datacenter-RoT: a queue configuration input through the dispatch grant to the injection done output (port to port); the job port +1,184.6 / +1,191.6 ps | 0 or more (aim: +100 ps) | `make synth-bus` |
@@ -439,6 +439,11 @@ Resets and errors:
 - The halt bound is the structure's (the job window less one: min(16, SQ entries) - 1 descriptors of
   a halting queue may complete after the failing one, programming guide), not a tighter one: a
   source read error strobes the halt at the engine's status of the job, after its whole stream.
+- A completion record's write burst that times out raises `irq_err_o` up to 329 aclk cycles
+  after the later of its AW and WLAST handshakes (WR_LIMIT 4, PRESCALE 6: the time-out is due 256
+  to 320 cycles after it, and a data burst's interrupt followed within 321 in the same runs), at
+  Secure-boot seed 3 of `HceWrTimeoutBLateTest`; the record's report path to the RAS unit adds
+  cycles that are not analysed, and that case checks only the lower bound for record bursts.
 - A read or write response from before a reset of the block that arrives after it can be taken for a
   new burst with the same ID: the interconnect must be reset with the block (doc/integration.rst).
 - Pulse synchronizer: an event in the first 2 + 3 x (destination period / source period) source
