@@ -246,11 +246,12 @@ measured again on this revision.
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack; hold; cells, area | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8; hold +78.9 ps; 78,100 cells, 9,877 um2 | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
 | Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +876.2 ps (the core's squeeze valid, an input, into the template image; lane 0's job record to the core's command port +886.7 ps); hold +86.7 ps; 7,864 flops (7,820 per module in `build/syn_seq/modules.txt`), 189,097 cells, 20,885 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
-| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +571.0 / +737.7 ps, 45,001 cells, 6,277 um2; Datacenter-RoT +468.4 / +730.1 ps, 83,579 cells, 11,763 um2; hold +82.7 / +78.2 ps; worst with port delays: Secure-boot the queue manager's job valid through the pick into the per-queue job counts, Datacenter-RoT a write DMA done through the completion arbitration to the completion port (port to port); Secure-boot's job port through the descriptor check into the input slice +607.3 ps; Datacenter-RoT's job port into the input stage +1,273.5 ps and the stage through the check into the input slice +855.1 ps (register to register); register to register: a window job's record through the pick into the per-queue job counts (Secure-boot) or the slot table (Datacenter-RoT) | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
-| Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +568.7 ps (+811.1), hold +48.4 ps, 4,119 flops, 24,354 cells, 3,788 um2 with 4 macros; Datacenter-RoT +209.2 ps (+755.7), hold +48.4 ps, 7,006 flops, 51,287 cells, 8,047 um2 with 12 macros; worst with port delays at Datacenter-RoT: a queue configuration input through the dispatch grant to the injection done output (port to port); the job port +1,184.6 / +1,191.6 ps | 0 or more (aim: +100 ps) | `make synth-bus` |
-| Read DMA alone, as above (area not read on this revision) | Secure-boot +388.0 ps (+683.8), hold +48.3 ps, 5,009 flops, 28,897 cells, 2 macros; Datacenter-RoT +266.4 ps (+438.8), hold +55.3 ps, 16,942 flops, 99,502 cells, 6 macros; the worst path in both from a slot-table register through the drain's buffer read to `ras_inj_done_o` | 0 or more (aim: +100 ps) | `make synth-bus` |
+| Dispatcher alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays / register to register; hold; cells, area | Secure-boot +645.2 / +849.4 ps, 44,697 cells, 6,285 um2; Datacenter-RoT +537.9 / +790.3 ps, 84,195 cells, 11,806 um2; hold +77.4 / +78.2 ps; worst with port delays in both: a write DMA done through the completion arbitration to the completion port (port to port); Secure-boot's job port through the descriptor check into the input slice +708.4 ps; Datacenter-RoT's job port into the input stage +1,273.5 ps and the stage through the check into the input slice +975.6 ps (register to register); register to register: Datacenter-RoT a park register's index into the slot table's decrement, Secure-boot a window job's record through the pick into the per-queue job counts | 0 or more (aim: 5 % of the period, +100 ps) | `make synth-disp` |
+| Queue manager alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +350.2 ps (+887.7), hold +48.4 ps, 4,136 flops, 24,293 cells, 3,779 um2 with 4 macros; Datacenter-RoT +452.6 ps (+705.0), hold +48.4 ps, 7,025 flops, 53,686 cells, 8,390 um2 with 12 macros; worst with port delays in both: a queue configuration input through the dispatch grant to the injection done output (port to port) | 0 or more (aim: +100 ps) | `make synth-bus` |
+| Read DMA alone, as above | Secure-boot +530.8 ps (+791.7), hold +48.4 ps, 4,772 flops, 27,960 cells, 4,323 um2 with 2 macros; Datacenter-RoT +266.4 ps (+438.8), hold +55.3 ps, 16,942 flops, 99,502 cells, 15,185 um2 with 6 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, as above | Secure-boot +864.5 ps (+864.5), hold +48.3 ps, 4,289 flops, 24,201 cells, 3,627 um2 with 2 macros; Datacenter-RoT +732.3 ps (+732.3), hold +48.3 ps, 14,836 flops, 86,379 cells, 15,155 um2 with 12 macros; the worst path in both a source's buffer RAM macro through the SECDED decode into its uncorrectable flag | 0 or more (aim: +100 ps) | `make synth-bus` (`syn/bus/run.sh hce_wdma <config>`) |
-| Completion writer alone, as above | Secure-boot +1,002.0 ps (+1,386.4), hold +103.9 ps, 1,529 flops, 8,263 cells, 1,159 um2; Datacenter-RoT +1,068.2 ps (+1,508.6), hold +104.0 ps, 427 flops, 2,499 cells, 349 um2 | 0 or more | `make synth-bus` |
+| Completion writer alone, as above | Secure-boot +1,030.0 ps (+1,423.6), hold +100.8 ps, 908 flops, 4,768 cells, 685 um2; Datacenter-RoT +1,068.2 ps (+1,508.6), hold +104.0 ps, 427 flops, 2,499 cells, 349 um2 | 0 or more | `make synth-bus` |
+| Framing unit (`hce_pad`), session control (`hce_pad_sess`) and squeeze unit (`hce_squeeze`) alone, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | framing unit +901.5 ps (+1,418.8), hold +76.7 ps, 2,511 flops, 18,057 cells, 2,442 um2; session control +1,194.0 ps (+1,676.8), hold +79.0 ps, 1,098 flops, 6,936 cells, 942 um2; squeeze unit +852.7 ps (+1,608.6), hold +77.8 ps, 2,316 flops, 25,844 cells, 3,265 um2 | 0 or more | `make synth-eng` |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +100.3 ps (the dispatcher window's candidate records into its sent flags; the queue manager's job port through the descriptor check into the dispatcher's input slice is not among the worst paths) / eclk +438 ps; hold +28 / +47 ps; crossings +1,533 / +484 / +1,387 ps; 496,124 cells, 66,602 um2 (budget 40,000 um2, not met), 12 RAM macros; about 45 minutes on 8 cores shared with a second synthesis and the tests | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Secure-boot synthesized netlist (496,124 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (357 aclk cycles); about 10 minutes in all (compile 44 s; 287 s and 297 s per simulation, 5 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
 | Whole block, Datacenter-RoT, flat synthesis, as above | aclk -113.5 ps (TNS -17,310 ps: the queue manager's job FIFO read pointer through its bypass multiplexer and the descriptor check into the dispatcher's input slice; then -89.0 ps from a window candidate through the pick into the slot table) / eclk -71.3 ps (TNS -260 ps: the core's chaining and pass registers into bank lane parity bits), not met; hold +28 / +47 ps; crossings +1,538 / +447 / +1,397 ps; 1,634,602 cells, 225,176 um2, 48 RAM macros; about 2 h 17 min on 8 cores shared with the tests | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
