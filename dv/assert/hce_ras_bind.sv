@@ -30,7 +30,7 @@ bind hce_ras hce_ras_chk #(
 
 
 // The engine-side crossings: each core's parity crossing and the crossings of the key store,
-// the context store and the node stacks.
+// the context store and the node stacks, with their drop counters (u_drop).
 bind hce_ras_cdc hce_ras_cdc_chk #(
     .IsRam(1'b0)
 ) u_hce_ras_cdc_chk (
@@ -45,12 +45,18 @@ bind hce_ras_cdc hce_ras_cdc_chk #(
     .e_inj_wr_i  (1'b0),
     .e_inj_rd_i  (1'b0),
     .e_inj_done_i(e_done_i),
-    .e_inj_many_i(1'b0)
+    .e_inj_many_i(1'b0),
+    .a_e_up_i    (a_e_up),
+    .a_drops_i   (a_drops_o),
+    .e_drop_i    (e_drop || e_lost_i),
+    .e_cnt_i     (u_drop.e_bin_q),
+    .e_gray_i    (u_drop.e_gray_q)
 );
 
 bind hce_ras_ram_cdc hce_ras_cdc_chk #(
-    .IsRam(1'b1),
-    .Src  (Src)
+    .IsRam  (1'b1),
+    .Src    (Src),
+    .NumDrop(NumPorts)
 ) u_hce_ras_cdc_chk (
     .aclk_i      (aclk_i),
     .arst_ni     (arst_ni),
@@ -63,7 +69,12 @@ bind hce_ras_ram_cdc hce_ras_cdc_chk #(
     .e_inj_wr_i  (e_inj_wr_o != '0),
     .e_inj_rd_i  (e_inj_rd_o != '0),
     .e_inj_done_i(e_inj_done_i != '0),
-    .e_inj_many_i(!$onehot0(e_inj_done_i))
+    .e_inj_many_i(!$onehot0(e_inj_done_i)),
+    .a_e_up_i    (a_e_up),
+    .a_drops_i   (a_drops_o),
+    .e_drop_i    (e_drop),
+    .e_cnt_i     (u_drop.e_bin_q),
+    .e_gray_i    (u_drop.e_gray_q)
 );
 
 `default_nettype wire

@@ -4,27 +4,40 @@
 // armed; at most one of the write and read injection enables is high; an enable falls the
 // cycle after the access it injected and no two RAMs take one command in one cycle (one access
 // per command). aclk side: every event is of the crossing's sources and classes (PARITY of a
-// register group, or the RAM's source with CORR or UNCORR).
+// register group, or the RAM's source with CORR or UNCORR). Drop counts (hce_ras_drop_cdc):
+// each eclk counter steps by one on its drop strobe and by nothing else, its Gray flop is the
+// code of its value and changes in at most one bit per cycle; aclk never counts more drops
+// than eclk made, and, since a reset of both sides with no reset of the eclk side alone and no
+// drop before aclk saw that side up, counts every drop within 8 aclk cycles of the last one.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
 
 module hce_ras_cdc_chk #(
     parameter bit IsRam = 1'b0,  // 1: a SECDED RAM's crossing; 0: a core's parity
-    parameter hce_pkg::ras_src_e Src = hce_pkg::RAS_SRC_KEY  // the RAM's source (IsRam)
+    parameter hce_pkg::ras_src_e Src = hce_pkg::RAS_SRC_KEY,  // the RAM's source (IsRam)
+    parameter int unsigned NumDrop = 1,  // drop counters of the crossing
+    // Derived: drop counter bits
+    localparam int unsigned CntW = hce_pkg::RAS_DROP_CNT_W
 ) (
-    input wire logic                       aclk_i,
-    input wire logic                       arst_ni,
-    input wire logic                       a_ev_valid_i,  // event pulse
-    input wire hce_pkg::ras_event_t        a_ev_i,        // its event
-    input wire logic                       eclk_i,
-    input wire logic                       erst_ni,
-    input wire logic                       e_armed_i,     // command held armed
-    input wire logic                [31:0] e_cmd_i,       // command fields held (zero-extended)
-    input wire logic                       e_inj_wr_i,    // write injection enable
-    input wire logic                       e_inj_rd_i,    // read injection enable
-    input wire logic                       e_inj_done_i,  // the injected access
-    input wire logic                       e_inj_many_i   // two or more RAMs injected at once
+    input wire logic aclk_i,
+    input wire logic arst_ni,
+    input wire logic a_ev_valid_i,  // event pulse
+    input wire hce_pkg::ras_event_t a_ev_i,  // its event
+    input wire logic eclk_i,
+    input wire logic erst_ni,
+    input wire logic e_armed_i,  // command held armed
+    input wire logic [31:0] e_cmd_i,  // command fields held (zero-extended)
+    input wire logic e_inj_wr_i,  // write injection enable
+    input wire logic e_inj_rd_i,  // read injection enable
+    input wire logic e_inj_done_i,  // the injected access
+    input wire logic e_inj_many_i,  // two or more RAMs injected at once
+    // Drop counts
+    input wire logic a_e_up_i,  // aclk sees the eclk side up
+    input wire hce_pkg::ras_drops_t a_drops_i,  // drops given to aclk this cycle
+    input wire logic [NumDrop-1:0] e_drop_i,  // drop strobes
+    input wire logic [NumDrop-1:0][CntW-1:0] e_cnt_i,  // counters
+    input wire logic [NumDrop-1:0][CntW-1:0] e_gray_i  // their Gray flops
 );
 
   import hce_pkg::*;
@@ -63,6 +76,97 @@ module hce_ras_cdc_chk #(
   a_one_ram :
   assert property (@(posedge eclk_i) disable iff (e_off) !e_inj_many_i)
   else $error("one injection command taken by two RAMs in one cycle");
+
+  // ---------------------------------------------------------------------------------------------
+  // Drop counts, eclk: one step per drop, the Gray flop one bit per step
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned QuietCycles = 8;  // aclk cycles after a drop until it is counted
+
+  logic [NumDrop-1:0][CntW-1:0] e_cnt_prev;
+  logic [NumDrop-1:0][CntW-1:0] e_gray_prev;
+  logic [NumDrop-1:0]           e_drop_prev;
+  logic                         e_prev_valid;  // the previous-cycle copies are after the reset
+  logic                         e_cnt_ok;
+
+  always @(posedge eclk_i or negedge erst_ni) begin
+    if (!erst_ni) begin
+      e_prev_valid <= 1'b0;
+    end else begin
+      e_prev_valid <= 1'b1;
+      e_cnt_prev   <= e_cnt_i;
+      e_gray_prev  <= e_gray_i;
+      e_drop_prev  <= e_drop_i;
+    end
+  end
+
+  always_comb begin
+    e_cnt_ok = 1'b1;
+    for (int unsigned i = 0; i < NumDrop; i++) begin
+      if (e_gray_i[i] != (e_cnt_i[i] ^ (e_cnt_i[i] >> 1)) ||
+          e_cnt_i[i] != CntW'(e_cnt_prev[i] + CntW'(e_drop_prev[i])) ||
+          !$onehot0(
+              e_gray_i[i] ^ e_gray_prev[i]
+          )) begin
+        e_cnt_ok = 1'b0;
+      end
+    end
+  end
+
+  a_drop_cnt_step :
+  assert property (@(posedge eclk_i) disable iff (e_off) e_prev_valid |-> e_cnt_ok)
+  else $error("drop counter: not one step per drop, or its Gray flop not one bit per step");
+
+  // ---------------------------------------------------------------------------------------------
+  // Drop counts, end to end: totals of both sides since the aclk reset
+  // ---------------------------------------------------------------------------------------------
+  int unsigned e_total;  // drops made in eclk
+  int unsigned a_total;  // drops counted in aclk
+  int unsigned a_e_total_q;  // e_total as aclk saw it in the previous cycle
+  int unsigned a_quiet;  // aclk cycles with e_total unchanged
+  logic        e_inexact;  // an eclk reset alone, or a drop before aclk saw that side up
+
+  always @(posedge eclk_i or negedge arst_ni) begin
+    if (!arst_ni) begin
+      e_total <= 0;
+    end else begin
+      e_total <= e_total + $countones(e_drop_i);
+    end
+  end
+
+  always @(posedge eclk_i or negedge erst_ni or negedge arst_ni) begin
+    if (!arst_ni) begin
+      e_inexact <= 1'b0;
+    end else if (!erst_ni) begin
+      e_inexact <= e_inexact || (a_rst_seen && arst_ni && e_total != 0);
+    end else if (e_drop_i != '0 && !a_e_up_i) begin
+      e_inexact <= 1'b1;
+    end
+  end
+
+  always @(posedge aclk_i or negedge arst_ni) begin
+    if (!arst_ni) begin
+      a_total     <= 0;
+      a_e_total_q <= 0;
+      a_quiet     <= 0;
+    end else begin
+      a_total     <= a_total + a_drops_i;
+      a_e_total_q <= e_total;
+      if (e_total != a_e_total_q) begin
+        a_quiet <= 0;
+      end else if (a_quiet < QuietCycles) begin
+        a_quiet <= a_quiet + 1;
+      end
+    end
+  end
+
+  a_drop_no_extra :
+  assert property (@(posedge aclk_i) disable iff (a_off) a_total <= e_total)
+  else $error("drop count: %0d counted in aclk, %0d made in eclk", a_total, e_total);
+
+  a_drop_all_counted :
+  assert property (@(posedge aclk_i) disable iff (a_off)
+      a_quiet >= QuietCycles && !e_inexact && erst_ni |-> a_total == e_total)
+  else $error("drop count: %0d counted in aclk, %0d made in eclk", a_total, e_total);
 
   if (IsRam) begin : gen_ram
     a_ev_kind :

@@ -104,6 +104,7 @@ module hce_sess_tb #(
       .par_done_o           (),
       .par_err_valid_o      (),
       .par_err_o            (),
+      .par_err_lost_o       (),
       .key_zero_sqz_i       (1'b0),
       .key_zero_id_i        ('0),
       .key_out_o            (),

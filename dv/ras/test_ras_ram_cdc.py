@@ -25,7 +25,8 @@ def hce_build(item):
 def test_ras_ram_cdc(seed):
     srcs = hce_sim.read_filelist("rtl/pkg/pkg.f", "rtl/common/common.f", "dv/assert/assert.f")
     srcs += [str(hce_sim.ROOT / p) for p in (
-        "rtl/ras/hce_ras_cdc_ev.sv", "rtl/ras/hce_ras_cmd_cdc.sv", "rtl/ras/hce_ras_ram_cdc.sv",
+        "rtl/ras/hce_ras_cdc_ev.sv", "rtl/ras/hce_ras_cmd_cdc.sv",
+        "rtl/ras/hce_ras_drop_cdc.sv", "rtl/ras/hce_ras_ram_cdc.sv",
         "dv/assert/hce_ras_chk.sv", "dv/assert/hce_ras_cdc_chk.sv",
         "dv/assert/hce_ras_scrub_chk.sv", "dv/assert/hce_ras_bind.sv")]
     hce_sim.run("ras/ras_ram_cdc", "hce_ras_ram_cdc", srcs, "ras_ram_cdc_tb", seed=seed,

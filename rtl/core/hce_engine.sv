@@ -82,6 +82,7 @@ module hce_engine #(
     output logic par_done_o,  // pulse: applied
     output logic par_err_valid_o,  // pulse
     output hce_pkg::lane_par_err_t par_err_o,
+    output logic par_err_lost_o,  // pulse: a parity status leaves with no report
     // Context store: session control requests and responses, partial-block words in and tail
     // words out (the restore words and the state read are the ports above)
     output logic ctx_req_valid_o,
@@ -728,8 +729,12 @@ module hce_engine #(
   end
 
   // Only a parity status sends its report: an aborted job lane's report, and a later pass's
-  // report held at an earlier job's status, are dropped unsent.
+  // report held at an earlier job's status, are dropped unsent. A parity status that finds no
+  // report (its report was such a later pass's report, was lost at the held register or lost
+  // to a core report of the same cycle) is a lost event: the RAS crossing counts it in
+  // OVF_COUNT.
   assign par_err_valid_o     = (par_sts_fire != '0) && par_sts_parity && par_sts_rep.valid;
+  assign par_err_lost_o      = (par_sts_fire != '0) && par_sts_parity && !par_sts_rep.valid;
   assign par_err_o.id        = seq_sts.id;
   assign par_err_o.rep.group = par_sts_rep.rep.group;
   assign par_err_o.rep.lanes = {seq_sts.lane, !seq_sts.lane};  // the status's lane, one-hot

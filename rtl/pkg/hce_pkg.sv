@@ -796,6 +796,11 @@ package hce_pkg;
   localparam int unsigned RAS_BITPOS_W = 8;  // injected codeword bit position
   localparam int unsigned RAS_TO_LIMIT_W = 8;  // response time-out limit in ticks
   localparam int unsigned RAS_TO_PRESCALE_W = 4;  // tick = 2^PRESCALE aclk cycles
+  // Dropped engine-side reports: one Gray-coded counter per drop point in eclk (eclk at most
+  // 2^RAS_DROP_CNT_W - 2 times aclk), and the drops one crossing gives aclk in one cycle.
+  localparam int unsigned RAS_DROP_CNT_W = 3;
+  localparam int unsigned RAS_DROP_W = 5;
+  typedef logic [RAS_DROP_W-1:0] ras_drops_t;  // drops one crossing gives aclk in a cycle
   localparam int unsigned PAR_WORD_W = 5;  // word index inside a parity group
   localparam int unsigned PAR_BIT_W = 6;  // data bit inside a parity word
 

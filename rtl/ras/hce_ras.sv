@@ -5,14 +5,16 @@
 // increments its counter (saturating), sets its RAS_CAUSE bit and, if it is logged (every
 // class but CORR, and CORR while RAS_CTRL.LOG_CORR is 1), enters its port's two-entry event
 // FIFO (a full FIFO drops it into OVF_COUNT). A round-robin arbiter moves one event per cycle
-// into the error log (hce_ras_log). An event that sets a cause bit enabled in RAS_CAUSE_EN
-// gives one ras_irq_err_o pulse, which sets IRQ_STATUS.ERR in the queue manager. The injection
-// registers drive the SECDED RAMs' masks (aclk RAMs), the armed command levels of the eclk
-// RAMs and one parity command per core. RAS_TIME counts aclk cycles; the time-out tick is one
-// pulse every 2^TIMEOUT_CTRL.PRESCALE cycles.
+// into the error log (hce_ras_log). The engine-side crossings' drop counts (eng_drops_i) are
+// summed in a register and added into OVF_COUNT, as LOG_OVF drops. An event that sets a cause
+// bit enabled in RAS_CAUSE_EN gives one ras_irq_err_o pulse, which sets IRQ_STATUS.ERR in the
+// queue manager. The injection registers drive the SECDED RAMs' masks (aclk RAMs), the armed
+// command levels of the eclk RAMs and one parity command per core. RAS_TIME counts aclk
+// cycles; the time-out tick is one pulse every 2^TIMEOUT_CTRL.PRESCALE cycles.
 // Latency: event input to counter, cause and event FIFO 2 cycles; to the log write 3 cycles
-// or more (arbitration); cause to ras_irq_err_o 1 cycle. Register reads are combinational
-// from the read address (the CSR block registers them); writes act at the next edge.
+// or more (arbitration); cause to ras_irq_err_o 1 cycle; eng_drops_i to OVF_COUNT 2 cycles.
+// Register reads are combinational from the read address (the CSR block registers them);
+// writes act at the next edge.
 // Handshakes: none; events, register writes and done inputs are single-cycle strobes.
 
 `default_nettype none
@@ -20,6 +22,7 @@
 module hce_ras #(
     parameter int unsigned NumCores      = 4,    // cores: INJ_PAR registers
     parameter int unsigned NumEv         = 9,    // aclk event input ports
+    parameter int unsigned NumDrop       = 7,    // engine-side crossings' drop counts
     parameter int unsigned PrefetchCodeW = 137,  // prefetch buffer codeword bits
     parameter int unsigned RdbufCodeW    = 139,  // read buffer codeword bits
     parameter int unsigned WrbufCodeW    = 80,   // write DMA burst buffer codeword bits
@@ -39,6 +42,8 @@ module hce_ras #(
     input wire hce_pkg::ras_event_t [NumEv-1:0] ev_i,
     input wire logic cpl_fail_i,  // pulse
     input wire logic axi_stuck_i,  // pulse
+    // Reports dropped in eclk, per engine-side crossing, given in aclk (counts per cycle)
+    input wire hce_pkg::ras_drops_t [NumDrop-1:0] eng_drops_i,
     // Injection of the aclk SECDED RAMs: prefetch buffer, read buffer, write buffers
     output logic ras_prefetch_wr_en_o,
     output logic [PrefetchCodeW-1:0] ras_prefetch_wr_mask_o,
@@ -140,12 +145,16 @@ module hce_ras #(
   localparam int unsigned NumCnt = CntTo + 1;
   localparam int unsigned NumInc = NumEv + 2;  // the ports and the log's own head reads
   localparam int unsigned DropW = $clog2(NumEv + 1);
+  localparam int unsigned EngDropW = $clog2(NumDrop * ((1 << RAS_DROP_W) - 1) + 1);
 
   if (NumCores < 1 || NumCores > MAX_CORES) begin : gen_cores_check
     $error("hce_ras: NumCores must be 1 to %0d, got %0d", MAX_CORES, NumCores);
   end
   if (NumEv < 1 || NumEv > 24) begin : gen_ev_check
     $error("hce_ras: NumEv must be 1 to 24, got %0d", NumEv);
+  end
+  if (NumDrop < 1 || NumDrop > 2 * MAX_CORES + 2) begin : gen_drop_check
+    $error("hce_ras: NumDrop must be 1 to %0d, got %0d", 2 * MAX_CORES + 2, NumDrop);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -372,6 +381,28 @@ module hce_ras #(
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Engine-side drops: the crossings' counts of this cycle summed into a register, so that the
+  // log's saturating add sees one more operand and no adder tree
+  // ---------------------------------------------------------------------------------------------
+  logic [EngDropW-1:0] eng_drop_sum;
+  logic [EngDropW-1:0] eng_drop_q;
+
+  always_comb begin : eng_drop_add
+    eng_drop_sum = '0;
+    for (int unsigned d = 0; d < NumDrop; d++) begin
+      eng_drop_sum = eng_drop_sum + EngDropW'(eng_drops_i[d]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin : eng_drop_reg
+    if (!rst_ni) begin
+      eng_drop_q <= '0;
+    end else begin
+      eng_drop_q <= eng_drop_sum;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Error log
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned LogCodeW = $bits(ras_log_rec_t) + secded_check_bits($bits(ras_log_rec_t));
@@ -393,6 +424,7 @@ module hce_ras #(
 
   hce_ras_log #(
       .ExtDropW(DropW),
+      .EngDropW(EngDropW),
       .RamMacro(LogMacro)
   ) u_log (
       .clk_i        (clk_i),
@@ -401,6 +433,7 @@ module hce_ras #(
       .ev_i         (log_ev),
       .time_i       (time_q),
       .ext_drops_i  (drop_count),
+      .eng_drops_i  (eng_drop_q),
       .pop_i        (log_pop_q),
       .clear_i      (log_clear_q),
       .ovf_clr_i    (log_ovf_clr_q),
@@ -484,7 +517,7 @@ module hce_ras #(
       end
     end
     cause_set[CauseCplFail]    = cause_set[CauseCplFail] || cpl_fail_q;
-    cause_set[CauseLogOvf]     = log_drop || (fifo_drop != '0);
+    cause_set[CauseLogOvf]     = log_drop || (fifo_drop != '0) || (eng_drop_q != '0);
     cause_set[CauseCorrThresh] = corr_thresh_hit != '0;
     cause_set[CauseAxiStuck]   = axi_stuck_q;
     cause_set[CauseLogEcc]     = log_head_err;

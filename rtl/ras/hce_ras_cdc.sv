@@ -7,10 +7,11 @@
 // pulse returns through hce_pulse_sync. Each parity error report (lane_par_err_t, one per job
 // lane, with its job) crosses through hce_ras_cdc_ev (an asynchronous FIFO of depth 4) and
 // becomes, in aclk, one PARITY event of its group's source, core, address and job; close
-// reports are never merged. A report that finds the FIFO full is dropped (the engine sends at
-// most one per job lane's status).
+// reports are never merged. A report that finds the FIFO full is dropped, and so is one that
+// the engine lost (e_lost_i: a parity status with no report); both are counted, at most one per
+// cycle, by hce_ras_drop_cdc, which gives aclk the drops (a_drops_o).
 // Latency: ARM to the engine's command 4 to 5 eclk cycles; done to aclk 2 to 3 aclk cycles
-// after the eclk pulse; a report to its event 5 to 6 aclk cycles.
+// after the eclk pulse; a report to its event 5 to 6 aclk cycles; a drop to a_drops_o 4 to 5.
 // Handshakes: none; levels and single-cycle strobes.
 
 `default_nettype none
@@ -25,13 +26,15 @@ module hce_ras_cdc #(
     output logic                        a_par_done_o,   // pulse: applied
     output logic                        a_ev_valid_o,   // pulse: parity error event
     output hce_pkg::ras_event_t         a_ev_o,         // its event
+    output hce_pkg::ras_drops_t         a_drops_o,      // reports dropped, this cycle
     // Engine domain
     input  wire logic                   eclk_i,         // eclk
     input  wire logic                   erst_ni,        // eclk reset
     output hce_pkg::par_inj_t           e_inj_o,        // command level to the engine
     input  wire logic                   e_done_i,       // pulse: the command was applied
     input  wire logic                   e_err_valid_i,  // pulse: parity error report
-    input  wire hce_pkg::lane_par_err_t e_err_i         // the report
+    input  wire hce_pkg::lane_par_err_t e_err_i,        // the report
+    input  wire logic                   e_lost_i        // pulse: the engine lost a report
 );
 
   import hce_pkg::*;
@@ -48,6 +51,7 @@ module hce_ras_cdc #(
   // ---------------------------------------------------------------------------------------------
   logic     e_cmd_valid;
   par_inj_t e_cmd_q;  // the crossing's destination register: the last command word
+  logic     a_e_up;  // the eclk side seen up after its reset
 
   hce_ras_cmd_cdc #(
       .Width($bits(par_inj_t))
@@ -56,6 +60,7 @@ module hce_ras_cdc #(
       .arst_ni      (arst_ni),
       .a_cmd_i      (a_par_inj_i),
       .a_armed_i    (a_par_inj_i.armed),
+      .a_e_up_o     (a_e_up),
       .eclk_i       (eclk_i),
       .erst_ni      (erst_ni),
       .e_cmd_valid_o(e_cmd_valid),
@@ -99,6 +104,19 @@ module hce_ras_cdc #(
 
   assign a_rep = lane_par_err_t'(a_rep_data);
 
+  // The engine sends no report in a cycle where it loses one, so the two drops never coincide.
+  hce_ras_drop_cdc #(
+      .NumIn(1)
+  ) u_drop (
+      .aclk_i   (aclk_i),
+      .arst_ni  (arst_ni),
+      .a_e_up_i (a_e_up),
+      .a_drops_o(a_drops_o),
+      .eclk_i   (eclk_i),
+      .erst_ni  (erst_ni),
+      .e_drop_i (e_drop || e_lost_i)
+  );
+
   // The event word is decoded from the registered report (a 3-bit group decode).
   always_comb begin : a_event_word
     a_ev_o               = '0;
@@ -113,12 +131,11 @@ module hce_ras_cdc #(
 
   assign a_ev_valid_o = a_rep_valid;
 
-  // The job lanes of a report are the engine's concern (it ends them); a dropped report is
-  // described in the header; the command is held from the registered ARM, not the synchronizer
-  // output.
+  // The job lanes of a report are the engine's concern (it ends them); the command is held from
+  // the registered ARM, not the synchronizer output.
   logic unused_rep;
 
-  assign unused_rep = ^{a_rep.rep.lanes, e_drop, e_cmd_valid};
+  assign unused_rep = ^{a_rep.rep.lanes, e_cmd_valid};
 
 endmodule
 

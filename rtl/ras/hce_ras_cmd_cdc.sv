@@ -8,8 +8,8 @@
 // command as it is at the handshake, so a change that waits for the crossing sends the latest
 // one, and a disarm followed by a new ARM reaches eclk as two words. The eclk side counts as
 // up EUpCycles eclk cycles after its reset, seen in aclk through hce_sync_2ff (the crossing
-// cell drops a word whose toggle reaches it earlier); aclk sees every such reset while its
-// period is shorter than EUpCycles eclk periods.
+// cell drops a word whose toggle reaches it earlier), and given as a_e_up_o; aclk sees every
+// such reset while its period is shorter than EUpCycles eclk periods.
 // Latency: a change of ARM to e_cmd_valid_o 4 to 5 eclk cycles with the crossing idle; after a
 // reset of the eclk side, EUpCycles eclk cycles and 3 to 4 aclk cycles more before the send.
 // Handshakes: none; a_cmd_i is a level, e_cmd_valid_o a single-cycle pulse.
@@ -24,6 +24,7 @@ module hce_ras_cmd_cdc #(
     input  wire logic             arst_ni,        // aclk reset
     input  wire logic [Width-1:0] a_cmd_i,        // the register's command word
     input  wire logic             a_armed_i,      // its ARM bit
+    output logic                  a_e_up_o,       // the eclk side seen up after its reset
     // Engine domain
     input  wire logic             eclk_i,         // eclk
     input  wire logic             erst_ni,        // eclk side reset (either domain's reset)
@@ -65,6 +66,7 @@ module hce_ras_cmd_cdc #(
   );
 
   assign a_e_restart = a_e_up && !a_e_up_q;
+  assign a_e_up_o    = a_e_up;
 
   // ---------------------------------------------------------------------------------------------
   // Send on each change of ARM and on each restart of the eclk side

@@ -2,12 +2,13 @@
 //
 // Function: writes the arbiter's event with its sequence number and time stamp at the write
 // pointer, or drops it when the log is full (OVERFLOW, OVF_COUNT); drops at the source FIFOs
-// add into OVF_COUNT too. While the log holds a record and the head register is empty, the
-// record at the read pointer is read into the head register (ERRLOG_HEAD0..2, VALID); a pop
-// empties the head register and advances the read pointer. The head record's own SECDED
-// errors are reported once per load (head_corr_o, head_uncorr_o) and HEAD_UNCORR follows the
-// head register. clear_i empties the log and the head register and clears OVERFLOW and
-// OVF_COUNT; the sequence number runs on.
+// and in eclk add into OVF_COUNT too. While the log holds a record and the head register is
+// empty, the record at the read pointer is read into the head register (ERRLOG_HEAD0..2,
+// VALID); a pop empties the head register and advances the read pointer. The head record's
+// own SECDED errors are reported once per load (head_corr_o, head_uncorr_o) and HEAD_UNCORR
+// follows the head register. clear_i empties the log and the head register and clears
+// OVERFLOW and OVF_COUNT (ovf_clr_i these two only); drops of the clear's cycle count after
+// the clear; the sequence number runs on.
 // Latency: a record written in cycle t can be in the head register at t + 3; after a pop the
 // next record is in the head register three cycles later.
 // Handshakes: none; ev_valid_i, pop_i, clear_i and ovf_clr_i are single-cycle strobes.
@@ -16,6 +17,7 @@
 
 module hce_ras_log #(
     parameter int unsigned ExtDropW = 4,  // width of the source-FIFO drop count
+    parameter int unsigned EngDropW = 8,  // width of the engine-side drop count
     parameter bit RamMacro = 1'b0,  // 1: the record RAM in macros (ForceMacro of the wrapper)
     // Derived: codeword width of one record
     localparam int unsigned CodeW = $bits(
@@ -31,6 +33,7 @@ module hce_ras_log #(
     input wire hce_pkg::ras_event_t ev_i,  // the event
     input wire logic [hce_pkg::RAS_TS_W-1:0] time_i,  // RAS_TIME
     input wire logic [ExtDropW-1:0] ext_drops_i,  // source-FIFO drops
+    input wire logic [EngDropW-1:0] eng_drops_i,  // engine-side drops
     // Register commands
     input wire logic pop_i,  // ERRLOG_POP
     input wire logic clear_i,  // RAS_CTRL.LOG_CLEAR
@@ -64,6 +67,15 @@ module hce_ras_log #(
 
   if (Depth < 2 || (Depth & (Depth - 1)) != 0) begin : gen_depth_check
     $error("hce_ras_log: RAS_LOG_DEPTH must be a power of two, at least 2");
+  end
+  if (ExtDropW < 1 || ExtDropW >= RAS_CNT_W || EngDropW < 1 || EngDropW >= RAS_CNT_W)
+  begin : gen_drop_w_check
+    $error(
+        "hce_ras_log: ExtDropW and EngDropW must be 1 to %0d, got %0d and %0d",
+        RAS_CNT_W - 1,
+        ExtDropW,
+        EngDropW
+    );
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -212,27 +224,29 @@ module hce_ras_log #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Overflow flag and count (saturating)
+  // Overflow flag and count (saturating). A clear zeroes the count before this cycle's drops
+  // are added, so that a stream of drops cannot hold a clear off.
   // ---------------------------------------------------------------------------------------------
   logic                 ovf_q;
   logic [RAS_CNT_W-1:0] ovf_cnt_q;
+  logic [RAS_CNT_W-1:0] ovf_base;  // the count before this cycle's drops
   logic [  RAS_CNT_W:0] ovf_sum;
   logic                 ovf_any;
+  logic                 ovf_clear;
 
-  assign ovf_sum = (RAS_CNT_W + 1)'(ovf_cnt_q) + (RAS_CNT_W + 1)'(drop_full) +
-                   (RAS_CNT_W + 1)'(ext_drops_i);
-  assign ovf_any = drop_full || (ext_drops_i != '0);
+  assign ovf_clear = clear_i || ovf_clr_i;
+  assign ovf_base = ovf_clear ? '0 : ovf_cnt_q;
+  assign ovf_sum   = (RAS_CNT_W + 1)'(ovf_base) + (RAS_CNT_W + 1)'(drop_full) +
+                     (RAS_CNT_W + 1)'(ext_drops_i) + (RAS_CNT_W + 1)'(eng_drops_i);
+  assign ovf_any = drop_full || (ext_drops_i != '0) || (eng_drops_i != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin : ovf_regs
     if (!rst_ni) begin
       ovf_q     <= 1'b0;
       ovf_cnt_q <= '0;
-    end else if (ovf_any) begin
-      ovf_q     <= 1'b1;
+    end else if (ovf_any || ovf_clear) begin
+      ovf_q     <= ovf_any;
       ovf_cnt_q <= ovf_sum[RAS_CNT_W] ? '1 : ovf_sum[RAS_CNT_W-1:0];
-    end else if (clear_i || ovf_clr_i) begin
-      ovf_q     <= 1'b0;
-      ovf_cnt_q <= '0;
     end
   end
 

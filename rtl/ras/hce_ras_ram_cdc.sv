@@ -14,9 +14,10 @@
 // becomes, in aclk, one event of source Src, class CORR or UNCORR, with the word address and,
 // for NumPorts > 1, the port (core) in the core field. A job's read names the job (job_valid);
 // a scrub's or an unattributed read's does not. A report that finds its port register full is
-// dropped (e_drop_o, a status pulse).
+// dropped and counted: hce_ras_drop_cdc gives aclk the drops of every port (a_drops_o).
 // Latency: ARM to the enable 4 to 5 eclk cycles; done to aclk 2 to 3 aclk cycles after the eclk
-// pulse; a report to its event 6 to 7 aclk cycles with no other port waiting.
+// pulse; a report to its event 6 to 7 aclk cycles with no other port waiting; a drop to
+// a_drops_o 4 to 5 aclk cycles.
 // Handshakes: none; levels and single-cycle strobes.
 
 `default_nettype none
@@ -34,6 +35,7 @@ module hce_ras_ram_cdc #(
     output logic                                                           a_inj_done_o,
     output logic                                                           a_ev_valid_o,
     output hce_pkg::ras_event_t                                            a_ev_o,
+    output hce_pkg::ras_drops_t                                            a_drops_o,
     // Engine domain: injection enables per port, masks (the same to every port)
     input  wire logic                                                      eclk_i,
     input  wire logic                                                      erst_ni,
@@ -51,8 +53,7 @@ module hce_ras_ram_cdc #(
     input  wire logic              [NumPorts-1:0][              AddrW-1:0] e_err_addr_i,
     input  wire logic              [NumPorts-1:0]                          e_err_job_i,
     input  wire logic              [NumPorts-1:0][   hce_pkg::QUEUE_W-1:0] e_err_queue_i,
-    input  wire logic              [NumPorts-1:0][hce_pkg::RING_IDX_W-1:0] e_err_index_i,
-    output logic                                                           e_drop_o
+    input  wire logic              [NumPorts-1:0][hce_pkg::RING_IDX_W-1:0] e_err_index_i
 );
 
   import hce_pkg::*;
@@ -94,6 +95,7 @@ module hce_ras_ram_cdc #(
   logic     [CodeW-1:0] e_mask_q;
   logic     [CodeW-1:0] e_mask_d;
   logic                 e_inj_taken;
+  logic                 a_e_up;  // the eclk side seen up after its reset
 
   hce_ras_cmd_cdc #(
       .Width($bits(ras_inj_t))
@@ -102,6 +104,7 @@ module hce_ras_ram_cdc #(
       .arst_ni      (arst_ni),
       .a_cmd_i      (a_inj_i),
       .a_armed_i    (a_inj_i.armed),
+      .a_e_up_o     (a_e_up),
       .eclk_i       (eclk_i),
       .erst_ni      (erst_ni),
       .e_cmd_valid_o(e_cmd_valid),
@@ -215,7 +218,18 @@ module hce_ras_ram_cdc #(
     end
   end
 
-  assign e_drop_o = e_drop != '0;
+  // Each port's drops in its own counter: a port drops at most one report per cycle.
+  hce_ras_drop_cdc #(
+      .NumIn(NumPorts)
+  ) u_drop (
+      .aclk_i   (aclk_i),
+      .arst_ni  (arst_ni),
+      .a_e_up_i (a_e_up),
+      .a_drops_o(a_drops_o),
+      .eclk_i   (eclk_i),
+      .erst_ni  (erst_ni),
+      .e_drop_i (e_drop)
+  );
 
   hce_arb_rr #(
       .N(NumPorts)

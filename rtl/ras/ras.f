@@ -8,6 +8,7 @@ rtl/ras/hce_ras_escrub.sv
 rtl/ras/hce_ras_to_pick.sv
 rtl/ras/hce_ras_cdc_ev.sv
 rtl/ras/hce_ras_cmd_cdc.sv
+rtl/ras/hce_ras_drop_cdc.sv
 rtl/ras/hce_ras_cdc.sv
 rtl/ras/hce_ras_ram_cdc.sv
 rtl/ras/hce_ras.sv

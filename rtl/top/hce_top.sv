@@ -230,6 +230,12 @@ module hce_top #(
   localparam int unsigned EvCpl = EvStack + 1;  // failed completion-record writes
   localparam int unsigned EvEreset = EvCpl + 1;  // jobs ended by an engine-domain reset alone
   localparam int unsigned NumEv = EvEreset + 1;
+  // Drop counts of the engine-side crossings, in the RAS unit's eng_drops_i.
+  localparam int unsigned DropCore0 = 0;  // each core's parity crossing
+  localparam int unsigned DropKey = DropCore0 + NumCores;  // key store
+  localparam int unsigned DropCtx = DropKey + 1;  // context store
+  localparam int unsigned DropStack = DropCtx + 1;  // every core's node stack
+  localparam int unsigned NumDrop = DropStack + 1;
 
   // Failed completion-record writes (queue manager), for the CSR block's QERR and CPL_FAIL_IDX
   // and the RAS unit.
@@ -261,6 +267,7 @@ module hce_top #(
   logic       [             31:0] ras_csr_rdata;
   logic       [        NumEv-1:0] ras_ev_valid;
   ras_event_t [        NumEv-1:0] ras_ev;
+  ras_drops_t [      NumDrop-1:0] ras_eng_drops;  // reports dropped in eclk, per crossing
   logic                           ras_irq_err;
   logic                           ras_prefetch_wr_en;
   logic       [PrefetchCodeW-1:0] ras_prefetch_wr_mask;
@@ -864,7 +871,6 @@ module hce_top #(
   logic                                e_ctx_inj_rd;
   logic     [CtxCodeW-1:0]             e_ctx_inj_rmask;
   logic                                e_ctx_inj_done;
-  logic                                ctx_ras_drop;
   logic                                ctx_zero_done;
   logic     [NumCores-1:0]             ctx_rsp_ready;
   logic     [NumCores-1:0]             ctx_core_ready;
@@ -939,6 +945,7 @@ module hce_top #(
     logic                e_par_done;
     logic                e_par_err_valid;
     lane_par_err_t       e_par_err;
+    logic                e_par_err_lost;  // a parity status left with no report
     logic                e_parity_err;  // any failing check (covered by e_par_err)
 
     // Node stack spill and refill of the core's tree job (eclk side, engine ports)
@@ -1115,6 +1122,7 @@ module hce_top #(
         .par_done_o           (e_par_done),
         .par_err_valid_o      (e_par_err_valid),
         .par_err_o            (e_par_err),
+        .par_err_lost_o       (e_par_err_lost),
         // Node stack: RAS injection, scrub requests and error reports
         .ras_stk_inj_wr_i     (e_stk_inj_wr[c]),
         .ras_stk_inj_wmask_i  (e_stk_inj_wmask),
@@ -1175,12 +1183,14 @@ module hce_top #(
         .a_par_done_o (core_ras_par_done[c]),
         .a_ev_valid_o (ras_ev_valid[EvCore0+c]),
         .a_ev_o       (ras_ev[EvCore0+c]),
+        .a_drops_o    (ras_eng_drops[DropCore0+c]),
         .eclk_i       (eclk_i),
         .erst_ni      (eng_rst_n),
         .e_inj_o      (e_par_inj),
         .e_done_i     (e_par_done),
         .e_err_valid_i(e_par_err_valid),
-        .e_err_i      (e_par_err)
+        .e_err_i      (e_par_err),
+        .e_lost_i     (e_par_err_lost)
     );
 
     // A job ends for the key store when its status leaves the engine.
@@ -1218,7 +1228,6 @@ module hce_top #(
   logic     [  KeyCodeW-1:0] e_key_inj_rmask;
   logic                      e_key_inj_done;
   logic     [RING_IDX_W-1:0] key_ras_err_index;  // fetch's submission index of an error
-  logic                      key_ras_drop;  // a key store report lost at a full crossing
 
   // The key store numbers every completion the queue manager accepts and every record's done
   // report; between the two are at most the queue manager's completion path (its input slice
@@ -1307,6 +1316,7 @@ module hce_top #(
       .a_inj_done_o  (key_ras_done),
       .a_ev_valid_o  (ras_ev_valid[EvKey]),
       .a_ev_o        (ras_ev[EvKey]),
+      .a_drops_o     (ras_eng_drops[DropKey]),
       .eclk_i        (eclk_i),
       .erst_ni       (eng_rst_n),
       .e_inj_wr_acc_i(1'b1),
@@ -1322,8 +1332,7 @@ module hce_top #(
       .e_err_addr_i  (key_ras_err.addr),
       .e_err_job_i   (1'b1),
       .e_err_queue_i (key_ras_err_queue),
-      .e_err_index_i (key_ras_err_index),
-      .e_drop_o      (key_ras_drop)
+      .e_err_index_i (key_ras_err_index)
   );
 
   assign key_done_code_o  = key_done_reason;
@@ -1356,6 +1365,7 @@ module hce_top #(
   hce_ras #(
       .NumCores     (NumCores),
       .NumEv        (NumEv),
+      .NumDrop      (NumDrop),
       .PrefetchCodeW(PrefetchCodeW),
       .RdbufCodeW   (RdbufCodeW),
       .WrbufCodeW   (WrbufCodeW),
@@ -1373,6 +1383,7 @@ module hce_top #(
       .ev_i                  (ras_ev),
       .cpl_fail_i            (cpl_csr_fail_valid),
       .axi_stuck_i           (wdma_ras_stuck || rdma_ras_stuck),
+      .eng_drops_i           (ras_eng_drops),
       .ras_prefetch_wr_en_o  (ras_prefetch_wr_en),
       .ras_prefetch_wr_mask_o(ras_prefetch_wr_mask),
       .ras_prefetch_rd_en_o  (ras_prefetch_rd_en),
@@ -1496,6 +1507,7 @@ module hce_top #(
       .a_inj_done_o  (ctx_ras_done),
       .a_ev_valid_o  (ras_ev_valid[EvCtx]),
       .a_ev_o        (ras_ev[EvCtx]),
+      .a_drops_o     (ras_eng_drops[DropCtx]),
       .eclk_i        (eclk_i),
       .erst_ni       (eng_rst_n),
       .e_inj_wr_acc_i(1'b1),
@@ -1511,8 +1523,7 @@ module hce_top #(
       .e_err_addr_i  (ctx_ras_err.addr),
       .e_err_job_i   (ctx_ras_err_job),
       .e_err_queue_i (e_lane0_id[ctx_ras_err_eng].queue),
-      .e_err_index_i (e_lane0_id[ctx_ras_err_eng].sq_index),
-      .e_drop_o      (ctx_ras_drop)
+      .e_err_index_i (e_lane0_id[ctx_ras_err_eng].sq_index)
   );
 
   // Scrubbers of the engine-clock RAMs. A corrected word found by a scrub read is written back
@@ -1557,7 +1568,6 @@ module hce_top #(
   logic [NumCores-1:0][STK_ADDR_W-1:0] e_stk_err_addr;
   logic [NumCores-1:0][   QUEUE_W-1:0] e_stk_err_queue;
   logic [NumCores-1:0][RING_IDX_W-1:0] e_stk_err_index;
-  logic                                stk_ras_drop;
 
   for (genvar c = 0; c < NumCores; c++) begin : gen_stk_rep
     assign e_stk_err_uncorr[c] = e_stk_err[c].uncorr;
@@ -1579,6 +1589,7 @@ module hce_top #(
       .a_inj_done_o  (stk_ras_done),
       .a_ev_valid_o  (ras_ev_valid[EvStack]),
       .a_ev_o        (ras_ev[EvStack]),
+      .a_drops_o     (ras_eng_drops[DropStack]),
       .eclk_i        (eclk_i),
       .erst_ni       (eng_rst_n),
       .e_inj_wr_acc_i(e_stk_inj_wr_acc),
@@ -1594,18 +1605,15 @@ module hce_top #(
       .e_err_addr_i  (e_stk_err_addr),
       .e_err_job_i   ({NumCores{1'b1}}),
       .e_err_queue_i (e_stk_err_queue),
-      .e_err_index_i (e_stk_err_index),
-      .e_drop_o      (stk_ras_drop)
+      .e_err_index_i (e_stk_err_index)
   );
 
   logic unused_ctx;
 
   // The word address of an uncorrectable restore word reaches the completion's detail through
-  // the engine's status; the idle flags and the zero fill's end are status. A report lost at a
-  // full crossing (ctx, key, stack) is not counted (the RAS unit's drop count is for aclk).
+  // the engine's status; the idle flags and the zero fill's end are status.
   assign unused_ctx = ^{ctx_ecc_addr, ctx_tail_ready, ctx_eng_idle,
-                        ctx_ras_err.corr, ctx_zero_done, ctx_ras_drop, key_ras_drop, stk_ras_drop,
-                        e_stk_err};
+                        ctx_ras_err.corr, ctx_zero_done, e_stk_err};
 
   // ---------------------------------------------------------------------------------------------
   // Block status

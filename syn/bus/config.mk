@@ -13,14 +13,14 @@ HCE_PARAMS_hce_qmgr       := NumQueues 8 DataWidth 128 PrefetchDepth 4 PrefetchR
 HCE_PARAMS_hce_rdma       := DataWidth 128 NumOutstanding 16 BufBytes 4096 NumClients 9
 HCE_PARAMS_hce_wdma       := DataWidth 128 NumOutstanding 8 NumSources 5
 HCE_PARAMS_hce_cpl_writer := PendDepth 8 DataWidth 128
-HCE_PARAMS_hce_ras        := NumCores 4 NumEv 20 PrefetchCodeW 137 RdbufCodeW 139 \
+HCE_PARAMS_hce_ras        := NumCores 4 NumEv 20 NumDrop 7 PrefetchCodeW 137 RdbufCodeW 139 \
                              WrbufCodeW 153
 else ifeq ($(HCE_CONFIG),secure_boot)
 HCE_PARAMS_hce_qmgr       := NumQueues 2 DataWidth 64 PrefetchDepth 4 PrefetchReads 4
 HCE_PARAMS_hce_rdma       := DataWidth 64 NumOutstanding 2 BufBytes 512 NumClients 3
 HCE_PARAMS_hce_wdma       := DataWidth 64 NumOutstanding 2 NumSources 2
 HCE_PARAMS_hce_cpl_writer := PendDepth 4 DataWidth 64
-HCE_PARAMS_hce_ras        := NumCores 1 NumEv 14 PrefetchCodeW 72 RdbufCodeW 74 \
+HCE_PARAMS_hce_ras        := NumCores 1 NumEv 14 NumDrop 4 PrefetchCodeW 72 RdbufCodeW 74 \
                              WrbufCodeW 80 LogMacro 1
 else
 $(error HCE_CONFIG must be datacenter_rot or secure_boot)
