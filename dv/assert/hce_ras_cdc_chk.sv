@@ -6,9 +6,10 @@
 // per command). aclk side: every event is of the crossing's sources and classes (PARITY of a
 // register group, or the RAM's source with CORR or UNCORR). Drop counts (hce_ras_drop_cdc):
 // each eclk counter steps by one on its drop strobe and by nothing else, its Gray flop is the
-// code of its value and changes in at most one bit per cycle; aclk never counts more drops
-// than eclk made, and, since a reset of both sides with no reset of the eclk side alone and no
-// drop before aclk saw that side up, counts every drop within 8 aclk cycles of the last one.
+// code of its value and changes in at most one bit per cycle; aclk takes no count in the two
+// cycles after it sees the eclk side down or while it does, never counts more drops
+// than eclk made, and, after a reset of both sides with no reset of the eclk side alone since,
+// counts every drop within 8 aclk cycles of the last one.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -123,7 +124,7 @@ module hce_ras_cdc_chk #(
   int unsigned a_total;  // drops counted in aclk
   int unsigned a_e_total_q;  // e_total as aclk saw it in the previous cycle
   int unsigned a_quiet;  // aclk cycles with e_total unchanged
-  logic        e_inexact;  // an eclk reset alone, or a drop before aclk saw that side up
+  logic        e_inexact;  // a reset of the eclk side alone after drops
 
   always @(posedge eclk_i or negedge arst_ni) begin
     if (!arst_ni) begin
@@ -137,9 +138,7 @@ module hce_ras_cdc_chk #(
     if (!arst_ni) begin
       e_inexact <= 1'b0;
     end else if (!erst_ni) begin
-      e_inexact <= e_inexact || (a_rst_seen && arst_ni && e_total != 0);
-    end else if (e_drop_i != '0 && !a_e_up_i) begin
-      e_inexact <= 1'b1;
+      e_inexact <= e_inexact || (a_rst_seen && e_total != 0);
     end
   end
 
@@ -159,13 +158,22 @@ module hce_ras_cdc_chk #(
     end
   end
 
+  a_drop_only_up :
+  assert property (@(posedge aclk_i) disable iff (a_off) a_drops_i != '0 |-> $past(
+      a_e_up_i
+  ) && $past(
+      a_e_up_i, 2
+  ))
+  else $error("drop count given while the eclk side was not seen up");
+
   a_drop_no_extra :
   assert property (@(posedge aclk_i) disable iff (a_off) a_total <= e_total)
   else $error("drop count: %0d counted in aclk, %0d made in eclk", a_total, e_total);
 
   a_drop_all_counted :
   assert property (@(posedge aclk_i) disable iff (a_off)
-      a_quiet >= QuietCycles && !e_inexact && erst_ni |-> a_total == e_total)
+      a_quiet >= QuietCycles && e_total == a_e_total_q && !e_inexact && erst_ni |->
+      a_total == e_total)
   else $error("drop count: %0d counted in aclk, %0d made in eclk", a_total, e_total);
 
   if (IsRam) begin : gen_ram

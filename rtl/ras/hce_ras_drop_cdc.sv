@@ -5,13 +5,13 @@
 // value crosses through hce_sync_2ff and is registered in binary in aclk. Every aclk cycle the
 // cell gives the drops since the previous sample, the difference of two samples modulo
 // 2^RAS_DROP_CNT_W, summed over the strobes: aclk never resets or clears the counters, so a
-// clear of OVF_COUNT takes nothing from them. A reset of the eclk side returns its counters to
-// zero, many bits at once: while aclk does not see that side up (a_e_up_i, from
-// hce_ras_cmd_cdc) and in its first two cycles up, a sample only becomes the base of the next
-// difference, so a disturbed sample is never counted; drops before aclk first samples the up
-// level (three eclk cycles and at most one aclk cycle after that reset) are not counted. Two
-// samples differ by at most the eclk edges of one aclk period plus one, so the count is exact
-// while eclk runs at most 2^RAS_DROP_CNT_W - 2 times faster than aclk.
+// clear of OVF_COUNT takes nothing from them. A reset of the eclk side returns its counters
+// to zero, many bits at once: while aclk does not see that side up (a_e_up_i, from
+// hce_ras_cmd_cdc) and in its first cycle up, no sample is counted and the base of the next
+// difference is zero, so a disturbed sample is never counted and a drop after that reset is;
+// drops that the reset finds not yet sampled are lost. Two samples differ by at most the eclk
+// edges of one aclk period plus one, so the count is exact while eclk runs at most
+// 2^RAS_DROP_CNT_W - 2 times faster than aclk and aclk sees every reset of the eclk side.
 // Latency: a drop to a_drops_o 4 to 5 aclk cycles after its eclk edge.
 // Handshakes: none; e_drop_i are single-cycle strobes, a_drops_o a count per cycle.
 
@@ -98,25 +98,23 @@ module hce_ras_drop_cdc #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Aclk: the difference of two samples, taken only from the third cycle in which the eclk side
-  // is seen up. A sample reaches a_bin_q one aclk cycle after the up level that was sampled
-  // with it reaches a_e_up_i, so a sample that a reset disturbed (taken as the counters
-  // return to zero) is never counted, and the first base is a sample taken with the up level
-  // high, at least three eclk cycles after the reset ended.
+  // Aclk: the difference of two samples, taken from the second cycle in which the eclk side is
+  // seen up; until then the base is zero, the counters' reset value. A sample reaches a_bin_q
+  // one aclk cycle after the up level sampled with it reaches a_e_up_i, so a sample that a
+  // reset disturbed (taken as the counters return to zero) is never counted, and the first
+  // sample counted was taken with the up level high, after that reset had ended.
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned UpHist = 2;  // up cycles seen before the present one
-
-  logic [    UpHist-1:0] a_e_up_q;  // a_e_up_i of the previous cycles
-  logic                  a_count_on;  // samples are differences, not bases
+  logic                  a_e_up_q;  // a_e_up_i of the previous cycle
+  logic                  a_count_on;  // samples are counted
   logic [RAS_DROP_W-1:0] a_sum;
 
-  assign a_count_on = a_e_up_i && (&a_e_up_q);
+  assign a_count_on = a_e_up_i && a_e_up_q;
 
   always_ff @(posedge aclk_i or negedge arst_ni) begin : a_up_reg
     if (!arst_ni) begin
-      a_e_up_q <= '0;
+      a_e_up_q <= 1'b0;
     end else begin
-      a_e_up_q <= {a_e_up_q[UpHist-2:0], a_e_up_i};
+      a_e_up_q <= a_e_up_i;
     end
   end
 
@@ -127,7 +125,7 @@ module hce_ras_drop_cdc #(
       if (!arst_ni) begin
         a_base_q[i] <= '0;
       end else begin
-        a_base_q[i] <= a_bin_q[i];
+        a_base_q[i] <= a_count_on ? a_bin_q[i] : '0;
       end
     end
   end
