@@ -15,7 +15,10 @@ Clocks and resets
   reset. ``aclk_i`` and ``eclk_i`` are asynchronous: any ratio of their frequencies is allowed,
   each clock at most at its rated frequency (the top-level tests run 500 and 400 MHz, and
   ``key_slow_eclk`` eclk at 1/16 of aclk; the asynchronous FIFO and pulse synchronizer benches
-  other ratios too: :doc:`common`).
+  other ratios too: :doc:`common`). The RAS unit counts the error reports dropped in the engine
+  domain into ERRLOG_STATUS.OVF_COUNT exactly while eclk runs at most 6 times faster than aclk,
+  and its crossings see each reset of the engine domain alone while an aclk period is shorter
+  than three eclk periods (RAS unit microarchitecture, "Event crossings" and "Injection").
   Each reset is synchronized inside the block (asynchronous assertion, synchronous
   deassertion); they may be asserted and released in any order. Either may be asserted alone
   under traffic (programming guide, "Reset of one domain alone"): after an engine reset alone
@@ -131,6 +134,9 @@ passes                                                                      sync
 Error reports (key,      e to a     ``hce_fifo_async`` depth 4 (``u_ev``)   as the FIFOs above
 context, node stack,
 parity)
+Dropped-report counts    e to a     ``hce_sync_2ff``, Gray-coded, 3 bits    max delay on the
+(key, context, node                 per drop point (``u_drop`` in each      synchronizer inputs
+stack, parity)                      RAS crossing)
 Scrub ENABLE             a to e     ``hce_sync_2ff`` (one level per RAM)    max delay on the
                                                                             synchronizer input
 Scrub INTERVAL           a to e     ``hce_cdc_hold``                        max delay from the

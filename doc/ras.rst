@@ -13,8 +13,10 @@ response time-outs with quarantine, the read DMA's response time-outs with quara
 the scrub sequencer with the prefetch buffer's scrubber (in the queue manager), the
 injection and error crossings of the context store, the key store and every core's node stack
 (one cell, ``hce_ras_ram_cdc``), the scrubbers of those three eclk RAMs (``hce_ras_escrub``),
-and the queue manager's report of a failed completion-record write. Not built: the Gray-coded
-event crossing; "Not built yet" below lists it with the deviations of the built part. The software view (what each error status means, the ``detail``
+and the queue manager's report of a failed completion-record write, and the count of the
+reports dropped in eclk (``hce_ras_drop_cdc``, "Event crossings"). Not built: the Gray-coded
+crossing of the event counts; "Not built yet" below lists it with the deviations of the built
+part. The software view (what each error status means, the ``detail``
 field, queue isolation, halt, time-outs, the completion-record write failure, reset of one
 domain alone) is in :doc:`programming`, "Errors, isolation and recovery"; this document does
 not repeat it. The reference model is ``dv/model/hce_ras_model.py`` ("Reference model" below).
@@ -48,6 +50,8 @@ File                     Content
                          change of ARM and after each reset of the eclk side
 ``hce_ras_cdc.sv``       eclk side of one core's parity crossing: the INJ_PAR command and
                          the event FIFO of its parity reports
+``hce_ras_drop_cdc.sv``  the count of reports dropped in eclk: one Gray-coded counter per
+                         drop point, its difference in aclk (in hce_ras_cdc, hce_ras_ram_cdc)
 ``hce_ras_ram_cdc.sv``   eclk side of one SECDED RAM's crossing (key store, context store,
                          or the node stacks of every core): INJ_* command, done pulse, one
                          report register per port and the event FIFO
@@ -219,7 +223,9 @@ Write
   The arbiter's event is written at the write pointer with ``seq`` and the time stamp of that
   cycle, unless the log holds 32 records: then it is dropped, ERRLOG_STATUS.OVERFLOW is set and
   OVF_COUNT increments (saturating at 65,535), and ``seq`` still advances. The RAS_CAUSE
-  bit LOG_OVF is set with OVERFLOW.
+  bit LOG_OVF is set with OVERFLOW. The drops at the source FIFOs ("Event intake") and the
+  engine-side drops ("Event crossings", "Drop count") add into OVF_COUNT in the same cycle's
+  saturating add and set OVERFLOW and LOG_OVF the same way.
 Head register
   While the log is not empty and the head register is empty, the RAM is read at the read
   pointer; two cycles later the decoded record is in the head register and ERRLOG_STATUS.VALID
@@ -229,7 +235,9 @@ Pop
   A write of 1 to ERRLOG_POP while VALID is 1 empties the head register and advances the read
   pointer; the next record is in the head register three cycles later. A pop while VALID is 0
   is ignored. RAS_CTRL.LOG_CLEAR empties the log and the head register at once and clears
-  OVERFLOW and OVF_COUNT; ``seq`` is not reset.
+  OVERFLOW and OVF_COUNT; ``seq`` is not reset. A clear (LOG_CLEAR, or OVERFLOW written with
+  1) zeroes OVF_COUNT before the drops of its own cycle are added: those count after the
+  clear, and set OVERFLOW again, so that a stream of drops cannot hold a clear off.
 The log's own errors
   A single-bit error in the head record is corrected and counts in CNT_ERRLOG.CORR. An
   uncorrectable head record is still shown, with ERRLOG_STATUS.HEAD_UNCORR = 1 (the three words
@@ -260,7 +268,9 @@ from (``make synth-ras`` measures the unit alone, ports at 20 % of the period):
   behave as above. Simulation runs the behavioural array in both configurations (the macro
   variant of the wrappers is simulated by the common-cell RAM tests). Secure-boot, ``make
   synth-ras``: 6,809 flops and 5,566.3 um2 in flops; 3,699 flops and 3,778.6 um2 with the two
-  macros (458.6 um2 of it); worst setup slack +418.8 and +560.6 ps, hold +66.9 and +48.3 ps.
+  macros (458.6 um2 of it); worst setup slack +418.8 and +560.6 ps, hold +66.9 and +48.3 ps
+  (measured before the drop count; with it, below, the macro variant is 3,706 flops and
+  3,739.7 um2, setup +466.7 ps, hold +48.3 ps).
   Datacenter-RoT keeps the flops, as its figures were measured. Run with the macros: the
   common cells' SECDED RAM and two-port RAM tests on the macro models at the log's geometry
   (32 x 96 data bits, ``ForceMacro``; not part of the suite), and the top-level groups ras,
@@ -271,6 +281,17 @@ from (``make synth-ras`` measures the unit alone, ports at 20 % of the period):
   Datacenter-RoT. "Event intake" above specifies both; not resized.
 * Counters (16 registers of 16 bits) and the injection registers: one per RAM and per core,
   as the register table gives them.
+* Drop count ("Event crossings", "Drop count"): in ``hce_ras`` the register of the crossings'
+  summed counts, 8 bits at Datacenter-RoT and 7 at Secure-boot. ``make synth-ras`` before and
+  after it: Datacenter-RoT 7,987 and 7,995 flops, 6,571.1 and 6,553.2 um2, worst setup slack
+  +248.4 and +214.0 ps, hold +66.9 ps both; Secure-boot 3,699 and 3,706 flops, 3,778.6 and
+  3,739.7 um2, setup +560.6 and +466.7 ps, hold +48.3 ps both. The worst setup path is the
+  same before and after (an event input register through the CORR_THRESH compare into
+  ``cause_q``), so the slack moved with synthesis, not with the new add. In the crossings
+  (``hce_top``, outside that run, counted from the RTL, not synthesized): 18 flops per drop
+  point (3 binary and 3 Gray in eclk, 6 synchronizer, 3 sample and 3 base flops in aclk) and 6
+  per crossing (the up level's copy and the 5-bit count): 96 flops at Secure-boot (4 drop
+  points), 222 at Datacenter-RoT (10).
 
 Counters
 --------
@@ -297,7 +318,8 @@ Bit  Name          Set by
 2    AXI           an SLVERR or DECERR response in any phase
 3    TIMEOUT       a read or write response time-out
 4    CPL_FAIL      a completion-record write that failed (any queue)
-5    LOG_OVF       an event dropped at the full log or at a full source FIFO
+5    LOG_OVF       an event dropped at the full log, at a full source FIFO or in
+                   eclk (a drop count from an engine-side crossing)
 6    CORR_THRESH   a CORR counter reaching CORR_THRESH
 7    SCRUB_UNCORR  an uncorrectable word found by a scrubber
 8    AXI_STUCK     a time-out that found no quarantine room ("Response time-outs")
@@ -545,9 +567,48 @@ Events
   The logged events of the group go through one ``hce_fifo_async`` (depth 4, ``ras_event_t``)
   into the group's event FIFO in aclk. An event that finds the crossing FIFO full is dropped
   in eclk and counted in a Gray-coded drop counter that crosses the same way and adds into
-  OVF_COUNT. The job identity of an engine-side event is the engine's present job header
+  OVF_COUNT ("Drop count" below, as built). The job identity of an engine-side event is the engine's present job header
   (``eng_job_t.id``), for a parity event the job lane that the error ended; a scrub event has
   ``job_valid`` = 0.
+Drop count (``hce_ras_drop_cdc``, as built)
+  Drop points, each with its own counter: each port's one-entry report register of the key
+  store's, the context store's and the node stacks' crossings (``hce_ras_ram_cdc``: a report
+  that finds it full; the crossing FIFO itself drops nothing, since a held report waits for
+  room), and per core the parity crossing (``hce_ras_cdc``: a report that finds its crossing
+  FIFO full, and a job lane's ``ST_STATE_PARITY`` status that leaves the engine with no report,
+  ``hce_engine`` ``par_err_lost_o``: its report was lost in the engine, see "Not built yet",
+  Parity; the two never fall in one cycle). The key store, the context store and the node
+  stacks give one report per RAM read and drop none before the crossing. A drop point drops at
+  most one report per eclk cycle, and its counter (``RAS_DROP_CNT_W`` = 3 bits, wrapping, reset
+  with the eclk side) steps once per drop, held in a Gray-code flop beside its binary one. The
+  Gray value crosses through ``hce_sync_2ff`` (the common cells) and is decoded into a
+  register in aclk; every aclk cycle the difference of that sample and the previous one
+  (modulo 8) is the drops since then. aclk never resets or clears the counter: a clear of
+  OVF_COUNT clears only the aclk register. A crossing sums its counters' differences into a
+  5-bit register (``ras_drops_t``, 28 at most with four node stack ports), the RAS unit sums
+  the crossings' counts (``eng_drops_i``: 7 at Datacenter-RoT, 4 at Secure-boot) into a
+  register and adds that into OVF_COUNT. A drop reaches OVF_COUNT 6 to 7 aclk cycles after its
+  eclk edge.
+Width of the counter
+  Between two aclk samples the counter moves by at most the eclk edges of one aclk period plus
+  one (the edge a metastable bit resolves around), so 3 bits (a difference of up to 7) count
+  exactly while eclk runs at most 6 times faster than aclk; a slower eclk, however slow, is
+  always exact. The integration guide allows any ratio of the two clocks; the rated clocks
+  (eclk 400 MHz, aclk 500 MHz) have eclk 0.8 times aclk, and every other RAS crossing's reset
+  rule below already asks an aclk period shorter than three eclk periods (eclk below 3 times
+  aclk), half the bound of the counter. Beyond 6 times the count can miss drops (a multiple of
+  8 per counter and sample); the RAS crossing checker then reports it (``a_drop_all_counted``).
+Resets
+  A reset of the eclk side returns its counters to zero, a change of many bits at once. aclk
+  takes that side's up level from the command crossing (``hce_ras_cmd_cdc``, three eclk cycles
+  after the reset, through ``hce_sync_2ff``): while it reads the side down, and in its first
+  cycle up, it counts nothing and holds zero as the base of the next difference, and the count
+  sample is registered one cycle behind the up level, so a sample taken while the counters
+  return to zero is never counted and every drop after the reset is. Drops that the reset finds
+  not yet sampled in aclk (those of about the last three aclk cycles before it) are lost. This
+  needs aclk to see every reset of the eclk side, as the command crossings do (an aclk period
+  shorter than three eclk periods, or a longer reset); a reset that aclk does not see adds up
+  to 7 drops that were not made, per counter. A reset of the bus domain resets both sides.
 Levels
   ERESET: the dispatcher sees each engine's reset through the bridge (``hce_eng_bridge_rst``:
   the reset level crossed to aclk), whose ST_ABORTED status of each lost job names ERESET; the
@@ -709,7 +770,8 @@ Ports of ``hce_ras`` as built (aclk, ``rst_ni`` the synchronized ``arst_ni``); t
 was the plan, and the differences are: the events arrive on one ``ev_valid_i``/``ev_i`` array
 (one port per source unit output, numbered in ``hce_top``), the aclk RAMs take their command as
 ``ras_<ram>_wr_en_o``/``_wr_mask_o``/``_rd_en_o``/``_rd_mask_o`` with a ``<ram>_ras_done_i`` pulse,
-and no Gray counts arrive (see "Not built yet"):
+the engine-side crossings' drop counts arrive on ``eng_drops_i`` (one ``ras_drops_t`` per
+crossing, "Drop count"), and no Gray counts of events arrive (see "Not built yet"):
 
 * ``csr_ras_*``: the RAS range's register write strobes and data, and ``ras_csr_rdata`` with
   a read select, from and to the CSR block (one cycle, as the CSR block's own registers).
@@ -877,6 +939,14 @@ both configurations.
   done pulse in aclk, and a disarmed command taking none (seeds 1 to 3 run). A copy of the
   cell that enables every port fails it (the bench and ``a_one_ram``).
 
+* The drop count: ``hce_ras_cdc_chk`` checks it on every engine-side crossing in every run
+  above (each counter steps once per drop and its Gray flop one bit per step; no count while
+  aclk sees the eclk side down or in the two cycles after; aclk never counts more drops than
+  eclk made; after a reset of both sides and no reset of the eclk side alone, every drop is
+  counted within 8 aclk cycles of the last one). No test of this plan is written to make a
+  drop, so these properties hold in the suite without a drop to check, and OVF_COUNT's
+  engine-side part is not compared with the model by any test yet.
+
 Not covered: a descriptor fetch time-out, a time-out with the quarantine room used up (STUCK),
 and a prefetch write-back dropped by a dispatch read or landing.
 
@@ -937,9 +1007,11 @@ What is not built, and where the built part departs from the sections above:
   RAM's masked-access pulse, so one access is injected), the done pulse, and each
   ``key_err_t`` report with the fetch's queue and
   submission index through an ``hce_fifo_async`` of depth 4 (event KEY, CORR or UNCORR, the
-  word {slot, word}, ``job_valid`` for a fetch). Not built: the Gray-coded count crossing and
-  the drop counter (a report that finds its crossing FIFO full is dropped and not counted in
-  OVF_COUNT; an engine sends at most one report per job lane). Only an ``ST_STATE_PARITY``
+  word {slot, word}, ``job_valid`` for a fetch). A report that finds its crossing register or
+  FIFO full is dropped and counted in OVF_COUNT ("Event crossings", "Drop count"). Not built:
+  the Gray-coded crossing of the event counts (the counters see the events that cross, so a
+  dropped report is counted in OVF_COUNT and in no CORR, UNCORR or PARITY counter). Only an
+  ``ST_STATE_PARITY``
   status sends its report: the report of a job lane that ends aborted is not logged or
   counted.
 * Parity: every group and kind is injected through the core's injector (``hce_core_par_inj``;
@@ -950,7 +1022,11 @@ What is not built, and where the built part departs from the sections above:
   job, as its log record does. A report of a job lane's next pass that comes before the
   previous job's state is taken from the core goes with the previous job's status (it is
   then dropped when that status is not ``ST_STATE_PARITY``: the next job's detail names BANK
-  with address 0 and no log record is made for it). The feedback poison does not end a
+  with address 0 and no log record is made for it; its status leaves with no report, which
+  the engine gives as a lost report, counted in OVF_COUNT). Every ``ST_STATE_PARITY`` status
+  that leaves with no report is counted so (``par_err_lost_o``), also a report that a held
+  report of an earlier status kept out of the held register, and a capture report lost to a
+  core report of the same cycle. The feedback poison does not end a
   job.
 * The eclk RAMs: INJ_KEY, INJ_CTX and INJ_STACK each cross through one ``hce_ras_ram_cdc``
   (the cell described above for the key store, parameterized by codeword and address width,
@@ -961,8 +1037,8 @@ What is not built, and where the built part departs from the sections above:
   cycle where several cores make one, only the lowest-numbered of them is enabled, so exactly
   one access takes the command (checked by ``hce_ras_cdc_chk`` ``a_one_ram``). Each core's
   report waits in a one-entry register of its port and the ports enter the crossing FIFO in
-  round-robin order, the core in bits 17:16 of the event. A report that finds its port register full is dropped
-  (not counted in OVF_COUNT). A context store report of an engine's read names the job in that
+  round-robin order, the core in bits 17:16 of the event. A report that finds its port register
+  full is dropped and counted in OVF_COUNT ("Drop count"). A context store report of an engine's read names the job in that
   engine's lane 0 (the last lane-0 header the engine took, which is the running job while a
   lane takes its next header only after its job ended); a scrub's names none. A node stack
   report names the job in its core's lane 0 the same way.

@@ -384,8 +384,12 @@ RAS unit (doc/ras.rst):
   lacks the job's queue and submission index. A descriptor fetch's read error (and its
   ST_ECC_RDBUF) has address 0 in the detail while its log record has the AXI ID or {slot, beat}:
   the queue manager does not carry the read DMA's failing address to the completion.
-- An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
-  OVF_COUNT.
+- OVF_COUNT's engine-side drops (3-bit Gray counters per drop point) are exact only while eclk
+  runs at most 6 times faster than aclk and aclk sees every reset of the engine domain alone (an
+  aclk period shorter than three eclk periods), though the integration guide allows any ratio:
+  a throwaway bench of `hce_ras_ram_cdc` at eclk 16 times aclk missed drops, and one with short
+  engine-domain resets at eclk 6 times aclk counted one drop too many. Drops not yet sampled in
+  aclk when the engine domain resets alone are lost (the same bench, at the rated clocks).
 - The checkers `hce_ras_chk`, `hce_ras_scrub_chk`, `hce_rdma_chk` and `hce_cdc_hold_chk` start at
   their reset's falling edge only, so where that reset is low from time 0 (a synchronized reset
   whose flop starts at 0) they check nothing in that simulation (found by reasoning, not probed;
@@ -411,7 +415,9 @@ Engine and dispatcher:
   command has been offered; such a job completes normally.
 - Parity reporting (found by reading the RTL, not seen in a test): a core report of a framed job
   lane's next pass that comes before the previous job's offered state is taken goes with the
-  previous job's status and is dropped unless that status is `ST_STATE_PARITY`; a bank report of a
+  previous job's status and is dropped unless that status is `ST_STATE_PARITY` (the later job's
+  parity status then leaves with no report and counts as a lost event in OVF_COUNT, with no log
+  record); a bank report of a
   SHA-224/256 pass names lane 1 also while lane 1 is idle and stays there until a whole-core state
   is taken or a split tree starts, so the next failing lane-1 job reports that bank word.
 - Parity coverage: an event is logged when its job lane's status leaves the engine, not for a lane
