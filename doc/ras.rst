@@ -558,7 +558,7 @@ Engine-side sources are the context store and the key store (one group) and, per
 node stack, the parity groups and the squeeze unit (one group per core). Each group has one
 ``hce_ras_cdc`` in eclk:
 
-Counts
+Counts (not built: "Not built yet")
   Per source and class (CORR, UNCORR, PARITY) a 16-bit eclk counter of events, Gray-coded, read
   in aclk through ``hce_sync_2ff`` as an asynchronous FIFO's pointers are; the RAS unit adds the
   difference from its last sample into the aclk counter. The counters therefore see every
@@ -567,9 +567,9 @@ Events
   The logged events of the group go through one ``hce_fifo_async`` (depth 4, ``ras_event_t``)
   into the group's event FIFO in aclk. An event that finds the crossing FIFO full is dropped
   in eclk and counted in a Gray-coded drop counter that crosses the same way and adds into
-  OVF_COUNT ("Drop count" below, as built). The job identity of an engine-side event is the engine's present job header
-  (``eng_job_t.id``), for a parity event the job lane that the error ended; a scrub event has
-  ``job_valid`` = 0.
+  OVF_COUNT ("Drop count" below, as built). The job identity of an engine-side event is the
+  engine's present job header (``eng_job_t.id``), for a parity event the job lane that the
+  error ended; a scrub event has ``job_valid`` = 0.
 Drop count (``hce_ras_drop_cdc``, as built)
   Drop points, each with its own counter: each port's one-entry report register of the key
   store's, the context store's and the node stacks' crossings (``hce_ras_ram_cdc``: a report
@@ -945,7 +945,11 @@ both configurations.
   eclk made; after a reset of both sides and no reset of the eclk side alone, every drop is
   counted within 8 aclk cycles of the last one). No test of this plan is written to make a
   drop, so these properties hold in the suite without a drop to check, and OVF_COUNT's
-  engine-side part is not compared with the model by any test yet.
+  engine-side part is not compared with the model by any test yet. Run with the drop count
+  built (Secure-boot, seed 1): ``ras`` and ``indep_ras`` (10 passed, the expected failure
+  ``ras-detail-log``), ``indep_parity``, ``parity_detail``, ``par_idle_half`` and
+  ``ras_arm_reset`` (8 passed), and ``dv/ras/test_ras_ram_cdc.py`` (passed); Datacenter-RoT
+  and the other seeds were not run.
 
 Not covered: a descriptor fetch time-out, a time-out with the quarantine room used up (STUCK),
 and a prefetch write-back dropped by a dispatch read or landing.
