@@ -334,6 +334,10 @@ counts (BUSY[0] under a 4 KiB SHA-512 job)
 One flipped key store bit on a load and on a    HceKeyCorrTest (grp_key_corr)   in suite
 fetch: MACs right, CNT_KEY.CORR rises, no log
 record
+Engine-side reports dropped at a full          HceRasOvfCrossTest              in suite
+crossing counted in OVF_COUNT, the others       (grp_ras_ovf)
+logged in order; OVERFLOW and LOG_CLEAR clear
+it
 ==============================================  ==============================  ========
 
 Chain, tree and session tests
@@ -772,6 +776,27 @@ write, _read              it at the next) and a hash job on every other queue, 0
                           writes and refill reads against the model's transfers, no write into
                           a later job's buffers with its AW before its header reached an engine;
                           no hang. Two rounds a case at Secure-boot, one at Datacenter-RoT
+ras_ovf:                  Datacenter-RoT only (16 key slots; Secure-boot's two cannot fill the
+tc_ras_ovf_cross          crossing), aclk 256 times slower than eclk (640,000 ps against 2,500
+                          ps, ``GROUP_CLOCKS``), no jobs. Two rounds: with every walk off, one
+                          INJ_KEY single-bit write injection (a random codeword bit) taken by
+                          the LOAD of each of the 16 slots (DONE, ARM 0; CNT_KEY and
+                          ERRLOG_STATUS unchanged), LOG_CORR 1, then the key walk alone at
+                          INTERVAL 16 for three PASS reports: each planted word is reported
+                          once, as CORR, and written back (FIXED), 16 reports within one pass
+                          of at most 2,048 eclk cycles, more than the key store's crossing (a
+                          report register and a FIFO of depth 4, drained at one report per
+                          aclk cycle) can pass. Checks: OVF_COUNT + LEVEL = 16 with LEVEL below
+                          16 (a round with no drop fails), OVERFLOW with OVF_COUNT, VALID with
+                          LEVEL; every record KEY CORR, job_valid 0, core, queue and sq_index
+                          0, naming a word of a planted slot, no slot twice, addresses in the
+                          walk's order (one wrap at most), sequence numbers increasing, running
+                          on into round 2; round 1: popping keeps OVERFLOW and OVF_COUNT, writing
+                          1 to OVERFLOW clears both (still 0 16 cycles later); round 2: LOG_CLEAR
+                          clears the log, OVERFLOW and OVF_COUNT (still 0 later). CNT_KEY and
+                          RAS_CAUSE are printed, not checked. Not covered: OVF_COUNT's
+                          saturation (65,535 drops need more than 8.4 million eclk cycles of
+                          scrubbing) and the node stacks' per-core report registers
 ========================  ======================================================================
 
 Status: ``key_slow_eclk`` passes at both configurations, seeds 1 to 3, with the key store's
@@ -781,6 +806,11 @@ at both configurations, seeds 1 to 3, with the spill paths' handling of an engin
 (:doc:`disp`, "Reset of one domain alone"); before it, 10 of the 12 runs failed
 (``hce_seq_stack_chk`` ``a_spill_done_inflight`` or ``a_rf_dat_requested``, or at Secure-boot no
 record for the next job on the core), and the two that passed reset 20 cycles after the transfer.
+``ras_ovf`` was run at seed 1 on the design whose engine-side crossings drop a report at a full
+report register without counting it: it failed, round 1 reading ERRLOG_STATUS 0x0000010a at aclk
+cycle 326 (OVF_COUNT 0 + LEVEL 10 = 10 of the 16 reports; round 2 the same), 879 aclk cycles,
+66 s of CPU time. With the drop count (:doc:`ras`, "Event crossings") it passes at seed 1
+(both rounds OVF_COUNT 6 and LEVEL 10, OVERFLOW and RAS_CAUSE.LOG_OVF set, 65 s of CPU time).
 
 Memory model of the top-level tests
 -----------------------------------

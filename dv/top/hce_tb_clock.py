@@ -25,8 +25,11 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer
 # Group module -> (aclk period, eclk period) in ps, for the groups that do not run the
 # specification's clocks. grp_key_slow_eclk: eclk 16 times slower than aclk (31.25 MHz), well
 # below the rate at which records that need no engine can be accepted (see tc_key_slow_eclk).
+# grp_ras_ovf: aclk 256 times slower than eclk (1.5625 MHz against 400 MHz), so that the key
+# store's scrub reports come faster than its crossing drains (see tc_ras_ovf_cross).
 GROUP_CLOCKS = {
     "grp_key_slow_eclk": (2000, 32000),
+    "grp_ras_ovf": (640_000, 2500),
 }
 GROUP = os.environ.get("COCOTB_TEST_MODULES", "").split(",")[0]
 ACLK_PERIOD_PS, ECLK_PERIOD_PS = GROUP_CLOCKS.get(GROUP, (2000, 2500))

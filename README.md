@@ -379,6 +379,10 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 RAS unit (doc/ras.rst):
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer may
   wait up to 4 eclk cycles for it, against the specification's bound of 1.
+- The CORR, UNCORR and PARITY counters count only the engine-side reports that cross to aclk, not
+  every event as doc/ras.rst ("Event crossings") specifies (the Gray-coded count crossing is not
+  built): `grp_ras_ovf` prints CNT_KEY.CORR 10 for its 16 scrub reports at Datacenter-RoT seed 1,
+  6 of them dropped at the full crossing (not checked there).
 - `ras-detail-log`: A record's detail word and its error-log record differ for write-buffer events
   (`grp_indep_ras`: the WRBUF two-bit case): the write DMA's buffer events name no job, so the log
   lacks the job's queue and submission index. A descriptor fetch's read error (and its
