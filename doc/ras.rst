@@ -870,6 +870,15 @@ both configurations.
   of one client quarantined with jobs of other lanes and queues behind them, the late responses
   dropped (RD_QUAR back to 0).
 
+* ``ras_ovf`` (``HceRasOvfCrossTest``, Datacenter-RoT only, aclk 256 times slower than eclk):
+  one single-bit word planted in each of the 16 key slots and found once by the key walk at
+  INTERVAL 16, so that 16 reports come within one pass, more than the key store's crossing
+  passes: OVF_COUNT + LEVEL = 16 with at least one drop, the records in the walk's order with
+  increasing ``seq``, OVERFLOW written 1 and LOG_CLEAR each clearing OVF_COUNT. It fails on a
+  design that does not count the drops and passes with the drop count (seeds 1 to 3: OVF_COUNT
+  6 and LEVEL 10 in each round); saturation and the node stacks' per-core registers are not
+  reached (:doc:`testplan`, "Clock ratio and engine-domain reset during a spill").
+
 * ``dv/ras/test_ras_ram_cdc.py``: ``hce_ras_ram_cdc`` alone with four ports (the node
   stacks' cell at Datacenter-RoT) and its checker: the enable of the armed kind with its
   decoded mask, the lowest-numbered of the ports accessing in one cycle taking the command for

@@ -809,8 +809,9 @@ record for the next job on the core), and the two that passed reset 20 cycles af
 ``ras_ovf`` was run at seed 1 on the design whose engine-side crossings drop a report at a full
 report register without counting it: it failed, round 1 reading ERRLOG_STATUS 0x0000010a at aclk
 cycle 326 (OVF_COUNT 0 + LEVEL 10 = 10 of the 16 reports; round 2 the same), 879 aclk cycles,
-66 s of CPU time. With the drop count (:doc:`ras`, "Event crossings") it passes at seed 1
-(both rounds OVF_COUNT 6 and LEVEL 10, OVERFLOW and RAS_CAUSE.LOG_OVF set, 65 s of CPU time).
+66 s of CPU time. With the drop count (:doc:`ras`, "Event crossings") it passes at seeds 1 to
+3 (every round OVF_COUNT 6 and LEVEL 10, OVERFLOW and RAS_CAUSE.LOG_OVF set; 879 aclk cycles,
+59 to 65 s of CPU time).
 
 Memory model of the top-level tests
 -----------------------------------
