@@ -33,9 +33,16 @@ event dropped at a full FIFO counts there). The test expects:
 * round 1: once every record is popped, ERRLOG_STATUS keeps OVERFLOW and OVF_COUNT, and writing
   1 to OVERFLOW clears both (ERRLOG_STATUS 0); round 2: the same count, the first record's
   sequence number after round 1's last, then RAS_CTRL.LOG_CLEAR empties the log and clears
-  OVERFLOW and OVF_COUNT (ERRLOG_STATUS 0, and still 0 a while later).
+  OVERFLOW and OVF_COUNT (ERRLOG_STATUS 0, and still 0 a while later);
+* round 3, with RAS_CTRL.LOG_CORR = 0 and RAS_CAUSE cleared: the same planting and walk, whose
+  reports find the crossing full as in rounds 1 and 2, but no CORR event is logged ("Event
+  intake": every class but CORR, and CORR only while LOG_CORR is 1), so none of the dropped
+  ones counts either ("Error log", Write; the register table: OVF_COUNT counts events dropped
+  from the log): ERRLOG_STATUS 0 (no record, VALID, OVERFLOW and OVF_COUNT 0) and
+  RAS_CAUSE.LOG_OVF 0 after the walk, and ERRLOG_STATUS still 0 a while later.
 
-CNT_KEY (which sees every event, "Event crossings") and RAS_CAUSE are printed, not checked.
+CNT_KEY (which sees every event, "Event crossings") is printed, not checked; RAS_CAUSE is
+printed in rounds 1 and 2 and its LOG_OVF bit checked in round 3.
 Not covered: OVF_COUNT's saturation at 65,535 (the densest planting gives one report per 128
 eclk cycles, so 65,535 drops take more than 8.4 million eclk cycles, hours in this bench), and
 the node stacks' per-core port registers (their reports need tree jobs, which need aclk).
@@ -217,6 +224,46 @@ class HceRasOvfCrossTest(HceRasTestBase, HceKeyTestBase):
                        f"clear")
         return status, planted
 
+    async def _round_unlogged(self, n, slots):
+        """LOG_CORR = 0: plant and walk as in _round; no report is logged, so none counts in
+        OVF_COUNT and LOG_OVF stays clear (rounds 1 and 2 showed that this walk fills the
+        crossing). Returns the reports made."""
+        name = f"round {n} (LOG_CORR 0)"
+        await self.wr("RAS_CTRL", 0)
+        await self.wr("RAS_CAUSE", rm.CAUSE_ALL)
+        cause = await self.rd("RAS_CAUSE")
+        if cause & rm.CAUSE["LOG_OVF"]:
+            self.error(f"{name}: RAS_CAUSE 0x{cause:03x} before the round: LOG_OVF not cleared")
+        cnt_before = await self.rd("CNT_KEY")
+        planted = await self._plant(slots)
+        self.expect_eq(f"{name}: CNT_KEY after planting (no word read yet)",
+                       await self.rd("CNT_KEY"), cnt_before)
+        self.expect_eq(f"{name}: ERRLOG_STATUS after planting", await self.rd("ERRLOG_STATUS"),
+                       0)
+        walk = await self._walk()
+        if walk and not walk & 1 << (FIXED_LSB + KEY_BIT):
+            self.error(f"{name}: SCRUB_STATUS 0x{walk:08x}: FIXED of the key store not set "
+                       f"after the walk corrected {planted} words")
+        status = await self.rd("ERRLOG_STATUS")
+        cnt = await self.rd("CNT_KEY")
+        cause = await self.rd("RAS_CAUSE")
+        self.report(f"{name}: {planted} reports made; ERRLOG_STATUS 0x{status:08x} (LEVEL "
+                    f"{status & LEVEL_MASK}, OVF_COUNT {status >> OVF_LSB}); CNT_KEY "
+                    f"0x{cnt:08x}; RAS_CAUSE 0x{cause:03x}")
+        if status != 0:
+            overflow = int(bool(status & LOG_OVERFLOW))
+            self.error(f"{name}: ERRLOG_STATUS 0x{status:08x} at aclk cycle "
+                       f"{HceTbClock.cycle()} (LEVEL {status & LEVEL_MASK}, OVERFLOW "
+                       f"{overflow}, OVF_COUNT {status >> OVF_LSB}): expected 0, no CORR "
+                       f"event is logged or counted while LOG_CORR is 0")
+        if cause & rm.CAUSE["LOG_OVF"]:
+            self.error(f"{name}: RAS_CAUSE 0x{cause:03x}: LOG_OVF set, but no logged event "
+                       f"was dropped")
+        await HceClockCycles(self.env.clk, SETTLE_CYCLES)
+        self.expect_eq(f"{name}: ERRLOG_STATUS a while after the walk",
+                       await self.rd("ERRLOG_STATUS"), 0)
+        return planted
+
     async def body(self):
         env = self.env
         name = self.get_type_name()
@@ -258,8 +305,12 @@ class HceRasOvfCrossTest(HceRasTestBase, HceKeyTestBase):
         await HceClockCycles(env.clk, SETTLE_CYCLES)
         self.expect_eq("round 2: ERRLOG_STATUS a while after LOG_CLEAR",
                        await self.rd("ERRLOG_STATUS"), 0)
-        await self.wr("RAS_CTRL", 0)
+
+        # Round 3: LOG_CORR 0, so the same drops count nowhere.
+        env.rng.shuffle(slots)
+        planted3 = await self._round_unlogged(3, slots)
         self.report(f"{name} ({env.cfg.name}): aclk {ACLK_PERIOD_PS} ps, eclk {ECLK_PERIOD_PS} "
                     f"ps; round 1: {planted} reports, {status & LEVEL_MASK} logged, OVF_COUNT "
                     f"{status >> OVF_LSB}; round 2: {planted2} reports, "
-                    f"{status2 & LEVEL_MASK} logged, OVF_COUNT {status2 >> OVF_LSB}")
+                    f"{status2 & LEVEL_MASK} logged, OVF_COUNT {status2 >> OVF_LSB}; round 3 "
+                    f"(LOG_CORR 0): {planted3} reports")
