@@ -9,7 +9,9 @@
 // code of its value and changes in at most one bit per cycle; aclk takes no count in the two
 // cycles after it sees the eclk side down or while it does, never counts more drops
 // than eclk made, and, after a reset of both sides with no reset of the eclk side alone since,
-// counts every drop within 8 aclk cycles of the last one.
+// counts every drop within 8 aclk cycles of the last one. A RAM crossing counts a dropped
+// report exactly when its event would be logged (UNCORR, or CORR with LOG_CORR seen in eclk),
+// and its eclk copy of LOG_CORR equals the register once that has been stable 4 eclk cycles.
 // Input-only. Latency and handshakes: none.
 
 `default_nettype none
@@ -38,7 +40,12 @@ module hce_ras_cdc_chk #(
     input wire hce_pkg::ras_drops_t a_drops_i,  // drops given to aclk this cycle
     input wire logic [NumDrop-1:0] e_drop_i,  // drop strobes
     input wire logic [NumDrop-1:0][CntW-1:0] e_cnt_i,  // counters
-    input wire logic [NumDrop-1:0][CntW-1:0] e_gray_i  // their Gray flops
+    input wire logic [NumDrop-1:0][CntW-1:0] e_gray_i,  // their Gray flops
+    // Drop classes (RAM crossings; a core's parity crossing ties them off)
+    input wire logic a_log_corr_i,  // RAS_CTRL.LOG_CORR, aclk level
+    input wire logic e_log_corr_i,  // its eclk copy
+    input wire logic [NumDrop-1:0] e_rep_lost_i,  // reports that found the port register full
+    input wire logic [NumDrop-1:0] e_rep_uncorr_i  // their class: UNCORR (else CORR)
 );
 
   import hce_pkg::*;
@@ -177,12 +184,53 @@ module hce_ras_cdc_chk #(
   else $error("drop count: %0d counted in aclk, %0d made in eclk", a_total, e_total);
 
   if (IsRam) begin : gen_ram
+    // Drop classes: OVF_COUNT counts only the drops of events that would be logged.
+    localparam int unsigned StableCycles = 4;  // eclk cycles: 2 synchronizer stages, margin
+
+    logic [2:0] e_lc_stable;  // eclk cycles with LOG_CORR unchanged, saturating
+    logic       e_lc_prev;  // LOG_CORR at the previous eclk edge
+
+    always @(posedge eclk_i or negedge erst_ni) begin
+      if (!erst_ni) begin
+        e_lc_stable <= '0;
+        e_lc_prev   <= 1'b0;
+      end else begin
+        e_lc_prev <= a_log_corr_i;
+        if (a_log_corr_i != e_lc_prev) begin
+          e_lc_stable <= '0;
+        end else if (e_lc_stable < 3'(StableCycles)) begin
+          e_lc_stable <= e_lc_stable + 3'd1;
+        end
+      end
+    end
+
+    a_drop_logged :
+    assert property (@(posedge eclk_i) disable iff (e_off)
+        e_drop_i == (e_rep_lost_i & (e_rep_uncorr_i | {NumDrop{e_log_corr_i}})))
+    else
+      $error(
+          "drop strobes 0b%b for lost reports 0b%b, UNCORR 0b%b, LOG_CORR %0d",
+          e_drop_i,
+          e_rep_lost_i,
+          e_rep_uncorr_i,
+          e_log_corr_i
+      );
+
+    a_log_corr_follows :
+    assert property (@(posedge eclk_i) disable iff (e_off)
+        e_lc_stable >= 3'(StableCycles) |-> e_log_corr_i == e_lc_prev)
+    else $error("eclk copy of LOG_CORR %0d, register %0d", e_log_corr_i, e_lc_prev);
+
     a_ev_kind :
     assert property (@(posedge aclk_i) disable iff (a_off) a_ev_valid_i |->
         a_ev_i.err.src == Src &&
         (a_ev_i.err.cls == RAS_CLASS_CORR || a_ev_i.err.cls == RAS_CLASS_UNCORR))
     else $error("RAM crossing event of source %0d class %0d", a_ev_i.err.src, a_ev_i.err.cls);
   end else begin : gen_par
+    // A parity report is always logged: every drop counts, and these inputs are tied off.
+    logic unused_class;
+    assign unused_class = ^{a_log_corr_i, e_log_corr_i, e_rep_lost_i, e_rep_uncorr_i};
+
     a_ev_kind :
     assert property (@(posedge aclk_i) disable iff (a_off) a_ev_valid_i |->
         a_ev_i.err.src inside {[RAS_SRC_BANK : RAS_SRC_CAPTURE]} &&

@@ -12,7 +12,12 @@ cell's port contract):
   lowest-numbered of those that access in the first cycle with any access, also when two to
   four ports access in that cycle;
 * after the taken access every enable is low, and the done pulse reaches aclk once;
-* a command disarmed before any access takes none: the enables fall and no done pulse comes.
+* a command disarmed before any access takes none: the enables fall and no done pulse comes;
+* error reports ("Event crossings", "Drop count"; "Event intake": a logged event dropped counts
+  in OVF_COUNT, and CORR is logged only while RAS_CTRL.LOG_CORR is 1): every report made on a
+  port either reaches aclk as one event of its class or is dropped, and the drops given to aclk
+  (a_drops_o) are exactly the dropped UNCORR reports, plus the dropped CORR reports while
+  LOG_CORR is 1 (counted per class as reports made less events seen).
 
 The ports are modelled in this file: each eclk cycle the bench picks which ports make an
 access of each kind and reports a masked access (e_inj_done_i) for a port that accesses while
@@ -35,6 +40,11 @@ ENABLE_WAIT_ECLK = 20      # ARM to the enable: 4 to 5 eclk cycles in the cell, 
 DONE_WAIT_ACLK = 10        # done to aclk: 2 to 3 aclk cycles in the cell, with margin
 SETTLE_ACLK = 40           # between commands: the disarm word crosses before the next ARM
 COMMANDS = 200
+REPORT_ECLK = 400          # eclk cycles of reports per LOG_CORR case
+DROP_SETTLE_ACLK = 40      # the crossing's last events and drop counts reach aclk
+EV_CLS_LSB = 41            # ras_event_t: err.cls (error word bits 26:24) above sq_index, scrub
+CLASS_CORR = 1
+CLASS_UNCORR = 2
 
 
 def inj_word(armed, on_read, double, bit0, bit1):
@@ -67,6 +77,7 @@ class CdcTb:
     async def start(self):
         dut = self.dut
         dut.a_inj_i.value = 0
+        dut.a_log_corr_i.value = 0
         for sig in (dut.e_inj_wr_acc_i, dut.e_inj_rd_acc_i, dut.e_inj_done_i,
                     dut.e_err_valid_i, dut.e_err_uncorr_i, dut.e_err_scrub_i, dut.e_err_addr_i,
                     dut.e_err_job_i, dut.e_err_queue_i, dut.e_err_index_i):
@@ -254,4 +265,66 @@ async def ram_cdc_one_access(dut):
         await tb.run_command(tb.rng.choice([0.02, 0.1, 0.5, 0.9]))
     await tb.run_disarm()
     dut._log.warning("ras_ram_cdc_tb: %d commands, %d errors", len(tb.taken), len(tb.errors))
+    assert not tb.errors, f"{len(tb.errors)} errors, first: {tb.errors[0]}"
+
+
+async def _report_monitor(dut, seen):
+    """Counts, in aclk, the events by class and the drops given (seen: dict)."""
+    while True:
+        await RisingEdge(dut.aclk_i)
+        await ReadOnly()
+        if int(dut.a_ev_valid_o.value):
+            cls = int(dut.a_ev_o.value) >> EV_CLS_LSB & 7
+            seen[cls] = seen.get(cls, 0) + 1
+        seen["drops"] = seen.get("drops", 0) + int(dut.a_drops_o.value)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def ram_cdc_drop_class(dut):
+    """Reports on every port at rates above the crossing's one report per eclk cycle, with
+    LOG_CORR 0 and then 1: each report is an event or a drop, and only the drops of logged
+    classes are counted."""
+    tb = CdcTb(dut)
+    await tb.start()
+    rng = tb.rng
+    for log_corr in (0, 1, 0):
+        await RisingEdge(dut.aclk_i)
+        dut.a_log_corr_i.value = log_corr
+        # The level crosses in 2 to 3 eclk cycles; reports start well after.
+        await ClockCycles(dut.eclk_i, 10)
+        seen = {}
+        monitor = cocotb.start_soon(_report_monitor(dut, seen))
+        made = {CLASS_CORR: 0, CLASS_UNCORR: 0}
+        rate = rng.choice([0.3, 0.6, 0.9])
+        for _ in range(REPORT_ECLK):
+            await FallingEdge(dut.eclk_i)
+            valid = uncorr = 0
+            for p in range(PORTS):
+                if rng.random() < rate:
+                    valid |= 1 << p
+                    if rng.random() < 0.5:
+                        uncorr |= 1 << p
+                        made[CLASS_UNCORR] += 1
+                    else:
+                        made[CLASS_CORR] += 1
+            dut.e_err_valid_i.value = valid
+            dut.e_err_uncorr_i.value = uncorr
+            dut.e_err_scrub_i.value = rng.randrange(1 << PORTS)
+            dut.e_err_addr_i.value = rng.getrandbits(PORTS * 6)
+        await FallingEdge(dut.eclk_i)
+        dut.e_err_valid_i.value = 0
+        await ClockCycles(dut.aclk_i, DROP_SETTLE_ACLK)
+        monitor.cancel()
+        lost = {c: made[c] - seen.get(c, 0) for c in made}
+        want = lost[CLASS_UNCORR] + (lost[CLASS_CORR] if log_corr else 0)
+        what = (f"LOG_CORR {log_corr}, rate {rate}: reports made {made}, events "
+                f"{ {c: seen.get(c, 0) for c in made} }, drops given {seen.get('drops', 0)}")
+        dut._log.warning("ras_ram_cdc_tb: %s", what)
+        if any(v < 0 for v in lost.values()) or set(seen) - {CLASS_CORR, CLASS_UNCORR, "drops"}:
+            tb.error(f"{what}: events beyond the reports made, or of another class")
+        if lost[CLASS_CORR] == 0 or lost[CLASS_UNCORR] == 0:
+            tb.error(f"{what}: no report of a class was dropped, so the case shows nothing")
+        if seen.get("drops", 0) != want:
+            tb.error(f"{what}: expected {want} drops (the dropped UNCORR reports"
+                     f"{' and CORR reports' if log_corr else ''})")
     assert not tb.errors, f"{len(tb.errors)} errors, first: {tb.errors[0]}"

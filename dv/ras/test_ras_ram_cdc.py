@@ -1,5 +1,6 @@
 """Unit test of the RAS unit's SECDED RAM crossing (hce_ras_ram_cdc) with four ports, the node
-stacks' shape: one injection command, one access injected.
+stacks' shape: one injection command, one access injected; every error report an event or a
+drop, and only the drops of logged classes counted (RAS_CTRL.LOG_CORR 0 and 1).
 
 Builds hce_ras_ram_cdc alone (NumPorts = 4, a 72-bit codeword) with the package, the common
 cells, the RAS unit's crossing cells and the bound checkers (dv/assert/assert.f and the RAS

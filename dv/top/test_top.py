@@ -203,9 +203,9 @@ SIM_CYCLES_GROUP = {
     # to 3,046 aclk cycles per CPU second at Datacenter-RoT, 8,213 to 9,361 at Secure-boot.
     "key_slow_eclk": {DC: 400_000},
     # grp_ras_ovf runs aclk 256 times slower than eclk (hce_tb_clock.GROUP_CLOCKS), so an aclk
-    # cycle costs 256 eclk cycles: its case took 879 aclk cycles at Datacenter-RoT seed 1 (65 to
-    # 66 s of CPU time, 13 to 14 aclk cycles per CPU second, 260 to 296 s of wall-clock time on
-    # a machine loaded seven times over); the budget is its own max_cycles.
+    # cycle costs 256 eclk cycles: its case took 1,199 aclk cycles at Datacenter-RoT seeds 1 to 3
+    # with its three rounds (84 to 92 s of CPU time, 13 to 14 aclk cycles per CPU second, 148 to
+    # 231 s of wall-clock time on a loaded machine); the budget is its own max_cycles.
     "ras_ovf": {DC: 1_600},
     # HceTreeSpillEreset*Test: each round runs a SHAKE256 tree of 1,023 nodes to its spill (about
     # 50,000 aclk cycles) and, after the reset, one such tree per core (about 57,000 at

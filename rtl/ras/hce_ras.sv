@@ -6,11 +6,13 @@
 // class but CORR, and CORR while RAS_CTRL.LOG_CORR is 1), enters its port's two-entry event
 // FIFO (a full FIFO drops it into OVF_COUNT). A round-robin arbiter moves one event per cycle
 // into the error log (hce_ras_log). The engine-side crossings' drop counts (eng_drops_i) are
-// summed in a register and added into OVF_COUNT, as LOG_OVF drops. An event that sets a cause
-// bit enabled in RAS_CAUSE_EN gives one ras_irq_err_o pulse, which sets IRQ_STATUS.ERR in the
-// queue manager. The injection registers drive the SECDED RAMs' masks (aclk RAMs), the armed
-// command levels of the eclk RAMs and one parity command per core. RAS_TIME counts aclk
-// cycles; the time-out tick is one pulse every 2^TIMEOUT_CTRL.PRESCALE cycles.
+// summed in a register and added into OVF_COUNT, as LOG_OVF drops; those crossings take
+// LOG_CORR (ras_eng_log_corr_o) so that they count only the drops of logged events. An event
+// that sets a cause bit enabled in RAS_CAUSE_EN gives one ras_irq_err_o pulse, which sets
+// IRQ_STATUS.ERR in the queue manager. The injection registers drive the SECDED RAMs' masks
+// (aclk RAMs), the armed command levels of the eclk RAMs and one parity command per core.
+// RAS_TIME counts aclk cycles; the time-out tick is one pulse every 2^TIMEOUT_CTRL.PRESCALE
+// cycles.
 // Latency: event input to counter, cause and event FIFO 2 cycles; to the log write 3 cycles
 // or more (arbitration); cause to ras_irq_err_o 1 cycle; eng_drops_i to OVF_COUNT 2 cycles.
 // Register reads are combinational from the read address (the CSR block registers them);
@@ -70,6 +72,8 @@ module hce_ras #(
     // Parity injection, one command per core (level while armed; done pulses in aclk)
     output hce_pkg::par_inj_t [NumCores-1:0] ras_core_par_inj_o,
     input wire logic [NumCores-1:0] core_ras_par_done_i,
+    // RAS_CTRL.LOG_CORR to the engine-side crossings (a level, quasi-static)
+    output logic ras_eng_log_corr_o,
     // Scrubbing control (SCRUB_CTRL) and status pulses
     output logic [hce_pkg::RAS_NUM_SCRUB-1:0] ras_scrub_enable_o,
     output logic [15:0] ras_scrub_interval_o,
@@ -254,6 +258,7 @@ module hce_ras #(
     end
   end
 
+  assign ras_eng_log_corr_o   = log_corr_q;
   assign ras_scrub_enable_o   = scrub_enable_q;
   assign ras_scrub_interval_o = scrub_interval_q;
   assign ras_rd_limit_o       = rd_limit_q;

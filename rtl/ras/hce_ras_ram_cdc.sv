@@ -1,23 +1,22 @@
 // RAS unit: the eclk side of one SECDED RAM's injection and error reports (key store, context
 // store, or the node stacks of every core).
-//
 // Function: the INJ_* command (ras_inj_t, an aclk level, fields stable while ARM is 1) crosses
-// through hce_ras_cmd_cdc (a word at each change of ARM and after each reset of the eclk
-// side); an armed word decodes the codeword mask from BIT0, BIT1 and DOUBLE into a register (a
-// position at or above CodeW flips nothing) and holds the write or read enable (ON_READ) until
-// one of the NumPorts RAMs reports a masked access or a disarm word arrives; in a cycle where
-// several ports access (e_inj_*_acc_i) only the lowest-numbered one is enabled, so exactly one
-// access is injected; a reset of the eclk side clears it. The done pulse returns through
-// hce_pulse_sync. Each port's error report (corrected or uncorrectable, scrub, word address,
-// the reading job's queue and submission index) waits in a one-entry register of its port; one
-// port's report per cycle, in round-robin order, enters an asynchronous FIFO of depth 4 and
-// becomes, in aclk, one event of source Src, class CORR or UNCORR, with the word address and,
-// for NumPorts > 1, the port (core) in the core field. A job's read names the job (job_valid);
-// a scrub's or an unattributed read's does not. A report that finds its port register full is
-// dropped and counted: hce_ras_drop_cdc gives aclk the drops of every port (a_drops_o).
-// Latency: ARM to the enable 4 to 5 eclk cycles; done to aclk 2 to 3 aclk cycles after the eclk
-// pulse; a report to its event 6 to 7 aclk cycles with no other port waiting; a drop to
-// a_drops_o 4 to 5 aclk cycles.
+// through hce_ras_cmd_cdc (a word at each change of ARM and after each eclk-side reset); an
+// armed word decodes the codeword mask (BIT0, BIT1, DOUBLE; a position at or above CodeW flips
+// nothing) and holds the write or read enable (ON_READ) until one of the NumPorts RAMs reports
+// a masked access or a disarm word arrives; of several ports accessing in one cycle
+// (e_inj_*_acc_i) only the lowest-numbered is enabled, so one access is injected; an eclk-side
+// reset clears it. The done pulse returns through hce_pulse_sync. Each port's error report
+// (corrected or uncorrectable, scrub, address, the reading job's queue and index) waits in a
+// one-entry register of its port; one report per cycle, in round-robin order, enters an
+// asynchronous FIFO of depth 4 and becomes, in aclk, one event of source Src, class CORR or
+// UNCORR, the port in the core field (NumPorts > 1), job_valid for a job's read. A report that
+// finds its port register full is dropped, and counted (hce_ras_drop_cdc, a_drops_o) if its
+// event would be logged: UNCORR always, CORR while RAS_CTRL.LOG_CORR (a_log_corr_i, crossed
+// through hce_sync_2ff) is 1.
+// Latency: ARM to the enable 4 to 5 eclk cycles; done to aclk 2 to 3 aclk cycles; a report to
+// its event 6 to 7 aclk cycles with no other port waiting; a drop to a_drops_o 4 to 5 aclk
+// cycles; LOG_CORR to the drop strobes 2 to 3 eclk cycles.
 // Handshakes: none; levels and single-cycle strobes.
 
 `default_nettype none
@@ -36,6 +35,7 @@ module hce_ras_ram_cdc #(
     output logic                                                           a_ev_valid_o,
     output hce_pkg::ras_event_t                                            a_ev_o,
     output hce_pkg::ras_drops_t                                            a_drops_o,
+    input  wire logic                                                      a_log_corr_i,
     // Engine domain: injection enables per port, masks (the same to every port)
     input  wire logic                                                      eclk_i,
     input  wire logic                                                      erst_ni,
@@ -186,7 +186,9 @@ module hce_ras_ram_cdc #(
   logic                e_push;
   logic [NumPorts-1:0] e_pop;
   logic [NumPorts-1:0] e_load;
-  logic [NumPorts-1:0] e_drop;
+  logic [NumPorts-1:0] e_lost;  // a report that found its port register full
+  logic [NumPorts-1:0] e_drop;  // such a report of a logged class: counted
+  logic                e_log_corr;  // RAS_CTRL.LOG_CORR in eclk
   rep_t                e_push_rep;
 
   assign e_push = e_pick_valid && e_fifo_room;
@@ -194,7 +196,8 @@ module hce_ras_ram_cdc #(
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     assign e_load[p] = e_err_valid_i[p] && (!e_hold_valid_q[p] || e_pop[p]);
-    assign e_drop[p] = e_err_valid_i[p] && !e_load[p];
+    assign e_lost[p] = e_err_valid_i[p] && !e_load[p];
+    assign e_drop[p] = e_lost[p] && (e_err_uncorr_i[p] || e_log_corr);
 
     always_ff @(posedge eclk_i or negedge erst_ni) begin : e_hold_valid_reg
       if (!erst_ni) begin
@@ -218,7 +221,19 @@ module hce_ras_ram_cdc #(
     end
   end
 
-  // Each port's drops in its own counter: a port drops at most one report per cycle.
+  // LOG_CORR is a quasi-static register bit, crossed as a level: a report dropped within 2 to 3
+  // eclk cycles of a change is classed by the old value, and for 2 eclk cycles after a reset of
+  // the eclk side a CORR drop is not counted (the register's reset value).
+  hce_sync_2ff #(
+      .Width(1)
+  ) u_log_corr_sync (
+      .clk_i (eclk_i),
+      .rst_ni(erst_ni),
+      .d_i   (a_log_corr_i),
+      .q_o   (e_log_corr)
+  );
+
+  // Each port's counted drops in its own counter: a port drops at most one report per cycle.
   hce_ras_drop_cdc #(
       .NumIn(NumPorts)
   ) u_drop (

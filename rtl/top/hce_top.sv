@@ -268,6 +268,7 @@ module hce_top #(
   logic       [        NumEv-1:0] ras_ev_valid;
   ras_event_t [        NumEv-1:0] ras_ev;
   ras_drops_t [      NumDrop-1:0] ras_eng_drops;  // reports dropped in eclk, per crossing
+  logic                           ras_eng_log_corr;  // RAS_CTRL.LOG_CORR, to those crossings
   logic                           ras_irq_err;
   logic                           ras_prefetch_wr_en;
   logic       [PrefetchCodeW-1:0] ras_prefetch_wr_mask;
@@ -1317,6 +1318,7 @@ module hce_top #(
       .a_ev_valid_o  (ras_ev_valid[EvKey]),
       .a_ev_o        (ras_ev[EvKey]),
       .a_drops_o     (ras_eng_drops[DropKey]),
+      .a_log_corr_i  (ras_eng_log_corr),
       .eclk_i        (eclk_i),
       .erst_ni       (eng_rst_n),
       .e_inj_wr_acc_i(1'b1),
@@ -1407,6 +1409,7 @@ module hce_top #(
       .stack_ras_done_i      (stk_ras_done),
       .ras_core_par_inj_o    (ras_core_par_inj),
       .core_ras_par_done_i   (core_ras_par_done),
+      .ras_eng_log_corr_o    (ras_eng_log_corr),
       .ras_scrub_enable_o    (ras_scrub_enable),
       .ras_scrub_interval_o  (ras_scrub_interval),
       .scrub_ras_pass_i      (scrub_ras_pass),
@@ -1508,6 +1511,7 @@ module hce_top #(
       .a_ev_valid_o  (ras_ev_valid[EvCtx]),
       .a_ev_o        (ras_ev[EvCtx]),
       .a_drops_o     (ras_eng_drops[DropCtx]),
+      .a_log_corr_i  (ras_eng_log_corr),
       .eclk_i        (eclk_i),
       .erst_ni       (eng_rst_n),
       .e_inj_wr_acc_i(1'b1),
@@ -1590,6 +1594,7 @@ module hce_top #(
       .a_ev_valid_o  (ras_ev_valid[EvStack]),
       .a_ev_o        (ras_ev[EvStack]),
       .a_drops_o     (ras_eng_drops[DropStack]),
+      .a_log_corr_i  (ras_eng_log_corr),
       .eclk_i        (eclk_i),
       .erst_ni       (eng_rst_n),
       .e_inj_wr_acc_i(e_stk_inj_wr_acc),
