@@ -16,9 +16,10 @@ Clocks and resets
   each clock at most at its rated frequency (the top-level tests run 500 and 400 MHz, and
   ``key_slow_eclk`` eclk at 1/16 of aclk; the asynchronous FIFO and pulse synchronizer benches
   other ratios too: :doc:`common`). The RAS unit counts the error reports dropped in the engine
-  domain into ERRLOG_STATUS.OVF_COUNT exactly while eclk runs at most 6 times faster than aclk,
-  and its crossings see each reset of the engine domain alone while an aclk period is shorter
-  than three eclk periods (RAS unit microarchitecture, "Event crossings" and "Injection").
+  domain whose events would be logged into ERRLOG_STATUS.OVF_COUNT exactly while eclk runs at
+  most 6 times faster than aclk, and its crossings see each reset of the engine domain alone
+  while an aclk period is shorter than three eclk periods (RAS unit microarchitecture, "Event
+  crossings" and "Injection").
   Each reset is synchronized inside the block (asynchronous assertion, synchronous
   deassertion); they may be asserted and released in any order. Either may be asserted alone
   under traffic (programming guide, "Reset of one domain alone"): after an engine reset alone

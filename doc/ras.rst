@@ -204,7 +204,8 @@ What each event does, in the cycle after it is registered:
 2. Log: the event enters its source's two-entry event FIFO if it is logged: every class but
    CORR, and CORR too while RAS_CTRL.LOG_CORR is 1. A logged event that finds its source FIFO
    full is dropped from the log and counts in ERRLOG_STATUS.OVF_COUNT (never in the counters,
-   which see every event).
+   which see every event). An event that is not logged is never counted there; the
+   engine-side crossings apply the same rule to the reports they drop ("Drop count").
 3. Cause: the cause bit of the event is set (table in "Interrupt").
 
 A round-robin arbiter (``hce_arb_rr`` over the source FIFOs) moves one event per cycle into the
@@ -223,9 +224,9 @@ Write
   The arbiter's event is written at the write pointer with ``seq`` and the time stamp of that
   cycle, unless the log holds 32 records: then it is dropped, ERRLOG_STATUS.OVERFLOW is set and
   OVF_COUNT increments (saturating at 65,535), and ``seq`` still advances. The RAS_CAUSE
-  bit LOG_OVF is set with OVERFLOW. The drops at the source FIFOs ("Event intake") and the
-  engine-side drops ("Event crossings", "Drop count") add into OVF_COUNT in the same cycle's
-  saturating add and set OVERFLOW and LOG_OVF the same way.
+  bit LOG_OVF is set with OVERFLOW. The drops of logged events at the source FIFOs ("Event
+  intake") and in eclk ("Event crossings", "Drop count") add into OVF_COUNT in the same
+  cycle's saturating add and set OVERFLOW and LOG_OVF the same way.
 Head register
   While the log is not empty and the head register is empty, the RAM is read at the read
   pointer; two cycles later the decoded record is in the head register and ERRLOG_STATUS.VALID
@@ -289,9 +290,12 @@ from (``make synth-ras`` measures the unit alone, ports at 20 % of the period):
   same before and after (an event input register through the CORR_THRESH compare into
   ``cause_q``), so the slack moved with synthesis, not with the new add. In the crossings
   (``hce_top``, outside that run, counted from the RTL, not synthesized): 18 flops per drop
-  point (3 binary and 3 Gray in eclk, 6 synchronizer, 3 sample and 3 base flops in aclk) and 6
-  per crossing (the up level's copy and the 5-bit count): 96 flops at Secure-boot (4 drop
-  points), 222 at Datacenter-RoT (10).
+  point (3 binary and 3 Gray in eclk, 6 synchronizer, 3 sample and 3 base flops in aclk), 6
+  per crossing (the up level's copy and the 5-bit count) and 2 per RAM crossing (LOG_CORR's
+  synchronizer; each port's class rule is one AND-OR gate): 102 flops at Secure-boot (4 drop
+  points, 3 RAM crossings), 228 at Datacenter-RoT (10 drop points, 3 RAM crossings). The LOG_CORR
+  level changed ``hce_ras`` by one output port of an existing register; ``make synth-ras`` was
+  not run again for it.
 
 Counters
 --------
@@ -318,8 +322,8 @@ Bit  Name          Set by
 2    AXI           an SLVERR or DECERR response in any phase
 3    TIMEOUT       a read or write response time-out
 4    CPL_FAIL      a completion-record write that failed (any queue)
-5    LOG_OVF       an event dropped at the full log, at a full source FIFO or in
-                   eclk (a drop count from an engine-side crossing)
+5    LOG_OVF       a logged event dropped at the full log, at a full source FIFO or
+                   in eclk (a drop count from an engine-side crossing)
 6    CORR_THRESH   a CORR counter reaching CORR_THRESH
 7    SCRUB_UNCORR  an uncorrectable word found by a scrubber
 8    AXI_STUCK     a time-out that found no quarantine room ("Response time-outs")
@@ -564,31 +568,39 @@ Counts (not built: "Not built yet")
   difference from its last sample into the aclk counter. The counters therefore see every
   event, however many arrive per cycle; a count reaches aclk within 3 aclk cycles.
 Events
-  The logged events of the group go through one ``hce_fifo_async`` (depth 4, ``ras_event_t``)
-  into the group's event FIFO in aclk. An event that finds the crossing FIFO full is dropped
-  in eclk and counted in a Gray-coded drop counter that crosses the same way and adds into
-  OVF_COUNT ("Drop count" below, as built). The job identity of an engine-side event is the
-  engine's present job header (``eng_job_t.id``), for a parity event the job lane that the
-  error ended; a scrub event has ``job_valid`` = 0.
+  The logged events of the group go through one ``hce_fifo_async`` (depth 4, ``ras_event_t``) into
+  the group's event FIFO in aclk. An event that finds the crossing FIFO full is dropped in eclk and,
+  if it would be logged, counted in a Gray-coded drop counter that crosses the same way and adds
+  into OVF_COUNT ("Drop count" below, as built). The job identity of an engine-side event is the
+  engine's present job header (``eng_job_t.id``), for a parity event the job lane that the error
+  ended; a scrub event has ``job_valid`` = 0.
 Drop count (``hce_ras_drop_cdc``, as built)
-  Drop points, each with its own counter: each port's one-entry report register of the key
-  store's, the context store's and the node stacks' crossings (``hce_ras_ram_cdc``: a report
-  that finds it full; the crossing FIFO itself drops nothing, since a held report waits for
-  room), and per core the parity crossing (``hce_ras_cdc``: a report that finds its crossing
-  FIFO full, and a job lane's ``ST_STATE_PARITY`` status that leaves the engine with no report,
-  ``hce_engine`` ``par_err_lost_o``: its report was lost in the engine, see "Not built yet",
-  Parity; the two never fall in one cycle). The key store, the context store and the node
-  stacks give one report per RAM read and drop none before the crossing. A drop point drops at
-  most one report per eclk cycle, and its counter (``RAS_DROP_CNT_W`` = 3 bits, wrapping, reset
-  with the eclk side) steps once per drop, held in a Gray-code flop beside its binary one. The
-  Gray value crosses through ``hce_sync_2ff`` (the common cells) and is decoded into a
-  register in aclk; every aclk cycle the difference of that sample and the previous one
-  (modulo 8) is the drops since then. aclk never resets or clears the counter: a clear of
-  OVF_COUNT clears only the aclk register. A crossing sums its counters' differences into a
-  5-bit register (``ras_drops_t``, 28 at most with four node stack ports), the RAS unit sums
-  the crossings' counts (``eng_drops_i``: 7 at Datacenter-RoT, 4 at Secure-boot) into a
-  register and adds that into OVF_COUNT. A drop reaches OVF_COUNT 6 to 7 aclk cycles after its
-  eclk edge.
+  Drop points, each with its own counter: each port's one-entry report register of the key store's,
+  the context store's and the node stacks' crossings (``hce_ras_ram_cdc``: a report that finds it
+  full; the crossing FIFO itself drops nothing, since a held report waits for room), and per core
+  the parity crossing (``hce_ras_cdc``: a report that finds its crossing FIFO full, and a job lane's
+  ``ST_STATE_PARITY`` status that leaves the engine with no report, ``hce_engine``
+  ``par_err_lost_o``: its report was lost in the engine, see "Not built yet", Parity; the two never
+  fall in one cycle). The key store, the context store and the node stacks give one report per RAM
+  read and drop none before the crossing. A drop counts only where its event would be logged ("Event
+  intake"): a parity report always; a RAM crossing's UNCORR report always, its CORR report only
+  while RAS_CTRL.LOG_CORR is 1. LOG_CORR, a quasi-static register bit, reaches each RAM crossing as
+  a level through ``hce_sync_2ff`` in eclk (``a_log_corr_i``), and a port's drop strobe is its
+  dropped report qualified by that class rule, so with LOG_CORR = 0 a CORR report that finds its
+  register full is neither logged nor counted, as a CORR event at an aclk source FIFO. A report
+  dropped in the 2 to 3 eclk cycles after a change of LOG_CORR, or in the 2 eclk cycles after a
+  reset of the eclk side, is classed by the synchronizer's previous value (0 after that reset),
+  while the event, had it crossed, would reach the intake 6 to 7 aclk cycles later and be classed by
+  LOG_CORR then: around a change the two can differ for the few reports of that window. A drop point
+  drops at most one report per eclk cycle, and its counter (``RAS_DROP_CNT_W`` = 3 bits, wrapping,
+  reset with the eclk side) steps once per counted drop, held in a Gray-code flop beside its binary
+  one. The Gray value crosses through ``hce_sync_2ff`` (the common cells) and is decoded into a
+  register in aclk; every aclk cycle the difference of that sample and the previous one (modulo 8)
+  is the drops since then. aclk never resets or clears the counter: a clear of OVF_COUNT clears only
+  the aclk register. A crossing sums its counters' differences into a 5-bit register
+  (``ras_drops_t``, 28 at most with four node stack ports), the RAS unit sums the crossings' counts
+  (``eng_drops_i``: 7 at Datacenter-RoT, 4 at Secure-boot) into a register and adds that into
+  OVF_COUNT. A drop reaches OVF_COUNT 6 to 7 aclk cycles after its eclk edge.
 Width of the counter
   Between two aclk samples the counter moves by at most the eclk edges of one aclk period plus
   one (the edge a metastable bit resolves around), so 3 bits (a difference of up to 7) count
@@ -936,9 +948,14 @@ both configurations.
   one single-bit word planted in each of the 16 key slots and found once by the key walk at
   INTERVAL 16, so that 16 reports come within one pass, more than the key store's crossing
   passes: OVF_COUNT + LEVEL = 16 with at least one drop, the records in the walk's order with
-  increasing ``seq``, OVERFLOW written 1 and LOG_CLEAR each clearing OVF_COUNT. It fails on a
-  design that does not count the drops and passes with the drop count (seeds 1 to 3: OVF_COUNT
-  6 and LEVEL 10 in each round); saturation and the node stacks' per-core registers are not
+  increasing ``seq``, OVERFLOW written 1 and LOG_CLEAR each clearing OVF_COUNT; then a third
+  round with LOG_CORR = 0: no record, OVERFLOW, OVF_COUNT or LOG_OVF. The first two rounds fail
+  on a design that does not count the drops and pass with the drop count (seeds 1 to 3:
+  OVF_COUNT 6 and LEVEL 10 in each round). The third round fails on a design whose drop points
+  count every dropped report (seed 1: ERRLOG_STATUS 0x00060400, OVERFLOW with OVF_COUNT 6, and
+  RAS_CAUSE 0x020, LOG_OVF set, at aclk cycle 1,206) and passes with the class rule of "Drop
+  count" (seeds 1 to 3: ERRLOG_STATUS 0 and RAS_CAUSE 0 after the third walk; 1,199 aclk
+  cycles, 84 to 92 s of CPU time). Saturation and the node stacks' per-core registers are not
   reached (:doc:`testplan`, "Clock ratio and engine-domain reset during a spill").
 
 * ``dv/ras/test_ras_ram_cdc.py``: ``hce_ras_ram_cdc`` alone with four ports (the node
@@ -946,19 +963,31 @@ both configurations.
   decoded mask, the lowest-numbered of the ports accessing in one cycle taking the command for
   every pattern of two to four ports and at random access rates, nothing taken after it, one
   done pulse in aclk, and a disarmed command taking none (seeds 1 to 3 run). A copy of the
-  cell that enables every port fails it (the bench and ``a_one_ram``).
+  cell that enables every port fails it (the bench and ``a_one_ram``). A second case
+  (``ram_cdc_drop_class``) sends reports of both classes on every port above the crossing's
+  rate with LOG_CORR 0, 1 and 0: per class, the reports made less the events seen in aclk are
+  the drops, and ``a_drops_o`` must give exactly the UNCORR ones, plus the CORR ones while
+  LOG_CORR is 1. It failed on the cell before the class rule (seed 1: 153 drops given where 75
+  were expected, in both LOG_CORR 0 parts) and passes with it (seeds 1 to 3); a copy of the
+  present cell with the class rule taken out stops it at ``a_drop_logged`` (seed 1, 35,337
+  ns, the first CORR drops with LOG_CORR 0).
 
 * The drop count: ``hce_ras_cdc_chk`` checks it on every engine-side crossing in every run
   above (each counter steps once per drop and its Gray flop one bit per step; no count while
   aclk sees the eclk side down or in the two cycles after; aclk never counts more drops than
   eclk made; after a reset of both sides and no reset of the eclk side alone, every drop is
-  counted within 8 aclk cycles of the last one). No test of this plan is written to make a
-  drop, so these properties hold in the suite without a drop to check, and OVF_COUNT's
-  engine-side part is not compared with the model by any test yet. Run with the drop count
-  built (Secure-boot, seed 1): ``ras`` and ``indep_ras`` (10 passed, the expected failure
-  ``ras-detail-log``), ``indep_parity``, ``parity_detail``, ``par_idle_half`` and
-  ``ras_arm_reset`` (8 passed), and ``dv/ras/test_ras_ram_cdc.py`` (passed); Datacenter-RoT
-  and the other seeds were not run.
+  counted within 8 aclk cycles of the last one; on a RAM crossing, ``a_drop_logged``: a drop
+  is counted exactly when a report that finds its port register full is UNCORR or LOG_CORR is
+  1 in eclk, and ``a_log_corr_follows``: the eclk copy of LOG_CORR equals the register once
+  it has been stable 4 eclk cycles). The tests that make drops are ``ras_ovf`` (the key store's
+  crossing, Datacenter-RoT) and ``ram_cdc_drop_class`` (four ports); no test makes a drop at a
+  parity crossing, the context store's or a node stack's, and the model does not predict
+  OVF_COUNT's engine-side part (the tests check it by conservation: reports made = records +
+  count). Run with the class rule built (Secure-boot, seed 1): ``ras``, ``indep_ras``,
+  ``indep_parity`` and ``parity_detail`` (12 passed, the expected failure ``ras-detail-log``);
+  ``ras_ovf`` (Datacenter-RoT, seeds 1 to 3, passed) and ``dv/ras/test_ras_ram_cdc.py``
+  (seeds 1 to 3, passed). ``par_idle_half``, ``ras_arm_reset``, the other Secure-boot seeds
+  and the other Datacenter-RoT groups were not run with it.
 
 Not covered: a descriptor fetch time-out, a time-out with the quarantine room used up (STUCK),
 and a prefetch write-back dropped by a dispatch read or landing.
@@ -1021,7 +1050,8 @@ What is not built, and where the built part departs from the sections above:
   ``key_err_t`` report with the fetch's queue and
   submission index through an ``hce_fifo_async`` of depth 4 (event KEY, CORR or UNCORR, the
   word {slot, word}, ``job_valid`` for a fetch). A report that finds its crossing register or
-  FIFO full is dropped and counted in OVF_COUNT ("Event crossings", "Drop count"). Not built:
+  FIFO full is dropped, and counted in OVF_COUNT if its event would be logged ("Event
+  crossings", "Drop count"). Not built:
   the Gray-coded crossing of the event counts (the counters see the events that cross, so a
   dropped report is counted in OVF_COUNT and in no CORR, UNCORR or PARITY counter). Only an
   ``ST_STATE_PARITY``
@@ -1051,7 +1081,8 @@ What is not built, and where the built part departs from the sections above:
   one access takes the command (checked by ``hce_ras_cdc_chk`` ``a_one_ram``). Each core's
   report waits in a one-entry register of its port and the ports enter the crossing FIFO in
   round-robin order, the core in bits 17:16 of the event. A report that finds its port register
-  full is dropped and counted in OVF_COUNT ("Drop count"). A context store report of an engine's read names the job in that
+  full is dropped, and counted in OVF_COUNT if its event would be logged ("Drop count"). A
+  context store report of an engine's read names the job in that
   engine's lane 0 (the last lane-0 header the engine took, which is the running job while a
   lane takes its next header only after its job ended); a scrub's names none. A node stack
   report names the job in its core's lane 0 the same way.

@@ -337,7 +337,7 @@ record
 Engine-side reports dropped at a full          HceRasOvfCrossTest              in suite
 crossing counted in OVF_COUNT, the others       (grp_ras_ovf)
 logged in order; OVERFLOW and LOG_CLEAR clear
-it
+it; with LOG_CORR 0 no CORR drop counted
 ==============================================  ==============================  ========
 
 Chain, tree and session tests
@@ -778,7 +778,7 @@ write, _read              it at the next) and a hash job on every other queue, 0
                           no hang. Two rounds a case at Secure-boot, one at Datacenter-RoT
 ras_ovf:                  Datacenter-RoT only (16 key slots; Secure-boot's two cannot fill the
 tc_ras_ovf_cross          crossing), aclk 256 times slower than eclk (640,000 ps against 2,500
-                          ps, ``GROUP_CLOCKS``), no jobs. Two rounds: with every walk off, one
+                          ps, ``GROUP_CLOCKS``), no jobs. Three rounds: with every walk off, one
                           INJ_KEY single-bit write injection (a random codeword bit) taken by
                           the LOAD of each of the 16 slots (DONE, ARM 0; CNT_KEY and
                           ERRLOG_STATUS unchanged), LOG_CORR 1, then the key walk alone at
@@ -793,8 +793,12 @@ tc_ras_ovf_cross          crossing), aclk 256 times slower than eclk (640,000 ps
                           walk's order (one wrap at most), sequence numbers increasing, running
                           on into round 2; round 1: popping keeps OVERFLOW and OVF_COUNT, writing
                           1 to OVERFLOW clears both (still 0 16 cycles later); round 2: LOG_CLEAR
-                          clears the log, OVERFLOW and OVF_COUNT (still 0 later). CNT_KEY and
-                          RAS_CAUSE are printed, not checked. Not covered: OVF_COUNT's
+                          clears the log, OVERFLOW and OVF_COUNT (still 0 later); round 3, with
+                          LOG_CORR 0 and RAS_CAUSE cleared, the same planting and walk:
+                          ERRLOG_STATUS 0 (no record, OVERFLOW and OVF_COUNT 0) and
+                          RAS_CAUSE.LOG_OVF 0 after the walk, ERRLOG_STATUS still 0 16 cycles
+                          later. CNT_KEY is printed, not checked; RAS_CAUSE is printed in
+                          rounds 1 and 2. Not covered: OVF_COUNT's
                           saturation (65,535 drops need more than 8.4 million eclk cycles of
                           scrubbing) and the node stacks' per-core report registers
 ========================  ======================================================================
@@ -811,7 +815,12 @@ report register without counting it: it failed, round 1 reading ERRLOG_STATUS 0x
 cycle 326 (OVF_COUNT 0 + LEVEL 10 = 10 of the 16 reports; round 2 the same), 879 aclk cycles,
 66 s of CPU time. With the drop count (:doc:`ras`, "Event crossings") it passes at seeds 1 to
 3 (every round OVF_COUNT 6 and LEVEL 10, OVERFLOW and RAS_CAUSE.LOG_OVF set; 879 aclk cycles,
-59 to 65 s of CPU time).
+59 to 65 s of CPU time). Its third round (LOG_CORR 0) was run at seed 1 on that drop count,
+which counted every dropped report whatever its class: it failed, ERRLOG_STATUS 0x00060400
+(OVERFLOW, OVF_COUNT 6, LEVEL 0) and RAS_CAUSE 0x020 (LOG_OVF) at aclk cycle 1,206. With the
+drop points counting only the drops of logged classes (:doc:`ras`, "Drop count") the three
+rounds pass at seeds 1 to 3 (round 3: ERRLOG_STATUS 0, RAS_CAUSE 0; 1,199 aclk cycles of the
+budget of 1,600, 84 to 92 s of CPU time).
 
 Memory model of the top-level tests
 -----------------------------------

@@ -394,6 +394,11 @@ RAS unit (doc/ras.rst):
   a throwaway bench of `hce_ras_ram_cdc` at eclk 16 times aclk missed drops, and one with short
   engine-domain resets at eclk 6 times aclk counted one drop too many. Drops not yet sampled in
   aclk when the engine domain resets alone are lost (the same bench, at the rated clocks).
+- OVF_COUNT's engine-side CORR drops around a write of RAS_CTRL.LOG_CORR: a CORR report dropped
+  in eclk is classed by LOG_CORR as eclk sees it (2 to 3 eclk cycles after the write), while the
+  same report, had it crossed, would be classed at the intake 6 to 7 aclk cycles after its drop,
+  so for the reports of that window OVF_COUNT can count a CORR drop whose event would not have
+  been logged, or miss one that would (found by reasoning, not probed; doc/ras.rst "Drop count").
 - The checkers `hce_ras_chk`, `hce_ras_scrub_chk`, `hce_rdma_chk` and `hce_cdc_hold_chk` start at
   their reset's falling edge only, so where that reset is low from time 0 (a synchronized reset
   whose flop starts at 0) they check nothing in that simulation (found by reasoning, not probed;
