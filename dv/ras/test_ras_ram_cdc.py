@@ -1,5 +1,6 @@
 """Unit test of the RAS unit's SECDED RAM crossing (hce_ras_ram_cdc) with four ports, the node
-stacks' shape: one injection command, one access injected.
+stacks' shape: one injection command, one access injected; every error report an event or a
+drop, and only the drops of logged classes counted (RAS_CTRL.LOG_CORR 0 and 1).
 
 Builds hce_ras_ram_cdc alone (NumPorts = 4, a 72-bit codeword) with the package, the common
 cells, the RAS unit's crossing cells and the bound checkers (dv/assert/assert.f and the RAS
@@ -25,7 +26,8 @@ def hce_build(item):
 def test_ras_ram_cdc(seed):
     srcs = hce_sim.read_filelist("rtl/pkg/pkg.f", "rtl/common/common.f", "dv/assert/assert.f")
     srcs += [str(hce_sim.ROOT / p) for p in (
-        "rtl/ras/hce_ras_cdc_ev.sv", "rtl/ras/hce_ras_cmd_cdc.sv", "rtl/ras/hce_ras_ram_cdc.sv",
+        "rtl/ras/hce_ras_cdc_ev.sv", "rtl/ras/hce_ras_cmd_cdc.sv",
+        "rtl/ras/hce_ras_drop_cdc.sv", "rtl/ras/hce_ras_ram_cdc.sv",
         "dv/assert/hce_ras_chk.sv", "dv/assert/hce_ras_cdc_chk.sv",
         "dv/assert/hce_ras_scrub_chk.sv", "dv/assert/hce_ras_bind.sv")]
     hce_sim.run("ras/ras_ram_cdc", "hce_ras_ram_cdc", srcs, "ras_ram_cdc_tb", seed=seed,

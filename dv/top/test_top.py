@@ -154,6 +154,7 @@ GROUPS = [
     ("key_ident_reuse", BOTH),
     ("key_mac_b2b", BOTH),
     ("key_slow_eclk", BOTH),
+    ("ras_ovf", (DC,)),
     ("tree_spill_ereset", BOTH),
     ("ctx_interleave_cut", BOTH),
 ]
@@ -206,6 +207,11 @@ SIM_CYCLES_GROUP = {
     # time at a load average near 30 on 8 cores) and 162,638 at Secure-boot (the group 285,396,
     # inside the default budget).
     "key_slow_eclk": {DC: 500_000},
+    # grp_ras_ovf runs aclk 256 times slower than eclk (hce_tb_clock.GROUP_CLOCKS), so an aclk
+    # cycle costs 256 eclk cycles: its case took 1,199 aclk cycles at Datacenter-RoT seeds 1 to 3
+    # with its three rounds (84 to 92 s of CPU time, 13 to 14 aclk cycles per CPU second, 148 to
+    # 231 s of wall-clock time on a loaded machine); the budget is its own max_cycles.
+    "ras_ovf": {DC: 1_600},
     # HceTreeSpillEreset*Test: each round runs a SHAKE256 tree of 1,023 nodes to its spill (about
     # 50,000 aclk cycles) and, after the reset, one such tree per core (about 57,000 at
     # Datacenter-RoT); one round per case at Datacenter-RoT: about 215,000, and a fifth more.

@@ -387,19 +387,32 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 RAS unit (doc/ras.rst):
 - The context store's scrub holds the RAM port 3 cycles (4 with a write-back): a job transfer may
   wait up to 4 eclk cycles for it, against the specification's bound of 1.
+- The CORR, UNCORR and PARITY counters count only the engine-side reports that cross to aclk, not
+  every event as doc/ras.rst ("Event crossings") specifies (the Gray-coded count crossing is not
+  built): `grp_ras_ovf` prints CNT_KEY.CORR 10 for its 16 scrub reports at Datacenter-RoT seed 1,
+  6 of them dropped at the full crossing (not checked there).
 - `ras-detail-log`: A record's detail word and its error-log record differ for write-buffer events
   (`grp_indep_ras`: the WRBUF two-bit case): the write DMA's buffer events name no job, so the log
   lacks the job's queue and submission index. A descriptor fetch's read error (and its
   ST_ECC_RDBUF) has address 0 in the detail while its log record has the AXI ID or {slot, beat}:
   the queue manager does not carry the read DMA's failing address to the completion.
-- An engine-side report that finds its crossing register or FIFO full is dropped and not counted in
-  OVF_COUNT.
 - `ras-scrub-dc`: `ras` `HceRasScrubTest` fails on Datacenter-RoT seed 1 (a run of
   `make test-full` only; `make test` runs it on Secure-boot, where it passes): SCRUB_STATUS shows
   PASS but not FIXED for the prefetch buffer, and the injected word's one CORR record names a job
   (core 0, queue 7, address 0x1c) where the test expects job_valid 0, so the dispatch read found
   the word before the scrubber did. No bound checker fires in that run; the cause is not
   investigated.
+- OVF_COUNT's engine-side drops (3-bit Gray counters per drop point) are exact only while eclk
+  runs at most 6 times faster than aclk and aclk sees every reset of the engine domain alone (an
+  aclk period shorter than three eclk periods), though the integration guide allows any ratio:
+  a throwaway bench of `hce_ras_ram_cdc` at eclk 16 times aclk missed drops, and one with short
+  engine-domain resets at eclk 6 times aclk counted one drop too many. Drops not yet sampled in
+  aclk when the engine domain resets alone are lost (the same bench, at the rated clocks).
+- OVF_COUNT's engine-side CORR drops around a write of RAS_CTRL.LOG_CORR: a CORR report dropped
+  in eclk is classed by LOG_CORR as eclk sees it (2 to 3 eclk cycles after the write), while the
+  same report, had it crossed, would be classed at the intake 6 to 7 aclk cycles after its drop,
+  so for the reports of that window OVF_COUNT can count a CORR drop whose event would not have
+  been logged, or miss one that would (found by reasoning, not probed; doc/ras.rst "Drop count").
 
 Engine and dispatcher:
 - A lone SHA-224/256 job waits up to 320 aclk cycles (`PAIR_WAIT_FETCH_CYCLES`) whenever a
@@ -421,7 +434,9 @@ Engine and dispatcher:
   command has been offered; such a job completes normally.
 - Parity reporting (found by reading the RTL, not seen in a test): a core report of a framed job
   lane's next pass that comes before the previous job's offered state is taken goes with the
-  previous job's status and is dropped unless that status is `ST_STATE_PARITY`; a bank report of a
+  previous job's status and is dropped unless that status is `ST_STATE_PARITY` (the later job's
+  parity status then leaves with no report and counts as a lost event in OVF_COUNT, with no log
+  record); a bank report of a
   SHA-224/256 pass names lane 1 also while lane 1 is idle and stays there until a whole-core state
   is taken or a split tree starts, so the next failing lane-1 job reports that bank word.
 - Parity coverage: an event is logged when its job lane's status leaves the engine, not for a lane
