@@ -251,7 +251,7 @@ measured again on this revision.
 | Read DMA alone, as above | Secure-boot +530.8 ps (+791.7), hold +48.4 ps, 4,772 flops, 27,960 cells, 4,323 um2 with 2 macros; Datacenter-RoT +266.4 ps (+438.8), hold +55.3 ps, 16,942 flops, 99,502 cells, 15,185 um2 with 6 macros | 0 or more (aim: +100 ps) | `make synth-bus` |
 | Write DMA alone, as above | Secure-boot +864.5 ps (+864.5), hold +48.3 ps, 4,289 flops, 24,201 cells, 3,627 um2 with 2 macros; Datacenter-RoT +732.3 ps (+732.3), hold +48.3 ps, 14,836 flops, 86,379 cells, 15,155 um2 with 12 macros; the worst path in both a source's buffer RAM macro through the SECDED decode into its uncorrectable flag | 0 or more (aim: +100 ps) | `make synth-bus` (`syn/bus/run.sh hce_wdma <config>`) |
 | Completion writer alone, as above | Secure-boot +1,030.0 ps (+1,423.6), hold +100.8 ps, 908 flops, 4,768 cells, 685 um2; Datacenter-RoT +1,068.2 ps (+1,508.6), hold +104.0 ps, 427 flops, 2,499 cells, 349 um2 | 0 or more | `make synth-bus` |
-| RAS unit alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +536.3 ps (+536.3), hold +48.3 ps, 3,706 flops, 24,062 cells, 3,769 um2 with 2 macros (the error log); Datacenter-RoT +236.6 ps (+236.6), hold +66.9 ps, 7,995 flops, 48,915 cells, 6,671 um2; worst in both from a correctable counter through its CORR_THRESH compare into RAS_CAUSE (`cause_q`); the engine-side crossings sit in `hce_top`, outside this run | 0 or more (aim: +100 ps) | `make synth-ras` |
+| RAS unit alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +536.3 ps (+536.3), hold +48.3 ps, 3,706 flops, 24,062 cells, 3,769 um2 with 2 macros (the error log); Datacenter-RoT +236.6 ps (+236.6), hold +66.9 ps, 7,995 flops, 48,915 cells, 6,671 um2; worst in both from the intake's event register (`ev_q`) into RAS_CAUSE (`cause_q`) and the error interrupt; the engine-side crossings sit in `hce_top`, outside this run | 0 or more (aim: +100 ps) | `make synth-ras` |
 | Framing unit (`hce_pad`), session control (`hce_pad_sess`) and squeeze unit (`hce_squeeze`) alone, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | framing unit +901.5 ps (+1,418.8), hold +76.7 ps, 2,511 flops, 18,057 cells, 2,442 um2; session control +1,194.0 ps (+1,676.8), hold +79.0 ps, 1,098 flops, 6,936 cells, 942 um2; squeeze unit +852.7 ps (+1,608.6), hold +77.8 ps, 2,316 flops, 25,844 cells, 3,265 um2 | 0 or more | `make synth-eng` |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +100.3 ps (the dispatcher window's candidate records into its sent flags; the queue manager's job port through the descriptor check into the dispatcher's input slice is not among the worst paths) / eclk +438 ps; hold +28 / +47 ps; crossings +1,533 / +484 / +1,387 ps; 496,124 cells, 66,602 um2 (budget 40,000 um2, not met), 12 RAM macros; about 45 minutes on 8 cores shared with a second synthesis and the tests | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Secure-boot synthesized netlist (496,124 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (357 aclk cycles); about 10 minutes in all (compile 44 s; 287 s and 297 s per simulation, 5 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
