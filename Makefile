@@ -20,7 +20,8 @@
 #                line and branch coverage per unit and in total and the test plan's cover
 #                points; fails under 90 % of lines or branches or on a cover point not hit
 #   make mutants  the planted one-line RTL faults of dv/mutants/mutants.tsv, each on a copy in
-#                build/mutants/<id>/ against its test; fails unless each is killed or waived
+#                build/mutants/<id>/ against its test or equivalence proof (SymbiYosys);
+#                fails unless each is killed, proved equivalent or waived
 #   make netlist-sim  the Secure-boot netlist of make synth in Icarus (cocotb): control outputs
 #                known after reset from X, one 64-byte SHA-256 job (dv/netlist); NETLIST=<path>
 #                names another netlist

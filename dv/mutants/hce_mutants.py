@@ -7,11 +7,19 @@ error), and runs the row's test there with pytest. Outcomes, one line per mutant
   killed    the test failed by a check (an assertion, a scoreboard mismatch, a cycle watchdog)
   survived  the test passed
   waived    survived, and the row's waiver gives the reason (at most two rows)
+  proved    a row whose test is a SymbiYosys job (.sby): the job proved the mutant equivalent
+            to the original (every task of the row's select column PASS); a counterexample
+            of its prove task is survived, any other status (UNKNOWN, TIMEOUT, ERROR, a task
+            not reported) an error
   error     the old line is not found once, the build failed, the simulation hit its
             wall-clock limit or was not reported, pytest selected no test or skipped one (an
             expected failure), or a tool is missing: never a kill
-The target fails unless every row is killed or waived. A killed mutant's build folder is
-removed; the copy and its pytest log (mutant.log, mutant.xml) stay.
+The target fails unless every row is killed, waived or proved. A killed mutant's build folder
+is removed; the copy and its pytest log (mutant.log, mutant.xml) stay. A .sby row does not
+plant into the copy's file: it writes the mutated file, its module renamed <module>_mutant,
+to build/mutant/<module>_mutant.sv in the copy, where the job's miter reads it next to the
+unchanged original, and runs the job's tasks there (log mutant.log, job folders under
+build/proof/).
 
 Usage: hce_mutants.py run [ID ...]     (default: every row; HCE_MUTANT_JOBS at once, default 2;
                                         HCE_MUTANT_TIMEOUT seconds per row, default 2400)
@@ -144,20 +152,80 @@ def copy_tree(dest):
     (dest / ".venv").symlink_to(ROOT / ".venv")
 
 
+def mutate(text, row):
+    """(the text with the one line equal to the row's old text replaced, None) or (None,
+    an error text)."""
+    lines = text.splitlines(True)
+    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"].strip()]
+    if len(hits) != 1:
+        return None, f"old text found {len(hits)} times in {row['file']} (must be once)"
+    line = lines[hits[0]]
+    indent = line[:len(line) - len(line.lstrip())]
+    lines[hits[0]] = indent + row["new"].strip() + "\n"
+    return "".join(lines), None
+
+
 def plant(dest, row):
     """Replace the one line equal to the row's old text; an error text, or None."""
     path = dest / row["file"]
     if not path.exists():
         return f"{row['file']} does not exist"
-    lines = path.read_text().splitlines(True)
-    hits = [i for i, line in enumerate(lines) if line.strip() == row["old"].strip()]
-    if len(hits) != 1:
-        return f"old text found {len(hits)} times in {row['file']} (must be once)"
-    line = lines[hits[0]]
-    indent = line[:len(line) - len(line.lstrip())]
-    lines[hits[0]] = indent + row["new"].strip() + "\n"
-    path.write_text("".join(lines))
+    text, problem = mutate(path.read_text(), row)
+    if problem:
+        return problem
+    path.write_text(text)
     return None
+
+
+MODULE_RE = re.compile(r"^module\s+(\w+)", re.M)
+
+
+def run_proof(dest, row):
+    """(outcome, detail) of a .sby row: the mutant beside the original, the job's tasks."""
+    if shutil.which("sby") is None:
+        return "error", "sby is not on PATH"
+    path = dest / row["file"]
+    if not path.exists():
+        return "error", f"{row['file']} does not exist"
+    text, problem = mutate(path.read_text(), row)
+    if problem:
+        return "error", problem
+    names = MODULE_RE.findall(text)
+    if len(names) != 1:
+        return "error", f"{row['file']} declares {len(names)} modules (must be one)"
+    mutant = f"{names[0]}_mutant"
+    out = dest / "build" / "mutant"
+    out.mkdir(parents=True, exist_ok=True)
+    (out / f"{mutant}.sv").write_text(MODULE_RE.sub(f"module {mutant}", text, count=1))
+    job = dest / row["test"]
+    tasks = row["select"].split()
+    if not tasks:
+        return "error", "the select column names no task of the job"
+    prefix = dest / "build" / "proof" / job.stem
+    prefix.parent.mkdir(parents=True, exist_ok=True)
+    log = dest / "mutant.log"
+    cmd = ["sby", "-f", "--prefix", str(prefix), job.name] + tasks
+    try:
+        with open(log, "w") as fh:
+            subprocess.run(cmd, cwd=job.parent, env=dict(os.environ, TMPDIR="/tmp"),
+                           stdout=fh, stderr=subprocess.STDOUT, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "error", f"wall-clock limit of {TIMEOUT} s, {log}"
+    except OSError as exc:
+        return "error", str(exc)
+    status = {}
+    for task in tasks:
+        try:
+            status[task] = (prefix.parent / f"{prefix.name}_{task}" / "status").read_text(
+            ).split()[0]
+        except (OSError, IndexError):
+            status[task] = "MISSING"
+    detail = ", ".join(f"{task} {result}" for task, result in status.items())
+    if all(result == "PASS" for result in status.values()):
+        return "proved", f"{job.name}: {detail}"
+    if status.get("prove") == "FAIL":
+        return "survived", f"{job.name}: counterexample, {detail}, {log}"
+    return "error", f"{job.name}: {detail}, {log}"
 
 
 def judge(xml_path, code, log):
@@ -203,6 +271,13 @@ def judge(xml_path, code, log):
 def run_row(row):
     dest = WORK / row["id"]
     copy_tree(dest)
+    if row["test"].endswith(".sby"):
+        if not (dest / row["test"]).exists():
+            return row, "error", f"job {row['test']} does not exist"
+        outcome, detail = run_proof(dest, row)
+        if outcome == "survived" and row["waiver"].strip():
+            outcome, detail = "waived", row["waiver"].strip()
+        return row, outcome, detail
     problem = plant(dest, row)
     if problem:
         return row, "error", problem
@@ -263,10 +338,10 @@ def main(argv):
             counts[outcome] = counts.get(outcome, 0) + 1
             print(f"{row['id']:4} {outcome:8} {row['kind']:8} {row['file']}: {detail}",
                   flush=True)
-    summary = ", ".join(f"{counts.get(k, 0)} {k}" for k in ("killed", "waived", "survived",
-                                                            "error"))
+    summary = ", ".join(f"{counts.get(k, 0)} {k}" for k in ("killed", "proved", "waived",
+                                                            "survived", "error"))
     print(f"mutants: {len(chosen)} run: {summary}")
-    ok = counts.get("killed", 0) + counts.get("waived", 0) == len(chosen)
+    ok = sum(counts.get(k, 0) for k in ("killed", "proved", "waived")) == len(chosen)
     return 0 if ok else 1
 
 
