@@ -1107,9 +1107,14 @@ row's test runs in the copy with its pytest selector: a unit bench group, or one
 on Secure-boot seed 1 (every line drawn is in Secure-boot's elaboration). A mutant is killed
 when the test fails by a check (an assertion, a scoreboard or model mismatch, the cycle
 watchdog); a build error, a wall-clock time-out, a skipped or expected-failure case or a missing
-test is an error, never a kill. The target fails unless every row is killed or is one of at
-most two waived rows, each with its reason in the table. It runs two mutants at a time and is
-not part of lint, test or elab.
+test is an error, never a kill. A row whose test is a SymbiYosys job (``.sby``) is an
+equivalence proof instead: the script writes the mutated file, its module renamed
+``<module>_mutant``, beside the unchanged original in the copy, and runs the job's tasks there
+(a miter: both modules on the same inputs, k-induction, and a cover that shows the assumptions
+leave the design something to do); the row is proved when every task passes, survived on a
+counterexample, and an error on any other status (undecided, time-out, a tool missing). The
+target fails unless every row is killed, proved or one of at most two waived rows, each with
+its reason in the table. It runs two mutants at a time and is not part of lint, test or elab.
 
 The draw. The script's ``lines`` command lists the candidate lines of ``rtl/**/*.sv``
 (assignments, conditions, case selectors and items; no comments, declarations, port lists,
@@ -1167,16 +1172,40 @@ Rows not killed by the first tests, and the tests that see them:
   ``HceChainRandomTest`` (the prefix block's bytes), ``HceMalformedTest`` (the dispatcher's
   direct-issue completion), ``HceRasInjectTest`` (the write buffer's poison bit), the engine
   bench's abort-output groups (an abort taken before a squeeze request starts).
-* Waived (two): c05, a reset value that no output can show (the error log's head register is
-  read only while its valid flag is set, and that flag is set only by the load that writes
-  it), and c10, RREADY in the first cycle after reset, when AXI4 allows no RVALID. Neither is
-  proved by a tool. eqy on hce_ras_log does not decide c05: with the SECDED RAM in the design
-  it made one partition per bit and was stopped; with the RAM as a black box, the reset state
-  as both designs' initial state and the head register and its valid flag unmatched, the head
-  output's partition fails its induction step from a state with the valid flag unknown (X),
-  which reset never reaches. c10 holds only under an assumption on the subordinate (no RVALID
-  without an AR), which eqy does not take.
-* Survived (one; README, "Known issues"): c02. A clear request of the read side seen in the
+* Proved equivalent (two), each by a SymbiYosys job in ``dv/mutants`` that the script runs
+  for the row (``make mutants MUTANTS=c05``, ``MUTANTS=c10``):
+
+  - c05, the error log's head record reset to all ones (``ras_log_c05.sby``,
+    ``hce_ras_log_miter``). hce_ras_log and the mutant, at Secure-boot's parameters, start from
+    the same power-up state (every register and record RAM word equal, values free; the head
+    record alone free in each), are reset in the first cycle and then get the same free inputs,
+    resets included. Asserted in every later cycle: every output equal, every register other
+    than the head record equal, and the head record equal while the head register is full. The
+    set is inductive: k-induction at depth 4 passes (41 s), and the cover task reaches a
+    record loaded into the head register (step 4). The head record reaches an output only
+    through ``head_o = head_valid_q ? head_q : 0``, and the valid flag is set only by the load
+    that writes the record, which is why its reset value never shows. (eqy had not decided it:
+    with the SECDED RAM in the design it made one partition per bit; with the RAM a black box
+    and the head register unmatched, the head output's partition failed its induction step from
+    a state that reset never reaches.)
+  - c10, R beats taken on RVALID alone (``rdma_c10.sby``, ``hce_rdma_miter``). hce_rdma and
+    the mutant at Secure-boot's parameters (64-bit data, 2 bursts in flight, 512-byte buffer,
+    3 clients) on the same inputs, reset in the first cycle, with one assumption on the
+    inputs: the AXI4 rule that a subordinate asserts RVALID only after the read's address
+    handshake (AMBA AXI and ACE Protocol Specification, "Dependencies between channel
+    handshake signals"; it also keeps RVALID low in reset). Asserted in every later cycle,
+    reset cycles included: the mutant's R-beat enable equals the original's, with two helpers
+    for the induction (an AR handshake since reset means RREADY is high; ARVALID is low while
+    RREADY is low). k-induction at depth 4 passes (13 s) and the cover task reaches an R beat
+    taken (step 4). That net is the only one the faulty line drives and the rest of the two
+    files is the same text, so from the same power-up state the two copies take the same R
+    beats and agree cycle for cycle; the proof is under the assumption only (without it the
+    job fails in its base case, as a check of the miter showed).
+
+  Checks of the c05 miter, run once by hand and not kept: a mutant that also shows the head
+  record without its valid flag fails the base case at step 1, and one that drops the
+  cleared-read guard (``rd_drop_q``) of the head load is not proved (its induction fails).
+* Waived (one; README, "Known issues"): c02. A clear request of the read side seen in the
   write side's settle state is taken one write cycle later, from the run state, where
   ``wr_ready_o`` is already low while the request is seen, so the clear ends one write cycle
   later; where the request has fallen again by then (a short read reset whose read side took
@@ -1184,8 +1213,18 @@ Rows not killed by the first tests, and the tests that see them:
   having been cleared by that request. Either way no word written once the FIFO is ready again
   is lost or repeated (both shown by reading the RTL, not by a tool), and the contract gives a
   clear "a few cycles of each clock per phase", so no test written from it can tell the two
-  apart; the fault is not equivalent cycle for cycle, so no equivalence checker can prove it,
-  and the two waivers are taken.
+  apart; the fault is not equivalent cycle for cycle, so no equivalence checker can prove it.
+  Run on the mutant (a copy of the common cells through ``HCE_COMMON_RTL``), all passed:
+  ``cc_fifo_async_reset`` and ``cc_fifo_async_edges`` on seeds 1 and 2 and ``cc_fifo_async``
+  on seeds 1 to 8 at the three ``OutReg`` = 0 sets (1 to 6 and 1 to 2 at the two
+  ``OutReg`` = 1 sets; the run was stopped at its time limit there), 52 simulations; and a
+  probe, not kept in the suite, of the reset rounds at Depth 4 with the read clock 4 and 1.7
+  times faster and 2 times slower than the write clock (seed 1), which counted the changed case
+  43, 82 and 95 times (the request fallen one write cycle later in 3, 1 and 0 of them) and
+  passed every check, as the original does at the first ratio (40 times, 3 fallen). The
+  ``make formal`` job of hce_fifo_async (occupancy rules, free clocks and resets) proves the
+  mutant at Depth 4 and did not decide Depth 8 within its 300 s limit (the README's measured
+  results give the same for the original).
 
 Checks not run in Verilator
 ---------------------------
