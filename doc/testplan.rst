@@ -1129,15 +1129,18 @@ enumeration constants and three lines whose text occurs more than once in their 
 drawn line got one plausible fault: an inverted condition, a wrong constant or reset value, an
 off-by-one, swapped operands, a dropped term or a dropped check.
 
-Result (README, "Measured results" and "Known issues"). The last run of all 30 rows, each in
-its own copy, was on an earlier revision: 24 killed, 2 waived (c05, c10), 4 survived (c02,
-c06, c07, d02), no error. Of those kills, 14 are by a top-level case's check of a record, an
-output, a register value or a stray write, 4 by the engine bench's scoreboard, 3 by a cycle
-watchdog or the testbench's no-completion limit, and 3 by a bound assertion (one in the
-context store bench). On this revision the four survivors were run again, one row at a time
-(``make mutants MUTANTS=<id>``, Secure-boot seed 1 for the top-level rows): c06, c07 and d02
-are killed by the cases written for them (below), and c02 survives, so the target still
-fails. The other 26 rows were not run again on this revision.
+Result (README, "Measured results" and "Known issues"). ``make mutants HCE_JOBS=2`` ran all
+30 rows on this revision with the table as it was before c05 and c10 became proofs and c02 a
+waiver: 27 killed, 2 waived (c05, c10), 1 survived (c02), no error, so the target failed (1 h
+53 min, two rows at a time on a shared machine). Of the 27 kills, 13 are by a top-level
+case's check of a record, an output, a register value or a time stamp, 5 by a bound assertion
+(one of them in the context store bench), 4 by the engine bench's scoreboard, 3 by a cycle
+watchdog (``HceHang``), one (d02) by the common-cell bench's own check, and one (d08) by the
+CSR write that ``HceKeyAdminTest`` makes once KEY_STATUS.BUSY reads 0, answered with SLVERR
+(the test's CSR write fails on an error response). With the present table, c02, c05 and c10
+were run again (``make mutants MUTANTS="c02 c05 c10"``): c05 and c10 proved, c02 waived; the
+other 27 rows are unchanged by it (same RTL, tests and selectors). No single run of all 30 rows
+with the present table has been made.
 
 Rows not killed by the first tests, and the tests that see them:
 

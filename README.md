@@ -173,7 +173,8 @@ make synth    # OpenROAD flow synthesis of the whole block, both configurations,
               # synth-seq, synth-disp and synth-bus: the core, the context store, the
               # sequencer, the dispatcher and the bus-side units alone
 make mutants  # the 30 deliberate one-line RTL faults of dv/mutants/mutants.tsv, each planted in
-              # a copy under build/mutants/ and run against its test (not part of CI)
+              # a copy under build/mutants/ and run against its test or its SymbiYosys
+              # equivalence proof (not part of CI)
 make netlist-sim  # after make synth: the Secure-boot netlist in Icarus with cocotb (dv/netlist):
               # control outputs known after reset from X, one 64-byte SHA-256 job (not part of
               # CI; NETLIST=<path> names another netlist)
@@ -243,6 +244,7 @@ measured again on this revision.
 | Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (measured on an earlier revision) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s (measured on an earlier revision) | none | `make lint-verilator` (run with `--stats`) |
 | SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr, hce_fifo_async), each at two or three parameter sets (doc/testplan.rst, "Formal proofs") | 18 of 19 proved, none failed, hce_fifo_async at Depth 8 undecided at the 300 s limit, so the target fails (measured on an earlier revision) | every set proved (not met) | `make formal` |
+| Mutants, 30 one-line RTL faults (doc/testplan.rst, "Mutants") | 27 killed, 2 proved equivalent (c05, c10), 1 waived (c02): the full run on this revision with the previous table (27 killed, c02 survived, c05 and c10 waived), then c02, c05 and c10 with this table | every row killed or proved, at most two waived | `make mutants HCE_JOBS=2` (1 h 53 min on 8 shared cores), `make mutants MUTANTS="c02 c05 c10"` |
 | Unified core alone, eclk 400 MHz, ASAP7 slow corner: worst setup slack; hold; cells, area | +207.5 ps, from `abort_i` into the parity bits of bank lanes 16, 2 and 8; hold +78.9 ps; 78,100 cells, 9,877 um2 | 0 or more (aim: 5 % of the period, +125 ps) | `make synth-core` |
 | Chain and tree sequencer alone (the same in both configurations), eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; flops, cells, area | +874.4 ps (lane 0's job record through the XMSS-form block select to the core's block port, `core_blk_o`); hold +83.1 ps; 7,864 flops (7,820 per module in `build/syn_seq/modules.txt`), 190,486 cells, 21,292 um2 with three `fakeram7_64x25` macros | 0 or more | `make synth-seq` |
 | Context store alone, Datacenter-RoT, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack; hold; cells, area | +849.1 ps (port to port, `ras_ctx_scrub_i` to `ctx_ras_inj_done_o`; +1,108.7 ps into the macros); hold +67.2 ps; 62,068 cells, 22,100 um2 with four `fakeram7_2048x39` macros | 0 or more | `make synth-ctx` |
@@ -496,12 +498,17 @@ Timing, area and flow:
   have not been searched for the same.
 - `make netlist-sim` runs the Secure-boot netlist only, on zero-delay cell models (function and X
   behaviour, not timing), one job, and about 6 aclk cycles per CPU second.
-- `make mutants` fails: c02 survives (the asynchronous FIFO's clear request seen in the settle
-  state taken one write cycle later; the contract allows it, no test can tell, it is not
-  equivalent cycle for cycle, and c05 and c10 hold the two waivers, neither proved by eqy). On
-  this revision only the four earlier survivors were run: c06, c07 and d02 are killed by
-  `HceChainOutputLockTest`, `HceHaltStrobeTest` and `cc_pulse_sync_src_wait`; the other 26
-  rows' outcomes (24 killed, 2 waived) are from an earlier revision's full run.
+- `make mutants`: c02 survives and is waived, one of at most two waivers (the
+  asynchronous FIFO's clear request seen in the settle state taken one write cycle later, or a
+  repeated clear skipped with both pointers already cleared; the contract bounds a clear only
+  as a few cycles of each clock per phase, so no test can tell, and it is not equivalent cycle
+  for cycle). c05 and c10 are proved equivalent by SymbiYosys jobs that the script runs for
+  them (dv/mutants/ras_log_c05.sby, rdma_c10.sby), c10 only under the AXI4
+  rule that RVALID follows the read's address handshake, assumed on the inputs. The full run of
+  all 30 rows on this revision used the table before that change (c05 and c10 waived, c02
+  without a waiver): 27 killed, 2 waived, 1 survived (c02), no error, so it failed; c02, c05
+  and c10 were then run with this table (`make mutants MUTANTS="c02 c05 c10"`): 2 proved,
+  1 waived. No single run of all 30 rows with this table has been made.
 - `make coverage` has not been run over the whole suite. On a partial run (measured results) lines
   are 86.0 % and branches 82.1 %, under the 90 % target, and `c_own_change` and `c_second_waits`
   were not hit; the chain and tree groups, the RAS groups and the Datacenter-RoT groups did not run
