@@ -750,8 +750,8 @@ Total                                                                    1,435.2
 =====================================================================  ===========  ===========
 
 Measured (README, "Measured results"; ``make test``, group ``ctx_perf``, ``HceCtxPerfTest``,
-Datacenter-RoT, seed 1): 1,441 aclk cycles with affinity and without, 6 cycles (0.4 %) above
-the budget. The read model serves the four bursts of the 1 KiB read one after the
+Datacenter-RoT, seed 1): 1,442 aclk cycles with affinity, 7 cycles (0.5 %) above the budget,
+and 1,469 without (1,441 before the dispatcher's input stage, cause not analysed). The read model serves the four bursts of the 1 KiB read one after the
 other, so the later bursts come later than the specification's 20-cycle memory would bring
 them, and the figure is an upper bound. Figures within a cycle of each other with and without
 affinity are what the budget predicts: on an idle engine the restore overlaps the read of the

@@ -651,8 +651,9 @@ design.
   earlier job's record, done first with the same identity, must not stand for ("Users").
 * ``key_mac_b2b`` (``HceKeyMacB2bTest``): 16 HMAC-SHA-256 jobs of 64 bytes with one key on one
   queue, one doorbell, 20-cycle memory; ``top_mac_b2b_cycles``, aclk cycles from the doorbell
-  to the last record: Secure-boot 7,210 (450.6 a job; the core alone needs about 406, five
-  blocks of 65 eclk cycles), Datacenter-RoT 1,908 (the jobs spread over the four engines).
+  to the last record: Secure-boot 7,202 (450.1 a job; the core alone needs about 406, five
+  blocks of 65 eclk cycles), Datacenter-RoT 1,904 on an earlier revision (the jobs spread over
+  the four engines).
   With ``RetPerEng`` = 1, where each job's key request waits for the previous job's record
   on its engine, Secure-boot takes about 8,800.
 * ``key_slow_eclk`` (``HceKeySlowEclkTest``, ``HceKeyAbortAcceptTest``), eclk 16 times slower

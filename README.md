@@ -225,20 +225,20 @@ measured again on this revision.
 | Dual-lane SHA-256 with every lane filled, eclk cycles per block pair per core, worst of six seeded rounds of 24 jobs of 4 KiB on eight queues (`top_pair_lane_fill_eclk_per_pair`) | 65.07 (rounds 64.99 to 65.07) | 72 | `make test` (dv/top, `HcePairLaneFillTest`, Datacenter-RoT) |
 | Pairing rate, sixteen queued 1 KiB SHA-256 jobs | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateTest`, Datacenter-RoT) |
 | Pairing rate, sixteen 1 KiB SHA-256 jobs on one queue published with one SQ_TAIL write, lowest of eight rounds at seeded random addresses (`top_pair_rate_min`) | 100 % | at least 90 % | `make test` (dv/top, `HcePairRateSeedsTest`, Datacenter-RoT) |
-| Pairing rate and aclk cycles from the first submission to the last record, random mixed-mode workload (`top_pairing_rate_mixed`, `top_pair_mixed_cycles`) | 33.29 %, 20,898 cycles | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT) |
+| Pairing rate and aclk cycles from the first submission to the last record, random mixed-mode workload (`top_pairing_rate_mixed`, `top_pair_mixed_cycles`) | 23.27 %, 21,552 cycles | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 316 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
-| Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 87.6 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
+| Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 87.7 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
 | 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,371 / 2,420.4 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT) |
 | Chain pairing rate, the same workload (`top_chain_pairing_rate`) | 100 % | none | `make test` (dv/top, `HceChainPerfTest`, Datacenter-RoT) |
 | One 4,096-leaf SHA-256 tree (n = 16, cached midstate), eclk cycles per node (`top_tree_sha256_eclk_per_node`), leaf pairs in lane 1, nodes above in lane 0 | 38.7 / 38.69 | 40 | `make test` (dv/top, `HceSeqTreePerfTest` / `HceTreePerfTest`, Datacenter-RoT, the groups' simulation budget of 230,000 aclk cycles) |
 | Tree pairing rate, the same tree (`top_tree_pairing_rate`) | 98.88 % | none | `make test` (dv/top, `HceTreePerfTest`, Datacenter-RoT) |
-| 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | Datacenter-RoT 1,441 / 1,441; Secure-boot 1,448 / 1,448 | none (design budget 1,435, doc/ctx.rst) | `make test` (dv/top, `HceCtxPerfTest`, Datacenter-RoT; `HceCtxSmokeTest`, Secure-boot) |
+| 1 KiB `OP_UPDATE` of a SHA-256 session with restore and save, aclk cycles from doorbell to record (`top_ctx_update_cycles`), with / without affinity | Datacenter-RoT 1,442 / 1,469; Secure-boot 1,448 / 1,448 | none (design budget 1,435, doc/ctx.rst) | `make test` (dv/top, `HceCtxPerfTest`, Datacenter-RoT; `HceCtxSmokeTest`, Secure-boot) |
 | RAS injection cases run in `grp_ras` (`ras_injections_run`: four per SECDED RAM but the key store, the bank's three parity kinds; the key store and the other parity groups run in `grp_indep_ras` and `grp_indep_parity`) / descriptors without a completion record (`ras_jobs_lost`) | 27 / 0 (both configurations, seed 1) | 26 / 0 | `make test` (dv/top, `HceRasSummaryTest`, Secure-boot) |
 | Halt bound: descriptors of a halting queue completed after the failing one, source read error / mode error / descriptor error | 10 / 3 / 0 | 15 (the job window less one, programming guide) | `make test` (dv/top, `HceHaltBoundTest`, Secure-boot) |
-| Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 96.4 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT) |
-| 16 back-to-back HMAC-SHA-256 jobs of 64 bytes on one queue, one doorbell, 20-cycle memory, aclk cycles from the doorbell to the last record (`top_mac_b2b_cycles`), Secure-boot / Datacenter-RoT | 7,202 / 1,908 | none | `make test` (dv/top, `HceKeyMacB2bTest`, Secure-boot; Datacenter-RoT by `make test-full`) |
+| Other cores busy while one lane streams a 256 KiB job, share of the long job's run (`top_lane_stall_other_busy`) | 96.0 % | none | `make test` (dv/top, `HceLaneStallTest`, Datacenter-RoT) |
+| 16 back-to-back HMAC-SHA-256 jobs of 64 bytes on one queue, one doorbell, 20-cycle memory, aclk cycles from the doorbell to the last record (`top_mac_b2b_cycles`), Secure-boot / Datacenter-RoT | 7,202 / 1,904 (Datacenter-RoT measured on an earlier revision) | none | `make test` (dv/top, `HceKeyMacB2bTest`, Secure-boot; Datacenter-RoT by `make test-full`) |
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user | 26 aclk (measured on an earlier revision) | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
-| Top-level model speed, aclk cycles per CPU second with every checker bound (`top_aclk_cycles_per_cpu_s`), Secure-boot / Datacenter-RoT | 3,472 (8 cores shared with two synthesis runs; 9,520 on an earlier revision on a less loaded machine) / 3,159 (earlier revision) | none | `make test` (dv/top, `HceSimSpeedTest`, Secure-boot; Datacenter-RoT by `make test-full`, seed 1) |
+| Top-level model speed, aclk cycles per CPU second with every checker bound (`top_aclk_cycles_per_cpu_s`), Secure-boot / Datacenter-RoT | 4,219 (8 cores shared with two synthesis runs and `make test` at four workers; 9,520 on an earlier revision on a less loaded machine) / 3,159 (earlier revision) | none | `make test` (dv/top, `HceSimSpeedTest`, Secure-boot; Datacenter-RoT by `make test-full`, seed 1) |
 | RTL line / branch coverage (Verilator's line and branch points per design unit and bench, doc/testplan.rst, "Code coverage"), partial run: the unit tests of dv/common, dv/seq, dv/ctx (less its `sess_qabort_tests` simulation) and dv/engine and 19 of the Secure-boot top-level groups (`boundary`, `control`, `csr_access`, `csr_coal`, `csr_perf`, `eclk_reset`, `errors`, `halt`, `iso`, `key_driver`, `keys`, `mac`, `memory`, `pair_reuse`, `pairing`, `ras_floor`, `reset`, `sweep`, `traffic`), seed 1, stopped at a 30-minute limit (155 items passed, 1 expected failure, none failed); the whole suite was not run | 86.0 % (4,812 of 5,596) / 82.1 % (6,799 of 8,284); lowest units seq 59.5 / 48.4 %, top 66.7 / 91.7 %, ras 90.2 / 78.3 %, common 88.4 / 93.8 %; 23 of the test plan's 25 cover points hit (not `c_own_change`, `c_second_waits`) | 90 % / 90 %, every point hit (not met on this partial run) | `make coverage` (`COVERAGE_TESTS` for the subset) |
 | `.ci/run` on a clean clone, HOME unset, 8 cores, ccache holding the builds | passed in 7 min 25 s; `make test` 7 min 13 s (625 passed, 5 expected failures) | aim: 10 minutes | `.ci/run` |
 | Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (measured on an earlier revision) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
@@ -328,9 +328,10 @@ Chain and tree sequencer (doc/seq.rst):
   other with no free cycle; its read, correct and write-back logic repeats the context store's.
 
 Context store and sessions (doc/ctx.rst):
-- `top_ctx_update_cycles` is 1,441 aclk cycles with affinity and without at Datacenter-RoT and
-  1,448 at Secure-boot (`make test`), above the design budget of 1,435 in doc/ctx.rst (no
-  specification limit).
+- `top_ctx_update_cycles` is 1,442 aclk cycles with affinity and 1,469 without at Datacenter-RoT
+  and 1,448 at Secure-boot (`make test`), above the design budget of 1,435 in doc/ctx.rst (no
+  specification limit); the dispatcher's input stage at Datacenter-RoT made the part without
+  affinity 28 cycles slower (1,441 before it).
 - The slot's byte count of a cSHAKE, KMAC or KMACXOF session leaves out the bytepad prefixes
   (doc/ctx.rst says it includes them); nothing reads it for Keccak modes. An HMAC session's count
   includes its key block, as the inner hash's length field needs.
@@ -349,7 +350,7 @@ Key store and CSR periphery (doc/keys.rst, doc/periphery.rst):
 - A MAC job's key request waits until the previous MAC job on its engine has left the engine (one
   user register per engine), so its key fetch and first block do not overlap the previous job's
   outer pass and output: `top_mac_b2b_cycles` (16 HMAC-SHA-256 jobs of 64 bytes, one queue) is
-  7,210 aclk cycles at Secure-boot, 450.6 a job against about 406 of core time (doc/keys.rst).
+  7,202 aclk cycles at Secure-boot, 450.1 a job against about 406 of core time (doc/keys.rst).
 - At an eclk far below aclk, a MAC job aborted in the few cycles after its key response, with the
   key store's acceptance crossing full behind the acceptance of the earlier job at its ring
   position, could end before that acceptance reaches eclk; its retiring register would then take
@@ -425,7 +426,10 @@ Engine and dispatcher:
 - The pick places a lane job without knowing how long the jobs ahead of it in the lane run: where no
   core has room in both lanes, a job of a waiting pair goes alone to a lane with room, and a long
   job queued there behind another long one can set the end of a mixed workload
-  (`HcePairMixedRateTest`: 20,898 aclk cycles, no limit).
+  (`HcePairMixedRateTest`: 21,552 aclk cycles, no limit).
+- The dispatcher's input stage at Datacenter-RoT lowered the random mixed workload's pairing rate
+  from 33.29 % to 23.27 % and lengthened it from 20,898 to 21,552 aclk cycles
+  (`HcePairMixedRateTest`, seed 1; no limit); the cause is not analysed.
 - A SHA-2 state offered from the chaining registers while the core goes on takes every registered
   parity check of its job lane into its error flag until it is captured, also the checks of a later
   job in that lane, so such a check could end the sound offered job with `ST_STATE_PARITY` (found by
