@@ -228,7 +228,7 @@ measured again on this revision.
 | Pairing rate and aclk cycles from the first submission to the last record, random mixed-mode workload (`top_pairing_rate_mixed`, `top_pair_mixed_cycles`) | 23.27 %, 21,552 cycles | none | `make test` (dv/top, `HcePairMixedRateTest`, Datacenter-RoT) |
 | 64-byte SHA-256, aclk cycles from doorbell to completion record, idle engine, 20-cycle memory (first read beat 20 cycles after AR, write response 20 cycles after the last W beat) | 316 | 320 | `make test` (dv/top, `HceLatencyTest`, Datacenter-RoT) |
 | Read data valid, four concurrent 4 KiB SHAKE256 jobs, 100-cycle memory | 87.7 % | at least 75 % | `make test` (dv/top, `HceReadBandwidthTest`, Datacenter-RoT) |
-| 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,371 / 2,420.4 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT) |
+| 16 SHA-256 chains of 15 steps with a cached midstate, eclk cycles from doorbell to the last record (`top_chain_16x15_eclk`), chains paired in the two lanes, 68 eclk cycles a paired step | 2,358 / 2,425.2 | 2,500 | `make test` (dv/top, `HceSeqChainPerfTest` / `HceChainPerfTest`, Datacenter-RoT) |
 | Chain pairing rate, the same workload (`top_chain_pairing_rate`) | 100 % | none | `make test` (dv/top, `HceChainPerfTest`, Datacenter-RoT) |
 | One 4,096-leaf SHA-256 tree (n = 16, cached midstate), eclk cycles per node (`top_tree_sha256_eclk_per_node`), leaf pairs in lane 1, nodes above in lane 0 | 38.7 / 38.69 | 40 | `make test` (dv/top, `HceSeqTreePerfTest` / `HceTreePerfTest`, Datacenter-RoT, the groups' simulation budget of 230,000 aclk cycles) |
 | Tree pairing rate, the same tree (`top_tree_pairing_rate`) | 98.88 % | none | `make test` (dv/top, `HceTreePerfTest`, Datacenter-RoT) |
