@@ -21,6 +21,10 @@
 #                points; fails under 90 % of lines or branches or on a cover point not hit
 #   make mutants  the planted one-line RTL faults of dv/mutants/mutants.tsv, each on a copy in
 #                build/mutants/<id>/ against its test; fails unless each is killed or waived
+#   make pnr     OpenROAD flow layout of Secure-boot unit by unit (syn/pnr): every distinct unit
+#                once, synthesis to routed layout at aclk 500 MHz / eclk 400 MHz; fails unless
+#                each unit is routed with no router violation and no negative setup or hold
+#                slack at the slow and fast corners; PNR_UNITS="<units>" runs those units only
 #   make netlist-sim  the Secure-boot netlist of make synth in Icarus (cocotb): control outputs
 #                known after reset from X, one 64-byte SHA-256 job (dv/netlist); NETLIST=<path>
 #                names another netlist
@@ -37,8 +41,8 @@ TOP_F    := rtl/top/top.f
 export TMPDIR := /tmp
 
 .PHONY: all venv lint lint-verilator lint-slang lint-format lint-sw lint-regs test test-full \
-  coverage elab formal mutants synth netlist-sim synth-core synth-ctx synth-seq synth-disp synth-bus \
-  synth-ras synth-eng \
+  coverage elab formal mutants synth pnr netlist-sim synth-core synth-ctx synth-seq synth-disp \
+  synth-bus synth-ras synth-eng \
   regs clean $(foreach cfg,$(CONFIGS),lint-verilator-$(cfg) lint-slang-$(cfg) elab-$(cfg))
 
 all: lint test elab
@@ -139,6 +143,18 @@ SYN_CONFIGS := datacenter_rot secure_boot
 
 synth:
 	@for cfg in $(SYN_CONFIGS); do bash syn/top/run.sh $$cfg || exit 1; done
+
+# Secure-boot laid out unit by unit (syn/pnr/config.mk lists the units and their parameters):
+# every unit is run, one at a time, and the target fails if any of them failed.
+PNR_UNITS ?= hce_csr hce_qmgr hce_rdma hce_wdma hce_cpl_writer hce_disp hce_ras \
+  hce_disp_spill hce_eng_bridge hce_ras_cdc hce_keys hce_ras_escrub hce_ras_ram_cdc_key \
+  hce_ras_ram_cdc_ctx hce_ras_ram_cdc_stk hce_ctx hce_pad_sess hce_pad hce_squeeze hce_core \
+  hce_seq
+
+pnr:
+	@bad=0; for u in $(PNR_UNITS); do \
+	  bash syn/pnr/run.sh $$u || { echo "pnr: $$u failed"; bad=1; }; \
+	done; exit $$bad
 
 # The Secure-boot netlist that `make synth` writes, simulated gate by gate in Icarus; the target
 # fails when the netlist is missing (make synth first).

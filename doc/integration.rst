@@ -274,3 +274,38 @@ unchanged):
 * No other exception, and no multicycle path.
 
 The interrupts are registered outputs; the key port is a valid/ready interface in aclk.
+
+Layout (``make pnr``)
+---------------------
+
+``make pnr`` takes Secure-boot, the smallest shipped configuration, through the stock OpenROAD
+flow (ASAP7) from RTL to a routed layout. Its flat netlist is about 490,000 cells, past the
+40,000 cells that a whole-block layout may have, so the flow runs unit by unit: each distinct
+unit once, with the parameters ``hce_top`` and ``hce_engine`` give it at Secure-boot. One flow
+configuration (``syn/pnr/config.mk``, which lists the units and their parameters), one SDC
+(``syn/pnr/unit.sdc``) and one run script (``syn/pnr/run.sh <unit>``) serve every unit;
+``PNR_UNITS="<units>"`` picks some of them. The SDC puts ``aclk`` 2.0 ns or ``eclk`` 2.5 ns on
+``clk_i``, or both clocks on ``aclk_i`` and ``eclk_i`` in a unit that holds a crossing (its
+``a_*`` ports in ``aclk``, its ``e_*`` ports in ``eclk``, with the block's crossing bounds of
+"Timing constraints" above); the block's uncertainties; and input and output delays of 20 % of
+the period on every port but the clocks, the reset included (in the block a unit's reset comes
+from a synchronizer flop, so its recovery and removal are timed). The flow settings are the
+project's ASAP7 settings (``syn/asap7.mk``: slow ``WC`` and fast ``BC`` corners, 40 % core
+utilization, macro halos of 2 um, the RAM macros' LEF and Liberty). A unit passes when the flow
+finishes, every signal net has a routed wire, the router reports no violation, and setup and
+hold (with recovery and removal) have no negative slack at either corner, read on the final
+database with the propagated clock tree and the flow's extracted parasitics
+(``syn/pnr/check.tcl``); a missing report or figure fails the unit. Each unit's ``PNR`` lines
+(cells and area, utilization, worst and total negative slack per corner, router violations,
+run time) are in ``build/pnr/<unit>/pnr.log``.
+
+The units are the CSR block, queue manager, read DMA, write DMA, completion writer,
+dispatcher and RAS unit (``aclk``); the dispatcher's spill unit, engine bridge, the core's RAS
+crossing, key store, engine-RAM scrubber and the three RAM error crossings (both clocks); and
+the context store, session control, framing unit, squeeze unit, unified core and chain and
+tree sequencer (``eclk``). The glue of ``hce_top`` (reset synchronizers, the few gates between
+units) and of ``hce_engine`` (the multiplexers between its units) belongs to no unit and is
+not laid out. Layout memory grows with the unit: about 18 GB for 60,000 cells, so the
+sequencer (about 190,000 cells), the core (about 78,000) and the dispatcher (about 45,000)
+need a larger machine than a 23 GB one. The README, "Measured results", lists the units that
+have been through ``make pnr`` and their figures.
