@@ -305,7 +305,8 @@ crossing, key store, engine-RAM scrubber and the three RAM error crossings (both
 the context store, session control, framing unit, squeeze unit, unified core and chain and
 tree sequencer (``eclk``). The glue of ``hce_top`` (reset synchronizers, the few gates between
 units) and of ``hce_engine`` (the multiplexers between its units) belongs to no unit and is
-not laid out. Layout memory grows with the unit: about 18 GB for 60,000 cells, so the
-sequencer (about 190,000 cells), the core (about 78,000) and the dispatcher (about 45,000)
-need a larger machine than a 23 GB one. The README, "Measured results", lists the units that
-have been through ``make pnr`` and their figures.
+not laid out. Layout memory grows with the unit (about 18 GB for 60,000 cells), so the chain
+and tree sequencer (about 190,000 cells) and the unified core (about 78,000) need a machine
+with more than 23 GB; ``NUM_CORES`` sets the flow's threads, and the router's memory with
+them. The README, "Measured results", lists the units that have been through ``make pnr``
+and their figures.

@@ -520,6 +520,9 @@ Timing, area and flow:
   layout's extracted parasitics take it below zero (the flow's own finish figure is the same,
   -1.79 ps). A hold repair margin in the flow settings (`HOLD_SLACK_MARGIN`) would apply to
   every unit, and the units above would have to be laid out again with it; it has not been set.
+  One run of the node stack's unit outside `make pnr`'s settings, with `HOLD_SLACK_MARGIN=20`
+  (20 ps), passed: fast-corner hold +17.3 ps, slow-corner hold +63.5 ps, setup +1,397.6 /
+  +1,215.0 ps, 0 router violations.
 - `netlist-x-start`: From the all-X start the Secure-boot netlist of an earlier revision could not
   run a job: the read DMA splitter's `addr_q` (hce_rdma_split, then without reset) is loaded
   through cells that also read it on paths that cancel only for a 0 or 1, so the job's second read
