@@ -1,7 +1,8 @@
 # OpenROAD flow settings for `make pnr`: one unit of Secure-boot, the smallest shipped
 # configuration, from RTL to a routed layout (ASAP7). Secure-boot is about 490,000 cells flat,
-# past the 40,000 cells the requirements allow whole, so it is laid out unit by unit, each
-# distinct unit once (the only core, queue and bridge of Secure-boot are each one instance).
+# past the 40,000 cells a whole-block layout may have, so it is laid out unit by unit, each
+# distinct unit once (Secure-boot has one core, so one engine, bridge, spill unit and RAS
+# crossing; the RAM error crossing has three parameter sets, so three units).
 # HCE_UNIT names the unit; syn/pnr/run.sh sets it and HCE_FILES (rtl/top/top.f flattened: the
 # top module of the run is the unit's module, the other files are read and left unused).
 # Work folder: build/pnr/<unit>/.

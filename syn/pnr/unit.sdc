@@ -2,8 +2,8 @@
 # layout. ASAP7 units: ps. HCE_PNR_CLOCK: aclk (500 MHz, the bus side, clock port clk_i), eclk
 # (400 MHz, the engines, clk_i) or both (a unit that holds a crossing: aclk_i and eclk_i, its
 # ports named a_* or e_* after their domain, or as HCE_PNR_APORTS and HCE_PNR_EPORTS list them;
-# a port that matches neither list is an error). The clocks, uncertainties and crossing bounds are
-# the whole block's (syn/top/hce_top.sdc; integration guide, "Timing constraints").
+# a port in neither list or in both is an error). The clocks, uncertainties and crossing bounds
+# are the whole block's (syn/top/hce_top.sdc; integration guide, "Timing constraints").
 set aclk_period 2000
 set eclk_period 2500
 # Uncertainty before clock tree synthesis: source jitter plus an allowance for skew; after it,
@@ -11,9 +11,9 @@ set eclk_period 2500
 set setup_uncertainty 50
 set hold_uncertainty 20
 # Port delays: a unit's ports face another unit's registers, register slices or FIFOs inside
-# the block, or the SoC's neighbouring logic at the block's edge; either side is given 20 % of
-# the period, as in the block's constraints and every unit synthesis, so that a path through
-# two units' port logic still fits one cycle with the block's own margin.
+# the block, or the SoC's logic at the block's edge, which are taken to use 20 % of the period
+# on either side, as in the block's constraints and every unit synthesis. A path through the
+# port logic of two units is timed whole only in the whole-block synthesis (make synth).
 set io_pct 0.2
 
 set mode $::env(HCE_PNR_CLOCK)
