@@ -264,6 +264,7 @@ measured again on this revision.
 | Secure-boot layout, the key store's RAM error crossing (`hce_ras_ram_cdc`, `hce_ras_ram_cdc_key`, both clocks), as above | WC setup +1,206.6 ps / 0, hold +34.3 ps / 0; BC setup +1,362.8 ps / 0, hold +2.3 ps / 0; 0 router violations, 2,123 signal nets all routed; 1,772 cells (263.7 um2) synthesized, 2,326 instances and 291.0 um2 laid out at 44.7 % utilization; 4.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_key` |
 | Secure-boot layout, the context store's RAM error crossing (`hce_ras_ram_cdc_ctx`), as above | fails: BC hold -0.2 ps / -0.2 ps on one path, from the error FIFO's read pointer `u_ev.u_fifo.rd_gray_q[0]` (aclk) into the first flop of its synchronizer in eclk (`u_wr_rd_ptr_sync.sync_meta_q[0]`), after the flow's hold buffer; WC setup +1,146.9 ps / 0, hold +26.2 ps / 0; BC setup +1,354.9 ps / 0; 0 router violations, 2,305 signal nets all routed; 1,949 cells (286.3 um2) synthesized, 2,515 instances and 315.5 um2 at 44.7 %; 4.0 min of flow steps | as above (not met) | `make pnr PNR_UNITS=hce_ras_ram_cdc_ctx` |
 | Secure-boot layout, the node stack's RAM error crossing (`hce_ras_ram_cdc_stk`), as above | fails: BC hold -1.8 ps / -1.8 ps on one path, the same crossing (`rd_gray_q[2]` into `u_wr_rd_ptr_sync.sync_meta_q[2]`); WC setup +1,214.9 ps / 0, hold +34.7 ps / 0; BC setup +1,397.6 ps / 0; 0 router violations, 2,092 signal nets all routed; 1,710 cells (257.4 um2) synthesized, 2,291 instances and 286.3 um2 at 45.0 %; 4.1 min of flow steps | as above (not met) | `make pnr PNR_UNITS=hce_ras_ram_cdc_stk` |
+| Secure-boot layout, the framing unit's session control (`hce_pad_sess`, eclk 400 MHz), as above | WC setup +882.4 ps / 0 (the register `base_lo_q` to the session port `sess_o`), hold +61.2 ps / 0; BC setup +1,290.5 ps / 0, hold +16.9 ps / 0; 0 router violations, 10,307 signal nets all routed; 6,936 cells (941.9 um2) synthesized, 9,956 instances and 1,141.5 um2 laid out at 48.7 % utilization; 11.0 min of flow steps | as above | `make pnr PNR_UNITS=hce_pad_sess` |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -496,21 +497,19 @@ Timing, area and flow:
   (the checker's `a_no_landing_on_read` watches for a landing into it); no Secure-boot latency
   figure is measured.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
-- `make pnr` (Secure-boot laid out unit by unit, doc/integration.rst, "Layout") has been run on
-  7 of its 21 units, so the release's layout sign-off has not passed: the completion writer, the
-  CSR block, the core's RAS crossing, the engine-RAM scrubber and the key store's RAM error
-  crossing pass; the context store's and the node stack's RAM error crossings fail (next line).
-  Not run, past the about 15,000 cells a layout can take beside the other builds on the 23 GB
-  machine used (60,000 cells need about 18 GB; the CSR block's router took 4 GB on 4 threads):
-  the write DMA (24,229 cells, from the synthesis
-  step of `make pnr`'s own configuration), the RAS unit (24,237), the engine bridge (20,879),
-  the key store (21,637), the context store (16,551), the framing unit (18,057) and the squeeze
-  unit (25,844), and the queue manager, read DMA, dispatcher, unified core and chain and tree
-  sequencer (about 24,000, 29,000, 45,000, 78,000 and 190,000 cells in their own unit
-  syntheses; the last two need a larger machine). Not run for time: the session control (6,936
-  cells) and the dispatcher's spill unit (7,554). The glue of `hce_top` (reset synchronizers,
-  gates between units) and of `hce_engine` (the multiplexers between its units) is in no unit
-  and is not laid out.
+- `make pnr` (Secure-boot laid out unit by unit, doc/integration.rst, "Layout") has been run on 8 of
+  its 21 units, so the release's layout sign-off has not passed: the completion writer, the CSR
+  block, the session control, the core's RAS crossing, the engine-RAM scrubber and the key store's
+  RAM error crossing pass; the context store's and the node stack's RAM error crossings fail (next
+  line). Not run, past the about 15,000 cells a layout can take beside the other builds on the 23 GB
+  machine used (60,000 cells need about 18 GB; the CSR block's router took 4 GB on 4 threads): the
+  write DMA (24,229 cells, from the synthesis step of `make pnr`'s own configuration), the RAS unit
+  (24,237), the engine bridge (20,879), the key store (21,637), the context store (16,551), the
+  framing unit (18,057) and the squeeze unit (25,844), and the queue manager, read DMA, dispatcher,
+  unified core and chain and tree sequencer (about 24,000, 29,000, 45,000, 78,000 and 190,000 cells
+  in their own unit syntheses; the last two need a larger machine). Not run for time: the
+  dispatcher's spill unit (7,554 cells). The glue of `hce_top` (reset synchronizers, gates between
+  units) and of `hce_engine` (the multiplexers between its units) is in no unit and is not laid out.
 - `make pnr` fails on the context store's and the node stack's RAM error crossings
   (`hce_ras_ram_cdc` with `Src` the context store or the node stack): hold at the fast corner
   -0.2 ps and -1.8 ps, each on one path from the error FIFO's aclk read pointer (`rd_gray_q`)
