@@ -542,6 +542,11 @@ Timing, area and flow:
   in their own unit syntheses; the last two need a larger machine). Not run for time: the
   dispatcher's spill unit (7,554 cells). The glue of `hce_top` (reset synchronizers, gates between
   units) and of `hce_engine` (the multiplexers between its units) is in no unit and is not laid out.
+  The core's RAS crossing and the three RAM error crossings were laid out from their RTL before
+  the engine-side drop counters and the LOG_CORR synchronizer were added to them, and have not
+  been laid out again. The layout constraints bound a two-clock unit's FIFO storage and hold
+  registers only where they find those cells by name; a renamed cell would be left without its
+  bound instead of failing the run (every crossing cell of the units above was found).
 - `make pnr` fails on the context store's and the node stack's RAM error crossings
   (`hce_ras_ram_cdc` with `Src` the context store or the node stack): hold at the fast corner
   -0.2 ps and -1.8 ps, each on one path from the error FIFO's aclk read pointer (`rd_gray_q`)
