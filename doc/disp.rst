@@ -627,24 +627,21 @@ an expected failure. ``make test-full`` has not been run on this design.
 
 Synthesis (README, "Measured results"; ``make synth-disp``: ``hce_disp`` alone, aclk 2.0 ns, 50 ps
 setup uncertainty, ports at 20 % of the period, ASAP7 slow corner, ``InStages`` as ``hce_top``
-sets it): worst setup slack with port delays / register to register +571.0 / +737.7 ps at
-Secure-boot (45,001 cells, 6,277 um2) and +468.4 / +730.1 ps at Datacenter-RoT (83,579 cells,
-11,763 um2; the input stage's 1,078 flops among them); hold +82.7 / +78.2 ps. With port delays
-the worst paths are the job valid through the pick into the per-queue job counts (Secure-boot)
-and a write DMA done through the completion arbitration to the completion port (Datacenter-RoT,
-port to port). The job port through the descriptor check into the input register has +607.3 ps
-at Secure-boot; at Datacenter-RoT the job port reaches only the input stage (+1,273.5 ps) and
-the check runs from the stage into the input register (+855.1 ps, register to register), and no
-path leads from the job port into the input register. Register to register the worst paths run
-from a window job's record through the pick into the per-queue job counts (Secure-boot) or the
-slot table (Datacenter-RoT). The unit run stands a 400 ps input delay for the queue manager's
-part of the job port's cycle; the joined path is timed by the flat synthesis (README, "Measured
-results"), which has not been run with the input stage or the check's parallel form: with
-neither it met at Secure-boot and missed by 113.5 ps at Datacenter-RoT, from the queue
-manager's job FIFO read pointer into the input register's pairable bit. The spill paths
-(``hce_disp_spill``, instantiated in ``hce_top``) are not in the unit synthesis: 1,474 flops per core in Yosys's generic cells (the two register slices 510,
-the four crossings about 890), timed only in the flat synthesis, whose reported worst paths do not
-include them.
+sets it): worst setup slack with port delays / register to register +645.2 / +849.4 ps at
+Secure-boot (44,697 cells, 6,285 um2) and +537.9 / +790.3 ps at Datacenter-RoT (84,195 cells,
+11,806 um2; the input stage's 1,078 flops among them); hold +77.4 / +78.2 ps. With port delays
+the worst paths in both run from a write DMA done through the completion arbitration to the
+completion port (port to port). The job port through the descriptor check into the input
+register has +708.4 ps at Secure-boot; at Datacenter-RoT the job port reaches only the input
+stage (+1,273.5 ps) and the check runs from the stage into the input register (+975.6 ps,
+register to register), and no path leads from the job port into the input register. Register
+to register the worst paths run from a window job's record through the pick into the per-queue
+job counts (Secure-boot) and from a park register's index into the slot table's decrement
+(Datacenter-RoT). The unit run stands a 400 ps input delay for the queue manager's part of the
+job port's cycle; the joined path is timed by the flat synthesis (README, "Measured results").
+The spill paths (``hce_disp_spill``, instantiated in ``hce_top``) are not in the unit synthesis:
+1,474 flops per core in Yosys's generic cells (the two register slices 510, the four crossings
+about 890), timed only in the flat synthesis, whose reported worst paths do not include them.
 
 Not covered: a unit bench of the pick rules; ``hce_disp_win_chk``'s bound on a lane with
 room is checked in the runs above only.
