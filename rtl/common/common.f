@@ -1,6 +1,7 @@
 # Abacus-HCE common cells, in dependency order (hce_pkg comes from rtl/pkg/pkg.f).
 rtl/common/hce_secded_pkg.sv
 rtl/common/hce_sync_2ff.sv
+rtl/common/hce_rst_seen_cdc.sv
 rtl/common/hce_pulse_sync.sv
 rtl/common/hce_cdc_hold.sv
 rtl/common/hce_rst_sync.sv

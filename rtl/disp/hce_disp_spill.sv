@@ -106,57 +106,23 @@ module hce_disp_spill #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Reset level of the eclk side, crossed to aclk and acknowledged (four-phase, as in
+  // Reset level of the eclk side, crossed to aclk and acknowledged (hce_rst_seen_cdc, as in
   // hce_eng_bridge_rst). While the level is high nothing is read from or written into a
   // crossing FIFO, so that the FIFOs' own clear sequences (hce_fifo_async, which see the reset
   // through synchronizers from flops reset together with this level) and this unit's counts
   // see the same boundary: what left a FIFO before the level is of the job before the reset.
   // ---------------------------------------------------------------------------------------------
-  logic e_rst_seen_q;  // eclk: set by the reset, cleared once aclk acknowledged it
-  logic e_ack_sync;
-  logic a_rst_seen_sync;
-  logic a_ack_q;  // aclk: the level as seen one cycle ago
   logic a_hold;  // aclk: nothing crosses
   logic a_lost;  // aclk: rising edge of the level: everything in flight is of a lost job
 
-  always_ff @(posedge eclk_i or negedge erst_ni) begin : e_seen_reg
-    if (!erst_ni) begin
-      e_rst_seen_q <= 1'b1;
-    end else if (e_ack_sync) begin
-      e_rst_seen_q <= 1'b0;
-    end
-  end
-
-  hce_sync_2ff #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_ack_sync (
-      .clk_i (eclk_i),
-      .rst_ni(erst_ni),
-      .d_i   (a_ack_q),
-      .q_o   (e_ack_sync)
+  hce_rst_seen_cdc u_rst_seen (
+      .aclk_i  (aclk_i),
+      .arst_ni (arst_ni),
+      .a_hold_o(a_hold),
+      .a_lost_o(a_lost),
+      .eclk_i  (eclk_i),
+      .erst_ni (erst_ni)
   );
-
-  hce_sync_2ff #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_seen_sync (
-      .clk_i (aclk_i),
-      .rst_ni(arst_ni),
-      .d_i   (e_rst_seen_q),
-      .q_o   (a_rst_seen_sync)
-  );
-
-  always_ff @(posedge aclk_i or negedge arst_ni) begin : a_ack_reg
-    if (!arst_ni) begin
-      a_ack_q <= 1'b0;
-    end else begin
-      a_ack_q <= a_rst_seen_sync;
-    end
-  end
-
-  assign a_hold = a_rst_seen_sync;
-  assign a_lost = a_rst_seen_sync && !a_ack_q;
 
   // ---------------------------------------------------------------------------------------------
   // Spill words, eclk to aclk, then the write address register. Towards the register, valid is

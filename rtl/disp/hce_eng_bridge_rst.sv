@@ -79,51 +79,17 @@ module hce_eng_bridge_rst #(
   // ---------------------------------------------------------------------------------------------
   // Reset level of the eclk side, crossed to aclk and acknowledged
   // ---------------------------------------------------------------------------------------------
-  logic e_rst_seen_q;  // eclk: set by the reset, cleared once aclk acknowledged it
-  logic e_ack_sync;
-  logic a_rst_seen_sync;
-  logic a_ack_q;  // aclk: the level as seen one cycle ago
   logic a_hold;  // aclk: no header, beat or return crosses
   logic a_lost;  // aclk: rising edge of the level: take every job in flight as lost
 
-  always_ff @(posedge eclk_i or negedge erst_ni) begin : e_seen_reg
-    if (!erst_ni) begin
-      e_rst_seen_q <= 1'b1;
-    end else if (e_ack_sync) begin
-      e_rst_seen_q <= 1'b0;
-    end
-  end
-
-  hce_sync_2ff #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_ack_sync (
-      .clk_i (eclk_i),
-      .rst_ni(erst_ni),
-      .d_i   (a_ack_q),
-      .q_o   (e_ack_sync)
+  hce_rst_seen_cdc u_rst_seen (
+      .aclk_i  (aclk_i),
+      .arst_ni (arst_ni),
+      .a_hold_o(a_hold),
+      .a_lost_o(a_lost),
+      .eclk_i  (eclk_i),
+      .erst_ni (erst_ni)
   );
-
-  hce_sync_2ff #(
-      .Width     (1),
-      .ResetValue(1'b0)
-  ) u_seen_sync (
-      .clk_i (aclk_i),
-      .rst_ni(arst_ni),
-      .d_i   (e_rst_seen_q),
-      .q_o   (a_rst_seen_sync)
-  );
-
-  always_ff @(posedge aclk_i or negedge arst_ni) begin : a_ack_reg
-    if (!arst_ni) begin
-      a_ack_q <= 1'b0;
-    end else begin
-      a_ack_q <= a_rst_seen_sync;
-    end
-  end
-
-  assign a_hold = a_rst_seen_sync;
-  assign a_lost = a_rst_seen_sync && !a_ack_q;
 
   // ---------------------------------------------------------------------------------------------
   // Per-lane accounting
