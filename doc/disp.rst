@@ -213,15 +213,17 @@ Check and pick timing
   with the record, so that the first cycle's read command select needs no 17-bit compare.
 
   At Datacenter-RoT (``InStages`` = 1) the check runs from the input stage's registers into the
-  input register, a cycle of its own: in the whole-block netlist the queue manager's job FIFO read
-  pointer, its read and bypass multiplexers and their buffering (about 300 ps) and the check (48
-  cell levels in its ordered form) into the input register missed aclk by 113.5 ps. The job port
-  then ends at the stage's slice. The stage costs one aclk cycle of the 64-byte latency (316 of the
+  input register, a cycle of its own, and the job port ends at the stage's slice: the queue
+  manager's job FIFO read pointer, its read and bypass multiplexers and their buffering (about
+  300 ps) and the check do not fit one cycle together in the whole-block netlist of that
+  configuration. The stage costs one aclk cycle of the 64-byte latency (316 of the
   specification's 320) and two ``job_t`` registers (output and skid, 1,078 flops). At Secure-boot
   (``InStages`` = 0) the check runs in the cycle in which the queue manager offers the job from its
   prefetch buffer's read registers (or its job FIFO): that cycle holds the FIFO's read and bypass
-  multiplexers, the check and the input register's multiplexer, which met aclk in the whole-block
-  netlist with the check's ordered form, and the stage's flops would add to an area over its budget.
+  multiplexers, the check and the input register's multiplexer, and the stage's flops would add
+  to an area over its budget. In the whole-block netlists (README, "Measured results") the
+  check into the input register has +559.9 ps at Secure-boot and +677.9 ps from the stage at
+  Datacenter-RoT.
   In both configurations the check is written to
   be shallow. Each check's failure is formed in parallel; the status is the priority choice
   among them, and whether the job passed (``needs_core_o``, ``ok_o``) is their NOR, formed

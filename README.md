@@ -258,9 +258,9 @@ measured again on this revision.
 | Completion writer alone, as above | Secure-boot +1,030.0 ps (+1,423.6), hold +100.8 ps, 908 flops, 4,768 cells, 685 um2; Datacenter-RoT +1,068.2 ps (+1,508.6), hold +104.0 ps, 427 flops, 2,499 cells, 349 um2 | 0 or more | `make synth-bus` |
 | RAS unit alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +536.3 ps (+536.3), hold +48.3 ps, 3,706 flops, 24,062 cells, 3,769 um2 with 2 macros (the error log); Datacenter-RoT +236.6 ps (+236.6), hold +66.9 ps, 7,995 flops, 48,915 cells, 6,671 um2; worst in both from the intake's event register (`ev_q`) into RAS_CAUSE (`cause_q`) and the error interrupt; the engine-side crossings sit in `hce_top`, outside this run | 0 or more (aim: +100 ps) | `make synth-ras` |
 | Framing unit (`hce_pad`), session control (`hce_pad_sess`) and squeeze unit (`hce_squeeze`) alone, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | framing unit +901.5 ps (+1,418.8), hold +76.7 ps, 2,511 flops, 18,057 cells, 2,442 um2; session control +1,194.0 ps (+1,676.8), hold +79.0 ps, 1,098 flops, 6,936 cells, 942 um2; squeeze unit +852.7 ps (+1,608.6), hold +77.8 ps, 2,316 flops, 25,844 cells, 3,265 um2 | 0 or more | `make synth-eng` |
-| Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +100.3 ps (the dispatcher window's candidate records into its sent flags; the queue manager's job port through the descriptor check into the dispatcher's input slice is not among the worst paths) / eclk +438 ps; hold +28 / +47 ps; crossings +1,533 / +484 / +1,387 ps; 496,124 cells, 66,602 um2 (budget 40,000 um2, not met), 12 RAM macros; about 45 minutes on 8 cores shared with a second synthesis and the tests | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
+| Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +241.6 ps (the dispatcher's issue kind into a read DMA splitter's request slice; then +246.0 ps from a window candidate through the pick into the per-core slot jobs, `dec_slot_o`); the queue manager's job FIFO read pointer through the descriptor check into the dispatcher's input slice +559.9 ps / eclk +473.9 ps (a bank lane into the bank's parity); hold +28 / +47 ps; crossings +1,555 / +534 / +1,384 ps; 508,957 cells, 67,529 um2 (budget 40,000 um2, not met), 14 RAM macros; revision 1f9d176 (this revision's RTL but for the engine reset handshake's move into `hce_rst_seen_cdc`, the same flops); 31 minutes of synthesis | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Secure-boot synthesized netlist (496,124 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (357 aclk cycles); about 10 minutes in all (compile 44 s; 287 s and 297 s per simulation, 5 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
-| Whole block, Datacenter-RoT, flat synthesis, as above | aclk -113.5 ps (TNS -17,310 ps: the queue manager's job FIFO read pointer through its bypass multiplexer and the descriptor check into the dispatcher's input slice; then -89.0 ps from a window candidate through the pick into the slot table) / eclk -71.3 ps (TNS -260 ps: the core's chaining and pass registers into bank lane parity bits), not met; hold +28 / +47 ps; crossings +1,538 / +447 / +1,397 ps; 1,634,602 cells, 225,176 um2, 48 RAM macros; about 2 h 17 min on 8 cores shared with the tests | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
+| Whole block, Datacenter-RoT, flat synthesis, as above | aclk -142.4 ps, not met (TNS -2,951 ps: a window candidate through the pick into the per-core slot jobs, `dec_slot_o` and `cj_q`); the dispatcher's input stage through the descriptor check into its input slice +677.9 ps, the job port into the input stage +1,404.4 ps / eclk +0.5 ps (a pass register into the precompute parity); hold +28 / +47 ps; crossings +1,564 / +469 / +1,354 ps; 1,756,235 cells, 238,290 um2, 48 RAM macros; the RTL of revision c02a086 with the core of this revision (before the write DMA's time-out start, the RAS unit's engine-side drop counters and `hce_rst_seen_cdc`); 2 h 38 min of synthesis on 8 cores shared with the tests and other runs (6.6 GB) | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 | Secure-boot layout, completion writer (`hce_cpl_writer`, aclk 500 MHz), stock OpenROAD flow from RTL to the finished layout, ASAP7, ports at 20 % of the period, propagated clocks, extracted parasitics: setup WNS / TNS and hold WNS / TNS at the slow (WC) and fast (BC) corners; router violations; cells, area, utilization; run time | WC setup +618.3 ps / 0 (the beat FIFO's level register `u_beat_fifo.level_o` to the write command port `wr_cmd_o`), hold +83.9 ps / 0; BC setup +1,047.9 ps / 0, hold +27.4 ps / 0; 0 router violations, 5,118 signal nets all routed; 4,768 cells (685.2 um2) synthesized, 5,336 instances and 723.2 um2 laid out at 42.7 % utilization; 22.3 min of flow steps on a shared machine | every net routed, 0 violations, no negative slack | `make pnr PNR_UNITS=hce_cpl_writer` (`build/pnr/hce_cpl_writer/pnr.log`) |
 | Secure-boot layout, CSR block (`hce_csr`, aclk 500 MHz), as above | WC setup +247.3 ps / 0 (the AXI4-Lite write address held flag `u_axil.aw_held_q` through 12 gates to the RAS register write port `csr_ras_we_o`), hold +48.0 ps / 0; BC setup +750.7 ps / 0, hold +10.7 ps / 0; 0 router violations, 12,969 signal nets all routed; 10,501 cells (1,450.0 um2) synthesized, 13,396 instances and 1,629.6 um2 laid out at 45.2 % utilization; 24.2 min of flow steps on a shared machine | as above | `make pnr PNR_UNITS=hce_csr` |
 | Secure-boot layout, the core's RAS crossing (`hce_ras_cdc`, aclk 500 MHz and eclk 400 MHz, the block's crossing bounds), as above | WC setup +1,248.0 ps / 0 (the injection done synchronizer `u_done_sync` to `a_par_done_o`), hold +33.0 ps / 0; BC setup +1,408.6 ps / 0, hold +2.5 ps / 0; 0 router violations, 1,655 signal nets all routed; 1,401 cells (209.7 um2) synthesized, 1,775 instances and 230.2 um2 laid out at 44.4 % utilization; 4.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_cdc` |
@@ -488,26 +488,21 @@ Resets and errors:
   Datacenter-RoT (rings of 4 entries, `grp_iso_ring` with `HCE_RING_JOBS`) did not show it.
 
 Timing, area and flow:
-- Flat synthesis (`make synth`) of Datacenter-RoT misses aclk by 113.5 ps (TNS -17,310 ps; in a
-  netlist without the dispatcher's input stage and with the check's ordered form): the queue
-  manager's job FIFO read pointer through the FIFO's bypass multiplexer, the
-  descriptor check and the input slice's multiplexer, in one aclk cycle (the check no longer waits
-  for the prefetch buffer's error flags, and Secure-boot meets +100.3 ps); then the window's pick
-  into the slot table (-89.0 ps; -136 ps into the window's records on an earlier revision, which
-  no longer wait for the pick). Datacenter-RoT registers the job port in the dispatcher's
-  input stage ahead of the check (one cycle of the 64-byte latency); the flat synthesis has not
-  been run with it. The read DMA path of an earlier netlist (-171 ps into the slot
-  table) is cut by the splitters' request slices.
-- Flat Datacenter-RoT eclk misses by 71.3 ps (TNS -260 ps, this revision): the core's paths from
-  the chaining registers and the pass's word-size register into bank lane parity bits and the
-  chaining registers' parity (-71.3 / -53.0 / -49.0 / -40.0 / -23.8 ps; -40 / -21 / -20 / -9 ps
-  in an earlier netlist), where the core alone meets eclk (`make synth-core`, +207.5 ps on an
-  earlier revision). The framer's word count (four 29-bit chunks with registered all-ones flags)
-  and the session control's length base (30-bit chunks composed at the hand-over), which missed
-  by 898 ps and 322.3 ps in earlier Datacenter-RoT netlists, are not among the failing paths.
-- The Secure-boot flat synthesis is 66,602 um2 against the area budget of 40,000 um2 (not met),
+- Flat synthesis (`make synth`) of Datacenter-RoT misses aclk by 142.4 ps (TNS -2,951 ps; the
+  RTL of revision c02a086 with this revision's core): the dispatcher window's pick, from a
+  candidate's record through the choice into the per-core list of slot jobs in flight
+  (`hce_disp_slots` `cj_q`, whose head drives `dec_slot_o`), 50 cell levels in one aclk cycle,
+  while the dispatcher alone meets (`make synth-disp`, +790.3 ps register to register). The slot
+  table's increment for a dispatched part is registered (one edge later); the list's push at a
+  dispatch is not. On earlier revisions the same pick missed by 89.0 ps into the slot table
+  (then -113.5 ps on the descriptor check, which now meets: +677.9 ps from the input stage).
+  Secure-boot meets (+241.6 ps; +246.0 ps on the same path).
+- Flat Datacenter-RoT eclk meets by 0.5 ps (a pass register of core 2 into its precompute parity;
+  the chaining registers into bank lane 16's parity +17.5 ps), with no margin; on the previous
+  revision it missed by 71.3 ps on those paths, with the same core RTL.
+- The Secure-boot flat synthesis is 67,529 um2 against the area budget of 40,000 um2 (not met),
   and no area budget per unit is written.
-- Flat synthesis of Datacenter-RoT takes 1 h 20 min to 2 h 17 min (machine load), over the
+- Flat synthesis of Datacenter-RoT takes 1 h 20 min to 2 h 38 min (machine load), over the
   one-hour aim per configuration of `make synth`.
 - The 64-byte latency has 4 cycles of margin (316 of 320 aclk cycles, `make test`): the
   dispatcher's input stage, the engine bridge's return slice and the read DMA's request slice on each of the job's two reads cost a
