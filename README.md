@@ -494,12 +494,12 @@ Timing, area and flow:
   (`hce_disp_slots` `cj_q`, whose head drives `dec_slot_o`), 50 cell levels in one aclk cycle,
   while the dispatcher alone meets (`make synth-disp`, +790.3 ps register to register). The slot
   table's increment for a dispatched part is registered (one edge later); the list's push at a
-  dispatch is not. On earlier revisions the same pick missed by 89.0 ps into the slot table
-  (then -113.5 ps on the descriptor check, which now meets: +677.9 ps from the input stage).
-  Secure-boot meets (+241.6 ps; +246.0 ps on the same path).
-- Flat Datacenter-RoT eclk meets by 0.5 ps (a pass register of core 2 into its precompute parity;
-  the chaining registers into bank lane 16's parity +17.5 ps), with no margin; on the previous
-  revision it missed by 71.3 ps on those paths, with the same core RTL.
+  dispatch is not. The descriptor check meets (+677.9 ps from the input stage); Secure-boot
+  meets (+241.6 ps; +246.0 ps on the same pick path).
+- Flat Datacenter-RoT eclk meets by 0.5 ps only (a pass register of core 2 into its precompute
+  parity; the chaining registers into bank lane 16's parity +17.5 ps): ABC maps the core's
+  adders in the flat netlist differently from run to run, and the core alone has +207.5 ps
+  (`make synth-core`).
 - The Secure-boot flat synthesis is 67,529 um2 against the area budget of 40,000 um2 (not met),
   and no area budget per unit is written.
 - Flat synthesis of Datacenter-RoT takes 1 h 20 min to 2 h 38 min (machine load), over the
