@@ -497,9 +497,9 @@ Timing, area and flow:
   dispatch is not. The descriptor check meets (+677.9 ps from the input stage); Secure-boot
   meets (+241.6 ps; +246.0 ps on the same pick path).
 - Flat Datacenter-RoT eclk meets by 0.5 ps only (a pass register of core 2 into its precompute
-  parity; the chaining registers into bank lane 16's parity +17.5 ps): ABC maps the core's
-  adders in the flat netlist differently from run to run, and the core alone has +207.5 ps
-  (`make synth-core`).
+  parity; the chaining registers into bank lane 16's parity +17.5 ps), with no margin, where the
+  core alone has +207.5 ps (`make synth-core`): the flat netlist's mapping of the core's adders
+  and parity trees is slower than the unit's.
 - The Secure-boot flat synthesis is 67,529 um2 against the area budget of 40,000 um2 (not met),
   and no area budget per unit is written.
 - Flat synthesis of Datacenter-RoT takes 1 h 20 min to 2 h 38 min (machine load), over the
