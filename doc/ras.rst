@@ -893,8 +893,9 @@ included); each test compares with the reference model (``hce_ras_model.injectio
 ``expect()``) and the queue model. Every case passes but this expected failure
 (``dv/top/known_failures.py``): ``indep_ras`` ``HceIndepRasInjectTest`` (``ras-detail-log``).
 ``make test-full`` has not been run on this design; ``ras`` has been run on seeds 1, 2 and 3 in
-both configurations on an earlier revision. On this revision, Datacenter-RoT seed 1,
-``HceRasScrubTest`` fails (README known issues, ``ras-scrub-dc``) and the other nine cases pass.
+both configurations on an earlier revision. On this revision, Datacenter-RoT seed 1, the
+other nine cases pass; ``HceRasScrubTest`` in its present form (its descriptor held by a fence)
+passes at Datacenter-RoT seeds 1, 2 and 3 and Secure-boot seed 1, each run alone.
 
 * ``ras`` (``dv/top/grp_ras.py``):
 
@@ -921,9 +922,10 @@ both configurations on an earlier revision. On this revision, Datacenter-RoT see
     Datacenter-RoT, 8 in Secure-boot) (ST_RD_TIMEOUT with no output, the detail and the
     AXI_RD TIMEOUT log record naming the job and the held burst's AXI ID, RD_QUAR while the
     response is out, the ID not reused, every other job ST_OK);
-  - ``HceRasScrubTest``: a one-bit write injection into a descriptor kept idle in the
-    prefetch buffer, found, counted once and written back by the scrubber before its
-    dispatch;
+  - ``HceRasScrubTest``: a one-bit write injection into a descriptor held in the prefetch
+    buffer by its fence (FLAG_FENCE behind an 8 KiB SHA-512 job of its queue, :doc:`qmgr`,
+    "Held queues"), found, counted once and written back by the scrubber before its
+    dispatch; the CORR record has ``job_valid`` = 0 and names a slot of the queue, bank 0;
   - ``HceRasFloorTest``: CTX and STACK with one and two bits, on the next write and the next
     read. A context store case runs an ``OP_INIT`` (write) or the scrubbers at the smallest
     interval (read) and passes when DONE is set with every job ``ST_OK``. A node stack case

@@ -29,7 +29,6 @@ KNOWN_FAILURES = {
     # Key store and CSR periphery
     # RAS unit
     ("indep_ras", "HceIndepRasInjectTest", None, None): "ras-detail-log",
-    ("ras", "HceRasScrubTest", DC, 1): "ras-scrub-dc",
     # Engine and dispatcher
     # Resets and errors
 }

@@ -411,12 +411,6 @@ RAS unit (doc/ras.rst):
   lacks the job's queue and submission index. A descriptor fetch's read error (and its
   ST_ECC_RDBUF) has address 0 in the detail while its log record has the AXI ID or {slot, beat}:
   the queue manager does not carry the read DMA's failing address to the completion.
-- `ras-scrub-dc`: `ras` `HceRasScrubTest` fails on Datacenter-RoT seed 1 (a run of
-  `make test-full` only; `make test` runs it on Secure-boot, where it passes): SCRUB_STATUS shows
-  PASS but not FIXED for the prefetch buffer, and the injected word's one CORR record names a job
-  (core 0, queue 7, address 0x1c) where the test expects job_valid 0, so the dispatch read found
-  the word before the scrubber did. No bound checker fires in that run; the cause is not
-  investigated.
 - OVF_COUNT's engine-side drops (3-bit Gray counters per drop point) are exact only while eclk
   runs at most 6 times faster than aclk and aclk sees every reset of the engine domain alone (an
   aclk period shorter than three eclk periods), though the integration guide allows any ratio:
