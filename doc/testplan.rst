@@ -486,8 +486,9 @@ tc_scrub_eclk_rams        context slot (an OP_INIT's commit) and a live node sta
                           of a 32-leaf SHA-512 tree, up to three jobs): SCRUB_STATUS.FIXED (and
                           PASS for the key store), CNT_<RAM> one CORR, one CORR log record with
                           job_valid 0 naming the slot, later jobs right and no second count
-scrub_prefetch:           a two-bit write injection into an idle prefetch buffer entry: the walk
-tc_scrub_prefetch_uncorr  reports it (CNT_PREFETCH UNCORR, RAS_CAUSE.SCRUB_UNCORR, log records with
+scrub_prefetch:           a two-bit write injection into a prefetch buffer entry held by its fence
+tc_scrub_prefetch_uncorr  behind an 8 KiB SHA-512 job of its queue: the walk reports it
+                          (CNT_PREFETCH UNCORR, RAS_CAUSE.SCRUB_UNCORR, log records with
                           job_valid 0, no FIXED) and leaves it; the dispatch read then ends the
                           descriptor ST_ECC_DESC (tag and opcode 0) with one more UNCORR and a
                           log record naming its queue and sq_index

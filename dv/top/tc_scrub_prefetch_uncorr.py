@@ -7,14 +7,18 @@ its next user finds it again and ends with its status. Programming model ("Descr
 checks", check 1): a descriptor whose prefetch word is uncorrectable ends ST_ECC_DESC, no field
 used (tag and opcode 0 in its record), with a log record naming its queue and sq_index.
 
-As tc_ras_scrub, long SHA-512 jobs on queue 0 keep every core busy, so that a descriptor
-submitted on the last queue lands and waits; the prefetch injector is armed for two flipped
-bits on the next write (that landing) with every walk off. Then the prefetch walk runs
-(INTERVAL 16) until CNT_PREFETCH counts an UNCORR, and is switched off at once. Checked:
+As tc_ras_scrub, the target descriptor is held in the buffer by its fence (queue manager
+microarchitecture, "Held queues"): the last queue gets one long SHA-512 job (8 KiB, over 5,000
+eclk cycles on a core), then, once SQ_HEAD shows it handed on, the target, a short job with
+FLAG_FENCE, whose landing is the buffer's next write and which waits there until the long job
+completes. The fence flag is a flop of its own, not in the SECDED word, so the injected error
+does not release it. The prefetch injector is armed for two flipped bits on that landing with
+every walk off. Then the prefetch walk runs (INTERVAL 16) until CNT_PREFETCH counts an UNCORR,
+and is switched off at once. Checked:
 
 * before the dispatch: INJ_PREFETCH DONE, CNT_PREFETCH k >= 1 UNCORR and no CORR, no FIXED,
   RAS_CAUSE.SCRUB_UNCORR, k log records PREFETCH UNCORR with job_valid 0, and the target
-  descriptor still without a record (its entry was idle);
+  still in the buffer (SQ_HEAD of its queue not past it);
 * after it: the target ends ST_ECC_DESC with tag and opcode 0 and out_bytes 0, CNT_PREFETCH
   counts k + 1 UNCORR, one more log record PREFETCH UNCORR with job_valid 1 naming the target's
   queue and sq_index, and every other job ends ST_OK with its digest.
@@ -25,18 +29,20 @@ from cocotb.triggers import ClockCycles
 import hce_queue_model as qm
 import hce_ras_model as rm
 from hce_ras_test_base import LOG_SETTLE_CYCLES, HceRasTestBase
+from hce_tb_regs import HceRegs
 
 INTERVAL = 16
 ENABLE_PREFETCH = 1 << 0
 FIXED_PREFETCH = 1 << 16
 LONG_BYTES = 8192
+FENCE = 1 << qm.FLAG_FENCE
 CNT_UNCORR_LSB = 16
 
 
 class HceScrubPrefetchUncorrTest(HceRasTestBase):
     """The scrubber reports a double-bit error and leaves it for the descriptor's reader."""
 
-    max_cycles = 320_000
+    max_cycles = 30_000
 
     def _log_view(self, log):
         return [(r.err.src, r.err.cls, r.err.job_valid, r.err.queue if r.err.job_valid else 0,
@@ -50,16 +56,21 @@ class HceScrubPrefetchUncorrTest(HceRasTestBase):
         await self.clear_all()
         await self.wr("SCRUB_CTRL", INTERVAL << 16)
         await self.wr("SCRUB_STATUS", 0xF000F)
-        # Enough long jobs to fill every core lane, the dispatcher and queue 0's prefetch
-        # slots (fewer let the target be dispatched before the walk reaches it).
-        n_long = 4 * cfg.num_cores + 8
-        await self.submit(0, [self.quiet_job(qm.MODE_SHA512, LONG_BYTES) for _ in range(n_long)])
-        await ClockCycles(env.clk, 2000)
+        # The long job first, handed on (landed and read out) before the injection is armed.
         target_q = cfg.num_queues - 1
+        head0 = await env.csr.qread(target_q, HceRegs.SQ_HEAD)
+        await self.submit(target_q, [self.quiet_job(qm.MODE_SHA512, LONG_BYTES)])
+        for _ in range(100):
+            if await env.csr.qread(target_q, HceRegs.SQ_HEAD) != head0:
+                break
+            await ClockCycles(env.clk, 20)
+        else:
+            self.error("the long job was not handed on")
         bit0 = rng.randrange(cfg.axi_data_w)
         bit1 = (bit0 + rng.randrange(1, cfg.axi_data_w)) % cfg.axi_data_w
         name = await self.arm_ram(rm.RAS_SRC_PREFETCH, [bit0, bit1], on_read=False)
-        exp = (await self.submit(target_q, [self.quiet_job(qm.MODE_SHA256, 64)]))[0]
+        exp = (await self.submit(target_q, [env.gen.hash_job(qm.MODE_SHA256, 64,
+                                                              flags=FENCE)]))[0]
         # Check 1: no field of the descriptor is used.
         env.mem.revoke_write(("dst", target_q, exp.sq_index))
         exp.status = qm.ST_ECC_DESC
@@ -86,9 +97,10 @@ class HceScrubPrefetchUncorrTest(HceRasTestBase):
         if not found or cnt & 0xFFFF:
             self.error(f"CNT_PREFETCH 0x{cnt:08x} after the walk: expected at least one UNCORR "
                        f"and no CORR")
-        if exp.sq_index not in env.model.queues[target_q].outstanding:
-            self.error("the target descriptor completed before the walk found its word: its "
-                       "entry was not idle")
+        head = await env.csr.qread(target_q, HceRegs.SQ_HEAD)
+        if head != exp.sq_index:
+            self.error(f"SQ_HEAD of queue {target_q} is {head} after the walk, expected "
+                       f"{exp.sq_index}: the target left the buffer before the walk")
         status = await self.rd("SCRUB_STATUS")
         if status & FIXED_PREFETCH:
             self.error(f"SCRUB_STATUS 0x{status:08x}: FIXED set for an uncorrectable word")
