@@ -259,7 +259,7 @@ measured again on this revision.
 | RAS unit alone, aclk 500 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | Secure-boot +536.3 ps (+536.3), hold +48.3 ps, 3,706 flops, 24,062 cells, 3,769 um2 with 2 macros (the error log); Datacenter-RoT +236.6 ps (+236.6), hold +66.9 ps, 7,995 flops, 48,915 cells, 6,671 um2; worst in both from the intake's event register (`ev_q`) into RAS_CAUSE (`cause_q`) and the error interrupt; the engine-side crossings sit in `hce_top`, outside this run | 0 or more (aim: +100 ps) | `make synth-ras` |
 | Framing unit (`hce_pad`), session control (`hce_pad_sess`) and squeeze unit (`hce_squeeze`) alone, eclk 400 MHz, slow corner, ports at 20 % of the period: worst setup slack with port delays (register to register); hold; flops, cells, area | framing unit +901.5 ps (+1,418.8), hold +76.7 ps, 2,511 flops, 18,057 cells, 2,442 um2; session control +1,194.0 ps (+1,676.8), hold +79.0 ps, 1,098 flops, 6,936 cells, 942 um2; squeeze unit +852.7 ps (+1,608.6), hold +77.8 ps, 2,316 flops, 25,844 cells, 3,265 um2 | 0 or more | `make synth-eng` |
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +241.6 ps (the dispatcher's issue kind into a read DMA splitter's request slice; then +246.0 ps from a window candidate through the pick into the per-core slot jobs, `dec_slot_o`); the queue manager's job FIFO read pointer through the descriptor check into the dispatcher's input slice +559.9 ps / eclk +473.9 ps (a bank lane into the bank's parity); hold +28 / +47 ps; crossings +1,555 / +534 / +1,384 ps; 508,957 cells, 67,529 um2 (budget 40,000 um2, not met), 14 RAM macros; revision 1f9d176 (this revision's RTL but for the engine reset handshake's move into `hce_rst_seen_cdc`, the same flops); 31 minutes of synthesis | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
-| Secure-boot synthesized netlist (496,124 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (357 aclk cycles); about 10 minutes in all (compile 44 s; 287 s and 297 s per simulation, 5 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
+| Secure-boot synthesized netlist (508,957 cells, 14 RAM macros; the flat synthesis above) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, 41,096 flops without reset given random values first, 133 left X) | pass / pass (357 aclk cycles); 5 min 52 s in all (compile 22 s; 124 s and 206 s per simulation, 12 and 6 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
 | Whole block, Datacenter-RoT, flat synthesis, as above | aclk -142.4 ps, not met (TNS -2,951 ps: a window candidate through the pick into the per-core slot jobs, `dec_slot_o` and `cj_q`); the dispatcher's input stage through the descriptor check into its input slice +677.9 ps, the job port into the input stage +1,404.4 ps / eclk +0.5 ps (a pass register into the precompute parity); hold +28 / +47 ps; crossings +1,564 / +469 / +1,354 ps; 1,756,235 cells, 238,290 um2, 48 RAM macros; the RTL of revision c02a086 with the core of this revision (before the write DMA's time-out start, the RAS unit's engine-side drop counters and `hce_rst_seen_cdc`); 2 h 38 min of synthesis on 8 cores shared with the tests and other runs (6.6 GB) | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 | Secure-boot layout, completion writer (`hce_cpl_writer`, aclk 500 MHz), stock OpenROAD flow from RTL to the finished layout, ASAP7, ports at 20 % of the period, propagated clocks, extracted parasitics: setup WNS / TNS and hold WNS / TNS at the slow (WC) and fast (BC) corners; router violations; cells, area, utilization; run time | WC setup +618.3 ps / 0 (the beat FIFO's level register `u_beat_fifo.level_o` to the write command port `wr_cmd_o`), hold +83.9 ps / 0; BC setup +1,047.9 ps / 0, hold +27.4 ps / 0; 0 router violations, 5,118 signal nets all routed; 4,768 cells (685.2 um2) synthesized, 5,336 instances and 723.2 um2 laid out at 42.7 % utilization; 22.3 min of flow steps on a shared machine | every net routed, 0 violations, no negative slack | `make pnr PNR_UNITS=hce_cpl_writer` (`build/pnr/hce_cpl_writer/pnr.log`) |
 | Secure-boot layout, CSR block (`hce_csr`, aclk 500 MHz), as above | WC setup +247.3 ps / 0 (the AXI4-Lite write address held flag `u_axil.aw_held_q` through 12 gates to the RAS register write port `csr_ras_we_o`), hold +48.0 ps / 0; BC setup +750.7 ps / 0, hold +10.7 ps / 0; 0 router violations, 12,969 signal nets all routed; 10,501 cells (1,450.0 um2) synthesized, 13,396 instances and 1,629.6 um2 laid out at 45.2 % utilization; 24.2 min of flow steps on a shared machine | as above | `make pnr PNR_UNITS=hce_csr` |
