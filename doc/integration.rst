@@ -298,11 +298,17 @@ configuration (``syn/pnr/config.mk``, which lists the units and their parameters
 the period on every port but the clocks, the reset included (in the block a unit's reset comes
 from a synchronizer flop, so its recovery and removal are timed). The flow settings are the
 project's ASAP7 settings (``syn/asap7.mk``: slow ``WC`` and fast ``BC`` corners, 40 % core
-utilization, macro halos of 2 um, the RAM macros' LEF and Liberty). A unit passes when the flow
-finishes, every signal net has a routed wire, the router reports no violation, and setup and
-hold (with recovery and removal) have no negative slack at either corner, read on the final
-database with the propagated clock tree and the flow's extracted parasitics
-(``syn/pnr/check.tcl``); a missing report or figure fails the unit. Each unit's ``PNR`` lines
+utilization, macro halos of 2 um, the RAM macros' LEF and Liberty), with a hold repair margin
+of 20 ps for every unit (``HOLD_SLACK_MARGIN``) and 4 threads (``NUM_CORES``). The flow repairs
+hold after clock tree synthesis and after global routing, on estimated wires; the routed
+layout's extracted parasitics then move the fast-corner hold slack of short paths by a few ps,
+so a repair that stops at 0 ps can leave a path below zero at sign-off. The margin sets only the
+repair's own target: the constraints and the sign-off check (no negative slack) are the same
+for every unit. A unit passes when the flow finishes, every signal net has a routed wire, the
+router reports no violation, and setup and hold (with recovery and removal) have no negative
+slack at either corner, read on the final database with the propagated clock tree and the
+flow's extracted parasitics (``syn/pnr/check.tcl``); a missing report or figure fails the
+unit. Each unit's ``PNR`` lines
 (cells and area, utilization, worst and total negative slack per corner, router violations,
 run time) are in ``build/pnr/<unit>/pnr.log``.
 
@@ -315,5 +321,5 @@ units) and of ``hce_engine`` (the multiplexers between its units) belongs to no 
 not laid out. Layout memory grows with the unit (about 18 GB for 60,000 cells), so the chain
 and tree sequencer (about 190,000 cells) and the unified core (about 78,000) need a machine
 with more than 23 GB; ``NUM_CORES`` sets the flow's threads, and the router's memory with
-them. The README, "Measured results", lists the units that have been through ``make pnr``
+them (the CSR block's router took 4 GB on 4 threads). The README, "Measured results", lists the units that have been through ``make pnr``
 and their figures.

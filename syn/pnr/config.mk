@@ -110,4 +110,16 @@ export ADDITIONAL_LEFS  = $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef) \
 export ADDITIONAL_LIBS  = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib) \
                           $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib)
 
+# Hold repair target, every unit: the flow repairs hold after clock tree synthesis and after
+# global routing, on estimated wires; the extracted parasitics of the routed layout then move
+# the fast-corner slack of a short path by a few ps, below zero where the repair stopped at
+# zero (a RAM error crossing's read pointer into its synchronizer's first flop, for one).
+# Repairing to 20 ps leaves room for the routed parasitics. This tightens only the repair's own
+# target: the constraints and the sign-off check (no negative hold slack, 0 ps, in
+# syn/pnr/run.sh) are unchanged. Units: ps.
+export HOLD_SLACK_MARGIN = 20
+# Threads per flow step: 4 of the machine's 8 cores, so that a layout run leaves room for other
+# builds (the flow's default is every core).
+export NUM_CORES        = 4
+
 include $(HCE_ROOT)/syn/asap7.mk

@@ -261,14 +261,14 @@ measured again on this revision.
 | Whole block, Secure-boot, flat synthesis, slow corner, ideal clocks: worst setup slack aclk / eclk; hold; crossings (synchronizer, FIFO storage, word crossing hold register); cells, area | aclk +100.3 ps (the dispatcher window's candidate records into its sent flags; the queue manager's job port through the descriptor check into the dispatcher's input slice is not among the worst paths) / eclk +438 ps; hold +28 / +47 ps; crossings +1,533 / +484 / +1,387 ps; 496,124 cells, 66,602 um2 (budget 40,000 um2, not met), 12 RAM macros; about 45 minutes on 8 cores shared with a second synthesis and the tests | 0 or more | `make synth` (`syn/top/run.sh secure_boot`: `TIMING`, `HOLD`, `CDC`, `UNIT` lines) |
 | Secure-boot synthesized netlist (496,124 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (357 aclk cycles); about 10 minutes in all (compile 44 s; 287 s and 297 s per simulation, 5 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
 | Whole block, Datacenter-RoT, flat synthesis, as above | aclk -113.5 ps (TNS -17,310 ps: the queue manager's job FIFO read pointer through its bypass multiplexer and the descriptor check into the dispatcher's input slice; then -89.0 ps from a window candidate through the pick into the slot table) / eclk -71.3 ps (TNS -260 ps: the core's chaining and pass registers into bank lane parity bits), not met; hold +28 / +47 ps; crossings +1,538 / +447 / +1,397 ps; 1,634,602 cells, 225,176 um2, 48 RAM macros; about 2 h 17 min on 8 cores shared with the tests | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
-| Secure-boot layout, completion writer (`hce_cpl_writer`, aclk 500 MHz), stock OpenROAD flow from RTL to the finished layout, ASAP7, ports at 20 % of the period, propagated clocks, extracted parasitics: setup WNS / TNS and hold WNS / TNS at the slow (WC) and fast (BC) corners; router violations; cells, area, utilization; run time | WC setup +618.3 ps / 0 (the beat FIFO's level register `u_beat_fifo.level_o` to the write command port `wr_cmd_o`), hold +83.9 ps / 0; BC setup +1,047.9 ps / 0, hold +27.4 ps / 0; 0 router violations, 5,118 signal nets all routed; 4,768 cells (685.2 um2) synthesized, 5,336 instances and 723.2 um2 laid out at 42.7 % utilization; 22.3 min of flow steps on a shared machine | every net routed, 0 violations, no negative slack | `make pnr PNR_UNITS=hce_cpl_writer` (`build/pnr/hce_cpl_writer/pnr.log`) |
-| Secure-boot layout, CSR block (`hce_csr`, aclk 500 MHz), as above | WC setup +247.3 ps / 0 (the AXI4-Lite write address held flag `u_axil.aw_held_q` through 12 gates to the RAS register write port `csr_ras_we_o`), hold +48.0 ps / 0; BC setup +750.7 ps / 0, hold +10.7 ps / 0; 0 router violations, 12,969 signal nets all routed; 10,501 cells (1,450.0 um2) synthesized, 13,396 instances and 1,629.6 um2 laid out at 45.2 % utilization; 24.2 min of flow steps on a shared machine | as above | `make pnr PNR_UNITS=hce_csr` |
-| Secure-boot layout, the core's RAS crossing (`hce_ras_cdc`, aclk 500 MHz and eclk 400 MHz, the block's crossing bounds), as above | WC setup +1,248.0 ps / 0 (the injection done synchronizer `u_done_sync` to `a_par_done_o`), hold +33.0 ps / 0; BC setup +1,408.6 ps / 0, hold +2.5 ps / 0; 0 router violations, 1,655 signal nets all routed; 1,401 cells (209.7 um2) synthesized, 1,775 instances and 230.2 um2 laid out at 44.4 % utilization; 4.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_cdc` |
-| Secure-boot layout, the engine-RAM scrubber (`hce_ras_escrub`, both clocks), as above | WC setup +1,239.5 ps / 0, hold +38.3 ps / 0; BC setup +1,383.6 ps / 0, hold +7.3 ps / 0; 0 router violations, 1,246 signal nets all routed; 1,041 cells (148.1 um2) synthesized, 1,377 instances and 163.2 um2 laid out at 45.0 % utilization; 3.4 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_escrub` |
-| Secure-boot layout, the key store's RAM error crossing (`hce_ras_ram_cdc`, `hce_ras_ram_cdc_key`, both clocks), as above | WC setup +1,206.6 ps / 0, hold +34.3 ps / 0; BC setup +1,362.8 ps / 0, hold +2.3 ps / 0; 0 router violations, 2,123 signal nets all routed; 1,772 cells (263.7 um2) synthesized, 2,326 instances and 291.0 um2 laid out at 44.7 % utilization; 4.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_key` |
-| Secure-boot layout, the context store's RAM error crossing (`hce_ras_ram_cdc_ctx`), as above | fails: BC hold -0.2 ps / -0.2 ps on one path, from the error FIFO's read pointer `u_ev.u_fifo.rd_gray_q[0]` (aclk) into the first flop of its synchronizer in eclk (`u_wr_rd_ptr_sync.sync_meta_q[0]`), after the flow's hold buffer; WC setup +1,146.9 ps / 0, hold +26.2 ps / 0; BC setup +1,354.9 ps / 0; 0 router violations, 2,305 signal nets all routed; 1,949 cells (286.3 um2) synthesized, 2,515 instances and 315.5 um2 at 44.7 %; 4.0 min of flow steps | as above (not met) | `make pnr PNR_UNITS=hce_ras_ram_cdc_ctx` |
-| Secure-boot layout, the node stack's RAM error crossing (`hce_ras_ram_cdc_stk`), as above | fails: BC hold -1.8 ps / -1.8 ps on one path, the same crossing (`rd_gray_q[2]` into `u_wr_rd_ptr_sync.sync_meta_q[2]`); WC setup +1,214.9 ps / 0, hold +34.7 ps / 0; BC setup +1,397.6 ps / 0; 0 router violations, 2,092 signal nets all routed; 1,710 cells (257.4 um2) synthesized, 2,291 instances and 286.3 um2 at 45.0 %; 4.1 min of flow steps | as above (not met) | `make pnr PNR_UNITS=hce_ras_ram_cdc_stk` |
-| Secure-boot layout, the framing unit's session control (`hce_pad_sess`, eclk 400 MHz), as above | WC setup +882.4 ps / 0 (the register `base_lo_q` to the session port `sess_o`), hold +61.2 ps / 0; BC setup +1,290.5 ps / 0, hold +16.9 ps / 0; 0 router violations, 10,307 signal nets all routed; 6,936 cells (941.9 um2) synthesized, 9,956 instances and 1,141.5 um2 laid out at 48.7 % utilization; 11.0 min of flow steps | as above | `make pnr PNR_UNITS=hce_pad_sess` |
+| Secure-boot layout, completion writer (`hce_cpl_writer`, aclk 500 MHz), stock OpenROAD flow from RTL to the finished layout, ASAP7, hold repair to a 20 ps margin, ports at 20 % of the period, propagated clocks, extracted parasitics: setup WNS / TNS and hold WNS / TNS at the slow (WC) and fast (BC) corners; router violations; cells, area, utilization; run time | measured on an earlier revision, without the hold repair margin: WC setup +618.3 ps / 0 (the beat FIFO's level register `u_beat_fifo.level_o` to the write command port `wr_cmd_o`), hold +83.9 ps / 0; BC setup +1,047.9 ps / 0, hold +27.4 ps / 0; 0 router violations, 5,118 signal nets all routed; 4,768 cells (685.2 um2) synthesized, 5,336 instances and 723.2 um2 laid out at 42.7 % utilization; 22.3 min of flow steps on a shared machine | every net routed, 0 violations, no negative slack | `make pnr PNR_UNITS=hce_cpl_writer` (`build/pnr/hce_cpl_writer/pnr.log`) |
+| Secure-boot layout, CSR block (`hce_csr`, aclk 500 MHz), as above | measured on an earlier revision, without the hold repair margin: WC setup +247.3 ps / 0 (the AXI4-Lite write address held flag `u_axil.aw_held_q` through 12 gates to the RAS register write port `csr_ras_we_o`), hold +48.0 ps / 0; BC setup +750.7 ps / 0, hold +10.7 ps / 0; 0 router violations, 12,969 signal nets all routed; 10,501 cells (1,450.0 um2) synthesized, 13,396 instances and 1,629.6 um2 laid out at 45.2 % utilization; 24.2 min of flow steps on a shared machine | as above | `make pnr PNR_UNITS=hce_csr` |
+| Secure-boot layout, the core's RAS crossing (`hce_ras_cdc`, aclk 500 MHz and eclk 400 MHz, the block's crossing bounds), as above | measured on an earlier revision, without the hold repair margin: WC setup +1,248.0 ps / 0 (the injection done synchronizer `u_done_sync` to `a_par_done_o`), hold +33.0 ps / 0; BC setup +1,408.6 ps / 0, hold +2.5 ps / 0; 0 router violations, 1,655 signal nets all routed; 1,401 cells (209.7 um2) synthesized, 1,775 instances and 230.2 um2 laid out at 44.4 % utilization; 4.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_cdc` |
+| Secure-boot layout, the engine-RAM scrubber (`hce_ras_escrub`, both clocks), as above | measured on an earlier revision, without the hold repair margin: WC setup +1,239.5 ps / 0, hold +38.3 ps / 0; BC setup +1,383.6 ps / 0, hold +7.3 ps / 0; 0 router violations, 1,246 signal nets all routed; 1,041 cells (148.1 um2) synthesized, 1,377 instances and 163.2 um2 laid out at 45.0 % utilization; 3.4 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_escrub` |
+| Secure-boot layout, the key store's RAM error crossing (`hce_ras_ram_cdc`, `hce_ras_ram_cdc_key`, both clocks), as above | WC setup +1,213.1 ps / 0 (the error FIFO's output register `u_ev.a_data_o` to the error port `a_ev_o`), hold +64.6 ps / 0; BC setup +1,395.4 ps / 0, hold +18.2 ps / 0; 0 router violations, 2,305 signal nets all routed; 1,785 cells (265.2 um2) synthesized, 2,507 instances and 304.6 um2 laid out at 46.2 % utilization; 3.8 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_key` |
+| Secure-boot layout, the context store's RAM error crossing (`hce_ras_ram_cdc_ctx`), as above | WC setup +1,192.8 ps / 0 (`u_ev.a_data_o` to `a_ev_o`), hold +63.6 ps / 0; BC setup +1,387.9 ps / 0, hold +16.0 ps / 0 (the command word crossing's `src_pend_q` into its output register; the error FIFO's aclk read pointer `rd_gray_q` into the first flop of its eclk synchronizer, which failed at -0.2 ps without the hold repair margin, +19.9 ps, read on the same database); 0 router violations, 2,585 signal nets all routed; 2,137 cells (311.1 um2) synthesized, 2,803 instances and 346.1 um2 laid out at 45.2 % utilization; 4.1 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_ctx` |
+| Secure-boot layout, the node stack's RAM error crossing (`hce_ras_ram_cdc_stk`), as above | WC setup +1,193.0 ps / 0 (`u_ev.a_data_o` to `a_ev_o`), hold +64.5 ps / 0; BC setup +1,390.5 ps / 0, hold +17.4 ps / 0 (the command word crossing's hold register `cdc_hold_q` into its output register; the error FIFO's read pointer into its synchronizer, -1.8 ps without the margin, +21.9 ps, read on the same database); 0 router violations, 2,269 signal nets all routed; 1,756 cells (260.8 um2) synthesized, 2,471 instances and 299.4 um2 laid out at 46.3 % utilization; 4.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_stk` |
+| Secure-boot layout, the framing unit's session control (`hce_pad_sess`, eclk 400 MHz), as above | measured on an earlier revision, without the hold repair margin: WC setup +882.4 ps / 0 (the register `base_lo_q` to the session port `sess_o`), hold +61.2 ps / 0; BC setup +1,290.5 ps / 0, hold +16.9 ps / 0; 0 router violations, 10,307 signal nets all routed; 6,936 cells (941.9 um2) synthesized, 9,956 instances and 1,141.5 um2 laid out at 48.7 % utilization; 11.0 min of flow steps | as above | `make pnr PNR_UNITS=hce_pad_sess` |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -530,35 +530,28 @@ Timing, area and flow:
   figure is measured.
 - The macro variant of the RAM wrappers is simulated by the common-cell RAM tests only.
 - `make pnr` (Secure-boot laid out unit by unit, doc/integration.rst, "Layout") has been run on 8 of
-  its 21 units, so the release's layout sign-off has not passed: the completion writer, the CSR
-  block, the session control, the core's RAS crossing, the engine-RAM scrubber and the key store's
-  RAM error crossing pass; the context store's and the node stack's RAM error crossings fail (next
-  line). Not run, past the about 15,000 cells a layout can take beside the other builds on the 23 GB
-  machine used (60,000 cells need about 18 GB; the CSR block's router took 4 GB on 4 threads): the
-  write DMA (24,229 cells, from the synthesis step of `make pnr`'s own configuration), the RAS unit
-  (24,237), the engine bridge (20,879), the key store (21,637), the context store (16,551), the
-  framing unit (18,057) and the squeeze unit (25,844), and the queue manager, read DMA, dispatcher,
-  unified core and chain and tree sequencer (about 24,000, 29,000, 45,000, 78,000 and 190,000 cells
-  in their own unit syntheses; the last two need a larger machine). Not run for time: the
-  dispatcher's spill unit (7,554 cells). The glue of `hce_top` (reset synchronizers, gates between
-  units) and of `hce_engine` (the multiplexers between its units) is in no unit and is not laid out.
-  The core's RAS crossing and the three RAM error crossings were laid out from their RTL before
-  the engine-side drop counters and the LOG_CORR synchronizer were added to them, and have not
-  been laid out again. The layout constraints bound a two-clock unit's FIFO storage and hold
-  registers only where they find those cells by name; a renamed cell would be left without its
-  bound instead of failing the run (every crossing cell of the units above was found).
-- `make pnr` fails on the context store's and the node stack's RAM error crossings
-  (`hce_ras_ram_cdc` with `Src` the context store or the node stack): hold at the fast corner
-  -0.2 ps and -1.8 ps, each on one path from the error FIFO's aclk read pointer (`rd_gray_q`)
-  into the first flop of its synchronizer in eclk, a crossing between asynchronous clocks that
-  the constraints keep timed. The flow's hold repair (no hold margin) leaves the node stack's
-  unit at +4.0 ps after clock tree synthesis and +4.7 ps after global routing, and the routed
-  layout's extracted parasitics take it below zero (the flow's own finish figure is the same,
-  -1.79 ps). A hold repair margin in the flow settings (`HOLD_SLACK_MARGIN`) would apply to
-  every unit, and the units above would have to be laid out again with it; it has not been set.
-  One run of the node stack's unit outside `make pnr`'s settings, with `HOLD_SLACK_MARGIN=20`
-  (20 ps), passed: fast-corner hold +17.3 ps, slow-corner hold +63.5 ps, setup +1,397.6 /
-  +1,215.0 ps, 0 router violations.
+  its 21 units, so the release's layout sign-off has not passed. On this revision, with the flow
+  settings' hold repair margin of 20 ps: the node stack's RAM error crossing
+  (`hce_ras_ram_cdc_stk`), the context store's RAM error crossing (`hce_ras_ram_cdc_ctx`) and the
+  key store's RAM error crossing (`hce_ras_ram_cdc_key`) pass. Not laid out again on this revision:
+  the core's RAS crossing (`hce_ras_cdc`), the engine-RAM scrubber (`hce_ras_escrub`), the session
+  control (`hce_pad_sess`), the completion writer (`hce_cpl_writer`) and the CSR block (`hce_csr`);
+  their figures in "Measured results" are from an earlier revision, laid out without the hold repair
+  margin (they passed there). The core's RAS crossing was laid out from its RTL before the
+  engine-side drop counters and the LOG_CORR synchronizer were added to it. Not run, past the about
+  15,000 cells a layout can take beside the other builds on the 23 GB machine used (60,000 cells
+  need about 18 GB; the CSR block's router took 4 GB on 4 threads): the write DMA (24,229 cells,
+  from the synthesis step of `make pnr`'s own configuration), the RAS unit (24,237), the engine
+  bridge (20,879), the key store (21,637), the context store (16,551), the framing unit (18,057) and
+  the squeeze unit (25,844), and the queue manager, read DMA, dispatcher, unified core and chain and
+  tree sequencer (about 24,000, 29,000, 45,000, 78,000 and 190,000 cells in their own unit
+  syntheses; the last two need a larger machine). Not run for time: the dispatcher's spill unit
+  (7,554 cells). The glue of `hce_top` (reset synchronizers, gates between units) and of
+  `hce_engine` (the multiplexers between its units) is in no unit and is not laid out. The layout
+  constraints bound a two-clock unit's FIFO storage and hold registers only where they find those
+  cells by name; a renamed cell would be left without its bound instead of failing the run (in each
+  two-clock unit laid out on this revision the final constraints bound its synchronizers' first
+  flops, and its FIFO storage and word crossing hold registers where it has them).
 - `netlist-x-start`: From the all-X start the Secure-boot netlist of an earlier revision could not
   run a job: the read DMA splitter's `addr_q` (hce_rdma_split, then without reset) is loaded
   through cells that also read it on paths that cancel only for a 0 or 1, so the job's second read
