@@ -264,7 +264,7 @@ measured again on this revision.
 | Secure-boot layout, completion writer (`hce_cpl_writer`, aclk 500 MHz), stock OpenROAD flow from RTL to the finished layout, ASAP7, hold repair to a 20 ps margin, ports at 20 % of the period, propagated clocks, extracted parasitics: setup WNS / TNS and hold WNS / TNS at the slow (WC) and fast (BC) corners; router violations; cells, area, utilization; run time | measured on an earlier revision, without the hold repair margin: WC setup +618.3 ps / 0 (the beat FIFO's level register `u_beat_fifo.level_o` to the write command port `wr_cmd_o`), hold +83.9 ps / 0; BC setup +1,047.9 ps / 0, hold +27.4 ps / 0; 0 router violations, 5,118 signal nets all routed; 4,768 cells (685.2 um2) synthesized, 5,336 instances and 723.2 um2 laid out at 42.7 % utilization; 22.3 min of flow steps on a shared machine | every net routed, 0 violations, no negative slack | `make pnr PNR_UNITS=hce_cpl_writer` (`build/pnr/hce_cpl_writer/pnr.log`) |
 | Secure-boot layout, CSR block (`hce_csr`, aclk 500 MHz), as above | measured on an earlier revision, without the hold repair margin: WC setup +247.3 ps / 0 (the AXI4-Lite write address held flag `u_axil.aw_held_q` through 12 gates to the RAS register write port `csr_ras_we_o`), hold +48.0 ps / 0; BC setup +750.7 ps / 0, hold +10.7 ps / 0; 0 router violations, 12,969 signal nets all routed; 10,501 cells (1,450.0 um2) synthesized, 13,396 instances and 1,629.6 um2 laid out at 45.2 % utilization; 24.2 min of flow steps on a shared machine | as above | `make pnr PNR_UNITS=hce_csr` |
 | Secure-boot layout, the core's RAS crossing (`hce_ras_cdc`, aclk 500 MHz and eclk 400 MHz, the block's crossing bounds), as above | WC setup +1,213.0 ps / 0 (the injection done synchronizer `u_done_sync` to `a_par_done_o`), hold +62.3 ps / 0; BC setup +1,395.4 ps / 0, hold +17.2 ps / 0 (the error FIFO's aclk read pointer `u_ev.u_fifo.rd_gray_q[2]` into the first flop of its eclk synchronizer); 0 router violations, 1,759 signal nets all routed; 1,398 cells (214.5 um2) synthesized, 1,887 instances and 244.2 um2 laid out at 46.0 % utilization; 3.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_cdc` |
-| Secure-boot layout, the engine-RAM scrubber (`hce_ras_escrub`, both clocks), as above | measured on an earlier revision, without the hold repair margin: WC setup +1,239.5 ps / 0, hold +38.3 ps / 0; BC setup +1,383.6 ps / 0, hold +7.3 ps / 0; 0 router violations, 1,246 signal nets all routed; 1,041 cells (148.1 um2) synthesized, 1,377 instances and 163.2 um2 laid out at 45.0 % utilization; 3.4 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_escrub` |
+| Secure-boot layout, the engine-RAM scrubber (`hce_ras_escrub`, both clocks), as above | WC setup +1,223.5 ps / 0 (a scrub pass synchronizer to `a_pass_o`), hold +63.7 ps / 0; BC setup +1,383.7 ps / 0, hold +17.8 ps / 0; 0 router violations, 1,296 signal nets all routed; 1,041 cells (148.1 um2) synthesized, 1,427 instances and 166.8 um2 laid out at 46.0 % utilization; 3.3 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_escrub` |
 | Secure-boot layout, the key store's RAM error crossing (`hce_ras_ram_cdc`, `hce_ras_ram_cdc_key`, both clocks), as above | WC setup +1,213.1 ps / 0 (the error FIFO's output register `u_ev.a_data_o` to the error port `a_ev_o`), hold +64.6 ps / 0; BC setup +1,395.4 ps / 0, hold +18.2 ps / 0; 0 router violations, 2,305 signal nets all routed; 1,785 cells (265.2 um2) synthesized, 2,507 instances and 304.6 um2 laid out at 46.2 % utilization; 3.8 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_key` |
 | Secure-boot layout, the context store's RAM error crossing (`hce_ras_ram_cdc_ctx`), as above | WC setup +1,192.8 ps / 0 (`u_ev.a_data_o` to `a_ev_o`), hold +63.6 ps / 0; BC setup +1,387.9 ps / 0, hold +16.0 ps / 0 (the command word crossing's `src_pend_q` into its output register; the error FIFO's aclk read pointer `rd_gray_q` into the first flop of its eclk synchronizer, which failed at -0.2 ps without the hold repair margin, +19.9 ps, read on the same database); 0 router violations, 2,585 signal nets all routed; 2,137 cells (311.1 um2) synthesized, 2,803 instances and 346.1 um2 laid out at 45.2 % utilization; 4.1 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_ctx` |
 | Secure-boot layout, the node stack's RAM error crossing (`hce_ras_ram_cdc_stk`), as above | WC setup +1,193.0 ps / 0 (`u_ev.a_data_o` to `a_ev_o`), hold +64.5 ps / 0; BC setup +1,390.5 ps / 0, hold +17.4 ps / 0 (the command word crossing's hold register `cdc_hold_q` into its output register; the error FIFO's read pointer into its synchronizer, -1.8 ps without the margin, +21.9 ps, read on the same database); 0 router violations, 2,269 signal nets all routed; 1,756 cells (260.8 um2) synthesized, 2,471 instances and 299.4 um2 laid out at 46.3 % utilization; 4.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_stk` |
@@ -533,8 +533,8 @@ Timing, area and flow:
   its 21 units, so the release's layout sign-off has not passed. On this revision, with the flow
   settings' hold repair margin of 20 ps: the node stack's RAM error crossing
   (`hce_ras_ram_cdc_stk`), the context store's RAM error crossing (`hce_ras_ram_cdc_ctx`), the key
-  store's RAM error crossing (`hce_ras_ram_cdc_key`) and the core's RAS crossing (`hce_ras_cdc`)
-  pass. Not laid out again on this revision: the engine-RAM scrubber (`hce_ras_escrub`), the session
+  store's RAM error crossing (`hce_ras_ram_cdc_key`), the core's RAS crossing (`hce_ras_cdc`) and
+  the engine-RAM scrubber (`hce_ras_escrub`) pass. Not laid out again on this revision: the session
   control (`hce_pad_sess`), the completion writer (`hce_cpl_writer`) and the CSR block (`hce_csr`);
   their figures in "Measured results" are from an earlier revision, laid out without the hold repair
   margin (they passed there). Not run, past the about 15,000 cells a layout can take beside the
