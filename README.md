@@ -268,7 +268,7 @@ measured again on this revision.
 | Secure-boot layout, the key store's RAM error crossing (`hce_ras_ram_cdc`, `hce_ras_ram_cdc_key`, both clocks), as above | WC setup +1,213.1 ps / 0 (the error FIFO's output register `u_ev.a_data_o` to the error port `a_ev_o`), hold +64.6 ps / 0; BC setup +1,395.4 ps / 0, hold +18.2 ps / 0; 0 router violations, 2,305 signal nets all routed; 1,785 cells (265.2 um2) synthesized, 2,507 instances and 304.6 um2 laid out at 46.2 % utilization; 3.8 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_key` |
 | Secure-boot layout, the context store's RAM error crossing (`hce_ras_ram_cdc_ctx`), as above | WC setup +1,192.8 ps / 0 (`u_ev.a_data_o` to `a_ev_o`), hold +63.6 ps / 0; BC setup +1,387.9 ps / 0, hold +16.0 ps / 0 (the command word crossing's `src_pend_q` into its output register; the error FIFO's aclk read pointer `rd_gray_q` into the first flop of its eclk synchronizer, which failed at -0.2 ps without the hold repair margin, +19.9 ps, read on the same database); 0 router violations, 2,585 signal nets all routed; 2,137 cells (311.1 um2) synthesized, 2,803 instances and 346.1 um2 laid out at 45.2 % utilization; 4.1 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_ctx` |
 | Secure-boot layout, the node stack's RAM error crossing (`hce_ras_ram_cdc_stk`), as above | WC setup +1,193.0 ps / 0 (`u_ev.a_data_o` to `a_ev_o`), hold +64.5 ps / 0; BC setup +1,390.5 ps / 0, hold +17.4 ps / 0 (the command word crossing's hold register `cdc_hold_q` into its output register; the error FIFO's read pointer into its synchronizer, -1.8 ps without the margin, +21.9 ps, read on the same database); 0 router violations, 2,269 signal nets all routed; 1,756 cells (260.8 um2) synthesized, 2,471 instances and 299.4 um2 laid out at 46.3 % utilization; 4.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_stk` |
-| Secure-boot layout, the framing unit's session control (`hce_pad_sess`, eclk 400 MHz), as above | measured on an earlier revision, without the hold repair margin: WC setup +882.4 ps / 0 (the register `base_lo_q` to the session port `sess_o`), hold +61.2 ps / 0; BC setup +1,290.5 ps / 0, hold +16.9 ps / 0; 0 router violations, 10,307 signal nets all routed; 6,936 cells (941.9 um2) synthesized, 9,956 instances and 1,141.5 um2 laid out at 48.7 % utilization; 11.0 min of flow steps | as above | `make pnr PNR_UNITS=hce_pad_sess` |
+| Secure-boot layout, the framing unit's session control (`hce_pad_sess`, eclk 400 MHz), as above | WC setup +881.1 ps / 0 (the register `base_lo_q` to the session port `sess_o`), hold +65.7 ps / 0; BC setup +1,290.2 ps / 0, hold +18.4 ps / 0; 0 router violations, 10,387 signal nets all routed; 6,936 cells (941.9 um2) synthesized, 10,036 instances and 1,147.3 um2 laid out at 49.0 % utilization; 11.6 min of flow steps | as above | `make pnr PNR_UNITS=hce_pad_sess` |
 
 The latency is counted from the doorbell's AXI4-Lite W handshake to the write response of the
 completion record. `make synth` times the flat netlist with ideal clocks and no placement; the
@@ -533,9 +533,9 @@ Timing, area and flow:
   its 21 units, so the release's layout sign-off has not passed. On this revision, with the flow
   settings' hold repair margin of 20 ps: the node stack's RAM error crossing
   (`hce_ras_ram_cdc_stk`), the context store's RAM error crossing (`hce_ras_ram_cdc_ctx`), the key
-  store's RAM error crossing (`hce_ras_ram_cdc_key`), the core's RAS crossing (`hce_ras_cdc`) and
-  the engine-RAM scrubber (`hce_ras_escrub`) pass. Not laid out again on this revision: the session
-  control (`hce_pad_sess`), the completion writer (`hce_cpl_writer`) and the CSR block (`hce_csr`);
+  store's RAM error crossing (`hce_ras_ram_cdc_key`), the core's RAS crossing (`hce_ras_cdc`), the
+  engine-RAM scrubber (`hce_ras_escrub`) and the session control (`hce_pad_sess`) pass. Not laid out
+  again on this revision: the completion writer (`hce_cpl_writer`) and the CSR block (`hce_csr`);
   their figures in "Measured results" are from an earlier revision, laid out without the hold repair
   margin (they passed there). Not run, past the about 15,000 cells a layout can take beside the
   other builds on the 23 GB machine used (60,000 cells need about 18 GB; the CSR block's router took
