@@ -308,9 +308,8 @@ for every unit. A unit passes when the flow finishes, every signal net has a rou
 router reports no violation, and setup and hold (with recovery and removal) have no negative
 slack at either corner, read on the final database with the propagated clock tree and the
 flow's extracted parasitics (``syn/pnr/check.tcl``); a missing report or figure fails the
-unit. Each unit's ``PNR`` lines
-(cells and area, utilization, worst and total negative slack per corner, router violations,
-run time) are in ``build/pnr/<unit>/pnr.log``.
+unit. Each unit's ``PNR`` lines (cells and area, utilization, worst and total negative slack
+per corner, router violations, run time) are in ``build/pnr/<unit>/pnr.log``.
 
 The units are the CSR block, queue manager, read DMA, write DMA, completion writer,
 dispatcher and RAS unit (``aclk``); the dispatcher's spill unit, engine bridge, the core's RAS
@@ -321,5 +320,10 @@ units) and of ``hce_engine`` (the multiplexers between its units) belongs to no 
 not laid out. Layout memory grows with the unit (about 18 GB for 60,000 cells), so the chain
 and tree sequencer (about 190,000 cells) and the unified core (about 78,000) need a machine
 with more than 23 GB; ``NUM_CORES`` sets the flow's threads, and the router's memory with
-them (the CSR block's router took 4 GB on 4 threads). The README, "Measured results", lists the units that have been through ``make pnr``
-and their figures.
+them. The README, "Measured results", lists the units that have been through ``make pnr``
+and their figures. On this revision, with the hold repair margin, seven units have been laid
+out, one at a time with ``syn/pnr/run.sh <unit>``, and each passes: the three RAM error
+crossings, the core's RAS crossing, the engine-RAM scrubber, the session control and the
+completion writer. The CSR block was laid out, and passed, only on an earlier revision without
+the margin. The other 13 units have not been laid out (README, "Known issues"), so the layout
+sign-off of a release has not passed.
