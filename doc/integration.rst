@@ -321,9 +321,8 @@ not laid out. Layout memory grows with the unit (about 18 GB for 60,000 cells), 
 and tree sequencer (about 190,000 cells) and the unified core (about 78,000) need a machine
 with more than 23 GB; ``NUM_CORES`` sets the flow's threads, and the router's memory with
 them. The README, "Measured results", lists the units that have been through ``make pnr``
-and their figures. On this revision, with the hold repair margin, seven units have been laid
+and their figures. On this revision, with the hold repair margin, eight units have been laid
 out, one at a time with ``syn/pnr/run.sh <unit>``, and each passes: the three RAM error
-crossings, the core's RAS crossing, the engine-RAM scrubber, the session control and the
-completion writer. The CSR block was laid out, and passed, only on an earlier revision without
-the margin. The other 13 units have not been laid out (README, "Known issues"), so the layout
-sign-off of a release has not passed.
+crossings, the core's RAS crossing, the engine-RAM scrubber, the session control, the
+completion writer and the CSR block. The other 13 units have not been laid out (README, "Known
+issues"), so the layout sign-off of a release has not passed.

@@ -262,7 +262,7 @@ measured again on this revision.
 | Secure-boot synthesized netlist (496,124 cells, 12 RAM macros) in Icarus 13, zero-delay cell models: reset from all-X, the control outputs and the fields their valids qualify known on every aclk cycle after it (`HceNetlistResetTest`, 407 cycles) / one 64-byte SHA-256 job on queue 0, digest against hashlib, record against the model, interrupt (`HceNetlistSha256Test`, flops without reset given random values first) | pass / pass (357 aclk cycles); about 10 minutes in all (compile 44 s; 287 s and 297 s per simulation, 5 aclk cycles per CPU second) | none | `make netlist-sim` (`NETLIST=` the netlist of this revision's `syn/top/run.sh secure_boot`) |
 | Whole block, Datacenter-RoT, flat synthesis, as above | aclk -113.5 ps (TNS -17,310 ps: the queue manager's job FIFO read pointer through its bypass multiplexer and the descriptor check into the dispatcher's input slice; then -89.0 ps from a window candidate through the pick into the slot table) / eclk -71.3 ps (TNS -260 ps: the core's chaining and pass registers into bank lane parity bits), not met; hold +28 / +47 ps; crossings +1,538 / +447 / +1,397 ps; 1,634,602 cells, 225,176 um2, 48 RAM macros; about 2 h 17 min on 8 cores shared with the tests | 0 or more | `make synth` (`syn/top/run.sh datacenter_rot`) |
 | Secure-boot layout, completion writer (`hce_cpl_writer`, aclk 500 MHz), stock OpenROAD flow from RTL to the finished layout, ASAP7, hold repair to a 20 ps margin, ports at 20 % of the period, propagated clocks, extracted parasitics: setup WNS / TNS and hold WNS / TNS at the slow (WC) and fast (BC) corners; router violations; cells, area, utilization; run time | WC setup +618.3 ps / 0 (the beat FIFO's level register `u_beat_fifo.level_o` to the write command port `wr_cmd_o`), hold +83.9 ps / 0; BC setup +1,047.9 ps / 0, hold +27.4 ps / 0 (the same figures as without the hold repair margin: no hold path of this unit was under 20 ps); 0 router violations, 5,118 signal nets all routed; 4,768 cells (685.2 um2) synthesized, 5,336 instances and 723.2 um2 laid out at 42.7 % utilization; 7.5 min of flow steps (22.3 min on a more loaded machine) | every net routed, 0 violations, no negative slack | `make pnr PNR_UNITS=hce_cpl_writer` (`build/pnr/hce_cpl_writer/pnr.log`) |
-| Secure-boot layout, CSR block (`hce_csr`, aclk 500 MHz), as above | measured on an earlier revision, without the hold repair margin: WC setup +247.3 ps / 0 (the AXI4-Lite write address held flag `u_axil.aw_held_q` through 12 gates to the RAS register write port `csr_ras_we_o`), hold +48.0 ps / 0; BC setup +750.7 ps / 0, hold +10.7 ps / 0; 0 router violations, 12,969 signal nets all routed; 10,501 cells (1,450.0 um2) synthesized, 13,396 instances and 1,629.6 um2 laid out at 45.2 % utilization; 24.2 min of flow steps on a shared machine | as above | `make pnr PNR_UNITS=hce_csr` |
+| Secure-boot layout, CSR block (`hce_csr`, aclk 500 MHz), as above | WC setup +241.4 ps / 0 (the AXI4-Lite write address held flag `u_axil.aw_held_q` to the RAS register write port `csr_ras_we_o`), hold +65.0 ps / 0; BC setup +747.4 ps / 0, hold +18.3 ps / 0; 0 router violations, 12,979 signal nets all routed; 10,501 cells (1,450.0 um2) synthesized, 13,406 instances and 1,630.3 um2 laid out at 45.2 % utilization; 18.5 min of flow steps, the router's peak 5.0 GB on 4 threads | as above | `make pnr PNR_UNITS=hce_csr` |
 | Secure-boot layout, the core's RAS crossing (`hce_ras_cdc`, aclk 500 MHz and eclk 400 MHz, the block's crossing bounds), as above | WC setup +1,213.0 ps / 0 (the injection done synchronizer `u_done_sync` to `a_par_done_o`), hold +62.3 ps / 0; BC setup +1,395.4 ps / 0, hold +17.2 ps / 0 (the error FIFO's aclk read pointer `u_ev.u_fifo.rd_gray_q[2]` into the first flop of its eclk synchronizer); 0 router violations, 1,759 signal nets all routed; 1,398 cells (214.5 um2) synthesized, 1,887 instances and 244.2 um2 laid out at 46.0 % utilization; 3.2 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_cdc` |
 | Secure-boot layout, the engine-RAM scrubber (`hce_ras_escrub`, both clocks), as above | WC setup +1,223.5 ps / 0 (a scrub pass synchronizer to `a_pass_o`), hold +63.7 ps / 0; BC setup +1,383.7 ps / 0, hold +17.8 ps / 0; 0 router violations, 1,296 signal nets all routed; 1,041 cells (148.1 um2) synthesized, 1,427 instances and 166.8 um2 laid out at 46.0 % utilization; 3.3 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_escrub` |
 | Secure-boot layout, the key store's RAM error crossing (`hce_ras_ram_cdc`, `hce_ras_ram_cdc_key`, both clocks), as above | WC setup +1,213.1 ps / 0 (the error FIFO's output register `u_ev.a_data_o` to the error port `a_ev_o`), hold +64.6 ps / 0; BC setup +1,395.4 ps / 0, hold +18.2 ps / 0; 0 router violations, 2,305 signal nets all routed; 1,785 cells (265.2 um2) synthesized, 2,507 instances and 304.6 um2 laid out at 46.2 % utilization; 3.8 min of flow steps | as above | `make pnr PNR_UNITS=hce_ras_ram_cdc_key` |
@@ -534,23 +534,21 @@ Timing, area and flow:
   settings' hold repair margin of 20 ps: the node stack's RAM error crossing
   (`hce_ras_ram_cdc_stk`), the context store's RAM error crossing (`hce_ras_ram_cdc_ctx`), the key
   store's RAM error crossing (`hce_ras_ram_cdc_key`), the core's RAS crossing (`hce_ras_cdc`), the
-  engine-RAM scrubber (`hce_ras_escrub`), the session control (`hce_pad_sess`) and the completion
-  writer (`hce_cpl_writer`) pass. Not laid out again on this revision: the CSR block (`hce_csr`);
-  its figures in "Measured results" are from an earlier revision, laid out without the hold repair
-  margin (it passed there). Not run, past the about 15,000 cells a layout can take beside the other
-  builds on the 23 GB machine used (60,000 cells need about 18 GB; the CSR block's router took 4 GB
-  on 4 threads): the write DMA (24,229 cells, from the synthesis step of `make pnr`'s own
-  configuration), the RAS unit (24,237), the engine bridge (20,879), the key store (21,637), the
-  context store (16,551), the framing unit (18,057) and the squeeze unit (25,844), and the queue
-  manager, read DMA, dispatcher, unified core and chain and tree sequencer (about 24,000, 29,000,
-  45,000, 78,000 and 190,000 cells in their own unit syntheses; the last two need a larger machine).
-  Not run for time: the dispatcher's spill unit (7,554 cells). The glue of `hce_top` (reset
-  synchronizers, gates between units) and of `hce_engine` (the multiplexers between its units) is in
-  no unit and is not laid out. The layout constraints bound a two-clock unit's FIFO storage and hold
-  registers only where they find those cells by name; a renamed cell would be left without its bound
-  instead of failing the run (in each two-clock unit laid out on this revision the final constraints
-  bound its synchronizers' first flops, and its FIFO storage and word crossing hold registers where
-  it has them).
+  engine-RAM scrubber (`hce_ras_escrub`), the session control (`hce_pad_sess`), the completion
+  writer (`hce_cpl_writer`) and the CSR block (`hce_csr`) pass. Not run, past the about 15,000 cells
+  a layout can take beside the other builds on the 23 GB machine used (60,000 cells need about 18
+  GB; the CSR block's router peaked at 5.0 GB on 4 threads): the write DMA (24,229 cells, from the
+  synthesis step of `make pnr`'s own configuration), the RAS unit (24,237), the engine bridge
+  (20,879), the key store (21,637), the context store (16,551), the framing unit (18,057) and the
+  squeeze unit (25,844), and the queue manager, read DMA, dispatcher, unified core and chain and
+  tree sequencer (about 24,000, 29,000, 45,000, 78,000 and 190,000 cells in their own unit
+  syntheses; the last two need a larger machine). Not run for time: the dispatcher's spill unit
+  (7,554 cells). The glue of `hce_top` (reset synchronizers, gates between units) and of
+  `hce_engine` (the multiplexers between its units) is in no unit and is not laid out. The layout
+  constraints bound a two-clock unit's FIFO storage and hold registers only where they find those
+  cells by name; a renamed cell would be left without its bound instead of failing the run (in each
+  two-clock unit laid out on this revision the final constraints bound its synchronizers' first
+  flops, and its FIFO storage and word crossing hold registers where it has them).
 - `netlist-x-start`: From the all-X start the Secure-boot netlist of an earlier revision could not
   run a job: the read DMA splitter's `addr_q` (hce_rdma_split, then without reset) is loaded
   through cells that also read it on paths that cancel only for a 0 or 1, so the job's second read
