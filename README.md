@@ -243,7 +243,7 @@ measured again on this revision.
 | Key load over the sideband port, handshake to `key_done_o`, slot with no user | 26 aclk (measured on an earlier revision) | none | `make test` (dv/top, `tc_key_mac`, Datacenter-RoT) |
 | Top-level model speed, aclk cycles per CPU second with every checker bound (`top_aclk_cycles_per_cpu_s`), Secure-boot / Datacenter-RoT | 2,588 (8 cores shared with `make test` at six workers and a layout run; 4,219 at four workers with two synthesis runs on an earlier revision, 9,520 on an earlier revision on a less loaded machine) / 3,159 (earlier revision) | none | `make test` (dv/top, `HceSimSpeedTest`, Secure-boot; Datacenter-RoT by `make test-full`, seed 1) |
 | RTL line / branch coverage (Verilator's line and branch points per design unit and bench, doc/testplan.rst, "Code coverage"), partial run: the unit tests of dv/common, dv/seq, dv/ctx (less its `sess_qabort_tests` simulation) and dv/engine and 19 of the Secure-boot top-level groups (`boundary`, `control`, `csr_access`, `csr_coal`, `csr_perf`, `eclk_reset`, `errors`, `halt`, `iso`, `key_driver`, `keys`, `mac`, `memory`, `pair_reuse`, `pairing`, `ras_floor`, `reset`, `sweep`, `traffic`), seed 1, stopped at a 30-minute limit (155 items passed, 1 expected failure, none failed); the whole suite was not run | 86.0 % (4,812 of 5,596) / 82.1 % (6,799 of 8,284); lowest units seq 59.5 / 48.4 %, top 66.7 / 91.7 %, ras 90.2 / 78.3 %, common 88.4 / 93.8 %; 23 of the test plan's 25 cover points hit (not `c_own_change`, `c_second_waits`) | 90 % / 90 %, every point hit (not met on this partial run) | `make coverage` (`COVERAGE_TESTS` for the subset) |
-| `.ci/run` on a clean clone, HOME unset, 8 cores, ccache holding the builds | passed in 7 min 25 s; `make test` 7 min 13 s (625 passed, 5 expected failures) | aim: 10 minutes | `.ci/run` |
+| `.ci/run` on a clean clone, HOME unset, 8 cores, ccache filled by earlier builds of the same sources | passed in 11 min 47 s; `make test` 11 min 28 s (641 passed, 2 expected failures) | aim: 10 minutes (not met) | `.ci/run` |
 | Boundary sweep slice (`HceBoundarySweepTest`): one of 277 Datacenter-RoT slices of 300,000 message bytes / one of 554 Secure-boot slices of 150,000 bytes; the whole enumeration is 20,263 jobs, 82,952,040 bytes | 51,957 aclk cycles, 109 s CPU / 103,861 aclk cycles, 71 s CPU (measured on an earlier revision) | none | `make test` (dv/top, `grp_sweep`, slice = seed - 1, or `HCE_SWEEP_SLICE`) |
 | Verilator lint CPU time per configuration, Datacenter-RoT / Secure-boot | 128 s / 44 s (measured on an earlier revision) | none | `make lint-verilator` (run with `--stats`) |
 | SymbiYosys proofs of the common control cells (hce_fifo_sync, hce_reg_slice, hce_credit_cnt, hce_arb_prio, hce_arb_rr, hce_arb_wrr, hce_fifo_async), each at two or three parameter sets (doc/testplan.rst, "Formal proofs") | 18 of 19 proved, none failed, hce_fifo_async at Depth 8 undecided at the 300 s limit, so the target fails (measured on an earlier revision) | every set proved (not met) | `make formal` |
