@@ -498,6 +498,8 @@ Timing, area and flow:
   and no area budget per unit is written.
 - Flat synthesis of Datacenter-RoT takes 1 h 20 min to 2 h 38 min (machine load), over the
   one-hour aim per configuration of `make synth`.
+- `make test` takes 11 min 28 s in `.ci/run` on 8 cores (641 cases), over the ten-minute aim of the
+  per-landing checks; which groups set its length on a full machine is not measured.
 - The 64-byte latency has 4 cycles of margin (316 of 320 aclk cycles, `make test`): the
   dispatcher's input stage, the engine bridge's return slice and the read DMA's request slice on each of the job's two reads cost a
   cycle each, the completion record is not prepared while the digest is written, and the last W
