@@ -1,7 +1,7 @@
 #!/bin/bash
 # Synthesize one aclk unit of one configuration with the stock OpenROAD flow (ASAP7,
 # aclk 500 MHz, syn/bus/config.mk), then time the netlist at the slow corner with OpenSTA
-# (syn/bus/sta.tcl). Usage: syn/bus/run.sh hce_qmgr|hce_rdma|hce_wdma|hce_cpl_writer|hce_ras
+# (syn/unit_wns.tcl). Usage: syn/bus/run.sh hce_qmgr|hce_rdma|hce_wdma|hce_cpl_writer|hce_ras
 # datacenter_rot|secure_boot. Output: build/syn_bus/<unit>_<config>/sta.log. Exit status 1
 # when the flow fails, a report line is missing or the setup or hold slack is negative.
 set -euo pipefail
@@ -15,7 +15,8 @@ make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/bus/config.mk" synth
 LIB_FILES="$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib* \
   "$FLOW_HOME"/platforms/asap7/lib/NLDM/fake{ram,regfile}*.lib)"
 export LIB_FILES RESULTS_DIR="$work/results/asap7/$tag/base"
-sta -exit -no_init syn/bus/sta.tcl >"$work/sta.log" 2>&1 || { tail "$work/sta.log"; exit 1; }
+HCE_PREFIX=BUS sta -exit -no_init syn/unit_wns.tcl >"$work/sta.log" 2>&1 \
+  || { tail "$work/sta.log"; exit 1; }
 # Cell count and area of the synthesized netlist, from the flow's report.
 stat="$work/reports/asap7/$tag/base/synth_stat.txt"
 grep -E "cells$|Chip area" "$stat" | sed "s/^/BUS $tag /" >>"$work/sta.log"

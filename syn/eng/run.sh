@@ -1,6 +1,6 @@
 #!/bin/bash
 # Synthesize one engine-side unit with the stock OpenROAD flow (ASAP7, eclk 400 MHz,
-# syn/eng/config.mk), then time the netlist at the slow corner with OpenSTA (syn/eng/sta.tcl).
+# syn/eng/config.mk), then time the netlist at the slow corner with OpenSTA (syn/unit_wns.tcl).
 # Usage: syn/eng/run.sh hce_pad|hce_pad_sess|hce_squeeze. Output: build/syn_eng/<unit>/sta.log.
 # Exit status 1 when the flow fails, a report line is missing or the setup or hold slack is
 # negative.
@@ -13,7 +13,8 @@ work="build/syn_eng/$tag"
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/eng/config.mk" synth
 LIB_FILES="$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*)"
 export LIB_FILES RESULTS_DIR="$work/results/asap7/$tag/base"
-sta -exit -no_init syn/eng/sta.tcl >"$work/sta.log" 2>&1 || { tail "$work/sta.log"; exit 1; }
+HCE_PREFIX=ENG sta -exit -no_init syn/unit_wns.tcl >"$work/sta.log" 2>&1 \
+  || { tail "$work/sta.log"; exit 1; }
 # Cell count and area of the synthesized netlist, from the flow's report.
 stat="$work/reports/asap7/$tag/base/synth_stat.txt"
 grep -E "cells$|Chip area" "$stat" | sed "s/^/ENG $tag /" >>"$work/sta.log"
